@@ -1,0 +1,26 @@
+// Credit counter of a channel sender
+
+module lpc_credit_tx #(
+  parameter int unsigned MAX_CREDITS = 64,
+  localparam int unsigned CountW = $clog2(MAX_CREDITS + 1)
+) (
+  input  logic              clk,
+  input  logic              rst_n,
+  input  logic              credit_in,
+  input  logic              consume,
+  output logic              available,
+  output logic [CountW-1:0] count
+);
+
+  assign available = (count != '0);
+
+  // Count returned and spent credits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else if (credit_in != (consume && available)) begin
+      count <= credit_in ? count + 1'b1 : count - 1'b1;
+    end
+  end
+
+endmodule

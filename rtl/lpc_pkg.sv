@@ -1,0 +1,316 @@
+// Lena-PMC shared definitions
+
+package lpc_pkg;
+
+  // Parameter ranges
+  localparam int unsigned MinHosts = 1;
+  localparam int unsigned MaxHosts = 8;
+  localparam int unsigned MinMedia = 1;
+  localparam int unsigned MaxMedia = 16;
+  localparam int unsigned MinTrackerEntries = 64;
+  localparam int unsigned MaxTrackerEntries = 2048;
+  localparam int unsigned MinSfEntries = 4096;
+  localparam int unsigned MaxSfEntries = 131072;
+  localparam int unsigned MinDecoders = 1;
+  localparam int unsigned MaxDecoders = 8;
+  localparam int unsigned MinMediaExtents = 16;
+  localparam int unsigned MaxMediaExtents = 1024;
+  localparam int unsigned MinExtentShift = 14;
+  localparam int unsigned MaxExtentShift = 28;
+  localparam int unsigned MinMediaIdWidth = 2;
+  localparam int unsigned MaxMediaIdWidth = 8;
+  localparam int unsigned MinHomeEntries = 8;
+  localparam int unsigned MinReqCredits = 8;
+  localparam int unsigned MaxReqCredits = 64;
+  localparam int unsigned MaxHostCredits = 64;
+
+  // Fixed widths
+  localparam int unsigned HostW = 3;
+  localparam int unsigned MediaW = 4;
+  localparam int unsigned DecoderW = 3;
+  localparam int unsigned TagW = 12;
+  localparam int unsigned NumTags = 1 << TagW;
+  localparam int unsigned HpaW = 52;
+  localparam int unsigned LineOffsetW = 6;
+  localparam int unsigned HpaLineW = HpaW - LineOffsetW;
+  localparam int unsigned DataW = 512;
+  localparam int unsigned MaskW = DataW / 8;
+  localparam int unsigned LoadW = 2;
+  localparam int unsigned MaxLocalAddrW = MaxExtentShift + $clog2(MaxMediaExtents);
+  localparam int unsigned LocalLineW = MaxLocalAddrW - LineOffsetW;
+  localparam int unsigned ExtentIndexW = $clog2(MaxMediaExtents);
+  localparam int unsigned GlobalExtentW = MediaW + ExtentIndexW;
+  localparam int unsigned TrackerIndexW = $clog2(MaxTrackerEntries);
+  localparam int unsigned BiSlotW = 4;
+  localparam int unsigned BiIdW = MediaW + BiSlotW;
+  localparam int unsigned MaxWays = 16;
+  localparam int unsigned ErrSourceW = 4;
+  localparam int unsigned ErrTypeW = 4;
+
+  // Host request opcodes
+  typedef enum logic [1:0] {
+    OP_RD  = 2'd0,
+    OP_WR  = 2'd1,
+    OP_WRP = 2'd2,
+    OP_RSV = 2'd3
+  } opcode_e;
+
+  // Request meta values
+  typedef enum logic [1:0] {
+    META_NC = 2'd0,
+    META_S  = 2'd1,
+    META_E  = 2'd2,
+    META_WB = 2'd3
+  } meta_e;
+
+  // Interleave way codes
+  typedef enum logic [3:0] {
+    WAYS_1  = 4'd0,
+    WAYS_2  = 4'd1,
+    WAYS_4  = 4'd2,
+    WAYS_8  = 4'd3,
+    WAYS_16 = 4'd4,
+    WAYS_3  = 4'd8,
+    WAYS_6  = 4'd9,
+    WAYS_12 = 4'd10
+  } ways_e;
+
+  // Interleave granularity codes, 256 B << code
+  typedef enum logic [2:0] {
+    GRAN_256B = 3'd0,
+    GRAN_512B = 3'd1,
+    GRAN_1K   = 3'd2,
+    GRAN_2K   = 3'd3,
+    GRAN_4K   = 3'd4,
+    GRAN_8K   = 3'd5,
+    GRAN_16K  = 3'd6
+  } gran_e;
+
+  // Extent states
+  typedef enum logic [1:0] {
+    EXT_FREE       = 2'd0,
+    EXT_ALLOCATED  = 2'd1,
+    EXT_RELEASING  = 2'd2,
+    EXT_SANITIZING = 2'd3
+  } extent_state_e;
+
+  // Mailbox commands and return codes
+  typedef enum logic [7:0] {
+    MB_NOP            = 8'h00,
+    MB_ADD_EXTENT     = 8'h01,
+    MB_RELEASE_EXTENT = 8'h02,
+    MB_GET_EXTENT     = 8'h03
+  } mb_command_e;
+
+  typedef enum logic [7:0] {
+    MB_RC_OK          = 8'h00,
+    MB_RC_BAD_COMMAND = 8'h01,
+    MB_RC_BAD_INDEX   = 8'h02,
+    MB_RC_BAD_STATE   = 8'h03,
+    MB_RC_BAD_ARGUMENT = 8'h04,
+    MB_RC_UNSUPPORTED = 8'h05
+  } mb_rc_e;
+
+  // Decoder programming
+  typedef enum logic [1:0] {
+    DEC_OP_COMMIT   = 2'd0,
+    DEC_OP_UNCOMMIT = 2'd1
+  } dec_op_e;
+
+  typedef enum logic [3:0] {
+    DEC_ST_OK           = 4'd0,
+    DEC_ST_ALIGN        = 4'd1,
+    DEC_ST_SIZE         = 4'd2,
+    DEC_ST_WAYS         = 4'd3,
+    DEC_ST_GRAN         = 4'd4,
+    DEC_ST_TARGET       = 4'd5,
+    DEC_ST_REPEAT       = 4'd6,
+    DEC_ST_OVERLAP_HPA  = 4'd7,
+    DEC_ST_OVERLAP_DPA  = 4'd8,
+    DEC_ST_LOCKED       = 4'd9,
+    DEC_ST_SHARED_BUSY  = 4'd10
+  } dec_status_e;
+
+  // Home configuration ops
+  typedef enum logic [1:0] {
+    CFG_ALLOCATE = 2'd0,
+    CFG_RELEASE  = 2'd1,
+    CFG_FREE     = 2'd2
+  } cfg_kind_e;
+
+  // Background ops
+  typedef enum logic [0:0] {
+    BG_ZERO_WRITE = 1'b0,
+    BG_SCRUB_READ = 1'b1
+  } bg_kind_e;
+
+  // Error record sources and types
+  typedef enum logic [ErrSourceW-1:0] {
+    SRC_HOST_PORT = 4'd0,
+    SRC_DECODE    = 4'd1,
+    SRC_HOME      = 4'd2,
+    SRC_MEDIA     = 4'd3,
+    SRC_CAPACITY  = 4'd4,
+    SRC_SCRUB     = 4'd5
+  } err_source_e;
+
+  typedef enum logic [ErrTypeW-1:0] {
+    ERR_TAG_DUPLICATE  = 4'd0,
+    ERR_DECODE_MISS    = 4'd1,
+    ERR_DENIED         = 4'd2,
+    ERR_MEDIA_POISON   = 4'd3,
+    ERR_MEDIA_WRITE    = 4'd4,
+    ERR_CORRECTED      = 4'd5,
+    ERR_BI_POISON      = 4'd6,
+    ERR_BAD_OPCODE     = 4'd7,
+    ERR_SCRUB_POISON   = 4'd8
+  } err_type_e;
+
+  typedef logic [BiIdW-1:0] bi_id_t;
+
+  // Host channel payloads
+  typedef struct packed {
+    opcode_e              opcode;
+    meta_e                meta;
+    logic [HpaLineW-1:0]  addr;
+    logic [TagW-1:0]      tag;
+    logic [MaskW-1:0]     mask;
+    logic [DataW-1:0]     data;
+  } host_req_t;
+
+  typedef struct packed {
+    logic [TagW-1:0]  tag;
+    logic             poison;
+    logic [LoadW-1:0] load;
+  } host_ndr_t;
+
+  typedef struct packed {
+    logic [TagW-1:0]  tag;
+    logic             poison;
+    logic [LoadW-1:0] load;
+    logic [DataW-1:0] data;
+  } host_drs_t;
+
+  typedef struct packed {
+    logic [HpaLineW-1:0] addr;
+    bi_id_t              id;
+  } host_bireq_t;
+
+  typedef struct packed {
+    bi_id_t           id;
+    logic             dirty;
+    logic             poison;
+    logic [DataW-1:0] data;
+  } host_birsp_t;
+
+  // Decoded request, host side to home
+  typedef struct packed {
+    logic [HostW-1:0]      host;
+    logic [TagW-1:0]       tag;
+    opcode_e               opcode;
+    meta_e                 meta;
+    logic [MediaW-1:0]     home;
+    logic [LocalLineW-1:0] line;
+    logic [MaskW-1:0]      mask;
+    logic [DataW-1:0]      data;
+  } dec_req_t;
+
+  // Responses, home or host side to host port
+  typedef struct packed {
+    logic [HostW-1:0] host;
+    logic [TagW-1:0]  tag;
+    logic             poison;
+    logic [LoadW-1:0] load;
+  } ndr_msg_t;
+
+  typedef struct packed {
+    logic [HostW-1:0] host;
+    logic [TagW-1:0]  tag;
+    logic             poison;
+    logic [LoadW-1:0] load;
+    logic [DataW-1:0] data;
+  } drs_msg_t;
+
+  // Back-invalidate request and response between home and host side
+  typedef struct packed {
+    logic [HostW-1:0]      host;
+    logic [MediaW-1:0]     home;
+    logic [LocalLineW-1:0] line;
+    bi_id_t                id;
+  } bireq_msg_t;
+
+  typedef struct packed {
+    logic [HostW-1:0] host;
+    bi_id_t           id;
+    logic             dirty;
+    logic             poison;
+    logic [DataW-1:0] data;
+  } birsp_msg_t;
+
+  // Decoder programming, registers to address decode
+  typedef struct packed {
+    dec_op_e                             op;
+    logic [DecoderW-1:0]                 index;
+    logic [HpaW-1:0]                     hpa_base;
+    logic [HpaW-1:0]                     hpa_size;
+    logic [MaxLocalAddrW-1:0]            dpa_base;
+    ways_e                               ways;
+    gran_e                               gran;
+    logic [MaxWays-1:0][MediaW-1:0]      targets;
+  } dec_cfg_t;
+
+  // Configuration op, capacity to home firewall bank
+  typedef struct packed {
+    cfg_kind_e               kind;
+    logic [ExtentIndexW-1:0] extent;
+    logic [MaxHosts-1:0]     hosts;
+    logic                    shared;
+  } cfg_op_t;
+
+  // Background op, sanitize or scrub to home
+  typedef struct packed {
+    bg_kind_e              kind;
+    logic [LocalLineW-1:0] line;
+  } bg_op_t;
+
+  // Background op completion, home to sanitize or scrub
+  typedef struct packed {
+    bg_kind_e              kind;
+    logic [LocalLineW-1:0] line;
+    logic                  error;
+  } bg_done_t;
+
+  // Error record
+  typedef struct packed {
+    err_source_e         source;
+    err_type_e           kind;
+    logic [HostW-1:0]    host;
+    logic [TagW-1:0]     tag;
+    logic [MediaW-1:0]   port;
+    logic [HpaW-1:0]     addr;
+  } err_rec_t;
+
+  // Way count from its code
+  function automatic int unsigned ways_count(ways_e code);
+    case (code)
+      WAYS_1:  return 1;
+      WAYS_2:  return 2;
+      WAYS_4:  return 4;
+      WAYS_8:  return 8;
+      WAYS_16: return 16;
+      WAYS_3:  return 3;
+      WAYS_6:  return 6;
+      WAYS_12: return 12;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Tracker entries per home
+  function automatic int unsigned home_entries(int unsigned tracker_entries,
+                                               int unsigned num_media);
+    int unsigned entries;
+    entries = tracker_entries / num_media;
+    return (entries < MinHomeEntries) ? MinHomeEntries : entries;
+  endfunction
+
+endpackage

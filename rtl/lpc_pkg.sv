@@ -290,6 +290,45 @@ package lpc_pkg;
     logic [HpaW-1:0]     addr;
   } err_rec_t;
 
+  // Home pipeline sources, highest priority first
+  typedef enum logic [2:0] {
+    SRC_OP_CONFIG = 3'd0,
+    SRC_OP_BIRSP  = 3'd1,
+    SRC_OP_REPLAY = 3'd2,
+    SRC_OP_HOST   = 3'd3,
+    SRC_OP_BG     = 3'd4
+  } op_source_e;
+
+  // Op in the home pipeline, data and mask travel beside it
+  typedef struct packed {
+    op_source_e                 source;
+    opcode_e                    opcode;
+    meta_e                      meta;
+    logic [HostW-1:0]           host;
+    logic [TagW-1:0]            tag;
+    logic [LocalLineW-1:0]      line;
+    logic [TrackerIndexW-1:0]   entry;
+    bg_kind_e                   bg_kind;
+  } home_op_t;
+
+  // Media op, home pipeline to dispatch
+  typedef struct packed {
+    logic [TrackerIndexW-1:0] entry;
+    logic [HostW-1:0]         host;
+    logic [TagW-1:0]          tag;
+    logic                     write;
+    logic                     background;
+    logic                     poison;
+    logic [LocalLineW-1:0]    line;
+  } disp_op_t;
+
+  // Forwarded read, tracker to data buffers
+  typedef struct packed {
+    logic [TrackerIndexW-1:0] source;
+    logic [HostW-1:0]         host;
+    logic [TagW-1:0]          tag;
+  } fwd_op_t;
+
   // Way count from its code
   function automatic int unsigned ways_count(ways_e code);
     case (code)

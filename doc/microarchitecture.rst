@@ -1,0 +1,173 @@
+Lena-PMC microarchitecture
+==========================
+
+This document fixes the boundaries between the units of Lena-PMC. The
+externally visible behaviour is in the interface specification
+(``doc/interface.rst``). The payload types named here are the packed structs of
+``rtl/lpc_pkg.sv``.
+
+Unit map
+--------
+
+The top level (``lpc_top``) contains one reset synchronizer and the units
+below. Every unit runs on ``clk`` and takes the synchronized active-low reset.
+
+============================ ========== ===========================================
+Unit                         Instances  Job
+============================ ========== ===========================================
+``lpc_host_port``            per host   credits, tag table, response egress, BIREQ
+                                        egress, BIRSP ingress
+``lpc_addr_decode``          per host   forward decode, decode-miss responses,
+                                        decoder commit, reverse decode
+``lpc_req_xbar``             one        per-(host, home) request and BIRSP FIFOs
+``lpc_rsp_xbar``             one        per-(home, host) NDR, DRS and BIREQ FIFOs
+``lpc_home``                 per media  pipeline, firewall bank, tracker, dispatch,
+                                        data buffers, response stage
+``lpc_regs``                 one        APB completer and register file
+``lpc_mailbox``              one        mailbox command sequencing
+``lpc_capacity``             one        master extent table, configuration ops
+``lpc_sanitize``             one        zero writes of released extents
+``lpc_ras``                  one        error-record FIFO and drop counter
+============================ ========== ===========================================
+
+Signal names follow ``source_destination_meaning``. Arrays over hosts are
+indexed ``[h]`` and arrays over homes ``[m]``, both packed, lowest index first.
+
+Home boundary
+-------------
+
+Each ``lpc_home`` connects to the crossbars and to the configuration units with
+the signals below. A head is valid while a FIFO is not empty, and the consumer
+pops it with a one-cycle pulse.
+
+================================ ====== ============================== =========================================
+Signal                           Dir    Type                           Meaning
+================================ ====== ============================== =========================================
+``xbar_home_req_valid[h]``       in     logic                          request FIFO head of host h is valid
+``xbar_home_req[h]``             in     ``dec_req_t``                  request FIFO head of host h
+``home_xbar_req_pop[h]``         out    logic                          pop the head of host h
+``xbar_home_birsp_valid[h]``     in     logic                          BIRSP FIFO head of host h is valid
+``xbar_home_birsp[h]``           in     ``birsp_msg_t``                BIRSP FIFO head of host h
+``home_xbar_birsp_pop[h]``       out    logic                          pop the BIRSP head of host h
+``home_xbar_ndr_valid``          out    logic                          NDR transfer this cycle
+``home_xbar_ndr``                out    ``ndr_msg_t``                  NDR, routed by its host field
+``xbar_home_ndr_ready[h]``       in     logic                          room for one NDR to host h
+``home_xbar_drs_valid``          out    logic                          DRS transfer this cycle
+``home_xbar_drs``                out    ``drs_msg_t``                  DRS, routed by its host field
+``xbar_home_drs_ready[h]``       in     logic                          room for one DRS to host h
+``home_xbar_bireq_valid``        out    logic                          BIREQ transfer this cycle
+``home_xbar_bireq``              out    ``bireq_msg_t``                BIREQ, routed by its host field
+``xbar_home_bireq_ready[h]``     in     logic                          room for one BIREQ to host h
+``cap_home_cfg_valid``           in     logic                          configuration op offered
+``cap_home_cfg``                 in     ``cfg_op_t``                   configuration op
+``home_cap_cfg_ready``           out    logic                          op taken this cycle
+``home_cap_drain_valid``         out    logic                          a release snapshot has drained
+``home_cap_drain_extent``        out    extent index                   the extent whose snapshot drained
+``san_home_bg_valid``            in     logic                          background op offered
+``san_home_bg``                  in     ``bg_op_t``                    background op
+``home_san_bg_ready``            out    logic                          op taken this cycle
+``home_san_done_valid``          out    logic                          a background op completed
+``home_san_done``                out    ``bg_done_t``                  its completion
+``regs_home_weight[h]``          in     logic [3:0]                    dispatch weight of host h, 0 counts as 1
+``home_ras_err_valid[1:0]``      out    logic                          error record pulses, pipeline and media
+``home_ras_err[1:0]``            out    ``err_rec_t``                  error records
+``home_regs_corrected``          out    logic                          a read returned RUSER corrected
+================================ ====== ============================== =========================================
+
+The ready flags toward the home are registered and do not depend on the valid
+they answer, so the response stage can pick a host whose flag is set without a
+combinational loop. A transfer happens in every cycle that valid is high, and
+the home never raises valid for a host whose ready flag is low.
+
+Host-side boundary
+------------------
+
+The crossbars, the host ports and the decoders are built together, so their
+mutual signals are internal to the host side. The host side meets the other
+units here.
+
+============================== ====== ============================== ============================================
+Signal                         Dir    Type                           Meaning
+============================== ====== ============================== ============================================
+``cap_port_init_done``         in     logic                          tables initialized, host ports may return
+                                                                     their first credits
+``regs_dec_cfg_valid[h]``      in     logic                          decoder command for host h, one-cycle pulse
+``regs_dec_cfg[h]``            in     ``dec_cfg_t``                  commit or uncommit with the decoder fields
+``dec_regs_cfg_done[h]``       out    logic                          command finished, one-cycle pulse
+``dec_regs_cfg_status[h]``     out    ``dec_status_e``               result, valid with done
+``port_ras_err_valid[h]``      out    logic                          tag error record pulse
+``port_ras_err[h]``            out    ``err_rec_t``                  tag error record
+``dec_ras_err_valid[h]``       out    logic                          decode-miss record pulse
+``dec_ras_err[h]``             out    ``err_rec_t``                  decode-miss record
+============================== ====== ============================== ============================================
+
+A decoder command is issued only while no other command to the same host is
+running. Commit checks run against the decoders of that host that are
+committed. An uncommit always succeeds at the decoder. The checks that depend
+on extent state (a shared extent that is not FREE inside the decoder's range)
+are done by ``lpc_regs`` with ``lpc_capacity`` before the uncommit is sent.
+
+Error records
+-------------
+
+``lpc_ras`` has one input register per producer. The producer pulses valid
+with the record and never waits. The producer order at ``lpc_ras`` is host
+ports ``0 .. NUM_HOSTS-1``, decoders ``NUM_HOSTS .. 2*NUM_HOSTS-1``, home
+pipelines ``2*NUM_HOSTS + m`` and home media sides
+``2*NUM_HOSTS + NUM_MEDIA + m``.
+
+Reset
+-----
+
+``lpc_reset_sync`` in the top level releases the synchronized reset two clock
+edges after ``rst_n`` rises. ``lpc_capacity`` raises ``cap_port_init_done``
+when its table walk has finished (at once after reset with FEATURE_DC off),
+and every host port then returns its initial credits.
+
+Home internals
+--------------
+
+``lpc_home`` contains the pipeline side (``lpc_home_arb``, ``lpc_home_pipe``,
+``lpc_firewall``, ``lpc_tracker``) and the media side
+(``lpc_media_dispatch``, ``lpc_data_buf``, ``lpc_home_rsp``). ``HOME_ENTRIES``
+is ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, and a tracker
+index is ``TrackerIndexW`` bits wide with the unused high bits zero.
+
+The two sides meet with these signals.
+
+=================================== ====== ================= ====================================================
+Signal                              Dir    Type              Meaning
+=================================== ====== ================= ====================================================
+``pipe_disp_valid``                 p to m logic             enqueue a media op, one per cycle at most
+``pipe_disp``                       p to m ``disp_op_t``     the op, queued by host and kind
+``pipe_wbuf_valid``                 p to m logic             write a write-buffer slot
+``pipe_wbuf_entry``                 p to m tracker index     slot, equal to the tracker entry
+``pipe_wbuf_data``                  p to m 512 bits          line data
+``pipe_wbuf_mask``                  p to m 64 bits           byte mask, all ones for a full write
+``trk_fwd_valid``                   p to m logic             forward a write-buffer slot to a read
+``trk_fwd``                         p to m ``fwd_op_t``      source slot, host and tag of the read
+``buf_trk_fwd_done_valid``          m to p logic             the forwarded data has been read
+``buf_trk_fwd_done_entry``          m to p tracker index     source slot that was read
+``disp_trk_rd_done_valid``          m to p logic             a read's R data is in the read buffer
+``disp_trk_rd_done_entry``          m to p tracker index     its tracker entry
+``disp_trk_wr_done_valid``          m to p logic             a write's B response arrived
+``disp_trk_wr_done_entry``          m to p tracker index     its tracker entry
+``disp_trk_wr_done_error``          m to p logic             BRESP was SLVERR or DECERR
+``pipe_rsp_ndr_valid``              p to m logic             local NDR (write completion or denial)
+``pipe_rsp_ndr``                    p to m ``ndr_msg_t``     the NDR
+``pipe_rsp_drs_valid``              p to m logic             local DRS with zero data and poison (denial)
+``pipe_rsp_drs``                    p to m ``drs_msg_t``     the DRS, data field zero
+``rsp_pipe_ndr_ready[h]``           m to p logic             room for a local NDR to host h, registered
+``rsp_pipe_drs_ready[h]``           m to p logic             room for a local DRS to host h, registered
+``pipe_rsp_load``                   p to m 2 bits            load level from tracker occupancy
+=================================== ====== ================= ====================================================
+
+Each media op has exactly one completion. A read completes through
+``disp_trk_rd_done`` when its R data, host, tag and poison are in the read
+buffer, and the response stage then sends its DRS without further help from
+the tracker. A write completes through ``disp_trk_wr_done``, and the tracker
+then sends its NDR through ``pipe_rsp_ndr`` (poisoned when the B response was
+an error) or, for a background zero write, its ``home_san_done``. A
+forwarding source slot stays allocated until ``buf_trk_fwd_done`` names it, so
+a later write cannot overwrite the slot before the forwarded read has copied
+it.

@@ -1,0 +1,433 @@
+Lena-PMC interface specification
+================================
+
+Lena-PMC is a pooled-memory controller for a type-3 memory expander. It joins
+``NUM_HOSTS`` host ports to ``NUM_MEDIA`` AXI4 media ports and lets the hosts
+share the DRAM behind the media ports. Every host sees memory through its own
+address decoders, and every access is checked against the extent table before
+it reaches media. The block runs on one clock (``clk``, 360 MHz in the ASAP7
+reference flow) with one active-low asynchronous reset (``rst_n``).
+
+This document describes what you see at the ports and registers. It is the
+reference for the testbench and for software. The internal structure is in the
+microarchitecture document.
+
+Parameters
+----------
+
+============================ ========= ===================================================
+Parameter                    Default   Legal values
+============================ ========= ===================================================
+``NUM_HOSTS``                4         1 to 8
+``NUM_MEDIA``                8         1 to 16
+``TRACKER_ENTRIES``          512       64 to 2048, shared equally among the homes, at
+                                       least 8 per home
+``SF_ENTRIES``               65536     4096 to 131072
+``NUM_DECODERS``             8         1 to 8 per host
+``MEDIA_EXTENTS``            256       power of two, 16 to 1024 per media port
+``EXTENT_SHIFT``             28        14 to 28, the extent is 2^EXTENT_SHIFT bytes
+``MEDIA_ID_WIDTH``           4         2 to 8
+``REQ_CREDITS``              16        8 to 64 REQ credits advertised per host
+``XBAR_DEPTH``               2         1 to 8, per-(host, home) request FIFO depth
+``READ_BUF_SLOTS``           64        8 to 256 reads in flight per media port
+``FEATURE_SF``               1         0 or 1, needs ``FEATURE_DC``
+``FEATURE_DC``               1         0 or 1
+``FEATURE_SCRUB``            1         0 or 1
+``FEATURE_QOS_REG``          1         0 or 1
+============================ ========= ===================================================
+
+A parameter outside its range stops elaboration with an error. The minimal
+build sets the four ``FEATURE_`` parameters to 0. The address width of a media
+port is ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the
+default build.
+
+Ports
+-----
+
+Every port is sampled on the rising edge of ``clk``. The host ports are arrays
+indexed by host, and the media ports are arrays indexed by media port.
+
+=========================== ====== ======================= =============================================
+Port                        Dir    Width or type           Description
+=========================== ====== ======================= =============================================
+``clk``                     in     1                       clock
+``rst_n``                   in     1                       asynchronous reset, active low
+``host_req_valid[h]``       in     1                       REQ transfer from host h
+``host_req[h]``             in     ``host_req_t``          REQ payload
+``host_req_credit[h]``      out    1                       one REQ credit returned to host h
+``host_ndr_valid[h]``       out    1                       NDR transfer to host h
+``host_ndr[h]``             out    ``host_ndr_t``          NDR payload
+``host_ndr_credit[h]``      in     1                       one NDR credit returned by host h
+``host_drs_valid[h]``       out    1                       DRS transfer to host h
+``host_drs[h]``             out    ``host_drs_t``          DRS payload
+``host_drs_credit[h]``      in     1                       one DRS credit returned by host h
+``host_bireq_valid[h]``     out    1                       BIREQ transfer to host h
+``host_bireq[h]``           out    ``host_bireq_t``        BIREQ payload
+``host_bireq_credit[h]``    in     1                       one BIREQ credit returned by host h
+``host_birsp_valid[h]``     in     1                       BIRSP transfer from host h
+``host_birsp[h]``           in     ``host_birsp_t``        BIRSP payload
+``host_birsp_credit[h]``    out    1                       one BIRSP credit returned to host h
+``media_aw*[m]``            out    AXI4                    write address (``awid``, ``awaddr``,
+                                                           ``awlen``, ``awsize``, ``awburst``,
+                                                           ``awvalid``, ``awready`` in)
+``media_w*[m]``             out    AXI4                    write data (``wdata`` 512, ``wstrb`` 64,
+                                                           ``wlast``, ``wuser`` 1, ``wvalid``,
+                                                           ``wready`` in)
+``media_b*[m]``             in     AXI4                    write response (``bid``, ``bresp``,
+                                                           ``bvalid``, ``bready`` out)
+``media_ar*[m]``            out    AXI4                    read address (``arid``, ``araddr``,
+                                                           ``arlen``, ``arsize``, ``arburst``,
+                                                           ``arvalid``, ``arready`` in)
+``media_r*[m]``             in     AXI4                    read data (``rid``, ``rdata`` 512,
+                                                           ``rresp``, ``rlast``, ``ruser`` 2,
+                                                           ``rvalid``, ``rready`` out)
+``apb_*``                   in/out APB4                    configuration port, 16-bit byte address,
+                                                           32-bit data
+``irq``                     out    1                       level interrupt, see Registers
+=========================== ====== ======================= =============================================
+
+Host channel payloads
+---------------------
+
+The payload types are packed structs of ``lpc_pkg``. Fields are listed from
+the most significant end.
+
+``host_req_t``
+
+=========== ===== ====================================================================
+Field       Bits  Meaning
+=========== ===== ====================================================================
+``opcode``  2     ``OP_RD`` 0 read, ``OP_WR`` 1 full-line write, ``OP_WRP`` 2 partial
+                  write, 3 reserved
+``meta``    2     for RD: ``META_NC`` 0, ``META_S`` 1, ``META_E`` 2; for WR and WRP:
+                  ``META_NC`` 0, ``META_WB`` 3 (writeback)
+``addr``    46    host physical address bits 51 to 6 (one 64-byte line)
+``tag``     12    transaction tag, unique among the host's outstanding requests
+``mask``    64    byte enables for WRP, bit i enables byte i; ignored otherwise
+``data``    512   write data, byte i in bits 8i+7 to 8i; ignored for RD
+=========== ===== ====================================================================
+
+``host_ndr_t`` holds ``tag`` (12), ``poison`` (1) and ``load`` (2).
+``host_drs_t`` holds ``tag``, ``poison``, ``load`` and ``data`` (512).
+``host_bireq_t`` holds ``addr`` (46, HPA bits 51 to 6) and ``id`` (8, the BI
+id). ``host_birsp_t`` holds ``id`` (8), ``dirty`` (1), ``poison`` (1) and
+``data`` (512, meaningful when dirty).
+
+Credits
+-------
+
+Every channel uses credit return. The sender may transfer only while it holds
+a credit, and each transfer spends one. The receiver returns at most one
+credit per cycle by raising its credit wire for one cycle. Both counts are
+zero at reset.
+
+================ ============ ==================================================
+Channel          Receiver     Credits
+================ ============ ==================================================
+REQ              device       ``REQ_CREDITS`` per host
+BIRSP            device       4 per host
+NDR              host         chosen by the host, 1 to 64
+DRS              host         chosen by the host, 1 to 64
+BIREQ            host         chosen by the host, 1 to 64
+================ ============ ==================================================
+
+The device returns its initial REQ and BIRSP credits one per cycle once it
+has left reset and initialized its tables (see Reset). After that, it returns
+a REQ credit for each request it takes out of its ingress buffer, including a
+request it drops. The host returns its initial NDR, DRS and BIREQ credits once
+it has seen ``rst_n`` high, and must return a credit for every response it
+takes. The device sends at most one NDR, one DRS and one BIREQ per host per
+cycle. With at least 8 REQ credits and 64 tags in flight, a host can issue one
+request per cycle without a stall, and the default build advertises 16.
+
+Requests and responses
+----------------------
+
+Each request gets exactly one response: a DRS for a read, an NDR for a write.
+A denied or failed request gets its response with ``poison`` set (a DRS with
+zero data for a read). The only exception is a request whose tag is still
+outstanding at that host: it is dropped, its credit is returned, no response
+is sent and an error record is logged, and the earlier request with that tag
+is not affected. A tag becomes outstanding when the REQ transfer happens and
+free in the cycle its response is sent. Responses come back in any order.
+
+========================= ====================================== ====================
+Request                   Outcome                                Error record
+========================= ====================================== ====================
+read, allowed             DRS with the line, poison from media   on media poison
+write, allowed            NDR after media accepted the write     on a write error
+any, decode miss          DRS zero and poison, or NDR poison     ``ERR_DECODE_MISS``
+opcode 3                  NDR poison                             ``ERR_BAD_OPCODE``
+any, denied by firewall   DRS zero and poison, or NDR poison     ``ERR_DENIED``
+tag outstanding           dropped, no response                   ``ERR_TAG_DUPLICATE``
+========================= ====================================== ====================
+
+A meta value that is not defined for the opcode is taken as ``META_NC``. A
+partial write changes only the bytes whose mask bit is set. A write carries
+no poison from the host. The device sets ``wuser`` (poison) only on a write of
+data that arrived poisoned in a dirty BIRSP.
+
+Poison on a read is set when media returns ``ruser[0]`` (poison) or
+``rresp`` of SLVERR or DECERR. A write whose ``bresp`` is SLVERR or DECERR
+completes with a poisoned NDR. ``ruser[1]`` (corrected) changes nothing at
+the host and is counted per media port.
+
+The ``load`` field of every NDR and DRS is the serving home's load level, 0
+(light) to 3 (heavy), taken from tracker and queue occupancy at one half,
+three quarters and seven eighths of capacity. Locally answered requests carry
+0. The field is advisory, and a test may only rely on it being 0 when the
+device is idle.
+
+Address decode
+--------------
+
+A device physical address (DPA) is a media port and a byte address local to
+that port. Each host has ``NUM_DECODERS`` decoders. A committed decoder maps a
+window of host physical addresses (HPA) onto its target ports.
+
+============== =================================================================
+Field          Meaning
+============== =================================================================
+HPA base       first byte of the window, a multiple of the extent size
+size           window size in bytes, a nonzero multiple of ways x extent size
+DPA base       first local byte on every target port, a multiple of the extent
+               size
+ways           1, 2, 3, 4, 6, 8, 12 or 16 (codes in ``ways_e``)
+granularity    256 B to 16 KB in powers of two (codes in ``gran_e``)
+targets        media port of each way position, up to 16
+============== =================================================================
+
+For an HPA inside the window:
+
+* offset = HPA - base
+* chunk = offset / granularity
+* position = chunk mod ways, row = chunk div ways
+* port = targets[position]
+* local = DPA base + row x granularity + (offset mod granularity)
+
+A commit is refused, with the status code named, when any of these holds:
+base, size or DPA base not aligned to the extent size (``DEC_ST_ALIGN``), size
+zero or not a multiple of ways x extent size or the range
+[DPA base, DPA base + size / ways) past the end of the port (``DEC_ST_SIZE``),
+an undefined way or granularity code (``DEC_ST_WAYS``, ``DEC_ST_GRAN``), a used
+target at or above ``NUM_MEDIA`` (``DEC_ST_TARGET``), a port repeated among the
+used targets (``DEC_ST_REPEAT``), an HPA window overlapping another committed
+decoder of the host (``DEC_ST_OVERLAP_HPA``), or a per-port DPA range
+overlapping that of another committed decoder of the host on a common target
+port (``DEC_ST_OVERLAP_DPA``). These checks keep two HPAs of one host from
+reaching one media line. Decoders of different hosts may overlap freely.
+
+A committed decoder's fields cannot be written. A locked decoder cannot be
+uncommitted until reset (``DEC_ST_LOCKED``). An uncommit is also refused with
+``DEC_ST_SHARED_BUSY`` while the decoder's DPA range on any of its target ports
+contains a shared extent that is not FREE, because the host may still hold
+lines of it that a back-invalidate must reach at the same HPA.
+
+An HPA that no committed decoder of the host contains is a decode miss. The
+host side answers it at once (see Requests and responses).
+
+For a back-invalidate the device maps the DPA back to the host's HPA through
+the committed decoder whose target list holds the port and whose DPA range
+holds the address. The rules above make that decoder unique. If none exists,
+the device does not send the BIREQ, completes the back-invalidate as a clean
+response and logs an error record. The uncommit rule makes this case
+unreachable for a shared extent that is not FREE.
+
+Extents, firewall and sanitize
+------------------------------
+
+Media is divided into extents of 2^EXTENT_SHIFT bytes. The extent index is
+{port, local address bits above EXTENT_SHIFT}, port-major, so there are
+``NUM_MEDIA x MEDIA_EXTENTS`` extents. Each extent has a state, a host mask
+and a shared bit.
+
+=============== ==================================================================
+State           Meaning
+=============== ==================================================================
+FREE            zeroed and unowned, ADD_EXTENT may give it to hosts
+ALLOCATED       the hosts in its mask may access it
+RELEASING       the mask is cleared, requests accepted earlier are draining
+SANITIZING      every line is being zeroed, or is queued to be
+=============== ==================================================================
+
+Every request to an extent is checked by its home. A request is allowed when
+the extent is ALLOCATED and the requesting host is in the mask. Anything else
+is denied with a poisoned response and an ``ERR_DENIED`` record, and no media
+access happens. With ``FEATURE_DC`` = 0 there is no extent table, and every
+request that hits a decoder is allowed.
+
+The mailbox commands are:
+
+* ADD_EXTENT (first, count, host mask, shared): every extent in
+  [first, first + count) must be FREE. The mask must be nonzero and name only
+  hosts below ``NUM_HOSTS``, and shared must be 1 when the mask names more than
+  one host. The extents become ALLOCATED. The command completes after every
+  home has applied the new mask, so a request sent after software has seen the
+  completion is checked against it.
+* RELEASE_EXTENT (first, count): every extent in the range must be ALLOCATED.
+  The extents become RELEASING, and the command completes after every home has
+  cleared the mask, so every later request is denied. Requests that passed the
+  check earlier complete normally, including reads still in flight at media.
+  When they have drained, the extent becomes SANITIZING, every line is written
+  with zeros, and after the last write response it becomes FREE and sets the
+  sanitize-done interrupt status bit. The shared bit is kept until FREE.
+* GET_EXTENT (index): returns the state, mask and shared bit.
+
+A command that names an extent outside the table, has a bad argument, or finds
+any extent of its range in the wrong state changes nothing and returns an
+error code. With ``FEATURE_DC`` = 0 every extent command returns
+``MB_RC_UNSUPPORTED``.
+
+Zero writes run at background priority. A background op that has waited 32
+cycles takes the next slot at its home, so zeroing always progresses. A 256 MB
+extent is 4M lines, so zeroing one takes at least 4M cycles at its home.
+
+Media ports
+-----------
+
+Each media port is an AXI4 manager with 512-bit data. Every transfer is one
+beat: ``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1. The address is
+the port-local byte address of the line. ``WSTRB`` is the byte mask of the
+write (all ones for a full write and for zero writes). The device follows the
+AXI4 handshake rules on all five channels and accepts any amount of
+backpressure. It has up to ``READ_BUF_SLOTS`` reads outstanding per port, uses
+IDs 0 to 2^MEDIA_ID_WIDTH - 1, and relies only on the AXI4 ordering of
+responses with the same ID. It raises ``bready`` and ``rready`` for every
+outstanding transfer.
+
+The tests use a media model in which a line's poison is set by the test and
+stays until a write with all 64 strobes set clears it, and a partial write
+leaves it set.
+
+Reset
+-----
+
+``rst_n`` takes effect at once when it falls. Internally it is released two
+clock edges after it rises. Reset discards every transaction in the device
+without a response, clears every credit count, uncommits and unlocks every
+decoder, clears the error FIFO and the interrupt status, and starts the extent
+table walk. The host must treat a reset as the loss of every outstanding
+request and reset its own credit counts. The media ports must be reset with
+the device, because the device forgets every outstanding AXI transfer.
+
+The DRAM keeps its contents through a reset. So the walk marks every extent
+SANITIZING, and every extent is zeroed before it can become FREE again. No
+host can read the data of an earlier owner after a reset.
+
+============ =========================================================================
+Port         First transfer accepted after reset
+============ =========================================================================
+APB          ``apb_pready`` stays low until the internal reset is released; a transfer
+             can complete from the third cycle after ``rst_n`` rises
+REQ, BIRSP   after the device returns the first credit, which happens once the extent
+             table walk has finished (``NUM_MEDIA x MEDIA_EXTENTS`` cycles plus a few;
+             at once with ``FEATURE_DC`` = 0); the READY bit is then set
+NDR, DRS,    the device sends nothing until the host returns credits
+BIREQ
+AXI          the device drives no valid during reset and starts with the first request
+============ =========================================================================
+
+A host may send a REQ in the same cycle it sees its first credit. Extents stay
+SANITIZING until their zeroing is done, so requests to them are denied until
+software has added them again.
+
+Ordering and races
+------------------
+
+The home of a DPA is the single point that orders all requests to it. It
+serves the requests to one line one at a time in the order they reach it.
+
+==================================== ================================================================
+Case                                 Outcome
+==================================== ================================================================
+one host, one line                   Requests are served in the order the host sent them. A read
+                                     returns the data of the host's latest earlier write to the line,
+                                     merged byte by byte for partial writes.
+two hosts, one line                  The home picks a serial order, and which host's request comes
+                                     first is free. Every read returns the latest write before it in
+                                     that order.
+read after a full write              The read returns the written data. It may be forwarded from the
+                                     write buffer before media acknowledges the write.
+read after a partial write           The read returns the merged line, read from media after the write
+                                     is acknowledged.
+responses                            Their order is free, even on one line. A read's DRS may leave
+                                     before the NDR of an earlier write it was forwarded from.
+access racing ADD_EXTENT             Requests checked before the home applied the mask are denied, later
+                                     ones allowed. Which side a request in flight during the command
+                                     falls on is free.
+access racing RELEASE_EXTENT         Requests checked before the home cleared the mask complete
+                                     normally, later ones are denied. Which side a request in flight
+                                     falls on is free.
+access racing a decoder write or     The request is decoded with the decoder before or after the
+commit                               change, and which one is free.
+BI racing the host's own read        The host answers the BI at once (see Back-invalidate). The data of
+                                     the fill is used once and not cached.
+BI racing the host's own writeback   The host answers dirty with the writeback's data. The writeback
+                                     then reaches the home as stale and completes with an NDR and no
+                                     media write.
+zero write racing a former owner     Requests accepted before the release drain before zeroing starts.
+                                     A writeback from a former owner after the release is denied.
+duplicate tag                        The second request is dropped and the first is unaffected.
+==================================== ================================================================
+
+Back-invalidate
+---------------
+
+Lines of shared extents are tracked by a snoop filter at their home. Before a
+host gets exclusive ownership or a write completes, every other holder of the
+line is invalidated with a BIREQ, and the BI completes when its BIRSP arrives.
+A host that follows the rules below can never deadlock the device, because
+the BI completion never waits on the REQ channel.
+
+* A host answers every BIREQ without waiting on any of its own requests.
+* A line held modified answers dirty with its data. A line held shared,
+  exclusive clean or not at all answers clean. A line with a writeback sent
+  but not yet completed answers dirty with that writeback's data.
+* After answering, the host holds the line invalid.
+* A host sends no new request to a line while its writeback to that line is
+  outstanding.
+* A fill whose line got a BIREQ while the read was outstanding is used once
+  and not cached.
+* A host may drop a clean line silently.
+* A host always returns NDR, DRS and BIREQ credits, whatever it is waiting
+  for.
+* After a reset of the device, a host holds no line of the device.
+
+The device always accepts a BIRSP, because every outstanding BI has a slot.
+The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
+the device sends no BIREQ, a shared extent is served like a private one, and
+BIRSP credits are still returned.
+
+Error records
+-------------
+
+Every unit that sees an error logs a record with its source, type, host, tag,
+media port and address (the HPA for decode misses, the port-local byte address
+otherwise). Records go into a 32-entry FIFO read over APB. Each producer has a
+one-record register. A record that finds its register still full, or is
+drained into a full FIFO, increments the drop counter. The datapath never
+waits for an error record.
+
+Performance
+-----------
+
+These are the required figures. The measured values are in the README, each
+with the make target that measured it.
+
+============================================== ===========================================
+Figure                                         Requirement
+============================================== ===========================================
+host REQ to media AR, uncontended private read at most 8 cycles
+media R to host DRS, uncontended               at most 5 cycles
+conflict-free shared read                      at most 2 cycles more
+read throughput, 4 hosts, 8 ways at 256 B,     at least 3.6 lines per cycle
+40-cycle media, random private reads
+the same with a 2:1 read-to-write mix          at least 3.2 lines per cycle
+============================================== ===========================================
+
+Cycles are counted from the cycle in which ``host_req_valid`` is high to the
+cycle in which ``media_arvalid`` is first high, and from the cycle of the R
+handshake to the cycle in which ``host_drs_valid`` is high.
+
+Registers
+---------

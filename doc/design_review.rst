@@ -1,0 +1,191 @@
+Design review
+=============
+
+The plan of Lena-PMC was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through the plan and reported only the
+faults they could show. A second review later read the plan and the
+requirements again. The tables keep each failing case, its severity, the fix
+and the test or run that covers it. A row whose cover is "none yet" has no
+test that shows the case on the design.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Host g holds X dirty and sends a writeback. A write to X by h sends a BI
+       to g, g answers dirty with the writeback's data, and the writeback
+       arrives afterwards. The writeback's NDR waited for a BI response that
+       had already been used, and a read chained behind it was forwarded stale
+       data.
+     - Lost response, hang, data corruption
+     - Writebacks chain like every request. At its turn a writeback is written
+       only if its host is still the exclusive owner, otherwise it completes
+       with an NDR and no media write. A writeback is never a forwarding
+       source.
+     - Message model (``make model``). No RTL test yet, the snoop filter is
+       not built.
+   * - 2
+     - Host a writes X (W1 waiting), reads X (R1, forwarded and freed) and
+       writes X again (W2). W2 waited for R1's R data, which never comes, or
+       raced W1 to media under another ID.
+     - Deadlock or data corruption
+     - Release points per entry type. A forwarded read releases its successor
+       at the release point of its source write.
+     - none yet
+   * - 3
+     - Host k holds X exclusive. A write to X by g waits on a BI to k. An RD E
+       by h behind it was forwarded at once and became exclusive while k still
+       had write permission.
+     - Single-writer breach
+     - A read behind a full write is forwarded only after the write has
+       finished its BI phase, and makes its own snoop-filter decision first.
+     - Pipeline model (``make model``). No RTL test yet.
+   * - 4
+     - A new line Y evicts V, held dirty by g. The dirty BI data of V was
+       applied to the entry of Y, and V's data never reached media.
+     - Data corruption
+     - An eviction gets its own tracker entry from a reserve. It heads V's
+       chain and writes the dirty data to V.
+     - Pipeline model (``make model``). No RTL test yet.
+   * - 5
+     - A write to X is compared against tail entry A at P0 and P1. A releases
+       or is freed before the link at P2, so nothing wakes the write, or it
+       links to a reused index.
+     - Hang or misordering
+     - P2 sees the tail's release and free events since the compare, and an op
+       whose tail is gone starts at once.
+     - none yet
+   * - 6
+     - Releasing a shared extent cleared its shared bit, so sanitize writes
+       skipped the snoop filter and the old owner's exclusive copy survived
+       into the next tenant.
+     - Isolation breach
+     - Release clears only the host mask and keeps the shared bit until FREE.
+       Sanitize ops take the snoop-filter path.
+     - none yet
+   * - 7
+     - A crossing writeback reaches the home after its host's dirty BI
+       response because the host's FIFO or quota held it back.
+     - Lost response
+     - Covered by the fix of finding 1.
+     - Message model (``make model``).
+   * - 8
+     - An eviction of X sends a BI to g while g's writeback is in flight. The
+       writeback was written, the way freed, h wrote X, and g's dirty BI data
+       then overwrote h's.
+     - Data corruption
+     - The eviction entry heads X's chain, so the writeback is processed after
+       the BI and found stale.
+     - Message model (``make model``).
+   * - 9
+     - An absorbed writeback served as a forwarding source and a later read
+       missed a newer write.
+     - Data corruption
+     - Covered by the fix of finding 1.
+     - Message model (``make model``).
+   * - 10
+     - Two decoders of one host map two HPAs to one media line, or one decoder
+       repeats a port. A BI reaches only one of the two copies, and a write
+       through one alias overwrites the other.
+     - Data corruption
+     - Commit rejects repeated targets and overlapping per-port DPA ranges
+       among the host's committed decoders.
+     - none yet
+   * - 11
+     - With a single read-write snoop-filter port every shared op used it
+       twice, so shared streams ran at half rate and a burst added 4 cycles to
+       a conflict-free shared read.
+     - Target miss
+     - The snoop-filter RAM is 1R1W, and only an op whose set an older op is
+       about to write stalls.
+     - none yet, the snoop filter is not built
+   * - 12
+     - Four hosts offering 1.2 ops per cycle to one home kept the host source
+       eligible every cycle, so background ops never ran.
+     - Missed bound
+     - A background op that has waited 32 cycles takes the next slot at the
+       home and dispatch arbiters.
+     - none yet
+   * - 13
+     - A read held its entry from P2 to the DRS, so 64 entries per home gave
+       at most 49 reads in flight against the required 64.
+     - Target miss
+     - A read frees its entry when its R data is in the read buffer, whose
+       slot holds host, tag and poison until the DRS.
+     - none yet
+   * - 14
+     - With random 8-way traffic a home stalled for about 27 cycles fills a
+       host's depth-2 FIFO and blocks that host at every home.
+     - Lesser, no target failed
+     - The plan's claim is corrected. The FIFO depth is a parameter, and the
+       throughput and isolation tests measure the effect.
+     - none yet
+   * - 15
+     - Two ports return poison in the same cycle. The single-write error FIFO
+       kept one record and lost the other without counting it.
+     - Lost error record
+     - One record register per producer, drained round robin, and a drop
+       counter for a record that finds its register or the FIFO full.
+     - none yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A reset while the DRAM keeps its contents made every extent FREE again,
+       so ADD_EXTENT could give an extent with an earlier owner's data to a new
+       host, also in the middle of a release or a sanitize.
+     - Isolation breach
+     - The reset walk marks every extent SANITIZING, and every extent is zeroed
+       before it becomes FREE.
+     - none yet
+   * - 2
+     - A read served from dirty BI data released its successor when its data
+       reached the read buffer, while the media write of that data was still
+       outstanding, so the next read could fetch the older media value.
+     - Data corruption
+     - A read that received dirty BI data releases its successor, and frees its
+       entry and write-buffer slot, only after the B response of that write.
+     - Pipeline model (``make model``). Snoop-filter test plan.
+   * - 3
+     - Uncommitting a decoder while its host still caches lines of a shared
+       extent leaves no HPA for the back-invalidate of the sanitize, which then
+       hangs, or sends the BI to a moved HPA and loses dirty data.
+     - Hang or data loss
+     - An uncommit is refused while the decoder's DPA range contains a shared
+       extent that is not FREE.
+     - none yet
+   * - 4
+     - A snoop-filter eviction headed the victim's chain and wrote the victim's
+       dirty data while an older write to the victim was still outstanding
+       under another AXI ID, so media could keep the older data.
+     - Data corruption
+     - A way is not chosen as a victim while its line has an unreleased tracker
+       entry. Parked entries wake when that condition clears.
+     - Pipeline model (``make model``). Snoop-filter test plan.
+   * - 5
+     - A forwarded read waited for the single write-buffer read port while its
+       source write completed and its slot was reused, so the read returned
+       another write's data.
+     - Data corruption
+     - A write's entry and slot stay allocated until every read forwarded from
+       it has copied the data.
+     - none yet

@@ -1,0 +1,134 @@
+// Host port checker
+
+module lpc_host_port_chk
+  import lpc_pkg::*;
+#(
+  parameter int unsigned NUM_MEDIA   = 8,
+  parameter int unsigned REQ_CREDITS = 16,
+  localparam int unsigned ReqCountW  = $clog2(REQ_CREDITS + 1),
+  localparam int unsigned BirspDepth = 4,
+  localparam int unsigned BirspLevelW = $clog2(BirspDepth + 1)
+) (
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic [HostW-1:0]       host_id,
+  input logic                   cap_port_init_done,
+  input logic                   host_req_valid,
+  input logic                   host_req_credit,
+  input logic                   host_birsp_valid,
+  input logic                   host_birsp_credit,
+  input logic                   in_valid_q,
+  input logic [ReqCountW-1:0]   req_fifo_level,
+  input logic [ReqCountW-1:0]   req_owed_q,
+  input logic [BirspLevelW-1:0] birsp_fifo_level,
+  input logic [BirspLevelW-1:0] birsp_owed,
+  input logic                   port_dec_req_valid,
+  input logic                   dec_port_req_ready,
+  input logic                   dec_port_ndr_valid,
+  input logic                   dec_port_drs_valid,
+  input logic                   ndr_send,
+  input logic                   drs_send,
+  input ndr_msg_t               ndr_pick,
+  input drs_msg_t               drs_pick,
+  input logic [NUM_MEDIA-1:0]   port_xbar_ndr_pop,
+  input logic [NUM_MEDIA-1:0]   port_xbar_drs_pop,
+  input logic [NUM_MEDIA-1:0]   xbar_port_ndr_valid,
+  input logic [NUM_MEDIA-1:0]   xbar_port_drs_valid,
+  input logic                   port_xbar_birsp_valid,
+  input birsp_msg_t             port_xbar_birsp,
+  input logic [NUM_MEDIA-1:0]   xbar_port_birsp_full
+);
+
+  logic [ReqCountW-1:0]   host_req_credits_q;
+  logic [BirspLevelW-1:0] host_birsp_credits_q;
+  logic [MaxMedia-1:0]    birsp_full_ext;
+
+  // Track the credits the host holds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_req_credits_q   <= '0;
+      host_birsp_credits_q <= '0;
+    end else begin
+      host_req_credits_q   <= host_req_credits_q + ReqCountW'(host_req_credit) -
+                              ReqCountW'(host_req_valid);
+      host_birsp_credits_q <= host_birsp_credits_q + BirspLevelW'(host_birsp_credit) -
+                              BirspLevelW'(host_birsp_valid);
+    end
+  end
+
+  // Keep host credits between zero and the advertised count
+  a_req_credit_used : assert property (@(posedge clk) disable iff (!rst_n)
+    host_req_valid |-> (host_req_credits_q != '0))
+  else $error("%m: REQ without a credit");
+
+  a_req_credit_range : assert property (@(posedge clk) disable iff (!rst_n)
+    host_req_credits_q <= ReqCountW'(REQ_CREDITS))
+  else $error("%m: host holds %0d REQ credits", host_req_credits_q);
+
+  a_birsp_credit_used : assert property (@(posedge clk) disable iff (!rst_n)
+    host_birsp_valid |-> (host_birsp_credits_q != '0))
+  else $error("%m: BIRSP without a credit");
+
+  a_birsp_credit_range : assert property (@(posedge clk) disable iff (!rst_n)
+    host_birsp_credits_q <= BirspLevelW'(BirspDepth))
+  else $error("%m: host holds %0d BIRSP credits", host_birsp_credits_q);
+
+  // Account for every REQ slot
+  a_req_slots : assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(req_owed_q) + 32'(host_req_credits_q) + 32'(in_valid_q) + 32'(req_fifo_level)) ==
+    REQ_CREDITS)
+  else $error("%m: REQ slots lost, owed %0d held %0d buffered %0d", req_owed_q,
+              host_req_credits_q, 32'(in_valid_q) + 32'(req_fifo_level));
+
+  a_birsp_slots : assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(birsp_owed) + 32'(host_birsp_credits_q) + 32'(birsp_fifo_level)) == BirspDepth)
+  else $error("%m: BIRSP slots lost");
+
+  // Return no credit before the tables are ready
+  a_req_credit_init : assert property (@(posedge clk) disable iff (!rst_n)
+    host_req_credit |-> cap_port_init_done)
+  else $error("%m: REQ credit before init done");
+
+  a_birsp_credit_init : assert property (@(posedge clk) disable iff (!rst_n)
+    host_birsp_credit |-> cap_port_init_done)
+  else $error("%m: BIRSP credit before init done");
+
+  // Hold a request offered to decode
+  a_req_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    (port_dec_req_valid && !dec_port_req_ready) |=> port_dec_req_valid)
+  else $error("%m: request withdrawn from decode");
+
+  // Responses belong to this host, one source at a time
+  a_ndr_host : assert property (@(posedge clk) disable iff (!rst_n)
+    ndr_send |-> (ndr_pick.host == host_id))
+  else $error("%m: NDR for host %0d", ndr_pick.host);
+
+  a_drs_host : assert property (@(posedge clk) disable iff (!rst_n)
+    drs_send |-> (drs_pick.host == host_id))
+  else $error("%m: DRS for host %0d", drs_pick.host);
+
+  a_ndr_pop : assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(port_xbar_ndr_pop) && ((port_xbar_ndr_pop & ~xbar_port_ndr_valid) == '0))
+  else $error("%m: bad NDR pop %b", port_xbar_ndr_pop);
+
+  a_drs_pop : assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(port_xbar_drs_pop) && ((port_xbar_drs_pop & ~xbar_port_drs_valid) == '0))
+  else $error("%m: bad DRS pop %b", port_xbar_drs_pop);
+
+  a_local_kind : assert property (@(posedge clk) disable iff (!rst_n)
+    !(dec_port_ndr_valid && dec_port_drs_valid))
+  else $error("%m: local NDR and DRS together");
+
+  // Send BIRSPs only into room
+  always_comb begin
+    birsp_full_ext = '0;
+    birsp_full_ext[NUM_MEDIA-1:0] = xbar_port_birsp_full;
+  end
+
+  a_birsp_room : assert property (@(posedge clk) disable iff (!rst_n)
+    port_xbar_birsp_valid |->
+    ((32'(port_xbar_birsp.id[BiIdW-1-:MediaW]) < NUM_MEDIA) &&
+     !birsp_full_ext[port_xbar_birsp.id[BiIdW-1-:MediaW]]))
+  else $error("%m: BIRSP sent to a full or absent home");
+
+endmodule

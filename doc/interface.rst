@@ -163,7 +163,8 @@ tag outstanding           dropped, no response                   ``ERR_TAG_DUPLI
 ========================= ====================================== ====================
 
 A meta value that is not defined for the opcode is taken as ``META_NC``. A
-partial write changes only the bytes whose mask bit is set. A write carries
+partial write changes only the bytes whose mask bit is set, and the mask of a
+full write is ignored (all 64 bytes are written). A write carries
 no poison from the host. The device sets ``wuser`` (poison) only on a write of
 data that arrived poisoned in a dirty BIRSP.
 
@@ -217,6 +218,13 @@ overlapping that of another committed decoder of the host on a common target
 port (``DEC_ST_OVERLAP_DPA``). These checks keep two HPAs of one host from
 reaching one media line. Decoders of different hosts may overlap freely.
 
+When several checks fail, the status names the first in this order:
+``DEC_ST_LOCKED``, ``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``,
+``DEC_ST_SIZE``, ``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
+``DEC_ST_OVERLAP_DPA``. ``DEC_ST_SIZE`` also covers a window that runs past
+the top of the 52-bit HPA space. A commit takes ``NUM_DECODERS`` + 4 cycles at
+the decoder and an uncommit 2 cycles.
+
 A committed decoder's fields cannot be written. A locked decoder cannot be
 uncommitted until reset (``DEC_ST_LOCKED``). An uncommit is also refused with
 ``DEC_ST_SHARED_BUSY`` while the decoder's DPA range on any of its target ports
@@ -230,8 +238,13 @@ For a back-invalidate the device maps the DPA back to the host's HPA through
 the committed decoder whose target list holds the port and whose DPA range
 holds the address. The rules above make that decoder unique. If none exists,
 the device does not send the BIREQ, completes the back-invalidate as a clean
-response and logs an error record. The uncommit rule makes this case
-unreachable for a shared extent that is not FREE.
+response and logs an ``ERR_DECODE_MISS`` record whose tag field holds the BI id
+and whose address is the port-local byte address. The uncommit rule makes this
+case unreachable for a shared extent that is not FREE.
+
+The BI id carries the home in bits 7 to 4 and the BI slot of that home in bits
+3 to 0. A BIRSP whose id names a home at or above ``NUM_MEDIA`` is dropped and
+its credit returned.
 
 Extents, firewall and sanitize
 ------------------------------
@@ -431,3 +444,240 @@ handshake to the cycle in which ``host_drs_valid`` is high.
 
 Registers
 ---------
+
+The configuration port is an APB4 completer on ``clk``. Addresses are byte
+addresses of 32-bit registers, and ``apb_paddr[1:0]`` is ignored. Every access
+takes one setup and one access cycle with no wait states (``apb_pready`` is
+high in every access cycle). ``apb_pprot`` is ignored. ``apb_pstrb`` is
+honoured: a byte lane whose strobe is low is not written, and for a
+write-one-to-clear or action bit the strobe of its byte must be high.
+
+An access to an address that no table below lists, including a per-host,
+per-port or per-decoder register beyond the build's ``NUM_HOSTS``,
+``NUM_MEDIA`` or ``NUM_DECODERS``, completes with ``apb_pslverr`` high, reads
+zero and writes nothing. A write to a read-only register or field is ignored
+and completes without error. Reserved bits read zero. Two writes also complete
+with ``apb_pslverr`` and are ignored: a write to ``MB_DOORBELL`` while the
+mailbox is busy or not ready, and a write to a decoder ``CONTROL`` register
+while a decoder command of the same host is running.
+
+Access types are RO (read-only), RW (read-write), W1C (write one to clear) and
+WO (write-only, reads zero).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======== ================ ====== ============ ============================================
+Address  Name             Access Reset        Contents
+======== ================ ====== ============ ============================================
+0x0000   ID               RO     0x4C504D43   identity
+0x0004   VERSION          RO     0x00010000   [31:16] major, [15:0] minor
+0x0008   BUILD_SIZE       RO     build        [7:0] NUM_HOSTS, [15:8] NUM_MEDIA,
+                                              [23:16] NUM_DECODERS, [31:24] EXTENT_SHIFT
+0x000C   BUILD_TABLE      RO     build        [15:0] MEDIA_EXTENTS, [31:16] TRACKER_ENTRIES
+0x0010   BUILD_FEATURES   RO     build        [0] FEATURE_SF, [1] FEATURE_DC,
+                                              [2] FEATURE_SCRUB, [3] FEATURE_QOS_REG,
+                                              [11:8] MEDIA_ID_WIDTH
+0x0014   BUILD_SF         RO     build        [31:0] SF_ENTRIES
+0x0018   SCRATCH          RW     0x00000000   [31:0] free for software
+0x001C   STATUS           RO     0x00000000   [0] READY, [1] SANITIZE_BUSY
+0x0020   IRQ_STATUS       W1C    0x00000000   [0] MB_DONE, [1] SANITIZE_DONE,
+                                              [2] ERR_NONEMPTY, [3] ERR_DROP
+0x0024   IRQ_ENABLE       RW     0x00000000   [3:0] one enable per IRQ_STATUS bit
+======== ================ ====== ============ ============================================
+
+``STATUS.READY`` is set when the extent table walk after reset has finished
+(at once with FEATURE_DC off) and stays set until the next reset.
+``STATUS.SANITIZE_BUSY`` is set while any extent is queued for zeroing or being
+zeroed. After a reset every extent is zeroed before it becomes FREE, so
+``SANITIZE_BUSY`` stays set for about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
+cycles.
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. An
+``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. When
+the set event and the clear meet in one cycle, the bit stays set.
+
+=============== ===========================================================
+IRQ_STATUS bit  Set by
+=============== ===========================================================
+MB_DONE         a mailbox command finishing, whatever its return code
+SANITIZE_DONE   an extent becoming FREE after zeroing
+ERR_NONEMPTY    every cycle in which the error-record FIFO is not empty, so
+                a clear takes effect only once the FIFO is empty
+ERR_DROP        an error record being dropped
+=============== ===========================================================
+
+Dispatch weights
+~~~~~~~~~~~~~~~~
+
+One weight set serves every home.
+
+================= ================= ====== ===== ==================================
+Address           Name              Access Reset Contents
+================= ================= ====== ===== ==================================
+0x0100 + 4 h      WEIGHT[h]         RW     0x1   [3:0] dispatch weight of host h,
+                                                 0 counts as 1
+================= ================= ====== ===== ==================================
+
+Mailbox
+~~~~~~~
+
+Software writes ``MB_COMMAND`` and the arguments, then writes 1 to
+``MB_DOORBELL`` bit 0. The mailbox copies the command and arguments at the
+doorbell, so they can be rewritten while a command runs. It sets
+``MB_STATUS.BUSY`` until the command has finished, then writes the return code
+and sets ``IRQ_STATUS.MB_DONE``.
+
+======== ============ ====== ========== ==============================================
+Address  Name         Access Reset      Contents
+======== ============ ====== ========== ==============================================
+0x0200   MB_COMMAND   RW     0x00000000 [7:0] command (``mb_command_e``)
+0x0204   MB_ARG0      RW     0x00000000 [31:0] first extent index (ADD, RELEASE) or
+                                        extent index (GET)
+0x0208   MB_ARG1      RW     0x00000000 [31:0] extent count (ADD, RELEASE)
+0x020C   MB_ARG2      RW     0x00000000 [7:0] host mask (ADD)
+0x0210   MB_ARG3      RW     0x00000000 [0] shared (ADD)
+0x0214   MB_DOORBELL  WO     0x00000000 [0] write 1 to start the command
+0x0218   MB_STATUS    RO     0x00000000 [0] BUSY, [1] READY, [15:8] return code of
+                                        the last command (``mb_rc_e``)
+0x021C   MB_RESULT    RO     0x00000000 GET_EXTENT result: [1:0] state
+                                        (``extent_state_e``), [15:8] host mask,
+                                        [16] shared
+======== ============ ====== ========== ==============================================
+
+``MB_STATUS.READY`` equals ``STATUS.READY``. An extent index is the global
+index ``port * MEDIA_EXTENTS + local extent``, and the table holds
+``NUM_MEDIA * MEDIA_EXTENTS`` extents. Bits of the arguments outside the listed
+fields are ignored.
+
+======================= ====== ===================================================
+Command                 Code   Effect
+======================= ====== ===================================================
+NOP                     0x00   returns OK, changes nothing
+ADD_EXTENT              0x01   every extent of [ARG0, ARG0 + ARG1) goes from FREE
+                               to ALLOCATED with host mask ARG2 and shared ARG3
+RELEASE_EXTENT          0x02   every extent of [ARG0, ARG0 + ARG1) goes from
+                               ALLOCATED to RELEASING, then through SANITIZING to
+                               FREE without further commands
+GET_EXTENT              0x03   MB_RESULT gets the state, host mask and shared bit
+                               of extent ARG0
+======================= ====== ===================================================
+
+The checks are made in the order of the table below, and the first that fails
+gives the return code. A command that fails changes no extent, and
+``MB_RESULT`` changes only on a GET_EXTENT that returns OK.
+
+======================= ====== ===================================================
+Return code             Code   Returned when
+======================= ====== ===================================================
+OK                      0x00   the command was carried out
+BAD_COMMAND             0x01   the command code is not listed above
+UNSUPPORTED             0x05   an extent command in a build with FEATURE_DC off
+BAD_ARGUMENT            0x04   ADD or RELEASE with a count of zero, or ADD with a
+                               host mask that is zero, has a bit at or above
+                               NUM_HOSTS, or names more than one host with
+                               shared 0
+BAD_INDEX               0x02   the first index, or for ADD and RELEASE the last
+                               index ``ARG0 + ARG1 - 1``, is outside the table
+BAD_STATE               0x03   ADD with an extent that is not FREE, or RELEASE
+                               with an extent that is not ALLOCATED
+======================= ====== ===================================================
+
+An extent stays RELEASING until its home has drained the requests that were
+accepted before the release. It is then SANITIZING, first while it waits for
+its turn and then while its zero writes run, and it becomes FREE after the
+last zero write has its B response. Each home zeroes one extent at a time, in
+the order the extents drained, and the homes work in parallel. The reset walk marks every extent SANITIZING, so every extent is
+zeroed after reset before ADD_EXTENT can use it, and ADD_EXTENT on an extent
+that is still SANITIZING returns BAD_STATE.
+
+A zero write whose B response is SLVERR or DECERR still counts toward the
+extent, and the home logs an ``ERR_MEDIA_WRITE`` record for it, so software
+that sees such a record for a sanitized extent should keep the extent out of
+use. Zeroing after reset takes about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
+cycles, about three seconds at 360 MHz in the default build.
+
+Error-record registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The error-record FIFO holds 32 records. ``ERR_RECORD0`` to ``ERR_RECORD2``
+show the oldest record while ``ERR_LEVEL`` is not zero and read zero
+otherwise. Writing ``ERR_POP`` removes the oldest record. A pop of an empty
+FIFO is ignored.
+
+======== ============ ====== ========== ==============================================
+Address  Name         Access Reset      Contents
+======== ============ ====== ========== ==============================================
+0x0300   ERR_LEVEL    RO     0x00000000 [5:0] records in the FIFO
+0x0304   ERR_POP      WO     0x00000000 [0] write 1 to remove the oldest record
+0x0308   ERR_RECORD0  RO     0x00000000 [3:0] source (``err_source_e``), [7:4] type
+                                        (``err_type_e``), [10:8] host, [23:12] tag,
+                                        [27:24] media port, [31] valid
+0x030C   ERR_RECORD1  RO     0x00000000 [31:0] address bits 31 to 0
+0x0310   ERR_RECORD2  RO     0x00000000 [19:0] address bits 51 to 32
+0x0314   ERR_DROPS    RO     0x00000000 [31:0] records dropped, saturating
+0x0380 + CORRECTED[m] RO     0x00000000 [15:0] reads of media port m that returned
+4 m                                     a corrected error, saturating
+======== ============ ====== ========== ==============================================
+
+Each producer of records (host ports, decoders, home pipelines and home media
+sides) has a one-record register. The registers are drained into the FIFO
+round robin, one record per cycle. A record is dropped, and ``ERR_DROPS``
+incremented, when it arrives while its producer's register is still full, or
+when the drain finds the FIFO full. Records of one producer enter the FIFO in
+their order of arrival, and the order between producers is free.
+
+Decoders
+~~~~~~~~
+
+Decoder ``d`` of host ``h`` has 16 registers at ``0x1000 + 0x200 h + 0x40 d``.
+The field registers are RW while the decoder is neither committed nor busy,
+and read-only otherwise.
+
+====== ============== ====== ========== ================================================
+Offset Name           Access Reset      Contents
+====== ============== ====== ========== ================================================
+0x00   HPA_BASE_LO    RW     0x00000000 HPA base bits 31 to 0
+0x04   HPA_BASE_HI    RW     0x00000000 [19:0] HPA base bits 51 to 32
+0x08   HPA_SIZE_LO    RW     0x00000000 size bits 31 to 0
+0x0C   HPA_SIZE_HI    RW     0x00000000 [19:0] size bits 51 to 32
+0x10   DPA_BASE_LO    RW     0x00000000 DPA base bits 31 to 0
+0x14   DPA_BASE_HI    RW     0x00000000 [5:0] DPA base bits 37 to 32
+0x18   WAYS           RW     0x00000000 [3:0] way code (``ways_e``)
+0x1C   GRAN           RW     0x00000000 [2:0] granularity code (``gran_e``)
+0x20   TARGETS_LO     RW     0x00000000 [4 i + 3:4 i] media port of position i,
+                                        i = 0 to 7
+0x24   TARGETS_HI     RW     0x00000000 [4 i + 3:4 i] media port of position
+                                        8 + i, i = 0 to 7
+0x28   CONTROL        RW     0x00000000 [0] COMMIT, [1] LOCK, read as the committed
+                                        and locked state
+0x2C   DEC_STATUS     RO     0x00000000 [0] COMMITTED, [1] LOCKED, [2] BUSY,
+                                        [11:8] status of the last command
+                                        (``dec_status_e``)
+====== ============== ====== ========== ================================================
+
+Offsets 0x30 to 0x3C are unmapped. A write to ``CONTROL`` acts on bits 0 and 1
+as the table below gives. ``BUSY`` is set from the write until the command has
+finished, and a host runs one decoder command at a time.
+
+====================== ====== ==== ===============================================
+Decoder state          COMMIT LOCK Action
+====================== ====== ==== ===============================================
+uncommitted            1      any  commit command; on DEC_ST_OK the decoder is
+                                   committed, and locked too if LOCK was 1
+uncommitted            0      any  none
+committed, unlocked    1      1    locked at once, status DEC_ST_OK
+committed, unlocked    1      0    none
+committed, unlocked    0      any  uncommit: rejected with DEC_ST_SHARED_BUSY if the
+                                   decoder's DPA range on any target port holds a
+                                   shared extent that is not FREE, otherwise
+                                   uncommitted with DEC_ST_OK
+locked                 0      any  rejected at once, status DEC_ST_LOCKED
+locked                 1      any  none
+====================== ====== ==== ===============================================
+
+The DPA range of a decoder on each of its ``ways`` target ports is
+``[DPA base, DPA base + size / ways)``. The shared check reads one extent of
+the master table per cycle, so an uncommit takes up to one cycle per extent
+that the decoder covers, and waits while a mailbox command runs. A reset
+uncommits and unlocks every decoder.

@@ -101,6 +101,14 @@ Signal                         Dir    Type                           Meaning
 ``dec_ras_err[h]``             out    ``err_rec_t``                  decode-miss record
 ============================== ====== ============================== ============================================
 
+Inside the host side, each host port and decoder takes its host index as a
+constant input (``host_id``) rather than a parameter, so one elaborated module
+serves every host. ``lpc_req_xbar`` holds one BIRSP register per host rather
+than a FIFO per (host, home), because the homes pop every BIRSP head at once.
+A host can therefore pass one BIRSP every two cycles. The QoS regulator's load
+level enters the host port on ``regs_port_load``, which is tied to zero until
+the regulators are built.
+
 A decoder command is issued only while no other command to the same host is
 running. Commit checks run against the decoders of that host that are
 committed. An uncommit always succeeds at the decoder. The checks that depend

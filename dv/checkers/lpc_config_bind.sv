@@ -1,0 +1,84 @@
+// Configuration unit checker bindings
+
+bind lpc_regs lpc_regs_chk #(
+  .NUM_HOSTS(NUM_HOSTS)
+) u_lpc_regs_chk (
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .apb_psel              (apb_psel),
+  .apb_penable           (apb_penable),
+  .apb_pwrite            (apb_pwrite),
+  .apb_prdata            (apb_prdata),
+  .apb_pready            (apb_pready),
+  .apb_pslverr           (apb_pslverr),
+  .irq                   (irq),
+  .irq_status_q          (irq_status_q),
+  .irq_enable_q          (irq_enable_q),
+  .regs_dec_cfg_valid    (regs_dec_cfg_valid),
+  .dec_regs_cfg_done     (dec_regs_cfg_done),
+  .regs_mb_doorbell      (regs_mb_doorbell),
+  .mb_regs_busy          (mb_regs_busy),
+  .cap_regs_ready        (cap_regs_ready),
+  .regs_cap_check_valid  (regs_cap_check_valid),
+  .cap_regs_check_accept (cap_regs_check_accept),
+  .cap_regs_check_done   (cap_regs_check_done),
+  .cap_regs_check_busy   (cap_regs_check_busy),
+  .regs_cap_check_release(regs_cap_check_release)
+);
+
+bind lpc_capacity lpc_capacity_chk #(
+  .NUM_MEDIA(NUM_MEDIA)
+) u_lpc_capacity_chk (
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .mb_cap_valid         (mb_cap_valid),
+  .cap_mb_accept        (cap_mb_accept),
+  .cap_mb_done          (cap_mb_done),
+  .regs_cap_check_valid (regs_cap_check_valid),
+  .cap_regs_check_accept(cap_regs_check_accept),
+  .cap_home_cfg_valid   (cap_home_cfg_valid),
+  .cap_home_cfg         (cap_home_cfg),
+  .home_cap_cfg_ready   (home_cap_cfg_ready),
+  .cap_san_push_valid   (cap_san_push_valid),
+  .san_cap_req_valid    (san_cap_req_valid),
+  .cap_san_req_ack      (cap_san_req_ack),
+  .cap_port_init_done   (cap_port_init_done),
+  .cap_regs_san_done    (cap_regs_san_done)
+);
+
+bind lpc_sanitize lpc_sanitize_chk #(
+  .NUM_MEDIA    (NUM_MEDIA),
+  .MEDIA_EXTENTS(MEDIA_EXTENTS)
+) u_lpc_sanitize_chk (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .cap_san_push_valid (cap_san_push_valid),
+  .san_cap_req_valid  (san_cap_req_valid),
+  .san_cap_req_done   (san_cap_req_done),
+  .san_cap_req_extent (san_cap_req_extent),
+  .cap_san_req_ack    (cap_san_req_ack),
+  .san_home_bg_valid  (san_home_bg_valid),
+  .san_home_bg        (san_home_bg),
+  .home_san_bg_ready  (home_san_bg_ready),
+  .home_san_done_valid(home_san_done_valid),
+  .home_san_done      (home_san_done)
+);
+
+bind lpc_ras lpc_ras_chk #(
+  .NUM_PRODUCERS(NUM_PRODUCERS),
+  .FIFO_DEPTH   (FIFO_DEPTH)
+) u_lpc_ras_chk (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .prod_ras_err_valid (prod_ras_err_valid),
+  .slot_valid_q       (slot_valid_q),
+  .slot_drop          (slot_drop),
+  .drain_valid_q      (drain_valid_q),
+  .drain_write        (drain_write),
+  .drain_drop         (drain_drop),
+  .rd_issue           (rd_issue),
+  .regs_ras_pop       (regs_ras_pop),
+  .ras_regs_head_valid(ras_regs_head_valid),
+  .ras_regs_level     (ras_regs_level),
+  .ras_regs_drops     (ras_regs_drops)
+);

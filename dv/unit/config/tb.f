@@ -1,0 +1,18 @@
+rtl/lpc_pkg.sv
+rtl/common/lpc_rr_arb.sv
+rtl/common/lpc_ram_1rw.sv
+rtl/common/lpc_ram_1r1w.sv
+rtl/cfg/lpc_ras.sv
+rtl/cfg/lpc_sanitize.sv
+rtl/cfg/lpc_capacity.sv
+rtl/cfg/lpc_mailbox.sv
+rtl/cfg/lpc_regs.sv
+rtl/cfg/lpc_config.sv
+dv/checkers/lpc_regs_chk.sv
+dv/checkers/lpc_capacity_chk.sv
+dv/checkers/lpc_sanitize_chk.sv
+dv/checkers/lpc_ras_chk.sv
+dv/checkers/lpc_config_bind.sv
+dv/tb/lpc_tb_pkg.sv
+dv/tb/lpc_apb_master.sv
+dv/unit/config/tb_config.sv

@@ -1,0 +1,356 @@
+// Configuration units
+
+module lpc_config
+  import lpc_pkg::*;
+#(
+  parameter int unsigned NUM_HOSTS       = 4,
+  parameter int unsigned NUM_MEDIA       = 8,
+  parameter int unsigned NUM_DECODERS    = 8,
+  parameter int unsigned MEDIA_EXTENTS   = 256,
+  parameter int unsigned EXTENT_SHIFT    = 28,
+  parameter int unsigned TRACKER_ENTRIES = 512,
+  parameter int unsigned SF_ENTRIES      = 65536,
+  parameter int unsigned MEDIA_ID_WIDTH  = 4,
+  parameter bit          FEATURE_SF      = 1'b1,
+  parameter bit          FEATURE_DC      = 1'b1,
+  parameter bit          FEATURE_SCRUB   = 1'b1,
+  parameter bit          FEATURE_QOS_REG = 1'b1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // APB4 completer
+  input  logic        apb_psel,
+  input  logic        apb_penable,
+  input  logic        apb_pwrite,
+  input  logic [15:0] apb_paddr,
+  input  logic [31:0] apb_pwdata,
+  input  logic [ 3:0] apb_pstrb,
+  input  logic [ 2:0] apb_pprot,
+  output logic [31:0] apb_prdata,
+  output logic        apb_pready,
+  output logic        apb_pslverr,
+  output logic        irq,
+
+  // Host side
+  output logic                        cap_port_init_done,
+  output logic        [NUM_HOSTS-1:0] regs_dec_cfg_valid,
+  output dec_cfg_t    [NUM_HOSTS-1:0] regs_dec_cfg,
+  input  logic        [NUM_HOSTS-1:0] dec_regs_cfg_done,
+  input  dec_status_e [NUM_HOSTS-1:0] dec_regs_cfg_status,
+  input  logic        [NUM_HOSTS-1:0] port_ras_err_valid,
+  input  err_rec_t    [NUM_HOSTS-1:0] port_ras_err,
+  input  logic        [NUM_HOSTS-1:0] dec_ras_err_valid,
+  input  err_rec_t    [NUM_HOSTS-1:0] dec_ras_err,
+
+  // Homes
+  output logic     [NUM_MEDIA-1:0]                   cap_home_cfg_valid,
+  output cfg_op_t  [NUM_MEDIA-1:0]                   cap_home_cfg,
+  input  logic     [NUM_MEDIA-1:0]                   home_cap_cfg_ready,
+  input  logic     [NUM_MEDIA-1:0]                   home_cap_drain_valid,
+  input  logic     [NUM_MEDIA-1:0][ExtentIndexW-1:0] home_cap_drain_extent,
+  output logic     [NUM_MEDIA-1:0]                   san_home_bg_valid,
+  output bg_op_t   [NUM_MEDIA-1:0]                   san_home_bg,
+  input  logic     [NUM_MEDIA-1:0]                   home_san_bg_ready,
+  input  logic     [NUM_MEDIA-1:0]                   home_san_done_valid,
+  input  bg_done_t [NUM_MEDIA-1:0]                   home_san_done,
+  output logic     [NUM_HOSTS-1:0][             3:0] regs_home_weight,
+  input  logic     [NUM_MEDIA-1:0][             1:0] home_ras_err_valid,
+  input  err_rec_t [NUM_MEDIA-1:0][             1:0] home_ras_err,
+  input  logic     [NUM_MEDIA-1:0]                   home_regs_corrected
+);
+
+  localparam int unsigned NumProducers = 2 * NUM_HOSTS + 2 * NUM_MEDIA;
+  localparam int unsigned CheckExtW = MaxLocalAddrW - MinExtentShift;
+  localparam int unsigned CheckSizeW = HpaW - MinExtentShift;
+  localparam int unsigned ErrLevelW = 6;
+
+  logic                                          regs_mb_doorbell;
+  logic          [              7:0]             regs_mb_command;
+  logic          [              3:0][      31:0] regs_mb_args;
+  logic                                          mb_regs_busy;
+  logic                                          mb_regs_done;
+  mb_rc_e                                        mb_regs_rc;
+  extent_state_e                                 mb_regs_state;
+  logic          [     MaxHosts-1:0]             mb_regs_hosts;
+  logic                                          mb_regs_shared;
+
+  logic                                          mb_cap_valid;
+  mb_command_e                                   mb_cap_command;
+  logic          [GlobalExtentW-1:0]             mb_cap_first;
+  logic          [GlobalExtentW-1:0]             mb_cap_last;
+  logic          [     MaxHosts-1:0]             mb_cap_hosts;
+  logic                                          mb_cap_shared;
+  logic                                          cap_mb_accept;
+  logic                                          cap_mb_done;
+  mb_rc_e                                        cap_mb_rc;
+  extent_state_e                                 cap_mb_state;
+  logic          [     MaxHosts-1:0]             cap_mb_hosts;
+  logic                                          cap_mb_shared;
+
+  logic                                          cap_regs_ready;
+  logic                                          san_regs_busy;
+  logic                                          cap_regs_san_done;
+  logic                                          regs_cap_check_valid;
+  logic          [      MaxWays-1:0][MediaW-1:0] regs_cap_check_targets;
+  logic          [              4:0]             regs_cap_check_ways;
+  logic          [    CheckExtW-1:0]             regs_cap_check_dpa_extent;
+  logic          [   CheckSizeW-1:0]             regs_cap_check_size;
+  logic                                          cap_regs_check_accept;
+  logic                                          cap_regs_check_done;
+  logic                                          cap_regs_check_busy;
+  logic                                          regs_cap_check_release;
+
+  logic                                          regs_ras_pop;
+  logic          [    ErrLevelW-1:0]             ras_regs_level;
+  logic                                          ras_regs_head_valid;
+  err_rec_t                                      ras_regs_head;
+  logic          [             31:0]             ras_regs_drops;
+  logic                                          ras_regs_drop;
+
+  logic          [ NumProducers-1:0]             prod_ras_err_valid;
+  err_rec_t      [ NumProducers-1:0]             prod_ras_err;
+
+  // Register file
+  lpc_regs #(
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .NUM_DECODERS   (NUM_DECODERS),
+    .MEDIA_EXTENTS  (MEDIA_EXTENTS),
+    .EXTENT_SHIFT   (EXTENT_SHIFT),
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .SF_ENTRIES     (SF_ENTRIES),
+    .MEDIA_ID_WIDTH (MEDIA_ID_WIDTH),
+    .FEATURE_SF     (FEATURE_SF),
+    .FEATURE_DC     (FEATURE_DC),
+    .FEATURE_SCRUB  (FEATURE_SCRUB),
+    .FEATURE_QOS_REG(FEATURE_QOS_REG)
+  ) u_regs (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .apb_psel                 (apb_psel),
+    .apb_penable              (apb_penable),
+    .apb_pwrite               (apb_pwrite),
+    .apb_paddr                (apb_paddr),
+    .apb_pwdata               (apb_pwdata),
+    .apb_pstrb                (apb_pstrb),
+    .apb_pprot                (apb_pprot),
+    .apb_prdata               (apb_prdata),
+    .apb_pready               (apb_pready),
+    .apb_pslverr              (apb_pslverr),
+    .irq                      (irq),
+    .regs_dec_cfg_valid       (regs_dec_cfg_valid),
+    .regs_dec_cfg             (regs_dec_cfg),
+    .dec_regs_cfg_done        (dec_regs_cfg_done),
+    .dec_regs_cfg_status      (dec_regs_cfg_status),
+    .regs_home_weight         (regs_home_weight),
+    .regs_mb_doorbell         (regs_mb_doorbell),
+    .regs_mb_command          (regs_mb_command),
+    .regs_mb_args             (regs_mb_args),
+    .mb_regs_busy             (mb_regs_busy),
+    .mb_regs_done             (mb_regs_done),
+    .mb_regs_rc               (mb_regs_rc),
+    .mb_regs_state            (mb_regs_state),
+    .mb_regs_hosts            (mb_regs_hosts),
+    .mb_regs_shared           (mb_regs_shared),
+    .cap_regs_ready           (cap_regs_ready),
+    .san_regs_busy            (san_regs_busy),
+    .cap_regs_san_done        (cap_regs_san_done),
+    .regs_cap_check_valid     (regs_cap_check_valid),
+    .regs_cap_check_targets   (regs_cap_check_targets),
+    .regs_cap_check_ways      (regs_cap_check_ways),
+    .regs_cap_check_dpa_extent(regs_cap_check_dpa_extent),
+    .regs_cap_check_size      (regs_cap_check_size),
+    .cap_regs_check_accept    (cap_regs_check_accept),
+    .cap_regs_check_done      (cap_regs_check_done),
+    .cap_regs_check_busy      (cap_regs_check_busy),
+    .regs_cap_check_release   (regs_cap_check_release),
+    .regs_ras_pop             (regs_ras_pop),
+    .ras_regs_level           (ras_regs_level),
+    .ras_regs_head_valid      (ras_regs_head_valid),
+    .ras_regs_head            (ras_regs_head),
+    .ras_regs_drops           (ras_regs_drops),
+    .ras_regs_drop            (ras_regs_drop),
+    .home_regs_corrected      (home_regs_corrected)
+  );
+
+  // Mailbox
+  lpc_mailbox #(
+    .NUM_HOSTS    (NUM_HOSTS),
+    .NUM_MEDIA    (NUM_MEDIA),
+    .MEDIA_EXTENTS(MEDIA_EXTENTS),
+    .FEATURE_DC   (FEATURE_DC)
+  ) u_mailbox (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .regs_mb_doorbell(regs_mb_doorbell),
+    .regs_mb_command (regs_mb_command),
+    .regs_mb_args    (regs_mb_args),
+    .mb_regs_busy    (mb_regs_busy),
+    .mb_regs_done    (mb_regs_done),
+    .mb_regs_rc      (mb_regs_rc),
+    .mb_regs_state   (mb_regs_state),
+    .mb_regs_hosts   (mb_regs_hosts),
+    .mb_regs_shared  (mb_regs_shared),
+    .mb_cap_valid    (mb_cap_valid),
+    .mb_cap_command  (mb_cap_command),
+    .mb_cap_first    (mb_cap_first),
+    .mb_cap_last     (mb_cap_last),
+    .mb_cap_hosts    (mb_cap_hosts),
+    .mb_cap_shared   (mb_cap_shared),
+    .cap_mb_accept   (cap_mb_accept),
+    .cap_mb_done     (cap_mb_done),
+    .cap_mb_rc       (cap_mb_rc),
+    .cap_mb_state    (cap_mb_state),
+    .cap_mb_hosts    (cap_mb_hosts),
+    .cap_mb_shared   (cap_mb_shared)
+  );
+
+  // Error records in producer order
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_producers
+    assign prod_ras_err_valid[h]           = port_ras_err_valid[h];
+    assign prod_ras_err[h]                 = port_ras_err[h];
+    assign prod_ras_err_valid[NUM_HOSTS+h] = dec_ras_err_valid[h];
+    assign prod_ras_err[NUM_HOSTS+h]       = dec_ras_err[h];
+  end
+
+  for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home_producers
+    assign prod_ras_err_valid[2*NUM_HOSTS+m]           = home_ras_err_valid[m][0];
+    assign prod_ras_err[2*NUM_HOSTS+m]                 = home_ras_err[m][0];
+    assign prod_ras_err_valid[2*NUM_HOSTS+NUM_MEDIA+m] = home_ras_err_valid[m][1];
+    assign prod_ras_err[2*NUM_HOSTS+NUM_MEDIA+m]       = home_ras_err[m][1];
+  end
+
+  lpc_ras #(
+    .NUM_PRODUCERS(NumProducers)
+  ) u_ras (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .prod_ras_err_valid (prod_ras_err_valid),
+    .prod_ras_err       (prod_ras_err),
+    .regs_ras_pop       (regs_ras_pop),
+    .ras_regs_level     (ras_regs_level),
+    .ras_regs_head_valid(ras_regs_head_valid),
+    .ras_regs_head      (ras_regs_head),
+    .ras_regs_drops     (ras_regs_drops),
+    .ras_regs_drop      (ras_regs_drop)
+  );
+
+  if (FEATURE_DC) begin : g_dc
+    logic [NUM_MEDIA-1:0]                   cap_san_push_valid;
+    logic [NUM_MEDIA-1:0]                   cap_san_push_marked;
+    logic [NUM_MEDIA-1:0][ExtentIndexW-1:0] cap_san_push_extent;
+    logic [NUM_MEDIA-1:0]                   san_cap_req_valid;
+    logic [NUM_MEDIA-1:0]                   san_cap_req_done;
+    logic [NUM_MEDIA-1:0][ExtentIndexW-1:0] san_cap_req_extent;
+    logic [NUM_MEDIA-1:0]                   cap_san_req_ack;
+
+    // Extent table
+    lpc_capacity #(
+      .NUM_MEDIA    (NUM_MEDIA),
+      .MEDIA_EXTENTS(MEDIA_EXTENTS)
+    ) u_capacity (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .mb_cap_valid             (mb_cap_valid),
+      .mb_cap_command           (mb_cap_command),
+      .mb_cap_first             (mb_cap_first),
+      .mb_cap_last              (mb_cap_last),
+      .mb_cap_hosts             (mb_cap_hosts),
+      .mb_cap_shared            (mb_cap_shared),
+      .cap_mb_accept            (cap_mb_accept),
+      .cap_mb_done              (cap_mb_done),
+      .cap_mb_rc                (cap_mb_rc),
+      .cap_mb_state             (cap_mb_state),
+      .cap_mb_hosts             (cap_mb_hosts),
+      .cap_mb_shared            (cap_mb_shared),
+      .regs_cap_check_valid     (regs_cap_check_valid),
+      .regs_cap_check_targets   (regs_cap_check_targets),
+      .regs_cap_check_ways      (regs_cap_check_ways),
+      .regs_cap_check_dpa_extent(regs_cap_check_dpa_extent),
+      .regs_cap_check_size      (regs_cap_check_size),
+      .cap_regs_check_accept    (cap_regs_check_accept),
+      .cap_regs_check_done      (cap_regs_check_done),
+      .cap_regs_check_busy      (cap_regs_check_busy),
+      .regs_cap_check_release   (regs_cap_check_release),
+      .cap_home_cfg_valid       (cap_home_cfg_valid),
+      .cap_home_cfg             (cap_home_cfg),
+      .home_cap_cfg_ready       (home_cap_cfg_ready),
+      .home_cap_drain_valid     (home_cap_drain_valid),
+      .home_cap_drain_extent    (home_cap_drain_extent),
+      .cap_san_push_valid       (cap_san_push_valid),
+      .cap_san_push_marked      (cap_san_push_marked),
+      .cap_san_push_extent      (cap_san_push_extent),
+      .san_cap_req_valid        (san_cap_req_valid),
+      .san_cap_req_done         (san_cap_req_done),
+      .san_cap_req_extent       (san_cap_req_extent),
+      .cap_san_req_ack          (cap_san_req_ack),
+      .cap_port_init_done       (cap_port_init_done),
+      .cap_regs_san_done        (cap_regs_san_done)
+    );
+
+    // Zeroing lanes
+    lpc_sanitize #(
+      .NUM_MEDIA    (NUM_MEDIA),
+      .MEDIA_EXTENTS(MEDIA_EXTENTS),
+      .EXTENT_SHIFT (EXTENT_SHIFT)
+    ) u_sanitize (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cap_san_push_valid (cap_san_push_valid),
+      .cap_san_push_marked(cap_san_push_marked),
+      .cap_san_push_extent(cap_san_push_extent),
+      .san_cap_req_valid  (san_cap_req_valid),
+      .san_cap_req_done   (san_cap_req_done),
+      .san_cap_req_extent (san_cap_req_extent),
+      .cap_san_req_ack    (cap_san_req_ack),
+      .san_home_bg_valid  (san_home_bg_valid),
+      .san_home_bg        (san_home_bg),
+      .home_san_bg_ready  (home_san_bg_ready),
+      .home_san_done_valid(home_san_done_valid),
+      .home_san_done      (home_san_done),
+      .san_regs_busy      (san_regs_busy)
+    );
+
+    assign cap_regs_ready = cap_port_init_done;
+  end else begin : g_no_dc
+    logic init_done_q;
+    logic unused_dc;
+
+    // Without dynamic capacity the homes get no ops and extent commands are refused
+    assign unused_dc = ^{home_cap_cfg_ready, home_cap_drain_valid, home_cap_drain_extent,
+                         home_san_bg_ready, home_san_done_valid, home_san_done,
+                         mb_cap_valid, mb_cap_command, mb_cap_first, mb_cap_last,
+                         mb_cap_hosts, mb_cap_shared, regs_cap_check_valid,
+                         regs_cap_check_targets, regs_cap_check_ways,
+                         regs_cap_check_dpa_extent, regs_cap_check_size,
+                         regs_cap_check_release};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        init_done_q <= 1'b0;
+      end else begin
+        init_done_q <= 1'b1;
+      end
+    end
+
+    assign cap_port_init_done    = init_done_q;
+    assign cap_regs_ready        = init_done_q;
+    assign cap_home_cfg_valid    = '0;
+    assign cap_home_cfg          = '0;
+    assign san_home_bg_valid     = '0;
+    assign san_home_bg           = '0;
+    assign san_regs_busy         = 1'b0;
+    assign cap_regs_san_done     = 1'b0;
+    assign cap_mb_accept         = 1'b0;
+    assign cap_mb_done           = 1'b0;
+    assign cap_mb_rc             = MB_RC_UNSUPPORTED;
+    assign cap_mb_state          = EXT_FREE;
+    assign cap_mb_hosts          = '0;
+    assign cap_mb_shared         = 1'b0;
+    assign cap_regs_check_accept = 1'b0;
+    assign cap_regs_check_done   = 1'b0;
+    assign cap_regs_check_busy   = 1'b0;
+  end
+
+endmodule

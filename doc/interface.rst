@@ -421,6 +421,22 @@ one-record register. A record that finds its register still full, or is
 drained into a full FIFO, increments the drop counter. The datapath never
 waits for an error record.
 
+==== ====================== ==========================================================
+Code Type                   Logged when
+==== ====================== ==========================================================
+0    ``ERR_TAG_DUPLICATE``  a request arrives with a tag that is still outstanding
+1    ``ERR_DECODE_MISS``    a request misses every decoder, or a BI finds no HPA
+2    ``ERR_DENIED``         the firewall denies a request
+3    ``ERR_MEDIA_POISON``   a read returns poison or an R error
+4    ``ERR_MEDIA_WRITE``    a write returns a B error
+5    ``ERR_CORRECTED``      reserved for the corrected-error threshold
+6    ``ERR_BI_POISON``      reserved for a poisoned dirty BIRSP
+7    ``ERR_BAD_OPCODE``     a request carries opcode 3
+8    ``ERR_SCRUB_POISON``   reserved for the patrol scrub
+9    ``ERR_BI_UNEXPECTED``  a BIRSP arrives that no outstanding BI expects, and is
+                            dropped
+==== ====================== ==========================================================
+
 Performance
 -----------
 

@@ -179,3 +179,32 @@ an error) or, for a background zero write, its ``home_san_done``. A
 forwarding source slot stays allocated until ``buf_trk_fwd_done`` names it, so
 a later write cannot overwrite the slot before the forwarded read has copied
 it.
+
+Home pipeline and tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hazard CAM compares the line of the op in P0 with every tail entry, and
+the match is reduced at P1. The predecessor is picked at P1, and an older op
+still in P1 to P4 on the same line wins over the CAM tail. At P2 the tail bit
+is read again together with the release and free events of the current cycle,
+so an op whose tail has gone starts at once (design-review finding 5).
+
+``pipe_wbuf`` is written at P2, and ``pipe_disp`` is registered, so a request
+whose head appears in cycle k gives ``media_arvalid`` in cycle k+4. A
+forwarding request (``trk_fwd``) leaves one cycle after the P2 decision. A read
+that waits behind a full write that has not been issued yet is forwarded when
+the write issues on its replay. The three media completion inputs are
+registered in the tracker. A forwarded read is freed at its source write's
+release point, and the source write stays allocated until
+``buf_trk_fwd_done`` names it.
+
+A denied request holds a tracker entry until its poisoned response has been
+taken, so a denial never stalls the pipeline. Denied responses carry load
+level 0. Up to four release drains can wait in a home, and a further
+``CFG_RELEASE`` is held at the configuration source while all four are
+waiting. The release snapshot covers every busy entry of the home.
+
+The free-entry count lags the tracker state by two cycles because it is
+summed in two stages, and P0 subtracts the claims of the ops in P1 to P4, so
+it never over-counts. The eviction reserve is zero entries until the snoop
+filter is built.

@@ -163,7 +163,8 @@ package lpc_pkg;
     ERR_CORRECTED      = 4'd5,
     ERR_BI_POISON      = 4'd6,
     ERR_BAD_OPCODE     = 4'd7,
-    ERR_SCRUB_POISON   = 4'd8
+    ERR_SCRUB_POISON   = 4'd8,
+    ERR_BI_UNEXPECTED  = 4'd9
   } err_type_e;
 
   typedef logic [BiIdW-1:0] bi_id_t;

@@ -144,4 +144,242 @@ module lpc_top
     $error("FEATURE_SF needs FEATURE_DC");
   end
 
+  logic rst_n_sync;
+
+  // Host side and homes
+  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req_valid;
+  dec_req_t    [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req;
+  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_req_pop;
+  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp_valid;
+  birsp_msg_t  [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp;
+  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_birsp_pop;
+  logic        [NUM_MEDIA-1:0]                home_xbar_ndr_valid;
+  ndr_msg_t    [NUM_MEDIA-1:0]                home_xbar_ndr;
+  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_ndr_ready;
+  logic        [NUM_MEDIA-1:0]                home_xbar_drs_valid;
+  drs_msg_t    [NUM_MEDIA-1:0]                home_xbar_drs;
+  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_drs_ready;
+  logic        [NUM_MEDIA-1:0]                home_xbar_bireq_valid;
+  bireq_msg_t  [NUM_MEDIA-1:0]                home_xbar_bireq;
+  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_bireq_ready;
+
+  // Configuration and host side
+  logic                                       cap_port_init_done;
+  logic        [NUM_HOSTS-1:0]                regs_dec_cfg_valid;
+  dec_cfg_t    [NUM_HOSTS-1:0]                regs_dec_cfg;
+  logic        [NUM_HOSTS-1:0]                dec_regs_cfg_done;
+  dec_status_e [NUM_HOSTS-1:0]                dec_regs_cfg_status;
+  logic        [NUM_HOSTS-1:0]                port_ras_err_valid;
+  err_rec_t    [NUM_HOSTS-1:0]                port_ras_err;
+  logic        [NUM_HOSTS-1:0]                dec_ras_err_valid;
+  err_rec_t    [NUM_HOSTS-1:0]                dec_ras_err;
+
+  // Configuration and homes
+  logic        [NUM_MEDIA-1:0]                    cap_home_cfg_valid;
+  cfg_op_t     [NUM_MEDIA-1:0]                    cap_home_cfg;
+  logic        [NUM_MEDIA-1:0]                    home_cap_cfg_ready;
+  logic        [NUM_MEDIA-1:0]                    home_cap_drain_valid;
+  logic        [NUM_MEDIA-1:0][ExtentIndexW-1:0]  home_cap_drain_extent;
+  logic        [NUM_MEDIA-1:0]                    san_home_bg_valid;
+  bg_op_t      [NUM_MEDIA-1:0]                    san_home_bg;
+  logic        [NUM_MEDIA-1:0]                    home_san_bg_ready;
+  logic        [NUM_MEDIA-1:0]                    home_san_done_valid;
+  bg_done_t    [NUM_MEDIA-1:0]                    home_san_done;
+  logic        [NUM_HOSTS-1:0][3:0]               regs_home_weight;
+  logic        [NUM_MEDIA-1:0][1:0]               home_ras_err_valid;
+  err_rec_t    [NUM_MEDIA-1:0][1:0]               home_ras_err;
+  logic        [NUM_MEDIA-1:0]                    home_regs_corrected;
+
+  // Synchronize reset release
+  lpc_reset_sync u_reset_sync (
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n_out(rst_n_sync)
+  );
+
+  // Host ports, decoders and crossbars
+  lpc_host_side #(
+    .NUM_HOSTS    (NUM_HOSTS),
+    .NUM_MEDIA    (NUM_MEDIA),
+    .NUM_DECODERS (NUM_DECODERS),
+    .MEDIA_EXTENTS(MEDIA_EXTENTS),
+    .EXTENT_SHIFT (EXTENT_SHIFT),
+    .REQ_CREDITS  (REQ_CREDITS),
+    .XBAR_DEPTH   (XBAR_DEPTH)
+  ) u_host_side (
+    .clk                  (clk),
+    .rst_n                (rst_n_sync),
+    .host_req_valid       (host_req_valid),
+    .host_req             (host_req),
+    .host_req_credit      (host_req_credit),
+    .host_ndr_valid       (host_ndr_valid),
+    .host_ndr             (host_ndr),
+    .host_ndr_credit      (host_ndr_credit),
+    .host_drs_valid       (host_drs_valid),
+    .host_drs             (host_drs),
+    .host_drs_credit      (host_drs_credit),
+    .host_bireq_valid     (host_bireq_valid),
+    .host_bireq           (host_bireq),
+    .host_bireq_credit    (host_bireq_credit),
+    .host_birsp_valid     (host_birsp_valid),
+    .host_birsp           (host_birsp),
+    .host_birsp_credit    (host_birsp_credit),
+    .xbar_home_req_valid  (xbar_home_req_valid),
+    .xbar_home_req        (xbar_home_req),
+    .home_xbar_req_pop    (home_xbar_req_pop),
+    .xbar_home_birsp_valid(xbar_home_birsp_valid),
+    .xbar_home_birsp      (xbar_home_birsp),
+    .home_xbar_birsp_pop  (home_xbar_birsp_pop),
+    .home_xbar_ndr_valid  (home_xbar_ndr_valid),
+    .home_xbar_ndr        (home_xbar_ndr),
+    .xbar_home_ndr_ready  (xbar_home_ndr_ready),
+    .home_xbar_drs_valid  (home_xbar_drs_valid),
+    .home_xbar_drs        (home_xbar_drs),
+    .xbar_home_drs_ready  (xbar_home_drs_ready),
+    .home_xbar_bireq_valid(home_xbar_bireq_valid),
+    .home_xbar_bireq      (home_xbar_bireq),
+    .xbar_home_bireq_ready(xbar_home_bireq_ready),
+    .cap_port_init_done   (cap_port_init_done),
+    .regs_dec_cfg_valid   (regs_dec_cfg_valid),
+    .regs_dec_cfg         (regs_dec_cfg),
+    .dec_regs_cfg_done    (dec_regs_cfg_done),
+    .dec_regs_cfg_status  (dec_regs_cfg_status),
+    .port_ras_err_valid   (port_ras_err_valid),
+    .port_ras_err         (port_ras_err),
+    .dec_ras_err_valid    (dec_ras_err_valid),
+    .dec_ras_err          (dec_ras_err)
+  );
+
+  // Home slices, one per media port
+  for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home
+    lpc_home #(
+      .HOME_INDEX     (m),
+      .NUM_HOSTS      (NUM_HOSTS),
+      .NUM_MEDIA      (NUM_MEDIA),
+      .TRACKER_ENTRIES(TRACKER_ENTRIES),
+      .MEDIA_EXTENTS  (MEDIA_EXTENTS),
+      .EXTENT_SHIFT   (EXTENT_SHIFT),
+      .MEDIA_ID_WIDTH (MEDIA_ID_WIDTH),
+      .READ_BUF_SLOTS (READ_BUF_SLOTS),
+      .FEATURE_DC     (FEATURE_DC),
+      .FEATURE_SF     (FEATURE_SF)
+    ) u_home (
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .xbar_home_req_valid  (xbar_home_req_valid[m]),
+      .xbar_home_req        (xbar_home_req[m]),
+      .home_xbar_req_pop    (home_xbar_req_pop[m]),
+      .xbar_home_birsp_valid(xbar_home_birsp_valid[m]),
+      .xbar_home_birsp      (xbar_home_birsp[m]),
+      .home_xbar_birsp_pop  (home_xbar_birsp_pop[m]),
+      .home_xbar_ndr_valid  (home_xbar_ndr_valid[m]),
+      .home_xbar_ndr        (home_xbar_ndr[m]),
+      .xbar_home_ndr_ready  (xbar_home_ndr_ready[m]),
+      .home_xbar_drs_valid  (home_xbar_drs_valid[m]),
+      .home_xbar_drs        (home_xbar_drs[m]),
+      .xbar_home_drs_ready  (xbar_home_drs_ready[m]),
+      .home_xbar_bireq_valid(home_xbar_bireq_valid[m]),
+      .home_xbar_bireq      (home_xbar_bireq[m]),
+      .xbar_home_bireq_ready(xbar_home_bireq_ready[m]),
+      .cap_home_cfg_valid   (cap_home_cfg_valid[m]),
+      .cap_home_cfg         (cap_home_cfg[m]),
+      .home_cap_cfg_ready   (home_cap_cfg_ready[m]),
+      .home_cap_drain_valid (home_cap_drain_valid[m]),
+      .home_cap_drain_extent(home_cap_drain_extent[m]),
+      .san_home_bg_valid    (san_home_bg_valid[m]),
+      .san_home_bg          (san_home_bg[m]),
+      .home_san_bg_ready    (home_san_bg_ready[m]),
+      .home_san_done_valid  (home_san_done_valid[m]),
+      .home_san_done        (home_san_done[m]),
+      .regs_home_weight     (regs_home_weight),
+      .home_ras_err_valid   (home_ras_err_valid[m]),
+      .home_ras_err         (home_ras_err[m]),
+      .home_regs_corrected  (home_regs_corrected[m]),
+      .media_awvalid        (media_awvalid[m]),
+      .media_awready        (media_awready[m]),
+      .media_awid           (media_awid[m]),
+      .media_awaddr         (media_awaddr[m]),
+      .media_awlen          (media_awlen[m]),
+      .media_awsize         (media_awsize[m]),
+      .media_awburst        (media_awburst[m]),
+      .media_wvalid         (media_wvalid[m]),
+      .media_wready         (media_wready[m]),
+      .media_wdata          (media_wdata[m]),
+      .media_wstrb          (media_wstrb[m]),
+      .media_wlast          (media_wlast[m]),
+      .media_wuser          (media_wuser[m]),
+      .media_bvalid         (media_bvalid[m]),
+      .media_bready         (media_bready[m]),
+      .media_bid            (media_bid[m]),
+      .media_bresp          (media_bresp[m]),
+      .media_arvalid        (media_arvalid[m]),
+      .media_arready        (media_arready[m]),
+      .media_arid           (media_arid[m]),
+      .media_araddr         (media_araddr[m]),
+      .media_arlen          (media_arlen[m]),
+      .media_arsize         (media_arsize[m]),
+      .media_arburst        (media_arburst[m]),
+      .media_rvalid         (media_rvalid[m]),
+      .media_rready         (media_rready[m]),
+      .media_rid            (media_rid[m]),
+      .media_rdata          (media_rdata[m]),
+      .media_rresp          (media_rresp[m]),
+      .media_rlast          (media_rlast[m]),
+      .media_ruser          (media_ruser[m])
+    );
+  end
+
+  // Registers, mailbox, capacity, sanitize and error records
+  lpc_config #(
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .NUM_DECODERS   (NUM_DECODERS),
+    .MEDIA_EXTENTS  (MEDIA_EXTENTS),
+    .EXTENT_SHIFT   (EXTENT_SHIFT),
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .SF_ENTRIES     (SF_ENTRIES),
+    .MEDIA_ID_WIDTH (MEDIA_ID_WIDTH),
+    .FEATURE_SF     (FEATURE_SF),
+    .FEATURE_DC     (FEATURE_DC),
+    .FEATURE_SCRUB  (FEATURE_SCRUB),
+    .FEATURE_QOS_REG(FEATURE_QOS_REG)
+  ) u_config (
+    .clk                  (clk),
+    .rst_n                (rst_n_sync),
+    .apb_psel             (apb_psel),
+    .apb_penable          (apb_penable),
+    .apb_pwrite           (apb_pwrite),
+    .apb_paddr            (apb_paddr),
+    .apb_pwdata           (apb_pwdata),
+    .apb_pstrb            (apb_pstrb),
+    .apb_pprot            (apb_pprot),
+    .apb_prdata           (apb_prdata),
+    .apb_pready           (apb_pready),
+    .apb_pslverr          (apb_pslverr),
+    .irq                  (irq),
+    .cap_port_init_done   (cap_port_init_done),
+    .regs_dec_cfg_valid   (regs_dec_cfg_valid),
+    .regs_dec_cfg         (regs_dec_cfg),
+    .dec_regs_cfg_done    (dec_regs_cfg_done),
+    .dec_regs_cfg_status  (dec_regs_cfg_status),
+    .port_ras_err_valid   (port_ras_err_valid),
+    .port_ras_err         (port_ras_err),
+    .dec_ras_err_valid    (dec_ras_err_valid),
+    .dec_ras_err          (dec_ras_err),
+    .cap_home_cfg_valid   (cap_home_cfg_valid),
+    .cap_home_cfg         (cap_home_cfg),
+    .home_cap_cfg_ready   (home_cap_cfg_ready),
+    .home_cap_drain_valid (home_cap_drain_valid),
+    .home_cap_drain_extent(home_cap_drain_extent),
+    .san_home_bg_valid    (san_home_bg_valid),
+    .san_home_bg          (san_home_bg),
+    .home_san_bg_ready    (home_san_bg_ready),
+    .home_san_done_valid  (home_san_done_valid),
+    .home_san_done        (home_san_done),
+    .regs_home_weight     (regs_home_weight),
+    .home_ras_err_valid   (home_ras_err_valid),
+    .home_ras_err         (home_ras_err),
+    .home_regs_corrected  (home_regs_corrected)
+  );
+
 endmodule

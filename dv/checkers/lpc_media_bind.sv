@@ -1,0 +1,99 @@
+// Media side checker bindings
+
+bind lpc_media_dispatch lpc_media_dispatch_chk #(
+  .HOME_ENTRIES  (HOME_ENTRIES),
+  .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
+  .READ_BUF_SLOTS(READ_BUF_SLOTS),
+  .AXI_ADDR_W    (AXI_ADDR_W)
+) u_lpc_media_dispatch_chk (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .pipe_disp_valid    (pipe_disp_valid),
+  .pipe_disp          (pipe_disp),
+  .media_awvalid      (media_awvalid),
+  .media_awready      (media_awready),
+  .media_awid         (media_awid),
+  .media_awaddr       (media_awaddr),
+  .media_awlen        (media_awlen),
+  .media_awsize       (media_awsize),
+  .media_awburst      (media_awburst),
+  .media_wvalid       (media_wvalid),
+  .media_wready       (media_wready),
+  .media_wdata        (media_wdata),
+  .media_wstrb        (media_wstrb),
+  .media_wlast        (media_wlast),
+  .media_wuser        (media_wuser),
+  .media_bready       (media_bready),
+  .media_arvalid      (media_arvalid),
+  .media_arready      (media_arready),
+  .media_arid         (media_arid),
+  .media_araddr       (media_araddr),
+  .media_arlen        (media_arlen),
+  .media_arsize       (media_arsize),
+  .media_arburst      (media_arburst),
+  .media_rready       (media_rready),
+  .r_valid_q          (r_valid_q),
+  .r_id_q             (r_id_q),
+  .b_valid_q          (b_valid_q),
+  .b_id_q             (b_id_q),
+  .rd_id_busy         (rd_id_busy),
+  .wr_id_busy         (wr_id_busy),
+  .buf_disp_slot_valid(buf_disp_slot_valid),
+  .disp_buf_slot_take (disp_buf_slot_take),
+  .record_level_q     (record_level_q)
+);
+
+bind lpc_data_buf lpc_data_buf_chk #(
+  .READ_BUF_SLOTS(READ_BUF_SLOTS)
+) u_lpc_data_buf_chk (
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .disp_buf_wread_valid  (disp_buf_wread_valid),
+  .rsp_buf_fread_valid   (rsp_buf_fread_valid),
+  .rsp_buf_fread_source  (rsp_buf_fread_source),
+  .buf_rsp_fread_grant   (buf_rsp_fread_grant),
+  .buf_trk_fwd_done_valid(buf_trk_fwd_done_valid),
+  .buf_trk_fwd_done_entry(buf_trk_fwd_done_entry),
+  .buf_disp_slot_valid   (buf_disp_slot_valid),
+  .buf_disp_slot         (buf_disp_slot),
+  .disp_buf_slot_take    (disp_buf_slot_take),
+  .disp_buf_rdata_valid  (disp_buf_rdata_valid),
+  .disp_buf_rdata_slot   (disp_buf_rdata_slot),
+  .buf_rsp_fill_valid    (buf_rsp_fill_valid),
+  .rsp_buf_fill_bypass   (rsp_buf_fill_bypass),
+  .rsp_buf_rread_valid   (rsp_buf_rread_valid),
+  .rsp_buf_rread_slot    (rsp_buf_rread_slot),
+  .slot_free_q           (slot_free_q),
+  .used_q                (used_q)
+);
+
+bind lpc_home_rsp lpc_home_rsp_chk #(
+  .NUM_HOSTS   (NUM_HOSTS),
+  .HOME_ENTRIES(HOME_ENTRIES)
+) u_lpc_home_rsp_chk (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .pipe_rsp_ndr_valid (pipe_rsp_ndr_valid),
+  .pipe_rsp_ndr       (pipe_rsp_ndr),
+  .rsp_pipe_ndr_ready (rsp_pipe_ndr_ready),
+  .pipe_rsp_drs_valid (pipe_rsp_drs_valid),
+  .pipe_rsp_drs       (pipe_rsp_drs),
+  .rsp_pipe_drs_ready (rsp_pipe_drs_ready),
+  .pipe_rsp_load      (pipe_rsp_load),
+  .trk_fwd_valid      (trk_fwd_valid),
+  .home_xbar_ndr_valid(home_xbar_ndr_valid),
+  .home_xbar_ndr      (home_xbar_ndr),
+  .xbar_home_ndr_ready(xbar_home_ndr_ready),
+  .home_xbar_drs_valid(home_xbar_drs_valid),
+  .home_xbar_drs      (home_xbar_drs),
+  .xbar_home_drs_ready(xbar_home_drs_ready),
+  .rsp_buf_rread_valid(rsp_buf_rread_valid),
+  .rsp_buf_fread_valid(rsp_buf_fread_valid),
+  .bypass_load        (bypass_load),
+  .read_load          (read_load),
+  .fwd_load           (fwd_load),
+  .pipe_load          (pipe_load),
+  .stage_busy         (stage_busy),
+  .drs_pop            (drs_pop),
+  .node_free_q        (node_free_q)
+);

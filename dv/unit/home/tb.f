@@ -1,0 +1,26 @@
+rtl/lpc_pkg.sv
+rtl/common/lpc_fifo.sv
+rtl/common/lpc_rr_arb.sv
+rtl/common/lpc_ram_1r1w.sv
+rtl/common/lpc_ram_1rw.sv
+rtl/home/lpc_linked_fifos.sv
+rtl/home/lpc_media_queues.sv
+rtl/home/lpc_media_dispatch.sv
+rtl/home/lpc_data_buf.sv
+rtl/home/lpc_home_rsp.sv
+rtl/home/lpc_home_arb.sv
+rtl/home/lpc_home_pipe.sv
+rtl/home/lpc_firewall.sv
+rtl/home/lpc_tracker.sv
+rtl/home/lpc_home.sv
+dv/checkers/lpc_fifo_chk.sv
+dv/checkers/lpc_rr_arb_chk.sv
+dv/checkers/lpc_tracker_chk.sv
+dv/checkers/lpc_firewall_chk.sv
+dv/checkers/lpc_home_chk.sv
+dv/checkers/lpc_home_bind.sv
+dv/checkers/lpc_media_dispatch_chk.sv
+dv/checkers/lpc_data_buf_chk.sv
+dv/checkers/lpc_home_rsp_chk.sv
+dv/checkers/lpc_media_bind.sv
+dv/unit/home/tb_home.sv

@@ -1,0 +1,678 @@
+// Home slice testbench
+
+module tb_home
+  import lpc_pkg::*;
+#(
+  parameter int unsigned NUM_HOSTS       = 3,
+  parameter int unsigned NUM_MEDIA       = 1,
+  parameter int unsigned TRACKER_ENTRIES = 64,
+  parameter int unsigned MEDIA_EXTENTS   = 16,
+  parameter int unsigned EXTENT_SHIFT    = 14,
+  parameter int unsigned MEDIA_ID_WIDTH  = 4,
+  parameter int unsigned READ_BUF_SLOTS  = 64,
+  parameter bit          FEATURE_DC      = 1'b1,
+  parameter int unsigned RANDOM_OPS      = 4000
+);
+
+  localparam int unsigned AxiAddrW = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS);
+  localparam int unsigned ExtentLines = 1 << (EXTENT_SHIFT - LineOffsetW);
+  localparam int unsigned HostDepth = 2;
+  localparam int unsigned HostLimit = 24;
+  localparam int unsigned MaxTxns = 32768;
+  localparam longint WatchdogCycles = 300000;
+  localparam int unsigned ArBudget = 4;
+  localparam int unsigned DrsBudget = 3;
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WatchdogCycles) begin
+      $display("ERROR: watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Home ports
+  logic       [     NUM_HOSTS-1:0]      xbar_home_req_valid;
+  dec_req_t   [     NUM_HOSTS-1:0]      xbar_home_req;
+  logic       [     NUM_HOSTS-1:0]      home_xbar_req_pop;
+  logic       [     NUM_HOSTS-1:0]      xbar_home_birsp_valid;
+  birsp_msg_t [     NUM_HOSTS-1:0]      xbar_home_birsp;
+  logic       [     NUM_HOSTS-1:0]      home_xbar_birsp_pop;
+  logic                                 home_xbar_ndr_valid;
+  ndr_msg_t                             home_xbar_ndr;
+  logic       [     NUM_HOSTS-1:0]      xbar_home_ndr_ready;
+  logic                                 home_xbar_drs_valid;
+  drs_msg_t                             home_xbar_drs;
+  logic       [     NUM_HOSTS-1:0]      xbar_home_drs_ready;
+  logic                                 home_xbar_bireq_valid;
+  bireq_msg_t                           home_xbar_bireq;
+  logic       [     NUM_HOSTS-1:0]      xbar_home_bireq_ready;
+  logic                                 cap_home_cfg_valid;
+  cfg_op_t                              cap_home_cfg;
+  logic                                 home_cap_cfg_ready;
+  logic                                 home_cap_drain_valid;
+  logic       [  ExtentIndexW-1:0]      home_cap_drain_extent;
+  logic                                 san_home_bg_valid;
+  bg_op_t                               san_home_bg;
+  logic                                 home_san_bg_ready;
+  logic                                 home_san_done_valid;
+  bg_done_t                             home_san_done;
+  logic       [     NUM_HOSTS-1:0][3:0] regs_home_weight;
+  logic       [               1:0]      home_ras_err_valid;
+  err_rec_t   [               1:0]      home_ras_err;
+  logic                                 home_regs_corrected;
+
+  logic                                 media_awvalid;
+  logic                                 media_awready;
+  logic       [MEDIA_ID_WIDTH-1:0]      media_awid;
+  logic       [      AxiAddrW-1:0]      media_awaddr;
+  logic       [               7:0]      media_awlen;
+  logic       [               2:0]      media_awsize;
+  logic       [               1:0]      media_awburst;
+  logic                                 media_wvalid;
+  logic                                 media_wready;
+  logic       [         DataW-1:0]      media_wdata;
+  logic       [         MaskW-1:0]      media_wstrb;
+  logic                                 media_wlast;
+  logic                                 media_wuser;
+  logic                                 media_bvalid;
+  logic                                 media_bready;
+  logic       [MEDIA_ID_WIDTH-1:0]      media_bid;
+  logic       [               1:0]      media_bresp;
+  logic                                 media_arvalid;
+  logic                                 media_arready;
+  logic       [MEDIA_ID_WIDTH-1:0]      media_arid;
+  logic       [      AxiAddrW-1:0]      media_araddr;
+  logic       [               7:0]      media_arlen;
+  logic       [               2:0]      media_arsize;
+  logic       [               1:0]      media_arburst;
+  logic                                 media_rvalid;
+  logic                                 media_rready;
+  logic       [MEDIA_ID_WIDTH-1:0]      media_rid;
+  logic       [         DataW-1:0]      media_rdata;
+  logic       [               1:0]      media_rresp;
+  logic                                 media_rlast;
+  logic       [               1:0]      media_ruser;
+
+  lpc_home #(
+    .HOME_INDEX     (0),
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .MEDIA_EXTENTS  (MEDIA_EXTENTS),
+    .EXTENT_SHIFT   (EXTENT_SHIFT),
+    .MEDIA_ID_WIDTH (MEDIA_ID_WIDTH),
+    .READ_BUF_SLOTS (READ_BUF_SLOTS),
+    .FEATURE_DC     (FEATURE_DC),
+    .FEATURE_SF     (1'b0)
+  ) u_home (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .xbar_home_req_valid  (xbar_home_req_valid),
+    .xbar_home_req        (xbar_home_req),
+    .home_xbar_req_pop    (home_xbar_req_pop),
+    .xbar_home_birsp_valid(xbar_home_birsp_valid),
+    .xbar_home_birsp      (xbar_home_birsp),
+    .home_xbar_birsp_pop  (home_xbar_birsp_pop),
+    .home_xbar_ndr_valid  (home_xbar_ndr_valid),
+    .home_xbar_ndr        (home_xbar_ndr),
+    .xbar_home_ndr_ready  (xbar_home_ndr_ready),
+    .home_xbar_drs_valid  (home_xbar_drs_valid),
+    .home_xbar_drs        (home_xbar_drs),
+    .xbar_home_drs_ready  (xbar_home_drs_ready),
+    .home_xbar_bireq_valid(home_xbar_bireq_valid),
+    .home_xbar_bireq      (home_xbar_bireq),
+    .xbar_home_bireq_ready(xbar_home_bireq_ready),
+    .cap_home_cfg_valid   (cap_home_cfg_valid),
+    .cap_home_cfg         (cap_home_cfg),
+    .home_cap_cfg_ready   (home_cap_cfg_ready),
+    .home_cap_drain_valid (home_cap_drain_valid),
+    .home_cap_drain_extent(home_cap_drain_extent),
+    .san_home_bg_valid    (san_home_bg_valid),
+    .san_home_bg          (san_home_bg),
+    .home_san_bg_ready    (home_san_bg_ready),
+    .home_san_done_valid  (home_san_done_valid),
+    .home_san_done        (home_san_done),
+    .regs_home_weight     (regs_home_weight),
+    .home_ras_err_valid   (home_ras_err_valid),
+    .home_ras_err         (home_ras_err),
+    .home_regs_corrected  (home_regs_corrected),
+    .media_awvalid        (media_awvalid),
+    .media_awready        (media_awready),
+    .media_awid           (media_awid),
+    .media_awaddr         (media_awaddr),
+    .media_awlen          (media_awlen),
+    .media_awsize         (media_awsize),
+    .media_awburst        (media_awburst),
+    .media_wvalid         (media_wvalid),
+    .media_wready         (media_wready),
+    .media_wdata          (media_wdata),
+    .media_wstrb          (media_wstrb),
+    .media_wlast          (media_wlast),
+    .media_wuser          (media_wuser),
+    .media_bvalid         (media_bvalid),
+    .media_bready         (media_bready),
+    .media_bid            (media_bid),
+    .media_bresp          (media_bresp),
+    .media_arvalid        (media_arvalid),
+    .media_arready        (media_arready),
+    .media_arid           (media_arid),
+    .media_araddr         (media_araddr),
+    .media_arlen          (media_arlen),
+    .media_arsize         (media_arsize),
+    .media_arburst        (media_arburst),
+    .media_rvalid         (media_rvalid),
+    .media_rready         (media_rready),
+    .media_rid            (media_rid),
+    .media_rdata          (media_rdata),
+    .media_rresp          (media_rresp),
+    .media_rlast          (media_rlast),
+    .media_ruser          (media_ruser)
+  );
+
+  // Transactions of the reference model
+  typedef struct {
+    int               host;
+    int               tag;
+    opcode_e          opcode;
+    int               line;
+    logic [DataW-1:0] data;
+    logic [MaskW-1:0] mask;
+    logic [DataW-1:0] expected;
+    bit               denied;
+    bit               popped;
+    bit               done;
+    longint           head_at;
+  } txn_t;
+
+  txn_t                    txns            [      MaxTxns];
+  int                      txn_count;
+  int                      tag_txn         [int];
+  int                      host_queue      [    NUM_HOSTS] [$];
+  int                      host_outstanding[    NUM_HOSTS];
+  int                      host_next_tag   [    NUM_HOSTS];
+  logic    [    DataW-1:0] model_mem       [int];
+  logic    [NUM_HOSTS-1:0] model_mask      [MEDIA_EXTENTS];
+  cfg_op_t                 cfg_queue       [            $];
+  int                      errors;
+  int                      completed;
+
+  // AXI memory model
+  typedef struct {
+    int     id;
+    int     line;
+    longint due;
+  } axi_op_t;
+
+  logic    [DataW-1:0] media_mem         [int];
+  axi_op_t             read_ops          [$];
+  axi_op_t             write_ops         [$];
+  int                  aw_lines          [$];
+  int                  aw_ids            [$];
+  logic    [DataW-1:0] w_data            [$];
+  logic    [MaskW-1:0] w_mask            [$];
+  int                  media_latency_min;
+  int                  media_latency_max;
+  bit                  backpressure;
+  bit                  always_ready;
+  int                  pops;
+  int                  forwards;
+  longint              last_ar_at;
+  int                  last_ar_line;
+  longint              last_r_at;
+  longint              last_drs_at;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR: cycle %0d: %s", cycle, msg);
+    end
+  endfunction
+
+  function automatic logic [DataW-1:0] random_line();
+    logic [DataW-1:0] value;
+    for (int w = 0; w < DataW / 32; w++) begin
+      value[w*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [DataW-1:0] merge(logic [DataW-1:0] old_data, logic [DataW-1:0] new_data,
+                                             logic [MaskW-1:0] mask);
+    logic [DataW-1:0] value;
+    for (int b = 0; b < MaskW; b++) begin
+      value[b*8+:8] = mask[b] ? new_data[b*8+:8] : old_data[b*8+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [DataW-1:0] mem_read(ref logic [DataW-1:0] mem[int], input int line);
+    return mem.exists(line) ? mem[line] : '0;
+  endfunction
+
+  function automatic int new_req(int host, opcode_e opcode, int line);
+    int id;
+    id                                 = txn_count++;
+    txns[id].host                      = host;
+    txns[id].tag                       = host_next_tag[host];
+    txns[id].opcode                    = opcode;
+    txns[id].line                      = line;
+    txns[id].data                      = random_line();
+    txns[id].mask                      = (opcode == OP_WRP) ? {$urandom, $urandom} : '1;
+    txns[id].expected                  = '0;
+    txns[id].denied                    = 1'b0;
+    txns[id].popped                    = 1'b0;
+    txns[id].done                      = 1'b0;
+    txns[id].head_at                   = -1;
+    host_next_tag[host]                = (host_next_tag[host] + 1) % NumTags;
+    tag_txn[host*NumTags+txns[id].tag] = id;
+    host_outstanding[host]++;
+    host_queue[host].push_back(id);
+    return id;
+  endfunction
+
+  function automatic int txn_of(int host, int tag);
+    return tag_txn.exists(host * NumTags + tag) ? tag_txn[host*NumTags+tag] : -1;
+  endfunction
+
+  function automatic void finish_txn(int id, string what);
+    if (txns[id].done) begin
+      fail($sformatf("second %s for host %0d tag %0h", what, txns[id].host, txns[id].tag));
+    end
+    txns[id].done = 1'b1;
+    completed++;
+    host_outstanding[txns[id].host]--;
+  endfunction
+
+  // Pick the first due op whose ID has no older op waiting
+  function automatic int pick_due(ref axi_op_t ops[$]);
+    for (int i = 0; i < ops.size(); i++) begin
+      bit older;
+      older = 1'b0;
+      for (int j = 0; j < i; j++) begin
+        older |= (ops[j].id == ops[i].id);
+      end
+      if (!older && ops[i].due <= cycle) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Testbench engine
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Admit requests in the order the home pops them
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (home_xbar_req_pop[h]) begin
+          int id;
+          pops++;
+          id              = host_queue[h].pop_front();
+          txns[id].popped = 1'b1;
+          txns[id].denied = FEATURE_DC && !model_mask[txns[id].line/ExtentLines][h];
+          if (!txns[id].denied) begin
+            if (txns[id].opcode == OP_RD) begin
+              txns[id].expected = mem_read(model_mem, txns[id].line);
+            end else begin
+              model_mem[txns[id].line] =
+                merge(mem_read(model_mem, txns[id].line), txns[id].data, txns[id].mask);
+            end
+          end
+        end
+      end
+      if (home_cap_cfg_ready) begin
+        cfg_op_t op;
+        op = cfg_queue.pop_front();
+        if (op.kind == CFG_ALLOCATE) begin
+          model_mask[int'(op.extent)] = op.hosts[NUM_HOSTS-1:0];
+        end else if (op.kind == CFG_RELEASE) begin
+          model_mask[int'(op.extent)] = '0;
+        end
+      end
+
+      if (u_home.trk_fwd_valid) begin
+        forwards++;
+      end
+
+      // Media AR, AW and W
+      if (media_arvalid && media_arready) begin
+        axi_op_t op;
+        op.id   = int'(media_arid);
+        op.line = int'(media_araddr >> LineOffsetW);
+        op.due  = cycle + longint'($urandom_range(media_latency_min, media_latency_max));
+        read_ops.push_back(op);
+        last_ar_at   = cycle;
+        last_ar_line = op.line;
+        if (media_arlen != 8'd0 || media_arsize != 3'd6 || media_arburst != 2'd1) begin
+          fail("AR is not a single 64-byte INCR beat");
+        end
+      end
+      if (media_awvalid && media_awready) begin
+        aw_lines.push_back(int'(media_awaddr >> LineOffsetW));
+        aw_ids.push_back(int'(media_awid));
+      end
+      if (media_wvalid && media_wready) begin
+        w_data.push_back(media_wdata);
+        w_mask.push_back(media_wstrb);
+        if (!media_wlast) begin
+          fail("W beat without WLAST");
+        end
+      end
+      while (aw_lines.size() != 0 && w_data.size() != 0) begin
+        axi_op_t op;
+        int      line;
+        line            = aw_lines.pop_front();
+        media_mem[line] = merge(mem_read(media_mem, line), w_data.pop_front(), w_mask.pop_front());
+        op.id           = aw_ids.pop_front();
+        op.line         = line;
+        op.due          = cycle + longint'($urandom_range(media_latency_min, media_latency_max));
+        write_ops.push_back(op);
+      end
+
+      // Responses to the crossbar
+      if (home_xbar_drs_valid) begin
+        int id;
+        last_drs_at = cycle;
+        if (!xbar_home_drs_ready[home_xbar_drs.host]) begin
+          fail("DRS to a host without room");
+        end
+        id = txn_of(int'(home_xbar_drs.host), int'(home_xbar_drs.tag));
+        if (id < 0 || !txns[id].popped || txns[id].opcode != OP_RD) begin
+          fail($sformatf("unexpected DRS host %0d tag %0h", home_xbar_drs.host, home_xbar_drs.tag));
+        end else begin
+          if (txns[id].denied) begin
+            if (!home_xbar_drs.poison || home_xbar_drs.data != '0) begin
+              fail("denied read not answered with poisoned zero data");
+            end
+          end else if (home_xbar_drs.poison || home_xbar_drs.data !== txns[id].expected) begin
+            fail($sformatf(
+                 "read host %0d tag %0h line %0h returned wrong data",
+                 txns[id].host,
+                 txns[id].tag,
+                 txns[id].line
+                 ));
+          end
+          finish_txn(id, "DRS");
+        end
+      end
+      if (home_xbar_ndr_valid) begin
+        int id;
+        if (!xbar_home_ndr_ready[home_xbar_ndr.host]) begin
+          fail("NDR to a host without room");
+        end
+        id = txn_of(int'(home_xbar_ndr.host), int'(home_xbar_ndr.tag));
+        if (id < 0 || !txns[id].popped || txns[id].opcode == OP_RD) begin
+          fail($sformatf("unexpected NDR host %0d tag %0h", home_xbar_ndr.host, home_xbar_ndr.tag));
+        end else begin
+          if (home_xbar_ndr.poison != txns[id].denied) begin
+            fail("NDR poison disagrees with the firewall");
+          end
+          finish_txn(id, "NDR");
+        end
+      end
+    end
+
+    // Drive R and B
+    if (!media_rvalid || media_rready) begin
+      int i;
+      media_rvalid <= 1'b0;
+      i = pick_due(read_ops);
+      if (rst_n && i >= 0) begin
+        media_rvalid <= 1'b1;
+        media_rid    <= MEDIA_ID_WIDTH'(read_ops[i].id);
+        media_rdata  <= mem_read(media_mem, read_ops[i].line);
+        media_rresp  <= 2'b00;
+        media_rlast  <= 1'b1;
+        media_ruser  <= 2'b00;
+        last_r_at    <= cycle + 1;
+        read_ops.delete(i);
+      end
+    end
+    if (!media_bvalid || media_bready) begin
+      int i;
+      media_bvalid <= 1'b0;
+      i = pick_due(write_ops);
+      if (rst_n && i >= 0) begin
+        media_bvalid <= 1'b1;
+        media_bid    <= MEDIA_ID_WIDTH'(write_ops[i].id);
+        media_bresp  <= 2'b00;
+        write_ops.delete(i);
+      end
+    end
+
+    // Stall the media channels at random when asked
+    media_arready <= !backpressure || ($urandom_range(0, 3) != 0);
+    media_awready <= !backpressure || ($urandom_range(0, 3) != 0);
+    media_wready  <= !backpressure || ($urandom_range(0, 3) != 0);
+
+    // Drive FIFO heads, configuration ops and room
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      xbar_home_req_valid[h] <= (host_queue[h].size() != 0);
+      if (host_queue[h].size() != 0) begin
+        int       id;
+        dec_req_t req;
+        id         = host_queue[h][0];
+        req        = '0;
+        req.host   = HostW'(h);
+        req.tag    = TagW'(txns[id].tag);
+        req.opcode = txns[id].opcode;
+        req.meta   = META_NC;
+        req.line   = LocalLineW'(txns[id].line);
+        req.mask   = txns[id].mask;
+        req.data   = txns[id].data;
+        xbar_home_req[h] <= req;
+        if (txns[id].head_at < 0) begin
+          txns[id].head_at = cycle + 1;
+        end
+      end
+      xbar_home_ndr_ready[h] <= always_ready || ($urandom_range(0, 7) != 0);
+      xbar_home_drs_ready[h] <= always_ready || ($urandom_range(0, 7) != 0);
+    end
+    cap_home_cfg_valid <= (cfg_queue.size() != 0);
+    if (cfg_queue.size() != 0) begin
+      cap_home_cfg <= cfg_queue[0];
+    end
+  end
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic drain(string phase);
+    longint start;
+    start = cycle;
+    forever begin
+      bit busy;
+      @(negedge clk);
+      busy = (cfg_queue.size() != 0);
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        busy |= (host_outstanding[h] != 0);
+      end
+      if (!busy) begin
+        break;
+      end
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: ops outstanding after 20000 cycles", phase));
+        $display("TEST FAILED");
+        $fatal(1, "hang");
+      end
+    end
+    $display("[%0d] %s: done, %0d ops finished, %0d forwarded, errors %0d", cycle, phase,
+             completed, forwards, errors);
+  endtask
+
+  // An uncontended read reaches AR and its R reaches DRS within the budgets
+  task automatic test_latency();
+    int id;
+    $display("[%0d] directed: latency of an uncontended read", cycle);
+    media_latency_min = 20;
+    media_latency_max = 20;
+    always_ready      = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      id = new_req(i % NUM_HOSTS, OP_RD, ExtentLines + 16 * i);
+      drain("latency");
+      if (last_ar_line != txns[id].line) begin
+        fail("read never reached AR");
+      end
+      $display(
+        "[%0d] latency: head at %0d, AR at %0d (%0d cycles), R at %0d, DRS at %0d (%0d cycles)",
+        cycle, txns[id].head_at, last_ar_at, last_ar_at - txns[id].head_at, last_r_at, last_drs_at,
+        last_drs_at - last_r_at);
+      if (last_ar_at - txns[id].head_at > ArBudget) begin
+        fail($sformatf(
+             "head to AR took %0d cycles, budget %0d", last_ar_at - txns[id].head_at, ArBudget));
+      end
+      if (last_drs_at - last_r_at > DrsBudget) begin
+        fail($sformatf("R to DRS took %0d cycles, budget %0d", last_drs_at - last_r_at, DrsBudget));
+      end
+    end
+    media_latency_min = 2;
+    media_latency_max = 40;
+    always_ready      = 1'b0;
+  endtask
+
+  // Private reads from every host keep the home at one op per cycle
+  task automatic test_throughput();
+    int     start_pops;
+    longint start;
+    int     offered;
+    real    rate;
+    $display("[%0d] directed: read throughput of one home", cycle);
+    media_latency_min = 40;
+    media_latency_max = 40;
+    always_ready      = 1'b1;
+    offered           = 0;
+    start_pops        = pops;
+    start             = cycle;
+    while (cycle - start < 2000) begin
+      @(negedge clk);
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (host_queue[h].size() < HostDepth && host_outstanding[h] < HostLimit) begin
+          void'(new_req(h, OP_RD, ExtentLines + (offered % ExtentLines)));
+          offered++;
+        end
+      end
+    end
+    rate = real'(pops - start_pops) / real'(cycle - start);
+    drain("throughput");
+    $display("[%0d] throughput: %0.3f ops per cycle over 2000 cycles", cycle, rate);
+    // Only a home with room for 48 reads in flight can cover the 40-cycle media latency
+    if (NUM_HOSTS > 1 && home_entries(
+        TRACKER_ENTRIES, NUM_MEDIA
+      ) >= 48 && READ_BUF_SLOTS >= 48 && rate < 0.9) begin
+      fail($sformatf("home took %0.3f ops per cycle, expected one", rate));
+    end
+    media_latency_min = 2;
+    media_latency_max = 40;
+    always_ready      = 1'b0;
+  endtask
+
+  // Random traffic over a few lines of two extents
+  task automatic test_random(int ops);
+    int issued;
+    int reported;
+    $display("[%0d] random: %0d ops from %0d hosts", cycle, ops, NUM_HOSTS);
+    issued   = 0;
+    reported = 0;
+    while (issued < ops) begin
+      @(negedge clk);
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (host_queue[h].size() < HostDepth && host_outstanding[h] < HostLimit && $urandom_range(
+            0, 3
+          ) != 0) begin
+          int      pick;
+          int      line;
+          opcode_e opcode;
+          pick = $urandom_range(0, 99);
+          opcode = (pick < 55) ? OP_RD : (pick < 85) ? OP_WR : OP_WRP;
+          line = ($urandom_range(0, 9) == 0) ? 2 * ExtentLines + $urandom_range(0, 3) :
+            ExtentLines + $urandom_range(0, 15);
+          void'(new_req(h, opcode, line));
+          issued++;
+        end
+      end
+      if (issued / 1000 != reported) begin
+        reported = issued / 1000;
+        $display("[%0d] random: %0d ops offered, %0d finished", cycle, issued, completed);
+      end
+    end
+    drain("random");
+  endtask
+
+  initial begin
+    cycle                 = 0;
+    errors                = 0;
+    completed             = 0;
+    txn_count             = 0;
+    media_latency_min     = 2;
+    media_latency_max     = 40;
+    backpressure          = 1'b0;
+    always_ready          = 1'b0;
+    pops                  = 0;
+    forwards              = 0;
+    last_ar_at            = 0;
+    last_ar_line          = -1;
+    last_r_at             = 0;
+    last_drs_at           = 0;
+    media_awready         = 1'b1;
+    media_wready          = 1'b1;
+    media_arready         = 1'b1;
+    media_rvalid          = 1'b0;
+    media_bvalid          = 1'b0;
+    xbar_home_birsp_valid = '0;
+    xbar_home_birsp       = '0;
+    xbar_home_bireq_ready = '1;
+    san_home_bg_valid     = 1'b0;
+    san_home_bg           = '0;
+    regs_home_weight      = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      host_outstanding[h] = 0;
+      host_next_tag[h]    = 0;
+    end
+    for (int x = 0; x < int'(MEDIA_EXTENTS); x++) begin
+      model_mask[x] = '0;
+    end
+    $display("tb_home: %0d hosts, %0d tracker entries, firewall %0b", NUM_HOSTS, home_entries(
+             TRACKER_ENTRIES, NUM_MEDIA), FEATURE_DC);
+
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    idle(2);
+
+    // Give extent 1 to every host and extent 2 to host 0
+    cfg_queue.push_back('{kind: CFG_ALLOCATE, extent: ExtentIndexW'(1), hosts: '1, shared: 1'b0
+                        });
+    cfg_queue.push_back('{kind: CFG_ALLOCATE, extent: ExtentIndexW'(2), hosts: MaxHosts'(1),
+                        shared: 1'b0});
+    idle(20);
+
+    test_latency();
+    test_throughput();
+    test_random(RANDOM_OPS / 2);
+    $display("[%0d] random: media backpressure on", cycle);
+    backpressure = 1'b1;
+    test_random(RANDOM_OPS / 2);
+
+    if (forwards == 0) begin
+      fail("no read was forwarded from a write");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

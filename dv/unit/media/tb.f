@@ -1,0 +1,23 @@
+rtl/lpc_pkg.sv
+rtl/common/lpc_reset_sync.sv
+rtl/common/lpc_fifo.sv
+rtl/common/lpc_rr_arb.sv
+rtl/common/lpc_ram_1rw.sv
+rtl/common/lpc_ram_1r1w.sv
+rtl/common/lpc_credit_tx.sv
+rtl/common/lpc_credit_rx.sv
+rtl/home/lpc_linked_fifos.sv
+rtl/home/lpc_media_queues.sv
+rtl/home/lpc_media_dispatch.sv
+rtl/home/lpc_data_buf.sv
+rtl/home/lpc_home_rsp.sv
+dv/checkers/lpc_fifo_chk.sv
+dv/checkers/lpc_rr_arb_chk.sv
+dv/checkers/lpc_credit_tx_chk.sv
+dv/checkers/lpc_credit_rx_chk.sv
+dv/checkers/lpc_common_bind.sv
+dv/checkers/lpc_media_dispatch_chk.sv
+dv/checkers/lpc_data_buf_chk.sv
+dv/checkers/lpc_home_rsp_chk.sv
+dv/checkers/lpc_media_bind.sv
+dv/unit/media/tb_media.sv

@@ -1,0 +1,288 @@
+// Write and read buffers of a home slice
+
+module lpc_data_buf
+  import lpc_pkg::*;
+#(
+  parameter int unsigned HOME_ENTRIES   = 64,
+  parameter int unsigned READ_BUF_SLOTS = 64,
+  localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS)
+) (
+  input  logic                         clk,
+  input  logic                         rst_n,
+
+  // Write-buffer fill from the pipeline
+  input  logic                         pipe_wbuf_valid,
+  input  logic [TrackerIndexW-1:0]     pipe_wbuf_entry,
+  input  logic [DataW-1:0]             pipe_wbuf_data,
+  input  logic [MaskW-1:0]             pipe_wbuf_mask,
+
+  // Write-buffer read for W, always granted
+  input  logic                         disp_buf_wread_valid,
+  input  logic [TrackerIndexW-1:0]     disp_buf_wread_entry,
+  output logic [DataW-1:0]             buf_disp_wread_data,
+  output logic [MaskW-1:0]             buf_disp_wread_mask,
+
+  // Write-buffer read for forwarding, granted when W is idle
+  input  logic                         rsp_buf_fread_valid,
+  input  logic [TrackerIndexW-1:0]     rsp_buf_fread_source,
+  output logic                         buf_rsp_fread_grant,
+  output logic [DataW-1:0]             buf_rsp_fread_data,
+
+  // Forwarding source released
+  output logic                         buf_trk_fwd_done_valid,
+  output logic [TrackerIndexW-1:0]     buf_trk_fwd_done_entry,
+
+  // Read-buffer slot reservation at AR issue
+  output logic                         buf_disp_slot_valid,
+  output logic [SlotW-1:0]             buf_disp_slot,
+  input  logic                         disp_buf_slot_take,
+  input  logic [HostW-1:0]             disp_buf_slot_host,
+  input  logic [TagW-1:0]              disp_buf_slot_tag,
+  input  logic                         disp_buf_slot_background,
+
+  // R data into the read buffer
+  input  logic                         disp_buf_rdata_valid,
+  input  logic [SlotW-1:0]             disp_buf_rdata_slot,
+  input  logic [DataW-1:0]             disp_buf_rdata,
+  input  logic                         disp_buf_rdata_poison,
+
+  // Filled slot announced to the response stage, data passed for the bypass
+  output logic                         buf_rsp_fill_valid,
+  output logic [SlotW-1:0]             buf_rsp_fill_slot,
+  output logic [HostW-1:0]             buf_rsp_fill_host,
+  output logic [TagW-1:0]              buf_rsp_fill_tag,
+  output logic                         buf_rsp_fill_poison,
+  output logic [DataW-1:0]             buf_rsp_fill_data,
+  input  logic                         rsp_buf_fill_bypass,
+
+  // Read-buffer read for the DRS, slot freed, data one cycle later
+  input  logic                         rsp_buf_rread_valid,
+  input  logic [SlotW-1:0]             rsp_buf_rread_slot,
+  output logic [DataW-1:0]             buf_rsp_rread_data,
+  output logic [TagW-1:0]              buf_rsp_rread_tag,
+  output logic                         buf_rsp_rread_poison,
+
+  // Read-buffer occupancy level
+  output logic [LoadW-1:0]             buf_rsp_level
+);
+
+  localparam int unsigned EntryW  = $clog2(HOME_ENTRIES);
+  localparam int unsigned CountW  = $clog2(READ_BUF_SLOTS + 1);
+  localparam int unsigned WbufW   = MaskW + DataW;
+
+  // Occupancy level against fixed fractions of the read buffer
+  function automatic logic [LoadW-1:0] occupancy_level(logic [CountW-1:0] count);
+    if (count >= CountW'((READ_BUF_SLOTS * 7) / 8)) begin
+      return 2'd3;
+    end else if (count >= CountW'((READ_BUF_SLOTS * 3) / 4)) begin
+      return 2'd2;
+    end else if (count >= CountW'(READ_BUF_SLOTS / 2)) begin
+      return 2'd1;
+    end
+    return 2'd0;
+  endfunction
+
+  logic                      wbuf_rd_en;
+  logic [EntryW-1:0]         wbuf_rd_addr;
+  logic [WbufW-1:0]          wbuf_rd_data;
+  logic                      fwd_read;
+  logic                      fwd_done_valid_q;
+  logic [TrackerIndexW-1:0]  fwd_done_entry_q;
+
+  logic [READ_BUF_SLOTS-1:0] slot_free_q;
+  logic [READ_BUF_SLOTS-1:0] slot_free_next;
+  logic [READ_BUF_SLOTS-1:0] slot_lowest;
+  logic [READ_BUF_SLOTS-1:0] slot_free_below;
+  logic [READ_BUF_SLOTS-1:0] slot_taken_mask;
+  logic [READ_BUF_SLOTS-1:0] slot_free_after;
+  logic [READ_BUF_SLOTS-1:0] slot_after_below;
+  logic [READ_BUF_SLOTS-1:0] slot_after_lowest;
+  logic [SlotW-1:0]          slot_after_pick;
+  logic [SlotW-1:0]          slot_pick;
+  logic [SlotW-1:0]          slot_pick_q;
+  logic                      slot_valid_q;
+  logic [HostW-1:0]          slot_host_q [READ_BUF_SLOTS];
+  logic [TagW-1:0]           slot_tag_q [READ_BUF_SLOTS];
+  logic                      slot_background_q [READ_BUF_SLOTS];
+  logic [READ_BUF_SLOTS-1:0] slot_poison_q;
+  logic                      fill_background;
+  logic                      fill_release;
+  logic [CountW-1:0]         used_q;
+  logic [LoadW-1:0]          level_q;
+  logic [TagW-1:0]           rread_tag_q;
+  logic                      rread_poison_q;
+
+  // Write buffer, W reads first and forwarding takes idle cycles
+  assign fwd_read            = rsp_buf_fread_valid && !disp_buf_wread_valid;
+  assign buf_rsp_fread_grant = !disp_buf_wread_valid;
+  assign wbuf_rd_en          = disp_buf_wread_valid || rsp_buf_fread_valid;
+  assign wbuf_rd_addr        = disp_buf_wread_valid ? disp_buf_wread_entry[EntryW-1:0]
+                                                    : rsp_buf_fread_source[EntryW-1:0];
+
+  lpc_ram_1r1w #(
+    .WIDTH(WbufW),
+    .DEPTH(HOME_ENTRIES)
+  ) u_write_ram (
+    .clk    (clk),
+    .wr_en  (pipe_wbuf_valid),
+    .wr_addr(pipe_wbuf_entry[EntryW-1:0]),
+    .wr_data({pipe_wbuf_mask, pipe_wbuf_data}),
+    .rd_en  (wbuf_rd_en),
+    .rd_addr(wbuf_rd_addr),
+    .rd_data(wbuf_rd_data)
+  );
+
+  assign buf_disp_wread_data = wbuf_rd_data[DataW-1:0];
+  assign buf_disp_wread_mask = wbuf_rd_data[DataW+:MaskW];
+  assign buf_rsp_fread_data  = wbuf_rd_data[DataW-1:0];
+
+  if (EntryW < TrackerIndexW) begin : g_entry_high
+    // Entry bits above the home's range are zero by definition
+    logic unused_entry_high;
+    assign unused_entry_high = (^pipe_wbuf_entry[TrackerIndexW-1:EntryW]) ^
+                               (^disp_buf_wread_entry[TrackerIndexW-1:EntryW]) ^
+                               (^rsp_buf_fread_source[TrackerIndexW-1:EntryW]);
+  end
+
+  // Release the forwarding source once its data is out of the array
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_done_valid_q <= 1'b0;
+    end else begin
+      fwd_done_valid_q <= fwd_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_read) begin
+      fwd_done_entry_q <= rsp_buf_fread_source;
+    end
+  end
+
+  assign buf_trk_fwd_done_valid = fwd_done_valid_q;
+  assign buf_trk_fwd_done_entry = fwd_done_entry_q;
+
+  // Register the lowest free slot for the next AR. Both candidates, with and without
+  // the slot taken this cycle, come from registered state and the take only selects
+  // one, so the search stays off the AR and R paths. A slot freed this cycle is
+  // offered one cycle later.
+  assign slot_taken_mask = READ_BUF_SLOTS'(1) << slot_pick_q;
+  assign slot_free_after = slot_free_q & ~slot_taken_mask;
+
+  always_comb begin
+    slot_free_below = slot_free_q << 1;
+    slot_after_below = slot_free_after << 1;
+    for (int unsigned shift = 1; shift < READ_BUF_SLOTS; shift = shift * 2) begin
+      slot_free_below  = slot_free_below | (slot_free_below << shift);
+      slot_after_below = slot_after_below | (slot_after_below << shift);
+    end
+  end
+
+  assign slot_lowest       = slot_free_q & ~slot_free_below;
+  assign slot_after_lowest = slot_free_after & ~slot_after_below;
+
+  always_comb begin
+    slot_pick       = '0;
+    slot_after_pick = '0;
+    for (int unsigned i = 0; i < READ_BUF_SLOTS; i++) begin
+      slot_pick       = slot_pick | (slot_lowest[i] ? SlotW'(i) : '0);
+      slot_after_pick = slot_after_pick | (slot_after_lowest[i] ? SlotW'(i) : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= 1'b1;
+      slot_pick_q  <= '0;
+    end else if (disp_buf_slot_take) begin
+      slot_valid_q <= (slot_free_after != '0);
+      slot_pick_q  <= slot_after_pick;
+    end else begin
+      slot_valid_q <= (slot_free_q != '0);
+      slot_pick_q  <= slot_pick;
+    end
+  end
+
+  assign buf_disp_slot_valid = slot_valid_q;
+  assign buf_disp_slot       = slot_pick_q;
+
+  // Keep host, tag and kind of each reserved slot
+  always_ff @(posedge clk) begin
+    if (disp_buf_slot_take) begin
+      slot_host_q[buf_disp_slot]       <= disp_buf_slot_host;
+      slot_tag_q[buf_disp_slot]        <= disp_buf_slot_tag;
+      slot_background_q[buf_disp_slot] <= disp_buf_slot_background;
+    end
+  end
+
+  // Read buffer
+  lpc_ram_1r1w #(
+    .WIDTH(DataW),
+    .DEPTH(READ_BUF_SLOTS)
+  ) u_read_ram (
+    .clk    (clk),
+    .wr_en  (disp_buf_rdata_valid),
+    .wr_addr(disp_buf_rdata_slot),
+    .wr_data(disp_buf_rdata),
+    .rd_en  (rsp_buf_rread_valid),
+    .rd_addr(rsp_buf_rread_slot),
+    .rd_data(buf_rsp_rread_data)
+  );
+
+  // Announce the fill, background reads end here and release their slot
+  assign fill_background     = slot_background_q[disp_buf_rdata_slot];
+  assign buf_rsp_fill_valid  = disp_buf_rdata_valid && !fill_background;
+  assign buf_rsp_fill_slot   = disp_buf_rdata_slot;
+  assign buf_rsp_fill_host   = slot_host_q[disp_buf_rdata_slot];
+  assign buf_rsp_fill_tag    = slot_tag_q[disp_buf_rdata_slot];
+  assign buf_rsp_fill_poison = disp_buf_rdata_poison;
+  assign buf_rsp_fill_data   = disp_buf_rdata;
+  assign fill_release        = disp_buf_rdata_valid && (fill_background || rsp_buf_fill_bypass);
+
+  always_ff @(posedge clk) begin
+    if (disp_buf_rdata_valid) begin
+      slot_poison_q[disp_buf_rdata_slot] <= disp_buf_rdata_poison;
+    end
+  end
+
+  // Tag and poison travel with the read-buffer data
+  always_ff @(posedge clk) begin
+    if (rsp_buf_rread_valid) begin
+      rread_tag_q    <= slot_tag_q[rsp_buf_rread_slot];
+      rread_poison_q <= slot_poison_q[rsp_buf_rread_slot];
+    end
+  end
+
+  assign buf_rsp_rread_tag    = rread_tag_q;
+  assign buf_rsp_rread_poison = rread_poison_q;
+
+  // Reserve and release slots
+  always_comb begin
+    slot_free_next = slot_free_q;
+    if (disp_buf_slot_take) begin
+      slot_free_next[buf_disp_slot] = 1'b0;
+    end
+    if (fill_release) begin
+      slot_free_next[disp_buf_rdata_slot] = 1'b1;
+    end
+    if (rsp_buf_rread_valid) begin
+      slot_free_next[rsp_buf_rread_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_q <= '1;
+      used_q      <= '0;
+      level_q     <= '0;
+    end else begin
+      slot_free_q <= slot_free_next;
+      used_q      <= used_q + CountW'(disp_buf_slot_take) - CountW'(fill_release) -
+                     CountW'(rsp_buf_rread_valid);
+      level_q     <= occupancy_level(used_q);
+    end
+  end
+
+  assign buf_rsp_level = level_q;
+
+endmodule

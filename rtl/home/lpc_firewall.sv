@@ -1,0 +1,163 @@
+// Home firewall bank and release drain
+
+module lpc_firewall
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned NUM_HOSTS       = 4,
+  parameter  int unsigned NUM_MEDIA       = 8,
+  parameter  int unsigned TRACKER_ENTRIES = 512,
+  parameter  int unsigned MEDIA_EXTENTS   = 256,
+  parameter  int unsigned EXTENT_SHIFT    = 28,
+  parameter  int unsigned LINE_W          = 32,
+  parameter  bit          FEATURE_DC      = 1'b1,
+  localparam int unsigned HomeEntries     = home_entries(TRACKER_ENTRIES, NUM_MEDIA)
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // Bank read at P0, result at P1
+  input  logic [   LINE_W-1:0] pipe_fw_line_p0,
+  output logic [NUM_HOSTS-1:0] fw_pipe_mask_p1,
+  output logic                 fw_pipe_shared_p1,
+
+  // Configuration ops
+  input  logic    arb_fw_cfg_valid,
+  input  cfg_op_t arb_fw_cfg,
+  input  cfg_op_t cap_home_cfg,
+  output logic    fw_arb_cfg_ready,
+
+  // Release snapshot
+  input  logic [ HomeEntries-1:0] trk_fw_busy,
+  input  logic [ HomeEntries-1:0] trk_fw_freed,
+  output logic                    home_cap_drain_valid,
+  output logic [ExtentIndexW-1:0] home_cap_drain_extent
+);
+
+  localparam int unsigned ExtentW = $clog2(MEDIA_EXTENTS);
+  localparam int unsigned ExtentLow = EXTENT_SHIFT - LineOffsetW;
+  localparam int unsigned DrainDepth = 4;
+  localparam int unsigned DrainLevelW = $clog2(DrainDepth + 1);
+
+  if (FEATURE_DC) begin : g_bank
+    logic [    NUM_HOSTS-1:0] mask_q        [MEDIA_EXTENTS];
+    logic [MEDIA_EXTENTS-1:0] shared_q;
+    logic [      ExtentW-1:0] read_extent;
+    logic [      ExtentW-1:0] cfg_extent;
+    logic [  HomeEntries-1:0] snapshot_q;
+    logic [  HomeEntries-1:0] snapshot_d;
+    logic                     release_op;
+    logic                     drain_full;
+    logic                     drain_empty;
+    logic [  DrainLevelW-1:0] drain_level;
+    logic [  DrainLevelW-1:0] eligible_q;
+    logic [  DrainLevelW-1:0] eligible_base;
+    logic                     drain_pop;
+    logic [ ExtentIndexW-1:0] drain_head;
+
+    assign read_extent = pipe_fw_line_p0[ExtentLow+:ExtentW];
+    assign cfg_extent  = arb_fw_cfg.extent[ExtentW-1:0];
+    assign release_op  = arb_fw_cfg_valid && (arb_fw_cfg.kind == CFG_RELEASE);
+
+    // Write the bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int unsigned x = 0; x < MEDIA_EXTENTS; x++) begin
+          mask_q[x] <= '0;
+        end
+        shared_q <= '0;
+      end else if (arb_fw_cfg_valid) begin
+        case (arb_fw_cfg.kind)
+          CFG_ALLOCATE: begin
+            mask_q[cfg_extent]   <= arb_fw_cfg.hosts[NUM_HOSTS-1:0];
+            shared_q[cfg_extent] <= arb_fw_cfg.shared;
+          end
+          CFG_RELEASE: begin
+            mask_q[cfg_extent] <= '0;
+          end
+          CFG_FREE: begin
+            shared_q[cfg_extent] <= 1'b0;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+
+    // Read the bank for the op at P0
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fw_pipe_mask_p1   <= '0;
+        fw_pipe_shared_p1 <= 1'b0;
+      end else begin
+        fw_pipe_mask_p1   <= mask_q[read_extent];
+        fw_pipe_shared_p1 <= shared_q[read_extent];
+      end
+    end
+
+    // Refuse a release while the drain queue is full
+    assign fw_arb_cfg_ready = !(cap_home_cfg.kind == CFG_RELEASE && drain_full);
+
+    // Snapshot every busy entry at a release
+    always_comb begin
+      snapshot_d = snapshot_q;
+      if (release_op) begin
+        snapshot_d = snapshot_d | trk_fw_busy;
+      end
+      snapshot_d = snapshot_d & ~trk_fw_freed;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        snapshot_q <= '0;
+      end else begin
+        snapshot_q <= snapshot_d;
+      end
+    end
+
+    // Report extents whose snapshot has drained, one per cycle
+    assign eligible_base = (snapshot_q == '0) ? drain_level : eligible_q;
+    assign drain_pop     = (eligible_base != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eligible_q <= '0;
+      end else begin
+        eligible_q <= eligible_base - DrainLevelW'(drain_pop);
+      end
+    end
+
+    lpc_fifo #(
+      .WIDTH(ExtentIndexW),
+      .DEPTH(DrainDepth)
+    ) u_drain_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (release_op),
+      .push_data(arb_fw_cfg.extent),
+      .pop      (drain_pop),
+      .pop_data (drain_head),
+      .full     (drain_full),
+      .empty    (drain_empty),
+      .level    (drain_level)
+    );
+
+    assign home_cap_drain_valid  = drain_pop;
+    assign home_cap_drain_extent = drain_head;
+
+    logic unused_bank;
+    assign unused_bank = ^{drain_empty, arb_fw_cfg.hosts, arb_fw_cfg.shared,
+                           cap_home_cfg.extent, cap_home_cfg.hosts, cap_home_cfg.shared,
+                           pipe_fw_line_p0};
+  end else begin : g_no_bank
+    assign fw_pipe_mask_p1       = '1;
+    assign fw_pipe_shared_p1     = 1'b0;
+    assign fw_arb_cfg_ready      = 1'b1;
+    assign home_cap_drain_valid  = 1'b0;
+    assign home_cap_drain_extent = '0;
+
+    logic unused_bank;
+    assign unused_bank = ^{clk, rst_n, pipe_fw_line_p0, arb_fw_cfg_valid, arb_fw_cfg,
+                           cap_home_cfg, trk_fw_busy, trk_fw_freed};
+  end
+
+endmodule

@@ -1,0 +1,531 @@
+// Home slice of one media port
+
+module lpc_home
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned HOME_INDEX      = 0,
+  parameter  int unsigned NUM_HOSTS       = 4,
+  parameter  int unsigned NUM_MEDIA       = 8,
+  parameter  int unsigned TRACKER_ENTRIES = 512,
+  parameter  int unsigned MEDIA_EXTENTS   = 256,
+  parameter  int unsigned EXTENT_SHIFT    = 28,
+  parameter  int unsigned MEDIA_ID_WIDTH  = 4,
+  parameter  int unsigned READ_BUF_SLOTS  = 64,
+  parameter  bit          FEATURE_DC      = 1'b1,
+  parameter  bit          FEATURE_SF      = 1'b1,
+  localparam int unsigned AXI_ADDR_W      = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS)
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // Request and BIRSP FIFO heads
+  input  logic       [NUM_HOSTS-1:0] xbar_home_req_valid,
+  input  dec_req_t   [NUM_HOSTS-1:0] xbar_home_req,
+  output logic       [NUM_HOSTS-1:0] home_xbar_req_pop,
+  input  logic       [NUM_HOSTS-1:0] xbar_home_birsp_valid,
+  input  birsp_msg_t [NUM_HOSTS-1:0] xbar_home_birsp,
+  output logic       [NUM_HOSTS-1:0] home_xbar_birsp_pop,
+
+  // Responses and BIREQ to the crossbar
+  output logic                       home_xbar_ndr_valid,
+  output ndr_msg_t                   home_xbar_ndr,
+  input  logic       [NUM_HOSTS-1:0] xbar_home_ndr_ready,
+  output logic                       home_xbar_drs_valid,
+  output drs_msg_t                   home_xbar_drs,
+  input  logic       [NUM_HOSTS-1:0] xbar_home_drs_ready,
+  output logic                       home_xbar_bireq_valid,
+  output bireq_msg_t                 home_xbar_bireq,
+  input  logic       [NUM_HOSTS-1:0] xbar_home_bireq_ready,
+
+  // Capacity
+  input  logic                       cap_home_cfg_valid,
+  input  cfg_op_t                    cap_home_cfg,
+  output logic                       home_cap_cfg_ready,
+  output logic                       home_cap_drain_valid,
+  output logic    [ExtentIndexW-1:0] home_cap_drain_extent,
+
+  // Sanitize and scrub
+  input  logic     san_home_bg_valid,
+  input  bg_op_t   san_home_bg,
+  output logic     home_san_bg_ready,
+  output logic     home_san_done_valid,
+  output bg_done_t home_san_done,
+
+  // Registers and RAS
+  input  logic     [NUM_HOSTS-1:0][3:0] regs_home_weight,
+  output logic     [          1:0]      home_ras_err_valid,
+  output err_rec_t [          1:0]      home_ras_err,
+  output logic                          home_regs_corrected,
+
+  // Media AW
+  output logic                      media_awvalid,
+  input  logic                      media_awready,
+  output logic [MEDIA_ID_WIDTH-1:0] media_awid,
+  output logic [    AXI_ADDR_W-1:0] media_awaddr,
+  output logic [               7:0] media_awlen,
+  output logic [               2:0] media_awsize,
+  output logic [               1:0] media_awburst,
+
+  // Media W
+  output logic             media_wvalid,
+  input  logic             media_wready,
+  output logic [DataW-1:0] media_wdata,
+  output logic [MaskW-1:0] media_wstrb,
+  output logic             media_wlast,
+  output logic             media_wuser,
+
+  // Media B
+  input  logic                      media_bvalid,
+  output logic                      media_bready,
+  input  logic [MEDIA_ID_WIDTH-1:0] media_bid,
+  input  logic [               1:0] media_bresp,
+
+  // Media AR
+  output logic                      media_arvalid,
+  input  logic                      media_arready,
+  output logic [MEDIA_ID_WIDTH-1:0] media_arid,
+  output logic [    AXI_ADDR_W-1:0] media_araddr,
+  output logic [               7:0] media_arlen,
+  output logic [               2:0] media_arsize,
+  output logic [               1:0] media_arburst,
+
+  // Media R
+  input  logic                      media_rvalid,
+  output logic                      media_rready,
+  input  logic [MEDIA_ID_WIDTH-1:0] media_rid,
+  input  logic [         DataW-1:0] media_rdata,
+  input  logic [               1:0] media_rresp,
+  input  logic                      media_rlast,
+  input  logic [               1:0] media_ruser
+);
+
+  localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
+  localparam int unsigned EntryW = $clog2(HomeEntries);
+  localparam int unsigned CountW = $clog2(HomeEntries + 1);
+  localparam int unsigned LineW = AXI_ADDR_W - LineOffsetW;
+  localparam int unsigned SlotW = $clog2(READ_BUF_SLOTS);
+
+  // Arbiter to pipeline
+  logic                         arb_pipe_valid_p0;
+  home_op_t                     arb_pipe_op_p0;
+  logic                         arb_pipe_background_p0;
+  logic                         arb_pipe_new_p0;
+  logic     [        DataW-1:0] arb_pipe_data_p0;
+  logic     [        MaskW-1:0] arb_pipe_mask_p0;
+  logic                         pipe_arb_busy;
+  logic     [              2:0] pipe_arb_claims;
+  logic                         arb_fw_cfg_valid;
+  cfg_op_t                      arb_fw_cfg;
+  logic                         fw_arb_cfg_ready;
+
+  // Pipeline, firewall and tracker
+  logic     [        LineW-1:0] pipe_fw_line_p0;
+  logic     [    NUM_HOSTS-1:0] fw_pipe_mask_p1;
+  logic                         fw_pipe_shared_p1;
+  logic     [        LineW-1:0] pipe_trk_line_p0;
+  logic                         trk_pipe_hit_p1;
+  logic     [       EntryW-1:0] trk_pipe_hit_entry_p1;
+  logic     [       EntryW-1:0] trk_pipe_free_entry_p1;
+  logic     [       CountW-1:0] trk_arb_free_count;
+  logic                         pipe_trk_alloc_valid_p2;
+  logic     [       EntryW-1:0] pipe_trk_alloc_entry_p2;
+  home_op_t                     pipe_trk_op_p2;
+  logic                         pipe_trk_background_p2;
+  logic                         pipe_trk_denied_p2;
+  logic                         pipe_trk_pred_valid_p2;
+  logic     [       EntryW-1:0] pipe_trk_pred_entry_p2;
+  logic                         trk_pipe_start_p2;
+  logic                         pipe_trk_replay_valid_p2;
+  logic     [       EntryW-1:0] pipe_trk_replay_entry_p2;
+  logic                         trk_arb_replay_valid;
+  home_op_t                     trk_arb_replay;
+  logic                         trk_arb_replay_background;
+  logic                         arb_trk_replay_pop;
+  logic     [  HomeEntries-1:0] trk_fw_busy;
+  logic     [  HomeEntries-1:0] trk_fw_freed;
+
+  // Pipeline side to media side
+  logic                         pipe_disp_valid;
+  disp_op_t                     pipe_disp;
+  logic                         pipe_wbuf_valid;
+  logic     [TrackerIndexW-1:0] pipe_wbuf_entry;
+  logic     [        DataW-1:0] pipe_wbuf_data;
+  logic     [        MaskW-1:0] pipe_wbuf_mask;
+  logic                         trk_fwd_valid;
+  fwd_op_t                      trk_fwd;
+  logic                         buf_trk_fwd_done_valid;
+  logic     [TrackerIndexW-1:0] buf_trk_fwd_done_entry;
+  logic                         disp_trk_rd_done_valid;
+  logic     [TrackerIndexW-1:0] disp_trk_rd_done_entry;
+  logic                         disp_trk_wr_done_valid;
+  logic     [TrackerIndexW-1:0] disp_trk_wr_done_entry;
+  logic                         disp_trk_wr_done_error;
+  logic                         pipe_rsp_ndr_valid;
+  ndr_msg_t                     pipe_rsp_ndr;
+  logic     [    NUM_HOSTS-1:0] rsp_pipe_ndr_ready;
+  logic                         pipe_rsp_drs_valid;
+  drs_msg_t                     pipe_rsp_drs;
+  logic     [    NUM_HOSTS-1:0] rsp_pipe_drs_ready;
+  logic     [        LoadW-1:0] pipe_rsp_load;
+
+  // Inside the media side
+  logic                         disp_buf_wread_valid;
+  logic     [TrackerIndexW-1:0] disp_buf_wread_entry;
+  logic     [        DataW-1:0] buf_disp_wread_data;
+  logic     [        MaskW-1:0] buf_disp_wread_mask;
+  logic                         buf_disp_slot_valid;
+  logic     [        SlotW-1:0] buf_disp_slot;
+  logic                         disp_buf_slot_take;
+  logic     [        HostW-1:0] disp_buf_slot_host;
+  logic     [         TagW-1:0] disp_buf_slot_tag;
+  logic                         disp_buf_slot_background;
+  logic                         disp_buf_rdata_valid;
+  logic     [        SlotW-1:0] disp_buf_rdata_slot;
+  logic     [        DataW-1:0] disp_buf_rdata;
+  logic                         disp_buf_rdata_poison;
+  logic     [        LoadW-1:0] disp_rsp_level;
+  logic                         rsp_buf_fread_valid;
+  logic     [TrackerIndexW-1:0] rsp_buf_fread_source;
+  logic                         buf_rsp_fread_grant;
+  logic     [        DataW-1:0] buf_rsp_fread_data;
+  logic                         buf_rsp_fill_valid;
+  logic     [        SlotW-1:0] buf_rsp_fill_slot;
+  logic     [        HostW-1:0] buf_rsp_fill_host;
+  logic     [         TagW-1:0] buf_rsp_fill_tag;
+  logic                         buf_rsp_fill_poison;
+  logic     [        DataW-1:0] buf_rsp_fill_data;
+  logic                         rsp_buf_fill_bypass;
+  logic                         rsp_buf_rread_valid;
+  logic     [        SlotW-1:0] rsp_buf_rread_slot;
+  logic     [        DataW-1:0] buf_rsp_rread_data;
+  logic     [         TagW-1:0] buf_rsp_rread_tag;
+  logic                         buf_rsp_rread_poison;
+  logic     [        LoadW-1:0] buf_rsp_level;
+
+  // Source arbiter
+  lpc_home_arb #(
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .TRACKER_ENTRIES(TRACKER_ENTRIES)
+  ) u_arb (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .xbar_home_req_valid      (xbar_home_req_valid),
+    .xbar_home_req            (xbar_home_req),
+    .home_xbar_req_pop        (home_xbar_req_pop),
+    .xbar_home_birsp_valid    (xbar_home_birsp_valid),
+    .xbar_home_birsp          (xbar_home_birsp),
+    .home_xbar_birsp_pop      (home_xbar_birsp_pop),
+    .cap_home_cfg_valid       (cap_home_cfg_valid),
+    .cap_home_cfg             (cap_home_cfg),
+    .home_cap_cfg_ready       (home_cap_cfg_ready),
+    .fw_arb_cfg_ready         (fw_arb_cfg_ready),
+    .arb_fw_cfg_valid         (arb_fw_cfg_valid),
+    .arb_fw_cfg               (arb_fw_cfg),
+    .san_home_bg_valid        (san_home_bg_valid),
+    .san_home_bg              (san_home_bg),
+    .home_san_bg_ready        (home_san_bg_ready),
+    .trk_arb_replay_valid     (trk_arb_replay_valid),
+    .trk_arb_replay           (trk_arb_replay),
+    .trk_arb_replay_background(trk_arb_replay_background),
+    .arb_trk_replay_pop       (arb_trk_replay_pop),
+    .pipe_arb_busy            (pipe_arb_busy),
+    .pipe_arb_claims          (pipe_arb_claims),
+    .trk_arb_free_count       (trk_arb_free_count),
+    .arb_pipe_valid_p0        (arb_pipe_valid_p0),
+    .arb_pipe_op_p0           (arb_pipe_op_p0),
+    .arb_pipe_background_p0   (arb_pipe_background_p0),
+    .arb_pipe_new_p0          (arb_pipe_new_p0),
+    .arb_pipe_data_p0         (arb_pipe_data_p0),
+    .arb_pipe_mask_p0         (arb_pipe_mask_p0)
+  );
+
+  // Pipeline stages
+  lpc_home_pipe #(
+    .HOME_INDEX     (HOME_INDEX),
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .LINE_W         (LineW),
+    .FEATURE_DC     (FEATURE_DC)
+  ) u_pipe (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .arb_pipe_valid_p0       (arb_pipe_valid_p0),
+    .arb_pipe_op_p0          (arb_pipe_op_p0),
+    .arb_pipe_background_p0  (arb_pipe_background_p0),
+    .arb_pipe_new_p0         (arb_pipe_new_p0),
+    .arb_pipe_data_p0        (arb_pipe_data_p0),
+    .arb_pipe_mask_p0        (arb_pipe_mask_p0),
+    .pipe_arb_busy           (pipe_arb_busy),
+    .pipe_arb_claims         (pipe_arb_claims),
+    .pipe_fw_line_p0         (pipe_fw_line_p0),
+    .fw_pipe_mask_p1         (fw_pipe_mask_p1),
+    .pipe_trk_line_p0        (pipe_trk_line_p0),
+    .trk_pipe_hit_p1         (trk_pipe_hit_p1),
+    .trk_pipe_hit_entry_p1   (trk_pipe_hit_entry_p1),
+    .trk_pipe_free_entry_p1  (trk_pipe_free_entry_p1),
+    .pipe_trk_alloc_valid_p2 (pipe_trk_alloc_valid_p2),
+    .pipe_trk_alloc_entry_p2 (pipe_trk_alloc_entry_p2),
+    .pipe_trk_op_p2          (pipe_trk_op_p2),
+    .pipe_trk_background_p2  (pipe_trk_background_p2),
+    .pipe_trk_denied_p2      (pipe_trk_denied_p2),
+    .pipe_trk_pred_valid_p2  (pipe_trk_pred_valid_p2),
+    .pipe_trk_pred_entry_p2  (pipe_trk_pred_entry_p2),
+    .trk_pipe_start_p2       (trk_pipe_start_p2),
+    .pipe_trk_replay_valid_p2(pipe_trk_replay_valid_p2),
+    .pipe_trk_replay_entry_p2(pipe_trk_replay_entry_p2),
+    .pipe_disp_valid         (pipe_disp_valid),
+    .pipe_disp               (pipe_disp),
+    .pipe_wbuf_valid         (pipe_wbuf_valid),
+    .pipe_wbuf_entry         (pipe_wbuf_entry),
+    .pipe_wbuf_data          (pipe_wbuf_data),
+    .pipe_wbuf_mask          (pipe_wbuf_mask),
+    .pipe_ras_err_valid      (home_ras_err_valid[0]),
+    .pipe_ras_err            (home_ras_err[0])
+  );
+
+  // Firewall bank
+  lpc_firewall #(
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .MEDIA_EXTENTS  (MEDIA_EXTENTS),
+    .EXTENT_SHIFT   (EXTENT_SHIFT),
+    .LINE_W         (LineW),
+    .FEATURE_DC     (FEATURE_DC)
+  ) u_firewall (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pipe_fw_line_p0      (pipe_fw_line_p0),
+    .fw_pipe_mask_p1      (fw_pipe_mask_p1),
+    .fw_pipe_shared_p1    (fw_pipe_shared_p1),
+    .arb_fw_cfg_valid     (arb_fw_cfg_valid),
+    .arb_fw_cfg           (arb_fw_cfg),
+    .cap_home_cfg         (cap_home_cfg),
+    .fw_arb_cfg_ready     (fw_arb_cfg_ready),
+    .trk_fw_busy          (trk_fw_busy),
+    .trk_fw_freed         (trk_fw_freed),
+    .home_cap_drain_valid (home_cap_drain_valid),
+    .home_cap_drain_extent(home_cap_drain_extent)
+  );
+
+  // Tracker
+  lpc_tracker #(
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .LINE_W         (LineW)
+  ) u_tracker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .pipe_trk_line_p0         (pipe_trk_line_p0),
+    .trk_pipe_hit_p1          (trk_pipe_hit_p1),
+    .trk_pipe_hit_entry_p1    (trk_pipe_hit_entry_p1),
+    .trk_pipe_free_entry_p1   (trk_pipe_free_entry_p1),
+    .trk_arb_free_count       (trk_arb_free_count),
+    .pipe_trk_alloc_valid_p2  (pipe_trk_alloc_valid_p2),
+    .pipe_trk_alloc_entry_p2  (pipe_trk_alloc_entry_p2),
+    .pipe_trk_op_p2           (pipe_trk_op_p2),
+    .pipe_trk_background_p2   (pipe_trk_background_p2),
+    .pipe_trk_denied_p2       (pipe_trk_denied_p2),
+    .pipe_trk_pred_valid_p2   (pipe_trk_pred_valid_p2),
+    .pipe_trk_pred_entry_p2   (pipe_trk_pred_entry_p2),
+    .trk_pipe_start_p2        (trk_pipe_start_p2),
+    .pipe_trk_replay_valid_p2 (pipe_trk_replay_valid_p2),
+    .pipe_trk_replay_entry_p2 (pipe_trk_replay_entry_p2),
+    .trk_arb_replay_valid     (trk_arb_replay_valid),
+    .trk_arb_replay           (trk_arb_replay),
+    .trk_arb_replay_background(trk_arb_replay_background),
+    .arb_trk_replay_pop       (arb_trk_replay_pop),
+    .disp_trk_rd_done_valid   (disp_trk_rd_done_valid),
+    .disp_trk_rd_done_entry   (disp_trk_rd_done_entry),
+    .disp_trk_wr_done_valid   (disp_trk_wr_done_valid),
+    .disp_trk_wr_done_entry   (disp_trk_wr_done_entry),
+    .disp_trk_wr_done_error   (disp_trk_wr_done_error),
+    .buf_trk_fwd_done_valid   (buf_trk_fwd_done_valid),
+    .buf_trk_fwd_done_entry   (buf_trk_fwd_done_entry),
+    .trk_fwd_valid            (trk_fwd_valid),
+    .trk_fwd                  (trk_fwd),
+    .pipe_rsp_ndr_valid       (pipe_rsp_ndr_valid),
+    .pipe_rsp_ndr             (pipe_rsp_ndr),
+    .rsp_pipe_ndr_ready       (rsp_pipe_ndr_ready),
+    .pipe_rsp_drs_valid       (pipe_rsp_drs_valid),
+    .pipe_rsp_drs             (pipe_rsp_drs),
+    .rsp_pipe_drs_ready       (rsp_pipe_drs_ready),
+    .home_san_done_valid      (home_san_done_valid),
+    .home_san_done            (home_san_done),
+    .pipe_rsp_load            (pipe_rsp_load),
+    .trk_fw_busy              (trk_fw_busy),
+    .trk_fw_freed             (trk_fw_freed)
+  );
+
+  // Media dispatch
+  lpc_media_dispatch #(
+    .NUM_HOSTS     (NUM_HOSTS),
+    .HOME_ENTRIES  (HomeEntries),
+    .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
+    .READ_BUF_SLOTS(READ_BUF_SLOTS),
+    .EXTENT_SHIFT  (EXTENT_SHIFT),
+    .MEDIA_EXTENTS (MEDIA_EXTENTS),
+    .HOME_INDEX    (HOME_INDEX)
+  ) u_dispatch (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .pipe_disp_valid         (pipe_disp_valid),
+    .pipe_disp               (pipe_disp),
+    .regs_home_weight        (regs_home_weight),
+    .disp_trk_rd_done_valid  (disp_trk_rd_done_valid),
+    .disp_trk_rd_done_entry  (disp_trk_rd_done_entry),
+    .disp_trk_wr_done_valid  (disp_trk_wr_done_valid),
+    .disp_trk_wr_done_entry  (disp_trk_wr_done_entry),
+    .disp_trk_wr_done_error  (disp_trk_wr_done_error),
+    .disp_buf_wread_valid    (disp_buf_wread_valid),
+    .disp_buf_wread_entry    (disp_buf_wread_entry),
+    .buf_disp_wread_data     (buf_disp_wread_data),
+    .buf_disp_wread_mask     (buf_disp_wread_mask),
+    .buf_disp_slot_valid     (buf_disp_slot_valid),
+    .buf_disp_slot           (buf_disp_slot),
+    .disp_buf_slot_take      (disp_buf_slot_take),
+    .disp_buf_slot_host      (disp_buf_slot_host),
+    .disp_buf_slot_tag       (disp_buf_slot_tag),
+    .disp_buf_slot_background(disp_buf_slot_background),
+    .disp_buf_rdata_valid    (disp_buf_rdata_valid),
+    .disp_buf_rdata_slot     (disp_buf_rdata_slot),
+    .disp_buf_rdata          (disp_buf_rdata),
+    .disp_buf_rdata_poison   (disp_buf_rdata_poison),
+    .disp_rsp_level          (disp_rsp_level),
+    .disp_ras_err_valid      (home_ras_err_valid[1]),
+    .disp_ras_err            (home_ras_err[1]),
+    .home_regs_corrected     (home_regs_corrected),
+    .media_awvalid           (media_awvalid),
+    .media_awready           (media_awready),
+    .media_awid              (media_awid),
+    .media_awaddr            (media_awaddr),
+    .media_awlen             (media_awlen),
+    .media_awsize            (media_awsize),
+    .media_awburst           (media_awburst),
+    .media_wvalid            (media_wvalid),
+    .media_wready            (media_wready),
+    .media_wdata             (media_wdata),
+    .media_wstrb             (media_wstrb),
+    .media_wlast             (media_wlast),
+    .media_wuser             (media_wuser),
+    .media_bvalid            (media_bvalid),
+    .media_bready            (media_bready),
+    .media_bid               (media_bid),
+    .media_bresp             (media_bresp),
+    .media_arvalid           (media_arvalid),
+    .media_arready           (media_arready),
+    .media_arid              (media_arid),
+    .media_araddr            (media_araddr),
+    .media_arlen             (media_arlen),
+    .media_arsize            (media_arsize),
+    .media_arburst           (media_arburst),
+    .media_rvalid            (media_rvalid),
+    .media_rready            (media_rready),
+    .media_rid               (media_rid),
+    .media_rdata             (media_rdata),
+    .media_rresp             (media_rresp),
+    .media_rlast             (media_rlast),
+    .media_ruser             (media_ruser)
+  );
+
+  // Data buffers
+  lpc_data_buf #(
+    .HOME_ENTRIES  (HomeEntries),
+    .READ_BUF_SLOTS(READ_BUF_SLOTS)
+  ) u_data_buf (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .pipe_wbuf_valid         (pipe_wbuf_valid),
+    .pipe_wbuf_entry         (pipe_wbuf_entry),
+    .pipe_wbuf_data          (pipe_wbuf_data),
+    .pipe_wbuf_mask          (pipe_wbuf_mask),
+    .disp_buf_wread_valid    (disp_buf_wread_valid),
+    .disp_buf_wread_entry    (disp_buf_wread_entry),
+    .buf_disp_wread_data     (buf_disp_wread_data),
+    .buf_disp_wread_mask     (buf_disp_wread_mask),
+    .rsp_buf_fread_valid     (rsp_buf_fread_valid),
+    .rsp_buf_fread_source    (rsp_buf_fread_source),
+    .buf_rsp_fread_grant     (buf_rsp_fread_grant),
+    .buf_rsp_fread_data      (buf_rsp_fread_data),
+    .buf_trk_fwd_done_valid  (buf_trk_fwd_done_valid),
+    .buf_trk_fwd_done_entry  (buf_trk_fwd_done_entry),
+    .buf_disp_slot_valid     (buf_disp_slot_valid),
+    .buf_disp_slot           (buf_disp_slot),
+    .disp_buf_slot_take      (disp_buf_slot_take),
+    .disp_buf_slot_host      (disp_buf_slot_host),
+    .disp_buf_slot_tag       (disp_buf_slot_tag),
+    .disp_buf_slot_background(disp_buf_slot_background),
+    .disp_buf_rdata_valid    (disp_buf_rdata_valid),
+    .disp_buf_rdata_slot     (disp_buf_rdata_slot),
+    .disp_buf_rdata          (disp_buf_rdata),
+    .disp_buf_rdata_poison   (disp_buf_rdata_poison),
+    .buf_rsp_fill_valid      (buf_rsp_fill_valid),
+    .buf_rsp_fill_slot       (buf_rsp_fill_slot),
+    .buf_rsp_fill_host       (buf_rsp_fill_host),
+    .buf_rsp_fill_tag        (buf_rsp_fill_tag),
+    .buf_rsp_fill_poison     (buf_rsp_fill_poison),
+    .buf_rsp_fill_data       (buf_rsp_fill_data),
+    .rsp_buf_fill_bypass     (rsp_buf_fill_bypass),
+    .rsp_buf_rread_valid     (rsp_buf_rread_valid),
+    .rsp_buf_rread_slot      (rsp_buf_rread_slot),
+    .buf_rsp_rread_data      (buf_rsp_rread_data),
+    .buf_rsp_rread_tag       (buf_rsp_rread_tag),
+    .buf_rsp_rread_poison    (buf_rsp_rread_poison),
+    .buf_rsp_level           (buf_rsp_level)
+  );
+
+  // Response stage
+  lpc_home_rsp #(
+    .NUM_HOSTS     (NUM_HOSTS),
+    .HOME_ENTRIES  (HomeEntries),
+    .READ_BUF_SLOTS(READ_BUF_SLOTS)
+  ) u_rsp (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .pipe_rsp_ndr_valid  (pipe_rsp_ndr_valid),
+    .pipe_rsp_ndr        (pipe_rsp_ndr),
+    .rsp_pipe_ndr_ready  (rsp_pipe_ndr_ready),
+    .pipe_rsp_drs_valid  (pipe_rsp_drs_valid),
+    .pipe_rsp_drs        (pipe_rsp_drs),
+    .rsp_pipe_drs_ready  (rsp_pipe_drs_ready),
+    .pipe_rsp_load       (pipe_rsp_load),
+    .trk_fwd_valid       (trk_fwd_valid),
+    .trk_fwd             (trk_fwd),
+    .rsp_buf_fread_valid (rsp_buf_fread_valid),
+    .rsp_buf_fread_source(rsp_buf_fread_source),
+    .buf_rsp_fread_grant (buf_rsp_fread_grant),
+    .buf_rsp_fread_data  (buf_rsp_fread_data),
+    .buf_rsp_fill_valid  (buf_rsp_fill_valid),
+    .buf_rsp_fill_slot   (buf_rsp_fill_slot),
+    .buf_rsp_fill_host   (buf_rsp_fill_host),
+    .buf_rsp_fill_tag    (buf_rsp_fill_tag),
+    .buf_rsp_fill_poison (buf_rsp_fill_poison),
+    .buf_rsp_fill_data   (buf_rsp_fill_data),
+    .rsp_buf_fill_bypass (rsp_buf_fill_bypass),
+    .rsp_buf_rread_valid (rsp_buf_rread_valid),
+    .rsp_buf_rread_slot  (rsp_buf_rread_slot),
+    .buf_rsp_rread_data  (buf_rsp_rread_data),
+    .buf_rsp_rread_tag   (buf_rsp_rread_tag),
+    .buf_rsp_rread_poison(buf_rsp_rread_poison),
+    .disp_rsp_level      (disp_rsp_level),
+    .buf_rsp_level       (buf_rsp_level),
+    .home_xbar_ndr_valid (home_xbar_ndr_valid),
+    .home_xbar_ndr       (home_xbar_ndr),
+    .xbar_home_ndr_ready (xbar_home_ndr_ready),
+    .home_xbar_drs_valid (home_xbar_drs_valid),
+    .home_xbar_drs       (home_xbar_drs),
+    .xbar_home_drs_ready (xbar_home_drs_ready)
+  );
+
+  // Keep the BIREQ channel idle until the back-invalidate engine lands
+  assign home_xbar_bireq_valid = 1'b0;
+  assign home_xbar_bireq       = '0;
+
+  // A shared extent is served as a private one until the snoop filter lands
+  logic unused_home;
+  assign unused_home = ^{xbar_home_bireq_ready, fw_pipe_shared_p1, FEATURE_SF};
+
+endmodule

@@ -1,0 +1,67 @@
+// Per-key FIFOs linked through a shared node table
+
+module lpc_linked_fifos #(
+  parameter int unsigned KEYS  = 16,
+  parameter int unsigned NODES = 64,
+  localparam int unsigned KeyW  = (KEYS > 1) ? $clog2(KEYS) : 1,
+  localparam int unsigned NodeW = (NODES > 1) ? $clog2(NODES) : 1
+) (
+  input  logic             clk,
+  input  logic             rst_n,
+  input  logic             push_valid,
+  input  logic [KeyW-1:0]  push_key,
+  input  logic [NodeW-1:0] push_node,
+  input  logic             pop_valid,
+  input  logic [KeyW-1:0]  pop_key,
+  output logic [NodeW-1:0] pop_node,
+  output logic [KEYS-1:0]  nonempty
+);
+
+  logic [NodeW-1:0] next_q [NODES];
+  logic [NodeW-1:0] head_q [KEYS];
+  logic [NodeW-1:0] tail_q [KEYS];
+  logic [KEYS-1:0]  nonempty_q;
+  logic             do_pop;
+  logic             pop_last;
+
+  assign nonempty = nonempty_q;
+  assign pop_node = head_q[pop_key];
+  assign do_pop   = pop_valid && nonempty_q[pop_key];
+  assign pop_last = (head_q[pop_key] == tail_q[pop_key]);
+
+  // Move heads and tails
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty_q <= '0;
+      for (int unsigned k = 0; k < KEYS; k++) begin
+        head_q[k] <= '0;
+        tail_q[k] <= '0;
+      end
+    end else begin
+      for (int unsigned k = 0; k < KEYS; k++) begin
+        if (do_pop && (pop_key == KeyW'(k))) begin
+          if (pop_last) begin
+            nonempty_q[k] <= 1'b0;
+          end else begin
+            head_q[k] <= next_q[head_q[k]];
+          end
+        end
+        if (push_valid && (push_key == KeyW'(k))) begin
+          tail_q[k]     <= push_node;
+          nonempty_q[k] <= 1'b1;
+          if (!nonempty_q[k] || (do_pop && (pop_key == KeyW'(k)) && pop_last)) begin
+            head_q[k] <= push_node;
+          end
+        end
+      end
+    end
+  end
+
+  // Link a new node behind the tail
+  always_ff @(posedge clk) begin
+    if (push_valid && nonempty_q[push_key]) begin
+      next_q[tail_q[push_key]] <= push_node;
+    end
+  end
+
+endmodule

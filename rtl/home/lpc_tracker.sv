@@ -1,0 +1,719 @@
+// Home transaction tracker
+
+module lpc_tracker
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned NUM_HOSTS       = 4,
+  parameter  int unsigned NUM_MEDIA       = 8,
+  parameter  int unsigned TRACKER_ENTRIES = 512,
+  parameter  int unsigned LINE_W          = 32,
+  localparam int unsigned HomeEntries     = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
+  localparam int unsigned EntryW          = $clog2(HomeEntries),
+  localparam int unsigned CountW          = $clog2(HomeEntries + 1)
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // Hazard compare at P0, reduced at P1
+  input  logic [LINE_W-1:0] pipe_trk_line_p0,
+  output logic              trk_pipe_hit_p1,
+  output logic [EntryW-1:0] trk_pipe_hit_entry_p1,
+
+  // Entry pick at P1 and free count for P0
+  output logic [EntryW-1:0] trk_pipe_free_entry_p1,
+  output logic [CountW-1:0] trk_arb_free_count,
+
+  // Allocation and link at P2
+  input  logic                  pipe_trk_alloc_valid_p2,
+  input  logic     [EntryW-1:0] pipe_trk_alloc_entry_p2,
+  input  home_op_t              pipe_trk_op_p2,
+  input  logic                  pipe_trk_background_p2,
+  input  logic                  pipe_trk_denied_p2,
+  input  logic                  pipe_trk_pred_valid_p2,
+  input  logic     [EntryW-1:0] pipe_trk_pred_entry_p2,
+  output logic                  trk_pipe_start_p2,
+
+  // Replay issue at P2
+  input logic              pipe_trk_replay_valid_p2,
+  input logic [EntryW-1:0] pipe_trk_replay_entry_p2,
+
+  // Replay source
+  output logic     trk_arb_replay_valid,
+  output home_op_t trk_arb_replay,
+  output logic     trk_arb_replay_background,
+  input  logic     arb_trk_replay_pop,
+
+  // Media side completions
+  input logic                     disp_trk_rd_done_valid,
+  input logic [TrackerIndexW-1:0] disp_trk_rd_done_entry,
+  input logic                     disp_trk_wr_done_valid,
+  input logic [TrackerIndexW-1:0] disp_trk_wr_done_entry,
+  input logic                     disp_trk_wr_done_error,
+  input logic                     buf_trk_fwd_done_valid,
+  input logic [TrackerIndexW-1:0] buf_trk_fwd_done_entry,
+
+  // Forwarding
+  output logic    trk_fwd_valid,
+  output fwd_op_t trk_fwd,
+
+  // Local responses
+  output logic                     pipe_rsp_ndr_valid,
+  output ndr_msg_t                 pipe_rsp_ndr,
+  input  logic     [NUM_HOSTS-1:0] rsp_pipe_ndr_ready,
+  output logic                     pipe_rsp_drs_valid,
+  output drs_msg_t                 pipe_rsp_drs,
+  input  logic     [NUM_HOSTS-1:0] rsp_pipe_drs_ready,
+  output logic                     home_san_done_valid,
+  output bg_done_t                 home_san_done,
+  output logic     [    LoadW-1:0] pipe_rsp_load,
+
+  // Release snapshot
+  output logic [HomeEntries-1:0] trk_fw_busy,
+  output logic [HomeEntries-1:0] trk_fw_freed
+);
+
+  typedef enum logic [2:0] {
+    ST_FREE   = 3'd0,
+    ST_WAIT   = 3'd1,
+    ST_READY  = 3'd2,
+    ST_REPLAY = 3'd3,
+    ST_ISSUED = 3'd4,
+    ST_FWD    = 3'd5,
+    ST_DONE   = 3'd6,
+    ST_DENIED = 3'd7
+  } entry_state_e;
+
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned Groups = (HomeEntries + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
+
+  localparam int unsigned Level1 = HomeEntries / 2;
+  localparam int unsigned Level2 = (HomeEntries * 3) / 4;
+  localparam int unsigned Level3 = (HomeEntries * 7) / 8;
+
+  // Control state
+  entry_state_e                   state_q            [HomeEntries];
+  logic         [HomeEntries-1:0] tail_q;
+  logic         [HomeEntries-1:0] has_next_q;
+  logic         [     EntryW-1:0] next_q             [HomeEntries];
+  logic         [HomeEntries-1:0] fwd_pending_q;
+  logic         [HomeEntries-1:0] fwd_succ_q;
+  logic         [HomeEntries-1:0] next_forwarded_q;
+  logic         [HomeEntries-1:0] ndr_pending_q;
+  logic         [HomeEntries-1:0] drs_pending_q;
+  logic         [HomeEntries-1:0] san_pending_q;
+  logic         [HomeEntries-1:0] error_q;
+
+  entry_state_e                   state_d            [HomeEntries];
+  logic         [HomeEntries-1:0] tail_d;
+  logic         [HomeEntries-1:0] has_next_d;
+  logic         [     EntryW-1:0] next_d             [HomeEntries];
+  logic         [HomeEntries-1:0] fwd_pending_d;
+  logic         [HomeEntries-1:0] fwd_succ_d;
+  logic         [HomeEntries-1:0] next_forwarded_d;
+  logic         [HomeEntries-1:0] ndr_pending_d;
+  logic         [HomeEntries-1:0] drs_pending_d;
+  logic         [HomeEntries-1:0] san_pending_d;
+  logic         [HomeEntries-1:0] error_d;
+
+  // Payload, written at allocation
+  logic         [      HostW-1:0] host_q             [HomeEntries];
+  logic         [       TagW-1:0] tag_q              [HomeEntries];
+  opcode_e                        opcode_q           [HomeEntries];
+  meta_e                          meta_q             [HomeEntries];
+  logic         [     LINE_W-1:0] line_q             [HomeEntries];
+  bg_kind_e                       bg_kind_q          [HomeEntries];
+  logic         [HomeEntries-1:0] background_q;
+  logic         [HomeEntries-1:0] fwd_source_q;
+
+  logic         [HomeEntries-1:0] free_vec;
+  logic         [HomeEntries-1:0] ready_vec;
+  logic         [HomeEntries-1:0] match_q;
+
+  // Completion events
+  logic                           rd_valid;
+  logic         [     EntryW-1:0] rd_entry;
+  logic                           wr_valid;
+  logic         [     EntryW-1:0] wr_entry;
+  logic                           wr_error;
+  logic                           fwd_done_valid;
+  logic         [     EntryW-1:0] fwd_done_entry;
+  logic                           derived_valid_q;
+  logic         [     EntryW-1:0] derived_entry_q;
+  logic                           derived_valid_d;
+  logic         [     EntryW-1:0] derived_entry_d;
+
+  logic                           rd_next_valid;
+  logic                           wr_next_valid;
+  logic                           wr_next_forwarded;
+  logic                           derived_next_valid;
+
+  // P2 decision
+  logic                           pred_release_now;
+  logic                           pred_live;
+  logic                           new_host_read;
+  logic                           alloc_ok;
+  logic                           link;
+  logic                           fwd_now;
+  logic                           fwd_later;
+  logic                           replay_fwd;
+
+  // Forward register
+  logic                           fwd_go_q;
+  logic         [     EntryW-1:0] fwd_src_q;
+  logic         [     EntryW-1:0] fwd_dst_q;
+
+  // Response selection
+  logic         [   MaxHosts-1:0] ndr_ready_all;
+  logic         [   MaxHosts-1:0] drs_ready_all;
+  logic         [HomeEntries-1:0] ndr_req;
+  logic         [HomeEntries-1:0] drs_req;
+  logic         [HomeEntries-1:0] ndr_grant;
+  logic         [HomeEntries-1:0] drs_grant;
+  logic         [HomeEntries-1:0] san_grant;
+  logic                           ndr_any;
+  logic                           drs_any;
+  logic                           san_any;
+  logic         [     EntryW-1:0] ndr_arb_index;
+  logic         [     EntryW-1:0] drs_arb_index;
+  logic         [     EntryW-1:0] san_arb_index;
+  logic         [     EntryW-1:0] replay_arb_index;
+
+  // Replay head
+  logic         [HomeEntries-1:0] replay_grant;
+  logic                           replay_any;
+  logic         [     EntryW-1:0] replay_index;
+  logic                           replay_load;
+  logic                           head_valid_q;
+  home_op_t                       head_op_q;
+  logic                           head_background_q;
+
+  logic         [GroupCountW-1:0] group_count_q      [     Groups];
+  logic         [     CountW-1:0] free_count_q;
+  logic         [     CountW-1:0] free_count_d;
+  logic         [     CountW-1:0] busy_count;
+  logic         [      LoadW-1:0] load_q;
+
+  // Mark every bit at or above the lowest set bit, in log depth
+  function automatic logic [HomeEntries-1:0] prefix_or(logic [HomeEntries-1:0] value);
+    logic [HomeEntries-1:0] result;
+    result = value;
+    for (int unsigned step = 1; step < HomeEntries; step = step * 2) begin
+      result = result | (result << step);
+    end
+    return result;
+  endfunction
+
+  // Decode the state vectors
+  always_comb begin
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      free_vec[e]  = (state_q[e] == ST_FREE);
+      ready_vec[e] = (state_q[e] == ST_READY);
+    end
+  end
+
+  assign trk_fw_busy = ~free_vec;
+
+  // Compare tails at P0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < HomeEntries; e++) begin
+        match_q[e] <= tail_q[e] && (line_q[e] == pipe_trk_line_p0);
+      end
+    end
+  end
+
+  // Reduce the match at P1, at most one tail per line
+  always_comb begin
+    trk_pipe_hit_p1       = |match_q;
+    trk_pipe_hit_entry_p1 = '0;
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      trk_pipe_hit_entry_p1 |= match_q[e] ? EntryW'(e) : '0;
+    end
+  end
+
+  // Pick a free entry at P1, skipping the one being allocated at P2
+  always_comb begin
+    logic [HomeEntries-1:0] candidates;
+    logic [HomeEntries-1:0] lowest;
+    candidates = free_vec;
+    if (pipe_trk_alloc_valid_p2) begin
+      candidates[pipe_trk_alloc_entry_p2] = 1'b0;
+    end
+    lowest                 = candidates & ~(prefix_or(candidates) << 1);
+    trk_pipe_free_entry_p1 = '0;
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      trk_pipe_free_entry_p1 |= lowest[e] ? EntryW'(e) : '0;
+    end
+  end
+
+  // Register completion events, so the entry update starts from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid       <= 1'b0;
+      wr_valid       <= 1'b0;
+      fwd_done_valid <= 1'b0;
+    end else begin
+      rd_valid       <= disp_trk_rd_done_valid;
+      wr_valid       <= disp_trk_wr_done_valid;
+      fwd_done_valid <= buf_trk_fwd_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_entry       <= disp_trk_rd_done_entry[EntryW-1:0];
+    wr_entry       <= disp_trk_wr_done_entry[EntryW-1:0];
+    wr_error       <= disp_trk_wr_done_error;
+    fwd_done_entry <= buf_trk_fwd_done_entry[EntryW-1:0];
+  end
+
+  assign rd_next_valid = rd_valid && has_next_q[rd_entry];
+  assign wr_next_valid = wr_valid && has_next_q[wr_entry];
+  assign wr_next_forwarded = next_forwarded_q[wr_entry];
+  assign derived_next_valid = derived_valid_q && has_next_q[derived_entry_q];
+
+  // Release a forwarded read one cycle after its source write
+  assign derived_valid_d = wr_next_valid && wr_next_forwarded;
+  assign derived_entry_d = next_q[wr_entry];
+
+  // Decide the new op at P2, seeing releases of this cycle
+  assign pred_release_now = (rd_valid && (rd_entry == pipe_trk_pred_entry_p2)) ||
+                            (wr_valid && (wr_entry == pipe_trk_pred_entry_p2)) ||
+                            (derived_valid_q && (derived_entry_q == pipe_trk_pred_entry_p2));
+  assign pred_live = pipe_trk_pred_valid_p2 && tail_q[pipe_trk_pred_entry_p2] && !pred_release_now;
+  assign new_host_read = (pipe_trk_op_p2.opcode == OP_RD) && !pipe_trk_background_p2;
+  assign alloc_ok = pipe_trk_alloc_valid_p2 && !pipe_trk_denied_p2;
+  assign link = alloc_ok && pred_live;
+  assign fwd_now          = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
+                            (state_q[pipe_trk_pred_entry_p2] == ST_ISSUED);
+  assign fwd_later        = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
+                            (state_q[pipe_trk_pred_entry_p2] != ST_ISSUED);
+  assign replay_fwd = pipe_trk_replay_valid_p2 && fwd_succ_q[pipe_trk_replay_entry_p2];
+
+  assign trk_pipe_start_p2 = alloc_ok && !pred_live;
+
+  // Pick responses for hosts with room
+  always_comb begin
+    ndr_ready_all                = '0;
+    drs_ready_all                = '0;
+    ndr_ready_all[NUM_HOSTS-1:0] = rsp_pipe_ndr_ready;
+    drs_ready_all[NUM_HOSTS-1:0] = rsp_pipe_drs_ready;
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      ndr_req[e] = ndr_pending_q[e] && ndr_ready_all[host_q[e]];
+      drs_req[e] = drs_pending_q[e] && drs_ready_all[host_q[e]];
+    end
+  end
+
+  lpc_rr_arb #(
+    .N(HomeEntries)
+  ) u_ndr_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (ndr_req),
+    .advance    (1'b1),
+    .grant      (ndr_grant),
+    .grant_valid(ndr_any),
+    .grant_index(ndr_arb_index)
+  );
+
+  lpc_rr_arb #(
+    .N(HomeEntries)
+  ) u_drs_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (drs_req),
+    .advance    (1'b1),
+    .grant      (drs_grant),
+    .grant_valid(drs_any),
+    .grant_index(drs_arb_index)
+  );
+
+  lpc_rr_arb #(
+    .N(HomeEntries)
+  ) u_san_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (san_pending_q),
+    .advance    (1'b1),
+    .grant      (san_grant),
+    .grant_valid(san_any),
+    .grant_index(san_arb_index)
+  );
+
+  // Select response fields with AND-OR trees on the one-hot grants, which
+  // keeps the path from the ready flags short
+  always_comb begin
+    logic [ HostW-1:0] ndr_host;
+    logic [  TagW-1:0] ndr_tag;
+    logic              ndr_poison;
+    logic              ndr_denied;
+    logic [ HostW-1:0] drs_host;
+    logic [  TagW-1:0] drs_tag;
+    logic              san_kind;
+    logic [LINE_W-1:0] san_line;
+    logic              san_error;
+    ndr_host     = '0;
+    ndr_tag      = '0;
+    ndr_poison   = 1'b0;
+    ndr_denied   = 1'b0;
+    drs_host     = '0;
+    drs_tag      = '0;
+    san_kind     = 1'b0;
+    san_line     = '0;
+    san_error    = 1'b0;
+    replay_index = '0;
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      ndr_host |= ndr_grant[e] ? host_q[e] : '0;
+      ndr_tag |= ndr_grant[e] ? tag_q[e] : '0;
+      ndr_poison |= ndr_grant[e] && error_q[e];
+      ndr_denied |= ndr_grant[e] && (state_q[e] == ST_DENIED);
+      drs_host |= drs_grant[e] ? host_q[e] : '0;
+      drs_tag |= drs_grant[e] ? tag_q[e] : '0;
+      san_kind |= san_grant[e] && (bg_kind_q[e] == BG_SCRUB_READ);
+      san_line |= san_grant[e] ? line_q[e] : '0;
+      san_error |= san_grant[e] && error_q[e];
+      replay_index |= replay_grant[e] ? EntryW'(e) : '0;
+    end
+
+    pipe_rsp_ndr.host   = ndr_host;
+    pipe_rsp_ndr.tag    = ndr_tag;
+    pipe_rsp_ndr.poison = ndr_poison;
+    pipe_rsp_ndr.load   = ndr_denied ? '0 : load_q;
+
+    pipe_rsp_drs.host   = drs_host;
+    pipe_rsp_drs.tag    = drs_tag;
+    pipe_rsp_drs.poison = 1'b1;
+    pipe_rsp_drs.load   = '0;
+    pipe_rsp_drs.data   = '0;
+
+    home_san_done.kind  = san_kind ? BG_SCRUB_READ : BG_ZERO_WRITE;
+    home_san_done.line  = LocalLineW'(san_line);
+    home_san_done.error = san_error;
+  end
+
+  assign pipe_rsp_ndr_valid  = ndr_any;
+  assign pipe_rsp_drs_valid  = drs_any;
+  assign home_san_done_valid = san_any;
+
+  // Pick the next woken entry for the replay head
+  assign replay_load         = replay_any && (!head_valid_q || arb_trk_replay_pop);
+
+  lpc_rr_arb #(
+    .N(HomeEntries)
+  ) u_replay_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (ready_vec),
+    .advance    (replay_load),
+    .grant      (replay_grant),
+    .grant_valid(replay_any),
+    .grant_index(replay_arb_index)
+  );
+
+  // Next entry state
+  always_comb begin
+    state_d          = state_q;
+    tail_d           = tail_q;
+    has_next_d       = has_next_q;
+    next_d           = next_q;
+    fwd_pending_d    = fwd_pending_q;
+    fwd_succ_d       = fwd_succ_q;
+    next_forwarded_d = next_forwarded_q;
+    ndr_pending_d    = ndr_pending_q;
+    drs_pending_d    = drs_pending_q;
+    san_pending_d    = san_pending_q;
+    error_d          = error_q;
+
+    // Allocate the new entry
+    if (pipe_trk_alloc_valid_p2) begin
+      tail_d[pipe_trk_alloc_entry_p2] = alloc_ok;
+      has_next_d[pipe_trk_alloc_entry_p2] = 1'b0;
+      fwd_pending_d[pipe_trk_alloc_entry_p2] = 1'b0;
+      fwd_succ_d[pipe_trk_alloc_entry_p2] = 1'b0;
+      next_forwarded_d[pipe_trk_alloc_entry_p2] = 1'b0;
+      san_pending_d[pipe_trk_alloc_entry_p2] = 1'b0;
+      error_d[pipe_trk_alloc_entry_p2] = pipe_trk_denied_p2;
+      ndr_pending_d[pipe_trk_alloc_entry_p2] = pipe_trk_denied_p2 &&
+                                               (pipe_trk_op_p2.opcode != OP_RD);
+      drs_pending_d[pipe_trk_alloc_entry_p2] = pipe_trk_denied_p2 &&
+                                               (pipe_trk_op_p2.opcode == OP_RD);
+      if (pipe_trk_denied_p2) begin
+        state_d[pipe_trk_alloc_entry_p2] = ST_DENIED;
+      end else if (!pred_live) begin
+        state_d[pipe_trk_alloc_entry_p2] = ST_ISSUED;
+      end else if (fwd_now) begin
+        state_d[pipe_trk_alloc_entry_p2] = ST_FWD;
+      end else begin
+        state_d[pipe_trk_alloc_entry_p2] = ST_WAIT;
+      end
+    end
+
+    // Link behind the live tail
+    if (link) begin
+      tail_d[pipe_trk_pred_entry_p2]     = 1'b0;
+      has_next_d[pipe_trk_pred_entry_p2] = 1'b1;
+      next_d[pipe_trk_pred_entry_p2]     = pipe_trk_alloc_entry_p2;
+      if (fwd_now) begin
+        fwd_pending_d[pipe_trk_pred_entry_p2]    = 1'b1;
+        next_forwarded_d[pipe_trk_pred_entry_p2] = 1'b1;
+      end
+      if (fwd_later) begin
+        fwd_succ_d[pipe_trk_pred_entry_p2] = 1'b1;
+      end
+    end
+
+    // Issue a replayed entry and forward its waiting successor
+    if (pipe_trk_replay_valid_p2) begin
+      state_d[pipe_trk_replay_entry_p2] = ST_ISSUED;
+      if (replay_fwd) begin
+        fwd_succ_d[pipe_trk_replay_entry_p2]       = 1'b0;
+        fwd_pending_d[pipe_trk_replay_entry_p2]    = 1'b1;
+        next_forwarded_d[pipe_trk_replay_entry_p2] = 1'b1;
+        state_d[next_q[pipe_trk_replay_entry_p2]]  = ST_FWD;
+      end
+    end
+
+    // Move the picked entry to the replay head
+    if (replay_load) begin
+      state_d[replay_index] = ST_REPLAY;
+    end
+
+    // Wake successors of released entries
+    if (rd_next_valid) begin
+      state_d[next_q[rd_entry]] = ST_READY;
+    end
+    if (wr_next_valid && !wr_next_forwarded) begin
+      state_d[next_q[wr_entry]] = ST_READY;
+    end
+    if (derived_next_valid) begin
+      state_d[next_q[derived_entry_q]] = ST_READY;
+    end
+
+    // Release a read whose data is in the read buffer
+    if (rd_valid) begin
+      tail_d[rd_entry]     = 1'b0;
+      has_next_d[rd_entry] = 1'b0;
+      fwd_succ_d[rd_entry] = 1'b0;
+      if (background_q[rd_entry]) begin
+        state_d[rd_entry]       = ST_DONE;
+        san_pending_d[rd_entry] = 1'b1;
+      end else begin
+        state_d[rd_entry] = ST_FREE;
+      end
+    end
+
+    // Release a write at its B response
+    if (wr_valid) begin
+      tail_d[wr_entry]     = 1'b0;
+      has_next_d[wr_entry] = 1'b0;
+      fwd_succ_d[wr_entry] = 1'b0;
+      state_d[wr_entry]    = ST_DONE;
+      error_d[wr_entry]    = wr_error;
+      if (background_q[wr_entry]) begin
+        san_pending_d[wr_entry] = 1'b1;
+      end else begin
+        ndr_pending_d[wr_entry] = 1'b1;
+      end
+    end
+
+    // Release and free a forwarded read
+    if (derived_valid_q) begin
+      tail_d[derived_entry_q]     = 1'b0;
+      has_next_d[derived_entry_q] = 1'b0;
+      state_d[derived_entry_q]    = ST_FREE;
+    end
+
+    // Clear sent responses and finished forwards
+    ndr_pending_d = ndr_pending_d & ~ndr_grant;
+    drs_pending_d = drs_pending_d & ~drs_grant;
+    san_pending_d = san_pending_d & ~san_grant;
+    if (fwd_done_valid) begin
+      fwd_pending_d[fwd_done_entry] = 1'b0;
+    end
+
+    // Free finished entries, whose chain links were cleared at their release
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      if ((state_d[e] == ST_DONE || state_d[e] == ST_DENIED) && !ndr_pending_d[e] &&
+          !drs_pending_d[e] && !san_pending_d[e] && !fwd_pending_d[e]) begin
+        state_d[e] = ST_FREE;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      trk_fw_freed[e] = (state_q[e] != ST_FREE) && (state_d[e] == ST_FREE);
+    end
+  end
+
+  // Update control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < HomeEntries; e++) begin
+        state_q[e] <= ST_FREE;
+        next_q[e]  <= '0;
+      end
+      tail_q           <= '0;
+      has_next_q       <= '0;
+      fwd_pending_q    <= '0;
+      fwd_succ_q       <= '0;
+      next_forwarded_q <= '0;
+      ndr_pending_q    <= '0;
+      drs_pending_q    <= '0;
+      san_pending_q    <= '0;
+      error_q          <= '0;
+      derived_valid_q  <= 1'b0;
+      derived_entry_q  <= '0;
+    end else begin
+      state_q          <= state_d;
+      next_q           <= next_d;
+      tail_q           <= tail_d;
+      has_next_q       <= has_next_d;
+      fwd_pending_q    <= fwd_pending_d;
+      fwd_succ_q       <= fwd_succ_d;
+      next_forwarded_q <= next_forwarded_d;
+      ndr_pending_q    <= ndr_pending_d;
+      drs_pending_q    <= drs_pending_d;
+      san_pending_q    <= san_pending_d;
+      error_q          <= error_d;
+      derived_valid_q  <= derived_valid_d;
+      derived_entry_q  <= derived_entry_d;
+    end
+  end
+
+  // Write the payload at allocation
+  always_ff @(posedge clk) begin
+    if (pipe_trk_alloc_valid_p2) begin
+      host_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.host;
+      tag_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.tag;
+      opcode_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.opcode;
+      meta_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.meta;
+      line_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.line[LINE_W-1:0];
+      bg_kind_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.bg_kind;
+      background_q[pipe_trk_alloc_entry_p2] <= pipe_trk_background_p2;
+      fwd_source_q[pipe_trk_alloc_entry_p2] <= (pipe_trk_op_p2.opcode == OP_WR) &&
+                                               (pipe_trk_op_p2.meta != META_WB) &&
+                                               !pipe_trk_background_p2;
+    end
+  end
+
+  // Forward from the source slot one cycle after the decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_go_q  <= 1'b0;
+      fwd_src_q <= '0;
+      fwd_dst_q <= '0;
+    end else begin
+      fwd_go_q <= fwd_now || replay_fwd;
+      if (fwd_now) begin
+        fwd_src_q <= pipe_trk_pred_entry_p2;
+        fwd_dst_q <= pipe_trk_alloc_entry_p2;
+      end else if (replay_fwd) begin
+        fwd_src_q <= pipe_trk_replay_entry_p2;
+        fwd_dst_q <= next_q[pipe_trk_replay_entry_p2];
+      end
+    end
+  end
+
+  assign trk_fwd_valid  = fwd_go_q;
+  assign trk_fwd.source = TrackerIndexW'(fwd_src_q);
+  assign trk_fwd.host   = host_q[fwd_dst_q];
+  assign trk_fwd.tag    = tag_q[fwd_dst_q];
+
+  // Hold the replay head until the arbiter takes it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (replay_load) begin
+      head_valid_q <= 1'b1;
+    end else if (arb_trk_replay_pop) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (replay_load) begin
+      head_op_q.source  <= SRC_OP_REPLAY;
+      head_op_q.opcode  <= opcode_q[replay_index];
+      head_op_q.meta    <= meta_q[replay_index];
+      head_op_q.host    <= host_q[replay_index];
+      head_op_q.tag     <= tag_q[replay_index];
+      head_op_q.line    <= LocalLineW'(line_q[replay_index]);
+      head_op_q.entry   <= TrackerIndexW'(replay_index);
+      head_op_q.bg_kind <= bg_kind_q[replay_index];
+      head_background_q <= background_q[replay_index];
+    end
+  end
+
+  assign trk_arb_replay_valid      = head_valid_q;
+  assign trk_arb_replay            = head_op_q;
+  assign trk_arb_replay_background = head_background_q;
+
+  // Count free entries in two stages, in groups of eight and then in total,
+  // so the count is two cycles behind the state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        group_count_q[g] <= GroupCountW'((HomeEntries - g * GroupSize < GroupSize) ?
+                                         HomeEntries - g * GroupSize : GroupSize);
+      end
+    end else begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        logic [GroupCountW-1:0] count;
+        count = '0;
+        for (int unsigned b = 0; b < GroupSize; b++) begin
+          if (g * GroupSize + b < HomeEntries) begin
+            count += GroupCountW'(free_vec[g*GroupSize+b]);
+          end
+        end
+        group_count_q[g] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [CountW-1:0] sums[Groups];
+    for (int unsigned g = 0; g < Groups; g++) begin
+      sums[g] = CountW'(group_count_q[g]);
+    end
+    for (int unsigned step = 1; step < Groups; step = step * 2) begin
+      for (int unsigned g = 0; g + step < Groups; g = g + 2 * step) begin
+        sums[g] = sums[g] + sums[g+step];
+      end
+    end
+    free_count_d = sums[0];
+  end
+
+  assign busy_count = CountW'(HomeEntries) - free_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= CountW'(HomeEntries);
+      load_q       <= '0;
+    end else begin
+      free_count_q <= free_count_d;
+      if (busy_count >= CountW'(Level3)) begin
+        load_q <= 2'd3;
+      end else if (busy_count >= CountW'(Level2)) begin
+        load_q <= 2'd2;
+      end else if (busy_count >= CountW'(Level1)) begin
+        load_q <= 2'd1;
+      end else begin
+        load_q <= 2'd0;
+      end
+    end
+  end
+
+  assign trk_arb_free_count = free_count_q;
+  assign pipe_rsp_load      = load_q;
+
+  // Only the low bits of a tracker index name an entry of this home
+  logic unused_tracker;
+  assign unused_tracker = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry,
+                            disp_trk_rd_done_entry, disp_trk_wr_done_entry,
+                            buf_trk_fwd_done_entry, ndr_arb_index, drs_arb_index,
+                            san_arb_index, replay_arb_index};
+
+endmodule

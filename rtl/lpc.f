@@ -1,0 +1,50 @@
+// Lena-PMC default build, packages first
+
+rtl/lpc_pkg.sv
+rtl/host/lpc_host_pkg.sv
+
+// Common cells
+rtl/common/lpc_reset_sync.sv
+rtl/common/lpc_fifo.sv
+rtl/common/lpc_rr_arb.sv
+rtl/common/lpc_ram_1rw.sv
+rtl/common/lpc_ram_1r1w.sv
+rtl/common/lpc_credit_tx.sv
+rtl/common/lpc_credit_rx.sv
+
+// Host side
+rtl/host/lpc_div3.sv
+rtl/host/lpc_tag_table.sv
+rtl/host/lpc_dec_commit.sv
+rtl/host/lpc_dec_reverse.sv
+rtl/host/lpc_addr_decode.sv
+rtl/host/lpc_host_port.sv
+rtl/host/lpc_xbar_queue.sv
+rtl/host/lpc_req_xbar_row.sv
+rtl/host/lpc_req_xbar.sv
+rtl/host/lpc_rsp_xbar_column.sv
+rtl/host/lpc_rsp_xbar.sv
+rtl/host/lpc_host_side.sv
+
+// Home slice
+rtl/home/lpc_linked_fifos.sv
+rtl/home/lpc_media_queues.sv
+rtl/home/lpc_firewall.sv
+rtl/home/lpc_tracker.sv
+rtl/home/lpc_home_arb.sv
+rtl/home/lpc_home_pipe.sv
+rtl/home/lpc_media_dispatch.sv
+rtl/home/lpc_data_buf.sv
+rtl/home/lpc_home_rsp.sv
+rtl/home/lpc_home.sv
+
+// Configuration
+rtl/cfg/lpc_ras.sv
+rtl/cfg/lpc_sanitize.sv
+rtl/cfg/lpc_capacity.sv
+rtl/cfg/lpc_mailbox.sv
+rtl/cfg/lpc_regs.sv
+rtl/cfg/lpc_config.sv
+
+// Top level
+rtl/lpc_top.sv

@@ -208,3 +208,35 @@ The free-entry count lags the tracker state by two cycles because it is
 summed in two stages, and P0 subtracts the claims of the ops in P1 to P4, so
 it never over-counts. The eviction reserve is zero entries until the snoop
 filter is built.
+
+Media side
+~~~~~~~~~~
+
+Reads and writes share one AXI ID space, and the ID of an op is the low
+``MEDIA_ID_WIDTH`` bits of its line, so two ops on one line always share an ID
+and complete at media in issue order. Reads and writes keep separate order
+tables, linked over read-buffer slots and over tracker entries, so an ID is
+always usable and only ``READ_BUF_SLOTS`` limits the reads in flight.
+
+Each channel keeps a side table per tracker entry and linked per-host and
+background queues. A host keeps the grant while it has ops and has used fewer
+grants in a row than its weight. A read that finds the read queues empty and a
+slot free bypasses the queue, so ``pipe_disp_valid`` in cycle j gives
+``media_arvalid`` in cycle j+1. Writes always pass through the queue, so AW
+leaves in cycle j+2 at the earliest. W data is read from the write buffer when
+the AW is chosen and passes a two-deep W FIFO, so W may lead AW. The
+background age rule counts from the cycle in which a background op reaches the
+head of its queue.
+
+R is registered, and its data goes straight into a one-entry holding register
+of its host, so the DRS can leave in cycle j+2 after the R handshake. The
+response stage keeps per-host ready lists of read-buffer slots and of
+forwards, and two-deep per-host FIFOs for the local NDRs and DRSs of the
+pipeline. Refills of the holding registers are chosen from registered state
+only, for timing, so a host with a backlog drains from the read buffer at one
+DRS every two cycles, while the bypass path runs at one per cycle.
+
+R and B errors can arrive in one cycle, so dispatch queues up to four error
+records. Poison on a background read is logged as ``SRC_SCRUB`` with
+``ERR_SCRUB_POISON``. The load level is the larger of ``pipe_rsp_load``, the
+dispatch queue level and the read-buffer level.

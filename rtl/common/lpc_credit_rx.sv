@@ -1,7 +1,7 @@
 // Credit return of a channel receiver
 
 module lpc_credit_rx #(
-  parameter int unsigned DEPTH = 8,
+  parameter  int unsigned DEPTH  = 8,
   localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
   input  logic              clk,

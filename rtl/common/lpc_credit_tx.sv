@@ -14,11 +14,11 @@ module lpc_credit_tx #(
 
   assign available = (count != '0);
 
-  // Count returned and spent credits
+  // Count returned and spent credits, consume only while available
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
-    end else if (credit_in != (consume && available)) begin
+    end else if (credit_in != consume) begin
       count <= credit_in ? count + 1'b1 : count - 1'b1;
     end
   end

@@ -1,8 +1,8 @@
 // RAM wrapper, one read and one write port
 
 module lpc_ram_1r1w #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64,
+  parameter  int unsigned WIDTH = 32,
+  parameter  int unsigned DEPTH = 64,
   localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
@@ -14,7 +14,7 @@ module lpc_ram_1r1w #(
   output logic [WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH];
 
   // Write port
   always_ff @(posedge clk) begin

@@ -1,8 +1,8 @@
 // RAM wrapper, one shared read-write port
 
 module lpc_ram_1rw #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64,
+  parameter  int unsigned WIDTH = 32,
+  parameter  int unsigned DEPTH = 64,
   localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
@@ -13,7 +13,7 @@ module lpc_ram_1rw #(
   output logic [WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH];
 
   // Access the array
   always_ff @(posedge clk) begin

@@ -10,6 +10,10 @@ module lpc_reset_sync #(
 
   logic [STAGES-1:0] sync_q;
 
+  if (STAGES < 2) begin : g_bad_stages
+    $error("STAGES must be at least 2");
+  end
+
   // Assert at once, release after STAGES edges
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

@@ -6,9 +6,9 @@ module lpc_rr_arb #(
 ) (
   input  logic              clk,
   input  logic              rst_n,
-  input  logic [N-1:0]      req,
+  input  logic [     N-1:0] req,
   input  logic              advance,
-  output logic [N-1:0]      grant,
+  output logic [     N-1:0] grant,
   output logic              grant_valid,
   output logic [IndexW-1:0] grant_index
 );

@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+# Apply each mutant to a copy of the RTL and run the test that should catch it
+
+import argparse
+import os
+import re
+import shutil
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+sys.path.insert(0, str(ROOT / "dv/mutants"))
+import tests  # noqa: E402
+from draw import read_table  # noqa: E402
+
+MAX_WAIVED = 2
+
+
+def shown(path):
+    """Name a path relative to the repository where possible."""
+    path = Path(path).resolve()
+    return str(path.relative_to(ROOT)) if path.is_relative_to(ROOT) else str(path)
+
+
+def read_units(path):
+    units = []
+    for text in Path(path).read_text().splitlines():
+        text = text.split("#", 1)[0].strip()
+        if text:
+            units.append(text)
+    return units
+
+
+def make_copy(work):
+    """Copy rtl/ and point dv/ back at the repository, so file lists resolve to the copy."""
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    (work / "dv").symlink_to(ROOT / "dv")
+
+
+def build_and_run(tree, build, test, timeout, cache):
+    """Return (verdict, reason) for one test against one source tree."""
+    plan = tests.make_plan(tree, build)
+    plan["cache"] = str(cache)
+    if test not in plan["tests"]:
+        return "missing", f"no test named {test}"
+    if not tests.compile_build(plan, plan["tests"][test]["build"], quiet=True):
+        return "build error", f"see {plan['builds'][plan['tests'][test]['build']]['dir']}/build.log"
+    verdict, reason, _ = tests.run_test(plan, test, timeout)
+    return verdict, reason
+
+
+def run_row(row, build, timeout):
+    """Apply one row to its own copy and judge the result."""
+    work = build / "mutants" / row["id"]
+    make_copy(work)
+    source = work / row["file"]
+    lines = source.read_text().splitlines(keepends=True) if source.exists() else []
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
+        return "line gone", f"{row['file']}:{row['line']} no longer holds the old text"
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    source.write_text("".join(lines))
+    verdict, reason = build_and_run(work, work / "build", row["test"], timeout, build / "ccache")
+    first_error = ""
+    for log in sorted((work / "build").rglob("run.log")):
+        found = [line.strip() for line in log.read_text(errors="replace").splitlines()
+                 if re.search(r"ERROR|%Error|%Fatal", line)]
+        first_error = found[0] if found else ""
+
+    # Keep the logs and drop the compiled model
+    for path in sorted((work / "build").rglob("*"), reverse=True):
+        if path.is_file() and path.suffix not in (".log", ".cmd"):
+            path.unlink()
+        elif path.is_dir() and not any(path.iterdir()):
+            path.rmdir()
+    if verdict == "FAIL":
+        return "killed", f"{reason}, {first_error}" if first_error else reason
+    if verdict == "PASS":
+        return "survived", "the test passed"
+    if verdict == "TIMEOUT":
+        return "not killed", f"time-out: {reason}"
+    return "not killed", f"{verdict}: {reason}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the mutants of the listed units")
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
+    parser.add_argument("--units", default=str(ROOT / "dv/mutants/ci_units"))
+    parser.add_argument("--ids", help="comma-separated row ids to run, whatever their unit")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=120)
+    args = parser.parse_args()
+    build = Path(args.build).resolve()
+    start = time.time()
+
+    # Pick the rows
+    units = read_units(args.units)
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        selector = lambda row: row["id"] in wanted  # noqa: E731
+    elif not units:
+        print(f"mutants: no unit is listed in {shown(args.units)}, so no mutant runs")
+        return 0
+    else:
+        selector = lambda row: row["unit"] in units  # noqa: E731
+    table = Path(args.table)
+    if not table.exists():
+        print(f"mutants: FAILED, {shown(table)} is missing")
+        return 1
+    all_rows = read_table(table)
+    rows = [row for row in all_rows if selector(row)]
+    waived = [row for row in all_rows if row["status"].startswith("waived:")]
+    print(f"mutants: {len(rows)} rows of units {', '.join(units) or '-'}, {args.jobs} jobs, "
+          f"{args.timeout} s limit per run")
+    missing = sorted(set(units) - {row["unit"] for row in all_rows})
+    problems = [f"unit {unit} is listed in ci_units but has no rows" for unit in missing]
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+    for row in waived:
+        if len(row["status"]) <= len("waived:") + 1:
+            problems.append(f"{row['id']} is waived without a reason")
+
+    # Check that every named test passes without a fault
+    workers = max(1, args.jobs // 2)
+    baseline = {}
+    with ThreadPoolExecutor(workers) as pool:
+        names = sorted({row["test"] for row in rows})
+        for name, result in zip(names, pool.map(
+                lambda name: build_and_run(ROOT, build / "mutants" / "baseline", name, args.timeout,
+                                           build / "ccache"),
+                names)):
+            baseline[name] = result
+            print(f"baseline {name}: {result[0]} {result[1]}".rstrip(), flush=True)
+    for name, (verdict, reason) in baseline.items():
+        if verdict != "PASS":
+            problems.append(f"test {name} does not pass without a fault ({verdict} {reason})")
+    rows = [row for row in rows if baseline[row["test"]][0] == "PASS"]
+
+    # Run every mutant on its own copy
+    counts = {"killed": 0, "survived": 0, "waived": 0, "not killed": 0, "line gone": 0}
+
+    def judge(row):
+        outcome, reason = run_row(row, build, args.timeout)
+        label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']}"
+        if outcome == "killed":
+            note = " (its waiver can go)" if row["status"] else ""
+            print(f"{label}: killed by {row['test']}, {reason}{note}", flush=True)
+        elif row["status"].startswith("waived:") and outcome != "line gone":
+            outcome = "waived"
+            print(f"{label}: survived, {row['status']}", flush=True)
+        else:
+            print(f"{label}: {outcome}, {row['test']}: {reason}", flush=True)
+        return outcome
+
+    with ThreadPoolExecutor(workers) as pool:
+        for outcome in pool.map(judge, rows):
+            counts[outcome] += 1
+
+    # Summary
+    failing = counts["survived"] + counts["not killed"] + counts["line gone"]
+    for problem in problems:
+        print(f"mutants: FAILED, {problem}")
+    print(f"mutants: {len(rows)} run in {time.time() - start:.0f} s, {counts['killed']} killed, "
+          f"{counts['survived']} survived, {counts['waived']} waived, "
+          f"{counts['not killed']} not killed by a build error or time-out, "
+          f"{counts['line gone']} with the line gone")
+    return 0 if failing == 0 and not problems else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,14 @@
+rtl/lpc_pkg.sv
+rtl/common/lpc_reset_sync.sv
+rtl/common/lpc_fifo.sv
+rtl/common/lpc_rr_arb.sv
+rtl/common/lpc_ram_1rw.sv
+rtl/common/lpc_ram_1r1w.sv
+rtl/common/lpc_credit_tx.sv
+rtl/common/lpc_credit_rx.sv
+dv/checkers/lpc_fifo_chk.sv
+dv/checkers/lpc_rr_arb_chk.sv
+dv/checkers/lpc_credit_tx_chk.sv
+dv/checkers/lpc_credit_rx_chk.sv
+dv/checkers/lpc_common_bind.sv
+dv/unit/common/tb_common.sv

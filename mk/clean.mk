@@ -1,0 +1,5 @@
+# Build products
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,350 @@
+#!/usr/bin/env python3
+# Unit and top-level test runner
+
+import argparse
+import fnmatch
+import json
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+TEST_TIMEOUT = 300
+# Compile the model without optimization. The testbench's inlined test tasks
+# make one coroutine of tens of thousands of lines, which gcc needs tens of
+# minutes to optimize, and every test is far shorter than that.
+VERILATOR_BUILD = [
+    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--x-initial", "unique", "-j", "2", "-MAKEFLAGS", "OPT_FAST=-O0",
+]
+SIM_ARGS = ["+verilator+rand+reset+2"]
+PASS_LINE = re.compile(r"^\s*(\S+\s+)?TEST PASSED\s*$")
+FAIL_LINE = re.compile(r"TEST FAILED|^%(Error|Fatal)")
+SEED_LINE = re.compile(r"^[1-9][0-9]*$")
+CONFIG_ARG = re.compile(r"^(-G[A-Za-z_][A-Za-z0-9_]*=\S+|\+define\+\S+|-D\S+)$")
+
+
+def read_lines(path):
+    """Return (line number, words) for each line that is not blank or a comment."""
+    rows = []
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if text:
+            rows.append((number, shlex.split(text)))
+    return rows
+
+
+def read_configs(path, errors, owner):
+    """Parse a configs file into {name: [args]}, absent means one default build."""
+    if not path.exists():
+        return {"default": []}
+    configs = {}
+    for number, words in read_lines(path):
+        name, args = words[0], words[1:]
+        bad = [arg for arg in args if not CONFIG_ARG.match(arg)]
+        if bad or name in configs or "/" in name:
+            errors.append((f"{owner}/{name}", f"{path}:{number}: bad config line"))
+            continue
+        configs[name] = args
+    if not configs:
+        errors.append((owner, f"{path}: no config lines"))
+    return configs
+
+
+def make_plan(root, build):
+    """Collect every build and test from dv/unit/*/ and dv/tests/tests.list."""
+    root = Path(root)
+    build = Path(build).resolve()
+    builds, tests, errors = {}, {}, []
+
+    # Unit testbenches
+    for unit_dir in sorted((root / "dv/unit").glob("*/")):
+        unit = unit_dir.name
+        file_list = unit_dir / "tb.f"
+        if not file_list.exists():
+            errors.append((f"unit/{unit}", f"{file_list.relative_to(root)} missing"))
+            continue
+        for config, args in read_configs(unit_dir / "configs", errors, f"unit/{unit}").items():
+            name = f"unit/{unit}/{config}"
+            builds[name] = {
+                "dir": str(build / name),
+                "exe": f"Vtb_{unit}",
+                "args": ["-f", f"dv/unit/{unit}/tb.f", "--top-module", f"tb_{unit}"] + args,
+            }
+            tests[name] = {
+                "build": name,
+                "dir": str(build / name / "run"),
+                "args": ["+verilator+seed+1"] + SIM_ARGS,
+            }
+
+    # Top-level tests
+    test_list = root / "dv/tests/tests.list"
+    if test_list.exists():
+        configs = read_configs(root / "dv/tests/configs", errors, "top")
+        for config, args in configs.items():
+            builds[f"top/{config}"] = {
+                "dir": str(build / "top" / config),
+                "exe": "Vtb_top",
+                "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top"] + args,
+            }
+        if not (root / "dv/tb/tb.f").exists():
+            errors.append(("top", "dv/tb/tb.f missing"))
+        for number, words in read_lines(test_list):
+            where = f"dv/tests/tests.list:{number}"
+            if len(words) < 3:
+                errors.append((f"top/{where}", "line needs TEST CONFIG SEED"))
+                continue
+            test, config, seed, plusargs = words[0], words[1], words[2], words[3:]
+            name = f"top/{config}/{test}/{seed}"
+            if config not in configs:
+                errors.append((name, f"{where}: config {config} is not in dv/tests/configs"))
+            elif not SEED_LINE.match(seed):
+                # Seed 0 would make Verilator pick a seed of its own
+                errors.append((name, f"{where}: seed must be a positive integer"))
+            elif name in tests:
+                errors.append((name, f"{where}: repeats an earlier line"))
+            else:
+                tests[name] = {
+                    "build": f"top/{config}",
+                    "dir": str(build / "top" / config / "run" / test / seed),
+                    "args": [f"+TEST={test}", f"+SEED={seed}", f"+verilator+seed+{seed}"]
+                    + SIM_ARGS + plusargs,
+                }
+    return {"root": str(root.resolve()), "cache": str(build / "ccache"), "builds": builds,
+            "tests": tests, "errors": errors}
+
+
+def compile_build(plan, name, quiet=False):
+    """Verilate and compile one build, return True on success."""
+    spec = plan["builds"][name]
+    out = Path(spec["dir"])
+    out.mkdir(parents=True, exist_ok=True)
+    stamp = out / ".built"
+    stamp.unlink(missing_ok=True)
+    command = VERILATOR_BUILD + ["--Mdir", str(out), "-o", spec["exe"]] + spec["args"]
+    environment = dict(os.environ)
+
+    # Reuse compiled objects across builds and mutants when ccache is there
+    if shutil.which("ccache"):
+        command += ["-MAKEFLAGS", "OBJCACHE=ccache"]
+        environment.setdefault("CCACHE_DIR", plan["cache"])
+    (out / "build.cmd").write_text(shlex.join(command) + "\n")
+    if not quiet:
+        print(f"build {name}", flush=True)
+    start = time.time()
+    with open(out / "build.log", "w") as log:
+        status = subprocess.run(command, cwd=plan["root"], stdout=log, stderr=subprocess.STDOUT,
+                                env=environment).returncode
+    if status != 0 or not (out / spec["exe"]).exists():
+        if not quiet:
+            print(f"BUILD FAILED {name} (exit {status}), last lines of {out}/build.log:")
+            print_tail(out / "build.log")
+        return False
+    stamp.write_text("")
+    if not quiet:
+        print(f"built {name} in {time.time() - start:.0f} s", flush=True)
+    return True
+
+
+def run_test(plan, name, timeout):
+    """Run one test and return (verdict, reason, seconds), verdict PASS, FAIL or TIMEOUT."""
+    spec = plan["tests"][name]
+    build = plan["builds"][spec["build"]]
+    rundir = Path(spec["dir"])
+    rundir.mkdir(parents=True, exist_ok=True)
+    command = [str(Path(build["dir"]) / build["exe"])] + spec["args"]
+    (rundir / "run.cmd").write_text(shlex.join(command) + "\n")
+    start = time.time()
+    with open(rundir / "run.log", "w") as log:
+        process = subprocess.Popen(command, cwd=rundir, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "TIMEOUT", f"wall-clock limit of {timeout} s", time.time() - start
+    seconds = time.time() - start
+    lines = (rundir / "run.log").read_text(errors="replace").splitlines()
+    passed = any(PASS_LINE.match(line) for line in lines)
+    failed = [line for line in lines if FAIL_LINE.search(line)]
+    if status != 0:
+        return "FAIL", f"exit status {status}", seconds
+    if failed:
+        return "FAIL", f"log reports failure: {failed[0].strip()}", seconds
+    if not passed:
+        return "FAIL", "no TEST PASSED line", seconds
+    return "PASS", "", seconds
+
+
+def print_tail(path, count=15):
+    try:
+        lines = Path(path).read_text(errors="replace").splitlines()
+    except OSError:
+        return
+    for line in lines[-count:]:
+        print(f"    {line}")
+
+
+def read_known(root, errors):
+    """Return {pattern: reason} from dv/tests/known_failures.list."""
+    path = Path(root) / "dv/tests/known_failures.list"
+    known = {}
+    if not path.exists():
+        return known
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        words = text.split(None, 1)
+        if len(words) < 2:
+            errors.append(("known_failures", f"{path.name}:{number}: entry has no reason"))
+            continue
+        known[words[0]] = words[1]
+    return known
+
+
+def known_reason(known, name):
+    """Match a full test name, a glob over it, or a bare top-level test name."""
+    parts = name.split("/")
+    for pattern, reason in known.items():
+        if fnmatch.fnmatchcase(name, pattern):
+            return reason
+        if "/" not in pattern and parts[0] == "top" and len(parts) == 4 and parts[2] == pattern:
+            return reason
+    return None
+
+
+def write_makefile(plan, build, timeout):
+    """Write the make rules that build and run everything in parallel."""
+    script = Path(__file__).resolve()
+    lines = [".PHONY: all FORCE", "FORCE:"]
+    results = []
+    for name, spec in plan["builds"].items():
+        lines += [f"{spec['dir']}/.built: FORCE",
+                  f"\t@python3 {script} compile --build {build} {name}"]
+
+    # Start the top-level builds first, they take longest
+    for name, spec in sorted(plan["tests"].items(), key=lambda item: not item[0].startswith("top/")):
+        result = f"{spec['dir']}/result.json"
+        results.append(result)
+        stamp = f"{plan['builds'][spec['build']]['dir']}/.built"
+        lines += [f"{result}: {stamp}",
+                  f"\t@python3 {script} exec --build {build} --timeout {timeout} {name}"]
+    lines.insert(0, "all: " + " ".join(results))
+    path = Path(build) / "test/plan.mk"
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
+def command_run(args):
+    root = Path(args.root).resolve()
+    build = Path(args.build).resolve()
+    (build / "test").mkdir(parents=True, exist_ok=True)
+    plan = make_plan(root, build)
+    (build / "test/plan.json").write_text(json.dumps(plan, indent=1))
+    for spec in plan["tests"].values():
+        Path(spec["dir"], "result.json").unlink(missing_ok=True)
+    print(f"tests: {len(plan['builds'])} builds, {len(plan['tests'])} tests, "
+          f"{args.jobs} jobs, {args.timeout} s limit per test", flush=True)
+
+    # Build and run in parallel
+    makefile = write_makefile(plan, build, args.timeout)
+    subprocess.run(["make", "--no-print-directory", "-k", f"-j{args.jobs}", "-f", str(makefile),
+                    "all"], cwd=root)
+
+    # Collect results
+    errors = list(plan["errors"])
+    known = read_known(root, errors)
+    passed, failed, known_failed, surprises, failures = 0, 0, 0, [], []
+    for name, spec in plan["tests"].items():
+        result = Path(spec["dir"]) / "result.json"
+        if result.exists():
+            verdict, reason = json.loads(result.read_text())[:2]
+        else:
+            verdict, reason = "FAIL", "build failed"
+        reason_known = known_reason(known, name)
+        if verdict == "PASS":
+            passed += 1
+            if reason_known is not None:
+                surprises.append(name)
+        elif reason_known is not None:
+            known_failed += 1
+            print(f"KNOWN FAILURE {name}: {reason} (listed: {reason_known})")
+        else:
+            failed += 1
+            failures.append(f"{name}: {reason}")
+    for name, reason in errors:
+        failed += 1
+        failures.append(f"{name}: {reason}")
+        print(f"FAIL {name}: {reason}")
+    if not plan["tests"] and not errors:
+        failed += 1
+        failures.append("no tests found under dv/unit/ or in dv/tests/tests.list")
+
+    # Report
+    for name in surprises:
+        print(f"!!! UNEXPECTED PASS {name}: listed in dv/tests/known_failures.list, "
+              "remove it from the list and from the known issues")
+    if failures:
+        print("Failures:")
+        for line in failures:
+            print(f"  {line}")
+    summary = f"{passed} passed, {failed} failed"
+    print(f"Known failures: {known_failed}")
+    print(summary)
+    (build / "test/summary.txt").write_text(f"Known failures: {known_failed}\n{summary}\n")
+    return 0 if failed == 0 else 1
+
+
+def load_plan(build):
+    return json.loads((Path(build).resolve() / "test/plan.json").read_text())
+
+
+def command_compile(args):
+    return 0 if compile_build(load_plan(args.build), args.name) else 1
+
+
+def command_exec(args):
+    plan = load_plan(args.build)
+    verdict, reason, seconds = run_test(plan, args.name, args.timeout)
+    rundir = Path(plan["tests"][args.name]["dir"])
+    listed = known_reason(read_known(plan["root"], []), args.name)
+    if verdict == "PASS":
+        print(f"PASS {args.name} ({seconds:.0f} s)", flush=True)
+    elif listed is not None:
+        print(f"FAIL {args.name}: {reason} (known failure: {listed})", flush=True)
+    else:
+        print(f"FAIL {args.name}: {reason}, last lines of {rundir}/run.log:")
+        print_tail(rundir / "run.log")
+        sys.stdout.flush()
+    (rundir / "result.json").write_text(json.dumps(["PASS" if verdict == "PASS" else "FAIL",
+                                                    reason, seconds]))
+    return 0
+
+
+def main():
+    common = argparse.ArgumentParser(add_help=False)
+    common.add_argument("--build", default="build")
+    parser = argparse.ArgumentParser(description="Build and run the unit and top-level tests")
+    sub = parser.add_subparsers(dest="command", required=True)
+    run = sub.add_parser("run", parents=[common])
+    run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    run.add_argument("--root", default=str(Path(__file__).resolve().parent.parent),
+                     help="source tree holding rtl/ and dv/")
+    run.add_argument("--timeout", type=int, default=TEST_TIMEOUT)
+    sub.add_parser("compile", parents=[common]).add_argument("name")
+    execute = sub.add_parser("exec", parents=[common])
+    execute.add_argument("--timeout", type=int, default=TEST_TIMEOUT)
+    execute.add_argument("name")
+    args = parser.parse_args()
+    return {"run": command_run, "compile": command_compile, "exec": command_exec}[args.command](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

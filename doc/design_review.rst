@@ -40,7 +40,9 @@ First review
      - Deadlock or data corruption
      - Release points per entry type. A forwarded read releases its successor
        at the release point of its source write.
-     - none yet
+     - Tracker testbench, ``test_forward_chain`` and the random phase, which
+       checks every media op against the release points of the older ops on
+       its line (``dv/unit/tracker``).
    * - 3
      - Host k holds X exclusive. A write to X by g waits on a BI to k. An RD E
        by h behind it was forwarded at once and became exclusive while k still
@@ -63,7 +65,8 @@ First review
      - Hang or misordering
      - P2 sees the tail's release and free events since the compare, and an op
        whose tail is gone starts at once.
-     - none yet
+     - Tracker testbench, ``test_release_bypass`` (``dv/unit/tracker``).
+       Pipeline model (``make model``) shows the hang without the bypass.
    * - 6
      - Releasing a shared extent cleared its shared bit, so sanitize writes
        skipped the snoop filter and the old owner's exclusive copy survived
@@ -71,7 +74,9 @@ First review
      - Isolation breach
      - Release clears only the host mask and keeps the shared bit until FREE.
        Sanitize ops take the snoop-filter path.
-     - none yet
+     - Configuration testbench checks that ``CFG_RELEASE`` keeps the shared
+       bit until ``CFG_FREE`` (``dv/unit/config``). The snoop-filter path of
+       the zero writes has no test yet.
    * - 7
      - A crossing writeback reaches the home after its host's dirty BI
        response because the host's FIFO or quota held it back.
@@ -99,7 +104,8 @@ First review
      - Data corruption
      - Commit rejects repeated targets and overlapping per-port DPA ranges
        among the host's committed decoders.
-     - none yet
+     - Address-decode testbench (``dv/unit/addr_decode``) and the top-level
+       test ``cfg_decoder``.
    * - 11
      - With a single read-write snoop-filter port every shared op used it
        twice, so shared streams ran at half rate and a burst added 4 cycles to
@@ -114,28 +120,31 @@ First review
      - Missed bound
      - A background op that has waited 32 cycles takes the next slot at the
        home and dispatch arbiters.
-     - none yet
+     - Top-level test ``cfg_bg_progress``, tracker testbench
+       ``test_background_age`` and the age phase of the media testbench.
    * - 13
      - A read held its entry from P2 to the DRS, so 64 entries per home gave
        at most 49 reads in flight against the required 64.
      - Target miss
      - A read frees its entry when its R data is in the read buffer, whose
        slot holds host, tag and poison until the DRS.
-     - none yet
+     - Tracker testbench, ``test_read_free`` (``dv/unit/tracker``).
    * - 14
      - With random 8-way traffic a home stalled for about 27 cycles fills a
        host's depth-2 FIFO and blocks that host at every home.
      - Lesser, no target failed
      - The plan's claim is corrected. The FIFO depth is a parameter, and the
        throughput and isolation tests measure the effect.
-     - none yet
+     - Top-level tests ``home_stall``, ``perf_read`` and ``perf_mix``. The
+       isolation test is not written, because the QoS regulators are not
+       built.
    * - 15
      - Two ports return poison in the same cycle. The single-write error FIFO
        kept one record and lost the other without counting it.
      - Lost error record
      - One record register per producer, drained round robin, and a drop
        counter for a record that finds its register or the FIFO full.
-     - none yet
+     - Top-level test ``cfg_errors`` and the configuration testbench.
 
 Second review
 -------------
@@ -156,7 +165,7 @@ Second review
      - Isolation breach
      - The reset walk marks every extent SANITIZING, and every extent is zeroed
        before it becomes FREE.
-     - none yet
+     - Top-level test ``cfg_reset_stale`` and the configuration testbench.
    * - 2
      - A read served from dirty BI data released its successor when its data
        reached the read buffer, while the media write of that data was still
@@ -172,7 +181,7 @@ Second review
      - Hang or data loss
      - An uncommit is refused while the decoder's DPA range contains a shared
        extent that is not FREE.
-     - none yet
+     - Top-level test ``cfg_uncommit`` and the configuration testbench.
    * - 4
      - A snoop-filter eviction headed the victim's chain and wrote the victim's
        dirty data while an older write to the victim was still outstanding
@@ -188,4 +197,44 @@ Second review
      - Data corruption
      - A write's entry and slot stay allocated until every read forwarded from
        it has copied the data.
-     - none yet
+     - Tracker testbench, ``test_forward_slot`` (``dv/unit/tracker``).
+
+Protocol models
+---------------
+
+The Murphi models (``make model``) found these faults in the plan beyond the
+review cases. Each counterexample is kept in ``dv/tests/cases`` for the
+snoop-filter tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - The eviction entry is allocated at P3, so host ops on the victim line
+       that already passed their hazard compare miss it, start unlinked at P2
+       and send a second BI.
+     - Protocol breach
+     - An eviction entry allocated at P3 becomes the tail that every host op
+       in P0 to P2 on the victim line links behind.
+     - Pipeline model, ``bi_pipe_eviction_hazard.txt``. No RTL test yet.
+   * - M2
+     - A victim chosen only because its way is not busy lets a write queued
+       behind the eviction overtake an earlier read's AR, or an entry waiting
+       behind a live entry send a second BI while the eviction's BI is out.
+     - Data corruption
+     - Covered by the fix of second-review case 4.
+     - Message model, ``bi_victim_read_overtaken.txt`` and
+       ``bi_victim_second_bi.txt``. No RTL test yet.
+   * - M3
+     - Under the rule of case 4, a parked entry can wait for ever while new
+       requests keep every way of its set live.
+     - Missed bound
+     - Not fixed. The snoop filter must bound it, for example by holding new
+       requests to a set that has a parked entry. Listed in the known issues.
+     - Not checked by the models.

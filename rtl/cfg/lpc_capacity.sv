@@ -230,6 +230,7 @@ module lpc_capacity
         ram_addr        = index_q[TableAddrW-1:0];
         ram_wdata       = ram_rdata;
         ram_wdata.state = EXT_RELEASING;
+        ram_wdata.hosts = '0;
       end
       ST_LANE_READ: begin
         ram_en   = 1'b1;

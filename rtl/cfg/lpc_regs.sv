@@ -113,6 +113,9 @@ module lpc_regs
   localparam logic [5:0] WordMbCommand = 6'h00;
   localparam logic [5:0] WordMbArg0 = 6'h01;
   localparam logic [5:0] WordMbArg3 = 6'h04;
+
+  // Implemented bits of the mailbox arguments
+  localparam logic [3:0][31:0] MbArgMask = {32'h0000_0001, 32'h0000_00FF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
   localparam logic [5:0] WordMbDoorbell = 6'h05;
   localparam logic [5:0] WordMbStatus = 6'h06;
   localparam logic [5:0] WordMbResult = 6'h07;
@@ -457,7 +460,7 @@ module lpc_regs
         mb_command_q <= wr_word[7:0];
       end
       if (region_q == RGN_MAILBOX && word_q >= WordMbArg0 && word_q <= WordMbArg3) begin
-        mb_args_q[word_q[1:0]-2'd1] <= wr_word;
+        mb_args_q[word_q[1:0]-2'd1] <= wr_word & MbArgMask[word_q[1:0]-2'd1];
       end
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         if (region_q == RGN_WEIGHT && word_q == 6'(h)) begin

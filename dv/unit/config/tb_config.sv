@@ -302,6 +302,7 @@ module tb_config
         end
         expect_release[g] = 1'b0;
         ms[g] = M_RELEASING;
+        model_hosts[g] = '0;
         command_ops++;
         drain_due[g] = cycle + longint'($urandom_range(1, drain_delay_max));
       end

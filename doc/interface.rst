@@ -134,9 +134,10 @@ BIREQ            host         chosen by the host, 1 to 64
 The device returns its initial REQ and BIRSP credits one per cycle once it
 has left reset and initialized its tables (see Reset). After that, it returns
 a REQ credit for each request it takes out of its ingress buffer, including a
-request it drops. The host returns its initial NDR, DRS and BIREQ credits once
-it has seen ``rst_n`` high, and must return a credit for every response it
-takes. The device sends at most one NDR, one DRS and one BIREQ per host per
+request it drops. The host returns its initial NDR, DRS and BIREQ credits
+only after the device has returned its first REQ credit to it, because a
+credit returned earlier can arrive while the device is still in reset and is
+lost. The host must return a credit for every response it takes. The device sends at most one NDR, one DRS and one BIREQ per host per
 cycle. With at least 8 REQ credits and 64 tags in flight, a host can issue one
 request per cycle without a stall, and the default build advertises 16.
 
@@ -335,8 +336,8 @@ APB          ``apb_pready`` stays low until the internal reset is released; a tr
 REQ, BIRSP   after the device returns the first credit, which happens once the extent
              table walk has finished (``NUM_MEDIA x MEDIA_EXTENTS`` cycles plus a few;
              at once with ``FEATURE_DC`` = 0); the READY bit is then set
-NDR, DRS,    the device sends nothing until the host returns credits
-BIREQ
+NDR, DRS,    the device sends nothing until the host returns credits, which the
+BIREQ        host does after it has received its first REQ credit
 AXI          the device drives no valid during reset and starts with the first request
 ============ =========================================================================
 

@@ -1,0 +1,1645 @@
+// Lena-PMC reference model and scoreboard
+
+// The helper classes share this file with the model, and Verilator lint flags
+// class members and unneeded API arguments as unused or undriven.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+package lpc_ref_pkg;
+
+  import lpc_pkg::*;
+
+  // Firewall outcome of one request as seen from the ports
+  typedef enum int {
+    OUT_ALLOW,
+    OUT_DENY,
+    OUT_EITHER,
+    OUT_UNSURE
+  } ref_outcome_e;
+
+  // Extent states of the model, RELEASED covers RELEASING, SANITIZING and FREE
+  typedef enum int {
+    REF_FREE,
+    REF_ALLOCATED,
+    REF_RELEASED
+  } ref_extent_e;
+
+  typedef bit [DataW-1:0] line_data_t;
+  typedef bit [MaskW-1:0] line_mask_t;
+
+  localparam line_mask_t FullMask = '1;
+
+  // Register map
+  localparam bit [15:0] RegId            = 16'h0000;
+  localparam bit [15:0] RegVersion       = 16'h0004;
+  localparam bit [15:0] RegBuildSize     = 16'h0008;
+  localparam bit [15:0] RegBuildTable    = 16'h000C;
+  localparam bit [15:0] RegBuildFeatures = 16'h0010;
+  localparam bit [15:0] RegBuildSf       = 16'h0014;
+  localparam bit [15:0] RegScratch       = 16'h0018;
+  localparam bit [15:0] RegStatus        = 16'h001C;
+  localparam bit [15:0] RegIrqStatus     = 16'h0020;
+  localparam bit [15:0] RegIrqEnable     = 16'h0024;
+  localparam bit [15:0] RegWeight        = 16'h0100;
+  localparam bit [15:0] RegMbCommand     = 16'h0200;
+  localparam bit [15:0] RegMbArg0        = 16'h0204;
+  localparam bit [15:0] RegMbArg1        = 16'h0208;
+  localparam bit [15:0] RegMbArg2        = 16'h020C;
+  localparam bit [15:0] RegMbArg3        = 16'h0210;
+  localparam bit [15:0] RegMbDoorbell    = 16'h0214;
+  localparam bit [15:0] RegMbStatus      = 16'h0218;
+  localparam bit [15:0] RegMbResult      = 16'h021C;
+  localparam bit [15:0] RegErrLevel      = 16'h0300;
+  localparam bit [15:0] RegErrPop        = 16'h0304;
+  localparam bit [15:0] RegErrRecord0    = 16'h0308;
+  localparam bit [15:0] RegErrRecord1    = 16'h030C;
+  localparam bit [15:0] RegErrRecord2    = 16'h0310;
+  localparam bit [15:0] RegErrDrops      = 16'h0314;
+  localparam bit [15:0] RegCorrected     = 16'h0380;
+  localparam bit [15:0] RegDecoder       = 16'h1000;
+
+  localparam bit [31:0] IdValue      = 32'h4C50_4D43;
+  localparam bit [31:0] VersionValue = 32'h0001_0000;
+
+  // Decoder register offsets, in words
+  localparam int DecHpaBaseLo = 0;
+  localparam int DecHpaBaseHi = 1;
+  localparam int DecHpaSizeLo = 2;
+  localparam int DecHpaSizeHi = 3;
+  localparam int DecDpaBaseLo = 4;
+  localparam int DecDpaBaseHi = 5;
+  localparam int DecWays      = 6;
+  localparam int DecGran      = 7;
+  localparam int DecTargetsLo = 8;
+  localparam int DecTargetsHi = 9;
+  localparam int DecControl   = 10;
+  localparam int DecStatus    = 11;
+  localparam int DecFields    = 10;
+
+  // Writable bits of the decoder field registers
+  function automatic bit [31:0] dec_field_mask(int word);
+    case (word)
+      DecHpaBaseHi, DecHpaSizeHi: return 32'h000F_FFFF;
+      DecDpaBaseHi:               return 32'h0000_003F;
+      DecWays:                    return 32'h0000_000F;
+      DecGran:                    return 32'h0000_0007;
+      default:                    return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  // Way count of a way code, zero when illegal
+  function automatic int ref_ways(int code);
+    case (code)
+      0:       return 1;
+      1:       return 2;
+      2:       return 4;
+      3:       return 8;
+      4:       return 16;
+      8:       return 3;
+      9:       return 6;
+      10:      return 12;
+      default: return 0;
+    endcase
+  endfunction
+
+  // One decoder of one host
+  typedef struct {
+    bit [31:0] regs[DecFields];
+    bit        committed;
+    bit        locked;
+    int        last_status;
+    longint    base;
+    longint    size;
+    longint    dpa;
+    int        ways;
+    longint    gran;
+    int        targets[MaxWays];
+  } ref_decoder_t;
+
+  // Outstanding decoder command of one host
+  typedef struct {
+    bit     active;
+    int     index;
+    bit     commit;
+    bit     lock;
+    bit     allowed[16];
+    longint cycle;
+  } ref_dec_cmd_t;
+
+  // One extent of the master table
+  class lpc_ref_extent;
+    ref_extent_e state;
+    bit [7:0]    hosts;
+    bit          shared;
+    bit          seen_sanitizing;
+    bit          known_free;
+    int          pending;
+    longint      zero_epoch;
+    bit          zeroed[longint];
+
+    function new();
+      state = REF_FREE;
+      known_free = 1'b1;
+    endfunction
+  endclass
+
+  // One host transaction, from REQ to its response
+  class lpc_ref_txn;
+    int           host;
+    int           tag;
+    opcode_e      opcode;
+    longint       hpa;
+    longint       key;
+    int           extent;
+    ref_outcome_e outcome;
+    longint       sent;
+    longint       ndr;
+    line_data_t   data;
+    line_mask_t   mask;
+    int           pos;
+    bit           poison_at_send;
+    bit           error_at_place;
+    bit           at_media;
+
+    function new();
+      key = -1;
+      extent = -1;
+      ndr = -1;
+      pos = -1;
+    endfunction
+
+    function bit is_read();
+      return opcode == OP_RD;
+    endfunction
+
+    function bit is_full();
+      return opcode == OP_WR || (opcode == OP_WRP && mask == FullMask);
+    endfunction
+  endclass
+
+  // Serial history of one media line
+  class lpc_ref_line;
+    line_data_t base;
+    line_mask_t base_known;
+    longint     epoch;
+    line_data_t hist_data[$];
+    line_mask_t hist_known[$];
+    longint     hist_cycle[$];
+    lpc_ref_txn writes[$];
+    lpc_ref_txn reads[$];
+    int         active;
+
+    function void state_at(int k, output line_data_t data, output line_mask_t known);
+      if (k == 0) begin
+        data = base;
+        known = base_known;
+      end else begin
+        data = hist_data[k-1];
+        known = hist_known[k-1];
+      end
+    endfunction
+
+    // A write that media answers with an error leaves the line unchanged
+    function void place(line_data_t data, line_mask_t mask, bit error, longint cycle);
+      line_data_t last;
+      line_mask_t known;
+      state_at(hist_data.size(), last, known);
+      for (int b = 0; b < MaskW; b++) begin
+        if (mask[b] && !error) begin
+          last[b*8+:8] = data[b*8+:8];
+          known[b] = 1'b1;
+        end
+      end
+      hist_data.push_back(last);
+      hist_known.push_back(known);
+      hist_cycle.push_back(cycle);
+    endfunction
+
+    function void collapse();
+      state_at(hist_data.size(), base, base_known);
+      hist_data.delete();
+      hist_known.delete();
+      hist_cycle.delete();
+      writes.delete();
+      reads.delete();
+    endfunction
+
+    function void set_zero(longint new_epoch);
+      base = '0;
+      base_known = FullMask;
+      epoch = new_epoch;
+      hist_data.delete();
+      hist_known.delete();
+      hist_cycle.delete();
+      writes.delete();
+      reads.delete();
+    endfunction
+  endclass
+
+  // Media write waiting for its other half
+  typedef struct {
+    longint addr;
+    longint cycle;
+  } ref_aw_t;
+
+  typedef struct {
+    line_data_t data;
+    line_mask_t strb;
+    bit         poison;
+    longint     cycle;
+  } ref_w_t;
+
+  class lpc_ref_model;
+
+    // Build
+    int num_hosts;
+    int num_media;
+    int num_decoders;
+    int extent_shift;
+    int media_extents;
+    bit feature_dc;
+    int lines_per_extent;
+    int total_extents;
+
+    // Scoreboard state
+    int     errors;
+    int     max_printed = 50;
+    bit     verbose;
+    bit     init_zero;
+    longint now;
+    longint epoch_count;
+
+    // Counters
+    int count_reads;
+    int count_writes;
+    int count_denied;
+    int count_media_writes;
+    int count_zero_writes;
+    int count_media_reads;
+    int count_apb_checked;
+    int count_unchecked_data;
+
+    // Host side
+    lpc_ref_txn   tags[][int];
+    ref_decoder_t decoders[][];
+    ref_dec_cmd_t dec_cmd[];
+
+    // Capacity and memory
+    lpc_ref_extent extents[];
+    lpc_ref_line   lines[longint];
+    bit            media_poison[longint];
+    bit            media_error[longint];
+
+    // Media write pairing per port
+    ref_aw_t aw_queue[][$];
+    ref_w_t  w_queue[][$];
+
+    // Registers
+    bit [31:0] scratch;
+    bit [31:0] irq_enable;
+    bit [31:0] weights[];
+    bit [31:0] mb_regs[5];
+    bit        ready_seen;
+    bit [3:0]  strobe_hint;
+    bit        strobe_hint_valid;
+
+    // Mailbox command in flight
+    bit        mb_active;
+    bit [31:0] mb_snapshot[5];
+    longint    mb_cycle;
+    bit        mb_last_known;
+    bit [7:0]  mb_last_rc;
+    bit        mb_result_known;
+    int        mb_result_extent;
+
+    // The argument names are those of the published API
+    /* verilator lint_off VARHIDDEN */
+    function new(int num_hosts, int num_media, int num_decoders, int extent_shift,
+                 int media_extents, bit feature_dc);
+    /* verilator lint_on VARHIDDEN */
+      this.num_hosts = num_hosts;
+      this.num_media = num_media;
+      this.num_decoders = num_decoders;
+      this.extent_shift = extent_shift;
+      this.media_extents = media_extents;
+      this.feature_dc = feature_dc;
+      lines_per_extent = 1 << (extent_shift - LineOffsetW);
+      total_extents = num_media * media_extents;
+      tags = new[num_hosts];
+      decoders = new[num_hosts];
+      dec_cmd = new[num_hosts];
+      weights = new[num_hosts];
+      for (int h = 0; h < num_hosts; h++) begin
+        decoders[h] = new[num_decoders];
+      end
+      extents = new[total_extents];
+      for (int e = 0; e < total_extents; e++) begin
+        extents[e] = new();
+      end
+      aw_queue = new[num_media];
+      w_queue = new[num_media];
+      if ($test$plusargs("ref_verbose")) begin
+        verbose = 1'b1;
+      end
+      reset();
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Reporting
+
+    function void fail(string text);
+      errors++;
+      if (errors <= max_printed) begin
+        $display("[ref] ERROR at cycle %0d: %s", now, text);
+      end else if (errors == max_printed + 1) begin
+        $display("[ref] further errors are counted, not printed");
+      end
+    endfunction
+
+    function void fail_txn(lpc_ref_txn txn, string what, string expected, string seen);
+      fail($sformatf("host %0d tag 0x%03h hpa 0x%013h %s: expected %s, seen %s",
+                     txn.host, txn.tag, txn.hpa, what, expected, seen));
+    endfunction
+
+    function string short_data(line_data_t data);
+      return $sformatf("%016h..%016h", data[511:448], data[63:0]);
+    endfunction
+
+    function string first_diff(line_data_t seen, line_data_t expected, line_mask_t known);
+      for (int b = 0; b < MaskW; b++) begin
+        if (known[b] && seen[b*8+:8] != expected[b*8+:8]) begin
+          return $sformatf("byte %0d 0x%02h", b, seen[b*8+:8]);
+        end
+      end
+      return "no difference";
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Reset
+
+    function void reset();
+      lpc_ref_line line;
+      for (int h = 0; h < num_hosts; h++) begin
+        tags[h].delete();
+        dec_cmd[h] = '{default: 0};
+        weights[h] = 32'h1;
+        for (int d = 0; d < num_decoders; d++) begin
+          decoders[h][d] = '{default: 0};
+        end
+      end
+      foreach (lines[key]) begin
+        line = lines[key];
+        line.collapse();
+        line.active = 0;
+      end
+      for (int m = 0; m < num_media; m++) begin
+        aw_queue[m].delete();
+        w_queue[m].delete();
+      end
+
+      // Mark every extent for zeroing, the walk leaves them SANITIZING
+      for (int e = 0; e < total_extents; e++) begin
+        extents[e].hosts = '0;
+        extents[e].shared = 1'b0;
+        extents[e].pending = 0;
+        if (feature_dc) begin
+          extents[e].state = REF_RELEASED;
+          extents[e].seen_sanitizing = 1'b1;
+          extents[e].known_free = 1'b0;
+          extents[e].zeroed.delete();
+        end else begin
+          extents[e].state = REF_FREE;
+          extents[e].known_free = 1'b1;
+        end
+      end
+
+      scratch = '0;
+      irq_enable = '0;
+      mb_regs = '{default: 0};
+      mb_active = 1'b0;
+      mb_last_known = 1'b1;
+      mb_last_rc = '0;
+      mb_result_known = 1'b1;
+      mb_result_extent = -1;
+      ready_seen = 1'b0;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Decode
+
+    function bit dec_fields(int h, int d, output longint base, output longint size,
+                            output longint dpa, output int ways, output longint gran,
+                            output int targets[MaxWays]);
+      bit [31:0] r[DecFields];
+      r = decoders[h][d].regs;
+      base = {12'h0, r[DecHpaBaseHi][19:0], r[DecHpaBaseLo]};
+      size = {12'h0, r[DecHpaSizeHi][19:0], r[DecHpaSizeLo]};
+      dpa = {26'h0, r[DecDpaBaseHi][5:0], r[DecDpaBaseLo]};
+      ways = ref_ways(int'(r[DecWays][3:0]));
+      gran = 64'd256 << r[DecGran][2:0];
+      for (int i = 0; i < 8; i++) begin
+        targets[i] = int'(r[DecTargetsLo][4*i+:4]);
+        targets[8+i] = int'(r[DecTargetsHi][4*i+:4]);
+      end
+      return 1'b1;
+    endfunction
+
+    // A decoder command in flight changes decode only inside its window
+    function bit in_pending_window(int h, longint hpa);
+      longint base;
+      longint size;
+      longint dpa;
+      longint gran;
+      int     ways;
+      int     targets[MaxWays];
+      int     d;
+      d = dec_cmd[h].index;
+      if (decoders[h][d].committed) begin
+        base = decoders[h][d].base;
+        size = decoders[h][d].size;
+      end else begin
+        void'(dec_fields(h, d, base, size, dpa, ways, gran, targets));
+      end
+      return hpa >= base && hpa < base + size;
+    endfunction
+
+    // Map an HPA to {port, local byte address}, -1 on a miss
+    function bit decode(int h, longint hpa, output int port, output longint local_addr);
+      longint offset;
+      longint chunk;
+      longint row;
+      int     position;
+      for (int d = 0; d < num_decoders; d++) begin
+        ref_decoder_t dec;
+        dec = decoders[h][d];
+        if (!dec.committed) continue;
+        if (hpa < dec.base || hpa >= dec.base + dec.size) continue;
+        offset = hpa - dec.base;
+        chunk = offset / dec.gran;
+        position = int'(chunk % longint'(dec.ways));
+        row = chunk / longint'(dec.ways);
+        port = dec.targets[position];
+        local_addr = dec.dpa + row * dec.gran + offset % dec.gran;
+        return 1'b1;
+      end
+      port = -1;
+      local_addr = -1;
+      return 1'b0;
+    endfunction
+
+    function longint line_key(int port, longint local_addr);
+      return (longint'(port) << 48) | (local_addr >> LineOffsetW);
+    endfunction
+
+    function int extent_of(int port, longint local_addr);
+      return port * media_extents + int'(local_addr >> extent_shift);
+    endfunction
+
+    // Line of the memory, zeroed when its extent was given out again
+    function lpc_ref_line get_line(longint key, int extent);
+      lpc_ref_line line;
+      if (!lines.exists(key)) begin
+        line = new();
+        line.base = '0;
+        line.base_known = init_zero ? FullMask : '0;
+        lines[key] = line;
+      end
+      line = lines[key];
+      if (extent >= 0 && feature_dc && line.epoch < extents[extent].zero_epoch) begin
+        if (line.active == 0) begin
+          line.set_zero(extents[extent].zero_epoch);
+        end
+      end
+      return line;
+    endfunction
+
+    // Firewall outcome of a request
+    function ref_outcome_e firewall(int h, int extent);
+      lpc_ref_extent ext;
+      if (!feature_dc) return OUT_ALLOW;
+      ext = extents[extent];
+      if (ext.pending != 0) return OUT_EITHER;
+      if (ext.state == REF_ALLOCATED && ext.hosts[h]) return OUT_ALLOW;
+      return OUT_DENY;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Host channels
+
+    function void req_sent(int host, host_req_t req, longint cycle);
+      lpc_ref_txn txn;
+      int         port;
+      longint     local_addr;
+      lpc_ref_line line;
+      now = cycle;
+      if (host < 0 || host >= num_hosts) begin
+        fail($sformatf("request on host %0d outside the build", host));
+        return;
+      end
+
+      // Drop a duplicate tag, it gets no response
+      if (tags[host].exists(int'(req.tag))) begin
+        if (verbose) begin
+          $display("[ref] host %0d tag 0x%03h duplicate, dropped", host, req.tag);
+        end
+        return;
+      end
+
+      txn = new();
+      txn.host = host;
+      txn.tag = int'(req.tag);
+      txn.opcode = req.opcode;
+      txn.hpa = longint'(req.addr) << LineOffsetW;
+      txn.sent = cycle;
+      txn.data = req.data;
+      txn.mask = (req.opcode == OP_WRP) ? req.mask : FullMask;
+      tags[host][txn.tag] = txn;
+
+      if (req.opcode == OP_RSV) begin
+        txn.outcome = OUT_DENY;
+        return;
+      end
+      if (dec_cmd[host].active && in_pending_window(host, txn.hpa)) begin
+        txn.outcome = OUT_UNSURE;
+        return;
+      end
+      if (!decode(host, txn.hpa, port, local_addr)) begin
+        txn.outcome = OUT_DENY;
+        return;
+      end
+      txn.key = line_key(port, local_addr);
+      txn.extent = extent_of(port, local_addr);
+      txn.outcome = firewall(host, txn.extent);
+      if (txn.outcome == OUT_DENY) return;
+
+      line = get_line(txn.key, txn.extent);
+      line.active++;
+      txn.poison_at_send = media_poison.exists(txn.key) && media_poison[txn.key];
+      if (txn.is_read()) line.reads.push_back(txn);
+      else line.writes.push_back(txn);
+    endfunction
+
+    // Take a tag off the table and check its channel
+    function lpc_ref_txn complete(int host, int tag, bit read_channel);
+      lpc_ref_txn txn;
+      if (host < 0 || host >= num_hosts || !tags[host].exists(tag)) begin
+        fail($sformatf("host %0d tag 0x%03h %s with no request outstanding", host, tag,
+                       read_channel ? "DRS" : "NDR"));
+        return null;
+      end
+      txn = tags[host][tag];
+      tags[host].delete(tag);
+      if (txn.is_read() != read_channel) begin
+        fail_txn(txn, "response channel", txn.is_read() ? "DRS" : "NDR",
+                 read_channel ? "DRS" : "NDR");
+        release_line(txn);
+        return null;
+      end
+      return txn;
+    endfunction
+
+    function void release_line(lpc_ref_txn txn);
+      lpc_ref_line line;
+      if (txn.key < 0 || !lines.exists(txn.key)) return;
+      if (txn.outcome == OUT_DENY) return;
+      line = lines[txn.key];
+      foreach (line.reads[i]) begin
+        if (line.reads[i] == txn) begin
+          line.reads.delete(i);
+          break;
+        end
+      end
+      line.active--;
+      if (line.active <= 0) begin
+        line.active = 0;
+        line.collapse();
+      end
+    endfunction
+
+    function void ndr_seen(int host, host_ndr_t rsp, longint cycle);
+      lpc_ref_txn txn;
+      now = cycle;
+      txn = complete(host, int'(rsp.tag), 1'b0);
+      if (txn == null) return;
+      count_writes++;
+      txn.ndr = cycle;
+      case (txn.outcome)
+        OUT_DENY: begin
+          count_denied++;
+          if (!rsp.poison) fail_txn(txn, "denied write", "NDR with poison", "no poison");
+        end
+        OUT_UNSURE: begin
+        end
+        OUT_EITHER: begin
+          if (txn.pos < 0) begin
+            if (!rsp.poison) begin
+              fail_txn(txn, "write", "media write or poison", "NDR without either");
+            end
+            drop_write(txn);
+          end else if (rsp.poison != txn.error_at_place) begin
+            fail_txn(txn, "write poison", $sformatf("%0d", txn.error_at_place),
+                     $sformatf("%0d", rsp.poison));
+          end
+        end
+        default: begin
+          if (txn.pos < 0) begin
+            fail_txn(txn, "write", "media write before NDR", "no media write");
+            drop_write(txn);
+          end else if (rsp.poison != txn.error_at_place) begin
+            fail_txn(txn, "write poison", $sformatf("%0d", txn.error_at_place),
+                     $sformatf("%0d", rsp.poison));
+          end
+        end
+      endcase
+      release_line(txn);
+    endfunction
+
+    // Forget a write that never reached media
+    function void drop_write(lpc_ref_txn txn);
+      lpc_ref_line line;
+      if (txn.key < 0 || !lines.exists(txn.key)) return;
+      line = lines[txn.key];
+      foreach (line.writes[i]) begin
+        if (line.writes[i] == txn) begin
+          line.writes.delete(i);
+          break;
+        end
+      end
+    endfunction
+
+    function void drs_seen(int host, host_drs_t rsp, longint cycle);
+      lpc_ref_txn txn;
+      now = cycle;
+      txn = complete(host, int'(rsp.tag), 1'b1);
+      if (txn == null) return;
+      count_reads++;
+      case (txn.outcome)
+        OUT_DENY: begin
+          count_denied++;
+          if (!rsp.poison || rsp.data != '0) begin
+            fail_txn(txn, "denied read", "zero data with poison",
+                     $sformatf("poison %0d data %s", rsp.poison, short_data(rsp.data)));
+          end
+        end
+        OUT_UNSURE: begin
+        end
+        OUT_EITHER: begin
+          if (!(rsp.poison && rsp.data == '0)) check_read(txn, rsp);
+        end
+        default: check_read(txn, rsp);
+      endcase
+      release_line(txn);
+    endfunction
+
+    // Check read data against every value the line's serial order allows
+    function void check_read(lpc_ref_txn txn, host_drs_t rsp);
+      lpc_ref_line line;
+      lpc_ref_txn  w;
+      lpc_ref_txn  own_last;
+      int          k_min;
+      int          k_max;
+      bit          must_unplaced;
+      line_data_t  data;
+      line_mask_t  known;
+      line_data_t  best_data;
+      line_mask_t  best_known;
+      bit          found;
+      bit          poison_now;
+
+      // Media write errors affect writes only, read errors arrive as poison
+      line = lines[txn.key];
+      poison_now = media_poison.exists(txn.key) && media_poison[txn.key];
+      if (rsp.poison) begin
+        if (!(poison_now || txn.poison_at_send)) begin
+          fail_txn(txn, "read poison", "no poison", "poison");
+        end
+        return;
+      end
+
+      // Bound the serial position by this host's order and completed writes
+      k_min = 0;
+      k_max = line.hist_data.size();
+      must_unplaced = 1'b0;
+      own_last = null;
+      foreach (line.writes[i]) begin
+        w = line.writes[i];
+        if (w.host == txn.host && w.sent < txn.sent) begin
+          own_last = w;
+          if (w.pos < 0) must_unplaced = 1'b1;
+          else if (w.pos + 1 > k_min) k_min = w.pos + 1;
+        end else if (w.host != txn.host && w.ndr >= 0 && w.ndr < txn.sent) begin
+          if (w.pos < 0) must_unplaced = 1'b1;
+          else if (w.pos + 1 > k_min) k_min = w.pos + 1;
+        end else if (w.host == txn.host && w.sent > txn.sent && w.pos >= 0) begin
+          if (w.pos < k_max) k_max = w.pos;
+        end
+      end
+
+      found = 1'b0;
+      best_known = '0;
+      if (!must_unplaced) begin
+        for (int k = k_min; k <= k_max && !found; k++) begin
+          line.state_at(k, data, known);
+          if ((rsp.data & mask_bits(known)) == (data & mask_bits(known))) begin
+            found = 1'b1;
+            if (known != FullMask) count_unchecked_data++;
+          end else if (k == k_max) begin
+            best_data = data;
+            best_known = known;
+          end
+        end
+      end
+
+      // Accept data forwarded from a full write still ahead of media
+      foreach (line.writes[i]) begin
+        if (found) break;
+        w = line.writes[i];
+        if (w.pos >= 0 || !w.is_full()) continue;
+        if (w.host == txn.host && w != own_last) continue;
+        if (must_unplaced && !(w == own_last && only_unplaced(line, txn, w))) continue;
+        if (rsp.data == w.data) found = 1'b1;
+      end
+
+      if (!found) begin
+        if (must_unplaced) begin
+          fail_txn(txn, "read", "data of a write that reached media first",
+                   short_data(rsp.data));
+        end else if (k_min > k_max) begin
+          fail_txn(txn, "read order", $sformatf("serial position %0d..%0d", k_min, k_max),
+                   short_data(rsp.data));
+        end else begin
+          fail_txn(txn, "read data",
+                   $sformatf("%s (positions %0d..%0d)", short_data(best_data), k_min, k_max),
+                   $sformatf("%s, first bad %s", short_data(rsp.data),
+                             first_diff(rsp.data, best_data, best_known)));
+        end
+      end else if (txn.poison_at_send && poison_now && line.hist_data.size() == k_min
+                   && k_min == 0) begin
+        fail_txn(txn, "read of a poisoned line", "poison", "no poison");
+      end
+    endfunction
+
+    // True when w is the one required write not yet at media
+    function bit only_unplaced(lpc_ref_line line, lpc_ref_txn txn, lpc_ref_txn w);
+      foreach (line.writes[i]) begin
+        lpc_ref_txn other;
+        other = line.writes[i];
+        if (other == w || other.pos >= 0) continue;
+        if (other.host == txn.host && other.sent < txn.sent) return 1'b0;
+        if (other.host != txn.host && other.ndr >= 0 && other.ndr < txn.sent) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function line_data_t mask_bits(line_mask_t mask);
+      line_data_t bits;
+      for (int b = 0; b < MaskW; b++) bits[b*8+:8] = {8{mask[b]}};
+      return bits;
+    endfunction
+
+    function void bireq_seen(int host, host_bireq_t msg, longint cycle);
+      now = cycle;
+      fail($sformatf("host %0d BIREQ hpa 0x%013h: the model has no shared-line tracking",
+                     host, longint'(msg.addr) << LineOffsetW));
+    endfunction
+
+    function void birsp_sent(int host, host_birsp_t msg, longint cycle);
+      now = cycle;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Media channels
+
+    function bit media_addr_ok(int port, longint addr, string what);
+      if (port < 0 || port >= num_media) begin
+        fail($sformatf("%s on port %0d outside the build", what, port));
+        return 1'b0;
+      end
+      if (addr[LineOffsetW-1:0] != 0) begin
+        fail($sformatf("%s port %0d address 0x%0h not line aligned", what, port, addr));
+        return 1'b0;
+      end
+      if ((addr >> extent_shift) >= longint'(media_extents)) begin
+        fail($sformatf("%s port %0d address 0x%0h beyond the port", what, port, addr));
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void media_aw(int port, longint addr, int id, longint cycle);
+      ref_aw_t aw;
+      now = cycle;
+      if (!media_addr_ok(port, addr, "AW")) return;
+      aw.addr = addr;
+      aw.cycle = cycle;
+      aw_queue[port].push_back(aw);
+      pair_writes(port);
+    endfunction
+
+    function void media_w(int port, bit [511:0] data, bit [63:0] strb, bit poison,
+                          longint cycle);
+      ref_w_t w;
+      now = cycle;
+      if (port < 0 || port >= num_media) return;
+      w.data = data;
+      w.strb = strb;
+      w.poison = poison;
+      w.cycle = cycle;
+      w_queue[port].push_back(w);
+      pair_writes(port);
+    endfunction
+
+    function void pair_writes(int port);
+      while (aw_queue[port].size() != 0 && w_queue[port].size() != 0) begin
+        ref_aw_t aw;
+        ref_w_t  w;
+        aw = aw_queue[port].pop_front();
+        w = w_queue[port].pop_front();
+        media_write(port, aw.addr, w);
+      end
+    endfunction
+
+    // Place one media write in its line's serial order
+    function void media_write(int port, longint addr, ref_w_t w);
+      longint      key;
+      int          extent;
+      lpc_ref_line line;
+      lpc_ref_txn  match;
+      lpc_ref_txn  cand;
+      bit          error;
+      key = line_key(port, addr);
+      extent = extent_of(port, addr);
+      line = get_line(key, extent);
+      error = media_error.exists(key) && media_error[key];
+      count_media_writes++;
+
+      // Find the oldest request write with this data and mask
+      match = null;
+      foreach (line.writes[i]) begin
+        cand = line.writes[i];
+        if (cand.pos >= 0) continue;
+        if (w.strb != cand.mask) continue;
+        if ((w.data & mask_bits(w.strb)) != (cand.data & mask_bits(w.strb))) continue;
+        if (match == null || cand.sent < match.sent) match = cand;
+      end
+
+      if (match != null) begin
+        foreach (line.writes[i]) begin
+          cand = line.writes[i];
+          if (cand.pos < 0 && cand.host == match.host && cand.sent < match.sent) begin
+            fail_txn(match, "media write order", $sformatf("after tag 0x%03h", cand.tag),
+                     "before it");
+            break;
+          end
+        end
+        if (w.poison) fail_txn(match, "media write", "WUSER clear", "poison");
+        match.pos = line.hist_data.size();
+        match.error_at_place = error;
+        if (match.outcome == OUT_EITHER) match.outcome = OUT_ALLOW;
+        line.place(w.data, w.strb, error, w.cycle);
+        if (w.strb == FullMask && !w.poison && !error) media_poison.delete(key);
+        return;
+      end
+
+      // Otherwise it must be a zero write of an extent being sanitized
+      if (feature_dc && w.data == '0 && w.strb == FullMask
+          && (extents[extent].state == REF_RELEASED || extents[extent].pending != 0)) begin
+        count_zero_writes++;
+        extents[extent].zeroed[addr >> LineOffsetW] = 1'b1;
+        line.place(w.data, w.strb, error, w.cycle);
+        media_poison.delete(key);
+        return;
+      end
+
+      fail($sformatf("media write port %0d address 0x%0h strb %016h data %s matches no request",
+                     port, addr, w.strb, short_data(w.data)));
+      line.place(w.data, w.strb, 1'b1, w.cycle);
+    endfunction
+
+    function void media_ar(int port, longint addr, int id, longint cycle);
+      int extent;
+      now = cycle;
+      if (!media_addr_ok(port, addr, "AR")) return;
+      count_media_reads++;
+      extent = extent_of(port, addr);
+      note_media_read(line_key(port, addr));
+      if (feature_dc && extents[extent].state == REF_FREE && extents[extent].pending == 0) begin
+        fail($sformatf("media read port %0d address 0x%0h of free extent %0d", port, addr,
+                       extent));
+      end
+    endfunction
+
+    // Mark the read that this AR serves when it is the only candidate
+    function void note_media_read(longint key);
+      lpc_ref_line line;
+      lpc_ref_txn  only;
+      int          count;
+      if (!lines.exists(key)) return;
+      line = lines[key];
+      count = 0;
+      only = null;
+      foreach (line.reads[i]) begin
+        if (!line.reads[i].at_media) begin
+          count++;
+          only = line.reads[i];
+        end
+      end
+      if (count == 1) only.at_media = 1'b1;
+    endfunction
+
+    function void set_media_poison(int port, longint line_addr, bit poison);
+      longint key;
+      key = line_key(port, line_addr);
+      if (poison) media_poison[key] = 1'b1;
+      else media_poison.delete(key);
+    endfunction
+
+    function void set_media_error(int port, longint line_addr, bit error);
+      longint key;
+      key = line_key(port, line_addr);
+      if (error) media_error[key] = 1'b1;
+      else media_error.delete(key);
+    endfunction
+
+    function void media_init(int port, longint line_addr, bit [511:0] data);
+      lpc_ref_line line;
+      longint      key;
+      key = line_key(port, line_addr);
+      line = get_line(key, -1);
+      if (line.active != 0) return;
+      line.collapse();
+      line.base = data;
+      line.base_known = FullMask;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Registers
+
+    function bit reg_mapped(bit [15:0] addr);
+      int h;
+      int d;
+      int offset;
+      if (addr <= RegIrqEnable) return 1'b1;
+      if (addr >= RegWeight && addr < RegWeight + 16'(4 * num_hosts)) return 1'b1;
+      if (addr >= RegMbCommand && addr <= RegMbResult) return 1'b1;
+      if (addr >= RegErrLevel && addr <= RegErrDrops) return 1'b1;
+      if (addr >= RegCorrected && addr < RegCorrected + 16'(4 * num_media)) return 1'b1;
+      if (addr >= RegDecoder && addr < 16'h2000) begin
+        h = (int'(addr) - int'(RegDecoder)) / 'h200;
+        d = ((int'(addr) - int'(RegDecoder)) % 'h200) / 'h40;
+        offset = int'(addr) % 'h40;
+        return h < num_hosts && d < num_decoders && offset < 'h30;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strb,
+                              bit [31:0] field);
+      bit [31:0] result;
+      result = old;
+      for (int b = 0; b < 4; b++) begin
+        if (strb[b]) result[b*8+:8] = data[b*8+:8];
+      end
+      return result & field;
+    endfunction
+
+    function void apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
+                            bit slverr = 1'b0);
+      addr[1:0] = 2'b00;
+      if (strobe_hint_valid) begin
+        strb = strb & strobe_hint;
+        strobe_hint_valid = 1'b0;
+      end
+      if (slverr) return;
+      if (!reg_mapped(addr)) return;
+      case (addr)
+        RegScratch: scratch = merge(scratch, data, strb, '1);
+        RegIrqEnable: irq_enable = merge(irq_enable, data, strb, 32'hF);
+        RegMbCommand: mb_regs[0] = merge(mb_regs[0], data, strb, 32'hFF);
+        RegMbArg0: mb_regs[1] = merge(mb_regs[1], data, strb, '1);
+        RegMbArg1: mb_regs[2] = merge(mb_regs[2], data, strb, '1);
+        RegMbArg2: mb_regs[3] = merge(mb_regs[3], data, strb, 32'hFF);
+        RegMbArg3: mb_regs[4] = merge(mb_regs[4], data, strb, 32'h1);
+        RegMbDoorbell: if (data[0] && strb[0]) mb_doorbell();
+        default: begin
+          if (addr >= RegWeight && addr < RegMbCommand) begin
+            int h;
+            h = (int'(addr) - int'(RegWeight)) / 4;
+            weights[h] = merge(weights[h], data, strb, 32'hF);
+          end else if (addr >= RegDecoder) begin
+            dec_write(addr, data, strb);
+          end
+        end
+      endcase
+    endfunction
+
+    // Strobes of the next APB write, for a harness that does not pass them
+    function void expect_strobe(bit [3:0] strb);
+      strobe_hint = strb;
+      strobe_hint_valid = 1'b1;
+    endfunction
+
+    function void apb_read(bit [15:0] addr, bit [31:0] data, bit slverr);
+      bit [31:0] expected;
+      bit        check;
+      addr[1:0] = 2'b00;
+      count_apb_checked++;
+      if (!reg_mapped(addr)) begin
+        if (!slverr || data != '0) begin
+          fail($sformatf("APB read 0x%04h unmapped: expected PSLVERR and zero, seen %0d 0x%08h",
+                         addr, slverr, data));
+        end
+        return;
+      end
+      if (slverr) begin
+        fail($sformatf("APB read 0x%04h: expected no PSLVERR, seen PSLVERR", addr));
+        return;
+      end
+
+      check = 1'b1;
+      expected = '0;
+      case (addr)
+        RegId: expected = IdValue;
+        RegVersion: expected = VersionValue;
+        RegBuildSize: begin
+          expected = {8'(extent_shift), 8'(num_decoders), 8'(num_media), 8'(num_hosts)};
+        end
+        RegBuildTable: begin
+          check = 1'b0;
+          check_bits(addr, data, 32'h0000_FFFF, 32'(media_extents));
+        end
+        RegBuildFeatures: begin
+          check = 1'b0;
+          check_bits(addr, data, 32'hFFFF_F0F2, {30'h0, feature_dc, 1'b0});
+        end
+        RegBuildSf: check = 1'b0;
+        RegScratch: expected = scratch;
+        RegStatus: begin
+          check = 1'b0;
+          check_bits(addr, data, 32'hFFFF_FFFC, '0);
+          if (ready_seen && !data[0]) fail("STATUS.READY cleared without a reset");
+          if (data[0]) ready_seen = 1'b1;
+        end
+        RegIrqStatus: begin
+          check = 1'b0;
+          check_bits(addr, data, 32'hFFFF_FFF0, '0);
+        end
+        RegIrqEnable: expected = irq_enable;
+        RegMbCommand: expected = mb_regs[0];
+        RegMbArg0: expected = mb_regs[1];
+        RegMbArg1: expected = mb_regs[2];
+        RegMbArg2: expected = mb_regs[3];
+        RegMbArg3: expected = mb_regs[4];
+        RegMbDoorbell: expected = '0;
+        RegMbStatus: begin
+          check = 1'b0;
+          mb_status_read(data);
+        end
+        RegMbResult: begin
+          check = 1'b0;
+          mb_result_read(data);
+        end
+        RegErrLevel: begin
+          check = 1'b0;
+          check_bits(addr, data, 32'hFFFF_FFC0, '0);
+          if (data > 32) fail($sformatf("ERR_LEVEL %0d above the FIFO depth", data));
+        end
+        RegErrPop: expected = '0;
+        RegErrRecord0: begin
+          check = 1'b0;
+          check_bits(addr, data, 32'h7000_0000, '0);
+        end
+        RegErrRecord2: begin
+          check = 1'b0;
+          check_bits(addr, data, 32'hFFF0_0000, '0);
+        end
+        RegErrRecord1, RegErrDrops: check = 1'b0;
+        default: begin
+          if (addr >= RegWeight && addr < RegMbCommand) begin
+            int h;
+            h = (int'(addr) - int'(RegWeight)) / 4;
+            expected = weights[h];
+          end else if (addr >= RegCorrected && addr < RegDecoder) begin
+            check = 1'b0;
+            check_bits(addr, data, 32'hFFFF_0000, '0);
+          end else begin
+            check = 1'b0;
+            dec_read(addr, data);
+          end
+        end
+      endcase
+      if (check && data != expected) begin
+        fail($sformatf("APB read 0x%04h: expected 0x%08h, seen 0x%08h", addr, expected, data));
+      end
+    endfunction
+
+    function void check_bits(bit [15:0] addr, bit [31:0] data, bit [31:0] mask,
+                             bit [31:0] expected);
+      if ((data & mask) != (expected & mask)) begin
+        fail($sformatf("APB read 0x%04h: expected 0x%08h under mask 0x%08h, seen 0x%08h",
+                       addr, expected & mask, mask, data));
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Decoder registers
+
+    function void dec_address(bit [15:0] addr, output int h, output int d, output int word);
+      h = (int'(addr) - int'(RegDecoder)) / 'h200;
+      d = ((int'(addr) - int'(RegDecoder)) % 'h200) / 'h40;
+      word = (int'(addr) % 'h40) / 4;
+    endfunction
+
+    function void dec_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+      int h;
+      int d;
+      int word;
+      dec_address(addr, h, d, word);
+      if (word < DecFields) begin
+        if (!decoders[h][d].committed && !dec_cmd[h].active) begin
+          decoders[h][d].regs[word] = merge(decoders[h][d].regs[word], data, strb,
+                                            dec_field_mask(word));
+        end
+        return;
+      end
+      if (word != DecControl || !strb[0]) return;
+
+      // A write while a command of this host runs is refused
+      if (dec_cmd[h].active) return;
+      dec_control(h, d, data[0], data[1]);
+    endfunction
+
+    function void dec_control(int h, int d, bit commit, bit lock);
+      ref_dec_cmd_t cmd;
+      ref_decoder_t dec;
+      dec = decoders[h][d];
+      cmd = '{default: 0};
+      cmd.index = d;
+      cmd.commit = commit;
+      cmd.lock = lock;
+      cmd.cycle = now;
+
+      if (!dec.committed) begin
+        if (!commit) return;
+        cmd.active = 1'b1;
+        commit_checks(h, d, cmd.allowed);
+      end else if (dec.locked) begin
+        if (commit) return;
+        cmd.active = 1'b1;
+        cmd.allowed[DEC_ST_LOCKED] = 1'b1;
+      end else if (commit) begin
+        if (!lock) return;
+        cmd.active = 1'b1;
+        cmd.allowed[DEC_ST_OK] = 1'b1;
+      end else begin
+        cmd.active = 1'b1;
+        uncommit_checks(h, d, cmd.allowed);
+      end
+      dec_cmd[h] = cmd;
+    endfunction
+
+    // Status codes a commit may return, every failing check is accepted
+    function void commit_checks(int h, int d, ref bit allowed[16]);
+      longint base;
+      longint size;
+      longint dpa;
+      longint gran;
+      longint extent_size;
+      int     ways;
+      int     targets[MaxWays];
+      bit     any;
+      void'(dec_fields(h, d, base, size, dpa, ways, gran, targets));
+      extent_size = 64'd1 << extent_shift;
+      any = 1'b0;
+
+      if (base % extent_size != 0 || size % extent_size != 0 || dpa % extent_size != 0) begin
+        allowed[DEC_ST_ALIGN] = 1'b1;
+        any = 1'b1;
+      end
+      if (ways == 0) begin
+        allowed[DEC_ST_WAYS] = 1'b1;
+        any = 1'b1;
+      end
+      if (decoders[h][d].regs[DecGran][2:0] > 3'd6) begin
+        allowed[DEC_ST_GRAN] = 1'b1;
+        any = 1'b1;
+      end
+      if (ways != 0) begin
+        if (size == 0 || size % (longint'(ways) * extent_size) != 0
+            || base + size > (64'd1 << HpaW)
+            || dpa + size / longint'(ways) > (longint'(media_extents) << extent_shift)) begin
+          allowed[DEC_ST_SIZE] = 1'b1;
+          any = 1'b1;
+        end
+        for (int i = 0; i < ways; i++) begin
+          if (targets[i] >= num_media) begin
+            allowed[DEC_ST_TARGET] = 1'b1;
+            any = 1'b1;
+          end
+          for (int j = 0; j < i; j++) begin
+            if (targets[i] == targets[j]) begin
+              allowed[DEC_ST_REPEAT] = 1'b1;
+              any = 1'b1;
+            end
+          end
+        end
+
+        // Overlap with the other committed decoders of the host
+        for (int e = 0; e < num_decoders; e++) begin
+          ref_decoder_t other;
+          if (e == d || !decoders[h][e].committed) continue;
+          other = decoders[h][e];
+          if (base < other.base + other.size && other.base < base + size) begin
+            allowed[DEC_ST_OVERLAP_HPA] = 1'b1;
+            any = 1'b1;
+          end
+          if (dpa < other.dpa + other.size / longint'(other.ways)
+              && other.dpa < dpa + size / longint'(ways)) begin
+            for (int i = 0; i < ways; i++) begin
+              for (int j = 0; j < other.ways; j++) begin
+                if (targets[i] == other.targets[j]) begin
+                  allowed[DEC_ST_OVERLAP_DPA] = 1'b1;
+                  any = 1'b1;
+                end
+              end
+            end
+          end
+        end
+      end
+      if (!any) allowed[DEC_ST_OK] = 1'b1;
+    endfunction
+
+    // An uncommit waits for every shared extent in its range to be FREE
+    function void uncommit_checks(int h, int d, ref bit allowed[16]);
+      ref_decoder_t dec;
+      int           first;
+      int           last;
+      bit           busy;
+      bit           maybe;
+      dec = decoders[h][d];
+      busy = 1'b0;
+      maybe = 1'b0;
+      if (feature_dc) begin
+        first = int'(dec.dpa >> extent_shift);
+        last = int'((dec.dpa + dec.size / longint'(dec.ways) - 1) >> extent_shift);
+        for (int i = 0; i < dec.ways; i++) begin
+          for (int x = first; x <= last && x < media_extents; x++) begin
+            lpc_ref_extent ext;
+            ext = extents[dec.targets[i] * media_extents + x];
+            if (!ext.shared) continue;
+            if (ext.state == REF_ALLOCATED || ext.pending != 0) busy = 1'b1;
+            else if (ext.state == REF_RELEASED && !ext.known_free) begin
+              if (fully_zeroed(ext)) maybe = 1'b1;
+              else busy = 1'b1;
+            end
+          end
+        end
+      end
+      if (busy) begin
+        allowed[DEC_ST_SHARED_BUSY] = 1'b1;
+      end else begin
+        allowed[DEC_ST_OK] = 1'b1;
+        if (maybe) allowed[DEC_ST_SHARED_BUSY] = 1'b1;
+      end
+    endfunction
+
+    function bit fully_zeroed(lpc_ref_extent ext);
+      return ext.zeroed.num() >= lines_per_extent;
+    endfunction
+
+    // Finish a decoder command once its status is read back
+    function void dec_finish(int h, int status);
+      ref_dec_cmd_t cmd;
+      int           d;
+      cmd = dec_cmd[h];
+      d = cmd.index;
+      dec_cmd[h].active = 1'b0;
+      decoders[h][d].last_status = status;
+      if (status < 0 || status > 15 || !cmd.allowed[status]) begin
+        string allowed_text;
+        allowed_text = "";
+        for (int s = 0; s < 16; s++) begin
+          if (cmd.allowed[s]) allowed_text = {allowed_text, $sformatf(" %0d", s)};
+        end
+        fail($sformatf("host %0d decoder %0d %s: expected status%s, seen %0d", h, d,
+                       cmd.commit ? "commit" : "uncommit", allowed_text, status));
+      end
+      if (status != int'(DEC_ST_OK)) return;
+      if (!decoders[h][d].committed) begin
+        longint base;
+        longint size;
+        longint dpa;
+        longint gran;
+        int     ways;
+        int     targets[MaxWays];
+        void'(dec_fields(h, d, base, size, dpa, ways, gran, targets));
+        decoders[h][d].base = base;
+        decoders[h][d].size = size;
+        decoders[h][d].dpa = dpa;
+        decoders[h][d].ways = ways;
+        decoders[h][d].gran = gran;
+        decoders[h][d].targets = targets;
+        decoders[h][d].committed = 1'b1;
+        decoders[h][d].locked = cmd.lock;
+      end else if (cmd.commit) begin
+        decoders[h][d].locked = 1'b1;
+      end else begin
+        decoders[h][d].committed = 1'b0;
+      end
+    endfunction
+
+    function void dec_read(bit [15:0] addr, bit [31:0] data);
+      int h;
+      int d;
+      int word;
+      ref_decoder_t dec;
+      dec_address(addr, h, d, word);
+      if (word == DecStatus) begin
+        check_bits(addr, data, 32'hFFFF_F0F8, '0);
+        if (dec_cmd[h].active && !data[2] && dec_cmd[h].index == d) begin
+          dec_finish(h, int'(data[11:8]));
+        end
+      end
+      dec = decoders[h][d];
+      if (word < DecFields) begin
+        if (data != dec.regs[word]) begin
+          fail($sformatf("host %0d decoder %0d register %0d: expected 0x%08h, seen 0x%08h",
+                         h, d, word, dec.regs[word], data));
+        end
+      end else if (!dec_cmd[h].active) begin
+        if (data[1:0] != {dec.locked, dec.committed}) begin
+          fail($sformatf("host %0d decoder %0d %s: expected committed %0d locked %0d, seen 0x%08h",
+                         h, d, word == DecControl ? "CONTROL" : "DEC_STATUS", dec.committed,
+                         dec.locked, data));
+        end
+        if (word == DecControl) check_bits(addr, data, 32'hFFFF_FFFC, '0);
+        if (word == DecStatus && data[2]) begin
+          fail($sformatf("host %0d decoder %0d busy with no command", h, d));
+        end
+        if (word == DecStatus && int'(data[11:8]) != dec.last_status) begin
+          fail($sformatf("host %0d decoder %0d last status: expected %0d, seen %0d", h, d,
+                         dec.last_status, data[11:8]));
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Mailbox
+
+    function void mb_doorbell();
+      if (mb_active || !ready_seen) return;
+      mb_active = 1'b1;
+      mb_snapshot = mb_regs;
+      mb_cycle = now;
+
+      // Requests to the extents in range may meet the command either way
+      if (feature_dc && (mb_regs[0][7:0] == MB_ADD_EXTENT
+                         || mb_regs[0][7:0] == MB_RELEASE_EXTENT)) begin
+        for (longint e = longint'(mb_regs[1]); e < longint'(mb_regs[1]) + longint'(mb_regs[2])
+             && e < longint'(total_extents); e++) begin
+          extents[e].pending++;
+          if (mb_regs[0][7:0] == MB_RELEASE_EXTENT
+              && extents[e].state == REF_ALLOCATED) begin
+            extents[e].zeroed.delete();
+          end
+        end
+        reclassify_in_flight();
+      end
+    endfunction
+
+    // Requests not yet checked by their home may fall on either side of the command
+    function void reclassify_in_flight();
+      lpc_ref_line line;
+      for (int h = 0; h < num_hosts; h++) begin
+        foreach (tags[h][tag]) begin
+          lpc_ref_txn txn;
+          txn = tags[h][tag];
+          if (txn.extent < 0 || extents[txn.extent].pending == 0) continue;
+          if (txn.outcome == OUT_ALLOW && !txn.at_media && txn.pos < 0) begin
+            txn.outcome = OUT_EITHER;
+          end else if (txn.outcome == OUT_DENY) begin
+            txn.outcome = OUT_EITHER;
+            line = get_line(txn.key, txn.extent);
+            line.active++;
+            if (txn.is_read()) line.reads.push_back(txn);
+            else line.writes.push_back(txn);
+          end
+        end
+      end
+    endfunction
+
+    // Return codes the command may give, in the order of the checks
+    function void mb_expect(ref bit allowed[256]);
+      bit [7:0] command;
+      longint   first;
+      longint   count;
+      longint   last;
+      bit [7:0] hosts;
+      bit       must_fail;
+      bit       may_fail;
+      command = mb_snapshot[0][7:0];
+      first = longint'(mb_snapshot[1]);
+      count = longint'(mb_snapshot[2]);
+      hosts = mb_snapshot[3][7:0];
+      last = first + count - 1;
+
+      if (command > MB_GET_EXTENT) begin
+        allowed[MB_RC_BAD_COMMAND] = 1'b1;
+        return;
+      end
+      if (command == MB_NOP) begin
+        allowed[MB_RC_OK] = 1'b1;
+        return;
+      end
+      if (!feature_dc) begin
+        allowed[MB_RC_UNSUPPORTED] = 1'b1;
+        return;
+      end
+      if (command != MB_GET_EXTENT && count == 0) begin
+        allowed[MB_RC_BAD_ARGUMENT] = 1'b1;
+        return;
+      end
+      if (command == MB_ADD_EXTENT
+          && (hosts == 0 || (num_hosts < 8 && (hosts >> num_hosts) != 0)
+              || ($countones(hosts) > 1 && !mb_snapshot[4][0]))) begin
+        allowed[MB_RC_BAD_ARGUMENT] = 1'b1;
+        return;
+      end
+      if (first >= longint'(total_extents)
+          || (command != MB_GET_EXTENT && last >= longint'(total_extents))) begin
+        allowed[MB_RC_BAD_INDEX] = 1'b1;
+        return;
+      end
+      if (command == MB_GET_EXTENT) begin
+        allowed[MB_RC_OK] = 1'b1;
+        return;
+      end
+
+      must_fail = 1'b0;
+      may_fail = 1'b0;
+      for (longint e = first; e <= last; e++) begin
+        lpc_ref_extent ext;
+        ext = extents[e];
+        if (command == MB_ADD_EXTENT) begin
+          if (ext.state == REF_ALLOCATED) must_fail = 1'b1;
+          else if (ext.state == REF_RELEASED && !ext.known_free) begin
+            if (fully_zeroed(ext)) may_fail = 1'b1;
+            else must_fail = 1'b1;
+          end
+        end else if (ext.state != REF_ALLOCATED) begin
+          must_fail = 1'b1;
+        end
+      end
+      if (must_fail || may_fail) allowed[MB_RC_BAD_STATE] = 1'b1;
+      if (!must_fail) allowed[MB_RC_OK] = 1'b1;
+    endfunction
+
+    function void mb_status_read(bit [31:0] data);
+      bit allowed[256];
+      check_bits(RegMbStatus, data, 32'hFFFF_00FC, '0);
+      if (ready_seen && !data[1]) fail("MB_STATUS.READY cleared without a reset");
+      if (data[1]) ready_seen = 1'b1;
+      if (data[0]) return;
+      if (!mb_active) begin
+        if (mb_last_known && data[15:8] != mb_last_rc) begin
+          fail($sformatf("MB_STATUS return code: expected 0x%02h, seen 0x%02h", mb_last_rc,
+                         data[15:8]));
+        end
+        return;
+      end
+
+      // The command has finished, check its code and apply it
+      allowed = '{default: 0};
+      mb_expect(allowed);
+      mb_active = 1'b0;
+      mb_last_known = 1'b1;
+      mb_last_rc = data[15:8];
+      if (!allowed[data[15:8]]) begin
+        string text;
+        text = "";
+        for (int rc = 0; rc < 256; rc++) begin
+          if (allowed[rc]) text = {text, $sformatf(" 0x%02h", rc)};
+        end
+        fail($sformatf("mailbox command 0x%02h arg0 %0d arg1 %0d: expected return code%s, seen 0x%02h",
+                       mb_snapshot[0][7:0], mb_snapshot[1], mb_snapshot[2], text, data[15:8]));
+      end
+      mb_apply(data[15:8]);
+    endfunction
+
+    function void mb_apply(bit [7:0] rc);
+      bit [7:0] command;
+      longint   first;
+      longint   last;
+      command = mb_snapshot[0][7:0];
+      first = longint'(mb_snapshot[1]);
+      last = first + longint'(mb_snapshot[2]) - 1;
+
+      // Clear the pending marks set at the doorbell
+      if (feature_dc && (command == MB_ADD_EXTENT || command == MB_RELEASE_EXTENT)) begin
+        for (longint e = first; e <= last && e < longint'(total_extents); e++) begin
+          if (extents[e].pending > 0) extents[e].pending--;
+        end
+      end
+      if (command == MB_GET_EXTENT && rc == MB_RC_OK) begin
+        mb_result_known = 1'b1;
+        mb_result_extent = int'(first);
+      end
+      if (rc != MB_RC_OK) return;
+
+      if (command == MB_ADD_EXTENT) begin
+        epoch_count++;
+        for (longint e = first; e <= last; e++) begin
+          extents[e].state = REF_ALLOCATED;
+          extents[e].hosts = mb_snapshot[3][7:0];
+          extents[e].shared = mb_snapshot[4][0];
+          extents[e].known_free = 1'b0;
+          extents[e].seen_sanitizing = 1'b0;
+          extents[e].zero_epoch = epoch_count;
+          extents[e].zeroed.delete();
+        end
+      end else if (command == MB_RELEASE_EXTENT) begin
+        for (longint e = first; e <= last; e++) begin
+          extents[e].state = REF_RELEASED;
+          extents[e].hosts = '0;
+          extents[e].known_free = 1'b0;
+          extents[e].seen_sanitizing = 1'b0;
+        end
+      end
+    endfunction
+
+    // GET_EXTENT result against the states the extent may be in
+    function void mb_result_read(bit [31:0] data);
+      lpc_ref_extent ext;
+      bit [1:0]      state;
+      check_bits(RegMbResult, data, 32'hFFFE_00FC, '0);
+      if (!mb_result_known || mb_result_extent < 0) return;
+      ext = extents[mb_result_extent];
+      state = data[1:0];
+      case (ext.state)
+        REF_ALLOCATED: begin
+          if (state != EXT_ALLOCATED || data[15:8] != ext.hosts || data[16] != ext.shared) begin
+            fail($sformatf("GET_EXTENT %0d: expected ALLOCATED hosts 0x%02h shared %0d, seen 0x%08h",
+                           mb_result_extent, ext.hosts, ext.shared, data));
+          end
+        end
+        REF_FREE: begin
+          if (data[16:0] != 0) begin
+            fail($sformatf("GET_EXTENT %0d: expected FREE, seen 0x%08h", mb_result_extent, data));
+          end
+        end
+        default: begin
+          if (state == EXT_ALLOCATED
+              || (state == EXT_RELEASING && ext.seen_sanitizing)
+              || (state == EXT_FREE && !fully_zeroed(ext))
+              || data[15:8] != 0 || (state != EXT_FREE && data[16] != ext.shared)
+              || (state == EXT_FREE && data[16])) begin
+            string states;
+            if (fully_zeroed(ext)) states = "SANITIZING or FREE";
+            else if (ext.seen_sanitizing) states = "SANITIZING";
+            else states = "RELEASING or SANITIZING";
+            fail($sformatf("GET_EXTENT %0d: expected %s with mask 0 and shared %0d, seen 0x%08h",
+                           mb_result_extent, states, ext.shared, data));
+          end
+          if (state == EXT_SANITIZING) ext.seen_sanitizing = 1'b1;
+          if (state == EXT_FREE) begin
+            ext.state = REF_FREE;
+            ext.known_free = 1'b1;
+            ext.shared = 1'b0;
+          end
+        end
+      endcase
+    endfunction
+
+    // ------------------------------------------------------------------
+    // End of test
+
+    function int final_check();
+      for (int h = 0; h < num_hosts; h++) begin
+        foreach (tags[h][tag]) begin
+          fail_txn(tags[h][tag], "completion", "one response", "none");
+        end
+      end
+
+      // An AW may still wait for its W while background zeroing runs
+      for (int m = 0; m < num_media; m++) begin
+        if (aw_queue[m].size() != 0 || w_queue[m].size() != 0) begin
+          $display("[ref] media port %0d: %0d AW and %0d W in flight at the end", m,
+                   aw_queue[m].size(), w_queue[m].size());
+        end
+      end
+      $display("[ref] checked %0d reads, %0d writes, %0d denied, %0d media writes, %0d zero writes, %0d media reads, %0d APB reads",
+               count_reads, count_writes, count_denied, count_media_writes, count_zero_writes,
+               count_media_reads, count_apb_checked);
+      if (count_unchecked_data != 0) begin
+        $display("[ref] %0d reads had bytes of unknown initial content", count_unchecked_data);
+      end
+      $display("[ref] %0d errors", errors);
+      return errors;
+    endfunction
+
+  endclass
+
+endpackage
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on DECLFILENAME */

@@ -1,0 +1,215 @@
+// Lena-PMC host port model
+
+module lpc_host_bfm
+  import lpc_pkg::*;
+  import lpc_tb_pkg::*;
+#(
+  parameter int unsigned HOST        = 0,
+  parameter int unsigned REQ_CREDITS = 16
+) (
+  input  logic        clk,
+  input  logic        rst_n,
+  input  longint      cycle,
+
+  output logic        req_valid,
+  output host_req_t   req,
+  input  logic        req_credit,
+
+  input  logic        ndr_valid,
+  input  host_ndr_t   ndr,
+  output logic        ndr_credit,
+
+  input  logic        drs_valid,
+  input  host_drs_t   drs,
+  output logic        drs_credit,
+
+  input  logic        bireq_valid,
+  input  host_bireq_t bireq,
+  output logic        bireq_credit,
+
+  output logic        birsp_valid,
+  output host_birsp_t birsp,
+  input  logic        birsp_credit
+);
+
+  localparam int unsigned BirspCredits = 4;
+
+  typedef struct {
+    host_bireq_t msg;
+    longint      due;
+  } bi_wait_t;
+
+  // Credits held for sending
+  int unsigned req_held;
+  int unsigned birsp_held;
+
+  // Response credits the device holds, and credits still to return
+  int unsigned ndr_avail;
+  int unsigned drs_avail;
+  int unsigned bireq_avail;
+  int unsigned ndr_owed;
+  int unsigned drs_owed;
+  int unsigned bireq_owed;
+
+  bit          in_reset;
+  bit          device_ready;
+  int unsigned start_wait;
+  bi_wait_t    bi_q[$];
+
+  // Decide whether one due credit goes back this cycle
+  function automatic bit give_credit(ref int unsigned owed, ref int unsigned avail);
+    if (owed == 0) return 1'b0;
+    if (hosts[HOST].withhold_pct != 0 &&
+        $urandom_range(0, 99) < hosts[HOST].withhold_pct) return 1'b0;
+    owed--;
+    avail++;
+    return 1'b1;
+  endfunction
+
+  // Build the answer to one back-invalidate from the cache state
+  function automatic host_birsp_t bi_answer(host_bireq_t msg);
+    lpc_host_state st = hosts[HOST];
+    host_birsp_t   rsp;
+    rsp.id = msg.id;
+    rsp.poison = 1'b0;
+    rsp.dirty = 1'b0;
+    rsp.data = random_line();
+    if (st.wb_tag.exists(msg.addr)) begin
+      rsp.dirty = 1'b1;
+      rsp.data = st.wb_data[msg.addr];
+    end else if (st.line_state.exists(msg.addr) && st.line_state[msg.addr] == LINE_M) begin
+      rsp.dirty = 1'b1;
+      rsp.data = st.line_data[msg.addr];
+    end
+    st.line_state.delete(msg.addr);
+    st.line_data.delete(msg.addr);
+    return rsp;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+      ndr_credit <= 1'b0;
+      drs_credit <= 1'b0;
+      bireq_credit <= 1'b0;
+      birsp_valid <= 1'b0;
+      req_held = 0;
+      birsp_held = 0;
+      ndr_avail = 0;
+      drs_avail = 0;
+      bireq_avail = 0;
+      ndr_owed = 0;
+      drs_owed = 0;
+      bireq_owed = 0;
+      bi_q.delete();
+      if (!in_reset && hosts[HOST] != null) hosts[HOST].reset_tags();
+      if (hosts[HOST] != null) begin
+        hosts[HOST].req_credits_held = 0;
+        hosts[HOST].credits_loaded = 1'b0;
+      end
+      in_reset = 1'b1;
+      device_ready = 1'b0;
+    end else if (hosts[HOST] != null) begin
+      automatic lpc_host_state st = hosts[HOST];
+
+      // Load the initial response credits once the device has returned its
+      // first REQ credit, because a credit sent earlier can meet its reset
+      if (in_reset) begin
+        in_reset = 1'b0;
+        start_wait = st.credit_delay + 1;
+      end
+      if (start_wait != 0 && device_ready) begin
+        start_wait--;
+        if (start_wait == 0) begin
+          ndr_owed += st.ndr_credits;
+          drs_owed += st.drs_credits;
+          bireq_owed += st.bireq_credits;
+        end
+      end
+
+      // Count credits returned by the device
+      if (req_credit === 1'b1) begin
+        req_held++;
+        device_ready = 1'b1;
+        if (req_held > REQ_CREDITS) begin
+          tb_fail($sformatf("host %0d: device returned REQ credit number %0d, over %0d",
+                            HOST, req_held, REQ_CREDITS));
+        end
+      end
+      if (birsp_credit === 1'b1) begin
+        birsp_held++;
+        if (birsp_held > BirspCredits) begin
+          tb_fail($sformatf("host %0d: device returned BIRSP credit number %0d, over %0d",
+                            HOST, birsp_held, BirspCredits));
+        end
+      end
+
+      // Take responses
+      if (ndr_valid === 1'b1) begin
+        if (ndr_avail == 0) tb_fail($sformatf("host %0d: NDR sent without a credit", HOST));
+        else ndr_avail--;
+        ndr_owed++;
+        st.ndr_seen++;
+        st.response(RSP_NDR, int'(ndr.tag), ndr.poison, '0, cycle);
+      end
+      if (drs_valid === 1'b1) begin
+        if (drs_avail == 0) tb_fail($sformatf("host %0d: DRS sent without a credit", HOST));
+        else drs_avail--;
+        drs_owed++;
+        st.drs_seen++;
+        st.response(RSP_DRS, int'(drs.tag), drs.poison, drs.data, cycle);
+      end
+      if (bireq_valid === 1'b1) begin
+        automatic bi_wait_t w;
+        if (bireq_avail == 0) tb_fail($sformatf("host %0d: BIREQ sent without a credit", HOST));
+        else bireq_avail--;
+        bireq_owed++;
+        st.bireq_seen++;
+        if (st.fill_count.exists(bireq.addr)) st.fill_bi[bireq.addr] = 1'b1;
+        w.msg = bireq;
+        w.due = cycle + longint'($urandom_range(st.bi_delay_min, st.bi_delay_max));
+        bi_q.push_back(w);
+      end
+
+      // Return response credits, one per channel per cycle
+      ndr_credit <= give_credit(ndr_owed, ndr_avail);
+      drs_credit <= give_credit(drs_owed, drs_avail);
+      bireq_credit <= give_credit(bireq_owed, bireq_avail);
+
+      // Send one request when a credit is held
+      req_valid <= 1'b0;
+      req.tag <= TagW'($urandom);
+      req.addr <= HpaLineW'({$urandom, $urandom});
+      if (req_held > 0 && st.issue_q.size() > 0 &&
+          !(st.stall_pct != 0 && $urandom_range(0, 99) < st.stall_pct)) begin
+        req_valid <= 1'b1;
+        req <= st.issue_q.pop_front();
+        req_held--;
+        st.sent++;
+      end
+      st.req_credits_held = req_held;
+      if (req_held != 0) st.credits_loaded = 1'b1;
+
+      // Answer one due back-invalidate
+      birsp_valid <= 1'b0;
+      if (birsp_held > 0 && bi_q.size() > 0) begin
+        automatic int due_index = -1;
+        automatic int due_count = 0;
+        foreach (bi_q[i]) begin
+          if (bi_q[i].due <= cycle) begin
+            due_count++;
+            if ($urandom_range(1, due_count) == 1) due_index = i;
+          end
+        end
+        if (due_index >= 0) begin
+          birsp_valid <= 1'b1;
+          birsp <= bi_answer(bi_q[due_index].msg);
+          bi_q.delete(due_index);
+          birsp_held--;
+          st.birsp_sent++;
+        end
+      end
+    end
+  end
+
+endmodule

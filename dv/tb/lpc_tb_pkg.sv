@@ -1,0 +1,480 @@
+// Lena-PMC testbench state
+
+package lpc_tb_pkg;
+  import lpc_pkg::*;
+
+  // Line states of the host cache
+  typedef enum int {
+    LINE_I,
+    LINE_S,
+    LINE_E,
+    LINE_M
+  } line_state_e;
+
+  // Response channel seen for a tag
+  typedef enum int {
+    RSP_NONE,
+    RSP_NDR,
+    RSP_DRS
+  } rsp_kind_e;
+
+  // Read error kinds a media line can return
+  typedef enum int {
+    MEDIA_OK,
+    MEDIA_POISON,
+    MEDIA_SLVERR,
+    MEDIA_DECERR
+  } media_err_e;
+
+  typedef logic [HpaLineW-1:0] hpa_line_t;
+
+  // Decoder settings programmed by the tests, for address arithmetic
+  typedef struct {
+    bit              valid;
+    longint unsigned hpa_base;
+    longint unsigned size;
+    longint unsigned dpa_base;
+    longint unsigned ways;
+    longint unsigned gran;
+    int unsigned     targets[MaxWays];
+  } dec_info_t;
+
+  // One APB transfer asked of the requester model
+  typedef struct {
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+  } apb_req_t;
+
+  typedef struct {
+    logic [31:0] rdata;
+    bit          slverr;
+    bit          ok;
+  } apb_rsp_t;
+
+  // Register addresses
+  localparam logic [15:0] RegId            = 16'h0000;
+  localparam logic [15:0] RegVersion       = 16'h0004;
+  localparam logic [15:0] RegBuildSize     = 16'h0008;
+  localparam logic [15:0] RegBuildTable    = 16'h000C;
+  localparam logic [15:0] RegBuildFeatures = 16'h0010;
+  localparam logic [15:0] RegBuildSf       = 16'h0014;
+  localparam logic [15:0] RegScratch       = 16'h0018;
+  localparam logic [15:0] RegStatus        = 16'h001C;
+  localparam logic [15:0] RegIrqStatus     = 16'h0020;
+  localparam logic [15:0] RegIrqEnable     = 16'h0024;
+  localparam logic [15:0] RegWeightBase    = 16'h0100;
+  localparam logic [15:0] RegMbCommand     = 16'h0200;
+  localparam logic [15:0] RegMbArg0        = 16'h0204;
+  localparam logic [15:0] RegMbArg1        = 16'h0208;
+  localparam logic [15:0] RegMbArg2        = 16'h020C;
+  localparam logic [15:0] RegMbArg3        = 16'h0210;
+  localparam logic [15:0] RegMbDoorbell    = 16'h0214;
+  localparam logic [15:0] RegMbStatus      = 16'h0218;
+  localparam logic [15:0] RegMbResult      = 16'h021C;
+  localparam logic [15:0] RegErrLevel      = 16'h0300;
+  localparam logic [15:0] RegErrPop        = 16'h0304;
+  localparam logic [15:0] RegErrRecord0    = 16'h0308;
+  localparam logic [15:0] RegErrRecord1    = 16'h030C;
+  localparam logic [15:0] RegErrRecord2    = 16'h0310;
+  localparam logic [15:0] RegErrDrops      = 16'h0314;
+  localparam logic [15:0] RegCorrectedBase = 16'h0380;
+  localparam logic [15:0] RegDecBase       = 16'h1000;
+
+  // Decoder register offsets
+  localparam logic [15:0] DecHpaBaseLo = 16'h00;
+  localparam logic [15:0] DecHpaBaseHi = 16'h04;
+  localparam logic [15:0] DecHpaSizeLo = 16'h08;
+  localparam logic [15:0] DecHpaSizeHi = 16'h0C;
+  localparam logic [15:0] DecDpaBaseLo = 16'h10;
+  localparam logic [15:0] DecDpaBaseHi = 16'h14;
+  localparam logic [15:0] DecWays      = 16'h18;
+  localparam logic [15:0] DecGran      = 16'h1C;
+  localparam logic [15:0] DecTargetsLo = 16'h20;
+  localparam logic [15:0] DecTargetsHi = 16'h24;
+  localparam logic [15:0] DecControl   = 16'h28;
+  localparam logic [15:0] DecStatus    = 16'h2C;
+
+  // Register fields
+  localparam int unsigned StatusReady        = 0;
+  localparam int unsigned StatusSanitizeBusy = 1;
+  localparam int unsigned MbStatusBusy       = 0;
+  localparam int unsigned MbStatusReady      = 1;
+  localparam int unsigned DecStCommitted     = 0;
+  localparam int unsigned DecStLocked        = 1;
+  localparam int unsigned DecStBusy          = 2;
+
+  // Clock event and copies of the cycle count and reset, kept by tb_top
+  event   clk_tick;
+  longint now;
+  bit     rst_n_now;
+
+  // Cycle at which the watchdog fails the test
+  longint watchdog_limit = 400000;
+
+  // Longest poll of any configuration wait, in cycles
+  longint cfg_poll_limit = 400000;
+
+  // APB transfers waiting for the requester, and their results by ticket
+  apb_req_t    apb_q[$];
+  longint      apb_tickets;
+  apb_rsp_t    apb_results[longint];
+
+  // Decoders, stream control and expected private contents shared by the tests
+  dec_info_t        dec_info[MaxHosts][MaxDecoders];
+  bit               stream_stop;
+  int unsigned      reset_count;
+  logic [DataW-1:0] shadow[longint];
+
+  // Error count shared by every testbench check
+  int unsigned tb_errors;
+  int unsigned tb_error_limit = 20;
+
+  // Report one testbench check failure
+  function automatic void tb_fail(string msg);
+    tb_errors++;
+    if (tb_errors <= tb_error_limit) $display("ERROR: %s", msg);
+  endfunction
+
+  // Mix 64 bits into a well-spread value
+  function automatic longint unsigned mix64(longint unsigned x);
+    x = x + 64'h9E37_79B9_7F4A_7C15;
+    x = (x ^ (x >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  // Derive a line of data from a seed and two keys
+  function automatic logic [DataW-1:0] hash_line(longint unsigned seed, longint unsigned a,
+                                                  longint unsigned b);
+    logic [DataW-1:0] line;
+    for (int w = 0; w < DataW / 64; w++) begin
+      line[w*64+:64] = mix64(seed ^ mix64(a * 64'd131 + b) ^ mix64(longint'(w) + 64'd977));
+    end
+    return line;
+  endfunction
+
+  // Random 512-bit value
+  function automatic logic [DataW-1:0] random_line();
+    logic [DataW-1:0] line;
+    for (int w = 0; w < DataW / 32; w++) line[w*32+:32] = $urandom;
+    return line;
+  endfunction
+
+  // Random 64-bit byte mask
+  function automatic logic [MaskW-1:0] random_mask();
+    logic [MaskW-1:0] mask;
+    case ($urandom_range(0, 5))
+      0: mask = '1;
+      1: mask = MaskW'(1) << $urandom_range(0, MaskW - 1);
+      2: mask = {$urandom, $urandom} & {$urandom, $urandom};
+      default: mask = {$urandom, $urandom};
+    endcase
+    return mask;
+  endfunction
+
+  // Host BFM state, one object per host port
+  class lpc_host_state;
+    int unsigned host;
+
+    // Credits advertised on the response channels, 1 to 64
+    int unsigned ndr_credits = 64;
+    int unsigned drs_credits = 64;
+    int unsigned bireq_credits = 64;
+
+    // Cycles after rst_n is seen high before the initial credits start
+    int unsigned credit_delay = 0;
+
+    // Percent of cycles a due credit return is held back
+    int unsigned withhold_pct = 0;
+
+    // Percent of cycles a ready request is held back
+    int unsigned stall_pct = 0;
+
+    // Back-invalidate answer delay in cycles
+    int unsigned bi_delay_min = 0;
+    int unsigned bi_delay_max = 8;
+
+    // Tags and flow
+    int unsigned pool_size = NumTags;
+    int unsigned max_in_flight = 64;
+    int unsigned free_tags[$];
+    int unsigned epoch;
+
+    // Requests waiting for a REQ credit
+    host_req_t issue_q[$];
+
+    // Per-tag bookkeeping
+    int          expect_count[NumTags];
+    bit          pool_tag[NumTags];
+    bit          done[NumTags];
+    opcode_e     tag_op[NumTags];
+    meta_e       tag_meta[NumTags];
+    hpa_line_t   tag_addr[NumTags];
+    bit          tag_fill[NumTags];
+    rsp_kind_e   rsp_kind[NumTags];
+    logic [DataW-1:0] rsp_data[NumTags];
+    bit          rsp_poison[NumTags];
+    longint      sent_cycle[NumTags];
+    longint      rsp_cycle[NumTags];
+    int unsigned in_flight;
+    int unsigned req_credits_held;
+    bit          credits_loaded;
+
+    // Counters
+    longint unsigned issued;
+    longint unsigned sent;
+    longint unsigned ndr_seen;
+    longint unsigned drs_seen;
+    longint unsigned bireq_seen;
+    longint unsigned birsp_sent;
+    longint unsigned poison_seen;
+
+    // Shared-line cache
+    line_state_e      line_state[hpa_line_t];
+    logic [DataW-1:0] line_data[hpa_line_t];
+    logic [DataW-1:0] wb_data[hpa_line_t];
+    int unsigned      wb_tag[hpa_line_t];
+    int unsigned      fill_count[hpa_line_t];
+    bit               fill_bi[hpa_line_t];
+
+    // Random stream settings
+    longint unsigned region_base[$];
+    longint unsigned region_lines[$];
+    int unsigned read_weight = 1;
+    int unsigned write_weight = 0;
+    int unsigned partial_weight = 0;
+
+    function new(int unsigned index);
+      host = index;
+      reset_tags();
+    endfunction
+
+    // Return every tag to the pool and forget outstanding requests
+    function void reset_tags();
+      free_tags.delete();
+      for (int t = 0; t < NumTags; t++) begin
+        expect_count[t] = 0;
+        pool_tag[t] = 1'b0;
+        done[t] = 1'b0;
+        tag_fill[t] = 1'b0;
+      end
+      for (int t = 0; t < int'(pool_size); t++) free_tags.push_back(t);
+      in_flight = 0;
+      issue_q.delete();
+      line_state.delete();
+      line_data.delete();
+      wb_data.delete();
+      wb_tag.delete();
+      fill_count.delete();
+      fill_bi.delete();
+      epoch++;
+    endfunction
+
+    // Take a random tag from the pool, -1 when none is free
+    function int take_tag();
+      int unsigned pick;
+      int unsigned tag;
+      if (free_tags.size() == 0) return -1;
+      pick = $urandom_range(0, free_tags.size() - 1);
+      tag = free_tags[pick];
+      free_tags[pick] = free_tags[free_tags.size()-1];
+      void'(free_tags.pop_back());
+      pool_tag[tag] = 1'b1;
+      return int'(tag);
+    endfunction
+
+    // Remove one tag from the pool so a test can use it directly
+    function void claim_tag(int unsigned tag);
+      foreach (free_tags[i]) begin
+        if (free_tags[i] == tag) begin
+          free_tags.delete(i);
+          break;
+        end
+      end
+    endfunction
+
+    // Queue one request for the port
+    function void push(host_req_t req, bit from_pool, bit fill);
+      int unsigned tag = 32'(req.tag);
+      expect_count[tag]++;
+      pool_tag[tag] = from_pool;
+      done[tag] = 1'b0;
+      tag_op[tag] = req.opcode;
+      tag_meta[tag] = req.meta;
+      tag_addr[tag] = req.addr;
+      tag_fill[tag] = fill;
+      rsp_kind[tag] = RSP_NONE;
+      in_flight++;
+      issued++;
+      if (fill) fill_count[req.addr]++;
+      issue_q.push_back(req);
+    endfunction
+
+    // Whether a writeback to this line is outstanding
+    function bit wb_pending(hpa_line_t addr);
+      return wb_tag.exists(addr);
+    endfunction
+
+    // Record one response and free its tag
+    function void response(rsp_kind_e kind, int unsigned tag, bit poison,
+                           logic [DataW-1:0] data, longint cycle);
+      hpa_line_t addr;
+      if (expect_count[tag] <= 0) begin
+        tb_fail($sformatf("host %0d: response for tag 0x%03x that is not outstanding",
+                          host, tag));
+        return;
+      end
+      if ((kind == RSP_DRS) != (tag_op[tag] == OP_RD)) begin
+        tb_fail($sformatf("host %0d: tag 0x%03x opcode %s answered on %s", host, tag,
+                          tag_op[tag].name(), kind.name()));
+      end
+      expect_count[tag]--;
+      rsp_kind[tag] = kind;
+      rsp_poison[tag] = poison;
+      rsp_data[tag] = data;
+      rsp_cycle[tag] = cycle;
+      done[tag] = 1'b1;
+      if (poison) poison_seen++;
+      addr = tag_addr[tag];
+
+      // Fill or drop the cached copy
+      if (tag_fill[tag]) begin
+        if (fill_count.exists(addr) && fill_count[addr] > 0) fill_count[addr]--;
+        if (!poison && !(fill_bi.exists(addr) && fill_bi[addr])) begin
+          line_state[addr] = (tag_meta[tag] == META_E) ? LINE_E : LINE_S;
+          line_data[addr] = data;
+        end
+        if (fill_count.exists(addr) && fill_count[addr] == 0) begin
+          fill_count.delete(addr);
+          fill_bi.delete(addr);
+        end
+        tag_fill[tag] = 1'b0;
+      end
+
+      // Close a writeback
+      if (wb_tag.exists(addr) && wb_tag[addr] == tag && kind == RSP_NDR) begin
+        wb_tag.delete(addr);
+        wb_data.delete(addr);
+      end
+
+      if (expect_count[tag] == 0) begin
+        in_flight--;
+        if (pool_tag[tag] && tag < pool_size) free_tags.push_back(tag);
+        pool_tag[tag] = 1'b0;
+      end
+    endfunction
+
+    // Pick a random line of the stream regions
+    function hpa_line_t random_addr();
+      int unsigned r;
+      longint unsigned total = 0;
+      longint unsigned pick;
+      foreach (region_lines[i]) total += region_lines[i];
+      pick = {$urandom, $urandom} % total;
+      foreach (region_lines[i]) begin
+        if (pick < region_lines[i]) return hpa_line_t'(region_base[i] + pick);
+        pick -= region_lines[i];
+      end
+      return hpa_line_t'(region_base[0]);
+    endfunction
+  endclass
+
+  // Media BFM state, one object per media port
+  class lpc_media_state;
+    int unsigned port;
+
+    // Latency from the address handshake, in cycles
+    int unsigned lat_min = 40;
+    int unsigned lat_max = 40;
+
+    // Percent of cycles each channel is held back
+    int unsigned aw_stall_pct = 0;
+    int unsigned w_stall_pct = 0;
+    int unsigned b_stall_pct = 0;
+    int unsigned ar_stall_pct = 0;
+    int unsigned r_stall_pct = 0;
+
+    // Return responses of different IDs out of order
+    bit reorder = 1'b1;
+
+    // Hold every ready low while set
+    bit freeze_ar;
+    bit freeze_aw;
+
+    // Contents, keyed by line index (port-local byte address >> 6)
+    bit               init_random = 1'b1;
+    longint unsigned  seed;
+    logic [DataW-1:0] mem[longint];
+    media_err_e       read_error[longint];
+    bit               corrected[longint];
+    bit               write_error[longint];
+
+    // Counters
+    longint unsigned ar_count;
+    longint unsigned aw_count;
+    longint unsigned w_count;
+    longint unsigned r_count;
+    longint unsigned b_count;
+    int unsigned     reads_out;
+    int unsigned     pending;
+    int unsigned     reads_out_max;
+    longint          last_ar_cycle;
+    longint          last_ar_line;
+    longint          last_aw_line;
+    longint          last_r_cycle;
+    longint          first_ar_valid_cycle = -1;
+
+    function new(int unsigned index);
+      port = index;
+    endfunction
+
+    // Value of a line, its initial value until first written
+    function logic [DataW-1:0] line_value(longint line);
+      if (mem.exists(line)) return mem[line];
+      if (!init_random) return '0;
+      return hash_line(seed, longint'(port), line);
+    endfunction
+
+    // Apply one write with its byte mask
+    function void write_line(longint line, logic [DataW-1:0] data, logic [MaskW-1:0] strb,
+                             bit poison);
+      logic [DataW-1:0] value = line_value(line);
+      for (int b = 0; b < MaskW; b++) begin
+        if (strb[b]) value[b*8+:8] = data[b*8+:8];
+      end
+      mem[line] = value;
+      if (&strb) read_error.delete(line);
+      if (poison) read_error[line] = MEDIA_POISON;
+    endfunction
+  endclass
+
+  lpc_host_state  hosts[MaxHosts];
+  lpc_media_state medias[MaxMedia];
+
+  // Print the state of every model, for a run that hangs
+  function automatic void tb_dump_state(int unsigned num_hosts, int unsigned num_media);
+    for (int h = 0; h < int'(num_hosts); h++) begin
+      $display("  host %0d: %0d in flight, %0d queued, %0d REQ credits, %0d sent, %0d NDR, %0d DRS",
+               h, hosts[h].in_flight, hosts[h].issue_q.size(), hosts[h].req_credits_held,
+               hosts[h].sent, hosts[h].ndr_seen, hosts[h].drs_seen);
+    end
+    for (int m = 0; m < int'(num_media); m++) begin
+      $display("  media %0d: %0d open, %0d reads out, AR %0d R %0d AW %0d W %0d B %0d", m,
+               medias[m].pending, medias[m].reads_out, medias[m].ar_count, medias[m].r_count,
+               medias[m].aw_count, medias[m].w_count, medias[m].b_count);
+    end
+  endfunction
+
+  // Build every state object
+  function automatic void tb_state_init(longint unsigned seed, bit init_random);
+    for (int h = 0; h < MaxHosts; h++) hosts[h] = new(h);
+    for (int m = 0; m < MaxMedia; m++) begin
+      medias[m] = new(m);
+      medias[m].seed = seed;
+      medias[m].init_random = init_random;
+    end
+  endfunction
+
+endpackage

@@ -1,0 +1,85 @@
+// Lena-PMC test dispatch, included in tb_top
+
+  // Test arithmetic mixes 32-bit and 64-bit integers, and every value stays far
+  // inside both ranges, so width warnings are off for the test bodies.
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  `include "test_private_read.svh"
+  `include "test_private_write.svh"
+  `include "test_forwarding.svh"
+  `include "test_same_line_hosts.svh"
+  `include "test_deny.svh"
+  `include "test_dup_tag.svh"
+  `include "test_media_poison.svh"
+  `include "test_axi_backpressure.svh"
+  `include "test_interleave3_top.svh"
+  `include "test_reset_traffic.svh"
+  `include "test_random.svh"
+  `include "test_perf_read.svh"
+  `include "test_latency.svh"
+  `include "test_reads_in_flight.svh"
+  `include "test_same_line_race.svh"
+  `include "test_home_stall.svh"
+  `include "cfg_tests.svh"
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on WIDTHTRUNC */
+
+  // Name of the test to run, and its progress
+  string test_sel;
+  bit    test_go;
+  bit    test_claimed;
+  bit    test_done;
+
+  // Each test runs in a process of its own, so the simulator builds one routine per test
+  // rather than one routine holding every test.
+`define LPC_TEST(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_sel == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  `LPC_TEST(private_read)
+  `LPC_TEST(private_write)
+  `LPC_TEST(forwarding)
+  `LPC_TEST(same_line_hosts)
+  `LPC_TEST(deny)
+  `LPC_TEST(dup_tag)
+  `LPC_TEST(media_poison)
+  `LPC_TEST(axi_backpressure)
+  `LPC_TEST(interleave3_top)
+  `LPC_TEST(reset_traffic)
+  `LPC_TEST(random)
+  `LPC_TEST(perf_read)
+  `LPC_TEST(perf_mix)
+  `LPC_TEST(latency)
+  `LPC_TEST(reads_in_flight)
+  `LPC_TEST(same_line_race)
+  `LPC_TEST(home_stall)
+
+  // Hand every other name to the configuration tests one cycle later
+  initial begin
+    bit handled;
+    wait (test_go);
+    @(posedge clk);
+    if (!test_claimed) begin
+      run_cfg_test(test_sel, handled);
+      if (!handled) begin
+        $display("ERROR: unknown test %s", test_sel);
+        $display("TEST FAILED");
+        $fatal(1, "unknown test");
+      end
+      test_done = 1'b1;
+    end
+  end
+
+  // Run the test of this name
+  task automatic run_test(string name);
+    u_watchdog.set_limit(150000);
+    test_sel = name;
+    test_go = 1'b1;
+    wait (test_done);
+  endtask

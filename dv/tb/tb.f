@@ -1,0 +1,36 @@
+--output-groups 0
+dv/tb/tb.vlt
++incdir+dv/tb
++incdir+dv/tests
+dv/checkers/lpc_addr_decode_chk.sv
+dv/checkers/lpc_capacity_chk.sv
+dv/checkers/lpc_credit_rx_chk.sv
+dv/checkers/lpc_credit_tx_chk.sv
+dv/checkers/lpc_data_buf_chk.sv
+dv/checkers/lpc_fifo_chk.sv
+dv/checkers/lpc_firewall_chk.sv
+dv/checkers/lpc_home_chk.sv
+dv/checkers/lpc_home_rsp_chk.sv
+dv/checkers/lpc_host_port_chk.sv
+dv/checkers/lpc_media_dispatch_chk.sv
+dv/checkers/lpc_ras_chk.sv
+dv/checkers/lpc_regs_chk.sv
+dv/checkers/lpc_req_xbar_chk.sv
+dv/checkers/lpc_rr_arb_chk.sv
+dv/checkers/lpc_rsp_xbar_chk.sv
+dv/checkers/lpc_sanitize_chk.sv
+dv/checkers/lpc_tag_table_chk.sv
+dv/checkers/lpc_tracker_chk.sv
+dv/checkers/lpc_common_bind.sv
+dv/checkers/lpc_config_bind.sv
+dv/checkers/lpc_home_bind.sv
+dv/checkers/lpc_host_bind.sv
+dv/checkers/lpc_media_bind.sv
+dv/model/lpc_ref_pkg.sv
+dv/tb/lpc_tb_pkg.sv
+dv/tb/lpc_tb_env.sv
+dv/tb/lpc_host_bfm.sv
+dv/tb/lpc_axi_mem_bfm.sv
+dv/tb/lpc_apb_master.sv
+dv/tb/lpc_watchdog.sv
+dv/tb/tb_top.sv

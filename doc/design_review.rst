@@ -65,7 +65,8 @@ First review
      - Hang or misordering
      - P2 sees the tail's release and free events since the compare, and an op
        whose tail is gone starts at once.
-     - Tracker testbench, ``test_release_bypass`` (``dv/unit/tracker``).
+     - Tracker testbench, ``test_release_bypass`` (``dv/unit/tracker``), and
+       the top-level test ``same_line_race``.
        Pipeline model (``make model``) shows the hang without the bypass.
    * - 6
      - Releasing a shared extent cleared its shared bit, so sanitize writes
@@ -128,7 +129,9 @@ First review
      - Target miss
      - A read frees its entry when its R data is in the read buffer, whose
        slot holds host, tag and poison until the DRS.
-     - Tracker testbench, ``test_read_free`` (``dv/unit/tracker``).
+     - Tracker testbench, ``test_read_free`` (``dv/unit/tracker``), and the
+       top-level test ``reads_in_flight``, which sees 64 reads outstanding on
+       one port.
    * - 14
      - With random 8-way traffic a home stalled for about 27 cycles fills a
        host's depth-2 FIFO and blocks that host at every home.

@@ -240,3 +240,22 @@ R and B errors can arrive in one cycle, so dispatch queues up to four error
 records. Poison on a background read is logged as ``SRC_SCRUB`` with
 ``ERR_SCRUB_POISON``. The load level is the larger of ``pipe_rsp_load``, the
 dispatch queue level and the read-buffer level.
+
+Snoop filter rules
+~~~~~~~~~~~~~~~~~~
+
+The snoop filter and BI engine are not built yet. When they are, they must
+follow the rules that the protocol models checked, listed in full in the
+protocol models document (section Rules for the snoop-filter RTL). Three of
+them change the release and victim rules of the architecture:
+
+* A read that received dirty BI data writes that data to media and releases
+  its successor, and frees its tracker entry and write-buffer slot, only after
+  the B response of that write. Otherwise the next read can issue its AR ahead
+  of the AW and return the older media value.
+* A way is not chosen as an eviction victim while its line has any tracker
+  entry that has not reached its release point. A parked entry wakes when any
+  way of its set becomes usable under this rule.
+* An eviction entry allocated at P3 becomes the tail of the victim line for
+  every host op on that line still in P0 to P2, so those ops link behind it
+  instead of starting unlinked.

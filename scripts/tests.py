@@ -15,12 +15,12 @@ import time
 from pathlib import Path
 
 TEST_TIMEOUT = 300
-# Compile the model without optimization. The testbench's inlined test tasks
-# make one coroutine of tens of thousands of lines, which gcc needs tens of
-# minutes to optimize, and every test is far shorter than that.
+# Unit testbenches run for seconds, so they are compiled without optimization.
+# The top-level builds are compiled at -O1, which takes about twice as long to
+# build and runs the long top-level tests about five times faster.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-    "--x-initial", "unique", "-j", "2", "-MAKEFLAGS", "OPT_FAST=-O0",
+    "--x-initial", "unique", "-j", "2",
 ]
 SIM_ARGS = ["+verilator+rand+reset+2"]
 PASS_LINE = re.compile(r"^\s*(\S+\s+)?TEST PASSED\s*$")
@@ -74,6 +74,7 @@ def make_plan(root, build):
             builds[name] = {
                 "dir": str(build / name),
                 "exe": f"Vtb_{unit}",
+                "opt": "-O0",
                 "args": ["-f", f"dv/unit/{unit}/tb.f", "--top-module", f"tb_{unit}"] + args,
             }
             tests[name] = {
@@ -90,6 +91,7 @@ def make_plan(root, build):
             builds[f"top/{config}"] = {
                 "dir": str(build / "top" / config),
                 "exe": "Vtb_top",
+                "opt": "-O1",
                 "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top"] + args,
             }
         if not (root / "dv/tb/tb.f").exists():
@@ -126,7 +128,8 @@ def compile_build(plan, name, quiet=False):
     out.mkdir(parents=True, exist_ok=True)
     stamp = out / ".built"
     stamp.unlink(missing_ok=True)
-    command = VERILATOR_BUILD + ["--Mdir", str(out), "-o", spec["exe"]] + spec["args"]
+    command = VERILATOR_BUILD + ["-MAKEFLAGS", f"OPT_FAST={spec['opt']}", "--Mdir", str(out),
+                                 "-o", spec["exe"]] + spec["args"]
     environment = dict(os.environ)
 
     # Reuse compiled objects across builds and mutants when ccache is there

@@ -44,6 +44,9 @@ task automatic test_same_line_hosts();
   // Every host writes and reads the same handful of lines
   for (int round = 0; round < 3; round++) begin
     int unsigned lines = (round == 0) ? 1 : (round == 1 ? 4 : 32);
+
+    // Allow each round its own time, because one line serializes every host
+    u_watchdog.set_limit(200000);
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       hosts[h].region_lines[0] = lines;
       hosts[h].max_in_flight = 32;

@@ -68,10 +68,13 @@ Signal                           Dir    Type                           Meaning
 ``home_san_bg_ready``            out    logic                          op taken this cycle
 ``home_san_done_valid``          out    logic                          a background op completed
 ``home_san_done``                out    ``bg_done_t``                  its completion
-``regs_home_weight[h]``          in     logic [3:0]                    dispatch weight of host h, 0 counts as 1
+``regs_home_qos[h]``             in     ``qos_host_cfg_t``             tracker quota, read-buffer quota and
+                                                                       dispatch weight of host h
+``regs_home_level``              in     ``qos_level_cfg_t``            load-level thresholds
 ``home_ras_err_valid[1:0]``      out    logic                          error record pulses, pipeline and media
 ``home_ras_err[1:0]``            out    ``err_rec_t``                  error records
 ``home_regs_corrected``          out    logic                          a read returned RUSER corrected
+``home_ras_drop``                out    logic                          a media-side record was lost, one pulse each
 ================================ ====== ============================== =========================================
 
 The ready flags toward the home are registered and do not depend on the valid
@@ -99,6 +102,7 @@ Signal                         Dir    Type                           Meaning
 ``port_ras_err[h]``            out    ``err_rec_t``                  tag error record
 ``dec_ras_err_valid[h]``       out    logic                          decode-miss record pulse
 ``dec_ras_err[h]``             out    ``err_rec_t``                  decode-miss record
+``regs_host_reg[h]``           in     ``qos_reg_cfg_t``              token-bucket regulator settings of host h
 ============================== ====== ============================== ============================================
 
 Inside the host side, each host port and decoder takes its host index as a
@@ -114,6 +118,20 @@ running. Commit checks run against the decoders of that host that are
 committed. An uncommit always succeeds at the decoder. The checks that depend
 on extent state (a shared extent that is not FREE inside the decoder's range)
 are done by ``lpc_regs`` with ``lpc_capacity`` before the uncommit is sent.
+
+Register block
+--------------
+
+``lpc_regs`` decodes the APB access and serves the global, mailbox, error and
+decoder registers itself. The QoS window (``RegQosBase``, 0x0100 to 0x01FF),
+the RAS window (``RegRasBase``, 0x0400 to 0x04FF) and the snoop-filter window
+(``RegSfBase``, 0x0500 to 0x05FF) are served by sub-blocks on the register bus
+of ``lpc_pkg``. ``lpc_regs`` drives ``reg_req_t`` with ``read`` or ``write``
+high for the one access cycle of an APB transfer, and each sub-block answers
+combinationally in that cycle with ``reg_rsp_t``. ``hit`` says that the
+address is a mapped register of the sub-block, and ``error`` asks for
+``apb_pslverr``. A write takes effect at the end of the access cycle. An
+address that no block hits completes with ``apb_pslverr``.
 
 Error records
 -------------

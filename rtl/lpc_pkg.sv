@@ -330,6 +330,55 @@ package lpc_pkg;
     logic [TagW-1:0]          tag;
   } fwd_op_t;
 
+  // Register bus, lpc_regs to its sub-blocks. A request is held for the
+  // one cycle of the APB access phase and the sub-block answers in that cycle.
+  typedef struct packed {
+    logic        read;
+    logic        write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic        hit;
+    logic        error;
+    logic [31:0] rdata;
+  } reg_rsp_t;
+
+  // Register windows of the sub-blocks
+  localparam logic [15:0] RegQosBase = 16'h0100;
+  localparam logic [15:0] RegRasBase = 16'h0400;
+  localparam logic [15:0] RegSfBase = 16'h0500;
+  localparam logic [15:0] RegWindowMask = 16'hFF00;
+
+  // QoS settings
+  localparam int unsigned QosRateW = 17;
+  localparam int unsigned QosBurstW = 8;
+  localparam int unsigned QuotaW = 12;
+  localparam int unsigned RbufQuotaW = 9;
+  localparam int unsigned WeightW = 4;
+
+  // Token-bucket regulator of one host, rate in 1/65536 line per cycle
+  typedef struct packed {
+    logic                 enable;
+    logic [QosRateW-1:0]  rate;
+    logic [QosBurstW-1:0] burst;
+  } qos_reg_cfg_t;
+
+  // Per-host limits that every home applies
+  typedef struct packed {
+    logic [QuotaW-1:0]     tracker_quota;
+    logic [RbufQuotaW-1:0] rbuf_quota;
+    logic [WeightW-1:0]    weight;
+  } qos_host_cfg_t;
+
+  // Home load-level thresholds, occupancy in 1/256 of capacity for levels 1 to 3
+  typedef struct packed {
+    logic [2:0][7:0] tracker;
+    logic [2:0][7:0] media_queue;
+  } qos_level_cfg_t;
+
   // Way count from its code
   function automatic int unsigned ways_count(ways_e code);
     case (code)

@@ -185,7 +185,10 @@ module lpc_top
   logic        [NUM_MEDIA-1:0]                    home_san_bg_ready;
   logic        [NUM_MEDIA-1:0]                    home_san_done_valid;
   bg_done_t    [NUM_MEDIA-1:0]                    home_san_done;
-  logic        [NUM_HOSTS-1:0][3:0]               regs_home_weight;
+  qos_host_cfg_t [NUM_HOSTS-1:0]                  regs_home_qos;
+  qos_level_cfg_t                                 regs_home_level;
+  qos_reg_cfg_t  [NUM_HOSTS-1:0]                  regs_host_reg;
+  logic        [NUM_MEDIA-1:0]                    home_ras_drop;
   logic        [NUM_MEDIA-1:0][1:0]               home_ras_err_valid;
   err_rec_t    [NUM_MEDIA-1:0][1:0]               home_ras_err;
   logic        [NUM_MEDIA-1:0]                    home_regs_corrected;
@@ -205,7 +208,8 @@ module lpc_top
     .MEDIA_EXTENTS(MEDIA_EXTENTS),
     .EXTENT_SHIFT (EXTENT_SHIFT),
     .REQ_CREDITS  (REQ_CREDITS),
-    .XBAR_DEPTH   (XBAR_DEPTH)
+    .XBAR_DEPTH   (XBAR_DEPTH),
+    .FEATURE_QOS_REG(FEATURE_QOS_REG)
   ) u_host_side (
     .clk                  (clk),
     .rst_n                (rst_n_sync),
@@ -247,7 +251,8 @@ module lpc_top
     .port_ras_err_valid   (port_ras_err_valid),
     .port_ras_err         (port_ras_err),
     .dec_ras_err_valid    (dec_ras_err_valid),
-    .dec_ras_err          (dec_ras_err)
+    .dec_ras_err          (dec_ras_err),
+    .regs_host_reg        (regs_host_reg)
   );
 
   // Home slices, one per media port
@@ -291,7 +296,9 @@ module lpc_top
       .home_san_bg_ready    (home_san_bg_ready[m]),
       .home_san_done_valid  (home_san_done_valid[m]),
       .home_san_done        (home_san_done[m]),
-      .regs_home_weight     (regs_home_weight),
+      .regs_home_qos        (regs_home_qos),
+      .regs_home_level      (regs_home_level),
+      .home_ras_drop        (home_ras_drop[m]),
       .home_ras_err_valid   (home_ras_err_valid[m]),
       .home_ras_err         (home_ras_err[m]),
       .home_regs_corrected  (home_regs_corrected[m]),
@@ -376,7 +383,10 @@ module lpc_top
     .home_san_bg_ready    (home_san_bg_ready),
     .home_san_done_valid  (home_san_done_valid),
     .home_san_done        (home_san_done),
-    .regs_home_weight     (regs_home_weight),
+    .regs_home_qos        (regs_home_qos),
+    .regs_home_level      (regs_home_level),
+    .regs_host_reg        (regs_host_reg),
+    .home_ras_drop        (home_ras_drop),
     .home_ras_err_valid   (home_ras_err_valid),
     .home_ras_err         (home_ras_err),
     .home_regs_corrected  (home_regs_corrected)

@@ -54,7 +54,10 @@ module lpc_config
   input  logic     [NUM_MEDIA-1:0]                   home_san_bg_ready,
   input  logic     [NUM_MEDIA-1:0]                   home_san_done_valid,
   input  bg_done_t [NUM_MEDIA-1:0]                   home_san_done,
-  output logic     [NUM_HOSTS-1:0][             3:0] regs_home_weight,
+  output qos_host_cfg_t  [NUM_HOSTS-1:0]             regs_home_qos,
+  output qos_level_cfg_t                             regs_home_level,
+  output qos_reg_cfg_t   [NUM_HOSTS-1:0]             regs_host_reg,
+  input  logic     [NUM_MEDIA-1:0]                   home_ras_drop,
   input  logic     [NUM_MEDIA-1:0][             1:0] home_ras_err_valid,
   input  err_rec_t [NUM_MEDIA-1:0][             1:0] home_ras_err,
   input  logic     [NUM_MEDIA-1:0]                   home_regs_corrected
@@ -110,6 +113,16 @@ module lpc_config
 
   logic          [ NumProducers-1:0]             prod_ras_err_valid;
   err_rec_t      [ NumProducers-1:0]             prod_ras_err;
+
+  // QoS settings until the QoS register block is in place
+  logic [NUM_HOSTS-1:0][3:0] regs_home_weight;
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_qos
+    assign regs_home_qos[h].tracker_quota = '1;
+    assign regs_home_qos[h].rbuf_quota    = '1;
+    assign regs_home_qos[h].weight        = regs_home_weight[h];
+    assign regs_host_reg[h]               = '0;
+  end
+  assign regs_home_level = '1;
 
   // Register file
   lpc_regs #(

@@ -52,7 +52,9 @@ module lpc_home
   output bg_done_t home_san_done,
 
   // Registers and RAS
-  input  logic     [NUM_HOSTS-1:0][3:0] regs_home_weight,
+  input  qos_host_cfg_t  [NUM_HOSTS-1:0] regs_home_qos,
+  input  qos_level_cfg_t                regs_home_level,
+  output logic                          home_ras_drop,
   output logic     [          1:0]      home_ras_err_valid,
   output err_rec_t [          1:0]      home_ras_err,
   output logic                          home_regs_corrected,
@@ -104,6 +106,15 @@ module lpc_home
   localparam int unsigned CountW = $clog2(HomeEntries + 1);
   localparam int unsigned LineW = AXI_ADDR_W - LineOffsetW;
   localparam int unsigned SlotW = $clog2(READ_BUF_SLOTS);
+
+  // Media record losses are not counted yet
+  assign home_ras_drop = 1'b0;
+
+  // Dispatch weights from the QoS settings
+  logic [NUM_HOSTS-1:0][3:0] regs_home_weight;
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_weight
+    assign regs_home_weight[h] = regs_home_qos[h].weight;
+  end
 
   // Arbiter to pipeline
   logic                         arb_pipe_valid_p0;

@@ -9,7 +9,8 @@ module lpc_host_side
   parameter int unsigned MEDIA_EXTENTS = 256,
   parameter int unsigned EXTENT_SHIFT  = 28,
   parameter int unsigned REQ_CREDITS   = 16,
-  parameter int unsigned XBAR_DEPTH    = 2
+  parameter int unsigned XBAR_DEPTH    = 2,
+  parameter bit          FEATURE_QOS_REG = 1'b1
 ) (
   input  logic                                       clk,
   input  logic                                       rst_n,
@@ -65,7 +66,10 @@ module lpc_host_side
   output logic        [NUM_HOSTS-1:0]                port_ras_err_valid,
   output err_rec_t    [NUM_HOSTS-1:0]                port_ras_err,
   output logic        [NUM_HOSTS-1:0]                dec_ras_err_valid,
-  output err_rec_t    [NUM_HOSTS-1:0]                dec_ras_err
+  output err_rec_t    [NUM_HOSTS-1:0]                dec_ras_err,
+
+  // Token-bucket regulator settings
+  input  qos_reg_cfg_t [NUM_HOSTS-1:0]               regs_host_reg
 );
 
   // Port to decode

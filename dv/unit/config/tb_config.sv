@@ -137,9 +137,15 @@ module tb_config
   logic        [NUM_MEDIA-1:0]                   home_san_done_valid;
   bg_done_t    [NUM_MEDIA-1:0]                   home_san_done;
   logic        [NUM_HOSTS-1:0][             3:0] regs_home_weight;
+  qos_host_cfg_t [NUM_HOSTS-1:0]                 regs_home_qos;
+  qos_level_cfg_t                                regs_home_level;
+  qos_reg_cfg_t  [NUM_HOSTS-1:0]                 regs_host_reg;
   logic        [NUM_MEDIA-1:0][             1:0] home_ras_err_valid;
   err_rec_t    [NUM_MEDIA-1:0][             1:0] home_ras_err;
   logic        [NUM_MEDIA-1:0]                   home_regs_corrected;
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_weight
+    assign regs_home_weight[h] = regs_home_qos[h].weight;
+  end
 
   lpc_config #(
     .NUM_HOSTS      (NUM_HOSTS),
@@ -187,7 +193,10 @@ module tb_config
     .home_san_bg_ready    (home_san_bg_ready),
     .home_san_done_valid  (home_san_done_valid),
     .home_san_done        (home_san_done),
-    .regs_home_weight     (regs_home_weight),
+    .regs_home_qos        (regs_home_qos),
+    .regs_home_level      (regs_home_level),
+    .regs_host_reg        (regs_host_reg),
+    .home_ras_drop        ('0),
     .home_ras_err_valid   (home_ras_err_valid),
     .home_ras_err         (home_ras_err),
     .home_regs_corrected  (home_regs_corrected)

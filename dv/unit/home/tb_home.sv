@@ -68,9 +68,16 @@ module tb_home
   logic                                 home_san_done_valid;
   bg_done_t                             home_san_done;
   logic       [     NUM_HOSTS-1:0][3:0] regs_home_weight;
+  qos_host_cfg_t [NUM_HOSTS-1:0]        regs_home_qos;
+  logic                                 home_ras_drop;
   logic       [               1:0]      home_ras_err_valid;
   err_rec_t   [               1:0]      home_ras_err;
   logic                                 home_regs_corrected;
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_qos
+    assign regs_home_qos[h].tracker_quota = '1;
+    assign regs_home_qos[h].rbuf_quota    = '1;
+    assign regs_home_qos[h].weight        = regs_home_weight[h];
+  end
 
   logic                                 media_awvalid;
   logic                                 media_awready;
@@ -143,7 +150,9 @@ module tb_home
     .home_san_bg_ready    (home_san_bg_ready),
     .home_san_done_valid  (home_san_done_valid),
     .home_san_done        (home_san_done),
-    .regs_home_weight     (regs_home_weight),
+    .regs_home_qos        (regs_home_qos),
+    .regs_home_level      ('1),
+    .home_ras_drop        (home_ras_drop),
     .home_ras_err_valid   (home_ras_err_valid),
     .home_ras_err         (home_ras_err),
     .home_regs_corrected  (home_regs_corrected),

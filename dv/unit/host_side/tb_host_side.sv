@@ -147,7 +147,8 @@ module tb_host_side;
     .port_ras_err_valid   (port_ras_err_valid),
     .port_ras_err         (port_ras_err),
     .dec_ras_err_valid    (dec_ras_err_valid),
-    .dec_ras_err          (dec_ras_err)
+    .dec_ras_err          (dec_ras_err),
+    .regs_host_reg        ('0)
   );
 
   // Decoder layout of every host, byte addresses

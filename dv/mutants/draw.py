@@ -303,6 +303,41 @@ def command_draw(args):
     return 0
 
 
+def command_relocate(args):
+    """Follow rows whose old text moved to another line of the same file."""
+    table = Path(args.table)
+    text = table.read_text().splitlines(keepends=True)
+    moved = gone = 0
+    out = []
+    for raw in text:
+        fields = raw.rstrip("\n").split("\t")
+        if raw.startswith("#") or len(fields) != len(COLUMNS) or fields[0] == "id":
+            out.append(raw)
+            continue
+        row = dict(zip(COLUMNS, fields))
+        path = ROOT / row["file"]
+        lines = [strip_comment(line).strip() for line in path.read_text().splitlines()] \
+            if path.exists() else []
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index] == row["old"]:
+            out.append(raw)
+            continue
+        hits = [number for number, line in enumerate(lines, 1) if line == row["old"]]
+        if len(hits) == 1:
+            print(f"relocate: {row['id']} {row['file']}:{row['line']} moved to line {hits[0]}")
+            row["line"] = str(hits[0])
+            out.append("\t".join(row[column] for column in COLUMNS) + "\n")
+            moved += 1
+        else:
+            print(f"relocate: {row['id']} {row['file']}:{row['line']} line gone "
+                  f"({len(hits)} lines hold its old text)")
+            out.append(raw)
+            gone += 1
+    table.write_text("".join(out))
+    print(f"relocate: {moved} rows moved, {gone} rows with the line gone")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw mutants into the mutant table")
     parser.add_argument("--shares", type=int, help="print how many mutants each unit gets")
@@ -315,8 +350,12 @@ def main():
     parser.add_argument("--count", type=int)
     parser.add_argument("--control", type=int, help="control rows, default keeps the table at half")
     parser.add_argument("--seed")
-    parser.add_argument("units_or_files", nargs="+", metavar="FILE or UNIT=FOLDER")
+    parser.add_argument("--relocate", action="store_true",
+                        help="follow rows whose old text moved within its file")
+    parser.add_argument("units_or_files", nargs="*", metavar="FILE or UNIT=FOLDER")
     args = parser.parse_args()
+    if args.relocate:
+        return command_relocate(args)
     if args.shares:
         args.units = args.units_or_files
         return command_shares(args)

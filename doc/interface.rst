@@ -417,10 +417,9 @@ Error records
 
 Every unit that sees an error logs a record with its source, type, host, tag,
 media port and address (the HPA for decode misses, the port-local byte address
-otherwise). Records go into a 32-entry FIFO read over APB. Each producer has a
-one-record register. A record that finds its register still full, or is
-drained into a full FIFO, increments the drop counter. The datapath never
-waits for an error record.
+otherwise). Records go into a 32-entry FIFO read over APB. A record that cannot
+be kept increments the drop counter (see Error-record registers). The datapath
+never waits for an error record.
 
 ==== ====================== ==========================================================
 Code Type                   Logged when
@@ -430,13 +429,51 @@ Code Type                   Logged when
 2    ``ERR_DENIED``         the firewall denies a request
 3    ``ERR_MEDIA_POISON``   a read returns poison or an R error
 4    ``ERR_MEDIA_WRITE``    a write returns a B error
-5    ``ERR_CORRECTED``      reserved for the corrected-error threshold
+5    ``ERR_CORRECTED``      a media port's corrected-error count reaches its threshold
 6    ``ERR_BI_POISON``      reserved for a poisoned dirty BIRSP
 7    ``ERR_BAD_OPCODE``     a request carries opcode 3
-8    ``ERR_SCRUB_POISON``   reserved for the patrol scrub
+8    ``ERR_SCRUB_POISON``   a patrol scrub read returns poison or an R error
 9    ``ERR_BI_UNEXPECTED``  a BIRSP arrives that no outstanding BI expects, and is
                             dropped
 ==== ====================== ==========================================================
+
+Poison
+------
+
+Poison marks data that must not be used. It reaches a host as the ``poison``
+bit of a DRS or NDR, and media as ``wuser`` on a write. Media keeps poison per
+line: a write with all 64 strobes set stores the line's new poison (``wuser``),
+and a partial write merges its bytes and leaves the line's poison as it was.
+
+=================================== ============================================ ======================
+Case                                Outcome                                      Error record
+=================================== ============================================ ======================
+host read, media returns poison     DRS with ``poison`` set and the data media   ``ERR_MEDIA_POISON``,
+(``ruser[0]``, SLVERR or DECERR)    returned; the line stays poisoned in media   ``SRC_MEDIA``
+scrub read, media returns poison    no response; the line stays poisoned         ``ERR_SCRUB_POISON``,
+                                                                                 ``SRC_SCRUB``
+sanitize                            zero writes only, with all strobes set and   none
+                                    ``wuser`` 0, so zeroing clears the poison of
+                                    every line of the extent; sanitize never
+                                    reads
+dirty BIRSP with ``poison`` set     the data is written to media with ``wuser``  ``ERR_BI_POISON``
+                                    1, and every read served from that data
+                                    (the read that caused the BI, or a later
+                                    read of the line) gets ``poison`` set
+partial write to a poisoned line    NDR without poison; the line stays poisoned  none
+                                    in media, so a later read returns poison
+full write to a poisoned line       NDR without poison; the poison is cleared    none
+host write, B is SLVERR or DECERR   NDR with ``poison`` set                      ``ERR_MEDIA_WRITE``
+denied read (firewall, not          DRS with zero data and ``poison`` set, no    ``ERR_DENIED``
+ALLOCATED, or outside the mask)     media access
+denied write                        NDR with ``poison`` set, no media access     ``ERR_DENIED``
+decode miss                         DRS zero and poison, or NDR poison           ``ERR_DECODE_MISS``
+=================================== ============================================ ======================
+
+A read that races a scrub read of the same line is ordered with it at the home,
+and each gets the poison media returns to it: the host read gets a poisoned
+DRS, and the scrub logs one record for its own read. A host write never
+carries poison, because the REQ channel has no poison bit.
 
 Performance
 -----------
@@ -464,8 +501,11 @@ Registers
 
 The configuration port is an APB4 completer on ``clk``. Addresses are byte
 addresses of 32-bit registers, and ``apb_paddr[1:0]`` is ignored. Every access
-takes one setup and one access cycle with no wait states (``apb_pready`` is
-high in every access cycle). ``apb_pprot`` is ignored. ``apb_pstrb`` is
+takes one setup and one access cycle with no wait states. The device decodes
+the address, reads and writes in the access cycle, and a write takes effect at
+the end of it. ``apb_pready`` is low only while the device is in reset, so an
+access cycle that meets a reset waits and completes after the reset against
+the reset values. ``apb_pprot`` is ignored. ``apb_pstrb`` is
 honoured: a byte lane whose strobe is low is not written, and for a
 write-one-to-clear or action bit the strobe of its byte must be high.
 
@@ -499,8 +539,9 @@ Address  Name             Access Reset        Contents
 0x0018   SCRATCH          RW     0x00000000   [31:0] free for software
 0x001C   STATUS           RO     0x00000000   [0] READY, [1] SANITIZE_BUSY
 0x0020   IRQ_STATUS       W1C    0x00000000   [0] MB_DONE, [1] SANITIZE_DONE,
-                                              [2] ERR_NONEMPTY, [3] ERR_DROP
-0x0024   IRQ_ENABLE       RW     0x00000000   [3:0] one enable per IRQ_STATUS bit
+                                              [2] ERR_NONEMPTY, [3] ERR_DROP,
+                                              [4] SCRUB_WRAP, [5] CE_THRESHOLD
+0x0024   IRQ_ENABLE       RW     0x00000000   [5:0] one enable per IRQ_STATUS bit
 ======== ================ ====== ============ ============================================
 
 ``STATUS.READY`` is set when the extent table walk after reset has finished
@@ -521,13 +562,21 @@ MB_DONE         a mailbox command finishing, whatever its return code
 SANITIZE_DONE   an extent becoming FREE after zeroing
 ERR_NONEMPTY    every cycle in which the error-record FIFO is not empty, so
                 a clear takes effect only once the FIFO is empty
-ERR_DROP        an error record being dropped
+ERR_DROP        an error record being dropped, anywhere it is dropped
+SCRUB_WRAP      the patrol scrub issuing the reads of the last line of a pass
+CE_THRESHOLD    a media port's corrected-error count reaching its threshold
 =============== ===========================================================
+
+The register map has four windows served by their own blocks: 0x0100 to 0x01FF
+(QoS), 0x0400 to 0x04FF (RAS), 0x0500 to 0x05FF (snoop filter, no registers in
+this version) and 0x1000 to 0x1FFF (decoders). Unlisted addresses inside a
+window behave like every other unlisted address.
 
 Dispatch weights
 ~~~~~~~~~~~~~~~~
 
-One weight set serves every home.
+One weight set serves every home. The weights are the first registers of the
+QoS window.
 
 ================= ================= ====== ===== ==================================
 Address           Name              Access Reset Contents
@@ -634,15 +683,101 @@ Address  Name         Access Reset      Contents
 0x0310   ERR_RECORD2  RO     0x00000000 [19:0] address bits 51 to 32
 0x0314   ERR_DROPS    RO     0x00000000 [31:0] records dropped, saturating
 0x0380 + CORRECTED[m] RO     0x00000000 [15:0] reads of media port m that returned
-4 m                                     a corrected error, saturating
+4 m                                     a corrected error, saturating, the same
+                                        counter as ``CE_COUNT[m]``
 ======== ============ ====== ========== ==============================================
 
-Each producer of records (host ports, decoders, home pipelines and home media
-sides) has a one-record register. The registers are drained into the FIFO
-round robin, one record per cycle. A record is dropped, and ``ERR_DROPS``
-incremented, when it arrives while its producer's register is still full, or
-when the drain finds the FIFO full. Records of one producer enter the FIFO in
-their order of arrival, and the order between producers is free.
+Each producer of records (host ports, decoders, home pipelines, home media
+sides and the corrected-error thresholds of the media ports) has a one-record
+register. The registers are drained into the FIFO round robin, one record per
+cycle. A record is dropped, and ``ERR_DROPS`` incremented by one for it, when
+it arrives while its producer's register is still full, when the drain finds
+the FIFO full, or when it finds the record queue of its home's media side
+full. That queue holds four records and takes up to two per cycle (one from R,
+one from B) while it passes one per cycle on. When it is full and an R and a
+B record arrive together, the R record is kept and the B record is dropped.
+Every drop is counted, also when several happen in one cycle, and
+``ERR_DROPS`` reflects a drop within four cycles of it. Records of one
+producer enter the FIFO in their order of arrival, and the order between
+producers is free.
+
+RAS registers
+~~~~~~~~~~~~~
+
+The patrol scrub and the corrected-error thresholds are set up in the RAS
+window. The scrub registers exist only with ``FEATURE_SCRUB`` = 1, and they are
+unmapped otherwise.
+
+=========== ================ ====== ========== ============================================
+Address     Name             Access Reset      Contents
+=========== ================ ====== ========== ============================================
+0x0400      SCRUB_CONTROL    RW     0x00000000 [0] ENABLE, [1] RESTART (write 1 to start
+                                               the next pass at line 0, reads 0)
+0x0404      SCRUB_INTERVAL   RW     0x00001000 [23:0] cycles from the reads of one line
+                                               to the reads of the next, values below
+                                               2 count as 2
+0x0408      SCRUB_STATUS     RO     0x00000000 [0] BUSY, a scrub read is waiting for
+                                               its home or in flight
+0x040C      SCRUB_PROGRESS   RO     0x00000000 [31:0] port-local line index that the
+                                               next scrub reads use
+0x0410      SCRUB_PASSES     RO     0x00000000 [31:0] passes completed, saturating
+0x0420      CE_CLEAR         WO     0x00000000 [m] write 1 to clear ``CE_COUNT[m]`` and
+                                               ``CE_CROSSED[m]``
+0x0424      CE_CROSSED       RO     0x00000000 [m] the count of port m reached its
+                                               threshold since its last clear
+0x0440 + 4m CE_THRESHOLD[m]  RW     0x00000000 [15:0] threshold of port m, 0 disables
+0x0480 + 4m CE_COUNT[m]      RO     0x00000000 [15:0] reads of port m that returned a
+                                               corrected error since the last clear,
+                                               saturating at 0xFFFF
+=========== ================ ====== ========== ============================================
+
+Patrol scrub
+^^^^^^^^^^^^
+
+The scrub reads every line of every media port, pass after pass, while
+``SCRUB_CONTROL.ENABLE`` is set. All ports read the same port-local line index
+at the same time. A pass covers the line indices 0 to
+``(MEDIA_EXTENTS << (EXTENT_SHIFT - 6)) - 1``, so every line of every extent is
+read once per pass, whatever the extent's state or owner.
+
+The first reads start ``SCRUB_INTERVAL`` cycles after ``ENABLE`` is set, and
+each later set of reads starts ``SCRUB_INTERVAL`` cycles after the one before.
+A home takes a scrub read as a background op, after host requests and under the
+32-cycle background age rule, and the scrub waits until every home has taken
+its read of a line before the reads of the next line start. So the time between
+two reads at a port is ``SCRUB_INTERVAL`` cycles when the homes take the reads
+at once, and longer when a home is busy. A home that also has zero writes to
+issue takes zero writes and scrub reads in turn.
+
+Clearing ``ENABLE`` stops the scrub after the reads already started, and
+``SCRUB_STATUS.BUSY`` stays set until they have completed. Setting ``ENABLE``
+again resumes at ``SCRUB_PROGRESS``. ``RESTART`` sets ``SCRUB_PROGRESS`` to 0
+and may be written together with ``ENABLE``. When the reads of the last line
+start, ``SCRUB_PROGRESS`` returns to 0, ``SCRUB_PASSES`` is incremented and
+``IRQ_STATUS.SCRUB_WRAP`` is set. A reset stops the scrub and clears its
+progress and pass count.
+
+A scrub read is an ordinary read at its home. It is ordered with the host
+requests to its line like a read of another host, it is never forwarded from
+the write buffer, and it sends no response to any host. Its data is dropped. A
+scrub read that returns poison (``ruser[0]``, SLVERR or DECERR) logs one
+``ERR_SCRUB_POISON`` record with source ``SRC_SCRUB``, host 0, tag 0, the media
+port and the port-local byte address of the line. The scrub does not write
+the line, so its poison stays in media until a full-line write.
+
+Corrected-error thresholds
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every read at a media port whose R beat has ``ruser[1]`` (corrected) set
+increments ``CE_COUNT[m]``, whether the read came from a host or from the
+scrub. When an increment makes the count equal to a nonzero
+``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record with source
+``SRC_MEDIA``, host 0, tag 0, the port and address 0, sets ``CE_CROSSED[m]``
+and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF and
+logs nothing more until it is cleared, because it meets the threshold only
+once. Writing a threshold at or below the current count logs nothing.
+``CE_CLEAR`` sets the count to 0, or to 1 when a corrected read arrives in the
+same cycle, in which case a threshold of 1 is crossed at once.
 
 Decoders
 ~~~~~~~~

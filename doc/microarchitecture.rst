@@ -23,7 +23,13 @@ Unit                         Instances  Job
 ``lpc_rsp_xbar``             one        per-(home, host) NDR, DRS and BIREQ FIFOs
 ``lpc_home``                 per media  pipeline, firewall bank, tracker, dispatch,
                                         data buffers, response stage
-``lpc_regs``                 one        APB completer and register file
+``lpc_regs``                 one        APB completer, global, mailbox and error
+                                        registers, register bus
+``lpc_regs_dec``             one        decoder registers and command sequencer
+``lpc_regs_qos``             one        QoS window
+``lpc_regs_ras``             one        RAS window, corrected-error counters and
+                                        thresholds
+``lpc_scrub``                one        patrol scrub, background-op merge
 ``lpc_mailbox``              one        mailbox command sequencing
 ``lpc_capacity``             one        master extent table, configuration ops
 ``lpc_sanitize``             one        zero writes of released extents
@@ -122,8 +128,9 @@ are done by ``lpc_regs`` with ``lpc_capacity`` before the uncommit is sent.
 Register block
 --------------
 
-``lpc_regs`` decodes the APB access and serves the global, mailbox, error and
-decoder registers itself. The QoS window (``RegQosBase``, 0x0100 to 0x01FF),
+``lpc_regs`` decodes the APB access and serves the global, mailbox and error
+registers itself. The decoder window (0x1000 to 0x1FFF, ``lpc_regs_dec``), the
+QoS window (``RegQosBase``, 0x0100 to 0x01FF),
 the RAS window (``RegRasBase``, 0x0400 to 0x04FF) and the snoop-filter window
 (``RegSfBase``, 0x0500 to 0x05FF) are served by sub-blocks on the register bus
 of ``lpc_pkg``. ``lpc_regs`` drives ``reg_req_t`` with ``read`` or ``write``
@@ -131,7 +138,38 @@ high for the one access cycle of an APB transfer, and each sub-block answers
 combinationally in that cycle with ``reg_rsp_t``. ``hit`` says that the
 address is a mapped register of the sub-block, and ``error`` asks for
 ``apb_pslverr``. A write takes effect at the end of the access cycle. An
-address that no block hits completes with ``apb_pslverr``.
+address that no block hits completes with ``apb_pslverr``. ``lpc_regs`` raises
+``read`` or ``write`` toward a sub-block only for an address inside its window,
+and it takes ``hit`` only from the sub-block of the addressed window. The
+snoop-filter window has no sub-block yet, and its response is tied to zero in
+``lpc_config``.
+
+The APB address, read data and ``apb_pslverr`` form a combinational path in the
+access cycle, through the window decode and the read multiplexer of the
+addressed block. ``apb_pready`` is the synchronized reset itself, so an access
+cycle that meets a reset is held and then served from reset values.
+
+``lpc_regs_ras`` also holds the per-port corrected-error counters, shown both
+at ``CORRECTED[m]`` (through ``rras_regs_corrected``) and at ``CE_COUNT[m]``.
+A threshold crossing is registered one cycle and then offered to ``lpc_ras``
+as the record of that port's threshold producer, and as ``rras_regs_ce_event``
+to the interrupt status.
+
+Patrol scrub
+------------
+
+``lpc_scrub`` owns a 24-bit interval timer, the shared line pointer and one
+lane per home. At each tick every lane holds one ``BG_SCRUB_READ`` op until its
+home takes it, and the next tick waits until every lane is empty. Each lane
+merges the scrub op with the zero writes of ``lpc_sanitize`` onto the home's
+background channel. When both have an op, they alternate, and the choice is
+held while the home has not taken the op, so ``san_home_bg`` is stable while
+``san_home_bg_valid`` is high. Completions on ``home_san_done`` go to both
+units, and each counts only its own kind. The home serves a scrub read as a
+background read: ``lpc_media_dispatch`` logs poison on it as
+``ERR_SCRUB_POISON``, and the tracker completes it on ``home_san_done`` without
+a host response. With ``FEATURE_SCRUB`` = 0 the zero writes drive the channel
+directly.
 
 Error records
 -------------
@@ -139,8 +177,16 @@ Error records
 ``lpc_ras`` has one input register per producer. The producer pulses valid
 with the record and never waits. The producer order at ``lpc_ras`` is host
 ports ``0 .. NUM_HOSTS-1``, decoders ``NUM_HOSTS .. 2*NUM_HOSTS-1``, home
-pipelines ``2*NUM_HOSTS + m`` and home media sides
-``2*NUM_HOSTS + NUM_MEDIA + m``.
+pipelines ``2*NUM_HOSTS + m``, home media sides
+``2*NUM_HOSTS + NUM_MEDIA + m`` and corrected-error thresholds
+``2*NUM_HOSTS + 2*NUM_MEDIA + m``.
+
+The media side of each home keeps a four-record queue in front of its producer
+register, because an R and a B error can arrive in one cycle. When the queue is
+full and both arrive, it keeps the R record and pulses ``home_ras_drop`` for the
+B record, at most once per cycle. ``lpc_ras`` adds the slot drops, the FIFO
+drop and every home's ``home_ras_drop`` of a cycle with a registered
+population count, then adds that sum to ``ERR_DROPS`` in the next cycle.
 
 Reset
 -----

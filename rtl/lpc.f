@@ -41,8 +41,12 @@ rtl/home/lpc_home.sv
 // Configuration
 rtl/cfg/lpc_ras.sv
 rtl/cfg/lpc_sanitize.sv
+rtl/cfg/lpc_scrub.sv
 rtl/cfg/lpc_capacity.sv
 rtl/cfg/lpc_mailbox.sv
+rtl/cfg/lpc_regs_dec.sv
+rtl/cfg/lpc_regs_qos.sv
+rtl/cfg/lpc_regs_ras.sv
 rtl/cfg/lpc_regs.sv
 rtl/cfg/lpc_config.sv
 

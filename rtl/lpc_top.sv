@@ -336,7 +336,7 @@ module lpc_top
     );
   end
 
-  // Registers, mailbox, capacity, sanitize and error records
+  // Registers, mailbox, capacity, sanitize, scrub and error records
   lpc_config #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
@@ -346,6 +346,7 @@ module lpc_top
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
     .SF_ENTRIES     (SF_ENTRIES),
     .MEDIA_ID_WIDTH (MEDIA_ID_WIDTH),
+    .READ_BUF_SLOTS (READ_BUF_SLOTS),
     .FEATURE_SF     (FEATURE_SF),
     .FEATURE_DC     (FEATURE_DC),
     .FEATURE_SCRUB  (FEATURE_SCRUB),

@@ -97,3 +97,14 @@ bind lpc_home_rsp lpc_home_rsp_chk #(
   .drs_pop            (drs_pop),
   .node_free_q        (node_free_q)
 );
+
+bind lpc_media_dispatch lpc_media_record_chk #(
+  .DEPTH(RecordDepth)
+) u_lpc_media_record_chk (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .record_push       (record_push),
+  .record_level_q    (record_level_q),
+  .disp_ras_err_valid(disp_ras_err_valid),
+  .disp_ras_drop     (disp_ras_drop)
+);

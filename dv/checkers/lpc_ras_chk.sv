@@ -4,12 +4,14 @@ module lpc_ras_chk
   import lpc_pkg::*;
 #(
   parameter  int unsigned NUM_PRODUCERS = 4,
+  parameter  int unsigned NUM_MEDIA     = 1,
   parameter  int unsigned FIFO_DEPTH    = 32,
   localparam int unsigned LevelW        = $clog2(FIFO_DEPTH + 1)
 ) (
   input logic                     clk,
   input logic                     rst_n,
   input logic [NUM_PRODUCERS-1:0] prod_ras_err_valid,
+  input logic [    NUM_MEDIA-1:0] home_ras_drop,
   input logic [NUM_PRODUCERS-1:0] slot_valid_q,
   input logic [NUM_PRODUCERS-1:0] slot_drop,
   input logic                     drain_valid_q,
@@ -25,6 +27,7 @@ module lpc_ras_chk
   longint produced_q;
   longint dropped_q;
   longint written_q;
+  longint home_dropped_q;
 
   // Count records in, dropped and written
   always_ff @(posedge clk or negedge rst_n) begin
@@ -32,9 +35,12 @@ module lpc_ras_chk
       produced_q <= 0;
       dropped_q  <= 0;
       written_q  <= 0;
+      home_dropped_q <= 0;
     end else begin
+      home_dropped_q <= home_dropped_q + longint'($countones(home_ras_drop));
       produced_q <= produced_q + longint'($countones(prod_ras_err_valid));
-      dropped_q  <= dropped_q + longint'($countones(slot_drop)) + longint'(drain_drop);
+      dropped_q  <= dropped_q + longint'($countones(slot_drop)) + longint'(drain_drop) +
+                    longint'($countones(home_ras_drop));
       written_q  <= written_q + longint'(drain_write);
     end
   end
@@ -42,7 +48,7 @@ module lpc_ras_chk
   // Every record is written, dropped, or waiting in a register or the drain stage
   a_conserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-    produced_q == written_q + dropped_q + longint'($countones(
+    produced_q + home_dropped_q == written_q + dropped_q + longint'($countones(
       slot_valid_q
   )) + longint'(drain_valid_q))
   else

@@ -1014,7 +1014,7 @@ package lpc_ref_pkg;
       if (!reg_mapped(addr)) return;
       case (addr)
         RegScratch: scratch = merge(scratch, data, strb, '1);
-        RegIrqEnable: irq_enable = merge(irq_enable, data, strb, 32'hF);
+        RegIrqEnable: irq_enable = merge(irq_enable, data, strb, 32'h3F);
         RegMbCommand: mb_regs[0] = merge(mb_regs[0], data, strb, 32'hFF);
         RegMbArg0: mb_regs[1] = merge(mb_regs[1], data, strb, '1);
         RegMbArg1: mb_regs[2] = merge(mb_regs[2], data, strb, '1);

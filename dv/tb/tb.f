@@ -13,8 +13,12 @@ dv/checkers/lpc_home_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv
 dv/checkers/lpc_host_port_chk.sv
 dv/checkers/lpc_media_dispatch_chk.sv
+dv/checkers/lpc_media_record_chk.sv
 dv/checkers/lpc_ras_chk.sv
 dv/checkers/lpc_regs_chk.sv
+dv/checkers/lpc_regs_dec_chk.sv
+dv/checkers/lpc_regs_ras_chk.sv
+dv/checkers/lpc_scrub_chk.sv
 dv/checkers/lpc_req_xbar_chk.sv
 dv/checkers/lpc_rr_arb_chk.sv
 dv/checkers/lpc_rsp_xbar_chk.sv

@@ -87,7 +87,7 @@
       cfgt_expect_reg(RegScratch, patterns[i], '1, "SCRATCH");
     end
     cfg_write(RegIrqEnable, 32'hFFFF_FFFF);
-    cfgt_expect_reg(RegIrqEnable, 32'hF, '1, "IRQ_ENABLE");
+    cfgt_expect_reg(RegIrqEnable, 32'h3F, '1, "IRQ_ENABLE");
     cfg_write(RegIrqEnable, 32'h0);
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       cfg_write(RegWeightBase + 16'(4 * h), 32'hFFFF_FFF0 | 32'(h + 3));
@@ -173,7 +173,7 @@
     // Access every hole of the map
     $display("[%0d] checking unmapped addresses", cycle);
     holes = '{16'h0028, 16'h002C, 16'h00FC, 16'h01FC, 16'h0220, 16'h02FC, 16'h0318, 16'h037C,
-              16'h0400, 16'h0FFC, dec_reg(0, 0, 16'h30), dec_reg(0, 0, 16'h3C), 16'h2000,
+              16'h04FC, 16'h0FFC, dec_reg(0, 0, 16'h30), dec_reg(0, 0, 16'h3C), 16'h2000,
               16'h8000, 16'hFFFC};
     if (NUM_HOSTS < MaxHosts) begin
       holes.push_back(RegWeightBase + 16'(4 * NUM_HOSTS));

@@ -11,6 +11,7 @@ module lpc_config
   parameter int unsigned TRACKER_ENTRIES = 512,
   parameter int unsigned SF_ENTRIES      = 65536,
   parameter int unsigned MEDIA_ID_WIDTH  = 4,
+  parameter int unsigned READ_BUF_SLOTS  = 64,
   parameter bit          FEATURE_SF      = 1'b1,
   parameter bit          FEATURE_DC      = 1'b1,
   parameter bit          FEATURE_SCRUB   = 1'b1,
@@ -63,10 +64,12 @@ module lpc_config
   input  logic     [NUM_MEDIA-1:0]                   home_regs_corrected
 );
 
-  localparam int unsigned NumProducers = 2 * NUM_HOSTS + 2 * NUM_MEDIA;
+  localparam int unsigned NumProducers = 2 * NUM_HOSTS + 3 * NUM_MEDIA;
   localparam int unsigned CheckExtW = MaxLocalAddrW - MinExtentShift;
   localparam int unsigned CheckSizeW = HpaW - MinExtentShift;
   localparam int unsigned ErrLevelW = 6;
+  localparam int unsigned CorrectedW = 16;
+  localparam int unsigned IntervalW = 24;
 
   logic                                          regs_mb_doorbell;
   logic          [              7:0]             regs_mb_command;
@@ -114,15 +117,30 @@ module lpc_config
   logic          [ NumProducers-1:0]             prod_ras_err_valid;
   err_rec_t      [ NumProducers-1:0]             prod_ras_err;
 
-  // QoS settings until the QoS register block is in place
-  logic [NUM_HOSTS-1:0][3:0] regs_home_weight;
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_qos
-    assign regs_home_qos[h].tracker_quota = '1;
-    assign regs_home_qos[h].rbuf_quota    = '1;
-    assign regs_home_qos[h].weight        = regs_home_weight[h];
-    assign regs_host_reg[h]               = '0;
-  end
-  assign regs_home_level = '1;
+  reg_req_t                                      regs_rdec_req;
+  reg_rsp_t                                      rdec_regs_rsp;
+  reg_req_t                                      regs_qos_req;
+  reg_rsp_t                                      qos_regs_rsp;
+  reg_req_t                                      regs_rras_req;
+  reg_rsp_t                                      rras_regs_rsp;
+  reg_req_t                                      regs_sf_req;
+  reg_rsp_t                                      sf_regs_rsp;
+
+  logic          [    NUM_MEDIA-1:0][CorrectedW-1:0] rras_regs_corrected;
+  logic                                          rras_regs_ce_event;
+  logic          [    NUM_MEDIA-1:0]             rras_ras_err_valid;
+  err_rec_t      [    NUM_MEDIA-1:0]             rras_ras_err;
+  logic                                          regs_scrub_enable;
+  logic          [    IntervalW-1:0]             regs_scrub_interval;
+  logic                                          regs_scrub_restart;
+  logic                                          scrub_regs_busy;
+  logic          [             31:0]             scrub_regs_line;
+  logic          [             31:0]             scrub_regs_passes;
+  logic                                          scrub_regs_wrap;
+
+  logic          [    NUM_MEDIA-1:0]             san_scrub_bg_valid;
+  bg_op_t        [    NUM_MEDIA-1:0]             san_scrub_bg;
+  logic          [    NUM_MEDIA-1:0]             scrub_san_bg_ready;
 
   // Register file
   lpc_regs #(
@@ -139,36 +157,65 @@ module lpc_config
     .FEATURE_SCRUB  (FEATURE_SCRUB),
     .FEATURE_QOS_REG(FEATURE_QOS_REG)
   ) u_regs (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .apb_psel           (apb_psel),
+    .apb_penable        (apb_penable),
+    .apb_pwrite         (apb_pwrite),
+    .apb_paddr          (apb_paddr),
+    .apb_pwdata         (apb_pwdata),
+    .apb_pstrb          (apb_pstrb),
+    .apb_pprot          (apb_pprot),
+    .apb_prdata         (apb_prdata),
+    .apb_pready         (apb_pready),
+    .apb_pslverr        (apb_pslverr),
+    .irq                (irq),
+    .regs_rdec_req      (regs_rdec_req),
+    .rdec_regs_rsp      (rdec_regs_rsp),
+    .regs_qos_req       (regs_qos_req),
+    .qos_regs_rsp       (qos_regs_rsp),
+    .regs_rras_req      (regs_rras_req),
+    .rras_regs_rsp      (rras_regs_rsp),
+    .regs_sf_req        (regs_sf_req),
+    .sf_regs_rsp        (sf_regs_rsp),
+    .regs_mb_doorbell   (regs_mb_doorbell),
+    .regs_mb_command    (regs_mb_command),
+    .regs_mb_args       (regs_mb_args),
+    .mb_regs_busy       (mb_regs_busy),
+    .mb_regs_done       (mb_regs_done),
+    .mb_regs_rc         (mb_regs_rc),
+    .mb_regs_state      (mb_regs_state),
+    .mb_regs_hosts      (mb_regs_hosts),
+    .mb_regs_shared     (mb_regs_shared),
+    .cap_regs_ready     (cap_regs_ready),
+    .san_regs_busy      (san_regs_busy),
+    .cap_regs_san_done  (cap_regs_san_done),
+    .regs_ras_pop       (regs_ras_pop),
+    .ras_regs_level     (ras_regs_level),
+    .ras_regs_head_valid(ras_regs_head_valid),
+    .ras_regs_head      (ras_regs_head),
+    .ras_regs_drops     (ras_regs_drops),
+    .ras_regs_drop      (ras_regs_drop),
+    .rras_regs_corrected(rras_regs_corrected),
+    .rras_regs_ce_event (rras_regs_ce_event),
+    .scrub_regs_wrap    (scrub_regs_wrap)
+  );
+
+  // Decoder registers
+  lpc_regs_dec #(
+    .NUM_HOSTS   (NUM_HOSTS),
+    .NUM_DECODERS(NUM_DECODERS),
+    .EXTENT_SHIFT(EXTENT_SHIFT),
+    .FEATURE_DC  (FEATURE_DC)
+  ) u_regs_dec (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .apb_psel                 (apb_psel),
-    .apb_penable              (apb_penable),
-    .apb_pwrite               (apb_pwrite),
-    .apb_paddr                (apb_paddr),
-    .apb_pwdata               (apb_pwdata),
-    .apb_pstrb                (apb_pstrb),
-    .apb_pprot                (apb_pprot),
-    .apb_prdata               (apb_prdata),
-    .apb_pready               (apb_pready),
-    .apb_pslverr              (apb_pslverr),
-    .irq                      (irq),
+    .regs_rdec_req            (regs_rdec_req),
+    .rdec_regs_rsp            (rdec_regs_rsp),
     .regs_dec_cfg_valid       (regs_dec_cfg_valid),
     .regs_dec_cfg             (regs_dec_cfg),
     .dec_regs_cfg_done        (dec_regs_cfg_done),
     .dec_regs_cfg_status      (dec_regs_cfg_status),
-    .regs_home_weight         (regs_home_weight),
-    .regs_mb_doorbell         (regs_mb_doorbell),
-    .regs_mb_command          (regs_mb_command),
-    .regs_mb_args             (regs_mb_args),
-    .mb_regs_busy             (mb_regs_busy),
-    .mb_regs_done             (mb_regs_done),
-    .mb_regs_rc               (mb_regs_rc),
-    .mb_regs_state            (mb_regs_state),
-    .mb_regs_hosts            (mb_regs_hosts),
-    .mb_regs_shared           (mb_regs_shared),
-    .cap_regs_ready           (cap_regs_ready),
-    .san_regs_busy            (san_regs_busy),
-    .cap_regs_san_done        (cap_regs_san_done),
     .regs_cap_check_valid     (regs_cap_check_valid),
     .regs_cap_check_targets   (regs_cap_check_targets),
     .regs_cap_check_ways      (regs_cap_check_ways),
@@ -177,15 +224,52 @@ module lpc_config
     .cap_regs_check_accept    (cap_regs_check_accept),
     .cap_regs_check_done      (cap_regs_check_done),
     .cap_regs_check_busy      (cap_regs_check_busy),
-    .regs_cap_check_release   (regs_cap_check_release),
-    .regs_ras_pop             (regs_ras_pop),
-    .ras_regs_level           (ras_regs_level),
-    .ras_regs_head_valid      (ras_regs_head_valid),
-    .ras_regs_head            (ras_regs_head),
-    .ras_regs_drops           (ras_regs_drops),
-    .ras_regs_drop            (ras_regs_drop),
-    .home_regs_corrected      (home_regs_corrected)
+    .regs_cap_check_release   (regs_cap_check_release)
   );
+
+  // QoS registers
+  lpc_regs_qos #(
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .READ_BUF_SLOTS (READ_BUF_SLOTS),
+    .FEATURE_QOS_REG(FEATURE_QOS_REG)
+  ) u_regs_qos (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .regs_qos_req   (regs_qos_req),
+    .qos_regs_rsp   (qos_regs_rsp),
+    .regs_home_qos  (regs_home_qos),
+    .regs_home_level(regs_home_level),
+    .regs_host_reg  (regs_host_reg)
+  );
+
+  // RAS registers and corrected-error counts
+  lpc_regs_ras #(
+    .NUM_MEDIA    (NUM_MEDIA),
+    .FEATURE_SCRUB(FEATURE_SCRUB)
+  ) u_regs_ras (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .regs_rras_req      (regs_rras_req),
+    .rras_regs_rsp      (rras_regs_rsp),
+    .home_regs_corrected(home_regs_corrected),
+    .rras_regs_corrected(rras_regs_corrected),
+    .rras_regs_ce_event (rras_regs_ce_event),
+    .rras_ras_err_valid (rras_ras_err_valid),
+    .rras_ras_err       (rras_ras_err),
+    .regs_scrub_enable  (regs_scrub_enable),
+    .regs_scrub_interval(regs_scrub_interval),
+    .regs_scrub_restart (regs_scrub_restart),
+    .scrub_regs_busy    (scrub_regs_busy),
+    .scrub_regs_line    (scrub_regs_line),
+    .scrub_regs_passes  (scrub_regs_passes)
+  );
+
+  // The snoop-filter window has no registers yet
+  logic unused_sf_req;
+  assign sf_regs_rsp   = '0;
+  assign unused_sf_req = ^regs_sf_req;
 
   // Mailbox
   lpc_mailbox #(
@@ -232,15 +316,19 @@ module lpc_config
     assign prod_ras_err[2*NUM_HOSTS+m]                 = home_ras_err[m][0];
     assign prod_ras_err_valid[2*NUM_HOSTS+NUM_MEDIA+m] = home_ras_err_valid[m][1];
     assign prod_ras_err[2*NUM_HOSTS+NUM_MEDIA+m]       = home_ras_err[m][1];
+    assign prod_ras_err_valid[2*NUM_HOSTS+2*NUM_MEDIA+m] = rras_ras_err_valid[m];
+    assign prod_ras_err[2*NUM_HOSTS+2*NUM_MEDIA+m]       = rras_ras_err[m];
   end
 
   lpc_ras #(
-    .NUM_PRODUCERS(NumProducers)
+    .NUM_PRODUCERS(NumProducers),
+    .NUM_MEDIA    (NUM_MEDIA)
   ) u_ras (
     .clk                (clk),
     .rst_n              (rst_n),
     .prod_ras_err_valid (prod_ras_err_valid),
     .prod_ras_err       (prod_ras_err),
+    .home_ras_drop      (home_ras_drop),
     .regs_ras_pop       (regs_ras_pop),
     .ras_regs_level     (ras_regs_level),
     .ras_regs_head_valid(ras_regs_head_valid),
@@ -317,9 +405,9 @@ module lpc_config
       .san_cap_req_done   (san_cap_req_done),
       .san_cap_req_extent (san_cap_req_extent),
       .cap_san_req_ack    (cap_san_req_ack),
-      .san_home_bg_valid  (san_home_bg_valid),
-      .san_home_bg        (san_home_bg),
-      .home_san_bg_ready  (home_san_bg_ready),
+      .san_home_bg_valid  (san_scrub_bg_valid),
+      .san_home_bg        (san_scrub_bg),
+      .home_san_bg_ready  (scrub_san_bg_ready),
       .home_san_done_valid(home_san_done_valid),
       .home_san_done      (home_san_done),
       .san_regs_busy      (san_regs_busy)
@@ -332,7 +420,7 @@ module lpc_config
 
     // Without dynamic capacity the homes get no ops and extent commands are refused
     assign unused_dc = ^{home_cap_cfg_ready, home_cap_drain_valid, home_cap_drain_extent,
-                         home_san_bg_ready, home_san_done_valid, home_san_done,
+                         scrub_san_bg_ready, home_san_done_valid, home_san_done,
                          mb_cap_valid, mb_cap_command, mb_cap_first, mb_cap_last,
                          mb_cap_hosts, mb_cap_shared, regs_cap_check_valid,
                          regs_cap_check_targets, regs_cap_check_ways,
@@ -351,8 +439,8 @@ module lpc_config
     assign cap_regs_ready        = init_done_q;
     assign cap_home_cfg_valid    = '0;
     assign cap_home_cfg          = '0;
-    assign san_home_bg_valid     = '0;
-    assign san_home_bg           = '0;
+    assign san_scrub_bg_valid    = '0;
+    assign san_scrub_bg          = '0;
     assign san_regs_busy         = 1'b0;
     assign cap_regs_san_done     = 1'b0;
     assign cap_mb_accept         = 1'b0;
@@ -366,4 +454,45 @@ module lpc_config
     assign cap_regs_check_busy   = 1'b0;
   end
 
+  if (FEATURE_SCRUB) begin : g_scrub
+    // Patrol scrub, sharing each home's background channel with the zero writes
+    lpc_scrub #(
+      .NUM_MEDIA      (NUM_MEDIA),
+      .MEDIA_EXTENTS  (MEDIA_EXTENTS),
+      .EXTENT_SHIFT   (EXTENT_SHIFT),
+      .TRACKER_ENTRIES(TRACKER_ENTRIES)
+    ) u_scrub (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_scrub_enable    (regs_scrub_enable),
+      .regs_scrub_interval  (regs_scrub_interval),
+      .regs_scrub_restart   (regs_scrub_restart),
+      .scrub_regs_busy      (scrub_regs_busy),
+      .scrub_regs_line      (scrub_regs_line),
+      .scrub_regs_passes    (scrub_regs_passes),
+      .scrub_regs_wrap      (scrub_regs_wrap),
+      .san_scrub_bg_valid   (san_scrub_bg_valid),
+      .san_scrub_bg         (san_scrub_bg),
+      .scrub_san_bg_ready   (scrub_san_bg_ready),
+      .scrub_home_bg_valid  (san_home_bg_valid),
+      .scrub_home_bg        (san_home_bg),
+      .home_scrub_bg_ready  (home_san_bg_ready),
+      .home_scrub_done_valid(home_san_done_valid),
+      .home_scrub_done      (home_san_done)
+    );
+  end else begin : g_no_scrub
+    logic unused_scrub;
+
+    // Without the scrub the zero writes own the background channel
+    assign unused_scrub       = ^{regs_scrub_enable, regs_scrub_interval, regs_scrub_restart};
+    assign san_home_bg_valid  = san_scrub_bg_valid;
+    assign san_home_bg        = san_scrub_bg;
+    assign scrub_san_bg_ready = home_san_bg_ready;
+    assign scrub_regs_busy    = 1'b0;
+    assign scrub_regs_line    = '0;
+    assign scrub_regs_passes  = '0;
+    assign scrub_regs_wrap    = 1'b0;
+  end
+
 endmodule
+

@@ -4,6 +4,7 @@ module lpc_ras
   import lpc_pkg::*;
 #(
   parameter  int unsigned NUM_PRODUCERS = 4,
+  parameter  int unsigned NUM_MEDIA     = 1,
   parameter  int unsigned FIFO_DEPTH    = 32,
   localparam int unsigned LevelW        = $clog2(FIFO_DEPTH + 1),
   localparam int unsigned PtrW          = $clog2(FIFO_DEPTH),
@@ -16,6 +17,9 @@ module lpc_ras
   input logic     [NUM_PRODUCERS-1:0] prod_ras_err_valid,
   input err_rec_t [NUM_PRODUCERS-1:0] prod_ras_err,
 
+  // Records lost ahead of the producer registers, one bit per home
+  input logic [NUM_MEDIA-1:0] home_ras_drop,
+
   // Register access
   input  logic                  regs_ras_pop,
   output logic     [LevelW-1:0] ras_regs_level,
@@ -26,7 +30,7 @@ module lpc_ras
 );
 
   localparam int unsigned RecW = $bits(err_rec_t);
-  localparam int unsigned DropsW = NUM_PRODUCERS + 1;
+  localparam int unsigned DropsW = NUM_PRODUCERS + 1 + NUM_MEDIA;
   localparam int unsigned SumW = $clog2(DropsW + 1);
   localparam int unsigned ArbW = (NUM_PRODUCERS > 1) ? $clog2(NUM_PRODUCERS) : 1;
 
@@ -126,7 +130,7 @@ module lpc_ras
       drop_sum_q     <= '0;
       ras_regs_drops <= '0;
     end else begin
-      drop_vec_q <= {drain_drop, slot_drop};
+      drop_vec_q <= {home_ras_drop, drain_drop, slot_drop};
       drop_sum_q <= drop_sum;
       if (drop_sum_q != '0) begin
         ras_regs_drops <= drops_next[CountW] ? '1 : drops_next[CountW-1:0];

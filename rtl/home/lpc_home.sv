@@ -107,9 +107,6 @@ module lpc_home
   localparam int unsigned LineW = AXI_ADDR_W - LineOffsetW;
   localparam int unsigned SlotW = $clog2(READ_BUF_SLOTS);
 
-  // Media record losses are not counted yet
-  assign home_ras_drop = 1'b0;
-
   // Dispatch weights from the QoS settings
   logic [NUM_HOSTS-1:0][3:0] regs_home_weight;
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_weight
@@ -408,6 +405,7 @@ module lpc_home
     .disp_rsp_level          (disp_rsp_level),
     .disp_ras_err_valid      (home_ras_err_valid[1]),
     .disp_ras_err            (home_ras_err[1]),
+    .disp_ras_drop           (home_ras_drop),
     .home_regs_corrected     (home_regs_corrected),
     .media_awvalid           (media_awvalid),
     .media_awready           (media_awready),

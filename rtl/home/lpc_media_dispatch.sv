@@ -54,6 +54,7 @@ module lpc_media_dispatch
   // Media error records and corrected count
   output logic                                disp_ras_err_valid,
   output err_rec_t                            disp_ras_err,
+  output logic                                disp_ras_drop,
   output logic                                home_regs_corrected,
 
   // Media AW
@@ -235,7 +236,9 @@ module lpc_media_dispatch
   logic [RecordPtrW-1:0]     record_head_q;
   logic [RecordPtrW-1:0]     record_tail_q;
   logic [1:0]                record_push;
+  logic [1:0]                record_keep;
   logic                      record_pop;
+  logic                      record_drop_q;
 
   logic [CountW-1:0]         queued_q;
   logic [LoadW-1:0]          level_q;
@@ -555,9 +558,13 @@ module lpc_media_dispatch
                                   wr_side.background);
   assign wr_error  = wr_done_valid_q && wr_done_error_q;
 
-  // Queue records from R and B, two can arrive in one cycle
+  // Queue records from R and B, two can arrive in one cycle. A full queue pops one
+  // record in that cycle, so it has room for the R record and drops only the B record.
   assign record_push = {wr_error, rd_error_q};
   assign record_pop  = (record_level_q != '0);
+  assign record_keep = {record_push[1] && !(record_push[0] &&
+                                            record_level_q == RecordLevelW'(RecordDepth)),
+                        record_push[0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,29 +572,31 @@ module lpc_media_dispatch
       record_head_q  <= '0;
       record_tail_q  <= '0;
     end else begin
-      record_level_q <= record_level_q + RecordLevelW'(record_push[0]) +
-                        RecordLevelW'(record_push[1]) - RecordLevelW'(record_pop);
+      record_level_q <= record_level_q + RecordLevelW'(record_keep[0]) +
+                        RecordLevelW'(record_keep[1]) - RecordLevelW'(record_pop);
       record_head_q  <= record_head_q + RecordPtrW'(record_pop);
-      record_tail_q  <= record_tail_q + RecordPtrW'(record_push[0]) +
-                        RecordPtrW'(record_push[1]);
+      record_tail_q  <= record_tail_q + RecordPtrW'(record_keep[0]) +
+                        RecordPtrW'(record_keep[1]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (record_push[0]) begin
+    if (record_keep[0]) begin
       record_q[record_tail_q] <= rd_record;
     end
-    if (record_push[1]) begin
-      record_q[record_tail_q + RecordPtrW'(record_push[0])] <= wr_record;
+    if (record_keep[1]) begin
+      record_q[record_tail_q + RecordPtrW'(record_keep[0])] <= wr_record;
     end
   end
 
-  // Send one record per cycle from a register
+  // Send one record per cycle from a register, and count a lost one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid_q <= 1'b0;
+      err_valid_q   <= 1'b0;
+      record_drop_q <= 1'b0;
     end else begin
-      err_valid_q <= record_pop;
+      err_valid_q   <= record_pop;
+      record_drop_q <= record_push[1] && !record_keep[1];
     end
   end
 
@@ -599,6 +608,7 @@ module lpc_media_dispatch
 
   assign disp_ras_err_valid = err_valid_q;
   assign disp_ras_err       = err_q;
+  assign disp_ras_drop      = record_drop_q;
 
   // Count queued ops for the load level
   always_ff @(posedge clk or negedge rst_n) begin

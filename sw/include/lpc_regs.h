@@ -42,6 +42,8 @@
 #define LPC_IRQ_SANITIZE_DONE     (1u << 1)
 #define LPC_IRQ_ERR_NONEMPTY      (1u << 2)
 #define LPC_IRQ_ERR_DROP          (1u << 3)
+#define LPC_IRQ_SCRUB_WRAP        (1u << 4)
+#define LPC_IRQ_CE_THRESHOLD      (1u << 5)
 
 /* Dispatch weights, one set for every home */
 #define LPC_WEIGHT(h)             (0x0100u + 4u * (unsigned)(h))
@@ -124,6 +126,27 @@
 #define LPC_ERR_BI_POISON         0x6u
 #define LPC_ERR_BAD_OPCODE        0x7u
 #define LPC_ERR_SCRUB_POISON      0x8u
+#define LPC_ERR_BI_UNEXPECTED     0x9u
+
+/* RAS window: patrol scrub (FEATURE_SCRUB builds) and corrected-error thresholds */
+#define LPC_SCRUB_CONTROL         0x0400u
+#define LPC_SCRUB_INTERVAL        0x0404u
+#define LPC_SCRUB_STATUS          0x0408u
+#define LPC_SCRUB_PROGRESS        0x040Cu
+#define LPC_SCRUB_PASSES          0x0410u
+#define LPC_CE_CLEAR              0x0420u
+#define LPC_CE_CROSSED            0x0424u
+#define LPC_CE_THRESHOLD(m)       (0x0440u + 4u * (unsigned)(m))
+#define LPC_CE_COUNT(m)           (0x0480u + 4u * (unsigned)(m))
+
+#define LPC_SCRUB_CONTROL_ENABLE  (1u << 0)
+#define LPC_SCRUB_CONTROL_RESTART (1u << 1)
+#define LPC_SCRUB_INTERVAL_MASK   0xFFFFFFu
+#define LPC_SCRUB_INTERVAL_RESET  0x1000u
+#define LPC_SCRUB_STATUS_BUSY     (1u << 0)
+#define LPC_CE_PORT(m)            (1u << (unsigned)(m))
+#define LPC_CE_THRESHOLD_MASK     0xFFFFu
+#define LPC_CE_COUNT_MASK         0xFFFFu
 
 /* Decoders */
 #define LPC_DEC(h, d)             (0x1000u + 0x200u * (unsigned)(h) + 0x40u * (unsigned)(d))

@@ -20,7 +20,8 @@ module tb_config
   localparam int unsigned TableDepth = NUM_MEDIA * MEDIA_EXTENTS;
   localparam int unsigned Lines = 1 << (EXTENT_SHIFT - LineOffsetW);
   localparam int unsigned NumProducers = 2 * NUM_HOSTS + 2 * NUM_MEDIA;
-  localparam longint WatchdogCycles = 400000;
+  localparam longint WatchdogCycles = 1000000;
+  localparam int unsigned ScrubLines = MEDIA_EXTENTS << (EXTENT_SHIFT - LineOffsetW);
 
   // Register addresses
   localparam logic [15:0] AddrId = 16'h0000;
@@ -110,6 +111,14 @@ module tb_config
   logic                                          apb_penable;
   logic                                          apb_pwrite;
   logic        [         15:0]                   apb_paddr;
+  logic                                          master_psel;
+  logic                                          master_penable;
+  logic                                          master_pwrite;
+  logic        [         15:0]                   master_paddr;
+  logic        [         31:0]                   master_pwdata;
+  logic        [          3:0]                   master_pstrb;
+  logic        [          2:0]                   master_pprot;
+  logic        [NUM_MEDIA-1:0]                   home_drop;
   logic        [         31:0]                   apb_pwdata;
   logic        [          3:0]                   apb_pstrb;
   logic        [          2:0]                   apb_pprot;
@@ -196,7 +205,7 @@ module tb_config
     .regs_home_qos        (regs_home_qos),
     .regs_home_level      (regs_home_level),
     .regs_host_reg        (regs_host_reg),
-    .home_ras_drop        ('0),
+    .home_ras_drop        (home_drop),
     .home_ras_err_valid   (home_ras_err_valid),
     .home_ras_err         (home_ras_err),
     .home_regs_corrected  (home_regs_corrected)
@@ -205,17 +214,44 @@ module tb_config
   lpc_apb_master u_apb (
     .clk    (clk),
     .rst_n  (rst_n),
-    .psel   (apb_psel),
-    .penable(apb_penable),
-    .pwrite (apb_pwrite),
-    .paddr  (apb_paddr),
-    .pwdata (apb_pwdata),
-    .pstrb  (apb_pstrb),
-    .pprot  (apb_pprot),
+    .psel   (master_psel),
+    .penable(master_penable),
+    .pwrite (master_pwrite),
+    .paddr  (master_paddr),
+    .pwdata (master_pwdata),
+    .pstrb  (master_pstrb),
+    .pprot  (master_pprot),
     .prdata (apb_prdata),
     .pready (apb_pready),
     .pslverr(apb_pslverr)
   );
+
+  // A test may drive the APB pins itself, for transfers that span a reset
+  bit manual_apb;
+  logic manual_psel;
+  logic manual_penable;
+  logic manual_pwrite;
+  logic [15:0] manual_paddr;
+  logic [31:0] manual_pwdata;
+  logic [3:0] manual_pstrb;
+
+  initial begin
+    manual_apb     = 1'b0;
+    manual_psel    = 1'b0;
+    manual_penable = 1'b0;
+    manual_pwrite  = 1'b0;
+    manual_paddr   = '0;
+    manual_pwdata  = '0;
+    manual_pstrb   = '0;
+  end
+
+  assign apb_psel    = manual_apb ? manual_psel : master_psel;
+  assign apb_penable = manual_apb ? manual_penable : master_penable;
+  assign apb_pwrite  = manual_apb ? manual_pwrite : master_pwrite;
+  assign apb_paddr   = manual_apb ? manual_paddr : master_paddr;
+  assign apb_pwdata  = manual_apb ? manual_pwdata : master_pwdata;
+  assign apb_pstrb   = manual_apb ? manual_pstrb : master_pstrb;
+  assign apb_pprot   = manual_apb ? 3'b000 : master_pprot;
 
   // Report a failed check
   function automatic void fail(string msg);
@@ -398,6 +434,7 @@ module tb_config
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home
     int unsigned pending_line[$];
     longint      pending_due [$];
+    bit          pending_scrub[$];
 
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -409,6 +446,7 @@ module tb_config
         home_cap_drain_extent[m] <= '0;
         pending_line.delete();
         pending_due.delete();
+        pending_scrub.delete();
       end else begin
         home_cap_cfg_ready[m] <= ($urandom_range(0, 99) < cfg_ready_pct);
         home_san_bg_ready[m]  <= ($urandom_range(0, 99) < bg_ready_pct);
@@ -417,24 +455,31 @@ module tb_config
           home_cfg(m, cap_home_cfg[m]);
         end
 
-        // Accept a zero write and complete it later, in order
+        // Accept a zero write or a scrub read and complete it later, in order
         if (san_home_bg_valid[m] && home_san_bg_ready[m]) begin
           longint due;
-          home_zero_issue(m, san_home_bg[m]);
+          if (san_home_bg[m].kind == BG_SCRUB_READ) begin
+            home_scrub_issue(m, san_home_bg[m]);
+          end else begin
+            home_zero_issue(m, san_home_bg[m]);
+          end
           due = cycle + longint'($urandom_range(2, 24));
           if (pending_due.size() != 0 && pending_due[$] > due) due = pending_due[$];
           pending_line.push_back(int'(san_home_bg[m].line));
           pending_due.push_back(due);
+          pending_scrub.push_back(san_home_bg[m].kind == BG_SCRUB_READ);
         end
 
         home_san_done_valid[m] <= 1'b0;
         if (pending_due.size() != 0 && pending_due[0] <= cycle) begin
           int unsigned line_word;
+          bit          scrub;
           line_word = pending_line.pop_front();
+          scrub     = pending_scrub.pop_front();
           void'(pending_due.pop_front());
-          home_zero_done(m, line_word);
+          if (!scrub) home_zero_done(m, line_word);
           home_san_done_valid[m] <= 1'b1;
-          home_san_done[m].kind  <= BG_ZERO_WRITE;
+          home_san_done[m].kind  <= scrub ? BG_SCRUB_READ : BG_ZERO_WRITE;
           home_san_done[m].line  <= LocalLineW'(line_word);
           home_san_done[m].error <= 1'b0;
         end
@@ -455,10 +500,14 @@ module tb_config
       end
     end
 
-    // No activity toward the homes without dynamic capacity
+    // No zero writes without dynamic capacity and no scrub reads without the scrub
     always @(posedge clk) begin
-      if (rst_n && !FEATURE_DC && (cap_home_cfg_valid[m] || san_home_bg_valid[m])) begin
+      if (rst_n && !FEATURE_DC && (cap_home_cfg_valid[m] ||
+                                   (san_home_bg_valid[m] && san_home_bg[m].kind == BG_ZERO_WRITE))) begin
         fail($sformatf("home %0d got an op in a build without dynamic capacity", m));
+      end
+      if (rst_n && !FEATURE_SCRUB && san_home_bg_valid[m] && san_home_bg[m].kind == BG_SCRUB_READ) begin
+        fail($sformatf("home %0d got a scrub read in a build without the scrub", m));
       end
     end
   end
@@ -603,6 +652,7 @@ module tb_config
     prod_valid = '0;
     prod_rec = '0;
     home_regs_corrected = '0;
+    home_drop = '0;
   end
 
   // Record that a producer would log, its address carries a serial number
@@ -992,6 +1042,8 @@ module tb_config
   // ---------------------------------------------------------------------------
   // Tests
 
+  `include "tb_config_ras.svh"
+
   task automatic test_reset_values();
     logic [31:0] data;
     $display("test reset_values: identity, build, reset values and access types");
@@ -1023,7 +1075,7 @@ module tb_config
     read_expect(AddrScratch, 32'hA522_5A44, "SCRATCH after no strobes");
     read_expect(AddrIrqEnable, 32'h0, "IRQ_ENABLE reset");
     apb_write(AddrIrqEnable, 32'hFFFF_FFFF);
-    read_expect(AddrIrqEnable, 32'hF, "IRQ_ENABLE");
+    read_expect(AddrIrqEnable, 32'h3F, "IRQ_ENABLE");
     apb_write(AddrIrqEnable, 32'h0);
     /*verilator unroll_disable*/
     for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -1063,7 +1115,8 @@ module tb_config
       unmapped.push_back(16'h00FC);
       unmapped.push_back(16'h0220);
       unmapped.push_back(16'h0318);
-      unmapped.push_back(16'h0400);
+      unmapped.push_back(16'h0418);
+      unmapped.push_back(16'h04FC);
       unmapped.push_back(16'h0FFC);
       unmapped.push_back(16'h2000);
       unmapped.push_back(16'hFFFC);
@@ -1763,6 +1816,11 @@ module tb_config
     test_error_records();
     test_random_mailbox(150);
     test_reset_stale_data();
+    test_drop_counting();
+    test_thresholds();
+    test_scrub();
+    test_irq_sources();
+    test_apb_reset();
 
     $display("tb_config: %0d cycles, %0d configuration ops, %0d zero writes, %0d decoder commands",
              cycle, cfg_ops, zero_writes, dec_commands);

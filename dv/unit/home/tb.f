@@ -20,6 +20,7 @@ dv/checkers/lpc_firewall_chk.sv
 dv/checkers/lpc_home_chk.sv
 dv/checkers/lpc_home_bind.sv
 dv/checkers/lpc_media_dispatch_chk.sv
+dv/checkers/lpc_media_record_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv
 dv/checkers/lpc_media_bind.sv

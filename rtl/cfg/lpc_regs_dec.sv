@@ -1,0 +1,388 @@
+// Decoder registers and command sequencer
+
+module lpc_regs_dec
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned NUM_HOSTS    = 4,
+  parameter  int unsigned NUM_DECODERS = 8,
+  parameter  int unsigned EXTENT_SHIFT = 28,
+  parameter  bit          FEATURE_DC   = 1'b1,
+  localparam int unsigned CheckExtW    = MaxLocalAddrW - MinExtentShift,
+  localparam int unsigned CheckSizeW   = HpaW - MinExtentShift
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // Register bus, decoder window
+  input  reg_req_t regs_rdec_req,
+  output reg_rsp_t rdec_regs_rsp,
+
+  // Decoder programming
+  output logic        [NUM_HOSTS-1:0] regs_dec_cfg_valid,
+  output dec_cfg_t    [NUM_HOSTS-1:0] regs_dec_cfg,
+  input  logic        [NUM_HOSTS-1:0] dec_regs_cfg_done,
+  input  dec_status_e [NUM_HOSTS-1:0] dec_regs_cfg_status,
+
+  // Shared-extent check before an uncommit
+  output logic                              regs_cap_check_valid,
+  output logic [   MaxWays-1:0][MediaW-1:0] regs_cap_check_targets,
+  output logic [           4:0]             regs_cap_check_ways,
+  output logic [ CheckExtW-1:0]             regs_cap_check_dpa_extent,
+  output logic [CheckSizeW-1:0]             regs_cap_check_size,
+  input  logic                              cap_regs_check_accept,
+  input  logic                              cap_regs_check_done,
+  input  logic                              cap_regs_check_busy,
+  output logic                              regs_cap_check_release
+);
+
+  localparam int unsigned HostArbW = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
+
+  // Decoder word offsets
+  localparam logic [3:0] DecHpaBaseLo = 4'h0;
+  localparam logic [3:0] DecHpaBaseHi = 4'h1;
+  localparam logic [3:0] DecHpaSizeLo = 4'h2;
+  localparam logic [3:0] DecHpaSizeHi = 4'h3;
+  localparam logic [3:0] DecDpaBaseLo = 4'h4;
+  localparam logic [3:0] DecDpaBaseHi = 4'h5;
+  localparam logic [3:0] DecWays = 4'h6;
+  localparam logic [3:0] DecGran = 4'h7;
+  localparam logic [3:0] DecTargetsLo = 4'h8;
+  localparam logic [3:0] DecTargetsHi = 4'h9;
+  localparam logic [3:0] DecControl = 4'hA;
+  localparam logic [3:0] DecStatus = 4'hB;
+
+  typedef struct packed {
+    logic [HpaW-1:0]                hpa_base;
+    logic [HpaW-1:0]                hpa_size;
+    logic [MaxLocalAddrW-1:0]       dpa_base;
+    logic [3:0]                     ways;
+    logic [2:0]                     gran;
+    logic [MaxWays-1:0][MediaW-1:0] targets;
+  } dec_fields_t;
+
+  typedef struct packed {
+    logic        committed;
+    logic        locked;
+    logic        busy;
+    dec_status_e status;
+  } dec_state_t;
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE,
+    SEQ_CHECK,
+    SEQ_CHECK_WAIT,
+    SEQ_SEND,
+    SEQ_WAIT
+  } seq_state_e;
+
+  // Decoder word of one decoder
+  function automatic logic [31:0] dec_word(dec_fields_t fields, dec_state_t st, logic [3:0] word);
+    logic [63:0] targets;
+    targets = fields.targets;
+    case (word)
+      DecHpaBaseLo: return fields.hpa_base[31:0];
+      DecHpaBaseHi: return 32'(fields.hpa_base[HpaW-1:32]);
+      DecHpaSizeLo: return fields.hpa_size[31:0];
+      DecHpaSizeHi: return 32'(fields.hpa_size[HpaW-1:32]);
+      DecDpaBaseLo: return fields.dpa_base[31:0];
+      DecDpaBaseHi: return 32'(fields.dpa_base[MaxLocalAddrW-1:32]);
+      DecWays:      return 32'(fields.ways);
+      DecGran:      return 32'(fields.gran);
+      DecTargetsLo: return targets[31:0];
+      DecTargetsHi: return targets[63:32];
+      DecControl:   return {30'd0, st.locked, st.committed};
+      DecStatus:    return {20'd0, st.status, 5'd0, st.busy, st.locked, st.committed};
+      default:      return '0;
+    endcase
+  endfunction
+
+  // Merge the written byte lanes into a register value
+  function automatic logic [31:0] lane_merge(logic [31:0] old_value, logic [31:0] new_value,
+                                             logic [3:0] strb);
+    logic [31:0] merged;
+    for (int unsigned b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  logic        [              2:0]              host_sel;
+  logic        [              2:0]              decoder_sel;
+  logic        [              3:0]              word_sel;
+  logic                                         mapped;
+  logic        [             31:0]              read_word;
+  logic                                         control_write;
+  logic                                         control_reject;
+  logic                                         field_fire;
+
+  dec_fields_t                                  fields_q          [NUM_HOSTS][NUM_DECODERS];
+  dec_state_t                                   dstate_q          [NUM_HOSTS][NUM_DECODERS];
+
+  seq_state_e  [    NUM_HOSTS-1:0]              seq_state_q;
+  logic        [    NUM_HOSTS-1:0][        2:0] seq_decoder_q;
+  logic        [    NUM_HOSTS-1:0]              seq_uncommit_q;
+  logic        [    NUM_HOSTS-1:0]              seq_lock_q;
+  dec_fields_t [    NUM_HOSTS-1:0]              seq_fields;
+  logic        [    NUM_HOSTS-1:0]              host_busy;
+
+  logic        [    NUM_HOSTS-1:0]              check_req;
+  logic        [    NUM_HOSTS-1:0]              check_grant;
+  logic                                         check_grant_valid;
+  logic        [     HostArbW-1:0]              check_grant_index;
+  logic        [     HostArbW-1:0]              check_owner_q;
+  logic                                         check_hold_q;
+  logic        [      MaxWays-1:0][ MediaW-1:0] check_targets;
+  logic        [              3:0]              check_ways;
+  logic        [MaxLocalAddrW-1:0]              check_dpa_base;
+  logic        [         HpaW-1:0]              check_hpa_size;
+  logic                                         unused_req;
+
+  // Decode the access
+  assign host_sel    = regs_rdec_req.addr[11:9];
+  assign decoder_sel = regs_rdec_req.addr[8:6];
+  assign word_sel    = regs_rdec_req.addr[5:2];
+  assign mapped      = (regs_rdec_req.addr[15:12] == 4'h1) && (32'(host_sel) < NUM_HOSTS) &&
+                       (32'(decoder_sel) < NUM_DECODERS) && (word_sel <= DecStatus);
+  assign unused_req  = ^{regs_rdec_req.read, regs_rdec_req.addr[1:0]};
+
+  always_comb begin
+    host_busy = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      host_busy[h] = (seq_state_q[h] != SEQ_IDLE);
+    end
+  end
+
+  // Read the addressed word
+  always_comb begin
+    read_word = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      for (int unsigned d = 0; d < NUM_DECODERS; d++) begin
+        if (host_sel == 3'(h) && decoder_sel == 3'(d)) begin
+          read_word = dec_word(fields_q[h][d], dstate_q[h][d], word_sel);
+        end
+      end
+    end
+  end
+
+  // A CONTROL write while the host runs a command completes with an error
+  assign control_write  = regs_rdec_req.write && mapped && (word_sel == DecControl);
+  assign control_reject = control_write && host_busy[HostArbW'(host_sel)];
+  assign field_fire     = regs_rdec_req.write && mapped;
+
+  assign rdec_regs_rsp.hit   = mapped;
+  assign rdec_regs_rsp.error = control_reject;
+  assign rdec_regs_rsp.rdata = mapped ? read_word : '0;
+
+  // Decoder fields and state
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    logic control_fire;
+    logic commit_bit;
+    logic lock_bit;
+    logic target_committed;
+    logic target_locked;
+
+    assign control_fire = control_write && !control_reject && host_sel == 3'(h) &&
+                          regs_rdec_req.strb[0];
+    assign commit_bit   = regs_rdec_req.wdata[0];
+    assign lock_bit     = regs_rdec_req.wdata[1];
+
+    always_comb begin
+      target_committed = 1'b0;
+      target_locked    = 1'b0;
+      for (int unsigned d = 0; d < NUM_DECODERS; d++) begin
+        if (decoder_sel == 3'(d)) begin
+          target_committed = dstate_q[h][d].committed;
+          target_locked    = dstate_q[h][d].locked;
+        end
+      end
+    end
+
+    for (genvar d = 0; d < NUM_DECODERS; d++) begin : g_decoder
+      logic        field_write;
+      logic [31:0] old_word;
+      logic [31:0] new_word;
+
+      assign field_write = field_fire && host_sel == 3'(h) && decoder_sel == 3'(d) &&
+                           !dstate_q[h][d].committed && !dstate_q[h][d].busy;
+      assign old_word    = dec_word(fields_q[h][d], dstate_q[h][d], word_sel);
+      assign new_word    = lane_merge(old_word, regs_rdec_req.wdata, regs_rdec_req.strb);
+
+      // Write fields while uncommitted and idle
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fields_q[h][d] <= '0;
+        end else if (field_write) begin
+          case (word_sel)
+            DecHpaBaseLo: fields_q[h][d].hpa_base[31:0] <= new_word;
+            DecHpaBaseHi: fields_q[h][d].hpa_base[HpaW-1:32] <= new_word[HpaW-33:0];
+            DecHpaSizeLo: fields_q[h][d].hpa_size[31:0] <= new_word;
+            DecHpaSizeHi: fields_q[h][d].hpa_size[HpaW-1:32] <= new_word[HpaW-33:0];
+            DecDpaBaseLo: fields_q[h][d].dpa_base[31:0] <= new_word;
+            DecDpaBaseHi: begin
+              fields_q[h][d].dpa_base[MaxLocalAddrW-1:32] <= new_word[MaxLocalAddrW-33:0];
+            end
+            DecWays:      fields_q[h][d].ways <= new_word[3:0];
+            DecGran:      fields_q[h][d].gran <= new_word[2:0];
+            DecTargetsLo: fields_q[h][d].targets[7:0] <= new_word;
+            DecTargetsHi: fields_q[h][d].targets[15:8] <= new_word;
+            default: begin
+            end
+          endcase
+        end
+      end
+
+      // Track commit, lock, busy and the last status
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dstate_q[h][d] <= '{committed: 1'b0, locked: 1'b0, busy: 1'b0, status: DEC_ST_OK};
+        end else if (control_fire && decoder_sel == 3'(d)) begin
+          if (!dstate_q[h][d].committed && commit_bit) begin
+            dstate_q[h][d].busy <= 1'b1;
+          end else if (dstate_q[h][d].locked && !commit_bit) begin
+            dstate_q[h][d].status <= DEC_ST_LOCKED;
+          end else if (dstate_q[h][d].committed && commit_bit && lock_bit) begin
+            dstate_q[h][d].locked <= 1'b1;
+            dstate_q[h][d].status <= DEC_ST_OK;
+          end else if (dstate_q[h][d].committed && !commit_bit) begin
+            dstate_q[h][d].busy <= 1'b1;
+          end
+        end else if (seq_decoder_q[h] == 3'(d) && dstate_q[h][d].busy) begin
+          if (seq_state_q[h] == SEQ_CHECK_WAIT && cap_regs_check_done &&
+              check_owner_q == HostArbW'(h) && cap_regs_check_busy) begin
+            dstate_q[h][d].busy   <= 1'b0;
+            dstate_q[h][d].status <= DEC_ST_SHARED_BUSY;
+          end else if (seq_state_q[h] == SEQ_WAIT && dec_regs_cfg_done[h]) begin
+            dstate_q[h][d].busy   <= 1'b0;
+            dstate_q[h][d].status <= dec_regs_cfg_status[h];
+            if (dec_regs_cfg_status[h] == DEC_ST_OK) begin
+              dstate_q[h][d].committed <= !seq_uncommit_q[h];
+              dstate_q[h][d].locked    <= !seq_uncommit_q[h] && seq_lock_q[h];
+            end
+          end
+        end
+      end
+    end
+
+    // Sequence one decoder command of this host
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        seq_state_q[h]    <= SEQ_IDLE;
+        seq_decoder_q[h]  <= '0;
+        seq_uncommit_q[h] <= 1'b0;
+        seq_lock_q[h]     <= 1'b0;
+      end else begin
+        case (seq_state_q[h])
+          SEQ_IDLE: begin
+            if (control_fire) begin
+              seq_decoder_q[h]  <= decoder_sel;
+              seq_lock_q[h]     <= lock_bit;
+              seq_uncommit_q[h] <= !commit_bit;
+              if (!target_committed && commit_bit) begin
+                seq_state_q[h] <= SEQ_SEND;
+              end else if (target_committed && !target_locked && !commit_bit) begin
+                seq_state_q[h] <= FEATURE_DC ? SEQ_CHECK : SEQ_SEND;
+              end
+            end
+          end
+          SEQ_CHECK: begin
+            if (cap_regs_check_accept && check_grant[h]) begin
+              seq_state_q[h] <= SEQ_CHECK_WAIT;
+            end
+          end
+          SEQ_CHECK_WAIT: begin
+            if (cap_regs_check_done && check_owner_q == HostArbW'(h)) begin
+              seq_state_q[h] <= cap_regs_check_busy ? SEQ_IDLE : SEQ_SEND;
+            end
+          end
+          SEQ_SEND: begin
+            seq_state_q[h] <= SEQ_WAIT;
+          end
+          SEQ_WAIT: begin
+            if (dec_regs_cfg_done[h]) begin
+              seq_state_q[h] <= SEQ_IDLE;
+            end
+          end
+          default: begin
+            seq_state_q[h] <= SEQ_IDLE;
+          end
+        endcase
+      end
+    end
+
+    // Fields of the decoder being programmed
+    always_comb begin
+      seq_fields[h] = '0;
+      for (int unsigned d = 0; d < NUM_DECODERS; d++) begin
+        if (seq_decoder_q[h] == 3'(d)) begin
+          seq_fields[h] = fields_q[h][d];
+        end
+      end
+    end
+
+    assign regs_dec_cfg_valid[h]    = (seq_state_q[h] == SEQ_SEND);
+    assign regs_dec_cfg[h].op       = seq_uncommit_q[h] ? DEC_OP_UNCOMMIT : DEC_OP_COMMIT;
+    assign regs_dec_cfg[h].index    = seq_decoder_q[h];
+    assign regs_dec_cfg[h].hpa_base = seq_fields[h].hpa_base;
+    assign regs_dec_cfg[h].hpa_size = seq_fields[h].hpa_size;
+    assign regs_dec_cfg[h].dpa_base = seq_fields[h].dpa_base;
+    assign regs_dec_cfg[h].ways     = ways_e'(seq_fields[h].ways);
+    assign regs_dec_cfg[h].gran     = gran_e'(seq_fields[h].gran);
+    assign regs_dec_cfg[h].targets  = seq_fields[h].targets;
+
+    assign check_req[h]             = (seq_state_q[h] == SEQ_CHECK);
+  end
+
+  // Shared-extent check, one host at a time
+  lpc_rr_arb #(
+    .N(NUM_HOSTS)
+  ) u_check_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (check_req),
+    .advance    (cap_regs_check_accept),
+    .grant      (check_grant),
+    .grant_valid(check_grant_valid),
+    .grant_index(check_grant_index)
+  );
+
+  always_comb begin
+    check_targets  = '0;
+    check_ways     = '0;
+    check_dpa_base = '0;
+    check_hpa_size = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (check_grant[h]) begin
+        check_targets  = seq_fields[h].targets;
+        check_ways     = seq_fields[h].ways;
+        check_dpa_base = seq_fields[h].dpa_base;
+        check_hpa_size = seq_fields[h].hpa_size;
+      end
+    end
+  end
+
+  assign regs_cap_check_valid      = check_grant_valid;
+  assign regs_cap_check_targets    = check_targets;
+  assign regs_cap_check_ways       = 5'(ways_count(ways_e'(check_ways)));
+  assign regs_cap_check_dpa_extent = CheckExtW'(check_dpa_base >> EXTENT_SHIFT);
+  assign regs_cap_check_size       = CheckSizeW'(check_hpa_size >> EXTENT_SHIFT);
+
+  // Hold the capacity engine until the uncommit has landed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_owner_q <= '0;
+      check_hold_q  <= 1'b0;
+    end else begin
+      if (cap_regs_check_accept) begin
+        check_owner_q <= check_grant_index;
+      end
+      if (cap_regs_check_done && !cap_regs_check_busy) begin
+        check_hold_q <= 1'b1;
+      end else if (regs_cap_check_release) begin
+        check_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  assign regs_cap_check_release = check_hold_q && dec_regs_cfg_done[check_owner_q];
+
+endmodule

@@ -763,7 +763,10 @@ the write buffer, and it sends no response to any host. Its data is dropped. A
 scrub read that returns poison (``ruser[0]``, SLVERR or DECERR) logs one
 ``ERR_SCRUB_POISON`` record with source ``SRC_SCRUB``, host 0, tag 0, the media
 port and the port-local byte address of the line. The scrub does not write
-the line, so its poison stays in media until a full-line write.
+the line, so its poison stays in media until a full-line write. A scrub read
+of a line of a shared extent reads the media copy, sends no BIREQ and leaves
+the snoop filter as it was, so a line that a host holds modified is checked as
+media holds it.
 
 Corrected-error thresholds
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

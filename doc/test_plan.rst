@@ -228,8 +228,39 @@ tracker       hazard chains and release points against a reference order of
 media         media dispatch and data buffers: AXI ID allocation, reordered
               responses, reads in flight, forwarding
 config        registers, mailbox, capacity, sanitize and RAS with home
-              models
+              models, see below
+ras           media-side error-record queue of one home: R and B errors in
+              the same cycles until it overflows, records and drops against a
+              model of the four-record queue of the specification
 ============= =================================================================
+
+The configuration testbench (``tb_config``) also runs these RAS cases, on its
+default, minimal and wide builds. Expected values come from the register
+specification, not from the design.
+
+================= ============================================================
+Case              What it checks
+================= ============================================================
+drop_counting     media-side losses of every home in one cycle each add one
+                  to ``ERR_DROPS``, and with every producer logging in four
+                  cycles while every home loses records, the records read back
+                  plus the growth of ``ERR_DROPS`` equal the records logged
+thresholds        per port: no record below the threshold, one
+                  ``ERR_CORRECTED`` record, ``CE_CROSSED`` and
+                  ``CE_THRESHOLD`` at it, none past it, clears, threshold 0,
+                  a clear meeting a corrected read, saturation at 0xFFFF
+scrub             reset values, reads exactly ``SCRUB_INTERVAL`` cycles apart
+                  at every home with ready homes, the minimum of 2, stop and
+                  resume at ``SCRUB_PROGRESS``, one full pass from a restart
+                  under random backpressure with every line read once and
+                  ``SCRUB_WRAP`` set, scrub reads and zero writes in turn
+irq_sources       each ``IRQ_STATUS`` source alone: set, masked, enabled,
+                  cleared by its own bit only and only with its strobe
+apb_reset         an access phase held over a reset (``apb_pready`` low in
+                  reset, high in the first cycle after), a setup phase in the
+                  first cycle after reset, a write cut by reset at the
+                  requester leaves the reset value
+================= ============================================================
 
 Cover points
 ------------

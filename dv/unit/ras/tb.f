@@ -1,0 +1,8 @@
+rtl/lpc_pkg.sv
+rtl/common/lpc_fifo.sv
+rtl/common/lpc_rr_arb.sv
+rtl/home/lpc_linked_fifos.sv
+rtl/home/lpc_media_queues.sv
+rtl/home/lpc_media_dispatch.sv
+dv/checkers/lpc_media_record_chk.sv
+dv/unit/ras/tb_ras.sv

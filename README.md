@@ -101,4 +101,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench itself is not linted with `-Wall`.
 14. The poisoned dirty BIRSP path (`wuser` on the media write, poison on every read served from that data, an `ERR_BI_POISON` record) is specified in doc/interface.rst, section Poison, but needs the snoop filter and is not built.
 15. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
-16. The unit tests drive the media-side record losses of `lpc_config` directly. The loss of a B record in the media-side queue itself, with R and B errors in the same cycles, is checked only by the assertions of `lpc_media_record_chk` in the top-level runs, and no top-level test drives that overflow yet.
+16. No top-level test yet drives R and B errors in the same cycles until the media-side record queue overflows. The queue's loss counting is tested in the `ras` unit testbench against the specification's queue rule and checked by the `lpc_media_record_chk` assertions in every run that includes a home.

@@ -319,8 +319,9 @@ Reset
 ``rst_n`` takes effect at once when it falls. Internally it is released two
 clock edges after it rises. Reset discards every transaction in the device
 without a response, clears every credit count, uncommits and unlocks every
-decoder, clears the error FIFO and the interrupt status, and starts the extent
-table walk. The host must treat a reset as the loss of every outstanding
+decoder, clears the error FIFO, the interrupt status, the corrected-error
+counts and thresholds, stops the patrol scrub and returns its progress to line
+0, and starts the extent table walk. The host must treat a reset as the loss of every outstanding
 request and reset its own credit counts. The media ports must be reset with
 the device, because the device forgets every outstanding AXI transfer.
 

@@ -35,13 +35,20 @@ module lpc_media_record_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     pushed_q == longint'(record_level_q) + sent_q + longint'(disp_ras_err_valid) + dropped_q +
                 longint'(disp_ras_drop))
-  else $error("%m: %0d records in, %0d queued, %0d sent, %0d dropped", pushed_q, record_level_q,
-              sent_q, dropped_q);
+  else
+    $error(
+        "%m: %0d records in, %0d queued, %0d sent, %0d dropped",
+        pushed_q,
+        record_level_q,
+        sent_q,
+        dropped_q
+    );
 
   // A record is dropped only when the queue was full and two arrived
   a_drop_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    disp_ras_drop |-> $past(record_level_q == 3'(DEPTH) && record_push == 2'b11))
+  assert property (@(posedge clk) disable iff (!rst_n) disp_ras_drop |-> $past(
+      record_level_q == 3'(DEPTH) && record_push == 2'b11
+  ))
   else $error("%m: record dropped with room in the queue");
 
 endmodule

@@ -33,15 +33,18 @@ module lpc_ras_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       produced_q <= 0;
-      dropped_q  <= 0;
-      written_q  <= 0;
+      dropped_q <= 0;
+      written_q <= 0;
       home_dropped_q <= 0;
     end else begin
       home_dropped_q <= home_dropped_q + longint'($countones(home_ras_drop));
       produced_q <= produced_q + longint'($countones(prod_ras_err_valid));
-      dropped_q  <= dropped_q + longint'($countones(slot_drop)) + longint'(drain_drop) +
-                    longint'($countones(home_ras_drop));
-      written_q  <= written_q + longint'(drain_write);
+      dropped_q <= dropped_q + longint'($countones(
+          slot_drop
+      )) + longint'(drain_drop) + longint'($countones(
+          home_ras_drop
+      ));
+      written_q <= written_q + longint'(drain_write);
     end
   end
 

@@ -5,25 +5,25 @@ module lpc_regs_chk
 #(
   parameter int unsigned IRQ_W = 6
 ) (
-  input logic             clk,
-  input logic             rst_n,
-  input logic             apb_psel,
-  input logic             apb_penable,
-  input logic             apb_pwrite,
-  input logic [     31:0] apb_prdata,
-  input logic             apb_pready,
-  input logic             apb_pslverr,
-  input logic             irq,
-  input logic [IRQ_W-1:0] irq_status_q,
-  input logic [IRQ_W-1:0] irq_enable_q,
-  input logic [IRQ_W-1:0] irq_set,
-  input logic             regs_mb_doorbell,
-  input logic             mb_regs_busy,
-  input logic             cap_regs_ready,
-  input reg_req_t         regs_rdec_req,
-  input reg_req_t         regs_qos_req,
-  input reg_req_t         regs_rras_req,
-  input reg_req_t         regs_sf_req
+  input logic                 clk,
+  input logic                 rst_n,
+  input logic                 apb_psel,
+  input logic                 apb_penable,
+  input logic                 apb_pwrite,
+  input logic     [     31:0] apb_prdata,
+  input logic                 apb_pready,
+  input logic                 apb_pslverr,
+  input logic                 irq,
+  input logic     [IRQ_W-1:0] irq_status_q,
+  input logic     [IRQ_W-1:0] irq_enable_q,
+  input logic     [IRQ_W-1:0] irq_set,
+  input logic                 regs_mb_doorbell,
+  input logic                 mb_regs_busy,
+  input logic                 cap_regs_ready,
+  input reg_req_t             regs_rdec_req,
+  input reg_req_t             regs_qos_req,
+  input reg_req_t             regs_rras_req,
+  input reg_req_t             regs_sf_req
 );
 
   logic [3:0] bus_active;
@@ -55,8 +55,7 @@ module lpc_regs_chk
   else $error("%m: more than one register window selected");
 
   a_bus_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bus_active != '0 |-> apb_psel && apb_penable)
+  assert property (@(posedge clk) disable iff (!rst_n) bus_active != '0 |-> apb_psel && apb_penable)
   else $error("%m: register bus active outside an access phase");
 
   a_bus_read_write :

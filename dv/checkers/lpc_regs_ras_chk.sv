@@ -20,32 +20,43 @@ module lpc_regs_ras_chk
 
   // The event and the records follow the crossings one cycle later
   a_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ##1 rras_regs_ce_event == ($past(crossing) != '0) && rras_ras_err_valid == $past(crossing))
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 rras_regs_ce_event == ($past(
+      crossing
+  ) != '0) && rras_ras_err_valid == $past(
+      crossing
+  ))
   else $error("%m: threshold event or record does not follow its crossing");
 
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_port
     // Count up by the corrected reads, saturating, unless cleared
     a_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !clear[m] |=> count_q[m] == (($past(count_q[m]) == '1) ? '1 :
-                                   $past(count_q[m]) + CORRECTED_W'($past(home_regs_corrected[m]))))
+    assert property (@(posedge clk) disable iff (!rst_n) !clear[m] |=> count_q[m] == (($past(
+        count_q[m]
+    ) == '1) ? '1 : $past(
+        count_q[m]
+    ) + CORRECTED_W'($past(
+        home_regs_corrected[m]
+    ))))
     else $error("%m: port %0d count %0d after %0d", m, count_q[m], $past(count_q[m]));
 
     a_clear :
     assert property (@(posedge clk) disable iff (!rst_n)
-      clear[m] |=> count_q[m] == CORRECTED_W'($past(home_regs_corrected[m])))
+      clear[m] |=> count_q[m] == CORRECTED_W'($past(
+        home_regs_corrected[m]
+    )))
     else $error("%m: port %0d count %0d after a clear", m, count_q[m]);
 
     // A crossing happens once per clear, when the count meets a nonzero threshold
     a_cross_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      crossed_q[m] && !clear[m] |-> !crossing[m])
+    assert property (@(posedge clk) disable iff (!rst_n) crossed_q[m] && !clear[m] |-> !crossing[m])
     else $error("%m: port %0d crossed its threshold twice", m);
 
     a_cross_value :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      crossing[m] |=> count_q[m] == $past(threshold_q[m]) && $past(threshold_q[m]) != '0)
+    assert property (@(posedge clk) disable iff (!rst_n) crossing[m] |=> count_q[m] == $past(
+        threshold_q[m]
+    ) && $past(
+        threshold_q[m]
+    ) != '0)
     else $error("%m: port %0d crossing at count %0d", m, count_q[m]);
 
   end

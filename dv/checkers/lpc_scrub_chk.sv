@@ -69,7 +69,9 @@ module lpc_scrub_chk
     a_bg_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       scrub_home_bg_valid[m] && !home_scrub_bg_ready[m] |=>
-      scrub_home_bg_valid[m] && $stable(scrub_home_bg[m]))
+      scrub_home_bg_valid[m] && $stable(
+        scrub_home_bg[m]
+    ))
     else $error("%m: background op of home %0d changed while waiting", m);
 
     // Zero writes are taken only when the home takes one and the scrub is not chosen

@@ -45,23 +45,23 @@ module lpc_config
   input  err_rec_t    [NUM_HOSTS-1:0] dec_ras_err,
 
   // Homes
-  output logic     [NUM_MEDIA-1:0]                   cap_home_cfg_valid,
-  output cfg_op_t  [NUM_MEDIA-1:0]                   cap_home_cfg,
-  input  logic     [NUM_MEDIA-1:0]                   home_cap_cfg_ready,
-  input  logic     [NUM_MEDIA-1:0]                   home_cap_drain_valid,
-  input  logic     [NUM_MEDIA-1:0][ExtentIndexW-1:0] home_cap_drain_extent,
-  output logic     [NUM_MEDIA-1:0]                   san_home_bg_valid,
-  output bg_op_t   [NUM_MEDIA-1:0]                   san_home_bg,
-  input  logic     [NUM_MEDIA-1:0]                   home_san_bg_ready,
-  input  logic     [NUM_MEDIA-1:0]                   home_san_done_valid,
-  input  bg_done_t [NUM_MEDIA-1:0]                   home_san_done,
-  output qos_host_cfg_t  [NUM_HOSTS-1:0]             regs_home_qos,
-  output qos_level_cfg_t                             regs_home_level,
-  output qos_reg_cfg_t   [NUM_HOSTS-1:0]             regs_host_reg,
-  input  logic     [NUM_MEDIA-1:0]                   home_ras_drop,
-  input  logic     [NUM_MEDIA-1:0][             1:0] home_ras_err_valid,
-  input  err_rec_t [NUM_MEDIA-1:0][             1:0] home_ras_err,
-  input  logic     [NUM_MEDIA-1:0]                   home_regs_corrected
+  output logic           [NUM_MEDIA-1:0]                   cap_home_cfg_valid,
+  output cfg_op_t        [NUM_MEDIA-1:0]                   cap_home_cfg,
+  input  logic           [NUM_MEDIA-1:0]                   home_cap_cfg_ready,
+  input  logic           [NUM_MEDIA-1:0]                   home_cap_drain_valid,
+  input  logic           [NUM_MEDIA-1:0][ExtentIndexW-1:0] home_cap_drain_extent,
+  output logic           [NUM_MEDIA-1:0]                   san_home_bg_valid,
+  output bg_op_t         [NUM_MEDIA-1:0]                   san_home_bg,
+  input  logic           [NUM_MEDIA-1:0]                   home_san_bg_ready,
+  input  logic           [NUM_MEDIA-1:0]                   home_san_done_valid,
+  input  bg_done_t       [NUM_MEDIA-1:0]                   home_san_done,
+  output qos_host_cfg_t  [NUM_HOSTS-1:0]                   regs_home_qos,
+  output qos_level_cfg_t                                   regs_home_level,
+  output qos_reg_cfg_t   [NUM_HOSTS-1:0]                   regs_host_reg,
+  input  logic           [NUM_MEDIA-1:0]                   home_ras_drop,
+  input  logic           [NUM_MEDIA-1:0][             1:0] home_ras_err_valid,
+  input  err_rec_t       [NUM_MEDIA-1:0][             1:0] home_ras_err,
+  input  logic           [NUM_MEDIA-1:0]                   home_regs_corrected
 );
 
   localparam int unsigned NumProducers = 2 * NUM_HOSTS + 3 * NUM_MEDIA;
@@ -71,76 +71,76 @@ module lpc_config
   localparam int unsigned CorrectedW = 16;
   localparam int unsigned IntervalW = 24;
 
-  logic                                          regs_mb_doorbell;
-  logic          [              7:0]             regs_mb_command;
-  logic          [              3:0][      31:0] regs_mb_args;
-  logic                                          mb_regs_busy;
-  logic                                          mb_regs_done;
-  mb_rc_e                                        mb_regs_rc;
-  extent_state_e                                 mb_regs_state;
-  logic          [     MaxHosts-1:0]             mb_regs_hosts;
-  logic                                          mb_regs_shared;
+  logic                                              regs_mb_doorbell;
+  logic          [              7:0]                 regs_mb_command;
+  logic          [              3:0][          31:0] regs_mb_args;
+  logic                                              mb_regs_busy;
+  logic                                              mb_regs_done;
+  mb_rc_e                                            mb_regs_rc;
+  extent_state_e                                     mb_regs_state;
+  logic          [     MaxHosts-1:0]                 mb_regs_hosts;
+  logic                                              mb_regs_shared;
 
-  logic                                          mb_cap_valid;
-  mb_command_e                                   mb_cap_command;
-  logic          [GlobalExtentW-1:0]             mb_cap_first;
-  logic          [GlobalExtentW-1:0]             mb_cap_last;
-  logic          [     MaxHosts-1:0]             mb_cap_hosts;
-  logic                                          mb_cap_shared;
-  logic                                          cap_mb_accept;
-  logic                                          cap_mb_done;
-  mb_rc_e                                        cap_mb_rc;
-  extent_state_e                                 cap_mb_state;
-  logic          [     MaxHosts-1:0]             cap_mb_hosts;
-  logic                                          cap_mb_shared;
+  logic                                              mb_cap_valid;
+  mb_command_e                                       mb_cap_command;
+  logic          [GlobalExtentW-1:0]                 mb_cap_first;
+  logic          [GlobalExtentW-1:0]                 mb_cap_last;
+  logic          [     MaxHosts-1:0]                 mb_cap_hosts;
+  logic                                              mb_cap_shared;
+  logic                                              cap_mb_accept;
+  logic                                              cap_mb_done;
+  mb_rc_e                                            cap_mb_rc;
+  extent_state_e                                     cap_mb_state;
+  logic          [     MaxHosts-1:0]                 cap_mb_hosts;
+  logic                                              cap_mb_shared;
 
-  logic                                          cap_regs_ready;
-  logic                                          san_regs_busy;
-  logic                                          cap_regs_san_done;
-  logic                                          regs_cap_check_valid;
-  logic          [      MaxWays-1:0][MediaW-1:0] regs_cap_check_targets;
-  logic          [              4:0]             regs_cap_check_ways;
-  logic          [    CheckExtW-1:0]             regs_cap_check_dpa_extent;
-  logic          [   CheckSizeW-1:0]             regs_cap_check_size;
-  logic                                          cap_regs_check_accept;
-  logic                                          cap_regs_check_done;
-  logic                                          cap_regs_check_busy;
-  logic                                          regs_cap_check_release;
+  logic                                              cap_regs_ready;
+  logic                                              san_regs_busy;
+  logic                                              cap_regs_san_done;
+  logic                                              regs_cap_check_valid;
+  logic          [      MaxWays-1:0][    MediaW-1:0] regs_cap_check_targets;
+  logic          [              4:0]                 regs_cap_check_ways;
+  logic          [    CheckExtW-1:0]                 regs_cap_check_dpa_extent;
+  logic          [   CheckSizeW-1:0]                 regs_cap_check_size;
+  logic                                              cap_regs_check_accept;
+  logic                                              cap_regs_check_done;
+  logic                                              cap_regs_check_busy;
+  logic                                              regs_cap_check_release;
 
-  logic                                          regs_ras_pop;
-  logic          [    ErrLevelW-1:0]             ras_regs_level;
-  logic                                          ras_regs_head_valid;
-  err_rec_t                                      ras_regs_head;
-  logic          [             31:0]             ras_regs_drops;
-  logic                                          ras_regs_drop;
+  logic                                              regs_ras_pop;
+  logic          [    ErrLevelW-1:0]                 ras_regs_level;
+  logic                                              ras_regs_head_valid;
+  err_rec_t                                          ras_regs_head;
+  logic          [             31:0]                 ras_regs_drops;
+  logic                                              ras_regs_drop;
 
-  logic          [ NumProducers-1:0]             prod_ras_err_valid;
-  err_rec_t      [ NumProducers-1:0]             prod_ras_err;
+  logic          [ NumProducers-1:0]                 prod_ras_err_valid;
+  err_rec_t      [ NumProducers-1:0]                 prod_ras_err;
 
-  reg_req_t                                      regs_rdec_req;
-  reg_rsp_t                                      rdec_regs_rsp;
-  reg_req_t                                      regs_qos_req;
-  reg_rsp_t                                      qos_regs_rsp;
-  reg_req_t                                      regs_rras_req;
-  reg_rsp_t                                      rras_regs_rsp;
-  reg_req_t                                      regs_sf_req;
-  reg_rsp_t                                      sf_regs_rsp;
+  reg_req_t                                          regs_rdec_req;
+  reg_rsp_t                                          rdec_regs_rsp;
+  reg_req_t                                          regs_qos_req;
+  reg_rsp_t                                          qos_regs_rsp;
+  reg_req_t                                          regs_rras_req;
+  reg_rsp_t                                          rras_regs_rsp;
+  reg_req_t                                          regs_sf_req;
+  reg_rsp_t                                          sf_regs_rsp;
 
   logic          [    NUM_MEDIA-1:0][CorrectedW-1:0] rras_regs_corrected;
-  logic                                          rras_regs_ce_event;
-  logic          [    NUM_MEDIA-1:0]             rras_ras_err_valid;
-  err_rec_t      [    NUM_MEDIA-1:0]             rras_ras_err;
-  logic                                          regs_scrub_enable;
-  logic          [    IntervalW-1:0]             regs_scrub_interval;
-  logic                                          regs_scrub_restart;
-  logic                                          scrub_regs_busy;
-  logic          [             31:0]             scrub_regs_line;
-  logic          [             31:0]             scrub_regs_passes;
-  logic                                          scrub_regs_wrap;
+  logic                                              rras_regs_ce_event;
+  logic          [    NUM_MEDIA-1:0]                 rras_ras_err_valid;
+  err_rec_t      [    NUM_MEDIA-1:0]                 rras_ras_err;
+  logic                                              regs_scrub_enable;
+  logic          [    IntervalW-1:0]                 regs_scrub_interval;
+  logic                                              regs_scrub_restart;
+  logic                                              scrub_regs_busy;
+  logic          [             31:0]                 scrub_regs_line;
+  logic          [             31:0]                 scrub_regs_passes;
+  logic                                              scrub_regs_wrap;
 
-  logic          [    NUM_MEDIA-1:0]             san_scrub_bg_valid;
-  bg_op_t        [    NUM_MEDIA-1:0]             san_scrub_bg;
-  logic          [    NUM_MEDIA-1:0]             scrub_san_bg_ready;
+  logic          [    NUM_MEDIA-1:0]                 san_scrub_bg_valid;
+  bg_op_t        [    NUM_MEDIA-1:0]                 san_scrub_bg;
+  logic          [    NUM_MEDIA-1:0]                 scrub_san_bg_ready;
 
   // Register file
   lpc_regs #(
@@ -312,10 +312,10 @@ module lpc_config
   end
 
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home_producers
-    assign prod_ras_err_valid[2*NUM_HOSTS+m]           = home_ras_err_valid[m][0];
-    assign prod_ras_err[2*NUM_HOSTS+m]                 = home_ras_err[m][0];
-    assign prod_ras_err_valid[2*NUM_HOSTS+NUM_MEDIA+m] = home_ras_err_valid[m][1];
-    assign prod_ras_err[2*NUM_HOSTS+NUM_MEDIA+m]       = home_ras_err[m][1];
+    assign prod_ras_err_valid[2*NUM_HOSTS+m]             = home_ras_err_valid[m][0];
+    assign prod_ras_err[2*NUM_HOSTS+m]                   = home_ras_err[m][0];
+    assign prod_ras_err_valid[2*NUM_HOSTS+NUM_MEDIA+m]   = home_ras_err_valid[m][1];
+    assign prod_ras_err[2*NUM_HOSTS+NUM_MEDIA+m]         = home_ras_err[m][1];
     assign prod_ras_err_valid[2*NUM_HOSTS+2*NUM_MEDIA+m] = rras_ras_err_valid[m];
     assign prod_ras_err[2*NUM_HOSTS+2*NUM_MEDIA+m]       = rras_ras_err[m];
   end

@@ -108,7 +108,9 @@ module lpc_regs
   localparam logic [5:0] WordMbResult = 6'h07;
 
   // Implemented bits of the mailbox arguments
-  localparam logic [3:0][31:0] MbArgMask = {32'h0000_0001, 32'h0000_00FF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+  localparam logic [3:0][31:0] MbArgMask = {
+    32'h0000_0001, 32'h0000_00FF, 32'hFFFF_FFFF, 32'hFFFF_FFFF
+  };
 
   // Error word offsets
   localparam logic [5:0] WordErrLevel = 6'h00;
@@ -128,37 +130,37 @@ module lpc_regs
     return merged;
   endfunction
 
-  region_e                      region;
-  logic                         own_hit;
-  logic                         own_error;
-  logic    [              31:0] own_rdata;
-  logic    [               5:0] word;
-  logic    [               7:0] window;
-  logic                         sel_rdec;
-  logic                         sel_qos;
-  logic                         sel_rras;
-  logic                         sel_sf;
-  logic                         any_hit;
-  logic                         any_error;
-  logic    [              31:0] any_rdata;
+  region_e                   region;
+  logic                      own_hit;
+  logic                      own_error;
+  logic     [    31:0]       own_rdata;
+  logic     [     5:0]       word;
+  logic     [     7:0]       window;
+  logic                      sel_rdec;
+  logic                      sel_qos;
+  logic                      sel_rras;
+  logic                      sel_sf;
+  logic                      any_hit;
+  logic                      any_error;
+  logic     [    31:0]       any_rdata;
 
-  logic                         apb_access;
-  logic                         apb_read;
-  logic                         apb_write;
-  logic                         own_write;
-  logic    [          IrqW-1:0] wr_ones;
-  logic                         doorbell_write;
-  logic                         doorbell_reject;
-  reg_req_t                     bus_req;
+  logic                      apb_access;
+  logic                      apb_read;
+  logic                      apb_write;
+  logic                      own_write;
+  logic     [IrqW-1:0]       wr_ones;
+  logic                      doorbell_write;
+  logic                      doorbell_reject;
+  reg_req_t                  bus_req;
 
-  logic    [              31:0] scratch_q;
-  logic    [          IrqW-1:0] irq_status_q;
-  logic    [          IrqW-1:0] irq_enable_q;
-  logic    [          IrqW-1:0] irq_set;
-  logic    [          IrqW-1:0] irq_clear;
-  logic    [               7:0] mb_command_q;
-  logic    [               3:0][31:0] mb_args_q;
-  logic                         unused_inputs;
+  logic     [    31:0]       scratch_q;
+  logic     [IrqW-1:0]       irq_status_q;
+  logic     [IrqW-1:0]       irq_enable_q;
+  logic     [IrqW-1:0]       irq_set;
+  logic     [IrqW-1:0]       irq_clear;
+  logic     [     7:0]       mb_command_q;
+  logic     [     3:0][31:0] mb_args_q;
+  logic                      unused_inputs;
 
   // Ignore protection and the byte offset
   assign unused_inputs = ^{apb_pprot, apb_paddr[1:0]};
@@ -167,21 +169,21 @@ module lpc_regs
   // follows the internal reset so that no transfer completes while the block is in reset.
   assign apb_pready = rst_n;
   assign apb_access = apb_psel && apb_penable && rst_n;
-  assign apb_read   = apb_access && !apb_pwrite;
-  assign apb_write  = apb_access && apb_pwrite;
+  assign apb_read = apb_access && !apb_pwrite;
+  assign apb_write = apb_access && apb_pwrite;
 
   // Drive the register bus, each window sees only its own accesses
-  assign window  = apb_paddr[15:8];
+  assign window = apb_paddr[15:8];
   assign sel_rdec = (apb_paddr[15:12] == 4'h1);
-  assign sel_qos  = ((apb_paddr & RegWindowMask) == RegQosBase);
+  assign sel_qos = ((apb_paddr & RegWindowMask) == RegQosBase);
   assign sel_rras = ((apb_paddr & RegWindowMask) == RegRasBase);
-  assign sel_sf   = ((apb_paddr & RegWindowMask) == RegSfBase);
+  assign sel_sf = ((apb_paddr & RegWindowMask) == RegSfBase);
 
-  assign bus_req.read  = apb_read;
+  assign bus_req.read = apb_read;
   assign bus_req.write = apb_write;
-  assign bus_req.addr  = apb_paddr;
+  assign bus_req.addr = apb_paddr;
   assign bus_req.wdata = apb_pwdata;
-  assign bus_req.strb  = apb_pstrb;
+  assign bus_req.strb = apb_pstrb;
 
   always_comb begin
     regs_rdec_req       = bus_req;
@@ -334,8 +336,8 @@ module lpc_regs
     end
   end
 
-  assign apb_pslverr = apb_access && (!any_hit || any_error);
-  assign apb_prdata  = (apb_read && any_hit && !any_error) ? any_rdata : '0;
+  assign apb_pslverr      = apb_access && (!any_hit || any_error);
+  assign apb_prdata       = (apb_read && any_hit && !any_error) ? any_rdata : '0;
 
   assign regs_mb_doorbell = doorbell_write && !doorbell_reject;
   assign regs_mb_command  = mb_command_q;
@@ -361,7 +363,7 @@ module lpc_regs
       end
       if (region == RGN_MAILBOX && word >= WordMbArg0 && word <= WordMbArg3) begin
         mb_args_q[word[1:0]-2'd1] <= lane_merge(mb_args_q[word[1:0]-2'd1], apb_pwdata, apb_pstrb) &
-                                     MbArgMask[word[1:0]-2'd1];
+            MbArgMask[word[1:0]-2'd1];
       end
     end
   end

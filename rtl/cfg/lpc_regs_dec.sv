@@ -106,44 +106,44 @@ module lpc_regs_dec
     return merged;
   endfunction
 
-  logic        [              2:0]              host_sel;
-  logic        [              2:0]              decoder_sel;
-  logic        [              3:0]              word_sel;
-  logic                                         mapped;
-  logic        [             31:0]              read_word;
-  logic                                         control_write;
-  logic                                         control_reject;
-  logic                                         field_fire;
+  logic        [              2:0]             host_sel;
+  logic        [              2:0]             decoder_sel;
+  logic        [              3:0]             word_sel;
+  logic                                        mapped;
+  logic        [             31:0]             read_word;
+  logic                                        control_write;
+  logic                                        control_reject;
+  logic                                        field_fire;
 
-  dec_fields_t                                  fields_q          [NUM_HOSTS][NUM_DECODERS];
-  dec_state_t                                   dstate_q          [NUM_HOSTS][NUM_DECODERS];
+  dec_fields_t                                 fields_q          [NUM_HOSTS][NUM_DECODERS];
+  dec_state_t                                  dstate_q          [NUM_HOSTS][NUM_DECODERS];
 
-  seq_state_e  [    NUM_HOSTS-1:0]              seq_state_q;
-  logic        [    NUM_HOSTS-1:0][        2:0] seq_decoder_q;
-  logic        [    NUM_HOSTS-1:0]              seq_uncommit_q;
-  logic        [    NUM_HOSTS-1:0]              seq_lock_q;
-  dec_fields_t [    NUM_HOSTS-1:0]              seq_fields;
-  logic        [    NUM_HOSTS-1:0]              host_busy;
+  seq_state_e  [    NUM_HOSTS-1:0]             seq_state_q;
+  logic        [    NUM_HOSTS-1:0][       2:0] seq_decoder_q;
+  logic        [    NUM_HOSTS-1:0]             seq_uncommit_q;
+  logic        [    NUM_HOSTS-1:0]             seq_lock_q;
+  dec_fields_t [    NUM_HOSTS-1:0]             seq_fields;
+  logic        [    NUM_HOSTS-1:0]             host_busy;
 
-  logic        [    NUM_HOSTS-1:0]              check_req;
-  logic        [    NUM_HOSTS-1:0]              check_grant;
-  logic                                         check_grant_valid;
-  logic        [     HostArbW-1:0]              check_grant_index;
-  logic        [     HostArbW-1:0]              check_owner_q;
-  logic                                         check_hold_q;
-  logic        [      MaxWays-1:0][ MediaW-1:0] check_targets;
-  logic        [              3:0]              check_ways;
-  logic        [MaxLocalAddrW-1:0]              check_dpa_base;
-  logic        [         HpaW-1:0]              check_hpa_size;
-  logic                                         unused_req;
+  logic        [    NUM_HOSTS-1:0]             check_req;
+  logic        [    NUM_HOSTS-1:0]             check_grant;
+  logic                                        check_grant_valid;
+  logic        [     HostArbW-1:0]             check_grant_index;
+  logic        [     HostArbW-1:0]             check_owner_q;
+  logic                                        check_hold_q;
+  logic        [      MaxWays-1:0][MediaW-1:0] check_targets;
+  logic        [              3:0]             check_ways;
+  logic        [MaxLocalAddrW-1:0]             check_dpa_base;
+  logic        [         HpaW-1:0]             check_hpa_size;
+  logic                                        unused_req;
 
   // Decode the access
-  assign host_sel    = regs_rdec_req.addr[11:9];
+  assign host_sel = regs_rdec_req.addr[11:9];
   assign decoder_sel = regs_rdec_req.addr[8:6];
-  assign word_sel    = regs_rdec_req.addr[5:2];
+  assign word_sel = regs_rdec_req.addr[5:2];
   assign mapped      = (regs_rdec_req.addr[15:12] == 4'h1) && (32'(host_sel) < NUM_HOSTS) &&
                        (32'(decoder_sel) < NUM_DECODERS) && (word_sel <= DecStatus);
-  assign unused_req  = ^{regs_rdec_req.read, regs_rdec_req.addr[1:0]};
+  assign unused_req = ^{regs_rdec_req.read, regs_rdec_req.addr[1:0]};
 
   always_comb begin
     host_busy = '0;
@@ -165,9 +165,9 @@ module lpc_regs_dec
   end
 
   // A CONTROL write while the host runs a command completes with an error
-  assign control_write  = regs_rdec_req.write && mapped && (word_sel == DecControl);
-  assign control_reject = control_write && host_busy[HostArbW'(host_sel)];
-  assign field_fire     = regs_rdec_req.write && mapped;
+  assign control_write       = regs_rdec_req.write && mapped && (word_sel == DecControl);
+  assign control_reject      = control_write && host_busy[HostArbW'(host_sel)];
+  assign field_fire          = regs_rdec_req.write && mapped;
 
   assign rdec_regs_rsp.hit   = mapped;
   assign rdec_regs_rsp.error = control_reject;
@@ -183,8 +183,8 @@ module lpc_regs_dec
 
     assign control_fire = control_write && !control_reject && host_sel == 3'(h) &&
                           regs_rdec_req.strb[0];
-    assign commit_bit   = regs_rdec_req.wdata[0];
-    assign lock_bit     = regs_rdec_req.wdata[1];
+    assign commit_bit = regs_rdec_req.wdata[0];
+    assign lock_bit = regs_rdec_req.wdata[1];
 
     always_comb begin
       target_committed = 1'b0;
@@ -204,8 +204,8 @@ module lpc_regs_dec
 
       assign field_write = field_fire && host_sel == 3'(h) && decoder_sel == 3'(d) &&
                            !dstate_q[h][d].committed && !dstate_q[h][d].busy;
-      assign old_word    = dec_word(fields_q[h][d], dstate_q[h][d], word_sel);
-      assign new_word    = lane_merge(old_word, regs_rdec_req.wdata, regs_rdec_req.strb);
+      assign old_word = dec_word(fields_q[h][d], dstate_q[h][d], word_sel);
+      assign new_word = lane_merge(old_word, regs_rdec_req.wdata, regs_rdec_req.strb);
 
       // Write fields while uncommitted and idle
       always_ff @(posedge clk or negedge rst_n) begin

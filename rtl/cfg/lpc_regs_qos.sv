@@ -26,7 +26,7 @@ module lpc_regs_qos
   logic                              unused_req;
 
   // Decode the weight words
-  assign word       = regs_qos_req.addr[7:2];
+  assign word = regs_qos_req.addr[7:2];
   assign weight_hit = ((regs_qos_req.addr & RegWindowMask) == WeightBase) &&
                       (32'(word) < NUM_HOSTS);
 

@@ -44,32 +44,32 @@ module lpc_regs_ras
   localparam logic [5:0] WordCeThreshold = 6'h10;
   localparam logic [5:0] WordCeCount = 6'h20;
 
-  logic [                5:0]                 word;
-  logic [                3:0]                 port;
-  logic                                       scrub_word;
-  logic                                       threshold_word;
-  logic                                       count_word;
-  logic                                       mapped;
-  logic [               31:0]                 read_word;
-  logic [               15:0]                 wr_ones;
-  logic                                       write_fire;
-  logic [      NUM_MEDIA-1:0]                 clear;
-  logic                                       unused_req;
+  logic [          5:0]                 word;
+  logic [          3:0]                 port;
+  logic                                 scrub_word;
+  logic                                 threshold_word;
+  logic                                 count_word;
+  logic                                 mapped;
+  logic [         31:0]                 read_word;
+  logic [         15:0]                 wr_ones;
+  logic                                 write_fire;
+  logic [NUM_MEDIA-1:0]                 clear;
+  logic                                 unused_req;
 
-  logic                                       enable_q;
-  logic [      IntervalW-1:0]                 interval_q;
-  logic [      NUM_MEDIA-1:0][CorrectedW-1:0] count_q;
-  logic [      NUM_MEDIA-1:0][CorrectedW-1:0] threshold_q;
-  logic [      NUM_MEDIA-1:0]                 crossed_q;
-  logic [      NUM_MEDIA-1:0]                 crossing;
-  logic [      NUM_MEDIA-1:0]                 crossing_q;
+  logic                                 enable_q;
+  logic [IntervalW-1:0]                 interval_q;
+  logic [NUM_MEDIA-1:0][CorrectedW-1:0] count_q;
+  logic [NUM_MEDIA-1:0][CorrectedW-1:0] threshold_q;
+  logic [NUM_MEDIA-1:0]                 crossed_q;
+  logic [NUM_MEDIA-1:0]                 crossing;
+  logic [NUM_MEDIA-1:0]                 crossing_q;
 
   // Decode the access
-  assign word           = regs_rras_req.addr[7:2];
-  assign port           = regs_rras_req.addr[5:2];
-  assign scrub_word     = FEATURE_SCRUB && (word <= WordScrubPasses);
+  assign word = regs_rras_req.addr[7:2];
+  assign port = regs_rras_req.addr[5:2];
+  assign scrub_word = FEATURE_SCRUB && (word <= WordScrubPasses);
   assign threshold_word = (word[5:4] == WordCeThreshold[5:4]) && (32'(port) < NUM_MEDIA);
-  assign count_word     = (word[5:4] == WordCeCount[5:4]) && (32'(port) < NUM_MEDIA);
+  assign count_word = (word[5:4] == WordCeCount[5:4]) && (32'(port) < NUM_MEDIA);
   assign mapped         = scrub_word || threshold_word || count_word ||
                           (word == WordCeClear) || (word == WordCeCrossed);
   assign unused_req     = ^{regs_rras_req.read, regs_rras_req.addr[15:8], wr_ones,
@@ -100,14 +100,14 @@ module lpc_regs_ras
     end
   end
 
-  assign rras_regs_rsp.hit   = mapped;
+  assign rras_regs_rsp.hit = mapped;
   assign rras_regs_rsp.error = 1'b0;
   assign rras_regs_rsp.rdata = read_word;
 
   assign wr_ones    = regs_rras_req.wdata[15:0] & {{8{regs_rras_req.strb[1]}},
                                                    {8{regs_rras_req.strb[0]}}};
   assign write_fire = regs_rras_req.write && mapped;
-  assign clear      = (write_fire && word == WordCeClear) ? wr_ones[NUM_MEDIA-1:0] : '0;
+  assign clear = (write_fire && word == WordCeClear) ? wr_ones[NUM_MEDIA-1:0] : '0;
 
   // Scrub settings
   always_ff @(posedge clk or negedge rst_n) begin
@@ -138,9 +138,9 @@ module lpc_regs_ras
     logic [CorrectedW-1:0] base;
     logic [CorrectedW-1:0] next;
 
-    assign step     = home_regs_corrected[m] && (clear[m] || count_q[m] != '1);
-    assign base     = clear[m] ? '0 : count_q[m];
-    assign next     = base + CorrectedW'(step);
+    assign step        = home_regs_corrected[m] && (clear[m] || count_q[m] != '1);
+    assign base        = clear[m] ? '0 : count_q[m];
+    assign next        = base + CorrectedW'(step);
     assign crossing[m] = step && (threshold_q[m] != '0) && (next == threshold_q[m]);
 
     always_ff @(posedge clk or negedge rst_n) begin

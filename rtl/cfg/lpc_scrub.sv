@@ -56,8 +56,7 @@ module lpc_scrub
     if (!rst_n) begin
       limit_q <= IntervalW'(1);
     end else begin
-      limit_q <= (regs_scrub_interval < IntervalW'(2)) ? IntervalW'(1) :
-                 regs_scrub_interval - 1'b1;
+      limit_q <= (regs_scrub_interval < IntervalW'(2)) ? IntervalW'(1) : regs_scrub_interval - 1'b1;
     end
   end
 
@@ -114,7 +113,7 @@ module lpc_scrub
     // Alternate between zero writes and scrub reads, hold the choice while the home waits
     assign select_scrub = hold_q ? hold_scrub_q :
                           (pending_q[m] && (!san_scrub_bg_valid[m] || turn_scrub_q));
-    assign handshake    = scrub_home_bg_valid[m] && home_scrub_bg_ready[m];
+    assign handshake = scrub_home_bg_valid[m] && home_scrub_bg_ready[m];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -132,8 +131,7 @@ module lpc_scrub
 
     assign scrub_home_bg_valid[m] = san_scrub_bg_valid[m] || pending_q[m];
     assign scrub_home_bg[m].kind  = select_scrub ? BG_SCRUB_READ : san_scrub_bg[m].kind;
-    assign scrub_home_bg[m].line  = select_scrub ? LocalLineW'(issue_line_q) :
-                                                   san_scrub_bg[m].line;
+    assign scrub_home_bg[m].line  = select_scrub ? LocalLineW'(issue_line_q) : san_scrub_bg[m].line;
     assign scrub_san_bg_ready[m]  = home_scrub_bg_ready[m] && !select_scrub;
 
     // Hold the lane's read until the home takes it

@@ -1,5 +1,4 @@
-// RAS tests of the configuration testbench: record loss, thresholds, scrub,
-// interrupts and APB across a reset
+// RAS cases of the configuration testbench
 
   localparam logic [15:0] AddrScrubControl = 16'h0400;
   localparam logic [15:0] AddrScrubInterval = 16'h0404;

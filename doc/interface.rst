@@ -431,7 +431,7 @@ Code Type                   Logged when
 3    ``ERR_MEDIA_POISON``   a read returns poison or an R error
 4    ``ERR_MEDIA_WRITE``    a write returns a B error
 5    ``ERR_CORRECTED``      a media port's corrected-error count reaches its threshold
-6    ``ERR_BI_POISON``      reserved for a poisoned dirty BIRSP
+6    ``ERR_BI_POISON``      a dirty BIRSP carries poison (see Poison)
 7    ``ERR_BAD_OPCODE``     a request carries opcode 3
 8    ``ERR_SCRUB_POISON``   a patrol scrub read returns poison or an R error
 9    ``ERR_BI_UNEXPECTED``  a BIRSP arrives that no outstanding BI expects, and is

@@ -747,7 +747,8 @@ A home takes a scrub read as a background op, after host requests and under the
 32-cycle background age rule, and the scrub waits until every home has taken
 its read of a line before the reads of the next line start. So the time between
 two reads at a port is ``SCRUB_INTERVAL`` cycles when the homes take the reads
-at once, and longer when a home is busy. A home that also has zero writes to
+at once, and longer when a home is busy. A new ``SCRUB_INTERVAL`` applies from
+the next set of reads. A home that also has zero writes to
 issue takes zero writes and scrub reads in turn.
 
 Clearing ``ENABLE`` stops the scrub after the reads already started, and
@@ -774,7 +775,8 @@ Corrected-error thresholds
 
 Every read at a media port whose R beat has ``ruser[1]`` (corrected) set
 increments ``CE_COUNT[m]``, whether the read came from a host or from the
-scrub. When an increment makes the count equal to a nonzero
+scrub. The count includes a read from the fourth cycle after its R handshake
+on. When an increment makes the count equal to a nonzero
 ``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record with source
 ``SRC_MEDIA``, host 0, tag 0, the port and address 0, sets ``CE_CROSSED[m]``
 and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF and

@@ -775,7 +775,7 @@ Corrected-error thresholds
 
 Every read at a media port whose R beat has ``ruser[1]`` (corrected) set
 increments ``CE_COUNT[m]``, whether the read came from a host or from the
-scrub. The count includes a read from the fourth cycle after its R handshake
+scrub. The count includes a read from the third cycle after its R handshake
 on. When an increment makes the count equal to a nonzero
 ``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record with source
 ``SRC_MEDIA``, host 0, tag 0, the port and address 0, sets ``CE_CROSSED[m]``

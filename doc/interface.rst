@@ -174,11 +174,11 @@ Poison on a read is set when media returns ``ruser[0]`` (poison) or
 completes with a poisoned NDR. ``ruser[1]`` (corrected) changes nothing at
 the host and is counted per media port.
 
-The ``load`` field of every NDR and DRS is the serving home's load level, 0
-(light) to 3 (heavy), taken from tracker and queue occupancy at one half,
-three quarters and seven eighths of capacity. Locally answered requests carry
-0. The field is advisory, and a test may only rely on it being 0 when the
-device is idle.
+The ``load`` field of every NDR and DRS is a load level from 0 (light) to 3
+(heavy). It is the larger of the serving home's level and the host's own
+regulator level, as Quality of service defines them. A request answered at the
+host side (a decode miss or opcode 3) has no serving home and carries the
+regulator level alone.
 
 Address decode
 --------------
@@ -412,6 +412,167 @@ The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
 the device sends no BIREQ, a shared extent is served like a private one, and
 BIRSP credits are still returned.
 
+Quality of service
+------------------
+
+Four mechanisms share the device among the hosts. A token-bucket regulator per
+host limits the rate at which the host may send requests. In every home a
+tracker quota and a read-buffer quota per host keep one host from taking all of
+a home's tracker entries or read-buffer slots, and a weighted round robin
+shares each media port's AR and AW issue slots. The load level in every NDR and
+DRS tells the host how busy the serving home and its own regulator are. The
+regulators can be left out of a build (``FEATURE_QOS_REG`` = 0). The quotas,
+the weighted arbitration and the home level are in every build. Their registers
+are listed under QoS registers.
+
+Regulator
+~~~~~~~~~
+
+The regulator of host h sits at its REQ ingress and acts on the REQ credit wire
+alone. It never holds or drops a request that the host has sent with a credit,
+so the host sees regulation only as credits that come back more slowly.
+
+The bucket holds T tokens, counted in 1/65536 of a line. Its capacity is
+C = max(``BURST``, 1) x 65536, and the rate is R = min(``RATE``, 0x10000), so
+0x10000 is one line per cycle. While ``ENABLE`` is 1, every cycle does the
+following, in this order:
+
+1. A REQ credit is returned in this cycle when the device owes the host at
+   least one credit and T >= 65536 at the start of the cycle.
+2. If the device owed the host no credit at the start of the cycle, T becomes
+   min(T + R, C). Otherwise T becomes T - 65536 x c + R, where c is 1 when a
+   credit was returned and 0 otherwise.
+
+The device owes the host a credit for every request that has left the ingress
+buffer or been dropped as a duplicate, until the credit is returned, as
+described in Credits. An empty bucket therefore withholds REQ credits. The
+bucket is only cut to its capacity while nothing is owed, so a host that is
+waiting for credits loses no tokens and gets R / 65536 credits per cycle on
+average. Over any window of N cycles in which the host always has a request
+waiting, the credits returned differ from N x R / 65536 by at most
+max(``BURST``, 1) + 1.
+
+While ``ENABLE`` is 0 the bucket is held full (T = C) and owed credits are
+returned one per cycle, as in a build without regulators. After reset every
+regulator is disabled, so the initial credits come back at once, and a
+regulator that is enabled starts with a full bucket.
+
+================================= ==========================================================
+Case                              Behaviour
+================================= ==========================================================
+``RATE`` 0                        No tokens are added. Once the bucket is empty no REQ credit
+                                  is returned, and the host stops when it has spent the
+                                  credits it holds. Requests already sent complete normally.
+                                  Raising ``RATE`` or clearing ``ENABLE`` lets credits flow
+                                  again.
+``RATE`` 0x10000 or more          One line of tokens per cycle. One credit can be returned in
+                                  every cycle, so the host runs at full rate.
+``BURST`` 1 (or 0)                After a time in which nothing was owed, the bucket holds at
+                                  most one line, so the host gets one credit at once and then
+                                  one credit per 65536 / R cycles on average.
+change of ``RATE`` or ``BURST``   The bucket keeps its tokens. The new values are used from
+                                  the third cycle after the APB access cycle of the write. A
+                                  bucket above a lowered capacity is cut to it in the first
+                                  cycle that starts with no credit owed.
+``ENABLE`` 1 to 0                 Withheld credits are returned one per cycle.
+reset                             Regulators disabled, buckets full, owed credits are the
+                                  initial ``REQ_CREDITS`` (see Credits).
+================================= ==========================================================
+
+Tracker quota
+~~~~~~~~~~~~~
+
+Each home has E = max(8, ``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries.
+Every request that a home takes holds one entry, from the cycle the home takes
+it from its request FIFO until the entry is freed: a read when its media data is
+in the read buffer (or its forwarded or poisoned response has been formed), a
+write when its NDR leaves the home. The use of host h at a home is the number
+of entries its requests hold there. The home does not take a request of host h
+while that use is at or above ``TRACKER_QUOTA[h]``, and takes requests of the
+other hosts in the meantime. Entries of background ops are not counted. A quota
+of 0 counts as 1, and a quota at or above E does not limit the host. One quota
+per host applies at every home, and each home counts its own entries.
+
+A freed entry is subtracted from the use up to four cycles later, so the use
+that the home compares can be higher than the entries held, never lower. When
+software lowers a quota below a host's use, nothing is cancelled: the
+requests that hold entries complete normally, and the home takes no new request
+of that host until its use has fallen below the new quota. A raised quota is
+used from the third cycle after the write.
+
+Read-buffer quota
+~~~~~~~~~~~~~~~~~
+
+Each home has ``READ_BUF_SLOTS`` read-buffer slots. A read takes a slot when
+its AR is issued and gives it back when its DRS leaves the home, or when its
+data arrives if the DRS leaves at once. A host that returns DRS credits slowly
+therefore keeps its slots longer. The home issues no AR for a read of host h
+while h holds ``RBUF_QUOTA[h]`` or more slots there. That read waits in the
+home's read queue, and reads of the other hosts are issued past it, so a host
+that holds back its DRS credits fills at most its own quota of slots and never
+stops another host's reads. Background reads are not counted. A quota of 0
+counts as 1, a quota at or above ``READ_BUF_SLOTS`` does not limit the host,
+and lowering a quota below the current use behaves as for the tracker quota.
+
+The reset quotas leave a quarter of each resource to the other hosts:
+
+=================== ===================================================================
+Register            Reset value
+=================== ===================================================================
+``TRACKER_QUOTA``   E - floor(E / 4) when ``NUM_HOSTS`` > 1, E when ``NUM_HOSTS`` = 1
+``RBUF_QUOTA``      ``READ_BUF_SLOTS`` - floor(``READ_BUF_SLOTS`` / 4) when ``NUM_HOSTS`` > 1,
+                    ``READ_BUF_SLOTS`` when ``NUM_HOSTS`` = 1
+=================== ===================================================================
+
+In the default build both reset values are 48 (of 64 entries and 64 slots).
+
+Weighted arbitration
+~~~~~~~~~~~~~~~~~~~~
+
+Each home keeps a read queue and a write queue per host, and picks the next AR
+and the next AW each with its own weighted round robin. Let w(h) be
+``WEIGHT[h]``, with 0 counting as 1. After a grant to host h, the arbiter
+grants h again while h has an op ready and has had fewer than w(h) grants in a
+row. Otherwise it grants the next host after h in index order, wrapping
+around, that has an op ready. A read that is issued at once because every read
+queue is empty counts as a grant to its host. A host whose reads wait on its
+read-buffer quota has no read ready. When every host always has ops ready at a
+port, host h receives w(h) / (sum of w) of that port's AR slots (and of its AW
+slots), measured over any whole number of rounds.
+
+Background ops (zero writes and scrub reads) rank below every host, except a
+background op that has waited 32 cycles at the head of its queue, which takes
+the next slot.
+
+Load level
+~~~~~~~~~~
+
+The home level compares two occupancies of the home against the thresholds of
+``LEVEL_TRACKER`` and ``LEVEL_QUEUE``, with E as the capacity of both:
+
+* N_t, the home's tracker entries in use, of every host and background op;
+* N_q, the media ops waiting in the home's read and write queues, accepted
+  from the pipeline but not yet issued on AR or AW.
+
+Level n (1 to 3) is reached when N_t x 256 >= t(n) x E or N_q x 256 >= q(n) x E,
+where t(n) and q(n) are the level-n thresholds. The home level is the largest n
+reached, or 0 when none is. A threshold of 0 is always reached, and a threshold
+is not required to be larger than the one below it. The reset thresholds 128,
+192 and 224 put levels 1, 2 and 3 at one half, three quarters and seven eighths
+of E.
+
+The regulator level of host h is 0 while its regulator is disabled or the build
+has no regulators. Otherwise, with W the REQ credits the device owes h, it is
+3 when W x 4 >= 3 x ``REQ_CREDITS``, 2 when W x 2 >= ``REQ_CREDITS``, 1 when
+W x 4 >= ``REQ_CREDITS``, and 0 otherwise. A host that sends faster than its
+rate therefore sees its level rise as the regulator withholds its credits.
+
+An NDR or DRS from a home carries the larger of that home's level and the
+regulator level of its host. The home level is taken at most four cycles
+before the response leaves the home, and the regulator level at most three
+cycles before the response leaves the host port. Both levels are 0 when the
+device is idle with its reset settings.
+
 Error records
 -------------
 
@@ -453,6 +614,11 @@ conflict-free shared read                      at most 2 cycles more
 read throughput, 4 hosts, 8 ways at 256 B,     at least 3.6 lines per cycle
 40-cycle media, random private reads
 the same with a 2:1 read-to-write mix          at least 3.2 lines per cycle
+99th-percentile read latency of each of three  at most 1.5 times its value with the
+hosts at 20% of port rate, one host flooding   flooding host idle, default and minimal
+at full port rate without a regulator limit    builds
+requests of a regulated host that always has   within 3% of its programmed rate in every
+one to send                                    10,000-cycle window
 ============================================== ===========================================
 
 Cycles are counted from the cycle in which ``host_req_valid`` is high to the
@@ -524,17 +690,38 @@ ERR_NONEMPTY    every cycle in which the error-record FIFO is not empty, so
 ERR_DROP        an error record being dropped
 =============== ===========================================================
 
-Dispatch weights
-~~~~~~~~~~~~~~~~
+QoS registers
+~~~~~~~~~~~~~
 
-One weight set serves every home.
+One set of QoS registers serves every home. The per-host registers of a host
+at or above ``NUM_HOSTS`` are unmapped. ``REG_RATE`` and ``REG_CONTROL`` are
+unmapped in a build without regulators (``FEATURE_QOS_REG`` = 0).
 
-================= ================= ====== ===== ==================================
-Address           Name              Access Reset Contents
-================= ================= ====== ===== ==================================
-0x0100 + 4 h      WEIGHT[h]         RW     0x1   [3:0] dispatch weight of host h,
-                                                 0 counts as 1
-================= ================= ====== ===== ==================================
+============== ================== ====== =========== ========================================
+Address        Name               Access Reset       Contents
+============== ================== ====== =========== ========================================
+0x0100 + 4 h   WEIGHT[h]          RW     0x1         [3:0] dispatch weight of host h,
+                                                     0 counts as 1
+0x0120 + 4 h   TRACKER_QUOTA[h]   RW     see text    [11:0] tracker entries host h may hold
+                                                     at each home, 0 counts as 1
+0x0140 + 4 h   RBUF_QUOTA[h]      RW     see text    [8:0] read-buffer slots host h may hold
+                                                     at each home, 0 counts as 1
+0x0160 + 4 h   REG_RATE[h]        RW     0x00010000  [16:0] regulator rate in 1/65536 line
+                                                     per cycle
+0x0180 + 4 h   REG_CONTROL[h]     RW     0x00001000  [0] ENABLE, [15:8] BURST in lines,
+                                                     0 counts as 1
+0x01A0         LEVEL_TRACKER      RW     0x00E0C080  [7:0], [15:8], [23:16] tracker thresholds
+                                                     of levels 1, 2 and 3 in 1/256 of E
+0x01A4         LEVEL_QUEUE        RW     0x00E0C080  [7:0], [15:8], [23:16] media-queue
+                                                     thresholds of levels 1, 2 and 3 in 1/256
+                                                     of E
+============== ================== ====== =========== ========================================
+
+A write to ``REG_RATE`` stores min(written value, 0x10000), where the written
+value is the full 32-bit word after the byte strobes are applied, so a rate
+above one line per cycle reads back as 0x00010000. The reset quotas are given
+under Read-buffer quota. Every QoS register setting is used from the third
+cycle after the APB access cycle that writes it.
 
 Mailbox
 ~~~~~~~

@@ -43,9 +43,31 @@
 #define LPC_IRQ_ERR_NONEMPTY      (1u << 2)
 #define LPC_IRQ_ERR_DROP          (1u << 3)
 
-/* Dispatch weights, one set for every home */
+/* QoS registers, one set for every home */
 #define LPC_WEIGHT(h)             (0x0100u + 4u * (unsigned)(h))
+#define LPC_TRACKER_QUOTA(h)      (0x0120u + 4u * (unsigned)(h))
+#define LPC_RBUF_QUOTA(h)         (0x0140u + 4u * (unsigned)(h))
+#define LPC_REG_RATE(h)           (0x0160u + 4u * (unsigned)(h))
+#define LPC_REG_CONTROL(h)        (0x0180u + 4u * (unsigned)(h))
+#define LPC_LEVEL_TRACKER         0x01A0u
+#define LPC_LEVEL_QUEUE           0x01A4u
+
 #define LPC_WEIGHT_MASK           0xFu
+#define LPC_TRACKER_QUOTA_MASK    0xFFFu
+#define LPC_RBUF_QUOTA_MASK       0x1FFu
+
+/* Regulator rate in 1/65536 line per cycle, larger values are stored as one line */
+#define LPC_REG_RATE_MASK         0x1FFFFu
+#define LPC_REG_RATE_ONE_LINE     0x10000u
+
+#define LPC_REG_CONTROL_ENABLE    (1u << 0)
+#define LPC_REG_CONTROL_BURST_SHIFT 8u
+#define LPC_REG_CONTROL_BURST_MASK  0xFFu
+
+/* Load-level thresholds in 1/256 of the home's tracker entries */
+#define LPC_LEVEL_SHIFT(n)        (8u * ((unsigned)(n) - 1u))
+#define LPC_LEVEL_MASK            0xFFu
+#define LPC_LEVEL_RESET           0x00E0C080u
 
 /* Mailbox */
 #define LPC_MB_COMMAND            0x0200u

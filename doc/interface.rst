@@ -452,7 +452,8 @@ average. Over any window of N cycles in which the host always has a request
 waiting, the credits returned differ from N x R / 65536 by at most
 max(``BURST``, 1) + 1.
 
-While ``ENABLE`` is 0 the bucket is held full (T = C) and owed credits are
+Before the device has returned its first REQ credit after reset, T is cut to
+min(T + R, C) in every cycle. While ``ENABLE`` is 0 the bucket is held full (T = C) and owed credits are
 returned one per cycle, as in a build without regulators. After reset every
 regulator is disabled, so the initial credits come back at once, and a
 regulator that is enabled starts with a full bucket.
@@ -504,9 +505,12 @@ Read-buffer quota
 ~~~~~~~~~~~~~~~~~
 
 Each home has ``READ_BUF_SLOTS`` read-buffer slots. A read takes a slot when
-its AR is issued and gives it back when its DRS leaves the home, or when its
-data arrives if the DRS leaves at once. A host that returns DRS credits slowly
-therefore keeps its slots longer. The home issues no AR for a read of host h
+its AR is issued. It gives the slot back when its data leaves the read buffer
+for the home's one-entry DRS stage of that host, or when its data arrives if
+it goes straight to that stage. A host that returns DRS credits slowly
+therefore keeps its slots longer. Counting the stage, a host has at most
+``RBUF_QUOTA[h]`` + 1 reads at a home between their AR handshake and their
+DRS leaving the home. The home issues no AR for a read of host h
 while h holds ``RBUF_QUOTA[h]`` or more slots there. That read waits in the
 home's read queue, and reads of the other hosts are issued past it, so a host
 that holds back its DRS credits fills at most its own quota of slots and never

@@ -19,6 +19,7 @@ rtl/host/lpc_dec_commit.sv
 rtl/host/lpc_dec_reverse.sv
 rtl/host/lpc_addr_decode.sv
 rtl/host/lpc_host_port.sv
+rtl/host/lpc_qos_regulator.sv
 rtl/host/lpc_xbar_queue.sv
 rtl/host/lpc_req_xbar_row.sv
 rtl/host/lpc_req_xbar.sv
@@ -36,6 +37,8 @@ rtl/home/lpc_home_pipe.sv
 rtl/home/lpc_media_dispatch.sv
 rtl/home/lpc_data_buf.sv
 rtl/home/lpc_home_rsp.sv
+rtl/home/lpc_home_quota.sv
+rtl/home/lpc_home_level.sv
 rtl/home/lpc_home.sv
 
 // Configuration
@@ -44,6 +47,7 @@ rtl/cfg/lpc_sanitize.sv
 rtl/cfg/lpc_capacity.sv
 rtl/cfg/lpc_mailbox.sv
 rtl/cfg/lpc_regs.sv
+rtl/cfg/lpc_regs_qos.sv
 rtl/cfg/lpc_config.sv
 
 // Top level

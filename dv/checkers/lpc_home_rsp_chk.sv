@@ -14,7 +14,7 @@ module lpc_home_rsp_chk
   input logic                    pipe_rsp_drs_valid,
   input drs_msg_t                pipe_rsp_drs,
   input logic [NUM_HOSTS-1:0]    rsp_pipe_drs_ready,
-  input logic [LoadW-1:0]        pipe_rsp_load,
+  input logic [LoadW-1:0]        level_rsp_load,
   input logic                    trk_fwd_valid,
   input logic                    home_xbar_ndr_valid,
   input ndr_msg_t                home_xbar_ndr,
@@ -57,14 +57,14 @@ module lpc_home_rsp_chk
     xbar_home_drs_ready[int'(home_xbar_drs.host)])
   else $error("%m: DRS to host %0d without room", home_xbar_drs.host);
 
-  // Load level never below the pipeline's
+  // Every response carries the home level
   a_ndr_load : assert property (@(posedge clk) disable iff (!rst_n)
-    home_xbar_ndr_valid |-> home_xbar_ndr.load >= pipe_rsp_load)
-  else $error("%m: NDR load level below the pipeline's");
+    home_xbar_ndr_valid |-> home_xbar_ndr.load == level_rsp_load)
+  else $error("%m: NDR load level differs from the home's");
 
   a_drs_load : assert property (@(posedge clk) disable iff (!rst_n)
-    home_xbar_drs_valid |-> home_xbar_drs.load >= pipe_rsp_load)
-  else $error("%m: DRS load level below the pipeline's");
+    home_xbar_drs_valid |-> home_xbar_drs.load == level_rsp_load)
+  else $error("%m: DRS load level differs from the home's");
 
   // The pipeline pushes only into room it was given
   a_pipe_ndr_room : assert property (@(posedge clk) disable iff (!rst_n)

@@ -79,7 +79,7 @@ bind lpc_home_rsp lpc_home_rsp_chk #(
   .pipe_rsp_drs_valid (pipe_rsp_drs_valid),
   .pipe_rsp_drs       (pipe_rsp_drs),
   .rsp_pipe_drs_ready (rsp_pipe_drs_ready),
-  .pipe_rsp_load      (pipe_rsp_load),
+  .level_rsp_load     (level_rsp_load),
   .trk_fwd_valid      (trk_fwd_valid),
   .home_xbar_ndr_valid(home_xbar_ndr_valid),
   .home_xbar_ndr      (home_xbar_ndr),

@@ -26,6 +26,8 @@ dv/checkers/lpc_config_bind.sv
 dv/checkers/lpc_home_bind.sv
 dv/checkers/lpc_host_bind.sv
 dv/checkers/lpc_media_bind.sv
+dv/checkers/lpc_qos_chk.sv
+dv/checkers/lpc_qos_bind.sv
 dv/model/lpc_ref_pkg.sv
 dv/tb/lpc_tb_pkg.sv
 dv/tb/lpc_tb_env.sv

@@ -3,6 +3,7 @@
 module lpc_data_buf
   import lpc_pkg::*;
 #(
+  parameter int unsigned NUM_HOSTS      = 4,
   parameter int unsigned HOME_ENTRIES   = 64,
   parameter int unsigned READ_BUF_SLOTS = 64,
   localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS)
@@ -40,6 +41,10 @@ module lpc_data_buf
   input  logic [TagW-1:0]              disp_buf_slot_tag,
   input  logic                         disp_buf_slot_background,
 
+  // Read-buffer quotas and the hosts that have reached theirs
+  input  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota,
+  output logic [NUM_HOSTS-1:0]         buf_disp_host_full,
+
   // R data into the read buffer
   input  logic                         disp_buf_rdata_valid,
   input  logic [SlotW-1:0]             disp_buf_rdata_slot,
@@ -60,27 +65,13 @@ module lpc_data_buf
   input  logic [SlotW-1:0]             rsp_buf_rread_slot,
   output logic [DataW-1:0]             buf_rsp_rread_data,
   output logic [TagW-1:0]              buf_rsp_rread_tag,
-  output logic                         buf_rsp_rread_poison,
-
-  // Read-buffer occupancy level
-  output logic [LoadW-1:0]             buf_rsp_level
+  output logic                         buf_rsp_rread_poison
 );
 
   localparam int unsigned EntryW  = $clog2(HOME_ENTRIES);
   localparam int unsigned CountW  = $clog2(READ_BUF_SLOTS + 1);
   localparam int unsigned WbufW   = MaskW + DataW;
-
-  // Occupancy level against fixed fractions of the read buffer
-  function automatic logic [LoadW-1:0] occupancy_level(logic [CountW-1:0] count);
-    if (count >= CountW'((READ_BUF_SLOTS * 7) / 8)) begin
-      return 2'd3;
-    end else if (count >= CountW'((READ_BUF_SLOTS * 3) / 4)) begin
-      return 2'd2;
-    end else if (count >= CountW'(READ_BUF_SLOTS / 2)) begin
-      return 2'd1;
-    end
-    return 2'd0;
-  endfunction
+  localparam int unsigned UseW    = RbufQuotaW + 1;
 
   logic                      wbuf_rd_en;
   logic [EntryW-1:0]         wbuf_rd_addr;
@@ -108,7 +99,13 @@ module lpc_data_buf
   logic                      fill_background;
   logic                      fill_release;
   logic [CountW-1:0]         used_q;
-  logic [LoadW-1:0]          level_q;
+  logic                      fill_free_q;
+  logic [HostW-1:0]          fill_free_host_q;
+  logic                      rread_free_q;
+  logic [HostW-1:0]          rread_free_host_q;
+  logic [NUM_HOSTS-1:0][UseW-1:0] quota_q;
+  logic [NUM_HOSTS-1:0][UseW-1:0] host_used_q;
+  logic [NUM_HOSTS-1:0]      host_full_q;
   logic [TagW-1:0]           rread_tag_q;
   logic                      rread_poison_q;
 
@@ -274,15 +271,73 @@ module lpc_data_buf
     if (!rst_n) begin
       slot_free_q <= '1;
       used_q      <= '0;
-      level_q     <= '0;
     end else begin
       slot_free_q <= slot_free_next;
       used_q      <= used_q + CountW'(disp_buf_slot_take) - CountW'(fill_release) -
                      CountW'(rsp_buf_rread_valid);
-      level_q     <= occupancy_level(used_q);
     end
   end
 
-  assign buf_rsp_level = level_q;
+  // Register the host of each slot given back, background slots never count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_free_q  <= 1'b0;
+      rread_free_q <= 1'b0;
+    end else begin
+      fill_free_q  <= fill_release && !fill_background;
+      rread_free_q <= rsp_buf_rread_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_release) begin
+      fill_free_host_q <= buf_rsp_fill_host;
+    end
+    if (rsp_buf_rread_valid) begin
+      rread_free_host_q <= slot_host_q[rsp_buf_rread_slot];
+    end
+  end
+
+  // Register the quotas, 0 counts as 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quota_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        quota_q[h] <= (regs_buf_rbuf_quota[h] == '0) ? UseW'(1) : UseW'(regs_buf_rbuf_quota[h]);
+      end
+    end
+  end
+
+  // Count the slots of each host, a take at once and a release a cycle late.
+  // Both outcomes of the take are compared from registered state, and the
+  // take only selects one, to keep the compare off the AR path.
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    logic            take;
+    logic [UseW-1:0] used_kept;
+    logic [UseW-1:0] used_taken;
+
+    assign take       = disp_buf_slot_take && !disp_buf_slot_background &&
+                        (disp_buf_slot_host == HostW'(h));
+    assign used_kept  = host_used_q[h] -
+                        UseW'(fill_free_q && (fill_free_host_q == HostW'(h))) -
+                        UseW'(rread_free_q && (rread_free_host_q == HostW'(h)));
+    assign used_taken = used_kept + 1'b1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        host_used_q[h] <= '0;
+        host_full_q[h] <= 1'b0;
+      end else if (take) begin
+        host_used_q[h] <= used_taken;
+        host_full_q[h] <= (used_taken >= quota_q[h]);
+      end else begin
+        host_used_q[h] <= used_kept;
+        host_full_q[h] <= (used_kept >= quota_q[h]);
+      end
+    end
+  end
+
+  assign buf_disp_host_full = host_full_q;
 
 endmodule

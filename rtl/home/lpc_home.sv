@@ -110,10 +110,12 @@ module lpc_home
   // Media record losses are not counted yet
   assign home_ras_drop = 1'b0;
 
-  // Dispatch weights from the QoS settings
-  logic [NUM_HOSTS-1:0][3:0] regs_home_weight;
+  // Dispatch weights and read-buffer quotas from the QoS settings
+  logic [NUM_HOSTS-1:0][3:0]            regs_home_weight;
+  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota;
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_weight
-    assign regs_home_weight[h] = regs_home_qos[h].weight;
+    assign regs_home_weight[h]    = regs_home_qos[h].weight;
+    assign regs_buf_rbuf_quota[h] = regs_home_qos[h].rbuf_quota;
   end
 
   // Arbiter to pipeline
@@ -194,7 +196,10 @@ module lpc_home
   logic     [        SlotW-1:0] disp_buf_rdata_slot;
   logic     [        DataW-1:0] disp_buf_rdata;
   logic                         disp_buf_rdata_poison;
-  logic     [        LoadW-1:0] disp_rsp_level;
+  logic     [       CountW-1:0] disp_level_queued;
+  logic     [    NUM_HOSTS-1:0] buf_disp_host_full;
+  logic     [    NUM_HOSTS-1:0] quota_arb_full;
+  logic     [        LoadW-1:0] level_rsp_load;
   logic                         rsp_buf_fread_valid;
   logic     [TrackerIndexW-1:0] rsp_buf_fread_source;
   logic                         buf_rsp_fread_grant;
@@ -211,7 +216,6 @@ module lpc_home
   logic     [        DataW-1:0] buf_rsp_rread_data;
   logic     [         TagW-1:0] buf_rsp_rread_tag;
   logic                         buf_rsp_rread_poison;
-  logic     [        LoadW-1:0] buf_rsp_level;
 
   // Source arbiter
   lpc_home_arb #(
@@ -224,6 +228,7 @@ module lpc_home
     .xbar_home_req_valid      (xbar_home_req_valid),
     .xbar_home_req            (xbar_home_req),
     .home_xbar_req_pop        (home_xbar_req_pop),
+    .quota_arb_full           (quota_arb_full),
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),
@@ -397,6 +402,7 @@ module lpc_home
     .buf_disp_wread_mask     (buf_disp_wread_mask),
     .buf_disp_slot_valid     (buf_disp_slot_valid),
     .buf_disp_slot           (buf_disp_slot),
+    .buf_disp_host_full      (buf_disp_host_full),
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
@@ -405,7 +411,7 @@ module lpc_home
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),
     .disp_buf_rdata_poison   (disp_buf_rdata_poison),
-    .disp_rsp_level          (disp_rsp_level),
+    .disp_level_queued       (disp_level_queued),
     .disp_ras_err_valid      (home_ras_err_valid[1]),
     .disp_ras_err            (home_ras_err[1]),
     .home_regs_corrected     (home_regs_corrected),
@@ -444,6 +450,7 @@ module lpc_home
 
   // Data buffers
   lpc_data_buf #(
+    .NUM_HOSTS     (NUM_HOSTS),
     .HOME_ENTRIES  (HomeEntries),
     .READ_BUF_SLOTS(READ_BUF_SLOTS)
   ) u_data_buf (
@@ -469,6 +476,8 @@ module lpc_home
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
     .disp_buf_slot_background(disp_buf_slot_background),
+    .regs_buf_rbuf_quota     (regs_buf_rbuf_quota),
+    .buf_disp_host_full      (buf_disp_host_full),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),
@@ -484,8 +493,7 @@ module lpc_home
     .rsp_buf_rread_slot      (rsp_buf_rread_slot),
     .buf_rsp_rread_data      (buf_rsp_rread_data),
     .buf_rsp_rread_tag       (buf_rsp_rread_tag),
-    .buf_rsp_rread_poison    (buf_rsp_rread_poison),
-    .buf_rsp_level           (buf_rsp_level)
+    .buf_rsp_rread_poison    (buf_rsp_rread_poison)
   );
 
   // Response stage
@@ -502,7 +510,6 @@ module lpc_home
     .pipe_rsp_drs_valid  (pipe_rsp_drs_valid),
     .pipe_rsp_drs        (pipe_rsp_drs),
     .rsp_pipe_drs_ready  (rsp_pipe_drs_ready),
-    .pipe_rsp_load       (pipe_rsp_load),
     .trk_fwd_valid       (trk_fwd_valid),
     .trk_fwd             (trk_fwd),
     .rsp_buf_fread_valid (rsp_buf_fread_valid),
@@ -521,14 +528,42 @@ module lpc_home
     .buf_rsp_rread_data  (buf_rsp_rread_data),
     .buf_rsp_rread_tag   (buf_rsp_rread_tag),
     .buf_rsp_rread_poison(buf_rsp_rread_poison),
-    .disp_rsp_level      (disp_rsp_level),
-    .buf_rsp_level       (buf_rsp_level),
+    .level_rsp_load      (level_rsp_load),
     .home_xbar_ndr_valid (home_xbar_ndr_valid),
     .home_xbar_ndr       (home_xbar_ndr),
     .xbar_home_ndr_ready (xbar_home_ndr_ready),
     .home_xbar_drs_valid (home_xbar_drs_valid),
     .home_xbar_drs       (home_xbar_drs),
     .xbar_home_drs_ready (xbar_home_drs_ready)
+  );
+
+  // Tracker quota per host
+  lpc_home_quota #(
+    .NUM_HOSTS   (NUM_HOSTS),
+    .HOME_ENTRIES(HomeEntries)
+  ) u_quota (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .regs_home_qos         (regs_home_qos),
+    .arb_quota_take        (home_xbar_req_pop),
+    .pipe_quota_alloc_valid(pipe_trk_alloc_valid_p2 && !pipe_trk_background_p2 &&
+                            (pipe_trk_op_p2.source == SRC_OP_HOST)),
+    .pipe_quota_alloc_entry(pipe_trk_alloc_entry_p2),
+    .pipe_quota_alloc_host (pipe_trk_op_p2.host),
+    .trk_quota_freed       (trk_fw_freed),
+    .quota_arb_full        (quota_arb_full)
+  );
+
+  // Load level from tracker and queue occupancy
+  lpc_home_level #(
+    .HOME_ENTRIES(HomeEntries)
+  ) u_level (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_home_level     (regs_home_level),
+    .trk_level_free_count(trk_arb_free_count),
+    .disp_level_queued   (disp_level_queued),
+    .level_rsp_load      (level_rsp_load)
   );
 
   // Keep the BIREQ channel idle until the back-invalidate engine lands
@@ -538,5 +573,9 @@ module lpc_home
   // A shared extent is served as a private one until the snoop filter lands
   logic unused_home;
   assign unused_home = ^{xbar_home_bireq_ready, fw_pipe_shared_p1, FEATURE_SF};
+
+  // The tracker's own level is replaced by the level unit's
+  logic unused_pipe_load;
+  assign unused_pipe_load = ^pipe_rsp_load;
 
 endmodule

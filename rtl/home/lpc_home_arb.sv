@@ -13,10 +13,11 @@ module lpc_home_arb
   input logic clk,
   input logic rst_n,
 
-  // Host request FIFO heads
+  // Host request FIFO heads, and the hosts at their tracker quota
   input  logic     [NUM_HOSTS-1:0] xbar_home_req_valid,
   input  dec_req_t [NUM_HOSTS-1:0] xbar_home_req,
   output logic     [NUM_HOSTS-1:0] home_xbar_req_pop,
+  input  logic     [NUM_HOSTS-1:0] quota_arb_full,
 
   // BIRSP FIFO heads
   input  logic       [NUM_HOSTS-1:0] xbar_home_birsp_valid,
@@ -66,6 +67,7 @@ module lpc_home_arb
   logic                      entry_ok;
   logic     [      AgeW-1:0] bg_age_q;
   logic                      bg_aged;
+  logic     [ NUM_HOSTS-1:0] host_eligible;
   logic     [ NUM_HOSTS-1:0] host_grant;
   logic                      host_any;
   logic     [HostIndexW-1:0] host_index;
@@ -102,13 +104,15 @@ module lpc_home_arb
     end
   end
 
-  // Round robin over host heads
+  // Round robin over host heads, skipping hosts at their quota
+  assign host_eligible = xbar_home_req_valid & ~quota_arb_full;
+
   lpc_rr_arb #(
     .N(NUM_HOSTS)
   ) u_host_arb (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req        (xbar_home_req_valid),
+    .req        (host_eligible),
     .advance    (take_host),
     .grant      (host_grant),
     .grant_valid(host_any),

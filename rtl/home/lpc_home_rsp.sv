@@ -18,7 +18,6 @@ module lpc_home_rsp
   input  logic                         pipe_rsp_drs_valid,
   input  drs_msg_t                     pipe_rsp_drs,
   output logic [NUM_HOSTS-1:0]         rsp_pipe_drs_ready,
-  input  logic [LoadW-1:0]             pipe_rsp_load,
 
   // Forwarding requests from the tracker
   input  logic                         trk_fwd_valid,
@@ -46,9 +45,8 @@ module lpc_home_rsp
   input  logic [TagW-1:0]              buf_rsp_rread_tag,
   input  logic                         buf_rsp_rread_poison,
 
-  // Occupancy levels of dispatch and read buffer
-  input  logic [LoadW-1:0]             disp_rsp_level,
-  input  logic [LoadW-1:0]             buf_rsp_level,
+  // Home load level
+  input  logic [LoadW-1:0]             level_rsp_load,
 
   // Responses to the crossbar
   output logic                         home_xbar_ndr_valid,
@@ -108,11 +106,6 @@ module lpc_home_rsp
       end
     end
     return SOURCE_NONE;
-  endfunction
-
-  // Larger of two load levels
-  function automatic logic [LoadW-1:0] load_max(logic [LoadW-1:0] a, logic [LoadW-1:0] b);
-    return (a > b) ? a : b;
   endfunction
 
   logic [LoadW-1:0]         load_level;
@@ -181,7 +174,7 @@ module lpc_home_rsp
 
   logic [NUM_HOSTS-1:0]     pipe_load;
 
-  assign load_level = load_max(pipe_rsp_load, load_max(disp_rsp_level, buf_rsp_level));
+  assign load_level = level_rsp_load;
 
   // Local NDR and DRS queues per host
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_fifo

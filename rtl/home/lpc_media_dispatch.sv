@@ -11,7 +11,8 @@ module lpc_media_dispatch
   parameter int unsigned MEDIA_EXTENTS  = 256,
   parameter int unsigned HOME_INDEX     = 0,
   localparam int unsigned AXI_ADDR_W    = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS),
-  localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS)
+  localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS),
+  localparam int unsigned QueuedW       = $clog2(HOME_ENTRIES + 1)
 ) (
   input  logic                                clk,
   input  logic                                rst_n,
@@ -37,6 +38,7 @@ module lpc_media_dispatch
   // Read-buffer slot reservation at AR issue
   input  logic                                buf_disp_slot_valid,
   input  logic          [SlotW-1:0]           buf_disp_slot,
+  input  logic          [NUM_HOSTS-1:0]       buf_disp_host_full,
   output logic                                disp_buf_slot_take,
   output logic          [HostW-1:0]           disp_buf_slot_host,
   output logic          [TagW-1:0]            disp_buf_slot_tag,
@@ -48,8 +50,8 @@ module lpc_media_dispatch
   output logic          [DataW-1:0]           disp_buf_rdata,
   output logic                                disp_buf_rdata_poison,
 
-  // Queue occupancy level
-  output logic          [LoadW-1:0]           disp_rsp_level,
+  // Ops waiting in the queues, for the load level
+  output logic          [QueuedW-1:0]         disp_level_queued,
 
   // Media error records and corrected count
   output logic                                disp_ras_err_valid,
@@ -136,18 +138,6 @@ module lpc_media_dispatch
     record.port   = MediaW'(HOME_INDEX);
     record.addr   = HpaW'({line, {LineOffsetW{1'b0}}});
     return record;
-  endfunction
-
-  // Occupancy level against fixed fractions of the queue capacity
-  function automatic logic [LoadW-1:0] occupancy_level(logic [CountW-1:0] count);
-    if (count >= CountW'((HOME_ENTRIES * 7) / 8)) begin
-      return 2'd3;
-    end else if (count >= CountW'((HOME_ENTRIES * 3) / 4)) begin
-      return 2'd2;
-    end else if (count >= CountW'(HOME_ENTRIES / 2)) begin
-      return 2'd1;
-    end
-    return 2'd0;
   endfunction
 
   side_t                     side_q [HOME_ENTRIES];
@@ -238,7 +228,7 @@ module lpc_media_dispatch
   logic                      record_pop;
 
   logic [CountW-1:0]         queued_q;
-  logic [LoadW-1:0]          level_q;
+  logic                      disp_host_ready;
 
   // Split the incoming op
   assign disp_entry            = pipe_disp.entry[EntryW-1:0];
@@ -263,10 +253,19 @@ module lpc_media_dispatch
     end
   end
 
-  // Read queues
-  assign ar_free       = !ar_valid_q || media_arready;
-  assign rd_bypass     = pipe_disp_valid && !pipe_disp.write && rq_empty && ar_free &&
-                         buf_disp_slot_valid;
+  // Read queues, a host at its read-buffer quota waits in its queue
+  assign ar_free         = !ar_valid_q || media_arready;
+  always_comb begin
+    disp_host_ready = 1'b1;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (!pipe_disp.background && (pipe_disp.host == HostW'(h)) && buf_disp_host_full[h]) begin
+        disp_host_ready = 1'b0;
+      end
+    end
+  end
+
+  assign rd_bypass       = pipe_disp_valid && !pipe_disp.write && rq_empty && ar_free &&
+                           buf_disp_slot_valid && disp_host_ready;
   assign rd_push       = pipe_disp_valid && !pipe_disp.write && !rd_bypass;
   assign ar_from_queue = rq_pick_valid && ar_free && buf_disp_slot_valid;
   assign ar_load       = rd_bypass || ar_from_queue;
@@ -278,6 +277,7 @@ module lpc_media_dispatch
     .clk             (clk),
     .rst_n           (rst_n),
     .regs_home_weight(regs_home_weight),
+    .host_ready      (~buf_disp_host_full),
     .push_valid      (rd_push),
     .push_class      (disp_class),
     .push_entry      (disp_entry),
@@ -357,6 +357,7 @@ module lpc_media_dispatch
     .clk             (clk),
     .rst_n           (rst_n),
     .regs_home_weight(regs_home_weight),
+    .host_ready      ('1),
     .push_valid      (wr_push),
     .push_class      (disp_class),
     .push_entry      (disp_entry),
@@ -604,15 +605,13 @@ module lpc_media_dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_q <= '0;
-      level_q  <= '0;
     end else begin
       queued_q <= queued_q + CountW'(rd_push || wr_push) - CountW'(ar_from_queue) -
                   CountW'(aw_load);
-      level_q  <= occupancy_level(queued_q);
     end
   end
 
-  assign disp_rsp_level = level_q;
+  assign disp_level_queued = QueuedW'(queued_q);
 
   // Fields left unused on purpose: RLAST is always set on single-beat bursts, OKAY and
   // EXOKAY both count as success, and the busy vectors only feed the checker

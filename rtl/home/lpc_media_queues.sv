@@ -11,6 +11,7 @@ module lpc_media_queues
   input  logic                          clk,
   input  logic                          rst_n,
   input  logic [NUM_HOSTS-1:0][3:0]     regs_home_weight,
+  input  logic [NUM_HOSTS-1:0]          host_ready,
   input  logic                          push_valid,
   input  logic [ClassW-1:0]             push_class,
   input  logic [EntryW-1:0]             push_entry,
@@ -47,10 +48,11 @@ module lpc_media_queues
   logic                   background_urgent;
   logic [AgeW-1:0]        background_age_q;
 
-  assign host_req       = nonempty[NUM_HOSTS-1:0];
+  // A host held by its read-buffer quota has no op ready
+  assign host_req       = nonempty[NUM_HOSTS-1:0] & host_ready;
   assign background_req = nonempty[NUM_HOSTS];
   assign empty          = (nonempty == '0);
-  assign pick_valid     = !empty;
+  assign pick_valid     = (host_req != '0) || background_req;
 
   // Queue storage
   lpc_linked_fifos #(

@@ -3,14 +3,19 @@
 module lpc_host_port
   import lpc_pkg::*;
 #(
-  parameter int unsigned NUM_MEDIA   = 8,
-  parameter int unsigned REQ_CREDITS = 16
+  parameter  int unsigned NUM_MEDIA   = 8,
+  parameter  int unsigned REQ_CREDITS = 16,
+  localparam int unsigned ReqCountW   = $clog2(REQ_CREDITS + 1)
 ) (
   input  logic                          clk,
   input  logic                          rst_n,
   input  logic        [HostW-1:0]       host_id,
   input  logic                          cap_port_init_done,
   input  logic        [LoadW-1:0]       regs_port_load,
+
+  // REQ credit regulator
+  input  logic                          reg_port_allow,
+  output logic        [ReqCountW-1:0]   port_reg_owed,
 
   // Host channels
   input  logic                          host_req_valid,
@@ -78,7 +83,6 @@ module lpc_host_port
 
   localparam int unsigned BirspDepth   = 4;
   localparam int unsigned LocalDepth   = 2;
-  localparam int unsigned ReqCountW    = $clog2(REQ_CREDITS + 1);
   localparam int unsigned ReqLevelW    = $clog2(REQ_CREDITS + 1);
   localparam int unsigned BirspLevelW  = $clog2(BirspDepth + 1);
   localparam int unsigned LocalLevelW  = $clog2(LocalDepth + 1);
@@ -224,8 +228,10 @@ module lpc_host_port
     .level    (req_fifo_level)
   );
 
-  // Return REQ credits once the tables are ready, one per cycle
-  assign host_req_credit = cap_port_init_done && (req_owed_q != '0);
+  // Return REQ credits once the tables are ready, one per cycle, while the
+  // regulator has a token
+  assign host_req_credit = cap_port_init_done && (req_owed_q != '0) && reg_port_allow;
+  assign port_reg_owed   = req_owed_q;
 
   always_comb begin
     req_owed_next = req_owed_q + ReqCountW'(req_taken) + ReqCountW'(in_drop);

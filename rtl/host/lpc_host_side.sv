@@ -108,6 +108,37 @@ module lpc_host_side
   bireq_msg_t  [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_port_bireq;
   logic        [NUM_HOSTS-1:0][NUM_MEDIA-1:0] port_xbar_bireq_pop;
 
+  // Regulator hooks
+  localparam int unsigned ReqCountW = $clog2(REQ_CREDITS + 1);
+
+  logic        [NUM_HOSTS-1:0]                reg_port_allow;
+  logic        [NUM_HOSTS-1:0][LoadW-1:0]     reg_port_load;
+  logic        [NUM_HOSTS-1:0][ReqCountW-1:0] port_reg_owed;
+
+  // Regulate REQ credits per host
+  if (FEATURE_QOS_REG) begin : g_regulator
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_per_host
+      lpc_qos_regulator #(
+        .REQ_CREDITS(REQ_CREDITS)
+      ) u_regulator (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .regs_reg_cfg   (regs_host_reg[h]),
+        .port_reg_owed  (port_reg_owed[h]),
+        .port_reg_credit(host_req_credit[h]),
+        .reg_port_allow (reg_port_allow[h]),
+        .reg_port_load  (reg_port_load[h])
+      );
+    end
+  end else begin : g_no_regulator
+    assign reg_port_allow = '1;
+    assign reg_port_load  = '0;
+
+    // Settings and owed counts have no user in a build without regulators
+    logic unused_regulator;
+    assign unused_regulator = ^{regs_host_reg, port_reg_owed};
+  end
+
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     lpc_host_port #(
       .NUM_MEDIA  (NUM_MEDIA),
@@ -117,7 +148,9 @@ module lpc_host_side
       .rst_n                (rst_n),
       .host_id              (HostW'(h)),
       .cap_port_init_done   (cap_port_init_done),
-      .regs_port_load       ('0),
+      .regs_port_load       (reg_port_load[h]),
+      .reg_port_allow       (reg_port_allow[h]),
+      .port_reg_owed        (port_reg_owed[h]),
       .host_req_valid       (host_req_valid[h]),
       .host_req             (host_req[h]),
       .host_req_credit      (host_req_credit[h]),

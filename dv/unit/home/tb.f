@@ -8,6 +8,8 @@ rtl/home/lpc_media_queues.sv
 rtl/home/lpc_media_dispatch.sv
 rtl/home/lpc_data_buf.sv
 rtl/home/lpc_home_rsp.sv
+rtl/home/lpc_home_quota.sv
+rtl/home/lpc_home_level.sv
 rtl/home/lpc_home_arb.sv
 rtl/home/lpc_home_pipe.sv
 rtl/home/lpc_firewall.sv
@@ -23,4 +25,6 @@ dv/checkers/lpc_media_dispatch_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv
 dv/checkers/lpc_media_bind.sv
+dv/checkers/lpc_qos_chk.sv
+dv/checkers/lpc_qos_bind.sv
 dv/unit/home/tb_home.sv

@@ -10,6 +10,7 @@ rtl/host/lpc_dec_commit.sv
 rtl/host/lpc_dec_reverse.sv
 rtl/host/lpc_addr_decode.sv
 rtl/host/lpc_host_port.sv
+rtl/host/lpc_qos_regulator.sv
 rtl/host/lpc_xbar_queue.sv
 rtl/host/lpc_req_xbar_row.sv
 rtl/host/lpc_req_xbar.sv
@@ -27,4 +28,6 @@ dv/checkers/lpc_addr_decode_chk.sv
 dv/checkers/lpc_req_xbar_chk.sv
 dv/checkers/lpc_rsp_xbar_chk.sv
 dv/checkers/lpc_host_bind.sv
+dv/checkers/lpc_qos_chk.sv
+dv/checkers/lpc_qos_bind.sv
 dv/unit/host_side/tb_host_side.sv

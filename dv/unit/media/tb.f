@@ -20,4 +20,6 @@ dv/checkers/lpc_media_dispatch_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv
 dv/checkers/lpc_media_bind.sv
+dv/checkers/lpc_qos_chk.sv
+dv/checkers/lpc_qos_bind.sv
 dv/unit/media/tb_media.sv

@@ -117,7 +117,7 @@ module tb_media
   drs_msg_t                        pipe_rsp_drs;
   logic [NUM_HOSTS-1:0]            rsp_pipe_ndr_ready;
   logic [NUM_HOSTS-1:0]            rsp_pipe_drs_ready;
-  logic [LoadW-1:0]                pipe_rsp_load;
+  logic [LoadW-1:0]                level_rsp_load;
   logic                            home_xbar_ndr_valid;
   ndr_msg_t                        home_xbar_ndr;
   logic [NUM_HOSTS-1:0]            xbar_home_ndr_ready;
@@ -142,7 +142,9 @@ module tb_media
   logic [SlotW-1:0]                disp_buf_rdata_slot;
   logic [DataW-1:0]                disp_buf_rdata;
   logic                            disp_buf_rdata_poison;
-  logic [LoadW-1:0]                disp_rsp_level;
+  logic [$clog2(HOME_ENTRIES+1)-1:0] disp_level_queued;
+  logic [NUM_HOSTS-1:0]            buf_disp_host_full;
+  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota;
   logic                            rsp_buf_fread_valid;
   logic [TrackerIndexW-1:0]        rsp_buf_fread_source;
   logic                            buf_rsp_fread_grant;
@@ -159,7 +161,6 @@ module tb_media
   logic [DataW-1:0]                buf_rsp_rread_data;
   logic [TagW-1:0]                 buf_rsp_rread_tag;
   logic                            buf_rsp_rread_poison;
-  logic [LoadW-1:0]                buf_rsp_level;
 
   logic                            media_awvalid;
   logic                            media_awready;
@@ -218,6 +219,7 @@ module tb_media
     .buf_disp_wread_mask     (buf_disp_wread_mask),
     .buf_disp_slot_valid     (buf_disp_slot_valid),
     .buf_disp_slot           (buf_disp_slot),
+    .buf_disp_host_full      (buf_disp_host_full),
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
@@ -226,7 +228,7 @@ module tb_media
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),
     .disp_buf_rdata_poison   (disp_buf_rdata_poison),
-    .disp_rsp_level          (disp_rsp_level),
+    .disp_level_queued       (disp_level_queued),
     .disp_ras_err_valid      (disp_ras_err_valid),
     .disp_ras_err            (disp_ras_err),
     .home_regs_corrected     (home_regs_corrected),
@@ -264,6 +266,7 @@ module tb_media
   );
 
   lpc_data_buf #(
+    .NUM_HOSTS     (NUM_HOSTS),
     .HOME_ENTRIES  (HOME_ENTRIES),
     .READ_BUF_SLOTS(READ_BUF_SLOTS)
   ) u_data_buf (
@@ -289,6 +292,8 @@ module tb_media
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
     .disp_buf_slot_background(disp_buf_slot_background),
+    .regs_buf_rbuf_quota     (regs_buf_rbuf_quota),
+    .buf_disp_host_full      (buf_disp_host_full),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),
@@ -304,8 +309,7 @@ module tb_media
     .rsp_buf_rread_slot      (rsp_buf_rread_slot),
     .buf_rsp_rread_data      (buf_rsp_rread_data),
     .buf_rsp_rread_tag       (buf_rsp_rread_tag),
-    .buf_rsp_rread_poison    (buf_rsp_rread_poison),
-    .buf_rsp_level           (buf_rsp_level)
+    .buf_rsp_rread_poison    (buf_rsp_rread_poison)
   );
 
   lpc_home_rsp #(
@@ -321,7 +325,6 @@ module tb_media
     .pipe_rsp_drs_valid  (pipe_rsp_drs_valid),
     .pipe_rsp_drs        (pipe_rsp_drs),
     .rsp_pipe_drs_ready  (rsp_pipe_drs_ready),
-    .pipe_rsp_load       (pipe_rsp_load),
     .trk_fwd_valid       (trk_fwd_valid),
     .trk_fwd             (trk_fwd),
     .rsp_buf_fread_valid (rsp_buf_fread_valid),
@@ -340,8 +343,7 @@ module tb_media
     .buf_rsp_rread_data  (buf_rsp_rread_data),
     .buf_rsp_rread_tag   (buf_rsp_rread_tag),
     .buf_rsp_rread_poison(buf_rsp_rread_poison),
-    .disp_rsp_level      (disp_rsp_level),
-    .buf_rsp_level       (buf_rsp_level),
+    .level_rsp_load      (level_rsp_load),
     .home_xbar_ndr_valid (home_xbar_ndr_valid),
     .home_xbar_ndr       (home_xbar_ndr),
     .xbar_home_ndr_ready (xbar_home_ndr_ready),
@@ -367,7 +369,15 @@ module tb_media
   int unsigned drs_ready_pct;
   int unsigned ndr_ready_pct;
   int          blocked_host;
+  int          held_host;
   int          forced_host;
+  int unsigned tracker_quota;
+  int unsigned rbuf_quota [NUM_HOSTS];
+  int unsigned rbuf_limit [NUM_HOSTS];
+  longint      rbuf_change;
+  int unsigned host_entries [NUM_HOSTS];
+  int unsigned host_reads [NUM_HOSTS];
+  int unsigned host_reads_max [NUM_HOSTS];
   bit          traffic_on;
   bit          in_reset;
 
@@ -530,6 +540,10 @@ module tb_media
     for (int e = 0; e < HOME_ENTRIES; e++) begin
       entries[e].busy = 1'b0;
     end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      host_entries[h] = 0;
+      host_reads[h]   = 0;
+    end
     line_busy.delete();
     line_entry.delete();
     expected.delete();
@@ -544,6 +558,21 @@ module tb_media
     corrected_expected = 0;
     corrected_seen     = 0;
   endfunction
+
+  // Quotas at their reset values, a quarter of each resource left to the other hosts
+  function automatic int unsigned reset_quota(int unsigned capacity);
+    return (NUM_HOSTS > 1) ? capacity - capacity / 4 : capacity;
+  endfunction
+
+  // Program read-buffer quotas, the old ones still bound the count for a few cycles
+  task automatic set_rbuf_quota(int host, int unsigned quota);
+    int unsigned effective;
+    effective = (quota == 0) ? 1 : quota;
+    rbuf_limit[host] = (effective > rbuf_quota[host]) ? effective : rbuf_quota[host];
+    rbuf_quota[host] = effective;
+    regs_buf_rbuf_quota[host] = RbufQuotaW'(quota);
+    rbuf_change = cycle;
+  endtask
 
   // Check the outputs seen at this edge
   task automatic observe();
@@ -574,6 +603,9 @@ module tb_media
         end
         line_busy.delete(entries[e].line);
         entries[e].busy = 1'b0;
+        if (!entries[e].background) begin
+          host_entries[entries[e].host]--;
+        end
         last_progress = cycle;
       end
     end
@@ -612,6 +644,9 @@ module tb_media
         entries[e].done = 1'b1;
         if (entries[e].fwd_pending == 0) begin
           entries[e].busy = 1'b0;
+          if (!entries[e].background) begin
+            host_entries[entries[e].host]--;
+          end
         end
         last_progress = cycle;
       end
@@ -625,6 +660,9 @@ module tb_media
         entries[e].fwd_pending--;
         if (entries[e].done && entries[e].fwd_pending == 0) begin
           entries[e].busy = 1'b0;
+          if (!entries[e].background) begin
+            host_entries[entries[e].host]--;
+          end
         end
       end
     end
@@ -645,6 +683,9 @@ module tb_media
       end else begin
         item = expected[key];
         expected.delete(key);
+        if (item.media) begin
+          host_reads[int'(home_xbar_drs.host)]--;
+        end
         if (!item.resolved) begin
           fail($sformatf("DRS host %0d tag %0d before its R data", home_xbar_drs.host,
                          home_xbar_drs.tag));
@@ -655,8 +696,8 @@ module tb_media
           fail($sformatf("DRS host %0d tag %0d data mismatch on line %0h", home_xbar_drs.host,
                          home_xbar_drs.tag, item.line));
         end
-        if (home_xbar_drs.load < pipe_rsp_load) begin
-          fail("DRS load below the pipeline load level");
+        if (home_xbar_drs.load != level_rsp_load) begin
+          fail("DRS load differs from the home level");
         end
         if (item.media && r_cycle.exists(item.line) && latency_samples > 0) begin
           int unsigned latency;
@@ -683,8 +724,8 @@ module tb_media
           fail($sformatf("NDR host %0d tag %0d poison %0b, expected %0b", home_xbar_ndr.host,
                          home_xbar_ndr.tag, home_xbar_ndr.poison, expected[key].poison));
         end
-        if (home_xbar_ndr.load < pipe_rsp_load) begin
-          fail("NDR load below the pipeline load level");
+        if (home_xbar_ndr.load != level_rsp_load) begin
+          fail("NDR load differs from the home level");
         end
         expected.delete(key);
       end
@@ -730,6 +771,10 @@ module tb_media
       l = free_line();
       host = (forced_host >= 0) ? forced_host : $urandom_range(NUM_HOSTS - 1);
       tag = new_tag(host);
+      // Stand in for the home arbiter, which holds a host at its tracker quota
+      if (host_entries[host] >= tracker_quota) begin
+        e = -1;
+      end
       if (e >= 0 && l >= 0 && tag >= 0) begin
         entry_t op;
         op             = '{default: '0};
@@ -747,6 +792,9 @@ module tb_media
           op.poison = !op.background && chance(inject_pct);
         end
         entries[e]          = op;
+        if (!op.background) begin
+          host_entries[op.host]++;
+        end
         line_busy[op.line]  = 1'b1;
         line_entry[op.line] = e;
         disp_cycle_of[op.line] = cycle;
@@ -793,7 +841,7 @@ module tb_media
             entries[s].full && !entries[s].poison && !entries[s].background &&
             entries[s].fwd_pending == 0 && entries[s].disp_cycle < cycle) begin
           host = $urandom_range(NUM_HOSTS - 1);
-          tag  = new_tag(host);
+          tag  = (host == held_host) ? -1 : new_tag(host);
           if (tag >= 0) begin
             expected[key_of(host, tag)] = '{ndr: 1'b0, media: 1'b0, resolved: 1'b1,
                                              line: entries[s].line, data: entries[s].data,
@@ -851,7 +899,7 @@ module tb_media
 
     // Crossbar room flags
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      xbar_home_drs_ready[h] <= (h != blocked_host) && chance(drs_ready_pct);
+      xbar_home_drs_ready[h] <= (h != blocked_host) && (h != held_host) && chance(drs_ready_pct);
       xbar_home_ndr_ready[h] <= (h != blocked_host) && chance(ndr_ready_pct);
     end
   endtask
@@ -880,9 +928,25 @@ module tb_media
       end
       if (!line_busy.exists(line) || entries[line_entry[line]].write) begin
         fail($sformatf("AR to line %0h without a read", line));
-      end else if (record_ar_hosts) begin
-        ar_hosts.push_back(entries[line_entry[line]].background ? -1
-                                                                 : entries[line_entry[line]].host);
+      end else begin
+        int host;
+        host = entries[line_entry[line]].host;
+        if (record_ar_hosts) begin
+          ar_hosts.push_back(entries[line_entry[line]].background ? -1 : host);
+        end
+        if (!entries[line_entry[line]].background) begin
+          host_reads[host]++;
+          if (host_reads[host] > host_reads_max[host]) begin
+            host_reads_max[host] = host_reads[host];
+          end
+          if (cycle > rbuf_change + 8) begin
+            rbuf_limit[host] = rbuf_quota[host];
+          end
+          if (host_reads[host] > rbuf_limit[host] + 1) begin
+            fail($sformatf("host %0d has %0d reads past AR, read-buffer quota %0d", host,
+                           host_reads[host], rbuf_limit[host]));
+          end
+        end
       end
       if (age_line_valid == 1 && line == age_line) begin
         age_wait = cycle - disp_cycle_of[line] - age_stalls;
@@ -1241,13 +1305,17 @@ module tb_media
                 $urandom_range(20), $urandom_range(10), $urandom_range(100, 40),
                 $urandom_range(100, 40), $urandom_range(10, 1), $urandom_range(80, 20),
                 $urandom_range(8), $urandom_range(100, 30));
-      // Block a host only after a chunk without one: a host that withholds room long
-      // enough fills the shared read buffer, and reads of other hosts then wait too
-      blocked_host = (blocked_host < 0 && chance(30)) ? $urandom_range(NUM_HOSTS - 1) : -1;
+      // A blocked host may stay blocked over several chunks, its read-buffer quota
+      // keeps the other hosts' reads going
+      blocked_host = chance(30) ? $urandom_range(NUM_HOSTS - 1) : -1;
       for (int h = 0; h < NUM_HOSTS; h++) begin
         regs_home_weight[h] = 4'($urandom);
+        if (chance(30)) begin
+          set_rbuf_quota(h, chance(20) ? $urandom_range(2) : $urandom_range(READ_BUF_SLOTS,
+                                                                             READ_BUF_SLOTS / 2));
+        end
       end
-      pipe_rsp_load <= LoadW'($urandom);
+      level_rsp_load <= LoadW'($urandom);
       drs_other_seen = 0;
       $display("[%0d] %s: ops %0d%% writes %0d%% ready %0d%% inject %0d%% blocked host %0d",
                cycle, name, op_pct, write_pct, arready_pct, inject_pct, blocked_host);
@@ -1273,8 +1341,61 @@ module tb_media
     end
     blocked_host = -1;
     set_knobs(0, 0, 0, 0, 0, 100, 100, 1, 40, 0, 100);
-    pipe_rsp_load <= '0;
+    level_rsp_load <= '0;
     drain(name);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      set_rbuf_quota(h, reset_quota(READ_BUF_SLOTS));
+    end
+  endtask
+
+  // Directed: one host's DRS room held low for the whole phase, the other hosts'
+  // reads keep completing and the held host never passes its read-buffer quota.
+  // No write is forwarded to the held host, because a forward pins its source
+  // entry, of another host, until the held host takes the data.
+  task automatic held_phase();
+    longint stop;
+    int unsigned others;
+    int unsigned first_others;
+    int unsigned chunks_bad;
+    held_host = NUM_HOSTS - 1;
+    $display("[%0d] held: host %0d has no DRS room for %0d cycles, read-buffer quota %0d",
+             cycle, held_host, 4 * PhaseCycles, rbuf_quota[held_host]);
+    set_knobs(80, 20, 2, 5, 2, 90, 100, 30, 60, 0, 90);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      host_reads_max[h] = 0;
+    end
+    traffic_on = 1'b1;
+    chunks_bad = 0;
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      drs_other_seen = 0;
+      others = 0;
+      stop = cycle + longint'(PhaseCycles);
+      while (cycle < stop) begin
+        @(posedge clk);
+        if (home_xbar_drs_valid && int'(home_xbar_drs.host) != held_host) begin
+          others++;
+        end
+      end
+      $display("[%0d] held: chunk %0d, %0d DRS to other hosts, host %0d holds %0d reads", cycle,
+               chunk, others, held_host, host_reads[held_host]);
+      if (chunk == 0) begin
+        first_others = others;
+      end
+      if (NUM_HOSTS > 1 && (others == 0 || 4 * others < first_others)) begin
+        chunks_bad++;
+      end
+    end
+    if (chunks_bad > 0) begin
+      fail($sformatf("held: %0d chunks with few or no DRS to other hosts", chunks_bad));
+    end
+    if (NUM_HOSTS > 1 && host_reads_max[held_host] == 0) begin
+      fail("held: the held host issued no reads");
+    end
+    $display("[%0d] held: host %0d held at most %0d reads past AR, quota %0d", cycle, held_host,
+             host_reads_max[held_host], rbuf_quota[held_host]);
+    held_host = -1;
+    set_knobs(0, 0, 0, 0, 0, 100, 100, 1, 40, 0, 100);
+    drain("held");
   endtask
 
   initial begin
@@ -1285,6 +1406,17 @@ module tb_media
     void'($urandom(seed));
     errors             = 0;
     blocked_host       = -1;
+    held_host          = -1;
+    tracker_quota      = reset_quota(HOME_ENTRIES);
+    rbuf_change        = 0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      rbuf_quota[h]          = reset_quota(READ_BUF_SLOTS);
+      rbuf_limit[h]          = rbuf_quota[h];
+      regs_buf_rbuf_quota[h] = RbufQuotaW'(rbuf_quota[h]);
+      host_entries[h]        = 0;
+      host_reads[h]          = 0;
+      host_reads_max[h]      = 0;
+    end
     forced_host        = -1;
     record_ar_hosts    = 1'b0;
     age_line_valid     = 0;
@@ -1296,7 +1428,7 @@ module tb_media
     drs_latency_max    = 0;
     last_progress      = 0;
     regs_home_weight   = '0;
-    pipe_rsp_load      = '0;
+    level_rsp_load      = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       next_tag[h] = $urandom_range(NumTags - 1);
     end
@@ -1316,6 +1448,7 @@ module tb_media
     latency_phase();
     weight_phase();
     age_phase();
+    held_phase();
     random_phase("random", CYCLES / 2, 1'b0);
     random_phase("reset", CYCLES / 2, 1'b1);
 

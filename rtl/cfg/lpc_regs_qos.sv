@@ -1,0 +1,202 @@
+// QoS register window
+
+module lpc_regs_qos
+  import lpc_pkg::*;
+#(
+  parameter int unsigned NUM_HOSTS       = 4,
+  parameter int unsigned NUM_MEDIA       = 8,
+  parameter int unsigned TRACKER_ENTRIES = 512,
+  parameter int unsigned READ_BUF_SLOTS  = 64,
+  parameter bit          FEATURE_QOS_REG = 1'b1
+) (
+  input  logic                           clk,
+  input  logic                           rst_n,
+  input  reg_req_t                       regs_qos_req,
+  output reg_rsp_t                       qos_regs_rsp,
+  output qos_host_cfg_t  [NUM_HOSTS-1:0] regs_home_qos,
+  output qos_level_cfg_t                 regs_home_level,
+  output qos_reg_cfg_t   [NUM_HOSTS-1:0] regs_host_reg
+);
+
+  localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
+
+  // Reset quotas leave a quarter of each resource to the other hosts
+  localparam int unsigned TrackerQuotaReset =
+      (NUM_HOSTS > 1) ? HomeEntries - HomeEntries / 4 : HomeEntries;
+  localparam int unsigned RbufQuotaReset =
+      (NUM_HOSTS > 1) ? READ_BUF_SLOTS - READ_BUF_SLOTS / 4 : READ_BUF_SLOTS;
+
+  localparam logic [QosRateW-1:0]  RateReset      = QosRateW'(1) << 16;
+  localparam logic [QosBurstW-1:0] BurstReset     = QosBurstW'(16);
+  localparam logic [7:0]           Level1Reset    = 8'd128;
+  localparam logic [7:0]           Level2Reset    = 8'd192;
+  localparam logic [7:0]           Level3Reset    = 8'd224;
+  localparam logic [31:0]          OneLineWord    = 32'h0001_0000;
+
+  // Word offsets inside the window
+  localparam logic [2:0] BankWeight       = 3'd0;
+  localparam logic [2:0] BankTrackerQuota = 3'd1;
+  localparam logic [2:0] BankRbufQuota    = 3'd2;
+  localparam logic [2:0] BankRate         = 3'd3;
+  localparam logic [2:0] BankControl      = 3'd4;
+  localparam logic [2:0] BankLevel        = 3'd5;
+  localparam logic [2:0] LevelTracker     = 3'd0;
+  localparam logic [2:0] LevelQueue       = 3'd1;
+
+  logic [NUM_HOSTS-1:0][WeightW-1:0]    weight_q;
+  logic [NUM_HOSTS-1:0][QuotaW-1:0]     tracker_quota_q;
+  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_quota_q;
+  logic [2:0][7:0]                      level_tracker_q;
+  logic [2:0][7:0]                      level_queue_q;
+  logic [NUM_HOSTS-1:0]                 enable_q;
+  logic [NUM_HOSTS-1:0][QosRateW-1:0]   rate_q;
+  logic [NUM_HOSTS-1:0][QosBurstW-1:0]  burst_q;
+
+  logic                                 in_window;
+  logic [2:0]                           bank;
+  logic [2:0]                           index;
+  logic                                 host_ok;
+  logic                                 regulator_bank;
+  logic                                 mapped;
+  logic [31:0]                          byte_mask;
+  logic [31:0]                          old_word;
+  logic [31:0]                          new_word;
+  logic                                 write_hit;
+
+  // Decode the access
+  assign in_window      = ((regs_qos_req.addr & RegWindowMask) == RegQosBase);
+  assign bank           = regs_qos_req.addr[7:5];
+  assign index          = regs_qos_req.addr[4:2];
+  assign host_ok        = (32'(index) < NUM_HOSTS);
+  assign regulator_bank = (bank == BankRate) || (bank == BankControl);
+
+  always_comb begin
+    mapped = 1'b0;
+    if (in_window) begin
+      if (bank == BankLevel) begin
+        mapped = (index == LevelTracker) || (index == LevelQueue);
+      end else if (regulator_bank) begin
+        mapped = FEATURE_QOS_REG && host_ok;
+      end else if (bank <= BankRbufQuota) begin
+        mapped = host_ok;
+      end
+    end
+  end
+
+  // Read the addressed register as a word
+  always_comb begin
+    old_word = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (index == 3'(h)) begin
+        case (bank)
+          BankWeight:       old_word = 32'(weight_q[h]);
+          BankTrackerQuota: old_word = 32'(tracker_quota_q[h]);
+          BankRbufQuota:    old_word = 32'(rbuf_quota_q[h]);
+          BankRate:         old_word = 32'(rate_q[h]);
+          BankControl:      old_word = {16'd0, burst_q[h], 7'd0, enable_q[h]};
+          default:          old_word = '0;
+        endcase
+      end
+    end
+    if (bank == BankLevel) begin
+      old_word = (index == LevelTracker) ? {8'd0, level_tracker_q} : {8'd0, level_queue_q};
+    end
+    if (!mapped) begin
+      old_word = '0;
+    end
+  end
+
+  // Merge the written bytes, a rate above one line is stored as one line
+  always_comb begin
+    for (int unsigned b = 0; b < 4; b++) begin
+      byte_mask[8*b+:8] = {8{regs_qos_req.strb[b]}};
+    end
+  end
+
+  assign new_word  = (old_word & ~byte_mask) | (regs_qos_req.wdata & byte_mask);
+  assign write_hit = regs_qos_req.write && mapped;
+
+  assign qos_regs_rsp.hit   = (regs_qos_req.read || regs_qos_req.write) && mapped;
+  assign qos_regs_rsp.error = 1'b0;
+  assign qos_regs_rsp.rdata = old_word;
+
+  // Per-host registers
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    logic selected;
+    assign selected = write_hit && (index == 3'(h));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weight_q[h]        <= WeightW'(1);
+        tracker_quota_q[h] <= QuotaW'(TrackerQuotaReset);
+        rbuf_quota_q[h]    <= RbufQuotaW'(RbufQuotaReset);
+      end else if (selected) begin
+        if (bank == BankWeight) begin
+          weight_q[h] <= new_word[WeightW-1:0];
+        end
+        if (bank == BankTrackerQuota) begin
+          tracker_quota_q[h] <= new_word[QuotaW-1:0];
+        end
+        if (bank == BankRbufQuota) begin
+          rbuf_quota_q[h] <= new_word[RbufQuotaW-1:0];
+        end
+      end
+    end
+
+    assign regs_home_qos[h].tracker_quota = tracker_quota_q[h];
+    assign regs_home_qos[h].rbuf_quota    = rbuf_quota_q[h];
+    assign regs_home_qos[h].weight        = weight_q[h];
+
+    if (FEATURE_QOS_REG) begin : g_regulator
+      logic [QosRateW-1:0] rate_word;
+      assign rate_word = (new_word > OneLineWord) ? RateReset : new_word[QosRateW-1:0];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rate_q[h]   <= RateReset;
+          burst_q[h]  <= BurstReset;
+          enable_q[h] <= 1'b0;
+        end else if (selected) begin
+          if (bank == BankRate) begin
+            rate_q[h] <= rate_word;
+          end
+          if (bank == BankControl) begin
+            burst_q[h]  <= new_word[15:8];
+            enable_q[h] <= new_word[0];
+          end
+        end
+      end
+
+      assign regs_host_reg[h] = '{enable: enable_q[h], rate: rate_q[h], burst: burst_q[h]};
+    end else begin : g_no_regulator
+      assign rate_q[h]        = '0;
+      assign burst_q[h]       = '0;
+      assign enable_q[h]      = 1'b0;
+      assign regs_host_reg[h] = '0;
+    end
+  end
+
+  // Load-level thresholds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_tracker_q <= {Level3Reset, Level2Reset, Level1Reset};
+      level_queue_q   <= {Level3Reset, Level2Reset, Level1Reset};
+    end else if (write_hit && (bank == BankLevel)) begin
+      if (index == LevelTracker) begin
+        level_tracker_q <= new_word[23:0];
+      end
+      if (index == LevelQueue) begin
+        level_queue_q <= new_word[23:0];
+      end
+    end
+  end
+
+  assign regs_home_level.tracker     = level_tracker_q;
+  assign regs_home_level.media_queue = level_queue_q;
+
+  // Only the window bits of the address and the data bits of each register are
+  // used, and the top byte is used only by the rate clamp
+  logic unused_regs_qos;
+  assign unused_regs_qos = ^{regs_qos_req.addr[15:8], regs_qos_req.addr[1:0], new_word[31:24]};
+
+endmodule

@@ -1,0 +1,82 @@
+// Home load level
+
+module lpc_home_level
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned HOME_ENTRIES = 64,
+  localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1)
+) (
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  qos_level_cfg_t        regs_home_level,
+  input  logic     [CountW-1:0] trk_level_free_count,
+  input  logic     [CountW-1:0] disp_level_queued,
+  output logic     [ LoadW-1:0] level_rsp_load
+);
+
+  localparam int unsigned Levels   = 3;
+  localparam int unsigned ProductW = 8 + CountW;
+
+  qos_level_cfg_t                           thresholds_q;
+  logic           [Levels-1:0][ProductW-1:0] tracker_product_q;
+  logic           [Levels-1:0][ProductW-1:0] queue_product_q;
+  logic           [Levels-1:0][  CountW-1:0] free_limit_q;
+  logic           [Levels-1:0][  CountW-1:0] queue_limit_q;
+  logic           [Levels-1:0][ProductW-1:0] tracker_rounded;
+  logic           [Levels-1:0][ProductW-1:0] queue_rounded;
+  logic           [Levels-1:0]               reached;
+  logic           [ LoadW-1:0]               level_q;
+
+  // Scale the thresholds to entries over three registered steps, so the
+  // constant multiply and the rounding each have a cycle. Level n is reached
+  // when count * 256 >= threshold * entries, that is count >= the rounded-up
+  // quotient, and a tracker count is compared as free entries. Out of reset
+  // every step holds the value of a threshold of 255.
+  always_comb begin
+    for (int unsigned n = 0; n < Levels; n++) begin
+      tracker_rounded[n] = (tracker_product_q[n] + ProductW'(255)) >> 8;
+      queue_rounded[n]   = (queue_product_q[n] + ProductW'(255)) >> 8;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thresholds_q      <= '1;
+      tracker_product_q <= {Levels{ProductW'(255 * HOME_ENTRIES)}};
+      queue_product_q   <= {Levels{ProductW'(255 * HOME_ENTRIES)}};
+      free_limit_q      <= {Levels{CountW'(HOME_ENTRIES - (255 * HOME_ENTRIES + 255) / 256)}};
+      queue_limit_q     <= {Levels{CountW'((255 * HOME_ENTRIES + 255) / 256)}};
+    end else begin
+      thresholds_q <= regs_home_level;
+      for (int unsigned n = 0; n < Levels; n++) begin
+        tracker_product_q[n] <= ProductW'(thresholds_q.tracker[n]) * ProductW'(HOME_ENTRIES);
+        queue_product_q[n]   <= ProductW'(thresholds_q.media_queue[n]) * ProductW'(HOME_ENTRIES);
+        free_limit_q[n]      <= CountW'(HOME_ENTRIES) - CountW'(tracker_rounded[n]);
+        queue_limit_q[n]     <= CountW'(queue_rounded[n]);
+      end
+    end
+  end
+
+  // Compare the occupancies and take the highest level reached
+  for (genvar n = 0; n < Levels; n++) begin : g_level
+    assign reached[n] = (trk_level_free_count <= free_limit_q[n]) ||
+                        (disp_level_queued >= queue_limit_q[n]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q <= '0;
+    end else if (reached[2]) begin
+      level_q <= 2'd3;
+    end else if (reached[1]) begin
+      level_q <= 2'd2;
+    end else if (reached[0]) begin
+      level_q <= 2'd1;
+    end else begin
+      level_q <= 2'd0;
+    end
+  end
+
+  assign level_rsp_load = level_q;
+
+endmodule

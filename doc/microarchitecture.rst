@@ -28,6 +28,10 @@ Unit                         Instances  Job
 ``lpc_capacity``             one        master extent table, configuration ops
 ``lpc_sanitize``             one        zero writes of released extents
 ``lpc_ras``                  one        error-record FIFO and drop counter
+``lpc_regs_qos``             one        QoS register window
+``lpc_qos_regulator``        per host   REQ token bucket and regulator level
+``lpc_home_quota``           per media  per-host tracker use and quota flags
+``lpc_home_level``           per media  home load level from occupancy
 ============================ ========== ===========================================
 
 Signal names follow ``source_destination_meaning``. Arrays over hosts are
@@ -110,8 +114,11 @@ constant input (``host_id``) rather than a parameter, so one elaborated module
 serves every host. ``lpc_req_xbar`` holds one BIRSP register per host rather
 than a FIFO per (host, home), because the homes pop every BIRSP head at once.
 A host can therefore pass one BIRSP every two cycles. The QoS regulator's load
-level enters the host port on ``regs_port_load``, which is tied to zero until
-the regulators are built.
+level enters the host port on ``regs_port_load``. Each ``lpc_qos_regulator``
+reads the port's owed REQ credit count (``port_reg_owed``) and the credit wire,
+and gates the credit return with ``reg_port_allow``, a flop-only signal, so the
+regulator adds no stage to the request path. With ``FEATURE_QOS_REG`` off the
+allow is tied high and the level to zero.
 
 A decoder command is issued only while no other command to the same host is
 running. Commit checks run against the decoders of that host that are
@@ -217,8 +224,8 @@ release point, and the source write stays allocated until
 ``buf_trk_fwd_done`` names it.
 
 A denied request holds a tracker entry until its poisoned response has been
-taken, so a denial never stalls the pipeline. Denied responses carry load
-level 0. Up to four release drains can wait in a home, and a further
+taken, so a denial never stalls the pipeline. Denied responses carry the home's
+load level like every other response of the home. Up to four release drains can wait in a home, and a further
 ``CFG_RELEASE`` is held at the configuration source while all four are
 waiting. The release snapshot covers every busy entry of the home.
 
@@ -256,8 +263,33 @@ DRS every two cycles, while the bypass path runs at one per cycle.
 
 R and B errors can arrive in one cycle, so dispatch queues up to four error
 records. Poison on a background read is logged as ``SRC_SCRUB`` with
-``ERR_SCRUB_POISON``. The load level is the larger of ``pipe_rsp_load``, the
-dispatch queue level and the read-buffer level.
+``ERR_SCRUB_POISON``. The queued-op count (``disp_level_queued``) goes to the
+level unit.
+
+QoS in the home
+~~~~~~~~~~~~~~~
+
+``lpc_home_quota`` keeps the tracker use of each host. It adds a request when
+the arbiter pops it, records the owner of the entry allocated at P2, and
+subtracts freed entries (``trk_fw_freed``) after a registered per-host count in
+groups of eight and in total, so a free reaches the use three cycles late. The
+arbiter masks the request heads with the registered ``quota_arb_full`` flags
+before its round robin. Both possible next values of each use, with and without
+a take, are compared with the quota from registered state, and the take picks
+one.
+
+``lpc_data_buf`` keeps the read-buffer slots held by each host in the same way:
+a slot taken at AR load counts at once, and a slot given back (a read-buffer
+read for the DRS, or a bypassed fill) is registered with its host and counts a
+cycle later. ``buf_disp_host_full`` masks the host's read queue in
+``lpc_media_queues`` and blocks its bypass, so a host at its quota waits in its
+queue while other hosts' reads are issued.
+
+``lpc_home_level`` turns the thresholds into entry counts over three registered
+steps (constant multiply, rounding, and the free-entry form of the tracker
+limit), then compares the tracker's registered free count and the dispatch
+queued count with one compare each and registers the level.
+``lpc_home_rsp`` puts that level on every NDR and DRS of the home.
 
 Snoop filter rules
 ~~~~~~~~~~~~~~~~~~

@@ -220,13 +220,26 @@ common        FIFO, round-robin arbiter, RAM wrappers, credit counters and
 addr_decode   forward and reverse decode against a model for every way count
               and granularity, and the commit checks
 host_side     host ports, decoders and crossbars together: credits, tag
-              table, duplicate tags, response arbitration, BIREQ routing
+              table, duplicate tags, response arbitration, BIREQ routing, and
+              REQ credits of regulated hosts against their rates
 home          home slice with an AXI model: budgets, one op per cycle,
               ordering, firewall and responses
 tracker       hazard chains and release points against a reference order of
               each line, with background and configuration ops
 media         media dispatch and data buffers: AXI ID allocation, reordered
-              responses, reads in flight, forwarding
+              responses, reads in flight, forwarding, AR shares by weight,
+              the home level on every response, and a host whose DRS room is
+              held low for a whole phase while the other hosts' reads keep
+              completing and the held host stays within its read-buffer quota
+qos           regulator against a model of the specification's bucket in
+              every cycle (allow and level), regulated rate over sliding
+              10,000-cycle windows at 5%, 20%, 50% and 90%, rates of zero and
+              of a full line, burst of one, a burst after an idle time,
+              random settings under traffic, reset under traffic; home level
+              against the threshold rule for every level value; tracker
+              quota flags against the entries held, with quotas lowered
+              below use; QoS register reset values, strobes, the rate clamp,
+              holes and reset
 config        registers, mailbox, capacity, sanitize and RAS with home
               models
 ============= =================================================================

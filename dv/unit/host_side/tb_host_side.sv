@@ -14,6 +14,7 @@ module tb_host_side;
   localparam longint unsigned ExtentBytes = 64'd1 << EXTENT_SHIFT;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned InitCycles = 40;
+  localparam int unsigned RegulatedCycles = 6000;
 
   localparam int unsigned KindNdr = 0;
   localparam int unsigned KindDrs = 1;
@@ -148,7 +149,7 @@ module tb_host_side;
     .port_ras_err         (port_ras_err),
     .dec_ras_err_valid    (dec_ras_err_valid),
     .dec_ras_err          (dec_ras_err),
-    .regs_host_reg        ('0)
+    .regs_host_reg        (regs_host_reg)
   );
 
   // Decoder layout of every host, byte addresses
@@ -262,6 +263,11 @@ module tb_host_side;
   int unsigned miss_rate;
   int unsigned pop_rate;
   int unsigned credit_rate;
+
+  // Regulator settings and the REQ credits seen per host
+  qos_reg_cfg_t [NUM_HOSTS-1:0] regs_host_reg;
+  bit                           regulated;
+  int unsigned                  credits_seen [NUM_HOSTS];
   int unsigned bireq_rate;
   int unsigned max_delay;
   bit          traffic_on;
@@ -447,6 +453,7 @@ module tb_host_side;
       for (int unsigned h = 0; h < num_hosts; h++) begin
         req_credits[h]   += 32'(host_req_credit[h]);
         birsp_credits[h] += 32'(host_birsp_credit[h]);
+        credits_seen[h]  += 32'(host_req_credit[h]);
 
         // NDR and DRS at the host
         if (host_ndr_valid[h]) begin
@@ -457,7 +464,9 @@ module tb_host_side;
             fail($sformatf("host %0d: unexpected NDR tag %0h", h, host_ndr[h].tag));
           end else begin
             exp = rsp_expected[k];
-            if (host_ndr[h].poison != exp.poison || host_ndr[h].load != exp.load) begin
+            // A regulated host may see its own level above the home's
+            if (host_ndr[h].poison != exp.poison ||
+                (regulated ? host_ndr[h].load < exp.load : host_ndr[h].load != exp.load)) begin
               fail($sformatf("host %0d: NDR tag %0h poison %0d load %0d, expected %0d %0d", h,
                              host_ndr[h].tag, host_ndr[h].poison, host_ndr[h].load,
                              exp.poison, exp.load));
@@ -479,8 +488,8 @@ module tb_host_side;
             fail($sformatf("host %0d: unexpected DRS tag %0h", h, host_drs[h].tag));
           end else begin
             exp = rsp_expected[k];
-            if (host_drs[h].poison != exp.poison || host_drs[h].load != exp.load ||
-                host_drs[h].data != exp.data) begin
+            if (host_drs[h].poison != exp.poison || host_drs[h].data != exp.data ||
+                (regulated ? host_drs[h].load < exp.load : host_drs[h].load != exp.load)) begin
               fail($sformatf("host %0d: DRS tag %0h poison %0d load %0d differs", h,
                              host_drs[h].tag, host_drs[h].poison, host_drs[h].load));
             end
@@ -848,6 +857,8 @@ module tb_host_side;
     one_host           = 1'b0;
     regs_dec_cfg_valid = '0;
     regs_dec_cfg       = '0;
+    regs_host_reg      = '0;
+    regulated          = 1'b0;
     cap_port_init_done = 1'b0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       req_credits[h]   = 0;
@@ -924,6 +935,39 @@ module tb_host_side;
       high = (drs_from_home[m] > high) ? drs_from_home[m] : high;
     end
     $display("  DRS per home from %0d to %0d", low, high);
+
+    // Regulated hosts, each at its own rate with a burst of two
+    regulated = 1'b1;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      regs_host_reg[h] = '{enable: 1'b1, rate: QosRateW'((h % 4 + 1) * 32'h1000), burst: 8'd2};
+    end
+    send_rate   = 100;
+    dup_rate    = 0;
+    miss_rate   = 5;
+    pop_rate    = 100;
+    credit_rate = 100;
+    bireq_rate  = 0;
+    max_delay   = 4;
+    traffic_on  = 1'b1;
+    repeat (300) @(negedge clk);
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      credits_seen[h] = 0;
+    end
+    repeat (RegulatedCycles) @(negedge clk);
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      real expected;
+      expected = real'(RegulatedCycles) * real'(regs_host_reg[h].rate) / 65536.0;
+      $display("  host %0d: %0d REQ credits in %0d cycles at rate 0x%0h, expected %0.1f", h,
+               credits_seen[h], RegulatedCycles, regs_host_reg[h].rate, expected);
+      if (real'(credits_seen[h]) > expected + 3.0 || real'(credits_seen[h]) < 0.97 * expected) begin
+        fail($sformatf("host %0d: %0d REQ credits, regulated to %0.1f", h, credits_seen[h],
+                       expected));
+      end
+    end
+    traffic_on = 1'b0;
+    regs_host_reg = '0;
+    wait_idle();
+    regulated = 1'b0;
 
     // Reset in the middle of traffic, then start again
     $display("phase reset: reset under traffic");

@@ -345,8 +345,9 @@ module tb_qos
     // Idle host fills the bucket to its burst, then the burst comes at once
     $display("[%0d] regulator: burst of 12 after an idle time", cycle);
     set_regulator(1'b1, 32'h0800, 12);
+    // Long enough for every credit to come back and the bucket to fill
     host_wants = 1'b0;
-    repeat (2000) @(posedge clk);
+    repeat ((REQ_CREDITS + 12) * 32 + 500) @(posedge clk);
     #2;
     host_wants = 1'b1;
     run = 0;

@@ -68,7 +68,8 @@ ports, and the minimal build with all four feature options off.
 | Dynamic capacity | master extent table with the reset walk, ADD, RELEASE and GET through the mailbox, release drain, zeroing of released extents and of every extent after reset, with one zeroing lane per home |
 | Registers and RAS | APB4 completer with PSLVERR, identity and build registers, interrupts, decoder registers, dispatch weights, mailbox, error-record FIFO with one register per producer and a drop counter, per-port corrected-error counters, and the C header sw/include/lpc_regs.h |
 | Snoop filter and back-invalidate | specified and model-checked (`make model`), RTL not built |
-| QoS regulators, patrol scrub, corrected-error thresholds | not built |
+| QoS | token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acting on REQ credits, per-host tracker and read-buffer quotas in every home, weighted round robin of AR and AW per media port, load level from home occupancy and the regulator, and the QoS register window |
+| Patrol scrub, corrected-error thresholds | not built |
 
 ## Measured results
 
@@ -91,11 +92,11 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 
 1. The snoop filter and back-invalidate engine are not built. `FEATURE_SF` selects no logic, BIREQ stays idle, and a shared extent is served as a private one, so hosts that cache lines of a shared extent are not kept coherent. The protocol is specified and model-checked (`make model`), and its cases are in doc/test_plan.rst.
 2. A snoop-filter parked entry can wait without bound while new requests keep every way of its set live (found by reasoning over the model rule of second-review case 4, row M3 of doc/design_review.rst). The snoop-filter RTL must bound it.
-3. The QoS regulators and per-host tracker quotas are not built, so the isolation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not measured. The load level reflects only home occupancy.
+3. The isolation and regulation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not yet measured at the top level. The regulator's rate is checked over sliding 10,000-cycle windows in the QoS testbench (`dv/unit/qos`, `make test`) at 5%, 20%, 50% and 90%, against a model of the port's credit loop rather than the full device.
 4. The patrol scrub and the corrected-error thresholds are not built. Corrected errors are only counted per port.
 5. Timing at 360 MHz is not measured. There is no `make synth` or `make pnr` yet. A Yosys and OpenSTA estimate of the tracker alone showed about 1.7 ns of logic ahead of a net with a fanout near 1,370, and Yosys counts up to 46 gate levels through the media side, so these paths are likely to fail the 2.78 ns cycle. `lpc_rr_arb` finds its winner with a subtraction, which is slow at 64 requesters.
 6. Coverage and formal targets do not exist yet.
-7. A host that withholds its DRS credits for a long time can fill every read-buffer slot of a home with its data, and every host's reads at that home then stop (seen in the media testbench, configuration `id2`, seed 5, when host 3's DRS room was held low for over 1,500 cycles). A per-host read-buffer quota is not built. The media testbench now blocks a host only for a bounded time, so no test in the suite shows this case yet.
+7. A host that withholds its DRS credits now fills at most its read-buffer quota of a home's slots, and the media testbench holds one host's DRS room low for a whole 6,000-cycle phase while the other hosts' reads keep completing. A read forwarded from another host's write still pins that write's tracker entry until the withholding host takes the data, so on a shared extent such a host can hold entries charged to other hosts (seen in the media testbench when forwards to the held host are allowed: the other hosts' DRS rate fell from 517 to 15 per 1,500 cycles). The forwarded data would need its own read-buffer slot, under the reading host's quota, to remove this.
 8. The media side queues up to four error records. Sustained R and B errors in the same cycles can overflow it. An assertion catches it, but the loss is not counted in `ERR_DROPS`.
 9. `.ci/run` took 16 minutes on a clean clone on an 8-core machine (lint 32 s, test 686 s, elab 75 s, mutants 163 s), more than the ten-minute aim. Most of it is the five top-level builds and the top-level simulations.
 10. The top-level tests run on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (256 MB extents) is linted and elaborated but not simulated.

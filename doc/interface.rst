@@ -488,7 +488,11 @@ Every request that a home takes holds one entry, from the cycle the home takes
 it from its request FIFO until the entry is freed: a read when its media data is
 in the read buffer (or its forwarded or poisoned response has been formed), a
 write when its NDR leaves the home. The use of host h at a home is the number
-of entries its requests hold there. The home does not take a request of host h
+of entries its requests hold there. A write that is forwarded to a read of
+another host is charged to that reading host from the forward until its entry
+is freed, because the entry then waits for that host to take the data. So a
+host that holds back its DRS credits while it reads the lines another host
+writes uses up its own quota, not the writer's. The home does not take a request of host h
 while that use is at or above ``TRACKER_QUOTA[h]``, and takes requests of the
 other hosts in the meantime. Entries of background ops are not counted. A quota
 of 0 counts as 1, and a quota at or above E does not limit the host. One quota

@@ -26,7 +26,8 @@ Unit                         Instances  Job
 ``lpc_regs``                 one        APB completer, global, mailbox and error
                                         registers, register bus
 ``lpc_regs_dec``             one        decoder registers and command sequencer
-``lpc_regs_qos``             one        QoS window
+``lpc_regs_qos``             one        QoS window: weights, quotas, regulator
+                                        settings and level thresholds
 ``lpc_regs_ras``             one        RAS window, corrected-error counters and
                                         thresholds
 ``lpc_scrub``                one        patrol scrub, background-op merge
@@ -34,7 +35,6 @@ Unit                         Instances  Job
 ``lpc_capacity``             one        master extent table, configuration ops
 ``lpc_sanitize``             one        zero writes of released extents
 ``lpc_ras``                  one        error-record FIFO and drop counter
-``lpc_regs_qos``             one        QoS register window
 ``lpc_qos_regulator``        per host   REQ token bucket and regulator level
 ``lpc_home_quota``           per media  per-host tracker use and quota flags
 ``lpc_home_level``           per media  home load level from occupancy

@@ -51,7 +51,6 @@ rtl/cfg/lpc_regs_dec.sv
 rtl/cfg/lpc_regs_qos.sv
 rtl/cfg/lpc_regs_ras.sv
 rtl/cfg/lpc_regs.sv
-rtl/cfg/lpc_regs_qos.sv
 rtl/cfg/lpc_config.sv
 
 // Top level

@@ -298,10 +298,10 @@ module lpc_data_buf
     end
   end
 
-  // Register the quotas, 0 counts as 1
+  // Register the quotas, 0 counts as 1, and hold no host back out of reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quota_q <= '0;
+      quota_q <= '1;
     end else begin
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         quota_q[h] <= (regs_buf_rbuf_quota[h] == '0) ? UseW'(1) : UseW'(regs_buf_rbuf_quota[h]);

@@ -549,6 +549,9 @@ module lpc_home
     .pipe_quota_alloc_entry(pipe_trk_alloc_entry_p2),
     .pipe_quota_alloc_host (pipe_trk_op_p2.host),
     .trk_quota_freed       (trk_fw_freed),
+    .trk_quota_fwd_valid   (trk_fwd_valid),
+    .trk_quota_fwd_source  (trk_fwd.source[EntryW-1:0]),
+    .trk_quota_fwd_host    (trk_fwd.host),
     .quota_arb_full        (quota_arb_full)
   );
 

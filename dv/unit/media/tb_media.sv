@@ -396,6 +396,7 @@ module tb_media
     bit                 poison;
     int                 fwd_pending;
     longint             disp_cycle;
+    int                 charged;
   } entry_t;
 
   typedef struct {
@@ -604,7 +605,7 @@ module tb_media
         line_busy.delete(entries[e].line);
         entries[e].busy = 1'b0;
         if (!entries[e].background) begin
-          host_entries[entries[e].host]--;
+          host_entries[entries[e].charged]--;
         end
         last_progress = cycle;
       end
@@ -645,7 +646,7 @@ module tb_media
         if (entries[e].fwd_pending == 0) begin
           entries[e].busy = 1'b0;
           if (!entries[e].background) begin
-            host_entries[entries[e].host]--;
+            host_entries[entries[e].charged]--;
           end
         end
         last_progress = cycle;
@@ -661,7 +662,7 @@ module tb_media
         if (entries[e].done && entries[e].fwd_pending == 0) begin
           entries[e].busy = 1'b0;
           if (!entries[e].background) begin
-            host_entries[entries[e].host]--;
+            host_entries[entries[e].charged]--;
           end
         end
       end
@@ -792,6 +793,7 @@ module tb_media
           op.poison = !op.background && chance(inject_pct);
         end
         entries[e]          = op;
+        op.charged     = op.host;
         if (!op.background) begin
           host_entries[op.host]++;
         end
@@ -841,12 +843,18 @@ module tb_media
             entries[s].full && !entries[s].poison && !entries[s].background &&
             entries[s].fwd_pending == 0 && entries[s].disp_cycle < cycle) begin
           host = $urandom_range(NUM_HOSTS - 1);
-          tag  = (host == held_host) ? -1 : new_tag(host);
+          tag  = new_tag(host);
           if (tag >= 0) begin
             expected[key_of(host, tag)] = '{ndr: 1'b0, media: 1'b0, resolved: 1'b1,
                                              line: entries[s].line, data: entries[s].data,
                                              poison: 1'b0};
             entries[s].fwd_pending++;
+            // The home charges a write forwarded to another host's read to that host
+            if (entries[s].charged == entries[s].host && host != entries[s].host) begin
+              host_entries[entries[s].charged]--;
+              host_entries[host]++;
+              entries[s].charged = host;
+            end
             trk_fwd_valid  <= 1'b1;
             trk_fwd.source <= TrackerIndexW'(s);
             trk_fwd.host   <= HostW'(host);
@@ -1350,8 +1358,7 @@ module tb_media
 
   // Directed: one host's DRS room held low for the whole phase, the other hosts'
   // reads keep completing and the held host never passes its read-buffer quota.
-  // No write is forwarded to the held host, because a forward pins its source
-  // entry, of another host, until the held host takes the data.
+  // Writes of other hosts forwarded to the held host stay charged to it.
   task automatic held_phase();
     longint stop;
     int unsigned others;

@@ -95,7 +95,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 3. The isolation and regulation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not yet measured at the top level. The regulator's rate is checked over sliding 10,000-cycle windows in the QoS testbench (`dv/unit/qos`, `make test`) at 5%, 20%, 50% and 90%, against a model of the port's credit loop rather than the full device.
 5. Timing at 360 MHz is not measured. There is no `make synth` or `make pnr` yet. A Yosys and OpenSTA estimate of the tracker alone showed about 1.7 ns of logic ahead of a net with a fanout near 1,370, and Yosys counts up to 46 gate levels through the media side, so these paths are likely to fail the 2.78 ns cycle. `lpc_rr_arb` finds its winner with a subtraction, which is slow at 64 requesters.
 6. Coverage and formal targets do not exist yet.
-7. A host that withholds its DRS credits now fills at most its read-buffer quota of a home's slots, and the media testbench holds one host's DRS room low for a whole 6,000-cycle phase while the other hosts' reads keep completing. A read forwarded from another host's write still pins that write's tracker entry until the withholding host takes the data, so on a shared extent such a host can hold entries charged to other hosts (seen in the media testbench when forwards to the held host are allowed: the other hosts' DRS rate fell from 517 to 15 per 1,500 cycles). The forwarded data would need its own read-buffer slot, under the reading host's quota, to remove this.
+7. A host that withholds its DRS credits fills at most its read-buffer quota of a home's slots, and a write of another host forwarded to its reads is charged to its tracker quota, so it cannot pin entries charged to the writer. The media testbench holds one host's DRS room low for a whole 6,000-cycle phase, forwards included, while the other hosts' reads keep completing. The charge rule is checked in the QoS testbench, and in the media testbench only through the testbench's own stand-in for the home arbiter; no top-level test on this branch runs the case.
 9. `.ci/run` took 16 minutes on a clean clone on an 8-core machine (lint 32 s, test 686 s, elab 75 s, mutants 163 s), more than the ten-minute aim. Most of it is the five top-level builds and the top-level simulations.
 10. The top-level tests run on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (256 MB extents) is linted and elaborated but not simulated.
 11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench itself is not linted with `-Wall`.

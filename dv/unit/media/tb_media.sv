@@ -793,7 +793,7 @@ module tb_media
           op.poison = !op.background && chance(inject_pct);
         end
         entries[e]          = op;
-        op.charged     = op.host;
+        entries[e].charged = op.host;
         if (!op.background) begin
           host_entries[op.host]++;
         end
@@ -842,8 +842,9 @@ module tb_media
         if (!trk_fwd_valid && entries[s].busy && entries[s].write && !entries[s].done &&
             entries[s].full && !entries[s].poison && !entries[s].background &&
             entries[s].fwd_pending == 0 && entries[s].disp_cycle < cycle) begin
+          // The forwarded read passed the home arbiter, so its host was below its quota
           host = $urandom_range(NUM_HOSTS - 1);
-          tag  = new_tag(host);
+          tag  = (host_entries[host] >= tracker_quota) ? -1 : new_tag(host);
           if (tag >= 0) begin
             expected[key_of(host, tag)] = '{ndr: 1'b0, media: 1'b0, resolved: 1'b1,
                                              line: entries[s].line, data: entries[s].data,

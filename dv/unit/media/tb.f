@@ -21,4 +21,6 @@ dv/checkers/lpc_media_record_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv
 dv/checkers/lpc_media_bind.sv
+dv/checkers/lpc_qos_chk.sv
+dv/checkers/lpc_qos_bind.sv
 dv/unit/media/tb_media.sv

@@ -14,20 +14,118 @@ module lpc_ram_1r1w #(
   output logic [WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  // Arrays above the flow's memory limit are tiled from fakeregfile macros
+  localparam int unsigned FlopBits   = 4096;
+  localparam bit          UseMacros  = (WIDTH * DEPTH) > FlopBits;
+  localparam int unsigned MacroDepth = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
+  localparam int unsigned MacroWidth = (MacroDepth == 32) ? 46 : 64;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows       = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Columns    = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW       = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned TileW      = Columns * MacroWidth;
 
-  // Write port
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem_q[wr_addr] <= wr_data;
-    end
-  end
+  if (!UseMacros) begin : g_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
 
-  // Read port, old data on a same-address write
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem_q[rd_addr];
+    // Write port
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem_q[wr_addr] <= wr_data;
+      end
     end
+
+    // Read port, old data on a same-address write
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem_q[rd_addr];
+      end
+    end
+
+  end else begin : g_macros
+    logic [MacroAddrW-1:0]       wr_word;
+    logic [MacroAddrW-1:0]       rd_word;
+    logic [RowW-1:0]             wr_row;
+    logic [RowW-1:0]             rd_row;
+    logic [RowW-1:0]             rd_row_q;
+    logic [TileW-1:0]            wr_data_tile;
+    logic [Rows-1:0][TileW-1:0]  row_rd_data;
+    // The last column pads the width past WIDTH, and those bits are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TileW-1:0]            rd_data_tile;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Split the address into macro row and word
+    assign wr_word      = MacroAddrW'(wr_addr);
+    assign rd_word      = MacroAddrW'(rd_addr);
+    assign wr_data_tile = TileW'(wr_data);
+
+    if (Rows > 1) begin : g_rows
+      assign wr_row = RowW'(wr_addr >> MacroAddrW);
+      assign rd_row = RowW'(rd_addr >> MacroAddrW);
+    end else begin : g_one_row
+      assign wr_row = '0;
+      assign rd_row = '0;
+    end
+
+    // Hold the row select with the macro outputs while idle
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_row_q <= rd_row;
+      end
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic row_wr_en;
+      logic row_rd_en;
+
+      assign row_wr_en = wr_en && (wr_row == RowW'(row));
+      assign row_rd_en = rd_en && (rd_row == RowW'(row));
+
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        if (MacroDepth == 32) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .rdata_out(row_rd_data[row][column*MacroWidth+:MacroWidth]),
+            .wen_in   (row_wr_en),
+            .ren_in   (row_rd_en),
+            .raddr_in (rd_word),
+            .waddr_in (wr_word),
+            .wdata_in (wr_data_tile[column*MacroWidth+:MacroWidth]),
+            .wmask_in ('1)
+          );
+        end else if (MacroDepth == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .rdata_out(row_rd_data[row][column*MacroWidth+:MacroWidth]),
+            .wen_in   (row_wr_en),
+            .ren_in   (row_rd_en),
+            .raddr_in (rd_word),
+            .waddr_in (wr_word),
+            .wdata_in (wr_data_tile[column*MacroWidth+:MacroWidth]),
+            .wmask_in ('1)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .rdata_out(row_rd_data[row][column*MacroWidth+:MacroWidth]),
+            .wen_in   (row_wr_en),
+            .ren_in   (row_rd_en),
+            .raddr_in (rd_word),
+            .waddr_in (wr_word),
+            .wdata_in (wr_data_tile[column*MacroWidth+:MacroWidth]),
+            .wmask_in ('1)
+          );
+        end
+      end
+    end
+
+    // Select the row read last
+    assign rd_data_tile = row_rd_data[rd_row_q];
+    assign rd_data      = rd_data_tile[WIDTH-1:0];
   end
 
 endmodule

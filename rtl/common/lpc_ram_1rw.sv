@@ -13,17 +13,90 @@ module lpc_ram_1rw #(
   output logic [WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  // Arrays above the flow's memory limit are tiled from one-port fakeram7 macros
+  localparam int unsigned FlopBits   = 4096;
+  localparam bit          UseMacros  = (WIDTH * DEPTH) > FlopBits;
+  localparam int unsigned MacroDepth = (DEPTH >= 1024) ? 2048 : 256;
+  localparam int unsigned MacroWidth = (MacroDepth == 2048) ? 39 : 32;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows       = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Columns    = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW       = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned TileW      = Columns * MacroWidth;
 
-  // Access the array
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (wr) begin
-        mem_q[addr] <= wr_data;
-      end else begin
-        rd_data <= mem_q[addr];
+  if (!UseMacros) begin : g_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
+
+    // Access the array
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (wr) begin
+          mem_q[addr] <= wr_data;
+        end else begin
+          rd_data <= mem_q[addr];
+        end
       end
     end
+
+  end else begin : g_macros
+    logic [MacroAddrW-1:0]      word;
+    logic [RowW-1:0]            row_sel;
+    logic [RowW-1:0]            rd_row_q;
+    logic [TileW-1:0]           wr_data_tile;
+    logic [Rows-1:0][TileW-1:0] row_rd_data;
+    // The last column pads the width past WIDTH, and those bits are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TileW-1:0]           rd_data_tile;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Split the address into macro row and word
+    assign word         = MacroAddrW'(addr);
+    assign wr_data_tile = TileW'(wr_data);
+
+    if (Rows > 1) begin : g_rows
+      assign row_sel = RowW'(addr >> MacroAddrW);
+    end else begin : g_one_row
+      assign row_sel = '0;
+    end
+
+    // Hold the row select with the macro outputs on writes and while idle
+    always_ff @(posedge clk) begin
+      if (en && !wr) begin
+        rd_row_q <= row_sel;
+      end
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic row_en;
+
+      assign row_en = en && (row_sel == RowW'(row));
+
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        if (MacroDepth == 2048) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+            .clk    (clk),
+            .rd_out (row_rd_data[row][column*MacroWidth+:MacroWidth]),
+            .we_in  (wr),
+            .ce_in  (row_en),
+            .addr_in(word),
+            .wd_in  (wr_data_tile[column*MacroWidth+:MacroWidth])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+            .clk    (clk),
+            .rd_out (row_rd_data[row][column*MacroWidth+:MacroWidth]),
+            .we_in  (wr),
+            .ce_in  (row_en),
+            .addr_in(word),
+            .wd_in  (wr_data_tile[column*MacroWidth+:MacroWidth])
+          );
+        end
+      end
+    end
+
+    // Select the row read last
+    assign rd_data_tile = row_rd_data[rd_row_q];
+    assign rd_data      = rd_data_tile[WIDTH-1:0];
   end
 
 endmodule

@@ -17,29 +17,49 @@ module lpc_rr_arb #(
   logic [N-1:0] masked_req;
   logic [N-1:0] masked_grant;
   logic [N-1:0] plain_grant;
+  logic [N-1:0] mask_next;
+
+  // Set every bit at and above the lowest set bit, in log2(N) OR levels
+  function automatic logic [N-1:0] prefix_or(logic [N-1:0] bits);
+    logic [N-1:0] result;
+    result = bits;
+    for (int unsigned span = 1; span < N; span = span * 2) begin
+      result = result | (result << span);
+    end
+    return result;
+  endfunction
+
+  // Keep only the lowest set bit
+  function automatic logic [N-1:0] lowest_one(logic [N-1:0] bits);
+    return bits & ~(prefix_or(bits) << 1);
+  endfunction
 
   assign masked_req = req & mask_q;
 
   // Pick the lowest request at or above the pointer, else the lowest overall
   always_comb begin
-    masked_grant = masked_req & ~(masked_req - 1'b1);
-    plain_grant  = req & ~(req - 1'b1);
+    masked_grant = lowest_one(masked_req);
+    plain_grant  = lowest_one(req);
     grant        = (masked_req != '0) ? masked_grant : plain_grant;
     grant_valid  = (req != '0);
-    grant_index  = '0;
+  end
+
+  // Encode the one-hot grant with OR trees
+  always_comb begin
+    grant_index = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (grant[i]) begin
-        grant_index = IndexW'(i);
-      end
+      grant_index = grant_index | (grant[i] ? IndexW'(i) : '0);
     end
   end
 
   // Move the pointer past the winner
+  assign mask_next = prefix_or(grant) << 1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && grant_valid) begin
-      mask_q <= ~((grant << 1) - 1'b1);
+      mask_q <= mask_next;
     end
   end
 

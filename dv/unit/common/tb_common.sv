@@ -4,12 +4,13 @@ module tb_common #(
   parameter int unsigned FIFO_DEPTH   = 2,
   parameter int unsigned ARB_N        = 4,
   parameter int unsigned RAM_DEPTH    = 64,
+  parameter int unsigned RAM_WIDTH    = 32,
   parameter int unsigned CREDIT_DEPTH = 16,
   parameter int unsigned CYCLES       = 100000
 );
 
   localparam int unsigned FifoWidth = 16;
-  localparam int unsigned RamWidth = 32;
+  localparam int unsigned RamWidth = RAM_WIDTH;
   localparam int unsigned FifoLevelW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned ArbIndexW = (ARB_N > 1) ? $clog2(ARB_N) : 1;
   localparam int unsigned RamAddrW = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1;
@@ -192,6 +193,15 @@ module tb_common #(
     return ($urandom_range(99) < percent);
   endfunction
 
+  // Fill a RAM word of any width
+  function automatic logic [RamWidth-1:0] random_word();
+    logic [RamWidth-1:0] word = '0;
+    for (int bit_index = 0; bit_index < RamWidth; bit_index += 32) begin
+      word = (word << 32) | RamWidth'($urandom);
+    end
+    return word;
+  endfunction
+
   // Clear the models of every reset cell
   task automatic reset_models();
     fifo_model.delete();
@@ -274,11 +284,11 @@ module tb_common #(
     ram_en         = chance(75);
     ram_wr         = !ram_known[address] || chance(40);
     ram_addr       = address;
-    ram_wr_data    = $urandom;
+    ram_wr_data    = random_word();
 
     dual_wr_en     = chance(50);
     dual_wr_addr   = RamAddrW'($urandom_range(RAM_DEPTH - 1));
-    dual_wr_data   = $urandom;
+    dual_wr_data   = random_word();
     address        = RamAddrW'($urandom_range(RAM_DEPTH - 1));
     dual_rd_en     = dual_known[address] && chance(60);
     dual_rd_addr   = address;

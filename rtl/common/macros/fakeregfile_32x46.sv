@@ -1,0 +1,31 @@
+// Simulation model of the ASAP7 fakeregfile_32x46 macro
+
+module fakeregfile_32x46 (
+  input  logic          rclk,
+  input  logic          wclk,
+  output logic [45:0] rdata_out,
+  input  logic          wen_in,
+  input  logic          ren_in,
+  input  logic [4:0]  raddr_in,
+  input  logic [4:0]  waddr_in,
+  input  logic [45:0] wdata_in,
+  input  logic [45:0] wmask_in
+);
+
+  logic [45:0] mem_q[32];
+
+  // Write the masked bits
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // Read, old data on a same-address write, output held while idle
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_q[raddr_in];
+    end
+  end
+
+endmodule

@@ -17,39 +17,118 @@ module lpc_fifo #(
   output logic [LevelW-1:0] level
 );
 
-  logic [WIDTH-1:0] storage_q[DEPTH];
-  logic [ PtrW-1:0] wr_ptr_q;
-  logic [ PtrW-1:0] rd_ptr_q;
+  // Arrays above the flow's memory limit go to a RAM wrapper
+  localparam int unsigned FlopBits = 4096;
+  localparam bit          UseRam   = (WIDTH * DEPTH) > FlopBits;
 
   // Push only while not full and pop only while not empty, which the bound
   // checker asserts, so no guard logic is spent here.
-  assign full     = (level == LevelW'(DEPTH));
-  assign empty    = (level == '0);
-  assign pop_data = storage_q[rd_ptr_q];
+  assign full  = (level == LevelW'(DEPTH));
+  assign empty = (level == '0);
 
-  // Advance pointers and level
+  // Count every entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      level    <= '0;
-    end else begin
-      if (push) begin
-        wr_ptr_q <= (wr_ptr_q == PtrW'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_q <= (rd_ptr_q == PtrW'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
-      end
-      if (push != pop) begin
-        level <= push ? level + 1'b1 : level - 1'b1;
-      end
+      level <= '0;
+    end else if (push != pop) begin
+      level <= push ? level + 1'b1 : level - 1'b1;
     end
   end
 
-  // Store data
-  always_ff @(posedge clk) begin
-    if (push) begin
-      storage_q[wr_ptr_q] <= push_data;
+  if (!UseRam) begin : g_flops
+    logic [WIDTH-1:0] storage_q[DEPTH];
+    logic [ PtrW-1:0] wr_ptr_q;
+    logic [ PtrW-1:0] rd_ptr_q;
+
+    assign pop_data = storage_q[rd_ptr_q];
+
+    // Advance pointers
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_ptr_q <= '0;
+        rd_ptr_q <= '0;
+      end else begin
+        if (push) begin
+          wr_ptr_q <= (wr_ptr_q == PtrW'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
+        end
+        if (pop) begin
+          rd_ptr_q <= (rd_ptr_q == PtrW'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
+        end
+      end
+    end
+
+    // Store data
+    always_ff @(posedge clk) begin
+      if (push) begin
+        storage_q[wr_ptr_q] <= push_data;
+      end
+    end
+
+  end else begin : g_ram
+    // The head entry sits in a register or on the RAM output, and the rest
+    // wait in the RAM. A push into an empty FIFO goes straight to the head
+    // register, so an entry can still be popped in the cycle after its push.
+    logic [WIDTH-1:0] head_q;
+    logic             head_valid_q;
+    logic             head_from_ram_q;
+    logic [WIDTH-1:0] ram_rd_data;
+    logic [LevelW-1:0] ram_count_q;
+    logic [ PtrW-1:0] wr_ptr_q;
+    logic [ PtrW-1:0] rd_ptr_q;
+    logic             need_head;
+    logic             ram_read;
+    logic             bypass;
+    logic             ram_write;
+
+    assign need_head = !head_valid_q || pop;
+    assign ram_read  = need_head && (ram_count_q != '0);
+    assign bypass    = need_head && (ram_count_q == '0) && push;
+    assign ram_write = push && !bypass;
+    assign pop_data  = head_from_ram_q ? ram_rd_data : head_q;
+
+    lpc_ram_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+    ) u_ram (
+      .clk    (clk),
+      .wr_en  (ram_write),
+      .wr_addr(wr_ptr_q),
+      .wr_data(push_data),
+      .rd_en  (ram_read),
+      .rd_addr(rd_ptr_q),
+      .rd_data(ram_rd_data)
+    );
+
+    // Advance the RAM pointers and the head
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_ptr_q        <= '0;
+        rd_ptr_q        <= '0;
+        ram_count_q     <= '0;
+        head_valid_q    <= 1'b0;
+        head_from_ram_q <= 1'b0;
+      end else begin
+        if (ram_write) begin
+          wr_ptr_q <= (wr_ptr_q == PtrW'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
+        end
+        if (ram_read) begin
+          rd_ptr_q <= (rd_ptr_q == PtrW'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
+        end
+        if (ram_write != ram_read) begin
+          ram_count_q <= ram_write ? ram_count_q + 1'b1 : ram_count_q - 1'b1;
+        end
+        if (need_head) begin
+          head_valid_q    <= ram_read || bypass;
+          head_from_ram_q <= ram_read;
+        end
+      end
+    end
+
+    // Load the head register on a bypass
+    always_ff @(posedge clk) begin
+      if (bypass) begin
+        head_q <= push_data;
+      end
     end
   end
 

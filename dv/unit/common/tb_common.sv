@@ -2,6 +2,7 @@
 
 module tb_common #(
   parameter int unsigned FIFO_DEPTH   = 2,
+  parameter int unsigned FIFO_WIDTH   = 16,
   parameter int unsigned ARB_N        = 4,
   parameter int unsigned RAM_DEPTH    = 64,
   parameter int unsigned RAM_WIDTH    = 32,
@@ -9,7 +10,7 @@ module tb_common #(
   parameter int unsigned CYCLES       = 100000
 );
 
-  localparam int unsigned FifoWidth = 16;
+  localparam int unsigned FifoWidth = FIFO_WIDTH;
   localparam int unsigned RamWidth = RAM_WIDTH;
   localparam int unsigned FifoLevelW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned ArbIndexW = (ARB_N > 1) ? $clog2(ARB_N) : 1;
@@ -193,11 +194,13 @@ module tb_common #(
     return ($urandom_range(99) < percent);
   endfunction
 
-  // Fill a RAM word of any width
-  function automatic logic [RamWidth-1:0] random_word();
-    logic [RamWidth-1:0] word = '0;
-    for (int bit_index = 0; bit_index < RamWidth; bit_index += 32) begin
-      word = (word << 32) | RamWidth'($urandom);
+  // Fill a data word of any width
+  localparam int unsigned WordW = (RamWidth > FifoWidth) ? RamWidth : FifoWidth;
+
+  function automatic logic [WordW-1:0] random_word();
+    logic [WordW-1:0] word = '0;
+    for (int bit_index = 0; bit_index < WordW; bit_index += 32) begin
+      word = (word << 32) | WordW'($urandom);
     end
     return word;
   endfunction
@@ -272,7 +275,7 @@ module tb_common #(
       fifo_bias = $urandom_range(10, 90);
     end
     fifo_push      = (size < FIFO_DEPTH) && chance(fifo_bias);
-    fifo_push_data = FifoWidth'($urandom);
+    fifo_push_data = FifoWidth'(random_word());
     fifo_pop       = (size > 0) && chance(100 - fifo_bias);
 
     for (int unsigned i = 0; i < ARB_N; i++) begin
@@ -284,11 +287,11 @@ module tb_common #(
     ram_en         = chance(75);
     ram_wr         = !ram_known[address] || chance(40);
     ram_addr       = address;
-    ram_wr_data    = random_word();
+    ram_wr_data    = RamWidth'(random_word());
 
     dual_wr_en     = chance(50);
     dual_wr_addr   = RamAddrW'($urandom_range(RAM_DEPTH - 1));
-    dual_wr_data   = random_word();
+    dual_wr_data   = RamWidth'(random_word());
     address        = RamAddrW'($urandom_range(RAM_DEPTH - 1));
     dual_rd_en     = dual_known[address] && chance(60);
     dual_rd_addr   = address;

@@ -1,4 +1,10 @@
 rtl/lpc_pkg.sv
+rtl/common/macros/fakeram7_256x32.sv
+rtl/common/macros/fakeram7_2048x39.sv
+rtl/common/macros/fakeregfile_32x46.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/lpc_ram_1r1w.sv
 rtl/common/lpc_fifo.sv
 rtl/common/lpc_credit_rx.sv
 rtl/common/lpc_credit_tx.sv

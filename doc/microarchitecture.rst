@@ -142,6 +142,60 @@ ports ``0 .. NUM_HOSTS-1``, decoders ``NUM_HOSTS .. 2*NUM_HOSTS-1``, home
 pipelines ``2*NUM_HOSTS + m`` and home media sides
 ``2*NUM_HOSTS + NUM_MEDIA + m``.
 
+RAM macros
+----------
+
+Every RAM sits behind ``lpc_ram_1r1w`` or ``lpc_ram_1rw``. An array of up to
+4,096 bits is built from flops. A larger one is tiled from the ASAP7 fakeram
+macros, in depth and in width, and the same tiling runs in simulation with the
+models in rtl/common/macros, so every test exercises the macro mapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Depth
+     - Macro
+     - Tiling
+   * - ``lpc_ram_1r1w``
+     - up to 32
+     - ``fakeregfile_32x46``
+     - one row, ``ceil(WIDTH / 46)`` columns
+   * - ``lpc_ram_1r1w``
+     - 33 to 64
+     - ``fakeregfile_64x64``
+     - one row, ``ceil(WIDTH / 64)`` columns
+   * - ``lpc_ram_1r1w``
+     - above 64
+     - ``fakeregfile_128x64``
+     - ``ceil(DEPTH / 128)`` rows, ``ceil(WIDTH / 64)`` columns
+   * - ``lpc_ram_1rw``
+     - up to 1,023
+     - ``fakeram7_256x32``
+     - ``ceil(DEPTH / 256)`` rows, ``ceil(WIDTH / 32)`` columns
+   * - ``lpc_ram_1rw``
+     - 1,024 and above
+     - ``fakeram7_2048x39``
+     - ``ceil(DEPTH / 2048)`` rows, ``ceil(WIDTH / 39)`` columns
+
+A 1R1W array needs no banking, because ``fakeregfile`` has its own read and
+write ports (``rclk``/``raddr_in`` and ``wclk``/``waddr_in``, both on the core
+clock). The one-port ``fakeram7`` macros serve only ``lpc_ram_1rw``, whose
+users never read and write in one cycle. The write mask of ``fakeregfile`` is
+tied high, because no user writes part of a word. The high address bits pick
+the row. Only that row is enabled, and a register of those bits, loaded with
+each read, selects the row's output, so the read data holds while the wrapper
+is idle, as the flop version does. A read of the address being written in the
+same cycle returns the old word in the models and in the flop version. The
+padding bits of the last column are written as zero and never read.
+
+In the default build each home holds 17 ``fakeregfile_64x64`` macros (9 for
+the 64 x 576 write buffer and 8 for the 64 x 512 read buffer), and the
+2,048-entry master extent table is one ``fakeram7_2048x39``, 137 macros in
+all. The error FIFO and the sanitize queues are under the limit and stay in
+flops. A snoop filter of 512 sets of 16 ways of 32 bits per home tiles as 4
+rows by 8 columns of ``fakeregfile_128x64``.
+
 Reset
 -----
 

@@ -1,0 +1,74 @@
+# Lena-PMC timing constraints, one core clock, ASAP7 times in ps
+
+set clk_period 2778
+set clk_port [get_ports clk]
+create_clock -name core_clk -period $clk_period $clk_port
+
+# Clock uncertainty
+# Setup keeps 50 ps for PLL jitter. Hold keeps 20 ps for skew that the
+# ideal clock before placement does not show.
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+set_clock_uncertainty -hold 20 [get_clocks core_clk]
+
+# Pick ports by name and direction
+proc lpc_ports {pattern direction} {
+  set result {}
+  foreach port [get_ports -quiet $pattern] {
+    if {[get_property $port direction] == $direction} {
+      lappend result $port
+    }
+  }
+  return $result
+}
+
+# Host channels
+# The link layer launches and captures every host channel (valid, payload
+# and credit) in flops beside the block, so 30% of the cycle (833 ps) is
+# left for its clock-to-q, setup and the route on either side.
+set host_inputs [lpc_ports host_* input]
+set host_outputs [lpc_ports host_* output]
+set_input_delay -max 833 -clock core_clk $host_inputs
+set_output_delay -max 833 -clock core_clk $host_outputs
+# The fastest launch is an ASAP7 flop clock-to-q at the fast corner with no
+# wire (about 20 ps). The capture flop hold time is about 10 ps, which a
+# negative minimum output delay expresses.
+set_input_delay -min 20 -clock core_clk $host_inputs
+set_output_delay -min -10 -clock core_clk $host_outputs
+
+# Media AXI ports
+# A DDR5 subchannel controller sits on the far side of the floorplan and
+# may drive READY from a queue-full compare, so 40% of the cycle (1111 ps)
+# goes to the controller and the route.
+set media_inputs [lpc_ports media_* input]
+set media_outputs [lpc_ports media_* output]
+set_input_delay -max 1111 -clock core_clk $media_inputs
+set_output_delay -max 1111 -clock core_clk $media_outputs
+# Same fastest launch and capture hold as the host channels
+set_input_delay -min 20 -clock core_clk $media_inputs
+set_output_delay -min -10 -clock core_clk $media_outputs
+
+# APB and interrupt
+# The APB interconnect decodes PSEL and muxes PRDATA combinationally, so
+# half the cycle (1389 ps) is kept outside the block. The interrupt goes
+# to a synchronizer in the interrupt controller and gets the same budget.
+set apb_inputs [lpc_ports apb_* input]
+set apb_outputs [concat [lpc_ports apb_* output] [get_ports irq]]
+set_input_delay -max 1389 -clock core_clk $apb_inputs
+set_output_delay -max 1389 -clock core_clk $apb_outputs
+# Same fastest launch and capture hold as the host channels
+set_input_delay -min 20 -clock core_clk $apb_inputs
+set_output_delay -min -10 -clock core_clk $apb_outputs
+
+# Reset
+# rst_n asserts asynchronously and only reaches lpc_reset_sync, whose
+# flops take it on their asynchronous pins, so the path from the port is
+# false. The delays stay so that every port carries a minimum and maximum.
+set_input_delay -max 833 -clock core_clk [get_ports rst_n]
+set_input_delay -min 20 -clock core_clk [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
+
+# Drive and load
+# A BUFx2 drives every input, and every output sees about four gate inputs
+# of wire and pin load (4 fF).
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]

@@ -1,0 +1,51 @@
+# Time the synthesized netlist at the slow corner before placement
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# Time data pins only, because the reset tree is not buffered yet
+sta::set_recovery_removal_checks_enabled 0
+
+set report [open $::env(LPC_TIMING_REPORT) w]
+
+# Count cells and macros
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  incr cells
+  if {[[$inst getMaster] isBlock]} {
+    incr macros
+  }
+}
+puts $report "cells: $cells"
+puts $report "macros: $macros"
+
+# Worst slack and total negative slack at the slow corner
+puts $report "worst setup slack (ps): [sta::format_time [sta::worst_slack -max -scene WC] 1]"
+puts $report "total negative setup slack (ps): [sta::format_time [sta::total_negative_slack -max -scene WC] 1]"
+
+# List the ten worst endpoints, then the worst register-to-register ones
+proc list_paths {report label paths} {
+  puts $report "$label"
+  foreach path_end $paths {
+    set pins [[$path_end path] pins]
+    set start [get_full_name [lindex $pins 0]]
+    set end [get_full_name [lindex $pins end]]
+    puts $report "path: [sta::format_time [$path_end slack] 1] $start $end"
+  }
+}
+
+list_paths $report "worst paths:" [find_timing_paths -scenes WC -path_delay max \
+  -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+list_paths $report "worst register paths:" [find_timing_paths -scenes WC -path_delay max \
+  -from [all_registers] -to [all_registers] -group_path_count 10 -endpoint_path_count 1 \
+  -sort_by_slack]
+puts $report "end of report"
+close $report
+
+# Three worst paths in full
+report_checks -scenes WC -path_delay max -group_path_count 3 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 0 > $::env(LPC_TIMING_REPORT).paths
+report_checks -scenes WC -path_delay max -from [all_registers] -to [all_registers] \
+  -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 0 \
+  >> $::env(LPC_TIMING_REPORT).paths

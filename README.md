@@ -47,6 +47,17 @@ faults of dv/mutants/mutants.tsv, and `make model` runs the Murphi models with
 rumur (outside CI). `.ci/run` installs what is missing and runs `make ci`,
 which is the test command followed by `make mutants`.
 
+`make synth` synthesizes the full default build with the OpenROAD flow
+scripts on ASAP7 (`FLOW_HOME` must point at the flow's `flow` folder) and times
+the netlist at the slow corner before placement, on data pins only, because
+the reset tree is not buffered until placement. It uses syn/config.mk and
+syn/constraints.sdc, the same two files that a reduced layout run takes with
+its sizes in `LPC_TOP_PARAMS`. scripts/synth_report.py then prints the cell
+count, the macro count, the worst setup slack and the ten worst endpoints, and
+fails if a report or a section of one is missing. `make synth` is not part of
+CI. Arrays above 4,096 bits are mapped to the platform's fakeram macros
+(doc/microarchitecture.rst, section RAM macros).
+
 After a reset every extent is zeroed before it can be added, because the
 DRAM keeps its contents through a reset. In the default build each home zeroes
 its 256 extents of 4M lines, about 3 seconds at 360 MHz, with all homes in

@@ -189,10 +189,17 @@ is idle, as the flop version does. A read of the address being written in the
 same cycle returns the old word in the models and in the flop version. The
 padding bits of the last column are written as zero and never read.
 
+A ``lpc_fifo`` above 4,096 bits keeps its entries in ``lpc_ram_1r1w``
+behind a head stage. The head is either a register or the RAM output. A push
+into an empty FIFO is written to the head register, so an entry can be popped
+in the cycle after its push, as in the flop version, and a pop that leaves
+entries in the RAM reads the next one in the same cycle.
+
 In the default build each home holds 17 ``fakeregfile_64x64`` macros (9 for
-the 64 x 576 write buffer and 8 for the 64 x 512 read buffer), and the
-2,048-entry master extent table is one ``fakeram7_2048x39``, 137 macros in
-all. The error FIFO and the sanitize queues are under the limit and stay in
+the 64 x 576 write buffer and 8 for the 64 x 512 read buffer), each host port
+keeps its 16-entry REQ FIFO of 638 bits in 14 ``fakeregfile_32x46`` macros,
+and the 2,048-entry master extent table is one ``fakeram7_2048x39``, 193
+macros in all. The error FIFO and the sanitize queues are under the limit and stay in
 flops. A snoop filter of 512 sets of 16 ways of 32 bits per home tiles as 4
 rows by 8 columns of ``fakeregfile_128x64``.
 

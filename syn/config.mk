@@ -4,8 +4,11 @@
 
 LPC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# A unit can be synthesized alone through LPC_TOP, for example lpc_home
+LPC_TOP               ?= lpc_top
+
 export PLATFORM        = asap7
-export DESIGN_NAME     = lpc_top
+export DESIGN_NAME     = $(LPC_TOP)
 export DESIGN_NICKNAME = lpc
 export FLOW_VARIANT   ?= default
 

@@ -21,50 +21,50 @@ proc lpc_ports {pattern direction} {
   return $result
 }
 
-# Host channels
+# Set a maximum delay on a port group, keeping the minimum delays below.
+# A unit synthesized alone may have no port of a group.
+proc lpc_port_delays {inputs outputs max_delay} {
+  if {[llength $inputs] > 0} {
+    set_input_delay -max $max_delay -clock core_clk $inputs
+    set_input_delay -min 20 -clock core_clk $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $max_delay -clock core_clk $outputs
+    set_output_delay -min -10 -clock core_clk $outputs
+  }
+}
+
+# Host channels and every other port
 # The link layer launches and captures every host channel (valid, payload
 # and credit) in flops beside the block, so 30% of the cycle (833 ps) is
-# left for its clock-to-q, setup and the route on either side.
-set host_inputs [lpc_ports host_* input]
-set host_outputs [lpc_ports host_* output]
-set_input_delay -max 833 -clock core_clk $host_inputs
-set_output_delay -max 833 -clock core_clk $host_outputs
+# left for its clock-to-q, setup and the route on either side. A unit
+# synthesized alone gets the same budget on its own ports, because its
+# neighbours register what they send and receive.
+set_input_delay -max 833 -clock core_clk [all_inputs -no_clocks]
+set_output_delay -max 833 -clock core_clk [all_outputs]
 # The fastest launch is an ASAP7 flop clock-to-q at the fast corner with no
 # wire (about 20 ps). The capture flop hold time is about 10 ps, which a
 # negative minimum output delay expresses.
-set_input_delay -min 20 -clock core_clk $host_inputs
-set_output_delay -min -10 -clock core_clk $host_outputs
+set_input_delay -min 20 -clock core_clk [all_inputs -no_clocks]
+set_output_delay -min -10 -clock core_clk [all_outputs]
 
 # Media AXI ports
 # A DDR5 subchannel controller sits on the far side of the floorplan and
 # may drive READY from a queue-full compare, so 40% of the cycle (1111 ps)
 # goes to the controller and the route.
-set media_inputs [lpc_ports media_* input]
-set media_outputs [lpc_ports media_* output]
-set_input_delay -max 1111 -clock core_clk $media_inputs
-set_output_delay -max 1111 -clock core_clk $media_outputs
-# Same fastest launch and capture hold as the host channels
-set_input_delay -min 20 -clock core_clk $media_inputs
-set_output_delay -min -10 -clock core_clk $media_outputs
+lpc_port_delays [lpc_ports media_* input] [lpc_ports media_* output] 1111
 
 # APB and interrupt
 # The APB interconnect decodes PSEL and muxes PRDATA combinationally, so
 # half the cycle (1389 ps) is kept outside the block. The interrupt goes
 # to a synchronizer in the interrupt controller and gets the same budget.
-set apb_inputs [lpc_ports apb_* input]
-set apb_outputs [concat [lpc_ports apb_* output] [get_ports irq]]
-set_input_delay -max 1389 -clock core_clk $apb_inputs
-set_output_delay -max 1389 -clock core_clk $apb_outputs
-# Same fastest launch and capture hold as the host channels
-set_input_delay -min 20 -clock core_clk $apb_inputs
-set_output_delay -min -10 -clock core_clk $apb_outputs
+lpc_port_delays [lpc_ports apb_* input] [concat [lpc_ports apb_* output] [lpc_ports irq output]] 1389
 
 # Reset
 # rst_n asserts asynchronously and only reaches lpc_reset_sync, whose
 # flops take it on their asynchronous pins, so the path from the port is
-# false. The delays stay so that every port carries a minimum and maximum.
-set_input_delay -max 833 -clock core_clk [get_ports rst_n]
-set_input_delay -min 20 -clock core_clk [get_ports rst_n]
+# false. It keeps the default delays above, so that every port carries a
+# minimum and a maximum.
 set_false_path -from [get_ports rst_n]
 
 # Drive and load

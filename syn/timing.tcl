@@ -21,14 +21,18 @@ puts $report "cells: $cells"
 puts $report "macros: $macros"
 
 # Worst slack and total negative slack at the slow corner
-puts $report "worst setup slack (ps): [sta::format_time [sta::worst_slack -max -scene WC] 1]"
-puts $report "total negative setup slack (ps): [sta::format_time [sta::total_negative_slack -max -scene WC] 1]"
+puts $report "worst setup slack (ps): [format %.1f [sta::worst_slack -max -scene WC]]"
+puts $report "total negative setup slack (ps): [format %.1f [sta::total_negative_slack -max -scene WC]]"
 
 # List the ten worst endpoints, then the worst register-to-register ones
 proc list_paths {report label paths} {
   puts $report "$label"
   foreach path_end $paths {
-    set pins [[$path_end path] pins]
+    # The pin list runs from the endpoint back to the clock port or input
+    set pins [lreverse [[$path_end path] pins]]
+    if {[llength $pins] > 1 && [get_full_name [lindex $pins 0]] == "clk"} {
+      set pins [lrange $pins 1 end]
+    }
     set start [get_full_name [lindex $pins 0]]
     set end [get_full_name [lindex $pins end]]
     puts $report "path: [sta::format_time [$path_end slack] 1] $start $end"

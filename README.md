@@ -54,8 +54,9 @@ the reset tree is not buffered until placement. It uses syn/config.mk and
 syn/constraints.sdc, the same two files that a reduced layout run takes with
 its sizes in `LPC_TOP_PARAMS`. scripts/synth_report.py then prints the cell
 count, the macro count, the worst setup slack and the ten worst endpoints, and
-fails if a report or a section of one is missing. `make synth` is not part of
-CI. Arrays above 4,096 bits are mapped to the platform's fakeram macros
+fails if a report or a section of one is missing. `make synth SYNTH_TOP=lpc_home`
+synthesizes one unit alone with the same files, its ports at 30% of the cycle.
+`make synth` is not part of CI. Arrays above 4,096 bits are mapped to the platform's fakeram macros
 (doc/microarchitecture.rst, section RAM macros).
 
 After a reset every extent is zeroed before it can be added, because the
@@ -83,7 +84,7 @@ ports, and the minimal build with all four feature options off.
 
 ## Measured results
 
-Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on the default test build) and `make model`. Timing at 360 MHz has not been measured: no synthesis or layout target exists yet.
+Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on the default test build), `make model` and `make synth`. The synthesis figures are from the OpenROAD flow on ASAP7 at the slow corner before placement, without wire load.
 
 | Figure | Requirement | Measured | Make target, test |
 | --- | --- | --- | --- |
@@ -94,6 +95,9 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 | Reads outstanding on one media port | 64 | 64 | `make test`, `reads_in_flight` |
 | Message model of the back-invalidate protocol | within 5 minutes | 1,472,674 states, 123 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 2,795,395 states, 134 s, no error | `make model` |
+| Worst setup slack at 360 MHz, full default build | at least 0 ps | not measured (known issue 5) | `make synth` |
+| Worst setup slack at 360 MHz, one home slice with default parameters, every port at 30% of the cycle | at least 0 ps | +540 ps, and +1,418 ps register to register | `make synth SYNTH_TOP=lpc_home` |
+| Cells and RAM macros, one home slice | none | 174,090 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
 | Mutants killed | every row killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
@@ -104,7 +108,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 2. A snoop-filter parked entry can wait without bound while new requests keep every way of its set live (found by reasoning over the model rule of second-review case 4, row M3 of doc/design_review.rst). The snoop-filter RTL must bound it.
 3. The QoS regulators and per-host tracker quotas are not built, so the isolation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not measured. The load level reflects only home occupancy.
 4. The patrol scrub and the corrected-error thresholds are not built. Corrected errors are only counted per port.
-5. Timing at 360 MHz is not measured. There is no `make synth` or `make pnr` yet. A Yosys and OpenSTA estimate of the tracker alone showed about 1.7 ns of logic ahead of a net with a fanout near 1,370, and Yosys counts up to 46 gate levels through the media side, so these paths are likely to fail the 2.78 ns cycle. `lpc_rr_arb` finds its winner with a subtraction, which is slow at 64 requesters.
+5. `make synth` of the full default build has not finished yet. On a machine shared with other builds (load near 32 on 8 cores) Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 49 minutes to synthesize, so the full build (about 1.5 million cells) needs some hours. Its worst slack and cell count are not measured. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +540 ps worst, measured with every port at 30% of the cycle, before the media ports got 40% in syn/constraints.sdc), and no path of it fails. The host side and the top-level port paths are not timed. Timing before placement has no wire load, and ABC buffers the tracker net with a fanout near 1,370 that an earlier Yosys and OpenSTA estimate flagged, so that net and the long media-side paths must be checked again after placement. The snoop filter is not in the home pipeline yet, so its paths are not timed. Yosys's SAT-based `share` pass ran past 25 minutes on the default build without finishing and is skipped (`-noshare` in syn/config.mk).
 6. Coverage and formal targets do not exist yet.
 7. A host that withholds its DRS credits for a long time can fill every read-buffer slot of a home with its data, and every host's reads at that home then stop (seen in the media testbench, configuration `id2`, seed 5, when host 3's DRS room was held low for over 1,500 cycles). A per-host read-buffer quota is not built. The media testbench now blocks a host only for a bounded time, so no test in the suite shows this case yet.
 8. The media side queues up to four error records. Sustained R and B errors in the same cycles can overflow it. An assertion catches it, but the loss is not counted in `ERR_DROPS`.
@@ -113,3 +117,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench itself is not linted with `-Wall`.
 12. A reset in the middle of an APB transfer is not tested.
 13. `lpc_regs.sv` holds about 700 lines and is not split.
+14. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold, and the wrappers' users may rely on the old word, as the flop arrays give both. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.

@@ -47,6 +47,18 @@ faults of dv/mutants/mutants.tsv, and `make model` runs the Murphi models with
 rumur (outside CI). `.ci/run` installs what is missing and runs `make ci`,
 which is the test command followed by `make mutants`.
 
+`make synth` synthesizes the full default build with the OpenROAD flow
+scripts on ASAP7 (`FLOW_HOME` must point at the flow's `flow` folder) and times
+the netlist at the slow corner before placement, on data pins only, because
+the reset tree is not buffered until placement. It uses syn/config.mk and
+syn/constraints.sdc, the same two files that a reduced layout run takes with
+its sizes in `LPC_TOP_PARAMS`. scripts/synth_report.py then prints the cell
+count, the macro count, the worst setup slack and the ten worst endpoints, and
+fails if a report or a section of one is missing. `make synth SYNTH_TOP=lpc_home`
+synthesizes one unit alone with the same files, its ports at 30% of the cycle.
+`make synth` is not part of CI. Arrays above 4,096 bits are mapped to the platform's fakeram macros
+(doc/microarchitecture.rst, section RAM macros).
+
 After a reset every extent is zeroed before it can be added, because the
 DRAM keeps its contents through a reset. In the default build each home zeroes
 its 256 extents of 4M lines, about 3 seconds at 360 MHz, with all homes in
@@ -73,7 +85,7 @@ ports, and the minimal build with all four feature options off.
 
 ## Measured results
 
-Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on the default test build) and `make model`. Timing at 360 MHz has not been measured: no synthesis or layout target exists yet.
+Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on the default test build), `make model` and `make synth`. The synthesis figures are from the OpenROAD flow on ASAP7 at the slow corner before placement, without wire load.
 
 | Figure | Requirement | Measured | Make target, test |
 | --- | --- | --- | --- |
@@ -84,6 +96,9 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 | Reads outstanding on one media port | 64 | 64 | `make test`, `reads_in_flight` |
 | Message model of the back-invalidate protocol | within 5 minutes | 1,472,674 states, 123 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 2,795,395 states, 134 s, no error | `make model` |
+| Worst setup slack at 360 MHz, full default build | at least 0 ps | not measured (known issue 5) | `make synth` |
+| Worst setup slack at 360 MHz, one home slice with default parameters, every port at 30% of the cycle | at least 0 ps | +540 ps, and +1,418 ps register to register | `make synth SYNTH_TOP=lpc_home` |
+| Cells and RAM macros, one home slice | none | 174,090 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
 | Mutants killed | every row killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
@@ -94,6 +109,9 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 2. A snoop-filter parked entry can wait without bound while new requests keep every way of its set live (found by reasoning over the model rule of second-review case 4, row M3 of doc/design_review.rst). The snoop-filter RTL must bound it.
 3. The isolation and regulation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) and the load-level values at the ports are not measured at the top level on this branch, because no top-level QoS test is on it yet. The regulator's rate is checked over sliding 10,000-cycle windows in the QoS testbench (`dv/unit/qos`, `make test`) at 5%, 20%, 50% and 90%, against a model of the port's credit loop rather than the full device (worst window error 0.18% at 5%), and the REQ credits of four regulated hosts are counted in the host-side testbench. The throughput, latency and reads-in-flight figures above were measured again with the reset quotas (48 tracker entries and 48 read-buffer slots per host at each home) and are unchanged.
 5. Timing at 360 MHz is not measured. There is no `make synth` or `make pnr` yet. A Yosys and OpenSTA estimate of the tracker alone showed about 1.7 ns of logic ahead of a net with a fanout near 1,370, and Yosys counts up to 46 gate levels through the media side, so these paths are likely to fail the 2.78 ns cycle. `lpc_rr_arb` finds its winner with a subtraction, which is slow at 64 requesters.
+3. The QoS regulators and per-host tracker quotas are not built, so the isolation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not measured. The load level reflects only home occupancy.
+4. The patrol scrub and the corrected-error thresholds are not built. Corrected errors are only counted per port.
+5. `make synth` of the full default build has not finished yet. On a machine shared with other builds (load near 32 on 8 cores) Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 49 minutes to synthesize, so the full build (about 1.5 million cells) needs some hours. Its worst slack and cell count are not measured. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +540 ps worst, measured with every port at 30% of the cycle, before the media ports got 40% in syn/constraints.sdc), and no path of it fails. The host side and the top-level port paths are not timed. Timing before placement has no wire load, and ABC buffers the tracker net with a fanout near 1,370 that an earlier Yosys and OpenSTA estimate flagged, so that net and the long media-side paths must be checked again after placement. The snoop filter is not in the home pipeline yet, so its paths are not timed. Yosys's SAT-based `share` pass ran past 25 minutes on the default build without finishing and is skipped (`-noshare` in syn/config.mk).
 6. Coverage and formal targets do not exist yet.
 7. A host that withholds its DRS credits fills at most its read-buffer quota of a home's slots, and a write of another host forwarded to its reads is charged to its tracker quota, so it cannot pin entries charged to the writer. The media testbench holds one host's DRS room low for a whole 6,000-cycle phase, forwards included, while the other hosts' reads keep completing. The charge rule is checked in the QoS testbench, and in the media testbench only through the testbench's own stand-in for the home arbiter; no top-level test on this branch runs the case.
 9. `.ci/run` took 16 minutes on a clean clone on an 8-core machine (lint 32 s, test 686 s, elab 75 s, mutants 163 s), more than the ten-minute aim. Most of it is the five top-level builds and the top-level simulations.
@@ -102,3 +120,6 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 14. The poisoned dirty BIRSP path (`wuser` on the media write, poison on every read served from that data, an `ERR_BI_POISON` record) is specified in doc/interface.rst, section Poison, but needs the snoop filter and is not built.
 15. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
 16. No top-level test yet drives R and B errors in the same cycles until the media-side record queue overflows. The queue's loss counting is tested in the `ras` unit testbench against the specification's queue rule and checked by the `lpc_media_record_chk` assertions in every run that includes a home.
+12. A reset in the middle of an APB transfer is not tested.
+13. `lpc_regs.sv` holds about 700 lines and is not split.
+14. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold, and the wrappers' users may rely on the old word, as the flop arrays give both. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.

@@ -36,7 +36,9 @@ Parameter                    Default   Legal values
 ``FEATURE_QOS_REG``          1         0 or 1
 ============================ ========= ===================================================
 
-A parameter outside its range stops elaboration with an error. The minimal
+A parameter outside its legal values stops elaboration with an error message
+that names the rule, and so does a build with fewer than 8 tracker entries per
+home (for example 64 entries on 16 media ports). The minimal
 build sets the four ``FEATURE_`` parameters to 0. The address width of a media
 port is ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the
 default build.

@@ -115,6 +115,9 @@ module lpc_top
   begin : g_bad_tracker
     $error("TRACKER_ENTRIES must lie in 64 to 2048");
   end
+  if (TRACKER_ENTRIES / NUM_MEDIA < MinHomeEntries) begin : g_bad_home_entries
+    $error("TRACKER_ENTRIES / NUM_MEDIA must be at least 8 entries per home");
+  end
   if (SF_ENTRIES < MinSfEntries || SF_ENTRIES > MaxSfEntries) begin : g_bad_sf
     $error("SF_ENTRIES must lie in 4096 to 131072");
   end

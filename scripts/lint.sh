@@ -1,27 +1,17 @@
 #!/usr/bin/env bash
-# Verilator and slang lint of the shipped builds
+# Verilator and slang lint of the shipped builds, the range builds and the testbench
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
 out="${BUILD:-build}/lint"
+jobs="${JOBS:-$(nproc)}"
 mkdir -p "$out"
-failures=0
-checked=0
+rm -f "$out"/*.status
+labels=()
+start=$SECONDS
 
-# Run one lint step and show its findings
-run_step() {
-  local label=$1
-  shift
-  local log="$out/${label// /_}.log"
-  checked=$((checked + 1))
-  if "$@" >"$log" 2>&1; then
-    echo "lint: $label: clean"
-  else
-    failures=$((failures + 1))
-    echo "lint: $label: FAILED, $(grep -cE '^%(Warning|Error)|(^|: )(warning|error):' "$log") findings"
-    grep -E '^%(Warning|Error)|(^|: )(warning|error):' "$log" | head -n 40 | sed 's/^/    /'
-  fi
-}
+# Report patterns of both tools
+finding='^%(Warning|Error)|(^|: )(warning|error):'
 
 for tool in verilator slang; do
   if ! command -v "$tool" >/dev/null; then
@@ -29,6 +19,21 @@ for tool in verilator slang; do
     exit 1
   fi
 done
+
+# Start one lint step in the background, at most $jobs at a time
+run_step() {
+  local label=$1
+  shift
+  local log="$out/${label// /_}.log"
+  labels+=("$label")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  (
+    "$@" >"$log" 2>&1
+    echo $? >"$log.status"
+  ) &
+}
 
 # Check that rtl/lpc.f lists every RTL file and nothing else
 check_file_list() {
@@ -53,18 +58,59 @@ check_file_list() {
   return $status
 }
 
-run_step "file list" check_file_list
+# Expect a build to be refused at elaboration with its message
+check_rejected() {
+  local tool=$1 message=$2
+  shift 2
+  local status=0 output
+  if [ "$tool" = verilator ]; then
+    output=$(verilator --lint-only -Wall lint/verilator.vlt -f rtl/lpc.f --top-module lpc_top "$@" 2>&1) ||
+      status=$?
+  else
+    output=$(slang -q --error-limit=0 -f lint/slang.f -f rtl/lpc.f --top lpc_top "$@" 2>&1) ||
+      status=$?
+  fi
+  if [ "$status" -eq 0 ]; then
+    echo "error: the build was accepted, expected \"$message\""
+    return 1
+  fi
+  if ! grep -qF -- "$message" <<<"$output"; then
+    echo "error: the build was refused without \"$message\":"
+    grep -E "$finding" <<<"$output" | head -n 5
+    return 1
+  fi
+  echo "refused with \"$message\""
+}
+
+# Parameters of a build in dv/tests/configs
+config_args() {
+  awk -v name="$1" '$1 == name { $1 = ""; print; found = 1 } END { exit !found }' dv/tests/configs
+}
 
 # Lint one top with both tools
 lint_top() {
   local build=$1 file_list=$2 top=$3
+  shift 3
   run_step "$build $top verilator" \
-    verilator --lint-only -Wall lint/verilator.vlt -f "$file_list" --top-module "$top"
-  run_step "$build $top slang" slang -q -f lint/slang.f -f "$file_list" --top "$top"
+    verilator --lint-only -Wall lint/verilator.vlt -f "$file_list" --top-module "$top" "$@"
+  run_step "$build $top slang" slang -q -f lint/slang.f -f "$file_list" --top "$top" "$@"
 }
 
+run_step "file list" check_file_list
+
+# Shipped builds
 lint_top default rtl/lpc.f lpc_top
 lint_top minimal rtl/lpc_minimal.f lpc_top
+
+# Range builds at the ends of every size range
+for build in range_min range_max home2048; do
+  if ! args=$(config_args "$build"); then
+    echo "lint: build $build is not in dv/tests/configs"
+    exit 1
+  fi
+  # shellcheck disable=SC2086
+  lint_top "$build" rtl/lpc.f lpc_top $args
+done
 
 # Lint each unit top that the file list has and lpc_top does not instantiate yet
 for unit in lpc_host_side lpc_home lpc_config; do
@@ -74,5 +120,50 @@ for unit in lpc_host_side lpc_home lpc_config; do
   fi
 done
 
-echo "lint: $checked steps, $failures failed (logs in $out)"
+# Sizes that cannot work, each refused with its message
+while IFS= read -r line; do
+  line=${line%%#*}
+  [ -n "${line// /}" ] || continue
+  name=$(awk '{print $1}' <<<"$line")
+  params=$(sed -E 's/^[^ ]+ +//; s/ +: .*$//' <<<"$line")
+  message=$(sed -E 's/^[^:]*: +//' <<<"$line")
+  if [ -z "$params" ] || [ -z "$message" ] || [ "$message" = "$line" ]; then
+    echo "lint: lint/rejected_builds: cannot read \"$line\""
+    exit 1
+  fi
+  for tool in verilator slang; do
+    # shellcheck disable=SC2086
+    run_step "rejected $name $tool" check_rejected "$tool" "$message" $params
+  done
+done <lint/rejected_builds
+
+# Testbench at the default parameters, and every unit testbench
+run_step "testbench tb_top verilator" \
+  verilator --lint-only -Wall --timing lint/verilator.vlt lint/testbench.vlt \
+  -f rtl/lpc.f -f dv/tb/tb.f --top-module tb_top
+for file_list in dv/unit/*/tb.f; do
+  unit=$(basename "$(dirname "$file_list")")
+  run_step "testbench tb_$unit verilator" \
+    verilator --lint-only -Wall --timing lint/verilator.vlt lint/testbench.vlt \
+    -f "$file_list" --top-module "tb_$unit"
+done
+
+wait
+
+# Report every step in order
+failures=0
+for label in "${labels[@]}"; do
+  log="$out/${label// /_}.log"
+  status=$(cat "$log.status" 2>/dev/null || echo missing)
+  if [ "$status" = 0 ]; then
+    echo "lint: $label: clean"
+  else
+    failures=$((failures + 1))
+    count=$(grep -cE "$finding" "$log")
+    echo "lint: $label: FAILED (exit $status), $count findings"
+    grep -E "$finding" "$log" | head -n 40 | sed 's/^/    /'
+  fi
+done
+
+echo "lint: ${#labels[@]} steps, $failures failed in $((SECONDS - start)) s (logs in $out)"
 [ "$failures" -eq 0 ]

@@ -82,7 +82,7 @@ module lpc_apb_master
 
   // Serve the transfers queued by the test procedures, in order
   initial begin : serve
-    longint served = 0;
+    static longint served = 0;
     forever begin
       apb_req_t req;
       apb_rsp_t rsp;

@@ -52,7 +52,8 @@ package lpc_tb_env_pkg;
              input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
              output bit ok);
       apb_req_t req;
-      longint   ticket = apb_tickets++;
+      longint   ticket = apb_tickets;
+      apb_tickets += 1;
       req.write = write;
       req.addr = addr;
       req.wdata = wdata;

@@ -368,7 +368,6 @@ package lpc_tb_pkg;
 
     // Pick a random line of the stream regions
     function hpa_line_t random_addr();
-      int unsigned r;
       longint unsigned total = 0;
       longint unsigned pick;
       foreach (region_lines[i]) total += region_lines[i];

@@ -9,7 +9,6 @@ task automatic test_reset_traffic();
     bit               slverr;
     bit               poison;
     bit               ok;
-    int               tag;
     host_req_t        probe;
 
     // Run mixed traffic and cut it at a random cycle

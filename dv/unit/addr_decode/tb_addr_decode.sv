@@ -278,12 +278,12 @@ module tb_addr_decode;
     endfunction
 
     // Record a command that the decoder took
-    function void apply(dec_cfg_t cfg, dec_status_e status);
+    function void apply(dec_cfg_t cfg, dec_status_e result);
       int unsigned index;
       index = 32'(cfg.index);
       if (cfg.op == DEC_OP_UNCOMMIT && index < NUM_DECODERS) begin
         committed[index] = 1'b0;
-      end else if (cfg.op == DEC_OP_COMMIT && status == DEC_ST_OK) begin
+      end else if (cfg.op == DEC_OP_COMMIT && result == DEC_ST_OK) begin
         committed[index]   = 1'b1;
         dec_base[index]    = 64'(cfg.hpa_base);
         dec_size[index]    = 64'(cfg.hpa_size);
@@ -791,7 +791,6 @@ module tb_addr_decode;
 
   // Main sequence
   initial begin
-    dec_status_e status;
     errors               = 0;
     cycle                = 0;
     send_rate            = 80;

@@ -1,0 +1,72 @@
+`verilator_config
+
+// The RTL is linted on its own in the steps of the shipped and range builds,
+// so a testbench step reports testbench files only and each RTL finding once
+lint_off -file "*/rtl/*"
+lint_off -file "rtl/*"
+
+// The bus models and monitors of dv/tb keep their own state in variables that
+// only their clocked process writes and reads, in statement order. They drive
+// every design input with a nonblocking assignment.
+lint_off -rule BLKSEQ -file "*dv/tb/*"
+
+// The unit testbenches drive the design's inputs at the falling clock edge, or
+// with nonblocking assignments at the rising edge, and their clocked processes
+// update their models' state in statement order
+lint_off -rule BLKSEQ -file "*dv/unit/*"
+
+// A unit testbench holds the class of its own reference model
+lint_off -rule DECLFILENAME -file "*dv/unit/*" -match "*CLASS name*"
+
+// A testbench's rst_n is the design's asynchronous reset, and the
+// testbench's own clocked processes also sample it
+lint_off -rule SYNCASYNCNET -file "*dv/*" -match "*rst_n*"
+
+// A checker is bound with whole payload structs and reads only the fields
+// that its properties need
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/*" -match "Bits of signal are not used*"
+
+// Class members that other modules use through a class handle are reported
+// as unused or undriven, because the lint does not follow the handles
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/lpc_tb_pkg.sv" -match "Signal is not*"
+lint_off -rule UNDRIVEN -file "*dv/tb/lpc_tb_pkg.sv" -match "Signal is not driven*"
+
+// Testbench procedures take host, port, tag and index numbers as int and use
+// only their low bits to index arrays
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*" -match "Bits of function variable are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tests/*" -match "Bits of function variable are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/*" -match "Bits of function variable are not used*"
+
+// Tests and procedures receive every output of the tasks they call, including
+// outputs that they do not check
+lint_off -rule UNUSEDSIGNAL -file "*dv/tests/*" -match "Function variable is not used*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*" -match "Function variable is not used*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/*" -match "Function variable is not used*"
+
+// A checker skips the first clock edge with a flop that starts at zero, which
+// is safe in a checker because it never reaches synthesis
+lint_off -rule PROCASSINIT -file "*dv/checkers/*" -match "*started_q*"
+
+// A package file holds the classes of its package
+lint_off -rule DECLFILENAME -file "*dv/tb/lpc_tb_pkg.sv" -match "*CLASS name*"
+
+// The environment class gives its package and its file their name
+lint_off -rule DECLFILENAME -file "*dv/tb/lpc_tb_env.sv" -match "*lpc_tb_env_pkg*"
+
+// The environment keeps every build parameter that tb_top passes it, whether
+// or not a procedure reads it yet
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/lpc_tb_env.sv" -match "Signal is not used: 'NUM_DECODERS'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/lpc_tb_env.sv" -match "Signal is not used: 'REQ_CREDITS'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/lpc_tb_env.sv" -match "Signal is not used: 'READ_BUF_SLOTS'"
+
+// The load level of a response is advisory, and the host model does not use it
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/lpc_host_bfm.sv" -match "Bits of signal are not used: 'ndr'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/lpc_host_bfm.sv" -match "Bits of signal are not used: 'drs'*"
+
+// The register field constants follow the specification's map, whether or not
+// a test reads every field yet
+lint_off -rule UNUSEDPARAM -file "*dv/tb/lpc_tb_pkg.sv" -match "*DecSt*"
+
+// The reverse decode model returns a 64-bit line number, of which an HPA line
+// uses the low 46 bits
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/addr_decode/*" -match "Bits of signal are not used: 'hpa_line'*"

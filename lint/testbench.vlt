@@ -63,9 +63,9 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/lpc_tb_env.sv" -match "Signal is not u
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/lpc_host_bfm.sv" -match "Bits of signal are not used: 'ndr'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/lpc_host_bfm.sv" -match "Bits of signal are not used: 'drs'*"
 
-// The register field constants follow the specification's map, whether or not
-// a test reads every field yet
-lint_off -rule UNUSEDPARAM -file "*dv/tb/lpc_tb_pkg.sv" -match "*DecSt*"
+// The testbench package holds the specification's whole register map, of
+// which each testbench uses a part
+lint_off -rule UNUSEDPARAM -file "*dv/tb/lpc_tb_pkg.sv"
 
 // The reverse decode model returns a 64-bit line number, of which an HPA line
 // uses the low 46 bits

@@ -3,6 +3,9 @@
   // Procedures shared by every test
   lpc_tb_env_pkg::lpc_tb_env env;
 
+  // Set by a test that ends while the reset zeroing still runs
+  bit zeroing_open;
+
   // Report a failed check of the test
   function automatic void tb_check(bit ok, string msg);
     if (!ok) tb_fail(msg);
@@ -56,8 +59,8 @@
       hosts_wait_idle(20000);
 
       // Let background zeroing finish and every media transfer complete
-      if (FEATURE_DC) cfg_wait_sanitize_idle();
-      for (int waited = 0; waited < 20000; waited++) begin
+      if (FEATURE_DC && !zeroing_open) cfg_wait_sanitize_idle();
+      for (int waited = 0; waited < 20000 && !zeroing_open; waited++) begin
         bit busy = 1'b0;
         for (int m = 0; m < int'(NUM_MEDIA); m++) begin
           if (medias[m].pending != 0 || media_awvalid[m] || media_wvalid[m] ||

@@ -20,6 +20,7 @@
   `include "test_reads_in_flight.svh"
   `include "test_same_line_race.svh"
   `include "test_home_stall.svh"
+  `include "test_default_build.svh"
   `include "cfg_tests.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
@@ -59,6 +60,7 @@
   `LPC_TEST(reads_in_flight)
   `LPC_TEST(same_line_race)
   `LPC_TEST(home_stall)
+  `LPC_TEST(default_build)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

@@ -78,56 +78,59 @@
     logic [31:0]     value;
     bit              slverr;
 
+    // Run the field checks on decoder 1, or on decoder 0 in a one-decoder build
+    int              field = (NUM_DECODERS > 1) ? 1 : 0;
+
     bring_up();
     cfgt_targets(0, t);
 
-    // Refuse every field check on decoder 1 of host 0
+    // Refuse every field check on a free decoder of host 0
     $display("[%0d] commit field checks", cycle);
-    cfgt_try_commit(0, 1, base0 + 256, e, 0, WAYS_1, GRAN_256B, t, DEC_ST_ALIGN, DEC_ST_ALIGN,
+    cfgt_try_commit(0, field, base0 + 256, e, 0, WAYS_1, GRAN_256B, t, DEC_ST_ALIGN, DEC_ST_ALIGN,
                     "base off the extent size");
-    cfgt_try_commit(0, 1, base0, e + e / 2, 0, WAYS_1, GRAN_256B, t, DEC_ST_ALIGN, DEC_ST_SIZE,
+    cfgt_try_commit(0, field, base0, e + e / 2, 0, WAYS_1, GRAN_256B, t, DEC_ST_ALIGN, DEC_ST_SIZE,
                     "size off the extent size");
-    cfgt_try_commit(0, 1, base0, e, e / 2, WAYS_1, GRAN_256B, t, DEC_ST_ALIGN, DEC_ST_ALIGN,
+    cfgt_try_commit(0, field, base0, e, e / 2, WAYS_1, GRAN_256B, t, DEC_ST_ALIGN, DEC_ST_ALIGN,
                     "DPA base off the extent size");
-    cfgt_try_commit(0, 1, base0, 0, 0, WAYS_1, GRAN_256B, t, DEC_ST_SIZE, DEC_ST_SIZE,
+    cfgt_try_commit(0, field, base0, 0, 0, WAYS_1, GRAN_256B, t, DEC_ST_SIZE, DEC_ST_SIZE,
                     "size zero");
     if (NUM_MEDIA > 1) begin
-      cfgt_try_commit(0, 1, base0, 3 * e, 0, WAYS_2, GRAN_256B, t, DEC_ST_SIZE, DEC_ST_SIZE,
+      cfgt_try_commit(0, field, base0, 3 * e, 0, WAYS_2, GRAN_256B, t, DEC_ST_SIZE, DEC_ST_SIZE,
                       "size not a multiple of 2 ways");
     end
-    cfgt_try_commit(0, 1, base0, 2 * e, longint'(MEDIA_EXTENTS - 1) * e, WAYS_1, GRAN_256B, t,
+    cfgt_try_commit(0, field, base0, 2 * e, longint'(MEDIA_EXTENTS - 1) * e, WAYS_1, GRAN_256B, t,
                     DEC_ST_SIZE, DEC_ST_SIZE, "DPA range past the end of the port");
-    cfgt_try_commit(0, 1, base0, e, 0, ways_e'(4'd5), GRAN_256B, t, DEC_ST_WAYS, DEC_ST_WAYS,
+    cfgt_try_commit(0, field, base0, e, 0, ways_e'(4'd5), GRAN_256B, t, DEC_ST_WAYS, DEC_ST_WAYS,
                     "way code 5");
-    cfgt_try_commit(0, 1, base0, e, 0, ways_e'(4'd15), GRAN_256B, t, DEC_ST_WAYS, DEC_ST_WAYS,
+    cfgt_try_commit(0, field, base0, e, 0, ways_e'(4'd15), GRAN_256B, t, DEC_ST_WAYS, DEC_ST_WAYS,
                     "way code 15");
-    cfgt_try_commit(0, 1, base0, e, 0, WAYS_1, gran_e'(3'd7), t, DEC_ST_GRAN, DEC_ST_GRAN,
+    cfgt_try_commit(0, field, base0, e, 0, WAYS_1, gran_e'(3'd7), t, DEC_ST_GRAN, DEC_ST_GRAN,
                     "granularity code 7");
     if (NUM_MEDIA < MaxMedia) begin
       u = t;
       u[0] = NUM_MEDIA;
-      cfgt_try_commit(0, 1, base0, e, 0, WAYS_1, GRAN_256B, u, DEC_ST_TARGET, DEC_ST_TARGET,
+      cfgt_try_commit(0, field, base0, e, 0, WAYS_1, GRAN_256B, u, DEC_ST_TARGET, DEC_ST_TARGET,
                       "target at NUM_MEDIA");
       u[0] = 0;
       for (int i = 1; i < MaxWays; i++) u[i] = MaxMedia - 1;
-      cfgt_try_commit(0, 1, base0, e, 0, WAYS_1, GRAN_256B, u, DEC_ST_OK, DEC_ST_OK,
+      cfgt_try_commit(0, field, base0, e, 0, WAYS_1, GRAN_256B, u, DEC_ST_OK, DEC_ST_OK,
                       "unused targets beyond NUM_MEDIA");
-      cfgt_uncommit_expect(0, 1, DEC_ST_OK, "unused targets beyond NUM_MEDIA");
+      cfgt_uncommit_expect(0, field, DEC_ST_OK, "unused targets beyond NUM_MEDIA");
     end
     u = t;
     u[1] = u[0];
-    cfgt_try_commit(0, 1, base0, 2 * e, 0, WAYS_2, GRAN_256B, u, DEC_ST_REPEAT, DEC_ST_REPEAT,
+    cfgt_try_commit(0, field, base0, 2 * e, 0, WAYS_2, GRAN_256B, u, DEC_ST_REPEAT, DEC_ST_REPEAT,
                     "port repeated in 2 ways");
     if (NUM_MEDIA > 1) begin
       u = t;
       u[2] = u[0];
-      cfgt_try_commit(0, 1, base0, 3 * e, 0, WAYS_3, GRAN_256B, u, DEC_ST_REPEAT,
+      cfgt_try_commit(0, field, base0, 3 * e, 0, WAYS_3, GRAN_256B, u, DEC_ST_REPEAT,
                       DEC_ST_REPEAT, "port repeated in 3 ways");
       u = t;
       for (int i = 2; i < MaxWays; i++) u[i] = 0;
-      cfgt_try_commit(0, 1, base0, 2 * e, 0, WAYS_2, GRAN_256B, u, DEC_ST_OK, DEC_ST_OK,
+      cfgt_try_commit(0, field, base0, 2 * e, 0, WAYS_2, GRAN_256B, u, DEC_ST_OK, DEC_ST_OK,
                       "repeats only in unused positions");
-      cfgt_uncommit_expect(0, 1, DEC_ST_OK, "repeats only in unused positions");
+      cfgt_uncommit_expect(0, field, DEC_ST_OK, "repeats only in unused positions");
     end
 
     // Commit decoder 0 over two extents per port of its targets

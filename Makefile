@@ -12,15 +12,6 @@ all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
 
-# Run lint, test and elab to the end, then the mutants
+# Run lint and elab beside the tests and mutants, and print each target's time
 ci:
-	@status=0; \
-	for target in lint test elab; do \
-	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory $$target || status=1; \
-	  echo "ci: make $$target took $$((SECONDS - start)) s"; \
-	done; \
-	[ $$status -eq 0 ]
-	@start=$$SECONDS; \
-	$(MAKE) --no-print-directory mutants; \
-	echo "ci: make mutants took $$((SECONDS - start)) s"
+	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) scripts/ci.sh

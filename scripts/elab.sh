@@ -16,11 +16,13 @@ done
 # Elaborate one build and count latches, loops, undriven and multiply driven nets
 elab_build() {
   local build=$1 file_list=$2
+  shift 2
   local log="$out/$build.log"
   local undriven_log="$out/$build.undriven.log"
-  echo "elab: $build build ($file_list), top lpc_top"
+  local begin=$SECONDS
+  echo "elab: $build build ($file_list${*:+ $*}), top lpc_top"
   if ! yosys -l "$log" -q -p "
-    read_slang -f $file_list --top lpc_top
+    read_slang -f $file_list --top lpc_top $*
     hierarchy -check -top lpc_top
     proc
     log ELAB_LATCH_CELLS
@@ -34,7 +36,8 @@ elab_build() {
 
   # read_slang turns a variable that nothing drives into an x constant, which
   # check cannot see, so slang's own analysis counts those
-  slang -q --top lpc_top -f "$file_list" -Wundriven-port -Wunassigned-variable >"$undriven_log" 2>&1
+  slang -q --top lpc_top -f "$file_list" -Wundriven-port -Wunassigned-variable "$@" \
+    >"$undriven_log" 2>&1
   local status=$?
 
   local latch_messages latch_cells loops multiple used_undriven problems undriven
@@ -65,19 +68,38 @@ elab_build() {
     grep -E 'warning: ' "$undriven_log" | head -n 20 | sed 's/^/    /'
     return 1
   fi
-  echo "  clean"
+  echo "  clean in $((SECONDS - begin)) s"
 }
 
-# Elaborate both builds side by side
-elab_build default rtl/lpc.f >"$out/default.report" &
-default_job=$!
-elab_build minimal rtl/lpc_minimal.f >"$out/minimal.report" &
-minimal_job=$!
-failures=0
-wait "$default_job" || failures=$((failures + 1))
-cat "$out/default.report"
-wait "$minimal_job" || failures=$((failures + 1))
-cat "$out/minimal.report"
+# Parameters of a build in dv/tests/configs
+config_args() {
+  awk -v name="$1" '$1 == name { $1 = ""; print; found = 1 } END { exit !found }' dv/tests/configs
+}
 
-echo "elab: 2 builds, $failures failed (logs in $out)"
+# Elaborate the shipped builds and the range builds side by side
+start=$SECONDS
+builds=(default minimal range_min range_max home2048)
+for build in "${builds[@]}"; do
+  case $build in
+    default) elab_build default rtl/lpc.f >"$out/$build.report" & ;;
+    minimal) elab_build minimal rtl/lpc_minimal.f >"$out/$build.report" & ;;
+    *)
+      if ! args=$(config_args "$build"); then
+        echo "elab: build $build is not in dv/tests/configs"
+        exit 1
+      fi
+      # shellcheck disable=SC2086
+      elab_build "$build" rtl/lpc.f $args >"$out/$build.report" &
+      ;;
+  esac
+  eval "job_$build=\$!"
+done
+failures=0
+for build in "${builds[@]}"; do
+  job="job_$build"
+  wait "${!job}" || failures=$((failures + 1))
+  cat "$out/$build.report"
+done
+
+echo "elab: ${#builds[@]} builds, $failures failed in $((SECONDS - start)) s (logs in $out)"
 [ "$failures" -eq 0 ]

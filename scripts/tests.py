@@ -19,9 +19,12 @@ TEST_TIMEOUT = 300
 # The top-level builds are compiled at -O1, which takes about twice as long to
 # build and runs the long top-level tests about five times faster.
 VERILATOR_BUILD = [
-    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-    "--x-initial", "unique", "-j", "2",
+    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
+    "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
 ]
+# The test procedures of tb_top run a few times per test and make its largest
+# C++ file, so they are compiled without optimization, the design at -O1.
+TOP_MAKEFILE = Path(__file__).resolve().parent / "tb_top_opt.mk"
 SIM_ARGS = ["+verilator+rand+reset+2"]
 PASS_LINE = re.compile(r"^\s*(\S+\s+)?TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"TEST FAILED|^%(Error|Fatal)")
@@ -92,7 +95,8 @@ def make_plan(root, build):
                 "dir": str(build / "top" / config),
                 "exe": "Vtb_top",
                 "opt": "-O1",
-                "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top"] + args,
+                "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top",
+                         "-MAKEFLAGS", f"-f {TOP_MAKEFILE}"] + args,
             }
         if not (root / "dv/tb/tb.f").exists():
             errors.append(("top", "dv/tb/tb.f missing"))
@@ -223,7 +227,14 @@ def known_reason(known, name):
     return None
 
 
-def write_makefile(plan, build, timeout):
+def load_mutants():
+    """Import the mutant runner, which lives beside the mutant table."""
+    sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "dv/mutants"))
+    import run as mutants  # noqa: E402
+    return mutants
+
+
+def write_makefile(plan, build, timeout, mutant_rows=(), mutant_timeout=0):
     """Write the make rules that build and run everything in parallel."""
     script = Path(__file__).resolve()
     lines = [".PHONY: all FORCE", "FORCE:"]
@@ -239,6 +250,16 @@ def write_makefile(plan, build, timeout):
         stamp = f"{plan['builds'][spec['build']]['dir']}/.built"
         lines += [f"{result}: {stamp}",
                   f"\t@python3 {script} exec --build {build} --timeout {timeout} {name}"]
+
+    # Each mutant runs once its test has passed, in the same job pool
+    runner = script.parent.parent / "dv/mutants/run.py"
+    for row in mutant_rows:
+        outcome = load_mutants().outcome_path(build, row["id"])
+        baseline = f"{plan['tests'][row['test']]['dir']}/result.json"
+        results.append(str(outcome))
+        lines += [f"{outcome}: {baseline}",
+                  f"\t@python3 {runner} --build {build} --timeout {mutant_timeout} "
+                  f"--row {row['id']} {baseline}"]
     lines.insert(0, "all: " + " ".join(results))
     path = Path(build) / "test/plan.mk"
     path.write_text("\n".join(lines) + "\n")
@@ -250,14 +271,44 @@ def command_run(args):
     build = Path(args.build).resolve()
     (build / "test").mkdir(parents=True, exist_ok=True)
     plan = make_plan(root, build)
+
+    # Keep only the tests named by --only, and the builds they need
+    if args.only:
+        patterns = args.only.split(",")
+        plan["tests"] = {name: spec for name, spec in plan["tests"].items()
+                         if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)}
+        needed = {spec["build"] for spec in plan["tests"].values()}
+        plan["builds"] = {name: spec for name, spec in plan["builds"].items() if name in needed}
+        plan["errors"] = [error for error in plan["errors"]
+                          if any(fnmatch.fnmatchcase(error[0], pattern) for pattern in patterns)]
     (build / "test/plan.json").write_text(json.dumps(plan, indent=1))
     for spec in plan["tests"].values():
         Path(spec["dir"], "result.json").unlink(missing_ok=True)
     print(f"tests: {len(plan['builds'])} builds, {len(plan['tests'])} tests, "
           f"{args.jobs} jobs, {args.timeout} s limit per test", flush=True)
 
+    # Pick the mutants whose tests are in the plan
+    mutant_rows, mutant_problems = [], []
+    if args.mutants:
+        mutants = load_mutants()
+        selected = mutants.select_rows(mutants.ROOT / "dv/mutants/mutants.tsv",
+                                       mutants.ROOT / "dv/mutants/ci_units")
+        if selected is None:
+            mutant_problems.append("the mutant table could not be read")
+        else:
+            rows, units, mutant_problems = selected
+            for row in rows:
+                if row["test"] in plan["tests"]:
+                    mutant_rows.append(row)
+                    mutants.outcome_path(build, row["id"]).unlink(missing_ok=True)
+                else:
+                    mutant_problems.append(f"{row['id']} names test {row['test']}, which is not run")
+            print(f"mutants: {len(mutant_rows)} rows of units {', '.join(units) or '-'}, "
+                  f"{args.mutant_timeout} s limit per run, after their tests pass", flush=True)
+
     # Build and run in parallel
-    makefile = write_makefile(plan, build, args.timeout)
+    start = time.time()
+    makefile = write_makefile(plan, build, args.timeout, mutant_rows, args.mutant_timeout)
     subprocess.run(["make", "--no-print-directory", "-k", f"-j{args.jobs}", "-f", str(makefile),
                     "all"], cwd=root)
 
@@ -302,7 +353,18 @@ def command_run(args):
     print(f"Known failures: {known_failed}")
     print(summary)
     (build / "test/summary.txt").write_text(f"Known failures: {known_failed}\n{summary}\n")
-    return 0 if failed == 0 else 1
+    status = 0 if failed == 0 else 1
+
+    # Mutant summary
+    if args.mutants:
+        mutants = load_mutants()
+        outcomes = []
+        for row in mutant_rows:
+            path = mutants.outcome_path(build, row["id"])
+            outcomes.append(json.loads(path.read_text()) if path.exists() else "no outcome")
+        if mutants.summarize(mutant_rows, outcomes, mutant_problems, start) != 0:
+            status = 1
+    return status
 
 
 def load_plan(build):
@@ -341,6 +403,10 @@ def main():
     run.add_argument("--root", default=str(Path(__file__).resolve().parent.parent),
                      help="source tree holding rtl/ and dv/")
     run.add_argument("--timeout", type=int, default=TEST_TIMEOUT)
+    run.add_argument("--only", help="comma-separated globs of test names, such as top/stock/*")
+    run.add_argument("--mutants", action="store_true",
+                     help="also run the mutants of dv/mutants/ci_units, each after its test")
+    run.add_argument("--mutant-timeout", type=int, default=120)
     sub.add_parser("compile", parents=[common]).add_argument("name")
     execute = sub.add_parser("exec", parents=[common])
     execute.add_argument("--timeout", type=int, default=TEST_TIMEOUT)

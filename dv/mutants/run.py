@@ -2,6 +2,7 @@
 # Apply each mutant to a copy of the RTL and run the test that should catch it
 
 import argparse
+import json
 import os
 import re
 import shutil
@@ -90,6 +91,59 @@ def run_row(row, build, timeout):
     return "not killed", f"{verdict}: {reason}"
 
 
+def select_rows(table, units_file, ids=None):
+    """Return (rows, units, problems) for the units in ci_units or the given ids, None on error."""
+    units = read_units(units_file)
+    if ids:
+        wanted = set(ids.split(","))
+        selector = lambda row: row["id"] in wanted  # noqa: E731
+    elif not units:
+        print(f"mutants: no unit is listed in {shown(units_file)}, so no mutant runs")
+        return [], units, []
+    else:
+        selector = lambda row: row["unit"] in units  # noqa: E731
+    table = Path(table)
+    if not table.exists():
+        print(f"mutants: FAILED, {shown(table)} is missing")
+        return None
+    all_rows = read_table(table)
+    rows = [row for row in all_rows if selector(row)]
+    waived = [row for row in all_rows if row["status"].startswith("waived:")]
+    missing = sorted(set(units) - {row["unit"] for row in all_rows})
+    problems = [f"unit {unit} is listed in ci_units but has no rows" for unit in missing]
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+    for row in waived:
+        if len(row["status"]) <= len("waived:") + 1:
+            problems.append(f"{row['id']} is waived without a reason")
+    return rows, units, problems
+
+
+def outcome_path(build, row_id):
+    return Path(build).resolve() / "mutants" / f"{row_id}.json"
+
+
+def run_one(row_id, build, timeout, baseline_result):
+    """Run one row after its test has passed in the test run, and record the outcome."""
+    rows = [row for row in read_table(ROOT / "dv/mutants/mutants.tsv") if row["id"] == row_id]
+    path = outcome_path(build, row_id)
+    path.unlink(missing_ok=True)
+    if not rows:
+        print(f"mutants: FAILED, no row {row_id}")
+        return 1
+    row = rows[0]
+    verdict = json.loads(Path(baseline_result).read_text())[0] if Path(baseline_result).exists() \
+        else "missing"
+    if verdict != "PASS":
+        outcome = "no baseline"
+        print(f"{row_id}: not run, test {row['test']} does not pass without a fault", flush=True)
+    else:
+        outcome = judge(row, Path(build).resolve(), timeout)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(json.dumps(outcome))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the mutants of the listed units")
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
@@ -98,36 +152,23 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=120)
+    parser.add_argument("--row", help="run one row after the test run, whose result file follows")
+    parser.add_argument("baseline", nargs="?", help="result file of the row's test, with --row")
     args = parser.parse_args()
+    if args.row:
+        return run_one(args.row, args.build, args.timeout, args.baseline)
     build = Path(args.build).resolve()
     start = time.time()
 
     # Pick the rows
-    units = read_units(args.units)
-    if args.ids:
-        wanted = set(args.ids.split(","))
-        selector = lambda row: row["id"] in wanted  # noqa: E731
-    elif not units:
-        print(f"mutants: no unit is listed in {shown(args.units)}, so no mutant runs")
-        return 0
-    else:
-        selector = lambda row: row["unit"] in units  # noqa: E731
-    table = Path(args.table)
-    if not table.exists():
-        print(f"mutants: FAILED, {shown(table)} is missing")
+    selected = select_rows(args.table, args.units, args.ids)
+    if selected is None:
         return 1
-    all_rows = read_table(table)
-    rows = [row for row in all_rows if selector(row)]
-    waived = [row for row in all_rows if row["status"].startswith("waived:")]
+    rows, units, problems = selected
+    if not rows and not problems:
+        return 0
     print(f"mutants: {len(rows)} rows of units {', '.join(units) or '-'}, {args.jobs} jobs, "
           f"{args.timeout} s limit per run")
-    missing = sorted(set(units) - {row["unit"] for row in all_rows})
-    problems = [f"unit {unit} is listed in ci_units but has no rows" for unit in missing]
-    if len(waived) > MAX_WAIVED:
-        problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
-    for row in waived:
-        if len(row["status"]) <= len("waived:") + 1:
-            problems.append(f"{row['id']} is waived without a reason")
 
     # Check that every named test passes without a fault
     workers = max(1, args.jobs // 2)
@@ -146,26 +187,35 @@ def main():
     rows = [row for row in rows if baseline[row["test"]][0] == "PASS"]
 
     # Run every mutant on its own copy
-    counts = {"killed": 0, "survived": 0, "waived": 0, "not killed": 0, "line gone": 0}
-
-    def judge(row):
-        outcome, reason = run_row(row, build, args.timeout)
-        label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']}"
-        if outcome == "killed":
-            note = " (its waiver can go)" if row["status"] else ""
-            print(f"{label}: killed by {row['test']}, {reason}{note}", flush=True)
-        elif row["status"].startswith("waived:") and outcome != "line gone":
-            outcome = "waived"
-            print(f"{label}: survived, {row['status']}", flush=True)
-        else:
-            print(f"{label}: {outcome}, {row['test']}: {reason}", flush=True)
-        return outcome
-
     with ThreadPoolExecutor(workers) as pool:
-        for outcome in pool.map(judge, rows):
-            counts[outcome] += 1
+        outcomes = list(pool.map(lambda row: judge(row, build, args.timeout), rows))
+    return summarize(rows, outcomes, problems, start)
 
-    # Summary
+
+def judge(row, build, timeout):
+    """Run one row, print its verdict and return its outcome."""
+    outcome, reason = run_row(row, build, timeout)
+    label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']}"
+    if outcome == "killed":
+        note = " (its waiver can go)" if row["status"] else ""
+        print(f"{label}: killed by {row['test']}, {reason}{note}", flush=True)
+    elif row["status"].startswith("waived:") and outcome != "line gone":
+        outcome = "waived"
+        print(f"{label}: survived, {row['status']}", flush=True)
+    else:
+        print(f"{label}: {outcome}, {row['test']}: {reason}", flush=True)
+    return outcome
+
+
+def summarize(rows, outcomes, problems, start):
+    """Print the mutant summary and return the exit status."""
+    counts = {"killed": 0, "survived": 0, "waived": 0, "not killed": 0, "line gone": 0}
+    for row, outcome in zip(rows, outcomes):
+        if outcome in counts:
+            counts[outcome] += 1
+        else:
+            problems.append(f"{row['id']}: {outcome}")
+
     failing = counts["survived"] + counts["not killed"] + counts["line gone"]
     for problem in problems:
         print(f"mutants: FAILED, {problem}")

@@ -38,14 +38,31 @@ The test command is:
 make lint test elab
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the default and the minimal
-build. `make test` builds and runs every unit testbench and every top-level
-test and ends with a line `N passed, N failed`. `make elab` reads both builds
-into Yosys with `read_slang` and fails on a latch, a combinational loop, an
-undriven or a multiply driven net. `make mutants` runs the deliberate test
-faults of dv/mutants/mutants.tsv, and `make model` runs the Murphi models with
-rumur (outside CI). `.ci/run` installs what is missing and runs `make ci`,
-which is the test command followed by `make mutants`.
+`make lint` runs Verilator `-Wall` and slang on the default, minimal and range
+builds. It checks that both tools refuse every size listed in
+lint/rejected_builds with the message that lpc_top prints, and it lints the
+top-level testbench and every unit testbench with Verilator `-Wall`. The
+waivers of the RTL are in lint/verilator.vlt and those of the testbench in
+lint/testbench.vlt, each with its reason. `make test` builds and runs every unit
+testbench and every top-level test and ends with a line `N passed, N failed`.
+`make elab` reads the default, minimal and range builds into Yosys with
+`read_slang` and fails on a latch, a combinational loop, an undriven or a
+multiply driven net. `make mutants` runs the deliberate test faults of
+dv/mutants/mutants.tsv, and `make model` runs the Murphi models with rumur
+(outside CI). Each target prints its own time.
+
+`make ci` runs `make lint` and `make elab` in the background while the tests and
+the mutants share one job pool of `JOBS` (all cores by default, less two for
+lint and elab). Each mutant starts as soon as the test that should catch it has
+passed. `.ci/run` installs what is missing and runs `make ci`. To run a part of
+the suite, give `scripts/tests.py run` a list of test-name globs, for example
+`python3 scripts/tests.py run --jobs 3 --only 'top/stock/*,unit/media/*'`.
+
+Every top-level test of one build shares its compiled model and picks its test
+with `+TEST`, `+SEED` and its own plusargs from dv/tests/tests.list. The design
+is compiled at `-O1` and the test procedures of tb_top without optimization
+(scripts/tb_top_opt.mk), because they make the largest C++ file and run only a
+few times per test.
 
 After a reset every extent is zeroed before it can be added, because the
 DRAM keeps its contents through a reset. In the default build each home zeroes
@@ -53,9 +70,27 @@ its 256 extents of 4M lines, about 3 seconds at 360 MHz, with all homes in
 parallel. A 256 MB extent is 4M lines, so the unit and top-level tests that
 run zeroing to completion use builds with `EXTENT_SHIFT=14` (16 KB extents) and
 `MEDIA_EXTENTS=16`, listed in dv/tests/configs. Every other parameter of the
-default test build is the default. The corner builds are 1 host with 1 media
-port and 64 tracker entries, 8 hosts on 3 media ports, 2 hosts on 16 media
-ports, and the minimal build with all four feature options off.
+default test build is the default. The top-level builds are:
+
+| Build | Parameters | Tests |
+| --- | --- | --- |
+| `default` | defaults, 16 KB extents | the private path, the measurements and the configuration tests |
+| `minimal` | all four feature options off | private path, random and configuration tests |
+| `h8m3` | 8 hosts on 3 media ports | random, 3-way interleave, configuration |
+| `h2m16` | 2 hosts on 16 media ports | random and reads at 16 KB granularity, configuration |
+| `range_min` | 1 host, 1 media port, 64 tracker entries, 4K snoop filter, 1 decoder | random, private writes, forwarding, configuration |
+| `range_max` | 8 hosts, 16 media ports, 2,048 tracker entries, 128K snoop filter, 8 decoders | a short random run, decoder commit |
+| `home2048` | 4 hosts on 1 media port, so one home holds all 2,048 tracker entries | a short random run |
+| `stock` | every parameter at its default, 256 MB extents | `default_build` |
+
+The `stock` build cannot add an extent within a test, because zeroing after
+reset takes millions of cycles. Its test `default_build` checks the build
+registers, that every extent is SANITIZING and cannot be added, decoder commits
+and refusals at the 256 MB extent size, denied reads and writes, decode misses
+and their error records, and the first zero writes on every media port (one
+extent per home, each line once, zero data with every strobe and no poison).
+The range builds are linted and elaborated as well. A size that cannot work is
+refused at elaboration, and lint/rejected_builds lists one build for each rule.
 
 ## Features
 
@@ -98,7 +133,9 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 7. A host that withholds its DRS credits for a long time can fill every read-buffer slot of a home with its data, and every host's reads at that home then stop (seen in the media testbench, configuration `id2`, seed 5, when host 3's DRS room was held low for over 1,500 cycles). A per-host read-buffer quota is not built. The media testbench now blocks a host only for a bounded time, so no test in the suite shows this case yet.
 8. The media side queues up to four error records. Sustained R and B errors in the same cycles can overflow it. An assertion catches it, but the loss is not counted in `ERR_DROPS`.
 9. `.ci/run` took 16 minutes on a clean clone on an 8-core machine (lint 32 s, test 686 s, elab 75 s, mutants 163 s), more than the ten-minute aim. Most of it is the five top-level builds and the top-level simulations.
-10. The top-level tests run on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (256 MB extents) is linted and elaborated but not simulated.
-11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench itself is not linted with `-Wall`.
+10. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
+11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench is linted with `-Wall` (`make lint`). The top-level testbench and the common, media and address-decode unit testbenches are clean. Four unit testbenches still have findings, so their lint steps fail: tb_config (168 width warnings in its test arithmetic, 3 unused parameters and 3 unused signals), tb_host_side (6 undriven decoder-shadow arrays, 6 width and 5 unused-bit findings), tb_home (21 unused signals, most of them design outputs that the testbench does not check, and 6 width findings) and tb_tracker (8 unused signals). Their files were being changed on other branches, so they were left for their owners.
 12. A reset in the middle of an APB transfer is not tested.
 13. `lpc_regs.sv` holds about 700 lines and is not split.
+14. `make lint` fails on the RTL. Every build reports four unused QoS and RAS hook-up signals (`FEATURE_QOS_REG` and `regs_host_reg` in `lpc_host_side`, `regs_home_level` in `lpc_home`, `home_ras_drop` in `lpc_config`), which wait for the regulators and the record-loss counting. The one-media-port range builds (`range_min`, `home2048`) add three slang findings: `lpc_rr_arb` shifts a one-bit grant left by one when it has a single requester, and `lpc_capacity` shifts a zero-width port number by `LocalExtW` in its table address. `range_max` adds a Verilator `UNSIGNED` finding at `lpc_capacity.sv` line 196 that is a real fault: `MediaW'(NUM_MEDIA)` is 0 when `NUM_MEDIA` is 16, so `check_issue` is never true and the shared-extent check of an uncommit reads no table entry. By reading (not run), a 16-port build would then uncommit a decoder over a shared extent that is not FREE instead of returning `DEC_ST_SHARED_BUSY`.
+15. The snoop-filter sizes of the range builds (4K and 128K entries) elaborate, but `FEATURE_SF` selects no logic yet, so they are not exercised. No elaboration check yet covers the snoop-filter entries per home (for example 4K entries over 3 media ports do not give a power-of-two set count).

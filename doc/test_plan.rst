@@ -101,19 +101,28 @@ of it first.
 Configurations
 --------------
 
-The top-level builds are listed in ``dv/tests/configs``. Every build uses
-EXTENT_SHIFT 14 and MEDIA_EXTENTS 16, so that the zeroing after reset
-takes a few thousand cycles.
+The top-level builds are listed in ``dv/tests/configs``. Every build except
+``stock`` uses EXTENT_SHIFT 14 and MEDIA_EXTENTS 16, so that the zeroing after
+reset takes a few thousand cycles.
 
 =========== =================================================================
 Build       Parameters
 =========== =================================================================
 default     4 hosts, 8 media ports, every feature parameter at its default
 minimal     FEATURE_SF, FEATURE_DC, FEATURE_SCRUB and FEATURE_QOS_REG at 0
-h1m1        1 host, 1 media port, 64 tracker entries
 h8m3        8 hosts, 3 media ports
 h2m16       2 hosts, 16 media ports
+range_min   1 host, 1 media port, 64 tracker entries, a 4K snoop filter and
+            1 decoder, the low end of every range
+range_max   8 hosts, 16 media ports, 2,048 tracker entries, a 128K snoop
+            filter and 8 decoders, the high end of every range
+home2048    4 hosts on 1 media port, so one home holds 2,048 tracker entries
+stock       every parameter at its default, with 256 MB extents
 =========== =================================================================
+
+A size that cannot work is refused at elaboration. ``make lint`` elaborates one
+build for each rule, listed in ``lint/rejected_builds``, and expects both
+Verilator and slang to stop with the message of that rule.
 
 Top-level tests of the data path
 --------------------------------
@@ -153,6 +162,13 @@ perf_read         read throughput of 4 hosts at 8 ways and 256 B, printed as
 perf_mix          the same with a 2:1 read-to-write mix, against 3.2
 latency           uncontended read latency, REQ to AR and R to DRS, against 8
                   and 5 cycles
+default_build     the ``stock`` build while its reset zeroing runs: build
+                  registers, every extent SANITIZING and refused by
+                  ADD_EXTENT, decoder commits and refusals at the 256 MB extent
+                  size, denied reads and writes, decode misses and their error
+                  records, and the first zero writes on every media port (one
+                  extent per home, each line once, zero data, every strobe,
+                  no poison)
 ================= ============================================================
 
 Top-level tests of the configuration path

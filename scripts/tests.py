@@ -350,6 +350,7 @@ def command_run(args):
         for line in failures:
             print(f"  {line}")
     summary = f"{passed} passed, {failed} failed"
+    print(f"tests: finished in {time.time() - start:.0f} s")
     print(f"Known failures: {known_failed}")
     print(summary)
     (build / "test/summary.txt").write_text(f"Known failures: {known_failed}\n{summary}\n")

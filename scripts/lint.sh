@@ -159,9 +159,9 @@ for label in "${labels[@]}"; do
     echo "lint: $label: clean"
   else
     failures=$((failures + 1))
-    count=$(grep -cE "$finding" "$log")
+    count=$(grep -E "$finding" "$log" | grep -cv "Exiting due to")
     echo "lint: $label: FAILED (exit $status), $count findings"
-    grep -E "$finding" "$log" | head -n 40 | sed 's/^/    /'
+    grep -E "$finding" "$log" | grep -v "Exiting due to" | head -n 40 | sed 's/^/    /'
   fi
 done
 

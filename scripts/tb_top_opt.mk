@@ -1,6 +1,8 @@
 # Optimization of the top-level testbench objects, read after Vtb_top.mk
 
 # Compile the test procedures of tb_top without optimization. They cannot use
-# the precompiled header, which is built for the optimized objects.
-Vtb_top_tb_top%.o: private override OPT_FAST := -O0
-Vtb_top_tb_top%.o: private override VK_PCH_I_FAST :=
+# the precompiled header, which is built for the optimized objects, so the
+# many small class files of tb_top keep the optimized rule and the header.
+TB_TOP_PROCEDURE_OBJS := $(filter-out Vtb_top_tb_top__03a%,$(filter Vtb_top_tb_top__%.o,$(VK_OBJS_FAST)))
+$(TB_TOP_PROCEDURE_OBJS): private override OPT_FAST := -O0
+$(TB_TOP_PROCEDURE_OBJS): private override VK_PCH_I_FAST :=

@@ -6,6 +6,7 @@ import fnmatch
 import json
 import os
 import re
+import resource
 import shlex
 import shutil
 import signal
@@ -125,6 +126,12 @@ def make_plan(root, build):
             "tests": tests, "errors": errors}
 
 
+def cpu_seconds():
+    """User and system time of the finished child processes."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def compile_build(plan, name, quiet=False):
     """Verilate and compile one build, return True on success."""
     spec = plan["builds"][name]
@@ -144,6 +151,7 @@ def compile_build(plan, name, quiet=False):
     if not quiet:
         print(f"build {name}", flush=True)
     start = time.time()
+    cpu_start = cpu_seconds()
     with open(out / "build.log", "w") as log:
         status = subprocess.run(command, cwd=plan["root"], stdout=log, stderr=subprocess.STDOUT,
                                 env=environment).returncode
@@ -154,7 +162,8 @@ def compile_build(plan, name, quiet=False):
         return False
     stamp.write_text("")
     if not quiet:
-        print(f"built {name} in {time.time() - start:.0f} s", flush=True)
+        print(f"built {name} in {time.time() - start:.0f} s, "
+              f"{cpu_seconds() - cpu_start:.0f} s of CPU", flush=True)
     return True
 
 
@@ -378,11 +387,13 @@ def command_compile(args):
 
 def command_exec(args):
     plan = load_plan(args.build)
+    cpu_start = cpu_seconds()
     verdict, reason, seconds = run_test(plan, args.name, args.timeout)
+    cpu = cpu_seconds() - cpu_start
     rundir = Path(plan["tests"][args.name]["dir"])
     listed = known_reason(read_known(plan["root"], []), args.name)
     if verdict == "PASS":
-        print(f"PASS {args.name} ({seconds:.0f} s)", flush=True)
+        print(f"PASS {args.name} ({seconds:.0f} s, {cpu:.0f} s of CPU)", flush=True)
     elif listed is not None:
         print(f"FAIL {args.name}: {reason} (known failure: {listed})", flush=True)
     else:

@@ -132,10 +132,11 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 6. Coverage and formal targets do not exist yet.
 7. A host that withholds its DRS credits for a long time can fill every read-buffer slot of a home with its data, and every host's reads at that home then stop (seen in the media testbench, configuration `id2`, seed 5, when host 3's DRS room was held low for over 1,500 cycles). A per-host read-buffer quota is not built. The media testbench now blocks a host only for a bounded time, so no test in the suite shows this case yet.
 8. The media side queues up to four error records. Sustained R and B errors in the same cycles can overflow it. An assertion catches it, but the loss is not counted in `ERR_DROPS`.
-9. `.ci/run` took 16 minutes on a clean clone on an 8-core machine (lint 32 s, test 686 s, elab 75 s, mutants 163 s), more than the ten-minute aim. Most of it is the five top-level builds and the top-level simulations.
+9. CI time is not measured on the present flow. Before it, `.ci/run` took 16 minutes on a clean clone on an 8-core machine, with `make lint`, `make test`, `make elab` and `make mutants` one after another (lint 32 s, test 686 s, elab 75 s, mutants 163 s). `make ci` now runs lint and elab beside one job pool of tests and mutants and adds four top-level builds (`range_min` replaces `h1m1`, and `range_max`, `home2048` and `stock` are new), so it needs more CPU than before and relies on the overlap to stay near ten minutes. One timed `make ci` with `JOBS=6` ran on a machine whose load average stood at 33 to 40 from other builds. It was stopped after 40 minutes with the first four top-level builds 12% to 73% compiled, so it gives no figure to compare with the aim. In that run `make lint` (41 steps, 2 at a time) took 1,285 s, and `make elab` took 782 s for the default build, 760 s for the minimal build and 108 s for `range_min`, while `range_max` and `home2048` were still elaborating after 40 minutes. Run alone, the `range_max` elaboration took 416 s of CPU and 4.5 GB, so it alone needs about seven minutes of the ten. `make ci` must be timed again on an idle 8-core machine, and the top-level builds and the `range_max` elaboration are the parts to cut next if it misses ten minutes.
 10. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
 11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench is linted with `-Wall` (`make lint`). The top-level testbench and the common, media and address-decode unit testbenches are clean. Four unit testbenches still have findings, so their lint steps fail: tb_config (168 width warnings in its test arithmetic, 3 unused parameters and 3 unused signals), tb_host_side (6 undriven decoder-shadow arrays, 6 width and 5 unused-bit findings), tb_home (21 unused signals, most of them design outputs that the testbench does not check, and 6 width findings) and tb_tracker (8 unused signals). Their files were being changed on other branches, so they were left for their owners.
 12. A reset in the middle of an APB transfer is not tested.
 13. `lpc_regs.sv` holds about 700 lines and is not split.
 14. `make lint` fails on the RTL. Every build reports four unused QoS and RAS hook-up signals (`FEATURE_QOS_REG` and `regs_host_reg` in `lpc_host_side`, `regs_home_level` in `lpc_home`, `home_ras_drop` in `lpc_config`), which wait for the regulators and the record-loss counting. The one-media-port range builds (`range_min`, `home2048`) add three slang findings: `lpc_rr_arb` shifts a one-bit grant left by one when it has a single requester, and `lpc_capacity` shifts a zero-width port number by `LocalExtW` in its table address. `range_max` adds a Verilator `UNSIGNED` finding at `lpc_capacity.sv` line 196 that is a real fault: `MediaW'(NUM_MEDIA)` is 0 when `NUM_MEDIA` is 16, so `check_issue` is never true and the shared-extent check of an uncommit reads no table entry. By reading (not run), a 16-port build would then uncommit a decoder over a shared extent that is not FREE instead of returning `DEC_ST_SHARED_BUSY`.
 15. The snoop-filter sizes of the range builds (4K and 128K entries) elaborate, but `FEATURE_SF` selects no logic yet, so they are not exercised. No elaboration check yet covers the snoop-filter entries per home (for example 4K entries over 3 media ports do not give a power-of-two set count).
+16. The top-level runs on `range_max` (`random` seed 91, `cfg_decoder` seed 93) and `home2048` (`random` seed 92) have not run yet: their builds did not finish within the time given to this work on a loaded machine. `range_min` and `stock` have passed all their tests (`default_build`, and `cfg_regs`, `cfg_decoder`, `random`, `private_write` and `forwarding` at their seeds in dv/tests/tests.list).

@@ -102,3 +102,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 14. The poisoned dirty BIRSP path (`wuser` on the media write, poison on every read served from that data, an `ERR_BI_POISON` record) is specified in doc/interface.rst, section Poison, but needs the snoop filter and is not built.
 15. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
 16. No top-level test yet drives R and B errors in the same cycles until the media-side record queue overflows. The queue's loss counting is tested in the `ras` unit testbench against the specification's queue rule and checked by the `lpc_media_record_chk` assertions in every run that includes a home.
+17. `make lint` fails on three Verilator warnings for QoS settings that are not used yet (`regs_host_reg` and `FEATURE_QOS_REG` in `lpc_host_side.sv`, `regs_home_level` in `lpc_home.sv`). They come with the QoS ports of the shared definitions and go away when the regulators and load levels are connected.

@@ -21,6 +21,13 @@
   `include "test_same_line_race.svh"
   `include "test_home_stall.svh"
   `include "cfg_tests.svh"
+  `include "lpc_qos_ras_tasks.svh"
+  `include "test_qos_isolation.svh"
+  `include "test_qos_drs_hold.svh"
+  `include "test_qos_weights.svh"
+  `include "test_ras_record_loss.svh"
+  `include "test_apb_reset.svh"
+  `include "test_apb_irq.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -59,6 +66,12 @@
   `LPC_TEST(reads_in_flight)
   `LPC_TEST(same_line_race)
   `LPC_TEST(home_stall)
+  `LPC_TEST(qos_isolation)
+  `LPC_TEST(qos_drs_hold)
+  `LPC_TEST(qos_weights)
+  `LPC_TEST(ras_record_loss)
+  `LPC_TEST(apb_reset)
+  `LPC_TEST(apb_irq)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

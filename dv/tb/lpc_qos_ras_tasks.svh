@@ -1,0 +1,133 @@
+// QoS and RAS test procedures, included in tb_top
+
+  // Port monitors for the QoS and RAS measurements
+  bit              qr_record;
+  longint unsigned qr_req_sum[MaxHosts][$];
+  longint unsigned qr_level_count[MaxHosts][2][4];
+  longint unsigned qr_rb_error_cycles;
+  longint unsigned qr_r_errors;
+  longint unsigned qr_b_errors;
+  int              qr_latency[MaxHosts][$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit r_error = 1'b0;
+      bit b_error = 1'b0;
+
+      // Count REQ transfers per host, one running sum per cycle
+      if (qr_record) begin
+        for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+          longint unsigned last = (qr_req_sum[h].size() == 0) ? 0 :
+                                  qr_req_sum[h][qr_req_sum[h].size()-1];
+          qr_req_sum[h].push_back(last + longint'(host_req_valid[h] === 1'b1));
+        end
+      end
+
+      // Count load levels seen on NDR and DRS
+      for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+        if (host_ndr_valid[h] === 1'b1) qr_level_count[h][0][host_ndr[h].load]++;
+        if (host_drs_valid[h] === 1'b1) qr_level_count[h][1][host_drs[h].load]++;
+      end
+
+      // Count cycles with an R error and a B error at the media ports
+      for (int m = 0; m < int'(NUM_MEDIA); m++) begin
+        if (media_rvalid[m] && media_rready[m] === 1'b1 &&
+            (media_ruser[m][0] || media_rresp[m][1])) begin
+          r_error = 1'b1;
+          qr_r_errors++;
+        end
+        if (media_bvalid[m] && media_bready[m] === 1'b1 && media_bresp[m][1]) begin
+          b_error = 1'b1;
+          qr_b_errors++;
+        end
+      end
+      if (r_error && b_error) qr_rb_error_cycles++;
+    end
+  end
+
+  // Start a fresh REQ record for every host
+  function automatic void qr_record_start();
+    for (int h = 0; h < MaxHosts; h++) qr_req_sum[h].delete();
+    qr_record = 1'b1;
+  endfunction
+
+  function automatic void qr_level_clear();
+    for (int h = 0; h < MaxHosts; h++) qr_level_count[h] = '{default: 0};
+  endfunction
+
+  // Value at a percentile of a list of samples, nearest rank
+  function automatic int qr_percentile(int values[$], int unsigned pct);
+    int sorted[$] = values;
+    int rank;
+    if (sorted.size() == 0) return 0;
+    sorted.sort();
+    rank = (sorted.size() * int'(pct) + 99) / 100;
+    if (rank < 1) rank = 1;
+    return sorted[rank-1];
+  endfunction
+
+  // Give host h count extents on one media port, from extent slot first of that port
+  task automatic qr_region_on_port(int h, int d, int port, int unsigned first,
+                                   int unsigned count,
+                                   longint unsigned hpa_base = 64'h4_0000_0000);
+    setup_region(h, d, hpa_base, 1, 256, port, longint'(first) << EXTENT_SHIFT, count);
+  endtask
+
+  // Give every host two extents on media port 0, so all traffic meets at one home
+  task automatic qr_regions_one_home();
+    for (int h = 0; h < int'(NUM_HOSTS); h++) qr_region_on_port(h, 0, 0, 2 * h, 2);
+    $display("[%0d] %0d regions on media port 0", cycle, NUM_HOSTS);
+  endtask
+
+  // Issue reads on a fraction of cycles (per mille) for a number of cycles and keep the
+  // latency of each, from the cycle it was queued at the host to its DRS
+  task automatic qr_paced_reads(int h, int unsigned permille, longint cycles);
+    lpc_host_state st = hosts[h];
+    int            tags[$];
+    longint        queued[$];
+    longint        stop = cycle + cycles;
+    int unsigned   skipped = 0;
+    while (cycle < stop || tags.size() != 0) begin
+      for (int i = tags.size() - 1; i >= 0; i--) begin
+        if (st.done[tags[i]]) begin
+          qr_latency[h].push_back(int'(st.rsp_cycle[tags[i]] - queued[i]));
+          tags.delete(i);
+          queued.delete(i);
+        end
+      end
+      if (cycle < stop && $urandom_range(0, 999) < permille) begin
+        if (st.free_tags.size() != 0 && st.in_flight < st.max_in_flight) begin
+          int tag;
+          host_read(h, st.random_addr(), META_NC, tag);
+          tags.push_back(tag);
+          queued.push_back(cycle);
+        end else begin
+          skipped++;
+        end
+      end
+      if (cycle > stop + 100000) begin
+        tb_fail($sformatf("host %0d: %0d paced reads never answered", h, tags.size()));
+        break;
+      end
+      @(posedge clk);
+    end
+    if (skipped != 0) tb_fail($sformatf("host %0d: %0d paced reads found no tag", h, skipped));
+  endtask
+
+  // Keep a host's queue full of reads over its regions until stream_stop
+  task automatic qr_flood_reads(int h);
+    hosts[h].max_in_flight = 1024;
+    host_mix(h, 1, 0, 0);
+    host_stream(h, 0);
+  endtask
+
+  // Read one register and check it under a mask
+  task automatic qr_expect_reg(input logic [15:0] addr, input logic [31:0] expected,
+                               input logic [31:0] mask, input string name);
+    logic [31:0] value;
+    bit          slverr;
+    cfg_read_status(addr, value, slverr);
+    tb_check(!slverr && (value & mask) == (expected & mask),
+             $sformatf("%s (0x%04h): read 0x%08h slverr %0d, expected 0x%08h under 0x%08h",
+                       name, addr, value, slverr, expected, mask));
+  endtask

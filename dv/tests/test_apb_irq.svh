@@ -1,0 +1,116 @@
+// Interrupt enable, status and clear of every source, through the APB port
+
+  // Wait for the irq line to follow a register change, then check it
+  task automatic apb_irq_expect(input bit level, input string what);
+    wait_cycles(3);
+    tb_check(irq === level, $sformatf("%s: irq %b, expected %b", what, irq, level));
+  endtask
+
+  // Write with chosen strobes, telling the model which strobes it carried
+  task automatic apb_write_strobed(input logic [15:0] addr, input logic [31:0] data,
+                                   input logic [3:0] strb);
+    logic [31:0] unused;
+    bit          slverr;
+    bit          ok;
+    model.expect_strobe(strb);
+    env.apb(1'b1, addr, data, strb, unused, slverr, ok);
+    tb_check(ok && !slverr, $sformatf("strobed write 0x%04h: ok %0d slverr %0d", addr, ok,
+                                      slverr));
+  endtask
+
+  // Empty the record FIFO and clear every status bit
+  task automatic apb_irq_quiet(input logic [31:0] all_bits);
+    err_rec_t recs[$];
+    cfg_drain_errors(recs);
+    cfg_write(RegIrqEnable, 32'h0);
+    cfg_write(RegIrqStatus, all_bits);
+    qr_expect_reg(RegIrqStatus, 32'h0, all_bits, "IRQ_STATUS before the next source");
+    apb_irq_expect(1'b0, "all sources quiet");
+  endtask
+
+  // Check one source: status without enable, enable of the other bits, its own enable,
+  // a clear without its byte strobe, and its clear
+  task automatic apb_irq_check(input int unsigned index, input logic [31:0] all_bits,
+                               input string name, input bit sticky_until_empty);
+    logic [31:0] bit_mask = 32'h1 << index;
+    qr_expect_reg(RegIrqStatus, bit_mask, all_bits, {name, ": IRQ_STATUS after its event"});
+    apb_irq_expect(1'b0, {name, ": status set, enable clear"});
+    cfg_write(RegIrqEnable, all_bits & ~bit_mask);
+    apb_irq_expect(1'b0, {name, ": status set, only the other enables set"});
+    cfg_write(RegIrqEnable, bit_mask);
+    apb_irq_expect(1'b1, {name, ": status and enable set"});
+    apb_write_strobed(RegIrqStatus, bit_mask, 4'b1110);
+    qr_expect_reg(RegIrqStatus, bit_mask, bit_mask, {name, ": clear without its byte strobe"});
+    apb_irq_expect(1'b1, {name, ": after a clear without its byte strobe"});
+    if (sticky_until_empty) begin
+      cfg_write(RegIrqStatus, bit_mask);
+      qr_expect_reg(RegIrqStatus, bit_mask, bit_mask, {name, ": clear while records wait"});
+      apb_irq_expect(1'b1, {name, ": after a clear while records wait"});
+      begin
+        err_rec_t recs[$];
+        cfg_drain_errors(recs);
+      end
+    end
+    cfg_write(RegIrqStatus, bit_mask);
+    qr_expect_reg(RegIrqStatus, 32'h0, bit_mask, {name, ": after its clear"});
+    apb_irq_expect(1'b0, {name, ": after its clear"});
+    cfg_write(RegIrqEnable, 32'h0);
+    $display("[%0d] %s: enable, status and clear checked", cycle, name);
+  endtask
+
+  // Send decode misses from host 0 and wait for their answers
+  task automatic apb_irq_misses(input int count);
+    int               tags[$];
+    int               tag;
+    bit               ok;
+    bit               poison;
+    logic [DataW-1:0] data;
+    for (int i = 0; i < count; i++) begin
+      host_read(0, hpa_line_t'((64'h7_0000_0000 >> LineOffsetW) + i), META_NC, tag);
+      tags.push_back(tag);
+    end
+    foreach (tags[i]) host_wait(0, tags[i], data, poison, ok);
+    wait_cycles(20);
+  endtask
+
+  task automatic test_apb_irq();
+    logic [31:0] all_bits = 32'hF;
+    mb_rc_e      rc;
+
+    u_watchdog.set_limit(200000);
+    bring_up();
+    apb_irq_quiet(all_bits);
+
+    // Mailbox done
+    cfg_mailbox(MB_NOP, 0, 0, 0, 0, rc);
+    apb_irq_check(0, all_bits, "MB_DONE", 1'b0);
+
+    // Sanitize done, from an extent given and released again
+    if (FEATURE_DC) begin
+      cfg_add_extent(3, 1, 1, 1'b0, rc);
+      tb_check(rc == MB_RC_OK, $sformatf("ADD_EXTENT returned %s", rc.name()));
+      cfg_release_extent(3, 1, rc);
+      tb_check(rc == MB_RC_OK, $sformatf("RELEASE_EXTENT returned %s", rc.name()));
+      cfg_wait_extent_free(3);
+      cfg_write(RegIrqStatus, 32'h1);
+      apb_irq_check(1, all_bits, "SANITIZE_DONE", 1'b0);
+    end else begin
+      $display("[%0d] SANITIZE_DONE not checked: this build has no dynamic capacity", cycle);
+    end
+    apb_irq_quiet(all_bits);
+
+    // Records waiting, set every cycle until the FIFO is empty
+    apb_irq_misses(2);
+    apb_irq_check(2, all_bits, "ERR_NONEMPTY", 1'b1);
+    apb_irq_quiet(all_bits);
+
+    // A record dropped at a full FIFO
+    apb_irq_misses(40);
+    begin
+      err_rec_t recs[$];
+      cfg_drain_errors(recs);
+    end
+    cfg_write(RegIrqStatus, 32'h4);
+    apb_irq_check(3, all_bits, "ERR_DROP", 1'b0);
+    apb_irq_quiet(all_bits);
+  endtask

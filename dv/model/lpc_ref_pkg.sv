@@ -41,6 +41,12 @@ package lpc_ref_pkg;
   localparam bit [15:0] RegIrqStatus     = 16'h0020;
   localparam bit [15:0] RegIrqEnable     = 16'h0024;
   localparam bit [15:0] RegWeight        = 16'h0100;
+  localparam bit [15:0] RegTrackerQuota  = 16'h0120;
+  localparam bit [15:0] RegRbufQuota     = 16'h0140;
+  localparam bit [15:0] RegRegRate       = 16'h0160;
+  localparam bit [15:0] RegRegControl    = 16'h0180;
+  localparam bit [15:0] RegLevelTracker  = 16'h01A0;
+  localparam bit [15:0] RegLevelQueue    = 16'h01A4;
   localparam bit [15:0] RegMbCommand     = 16'h0200;
   localparam bit [15:0] RegMbArg0        = 16'h0204;
   localparam bit [15:0] RegMbArg1        = 16'h0208;
@@ -298,6 +304,18 @@ package lpc_ref_pkg;
     bit [31:0] scratch;
     bit [31:0] irq_enable;
     bit [31:0] weights[];
+
+    // QoS build and registers
+    int        tracker_entries = 512;
+    int        read_buf_slots = 64;
+    bit        feature_qos_reg = 1'b1;
+    bit        feature_scrub = 1'b1;
+    bit [31:0] tracker_quota[];
+    bit [31:0] rbuf_quota[];
+    bit [31:0] reg_rate[];
+    bit [31:0] reg_control[];
+    bit [31:0] level_tracker;
+    bit [31:0] level_queue;
     bit [31:0] mb_regs[5];
     bit        ready_seen;
     bit [3:0]  strobe_hint;
@@ -329,6 +347,10 @@ package lpc_ref_pkg;
       decoders = new[num_hosts];
       dec_cmd = new[num_hosts];
       weights = new[num_hosts];
+      tracker_quota = new[num_hosts];
+      rbuf_quota = new[num_hosts];
+      reg_rate = new[num_hosts];
+      reg_control = new[num_hosts];
       for (int h = 0; h < num_hosts; h++) begin
         decoders[h] = new[num_decoders];
       end
@@ -382,7 +404,6 @@ package lpc_ref_pkg;
       for (int h = 0; h < num_hosts; h++) begin
         tags[h].delete();
         dec_cmd[h] = '{default: 0};
-        weights[h] = 32'h1;
         for (int d = 0; d < num_decoders; d++) begin
           decoders[h][d] = '{default: 0};
         end
@@ -415,6 +436,7 @@ package lpc_ref_pkg;
 
       scratch = '0;
       irq_enable = '0;
+      qos_reset();
       mb_regs = '{default: 0};
       mb_active = 1'b0;
       mb_last_known = 1'b1;
@@ -980,7 +1002,7 @@ package lpc_ref_pkg;
       int d;
       int offset;
       if (addr <= RegIrqEnable) return 1'b1;
-      if (addr >= RegWeight && addr < RegWeight + 16'(4 * num_hosts)) return 1'b1;
+      if (addr >= RegWeight && addr < RegMbCommand) return qos_mapped(addr);
       if (addr >= RegMbCommand && addr <= RegMbResult) return 1'b1;
       if (addr >= RegErrLevel && addr <= RegErrDrops) return 1'b1;
       if (addr >= RegCorrected && addr < RegCorrected + 16'(4 * num_media)) return 1'b1;
@@ -1023,9 +1045,7 @@ package lpc_ref_pkg;
         RegMbDoorbell: if (data[0] && strb[0]) mb_doorbell();
         default: begin
           if (addr >= RegWeight && addr < RegMbCommand) begin
-            int h;
-            h = (int'(addr) - int'(RegWeight)) / 4;
-            weights[h] = merge(weights[h], data, strb, 32'hF);
+            qos_write(addr, data, strb);
           end else if (addr >= RegDecoder) begin
             dec_write(addr, data, strb);
           end
@@ -1116,9 +1136,7 @@ package lpc_ref_pkg;
         RegErrRecord1, RegErrDrops: check = 1'b0;
         default: begin
           if (addr >= RegWeight && addr < RegMbCommand) begin
-            int h;
-            h = (int'(addr) - int'(RegWeight)) / 4;
-            expected = weights[h];
+            expected = qos_read(addr);
           end else if (addr >= RegCorrected && addr < RegDecoder) begin
             check = 1'b0;
             check_bits(addr, data, 32'hFFFF_0000, '0);
@@ -1139,6 +1157,91 @@ package lpc_ref_pkg;
         fail($sformatf("APB read 0x%04h: expected 0x%08h under mask 0x%08h, seen 0x%08h",
                        addr, expected & mask, mask, data));
       end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // QoS registers
+
+    // Build parameters that the QoS and RAS registers depend on
+    function void set_qos_ras_build(int tracker_entries_in, int read_buf_slots_in,
+                                    bit feature_qos_reg_in, bit feature_scrub_in);
+      tracker_entries = tracker_entries_in;
+      read_buf_slots = read_buf_slots_in;
+      feature_qos_reg = feature_qos_reg_in;
+      feature_scrub = feature_scrub_in;
+      qos_reset();
+    endfunction
+
+    function int home_entries_of();
+      int entries;
+      entries = tracker_entries / num_media;
+      return (entries < 8) ? 8 : entries;
+    endfunction
+
+    function void qos_reset();
+      int entries;
+      entries = home_entries_of();
+      for (int h = 0; h < num_hosts; h++) begin
+        weights[h] = 32'h1;
+        tracker_quota[h] = (num_hosts > 1) ? 32'(entries - entries / 4) : 32'(entries);
+        rbuf_quota[h] = (num_hosts > 1) ? 32'(read_buf_slots - read_buf_slots / 4) :
+                        32'(read_buf_slots);
+        reg_rate[h] = 32'h0001_0000;
+        reg_control[h] = 32'h0000_1000;
+      end
+      level_tracker = 32'h00E0_C080;
+      level_queue = 32'h00E0_C080;
+    endfunction
+
+    // Register group and host of a QoS address, -1 when unmapped
+    function int qos_decode(bit [15:0] addr, output int h);
+      int group;
+      h = 0;
+      if (addr == RegLevelTracker) return 5;
+      if (addr == RegLevelQueue) return 6;
+      if (addr < RegWeight || addr >= RegLevelTracker) return -1;
+      group = (int'(addr) - int'(RegWeight)) / 'h20;
+      h = ((int'(addr) - int'(RegWeight)) % 'h20) / 4;
+      if (h >= num_hosts) return -1;
+      if (group >= 3 && !feature_qos_reg) return -1;
+      return group;
+    endfunction
+
+    function bit qos_mapped(bit [15:0] addr);
+      int h;
+      return qos_decode(addr, h) >= 0;
+    endfunction
+
+    function void qos_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+      int        h;
+      bit [31:0] value;
+      case (qos_decode(addr, h))
+        0: weights[h] = merge(weights[h], data, strb, 32'hF);
+        1: tracker_quota[h] = merge(tracker_quota[h], data, strb, 32'hFFF);
+        2: rbuf_quota[h] = merge(rbuf_quota[h], data, strb, 32'h1FF);
+        3: begin
+          value = merge(reg_rate[h], data, strb, '1);
+          reg_rate[h] = (value > 32'h0001_0000) ? 32'h0001_0000 : value;
+        end
+        4: reg_control[h] = merge(reg_control[h], data, strb, 32'h0000_FF01);
+        5: level_tracker = merge(level_tracker, data, strb, 32'h00FF_FFFF);
+        6: level_queue = merge(level_queue, data, strb, 32'h00FF_FFFF);
+        default: ;
+      endcase
+    endfunction
+
+    function bit [31:0] qos_read(bit [15:0] addr);
+      int h;
+      case (qos_decode(addr, h))
+        0: return weights[h];
+        1: return tracker_quota[h];
+        2: return rbuf_quota[h];
+        3: return reg_rate[h];
+        4: return reg_control[h];
+        5: return level_tracker;
+        6: return level_queue;
+        default: return '0;
+      endcase
     endfunction
 
     // ------------------------------------------------------------------

@@ -1,8 +1,17 @@
 // QoS and RAS test procedures, included in tb_top
 
+  // QoS registers
+  localparam logic [15:0] RegTrackerQuota = 16'h0120;
+  localparam logic [15:0] RegRbufQuota    = 16'h0140;
+  localparam logic [15:0] RegRegRate      = 16'h0160;
+  localparam logic [15:0] RegRegControl   = 16'h0180;
+  localparam logic [15:0] RegLevelTracker = 16'h01A0;
+  localparam logic [15:0] RegLevelQueue   = 16'h01A4;
+
   // Port monitors for the QoS and RAS measurements
   bit              qr_record;
   longint unsigned qr_req_sum[MaxHosts][$];
+  longint unsigned qr_credit_sum[MaxHosts][$];
   longint unsigned qr_level_count[MaxHosts][2][4];
   longint unsigned qr_rb_error_cycles;
   longint unsigned qr_r_errors;
@@ -11,15 +20,17 @@
 
   always @(posedge clk) begin
     if (rst_n) begin
-      bit r_error = 1'b0;
-      bit b_error = 1'b0;
+      automatic bit r_error = 1'b0;
+      automatic bit b_error = 1'b0;
 
       // Count REQ transfers per host, one running sum per cycle
       if (qr_record) begin
         for (int h = 0; h < int'(NUM_HOSTS); h++) begin
-          longint unsigned last = (qr_req_sum[h].size() == 0) ? 0 :
-                                  qr_req_sum[h][qr_req_sum[h].size()-1];
+          automatic longint unsigned last = (qr_req_sum[h].size() == 0) ? 0 :
+                                            qr_req_sum[h][qr_req_sum[h].size()-1];
           qr_req_sum[h].push_back(last + longint'(host_req_valid[h] === 1'b1));
+          last = (qr_credit_sum[h].size() == 0) ? 0 : qr_credit_sum[h][qr_credit_sum[h].size()-1];
+          qr_credit_sum[h].push_back(last + longint'(host_req_credit[h] === 1'b1));
         end
       end
 
@@ -47,7 +58,10 @@
 
   // Start a fresh REQ record for every host
   function automatic void qr_record_start();
-    for (int h = 0; h < MaxHosts; h++) qr_req_sum[h].delete();
+    for (int h = 0; h < MaxHosts; h++) begin
+      qr_req_sum[h].delete();
+      qr_credit_sum[h].delete();
+    end
     qr_record = 1'b1;
   endfunction
 

@@ -25,6 +25,10 @@
   `include "test_qos_isolation.svh"
   `include "test_qos_drs_hold.svh"
   `include "test_qos_weights.svh"
+  `include "test_qos_regulation.svh"
+  `include "test_qos_level.svh"
+  `include "test_qos_edges.svh"
+  `include "test_qos_reset.svh"
   `include "test_ras_record_loss.svh"
   `include "test_apb_reset.svh"
   `include "test_apb_irq.svh"
@@ -69,6 +73,10 @@
   `LPC_TEST(qos_isolation)
   `LPC_TEST(qos_drs_hold)
   `LPC_TEST(qos_weights)
+  `LPC_TEST(qos_regulation)
+  `LPC_TEST(qos_level)
+  `LPC_TEST(qos_edges)
+  `LPC_TEST(qos_reset)
   `LPC_TEST(ras_record_loss)
   `LPC_TEST(apb_reset)
   `LPC_TEST(apb_irq)

@@ -390,6 +390,7 @@ module tb_top
       end
     end
     model = new(NUM_HOSTS, NUM_MEDIA, NUM_DECODERS, EXTENT_SHIFT, MEDIA_EXTENTS, FEATURE_DC);
+    model.set_qos_ras_build(TRACKER_ENTRIES, READ_BUF_SLOTS, FEATURE_QOS_REG, FEATURE_SCRUB);
 
     // Media starts at random data that the reset zeroing must clear, or at zero without it
     model.init_zero = !FEATURE_DC;

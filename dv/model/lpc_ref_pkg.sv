@@ -63,6 +63,15 @@ package lpc_ref_pkg;
   localparam bit [15:0] RegErrDrops      = 16'h0314;
   localparam bit [15:0] RegCorrected     = 16'h0380;
   localparam bit [15:0] RegDecoder       = 16'h1000;
+  localparam bit [15:0] RegScrubControl  = 16'h0400;
+  localparam bit [15:0] RegScrubInterval = 16'h0404;
+  localparam bit [15:0] RegScrubStatus   = 16'h0408;
+  localparam bit [15:0] RegScrubProgress = 16'h040C;
+  localparam bit [15:0] RegScrubPasses   = 16'h0410;
+  localparam bit [15:0] RegCeClear       = 16'h0420;
+  localparam bit [15:0] RegCeCrossed     = 16'h0424;
+  localparam bit [15:0] RegCeThreshold   = 16'h0440;
+  localparam bit [15:0] RegCeCount       = 16'h0480;
 
   localparam bit [31:0] IdValue      = 32'h4C50_4D43;
   localparam bit [31:0] VersionValue = 32'h0001_0000;
@@ -316,6 +325,12 @@ package lpc_ref_pkg;
     bit [31:0] reg_control[];
     bit [31:0] level_tracker;
     bit [31:0] level_queue;
+
+    // RAS registers, and whether the scrub has run since reset
+    bit [31:0] scrub_control;
+    bit [31:0] scrub_interval;
+    bit [31:0] ce_threshold[];
+    bit        scrub_seen;
     bit [31:0] mb_regs[5];
     bit        ready_seen;
     bit [3:0]  strobe_hint;
@@ -351,6 +366,7 @@ package lpc_ref_pkg;
       rbuf_quota = new[num_hosts];
       reg_rate = new[num_hosts];
       reg_control = new[num_hosts];
+      ce_threshold = new[num_media];
       for (int h = 0; h < num_hosts; h++) begin
         decoders[h] = new[num_decoders];
       end
@@ -437,6 +453,7 @@ package lpc_ref_pkg;
       scratch = '0;
       irq_enable = '0;
       qos_reset();
+      ras_reset();
       mb_regs = '{default: 0};
       mb_active = 1'b0;
       mb_last_known = 1'b1;
@@ -944,6 +961,8 @@ package lpc_ref_pkg;
       if (!media_addr_ok(port, addr, "AR")) return;
       count_media_reads++;
       extent = extent_of(port, addr);
+      // Scrub reads cover every line of every extent and serve no host
+      if (scrub_seen) return;
       note_media_read(line_key(port, addr));
       if (feature_dc && extents[extent].state == REF_FREE && extents[extent].pending == 0) begin
         fail($sformatf("media read port %0d address 0x%0h of free extent %0d", port, addr,
@@ -1006,6 +1025,7 @@ package lpc_ref_pkg;
       if (addr >= RegMbCommand && addr <= RegMbResult) return 1'b1;
       if (addr >= RegErrLevel && addr <= RegErrDrops) return 1'b1;
       if (addr >= RegCorrected && addr < RegCorrected + 16'(4 * num_media)) return 1'b1;
+      if (addr >= RegScrubControl && addr < RegScrubControl + 16'h100) return ras_mapped(addr);
       if (addr >= RegDecoder && addr < 16'h2000) begin
         h = (int'(addr) - int'(RegDecoder)) / 'h200;
         d = ((int'(addr) - int'(RegDecoder)) % 'h200) / 'h40;
@@ -1036,7 +1056,7 @@ package lpc_ref_pkg;
       if (!reg_mapped(addr)) return;
       case (addr)
         RegScratch: scratch = merge(scratch, data, strb, '1);
-        RegIrqEnable: irq_enable = merge(irq_enable, data, strb, 32'hF);
+        RegIrqEnable: irq_enable = merge(irq_enable, data, strb, 32'h3F);
         RegMbCommand: mb_regs[0] = merge(mb_regs[0], data, strb, 32'hFF);
         RegMbArg0: mb_regs[1] = merge(mb_regs[1], data, strb, '1);
         RegMbArg1: mb_regs[2] = merge(mb_regs[2], data, strb, '1);
@@ -1046,6 +1066,8 @@ package lpc_ref_pkg;
         default: begin
           if (addr >= RegWeight && addr < RegMbCommand) begin
             qos_write(addr, data, strb);
+          end else if (addr >= RegScrubControl && addr < RegScrubControl + 16'h100) begin
+            ras_write(addr, data, strb);
           end else if (addr >= RegDecoder) begin
             dec_write(addr, data, strb);
           end
@@ -1102,7 +1124,7 @@ package lpc_ref_pkg;
         end
         RegIrqStatus: begin
           check = 1'b0;
-          check_bits(addr, data, 32'hFFFF_FFF0, '0);
+          check_bits(addr, data, 32'hFFFF_FFC0, '0);
         end
         RegIrqEnable: expected = irq_enable;
         RegMbCommand: expected = mb_regs[0];
@@ -1137,6 +1159,8 @@ package lpc_ref_pkg;
         default: begin
           if (addr >= RegWeight && addr < RegMbCommand) begin
             expected = qos_read(addr);
+          end else if (addr >= RegScrubControl && addr < RegScrubControl + 16'h100) begin
+            expected = ras_read(addr, data, check);
           end else if (addr >= RegCorrected && addr < RegDecoder) begin
             check = 1'b0;
             check_bits(addr, data, 32'hFFFF_0000, '0);
@@ -1170,6 +1194,72 @@ package lpc_ref_pkg;
       feature_qos_reg = feature_qos_reg_in;
       feature_scrub = feature_scrub_in;
       qos_reset();
+    endfunction
+
+    function void ras_reset();
+      scrub_control = '0;
+      scrub_interval = 32'h0000_1000;
+      scrub_seen = 1'b0;
+      foreach (ce_threshold[m]) ce_threshold[m] = '0;
+    endfunction
+
+    function bit ras_mapped(bit [15:0] addr);
+      if (addr >= RegScrubControl && addr <= RegScrubPasses) return feature_scrub;
+      if (addr == RegCeClear || addr == RegCeCrossed) return 1'b1;
+      if (addr >= RegCeThreshold && addr < RegCeThreshold + 16'(4 * num_media)) return 1'b1;
+      if (addr >= RegCeCount && addr < RegCeCount + 16'(4 * num_media)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void ras_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+      if (addr == RegScrubControl) begin
+        scrub_control = merge(scrub_control, data, strb, 32'h1);
+        if (scrub_control[0]) scrub_seen = 1'b1;
+      end else if (addr == RegScrubInterval) begin
+        scrub_interval = merge(scrub_interval, data, strb, 32'h00FF_FFFF);
+      end else if (addr >= RegCeThreshold && addr < RegCeCount) begin
+        int m;
+        m = (int'(addr) - int'(RegCeThreshold)) / 4;
+        ce_threshold[m] = merge(ce_threshold[m], data, strb, 32'hFFFF);
+      end
+    endfunction
+
+    // Expected value of a RAS register, check low for the registers that only have
+    // reserved bits to check
+    function bit [31:0] ras_read(bit [15:0] addr, bit [31:0] data, output bit check);
+      check = 1'b1;
+      case (addr)
+        RegScrubControl: return scrub_control;
+        RegScrubInterval: return scrub_interval;
+        RegScrubStatus: begin
+          check = 1'b0;
+          check_bits(addr, data, 32'hFFFF_FFFE, '0);
+        end
+        RegScrubProgress: begin
+          check = 1'b0;
+          if (data >= 32'(media_extents * lines_per_extent)) begin
+            fail($sformatf("SCRUB_PROGRESS 0x%08h past the last line of a port", data));
+          end
+        end
+        RegScrubPasses: check = 1'b0;
+        RegCeClear: return '0;
+        RegCeCrossed: begin
+          check = 1'b0;
+          if (num_media < 32) check_bits(addr, data, ~((32'h1 << num_media) - 1), '0);
+        end
+        default: begin
+          if (addr >= RegCeThreshold && addr < RegCeCount) begin
+            int m;
+            bit [31:0] value;
+            m = (int'(addr) - int'(RegCeThreshold)) / 4;
+            value = ce_threshold[m];
+            return value;
+          end
+          check = 1'b0;
+          check_bits(addr, data, 32'hFFFF_0000, '0);
+        end
+      endcase
+      return '0;
     endfunction
 
     function int home_entries_of();

@@ -23,6 +23,9 @@ module lpc_apb_master
   // Longest wait for PREADY before a transfer counts as hung
   int unsigned ready_limit = 1000;
 
+  // Keep a transfer in its access phase through a device reset instead of abandoning it
+  bit hold_in_reset;
+
   bit busy;
 
   initial begin
@@ -60,7 +63,7 @@ module lpc_apb_master
     ok = 1'b1;
     forever begin
       @(posedge clk);
-      if (!rst_n) begin
+      if (!rst_n && !hold_in_reset) begin
         ok = 1'b0;
         break;
       end

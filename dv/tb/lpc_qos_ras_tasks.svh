@@ -8,6 +8,18 @@
   localparam logic [15:0] RegLevelTracker = 16'h01A0;
   localparam logic [15:0] RegLevelQueue   = 16'h01A4;
 
+  // RAS registers
+  localparam logic [15:0] RegScrubControl  = 16'h0400;
+  localparam logic [15:0] RegScrubInterval = 16'h0404;
+  localparam logic [15:0] RegScrubStatus   = 16'h0408;
+  localparam logic [15:0] RegScrubProgress = 16'h040C;
+  localparam logic [15:0] RegScrubPasses   = 16'h0410;
+  localparam logic [15:0] RegCeClear       = 16'h0420;
+  localparam logic [15:0] RegCeCrossed     = 16'h0424;
+  localparam logic [15:0] RegCeThreshold   = 16'h0440;
+  localparam logic [15:0] RegCeCount       = 16'h0480;
+  localparam logic [31:0] IrqAll           = 32'h3F;
+
   // Port monitors for the QoS and RAS measurements
   bit              qr_record;
   longint unsigned qr_req_sum[MaxHosts][$];
@@ -145,3 +157,93 @@
              $sformatf("%s (0x%04h): read 0x%08h slverr %0d, expected 0x%08h under 0x%08h",
                        name, addr, value, slverr, expected, mask));
   endtask
+
+  // Scrub reads seen at each media port: line index and cycle of the AR handshake
+  bit     qr_scrub_watch;
+  longint qr_ar_line[MaxMedia][$];
+  longint qr_ar_cycle[MaxMedia][$];
+
+  always @(posedge clk) begin
+    if (rst_n && qr_scrub_watch) begin
+      for (int m = 0; m < int'(NUM_MEDIA); m++) begin
+        if (media_arvalid[m] && media_arready[m] === 1'b1) begin
+          qr_ar_line[m].push_back(longint'(media_araddr[m]) >> LineOffsetW);
+          qr_ar_cycle[m].push_back(cycle);
+        end
+      end
+    end
+  end
+
+  function automatic void qr_scrub_watch_start();
+    for (int m = 0; m < MaxMedia; m++) begin
+      qr_ar_line[m].delete();
+      qr_ar_cycle[m].delete();
+    end
+    qr_scrub_watch = 1'b1;
+  endfunction
+
+  // Lines per media port, the length of one scrub pass
+  function automatic longint qr_port_lines();
+    return longint'(MEDIA_EXTENTS) << (EXTENT_SHIFT - LineOffsetW);
+  endfunction
+
+  // Start the scrub at line 0 with an interval
+  task automatic qr_scrub_start(input int unsigned interval);
+    cfg_write(RegScrubInterval, interval);
+    cfg_write(RegScrubControl, 32'h3);
+  endtask
+
+  // Stop the scrub and wait until its reads have completed
+  task automatic qr_scrub_stop();
+    logic [31:0] value;
+    longint      start = cycle;
+    cfg_write(RegScrubControl, 32'h0);
+    forever begin
+      cfg_read(RegScrubStatus, value);
+      if (!value[0]) break;
+      if (cycle - start > 10000) begin
+        tb_fail("SCRUB_STATUS.BUSY stayed set after the scrub was stopped");
+        break;
+      end
+    end
+  endtask
+
+  // Wait until SCRUB_PROGRESS reads a value, polling
+  task automatic qr_scrub_wait_progress(input longint line, input longint limit);
+    logic [31:0] value;
+    longint      start = cycle;
+    forever begin
+      cfg_read(RegScrubProgress, value);
+      if (longint'(value) == line) break;
+      if (cycle - start > limit) begin
+        tb_fail($sformatf("SCRUB_PROGRESS never reached %0d, last read %0d", line, value));
+        break;
+      end
+    end
+  endtask
+
+  // Pop every record and split off those of one source and type
+  task automatic qr_take_records(input err_source_e source, input err_type_e kind,
+                                 output err_rec_t picked[$], output int others);
+    err_rec_t recs[$];
+    cfg_drain_errors(recs);
+    picked.delete();
+    others = 0;
+    foreach (recs[i]) begin
+      if (recs[i].source == source && recs[i].kind == kind) picked.push_back(recs[i]);
+      else others++;
+    end
+  endtask
+
+  // Media port and port-local line of a host line, through the test's decoders
+  function automatic void qr_locate(input int h, input hpa_line_t addr, output int port,
+                                    output longint line);
+    longint unsigned local_addr;
+    if (!decode_hpa(h, longint'(addr) << LineOffsetW, port, local_addr)) begin
+      tb_fail($sformatf("host %0d line 0x%0h decodes nowhere", h, addr));
+      port = 0;
+      line = 0;
+      return;
+    end
+    line = longint'(local_addr >> LineOffsetW);
+  endfunction

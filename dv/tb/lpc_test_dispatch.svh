@@ -32,6 +32,9 @@
   `include "test_ras_record_loss.svh"
   `include "test_apb_reset.svh"
   `include "test_apb_irq.svh"
+  `include "test_ras_scrub.svh"
+  `include "test_ras_poison.svh"
+  `include "test_ras_ce.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -80,6 +83,14 @@
   `LPC_TEST(ras_record_loss)
   `LPC_TEST(apb_reset)
   `LPC_TEST(apb_irq)
+  `LPC_TEST(ras_scrub_rate)
+  `LPC_TEST(ras_scrub_corner)
+  `LPC_TEST(ras_poison_host)
+  `LPC_TEST(ras_poison_scrub)
+  `LPC_TEST(ras_poison_sanitize)
+  `LPC_TEST(ras_poison_partial)
+  `LPC_TEST(ras_poison_deny)
+  `LPC_TEST(ras_ce)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

@@ -74,11 +74,12 @@
   endtask
 
   task automatic test_apb_irq();
-    logic [31:0] all_bits = 32'hF;
+    logic [31:0] all_bits = IrqAll;
     mb_rc_e      rc;
 
     u_watchdog.set_limit(200000);
-    bring_up();
+    media_all(10, 30, 0, 1'b1);
+    setup_default();
     apb_irq_quiet(all_bits);
 
     // Mailbox done
@@ -87,11 +88,12 @@
 
     // Sanitize done, from an extent given and released again
     if (FEATURE_DC) begin
-      cfg_add_extent(3, 1, 1, 1'b0, rc);
+      int unsigned spare = NUM_HOSTS * default_extents();
+      cfg_add_extent(spare, 1, 1, 1'b0, rc);
       tb_check(rc == MB_RC_OK, $sformatf("ADD_EXTENT returned %s", rc.name()));
-      cfg_release_extent(3, 1, rc);
+      cfg_release_extent(spare, 1, rc);
       tb_check(rc == MB_RC_OK, $sformatf("RELEASE_EXTENT returned %s", rc.name()));
-      cfg_wait_extent_free(3);
+      cfg_wait_extent_free(spare);
       cfg_write(RegIrqStatus, 32'h1);
       apb_irq_check(1, all_bits, "SANITIZE_DONE", 1'b0);
     end else begin
@@ -112,5 +114,43 @@
     end
     cfg_write(RegIrqStatus, 32'h4);
     apb_irq_check(3, all_bits, "ERR_DROP", 1'b0);
+    apb_irq_quiet(all_bits);
+
+    // A scrub pass reaching its last line
+    if (FEATURE_SCRUB) begin
+      logic [31:0] passes;
+      longint      start = cycle;
+      qr_scrub_start(2);
+      forever begin
+        cfg_read(RegScrubPasses, passes);
+        if (passes != 0 || cycle - start > 3 * qr_port_lines() + 2000) break;
+        wait_cycles(100);
+      end
+      qr_scrub_stop();
+      tb_check(passes != 0, "the scrub never finished a pass");
+      apb_irq_check(4, all_bits, "SCRUB_WRAP", 1'b0);
+    end else begin
+      $display("[%0d] SCRUB_WRAP not checked: this build has no patrol scrub", cycle);
+    end
+    apb_irq_quiet(all_bits);
+
+    // A corrected-error count reaching its threshold
+    begin
+      hpa_line_t addr = line_at(0, 0, 0, 3);
+      int        port;
+      longint    line;
+      qr_locate(0, addr, port, line);
+      media_corrected(port, line, 1'b1);
+      cfg_write(RegCeThreshold + 16'(4 * port), 32'd1);
+      check_read(0, addr);
+      media_corrected(port, line, 1'b0);
+      wait_cycles(10);
+      begin
+        err_rec_t recs[$];
+        cfg_drain_errors(recs);
+      end
+      cfg_write(RegIrqStatus, 32'h4);
+      apb_irq_check(5, all_bits, "CE_THRESHOLD", 1'b0);
+    end
     apb_irq_quiet(all_bits);
   endtask

@@ -26,10 +26,11 @@
     if (apb_watch_ready && apb_pready === 1'b1) apb_ready_violations++;
   end
 
-  // Cut one transfer by a reset in its setup (phase 0) or access (phase 1) cycle, then
-  // start a transfer in the first cycle after reset
+  // Meet one transfer with a reset in its setup (phase 0) or access (phase 1) cycle. A
+  // requester reset with the device abandons it and starts a transfer in the first cycle
+  // after reset. A requester outside the reset holds it, and it completes after the reset.
   task automatic apb_reset_case(input bit write, input logic [15:0] addr,
-                                input logic [31:0] wdata, input int phase,
+                                input logic [31:0] wdata, input int phase, input bit hold,
                                 input bit first_write, input string what);
     bit          cut_ok;
     bit          cut_err;
@@ -41,10 +42,15 @@
     longint      done_cycle;
     logic [31:0] scratch_value = 32'($urandom);
 
-    $display("[%0d] %s: reset in the %s cycle", cycle, what, phase == 0 ? "setup" : "access");
+    $display("[%0d] %s: reset in the %s cycle, requester %s", cycle, what,
+             phase == 0 ? "setup" : "access", hold ? "holds the transfer" : "abandons it");
     u_apb.gap_max = 0;
+    u_apb.hold_in_reset = hold;
     fork
-      u_apb.transfer(write, addr, wdata, 4'hF, cut_data, cut_err, cut_ok);
+      begin
+        u_apb.transfer(write, addr, wdata, 4'hF, cut_data, cut_err, cut_ok);
+        done_cycle = cycle;
+      end
     join_none
 
     // Find the chosen cycle of the transfer from the falling edge within it
@@ -64,44 +70,65 @@
     apb_watch_ready = 1'b1;
     @(posedge rst_n);
     rise_cycle = cycle;
-    wait fork;
-    tb_check(!cut_ok, $sformatf("%s: the transfer cut by reset reported completion", what));
-
-    // Start the next transfer at the first clock edge after rst_n rises
     fork
       begin
-        @(posedge clk);
         @(posedge clk);
         apb_watch_ready = 1'b0;
       end
     join_none
-    if (first_write) begin
-      u_apb.transfer(1'b1, RegScratch, scratch_value, 4'hF, first_data, first_err, first_ok);
+
+    if (hold) begin
+      // The held transfer completes after the reset, against the reset values
+      wait fork;
+      tb_check(cut_ok && !cut_err,
+               $sformatf("%s: held transfer ok %0d slverr %0d", what, cut_ok, cut_err));
+      tb_check(done_cycle - rise_cycle >= 3 && done_cycle - rise_cycle <= 8,
+               $sformatf("%s: held transfer completed %0d cycles after rst_n rose, expected 3 to 8",
+                         what, done_cycle - rise_cycle));
+      if (!write) begin
+        tb_check(cut_data == ((addr == RegId) ? 32'h4C50_4D43 : 32'h0),
+                 $sformatf("%s: held read returned 0x%08h, not the reset value", what,
+                           cut_data));
+      end
+      $display("[%0d] %s: held transfer completed %0d cycles after rst_n rose", cycle, what,
+               done_cycle - rise_cycle);
     end else begin
-      u_apb.transfer(1'b0, RegId, 32'h0, 4'h0, first_data, first_err, first_ok);
+      // Start the next transfer at the first clock edge after rst_n rises
+      if (first_write) begin
+        u_apb.transfer(1'b1, RegScratch, scratch_value, 4'hF, first_data, first_err, first_ok);
+      end else begin
+        u_apb.transfer(1'b0, RegId, 32'h0, 4'h0, first_data, first_err, first_ok);
+      end
+      done_cycle = cycle;
+      wait fork;
+      tb_check(!cut_ok, $sformatf("%s: the abandoned transfer reported completion", what));
+      $display("[%0d] %s: first transfer after reset completed %0d cycles after rst_n rose",
+               cycle, what, done_cycle - rise_cycle);
+      tb_check(first_ok && !first_err,
+               $sformatf("%s: first transfer after reset ok %0d slverr %0d", what, first_ok,
+                         first_err));
+      tb_check(done_cycle - rise_cycle >= 3 && done_cycle - rise_cycle <= 8,
+               $sformatf("%s: first transfer after reset completed %0d cycles after rst_n rose, expected 3 to 8",
+                         what, done_cycle - rise_cycle));
+      if (!first_write) begin
+        tb_check(first_data == 32'h4C50_4D43,
+                 $sformatf("%s: ID read in the first cycle after reset returned 0x%08h", what,
+                           first_data));
+      end
     end
-    done_cycle = cycle;
-    wait fork;
     u_apb.gap_max = 2;
-    $display("[%0d] %s: first transfer after reset completed %0d cycles after rst_n rose", cycle,
-             what, done_cycle - rise_cycle);
+    u_apb.hold_in_reset = 1'b0;
     tb_check(apb_ready_violations == 0,
              $sformatf("%s: PREADY high in %0d cycles of reset or the first cycle after it", what,
                        apb_ready_violations));
-    tb_check(first_ok && !first_err,
-             $sformatf("%s: first transfer after reset ok %0d slverr %0d", what, first_ok,
-                       first_err));
-    tb_check(done_cycle - rise_cycle >= 3 && done_cycle - rise_cycle <= 8,
-             $sformatf("%s: first transfer after reset completed %0d cycles after rst_n rose, expected 3 to 8",
-                       what, done_cycle - rise_cycle));
-    if (!first_write) begin
-      tb_check(first_data == 32'h4C50_4D43,
-               $sformatf("%s: ID read in the first cycle after reset returned 0x%08h", what,
-                         first_data));
-    end
 
     // Registers are at their reset values except the write after reset
-    qr_expect_reg(RegScratch, first_write ? scratch_value : 32'h0, '1, {what, ": SCRATCH"});
+    if (hold && write && addr == RegScratch) begin
+      qr_expect_reg(RegScratch, wdata, '1, {what, ": SCRATCH written after the reset"});
+    end else begin
+      qr_expect_reg(RegScratch, (!hold && first_write) ? scratch_value : 32'h0, '1,
+                    {what, ": SCRATCH"});
+    end
     qr_expect_reg(RegIrqEnable, 32'h0, '1, {what, ": IRQ_ENABLE"});
     qr_expect_reg(RegIrqStatus, 32'h0, 32'hFFFF_FFFD, {what, ": IRQ_STATUS"});
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
@@ -116,24 +143,30 @@
   task automatic test_apb_reset();
     mb_rc_e rc;
 
-    u_watchdog.set_limit(100000);
+    u_watchdog.set_limit(150000);
     bring_up();
 
-    // Writes of plain registers cut in either cycle
+    // Writes of plain registers met by a reset in either cycle, abandoned or held
     for (int phase = 0; phase < 2; phase++) begin
-      cfg_write(RegScratch, 32'hA5A5_0000 | phase);
-      cfg_write(RegIrqEnable, 32'hF);
-      cfg_write(RegWeightBase, 32'h7);
-      apb_reset_case(1'b1, RegScratch, 32'h1234_5678, phase, phase == 0, "SCRATCH write");
+      for (int hold = 0; hold < 2; hold++) begin
+        cfg_write(RegScratch, 32'hA5A5_0000 | (2 * phase + hold));
+        cfg_write(RegIrqEnable, 32'hF);
+        cfg_write(RegWeightBase, 32'h7);
+        apb_reset_case(1'b1, RegScratch, 32'h1234_5678 + phase, phase, hold, phase == 0,
+                       "SCRATCH write");
+      end
     end
 
-    // A read cut in its access cycle
-    cfg_write(RegScratch, 32'h0BAD_F00D);
-    apb_reset_case(1'b0, RegScratch, 32'h0, 1, 1'b1, "SCRATCH read");
+    // Reads met by a reset in their access cycle
+    for (int hold = 0; hold < 2; hold++) begin
+      cfg_write(RegScratch, 32'h0BAD_F00D);
+      apb_reset_case(1'b0, RegScratch, 32'h0, 1, hold, 1'b1, "SCRATCH read");
+    end
+    apb_reset_case(1'b0, RegId, 32'h0, 0, 1'b1, 1'b0, "ID read");
 
-    // A doorbell cut in its access cycle leaves an idle mailbox that still works
+    // An abandoned doorbell leaves an idle mailbox that still works
     cfg_write(RegMbCommand, 32'(MB_NOP));
-    apb_reset_case(1'b1, RegMbDoorbell, 32'h1, 1, 1'b0, "MB_DOORBELL write");
+    apb_reset_case(1'b1, RegMbDoorbell, 32'h1, 1, 1'b0, 1'b0, "MB_DOORBELL write");
     cfg_mailbox(MB_NOP, 0, 0, 0, 0, rc);
     tb_check(rc == MB_RC_OK, $sformatf("NOP after the cut doorbell returned %s", rc.name()));
 

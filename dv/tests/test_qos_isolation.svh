@@ -4,13 +4,19 @@
 task automatic qos_light_phase(longint cycles, output int p99[MaxHosts],
                                output int samples[MaxHosts]);
   for (int h = 1; h < int'(NUM_HOSTS); h++) qr_latency[h].delete();
-  for (int h = 1; h < int'(NUM_HOSTS); h++) begin
-    fork
-      automatic int hh = h;
-      qr_paced_reads(hh, 200, cycles);
-    join_none
-  end
-  wait fork;
+
+  // Wait for the light hosts only, not for a flood started by the caller
+  fork
+    begin
+      for (int h = 1; h < int'(NUM_HOSTS); h++) begin
+        fork
+          automatic int hh = h;
+          qr_paced_reads(hh, 200, cycles);
+        join_none
+      end
+      wait fork;
+    end
+  join
   for (int h = 1; h < int'(NUM_HOSTS); h++) begin
     p99[h] = qr_percentile(qr_latency[h], 99);
     samples[h] = qr_latency[h].size();

@@ -152,6 +152,8 @@
     longint unsigned saved_lines[$] = hosts[0].region_lines;
     int unsigned     entries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
     int unsigned     quota = (NUM_HOSTS > 1) ? entries - entries / 4 : entries;
+    int unsigned     rbuf_quota = (NUM_HOSTS > 1) ? READ_BUF_SLOTS - READ_BUF_SLOTS / 4 :
+                                  READ_BUF_SLOTS;
 
     $display("[%0d] quota changes under traffic", cycle);
     qr_region_on_port(0, 1, 0, 8, 2, 64'h10_0000_0000);
@@ -190,12 +192,12 @@
     tb_check(high <= 4 && high >= 2, $sformatf("read-buffer quota 4: up to %0d reads at media",
                                                high));
 
-    cfg_write(RegRbufQuota, 32'(quota));
+    cfg_write(RegRbufQuota, 32'(rbuf_quota));
     wait_cycles(400);
     qos_max_reads_out(0, 1000, high);
     $display("[%0d] quotas back at reset: up to %0d reads at media", cycle, high);
-    tb_check(high > 8 && high <= quota, $sformatf("quotas raised again: up to %0d reads at media",
-                                                  high));
+    tb_check(high > 8 && high <= quota && high <= rbuf_quota,
+             $sformatf("quotas raised again: up to %0d reads at media", high));
     stream_stop = 1'b1;
     wait fork;
     hosts_wait_idle();

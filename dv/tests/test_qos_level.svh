@@ -63,7 +63,7 @@
     // Regulator levels: with rate 0 and a bucket of one line, k requests leave k - 1
     // credits owed, which fixes the level of their responses
     if (FEATURE_QOS_REG) begin
-      int counts[4] = '{1, REQ_CREDITS / 4 + 1, REQ_CREDITS / 2 + 1, (3 * REQ_CREDITS) / 4 + 1};
+      int counts[4] = '{2, REQ_CREDITS / 4 + 1, REQ_CREDITS / 2 + 1, (3 * REQ_CREDITS) / 4 + 1};
       cfg_write(RegLevelTracker, 32'h00FF_FFFF);
       cfg_write(RegLevelQueue, 32'h00FF_FFFF);
       for (int level = 0; level < 4; level++) begin

@@ -50,6 +50,13 @@ task automatic test_qos_weights();
   bring_up();
   qr_regions_one_home();
 
+  // Give each host an equal share of the home's tracker entries, so that a host served
+  // quickly gets its entries back and always has reads queued at dispatch
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    cfg_write(RegTrackerQuota + 16'(4 * h),
+              32'(home_entries(TRACKER_ENTRIES, NUM_MEDIA) / NUM_HOSTS));
+  end
+
   stream_stop = 1'b0;
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     fork

@@ -49,7 +49,7 @@
     u_watchdog.set_limit(120000);
     media_all(10, 30, 0, 1'b1);
     setup_default();
-    addr = line_at(0, 0, 0, 12);
+    addr = line_at(0, 0, 0, 200);
     qr_locate(0, addr, port, line);
     other = (port + 1) % NUM_MEDIA;
     shadow_full_write(0, addr, random_line());

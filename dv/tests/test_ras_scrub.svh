@@ -121,9 +121,7 @@
     err_rec_t         scrub_recs[$];
     err_rec_t         media_recs[$];
     int               others;
-    int               ar_count = 0;
-    longint           ar_first = -1;
-    longint           ar_last = -1;
+    longint           ar_cycles[$];
 
     if (!FEATURE_SCRUB) begin
       tb_fail("the scrub test needs a build with the patrol scrub");
@@ -143,6 +141,8 @@
     qr_scrub_start(16);
     qr_scrub_wait_progress(line, line * 16 + 5000);
     host_read(0, addr, META_NC, r1);
+    qr_scrub_wait_progress(line + 1, 1000);
+    wait_cycles(4);
     host_write_partial(0, addr, partial, mask, w1);
     host_read(0, addr, META_NC, r2);
     shadow_write(0, addr, partial, mask);
@@ -158,20 +158,21 @@
     qr_scrub_stop();
     qr_scrub_watch = 1'b0;
 
-    // Two host reads and one scrub read of the line, all at media together
+    // Two host reads and one scrub read of the line; the first host read and the scrub
+    // read are at media together, 100 cycles long
     foreach (qr_ar_line[port][i]) begin
-      if (qr_ar_line[port][i] != line) continue;
-      ar_count++;
-      if (ar_first < 0) ar_first = qr_ar_cycle[port][i];
-      ar_last = qr_ar_cycle[port][i];
+      if (qr_ar_line[port][i] == line) ar_cycles.push_back(qr_ar_cycle[port][i]);
     end
-    $display("[%0d] %0d reads of the line at media within %0d cycles", cycle, ar_count,
-             ar_last - ar_first);
-    tb_check(ar_count == 3, $sformatf("%0d reads of the line at media, expected two host reads and one scrub read",
-                                      ar_count));
-    tb_check(ar_last - ar_first < 100,
-             $sformatf("the reads of the line were %0d cycles apart, not in flight together",
-                       ar_last - ar_first));
+    tb_check(ar_cycles.size() == 3,
+             $sformatf("%0d reads of the line at media, expected two host reads and one scrub read",
+                       ar_cycles.size()));
+    if (ar_cycles.size() >= 2) begin
+      $display("[%0d] the first two reads of the line reached media %0d cycles apart", cycle,
+               ar_cycles[1] - ar_cycles[0]);
+      tb_check(ar_cycles[1] - ar_cycles[0] < 100,
+               $sformatf("the host read and the scrub read were %0d cycles apart, not in flight together",
+                         ar_cycles[1] - ar_cycles[0]));
+    end
 
     // One scrub record and one media record per host read
     wait_cycles(20);

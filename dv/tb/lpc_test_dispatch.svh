@@ -24,6 +24,7 @@
   `include "lpc_qos_ras_tasks.svh"
   `include "test_qos_isolation.svh"
   `include "test_qos_drs_hold.svh"
+  `include "test_qos_drs_forward.svh"
   `include "test_qos_weights.svh"
   `include "test_qos_regulation.svh"
   `include "test_qos_level.svh"
@@ -75,6 +76,7 @@
   `LPC_TEST(home_stall)
   `LPC_TEST(qos_isolation)
   `LPC_TEST(qos_drs_hold)
+  `LPC_TEST(qos_drs_forward)
   `LPC_TEST(qos_weights)
   `LPC_TEST(qos_regulation)
   `LPC_TEST(qos_level)

@@ -107,9 +107,6 @@ module lpc_home
   localparam int unsigned LineW = AXI_ADDR_W - LineOffsetW;
   localparam int unsigned SlotW = $clog2(READ_BUF_SLOTS);
 
-  // Media record losses are not counted yet
-  assign home_ras_drop = 1'b0;
-
   // Dispatch weights and read-buffer quotas from the QoS settings
   logic [NUM_HOSTS-1:0][3:0]            regs_home_weight;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota;
@@ -414,6 +411,7 @@ module lpc_home
     .disp_level_queued       (disp_level_queued),
     .disp_ras_err_valid      (home_ras_err_valid[1]),
     .disp_ras_err            (home_ras_err[1]),
+    .disp_ras_drop           (home_ras_drop),
     .home_regs_corrected     (home_regs_corrected),
     .media_awvalid           (media_awvalid),
     .media_awready           (media_awready),

@@ -218,88 +218,88 @@ response and register read as in the other tests, and the QoS registers are
 part of its register map. Each measurement prints a ``MEASURE`` line with the
 figure beside its requirement.
 
-================= ============================================================
-Test              What it checks
-================= ============================================================
-qos_isolation     every host's region on media port 0; hosts 1 to 3 read at
-                  20% of port rate, first with host 0 idle and then with host
-                  0 flooding reads at full port rate and no regulator limit;
-                  each light host's 99th-percentile latency, from the cycle
-                  the read is queued at the host to its DRS, within 1.5 times
-                  its value alone (default and minimal builds)
-qos_regulation    each host regulated to 5%, 20%, 50% or 90% of a line per
-                  cycle with a request always waiting; REQ transfers in every
-                  10,000-cycle window that starts in a 22,000-cycle record,
-                  one window per cycle, within 3% of the programmed rate
-qos_level         every load level 0 to 3 on NDR and DRS from the home
-                  thresholds of either occupancy, from the regulator (k
-                  requests at rate 0 leave k - 1 credits owed), and the larger
-                  of the two, and level 0 when idle with reset settings
-qos_weights       four hosts flooding reads at media port 0, which takes an
-                  AR on half the cycles; each host's share of the reads
-                  within 5% of w(h) / (sum of w) for weights 1, 2, 4, 8 and
-                  0, 3, 1, 15 and equal weights
-qos_drs_hold      host 0 returns no response credit for the whole run while
-                  it floods reads over every home; every other host completes
-                  reads in every 1,000-cycle interval
-qos_drs_forward   host 0 returns no response credit and reads shared lines
-                  right behind host 1's full writes, so its reads are
-                  forwarded from host 1's write buffer entries; host 1's own
-                  reads must complete in every 1,000-cycle interval
-qos_edges         rate 0 stops the host once its credits are spent, a rate of
-                  one line per cycle runs it as fast as no regulator, a rate
-                  written above one line reads back as one line, a burst of
-                  one and of eight after an idle time, rate changes under
-                  traffic within the credit bound of the specification,
-                  tracker and read-buffer quotas lowered and raised under
-                  traffic, seen as the reads outstanding at media
-qos_reset         reset in mid-traffic with every regulator, quota and weight
-                  changed; REG_RATE written in the first cycle after reset,
-                  a request sent with each host's first credit, one credit
-                  only for a host at rate 0, and every QoS register at its
-                  reset value
-ras_record_loss   poisoned reads and failing writes at full rate over every
-                  media port, R and B errors in the same cycles, nothing
-                  popped until the end; the records read out plus
-                  ``ERR_DROPS`` equal the poisoned responses
-ras_scrub_rate    the interval between scrub reads at every port against a
-                  programmed 37 cycles, reads in line order, then one pass at
-                  the shortest interval reading every line of every port once
-                  and wrapping to line 0 with SCRUB_WRAP and SCRUB_PASSES
-ras_scrub_corner  poison on a line that the scrub reads while host 0 reads it
-                  and then writes it partially and reads it again: both host
-                  reads poisoned, the partial write without poison, one scrub
-                  record, and after a full write a clean read and no record
-                  on the next pass
-ras_poison_host   media poison, SLVERR and DECERR on host reads: poisoned DRS
-                  with the line's data, one media record with every field
-ras_poison_scrub  the same three kinds found by the scrub: one scrub record
-                  each, no host response, the poison kept in media
-ras_poison_sanitize a poisoned line of a released extent: no media read and no
-                  record while it is zeroed, no corrected count, and the next
-                  owner reads zeros without poison
-ras_poison_partial a partial write to a poisoned line: NDR without poison and
-                  no record, the merged line read back with poison, cleared
-                  by a full write
-ras_poison_deny   denied reads and writes: zero data and poison, one
-                  ERR_DENIED record from the home, no media access
-ras_ce            corrected-error counts from host reads and scrub reads, the
-                  record, CE_CROSSED and CE_THRESHOLD at the crossing and
-                  never again until a clear, thresholds written at or below
-                  the count, threshold 0, CE_CLEAR, CORRECTED equal to
-                  CE_COUNT, other ports untouched
-apb_reset         reset in the setup and in the access cycle of a write, a
-                  read and a doorbell, with the requester abandoning the
-                  transfer or holding it through the reset; PREADY low in
-                  reset and in the first cycle after it, a held transfer and
-                  a transfer started in the first cycle after reset completing
-                  from the third cycle against the reset values, registers at
-                  their reset values and a working mailbox afterwards
-apb_irq           for each of the six interrupt sources, its status with the enable
-                  clear, the other enables set, its own enable, a clear
-                  without its byte strobe, a clear while records wait for
-                  ``ERR_NONEMPTY``, and its clear, reading the irq line
-================= ============================================================
+==================== ============================================================
+Test                 What it checks
+==================== ============================================================
+qos_isolation        every host's region on media port 0; hosts 1 to 3 read at
+                     20% of port rate, first with host 0 idle and then with host
+                     0 flooding reads at full port rate and no regulator limit;
+                     each light host's 99th-percentile latency, from the cycle
+                     the read is queued at the host to its DRS, within 1.5 times
+                     its value alone (default and minimal builds)
+qos_regulation       each host regulated to 5%, 20%, 50% or 90% of a line per
+                     cycle with a request always waiting; REQ transfers in every
+                     10,000-cycle window that starts in a 22,000-cycle record,
+                     one window per cycle, within 3% of the programmed rate
+qos_level            every load level 0 to 3 on NDR and DRS from the home
+                     thresholds of either occupancy, from the regulator (k
+                     requests at rate 0 leave k - 1 credits owed), and the larger
+                     of the two, and level 0 when idle with reset settings
+qos_weights          four hosts flooding reads at media port 0, which takes an
+                     AR on half the cycles; each host's share of the reads
+                     within 5% of w(h) / (sum of w) for weights 1, 2, 4, 8 and
+                     0, 3, 1, 15 and equal weights
+qos_drs_hold         host 0 returns no response credit for the whole run while
+                     it floods reads over every home; every other host completes
+                     reads in every 1,000-cycle interval
+qos_drs_forward      host 0 returns no response credit and reads shared lines
+                     right behind host 1's full writes, so its reads are
+                     forwarded from host 1's write buffer entries; host 1's own
+                     reads must complete in every 1,000-cycle interval
+qos_edges            rate 0 stops the host once its credits are spent, a rate of
+                     one line per cycle runs it as fast as no regulator, a rate
+                     written above one line reads back as one line, a burst of
+                     one and of eight after an idle time, rate changes under
+                     traffic within the credit bound of the specification,
+                     tracker and read-buffer quotas lowered and raised under
+                     traffic, seen as the reads outstanding at media
+qos_reset            reset in mid-traffic with every regulator, quota and weight
+                     changed; REG_RATE written in the first cycle after reset,
+                     a request sent with each host's first credit, one credit
+                     only for a host at rate 0, and every QoS register at its
+                     reset value
+ras_record_loss      poisoned reads and failing writes at full rate over every
+                     media port, R and B errors in the same cycles, nothing
+                     popped until the end; the records read out plus
+                     ``ERR_DROPS`` equal the poisoned responses
+ras_scrub_rate       the interval between scrub reads at every port against a
+                     programmed 37 cycles, reads in line order, then one pass at
+                     the shortest interval reading every line of every port once
+                     and wrapping to line 0 with SCRUB_WRAP and SCRUB_PASSES
+ras_scrub_corner     poison on a line that the scrub reads while host 0 reads it
+                     and then writes it partially and reads it again: both host
+                     reads poisoned, the partial write without poison, one scrub
+                     record, and after a full write a clean read and no record
+                     on the next pass
+ras_poison_host      media poison, SLVERR and DECERR on host reads: poisoned DRS
+                     with the line's data, one media record with every field
+ras_poison_scrub     the same three kinds found by the scrub: one scrub record
+                     each, no host response, the poison kept in media
+ras_poison_sanitize  a poisoned line of a released extent: no media read and no
+                     record while it is zeroed, no corrected count, and the next
+                     owner reads zeros without poison
+ras_poison_partial   a partial write to a poisoned line: NDR without poison and
+                     no record, the merged line read back with poison, cleared
+                     by a full write
+ras_poison_deny      denied reads and writes: zero data and poison, one
+                     ERR_DENIED record from the home, no media access
+ras_ce               corrected-error counts from host reads and scrub reads, the
+                     record, CE_CROSSED and CE_THRESHOLD at the crossing and
+                     never again until a clear, thresholds written at or below
+                     the count, threshold 0, CE_CLEAR, CORRECTED equal to
+                     CE_COUNT, other ports untouched
+apb_reset            reset in the setup and in the access cycle of a write, a
+                     read and a doorbell, with the requester abandoning the
+                     transfer or holding it through the reset; PREADY low in
+                     reset and in the first cycle after it, a held transfer and
+                     a transfer started in the first cycle after reset completing
+                     from the third cycle against the reset values, registers at
+                     their reset values and a working mailbox afterwards
+apb_irq              for each of the six interrupt sources, its status with the enable
+                     clear, the other enables set, its own enable, a clear
+                     without its byte strobe, a clear while records wait for
+                     ``ERR_NONEMPTY``, and its clear, reading the irq line
+==================== ============================================================
 
 Unit tests
 ----------

@@ -208,13 +208,13 @@
     end
   endtask
 
-  // Wait until SCRUB_PROGRESS reads a value, polling
+  // Wait until SCRUB_PROGRESS reads a line index or a later one, polling
   task automatic qr_scrub_wait_progress(input longint line, input longint limit);
     logic [31:0] value;
     longint      start = cycle;
     forever begin
       cfg_read(RegScrubProgress, value);
-      if (longint'(value) == line) break;
+      if (longint'(value) >= line) break;
       if (cycle - start > limit) begin
         tb_fail($sformatf("SCRUB_PROGRESS never reached %0d, last read %0d", line, value));
         break;

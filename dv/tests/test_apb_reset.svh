@@ -18,17 +18,27 @@
   endtask
   /* verilator lint_on ZERODLY */
 
-  // PREADY stays low in every cycle in reset and in the first cycle after it
+  // PREADY stays low in every cycle in reset and in the two cycles after rst_n rises,
+  // because the internal reset is released at the second clock edge
   bit     apb_watch_ready;
+  int     apb_watch_after;
   longint apb_ready_violations;
 
   always @(posedge clk) begin
-    if (apb_watch_ready && apb_pready === 1'b1) apb_ready_violations++;
+    if (apb_watch_ready) begin
+      if (apb_pready === 1'b1) apb_ready_violations++;
+      if (rst_n) begin
+        apb_watch_after++;
+        if (apb_watch_after >= 2) apb_watch_ready = 1'b0;
+      end
+    end
   end
 
   // Meet one transfer with a reset in its setup (phase 0) or access (phase 1) cycle. A
   // requester reset with the device abandons it and starts a transfer in the first cycle
   // after reset. A requester outside the reset holds it, and it completes after the reset.
+  // The cycle count read just after rst_n rises is two less than its value at the third
+  // clock edge, the first at which a transfer may complete.
   task automatic apb_reset_case(input bit write, input logic [15:0] addr,
                                 input logic [31:0] wdata, input int phase, input bit hold,
                                 input bit first_write, input string what);
@@ -67,23 +77,18 @@
       apb_cut_reset($urandom_range(3, 8));
     join_none
     @(negedge rst_n);
+    apb_watch_after = 0;
     apb_watch_ready = 1'b1;
     @(posedge rst_n);
     rise_cycle = cycle;
-    fork
-      begin
-        @(posedge clk);
-        apb_watch_ready = 1'b0;
-      end
-    join_none
 
     if (hold) begin
       // The held transfer completes after the reset, against the reset values
       wait fork;
       tb_check(cut_ok && !cut_err,
                $sformatf("%s: held transfer ok %0d slverr %0d", what, cut_ok, cut_err));
-      tb_check(done_cycle - rise_cycle >= 3 && done_cycle - rise_cycle <= 8,
-               $sformatf("%s: held transfer completed %0d cycles after rst_n rose, expected 3 to 8",
+      tb_check(done_cycle - rise_cycle >= 2 && done_cycle - rise_cycle <= 8,
+               $sformatf("%s: held transfer completed %0d cycles after rst_n rose, expected the third to the ninth edge",
                          what, done_cycle - rise_cycle));
       if (!write) begin
         tb_check(cut_data == ((addr == RegId) ? 32'h4C50_4D43 : 32'h0),
@@ -107,8 +112,8 @@
       tb_check(first_ok && !first_err,
                $sformatf("%s: first transfer after reset ok %0d slverr %0d", what, first_ok,
                          first_err));
-      tb_check(done_cycle - rise_cycle >= 3 && done_cycle - rise_cycle <= 8,
-               $sformatf("%s: first transfer after reset completed %0d cycles after rst_n rose, expected 3 to 8",
+      tb_check(done_cycle - rise_cycle >= 2 && done_cycle - rise_cycle <= 8,
+               $sformatf("%s: first transfer after reset completed %0d cycles after rst_n rose, expected the third to the ninth edge",
                          what, done_cycle - rise_cycle));
       if (!first_write) begin
         tb_check(first_data == 32'h4C50_4D43,

@@ -14,6 +14,7 @@ task automatic test_qos_drs_forward();
   end
   u_watchdog.set_limit(200000);
   hosts[0].withhold_pct = 100;
+  hosts[0].max_in_flight = 1024;
   media_all(200, 200, 0, 1'b1);
   bring_up();
 

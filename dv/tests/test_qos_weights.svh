@@ -13,6 +13,15 @@ task automatic qos_weight_phase(int unsigned weights[MaxHosts], longint window, 
     cfg_write(RegWeightBase + 16'(4 * h), weights[h]);
     weight_sum += (weights[h] == 0) ? 1 : weights[h];
   end
+
+  // Share the tracker entries beyond four per host in proportion to the weights, so that
+  // every host keeps reads queued at dispatch whatever its share of the port
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    int unsigned entries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
+    int unsigned weight = (weights[h] == 0) ? 1 : weights[h];
+    cfg_write(RegTrackerQuota + 16'(4 * h),
+              32'(4 + (entries - 4 * NUM_HOSTS) * weight / weight_sum));
+  end
   wait_cycles(2000);
   for (int h = 0; h < int'(NUM_HOSTS); h++) start[h] = hosts[h].drs_seen;
   wait_cycles(int'(window));
@@ -38,24 +47,17 @@ task automatic qos_weight_phase(int unsigned weights[MaxHosts], longint window, 
 endtask
 
 // Media port 0 takes an AR on half the cycles, so the reads of every host queue at its
-// dispatch. The shares must follow the weights within 5% of each expected share.
+// dispatch, and the tracker quotas keep every host's queue from running dry. The shares must follow the weights within 5% of each expected share.
 task automatic test_qos_weights();
   int unsigned set_a[MaxHosts] = '{1, 2, 4, 8, 1, 1, 1, 1};
   int unsigned set_b[MaxHosts] = '{0, 3, 1, 15, 1, 1, 1, 1};
   int unsigned set_c[MaxHosts] = '{1, 1, 1, 1, 1, 1, 1, 1};
 
   u_watchdog.set_limit(200000);
-  media_all(40, 40, 0, 1'b1);
+  media_all(20, 20, 0, 1'b1);
   media_stall(0, 0, 0, 0, 50, 0);
   bring_up();
   qr_regions_one_home();
-
-  // Give each host an equal share of the home's tracker entries, so that a host served
-  // quickly gets its entries back and always has reads queued at dispatch
-  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
-    cfg_write(RegTrackerQuota + 16'(4 * h),
-              32'(home_entries(TRACKER_ENTRIES, NUM_MEDIA) / NUM_HOSTS));
-  end
 
   stream_stop = 1'b0;
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin

@@ -112,6 +112,7 @@
       ras_ce_records(other, 1, "scrub reads at the threshold");
 
       // Host and scrub reads add up on one port
+      for (int l = 0; l < 6; l++) media_corrected(other, l, 1'b0);
       cfg_write(RegCeClear, 32'h1 << other);
       cfg_write(RegCeThreshold + 16'(4 * port), 32'd4);
       ras_ce_reads(addr, 2);

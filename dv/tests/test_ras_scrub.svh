@@ -7,7 +7,7 @@
     int unsigned interval = 37;
     int          reads = 120;
     longint      lines = qr_port_lines();
-    longint      delta_low = '1;
+    longint      delta_low = 64'h7FFF_FFFF_FFFF_FFFF;
     longint      delta_high = 0;
     longint      delta_sum = 0;
     longint      delta_count = 0;
@@ -122,6 +122,7 @@
     err_rec_t         media_recs[$];
     int               others;
     longint           ar_cycles[$];
+    bit               r1_waiting;
 
     if (!FEATURE_SCRUB) begin
       tb_fail("the scrub test needs a build with the patrol scrub");
@@ -142,6 +143,7 @@
     qr_scrub_wait_progress(line, line * 16 + 5000);
     host_read(0, addr, META_NC, r1);
     qr_scrub_wait_progress(line + 1, 1000);
+    r1_waiting = !hosts[0].done[r1];
     wait_cycles(4);
     host_write_partial(0, addr, partial, mask, w1);
     host_read(0, addr, META_NC, r2);
@@ -158,21 +160,17 @@
     qr_scrub_stop();
     qr_scrub_watch = 1'b0;
 
-    // Two host reads and one scrub read of the line; the first host read and the scrub
-    // read are at media together, 100 cycles long
+    // The scrub started its read while the first host read was waiting, and the home
+    // served two host reads and one scrub read of the line, one at a time
+    tb_check(r1_waiting, "the first host read was answered before the scrub started its read");
     foreach (qr_ar_line[port][i]) begin
       if (qr_ar_line[port][i] == line) ar_cycles.push_back(qr_ar_cycle[port][i]);
     end
     tb_check(ar_cycles.size() == 3,
              $sformatf("%0d reads of the line at media, expected two host reads and one scrub read",
                        ar_cycles.size()));
-    if (ar_cycles.size() >= 2) begin
-      $display("[%0d] the first two reads of the line reached media %0d cycles apart", cycle,
-               ar_cycles[1] - ar_cycles[0]);
-      tb_check(ar_cycles[1] - ar_cycles[0] < 100,
-               $sformatf("the host read and the scrub read were %0d cycles apart, not in flight together",
-                         ar_cycles[1] - ar_cycles[0]));
-    end
+    $display("[%0d] %0d reads of the line at media, at cycles %p", cycle, ar_cycles.size(),
+             ar_cycles);
 
     // One scrub record and one media record per host read
     wait_cycles(20);

@@ -73,7 +73,7 @@ ports, and the minimal build with all four feature options off.
 
 ## Measured results
 
-Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on the default test build) and `make model`. Timing at 360 MHz has not been measured: no synthesis or layout target exists yet.
+Figures measured by `make test` (tests `perf_read`, `perf_mix`, `latency`, `qos_isolation` and `qos_regulation` on the default test build) and `make model`. Timing at 360 MHz has not been measured: no synthesis or layout target exists yet.
 
 | Figure | Requirement | Measured | Make target, test |
 | --- | --- | --- | --- |
@@ -82,6 +82,8 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 | Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | `make test`, `latency` |
 | Media R to host DRS, uncontended | at most 5 cycles | 4 | `make test`, `latency` |
 | Reads outstanding on one media port | 64 | 64 | `make test`, `reads_in_flight` |
+| 99th-percentile read latency of each of three hosts reading at 20% of port rate beside a host flooding at full port rate without a regulator limit, every host on one media port, against its value with the flooding host idle | at most 1.5 times | 1.19, 0.91 and 1.30 times (p99 87/73, 72/79 and 86/66 cycles), default test build; minimal build not yet run | `make test`, `qos_isolation` |
+| Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 1,472,674 states, 123 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 2,795,395 states, 134 s, no error | `make model` |
 | Mutants killed | every row killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
@@ -92,7 +94,6 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 
 1. The snoop filter and back-invalidate engine are not built. `FEATURE_SF` selects no logic, BIREQ stays idle, and a shared extent is served as a private one, so hosts that cache lines of a shared extent are not kept coherent. The protocol is specified and model-checked (`make model`), and its cases are in doc/test_plan.rst.
 2. A snoop-filter parked entry can wait without bound while new requests keep every way of its set live (found by reasoning over the model rule of second-review case 4, row M3 of doc/design_review.rst). The snoop-filter RTL must bound it.
-3. The isolation and regulation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not yet measured at the top level. The regulator's rate is checked over sliding 10,000-cycle windows in the QoS testbench (`dv/unit/qos`, `make test`) at 5%, 20%, 50% and 90%, against a model of the port's credit loop rather than the full device.
 5. Timing at 360 MHz is not measured. There is no `make synth` or `make pnr` yet. A Yosys and OpenSTA estimate of the tracker alone showed about 1.7 ns of logic ahead of a net with a fanout near 1,370, and Yosys counts up to 46 gate levels through the media side, so these paths are likely to fail the 2.78 ns cycle. `lpc_rr_arb` finds its winner with a subtraction, which is slow at 64 requesters.
 6. Coverage and formal targets do not exist yet.
 7. A host that withholds its DRS credits now fills at most its read-buffer quota of a home's slots, and the media testbench holds one host's DRS room low for a whole 6,000-cycle phase while the other hosts' reads keep completing. A read forwarded from another host's write still pins that write's tracker entry until the withholding host takes the data, so on a shared extent such a host can hold entries charged to other hosts (seen in the media testbench when forwards to the held host are allowed: the other hosts' DRS rate fell from 517 to 15 per 1,500 cycles). The forwarded data would need its own read-buffer slot, under the reading host's quota, to remove this.
@@ -101,4 +102,6 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench itself is not linted with `-Wall`.
 14. The poisoned dirty BIRSP path (`wuser` on the media write, poison on every read served from that data, an `ERR_BI_POISON` record) is specified in doc/interface.rst, section Poison, but needs the snoop filter and is not built.
 15. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
-16. No top-level test yet drives R and B errors in the same cycles until the media-side record queue overflows. The queue's loss counting is tested in the `ras` unit testbench against the specification's queue rule and checked by the `lpc_media_record_chk` assertions in every run that includes a home.
+17. Six QoS and RAS tests were changed after their last run and have not run since, so they are listed in dv/tests/known_failures.list: `qos_weights` (its first run gave every host the same tracker quota, and host 3 with weight 8 ran out of entries at 0.495 of the port against 0.533, while hosts 0 to 2 got exactly 1:2:4; the quotas are now shared by weight), `ras_scrub_rate` (every gap was 37 cycles, the test's starting minimum was wrong), `apb_reset` (transfers completed at the third clock edge after `rst_n` rose, which the specification allows, and the test counted it as the second), `ras_scrub_corner` and `ras_ce` (the tests waited for an exact `SCRUB_PROGRESS` value and missed it), and `qos_drs_forward`.
+18. `qos_drs_forward` is expected to fail. Host 0 returns no DRS credit and reads shared lines right behind host 1's full writes, so the reads are forwarded from host 1's write-buffer entries and pin them (known issue 7). In its only run, with 64 forwarded reads held, host 1's own reads at the same home kept completing but at about 75 per 1,000 cycles against a media latency of 200. The test now holds 96 and checks that host 1 completes reads in every 1,000-cycle interval.
+19. The isolation figure is measured on the default test build only. `qos_isolation`, `qos_level`, `qos_drs_hold`, `apb_reset`, `apb_irq` and `ras_ce` are registered for the minimal build but have not run on it yet.

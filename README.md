@@ -102,6 +102,5 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench itself is not linted with `-Wall`.
 14. The poisoned dirty BIRSP path (`wuser` on the media write, poison on every read served from that data, an `ERR_BI_POISON` record) is specified in doc/interface.rst, section Poison, but needs the snoop filter and is not built.
 15. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
-17. Six QoS and RAS tests were changed after their last run and have not run since, so they are listed in dv/tests/known_failures.list: `qos_weights` (its first run gave every host the same tracker quota, and host 3 with weight 8 ran out of entries at 0.495 of the port against 0.533, while hosts 0 to 2 got exactly 1:2:4; the quotas are now shared by weight), `ras_scrub_rate` (every gap was 37 cycles, the test's starting minimum was wrong), `apb_reset` (transfers completed at the third clock edge after `rst_n` rose, which the specification allows, and the test counted it as the second), `ras_scrub_corner` and `ras_ce` (the tests waited for an exact `SCRUB_PROGRESS` value and missed it), and `qos_drs_forward`.
-18. `qos_drs_forward` is expected to fail. Host 0 returns no DRS credit and reads shared lines right behind host 1's full writes, so the reads are forwarded from host 1's write-buffer entries and pin them (known issue 7). In its only run, with 64 forwarded reads held, host 1's own reads at the same home kept completing but at about 75 per 1,000 cycles against a media latency of 200. The test now holds 96 and checks that host 1 completes reads in every 1,000-cycle interval.
-19. The isolation figure is measured on the default test build only. `qos_isolation`, `qos_level`, `qos_drs_hold`, `apb_reset`, `apb_irq` and `ras_ce` are registered for the minimal build but have not run on it yet.
+17. `qos_drs_forward` fails. Host 0 returns no DRS credit and reads shared lines right behind host 1's full writes, so the reads are forwarded from host 1's write-buffer entries and pin them (known issue 7). Once host 0 holds 96 such reads, host 1's own reads at the same home stop: none completed in four 1,000-cycle intervals, while the specification requires that a host holding back its DRS credits never stops another host's reads. With 64 held, host 1 slowed to about 75 reads per 1,000 cycles. Everything drains once host 0 returns its credits.
+18. The isolation figure is measured on the default test build only. `qos_isolation`, `qos_level`, `qos_drs_hold` and `apb_irq` are registered for the minimal build but have not run on it yet, and `apb_reset` and `ras_ce` have run on the default build only. They are listed in dv/tests/known_failures.list until they have.

@@ -236,7 +236,9 @@ qos_level            every load level 0 to 3 on NDR and DRS from the home
                      requests at rate 0 leave k - 1 credits owed), and the larger
                      of the two, and level 0 when idle with reset settings
 qos_weights          four hosts flooding reads at media port 0, which takes an
-                     AR on half the cycles; each host's share of the reads
+                     AR on half the cycles, with the tracker quotas beyond four
+                     entries per host shared by weight so that every host keeps
+                     reads queued at dispatch; each host's share of the reads
                      within 5% of w(h) / (sum of w) for weights 1, 2, 4, 8 and
                      0, 3, 1, 15 and equal weights
 qos_drs_hold         host 0 returns no response credit for the whole run while

@@ -41,6 +41,12 @@ package lpc_ref_pkg;
   localparam bit [15:0] RegIrqStatus     = 16'h0020;
   localparam bit [15:0] RegIrqEnable     = 16'h0024;
   localparam bit [15:0] RegWeight        = 16'h0100;
+  localparam bit [15:0] RegTrackerQuota  = 16'h0120;
+  localparam bit [15:0] RegRbufQuota     = 16'h0140;
+  localparam bit [15:0] RegRegRate       = 16'h0160;
+  localparam bit [15:0] RegRegControl    = 16'h0180;
+  localparam bit [15:0] RegLevelTracker  = 16'h01A0;
+  localparam bit [15:0] RegLevelQueue    = 16'h01A4;
   localparam bit [15:0] RegMbCommand     = 16'h0200;
   localparam bit [15:0] RegMbArg0        = 16'h0204;
   localparam bit [15:0] RegMbArg1        = 16'h0208;
@@ -57,6 +63,15 @@ package lpc_ref_pkg;
   localparam bit [15:0] RegErrDrops      = 16'h0314;
   localparam bit [15:0] RegCorrected     = 16'h0380;
   localparam bit [15:0] RegDecoder       = 16'h1000;
+  localparam bit [15:0] RegScrubControl  = 16'h0400;
+  localparam bit [15:0] RegScrubInterval = 16'h0404;
+  localparam bit [15:0] RegScrubStatus   = 16'h0408;
+  localparam bit [15:0] RegScrubProgress = 16'h040C;
+  localparam bit [15:0] RegScrubPasses   = 16'h0410;
+  localparam bit [15:0] RegCeClear       = 16'h0420;
+  localparam bit [15:0] RegCeCrossed     = 16'h0424;
+  localparam bit [15:0] RegCeThreshold   = 16'h0440;
+  localparam bit [15:0] RegCeCount       = 16'h0480;
 
   localparam bit [31:0] IdValue      = 32'h4C50_4D43;
   localparam bit [31:0] VersionValue = 32'h0001_0000;
@@ -298,6 +313,24 @@ package lpc_ref_pkg;
     bit [31:0] scratch;
     bit [31:0] irq_enable;
     bit [31:0] weights[];
+
+    // QoS build and registers
+    int        tracker_entries = 512;
+    int        read_buf_slots = 64;
+    bit        feature_qos_reg = 1'b1;
+    bit        feature_scrub = 1'b1;
+    bit [31:0] tracker_quota[];
+    bit [31:0] rbuf_quota[];
+    bit [31:0] reg_rate[];
+    bit [31:0] reg_control[];
+    bit [31:0] level_tracker;
+    bit [31:0] level_queue;
+
+    // RAS registers, and whether the scrub has run since reset
+    bit [31:0] scrub_control;
+    bit [31:0] scrub_interval;
+    bit [31:0] ce_threshold[];
+    bit        scrub_seen;
     bit [31:0] mb_regs[5];
     bit        ready_seen;
     bit [3:0]  strobe_hint;
@@ -329,6 +362,11 @@ package lpc_ref_pkg;
       decoders = new[num_hosts];
       dec_cmd = new[num_hosts];
       weights = new[num_hosts];
+      tracker_quota = new[num_hosts];
+      rbuf_quota = new[num_hosts];
+      reg_rate = new[num_hosts];
+      reg_control = new[num_hosts];
+      ce_threshold = new[num_media];
       for (int h = 0; h < num_hosts; h++) begin
         decoders[h] = new[num_decoders];
       end
@@ -382,7 +420,6 @@ package lpc_ref_pkg;
       for (int h = 0; h < num_hosts; h++) begin
         tags[h].delete();
         dec_cmd[h] = '{default: 0};
-        weights[h] = 32'h1;
         for (int d = 0; d < num_decoders; d++) begin
           decoders[h][d] = '{default: 0};
         end
@@ -415,6 +452,8 @@ package lpc_ref_pkg;
 
       scratch = '0;
       irq_enable = '0;
+      qos_reset();
+      ras_reset();
       mb_regs = '{default: 0};
       mb_active = 1'b0;
       mb_last_known = 1'b1;
@@ -922,6 +961,8 @@ package lpc_ref_pkg;
       if (!media_addr_ok(port, addr, "AR")) return;
       count_media_reads++;
       extent = extent_of(port, addr);
+      // Scrub reads cover every line of every extent and serve no host
+      if (scrub_seen) return;
       note_media_read(line_key(port, addr));
       if (feature_dc && extents[extent].state == REF_FREE && extents[extent].pending == 0) begin
         fail($sformatf("media read port %0d address 0x%0h of free extent %0d", port, addr,
@@ -980,10 +1021,11 @@ package lpc_ref_pkg;
       int d;
       int offset;
       if (addr <= RegIrqEnable) return 1'b1;
-      if (addr >= RegWeight && addr < RegWeight + 16'(4 * num_hosts)) return 1'b1;
+      if (addr >= RegWeight && addr < RegMbCommand) return qos_mapped(addr);
       if (addr >= RegMbCommand && addr <= RegMbResult) return 1'b1;
       if (addr >= RegErrLevel && addr <= RegErrDrops) return 1'b1;
       if (addr >= RegCorrected && addr < RegCorrected + 16'(4 * num_media)) return 1'b1;
+      if (addr >= RegScrubControl && addr < RegScrubControl + 16'h100) return ras_mapped(addr);
       if (addr >= RegDecoder && addr < 16'h2000) begin
         h = (int'(addr) - int'(RegDecoder)) / 'h200;
         d = ((int'(addr) - int'(RegDecoder)) % 'h200) / 'h40;
@@ -1023,9 +1065,9 @@ package lpc_ref_pkg;
         RegMbDoorbell: if (data[0] && strb[0]) mb_doorbell();
         default: begin
           if (addr >= RegWeight && addr < RegMbCommand) begin
-            int h;
-            h = (int'(addr) - int'(RegWeight)) / 4;
-            weights[h] = merge(weights[h], data, strb, 32'hF);
+            qos_write(addr, data, strb);
+          end else if (addr >= RegScrubControl && addr < RegScrubControl + 16'h100) begin
+            ras_write(addr, data, strb);
           end else if (addr >= RegDecoder) begin
             dec_write(addr, data, strb);
           end
@@ -1082,7 +1124,7 @@ package lpc_ref_pkg;
         end
         RegIrqStatus: begin
           check = 1'b0;
-          check_bits(addr, data, 32'hFFFF_FFF0, '0);
+          check_bits(addr, data, 32'hFFFF_FFC0, '0);
         end
         RegIrqEnable: expected = irq_enable;
         RegMbCommand: expected = mb_regs[0];
@@ -1116,9 +1158,9 @@ package lpc_ref_pkg;
         RegErrRecord1, RegErrDrops: check = 1'b0;
         default: begin
           if (addr >= RegWeight && addr < RegMbCommand) begin
-            int h;
-            h = (int'(addr) - int'(RegWeight)) / 4;
-            expected = weights[h];
+            expected = qos_read(addr);
+          end else if (addr >= RegScrubControl && addr < RegScrubControl + 16'h100) begin
+            expected = ras_read(addr, data, check);
           end else if (addr >= RegCorrected && addr < RegDecoder) begin
             check = 1'b0;
             check_bits(addr, data, 32'hFFFF_0000, '0);
@@ -1139,6 +1181,157 @@ package lpc_ref_pkg;
         fail($sformatf("APB read 0x%04h: expected 0x%08h under mask 0x%08h, seen 0x%08h",
                        addr, expected & mask, mask, data));
       end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // QoS registers
+
+    // Build parameters that the QoS and RAS registers depend on
+    function void set_qos_ras_build(int tracker_entries_in, int read_buf_slots_in,
+                                    bit feature_qos_reg_in, bit feature_scrub_in);
+      tracker_entries = tracker_entries_in;
+      read_buf_slots = read_buf_slots_in;
+      feature_qos_reg = feature_qos_reg_in;
+      feature_scrub = feature_scrub_in;
+      qos_reset();
+    endfunction
+
+    function void ras_reset();
+      scrub_control = '0;
+      scrub_interval = 32'h0000_1000;
+      scrub_seen = 1'b0;
+      foreach (ce_threshold[m]) ce_threshold[m] = '0;
+    endfunction
+
+    function bit ras_mapped(bit [15:0] addr);
+      if (addr >= RegScrubControl && addr <= RegScrubPasses) return feature_scrub;
+      if (addr == RegCeClear || addr == RegCeCrossed) return 1'b1;
+      if (addr >= RegCeThreshold && addr < RegCeThreshold + 16'(4 * num_media)) return 1'b1;
+      if (addr >= RegCeCount && addr < RegCeCount + 16'(4 * num_media)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void ras_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+      if (addr == RegScrubControl) begin
+        scrub_control = merge(scrub_control, data, strb, 32'h1);
+        if (scrub_control[0]) scrub_seen = 1'b1;
+      end else if (addr == RegScrubInterval) begin
+        scrub_interval = merge(scrub_interval, data, strb, 32'h00FF_FFFF);
+      end else if (addr >= RegCeThreshold && addr < RegCeCount) begin
+        int m;
+        m = (int'(addr) - int'(RegCeThreshold)) / 4;
+        ce_threshold[m] = merge(ce_threshold[m], data, strb, 32'hFFFF);
+      end
+    endfunction
+
+    // Expected value of a RAS register, check low for the registers that only have
+    // reserved bits to check
+    function bit [31:0] ras_read(bit [15:0] addr, bit [31:0] data, output bit check);
+      check = 1'b1;
+      case (addr)
+        RegScrubControl: return scrub_control;
+        RegScrubInterval: return scrub_interval;
+        RegScrubStatus: begin
+          check = 1'b0;
+          check_bits(addr, data, 32'hFFFF_FFFE, '0);
+        end
+        RegScrubProgress: begin
+          check = 1'b0;
+          if (data >= 32'(media_extents * lines_per_extent)) begin
+            fail($sformatf("SCRUB_PROGRESS 0x%08h past the last line of a port", data));
+          end
+        end
+        RegScrubPasses: check = 1'b0;
+        RegCeClear: return '0;
+        RegCeCrossed: begin
+          check = 1'b0;
+          if (num_media < 32) check_bits(addr, data, ~((32'h1 << num_media) - 1), '0);
+        end
+        default: begin
+          if (addr >= RegCeThreshold && addr < RegCeCount) begin
+            int m;
+            bit [31:0] value;
+            m = (int'(addr) - int'(RegCeThreshold)) / 4;
+            value = ce_threshold[m];
+            return value;
+          end
+          check = 1'b0;
+          check_bits(addr, data, 32'hFFFF_0000, '0);
+        end
+      endcase
+      return '0;
+    endfunction
+
+    function int home_entries_of();
+      int entries;
+      entries = tracker_entries / num_media;
+      return (entries < 8) ? 8 : entries;
+    endfunction
+
+    function void qos_reset();
+      int entries;
+      entries = home_entries_of();
+      for (int h = 0; h < num_hosts; h++) begin
+        weights[h] = 32'h1;
+        tracker_quota[h] = (num_hosts > 1) ? 32'(entries - entries / 4) : 32'(entries);
+        rbuf_quota[h] = (num_hosts > 1) ? 32'(read_buf_slots - read_buf_slots / 4) :
+                        32'(read_buf_slots);
+        reg_rate[h] = 32'h0001_0000;
+        reg_control[h] = 32'h0000_1000;
+      end
+      level_tracker = 32'h00E0_C080;
+      level_queue = 32'h00E0_C080;
+    endfunction
+
+    // Register group and host of a QoS address, -1 when unmapped
+    function int qos_decode(bit [15:0] addr, output int h);
+      int group;
+      h = 0;
+      if (addr == RegLevelTracker) return 5;
+      if (addr == RegLevelQueue) return 6;
+      if (addr < RegWeight || addr >= RegLevelTracker) return -1;
+      group = (int'(addr) - int'(RegWeight)) / 'h20;
+      h = ((int'(addr) - int'(RegWeight)) % 'h20) / 4;
+      if (h >= num_hosts) return -1;
+      if (group >= 3 && !feature_qos_reg) return -1;
+      return group;
+    endfunction
+
+    function bit qos_mapped(bit [15:0] addr);
+      int h;
+      return qos_decode(addr, h) >= 0;
+    endfunction
+
+    function void qos_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+      int        h;
+      bit [31:0] value;
+      case (qos_decode(addr, h))
+        0: weights[h] = merge(weights[h], data, strb, 32'hF);
+        1: tracker_quota[h] = merge(tracker_quota[h], data, strb, 32'hFFF);
+        2: rbuf_quota[h] = merge(rbuf_quota[h], data, strb, 32'h1FF);
+        3: begin
+          value = merge(reg_rate[h], data, strb, '1);
+          reg_rate[h] = (value > 32'h0001_0000) ? 32'h0001_0000 : value;
+        end
+        4: reg_control[h] = merge(reg_control[h], data, strb, 32'h0000_FF01);
+        5: level_tracker = merge(level_tracker, data, strb, 32'h00FF_FFFF);
+        6: level_queue = merge(level_queue, data, strb, 32'h00FF_FFFF);
+        default: ;
+      endcase
+    endfunction
+
+    function bit [31:0] qos_read(bit [15:0] addr);
+      int h;
+      case (qos_decode(addr, h))
+        0: return weights[h];
+        1: return tracker_quota[h];
+        2: return rbuf_quota[h];
+        3: return reg_rate[h];
+        4: return reg_control[h];
+        5: return level_tracker;
+        6: return level_queue;
+        default: return '0;
+      endcase
     endfunction
 
     // ------------------------------------------------------------------

@@ -22,6 +22,21 @@
   `include "test_home_stall.svh"
   `include "test_default_build.svh"
   `include "cfg_tests.svh"
+  `include "lpc_qos_ras_tasks.svh"
+  `include "test_qos_isolation.svh"
+  `include "test_qos_drs_hold.svh"
+  `include "test_qos_drs_forward.svh"
+  `include "test_qos_weights.svh"
+  `include "test_qos_regulation.svh"
+  `include "test_qos_level.svh"
+  `include "test_qos_edges.svh"
+  `include "test_qos_reset.svh"
+  `include "test_ras_record_loss.svh"
+  `include "test_apb_reset.svh"
+  `include "test_apb_irq.svh"
+  `include "test_ras_scrub.svh"
+  `include "test_ras_poison.svh"
+  `include "test_ras_ce.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -61,6 +76,25 @@
   `LPC_TEST(same_line_race)
   `LPC_TEST(home_stall)
   `LPC_TEST(default_build)
+  `LPC_TEST(qos_isolation)
+  `LPC_TEST(qos_drs_hold)
+  `LPC_TEST(qos_drs_forward)
+  `LPC_TEST(qos_weights)
+  `LPC_TEST(qos_regulation)
+  `LPC_TEST(qos_level)
+  `LPC_TEST(qos_edges)
+  `LPC_TEST(qos_reset)
+  `LPC_TEST(ras_record_loss)
+  `LPC_TEST(apb_reset)
+  `LPC_TEST(apb_irq)
+  `LPC_TEST(ras_scrub_rate)
+  `LPC_TEST(ras_scrub_corner)
+  `LPC_TEST(ras_poison_host)
+  `LPC_TEST(ras_poison_scrub)
+  `LPC_TEST(ras_poison_sanitize)
+  `LPC_TEST(ras_poison_partial)
+  `LPC_TEST(ras_poison_deny)
+  `LPC_TEST(ras_ce)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

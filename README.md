@@ -121,6 +121,7 @@ refused at elaboration, and lint/rejected_builds lists one build for each rule.
 ## Measured results
 
 Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on the default test build), `make model` and `make synth`. The synthesis figures are from the OpenROAD flow on ASAP7 at the slow corner before placement, without wire load.
+Figures measured by `make test` (tests `perf_read`, `perf_mix`, `latency`, `qos_isolation` and `qos_regulation` on the default test build) and `make model`. Timing at 360 MHz has not been measured: no synthesis or layout target exists yet.
 
 | Figure | Requirement | Measured | Make target, test |
 | --- | --- | --- | --- |
@@ -129,6 +130,8 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 | Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | `make test`, `latency` |
 | Media R to host DRS, uncontended | at most 5 cycles | 4 | `make test`, `latency` |
 | Reads outstanding on one media port | 64 | 64 | `make test`, `reads_in_flight` |
+| 99th-percentile read latency of each of three hosts reading at 20% of port rate beside a host flooding at full port rate without a regulator limit, every host on one media port, against its value with the flooding host idle | at most 1.5 times | 1.19, 0.91 and 1.30 times (p99 87/73, 72/79 and 86/66 cycles), default test build; minimal build not yet run | `make test`, `qos_isolation` |
+| Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 1,472,674 states, 123 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 2,795,395 states, 134 s, no error | `make model` |
 | Worst setup slack at 360 MHz, full default build | at least 0 ps | not measured (known issue 5) | `make synth` |
@@ -169,3 +172,5 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 15. The snoop-filter sizes of the range builds (4K and 128K entries) elaborate, but `FEATURE_SF` selects no logic yet, so they are not exercised. No elaboration check yet covers the snoop-filter entries per home (for example 4K entries over 3 media ports do not give a power-of-two set count).
 16. The top-level runs on `range_max` (`random` seed 91, `cfg_decoder` seed 93) and `home2048` (`random` seed 92) have not run yet: their builds did not finish within the time given to this work on a loaded machine. `range_min` and `stock` have passed all their tests (`default_build`, and `cfg_regs`, `cfg_decoder`, `random`, `private_write` and `forwarding` at their seeds in dv/tests/tests.list).
 17. `make lint` fails on three Verilator warnings for QoS settings that are not used yet (`regs_host_reg` and `FEATURE_QOS_REG` in `lpc_host_side.sv`, `regs_home_level` in `lpc_home.sv`). They come with the QoS ports of the shared definitions and go away when the regulators and load levels are connected.
+17. `qos_drs_forward` fails. Host 0 returns no DRS credit and reads shared lines right behind host 1's full writes, so the reads are forwarded from host 1's write-buffer entries and pin them (known issue 7). Once host 0 holds 96 such reads, host 1's own reads at the same home stop: none completed in four 1,000-cycle intervals, while the specification requires that a host holding back its DRS credits never stops another host's reads. With 64 held, host 1 slowed to about 75 reads per 1,000 cycles. Everything drains once host 0 returns its credits.
+18. The isolation figure is measured on the default test build only. `qos_isolation`, `qos_level`, `qos_drs_hold` and `apb_irq` are registered for the minimal build but have not run on it yet, and `apb_reset` and `ras_ce` have run on the default build only. They are listed in dv/tests/known_failures.list until they have.

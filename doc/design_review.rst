@@ -190,9 +190,11 @@ Second review
        dirty data while an older write to the victim was still outstanding
        under another AXI ID, so media could keep the older data.
      - Data corruption
-     - A way is not chosen as a victim while its line has an unreleased tracker
-       entry. Parked entries wake when that condition clears.
-     - Pipeline model (``make model``). Snoop-filter test plan.
+     - The eviction links as the tail of the victim line's chain, so it runs
+       after every older entry of that line. This replaces the first fix (a
+       way whose line has an unreleased entry is not a victim), which let a
+       parked entry wait without bound (row M3).
+     - Message and pipeline models (``make model``). Snoop-filter test plan.
    * - 5
      - A forwarded read waited for the single write-buffer read port while its
        source write completed and its slot was reused, so the read returned
@@ -238,6 +240,11 @@ snoop-filter tests.
      - Under the rule of case 4, a parked entry can wait for ever while new
        requests keep every way of its set live.
      - Missed bound
-     - Not fixed. The snoop filter must bound it, for example by holding new
-       requests to a set that has a parked entry. Listed in the known issues.
-     - Not checked by the models.
+     - Any way whose victim bit is clear is a victim, so a victim always
+       exists. The eviction links as the tail of the victim line and hands
+       the freed way to the parked entry at its last BI response, so no later
+       op can take it. The bound is stated in the microarchitecture document
+       (section Ways, victims and the bounded wait).
+     - Message and pipeline models (``make model``) check the bound as a count
+       of turns, and the message model shows the old rule exceeding it
+       (``bi_victim_starved.txt``). No RTL test yet.

@@ -26,9 +26,9 @@ part of CI.
 
    $ make model
    model: checking lpc_bi_protocol (limit 300 s)
-   model: lpc_bi_protocol passed, 1472674 states, 5089310 rules fired in 123s. wall 123 s
+   model: lpc_bi_protocol passed, 2561356 states, 8441859 rules fired in 148s. wall 148 s
    model: checking lpc_home_pipe (limit 300 s)
-   model: lpc_home_pipe passed, 2795395 states, 7898780 rules fired in 134s. wall 134 s
+   model: lpc_home_pipe passed, 4410565 states, 12350721 rules fired in 184s. wall 184 s
    model: expecting "read returned data ..." with FIX_DIRTY_READ_RELEASE = false
    model: plan_bi_dirty_read_release reproduced, traces in build/model/plan_bi_dirty_read_release.log
    ...
@@ -48,8 +48,9 @@ specification's rules. The plan-rule runs copy the model into
 Constant                        Model             Specification's value    Plan rule
 =============================== ================= ======================== ==============
 ``FIX_DIRTY_READ_RELEASE``      both              ``true``                 ``false``
-``VICTIM_RULE``                 message           ``2`` (idle way only)    ``0`` or ``1``
-``FIX_VICTIM_IDLE``             pipeline          ``true``                 not rerun
+``VICTIM_RULE``                 message           ``3`` (eviction at the   ``0``, ``1`` or ``2``
+                                                  tail, way handed over)
+``VICTIM_TAIL``                 pipeline          ``true``                 not rerun
 ``FIX_EVICTION_HAZARD``         pipeline          ``true``                 ``false``
 ``P2_SEES_EVENTS``              pipeline          ``true``                 ``false``
 =============================== ================= ======================== ==============
@@ -57,17 +58,23 @@ Constant                        Model             Specification's value    Plan 
 Results
 -------
 
-The table gives the figures that ``make model`` printed on the shared build
-machine (8 cores under a load of about 12) with two verifier threads.
+The table gives the figures of the two verifiers built by ``make model``
+with two threads each, run side by side on the shared build machine (8 cores
+under a load of about 10). The bound check and the new victim rule raised the
+state counts from 1,472,674 and 2,795,395. With both models and the plan-rule
+runs started together (``make -j3 model``) under a load above 20, both models
+ran past the 300 s limit, so run ``make model`` without ``-j`` on a loaded
+machine.
 
 =================== ============ ============== ===========
 Model               States       Rules fired    Run time
 =================== ============ ============== ===========
-``lpc_bi_protocol`` 1,472,674    5,089,310      123 s
-``lpc_home_pipe``   2,795,395    7,898,780      134 s
+``lpc_bi_protocol`` 2,561,356    8,441,859      148 s
+``lpc_home_pipe``   4,410,565    12,350,721     184 s
 =================== ============ ============== ===========
 
-Both models report no error with the specification's rules. The state counts
+Both models report no error with the specification's rules, including the
+bound on the wait for a way. The state counts
 are after symmetry reduction over hosts, lines and tracker entries, which are
 scalarsets.
 
@@ -103,6 +110,10 @@ value when it is performed, and a write stores its value when it is
 performed, followed at once by its B. A partial write stores its value only if
 the media still holds the value that was latest when the write was
 serialized, and otherwise stores a value that matches no write.
+
+A woken parked entry replays ahead of new requests in the RTL, so while an
+entry is parked and its wake condition holds, no host request, writeback or
+zero write enters the model.
 
 The sanitize engine issues one zero write at a time, on a line whose release
 snapshot has drained (no tracker entry and no host request on the line), and
@@ -185,6 +196,9 @@ What it leaves out
 * One snoop-filter set, so every shared op stalls behind every other one. The
   stall condition of a home with more sets (match on the set index) is not
   exercised.
+* One way and one eviction entry. A second op that needs a way while the
+  eviction entry is taken cannot arise with two lines, so the home's way
+  queue is not exercised. BI slots are not limited.
 
 Properties
 ----------
@@ -202,6 +216,9 @@ snoop filter is inclusive                    every host with a copy is a sharer 
                                              the pipeline model, after the set write pending in P4)
 no transaction waits forever                 every tracker entry can fire a rule itself, or waits only
                                              on entries that can, without a cycle
+a parked entry waits a bounded time          while an entry waits for a way, at most
+                                             ``PARK_BOUND`` = 2 x ``REQ_ENTRIES`` - 1 other entries
+                                             take their turn
 unexpected message                           a DRS, NDR, R, B or BI response that no state expects, a
                                              second BI to one host and line, two entries owning one
                                              BI, or two dirty BI responses is an error
@@ -212,7 +229,15 @@ waits on its predecessor, on a parked way, on a forwarded copy, on a BI answer
 or on media is followed to what it waits on, and every entry must reach one
 that can move. The verifiers also run with rumur's check for states with no
 enabled rule. Starvation, where an entry can move but other traffic keeps
-taking its turn, is not checked.
+taking its turn, is checked only for the wait for a way. Each entry that
+parks counts the turns that other entries take until its own turn ends
+without parking, and the count may not pass ``PARK_BOUND``. The bound is the
+entries that can be ahead of the eviction on the victim line
+(``REQ_ENTRIES`` - 1), the eviction itself, and the entries woken together
+with the parked one (``REQ_ENTRIES`` - 1). Under the earlier victim rule (a
+way whose line has an unreleased entry is not a victim) new requests on the
+victim line pass the parked entry without limit, and the message model shows
+it.
 
 Decisions
 ---------
@@ -237,10 +262,14 @@ below, and the RTL must make the same ones.
 * A partial write that receives dirty BI data merges the two into a full line
   write. Without dirty data the partial write goes to media with its byte
   mask.
-* An eviction frees the way as soon as its last BI response arrives, even if
-  it still has dirty data to write. The parked entry then chooses a way again.
-* A parked entry wakes whenever its set has a usable way: a free way, a way
-  that already holds its line, or a way that may be chosen as victim.
+* An eviction hands the way to its parked entry as soon as its last BI
+  response arrives, even if it still has dirty data to write. The way then
+  holds the parked entry's line with no sharers.
+* A parked entry that found no free eviction entry wakes when its set has a
+  free way, a way that already holds its line, or a way without the victim
+  bit and a free eviction entry.
+* A write, writeback or zero write that removes the last sharer of a way with
+  the victim bit set leaves the way valid with no sharers.
 * A tracker entry is not reused while its media op is in flight, because the
   write-buffer slot has the entry's index.
 * A BI that reaches a host with a read outstanding to that line makes the fill
@@ -308,10 +337,17 @@ prevents it.
      - P2 sees every release and free of the compared tail.
      - ``bi_pipe_p2_events.txt``
 
-The victim rule costs throughput only when a set has no idle way. Note that a
-parked entry can wait for as long as new requests keep every way of its set
-live. The models do not check starvation, and the RTL should bound it (for
-example, by holding new requests to a set that has a parked entry).
+   * - A way whose line has any unreleased tracker entry is never a victim
+       (the rule above), and a parked entry wakes when that condition clears.
+     - New requests on the victim line keep it live while the parked entry
+       waits, and other entries take their turn past the bound (message
+       model).
+     - Any way whose victim bit is clear is a victim. The eviction links as
+       the tail of the victim line and hands the way to the parked entry at
+       its last BI response.
+     - ``bi_victim_starved.txt``
+
+The rules in force for the victim are those of the last row.
 
 Rules for the snoop-filter RTL
 ------------------------------
@@ -328,13 +364,15 @@ models check.
    ops, and eviction entries allocated at P3 by older ops. Between the compare
    and P2 the op must see every release and free of its tail, and starts at
    once if its tail is gone.
-#. A way is chosen as victim only if no BI is outstanding on it and no tracker
-   entry of its line is unreleased. An entry that finds no such way parks and
-   wakes when a way of its set becomes usable.
-#. An eviction entry comes from the reserve, BIs every holder of the victim,
-   frees the way after the last BI response, and writes any dirty data to the
-   victim line. It releases its successor at that write's B response, or at
-   the last BI response if no data came back dirty.
+#. A way is chosen as victim only if its victim bit is clear. The choice sets
+   the bit, and an op that removes the last sharer of such a way leaves it
+   valid. The entry that needs the way parks.
+#. An eviction entry comes from the reserve and links as the tail of the
+   victim line, so it starts after every older entry of that line. At its
+   turn it BIs every holder of the victim, hands the way to the parked entry
+   after the last BI response, and writes any dirty data to the victim line.
+   It releases its successor at that write's B response, or at the last BI
+   response if no data came back dirty.
 #. A read served from dirty BI data sends the data to its host at once,
    writes it to media, and releases its successor and frees its entry only
    after the B response.

@@ -12,7 +12,7 @@ MODEL_RUMUR   := --threads $(MODEL_THREADS) --colour off --deadlock-detection st
                  --pack-state off --set-capacity 536870912
 
 # Plan rules that the models must still refute: model, switch, value, expected error
-MODEL_FAULTS := bi_dirty_read_release bi_victim_heads bi_victim_not_busy \
+MODEL_FAULTS := bi_dirty_read_release bi_victim_heads bi_victim_not_busy bi_victim_idle \
                 pipe_dirty_read_release pipe_eviction_hazard pipe_p2_events
 
 FAULT_bi_dirty_read_release_MODEL    := lpc_bi_protocol
@@ -30,6 +30,11 @@ FAULT_bi_victim_not_busy_MODEL       := lpc_bi_protocol
 FAULT_bi_victim_not_busy_SWITCH      := VICTIM_RULE
 FAULT_bi_victim_not_busy_VALUE       := 0
 FAULT_bi_victim_not_busy_ERROR       := second BI to one host and line
+
+FAULT_bi_victim_idle_MODEL           := lpc_bi_protocol
+FAULT_bi_victim_idle_SWITCH          := VICTIM_RULE
+FAULT_bi_victim_idle_VALUE           := 2
+FAULT_bi_victim_idle_ERROR           := parked entry waited past its bound
 
 FAULT_pipe_dirty_read_release_MODEL  := lpc_home_pipe
 FAULT_pipe_dirty_read_release_SWITCH := FIX_DIRTY_READ_RELEASE

@@ -9,13 +9,20 @@ const
 
   -- Rule switches, the values below select the rules the specification adopts
   FIX_DIRTY_READ_RELEASE : true;
-  VICTIM_RULE            : 2;
+  VICTIM_RULE            : 3;
 
   -- Victim rules: any way that is not busy, the same with waiting entries
-  -- held behind the eviction, or a way whose line has no unreleased entry
+  -- held behind the eviction, a way whose line has no unreleased entry, or
+  -- any way not already a victim with the eviction at the tail of its chain
   VICTIM_NOT_BUSY : 0;
   VICTIM_HEADS    : 1;
   VICTIM_IDLE     : 2;
+  VICTIM_TAIL     : 3;
+
+  -- Other entries that may take their turn while one entry waits for a way:
+  -- those ahead of the eviction on the victim line, the eviction, and those
+  -- woken together with the waiting entry
+  PARK_BOUND : 2 * REQ_ENTRIES - 1;
 
 type
   host_t  : scalarset(NUM_HOSTS);
@@ -58,6 +65,9 @@ type
     val      : value_t;
     bi_done  : boolean;
     released : boolean;
+    hand     : entry_t;
+    waiting  : boolean;
+    passed   : 0..PARK_BOUND;
   end;
 
   media_op_t : record
@@ -82,6 +92,7 @@ var
   sf_line    : line_t;
   sf_sharers : array [host_t] of boolean;
   sf_excl    : boolean;
+  sf_victim  : boolean;
 
   -- sanitize engine, one zero write at a time
   san_busy : boolean;
@@ -144,8 +155,12 @@ end;
 function victim_ok() : boolean;
 begin
   if !sf_valid then return false; end;
-  if line_busy(sf_line) then return false; end;
-  if VICTIM_RULE = VICTIM_IDLE & line_live(sf_line) then return false; end;
+  if VICTIM_RULE = VICTIM_TAIL then
+    if sf_victim then return false; end;
+  else
+    if line_busy(sf_line) then return false; end;
+    if VICTIM_RULE = VICTIM_IDLE & line_live(sf_line) then return false; end;
+  end;
   return !eviction_running() & exists e : entry_t do entry_free(e) endexists;
 end;
 
@@ -160,12 +175,25 @@ begin
   undefine sf_line;
   for h : host_t do sf_sharers[h] := false; endfor;
   sf_excl := false;
+  sf_victim := false;
+end;
+
+-- A way promised to an eviction stays valid when its last holder goes
+procedure drop_way();
+begin
+  if sf_victim then
+    for h : host_t do sf_sharers[h] := false; endfor;
+    sf_excl := false;
+  else
+    clear_way();
+  end;
 end;
 
 procedure free_entry(e : entry_t);
 begin
   undefine entries[e];
   entries[e].st := T_FREE;
+  entries[e].waiting := false;
 end;
 
 procedure send_rsp(h : host_t; l : line_t; r : rsp_t; v : value_t; x : value_t);
@@ -330,7 +358,15 @@ begin
   k := entries[e].kind;
 
   if k = K_EVICT then
-    clear_way();
+    if VICTIM_RULE = VICTIM_TAIL then
+      -- hand the way to the entry that waits for it
+      sf_line := entries[entries[e].hand].line;
+      for g : host_t do sf_sharers[g] := false; endfor;
+      sf_excl := false;
+      sf_victim := false;
+    else
+      clear_way();
+    end;
     if entries[e].dirty then
       start_media(e, A_WR, l, entries[e].dval, 0, true);
       entries[e].st := T_WRM;
@@ -351,7 +387,7 @@ begin
       end;
     endfor;
     sf_excl := false;
-    if no_sharers() then clear_way(); end;
+    if no_sharers() then drop_way(); end;
   end;
 
   -- serialize the new value
@@ -418,6 +454,10 @@ begin
 
   ok := false;
   entries[e].st := T_PARK;
+  if !entries[e].waiting then
+    entries[e].waiting := true;
+    entries[e].passed := 0;
+  end;
   if !victim_ok() then return; end;
 
   -- allocate the eviction entry from the reserve
@@ -431,6 +471,18 @@ begin
   entries[v].dirty := false;
   entries[v].bi_done := false;
   entries[v].released := false;
+  entries[v].waiting := false;
+  entries[v].hand := e;
+  if VICTIM_RULE = VICTIM_TAIL then
+    -- the eviction runs after every older entry of the victim line
+    sf_victim := true;
+    entries[v].st := T_WAIT;
+    if !isundefined(tail[sf_line]) then
+      entries[v].pred := tail[sf_line];
+    end;
+    tail[sf_line] := v;
+    return;
+  end;
   -- entries on the victim line that have not started go behind the eviction
   for s : entry_t do
     if entries[s].st = T_WAIT & entries[s].line = sf_line & isundefined(entries[s].pred) then
@@ -444,17 +496,31 @@ begin
   end;
 end;
 
+-- Count the turns other entries take while an entry waits for a way
+procedure count_turn(e : entry_t);
+begin
+  for r : entry_t do
+    if r != e & entries[r].st != T_FREE & entries[r].waiting then
+      if entries[r].passed = PARK_BOUND then
+        error "parked entry waited past its bound";
+      end;
+      entries[r].passed := entries[r].passed + 1;
+    end;
+  endfor;
+end;
+
 -- An entry's turn on its line
 procedure start_entry(e : entry_t);
 var h : host_t; l : line_t; k : kind_t; ok : boolean; owner : boolean;
 begin
-  if entries[e].kind != K_SAN then
+  if entries[e].kind != K_SAN & entries[e].kind != K_EVICT then
     h := entries[e].host;
   end;
   l := entries[e].line;
   k := entries[e].kind;
   entries[e].dirty := false;
   for g : host_t do entries[e].bipend[g] := false; endfor;
+  count_turn(e);
 
   switch k
   case K_RD:
@@ -462,6 +528,8 @@ begin
       need_way(e, ok);
       if !ok then return; end;
     end;
+    entries[e].waiting := false;
+    undefine entries[e].passed;
     if tracked(l) then
       if entries[e].meta = M_E then
         send_bis(e, l, true);
@@ -491,7 +559,7 @@ begin
       if entries[e].val != latest[l] then
         error "writeback from the owner is not the latest";
       end;
-      clear_way();
+      drop_way();
       start_media(e, A_WR, l, entries[e].val, 0, true);
       entries[e].st := T_WRM;
     else
@@ -499,6 +567,17 @@ begin
       send_ndr(h, l);
       release(e);
       free_entry(e);
+    end;
+
+  case K_EVICT:
+    if !tracked(l) | !sf_victim then
+      error "eviction finds its way changed";
+    end;
+    send_bis(e, l, false);
+    if bi_pending(e) then
+      entries[e].st := T_BI;
+    else
+      finish_write(e);
     end;
 
   else
@@ -560,6 +639,7 @@ begin
   entries[e].fwd := false;
   entries[e].bi_done := false;
   entries[e].released := false;
+  entries[e].waiting := false;
   switch hosts[h][l].req
   case Q_RD_S:  entries[e].kind := K_RD; entries[e].meta := M_S;
   case Q_RD_E:  entries[e].kind := K_RD; entries[e].meta := M_E;
@@ -581,6 +661,14 @@ begin
   return san_busy & san_line = l;
 end;
 
+-- A woken parked entry replays ahead of every new request
+function parked_woken() : boolean;
+begin
+  return exists e : entry_t do
+    entries[e].st = T_PARK & (!sf_valid | tracked(entries[e].line) | victim_ok())
+  endexists;
+end;
+
 function host_idle(h : host_t) : boolean;
 begin
   return forall l : line_t do hosts[h][l].req = Q_NONE endforall;
@@ -600,8 +688,8 @@ begin
       p := entries[e].pred;
       if !ok[p] then return false; end;
     end;
-    return forall r : entry_t do
-      entries[r].st = T_FREE | entries[r].kind != K_EVICT | entries[r].line != l | ok[r]
+    return VICTIM_RULE != VICTIM_HEADS | forall r : entry_t do
+      r = e | entries[r].st = T_FREE | entries[r].kind != K_EVICT | entries[r].line != l | ok[r]
     endforall;
   case T_PARK:
     if !sf_valid | tracked(l) | victim_ok() then return true; end;
@@ -674,6 +762,7 @@ ruleset h : host_t; l : line_t; q : req_t do
   rule "host issues a read or write"
     q != Q_NONE & q != Q_WB &
     hosts[h][l].cache = H_I & host_idle(h) & free_request_entry_exists() & !sanitizing(l) &
+    !parked_woken() &
     (q = Q_RD_S | q = Q_RD_E | q = Q_RD_NC | issued < MAX_WRITES)
   ==> begin
     if q = Q_WR | q = Q_WRP then
@@ -758,7 +847,7 @@ endruleset;
 ruleset h : host_t; l : line_t do
 
   rule "home accepts a writeback"
-    hosts[h][l].sent & free_request_entry_exists()
+    hosts[h][l].sent & free_request_entry_exists() & !parked_woken()
   ==> begin
     hosts[h][l].sent := false;
     enqueue(h, l);
@@ -826,7 +915,7 @@ endruleset;
 
 ruleset l : line_t do
   rule "sanitize issues a zero write"
-    !san_busy & issued < MAX_WRITES & free_request_entry_exists() &
+    !san_busy & issued < MAX_WRITES & free_request_entry_exists() & !parked_woken() &
     (forall h : host_t do hosts[h][l].req = Q_NONE endforall) &
     (forall e : entry_t do entries[e].st = T_FREE | entries[e].line != l endforall)
   ==> var e : entry_t;
@@ -843,6 +932,7 @@ ruleset l : line_t do
     entries[e].fwd := false;
     entries[e].bi_done := false;
     entries[e].released := false;
+    entries[e].waiting := false;
     if !isundefined(tail[l]) then
       entries[e].pred := tail[l];
     end;

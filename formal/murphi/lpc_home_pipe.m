@@ -11,7 +11,12 @@ const
   P2_SEES_EVENTS         : true;
   FIX_EVICTION_HAZARD    : true;
   FIX_DIRTY_READ_RELEASE : true;
-  FIX_VICTIM_IDLE        : true;
+  VICTIM_TAIL            : true;
+
+  -- Other entries that may take their turn at P3 while one entry waits for
+  -- a way: those ahead of the eviction on the victim line, the eviction, and
+  -- those woken together with the waiting entry
+  PARK_BOUND : 2 * REQ_ENTRIES - 1;
 
 type
   host_t  : scalarset(NUM_HOSTS);
@@ -52,6 +57,7 @@ type
     sharers : array [host_t] of boolean;
     excl    : boolean;
     busy    : boolean;
+    victim  : boolean;
   end;
 
   op_t : record
@@ -83,6 +89,9 @@ type
     val      : value_t;
     bi_done  : boolean;
     released : boolean;
+    hand     : entry_t;
+    waiting  : boolean;
+    passed   : 0..PARK_BOUND;
   end;
 
   media_op_t : record
@@ -120,6 +129,7 @@ begin
   s.valid := false;
   s.excl := false;
   s.busy := false;
+  s.victim := false;
   for h : host_t do s.sharers[h] := false; endfor;
 end;
 
@@ -175,8 +185,11 @@ end;
 
 function victim_ok(s : sf_t) : boolean;
 begin
-  if !s.valid | s.busy then return false; end;
-  if FIX_VICTIM_IDLE & line_live(s.line) then return false; end;
+  if VICTIM_TAIL then
+    if !s.valid | s.victim then return false; end;
+  else
+    if !s.valid | s.busy | line_live(s.line) then return false; end;
+  end;
   return !eviction_running() & exists e : entry_t do entry_free(e) endexists;
 end;
 
@@ -189,6 +202,7 @@ procedure free_entry(e : entry_t);
 begin
   undefine entries[e];
   entries[e].st := T_FREE;
+  entries[e].waiting := false;
 end;
 
 procedure send_drs(h : host_t; v : value_t; x : value_t);
@@ -337,7 +351,15 @@ var l : line_t;
 begin
   l := entries[e].line;
   if entries[e].kind = K_EVICT then
-    clear_sf(s);
+    if VICTIM_TAIL then
+      -- hand the way to the entry that waits for it
+      clear_sf(s);
+      s.valid := true;
+      s.line := entries[entries[e].hand].line;
+      entries[entries[e].hand].st := T_READY;
+    else
+      clear_sf(s);
+    end;
     if entries[e].dirty then
       start_media(e, A_WR, l, entries[e].dval, true);
       entries[e].st := T_WRM;
@@ -354,7 +376,7 @@ begin
       if g != entries[e].host then s.sharers[g] := false; end;
     endfor;
     s.excl := false;
-    if no_sharers(s) then clear_sf(s); end;
+    if no_sharers(s) & !s.victim then clear_sf(s); end;
   end;
   latest[l] := latest[l] + 1;
   entries[e].val := latest[l];
@@ -384,14 +406,42 @@ begin
   return exists g : host_t do entries[e].bipend[g] endexists;
 end;
 
+-- Count the turns other entries take while an entry waits for a way
+procedure count_turn(e : entry_t);
+begin
+  for r : entry_t do
+    if r != e & entries[r].st != T_FREE & entries[r].waiting then
+      if entries[r].passed = PARK_BOUND then
+        error "parked entry waited past its bound";
+      end;
+      entries[r].passed := entries[r].passed + 1;
+    end;
+  endfor;
+end;
+
 -- P3 of an entry at its turn
 procedure decide(e : entry_t; var s : sf_t);
 var h : host_t; l : line_t; v : entry_t;
 begin
-  h := entries[e].host;
   l := entries[e].line;
   entries[e].dirty := false;
   for g : host_t do entries[e].bipend[g] := false; endfor;
+  count_turn(e);
+
+  -- an eviction at its turn invalidates every holder of its way
+  if entries[e].kind = K_EVICT then
+    if !tracked(s, l) | !s.victim then
+      error "eviction finds its way changed";
+    end;
+    send_bis(e, s, false);
+    if bi_pending(e) then
+      entries[e].st := T_BI;
+    else
+      finish_write(e, s);
+    end;
+    return;
+  end;
+  h := entries[e].host;
 
   if entries[e].kind = K_RD & !tracked(s, l) then
     if !s.valid then
@@ -400,6 +450,10 @@ begin
       s.line := l;
     else
       entries[e].st := T_PARK;
+      if !entries[e].waiting then
+        entries[e].waiting := true;
+        entries[e].passed := 0;
+      end;
       if !victim_ok(s) then return; end;
       for r : entry_t do
         if entry_free(r) & isundefined(v) then v := r; end;
@@ -411,6 +465,15 @@ begin
       entries[v].dirty := false;
       entries[v].bi_done := false;
       entries[v].released := false;
+      entries[v].waiting := false;
+      entries[v].hand := e;
+      if VICTIM_TAIL then
+        s.victim := true;
+        if !isundefined(tail[s.line]) then
+          entries[v].pred := tail[s.line];
+          entries[v].st := T_WAIT;
+        end;
+      end;
       tail[s.line] := v;
 
       -- younger ops on the victim line link behind the eviction
@@ -424,11 +487,14 @@ begin
           end;
         endfor;
       end;
+      if entries[v].st = T_WAIT then return; end;
       send_bis(v, s, false);
       if !bi_pending(v) then finish_write(v, s); end;
       return;
     end;
   end;
+  entries[e].waiting := false;
+  undefine entries[e].passed;
 
   if tracked(s, l) then
     if entries[e].kind = K_WR | entries[e].meta = Q_RD_E then
@@ -546,6 +612,7 @@ begin
     entries[e].fwd := false;
     entries[e].bi_done := false;
     entries[e].released := false;
+    entries[e].waiting := false;
     pipe[2].entry := e;
     if !isundefined(pipe[2].tail_seen) & !pipe[2].tail_gone then
       if entries[pipe[2].tail_seen].st = T_FREE |

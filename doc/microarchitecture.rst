@@ -262,18 +262,75 @@ dispatch queue level and the read-buffer level.
 Snoop filter rules
 ~~~~~~~~~~~~~~~~~~
 
-The snoop filter and BI engine are not built yet. When they are, they must
-follow the rules that the protocol models checked, listed in full in the
-protocol models document (section Rules for the snoop-filter RTL). Three of
-them change the release and victim rules of the architecture:
+The snoop filter and BI engine follow the rules that the protocol models
+check, listed in full in the protocol models document (section Rules for the
+snoop-filter RTL). These rules change or add to the release and victim rules
+of the architecture:
 
 * A read that received dirty BI data writes that data to media and releases
   its successor, and frees its tracker entry and write-buffer slot, only after
   the B response of that write. Otherwise the next read can issue its AR ahead
   of the AW and return the older media value.
-* A way is not chosen as an eviction victim while its line has any tracker
-  entry that has not reached its release point. A parked entry wakes when any
-  way of its set becomes usable under this rule.
 * An eviction entry allocated at P3 becomes the tail of the victim line for
   every host op on that line still in P0 to P2, so those ops link behind it
   instead of starting unlinked.
+* A victim is never taken from under older ops of its line. The eviction
+  links as the tail of the victim line's chain and runs after every older
+  entry of that line, as described below.
+
+Ways, victims and the bounded wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A way holds the tag, the sharer vector, the exclusive bit, the busy bit (a BI
+phase on its line is running) and the victim bit (the way is promised to an
+eviction). Only RD S and RD E allocate a way. RD NC, WR, WRP, writebacks and
+zero writes to a line that the filter does not track need no way, because no
+host holds the line.
+
+An op that needs a way for line L at its turn (P3) takes, in this order, the
+way that already holds L, an invalid way, or a victim. A victim is any way of
+the set whose victim bit is clear, preferring one that is not busy. The op
+then does the following:
+
+#. It takes an eviction entry X from the reserve (``EVICT_ENTRIES`` per home,
+   which no request may use) and sets the victim bit of the way, which keeps
+   its tag and sharers. X records the op as the entry it hands the way to.
+#. X links as the tail of the victim line V. It starts when every entry that
+   was on V's chain before it has reached its release point, and every op on
+   V that passes P2 later links behind it. The op that needs the way parks.
+#. Ops on V ahead of X are served on the way as usual. An op that removes the
+   last sharer of a way whose victim bit is set leaves the way valid with no
+   sharers instead of freeing it, so no other op can take it.
+#. At its turn X sends a BI to every sharer of the way. At its last BI
+   response, or at once when the way has no sharer, X rewrites the way as
+   {tag L, no sharers, exclusive 0, busy 0, victim 0} and wakes the parked op.
+   Any dirty data is written to V, and X releases its successor on V at that
+   write's B response, or at its last BI response when no data came back
+   dirty.
+#. The parked op replays and finds L tracked. No other op can take the way
+   first, because every later op on L is behind the parked op in L's chain,
+   and a later victim choice of the way links its eviction behind the parked
+   op on L.
+
+At most ``EVICT_ENTRIES`` ways of a home have the victim bit set, and
+``EVICT_ENTRIES`` is less than 16, so a victim always exists, even when every
+way of the set is busy with a BI. An op that finds no free eviction entry,
+or finds another op already waiting for one, joins the home's way queue and
+is replayed in queue order when an eviction entry is freed. An eviction entry
+whose dirty data is still being written is not free.
+
+The wait of a parked op is therefore bounded. An op that gets an eviction
+entry at its turn is served after
+
+* the entries that were on V's chain when X was allocated reach their release
+  points (at most ``HOME_ENTRIES - 1`` entries, each waiting only on media,
+  its own BI round trip or its predecessor),
+* one BI round trip from X to the holders of V (the hosts answer without
+  waiting on their own requests),
+* a replay from P0 to P3, which takes priority over host requests.
+
+No op that reaches P2 after the choice adds to this wait. An op in the way
+queue waits in addition for the evictions of the ops ahead of it, each bounded
+in the same way. The pipeline and message models check the bound as a count:
+while an entry waits for a way, at most ``2 x REQ_ENTRIES - 1`` other entries
+of the model take their turn.

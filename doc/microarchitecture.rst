@@ -334,3 +334,166 @@ queue waits in addition for the evictions of the ops ahead of it, each bounded
 in the same way. The pipeline and message models check the bound as a count:
 while an entry waits for a way, at most ``2 x REQ_ENTRIES - 1`` other entries
 of the model take their turn.
+
+Snoop filter unit
+~~~~~~~~~~~~~~~~~
+
+``lpc_snoop_filter`` holds the ways of one home in a 1R1W RAM wrapper of
+``SF_SETS`` words, one word per set with its 16 ways. ``SF_SETS`` is
+``SF_ENTRIES / NUM_MEDIA / 16`` rounded down to a power of two. The set index
+is the low ``log2(SF_SETS)`` bits of the port-local line number, and the tag
+is the rest of it.
+
+================ ============================== ==================================================
+Way field        Width                          Meaning
+================ ============================== ==================================================
+``valid``        1                              the way tracks a line
+``tag``          ``LINE_W - log2(SF_SETS)``     line number above the set index
+``sharers``      ``NUM_HOSTS``                  hosts that may hold the line
+``excl``         1                              the single sharer may hold the line dirty
+``busy``         1                              a BI phase on the line is running
+``victim``       1                              the way is promised to an eviction
+================ ============================== ==================================================
+
+After reset the unit writes every set with zeros, one set per cycle, and
+keeps ``sf_pipe_ready`` low until it has finished. While it is low every read
+stalls. The set is read at P1 when ``pipe_sf_read_p1`` is high and
+``sf_pipe_stall_p1`` is low, the 16 tags are compared at P2 and registered,
+the decision is made at P3 from those registers, and the set is written at P4.
+A read stalls while an op that read the same set is in P2 or P3, or while P4
+writes that set. The unit keeps its own copy of which stages hold a set read,
+so an op that reads at P1 must leave P1 in the same cycle and pass P2 and P3
+in the two cycles that follow.
+
+============================ ====== ================= ============================================
+Port                         Dir    Type              Meaning
+============================ ====== ================= ============================================
+``clk``, ``rst_n``           in     logic             clock and reset
+``sf_pipe_ready``            out    logic             the reset walk has finished
+``pipe_sf_read_p1``          in     logic             the op in P1 is on a shared extent and needs
+                                                      its set
+``pipe_sf_line_p1``          in     ``LINE_W`` bits   its port-local line number
+``sf_pipe_stall_p1``         out    logic             hold the op in P1 this cycle, combinational
+                                                      from ``pipe_sf_read_p1`` and the line
+``pipe_sf_turn_p3``          in     logic             the op in P3 takes its turn, so the result
+                                                      is used and the set is written at P4
+``pipe_sf_op_p3``            in     ``sf_op_t``       the kind of turn and its arguments
+``sf_pipe_result_p3``        out    ``sf_result_t``   the decision, combinational from the P3
+                                                      registers and ``pipe_sf_op_p3``
+============================ ====== ================= ============================================
+
+``sf_op_t`` carries ``kind`` (``sf_kind_e``), the requesting or answering
+``host``, and for a BI response the ``owner_kind`` and ``owner_host`` of the
+slot's owner and ``last`` (no other target of the slot is pending). For an
+eviction it carries ``hand_line``, the line of the entry that waits for the
+way. ``evict_ok`` and ``bi_ok`` say that the BI engine has an eviction entry
+or a BI slot for this op. The table gives the decision, where h is the host of
+the op, S the sharers of the way that holds the line and "tracked" means such
+a way exists.
+
+=========================== ==================================== ============================================
+Kind                        Condition                            Result and way update
+=========================== ==================================== ============================================
+``SF_RD_NC``, ``SF_RD_S``   tracked, ``excl``, h not in S        BI to S
+``SF_RD_S``                 tracked otherwise                    S gets h, ``excl`` cleared
+``SF_RD_E``, ``SF_WR``      tracked, S has hosts other than h    BI to S without h
+``SF_RD_E``                 tracked otherwise                    S = {h}, ``excl`` set
+``SF_WR`` (WR and WRP)      tracked otherwise                    S keeps only h, ``excl`` cleared, way
+                                                                 invalid if S is empty and ``victim`` clear
+``SF_RD_S``, ``SF_RD_E``    not tracked, an invalid way          the way gets the line, S = {h}, ``excl``
+                                                                 set for RD E
+``SF_RD_S``, ``SF_RD_E``    not tracked, no invalid way,         ``evict``, ``park`` and ``victim_line``;
+                            ``evict_ok``                         the victim way (lowest way without
+                                                                 ``victim`` and not busy, else lowest
+                                                                 without ``victim``) gets ``victim``
+``SF_RD_S``, ``SF_RD_E``    not tracked, no invalid way,         ``park``
+                            no ``evict_ok``
+``SF_WB``                   tracked, ``excl``, S = {h}           ``owner``; S emptied, way invalid unless
+                                                                 ``victim``
+``SF_WB``                   otherwise                            stale writeback, no change
+``SF_ZERO``                 tracked, S not empty                 BI to S
+``SF_ZERO``                 tracked, S empty                     way invalid unless ``victim``
+``SF_EVICT``                S not empty                          BI to S
+``SF_EVICT``                S empty                              ``handover``; the way becomes
+                                                                 {``hand_line``, S empty}
+``SF_BIRSP``                always                               h leaves S, ``excl`` cleared if S is
+                                                                 empty; with ``last``, ``busy`` cleared and
+                                                                 the owner's row above applied as if it had
+                                                                 no BI to send
+=========================== ==================================== ============================================
+
+A result with BIs sets ``bi``, ``targets`` and the way's ``busy`` bit. When a
+request op (any kind but ``SF_EVICT``) needs BIs and ``bi_ok`` is low, the
+result has ``slot_wait`` instead and the way is not changed. ``SF_RD_NC``,
+``SF_WR``, ``SF_WB`` and ``SF_ZERO`` on a line that is not tracked change
+nothing. ``tracked`` is reported for every kind.
+
+BI engine unit
+~~~~~~~~~~~~~~
+
+``lpc_bi_engine`` has ``BiSlots`` = 12 slots per home. Slots 0 to 7 serve
+request ops in their BI phase, and slots 8 to 11 belong to the four eviction
+entries of the reserve, one each. A slot holds the line, the pending and the
+not yet sent targets, the owner entry with its kind and host, the dirty and
+poison flags of the answers, and for an eviction the line and entry it hands
+the way to. The BI id of a BIREQ is {home, slot}. The engine also keeps two
+wait queues of tracker entries in arrival order, one for request slots and
+one for eviction entries. When the resource of a queue is free, the head is
+woken and that resource is held for it until it takes its next turn at P3.
+While a queue is not empty, a newcomer that needs its resource joins it.
+
+=================================== ====== ================= =============================================
+Port                                Dir    Type              Meaning
+=================================== ====== ================= =============================================
+``clk``, ``rst_n``                  in     logic             clock and reset
+``pipe_bi_entry_p3``                in     ``ENTRY_W`` bits  tracker entry of the op in P3
+``pipe_bi_turn_p3``                 in     logic             the op in P3 takes its turn
+``bi_pipe_slot_ok_p3``              out    logic             a request slot may be taken by this op
+``bi_pipe_evict_ok_p3``             out    logic             an eviction entry may be taken by this op
+``bi_pipe_free_slot_p3``            out    slot index        the request slot to launch in
+``bi_pipe_evict_slot_p3``           out    slot index        the eviction slot to reserve
+``pipe_bi_evict_valid_p3``          in     logic             reserve ``bi_pipe_evict_slot_p3``
+``pipe_bi_evict_line_p3``           in     ``LINE_W`` bits   victim line
+``pipe_bi_evict_hand_line_p3``      in     ``LINE_W`` bits   line of the parked entry
+``pipe_bi_evict_hand_entry_p3``     in     ``ENTRY_W`` bits  the parked entry
+``pipe_bi_launch_valid_p3``         in     logic             start a BI phase
+``pipe_bi_launch_p3``               in     ``bi_launch_t``   slot, line, targets, owner entry, kind, host
+``pipe_bi_wait_valid_p3``           in     logic             queue the op in P3
+``pipe_bi_wait_way_p3``             in     logic             1 for the eviction queue, 0 for slots
+``home_xbar_bireq_valid``           out    logic             BIREQ this cycle, only to a host whose ready
+                                                             flag is high
+``home_xbar_bireq``                 out    ``bireq_msg_t``   the BIREQ
+``xbar_home_bireq_ready[h]``        in     logic             room for one BIREQ to host h
+``arb_bi_rsp_id_p0``                in     ``bi_id_t``       id of the BIRSP entering P0
+``bi_arb_rsp_line_p0``              out    ``LINE_W`` bits   its slot's line, for the set read
+``pipe_bi_rsp_valid_p3``            in     logic             a BIRSP is in P3
+``pipe_bi_rsp_id_p3``               in     ``bi_id_t``       its id
+``pipe_bi_rsp_host_p3``             in     host index        the host that answered
+``pipe_bi_rsp_dirty_p3``            in     logic             it carries data
+``pipe_bi_rsp_poison_p3``           in     logic             the data is poisoned
+``bi_pipe_rsp_expected_p3``         out    logic             the slot is running and waits on this host
+``bi_pipe_rsp_last_p3``             out    logic             no other target of the slot is pending
+``bi_pipe_rsp_owner_kind_p3``       out    ``sf_kind_e``     owner's kind
+``bi_pipe_rsp_owner_host_p3``       out    host index        owner's host
+``bi_pipe_rsp_owner_p3``            out    ``ENTRY_W`` bits  owner's entry
+``bi_pipe_rsp_hand_line_p3``        out    ``LINE_W`` bits   line the eviction hands its way to
+``bi_trk_done_valid``               out    logic             a BI phase ended, one cycle after the P3 of
+                                                             its last BIRSP
+``bi_trk_done_entry``               out    ``ENTRY_W`` bits  its owner
+``bi_trk_done_dirty``               out    logic             an answer carried data
+``bi_trk_done_poison``              out    logic             that data was poisoned
+``bi_trk_done_evict``               out    logic             the owner is an eviction entry
+``bi_trk_done_hand_entry``          out    ``ENTRY_W`` bits  the parked entry to wake
+``trk_bi_evict_free_valid``         in     logic             an eviction entry was freed
+``trk_bi_evict_free_slot``          in     slot index        its slot
+``bi_trk_wake_valid``               out    logic             a queued entry may replay, one per cycle
+``bi_trk_wake_entry``               out    ``ENTRY_W`` bits  the entry
+=================================== ====== ================= =============================================
+
+A BIRSP that is not expected is dropped: it changes no slot and no way, and
+the pipeline logs an ``ERR_BI_UNEXPECTED`` record for it. A request slot is
+free again after its last BIRSP. An eviction slot stays taken until
+``trk_bi_evict_free_valid`` names it, because the eviction entry may still be
+writing dirty data. The dirty data itself does not pass through the engine.
+The pipeline writes it into the write-buffer slot of the owner entry at P2 of
+the BIRSP.

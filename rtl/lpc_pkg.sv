@@ -402,4 +402,56 @@ package lpc_pkg;
     return (entries < MinHomeEntries) ? MinHomeEntries : entries;
   endfunction
 
+  // Snoop filter and BI engine
+  localparam int unsigned SfWays = 16;
+  localparam int unsigned SfWayW = $clog2(SfWays);
+  localparam int unsigned BiReqSlots = 8;
+  localparam int unsigned EvictEntries = 4;
+  localparam int unsigned BiSlots = BiReqSlots + EvictEntries;
+
+  // Snoop-filter turn of the op in P3
+  typedef enum logic [2:0] {
+    SF_RD_NC = 3'd0,
+    SF_RD_S  = 3'd1,
+    SF_RD_E  = 3'd2,
+    SF_WR    = 3'd3,
+    SF_WB    = 3'd4,
+    SF_ZERO  = 3'd5,
+    SF_EVICT = 3'd6,
+    SF_BIRSP = 3'd7
+  } sf_kind_e;
+
+  typedef struct packed {
+    sf_kind_e              kind;
+    logic [HostW-1:0]      host;
+    sf_kind_e              owner_kind;
+    logic [HostW-1:0]      owner_host;
+    logic                  last;
+    logic                  evict_ok;
+    logic                  bi_ok;
+    logic [LocalLineW-1:0] hand_line;
+  } sf_op_t;
+
+  typedef struct packed {
+    logic                  tracked;
+    logic                  bi;
+    logic [MaxHosts-1:0]   targets;
+    logic                  owner;
+    logic                  park;
+    logic                  slot_wait;
+    logic                  evict;
+    logic [LocalLineW-1:0] victim_line;
+    logic                  handover;
+  } sf_result_t;
+
+  // BI slot launch, pipeline P3 to BI engine
+  typedef struct packed {
+    logic [$clog2(BiSlots)-1:0] slot;
+    logic [LocalLineW-1:0]      line;
+    logic [MaxHosts-1:0]        targets;
+    logic [TrackerIndexW-1:0]   owner;
+    sf_kind_e                   owner_kind;
+    logic [HostW-1:0]           owner_host;
+  } bi_launch_t;
+
 endpackage

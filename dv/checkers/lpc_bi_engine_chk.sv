@@ -1,0 +1,82 @@
+// BI engine checker
+
+module lpc_bi_engine_chk
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned NUM_HOSTS = 4,
+  localparam int unsigned SlotW     = $clog2(BiSlots)
+) (
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic [  BiSlots-1:0]                 valid_q,
+  input logic [  BiSlots-1:0]                 active_q,
+  input logic [  BiSlots-1:0][NUM_HOSTS-1:0]  pending_q,
+  input logic [  BiSlots-1:0][NUM_HOSTS-1:0]  unsent_q,
+  input logic                                 pipe_bi_launch_valid_p3,
+  input bi_launch_t                           pipe_bi_launch_p3,
+  input logic                                 pipe_bi_evict_valid_p3,
+  input logic                                 bi_pipe_evict_ok_p3,
+  input logic                                 home_xbar_bireq_valid,
+  input bireq_msg_t                           home_xbar_bireq,
+  input logic [NUM_HOSTS-1:0]                 xbar_home_bireq_ready,
+  input logic [          1:0]                 queue_push,
+  input logic [          1:0]                 queue_full,
+  input logic                                 trk_bi_evict_free_valid,
+  input logic [    SlotW-1:0]                 trk_bi_evict_free_slot
+);
+
+  // Every outstanding BI has a slot, and a BIREQ goes only to a host with room
+  a_unsent_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (unsent_q & ~pending_q) == '0)
+  else $error("%m: BIREQ waiting to be sent with no target pending");
+
+  a_bireq_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home_xbar_bireq_valid |-> xbar_home_bireq_ready[home_xbar_bireq.host])
+  else $error("%m: BIREQ to host %0d without room", home_xbar_bireq.host);
+
+  // A launch takes a free request slot, or the reserved slot of its eviction
+  a_launch_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_bi_launch_valid_p3 |->
+      (pipe_bi_launch_p3.slot < SlotW'(BiReqSlots)) ? !valid_q[pipe_bi_launch_p3.slot] :
+                                                      valid_q[pipe_bi_launch_p3.slot] &&
+                                                      !active_q[pipe_bi_launch_p3.slot])
+  else $error("%m: launch into slot %0d that is taken", pipe_bi_launch_p3.slot);
+
+  a_launch_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_bi_launch_valid_p3 |-> pipe_bi_launch_p3.targets != '0)
+  else $error("%m: launch with no target");
+
+  a_evict_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_bi_evict_valid_p3 |-> bi_pipe_evict_ok_p3)
+  else $error("%m: eviction reserved without a free eviction entry");
+
+  // A running slot waits on at least one host
+  a_active_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (active_q & ~valid_q) == '0)
+  else $error("%m: running slot that is not taken");
+
+  for (genvar s = 0; s < BiSlots; s++) begin : g_slot
+    a_active_has_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      active_q[s] |-> pending_q[s] != '0)
+    else $error("%m: slot %0d running with nothing pending", s);
+  end
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & queue_full) == '0)
+  else $error("%m: wait queue overflow");
+
+  a_evict_free_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_bi_evict_free_valid |-> valid_q[trk_bi_evict_free_slot] &&
+                                !active_q[trk_bi_evict_free_slot] &&
+                                trk_bi_evict_free_slot >= SlotW'(BiReqSlots))
+  else $error("%m: eviction slot %0d freed while not held", trk_bi_evict_free_slot);
+
+endmodule

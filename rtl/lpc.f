@@ -30,6 +30,8 @@ rtl/host/lpc_host_side.sv
 rtl/home/lpc_linked_fifos.sv
 rtl/home/lpc_media_queues.sv
 rtl/home/lpc_firewall.sv
+rtl/home/lpc_snoop_filter.sv
+rtl/home/lpc_bi_engine.sv
 rtl/home/lpc_tracker.sv
 rtl/home/lpc_home_arb.sv
 rtl/home/lpc_home_pipe.sv

@@ -2,6 +2,7 @@
 
 bind lpc_tracker lpc_tracker_chk #(
   .HOME_ENTRIES(HomeEntries),
+  .REQ_ENTRIES (ReqEntries),
   .LINE_W      (LINE_W)
 ) u_lpc_tracker_chk (
   .clk                     (clk),
@@ -32,7 +33,18 @@ bind lpc_tracker lpc_tracker_chk #(
   .fwd_dst_q               (fwd_dst_q),
   .ndr_grant               (ndr_grant),
   .drs_grant               (drs_grant),
-  .san_grant               (san_grant)
+  .san_grant               (san_grant),
+  .shared_q                (shared_q),
+  .evict_q                 (evict_q),
+  .sf_done_q               (sf_done_q),
+  .dirty_wr_q              (dirty_wr_q),
+  .pipe_trk_evict_p2       (pipe_trk_evict_p2),
+  .pipe_trk_shared_p2      (pipe_trk_shared_p2),
+  .pipe_trk_sf_valid_p4    (pipe_trk_sf_valid_p4),
+  .pipe_trk_sf_entry_p4    (pipe_trk_sf_entry_p4),
+  .pipe_trk_sf_go_p4       (pipe_trk_sf_go_p4),
+  .pipe_trk_evict_alloc_p4 (pipe_trk_evict_alloc_p4),
+  .pipe_trk_evict_entry_p4 (pipe_trk_evict_entry_p4)
 );
 
 bind lpc_firewall lpc_firewall_chk #(

@@ -4,13 +4,14 @@ module lpc_tracker_chk
   import lpc_pkg::*;
 #(
   parameter  int unsigned HOME_ENTRIES = 64,
+  parameter  int unsigned REQ_ENTRIES  = 64,
   parameter  int unsigned LINE_W       = 32,
   localparam int unsigned EntryW       = $clog2(HOME_ENTRIES),
   localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1)
 ) (
   input logic                     clk,
   input logic                     rst_n,
-  input logic [              2:0] state_q                 [HOME_ENTRIES],
+  input logic [              3:0] state_q                 [HOME_ENTRIES],
   input logic [ HOME_ENTRIES-1:0] tail_q,
   input logic [ HOME_ENTRIES-1:0] has_next_q,
   input logic [       EntryW-1:0] next_q                  [HOME_ENTRIES],
@@ -36,10 +37,21 @@ module lpc_tracker_chk
   input logic [       EntryW-1:0] fwd_dst_q,
   input logic [ HOME_ENTRIES-1:0] ndr_grant,
   input logic [ HOME_ENTRIES-1:0] drs_grant,
-  input logic [ HOME_ENTRIES-1:0] san_grant
+  input logic [ HOME_ENTRIES-1:0] san_grant,
+  input logic [ HOME_ENTRIES-1:0] shared_q,
+  input logic [ HOME_ENTRIES-1:0] evict_q,
+  input logic [ HOME_ENTRIES-1:0] sf_done_q,
+  input logic [ HOME_ENTRIES-1:0] dirty_wr_q,
+  input logic                     pipe_trk_evict_p2,
+  input logic                     pipe_trk_shared_p2,
+  input logic                     pipe_trk_sf_valid_p4,
+  input logic [       EntryW-1:0] pipe_trk_sf_entry_p4,
+  input logic                     pipe_trk_sf_go_p4,
+  input logic                     pipe_trk_evict_alloc_p4,
+  input logic [       EntryW-1:0] pipe_trk_evict_entry_p4
 );
 
-  localparam logic [2:0] StateIssued = 3'd4;
+  localparam logic [3:0] StateIssued = 4'd4;
 
   logic [      CountW-1:0] busy_count_q;
   logic [      CountW-1:0] free_pop;
@@ -48,16 +60,22 @@ module lpc_tracker_chk
   logic [             1:0] media_ops_q  [HOME_ENTRIES];
   logic [HOME_ENTRIES-1:0] responded;
   logic [HOME_ENTRIES-1:0] issued;
+  logic [HOME_ENTRIES-1:0] had_dirty_q;
+  logic [      CountW-1:0] free_req_pop;
   logic                    chain_ok;
   logic                    tails_ok;
 
   // Count busy entries from allocations and frees
   always_comb begin
-    free_pop  = '0;
-    freed_pop = '0;
+    free_pop     = '0;
+    free_req_pop = '0;
+    freed_pop    = '0;
     for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
       free_pop += CountW'(free_vec[e]);
       freed_pop += CountW'(trk_fw_freed[e]);
+      if (e < REQ_ENTRIES) begin
+        free_req_pop += CountW'(free_vec[e]);
+      end
     end
   end
 
@@ -65,7 +83,8 @@ module lpc_tracker_chk
     if (!rst_n) begin
       busy_count_q <= '0;
     end else begin
-      busy_count_q <= busy_count_q + CountW'(pipe_trk_alloc_valid_p2) - freed_pop;
+      busy_count_q <= busy_count_q + CountW'(pipe_trk_alloc_valid_p2 && !pipe_trk_evict_p2) +
+                      CountW'(pipe_trk_evict_alloc_p4) - freed_pop;
     end
   end
 
@@ -75,12 +94,12 @@ module lpc_tracker_chk
   else $error("%m: %0d busy and %0d free entries", busy_count_q, free_pop);
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_arb_free_count == $past(free_pop, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) trk_arb_free_count == $past(free_req_pop, 2))
   else $error("%m: free count %0d lags wrongly", trk_arb_free_count);
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pipe_trk_alloc_valid_p2 |-> free_vec[pipe_trk_alloc_entry_p2])
+    pipe_trk_alloc_valid_p2 && !pipe_trk_evict_p2 |-> free_vec[pipe_trk_alloc_entry_p2])
   else $error("%m: entry %0d allocated while busy", pipe_trk_alloc_entry_p2);
 
   // Completions name issued entries
@@ -118,11 +137,17 @@ module lpc_tracker_chk
     if (disp_trk_rd_done_valid && !background_q[disp_trk_rd_done_entry[EntryW-1:0]]) begin
       responded[disp_trk_rd_done_entry[EntryW-1:0]] = 1'b1;
     end
-    if (pipe_trk_alloc_valid_p2 && trk_pipe_start_p2) begin
+    // A shared op issues after its snoop-filter turn, at P3 or on a replay
+    if (pipe_trk_alloc_valid_p2 && trk_pipe_start_p2 && !pipe_trk_evict_p2 &&
+        !pipe_trk_shared_p2) begin
       issued[pipe_trk_alloc_entry_p2] = 1'b1;
     end
-    if (pipe_trk_replay_valid_p2) begin
+    if (pipe_trk_replay_valid_p2 && (sf_done_q[pipe_trk_replay_entry_p2] ||
+                                     !shared_q[pipe_trk_replay_entry_p2])) begin
       issued[pipe_trk_replay_entry_p2] = 1'b1;
+    end
+    if (pipe_trk_sf_valid_p4 && pipe_trk_sf_go_p4) begin
+      issued[pipe_trk_sf_entry_p4] = 1'b1;
     end
   end
 
@@ -131,10 +156,17 @@ module lpc_tracker_chk
       if (!rst_n) begin
         responses_q[e] <= '0;
         media_ops_q[e] <= '0;
-      end else if (pipe_trk_alloc_valid_p2 && pipe_trk_alloc_entry_p2 == EntryW'(e)) begin
+        had_dirty_q[e] <= 1'b0;
+      end else if ((pipe_trk_alloc_valid_p2 && !pipe_trk_evict_p2 &&
+                    pipe_trk_alloc_entry_p2 == EntryW'(e)) ||
+                   (pipe_trk_evict_alloc_p4 && pipe_trk_evict_entry_p4 == EntryW'(e))) begin
         responses_q[e] <= '0;
-        media_ops_q[e] <= '0;
+        media_ops_q[e] <= 2'(issued[e]);
+        had_dirty_q[e] <= 1'b0;
       end else begin
+        if (dirty_wr_q[e]) begin
+          had_dirty_q[e] <= 1'b1;
+        end
         if (responded[e] && responses_q[e] != 2'd3) begin
           responses_q[e] <= responses_q[e] + 1'b1;
         end
@@ -150,11 +182,13 @@ module lpc_tracker_chk
 
     a_response_at_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-      trk_fw_freed[e] |-> responses_q[e] + 2'(responded[e]) == 2'd1)
+      trk_fw_freed[e] && !evict_q[e] |-> responses_q[e] + 2'(responded[e]) == 2'd1)
     else $error("%m: entry %0d freed with %0d responses", e, responses_q[e]);
 
+    // A read that got dirty BI data writes it first and then reads the line
     a_one_media_op :
-    assert property (@(posedge clk) disable iff (!rst_n) media_ops_q[e] <= 2'd1)
+    assert property (@(posedge clk) disable iff (!rst_n)
+      media_ops_q[e] <= 2'd1 + 2'(had_dirty_q[e] && !evict_q[e]))
     else $error("%m: entry %0d issued to media %0d times", e, media_ops_q[e]);
 
     a_denied_no_media :

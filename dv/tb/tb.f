@@ -21,11 +21,15 @@ dv/checkers/lpc_rsp_xbar_chk.sv
 dv/checkers/lpc_sanitize_chk.sv
 dv/checkers/lpc_tag_table_chk.sv
 dv/checkers/lpc_tracker_chk.sv
+dv/checkers/lpc_snoop_filter_chk.sv
+dv/checkers/lpc_bi_engine_chk.sv
+dv/checkers/lpc_home_pipe_chk.sv
 dv/checkers/lpc_common_bind.sv
 dv/checkers/lpc_config_bind.sv
 dv/checkers/lpc_home_bind.sv
 dv/checkers/lpc_host_bind.sv
 dv/checkers/lpc_media_bind.sv
+dv/checkers/lpc_sf_bind.sv
 dv/model/lpc_ref_pkg.sv
 dv/tb/lpc_tb_pkg.sv
 dv/tb/lpc_tb_env.sv

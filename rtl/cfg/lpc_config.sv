@@ -192,7 +192,8 @@ module lpc_config
     .NUM_HOSTS    (NUM_HOSTS),
     .NUM_MEDIA    (NUM_MEDIA),
     .MEDIA_EXTENTS(MEDIA_EXTENTS),
-    .FEATURE_DC   (FEATURE_DC)
+    .FEATURE_DC   (FEATURE_DC),
+    .FEATURE_SF   (FEATURE_SF)
   ) u_mailbox (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -6,7 +6,8 @@ module lpc_mailbox
   parameter int unsigned NUM_HOSTS     = 4,
   parameter int unsigned NUM_MEDIA     = 8,
   parameter int unsigned MEDIA_EXTENTS = 256,
-  parameter bit          FEATURE_DC    = 1'b1
+  parameter bit          FEATURE_DC    = 1'b1,
+  parameter bit          FEATURE_SF    = 1'b1
 ) (
   input logic clk,
   input logic rst_n,
@@ -76,6 +77,10 @@ module lpc_mailbox
     if (!is_extent && command_q != MB_NOP) begin
       check_rc = MB_RC_BAD_COMMAND;
     end else if (is_extent && !FEATURE_DC) begin
+      check_rc = MB_RC_UNSUPPORTED;
+    end else if (command_q == MB_ADD_EXTENT && !FEATURE_SF && shared_q &&
+                 (hosts_q & (hosts_q - 1'b1)) != '0) begin
+      // Without the snoop filter no extent may be shared by two hosts
       check_rc = MB_RC_UNSUPPORTED;
     end else if (is_range && count_q == '0) begin
       check_rc = MB_RC_BAD_ARGUMENT;

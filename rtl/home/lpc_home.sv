@@ -7,6 +7,7 @@ module lpc_home
   parameter  int unsigned NUM_HOSTS       = 4,
   parameter  int unsigned NUM_MEDIA       = 8,
   parameter  int unsigned TRACKER_ENTRIES = 512,
+  parameter  int unsigned SF_ENTRIES      = 65536,
   parameter  int unsigned MEDIA_EXTENTS   = 256,
   parameter  int unsigned EXTENT_SHIFT    = 28,
   parameter  int unsigned MEDIA_ID_WIDTH  = 4,
@@ -101,8 +102,12 @@ module lpc_home
   input  logic [               1:0] media_ruser
 );
 
-  localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
+  localparam int unsigned ReqEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
+  localparam int unsigned HomeEntries = ReqEntries + (FEATURE_SF ? EvictEntries : 0);
   localparam int unsigned EntryW = $clog2(HomeEntries);
+  localparam int unsigned BiSlotIndexW = $clog2(BiSlots);
+  localparam int unsigned SfSetsRaw = SF_ENTRIES / NUM_MEDIA / SfWays;
+  localparam int unsigned SfSets = 1 << ($clog2(SfSetsRaw + 1) - 1);
   localparam int unsigned CountW = $clog2(HomeEntries + 1);
   localparam int unsigned LineW = AXI_ADDR_W - LineOffsetW;
   localparam int unsigned SlotW = $clog2(READ_BUF_SLOTS);
@@ -124,7 +129,10 @@ module lpc_home
   logic     [        DataW-1:0] arb_pipe_data_p0;
   logic     [        MaskW-1:0] arb_pipe_mask_p0;
   logic                         pipe_arb_busy;
+  logic                         pipe_arb_hold;
   logic     [              2:0] pipe_arb_claims;
+  bi_id_t                       arb_bi_rsp_id_p0;
+  logic     [        LineW-1:0] bi_arb_rsp_line_p0;
   logic                         arb_fw_cfg_valid;
   cfg_op_t                      arb_fw_cfg;
   logic                         fw_arb_cfg_ready;
@@ -148,6 +156,72 @@ module lpc_home
   logic                         trk_pipe_start_p2;
   logic                         pipe_trk_replay_valid_p2;
   logic     [       EntryW-1:0] pipe_trk_replay_entry_p2;
+  logic                         pipe_trk_shared_p2;
+  logic                         pipe_trk_evict_p2;
+  logic                         trk_pipe_replay_sf_done_p2;
+  logic                         trk_pipe_replay_write_p2;
+  logic                         trk_pipe_replay_poison_p2;
+  logic                         trk_pipe_replay_evict_p2;
+  logic                         trk_pipe_replay_fresh_p2;
+  logic                         pipe_trk_sf_valid_p4;
+  logic     [       EntryW-1:0] pipe_trk_sf_entry_p4;
+  logic                         pipe_trk_sf_go_p4;
+  logic                         pipe_trk_sf_bi_p4;
+  logic                         pipe_trk_sf_park_p4;
+  logic                         pipe_trk_sf_stale_p4;
+  logic                         pipe_trk_sf_handover_p4;
+  logic     [       EntryW-1:0] pipe_trk_hand_entry_p4;
+  logic                         pipe_trk_evict_alloc_p4;
+  logic     [       EntryW-1:0] pipe_trk_evict_entry_p4;
+  logic     [        LineW-1:0] pipe_trk_evict_line_p4;
+
+  // Snoop filter and BI engine
+  logic                         pipe_sf_read_p1;
+  logic     [        LineW-1:0] pipe_sf_line_p1;
+  logic                         sf_pipe_stall_p1;
+  logic                         pipe_sf_turn_p3;
+  sf_op_t                       pipe_sf_op_p3;
+  sf_result_t                   sf_pipe_result_p3;
+  logic     [       EntryW-1:0] pipe_bi_entry_p3;
+  logic                         pipe_bi_turn_p3;
+  logic                         bi_pipe_slot_ok_p3;
+  logic                         bi_pipe_evict_ok_p3;
+  logic     [ BiSlotIndexW-1:0] bi_pipe_free_slot_p3;
+  logic     [ BiSlotIndexW-1:0] bi_pipe_evict_slot_p3;
+  logic     [ BiSlotIndexW-1:0] pipe_bi_slot_p3;
+  logic     [        LineW-1:0] bi_pipe_hand_line_p3;
+  logic     [       EntryW-1:0] bi_pipe_hand_entry_p3;
+  logic                         pipe_bi_evict_valid_p3;
+  logic     [        LineW-1:0] pipe_bi_evict_line_p3;
+  logic     [        LineW-1:0] pipe_bi_evict_hand_line_p3;
+  logic     [       EntryW-1:0] pipe_bi_evict_hand_entry_p3;
+  logic                         pipe_bi_launch_valid_p3;
+  bi_launch_t                   pipe_bi_launch_p3;
+  logic                         pipe_bi_wait_valid_p3;
+  logic                         pipe_bi_wait_way_p3;
+  bi_id_t                       pipe_bi_rsp_id_p2;
+  logic     [        HostW-1:0] pipe_bi_rsp_host_p2;
+  logic                         bi_pipe_rsp_data_p2;
+  logic     [       EntryW-1:0] bi_pipe_rsp_owner_p2;
+  logic                         pipe_bi_rsp_valid_p3;
+  bi_id_t                       pipe_bi_rsp_id_p3;
+  logic     [        HostW-1:0] pipe_bi_rsp_host_p3;
+  logic                         pipe_bi_rsp_dirty_p3;
+  logic                         pipe_bi_rsp_poison_p3;
+  logic                         bi_pipe_rsp_expected_p3;
+  logic                         bi_pipe_rsp_last_p3;
+  sf_kind_e                     bi_pipe_rsp_owner_kind_p3;
+  logic     [        HostW-1:0] bi_pipe_rsp_owner_host_p3;
+  logic                         bi_trk_done_valid;
+  logic     [       EntryW-1:0] bi_trk_done_entry;
+  logic                         bi_trk_done_dirty;
+  logic                         bi_trk_done_poison;
+  logic                         bi_trk_done_evict;
+  logic     [       EntryW-1:0] bi_trk_done_hand_entry;
+  logic                         bi_trk_wake_valid;
+  logic     [       EntryW-1:0] bi_trk_wake_entry;
+  logic                         trk_bi_evict_free_valid;
+  logic     [ BiSlotIndexW-1:0] trk_bi_evict_free_slot;
   logic                         trk_arb_replay_valid;
   home_op_t                     trk_arb_replay;
   logic                         trk_arb_replay_background;
@@ -217,7 +291,9 @@ module lpc_home
   lpc_home_arb #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
-    .TRACKER_ENTRIES(TRACKER_ENTRIES)
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .LINE_W         (LineW),
+    .FEATURE_SF     (FEATURE_SF)
   ) u_arb (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -227,6 +303,8 @@ module lpc_home
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),
+    .arb_bi_rsp_id_p0         (arb_bi_rsp_id_p0),
+    .bi_arb_rsp_line_p0       (bi_arb_rsp_line_p0),
     .cap_home_cfg_valid       (cap_home_cfg_valid),
     .cap_home_cfg             (cap_home_cfg),
     .home_cap_cfg_ready       (home_cap_cfg_ready),
@@ -241,6 +319,7 @@ module lpc_home
     .trk_arb_replay_background(trk_arb_replay_background),
     .arb_trk_replay_pop       (arb_trk_replay_pop),
     .pipe_arb_busy            (pipe_arb_busy),
+    .pipe_arb_hold            (pipe_arb_hold),
     .pipe_arb_claims          (pipe_arb_claims),
     .trk_arb_free_count       (trk_arb_free_count),
     .arb_pipe_valid_p0        (arb_pipe_valid_p0),
@@ -258,7 +337,8 @@ module lpc_home
     .NUM_MEDIA      (NUM_MEDIA),
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
     .LINE_W         (LineW),
-    .FEATURE_DC     (FEATURE_DC)
+    .FEATURE_DC     (FEATURE_DC),
+    .FEATURE_SF     (FEATURE_SF)
   ) u_pipe (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -269,9 +349,11 @@ module lpc_home
     .arb_pipe_data_p0        (arb_pipe_data_p0),
     .arb_pipe_mask_p0        (arb_pipe_mask_p0),
     .pipe_arb_busy           (pipe_arb_busy),
+    .pipe_arb_hold           (pipe_arb_hold),
     .pipe_arb_claims         (pipe_arb_claims),
     .pipe_fw_line_p0         (pipe_fw_line_p0),
     .fw_pipe_mask_p1         (fw_pipe_mask_p1),
+    .fw_pipe_shared_p1       (fw_pipe_shared_p1),
     .pipe_trk_line_p0        (pipe_trk_line_p0),
     .trk_pipe_hit_p1         (trk_pipe_hit_p1),
     .trk_pipe_hit_entry_p1   (trk_pipe_hit_entry_p1),
@@ -283,9 +365,63 @@ module lpc_home
     .pipe_trk_denied_p2      (pipe_trk_denied_p2),
     .pipe_trk_pred_valid_p2  (pipe_trk_pred_valid_p2),
     .pipe_trk_pred_entry_p2  (pipe_trk_pred_entry_p2),
+    .pipe_trk_shared_p2      (pipe_trk_shared_p2),
+    .pipe_trk_evict_p2       (pipe_trk_evict_p2),
     .trk_pipe_start_p2       (trk_pipe_start_p2),
     .pipe_trk_replay_valid_p2(pipe_trk_replay_valid_p2),
     .pipe_trk_replay_entry_p2(pipe_trk_replay_entry_p2),
+    .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
+    .trk_pipe_replay_write_p2(trk_pipe_replay_write_p2),
+    .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
+    .trk_pipe_replay_evict_p2(trk_pipe_replay_evict_p2),
+    .trk_pipe_replay_fresh_p2(trk_pipe_replay_fresh_p2),
+    .pipe_trk_sf_valid_p4    (pipe_trk_sf_valid_p4),
+    .pipe_trk_sf_entry_p4    (pipe_trk_sf_entry_p4),
+    .pipe_trk_sf_go_p4       (pipe_trk_sf_go_p4),
+    .pipe_trk_sf_bi_p4       (pipe_trk_sf_bi_p4),
+    .pipe_trk_sf_park_p4     (pipe_trk_sf_park_p4),
+    .pipe_trk_sf_stale_p4    (pipe_trk_sf_stale_p4),
+    .pipe_trk_sf_handover_p4 (pipe_trk_sf_handover_p4),
+    .pipe_trk_hand_entry_p4  (pipe_trk_hand_entry_p4),
+    .pipe_trk_evict_alloc_p4 (pipe_trk_evict_alloc_p4),
+    .pipe_trk_evict_entry_p4 (pipe_trk_evict_entry_p4),
+    .pipe_trk_evict_line_p4  (pipe_trk_evict_line_p4),
+    .pipe_sf_read_p1         (pipe_sf_read_p1),
+    .pipe_sf_line_p1         (pipe_sf_line_p1),
+    .sf_pipe_stall_p1        (sf_pipe_stall_p1),
+    .pipe_sf_turn_p3         (pipe_sf_turn_p3),
+    .pipe_sf_op_p3           (pipe_sf_op_p3),
+    .sf_pipe_result_p3       (sf_pipe_result_p3),
+    .pipe_bi_entry_p3        (pipe_bi_entry_p3),
+    .pipe_bi_turn_p3         (pipe_bi_turn_p3),
+    .bi_pipe_slot_ok_p3      (bi_pipe_slot_ok_p3),
+    .bi_pipe_evict_ok_p3     (bi_pipe_evict_ok_p3),
+    .bi_pipe_free_slot_p3    (bi_pipe_free_slot_p3),
+    .bi_pipe_evict_slot_p3   (bi_pipe_evict_slot_p3),
+    .pipe_bi_slot_p3         (pipe_bi_slot_p3),
+    .bi_pipe_hand_line_p3    (bi_pipe_hand_line_p3),
+    .bi_pipe_hand_entry_p3   (bi_pipe_hand_entry_p3),
+    .pipe_bi_evict_valid_p3  (pipe_bi_evict_valid_p3),
+    .pipe_bi_evict_line_p3   (pipe_bi_evict_line_p3),
+    .pipe_bi_evict_hand_line_p3(pipe_bi_evict_hand_line_p3),
+    .pipe_bi_evict_hand_entry_p3(pipe_bi_evict_hand_entry_p3),
+    .pipe_bi_launch_valid_p3 (pipe_bi_launch_valid_p3),
+    .pipe_bi_launch_p3       (pipe_bi_launch_p3),
+    .pipe_bi_wait_valid_p3   (pipe_bi_wait_valid_p3),
+    .pipe_bi_wait_way_p3     (pipe_bi_wait_way_p3),
+    .pipe_bi_rsp_id_p2       (pipe_bi_rsp_id_p2),
+    .pipe_bi_rsp_host_p2     (pipe_bi_rsp_host_p2),
+    .bi_pipe_rsp_data_p2     (bi_pipe_rsp_data_p2),
+    .bi_pipe_rsp_owner_p2    (bi_pipe_rsp_owner_p2),
+    .pipe_bi_rsp_valid_p3    (pipe_bi_rsp_valid_p3),
+    .pipe_bi_rsp_id_p3       (pipe_bi_rsp_id_p3),
+    .pipe_bi_rsp_host_p3     (pipe_bi_rsp_host_p3),
+    .pipe_bi_rsp_dirty_p3    (pipe_bi_rsp_dirty_p3),
+    .pipe_bi_rsp_poison_p3   (pipe_bi_rsp_poison_p3),
+    .bi_pipe_rsp_expected_p3 (bi_pipe_rsp_expected_p3),
+    .bi_pipe_rsp_last_p3     (bi_pipe_rsp_last_p3),
+    .bi_pipe_rsp_owner_kind_p3(bi_pipe_rsp_owner_kind_p3),
+    .bi_pipe_rsp_owner_host_p3(bi_pipe_rsp_owner_host_p3),
     .pipe_disp_valid         (pipe_disp_valid),
     .pipe_disp               (pipe_disp),
     .pipe_wbuf_valid         (pipe_wbuf_valid),
@@ -315,8 +451,8 @@ module lpc_home
     .arb_fw_cfg           (arb_fw_cfg),
     .cap_home_cfg         (cap_home_cfg),
     .fw_arb_cfg_ready     (fw_arb_cfg_ready),
-    .trk_fw_busy          (trk_fw_busy),
-    .trk_fw_freed         (trk_fw_freed),
+    .trk_fw_busy          (trk_fw_busy[ReqEntries-1:0]),
+    .trk_fw_freed         (trk_fw_freed[ReqEntries-1:0]),
     .home_cap_drain_valid (home_cap_drain_valid),
     .home_cap_drain_extent(home_cap_drain_extent)
   );
@@ -326,7 +462,8 @@ module lpc_home
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
-    .LINE_W         (LineW)
+    .LINE_W         (LineW),
+    .FEATURE_SF     (FEATURE_SF)
   ) u_tracker (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -342,9 +479,37 @@ module lpc_home
     .pipe_trk_denied_p2       (pipe_trk_denied_p2),
     .pipe_trk_pred_valid_p2   (pipe_trk_pred_valid_p2),
     .pipe_trk_pred_entry_p2   (pipe_trk_pred_entry_p2),
+    .pipe_trk_shared_p2       (pipe_trk_shared_p2),
+    .pipe_trk_evict_p2        (pipe_trk_evict_p2),
     .trk_pipe_start_p2        (trk_pipe_start_p2),
     .pipe_trk_replay_valid_p2 (pipe_trk_replay_valid_p2),
     .pipe_trk_replay_entry_p2 (pipe_trk_replay_entry_p2),
+    .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
+    .trk_pipe_replay_write_p2 (trk_pipe_replay_write_p2),
+    .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
+    .trk_pipe_replay_evict_p2 (trk_pipe_replay_evict_p2),
+    .trk_pipe_replay_fresh_p2 (trk_pipe_replay_fresh_p2),
+    .pipe_trk_sf_valid_p4     (pipe_trk_sf_valid_p4),
+    .pipe_trk_sf_entry_p4     (pipe_trk_sf_entry_p4),
+    .pipe_trk_sf_go_p4        (pipe_trk_sf_go_p4),
+    .pipe_trk_sf_bi_p4        (pipe_trk_sf_bi_p4),
+    .pipe_trk_sf_park_p4      (pipe_trk_sf_park_p4),
+    .pipe_trk_sf_stale_p4     (pipe_trk_sf_stale_p4),
+    .pipe_trk_sf_handover_p4  (pipe_trk_sf_handover_p4),
+    .pipe_trk_hand_entry_p4   (pipe_trk_hand_entry_p4),
+    .pipe_trk_evict_alloc_p4  (pipe_trk_evict_alloc_p4),
+    .pipe_trk_evict_entry_p4  (pipe_trk_evict_entry_p4),
+    .pipe_trk_evict_line_p4   (pipe_trk_evict_line_p4),
+    .bi_trk_done_valid        (bi_trk_done_valid),
+    .bi_trk_done_entry        (bi_trk_done_entry),
+    .bi_trk_done_dirty        (bi_trk_done_dirty),
+    .bi_trk_done_poison       (bi_trk_done_poison),
+    .bi_trk_done_evict        (bi_trk_done_evict),
+    .bi_trk_done_hand_entry   (bi_trk_done_hand_entry),
+    .bi_trk_wake_valid        (bi_trk_wake_valid),
+    .bi_trk_wake_entry        (bi_trk_wake_entry),
+    .trk_bi_evict_free_valid  (trk_bi_evict_free_valid),
+    .trk_bi_evict_free_slot   (trk_bi_evict_free_slot),
     .trk_arb_replay_valid     (trk_arb_replay_valid),
     .trk_arb_replay           (trk_arb_replay),
     .trk_arb_replay_background(trk_arb_replay_background),
@@ -531,12 +696,128 @@ module lpc_home
     .xbar_home_drs_ready (xbar_home_drs_ready)
   );
 
-  // Keep the BIREQ channel idle until the back-invalidate engine lands
-  assign home_xbar_bireq_valid = 1'b0;
-  assign home_xbar_bireq       = '0;
+  // Snoop filter and BI engine
+  if (FEATURE_SF) begin : g_sf
+    logic              sf_pipe_ready;
+    logic [EntryW-1:0] bi_pipe_rsp_owner_p3;
 
-  // A shared extent is served as a private one until the snoop filter lands
-  logic unused_home;
-  assign unused_home = ^{xbar_home_bireq_ready, fw_pipe_shared_p1, FEATURE_SF};
+    // Eviction entries never join a release snapshot, and the pipeline
+    // waits for the reset walk through the stall of the first set read
+    logic unused_sf;
+    assign unused_sf = ^{sf_pipe_ready, bi_pipe_rsp_owner_p3,
+                         trk_fw_busy[HomeEntries-1:ReqEntries],
+                         trk_fw_freed[HomeEntries-1:ReqEntries]};
+
+    lpc_snoop_filter #(
+      .NUM_HOSTS(NUM_HOSTS),
+      .SF_SETS  (SfSets),
+      .LINE_W   (LineW)
+    ) u_snoop_filter (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sf_pipe_ready    (sf_pipe_ready),
+      .pipe_sf_read_p1  (pipe_sf_read_p1),
+      .pipe_sf_line_p1  (pipe_sf_line_p1),
+      .sf_pipe_stall_p1 (sf_pipe_stall_p1),
+      .pipe_sf_turn_p3  (pipe_sf_turn_p3),
+      .pipe_sf_op_p3    (pipe_sf_op_p3),
+      .sf_pipe_result_p3(sf_pipe_result_p3)
+    );
+
+    lpc_bi_engine #(
+      .HOME_INDEX(HOME_INDEX),
+      .NUM_HOSTS (NUM_HOSTS),
+      .LINE_W    (LineW),
+      .ENTRY_W   (EntryW)
+    ) u_bi_engine (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .pipe_bi_entry_p3           (pipe_bi_entry_p3),
+      .pipe_bi_turn_p3            (pipe_bi_turn_p3),
+      .bi_pipe_slot_ok_p3         (bi_pipe_slot_ok_p3),
+      .bi_pipe_evict_ok_p3        (bi_pipe_evict_ok_p3),
+      .bi_pipe_free_slot_p3       (bi_pipe_free_slot_p3),
+      .bi_pipe_evict_slot_p3      (bi_pipe_evict_slot_p3),
+      .pipe_bi_evict_valid_p3     (pipe_bi_evict_valid_p3),
+      .pipe_bi_evict_line_p3      (pipe_bi_evict_line_p3),
+      .pipe_bi_evict_hand_line_p3 (pipe_bi_evict_hand_line_p3),
+      .pipe_bi_evict_hand_entry_p3(pipe_bi_evict_hand_entry_p3),
+      .pipe_bi_launch_valid_p3    (pipe_bi_launch_valid_p3),
+      .pipe_bi_launch_p3          (pipe_bi_launch_p3),
+      .pipe_bi_wait_valid_p3      (pipe_bi_wait_valid_p3),
+      .pipe_bi_wait_way_p3        (pipe_bi_wait_way_p3),
+      .home_xbar_bireq_valid      (home_xbar_bireq_valid),
+      .home_xbar_bireq            (home_xbar_bireq),
+      .xbar_home_bireq_ready      (xbar_home_bireq_ready),
+      .arb_bi_rsp_id_p0           (arb_bi_rsp_id_p0),
+      .bi_arb_rsp_line_p0         (bi_arb_rsp_line_p0),
+      .pipe_bi_rsp_id_p2          (pipe_bi_rsp_id_p2),
+      .pipe_bi_rsp_host_p2        (pipe_bi_rsp_host_p2),
+      .bi_pipe_rsp_data_p2        (bi_pipe_rsp_data_p2),
+      .bi_pipe_rsp_owner_p2       (bi_pipe_rsp_owner_p2),
+      .pipe_bi_slot_p3            (pipe_bi_slot_p3),
+      .bi_pipe_hand_line_p3       (bi_pipe_hand_line_p3),
+      .bi_pipe_hand_entry_p3      (bi_pipe_hand_entry_p3),
+      .pipe_bi_rsp_valid_p3       (pipe_bi_rsp_valid_p3),
+      .pipe_bi_rsp_id_p3          (pipe_bi_rsp_id_p3),
+      .pipe_bi_rsp_host_p3        (pipe_bi_rsp_host_p3),
+      .pipe_bi_rsp_dirty_p3       (pipe_bi_rsp_dirty_p3),
+      .pipe_bi_rsp_poison_p3      (pipe_bi_rsp_poison_p3),
+      .bi_pipe_rsp_expected_p3    (bi_pipe_rsp_expected_p3),
+      .bi_pipe_rsp_last_p3        (bi_pipe_rsp_last_p3),
+      .bi_pipe_rsp_owner_kind_p3  (bi_pipe_rsp_owner_kind_p3),
+      .bi_pipe_rsp_owner_host_p3  (bi_pipe_rsp_owner_host_p3),
+      .bi_pipe_rsp_owner_p3       (bi_pipe_rsp_owner_p3),
+      .bi_trk_done_valid          (bi_trk_done_valid),
+      .bi_trk_done_entry          (bi_trk_done_entry),
+      .bi_trk_done_dirty          (bi_trk_done_dirty),
+      .bi_trk_done_poison         (bi_trk_done_poison),
+      .bi_trk_done_evict          (bi_trk_done_evict),
+      .bi_trk_done_hand_entry     (bi_trk_done_hand_entry),
+      .trk_bi_evict_free_valid    (trk_bi_evict_free_valid),
+      .trk_bi_evict_free_slot     (trk_bi_evict_free_slot),
+      .bi_trk_wake_valid          (bi_trk_wake_valid),
+      .bi_trk_wake_entry          (bi_trk_wake_entry)
+    );
+  end else begin : g_no_sf
+    // No snoop filter: no BIREQ, and every BIRSP is logged as unexpected
+    assign home_xbar_bireq_valid     = 1'b0;
+    assign home_xbar_bireq           = '0;
+    assign bi_arb_rsp_line_p0        = '0;
+    assign sf_pipe_stall_p1          = 1'b0;
+    assign sf_pipe_result_p3         = '0;
+    assign bi_pipe_slot_ok_p3        = 1'b0;
+    assign bi_pipe_evict_ok_p3       = 1'b0;
+    assign bi_pipe_free_slot_p3      = '0;
+    assign bi_pipe_evict_slot_p3     = '0;
+    assign bi_pipe_hand_line_p3      = '0;
+    assign bi_pipe_hand_entry_p3     = '0;
+    assign bi_pipe_rsp_data_p2       = 1'b0;
+    assign bi_pipe_rsp_owner_p2      = '0;
+    assign bi_pipe_rsp_expected_p3   = 1'b0;
+    assign bi_pipe_rsp_last_p3       = 1'b0;
+    assign bi_pipe_rsp_owner_kind_p3 = SF_RD_NC;
+    assign bi_pipe_rsp_owner_host_p3 = '0;
+    assign bi_trk_done_valid         = 1'b0;
+    assign bi_trk_done_entry         = '0;
+    assign bi_trk_done_dirty         = 1'b0;
+    assign bi_trk_done_poison        = 1'b0;
+    assign bi_trk_done_evict         = 1'b0;
+    assign bi_trk_done_hand_entry    = '0;
+    assign bi_trk_wake_valid         = 1'b0;
+    assign bi_trk_wake_entry         = '0;
+
+    logic unused_no_sf;
+    assign unused_no_sf = ^{xbar_home_bireq_ready, arb_bi_rsp_id_p0, pipe_sf_read_p1,
+                            pipe_sf_line_p1, pipe_sf_turn_p3, pipe_sf_op_p3, pipe_bi_entry_p3,
+                            pipe_bi_turn_p3, pipe_bi_slot_p3, pipe_bi_evict_valid_p3,
+                            pipe_bi_evict_line_p3, pipe_bi_evict_hand_line_p3,
+                            pipe_bi_evict_hand_entry_p3, pipe_bi_launch_valid_p3,
+                            pipe_bi_launch_p3, pipe_bi_wait_valid_p3, pipe_bi_wait_way_p3,
+                            pipe_bi_rsp_id_p2, pipe_bi_rsp_host_p2, pipe_bi_rsp_valid_p3,
+                            pipe_bi_rsp_id_p3, pipe_bi_rsp_host_p3, pipe_bi_rsp_dirty_p3,
+                            pipe_bi_rsp_poison_p3, trk_bi_evict_free_valid,
+                            trk_bi_evict_free_slot, SfSets};
+  end
 
 endmodule

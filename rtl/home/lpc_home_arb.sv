@@ -6,7 +6,10 @@ module lpc_home_arb
   parameter  int unsigned NUM_HOSTS       = 4,
   parameter  int unsigned NUM_MEDIA       = 8,
   parameter  int unsigned TRACKER_ENTRIES = 512,
-  localparam int unsigned HomeEntries     = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
+  parameter  int unsigned LINE_W          = 32,
+  parameter  bit          FEATURE_SF      = 1'b0,
+  localparam int unsigned ReqEntries      = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
+  localparam int unsigned HomeEntries     = ReqEntries + (FEATURE_SF ? EvictEntries : 0),
   localparam int unsigned CountW          = $clog2(HomeEntries + 1),
   localparam int unsigned HostIndexW      = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1
 ) (
@@ -22,6 +25,8 @@ module lpc_home_arb
   input  logic       [NUM_HOSTS-1:0] xbar_home_birsp_valid,
   input  birsp_msg_t [NUM_HOSTS-1:0] xbar_home_birsp,
   output logic       [NUM_HOSTS-1:0] home_xbar_birsp_pop,
+  output bi_id_t                     arb_bi_rsp_id_p0,
+  input  logic       [   LINE_W-1:0] bi_arb_rsp_line_p0,
 
   // Configuration ops
   input  logic    cap_home_cfg_valid,
@@ -44,6 +49,7 @@ module lpc_home_arb
 
   // Pipeline occupancy and tracker room
   input logic              pipe_arb_busy,
+  input logic              pipe_arb_hold,
   input logic [       2:0] pipe_arb_claims,
   input logic [CountW-1:0] trk_arb_free_count,
 
@@ -56,8 +62,8 @@ module lpc_home_arb
   output logic     [MaskW-1:0] arb_pipe_mask_p0
 );
 
-  // Entries kept back for snoop-filter evictions. The snoop filter is not
-  // built yet, so nothing needs them.
+  // Eviction entries sit above the request entries, so the free count that
+  // the tracker reports already leaves them out
   localparam int unsigned EvictReserve = 0;
   localparam int unsigned AgeLimit = 32;
   localparam int unsigned AgeW = $clog2(AgeLimit + 1);
@@ -133,7 +139,9 @@ module lpc_home_arb
     take_replay  = 1'b0;
     take_host    = 1'b0;
     take_bg      = 1'b0;
-    if (cfg_wait) begin
+    if (pipe_arb_hold) begin
+      // The op in P1 waits for its snoop-filter set
+    end else if (cfg_wait) begin
       take_cfg = !pipe_arb_busy;
     end else if (san_home_bg_valid && bg_aged && entry_ok) begin
       take_aged_bg = 1'b1;
@@ -185,8 +193,14 @@ module lpc_home_arb
       arb_pipe_op_p0.bg_kind = san_home_bg.kind;
       arb_pipe_background_p0 = 1'b1;
     end else if (take_birsp) begin
+      // The tag field carries the BI id with the dirty and poison bits above it
       arb_pipe_op_p0.source = SRC_OP_BIRSP;
       arb_pipe_op_p0.host   = xbar_home_birsp[birsp_index].host;
+      arb_pipe_op_p0.tag    = TagW'({xbar_home_birsp[birsp_index].poison,
+                                     xbar_home_birsp[birsp_index].dirty,
+                                     xbar_home_birsp[birsp_index].id});
+      arb_pipe_op_p0.line   = LocalLineW'(bi_arb_rsp_line_p0);
+      arb_pipe_data_p0      = xbar_home_birsp[birsp_index].data;
     end else if (take_replay) begin
       arb_pipe_op_p0         = trk_arb_replay;
       arb_pipe_background_p0 = trk_arb_replay_background;
@@ -201,6 +215,8 @@ module lpc_home_arb
       arb_pipe_mask_p0      = (host_req.opcode == OP_WRP) ? host_req.mask : '1;
     end
   end
+
+  assign arb_bi_rsp_id_p0 = xbar_home_birsp[birsp_index].id;
 
   // The crossbar has already routed the request to this home
   logic unused_arb;

@@ -7,9 +7,12 @@ module lpc_tracker
   parameter  int unsigned NUM_MEDIA       = 8,
   parameter  int unsigned TRACKER_ENTRIES = 512,
   parameter  int unsigned LINE_W          = 32,
-  localparam int unsigned HomeEntries     = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
+  parameter  bit          FEATURE_SF      = 1'b0,
+  localparam int unsigned ReqEntries      = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
+  localparam int unsigned HomeEntries     = ReqEntries + (FEATURE_SF ? EvictEntries : 0),
   localparam int unsigned EntryW          = $clog2(HomeEntries),
-  localparam int unsigned CountW          = $clog2(HomeEntries + 1)
+  localparam int unsigned CountW          = $clog2(HomeEntries + 1),
+  localparam int unsigned SlotW           = $clog2(BiSlots)
 ) (
   input logic clk,
   input logic rst_n,
@@ -31,11 +34,43 @@ module lpc_tracker
   input  logic                  pipe_trk_denied_p2,
   input  logic                  pipe_trk_pred_valid_p2,
   input  logic     [EntryW-1:0] pipe_trk_pred_entry_p2,
+  input  logic                  pipe_trk_shared_p2,
+  input  logic                  pipe_trk_evict_p2,
   output logic                  trk_pipe_start_p2,
 
   // Replay issue at P2
-  input logic              pipe_trk_replay_valid_p2,
-  input logic [EntryW-1:0] pipe_trk_replay_entry_p2,
+  input  logic              pipe_trk_replay_valid_p2,
+  input  logic [EntryW-1:0] pipe_trk_replay_entry_p2,
+  output logic              trk_pipe_replay_sf_done_p2,
+  output logic              trk_pipe_replay_write_p2,
+  output logic              trk_pipe_replay_poison_p2,
+  output logic              trk_pipe_replay_evict_p2,
+  output logic              trk_pipe_replay_fresh_p2,
+
+  // Snoop-filter outcome of the op that had its turn at P3, one cycle later
+  input logic              pipe_trk_sf_valid_p4,
+  input logic [EntryW-1:0] pipe_trk_sf_entry_p4,
+  input logic              pipe_trk_sf_go_p4,
+  input logic              pipe_trk_sf_bi_p4,
+  input logic              pipe_trk_sf_park_p4,
+  input logic              pipe_trk_sf_stale_p4,
+  input logic              pipe_trk_sf_handover_p4,
+  input logic [EntryW-1:0] pipe_trk_hand_entry_p4,
+  input logic              pipe_trk_evict_alloc_p4,
+  input logic [EntryW-1:0] pipe_trk_evict_entry_p4,
+  input logic [LINE_W-1:0] pipe_trk_evict_line_p4,
+
+  // BI engine
+  input  logic              bi_trk_done_valid,
+  input  logic [EntryW-1:0] bi_trk_done_entry,
+  input  logic              bi_trk_done_dirty,
+  input  logic              bi_trk_done_poison,
+  input  logic              bi_trk_done_evict,
+  input  logic [EntryW-1:0] bi_trk_done_hand_entry,
+  input  logic              bi_trk_wake_valid,
+  input  logic [EntryW-1:0] bi_trk_wake_entry,
+  output logic              trk_bi_evict_free_valid,
+  output logic [ SlotW-1:0] trk_bi_evict_free_slot,
 
   // Replay source
   output logic     trk_arb_replay_valid,
@@ -72,24 +107,26 @@ module lpc_tracker
   output logic [HomeEntries-1:0] trk_fw_freed
 );
 
-  typedef enum logic [2:0] {
-    ST_FREE   = 3'd0,
-    ST_WAIT   = 3'd1,
-    ST_READY  = 3'd2,
-    ST_REPLAY = 3'd3,
-    ST_ISSUED = 3'd4,
-    ST_FWD    = 3'd5,
-    ST_DONE   = 3'd6,
-    ST_DENIED = 3'd7
+  typedef enum logic [3:0] {
+    ST_FREE   = 4'd0,
+    ST_WAIT   = 4'd1,
+    ST_READY  = 4'd2,
+    ST_REPLAY = 4'd3,
+    ST_ISSUED = 4'd4,
+    ST_FWD    = 4'd5,
+    ST_DONE   = 4'd6,
+    ST_DENIED = 4'd7,
+    ST_BI     = 4'd8,
+    ST_PARK   = 4'd9
   } entry_state_e;
 
   localparam int unsigned GroupSize = 8;
   localparam int unsigned Groups = (HomeEntries + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
 
-  localparam int unsigned Level1 = HomeEntries / 2;
-  localparam int unsigned Level2 = (HomeEntries * 3) / 4;
-  localparam int unsigned Level3 = (HomeEntries * 7) / 8;
+  localparam int unsigned Level1 = ReqEntries / 2;
+  localparam int unsigned Level2 = (ReqEntries * 3) / 4;
+  localparam int unsigned Level3 = (ReqEntries * 7) / 8;
 
   // Control state
   entry_state_e                   state_q            [HomeEntries];
@@ -103,6 +140,11 @@ module lpc_tracker
   logic         [HomeEntries-1:0] drs_pending_q;
   logic         [HomeEntries-1:0] san_pending_q;
   logic         [HomeEntries-1:0] error_q;
+  logic         [HomeEntries-1:0] sf_done_q;
+  logic         [HomeEntries-1:0] evict_q;
+  logic         [HomeEntries-1:0] fresh_q;
+  logic         [HomeEntries-1:0] dirty_wr_q;
+  logic         [HomeEntries-1:0] poison_q;
 
   entry_state_e                   state_d            [HomeEntries];
   logic         [HomeEntries-1:0] tail_d;
@@ -115,6 +157,24 @@ module lpc_tracker
   logic         [HomeEntries-1:0] drs_pending_d;
   logic         [HomeEntries-1:0] san_pending_d;
   logic         [HomeEntries-1:0] error_d;
+  logic         [HomeEntries-1:0] sf_done_d;
+  logic         [HomeEntries-1:0] evict_d;
+  logic         [HomeEntries-1:0] fresh_d;
+  logic         [HomeEntries-1:0] dirty_wr_d;
+  logic         [HomeEntries-1:0] poison_d;
+
+  // Snoop-filter release events, applied one cycle after their cause
+  logic                           sf_rel_valid_q;
+  logic         [     EntryW-1:0] sf_rel_entry_q;
+  logic                           sf_rel_valid_d;
+  logic         [     EntryW-1:0] sf_rel_entry_d;
+  logic                           sf_rel_next_valid;
+  logic                           bi_rel_valid;
+  logic                           bi_rel_next_valid;
+  logic                           evict_free_valid_d;
+  logic         [     EntryW-1:0] evict_free_entry_d;
+  logic                           evict_free_valid_q;
+  logic         [     EntryW-1:0] evict_free_entry_q;
 
   // Payload, written at allocation
   logic         [      HostW-1:0] host_q             [HomeEntries];
@@ -125,8 +185,10 @@ module lpc_tracker
   bg_kind_e                       bg_kind_q          [HomeEntries];
   logic         [HomeEntries-1:0] background_q;
   logic         [HomeEntries-1:0] fwd_source_q;
+  logic         [HomeEntries-1:0] shared_q;
 
   logic         [HomeEntries-1:0] free_vec;
+  logic         [HomeEntries-1:0] free_req_vec;
   logic         [HomeEntries-1:0] ready_vec;
   logic         [HomeEntries-1:0] match_q;
 
@@ -207,8 +269,9 @@ module lpc_tracker
   // Decode the state vectors
   always_comb begin
     for (int unsigned e = 0; e < HomeEntries; e++) begin
-      free_vec[e]  = (state_q[e] == ST_FREE);
-      ready_vec[e] = (state_q[e] == ST_READY);
+      free_vec[e]     = (state_q[e] == ST_FREE);
+      free_req_vec[e] = (state_q[e] == ST_FREE) && (e < ReqEntries);
+      ready_vec[e]    = (state_q[e] == ST_READY);
     end
   end
 
@@ -238,7 +301,7 @@ module lpc_tracker
   always_comb begin
     logic [HomeEntries-1:0] candidates;
     logic [HomeEntries-1:0] lowest;
-    candidates = free_vec;
+    candidates = free_req_vec;
     if (pipe_trk_alloc_valid_p2) begin
       candidates[pipe_trk_alloc_entry_p2] = 1'b0;
     end
@@ -270,7 +333,13 @@ module lpc_tracker
   end
 
   assign rd_next_valid = rd_valid && has_next_q[rd_entry];
-  assign wr_next_valid = wr_valid && has_next_q[wr_entry];
+  assign wr_next_valid = wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry]) &&
+                         has_next_q[wr_entry];
+  assign sf_rel_next_valid = sf_rel_valid_q && has_next_q[sf_rel_entry_q];
+
+  // An eviction that got no dirty data releases at the end of its BI phase
+  assign bi_rel_valid = bi_trk_done_valid && bi_trk_done_evict && !bi_trk_done_dirty;
+  assign bi_rel_next_valid = bi_rel_valid && has_next_q[bi_trk_done_entry];
   assign wr_next_forwarded = next_forwarded_q[wr_entry];
   assign derived_next_valid = derived_valid_q && has_next_q[derived_entry_q];
 
@@ -280,8 +349,11 @@ module lpc_tracker
 
   // Decide the new op at P2, seeing releases of this cycle
   assign pred_release_now = (rd_valid && (rd_entry == pipe_trk_pred_entry_p2)) ||
-                            (wr_valid && (wr_entry == pipe_trk_pred_entry_p2)) ||
-                            (derived_valid_q && (derived_entry_q == pipe_trk_pred_entry_p2));
+                            (wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry]) &&
+                             (wr_entry == pipe_trk_pred_entry_p2)) ||
+                            (derived_valid_q && (derived_entry_q == pipe_trk_pred_entry_p2)) ||
+                            (sf_rel_valid_q && (sf_rel_entry_q == pipe_trk_pred_entry_p2)) ||
+                            (bi_rel_valid && (bi_trk_done_entry == pipe_trk_pred_entry_p2));
   assign pred_live = pipe_trk_pred_valid_p2 && tail_q[pipe_trk_pred_entry_p2] && !pred_release_now;
   assign new_host_read = (pipe_trk_op_p2.opcode == OP_RD) && !pipe_trk_background_p2;
   assign alloc_ok = pipe_trk_alloc_valid_p2 && !pipe_trk_denied_p2;
@@ -293,6 +365,13 @@ module lpc_tracker
   assign replay_fwd = pipe_trk_replay_valid_p2 && fwd_succ_q[pipe_trk_replay_entry_p2];
 
   assign trk_pipe_start_p2 = alloc_ok && !pred_live;
+
+  // Tell P2 how to issue a replayed entry
+  assign trk_pipe_replay_sf_done_p2 = sf_done_q[pipe_trk_replay_entry_p2];
+  assign trk_pipe_replay_write_p2   = dirty_wr_q[pipe_trk_replay_entry_p2];
+  assign trk_pipe_replay_poison_p2  = poison_q[pipe_trk_replay_entry_p2];
+  assign trk_pipe_replay_evict_p2   = evict_q[pipe_trk_replay_entry_p2];
+  assign trk_pipe_replay_fresh_p2   = fresh_q[pipe_trk_replay_entry_p2];
 
   // Pick responses for hosts with room
   always_comb begin
@@ -425,9 +504,23 @@ module lpc_tracker
     drs_pending_d    = drs_pending_q;
     san_pending_d    = san_pending_q;
     error_d          = error_q;
+    sf_done_d        = sf_done_q;
+    evict_d          = evict_q;
+    fresh_d          = fresh_q;
+    dirty_wr_d       = dirty_wr_q;
+    poison_d         = poison_q;
+    sf_rel_valid_d   = 1'b0;
+    sf_rel_entry_d   = pipe_trk_sf_entry_p4;
+    evict_free_valid_d = 1'b0;
+    evict_free_entry_d = pipe_trk_sf_entry_p4;
 
-    // Allocate the new entry
+    // Allocate the new entry, or link a new eviction
     if (pipe_trk_alloc_valid_p2) begin
+      sf_done_d[pipe_trk_alloc_entry_p2] = 1'b0;
+      evict_d[pipe_trk_alloc_entry_p2] = pipe_trk_evict_p2;
+      fresh_d[pipe_trk_alloc_entry_p2] = 1'b0;
+      dirty_wr_d[pipe_trk_alloc_entry_p2] = 1'b0;
+      poison_d[pipe_trk_alloc_entry_p2] = 1'b0;
       tail_d[pipe_trk_alloc_entry_p2] = alloc_ok;
       has_next_d[pipe_trk_alloc_entry_p2] = 1'b0;
       fwd_pending_d[pipe_trk_alloc_entry_p2] = 1'b0;
@@ -480,6 +573,87 @@ module lpc_tracker
       state_d[replay_index] = ST_REPLAY;
     end
 
+    // Apply the snoop-filter outcome of the op that had its turn
+    if (FEATURE_SF && pipe_trk_sf_valid_p4) begin
+      if (pipe_trk_sf_bi_p4) begin
+        state_d[pipe_trk_sf_entry_p4] = ST_BI;
+      end else if (pipe_trk_sf_park_p4) begin
+        state_d[pipe_trk_sf_entry_p4] = ST_PARK;
+      end else if (pipe_trk_sf_stale_p4) begin
+        state_d[pipe_trk_sf_entry_p4]       = ST_DONE;
+        ndr_pending_d[pipe_trk_sf_entry_p4] = 1'b1;
+        sf_rel_valid_d                      = 1'b1;
+      end else if (pipe_trk_sf_handover_p4) begin
+        state_d[pipe_trk_sf_entry_p4] = ST_DONE;
+        sf_rel_valid_d                = 1'b1;
+        evict_free_valid_d            = 1'b1;
+      end else begin
+        sf_done_d[pipe_trk_sf_entry_p4] = 1'b1;
+      end
+    end
+
+    // Reserve an eviction entry, which links at its own P2
+    if (FEATURE_SF && pipe_trk_evict_alloc_p4) begin
+      state_d[pipe_trk_evict_entry_p4]  = ST_READY;
+      evict_d[pipe_trk_evict_entry_p4]  = 1'b1;
+      fresh_d[pipe_trk_evict_entry_p4]  = 1'b1;
+      sf_done_d[pipe_trk_evict_entry_p4] = 1'b0;
+      tail_d[pipe_trk_evict_entry_p4]   = 1'b0;
+      has_next_d[pipe_trk_evict_entry_p4] = 1'b0;
+      dirty_wr_d[pipe_trk_evict_entry_p4] = 1'b0;
+      poison_d[pipe_trk_evict_entry_p4] = 1'b0;
+      fwd_succ_d[pipe_trk_evict_entry_p4] = 1'b0;
+      fwd_pending_d[pipe_trk_evict_entry_p4] = 1'b0;
+      next_forwarded_d[pipe_trk_evict_entry_p4] = 1'b0;
+      ndr_pending_d[pipe_trk_evict_entry_p4] = 1'b0;
+      drs_pending_d[pipe_trk_evict_entry_p4] = 1'b0;
+      san_pending_d[pipe_trk_evict_entry_p4] = 1'b0;
+      error_d[pipe_trk_evict_entry_p4] = 1'b0;
+    end
+
+    // Hand the way to the parked entry at the end of an eviction
+    if (FEATURE_SF && pipe_trk_sf_valid_p4 && pipe_trk_sf_handover_p4) begin
+      state_d[pipe_trk_hand_entry_p4] = ST_READY;
+    end
+
+    // End a BI phase: replay the owner with its snoop-filter turn done
+    if (FEATURE_SF && bi_trk_done_valid) begin
+      sf_done_d[bi_trk_done_entry] = 1'b1;
+      if (bi_trk_done_evict) begin
+        state_d[bi_trk_done_hand_entry] = ST_READY;
+      end
+      if (bi_trk_done_dirty && (opcode_q[bi_trk_done_entry] == OP_RD || bi_trk_done_evict)) begin
+        dirty_wr_d[bi_trk_done_entry] = 1'b1;
+        poison_d[bi_trk_done_entry]   = bi_trk_done_poison;
+        state_d[bi_trk_done_entry]    = ST_READY;
+      end else if (bi_trk_done_evict) begin
+        state_d[bi_trk_done_entry] = ST_DONE;
+        tail_d[bi_trk_done_entry]  = 1'b0;
+        has_next_d[bi_trk_done_entry] = 1'b0;
+        evict_free_valid_d         = 1'b1;
+        evict_free_entry_d         = bi_trk_done_entry;
+      end else begin
+        state_d[bi_trk_done_entry] = ST_READY;
+      end
+    end
+
+    // Wake an entry whose BI slot or eviction entry is now held for it
+    if (FEATURE_SF && bi_trk_wake_valid) begin
+      state_d[bi_trk_wake_entry] = ST_READY;
+    end
+
+    // Release at a stale writeback or a clean hand-over
+    if (sf_rel_valid_q) begin
+      tail_d[sf_rel_entry_q]     = 1'b0;
+      has_next_d[sf_rel_entry_q] = 1'b0;
+    end
+    if (sf_rel_next_valid) begin
+      state_d[next_q[sf_rel_entry_q]] = ST_READY;
+    end
+    if (bi_rel_next_valid) begin
+      state_d[next_q[bi_trk_done_entry]] = ST_READY;
+    end
+
     // Wake successors of released entries
     if (rd_next_valid) begin
       state_d[next_q[rd_entry]] = ST_READY;
@@ -489,6 +663,12 @@ module lpc_tracker
     end
     if (derived_next_valid) begin
       state_d[next_q[derived_entry_q]] = ST_READY;
+    end
+
+    // Read the line again after the dirty data of a read reached media
+    if (wr_valid && dirty_wr_q[wr_entry] && !evict_q[wr_entry]) begin
+      dirty_wr_d[wr_entry] = 1'b0;
+      state_d[wr_entry]    = ST_READY;
     end
 
     // Release a read whose data is in the read buffer
@@ -504,14 +684,17 @@ module lpc_tracker
       end
     end
 
-    // Release a write at its B response
-    if (wr_valid) begin
+    // Release a write at its B response, and an eviction without a response
+    if (wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry])) begin
       tail_d[wr_entry]     = 1'b0;
       has_next_d[wr_entry] = 1'b0;
       fwd_succ_d[wr_entry] = 1'b0;
       state_d[wr_entry]    = ST_DONE;
       error_d[wr_entry]    = wr_error;
-      if (background_q[wr_entry]) begin
+      if (evict_q[wr_entry]) begin
+        evict_free_valid_d = 1'b1;
+        evict_free_entry_d = wr_entry;
+      end else if (background_q[wr_entry]) begin
         san_pending_d[wr_entry] = 1'b1;
       end else begin
         ndr_pending_d[wr_entry] = 1'b1;
@@ -566,9 +749,27 @@ module lpc_tracker
       error_q          <= '0;
       derived_valid_q  <= 1'b0;
       derived_entry_q  <= '0;
+      sf_done_q        <= '0;
+      evict_q          <= '0;
+      fresh_q          <= '0;
+      dirty_wr_q       <= '0;
+      poison_q         <= '0;
+      sf_rel_valid_q   <= 1'b0;
+      sf_rel_entry_q   <= '0;
+      evict_free_valid_q <= 1'b0;
+      evict_free_entry_q <= '0;
     end else begin
       state_q          <= state_d;
       next_q           <= next_d;
+      sf_done_q        <= sf_done_d;
+      evict_q          <= evict_d;
+      fresh_q          <= fresh_d;
+      dirty_wr_q       <= dirty_wr_d;
+      poison_q         <= poison_d;
+      sf_rel_valid_q   <= sf_rel_valid_d;
+      sf_rel_entry_q   <= sf_rel_entry_d;
+      evict_free_valid_q <= evict_free_valid_d;
+      evict_free_entry_q <= evict_free_entry_d;
       tail_q           <= tail_d;
       has_next_q       <= has_next_d;
       fwd_pending_q    <= fwd_pending_d;
@@ -593,11 +794,26 @@ module lpc_tracker
       line_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.line[LINE_W-1:0];
       bg_kind_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.bg_kind;
       background_q[pipe_trk_alloc_entry_p2] <= pipe_trk_background_p2;
+      shared_q[pipe_trk_alloc_entry_p2] <= pipe_trk_shared_p2 || pipe_trk_evict_p2;
       fwd_source_q[pipe_trk_alloc_entry_p2] <= (pipe_trk_op_p2.opcode == OP_WR) &&
                                                (pipe_trk_op_p2.meta != META_WB) &&
-                                               !pipe_trk_background_p2;
+                                               !pipe_trk_background_p2 && !pipe_trk_shared_p2;
+    end
+    if (FEATURE_SF && pipe_trk_evict_alloc_p4) begin
+      line_q[pipe_trk_evict_entry_p4] <= pipe_trk_evict_line_p4;
+      opcode_q[pipe_trk_evict_entry_p4] <= OP_WR;
+      meta_q[pipe_trk_evict_entry_p4] <= META_WB;
+      host_q[pipe_trk_evict_entry_p4] <= '0;
+      tag_q[pipe_trk_evict_entry_p4] <= '0;
+      bg_kind_q[pipe_trk_evict_entry_p4] <= BG_ZERO_WRITE;
+      background_q[pipe_trk_evict_entry_p4] <= 1'b0;
+      fwd_source_q[pipe_trk_evict_entry_p4] <= 1'b0;
     end
   end
+
+  // Free the BI slot of an eviction entry when the entry is freed
+  assign trk_bi_evict_free_valid = evict_free_valid_q;
+  assign trk_bi_evict_free_slot  = SlotW'(BiReqSlots) + SlotW'(evict_free_entry_q - EntryW'(ReqEntries));
 
   // Forward from the source slot one cycle after the decision
   always_ff @(posedge clk or negedge rst_n) begin
@@ -656,8 +872,9 @@ module lpc_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned g = 0; g < Groups; g++) begin
-        group_count_q[g] <= GroupCountW'((HomeEntries - g * GroupSize < GroupSize) ?
-                                         HomeEntries - g * GroupSize : GroupSize);
+        group_count_q[g] <= GroupCountW'((ReqEntries <= g * GroupSize) ? 0 :
+                                         (ReqEntries - g * GroupSize < GroupSize) ?
+                                         ReqEntries - g * GroupSize : GroupSize);
       end
     end else begin
       for (int unsigned g = 0; g < Groups; g++) begin
@@ -665,7 +882,7 @@ module lpc_tracker
         count = '0;
         for (int unsigned b = 0; b < GroupSize; b++) begin
           if (g * GroupSize + b < HomeEntries) begin
-            count += GroupCountW'(free_vec[g*GroupSize+b]);
+            count += GroupCountW'(free_req_vec[g*GroupSize+b]);
           end
         end
         group_count_q[g] <= count;
@@ -686,11 +903,11 @@ module lpc_tracker
     free_count_d = sums[0];
   end
 
-  assign busy_count = CountW'(HomeEntries) - free_count_q;
+  assign busy_count = CountW'(ReqEntries) - free_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_count_q <= CountW'(HomeEntries);
+      free_count_q <= CountW'(ReqEntries);
       load_q       <= '0;
     end else begin
       free_count_q <= free_count_d;
@@ -714,6 +931,6 @@ module lpc_tracker
   assign unused_tracker = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry,
                             disp_trk_rd_done_entry, disp_trk_wr_done_entry,
                             buf_trk_fwd_done_entry, ndr_arb_index, drs_arb_index,
-                            san_arb_index, replay_arb_index};
+                            san_arb_index, replay_arb_index, pipe_trk_sf_go_p4};
 
 endmodule

@@ -11,14 +11,20 @@ rtl/home/lpc_home_rsp.sv
 rtl/home/lpc_home_arb.sv
 rtl/home/lpc_home_pipe.sv
 rtl/home/lpc_firewall.sv
+rtl/home/lpc_snoop_filter.sv
+rtl/home/lpc_bi_engine.sv
 rtl/home/lpc_tracker.sv
 rtl/home/lpc_home.sv
 dv/checkers/lpc_fifo_chk.sv
 dv/checkers/lpc_rr_arb_chk.sv
 dv/checkers/lpc_tracker_chk.sv
+dv/checkers/lpc_snoop_filter_chk.sv
+dv/checkers/lpc_bi_engine_chk.sv
+dv/checkers/lpc_home_pipe_chk.sv
 dv/checkers/lpc_firewall_chk.sv
 dv/checkers/lpc_home_chk.sv
 dv/checkers/lpc_home_bind.sv
+dv/checkers/lpc_sf_bind.sv
 dv/checkers/lpc_media_dispatch_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv

@@ -124,6 +124,53 @@ module tb_tracker
   logic       [  HomeEntries-1:0] trk_fw_busy;
   logic       [  HomeEntries-1:0] trk_fw_freed;
 
+
+  // Snoop-filter ports, idle in this build
+  logic                   pipe_arb_hold;
+  bi_id_t                 arb_bi_rsp_id_p0;
+  logic                   pipe_trk_shared_p2;
+  logic                   pipe_trk_evict_p2;
+  logic                   trk_pipe_replay_sf_done_p2;
+  logic                   trk_pipe_replay_write_p2;
+  logic                   trk_pipe_replay_poison_p2;
+  logic                   trk_pipe_replay_evict_p2;
+  logic                   trk_pipe_replay_fresh_p2;
+  logic                   pipe_trk_sf_valid_p4;
+  logic [   EntryW-1:0]   pipe_trk_sf_entry_p4;
+  logic                   pipe_trk_sf_go_p4;
+  logic                   pipe_trk_sf_bi_p4;
+  logic                   pipe_trk_sf_park_p4;
+  logic                   pipe_trk_sf_stale_p4;
+  logic                   pipe_trk_sf_handover_p4;
+  logic [   EntryW-1:0]   pipe_trk_hand_entry_p4;
+  logic                   pipe_trk_evict_alloc_p4;
+  logic [   EntryW-1:0]   pipe_trk_evict_entry_p4;
+  logic [    LineW-1:0]   pipe_trk_evict_line_p4;
+  logic                   pipe_sf_read_p1;
+  logic [    LineW-1:0]   pipe_sf_line_p1;
+  logic                   pipe_sf_turn_p3;
+  sf_op_t                 pipe_sf_op_p3;
+  logic [   EntryW-1:0]   pipe_bi_entry_p3;
+  logic                   pipe_bi_turn_p3;
+  logic [$clog2(BiSlots)-1:0] pipe_bi_slot_p3;
+  logic                   pipe_bi_evict_valid_p3;
+  logic [    LineW-1:0]   pipe_bi_evict_line_p3;
+  logic [    LineW-1:0]   pipe_bi_evict_hand_line_p3;
+  logic [   EntryW-1:0]   pipe_bi_evict_hand_entry_p3;
+  logic                   pipe_bi_launch_valid_p3;
+  bi_launch_t             pipe_bi_launch_p3;
+  logic                   pipe_bi_wait_valid_p3;
+  logic                   pipe_bi_wait_way_p3;
+  bi_id_t                 pipe_bi_rsp_id_p2;
+  logic [    HostW-1:0]   pipe_bi_rsp_host_p2;
+  logic                   pipe_bi_rsp_valid_p3;
+  bi_id_t                 pipe_bi_rsp_id_p3;
+  logic [    HostW-1:0]   pipe_bi_rsp_host_p3;
+  logic                   pipe_bi_rsp_dirty_p3;
+  logic                   pipe_bi_rsp_poison_p3;
+  logic                   trk_bi_evict_free_valid;
+  logic [$clog2(BiSlots)-1:0] trk_bi_evict_free_slot;
+
   lpc_home_arb #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
@@ -137,6 +184,8 @@ module tb_tracker
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),
+    .arb_bi_rsp_id_p0         (arb_bi_rsp_id_p0),
+    .bi_arb_rsp_line_p0       ('0),
     .cap_home_cfg_valid       (cap_home_cfg_valid),
     .cap_home_cfg             (cap_home_cfg),
     .home_cap_cfg_ready       (home_cap_cfg_ready),
@@ -151,6 +200,7 @@ module tb_tracker
     .trk_arb_replay_background(trk_arb_replay_background),
     .arb_trk_replay_pop       (arb_trk_replay_pop),
     .pipe_arb_busy            (pipe_arb_busy),
+    .pipe_arb_hold            (pipe_arb_hold),
     .pipe_arb_claims          (pipe_arb_claims),
     .trk_arb_free_count       (trk_arb_free_count),
     .arb_pipe_valid_p0        (arb_pipe_valid_p0),
@@ -178,9 +228,11 @@ module tb_tracker
     .arb_pipe_data_p0        (arb_pipe_data_p0),
     .arb_pipe_mask_p0        (arb_pipe_mask_p0),
     .pipe_arb_busy           (pipe_arb_busy),
+    .pipe_arb_hold           (pipe_arb_hold),
     .pipe_arb_claims         (pipe_arb_claims),
     .pipe_fw_line_p0         (pipe_fw_line_p0),
     .fw_pipe_mask_p1         (fw_pipe_mask_p1),
+    .fw_pipe_shared_p1       (fw_pipe_shared_p1),
     .pipe_trk_line_p0        (pipe_trk_line_p0),
     .trk_pipe_hit_p1         (trk_pipe_hit_p1),
     .trk_pipe_hit_entry_p1   (trk_pipe_hit_entry_p1),
@@ -192,9 +244,63 @@ module tb_tracker
     .pipe_trk_denied_p2      (pipe_trk_denied_p2),
     .pipe_trk_pred_valid_p2  (pipe_trk_pred_valid_p2),
     .pipe_trk_pred_entry_p2  (pipe_trk_pred_entry_p2),
+    .pipe_trk_shared_p2      (pipe_trk_shared_p2),
+    .pipe_trk_evict_p2       (pipe_trk_evict_p2),
     .trk_pipe_start_p2       (trk_pipe_start_p2),
     .pipe_trk_replay_valid_p2(pipe_trk_replay_valid_p2),
     .pipe_trk_replay_entry_p2(pipe_trk_replay_entry_p2),
+    .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
+    .trk_pipe_replay_write_p2(trk_pipe_replay_write_p2),
+    .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
+    .trk_pipe_replay_evict_p2(trk_pipe_replay_evict_p2),
+    .trk_pipe_replay_fresh_p2(trk_pipe_replay_fresh_p2),
+    .pipe_trk_sf_valid_p4    (pipe_trk_sf_valid_p4),
+    .pipe_trk_sf_entry_p4    (pipe_trk_sf_entry_p4),
+    .pipe_trk_sf_go_p4       (pipe_trk_sf_go_p4),
+    .pipe_trk_sf_bi_p4       (pipe_trk_sf_bi_p4),
+    .pipe_trk_sf_park_p4     (pipe_trk_sf_park_p4),
+    .pipe_trk_sf_stale_p4    (pipe_trk_sf_stale_p4),
+    .pipe_trk_sf_handover_p4 (pipe_trk_sf_handover_p4),
+    .pipe_trk_hand_entry_p4  (pipe_trk_hand_entry_p4),
+    .pipe_trk_evict_alloc_p4 (pipe_trk_evict_alloc_p4),
+    .pipe_trk_evict_entry_p4 (pipe_trk_evict_entry_p4),
+    .pipe_trk_evict_line_p4  (pipe_trk_evict_line_p4),
+    .pipe_sf_read_p1         (pipe_sf_read_p1),
+    .pipe_sf_line_p1         (pipe_sf_line_p1),
+    .sf_pipe_stall_p1        (1'b0),
+    .pipe_sf_turn_p3         (pipe_sf_turn_p3),
+    .pipe_sf_op_p3           (pipe_sf_op_p3),
+    .sf_pipe_result_p3       ('0),
+    .pipe_bi_entry_p3        (pipe_bi_entry_p3),
+    .pipe_bi_turn_p3         (pipe_bi_turn_p3),
+    .bi_pipe_slot_ok_p3      (1'b0),
+    .bi_pipe_evict_ok_p3     (1'b0),
+    .bi_pipe_free_slot_p3    ('0),
+    .bi_pipe_evict_slot_p3   ('0),
+    .pipe_bi_slot_p3         (pipe_bi_slot_p3),
+    .bi_pipe_hand_line_p3    ('0),
+    .bi_pipe_hand_entry_p3   ('0),
+    .pipe_bi_evict_valid_p3  (pipe_bi_evict_valid_p3),
+    .pipe_bi_evict_line_p3   (pipe_bi_evict_line_p3),
+    .pipe_bi_evict_hand_line_p3(pipe_bi_evict_hand_line_p3),
+    .pipe_bi_evict_hand_entry_p3(pipe_bi_evict_hand_entry_p3),
+    .pipe_bi_launch_valid_p3 (pipe_bi_launch_valid_p3),
+    .pipe_bi_launch_p3       (pipe_bi_launch_p3),
+    .pipe_bi_wait_valid_p3   (pipe_bi_wait_valid_p3),
+    .pipe_bi_wait_way_p3     (pipe_bi_wait_way_p3),
+    .pipe_bi_rsp_id_p2       (pipe_bi_rsp_id_p2),
+    .pipe_bi_rsp_host_p2     (pipe_bi_rsp_host_p2),
+    .bi_pipe_rsp_data_p2     (1'b0),
+    .bi_pipe_rsp_owner_p2    ('0),
+    .pipe_bi_rsp_valid_p3    (pipe_bi_rsp_valid_p3),
+    .pipe_bi_rsp_id_p3       (pipe_bi_rsp_id_p3),
+    .pipe_bi_rsp_host_p3     (pipe_bi_rsp_host_p3),
+    .pipe_bi_rsp_dirty_p3    (pipe_bi_rsp_dirty_p3),
+    .pipe_bi_rsp_poison_p3   (pipe_bi_rsp_poison_p3),
+    .bi_pipe_rsp_expected_p3 (1'b0),
+    .bi_pipe_rsp_last_p3     (1'b0),
+    .bi_pipe_rsp_owner_kind_p3(SF_RD_NC),
+    .bi_pipe_rsp_owner_host_p3('0),
     .pipe_disp_valid         (pipe_disp_valid),
     .pipe_disp               (pipe_disp),
     .pipe_wbuf_valid         (pipe_wbuf_valid),
@@ -249,9 +355,37 @@ module tb_tracker
     .pipe_trk_denied_p2       (pipe_trk_denied_p2),
     .pipe_trk_pred_valid_p2   (pipe_trk_pred_valid_p2),
     .pipe_trk_pred_entry_p2   (pipe_trk_pred_entry_p2),
+    .pipe_trk_shared_p2       (pipe_trk_shared_p2),
+    .pipe_trk_evict_p2        (pipe_trk_evict_p2),
     .trk_pipe_start_p2        (trk_pipe_start_p2),
     .pipe_trk_replay_valid_p2 (pipe_trk_replay_valid_p2),
     .pipe_trk_replay_entry_p2 (pipe_trk_replay_entry_p2),
+    .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
+    .trk_pipe_replay_write_p2 (trk_pipe_replay_write_p2),
+    .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
+    .trk_pipe_replay_evict_p2 (trk_pipe_replay_evict_p2),
+    .trk_pipe_replay_fresh_p2 (trk_pipe_replay_fresh_p2),
+    .pipe_trk_sf_valid_p4     (pipe_trk_sf_valid_p4),
+    .pipe_trk_sf_entry_p4     (pipe_trk_sf_entry_p4),
+    .pipe_trk_sf_go_p4        (pipe_trk_sf_go_p4),
+    .pipe_trk_sf_bi_p4        (pipe_trk_sf_bi_p4),
+    .pipe_trk_sf_park_p4      (pipe_trk_sf_park_p4),
+    .pipe_trk_sf_stale_p4     (pipe_trk_sf_stale_p4),
+    .pipe_trk_sf_handover_p4  (pipe_trk_sf_handover_p4),
+    .pipe_trk_hand_entry_p4   (pipe_trk_hand_entry_p4),
+    .pipe_trk_evict_alloc_p4  (pipe_trk_evict_alloc_p4),
+    .pipe_trk_evict_entry_p4  (pipe_trk_evict_entry_p4),
+    .pipe_trk_evict_line_p4   (pipe_trk_evict_line_p4),
+    .bi_trk_done_valid        (1'b0),
+    .bi_trk_done_entry        ('0),
+    .bi_trk_done_dirty        (1'b0),
+    .bi_trk_done_poison       (1'b0),
+    .bi_trk_done_evict        (1'b0),
+    .bi_trk_done_hand_entry   ('0),
+    .bi_trk_wake_valid        (1'b0),
+    .bi_trk_wake_entry        ('0),
+    .trk_bi_evict_free_valid  (trk_bi_evict_free_valid),
+    .trk_bi_evict_free_slot   (trk_bi_evict_free_slot),
     .trk_arb_replay_valid     (trk_arb_replay_valid),
     .trk_arb_replay           (trk_arb_replay),
     .trk_arb_replay_background(trk_arb_replay_background),

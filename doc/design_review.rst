@@ -55,8 +55,9 @@ First review
      - A new line Y evicts V, held dirty by g. The dirty BI data of V was
        applied to the entry of Y, and V's data never reached media.
      - Data corruption
-     - An eviction gets its own tracker entry from a reserve. It heads V's
-       chain and writes the dirty data to V.
+     - An eviction gets its own tracker entry from a reserve. It links as the
+       tail of V's chain (it first headed it, which second-review case 4
+       refuted) and writes the dirty data to V.
      - Pipeline model (``make model``). No RTL test yet.
    * - 5
      - A write to X is compared against tail entry A at P0 and P1. A releases
@@ -89,8 +90,10 @@ First review
        writeback was written, the way freed, h wrote X, and g's dirty BI data
        then overwrote h's.
      - Data corruption
-     - The eviction entry heads X's chain, so the writeback is processed after
-       the BI and found stale.
+     - The eviction entry links as the tail of X's chain. A writeback that
+       reached P2 before it is written by the owner and leaves no sharer, and
+       one that reached P2 after it is processed after the BI and found
+       stale.
      - Message model (``make model``).
    * - 9
      - An absorbed writeback served as a forwarding source and a later read
@@ -248,3 +251,93 @@ snoop-filter tests.
      - Message and pipeline models (``make model``) check the bound as a count
        of turns, and the message model shows the old rule exceeding it
        (``bi_victim_starved.txt``). No RTL test yet.
+
+Review of the bounded victim rule
+---------------------------------
+
+The bounded victim rule (the eviction links as the tail of the victim line
+and hands the way to the waiting op) changed the architecture, so it was
+reviewed in the same way as the plan by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - With one eviction entry, the woken head of the way queue found an
+       invalid way and used no entry. The next op in the queue waited for a
+       free event that never came, or the head lost the entry to a younger op
+       and queued again without limit.
+     - Hang or unbounded wait
+     - The head is woken when a unit is free and that unit is held for it
+       until its replay leaves P3, whether or not it uses it. The next head is
+       woken after that. An op keeps its place until its turn takes the unit
+       or needs none.
+     - BI engine checker (queue overflow). The models do not contain the
+       queues. No RTL test yet.
+   * - V2
+     - A parked op that already held an eviction was woken by another way
+       becoming invalid, took that way, and the eviction later handed a
+       second way to the same line. A write then used the way without the
+       holder and broke single writer.
+     - Single-writer breach
+     - A parked op that holds an eviction is woken only by that eviction's
+       hand-over. Both models wake it only so.
+     - Message and pipeline models (``make model``), snoop-filter checker
+       (one way per line). No RTL test yet.
+   * - V3
+     - A zero write on the victim line that had compared before the eviction
+       was allocated started unlinked and sent a second BI while the
+       eviction's BI was out. The two media writes were unordered.
+     - Isolation breach
+     - The eviction links at its own P2 like a new op, so every op on the
+       line that passed P2 before it, zero writes included, is older and runs
+       first, and every later op links behind it. Its dirty write uses the
+       background dispatch queue.
+     - Tracker checker (chains) and BI engine checker. No RTL test yet.
+   * - V4
+     - Read as written, the link rule relinked the replay of the parked op
+       behind a later eviction of the handed way, which waited for the
+       parked op in turn.
+     - Deadlock
+     - Only an op without a place on the line's chain links behind the
+       eviction. A replay keeps its place.
+     - Tracker (replays never link). No RTL test yet.
+   * - V5
+     - Reset did not clear the snoop filter, so victim bits without an
+       eviction entry survived a reset (or came up set from a random
+       initial state) until a set had no victim.
+     - Hang
+     - Each home clears every way after reset, one set per cycle, and set
+       reads stall until the walk has finished.
+     - Snoop-filter checker (no read during the walk). No RTL test of a reset
+       with an eviction in flight yet.
+   * - V6
+     - The stated bound left out the dirty write of an eviction, the BIRSPs
+       and background ops that take P0 slots ahead of a replay, and the
+       other replays, and overcounted the chain.
+     - Bound miscomputed
+     - The bound is restated term by term with the replay order, the slot
+       grant order and the background age rule it relies on
+       (microarchitecture document, section Bound on the wait).
+     - Not measured.
+   * - V7
+     - With no grant order for BI slots, an eviction that needs eight BIs
+       could wait for ever while one-BI ops took every freed slot.
+     - Unbounded wait
+     - One slot covers every target of a line, each eviction entry owns its
+       slot, and request slots are granted in queue order.
+     - BI engine checker. No RTL test yet.
+   * - V8
+     - First-review rows 4 and 8 still gave the refuted fix, and a cited
+       counterexample file was missing.
+     - Record
+     - Rows 4 and 8 give the tail rule. The trace of the old rule's
+       starvation is kept as ``bi_victim_starved.txt`` once its run (longer
+       than 300 s) has finished, and that run stays outside ``make model``.
+     - This document.

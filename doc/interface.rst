@@ -408,9 +408,54 @@ the BI completion never waits on the REQ channel.
 * After a reset of the device, a host holds no line of the device.
 
 The device always accepts a BIRSP, because every outstanding BI has a slot.
+
+Each home tracks the lines of its shared extents in a 16-way snoop filter of
+``SF_ENTRIES / NUM_MEDIA`` entries. A host is a holder of a line from the DRS
+of its RD S or RD E until its BIRSP for the line, its writeback, or a write by
+another host that invalidated it. The home serves the requests to one line in
+the order they reach it, and at its turn each request sees the holders below.
+
+================================= ===========================================================
+Request by host h, at its turn    What the home does
+================================= ===========================================================
+RD S or RD NC                     if another host holds the line exclusive, a BIREQ to that
+                                  host first; then the read
+RD E                              a BIREQ to every other holder first; then the read, and h
+                                  becomes the only holder
+WR or WRP                         a BIREQ to every other holder first; then the write, and
+                                  the NDR after its media write response
+WR with meta WB                   written only if h is still the exclusive holder; otherwise
+                                  an NDR with no media write (the data came back earlier in
+                                  a dirty BIRSP)
+zero write of sanitize            a BIREQ to every holder, dirty data is dropped, then zeros
+================================= ===========================================================
+
+A read that gets a dirty BIRSP returns that data (with its poison) and writes
+it to media before its successor on the line is served. A write to a line
+whose holder answers dirty overwrites the dirty data. A read behind a write
+to a line of a shared extent is not forwarded, so it waits for the write's
+media response. RD S and RD E on a line that the filter does not track need
+a way of its set. When the set is full, the home evicts another line of the
+set: every holder of that line gets a BIREQ, and any dirty data is written to
+media. The host may therefore get a BIREQ for a line that it has not touched
+for a long time. The eviction runs after every request that reached the home
+before it on the evicted line, and the waiting read is served as soon as the
+eviction's BIRSPs have arrived. No later request can delay it, so its wait is
+bounded by the requests already queued on the evicted line, one BIREQ round
+trip and a few cycles. A BIRSP that matches no outstanding BIREQ (wrong id,
+wrong host, or a second answer) is dropped and logged as
+``ERR_BI_UNEXPECTED``.
+
+A conflict-free shared read (a line that no other host holds exclusive, with a
+free or matching way and no other op on its snoop-filter set in the pipeline)
+takes at most 2 cycles more than a private read from ``host_req_valid`` to
+``media_arvalid``.
+
 The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
-the device sends no BIREQ, a shared extent is served like a private one, and
-BIRSP credits are still returned.
+the device sends no BIREQ and returns BIRSP credits, and ADD_EXTENT of a
+shared extent whose mask names more than one host returns
+``MB_RC_UNSUPPORTED``. An extent with shared 1 and one host is served like a
+private one.
 
 Error records
 -------------
@@ -589,7 +634,9 @@ Return code             Code   Returned when
 ======================= ====== ===================================================
 OK                      0x00   the command was carried out
 BAD_COMMAND             0x01   the command code is not listed above
-UNSUPPORTED             0x05   an extent command in a build with FEATURE_DC off
+UNSUPPORTED             0x05   an extent command in a build with FEATURE_DC off,
+                               or ADD with shared 1 and more than one host in a
+                               build with FEATURE_SF off
 BAD_ARGUMENT            0x04   ADD or RELEASE with a count of zero, or ADD with a
                                host mask that is zero, has a bit at or above
                                NUM_HOSTS, or names more than one host with

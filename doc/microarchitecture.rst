@@ -292,48 +292,123 @@ way that already holds L, an invalid way, or a victim. A victim is any way of
 the set whose victim bit is clear, preferring one that is not busy. The op
 then does the following:
 
-#. It takes an eviction entry X from the reserve (``EVICT_ENTRIES`` per home,
-   which no request may use) and sets the victim bit of the way, which keeps
-   its tag and sharers. X records the op as the entry it hands the way to.
-#. X links as the tail of the victim line V. It starts when every entry that
-   was on V's chain before it has reached its release point, and every op on
-   V that passes P2 later links behind it. The op that needs the way parks.
+#. It takes an eviction entry X from the reserve (``EvictEntries`` = 4 per
+   home, which no request may use) and sets the victim bit of the way, which
+   keeps its tag and sharers. X records the op as the entry it hands the way
+   to, and the op parks.
+#. X is replayed with the victim line V and links at its own P2 exactly as a
+   new op does. Every op on V that passed P2 before it (host ops, writebacks
+   and zero writes alike) is older and runs first. Every op on V that passes
+   P2 after it, and has no place on V's chain yet, links behind it. A replay
+   keeps the place it has.
 #. Ops on V ahead of X are served on the way as usual. An op that removes the
    last sharer of a way whose victim bit is set leaves the way valid with no
    sharers instead of freeing it, so no other op can take it.
 #. At its turn X sends a BI to every sharer of the way. At its last BI
    response, or at once when the way has no sharer, X rewrites the way as
    {tag L, no sharers, exclusive 0, busy 0, victim 0} and wakes the parked op.
-   Any dirty data is written to V, and X releases its successor on V at that
-   write's B response, or at its last BI response when no data came back
-   dirty.
+   Any dirty data is written to V through the background dispatch queue, and
+   X releases its successor on V at that write's B response, or at its last
+   BI response when no data came back dirty.
 #. The parked op replays and finds L tracked. No other op can take the way
    first, because every later op on L is behind the parked op in L's chain,
    and a later victim choice of the way links its eviction behind the parked
    op on L.
 
-At most ``EVICT_ENTRIES`` ways of a home have the victim bit set, and
-``EVICT_ENTRIES`` is less than 16, so a victim always exists, even when every
-way of the set is busy with a BI. An op that finds no free eviction entry,
-or finds another op already waiting for one, joins the home's way queue and
-is replayed in queue order when an eviction entry is freed. An eviction entry
-whose dirty data is still being written is not free.
+A parked op that holds an eviction is woken only by the hand-over of that
+eviction. No other event (a way becoming invalid, another eviction ending)
+wakes it, so a line is never held by two ways.
 
-The wait of a parked op is therefore bounded. An op that gets an eviction
-entry at its turn is served after
+At most ``EvictEntries`` ways of a home have the victim bit set, and
+``EvictEntries`` is less than 16, so a victim always exists, even when every
+way of the set is busy with a BI. The reset walk of the snoop filter clears
+every way, including the victim bits, before the first set read.
 
-* the entries that were on V's chain when X was allocated reach their release
-  points (at most ``HOME_ENTRIES - 1`` entries, each waiting only on media,
-  its own BI round trip or its predecessor),
-* one BI round trip from X to the holders of V (the hosts answer without
-  waiting on their own requests),
-* a replay from P0 to P3, which takes priority over host requests.
+BI slots and wait queues
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-No op that reaches P2 after the choice adds to this wait. An op in the way
-queue waits in addition for the evictions of the ops ahead of it, each bounded
-in the same way. The pipeline and message models check the bound as a count:
-while an entry waits for a way, at most ``2 x REQ_ENTRIES - 1`` other entries
-of the model take their turn.
+One BI slot covers every target of one line, so an op in its BI phase holds
+exactly one slot however many hosts it invalidates. The eight request slots
+serve request ops, and eviction entry k owns slot 8 + k, so an eviction never
+waits for a slot. Two wait queues keep tracker entries in arrival order, one
+for request slots and one for eviction entries. An op that needs a resource
+that is taken, or finds its queue not empty, joins the queue and parks. When
+the resource is free, the head is woken and one unit is held for it until its
+replay leaves P3, whether or not it still needs it. The next head is woken in
+a later cycle. An op therefore keeps its place until its turn takes the
+resource or needs none, and no younger op can take a unit that is held.
+
+Bound on the wait
+~~~~~~~~~~~~~~~~~
+
+The bound needs three orders, which the design keeps: replays leave the
+tracker round robin among the woken entries, request slots and eviction
+entries are granted in queue order, and a background op that has waited 32
+cycles takes the next slot at P0 and at dispatch. In the terms below, N is
+the number of tracker entries of the home, R = N - 4 the request entries, H
+the number of hosts and S = 12 the BI slots.
+
+* One replay, from its wake to its turn at P3, waits for at most the BIRSPs
+  that can be outstanding (S + H (N - 1)), the other woken entries ahead of
+  it at up to 3 cycles each (a P1 stall on a shared set), 4 cycles of its own
+  and the background slots among them (one in 32):
+  T_rp <= S + H (N - 1) + 3 (N - 1) + 4 + ceil(T_rp / 32).
+* One entry ahead of the eviction on V needs T_e <= T_rp + T_slot + T_bi +
+  T_med, where T_slot is its wait in the slot queue, T_bi one BI round trip and
+  T_med its media time behind up to N - 1 other media ops of the home (a BI
+  round trip more and a write for a read served from dirty data).
+* The parked op waits T_park <= (R - 1) T_e + (T_rp + T_bi) for X + T_rp for
+  itself.
+* An op at position q of the eviction queue waits in addition
+  ceil(q / 4) ((R - 1) T_e + T_rp + T_bi + T_wr), where T_wr is an
+  eviction's dirty write behind up to N - 1 media ops.
+
+Every term is finite and none grows with the number of requests that reach
+the home after the op parks, which is the property the later starvation
+proof needs. The pipeline and message models check the part of it that they
+contain as a count: while an entry waits for a way, at most
+``2 x REQ_ENTRIES - 1`` other entries of the model take their turn. The wait
+queues, several sets and several eviction entries are not in the models.
+
+Shared ops in the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``FEATURE_SF`` every op whose extent has the shared bit reads its
+snoop-filter set at P1, except denied ops and scrub reads. The firewall gives
+the shared bit for replays, BI responses and evictions as well, because it is
+looked up from the op's line. An op that must wait for its set holds P1, and
+while it does the P0 lookups are repeated with its line, so its firewall and
+hazard results are current when it moves on. The arbiter takes no op while
+P1 is held.
+
+A shared op that starts at P2, or a shared replay that has not had its turn,
+takes its turn at P3 instead of issuing at P2. The result either issues the
+media op from P3, launches BIs (the entry waits in state BI), parks the entry,
+or ends a stale writeback with its NDR. The tracker applies the outcome one
+cycle later, at P4, and P2 sees the releases it causes in the same way as the
+media completions. An op that issues at P3 and one that issues at P2 can meet
+in one cycle. The P3 op goes first and the P2 op waits one cycle in a skid
+register, so a conflict-free shared read reaches ``media_arvalid`` one cycle
+after a private read (9 cycles from ``host_req_valid``).
+
+At the end of its BI phase the owner entry is replayed with its turn marked
+done, and the replay issues its media op at P2. A read that received dirty
+data first writes that data from its write-buffer slot to media (with WUSER
+poison if the BIRSP was poisoned) and, after the B response, reads the line
+again, so its DRS carries the data and poison of the dirty BIRSP and its
+successor is released after both. Reads behind a write on a shared line are
+not forwarded. A BIRSP's dirty data is written at P2 into the write-buffer
+slot of its owner when the owner is a read or an eviction, and dropped when
+the owner is a write or a zero write.
+
+The eviction entries are ``EvictEntries`` = 4 tracker entries per home above
+the request entries, so the tracker of a home has
+``home_entries(TRACKER_ENTRIES, NUM_MEDIA) + 4`` entries and the free count
+that the arbiter sees covers only the request entries. Eviction entry k owns
+BI slot 8 + k. When a victim is chosen at P3, the eviction entry is reserved
+and replayed with the victim line, and at its own P2 it links behind the
+victim line's tail exactly as a new op does, so every op on that line that is
+still in P0 to P2 links behind it.
 
 Snoop filter unit
 ~~~~~~~~~~~~~~~~~

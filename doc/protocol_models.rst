@@ -39,6 +39,16 @@ plan-rule run fails the target when it no longer reports the error it is
 expected to show, so a model that loses the power to find a known fault is
 caught.
 
+The plan-rule run of the earlier victim rule (``bi_victim_idle``, which must
+report "parked entry waited past its bound") needs about 530 s, because the
+starving trace is 26 steps deep. It is therefore not part of ``make model``,
+and you run it alone with
+``make model-faults MODEL_FAULTS=bi_victim_idle MODEL_LIMIT=900``. With the
+bound check in place the plan rule ``VICTIM_RULE = 1`` first shows a stale
+read ("read returned data that is not the latest in serial order"), which is
+what its run now expects. Its lost-write trace of the earlier run is kept in
+``bi_victim_lost_write.txt``.
+
 Every rule of the specification that a model had to choose between is a
 constant at the top of the model. The values in the file select the
 specification's rules. The plan-rule runs copy the model into
@@ -270,6 +280,8 @@ below, and the RTL must make the same ones.
   bit and a free eviction entry.
 * A write, writeback or zero write that removes the last sharer of a way with
   the victim bit set leaves the way valid with no sharers.
+* A parked entry that holds an eviction is woken only by that eviction's
+  hand-over, never by the level condition above.
 * A tracker entry is not reused while its media op is in flight, because the
   write-buffer slot has the entry's index.
 * A BI that reaches a host with a read outstanding to that line makes the fill

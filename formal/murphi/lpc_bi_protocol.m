@@ -661,11 +661,21 @@ begin
   return san_busy & san_line = l;
 end;
 
+-- An eviction that has not handed its way over yet
+function holds_eviction(e : entry_t) : boolean;
+begin
+  return exists v : entry_t do
+    entries[v].st != T_FREE & entries[v].kind = K_EVICT & !isundefined(entries[v].hand) &
+    entries[v].hand = e & !entries[v].released
+  endexists;
+end;
+
 -- A woken parked entry replays ahead of every new request
 function parked_woken() : boolean;
 begin
   return exists e : entry_t do
-    entries[e].st = T_PARK & (!sf_valid | tracked(entries[e].line) | victim_ok())
+    entries[e].st = T_PARK & (!sf_valid | tracked(entries[e].line) | victim_ok()) &
+    (VICTIM_RULE != VICTIM_TAIL | !holds_eviction(e) | tracked(entries[e].line))
   endexists;
 end;
 
@@ -869,7 +879,8 @@ ruleset e : entry_t do
 
   rule "parked entry chooses a way again"
     entries[e].st = T_PARK &
-    (!sf_valid | tracked(entries[e].line) | victim_ok())
+    (!sf_valid | tracked(entries[e].line) | victim_ok()) &
+    (VICTIM_RULE != VICTIM_TAIL | !holds_eviction(e) | tracked(entries[e].line))
   ==> begin
     start_entry(e);
   end;

@@ -193,6 +193,14 @@ begin
   return !eviction_running() & exists e : entry_t do entry_free(e) endexists;
 end;
 
+function holds_eviction(e : entry_t) : boolean;
+begin
+  return exists v : entry_t do
+    entries[v].st != T_FREE & entries[v].kind = K_EVICT & !isundefined(entries[v].hand) &
+    entries[v].hand = e & !entries[v].released
+  endexists;
+end;
+
 function no_sharers(s : sf_t) : boolean;
 begin
   return forall h : host_t do !s.sharers[h] endforall;
@@ -659,9 +667,10 @@ begin
 
   end;
 
-  -- parked entries wake when a way becomes usable
+  -- parked entries wake when a way becomes usable, except one that holds
+  -- an eviction, which only that eviction's hand-over wakes
   for r : entry_t do
-    if entries[r].st = T_PARK then
+    if entries[r].st = T_PARK & !(VICTIM_TAIL & holds_eviction(r)) then
       if !sf.valid | tracked(sf, entries[r].line) | victim_ok(sf) then
         entries[r].st := T_READY;
       end;

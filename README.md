@@ -67,7 +67,7 @@ ports, and the minimal build with all four feature options off.
 | Home slice | pipeline P0 to P4 with the source priorities and the 32-cycle background age rule, firewall bank, tracker with the hazard CAM, per-line chains, release points, write-to-read forwarding and release drains, media dispatch with weighted round robin, a shared AXI ID pool with order tables and 64 reads in flight, write and read buffers, per-host response lists |
 | Dynamic capacity | master extent table with the reset walk, ADD, RELEASE and GET through the mailbox, release drain, zeroing of released extents and of every extent after reset, with one zeroing lane per home |
 | Registers and RAS | APB4 completer with PSLVERR, identity and build registers, interrupts, decoder registers, dispatch weights, mailbox, error-record FIFO with one register per producer and a drop counter, per-port corrected-error counters, and the C header sw/include/lpc_regs.h |
-| Snoop filter and back-invalidate | specified and model-checked (`make model`), RTL not built |
+| Snoop filter and back-invalidate | per home: 16-way snoop filter on a 1R1W RAM with its reset walk, P1 set read with the set-conflict stall, P3 decision and P4 write; BI engine with 8 request slots and 4 eviction slots, BIREQ egress, BIRSP check, dirty data for reads and evictions, unexpected BIRSP logging; eviction entries above the request entries, victims linked as the tail of their line and the way handed to the waiting read; in-order wait queues for BI slots and eviction entries; writeback owner check; sanitize zero writes through the filter; model-checked (`make model`) |
 | QoS regulators, patrol scrub, corrected-error thresholds | not built |
 
 ## Measured results
@@ -89,8 +89,8 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 
 Each line is a test that fails, a target that is missed or not measured, a feature not yet built, or a weakness found by a test, a model or a review.
 
-1. The snoop filter and back-invalidate engine are not built. `FEATURE_SF` selects no logic, BIREQ stays idle, and a shared extent is served as a private one, so hosts that cache lines of a shared extent are not kept coherent. The protocol is specified and model-checked (`make model`), and its cases are in doc/test_plan.rst.
-2. A snoop-filter parked entry can wait without bound while new requests keep every way of its set live (found by reasoning over the model rule of second-review case 4, row M3 of doc/design_review.rst). The snoop-filter RTL must bound it.
+1. The snoop filter and BI engine have no unit testbench and no top-level test of their own yet. They have run only under the existing tests, which share extents without caching, and under their bound checkers. A partial write (WRP) whose BI comes back dirty drops the dirty data, so the bytes outside its mask keep the older media value; the merge under the write is not built.
+2. The wait of a parked snoop-filter entry is bounded by the rule of the microarchitecture document (section Ways, victims and the bounded wait) and checked in both models, but no RTL test measures it yet.
 3. The QoS regulators and per-host tracker quotas are not built, so the isolation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not measured. The load level reflects only home occupancy.
 4. The patrol scrub and the corrected-error thresholds are not built. Corrected errors are only counted per port.
 5. Timing at 360 MHz is not measured. There is no `make synth` or `make pnr` yet. A Yosys and OpenSTA estimate of the tracker alone showed about 1.7 ns of logic ahead of a net with a fanout near 1,370, and Yosys counts up to 46 gate levels through the media side, so these paths are likely to fail the 2.78 ns cycle. `lpc_rr_arb` finds its winner with a subtraction, which is slow at 64 requesters.
@@ -99,6 +99,6 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 8. The media side queues up to four error records. Sustained R and B errors in the same cycles can overflow it. An assertion catches it, but the loss is not counted in `ERR_DROPS`.
 9. `.ci/run` took 16 minutes on a clean clone on an 8-core machine (lint 32 s, test 686 s, elab 75 s, mutants 163 s), more than the ten-minute aim. Most of it is the five top-level builds and the top-level simulations.
 10. The top-level tests run on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (256 MB extents) is linted and elaborated but not simulated.
-11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench itself is not linted with `-Wall`.
+11. The host model's back-invalidate responder runs only where an existing test reads a shared line and another host then writes it; no test checks its answers yet. The testbench itself is not linted with `-Wall`.
 12. A reset in the middle of an APB transfer is not tested.
 13. `lpc_regs.sv` holds about 700 lines and is not split.

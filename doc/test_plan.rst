@@ -222,7 +222,11 @@ addr_decode   forward and reverse decode against a model for every way count
 host_side     host ports, decoders and crossbars together: credits, tag
               table, duplicate tags, response arbitration, BIREQ routing
 home          home slice with an AXI model: budgets, one op per cycle,
-              ordering, firewall and responses
+              ordering, firewall and responses; the configuration ``sf``
+              adds shared extents with RD NC, S and E, a BI responder that
+              answers clean after up to 200 cycles, two snoop-filter sets
+              with 30 lines each so that ways are evicted while BIs are out,
+              and the added latency of a conflict-free shared read
 tracker       hazard chains and release points against a reference order of
               each line, with background and configuration ops
 media         media dispatch and data buffers: AXI ID allocation, reordered

@@ -66,7 +66,8 @@ bind lpc_firewall lpc_firewall_chk #(
 bind lpc_home lpc_home_chk #(
   .NUM_HOSTS     (NUM_HOSTS),
   .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
-  .AXI_ADDR_W    (AXI_ADDR_W)
+  .AXI_ADDR_W    (AXI_ADDR_W),
+  .FEATURE_SF    (FEATURE_SF)
 ) u_lpc_home_chk (
   .clk                  (clk),
   .rst_n                (rst_n),

@@ -5,7 +5,8 @@ module lpc_home_chk
 #(
   parameter int unsigned NUM_HOSTS      = 4,
   parameter int unsigned MEDIA_ID_WIDTH = 4,
-  parameter int unsigned AXI_ADDR_W     = 36
+  parameter int unsigned AXI_ADDR_W     = 36,
+  parameter bit          FEATURE_SF     = 1'b0
 ) (
   input logic                          clk,
   input logic                          rst_n,
@@ -101,7 +102,7 @@ module lpc_home_chk
   else $error("%m: DRS to host %0d without room", home_xbar_drs.host);
 
   a_bireq_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !home_xbar_bireq_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) !FEATURE_SF |-> !home_xbar_bireq_valid)
   else $error("%m: BIREQ with no back-invalidate engine");
 
   // AXI manager channels hold their payload until accepted

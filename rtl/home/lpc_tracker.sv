@@ -163,11 +163,8 @@ module lpc_tracker
   logic         [HomeEntries-1:0] dirty_wr_d;
   logic         [HomeEntries-1:0] poison_d;
 
-  // Snoop-filter release events, applied one cycle after their cause
-  logic                           sf_rel_valid_q;
-  logic         [     EntryW-1:0] sf_rel_entry_q;
-  logic                           sf_rel_valid_d;
-  logic         [     EntryW-1:0] sf_rel_entry_d;
+  // Snoop-filter release events
+  logic                           sf_rel_valid;
   logic                           sf_rel_next_valid;
   logic                           bi_rel_valid;
   logic                           bi_rel_next_valid;
@@ -335,7 +332,10 @@ module lpc_tracker
   assign rd_next_valid = rd_valid && has_next_q[rd_entry];
   assign wr_next_valid = wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry]) &&
                          has_next_q[wr_entry];
-  assign sf_rel_next_valid = sf_rel_valid_q && has_next_q[sf_rel_entry_q];
+  // A stale writeback and an eviction that hands over at its turn release at once
+  assign sf_rel_valid = FEATURE_SF && pipe_trk_sf_valid_p4 &&
+                        (pipe_trk_sf_stale_p4 || pipe_trk_sf_handover_p4);
+  assign sf_rel_next_valid = sf_rel_valid && has_next_q[pipe_trk_sf_entry_p4];
 
   // An eviction that got no dirty data releases at the end of its BI phase
   assign bi_rel_valid = bi_trk_done_valid && bi_trk_done_evict && !bi_trk_done_dirty;
@@ -352,7 +352,7 @@ module lpc_tracker
                             (wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry]) &&
                              (wr_entry == pipe_trk_pred_entry_p2)) ||
                             (derived_valid_q && (derived_entry_q == pipe_trk_pred_entry_p2)) ||
-                            (sf_rel_valid_q && (sf_rel_entry_q == pipe_trk_pred_entry_p2)) ||
+                            (sf_rel_valid && (pipe_trk_sf_entry_p4 == pipe_trk_pred_entry_p2)) ||
                             (bi_rel_valid && (bi_trk_done_entry == pipe_trk_pred_entry_p2));
   assign pred_live = pipe_trk_pred_valid_p2 && tail_q[pipe_trk_pred_entry_p2] && !pred_release_now;
   assign new_host_read = (pipe_trk_op_p2.opcode == OP_RD) && !pipe_trk_background_p2;
@@ -509,8 +509,6 @@ module lpc_tracker
     fresh_d          = fresh_q;
     dirty_wr_d       = dirty_wr_q;
     poison_d         = poison_q;
-    sf_rel_valid_d   = 1'b0;
-    sf_rel_entry_d   = pipe_trk_sf_entry_p4;
     evict_free_valid_d = 1'b0;
     evict_free_entry_d = pipe_trk_sf_entry_p4;
 
@@ -582,10 +580,8 @@ module lpc_tracker
       end else if (pipe_trk_sf_stale_p4) begin
         state_d[pipe_trk_sf_entry_p4]       = ST_DONE;
         ndr_pending_d[pipe_trk_sf_entry_p4] = 1'b1;
-        sf_rel_valid_d                      = 1'b1;
       end else if (pipe_trk_sf_handover_p4) begin
         state_d[pipe_trk_sf_entry_p4] = ST_DONE;
-        sf_rel_valid_d                = 1'b1;
         evict_free_valid_d            = 1'b1;
       end else begin
         sf_done_d[pipe_trk_sf_entry_p4] = 1'b1;
@@ -643,12 +639,12 @@ module lpc_tracker
     end
 
     // Release at a stale writeback or a clean hand-over
-    if (sf_rel_valid_q) begin
-      tail_d[sf_rel_entry_q]     = 1'b0;
-      has_next_d[sf_rel_entry_q] = 1'b0;
+    if (sf_rel_valid) begin
+      tail_d[pipe_trk_sf_entry_p4]     = 1'b0;
+      has_next_d[pipe_trk_sf_entry_p4] = 1'b0;
     end
     if (sf_rel_next_valid) begin
-      state_d[next_q[sf_rel_entry_q]] = ST_READY;
+      state_d[next_q[pipe_trk_sf_entry_p4]] = ST_READY;
     end
     if (bi_rel_next_valid) begin
       state_d[next_q[bi_trk_done_entry]] = ST_READY;
@@ -754,8 +750,6 @@ module lpc_tracker
       fresh_q          <= '0;
       dirty_wr_q       <= '0;
       poison_q         <= '0;
-      sf_rel_valid_q   <= 1'b0;
-      sf_rel_entry_q   <= '0;
       evict_free_valid_q <= 1'b0;
       evict_free_entry_q <= '0;
     end else begin
@@ -766,8 +760,6 @@ module lpc_tracker
       fresh_q          <= fresh_d;
       dirty_wr_q       <= dirty_wr_d;
       poison_q         <= poison_d;
-      sf_rel_valid_q   <= sf_rel_valid_d;
-      sf_rel_entry_q   <= sf_rel_entry_d;
       evict_free_valid_q <= evict_free_valid_d;
       evict_free_entry_q <= evict_free_entry_d;
       tail_q           <= tail_d;

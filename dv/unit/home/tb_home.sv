@@ -11,6 +11,8 @@ module tb_home
   parameter int unsigned MEDIA_ID_WIDTH  = 4,
   parameter int unsigned READ_BUF_SLOTS  = 64,
   parameter bit          FEATURE_DC      = 1'b1,
+  parameter bit          FEATURE_SF      = 1'b0,
+  parameter int unsigned SF_ENTRIES      = 4096,
   parameter int unsigned RANDOM_OPS      = 4000
 );
 
@@ -21,6 +23,9 @@ module tb_home
   localparam int unsigned MaxTxns = 32768;
   localparam longint WatchdogCycles = 300000;
   localparam int unsigned ArBudget = 4;
+  // A conflict-free shared read may take two cycles more
+  localparam int unsigned SharedArBudget = ArBudget + 2;
+  localparam int unsigned SfSets = SF_ENTRIES / NUM_MEDIA / SfWays;
   localparam int unsigned DrsBudget = 3;
 
   logic   clk;
@@ -121,7 +126,8 @@ module tb_home
     .MEDIA_ID_WIDTH (MEDIA_ID_WIDTH),
     .READ_BUF_SLOTS (READ_BUF_SLOTS),
     .FEATURE_DC     (FEATURE_DC),
-    .FEATURE_SF     (1'b0)
+    .SF_ENTRIES     (SF_ENTRIES),
+    .FEATURE_SF     (FEATURE_SF)
   ) u_home (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -202,6 +208,7 @@ module tb_home
     bit               popped;
     bit               done;
     longint           head_at;
+    meta_e            meta;
   } txn_t;
 
   txn_t                    txns            [      MaxTxns];
@@ -213,6 +220,21 @@ module tb_home
   logic    [    DataW-1:0] model_mem       [int];
   logic    [NUM_HOSTS-1:0] model_mask      [MEDIA_EXTENTS];
   cfg_op_t                 cfg_queue       [            $];
+  bit                      shared_ext      [MEDIA_EXTENTS];
+
+  // Back-invalidate responder: the hosts cache nothing, so every answer is clean
+  typedef struct {
+    bi_id_t id;
+    longint due;
+  } bi_answer_t;
+
+  bi_answer_t              bi_answers      [    NUM_HOSTS] [$];
+  int                      bireqs;
+  int                      birsps;
+  bit                      bi_hold;
+  bit                      reads_nc;
+  int                      evictions;
+  int                      waits;
   int                      errors;
   int                      completed;
 
@@ -283,6 +305,12 @@ module tb_home
     txns[id].popped                    = 1'b0;
     txns[id].done                      = 1'b0;
     txns[id].head_at                   = -1;
+    txns[id].meta                      = META_NC;
+    if (FEATURE_SF && opcode == OP_RD && !reads_nc) begin
+      int pick;
+      pick = $urandom_range(0, 2);
+      txns[id].meta = (pick == 0) ? META_NC : (pick == 1) ? META_S : META_E;
+    end
     host_next_tag[host]                = (host_next_tag[host] + 1) % NumTags;
     tag_txn[host*NumTags+txns[id].tag] = id;
     host_outstanding[host]++;
@@ -351,6 +379,12 @@ module tb_home
 
       if (u_home.trk_fwd_valid) begin
         forwards++;
+      end
+      if (FEATURE_SF && u_home.pipe_bi_evict_valid_p3) begin
+        evictions++;
+      end
+      if (FEATURE_SF && u_home.pipe_bi_wait_valid_p3) begin
+        waits++;
       end
 
       // Media AR, AW and W
@@ -431,6 +465,37 @@ module tb_home
       end
     end
 
+    // Take BIREQs and answer them clean after a random delay
+    if (rst_n && home_xbar_bireq_valid) begin
+      bi_answer_t answer;
+      bireqs++;
+      if (!xbar_home_bireq_ready[home_xbar_bireq.host]) begin
+        fail("BIREQ to a host without room");
+      end
+      if (!shared_ext[int'(home_xbar_bireq.line) / ExtentLines]) begin
+        fail($sformatf("BIREQ for line %0h of a private extent", home_xbar_bireq.line));
+      end
+      answer.id  = home_xbar_bireq.id;
+      answer.due = cycle + longint'($urandom_range(1, bi_hold ? 200 : 20));
+      bi_answers[home_xbar_bireq.host].push_back(answer);
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (rst_n && home_xbar_birsp_pop[h]) begin
+        birsps++;
+        void'(bi_answers[h].pop_front());
+      end
+      xbar_home_birsp_valid[h] <= rst_n && (bi_answers[h].size() != 0) &&
+                                  (bi_answers[h][0].due <= cycle);
+      if (bi_answers[h].size() != 0) begin
+        xbar_home_birsp[h].host   <= HostW'(h);
+        xbar_home_birsp[h].id     <= bi_answers[h][0].id;
+        xbar_home_birsp[h].dirty  <= 1'b0;
+        xbar_home_birsp[h].poison <= 1'b0;
+        xbar_home_birsp[h].data   <= '0;
+      end
+      xbar_home_bireq_ready[h] <= always_ready || ($urandom_range(0, 3) != 0);
+    end
+
     // Drive R and B
     if (!media_rvalid || media_rready) begin
       int i;
@@ -475,7 +540,7 @@ module tb_home
         req.host   = HostW'(h);
         req.tag    = TagW'(txns[id].tag);
         req.opcode = txns[id].opcode;
-        req.meta   = META_NC;
+        req.meta   = txns[id].meta;
         req.line   = LocalLineW'(txns[id].line);
         req.mask   = txns[id].mask;
         req.data   = txns[id].data;
@@ -537,12 +602,29 @@ module tb_home
         "[%0d] latency: head at %0d, AR at %0d (%0d cycles), R at %0d, DRS at %0d (%0d cycles)",
         cycle, txns[id].head_at, last_ar_at, last_ar_at - txns[id].head_at, last_r_at, last_drs_at,
         last_drs_at - last_r_at);
-      if (last_ar_at - txns[id].head_at > ArBudget) begin
+      if (last_ar_at - txns[id].head_at > (FEATURE_SF ? SharedArBudget : ArBudget)) begin
         fail($sformatf(
-             "head to AR took %0d cycles, budget %0d", last_ar_at - txns[id].head_at, ArBudget));
+             "head to AR took %0d cycles, budget %0d", last_ar_at - txns[id].head_at,
+             FEATURE_SF ? SharedArBudget : ArBudget));
       end
       if (last_drs_at - last_r_at > DrsBudget) begin
         fail($sformatf("R to DRS took %0d cycles, budget %0d", last_drs_at - last_r_at, DrsBudget));
+      end
+    end
+    // Compare with a private read of host 0 in extent 2
+    if (FEATURE_SF) begin
+      longint shared_cycles;
+      shared_cycles = last_ar_at - txns[id].head_at;
+      id = new_req(0, OP_RD, 2 * ExtentLines + 5);
+      drain("latency");
+      $display("[%0d] latency: shared read %0d cycles, private read %0d cycles, added %0d",
+               cycle, shared_cycles, last_ar_at - txns[id].head_at,
+               shared_cycles - (last_ar_at - txns[id].head_at));
+      if (last_ar_at - txns[id].head_at > ArBudget) begin
+        fail("private read missed its budget");
+      end
+      if (shared_cycles - (last_ar_at - txns[id].head_at) > 2) begin
+        fail("a conflict-free shared read added more than 2 cycles");
       end
     end
     media_latency_min = 2;
@@ -556,7 +638,10 @@ module tb_home
     longint start;
     int     offered;
     real    rate;
+    // Shared reads with meta NC need no way and no BI, so they test the set
+    // reads and stalls of the pipeline alone
     $display("[%0d] directed: read throughput of one home", cycle);
+    reads_nc          = 1'b1;
     media_latency_min = 40;
     media_latency_max = 40;
     always_ready      = 1'b1;
@@ -574,6 +659,7 @@ module tb_home
     end
     rate = real'(pops - start_pops) / real'(cycle - start);
     drain("throughput");
+    reads_nc = 1'b0;
     $display("[%0d] throughput: %0.3f ops per cycle over 2000 cycles", cycle, rate);
     // Only a home with room for 48 reads in flight can cover the 40-cycle media latency
     if (NUM_HOSTS > 1 && home_entries(
@@ -618,6 +704,46 @@ module tb_home
     drain("random");
   endtask
 
+  // Shared traffic on two snoop-filter sets, more lines than ways, so ways are
+  // evicted while BIs are out; slow BI answers keep every way busy at times
+  task automatic test_sf_random(int ops);
+    int issued;
+    int lines[$];
+    $display("[%0d] snoop filter: %0d ops on two full sets", cycle, ops);
+    for (int x = 1; x < int'(MEDIA_EXTENTS); x++) begin
+      if (shared_ext[x]) begin
+        lines.push_back(x * ExtentLines);
+        lines.push_back(x * ExtentLines + 1);
+      end
+    end
+    issued = 0;
+    while (issued < ops) begin
+      @(negedge clk);
+      bi_hold = (issued / 500) % 2 == 1;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (host_queue[h].size() < HostDepth && host_outstanding[h] < HostLimit &&
+            $urandom_range(0, 1) != 0) begin
+          int      pick;
+          opcode_e opcode;
+          pick   = $urandom_range(0, 99);
+          opcode = (pick < 70) ? OP_RD : (pick < 90) ? OP_WR : OP_WRP;
+          void'(new_req(h, opcode, lines[$urandom_range(0, lines.size() - 1)]));
+          issued++;
+        end
+      end
+    end
+    bi_hold = 1'b0;
+    drain("snoop filter");
+    $display("[%0d] snoop filter: %0d BIREQs, %0d BIRSPs, %0d evictions, %0d waits for a slot or entry",
+             cycle, bireqs, birsps, evictions, waits);
+    if (bireqs == 0 || bireqs != birsps) begin
+      fail($sformatf("%0d BIREQs and %0d BIRSPs", bireqs, birsps));
+    end
+    if (evictions == 0) begin
+      fail("no snoop-filter eviction happened");
+    end
+  endtask
+
   initial begin
     cycle                 = 0;
     errors                = 0;
@@ -638,9 +764,12 @@ module tb_home
     media_arready         = 1'b1;
     media_rvalid          = 1'b0;
     media_bvalid          = 1'b0;
-    xbar_home_birsp_valid = '0;
-    xbar_home_birsp       = '0;
-    xbar_home_bireq_ready = '1;
+    bireqs                = 0;
+    birsps                = 0;
+    bi_hold               = 1'b0;
+    reads_nc              = 1'b0;
+    evictions             = 0;
+    waits                 = 0;
     san_home_bg_valid     = 1'b0;
     san_home_bg           = '0;
     regs_home_weight      = '0;
@@ -659,12 +788,22 @@ module tb_home
     rst_n = 1'b1;
     idle(2);
 
-    // Give extent 1 to every host and extent 2 to host 0
-    cfg_queue.push_back('{kind: CFG_ALLOCATE, extent: ExtentIndexW'(1), hosts: '1, shared: 1'b0
-                        });
+    // Give extent 1 to every host and extent 2 to host 0. With the snoop
+    // filter, extent 1 and extents 3 and up are shared.
+    for (int x = 0; x < int'(MEDIA_EXTENTS); x++) begin
+      shared_ext[x] = FEATURE_SF && (x == 1 || x >= 3);
+    end
+    cfg_queue.push_back('{kind: CFG_ALLOCATE, extent: ExtentIndexW'(1), hosts: '1,
+                          shared: shared_ext[1]});
     cfg_queue.push_back('{kind: CFG_ALLOCATE, extent: ExtentIndexW'(2), hosts: MaxHosts'(1),
                         shared: 1'b0});
-    idle(20);
+    if (FEATURE_SF) begin
+      for (int x = 3; x < int'(MEDIA_EXTENTS); x++) begin
+        cfg_queue.push_back('{kind: CFG_ALLOCATE, extent: ExtentIndexW'(x), hosts: '1,
+                              shared: 1'b1});
+      end
+    end
+    idle(20 + (FEATURE_SF ? int'(SfSets) : 0));
 
     test_latency();
     test_throughput();
@@ -672,6 +811,10 @@ module tb_home
     $display("[%0d] random: media backpressure on", cycle);
     backpressure = 1'b1;
     test_random(RANDOM_OPS / 2);
+    if (FEATURE_SF) begin
+      backpressure = 1'b0;
+      test_sf_random(RANDOM_OPS);
+    end
 
     if (forwards == 0) begin
       fail("no read was forwarded from a write");

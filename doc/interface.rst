@@ -328,6 +328,13 @@ The DRAM keeps its contents through a reset. So the walk marks every extent
 SANITIZING, and every extent is zeroed before it can become FREE again. No
 host can read the data of an earlier owner after a reset.
 
+With ``FEATURE_SF`` each home also clears its snoop filter after a reset, one
+set per cycle (``SF_ENTRIES / (16 x NUM_MEDIA)`` cycles, rounded down to a
+power of two). A request to a shared extent that reaches the home earlier
+waits in the home until the walk has finished, and requests behind it wait
+with it. No BIREQ is sent for a line that a host cached before the reset,
+because the host holds no line of the device after a reset.
+
 ============ =========================================================================
 Port         First transfer accepted after reset
 ============ =========================================================================

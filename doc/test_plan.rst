@@ -226,7 +226,9 @@ home          home slice with an AXI model: budgets, one op per cycle,
               adds shared extents with RD NC, S and E, a BI responder that
               answers clean after up to 200 cycles, two snoop-filter sets
               with 30 lines each so that ways are evicted while BIs are out,
-              and the added latency of a conflict-free shared read
+              the added latency of a conflict-free shared read, and directed
+              dirty and poisoned BI answers, including the eviction of a way
+              whose line a host holds modified
 tracker       hazard chains and release points against a reference order of
               each line, with background and configuration ops
 media         media dispatch and data buffers: AXI ID allocation, reordered

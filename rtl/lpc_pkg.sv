@@ -444,6 +444,18 @@ package lpc_pkg;
     logic                  handover;
   } sf_result_t;
 
+  // Request entries of a home. The eviction entries sit above them, and the
+  // request entries give way where the tracker index would overflow.
+  function automatic int unsigned request_entries(int unsigned tracker_entries,
+                                                  int unsigned num_media, bit feature_sf);
+    int unsigned entries;
+    entries = home_entries(tracker_entries, num_media);
+    if (feature_sf && entries + EvictEntries > (1 << TrackerIndexW)) begin
+      entries = (1 << TrackerIndexW) - EvictEntries;
+    end
+    return entries;
+  endfunction
+
   // BI slot launch, pipeline P3 to BI engine
   typedef struct packed {
     logic [$clog2(BiSlots)-1:0] slot;

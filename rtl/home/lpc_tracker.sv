@@ -8,7 +8,7 @@ module lpc_tracker
   parameter  int unsigned TRACKER_ENTRIES = 512,
   parameter  int unsigned LINE_W          = 32,
   parameter  bit          FEATURE_SF      = 1'b0,
-  localparam int unsigned ReqEntries      = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
+  localparam int unsigned ReqEntries      = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF),
   localparam int unsigned HomeEntries     = ReqEntries + (FEATURE_SF ? EvictEntries : 0),
   localparam int unsigned EntryW          = $clog2(HomeEntries),
   localparam int unsigned CountW          = $clog2(HomeEntries + 1),
@@ -923,6 +923,6 @@ module lpc_tracker
   assign unused_tracker = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry,
                             disp_trk_rd_done_entry, disp_trk_wr_done_entry,
                             buf_trk_fwd_done_entry, ndr_arb_index, drs_arb_index,
-                            san_arb_index, replay_arb_index, pipe_trk_sf_go_p4};
+                            san_arb_index, replay_arb_index, pipe_trk_sf_go_p4, shared_q};
 
 endmodule

@@ -209,6 +209,7 @@ module tb_home
     bit               done;
     longint           head_at;
     meta_e            meta;
+    bit               poison;
   } txn_t;
 
   txn_t                    txns            [      MaxTxns];
@@ -224,9 +225,16 @@ module tb_home
 
   // Back-invalidate responder: the hosts cache nothing, so every answer is clean
   typedef struct {
-    bi_id_t id;
-    longint due;
+    bi_id_t           id;
+    longint           due;
+    bit               dirty;
+    bit               poison;
+    logic [DataW-1:0] data;
   } bi_answer_t;
+
+  // Lines that a host holds modified in the directed test, with their data
+  logic [DataW-1:0]        host_dirty       [NUM_HOSTS] [int];
+  bit                      host_dirty_poison[NUM_HOSTS] [int];
 
   bi_answer_t              bi_answers      [    NUM_HOSTS] [$];
   int                      bireqs;
@@ -252,6 +260,8 @@ module tb_home
   int                  aw_ids            [$];
   logic    [DataW-1:0] w_data            [$];
   logic    [MaskW-1:0] w_mask            [$];
+  bit                  w_poison          [$];
+  bit                  media_poison      [int];
   int                  media_latency_min;
   int                  media_latency_max;
   bit                  backpressure;
@@ -306,6 +316,7 @@ module tb_home
     txns[id].done                      = 1'b0;
     txns[id].head_at                   = -1;
     txns[id].meta                      = META_NC;
+    txns[id].poison                    = 1'b0;
     if (FEATURE_SF && opcode == OP_RD && !reads_nc) begin
       int pick;
       pick = $urandom_range(0, 2);
@@ -407,6 +418,7 @@ module tb_home
       if (media_wvalid && media_wready) begin
         w_data.push_back(media_wdata);
         w_mask.push_back(media_wstrb);
+        w_poison.push_back(media_wuser);
         if (!media_wlast) begin
           fail("W beat without WLAST");
         end
@@ -415,6 +427,11 @@ module tb_home
         axi_op_t op;
         int      line;
         line            = aw_lines.pop_front();
+        // A full write sets or clears the line's poison from WUSER
+        if (w_mask[0] == '1) begin
+          media_poison[line] = w_poison[0];
+        end
+        void'(w_poison.pop_front());
         media_mem[line] = merge(mem_read(media_mem, line), w_data.pop_front(), w_mask.pop_front());
         op.id           = aw_ids.pop_front();
         op.line         = line;
@@ -437,7 +454,8 @@ module tb_home
             if (!home_xbar_drs.poison || home_xbar_drs.data != '0) begin
               fail("denied read not answered with poisoned zero data");
             end
-          end else if (home_xbar_drs.poison || home_xbar_drs.data !== txns[id].expected) begin
+          end else if (home_xbar_drs.poison != txns[id].poison ||
+                       home_xbar_drs.data !== txns[id].expected) begin
             fail($sformatf(
                  "read host %0d tag %0h line %0h returned wrong data",
                  txns[id].host,
@@ -476,6 +494,15 @@ module tb_home
         fail($sformatf("BIREQ for line %0h of a private extent", home_xbar_bireq.line));
       end
       answer.id  = home_xbar_bireq.id;
+      answer.dirty = host_dirty[home_xbar_bireq.host].exists(int'(home_xbar_bireq.line));
+      if (answer.dirty) begin
+        answer.data   = host_dirty[home_xbar_bireq.host][int'(home_xbar_bireq.line)];
+        answer.poison = host_dirty_poison[home_xbar_bireq.host][int'(home_xbar_bireq.line)];
+        host_dirty[home_xbar_bireq.host].delete(int'(home_xbar_bireq.line));
+      end else begin
+        answer.data   = '0;
+        answer.poison = 1'b0;
+      end
       answer.due = cycle + longint'($urandom_range(1, bi_hold ? 200 : 20));
       bi_answers[home_xbar_bireq.host].push_back(answer);
     end
@@ -489,9 +516,9 @@ module tb_home
       if (bi_answers[h].size() != 0) begin
         xbar_home_birsp[h].host   <= HostW'(h);
         xbar_home_birsp[h].id     <= bi_answers[h][0].id;
-        xbar_home_birsp[h].dirty  <= 1'b0;
-        xbar_home_birsp[h].poison <= 1'b0;
-        xbar_home_birsp[h].data   <= '0;
+        xbar_home_birsp[h].dirty  <= bi_answers[h][0].dirty;
+        xbar_home_birsp[h].poison <= bi_answers[h][0].poison;
+        xbar_home_birsp[h].data   <= bi_answers[h][0].data;
       end
       xbar_home_bireq_ready[h] <= always_ready || ($urandom_range(0, 3) != 0);
     end
@@ -507,7 +534,8 @@ module tb_home
         media_rdata  <= mem_read(media_mem, read_ops[i].line);
         media_rresp  <= 2'b00;
         media_rlast  <= 1'b1;
-        media_ruser  <= 2'b00;
+        media_ruser  <= {1'b0, media_poison.exists(read_ops[i].line) &&
+                            media_poison[read_ops[i].line]};
         last_r_at    <= cycle + 1;
         read_ops.delete(i);
       end
@@ -744,6 +772,64 @@ module tb_home
     end
   endtask
 
+  // Issue one read with a given meta and wait for every op to finish
+  task automatic read_meta(int host, int line, meta_e meta, bit poison, string phase);
+    int id;
+    id                = new_req(host, OP_RD, line);
+    txns[id].meta     = meta;
+    txns[id].poison   = poison;
+    drain(phase);
+  endtask
+
+  // Make a line modified at a host that holds it exclusive
+  function automatic void host_store(int host, int line, bit poison);
+    logic [DataW-1:0] data;
+    data                          = random_line();
+    host_dirty[host][line]        = data;
+    host_dirty_poison[host][line] = poison;
+    model_mem[line]               = data;
+  endfunction
+
+  // Dirty and poisoned BI answers, and the eviction of modified lines
+  task automatic test_sf_dirty();
+    int set_lines[$];
+    int x;
+    int y;
+    $display("[%0d] snoop filter: dirty and poisoned BI answers", cycle);
+    x = 3 * ExtentLines + 7;
+    read_meta(0, x, META_E, 1'b0, "dirty: host 0 takes a line exclusive");
+    host_store(0, x, 1'b0);
+    read_meta(1, x, META_S, 1'b0, "dirty: host 1 reads the modified line");
+    if (mem_read(media_mem, x) !== model_mem[x]) begin
+      fail("dirty data of a BI answer did not reach media");
+    end
+    y = 4 * ExtentLines + 9;
+    read_meta(2, y, META_E, 1'b0, "dirty: host 2 takes a line exclusive");
+    host_store(2, y, 1'b1);
+    read_meta(0, y, META_NC, 1'b1, "dirty: host 0 reads poisoned dirty data");
+
+    // Fill one set with lines host 0 holds modified, then evict one of them
+    for (int k = 0; k < int'(SfWays); k++) begin
+      set_lines.push_back((3 + k) * ExtentLines + 200);
+    end
+    foreach (set_lines[k]) begin
+      int id;
+      id            = new_req(0, OP_RD, set_lines[k]);
+      txns[id].meta = META_E;
+    end
+    drain("dirty: host 0 fills a set");
+    foreach (set_lines[k]) begin
+      host_store(0, set_lines[k], 1'b0);
+    end
+    read_meta(1, (3 + SfWays) * ExtentLines + 200, META_E, 1'b0, "dirty: host 1 evicts a way");
+    foreach (set_lines[k]) begin
+      read_meta(2, set_lines[k], META_NC, 1'b0, "dirty: host 2 reads the set back");
+      if (mem_read(media_mem, set_lines[k]) !== model_mem[set_lines[k]]) begin
+        fail($sformatf("line %0h lost its dirty data", set_lines[k]));
+      end
+    end
+  endtask
+
   initial begin
     cycle                 = 0;
     errors                = 0;
@@ -814,6 +900,7 @@ module tb_home
     if (FEATURE_SF) begin
       backpressure = 1'b0;
       test_sf_random(RANDOM_OPS);
+      test_sf_dirty();
     end
 
     if (forwards == 0) begin

@@ -14,7 +14,8 @@ and an interrupt. The RTL is hand-written SystemVerilog on one clock, aimed at
          NDR, DRS, BIREQ ◄── lpc_host_port ◄── lpc_rsp_xbar ◄─────┐          │
                             (lpc_host_side, one port and decoder   │          ▼
                              per host)                         lpc_home[m]: pipeline, firewall bank,
-                                                               tracker, media dispatch, data buffers,
+                                                               tracker, snoop filter, BI engine,
+                                                               media dispatch, data buffers,
                                                                response stage ──► AXI4 media port m
  APB ──► lpc_regs ─► lpc_mailbox, lpc_capacity, lpc_sanitize, lpc_ras ──► irq   (lpc_config)
 ```
@@ -81,8 +82,10 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 | Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | `make test`, `latency` |
 | Media R to host DRS, uncontended | at most 5 cycles | 4 | `make test`, `latency` |
 | Reads outstanding on one media port | 64 | 64 | `make test`, `reads_in_flight` |
-| Message model of the back-invalidate protocol | within 5 minutes | 1,472,674 states, 123 s, no error | `make model` |
-| Pipeline model of the home | within 5 minutes | 2,795,395 states, 134 s, no error | `make model` |
+| Conflict-free shared read against a private read, home slice alone | at most 2 cycles added | 1 cycle added (5 against 4 from the head of the request FIFO to AR) | `make test`, `unit/home/sf` |
+| Shared reads with meta NC through one home, consecutive lines | 1 op per cycle | 0.998 | `make test`, `unit/home/sf` |
+| Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
+| Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
 | Mutants killed | every row killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
@@ -102,3 +105,6 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 11. The host model's back-invalidate responder runs only where an existing test reads a shared line and another host then writes it; no test checks its answers yet. The testbench itself is not linted with `-Wall`.
 12. A reset in the middle of an APB transfer is not tested.
 13. `lpc_regs.sv` holds about 700 lines and is not split.
+14. `make model` ran past its 300 s limit for the message model (and with `-j3` for both models) when the shared machine was under a load of about 30. The figures in the measured results come from runs at a load of about 10. The plan-rule run of the earlier victim rule needs about 530 s and is run by hand.
+15. `lpc_tracker.sv` holds about 940 lines with the snoop-filter states and is not split.
+16. The snoop filter's wait queues, several sets per home and several eviction entries are checked only by the bound checkers and the home testbench, not by the models.

@@ -444,14 +444,16 @@ package lpc_pkg;
     logic                  handover;
   } sf_result_t;
 
-  // Request entries of a home. The eviction entries sit above them, and the
-  // request entries give way where the tracker index would overflow.
+  // Request entries of a home. The eviction entries sit above them, and above
+  // those the write buffer has one slot per request BI slot for dirty data
+  // under a partial write. The request entries give way where the tracker
+  // index would overflow.
   function automatic int unsigned request_entries(int unsigned tracker_entries,
                                                   int unsigned num_media, bit feature_sf);
     int unsigned entries;
     entries = home_entries(tracker_entries, num_media);
-    if (feature_sf && entries + EvictEntries > (1 << TrackerIndexW)) begin
-      entries = (1 << TrackerIndexW) - EvictEntries;
+    if (feature_sf && entries + EvictEntries + BiReqSlots > (1 << TrackerIndexW)) begin
+      entries = (1 << TrackerIndexW) - EvictEntries - BiReqSlots;
     end
     return entries;
   endfunction
@@ -464,6 +466,7 @@ package lpc_pkg;
     logic [TrackerIndexW-1:0]   owner;
     sf_kind_e                   owner_kind;
     logic [HostW-1:0]           owner_host;
+    logic                       merge;
   } bi_launch_t;
 
 endpackage

@@ -112,9 +112,8 @@ module lpc_tracker_chk
 
   a_wr_done_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-    disp_trk_wr_done_valid |->
-      state_q[disp_trk_wr_done_entry[EntryW-1:0]] == StateIssued &&
-      disp_trk_wr_done_entry[TrackerIndexW-1:EntryW] == '0)
+    disp_trk_wr_done_valid && disp_trk_wr_done_entry < TrackerIndexW'(HOME_ENTRIES) |->
+      state_q[disp_trk_wr_done_entry[EntryW-1:0]] == StateIssued)
   else $error("%m: B response for entry %0d that has no write issued", disp_trk_wr_done_entry);
 
   a_fwd_done_pending :

@@ -7,6 +7,7 @@ module lpc_bi_engine
   parameter  int unsigned NUM_HOSTS  = 4,
   parameter  int unsigned LINE_W     = 30,
   parameter  int unsigned ENTRY_W    = 6,
+  parameter  int unsigned BUF_BASE   = 68,
   localparam int unsigned SlotW      = $clog2(BiSlots),
   localparam int unsigned QueueDepth = 1 << ENTRY_W
 ) (
@@ -44,7 +45,7 @@ module lpc_bi_engine
   input  bi_id_t               pipe_bi_rsp_id_p2,
   input  logic     [HostW-1:0] pipe_bi_rsp_host_p2,
   output logic                 bi_pipe_rsp_data_p2,
-  output logic   [ENTRY_W-1:0] bi_pipe_rsp_owner_p2,
+  output logic   [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2,
 
   // Eviction record lookup at P3
   input  logic   [  SlotW-1:0] pipe_bi_slot_p3,
@@ -70,10 +71,13 @@ module lpc_bi_engine
   output logic               bi_trk_done_poison,
   output logic               bi_trk_done_evict,
   output logic [ENTRY_W-1:0] bi_trk_done_hand_entry,
+  output logic [  SlotW-1:0] bi_trk_done_slot,
 
-  // Eviction entry freed
+  // Eviction entry freed, or the dirty data under a partial write written
   input logic             trk_bi_evict_free_valid,
   input logic [SlotW-1:0] trk_bi_evict_free_slot,
+  input logic             trk_bi_data_free_valid,
+  input logic [SlotW-1:0] trk_bi_data_free_slot,
 
   // Wake of a waiting entry whose slot is now held for it
   output logic               bi_trk_wake_valid,
@@ -87,6 +91,7 @@ module lpc_bi_engine
   logic     [  BiSlots-1:0][NUM_HOSTS-1:0] unsent_q;
   logic     [  BiSlots-1:0]                dirty_q;
   logic     [  BiSlots-1:0]                poison_q;
+  logic     [  BiSlots-1:0]                merge_q;
   logic     [   LINE_W-1:0]                line_q      [BiSlots];
   logic     [  ENTRY_W-1:0]                owner_q     [BiSlots];
   sf_kind_e                                owner_kind_q[BiSlots];
@@ -284,17 +289,20 @@ module lpc_bi_engine
   assign bi_pipe_rsp_owner_host_p3 = owner_host_q[rsp_slot];
   assign bi_pipe_rsp_owner_p3      = owner_q[rsp_slot];
 
-  // Keep the dirty data of a read or an eviction, and drop it under a write
-  // or a zero write, whose own data is newer
+  // Keep the dirty data of a read or an eviction in the owner's slot, and
+  // that under a partial write in the slot's own write-buffer slot. Drop it
+  // under a full write or a zero write, whose own data is newer.
   always_comb begin
     logic [SlotW-1:0] slot;
     slot = SlotW'(pipe_bi_rsp_id_p2[BiSlotW-1:0]);
-    bi_pipe_rsp_owner_p2 = owner_q[slot];
-    bi_pipe_rsp_data_p2  = (pipe_bi_rsp_id_p2[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
-                           (pipe_bi_rsp_id_p2[BiIdW-1:BiSlotW] == MediaW'(HOME_INDEX)) &&
-                           active_q[slot] &&
-                           ((pending_q[slot] & host_bit(pipe_bi_rsp_host_p2)) != '0) &&
-                           (owner_kind_q[slot] inside {SF_RD_NC, SF_RD_S, SF_RD_E, SF_EVICT});
+    bi_pipe_rsp_wbuf_p2 = merge_q[slot] ? TrackerIndexW'(BUF_BASE) + TrackerIndexW'(slot) :
+                                          TrackerIndexW'(owner_q[slot]);
+    bi_pipe_rsp_data_p2 = (pipe_bi_rsp_id_p2[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
+                          (pipe_bi_rsp_id_p2[BiIdW-1:BiSlotW] == MediaW'(HOME_INDEX)) &&
+                          active_q[slot] &&
+                          ((pending_q[slot] & host_bit(pipe_bi_rsp_host_p2)) != '0) &&
+                          (merge_q[slot] ||
+                           (owner_kind_q[slot] inside {SF_RD_NC, SF_RD_S, SF_RD_E, SF_EVICT}));
   end
 
   assign bi_pipe_hand_line_p3  = hand_line_q[pipe_bi_slot_p3];
@@ -337,9 +345,11 @@ module lpc_bi_engine
       pending_d[rsp_slot] = pending_q[rsp_slot] & ~rsp_host_bit;
       dirty_d[rsp_slot]   = dirty_q[rsp_slot] || pipe_bi_rsp_dirty_p3;
       poison_d[rsp_slot]  = poison_q[rsp_slot] || (pipe_bi_rsp_dirty_p3 && pipe_bi_rsp_poison_p3);
+      // A partial write that got dirty data keeps its slot until that data is written
       if (rsp_last) begin
         active_d[rsp_slot] = 1'b0;
-        if (rsp_slot < SlotW'(BiReqSlots)) begin
+        if (rsp_slot < SlotW'(BiReqSlots) &&
+            !(merge_q[rsp_slot] && (dirty_q[rsp_slot] || pipe_bi_rsp_dirty_p3))) begin
           valid_d[rsp_slot] = 1'b0;
         end
       end
@@ -348,6 +358,9 @@ module lpc_bi_engine
     // Free an eviction slot when its entry is freed
     if (trk_bi_evict_free_valid) begin
       valid_d[trk_bi_evict_free_slot] = 1'b0;
+    end
+    if (trk_bi_data_free_valid) begin
+      valid_d[trk_bi_data_free_slot] = 1'b0;
     end
   end
 
@@ -387,6 +400,7 @@ module lpc_bi_engine
       owner_q[pipe_bi_launch_p3.slot]      <= ENTRY_W'(pipe_bi_launch_p3.owner);
       owner_kind_q[pipe_bi_launch_p3.slot] <= pipe_bi_launch_p3.owner_kind;
       owner_host_q[pipe_bi_launch_p3.slot] <= pipe_bi_launch_p3.owner_host;
+      merge_q[pipe_bi_launch_p3.slot]      <= pipe_bi_launch_p3.merge;
     end
   end
 
@@ -397,6 +411,7 @@ module lpc_bi_engine
   assign bi_trk_done_poison     = poison_q[done_slot_q];
   assign bi_trk_done_evict      = (done_slot_q >= SlotW'(BiReqSlots));
   assign bi_trk_done_hand_entry = hand_entry_q[done_slot_q];
+  assign bi_trk_done_slot       = done_slot_q;
 
   logic unused_engine;
   assign unused_engine = ^{queue_full, queue_level[0], queue_level[1], arb_bi_rsp_id_p0};

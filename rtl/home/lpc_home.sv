@@ -105,6 +105,7 @@ module lpc_home
   localparam int unsigned ReqEntries = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF);
   localparam int unsigned HomeEntries = ReqEntries + (FEATURE_SF ? EvictEntries : 0);
   localparam int unsigned EntryW = $clog2(HomeEntries);
+  localparam int unsigned BufEntries = HomeEntries + (FEATURE_SF ? BiReqSlots : 0);
   localparam int unsigned BiSlotIndexW = $clog2(BiSlots);
   localparam int unsigned SfSetsRaw = SF_ENTRIES / NUM_MEDIA / SfWays;
   localparam int unsigned SfSets = 1 << ($clog2(SfSetsRaw + 1) - 1);
@@ -163,6 +164,10 @@ module lpc_home
   logic                         trk_pipe_replay_poison_p2;
   logic                         trk_pipe_replay_evict_p2;
   logic                         trk_pipe_replay_fresh_p2;
+  logic     [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2;
+  logic     [ BiSlotIndexW-1:0] bi_trk_done_slot;
+  logic                         trk_bi_data_free_valid;
+  logic     [ BiSlotIndexW-1:0] trk_bi_data_free_slot;
   logic                         pipe_trk_sf_valid_p4;
   logic     [       EntryW-1:0] pipe_trk_sf_entry_p4;
   logic                         pipe_trk_sf_go_p4;
@@ -202,7 +207,7 @@ module lpc_home
   bi_id_t                       pipe_bi_rsp_id_p2;
   logic     [        HostW-1:0] pipe_bi_rsp_host_p2;
   logic                         bi_pipe_rsp_data_p2;
-  logic     [       EntryW-1:0] bi_pipe_rsp_owner_p2;
+  logic     [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2;
   logic                         pipe_bi_rsp_valid_p3;
   bi_id_t                       pipe_bi_rsp_id_p3;
   logic     [        HostW-1:0] pipe_bi_rsp_host_p3;
@@ -375,6 +380,7 @@ module lpc_home
     .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
     .trk_pipe_replay_evict_p2(trk_pipe_replay_evict_p2),
     .trk_pipe_replay_fresh_p2(trk_pipe_replay_fresh_p2),
+    .trk_pipe_replay_wbuf_p2 (trk_pipe_replay_wbuf_p2),
     .pipe_trk_sf_valid_p4    (pipe_trk_sf_valid_p4),
     .pipe_trk_sf_entry_p4    (pipe_trk_sf_entry_p4),
     .pipe_trk_sf_go_p4       (pipe_trk_sf_go_p4),
@@ -412,7 +418,7 @@ module lpc_home
     .pipe_bi_rsp_id_p2       (pipe_bi_rsp_id_p2),
     .pipe_bi_rsp_host_p2     (pipe_bi_rsp_host_p2),
     .bi_pipe_rsp_data_p2     (bi_pipe_rsp_data_p2),
-    .bi_pipe_rsp_owner_p2    (bi_pipe_rsp_owner_p2),
+    .bi_pipe_rsp_wbuf_p2     (bi_pipe_rsp_wbuf_p2),
     .pipe_bi_rsp_valid_p3    (pipe_bi_rsp_valid_p3),
     .pipe_bi_rsp_id_p3       (pipe_bi_rsp_id_p3),
     .pipe_bi_rsp_host_p3     (pipe_bi_rsp_host_p3),
@@ -490,6 +496,7 @@ module lpc_home
     .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
     .trk_pipe_replay_evict_p2 (trk_pipe_replay_evict_p2),
     .trk_pipe_replay_fresh_p2 (trk_pipe_replay_fresh_p2),
+    .trk_pipe_replay_wbuf_p2  (trk_pipe_replay_wbuf_p2),
     .pipe_trk_sf_valid_p4     (pipe_trk_sf_valid_p4),
     .pipe_trk_sf_entry_p4     (pipe_trk_sf_entry_p4),
     .pipe_trk_sf_go_p4        (pipe_trk_sf_go_p4),
@@ -507,10 +514,13 @@ module lpc_home
     .bi_trk_done_poison       (bi_trk_done_poison),
     .bi_trk_done_evict        (bi_trk_done_evict),
     .bi_trk_done_hand_entry   (bi_trk_done_hand_entry),
+    .bi_trk_done_slot         (bi_trk_done_slot),
     .bi_trk_wake_valid        (bi_trk_wake_valid),
     .bi_trk_wake_entry        (bi_trk_wake_entry),
     .trk_bi_evict_free_valid  (trk_bi_evict_free_valid),
     .trk_bi_evict_free_slot   (trk_bi_evict_free_slot),
+    .trk_bi_data_free_valid   (trk_bi_data_free_valid),
+    .trk_bi_data_free_slot    (trk_bi_data_free_slot),
     .trk_arb_replay_valid     (trk_arb_replay_valid),
     .trk_arb_replay           (trk_arb_replay),
     .trk_arb_replay_background(trk_arb_replay_background),
@@ -540,7 +550,7 @@ module lpc_home
   // Media dispatch
   lpc_media_dispatch #(
     .NUM_HOSTS     (NUM_HOSTS),
-    .HOME_ENTRIES  (HomeEntries),
+    .HOME_ENTRIES  (BufEntries),
     .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
     .READ_BUF_SLOTS(READ_BUF_SLOTS),
     .EXTENT_SHIFT  (EXTENT_SHIFT),
@@ -610,7 +620,7 @@ module lpc_home
 
   // Data buffers
   lpc_data_buf #(
-    .HOME_ENTRIES  (HomeEntries),
+    .HOME_ENTRIES  (BufEntries),
     .READ_BUF_SLOTS(READ_BUF_SLOTS)
   ) u_data_buf (
     .clk                     (clk),
@@ -729,7 +739,8 @@ module lpc_home
       .HOME_INDEX(HOME_INDEX),
       .NUM_HOSTS (NUM_HOSTS),
       .LINE_W    (LineW),
-      .ENTRY_W   (EntryW)
+      .ENTRY_W   (EntryW),
+      .BUF_BASE  (HomeEntries)
     ) u_bi_engine (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -755,7 +766,7 @@ module lpc_home
       .pipe_bi_rsp_id_p2          (pipe_bi_rsp_id_p2),
       .pipe_bi_rsp_host_p2        (pipe_bi_rsp_host_p2),
       .bi_pipe_rsp_data_p2        (bi_pipe_rsp_data_p2),
-      .bi_pipe_rsp_owner_p2       (bi_pipe_rsp_owner_p2),
+      .bi_pipe_rsp_wbuf_p2        (bi_pipe_rsp_wbuf_p2),
       .pipe_bi_slot_p3            (pipe_bi_slot_p3),
       .bi_pipe_hand_line_p3       (bi_pipe_hand_line_p3),
       .bi_pipe_hand_entry_p3      (bi_pipe_hand_entry_p3),
@@ -775,8 +786,11 @@ module lpc_home
       .bi_trk_done_poison         (bi_trk_done_poison),
       .bi_trk_done_evict          (bi_trk_done_evict),
       .bi_trk_done_hand_entry     (bi_trk_done_hand_entry),
+      .bi_trk_done_slot           (bi_trk_done_slot),
       .trk_bi_evict_free_valid    (trk_bi_evict_free_valid),
       .trk_bi_evict_free_slot     (trk_bi_evict_free_slot),
+      .trk_bi_data_free_valid     (trk_bi_data_free_valid),
+      .trk_bi_data_free_slot      (trk_bi_data_free_slot),
       .bi_trk_wake_valid          (bi_trk_wake_valid),
       .bi_trk_wake_entry          (bi_trk_wake_entry)
     );
@@ -794,7 +808,7 @@ module lpc_home
     assign bi_pipe_hand_line_p3      = '0;
     assign bi_pipe_hand_entry_p3     = '0;
     assign bi_pipe_rsp_data_p2       = 1'b0;
-    assign bi_pipe_rsp_owner_p2      = '0;
+    assign bi_pipe_rsp_wbuf_p2       = '0;
     assign bi_pipe_rsp_expected_p3   = 1'b0;
     assign bi_pipe_rsp_last_p3       = 1'b0;
     assign bi_pipe_rsp_owner_kind_p3 = SF_RD_NC;
@@ -805,6 +819,7 @@ module lpc_home
     assign bi_trk_done_poison        = 1'b0;
     assign bi_trk_done_evict         = 1'b0;
     assign bi_trk_done_hand_entry    = '0;
+    assign bi_trk_done_slot          = '0;
     assign bi_trk_wake_valid         = 1'b0;
     assign bi_trk_wake_entry         = '0;
 
@@ -818,7 +833,8 @@ module lpc_home
                             pipe_bi_rsp_id_p2, pipe_bi_rsp_host_p2, pipe_bi_rsp_valid_p3,
                             pipe_bi_rsp_id_p3, pipe_bi_rsp_host_p3, pipe_bi_rsp_dirty_p3,
                             pipe_bi_rsp_poison_p3, trk_bi_evict_free_valid,
-                            trk_bi_evict_free_slot, SfSets};
+                            trk_bi_evict_free_slot, trk_bi_data_free_valid,
+                            trk_bi_data_free_slot, SfSets};
   end
 
 endmodule

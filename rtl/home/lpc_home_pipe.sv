@@ -56,6 +56,7 @@ module lpc_home_pipe
   input  logic                  trk_pipe_replay_poison_p2,
   input  logic                  trk_pipe_replay_evict_p2,
   input  logic                  trk_pipe_replay_fresh_p2,
+  input  logic [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2,
 
   // Snoop-filter outcome to the tracker
   output logic              pipe_trk_sf_valid_p4,
@@ -99,7 +100,7 @@ module lpc_home_pipe
   output bi_id_t                       pipe_bi_rsp_id_p2,
   output logic       [      HostW-1:0] pipe_bi_rsp_host_p2,
   input  logic                         bi_pipe_rsp_data_p2,
-  input  logic       [     EntryW-1:0] bi_pipe_rsp_owner_p2,
+  input  logic       [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2,
   output logic                         pipe_bi_rsp_valid_p3,
   output bi_id_t                       pipe_bi_rsp_id_p3,
   output logic       [      HostW-1:0] pipe_bi_rsp_host_p3,
@@ -331,8 +332,7 @@ module lpc_home_pipe
   assign pipe_wbuf_valid     = (p2_valid_q && p2_new_q && !p2_denied_q && p2_write) ||
                                (FEATURE_SF && p2_birsp && p2_op_q.tag[BirspDirtyBit] &&
                                 bi_pipe_rsp_data_p2);
-  assign pipe_wbuf_entry     = p2_birsp ? TrackerIndexW'(bi_pipe_rsp_owner_p2) :
-                                          TrackerIndexW'(p2_entry_q);
+  assign pipe_wbuf_entry     = p2_birsp ? bi_pipe_rsp_wbuf_p2 : TrackerIndexW'(p2_entry_q);
   assign pipe_wbuf_data      = p2_data_q;
   assign pipe_wbuf_mask      = p2_birsp ? '1 : p2_mask_q;
 
@@ -340,7 +340,7 @@ module lpc_home_pipe
     p2_disp_valid     = p2_issue;
     p2_disp.entry     = TrackerIndexW'(pipe_trk_alloc_entry_p2);
     if (p2_replay) begin
-      p2_disp.entry = TrackerIndexW'(p2_op_q.entry[EntryW-1:0]);
+      p2_disp.entry = trk_pipe_replay_wbuf_p2;
     end
     p2_disp.host       = p2_op_q.host;
     p2_disp.tag        = p2_op_q.tag;
@@ -430,6 +430,7 @@ module lpc_home_pipe
     pipe_bi_launch_p3.owner      = TrackerIndexW'(p3_entry_q);
     pipe_bi_launch_p3.owner_kind = pipe_sf_op_p3.kind;
     pipe_bi_launch_p3.owner_host = p3_op_q.host;
+    pipe_bi_launch_p3.merge      = (p3_op_q.opcode == OP_WRP) && !p3_birsp_q;
 
     pipe_bi_evict_valid_p3       = p3_turn_q && sf_pipe_result_p3.evict;
     pipe_bi_evict_line_p3        = LINE_W'(sf_pipe_result_p3.victim_line);

@@ -46,6 +46,7 @@ module lpc_tracker
   output logic              trk_pipe_replay_poison_p2,
   output logic              trk_pipe_replay_evict_p2,
   output logic              trk_pipe_replay_fresh_p2,
+  output logic [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2,
 
   // Snoop-filter outcome of the op that had its turn at P3, one cycle later
   input logic              pipe_trk_sf_valid_p4,
@@ -67,10 +68,13 @@ module lpc_tracker
   input  logic              bi_trk_done_poison,
   input  logic              bi_trk_done_evict,
   input  logic [EntryW-1:0] bi_trk_done_hand_entry,
+  input  logic [ SlotW-1:0] bi_trk_done_slot,
   input  logic              bi_trk_wake_valid,
   input  logic [EntryW-1:0] bi_trk_wake_entry,
   output logic              trk_bi_evict_free_valid,
   output logic [ SlotW-1:0] trk_bi_evict_free_slot,
+  output logic              trk_bi_data_free_valid,
+  output logic [ SlotW-1:0] trk_bi_data_free_slot,
 
   // Replay source
   output logic     trk_arb_replay_valid,
@@ -145,6 +149,8 @@ module lpc_tracker
   logic         [HomeEntries-1:0] fresh_q;
   logic         [HomeEntries-1:0] dirty_wr_q;
   logic         [HomeEntries-1:0] poison_q;
+  logic         [      SlotW-1:0] data_slot_q        [HomeEntries];
+  logic         [     EntryW-1:0] data_owner_q       [ BiReqSlots];
 
   entry_state_e                   state_d            [HomeEntries];
   logic         [HomeEntries-1:0] tail_d;
@@ -192,7 +198,13 @@ module lpc_tracker
   // Completion events
   logic                           rd_valid;
   logic         [     EntryW-1:0] rd_entry;
+  logic                           wr_seen;
+  logic         [TrackerIndexW-1:0] wr_index;
   logic                           wr_valid;
+  logic                           data_valid;
+  logic         [      SlotW-1:0] data_slot;
+  logic                           data_free_valid_q;
+  logic         [      SlotW-1:0] data_free_slot_q;
   logic         [     EntryW-1:0] wr_entry;
   logic                           wr_error;
   logic                           fwd_done_valid;
@@ -313,11 +325,11 @@ module lpc_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid       <= 1'b0;
-      wr_valid       <= 1'b0;
+      wr_seen        <= 1'b0;
       fwd_done_valid <= 1'b0;
     end else begin
       rd_valid       <= disp_trk_rd_done_valid;
-      wr_valid       <= disp_trk_wr_done_valid;
+      wr_seen        <= disp_trk_wr_done_valid;
       fwd_done_valid <= buf_trk_fwd_done_valid;
     end
   end
@@ -325,9 +337,16 @@ module lpc_tracker
   always_ff @(posedge clk) begin
     rd_entry       <= disp_trk_rd_done_entry[EntryW-1:0];
     wr_entry       <= disp_trk_wr_done_entry[EntryW-1:0];
+    wr_index       <= disp_trk_wr_done_entry;
     wr_error       <= disp_trk_wr_done_error;
     fwd_done_entry <= buf_trk_fwd_done_entry[EntryW-1:0];
   end
+
+  // A write above the tracker entries carries the dirty data under a partial
+  // write, from the write-buffer slot of its BI slot
+  assign data_valid = FEATURE_SF && wr_seen && (wr_index >= TrackerIndexW'(HomeEntries));
+  assign data_slot  = SlotW'(wr_index - TrackerIndexW'(HomeEntries));
+  assign wr_valid   = wr_seen && !data_valid;
 
   assign rd_next_valid = rd_valid && has_next_q[rd_entry];
   assign wr_next_valid = wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry]) &&
@@ -372,6 +391,10 @@ module lpc_tracker
   assign trk_pipe_replay_poison_p2  = poison_q[pipe_trk_replay_entry_p2];
   assign trk_pipe_replay_evict_p2   = evict_q[pipe_trk_replay_entry_p2];
   assign trk_pipe_replay_fresh_p2   = fresh_q[pipe_trk_replay_entry_p2];
+  assign trk_pipe_replay_wbuf_p2    =
+      (dirty_wr_q[pipe_trk_replay_entry_p2] && opcode_q[pipe_trk_replay_entry_p2] == OP_WRP) ?
+      TrackerIndexW'(HomeEntries) + TrackerIndexW'(data_slot_q[pipe_trk_replay_entry_p2]) :
+      TrackerIndexW'(pipe_trk_replay_entry_p2);
 
   // Pick responses for hosts with room
   always_comb begin
@@ -618,7 +641,8 @@ module lpc_tracker
       if (bi_trk_done_evict) begin
         state_d[bi_trk_done_hand_entry] = ST_READY;
       end
-      if (bi_trk_done_dirty && (opcode_q[bi_trk_done_entry] == OP_RD || bi_trk_done_evict)) begin
+      if (bi_trk_done_dirty && (opcode_q[bi_trk_done_entry] != OP_WR || bi_trk_done_evict) &&
+          !background_q[bi_trk_done_entry]) begin
         dirty_wr_d[bi_trk_done_entry] = 1'b1;
         poison_d[bi_trk_done_entry]   = bi_trk_done_poison;
         state_d[bi_trk_done_entry]    = ST_READY;
@@ -659,6 +683,12 @@ module lpc_tracker
     end
     if (derived_next_valid) begin
       state_d[next_q[derived_entry_q]] = ST_READY;
+    end
+
+    // Write the partial write itself once the dirty data under it is on media
+    if (data_valid) begin
+      dirty_wr_d[data_owner_q[data_slot[$clog2(BiReqSlots)-1:0]]] = 1'b0;
+      state_d[data_owner_q[data_slot[$clog2(BiReqSlots)-1:0]]]    = ST_READY;
     end
 
     // Read the line again after the dirty data of a read reached media
@@ -802,6 +832,29 @@ module lpc_tracker
       fwd_source_q[pipe_trk_evict_entry_p4] <= 1'b0;
     end
   end
+
+  // Remember where the dirty data under a partial write waits
+  always_ff @(posedge clk) begin
+    if (FEATURE_SF && bi_trk_done_valid && bi_trk_done_dirty && !bi_trk_done_evict &&
+        opcode_q[bi_trk_done_entry] == OP_WRP) begin
+      data_slot_q[bi_trk_done_entry] <= bi_trk_done_slot;
+      data_owner_q[bi_trk_done_slot[$clog2(BiReqSlots)-1:0]] <= bi_trk_done_entry;
+    end
+  end
+
+  // Free the request BI slot once the dirty data under its partial write is on media
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_free_valid_q <= 1'b0;
+      data_free_slot_q  <= '0;
+    end else begin
+      data_free_valid_q <= data_valid;
+      data_free_slot_q  <= data_slot;
+    end
+  end
+
+  assign trk_bi_data_free_valid = data_free_valid_q;
+  assign trk_bi_data_free_slot  = data_free_slot_q;
 
   // Free the BI slot of an eviction entry when the entry is freed
   assign trk_bi_evict_free_valid = evict_free_valid_q;

@@ -808,6 +808,17 @@ module tb_home
     host_store(2, y, 1'b1);
     read_meta(0, y, META_NC, 1'b1, "dirty: host 0 reads poisoned dirty data");
 
+    // A partial write over a line another host holds modified merges under it
+    y = 5 * ExtentLines + 11;
+    read_meta(0, y, META_E, 1'b0, "dirty: host 0 takes a line exclusive");
+    host_store(0, y, 1'b0);
+    void'(new_req(1, OP_WRP, y));
+    drain("dirty: host 1 writes part of the modified line");
+    read_meta(2, y, META_NC, 1'b0, "dirty: host 2 reads the merged line");
+    if (mem_read(media_mem, y) !== model_mem[y]) begin
+      fail("partial write did not merge under the dirty data");
+    end
+
     // Fill one set with lines host 0 holds modified, then evict one of them
     for (int k = 0; k < int'(SfWays); k++) begin
       set_lines.push_back((3 + k) * ExtentLines + 200);

@@ -169,6 +169,9 @@ module tb_tracker
   logic                   pipe_bi_rsp_dirty_p3;
   logic                   pipe_bi_rsp_poison_p3;
   logic                   trk_bi_evict_free_valid;
+  logic                   trk_bi_data_free_valid;
+  logic [$clog2(BiSlots)-1:0] trk_bi_data_free_slot;
+  logic [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2;
   logic [$clog2(BiSlots)-1:0] trk_bi_evict_free_slot;
 
   lpc_home_arb #(
@@ -254,6 +257,7 @@ module tb_tracker
     .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
     .trk_pipe_replay_evict_p2(trk_pipe_replay_evict_p2),
     .trk_pipe_replay_fresh_p2(trk_pipe_replay_fresh_p2),
+    .trk_pipe_replay_wbuf_p2 (trk_pipe_replay_wbuf_p2),
     .pipe_trk_sf_valid_p4    (pipe_trk_sf_valid_p4),
     .pipe_trk_sf_entry_p4    (pipe_trk_sf_entry_p4),
     .pipe_trk_sf_go_p4       (pipe_trk_sf_go_p4),
@@ -291,7 +295,7 @@ module tb_tracker
     .pipe_bi_rsp_id_p2       (pipe_bi_rsp_id_p2),
     .pipe_bi_rsp_host_p2     (pipe_bi_rsp_host_p2),
     .bi_pipe_rsp_data_p2     (1'b0),
-    .bi_pipe_rsp_owner_p2    ('0),
+    .bi_pipe_rsp_wbuf_p2     ('0),
     .pipe_bi_rsp_valid_p3    (pipe_bi_rsp_valid_p3),
     .pipe_bi_rsp_id_p3       (pipe_bi_rsp_id_p3),
     .pipe_bi_rsp_host_p3     (pipe_bi_rsp_host_p3),
@@ -365,6 +369,7 @@ module tb_tracker
     .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
     .trk_pipe_replay_evict_p2 (trk_pipe_replay_evict_p2),
     .trk_pipe_replay_fresh_p2 (trk_pipe_replay_fresh_p2),
+    .trk_pipe_replay_wbuf_p2  (trk_pipe_replay_wbuf_p2),
     .pipe_trk_sf_valid_p4     (pipe_trk_sf_valid_p4),
     .pipe_trk_sf_entry_p4     (pipe_trk_sf_entry_p4),
     .pipe_trk_sf_go_p4        (pipe_trk_sf_go_p4),
@@ -382,10 +387,13 @@ module tb_tracker
     .bi_trk_done_poison       (1'b0),
     .bi_trk_done_evict        (1'b0),
     .bi_trk_done_hand_entry   ('0),
+    .bi_trk_done_slot         ('0),
     .bi_trk_wake_valid        (1'b0),
     .bi_trk_wake_entry        ('0),
     .trk_bi_evict_free_valid  (trk_bi_evict_free_valid),
     .trk_bi_evict_free_slot   (trk_bi_evict_free_slot),
+    .trk_bi_data_free_valid   (trk_bi_data_free_valid),
+    .trk_bi_data_free_slot    (trk_bi_data_free_slot),
     .trk_arb_replay_valid     (trk_arb_replay_valid),
     .trk_arb_replay           (trk_arb_replay),
     .trk_arb_replay_background(trk_arb_replay_background),

@@ -58,7 +58,10 @@ First review
      - An eviction gets its own tracker entry from a reserve. It links as the
        tail of V's chain (it first headed it, which second-review case 4
        refuted) and writes the dirty data to V.
-     - Pipeline model (``make model``). No RTL test yet.
+     - Pipeline model (``make model``). Home testbench, configuration ``sf``
+       (``dv/unit/home``): a set of lines held modified by one host, one of
+       them evicted by another host's RD E, every line read back against the
+       reference and checked on media.
    * - 5
      - A write to X is compared against tail entry A at P0 and P1. A releases
        or is freed before the link at P2, so nothing wakes the write, or it
@@ -117,7 +120,9 @@ First review
      - Target miss
      - The snoop-filter RAM is 1R1W, and only an op whose set an older op is
        about to write stalls.
-     - none yet, the snoop filter is not built
+     - Home testbench, configuration ``sf`` (``dv/unit/home``): a shared
+       read adds 1 cycle to a private read, and shared reads with meta NC on
+       consecutive lines pass one home at 0.998 ops per cycle.
    * - 12
      - Four hosts offering 1.2 ops per cycle to one home kept the host source
        eligible every cycle, so background ops never ran.

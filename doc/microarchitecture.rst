@@ -537,7 +537,8 @@ Port                                Dir    Type              Meaning
 ``pipe_bi_evict_hand_line_p3``      in     ``LINE_W`` bits   line of the parked entry
 ``pipe_bi_evict_hand_entry_p3``     in     ``ENTRY_W`` bits  the parked entry
 ``pipe_bi_launch_valid_p3``         in     logic             start a BI phase
-``pipe_bi_launch_p3``               in     ``bi_launch_t``   slot, line, targets, owner entry, kind, host
+``pipe_bi_launch_p3``               in     ``bi_launch_t``   slot, line, targets, owner entry, kind, host,
+                                                             and ``merge`` for a partial write
 ``pipe_bi_wait_valid_p3``           in     logic             queue the op in P3
 ``pipe_bi_wait_way_p3``             in     logic             1 for the eviction queue, 0 for slots
 ``home_xbar_bireq_valid``           out    logic             BIREQ this cycle, only to a host whose ready
@@ -546,6 +547,17 @@ Port                                Dir    Type              Meaning
 ``xbar_home_bireq_ready[h]``        in     logic             room for one BIREQ to host h
 ``arb_bi_rsp_id_p0``                in     ``bi_id_t``       id of the BIRSP entering P0
 ``bi_arb_rsp_line_p0``              out    ``LINE_W`` bits   its slot's line, for the set read
+``pipe_bi_rsp_id_p2``               in     ``bi_id_t``       id of the BIRSP in P2
+``pipe_bi_rsp_host_p2``             in     host index        the host that answered
+``bi_pipe_rsp_data_p2``             out    logic             keep its dirty data: the slot waits on this
+                                                             host and its owner is a read, an eviction
+                                                             or a partial write
+``bi_pipe_rsp_wbuf_p2``             out    tracker index     write-buffer slot for that data: the owner
+                                                             entry, or ``BUF_BASE`` + slot under a
+                                                             partial write
+``pipe_bi_slot_p3``                 in     slot index        slot whose eviction record is looked up
+``bi_pipe_hand_line_p3``            out    ``LINE_W`` bits   line the eviction hands its way to
+``bi_pipe_hand_entry_p3``           out    ``ENTRY_W`` bits  the parked entry it wakes
 ``pipe_bi_rsp_valid_p3``            in     logic             a BIRSP is in P3
 ``pipe_bi_rsp_id_p3``               in     ``bi_id_t``       its id
 ``pipe_bi_rsp_host_p3``             in     host index        the host that answered
@@ -556,7 +568,6 @@ Port                                Dir    Type              Meaning
 ``bi_pipe_rsp_owner_kind_p3``       out    ``sf_kind_e``     owner's kind
 ``bi_pipe_rsp_owner_host_p3``       out    host index        owner's host
 ``bi_pipe_rsp_owner_p3``            out    ``ENTRY_W`` bits  owner's entry
-``bi_pipe_rsp_hand_line_p3``        out    ``LINE_W`` bits   line the eviction hands its way to
 ``bi_trk_done_valid``               out    logic             a BI phase ended, one cycle after the P3 of
                                                              its last BIRSP
 ``bi_trk_done_entry``               out    ``ENTRY_W`` bits  its owner
@@ -564,15 +575,23 @@ Port                                Dir    Type              Meaning
 ``bi_trk_done_poison``              out    logic             that data was poisoned
 ``bi_trk_done_evict``               out    logic             the owner is an eviction entry
 ``bi_trk_done_hand_entry``          out    ``ENTRY_W`` bits  the parked entry to wake
+``bi_trk_done_slot``                out    slot index        the slot that ended
 ``trk_bi_evict_free_valid``         in     logic             an eviction entry was freed
 ``trk_bi_evict_free_slot``          in     slot index        its slot
+``trk_bi_data_free_valid``          in     logic             the dirty data under a partial write is
+                                                             on media
+``trk_bi_data_free_slot``           in     slot index        its request slot, which is freed
 ``bi_trk_wake_valid``               out    logic             a queued entry may replay, one per cycle
 ``bi_trk_wake_entry``               out    ``ENTRY_W`` bits  the entry
 =================================== ====== ================= =============================================
 
-A BIRSP that is not expected is dropped: it changes no slot and no way, and
-the pipeline logs an ``ERR_BI_UNEXPECTED`` record for it. A request slot is
-free again after its last BIRSP. An eviction slot stays taken until
+The parameters are ``HOME_INDEX``, ``NUM_HOSTS``, ``LINE_W``, ``ENTRY_W`` (the
+tracker index width of the home) and ``BUF_BASE`` (the first write-buffer
+slot above the tracker entries). A BIRSP that is not expected is dropped: it
+changes no slot and no way, and the pipeline logs an ``ERR_BI_UNEXPECTED``
+record for it. A request slot is free again after its last BIRSP, except
+under a partial write that got dirty data, where it is freed by
+``trk_bi_data_free_valid``. An eviction slot stays taken until
 ``trk_bi_evict_free_valid`` names it, because the eviction entry may still be
 writing dirty data. The dirty data itself does not pass through the engine.
 The pipeline writes it into the write-buffer slot of the owner entry at P2 of

@@ -92,7 +92,7 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 
 Each line is a test that fails, a target that is missed or not measured, a feature not yet built, or a weakness found by a test, a model or a review.
 
-1. The snoop filter and BI engine have no unit testbench and no top-level test of their own yet. They have run only under the existing tests, which share extents without caching, and under their bound checkers.
+1. The snoop filter and BI engine have no unit testbench of their own and no top-level test yet. They are exercised by the home testbench (configuration `sf`: shared traffic with RD NC, S and E, clean BI answers with delays up to 200 cycles, full sets with evictions, dirty and poisoned answers, a partial write over dirty data) and by their bound checkers. Writebacks (WR meta WB), sanitize zero writes through the filter and crossing writebacks have not run on the RTL.
 2. The wait of a parked snoop-filter entry is bounded by the rule of the microarchitecture document (section Ways, victims and the bounded wait) and checked in both models, but no RTL test measures it yet.
 3. The QoS regulators and per-host tracker quotas are not built, so the isolation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not measured. The load level reflects only home occupancy.
 4. The patrol scrub and the corrected-error thresholds are not built. Corrected errors are only counted per port.

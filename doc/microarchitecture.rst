@@ -321,7 +321,9 @@ wakes it, so a line is never held by two ways.
 
 At most ``EvictEntries`` ways of a home have the victim bit set, and
 ``EvictEntries`` is less than 16, so a victim always exists, even when every
-way of the set is busy with a BI. The reset walk of the snoop filter clears
+way of the set is busy with a BI. With 8 request slots and 4 eviction
+entries at most 12 ways of a set are busy or promised, so the idle way is
+always found first and a busy way is taken only if the slot counts grow. The reset walk of the snoop filter clears
 every way, including the victim bits, before the first set read.
 
 BI slots and wait queues
@@ -360,8 +362,11 @@ the number of hosts and S = 12 the BI slots.
 * The parked op waits T_park <= (R - 1) T_e + (T_rp + T_bi) for X + T_rp for
   itself.
 * An op at position q of the eviction queue waits in addition
-  ceil(q / 4) ((R - 1) T_e + T_rp + T_bi + T_wr), where T_wr is an
-  eviction's dirty write behind up to N - 1 media ops.
+  q T_rp + ceil(q / 4) ((R - 1) T_e + T_rp + T_bi + T_wr), where T_wr is an
+  eviction's dirty write behind up to N - 1 media ops. The first term is
+  there because each queue holds one unit at a time, so the heads ahead are
+  woken one replay apart even when several units are free. The slot queue is
+  bounded in the same way with T_bi in place of the eviction time.
 
 Every term is finite and none grows with the number of requests that reach
 the home after the op parks, which is the property the later starvation
@@ -439,9 +444,12 @@ After reset the unit writes every set with zeros, one set per cycle, and
 keeps ``sf_pipe_ready`` low until it has finished. While it is low every read
 stalls. The set is read at P1 when ``pipe_sf_read_p1`` is high and
 ``sf_pipe_stall_p1`` is low, the 16 tags are compared at P2 and registered,
-the decision is made at P3 from those registers, and the set is written at P4.
-A read stalls while an op that read the same set is in P2 or P3, or while P4
-writes that set. The unit keeps its own copy of which stages hold a set read,
+the decision is made at P3 from those registers, and the set is written at P4
+when the turn changed a way. A turn that changes no way (a read of an
+untracked line that needs no way, a stale writeback, a park or a wait for a
+slot) writes nothing. A read stalls while an op that read the same set is in
+P2 or P3, or while P4 writes that set, so a P4 stage that writes nothing does
+not stall it. The unit keeps its own copy of which stages hold a set read,
 so an op that reads at P1 must leave P1 in the same cycle and pass P2 and P3
 in the two cycles that follow.
 

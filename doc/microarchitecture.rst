@@ -154,7 +154,8 @@ Home internals
 --------------
 
 ``lpc_home`` contains the pipeline side (``lpc_home_arb``, ``lpc_home_pipe``,
-``lpc_firewall``, ``lpc_tracker``) and the media side
+``lpc_firewall``, ``lpc_tracker``, and with ``FEATURE_SF`` also
+``lpc_snoop_filter`` and ``lpc_bi_engine``) and the media side
 (``lpc_media_dispatch``, ``lpc_data_buf``, ``lpc_home_rsp``). ``HOME_ENTRIES``
 is ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, and a tracker
 index is ``TrackerIndexW`` bits wide with the unused high bits zero.
@@ -224,8 +225,8 @@ waiting. The release snapshot covers every busy entry of the home.
 
 The free-entry count lags the tracker state by two cycles because it is
 summed in two stages, and P0 subtracts the claims of the ops in P1 to P4, so
-it never over-counts. The eviction reserve is zero entries until the snoop
-filter is built.
+it never over-counts. The eviction entries are not counted, because they
+sit above the request entries (section Shared ops in the pipeline).
 
 Media side
 ~~~~~~~~~~

@@ -83,6 +83,13 @@ Model               States       Rules fired    Run time
 ``lpc_home_pipe``   4,410,565    12,350,721     184 s
 =================== ============ ============== ===========
 
+After the rule that only its eviction's hand-over wakes a parked entry that
+holds one, the message model was run again with ``MODEL_LIMIT=1200`` under a
+load of about 34. It passed with the same 2,561,356 states and 8,441,859 rules
+in 1,115 s, past the 300 s limit only because of the load. The rule removes
+no reachable state in either model, because with one way the level wake
+cannot hold while an eviction is pending.
+
 Both models report no error with the specification's rules, including the
 bound on the wait for a way. The state counts
 are after symmetry reduction over hosts, lines and tracker entries, which are

@@ -108,3 +108,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 14. `make model` ran past its 300 s limit for the message model (and with `-j3` for both models) when the shared machine was under a load of about 30. The figures in the measured results come from runs at a load of about 10. The plan-rule run of the earlier victim rule needs about 530 s and is run by hand.
 15. `lpc_tracker.sv` holds about 940 lines with the snoop-filter states and is not split.
 16. The snoop filter's wait queues, several sets per home and several eviction entries are checked only by the bound checkers and the home testbench, not by the models.
+17. The top-level test `same_line_hosts` fails on the default build (listed in dv/tests/known_failures.list, also for `h8m3`): the reference model has no shared-line tracking yet and logs each BIREQ that the snoop filter now sends for the shared lines of the test as an error (1,813 of them in seed 4). The test's data and response checks pass. The reference model needs the shared-line rules of the interface specification.

@@ -84,11 +84,12 @@ Model               States       Rules fired    Run time
 =================== ============ ============== ===========
 
 After the rule that only its eviction's hand-over wakes a parked entry that
-holds one, the message model was run again with ``MODEL_LIMIT=1200`` under a
-load of about 34. It passed with the same 2,561,356 states and 8,441,859 rules
-in 1,115 s, past the 300 s limit only because of the load. The rule removes
-no reachable state in either model, because with one way the level wake
-cannot hold while an eviction is pending.
+holds one, both models were run again under a load of about 34, the message
+model with ``MODEL_LIMIT=1200`` and the pipeline model by hand without a
+limit. They passed with the same counts as above (2,561,356 states in 1,115 s
+and 4,410,565 states in 1,085 s), past the 300 s limit only because of the
+load. The rule removes no reachable state in either model, because with one
+way the level wake cannot hold while an eviction is pending.
 
 Both models report no error with the specification's rules, including the
 bound on the wait for a way. The state counts

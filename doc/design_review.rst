@@ -55,9 +55,13 @@ First review
      - A new line Y evicts V, held dirty by g. The dirty BI data of V was
        applied to the entry of Y, and V's data never reached media.
      - Data corruption
-     - An eviction gets its own tracker entry from a reserve. It heads V's
-       chain and writes the dirty data to V.
-     - Pipeline model (``make model``). No RTL test yet.
+     - An eviction gets its own tracker entry from a reserve. It links as the
+       tail of V's chain (it first headed it, which second-review case 4
+       refuted) and writes the dirty data to V.
+     - Pipeline model (``make model``). Home testbench, configuration ``sf``
+       (``dv/unit/home``): a set of lines held modified by one host, one of
+       them evicted by another host's RD E, every line read back against the
+       reference and checked on media.
    * - 5
      - A write to X is compared against tail entry A at P0 and P1. A releases
        or is freed before the link at P2, so nothing wakes the write, or it
@@ -89,8 +93,10 @@ First review
        writeback was written, the way freed, h wrote X, and g's dirty BI data
        then overwrote h's.
      - Data corruption
-     - The eviction entry heads X's chain, so the writeback is processed after
-       the BI and found stale.
+     - The eviction entry links as the tail of X's chain. A writeback that
+       reached P2 before it is written by the owner and leaves no sharer, and
+       one that reached P2 after it is processed after the BI and found
+       stale.
      - Message model (``make model``).
    * - 9
      - An absorbed writeback served as a forwarding source and a later read
@@ -114,7 +120,9 @@ First review
      - Target miss
      - The snoop-filter RAM is 1R1W, and only an op whose set an older op is
        about to write stalls.
-     - none yet, the snoop filter is not built
+     - Home testbench, configuration ``sf`` (``dv/unit/home``): a shared
+       read adds 1 cycle to a private read, and shared reads with meta NC on
+       consecutive lines pass one home at 0.998 ops per cycle.
    * - 12
      - Four hosts offering 1.2 ops per cycle to one home kept the host source
        eligible every cycle, so background ops never ran.
@@ -190,9 +198,11 @@ Second review
        dirty data while an older write to the victim was still outstanding
        under another AXI ID, so media could keep the older data.
      - Data corruption
-     - A way is not chosen as a victim while its line has an unreleased tracker
-       entry. Parked entries wake when that condition clears.
-     - Pipeline model (``make model``). Snoop-filter test plan.
+     - The eviction links as the tail of the victim line's chain, so it runs
+       after every older entry of that line. This replaces the first fix (a
+       way whose line has an unreleased entry is not a victim), which let a
+       parked entry wait without bound (row M3).
+     - Message and pipeline models (``make model``). Snoop-filter test plan.
    * - 5
      - A forwarded read waited for the single write-buffer read port while its
        source write completed and its slot was reused, so the read returned
@@ -238,6 +248,101 @@ snoop-filter tests.
      - Under the rule of case 4, a parked entry can wait for ever while new
        requests keep every way of its set live.
      - Missed bound
-     - Not fixed. The snoop filter must bound it, for example by holding new
-       requests to a set that has a parked entry. Listed in the known issues.
-     - Not checked by the models.
+     - Any way whose victim bit is clear is a victim, so a victim always
+       exists. The eviction links as the tail of the victim line and hands
+       the freed way to the parked entry at its last BI response, so no later
+       op can take it. The bound is stated in the microarchitecture document
+       (section Ways, victims and the bounded wait).
+     - Message and pipeline models (``make model``) check the bound as a count
+       of turns, and the message model shows the old rule exceeding it
+       (``bi_victim_starved.txt``). No RTL test yet.
+
+Review of the bounded victim rule
+---------------------------------
+
+The bounded victim rule (the eviction links as the tail of the victim line
+and hands the way to the waiting op) changed the architecture, so it was
+reviewed in the same way as the plan by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - With one eviction entry, the woken head of the way queue found an
+       invalid way and used no entry. The next op in the queue waited for a
+       free event that never came, or the head lost the entry to a younger op
+       and queued again without limit.
+     - Hang or unbounded wait
+     - The head is woken when a unit is free and that unit is held for it
+       until its replay leaves P3, whether or not it uses it. The next head is
+       woken after that. An op keeps its place until its turn takes the unit
+       or needs none.
+     - BI engine checker (queue overflow). The models do not contain the
+       queues. No RTL test yet.
+   * - V2
+     - A parked op that already held an eviction was woken by another way
+       becoming invalid, took that way, and the eviction later handed a
+       second way to the same line. A write then used the way without the
+       holder and broke single writer.
+     - Single-writer breach
+     - A parked op that holds an eviction is woken only by that eviction's
+       hand-over. Both models wake it only so.
+     - Message and pipeline models (``make model``), snoop-filter checker
+       (one way per line). No RTL test yet.
+   * - V3
+     - A zero write on the victim line that had compared before the eviction
+       was allocated started unlinked and sent a second BI while the
+       eviction's BI was out. The two media writes were unordered.
+     - Isolation breach
+     - The eviction links at its own P2 like a new op, so every op on the
+       line that passed P2 before it, zero writes included, is older and runs
+       first, and every later op links behind it. Its dirty write uses the
+       background dispatch queue.
+     - Tracker checker (chains) and BI engine checker. No RTL test yet.
+   * - V4
+     - Read as written, the link rule relinked the replay of the parked op
+       behind a later eviction of the handed way, which waited for the
+       parked op in turn.
+     - Deadlock
+     - Only an op without a place on the line's chain links behind the
+       eviction. A replay keeps its place.
+     - Tracker (replays never link). No RTL test yet.
+   * - V5
+     - Reset did not clear the snoop filter, so victim bits without an
+       eviction entry survived a reset (or came up set from a random
+       initial state) until a set had no victim.
+     - Hang
+     - Each home clears every way after reset, one set per cycle, and set
+       reads stall until the walk has finished.
+     - Snoop-filter checker (no read during the walk). No RTL test of a reset
+       with an eviction in flight yet.
+   * - V6
+     - The stated bound left out the dirty write of an eviction, the BIRSPs
+       and background ops that take P0 slots ahead of a replay, and the
+       other replays, and overcounted the chain.
+     - Bound miscomputed
+     - The bound is restated term by term with the replay order, the slot
+       grant order and the background age rule it relies on
+       (microarchitecture document, section Bound on the wait).
+     - Not measured.
+   * - V7
+     - With no grant order for BI slots, an eviction that needs eight BIs
+       could wait for ever while one-BI ops took every freed slot.
+     - Unbounded wait
+     - One slot covers every target of a line, each eviction entry owns its
+       slot, and request slots are granted in queue order.
+     - BI engine checker. No RTL test yet.
+   * - V8
+     - First-review rows 4 and 8 still gave the refuted fix, and a cited
+       counterexample file was missing.
+     - Record
+     - Rows 4 and 8 give the tail rule. The trace of the old rule's
+       starvation is kept as ``bi_victim_starved.txt`` once its run (longer
+       than 300 s) has finished, and that run stays outside ``make model``.
+     - This document.

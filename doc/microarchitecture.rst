@@ -268,7 +268,8 @@ Home internals
 --------------
 
 ``lpc_home`` contains the pipeline side (``lpc_home_arb``, ``lpc_home_pipe``,
-``lpc_firewall``, ``lpc_tracker``) and the media side
+``lpc_firewall``, ``lpc_tracker``, and with ``FEATURE_SF`` also
+``lpc_snoop_filter`` and ``lpc_bi_engine``) and the media side
 (``lpc_media_dispatch``, ``lpc_data_buf``, ``lpc_home_rsp``). ``HOME_ENTRIES``
 is ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, and a tracker
 index is ``TrackerIndexW`` bits wide with the unused high bits zero.
@@ -338,8 +339,8 @@ waiting. The release snapshot covers every busy entry of the home.
 
 The free-entry count lags the tracker state by two cycles because it is
 summed in two stages, and P0 subtracts the claims of the ops in P1 to P4, so
-it never over-counts. The eviction reserve is zero entries until the snoop
-filter is built.
+it never over-counts. The eviction entries are not counted, because they
+sit above the request entries (section Shared ops in the pipeline).
 
 Media side
 ~~~~~~~~~~
@@ -401,18 +402,345 @@ queued count with one compare each and registers the level.
 Snoop filter rules
 ~~~~~~~~~~~~~~~~~~
 
-The snoop filter and BI engine are not built yet. When they are, they must
-follow the rules that the protocol models checked, listed in full in the
-protocol models document (section Rules for the snoop-filter RTL). Three of
-them change the release and victim rules of the architecture:
+The snoop filter and BI engine follow the rules that the protocol models
+check, listed in full in the protocol models document (section Rules for the
+snoop-filter RTL). These rules change or add to the release and victim rules
+of the architecture:
 
 * A read that received dirty BI data writes that data to media and releases
   its successor, and frees its tracker entry and write-buffer slot, only after
   the B response of that write. Otherwise the next read can issue its AR ahead
   of the AW and return the older media value.
-* A way is not chosen as an eviction victim while its line has any tracker
-  entry that has not reached its release point. A parked entry wakes when any
-  way of its set becomes usable under this rule.
 * An eviction entry allocated at P3 becomes the tail of the victim line for
   every host op on that line still in P0 to P2, so those ops link behind it
   instead of starting unlinked.
+* A victim is never taken from under older ops of its line. The eviction
+  links as the tail of the victim line's chain and runs after every older
+  entry of that line, as described below.
+
+Ways, victims and the bounded wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A way holds the tag, the sharer vector, the exclusive bit, the busy bit (a BI
+phase on its line is running) and the victim bit (the way is promised to an
+eviction). Only RD S and RD E allocate a way. RD NC, WR, WRP, writebacks and
+zero writes to a line that the filter does not track need no way, because no
+host holds the line.
+
+An op that needs a way for line L at its turn (P3) takes, in this order, the
+way that already holds L, an invalid way, or a victim. A victim is any way of
+the set whose victim bit is clear, preferring one that is not busy. The op
+then does the following:
+
+#. It takes an eviction entry X from the reserve (``EvictEntries`` = 4 per
+   home, which no request may use) and sets the victim bit of the way, which
+   keeps its tag and sharers. X records the op as the entry it hands the way
+   to, and the op parks.
+#. X is replayed with the victim line V and links at its own P2 exactly as a
+   new op does. Every op on V that passed P2 before it (host ops, writebacks
+   and zero writes alike) is older and runs first. Every op on V that passes
+   P2 after it, and has no place on V's chain yet, links behind it. A replay
+   keeps the place it has.
+#. Ops on V ahead of X are served on the way as usual. An op that removes the
+   last sharer of a way whose victim bit is set leaves the way valid with no
+   sharers instead of freeing it, so no other op can take it.
+#. At its turn X sends a BI to every sharer of the way. At its last BI
+   response, or at once when the way has no sharer, X rewrites the way as
+   {tag L, no sharers, exclusive 0, busy 0, victim 0} and wakes the parked op.
+   Any dirty data is written to V through the background dispatch queue, and
+   X releases its successor on V at that write's B response, or at its last
+   BI response when no data came back dirty.
+#. The parked op replays and finds L tracked. No other op can take the way
+   first, because every later op on L is behind the parked op in L's chain,
+   and a later victim choice of the way links its eviction behind the parked
+   op on L.
+
+A parked op that holds an eviction is woken only by the hand-over of that
+eviction. No other event (a way becoming invalid, another eviction ending)
+wakes it, so a line is never held by two ways.
+
+At most ``EvictEntries`` ways of a home have the victim bit set, and
+``EvictEntries`` is less than 16, so a victim always exists, even when every
+way of the set is busy with a BI. With 8 request slots and 4 eviction
+entries at most 12 ways of a set are busy or promised, so the idle way is
+always found first and a busy way is taken only if the slot counts grow. The reset walk of the snoop filter clears
+every way, including the victim bits, before the first set read.
+
+BI slots and wait queues
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+One BI slot covers every target of one line, so an op in its BI phase holds
+exactly one slot however many hosts it invalidates. The eight request slots
+serve request ops, and eviction entry k owns slot 8 + k, so an eviction never
+waits for a slot. Two wait queues keep tracker entries in arrival order, one
+for request slots and one for eviction entries. An op that needs a resource
+that is taken, or finds its queue not empty, joins the queue and parks. When
+the resource is free, the head is woken and one unit is held for it until its
+replay leaves P3, whether or not it still needs it. The next head is woken in
+a later cycle. An op therefore keeps its place until its turn takes the
+resource or needs none, and no younger op can take a unit that is held.
+
+Bound on the wait
+~~~~~~~~~~~~~~~~~
+
+The bound needs three orders, which the design keeps: replays leave the
+tracker round robin among the woken entries, request slots and eviction
+entries are granted in queue order, and a background op that has waited 32
+cycles takes the next slot at P0 and at dispatch. In the terms below, N is
+the number of tracker entries of the home, R = N - 4 the request entries, H
+the number of hosts and S = 12 the BI slots.
+
+* One replay, from its wake to its turn at P3, waits for at most the BIRSPs
+  that can be outstanding (S + H (N - 1)), the other woken entries ahead of
+  it at up to 3 cycles each (a P1 stall on a shared set), 4 cycles of its own
+  and the background slots among them (one in 32):
+  T_rp <= S + H (N - 1) + 3 (N - 1) + 4 + ceil(T_rp / 32).
+* One entry ahead of the eviction on V needs T_e <= T_rp + T_slot + T_bi +
+  T_med, where T_slot is its wait in the slot queue, T_bi one BI round trip and
+  T_med its media time behind up to N - 1 other media ops of the home (a BI
+  round trip more and a write for a read served from dirty data).
+* The parked op waits T_park <= (R - 1) T_e + (T_rp + T_bi) for X + T_rp for
+  itself.
+* An op at position q of the eviction queue waits in addition
+  q T_rp + ceil(q / 4) ((R - 1) T_e + T_rp + T_bi + T_wr), where T_wr is an
+  eviction's dirty write behind up to N - 1 media ops. The first term is
+  there because each queue holds one unit at a time, so the heads ahead are
+  woken one replay apart even when several units are free. The slot queue is
+  bounded in the same way with T_bi in place of the eviction time.
+
+Every term is finite and none grows with the number of requests that reach
+the home after the op parks, which is the property the later starvation
+proof needs. The pipeline and message models check the part of it that they
+contain as a count: while an entry waits for a way, at most
+``2 x REQ_ENTRIES - 1`` other entries of the model take their turn. The wait
+queues, several sets and several eviction entries are not in the models.
+
+Shared ops in the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``FEATURE_SF`` every op whose extent has the shared bit reads its
+snoop-filter set at P1, except denied ops and scrub reads. The firewall gives
+the shared bit for replays, BI responses and evictions as well, because it is
+looked up from the op's line. An op that must wait for its set holds P1, and
+while it does the P0 lookups are repeated with its line, so its firewall and
+hazard results are current when it moves on. The arbiter takes no op while
+P1 is held.
+
+A shared op that starts at P2, or a shared replay that has not had its turn,
+takes its turn at P3 instead of issuing at P2. The result either issues the
+media op from P3, launches BIs (the entry waits in state BI), parks the entry,
+or ends a stale writeback with its NDR. The tracker applies the outcome one
+cycle later, at P4, and P2 sees the releases it causes in the same way as the
+media completions. An op that issues at P3 and one that issues at P2 can meet
+in one cycle. The P3 op goes first and the P2 op waits one cycle in a skid
+register, so a conflict-free shared read reaches ``media_arvalid`` one cycle
+after a private read (9 cycles from ``host_req_valid``).
+
+At the end of its BI phase the owner entry is replayed with its turn marked
+done, and the replay issues its media op at P2. A read that received dirty
+data first writes that data from its write-buffer slot to media (with WUSER
+poison if the BIRSP was poisoned) and, after the B response, reads the line
+again, so its DRS carries the data and poison of the dirty BIRSP and its
+successor is released after both. Reads behind a write on a shared line are
+not forwarded. A BIRSP's dirty data is written at P2 into the write-buffer
+slot of its owner when the owner is a read or an eviction, and dropped when
+the owner is a full write or a zero write. Under a partial write it goes to
+the write-buffer slot of its BI slot (slot ``HOME_ENTRIES + s`` for request
+slot s, so the write buffer has eight slots more than the tracker). The
+partial write first writes that full line to media and then, after its B
+response, its own bytes, so media ends with the partial write merged over
+the dirty data. The BI slot stays taken until that first write is done.
+
+The eviction entries are ``EvictEntries`` = 4 tracker entries per home above
+the request entries, so the tracker of a home has
+``home_entries(TRACKER_ENTRIES, NUM_MEDIA) + 4`` entries and the free count
+that the arbiter sees covers only the request entries. Eviction entry k owns
+BI slot 8 + k. When a victim is chosen at P3, the eviction entry is reserved
+and replayed with the victim line, and at its own P2 it links behind the
+victim line's tail exactly as a new op does, so every op on that line that is
+still in P0 to P2 links behind it.
+
+Snoop filter unit
+~~~~~~~~~~~~~~~~~
+
+``lpc_snoop_filter`` holds the ways of one home in a 1R1W RAM wrapper of
+``SF_SETS`` words, one word per set with its 16 ways. ``SF_SETS`` is
+``SF_ENTRIES / NUM_MEDIA / 16`` rounded down to a power of two. The set index
+is the low ``log2(SF_SETS)`` bits of the port-local line number, and the tag
+is the rest of it.
+
+================ ============================== ==================================================
+Way field        Width                          Meaning
+================ ============================== ==================================================
+``valid``        1                              the way tracks a line
+``tag``          ``LINE_W - log2(SF_SETS)``     line number above the set index
+``sharers``      ``NUM_HOSTS``                  hosts that may hold the line
+``excl``         1                              the single sharer may hold the line dirty
+``busy``         1                              a BI phase on the line is running
+``victim``       1                              the way is promised to an eviction
+================ ============================== ==================================================
+
+After reset the unit writes every set with zeros, one set per cycle, and
+keeps ``sf_pipe_ready`` low until it has finished. While it is low every read
+stalls. The set is read at P1 when ``pipe_sf_read_p1`` is high and
+``sf_pipe_stall_p1`` is low, the 16 tags are compared at P2 and registered,
+the decision is made at P3 from those registers, and the set is written at P4
+when the turn changed a way. A turn that changes no way (a read of an
+untracked line that needs no way, a stale writeback, a park or a wait for a
+slot) writes nothing. A read stalls while an op that read the same set is in
+P2 or P3, or while P4 writes that set, so a P4 stage that writes nothing does
+not stall it. The unit keeps its own copy of which stages hold a set read,
+so an op that reads at P1 must leave P1 in the same cycle and pass P2 and P3
+in the two cycles that follow.
+
+============================ ====== ================= ============================================
+Port                         Dir    Type              Meaning
+============================ ====== ================= ============================================
+``clk``, ``rst_n``           in     logic             clock and reset
+``sf_pipe_ready``            out    logic             the reset walk has finished
+``pipe_sf_read_p1``          in     logic             the op in P1 is on a shared extent and needs
+                                                      its set
+``pipe_sf_line_p1``          in     ``LINE_W`` bits   its port-local line number
+``sf_pipe_stall_p1``         out    logic             hold the op in P1 this cycle, combinational
+                                                      from ``pipe_sf_read_p1`` and the line
+``pipe_sf_turn_p3``          in     logic             the op in P3 takes its turn, so the result
+                                                      is used and the set is written at P4
+``pipe_sf_op_p3``            in     ``sf_op_t``       the kind of turn and its arguments
+``sf_pipe_result_p3``        out    ``sf_result_t``   the decision, combinational from the P3
+                                                      registers and ``pipe_sf_op_p3``
+============================ ====== ================= ============================================
+
+``sf_op_t`` carries ``kind`` (``sf_kind_e``), the requesting or answering
+``host``, and for a BI response the ``owner_kind`` and ``owner_host`` of the
+slot's owner and ``last`` (no other target of the slot is pending). For an
+eviction it carries ``hand_line``, the line of the entry that waits for the
+way. ``evict_ok`` and ``bi_ok`` say that the BI engine has an eviction entry
+or a BI slot for this op. The table gives the decision, where h is the host of
+the op, S the sharers of the way that holds the line and "tracked" means such
+a way exists.
+
+=========================== ==================================== ============================================
+Kind                        Condition                            Result and way update
+=========================== ==================================== ============================================
+``SF_RD_NC``, ``SF_RD_S``   tracked, ``excl``, h not in S        BI to S
+``SF_RD_S``                 tracked otherwise                    S gets h, ``excl`` cleared
+``SF_RD_E``, ``SF_WR``      tracked, S has hosts other than h    BI to S without h
+``SF_RD_E``                 tracked otherwise                    S = {h}, ``excl`` set
+``SF_WR`` (WR and WRP)      tracked otherwise                    S keeps only h, ``excl`` cleared, way
+                                                                 invalid if S is empty and ``victim`` clear
+``SF_RD_S``, ``SF_RD_E``    not tracked, an invalid way          the way gets the line, S = {h}, ``excl``
+                                                                 set for RD E
+``SF_RD_S``, ``SF_RD_E``    not tracked, no invalid way,         ``evict``, ``park`` and ``victim_line``;
+                            ``evict_ok``                         the victim way (lowest way without
+                                                                 ``victim`` and not busy, else lowest
+                                                                 without ``victim``) gets ``victim``
+``SF_RD_S``, ``SF_RD_E``    not tracked, no invalid way,         ``park``
+                            no ``evict_ok``
+``SF_WB``                   tracked, ``excl``, S = {h}           ``owner``; S emptied, way invalid unless
+                                                                 ``victim``
+``SF_WB``                   otherwise                            stale writeback, no change
+``SF_ZERO``                 tracked, S not empty                 BI to S
+``SF_ZERO``                 tracked, S empty                     way invalid unless ``victim``
+``SF_EVICT``                S not empty                          BI to S
+``SF_EVICT``                S empty                              ``handover``; the way becomes
+                                                                 {``hand_line``, S empty}
+``SF_BIRSP``                always                               h leaves S, ``excl`` cleared if S is
+                                                                 empty; with ``last``, ``busy`` cleared and
+                                                                 the owner's row above applied as if it had
+                                                                 no BI to send
+=========================== ==================================== ============================================
+
+A result with BIs sets ``bi``, ``targets`` and the way's ``busy`` bit. When a
+request op (any kind but ``SF_EVICT``) needs BIs and ``bi_ok`` is low, the
+result has ``slot_wait`` instead and the way is not changed. ``SF_RD_NC``,
+``SF_WR``, ``SF_WB`` and ``SF_ZERO`` on a line that is not tracked change
+nothing. ``tracked`` is reported for every kind.
+
+BI engine unit
+~~~~~~~~~~~~~~
+
+``lpc_bi_engine`` has ``BiSlots`` = 12 slots per home. Slots 0 to 7 serve
+request ops in their BI phase, and slots 8 to 11 belong to the four eviction
+entries of the reserve, one each. A slot holds the line, the pending and the
+not yet sent targets, the owner entry with its kind and host, the dirty and
+poison flags of the answers, and for an eviction the line and entry it hands
+the way to. The BI id of a BIREQ is {home, slot}. The engine also keeps two
+wait queues of tracker entries in arrival order, one for request slots and
+one for eviction entries. When the resource of a queue is free, the head is
+woken and that resource is held for it until it takes its next turn at P3.
+While a queue is not empty, a newcomer that needs its resource joins it.
+
+=================================== ====== ================= =============================================
+Port                                Dir    Type              Meaning
+=================================== ====== ================= =============================================
+``clk``, ``rst_n``                  in     logic             clock and reset
+``pipe_bi_entry_p3``                in     ``ENTRY_W`` bits  tracker entry of the op in P3
+``pipe_bi_turn_p3``                 in     logic             the op in P3 takes its turn
+``bi_pipe_slot_ok_p3``              out    logic             a request slot may be taken by this op
+``bi_pipe_evict_ok_p3``             out    logic             an eviction entry may be taken by this op
+``bi_pipe_free_slot_p3``            out    slot index        the request slot to launch in
+``bi_pipe_evict_slot_p3``           out    slot index        the eviction slot to reserve
+``pipe_bi_evict_valid_p3``          in     logic             reserve ``bi_pipe_evict_slot_p3``
+``pipe_bi_evict_line_p3``           in     ``LINE_W`` bits   victim line
+``pipe_bi_evict_hand_line_p3``      in     ``LINE_W`` bits   line of the parked entry
+``pipe_bi_evict_hand_entry_p3``     in     ``ENTRY_W`` bits  the parked entry
+``pipe_bi_launch_valid_p3``         in     logic             start a BI phase
+``pipe_bi_launch_p3``               in     ``bi_launch_t``   slot, line, targets, owner entry, kind, host,
+                                                             and ``merge`` for a partial write
+``pipe_bi_wait_valid_p3``           in     logic             queue the op in P3
+``pipe_bi_wait_way_p3``             in     logic             1 for the eviction queue, 0 for slots
+``home_xbar_bireq_valid``           out    logic             BIREQ this cycle, only to a host whose ready
+                                                             flag is high
+``home_xbar_bireq``                 out    ``bireq_msg_t``   the BIREQ
+``xbar_home_bireq_ready[h]``        in     logic             room for one BIREQ to host h
+``arb_bi_rsp_id_p0``                in     ``bi_id_t``       id of the BIRSP entering P0
+``bi_arb_rsp_line_p0``              out    ``LINE_W`` bits   its slot's line, for the set read
+``pipe_bi_rsp_id_p2``               in     ``bi_id_t``       id of the BIRSP in P2
+``pipe_bi_rsp_host_p2``             in     host index        the host that answered
+``bi_pipe_rsp_data_p2``             out    logic             keep its dirty data: the slot waits on this
+                                                             host and its owner is a read, an eviction
+                                                             or a partial write
+``bi_pipe_rsp_wbuf_p2``             out    tracker index     write-buffer slot for that data: the owner
+                                                             entry, or ``BUF_BASE`` + slot under a
+                                                             partial write
+``pipe_bi_slot_p3``                 in     slot index        slot whose eviction record is looked up
+``bi_pipe_hand_line_p3``            out    ``LINE_W`` bits   line the eviction hands its way to
+``bi_pipe_hand_entry_p3``           out    ``ENTRY_W`` bits  the parked entry it wakes
+``pipe_bi_rsp_valid_p3``            in     logic             a BIRSP is in P3
+``pipe_bi_rsp_id_p3``               in     ``bi_id_t``       its id
+``pipe_bi_rsp_host_p3``             in     host index        the host that answered
+``pipe_bi_rsp_dirty_p3``            in     logic             it carries data
+``pipe_bi_rsp_poison_p3``           in     logic             the data is poisoned
+``bi_pipe_rsp_expected_p3``         out    logic             the slot is running and waits on this host
+``bi_pipe_rsp_last_p3``             out    logic             no other target of the slot is pending
+``bi_pipe_rsp_owner_kind_p3``       out    ``sf_kind_e``     owner's kind
+``bi_pipe_rsp_owner_host_p3``       out    host index        owner's host
+``bi_pipe_rsp_owner_p3``            out    ``ENTRY_W`` bits  owner's entry
+``bi_trk_done_valid``               out    logic             a BI phase ended, one cycle after the P3 of
+                                                             its last BIRSP
+``bi_trk_done_entry``               out    ``ENTRY_W`` bits  its owner
+``bi_trk_done_dirty``               out    logic             an answer carried data
+``bi_trk_done_poison``              out    logic             that data was poisoned
+``bi_trk_done_evict``               out    logic             the owner is an eviction entry
+``bi_trk_done_hand_entry``          out    ``ENTRY_W`` bits  the parked entry to wake
+``bi_trk_done_slot``                out    slot index        the slot that ended
+``trk_bi_evict_free_valid``         in     logic             an eviction entry was freed
+``trk_bi_evict_free_slot``          in     slot index        its slot
+``trk_bi_data_free_valid``          in     logic             the dirty data under a partial write is
+                                                             on media
+``trk_bi_data_free_slot``           in     slot index        its request slot, which is freed
+``bi_trk_wake_valid``               out    logic             a queued entry may replay, one per cycle
+``bi_trk_wake_entry``               out    ``ENTRY_W`` bits  the entry
+=================================== ====== ================= =============================================
+
+The parameters are ``HOME_INDEX``, ``NUM_HOSTS``, ``LINE_W``, ``ENTRY_W`` (the
+tracker index width of the home) and ``BUF_BASE`` (the first write-buffer
+slot above the tracker entries). A BIRSP that is not expected is dropped: it
+changes no slot and no way, and the pipeline logs an ``ERR_BI_UNEXPECTED``
+record for it. A request slot is free again after its last BIRSP, except
+under a partial write that got dirty data, where it is freed by
+``trk_bi_data_free_valid``. An eviction slot stays taken until
+``trk_bi_evict_free_valid`` names it, because the eviction entry may still be
+writing dirty data. The dirty data itself does not pass through the engine.
+The pipeline writes it into the write-buffer slot of the owner entry at P2 of
+the BIRSP.

@@ -15,6 +15,10 @@ MODEL_RUMUR   := --threads $(MODEL_THREADS) --colour off --deadlock-detection st
 MODEL_FAULTS := bi_dirty_read_release bi_victim_heads bi_victim_not_busy \
                 pipe_dirty_read_release pipe_eviction_hazard pipe_p2_events
 
+# The earlier victim rule needs about 530 s to show its starvation, past the
+# limit, so run it alone with
+#   make model-faults MODEL_FAULTS=bi_victim_idle MODEL_LIMIT=900
+
 FAULT_bi_dirty_read_release_MODEL    := lpc_bi_protocol
 FAULT_bi_dirty_read_release_SWITCH   := FIX_DIRTY_READ_RELEASE
 FAULT_bi_dirty_read_release_VALUE    := false
@@ -23,13 +27,18 @@ FAULT_bi_dirty_read_release_ERROR    := read returned data that is not the lates
 FAULT_bi_victim_heads_MODEL          := lpc_bi_protocol
 FAULT_bi_victim_heads_SWITCH         := VICTIM_RULE
 FAULT_bi_victim_heads_VALUE          := 1
-FAULT_bi_victim_heads_ERROR          := media holds the latest value of a quiet line
+FAULT_bi_victim_heads_ERROR          := read returned data that is not the latest in serial order
 FAULT_bi_victim_heads_MAX_ERRORS     := 200
 
 FAULT_bi_victim_not_busy_MODEL       := lpc_bi_protocol
 FAULT_bi_victim_not_busy_SWITCH      := VICTIM_RULE
 FAULT_bi_victim_not_busy_VALUE       := 0
 FAULT_bi_victim_not_busy_ERROR       := second BI to one host and line
+
+FAULT_bi_victim_idle_MODEL           := lpc_bi_protocol
+FAULT_bi_victim_idle_SWITCH          := VICTIM_RULE
+FAULT_bi_victim_idle_VALUE           := 2
+FAULT_bi_victim_idle_ERROR           := parked entry waited past its bound
 
 FAULT_pipe_dirty_read_release_MODEL  := lpc_home_pipe
 FAULT_pipe_dirty_read_release_SWITCH := FIX_DIRTY_READ_RELEASE

@@ -14,7 +14,8 @@ and an interrupt. The RTL is hand-written SystemVerilog on one clock, aimed at
          NDR, DRS, BIREQ ◄── lpc_host_port ◄── lpc_rsp_xbar ◄─────┐          │
                             (lpc_host_side, one port and decoder   │          ▼
                              per host)                         lpc_home[m]: pipeline, firewall bank,
-                                                               tracker, media dispatch, data buffers,
+                                                               tracker, snoop filter, BI engine,
+                                                               media dispatch, data buffers,
                                                                response stage ──► AXI4 media port m
  APB ──► lpc_regs ─► lpc_mailbox, lpc_capacity, lpc_sanitize, lpc_ras ──► irq   (lpc_config)
 ```
@@ -117,6 +118,9 @@ refused at elaboration, and lint/rejected_builds lists one build for each rule.
 | Patrol scrub | `lpc_scrub`: reads every line of every media port at a programmed interval as background reads through the homes, shares each home's background channel with the zero writes in turn, logs poison as scrub records, progress, pass count and a wrap interrupt; removed by `FEATURE_SCRUB=0` |
 | Snoop filter and back-invalidate | specified and model-checked (`make model`), RTL not built |
 | QoS | token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acting on REQ credits, per-host tracker and read-buffer quotas in every home, weighted round robin of AR and AW per media port, load level from home occupancy and the regulator, and the QoS register window |
+| Registers and RAS | APB4 completer with PSLVERR, identity and build registers, interrupts, decoder registers, dispatch weights, mailbox, error-record FIFO with one register per producer and a drop counter, per-port corrected-error counters, and the C header sw/include/lpc_regs.h |
+| Snoop filter and back-invalidate | per home: 16-way snoop filter on a 1R1W RAM with its reset walk, P1 set read with the set-conflict stall, P3 decision and P4 write; BI engine with 8 request slots and 4 eviction slots, BIREQ egress, BIRSP check, dirty data for reads and evictions, unexpected BIRSP logging; eviction entries above the request entries, victims linked as the tail of their line and the way handed to the waiting read; in-order wait queues for BI slots and eviction entries; writeback owner check; sanitize zero writes through the filter; model-checked (`make model`) |
+| QoS regulators, patrol scrub, corrected-error thresholds | not built |
 
 ## Measured results
 
@@ -137,6 +141,10 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix`, `latency`, `qos_
 | Worst setup slack at 360 MHz, full default build | at least 0 ps | not measured (known issue 5) | `make synth` |
 | Worst setup slack at 360 MHz, one home slice with default parameters, every port at 30% of the cycle | at least 0 ps | +540 ps, and +1,418 ps register to register | `make synth SYNTH_TOP=lpc_home` |
 | Cells and RAM macros, one home slice | none | 174,090 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
+| Conflict-free shared read against a private read, home slice alone | at most 2 cycles added | 1 cycle added (5 against 4 from the head of the request FIFO to AR) | `make test`, `unit/home/sf` |
+| Shared reads with meta NC through one home, consecutive lines | 1 op per cycle | 0.998 | `make test`, `unit/home/sf` |
+| Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
+| Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
 | Mutants killed | every row killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
@@ -147,6 +155,8 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 2. A snoop-filter parked entry can wait without bound while new requests keep every way of its set live (found by reasoning over the model rule of second-review case 4, row M3 of doc/design_review.rst). The snoop-filter RTL must bound it.
 3. The isolation and regulation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) and the load-level values at the ports are not measured at the top level on this branch, because no top-level QoS test is on it yet. The regulator's rate is checked over sliding 10,000-cycle windows in the QoS testbench (`dv/unit/qos`, `make test`) at 5%, 20%, 50% and 90%, against a model of the port's credit loop rather than the full device (worst window error 0.18% at 5%), and the REQ credits of four regulated hosts are counted in the host-side testbench. The throughput, latency and reads-in-flight figures above were measured again with the reset quotas (48 tracker entries and 48 read-buffer slots per host at each home) and are unchanged.
 5. Timing at 360 MHz is not measured. There is no `make synth` or `make pnr` yet. A Yosys and OpenSTA estimate of the tracker alone showed about 1.7 ns of logic ahead of a net with a fanout near 1,370, and Yosys counts up to 46 gate levels through the media side, so these paths are likely to fail the 2.78 ns cycle. `lpc_rr_arb` finds its winner with a subtraction, which is slow at 64 requesters.
+1. The snoop filter and BI engine have no unit testbench of their own and no top-level test yet. They are exercised by the home testbench (configuration `sf`: shared traffic with RD NC, S and E, clean BI answers with delays up to 200 cycles, full sets with evictions, dirty and poisoned answers, a partial write over dirty data) and by their bound checkers. Writebacks (WR meta WB), sanitize zero writes through the filter and crossing writebacks have not run on the RTL.
+2. The wait of a parked snoop-filter entry is bounded by the rule of the microarchitecture document (section Ways, victims and the bounded wait) and checked in both models, but no RTL test measures it yet.
 3. The QoS regulators and per-host tracker quotas are not built, so the isolation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not measured. The load level reflects only home occupancy.
 4. The patrol scrub and the corrected-error thresholds are not built. Corrected errors are only counted per port.
 5. `make synth` of the full default build has not finished yet. On a machine shared with other builds (load near 32 on 8 cores) Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 49 minutes to synthesize, so the full build (about 1.5 million cells) needs some hours. Its worst slack and cell count are not measured. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +540 ps worst, measured with every port at 30% of the cycle, before the media ports got 40% in syn/constraints.sdc), and no path of it fails. The host side and the top-level port paths are not timed. Timing before placement has no wire load, and ABC buffers the tracker net with a fanout near 1,370 that an earlier Yosys and OpenSTA estimate flagged, so that net and the long media-side paths must be checked again after placement. The snoop filter is not in the home pipeline yet, so its paths are not timed. Yosys's SAT-based `share` pass ran past 25 minutes on the default build without finishing and is skipped (`-noshare` in syn/config.mk).
@@ -174,3 +184,10 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 17. `make lint` fails on three Verilator warnings for QoS settings that are not used yet (`regs_host_reg` and `FEATURE_QOS_REG` in `lpc_host_side.sv`, `regs_home_level` in `lpc_home.sv`). They come with the QoS ports of the shared definitions and go away when the regulators and load levels are connected.
 17. `qos_drs_forward` fails. Host 0 returns no DRS credit and reads shared lines right behind host 1's full writes, so the reads are forwarded from host 1's write-buffer entries and pin them (known issue 7). Once host 0 holds 96 such reads, host 1's own reads at the same home stop: none completed in four 1,000-cycle intervals, while the specification requires that a host holding back its DRS credits never stops another host's reads. With 64 held, host 1 slowed to about 75 reads per 1,000 cycles. Everything drains once host 0 returns its credits.
 18. The isolation figure is measured on the default test build only. `qos_isolation`, `qos_level`, `qos_drs_hold` and `apb_irq` are registered for the minimal build but have not run on it yet, and `apb_reset` and `ras_ce` have run on the default build only. They are listed in dv/tests/known_failures.list until they have.
+11. The host model's back-invalidate responder runs only where an existing test reads a shared line and another host then writes it; no test checks its answers yet. The testbench itself is not linted with `-Wall`.
+12. A reset in the middle of an APB transfer is not tested.
+13. `lpc_regs.sv` holds about 700 lines and is not split.
+14. `make model` ran past its 300 s limit for the message model (and with `-j3` for both models) when the shared machine was under a load of about 30. The figures in the measured results come from runs at a load of about 10. The plan-rule run of the earlier victim rule needs about 530 s and is run by hand.
+15. `lpc_tracker.sv` holds about 940 lines with the snoop-filter states and is not split.
+16. The snoop filter's wait queues, several sets per home and several eviction entries are checked only by the bound checkers and the home testbench, not by the models.
+17. The top-level test `same_line_hosts` fails on the default build (listed in dv/tests/known_failures.list, also for `h8m3`): the reference model has no shared-line tracking yet and logs each BIREQ that the snoop filter now sends for the shared lines of the test as an error (1,813 of them in seed 4). The test's data and response checks pass. The reference model needs the shared-line rules of the interface specification.

@@ -1,0 +1,12 @@
+rtl/lpc_pkg.sv
+rtl/common/lpc_fifo.sv
+rtl/common/lpc_rr_arb.sv
+rtl/common/lpc_ram_1r1w.sv
+rtl/home/lpc_snoop_filter.sv
+rtl/home/lpc_bi_engine.sv
+dv/checkers/lpc_fifo_chk.sv
+dv/checkers/lpc_rr_arb_chk.sv
+dv/checkers/lpc_snoop_filter_chk.sv
+dv/checkers/lpc_bi_engine_chk.sv
+dv/unit/sf/tb_sf_bind.sv
+dv/unit/sf/tb_sf.sv

@@ -1,0 +1,70 @@
+// Snoop filter unit checker bindings
+
+bind lpc_fifo lpc_fifo_chk #(
+  .DEPTH(DEPTH)
+) u_lpc_fifo_chk (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .push (push),
+  .pop  (pop),
+  .full (full),
+  .empty(empty),
+  .level(level)
+);
+
+bind lpc_rr_arb lpc_rr_arb_chk #(
+  .N(N)
+) u_lpc_rr_arb_chk (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .req        (req),
+  .advance    (advance),
+  .grant      (grant),
+  .grant_valid(grant_valid),
+  .grant_index(grant_index)
+);
+
+bind lpc_snoop_filter lpc_snoop_filter_chk #(
+  .NUM_HOSTS(NUM_HOSTS),
+  .SET_W    (SetW),
+  .LINE_W   (LINE_W)
+) u_lpc_snoop_filter_chk (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .init_q           (init_q),
+  .pipe_sf_read_p1  (pipe_sf_read_p1),
+  .pipe_sf_line_p1  (pipe_sf_line_p1),
+  .sf_pipe_stall_p1 (sf_pipe_stall_p1),
+  .read_go          (read_go),
+  .p2_valid_q       (p2_valid_q),
+  .p3_valid_q       (p3_valid_q),
+  .p3_line_q        (p3_line_q),
+  .p4_write_q       (p4_write_q),
+  .p4_index_q       (p4_index_q),
+  .p3_hit_q         (p3_hit_q),
+  .pipe_sf_turn_p3  (pipe_sf_turn_p3),
+  .pipe_sf_op_p3    (pipe_sf_op_p3),
+  .sf_pipe_result_p3(sf_pipe_result_p3)
+);
+
+bind lpc_bi_engine lpc_bi_engine_chk #(
+  .NUM_HOSTS(NUM_HOSTS)
+) u_lpc_bi_engine_chk (
+  .clk                    (clk),
+  .rst_n                  (rst_n),
+  .valid_q                (valid_q),
+  .active_q               (active_q),
+  .pending_q              (pending_q),
+  .unsent_q               (unsent_q),
+  .pipe_bi_launch_valid_p3(pipe_bi_launch_valid_p3),
+  .pipe_bi_launch_p3      (pipe_bi_launch_p3),
+  .pipe_bi_evict_valid_p3 (pipe_bi_evict_valid_p3),
+  .bi_pipe_evict_ok_p3    (bi_pipe_evict_ok_p3),
+  .home_xbar_bireq_valid  (home_xbar_bireq_valid),
+  .home_xbar_bireq        (home_xbar_bireq),
+  .xbar_home_bireq_ready  (xbar_home_bireq_ready),
+  .queue_push             (queue_push),
+  .queue_full             (queue_full),
+  .trk_bi_evict_free_valid(trk_bi_evict_free_valid),
+  .trk_bi_evict_free_slot (trk_bi_evict_free_slot)
+);

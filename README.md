@@ -102,3 +102,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 11. The host model's back-invalidate responder runs only where an existing test reads a shared line and another host then writes it; no test checks its answers yet. The testbench itself is not linted with `-Wall`.
 12. A reset in the middle of an APB transfer is not tested.
 13. `lpc_regs.sv` holds about 700 lines and is not split.
+14. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A P1 read is not stalled by a turn at P4 that changes no way (a writeback, write or RD NC on an untracked line, a stale writeback, a parked op or a slot wait), while the port table says every turn writes its set at P4 and such a write stalls P1. Every other check of that testbench passes.

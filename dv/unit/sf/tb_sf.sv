@@ -269,6 +269,7 @@ module tb_sf
     bit           wait_way;
     bit           woken;
     longint       park_cycle;
+    longint       park_turns;
   } entry_t;
 
   entry_t ents[Entries];
@@ -276,6 +277,7 @@ module tb_sf
   int     new_queue[$];
   int     replay_queue[$];
   int     evict_free_queue[$];
+  line_t  released_lines[$];
 
   // Pipeline stage contents
   typedef enum int {
@@ -315,6 +317,7 @@ module tb_sf
 
   answer_t answers[$];
   bit      host_hold[MaxHosts];
+  longint  hold_until[MaxHosts];
   int      ready_percent;
   int      answer_delay_max;
   int      dirty_percent;
@@ -358,6 +361,9 @@ module tb_sf
   int cov_max_busy_ways;
   int cov_replay_served;
   int dev_no_write_stall;
+  longint turns_taken;
+  longint park_longest;
+  longint park_most_turns;
   bit debug;
 
   // Reporting
@@ -671,6 +677,7 @@ module tb_sf
     e.wait_way   = 1'b0;
     e.woken      = 1'b0;
     e.park_cycle = 0;
+    e.park_turns = 0;
     return e;
   endfunction
 
@@ -1076,11 +1083,14 @@ module tb_sf
       if (!turn) begin
         cov_no_turn++;
         ents[e].state = ENT_BLOCKED;
+        // The head may have gone while this op was in the pipeline
+        released_lines.push_back(ents[e].line);
       end else begin
         if (ents[e].kind != SF_EVICT && find_way(ents[e].line) >= 0 &&
             model_way[set_of(ents[e].line)][find_way(ents[e].line)].busy) begin
           fail($sformatf("testbench: entry %0d takes its turn on a busy line", e));
         end
+        turns_taken++;
         res_model = model_decide(ents[e].line, op, 1'b1, way_used);
         res_seen  = sf_pipe_result_p3;
         stage_p3.changed = model_changed;
@@ -1099,6 +1109,12 @@ module tb_sf
             fail($sformatf("entry %0d finds no way after its way was handed over", e));
           end else begin
             cov_replay_served++;
+            if (cycle - ents[e].park_cycle > park_longest) begin
+              park_longest = cycle - ents[e].park_cycle;
+            end
+            if (turns_taken - ents[e].park_turns > park_most_turns) begin
+              park_most_turns = turns_taken - ents[e].park_turns;
+            end
           end
         end
         ents[e].handed = 1'b0;
@@ -1172,6 +1188,7 @@ module tb_sf
           ents[e].state      = ENT_PARKED;
           ents[e].got_evict  = 1'b1;
           ents[e].park_cycle = cycle;
+          ents[e].park_turns = turns_taken;
           cov_evict++;
           if (busy_ways(set_of(ents[e].line)) > 0) cov_evict_busy_set++;
           if (model_way[set_of(ents[e].line)][way_used].busy) cov_victim_busy++;
@@ -1385,15 +1402,22 @@ module tb_sf
       if (ents[e].state == ENT_RELEASE && ents[e].release_at <= cycle) begin
         ents[e].state  = ENT_FREE;
         ents[e].linked = 1'b0;
+        released_lines.push_back(ents[e].line);
         if (ents[e].kind == SF_EVICT) begin
           evict_free_queue.push_back(ents[e].slot);
         end
       end
     end
-    for (int e = 0; e < int'(Entries); e++) begin
-      if (ents[e].state == ENT_BLOCKED && is_head(e)) begin
-        ents[e].state = ENT_PIPE;
-        replay_queue.push_back(e);
+
+    // Only a release can make a blocked entry the head of its line
+    while (released_lines.size() > 0) begin
+      line_t line;
+      line = released_lines.pop_front();
+      for (int e = 0; e < int'(Entries); e++) begin
+        if (ents[e].state == ENT_BLOCKED && ents[e].line == line && is_head(e)) begin
+          ents[e].state = ENT_PIPE;
+          replay_queue.push_back(e);
+        end
       end
     end
     for (int i = 0; i < answers.size(); i++) begin
@@ -1589,16 +1613,25 @@ module tb_sf
     drain("fill with exclusive lines");
     host_hold[holder] = 1'b1;
 
-    // Request BIs on ways 0 to 8 (the ninth waits for a slot)
-    for (int t = 0; t <= int'(BiReqSlots); t++) begin
+    // Request BIs on ways 0 to 7, evictions of ways 8 to 11
+    for (int t = 0; t < int'(BiReqSlots); t++) begin
       issue((t % 2 == 0) ? SF_RD_E : SF_WR, other, lines[t]);
     end
-
-    // New lines: four evictions, then the way queue
-    for (int t = 0; t < int'(EvictEntries) + 2; t++) begin
+    idle(40);
+    for (int t = 0; t < int'(EvictEntries); t++) begin
       issue(SF_RD_S, other, line_in(set, 400 + t));
     end
-    idle(200);
+    idle(60);
+    if (busy_ways(set) != int'(BiSlots)) begin
+      fail($sformatf("busy ways: %0d ways busy, expected one per BI slot", busy_ways(set)));
+    end
+
+    // A ninth BI waits for a slot, two more new lines for an eviction entry
+    issue(SF_WR, other, lines[BiSlots]);
+    for (int t = 0; t < 2; t++) begin
+      issue(SF_RD_S, other, line_in(set, 410 + t));
+    end
+    idle(100);
     $display("[%0d] busy ways: %0d of %0d ways busy, %0d in the slot queue, %0d in the way queue",
              cycle, busy_ways(set), SfWays, slot_queue.size(), way_queue.size());
     if (slot_queue.size() == 0 || way_queue.size() == 0) begin
@@ -1753,6 +1786,9 @@ module tb_sf
     answer_delay_max   = 40;
     while (issued < ops) begin
       idle(1);
+
+      // Slow hosts in the second half, so that BI slots run out
+      answer_delay_max = (issued < ops / 2) ? 40 : 160;
       if (new_queue.size() < 4 && $urandom_range(0, 99) < 60) begin
         sf_kind_e kind;
         int       pick;
@@ -1774,10 +1810,19 @@ module tb_sf
           end
         end
       end
-      if ($urandom_range(0, 499) == 0) begin
+      // Hold one host's answers now and then, for a bounded time
+      for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+        if (host_hold[h] && cycle >= hold_until[h]) begin
+          host_hold[h] = 1'b0;
+        end
+      end
+      if ($urandom_range(0, 399) == 0) begin
         int h;
         h = $urandom_range(0, NUM_HOSTS - 1);
-        host_hold[h] = ~host_hold[h];
+        if (!host_hold[h]) begin
+          host_hold[h]  = 1'b1;
+          hold_until[h] = cycle + longint'($urandom_range(50, 400));
+        end
       end
     end
     unexpected_percent = 0;
@@ -1900,6 +1945,8 @@ module tb_sf
     $display("coverage: BIRSP stalled by P4 write %0d by P2/P3 %0d, request stalled by P4 %0d, BIRSP decided beside a P4 write %0d, no-turn %0d",
              cov_rsp_stall_p4, cov_rsp_stall_p23, cov_req_stall_p4, cov_rsp_beside_write,
              cov_no_turn);
+    $display("bound: a parked op with an eviction waited at most %0d cycles and %0d turns of other entries",
+             park_longest, park_most_turns);
     if (cov_evict == 0 || cov_park_way_queue == 0 || cov_slot_wait == 0 || cov_wake_slot == 0 ||
         cov_wake_way == 0 || cov_handover_rsp == 0 || cov_handover_turn == 0 ||
         cov_replay_served == 0 || cov_wb_owner == 0 || cov_wb_stale == 0 ||

@@ -361,6 +361,9 @@ module tb_sf
   int cov_max_busy_ways;
   int cov_replay_served;
   int dev_no_write_stall;
+  int done_slot_now;
+  int cov_done_dirty_evict;
+  int cov_slot_reuse;
   longint turns_taken;
   longint park_longest;
   longint park_most_turns;
@@ -962,6 +965,7 @@ module tb_sf
              done_next.evict, done_next.hand_entry));
       end
       if (done_next.dirty) cov_done_dirty++;
+      if (done_next.dirty && done_next.evict) cov_done_dirty_evict++;
       if (done_next.poison) cov_done_poison++;
       if (done_next.evict) begin
         int x;
@@ -980,6 +984,7 @@ module tb_sf
         schedule_release(done_next.entry, $urandom_range(0, release_delay_max));
       end
     end
+    done_slot_now = (done_next.valid && !done_next.evict) ? done_next.slot : -1;
     done_next.valid = 1'b0;
 
     // BIREQ toward the hosts
@@ -1131,6 +1136,7 @@ module tb_sf
               fail($sformatf("free slot %0d for entry %0d is not a free request slot", s, e));
             end
           end
+          if (s == done_slot_now) cov_slot_reuse++;
           pipe_bi_launch_valid_p3      = 1'b1;
           pipe_bi_launch_p3.slot       = SlotW'(s);
           pipe_bi_launch_p3.line       = LocalLineW'(ents[e].line);
@@ -1945,12 +1951,15 @@ module tb_sf
     $display("coverage: BIRSP stalled by P4 write %0d by P2/P3 %0d, request stalled by P4 %0d, BIRSP decided beside a P4 write %0d, no-turn %0d",
              cov_rsp_stall_p4, cov_rsp_stall_p23, cov_req_stall_p4, cov_rsp_beside_write,
              cov_no_turn);
+    $display("coverage: dirty evictions %0d, slot launched again in the cycle of its done %0d",
+             cov_done_dirty_evict, cov_slot_reuse);
     $display("bound: a parked op with an eviction waited at most %0d cycles and %0d turns of other entries",
              park_longest, park_most_turns);
     if (cov_evict == 0 || cov_park_way_queue == 0 || cov_slot_wait == 0 || cov_wake_slot == 0 ||
         cov_wake_way == 0 || cov_handover_rsp == 0 || cov_handover_turn == 0 ||
         cov_replay_served == 0 || cov_wb_owner == 0 || cov_wb_stale == 0 ||
         cov_wb_crossing == 0 || cov_done_dirty == 0 || cov_done_poison == 0 ||
+        cov_done_dirty_evict == 0 ||
         cov_unexpected == 0 || cov_rsp_stall_p4 == 0 || cov_req_stall_p4 == 0 ||
         cov_rsp_beside_write == 0 || cov_no_turn == 0) begin
       fail("a required case was not reached");

@@ -8,6 +8,7 @@ module tb_sf
   parameter int unsigned LINE_W     = 30,
   parameter int unsigned ENTRY_W    = 6,
   parameter int unsigned HOME_INDEX = 3,
+  parameter int unsigned BUF_BASE   = 1 << ENTRY_W,
   parameter int unsigned HOT_SETS   = 2,
   parameter int unsigned HOT_TAGS   = 20,
   parameter int unsigned RANDOM_OPS = 5000
@@ -89,7 +90,7 @@ module tb_sf
   bi_id_t                   pipe_bi_rsp_id_p2;
   logic       [  HostW-1:0] pipe_bi_rsp_host_p2;
   logic                     bi_pipe_rsp_data_p2;
-  logic       [ENTRY_W-1:0] bi_pipe_rsp_owner_p2;
+  logic [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2;
   logic       [  SlotW-1:0] pipe_bi_slot_p3;
   line_t                    bi_pipe_hand_line_p3;
   logic       [ENTRY_W-1:0] bi_pipe_hand_entry_p3;
@@ -99,6 +100,9 @@ module tb_sf
   logic                     bi_trk_done_poison;
   logic                     bi_trk_done_evict;
   logic       [ENTRY_W-1:0] bi_trk_done_hand_entry;
+  logic       [  SlotW-1:0] bi_trk_done_slot;
+  logic                     trk_bi_data_free_valid;
+  logic       [  SlotW-1:0] trk_bi_data_free_slot;
   logic                     trk_bi_evict_free_valid;
   logic       [  SlotW-1:0] trk_bi_evict_free_slot;
   logic                     bi_trk_wake_valid;
@@ -124,7 +128,8 @@ module tb_sf
     .HOME_INDEX(HOME_INDEX),
     .NUM_HOSTS (NUM_HOSTS),
     .LINE_W    (LINE_W),
-    .ENTRY_W   (ENTRY_W)
+    .ENTRY_W   (ENTRY_W),
+    .BUF_BASE  (BUF_BASE)
   ) u_bi (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -150,7 +155,7 @@ module tb_sf
     .pipe_bi_rsp_id_p2          (pipe_bi_rsp_id_p2),
     .pipe_bi_rsp_host_p2        (pipe_bi_rsp_host_p2),
     .bi_pipe_rsp_data_p2        (bi_pipe_rsp_data_p2),
-    .bi_pipe_rsp_owner_p2       (bi_pipe_rsp_owner_p2),
+    .bi_pipe_rsp_wbuf_p2        (bi_pipe_rsp_wbuf_p2),
     .pipe_bi_slot_p3            (pipe_bi_slot_p3),
     .bi_pipe_hand_line_p3       (bi_pipe_hand_line_p3),
     .bi_pipe_hand_entry_p3      (bi_pipe_hand_entry_p3),
@@ -170,6 +175,9 @@ module tb_sf
     .bi_trk_done_poison         (bi_trk_done_poison),
     .bi_trk_done_evict          (bi_trk_done_evict),
     .bi_trk_done_hand_entry     (bi_trk_done_hand_entry),
+    .bi_trk_done_slot           (bi_trk_done_slot),
+    .trk_bi_data_free_valid     (trk_bi_data_free_valid),
+    .trk_bi_data_free_slot      (trk_bi_data_free_slot),
     .trk_bi_evict_free_valid    (trk_bi_evict_free_valid),
     .trk_bi_evict_free_slot     (trk_bi_evict_free_slot),
     .bi_trk_wake_valid          (bi_trk_wake_valid),
@@ -200,7 +208,8 @@ module tb_sf
     SLOT_FREE,
     SLOT_RESERVED,
     SLOT_RUNNING,
-    SLOT_FREEING
+    SLOT_FREEING,
+    SLOT_DATA
   } slot_state_e;
 
   typedef struct {
@@ -212,6 +221,7 @@ module tb_sf
     int          owner;
     sf_kind_e    owner_kind;
     int          owner_host;
+    bit          merge;
     bit          dirty;
     bit          poison;
     line_t       hand_line;
@@ -219,6 +229,7 @@ module tb_sf
   } slot_t;
 
   slot_t slots[BiSlots];
+  hosts_t ghost_unsent[BiSlots];
   int    slot_queue[$];
   int    way_queue[$];
   bit    held_slot[Entries];
@@ -270,6 +281,7 @@ module tb_sf
     bit           woken;
     longint       park_cycle;
     longint       park_turns;
+    bit           merge;
   } entry_t;
 
   entry_t ents[Entries];
@@ -277,6 +289,8 @@ module tb_sf
   int     new_queue[$];
   int     replay_queue[$];
   int     evict_free_queue[$];
+  int     data_free_queue[$];
+  longint data_free_at[$];
   line_t  released_lines[$];
 
   // Pipeline stage contents
@@ -361,9 +375,11 @@ module tb_sf
   int cov_max_busy_ways;
   int cov_replay_served;
   int dev_no_write_stall;
+  int dev_stale_rsp;
   int done_slot_now;
   int cov_done_dirty_evict;
   int cov_slot_reuse;
+  int cov_merge_dirty;
   longint turns_taken;
   longint park_longest;
   longint park_most_turns;
@@ -652,6 +668,7 @@ module tb_sf
     s.owner      = 0;
     s.owner_kind = SF_RD_NC;
     s.owner_host = 0;
+    s.merge      = 1'b0;
     s.dirty      = 1'b0;
     s.poison     = 1'b0;
     s.hand_line  = '0;
@@ -681,6 +698,7 @@ module tb_sf
     e.woken      = 1'b0;
     e.park_cycle = 0;
     e.park_turns = 0;
+    e.merge      = 1'b0;
     return e;
   endfunction
 
@@ -738,6 +756,16 @@ module tb_sf
     ents[e].host  = host;
     link_entry(e, line);
     new_queue.push_back(e);
+    return e;
+  endfunction
+
+  // A partial write is a write turn whose dirty answers are merged under it
+  function automatic int new_partial(int host, line_t line);
+    int e;
+    e = new_op(SF_WR, host, line);
+    if (e >= 0) begin
+      ents[e].merge = 1'b1;
+    end
     return e;
   endfunction
 
@@ -868,6 +896,13 @@ module tb_sf
     end
     trk_bi_evict_free_valid = 1'b0;
     trk_bi_evict_free_slot  = '0;
+    trk_bi_data_free_valid  = 1'b0;
+    trk_bi_data_free_slot   = '0;
+    if (data_free_queue.size() > 0 && data_free_at[0] <= cycle) begin
+      trk_bi_data_free_valid = 1'b1;
+      trk_bi_data_free_slot  = SlotW'(data_free_queue.pop_front());
+      void'(data_free_at.pop_front());
+    end
     if (evict_free_queue.size() > 0) begin
       int s;
       s                       = evict_free_queue.pop_front();
@@ -957,12 +992,13 @@ module tb_sf
     end else if (done_next.valid) begin
       if (int'(bi_trk_done_entry) != done_next.entry || bi_trk_done_dirty != done_next.dirty ||
           bi_trk_done_poison != done_next.poison || bi_trk_done_evict != done_next.evict ||
+          int'(bi_trk_done_slot) != done_next.slot ||
           (done_next.evict && int'(bi_trk_done_hand_entry) != done_next.hand_entry)) begin
         fail($sformatf(
-             "done entry %0d dirty %0b poison %0b evict %0b hand %0d, expected %0d %0b %0b %0b %0d",
-             bi_trk_done_entry, bi_trk_done_dirty, bi_trk_done_poison, bi_trk_done_evict,
-             bi_trk_done_hand_entry, done_next.entry, done_next.dirty, done_next.poison,
-             done_next.evict, done_next.hand_entry));
+             "done entry %0d slot %0d dirty %0b poison %0b evict %0b hand %0d, expected %0d %0d %0b %0b %0b %0d",
+             bi_trk_done_entry, bi_trk_done_slot, bi_trk_done_dirty, bi_trk_done_poison,
+             bi_trk_done_evict, bi_trk_done_hand_entry, done_next.entry, done_next.slot,
+             done_next.dirty, done_next.poison, done_next.evict, done_next.hand_entry));
       end
       if (done_next.dirty) cov_done_dirty++;
       if (done_next.dirty && done_next.evict) cov_done_dirty_evict++;
@@ -1000,6 +1036,9 @@ module tb_sf
                    int'(home_xbar_bireq.home) != int'(HOME_INDEX)) begin
         fail($sformatf("BIREQ id 'h%0h home %0d, expected home %0d", home_xbar_bireq.id,
                        home_xbar_bireq.home, HOME_INDEX));
+      end else if (s < int'(BiSlots) && ghost_unsent[s][h] &&
+                   !(slots[s].state == SLOT_RUNNING && slots[s].unsent[h])) begin
+        ghost_unsent[s][h] = 1'b0;
       end else if (s >= int'(BiSlots) || slots[s].state != SLOT_RUNNING || !slots[s].unsent[h]) begin
         fail($sformatf("BIREQ slot %0d host %0d is not owed", s, h));
       end else if (line_t'(home_xbar_bireq.line) != slots[s].line) begin
@@ -1029,11 +1068,15 @@ module tb_sf
       s = int'(stage_p2.id[BiSlotW-1:0]);
       if (rsp_expected(s, stage_p2.host)) begin
         bit data_exp;
-        data_exp = slots[s].owner_kind != SF_WR && slots[s].owner_kind != SF_ZERO;
-        if (bi_pipe_rsp_data_p2 != data_exp || int'(bi_pipe_rsp_owner_p2) != slots[s].owner) begin
-          fail($sformatf("BIRSP slot %0d host %0d at P2: data %0b owner %0d, expected %0b %0d", s,
-                         stage_p2.host, bi_pipe_rsp_data_p2, bi_pipe_rsp_owner_p2, data_exp,
-                         slots[s].owner));
+        int  wbuf_exp;
+        data_exp = slots[s].merge ||
+            (slots[s].owner_kind != SF_WR && slots[s].owner_kind != SF_ZERO);
+        wbuf_exp = slots[s].merge ? int'(BUF_BASE) + s : slots[s].owner;
+        if (bi_pipe_rsp_data_p2 != data_exp ||
+            (data_exp && int'(bi_pipe_rsp_wbuf_p2) != wbuf_exp)) begin
+          fail($sformatf("BIRSP slot %0d host %0d at P2: data %0b buffer %0d, expected %0b %0d", s,
+                         stage_p2.host, bi_pipe_rsp_data_p2, bi_pipe_rsp_wbuf_p2, data_exp,
+                         wbuf_exp));
         end
       end else if (bi_pipe_rsp_data_p2) begin
         fail($sformatf("BIRSP slot %0d host %0d at P2: data for an answer no slot expects", s,
@@ -1144,13 +1187,16 @@ module tb_sf
           pipe_bi_launch_p3.owner      = TrackerIndexW'(e);
           pipe_bi_launch_p3.owner_kind = ents[e].kind;
           pipe_bi_launch_p3.owner_host = HostW'(ents[e].host);
+          pipe_bi_launch_p3.merge      = ents[e].merge;
           slots[s].state      = SLOT_RUNNING;
+          ghost_unsent[s]     = '0;
           slots[s].line       = ents[e].line;
           slots[s].pending    = res_model.targets;
           slots[s].unsent     = res_model.targets;
           slots[s].owner      = e;
           slots[s].owner_kind = ents[e].kind;
           slots[s].owner_host = ents[e].host;
+          slots[s].merge      = ents[e].merge;
           slots[s].dirty      = 1'b0;
           slots[s].poison     = 1'b0;
           slots[s].dirty_ok   = '0;
@@ -1279,15 +1325,23 @@ module tb_sf
         op.owner_host = HostW'(slots[s].owner_host);
         op.last       = exp_last;
         op.hand_line  = LocalLineW'(slots[s].hand_line);
-        res_model = model_decide(slots[s].line, op, 1'b1, way_used);
+        // The filter decides on the set read with the line looked up at P0
+        res_model = model_decide(stage_p3.line, op, 1'b1, way_used);
         res_seen  = sf_pipe_result_p3;
         stage_p3.changed = model_changed;
         check_result(res_seen, res_model, $sformatf("BIRSP slot %0d host %0d line 'h%0h", s, h,
-                                                    slots[s].line));
+                                                    stage_p3.line));
         if (stage_p3.line != slots[s].line) begin
-          fail($sformatf("BIRSP slot %0d read line 'h%0h at P0, slot line 'h%0h", s,
-                         stage_p3.line, slots[s].line));
+          // Counted apart, so that the run goes on to check everything else
+          dev_stale_rsp++;
+          if (dev_stale_rsp <= 3) begin
+            $display("ERROR: [%0d] BIRSP slot %0d host %0d (%s) looked up line 'h%0h at P0, but at P3 it is taken as the answer for line 'h%0h",
+                     cycle, s, h, stage_p3.injected ? "a second or unsolicited answer" : "an answer",
+                     stage_p3.line, slots[s].line);
+          end
         end
+        // An answer ahead of its BIREQ leaves that BIREQ to be sent
+        ghost_unsent[s] |= slots[s].unsent & host_bit(h);
         slots[s].pending[h] = 1'b0;
         slots[s].unsent[h]  = 1'b0;
         if (stage_p3.dirty) begin
@@ -1305,7 +1359,17 @@ module tb_sf
               hand_entry: slots[s].hand_entry,
               slot: s
           };
-          slots[s].state = (slots[s].owner_kind == SF_EVICT) ? SLOT_FREEING : SLOT_FREE;
+          if (slots[s].owner_kind == SF_EVICT) begin
+            slots[s].state = SLOT_FREEING;
+          end else if (slots[s].merge && slots[s].dirty) begin
+            // The partial write's first media write holds the slot
+            slots[s].state = SLOT_DATA;
+            data_free_queue.push_back(s);
+            data_free_at.push_back(cycle + 2 + longint'($urandom_range(0, 20)));
+            cov_merge_dirty++;
+          end else begin
+            slots[s].state = SLOT_FREE;
+          end
         end
         if (stage_p4.typ != OP_NONE && stage_p4.write) cov_rsp_beside_write++;
       end else begin
@@ -1378,7 +1442,15 @@ module tb_sf
       stall_seen = 1'b0;
     end
 
-    // Eviction frees take effect after this cycle
+    // Frees take effect after this cycle
+    if (trk_bi_data_free_valid) begin
+      int s;
+      s = int'(trk_bi_data_free_slot);
+      if (slots[s].state != SLOT_DATA) begin
+        fail($sformatf("testbench frees the data of slot %0d in state %s", s, slots[s].state.name()));
+      end
+      slots[s].state = SLOT_FREE;
+    end
     if (trk_bi_evict_free_valid) begin
       int s;
       s = int'(trk_bi_evict_free_slot);
@@ -1484,7 +1556,8 @@ module tb_sf
       return 1'b0;
     end
     if (rsp_queue.size() > 0 || replay_queue.size() > 0 || new_queue.size() > 0 ||
-        answers.size() > 0 || evict_free_queue.size() > 0 || done_next.valid) begin
+        answers.size() > 0 || evict_free_queue.size() > 0 || data_free_queue.size() > 0 ||
+        done_next.valid) begin
       return 1'b0;
     end
     for (int s = 0; s < int'(BiSlots); s++) begin
@@ -1694,6 +1767,13 @@ module tb_sf
     issue_wait(SF_RD_E, NUM_HOSTS - 1, l);
     issue(SF_ZERO, 0, l);
     drain("dirty answer to a zero write");
+    for (int round = 0; round < 2; round++) begin
+      l = line_in(11, 4 + round);
+      issue_wait(SF_RD_E, NUM_HOSTS - 1, l);
+      poison_percent = 100 * round;
+      while (new_partial(0, l) < 0) idle(1);
+      drain("dirty answer under a partial write");
+    end
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       issue(SF_RD_S, h, line_in(11, 3));
     end
@@ -1740,6 +1820,31 @@ module tb_sf
       end
       idle(10);
       drain("unexpected answers to a running slot");
+    end
+  endtask
+
+  // A second answer that enters P0 just after its slot is launched again
+  task automatic test_second_answer();
+    $display("[%0d] directed: second BIRSP racing the next launch of its slot", cycle);
+    if (NUM_HOSTS >= 2) begin
+      line_t first;
+      line_t second;
+      int    e;
+      int    used;
+      first  = line_in(13, 20);
+      second = line_in(14, 20);
+      issue_wait(SF_RD_E, 1, first);
+      issue_wait(SF_RD_E, 1, second);
+      issue(SF_RD_E, 0, first);
+      drain("first BI phase");
+      used = -1;
+      for (int s = 0; s < int'(BiReqSlots); s++) begin
+        if (slots[s].line == first && used < 0) used = s;
+      end
+      e = new_op(SF_RD_E, 0, second);
+      while (!(stage_p0.typ == OP_REQ && stage_p0.entry == e)) idle(1);
+      rsp_queue.push_back(rsp_op(used, 1, 1'b0, 1'b0, 1'b1));
+      drain("second answer racing the next launch of its slot");
     end
   endtask
 
@@ -1808,7 +1913,8 @@ module tb_sf
         if (kind == SF_WB && owner_of(line) >= 0 && $urandom_range(0, 3) != 0) begin
           host = owner_of(line);
         end
-        if (new_op(kind, host, line) >= 0) begin
+        if ((kind == SF_WR && $urandom_range(0, 1) == 0) ? new_partial(host, line) >= 0 :
+            new_op(kind, host, line) >= 0) begin
           issued++;
           if (issued % 1000 == 0) begin
             $display("[%0d] random: %0d ops issued, %0d BIs launched, %0d evictions", cycle,
@@ -1859,6 +1965,7 @@ module tb_sf
     end
     for (int s = 0; s < int'(BiSlots); s++) begin
       slots[s]       = blank_slot();
+      ghost_unsent[s] = '0;
       slots[s].state = SLOT_FREE;
     end
     for (int set = 0; set < int'(SF_SETS); set++) begin
@@ -1921,6 +2028,8 @@ module tb_sf
     pipe_bi_rsp_poison_p3   = 1'b0;
     trk_bi_evict_free_valid = 1'b0;
     trk_bi_evict_free_slot  = '0;
+    trk_bi_data_free_valid  = 1'b0;
+    trk_bi_data_free_slot   = '0;
 
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -1938,6 +2047,7 @@ module tb_sf
     test_unexpected();
     test_rsp_same_cycle();
     test_random(RANDOM_OPS);
+    test_second_answer();
 
     // Coverage of the cases this testbench exists for
     $display("coverage: evictions %0d (with busy ways in the set %0d, of a busy way %0d), way-queue parks %0d, slot waits %0d",
@@ -1951,20 +2061,24 @@ module tb_sf
     $display("coverage: BIRSP stalled by P4 write %0d by P2/P3 %0d, request stalled by P4 %0d, BIRSP decided beside a P4 write %0d, no-turn %0d",
              cov_rsp_stall_p4, cov_rsp_stall_p23, cov_req_stall_p4, cov_rsp_beside_write,
              cov_no_turn);
-    $display("coverage: dirty evictions %0d, slot launched again in the cycle of its done %0d",
-             cov_done_dirty_evict, cov_slot_reuse);
+    $display("coverage: dirty evictions %0d, dirty partial writes %0d, slot launched again in the cycle of its done %0d",
+             cov_done_dirty_evict, cov_merge_dirty, cov_slot_reuse);
     $display("bound: a parked op with an eviction waited at most %0d cycles and %0d turns of other entries",
              park_longest, park_most_turns);
     if (cov_evict == 0 || cov_park_way_queue == 0 || cov_slot_wait == 0 || cov_wake_slot == 0 ||
         cov_wake_way == 0 || cov_handover_rsp == 0 || cov_handover_turn == 0 ||
         cov_replay_served == 0 || cov_wb_owner == 0 || cov_wb_stale == 0 ||
         cov_wb_crossing == 0 || cov_done_dirty == 0 || cov_done_poison == 0 ||
-        cov_done_dirty_evict == 0 ||
+        cov_done_dirty_evict == 0 || cov_merge_dirty == 0 ||
         cov_unexpected == 0 || cov_rsp_stall_p4 == 0 || cov_req_stall_p4 == 0 ||
         cov_rsp_beside_write == 0 || cov_no_turn == 0) begin
       fail("a required case was not reached");
     end
 
+    if (dev_stale_rsp > 0) begin
+      fail($sformatf("%0d BIRSPs taken as answers for a slot launched after their P0 lookup",
+                     dev_stale_rsp));
+    end
     if (dev_no_write_stall > 0) begin
       fail($sformatf("%0d P1 reads not stalled by a P4 turn that changes no way", dev_no_write_stall));
     end

@@ -1136,7 +1136,7 @@ module tb_sf
       end else begin
         if (ents[e].kind != SF_EVICT && find_way(ents[e].line) >= 0 &&
             model_way[set_of(ents[e].line)][find_way(ents[e].line)].busy) begin
-          fail($sformatf("testbench: entry %0d takes its turn on a busy line", e));
+          fail($sformatf("entry %0d takes its turn while the model has its line busy", e));
         end
         turns_taken++;
         res_model = model_decide(ents[e].line, op, 1'b1, way_used);
@@ -2061,11 +2061,12 @@ module tb_sf
     $display("coverage: BIRSP stalled by P4 write %0d by P2/P3 %0d, request stalled by P4 %0d, BIRSP decided beside a P4 write %0d, no-turn %0d",
              cov_rsp_stall_p4, cov_rsp_stall_p23, cov_req_stall_p4, cov_rsp_beside_write,
              cov_no_turn);
+    $display("coverage: allocations that filled a set %0d", cov_full_set_alloc);
     $display("coverage: dirty evictions %0d, dirty partial writes %0d, slot launched again in the cycle of its done %0d",
              cov_done_dirty_evict, cov_merge_dirty, cov_slot_reuse);
     $display("bound: a parked op with an eviction waited at most %0d cycles and %0d turns of other entries",
              park_longest, park_most_turns);
-    if (cov_evict == 0 || cov_park_way_queue == 0 || cov_slot_wait == 0 || cov_wake_slot == 0 ||
+    if (cov_evict == 0 || cov_full_set_alloc == 0 || cov_park_way_queue == 0 || cov_slot_wait == 0 || cov_wake_slot == 0 ||
         cov_wake_way == 0 || cov_handover_rsp == 0 || cov_handover_turn == 0 ||
         cov_replay_served == 0 || cov_wb_owner == 0 || cov_wb_stale == 0 ||
         cov_wb_crossing == 0 || cov_done_dirty == 0 || cov_done_poison == 0 ||

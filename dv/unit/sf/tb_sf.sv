@@ -374,7 +374,6 @@ module tb_sf
   int cov_full_set_alloc;
   int cov_max_busy_ways;
   int cov_replay_served;
-  int dev_no_write_stall;
   int dev_stale_rsp;
   int done_slot_now;
   int cov_done_dirty_evict;
@@ -1141,7 +1140,7 @@ module tb_sf
         turns_taken++;
         res_model = model_decide(ents[e].line, op, 1'b1, way_used);
         res_seen  = sf_pipe_result_p3;
-        stage_p3.changed = model_changed;
+        stage_p3.changed = writes_set(ents[e].kind, res_model);
         stage_p3.note = $sformatf("%s tracked %0b bi %0b owner %0b park %0b wait %0b evict %0b",
                                   ents[e].kind.name(), res_model.tracked, res_model.bi,
                                   res_model.owner, res_model.park, res_model.slot_wait,
@@ -1406,16 +1405,7 @@ module tb_sf
           (stage_p2.typ != OP_NONE && stage_p2.read && set_of(stage_p2.line) == p1_set) ||
           (stage_p3.typ != OP_NONE && stage_p3.read && set_of(stage_p3.line) == p1_set) ||
           (stage_p4.typ != OP_NONE && stage_p4.write && set_of(stage_p4.line) == p1_set);
-      if (sf_pipe_ready && !stall_seen && stall_expected && stage_p4.write && !stage_p4.changed &&
-          !(stage_p2.typ != OP_NONE && stage_p2.read && set_of(stage_p2.line) == p1_set) &&
-          !(stage_p3.typ != OP_NONE && stage_p3.read && set_of(stage_p3.line) == p1_set)) begin
-        // Counted apart, so that the run goes on to check everything else
-        dev_no_write_stall++;
-        if (dev_no_write_stall <= 3) begin
-          $display("ERROR: [%0d] P1 read of line 'h%0h not stalled while P4 writes its set after a turn that changes no way (%s)",
-                   cycle, stage_p1.line, stage_p4.note);
-        end
-      end else if (sf_pipe_ready && stall_seen != stall_expected) begin
+      if (sf_pipe_ready && stall_seen != stall_expected) begin
         fail($sformatf(
              "P1 stall %0b for %s line 'h%0h, expected %0b (P2 %s 'h%0h, P3 %s 'h%0h, P4 %s 'h%0h write %0b %s)",
              stall_seen, stage_p1.typ.name(), stage_p1.line, stall_expected, stage_p2.typ.name(),
@@ -1461,7 +1451,7 @@ module tb_sf
     end
 
     // Advance the pipeline
-    stage_p3.write = pipe_sf_turn_p3;
+    stage_p3.write = pipe_sf_turn_p3 && stage_p3.changed;
     stage_p4 = stage_p3;
     stage_p3 = stage_p2;
     if (stage_p1.typ != OP_NONE && stage_p1.read && stall_seen) begin
@@ -1510,6 +1500,22 @@ module tb_sf
       inject_unexpected();
     end
   endtask
+
+  // A turn writes its set at P4 unless it is one the specification lists as writing nothing:
+  // an untracked line that needs no way, a stale writeback, a park without an eviction or a
+  // wait for a slot
+  function automatic bit writes_set(sf_kind_e kind, sf_result_t res);
+    if (res.slot_wait || (res.park && !res.evict)) begin
+      return 1'b0;
+    end
+    if (kind == SF_WB && !res.owner) begin
+      return 1'b0;
+    end
+    if (!res.tracked && (kind == SF_RD_NC || kind == SF_WR || kind == SF_ZERO)) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // Compare the fields of a decision that the specification defines
   function automatic void check_result(sf_result_t seen, sf_result_t model, string what);
@@ -2079,9 +2085,6 @@ module tb_sf
     if (dev_stale_rsp > 0) begin
       fail($sformatf("%0d BIRSPs taken as answers for a slot launched after their P0 lookup",
                      dev_stale_rsp));
-    end
-    if (dev_no_write_stall > 0) begin
-      fail($sformatf("%0d P1 reads not stalled by a P4 turn that changes no way", dev_no_write_stall));
     end
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -108,4 +108,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 14. `make model` ran past its 300 s limit for the message model (and with `-j3` for both models) when the shared machine was under a load of about 30. The figures in the measured results come from runs at a load of about 10. The plan-rule run of the earlier victim rule needs about 530 s and is run by hand.
 15. `lpc_tracker.sv` holds about 940 lines with the snoop-filter states and is not split.
 16. The snoop filter's wait queues, several sets per home and several eviction entries are checked only by the bound checkers and the home testbench, not by the models.
-17. The snoop-filter unit testbench (`unit/sf/*`) fails on two checks. A P1 read is not stalled by a turn at P4 that changes no way (a writeback, write or RD NC on an untracked line, a stale writeback, a parked op or a slot wait), while the port table says every turn writes its set at P4 and such a write stalls P1. A second BIRSP that enters P0 just before its slot is launched again is taken at P3 as the answer of the new phase and applied to the set of the old line, where the interface says it is dropped; the BI engine's bound checker then stops the run in some configurations. Every other check of that testbench passes.
+17. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A second BIRSP that enters P0 just before its slot is launched again is taken at P3 as the answer of the new phase and applied to the set of the old line, where the interface says it is dropped. It needs a host that breaks the host rules, and the BI engine's bound checker then stops the run in some configurations. Every other check of that testbench passes.

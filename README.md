@@ -191,3 +191,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 15. `lpc_tracker.sv` holds about 940 lines with the snoop-filter states and is not split.
 16. The snoop filter's wait queues, several sets per home and several eviction entries are checked only by the bound checkers and the home testbench, not by the models.
 17. The top-level test `same_line_hosts` fails on the default build (listed in dv/tests/known_failures.list, also for `h8m3`): the reference model has no shared-line tracking yet and logs each BIREQ that the snoop filter now sends for the shared lines of the test as an error (1,813 of them in seed 4). The test's data and response checks pass. The reference model needs the shared-line rules of the interface specification.
+17. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A second BIRSP that enters P0 just before its slot is launched again is taken at P3 as the answer of the new phase and applied to the set of the old line, where the interface says it is dropped. It needs a host that breaks the host rules, and the BI engine's bound checker then stops the run in some configurations. Every other check of that testbench passes.

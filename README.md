@@ -139,4 +139,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 13. `lpc_regs.sv` holds about 700 lines and is not split.
 14. `make lint` fails on the RTL. Every build reports four unused QoS and RAS hook-up signals (`FEATURE_QOS_REG` and `regs_host_reg` in `lpc_host_side`, `regs_home_level` in `lpc_home`, `home_ras_drop` in `lpc_config`), which wait for the regulators and the record-loss counting. The one-media-port range builds (`range_min`, `home2048`) add three slang findings: `lpc_rr_arb` shifts a one-bit grant left by one when it has a single requester, and `lpc_capacity` shifts a zero-width port number by `LocalExtW` in its table address. `range_max` adds a Verilator `UNSIGNED` finding at `lpc_capacity.sv` line 196 that is a real fault: `MediaW'(NUM_MEDIA)` is 0 when `NUM_MEDIA` is 16, so `check_issue` is never true and the shared-extent check of an uncommit reads no table entry. By reading (not run), a 16-port build would then uncommit a decoder over a shared extent that is not FREE instead of returning `DEC_ST_SHARED_BUSY`.
 15. The snoop-filter sizes of the range builds (4K and 128K entries) elaborate, but `FEATURE_SF` selects no logic yet, so they are not exercised. No elaboration check yet covers the snoop-filter entries per home (for example 4K entries over 3 media ports do not give a power-of-two set count).
-16. The top-level runs on `range_max` (`random` seed 91, `cfg_decoder` seed 93) and `home2048` (`random` seed 92) have not run yet: their builds did not finish within the time given to this work on a loaded machine. `range_min` and `stock` have passed all their tests (`default_build`, and `cfg_regs`, `cfg_decoder`, `random`, `private_write` and `forwarding` at their seeds in dv/tests/tests.list).
+16. The top-level runs on `range_max` (`random` seed 91, `cfg_decoder` seed 93) and `home2048` (`random` seed 92) have not run yet, because their builds did not finish within the time given to this work on a loaded machine. Every `range_min` test in dv/tests/tests.list has passed. `default_build` on `stock` passed in an earlier form that drained the error records only at the end, so most records overflowed the FIFO and counted as drops. The present form drains them after each host's requests. It passes Verilator lint but has not run yet.

@@ -70,3 +70,7 @@ lint_off -rule UNUSEDPARAM -file "*dv/tb/lpc_tb_pkg.sv"
 // The reverse decode model returns a 64-bit line number, of which an HPA line
 // uses the low 46 bits
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/addr_decode/*" -match "Bits of signal are not used: 'hpa_line'*"
+
+// The reset test of tb_top drives hold_in_reset by hierarchical reference,
+// and a unit testbench leaves it at its initial zero
+lint_off -rule UNDRIVEN -file "*dv/tb/lpc_apb_master.sv" -match "Signal is not driven: 'hold_in_reset'"

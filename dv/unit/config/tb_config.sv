@@ -62,7 +62,6 @@ module tb_config
   localparam logic [15:0] DecStatus = 16'h2C;
 
   localparam logic [3:0] IrqMbDone = 4'b0001;
-  localparam logic [3:0] IrqSanDone = 4'b0010;
   localparam logic [3:0] IrqNonEmpty = 4'b0100;
   localparam logic [3:0] IrqDrop = 4'b1000;
 
@@ -210,6 +209,10 @@ module tb_config
     .home_ras_err         (home_ras_err),
     .home_regs_corrected  (home_regs_corrected)
   );
+
+  // QoS outputs that the QoS testbench checks
+  logic unused_qos;
+  assign unused_qos = ^{regs_home_level, regs_host_reg};
 
   lpc_apb_master u_apb (
     .clk    (clk),
@@ -540,8 +543,8 @@ module tb_config
     longint base;
     ways = int'(ways_count(ways_e'(f.ways)));
     if (ways == 0) return 1'b0;
-    rows = longint'(f.hpa_size >> EXTENT_SHIFT) / ways;
-    base = longint'(f.dpa_base >> EXTENT_SHIFT);
+    rows = (longint'(f.hpa_size) >> EXTENT_SHIFT) / longint'(ways);
+    base = longint'(f.dpa_base) >> EXTENT_SHIFT;
     /*verilator unroll_disable*/
     for (int p = 0; p < ways; p++) begin
       /*verilator unroll_disable*/
@@ -550,7 +553,7 @@ module tb_config
         longint local_ext;
         port = int'(f.targets[p]);
         local_ext = base + r;
-        if (port < NUM_MEDIA && local_ext < MEDIA_EXTENTS) begin
+        if (port < NUM_MEDIA && local_ext < longint'(MEDIA_EXTENTS)) begin
           int g;
           g = port * MEDIA_EXTENTS + int'(local_ext);
           if (model_shared[g] && ms[g] != M_FREE) return 1'b1;
@@ -591,7 +594,7 @@ module tb_config
           if (int'(command.index) >= NUM_DECODERS) begin
             fail($sformatf("host %0d got a command for decoder %0d", h, command.index));
           end else begin
-            expected = shadow[h][command.index];
+            expected = shadow[h][int'(command.index)];
             if (command.hpa_base != expected.hpa_base || command.hpa_size != expected.hpa_size ||
                 command.dpa_base != expected.dpa_base || command.ways != expected.ways ||
                 command.gran != expected.gran || command.targets != expected.targets) begin
@@ -601,10 +604,10 @@ module tb_config
             end
             if (command.op == DEC_OP_COMMIT) begin
               status = (command.hpa_base[EXTENT_SHIFT-1:0] != '0) ? DEC_ST_ALIGN : DEC_ST_OK;
-              if (status == DEC_ST_OK) committed[h][command.index] = 1'b1;
+              if (status == DEC_ST_OK) committed[h][int'(command.index)] = 1'b1;
             end else begin
               dec_uncommits++;
-              if (locked[h][command.index]) begin
+              if (locked[h][int'(command.index)]) begin
                 fail($sformatf("host %0d decoder %0d uncommit sent while locked", h, command.index
                      ));
               end
@@ -615,7 +618,7 @@ module tb_config
                     ));
               end
               status = DEC_ST_OK;
-              committed[h][command.index] = 1'b0;
+              committed[h][int'(command.index)] = 1'b0;
             end
           end
           busy = 1'b1;
@@ -787,6 +790,17 @@ module tb_config
   // ---------------------------------------------------------------------------
   // Mailbox
 
+  // Mailbox codes as int, the type that the model and its callers use
+  localparam int CmdNop = int'(MB_NOP);
+  localparam int CmdAddExtent = int'(MB_ADD_EXTENT);
+  localparam int CmdReleaseExtent = int'(MB_RELEASE_EXTENT);
+  localparam int CmdGetExtent = int'(MB_GET_EXTENT);
+  localparam int RcOk = int'(MB_RC_OK);
+  localparam int RcBadCommand = int'(MB_RC_BAD_COMMAND);
+  localparam int RcBadIndex = int'(MB_RC_BAD_INDEX);
+  localparam int RcBadState = int'(MB_RC_BAD_STATE);
+  localparam int RcBadArgument = int'(MB_RC_BAD_ARGUMENT);
+  localparam int RcUnsupported = int'(MB_RC_UNSUPPORTED);
   localparam int RcAmbiguous = -1;
 
   longint get_start;
@@ -797,32 +811,32 @@ module tb_config
     bit is_range;
     bit is_extent;
     bit ambiguous;
-    is_range  = (command == MB_ADD_EXTENT) || (command == MB_RELEASE_EXTENT);
-    is_extent = is_range || (command == MB_GET_EXTENT);
-    if (!is_extent && command != MB_NOP) return MB_RC_BAD_COMMAND;
-    if (is_extent && !FEATURE_DC) return MB_RC_UNSUPPORTED;
-    if (command == MB_NOP) return MB_RC_OK;
-    if (is_range && count == 0) return MB_RC_BAD_ARGUMENT;
-    if (command == MB_ADD_EXTENT && (hosts == 0 || (hosts >> NUM_HOSTS) != 0)) begin
-      return MB_RC_BAD_ARGUMENT;
+    is_range  = (command == CmdAddExtent) || (command == CmdReleaseExtent);
+    is_extent = is_range || (command == CmdGetExtent);
+    if (!is_extent && command != CmdNop) return RcBadCommand;
+    if (is_extent && !FEATURE_DC) return RcUnsupported;
+    if (command == CmdNop) return RcOk;
+    if (is_range && count == 0) return RcBadArgument;
+    if (command == CmdAddExtent && (hosts == 0 || (hosts >> NUM_HOSTS) != 0)) begin
+      return RcBadArgument;
     end
-    if (command == MB_ADD_EXTENT && !shared && (hosts & (hosts - 1)) != 0) begin
-      return MB_RC_BAD_ARGUMENT;
+    if (command == CmdAddExtent && !shared && (hosts & (hosts - 1)) != 0) begin
+      return RcBadArgument;
     end
-    if (first >= TableDepth) return MB_RC_BAD_INDEX;
-    if (is_range && first + count > TableDepth) return MB_RC_BAD_INDEX;
-    if (command == MB_GET_EXTENT) return MB_RC_OK;
+    if (first >= longint'(TableDepth)) return RcBadIndex;
+    if (is_range && first + count > longint'(TableDepth)) return RcBadIndex;
+    if (command == CmdGetExtent) return RcOk;
     ambiguous = 1'b0;
     /*verilator unroll_disable*/
     for (longint g = first; g < first + count; g++) begin
-      if (command == MB_ADD_EXTENT) begin
-        if (ms[g] == M_ALLOCATED || ms[g] == M_RELEASING) return MB_RC_BAD_STATE;
-        if (ms[g] == M_QUEUED || ms[g] == M_SANITIZING) ambiguous = 1'b1;
-      end else if (ms[g] != M_ALLOCATED) begin
-        return MB_RC_BAD_STATE;
+      if (command == CmdAddExtent) begin
+        if (ms[int'(g)] == M_ALLOCATED || ms[int'(g)] == M_RELEASING) return RcBadState;
+        if (ms[int'(g)] == M_QUEUED || ms[int'(g)] == M_SANITIZING) ambiguous = 1'b1;
+      end else if (ms[int'(g)] != M_ALLOCATED) begin
+        return RcBadState;
       end
     end
-    return ambiguous ? RcAmbiguous : MB_RC_OK;
+    return ambiguous ? RcAmbiguous : RcOk;
   endfunction
 
   // Run one command and return its code and result
@@ -867,24 +881,24 @@ module tb_config
       fail("directed command with an outcome decided by zeroing");
       return;
     end
-    if (expected == MB_RC_OK) begin
+    if (expected == RcOk) begin
       /*verilator unroll_disable*/
-      for (longint g = first; g < first + count && command != MB_GET_EXTENT; g++) begin
-        if (command == MB_ADD_EXTENT) begin
-          expect_alloc[g] = 1'b1;
-          model_hosts[g]  = 8'(hosts);
-          model_shared[g] = shared;
-        end else if (command == MB_RELEASE_EXTENT) begin
-          expect_release[g] = 1'b1;
+      for (longint g = first; g < first + count && command != CmdGetExtent; g++) begin
+        if (command == CmdAddExtent) begin
+          expect_alloc[int'(g)] = 1'b1;
+          model_hosts[int'(g)]  = 8'(hosts);
+          model_shared[int'(g)] = shared;
+        end else if (command == CmdReleaseExtent) begin
+          expect_release[int'(g)] = 1'b1;
         end
       end
     end
     ops_before = command_ops;
-    if (command == MB_GET_EXTENT && first < TableDepth) begin
-      before_state  = ms[first];
-      before_reset  = from_reset[first];
-      before_hosts  = model_hosts[first];
-      before_shared = model_shared[first];
+    if (command == CmdGetExtent && first < longint'(TableDepth)) begin
+      before_state  = ms[int'(first)];
+      before_reset  = from_reset[int'(first)];
+      before_hosts  = model_hosts[int'(first)];
+      before_shared = model_shared[int'(first)];
     end
     get_start = cycle;
     mb_run(command, 32'(first), 32'(count), 32'(hosts), 32'(shared), rc, result);
@@ -899,37 +913,37 @@ module tb_config
            expected
            ));
     end
-    if (expected != MB_RC_OK && command_ops != ops_before) begin
+    if (expected != RcOk && command_ops != ops_before) begin
       fail($sformatf(
            "failed command %0d sent %0d configuration ops", command, command_ops - ops_before));
     end
-    if (expected == MB_RC_OK && (command == MB_ADD_EXTENT || command == MB_RELEASE_EXTENT)) begin
+    if (expected == RcOk && (command == CmdAddExtent || command == CmdReleaseExtent)) begin
       /*verilator unroll_disable*/
       for (longint g = first; g < first + count; g++) begin
-        if (expect_alloc[g] || expect_release[g]) begin
+        if (expect_alloc[int'(g)] || expect_release[int'(g)]) begin
           fail($sformatf("extent %0d did not get its configuration op", g));
-          expect_alloc[g]   = 1'b0;
-          expect_release[g] = 1'b0;
+          expect_alloc[int'(g)]   = 1'b0;
+          expect_release[int'(g)] = 1'b0;
         end
       end
     end
-    if (command == MB_GET_EXTENT && expected == MB_RC_OK) begin
+    if (command == CmdGetExtent && expected == RcOk) begin
       if (!get_matches(
               int'(first), result, before_state, before_reset, before_hosts, before_shared
           ) && !get_matches(
               int'(first),
               result,
-              ms[first],
-              from_reset[first],
-              model_hosts[first],
-              model_shared[first]
+              ms[int'(first)],
+              from_reset[int'(first)],
+              model_hosts[int'(first)],
+              model_shared[int'(first)]
           )) begin
         fail($sformatf(
              "GET_EXTENT %0d gives %h, model state %s before and %s after",
              first,
              result,
              before_state.name(),
-             ms[first].name()
+             ms[int'(first)].name()
              ));
       end
     end
@@ -998,7 +1012,7 @@ module tb_config
   endfunction
 
   task automatic get_check(input int g);
-    mb_check(MB_GET_EXTENT, g, 1, 0, 1'b0);
+    mb_check(CmdGetExtent, longint'(g), 1, 0, 1'b0);
   endtask
 
   // Wait until no extent is queued or being zeroed
@@ -1166,7 +1180,7 @@ module tb_config
       get_check(MEDIA_EXTENTS - 1);
       get_check(TableDepth - 1);
       if (ms[MEDIA_EXTENTS-1] == M_QUEUED) begin
-        mb_check(MB_ADD_EXTENT, MEDIA_EXTENTS - 1, 1, 2, 1'b0, MB_RC_BAD_STATE);
+        mb_check(CmdAddExtent, longint'(MEDIA_EXTENTS) - 1, 1, 2, 1'b0, RcBadState);
       end else begin
         fail("zeroing after reset reached the last extent before the first command");
       end
@@ -1191,14 +1205,13 @@ module tb_config
   endtask
 
   task automatic test_irq();
-    logic [31:0] data;
     $display("test irq: status, enable and write-one-to-clear");
     apb_write(AddrIrqStatus, 32'hF);
     read_expect(AddrIrqStatus, 32'h0, "IRQ_STATUS after clear");
     apb_write(AddrIrqEnable, 32'hF);
     repeat (3) @(posedge clk);
     if (irq !== 1'b0) fail("irq high with IRQ_STATUS clear");
-    mb_check(MB_NOP, 0, 0, 0, 1'b0);
+    mb_check(CmdNop, 0, 0, 0, 1'b0);
     read_expect(AddrIrqStatus, {28'd0, IrqMbDone}, "IRQ_STATUS after a command");
     if (irq !== 1'b1) fail("irq low with MB_DONE set and enabled");
     apb_write(AddrIrqEnable, 32'hE);
@@ -1220,54 +1233,54 @@ module tb_config
     $display("test mailbox: every command and return code");
     last = TableDepth - 1;
 
-    mb_check(MB_NOP, 0, 0, 0, 1'b0);
-    mb_check(8'h04, 0, 1, 1, 1'b0);
-    mb_check(8'hFF, 0, 1, 1, 1'b0);
-    mb_check(MB_ADD_EXTENT, 0, 0, 1, 1'b0);
-    mb_check(MB_ADD_EXTENT, 0, 1, 0, 1'b0);
-    if (NUM_HOSTS > 1) mb_check(MB_ADD_EXTENT, 0, 1, 3, 1'b0);
-    if (NUM_HOSTS < MaxHosts) mb_check(MB_ADD_EXTENT, 0, 1, 1 << NUM_HOSTS, 1'b0);
-    mb_check(MB_RELEASE_EXTENT, 0, 0, 0, 1'b0);
-    mb_check(MB_ADD_EXTENT, TableDepth, 1, 1, 1'b0);
-    mb_check(MB_ADD_EXTENT, last, 2, 1, 1'b0);
-    mb_check(MB_ADD_EXTENT, 1, 32'hFFFF_FFFF, 1, 1'b0);
-    mb_check(MB_RELEASE_EXTENT, TableDepth + 7, 1, 0, 1'b0);
-    mb_check(MB_GET_EXTENT, TableDepth, 1, 0, 1'b0);
-    mb_check(MB_GET_EXTENT, 32'hFFFF_FFFF, 1, 0, 1'b0);
+    mb_check(CmdNop, 0, 0, 0, 1'b0);
+    mb_check(32'h04, 0, 1, 1, 1'b0);
+    mb_check(32'hFF, 0, 1, 1, 1'b0);
+    mb_check(CmdAddExtent, 0, 0, 1, 1'b0);
+    mb_check(CmdAddExtent, 0, 1, 0, 1'b0);
+    if (NUM_HOSTS > 1) mb_check(CmdAddExtent, 0, 1, 3, 1'b0);
+    if (NUM_HOSTS < MaxHosts) mb_check(CmdAddExtent, 0, 1, 1 << NUM_HOSTS, 1'b0);
+    mb_check(CmdReleaseExtent, 0, 0, 0, 1'b0);
+    mb_check(CmdAddExtent, longint'(TableDepth), 1, 1, 1'b0);
+    mb_check(CmdAddExtent, longint'(last), 2, 1, 1'b0);
+    mb_check(CmdAddExtent, 1, 64'hFFFF_FFFF, 1, 1'b0);
+    mb_check(CmdReleaseExtent, longint'(TableDepth) + 7, 1, 0, 1'b0);
+    mb_check(CmdGetExtent, longint'(TableDepth), 1, 0, 1'b0);
+    mb_check(CmdGetExtent, 64'hFFFF_FFFF, 1, 0, 1'b0);
 
     // The first failing check decides the code
-    mb_check(MB_ADD_EXTENT, TableDepth, 0, 1, 1'b0);
-    mb_check(MB_ADD_EXTENT, TableDepth, 1, 0, 1'b0);
-    mb_check(8'h05, TableDepth, 0, 0, 1'b0);
+    mb_check(CmdAddExtent, longint'(TableDepth), 0, 1, 1'b0);
+    mb_check(CmdAddExtent, longint'(TableDepth), 1, 0, 1'b0);
+    mb_check(32'h05, longint'(TableDepth), 0, 0, 1'b0);
     if (!FEATURE_DC) return;
 
     // Allocation and the state checks
-    mb_check(MB_ADD_EXTENT, 2, 3, 1, 1'b0);
+    mb_check(CmdAddExtent, 2, 3, 1, 1'b0);
     /*verilator unroll_disable*/
     for (int g = 1; g <= 5; g++) get_check(g);
-    mb_check(MB_ADD_EXTENT, 0, 3, 2, 1'b0);
+    mb_check(CmdAddExtent, 0, 3, 2, 1'b0);
     get_check(0);
     get_check(1);
-    mb_check(MB_ADD_EXTENT, 4, 1, 2, 1'b1);
-    mb_check(MB_ADD_EXTENT, last, 1, (1 << NUM_HOSTS) - 1, 1'b1);
+    mb_check(CmdAddExtent, 4, 1, 2, 1'b1);
+    mb_check(CmdAddExtent, longint'(last), 1, (1 << NUM_HOSTS) - 1, 1'b1);
     get_check(last);
-    mb_check(MB_RELEASE_EXTENT, 0, 3, 0, 1'b0);
-    mb_check(MB_RELEASE_EXTENT, 6, 1, 0, 1'b0);
+    mb_check(CmdReleaseExtent, 0, 3, 0, 1'b0);
+    mb_check(CmdReleaseExtent, 6, 1, 0, 1'b0);
     get_check(0);
     get_check(2);
-    mb_check(MB_RELEASE_EXTENT, 3, 2, 0, 1'b0);
+    mb_check(CmdReleaseExtent, 3, 2, 0, 1'b0);
     get_check(3);
     get_check(4);
-    mb_check(MB_RELEASE_EXTENT, 3, 2, 0, 1'b0);
+    mb_check(CmdReleaseExtent, 3, 2, 0, 1'b0);
     wait_sanitize_idle(longint'(Lines) * 8 + 5000);
-    mb_check(MB_RELEASE_EXTENT, 2, 1, 0, 1'b0);
-    mb_check(MB_RELEASE_EXTENT, last, 1, 0, 1'b0);
+    mb_check(CmdReleaseExtent, 2, 1, 0, 1'b0);
+    mb_check(CmdReleaseExtent, longint'(last), 1, 0, 1'b0);
     wait_sanitize_idle(longint'(Lines) * 8 + 5000);
     /*verilator unroll_disable*/
     for (int g = 0; g < TableDepth; g++) get_check(g);
 
     // Doorbell while busy and a command copied at the doorbell
-    apb_write(AddrMbCommand, MB_ADD_EXTENT);
+    apb_write(AddrMbCommand, 32'(CmdAddExtent));
     apb_write(AddrMbArg0, 32'(TableDepth - 8));
     apb_write(AddrMbArg0 + 4, 32'h8);
     apb_write(AddrMbArg0 + 8, 32'h1);
@@ -1293,10 +1306,10 @@ module tb_config
       if (expect_alloc[g]) fail($sformatf("extent %0d not allocated", g));
       get_check(g);
     end
-    mb_check(MB_RELEASE_EXTENT, TableDepth - 8, 8, 0, 1'b0);
+    mb_check(CmdReleaseExtent, longint'(TableDepth) - 8, 8, 0, 1'b0);
     wait_sanitize_idle(longint'(Lines) * 16 + 5000);
-    mb_run(MB_GET_EXTENT, 32'(TableDepth - 1), 0, 0, 0, rc, result);
-    if (rc != MB_RC_OK || result[1:0] != EXT_FREE) fail("extent not FREE after release");
+    mb_run(CmdGetExtent, 32'(TableDepth - 1), 0, 0, 0, rc, result);
+    if (rc != RcOk || result[1:0] != EXT_FREE) fail("extent not FREE after release");
   endtask
 
   // Release while the home still has requests of the extent in flight
@@ -1307,17 +1320,17 @@ module tb_config
     $display("test release_in_flight: drain, zeroing and FREE after reads complete");
     g = 1 * MEDIA_EXTENTS + 2;
     if (g >= TableDepth) g = 2;
-    mb_check(MB_ADD_EXTENT, g, 1, 3, 1'b1);
+    mb_check(CmdAddExtent, longint'(g), 1, 3, 1'b1);
     /*verilator unroll_disable*/
     for (int l = 0; l < Lines; l++) mem_tag[g*Lines+l] = 8'h11;
     apb_write(AddrIrqStatus, 32'hF);
     drain_hold[g] = 1'b1;
-    mb_check(MB_RELEASE_EXTENT, g, 1, 0, 1'b0);
+    mb_check(CmdReleaseExtent, longint'(g), 1, 0, 1'b0);
     repeat (300) @(posedge clk);
     if (ms[g] != M_RELEASING) fail("extent left RELEASING while its reads were in flight");
     get_check(g);
-    mb_check(MB_ADD_EXTENT, g, 1, 1, 1'b0, MB_RC_BAD_STATE);
-    mb_check(MB_RELEASE_EXTENT, g, 1, 0, 1'b0, MB_RC_BAD_STATE);
+    mb_check(CmdAddExtent, longint'(g), 1, 1, 1'b0, RcBadState);
+    mb_check(CmdReleaseExtent, longint'(g), 1, 0, 1'b0, RcBadState);
     apb_read(AddrIrqStatus, data);
     if (data[1]) fail("SANITIZE_DONE set before the drain");
     free_before   = free_ops;
@@ -1328,7 +1341,7 @@ module tb_config
     apb_read(AddrIrqStatus, data);
     if (!data[1]) fail("SANITIZE_DONE not set after zeroing");
     apb_write(AddrIrqStatus, 32'h2);
-    mb_check(MB_ADD_EXTENT, g, 1, 1, 1'b0);
+    mb_check(CmdAddExtent, longint'(g), 1, 1, 1'b0);
     /*verilator unroll_disable*/
     for (int l = 0; l < Lines; l++) begin
       if (mem_tag[g*Lines+l] != 0) begin
@@ -1336,12 +1349,12 @@ module tb_config
         break;
       end
     end
-    mb_check(MB_RELEASE_EXTENT, g, 1, 0, 1'b0);
+    mb_check(CmdReleaseExtent, longint'(g), 1, 0, 1'b0);
     wait_sanitize_idle(longint'(Lines) * 4 + 2000);
 
     // An extent drained behind another on its home reads SANITIZING while it waits
-    mb_check(MB_ADD_EXTENT, g, 2, 1, 1'b0);
-    mb_check(MB_RELEASE_EXTENT, g, 2, 0, 1'b0);
+    mb_check(CmdAddExtent, longint'(g), 2, 1, 1'b0);
+    mb_check(CmdReleaseExtent, longint'(g), 2, 0, 1'b0);
     repeat (drain_delay_max + 60) @(posedge clk);
     if (!(ms[g] == M_QUEUED || ms[g+1] == M_QUEUED)) fail("no extent waits behind another");
     get_check(g);
@@ -1500,23 +1513,24 @@ module tb_config
     ports  = (NUM_MEDIA >= 3) ? 3 : 2;
 
     // Host 0 decoder 2 covers local extents 2 and 3 on the first ports
-    dec_program(0, 2, 32 * extent, 2 * ports * extent, 2 * extent, (ports == 3) ? WAYS_3 : WAYS_2,
+    dec_program(0, 2, 32 * extent, 2 * ports * extent, MaxLocalAddrW'(2 * extent),
+                (ports == 3) ? WAYS_3 : WAYS_2,
                 GRAN_256B, target_list(0));
     dec_expect(0, 2, 1'b1, 1'b0, 1'b1, 1'b0, DEC_ST_OK, "commit ranged decoder");
 
     // A shared extent on the last target port, in range
     g_in = (ports - 1) * MEDIA_EXTENTS + 3;
-    mb_check(MB_ADD_EXTENT, g_in, 1, 3, 1'b1);
+    mb_check(CmdAddExtent, longint'(g_in), 1, 3, 1'b1);
     commands_before = dec_commands;
     dec_expect(0, 2, 1'b0, 1'b0, 1'b1, 1'b0, DEC_ST_SHARED_BUSY, "uncommit over a shared extent");
     if (dec_commands != commands_before) fail("refused uncommit reached the decoder");
 
     // A private extent in range and a shared one outside it do not block
     g_out = (ports - 1) * MEDIA_EXTENTS + 4;
-    mb_check(MB_ADD_EXTENT, 2, 1, 1, 1'b0);
-    mb_check(MB_ADD_EXTENT, g_out, 1, 3, 1'b1);
+    mb_check(CmdAddExtent, 2, 1, 1, 1'b0);
+    mb_check(CmdAddExtent, longint'(g_out), 1, 3, 1'b1);
     drain_hold[g_in] = 1'b1;
-    mb_check(MB_RELEASE_EXTENT, g_in, 1, 0, 1'b0);
+    mb_check(CmdReleaseExtent, longint'(g_in), 1, 0, 1'b0);
     dec_expect(0, 2, 1'b0, 1'b0, 1'b1, 1'b0, DEC_ST_SHARED_BUSY,
                "uncommit over a RELEASING extent");
     drain_hold[g_in] = 1'b0;
@@ -1525,8 +1539,8 @@ module tb_config
     if (dec_uncommits == 0) fail("no uncommit reached the decoder");
 
     // Clean up
-    mb_check(MB_RELEASE_EXTENT, 2, 1, 0, 1'b0);
-    mb_check(MB_RELEASE_EXTENT, g_out, 1, 0, 1'b0);
+    mb_check(CmdReleaseExtent, 2, 1, 0, 1'b0);
+    mb_check(CmdReleaseExtent, longint'(g_out), 1, 0, 1'b0);
     wait_sanitize_idle(longint'(Lines) * 4 + 2000);
   endtask
 
@@ -1701,13 +1715,14 @@ module tb_config
       cfg_ready_pct = $urandom_range(20, 100);
       bg_ready_pct = $urandom_range(20, 100);
       if (kind < 4) begin
-        if (predict_rc(MB_ADD_EXTENT, first, count, hosts, shared) == RcAmbiguous) begin
+        if (predict_rc(CmdAddExtent, longint'(first), longint'(count), hosts, shared) ==
+            RcAmbiguous) begin
           skipped++;
           continue;
         end
-        mb_check(MB_ADD_EXTENT, first, count, hosts, shared);
+        mb_check(CmdAddExtent, longint'(first), longint'(count), hosts, shared);
       end else if (kind < 7) begin
-        mb_check(MB_RELEASE_EXTENT, first, count, 0, 1'b0);
+        mb_check(CmdReleaseExtent, longint'(first), longint'(count), 0, 1'b0);
       end else if (kind < 9) begin
         if (first < TableDepth && ms[first] != M_FREE && ms[first] != M_ALLOCATED) begin
           skipped++;
@@ -1738,10 +1753,10 @@ module tb_config
     victim = 5 % TableDepth;
     releasing = (victim + MEDIA_EXTENTS + 1) % TableDepth;
     sanitizing = (victim + 2 * MEDIA_EXTENTS + 3) % TableDepth;
-    mb_check(MB_ADD_EXTENT, victim, 1, 2, 1'b0);
-    if (releasing != victim) mb_check(MB_ADD_EXTENT, releasing, 1, 1, 1'b1);
+    mb_check(CmdAddExtent, longint'(victim), 1, 2, 1'b0);
+    if (releasing != victim) mb_check(CmdAddExtent, longint'(releasing), 1, 1, 1'b1);
     if (sanitizing != victim && sanitizing != releasing) begin
-      mb_check(MB_ADD_EXTENT, sanitizing, 1, 1, 1'b0);
+      mb_check(CmdAddExtent, longint'(sanitizing), 1, 1, 1'b0);
     end
     /*verilator unroll_disable*/
     for (int l = 0; l < Lines; l++) begin
@@ -1751,10 +1766,10 @@ module tb_config
     end
     if (releasing != victim) begin
       drain_hold[releasing] = 1'b1;
-      mb_check(MB_RELEASE_EXTENT, releasing, 1, 0, 1'b0);
+      mb_check(CmdReleaseExtent, longint'(releasing), 1, 0, 1'b0);
     end
     if (sanitizing != victim && sanitizing != releasing) begin
-      mb_check(MB_RELEASE_EXTENT, sanitizing, 1, 0, 1'b0);
+      mb_check(CmdReleaseExtent, longint'(sanitizing), 1, 0, 1'b0);
       while (zero_count[sanitizing] < Lines / 2) @(posedge clk);
     end
 
@@ -1767,7 +1782,7 @@ module tb_config
     test_reset_zeroing(1'b1);
     bg_ready_pct  = 80;
     cfg_ready_pct = 70;
-    mb_check(MB_ADD_EXTENT, victim, 1, (NUM_HOSTS >= 3) ? 4 : 1, 1'b0);
+    mb_check(CmdAddExtent, longint'(victim), 1, (NUM_HOSTS >= 3) ? 4 : 1, 1'b0);
     /*verilator unroll_disable*/
     for (int l = 0; l < Lines; l++) begin
       if (mem_tag[victim * Lines + l] != 0 || mem_tag[releasing * Lines + l] != 0 ||
@@ -1776,9 +1791,9 @@ module tb_config
         break;
       end
     end
-    mb_run(MB_GET_EXTENT, 32'(victim), 0, 0, 0, rc, result);
-    if (rc != MB_RC_OK || result[1:0] != EXT_ALLOCATED) fail("victim extent not re-added");
-    mb_check(MB_RELEASE_EXTENT, victim, 1, 0, 1'b0);
+    mb_run(CmdGetExtent, 32'(victim), 0, 0, 0, rc, result);
+    if (rc != RcOk || result[1:0] != EXT_ALLOCATED) fail("victim extent not re-added");
+    mb_check(CmdReleaseExtent, longint'(victim), 1, 0, 1'b0);
     wait_sanitize_idle(longint'(Lines) * 4 + 2000);
   endtask
 

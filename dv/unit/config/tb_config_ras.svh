@@ -364,8 +364,8 @@
       scrub_log_clear();
       zero_before = int'(zero_writes);
       apb_write(AddrScrubControl, 32'h3);
-      mb_check(MB_ADD_EXTENT, g, 2, 1, 1'b0);
-      mb_check(MB_RELEASE_EXTENT, g, 2, 0, 1'b0);
+      mb_check(CmdAddExtent, longint'(g), 2, 1, 1'b0);
+      mb_check(CmdReleaseExtent, longint'(g), 2, 0, 1'b0);
       wait_sanitize_idle(longint'(Lines) * 8 + 4000);
       scrub_stop();
       if (int'(zero_writes) - zero_before != 2 * int'(Lines)) begin
@@ -387,10 +387,9 @@
     logic [31:0] data;
     err_rec_t    unused_rec[$];
     int          unused_prod[$];
-    int          stray;
     raised = 1'b1;
     case (bit_index)
-      0: mb_check(MB_NOP, 0, 0, 0, 1'b0);
+      0: mb_check(CmdNop, 0, 0, 0, 1'b0);
       1: begin
         if (!FEATURE_DC) begin
           raised = 1'b0;
@@ -398,8 +397,8 @@
           int g;
           g = free_run(NUM_MEDIA - 1, 1);
           if (g < 0) fail("no FREE extent for the sanitize-done source");
-          mb_check(MB_ADD_EXTENT, g, 1, 1, 1'b0);
-          mb_check(MB_RELEASE_EXTENT, g, 1, 0, 1'b0);
+          mb_check(CmdAddExtent, longint'(g), 1, 1, 1'b0);
+          mb_check(CmdReleaseExtent, longint'(g), 1, 0, 1'b0);
           apb_write(AddrIrqStatus, 32'(IrqMbDone));
           wait_sanitize_idle(longint'(Lines) * 4 + 2000);
         end

@@ -7,7 +7,7 @@ module lpc_snoop_filter
   parameter  int unsigned SF_SETS   = 512,
   parameter  int unsigned LINE_W    = 30,
   localparam int unsigned SetW      = $clog2(SF_SETS),
-  localparam int unsigned SfTagW    = LINE_W - SetW
+  localparam int unsigned SfTagW    = (LINE_W > SetW) ? LINE_W - SetW : 1
 ) (
   input logic clk,
   input logic rst_n,
@@ -168,7 +168,7 @@ module lpc_snoop_filter
       p3_line_q <= p2_line_q;
       p3_set_q  <= p2_set;
       for (int unsigned w = 0; w < SfWays; w++) begin
-        p3_hit_q[w]  <= p2_set[w].valid && (p2_set[w].tag == p2_line_q[LINE_W-1:SetW]);
+        p3_hit_q[w]  <= p2_set[w].valid && (p2_set[w].tag == SfTagW'(32'(p2_line_q) >> SetW));
         p3_free_q[w] <= !p2_set[w].valid;
         p3_idle_q[w] <= p2_set[w].valid && !p2_set[w].victim && !p2_set[w].busy;
         p3_open_q[w] <= p2_set[w].valid && !p2_set[w].victim;
@@ -298,7 +298,7 @@ module lpc_snoop_filter
           // Hand the way to the entry that waits for it
           way_new         = '0;
           way_new.valid   = 1'b1;
-          way_new.tag     = pipe_sf_op_p3.hand_line[LINE_W-1:SetW];
+          way_new.tag     = SfTagW'(32'(pipe_sf_op_p3.hand_line) >> SetW);
           result.handover = 1'b1;
         end
         default: begin
@@ -312,7 +312,7 @@ module lpc_snoop_filter
         way_index       = free_way;
         way_new         = '0;
         way_new.valid   = 1'b1;
-        way_new.tag     = p3_line_q[LINE_W-1:SetW];
+        way_new.tag     = SfTagW'(32'(p3_line_q) >> SetW);
         way_new.sharers = self;
         way_new.excl    = (pipe_sf_op_p3.kind == SF_RD_E);
         way_write       = 1'b1;

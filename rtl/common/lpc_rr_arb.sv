@@ -29,9 +29,19 @@ module lpc_rr_arb #(
     return result;
   endfunction
 
+  // Move every bit up by one place, written as a loop so that N = 1 needs no shift
+  function automatic logic [N-1:0] shift_up(logic [N-1:0] bits);
+    logic [N-1:0] result;
+    result = '0;
+    for (int unsigned i = 1; i < N; i++) begin
+      result[i] = bits[i-1];
+    end
+    return result;
+  endfunction
+
   // Keep only the lowest set bit
   function automatic logic [N-1:0] lowest_one(logic [N-1:0] bits);
-    return bits & ~(prefix_or(bits) << 1);
+    return bits & ~shift_up(prefix_or(bits));
   endfunction
 
   assign masked_req = req & mask_q;
@@ -53,7 +63,7 @@ module lpc_rr_arb #(
   end
 
   // Move the pointer past the winner
-  assign mask_next = prefix_or(grant) << 1;
+  assign mask_next = shift_up(prefix_or(grant));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

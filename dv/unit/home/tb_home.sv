@@ -195,6 +195,16 @@ module tb_home
     .media_ruser          (media_ruser)
   );
 
+  // Outputs that this testbench does not check, among them the advisory load
+  // levels, the home of a BIREQ, the sanitize and RAS ports and the AW burst
+  // fields
+  logic unused_outputs;
+  assign unused_outputs = ^{home_xbar_ndr.load, home_xbar_drs.load, home_xbar_bireq.home,
+                            home_cap_drain_valid, home_cap_drain_extent, home_san_bg_ready,
+                            home_san_done_valid, home_san_done, home_ras_drop,
+                            home_ras_err_valid, home_ras_err, home_regs_corrected, media_awlen,
+                            media_awsize, media_awburst};
+
   // Transactions of the reference model
   typedef struct {
     int               host;
@@ -402,7 +412,7 @@ module tb_home
       if (media_arvalid && media_arready) begin
         axi_op_t op;
         op.id   = int'(media_arid);
-        op.line = int'(media_araddr >> LineOffsetW);
+        op.line = int'(media_araddr) >> LineOffsetW;
         op.due  = cycle + longint'($urandom_range(media_latency_min, media_latency_max));
         read_ops.push_back(op);
         last_ar_at   = cycle;
@@ -412,7 +422,7 @@ module tb_home
         end
       end
       if (media_awvalid && media_awready) begin
-        aw_lines.push_back(int'(media_awaddr >> LineOffsetW));
+        aw_lines.push_back(int'(media_awaddr) >> LineOffsetW);
         aw_ids.push_back(int'(media_awid));
       end
       if (media_wvalid && media_wready) begin
@@ -443,7 +453,7 @@ module tb_home
       if (home_xbar_drs_valid) begin
         int id;
         last_drs_at = cycle;
-        if (!xbar_home_drs_ready[home_xbar_drs.host]) begin
+        if (!xbar_home_drs_ready[int'(home_xbar_drs.host)]) begin
           fail("DRS to a host without room");
         end
         id = txn_of(int'(home_xbar_drs.host), int'(home_xbar_drs.tag));
@@ -468,7 +478,7 @@ module tb_home
       end
       if (home_xbar_ndr_valid) begin
         int id;
-        if (!xbar_home_ndr_ready[home_xbar_ndr.host]) begin
+        if (!xbar_home_ndr_ready[int'(home_xbar_ndr.host)]) begin
           fail("NDR to a host without room");
         end
         id = txn_of(int'(home_xbar_ndr.host), int'(home_xbar_ndr.tag));
@@ -487,24 +497,24 @@ module tb_home
     if (rst_n && home_xbar_bireq_valid) begin
       bi_answer_t answer;
       bireqs++;
-      if (!xbar_home_bireq_ready[home_xbar_bireq.host]) begin
+      if (!xbar_home_bireq_ready[int'(home_xbar_bireq.host)]) begin
         fail("BIREQ to a host without room");
       end
       if (!shared_ext[int'(home_xbar_bireq.line) / ExtentLines]) begin
         fail($sformatf("BIREQ for line %0h of a private extent", home_xbar_bireq.line));
       end
       answer.id  = home_xbar_bireq.id;
-      answer.dirty = host_dirty[home_xbar_bireq.host].exists(int'(home_xbar_bireq.line));
+      answer.dirty = host_dirty[int'(home_xbar_bireq.host)].exists(int'(home_xbar_bireq.line));
       if (answer.dirty) begin
-        answer.data   = host_dirty[home_xbar_bireq.host][int'(home_xbar_bireq.line)];
-        answer.poison = host_dirty_poison[home_xbar_bireq.host][int'(home_xbar_bireq.line)];
-        host_dirty[home_xbar_bireq.host].delete(int'(home_xbar_bireq.line));
+        answer.data   = host_dirty[int'(home_xbar_bireq.host)][int'(home_xbar_bireq.line)];
+        answer.poison = host_dirty_poison[int'(home_xbar_bireq.host)][int'(home_xbar_bireq.line)];
+        host_dirty[int'(home_xbar_bireq.host)].delete(int'(home_xbar_bireq.line));
       end else begin
         answer.data   = '0;
         answer.poison = 1'b0;
       end
       answer.due = cycle + longint'($urandom_range(1, bi_hold ? 200 : 20));
-      bi_answers[home_xbar_bireq.host].push_back(answer);
+      bi_answers[int'(home_xbar_bireq.host)].push_back(answer);
     end
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (rst_n && home_xbar_birsp_pop[h]) begin
@@ -630,12 +640,12 @@ module tb_home
         "[%0d] latency: head at %0d, AR at %0d (%0d cycles), R at %0d, DRS at %0d (%0d cycles)",
         cycle, txns[id].head_at, last_ar_at, last_ar_at - txns[id].head_at, last_r_at, last_drs_at,
         last_drs_at - last_r_at);
-      if (last_ar_at - txns[id].head_at > (FEATURE_SF ? SharedArBudget : ArBudget)) begin
+      if (last_ar_at - txns[id].head_at > (FEATURE_SF ? longint'(SharedArBudget) : longint'(ArBudget))) begin
         fail($sformatf(
              "head to AR took %0d cycles, budget %0d", last_ar_at - txns[id].head_at,
              FEATURE_SF ? SharedArBudget : ArBudget));
       end
-      if (last_drs_at - last_r_at > DrsBudget) begin
+      if (last_drs_at - last_r_at > longint'(DrsBudget)) begin
         fail($sformatf("R to DRS took %0d cycles, budget %0d", last_drs_at - last_r_at, DrsBudget));
       end
     end
@@ -648,7 +658,7 @@ module tb_home
       $display("[%0d] latency: shared read %0d cycles, private read %0d cycles, added %0d",
                cycle, shared_cycles, last_ar_at - txns[id].head_at,
                shared_cycles - (last_ar_at - txns[id].head_at));
-      if (last_ar_at - txns[id].head_at > ArBudget) begin
+      if (last_ar_at - txns[id].head_at > longint'(ArBudget)) begin
         fail("private read missed its budget");
       end
       if (shared_cycles - (last_ar_at - txns[id].head_at) > 2) begin

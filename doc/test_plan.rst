@@ -11,8 +11,7 @@ assertions on. ``make test`` builds and runs all of them, and a test passes
 when the simulator exits 0 and prints ``TEST PASSED``.
 
 This plan lists the tests, what each one checks and the cover points they
-must reach. It also lists the snoop-filter tests that are to be written when
-that unit is built.
+must reach.
 
 Reference model and scoreboard
 ------------------------------
@@ -35,6 +34,14 @@ sanitize progress zero writes seen on the media ports, one set of lines per
 memory            one history per media line: the value before the first
                   outstanding write and the value after each media write
 tags              one entry per outstanding request of each host
+host copies       for each host and line of a shared extent, the state (I,
+                  S or E) and data granted by the DRS of an RD S or RD E,
+                  cleared by the host's BIRSP or by its own next request to
+                  the line
+BIs               one entry per open BIREQ of each host, keyed by line and
+                  by BI id
+dirty data        the data of each dirty BIRSP, kept as a write of the line
+                  until media receives it or a later write replaces it
 ================= ==========================================================
 
 Decode uses the plain ``/`` and ``%`` operators on the offset, so the
@@ -113,7 +120,14 @@ minimal     FEATURE_SF, FEATURE_DC, FEATURE_SCRUB and FEATURE_QOS_REG at 0
 h1m1        1 host, 1 media port, 64 tracker entries
 h8m3        8 hosts, 3 media ports
 h2m16       2 hosts, 16 media ports
+sf4k        a 4K-entry snoop filter, 32 sets per home, so 17 lines 32 lines
+            apart fill a set
+sf128k      a 128K-entry snoop filter
 =========== =================================================================
+
+In the default build a port holds 4,096 lines against 512 sets of 16 ways,
+so no snoop-filter eviction can happen there, and the eviction tests run on
+sf4k.
 
 Top-level tests of the data path
 --------------------------------
@@ -280,67 +294,150 @@ second review, 1             cfg_reset_stale
 second review, 3             cfg_uncommit
 ============================ ===================================================
 
-Snoop-filter tests to be written
+Shared lines and back-invalidate
 --------------------------------
 
-The snoop filter and the back-invalidate engine are not built yet. The model
-has no shared-line state yet and fails any test in which a BIREQ appears.
-When the unit lands, the model gets the sharer set and the BI rules of the
-specification, and these tests are added. The host model answers every BI
-after a random delay, clean or dirty as its cache state requires.
+The model tracks the lines of shared extents in a build with FEATURE_SF set.
+It does not see stores in a host cache, so it takes a host's modified data
+into a line's serial order when the host answers a BI dirty. Media must then
+receive that data, or a later write of the same line must replace it (a
+full write, or a partial write merged over it, which reaches media as a full
+line). A read may return dirty data that media has not received yet.
 
-=================================== ===========================================
-Case                                Stimulus and expected outcome
-=================================== ===========================================
-read by a non-owner                 g holds X exclusive and h reads X: g gets a
-                                    BIREQ, h's DRS carries g's dirty data when g
-                                    held X modified, and media holds it after
-exclusive read and write            h reads X with meta E or writes X while
-                                    others hold it: every other holder gets a
-                                    BIREQ before h's response
-crossing writeback                  g holds X modified and sends a writeback
-                                    while h's write to X sends g a BI: g answers
-                                    dirty with the writeback's data, the
-                                    writeback completes with an NDR and no media
-                                    write, and h's data stays in media
-writeback after an eviction BI      an eviction of X sends a BI to g while g's
-                                    writeback to X is in flight: the writeback
-                                    is stale and g's dirty data is written once
-read behind a write waiting on a BI g's write to X waits on a BI to k, and h's
-                                    read with meta E behind it is not forwarded
-                                    until the BI phase is over
-read served from dirty BI data      (second review, 2) h reads X held modified
-                                    by g, g answers dirty and the home writes
-                                    the data to media. A read of X by a third
-                                    host right behind h must return g's data,
-                                    so it may not be released before the B of
-                                    that write. The test holds B on X's port
-                                    and checks the third read's AR comes after
-                                    the B and its data is g's
-eviction against an older write     (second review, 4) fill one snoop-filter
-                                    set so that a new line evicts V while an
-                                    older write to V is still waiting for its
-                                    B under another AXI ID. The eviction's
-                                    write of V may not reach media before that
-                                    write's B, and a read of V afterwards
-                                    returns the data of the later of the two
-eviction with every way busy        every way of a set is waiting on a BI when
-                                    a new line arrives: the request is parked,
-                                    wakes when a way stops being busy, and
-                                    completes
-sanitize of a shared extent         a shared extent with an exclusive or
-                                    modified copy in a host is released: the
-                                    zero writes BI every holder, dirty data is
-                                    dropped, and a new owner reads zeros
-fill used once                      a fill whose line gets a BI while the read
-                                    is outstanding is not cached, and the next
-                                    read of the host goes to the device
-uncommit with cached shared lines   a host holding lines of a shared extent
-                                    cannot uncommit the decoder until the
-                                    extent is FREE, and the sanitize BIs reach
-                                    the host at the same HPA
-conflict-free shared read latency   a shared read with no other holder adds at
-                                    most 2 cycles to the private read latency
-BIRSP credits without the filter    in a build with FEATURE_SF 0, no BIREQ is
-                                    sent and BIRSP credits are returned
-=================================== ===========================================
+============================== =============================================
+Check                          Error printed
+============================== =============================================
+BIREQ                          the HPA maps through a decoder of the host,
+                               the extent is shared, the id names the
+                               line's home, and no BI of the host is open
+                               for the line or with the id
+single writer                  an RD E is granted only while every other
+                               host is I, an RD S only while no other host
+                               holds E, and S copies hold the same data
+read of an owned line          a read sent after another host was granted E
+                               is answered only after that host's BIRSP
+new value of a line            every copy still held when media receives a
+                               write, dirty data or a zero write already
+                               holds the new value
+fill used once                 a read whose line got a BIREQ while it was
+                               outstanding grants no copy
+writeback                      a writeback that a BIRSP of its host crossed
+                               is never written, and a writeback of the
+                               exclusive owner with no BI is written
+dirty data at media            WUSER equals the BIRSP's poison, and a read
+                               may carry poison from poisoned dirty data
+open BIs                       every BIREQ is answered by the end of the
+                               test
+============================== =============================================
+
+The host model answers every BIREQ after a random delay (0 to 8 cycles
+unless the test sets it), dirty with the writeback's data when a writeback
+of the line has not completed, dirty with the line when it holds it M, and
+clean otherwise. It drops the line on answering, marks a fill outstanding on
+the line as used once, and returns every credit. A test can hold the answers
+of a host, poison its dirty answers, or send BIRSPs with ids of its own
+choice.
+
+Snoop-filter tests
+------------------
+
+=========================== ======= ===========================================
+Test                        Build   Stimulus and expected outcome
+=========================== ======= ===========================================
+sf_read_dirty_other         default g holds X modified and h reads X with each
+                                    meta: h gets g's data, g is invalidated and
+                                    media holds the data after
+sf_write_after_holders      default every other host holds X S with slow BI
+                                    answers, and h writes, partially writes or
+                                    reads E: every holder gets a BIREQ and
+                                    answers before h's response
+sf_crossing_writeback       default g writes X back while h writes X, up to 4
+                                    cycles apart in either order, with g's REQ
+                                    channel held in odd rounds and a read right
+                                    behind: the stale writeback completes with
+                                    an NDR and no media write, and X ends with
+                                    h's data (first review 1, 7 and 9)
+sf_read_behind_bi_write     default g's write waits on a held BI to k, and h's
+                                    RD E or RD S behind it is not served before
+                                    k answers, then gets g's data (first review
+                                    3)
+sf_dirty_read_release       default h reads X held modified by g, with every
+                                    B of X's port held, and i reads X right
+                                    behind: no AR of X leaves between the write
+                                    of the dirty data and its B, and both reads
+                                    get g's data (second review 2)
+sf_pipe_dirty_read_release  default the same with h's RD S and i's RD E sent
+                                    in one cycle
+sf_birsp_dirty_poison       default g answers dirty with poison: a read of X
+                                    is poisoned, media keeps the poison until a
+                                    full write, and a partial write merges over
+                                    it
+sf_p2_events                default three hosts read one line in one cycle,
+                                    with a write and an RD E a cycle or two
+                                    later
+sf_birsp_same_cycle         default, the BIRSP of an RD E arrives 0 to 15
+                            sf4k    cycles after its BIREQ while two reads of
+                                    the same set pass the pipeline
+sf_birsp_unexpected         default BIRSPs with ids that no BI expects, a
+                                    second answer to an answered BI and an id
+                                    naming a home outside the build: each is
+                                    dropped with an ``ERR_BI_UNEXPECTED``
+                                    record (the last may have none), every
+                                    credit returns, and the filter still works
+sf_release_in_flight        default the extent is released while host 0 holds
+                                    lines S, E and M and host 1 has 16 reads at
+                                    slow media: the reads complete, a writeback
+                                    sent after the release is denied, the
+                                    sanitize invalidates every copy and a new
+                                    owner reads zeros
+sf_sanitize_dirty           default three hosts hold 28 lines, 12 modified,
+                                    when the extent is released: every holder
+                                    gets a BIREQ at its own HPA, a holder's
+                                    decoder cannot be uncommitted before the
+                                    extent is FREE, and a new owner reads zeros
+                                    (first review 6)
+sf_eviction_hazard          sf4k    a read of a new line of a full set, and
+                                    writes and RD E of every line of the set a
+                                    few cycles later (models M1)
+sf_victim_lost_write        sf4k    one host writes a line of a full set twice
+                                    with the first B held, and a new line needs
+                                    a way: the line ends with the second write
+                                    (second review 4)
+sf_victim_read_overtaken    sf4k    a read of a line has its AR out when a new
+                                    line needs a way, and a write of the line
+                                    is sent after that AR: the read returns the
+                                    older value (models M2)
+sf_victim_second_bi         sf4k    an RD E waits behind a slow read of a line
+                                    when a new line needs a way (models M2)
+sf_eviction_writeback       sf4k    every line of a full set is written back
+                                    while new lines take ways, and later
+                                    writes of every line win (first review 8)
+sf_evict_all_busy           sf4k    every line of a full set has an RD E
+                                    waiting on a held BI when six new lines of
+                                    the set arrive: none is served before the
+                                    BI answers, and all are served after
+                                    (models M3, the bounded wait)
+sf_evict_dirty              sf4k    evictions of 16 modified lines write each
+                                    line's own data (first review 4)
+sf_random                   default, three or more hosts share 24 lines (20
+                            h8m3,   per set on sf4k, so evictions are
+                            sf4k,   frequent) with reads of every meta, full
+                            sf128k  and partial writes, stores, full and
+                                    partial writebacks, silent drops, random
+                                    BI delays, small BIREQ credits, media
+                                    reordering and backpressure, then reads
+                                    every line back
+sf_no_filter                minimal no BIREQ is sent and stray BIRSPs are
+                                    dropped with their credits returned
+latency                     default a read of a shared line that no host holds
+                                    adds at most 2 cycles to the private read
+                                    (first review 11)
+=========================== ======= ===========================================
+
+The counterexamples of the protocol models in ``dv/tests/cases`` are run as
+``sf_dirty_read_release``, ``sf_pipe_dirty_read_release``,
+``sf_eviction_hazard``, ``sf_p2_events``, ``sf_victim_lost_write``,
+``sf_victim_read_overtaken``, ``sf_victim_second_bi`` and
+``sf_evict_all_busy``. The eviction tests take the set of a line from the
+low bits of its port-local line number, as the microarchitecture document
+gives it.

@@ -161,6 +161,17 @@ package lpc_ref_pkg;
     bit           error_at_place;
     bit           at_media;
 
+    // Shared-line fields: meta, writeback and BI history, and dirty BI data
+    meta_e        meta;
+    bit           shared;
+    bit           wb;
+    bit           wb_owner;
+    bit           wb_crossed;
+    bit           bi_seen;
+    bit           dirty;
+    int           bi_host;
+    bit           poison;
+
     function new();
       key = -1;
       extent = -1;
@@ -216,11 +227,15 @@ package lpc_ref_pkg;
     endfunction
 
     function void collapse();
+      lpc_ref_txn keep[$];
       state_at(hist_data.size(), base, base_known);
+      foreach (writes[i]) begin
+        if (writes[i].dirty && writes[i].pos < 0) keep.push_back(writes[i]);
+      end
       hist_data.delete();
       hist_known.delete();
       hist_cycle.delete();
-      writes.delete();
+      writes = keep;
       reads.delete();
     endfunction
 
@@ -279,6 +294,19 @@ package lpc_ref_pkg;
     int count_apb_checked;
     int count_unchecked_data;
 
+    // Shared lines: each host's copy as granted by the device, and BIs outstanding
+    bit         feature_sf;
+    int         copy_state[][longint];
+    line_data_t copy_data[][longint];
+    longint     copy_cycle[][longint];
+    int         bi_line_id[][longint];
+    longint     bi_id_line[][int];
+    int count_bireq;
+    int count_birsp_dirty;
+    int count_grants;
+    int count_unexpected_birsp;
+    int count_stale_wb;
+
     // Host side
     lpc_ref_txn   tags[][int];
     ref_decoder_t decoders[][];
@@ -326,6 +354,11 @@ package lpc_ref_pkg;
       lines_per_extent = 1 << (extent_shift - LineOffsetW);
       total_extents = num_media * media_extents;
       tags = new[num_hosts];
+      copy_state = new[num_hosts];
+      copy_data = new[num_hosts];
+      copy_cycle = new[num_hosts];
+      bi_line_id = new[num_hosts];
+      bi_id_line = new[num_hosts];
       decoders = new[num_hosts];
       dec_cmd = new[num_hosts];
       weights = new[num_hosts];
@@ -381,6 +414,11 @@ package lpc_ref_pkg;
       lpc_ref_line line;
       for (int h = 0; h < num_hosts; h++) begin
         tags[h].delete();
+        copy_state[h].delete();
+        copy_data[h].delete();
+        copy_cycle[h].delete();
+        bi_line_id[h].delete();
+        bi_id_line[h].delete();
         dec_cmd[h] = '{default: 0};
         weights[h] = 32'h1;
         for (int d = 0; d < num_decoders; d++) begin
@@ -553,6 +591,10 @@ package lpc_ref_pkg;
       txn.sent = cycle;
       txn.data = req.data;
       txn.mask = (req.opcode == OP_WRP) ? req.mask : FullMask;
+      txn.meta = req.meta;
+      if (req.opcode == OP_RD && req.meta == META_WB) txn.meta = META_NC;
+      if (req.opcode != OP_RD && req.meta != META_WB) txn.meta = META_NC;
+      txn.wb = (req.opcode inside {OP_WR, OP_WRP}) && req.meta == META_WB;
       tags[host][txn.tag] = txn;
 
       if (req.opcode == OP_RSV) begin
@@ -577,6 +619,7 @@ package lpc_ref_pkg;
       txn.poison_at_send = media_poison.exists(txn.key) && media_poison[txn.key];
       if (txn.is_read()) line.reads.push_back(txn);
       else line.writes.push_back(txn);
+      shared_req(txn);
     endfunction
 
     // Take a tag off the table and check its channel
@@ -632,7 +675,7 @@ package lpc_ref_pkg;
         end
         OUT_EITHER: begin
           if (txn.pos < 0) begin
-            if (!rsp.poison) begin
+            if (!rsp.poison && !(txn.wb && txn.shared)) begin
               fail_txn(txn, "write", "media write or poison", "NDR without either");
             end
             drop_write(txn);
@@ -642,7 +685,14 @@ package lpc_ref_pkg;
           end
         end
         default: begin
-          if (txn.pos < 0) begin
+          if (txn.pos < 0 && txn.wb && txn.shared) begin
+            count_stale_wb++;
+            if (txn.wb_owner && !txn.wb_crossed && !rsp.poison) begin
+              fail_txn(txn, "writeback of the exclusive owner", "media write before NDR",
+                       "NDR with no media write and no BI since it was sent");
+            end
+            drop_write(txn);
+          end else if (txn.pos < 0) begin
             fail_txn(txn, "write", "media write before NDR", "no media write");
             drop_write(txn);
           end else if (rsp.poison != txn.error_at_place) begin
@@ -688,6 +738,7 @@ package lpc_ref_pkg;
         end
         default: check_read(txn, rsp);
       endcase
+      if (txn.outcome != OUT_DENY && txn.outcome != OUT_UNSURE) shared_grant(txn, rsp);
       release_line(txn);
     endfunction
 
@@ -710,7 +761,7 @@ package lpc_ref_pkg;
       line = lines[txn.key];
       poison_now = media_poison.exists(txn.key) && media_poison[txn.key];
       if (rsp.poison) begin
-        if (!(poison_now || txn.poison_at_send)) begin
+        if (!(poison_now || txn.poison_at_send || dirty_poison(line))) begin
           fail_txn(txn, "read poison", "no poison", "poison");
         end
         return;
@@ -754,9 +805,11 @@ package lpc_ref_pkg;
       foreach (line.writes[i]) begin
         if (found) break;
         w = line.writes[i];
-        if (w.pos >= 0 || !w.is_full()) continue;
+        if (w.pos >= 0 || !w.is_full() || w.wb) continue;
         if (w.host == txn.host && w != own_last) continue;
-        if (must_unplaced && !(w == own_last && only_unplaced(line, txn, w))) continue;
+        if (must_unplaced && !txn.shared && !(w == own_last && only_unplaced(line, txn, w))) begin
+          continue;
+        end
         if (rsp.data == w.data) found = 1'b1;
       end
 
@@ -797,14 +850,194 @@ package lpc_ref_pkg;
       return bits;
     endfunction
 
+    // ------------------------------------------------------------------
+    // Shared lines
+
+    function bit line_shared(int extent);
+      return feature_sf && feature_dc && extent >= 0 && extents[extent].shared;
+    endfunction
+
+    function string state_name(int state);
+      case (state)
+        1: return "S";
+        2: return "E";
+        default: return "I";
+      endcase
+    endfunction
+
+    // A request gives up the requester's own copy, and a writeback records its ownership
+    function void shared_req(lpc_ref_txn txn);
+      txn.shared = line_shared(txn.extent);
+      txn.bi_host = -1;
+      if (!txn.shared) return;
+      if (txn.wb) begin
+        txn.wb_owner = copy_state[txn.host].exists(txn.key) && copy_state[txn.host][txn.key] == 2;
+      end
+      copy_state[txn.host].delete(txn.key);
+      copy_data[txn.host].delete(txn.key);
+    endfunction
+
+    // A read with meta S or E grants a copy unless a BI for the line met it
+    function void shared_grant(lpc_ref_txn txn, host_drs_t rsp);
+      int want;
+      if (!txn.shared || !txn.is_read()) return;
+
+      // An owner granted before the read was sent must have been invalidated first
+      for (int g = 0; g < num_hosts; g++) begin
+        if (g == txn.host || !copy_state[g].exists(txn.key)) continue;
+        if (copy_state[g][txn.key] == 2 && copy_cycle[g][txn.key] < txn.sent
+            && !(rsp.poison && rsp.data == '0)) begin
+          fail_txn(txn, "read", $sformatf("a BI to host %0d, which held the line exclusive", g),
+                   "a response without one");
+        end
+      end
+      if (rsp.poison || txn.bi_seen) return;
+      if (txn.meta == META_S) want = 1;
+      else if (txn.meta == META_E) want = 2;
+      else return;
+      count_grants++;
+      for (int g = 0; g < num_hosts; g++) begin
+        int other;
+        if (g == txn.host || !copy_state[g].exists(txn.key)) continue;
+        other = copy_state[g][txn.key];
+        if (want == 2 || other == 2) begin
+          fail_txn(txn, $sformatf("grant of %s", state_name(want)),
+                   "every other host without write permission",
+                   $sformatf("host %0d still holds %s", g, state_name(other)));
+        end else if (copy_data[g][txn.key] != rsp.data) begin
+          fail_txn(txn, "grant of S", $sformatf("the data host %0d holds S", g),
+                   short_data(rsp.data));
+        end
+      end
+      copy_state[txn.host][txn.key] = want;
+      copy_data[txn.host][txn.key] = rsp.data;
+      copy_cycle[txn.host][txn.key] = now;
+    endfunction
+
+    // Every copy still held when a new value enters the line must already hold it
+    function void shared_place(longint key, line_data_t value, line_mask_t known, string what);
+      for (int g = 0; g < num_hosts; g++) begin
+        if (!copy_state[g].exists(key)) continue;
+        if ((copy_data[g][key] & mask_bits(known)) != (value & mask_bits(known))) begin
+          fail($sformatf("line 0x%0h %s placed while host %0d holds %s of an older value",
+                         key, what, g, state_name(copy_state[g][key])));
+        end
+      end
+    endfunction
+
+    function bit dirty_poison(lpc_ref_line line);
+      foreach (line.writes[i]) begin
+        if (line.writes[i].dirty && line.writes[i].poison) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function void bireq_seen(int host, host_bireq_t msg, longint cycle);
+      longint hpa;
+      int     port;
+      longint local_addr;
+      longint key;
+      int     extent;
+      int     id;
       now = cycle;
-      fail($sformatf("host %0d BIREQ hpa 0x%013h: the model has no shared-line tracking",
-                     host, longint'(msg.addr) << LineOffsetW));
+      hpa = longint'(msg.addr) << LineOffsetW;
+      id = int'(msg.id);
+      if (!feature_sf) begin
+        fail($sformatf("host %0d BIREQ hpa 0x%013h in a build without the snoop filter", host,
+                       hpa));
+        return;
+      end
+      count_bireq++;
+      if (!decode(host, hpa, port, local_addr)) begin
+        fail($sformatf("host %0d BIREQ hpa 0x%013h maps through no decoder of the host", host,
+                       hpa));
+        return;
+      end
+      key = line_key(port, local_addr);
+      extent = extent_of(port, local_addr);
+      if (!extents[extent].shared) begin
+        fail($sformatf("host %0d BIREQ hpa 0x%013h on extent %0d, which is not shared", host,
+                       hpa, extent));
+      end
+      if ((id >> BiSlotW) != port) begin
+        fail($sformatf("host %0d BIREQ hpa 0x%013h id 0x%02h names home %0d, the line is at port %0d",
+                       host, hpa, id, id >> BiSlotW, port));
+      end
+      if (bi_line_id[host].exists(key)) begin
+        fail($sformatf("host %0d BIREQ hpa 0x%013h id 0x%02h: second BI to the host and line, id 0x%02h still open",
+                       host, hpa, id, bi_line_id[host][key]));
+        return;
+      end
+      if (bi_id_line[host].exists(id)) begin
+        fail($sformatf("host %0d BIREQ hpa 0x%013h id 0x%02h: id already open at the host",
+                       host, hpa, id));
+        return;
+      end
+      bi_line_id[host][key] = id;
+      bi_id_line[host][id] = key;
+
+      // A fill of this line still outstanding at the host is used once
+      foreach (tags[host][tag]) begin
+        if (tags[host][tag].key == key && tags[host][tag].is_read()) tags[host][tag].bi_seen = 1'b1;
+      end
     endfunction
 
     function void birsp_sent(int host, host_birsp_t msg, longint cycle);
+      int          id;
+      longint      key;
+      lpc_ref_txn  dirty;
+      lpc_ref_line line;
       now = cycle;
+      id = int'(msg.id);
+      if (!bi_id_line[host].exists(id)) begin
+        count_unexpected_birsp++;
+        if (verbose) $display("[ref] host %0d BIRSP id 0x%02h expected by no BI", host, id);
+        return;
+      end
+      key = bi_id_line[host][id];
+      bi_id_line[host].delete(id);
+      bi_line_id[host].delete(key);
+      copy_state[host].delete(key);
+      copy_data[host].delete(key);
+
+      // A writeback still outstanding has now been answered through the BI
+      foreach (tags[host][tag]) begin
+        if (tags[host][tag].key == key && tags[host][tag].wb) tags[host][tag].wb_crossed = 1'b1;
+      end
+      if (!msg.dirty) return;
+      line = get_line(key, -1);
+
+      // Dirty data joins the line as a write the home must place or overwrite
+      count_birsp_dirty++;
+      dirty = new();
+      dirty.host = -1;
+      dirty.bi_host = host;
+      dirty.tag = id;
+      dirty.opcode = OP_WR;
+      dirty.key = key;
+      dirty.hpa = -1;
+      dirty.outcome = OUT_ALLOW;
+      dirty.sent = cycle;
+      dirty.ndr = cycle;
+      dirty.data = msg.data;
+      dirty.mask = FullMask;
+      dirty.dirty = 1'b1;
+      dirty.shared = 1'b1;
+      dirty.poison = msg.poison;
+      dirty.meta = META_NC;
+      line.writes.push_back(dirty);
+    endfunction
+
+    // Drop dirty data that an older BI returned once a later value reaches media
+    function void retire_dirty(lpc_ref_line line, lpc_ref_txn placed, longint cycle);
+      lpc_ref_txn keep[$];
+      foreach (line.writes[i]) begin
+        lpc_ref_txn w;
+        w = line.writes[i];
+        if (w.dirty && w.pos < 0 && w != placed && w.sent < cycle) continue;
+        keep.push_back(w);
+      end
+      line.writes = keep;
     endfunction
 
     // ------------------------------------------------------------------
@@ -865,39 +1098,91 @@ package lpc_ref_pkg;
       int          extent;
       lpc_ref_line line;
       lpc_ref_txn  match;
+      lpc_ref_txn  merged;
       lpc_ref_txn  cand;
       bit          error;
+      bit          poison_ok;
       key = line_key(port, addr);
       extent = extent_of(port, addr);
       line = get_line(key, extent);
       error = media_error.exists(key) && media_error[key];
       count_media_writes++;
 
-      // Find the oldest request write with this data and mask
+      // Find dirty BI data first, else the oldest request write with this data and mask
       match = null;
       foreach (line.writes[i]) begin
         cand = line.writes[i];
         if (cand.pos >= 0) continue;
         if (w.strb != cand.mask) continue;
         if ((w.data & mask_bits(w.strb)) != (cand.data & mask_bits(w.strb))) continue;
-        if (match == null || cand.sent < match.sent) match = cand;
+        if (match == null || (cand.dirty && !match.dirty)
+            || (cand.dirty == match.dirty && cand.sent < match.sent)) begin
+          match = cand;
+        end
+      end
+
+      // A partial write merged over dirty BI data reaches media as a full line
+      merged = null;
+      if (match == null && w.strb == FullMask) begin
+        foreach (line.writes[i]) begin
+          lpc_ref_txn d;
+          d = line.writes[i];
+          if (!d.dirty || d.pos >= 0) continue;
+          foreach (line.writes[j]) begin
+            line_data_t value;
+            cand = line.writes[j];
+            if (cand.pos >= 0 || cand.dirty || cand.opcode != OP_WRP) continue;
+            value = (d.data & ~mask_bits(cand.mask)) | (cand.data & mask_bits(cand.mask));
+            if (value == w.data && match == null) begin
+              match = cand;
+              merged = d;
+            end
+          end
+        end
       end
 
       if (match != null) begin
         foreach (line.writes[i]) begin
           cand = line.writes[i];
-          if (cand.pos < 0 && cand.host == match.host && cand.sent < match.sent) begin
+          if (cand.pos < 0 && !cand.dirty && cand.host == match.host && cand.sent < match.sent) begin
             fail_txn(match, "media write order", $sformatf("after tag 0x%03h", cand.tag),
                      "before it");
             break;
           end
         end
-        if (w.poison) fail_txn(match, "media write", "WUSER clear", "poison");
+
+        // Poison only on data that came poisoned from a host
+        poison_ok = match.dirty ? (w.poison == match.poison)
+                                : (!w.poison || (merged != null && merged.poison)
+                                   || (match.shared && dirty_poison(line)));
+        if (!poison_ok) begin
+          if (match.dirty) begin
+            fail($sformatf("media write port %0d address 0x%0h of dirty BI data from host %0d: expected WUSER %0d, seen %0d",
+                           port, addr, match.bi_host, match.poison, w.poison));
+          end else begin
+            fail_txn(match, "media write", "WUSER clear", "poison");
+          end
+        end
+
+        // A stale writeback must complete without a media write
+        if (match.wb && match.shared && match.wb_crossed) begin
+          fail_txn(match, "writeback", "no media write, a BI answered it first",
+                   "media write");
+        end
         match.pos = line.hist_data.size();
         match.error_at_place = error;
         if (match.outcome == OUT_EITHER) match.outcome = OUT_ALLOW;
+        if (merged != null) merged.pos = match.pos;
         line.place(w.data, w.strb, error, w.cycle);
         if (w.strb == FullMask && !w.poison && !error) media_poison.delete(key);
+        if (w.poison && !error) media_poison[key] = 1'b1;
+        if (line_shared(extent)) begin
+          line_data_t value;
+          line_mask_t known;
+          line.state_at(line.hist_data.size(), value, known);
+          shared_place(key, value, known, match.dirty ? "dirty BI data" : "a write");
+          retire_dirty(line, match, w.cycle);
+        end
         return;
       end
 
@@ -908,6 +1193,11 @@ package lpc_ref_pkg;
         extents[extent].zeroed[addr >> LineOffsetW] = 1'b1;
         line.place(w.data, w.strb, error, w.cycle);
         media_poison.delete(key);
+        if (w.poison) fail($sformatf("zero write port %0d address 0x%0h with WUSER set", port, addr));
+        if (extents[extent].shared) begin
+          shared_place(key, '0, FullMask, "a zero write");
+          retire_dirty(line, null, w.cycle);
+        end
         return;
       end
 
@@ -1632,6 +1922,17 @@ package lpc_ref_pkg;
                count_media_reads, count_apb_checked);
       if (count_unchecked_data != 0) begin
         $display("[ref] %0d reads had bytes of unknown initial content", count_unchecked_data);
+      end
+      if (feature_sf) begin
+        $display("[ref] shared lines: %0d BIREQ, %0d dirty BIRSP, %0d copies granted, %0d writebacks not written, %0d unexpected BIRSP",
+                 count_bireq, count_birsp_dirty, count_grants, count_stale_wb,
+                 count_unexpected_birsp);
+        for (int h = 0; h < num_hosts; h++) begin
+          foreach (bi_line_id[h][key]) begin
+            fail($sformatf("host %0d: BI id 0x%02h for line 0x%0h never answered", h,
+                           bi_line_id[h][key], key));
+          end
+        end
       end
       $display("[ref] %0d errors", errors);
       return errors;

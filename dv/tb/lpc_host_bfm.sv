@@ -74,6 +74,8 @@ module lpc_host_bfm
     rsp.poison = 1'b0;
     rsp.dirty = 1'b0;
     rsp.data = random_line();
+
+    // A writeback not yet completed answers with its data, a modified line with its own
     if (st.wb_tag.exists(msg.addr)) begin
       rsp.dirty = 1'b1;
       rsp.data = st.wb_data[msg.addr];
@@ -81,8 +83,17 @@ module lpc_host_bfm
       rsp.dirty = 1'b1;
       rsp.data = st.line_data[msg.addr];
     end
+    if (rsp.dirty && st.bi_poison_pct != 0 && $urandom_range(0, 99) < st.bi_poison_pct) begin
+      rsp.poison = 1'b1;
+    end
+
+    // Drop the copy and note the answer for the tests
     st.line_state.delete(msg.addr);
     st.line_data.delete(msg.addr);
+    st.line_dirty.delete(msg.addr);
+    st.birsp_cycle[msg.addr] = cycle;
+    st.birsp_dirty[msg.addr] = rsp.dirty;
+    if (rsp.dirty) st.birsp_dirty_count++;
     return rsp;
   endfunction
 
@@ -105,6 +116,7 @@ module lpc_host_bfm
       if (!in_reset && hosts[HOST] != null) hosts[HOST].reset_tags();
       if (hosts[HOST] != null) begin
         hosts[HOST].req_credits_held = 0;
+        hosts[HOST].birsp_credits_held = 0;
         hosts[HOST].credits_loaded = 1'b0;
       end
       in_reset = 1'b1;
@@ -166,6 +178,7 @@ module lpc_host_bfm
         bireq_owed++;
         st.bireq_seen++;
         if (st.fill_count.exists(bireq.addr)) st.fill_bi[bireq.addr] = 1'b1;
+        st.bireq_cycle[bireq.addr] = cycle;
         w.msg = bireq;
         w.due = cycle + longint'($urandom_range(st.bi_delay_min, st.bi_delay_max));
         bi_q.push_back(w);
@@ -188,11 +201,19 @@ module lpc_host_bfm
         st.sent++;
       end
       st.req_credits_held = req_held;
+      st.birsp_credits_held = birsp_held;
       if (req_held != 0) st.credits_loaded = 1'b1;
 
-      // Answer one due back-invalidate
+      // Send an injected answer first, else answer one due back-invalidate at random
       birsp_valid <= 1'b0;
-      if (birsp_held > 0 && bi_q.size() > 0) begin
+      birsp.id <= BiIdW'($urandom);
+      birsp.data <= random_line();
+      if (birsp_held > 0 && st.birsp_inject.size() > 0) begin
+        birsp_valid <= 1'b1;
+        birsp <= st.birsp_inject.pop_front();
+        birsp_held--;
+        st.birsp_sent++;
+      end else if (birsp_held > 0 && bi_q.size() > 0 && !st.bi_hold) begin
         automatic int due_index = -1;
         automatic int due_count = 0;
         foreach (bi_q[i]) begin

@@ -320,7 +320,14 @@ package lpc_tb_env_pkg;
     task host_writeback(input int h, input hpa_line_t addr, input bit partial,
                         input logic [MaskW-1:0] mask, output int tag);
       lpc_host_state    st = hosts[h];
-      logic [DataW-1:0] data = st.line_data.exists(addr) ? st.line_data[addr] : random_line();
+      logic [DataW-1:0] data;
+
+      // Take the data only once the request can be queued, because a BI may take the line first
+      while (st.in_flight >= st.max_in_flight || st.free_tags.size() == 0 ||
+             st.wb_pending(addr) || !rst_n_now) begin
+        @(clk_tick);
+      end
+      data = st.line_data.exists(addr) ? st.line_data[addr] : random_line();
       host_issue(h, partial ? OP_WRP : OP_WR, META_WB, addr, data, partial ? mask : '1, 1'b0,
                  tag);
       if (tag >= 0) begin
@@ -540,6 +547,176 @@ package lpc_tb_env_pkg;
       end
       $display("[%0d] %0d private regions set up, %0d ways at %0d B, %0d extents per port",
                now, NUM_HOSTS, ways, gran, extents_per_port);
+    endtask
+
+    // ------------------------------------------------------------------
+    // Shared region
+
+    // Extents at the top of each target port, mapped by decoder 1 of every host
+    int unsigned     shared_ways;
+    int unsigned     shared_targets[MaxWays];
+    longint unsigned shared_dpa;
+    longint unsigned shared_lines;
+
+    task setup_shared(int unsigned ways, int unsigned extents_per_port,
+                      logic [MaxHosts-1:0] mask);
+      longint unsigned size = longint'(ways) * extents_per_port * EXTENT_BYTES;
+      dec_status_e     status;
+      shared_ways = ways;
+      shared_dpa = longint'(MEDIA_EXTENTS - extents_per_port) << EXTENT_SHIFT;
+      shared_lines = longint'(extents_per_port) * EXTENT_BYTES >> LineOffsetW;
+      for (int i = 0; i < MaxWays; i++) shared_targets[i] = i % NUM_MEDIA;
+
+      // Give the extents to every host of the mask, shared
+      if (FEATURE_DC) begin
+        for (int i = 0; i < int'(ways); i++) begin
+          mb_rc_e rc;
+          cfg_add_extent(shared_targets[i] * MEDIA_EXTENTS + MEDIA_EXTENTS - extents_per_port,
+                         extents_per_port, mask, 1'b1, rc);
+          if (rc != MB_RC_OK) tb_fail($sformatf("shared ADD_EXTENT returned %s", rc.name()));
+        end
+      end
+
+      // Map the region at a different HPA in each host
+      for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+        longint unsigned base = 64'h10_0000_0000 + longint'(h) * 64'h1_0000_0000;
+        cfg_commit_decoder(h, 1, base, size, shared_dpa, ways_code(ways), gran_code(256),
+                           shared_targets, 1'b0, status);
+        if (status != DEC_ST_OK) begin
+          tb_fail($sformatf("host %0d: shared commit returned %s", h, status.name()));
+        end
+        dec_info[h][1].valid = (status == DEC_ST_OK);
+        dec_info[h][1].hpa_base = base;
+        dec_info[h][1].size = size;
+        dec_info[h][1].dpa_base = shared_dpa;
+        dec_info[h][1].ways = longint'(ways);
+        dec_info[h][1].gran = 256;
+        dec_info[h][1].targets = shared_targets;
+      end
+      $display("[%0d] shared region of %0d ways, %0d lines per port, given to hosts 0x%02x",
+               now, ways, shared_lines, mask);
+    endtask
+
+    // HPA line of host h for way position pos and line index within the shared range
+    function hpa_line_t shared_line(int h, int unsigned pos, longint unsigned line);
+      return hpa_line_t'(hpa_at(h, 1, pos, line << LineOffsetW) >> LineOffsetW);
+    endfunction
+
+    // Port-local line index of a shared line, as the media sees it
+    function longint shared_media_line(longint unsigned line);
+      return longint'((shared_dpa >> LineOffsetW) + line);
+    endfunction
+
+    // Snoop-filter sets of one home, taking the set from the low bits of the local line
+    function longint unsigned sf_sets(int unsigned sf_entries);
+      longint unsigned sets = 1;
+      while (sets * 2 * 16 * NUM_MEDIA <= sf_entries) sets *= 2;
+      return sets;
+    endfunction
+
+    // Line index within the shared range of the k-th line of one snoop-filter set
+    function longint unsigned shared_set_line(int unsigned sf_entries, longint unsigned set,
+                                              int unsigned k);
+      longint unsigned sets = sf_sets(sf_entries);
+      longint unsigned first = (sets - ((shared_dpa >> LineOffsetW) % sets) + set) % sets;
+      return first + longint'(k) * sets;
+    endfunction
+
+    // Hold or release every BI answer of a host
+    function void bi_hold(int h, bit hold);
+      hosts[h].bi_hold = hold;
+    endfunction
+
+    // Read a line into the cache and change it, leaving it modified with the given data
+    task make_modified(int h, hpa_line_t addr, logic [DataW-1:0] data);
+      int               tag;
+      bit               ok;
+      bit               poison;
+      logic [DataW-1:0] unused;
+      lpc_host_state    st = hosts[h];
+      host_issue(h, OP_RD, META_E, addr, '0, '0, 1'b1, tag);
+      host_wait(h, tag, unused, poison, ok);
+      if (!ok || poison || !st.line_state.exists(addr)) begin
+        tb_fail($sformatf("host %0d: exclusive fill of HPA 0x%0x failed", h,
+                          longint'(addr) << LineOffsetW));
+        return;
+      end
+      st.line_data[addr] = data;
+      st.line_dirty[addr] = '1;
+      st.line_state[addr] = LINE_M;
+    endtask
+
+    // Fill a line shared or exclusive and wait for it
+    task fill_wait(int h, hpa_line_t addr, bit exclusive);
+      int               tag;
+      bit               ok;
+      bit               poison;
+      logic [DataW-1:0] unused;
+      host_issue(h, OP_RD, exclusive ? META_E : META_S, addr, '0, '0, 1'b1, tag);
+      host_wait(h, tag, unused, poison, ok);
+      if (!ok || poison || !hosts[h].line_state.exists(addr)) begin
+        tb_fail($sformatf("host %0d: fill of HPA 0x%0x failed or was not kept", h,
+                          longint'(addr) << LineOffsetW));
+      end
+    endtask
+
+    // Issue random requests, stores, writebacks and evictions over the shared lines
+    task shared_stream(int h, longint unsigned count, int unsigned pos[$],
+                       longint unsigned idx[$]);
+      lpc_host_state   st = hosts[h];
+      int unsigned     epoch = st.epoch;
+      longint unsigned done_ops = 0;
+      while (done_ops < count && st.epoch == epoch) begin
+        int               pick = $urandom_range(0, pos.size() - 1);
+        hpa_line_t        addr = shared_line(h, pos[pick], idx[pick]);
+        line_state_e      state = st.line_state.exists(addr) ? st.line_state[addr] : LINE_I;
+        int unsigned      r = $urandom_range(0, 99);
+        int               tag;
+        logic [MaskW-1:0] mask;
+        if (st.issue_q.size() >= 2 || st.line_out.exists(addr) || st.wb_pending(addr)
+            || st.in_flight >= st.max_in_flight || !rst_n_now) begin
+          @(clk_tick);
+          continue;
+        end
+        done_ops++;
+        if (done_ops % 500 == 0) $display("[%0d] host %0d: %0d shared ops", now, h, done_ops);
+
+        // Store into an owned line, write it back or drop it
+        if (state == LINE_M || state == LINE_E) begin
+          if (r < 45) begin
+            mask = random_mask();
+            for (int b = 0; b < MaskW; b++) begin
+              if (mask[b]) st.line_data[addr][b*8+:8] = 8'($urandom);
+            end
+            st.line_dirty[addr] = (st.line_dirty.exists(addr) ? st.line_dirty[addr] : '0) | mask;
+            st.line_state[addr] = LINE_M;
+            if ($urandom_range(0, 3) == 0) @(clk_tick);
+            continue;
+          end
+          if (state == LINE_E && r < 70) begin
+            st.line_state.delete(addr);
+            st.line_data.delete(addr);
+            continue;
+          end
+          if (state == LINE_M) begin
+            bit partial = (r >= 85);
+            mask = st.line_dirty[addr] | (partial ? random_mask() : '1);
+            host_writeback(h, addr, partial, mask, tag);
+            continue;
+          end
+        end
+
+        // Give up a clean copy before asking again
+        st.line_state.delete(addr);
+        st.line_data.delete(addr);
+        r = $urandom_range(0, 99);
+        if (r < 30) host_issue(h, OP_RD, META_S, addr, '0, '0, 1'b1, tag);
+        else if (r < 55) host_issue(h, OP_RD, META_E, addr, '0, '0, 1'b1, tag);
+        else if (r < 70) host_issue(h, OP_RD, META_NC, addr, '0, '0, 1'b0, tag);
+        else if (r < 85) host_issue(h, OP_WR, META_NC, addr, random_line(), '1, 1'b0, tag);
+        else host_issue(h, OP_WRP, META_NC, addr, random_line(), random_mask(), 1'b0, tag);
+        if ($urandom_range(0, 1) == 0) @(clk_tick);
+      end
     endtask
 
     // ------------------------------------------------------------------

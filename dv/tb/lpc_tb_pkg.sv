@@ -196,6 +196,19 @@ package lpc_tb_pkg;
     int unsigned bi_delay_min = 0;
     int unsigned bi_delay_max = 8;
 
+    // Hold every back-invalidate answer while set, and poison dirty answers
+    bit          bi_hold;
+    int unsigned bi_poison_pct = 0;
+
+    // Answers sent ahead of the responder, with ids no BI may expect
+    host_birsp_t birsp_inject[$];
+
+    // Last BIREQ arrival and BIRSP answer per line, and every answer sent
+    longint      bireq_cycle[hpa_line_t];
+    longint      birsp_cycle[hpa_line_t];
+    bit          birsp_dirty[hpa_line_t];
+    longint unsigned birsp_dirty_count;
+
     // Tags and flow
     int unsigned pool_size = NumTags;
     int unsigned max_in_flight = 64;
@@ -220,6 +233,7 @@ package lpc_tb_pkg;
     longint      rsp_cycle[NumTags];
     int unsigned in_flight;
     int unsigned req_credits_held;
+    int unsigned birsp_credits_held;
     bit          credits_loaded;
 
     // Counters
@@ -234,8 +248,10 @@ package lpc_tb_pkg;
     // Shared-line cache
     line_state_e      line_state[hpa_line_t];
     logic [DataW-1:0] line_data[hpa_line_t];
+    logic [MaskW-1:0] line_dirty[hpa_line_t];
     logic [DataW-1:0] wb_data[hpa_line_t];
     int unsigned      wb_tag[hpa_line_t];
+    int unsigned      line_out[hpa_line_t];
     int unsigned      fill_count[hpa_line_t];
     bit               fill_bi[hpa_line_t];
 
@@ -265,6 +281,9 @@ package lpc_tb_pkg;
       issue_q.delete();
       line_state.delete();
       line_data.delete();
+      line_dirty.delete();
+      line_out.delete();
+      birsp_inject.delete();
       wb_data.delete();
       wb_tag.delete();
       fill_count.delete();
@@ -309,6 +328,8 @@ package lpc_tb_pkg;
       in_flight++;
       issued++;
       if (fill) fill_count[req.addr]++;
+      if (line_out.exists(req.addr)) line_out[req.addr]++;
+      else line_out[req.addr] = 1;
       issue_q.push_back(req);
     endfunction
 
@@ -338,6 +359,10 @@ package lpc_tb_pkg;
       done[tag] = 1'b1;
       if (poison) poison_seen++;
       addr = tag_addr[tag];
+      if (line_out.exists(addr)) begin
+        if (line_out[addr] <= 1) line_out.delete(addr);
+        else line_out[addr]--;
+      end
 
       // Fill or drop the cached copy
       if (tag_fill[tag]) begin
@@ -345,6 +370,7 @@ package lpc_tb_pkg;
         if (!poison && !(fill_bi.exists(addr) && fill_bi[addr])) begin
           line_state[addr] = (tag_meta[tag] == META_E) ? LINE_E : LINE_S;
           line_data[addr] = data;
+          line_dirty.delete(addr);
         end
         if (fill_count.exists(addr) && fill_count[addr] == 0) begin
           fill_count.delete(addr);

@@ -21,6 +21,14 @@
   `include "test_same_line_race.svh"
   `include "test_home_stall.svh"
   `include "cfg_tests.svh"
+  `include "test_sf_common.svh"
+  `include "test_sf_dirty.svh"
+  `include "test_sf_writeback.svh"
+  `include "test_sf_evict.svh"
+  `include "test_sf_order.svh"
+  `include "test_sf_release.svh"
+  `include "test_sf_birsp.svh"
+  `include "test_sf_random.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -59,6 +67,27 @@
   `LPC_TEST(reads_in_flight)
   `LPC_TEST(same_line_race)
   `LPC_TEST(home_stall)
+  `LPC_TEST(sf_dirty_read_release)
+  `LPC_TEST(sf_pipe_dirty_read_release)
+  `LPC_TEST(sf_read_dirty_other)
+  `LPC_TEST(sf_birsp_dirty_poison)
+  `LPC_TEST(sf_crossing_writeback)
+  `LPC_TEST(sf_eviction_hazard)
+  `LPC_TEST(sf_victim_lost_write)
+  `LPC_TEST(sf_victim_read_overtaken)
+  `LPC_TEST(sf_victim_second_bi)
+  `LPC_TEST(sf_eviction_writeback)
+  `LPC_TEST(sf_evict_all_busy)
+  `LPC_TEST(sf_evict_dirty)
+  `LPC_TEST(sf_p2_events)
+  `LPC_TEST(sf_write_after_holders)
+  `LPC_TEST(sf_read_behind_bi_write)
+  `LPC_TEST(sf_release_in_flight)
+  `LPC_TEST(sf_sanitize_dirty)
+  `LPC_TEST(sf_birsp_same_cycle)
+  `LPC_TEST(sf_birsp_unexpected)
+  `LPC_TEST(sf_no_filter)
+  `LPC_TEST(sf_random)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

@@ -393,6 +393,7 @@ module tb_top
 
     // Media starts at random data that the reset zeroing must clear, or at zero without it
     model.init_zero = !FEATURE_DC;
+    model.feature_sf = FEATURE_SF;
     env = new(NUM_HOSTS, NUM_MEDIA, NUM_DECODERS, MEDIA_EXTENTS, EXTENT_SHIFT, REQ_CREDITS,
               READ_BUF_SLOTS, FEATURE_DC);
     env.model = model;

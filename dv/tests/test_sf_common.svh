@@ -1,0 +1,118 @@
+// Snoop-filter test helpers
+
+  // Media transfers of one watched line, and every B of its port
+  int     sf_watch_port = -1;
+  longint sf_watch_line = -1;
+  longint sf_ar_cycles[$];
+  longint sf_w_cycles[$];
+  longint sf_b_cycles[$];
+
+  always @(posedge clk) begin
+    if (sf_watch_port >= 0 && rst_n) begin
+      if (media_arvalid[sf_watch_port] && media_arready[sf_watch_port] &&
+          longint'(media_araddr[sf_watch_port] >> LineOffsetW) == sf_watch_line) begin
+        sf_ar_cycles.push_back(cycle);
+      end
+      if (media_awvalid[sf_watch_port] && media_awready[sf_watch_port] &&
+          longint'(media_awaddr[sf_watch_port] >> LineOffsetW) == sf_watch_line) begin
+        sf_w_cycles.push_back(cycle);
+      end
+      if (media_bvalid[sf_watch_port] && media_bready[sf_watch_port]) sf_b_cycles.push_back(cycle);
+    end
+  end
+
+  // Watch one shared line at way position pos
+  function automatic void sf_watch(int unsigned pos, longint unsigned line);
+    sf_watch_port = int'(env.shared_targets[pos]);
+    sf_watch_line = env.shared_media_line(line);
+    sf_ar_cycles.delete();
+    sf_w_cycles.delete();
+    sf_b_cycles.delete();
+  endfunction
+
+  function automatic hpa_line_t sf_line(int h, int unsigned pos, longint unsigned line);
+    return env.shared_line(h, pos, line);
+  endfunction
+
+  function automatic int sf_port(int unsigned pos);
+    return int'(env.shared_targets[pos]);
+  endfunction
+
+  // Value of a shared line in the media model
+  function automatic logic [DataW-1:0] sf_media_value(int unsigned pos, longint unsigned line);
+    return medias[sf_port(pos)].line_value(env.shared_media_line(line));
+  endfunction
+
+  // Line index of the k-th line of one snoop-filter set in the shared range
+  function automatic longint unsigned sf_set_line(longint unsigned set, int unsigned k);
+    return env.shared_set_line(SF_ENTRIES, set, k);
+  endfunction
+
+  // Bring up and share extents_per_port extents on each of ways ports among every host
+  task automatic sf_setup(int unsigned ways, int unsigned extents_per_port);
+    logic [MaxHosts-1:0] all_hosts = (MaxHosts'(1) << NUM_HOSTS) - 1;
+    bring_up();
+    env.setup_shared(ways, extents_per_port, all_hosts);
+  endtask
+
+  task automatic sf_make_modified(int h, hpa_line_t addr, logic [DataW-1:0] data);
+    env.make_modified(h, addr, data);
+  endtask
+
+  task automatic sf_fill(int h, hpa_line_t addr, bit exclusive);
+    env.fill_wait(h, addr, exclusive);
+  endtask
+
+  // Wait for a tag and fail the test when it does not complete in time
+  task automatic sf_wait(int h, int tag, output logic [DataW-1:0] data, output bit poison,
+                         input string what);
+    bit ok;
+    host_wait(h, tag, data, poison, ok);
+    if (!ok) tb_fail($sformatf("host %0d: %s never completed", h, what));
+  endtask
+
+  // Wait until a tag is done or the cycles run out, return whether it is done
+  task automatic sf_wait_done(int h, int tag, int cycles, output bit done);
+    done = 1'b0;
+    for (int i = 0; i < cycles; i++) begin
+      if (tag >= 0 && hosts[h].done[tag]) begin
+        done = 1'b1;
+        return;
+      end
+      @(posedge clk);
+    end
+    done = (tag >= 0 && hosts[h].done[tag]);
+  endtask
+
+  // Wait until no media transfer is open
+  task automatic sf_media_idle();
+    for (int waited = 0; waited < 20000; waited++) begin
+      bit busy = 1'b0;
+      for (int m = 0; m < int'(NUM_MEDIA); m++) begin
+        if (medias[m].pending != 0 || media_awvalid[m] || media_wvalid[m] || media_arvalid[m]) begin
+          busy = 1'b1;
+        end
+      end
+      if (!busy) return;
+      @(posedge clk);
+    end
+    tb_fail("media never went idle");
+  endtask
+
+  // BIREQs that reached a host so far
+  function automatic longint unsigned sf_bireqs(int h);
+    return hosts[h].bireq_seen;
+  endfunction
+
+  // Read a shared line with meta NC from host h and compare it with an expected value
+  task automatic sf_expect_line(int h, hpa_line_t addr, logic [DataW-1:0] expected,
+                                string what);
+    logic [DataW-1:0] data;
+    bit               poison;
+    host_read_wait(h, addr, META_NC, data, poison);
+    if (poison || data !== expected) begin
+      tb_fail($sformatf("host %0d: %s: read of HPA 0x%0x returned poison %0d, data %s expected",
+                        h, what, longint'(addr) << LineOffsetW, poison,
+                        (data === expected) ? "as" : "not as"));
+    end
+  endtask

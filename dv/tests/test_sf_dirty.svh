@@ -1,0 +1,155 @@
+// Reads of lines that another host holds modified
+
+// A read served from dirty BI data, with a second read right behind it. The
+// B of the dirty data's media write is held, and no AR of the line may leave
+// before that B.
+task automatic sf_dirty_read_case(bit same_cycle);
+  int unsigned rounds = 6;
+  media_all(20, 40, 0, 1'b1);
+  sf_setup(2, 1);
+
+  for (int round = 0; round < int'(rounds); round++) begin
+    int               g = 0;
+    int               h = 1;
+    int               i = 2;
+    longint unsigned  line = longint'(round) * 3 + 1;
+    int               port = sf_port(0);
+    logic [DataW-1:0] owned = random_line();
+    logic [DataW-1:0] data;
+    bit               poison;
+    int               tag_h;
+    int               tag_i;
+    longint           w_cycle;
+    longint           b_cycle;
+
+    // Host g takes the line and changes it
+    sf_make_modified(g, sf_line(g, 0, line), owned);
+
+    // Hold every B of the port, then read from h and i
+    sf_watch(0, line);
+    media_stall(port, 0, 0, 100, 0, 0);
+    host_read(h, sf_line(h, 0, line), META_S, tag_h);
+    if (!same_cycle) wait_cycles(1 + round % 3);
+    host_read(i, sf_line(i, 0, line), same_cycle ? META_E : meta_e'(round % 3), tag_i);
+
+    // Let the dirty data reach media, then keep its B for a while
+    for (int wait_count = 0; wait_count < 2000 && sf_w_cycles.size() == 0; wait_count++) begin
+      @(posedge clk);
+    end
+    if (sf_w_cycles.size() == 0) tb_fail($sformatf("round %0d: dirty data never written", round));
+    w_cycle = (sf_w_cycles.size() != 0) ? sf_w_cycles[0] : cycle;
+    wait_cycles(150);
+    media_stall(port, 0, 0, 0, 0, 0);
+    sf_wait(h, tag_h, data, poison, "read served from dirty data");
+    tb_check(!poison && data === owned,
+             $sformatf("round %0d: host %0d read did not return host %0d's dirty data", round,
+                       h, g));
+    sf_wait(i, tag_i, data, poison, "read behind the dirty read");
+    tb_check(!poison && data === owned,
+             $sformatf("round %0d: host %0d read behind did not return host %0d's dirty data",
+                       round, i, g));
+
+    // No AR of the line between the dirty write and its B
+    b_cycle = -1;
+    foreach (sf_b_cycles[k]) begin
+      if (sf_b_cycles[k] > w_cycle && b_cycle < 0) b_cycle = sf_b_cycles[k];
+    end
+    foreach (sf_ar_cycles[k]) begin
+      if (sf_ar_cycles[k] >= w_cycle && (b_cycle < 0 || sf_ar_cycles[k] <= b_cycle)) begin
+        tb_fail($sformatf("round %0d: AR of the line at cycle %0d, before the B of the dirty write at cycle %0d",
+                          round, sf_ar_cycles[k], b_cycle));
+      end
+    end
+    tb_check(hosts[g].birsp_dirty.exists(sf_line(g, 0, line)) &&
+             hosts[g].birsp_dirty[sf_line(g, 0, line)],
+             $sformatf("round %0d: host %0d never answered dirty", round, g));
+    $display("[%0d] round %0d: dirty write at %0d, its B at %0d, %0d ARs of the line", cycle,
+             round, w_cycle, b_cycle, sf_ar_cycles.size());
+  end
+  sf_watch_port = -1;
+  hosts_wait_idle();
+endtask
+
+task automatic test_sf_dirty_read_release();
+  sf_dirty_read_case(1'b0);
+endtask
+
+task automatic test_sf_pipe_dirty_read_release();
+  sf_dirty_read_case(1'b1);
+endtask
+
+// A read of each meta of a line held modified by another host
+task automatic test_sf_read_dirty_other();
+  media_all(10, 60, 10, 1'b1);
+  sf_setup(default_ways(), 1);
+  for (int round = 0; round < 12; round++) begin
+    int               h = round % int'(NUM_HOSTS);
+    int               g = (h + 1 + round / int'(NUM_HOSTS)) % int'(NUM_HOSTS);
+    int unsigned      pos = round % default_ways();
+    longint unsigned  line = longint'(round) + 5;
+    meta_e            meta = meta_e'(round % 3);
+    logic [DataW-1:0] owned = random_line();
+    logic [DataW-1:0] data;
+    bit               poison;
+    int               tag;
+    if (g == h) g = (h + 1) % int'(NUM_HOSTS);
+    sf_make_modified(g, sf_line(g, pos, line), owned);
+    host_issue(h, OP_RD, meta, sf_line(h, pos, line), '0, '0, meta != META_NC, tag);
+    sf_wait(h, tag, data, poison, "read of a modified line");
+    tb_check(!poison && data === owned,
+             $sformatf("round %0d: host %0d read meta %s did not return host %0d's data", round,
+                       h, meta.name(), g));
+    tb_check(!hosts[g].line_state.exists(sf_line(g, pos, line)),
+             $sformatf("round %0d: host %0d kept the line after the read", round, g));
+    sf_media_idle();
+    tb_check(sf_media_value(pos, line) === owned,
+             $sformatf("round %0d: media does not hold host %0d's dirty data", round, g));
+    $display("[%0d] round %0d: host %0d read %s from host %0d's modified line", cycle, round, h,
+             meta.name(), g);
+  end
+  hosts_wait_idle();
+endtask
+
+// Dirty answers with poison: the read and the media copy carry it until a full write
+task automatic test_sf_birsp_dirty_poison();
+  media_all(10, 40, 0, 1'b1);
+  sf_setup(default_ways(), 1);
+  for (int round = 0; round < 6; round++) begin
+    int               g = 0;
+    int               h = 1;
+    int               i = 2;
+    int unsigned      pos = round % default_ways();
+    longint unsigned  line = longint'(round) + 2;
+    logic [DataW-1:0] owned = random_line();
+    logic [DataW-1:0] fresh = random_line();
+    logic [DataW-1:0] data;
+    bit               poison;
+    int               tag;
+
+    // Host g answers with poisoned dirty data
+    sf_make_modified(g, sf_line(g, pos, line), owned);
+    hosts[g].bi_poison_pct = 100;
+    if (round % 2 == 0) begin
+      host_read(h, sf_line(h, pos, line), meta_e'(round % 3), tag);
+      sf_wait(h, tag, data, poison, "read of poisoned dirty data");
+      tb_check(poison, $sformatf("round %0d: read served from poisoned dirty data not poisoned",
+                                 round));
+    end else begin
+      host_write_partial(h, sf_line(h, pos, line), random_line(), random_mask(), tag);
+      sf_wait(h, tag, data, poison, "partial write over poisoned dirty data");
+    end
+    hosts[g].bi_poison_pct = 0;
+
+    // Media keeps the poison for reads until a full write clears it
+    if (round % 2 == 0) begin
+      host_read_wait(i, sf_line(i, pos, line), META_NC, data, poison);
+      tb_check(poison, $sformatf("round %0d: media copy of poisoned dirty data not poisoned",
+                                 round));
+    end
+    host_write_wait(i, sf_line(i, pos, line), fresh, poison);
+    tb_check(!poison, $sformatf("round %0d: full write poisoned", round));
+    sf_expect_line(h, sf_line(h, pos, line), fresh, "after the full write");
+    $display("[%0d] round %0d: poisoned dirty answer checked", cycle, round);
+  end
+  hosts_wait_idle();
+endtask

@@ -307,6 +307,17 @@ package lpc_tb_env_pkg;
         if (st.epoch != epoch) return;
       end
       tag = st.take_tag();
+
+      // Give up a cached copy before asking for the line again
+      if (meta != META_WB && st.line_state.exists(addr)) begin
+        if (st.line_state[addr] == LINE_M) begin
+          tb_fail($sformatf("host %0d: request to HPA 0x%0x while holding it modified", h,
+                            longint'(addr) << LineOffsetW));
+        end
+        st.line_state.delete(addr);
+        st.line_data.delete(addr);
+        st.line_dirty.delete(addr);
+      end
       req.opcode = op;
       req.meta = meta;
       req.addr = addr;

@@ -79,6 +79,7 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 | Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.97 | `make test`, `perf_read` |
 | The same with a 2:1 read-to-write mix | at least 3.2 lines per cycle | 3.97 | `make test`, `perf_mix` |
 | Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | `make test`, `latency` |
+| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | not measured, the snoop filter is not built | `make test`, `latency` |
 | Media R to host DRS, uncontended | at most 5 cycles | 4 | `make test`, `latency` |
 | Reads outstanding on one media port | 64 | 64 | `make test`, `reads_in_flight` |
 | Message model of the back-invalidate protocol | within 5 minutes | 1,472,674 states, 123 s, no error | `make model` |
@@ -102,3 +103,8 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench itself is not linted with `-Wall`.
 12. A reset in the middle of an APB transfer is not tested.
 13. `lpc_regs.sv` holds about 700 lines and is not split.
+14. The snoop-filter top-level tests (`sf_*` in dv/tests/tests.list, except `sf_no_filter`) fail, and so does `same_line_hosts`, because the snoop filter and BI engine are not built: the device sends no BIREQ, so a write completes and an exclusive copy is granted while other hosts still hold the line. The reference model checks the shared extent of `same_line_hosts` for coherence since it gained the shared-line state. All of them are listed in dv/tests/known_failures.list.
+15. The host model's BI responder runs in CI in the `sf_*` tests, but it has not yet answered a BIREQ of the design, for the reason of item 14.
+16. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
+17. The eviction tests assume the set index of the microarchitecture document (the low bits of the port-local line number). They run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has ways.
+18. The `sf128k` build runs only a short `sf_random` (150 operations per host). `make lint` and `make elab` do not cover it.

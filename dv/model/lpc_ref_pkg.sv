@@ -806,6 +806,7 @@ package lpc_ref_pkg;
         if (found) break;
         w = line.writes[i];
         if (w.pos >= 0 || !w.is_full() || w.wb) continue;
+        if (txn.shared && !w.dirty) continue;
         if (w.host == txn.host && w != own_last) continue;
         if (must_unplaced && !txn.shared && !(w == own_last && only_unplaced(line, txn, w))) begin
           continue;
@@ -1161,6 +1162,18 @@ package lpc_ref_pkg;
                            port, addr, match.bi_host, match.poison, w.poison));
           end else begin
             fail_txn(match, "media write", "WUSER clear", "poison");
+          end
+        end
+
+        // A partial write that got dirty data must write the merged line
+        if (match.shared && !match.dirty && match.mask != FullMask) begin
+          foreach (line.writes[i]) begin
+            if (line.writes[i].dirty && line.writes[i].pos < 0
+                && line.writes[i].sent > match.sent) begin
+              fail_txn(match, "partial write after a dirty BIRSP",
+                       "the dirty data merged into a full-line write", "the partial write alone");
+              break;
+            end
           end
         end
 
@@ -1742,6 +1755,11 @@ package lpc_ref_pkg;
         return;
       end
       if (!feature_dc) begin
+        allowed[MB_RC_UNSUPPORTED] = 1'b1;
+        return;
+      end
+      if (command == MB_ADD_EXTENT && !feature_sf && mb_snapshot[4][0]
+          && $countones(mb_snapshot[3][7:0]) > 1) begin
         allowed[MB_RC_UNSUPPORTED] = 1'b1;
         return;
       end

@@ -88,6 +88,8 @@
   `LPC_TEST(sf_birsp_unexpected)
   `LPC_TEST(sf_no_filter)
   `LPC_TEST(sf_random)
+  `LPC_TEST(sf_sanitize_evict)
+  `LPC_TEST(sf_reset_evict)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

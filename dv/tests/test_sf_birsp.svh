@@ -40,6 +40,12 @@ task automatic test_sf_birsp_same_cycle();
   hosts_wait_idle();
 endtask
 
+  // Send one BIRSP of the test's choice and let its record drain
+  task automatic sf_inject(int h, host_birsp_t rsp);
+    hosts[h].birsp_inject.push_back(rsp);
+    wait_cycles(40);
+  endtask
+
 // BIRSPs that no BI expects are logged and dropped, and their credits return
 task automatic test_sf_birsp_unexpected();
   err_rec_t         recs[$];
@@ -54,49 +60,42 @@ task automatic test_sf_birsp_unexpected();
   sf_setup(default_ways(), 1);
   env.cfg_drain_errors(recs);
 
-  // A clean and a dirty answer with ids that no BI has used
+  // A clean and a dirty answer with ids that no BI has used, and a slot id
+  // above the engine's slots, one at a time so no record meets a full register
   rsp.id = BiIdW'(3);
   rsp.dirty = 1'b0;
   rsp.poison = 1'b0;
   rsp.data = random_line();
-  hosts[1].birsp_inject.push_back(rsp);
+  sf_inject(1, rsp);
   rsp.id = BiIdW'((other_home << BiSlotW) | 7);
   rsp.dirty = 1'b1;
-  hosts[2].birsp_inject.push_back(rsp);
+  sf_inject(2, rsp);
   rsp.id = BiIdW'(13);
   rsp.dirty = 1'b0;
-  hosts[1].birsp_inject.push_back(rsp);
+  sf_inject(1, rsp);
   wanted += 3;
-  wait_cycles(40);
 
-  // A second answer to a BI that has already been answered
+  // A second answer to a BI that has already been answered. The host model
+  // does not keep the id of an answered BI, so the test sends the first four
+  // ids of the line's home, none of which is open.
   sf_fill(0, sf_line(0, 0, 4), 1'b0);
   hosts[0].bi_delay_min = 0;
   hosts[0].bi_delay_max = 0;
   host_read_wait(1, sf_line(1, 0, 4), META_E, data, poison);
-  rsp.id = '0;
-  if (hosts[0].birsp_cycle.exists(sf_line(0, 0, 4))) begin
-    // The id of the answered BI is not kept by the host model, so the test
-    // sends every id of the line's home and counts the records it gets
-    $display("[%0d] host 0 answered the BI at cycle %0d", cycle,
-             hosts[0].birsp_cycle[sf_line(0, 0, 4)]);
-  end else begin
-    tb_fail("host 0 got no BI for the exclusive read");
-  end
+  tb_check(hosts[0].birsp_cycle.exists(sf_line(0, 0, 4)),
+           "host 0 got no BI for the exclusive read");
   wait_cycles(40);
   for (int slot = 0; slot < 4; slot++) begin
     rsp.id = BiIdW'((sf_port(0) << BiSlotW) | slot);
-    rsp.dirty = 1'b0;
-    hosts[0].birsp_inject.push_back(rsp);
+    sf_inject(0, rsp);
   end
   wanted += 4;
 
-  // An id naming a home outside the build is dropped
+  // An id naming a home outside the build is dropped, with or without a record
   if (NUM_MEDIA < 16) begin
     rsp.id = BiIdW'((15 << BiSlotW) | 1);
-    hosts[3 % NUM_HOSTS].birsp_inject.push_back(rsp);
+    sf_inject(3 % NUM_HOSTS, rsp);
   end
-  wait_cycles(60);
 
   // Every credit came back and the records are there
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin

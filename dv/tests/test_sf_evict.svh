@@ -275,3 +275,64 @@ task automatic test_sf_evict_dirty();
   end
   hosts_wait_idle();
 endtask
+
+// The extent is released while reads of new lines of a full set are still
+// evicting lines of it, so zero writes meet the evictions on victim lines
+task automatic test_sf_sanitize_evict();
+  mb_rc_e rc;
+  media_all(5, 30, 0, 1'b1);
+  sf_evict_setup();
+  for (int k = 0; k < int'(SfWays); k++) begin
+    if (k % 3 == 0) sf_make_modified(0, sf_set_hpa(0, k), random_line());
+    else sf_fill(k % NUM_HOSTS, sf_set_hpa(k % NUM_HOSTS, k), k % 3 == 1);
+  end
+  for (int n = 0; n < 6; n++) begin
+    int tag;
+    host_read(1 + n % (NUM_HOSTS - 1), sf_set_hpa(1 + n % (NUM_HOSTS - 1), SfWays + n),
+              meta_e'(1 + n % 2), tag);
+  end
+  wait_cycles(4);
+  cfg_release_extent(sf_port(0) * MEDIA_EXTENTS + int'(env.shared_dpa >> EXTENT_SHIFT),
+                     int'(env.shared_lines * 64 / EXTENT_BYTES), rc);
+  tb_check(rc == MB_RC_OK, $sformatf("RELEASE_EXTENT returned %s", rc.name()));
+  hosts_wait_idle();
+  for (int e = 0; e < int'(env.shared_lines * 64 / EXTENT_BYTES); e++) begin
+    cfg_wait_extent_free(sf_port(0) * MEDIA_EXTENTS + int'(env.shared_dpa >> EXTENT_SHIFT) + e);
+  end
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    for (int k = 0; k < int'(SfWays) + 6; k++) begin
+      tb_check(!hosts[h].line_state.exists(sf_set_hpa(h, k)),
+               $sformatf("host %0d still caches line %0d after the sanitize", h, k));
+    end
+  end
+  $display("[%0d] extent sanitized with evictions in flight", cycle);
+endtask
+
+// A reset while evictions and BIs are in flight, then the same traffic again
+task automatic test_sf_reset_evict();
+  for (int round = 0; round < 2; round++) begin
+    media_all(5, 30, 0, 1'b1);
+    sf_evict_setup();
+    for (int k = 0; k < int'(SfWays); k++) begin
+      if (k % 2 == 0) sf_make_modified(0, sf_set_hpa(0, k), random_line());
+      else sf_fill(0, sf_set_hpa(0, k), 1'b0);
+    end
+    hosts[0].bi_delay_min = 20;
+    hosts[0].bi_delay_max = 60;
+    for (int n = 0; n < 8; n++) begin
+      int tag;
+      host_read(1 + n % (NUM_HOSTS - 1), sf_set_hpa(1 + n % (NUM_HOSTS - 1), SfWays + n),
+                meta_e'(1 + n % 2), tag);
+      host_write(2, sf_set_hpa(2, n), random_line(), tag);
+    end
+    if (round == 0) begin
+      wait_cycles(30 + $urandom_range(0, 30));
+      $display("[%0d] reset with %0d BIREQs sent to host 0", cycle, sf_bireqs(0));
+      reset_dut();
+    end else begin
+      hosts_wait_idle();
+    end
+    hosts[0].bi_delay_min = 0;
+    hosts[0].bi_delay_max = 8;
+  end
+endtask

@@ -154,7 +154,8 @@ Home internals
 --------------
 
 ``lpc_home`` contains the pipeline side (``lpc_home_arb``, ``lpc_home_pipe``,
-``lpc_firewall``, ``lpc_tracker``) and the media side
+``lpc_firewall``, ``lpc_tracker``, and with ``FEATURE_SF`` also
+``lpc_snoop_filter`` and ``lpc_bi_engine``) and the media side
 (``lpc_media_dispatch``, ``lpc_data_buf``, ``lpc_home_rsp``). ``HOME_ENTRIES``
 is ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, and a tracker
 index is ``TrackerIndexW`` bits wide with the unused high bits zero.
@@ -224,8 +225,8 @@ waiting. The release snapshot covers every busy entry of the home.
 
 The free-entry count lags the tracker state by two cycles because it is
 summed in two stages, and P0 subtracts the claims of the ops in P1 to P4, so
-it never over-counts. The eviction reserve is zero entries until the snoop
-filter is built.
+it never over-counts. The eviction entries are not counted, because they
+sit above the request entries (section Shared ops in the pipeline).
 
 Media side
 ~~~~~~~~~~
@@ -321,7 +322,9 @@ wakes it, so a line is never held by two ways.
 
 At most ``EvictEntries`` ways of a home have the victim bit set, and
 ``EvictEntries`` is less than 16, so a victim always exists, even when every
-way of the set is busy with a BI. The reset walk of the snoop filter clears
+way of the set is busy with a BI. With 8 request slots and 4 eviction
+entries at most 12 ways of a set are busy or promised, so the idle way is
+always found first and a busy way is taken only if the slot counts grow. The reset walk of the snoop filter clears
 every way, including the victim bits, before the first set read.
 
 BI slots and wait queues
@@ -360,8 +363,11 @@ the number of hosts and S = 12 the BI slots.
 * The parked op waits T_park <= (R - 1) T_e + (T_rp + T_bi) for X + T_rp for
   itself.
 * An op at position q of the eviction queue waits in addition
-  ceil(q / 4) ((R - 1) T_e + T_rp + T_bi + T_wr), where T_wr is an
-  eviction's dirty write behind up to N - 1 media ops.
+  q T_rp + ceil(q / 4) ((R - 1) T_e + T_rp + T_bi + T_wr), where T_wr is an
+  eviction's dirty write behind up to N - 1 media ops. The first term is
+  there because each queue holds one unit at a time, so the heads ahead are
+  woken one replay apart even when several units are free. The slot queue is
+  bounded in the same way with T_bi in place of the eviction time.
 
 Every term is finite and none grows with the number of requests that reach
 the home after the op parks, which is the property the later starvation
@@ -399,7 +405,12 @@ again, so its DRS carries the data and poison of the dirty BIRSP and its
 successor is released after both. Reads behind a write on a shared line are
 not forwarded. A BIRSP's dirty data is written at P2 into the write-buffer
 slot of its owner when the owner is a read or an eviction, and dropped when
-the owner is a write or a zero write.
+the owner is a full write or a zero write. Under a partial write it goes to
+the write-buffer slot of its BI slot (slot ``HOME_ENTRIES + s`` for request
+slot s, so the write buffer has eight slots more than the tracker). The
+partial write first writes that full line to media and then, after its B
+response, its own bytes, so media ends with the partial write merged over
+the dirty data. The BI slot stays taken until that first write is done.
 
 The eviction entries are ``EvictEntries`` = 4 tracker entries per home above
 the request entries, so the tracker of a home has
@@ -434,9 +445,12 @@ After reset the unit writes every set with zeros, one set per cycle, and
 keeps ``sf_pipe_ready`` low until it has finished. While it is low every read
 stalls. The set is read at P1 when ``pipe_sf_read_p1`` is high and
 ``sf_pipe_stall_p1`` is low, the 16 tags are compared at P2 and registered,
-the decision is made at P3 from those registers, and the set is written at P4.
-A read stalls while an op that read the same set is in P2 or P3, or while P4
-writes that set. The unit keeps its own copy of which stages hold a set read,
+the decision is made at P3 from those registers, and the set is written at P4
+when the turn changed a way. A turn that changes no way (a read of an
+untracked line that needs no way, a stale writeback, a park or a wait for a
+slot) writes nothing. A read stalls while an op that read the same set is in
+P2 or P3, or while P4 writes that set, so a P4 stage that writes nothing does
+not stall it. The unit keeps its own copy of which stages hold a set read,
 so an op that reads at P1 must leave P1 in the same cycle and pass P2 and P3
 in the two cycles that follow.
 
@@ -532,7 +546,8 @@ Port                                Dir    Type              Meaning
 ``pipe_bi_evict_hand_line_p3``      in     ``LINE_W`` bits   line of the parked entry
 ``pipe_bi_evict_hand_entry_p3``     in     ``ENTRY_W`` bits  the parked entry
 ``pipe_bi_launch_valid_p3``         in     logic             start a BI phase
-``pipe_bi_launch_p3``               in     ``bi_launch_t``   slot, line, targets, owner entry, kind, host
+``pipe_bi_launch_p3``               in     ``bi_launch_t``   slot, line, targets, owner entry, kind, host,
+                                                             and ``merge`` for a partial write
 ``pipe_bi_wait_valid_p3``           in     logic             queue the op in P3
 ``pipe_bi_wait_way_p3``             in     logic             1 for the eviction queue, 0 for slots
 ``home_xbar_bireq_valid``           out    logic             BIREQ this cycle, only to a host whose ready
@@ -541,6 +556,17 @@ Port                                Dir    Type              Meaning
 ``xbar_home_bireq_ready[h]``        in     logic             room for one BIREQ to host h
 ``arb_bi_rsp_id_p0``                in     ``bi_id_t``       id of the BIRSP entering P0
 ``bi_arb_rsp_line_p0``              out    ``LINE_W`` bits   its slot's line, for the set read
+``pipe_bi_rsp_id_p2``               in     ``bi_id_t``       id of the BIRSP in P2
+``pipe_bi_rsp_host_p2``             in     host index        the host that answered
+``bi_pipe_rsp_data_p2``             out    logic             keep its dirty data: the slot waits on this
+                                                             host and its owner is a read, an eviction
+                                                             or a partial write
+``bi_pipe_rsp_wbuf_p2``             out    tracker index     write-buffer slot for that data: the owner
+                                                             entry, or ``BUF_BASE`` + slot under a
+                                                             partial write
+``pipe_bi_slot_p3``                 in     slot index        slot whose eviction record is looked up
+``bi_pipe_hand_line_p3``            out    ``LINE_W`` bits   line the eviction hands its way to
+``bi_pipe_hand_entry_p3``           out    ``ENTRY_W`` bits  the parked entry it wakes
 ``pipe_bi_rsp_valid_p3``            in     logic             a BIRSP is in P3
 ``pipe_bi_rsp_id_p3``               in     ``bi_id_t``       its id
 ``pipe_bi_rsp_host_p3``             in     host index        the host that answered
@@ -551,7 +577,6 @@ Port                                Dir    Type              Meaning
 ``bi_pipe_rsp_owner_kind_p3``       out    ``sf_kind_e``     owner's kind
 ``bi_pipe_rsp_owner_host_p3``       out    host index        owner's host
 ``bi_pipe_rsp_owner_p3``            out    ``ENTRY_W`` bits  owner's entry
-``bi_pipe_rsp_hand_line_p3``        out    ``LINE_W`` bits   line the eviction hands its way to
 ``bi_trk_done_valid``               out    logic             a BI phase ended, one cycle after the P3 of
                                                              its last BIRSP
 ``bi_trk_done_entry``               out    ``ENTRY_W`` bits  its owner
@@ -559,15 +584,23 @@ Port                                Dir    Type              Meaning
 ``bi_trk_done_poison``              out    logic             that data was poisoned
 ``bi_trk_done_evict``               out    logic             the owner is an eviction entry
 ``bi_trk_done_hand_entry``          out    ``ENTRY_W`` bits  the parked entry to wake
+``bi_trk_done_slot``                out    slot index        the slot that ended
 ``trk_bi_evict_free_valid``         in     logic             an eviction entry was freed
 ``trk_bi_evict_free_slot``          in     slot index        its slot
+``trk_bi_data_free_valid``          in     logic             the dirty data under a partial write is
+                                                             on media
+``trk_bi_data_free_slot``           in     slot index        its request slot, which is freed
 ``bi_trk_wake_valid``               out    logic             a queued entry may replay, one per cycle
 ``bi_trk_wake_entry``               out    ``ENTRY_W`` bits  the entry
 =================================== ====== ================= =============================================
 
-A BIRSP that is not expected is dropped: it changes no slot and no way, and
-the pipeline logs an ``ERR_BI_UNEXPECTED`` record for it. A request slot is
-free again after its last BIRSP. An eviction slot stays taken until
+The parameters are ``HOME_INDEX``, ``NUM_HOSTS``, ``LINE_W``, ``ENTRY_W`` (the
+tracker index width of the home) and ``BUF_BASE`` (the first write-buffer
+slot above the tracker entries). A BIRSP that is not expected is dropped: it
+changes no slot and no way, and the pipeline logs an ``ERR_BI_UNEXPECTED``
+record for it. A request slot is free again after its last BIRSP, except
+under a partial write that got dirty data, where it is freed by
+``trk_bi_data_free_valid``. An eviction slot stays taken until
 ``trk_bi_evict_free_valid`` names it, because the eviction entry may still be
 writing dirty data. The dirty data itself does not pass through the engine.
 The pipeline writes it into the write-buffer slot of the owner entry at P2 of

@@ -379,8 +379,8 @@ sf_birsp_dirty_poison       default g answers dirty with poison: a read of X
                                     full write, and a partial write merges over
                                     it
 sf_p2_events                default three hosts read one line in one cycle,
-                                    with a write and an RD E a cycle or two
-                                    later
+                                    and a fourth host writes it and reads it
+                                    with meta E a cycle or two later
 sf_birsp_same_cycle         default, the BIRSP of an RD E arrives 0 to 15
                             sf4k    cycles after its BIREQ while two reads of
                                     the same set pass the pipeline
@@ -419,10 +419,18 @@ sf_eviction_writeback       sf4k    every line of a full set is written back
                                     while new lines take ways, and later
                                     writes of every line win (first review 8)
 sf_evict_all_busy           sf4k    every line of a full set has an RD E
-                                    waiting on a held BI when six new lines of
-                                    the set arrive: none is served before the
-                                    BI answers, and all are served after
-                                    (models M3, the bounded wait)
+                                    waiting on a held BI, in a BI slot or
+                                    queued for one, when six new lines of the
+                                    set arrive, more than there are eviction
+                                    entries: none is served before the BI
+                                    answers, and all are served after (models
+                                    M3, victim-rule review V1, V2, V4 and V7)
+sf_sanitize_evict           sf4k    the extent is released while reads of new
+                                    lines of a full set are evicting its lines
+                                    (victim-rule review V3)
+sf_reset_evict              sf4k    a reset while evictions and BIs are in
+                                    flight, then the same traffic again
+                                    (victim-rule review V5)
 sf_evict_dirty              sf4k    evictions of 16 modified lines write each
                                     line's own data (first review 4)
 sf_random                   default, three or more hosts share 24 lines (20

@@ -299,6 +299,7 @@ package lpc_ref_pkg;
     int         copy_state[][longint];
     line_data_t copy_data[][longint];
     longint     copy_cycle[][longint];
+    longint     last_sent[][longint];
     int         bi_line_id[][longint];
     longint     bi_id_line[][int];
     int count_bireq;
@@ -357,6 +358,7 @@ package lpc_ref_pkg;
       copy_state = new[num_hosts];
       copy_data = new[num_hosts];
       copy_cycle = new[num_hosts];
+      last_sent = new[num_hosts];
       bi_line_id = new[num_hosts];
       bi_id_line = new[num_hosts];
       decoders = new[num_hosts];
@@ -417,6 +419,7 @@ package lpc_ref_pkg;
         copy_state[h].delete();
         copy_data[h].delete();
         copy_cycle[h].delete();
+        last_sent[h].delete();
         bi_line_id[h].delete();
         bi_id_line[h].delete();
         dec_cmd[h] = '{default: 0};
@@ -871,6 +874,7 @@ package lpc_ref_pkg;
       txn.shared = line_shared(txn.extent);
       txn.bi_host = -1;
       if (!txn.shared) return;
+      last_sent[txn.host][txn.key] = txn.sent;
       if (txn.wb) begin
         txn.wb_owner = copy_state[txn.host].exists(txn.key) && copy_state[txn.host][txn.key] == 2;
       end
@@ -893,6 +897,9 @@ package lpc_ref_pkg;
         end
       end
       if (rsp.poison || txn.bi_seen) return;
+
+      // A later request of the same host to the line supersedes the fill
+      if (last_sent[txn.host].exists(txn.key) && last_sent[txn.host][txn.key] > txn.sent) return;
       if (txn.meta == META_S) want = 1;
       else if (txn.meta == META_E) want = 2;
       else return;

@@ -3,8 +3,8 @@
   localparam int unsigned SfWays = 16;
 
   // Lines of one snoop-filter set at way position 0
-  function automatic hpa_line_t sf_set_hpa(int h, int unsigned k);
-    return sf_line(h, 0, sf_set_line(0, k));
+  function automatic hpa_line_t sf_set_hpa(int h, int unsigned k, int unsigned set = 0);
+    return sf_line(h, 0, sf_set_line(set, k));
   endfunction
 
   // Bring up a region large enough for two sets' worth of lines of one set
@@ -213,13 +213,13 @@ task automatic test_sf_evict_all_busy();
     int               new_tags[6];
     int               new_hosts[6];
     for (int k = 0; k < int'(SfWays); k++) begin
-      if (k % 2 == 0) sf_make_modified(0, sf_set_hpa(0, k), random_line());
-      else sf_fill(0, sf_set_hpa(0, k), 1'b1);
+      if (k % 2 == 0) sf_make_modified(0, sf_set_hpa(0, k, round), random_line());
+      else sf_fill(0, sf_set_hpa(0, k, round), 1'b1);
     end
 
     // Host 1 asks for every line while host 0 holds its answers
     env.bi_hold(0, 1'b1);
-    for (int k = 0; k < int'(SfWays); k++) host_read(1, sf_set_hpa(1, k), META_E, tags[k]);
+    for (int k = 0; k < int'(SfWays); k++) host_read(1, sf_set_hpa(1, k, round), META_E, tags[k]);
     wait_cycles(300);
     $display("[%0d] round %0d: %0d BIREQs to host 0 held", cycle, round,
              sf_bireqs(0) - start_count);
@@ -228,7 +228,7 @@ task automatic test_sf_evict_all_busy();
     // New lines of the set must wait for a BI answer
     for (int n = 0; n < 6; n++) begin
       new_hosts[n] = 2 + n % (NUM_HOSTS - 2);
-      host_read(new_hosts[n], sf_set_hpa(new_hosts[n], SfWays + 6 * round + n),
+      host_read(new_hosts[n], sf_set_hpa(new_hosts[n], SfWays + 6 * round + n, round),
                 meta_e'(1 + n % 2), new_tags[n]);
     end
     wait_cycles(400);

@@ -12,15 +12,14 @@ task automatic test_sf_p2_events();
       int tag;
       host_read(h % NUM_HOSTS, sf_line(h % NUM_HOSTS, pos, line), META_S, tag);
     end
+    // The writer is not one of the readers, so no host caches a fill that is
+    // older than its own write
     if (round >= 8) begin
       int tag;
+      int writer = 3 % NUM_HOSTS;
       wait_cycles(round % 3);
-      host_write((3 + round) % NUM_HOSTS, sf_line((3 + round) % NUM_HOSTS, pos, line),
-                 random_line(), tag);
-      if (round >= 16) begin
-        host_read((round + 1) % NUM_HOSTS, sf_line((round + 1) % NUM_HOSTS, pos, line), META_E,
-                  tag);
-      end
+      host_write(writer, sf_line(writer, pos, line), random_line(), tag);
+      if (round >= 16) host_read(writer, sf_line(writer, pos, line), META_E, tag);
     end
     hosts_wait_idle(5000);
     $display("[%0d] round %0d done", cycle, round);

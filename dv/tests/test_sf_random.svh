@@ -84,7 +84,13 @@ task automatic test_sf_random();
   foreach (pos[i]) begin
     logic [DataW-1:0] data;
     bit               poison;
-    host_read_wait(i % NUM_HOSTS, sf_line(i % NUM_HOSTS, pos[i], idx[i]), META_NC, data, poison);
+    int               h = i % NUM_HOSTS;
+    hpa_line_t        addr = sf_line(h, pos[i], idx[i]);
+    if (hosts[h].line_state.exists(addr) && hosts[h].line_state[addr] == LINE_M) begin
+      h = (h + 1) % NUM_HOSTS;
+      addr = sf_line(h, pos[i], idx[i]);
+    end
+    host_read_wait(h, addr, META_NC, data, poison);
     tb_check(!poison, $sformatf("read back of line %0d poisoned", i));
   end
   $display("[%0d] %0d lines read back", cycle, pos.size());

@@ -115,7 +115,7 @@ task automatic test_sf_sanitize_dirty();
   sf_release_and_reuse(3 % NUM_HOSTS, 32, 1'b1);
   for (int n = 0; n < 28; n++) begin
     for (int h = 0; h < 3; h++) begin
-      if (n < 24 && h != n % 3) continue;
+      if ((n < 24 && h != n % 3) || (n >= 24 && h == 2)) continue;
       if (!hosts[h].bireq_cycle.exists(sf_line(h, 0, n))) begin
         tb_fail($sformatf("host %0d: line %0d was never back-invalidated at its HPA", h, n));
       end

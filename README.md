@@ -80,7 +80,7 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 | Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.97 | `make test`, `perf_read` |
 | The same with a 2:1 read-to-write mix | at least 3.2 lines per cycle | 3.97 | `make test`, `perf_mix` |
 | Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | `make test`, `latency` |
-| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | not measured, the snoop filter is not built | `make test`, `latency` |
+| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | `make test`, `latency` |
 | Media R to host DRS, uncontended | at most 5 cycles | 4 | `make test`, `latency` |
 | Reads outstanding on one media port | 64 | 64 | `make test`, `reads_in_flight` |
 | Conflict-free shared read against a private read, home slice alone | at most 2 cycles added | 1 cycle added (5 against 4 from the head of the request FIFO to AR) | `make test`, `unit/home/sf` |
@@ -109,8 +109,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 14. `make model` ran past its 300 s limit for the message model (and with `-j3` for both models) when the shared machine was under a load of about 30. The figures in the measured results come from runs at a load of about 10. The plan-rule run of the earlier victim rule needs about 530 s and is run by hand.
 15. `lpc_tracker.sv` holds about 940 lines with the snoop-filter states and is not split.
 16. The snoop filter's wait queues, several sets per home and several eviction entries are checked only by the bound checkers and the home testbench, not by the models.
-17. The snoop-filter top-level tests (`sf_*` in dv/tests/tests.list, except `sf_no_filter`) fail, and so does `same_line_hosts`, because the snoop filter and BI engine are not built: the device sends no BIREQ, so a write completes and an exclusive copy is granted while other hosts still hold the line. The reference model checks the shared extent of `same_line_hosts` for coherence since it gained the shared-line state. All of them are listed in dv/tests/known_failures.list.
-18. The host model's BI responder runs in CI in the `sf_*` tests, but it has not yet answered a BIREQ of the design, for the reason of item 17.
+17. A partial writeback (WRP with meta WB) that a BI of its line answered first is still written to media, so a later write of another host to the line is lost. `sf_crossing_writeback` (default build, seed 105, rounds 3 and 7) and `sf_random` fail on it and are listed in dv/tests/known_failures.list. Full writebacks (WR with meta WB) are handled as the specification says. The Back-invalidate section of the interface specification names only WR with meta WB, while the payload table defines meta WB for WRP as well.
+18. `sf_random` on the 8-host build (h8m3) and the `sf128k` run have not been run on this branch, because their builds did not fit in the time. The 128K build passes Verilator and slang lint (the same four unused-signal warnings as the default build) and Yosys elaboration with no latch and no reported problem, run by hand, since `make lint` and `make elab` cover only the default and minimal builds.
 19. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
 20. The eviction tests assume the set index of the microarchitecture document (the low bits of the port-local line number). They run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has ways.
-21. The `sf128k` build runs only a short `sf_random` (150 operations per host). `make lint` and `make elab` do not cover it.

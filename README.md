@@ -109,7 +109,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 14. `make model` ran past its 300 s limit for the message model (and with `-j3` for both models) when the shared machine was under a load of about 30. The figures in the measured results come from runs at a load of about 10. The plan-rule run of the earlier victim rule needs about 530 s and is run by hand.
 15. `lpc_tracker.sv` holds about 940 lines with the snoop-filter states and is not split.
 16. The snoop filter's wait queues, several sets per home and several eviction entries are checked only by the bound checkers and the home testbench, not by the models.
-17. A partial writeback (WRP with meta WB) that a BI of its line answered first is still written to media, so a later write of another host to the line is lost. `sf_crossing_writeback` (default build, seed 105, rounds 3 and 7) and `sf_random` fail on it and are listed in dv/tests/known_failures.list. Full writebacks (WR with meta WB) are handled as the specification says. The Back-invalidate section of the interface specification names only WR with meta WB, while the payload table defines meta WB for WRP as well.
+17. A partial writeback (WRP with meta WB) that a BI of its line answered first is still written to media, so a later write of another host to the line is lost. `sf_crossing_writeback` (default build, seed 105, rounds 3 and 7) and `sf_random` on the default build (seed 113) fail on it and are listed in dv/tests/known_failures.list. Full writebacks (WR with meta WB) are handled as the specification says. The Back-invalidate section of the interface specification names only WR with meta WB, while the payload table defines meta WB for WRP as well.
 18. `sf_random` on the 8-host build (h8m3) and the `sf128k` run have not been run on this branch, because their builds did not fit in the time. The 128K build passes Verilator and slang lint (the same four unused-signal warnings as the default build) and Yosys elaboration with no latch and no reported problem, run by hand, since `make lint` and `make elab` cover only the default and minimal builds.
 19. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
 20. The eviction tests assume the set index of the microarchitecture document (the low bits of the port-local line number). They run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has ways.

@@ -132,6 +132,7 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix`, `latency`, `qos_
 | Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.97 | `make test`, `perf_read` |
 | The same with a 2:1 read-to-write mix | at least 3.2 lines per cycle | 3.97 | `make test`, `perf_mix` |
 | Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | `make test`, `latency` |
+| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | `make test`, `latency` |
 | Media R to host DRS, uncontended | at most 5 cycles | 4 | `make test`, `latency` |
 | Reads outstanding on one media port | 64 | 64 | `make test`, `reads_in_flight` |
 | 99th-percentile read latency of each of three hosts reading at 20% of port rate beside a host flooding at full port rate without a regulator limit, every host on one media port, against its value with the flooding host idle | at most 1.5 times | 1.19, 0.91 and 1.30 times (p99 87/73, 72/79 and 86/66 cycles), default test build; minimal build not yet run | `make test`, `qos_isolation` |
@@ -193,3 +194,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 17. The top-level test `same_line_hosts` fails on the default build (listed in dv/tests/known_failures.list, also for `h8m3`): the reference model has no shared-line tracking yet and logs each BIREQ that the snoop filter now sends for the shared lines of the test as an error (1,813 of them in seed 4). The test's data and response checks pass. The reference model needs the shared-line rules of the interface specification.
 17. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A second BIRSP that enters P0 just before its slot is launched again is taken at P3 as the answer of the new phase and applied to the set of the old line, where the interface says it is dropped. It needs a host that breaks the host rules, and the BI engine's bound checker then stops the run in some configurations. Every other check of that testbench passes.
 16. The top-level runs on `range_max` (`random` seed 91, `cfg_decoder` seed 93) and `home2048` (`random` seed 92) have not run yet, because their builds did not finish within the time given to this work on a loaded machine. Every `range_min` test in dv/tests/tests.list has passed. `default_build` on `stock` passed in an earlier form that drained the error records only at the end, so most records overflowed the FIFO and counted as drops. The present form drains them after each host's requests. It passes Verilator lint but has not run yet.
+17. A partial writeback (WRP with meta WB) that a BI of its line answered first is still written to media, so a later write of another host to the line is lost. `sf_crossing_writeback` (default build, seed 105, rounds 3 and 7) and `sf_random` on the default build (seed 113) fail on it and are listed in dv/tests/known_failures.list. Full writebacks (WR with meta WB) are handled as the specification says. The Back-invalidate section of the interface specification names only WR with meta WB, while the payload table defines meta WB for WRP as well.
+18. `sf_random` on the 8-host build (h8m3) and the `sf128k` run have not been run on this branch, because their builds did not fit in the time. The 128K build passes Verilator and slang lint (the same four unused-signal warnings as the default build) and Yosys elaboration with no latch and no reported problem, run by hand, since `make lint` and `make elab` cover only the default and minimal builds.
+19. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
+20. The eviction tests assume the set index of the microarchitecture document (the low bits of the port-local line number). They run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has ways.

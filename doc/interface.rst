@@ -432,11 +432,11 @@ RD S or RD NC                     if another host holds the line exclusive, a BI
                                   host first; then the read
 RD E                              a BIREQ to every other holder first; then the read, and h
                                   becomes the only holder
-WR or WRP                         a BIREQ to every other holder first; then the write, and
+WR or WRP with meta NC            a BIREQ to every other holder first; then the write, and
                                   the NDR after its media write response
-WR with meta WB                   written only if h is still the exclusive holder; otherwise
-                                  an NDR with no media write (the data came back earlier in
-                                  a dirty BIRSP)
+WR or WRP with meta WB            written (WRP with its byte mask) only if h is still the
+                                  exclusive holder; otherwise an NDR with no media write
+                                  (the data came back earlier in a dirty BIRSP)
 zero write of sanitize            a BIREQ to every holder, dirty data is dropped, then zeros
 ================================= ===========================================================
 

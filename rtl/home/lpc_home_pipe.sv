@@ -394,7 +394,7 @@ module lpc_home_pipe
       kind = SF_ZERO;
     end else if (p3_op_q.opcode == OP_RD) begin
       kind = (p3_op_q.meta == META_E) ? SF_RD_E : (p3_op_q.meta == META_S) ? SF_RD_S : SF_RD_NC;
-    end else if (p3_op_q.opcode == OP_WR && p3_op_q.meta == META_WB) begin
+    end else if (p3_op_q.opcode != OP_RD && p3_op_q.meta == META_WB) begin
       kind = SF_WB;
     end else begin
       kind = SF_WR;

@@ -1,10 +1,10 @@
 // Simulation model of the ASAP7 fakeram7_2048x39 macro
 
 module fakeram7_2048x39 (
-  input  logic          clk,
+  input  logic        clk,
   output logic [38:0] rd_out,
-  input  logic          we_in,
-  input  logic          ce_in,
+  input  logic        we_in,
+  input  logic        ce_in,
   input  logic [10:0] addr_in,
   input  logic [38:0] wd_in
 );

@@ -1,11 +1,11 @@
 // Simulation model of the ASAP7 fakeram7_256x32 macro
 
 module fakeram7_256x32 (
-  input  logic          clk,
+  input  logic        clk,
   output logic [31:0] rd_out,
-  input  logic          we_in,
-  input  logic          ce_in,
-  input  logic [7:0] addr_in,
+  input  logic        we_in,
+  input  logic        ce_in,
+  input  logic [ 7:0] addr_in,
   input  logic [31:0] wd_in
 );
 

@@ -1,13 +1,13 @@
 // Simulation model of the ASAP7 fakeregfile_32x46 macro
 
 module fakeregfile_32x46 (
-  input  logic          rclk,
-  input  logic          wclk,
+  input  logic        rclk,
+  input  logic        wclk,
   output logic [45:0] rdata_out,
-  input  logic          wen_in,
-  input  logic          ren_in,
-  input  logic [4:0]  raddr_in,
-  input  logic [4:0]  waddr_in,
+  input  logic        wen_in,
+  input  logic        ren_in,
+  input  logic [ 4:0] raddr_in,
+  input  logic [ 4:0] waddr_in,
   input  logic [45:0] wdata_in,
   input  logic [45:0] wmask_in
 );

@@ -1,13 +1,13 @@
 // Simulation model of the ASAP7 fakeregfile_64x64 macro
 
 module fakeregfile_64x64 (
-  input  logic          rclk,
-  input  logic          wclk,
+  input  logic        rclk,
+  input  logic        wclk,
   output logic [63:0] rdata_out,
-  input  logic          wen_in,
-  input  logic          ren_in,
-  input  logic [5:0]  raddr_in,
-  input  logic [5:0]  waddr_in,
+  input  logic        wen_in,
+  input  logic        ren_in,
+  input  logic [ 5:0] raddr_in,
+  input  logic [ 5:0] waddr_in,
   input  logic [63:0] wdata_in,
   input  logic [63:0] wmask_in
 );

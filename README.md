@@ -96,8 +96,8 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix` and `latency` on 
 | Message model of the back-invalidate protocol | within 5 minutes | 1,472,674 states, 123 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 2,795,395 states, 134 s, no error | `make model` |
 | Worst setup slack at 360 MHz, full default build | at least 0 ps | not measured (known issue 5) | `make synth` |
-| Worst setup slack at 360 MHz, one home slice with default parameters, every port at 30% of the cycle | at least 0 ps | +540 ps, and +1,418 ps register to register | `make synth SYNTH_TOP=lpc_home` |
-| Cells and RAM macros, one home slice | none | 174,090 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
+| Worst setup slack at 360 MHz, one home slice with default parameters | at least 0 ps | +514 ps, and +1,404 ps register to register (2,867 s) | `make synth SYNTH_TOP=lpc_home` |
+| Cells and RAM macros, one home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
 | Mutants killed | every row killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
@@ -108,7 +108,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 2. A snoop-filter parked entry can wait without bound while new requests keep every way of its set live (found by reasoning over the model rule of second-review case 4, row M3 of doc/design_review.rst). The snoop-filter RTL must bound it.
 3. The QoS regulators and per-host tracker quotas are not built, so the isolation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not measured. The load level reflects only home occupancy.
 4. The patrol scrub and the corrected-error thresholds are not built. Corrected errors are only counted per port.
-5. `make synth` of the full default build has not finished yet. On a machine shared with other builds (load near 32 on 8 cores) Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 49 minutes to synthesize, so the full build (about 1.5 million cells) needs some hours. Its worst slack and cell count are not measured. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +540 ps worst, measured with every port at 30% of the cycle, before the media ports got 40% in syn/constraints.sdc), and no path of it fails. The host side and the top-level port paths are not timed. Timing before placement has no wire load, and ABC buffers the tracker net with a fanout near 1,370 that an earlier Yosys and OpenSTA estimate flagged, so that net and the long media-side paths must be checked again after placement. The snoop filter is not in the home pipeline yet, so its paths are not timed. Yosys's SAT-based `share` pass ran past 25 minutes on the default build without finishing and is skipped (`-noshare` in syn/config.mk).
+5. `make synth` of the full default build has not finished yet. On a machine shared with other builds (load near 32 on 8 cores) Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 49 minutes to synthesize, so the full build (about 1.5 million cells) needs some hours there. Its worst slack and cell count are not measured. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +514 ps worst, on a combinational DRS ready-to-payload path of `lpc_home_rsp`, and +1,404 ps register to register), and no path of it fails. The host side and the top-level port paths are not timed. Timing before placement has no wire load, and ABC buffers the tracker net with a fanout near 1,370 that an earlier Yosys and OpenSTA estimate flagged, so that net and the long media-side paths must be checked again after placement. The snoop filter is not in the home pipeline yet, so its paths are not timed. Yosys's SAT-based `share` pass ran past 25 minutes on the default build without finishing and is skipped (`-noshare` in syn/config.mk).
 6. Coverage and formal targets do not exist yet.
 7. A host that withholds its DRS credits for a long time can fill every read-buffer slot of a home with its data, and every host's reads at that home then stop (seen in the media testbench, configuration `id2`, seed 5, when host 3's DRS room was held low for over 1,500 cycles). A per-host read-buffer quota is not built. The media testbench now blocks a host only for a bounded time, so no test in the suite shows this case yet.
 8. The media side queues up to four error records. Sustained R and B errors in the same cycles can overflow it. An assertion catches it, but the loss is not counted in `ERR_DROPS`.

@@ -146,6 +146,8 @@ Figures measured by `make test` (tests `perf_read`, `perf_mix`, `latency`, `qos_
 | Shared reads with meta NC through one home, consecutive lines | 1 op per cycle | 0.998 | `make test`, `unit/home/sf` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
+| Worst setup slack at 360 MHz, one home slice with default parameters | at least 0 ps | +514 ps, and +1,404 ps register to register (2,867 s) | `make synth SYNTH_TOP=lpc_home` |
+| Cells and RAM macros, one home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
 | Mutants killed | every row killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
@@ -160,7 +162,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 2. The wait of a parked snoop-filter entry is bounded by the rule of the microarchitecture document (section Ways, victims and the bounded wait) and checked in both models, but no RTL test measures it yet.
 3. The QoS regulators and per-host tracker quotas are not built, so the isolation targets (light hosts' 99th-percentile latency within 1.5 times unloaded, regulated rate within 3% per 10,000-cycle window) are not measured. The load level reflects only home occupancy.
 4. The patrol scrub and the corrected-error thresholds are not built. Corrected errors are only counted per port.
-5. `make synth` of the full default build has not finished yet. On a machine shared with other builds (load near 32 on 8 cores) Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 49 minutes to synthesize, so the full build (about 1.5 million cells) needs some hours. Its worst slack and cell count are not measured. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +540 ps worst, measured with every port at 30% of the cycle, before the media ports got 40% in syn/constraints.sdc), and no path of it fails. The host side and the top-level port paths are not timed. Timing before placement has no wire load, and ABC buffers the tracker net with a fanout near 1,370 that an earlier Yosys and OpenSTA estimate flagged, so that net and the long media-side paths must be checked again after placement. The snoop filter is not in the home pipeline yet, so its paths are not timed. Yosys's SAT-based `share` pass ran past 25 minutes on the default build without finishing and is skipped (`-noshare` in syn/config.mk).
+5. `make synth` of the full default build has not finished yet. On a machine shared with other builds (load near 32 on 8 cores) Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 49 minutes to synthesize, so the full build (about 1.5 million cells) needs some hours there. Its worst slack and cell count are not measured. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +514 ps worst, on a combinational DRS ready-to-payload path of `lpc_home_rsp`, and +1,404 ps register to register), and no path of it fails. The host side and the top-level port paths are not timed. Timing before placement has no wire load, and ABC buffers the tracker net with a fanout near 1,370 that an earlier Yosys and OpenSTA estimate flagged, so that net and the long media-side paths must be checked again after placement. The snoop filter is not in the home pipeline yet, so its paths are not timed. Yosys's SAT-based `share` pass ran past 25 minutes on the default build without finishing and is skipped (`-noshare` in syn/config.mk).
 6. Coverage and formal targets do not exist yet.
 7. A host that withholds its DRS credits fills at most its read-buffer quota of a home's slots, and a write of another host forwarded to its reads is charged to its tracker quota, so it cannot pin entries charged to the writer. The media testbench holds one host's DRS room low for a whole 6,000-cycle phase, forwards included, while the other hosts' reads keep completing. The charge rule is checked in the QoS testbench, and in the media testbench only through the testbench's own stand-in for the home arbiter; no top-level test on this branch runs the case.
 9. `.ci/run` took 16 minutes on a clean clone on an 8-core machine (lint 32 s, test 686 s, elab 75 s, mutants 163 s), more than the ten-minute aim. Most of it is the five top-level builds and the top-level simulations.

@@ -102,4 +102,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 14. The poisoned dirty BIRSP path (`wuser` on the media write, poison on every read served from that data, an `ERR_BI_POISON` record) is specified in doc/interface.rst, section Poison, but needs the snoop filter and is not built.
 15. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
 16. No top-level test yet drives R and B errors in the same cycles until the media-side record queue overflows. The queue's loss counting is tested in the `ras` unit testbench against the specification's queue rule and checked by the `lpc_media_record_chk` assertions in every run that includes a home.
-17. The top-level test `qos_drs_forward` (on the QoS verifier's branch, not on this one) fails on this branch's RTL: while host 0 reads lines that host 1 writes and returns no DRS credit, host 1's private reads on the same media port stop after about 1,000 cycles with 44 in flight. Charging forwarded writes to the reading host's tracker quota did not remove it, and the remaining cause is not found yet.
+17. The top-level test `qos_drs_forward`, which is not yet in this tree, fails on this RTL: while host 0 reads lines that host 1 writes and returns no DRS credit, host 1's private reads on the same media port stop after about 1,000 cycles with 44 in flight. Charging forwarded writes to the reading host's tracker quota did not remove it, and the remaining cause is not found yet.

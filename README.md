@@ -164,7 +164,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 4. The patrol scrub and the corrected-error thresholds are not built. Corrected errors are only counted per port.
 5. `make synth` of the full default build has not finished yet. On a machine shared with other builds (load near 32 on 8 cores) Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 49 minutes to synthesize, so the full build (about 1.5 million cells) needs some hours there. Its worst slack and cell count are not measured. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +514 ps worst, on a combinational DRS ready-to-payload path of `lpc_home_rsp`, and +1,404 ps register to register), and no path of it fails. The host side and the top-level port paths are not timed. Timing before placement has no wire load, and ABC buffers the tracker net with a fanout near 1,370 that an earlier Yosys and OpenSTA estimate flagged, so that net and the long media-side paths must be checked again after placement. The snoop filter is not in the home pipeline yet, so its paths are not timed. Yosys's SAT-based `share` pass ran past 25 minutes on the default build without finishing and is skipped (`-noshare` in syn/config.mk).
 6. Coverage and formal targets do not exist yet.
-7. A host that withholds its DRS credits fills at most its read-buffer quota of a home's slots, and a write of another host forwarded to its reads is charged to its tracker quota, so it cannot pin entries charged to the writer. The media testbench holds one host's DRS room low for a whole 6,000-cycle phase, forwards included, while the other hosts' reads keep completing. The charge rule is checked in the QoS testbench, and in the media testbench only through the testbench's own stand-in for the home arbiter; no top-level test on this branch runs the case.
+7. A host that withholds its DRS credits fills at most its read-buffer quota of a home's slots, and a write of another host forwarded to its reads is charged to its tracker quota, so it cannot pin entries charged to the writer; known issue 17 shows a case that still stops another host. The media testbench holds one host's DRS room low for a whole 6,000-cycle phase, forwards included, while the other hosts' reads keep completing. The charge rule is checked in the QoS testbench, and in the media testbench only through the testbench's own stand-in for the home arbiter; no top-level test on this branch runs the case.
 9. `.ci/run` took 16 minutes on a clean clone on an 8-core machine (lint 32 s, test 686 s, elab 75 s, mutants 163 s), more than the ten-minute aim. Most of it is the five top-level builds and the top-level simulations.
 10. The top-level tests run on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (256 MB extents) is linted and elaborated but not simulated.
 11. The host model's back-invalidate responder has never run, because the design sends no BIREQ. The testbench itself is not linted with `-Wall`.
@@ -200,3 +200,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 18. `sf_random` on the 8-host build (h8m3) and the `sf128k` run have not been run on this branch, because their builds did not fit in the time. The 128K build passes Verilator and slang lint (the same four unused-signal warnings as the default build) and Yosys elaboration with no latch and no reported problem, run by hand, since `make lint` and `make elab` cover only the default and minimal builds.
 19. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
 20. The eviction tests assume the set index of the microarchitecture document (the low bits of the port-local line number). They run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has ways.
+17. The top-level test `qos_drs_forward`, which is not yet in this tree, fails on this RTL: while host 0 reads lines that host 1 writes and returns no DRS credit, host 1's private reads on the same media port stop after about 1,000 cycles with 44 in flight. Charging forwarded writes to the reading host's tracker quota did not remove it, and the remaining cause is not found yet.

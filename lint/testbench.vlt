@@ -86,3 +86,21 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/home/tb_home.sv" -match "Bits of sig
 // The home model keeps the host mask of each extent and does not read the
 // shared bit of a configuration op, which matters only to the snoop filter
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/home/tb_home.sv" -match "Bits of signal are not used: 'op'*"
+
+// The host-side testbench fills its decoder layout through the class handle
+lint_off -rule UNDRIVEN -file "*dv/unit/host_side/tb_host_side.sv" -match "Signal is not driven: 'base'"
+lint_off -rule UNDRIVEN -file "*dv/unit/host_side/tb_host_side.sv" -match "Signal is not driven: 'size'"
+lint_off -rule UNDRIVEN -file "*dv/unit/host_side/tb_host_side.sv" -match "Signal is not driven: 'dpa'"
+lint_off -rule UNDRIVEN -file "*dv/unit/host_side/tb_host_side.sv" -match "Signal is not driven: 'ways'"
+lint_off -rule UNDRIVEN -file "*dv/unit/host_side/tb_host_side.sv" -match "Signal is not driven: 'gran'"
+lint_off -rule UNDRIVEN -file "*dv/unit/host_side/tb_host_side.sv" -match "Signal is not driven: 'targets'"
+
+// The layout model returns 64-bit local line numbers, of which a local line
+// uses the low bits
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/host_side/tb_host_side.sv" -match "Bits of signal are not used: 'bi_line'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/host_side/tb_host_side.sv" -match "Bits of signal are not used: 'local_line'*"
+
+// The host-side checker tests the kind of a response on its table entry, and
+// reads only the fields of a BIREQ slot that reach the host
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/host_side/tb_host_side.sv" -match "Bits of signal are not used: 'exp'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/host_side/tb_host_side.sv" -match "Bits of signal are not used: 'slot'*"

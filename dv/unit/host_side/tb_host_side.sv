@@ -318,7 +318,7 @@ module tb_host_side;
     home_rsp_t item;
     bit        sent_ndr;
     bit        sent_drs;
-    int unsigned slot;
+    logic [3:0] slot;
     int unsigned host;
     int unsigned bi_home;
     longint unsigned bi_line;
@@ -390,7 +390,7 @@ module tb_host_side;
         for (int unsigned i = 0; i < home_pending[m].size(); i++) begin
           item = home_pending[m][i];
           if (item.due <= cycle) begin
-            if (item.kind == 2'(KindNdr) && !sent_ndr && xbar_home_ndr_ready[m][item.host]) begin
+            if (item.kind == 2'(KindNdr) && !sent_ndr && xbar_home_ndr_ready[m][int'(item.host)]) begin
               home_xbar_ndr_valid[m] = 1'b1;
               home_xbar_ndr[m] = '{host: item.host, tag: item.tag, poison: item.poison,
                                    load: item.load};
@@ -398,7 +398,7 @@ module tb_host_side;
               home_pending[m].delete(i);
               i--;
             end else if (item.kind == 2'(KindDrs) && !sent_drs &&
-                         xbar_home_drs_ready[m][item.host]) begin
+                         xbar_home_drs_ready[m][int'(item.host)]) begin
               home_xbar_drs_valid[m] = 1'b1;
               home_xbar_drs[m] = '{host: item.host, tag: item.tag, poison: item.poison,
                                    load: item.load, data: item.data};
@@ -410,7 +410,7 @@ module tb_host_side;
         end
 
         // Back-invalidate a line now and then
-        slot = $urandom_range(15);
+        slot = 4'($urandom_range(15));
         host = $urandom_range(num_hosts - 1);
         if (traffic_on && $urandom_range(999) < bireq_rate && !bi_slots[m][slot].valid &&
             xbar_home_bireq_ready[m][host]) begin
@@ -507,7 +507,7 @@ module tb_host_side;
         if (host_bireq_valid[h]) begin
           bireq_owed[h]++;
           bireqs_done++;
-          slot = bi_slots[host_bireq[h].id[7:4]][host_bireq[h].id[3:0]];
+          slot = bi_slots[int'(host_bireq[h].id[7:4])][host_bireq[h].id[3:0]];
           if (!slot.valid || !slot.hit || 32'(slot.host) != h || host_bireq[h].addr != slot.hpa) begin
             fail($sformatf("host %0d: BIREQ id %0h addr %0h, expected %0h", h, host_bireq[h].id,
                            {host_bireq[h].addr, 6'd0}, {slot.hpa, 6'd0}));
@@ -650,13 +650,13 @@ module tb_host_side;
 
         // Responses the home sends this cycle
         if (home_xbar_ndr_valid[m]) begin
-          k = key(home_xbar_ndr[m].host, home_xbar_ndr[m].tag);
+          k = key(int'(home_xbar_ndr[m].host), home_xbar_ndr[m].tag);
           rsp_expected[k] = '{kind: 2'(KindNdr), poison: home_xbar_ndr[m].poison,
                               load: home_xbar_ndr[m].load, data: '0};
           ndr_sent_cycle[k] = cycle;
         end
         if (home_xbar_drs_valid[m]) begin
-          k = key(home_xbar_drs[m].host, home_xbar_drs[m].tag);
+          k = key(int'(home_xbar_drs[m].host), home_xbar_drs[m].tag);
           drs_from_home[m]++;
           rsp_expected[k] = '{kind: 2'(KindDrs), poison: home_xbar_drs[m].poison,
                               load: home_xbar_drs[m].load, data: home_xbar_drs[m].data};
@@ -665,7 +665,7 @@ module tb_host_side;
 
         // BIREQ miss answers and records
         if (home_xbar_bireq_valid[m] && !bi_slots[m][home_xbar_bireq[m].id[3:0]].hit) begin
-          dec_err_expected[home_xbar_bireq[m].host].push_back('{
+          dec_err_expected[int'(home_xbar_bireq[m].host)].push_back('{
             source: SRC_DECODE,
             kind:   ERR_DECODE_MISS,
             host:   home_xbar_bireq[m].host,

@@ -126,6 +126,7 @@ module tb_media
   logic [NUM_HOSTS-1:0]            xbar_home_drs_ready;
   logic                            disp_ras_err_valid;
   err_rec_t                        disp_ras_err;
+  logic                            disp_ras_drop;
   logic                            home_regs_corrected;
 
   logic                            disp_buf_wread_valid;
@@ -231,6 +232,7 @@ module tb_media
     .disp_level_queued       (disp_level_queued),
     .disp_ras_err_valid      (disp_ras_err_valid),
     .disp_ras_err            (disp_ras_err),
+    .disp_ras_drop           (disp_ras_drop),
     .home_regs_corrected     (home_regs_corrected),
     .media_awvalid           (media_awvalid),
     .media_awready           (media_awready),
@@ -264,6 +266,10 @@ module tb_media
     .media_rlast             (media_rlast),
     .media_ruser             (media_ruser)
   );
+
+  // Dispatch outputs that the media testbench does not check
+  logic unused_dispatch;
+  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop};
 
   lpc_data_buf #(
     .NUM_HOSTS     (NUM_HOSTS),

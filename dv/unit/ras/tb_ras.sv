@@ -66,7 +66,8 @@ module tb_ras
   logic          [SlotW-1:0]             disp_buf_rdata_slot;
   logic          [DataW-1:0]             disp_buf_rdata;
   logic                                  disp_buf_rdata_poison;
-  logic          [LoadW-1:0]             disp_rsp_level;
+  logic          [NUM_HOSTS-1:0]         buf_disp_host_full;
+  logic          [$clog2(HOME_ENTRIES+1)-1:0] disp_level_queued;
   logic                                  disp_ras_err_valid;
   err_rec_t                              disp_ras_err;
   logic                                  disp_ras_drop;
@@ -128,6 +129,7 @@ module tb_ras
     .buf_disp_wread_mask     (buf_disp_wread_mask),
     .buf_disp_slot_valid     (buf_disp_slot_valid),
     .buf_disp_slot           (buf_disp_slot),
+    .buf_disp_host_full      (buf_disp_host_full),
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
@@ -136,7 +138,7 @@ module tb_ras
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),
     .disp_buf_rdata_poison   (disp_buf_rdata_poison),
-    .disp_rsp_level          (disp_rsp_level),
+    .disp_level_queued       (disp_level_queued),
     .disp_ras_err_valid      (disp_ras_err_valid),
     .disp_ras_err            (disp_ras_err),
     .disp_ras_drop           (disp_ras_drop),
@@ -174,6 +176,16 @@ module tb_ras
     .media_ruser             (media_ruser)
   );
 
+  // Outputs that the RAS testbench does not check
+  logic unused_outputs;
+  assign unused_outputs = ^{disp_trk_rd_done_valid, disp_trk_rd_done_entry, disp_buf_wread_valid,
+                            disp_buf_slot_host, disp_buf_slot_tag, disp_buf_slot_background,
+                            disp_buf_rdata_valid, disp_buf_rdata_slot, disp_buf_rdata,
+                            disp_buf_rdata_poison, disp_level_queued, home_regs_corrected,
+                            media_awaddr, media_awlen, media_awsize, media_awburst, media_wdata,
+                            media_wstrb, media_wlast, media_wuser, media_bready, media_araddr,
+                            media_arlen, media_arsize, media_arburst, media_rready};
+
   bind lpc_media_dispatch lpc_media_record_chk #(
     .DEPTH(RecordDepth)
   ) u_lpc_media_record_chk (
@@ -202,6 +214,7 @@ module tb_ras
   end
   assign buf_disp_slot_valid = 1'b1;
   assign buf_disp_slot       = next_slot;
+  assign buf_disp_host_full  = '0;
 
   // Media model: collect AR and AW, answer when the test releases them
   logic [MEDIA_ID_WIDTH-1:0] ar_ids[$];

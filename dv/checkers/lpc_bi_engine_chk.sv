@@ -33,7 +33,7 @@ module lpc_bi_engine_chk
 
   a_bireq_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    home_xbar_bireq_valid |-> xbar_home_bireq_ready[home_xbar_bireq.host])
+    home_xbar_bireq_valid |-> xbar_home_bireq_ready[int'(home_xbar_bireq.host)])
   else $error("%m: BIREQ to host %0d without room", home_xbar_bireq.host);
 
   // A launch takes a free request slot, or the reserved slot of its eviction

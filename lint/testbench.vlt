@@ -104,3 +104,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/host_side/tb_host_side.sv" -match "B
 // reads only the fields of a BIREQ slot that reach the host
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/host_side/tb_host_side.sv" -match "Bits of signal are not used: 'exp'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/host_side/tb_host_side.sv" -match "Bits of signal are not used: 'slot'*"
+
+// The QoS testbench indexes its credit window with an int slot number
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/qos/tb_qos.sv" -match "Bits of signal are not used: 'slot'*"

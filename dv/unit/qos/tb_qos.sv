@@ -141,6 +141,10 @@ module tb_qos
     .regs_host_reg  (regs_host_reg)
   );
 
+  // Register outputs of the hosts and fields that this testbench does not check
+  logic unused_regs;
+  assign unused_regs = ^{regs_home_qos, regs_host_reg};
+
   // ------------------------------------------------------------------
   // Regulator reference model, written from the specification
   // ------------------------------------------------------------------
@@ -157,16 +161,11 @@ module tb_qos
   longint      used_rate;
   longint      used_capacity;
   longint      tokens;
-  bit          model_allow;
   logic [LoadW-1:0] model_level;
 
   // Measurement
   bit          credit_history [Window];
   int unsigned window_count;
-  longint      window_start;
-  bit          measuring;
-  longint      window_checked;
-  real         window_worst;
   int unsigned level_seen [4];
 
   assign port_reg_owed   = ReqCountW'(owed);
@@ -184,12 +183,11 @@ module tb_qos
     owed          = REQ_CREDITS;
     sent_q        = 1'b0;
     used_enable   = 1'b0;
-    used_rate     = OneLine;
-    used_capacity = OneLine;
-    tokens        = OneLine;
+    used_rate     = longint'(OneLine);
+    used_capacity = longint'(OneLine);
+    tokens        = longint'(OneLine);
     model_level   = '0;
     window_count  = 0;
-    window_start  = cycle;
     for (int i = 0; i < int'(Window); i++) begin
       credit_history[i] = 1'b0;
     end
@@ -202,7 +200,7 @@ module tb_qos
       bit allow;
       int slot;
 
-      allow = !used_enable || (tokens >= OneLine);
+      allow = !used_enable || (tokens >= longint'(OneLine));
       if (reg_port_allow !== allow) begin
         fail($sformatf("regulator allow %0b, model %0b (tokens %0d, rate %0d, capacity %0d)",
                        reg_port_allow, allow, tokens, used_rate, used_capacity));
@@ -217,8 +215,8 @@ module tb_qos
       if (!used_enable) begin
         tokens = used_capacity;
       end else if (credit) begin
-        tokens = tokens - OneLine + used_rate;
-      end else if (owed == 0 || tokens >= OneLine) begin
+        tokens = tokens - longint'(OneLine) + used_rate;
+      end else if (owed == 0 || tokens >= longint'(OneLine)) begin
         tokens = (tokens + used_rate > used_capacity) ? used_capacity : tokens + used_rate;
       end else begin
         tokens = tokens + used_rate;
@@ -227,11 +225,11 @@ module tb_qos
 
       // Settings are registered once before use
       used_enable   = reg_cfg.enable;
-      used_rate     = (reg_cfg.rate > OneLine) ? OneLine : longint'(reg_cfg.rate);
-      used_capacity = longint'((reg_cfg.burst == 0) ? 1 : reg_cfg.burst) * OneLine;
+      used_rate     = (32'(reg_cfg.rate) > OneLine) ? longint'(OneLine) : longint'(reg_cfg.rate);
+      used_capacity = ((reg_cfg.burst == 0) ? longint'(1) : longint'(reg_cfg.burst)) * longint'(OneLine);
 
       // Credits over the sliding window
-      slot = int'(cycle % Window);
+      slot = int'(cycle % longint'(Window));
       window_count = window_count - int'(credit_history[slot]) + int'(credit);
       credit_history[slot] = credit;
 

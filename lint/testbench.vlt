@@ -107,3 +107,9 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/host_side/tb_host_side.sv" -match "B
 
 // The QoS testbench indexes its credit window with an int slot number
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/qos/tb_qos.sv" -match "Bits of signal are not used: 'slot'*"
+
+// The tracker testbench names its transactions by int ids, which index a
+// table of 2^15 entries, and its model does not read the shared bit of a
+// configuration op, which matters only to the snoop filter
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/tracker/tb_tracker.sv" -match "Bits of signal are not used: 'id'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/tracker/tb_tracker.sv" -match "Bits of signal are not used: 'op'*"

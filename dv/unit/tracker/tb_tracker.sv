@@ -421,6 +421,21 @@ module tb_tracker
     .trk_fw_freed             (trk_fw_freed)
   );
 
+  // Outputs that this testbench does not check, among them the advisory load
+  // levels and the snoop-filter ports, which are idle in this build
+  logic unused_outputs;
+  assign unused_outputs = ^{home_san_done, pipe_disp, pipe_rsp_ndr.load, pipe_rsp_drs.load,
+                            pipe_rsp_load, arb_bi_rsp_id_p0, pipe_sf_read_p1, pipe_sf_line_p1,
+                            pipe_sf_turn_p3, pipe_sf_op_p3, pipe_bi_entry_p3, pipe_bi_turn_p3,
+                            pipe_bi_slot_p3, pipe_bi_evict_valid_p3, pipe_bi_evict_line_p3,
+                            pipe_bi_evict_hand_line_p3, pipe_bi_evict_hand_entry_p3,
+                            pipe_bi_launch_valid_p3, pipe_bi_launch_p3, pipe_bi_wait_valid_p3,
+                            pipe_bi_wait_way_p3, pipe_bi_rsp_id_p2, pipe_bi_rsp_host_p2,
+                            pipe_bi_rsp_valid_p3, pipe_bi_rsp_id_p3, pipe_bi_rsp_host_p3,
+                            pipe_bi_rsp_dirty_p3, pipe_bi_rsp_poison_p3, trk_bi_evict_free_valid,
+                            trk_bi_data_free_valid, trk_bi_data_free_slot,
+                            trk_bi_evict_free_slot};
+
   // Transactions of the reference model
   typedef struct {
     int               host;

@@ -31,8 +31,9 @@ First review
        only if its host is still the exclusive owner, otherwise it completes
        with an NDR and no media write. A writeback is never a forwarding
        source.
-     - Message model (``make model``). No RTL test yet, the snoop filter is
-       not built.
+     - Message model (``make model``). Top-level tests
+       ``sf_crossing_writeback`` (the read behind both included) and
+       ``sf_random``.
    * - 2
      - Host a writes X (W1 waiting), reads X (R1, forwarded and freed) and
        writes X again (W2). W2 waited for R1's R data, which never comes, or
@@ -50,7 +51,8 @@ First review
      - Single-writer breach
      - A read behind a full write is forwarded only after the write has
        finished its BI phase, and makes its own snoop-filter decision first.
-     - Pipeline model (``make model``). No RTL test yet.
+     - Pipeline model (``make model``). Top-level test
+       ``sf_read_behind_bi_write``.
    * - 4
      - A new line Y evicts V, held dirty by g. The dirty BI data of V was
        applied to the entry of Y, and V's data never reached media.
@@ -61,7 +63,8 @@ First review
      - Pipeline model (``make model``). Home testbench, configuration ``sf``
        (``dv/unit/home``): a set of lines held modified by one host, one of
        them evicted by another host's RD E, every line read back against the
-       reference and checked on media.
+       reference and checked on media. Top-level test ``sf_evict_dirty``
+       (``sf4k`` build).
    * - 5
      - A write to X is compared against tail entry A at P0 and P1. A releases
        or is freed before the link at P2, so nothing wakes the write, or it
@@ -80,14 +83,17 @@ First review
      - Release clears only the host mask and keeps the shared bit until FREE.
        Sanitize ops take the snoop-filter path.
      - Configuration testbench checks that ``CFG_RELEASE`` keeps the shared
-       bit until ``CFG_FREE`` (``dv/unit/config``). The snoop-filter path of
-       the zero writes has no test yet.
+       bit until ``CFG_FREE`` (``dv/unit/config``). Top-level tests
+       ``sf_sanitize_dirty`` and ``sf_release_in_flight`` cover the
+       snoop-filter path of the zero writes.
    * - 7
      - A crossing writeback reaches the home after its host's dirty BI
        response because the host's FIFO or quota held it back.
      - Lost response
      - Covered by the fix of finding 1.
-     - Message model (``make model``).
+     - Message model (``make model``). Top-level test
+       ``sf_crossing_writeback``, whose odd rounds hold the host's REQ
+       channel at 90 %.
    * - 8
      - An eviction of X sends a BI to g while g's writeback is in flight. The
        writeback was written, the way freed, h wrote X, and g's dirty BI data
@@ -97,13 +103,16 @@ First review
        reached P2 before it is written by the owner and leaves no sharer, and
        one that reached P2 after it is processed after the BI and found
        stale.
-     - Message model (``make model``).
+     - Message model (``make model``). Top-level test
+       ``sf_eviction_writeback`` (``sf4k`` build).
    * - 9
      - An absorbed writeback served as a forwarding source and a later read
        missed a newer write.
      - Data corruption
      - Covered by the fix of finding 1.
-     - Message model (``make model``).
+     - Message model (``make model``). Top-level tests
+       ``sf_crossing_writeback`` (a read behind the writeback) and
+       ``sf_random``.
    * - 10
      - Two decoders of one host map two HPAs to one media line, or one decoder
        repeats a port. A BI reaches only one of the two copies, and a write
@@ -122,7 +131,9 @@ First review
        about to write stalls.
      - Home testbench, configuration ``sf`` (``dv/unit/home``): a shared
        read adds 1 cycle to a private read, and shared reads with meta NC on
-       consecutive lines pass one home at 0.998 ops per cycle.
+       consecutive lines pass one home at 0.998 ops per cycle. The top-level
+       test ``latency`` measures 9 cycles from REQ to AR for a conflict-free
+       shared read against 8 for a private one.
    * - 12
      - Four hosts offering 1.2 ops per cycle to one home kept the host source
        eligible every cycle, so background ops never ran.
@@ -184,7 +195,8 @@ Second review
      - Data corruption
      - A read that received dirty BI data releases its successor, and frees its
        entry and write-buffer slot, only after the B response of that write.
-     - Pipeline model (``make model``). Snoop-filter test plan.
+     - Pipeline model (``make model``). Top-level tests
+       ``sf_dirty_read_release`` and ``sf_pipe_dirty_read_release``.
    * - 3
      - Uncommitting a decoder while its host still caches lines of a shared
        extent leaves no HPA for the back-invalidate of the sanitize, which then
@@ -202,7 +214,8 @@ Second review
        after every older entry of that line. This replaces the first fix (a
        way whose line has an unreleased entry is not a victim), which let a
        parked entry wait without bound (row M3).
-     - Message and pipeline models (``make model``). Snoop-filter test plan.
+     - Message and pipeline models (``make model``). Top-level test
+       ``sf_victim_lost_write`` (``sf4k`` build).
    * - 5
      - A forwarded read waited for the single write-buffer read port while its
        source write completed and its slot was reused, so the read returned
@@ -235,7 +248,8 @@ snoop-filter tests.
      - Protocol breach
      - An eviction entry allocated at P3 becomes the tail that every host op
        in P0 to P2 on the victim line links behind.
-     - Pipeline model, ``bi_pipe_eviction_hazard.txt``. No RTL test yet.
+     - Pipeline model, ``bi_pipe_eviction_hazard.txt``. Top-level test
+       ``sf_eviction_hazard`` (``sf4k`` build).
    * - M2
      - A victim chosen only because its way is not busy lets a write queued
        behind the eviction overtake an earlier read's AR, or an entry waiting
@@ -243,7 +257,9 @@ snoop-filter tests.
      - Data corruption
      - Covered by the fix of second-review case 4.
      - Message model, ``bi_victim_read_overtaken.txt`` and
-       ``bi_victim_second_bi.txt``. No RTL test yet.
+       ``bi_victim_second_bi.txt``. Top-level tests
+       ``sf_victim_read_overtaken`` and ``sf_victim_second_bi`` (``sf4k``
+       build).
    * - M3
      - Under the rule of case 4, a parked entry can wait for ever while new
        requests keep every way of its set live.
@@ -255,7 +271,9 @@ snoop-filter tests.
        (section Ways, victims and the bounded wait).
      - Message and pipeline models (``make model``) check the bound as a count
        of turns, and the message model shows the old rule exceeding it
-       (``bi_victim_starved.txt``). No RTL test yet.
+       (``bi_victim_starved.txt``). Top-level test ``sf_evict_all_busy``
+       (``sf4k`` build), which holds every BI slot and queues further lines
+       of the set, without measuring the wait against the bound.
 
 Review of the bounded victim rule
 ---------------------------------
@@ -304,7 +322,8 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
        line that passed P2 before it, zero writes included, is older and runs
        first, and every later op links behind it. Its dirty write uses the
        background dispatch queue.
-     - Tracker checker (chains) and BI engine checker. No RTL test yet.
+     - Tracker checker (chains) and BI engine checker. Top-level test
+       ``sf_sanitize_evict`` (``sf4k`` build).
    * - V4
      - Read as written, the link rule relinked the replay of the parked op
        behind a later eviction of the handed way, which waited for the
@@ -320,8 +339,9 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
      - Hang
      - Each home clears every way after reset, one set per cycle, and set
        reads stall until the walk has finished.
-     - Snoop-filter checker (no read during the walk). No RTL test of a reset
-       with an eviction in flight yet.
+     - Snoop-filter checker (no read during the walk). Top-level test
+       ``sf_reset_evict`` (``sf4k`` build), a reset with evictions in
+       flight.
    * - V6
      - The stated bound left out the dirty write of an eviction, the BIRSPs
        and background ops that take P0 slots ahead of a replay, and the

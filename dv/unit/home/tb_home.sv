@@ -640,7 +640,8 @@ module tb_home
         "[%0d] latency: head at %0d, AR at %0d (%0d cycles), R at %0d, DRS at %0d (%0d cycles)",
         cycle, txns[id].head_at, last_ar_at, last_ar_at - txns[id].head_at, last_r_at, last_drs_at,
         last_drs_at - last_r_at);
-      if (last_ar_at - txns[id].head_at > (FEATURE_SF ? longint'(SharedArBudget) : longint'(ArBudget))) begin
+      if (last_ar_at - txns[id].head_at >
+          (FEATURE_SF ? longint'(SharedArBudget) : longint'(ArBudget))) begin
         fail($sformatf(
              "head to AR took %0d cycles, budget %0d", last_ar_at - txns[id].head_at,
              FEATURE_SF ? SharedArBudget : ArBudget));

@@ -390,7 +390,8 @@ module tb_host_side;
         for (int unsigned i = 0; i < home_pending[m].size(); i++) begin
           item = home_pending[m][i];
           if (item.due <= cycle) begin
-            if (item.kind == 2'(KindNdr) && !sent_ndr && xbar_home_ndr_ready[m][int'(item.host)]) begin
+            if (item.kind == 2'(KindNdr) && !sent_ndr &&
+                xbar_home_ndr_ready[m][int'(item.host)]) begin
               home_xbar_ndr_valid[m] = 1'b1;
               home_xbar_ndr[m] = '{host: item.host, tag: item.tag, poison: item.poison,
                                    load: item.load};

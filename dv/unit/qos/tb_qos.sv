@@ -226,7 +226,8 @@ module tb_qos
       // Settings are registered once before use
       used_enable   = reg_cfg.enable;
       used_rate     = (32'(reg_cfg.rate) > OneLine) ? longint'(OneLine) : longint'(reg_cfg.rate);
-      used_capacity = ((reg_cfg.burst == 0) ? longint'(1) : longint'(reg_cfg.burst)) * longint'(OneLine);
+      used_capacity = ((reg_cfg.burst == 0) ? longint'(1) : longint'(reg_cfg.burst)) *
+                      longint'(OneLine);
 
       // Credits over the sliding window
       slot = int'(cycle % longint'(Window));

@@ -113,3 +113,11 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/qos/tb_qos.sv" -match "Bits of signa
 // configuration op, which matters only to the snoop filter
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/tracker/tb_tracker.sv" -match "Bits of signal are not used: 'id'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/tracker/tb_tracker.sv" -match "Bits of signal are not used: 'op'*"
+
+// The reference model holds the specification's whole register map, of which
+// the top-level tests use a part
+lint_off -rule UNUSEDPARAM -file "*dv/model/lpc_ref_pkg.sv" -match "Parameter is not used: 'Reg*'"
+
+// The reset test's PREADY watcher counts in statement order in its clocked
+// process, and the test's tasks arm it and read its counts between edges
+lint_off -rule BLKSEQ -file "*dv/tests/test_apb_reset.svh"

@@ -565,7 +565,6 @@ package lpc_tb_env_pkg;
     // Shared region
 
     // Extents at the top of each target port, mapped by decoder 1 of every host
-    int unsigned     shared_ways;
     int unsigned     shared_targets[MaxWays];
     longint unsigned shared_dpa;
     longint unsigned shared_lines;
@@ -574,8 +573,7 @@ package lpc_tb_env_pkg;
                       logic [MaxHosts-1:0] mask);
       longint unsigned size = longint'(ways) * extents_per_port * EXTENT_BYTES;
       dec_status_e     status;
-      shared_ways = ways;
-      shared_dpa = longint'(MEDIA_EXTENTS - extents_per_port) << EXTENT_SHIFT;
+      shared_dpa = (longint'(MEDIA_EXTENTS) - longint'(extents_per_port)) << EXTENT_SHIFT;
       shared_lines = longint'(extents_per_port) * EXTENT_BYTES >> LineOffsetW;
       for (int i = 0; i < MaxWays; i++) shared_targets[i] = i % NUM_MEDIA;
 
@@ -622,7 +620,7 @@ package lpc_tb_env_pkg;
     // Snoop-filter sets of one home, taking the set from the low bits of the local line
     function longint unsigned sf_sets(int unsigned sf_entries);
       longint unsigned sets = 1;
-      while (sets * 2 * 16 * NUM_MEDIA <= sf_entries) sets *= 2;
+      while (sets * 2 * 16 * NUM_MEDIA <= longint'(sf_entries)) sets *= 2;
       return sets;
     endfunction
 

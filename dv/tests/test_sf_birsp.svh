@@ -55,7 +55,6 @@ task automatic test_sf_birsp_unexpected();
   host_birsp_t      rsp;
   logic [DataW-1:0] data;
   bit               poison;
-  int               tag;
   media_all(5, 20, 0, 1'b1);
   sf_setup(default_ways(), 1);
   env.cfg_drain_errors(recs);

@@ -208,7 +208,6 @@ task automatic test_sf_evict_all_busy();
     longint           released;
     logic [DataW-1:0] data;
     bit               poison;
-    bit               done;
     int               tags[SfWays];
     int               new_tags[6];
     int               new_hosts[6];

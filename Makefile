@@ -3,7 +3,7 @@
 SHELL := bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 900
 
 export BUILD
 

@@ -99,7 +99,7 @@ module lpc_media_dispatch_chk
 
   // Ops name a tracker entry of this home
   a_disp_entry : assert property (@(posedge clk) disable iff (!rst_n)
-    pipe_disp_valid |-> pipe_disp.entry < TrackerIndexW'(HOME_ENTRIES))
+    pipe_disp_valid |-> 32'(pipe_disp.entry) < HOME_ENTRIES)
   else $error("%m: op entry %0d outside the home", pipe_disp.entry);
 
   // A slot is taken only when one is free

@@ -21,8 +21,10 @@ elab_build() {
   local undriven_log="$out/$build.undriven.log"
   local begin=$SECONDS
   echo "elab: $build build ($file_list${*:+ $*}), top lpc_top"
+  # The quota counters unroll one step per host and tracker entry, past
+  # slang's default limit of 4,000 in a home of 2,048 entries
   if ! yosys -l "$log" -q -p "
-    read_slang -f $file_list --top lpc_top $*
+    read_slang -f $file_list --top lpc_top --unroll-limit=65536 $*
     hierarchy -check -top lpc_top
     proc
     log ELAB_LATCH_CELLS

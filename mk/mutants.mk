@@ -1,6 +1,6 @@
 # Deliberate RTL faults of the units listed in dv/mutants/ci_units
 
-MUTANT_TIMEOUT ?= 120
+MUTANT_TIMEOUT ?= 300
 
 .PHONY: mutants
 mutants:

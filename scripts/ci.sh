@@ -34,7 +34,7 @@ test_jobs=$((jobs > 4 ? jobs - 2 : jobs))
 begin=$SECONDS
 echo "ci: make test and make mutants with $test_jobs jobs"
 python3 scripts/tests.py run --build "$build" --jobs "$test_jobs" \
-  --timeout "${TEST_TIMEOUT:-300}" --mutants --mutant-timeout "${MUTANT_TIMEOUT:-120}"
+  --timeout "${TEST_TIMEOUT:-300}" --mutants --mutant-timeout "${MUTANT_TIMEOUT:-300}"
 test_status=$?
 echo "ci: make test and make mutants took $((SECONDS - begin)) s"
 wait

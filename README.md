@@ -155,14 +155,13 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 4. `qos_drs_forward` fails. Host 0 returns no DRS credit and reads shared lines right behind host 1's full writes, so its reads are forwarded from host 1's write-buffer entries. Once host 0 holds about 96 such reads, host 1's own reads at the same home stop, while the specification requires that a host holding back its DRS credits never stops another host's reads. Charging a forwarded write to the reading host's tracker quota did not remove it, and the cause is not found yet. Everything drains once host 0 returns its credits.
 5. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A second BIRSP of a host that enters P0 just before its slot is launched again for another line is taken at P3 as an answer of the new phase and applied to the set of the old line, where the interface says it is dropped and logged. Only a host that breaks the host rules can cause it, but such a host can then corrupt the snoop-filter state of another line, and the BI engine's bound checker stops the run. A fix is to accept an answer only when the slot's line equals the line looked up at P0. The snoop-filter mutant rows (unit `sf` in dv/mutants/mutants.tsv) are drawn but do not run in CI until this testbench passes.
 6. A dirty BIRSP with poison set is written to media with `wuser` and its poison reaches every read served from it (`sf_birsp_dirty_poison`), but the home logs no `ERR_BI_POISON` record for it, although the interface specification (section Poison) says it does. No test checks that record yet.
-7. `random` on `home2048` failed on its first run because the dispatch checker compared the op entry with `HOME_ENTRIES` cut to the tracker index width, which is 0 when one home has 2,048 buffer entries. The checker is fixed, and the run has not been repeated; it stays in dv/tests/known_failures.list until it has passed.
-8. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
-9. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers, the home testbench and the snoop-filter unit testbench, not by the Murphi models. The bound on the wait for a way is checked in both models, and `sf_evict_all_busy` exercises the wait at the top level without measuring it against the bound. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
-10. `make model` ran past its 300 s limit when the build machine was under a load of about 30. The figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
-11. `lpc_tracker.sv` holds about 1,000 lines with the snoop-filter states and is not split.
-12. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
-13. The eviction tests run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document.
-14. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
-15. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
-16. Coverage and formal targets do not exist yet.
-17. CI takes far longer than the ten-minute aim. Ten top-level builds (the new range, snoop-filter and `stock` builds among them) each take 7 to 17 minutes of CPU to compile, and `range_max` and `home2048` take 35 to 50 minutes, so the test target alone needs well over half an hour on 8 cores. The last full `.ci/run` time is given in the closing line of its log. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter. The builds to merge or cut next are `sf128k` (whose run could move to `range_max`, which also has a 128K snoop filter) and `h2m16` (covered in part by `range_max`).
+7. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
+8. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers, the home testbench and the snoop-filter unit testbench, not by the Murphi models. The bound on the wait for a way is checked in both models, and `sf_evict_all_busy` exercises the wait at the top level without measuring it against the bound. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
+9. `make model` ran past its 300 s limit when the build machine was under a load of about 30. The figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
+10. `lpc_tracker.sv` holds about 1,000 lines with the snoop-filter states and is not split.
+11. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
+12. The eviction tests run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document.
+13. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
+14. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
+15. Coverage and formal targets do not exist yet.
+16. CI takes far longer than the ten-minute aim. The last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes): `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). In that run `make elab` failed on `home2048`, because the quota counters passed slang's default unroll limit; the limit was raised in scripts/elab.sh afterwards, and `home2048` was then elaborated clean by hand, but the whole of `.ci/run` has not been run again. Ten top-level builds take 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run). The builds to merge or cut next are `sf128k` (whose run could move to `range_max`, which also has a 128K snoop filter) and `h2m16` (covered in part by `range_max`).

@@ -733,9 +733,11 @@ Port                                Dir    Type              Meaning
 ``bi_trk_wake_entry``               out    ``ENTRY_W`` bits  the entry
 =================================== ====== ================= =============================================
 
-The parameters are ``HOME_INDEX``, ``NUM_HOSTS``, ``LINE_W``, ``ENTRY_W`` (the
-tracker index width of the home) and ``BUF_BASE`` (the first write-buffer
-slot above the tracker entries). A BIRSP that is not expected is dropped: it
+The parameters are ``NUM_HOSTS``, ``LINE_W``, ``ENTRY_W`` (the tracker index
+width of the home) and ``BUF_BASE`` (the first write-buffer slot above the
+tracker entries). The home number arrives on the input ``top_home_index``,
+tied to a constant by ``lpc_top``, so that every home of a build is one
+module in a hierarchical synthesis. A BIRSP that is not expected is dropped: it
 changes no slot and no way, and the pipeline logs an ``ERR_BI_UNEXPECTED``
 record for it. A request slot is free again after its last BIRSP, except
 under a partial write that got dirty data, where it is freed by

@@ -261,7 +261,6 @@ module lpc_top
   // Home slices, one per media port
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home
     lpc_home #(
-      .HOME_INDEX     (m),
       .NUM_HOSTS      (NUM_HOSTS),
       .NUM_MEDIA      (NUM_MEDIA),
       .TRACKER_ENTRIES(TRACKER_ENTRIES),
@@ -275,6 +274,7 @@ module lpc_top
     ) u_home (
       .clk                  (clk),
       .rst_n                (rst_n_sync),
+      .top_home_index       (MediaW'(m)),
       .xbar_home_req_valid  (xbar_home_req_valid[m]),
       .xbar_home_req        (xbar_home_req[m]),
       .home_xbar_req_pop    (home_xbar_req_pop[m]),

@@ -3,7 +3,6 @@
 module lpc_bi_engine
   import lpc_pkg::*;
 #(
-  parameter  int unsigned HOME_INDEX = 0,
   parameter  int unsigned NUM_HOSTS  = 4,
   parameter  int unsigned LINE_W     = 30,
   parameter  int unsigned ENTRY_W    = 6,
@@ -13,6 +12,9 @@ module lpc_bi_engine
 ) (
   input logic clk,
   input logic rst_n,
+
+  // Home number for records and BI ids
+  input logic [MediaW-1:0] top_home_index,
 
   // Slot room for the decision at P3
   input  logic [ENTRY_W-1:0] pipe_bi_entry_p3,
@@ -267,9 +269,9 @@ module lpc_bi_engine
 
   assign home_xbar_bireq_valid = send_any;
   assign home_xbar_bireq.host  = send_host;
-  assign home_xbar_bireq.home  = MediaW'(HOME_INDEX);
+  assign home_xbar_bireq.home  = top_home_index;
   assign home_xbar_bireq.line  = LocalLineW'(line_q[send_slot]);
-  assign home_xbar_bireq.id    = bi_id_t'({MediaW'(HOME_INDEX), BiSlotW'(send_slot)});
+  assign home_xbar_bireq.id    = bi_id_t'({top_home_index, BiSlotW'(send_slot)});
 
   // Look up the line of a BIRSP entering P0
   assign bi_arb_rsp_line_p0 = line_q[SlotW'(arb_bi_rsp_id_p0[BiSlotW-1:0])];
@@ -279,7 +281,7 @@ module lpc_bi_engine
   assign rsp_host_bit = host_bit(pipe_bi_rsp_host_p3);
   assign rsp_take = pipe_bi_rsp_valid_p3 &&
                     (pipe_bi_rsp_id_p3[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
-                    (pipe_bi_rsp_id_p3[BiIdW-1:BiSlotW] == MediaW'(HOME_INDEX)) &&
+                    (pipe_bi_rsp_id_p3[BiIdW-1:BiSlotW] == top_home_index) &&
                     active_q[rsp_slot] && ((pending_q[rsp_slot] & rsp_host_bit) != '0);
   assign rsp_last = ((pending_q[rsp_slot] & ~rsp_host_bit) == '0);
 
@@ -298,7 +300,7 @@ module lpc_bi_engine
     bi_pipe_rsp_wbuf_p2 = merge_q[slot] ? TrackerIndexW'(BUF_BASE) + TrackerIndexW'(slot) :
                                           TrackerIndexW'(owner_q[slot]);
     bi_pipe_rsp_data_p2 = (pipe_bi_rsp_id_p2[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
-                          (pipe_bi_rsp_id_p2[BiIdW-1:BiSlotW] == MediaW'(HOME_INDEX)) &&
+                          (pipe_bi_rsp_id_p2[BiIdW-1:BiSlotW] == top_home_index) &&
                           active_q[slot] &&
                           ((pending_q[slot] & host_bit(pipe_bi_rsp_host_p2)) != '0) &&
                           (merge_q[slot] ||

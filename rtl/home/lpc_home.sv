@@ -3,7 +3,6 @@
 module lpc_home
   import lpc_pkg::*;
 #(
-  parameter  int unsigned HOME_INDEX      = 0,
   parameter  int unsigned NUM_HOSTS       = 4,
   parameter  int unsigned NUM_MEDIA       = 8,
   parameter  int unsigned TRACKER_ENTRIES = 512,
@@ -18,6 +17,9 @@ module lpc_home
 ) (
   input logic clk,
   input logic rst_n,
+
+  // Home number for records and BI ids
+  input logic [MediaW-1:0] top_home_index,
 
   // Request and BIRSP FIFO heads
   input  logic       [NUM_HOSTS-1:0] xbar_home_req_valid,
@@ -341,7 +343,6 @@ module lpc_home
 
   // Pipeline stages
   lpc_home_pipe #(
-    .HOME_INDEX     (HOME_INDEX),
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
@@ -351,6 +352,7 @@ module lpc_home
   ) u_pipe (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .top_home_index          (top_home_index),
     .arb_pipe_valid_p0       (arb_pipe_valid_p0),
     .arb_pipe_op_p0          (arb_pipe_op_p0),
     .arb_pipe_background_p0  (arb_pipe_background_p0),
@@ -558,11 +560,11 @@ module lpc_home
     .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
     .READ_BUF_SLOTS(READ_BUF_SLOTS),
     .EXTENT_SHIFT  (EXTENT_SHIFT),
-    .MEDIA_EXTENTS (MEDIA_EXTENTS),
-    .HOME_INDEX    (HOME_INDEX)
+    .MEDIA_EXTENTS (MEDIA_EXTENTS)
   ) u_dispatch (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .top_home_index          (top_home_index),
     .pipe_disp_valid         (pipe_disp_valid),
     .pipe_disp               (pipe_disp),
     .regs_home_weight        (regs_home_weight),
@@ -783,7 +785,6 @@ module lpc_home
     );
 
     lpc_bi_engine #(
-      .HOME_INDEX(HOME_INDEX),
       .NUM_HOSTS (NUM_HOSTS),
       .LINE_W    (LineW),
       .ENTRY_W   (EntryW),
@@ -791,6 +792,7 @@ module lpc_home
     ) u_bi_engine (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .top_home_index             (top_home_index),
       .pipe_bi_entry_p3           (pipe_bi_entry_p3),
       .pipe_bi_turn_p3            (pipe_bi_turn_p3),
       .bi_pipe_slot_ok_p3         (bi_pipe_slot_ok_p3),

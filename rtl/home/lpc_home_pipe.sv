@@ -3,7 +3,6 @@
 module lpc_home_pipe
   import lpc_pkg::*;
 #(
-  parameter  int unsigned HOME_INDEX      = 0,
   parameter  int unsigned NUM_HOSTS       = 4,
   parameter  int unsigned NUM_MEDIA       = 8,
   parameter  int unsigned TRACKER_ENTRIES = 512,
@@ -17,6 +16,9 @@ module lpc_home_pipe
 ) (
   input logic clk,
   input logic rst_n,
+
+  // Home number for records
+  input logic [MediaW-1:0] top_home_index,
 
   // Op entering P0
   input  logic                 arb_pipe_valid_p0,
@@ -528,7 +530,7 @@ module lpc_home_pipe
       err_q.kind   <= p3_birsp_q ? ERR_BI_UNEXPECTED : ERR_DENIED;
       err_q.host   <= p3_op_q.host;
       err_q.tag    <= p3_birsp_q ? TagW'(p3_op_q.tag[BiIdW-1:0]) : p3_op_q.tag;
-      err_q.port   <= MediaW'(HOME_INDEX);
+      err_q.port   <= top_home_index;
       err_q.addr   <= HpaW'({p3_op_q.line, LineOffsetW'(0)});
     end
   end

@@ -9,13 +9,15 @@ module lpc_media_dispatch
   parameter int unsigned READ_BUF_SLOTS = 64,
   parameter int unsigned EXTENT_SHIFT   = 28,
   parameter int unsigned MEDIA_EXTENTS  = 256,
-  parameter int unsigned HOME_INDEX     = 0,
   localparam int unsigned AXI_ADDR_W    = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS),
   localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS),
   localparam int unsigned QueuedW       = $clog2(HOME_ENTRIES + 1)
 ) (
   input  logic                                clk,
   input  logic                                rst_n,
+
+  // Home number for records
+  input  logic                 [MediaW-1:0]   top_home_index,
 
   // Media ops from the pipeline
   input  logic                                pipe_disp_valid,
@@ -136,7 +138,7 @@ module lpc_media_dispatch
     record.kind   = (background && (kind == ERR_MEDIA_POISON)) ? ERR_SCRUB_POISON : kind;
     record.host   = host;
     record.tag    = tag;
-    record.port   = MediaW'(HOME_INDEX);
+    record.port   = top_home_index;
     record.addr   = HpaW'({line, {LineOffsetW{1'b0}}});
     return record;
   endfunction

@@ -117,7 +117,6 @@ module tb_home
   logic       [               1:0]      media_ruser;
 
   lpc_home #(
-    .HOME_INDEX     (0),
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
@@ -131,6 +130,7 @@ module tb_home
   ) u_home (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .top_home_index       (MediaW'(0)),
     .xbar_home_req_valid  (xbar_home_req_valid),
     .xbar_home_req        (xbar_home_req),
     .home_xbar_req_pop    (home_xbar_req_pop),

@@ -201,11 +201,11 @@ module tb_media
     .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
     .READ_BUF_SLOTS(READ_BUF_SLOTS),
     .EXTENT_SHIFT  (EXTENT_SHIFT),
-    .MEDIA_EXTENTS (MEDIA_EXTENTS),
-    .HOME_INDEX    (HOME_INDEX)
+    .MEDIA_EXTENTS (MEDIA_EXTENTS)
   ) u_dispatch (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .top_home_index          (MediaW'(HOME_INDEX)),
     .pipe_disp_valid         (pipe_disp_valid),
     .pipe_disp               (pipe_disp),
     .regs_home_weight        (regs_home_weight),

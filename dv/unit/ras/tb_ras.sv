@@ -110,11 +110,11 @@ module tb_ras
     .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
     .READ_BUF_SLOTS(READ_BUF_SLOTS),
     .EXTENT_SHIFT  (EXTENT_SHIFT),
-    .MEDIA_EXTENTS (MEDIA_EXTENTS),
-    .HOME_INDEX    (HomeIndex)
+    .MEDIA_EXTENTS (MEDIA_EXTENTS)
   ) u_dut (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .top_home_index          (MediaW'(HomeIndex)),
     .pipe_disp_valid         (pipe_disp_valid),
     .pipe_disp               (pipe_disp),
     .regs_home_weight        (regs_home_weight),

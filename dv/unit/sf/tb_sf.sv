@@ -125,7 +125,6 @@ module tb_sf
   );
 
   lpc_bi_engine #(
-    .HOME_INDEX(HOME_INDEX),
     .NUM_HOSTS (NUM_HOSTS),
     .LINE_W    (LINE_W),
     .ENTRY_W   (ENTRY_W),
@@ -133,6 +132,7 @@ module tb_sf
   ) u_bi (
     .clk                        (clk),
     .rst_n                      (rst_n),
+    .top_home_index             (MediaW'(HOME_INDEX)),
     .pipe_bi_entry_p3           (pipe_bi_entry_p3),
     .pipe_bi_turn_p3            (pipe_bi_turn_p3),
     .bi_pipe_slot_ok_p3         (bi_pipe_slot_ok_p3),

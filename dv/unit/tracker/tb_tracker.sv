@@ -216,7 +216,6 @@ module tb_tracker
   );
 
   lpc_home_pipe #(
-    .HOME_INDEX     (1),
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
@@ -225,6 +224,7 @@ module tb_tracker
   ) u_pipe (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .top_home_index          (MediaW'(1)),
     .arb_pipe_valid_p0       (arb_pipe_valid_p0),
     .arb_pipe_op_p0          (arb_pipe_op_p0),
     .arb_pipe_background_p0  (arb_pipe_background_p0),

@@ -342,7 +342,7 @@ because the host holds no line of the device after a reset.
 Port         First transfer accepted after reset
 ============ =========================================================================
 APB          ``apb_pready`` stays low until the internal reset is released; a transfer
-             can complete from the third cycle after ``rst_n`` rises
+             can complete from the fifth cycle after ``rst_n`` rises
 REQ, BIRSP   after the device returns the first credit, which happens once the extent
              table walk has finished (``NUM_MEDIA x MEDIA_EXTENTS`` cycles plus a few;
              at once with ``FEATURE_DC`` = 0); the READY bit is then set
@@ -527,9 +527,9 @@ Case                              Behaviour
                                   most one line, so the host gets one credit at once and then
                                   one credit per 65536 / R cycles on average.
 change of ``RATE`` or ``BURST``   The bucket keeps its tokens. The new values are used from
-                                  the second cycle after the APB access cycle of the write. A
-                                  bucket above a lowered capacity is cut to it in the first
-                                  cycle that starts with no credit owed.
+                                  the second cycle after the first APB access cycle of the
+                                  write. A bucket above a lowered capacity is cut to it in the
+                                  first cycle that starts with no credit owed.
 ``ENABLE`` 1 to 0                 Withheld credits are returned one per cycle.
 reset                             Regulators disabled, buckets full, owed credits are the
                                   initial ``REQ_CREDITS`` (see Credits).
@@ -730,11 +730,20 @@ Registers
 
 The configuration port is an APB4 completer on ``clk``. Addresses are byte
 addresses of 32-bit registers, and ``apb_paddr[1:0]`` is ignored. Every access
-takes one setup and one access cycle with no wait states. The device decodes
-the address, reads and writes in the access cycle, and a write takes effect at
-the end of it. ``apb_pready`` is low only while the device is in reset, so an
-access cycle that meets a reset waits and completes after the reset against
-the reset values. ``apb_pprot`` is ignored. ``apb_pstrb`` is
+takes one setup cycle and two access cycles, so ``apb_pready`` is low in the
+first access cycle (one wait state) and high in the second. The device
+captures ``apb_paddr``, ``apb_pwrite``, ``apb_pwdata`` and ``apb_pstrb`` in
+the setup cycle, so they must be stable from the setup cycle to the end of the
+transfer, as APB requires. The device reads and writes in the first access
+cycle, and a write takes effect at the end of it. ``apb_prdata`` and
+``apb_pslverr`` come from registers and are valid in the second access cycle.
+
+``apb_pready`` is low while the device is in reset. An access phase that
+meets a reset is held and completes after the reset against the reset values.
+If its setup cycle fell in reset, the device captures the transfer in the
+first access cycle after the reset instead, and the transfer completes with
+two wait states. A transfer that the requester abandons at a reset has no
+effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
 honoured: a byte lane whose strobe is low is not written, and for a
 write-one-to-clear or action bit the strobe of its byte must be high.
 
@@ -832,7 +841,7 @@ A write to ``REG_RATE`` stores min(written value, 0x10000), where the written
 value is the full 32-bit word after the byte strobes are applied, so a rate
 above one line per cycle reads back as 0x00010000. The reset quotas are given
 under Read-buffer quota. A regulator uses a new ``REG_RATE`` or ``REG_CONTROL``
-from the second cycle after the APB access cycle that writes it. The homes use
+from the second cycle after the first APB access cycle of the write. The homes use
 a new weight or quota within four cycles, and new level thresholds within six.
 
 Mailbox

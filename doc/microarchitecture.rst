@@ -141,20 +141,27 @@ QoS window (``RegQosBase``, 0x0100 to 0x01FF),
 the RAS window (``RegRasBase``, 0x0400 to 0x04FF) and the snoop-filter window
 (``RegSfBase``, 0x0500 to 0x05FF) are served by sub-blocks on the register bus
 of ``lpc_pkg``. ``lpc_regs`` drives ``reg_req_t`` with ``read`` or ``write``
-high for the one access cycle of an APB transfer, and each sub-block answers
+high for the first access cycle of an APB transfer, and each sub-block answers
 combinationally in that cycle with ``reg_rsp_t``. ``hit`` says that the
 address is a mapped register of the sub-block, and ``error`` asks for
-``apb_pslverr``. A write takes effect at the end of the access cycle. An
+``apb_pslverr``. A write takes effect at the end of the first access cycle. An
 address that no block hits completes with ``apb_pslverr``. ``lpc_regs`` raises
 ``read`` or ``write`` toward a sub-block only for an address inside its window,
 and it takes ``hit`` only from the sub-block of the addressed window. The
 snoop-filter window has no sub-block yet, and its response is tied to zero in
 ``lpc_config``.
 
-The APB address, read data and ``apb_pslverr`` form a combinational path in the
-access cycle, through the window decode and the read multiplexer of the
-addressed block. ``apb_pready`` is the synchronized reset itself, so an access
-cycle that meets a reset is held and then served from reset values.
+``lpc_regs`` captures the address, direction, write data and strobes in the
+setup cycle (``apb_capture``) and drives the register bus from those flops in
+the first access cycle. The window decode and the read multiplexers of every
+block (768 words in the decoder window of the default build) therefore run
+from flop to flop, and their result is registered into ``apb_rdata_q`` and
+``apb_error_q`` for the second access cycle, in which ``apb_pready`` is high.
+No path leads from an APB input to ``apb_prdata``, ``apb_pslverr`` or a
+register of a sub-block within one cycle. A three-state sequence (idle,
+execute, done) holds ``apb_pready`` low in reset and in the first access
+cycle. When the setup cycle fell in reset, the idle state sees the access
+phase and captures the transfer there, which adds a second wait state.
 
 ``lpc_regs_ras`` also holds the per-port corrected-error counters, shown both
 at ``CORRECTED[m]`` (through ``rras_regs_corrected``) and at ``CE_COUNT[m]``.

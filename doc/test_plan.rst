@@ -326,7 +326,7 @@ apb_reset            reset in the setup and in the access cycle of a write, a
                      transfer or holding it through the reset; PREADY low in
                      reset and in the first cycle after it, a held transfer and
                      a transfer started in the first cycle after reset completing
-                     from the third cycle against the reset values, registers at
+                     within nine cycles against the reset values, registers at
                      their reset values and a working mailbox afterwards
 apb_irq              for each of the six interrupt sources, its status with the enable
                      clear, the other enables set, its own enable, a clear
@@ -401,9 +401,9 @@ scrub             reset values, reads exactly ``SCRUB_INTERVAL`` cycles apart
 irq_sources       each ``IRQ_STATUS`` source alone: set, masked, enabled,
                   cleared by its own bit only and only with its strobe
 apb_reset         an access phase held over a reset (``apb_pready`` low in
-                  reset, high in the first cycle after), a setup phase in the
-                  first cycle after reset, a write cut by reset at the
-                  requester leaves the reset value
+                  reset, high after two wait states), a setup phase in the
+                  first cycle after reset (one wait state), a write cut by
+                  reset at the requester leaves the reset value
 ================= ============================================================
 
 Cover points

@@ -10,6 +10,9 @@ module lpc_regs_chk
   input logic                 apb_psel,
   input logic                 apb_penable,
   input logic                 apb_pwrite,
+  input logic     [     15:0] apb_paddr,
+  input logic     [     31:0] apb_pwdata,
+  input logic     [      3:0] apb_pstrb,
   input logic     [     31:0] apb_prdata,
   input logic                 apb_pready,
   input logic                 apb_pslverr,
@@ -35,19 +38,48 @@ module lpc_regs_chk
     regs_sf_req.read || regs_sf_req.write
   };
 
-  // APB completer
-  a_pready :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready)
-  else $error("%m: PREADY low out of reset");
+  // APB requester holds the transfer, the completer captures it in the setup phase
+  a_requester_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable |-> $stable(apb_paddr) && $stable(apb_pwrite) &&
+        $stable(apb_pwdata) && $stable(apb_pstrb))
+  else $error("%m: APB requester changed the transfer in its access phase");
 
-  a_pslverr_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable)
-  else $error("%m: PSLVERR outside an access phase");
+  // PREADY only in an access phase, and only for one cycle of a transfer
+  a_pready_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable)
+  else $error("%m: PREADY outside an access phase");
+
+  a_pready_single :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready)
+  else $error("%m: PREADY high in two cycles in a row");
+
+  // One wait state after a setup phase seen out of reset
+  a_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> !apb_pready)
+  else $error("%m: PREADY high in the first access cycle");
+
+  a_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && !apb_penable ##1 apb_psel && apb_penable |=> apb_pready)
+  else $error("%m: no PREADY in the second access cycle");
+
+  // At most two wait states, for an access phase whose setup fell in reset
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && !apb_pready ##1 apb_psel && apb_penable && !apb_pready
+        |=> apb_pready)
+  else $error("%m: more than two wait states");
+
+  // PSLVERR and PRDATA only in the cycle that completes a transfer
+  a_pslverr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready)
+  else $error("%m: PSLVERR outside the last access cycle");
 
   a_prdata_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(apb_psel && apb_penable && !apb_pwrite) |-> apb_prdata == '0)
-  else $error("%m: PRDATA driven outside a read access");
+    !(apb_pready && !apb_pwrite) |-> apb_prdata == '0)
+  else $error("%m: PRDATA driven outside the completion of a read");
 
   // Register bus, one window per access and only in the access phase
   a_bus_onehot :
@@ -57,6 +89,14 @@ module lpc_regs_chk
   a_bus_access :
   assert property (@(posedge clk) disable iff (!rst_n) bus_active != '0 |-> apb_psel && apb_penable)
   else $error("%m: register bus active outside an access phase");
+
+  a_bus_single :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_active != '0 |=> bus_active == '0)
+  else $error("%m: register bus active in two cycles in a row");
+
+  a_bus_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_active != '0 |=> apb_pready)
+  else $error("%m: no PREADY in the cycle after the register bus access");
 
   a_bus_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)

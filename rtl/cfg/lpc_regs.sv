@@ -78,6 +78,13 @@ module lpc_regs
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam int unsigned IrqW = 6;
 
+  // APB transfer states
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_EXEC,
+    APB_DONE
+  } apb_state_e;
+
   // Register regions of this block
   typedef enum logic [2:0] {
     RGN_NONE,
@@ -144,6 +151,14 @@ module lpc_regs
   logic                      any_error;
   logic     [    31:0]       any_rdata;
 
+  apb_state_e                apb_state_q;
+  logic                      apb_capture;
+  logic                      apb_write_q;
+  logic     [    15:0]       apb_addr_q;
+  logic     [    31:0]       apb_wdata_q;
+  logic     [     3:0]       apb_strb_q;
+  logic     [    31:0]       apb_rdata_q;
+  logic                      apb_error_q;
   logic                      apb_access;
   logic                      apb_read;
   logic                      apb_write;
@@ -162,28 +177,66 @@ module lpc_regs
   logic     [     3:0][31:0] mb_args_q;
   logic                      unused_inputs;
 
-  // Ignore protection and the byte offset
-  assign unused_inputs = ^{apb_pprot, apb_paddr[1:0]};
+  // Ignore PENABLE, protection and the byte offset
+  assign unused_inputs = ^{apb_penable, apb_pprot, apb_addr_q[1:0]};
 
-  // Serve the access phase only, the address is stable from the setup phase on. PREADY
-  // follows the internal reset so that no transfer completes while the block is in reset.
-  assign apb_pready = rst_n;
-  assign apb_access = apb_psel && apb_penable && rst_n;
-  assign apb_read = apb_access && !apb_pwrite;
-  assign apb_write = apb_access && apb_pwrite;
+  // Capture the transfer in its setup phase, or in its first access cycle when the setup
+  // phase fell in reset. The register bus then runs from flops, and the read data and
+  // PSLVERR are registered for the last access cycle, so every transfer has one wait state.
+  assign apb_capture = apb_psel && (apb_state_q == APB_IDLE);
+
+  // Step through execute and done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_state_q <= APB_IDLE;
+    end else begin
+      case (apb_state_q)
+        APB_IDLE: begin
+          if (apb_psel) begin
+            apb_state_q <= APB_EXEC;
+          end
+        end
+        APB_EXEC: begin
+          apb_state_q <= APB_DONE;
+        end
+        default: begin
+          apb_state_q <= APB_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Hold the captured transfer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_write_q <= 1'b0;
+      apb_addr_q  <= '0;
+      apb_wdata_q <= '0;
+      apb_strb_q  <= '0;
+    end else if (apb_capture) begin
+      apb_write_q <= apb_pwrite;
+      apb_addr_q  <= apb_paddr;
+      apb_wdata_q <= apb_pwdata;
+      apb_strb_q  <= apb_pstrb;
+    end
+  end
+
+  assign apb_access = (apb_state_q == APB_EXEC);
+  assign apb_read = apb_access && !apb_write_q;
+  assign apb_write = apb_access && apb_write_q;
 
   // Drive the register bus, each window sees only its own accesses
-  assign window = apb_paddr[15:8];
-  assign sel_rdec = (apb_paddr[15:12] == 4'h1);
-  assign sel_qos = ((apb_paddr & RegWindowMask) == RegQosBase);
-  assign sel_rras = ((apb_paddr & RegWindowMask) == RegRasBase);
-  assign sel_sf = ((apb_paddr & RegWindowMask) == RegSfBase);
+  assign window = apb_addr_q[15:8];
+  assign sel_rdec = (apb_addr_q[15:12] == 4'h1);
+  assign sel_qos = ((apb_addr_q & RegWindowMask) == RegQosBase);
+  assign sel_rras = ((apb_addr_q & RegWindowMask) == RegRasBase);
+  assign sel_sf = ((apb_addr_q & RegWindowMask) == RegSfBase);
 
   assign bus_req.read = apb_read;
   assign bus_req.write = apb_write;
-  assign bus_req.addr = apb_paddr;
-  assign bus_req.wdata = apb_pwdata;
-  assign bus_req.strb = apb_pstrb;
+  assign bus_req.addr = apb_addr_q;
+  assign bus_req.wdata = apb_wdata_q;
+  assign bus_req.strb = apb_strb_q;
 
   always_comb begin
     regs_rdec_req       = bus_req;
@@ -201,7 +254,7 @@ module lpc_regs
   end
 
   // Decode the registers of this block
-  assign word = apb_paddr[7:2];
+  assign word = apb_addr_q[7:2];
 
   always_comb begin
     region  = RGN_NONE;
@@ -216,9 +269,9 @@ module lpc_regs
         own_hit = (word <= WordMbResult);
       end
       8'h03: begin
-        if (apb_paddr[7]) begin
+        if (apb_addr_q[7]) begin
           region  = RGN_CORRECTED;
-          own_hit = (32'(apb_paddr[6:2]) < NUM_MEDIA);
+          own_hit = (32'(apb_addr_q[6:2]) < NUM_MEDIA);
         end else begin
           region  = RGN_ERROR;
           own_hit = (word <= WordErrDrops);
@@ -287,7 +340,7 @@ module lpc_regs
       end
       RGN_CORRECTED: begin
         for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
-          if (apb_paddr[6:2] == 5'(m)) begin
+          if (apb_addr_q[6:2] == 5'(m)) begin
             own_rdata = 32'(rras_regs_corrected[m]);
           end
         end
@@ -302,7 +355,7 @@ module lpc_regs
   end
 
   // A doorbell while the mailbox is busy or not ready completes with an error
-  assign wr_ones = apb_pwdata[IrqW-1:0] & {IrqW{apb_pstrb[0]}};
+  assign wr_ones = apb_wdata_q[IrqW-1:0] & {IrqW{apb_strb_q[0]}};
   assign doorbell_write = apb_write && own_hit && region == RGN_MAILBOX &&
                           word == WordMbDoorbell && wr_ones[0];
   assign doorbell_reject = doorbell_write && (mb_regs_busy || !cap_regs_ready);
@@ -336,8 +389,20 @@ module lpc_regs
     end
   end
 
-  assign apb_pslverr      = apb_access && (!any_hit || any_error);
-  assign apb_prdata       = (apb_read && any_hit && !any_error) ? any_rdata : '0;
+  // Register the response for the last access cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_rdata_q <= '0;
+      apb_error_q <= 1'b0;
+    end else begin
+      apb_rdata_q <= (apb_read && any_hit && !any_error) ? any_rdata : '0;
+      apb_error_q <= apb_access && (!any_hit || any_error);
+    end
+  end
+
+  assign apb_pready       = (apb_state_q == APB_DONE);
+  assign apb_pslverr      = apb_error_q;
+  assign apb_prdata       = apb_rdata_q;
 
   assign regs_mb_doorbell = doorbell_write && !doorbell_reject;
   assign regs_mb_command  = mb_command_q;
@@ -353,16 +418,16 @@ module lpc_regs
       mb_args_q    <= '0;
     end else if (own_write) begin
       if (region == RGN_GLOBAL && word == WordScratch) begin
-        scratch_q <= lane_merge(scratch_q, apb_pwdata, apb_pstrb);
+        scratch_q <= lane_merge(scratch_q, apb_wdata_q, apb_strb_q);
       end
-      if (region == RGN_GLOBAL && word == WordIrqEnable && apb_pstrb[0]) begin
-        irq_enable_q <= apb_pwdata[IrqW-1:0];
+      if (region == RGN_GLOBAL && word == WordIrqEnable && apb_strb_q[0]) begin
+        irq_enable_q <= apb_wdata_q[IrqW-1:0];
       end
-      if (region == RGN_MAILBOX && word == WordMbCommand && apb_pstrb[0]) begin
-        mb_command_q <= apb_pwdata[7:0];
+      if (region == RGN_MAILBOX && word == WordMbCommand && apb_strb_q[0]) begin
+        mb_command_q <= apb_wdata_q[7:0];
       end
       if (region == RGN_MAILBOX && word >= WordMbArg0 && word <= WordMbArg3) begin
-        mb_args_q[word[1:0]-2'd1] <= lane_merge(mb_args_q[word[1:0]-2'd1], apb_pwdata, apb_pstrb) &
+        mb_args_q[word[1:0]-2'd1] <= lane_merge(mb_args_q[word[1:0]-2'd1], apb_wdata_q, apb_strb_q) &
             MbArgMask[word[1:0]-2'd1];
       end
     end

@@ -493,6 +493,20 @@
     manual_pstrb   = write ? 4'hF : 4'h0;
   endtask
 
+  // Hold a manual access phase until PREADY and check its wait states, called in an access cycle
+  task automatic manual_wait_ready(input int expected_waits, input string what);
+    int waits = 0;
+    while (apb_pready !== 1'b1 && waits <= expected_waits) begin
+      @(negedge clk);
+      #1;
+      waits++;
+    end
+    if (apb_pready !== 1'b1 || waits != expected_waits) begin
+      fail($sformatf("%s: PREADY %0d after %0d wait states, expected %0d", what, apb_pready,
+                     waits, expected_waits));
+    end
+  endtask
+
   // Reset the device and the models for a test that drives the pins
   task automatic manual_reset_begin();
     rst_n = 1'b0;
@@ -528,7 +542,7 @@
     end
     rst_n = 1'b1;
     #1;
-    if (apb_pready !== 1'b1) fail("PREADY low in the first cycle after reset");
+    manual_wait_ready(2, "write held over a reset");
     if (apb_pslverr !== 1'b0) fail("PSLVERR on the held write after reset");
     @(negedge clk);
     manual_phase(1'b0, 1'b0, 1'b0, '0, '0);
@@ -542,6 +556,7 @@
     @(negedge clk);
     manual_phase(1'b1, 1'b1, 1'b0, AddrId, '0);
     #1;
+    manual_wait_ready(1, "ID read with its setup in the first cycle after reset");
     if (apb_pready !== 1'b1 || apb_pslverr !== 1'b0 || apb_prdata !== 32'h4C50_4D43) begin
       fail($sformatf("ID read right after reset: ready %0d slverr %0d data %h", apb_pready,
                      apb_pslverr, apb_prdata));
@@ -564,7 +579,7 @@
     @(negedge clk);
     rst_n = 1'b1;
     #1;
-    if (apb_pready !== 1'b1) fail("PREADY low in the first cycle after reset");
+    manual_wait_ready(2, "write with setup and access in reset");
     @(negedge clk);
     manual_phase(1'b0, 1'b0, 1'b0, '0, '0);
     @(negedge clk);

@@ -121,7 +121,7 @@ refused at elaboration, and lint/rejected_builds lists one build for each rule.
 | Dynamic capacity | master extent table with the reset walk, ADD, RELEASE and GET through the mailbox, release drain, zeroing of released extents and of every extent after reset, with one zeroing lane per home |
 | QoS | token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acting on REQ credits alone, per-host tracker and read-buffer quotas in every home, weighted round robin of AR and AW per media port, load level in NDR and DRS from home occupancy and the regulator; regulators removed by `FEATURE_QOS_REG=0` |
 | Patrol scrub | `lpc_scrub` reads every line of every media port at a programmed interval as background reads through the homes, shares each home's background channel with the zero writes, logs poison as scrub records, with progress, pass count and a wrap interrupt; removed by `FEATURE_SCRUB=0` |
-| Registers and RAS | APB4 completer with PSLVERR that holds PREADY low in reset, a register bus to the decoder, QoS, RAS and snoop-filter windows, identity and build registers, six interrupt sources, mailbox, error-record FIFO with one register per producer and every lost record counted in ERR_DROPS (the media-side record queues included), per-port corrected-error counters with programmable thresholds, and the C header sw/include/lpc_regs.h |
+| Registers and RAS | APB4 completer with one wait state, registered read data and PSLVERR, and PREADY low in reset, a register bus to the decoder, QoS, RAS and snoop-filter windows, identity and build registers, six interrupt sources, mailbox, error-record FIFO with one register per producer and every lost record counted in ERR_DROPS (the media-side record queues included), per-port corrected-error counters with programmable thresholds, and the C header sw/include/lpc_regs.h |
 | RAM macros | arrays above 4,096 bits tiled onto ASAP7 fakeram and fakeregfile macros, with simulation models of the macros in rtl/common/macros |
 
 ## Measured results
@@ -150,7 +150,7 @@ Figures measured by `make test` on the default test build unless the row says ot
 Each line is a test that fails, a target that is missed or not measured, a feature not yet built, or a weakness found by a test, a model or a review.
 
 1. `make synth` of the full default build has not been measured. Two attempts were made on a build machine shared with other jobs (load near 32 on 8 cores): Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 48 minutes, so the full build (about 1.5 million cells) needs some hours there. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +514 ps worst on a combinational DRS ready-to-payload path of `lpc_home_rsp`), but that run predates the snoop filter in the home pipeline, so the snoop-filter paths are not timed. The host side and the top-level port paths are not timed. Timing before placement has no wire load, so the tracker net with a fanout near 1,370 and the long media-side paths must be checked again after placement. Yosys's `share` pass ran past 25 minutes without finishing and is skipped (`-noshare` in syn/config.mk). There is no `make pnr` yet.
-2. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
+2. The APB port captures each transfer in its setup cycle and completes it with one wait state, so the register bus, the read multiplexer of the decoder window (768 words in the default build) and every register write run from flop to flop, and `apb_prdata` and `apb_pslverr` come from flops. These paths have not been timed, because `make synth` of the full build has not been run (entry 1).
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.
 4. `qos_drs_forward` fails. Host 0 returns no DRS credit and reads shared lines right behind host 1's full writes, so its reads are forwarded from host 1's write-buffer entries. Once host 0 holds about 96 such reads, host 1's own reads at the same home stop, while the specification requires that a host holding back its DRS credits never stops another host's reads. Charging a forwarded write to the reading host's tracker quota did not remove it, and the cause is not found yet. Everything drains once host 0 returns its credits.
 5. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A second BIRSP of a host that enters P0 just before its slot is launched again for another line is taken at P3 as an answer of the new phase and applied to the set of the old line, where the interface says it is dropped and logged. Only a host that breaks the host rules can cause it, but such a host can then corrupt the snoop-filter state of another line, and the BI engine's bound checker stops the run. A fix is to accept an answer only when the slot's line equals the line looked up at P0. The snoop-filter mutant rows (unit `sf` in dv/mutants/mutants.tsv) are drawn but do not run in CI until this testbench passes.

@@ -738,12 +738,12 @@ transfer, as APB requires. The device reads and writes in the first access
 cycle, and a write takes effect at the end of it. ``apb_prdata`` and
 ``apb_pslverr`` come from registers and are valid in the second access cycle.
 
-``apb_pready`` is low while the device is in reset. An access phase that
-meets a reset is held and completes after the reset against the reset values.
-If its setup cycle fell in reset, the device captures the transfer in the
-first access cycle after the reset instead, and the transfer completes with
-two wait states. A transfer that the requester abandons at a reset has no
-effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
+``apb_pready`` is low while the device is in reset. A requester that holds
+its access phase through a reset sees it completed after the reset against
+the reset values. If the setup cycle fell in reset, the device captures the
+transfer in the first access cycle after the reset instead, and the transfer
+completes with two wait states. A transfer that the requester abandons at a
+reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
 honoured: a byte lane whose strobe is low is not written, and for a
 write-one-to-clear or action bit the strobe of its byte must be high.
 

@@ -190,7 +190,12 @@ Top-level tests of the configuration path
 -----------------------------------------
 
 These tests drive the APB port with the configuration tasks of the
-testbench and check the results themselves, besides the model.
+testbench and check the results themselves, besides the model. In every run
+the bound checker of ``lpc_regs`` checks the handshake: one wait state after
+a setup cycle, at most two when the setup cycle fell in reset, ``apb_pready``,
+``apb_pslverr`` and read data only in the cycle that completes a transfer,
+one register-bus cycle per transfer, and a transfer held stable by the
+requester from its setup cycle to its completion.
 
 ================= ============================================================
 Test              What it checks

@@ -1,0 +1,24 @@
+# Every requester that keeps asking is granted after at most N - 1 grants to others
+
+[tasks]
+n2
+n3
+n5
+n9
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+n2: read_slang lpc_rr_arb.sv lpc_rr_arb_formal.sv --top lpc_rr_arb_formal -G N=2
+n3: read_slang lpc_rr_arb.sv lpc_rr_arb_formal.sv --top lpc_rr_arb_formal -G N=3
+n5: read_slang lpc_rr_arb.sv lpc_rr_arb_formal.sv --top lpc_rr_arb_formal -G N=5
+n9: read_slang lpc_rr_arb.sv lpc_rr_arb_formal.sv --top lpc_rr_arb_formal -G N=9
+prep -top lpc_rr_arb_formal
+
+[files]
+../../rtl/common/lpc_rr_arb.sv
+lpc_rr_arb_formal.sv

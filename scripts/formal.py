@@ -2,8 +2,10 @@
 # SymbiYosys proof runner
 
 import argparse
+import os
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -54,18 +56,20 @@ def run_proof(job, work, timeout):
     folder = work / name
     kind = proof_kind(sby_file, task)
     begin = time.monotonic()
+    # Run each proof in its own process group, so a time-out also stops the solvers
+    process = subprocess.Popen(["sby", "-f", "-d", str(folder), sby_file.name, task],
+                               cwd=sby_file.parent, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(["sby", "-f", "-d", str(folder), sby_file.name, task],
-                                cwd=sby_file.parent, capture_output=True, text=True,
-                                timeout=timeout)
-        log = result.stdout
+        log, _ = process.communicate(timeout=timeout)
         status = "ERROR"
         status_file = folder / "status"
         if status_file.exists():
             words = status_file.read_text().split()
             status = words[0] if words else "ERROR"
-    except subprocess.TimeoutExpired as expired:
-        log = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        log, _ = process.communicate()
         status = "TIMEOUT"
     took = time.monotonic() - begin
     (work / f"{name}.log").write_text(log)

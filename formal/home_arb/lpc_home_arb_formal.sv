@@ -1,0 +1,189 @@
+// Home source arbiter proof
+
+module lpc_home_arb_formal
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned NUM_HOSTS       = 2,
+  parameter  int unsigned TRACKER_ENTRIES = 8,
+  localparam int unsigned NUM_MEDIA       = 1,
+  localparam int unsigned LineW           = 16,
+  localparam int unsigned HomeEntries     = request_entries(TRACKER_ENTRIES, NUM_MEDIA, 1'b0),
+  localparam int unsigned CountW          = $clog2(HomeEntries + 1),
+  localparam int unsigned AgeLimit        = 32,
+  localparam int unsigned WaitW           = 7
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic       [NUM_HOSTS-1:0] xbar_home_req_valid,
+  input dec_req_t   [NUM_HOSTS-1:0] xbar_home_req,
+  input logic       [NUM_HOSTS-1:0] quota_arb_full,
+  input logic       [NUM_HOSTS-1:0] xbar_home_birsp_valid,
+  input birsp_msg_t [NUM_HOSTS-1:0] xbar_home_birsp,
+  input logic       [    LineW-1:0] bi_arb_rsp_line_p0,
+  input logic                       cap_home_cfg_valid,
+  input cfg_op_t                    cap_home_cfg,
+  input logic                       fw_arb_cfg_ready,
+  input logic                       san_home_bg_valid,
+  input bg_op_t                     san_home_bg,
+  input logic                       trk_arb_replay_valid,
+  input home_op_t                   trk_arb_replay,
+  input logic                       trk_arb_replay_background,
+  input logic                       pipe_arb_busy,
+  input logic                       pipe_arb_hold,
+  input logic       [          2:0] pipe_arb_claims,
+  input logic       [   CountW-1:0] trk_arb_free_count,
+  input logic                       eager
+);
+
+  logic     [NUM_HOSTS-1:0] home_xbar_req_pop;
+  logic     [NUM_HOSTS-1:0] home_xbar_birsp_pop;
+  bi_id_t                   arb_bi_rsp_id_p0;
+  logic                     home_cap_cfg_ready;
+  logic                     arb_fw_cfg_valid;
+  cfg_op_t                  arb_fw_cfg;
+  logic                     home_san_bg_ready;
+  logic                     arb_trk_replay_pop;
+  logic                     arb_pipe_valid_p0;
+  home_op_t                 arb_pipe_op_p0;
+  logic                     arb_pipe_background_p0;
+  logic                     arb_pipe_new_p0;
+  logic     [    DataW-1:0] arb_pipe_data_p0;
+  logic     [    MaskW-1:0] arb_pipe_mask_p0;
+  logic                     first_q = 1'b1;
+  logic                     eager_q;
+  logic                     slot;
+  logic                     host_slot;
+  logic     [NUM_HOSTS-1:0] eligible;
+
+  lpc_home_arb #(
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .LINE_W         (LineW),
+    .FEATURE_SF     (1'b0)
+  ) u_dut (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .xbar_home_req_valid      (xbar_home_req_valid),
+    .xbar_home_req            (xbar_home_req),
+    .home_xbar_req_pop        (home_xbar_req_pop),
+    .quota_arb_full           (quota_arb_full),
+    .xbar_home_birsp_valid    (xbar_home_birsp_valid),
+    .xbar_home_birsp          (xbar_home_birsp),
+    .home_xbar_birsp_pop      (home_xbar_birsp_pop),
+    .arb_bi_rsp_id_p0         (arb_bi_rsp_id_p0),
+    .bi_arb_rsp_line_p0       (bi_arb_rsp_line_p0),
+    .cap_home_cfg_valid       (cap_home_cfg_valid),
+    .cap_home_cfg             (cap_home_cfg),
+    .home_cap_cfg_ready       (home_cap_cfg_ready),
+    .fw_arb_cfg_ready         (fw_arb_cfg_ready),
+    .arb_fw_cfg_valid         (arb_fw_cfg_valid),
+    .arb_fw_cfg               (arb_fw_cfg),
+    .san_home_bg_valid        (san_home_bg_valid),
+    .san_home_bg              (san_home_bg),
+    .home_san_bg_ready        (home_san_bg_ready),
+    .trk_arb_replay_valid     (trk_arb_replay_valid),
+    .trk_arb_replay           (trk_arb_replay),
+    .trk_arb_replay_background(trk_arb_replay_background),
+    .arb_trk_replay_pop       (arb_trk_replay_pop),
+    .pipe_arb_busy            (pipe_arb_busy),
+    .pipe_arb_hold            (pipe_arb_hold),
+    .pipe_arb_claims          (pipe_arb_claims),
+    .trk_arb_free_count       (trk_arb_free_count),
+    .arb_pipe_valid_p0        (arb_pipe_valid_p0),
+    .arb_pipe_op_p0           (arb_pipe_op_p0),
+    .arb_pipe_background_p0   (arb_pipe_background_p0),
+    .arb_pipe_new_p0          (arb_pipe_new_p0),
+    .arb_pipe_data_p0         (arb_pipe_data_p0),
+    .arb_pipe_mask_p0         (arb_pipe_mask_p0)
+  );
+
+  // Start in reset, then run without reset
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !first_q);
+  end
+
+  // A slot is a cycle in which the pipeline is not held, no configuration op
+  // waits and the tracker has room beyond the ops already in the pipeline
+  assign slot      = !pipe_arb_hold && !(cap_home_cfg_valid && fw_arb_cfg_ready) &&
+                     (trk_arb_free_count > CountW'(pipe_arb_claims));
+  assign host_slot = slot && (xbar_home_birsp_valid == '0) && !trk_arb_replay_valid;
+  assign eligible  = xbar_home_req_valid & ~quota_arb_full;
+
+  // Eager runs offer a host slot in every cycle
+  always_ff @(posedge clk) begin
+    if (first_q) begin
+      eager_q <= eager;
+    end
+  end
+
+  always_comb begin
+    if (!first_q && eager_q) begin
+      assume (host_slot);
+    end
+  end
+
+  // Take at most one source, and a host only when it is eligible
+  always_comb begin
+    if (rst_n) begin
+      assert ((home_xbar_req_pop & (home_xbar_req_pop - 1'b1)) == '0);
+      assert ((home_xbar_req_pop & ~eligible) == '0);
+      assert (!(home_san_bg_ready && (home_xbar_req_pop != '0)));
+      assert (!(home_san_bg_ready && (home_xbar_birsp_pop != '0)));
+      assert (!(home_san_bg_ready && arb_trk_replay_pop));
+    end
+  end
+
+  // Count the slots a waiting background op is passed over
+  logic [WaitW-1:0] background_slots_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      background_slots_q <= '0;
+    end else if (!san_home_bg_valid || home_san_bg_ready) begin
+      background_slots_q <= '0;
+    end else if (slot) begin
+      background_slots_q <= background_slots_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (background_slots_q <= WaitW'(AgeLimit));
+    end
+  end
+
+  // Count grants to other hosts and cycles while a host is eligible
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    logic [WaitW-1:0] passed_q;
+    logic [WaitW-1:0] cycles_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_q <= '0;
+        cycles_q <= '0;
+      end else if (!eligible[h] || home_xbar_req_pop[h]) begin
+        passed_q <= '0;
+        cycles_q <= '0;
+      end else begin
+        passed_q <= passed_q + WaitW'(home_xbar_req_pop != '0);
+        cycles_q <= cycles_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assert (passed_q <= WaitW'(NUM_HOSTS - 1));
+        if (eager_q) begin
+          assert (cycles_q <= WaitW'(NUM_HOSTS));
+        end
+      end
+    end
+  end
+
+endmodule

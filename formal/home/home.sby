@@ -1,0 +1,45 @@
+# Firewall and line order of one home slice at a small size
+
+[tasks]
+firewall
+order
+
+[options]
+mode bmc
+depth 10
+
+[engines]
+abc bmc3
+
+[script]
+firewall: read_slang -f home.f --top lpc_home_formal
+order: read_slang -f home.f --top lpc_home_formal -G CHECK_ORDER=1
+prep -top lpc_home_formal
+
+[files]
+home.f
+../../rtl/lpc_pkg.sv
+../../rtl/common/lpc_fifo.sv
+../../rtl/common/lpc_rr_arb.sv
+../../rtl/common/macros/fakeram7_256x32.sv
+../../rtl/common/macros/fakeram7_2048x39.sv
+../../rtl/common/macros/fakeregfile_32x46.sv
+../../rtl/common/macros/fakeregfile_64x64.sv
+../../rtl/common/macros/fakeregfile_128x64.sv
+../../rtl/common/lpc_ram_1rw.sv
+../../rtl/common/lpc_ram_1r1w.sv
+../../rtl/home/lpc_linked_fifos.sv
+../../rtl/home/lpc_media_queues.sv
+../../rtl/home/lpc_firewall.sv
+../../rtl/home/lpc_snoop_filter.sv
+../../rtl/home/lpc_bi_engine.sv
+../../rtl/home/lpc_tracker.sv
+../../rtl/home/lpc_home_arb.sv
+../../rtl/home/lpc_home_pipe.sv
+../../rtl/home/lpc_media_dispatch.sv
+../../rtl/home/lpc_data_buf.sv
+../../rtl/home/lpc_home_rsp.sv
+../../rtl/home/lpc_home_quota.sv
+../../rtl/home/lpc_home_level.sv
+../../rtl/home/lpc_home.sv
+lpc_home_formal.sv

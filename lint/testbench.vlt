@@ -10,6 +10,11 @@ lint_off -file "rtl/*"
 // every design input with a nonblocking assignment.
 lint_off -rule BLKSEQ -file "*dv/tb/*"
 
+// The home checker keeps its models of the requests, extents and lines in
+// flight in associative arrays, which its clocked process updates in
+// statement order
+lint_off -rule BLKSEQ -file "*dv/checkers/lpc_home_chk.sv"
+
 // The unit testbenches drive the design's inputs at the falling clock edge, or
 // with nonblocking assignments at the rising edge, and their clocked processes
 // update their models' state in statement order

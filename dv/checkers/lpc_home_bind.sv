@@ -67,12 +67,22 @@ bind lpc_home lpc_home_chk #(
   .NUM_HOSTS     (NUM_HOSTS),
   .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
   .AXI_ADDR_W    (AXI_ADDR_W),
+  .MEDIA_EXTENTS (MEDIA_EXTENTS),
+  .EXTENT_SHIFT  (EXTENT_SHIFT),
+  .FEATURE_DC    (FEATURE_DC),
   .FEATURE_SF    (FEATURE_SF)
 ) u_lpc_home_chk (
   .clk                  (clk),
   .rst_n                (rst_n),
   .xbar_home_req_valid  (xbar_home_req_valid),
   .home_xbar_req_pop    (home_xbar_req_pop),
+  .xbar_home_req        (xbar_home_req),
+  .cap_home_cfg         (cap_home_cfg),
+  .san_home_bg          (san_home_bg),
+  .home_san_done_valid  (home_san_done_valid),
+  .home_san_done        (home_san_done),
+  .home_ras_err_valid   (home_ras_err_valid),
+  .home_ras_err         (home_ras_err),
   .xbar_home_birsp_valid(xbar_home_birsp_valid),
   .home_xbar_birsp_pop  (home_xbar_birsp_pop),
   .home_xbar_ndr_valid  (home_xbar_ndr_valid),
@@ -106,4 +116,22 @@ bind lpc_home lpc_home_chk #(
   .media_rvalid         (media_rvalid),
   .media_rready         (media_rready),
   .media_rid            (media_rid)
+);
+
+bind lpc_home_arb lpc_home_arb_chk #(
+  .NUM_HOSTS(NUM_HOSTS),
+  .COUNT_W  (CountW)
+) u_lpc_home_arb_chk (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .xbar_home_req_valid(xbar_home_req_valid),
+  .quota_arb_full     (quota_arb_full),
+  .home_xbar_req_pop  (home_xbar_req_pop),
+  .cap_home_cfg_valid (cap_home_cfg_valid),
+  .fw_arb_cfg_ready   (fw_arb_cfg_ready),
+  .san_home_bg_valid  (san_home_bg_valid),
+  .home_san_bg_ready  (home_san_bg_ready),
+  .pipe_arb_hold      (pipe_arb_hold),
+  .pipe_arb_claims    (pipe_arb_claims),
+  .trk_arb_free_count (trk_arb_free_count)
 );

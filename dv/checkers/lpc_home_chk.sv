@@ -6,12 +6,22 @@ module lpc_home_chk
   parameter int unsigned NUM_HOSTS      = 4,
   parameter int unsigned MEDIA_ID_WIDTH = 4,
   parameter int unsigned AXI_ADDR_W     = 36,
+  parameter int unsigned MEDIA_EXTENTS  = 256,
+  parameter int unsigned EXTENT_SHIFT   = 28,
+  parameter bit          FEATURE_DC     = 1'b1,
   parameter bit          FEATURE_SF     = 1'b0
 ) (
   input logic                          clk,
   input logic                          rst_n,
   input logic     [     NUM_HOSTS-1:0] xbar_home_req_valid,
   input logic     [     NUM_HOSTS-1:0] home_xbar_req_pop,
+  input dec_req_t [     NUM_HOSTS-1:0] xbar_home_req,
+  input cfg_op_t                       cap_home_cfg,
+  input bg_op_t                        san_home_bg,
+  input logic                          home_san_done_valid,
+  input bg_done_t                      home_san_done,
+  input logic     [               1:0] home_ras_err_valid,
+  input err_rec_t [               1:0] home_ras_err,
   input logic     [     NUM_HOSTS-1:0] xbar_home_birsp_valid,
   input logic     [     NUM_HOSTS-1:0] home_xbar_birsp_pop,
   input logic                          home_xbar_ndr_valid,
@@ -169,6 +179,192 @@ module lpc_home_chk
     a_b_known :
     assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> writes_q != '0)
     else $error("%m: B for ID %0d with no write outstanding", i);
+  end
+
+  // Firewall: follow each extent's host mask as configuration ops apply it.
+  // A request taken while its host is outside the mask logs one ERR_DENIED
+  // record and gets a poisoned response, and media sees an extent only while
+  // an allowed request or a background op on it is in flight.
+  localparam int unsigned ExtentW = $clog2(MEDIA_EXTENTS);
+  localparam int unsigned ExtentLow = EXTENT_SHIFT - LineOffsetW;
+  localparam int unsigned LineW = AXI_ADDR_W - LineOffsetW;
+  localparam int unsigned RecordBound = 8;
+
+  typedef logic [HostW+TagW-1:0] key_t;
+
+  logic [NUM_HOSTS-1:0] mask_q[MEDIA_EXTENTS];
+  int unsigned          denied_age[key_t];
+  logic                 denied_read[key_t];
+  logic [ExtentW-1:0]   allowed_extent[key_t];
+  int unsigned          extent_busy[logic [ExtentW-1:0]];
+  int unsigned          line_busy[logic [LineW-1:0]];
+  logic [LineW-1:0]     read_lines[NumIds][$];
+  logic [LineW-1:0]     write_lines[NumIds][$];
+  logic [ExtentW-1:0]   done_extent;
+  logic [LineW-1:0]     done_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned x = 0; x < MEDIA_EXTENTS; x++) begin
+        mask_q[x] <= '0;
+      end
+      denied_age.delete();
+      denied_read.delete();
+      allowed_extent.delete();
+      extent_busy.delete();
+      line_busy.delete();
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        read_lines[i].delete();
+        write_lines[i].delete();
+      end
+    end else begin
+      // Apply configuration ops
+      if (cap_home_cfg_valid && home_cap_cfg_ready) begin
+        if (cap_home_cfg.kind == CFG_ALLOCATE) begin
+          mask_q[cap_home_cfg.extent[ExtentW-1:0]] <= cap_home_cfg.hosts[NUM_HOSTS-1:0];
+        end else if (cap_home_cfg.kind == CFG_RELEASE) begin
+          mask_q[cap_home_cfg.extent[ExtentW-1:0]] <= '0;
+        end
+      end
+
+      // Judge each request as the home takes it
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        if (home_xbar_req_pop[h]) begin
+          automatic key_t               key    = {xbar_home_req[h].host, xbar_home_req[h].tag};
+          automatic logic [ExtentW-1:0] extent = xbar_home_req[h].line[ExtentLow+:ExtentW];
+          if (FEATURE_DC && !mask_q[extent][h]) begin
+            denied_age[key]  = 0;
+            denied_read[key] = (xbar_home_req[h].opcode == OP_RD);
+          end else begin
+            allowed_extent[key] = extent;
+            extent_busy[extent] = extent_busy.exists(extent) ? extent_busy[extent] + 1 : 1;
+          end
+        end
+      end
+      if (san_home_bg_valid && home_san_bg_ready) begin
+        automatic logic [ExtentW-1:0] extent = san_home_bg.line[ExtentLow+:ExtentW];
+        extent_busy[extent] = extent_busy.exists(extent) ? extent_busy[extent] + 1 : 1;
+      end
+      if (home_san_done_valid) begin
+        done_extent = home_san_done.line[ExtentLow+:ExtentW];
+        if (extent_busy.exists(done_extent) && (extent_busy[done_extent] > 1)) begin
+          extent_busy[done_extent] = extent_busy[done_extent] - 1;
+        end else begin
+          extent_busy.delete(done_extent);
+        end
+      end
+
+      // Match records and responses
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (home_ras_err_valid[r] && (home_ras_err[r].kind == ERR_DENIED)) begin
+          automatic key_t key = {home_ras_err[r].host, home_ras_err[r].tag};
+          a_denied_known :
+          assert (denied_age.exists(key) && (denied_age[key] != RecordBound + 1))
+          else $error("%m: ERR_DENIED record for host %0d tag %0h with no denied request",
+                      home_ras_err[r].host, home_ras_err[r].tag);
+          if (denied_age.exists(key)) begin
+            denied_age[key] = RecordBound + 1;
+          end
+        end
+      end
+      foreach (denied_age[key]) begin
+        if (denied_age[key] < RecordBound) begin
+          denied_age[key] = denied_age[key] + 1;
+        end else if (denied_age[key] == RecordBound) begin
+          a_denied_record :
+          assert (1'b0)
+          else $error("%m: denied request of host %0d tag %0h logged no record in %0d cycles",
+                      key[TagW+:HostW], key[TagW-1:0], RecordBound);
+          denied_age[key] = RecordBound + 1;
+        end
+      end
+      if (home_xbar_ndr_valid) begin
+        automatic key_t key = {home_xbar_ndr.host, home_xbar_ndr.tag};
+        if (denied_read.exists(key)) begin
+          a_denied_ndr :
+          assert (!denied_read[key] && home_xbar_ndr.poison)
+          else $error("%m: denied request of host %0d tag %0h answered by an NDR without poison",
+                      home_xbar_ndr.host, home_xbar_ndr.tag);
+          denied_read.delete(key);
+          denied_age.delete(key);
+        end
+        if (allowed_extent.exists(key)) begin
+          done_extent = allowed_extent[key];
+          if (extent_busy.exists(done_extent) && (extent_busy[done_extent] > 1)) begin
+            extent_busy[done_extent] = extent_busy[done_extent] - 1;
+          end else begin
+            extent_busy.delete(done_extent);
+          end
+          allowed_extent.delete(key);
+        end
+      end
+      if (home_xbar_drs_valid) begin
+        automatic key_t key = {home_xbar_drs.host, home_xbar_drs.tag};
+        if (denied_read.exists(key)) begin
+          a_denied_drs :
+          assert (denied_read[key] && home_xbar_drs.poison && (home_xbar_drs.data == '0))
+          else $error("%m: denied request of host %0d tag %0h answered by a DRS with data",
+                      home_xbar_drs.host, home_xbar_drs.tag);
+          denied_read.delete(key);
+          denied_age.delete(key);
+        end
+        if (allowed_extent.exists(key)) begin
+          done_extent = allowed_extent[key];
+          if (extent_busy.exists(done_extent) && (extent_busy[done_extent] > 1)) begin
+            extent_busy[done_extent] = extent_busy[done_extent] - 1;
+          end else begin
+            extent_busy.delete(done_extent);
+          end
+          allowed_extent.delete(key);
+        end
+      end
+
+      // Media reads an extent only for a request or background op in flight
+      if (media_arvalid && media_arready) begin
+        a_read_allowed :
+        assert (extent_busy.exists(media_araddr[EXTENT_SHIFT+:ExtentW]))
+        else $error("%m: AR to extent %0d with no allowed op on it", media_araddr[EXTENT_SHIFT+:ExtentW]);
+      end
+      if (media_awvalid && media_awready && !FEATURE_SF) begin
+        a_write_allowed :
+        assert (extent_busy.exists(media_awaddr[EXTENT_SHIFT+:ExtentW]))
+        else $error("%m: AW to extent %0d with no allowed op on it", media_awaddr[EXTENT_SHIFT+:ExtentW]);
+      end
+
+      // Line order: one media op on a line at a time
+      if (media_rvalid && media_rready && (read_lines[media_rid].size() != 0)) begin
+        done_line = read_lines[media_rid].pop_front();
+        if (line_busy.exists(done_line) && (line_busy[done_line] > 1)) begin
+          line_busy[done_line] = line_busy[done_line] - 1;
+        end else begin
+          line_busy.delete(done_line);
+        end
+      end
+      if (media_bvalid && media_bready && (write_lines[media_bid].size() != 0)) begin
+        done_line = write_lines[media_bid].pop_front();
+        if (line_busy.exists(done_line) && (line_busy[done_line] > 1)) begin
+          line_busy[done_line] = line_busy[done_line] - 1;
+        end else begin
+          line_busy.delete(done_line);
+        end
+      end
+      if (media_arvalid && media_arready) begin
+        automatic logic [LineW-1:0] line = media_araddr[AXI_ADDR_W-1:LineOffsetW];
+        a_read_line_alone :
+        assert (!line_busy.exists(line))
+        else $error("%m: AR to line %0h while another media op on it is in flight", line);
+        read_lines[media_arid].push_back(line);
+        line_busy[line] = line_busy.exists(line) ? line_busy[line] + 1 : 1;
+      end
+      if (media_awvalid && media_awready) begin
+        automatic logic [LineW-1:0] line = media_awaddr[AXI_ADDR_W-1:LineOffsetW];
+        a_write_line_alone :
+        assert (!line_busy.exists(line))
+        else $error("%m: AW to line %0h while another media op on it is in flight", line);
+        write_lines[media_awid].push_back(line);
+        line_busy[line] = line_busy.exists(line) ? line_busy[line] + 1 : 1;
+      end
+    end
   end
 
 endmodule

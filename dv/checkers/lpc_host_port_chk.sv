@@ -14,6 +14,13 @@ module lpc_host_port_chk
   input logic [HostW-1:0]       host_id,
   input logic                   cap_port_init_done,
   input logic                   host_req_valid,
+  input host_req_t              host_req,
+  input logic                   host_ndr_valid,
+  input host_ndr_t              host_ndr,
+  input logic                   host_drs_valid,
+  input host_drs_t              host_drs,
+  input logic                   port_ras_err_valid,
+  input err_rec_t               port_ras_err,
   input logic                   host_req_credit,
   input logic                   host_birsp_valid,
   input logic                   host_birsp_credit,
@@ -130,5 +137,64 @@ module lpc_host_port_chk
     ((32'(port_xbar_birsp.id[BiIdW-1-:MediaW]) < NUM_MEDIA) &&
      !birsp_full_ext[port_xbar_birsp.id[BiIdW-1-:MediaW]]))
   else $error("%m: BIRSP sent to a full or absent home");
+
+  // Tag accounting: a tag is outstanding from its REQ until its response is on
+  // the wires, and free again in that cycle. Every response carries an
+  // outstanding tag, and a REQ with an outstanding tag logs one record.
+  logic [NumTags-1:0] outstanding_q;
+  logic [NumTags-1:0] seen;
+  logic               request_duplicate;
+  logic [1:0]         duplicate_q;
+  logic [TagW-1:0]    duplicate_tag_q[2];
+
+  always_comb begin
+    seen = '0;
+    if (host_ndr_valid) begin
+      seen[host_ndr.tag] = 1'b1;
+    end
+    if (host_drs_valid) begin
+      seen[host_drs.tag] = 1'b1;
+    end
+  end
+
+  assign request_duplicate = host_req_valid && outstanding_q[host_req.tag] && !seen[host_req.tag];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      duplicate_q   <= '0;
+    end else begin
+      outstanding_q <= (outstanding_q & ~seen) |
+                       (host_req_valid ? (NumTags'(1) << host_req.tag) : '0);
+      duplicate_q   <= {duplicate_q[0], request_duplicate};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    duplicate_tag_q[0] <= host_req.tag;
+    duplicate_tag_q[1] <= duplicate_tag_q[0];
+  end
+
+  a_ndr_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_ndr_valid |-> outstanding_q[host_ndr.tag])
+  else $error("%m: NDR for tag %0h that is not outstanding", host_ndr.tag);
+
+  a_drs_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_drs_valid |-> outstanding_q[host_drs.tag])
+  else $error("%m: DRS for tag %0h that is not outstanding", host_drs.tag);
+
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(host_ndr_valid && host_drs_valid && (host_ndr.tag == host_drs.tag)))
+  else $error("%m: NDR and DRS together for tag %0h", host_ndr.tag);
+
+  a_duplicate_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (port_ras_err_valid == duplicate_q[1]) &&
+    (!port_ras_err_valid || ((port_ras_err.kind == ERR_TAG_DUPLICATE) &&
+                             (port_ras_err.tag == duplicate_tag_q[1]))))
+  else $error("%m: duplicate-tag record does not match the duplicate requests");
 
 endmodule

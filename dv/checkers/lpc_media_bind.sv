@@ -108,3 +108,16 @@ bind lpc_media_dispatch lpc_media_record_chk #(
   .disp_ras_err_valid(disp_ras_err_valid),
   .disp_ras_drop     (disp_ras_drop)
 );
+
+bind lpc_media_queues lpc_media_queues_chk #(
+  .NUM_HOSTS(NUM_HOSTS)
+) u_lpc_media_queues_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .host_req      (host_req),
+  .background_req(background_req),
+  .pick_take     (pick_take),
+  .pick_class    (pick_class),
+  .bypass_take   (bypass_take),
+  .empty         (empty)
+);

@@ -10,9 +10,11 @@ dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_fifo_chk.sv
 dv/checkers/lpc_firewall_chk.sv
 dv/checkers/lpc_home_chk.sv
+dv/checkers/lpc_home_arb_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv
 dv/checkers/lpc_host_port_chk.sv
 dv/checkers/lpc_media_dispatch_chk.sv
+dv/checkers/lpc_media_queues_chk.sv
 dv/checkers/lpc_media_record_chk.sv
 dv/checkers/lpc_ras_chk.sv
 dv/checkers/lpc_regs_chk.sv

@@ -30,9 +30,11 @@ dv/checkers/lpc_bi_engine_chk.sv
 dv/checkers/lpc_home_pipe_chk.sv
 dv/checkers/lpc_firewall_chk.sv
 dv/checkers/lpc_home_chk.sv
+dv/checkers/lpc_home_arb_chk.sv
 dv/checkers/lpc_home_bind.sv
 dv/checkers/lpc_sf_bind.sv
 dv/checkers/lpc_media_dispatch_chk.sv
+dv/checkers/lpc_media_queues_chk.sv
 dv/checkers/lpc_media_record_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv

@@ -22,6 +22,7 @@ dv/checkers/lpc_credit_tx_chk.sv
 dv/checkers/lpc_credit_rx_chk.sv
 dv/checkers/lpc_common_bind.sv
 dv/checkers/lpc_media_dispatch_chk.sv
+dv/checkers/lpc_media_queues_chk.sv
 dv/checkers/lpc_media_record_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv

@@ -17,5 +17,6 @@ dv/checkers/lpc_bi_engine_chk.sv
 dv/checkers/lpc_home_pipe_chk.sv
 dv/checkers/lpc_firewall_chk.sv
 dv/checkers/lpc_home_chk.sv
+dv/checkers/lpc_home_arb_chk.sv
 dv/checkers/lpc_home_bind.sv
 dv/checkers/lpc_sf_bind.sv

@@ -1,0 +1,71 @@
+// Home source arbiter checker
+
+module lpc_home_arb_chk #(
+  parameter  int unsigned NUM_HOSTS = 4,
+  parameter  int unsigned COUNT_W   = 7,
+  localparam int unsigned AgeLimit  = 32,
+  localparam int unsigned WaitW     = 8
+) (
+  input logic                 clk,
+  input logic                 rst_n,
+  input logic [NUM_HOSTS-1:0] xbar_home_req_valid,
+  input logic [NUM_HOSTS-1:0] quota_arb_full,
+  input logic [NUM_HOSTS-1:0] home_xbar_req_pop,
+  input logic                 cap_home_cfg_valid,
+  input logic                 fw_arb_cfg_ready,
+  input logic                 san_home_bg_valid,
+  input logic                 home_san_bg_ready,
+  input logic                 pipe_arb_hold,
+  input logic [        2:0]   pipe_arb_claims,
+  input logic [COUNT_W-1:0]   trk_arb_free_count
+);
+
+  logic                 slot;
+  logic [NUM_HOSTS-1:0] eligible;
+  logic [    WaitW-1:0] background_slots_q;
+
+  // A slot has no held pipeline, no waiting configuration op and tracker room
+  assign slot     = !pipe_arb_hold && !(cap_home_cfg_valid && fw_arb_cfg_ready) &&
+                    (trk_arb_free_count > COUNT_W'(pipe_arb_claims));
+  assign eligible = xbar_home_req_valid & ~quota_arb_full;
+
+  // Count the slots a waiting background op is passed over
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      background_slots_q <= '0;
+    end else if (!san_home_bg_valid || home_san_bg_ready) begin
+      background_slots_q <= '0;
+    end else if (slot) begin
+      background_slots_q <= background_slots_q + 1'b1;
+    end
+  end
+
+  // A background op is taken by the slot after its 32nd passed slot
+  a_background_age :
+  assert property (@(posedge clk) disable iff (!rst_n) background_slots_q <= WaitW'(AgeLimit))
+  else $error("%m: background op passed over %0d slots", background_slots_q);
+
+  a_pop_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (home_xbar_req_pop & ~eligible) == '0)
+  else $error("%m: host %b popped while not eligible", home_xbar_req_pop);
+
+  // An eligible host waits for at most one grant to each other host
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    logic [WaitW-1:0] passed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_q <= '0;
+      end else if (!eligible[h] || home_xbar_req_pop[h]) begin
+        passed_q <= '0;
+      end else if (home_xbar_req_pop != '0) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    a_host_turn :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q <= WaitW'(NUM_HOSTS - 1))
+    else $error("%m: host %0d passed over %0d times", h, passed_q);
+  end
+
+endmodule

@@ -1,0 +1,63 @@
+// Weighted media arbiter checker
+
+module lpc_media_queues_chk #(
+  parameter  int unsigned NUM_HOSTS  = 4,
+  localparam int unsigned ClassW     = $clog2(NUM_HOSTS + 1),
+  localparam int unsigned MaxWeight  = 15,
+  localparam int unsigned AgeLimit   = 32,
+  localparam int unsigned WaitW      = 8
+) (
+  input logic                 clk,
+  input logic                 rst_n,
+  input logic [NUM_HOSTS-1:0] host_req,
+  input logic                 background_req,
+  input logic                 pick_take,
+  input logic [ ClassW-1:0]   pick_class,
+  input logic                 bypass_take,
+  input logic                 empty
+);
+
+  logic [WaitW-1:0] background_cycles_q;
+
+  // The bypass runs only while every queue is empty
+  a_bypass_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass_take |-> empty && !pick_take)
+  else $error("%m: bypass beside queued ops");
+
+  // A waiting host is passed over by at most the largest weight per other host
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    logic [WaitW-1:0] passed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_q <= '0;
+      end else if (!host_req[h] || (pick_take && (pick_class == ClassW'(h)))) begin
+        passed_q <= '0;
+      end else if (pick_take && (pick_class != ClassW'(NUM_HOSTS))) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    a_host_weight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      passed_q <= WaitW'(MaxWeight * (NUM_HOSTS - 1)))
+    else $error("%m: host %0d passed over %0d times", h, passed_q);
+  end
+
+  // Background that has waited 32 cycles takes the next pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      background_cycles_q <= '0;
+    end else if (!background_req || (pick_take && (pick_class == ClassW'(NUM_HOSTS)))) begin
+      background_cycles_q <= '0;
+    end else if (background_cycles_q != '1) begin
+      background_cycles_q <= background_cycles_q + 1'b1;
+    end
+  end
+
+  a_background_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (background_cycles_q >= WaitW'(AgeLimit)) && pick_take |-> pick_class == ClassW'(NUM_HOSTS))
+  else $error("%m: background passed over after %0d cycles", background_cycles_q);
+
+endmodule

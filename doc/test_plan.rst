@@ -406,6 +406,85 @@ apb_reset         an access phase held over a reset (``apb_pready`` low in
                   requester leaves the reset value
 ================= ============================================================
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the proofs in ``formal/``, one folder per
+proof. Each folder holds a wrapper that instantiates one RTL unit by its ports
+at a small size, constrains its inputs to what the interface specification and
+the neighbouring units guarantee, and states each property as an immediate
+assertion. A proof with the ``abc pdr`` engine holds in every reachable state.
+A bounded proof (``abc bmc3``) holds for every input sequence up to its depth,
+counted in cycles from reset, and says nothing beyond it. A proof that fails,
+runs out of time or ends undecided fails the target.
+
+=================== ========================= ================================================ ================
+Proof               Unit and size             Property                                         Kind
+=================== ========================= ================================================ ================
+rr_arb_n2 to n9     ``lpc_rr_arb``, 2, 3, 5   the grant is one requester that asks; a          unbounded
+                    and 9 requesters          requester that keeps asking is granted after at
+                                              most N - 1 grants to others
+media_queues_h2,    ``lpc_media_queues``, 2   every pick is a queued op of a class with room;  unbounded
+media_queues_h3     hosts with weights up to  a waiting host sees at most W x (N - 1) picks of
+                    15, 3 hosts with weights  other hosts (W the largest weight); with a pick
+                    up to 3, 2 entries per    in every cycle it is passed over for at most
+                    class                     W x (N - 1) + ceil(W x (N - 1) / 33) cycles and
+                                              waiting background for at most 32
+home_arb_h2,        ``lpc_home_arb``, 2 and   a waiting background op is passed over by at     unbounded
+home_arb_h4         4 hosts                   most 32 slots (a slot has no held pipeline, no
+                                              waiting configuration op and tracker room); an
+                                              eligible host is passed over by at most N - 1
+                                              host grants, and for at most N cycles when
+                                              every cycle is a slot with no BIRSP or replay
+                                              waiting
+host_port_m2        ``lpc_host_port``, 2      a response reaches the host only for an          bounded, depth
+                    homes, 8 REQ credits,     outstanding tag; decode never holds two          10
+                    tags 0 to 3               requests with one tag; a request with an
+                                              outstanding tag logs exactly one
+                                              ``ERR_TAG_DUPLICATE`` record, two cycles later;
+                                              with host credits, an offered response reaches
+                                              the host at most 2 x (NUM_MEDIA + 1) + 1 cycles
+                                              after it is offered
+home_firewall       ``lpc_home``, 2 hosts, 8  a request taken while its host is outside its     bounded, depth
+                    entries, 16 extents of    extent's mask makes no AR or AW to the extent,   10
+                    16 KB, 2-bit AXI IDs,     gets an NDR with poison or a DRS with poison and
+                    FEATURE_SF = 0            zero data, and logs exactly one ``ERR_DENIED``
+                                              record within 6 cycles; an allowed request
+                                              logs none
+home_order          the same                  one media op (AR to R, AW to B) on a line at a   bounded, depth
+                                              time; of two requests on a line, the second      10
+                                              reaches media after the first (a read not
+                                              before the AR of an earlier write, a write not
+                                              before the AR of an earlier read, and the first
+                                              W of two partial writes carries the first mask)
+=================== ========================= ================================================ ================
+
+The wrappers assume the following, each from the specification or from the
+unit's neighbours. Crossbar heads, configuration ops, background ops and
+media responses hold until taken. Media answers only outstanding IDs. The host
+sends only with a REQ credit and returns at most 64 NDR and DRS credits. The
+firewall proof watches one extent that at most one request ever names and that
+no background op touches, and the order proof watches one line that at most
+two allowed requests name, so every media access to them belongs to the
+watched requests. The media-queue proof picks nodes from a range per class, so
+that the pick's class can be read from its node. The host-port proof uses 4
+tags, because its 4,096-entry tag table otherwise stalls the solver.
+
+The tracker is proved through ``lpc_home`` by its ports, so the proofs do not
+depend on its internal structure. The snoop filter is left out of the home
+proofs (``FEATURE_SF`` = 0), and the order of shared lines rests on the
+simulation checkers and the protocol models.
+
+Every property is also a concurrent assertion in the bound checker of its
+unit, so it runs in every Verilator test: ``lpc_rr_arb_chk``,
+``lpc_media_queues_chk``, ``lpc_home_arb_chk``, ``lpc_host_port_chk`` (tag
+accounting and duplicate records) and ``lpc_home_chk`` (the firewall
+against a mask model of every extent, media access only while an allowed
+request or background op on the extent is in flight, and one media op per
+line). The checkers judge every request, extent and line, where the proofs
+watch one at a time. The order of two requests on one line is checked only
+by the proof, and in simulation by the reference model's serial order.
+
 Cover points
 ------------
 

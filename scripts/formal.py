@@ -102,6 +102,9 @@ def main():
         print("formal: no proofs found")
         return 1
 
+    # Start the bounded proofs first, because they take longest
+    jobs.sort(key=lambda job: not proof_kind(*job).startswith("bounded"))
+
     work = (ROOT / args.build / "formal").resolve()
     work.mkdir(parents=True, exist_ok=True)
     print(f"formal: {len(jobs)} proofs, {args.jobs} at a time, logs in {work}", flush=True)

@@ -5,7 +5,7 @@ m2
 
 [options]
 mode bmc
-depth 11
+depth 10
 
 [engines]
 abc bmc3

@@ -13,7 +13,7 @@ abc pdr
 
 [script]
 h2: read_slang lpc_pkg.sv lpc_linked_fifos.sv lpc_media_queues.sv lpc_media_queues_formal.sv --top lpc_media_queues_formal -G NUM_HOSTS=2 -G HOME_ENTRIES=8 -G MAX_WEIGHT=15
-h3: read_slang lpc_pkg.sv lpc_linked_fifos.sv lpc_media_queues.sv lpc_media_queues_formal.sv --top lpc_media_queues_formal -G NUM_HOSTS=3 -G HOME_ENTRIES=16 -G MAX_WEIGHT=1
+h3: read_slang lpc_pkg.sv lpc_linked_fifos.sv lpc_media_queues.sv lpc_media_queues_formal.sv --top lpc_media_queues_formal -G NUM_HOSTS=3 -G HOME_ENTRIES=8 -G MAX_WEIGHT=3
 prep -top lpc_media_queues_formal
 memory_map
 opt -fast

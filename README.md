@@ -67,6 +67,17 @@ is compiled at `-O1` and the test procedures of tb_top without optimization
 (scripts/tb_top_opt.mk), because they make the largest C++ file and run only a
 few times per test.
 
+`make formal` runs the SymbiYosys proofs in formal/ (doc/test_plan.rst,
+section Formal proofs), three at a time, and prints each proof's result,
+whether it is unbounded (abc pdr) or bounded and to what depth, and its time,
+then the wall and CPU time of the whole run. Every proof instantiates one unit
+at a small size by its ports: the round-robin arbiter, the weighted media
+arbiter, the home source arbiter with its age rule, the tag accounting and
+response arbitration of a host port, and the firewall and line order of a
+home slice. A proof that fails, times out (`FORMAL_TIMEOUT`, 240 s) or ends
+undecided fails the target, and so does a missing `sby` or `yosys`. Each
+property is also a concurrent assertion in the bound checker of its unit.
+
 `make synth` synthesizes the full default build with the OpenROAD flow
 scripts on ASAP7 (`FLOW_HOME` must point at the flow's `flow` folder) and times
 the netlist at the slow corner before placement, on data pins only, because
@@ -126,7 +137,7 @@ refused at elaboration, and lint/rejected_builds lists one build for each rule.
 
 ## Measured results
 
-Figures measured by `make test` on the default test build unless the row says otherwise, by `make model`, and by `make synth`. The synthesis figures are from the OpenROAD flow on ASAP7 at the slow corner before placement, without wire load.
+Figures measured by `make test` on the default test build unless the row says otherwise, by `make model`, by `make formal`, and by `make synth`. The synthesis figures are from the OpenROAD flow on ASAP7 at the slow corner before placement, without wire load.
 
 | Figure | Requirement | Measured | Make target, test |
 | --- | --- | --- | --- |
@@ -143,6 +154,7 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Worst setup slack at 360 MHz, full default build | at least 0 ps | not measured (known issues) | `make synth` |
 | Worst setup slack at 360 MHz, one home slice with default parameters, before the snoop filter joined the home pipeline | at least 0 ps | +514 ps, and +1,404 ps register to register | `make synth SYNTH_TOP=lpc_home` |
 | Cells and RAM macros, the same home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
+| SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, on a shared 8-core machine at a load near 19 | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, 3 bounded at depth 10), wall 163 s, CPU 323 s | `make formal` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 32 of 34 killed, 2 waived as equivalent; the 4 snoop-filter rows do not run in CI yet (known issues) | `make mutants` |
 
 ## Known issues
@@ -163,5 +175,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 12. The eviction tests run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document.
 13. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
 14. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
-15. Coverage and formal targets do not exist yet.
+15. The coverage target does not exist yet.
 16. CI takes far longer than the ten-minute aim. The last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes): `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). In that run `make elab` failed on `home2048`, because the quota counters passed slang's default unroll limit; the limit was raised in scripts/elab.sh afterwards, and `home2048` was then elaborated clean by hand, but the whole of `.ci/run` has not been run again. Ten top-level builds take 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run). The builds to merge or cut next are `sf128k` (whose run could move to `range_max`, which also has a 128K snoop filter) and `h2m16` (covered in part by `range_max`).
+17. The formal proofs run at small sizes, and three of them are bounded (doc/test_plan.rst, section Formal proofs). The host-port proof and the two home proofs reach 10 cycles from reset, which covers a request's path through the home, its record and its response, but not a long wait behind other ops on the same line. The home proofs leave the snoop filter out (`FEATURE_SF=0`), the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3 (2 hosts use every weight up to 15). Larger sizes and depths ran past the time budget of `make formal`.
+18. The 32-cycle age rule of the media dispatch arbiter and of the home arbiter counts cycles, not grants. When a media port accepts an op less often than once every 33 cycles while background ops are always queued, every pick goes to background and the hosts at that port wait without a bound, and the same holds for the home arbiter when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. This was found by reasoning and no test shows it.

@@ -470,6 +470,12 @@ watched requests. The media-queue proof picks nodes from a range per class, so
 that the pick's class can be read from its node. The host-port proof uses 4
 tags, because its 4,096-entry tag table otherwise stalls the solver.
 
+To show that the bounded home proofs reach the faults they target, two faults
+were planted by hand in a copy of the RTL, and both were found. A firewall
+that checks every request against the mask bit of host 0 fails
+``home_firewall`` at step 6, and a hazard compare that never hits fails
+``home_order`` at step 9.
+
 The tracker is proved through ``lpc_home`` by its ports, so the proofs do not
 depend on its internal structure. The snoop filter is left out of the home
 proofs (``FEATURE_SF`` = 0), and the order of shared lines rests on the

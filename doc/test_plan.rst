@@ -466,7 +466,9 @@ sends only with a REQ credit and returns at most 64 NDR and DRS credits. The
 firewall proof watches one extent that at most one request ever names and that
 no background op touches, and the order proof watches one line that at most
 two allowed requests name, so every media access to them belongs to the
-watched requests. The media-queue proof picks nodes from a range per class, so
+watched requests. Both requests of the order proof pass the firewall, and two
+writes on its line are partial writes with different masks, so that their W
+beats can be told apart. The media-queue proof picks nodes from a range per class, so
 that the pick's class can be read from its node. The host-port proof uses 4
 tags, because its 4,096-entry tag table otherwise stalls the solver.
 
@@ -487,8 +489,11 @@ unit, so it runs in every Verilator test: ``lpc_rr_arb_chk``,
 accounting and duplicate records) and ``lpc_home_chk`` (the firewall
 against a mask model of every extent, media access only while an allowed
 request or background op on the extent is in flight, and one media op per
-line). The checkers judge every request, extent and line, where the proofs
-watch one at a time. The order of two requests on one line is checked only
+line). The AW part of the media check runs only without the snoop filter,
+because an eviction writes a line that no request names. The checkers judge
+every request, extent and line, where the proofs watch one at a time, and
+they bound waits in grants, because the cycle bounds of the proofs hold only
+with a pick or a slot in every cycle. The order of two requests on one line is checked only
 by the proof, and in simulation by the reference model's serial order.
 
 Cover points

@@ -452,9 +452,19 @@ for a long time. The eviction runs after every request that reached the home
 before it on the evicted line, and the waiting read is served as soon as the
 eviction's BIRSPs have arrived. No later request can delay it, so its wait is
 bounded by the requests already queued on the evicted line, one BIREQ round
-trip and a few cycles. A BIRSP that matches no outstanding BIREQ (wrong id,
-wrong host, or a second answer) is dropped and logged as
-``ERR_BI_UNEXPECTED``.
+trip and a few cycles.
+
+The home takes a BIRSP as an answer only while the BI slot named by its id
+waits on that host, and only if the slot still serves the line it served when
+the BIRSP entered the home. Every other BIRSP is dropped: one with an id that
+no BI uses, from a host that was not a target, a second answer, or a late
+answer whose slot was launched again for another line. A dropped BIRSP
+changes no snoop-filter state, no BI and no request, its data is not used,
+and the home logs exactly one ``ERR_BI_UNEXPECTED`` record for it, with
+source ``SRC_HOME``, the answering host, the BI id in the tag field, the
+home's media port and address 0. A host that answers a BIREQ before it has
+received it breaks the rules above, and whether that answer is taken or
+dropped is free. Either way it can act only on the line of that BI.
 
 A conflict-free shared read (a line that no other host holds exclusive, with a
 free or matching way and no other op on its snoop-filter set in the pipeline)
@@ -654,7 +664,8 @@ Code Type                   Logged when
 3    ``ERR_MEDIA_POISON``   a read returns poison or an R error
 4    ``ERR_MEDIA_WRITE``    a write returns a B error
 5    ``ERR_CORRECTED``      a media port's corrected-error count reaches its threshold
-6    ``ERR_BI_POISON``      a dirty BIRSP carries poison (see Poison)
+6    ``ERR_BI_POISON``      the home takes a dirty BIRSP that carries poison (see
+                            Poison)
 7    ``ERR_BAD_OPCODE``     a request carries opcode 3
 8    ``ERR_SCRUB_POISON``   a patrol scrub read returns poison or an R error
 9    ``ERR_BI_UNEXPECTED``  a BIRSP arrives that no outstanding BI expects, and is
@@ -680,10 +691,20 @@ sanitize                            zero writes only, with all strobes set and  
                                     ``wuser`` 0, so zeroing clears the poison of
                                     every line of the extent; sanitize never
                                     reads
-dirty BIRSP with ``poison`` set     the data is written to media with ``wuser``  ``ERR_BI_POISON``
-                                    1, and every read served from that data
+dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
+answering a read or an eviction     1, and every read served from that data
                                     (the read that caused the BI, or a later
                                     read of the line) gets ``poison`` set
+dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
+answering a partial write           1 and the partial write merges over it, so
+                                    the line stays poisoned
+dirty BIRSP with ``poison`` set,    the data is dropped under the write, which   ``ERR_BI_POISON``
+answering a full write or a zero    clears the line's poison
+write
+clean BIRSP with ``poison`` set     the poison bit is ignored, because a clean   none
+                                    answer carries no data
+BIRSP that no BI expects            dropped, whatever its ``dirty`` and          ``ERR_BI_UNEXPECTED``
+                                    ``poison`` bits (see Back-invalidate)        only
 partial write to a poisoned line    NDR without poison; the line stays poisoned  none
                                     in media, so a later read returns poison
 full write to a poisoned line       NDR without poison; the poison is cleared    none
@@ -693,6 +714,12 @@ ALLOCATED, or outside the mask)     media access
 denied write                        NDR with ``poison`` set, no media access     ``ERR_DENIED``
 decode miss                         DRS zero and poison, or NDR poison           ``ERR_DECODE_MISS``
 =================================== ============================================ ======================
+
+The home logs one ``ERR_BI_POISON`` record for every dirty BIRSP with
+``poison`` set that it takes as an answer. The record has source
+``SRC_HOME``, the answering host, the BI id in the tag field, the home's
+media port and the port-local byte address of the BI's line. Like every
+record it is counted in ``ERR_DROPS`` instead when it cannot be kept.
 
 A read that races a scrub read of the same line is ordered with it at the home,
 and each gets the poison media returns to it: the host read gets a poisoned

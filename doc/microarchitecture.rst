@@ -695,10 +695,12 @@ Port                                Dir    Type              Meaning
 ``xbar_home_bireq_ready[h]``        in     logic             room for one BIREQ to host h
 ``arb_bi_rsp_id_p0``                in     ``bi_id_t``       id of the BIRSP entering P0
 ``bi_arb_rsp_line_p0``              out    ``LINE_W`` bits   its slot's line, for the set read
-``pipe_bi_rsp_id_p2``               in     ``bi_id_t``       id of the BIRSP in P2
+``pipe_bi_rsp_valid_p2``            in     logic             a BIRSP is in P2
+``pipe_bi_rsp_id_p2``               in     ``bi_id_t``       its id
 ``pipe_bi_rsp_host_p2``             in     host index        the host that answered
-``bi_pipe_rsp_data_p2``             out    logic             keep its dirty data: the slot waits on this
-                                                             host and its owner is a read, an eviction
+``pipe_bi_rsp_line_p2``             in     ``LINE_W`` bits   the line it looked up at P0
+``bi_pipe_rsp_data_p2``             out    logic             keep its dirty data: P3 will take the
+                                                             BIRSP and the owner is a read, an eviction
                                                              or a partial write
 ``bi_pipe_rsp_wbuf_p2``             out    tracker index     write-buffer slot for that data: the owner
                                                              entry, or ``BUF_BASE`` + slot under a
@@ -711,7 +713,7 @@ Port                                Dir    Type              Meaning
 ``pipe_bi_rsp_host_p3``             in     host index        the host that answered
 ``pipe_bi_rsp_dirty_p3``            in     logic             it carries data
 ``pipe_bi_rsp_poison_p3``           in     logic             the data is poisoned
-``bi_pipe_rsp_expected_p3``         out    logic             the slot is running and waits on this host
+``bi_pipe_rsp_expected_p3``         out    logic             the BIRSP is taken, as decided at its P2
 ``bi_pipe_rsp_last_p3``             out    logic             no other target of the slot is pending
 ``bi_pipe_rsp_owner_kind_p3``       out    ``sf_kind_e``     owner's kind
 ``bi_pipe_rsp_owner_host_p3``       out    host index        owner's host
@@ -737,9 +739,21 @@ The parameters are ``NUM_HOSTS``, ``LINE_W``, ``ENTRY_W`` (the tracker index
 width of the home) and ``BUF_BASE`` (the first write-buffer slot above the
 tracker entries). The home number arrives on the input ``top_home_index``,
 tied to a constant by ``lpc_top``, so that every home of a build is one
-module in a hierarchical synthesis. A BIRSP that is not expected is dropped: it
-changes no slot and no way, and the pipeline logs an ``ERR_BI_UNEXPECTED``
-record for it. A request slot is free again after its last BIRSP, except
+module in a hierarchical synthesis.
+
+The engine decides at P2 whether P3 takes a BIRSP, and registers the result.
+A BIRSP is taken when its slot is running, waits on the answering host and
+holds the line that the BIRSP looked up at P0. The answer at P3 in the same
+cycle is counted in, because it may clear the host or end the slot. A slot
+launched at P3 while the BIRSP is in P2 was not running at P2, so an answer
+that reaches P2 in the cycle of its slot's launch is dropped. Deciding at P2 keeps
+the write of dirty data at P2 and the take at P3 in agreement, and it keeps
+the P3 take to one flop. A BIRSP that is not taken is dropped: it changes no
+slot and no way, writes no data, and the pipeline logs an
+``ERR_BI_UNEXPECTED`` record for it with address 0. A taken dirty BIRSP with
+poison set makes the pipeline log an ``ERR_BI_POISON`` record with the slot's
+line. Both records leave P3 through the home's record register, one per
+cycle at most, because P3 holds one op. A request slot is free again after its last BIRSP, except
 under a partial write that got dirty data, where it is freed by
 ``trk_bi_data_free_valid``. An eviction slot stays taken until
 ``trk_bi_evict_free_valid`` names it, because the eviction entry may still be

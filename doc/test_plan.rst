@@ -353,8 +353,23 @@ home          home slice with an AXI model: budgets, one op per cycle,
               answers clean after up to 200 cycles, two snoop-filter sets
               with 30 lines each so that ways are evicted while BIs are out,
               the added latency of a conflict-free shared read, and directed
-              dirty and poisoned BI answers, including the eviction of a way
-              whose line a host holds modified
+              dirty and poisoned BI answers, including the eviction of ways
+              whose lines a host holds modified, half of them poisoned; every
+              ``ERR_BI_POISON`` and ``ERR_BI_UNEXPECTED`` record of the
+              pipeline is matched by type, host, tag, port and address
+              against the answers sent, a poisoned clean answer poisons
+              nothing and logs nothing, a poisoned dirty answer under a full
+              write is dropped and logged, and stray answers (free request
+              and eviction slots, a slot above the engine's, a second answer)
+              write nothing to media
+sf            snoop filter and BI engine against a model of the
+              specification's decision table, BI slots and wait queues:
+              stalls, full sets, evictions, every way busy, writebacks, dirty
+              and poisoned answers, random traffic on a few hot sets with
+              slow hosts, and stray BIRSPs (free slots, hosts that were not
+              targets, repeated answers, and a late answer whose slot was
+              launched again for another line), each of which must leave
+              every slot and way unchanged
 tracker       hazard chains and release points against a reference order of
               each line, with background and configuration ops
 media         media dispatch and data buffers: AXI ID allocation, reordered

@@ -4,6 +4,7 @@ module lpc_bi_engine_chk
   import lpc_pkg::*;
 #(
   parameter  int unsigned NUM_HOSTS = 4,
+  parameter  int unsigned LINE_W    = 30,
   localparam int unsigned SlotW     = $clog2(BiSlots)
 ) (
   input logic                                 clk,
@@ -22,7 +23,18 @@ module lpc_bi_engine_chk
   input logic [          1:0]                 queue_push,
   input logic [          1:0]                 queue_full,
   input logic                                 trk_bi_evict_free_valid,
-  input logic [    SlotW-1:0]                 trk_bi_evict_free_slot
+  input logic [    SlotW-1:0]                 trk_bi_evict_free_slot,
+  input logic [  BiSlots-1:0]                 dirty_q,
+  input logic [  BiSlots-1:0]                 poison_q,
+  input logic [   LINE_W-1:0]                 line_q [BiSlots],
+  input logic                                 pipe_bi_rsp_valid_p2,
+  input logic [   LINE_W-1:0]                 pipe_bi_rsp_line_p2,
+  input logic                                 bi_pipe_rsp_data_p2,
+  input logic                                 pipe_bi_rsp_valid_p3,
+  input logic [    HostW-1:0]                 pipe_bi_rsp_host_p3,
+  input logic [    SlotW-1:0]                 rsp_slot,
+  input logic                                 rsp_take,
+  input logic                                 done_valid_q
 );
 
   // Every outstanding BI has a slot, and a BIREQ goes only to a host with room
@@ -78,5 +90,33 @@ module lpc_bi_engine_chk
                                 !active_q[trk_bi_evict_free_slot] &&
                                 trk_bi_evict_free_slot >= SlotW'(BiReqSlots))
   else $error("%m: eviction slot %0d freed while not held", trk_bi_evict_free_slot);
+
+  // A BIRSP is taken only by a running slot that waits on its host, for the
+  // line the BIRSP looked up at P0
+  a_rsp_take_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_take |-> active_q[rsp_slot] && pending_q[rsp_slot][pipe_bi_rsp_host_p3] &&
+                 (line_q[rsp_slot] == $past(pipe_bi_rsp_line_p2)))
+  else $error("%m: BIRSP of host %0d taken by slot %0d, which does not wait on it for its line",
+              pipe_bi_rsp_host_p3, rsp_slot);
+
+  a_rsp_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_take |-> $past(pipe_bi_rsp_valid_p2))
+  else $error("%m: BIRSP taken at P3 that was not in P2");
+
+  // Dirty data is kept only for a BIRSP that P3 takes
+  a_rsp_data_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bi_pipe_rsp_data_p2 |-> pipe_bi_rsp_valid_p2 ##1 rsp_take)
+  else $error("%m: dirty data kept for a BIRSP that P3 does not take");
+
+  // A BIRSP that is not taken changes no slot and ends no BI phase
+  a_rsp_drop_no_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_bi_rsp_valid_p3 && !rsp_take |=>
+      $stable(active_q) && $stable(pending_q) && $stable(dirty_q) && $stable(poison_q) &&
+      !done_valid_q)
+  else $error("%m: BIRSP dropped at P3 changed slot state");
 
 endmodule

@@ -24,7 +24,8 @@ bind lpc_snoop_filter lpc_snoop_filter_chk #(
 );
 
 bind lpc_bi_engine lpc_bi_engine_chk #(
-  .NUM_HOSTS(NUM_HOSTS)
+  .NUM_HOSTS(NUM_HOSTS),
+  .LINE_W   (LINE_W)
 ) u_lpc_bi_engine_chk (
   .clk                    (clk),
   .rst_n                  (rst_n),
@@ -42,19 +43,37 @@ bind lpc_bi_engine lpc_bi_engine_chk #(
   .queue_push             (queue_push),
   .queue_full             (queue_full),
   .trk_bi_evict_free_valid(trk_bi_evict_free_valid),
-  .trk_bi_evict_free_slot (trk_bi_evict_free_slot)
+  .trk_bi_evict_free_slot (trk_bi_evict_free_slot),
+  .dirty_q                (dirty_q),
+  .poison_q               (poison_q),
+  .line_q                 (line_q),
+  .pipe_bi_rsp_valid_p2   (pipe_bi_rsp_valid_p2),
+  .pipe_bi_rsp_line_p2    (pipe_bi_rsp_line_p2),
+  .bi_pipe_rsp_data_p2    (bi_pipe_rsp_data_p2),
+  .pipe_bi_rsp_valid_p3   (pipe_bi_rsp_valid_p3),
+  .pipe_bi_rsp_host_p3    (pipe_bi_rsp_host_p3),
+  .rsp_slot               (rsp_slot),
+  .rsp_take               (rsp_take),
+  .done_valid_q           (done_valid_q)
 );
 
 bind lpc_home_pipe lpc_home_pipe_chk u_lpc_home_pipe_chk (
-  .clk              (clk),
-  .rst_n            (rst_n),
-  .p1_stall         (p1_stall),
-  .p1_valid_q       (p1_valid_q),
-  .arb_pipe_valid_p0(arb_pipe_valid_p0),
-  .p2_disp_valid    (p2_disp_valid),
-  .p3_disp_valid    (p3_disp_valid),
-  .skid_valid_q     (skid_valid_q),
-  .p3_turn_q        (p3_turn_q),
-  .pipe_sf_read_p1  (pipe_sf_read_p1),
-  .p2_turn          (p2_turn)
+  .clk                    (clk),
+  .rst_n                  (rst_n),
+  .p1_stall               (p1_stall),
+  .p1_valid_q             (p1_valid_q),
+  .arb_pipe_valid_p0      (arb_pipe_valid_p0),
+  .p2_disp_valid          (p2_disp_valid),
+  .p3_disp_valid          (p3_disp_valid),
+  .skid_valid_q           (skid_valid_q),
+  .p3_turn_q              (p3_turn_q),
+  .pipe_sf_read_p1        (pipe_sf_read_p1),
+  .p2_turn                (p2_turn),
+  .p3_birsp_q             (p3_birsp_q),
+  .bi_pipe_rsp_expected_p3(bi_pipe_rsp_expected_p3),
+  .pipe_sf_turn_p3        (pipe_sf_turn_p3),
+  .p3_bi_unexpected       (p3_bi_unexpected),
+  .p3_bi_poison           (p3_bi_poison),
+  .err_valid_q            (err_valid_q),
+  .err_q                  (err_q)
 );

@@ -43,9 +43,11 @@ module lpc_bi_engine
   input  bi_id_t              arb_bi_rsp_id_p0,
   output logic   [LINE_W-1:0] bi_arb_rsp_line_p0,
 
-  // BIRSP owner lookup at P2, for the dirty data
+  // BIRSP check and owner lookup at P2, for the dirty data and the take at P3
+  input  logic                 pipe_bi_rsp_valid_p2,
   input  bi_id_t               pipe_bi_rsp_id_p2,
   input  logic     [HostW-1:0] pipe_bi_rsp_host_p2,
+  input  logic    [LINE_W-1:0] pipe_bi_rsp_line_p2,
   output logic                 bi_pipe_rsp_data_p2,
   output logic   [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2,
 
@@ -137,7 +139,11 @@ module lpc_bi_engine
   logic     [NUM_HOSTS-1:0]                send_host_bit;
   logic     [    HostW-1:0]                send_host;
 
-  // BIRSP at P3
+  // BIRSP check at P2 and take at P3
+  logic     [    SlotW-1:0]                check_slot;
+  logic     [NUM_HOSTS-1:0]                check_host_bit;
+  logic                                    check_ok;
+  logic                                    rsp_ok_q;
   logic     [    SlotW-1:0]                rsp_slot;
   logic     [NUM_HOSTS-1:0]                rsp_host_bit;
   logic                                    rsp_take;
@@ -276,14 +282,11 @@ module lpc_bi_engine
   // Look up the line of a BIRSP entering P0
   assign bi_arb_rsp_line_p0 = line_q[SlotW'(arb_bi_rsp_id_p0[BiSlotW-1:0])];
 
-  // Check a BIRSP at P3 against the pending targets of its slot
-  assign rsp_slot = SlotW'(pipe_bi_rsp_id_p3[BiSlotW-1:0]);
+  // Take a BIRSP at P3 only if its check at P2 passed
+  assign rsp_slot     = SlotW'(pipe_bi_rsp_id_p3[BiSlotW-1:0]);
   assign rsp_host_bit = host_bit(pipe_bi_rsp_host_p3);
-  assign rsp_take = pipe_bi_rsp_valid_p3 &&
-                    (pipe_bi_rsp_id_p3[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
-                    (pipe_bi_rsp_id_p3[BiIdW-1:BiSlotW] == top_home_index) &&
-                    active_q[rsp_slot] && ((pending_q[rsp_slot] & rsp_host_bit) != '0);
-  assign rsp_last = ((pending_q[rsp_slot] & ~rsp_host_bit) == '0);
+  assign rsp_take     = pipe_bi_rsp_valid_p3 && rsp_ok_q;
+  assign rsp_last     = ((pending_q[rsp_slot] & ~rsp_host_bit) == '0);
 
   assign bi_pipe_rsp_expected_p3   = rsp_take;
   assign bi_pipe_rsp_last_p3       = rsp_last;
@@ -291,21 +294,30 @@ module lpc_bi_engine
   assign bi_pipe_rsp_owner_host_p3 = owner_host_q[rsp_slot];
   assign bi_pipe_rsp_owner_p3      = owner_q[rsp_slot];
 
+  // Check a BIRSP at P2 against its slot as P3 will find it. The line looked
+  // up at P0 must still be the slot's, so that a late answer never reaches a
+  // slot launched again, and the answer now at P3 is folded in, so that a
+  // repeated answer right behind it writes no data.
+  assign check_slot     = SlotW'(pipe_bi_rsp_id_p2[BiSlotW-1:0]);
+  assign check_host_bit = host_bit(pipe_bi_rsp_host_p2);
+  assign check_ok = pipe_bi_rsp_valid_p2 &&
+                    (pipe_bi_rsp_id_p2[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
+                    (pipe_bi_rsp_id_p2[BiIdW-1:BiSlotW] == top_home_index) &&
+                    active_q[check_slot] && ((pending_q[check_slot] & check_host_bit) != '0) &&
+                    (line_q[check_slot] == pipe_bi_rsp_line_p2) &&
+                    !(rsp_take && (rsp_slot == check_slot) &&
+                      (rsp_last || (rsp_host_bit == check_host_bit)));
+
   // Keep the dirty data of a read or an eviction in the owner's slot, and
   // that under a partial write in the slot's own write-buffer slot. Drop it
   // under a full write or a zero write, whose own data is newer.
-  always_comb begin
-    logic [SlotW-1:0] slot;
-    slot = SlotW'(pipe_bi_rsp_id_p2[BiSlotW-1:0]);
-    bi_pipe_rsp_wbuf_p2 = merge_q[slot] ? TrackerIndexW'(BUF_BASE) + TrackerIndexW'(slot) :
-                                          TrackerIndexW'(owner_q[slot]);
-    bi_pipe_rsp_data_p2 = (pipe_bi_rsp_id_p2[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
-                          (pipe_bi_rsp_id_p2[BiIdW-1:BiSlotW] == top_home_index) &&
-                          active_q[slot] &&
-                          ((pending_q[slot] & host_bit(pipe_bi_rsp_host_p2)) != '0) &&
-                          (merge_q[slot] ||
-                           (owner_kind_q[slot] inside {SF_RD_NC, SF_RD_S, SF_RD_E, SF_EVICT}));
-  end
+  assign bi_pipe_rsp_wbuf_p2 = merge_q[check_slot] ?
+                               TrackerIndexW'(BUF_BASE) + TrackerIndexW'(check_slot) :
+                               TrackerIndexW'(owner_q[check_slot]);
+  assign bi_pipe_rsp_data_p2 = check_ok &&
+                               (merge_q[check_slot] ||
+                                (owner_kind_q[check_slot] inside
+                                 {SF_RD_NC, SF_RD_S, SF_RD_E, SF_EVICT}));
 
   assign bi_pipe_hand_line_p3  = hand_line_q[pipe_bi_slot_p3];
   assign bi_pipe_hand_entry_p3 = hand_entry_q[pipe_bi_slot_p3];
@@ -376,6 +388,7 @@ module lpc_bi_engine
       poison_q     <= '0;
       done_valid_q <= 1'b0;
       done_slot_q  <= '0;
+      rsp_ok_q     <= 1'b0;
     end else begin
       valid_q      <= valid_d;
       active_q     <= active_d;
@@ -384,6 +397,7 @@ module lpc_bi_engine
       dirty_q      <= dirty_d;
       poison_q     <= poison_d;
       done_valid_q <= rsp_take && rsp_last;
+      rsp_ok_q     <= check_ok;
       if (rsp_take && rsp_last) begin
         done_slot_q <= rsp_slot;
       end
@@ -416,6 +430,7 @@ module lpc_bi_engine
   assign bi_trk_done_slot       = done_slot_q;
 
   logic unused_engine;
-  assign unused_engine = ^{queue_full, queue_level[0], queue_level[1], arb_bi_rsp_id_p0};
+  assign unused_engine = ^{queue_full, queue_level[0], queue_level[1], arb_bi_rsp_id_p0,
+                           pipe_bi_rsp_id_p3[BiIdW-1:BiSlotW]};
 
 endmodule

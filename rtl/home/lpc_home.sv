@@ -207,8 +207,10 @@ module lpc_home
   bi_launch_t                   pipe_bi_launch_p3;
   logic                         pipe_bi_wait_valid_p3;
   logic                         pipe_bi_wait_way_p3;
+  logic                         pipe_bi_rsp_valid_p2;
   bi_id_t                       pipe_bi_rsp_id_p2;
   logic     [        HostW-1:0] pipe_bi_rsp_host_p2;
+  logic     [        LineW-1:0] pipe_bi_rsp_line_p2;
   logic                         bi_pipe_rsp_data_p2;
   logic     [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2;
   logic                         pipe_bi_rsp_valid_p3;
@@ -421,8 +423,10 @@ module lpc_home
     .pipe_bi_launch_p3       (pipe_bi_launch_p3),
     .pipe_bi_wait_valid_p3   (pipe_bi_wait_valid_p3),
     .pipe_bi_wait_way_p3     (pipe_bi_wait_way_p3),
+    .pipe_bi_rsp_valid_p2    (pipe_bi_rsp_valid_p2),
     .pipe_bi_rsp_id_p2       (pipe_bi_rsp_id_p2),
     .pipe_bi_rsp_host_p2     (pipe_bi_rsp_host_p2),
+    .pipe_bi_rsp_line_p2     (pipe_bi_rsp_line_p2),
     .bi_pipe_rsp_data_p2     (bi_pipe_rsp_data_p2),
     .bi_pipe_rsp_wbuf_p2     (bi_pipe_rsp_wbuf_p2),
     .pipe_bi_rsp_valid_p3    (pipe_bi_rsp_valid_p3),
@@ -812,8 +816,10 @@ module lpc_home
       .xbar_home_bireq_ready      (xbar_home_bireq_ready),
       .arb_bi_rsp_id_p0           (arb_bi_rsp_id_p0),
       .bi_arb_rsp_line_p0         (bi_arb_rsp_line_p0),
+      .pipe_bi_rsp_valid_p2       (pipe_bi_rsp_valid_p2),
       .pipe_bi_rsp_id_p2          (pipe_bi_rsp_id_p2),
       .pipe_bi_rsp_host_p2        (pipe_bi_rsp_host_p2),
+      .pipe_bi_rsp_line_p2        (pipe_bi_rsp_line_p2),
       .bi_pipe_rsp_data_p2        (bi_pipe_rsp_data_p2),
       .bi_pipe_rsp_wbuf_p2        (bi_pipe_rsp_wbuf_p2),
       .pipe_bi_slot_p3            (pipe_bi_slot_p3),
@@ -879,7 +885,8 @@ module lpc_home
                             pipe_bi_evict_line_p3, pipe_bi_evict_hand_line_p3,
                             pipe_bi_evict_hand_entry_p3, pipe_bi_launch_valid_p3,
                             pipe_bi_launch_p3, pipe_bi_wait_valid_p3, pipe_bi_wait_way_p3,
-                            pipe_bi_rsp_id_p2, pipe_bi_rsp_host_p2, pipe_bi_rsp_valid_p3,
+                            pipe_bi_rsp_valid_p2, pipe_bi_rsp_id_p2, pipe_bi_rsp_host_p2,
+                            pipe_bi_rsp_line_p2, pipe_bi_rsp_valid_p3,
                             pipe_bi_rsp_id_p3, pipe_bi_rsp_host_p3, pipe_bi_rsp_dirty_p3,
                             pipe_bi_rsp_poison_p3, trk_bi_evict_free_valid,
                             trk_bi_evict_free_slot, trk_bi_data_free_valid,

@@ -99,8 +99,10 @@ module lpc_home_pipe
   output bi_launch_t                   pipe_bi_launch_p3,
   output logic                         pipe_bi_wait_valid_p3,
   output logic                         pipe_bi_wait_way_p3,
+  output logic                         pipe_bi_rsp_valid_p2,
   output bi_id_t                       pipe_bi_rsp_id_p2,
   output logic       [      HostW-1:0] pipe_bi_rsp_host_p2,
+  output logic       [     LINE_W-1:0] pipe_bi_rsp_line_p2,
   input  logic                         bi_pipe_rsp_data_p2,
   input  logic       [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2,
   output logic                         pipe_bi_rsp_valid_p3,
@@ -191,6 +193,8 @@ module lpc_home_pipe
   logic                    disp_valid_q;
   disp_op_t                disp_q;
 
+  logic                    p3_bi_unexpected;
+  logic                    p3_bi_poison;
   logic                    err_valid_q;
   err_rec_t                err_q;
 
@@ -329,14 +333,16 @@ module lpc_home_pipe
   end
 
   // Write the slot of a new write, or the dirty data of a BIRSP for its owner
-  assign pipe_bi_rsp_id_p2   = bi_id_t'(p2_op_q.tag[BiIdW-1:0]);
-  assign pipe_bi_rsp_host_p2 = p2_op_q.host;
-  assign pipe_wbuf_valid     = (p2_valid_q && p2_new_q && !p2_denied_q && p2_write) ||
-                               (FEATURE_SF && p2_birsp && p2_op_q.tag[BirspDirtyBit] &&
-                                bi_pipe_rsp_data_p2);
-  assign pipe_wbuf_entry     = p2_birsp ? bi_pipe_rsp_wbuf_p2 : TrackerIndexW'(p2_entry_q);
-  assign pipe_wbuf_data      = p2_data_q;
-  assign pipe_wbuf_mask      = p2_birsp ? '1 : p2_mask_q;
+  assign pipe_bi_rsp_valid_p2 = p2_birsp;
+  assign pipe_bi_rsp_id_p2    = bi_id_t'(p2_op_q.tag[BiIdW-1:0]);
+  assign pipe_bi_rsp_host_p2  = p2_op_q.host;
+  assign pipe_bi_rsp_line_p2  = p2_op_q.line[LINE_W-1:0];
+  assign pipe_wbuf_valid      = (p2_valid_q && p2_new_q && !p2_denied_q && p2_write) ||
+                                (FEATURE_SF && p2_birsp && p2_op_q.tag[BirspDirtyBit] &&
+                                 bi_pipe_rsp_data_p2);
+  assign pipe_wbuf_entry      = p2_birsp ? bi_pipe_rsp_wbuf_p2 : TrackerIndexW'(p2_entry_q);
+  assign pipe_wbuf_data       = p2_data_q;
+  assign pipe_wbuf_mask       = p2_birsp ? '1 : p2_mask_q;
 
   always_comb begin
     p2_disp_valid     = p2_issue;
@@ -515,23 +521,29 @@ module lpc_home_pipe
   assign pipe_disp_valid = disp_valid_q;
   assign pipe_disp       = disp_q;
 
-  // Log a denial, or a BIRSP that no BI is waiting for, at P3
+  // Log a denial, a BIRSP that no BI is waiting for, or a taken dirty BIRSP
+  // with poison, at P3
+  assign p3_bi_unexpected = p3_birsp_q && (!FEATURE_SF || !bi_pipe_rsp_expected_p3);
+  assign p3_bi_poison     = FEATURE_SF && p3_birsp_q && bi_pipe_rsp_expected_p3 &&
+                            p3_op_q.tag[BirspDirtyBit] && p3_op_q.tag[BirspPoisonBit];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= p3_denied_q || (p3_birsp_q && (!FEATURE_SF || !bi_pipe_rsp_expected_p3));
+      err_valid_q <= p3_denied_q || p3_bi_unexpected || p3_bi_poison;
     end
   end
 
+  // A stray BIRSP has no line of its own, so its record carries address 0
   always_ff @(posedge clk) begin
     if (p3_valid_q) begin
       err_q.source <= SRC_HOME;
-      err_q.kind   <= p3_birsp_q ? ERR_BI_UNEXPECTED : ERR_DENIED;
+      err_q.kind   <= !p3_birsp_q ? ERR_DENIED : p3_bi_poison ? ERR_BI_POISON : ERR_BI_UNEXPECTED;
       err_q.host   <= p3_op_q.host;
       err_q.tag    <= p3_birsp_q ? TagW'(p3_op_q.tag[BiIdW-1:0]) : p3_op_q.tag;
       err_q.port   <= top_home_index;
-      err_q.addr   <= HpaW'({p3_op_q.line, LineOffsetW'(0)});
+      err_q.addr   <= p3_bi_unexpected ? '0 : HpaW'({p3_op_q.line, LineOffsetW'(0)});
     end
   end
 

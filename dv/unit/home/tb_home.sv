@@ -202,8 +202,8 @@ module tb_home
   assign unused_outputs = ^{home_xbar_ndr.load, home_xbar_drs.load, home_xbar_bireq.home,
                             home_cap_drain_valid, home_cap_drain_extent, home_san_bg_ready,
                             home_san_done_valid, home_san_done, home_ras_drop,
-                            home_ras_err_valid, home_ras_err, home_regs_corrected, media_awlen,
-                            media_awsize, media_awburst};
+                            home_ras_err_valid[1], home_ras_err[1], home_regs_corrected,
+                            media_awlen, media_awsize, media_awburst};
 
   // Transactions of the reference model
   typedef struct {
@@ -240,6 +240,8 @@ module tb_home
     bit               dirty;
     bit               poison;
     logic [DataW-1:0] data;
+    int               line;
+    bit               stray;
   } bi_answer_t;
 
   // Lines that a host holds modified in the directed test, with their data
@@ -253,6 +255,14 @@ module tb_home
   bit                      reads_nc;
   int                      evictions;
   int                      waits;
+  bit                      clean_poison;
+  bi_id_t                  last_bi_id;
+  int                      last_bi_host;
+  int                      aw_count;
+
+  // Records the pipeline must log for BI answers, and how many it did
+  err_rec_t                bi_records      [$];
+  int                      bi_records_seen;
   int                      errors;
   int                      completed;
 
@@ -401,6 +411,26 @@ module tb_home
       if (u_home.trk_fwd_valid) begin
         forwards++;
       end
+
+      // Match the BI records of the pipeline against the expected ones
+      if (home_ras_err_valid[0] &&
+          home_ras_err[0].kind inside {ERR_BI_POISON, ERR_BI_UNEXPECTED}) begin
+        int found;
+        found = -1;
+        foreach (bi_records[i]) begin
+          if (found < 0 && bi_records[i] == home_ras_err[0]) begin
+            found = i;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("record %s host %0d tag %0h port %0d address %0h that no BI answer calls for",
+                         home_ras_err[0].kind.name(), home_ras_err[0].host, home_ras_err[0].tag,
+                         home_ras_err[0].port, home_ras_err[0].addr));
+        end else begin
+          bi_records.delete(found);
+          bi_records_seen++;
+        end
+      end
       if (FEATURE_SF && u_home.pipe_bi_evict_valid_p3) begin
         evictions++;
       end
@@ -422,6 +452,7 @@ module tb_home
         end
       end
       if (media_awvalid && media_awready) begin
+        aw_count++;
         aw_lines.push_back(int'(media_awaddr) >> LineOffsetW);
         aw_ids.push_back(int'(media_awid));
       end
@@ -503,7 +534,9 @@ module tb_home
       if (!shared_ext[int'(home_xbar_bireq.line) / ExtentLines]) begin
         fail($sformatf("BIREQ for line %0h of a private extent", home_xbar_bireq.line));
       end
-      answer.id  = home_xbar_bireq.id;
+      answer.id    = home_xbar_bireq.id;
+      answer.line  = int'(home_xbar_bireq.line);
+      answer.stray = 1'b0;
       answer.dirty = host_dirty[int'(home_xbar_bireq.host)].exists(int'(home_xbar_bireq.line));
       if (answer.dirty) begin
         answer.data   = host_dirty[int'(home_xbar_bireq.host)][int'(home_xbar_bireq.line)];
@@ -511,15 +544,27 @@ module tb_home
         host_dirty[int'(home_xbar_bireq.host)].delete(int'(home_xbar_bireq.line));
       end else begin
         answer.data   = '0;
-        answer.poison = 1'b0;
+        answer.poison = clean_poison;
       end
       answer.due = cycle + longint'($urandom_range(1, bi_hold ? 200 : 20));
+      last_bi_id   = home_xbar_bireq.id;
+      last_bi_host = int'(home_xbar_bireq.host);
       bi_answers[int'(home_xbar_bireq.host)].push_back(answer);
     end
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (rst_n && home_xbar_birsp_pop[h]) begin
+        bi_answer_t answer;
         birsps++;
-        void'(bi_answers[h].pop_front());
+        answer = bi_answers[h].pop_front();
+        // One record for a stray answer, and one for a taken dirty answer with poison
+        if (answer.stray) begin
+          bi_records.push_back('{source: SRC_HOME, kind: ERR_BI_UNEXPECTED, host: HostW'(h),
+                                 tag: TagW'(answer.id), port: '0, addr: '0});
+        end else if (answer.dirty && answer.poison) begin
+          bi_records.push_back('{source: SRC_HOME, kind: ERR_BI_POISON, host: HostW'(h),
+                                 tag: TagW'(answer.id), port: '0,
+                                 addr: HpaW'(answer.line) << LineOffsetW});
+        end
       end
       xbar_home_birsp_valid[h] <= rst_n && (bi_answers[h].size() != 0) &&
                                   (bi_answers[h][0].due <= cycle);
@@ -830,7 +875,8 @@ module tb_home
       fail("partial write did not merge under the dirty data");
     end
 
-    // Fill one set with lines host 0 holds modified, then evict one of them
+    // Fill one set with lines host 0 holds modified, every other one
+    // poisoned, then evict one of them
     for (int k = 0; k < int'(SfWays); k++) begin
       set_lines.push_back((3 + k) * ExtentLines + 200);
     end
@@ -841,14 +887,68 @@ module tb_home
     end
     drain("dirty: host 0 fills a set");
     foreach (set_lines[k]) begin
-      host_store(0, set_lines[k], 1'b0);
+      host_store(0, set_lines[k], k % 2 == 1);
     end
     read_meta(1, (3 + SfWays) * ExtentLines + 200, META_E, 1'b0, "dirty: host 1 evicts a way");
     foreach (set_lines[k]) begin
-      read_meta(2, set_lines[k], META_NC, 1'b0, "dirty: host 2 reads the set back");
+      read_meta(2, set_lines[k], META_NC, k % 2 == 1, "dirty: host 2 reads the set back");
       if (mem_read(media_mem, set_lines[k]) !== model_mem[set_lines[k]]) begin
         fail($sformatf("line %0h lost its dirty data", set_lines[k]));
       end
+    end
+  endtask
+
+  // Records of poisoned and stray BI answers, and what such answers change
+  task automatic test_sf_records();
+    bi_answer_t answer;
+    int         z;
+    int         aws;
+    $display("[%0d] snoop filter: records of BI answers", cycle);
+
+    // A clean answer with poison set poisons nothing and is not logged
+    z = 6 * ExtentLines + 13;
+    read_meta(0, z, META_E, 1'b0, "records: host 0 takes a line exclusive");
+    clean_poison = 1'b1;
+    read_meta(1, z, META_E, 1'b0, "records: host 0 answers clean with poison");
+    clean_poison = 1'b0;
+
+    // A poisoned dirty answer to a full write is dropped under the write, and logged
+    host_store(1, z, 1'b1);
+    void'(new_req(2, OP_WR, z));
+    drain("records: host 2 writes over a poisoned modified line");
+    read_meta(0, z, META_NC, 1'b0, "records: host 0 reads the written line");
+
+    // Stray answers: free request and eviction slots, a slot above the
+    // engine's, and a second answer to the last BI, each logged once and
+    // writing nothing
+    aws          = aw_count;
+    answer.due   = cycle;
+    answer.data  = random_line();
+    answer.line  = 0;
+    answer.stray = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      int slot;
+      slot          = (k == 0) ? 3 : (k == 1) ? int'(BiReqSlots) + 1 : (k == 2) ? 14 : -1;
+      answer.id     = (slot < 0) ? last_bi_id : bi_id_t'(slot);
+      answer.dirty  = (k != 2);
+      answer.poison = (k != 2);
+      bi_answers[(slot < 0) ? last_bi_host : k % NUM_HOSTS].push_back(answer);
+      idle(20);
+    end
+    idle(40);
+    if (aw_count != aws) begin
+      fail($sformatf("stray BI answers caused %0d media writes", aw_count - aws));
+    end
+    read_meta(1, z, META_NC, 1'b0, "records: host 1 reads the line after the stray answers");
+
+    if (bi_records.size() != 0) begin
+      fail($sformatf("%0d expected BI records were not logged, the first %s host %0d tag %0h",
+                     bi_records.size(), bi_records[0].kind.name(), bi_records[0].host,
+                     bi_records[0].tag));
+    end
+    $display("[%0d] records: %0d BI records logged as expected", cycle, bi_records_seen);
+    if (bi_records_seen < 4 + SfWays / 2) begin
+      fail($sformatf("only %0d BI records were checked", bi_records_seen));
     end
   endtask
 
@@ -878,6 +978,11 @@ module tb_home
     reads_nc              = 1'b0;
     evictions             = 0;
     waits                 = 0;
+    clean_poison          = 1'b0;
+    last_bi_id            = '0;
+    last_bi_host          = 0;
+    aw_count              = 0;
+    bi_records_seen       = 0;
     san_home_bg_valid     = 1'b0;
     san_home_bg           = '0;
     regs_home_weight      = '0;
@@ -923,6 +1028,7 @@ module tb_home
       backpressure = 1'b0;
       test_sf_random(RANDOM_OPS);
       test_sf_dirty();
+      test_sf_records();
     end
 
     if (forwards == 0) begin

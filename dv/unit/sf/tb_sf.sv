@@ -87,8 +87,10 @@ module tb_sf
   sf_kind_e                 bi_pipe_rsp_owner_kind_p3;
   logic       [  HostW-1:0] bi_pipe_rsp_owner_host_p3;
   logic       [ENTRY_W-1:0] bi_pipe_rsp_owner_p3;
+  logic                     pipe_bi_rsp_valid_p2;
   bi_id_t                   pipe_bi_rsp_id_p2;
   logic       [  HostW-1:0] pipe_bi_rsp_host_p2;
+  line_t                    pipe_bi_rsp_line_p2;
   logic                     bi_pipe_rsp_data_p2;
   logic [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2;
   logic       [  SlotW-1:0] pipe_bi_slot_p3;
@@ -152,8 +154,10 @@ module tb_sf
     .xbar_home_bireq_ready      (xbar_home_bireq_ready),
     .arb_bi_rsp_id_p0           (arb_bi_rsp_id_p0),
     .bi_arb_rsp_line_p0         (bi_arb_rsp_line_p0),
+    .pipe_bi_rsp_valid_p2       (pipe_bi_rsp_valid_p2),
     .pipe_bi_rsp_id_p2          (pipe_bi_rsp_id_p2),
     .pipe_bi_rsp_host_p2        (pipe_bi_rsp_host_p2),
+    .pipe_bi_rsp_line_p2        (pipe_bi_rsp_line_p2),
     .bi_pipe_rsp_data_p2        (bi_pipe_rsp_data_p2),
     .bi_pipe_rsp_wbuf_p2        (bi_pipe_rsp_wbuf_p2),
     .pipe_bi_slot_p3            (pipe_bi_slot_p3),
@@ -313,6 +317,7 @@ module tb_sf
     bit       poison;
     bit       injected;
     bit       changed;
+    bit       ok;
     string    note;
   } pipe_op_t;
 
@@ -363,6 +368,7 @@ module tb_sf
   int cov_unexpected;
   int cov_unexpected_free;
   int cov_unexpected_target;
+  int cov_stale_line;
   int cov_rsp_stall_p4;
   int cov_rsp_stall_p23;
   int cov_req_stall_p4;
@@ -374,7 +380,6 @@ module tb_sf
   int cov_full_set_alloc;
   int cov_max_busy_ways;
   int cov_replay_served;
-  int dev_stale_rsp;
   int done_slot_now;
   int cov_done_dirty_evict;
   int cov_slot_reuse;
@@ -657,6 +662,12 @@ module tb_sf
     return slots[slot].state == SLOT_RUNNING && slots[slot].pending[host];
   endfunction
 
+  // A BIRSP is taken only by a running slot that waits on its host for the
+  // line that the BIRSP looked up at P0
+  function automatic bit rsp_matches(int slot, int host, line_t line);
+    return rsp_expected(slot, host) && slots[slot].line == line;
+  endfunction
+
   function automatic slot_t blank_slot();
     slot_t s;
     s.state      = SLOT_FREE;
@@ -885,6 +896,11 @@ module tb_sf
     sf_result_t res_model;
     sf_result_t res_seen;
     int       way_used;
+    bit       p2_rsp;
+    int       p2_slot;
+    bit       p2_before;
+    bit       p2_data_exp;
+    int       p2_wbuf_exp;
 
     wake_slot_now = 1'b0;
     wake_way_now  = 1'b0;
@@ -918,8 +934,10 @@ module tb_sf
     pipe_bi_entry_p3       = '0;
     pipe_bi_turn_p3        = 1'b0;
     pipe_bi_rsp_valid_p3   = 1'b0;
+    pipe_bi_rsp_valid_p2   = (stage_p2.typ == OP_RSP);
     pipe_bi_rsp_id_p2      = (stage_p2.typ == OP_RSP) ? stage_p2.id : '0;
     pipe_bi_rsp_host_p2    = (stage_p2.typ == OP_RSP) ? HostW'(stage_p2.host) : '0;
+    pipe_bi_rsp_line_p2    = (stage_p2.typ == OP_RSP) ? stage_p2.line : '0;
     pipe_bi_slot_p3        = '0;
     pipe_bi_rsp_id_p3      = '0;
     pipe_bi_rsp_host_p3    = '0;
@@ -1061,26 +1079,16 @@ module tb_sf
       if (!owed) last_bireq_cycle = cycle;
     end
 
-    // BIRSP owner lookup at P2
-    if (stage_p2.typ == OP_RSP) begin
-      int s;
-      s = int'(stage_p2.id[BiSlotW-1:0]);
-      if (rsp_expected(s, stage_p2.host)) begin
-        bit data_exp;
-        int  wbuf_exp;
-        data_exp = slots[s].merge ||
-            (slots[s].owner_kind != SF_WR && slots[s].owner_kind != SF_ZERO);
-        wbuf_exp = slots[s].merge ? int'(BUF_BASE) + s : slots[s].owner;
-        if (bi_pipe_rsp_data_p2 != data_exp ||
-            (data_exp && int'(bi_pipe_rsp_wbuf_p2) != wbuf_exp)) begin
-          fail($sformatf("BIRSP slot %0d host %0d at P2: data %0b buffer %0d, expected %0b %0d", s,
-                         stage_p2.host, bi_pipe_rsp_data_p2, bi_pipe_rsp_wbuf_p2, data_exp,
-                         wbuf_exp));
-        end
-      end else if (bi_pipe_rsp_data_p2) begin
-        fail($sformatf("BIRSP slot %0d host %0d at P2: data for an answer no slot expects", s,
-                       stage_p2.host));
-      end
+    // BIRSP owner lookup at P2, checked once P3 has acted in this cycle
+    p2_rsp      = (stage_p2.typ == OP_RSP);
+    p2_slot     = int'(stage_p2.id[BiSlotW-1:0]);
+    p2_before   = p2_rsp && rsp_matches(p2_slot, stage_p2.host, stage_p2.line);
+    p2_data_exp = 1'b0;
+    p2_wbuf_exp = 0;
+    if (p2_before) begin
+      p2_data_exp = slots[p2_slot].merge ||
+          (slots[p2_slot].owner_kind != SF_WR && slots[p2_slot].owner_kind != SF_ZERO);
+      p2_wbuf_exp = slots[p2_slot].merge ? int'(BUF_BASE) + p2_slot : slots[p2_slot].owner;
     end
 
     // P3 decision
@@ -1289,7 +1297,10 @@ module tb_sf
       bit  exp_last;
       s = int'(stage_p3.id[BiSlotW-1:0]);
       h = stage_p3.host;
-      exp_expected = rsp_expected(s, h);
+      exp_expected = stage_p3.ok && rsp_matches(s, h, stage_p3.line);
+      if (rsp_expected(s, h) && slots[s].line != stage_p3.line) begin
+        cov_stale_line++;
+      end
       if (bi_pipe_rsp_expected_p3 != exp_expected) begin
         fail($sformatf("BIRSP slot %0d host %0d: expected flag %0b, model %0b", s, h,
                        bi_pipe_rsp_expected_p3, exp_expected));
@@ -1330,15 +1341,6 @@ module tb_sf
         stage_p3.changed = model_changed;
         check_result(res_seen, res_model, $sformatf("BIRSP slot %0d host %0d line 'h%0h", s, h,
                                                     stage_p3.line));
-        if (stage_p3.line != slots[s].line) begin
-          // Counted apart, so that the run goes on to check everything else
-          dev_stale_rsp++;
-          if (dev_stale_rsp <= 3) begin
-            $display("ERROR: [%0d] BIRSP slot %0d host %0d (%s) looked up line 'h%0h at P0, but at P3 it is taken as the answer for line 'h%0h",
-                     cycle, s, h, stage_p3.injected ? "a second or unsolicited answer" : "an answer",
-                     stage_p3.line, slots[s].line);
-          end
-        end
         // An answer ahead of its BIREQ leaves that BIREQ to be sent
         ghost_unsent[s] |= slots[s].unsent & host_bit(h);
         slots[s].pending[h] = 1'b0;
@@ -1377,6 +1379,20 @@ module tb_sf
       end
     end
     settle();
+
+    // The answer at P3 may have cleared the host or the slot of the BIRSP in
+    // P2, and a slot launched at P3 in this cycle takes no answer from P2
+    if (p2_rsp) begin
+      bit p2_exp;
+      p2_exp = p2_before && rsp_matches(p2_slot, stage_p2.host, stage_p2.line);
+      stage_p2.ok = p2_exp;
+      if (bi_pipe_rsp_data_p2 != (p2_exp && p2_data_exp) ||
+          (p2_exp && p2_data_exp && int'(bi_pipe_rsp_wbuf_p2) != p2_wbuf_exp)) begin
+        fail($sformatf("BIRSP slot %0d host %0d at P2: data %0b buffer %0d, expected %0b %0d",
+                       p2_slot, stage_p2.host, bi_pipe_rsp_data_p2, bi_pipe_rsp_wbuf_p2,
+                       p2_exp && p2_data_exp, p2_wbuf_exp));
+      end
+    end
 
     // Liveness of the wait queues
     // The engine holds one unit per queue at a time, so only an idle queue must wake its head
@@ -1955,7 +1971,7 @@ module tb_sf
     int seed;
     errors = 0;
     bubble = '{typ: OP_NONE, entry: -1, line: '0, read: 1'b0, write: 1'b0, id: '0, host: 0,
-               dirty: 1'b0, poison: 1'b0, injected: 1'b0, changed: 1'b0, note: ""};
+               dirty: 1'b0, poison: 1'b0, injected: 1'b0, changed: 1'b0, ok: 1'b0, note: ""};
     stage_p0 = bubble;
     stage_p1 = bubble;
     stage_p2 = bubble;
@@ -2026,8 +2042,10 @@ module tb_sf
     arb_bi_rsp_id_p0        = '0;
     pipe_bi_rsp_valid_p3    = 1'b0;
     pipe_bi_rsp_id_p3       = '0;
+    pipe_bi_rsp_valid_p2    = 1'b0;
     pipe_bi_rsp_id_p2       = '0;
     pipe_bi_rsp_host_p2     = '0;
+    pipe_bi_rsp_line_p2     = '0;
     pipe_bi_slot_p3         = '0;
     pipe_bi_rsp_host_p3     = '0;
     pipe_bi_rsp_dirty_p3    = 1'b0;
@@ -2062,8 +2080,9 @@ module tb_sf
              cov_wake_slot, cov_wake_way, cov_handover_turn, cov_handover_rsp, cov_replay_served);
     $display("coverage: writebacks owner %0d stale %0d crossing %0d, done dirty %0d poisoned %0d",
              cov_wb_owner, cov_wb_stale, cov_wb_crossing, cov_done_dirty, cov_done_poison);
-    $display("coverage: unexpected BIRSP %0d (free slot %0d, running slot %0d), most busy ways %0d",
-             cov_unexpected, cov_unexpected_free, cov_unexpected_target, cov_max_busy_ways);
+    $display("coverage: unexpected BIRSP %0d (free slot %0d, running slot %0d, slot running for another line %0d), most busy ways %0d",
+             cov_unexpected, cov_unexpected_free, cov_unexpected_target, cov_stale_line,
+             cov_max_busy_ways);
     $display("coverage: BIRSP stalled by P4 write %0d by P2/P3 %0d, request stalled by P4 %0d, BIRSP decided beside a P4 write %0d, no-turn %0d",
              cov_rsp_stall_p4, cov_rsp_stall_p23, cov_req_stall_p4, cov_rsp_beside_write,
              cov_no_turn);
@@ -2077,15 +2096,11 @@ module tb_sf
         cov_replay_served == 0 || cov_wb_owner == 0 || cov_wb_stale == 0 ||
         cov_wb_crossing == 0 || cov_done_dirty == 0 || cov_done_poison == 0 ||
         cov_done_dirty_evict == 0 || cov_merge_dirty == 0 ||
-        cov_unexpected == 0 || cov_rsp_stall_p4 == 0 || cov_req_stall_p4 == 0 ||
+        cov_unexpected == 0 || cov_stale_line == 0 || cov_rsp_stall_p4 == 0 || cov_req_stall_p4 == 0 ||
         cov_rsp_beside_write == 0 || cov_no_turn == 0) begin
       fail("a required case was not reached");
     end
 
-    if (dev_stale_rsp > 0) begin
-      fail($sformatf("%0d BIRSPs taken as answers for a slot launched after their P0 lookup",
-                     dev_stale_rsp));
-    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

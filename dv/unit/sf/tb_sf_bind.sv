@@ -48,7 +48,8 @@ bind lpc_snoop_filter lpc_snoop_filter_chk #(
 );
 
 bind lpc_bi_engine lpc_bi_engine_chk #(
-  .NUM_HOSTS(NUM_HOSTS)
+  .NUM_HOSTS(NUM_HOSTS),
+  .LINE_W   (LINE_W)
 ) u_lpc_bi_engine_chk (
   .clk                    (clk),
   .rst_n                  (rst_n),
@@ -66,5 +67,16 @@ bind lpc_bi_engine lpc_bi_engine_chk #(
   .queue_push             (queue_push),
   .queue_full             (queue_full),
   .trk_bi_evict_free_valid(trk_bi_evict_free_valid),
-  .trk_bi_evict_free_slot (trk_bi_evict_free_slot)
+  .trk_bi_evict_free_slot (trk_bi_evict_free_slot),
+  .dirty_q                (dirty_q),
+  .poison_q               (poison_q),
+  .line_q                 (line_q),
+  .pipe_bi_rsp_valid_p2   (pipe_bi_rsp_valid_p2),
+  .pipe_bi_rsp_line_p2    (pipe_bi_rsp_line_p2),
+  .bi_pipe_rsp_data_p2    (bi_pipe_rsp_data_p2),
+  .pipe_bi_rsp_valid_p3   (pipe_bi_rsp_valid_p3),
+  .pipe_bi_rsp_host_p3    (pipe_bi_rsp_host_p3),
+  .rsp_slot               (rsp_slot),
+  .rsp_take               (rsp_take),
+  .done_valid_q           (done_valid_q)
 );

@@ -161,8 +161,10 @@ module tb_tracker
   bi_launch_t             pipe_bi_launch_p3;
   logic                   pipe_bi_wait_valid_p3;
   logic                   pipe_bi_wait_way_p3;
+  logic                   pipe_bi_rsp_valid_p2;
   bi_id_t                 pipe_bi_rsp_id_p2;
   logic [    HostW-1:0]   pipe_bi_rsp_host_p2;
+  logic [     LineW-1:0]  pipe_bi_rsp_line_p2;
   logic                   pipe_bi_rsp_valid_p3;
   bi_id_t                 pipe_bi_rsp_id_p3;
   logic [    HostW-1:0]   pipe_bi_rsp_host_p3;
@@ -293,8 +295,10 @@ module tb_tracker
     .pipe_bi_launch_p3       (pipe_bi_launch_p3),
     .pipe_bi_wait_valid_p3   (pipe_bi_wait_valid_p3),
     .pipe_bi_wait_way_p3     (pipe_bi_wait_way_p3),
+    .pipe_bi_rsp_valid_p2    (pipe_bi_rsp_valid_p2),
     .pipe_bi_rsp_id_p2       (pipe_bi_rsp_id_p2),
     .pipe_bi_rsp_host_p2     (pipe_bi_rsp_host_p2),
+    .pipe_bi_rsp_line_p2     (pipe_bi_rsp_line_p2),
     .bi_pipe_rsp_data_p2     (1'b0),
     .bi_pipe_rsp_wbuf_p2     ('0),
     .pipe_bi_rsp_valid_p3    (pipe_bi_rsp_valid_p3),
@@ -430,8 +434,9 @@ module tb_tracker
                             pipe_bi_slot_p3, pipe_bi_evict_valid_p3, pipe_bi_evict_line_p3,
                             pipe_bi_evict_hand_line_p3, pipe_bi_evict_hand_entry_p3,
                             pipe_bi_launch_valid_p3, pipe_bi_launch_p3, pipe_bi_wait_valid_p3,
-                            pipe_bi_wait_way_p3, pipe_bi_rsp_id_p2, pipe_bi_rsp_host_p2,
-                            pipe_bi_rsp_valid_p3, pipe_bi_rsp_id_p3, pipe_bi_rsp_host_p3,
+                            pipe_bi_wait_way_p3, pipe_bi_rsp_valid_p2, pipe_bi_rsp_id_p2,
+                            pipe_bi_rsp_host_p2, pipe_bi_rsp_line_p2, pipe_bi_rsp_valid_p3,
+                            pipe_bi_rsp_id_p3, pipe_bi_rsp_host_p3,
                             pipe_bi_rsp_dirty_p3, pipe_bi_rsp_poison_p3, trk_bi_evict_free_valid,
                             trk_bi_data_free_valid, trk_bi_data_free_slot,
                             trk_bi_evict_free_slot};

@@ -302,7 +302,9 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
        woken after that. An op keeps its place until its turn takes the unit
        or needs none.
      - BI engine checker (queue overflow). The models do not contain the
-       queues. No RTL test yet.
+       queues. Snoop-filter testbench (``dv/unit/sf``): every wake is checked
+       against a model of both queues and their held units, with every way of
+       a set busy.
    * - V2
      - A parked op that already held an eviction was woken by another way
        becoming invalid, took that way, and the eviction later handed a
@@ -357,7 +359,9 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
      - Unbounded wait
      - One slot covers every target of a line, each eviction entry owns its
        slot, and request slots are granted in queue order.
-     - BI engine checker. No RTL test yet.
+     - BI engine checker. Snoop-filter testbench (``dv/unit/sf``): slot room
+       is checked in every turn against a model in which a newcomer queues
+       behind every waiting op.
    * - V8
      - First-review rows 4 and 8 still gave the refuted fix, and a cited
        counterexample file was missing.

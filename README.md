@@ -143,7 +143,7 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Worst setup slack at 360 MHz, full default build | at least 0 ps | not measured (known issues) | `make synth` |
 | Worst setup slack at 360 MHz, one home slice with default parameters, before the snoop filter joined the home pipeline | at least 0 ps | +514 ps, and +1,404 ps register to register | `make synth SYNTH_TOP=lpc_home` |
 | Cells and RAM macros, the same home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
-| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 32 of 34 killed, 2 waived as equivalent; the 4 snoop-filter rows do not run in CI yet (known issues) | `make mutants` |
+| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 36 of 38 killed, 2 waived as equivalent: 32 of 34 in the last CI run, and the 4 snoop-filter rows, which joined CI later, killed by `unit/sf/default` in a run of `dv/mutants/run.py` on those rows alone | `make mutants` |
 
 ## Known issues
 

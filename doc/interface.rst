@@ -456,15 +456,17 @@ trip and a few cycles.
 
 The home takes a BIRSP as an answer only while the BI slot named by its id
 waits on that host, and only if the slot still serves the line it served when
-the BIRSP entered the home. Every other BIRSP is dropped: one with an id that
-no BI uses, from a host that was not a target, a second answer, or a late
-answer whose slot was launched again for another line. A dropped BIRSP
-changes no snoop-filter state, no BI and no request, its data is not used,
-and the home logs exactly one ``ERR_BI_UNEXPECTED`` record for it, with
-source ``SRC_HOME``, the answering host, the BI id in the tag field, the
-home's media port and address 0. A host that answers a BIREQ before it has
-received it breaks the rules above, and whether that answer is taken or
-dropped is free. Either way it can act only on the line of that BI.
+the BIRSP entered the home. Every other BIRSP that reaches a home is dropped
+there: one with an id that no BI uses, from a host that was not a target, a
+second answer, or a late answer whose slot was launched again for another
+line. A dropped BIRSP changes no snoop-filter state, no BI and no request, its
+data is not used, and the home logs exactly one ``ERR_BI_UNEXPECTED`` record
+for it, with source ``SRC_HOME``, the answering host, the BI id in the tag
+field, the home's media port and address 0. A BIRSP whose id names a home
+outside the build reaches no home (see Address decode). A host that answers a
+BIREQ before it has received it breaks the rules above, and whether that
+answer is taken or dropped is free. Either way it can act only on the line of
+that BI.
 
 A conflict-free shared read (a line that no other host holds exclusive, with a
 free or matching way and no other op on its snoop-filter set in the pipeline)

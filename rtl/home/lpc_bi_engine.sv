@@ -140,9 +140,9 @@ module lpc_bi_engine
   logic     [    HostW-1:0]                send_host;
 
   // BIRSP check at P2 and take at P3
-  logic     [    SlotW-1:0]                check_slot;
-  logic     [NUM_HOSTS-1:0]                check_host_bit;
-  logic                                    check_ok;
+  logic     [    SlotW-1:0]                check_slot_p2;
+  logic     [NUM_HOSTS-1:0]                check_host_bit_p2;
+  logic                                    check_ok_p2;
   logic                                    rsp_ok_q;
   logic     [    SlotW-1:0]                rsp_slot;
   logic     [NUM_HOSTS-1:0]                rsp_host_bit;
@@ -298,25 +298,26 @@ module lpc_bi_engine
   // up at P0 must still be the slot's, so that a late answer never reaches a
   // slot launched again, and the answer now at P3 is folded in, so that a
   // repeated answer right behind it writes no data.
-  assign check_slot     = SlotW'(pipe_bi_rsp_id_p2[BiSlotW-1:0]);
-  assign check_host_bit = host_bit(pipe_bi_rsp_host_p2);
-  assign check_ok = pipe_bi_rsp_valid_p2 &&
-                    (pipe_bi_rsp_id_p2[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
-                    (pipe_bi_rsp_id_p2[BiIdW-1:BiSlotW] == top_home_index) &&
-                    active_q[check_slot] && ((pending_q[check_slot] & check_host_bit) != '0) &&
-                    (line_q[check_slot] == pipe_bi_rsp_line_p2) &&
-                    !(rsp_take && (rsp_slot == check_slot) &&
-                      (rsp_last || (rsp_host_bit == check_host_bit)));
+  assign check_slot_p2     = SlotW'(pipe_bi_rsp_id_p2[BiSlotW-1:0]);
+  assign check_host_bit_p2 = host_bit(pipe_bi_rsp_host_p2);
+  assign check_ok_p2 = pipe_bi_rsp_valid_p2 &&
+                       (pipe_bi_rsp_id_p2[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
+                       (pipe_bi_rsp_id_p2[BiIdW-1:BiSlotW] == top_home_index) &&
+                       active_q[check_slot_p2] &&
+                       ((pending_q[check_slot_p2] & check_host_bit_p2) != '0) &&
+                       (line_q[check_slot_p2] == pipe_bi_rsp_line_p2) &&
+                       !(rsp_take && (rsp_slot == check_slot_p2) &&
+                         (rsp_last || (rsp_host_bit == check_host_bit_p2)));
 
   // Keep the dirty data of a read or an eviction in the owner's slot, and
   // that under a partial write in the slot's own write-buffer slot. Drop it
   // under a full write or a zero write, whose own data is newer.
-  assign bi_pipe_rsp_wbuf_p2 = merge_q[check_slot] ?
-                               TrackerIndexW'(BUF_BASE) + TrackerIndexW'(check_slot) :
-                               TrackerIndexW'(owner_q[check_slot]);
-  assign bi_pipe_rsp_data_p2 = check_ok &&
-                               (merge_q[check_slot] ||
-                                (owner_kind_q[check_slot] inside
+  assign bi_pipe_rsp_wbuf_p2 = merge_q[check_slot_p2] ?
+                               TrackerIndexW'(BUF_BASE) + TrackerIndexW'(check_slot_p2) :
+                               TrackerIndexW'(owner_q[check_slot_p2]);
+  assign bi_pipe_rsp_data_p2 = check_ok_p2 &&
+                               (merge_q[check_slot_p2] ||
+                                (owner_kind_q[check_slot_p2] inside
                                  {SF_RD_NC, SF_RD_S, SF_RD_E, SF_EVICT}));
 
   assign bi_pipe_hand_line_p3  = hand_line_q[pipe_bi_slot_p3];
@@ -397,7 +398,7 @@ module lpc_bi_engine
       dirty_q      <= dirty_d;
       poison_q     <= poison_d;
       done_valid_q <= rsp_take && rsp_last;
-      rsp_ok_q     <= check_ok;
+      rsp_ok_q     <= check_ok_p2;
       if (rsp_take && rsp_last) begin
         done_slot_q <= rsp_slot;
       end

@@ -95,7 +95,8 @@ module lpc_bi_engine_chk
   // line the BIRSP looked up at P0
   a_rsp_take_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_take |-> active_q[rsp_slot] && pending_q[rsp_slot][pipe_bi_rsp_host_p3] &&
+    rsp_take |-> active_q[rsp_slot] &&
+                 ((pending_q[rsp_slot] & (NUM_HOSTS'(1) << pipe_bi_rsp_host_p3)) != '0) &&
                  (line_q[rsp_slot] == $past(pipe_bi_rsp_line_p2)))
   else $error("%m: BIRSP of host %0d taken by slot %0d, which does not wait on it for its line",
               pipe_bi_rsp_host_p3, rsp_slot);

@@ -1,13 +1,16 @@
 # Synthesis on the OpenROAD flow, timed at the slow corner before placement.
 # SYNTH_TOP picks a unit to synthesize alone, the default is the full build.
+# The flow runs a copy of its synth.tcl, written into the work folder, whose
+# first hierarchical coarse pass also takes SYNTH_ARGS (see syn/config.mk).
 
 SYNTH_CORES   ?= 4
 SYNTH_TOP     ?= lpc_top
 SYNTH_WORK    := $(abspath $(BUILD))/synth
 SYNTH_VARIANT  = $(if $(filter lpc_top,$(SYNTH_TOP)),default,$(SYNTH_TOP))
+SYNTH_SCRIPT_COPY = $(SYNTH_WORK)/synth.tcl
 SYNTH_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
                  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES) LPC_TOP=$(SYNTH_TOP) \
-                 FLOW_VARIANT=$(SYNTH_VARIANT)
+                 FLOW_VARIANT=$(SYNTH_VARIANT) SYNTH_SCRIPT=$(SYNTH_SCRIPT_COPY)
 SYNTH_REPORTS  = $(SYNTH_WORK)/reports/asap7/lpc/$(SYNTH_VARIANT)
 SYNTH_LOG      = $(SYNTH_WORK)/$(SYNTH_VARIANT)
 
@@ -18,6 +21,11 @@ synth:
 	  echo "synth: FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; \
 	fi; \
 	mkdir -p $(SYNTH_WORK); \
+	sed 's/^\( *synth -run :fine\)$$/\1 {*}$$synth_full_args/' $(FLOW_HOME)/scripts/synth.tcl \
+	  >$(SYNTH_SCRIPT_COPY); \
+	if ! grep -q '^ *synth -run :fine {\*}\$$synth_full_args$$' $(SYNTH_SCRIPT_COPY); then \
+	  echo "synth: the first coarse pass of the flow's synth.tcl was not found"; exit 1; \
+	fi; \
 	echo "synth: synthesizing $(SYNTH_TOP) in $(SYNTH_WORK), log $(SYNTH_LOG).log"; \
 	$(SYNTH_FLOW) clean_synth >/dev/null && \
 	$(SYNTH_FLOW) synth >$(SYNTH_LOG).log 2>&1 || { \

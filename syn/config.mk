@@ -23,10 +23,48 @@ export VERILOG_TOP_PARAMS = $(LPC_TOP_PARAMS)
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
+# Slang names every instance as a module of its own unless its instance
+# cache is on, so the cache is turned on to let the eight homes, the four
+# host ports and the crossbar rows and columns each elaborate to one module
+export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
+# Rename the modules that slang names after their first instance back to
+# their source names, which SYNTH_KEEP_MODULES and the area table use
+export SYNTH_CANONICALIZE_TCL = $(LPC_ROOT)/syn/canonicalize.tcl
 # The SAT-based sharing pass of Yosys ran past 25 minutes on the default
-# build without finishing, so it is skipped
+# build without finishing, so it is skipped (-noshare). The coarse pass
+# maps no gates, because abc runs once at the end with the clock period
+# (-noabc). The flow's hierarchical branch leaves SYNTH_ARGS off its first
+# coarse pass, so make synth runs a copy of the flow's synth.tcl that
+# passes them to that pass too.
 export SYNTH_ARGS        = -noabc -noshare
 export ADDER_MAP_FILE   :=
+
+# Keep the hierarchy, so each distinct module is synthesized once and the
+# eight homes share one netlist. The listed units stay as modules for the
+# area table and every other module is flattened into its parent, which a
+# minimum keep size above any unit's size (in NAND2 equivalents) enforces.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+LPC_KEEP_HOME   = lpc_home lpc_firewall lpc_home_arb lpc_home_quota lpc_home_level \
+                  lpc_snoop_filter lpc_bi_engine lpc_tracker lpc_home_pipe \
+                  lpc_media_dispatch lpc_data_buf lpc_home_rsp
+LPC_KEEP_HOST   = lpc_host_port lpc_tag_table lpc_addr_decode lpc_qos_regulator
+LPC_KEEP_XBAR   = lpc_req_xbar lpc_rsp_xbar
+LPC_KEEP_CONFIG = lpc_config lpc_regs lpc_regs_dec lpc_regs_qos lpc_regs_ras \
+                  lpc_mailbox lpc_capacity lpc_sanitize lpc_scrub lpc_ras
+# A unit synthesized alone keeps the units below it. The lists name modules
+# of the default features, and Yosys stops on a listed module that a build
+# leaves out.
+ifeq ($(LPC_TOP),lpc_top)
+export SYNTH_KEEP_MODULES = $(LPC_KEEP_HOME) $(LPC_KEEP_HOST) $(LPC_KEEP_XBAR) \
+                            $(LPC_KEEP_CONFIG)
+else ifeq ($(LPC_TOP),lpc_home)
+export SYNTH_KEEP_MODULES = $(LPC_KEEP_HOME)
+else ifeq ($(LPC_TOP),lpc_config)
+export SYNTH_KEEP_MODULES = $(LPC_KEEP_CONFIG)
+else
+export SYNTH_KEEP_MODULES = $(LPC_TOP)
+endif
 
 # Corners, slow for setup and fast for hold
 export CORNER       = WC

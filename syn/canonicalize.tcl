@@ -1,0 +1,18 @@
+# Module names for the kept hierarchy
+
+# Rename each module that slang names after its first instance back to its
+# source name, where that name is unique, so that SYNTH_KEEP_MODULES and the
+# area table can use plain names
+set lpc_modules [split [string trim [tee -q -s result.string select -list-mod =*]] "\n"]
+set lpc_counts [dict create]
+foreach module $lpc_modules {
+  dict incr lpc_counts [lindex [split $module "\$"] 0]
+}
+foreach module $lpc_modules {
+  set base [lindex [split $module "\$"] 0]
+  if { $base ne $module && [dict get $lpc_counts $base] == 1 &&
+       ![rtlil::has_attr -mod $module blackbox] } {
+    yosys rename $module $base
+    yosys chtype -map $module $base
+  }
+}

@@ -249,12 +249,73 @@ in the cycle after its push, as in the flop version, and a pop that leaves
 entries in the RAM reads the next one in the same cycle.
 
 In the default build each home holds 17 ``fakeregfile_64x64`` macros (9 for
-the 64 x 576 write buffer and 8 for the 64 x 512 read buffer), each host port
-keeps its 16-entry REQ FIFO of 638 bits in 14 ``fakeregfile_32x46`` macros,
-and the 2,048-entry master extent table is one ``fakeram7_2048x39``, 193
-macros in all. The error FIFO and the sanitize queues are under the limit and stay in
-flops. A snoop filter of 512 sets of 16 ways of 32 bits per home tiles as 4
-rows by 8 columns of ``fakeregfile_128x64``.
+the 64 x 576 write buffer and 8 for the 64 x 512 read buffer) and a snoop
+filter of 512 sets of 16 ways of 32 bits, which tiles as 4 rows by 8 columns
+of ``fakeregfile_128x64``. Each host port keeps its 16-entry REQ FIFO of 638
+bits in 14 ``fakeregfile_32x46`` macros, and the 2,048-entry master extent
+table is one ``fakeram7_2048x39``, 449 macros in all. The error FIFO and the
+sanitize queues are under the limit and stay in flops.
+
+Arrays kept in flops
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` prints the flops of every kept unit (see the README for the
+figures of the default build). About 408,000 flops remain outside the macros.
+The arrays among them stay in flops for the reasons below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array, default build
+     - Reason it stays in flops
+   * - ``lpc_req_xbar``
+     - 32 request FIFOs (one per host and home) of 2 x 631 bits, 40,384 flops
+     - The smallest macro has 32 words, so a FIFO of depth 2 would leave 30
+       words of each macro unused and need 14 macros per FIFO (448 in all).
+       One buffer per home instead would need a write port per host, because
+       every host can push to the same home in one cycle. The FIFO head must
+       also be readable in the cycle after the push, since the crossbar has
+       one cycle of the 8-cycle read budget.
+   * - ``lpc_rsp_xbar``
+     - 32 DRS FIFOs (one per home and host) of 2 x 530 bits, 33,920 flops, and
+       the NDR and BIREQ FIFOs of the same pairs
+     - The same reasons as the request FIFOs, with one write port per home.
+   * - ``lpc_sanitize``
+     - 8 lane queues of 256 x 8 bits, 16,384 flops
+     - Each queue is below the 4,096-bit limit. A lane tiled into
+       ``fakeregfile_128x64`` macros would use 8 of their 64 bits, and 16
+       macros of 281 um2 would save little against the flops. A bitmap of the
+       extents waiting in each lane (256 flops) is the smaller design, but it
+       would zero extents in index order rather than in release order.
+   * - ``lpc_tag_table``
+     - one outstanding bit per tag, 4,096 flops per host
+     - A tag is set on REQ and cleared on NDR or DRS in the same cycle as
+       other tags, which needs more ports than a macro has.
+   * - ``lpc_ras``
+     - the error-record FIFO of 32 x 79 bits and the producer registers
+     - The FIFO is below the 4,096-bit limit, and every producer register is
+       written in parallel.
+   * - ``lpc_addr_decode``
+     - the committed copy of the decoders of its host, read in parallel by
+       every request
+     - Decode compares every decoder window in one cycle.
+   * - ``lpc_media_dispatch``
+     - the per-entry side table of 76 x 49 bits, the order tables of the
+       shared ID pool and the W FIFO of 2 x 577 bits
+     - The side table is below the 4,096-bit limit and is read for the AR,
+       the AW, the R and the B of one cycle, which is four read ports, each
+       in the cycle of its choice. The order tables are linked lists whose
+       heads move in the cycle of each R and B.
+
+A line of write data is held in flops several times on its way to the write
+buffer: in the host port's ingress register, in both decode stages, in the
+crossbar FIFO and in P1 and P2 of the home pipeline, because the write-buffer
+slot is the tracker entry chosen at P2. Read data is held in the response
+stage of ``lpc_home_rsp`` (4 x 512 bits per home), in the crossbar DRS FIFO
+and in the host port's egress register. Keeping the data in a side queue
+beside the request, which only the write at P2 reads, would remove the copies
+in decode and in P1, but it is not built.
 
 Reset
 -----

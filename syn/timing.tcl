@@ -44,6 +44,25 @@ list_paths $report "worst paths:" [find_timing_paths -scenes WC -path_delay max 
 list_paths $report "worst register paths:" [find_timing_paths -scenes WC -path_delay max \
   -from [all_registers] -to [all_registers] -group_path_count 10 -endpoint_path_count 1 \
   -sort_by_slack]
+
+# List the nets whose fanout will need buffers after placement
+set fanout_limit 1000
+set_max_fanout $fanout_limit [current_design]
+with_output_to_variable fanout_text {
+  report_check_types -max_fanout -violators
+}
+set fanout_lines {}
+foreach line [split $fanout_text "\n"] {
+  if {[regexp {^(\S+)\s+([0-9]+)\s+([0-9]+)\s} $line -> pin limit fanout] && $limit == $fanout_limit} {
+    lappend fanout_lines "fanout: $fanout $pin"
+  } elseif {[string match "*VIOLATED*" $line]} {
+    lappend fanout_lines "unparsed fanout line: $line"
+  }
+}
+puts $report "high fanout nets (above $fanout_limit pins): [sta::max_fanout_violation_count]"
+foreach line $fanout_lines {
+  puts $report $line
+}
 puts $report "end of report"
 close $report
 

@@ -31,9 +31,9 @@ export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
 # their source names, which SYNTH_KEEP_MODULES and the area table use
 export SYNTH_CANONICALIZE_TCL = $(LPC_ROOT)/syn/canonicalize.tcl
 # The SAT-based sharing pass of Yosys ran past 25 minutes on the default
-# build without finishing, so it is skipped (-noshare). The coarse pass
-# maps no gates, because abc runs once at the end with the clock period
-# (-noabc). The flow's hierarchical branch leaves SYNTH_ARGS off its first
+# build without finishing, so it is skipped (-noshare). The quick abc of
+# synth's fine pass is skipped, because abc maps once at the end with the
+# clock period (-noabc). The flow's hierarchical branch leaves SYNTH_ARGS off its first
 # coarse pass, so make synth runs a copy of the flow's synth.tcl that
 # passes them to that pass too.
 export SYNTH_ARGS        = -noabc -noshare

@@ -6,6 +6,19 @@ load_design 1_synth.odb 1_synth.sdc
 # Time data pins only, because the reset tree is not buffered yet
 sta::set_recovery_removal_checks_enabled 0
 
+# Leave out the paths that start at the reset synchronizer of the full build.
+# Its output is one net of about 70,000 pins, which placement buffers, and
+# before placement it puts a transition of over 100 ns on every data pin that
+# the reset reaches (apb_pready and the register access). Those paths are timed
+# after placement.
+if {$::env(DESIGN_NAME) == "lpc_top"} {
+  set reset_flops [get_cells -quiet {u_reset_sync.sync_q*}]
+  if {[llength $reset_flops] == 0} {
+    error "the reset synchronizer flops of lpc_top are not found"
+  }
+  set_false_path -from $reset_flops
+}
+
 set report [open $::env(LPC_TIMING_REPORT) w]
 
 # Count cells and macros

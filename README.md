@@ -72,11 +72,16 @@ scripts on ASAP7 (`FLOW_HOME` must point at the flow's `flow` folder) and times
 the netlist at the slow corner before placement, on data pins only, because
 the reset tree is not buffered until placement. It uses syn/config.mk and
 syn/constraints.sdc, the same two files that a reduced layout run takes with
-its sizes in `LPC_TOP_PARAMS`. scripts/synth_report.py then prints the cell
-count, the macro count, the worst setup slack and the ten worst endpoints, and
-fails if a report or a section of one is missing. `make synth SYNTH_TOP=lpc_home`
+its sizes in `LPC_TOP_PARAMS`. The hierarchy of the units listed in
+syn/config.mk is kept, so each distinct unit is synthesized once and the eight
+homes share one netlist. scripts/synth_report.py then prints the cell count,
+the macro count, a table of cells, flops, macros and area for every kept unit
+and the total, the worst setup slack, the ten worst endpoints and the nets
+that drive more than 1,000 pins, and fails if a report or a section of one is
+missing or a line cannot be parsed. `make synth SYNTH_TOP=lpc_home`
 synthesizes one unit alone with the same files, its ports at 30% of the cycle.
-`make synth` is not part of CI. Arrays above 4,096 bits are mapped to the platform's fakeram macros
+`make synth` is not part of CI. On this 8-core machine with 24 GB, shared with
+other jobs, the full build needs about 10 GB of free memory for OpenROAD. Arrays above 4,096 bits are mapped to the platform's fakeram macros
 (doc/microarchitecture.rst, section RAM macros).
 
 After a reset every extent is zeroed before it can be added, because the
@@ -140,17 +145,67 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
-| Worst setup slack at 360 MHz, full default build | at least 0 ps | not measured (known issues) | `make synth` |
+| Worst setup slack at 360 MHz, full default build, every path | at least 0 ps | −138,328 ps, on paths that start at the reset synchronizer (one net of 70,550 pins before placement, known issues) | `make synth` |
+| Worst setup slack at 360 MHz, full default build, without the paths from the reset synchronizer | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps; worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
+| Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (by unit below) | `make synth` |
+| Wall time and peak memory of `make synth`, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB in all: Yosys 54 min and 2.1 GB, netlist into OpenROAD 4 min and 7.4 GB, timing 26 min and 15.5 GB to the summary, then 5 min of the full path listing before it was stopped (known issues) | `make synth` |
 | Worst setup slack at 360 MHz, one home slice with default parameters, before the snoop filter joined the home pipeline | at least 0 ps | +514 ps, and +1,404 ps register to register | `make synth SYNTH_TOP=lpc_home` |
 | Cells and RAM macros, the same home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 32 of 34 killed, 2 waived as equivalent; the 4 snoop-filter rows do not run in CI yet (known issues) | `make mutants` |
+
+### Area by unit, full default build
+
+The table comes from `make synth` (scripts/synth_report.py). Each row is one
+instance of a kept unit without the kept units below it, and the share is that
+of all its instances in the area of the block. Area is the standard-cell and
+macro area in um2 before placement.
+
+| Unit | Instances | Cells | Flops | Macros | Area (um2) | Share |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: |
+| `lpc_top` (reset synchronizer) | 1 | 6 | 2 | 0 | 1 | 0.0% |
+| `lpc_addr_decode` | 4 | 33,406 | 4,602 | 0 | 4,543 | 3.6% |
+| `lpc_config` | 1 | 1 | 0 | 0 | 0 | 0.0% |
+| `lpc_capacity` | 1 | 2,064 | 273 | 1 | 3,621 | 0.7% |
+| `lpc_mailbox` | 1 | 900 | 103 | 0 | 119 | 0.0% |
+| `lpc_ras` | 1 | 27,704 | 5,455 | 0 | 3,938 | 0.8% |
+| `lpc_regs` | 1 | 1,874 | 181 | 0 | 223 | 0.0% |
+| `lpc_regs_dec` | 1 | 46,546 | 7,079 | 0 | 6,456 | 1.3% |
+| `lpc_regs_qos` | 1 | 1,701 | 252 | 0 | 228 | 0.0% |
+| `lpc_regs_ras` | 1 | 3,133 | 297 | 0 | 372 | 0.1% |
+| `lpc_sanitize` | 1 | 97,800 | 17,400 | 0 | 13,625 | 2.7% |
+| `lpc_scrub` | 1 | 1,859 | 229 | 0 | 237 | 0.0% |
+| `lpc_home` (glue) | 8 | 11 | 0 | 0 | 1 | 0.0% |
+| `lpc_bi_engine` | 8 | 17,853 | 2,837 | 0 | 2,331 | 3.7% |
+| `lpc_data_buf` | 8 | 8,461 | 1,273 | 17 | 5,459 | 8.6% |
+| `lpc_firewall` | 8 | 7,753 | 1,399 | 0 | 1,092 | 1.7% |
+| `lpc_home_arb` | 8 | 8,067 | 10 | 0 | 735 | 1.2% |
+| `lpc_home_level` | 8 | 373 | 140 | 0 | 77 | 0.1% |
+| `lpc_home_pipe` | 8 | 6,505 | 1,611 | 0 | 1,017 | 1.6% |
+| `lpc_home_quota` | 8 | 7,150 | 868 | 0 | 951 | 1.5% |
+| `lpc_home_rsp` | 8 | 37,227 | 4,984 | 0 | 4,817 | 7.6% |
+| `lpc_media_dispatch` | 8 | 97,317 | 8,853 | 0 | 11,203 | 17.7% |
+| `lpc_snoop_filter` | 8 | 10,310 | 1,074 | 32 | 10,058 | 15.9% |
+| `lpc_tracker` | 8 | 66,953 | 7,402 | 0 | 8,562 | 13.5% |
+| `lpc_host_port` | 4 | 25,459 | 4,164 | 14 | 4,633 | 3.7% |
+| `lpc_tag_table` | 4 | 27,137 | 4,096 | 0 | 3,696 | 2.9% |
+| `lpc_qos_regulator` | 4 | 515 | 76 | 0 | 76 | 0.1% |
+| `lpc_req_xbar` | 1 | 200,709 | 42,616 | 0 | 29,162 | 5.8% |
+| `lpc_rsp_xbar` | 1 | 166,730 | 38,464 | 0 | 25,450 | 5.0% |
+| Total, every instance | | 3,040,935 | 407,711 | 449 | 505,649 | 100% |
+
+The homes hold 73% of the area, and the media dispatch (97,317 cells per
+home) is the largest unit, larger than the tracker. The crossbars hold 81,080
+flops in their FIFOs of depth 2, and the sanitize lanes 16,384. The reasons
+these arrays stay in flops, and the copies of a line that the request and
+response paths keep in flops, are given in doc/microarchitecture.rst (section
+Arrays kept in flops).
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed or not measured, a feature not yet built, or a weakness found by a test, a model or a review.
 
-1. `make synth` of the full default build has not been measured. Two attempts were made on a build machine shared with other jobs (load near 32 on 8 cores): Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 48 minutes, so the full build (about 1.5 million cells) needs some hours there. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +514 ps worst on a combinational DRS ready-to-payload path of `lpc_home_rsp`), but that run predates the snoop filter in the home pipeline, so the snoop-filter paths are not timed. The host side and the top-level port paths are not timed. Timing before placement has no wire load, so the tracker net with a fanout near 1,370 and the long media-side paths must be checked again after placement. Yosys's `share` pass ran past 25 minutes without finishing and is skipped (`-noshare` in syn/config.mk). There is no `make pnr` yet.
-2. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
+1. `make synth` of the full default build finishes on this machine (1 h 29 min, 15.5 GB, see the results), but the block does not meet 360 MHz before placement. The synchronized reset is one net of 70,550 pins, because the reset tree is built only at placement, and `lpc_regs` uses it as data (`apb_pready` is the reset itself, and it gates the register access), so the paths from the reset synchronizer to `apb_pready`, `apb_prdata` and the decoder-window state of `lpc_regs_dec` show −138,328 ps. Those paths are left out of the figure before placement (syn/timing.tcl) and must be timed after the reset tree is built. Without them, the worst path is the combinational APB read path of known issue 2 (−1,075 ps from `apb_penable` to `apb_prdata`), and every register-to-register path meets the clock (worst +724.8 ps, from the P2 op register of `lpc_home_pipe` to its P2 entry register). The ten worst endpoints are all `apb_prdata` bits, and the total negative slack (−34,818 ps) is about that of the 32 read-data bits, but the endpoints below the ten worst were not listed. No RTL was changed for timing, so the latency and throughput figures are unchanged. After Yosys's mapping, which buffers by fanout, no other net drives more than 1,000 pins, so the tracker net with a fanout near 1,370 from the earlier flat run is split by buffers before placement and was not replicated in the RTL. The full listing of the three worst paths (`lpc_timing.rpt.paths`) was stopped after 5 minutes on the full build. The eight homes, the host ports and the crossbar rows and columns elaborate to one module each only with slang's instance cache (`--disable-instance-caching=false` in syn/config.mk), which its authors call experimental. The netlist has not been checked for equivalence against the RTL. There is no `make pnr` yet.
+2. The register read path from `apb_paddr` and `apb_penable` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). In the full default build it misses 360 MHz by 1,075 ps before placement (`make synth`), with 1,389 ps of the cycle given to the APB interconnect on each side (syn/constraints.sdc).
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.
 4. `qos_drs_forward` fails. Host 0 returns no DRS credit and reads shared lines right behind host 1's full writes, so its reads are forwarded from host 1's write-buffer entries. Once host 0 holds about 96 such reads, host 1's own reads at the same home stop, while the specification requires that a host holding back its DRS credits never stops another host's reads. Charging a forwarded write to the reading host's tracker quota did not remove it, and the cause is not found yet. Everything drains once host 0 returns its credits.
 5. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A second BIRSP of a host that enters P0 just before its slot is launched again for another line is taken at P3 as an answer of the new phase and applied to the set of the old line, where the interface says it is dropped and logged. Only a host that breaks the host rules can cause it, but such a host can then corrupt the snoop-filter state of another line, and the BI engine's bound checker stops the run. A fix is to accept an answer only when the slot's line equals the line looked up at P0. The snoop-filter mutant rows (unit `sf` in dv/mutants/mutants.tsv) are drawn but do not run in CI until this testbench passes.

@@ -81,7 +81,7 @@ that drive more than 1,000 pins, and fails if a report or a section of one is
 missing or a line cannot be parsed. `make synth SYNTH_TOP=lpc_home`
 synthesizes one unit alone with the same files, its ports at 30% of the cycle.
 `make synth` is not part of CI. On this 8-core machine with 24 GB, shared with
-other jobs, the full build needs about 10 GB of free memory for OpenROAD. Arrays above 4,096 bits are mapped to the platform's fakeram macros
+other jobs, the full build needs about 16 GB of free memory for OpenROAD. Arrays above 4,096 bits are mapped to the platform's fakeram macros
 (doc/microarchitecture.rst, section RAM macros).
 
 After a reset every extent is zeroed before it can be added, because the

@@ -6,6 +6,19 @@ load_design 1_synth.odb 1_synth.sdc
 # Time data pins only, because the reset tree is not buffered yet
 sta::set_recovery_removal_checks_enabled 0
 
+# Leave out the paths that start at the reset synchronizer of the full build.
+# Its output is one net of about 70,000 pins, which placement buffers, and
+# before placement it puts a transition of over 100 ns on every data pin that
+# the reset reaches (apb_pready and the register access). Those paths are timed
+# after placement.
+if {$::env(DESIGN_NAME) == "lpc_top"} {
+  set reset_flops [get_cells -quiet {u_reset_sync.sync_q*}]
+  if {[llength $reset_flops] == 0} {
+    error "the reset synchronizer flops of lpc_top are not found"
+  }
+  set_false_path -from $reset_flops
+}
+
 set report [open $::env(LPC_TIMING_REPORT) w]
 
 # Count cells and macros
@@ -44,6 +57,25 @@ list_paths $report "worst paths:" [find_timing_paths -scenes WC -path_delay max 
 list_paths $report "worst register paths:" [find_timing_paths -scenes WC -path_delay max \
   -from [all_registers] -to [all_registers] -group_path_count 10 -endpoint_path_count 1 \
   -sort_by_slack]
+
+# List the nets whose fanout will need buffers after placement
+set fanout_limit 1000
+set_max_fanout $fanout_limit [current_design]
+with_output_to_variable fanout_text {
+  report_check_types -max_fanout -violators
+}
+set fanout_lines {}
+foreach line [split $fanout_text "\n"] {
+  if {[regexp {^(\S+)\s+([0-9]+)\s+([0-9]+)\s} $line -> pin limit fanout] && $limit == $fanout_limit} {
+    lappend fanout_lines "fanout: $fanout $pin"
+  } elseif {[string match "*VIOLATED*" $line]} {
+    lappend fanout_lines "unparsed fanout line: $line"
+  }
+}
+puts $report "high fanout nets (above $fanout_limit pins): [sta::max_fanout_violation_count]"
+foreach line $fanout_lines {
+  puts $report $line
+}
 puts $report "end of report"
 close $report
 

@@ -26,6 +26,12 @@ VERILATOR_BUILD = [
 # The test procedures of tb_top run a few times per test and make its largest
 # C++ file, so they are compiled without optimization, the design at -O1.
 TOP_MAKEFILE = Path(__file__).resolve().parent / "tb_top_opt.mk"
+# Every test build counts lines, branches and cover points, so make coverage
+# reads the test runs and needs no build of its own
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage/scope.vlt"]
+COVERAGE_FILE = "coverage.dat"
+# Builds whose tests run before a release with make test-release, not in CI
+RELEASE_BUILDS = "dv/tests/release_builds"
 SIM_ARGS = ["+verilator+rand+reset+2"]
 PASS_LINE = re.compile(r"^\s*(\S+\s+)?TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"TEST FAILED|^%(Error|Fatal)")
@@ -80,6 +86,8 @@ def make_plan(root, build):
                 "exe": f"Vtb_{unit}",
                 "opt": "-O0",
                 "args": ["-f", f"dv/unit/{unit}/tb.f", "--top-module", f"tb_{unit}"] + args,
+                "coverage": COVERAGE_ARGS,
+                "release": False,
             }
             tests[name] = {
                 "build": name,
@@ -91,6 +99,7 @@ def make_plan(root, build):
     test_list = root / "dv/tests/tests.list"
     if test_list.exists():
         configs = read_configs(root / "dv/tests/configs", errors, "top")
+        release = read_release(root, configs, errors)
         for config, args in configs.items():
             builds[f"top/{config}"] = {
                 "dir": str(build / "top" / config),
@@ -98,6 +107,8 @@ def make_plan(root, build):
                 "opt": "-O1",
                 "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top",
                          "-MAKEFLAGS", f"-f {TOP_MAKEFILE}"] + args,
+                "coverage": COVERAGE_ARGS,
+                "release": config in release,
             }
         if not (root / "dv/tb/tb.f").exists():
             errors.append(("top", "dv/tb/tb.f missing"))
@@ -126,6 +137,21 @@ def make_plan(root, build):
             "tests": tests, "errors": errors}
 
 
+def read_release(root, configs, errors):
+    """Return the build names listed in dv/tests/release_builds."""
+    path = Path(root) / RELEASE_BUILDS
+    if not path.exists():
+        return set()
+    names = set()
+    for number, words in read_lines(path):
+        if len(words) != 1 or words[0] not in configs:
+            errors.append((f"top/{words[0]}", f"{RELEASE_BUILDS}:{number}: not a build of "
+                           "dv/tests/configs"))
+            continue
+        names.add(words[0])
+    return names
+
+
 def cpu_seconds():
     """User and system time of the finished child processes."""
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
@@ -140,7 +166,7 @@ def compile_build(plan, name, quiet=False):
     stamp = out / ".built"
     stamp.unlink(missing_ok=True)
     command = VERILATOR_BUILD + ["-MAKEFLAGS", f"OPT_FAST={spec['opt']}", "--Mdir", str(out),
-                                 "-o", spec["exe"]] + spec["args"]
+                                 "-o", spec["exe"]] + spec.get("coverage", []) + spec["args"]
     environment = dict(os.environ)
 
     # Reuse compiled objects across builds and mutants when ccache is there
@@ -160,10 +186,10 @@ def compile_build(plan, name, quiet=False):
             print(f"BUILD FAILED {name} (exit {status}), last lines of {out}/build.log:")
             print_tail(out / "build.log")
         return False
-    stamp.write_text("")
+    cpu = cpu_seconds() - cpu_start
+    stamp.write_text(json.dumps({"seconds": time.time() - start, "cpu": cpu}))
     if not quiet:
-        print(f"built {name} in {time.time() - start:.0f} s, "
-              f"{cpu_seconds() - cpu_start:.0f} s of CPU", flush=True)
+        print(f"built {name} in {time.time() - start:.0f} s, {cpu:.0f} s of CPU", flush=True)
     return True
 
 
@@ -175,6 +201,7 @@ def run_test(plan, name, timeout):
     rundir.mkdir(parents=True, exist_ok=True)
     command = [str(Path(build["dir"]) / build["exe"])] + spec["args"]
     (rundir / "run.cmd").write_text(shlex.join(command) + "\n")
+    (rundir / COVERAGE_FILE).unlink(missing_ok=True)
     start = time.time()
     with open(rundir / "run.log", "w") as log:
         process = subprocess.Popen(command, cwd=rundir, stdout=log, stderr=subprocess.STDOUT,
@@ -243,13 +270,13 @@ def load_mutants():
     return mutants
 
 
-def write_makefile(plan, build, timeout, mutant_rows=(), mutant_timeout=0):
+def write_makefile(plan, build, timeout, mutant_rows=(), mutant_timeout=0, reuse=False):
     """Write the make rules that build and run everything in parallel."""
     script = Path(__file__).resolve()
     lines = [".PHONY: all FORCE", "FORCE:"]
     results = []
     for name, spec in plan["builds"].items():
-        lines += [f"{spec['dir']}/.built: FORCE",
+        lines += [f"{spec['dir']}/.built:{'' if reuse else ' FORCE'}",
                   f"\t@python3 {script} compile --build {build} {name}"]
 
     # Start the top-level builds first, they take longest
@@ -281,19 +308,25 @@ def command_run(args):
     (build / "test").mkdir(parents=True, exist_ok=True)
     plan = make_plan(root, build)
 
-    # Keep only the tests named by --only, and the builds they need
+    # Keep the tests named by --only, or else those of the CI or the release
+    # builds, and the builds they need
     if args.only:
         patterns = args.only.split(",")
         plan["tests"] = {name: spec for name, spec in plan["tests"].items()
                          if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)}
-        needed = {spec["build"] for spec in plan["tests"].values()}
-        plan["builds"] = {name: spec for name, spec in plan["builds"].items() if name in needed}
         plan["errors"] = [error for error in plan["errors"]
                           if any(fnmatch.fnmatchcase(error[0], pattern) for pattern in patterns)]
+    else:
+        plan["tests"] = {name: spec for name, spec in plan["tests"].items()
+                         if plan["builds"][spec["build"]]["release"] == args.release}
+    needed = {spec["build"] for spec in plan["tests"].values()}
+    plan["builds"] = {name: spec for name, spec in plan["builds"].items() if name in needed}
     (build / "test/plan.json").write_text(json.dumps(plan, indent=1))
+    (build / "test/cpu.json").unlink(missing_ok=True)
     for spec in plan["tests"].values():
         Path(spec["dir"], "result.json").unlink(missing_ok=True)
-    print(f"tests: {len(plan['builds'])} builds, {len(plan['tests'])} tests, "
+    chosen = "named" if args.only else "release" if args.release else "CI"
+    print(f"tests: {len(plan['builds'])} builds, {len(plan['tests'])} {chosen} tests, "
           f"{args.jobs} jobs, {args.timeout} s limit per test", flush=True)
 
     # Pick the mutants whose tests are in the plan
@@ -317,7 +350,8 @@ def command_run(args):
 
     # Build and run in parallel
     start = time.time()
-    makefile = write_makefile(plan, build, args.timeout, mutant_rows, args.mutant_timeout)
+    makefile = write_makefile(plan, build, args.timeout, mutant_rows, args.mutant_timeout,
+                              args.reuse)
     subprocess.run(["make", "--no-print-directory", "-k", f"-j{args.jobs}", "-f", str(makefile),
                     "all"], cwd=root)
 
@@ -325,10 +359,12 @@ def command_run(args):
     errors = list(plan["errors"])
     known = read_known(root, errors)
     passed, failed, known_failed, surprises, failures = 0, 0, 0, [], []
+    test_cpu = {}
     for name, spec in plan["tests"].items():
         result = Path(spec["dir"]) / "result.json"
         if result.exists():
-            verdict, reason = json.loads(result.read_text())[:2]
+            verdict, reason, _, cpu = json.loads(result.read_text())
+            test_cpu[name] = cpu
         else:
             verdict, reason = "FAIL", "build failed"
         reason_known = known_reason(known, name)
@@ -359,6 +395,7 @@ def command_run(args):
         for line in failures:
             print(f"  {line}")
     summary = f"{passed} passed, {failed} failed"
+    print_cpu(plan, test_cpu, build)
     print(f"tests: finished in {time.time() - start:.0f} s")
     print(f"Known failures: {known_failed}")
     print(summary)
@@ -368,13 +405,44 @@ def command_run(args):
     # Mutant summary
     if args.mutants:
         mutants = load_mutants()
-        outcomes = []
+        outcomes, mutant_cpu = [], 0.0
         for row in mutant_rows:
             path = mutants.outcome_path(build, row["id"])
-            outcomes.append(json.loads(path.read_text()) if path.exists() else "no outcome")
+            outcome, cpu = json.loads(path.read_text()) if path.exists() else ("no outcome", 0.0)
+            outcomes.append(outcome)
+            mutant_cpu += cpu
+        print(f"mutants: {mutant_cpu:.0f} s of CPU in all")
+        record_cpu(build, "mutants", mutant_cpu)
         if mutants.summarize(mutant_rows, outcomes, mutant_problems, start) != 0:
             status = 1
     return status
+
+
+def record_cpu(build, target, cpu):
+    """Keep a target's CPU seconds in test/cpu.json for the CI summary."""
+    path = Path(build) / "test/cpu.json"
+    table = json.loads(path.read_text()) if path.exists() else {}
+    table[target] = cpu
+    path.write_text(json.dumps(table, indent=1))
+
+
+def print_cpu(plan, test_cpu, build):
+    """Print the CPU seconds of every build and of its tests."""
+    total_build, total_test = 0.0, 0.0
+    print("CPU seconds per build: compile, its tests, tests run")
+    for name, spec in plan["builds"].items():
+        stamp = Path(spec["dir"]) / ".built"
+        try:
+            compiled = json.loads(stamp.read_text())["cpu"]
+        except (OSError, ValueError, KeyError):
+            compiled = None
+        runs = [cpu for test, cpu in test_cpu.items() if plan["tests"][test]["build"] == name]
+        total_build += compiled or 0.0
+        total_test += sum(runs)
+        shown = "not built" if compiled is None else f"{compiled:.0f}"
+        print(f"  {name:28} {shown:>9} {sum(runs):9.0f} {len(runs):5}")
+    print(f"  {'all':28} {total_build:9.0f} {total_test:9.0f} {len(test_cpu):5}")
+    record_cpu(build, "test", total_build + total_test)
 
 
 def load_plan(build):
@@ -401,7 +469,7 @@ def command_exec(args):
         print_tail(rundir / "run.log")
         sys.stdout.flush()
     (rundir / "result.json").write_text(json.dumps(["PASS" if verdict == "PASS" else "FAIL",
-                                                    reason, seconds]))
+                                                    reason, seconds, cpu]))
     return 0
 
 
@@ -416,6 +484,10 @@ def main():
                      help="source tree holding rtl/ and dv/")
     run.add_argument("--timeout", type=int, default=TEST_TIMEOUT)
     run.add_argument("--only", help="comma-separated globs of test names, such as top/stock/*")
+    run.add_argument("--reuse", action="store_true",
+                     help="run against the builds already compiled, and compile only those missing")
+    run.add_argument("--release", action="store_true",
+                     help=f"run the tests of the builds in {RELEASE_BUILDS} instead of the CI set")
     run.add_argument("--mutants", action="store_true",
                      help="also run the mutants of dv/mutants/ci_units, each after its test")
     run.add_argument("--mutant-timeout", type=int, default=120)

@@ -134,13 +134,14 @@ def run_one(row_id, build, timeout, baseline_result):
     row = rows[0]
     verdict = json.loads(Path(baseline_result).read_text())[0] if Path(baseline_result).exists() \
         else "missing"
+    cpu_start = tests.cpu_seconds()
     if verdict != "PASS":
         outcome = "no baseline"
         print(f"{row_id}: not run, test {row['test']} does not pass without a fault", flush=True)
     else:
         outcome = judge(row, Path(build).resolve(), timeout)
     path.parent.mkdir(parents=True, exist_ok=True)
-    path.write_text(json.dumps(outcome))
+    path.write_text(json.dumps([outcome, tests.cpu_seconds() - cpu_start]))
     return 0
 
 

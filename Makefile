@@ -12,6 +12,6 @@ all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
 
-# Run lint and elab beside the tests and mutants, and print each target's time
+# Run every CI target and print each one's wall and CPU time
 ci:
 	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) scripts/ci.sh

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Lint and elaboration beside the tests and mutants, with each target's time
+# Lint, tests, elaboration, coverage, formal proofs and mutants, with each target's time
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -7,46 +7,75 @@ build="${BUILD:-build}"
 jobs="${JOBS:-$(nproc)}"
 out="$build/ci"
 mkdir -p "$out"
+rm -f "$out"/*.status "$out"/*.time "$build/test/cpu.json"
 start=$SECONDS
+TIMEFORMAT='%R %U %S'
 
-# Run one make target in the background with its own log
-background() {
+# Run one make target with its own log, keeping its status and times
+timed() {
   local target=$1
   shift
-  (
-    begin=$SECONDS
-    env "$@" make --no-print-directory "$target" >"$out/$target.log" 2>&1
-    status=$?
-    echo "ci: make $target took $((SECONDS - begin)) s" >>"$out/$target.log"
-    echo "$status" >"$out/$target.status"
-  ) &
+  { time env "$@" make --no-print-directory "$target" >"$out/$target.log" 2>&1; } \
+    2>"$out/$target.time"
+  echo $? >"$out/$target.status"
 }
 
-# Lint and elab need a few cores each for a few minutes, so they take two
+# Lint, elab and formal take a few cores for a few minutes, so they take two
 # jobs out of the test pool
-rm -f "$out"/*.status
-echo "ci: make lint and make elab in the background, logs in $out"
-background lint JOBS=2
-background elab
+echo "ci: make lint, make elab and make formal in the background, logs in $out"
+timed lint JOBS=2 &
+timed elab &
+timed formal &
 test_jobs=$((jobs > 4 ? jobs - 2 : jobs))
 
 # Tests and mutants share one job pool, each mutant after its test passes
-begin=$SECONDS
 echo "ci: make test and make mutants with $test_jobs jobs"
-python3 scripts/tests.py run --build "$build" --jobs "$test_jobs" \
-  --timeout "${TEST_TIMEOUT:-300}" --mutants --mutant-timeout "${MUTANT_TIMEOUT:-300}"
+{ time python3 scripts/tests.py run --build "$build" --jobs "$test_jobs" \
+  --timeout "${TEST_TIMEOUT:-300}" --mutants --mutant-timeout "${MUTANT_TIMEOUT:-300}"; } \
+  2>"$out/pool.time"
 test_status=$?
-echo "ci: make test and make mutants took $((SECONDS - begin)) s"
+
+# Coverage reads the coverage files that the test runs left
+echo "ci: make coverage"
+timed coverage
+cat "$out/coverage.log"
 wait
 
-# Show lint and elab, then the verdict
+# Show lint, elab and formal
 status=$test_status
-for target in lint elab; do
+for target in lint elab formal; do
   echo "ci: ---- make $target ----"
   cat "$out/$target.log"
-  if [ "$(cat "$out/$target.status" 2>/dev/null)" != 0 ]; then
+done
+
+# Print every target's wall and CPU seconds, the pool split by tests.py
+cpu_of() {
+  python3 -c 'import json, sys; print("%.0f" % json.load(open(sys.argv[1])).get(sys.argv[2], 0))' \
+    "$build/test/cpu.json" "$1" 2>/dev/null || echo 0
+}
+read -r pool_wall pool_user pool_system <"$out/pool.time"
+pool_cpu=$(python3 -c "print('%.0f' % ($pool_user + $pool_system))")
+test_cpu=$(cpu_of test)
+mutant_cpu=$(cpu_of mutants)
+total_cpu=0
+echo "ci: target      status  wall s   CPU s"
+for target in lint test elab coverage formal mutants; do
+  case $target in
+    test)
+      result=$test_status wall=$pool_wall cpu=$((pool_cpu - mutant_cpu)) ;;
+    mutants)
+      result=$test_status wall=$pool_wall cpu=$mutant_cpu ;;
+    *)
+      result=$(cat "$out/$target.status" 2>/dev/null || echo missing)
+      read -r wall user system <"$out/$target.time" || wall=0 user=0 system=0
+      cpu=$(python3 -c "print('%.0f' % ($user + $system))") ;;
+  esac
+  if [ "$result" != 0 ]; then
     status=1
   fi
+  total_cpu=$((total_cpu + cpu))
+  printf 'ci: %-10s %7s %7.0f %7s\n' "$target" "$result" "$wall" "$cpu"
 done
-echo "ci: lint $(cat "$out/lint.status"), elab $(cat "$out/elab.status"), test and mutants $test_status (0 is a pass), $((SECONDS - start)) s in all"
+echo "ci: make test and make mutants share one pool of $pool_wall s, $test_cpu s of CPU in builds and tests, $mutant_cpu s in mutants"
+printf 'ci: %-10s %7s %7s %7s\n' all "$status" "$((SECONDS - start))" "$total_cpu"
 exit "$status"

@@ -64,7 +64,7 @@ First review
        (``dv/unit/home``): a set of lines held modified by one host, one of
        them evicted by another host's RD E, every line read back against the
        reference and checked on media. Top-level test ``sf_evict_dirty``
-       (``sf4k`` build).
+       (``h8m3`` build).
    * - 5
      - A write to X is compared against tail entry A at P0 and P1. A releases
        or is freed before the link at P2, so nothing wakes the write, or it
@@ -104,7 +104,7 @@ First review
        one that reached P2 after it is processed after the BI and found
        stale.
      - Message model (``make model``). Top-level test
-       ``sf_eviction_writeback`` (``sf4k`` build).
+       ``sf_eviction_writeback`` (``h8m3`` build).
    * - 9
      - An absorbed writeback served as a forwarding source and a later read
        missed a newer write.
@@ -215,7 +215,7 @@ Second review
        way whose line has an unreleased entry is not a victim), which let a
        parked entry wait without bound (row M3).
      - Message and pipeline models (``make model``). Top-level test
-       ``sf_victim_lost_write`` (``sf4k`` build).
+       ``sf_victim_lost_write`` (``h8m3`` build).
    * - 5
      - A forwarded read waited for the single write-buffer read port while its
        source write completed and its slot was reused, so the read returned
@@ -249,7 +249,7 @@ snoop-filter tests.
      - An eviction entry allocated at P3 becomes the tail that every host op
        in P0 to P2 on the victim line links behind.
      - Pipeline model, ``bi_pipe_eviction_hazard.txt``. Top-level test
-       ``sf_eviction_hazard`` (``sf4k`` build).
+       ``sf_eviction_hazard`` (``h8m3`` build).
    * - M2
      - A victim chosen only because its way is not busy lets a write queued
        behind the eviction overtake an earlier read's AR, or an entry waiting
@@ -258,7 +258,7 @@ snoop-filter tests.
      - Covered by the fix of second-review case 4.
      - Message model, ``bi_victim_read_overtaken.txt`` and
        ``bi_victim_second_bi.txt``. Top-level tests
-       ``sf_victim_read_overtaken`` and ``sf_victim_second_bi`` (``sf4k``
+       ``sf_victim_read_overtaken`` and ``sf_victim_second_bi`` (``h8m3``
        build).
    * - M3
      - Under the rule of case 4, a parked entry can wait for ever while new
@@ -272,7 +272,7 @@ snoop-filter tests.
      - Message and pipeline models (``make model``) check the bound as a count
        of turns, and the message model shows the old rule exceeding it
        (``bi_victim_starved.txt``). Top-level test ``sf_evict_all_busy``
-       (``sf4k`` build), which holds every BI slot and queues further lines
+       (``h8m3`` build), which holds every BI slot and queues further lines
        of the set, without measuring the wait against the bound.
 
 Review of the bounded victim rule
@@ -323,7 +323,7 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
        first, and every later op links behind it. Its dirty write uses the
        background dispatch queue.
      - Tracker checker (chains) and BI engine checker. Top-level test
-       ``sf_sanitize_evict`` (``sf4k`` build).
+       ``sf_sanitize_evict`` (``h8m3`` build).
    * - V4
      - Read as written, the link rule relinked the replay of the parked op
        behind a later eviction of the handed way, which waited for the
@@ -340,7 +340,7 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
      - Each home clears every way after reset, one set per cycle, and set
        reads stall until the walk has finished.
      - Snoop-filter checker (no read during the walk). Top-level test
-       ``sf_reset_evict`` (``sf4k`` build), a reset with evictions in
+       ``sf_reset_evict`` (``h8m3`` build), a reset with evictions in
        flight.
    * - V6
      - The stated bound left out the dirty write of an eviction, the BIRSPs

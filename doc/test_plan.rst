@@ -109,15 +109,17 @@ Configurations
 --------------
 
 The top-level builds are listed in ``dv/tests/configs``. Every build except
-``stock`` uses EXTENT_SHIFT 14 and MEDIA_EXTENTS 16, so that the zeroing after
-reset takes a few thousand cycles.
+``stock`` uses EXTENT_SHIFT 14 and MEDIA_EXTENTS 16 (32 in h8m3), so that the
+zeroing after reset takes a few thousand cycles.
 
 =========== =================================================================
 Build       Parameters
 =========== =================================================================
 default     4 hosts, 8 media ports, every feature parameter at its default
 minimal     FEATURE_SF, FEATURE_DC, FEATURE_SCRUB and FEATURE_QOS_REG at 0
-h8m3        8 hosts, 3 media ports
+h8m3        8 hosts, 3 media ports, a 4K-entry snoop filter, 64 sets per
+            home, so 17 lines 64 lines apart fill a set, and 32 extents per
+            port to hold the lines that the eviction tests use
 h2m16       2 hosts, 16 media ports
 range_min   1 host, 1 media port, 64 tracker entries, a 4K snoop filter and
             1 decoder, the low end of every range
@@ -125,19 +127,19 @@ range_max   8 hosts, 16 media ports, 2,048 tracker entries, a 128K snoop
             filter and 8 decoders, the high end of every range
 home2048    4 hosts on 1 media port, so one home holds 2,048 tracker entries
 stock       every parameter at its default, with 256 MB extents
-=========== =================================================================
-
-A size that cannot work is refused at elaboration. ``make lint`` elaborates one
-build for each rule, listed in ``lint/rejected_builds``, and expects both
-Verilator and slang to stop with the message of that rule.
-sf4k        a 4K-entry snoop filter, 32 sets per home, so 17 lines 32 lines
-            apart fill a set
 sf128k      a 128K-entry snoop filter
 =========== =================================================================
 
+``make test`` runs the default, minimal, h8m3, h2m16 and range_min builds.
+The range_max, home2048, stock and sf128k builds are listed in
+``dv/tests/release_builds`` and run with ``make test-release`` before a
+release. A size that cannot work is refused at elaboration. ``make lint``
+elaborates one build for each rule, listed in ``lint/rejected_builds``, and
+expects both Verilator and slang to stop with the message of that rule.
+
 In the default build a port holds 4,096 lines against 512 sets of 16 ways,
 so no snoop-filter eviction can happen there, and the eviction tests run on
-sf4k.
+h8m3.
 
 Top-level tests of the data path
 --------------------------------
@@ -537,7 +539,7 @@ sf_p2_events                default three hosts read one line in one cycle,
                                     and a fourth host writes it and reads it
                                     with meta E a cycle or two later
 sf_birsp_same_cycle         default, the BIRSP of an RD E arrives 0 to 15
-                            sf4k    cycles after its BIREQ while two reads of
+                            h8m3    cycles after its BIREQ while two reads of
                                     the same set pass the pipeline
 sf_birsp_unexpected         default BIRSPs with ids that no BI expects, a
                                     second answer to an answered BI and an id
@@ -557,45 +559,45 @@ sf_sanitize_dirty           default three hosts hold 28 lines, 12 modified,
                                     decoder cannot be uncommitted before the
                                     extent is FREE, and a new owner reads zeros
                                     (first review 6)
-sf_eviction_hazard          sf4k    a read of a new line of a full set, and
+sf_eviction_hazard          h8m3    a read of a new line of a full set, and
                                     writes and RD E of every line of the set a
                                     few cycles later (models M1)
-sf_victim_lost_write        sf4k    one host writes a line of a full set twice
+sf_victim_lost_write        h8m3    one host writes a line of a full set twice
                                     with the first B held, and a new line needs
                                     a way: the line ends with the second write
                                     (second review 4)
-sf_victim_read_overtaken    sf4k    a read of a line has its AR out when a new
+sf_victim_read_overtaken    h8m3    a read of a line has its AR out when a new
                                     line needs a way, and a write of the line
                                     is sent after that AR: the read returns the
                                     older value (models M2)
-sf_victim_second_bi         sf4k    an RD E waits behind a slow read of a line
+sf_victim_second_bi         h8m3    an RD E waits behind a slow read of a line
                                     when a new line needs a way (models M2)
-sf_eviction_writeback       sf4k    every line of a full set is written back
+sf_eviction_writeback       h8m3    every line of a full set is written back
                                     while new lines take ways, and later
                                     writes of every line win (first review 8)
-sf_evict_all_busy           sf4k    every line of a full set has an RD E
+sf_evict_all_busy           h8m3    every line of a full set has an RD E
                                     waiting on a held BI, in a BI slot or
                                     queued for one, when six new lines of the
                                     set arrive, more than there are eviction
                                     entries: none is served before the BI
                                     answers, and all are served after (models
                                     M3, victim-rule review V1, V2, V4 and V7)
-sf_sanitize_evict           sf4k    the extent is released while reads of new
+sf_sanitize_evict           h8m3    the extent is released while reads of new
                                     lines of a full set are evicting its lines
                                     (victim-rule review V3)
-sf_reset_evict              sf4k    a reset while evictions and BIs are in
+sf_reset_evict              h8m3    a reset while evictions and BIs are in
                                     flight, then the same traffic again
                                     (victim-rule review V5)
-sf_evict_dirty              sf4k    evictions of 16 modified lines write each
+sf_evict_dirty              h8m3    evictions of 16 modified lines write each
                                     line's own data (first review 4)
 sf_random                   default, three or more hosts share 24 lines (20
-                            h8m3,   per set on sf4k, so evictions are
-                            sf4k,   frequent) with reads of every meta, full
-                            sf128k  and partial writes, stores, full and
-                                    partial writebacks, silent drops, random
-                                    BI delays, small BIREQ credits, media
-                                    reordering and backpressure, then reads
-                                    every line back
+                            h8m3    per set with the 4K filter of h8m3, so
+                            twice,  evictions are frequent) with reads of
+                            sf128k  every meta, full and partial writes,
+                                    stores, full and partial writebacks,
+                                    silent drops, random BI delays, small
+                                    BIREQ credits, media reordering and
+                                    backpressure, then reads every line back
 sf_no_filter                minimal no BIREQ is sent and stray BIRSPs are
                                     dropped with their credits returned
 latency                     default a read of a shared line that no host holds

@@ -229,11 +229,12 @@ def main():
     branch_percent = 100.0 * branch_hit / branch_total
 
     # Largest uncovered areas
-    print(f"coverage: largest uncovered areas (file, missed lines and branches)")
+    print("coverage: largest uncovered areas (file, lines with a missed line or branch point)")
     worst = sorted(table.items(), key=lambda item: -len(item[1][4]))[:args.areas]
     for name, entry in worst:
         if entry[4]:
-            print(f"  {name}: {len(entry[4])} lines, {ranges(entry[4])}")
+            count = len(entry[4])
+            print(f"  {name}: {count} line{'s' if count > 1 else ''}, {ranges(entry[4])}")
     print(f"coverage: {len(exclusions)} exclusions in {EXCLUSIONS.relative_to(ROOT)}, "
           f"{len(lines) - len(kept_lines)} lines and {len(branches) - len(kept_branches)} "
           "branches excluded")

@@ -76,6 +76,7 @@ for target in lint test elab coverage formal mutants; do
   total_cpu=$((total_cpu + cpu))
   printf 'ci: %-10s %7s %7.0f %7s\n' "$target" "$result" "$wall" "$cpu"
 done
-echo "ci: make test and make mutants share one pool of $pool_wall s, $test_cpu s of CPU in builds and tests, $mutant_cpu s in mutants"
+printf 'ci: make test and make mutants share one pool of %.0f s, %s s of CPU in builds and tests, %s s in mutants\n' \
+  "$pool_wall" "$test_cpu" "$mutant_cpu"
 printf 'ci: %-10s %7s %7s %7s\n' all "$status" "$((SECONDS - start))" "$total_cpu"
 exit "$status"

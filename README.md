@@ -35,31 +35,58 @@ hand-written SystemVerilog on one clock, aimed at 360 MHz on ASAP7.
 
 ## Building and testing
 
-The test command is:
+The CI command is:
 
 ```
-make lint test elab
+make ci
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the default, minimal and range
-builds. It checks that both tools refuse every size listed in
-lint/rejected_builds with the message that lpc_top prints, and it lints the
-top-level testbench and every unit testbench with Verilator `-Wall`. The
-waivers of the RTL are in lint/verilator.vlt and those of the testbench in
-lint/testbench.vlt, each with its reason. `make test` builds and runs every unit
-testbench and every top-level test and ends with a line `N passed, N failed`.
-`make elab` reads the default, minimal and range builds into Yosys with
-`read_slang` and fails on a latch, a combinational loop, an undriven or a
-multiply driven net. `make mutants` runs the deliberate test faults of
-dv/mutants/mutants.tsv, and `make model` runs the Murphi models with rumur
-(outside CI). Each target prints its own time.
+It runs six targets, which you can also run one by one:
 
-`make ci` runs `make lint` and `make elab` in the background while the tests and
-the mutants share one job pool of `JOBS` (all cores by default, less two for
-lint and elab). Each mutant starts as soon as the test that should catch it has
-passed. `.ci/run` installs what is missing and runs `make ci`. To run a part of
-the suite, give `scripts/tests.py run` a list of test-name globs, for example
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the default, minimal and range builds, a check that both tools refuse every size listed in lint/rejected_builds with the message that lpc_top prints, and Verilator `-Wall` on the top-level testbench and every unit testbench. The waivers of the RTL are in lint/verilator.vlt and those of the testbench in lint/testbench.vlt, each with its reason. |
+| `make test` | builds and runs every unit testbench and every top-level test of the CI builds, and ends with a line `N passed, N failed` |
+| `make elab` | reads the default, minimal and range builds into Yosys with `read_slang` and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make coverage` | line and branch coverage of rtl/ and the cover points of the test plan, read from the runs of `make test` |
+| `make formal` | the SymbiYosys proofs, failing on a proof that fails or is undecided |
+| `make mutants` | the deliberate test faults of dv/mutants/mutants.tsv for the units in dv/mutants/ci_units |
+
+`make ci` runs `make lint`, `make elab` and `make formal` in the background
+while the tests and the mutants share one job pool of `JOBS` (all cores by
+default, less two for the background targets). Each mutant starts as soon as
+the test that should catch it has passed. `make coverage` runs once the pool
+is done. At the end `make ci` prints the status, wall-clock seconds and CPU
+seconds of each target and of the whole run, and it fails if any target
+fails. A target that cannot run, such as a missing `make formal`, fails it
+too. `.ci/run` installs what is missing and runs `make ci`.
+
+To run a part of the suite, give `scripts/tests.py run` a list of test-name
+globs, for example
 `python3 scripts/tests.py run --jobs 3 --only 'top/stock/*,unit/media/*'`.
+Add `--reuse` to run against builds that are already compiled. Every build
+prints its CPU seconds when it is compiled and every test when it has run,
+and the run ends with a table of CPU seconds per build and per build's tests.
+`make test-release` runs the tests of the builds listed in
+dv/tests/release_builds, which CI leaves out (see the table of top-level builds
+below).
+`make model` runs the Murphi models with rumur, outside CI.
+
+### Coverage
+
+Every build of `make test` is compiled with Verilator's line and user
+coverage (`--coverage-line --coverage-user`), so coverage needs no build of
+its own. dv/coverage/scope.vlt keeps the testbench, the reference model and
+the checkers uninstrumented. Each test run leaves `coverage.dat` in its run
+folder. `make coverage` merges those of every CI test, unit and top-level,
+with `verilator_coverage`. A line counts as covered when a line or branch
+point that holds it was reached, as in the lcov output of `verilator_coverage`,
+and a branch is each arm of an `if` and of a `?:` operator. It leaves out the lines and branches listed in dv/coverage/exclusions.list, each
+with its reason. It prints the figures per file, the totals and the largest
+uncovered areas, and it fails below 90% for either lines or branches, when a
+CI test left no data (a known failure may), or when an exclusion matches
+nothing. It then runs `scripts/cover_points.py` on the merged file and fails
+if that script fails or is missing. Run `make test` first.
 
 Every top-level test of one build shares its compiled model and picks its test
 with `+TEST`, `+SEED` and its own plusargs from dv/tests/tests.list. The design
@@ -84,21 +111,28 @@ DRAM keeps its contents through a reset. In the default build each home zeroes
 its 256 extents of 4M lines, about 3 seconds at 360 MHz, with all homes in
 parallel. A 256 MB extent is 4M lines, so the unit and top-level tests that
 run zeroing to completion use builds with `EXTENT_SHIFT=14` (16 KB extents) and
-`MEDIA_EXTENTS=16`, listed in dv/tests/configs. Every other parameter of the
+`MEDIA_EXTENTS=16` (32 in `h8m3`), listed in dv/tests/configs. Every other parameter of the
 default test build is the default. The top-level builds are:
 
-| Build | Parameters | Tests |
-| --- | --- | --- |
-| `default` | defaults, 16 KB extents | the private path, the measurements, the configuration, QoS, RAS and APB tests and the snoop-filter tests |
-| `minimal` | all four feature options off | private path, random, configuration, isolation, load-level and interrupt tests |
-| `h8m3` | 8 hosts on 3 media ports | random, 3-way interleave, configuration |
-| `h2m16` | 2 hosts on 16 media ports | random and reads at 16 KB granularity, configuration |
-| `range_min` | 1 host, 1 media port, 64 tracker entries, 4K snoop filter, 1 decoder | random, private writes, forwarding, configuration |
-| `range_max` | 8 hosts, 16 media ports, 2,048 tracker entries, 128K snoop filter, 8 decoders | a short random run, decoder commit |
-| `home2048` | 4 hosts on 1 media port, so one home holds all 2,048 tracker entries | a short random run |
-| `stock` | every parameter at its default, 256 MB extents | `default_build` |
-| `sf4k` | a 4K-entry snoop filter, 32 sets per home | the snoop-filter eviction tests and a shared random run |
-| `sf128k` | a 128K-entry snoop filter | a short shared random run |
+| Build | Parameters | Run by | Tests |
+| --- | --- | --- | --- |
+| `default` | defaults, 16 KB extents | `make test` | the private path, the measurements, the configuration, QoS, RAS and APB tests and the snoop-filter tests |
+| `minimal` | all four feature options off | `make test` | private path, random, configuration, isolation, load-level and interrupt tests |
+| `h8m3` | 8 hosts on 3 media ports, a 4K-entry snoop filter (64 sets per home), 32 extents per port | `make test` | random, 3-way interleave, configuration, the snoop-filter eviction tests and two shared random runs |
+| `h2m16` | 2 hosts on 16 media ports | `make test` | random and reads at 16 KB granularity, configuration |
+| `range_min` | 1 host, 1 media port, 64 tracker entries, 4K snoop filter, 1 decoder | `make test` | random, private writes, forwarding, configuration |
+| `range_max` | 8 hosts, 16 media ports, 2,048 tracker entries, 128K snoop filter, 8 decoders | `make test-release` | a short random run, decoder commit |
+| `home2048` | 4 hosts on 1 media port, so one home holds all 2,048 tracker entries | `make test-release` | a short random run |
+| `stock` | every parameter at its default, 256 MB extents | `make test-release` | `default_build` |
+| `sf128k` | a 128K-entry snoop filter | `make test-release` | a short shared random run |
+
+CI builds the five configurations that the requirements name: the default
+and minimal builds and the three corner configurations. The smallest snoop
+filter rides on `h8m3`, which is compiled anyway. The other four range builds
+take about 110 CPU minutes to compile between them (`home2048` alone 48), which
+does not fit the CI budget of 150 CPU minutes for all six targets, so they are
+listed in dv/tests/release_builds and run with `make test-release` before every
+release. `make lint` and `make elab` still check the range builds in CI.
 
 The `stock` build cannot add an extent within a test, because zeroing after
 reset takes millions of cycles. Its test `default_build` checks the build
@@ -144,6 +178,51 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Worst setup slack at 360 MHz, one home slice with default parameters, before the snoop filter joined the home pipeline | at least 0 ps | +514 ps, and +1,404 ps register to register | `make synth SYNTH_TOP=lpc_home` |
 | Cells and RAM macros, the same home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 32 of 34 killed, 2 waived as equivalent; the 4 snoop-filter rows do not run in CI yet (known issues) | `make mutants` |
+| Wall clock of `.ci/run` with its six targets, 8 cores | at most 30 minutes | not measured (known issues) | `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | not measured, estimated above it (known issues) | `.ci/run` |
+| Line coverage of rtl/, from the runs of the `default`, `h8m3` and `minimal` builds and of 3 unit testbench configurations (94 runs, `qos_drs_forward` leaves no data) | at least 90% | 98.8% (2,875 of 2,909 lines), no exclusion | `scripts/coverage.py --only` with those runs |
+| Branch coverage of rtl/, the same runs | at least 90% | 98.7% (934 of 946 branches), no exclusion | `scripts/coverage.py --only` with those runs |
+
+### CI time
+
+`.ci/run` must take at most 30 minutes of wall clock on an 8-core machine and
+at most 150 CPU minutes for all its jobs together, so that a 2-core machine
+stays well inside the CI limit of 120 minutes. The figures below are CPU
+seconds from `scripts/tests.py run --jobs 2`, measured one build at a time on
+an 8-core machine that other jobs loaded to between 10 and 18. ccache was not
+installed, so every build also compiled Verilator's runtime library (about
+27 CPU seconds), which CI compiles once because `.ci/run` installs ccache.
+
+| Build | Compile, before | Compile, with coverage | Tests | CPU of its tests |
+| --- | --- | --- | --- | --- |
+| `default` | 911 | 1,025 | 59 | 1,223 |
+| `h8m3` with the 4K filter and 32 extents per port | not measured | 1,071 | 18 | 823 |
+| `minimal` | not measured | 1,026 | 16 | 53 |
+| unit `home`, configuration `default`, at `-O0` | not measured | 71 | 1 | 1.6 |
+| unit `home`, configuration `default`, at `-O1` | not measured | 88 | 1 | 0.24 |
+| unit `addr_decode`, configurations `default` and `media3_one_decoder` | not measured | 62 and 58 | 2 | 2 |
+
+Coverage instrumentation costs 12% more compile CPU in the default build and
+nothing measurable in its runs (`random` 14 s before and 12 s after, `perf_read`
+49 s and 49 s). The homes of a build are one module, so the home, which makes
+half of the C++ of a top-level build, is compiled once per build, and every
+top-level test of a build runs on that one model. Hierarchical Verilation
+would not cut that C++. A lower optimization was measured on the home
+testbench only. It compiles in 44 CPU seconds at `-O0` and 61 at `-O1`
+(without the runtime library) and runs more than six times slower at `-O0`.
+On the default build, whose 59 tests take 1,223 CPU seconds at `-O1`, that
+would cost far more than it saves, so the top-level builds stay at `-O1`.
+It was not tried on `h2m16` and `range_min`, which run 4 and 5 tests. The
+cuts are therefore in the number of builds: CI compiles 5 top-level builds
+instead of 10 (the 4K snoop filter rides on `h8m3`, and 4 range builds run
+with `make test-release`). Riding on `h8m3` needs 32 extents per port there,
+which doubles the zeroing after reset and makes the other `h8m3` tests
+slower (`cfg_reset_stale` 36 CPU seconds with 16 extents, 61 with 32).
+
+`make test-release` has not been run since the range builds left CI. Their
+last results are those of `make test` in the last full `.ci/run` before the
+move (known issues), in which every top-level test of `range_max`,
+`home2048`, `stock` and `sf128k` passed.
 
 ## Known issues
 
@@ -160,8 +239,8 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 9. `make model` ran past its 300 s limit when the build machine was under a load of about 30. The figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
 10. `lpc_tracker.sv` holds about 1,000 lines with the snoop-filter states and is not split.
 11. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
-12. The eviction tests run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document.
+12. The eviction tests run on the `h8m3` build only, which has the 4K-entry snoop filter (64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document. Until the CI time was cut they ran on a build of their own with 4 hosts on 8 media ports (32 sets per home).
 13. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
-14. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
-15. Coverage and formal targets do not exist yet.
-16. CI takes far longer than the ten-minute aim. The last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes): `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). In that run `make elab` failed on `home2048`, because the quota counters passed slang's default unroll limit; the limit was raised in scripts/elab.sh afterwards, and `home2048` was then elaborated clean by hand, but the whole of `.ci/run` has not been run again. Ten top-level builds take 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run). The builds to merge or cut next are `sf128k` (whose run could move to `range_max`, which also has a 128K snoop filter) and `h2m16` (covered in part by `range_max`).
+14. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
+15. `make coverage` has not been run over the whole CI set. Over the runs of the `default`, `h8m3` and `minimal` builds and 3 unit testbench configurations it gives 98.8% of lines and 98.7% of branches of rtl/ with no exclusion, and the largest uncovered area is 17 lines of `lpc_regs_dec.sv`. The cover points are counted by scripts/cover_points.py, which `make coverage` runs and without which it fails.
+16. The whole of `.ci/run` with its six targets has not been run since the CI time was cut, so neither its wall clock nor its CPU time is measured. Before, the last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes) for four targets: `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). Ten top-level builds took 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). CI now compiles five. From the builds and tests measured one at a time (section CI time), the CI builds, their tests, the unit testbenches and the mutants come to about 160 CPU minutes (`default`, `h8m3` and `minimal` measured at 87 minutes with their tests, `h2m16`, `range_min`, the unit testbenches and the mutants estimated), before `make lint`, `make elab` and `make formal`, whose CPU time is not measured. By this estimate CI exceeds the 150 CPU minutes, and the next cuts to measure are `-O0` for `h2m16` and `range_min` and the 42 unit testbench builds (58 to 71 CPU seconds each where measured). The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run).

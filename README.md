@@ -180,7 +180,7 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 32 of 34 killed, 2 waived as equivalent; the 4 snoop-filter rows do not run in CI yet (known issues) | `make mutants` |
 | Wall clock of `.ci/run` with its six targets, 8 cores | at most 30 minutes | not measured (known issues) | `.ci/run` |
 | CPU time of every job of `.ci/run` together | at most 150 minutes | not measured, estimated above it (known issues) | `.ci/run` |
-| Line coverage of rtl/, from the runs of the `default`, `h8m3` and `minimal` builds and of 3 unit testbench configurations (94 runs, `qos_drs_forward` leaves no data) | at least 90% | 98.8% (2,875 of 2,909 lines), no exclusion | `scripts/coverage.py --only` with those runs |
+| Line coverage of rtl/, from the runs of the `default`, `h8m3`, `minimal` and `h2m16` builds and of 3 unit testbench configurations (99 runs, `qos_drs_forward` leaves no data) | at least 90% | 98.8% (2,875 of 2,909 lines), no exclusion | `scripts/coverage.py --only` with those runs |
 | Branch coverage of rtl/, the same runs | at least 90% | 98.7% (934 of 946 branches), no exclusion | `scripts/coverage.py --only` with those runs |
 
 ### CI time
@@ -198,6 +198,7 @@ installed, so every build also compiled Verilator's runtime library (about
 | `default` | 911 | 1,025 | 59 | 1,223 |
 | `h8m3` with the 4K filter and 32 extents per port | not measured | 1,071 | 18 | 823 |
 | `minimal` | not measured | 1,026 | 16 | 53 |
+| `h2m16` | not measured | 1,410 | 4 | 90 |
 | unit `home`, configuration `default`, at `-O0` | not measured | 71 | 1 | 1.6 |
 | unit `home`, configuration `default`, at `-O1` | not measured | 88 | 1 | 0.24 |
 | unit `addr_decode`, configurations `default` and `media3_one_decoder` | not measured | 62 and 58 | 2 | 2 |
@@ -211,8 +212,10 @@ would not cut that C++. A lower optimization was measured on the home
 testbench only. It compiles in 44 CPU seconds at `-O0` and 61 at `-O1`
 (without the runtime library) and runs more than six times slower at `-O0`.
 On the default build, whose 59 tests take 1,223 CPU seconds at `-O1`, that
-would cost far more than it saves, so the top-level builds stay at `-O1`.
-It was not tried on `h2m16` and `range_min`, which run 4 and 5 tests. The
+would cost far more than it saves. By the same ratios it would about break
+even on `minimal` and `h2m16` (1,026 and 1,410 CPU seconds of compile against
+53 and 90 of tests), so every top-level build stays at `-O1`. It was not tried
+on a top-level build. The
 cuts are therefore in the number of builds: CI compiles 5 top-level builds
 instead of 10 (the 4K snoop filter rides on `h8m3`, and 4 range builds run
 with `make test-release`). Riding on `h8m3` needs 32 extents per port there,
@@ -242,5 +245,5 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 12. The eviction tests run on the `h8m3` build only, which has the 4K-entry snoop filter (64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document. Until the CI time was cut they ran on a build of their own with 4 hosts on 8 media ports (32 sets per home).
 13. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
 14. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
-15. `make coverage` has not been run over the whole CI set. Over the runs of the `default`, `h8m3` and `minimal` builds and 3 unit testbench configurations it gives 98.8% of lines and 98.7% of branches of rtl/ with no exclusion, and the largest uncovered area is 17 lines of `lpc_regs_dec.sv`. The cover points are counted by scripts/cover_points.py, which `make coverage` runs and without which it fails.
-16. The whole of `.ci/run` with its six targets has not been run since the CI time was cut, so neither its wall clock nor its CPU time is measured. Before, the last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes) for four targets: `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). Ten top-level builds took 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). CI now compiles five. From the builds and tests measured one at a time (section CI time), the CI builds, their tests, the unit testbenches and the mutants come to about 160 CPU minutes (`default`, `h8m3` and `minimal` measured at 87 minutes with their tests, `h2m16`, `range_min`, the unit testbenches and the mutants estimated), before `make lint`, `make elab` and `make formal`, whose CPU time is not measured. By this estimate CI exceeds the 150 CPU minutes, and the next cuts to measure are `-O0` for `h2m16` and `range_min` and the 42 unit testbench builds (58 to 71 CPU seconds each where measured). The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run).
+15. `make coverage` has not been run over the whole CI set. Over the runs of the `default`, `h8m3`, `minimal` and `h2m16` builds and 3 unit testbench configurations it gives 98.8% of lines and 98.7% of branches of rtl/ with no exclusion, and the largest uncovered area is 17 lines of `lpc_regs_dec.sv`. The cover points are counted by scripts/cover_points.py, which `make coverage` runs and without which it fails.
+16. The whole of `.ci/run` with its six targets has not been run since the CI time was cut, so neither its wall clock nor its CPU time is measured. Before, the last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes) for four targets: `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). Ten top-level builds took 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). CI now compiles five. From the builds and tests measured one at a time (section CI time), the CI builds, their tests, the unit testbenches and the mutants come to about 165 CPU minutes (`default`, `h8m3`, `minimal` and `h2m16` measured at 112 minutes with their tests, `range_min`, the unit testbenches and the mutants estimated), before `make lint`, `make elab` and `make formal`, whose CPU time is not measured. By this estimate CI exceeds the 150 CPU minutes, and the next cut to measure is in the 42 unit testbench builds (58 to 71 CPU seconds each where measured), which now take more CPU than any top-level build. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run).

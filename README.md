@@ -246,4 +246,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 13. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
 14. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
 15. `make coverage` has not been run over the whole CI set. Over the runs of the `default`, `h8m3`, `minimal` and `h2m16` builds and 3 unit testbench configurations it gives 98.8% of lines and 98.7% of branches of rtl/ with no exclusion, and the largest uncovered area is 17 lines of `lpc_regs_dec.sv`. The cover points are counted by scripts/cover_points.py, which `make coverage` runs and without which it fails.
-16. The whole of `.ci/run` with its six targets has not been run since the CI time was cut, so neither its wall clock nor its CPU time is measured. Before, the last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes) for four targets: `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). Ten top-level builds took 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). CI now compiles five. From the builds and tests measured one at a time (section CI time), the CI builds, their tests, the unit testbenches and the mutants come to about 165 CPU minutes (`default`, `h8m3`, `minimal` and `h2m16` measured at 112 minutes with their tests, `range_min`, the unit testbenches and the mutants estimated), before `make lint`, `make elab` and `make formal`, whose CPU time is not measured. By this estimate CI exceeds the 150 CPU minutes, and the next cut to measure is in the 42 unit testbench builds (58 to 71 CPU seconds each where measured), which now take more CPU than any top-level build. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run).
+16. The whole of `.ci/run` with its six targets has not been run since the CI time was cut, so neither its wall clock nor its CPU time is measured. Before, the last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes) for four targets: `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). Ten top-level builds took 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). CI now compiles five. From the builds and tests measured one at a time (section CI time), the CI builds, their tests, the unit testbenches and the mutants come to about 165 CPU minutes (`default`, `h8m3`, `minimal` and `h2m16` measured at 112 minutes with their tests, `range_min`, the unit testbenches and the mutants estimated), before `make lint`, `make elab` and `make formal`, whose CPU time is not measured. By this estimate CI exceeds the 150 CPU minutes, and the next cut to measure is in the 42 unit testbench builds (58 to 71 CPU seconds each where measured, about 1,700 in all with ccache by estimate), more than the compile of any top-level build. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run).

@@ -36,6 +36,21 @@ dv/checkers/lpc_media_bind.sv
 dv/checkers/lpc_qos_chk.sv
 dv/checkers/lpc_qos_bind.sv
 dv/checkers/lpc_sf_bind.sv
+dv/coverage/lpc_snoop_filter_cov.sv
+dv/coverage/lpc_bi_engine_cov.sv
+dv/coverage/lpc_home_cov.sv
+dv/coverage/lpc_media_dispatch_cov.sv
+dv/coverage/lpc_firewall_cov.sv
+dv/coverage/lpc_home_arb_cov.sv
+dv/coverage/lpc_tracker_cov.sv
+dv/coverage/lpc_host_port_cov.sv
+dv/coverage/lpc_addr_decode_cov.sv
+dv/coverage/lpc_xbar_cov.sv
+dv/coverage/lpc_mailbox_cov.sv
+dv/coverage/lpc_ras_cov.sv
+dv/coverage/lpc_regs_cov.sv
+dv/coverage/lpc_qos_regulator_cov.sv
+dv/coverage/lpc_cov_bind.sv
 dv/model/lpc_ref_pkg.sv
 dv/tb/lpc_tb_pkg.sv
 dv/tb/lpc_tb_env.sv

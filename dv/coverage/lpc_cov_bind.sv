@@ -189,3 +189,13 @@ bind lpc_qos_regulator lpc_qos_regulator_cov u_lpc_qos_regulator_cov (
   .rst_n   (rst_n),
   .withheld(enable_q && owed && !have_line)
 );
+
+bind lpc_capacity lpc_capacity_cov #(
+  .TABLE_DEPTH(TableDepth)
+) u_lpc_capacity_cov (
+  .clk    (clk),
+  .rst_n  (rst_n),
+  .write  (ram_en && ram_wr),
+  .address(ram_addr),
+  .state  (ram_wdata.state)
+);

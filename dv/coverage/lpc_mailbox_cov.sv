@@ -32,6 +32,10 @@ module lpc_mailbox_cov
   mailbox_bad_argument : cover property (@(posedge clk) finish && (rc == MB_RC_BAD_ARGUMENT));
   mailbox_unsupported : cover property (@(posedge clk) finish && (rc == MB_RC_UNSUPPORTED));
 
+  // ADD refused on an extent that is not FREE
+  mailbox_add_bad_state : cover property (@(posedge clk)
+    finish && (command == MB_ADD_EXTENT) && (rc == MB_RC_BAD_STATE));
+
   // Extent states read by GET_EXTENT
   get_free : cover property (@(posedge clk)
     finish && (command == MB_GET_EXTENT) && (rc == MB_RC_OK) && (state == EXT_FREE));

@@ -47,6 +47,7 @@ dv/coverage/lpc_host_port_cov.sv
 dv/coverage/lpc_addr_decode_cov.sv
 dv/coverage/lpc_xbar_cov.sv
 dv/coverage/lpc_mailbox_cov.sv
+dv/coverage/lpc_capacity_cov.sv
 dv/coverage/lpc_ras_cov.sv
 dv/coverage/lpc_regs_cov.sv
 dv/coverage/lpc_qos_regulator_cov.sv

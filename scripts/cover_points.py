@@ -26,7 +26,11 @@ def read_list(path):
 
 
 def point_name(key):
-    """Name a point of the data file as MODULE.LABEL, or a covergroup bin by its path."""
+    """Name a point of the data file as MODULE.LABEL, or a covergroup bin by its path.
+
+    Verilator adds a suffix after a double underscore to the module name of a
+    specialized copy (lpc_capacity_cov__T80), and it is dropped here.
+    """
     fields = {}
     for field in key.split("\x01"):
         if not field:
@@ -37,7 +41,8 @@ def point_name(key):
         fields[name] = value
     kind = fields.get("t")
     if kind == "user" and fields.get("page", "").startswith("v_user/") and "o" in fields:
-        return fields["page"][len("v_user/"):] + "." + fields["o"]
+        module = fields["page"][len("v_user/"):].split("__")[0]
+        return module + "." + fields["o"]
     if kind == "covergroup" and "h" in fields:
         return fields["h"]
     return ""

@@ -9,7 +9,7 @@ bind lpc_snoop_filter lpc_snoop_filter_cov u_lpc_snoop_filter_cov (
   .kind            (pipe_sf_op_p3.kind),
   .hit_any         (hit_any),
   .free_any        (free_any),
-  .idle_any        (|p3_idle_q),
+  .slots_in_set    ($countones(p3_open_q & ~p3_idle_q) >= lpc_pkg::BiReqSlots),
   .evict           (result.evict),
   .park            (result.park),
   .handover        (result.handover),

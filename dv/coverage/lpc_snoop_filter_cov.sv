@@ -11,7 +11,7 @@ module lpc_snoop_filter_cov
   input sf_kind_e   kind,
   input logic       hit_any,
   input logic       free_any,
-  input logic       idle_any,
+  input logic       slots_in_set,
   input logic       evict,
   input logic       park,
   input logic       handover,
@@ -40,9 +40,9 @@ module lpc_snoop_filter_cov
   sf_writeback_stale : cover property (@(posedge clk) decide && (kind == SF_WB) && !owner);
   sf_birsp_last : cover property (@(posedge clk) decide && (kind == SF_BIRSP));
 
-  // Every way of the set waits on a BI when a new line needs one
+  // A new line of a full set while every BI request slot of the home waits on a way of that set
   corner_evict_all_busy : cover property (@(posedge clk)
-    allocate_try && !free_any && !idle_any);
+    allocate_try && !free_any && slots_in_set);
 
   // Set conflict at P1
   sf_set_stall : cover property (@(posedge clk) rst_n && !init_q && sf_pipe_stall_p1);

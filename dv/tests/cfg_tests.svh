@@ -176,6 +176,7 @@
   `include "test_cfg_decoder.svh"
   `include "test_cfg_mailbox.svh"
   `include "test_cfg_release.svh"
+  `include "test_cfg_release_drain.svh"
   `include "test_cfg_sanitize.svh"
   `include "test_cfg_reset_stale.svh"
   `include "test_cfg_uncommit.svh"
@@ -192,6 +193,7 @@
       "cfg_decoder":     test_cfg_decoder();
       "cfg_mailbox":     test_cfg_mailbox();
       "cfg_release":     test_cfg_release();
+      "cfg_release_drain": test_cfg_release_drain();
       "cfg_sanitize":    test_cfg_sanitize();
       "cfg_reset_stale": test_cfg_reset_stale();
       "cfg_uncommit":    test_cfg_uncommit();

@@ -159,6 +159,10 @@ deny              decode misses, unowned and unallocated extents and opcode 3
                   beside allowed traffic, with their error records
 dup_tag           a second request with an outstanding tag is dropped and the
                   first completes once
+miss_hold         48 decode misses of a host that holds back its NDR and DRS
+                  credits for 600 cycles fill the host port's local response
+                  queues, and every miss completes with poison once the
+                  credits return
 media_poison      RUSER poison, SLVERR and DECERR reads, write errors, a
                   partial write keeping poison and a full write clearing it,
                   corrected reads counted per port
@@ -166,6 +170,10 @@ axi_backpressure  random traffic with every AXI channel and the host credits
                   stalled at random
 interleave3_top   3-way interleave at the top of the HPA space and of the
                   media ports, with the AW address of each line
+interleave_sweep  one decoder for every way count the build allows and every
+                  granularity from 256 B to 16 KB, with the AW port and
+                  address and the read-back data of both ends of the first
+                  and last chunks of each window
 reads_in_flight   reads in flight at one slow media port up to the read
                   buffer size
 home_stall        one stalled home and a host's requests to the other homes
@@ -220,6 +228,10 @@ cfg_mailbox       NOP, unknown commands, UNSUPPORTED in the minimal build,
 cfg_release       reads at media when RELEASE_EXTENT completes are served with
                   their data, requests after it are denied, the extent stays
                   RELEASING while reads drain, then becomes FREE
+cfg_release_drain six extents of one port released in one command while
+                  reads of each wait at slow media, more than the home's
+                  drain queue of four holds: the reads return their data and
+                  every extent becomes FREE and denies its old owner
 cfg_sanitize      SANITIZE_BUSY, SANITIZE_DONE, states up to FREE, a
                   poisoned line cleared by its zero write, and a new owner
                   that reads zeros only
@@ -409,36 +421,397 @@ apb_reset         an access phase held over a reset (``apb_pready`` low in
 Cover points
 ------------
 
-Each cover point names the test meant to reach it, in the default build
-unless another build is named. The coverage run reads them from the
-coverage data once every unit runs at the top level.
+The cover points are ``cover property`` statements in cover modules under
+``dv/coverage``, one module per unit, bound into the RTL the way the checkers
+in ``dv/checkers`` are. They read the unit's own signals and add no logic to
+the design. ``dv/coverage/cover_points.list`` names every point with a short
+description, and the tables below give the condition of each and the tests
+that reach it.
 
-==================================================== ===========================
-Cover point                                          Test
-==================================================== ===========================
-interleave of 1, 2, 3, 4, 6, 8, 12 and 16 ways       cfg_decoder, random (h2m16),
-                                                     addr_decode unit
-3-way interleave at the top of a decoder range       interleave3_top, cfg_decoder
-every granularity from 256 B to 16 KB                addr_decode unit, random
-every decoder status code                            cfg_decoder, cfg_uncommit
-every mailbox return code                            cfg_mailbox, also minimal
-every extent state read by GET_EXTENT                cfg_release, cfg_sanitize
-extent released with reads in flight                 cfg_release
-reset while ALLOCATED, RELEASING and SANITIZING      cfg_reset_stale
-ADD while SANITIZING after reset                     cfg_reset_stale
-uncommit refused and then accepted                   cfg_uncommit
-two error records in one cycle                       cfg_errors
-record dropped at a full FIFO                        cfg_errors
-background op behind saturating host traffic         cfg_bg_progress
-read forwarded from a full write                     forwarding
-read racing writes of another host on one line       same_line_race
-duplicate tag                                        dup_tag
-media poison, SLVERR, DECERR and write error         media_poison
-every AXI channel stalled                            axi_backpressure
-64 reads in flight at one port                       reads_in_flight
-access in the first cycle after reset                reset_traffic
-==================================================== ===========================
+A test build compiled with ``--coverage-user`` writes the counts of every run
+to ``coverage.dat`` in the run folder. Verilator names a point in that file by
+its module (the ``page`` field, ``v_user/MODULE``) and its label (the ``o``
+field) and sums the instances of one module, so the list names a point as
+``MODULE.LABEL``. A module specialized by its parameters gets a suffix after
+a double underscore (``lpc_capacity_cov__T80``), which the script drops. To
+print the count of every listed point, give the data files of the runs,
+merged or not, to the script:
 
+.. code-block:: text
+
+   python3 scripts/cover_points.py build/test/top/*/run/*/*/coverage.dat
+
+The script adds the counts of every file and fails when a listed point is
+missing from the data or has a count of zero, or when a line of a file cannot
+be parsed. Verilator's ``get_coverage()`` returns 0, so the counts are read
+from the data files only. A point inside a feature that a build leaves out is
+absent from that build's data, and the counts of the other builds stand for
+it.
+
+Each point samples on the rising clock edge. A point on a state (a queue at
+full, a channel stalled) is counted only while the unit is out of reset. A
+reset point is the sequence ``condition ##1 !rst_n``: the condition holds in
+the last cycle before the unit's reset asserts.
+
+The tests named in the last column reached the point in the runs of the
+default and ``sf4k`` builds, or are the tests meant to reach it where the
+point lies in a build or a test that was not run with the cover modules. The
+known issues of the README list the points that no test reaches yet.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_firewall_cov.corner_release_busy``         An extent release reaches a home while       cfg_bg_progress, cfg_release,
+                                                 tracker entries of that home are busy        cfg_release_drain
+``lpc_snoop_filter_cov.sf_writeback_stale``      A writeback that crossed a BI finds its host sf_crossing_writeback,
+                                                 no longer the exclusive owner                sf_random,
+                                                                                              sf_eviction_writeback (sf4k)
+``lpc_snoop_filter_cov.corner_evict_all_busy``   A new line finds its set full with a way     sf_evict_all_busy (sf4k)
+                                                 busy for every BI request slot of the home
+``lpc_addr_decode_cov.corner_ways_3_top``        A request to the last line of a 3-way        cfg_decoder, interleave3_top
+                                                 decoder window
+``lpc_media_dispatch_cov.corner_scrub_poison``   Media poison returned to a patrol scrub read ras_poison_scrub,
+                                                                                              ras_scrub_corner
+================================================ ============================================ ==============================
+
+Snoop-filter decisions
+~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_snoop_filter_cov.sf_hit``                  A request finds its line in the filter       cfg_errors, cfg_reset_stale,
+                                                                                              home_stall
+``lpc_snoop_filter_cov.sf_allocate``             RD S or RD E takes a free way                sf_birsp_dirty_poison,
+                                                                                              sf_birsp_same_cycle,
+                                                                                              sf_birsp_unexpected
+``lpc_snoop_filter_cov.sf_evict``                RD S or RD E starts an eviction of a victim  sf_evict_all_busy (sf4k),
+                                                 way                                          sf_evict_dirty (sf4k),
+                                                                                              sf_eviction_hazard (sf4k)
+``lpc_snoop_filter_cov.sf_wait_way``             RD S or RD E parks with no way to take or    sf_evict_all_busy (sf4k),
+                                                 evict                                        sf_evict_dirty (sf4k),
+                                                                                              sf_reset_evict (sf4k)
+``lpc_snoop_filter_cov.sf_handover``             An eviction hands its way to the waiting     cfg_uncommit,
+                                                 entry                                        sf_birsp_same_cycle (sf4k),
+                                                                                              sf_evict_all_busy (sf4k)
+``lpc_snoop_filter_cov.sf_bi_launch``            A request launches BIs to other holders      cfg_errors, cfg_reset_stale,
+                                                                                              sf_birsp_dirty_poison
+``lpc_snoop_filter_cov.sf_bi_evict``             An eviction launches BIs to the victim's     cfg_mailbox, cfg_reset_stale,
+                                                 holders                                      home_stall
+``lpc_snoop_filter_cov.sf_bi_sanitize``          A sanitize zero write launches BIs           cfg_errors, cfg_reset_stale,
+                                                                                              sf_birsp_unexpected
+``lpc_snoop_filter_cov.sf_slot_wait``            A request that needs BIs waits for a BI slot sf_birsp_unexpected,
+                                                                                              sf_release_in_flight,
+                                                                                              sf_sanitize_dirty
+``lpc_snoop_filter_cov.sf_writeback_owner``      A writeback from the exclusive owner is      sf_crossing_writeback,
+                                                 written                                      sf_random,
+                                                                                              sf_eviction_writeback (sf4k)
+``lpc_snoop_filter_cov.sf_birsp_last``           A BI response updates the set                cfg_mailbox, cfg_regs,
+                                                                                              cfg_uncommit
+``lpc_snoop_filter_cov.sf_set_stall``            A shared op stalls at P1 on a set an older   sf_birsp_same_cycle,
+                                                 op will write                                sf_crossing_writeback,
+                                                                                              sf_dirty_read_release
+``lpc_bi_engine_cov.bi_launch``                  The BI engine takes a launch into a request  cfg_errors, cfg_mailbox,
+                                                 slot                                         cfg_regs
+``lpc_bi_engine_cov.bi_evict_launch``            The BI engine takes an eviction entry        sf_evict_all_busy (sf4k),
+                                                                                              sf_evict_dirty (sf4k),
+                                                                                              sf_eviction_hazard (sf4k)
+``lpc_bi_engine_cov.bi_wait_slot``               An entry queues for a BI request slot        sf_birsp_unexpected,
+                                                                                              sf_release_in_flight,
+                                                                                              sf_sanitize_dirty
+``lpc_bi_engine_cov.bi_wait_evict_entry``        An entry queues for an eviction entry        sf_evict_all_busy (sf4k),
+                                                                                              sf_evict_dirty (sf4k),
+                                                                                              sf_reset_evict (sf4k)
+================================================ ============================================ ==============================
+
+BIRSP kinds
+~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_bi_engine_cov.birsp_clean``                An expected clean BIRSP                      sf_birsp_dirty_poison,
+                                                                                              sf_birsp_same_cycle,
+                                                                                              sf_birsp_unexpected
+``lpc_bi_engine_cov.birsp_dirty``                An expected dirty BIRSP without poison       home_stall,
+                                                                                              sf_birsp_same_cycle,
+                                                                                              sf_birsp_unexpected
+``lpc_bi_engine_cov.birsp_poisoned``             An expected dirty BIRSP with poison          sf_birsp_dirty_poison
+``lpc_bi_engine_cov.birsp_unexpected``           A BIRSP that no BI expects                   cfg_errors, cfg_mailbox,
+                                                                                              cfg_regs
+================================================ ============================================ ==============================
+
+Interleave way counts and granularities of decoded requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_addr_decode_cov.ways_1``                   A request decoded at 1 way                   cfg_bg_progress, cfg_errors,
+                                                                                              cfg_release
+``lpc_addr_decode_cov.ways_2``                   A request decoded at 2 ways                  cfg_uncommit,
+                                                                                              sf_birsp_same_cycle,
+                                                                                              sf_dirty_read_release
+``lpc_addr_decode_cov.ways_3``                   A request decoded at 3 ways                  cfg_decoder, interleave3_top
+``lpc_addr_decode_cov.ways_4``                   A request decoded at 4 ways                  sf_random, sf_random (sf4k)
+``lpc_addr_decode_cov.ways_6``                   A request decoded at 6 ways                  cfg_decoder
+``lpc_addr_decode_cov.ways_8``                   A request decoded at 8 ways                  apb_irq, apb_reset,
+                                                                                              axi_backpressure
+``lpc_addr_decode_cov.ways_12``                  A request decoded at 12 ways                 cfg_decoder (h2m16),
+                                                                                              interleave_sweep (h2m16)
+``lpc_addr_decode_cov.ways_16``                  A request decoded at 16 ways                 random (h2m16),
+                                                                                              interleave_sweep (h2m16)
+``lpc_addr_decode_cov.gran_256``                 A request decoded at 256 B granularity       apb_irq, apb_reset,
+                                                                                              axi_backpressure
+``lpc_addr_decode_cov.gran_512``                 A request decoded at 512 B granularity       interleave_sweep
+``lpc_addr_decode_cov.gran_1k``                  A request decoded at 1 KB granularity        cfg_decoder, interleave3_top,
+                                                                                              random
+``lpc_addr_decode_cov.gran_2k``                  A request decoded at 2 KB granularity        interleave_sweep
+``lpc_addr_decode_cov.gran_4k``                  A request decoded at 4 KB granularity        cfg_reset_stale
+``lpc_addr_decode_cov.gran_8k``                  A request decoded at 8 KB granularity        interleave_sweep
+``lpc_addr_decode_cov.gran_16k``                 A request decoded at 16 KB granularity       cfg_sanitize
+``lpc_addr_decode_cov.decode_miss``              A request that misses every decoder          apb_irq, cfg_errors,
+                                                                                              cfg_uncommit
+================================================ ============================================ ==============================
+
+Decoder command status
+~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_addr_decode_cov.decoder_ok``               Decoder command status OK                    apb_irq, apb_reset,
+                                                                                              axi_backpressure
+``lpc_addr_decode_cov.decoder_align``            Decoder command status ALIGN                 cfg_decoder, ras_ce,
+                                                                                              sf_birsp_same_cycle
+``lpc_addr_decode_cov.decoder_size``             Decoder command status SIZE                  cfg_decoder,
+                                                                                              cfg_release_drain,
+                                                                                              interleave3_top
+``lpc_addr_decode_cov.decoder_ways``             Decoder command status WAYS                  cfg_decoder, cfg_uncommit,
+                                                                                              ras_ce
+``lpc_addr_decode_cov.decoder_gran``             Decoder command status GRAN                  cfg_decoder, cfg_regs,
+                                                                                              ras_poison_sanitize
+``lpc_addr_decode_cov.decoder_target``           Decoder command status TARGET                cfg_decoder, random
+``lpc_addr_decode_cov.decoder_repeat``           Decoder command status REPEAT                cfg_decoder,
+                                                                                              ras_poison_sanitize, sf_random
+``lpc_addr_decode_cov.decoder_overlap_hpa``      Decoder command status OVERLAP_HPA           cfg_decoder, cfg_reset_stale,
+                                                                                              home_stall
+``lpc_addr_decode_cov.decoder_overlap_dpa``      Decoder command status OVERLAP_DPA           cfg_decoder, cfg_regs, random
+``lpc_addr_decode_cov.decoder_locked``           Decoder command status LOCKED                cfg_regs, qos_reset, sf_random
+``lpc_addr_decode_cov.decoder_shared_busy``      Decoder command status SHARED_BUSY           cfg_errors, cfg_mailbox,
+                                                                                              media_poison
+================================================ ============================================ ==============================
+
+Ordering, forwarding and the background age rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_tracker_cov.tracker_forward``              A read forwarded from a full write           axi_backpressure,
+                                                                                              cfg_bg_progress, forwarding
+``lpc_tracker_cov.tracker_chain``                A new op linked behind a live entry of its   apb_reset, axi_backpressure,
+                                                 line                                         cfg_bg_progress
+``lpc_tracker_cov.tracker_chain_other_host``     A new op linked behind a live entry of       sf_crossing_writeback,
+                                                 another host                                 sf_dirty_read_release,
+                                                                                              sf_p2_events
+``lpc_home_arb_cov.home_background_aged``        A background op taken by the age rule while  cfg_bg_progress
+                                                 hosts wait
+================================================ ============================================ ==============================
+
+Media responses
+~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_media_dispatch_cov.media_read_poison``     R with poison in RUSER                       cfg_errors, cfg_sanitize,
+                                                                                              media_poison
+``lpc_media_dispatch_cov.media_read_corrected``  R with a corrected error in RUSER            apb_irq, media_poison, ras_ce
+``lpc_media_dispatch_cov.media_read_slverr``     R with SLVERR                                media_poison, ras_poison_host,
+                                                                                              ras_poison_scrub
+``lpc_media_dispatch_cov.media_read_decerr``     R with DECERR                                media_poison, ras_poison_host,
+                                                                                              ras_poison_scrub
+``lpc_media_dispatch_cov.media_write_error``     B with SLVERR or DECERR                      media_poison, ras_record_loss
+================================================ ============================================ ==============================
+
+Error record types written to the FIFO
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_ras_cov.record_tag_duplicate``             ERR_TAG_DUPLICATE record                     dup_tag
+``lpc_ras_cov.record_decode_miss``               ERR_DECODE_MISS record                       apb_irq, cfg_errors,
+                                                                                              cfg_uncommit
+``lpc_ras_cov.record_denied``                    ERR_DENIED record                            cfg_errors, cfg_release,
+                                                                                              cfg_release_drain
+``lpc_ras_cov.record_media_poison``              ERR_MEDIA_POISON record                      cfg_errors, cfg_sanitize,
+                                                                                              media_poison
+``lpc_ras_cov.record_media_write``               ERR_MEDIA_WRITE record                       media_poison, ras_record_loss
+``lpc_ras_cov.record_corrected``                 ERR_CORRECTED record                         apb_irq, ras_ce
+``lpc_ras_cov.record_bi_poison``                 ERR_BI_POISON record                         none, see the known issues
+``lpc_ras_cov.record_bad_opcode``                ERR_BAD_OPCODE record                        deny
+``lpc_ras_cov.record_scrub_poison``              ERR_SCRUB_POISON record                      ras_poison_scrub,
+                                                                                              ras_scrub_corner
+``lpc_ras_cov.record_bi_unexpected``             ERR_BI_UNEXPECTED record                     sf_birsp_unexpected
+``lpc_ras_cov.record_two_in_cycle``              Two producers raise a record in one cycle    cfg_errors, qos_reset,
+                                                                                              ras_record_loss
+================================================ ============================================ ==============================
+
+Mailbox commands, return codes and extent states
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_mailbox_cov.mailbox_nop``                  NOP completes                                apb_irq, apb_reset,
+                                                                                              cfg_mailbox
+``lpc_mailbox_cov.mailbox_add``                  ADD_EXTENT completes                         apb_irq, apb_reset,
+                                                                                              axi_backpressure
+``lpc_mailbox_cov.mailbox_release``              RELEASE_EXTENT completes                     apb_irq, cfg_bg_progress,
+                                                                                              cfg_mailbox
+``lpc_mailbox_cov.mailbox_get``                  GET_EXTENT completes                         apb_irq, cfg_bg_progress,
+                                                                                              cfg_mailbox
+``lpc_mailbox_cov.mailbox_unknown``              An unknown command completes                 cfg_mailbox
+``lpc_mailbox_cov.mailbox_ok``                   Return code OK                               apb_irq, apb_reset,
+                                                                                              axi_backpressure
+``lpc_mailbox_cov.mailbox_bad_command``          Return code BAD_COMMAND                      cfg_mailbox
+``lpc_mailbox_cov.mailbox_bad_index``            Return code BAD_INDEX                        cfg_mailbox
+``lpc_mailbox_cov.mailbox_bad_state``            Return code BAD_STATE                        cfg_mailbox, cfg_reset_stale
+``lpc_mailbox_cov.mailbox_bad_argument``         Return code BAD_ARGUMENT                     cfg_mailbox
+``lpc_mailbox_cov.mailbox_unsupported``          Return code UNSUPPORTED                      cfg_mailbox (minimal)
+``lpc_mailbox_cov.mailbox_add_bad_state``        ADD_EXTENT refused with BAD_STATE (an extent cfg_mailbox, cfg_reset_stale
+                                                 still SANITIZING after reset)
+``lpc_mailbox_cov.get_free``                     GET_EXTENT reads FREE                        apb_irq, cfg_bg_progress,
+                                                                                              cfg_mailbox
+``lpc_mailbox_cov.get_allocated``                GET_EXTENT reads ALLOCATED                   cfg_mailbox
+``lpc_mailbox_cov.get_releasing``                GET_EXTENT reads RELEASING                   cfg_bg_progress, cfg_release,
+                                                                                              cfg_reset_stale
+``lpc_mailbox_cov.get_sanitizing``               GET_EXTENT reads SANITIZING                  apb_irq, cfg_bg_progress,
+                                                                                              cfg_mailbox
+================================================ ============================================ ==============================
+
+Queues, credits and quotas at full
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_host_port_cov.port_request_full``          REQ ingress FIFO full                        cfg_bg_progress, forwarding,
+                                                                                              private_read
+``lpc_host_port_cov.port_local_ndr_full``        Local NDR queue of decode misses full        miss_hold
+``lpc_host_port_cov.port_local_drs_full``        Local DRS queue of decode misses full        miss_hold
+``lpc_host_port_cov.port_birsp_full``            BIRSP ingress FIFO full                      sf_evict_all_busy (sf4k),
+                                                                                              sf_random (sf4k)
+``lpc_host_port_cov.port_ndr_credit_wait``       An NDR waits for a host credit               axi_backpressure, random,
+                                                                                              random
+``lpc_host_port_cov.port_drs_credit_wait``       A DRS waits for a host credit                axi_backpressure,
+                                                                                              qos_drs_hold, random
+``lpc_host_port_cov.port_bireq_credit_wait``     A BIREQ waits for a host credit              none, see the known issues
+``lpc_host_port_cov.port_duplicate_tag``         A request with an outstanding tag is dropped dup_tag
+``lpc_qos_regulator_cov.regulator_empty``        A REQ credit is held back by an empty token  qos_edges, qos_level,
+                                                 bucket                                       qos_reset
+``lpc_xbar_cov.xbar_request_full``               A request crossbar FIFO full                 apb_reset, axi_backpressure,
+                                                                                              cfg_bg_progress
+``lpc_xbar_cov.xbar_birsp_full``                 A BIRSP crossbar FIFO full                   sf_birsp_dirty_poison,
+                                                                                              sf_birsp_same_cycle,
+                                                                                              sf_birsp_unexpected
+``lpc_xbar_cov.xbar_ndr_full``                   An NDR crossbar FIFO full                    axi_backpressure, forwarding,
+                                                                                              interleave3_top
+``lpc_xbar_cov.xbar_drs_full``                   A DRS crossbar FIFO full                     apb_reset, axi_backpressure,
+                                                                                              forwarding
+``lpc_xbar_cov.xbar_bireq_full``                 A BIREQ crossbar FIFO full                   sf_random
+``lpc_home_arb_cov.home_tracker_full``           No request entry left for a waiting host     axi_backpressure, forwarding,
+                                                                                              qos_drs_hold
+``lpc_home_cov.home_quota_full``                 A host at its tracker quota                  home_stall, qos_drs_hold,
+                                                                                              qos_edges
+``lpc_home_cov.home_read_quota_full``            A host at its read-buffer quota              qos_drs_hold, qos_edges
+``lpc_home_cov.home_read_buffer_full``           No free read-buffer slot                     qos_drs_hold
+``lpc_home_cov.home_drain_full``                 A release refused at a full drain queue      cfg_release_drain,
+                                                                                              sf_sanitize_evict (sf4k)
+``lpc_home_cov.media_reads_full``                As many reads outstanding at a media port as cfg_reset_stale
+                                                 read-buffer slots
+``lpc_bi_engine_cov.bi_request_slots_full``      Every BI request slot of a home busy         sf_release_in_flight,
+                                                                                              sf_sanitize_dirty,
+                                                                                              sf_evict_all_busy (sf4k)
+``lpc_bi_engine_cov.bi_evict_entries_full``      Every eviction entry of a home busy          sf_evict_all_busy (sf4k),
+                                                                                              sf_evict_dirty (sf4k),
+                                                                                              sf_eviction_writeback (sf4k)
+``lpc_media_dispatch_cov.media_record_drop``     A media record lost at a full record queue   none, see the known issues
+``lpc_ras_cov.record_fifo_full``                 Error-record FIFO full                       apb_irq, cfg_errors, deny
+``lpc_ras_cov.record_register_drop``             A record lost at a full producer register    ras_record_loss
+``lpc_ras_cov.record_fifo_drop``                 A record lost at a full FIFO                 apb_irq, cfg_errors, miss_hold
+``lpc_ras_cov.record_media_drop``                A media-side record loss reaches the drop    none, see the known issues
+                                                 counter
+``lpc_home_cov.media_ar_stall``                  AR held by the media port                    axi_backpressure, dup_tag,
+                                                                                              home_stall
+``lpc_home_cov.media_aw_stall``                  AW held by the media port                    axi_backpressure, dup_tag,
+                                                                                              interleave3_top
+``lpc_home_cov.media_w_stall``                   W held by the media port                     axi_backpressure, dup_tag,
+                                                                                              interleave3_top
+================================================ ============================================ ==============================
+
+Interrupt sources
+~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_regs_cov.irq_mailbox_done``                Mailbox done, enabled                        apb_irq, cfg_mailbox
+``lpc_regs_cov.irq_sanitize_done``               Sanitize done, enabled                       apb_irq, apb_reset, cfg_regs
+``lpc_regs_cov.irq_record``                      Error record waiting, enabled                apb_irq
+``lpc_regs_cov.irq_record_drop``                 Error record lost, enabled                   apb_irq
+``lpc_regs_cov.irq_scrub_wrap``                  Scrub pass wrapped, enabled                  apb_irq
+``lpc_regs_cov.irq_corrected``                   Corrected-error threshold crossed, enabled   apb_irq
+``lpc_regs_cov.irq_line``                        Irq asserted                                 apb_irq, apb_reset,
+                                                                                              cfg_mailbox
+================================================ ============================================ ==============================
+
+Reset in mid-traffic at each unit boundary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Counts                                       Reached by
+================================================ ============================================ ==============================
+``lpc_host_port_cov.reset_port_request``         Reset with a request at the host port        reset_traffic, sf_reset_evict
+                                                                                              (sf4k)
+``lpc_host_port_cov.reset_port_response``        Reset with an NDR or DRS waiting at the host qos_reset, reset_traffic
+                                                 port
+``lpc_host_port_cov.reset_port_bi``              Reset with a BIREQ or BIRSP at the host port none, see the known issues
+``lpc_addr_decode_cov.reset_decode``             Reset with a request in the decode stages    qos_reset, reset_traffic,
+                                                                                              sf_reset_evict (sf4k)
+``lpc_xbar_cov.reset_xbar_request``              Reset with a request in the request crossbar reset_traffic, sf_reset_evict
+                                                                                              (sf4k)
+``lpc_xbar_cov.reset_xbar_response``             Reset with a response in the response        qos_reset, reset_traffic
+                                                 crossbar
+``lpc_home_cov.reset_home_request``              Reset with a request offered to a home       reset_traffic, sf_reset_evict
+                                                                                              (sf4k)
+``lpc_home_cov.reset_home_birsp``                Reset with a BIRSP offered to a home         none, see the known issues
+``lpc_home_cov.reset_home_response``             Reset with a response leaving a home         reset_traffic
+``lpc_home_cov.reset_home_config``               Reset with a configuration op offered to a   none, see the known issues
+                                                 home
+``lpc_home_cov.reset_home_background``           Reset with a zero write or scrub read        apb_reset, cfg_reset_stale,
+                                                 offered to a home                            reset_traffic
+``lpc_home_cov.reset_media_reads``               Reset with reads outstanding at a media port cfg_reset_stale, qos_reset,
+                                                                                              reset_traffic
+``lpc_home_cov.reset_media_write``               Reset with AW or W valid at a media port     apb_reset, cfg_reset_stale,
+                                                                                              qos_reset
+``lpc_bi_engine_cov.reset_bi_outstanding``       Reset with a BI slot busy                    sf_reset_evict (sf4k)
+``lpc_capacity_cov.reset_allocated``             Reset while the extent table holds an        cfg_decoder, cfg_errors,
+                                                 ALLOCATED extent                             cfg_reset_stale
+``lpc_capacity_cov.reset_releasing``             Reset while the extent table holds a         cfg_reset_stale
+                                                 RELEASING extent
+``lpc_capacity_cov.reset_sanitizing``            Reset while the extent table holds a         apb_reset, cfg_reset_stale,
+                                                 SANITIZING extent                            reset_traffic
+``lpc_mailbox_cov.reset_mailbox``                Reset with a mailbox command in progress     none, see the known issues
+``lpc_regs_cov.reset_apb``                       Reset in an APB transfer                     apb_reset, cfg_regs,
+                                                                                              cfg_reset_stale
+``lpc_regs_cov.apb_first_cycle``                 APB access in the first cycle after reset    apb_irq, apb_reset, cfg_regs
+================================================ ============================================ ==============================
 Design review findings
 ----------------------
 

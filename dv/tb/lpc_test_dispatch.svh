@@ -10,9 +10,11 @@
   `include "test_same_line_hosts.svh"
   `include "test_deny.svh"
   `include "test_dup_tag.svh"
+  `include "test_miss_hold.svh"
   `include "test_media_poison.svh"
   `include "test_axi_backpressure.svh"
   `include "test_interleave3_top.svh"
+  `include "test_interleave_sweep.svh"
   `include "test_reset_traffic.svh"
   `include "test_random.svh"
   `include "test_perf_read.svh"
@@ -126,6 +128,8 @@
   `LPC_TEST(sf_random)
   `LPC_TEST(sf_sanitize_evict)
   `LPC_TEST(sf_reset_evict)
+  `LPC_TEST(miss_hold)
+  `LPC_TEST(interleave_sweep)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

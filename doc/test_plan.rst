@@ -462,7 +462,7 @@ Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_firewall_cov.corner_release_busy``         An extent release reaches a home while       cfg_bg_progress, cfg_release,
                                                  tracker entries of that home are busy        cfg_release_drain
@@ -481,7 +481,7 @@ Snoop-filter decisions
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_snoop_filter_cov.sf_hit``                  A request finds its line in the filter       cfg_errors, cfg_reset_stale,
                                                                                               home_stall
@@ -531,7 +531,7 @@ BIRSP kinds
 ~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_bi_engine_cov.birsp_clean``                An expected clean BIRSP                      sf_birsp_dirty_poison,
                                                                                               sf_birsp_same_cycle,
@@ -548,7 +548,7 @@ Interleave way counts and granularities of decoded requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_addr_decode_cov.ways_1``                   A request decoded at 1 way                   cfg_bg_progress, cfg_errors,
                                                                                               cfg_release
@@ -581,7 +581,7 @@ Decoder command status
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_addr_decode_cov.decoder_ok``               Decoder command status OK                    apb_irq, apb_reset,
                                                                                               axi_backpressure
@@ -609,7 +609,7 @@ Ordering, forwarding and the background age rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_tracker_cov.tracker_forward``              A read forwarded from a full write           axi_backpressure,
                                                                                               cfg_bg_progress, forwarding
@@ -626,7 +626,7 @@ Media responses
 ~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_media_dispatch_cov.media_read_poison``     R with poison in RUSER                       cfg_errors, cfg_sanitize,
                                                                                               media_poison
@@ -642,7 +642,7 @@ Error record types written to the FIFO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_ras_cov.record_tag_duplicate``             ERR_TAG_DUPLICATE record                     dup_tag
 ``lpc_ras_cov.record_decode_miss``               ERR_DECODE_MISS record                       apb_irq, cfg_errors,
@@ -666,7 +666,7 @@ Mailbox commands, return codes and extent states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_mailbox_cov.mailbox_nop``                  NOP completes                                apb_irq, apb_reset,
                                                                                               cfg_mailbox
@@ -699,7 +699,7 @@ Queues, credits and quotas at full
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_host_port_cov.port_request_full``          REQ ingress FIFO full                        cfg_bg_progress, forwarding,
                                                                                               private_read
@@ -759,7 +759,7 @@ Interrupt sources
 ~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_regs_cov.irq_mailbox_done``                Mailbox done, enabled                        apb_irq, cfg_mailbox
 ``lpc_regs_cov.irq_sanitize_done``               Sanitize done, enabled                       apb_irq, apb_reset, cfg_regs
@@ -775,7 +775,7 @@ Reset in mid-traffic at each unit boundary
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
-Cover point                                      Counts                                       Reached by
+Cover point                                      Condition                                    Reached by
 ================================================ ============================================ ==============================
 ``lpc_host_port_cov.reset_port_request``         Reset with a request at the host port        reset_traffic, sf_reset_evict
                                                                                               (sf4k)
@@ -812,6 +812,7 @@ Cover point                                      Counts                         
                                                                                               cfg_reset_stale
 ``lpc_regs_cov.apb_first_cycle``                 APB access in the first cycle after reset    apb_irq, apb_reset, cfg_regs
 ================================================ ============================================ ==============================
+
 Design review findings
 ----------------------
 

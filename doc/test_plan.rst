@@ -711,7 +711,7 @@ Cover point                                      Condition                      
                                                                                               random
 ``lpc_host_port_cov.port_drs_credit_wait``       A DRS waits for a host credit                axi_backpressure,
                                                                                               qos_drs_hold, random
-``lpc_host_port_cov.port_bireq_credit_wait``     A BIREQ waits for a host credit              none, see the known issues
+``lpc_host_port_cov.port_bireq_credit_wait``     A BIREQ waits for a host credit              sf_random
 ``lpc_host_port_cov.port_duplicate_tag``         A request with an outstanding tag is dropped dup_tag
 ``lpc_qos_regulator_cov.regulator_empty``        A REQ credit is held back by an empty token  qos_edges, qos_level,
                                                  bucket                                       qos_reset
@@ -724,7 +724,7 @@ Cover point                                      Condition                      
                                                                                               interleave3_top
 ``lpc_xbar_cov.xbar_drs_full``                   A DRS crossbar FIFO full                     apb_reset, axi_backpressure,
                                                                                               forwarding
-``lpc_xbar_cov.xbar_bireq_full``                 A BIREQ crossbar FIFO full                   sf_random
+``lpc_xbar_cov.xbar_bireq_full``                 A BIREQ crossbar FIFO full                   none, see the known issues
 ``lpc_home_arb_cov.home_tracker_full``           No request entry left for a waiting host     axi_backpressure, forwarding,
                                                                                               qos_drs_hold
 ``lpc_home_cov.home_quota_full``                 A host at its tracker quota                  home_stall, qos_drs_hold,

@@ -165,5 +165,5 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 14. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
 15. Coverage and formal targets do not exist yet.
 16. CI takes far longer than the ten-minute aim. The last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes): `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). In that run `make elab` failed on `home2048`, because the quota counters passed slang's default unroll limit; the limit was raised in scripts/elab.sh afterwards, and `home2048` was then elaborated clean by hand, but the whole of `.ci/run` has not been run again. Ten top-level builds take 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run). The builds to merge or cut next are `sf128k` (whose run could move to `range_max`, which also has a 128K snoop filter) and `h2m16` (covered in part by `range_max`).
-17. Eight cover points of dv/coverage/cover_points.list are reached by no test, so `scripts/cover_points.py` reports them at zero: `record_bi_poison` (the missing record of item 6), `port_bireq_credit_wait` (no test holds back a host's BIREQ credits long enough for a BIREQ to wait at the port; `sf_random` lowers them but the BIREQ never waited), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the producer registers but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). The counts were read from runs of the default and `sf4k` builds with `--coverage-user`. The points that only the `h2m16` and `minimal` builds reach (`ways_12`, `ways_16`, `mailbox_unsupported`) were not run with the cover modules, and `corner_evict_all_busy` was counted at zero under an earlier condition that no set can meet (at most 8 ways of a set are busy, one per BI request slot) and has not been run since it was changed.
+17. Eight cover points of dv/coverage/cover_points.list are reached by no test, so `scripts/cover_points.py` reports them at zero: `record_bi_poison` (the missing record of item 6), `xbar_bireq_full` (`sf_random` lowers the hosts' BIREQ credits and filled a BIREQ crossbar FIFO on one random stream of the testbench, but not on the committed one, where it makes a BIREQ wait for a host credit instead), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the producer registers but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). The counts were read from 54 runs of the default build and 11 of the `sf4k` build compiled with `--coverage-user`. The points that only the `h2m16` and `minimal` builds reach (`ways_12`, `ways_16`, `mailbox_unsupported`) were not run with the cover modules, and `corner_evict_all_busy` was counted at zero under an earlier condition that no set can meet (at most 8 ways of a set are busy, one per BI request slot) and has not been run since it was changed.
 18. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.

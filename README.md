@@ -310,3 +310,5 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 16. The whole of `.ci/run` with its six targets has not been run since the CI time was cut, so neither its wall clock nor its CPU time is measured. Before, the last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes) for four targets: `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). Ten top-level builds took 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). CI now compiles five. From the builds and tests measured one at a time (section CI time), the CI builds, their tests, the unit testbenches and the mutants come to about 165 CPU minutes (`default`, `h8m3`, `minimal` and `h2m16` measured at 112 minutes with their tests, `range_min`, the unit testbenches and the mutants estimated), before `make lint`, `make elab` and `make formal`, whose CPU time is not measured. By this estimate CI exceeds the 150 CPU minutes, and the next cut to measure is in the 42 unit testbench builds (58 to 71 CPU seconds each where measured, about 1,700 in all with ccache by estimate), more than the compile of any top-level build. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run).
 17. The formal proofs run at small sizes, and three of them are bounded (doc/test_plan.rst, section Formal proofs). The host-port proof and the two home proofs reach 10 cycles from reset, which covers a request's path through the home, its record and its response, but not a long wait behind other ops on the same line. The home proofs leave the snoop filter out (`FEATURE_SF=0`), the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3 (2 hosts use every weight up to 15). Larger sizes and depths ran past the time budget of `make formal`.
 18. The 32-cycle age rule of the media dispatch arbiter and of the home arbiter counts cycles, not grants. When a media port accepts an op less often than once every 33 cycles while background ops are always queued, every pick goes to background and the hosts at that port wait without a bound, and the same holds for the home arbiter when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. This was found by reasoning and no test shows it.
+19. Eight cover points of dv/coverage/cover_points.list are reached by no test, so `scripts/cover_points.py` reports them at zero: `record_bi_poison` (the missing record of item 6), `xbar_bireq_full` (`sf_random` lowers the hosts' BIREQ credits and filled a BIREQ crossbar FIFO on one random stream of the testbench, but not on the committed one, where it makes a BIREQ wait for a host credit instead), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the producer registers but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). The counts were read from 54 runs of the default build and 11 of the `sf4k` build compiled with `--coverage-user`. The points that only the `h2m16` and `minimal` builds reach (`ways_12`, `ways_16`, `mailbox_unsupported`) were not run with the cover modules, and `corner_evict_all_busy` was counted at zero under an earlier condition that no set can meet (at most 8 ways of a set are busy, one per BI request slot) and has not been run since it was changed.
+20. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.

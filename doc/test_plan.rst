@@ -566,7 +566,8 @@ reset point is the sequence ``condition ##1 !rst_n``: the condition holds in
 the last cycle before the unit's reset asserts.
 
 The tests named in the last column reached the point in the runs of the
-default and ``h8m3`` builds, or are the tests meant to reach it where the
+default build and of a 4K snoop-filter build whose tests now run on ``h8m3``,
+or are the tests meant to reach it where the
 point lies in a build or a test that was not run with the cover modules. The
 known issues of the README list the points that no test reaches yet.
 

@@ -278,7 +278,8 @@ qos_drs_hold         host 0 returns no response credit for the whole run while
 qos_drs_forward      host 0 returns no response credit and reads shared lines
                      right behind host 1's full writes, so its reads are
                      forwarded from host 1's write buffer entries; host 1's own
-                     reads must complete in every 1,000-cycle interval
+                     reads must complete in every 1,000-cycle interval (default
+                     and minimal builds)
 qos_edges            rate 0 stops the host once its credits are spent, a rate of
                      one line per cycle runs it as fast as no regulator, a rate
                      written above one line reads back as one line, a burst of
@@ -487,6 +488,15 @@ writeback                      a writeback that a BIRSP of its host crossed
                                exclusive owner with no BI is written
 dirty data at media            WUSER equals the BIRSP's poison, and a read
                                may carry poison from poisoned dirty data
+BIRSP records                  a test that reads the error records finds
+                               exactly one ``ERR_BI_UNEXPECTED`` record for
+                               every BIRSP whose id was open for no BI of its
+                               host when it was sent (an id naming a home
+                               outside the build excepted), and one
+                               ``ERR_BI_POISON`` record for every dirty
+                               BIRSP with poison, each with the BIRSP's
+                               host and the home of its id, and for poison
+                               the port-local byte address of the line
 open BIs                       every BIREQ is answered by the end of the
                                test
 ============================== =============================================
@@ -531,8 +541,16 @@ sf_pipe_dirty_read_release  default the same with h's RD S and i's RD E sent
                                     in one cycle
 sf_birsp_dirty_poison       default g answers dirty with poison: a read of X
                                     is poisoned, media keeps the poison until a
-                                    full write, and a partial write merges over
-                                    it
+                                    full write, a partial write merges over it,
+                                    and each answer leaves one ``ERR_BI_POISON``
+                                    record of g and X beside the
+                                    ``ERR_MEDIA_POISON`` records of the media
+                                    reads; clean answers with poison set by an
+                                    E and an S holder poison nothing and log
+                                    nothing; where a set fits the shared range
+                                    (not in the default build), the eviction of
+                                    a modified line answered with poison logs
+                                    one record and leaves the line poisoned
 sf_p2_events                default three hosts read one line in one cycle,
                                     and a fourth host writes it and reads it
                                     with meta E a cycle or two later
@@ -545,6 +563,30 @@ sf_birsp_unexpected         default BIRSPs with ids that no BI expects, a
                                     dropped with an ``ERR_BI_UNEXPECTED``
                                     record (the last may have none), every
                                     credit returns, and the filter still works
+sf_stray_birsp              default hosts 0 to 2 run random shared traffic on
+                                    lines of three sets of one home while host 3
+                                    holds nine lines of the same sets, has them
+                                    written by the others with each answer sent
+                                    twice in a row (the second one racing the
+                                    next launch of its slot), then sends late
+                                    answers, ids of BIs open for other hosts and
+                                    invented ids: the model checks every
+                                    response, no line has two writers, and
+                                    every stray answer leaves exactly one
+                                    ``ERR_BI_UNEXPECTED`` record of host 3 and
+                                    the home of its id
+sf_drs_withhold             default host 0 returns no DRS credit and reads (RD
+                                    NC) lines that host 1 holds modified, so
+                                    each read waits on host 1's dirty BIRSP,
+                                    while host 1 runs a 2:1 mix of reads and
+                                    writes in a private region of the same
+                                    home: host 1 completes reads in every
+                                    1,000-cycle interval, and its reads and
+                                    writes in 4,000 cycles are each at least
+                                    1 / 1.5 of those of the same traffic with
+                                    host 0 idle, the latency factor of the
+                                    isolation requirement taken as throughput
+                                    at a fixed number of requests in flight
 sf_release_in_flight        default the extent is released while host 0 holds
                                     lines S, E and M and host 1 has 16 reads at
                                     slow media: the reads complete, a writeback

@@ -279,6 +279,21 @@ package lpc_ref_pkg;
     longint     cycle;
   } ref_w_t;
 
+  // Error record the model expects, with the fields the specification fixes
+  typedef struct {
+    err_type_e kind;
+    int        host;
+    int        port;
+    int        tag;
+    longint    addr;
+    longint    cycle;
+  } ref_record_t;
+
+  // Cycles after a stray BIRSP in which a BIREQ of the same id to the same host
+  // leaves the stray's outcome free, because the home may have launched the BI
+  // before the stray entered it
+  localparam longint StrayWindow = 32;
+
   class lpc_ref_model;
 
     // Build
@@ -321,6 +336,14 @@ package lpc_ref_pkg;
     int count_birsp_dirty;
     int count_grants;
     int count_unexpected_birsp;
+    int count_bi_poison;
+
+    // Error records expected from BIRSPs, in the order they were sent, and the
+    // last stray BIRSP of each host and id
+    ref_record_t expect_records[$];
+    longint      stray_cycle[][int];
+    bit          bi_free[][longint];
+    int          count_free_birsp;
     int count_stale_wb;
 
     // Host side
@@ -394,6 +417,8 @@ package lpc_ref_pkg;
       last_sent = new[num_hosts];
       bi_line_id = new[num_hosts];
       bi_id_line = new[num_hosts];
+      stray_cycle = new[num_hosts];
+      bi_free = new[num_hosts];
       decoders = new[num_hosts];
       dec_cmd = new[num_hosts];
       weights = new[num_hosts];
@@ -452,6 +477,7 @@ package lpc_ref_pkg;
 
     function void reset();
       lpc_ref_line line;
+      expect_records.delete();
       for (int h = 0; h < num_hosts; h++) begin
         tags[h].delete();
         copy_state[h].delete();
@@ -460,6 +486,8 @@ package lpc_ref_pkg;
         last_sent[h].delete();
         bi_line_id[h].delete();
         bi_id_line[h].delete();
+        stray_cycle[h].delete();
+        bi_free[h].delete();
         dec_cmd[h] = '{default: 0};
         for (int d = 0; d < num_decoders; d++) begin
           decoders[h][d] = '{default: 0};
@@ -979,6 +1007,73 @@ package lpc_ref_pkg;
       return 1'b0;
     endfunction
 
+    // A BIRSP record has source SRC_HOME, the answering host, the BI id as tag, the
+    // home's port, and the line's port-local byte address for poison or 0 for a
+    // stray. Poison is logged for a dirty answer only, because a clean answer
+    // carries no data.
+    function bit bi_poison_logged(host_birsp_t msg);
+      return msg.dirty && msg.poison;
+    endfunction
+
+    function void expect_record(err_type_e kind, int host, int port, int tag, longint addr);
+      ref_record_t rec;
+      rec.kind = kind;
+      rec.host = host;
+      rec.port = port;
+      rec.tag = tag;
+      rec.addr = addr;
+      rec.cycle = now;
+      expect_records.push_back(rec);
+    endfunction
+
+    // Match records read over APB with the expected ones, each exactly once, and
+    // return how many matched. Records of other types are left to the test.
+    function int check_records(err_rec_t seen[$]);
+      int matched = 0;
+      bit used[] = new[expect_records.size()];
+      foreach (seen[i]) begin
+        int hit = -1;
+        if (!(seen[i].kind inside {ERR_BI_UNEXPECTED, ERR_BI_POISON})) continue;
+        foreach (expect_records[j]) begin
+          if (used[j] || expect_records[j].kind != seen[i].kind) continue;
+          if (expect_records[j].host != int'(seen[i].host)) continue;
+          if (expect_records[j].port != int'(seen[i].port)) continue;
+          if (expect_records[j].tag != int'(seen[i].tag)) continue;
+          if (expect_records[j].addr != longint'(seen[i].addr)) continue;
+          if (seen[i].source != SRC_HOME) continue;
+          hit = j;
+          break;
+        end
+        if (hit < 0) begin
+          fail($sformatf("error record %s source %s host %0d tag 0x%0h port %0d address 0x%0h expected by no BIRSP",
+                         seen[i].kind.name(), seen[i].source.name(), seen[i].host, seen[i].tag,
+                         seen[i].port, seen[i].addr));
+        end else begin
+          used[hit] = 1'b1;
+          matched++;
+        end
+      end
+      foreach (expect_records[j]) begin
+        if (used[j]) continue;
+        fail($sformatf("no %s record with source SRC_HOME, host %0d, tag 0x%0h, port %0d, address 0x%0h (BIRSP at cycle %0d)",
+                       expect_records[j].kind.name(), expect_records[j].host,
+                       expect_records[j].tag, expect_records[j].port, expect_records[j].addr,
+                       expect_records[j].cycle));
+      end
+      expect_records.delete();
+      return matched;
+    endfunction
+
+    // End a BI whose answer was free, and keep the next BI of its id free as well,
+    // because the host's own answer to it is still to come
+    function void free_close(int host, longint key, longint cycle);
+      int id = bi_line_id[host][key];
+      bi_free[host].delete(key);
+      bi_line_id[host].delete(key);
+      bi_id_line[host].delete(id);
+      stray_cycle[host][id] = cycle;
+    endfunction
+
     function void bireq_seen(int host, host_bireq_t msg, longint cycle);
       longint hpa;
       int     port;
@@ -1010,6 +1105,14 @@ package lpc_ref_pkg;
         fail($sformatf("host %0d BIREQ hpa 0x%013h id 0x%02h names home %0d, the line is at port %0d",
                        host, hpa, id, id >> BiSlotW, port));
       end
+      // A BI whose answer was free may have ended on a stray, or on an answer sent
+      // for another BI of the id, so a new BI of its id or line closes it
+      if (bi_id_line[host].exists(id) && bi_free[host].exists(bi_id_line[host][id])) begin
+        free_close(host, bi_id_line[host][id], cycle);
+      end
+      if (bi_line_id[host].exists(key) && bi_free[host].exists(key)) begin
+        free_close(host, key, cycle);
+      end
       if (bi_line_id[host].exists(key)) begin
         fail($sformatf("host %0d BIREQ hpa 0x%013h id 0x%02h: second BI to the host and line, id 0x%02h still open",
                        host, hpa, id, bi_line_id[host][key]));
@@ -1022,6 +1125,19 @@ package lpc_ref_pkg;
       end
       bi_line_id[host][key] = id;
       bi_id_line[host][id] = key;
+
+      // A stray of this id just before leaves the answer free: the home may take
+      // the stray, so the copy counts as given up now and its data as unused
+      if (stray_cycle[host].exists(id) && cycle - stray_cycle[host][id] <= StrayWindow) begin
+        count_free_birsp++;
+        bi_free[host][key] = 1'b1;
+        copy_state[host].delete(key);
+        copy_data[host].delete(key);
+        if (verbose) begin
+          $display("[ref] host %0d BIREQ id 0x%02h %0d cycles after a stray of that id", host,
+                   id, cycle - stray_cycle[host][id]);
+        end
+      end
 
       // A fill of this line still outstanding at the host is used once
       foreach (tags[host][tag]) begin
@@ -1039,6 +1155,12 @@ package lpc_ref_pkg;
       if (!bi_id_line[host].exists(id)) begin
         count_unexpected_birsp++;
         if (verbose) $display("[ref] host %0d BIRSP id 0x%02h expected by no BI", host, id);
+
+        // An id naming a home outside the build is dropped without a record
+        if ((id >> BiSlotW) < num_media) begin
+          expect_record(ERR_BI_UNEXPECTED, host, id >> BiSlotW, id, 0);
+        end
+        stray_cycle[host][id] = cycle;
         return;
       end
       key = bi_id_line[host][id];
@@ -1050,6 +1172,18 @@ package lpc_ref_pkg;
       // A writeback still outstanding has now been answered through the BI
       foreach (tags[host][tag]) begin
         if (tags[host][tag].key == key && tags[host][tag].wb) tags[host][tag].wb_crossed = 1'b1;
+      end
+      if (bi_poison_logged(msg)) begin
+        count_bi_poison++;
+        expect_record(ERR_BI_POISON, host, int'(key >> 48), id,
+                      (key & ((longint'(1) << 48) - 1)) << LineOffsetW);
+      end
+
+      // The home may have taken an earlier stray of this id as the answer, so the
+      // data of this one may be dropped
+      if (bi_free[host].exists(key)) begin
+        bi_free[host].delete(key);
+        return;
       end
       if (!msg.dirty) return;
       line = get_line(key, -1);

@@ -56,6 +56,13 @@ module lpc_host_bfm
   int unsigned start_wait;
   bi_wait_t    bi_q[$];
 
+  // Answer to send again, and when
+  bit          repeat_valid;
+  host_birsp_t repeat_rsp;
+  host_birsp_t answer;
+  longint      repeat_due;
+  longint      repeat_last;
+
   // Decide whether one due credit goes back this cycle
   function automatic bit give_credit(ref int unsigned owed, ref int unsigned avail);
     if (owed == 0) return 1'b0;
@@ -83,7 +90,8 @@ module lpc_host_bfm
       rsp.dirty = 1'b1;
       rsp.data = st.line_data[msg.addr];
     end
-    if (rsp.dirty && st.bi_poison_pct != 0 && $urandom_range(0, 99) < st.bi_poison_pct) begin
+    if ((rsp.dirty || st.bi_poison_clean) && st.bi_poison_pct != 0 &&
+        $urandom_range(0, 99) < st.bi_poison_pct) begin
       rsp.poison = 1'b1;
     end
 
@@ -94,6 +102,9 @@ module lpc_host_bfm
     st.birsp_cycle[msg.addr] = cycle;
     st.birsp_dirty[msg.addr] = rsp.dirty;
     if (rsp.dirty) st.birsp_dirty_count++;
+    st.birsp_log.push_back(rsp);
+    if (st.birsp_log.size() > 64) void'(st.birsp_log.pop_front());
+    if (st.bi_open != 0) st.bi_open--;
     return rsp;
   endfunction
 
@@ -113,6 +124,8 @@ module lpc_host_bfm
       drs_owed = 0;
       bireq_owed = 0;
       bi_q.delete();
+      repeat_valid = 1'b0;
+      repeat_last = 0;
       if (!in_reset && hosts[HOST] != null) hosts[HOST].reset_tags();
       if (hosts[HOST] != null) begin
         hosts[HOST].req_credits_held = 0;
@@ -177,6 +190,16 @@ module lpc_host_bfm
         else bireq_avail--;
         bireq_owed++;
         st.bireq_seen++;
+        st.bi_open++;
+
+        // A BIREQ that reuses the id of a pending repeat makes it an answer, so drop it
+        if (repeat_valid && bireq.id == repeat_rsp.id) repeat_valid = 1'b0;
+        if (st.repeat_cycle.exists(int'(bireq.id))) begin
+          if (cycle - st.repeat_cycle[int'(bireq.id)] <= 64) begin
+            st.repeat_gaps.push_back(int'(cycle - st.repeat_cycle[int'(bireq.id)]));
+          end
+          st.repeat_cycle.delete(int'(bireq.id));
+        end
         if (st.fill_count.exists(bireq.addr)) st.fill_bi[bireq.addr] = 1'b1;
         st.bireq_cycle[bireq.addr] = cycle;
         w.msg = bireq;
@@ -204,11 +227,21 @@ module lpc_host_bfm
       st.birsp_credits_held = birsp_held;
       if (req_held != 0) st.credits_loaded = 1'b1;
 
-      // Send an injected answer first, else answer one due back-invalidate at random
+      // Send a repeat when due, or drop it when no credit is there, then an
+      // injected answer, else answer one due back-invalidate at random
       birsp_valid <= 1'b0;
       birsp.id <= BiIdW'($urandom);
       birsp.data <= random_line();
-      if (birsp_held > 0 && st.birsp_inject.size() > 0) begin
+      if (repeat_valid && cycle >= repeat_due && birsp_held == 0) repeat_valid = 1'b0;
+      if (repeat_valid && cycle >= repeat_due) begin
+        repeat_valid = 1'b0;
+        birsp_valid <= 1'b1;
+        birsp <= repeat_rsp;
+        birsp_held--;
+        st.birsp_sent++;
+        st.birsp_repeat_count++;
+        st.repeat_cycle[int'(repeat_rsp.id)] = cycle;
+      end else if (birsp_held > 0 && st.birsp_inject.size() > 0) begin
         birsp_valid <= 1'b1;
         birsp <= st.birsp_inject.pop_front();
         birsp_held--;
@@ -224,7 +257,16 @@ module lpc_host_bfm
         end
         if (due_index >= 0) begin
           birsp_valid <= 1'b1;
-          birsp <= bi_answer(bi_q[due_index].msg);
+          answer = bi_answer(bi_q[due_index].msg);
+          birsp <= answer;
+          if (st.bi_repeat && !repeat_valid &&
+              (repeat_last == 0 || cycle - repeat_last >= longint'(st.bi_repeat_gap))) begin
+            repeat_valid = 1'b1;
+            repeat_rsp = answer;
+            repeat_due = cycle + longint'($urandom_range(st.bi_repeat_delay_min,
+                                                         st.bi_repeat_delay_max));
+            repeat_last = cycle;
+          end
           bi_q.delete(due_index);
           birsp_held--;
           st.birsp_sent++;

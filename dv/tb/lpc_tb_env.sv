@@ -637,6 +637,21 @@ package lpc_tb_env_pkg;
       hosts[h].bi_hold = hold;
     endfunction
 
+    // Send one BIRSP of the caller's choice from host h and wait until it has left
+    task inject_birsp(int h, host_birsp_t rsp, int limit = 1000);
+      lpc_host_state   st = hosts[h];
+      longint unsigned sent = st.birsp_sent;
+      st.birsp_inject.push_back(rsp);
+      for (int waited = 0; st.birsp_sent == sent; waited++) begin
+        if (waited >= limit) begin
+          tb_fail($sformatf("host %0d: injected BIRSP id 0x%02h not sent within %0d cycles", h,
+                            rsp.id, limit));
+          return;
+        end
+        @(clk_tick);
+      end
+    endtask
+
     // Read a line into the cache and change it, leaving it modified with the given data
     task make_modified(int h, hpa_line_t addr, logic [DataW-1:0] data);
       int               tag;

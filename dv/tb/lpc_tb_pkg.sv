@@ -196,12 +196,30 @@ package lpc_tb_pkg;
     int unsigned bi_delay_min = 0;
     int unsigned bi_delay_max = 8;
 
-    // Hold every back-invalidate answer while set, and poison dirty answers
+    // Hold every back-invalidate answer while set, and poison dirty answers (clean
+    // ones too while bi_poison_clean is set)
     bit          bi_hold;
     int unsigned bi_poison_pct = 0;
+    bit          bi_poison_clean;
 
     // Answers sent ahead of the responder, with ids no BI may expect
     host_birsp_t birsp_inject[$];
+
+    // Send an answer a second time 1 to 8 cycles later (or never when no credit is
+    // there then), at most once per gap cycles, so that the home meets a duplicate
+    // close behind the answer. The gaps list how many cycles after each repeat the
+    // same id came back in a BIREQ to this host, where that was within 64 cycles.
+    bit          bi_repeat;
+    int unsigned bi_repeat_gap = 24;
+    int unsigned bi_repeat_delay_min = 1;
+    int unsigned bi_repeat_delay_max = 8;
+    longint unsigned birsp_repeat_count;
+    longint      repeat_cycle[int];
+    int          repeat_gaps[$];
+
+    // BIREQs not yet answered, and the last answers of the responder
+    int unsigned bi_open;
+    host_birsp_t birsp_log[$];
 
     // Last BIREQ arrival and BIRSP answer per line, and every answer sent
     longint      bireq_cycle[hpa_line_t];
@@ -284,6 +302,9 @@ package lpc_tb_pkg;
       line_dirty.delete();
       line_out.delete();
       birsp_inject.delete();
+      birsp_log.delete();
+      repeat_cycle.delete();
+      bi_open = 0;
       wb_data.delete();
       wb_tag.delete();
       fill_count.delete();

@@ -45,6 +45,8 @@
   `include "test_sf_release.svh"
   `include "test_sf_birsp.svh"
   `include "test_sf_random.svh"
+  `include "test_sf_stray.svh"
+  `include "test_sf_drs_withhold.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -124,6 +126,8 @@
   `LPC_TEST(sf_birsp_unexpected)
   `LPC_TEST(sf_no_filter)
   `LPC_TEST(sf_random)
+  `LPC_TEST(sf_stray_birsp)
+  `LPC_TEST(sf_drs_withhold)
   `LPC_TEST(sf_sanitize_evict)
   `LPC_TEST(sf_reset_evict)
 

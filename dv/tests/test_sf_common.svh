@@ -116,3 +116,61 @@
                         (data === expected) ? "as" : "not as"));
     end
   endtask
+
+  // Read every error record over APB and match the BIRSP records with the model's
+  // expectation. Other records are returned to the caller, and a record lost to
+  // ERR_DROPS fails the test.
+  task automatic sf_check_records(string what, output int matched, output err_rec_t others[$]);
+    err_rec_t    recs[$];
+    logic [31:0] drops;
+    env.cfg_drain_errors(recs);
+    env.cfg_read(RegErrDrops, drops);
+    tb_check(drops == 0, $sformatf("%s: ERR_DROPS reads %0d, so records were lost", what, drops));
+    others.delete();
+    foreach (recs[i]) begin
+      if (!(recs[i].kind inside {ERR_BI_UNEXPECTED, ERR_BI_POISON})) others.push_back(recs[i]);
+    end
+    matched = model.check_records(recs);
+    $display("[%0d] %s: %0d error records read, %0d matched the model, %0d of other types", cycle,
+             what, recs.size(), matched, others.size());
+  endtask
+
+  // Fail on every record of another type than those of BIRSPs
+  function automatic void sf_no_other_records(string what, err_rec_t others[$]);
+    foreach (others[i]) begin
+      tb_fail($sformatf("%s: unexpected error record %s host %0d port %0d address 0x%0h", what,
+                        others[i].kind.name(), others[i].host, others[i].port, others[i].addr));
+    end
+  endfunction
+
+  // Check that the other records are exactly the media poison records of the listed
+  // reads, each of host h at way position pos and line idx. A read marked optional
+  // may leave no record, because a read served from dirty data may also read the
+  // line back from media.
+  function automatic void sf_media_poison_records(string what, err_rec_t others[$],
+                                                  int host_q[$], int unsigned pos[$],
+                                                  longint unsigned idx[$], bit optional[$]);
+    bit used[] = new[pos.size()];
+    foreach (others[i]) begin
+      int hit = -1;
+      foreach (pos[j]) begin
+        if (used[j] || others[i].kind != ERR_MEDIA_POISON) continue;
+        if (int'(others[i].host) != host_q[j] || int'(others[i].port) != sf_port(pos[j])) continue;
+        if (longint'(others[i].addr) != env.shared_media_line(idx[j]) << LineOffsetW) continue;
+        hit = j;
+        break;
+      end
+      if (hit < 0) begin
+        tb_fail($sformatf("%s: unexpected error record %s host %0d port %0d address 0x%0h", what,
+                          others[i].kind.name(), others[i].host, others[i].port, others[i].addr));
+      end else begin
+        used[hit] = 1'b1;
+      end
+    end
+    foreach (pos[j]) begin
+      if (!used[j] && !optional[j]) begin
+        tb_fail($sformatf("%s: no ERR_MEDIA_POISON record for host %0d, line %0d at position %0d",
+                          what, host_q[j], idx[j], pos[j]));
+      end
+    end
+  endfunction

@@ -110,10 +110,26 @@ task automatic test_sf_read_dirty_other();
   hosts_wait_idle();
 endtask
 
-// Dirty answers with poison: the read and the media copy carry it until a full write
+// Dirty answers with poison: the read and the media copy carry it until a full write,
+// and each one logs an ERR_BI_POISON record of its host and line. Poison on a clean
+// answer and on the dirty answer of an eviction follow.
 task automatic test_sf_birsp_dirty_poison();
+  longint unsigned sets;
+  int unsigned     extents = 1;
+  int              matched;
+  err_rec_t        others[$];
+  int              media_host[$];
+  int unsigned     media_pos[$];
+  longint unsigned media_idx[$];
+  bit              media_optional[$];
   media_all(10, 40, 0, 1'b1);
-  sf_setup(default_ways(), 1);
+
+  // Take enough extents for a full set plus one line where the build's sets allow it
+  sets = env.sf_sets(SF_ENTRIES);
+  if (sets * 17 <= longint'(MEDIA_EXTENTS / 2) * (EXTENT_BYTES >> LineOffsetW)) begin
+    extents = int'((sets * 17 + (EXTENT_BYTES >> LineOffsetW) - 1) / (EXTENT_BYTES >> LineOffsetW));
+  end
+  sf_setup(default_ways(), extents);
   for (int round = 0; round < 6; round++) begin
     int               g = 0;
     int               h = 1;
@@ -134,6 +150,10 @@ task automatic test_sf_birsp_dirty_poison();
       sf_wait(h, tag, data, poison, "read of poisoned dirty data");
       tb_check(poison, $sformatf("round %0d: read served from poisoned dirty data not poisoned",
                                  round));
+      media_host.push_back(h);
+      media_pos.push_back(pos);
+      media_idx.push_back(line);
+      media_optional.push_back(1'b1);
     end else begin
       host_write_partial(h, sf_line(h, pos, line), random_line(), random_mask(), tag);
       sf_wait(h, tag, data, poison, "partial write over poisoned dirty data");
@@ -145,11 +165,91 @@ task automatic test_sf_birsp_dirty_poison();
       host_read_wait(i, sf_line(i, pos, line), META_NC, data, poison);
       tb_check(poison, $sformatf("round %0d: media copy of poisoned dirty data not poisoned",
                                  round));
+      media_host.push_back(i);
+      media_pos.push_back(pos);
+      media_idx.push_back(line);
+      media_optional.push_back(1'b0);
     end
     host_write_wait(i, sf_line(i, pos, line), fresh, poison);
     tb_check(!poison, $sformatf("round %0d: full write poisoned", round));
     sf_expect_line(h, sf_line(h, pos, line), fresh, "after the full write");
     $display("[%0d] round %0d: poisoned dirty answer checked", cycle, round);
+  end
+  hosts_wait_idle();
+  sf_check_records("poisoned dirty answers", matched, others);
+  sf_media_poison_records("poisoned dirty answers", others, media_host, media_pos, media_idx,
+                          media_optional);
+  tb_check(matched == 6, $sformatf("%0d ERR_BI_POISON records for 6 poisoned dirty answers",
+                                   matched));
+
+  // Poison on clean answers of an exclusive and a shared holder
+  for (int round = 0; round < 4; round++) begin
+    int               g = round % 2;
+    int               h = 2;
+    int unsigned      pos = round % default_ways();
+    longint unsigned  line = longint'(round) + 20;
+    logic [DataW-1:0] data;
+    bit               poison;
+    sf_fill(g, sf_line(g, pos, line), round < 2);
+    hosts[g].bi_poison_pct = 100;
+    hosts[g].bi_poison_clean = 1'b1;
+    host_read_wait(h, sf_line(h, pos, line), META_E, data, poison);
+    hosts[g].bi_poison_clean = 1'b0;
+    hosts[g].bi_poison_pct = 0;
+    tb_check(hosts[g].birsp_cycle.exists(sf_line(g, pos, line)) &&
+             !hosts[g].birsp_dirty[sf_line(g, pos, line)],
+             $sformatf("round %0d: host %0d sent no clean answer", round, g));
+    tb_check(!poison, $sformatf("round %0d: read after a poisoned clean answer poisoned", round));
+    $display("[%0d] round %0d: poisoned clean answer of host %0d checked", cycle, round, g);
+  end
+  hosts_wait_idle();
+  sf_check_records("poisoned clean answers", matched, others);
+  sf_no_other_records("poisoned clean answers", others);
+  tb_check(matched == 0, $sformatf("%0d records for poisoned clean answers", matched));
+
+  // An eviction of a line that host 0 holds modified, answered with poison
+  if (extents == 1) begin
+    $display("[%0d] eviction case skipped: a set of %0d sets needs more lines than the shared range",
+             cycle, sets);
+  end else begin
+    logic [DataW-1:0] owned[16];
+    logic [DataW-1:0] data;
+    bit               poison;
+    int               evicted = -1;
+    for (int k = 0; k < 16; k++) begin
+      owned[k] = random_line();
+      sf_make_modified(0, sf_line(0, 0, sf_set_line(3, k)), owned[k]);
+    end
+    hosts[0].bi_poison_pct = 100;
+    host_read_wait(1, sf_line(1, 0, sf_set_line(3, 16)), META_S, data, poison);
+    hosts_wait_idle();
+    hosts[0].bi_poison_pct = 0;
+    for (int k = 0; k < 16; k++) begin
+      if (hosts[0].birsp_cycle.exists(sf_line(0, 0, sf_set_line(3, k)))) evicted = k;
+    end
+    tb_check(evicted >= 0, "no line of the full set was evicted");
+    if (evicted >= 0) begin
+      host_read_wait(2, sf_line(2, 0, sf_set_line(3, evicted)), META_NC, data, poison);
+      tb_check(poison && data === owned[evicted],
+               $sformatf("read of line %0d after its poisoned eviction: poison %0d, data %s",
+                         evicted, poison, (data === owned[evicted]) ? "as written" : "not as written"));
+    end
+    media_host.delete();
+    media_pos.delete();
+    media_idx.delete();
+    media_optional.delete();
+    if (evicted >= 0) begin
+      media_host.push_back(2);
+      media_pos.push_back(0);
+      media_idx.push_back(sf_set_line(3, evicted));
+      media_optional.push_back(1'b0);
+    end
+    sf_check_records("poisoned eviction answer", matched, others);
+    sf_media_poison_records("poisoned eviction answer", others, media_host, media_pos,
+                            media_idx, media_optional);
+    tb_check(matched == 1, $sformatf("%0d ERR_BI_POISON records for one poisoned eviction answer",
+                                     matched));
+    $display("[%0d] eviction of line %0d answered with poison checked", cycle, evicted);
   end
   hosts_wait_idle();
 endtask

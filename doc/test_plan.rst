@@ -494,9 +494,17 @@ BIRSP records                  a test that reads the error records finds
                                host when it was sent (an id naming a home
                                outside the build excepted), and one
                                ``ERR_BI_POISON`` record for every dirty
-                               BIRSP with poison, each with the BIRSP's
-                               host and the home of its id, and for poison
-                               the port-local byte address of the line
+                               BIRSP with poison, each with source
+                               ``SRC_HOME``, the BIRSP's host, the BI id as
+                               tag, the home of the id as port, and address
+                               0 for a stray or the port-local byte address
+                               of the line for poison
+stray just before a BI         a BIREQ that reaches a host within 32 cycles
+                               of a stray BIRSP of the same id may have been
+                               launched before the stray entered the home,
+                               so whether the stray answers it is free; the
+                               model takes the host's copy as given up at
+                               that BIREQ and uses no data of its answer
 open BIs                       every BIREQ is answered by the end of the
                                test
 ============================== =============================================
@@ -565,10 +573,10 @@ sf_birsp_unexpected         default BIRSPs with ids that no BI expects, a
                                     credit returns, and the filter still works
 sf_stray_birsp              default hosts 0 to 2 run random shared traffic on
                                     lines of three sets of one home while host 3
-                                    holds nine lines of the same sets, has them
-                                    written by the others with each answer sent
-                                    twice in a row (the second one racing the
-                                    next launch of its slot), then sends late
+                                    holds nine lines of the same sets exclusive,
+                                    has them written by the others and repeats
+                                    its answers 1 to 8 cycles later (racing the
+                                    next launch of the slot), then sends late
                                     answers, ids of BIs open for other hosts and
                                     invented ids: the model checks every
                                     response, no line has two writers, and

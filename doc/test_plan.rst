@@ -504,7 +504,9 @@ stray just before a BI         a BIREQ that reaches a host within 32 cycles
                                launched before the stray entered the home,
                                so whether the stray answers it is free; the
                                model takes the host's copy as given up at
-                               that BIREQ and uses no data of its answer
+                               that BIREQ and uses no data of its answer,
+                               and that answer counts as a stray for the
+                               next BI of its id
 open BIs                       every BIREQ is answered by the end of the
                                test
 ============================== =============================================

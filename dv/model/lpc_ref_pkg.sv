@@ -1180,9 +1180,11 @@ package lpc_ref_pkg;
       end
 
       // The home may have taken an earlier stray of this id as the answer, so the
-      // data of this one may be dropped
+      // data of this one may be dropped, and this answer may meet the next BI of
+      // its id as a stray does
       if (bi_free[host].exists(key)) begin
         bi_free[host].delete(key);
+        stray_cycle[host][id] = cycle;
         return;
       end
       if (!msg.dirty) return;

@@ -153,7 +153,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 2. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.
 4. `qos_drs_forward` fails. Host 0 returns no DRS credit and reads shared lines right behind host 1's full writes, so its reads are forwarded from host 1's write-buffer entries. Once host 0 holds about 96 such reads, host 1's own reads at the same home stop, while the specification requires that a host holding back its DRS credits never stops another host's reads. Charging a forwarded write to the reading host's tracker quota did not remove it, and the cause is not found yet. Everything drains once host 0 returns its credits. The test runs on the default and minimal builds. Its twin on the snoop-filter path, `sf_drs_withhold`, in which host 0's reads wait on host 1's dirty BIRSPs, passes.
-5. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A second BIRSP of a host that enters P0 just before its slot is launched again for another line is taken at P3 as an answer of the new phase and applied to the set of the old line, where the interface says it is dropped and logged. Only a host that breaks the host rules can cause it, but such a host can then corrupt the snoop-filter state of another line, and the BI engine's bound checker stops the run. A fix is to accept an answer only when the slot's line equals the line looked up at P0. The snoop-filter mutant rows (unit `sf` in dv/mutants/mutants.tsv) are drawn but do not run in CI until this testbench passes. The top-level test `sf_stray_birsp` fails on it as well: with seed 202 a write to a line of the stray host completes while that host still holds the line exclusive, and in every run the `ERR_BI_UNEXPECTED` records carry a line address where the model expects 0.
+5. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A second BIRSP of a host that enters P0 just before its slot is launched again for another line is taken at P3 as an answer of the new phase and applied to the set of the old line, where the interface says it is dropped and logged. Only a host that breaks the host rules can cause it, but such a host can then corrupt the snoop-filter state of another line, and the BI engine's bound checker stops the run. A fix is to accept an answer only when the slot's line equals the line looked up at P0. The snoop-filter mutant rows (unit `sf` in dv/mutants/mutants.tsv) are drawn but do not run in CI until this testbench passes. The top-level test `sf_stray_birsp` fails on the current RTL because every `ERR_BI_UNEXPECTED` record carries a line address where the model expects address 0. A run with seed 202 also shows a write to a line of the stray host completing while that host still holds the line exclusive, which item 17 explains cannot be told apart at the ports from an outcome the specification leaves free.
 6. A dirty BIRSP with poison set is written to media with `wuser` and its poison reaches every read served from it, but the home logs no `ERR_BI_POISON` record for it, although the interface specification (section Poison) says it does. `sf_birsp_dirty_poison` compares the records with the reference model and fails on the missing record. Its case of a poisoned eviction answer needs a snoop-filter set that fits the shared range, so it runs only on a build such as `sf4k` and is skipped in the default build.
 7. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
 8. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers, the home testbench and the snoop-filter unit testbench, not by the Murphi models. The bound on the wait for a way is checked in both models, and `sf_evict_all_busy` exercises the wait at the top level without measuring it against the bound. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
@@ -165,4 +165,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 14. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS=16`, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
 15. Coverage and formal targets do not exist yet.
 16. CI takes far longer than the ten-minute aim. The last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes): `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). In that run `make elab` failed on `home2048`, because the quota counters passed slang's default unroll limit; the limit was raised in scripts/elab.sh afterwards, and `home2048` was then elaborated clean by hand, but the whole of `.ci/run` has not been run again. Ten top-level builds take 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run). The builds to merge or cut next are `sf128k` (whose run could move to `range_max`, which also has a 128K snoop filter) and `h2m16` (covered in part by `range_max`).
-17. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free and checks only the other lines for it. The race itself is the one that the snoop-filter unit testbench reports in item 5.
+17. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is the one that the snoop-filter unit testbench reports in item 5.

@@ -541,13 +541,13 @@ Tracker quota
 Each home has E = max(8, ``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries.
 Every request that a home takes holds one entry, from the cycle the home takes
 it from its request FIFO until the entry is freed: a read when its media data is
-in the read buffer (or its forwarded or poisoned response has been formed), a
-write when its NDR leaves the home. The use of host h at a home is the number
-of entries its requests hold there. A write that is forwarded to a read of
-another host is charged to that reading host from the forward until its entry
-is freed, because the entry then waits for that host to take the data. So a
+in the read buffer, a forwarded read at the release point of the write it was
+forwarded from, a denied read when its poisoned response has been formed, and a
+write when its NDR leaves the home and any forward from it has copied its line
+(see Read-buffer quota). The use of host h at a home is the number of entries
+its requests hold there. No entry waits for the DRS credits of a host, so a
 host that holds back its DRS credits while it reads the lines another host
-writes uses up its own quota, not the writer's. The home does not take a request of host h
+writes uses up its own quotas and none of the writer's. The home does not take a request of host h
 while that use is at or above ``TRACKER_QUOTA[h]``, and takes requests of the
 other hosts in the meantime. Entries of background ops are not counted. A quota
 of 0 counts as 1, and a quota at or above E does not limit the host. One quota
@@ -564,18 +564,33 @@ Read-buffer quota
 ~~~~~~~~~~~~~~~~~
 
 Each home has ``READ_BUF_SLOTS`` read-buffer slots. A read takes a slot when
-its AR is issued. It gives the slot back when its data leaves the read buffer
-for the home's one-entry DRS stage of that host, or when its data arrives if
-it goes straight to that stage. A host that returns DRS credits slowly
-therefore keeps its slots longer. Counting the stage, a host has at most
-``RBUF_QUOTA[h]`` + 1 reads at a home between their AR handshake and their
-DRS leaving the home. The home issues no AR for a read of host h
-while h holds ``RBUF_QUOTA[h]`` or more slots there. That read waits in the
-home's read queue, and reads of the other hosts are issued past it, so a host
-that holds back its DRS credits fills at most its own quota of slots and never
-stops another host's reads. Background reads are not counted. A quota of 0
-counts as 1, a quota at or above ``READ_BUF_SLOTS`` does not limit the host,
-and lowering a quota below the current use behaves as for the tracker quota.
+its AR is issued. A forwarded read takes one at the forward, and the written
+line is copied from the write buffer into it, so its DRS leaves through the
+read buffer like the data of a media read. A read gives the slot back when its
+data leaves the read buffer for the home's one-entry DRS stage of that host,
+or when its data arrives if it goes straight to that stage. A host that
+returns DRS credits slowly therefore keeps its slots longer. Counting the
+stage, a host has at most ``RBUF_QUOTA[h]`` + 1 reads at a home between their
+AR handshake or forward and their DRS leaving the home. The home issues no AR
+for a read of host h while h holds ``RBUF_QUOTA[h]`` or more slots there. That
+read waits in the home's read queue, and reads of the other hosts are issued
+past it, so a host that holds back its DRS credits fills at most its own quota
+of slots and never stops another host's reads. Background reads are not
+counted. A quota of 0 counts as 1, a quota at or above ``READ_BUF_SLOTS`` does
+not limit the host, and lowering a quota below the current use behaves as for
+the tracker quota.
+
+A read behind a full write is forwarded only when its host can take a slot
+with two of its quota to spare and the read buffer has two free slots.
+Otherwise it waits for the write's release point and is served from media
+like any other read, and the requests behind it on the line wait for its
+media data. Which of the two serves a given read is free. Either way the read
+returns the written data. The copy waits only for the write buffer's read
+port, never for the reading host, so the write's entry is freed after its NDR
+whatever the reading host does. A read that takes dirty data
+from a BIRSP first writes that data to media from its own entry and then
+reads the line from media under its host's read-buffer quota, so it holds
+nothing of the answering host's either.
 
 The reset quotas leave a quarter of each resource to the other hosts:
 

@@ -285,9 +285,10 @@ Signal                              Dir    Type              Meaning
 ``pipe_wbuf_entry``                 p to m tracker index     slot, equal to the tracker entry
 ``pipe_wbuf_data``                  p to m 512 bits          line data
 ``pipe_wbuf_mask``                  p to m 64 bits           byte mask, all ones for a full write
+``buf_trk_fwd_room[h]``             m to p logic             host h may take a forward, registered
 ``trk_fwd_valid``                   p to m logic             forward a write-buffer slot to a read
 ``trk_fwd``                         p to m ``fwd_op_t``      source slot, host and tag of the read
-``buf_trk_fwd_done_valid``          m to p logic             the forwarded data has been read
+``buf_trk_fwd_done_valid``          m to p logic             the forwarded data has been copied out
 ``buf_trk_fwd_done_entry``          m to p tracker index     source slot that was read
 ``disp_trk_rd_done_valid``          m to p logic             a read's R data is in the read buffer
 ``disp_trk_rd_done_entry``          m to p tracker index     its tracker entry
@@ -310,8 +311,29 @@ the tracker. A write completes through ``disp_trk_wr_done``, and the tracker
 then sends its NDR through ``pipe_rsp_ndr`` (poisoned when the B response was
 an error) or, for a background zero write, its ``home_san_done``. A
 forwarding source slot stays allocated until ``buf_trk_fwd_done`` names it, so
-a later write cannot overwrite the slot before the forwarded read has copied
-it.
+a later write cannot overwrite the slot before the forward has copied it.
+
+A forward takes a read-buffer slot in the cycle of ``trk_fwd_valid``, charged
+to the reading host like an AR, and ``lpc_data_buf`` lowers
+``buf_disp_slot_valid`` in that cycle, so the forward and an AR never take a
+slot together. The forward waits in a four-entry queue of ``lpc_data_buf``
+with its source and slot. When the write buffer's read port is idle (W reads
+go first) the source line is read into a holding register, which frees the
+source, and the holding register is written into the read buffer in a cycle
+without R data. If R data is in the way, ``buf_disp_r_hold`` pulls
+``media_rready`` low for one cycle. The write of the copy is announced on the
+``buf_rsp_fill`` signals exactly as R data is, so the response stage sends
+the DRS of a forwarded read from its read-buffer slot. One copy is in flight
+at a time.
+
+``buf_trk_fwd_room[h]`` is registered. It is high when, after the takes and
+releases of the cycle, host h holds at least two slots fewer than its quota,
+the read buffer has at least two free slots and the forward queue has at
+least two free places. The tracker decides a forward on the flag of the
+cycle before ``trk_fwd_valid``, and one more take can happen in between, so
+two of each are needed. A read whose host has no room when its forward would
+be decided stays linked behind the write as an ordinary read and is issued
+to media at the write's release point.
 
 Home pipeline and tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -324,12 +346,13 @@ so an op whose tail has gone starts at once (design-review finding 5).
 
 ``pipe_wbuf`` is written at P2, and ``pipe_disp`` is registered, so a request
 whose head appears in cycle k gives ``media_arvalid`` in cycle k+4. A
-forwarding request (``trk_fwd``) leaves one cycle after the P2 decision. A read
-that waits behind a full write that has not been issued yet is forwarded when
-the write issues on its replay. The three media completion inputs are
-registered in the tracker. A forwarded read is freed at its source write's
-release point, and the source write stays allocated until
-``buf_trk_fwd_done`` names it.
+forwarding request (``trk_fwd``) leaves one cycle after the P2 decision, which
+needs ``buf_trk_fwd_room`` of the reading host. A read that waits behind a
+full write that has not been issued yet is forwarded when the write issues on
+its replay, if its host has room then, and otherwise stays an ordinary read
+behind the write. The three media completion inputs are registered in the
+tracker. A forwarded read is freed at its source write's release point, and
+the source write stays allocated until ``buf_trk_fwd_done`` names it.
 
 A denied request holds a tracker entry until its poisoned response has been
 taken, so a denial never stalls the pipeline. Denied responses carry the home's
@@ -363,9 +386,8 @@ head of its queue.
 
 R is registered, and its data goes straight into a one-entry holding register
 of its host, so the DRS can leave in cycle j+2 after the R handshake. The
-response stage keeps per-host ready lists of read-buffer slots and of
-forwards, and two-deep per-host FIFOs for the local NDRs and DRSs of the
-pipeline. Refills of the holding registers are chosen from registered state
+response stage keeps per-host ready lists of read-buffer slots, and two-deep
+per-host FIFOs for the local NDRs and DRSs of the pipeline. Refills of the holding registers are chosen from registered state
 only, for timing, so a host with a backlog drains from the read buffer at one
 DRS every two cycles, while the bypass path runs at one per cycle.
 
@@ -387,9 +409,9 @@ a take, are compared with the quota from registered state, and the take picks
 one.
 
 ``lpc_data_buf`` keeps the read-buffer slots held by each host in the same way:
-a slot taken at AR load counts at once, and a slot given back (a read-buffer
-read for the DRS, or a bypassed fill) is registered with its host and counts a
-cycle later. ``buf_disp_host_full`` masks the host's read queue in
+a slot taken at AR load or by a forward counts at once, and a slot given back
+(a read-buffer read for the DRS, or a bypassed fill) is registered with its
+host and counts a cycle later. ``buf_disp_host_full`` masks the host's read queue in
 ``lpc_media_queues`` and blocks its bypass, so a host at its quota waits in its
 queue while other hosts' reads are issued.
 

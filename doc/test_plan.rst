@@ -275,10 +275,20 @@ qos_weights          four hosts flooding reads at media port 0, which takes an
 qos_drs_hold         host 0 returns no response credit for the whole run while
                      it floods reads over every home; every other host completes
                      reads in every 1,000-cycle interval
-qos_drs_forward      host 0 returns no response credit and reads shared lines
-                     right behind host 1's full writes, so its reads are
-                     forwarded from host 1's write buffer entries; host 1's own
-                     reads must complete in every 1,000-cycle interval
+qos_drs_forward      host 0 returns no response credit and reads lines of a
+                     shared extent right behind host 1's full writes while host
+                     1 streams reads of its own region at the same home; host
+                     1's own reads must complete in every 1,000-cycle interval;
+                     on the minimal build the lines are not tracked, so the
+                     reads are forwarded
+qos_forward_copy     host 0 returns no response credit and reads 160 lines
+                     right behind host 1's full writes, a few of them written
+                     again behind the read, while host 2 reads its own region
+                     at the same home; host 2's reads and host 1's writes
+                     complete in every 1,000-cycle interval, and after host 0
+                     returns its credits the model checks every read; on the
+                     minimal build the reads are forwarded, each through a copy
+                     into a read-buffer slot of host 0 while it has room
 qos_edges            rate 0 stops the host once its credits are spent, a rate of
                      one line per cycle runs it as fast as no regulator, a rate
                      written above one line reads back as one line, a burst of
@@ -356,12 +366,17 @@ home          home slice with an AXI model: budgets, one op per cycle,
               dirty and poisoned BI answers, including the eviction of a way
               whose line a host holds modified
 tracker       hazard chains and release points against a reference order of
-              each line, with background and configuration ops
+              each line, with background and configuration ops; forwards
+              made only while the reading host has read-buffer room, and a
+              read without room served from media after the write with the
+              next write on the line behind it
 media         media dispatch and data buffers: AXI ID allocation, reordered
-              responses, reads in flight, forwarding, AR shares by weight,
-              the home level on every response, and a host whose DRS room is
-              held low for a whole phase while the other hosts' reads keep
-              completing and the held host stays within its read-buffer quota
+              responses, reads in flight, forwarding through a copy into a
+              read-buffer slot, AR shares by weight, the home level on every
+              response, and a host whose DRS room is held low for a whole
+              phase, with other hosts' writes forwarded to it, while the other
+              hosts' reads keep completing and the held host stays within its
+              read-buffer quota
 qos           regulator against a model of the specification's bucket in
               every cycle (allow and level), regulated rate over sliding
               10,000-cycle windows at 5%, 20%, 50% and 90%, rates of zero and

@@ -3,6 +3,7 @@
 module lpc_data_buf_chk
   import lpc_pkg::*;
 #(
+  parameter int unsigned NUM_HOSTS      = 4,
   parameter int unsigned READ_BUF_SLOTS = 64,
   localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS),
   localparam int unsigned CountW        = $clog2(READ_BUF_SLOTS + 1)
@@ -10,9 +11,11 @@ module lpc_data_buf_chk
   input logic                      clk,
   input logic                      rst_n,
   input logic                      disp_buf_wread_valid,
-  input logic                      rsp_buf_fread_valid,
-  input logic [TrackerIndexW-1:0]  rsp_buf_fread_source,
-  input logic                      buf_rsp_fread_grant,
+  input logic                      trk_fwd_valid,
+  input fwd_op_t                   trk_fwd,
+  input logic                      fwd_read,
+  input logic [TrackerIndexW-1:0]  fwd_head_source,
+  input logic [NUM_HOSTS-1:0]      buf_trk_fwd_room,
   input logic                      buf_trk_fwd_done_valid,
   input logic [TrackerIndexW-1:0]  buf_trk_fwd_done_entry,
   input logic                      buf_disp_slot_valid,
@@ -20,6 +23,8 @@ module lpc_data_buf_chk
   input logic                      disp_buf_slot_take,
   input logic                      disp_buf_rdata_valid,
   input logic [SlotW-1:0]          disp_buf_rdata_slot,
+  input logic                      copy_write,
+  input logic [SlotW-1:0]          copy_slot_q,
   input logic                      buf_rsp_fill_valid,
   input logic                      rsp_buf_fill_bypass,
   input logic                      rsp_buf_rread_valid,
@@ -28,7 +33,12 @@ module lpc_data_buf_chk
   input logic [CountW-1:0]         used_q
 );
 
-  logic [CountW-1:0] free_count;
+  logic [CountW-1:0]    free_count;
+  logic [NUM_HOSTS-1:0] fwd_room_q;
+
+  always_ff @(posedge clk) begin
+    fwd_room_q <= buf_trk_fwd_room;
+  end
 
   always_comb begin
     free_count = '0;
@@ -39,18 +49,33 @@ module lpc_data_buf_chk
 
   // W owns the write-buffer read port whenever it asks
   a_w_first : assert property (@(posedge clk) disable iff (!rst_n)
-    buf_rsp_fread_grant == !disp_buf_wread_valid)
-  else $error("%m: forwarding granted against a W read");
+    !(fwd_read && disp_buf_wread_valid))
+  else $error("%m: forward copy read against a W read");
 
-  // A granted forwarding read releases its source one cycle later
+  // A forward copy read releases its source one cycle later
   a_fwd_done : assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_buf_fread_valid && buf_rsp_fread_grant |=> buf_trk_fwd_done_valid &&
-    buf_trk_fwd_done_entry == $past(rsp_buf_fread_source))
-  else $error("%m: forwarding read without its release");
+    fwd_read |=> buf_trk_fwd_done_valid && buf_trk_fwd_done_entry == $past(fwd_head_source))
+  else $error("%m: forward copy read without its release");
 
   a_fwd_done_cause : assert property (@(posedge clk) disable iff (!rst_n)
-    buf_trk_fwd_done_valid |-> $past(rsp_buf_fread_valid && buf_rsp_fread_grant))
+    buf_trk_fwd_done_valid |-> $past(fwd_read))
   else $error("%m: forwarding release without a read");
+
+  // A forward comes only after its host was offered room, takes a free slot
+  // and never meets an AR take
+  a_fwd_offered : assert property (@(posedge clk) disable iff (!rst_n)
+    trk_fwd_valid |-> 32'(trk_fwd.host) < NUM_HOSTS &&
+                      fwd_room_q[32'(trk_fwd.host) % NUM_HOSTS])
+  else $error("%m: forward to host %0d without room", trk_fwd.host);
+
+  a_fwd_take_free : assert property (@(posedge clk) disable iff (!rst_n)
+    trk_fwd_valid |-> slot_free_q[buf_disp_slot] && !disp_buf_slot_take)
+  else $error("%m: forward took slot %0d that was not free", buf_disp_slot);
+
+  // A copy is written only into a reserved slot, never beside R data
+  a_copy_reserved : assert property (@(posedge clk) disable iff (!rst_n)
+    copy_write |-> !slot_free_q[copy_slot_q] && !disp_buf_rdata_valid)
+  else $error("%m: forward copy into slot %0d", copy_slot_q);
 
   // Slots are reserved free, filled and read only while reserved
   a_take_free : assert property (@(posedge clk) disable iff (!rst_n)

@@ -3,8 +3,7 @@
 module lpc_home_rsp_chk
   import lpc_pkg::*;
 #(
-  parameter int unsigned NUM_HOSTS    = 4,
-  parameter int unsigned HOME_ENTRIES = 64
+  parameter int unsigned NUM_HOSTS = 4
 ) (
   input logic                    clk,
   input logic                    rst_n,
@@ -15,7 +14,6 @@ module lpc_home_rsp_chk
   input drs_msg_t                pipe_rsp_drs,
   input logic [NUM_HOSTS-1:0]    rsp_pipe_drs_ready,
   input logic [LoadW-1:0]        level_rsp_load,
-  input logic                    trk_fwd_valid,
   input logic                    home_xbar_ndr_valid,
   input ndr_msg_t                home_xbar_ndr,
   input logic [NUM_HOSTS-1:0]    xbar_home_ndr_ready,
@@ -23,14 +21,11 @@ module lpc_home_rsp_chk
   input drs_msg_t                home_xbar_drs,
   input logic [NUM_HOSTS-1:0]    xbar_home_drs_ready,
   input logic                    rsp_buf_rread_valid,
-  input logic                    rsp_buf_fread_valid,
   input logic [NUM_HOSTS-1:0]    bypass_load,
   input logic [NUM_HOSTS-1:0]    read_load,
-  input logic [NUM_HOSTS-1:0]    fwd_load,
   input logic [NUM_HOSTS-1:0]    pipe_load,
   input logic [NUM_HOSTS-1:0]    stage_busy,
-  input logic [NUM_HOSTS-1:0]    drs_pop,
-  input logic [HOME_ENTRIES-1:0] node_free_q
+  input logic [NUM_HOSTS-1:0]    drs_pop
 );
 
   // Skip the first edge, before which an asynchronous reset may not have been seen
@@ -77,19 +72,14 @@ module lpc_home_rsp_chk
     rsp_pipe_drs_ready[int'(pipe_rsp_drs.host)])
   else $error("%m: local DRS to host %0d without room", pipe_rsp_drs.host);
 
-  // Forwarding requests always find a node
-  a_fwd_node : assert property (@(posedge clk) disable iff (!rst_n)
-    trk_fwd_valid |-> node_free_q != '0)
-  else $error("%m: forwarding request with every node in use");
-
   // Each stage takes at most one response, only when free
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_stage
     a_one_load : assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({bypass_load[h], read_load[h], fwd_load[h], pipe_load[h]}))
+      $onehot0({bypass_load[h], read_load[h], pipe_load[h]}))
     else $error("%m: stage %0d loaded twice", h);
 
     a_refill_empty : assert property (@(posedge clk) disable iff (!rst_n)
-      (read_load[h] || fwd_load[h] || pipe_load[h]) |-> !stage_busy[h])
+      (read_load[h] || pipe_load[h]) |-> !stage_busy[h])
     else $error("%m: stage %0d refilled while busy", h);
 
     a_bypass_free : assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,8 +92,8 @@ module lpc_home_rsp_chk
     $onehot0(read_load) && (rsp_buf_rread_valid == (read_load != '0)))
   else $error("%m: read-buffer reads disagree with stage loads");
 
-  a_fwd_one : assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(fwd_load) && $onehot0(bypass_load) && ((fwd_load == '0) || rsp_buf_fread_valid))
-  else $error("%m: forwarding loads disagree");
+  a_bypass_one : assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(bypass_load))
+  else $error("%m: more than one bypass in a cycle");
 
 endmodule

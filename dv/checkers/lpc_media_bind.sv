@@ -44,14 +44,17 @@ bind lpc_media_dispatch lpc_media_dispatch_chk #(
 );
 
 bind lpc_data_buf lpc_data_buf_chk #(
+  .NUM_HOSTS     (NUM_HOSTS),
   .READ_BUF_SLOTS(READ_BUF_SLOTS)
 ) u_lpc_data_buf_chk (
   .clk                   (clk),
   .rst_n                 (rst_n),
   .disp_buf_wread_valid  (disp_buf_wread_valid),
-  .rsp_buf_fread_valid   (rsp_buf_fread_valid),
-  .rsp_buf_fread_source  (rsp_buf_fread_source),
-  .buf_rsp_fread_grant   (buf_rsp_fread_grant),
+  .trk_fwd_valid         (trk_fwd_valid),
+  .trk_fwd               (trk_fwd),
+  .fwd_read              (fwd_read),
+  .fwd_head_source       (fwd_head_source),
+  .buf_trk_fwd_room      (buf_trk_fwd_room),
   .buf_trk_fwd_done_valid(buf_trk_fwd_done_valid),
   .buf_trk_fwd_done_entry(buf_trk_fwd_done_entry),
   .buf_disp_slot_valid   (buf_disp_slot_valid),
@@ -59,6 +62,8 @@ bind lpc_data_buf lpc_data_buf_chk #(
   .disp_buf_slot_take    (disp_buf_slot_take),
   .disp_buf_rdata_valid  (disp_buf_rdata_valid),
   .disp_buf_rdata_slot   (disp_buf_rdata_slot),
+  .copy_write            (copy_write),
+  .copy_slot_q           (copy_slot_q),
   .buf_rsp_fill_valid    (buf_rsp_fill_valid),
   .rsp_buf_fill_bypass   (rsp_buf_fill_bypass),
   .rsp_buf_rread_valid   (rsp_buf_rread_valid),
@@ -68,8 +73,7 @@ bind lpc_data_buf lpc_data_buf_chk #(
 );
 
 bind lpc_home_rsp lpc_home_rsp_chk #(
-  .NUM_HOSTS   (NUM_HOSTS),
-  .HOME_ENTRIES(HOME_ENTRIES)
+  .NUM_HOSTS(NUM_HOSTS)
 ) u_lpc_home_rsp_chk (
   .clk                (clk),
   .rst_n              (rst_n),
@@ -80,7 +84,6 @@ bind lpc_home_rsp lpc_home_rsp_chk #(
   .pipe_rsp_drs       (pipe_rsp_drs),
   .rsp_pipe_drs_ready (rsp_pipe_drs_ready),
   .level_rsp_load     (level_rsp_load),
-  .trk_fwd_valid      (trk_fwd_valid),
   .home_xbar_ndr_valid(home_xbar_ndr_valid),
   .home_xbar_ndr      (home_xbar_ndr),
   .xbar_home_ndr_ready(xbar_home_ndr_ready),
@@ -88,14 +91,11 @@ bind lpc_home_rsp lpc_home_rsp_chk #(
   .home_xbar_drs      (home_xbar_drs),
   .xbar_home_drs_ready(xbar_home_drs_ready),
   .rsp_buf_rread_valid(rsp_buf_rread_valid),
-  .rsp_buf_fread_valid(rsp_buf_fread_valid),
   .bypass_load        (bypass_load),
   .read_load          (read_load),
-  .fwd_load           (fwd_load),
   .pipe_load          (pipe_load),
   .stage_busy         (stage_busy),
-  .drs_pop            (drs_pop),
-  .node_free_q        (node_free_q)
+  .drs_pop            (drs_pop)
 );
 
 bind lpc_media_dispatch lpc_media_record_chk #(

@@ -23,13 +23,10 @@ module lpc_data_buf
   output logic [DataW-1:0]             buf_disp_wread_data,
   output logic [MaskW-1:0]             buf_disp_wread_mask,
 
-  // Write-buffer read for forwarding, granted when W is idle
-  input  logic                         rsp_buf_fread_valid,
-  input  logic [TrackerIndexW-1:0]     rsp_buf_fread_source,
-  output logic                         buf_rsp_fread_grant,
-  output logic [DataW-1:0]             buf_rsp_fread_data,
-
-  // Forwarding source released
+  // Forwards, copied from the write buffer into a read-buffer slot
+  input  logic                         trk_fwd_valid,
+  input  fwd_op_t                      trk_fwd,
+  output logic [NUM_HOSTS-1:0]         buf_trk_fwd_room,
   output logic                         buf_trk_fwd_done_valid,
   output logic [TrackerIndexW-1:0]     buf_trk_fwd_done_entry,
 
@@ -45,7 +42,8 @@ module lpc_data_buf
   input  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota,
   output logic [NUM_HOSTS-1:0]         buf_disp_host_full,
 
-  // R data into the read buffer
+  // R data into the read buffer, held off while a forwarded line waits for the port
+  output logic                         buf_disp_r_hold,
   input  logic                         disp_buf_rdata_valid,
   input  logic [SlotW-1:0]             disp_buf_rdata_slot,
   input  logic [DataW-1:0]             disp_buf_rdata,
@@ -72,6 +70,8 @@ module lpc_data_buf
   localparam int unsigned CountW  = $clog2(READ_BUF_SLOTS + 1);
   localparam int unsigned WbufW   = MaskW + DataW;
   localparam int unsigned UseW    = RbufQuotaW + 1;
+  localparam int unsigned FwdDepth = 4;
+  localparam int unsigned FwdLevelW = $clog2(FwdDepth + 1);
 
   logic                      wbuf_rd_en;
   logic [EntryW-1:0]         wbuf_rd_addr;
@@ -79,6 +79,34 @@ module lpc_data_buf
   logic                      fwd_read;
   logic                      fwd_done_valid_q;
   logic [TrackerIndexW-1:0]  fwd_done_entry_q;
+
+  // Forward copy
+  logic [TrackerIndexW-1:0]  fwd_head_source;
+  logic [SlotW-1:0]          fwd_head_slot;
+  logic                      fwd_empty;
+  logic                      unused_fwd_full;
+  logic [FwdLevelW-1:0]      fwd_level;
+  logic [FwdLevelW-1:0]      fwd_level_next;
+  logic                      copy_read_q;
+  logic [SlotW-1:0]          copy_read_slot_q;
+  logic                      copy_hold_q;
+  logic [SlotW-1:0]          copy_slot_q;
+  logic [DataW-1:0]          copy_data_q;
+  logic                      copy_write;
+
+  // Slot take, from an AR or a forward
+  logic                      slot_take;
+  logic [HostW-1:0]          slot_take_host;
+  logic                      slot_take_background;
+  logic                      slot_room;
+  logic [NUM_HOSTS-1:0]      host_room;
+  logic                      fwd_room_queue;
+  logic [NUM_HOSTS-1:0]      fwd_room_q;
+  logic [CountW-1:0]         used_next;
+
+  // Read-buffer write and fill, from R or from a forward copy
+  logic                      fill_any;
+  logic [SlotW-1:0]          fill_slot;
 
   logic [READ_BUF_SLOTS-1:0] slot_free_q;
   logic [READ_BUF_SLOTS-1:0] slot_free_next;
@@ -109,12 +137,13 @@ module lpc_data_buf
   logic [TagW-1:0]           rread_tag_q;
   logic                      rread_poison_q;
 
-  // Write buffer, W reads first and forwarding takes idle cycles
-  assign fwd_read            = rsp_buf_fread_valid && !disp_buf_wread_valid;
-  assign buf_rsp_fread_grant = !disp_buf_wread_valid;
-  assign wbuf_rd_en          = disp_buf_wread_valid || rsp_buf_fread_valid;
-  assign wbuf_rd_addr        = disp_buf_wread_valid ? disp_buf_wread_entry[EntryW-1:0]
-                                                    : rsp_buf_fread_source[EntryW-1:0];
+  // Write buffer, W reads first and forward copies take idle cycles. One copy
+  // is in flight at a time, so the holding register is always free for it.
+  assign fwd_read     = !fwd_empty && !disp_buf_wread_valid && !copy_read_q &&
+                        (!copy_hold_q || copy_write);
+  assign wbuf_rd_en   = disp_buf_wread_valid || fwd_read;
+  assign wbuf_rd_addr = disp_buf_wread_valid ? disp_buf_wread_entry[EntryW-1:0]
+                                             : fwd_head_source[EntryW-1:0];
 
   lpc_ram_1r1w #(
     .WIDTH(WbufW),
@@ -131,30 +160,62 @@ module lpc_data_buf
 
   assign buf_disp_wread_data = wbuf_rd_data[DataW-1:0];
   assign buf_disp_wread_mask = wbuf_rd_data[DataW+:MaskW];
-  assign buf_rsp_fread_data  = wbuf_rd_data[DataW-1:0];
 
   if (EntryW < TrackerIndexW) begin : g_entry_high
     // Entry bits above the home's range are zero by definition
     logic unused_entry_high;
     assign unused_entry_high = (^pipe_wbuf_entry[TrackerIndexW-1:EntryW]) ^
                                (^disp_buf_wread_entry[TrackerIndexW-1:EntryW]) ^
-                               (^rsp_buf_fread_source[TrackerIndexW-1:EntryW]);
+                               (^trk_fwd.source[TrackerIndexW-1:EntryW]);
   end
+
+  // Queue forwards with the slot they took
+  lpc_fifo #(
+    .WIDTH(TrackerIndexW + SlotW),
+    .DEPTH(FwdDepth)
+  ) u_fwd_fifo (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (trk_fwd_valid),
+    .push_data({trk_fwd.source, buf_disp_slot}),
+    .pop      (fwd_read),
+    .pop_data ({fwd_head_source, fwd_head_slot}),
+    .full     (unused_fwd_full),
+    .empty    (fwd_empty),
+    .level    (fwd_level)
+  );
 
   // Release the forwarding source once its data is out of the array
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_done_valid_q <= 1'b0;
+      copy_read_q      <= 1'b0;
+      copy_hold_q      <= 1'b0;
     end else begin
       fwd_done_valid_q <= fwd_read;
+      copy_read_q      <= fwd_read;
+      if (copy_read_q) begin
+        copy_hold_q <= 1'b1;
+      end else if (copy_write) begin
+        copy_hold_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (fwd_read) begin
-      fwd_done_entry_q <= rsp_buf_fread_source;
+      fwd_done_entry_q <= fwd_head_source;
+      copy_read_slot_q <= fwd_head_slot;
+    end
+    if (copy_read_q) begin
+      copy_slot_q <= copy_read_slot_q;
+      copy_data_q <= wbuf_rd_data[DataW-1:0];
     end
   end
+
+  // Write the copy in a cycle without R data, and hold R off while it waits
+  assign copy_write      = copy_hold_q && !disp_buf_rdata_valid;
+  assign buf_disp_r_hold = copy_hold_q && disp_buf_rdata_valid;
 
   assign buf_trk_fwd_done_valid = fwd_done_valid_q;
   assign buf_trk_fwd_done_entry = fwd_done_entry_q;
@@ -191,7 +252,7 @@ module lpc_data_buf
     if (!rst_n) begin
       slot_valid_q <= 1'b1;
       slot_pick_q  <= '0;
-    end else if (disp_buf_slot_take) begin
+    end else if (slot_take) begin
       slot_valid_q <= (slot_free_after != '0);
       slot_pick_q  <= slot_after_pick;
     end else begin
@@ -200,8 +261,12 @@ module lpc_data_buf
     end
   end
 
-  assign buf_disp_slot_valid = slot_valid_q;
-  assign buf_disp_slot       = slot_pick_q;
+  // A forward takes the offered slot, and no AR can take it in that cycle
+  assign buf_disp_slot_valid  = slot_valid_q && !trk_fwd_valid;
+  assign buf_disp_slot        = slot_pick_q;
+  assign slot_take            = disp_buf_slot_take || trk_fwd_valid;
+  assign slot_take_host       = trk_fwd_valid ? trk_fwd.host : disp_buf_slot_host;
+  assign slot_take_background = !trk_fwd_valid && disp_buf_slot_background;
 
   // Keep host, tag and kind of each reserved slot
   always_ff @(posedge clk) begin
@@ -209,36 +274,43 @@ module lpc_data_buf
       slot_host_q[buf_disp_slot]       <= disp_buf_slot_host;
       slot_tag_q[buf_disp_slot]        <= disp_buf_slot_tag;
       slot_background_q[buf_disp_slot] <= disp_buf_slot_background;
+    end else if (trk_fwd_valid) begin
+      slot_host_q[buf_disp_slot]       <= trk_fwd.host;
+      slot_tag_q[buf_disp_slot]        <= trk_fwd.tag;
+      slot_background_q[buf_disp_slot] <= 1'b0;
     end
   end
 
   // Read buffer
+  assign fill_any  = disp_buf_rdata_valid || copy_write;
+  assign fill_slot = disp_buf_rdata_valid ? disp_buf_rdata_slot : copy_slot_q;
+
   lpc_ram_1r1w #(
     .WIDTH(DataW),
     .DEPTH(READ_BUF_SLOTS)
   ) u_read_ram (
     .clk    (clk),
-    .wr_en  (disp_buf_rdata_valid),
-    .wr_addr(disp_buf_rdata_slot),
-    .wr_data(disp_buf_rdata),
+    .wr_en  (fill_any),
+    .wr_addr(fill_slot),
+    .wr_data(disp_buf_rdata_valid ? disp_buf_rdata : copy_data_q),
     .rd_en  (rsp_buf_rread_valid),
     .rd_addr(rsp_buf_rread_slot),
     .rd_data(buf_rsp_rread_data)
   );
 
   // Announce the fill, background reads end here and release their slot
-  assign fill_background     = slot_background_q[disp_buf_rdata_slot];
-  assign buf_rsp_fill_valid  = disp_buf_rdata_valid && !fill_background;
-  assign buf_rsp_fill_slot   = disp_buf_rdata_slot;
-  assign buf_rsp_fill_host   = slot_host_q[disp_buf_rdata_slot];
-  assign buf_rsp_fill_tag    = slot_tag_q[disp_buf_rdata_slot];
-  assign buf_rsp_fill_poison = disp_buf_rdata_poison;
-  assign buf_rsp_fill_data   = disp_buf_rdata;
-  assign fill_release        = disp_buf_rdata_valid && (fill_background || rsp_buf_fill_bypass);
+  assign fill_background     = disp_buf_rdata_valid && slot_background_q[fill_slot];
+  assign buf_rsp_fill_valid  = fill_any && !fill_background;
+  assign buf_rsp_fill_slot   = fill_slot;
+  assign buf_rsp_fill_host   = slot_host_q[fill_slot];
+  assign buf_rsp_fill_tag    = slot_tag_q[fill_slot];
+  assign buf_rsp_fill_poison = disp_buf_rdata_valid && disp_buf_rdata_poison;
+  assign buf_rsp_fill_data   = disp_buf_rdata_valid ? disp_buf_rdata : copy_data_q;
+  assign fill_release        = fill_any && (fill_background || rsp_buf_fill_bypass);
 
   always_ff @(posedge clk) begin
-    if (disp_buf_rdata_valid) begin
-      slot_poison_q[disp_buf_rdata_slot] <= disp_buf_rdata_poison;
+    if (fill_any) begin
+      slot_poison_q[fill_slot] <= buf_rsp_fill_poison;
     end
   end
 
@@ -256,11 +328,11 @@ module lpc_data_buf
   // Reserve and release slots
   always_comb begin
     slot_free_next = slot_free_q;
-    if (disp_buf_slot_take) begin
+    if (slot_take) begin
       slot_free_next[buf_disp_slot] = 1'b0;
     end
     if (fill_release) begin
-      slot_free_next[disp_buf_rdata_slot] = 1'b1;
+      slot_free_next[fill_slot] = 1'b1;
     end
     if (rsp_buf_rread_valid) begin
       slot_free_next[rsp_buf_rread_slot] = 1'b1;
@@ -273,10 +345,12 @@ module lpc_data_buf
       used_q      <= '0;
     end else begin
       slot_free_q <= slot_free_next;
-      used_q      <= used_q + CountW'(disp_buf_slot_take) - CountW'(fill_release) -
-                     CountW'(rsp_buf_rread_valid);
+      used_q      <= used_next;
     end
   end
+
+  assign used_next = used_q + CountW'(slot_take) - CountW'(fill_release) -
+                     CountW'(rsp_buf_rread_valid);
 
   // Register the host of each slot given back, background slots never count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -317,8 +391,7 @@ module lpc_data_buf
     logic [UseW-1:0] used_kept;
     logic [UseW-1:0] used_taken;
 
-    assign take       = disp_buf_slot_take && !disp_buf_slot_background &&
-                        (disp_buf_slot_host == HostW'(h));
+    assign take       = slot_take && !slot_take_background && (slot_take_host == HostW'(h));
     assign used_kept  = host_used_q[h] -
                         UseW'(fill_free_q && (fill_free_host_q == HostW'(h))) -
                         UseW'(rread_free_q && (rread_free_host_q == HostW'(h)));
@@ -336,8 +409,28 @@ module lpc_data_buf
         host_full_q[h] <= (used_kept >= quota_q[h]);
       end
     end
+
+    assign host_room[h] = take ? (used_taken + UseW'(2) <= quota_q[h])
+                               : (used_kept + UseW'(2) <= quota_q[h]);
   end
 
   assign buf_disp_host_full = host_full_q;
+
+  // Offer a forward to host h only with two slots of its quota, two free slots
+  // and two queue places left after this cycle. The tracker decides on this
+  // flag one cycle before the take, and one more take can land in between.
+  assign slot_room      = ({1'b0, used_next} + (CountW + 1)'(2) <= (CountW + 1)'(READ_BUF_SLOTS));
+  assign fwd_level_next = fwd_level + FwdLevelW'(trk_fwd_valid) - FwdLevelW'(fwd_read);
+  assign fwd_room_queue = (fwd_level_next + FwdLevelW'(2) <= FwdLevelW'(FwdDepth));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_room_q <= '0;
+    end else begin
+      fwd_room_q <= host_room & {NUM_HOSTS{slot_room && fwd_room_queue}};
+    end
+  end
+
+  assign buf_trk_fwd_room = fwd_room_q;
 
 endmodule

@@ -246,6 +246,8 @@ module lpc_home
   logic     [        MaskW-1:0] pipe_wbuf_mask;
   logic                         trk_fwd_valid;
   fwd_op_t                      trk_fwd;
+  logic     [    NUM_HOSTS-1:0] buf_trk_fwd_room;
+  logic                         buf_disp_r_hold;
   logic                         buf_trk_fwd_done_valid;
   logic     [TrackerIndexW-1:0] buf_trk_fwd_done_entry;
   logic                         disp_trk_rd_done_valid;
@@ -280,10 +282,6 @@ module lpc_home
   logic     [    NUM_HOSTS-1:0] buf_disp_host_full;
   logic     [    NUM_HOSTS-1:0] quota_arb_full;
   logic     [        LoadW-1:0] level_rsp_load;
-  logic                         rsp_buf_fread_valid;
-  logic     [TrackerIndexW-1:0] rsp_buf_fread_source;
-  logic                         buf_rsp_fread_grant;
-  logic     [        DataW-1:0] buf_rsp_fread_data;
   logic                         buf_rsp_fill_valid;
   logic     [        SlotW-1:0] buf_rsp_fill_slot;
   logic     [        HostW-1:0] buf_rsp_fill_host;
@@ -538,6 +536,7 @@ module lpc_home
     .disp_trk_wr_done_error   (disp_trk_wr_done_error),
     .buf_trk_fwd_done_valid   (buf_trk_fwd_done_valid),
     .buf_trk_fwd_done_entry   (buf_trk_fwd_done_entry),
+    .buf_trk_fwd_room         (buf_trk_fwd_room),
     .trk_fwd_valid            (trk_fwd_valid),
     .trk_fwd                  (trk_fwd),
     .pipe_rsp_ndr_valid       (pipe_rsp_ndr_valid),
@@ -584,6 +583,7 @@ module lpc_home
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
     .disp_buf_slot_background(disp_buf_slot_background),
+    .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),
@@ -642,10 +642,9 @@ module lpc_home
     .disp_buf_wread_entry    (disp_buf_wread_entry),
     .buf_disp_wread_data     (buf_disp_wread_data),
     .buf_disp_wread_mask     (buf_disp_wread_mask),
-    .rsp_buf_fread_valid     (rsp_buf_fread_valid),
-    .rsp_buf_fread_source    (rsp_buf_fread_source),
-    .buf_rsp_fread_grant     (buf_rsp_fread_grant),
-    .buf_rsp_fread_data      (buf_rsp_fread_data),
+    .trk_fwd_valid           (trk_fwd_valid),
+    .trk_fwd                 (trk_fwd),
+    .buf_trk_fwd_room        (buf_trk_fwd_room),
     .buf_trk_fwd_done_valid  (buf_trk_fwd_done_valid),
     .buf_trk_fwd_done_entry  (buf_trk_fwd_done_entry),
     .buf_disp_slot_valid     (buf_disp_slot_valid),
@@ -656,6 +655,7 @@ module lpc_home
     .disp_buf_slot_background(disp_buf_slot_background),
     .regs_buf_rbuf_quota     (regs_buf_rbuf_quota),
     .buf_disp_host_full      (buf_disp_host_full),
+    .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),
@@ -677,7 +677,6 @@ module lpc_home
   // Response stage
   lpc_home_rsp #(
     .NUM_HOSTS     (NUM_HOSTS),
-    .HOME_ENTRIES  (HomeEntries),
     .READ_BUF_SLOTS(READ_BUF_SLOTS)
   ) u_rsp (
     .clk                 (clk),
@@ -688,12 +687,6 @@ module lpc_home
     .pipe_rsp_drs_valid  (pipe_rsp_drs_valid),
     .pipe_rsp_drs        (pipe_rsp_drs),
     .rsp_pipe_drs_ready  (rsp_pipe_drs_ready),
-    .trk_fwd_valid       (trk_fwd_valid),
-    .trk_fwd             (trk_fwd),
-    .rsp_buf_fread_valid (rsp_buf_fread_valid),
-    .rsp_buf_fread_source(rsp_buf_fread_source),
-    .buf_rsp_fread_grant (buf_rsp_fread_grant),
-    .buf_rsp_fread_data  (buf_rsp_fread_data),
     .buf_rsp_fill_valid  (buf_rsp_fill_valid),
     .buf_rsp_fill_slot   (buf_rsp_fill_slot),
     .buf_rsp_fill_host   (buf_rsp_fill_host),
@@ -729,9 +722,6 @@ module lpc_home
     .pipe_quota_alloc_entry(pipe_trk_alloc_entry_p2),
     .pipe_quota_alloc_host (pipe_trk_op_p2.host),
     .trk_quota_freed       (trk_fw_freed),
-    .trk_quota_fwd_valid   (trk_fwd_valid),
-    .trk_quota_fwd_source  (trk_fwd.source[EntryW-1:0]),
-    .trk_quota_fwd_host    (trk_fwd.host),
     .quota_arb_full        (quota_arb_full)
   );
 

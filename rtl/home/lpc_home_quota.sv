@@ -20,11 +20,6 @@ module lpc_home_quota
   input  logic          [       HostW-1:0]     pipe_quota_alloc_host,
   input  logic          [HOME_ENTRIES-1:0]     trk_quota_freed,
 
-  // Forwards, a forwarded write is charged to the reading host
-  input  logic                                 trk_quota_fwd_valid,
-  input  logic          [      EntryW-1:0]     trk_quota_fwd_source,
-  input  logic          [       HostW-1:0]     trk_quota_fwd_host,
-
   // Hosts at their quota
   output logic          [   NUM_HOSTS-1:0]     quota_arb_full
 );
@@ -39,11 +34,6 @@ module lpc_home_quota
   logic [HOME_ENTRIES-1:0]                      owned_q;
   logic [       HostW-1:0]                      owner_q         [HOME_ENTRIES];
   logic [HOME_ENTRIES-1:0]                      freed_q;
-  logic [HOME_ENTRIES-1:0]                      moved_q;
-  logic                                         move;
-  logic                                         move_valid_q;
-  logic [       HostW-1:0]                      move_from_q;
-  logic [       HostW-1:0]                      move_to_q;
 
   logic [   NUM_HOSTS-1:0][Groups-1:0][GroupCountW-1:0] group_freed_q;
   logic [   NUM_HOSTS-1:0][Groups-1:0][GroupCountW-1:0] group_freed_d;
@@ -53,43 +43,26 @@ module lpc_home_quota
   logic [   NUM_HOSTS-1:0][UseW-1:0]            quota_q;
   logic [   NUM_HOSTS-1:0]                      full_q;
 
-  // Record the owner at allocation, background entries own nothing. A host
-  // write forwarded to a read of another host is charged to that host from
-  // then on, because its entry now waits for that host to take the data.
-  assign move = trk_quota_fwd_valid && owned_q[trk_quota_fwd_source] &&
-                !moved_q[trk_quota_fwd_source] &&
-                (owner_q[trk_quota_fwd_source] != trk_quota_fwd_host);
-
+  // Record the owner at allocation, background entries own nothing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owned_q      <= '0;
-      moved_q      <= '0;
-      freed_q      <= '0;
-      move_valid_q <= 1'b0;
+      owned_q <= '0;
+      freed_q <= '0;
     end else begin
       for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
         if (pipe_quota_alloc_valid && (pipe_quota_alloc_entry == EntryW'(e))) begin
           owned_q[e] <= 1'b1;
-          moved_q[e] <= 1'b0;
         end else if (trk_quota_freed[e]) begin
           owned_q[e] <= 1'b0;
-        end else if (move && (trk_quota_fwd_source == EntryW'(e))) begin
-          moved_q[e] <= 1'b1;
         end
       end
-      freed_q      <= trk_quota_freed & owned_q;
-      move_valid_q <= move;
+      freed_q <= trk_quota_freed & owned_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe_quota_alloc_valid) begin
       owner_q[pipe_quota_alloc_entry] <= pipe_quota_alloc_host;
-    end
-    if (move) begin
-      owner_q[trk_quota_fwd_source] <= trk_quota_fwd_host;
-      move_from_q                   <= owner_q[trk_quota_fwd_source];
-      move_to_q                     <= trk_quota_fwd_host;
     end
   end
 
@@ -147,9 +120,7 @@ module lpc_home_quota
     logic [UseW-1:0] use_kept;
     logic [UseW-1:0] use_taken;
 
-    assign use_kept  = use_q[h] - UseW'(freed_sum_q[h]) +
-                       UseW'(move_valid_q && (move_to_q == HostW'(h))) -
-                       UseW'(move_valid_q && (move_from_q == HostW'(h)));
+    assign use_kept  = use_q[h] - UseW'(freed_sum_q[h]);
     assign use_taken = use_kept + 1'b1;
 
     always_ff @(posedge clk or negedge rst_n) begin

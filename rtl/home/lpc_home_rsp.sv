@@ -4,7 +4,6 @@ module lpc_home_rsp
   import lpc_pkg::*;
 #(
   parameter int unsigned NUM_HOSTS      = 4,
-  parameter int unsigned HOME_ENTRIES   = 64,
   parameter int unsigned READ_BUF_SLOTS = 64,
   localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS)
 ) (
@@ -18,16 +17,6 @@ module lpc_home_rsp
   input  logic                         pipe_rsp_drs_valid,
   input  drs_msg_t                     pipe_rsp_drs,
   output logic [NUM_HOSTS-1:0]         rsp_pipe_drs_ready,
-
-  // Forwarding requests from the tracker
-  input  logic                         trk_fwd_valid,
-  input  fwd_op_t                      trk_fwd,
-
-  // Write-buffer read for forwarding
-  output logic                         rsp_buf_fread_valid,
-  output logic [TrackerIndexW-1:0]     rsp_buf_fread_source,
-  input  logic                         buf_rsp_fread_grant,
-  input  logic [DataW-1:0]             buf_rsp_fread_data,
 
   // Filled read-buffer slots
   input  logic                         buf_rsp_fill_valid,
@@ -57,7 +46,6 @@ module lpc_home_rsp
   input  logic [NUM_HOSTS-1:0]         xbar_home_drs_ready
 );
 
-  localparam int unsigned EntryW      = $clog2(HOME_ENTRIES);
   localparam int unsigned HostIndexW  = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
   localparam int unsigned PipeDepth   = 2;
   localparam int unsigned PipeLevelW  = $clog2(PipeDepth + 1);
@@ -66,13 +54,11 @@ module lpc_home_rsp
   typedef enum logic [1:0] {
     STAGE_EMPTY,
     STAGE_FULL,
-    STAGE_FILL_READ,
-    STAGE_FILL_FWD
+    STAGE_FILL_READ
   } stage_e;
 
   typedef enum logic [1:0] {
     SOURCE_READ,
-    SOURCE_FWD,
     SOURCE_PIPE,
     SOURCE_NONE
   } source_e;
@@ -82,30 +68,12 @@ module lpc_home_rsp
     logic            poison;
   } short_rsp_t;
 
-  // First source with a response, in rotating order
-  function automatic source_e first_source(source_e first, logic read, logic fwd, logic pipe);
-    source_e order [3];
-    logic    ready [3];
-    case (first)
-      SOURCE_FWD: begin
-        order = '{SOURCE_FWD, SOURCE_PIPE, SOURCE_READ};
-        ready = '{fwd, pipe, read};
-      end
-      SOURCE_PIPE: begin
-        order = '{SOURCE_PIPE, SOURCE_READ, SOURCE_FWD};
-        ready = '{pipe, read, fwd};
-      end
-      default: begin
-        order = '{SOURCE_READ, SOURCE_FWD, SOURCE_PIPE};
-        ready = '{read, fwd, pipe};
-      end
-    endcase
-    for (int i = 0; i < 3; i++) begin
-      if (ready[i]) begin
-        return order[i];
-      end
+  // First source with a response, in alternating order
+  function automatic source_e first_source(source_e first, logic read, logic pipe);
+    if (first == SOURCE_PIPE) begin
+      return pipe ? SOURCE_PIPE : (read ? SOURCE_READ : SOURCE_NONE);
     end
-    return SOURCE_NONE;
+    return read ? SOURCE_READ : (pipe ? SOURCE_PIPE : SOURCE_NONE);
   endfunction
 
   logic [LoadW-1:0]         load_level;
@@ -136,7 +104,6 @@ module lpc_home_rsp
   source_e                  first_q [NUM_HOSTS];
   source_e                  want [NUM_HOSTS];
   logic [NUM_HOSTS-1:0]     want_read;
-  logic [NUM_HOSTS-1:0]     want_fwd;
   logic [NUM_HOSTS-1:0]     want_pipe;
   logic [NUM_HOSTS-1:0]     refill_load;
 
@@ -156,21 +123,6 @@ module lpc_home_rsp
   logic [HostIndexW-1:0]    read_index;
   logic                     read_any;
   logic [NUM_HOSTS-1:0]     read_load;
-
-  logic [HOME_ENTRIES-1:0]  node_free_q;
-  logic [HOME_ENTRIES-1:0]  node_lowest;
-  logic [HOME_ENTRIES-1:0]  node_free_below;
-  logic [EntryW-1:0]        node_new;
-  logic [EntryW-1:0]        node_head;
-  logic [TrackerIndexW-1:0] fwd_source_q [HOME_ENTRIES];
-  logic [TagW-1:0]          fwd_tag_q [HOME_ENTRIES];
-  logic [HostIndexW-1:0]    fwd_host;
-  logic [NUM_HOSTS-1:0]     fwd_nonempty;
-  logic [NUM_HOSTS-1:0]     fwd_grant;
-  logic [HostIndexW-1:0]    fwd_index;
-  logic                     fwd_any;
-  logic                     fwd_take;
-  logic [NUM_HOSTS-1:0]     fwd_load;
 
   logic [NUM_HOSTS-1:0]     pipe_load;
 
@@ -298,8 +250,6 @@ module lpc_home_rsp
       home_xbar_drs.tag    = buf_rsp_rread_tag;
       home_xbar_drs.poison = buf_rsp_rread_poison;
       home_xbar_drs.data   = buf_rsp_rread_data;
-    end else if (drs_stage == STAGE_FILL_FWD) begin
-      home_xbar_drs.data = buf_rsp_fread_data;
     end
   end
 
@@ -308,10 +258,9 @@ module lpc_home_rsp
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_want
     assign stage_empty[h] = !stage_busy[h];
     assign want[h]        = stage_empty[h] ? first_source(first_q[h], read_nonempty[h],
-                                                          fwd_nonempty[h], !pdrs_empty[h])
+                                                          !pdrs_empty[h])
                                            : SOURCE_NONE;
     assign want_read[h]   = (want[h] == SOURCE_READ);
-    assign want_fwd[h]    = (want[h] == SOURCE_FWD);
     assign want_pipe[h]   = (want[h] == SOURCE_PIPE);
 
     // Rotate the first source after each refill
@@ -319,12 +268,12 @@ module lpc_home_rsp
       if (!rst_n) begin
         first_q[h] <= SOURCE_READ;
       end else if (refill_load[h]) begin
-        first_q[h] <= read_load[h] ? SOURCE_FWD : (fwd_load[h] ? SOURCE_PIPE : SOURCE_READ);
+        first_q[h] <= read_load[h] ? SOURCE_PIPE : SOURCE_READ;
       end
     end
   end
 
-  assign refill_load = read_load | fwd_load | pipe_load;
+  assign refill_load = read_load | pipe_load;
 
   // R data bypasses into a stage that is free and not refilled this cycle
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_free
@@ -368,81 +317,6 @@ module lpc_home_rsp
   assign read_load           = read_grant;
   assign rsp_buf_rread_valid = read_any;
 
-  // Take the lowest free forwarding node, found with a prefix OR to keep the depth
-  // logarithmic
-  always_comb begin
-    node_free_below = node_free_q << 1;
-    for (int unsigned shift = 1; shift < HOME_ENTRIES; shift = shift * 2) begin
-      node_free_below = node_free_below | (node_free_below << shift);
-    end
-  end
-
-  assign node_lowest = node_free_q & ~node_free_below;
-
-  always_comb begin
-    node_new = '0;
-    for (int unsigned i = 0; i < HOME_ENTRIES; i++) begin
-      node_new = node_new | (node_lowest[i] ? EntryW'(i) : '0);
-    end
-  end
-
-  // Hold forwarding requests in per-host lists
-  assign fwd_host = HostIndexW'(trk_fwd.host);
-
-  always_ff @(posedge clk) begin
-    if (trk_fwd_valid) begin
-      fwd_source_q[node_new] <= trk_fwd.source;
-      fwd_tag_q[node_new]    <= trk_fwd.tag;
-    end
-  end
-
-  lpc_linked_fifos #(
-    .KEYS (NUM_HOSTS),
-    .NODES(HOME_ENTRIES)
-  ) u_fwd_lists (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(trk_fwd_valid),
-    .push_key  (fwd_host),
-    .push_node (node_new),
-    .pop_valid (fwd_take),
-    .pop_key   (fwd_index),
-    .pop_node  (node_head),
-    .nonempty  (fwd_nonempty)
-  );
-
-  // Read one forwarding source when W leaves the port idle
-  lpc_rr_arb #(
-    .N(NUM_HOSTS)
-  ) u_fwd_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req        (want_fwd),
-    .advance    (fwd_take),
-    .grant      (fwd_grant),
-    .grant_valid(fwd_any),
-    .grant_index(fwd_index)
-  );
-
-  assign rsp_buf_fread_valid  = fwd_any;
-  assign rsp_buf_fread_source = fwd_source_q[node_head];
-  assign fwd_take             = fwd_any && buf_rsp_fread_grant;
-  assign fwd_load             = fwd_take ? fwd_grant : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      node_free_q <= '1;
-    end else begin
-      for (int unsigned i = 0; i < HOME_ENTRIES; i++) begin
-        if (trk_fwd_valid && node_lowest[i]) begin
-          node_free_q[i] <= 1'b0;
-        end else if (fwd_take && (node_head == EntryW'(i))) begin
-          node_free_q[i] <= 1'b1;
-        end
-      end
-    end
-  end
-
   // Zero-data responses from the pipeline
   assign pipe_load = want_pipe;
   assign pdrs_pop  = pipe_load;
@@ -456,8 +330,6 @@ module lpc_home_rsp
         stage_q[h] <= STAGE_FULL;
       end else if (read_load[h]) begin
         stage_q[h] <= STAGE_FILL_READ;
-      end else if (fwd_load[h]) begin
-        stage_q[h] <= STAGE_FILL_FWD;
       end else if (drs_pop[h]) begin
         stage_q[h] <= STAGE_EMPTY;
       end else if (stage_q[h] != STAGE_EMPTY) begin
@@ -474,15 +346,10 @@ module lpc_home_rsp
         stage_tag_q[h]    <= pdrs_head[h].tag;
         stage_poison_q[h] <= pdrs_head[h].poison;
         stage_data_q[h]   <= '0;
-      end else if (fwd_load[h]) begin
-        stage_tag_q[h]    <= fwd_tag_q[node_head];
-        stage_poison_q[h] <= 1'b0;
       end else if (!drs_pop[h] && (stage_q[h] == STAGE_FILL_READ)) begin
         stage_tag_q[h]    <= buf_rsp_rread_tag;
         stage_poison_q[h] <= buf_rsp_rread_poison;
         stage_data_q[h]   <= buf_rsp_rread_data;
-      end else if (!drs_pop[h] && (stage_q[h] == STAGE_FILL_FWD)) begin
-        stage_data_q[h] <= buf_rsp_fread_data;
       end
     end
   end
@@ -491,6 +358,6 @@ module lpc_home_rsp
   // local DRS data is zero, and host numbers above NUM_HOSTS never occur
   logic unused_fields;
   assign unused_fields = (^pipe_rsp_ndr.load) ^ (^pipe_rsp_drs.load) ^ (^pipe_rsp_drs.data) ^
-                         (^buf_rsp_fill_host) ^ (^trk_fwd.host);
+                         (^buf_rsp_fill_host);
 
 endmodule

@@ -47,6 +47,7 @@ module lpc_media_dispatch
   output logic                                disp_buf_slot_background,
 
   // R data into the read buffer
+  input  logic                                buf_disp_r_hold,
   output logic                                disp_buf_rdata_valid,
   output logic          [SlotW-1:0]           disp_buf_rdata_slot,
   output logic          [DataW-1:0]           disp_buf_rdata,
@@ -462,13 +463,14 @@ module lpc_media_dispatch
     .nonempty  (wr_id_busy)
   );
 
-  // Accept R and B from the first cycle after reset
+  // Accept R and B from the first cycle after reset. R pauses for one cycle
+  // when a forwarded line waits for the read-buffer write port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_ready_q <= 1'b0;
       b_ready_q <= 1'b0;
     end else begin
-      r_ready_q <= 1'b1;
+      r_ready_q <= !buf_disp_r_hold;
       b_ready_q <= 1'b1;
     end
   end

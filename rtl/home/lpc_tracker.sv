@@ -91,9 +91,10 @@ module lpc_tracker
   input logic                     buf_trk_fwd_done_valid,
   input logic [TrackerIndexW-1:0] buf_trk_fwd_done_entry,
 
-  // Forwarding
-  output logic    trk_fwd_valid,
-  output fwd_op_t trk_fwd,
+  // Forwarding, only to a host with read-buffer room
+  input  logic    [NUM_HOSTS-1:0] buf_trk_fwd_room,
+  output logic                    trk_fwd_valid,
+  output fwd_op_t                 trk_fwd,
 
   // Local responses
   output logic                     pipe_rsp_ndr_valid,
@@ -228,6 +229,9 @@ module lpc_tracker
   logic                           fwd_now;
   logic                           fwd_later;
   logic                           replay_fwd;
+  logic         [   MaxHosts-1:0] fwd_room_all;
+  logic                           new_fwd_room;
+  logic                           replay_fwd_room;
 
   // Forward register
   logic                           fwd_go_q;
@@ -377,11 +381,20 @@ module lpc_tracker
   assign new_host_read = (pipe_trk_op_p2.opcode == OP_RD) && !pipe_trk_background_p2;
   assign alloc_ok = pipe_trk_alloc_valid_p2 && !pipe_trk_denied_p2;
   assign link = alloc_ok && pred_live;
-  assign fwd_now          = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
-                            (state_q[pipe_trk_pred_entry_p2] == ST_ISSUED);
-  assign fwd_later        = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
-                            (state_q[pipe_trk_pred_entry_p2] != ST_ISSUED);
-  assign replay_fwd = pipe_trk_replay_valid_p2 && fwd_succ_q[pipe_trk_replay_entry_p2];
+  // A read without read-buffer room for the copy waits for the write instead
+  always_comb begin
+    fwd_room_all                = '0;
+    fwd_room_all[NUM_HOSTS-1:0] = buf_trk_fwd_room;
+  end
+
+  assign new_fwd_room    = fwd_room_all[pipe_trk_op_p2.host];
+  assign replay_fwd_room = fwd_room_all[host_q[next_q[pipe_trk_replay_entry_p2]]];
+  assign fwd_now         = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
+                           (state_q[pipe_trk_pred_entry_p2] == ST_ISSUED) && new_fwd_room;
+  assign fwd_later       = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
+                           (state_q[pipe_trk_pred_entry_p2] != ST_ISSUED);
+  assign replay_fwd      = pipe_trk_replay_valid_p2 && fwd_succ_q[pipe_trk_replay_entry_p2] &&
+                           replay_fwd_room;
 
   assign trk_pipe_start_p2 = alloc_ok && !pred_live;
 
@@ -580,9 +593,9 @@ module lpc_tracker
 
     // Issue a replayed entry and forward its waiting successor
     if (pipe_trk_replay_valid_p2) begin
-      state_d[pipe_trk_replay_entry_p2] = ST_ISSUED;
+      state_d[pipe_trk_replay_entry_p2]    = ST_ISSUED;
+      fwd_succ_d[pipe_trk_replay_entry_p2] = 1'b0;
       if (replay_fwd) begin
-        fwd_succ_d[pipe_trk_replay_entry_p2]       = 1'b0;
         fwd_pending_d[pipe_trk_replay_entry_p2]    = 1'b1;
         next_forwarded_d[pipe_trk_replay_entry_p2] = 1'b1;
         state_d[next_q[pipe_trk_replay_entry_p2]]  = ST_FWD;

@@ -104,6 +104,9 @@ module tb_media
   logic [MaskW-1:0]                pipe_wbuf_mask;
   logic                            trk_fwd_valid;
   fwd_op_t                         trk_fwd;
+  logic [NUM_HOSTS-1:0]            buf_trk_fwd_room;
+  logic [NUM_HOSTS-1:0]            fwd_room_seen;
+  logic                            buf_disp_r_hold;
   logic                            buf_trk_fwd_done_valid;
   logic [TrackerIndexW-1:0]        buf_trk_fwd_done_entry;
   logic                            disp_trk_rd_done_valid;
@@ -146,10 +149,6 @@ module tb_media
   logic [$clog2(HOME_ENTRIES+1)-1:0] disp_level_queued;
   logic [NUM_HOSTS-1:0]            buf_disp_host_full;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota;
-  logic                            rsp_buf_fread_valid;
-  logic [TrackerIndexW-1:0]        rsp_buf_fread_source;
-  logic                            buf_rsp_fread_grant;
-  logic [DataW-1:0]                buf_rsp_fread_data;
   logic                            buf_rsp_fill_valid;
   logic [SlotW-1:0]                buf_rsp_fill_slot;
   logic [HostW-1:0]                buf_rsp_fill_host;
@@ -225,6 +224,7 @@ module tb_media
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
     .disp_buf_slot_background(disp_buf_slot_background),
+    .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),
@@ -286,10 +286,9 @@ module tb_media
     .disp_buf_wread_entry    (disp_buf_wread_entry),
     .buf_disp_wread_data     (buf_disp_wread_data),
     .buf_disp_wread_mask     (buf_disp_wread_mask),
-    .rsp_buf_fread_valid     (rsp_buf_fread_valid),
-    .rsp_buf_fread_source    (rsp_buf_fread_source),
-    .buf_rsp_fread_grant     (buf_rsp_fread_grant),
-    .buf_rsp_fread_data      (buf_rsp_fread_data),
+    .trk_fwd_valid           (trk_fwd_valid),
+    .trk_fwd                 (trk_fwd),
+    .buf_trk_fwd_room        (buf_trk_fwd_room),
     .buf_trk_fwd_done_valid  (buf_trk_fwd_done_valid),
     .buf_trk_fwd_done_entry  (buf_trk_fwd_done_entry),
     .buf_disp_slot_valid     (buf_disp_slot_valid),
@@ -300,6 +299,7 @@ module tb_media
     .disp_buf_slot_background(disp_buf_slot_background),
     .regs_buf_rbuf_quota     (regs_buf_rbuf_quota),
     .buf_disp_host_full      (buf_disp_host_full),
+    .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),
@@ -320,7 +320,6 @@ module tb_media
 
   lpc_home_rsp #(
     .NUM_HOSTS     (NUM_HOSTS),
-    .HOME_ENTRIES  (HOME_ENTRIES),
     .READ_BUF_SLOTS(READ_BUF_SLOTS)
   ) u_rsp (
     .clk                 (clk),
@@ -331,12 +330,6 @@ module tb_media
     .pipe_rsp_drs_valid  (pipe_rsp_drs_valid),
     .pipe_rsp_drs        (pipe_rsp_drs),
     .rsp_pipe_drs_ready  (rsp_pipe_drs_ready),
-    .trk_fwd_valid       (trk_fwd_valid),
-    .trk_fwd             (trk_fwd),
-    .rsp_buf_fread_valid (rsp_buf_fread_valid),
-    .rsp_buf_fread_source(rsp_buf_fread_source),
-    .buf_rsp_fread_grant (buf_rsp_fread_grant),
-    .buf_rsp_fread_data  (buf_rsp_fread_data),
     .buf_rsp_fill_valid  (buf_rsp_fill_valid),
     .buf_rsp_fill_slot   (buf_rsp_fill_slot),
     .buf_rsp_fill_host   (buf_rsp_fill_host),
@@ -402,7 +395,6 @@ module tb_media
     bit                 poison;
     int                 fwd_pending;
     longint             disp_cycle;
-    int                 charged;
   } entry_t;
 
   typedef struct {
@@ -611,7 +603,7 @@ module tb_media
         line_busy.delete(entries[e].line);
         entries[e].busy = 1'b0;
         if (!entries[e].background) begin
-          host_entries[entries[e].charged]--;
+          host_entries[entries[e].host]--;
         end
         last_progress = cycle;
       end
@@ -652,7 +644,7 @@ module tb_media
         if (entries[e].fwd_pending == 0) begin
           entries[e].busy = 1'b0;
           if (!entries[e].background) begin
-            host_entries[entries[e].charged]--;
+            host_entries[entries[e].host]--;
           end
         end
         last_progress = cycle;
@@ -668,7 +660,7 @@ module tb_media
         if (entries[e].done && entries[e].fwd_pending == 0) begin
           entries[e].busy = 1'b0;
           if (!entries[e].background) begin
-            host_entries[entries[e].charged]--;
+            host_entries[entries[e].host]--;
           end
         end
       end
@@ -799,7 +791,6 @@ module tb_media
           op.poison = !op.background && chance(inject_pct);
         end
         entries[e]          = op;
-        entries[e].charged = op.host;
         if (!op.background) begin
           host_entries[op.host]++;
         end
@@ -838,7 +829,8 @@ module tb_media
       end
     end
 
-    // Forward a clean full write to a new read, one at a time per source like the tracker
+    // Forward a clean full write to a new read, one at a time per source like the
+    // tracker, and only to a host that had read-buffer room in the cycle before
     if (traffic_on && chance(fwd_pct)) begin
       int start;
       start = $urandom_range(HOME_ENTRIES - 1);
@@ -850,18 +842,13 @@ module tb_media
             entries[s].fwd_pending == 0 && entries[s].disp_cycle < cycle) begin
           // The forwarded read passed the home arbiter, so its host was below its quota
           host = $urandom_range(NUM_HOSTS - 1);
-          tag  = (host_entries[host] >= tracker_quota) ? -1 : new_tag(host);
+          tag  = (host_entries[host] >= tracker_quota || !fwd_room_seen[host]) ? -1
+                                                                               : new_tag(host);
           if (tag >= 0) begin
             expected[key_of(host, tag)] = '{ndr: 1'b0, media: 1'b0, resolved: 1'b1,
                                              line: entries[s].line, data: entries[s].data,
                                              poison: 1'b0};
             entries[s].fwd_pending++;
-            // The home charges a write forwarded to another host's read to that host
-            if (entries[s].charged == entries[s].host && host != entries[s].host) begin
-              host_entries[entries[s].charged]--;
-              host_entries[host]++;
-              entries[s].charged = host;
-            end
             trk_fwd_valid  <= 1'b1;
             trk_fwd.source <= TrackerIndexW'(s);
             trk_fwd.host   <= HostW'(host);
@@ -872,6 +859,7 @@ module tb_media
         end
       end
     end
+    fwd_room_seen = buf_trk_fwd_room;
 
     // Write completions first, then denials
     if (ndr_pending.size() > 0 && rsp_pipe_ndr_ready[ndr_pending[0].host]) begin
@@ -1172,8 +1160,9 @@ module tb_media
     int unsigned saved_op;
     int unsigned saved_write;
     bit          saved_traffic;
-    in_reset = 1'b1;
-    rst_n    = 1'b0;
+    in_reset      = 1'b1;
+    rst_n         = 1'b0;
+    fwd_room_seen = '0;
     quiet_inputs();
     clear_state();
     repeat (length) @(posedge clk);
@@ -1342,6 +1331,11 @@ module tb_media
           #2;
           apply_reset(3);
         end
+        // A blocked host may stop all progress, so the stall window starts
+        // again when it is released
+        if (blocked_host >= 0) begin
+          last_progress = cycle;
+        end
         if (cycle - last_progress > longint'(StallCycles) && expected.size() > 0 &&
             blocked_host < 0) begin
           fail($sformatf("%s: no progress for %0d cycles", name, StallCycles));
@@ -1365,7 +1359,8 @@ module tb_media
 
   // Directed: one host's DRS room held low for the whole phase, the other hosts'
   // reads keep completing and the held host never passes its read-buffer quota.
-  // Writes of other hosts forwarded to the held host stay charged to it.
+  // Writes of other hosts forwarded to the held host are copied into its slots,
+  // so the writers' entries are freed at their own completion.
   task automatic held_phase();
     longint stop;
     int unsigned others;

@@ -73,9 +73,6 @@ module tb_qos
   logic           [EntryW-1:0]        quota_alloc_entry;
   logic           [HostW-1:0]         quota_alloc_host;
   logic           [HomeEntries-1:0]   quota_freed;
-  logic                               quota_fwd_valid;
-  logic           [EntryW-1:0]        quota_fwd_source;
-  logic           [HostW-1:0]         quota_fwd_host;
   logic           [NUM_HOSTS-1:0]     quota_full;
 
   reg_req_t                           regs_req;
@@ -119,9 +116,6 @@ module tb_qos
     .pipe_quota_alloc_entry(quota_alloc_entry),
     .pipe_quota_alloc_host (quota_alloc_host),
     .trk_quota_freed       (quota_freed),
-    .trk_quota_fwd_valid   (quota_fwd_valid),
-    .trk_quota_fwd_source  (quota_fwd_source),
-    .trk_quota_fwd_host    (quota_fwd_host),
     .quota_arb_full        (quota_full)
   );
 
@@ -465,9 +459,6 @@ module tb_qos
 
   int          held [NUM_HOSTS];
   int          owner [HomeEntries];
-  bit          moved [HomeEntries];
-  longint      last_move;
-  int unsigned quota_moves;
   int          alloc_host_q [2];
   bit          alloc_valid_q [2];
   longint      last_free;
@@ -492,8 +483,6 @@ module tb_qos
       owner[e] = -1;
     end
     alloc_valid_q = '{0, 0};
-    last_move   = cycle;
-    quota_moves = 0;
     quota_hits  = 0;
     quota_takes = 0;
     last_free   = cycle;
@@ -507,12 +496,11 @@ module tb_qos
       // Check the flags against the entries held and in flight
       if (cycle > quota_changed + 3) begin
         for (int h = 0; h < NUM_HOSTS; h++) begin
-          if (held[h] >= int'(quota_eff[h]) && !quota_full[h] && cycle > last_move + 2) begin
+          if (held[h] >= int'(quota_eff[h]) && !quota_full[h]) begin
             fail($sformatf("host %0d holds %0d entries, quota %0d, not held back", h, held[h],
                            quota_eff[h]));
           end
-          if (held[h] < int'(quota_eff[h]) && quota_full[h] && cycle > last_free + 4 &&
-              cycle > last_move + 2) begin
+          if (held[h] < int'(quota_eff[h]) && quota_full[h] && cycle > last_free + 4) begin
             fail($sformatf("host %0d holds %0d entries, quota %0d, held back", h, held[h],
                            quota_eff[h]));
           end
@@ -527,7 +515,6 @@ module tb_qos
         for (int e = 0; e < int'(HomeEntries); e++) begin
           if (owner[e] < 0 && !quota_alloc_valid) begin
             owner[e]          = alloc_host_q[1];
-            moved[e]          = 1'b0;
             quota_alloc_valid = 1'b1;
             quota_alloc_entry = EntryW'(e);
             quota_alloc_host  = HostW'(alloc_host_q[1]);
@@ -552,34 +539,10 @@ module tb_qos
         quota_takes++;
       end
 
-      // Forward an allocated entry to a read of another host now and then, which
-      // moves its charge to that host once
-      quota_fwd_valid = 1'b0;
-      if (NUM_HOSTS > 1 && chance(10)) begin
-        int e;
-        int reader;
-        e      = $urandom_range(HomeEntries - 1);
-        reader = $urandom_range(NUM_HOSTS - 1);
-        if (owner[e] >= 0 && !(quota_alloc_valid && quota_alloc_entry == EntryW'(e))) begin
-          quota_fwd_valid  = 1'b1;
-          quota_fwd_source = EntryW'(e);
-          quota_fwd_host   = HostW'(reader);
-          if (!moved[e] && owner[e] != reader) begin
-            held[owner[e]]--;
-            held[reader]++;
-            owner[e]  = reader;
-            moved[e]  = 1'b1;
-            last_move = cycle;
-            quota_moves++;
-          end
-        end
-      end
-
-      // Free a few allocated entries, not the one allocated or forwarded this cycle
+      // Free a few allocated entries, not the one allocated this cycle
       quota_freed = '0;
       for (int e = 0; e < int'(HomeEntries); e++) begin
         if (owner[e] >= 0 && !(quota_alloc_valid && quota_alloc_entry == EntryW'(e)) &&
-            !(quota_fwd_valid && quota_fwd_source == EntryW'(e)) &&
             chance((c % 3000 < 1500) ? 2 : 8)) begin
           quota_freed[e] = 1'b1;
           held[owner[e]]--;
@@ -598,9 +561,8 @@ module tb_qos
     quota_take        = '0;
     quota_freed       = '0;
     quota_alloc_valid = 1'b0;
-    quota_fwd_valid   = 1'b0;
-    $display("[%0d] tracker quota: %0d takes, %0d charges moved by forwards, held back in %0d host-cycles",
-             cycle, quota_takes, quota_moves, quota_hits);
+    $display("[%0d] tracker quota: %0d takes, held back in %0d host-cycles", cycle, quota_takes,
+             quota_hits);
     if (quota_hits == 0 || quota_takes == 0) begin
       fail("tracker quota never reached");
     end
@@ -740,9 +702,6 @@ module tb_qos
     quota_take   = '0;
     quota_freed  = '0;
     quota_alloc_valid = 1'b0;
-    quota_fwd_valid   = 1'b0;
-    quota_fwd_source  = '0;
-    quota_fwd_host    = '0;
     quota_alloc_entry = '0;
     quota_alloc_host  = '0;
     regs_req     = '0;

@@ -72,6 +72,7 @@ module tb_tracker
   logic       [        MaskW-1:0] pipe_wbuf_mask;
   logic                           trk_fwd_valid;
   fwd_op_t                        trk_fwd;
+  logic       [    NUM_HOSTS-1:0] buf_trk_fwd_room;
   logic                           buf_trk_fwd_done_valid;
   logic       [TrackerIndexW-1:0] buf_trk_fwd_done_entry;
   logic                           disp_trk_rd_done_valid;
@@ -406,6 +407,7 @@ module tb_tracker
     .disp_trk_wr_done_error   (disp_trk_wr_done_error),
     .buf_trk_fwd_done_valid   (buf_trk_fwd_done_valid),
     .buf_trk_fwd_done_entry   (buf_trk_fwd_done_entry),
+    .buf_trk_fwd_room         (buf_trk_fwd_room),
     .trk_fwd_valid            (trk_fwd_valid),
     .trk_fwd                  (trk_fwd),
     .pipe_rsp_ndr_valid       (pipe_rsp_ndr_valid),
@@ -489,6 +491,7 @@ module tb_tracker
   int                      wr_events         [            $];
   int                      fwd_events        [            $];
   int                      fwd_hold;
+  int                      fwd_room_pct;
   int                      error_line;
   int                      birsp_expected;
   int                      birsp_records;
@@ -1036,6 +1039,7 @@ module tb_tracker
       end
       rsp_pipe_ndr_ready[h] <= ($urandom_range(0, 3) != 0);
       rsp_pipe_drs_ready[h] <= ($urandom_range(0, 3) != 0);
+      buf_trk_fwd_room[h]   <= ($urandom_range(0, 99) < fwd_room_pct);
     end
     if (bg_queue.size() == 0 || home_san_bg_ready) begin
       bg_offered_at <= cycle + 1;
@@ -1139,6 +1143,7 @@ module tb_tracker
     int w2;
     int line;
     $display("[%0d] directed: write, forwarded read, write on one line", cycle);
+    fwd_room_pct = 100;
     line       = hot_line(0);
     media_hold = 1'b1;
     w1         = new_req(0, OP_WR, META_NC, line);
@@ -1155,6 +1160,42 @@ module tb_tracker
     end
     media_due[txns[w1].entry] = cycle;
     drain("forward chain");
+    fwd_room_pct = 85;
+  endtask
+
+  // A read whose host has no read-buffer room for the copy is served from media
+  // after the write, and a write behind it waits for its R data
+  task automatic test_forward_no_room();
+    int w1;
+    int r1;
+    int w2;
+    int line;
+    $display("[%0d] directed: read behind an issued full write without read-buffer room", cycle);
+    fwd_room_pct = 0;
+    line       = hot_line(0);
+    media_hold = 1'b1;
+    w1         = new_req(0, OP_WR, META_NC, line);
+    wait_dispatched(w1);
+    r1         = new_req(1 % NUM_HOSTS, OP_RD, META_NC, line);
+    w2         = new_req(0, OP_WR, META_NC, line);
+    idle(40);
+    if (txns[r1].forwarded || txns[r1].dispatched) begin
+      fail("read without read-buffer room was forwarded or issued before the write's B");
+    end
+    if (txns[w2].dispatched) begin
+      fail("second write issued before the first write's B response");
+    end
+    media_hold = 1'b0;
+    media_due[txns[w1].entry] = cycle;
+    wait_dispatched(r1);
+    if (txns[w2].dispatched) begin
+      fail("second write issued before the read behind the first write had its data");
+    end
+    drain("forward without room");
+    if (txns[r1].forwarded || !txns[r1].done) begin
+      fail("read without read-buffer room did not complete from media");
+    end
+    fwd_room_pct = 85;
   endtask
 
   // Design review, first review 5: the tail is released in each cycle between compare and link
@@ -1213,6 +1254,7 @@ module tb_tracker
     int r;
     int others[$];
     $display("[%0d] directed: forwarding source slot held until copied", cycle);
+    fwd_room_pct = 100;
     fwd_hold   = 200;
     media_hold = 1'b1;
     w          = new_req(0, OP_WR, META_NC, hot_line(0));
@@ -1237,6 +1279,7 @@ module tb_tracker
     if (!txns[r].done) begin
       fail("forwarded read never completed");
     end
+    fwd_room_pct = 85;
   endtask
 
   // A BIRSP with no BI outstanding is dropped and logged
@@ -1364,6 +1407,7 @@ module tb_tracker
     txn_count             = 0;
     bg_current            = -1;
     fwd_hold              = 0;
+    fwd_room_pct          = 85;
     media_hold            = 1'b0;
     error_line            = -1;
     replay_forwards       = 0;
@@ -1405,6 +1449,7 @@ module tb_tracker
     idle(20);
 
     test_forward_chain();
+    test_forward_no_room();
     test_release_bypass();
     test_read_free();
     test_forward_slot();

@@ -134,6 +134,7 @@ module tb_ras
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
     .disp_buf_slot_background(disp_buf_slot_background),
+    .buf_disp_r_hold         (1'b0),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
     .disp_buf_rdata          (disp_buf_rdata),

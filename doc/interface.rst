@@ -545,9 +545,12 @@ in the read buffer, a forwarded read at the release point of the write it was
 forwarded from, a denied read when its poisoned response has been formed, and a
 write when its NDR leaves the home and any forward from it has copied its line
 (see Read-buffer quota). The use of host h at a home is the number of entries
-its requests hold there. No entry waits for the DRS credits of a host, so a
-host that holds back its DRS credits while it reads the lines another host
-writes uses up its own quotas and none of the writer's. The home does not take a request of host h
+its requests hold there. A write from which a read was forwarded never waits
+for the reading host, so a host that holds back its DRS credits while it reads
+the lines another host writes uses up its own quotas and none of the writer's.
+A request that reaches the home after such a read on the same line waits for
+that read's data, as the order of the line requires, and holds its own host's
+entry in the meantime. The home does not take a request of host h
 while that use is at or above ``TRACKER_QUOTA[h]``, and takes requests of the
 other hosts in the meantime. Entries of background ops are not counted. A quota
 of 0 counts as 1, and a quota at or above E does not limit the host. One quota

@@ -26,6 +26,7 @@
   `include "test_qos_isolation.svh"
   `include "test_qos_drs_hold.svh"
   `include "test_qos_drs_forward.svh"
+  `include "test_qos_forward_copy.svh"
   `include "test_qos_weights.svh"
   `include "test_qos_regulation.svh"
   `include "test_qos_level.svh"
@@ -87,6 +88,7 @@
   `LPC_TEST(qos_isolation)
   `LPC_TEST(qos_drs_hold)
   `LPC_TEST(qos_drs_forward)
+  `LPC_TEST(qos_forward_copy)
   `LPC_TEST(qos_weights)
   `LPC_TEST(qos_regulation)
   `LPC_TEST(qos_level)

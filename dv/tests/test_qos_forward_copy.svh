@@ -1,0 +1,89 @@
+// A host that returns no DRS credits reads the lines a second host writes, right
+// behind each write, while a third host reads its own region at the same home
+
+task automatic test_qos_forward_copy();
+  longint unsigned shared_base = 64'h4_0000_0000;
+  longint unsigned private_base = 64'h8_0000_0000;
+  longint unsigned last_reads;
+  longint unsigned last_writes;
+  int              pairs = 0;
+  int              rewrites = 0;
+
+  if (NUM_HOSTS < 3) begin
+    tb_fail("the forward copy test needs three hosts");
+    return;
+  end
+  u_watchdog.set_limit(200000);
+  hosts[0].withhold_pct = 100;
+  hosts[0].max_in_flight = 1024;
+  media_all(200, 200, 0, 1'b1);
+  bring_up();
+
+  // Hosts 0 and 1 share two extents of port 0, and host 2 has a private region beside
+  setup_region(0, 0, shared_base, 1, 256, 0, 0, 2, 1'b1, 8'b11);
+  begin
+    int unsigned targets[MaxWays];
+    dec_status_e status;
+    foreach (targets[i]) targets[i] = 0;
+    cfg_commit_decoder(1, 0, shared_base, 2 * EXTENT_BYTES, 0, WAYS_1, GRAN_256B, targets, 1'b0,
+                       status);
+    tb_check(status == DEC_ST_OK, $sformatf("shared commit for host 1 returned %s",
+                                            status.name()));
+    dec_info[1][0] = dec_info[0][0];
+  end
+  setup_region(2, 0, private_base, 1, 256, 0, longint'(4) << EXTENT_SHIFT, 2);
+  hosts[2].max_in_flight = 8;
+
+  // Host 1 writes lines that host 0 reads right behind, and now and then writes
+  // the line again behind that read
+  stream_stop = 1'b0;
+  fork
+    begin
+      host_mix(2, 1, 0, 0);
+      host_stream(2, 0);
+    end
+    begin
+      for (int i = 0; i < 160 && !stream_stop; i++) begin
+        hpa_line_t line = hpa_line_t'((shared_base >> LineOffsetW) + i);
+        int        tag;
+        host_write(1, line, random_line(), tag);
+        wait_cycles(12);
+        host_read(0, line, META_NC, tag);
+        pairs++;
+        if (i % 32 == 5) begin
+          wait_cycles(4);
+          host_write(1, line, random_line(), tag);
+          rewrites++;
+        end
+        wait_cycles(4);
+      end
+    end
+  join_none
+
+  // Host 2's reads and host 1's writes complete in every interval
+  wait_cycles(300);
+  last_reads = hosts[2].drs_seen;
+  last_writes = hosts[1].ndr_seen;
+  for (int i = 0; i < 6; i++) begin
+    wait_cycles(1000);
+    if (hosts[2].drs_seen == last_reads) begin
+      tb_fail($sformatf("host 2: no read completed in cycles %0d to %0d while host 0 held its DRS credits",
+                        cycle - 1000, cycle));
+    end
+    if (pairs < 160 && hosts[1].ndr_seen == last_writes) begin
+      tb_fail($sformatf("host 1: no write completed in cycles %0d to %0d while it wrote lines host 0 reads",
+                        cycle - 1000, cycle));
+    end
+    $display("[%0d] host 2: %0d reads answered; host 1: %0d writes answered; %0d write-read pairs, %0d rewrites sent",
+             cycle, hosts[2].drs_seen - last_reads, hosts[1].ndr_seen - last_writes, pairs,
+             rewrites);
+    last_reads = hosts[2].drs_seen;
+    last_writes = hosts[1].ndr_seen;
+  end
+
+  // Return host 0's credits, drain, and let the model check every read
+  stream_stop = 1'b1;
+  hosts[0].withhold_pct = 0;
+  wait fork;
+  hosts_wait_idle(200000);
+endtask

@@ -338,6 +338,16 @@ to media at the write's release point.
 Home pipeline and tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+``lpc_tracker`` holds the entry state, the chains, the release events, the
+forwarding decisions and the snoop-filter outcomes in one next-state block.
+Three modules under it take the parts that only read that state:
+``lpc_tracker_cam`` (the hazard compare and the free-entry pick),
+``lpc_tracker_rsp`` (the NDR, DRS and background completion picks and the
+replay head) and ``lpc_tracker_count`` (the free-entry count and the
+tracker's load level). Their ports carry the tracker's state vectors and
+payload arrays by name, and ``lpc_tracker`` keeps its own ports, so the bound
+checkers still bind to it.
+
 The hazard CAM compares the line of the op in P0 with every tail entry, and
 the match is reduced at P1. The predecessor is picked at P1, and an older op
 still in P1 to P4 on the same line wins over the CAM tail. At P2 the tail bit

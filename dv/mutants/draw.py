@@ -303,8 +303,14 @@ def command_draw(args):
     return 0
 
 
+def stripped_lines(path):
+    return [strip_comment(line).strip() for line in path.read_text().splitlines()] \
+        if path.exists() else []
+
+
 def command_relocate(args):
-    """Follow rows whose old text moved to another line of the same file."""
+    """Follow rows whose old text moved to another line of the same file, or into a
+    module split out of it (a file named after it with a suffix, lpc_x_*.sv for lpc_x.sv)."""
     table = Path(args.table)
     text = table.read_text().splitlines(keepends=True)
     moved = gone = 0
@@ -316,16 +322,22 @@ def command_relocate(args):
             continue
         row = dict(zip(COLUMNS, fields))
         path = ROOT / row["file"]
-        lines = [strip_comment(line).strip() for line in path.read_text().splitlines()] \
-            if path.exists() else []
+        lines = stripped_lines(path)
         index = int(row["line"]) - 1
         if index < len(lines) and lines[index] == row["old"]:
             out.append(raw)
             continue
-        hits = [number for number, line in enumerate(lines, 1) if line == row["old"]]
+        hits = [(row["file"], number) for number, line in enumerate(lines, 1)
+                if line == row["old"]]
+        if not hits:
+            for split in sorted(path.parent.glob(f"{path.stem}_*{path.suffix}")):
+                name = str(split.relative_to(ROOT))
+                hits += [(name, number) for number, line in enumerate(stripped_lines(split), 1)
+                         if line == row["old"]]
         if len(hits) == 1:
-            print(f"relocate: {row['id']} {row['file']}:{row['line']} moved to line {hits[0]}")
-            row["line"] = str(hits[0])
+            print(f"relocate: {row['id']} {row['file']}:{row['line']} moved to "
+                  f"{hits[0][0]}:{hits[0][1]}")
+            row["file"], row["line"] = hits[0][0], str(hits[0][1])
             out.append("\t".join(row[column] for column in COLUMNS) + "\n")
             moved += 1
         else:

@@ -125,14 +125,6 @@ module lpc_tracker
     ST_PARK   = 4'd9
   } entry_state_e;
 
-  localparam int unsigned GroupSize = 8;
-  localparam int unsigned Groups = (HomeEntries + GroupSize - 1) / GroupSize;
-  localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
-
-  localparam int unsigned Level1 = ReqEntries / 2;
-  localparam int unsigned Level2 = (ReqEntries * 3) / 4;
-  localparam int unsigned Level3 = (ReqEntries * 7) / 8;
-
   // Control state
   entry_state_e                   state_q            [HomeEntries];
   logic         [HomeEntries-1:0] tail_q;
@@ -194,7 +186,7 @@ module lpc_tracker
   logic         [HomeEntries-1:0] free_vec;
   logic         [HomeEntries-1:0] free_req_vec;
   logic         [HomeEntries-1:0] ready_vec;
-  logic         [HomeEntries-1:0] match_q;
+  logic         [HomeEntries-1:0] denied_vec;
 
   // Completion events
   logic                           rd_valid;
@@ -238,46 +230,13 @@ module lpc_tracker
   logic         [     EntryW-1:0] fwd_src_q;
   logic         [     EntryW-1:0] fwd_dst_q;
 
-  // Response selection
-  logic         [   MaxHosts-1:0] ndr_ready_all;
-  logic         [   MaxHosts-1:0] drs_ready_all;
-  logic         [HomeEntries-1:0] ndr_req;
-  logic         [HomeEntries-1:0] drs_req;
+  // Response pick, replay head and free count
   logic         [HomeEntries-1:0] ndr_grant;
   logic         [HomeEntries-1:0] drs_grant;
   logic         [HomeEntries-1:0] san_grant;
-  logic                           ndr_any;
-  logic                           drs_any;
-  logic                           san_any;
-  logic         [     EntryW-1:0] ndr_arb_index;
-  logic         [     EntryW-1:0] drs_arb_index;
-  logic         [     EntryW-1:0] san_arb_index;
-  logic         [     EntryW-1:0] replay_arb_index;
-
-  // Replay head
-  logic         [HomeEntries-1:0] replay_grant;
-  logic                           replay_any;
   logic         [     EntryW-1:0] replay_index;
   logic                           replay_load;
-  logic                           head_valid_q;
-  home_op_t                       head_op_q;
-  logic                           head_background_q;
-
-  logic         [GroupCountW-1:0] group_count_q      [     Groups];
-  logic         [     CountW-1:0] free_count_q;
-  logic         [     CountW-1:0] free_count_d;
-  logic         [     CountW-1:0] busy_count;
   logic         [      LoadW-1:0] load_q;
-
-  // Mark every bit at or above the lowest set bit, in log depth
-  function automatic logic [HomeEntries-1:0] prefix_or(logic [HomeEntries-1:0] value);
-    logic [HomeEntries-1:0] result;
-    result = value;
-    for (int unsigned step = 1; step < HomeEntries; step = step * 2) begin
-      result = result | (result << step);
-    end
-    return result;
-  endfunction
 
   // Decode the state vectors
   always_comb begin
@@ -285,45 +244,29 @@ module lpc_tracker
       free_vec[e]     = (state_q[e] == ST_FREE);
       free_req_vec[e] = (state_q[e] == ST_FREE) && (e < ReqEntries);
       ready_vec[e]    = (state_q[e] == ST_READY);
+      denied_vec[e]   = (state_q[e] == ST_DENIED);
     end
   end
 
   assign trk_fw_busy = ~free_vec;
 
-  // Compare tails at P0
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      match_q <= '0;
-    end else begin
-      for (int unsigned e = 0; e < HomeEntries; e++) begin
-        match_q[e] <= tail_q[e] && (line_q[e] == pipe_trk_line_p0);
-      end
-    end
-  end
-
-  // Reduce the match at P1, at most one tail per line
-  always_comb begin
-    trk_pipe_hit_p1       = |match_q;
-    trk_pipe_hit_entry_p1 = '0;
-    for (int unsigned e = 0; e < HomeEntries; e++) begin
-      trk_pipe_hit_entry_p1 |= match_q[e] ? EntryW'(e) : '0;
-    end
-  end
-
-  // Pick a free entry at P1, skipping the one being allocated at P2
-  always_comb begin
-    logic [HomeEntries-1:0] candidates;
-    logic [HomeEntries-1:0] lowest;
-    candidates = free_req_vec;
-    if (pipe_trk_alloc_valid_p2) begin
-      candidates[pipe_trk_alloc_entry_p2] = 1'b0;
-    end
-    lowest                 = candidates & ~(prefix_or(candidates) << 1);
-    trk_pipe_free_entry_p1 = '0;
-    for (int unsigned e = 0; e < HomeEntries; e++) begin
-      trk_pipe_free_entry_p1 |= lowest[e] ? EntryW'(e) : '0;
-    end
-  end
+  // Compare tails at P0 and pick a free entry at P1
+  lpc_tracker_cam #(
+    .HOME_ENTRIES(HomeEntries),
+    .LINE_W      (LINE_W)
+  ) u_cam (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .tail_q                 (tail_q),
+    .line_q                 (line_q),
+    .free_req_vec           (free_req_vec),
+    .pipe_trk_line_p0       (pipe_trk_line_p0),
+    .trk_pipe_hit_p1        (trk_pipe_hit_p1),
+    .trk_pipe_hit_entry_p1  (trk_pipe_hit_entry_p1),
+    .pipe_trk_alloc_valid_p2(pipe_trk_alloc_valid_p2),
+    .pipe_trk_alloc_entry_p2(pipe_trk_alloc_entry_p2),
+    .trk_pipe_free_entry_p1 (trk_pipe_free_entry_p1)
+  );
 
   // Register completion events, so the entry update starts from flops
   always_ff @(posedge clk or negedge rst_n) begin
@@ -409,122 +352,45 @@ module lpc_tracker
       TrackerIndexW'(HomeEntries) + TrackerIndexW'(data_slot_q[pipe_trk_replay_entry_p2]) :
       TrackerIndexW'(pipe_trk_replay_entry_p2);
 
-  // Pick responses for hosts with room
-  always_comb begin
-    ndr_ready_all                = '0;
-    drs_ready_all                = '0;
-    ndr_ready_all[NUM_HOSTS-1:0] = rsp_pipe_ndr_ready;
-    drs_ready_all[NUM_HOSTS-1:0] = rsp_pipe_drs_ready;
-    for (int unsigned e = 0; e < HomeEntries; e++) begin
-      ndr_req[e] = ndr_pending_q[e] && ndr_ready_all[host_q[e]];
-      drs_req[e] = drs_pending_q[e] && drs_ready_all[host_q[e]];
-    end
-  end
-
-  lpc_rr_arb #(
-    .N(HomeEntries)
-  ) u_ndr_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req        (ndr_req),
-    .advance    (1'b1),
-    .grant      (ndr_grant),
-    .grant_valid(ndr_any),
-    .grant_index(ndr_arb_index)
-  );
-
-  lpc_rr_arb #(
-    .N(HomeEntries)
-  ) u_drs_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req        (drs_req),
-    .advance    (1'b1),
-    .grant      (drs_grant),
-    .grant_valid(drs_any),
-    .grant_index(drs_arb_index)
-  );
-
-  lpc_rr_arb #(
-    .N(HomeEntries)
-  ) u_san_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req        (san_pending_q),
-    .advance    (1'b1),
-    .grant      (san_grant),
-    .grant_valid(san_any),
-    .grant_index(san_arb_index)
-  );
-
-  // Select response fields with AND-OR trees on the one-hot grants, which
-  // keeps the path from the ready flags short
-  always_comb begin
-    logic [ HostW-1:0] ndr_host;
-    logic [  TagW-1:0] ndr_tag;
-    logic              ndr_poison;
-    logic              ndr_denied;
-    logic [ HostW-1:0] drs_host;
-    logic [  TagW-1:0] drs_tag;
-    logic              san_kind;
-    logic [LINE_W-1:0] san_line;
-    logic              san_error;
-    ndr_host     = '0;
-    ndr_tag      = '0;
-    ndr_poison   = 1'b0;
-    ndr_denied   = 1'b0;
-    drs_host     = '0;
-    drs_tag      = '0;
-    san_kind     = 1'b0;
-    san_line     = '0;
-    san_error    = 1'b0;
-    replay_index = '0;
-    for (int unsigned e = 0; e < HomeEntries; e++) begin
-      ndr_host |= ndr_grant[e] ? host_q[e] : '0;
-      ndr_tag |= ndr_grant[e] ? tag_q[e] : '0;
-      ndr_poison |= ndr_grant[e] && error_q[e];
-      ndr_denied |= ndr_grant[e] && (state_q[e] == ST_DENIED);
-      drs_host |= drs_grant[e] ? host_q[e] : '0;
-      drs_tag |= drs_grant[e] ? tag_q[e] : '0;
-      san_kind |= san_grant[e] && (bg_kind_q[e] == BG_SCRUB_READ);
-      san_line |= san_grant[e] ? line_q[e] : '0;
-      san_error |= san_grant[e] && error_q[e];
-      replay_index |= replay_grant[e] ? EntryW'(e) : '0;
-    end
-
-    pipe_rsp_ndr.host   = ndr_host;
-    pipe_rsp_ndr.tag    = ndr_tag;
-    pipe_rsp_ndr.poison = ndr_poison;
-    pipe_rsp_ndr.load   = ndr_denied ? '0 : load_q;
-
-    pipe_rsp_drs.host   = drs_host;
-    pipe_rsp_drs.tag    = drs_tag;
-    pipe_rsp_drs.poison = 1'b1;
-    pipe_rsp_drs.load   = '0;
-    pipe_rsp_drs.data   = '0;
-
-    home_san_done.kind  = san_kind ? BG_SCRUB_READ : BG_ZERO_WRITE;
-    home_san_done.line  = LocalLineW'(san_line);
-    home_san_done.error = san_error;
-  end
-
-  assign pipe_rsp_ndr_valid  = ndr_any;
-  assign pipe_rsp_drs_valid  = drs_any;
-  assign home_san_done_valid = san_any;
-
-  // Pick the next woken entry for the replay head
-  assign replay_load         = replay_any && (!head_valid_q || arb_trk_replay_pop);
-
-  lpc_rr_arb #(
-    .N(HomeEntries)
-  ) u_replay_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req        (ready_vec),
-    .advance    (replay_load),
-    .grant      (replay_grant),
-    .grant_valid(replay_any),
-    .grant_index(replay_arb_index)
+  // Pick responses for hosts with room and the next woken entry to replay
+  lpc_tracker_rsp #(
+    .NUM_HOSTS   (NUM_HOSTS),
+    .HOME_ENTRIES(HomeEntries),
+    .LINE_W      (LINE_W)
+  ) u_rsp (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .ndr_pending_q            (ndr_pending_q),
+    .drs_pending_q            (drs_pending_q),
+    .san_pending_q            (san_pending_q),
+    .ready_vec                (ready_vec),
+    .denied_vec               (denied_vec),
+    .error_q                  (error_q),
+    .background_q             (background_q),
+    .host_q                   (host_q),
+    .tag_q                    (tag_q),
+    .opcode_q                 (opcode_q),
+    .meta_q                   (meta_q),
+    .line_q                   (line_q),
+    .bg_kind_q                (bg_kind_q),
+    .load_q                   (load_q),
+    .ndr_grant                (ndr_grant),
+    .drs_grant                (drs_grant),
+    .san_grant                (san_grant),
+    .pipe_rsp_ndr_valid       (pipe_rsp_ndr_valid),
+    .pipe_rsp_ndr             (pipe_rsp_ndr),
+    .rsp_pipe_ndr_ready       (rsp_pipe_ndr_ready),
+    .pipe_rsp_drs_valid       (pipe_rsp_drs_valid),
+    .pipe_rsp_drs             (pipe_rsp_drs),
+    .rsp_pipe_drs_ready       (rsp_pipe_drs_ready),
+    .home_san_done_valid      (home_san_done_valid),
+    .home_san_done            (home_san_done),
+    .replay_load              (replay_load),
+    .replay_index             (replay_index),
+    .trk_arb_replay_valid     (trk_arb_replay_valid),
+    .trk_arb_replay           (trk_arb_replay),
+    .trk_arb_replay_background(trk_arb_replay_background),
+    .arb_trk_replay_pop       (arb_trk_replay_pop)
   );
 
   // Next entry state
@@ -896,99 +762,24 @@ module lpc_tracker
   assign trk_fwd.host   = host_q[fwd_dst_q];
   assign trk_fwd.tag    = tag_q[fwd_dst_q];
 
-  // Hold the replay head until the arbiter takes it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q <= 1'b0;
-    end else if (replay_load) begin
-      head_valid_q <= 1'b1;
-    end else if (arb_trk_replay_pop) begin
-      head_valid_q <= 1'b0;
-    end
-  end
+  // Count free entries for the arbiter and the load level
+  lpc_tracker_count #(
+    .HOME_ENTRIES(HomeEntries),
+    .REQ_ENTRIES (ReqEntries)
+  ) u_count (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .free_req_vec      (free_req_vec),
+    .trk_arb_free_count(trk_arb_free_count),
+    .load_q            (load_q)
+  );
 
-  always_ff @(posedge clk) begin
-    if (replay_load) begin
-      head_op_q.source  <= SRC_OP_REPLAY;
-      head_op_q.opcode  <= opcode_q[replay_index];
-      head_op_q.meta    <= meta_q[replay_index];
-      head_op_q.host    <= host_q[replay_index];
-      head_op_q.tag     <= tag_q[replay_index];
-      head_op_q.line    <= LocalLineW'(line_q[replay_index]);
-      head_op_q.entry   <= TrackerIndexW'(replay_index);
-      head_op_q.bg_kind <= bg_kind_q[replay_index];
-      head_background_q <= background_q[replay_index];
-    end
-  end
-
-  assign trk_arb_replay_valid      = head_valid_q;
-  assign trk_arb_replay            = head_op_q;
-  assign trk_arb_replay_background = head_background_q;
-
-  // Count free entries in two stages, in groups of eight and then in total,
-  // so the count is two cycles behind the state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned g = 0; g < Groups; g++) begin
-        group_count_q[g] <= GroupCountW'((ReqEntries <= g * GroupSize) ? 0 :
-                                         (ReqEntries - g * GroupSize < GroupSize) ?
-                                         ReqEntries - g * GroupSize : GroupSize);
-      end
-    end else begin
-      for (int unsigned g = 0; g < Groups; g++) begin
-        logic [GroupCountW-1:0] count;
-        count = '0;
-        for (int unsigned b = 0; b < GroupSize; b++) begin
-          if (g * GroupSize + b < HomeEntries) begin
-            count += GroupCountW'(free_req_vec[g*GroupSize+b]);
-          end
-        end
-        group_count_q[g] <= count;
-      end
-    end
-  end
-
-  always_comb begin
-    logic [CountW-1:0] sums[Groups];
-    for (int unsigned g = 0; g < Groups; g++) begin
-      sums[g] = CountW'(group_count_q[g]);
-    end
-    for (int unsigned step = 1; step < Groups; step = step * 2) begin
-      for (int unsigned g = 0; g + step < Groups; g = g + 2 * step) begin
-        sums[g] = sums[g] + sums[g+step];
-      end
-    end
-    free_count_d = sums[0];
-  end
-
-  assign busy_count = CountW'(ReqEntries) - free_count_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_count_q <= CountW'(ReqEntries);
-      load_q       <= '0;
-    end else begin
-      free_count_q <= free_count_d;
-      if (busy_count >= CountW'(Level3)) begin
-        load_q <= 2'd3;
-      end else if (busy_count >= CountW'(Level2)) begin
-        load_q <= 2'd2;
-      end else if (busy_count >= CountW'(Level1)) begin
-        load_q <= 2'd1;
-      end else begin
-        load_q <= 2'd0;
-      end
-    end
-  end
-
-  assign trk_arb_free_count = free_count_q;
-  assign pipe_rsp_load      = load_q;
+  assign pipe_rsp_load = load_q;
 
   // Only the low bits of a tracker index name an entry of this home
   logic unused_tracker;
   assign unused_tracker = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry,
                             disp_trk_rd_done_entry, disp_trk_wr_done_entry,
-                            buf_trk_fwd_done_entry, ndr_arb_index, drs_arb_index,
-                            san_arb_index, replay_arb_index, pipe_trk_sf_go_p4, shared_q};
+                            buf_trk_fwd_done_entry, pipe_trk_sf_go_p4, shared_q};
 
 endmodule

@@ -20,6 +20,9 @@ rtl/home/lpc_home_pipe.sv
 rtl/home/lpc_firewall.sv
 rtl/home/lpc_snoop_filter.sv
 rtl/home/lpc_bi_engine.sv
+rtl/home/lpc_tracker_cam.sv
+rtl/home/lpc_tracker_rsp.sv
+rtl/home/lpc_tracker_count.sv
 rtl/home/lpc_tracker.sv
 rtl/home/lpc_home.sv
 dv/checkers/lpc_fifo_chk.sv

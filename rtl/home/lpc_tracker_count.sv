@@ -1,0 +1,90 @@
+// Tracker free-entry count and load level
+
+module lpc_tracker_count
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned HOME_ENTRIES = 68,
+  parameter  int unsigned REQ_ENTRIES  = 64,
+  localparam int unsigned HomeEntries  = HOME_ENTRIES,
+  localparam int unsigned ReqEntries   = REQ_ENTRIES,
+  localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1)
+) (
+  input  logic                   clk,
+  input  logic                   rst_n,
+  input  logic [HomeEntries-1:0] free_req_vec,
+  output logic [     CountW-1:0] trk_arb_free_count,
+  output logic [      LoadW-1:0] load_q
+);
+
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned Groups = (HomeEntries + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
+
+  localparam int unsigned Level1 = ReqEntries / 2;
+  localparam int unsigned Level2 = (ReqEntries * 3) / 4;
+  localparam int unsigned Level3 = (ReqEntries * 7) / 8;
+
+  logic [GroupCountW-1:0] group_count_q [Groups];
+  logic [     CountW-1:0] free_count_q;
+  logic [     CountW-1:0] free_count_d;
+  logic [     CountW-1:0] busy_count;
+
+  // Count free entries in two stages, in groups of eight and then in total,
+  // so the count is two cycles behind the state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        group_count_q[g] <= GroupCountW'((ReqEntries <= g * GroupSize) ? 0 :
+                                         (ReqEntries - g * GroupSize < GroupSize) ?
+                                         ReqEntries - g * GroupSize : GroupSize);
+      end
+    end else begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        logic [GroupCountW-1:0] count;
+        count = '0;
+        for (int unsigned b = 0; b < GroupSize; b++) begin
+          if (g * GroupSize + b < HomeEntries) begin
+            count += GroupCountW'(free_req_vec[g*GroupSize+b]);
+          end
+        end
+        group_count_q[g] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [CountW-1:0] sums[Groups];
+    for (int unsigned g = 0; g < Groups; g++) begin
+      sums[g] = CountW'(group_count_q[g]);
+    end
+    for (int unsigned step = 1; step < Groups; step = step * 2) begin
+      for (int unsigned g = 0; g + step < Groups; g = g + 2 * step) begin
+        sums[g] = sums[g] + sums[g+step];
+      end
+    end
+    free_count_d = sums[0];
+  end
+
+  assign busy_count = CountW'(ReqEntries) - free_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= CountW'(ReqEntries);
+      load_q       <= '0;
+    end else begin
+      free_count_q <= free_count_d;
+      if (busy_count >= CountW'(Level3)) begin
+        load_q <= 2'd3;
+      end else if (busy_count >= CountW'(Level2)) begin
+        load_q <= 2'd2;
+      end else if (busy_count >= CountW'(Level1)) begin
+        load_q <= 2'd1;
+      end else begin
+        load_q <= 2'd0;
+      end
+    end
+  end
+
+  assign trk_arb_free_count = free_count_q;
+
+endmodule

@@ -158,7 +158,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 7. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
 8. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers, the home testbench and the snoop-filter unit testbench, not by the Murphi models. The bound on the wait for a way is checked in both models, and `sf_evict_all_busy` exercises the wait at the top level without measuring it against the bound. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
 9. `make model` ran past its 300 s limit when the build machine was under a load of about 30. The figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
-10. `lpc_tracker.sv` holds about 1,000 lines with the snoop-filter states and is not split.
+10. `lpc_tracker.sv` still holds the entry state, the chains, the forwarding decisions and the snoop-filter states together in 785 lines (about 470 of them logic after the declarations), because they all update one next-state block. The hazard compare (`lpc_tracker_cam`), the response pick with the replay head (`lpc_tracker_rsp`) and the free count with the load level (`lpc_tracker_count`) are split out under it. Splitting the next-state block itself would need its per-entry updates to be arbitrated across modules.
 11. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
 12. The eviction tests run on the `sf4k` build only, because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document.
 13. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.

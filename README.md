@@ -152,7 +152,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 1. `make synth` of the full default build has not been measured. Two attempts were made on a build machine shared with other jobs (load near 32 on 8 cores): Yosys was still in its coarse passes after 35 minutes, and one home slice alone took 48 minutes, so the full build (about 1.5 million cells) needs some hours there. One home slice meets 360 MHz before placement (`make synth SYNTH_TOP=lpc_home`, +514 ps worst on a combinational DRS ready-to-payload path of `lpc_home_rsp`), but that run predates the snoop filter in the home pipeline, so the snoop-filter paths are not timed. The host side and the top-level port paths are not timed. Timing before placement has no wire load, so the tracker net with a fanout near 1,370 and the long media-side paths must be checked again after placement. Yosys's `share` pass ran past 25 minutes without finishing and is skipped (`-noshare` in syn/config.mk). There is no `make pnr` yet.
 2. The register read path from `apb_paddr` to `apb_prdata` is combinational in the access cycle, through the read multiplexer of the decoder window (768 words in the default build). Its timing at 360 MHz is not measured.
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.
-4. `qos_drs_forward` fails. Host 0 returns no DRS credit and reads lines of a shared extent right behind host 1's full writes, while host 1 streams reads of its own region at the same home. Reads on shared lines are not forwarded, so the forwarding path is not the cause (a forward now copies the line into a read-buffer slot of the reading host and holds nothing of the writer's). The cause is the order on each line: host 1's write to a line often reaches the home after host 0's read of it and is linked behind that read, which waits in the read queue for host 0's read-buffer quota. Each such write then holds one of host 1's tracker entries until host 0 returns its credits, and once host 0's 42 waiting reads and host 1's 22 waiting writes hold all 64 entries of the home, host 1's private reads stop. The serial order requires the write to wait until the read before it has its data, so a fix must let such a read take its media data without a read-buffer slot of its host, or bound the entries of other hosts that wait behind it. Everything drains once host 0 returns its credits.
+4. `qos_drs_forward` fails on the default and the minimal build. Host 0 returns no DRS credit and reads lines of a shared extent right behind host 1's full writes, while host 1 streams reads of its own region at the same home. Reads on shared lines are not forwarded, so the forwarding path is not the cause (a forward now copies the line into a read-buffer slot of the reading host and holds nothing of the writer's). The cause is the order on each line: host 1's write to a line often reaches the home after host 0's read of it and is linked behind that read, which waits in the read queue for host 0's read-buffer quota. Each such write then holds one of host 1's tracker entries until host 0 returns its credits, and once host 0's 42 waiting reads and host 1's 22 waiting writes hold all 64 entries of the home, host 1's private reads stop. The serial order requires the write to wait until the read before it has its data, so a fix must let such a read take its media data without a read-buffer slot of its host, or bound the entries of other hosts that wait behind it. On the minimal build the lines are not tracked and the same stop follows, with only 3 of the 278 reads forwarded. `qos_forward_copy`, where the host that writes the lines sends nothing else to the home, passes on both builds. Everything drains once host 0 returns its credits.
 5. The snoop-filter unit testbench (`unit/sf/*`) fails on one check. A second BIRSP of a host that enters P0 just before its slot is launched again for another line is taken at P3 as an answer of the new phase and applied to the set of the old line, where the interface says it is dropped and logged. Only a host that breaks the host rules can cause it, but such a host can then corrupt the snoop-filter state of another line, and the BI engine's bound checker stops the run. A fix is to accept an answer only when the slot's line equals the line looked up at P0. The snoop-filter mutant rows (unit `sf` in dv/mutants/mutants.tsv) are drawn but do not run in CI until this testbench passes.
 6. A dirty BIRSP with poison set is written to media with `wuser` and its poison reaches every read served from it (`sf_birsp_dirty_poison`), but the home logs no `ERR_BI_POISON` record for it, although the interface specification (section Poison) says it does. No test checks that record yet.
 7. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.

@@ -366,3 +366,92 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
        starvation is kept as ``bi_victim_starved.txt`` once its run (longer
        than 300 s) has finished, and that run stays outside ``make model``.
      - This document.
+
+Review of the forwarding rule
+-----------------------------
+
+The forwarding rule (a forwarded line is copied into a read-buffer slot of
+the reading host, so the forward holds nothing of the writer's past the copy,
+and a read whose host has no read-buffer room is served from media after the
+write) changed the architecture, so it was reviewed in the same way by a
+reviewer who had no part in it. The cases were worked by hand through the RTL
+and the documents of the change, and no simulation was run for this review.
+No fault was found for a forward into a read buffer whose host quota or whose
+whole set of slots is full, a release or a reset in the middle of a forward,
+the writer writing the line again after the copy, a partial write or a
+writeback as would-be source, two reads behind one write, a forward racing
+the write's B response and its free, and the poison bit of forwarded data.
+The snoop-filter path, where a read takes dirty data from a BIRSP, gave
+rows F1 and F3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Minimal build, so lines of a shared extent are forwarding sources.
+       Host 0 returns no DRS credit and holds its 48 slots at home 0, so
+       ``buf_trk_fwd_room[0]`` is low. Host 1 writes X (W1, issued) and
+       host 0 reads X (R1). Without room R1 is not forwarded and links
+       behind W1 as an ordinary read. At W1's B response R1 is replayed and
+       waits in host 0's read queue for a slot that never comes. Host 1 then
+       writes X again (W2) or reads it, and each such request links behind
+       R1 and holds one of host 1's entries, and W2's tag does not complete
+       while host 0 keeps its credits. After 48 of them, on one line or on
+       48 lines, host 1 is at its tracker quota and its reads of its own
+       region at home 0 stop until host 0 returns its credits. Before the change R1 was forwarded and
+       released at W1's B response, so W2 waited for nothing of host 0's.
+       The interface specification (section Read-buffer quota) says such a
+       host never stops another host's reads, while the sentence added to
+       section Tracker quota accepts the wait. The full build has the same
+       wait on shared lines, and a read that took dirty data from a BIRSP
+       waits the same way for its media read.
+     - Isolation breach
+     - Open. Reserve the read's slot when the home takes the read rather
+       than at AR. The home then takes no read of host h while the slots h
+       holds and its taken reads without a slot reach ``RBUF_QUOTA[h]``, and
+       the read waits in h's request FIFO instead. Every read on a line
+       chain then has its slot, no chain waits for a host's DRS credits, a
+       forward uses the slot reserved for its read, and
+       ``buf_trk_fwd_room`` is no longer needed. The added sentence of
+       section Tracker quota is then withdrawn.
+     - Top-level test ``qos_drs_forward`` (full build, a known failure). No
+       test covers the minimal build case yet, because
+       ``qos_forward_copy`` writes only five lines again and checks the
+       reads of host 2, not those of the writer.
+   * - F2
+     - R data arrives in every cycle while a copy reaches the holding
+       register in cycle k. ``buf_disp_r_hold`` is high in k, but the R
+       data taken in k is in the R register in k+1, so the hold stays high
+       and ``media_rready`` is low in k+1 and k+2. The copy is written in
+       k+2. The microarchitecture document says one cycle. Under a full R
+       stream the copy path runs one copy in four cycles and takes two of
+       those four cycles from R.
+     - Lesser, no target shown to fail
+     - Open. Drive ``buf_disp_r_hold`` from ``copy_read_q`` alone, the
+       cycle the line is read from the write buffer. The R register is then
+       empty one cycle after the holding register fills, the copy is written
+       in that cycle, and R loses one cycle per copy.
+     - No test covers it yet.
+   * - F3
+     - Full build. Host 1 holds X modified with data D1, and media holds D0.
+       Host 0 reads X, the BI to host 1 is answered dirty with D1, and host 1
+       holds X invalid from then on. The read writes D1 to media from its own
+       entry, the media answers that write with SLVERR and stores nothing, and
+       the tracker drops the error and replays the read, which reads D0 from
+       media and returns it to host 0 without poison. D1 is lost, and the
+       DRS carries stale data although the interface specification (section
+       Back-invalidate) says such a read returns the BIRSP's data. Only an
+       ``ERR_MEDIA_WRITE`` record with host 0's tag shows the failure.
+     - Data corruption
+     - Open. When the write of a read's dirty data gets a B error, the
+       tracker does not read the line again and completes the read with a
+       poisoned DRS, as a failed host write completes with a poisoned NDR.
+       The interface specification states that outcome in its Poison
+       table.
+     - No test covers it yet.

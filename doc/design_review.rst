@@ -404,8 +404,9 @@ rows F1 and F3.
        R1 and holds one of host 1's entries, and W2's tag does not complete
        while host 0 keeps its credits. After 48 of them, on one line or on
        48 lines, host 1 is at its tracker quota and its reads of its own
-       region at home 0 stop until host 0 returns its credits. Before the change R1 was forwarded and
-       released at W1's B response, so W2 waited for nothing of host 0's.
+       region at home 0 stop until host 0 returns its credits. The earlier
+       rule forwarded R1 and released it at W1's B response, so W2 waited
+       for nothing of host 0's.
        The interface specification (section Read-buffer quota) says such a
        host never stops another host's reads, while the sentence added to
        section Tracker quota accepts the wait. The full build has the same

@@ -375,7 +375,8 @@ the reading host, so the forward holds nothing of the writer's past the copy,
 and a read whose host has no read-buffer room is served from media after the
 write) changed the architecture, so it was reviewed in the same way by a
 reviewer who had no part in it. The cases were worked by hand through the RTL
-and the documents of the change, and no simulation was run for this review.
+and the documents of the change. Rows F1 and F3 were then shown on the change
+with directed probes in the home unit testbench, which are not in the suite.
 No fault was found for a forward into a read buffer whose host quota or whose
 whole set of slots is full, a release or a reset in the middle of a forward,
 the writer writing the line again after the copy, a partial write or a
@@ -424,7 +425,11 @@ rows F1 and F3.
      - Top-level test ``qos_drs_forward`` (full build, a known failure). No
        test covers the minimal build case yet, because
        ``qos_forward_copy`` writes only five lines again and checks the
-       reads of host 2, not those of the writer.
+       reads of host 2, not those of the writer. A probe in the home unit
+       testbench (``default`` build, read-buffer quota 4 for host 0,
+       tracker quota 8 for host 1) showed host 1's read of another line
+       not taken for 3,000 cycles, and every op completing correctly once
+       host 0 returned its credits.
    * - F2
      - R data arrives in every cycle while a copy reaches the holding
        register in cycle k. ``buf_disp_r_hold`` is high in k, but the R
@@ -455,4 +460,6 @@ rows F1 and F3.
        poisoned DRS, as a failed host write completes with a poisoned NDR.
        The interface specification states that outcome in its Poison
        table.
-     - No test covers it yet.
+     - No test covers it yet. A probe in the home unit testbench (``sf``
+       build, SLVERR on the media write of the line) showed the DRS with
+       the old media data and no poison.

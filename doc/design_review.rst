@@ -375,8 +375,8 @@ the reading host, so the forward holds nothing of the writer's past the copy,
 and a read whose host has no read-buffer room is served from media after the
 write) changed the architecture, so it was reviewed in the same way by a
 reviewer who had no part in it. The cases were worked by hand through the RTL
-and the documents of the change. Rows F1 and F3 were then shown on the change
-with directed probes in the home unit testbench, which are not in the suite.
+and the documents of the change. Each row was then shown on the change with
+a probe in the home unit testbench, and the probes are not in the suite.
 No fault was found for a forward into a read buffer whose host quota or whose
 whole set of slots is full, a release or a reset in the middle of a forward,
 the writer writing the line again after the copy, a partial write or a
@@ -443,7 +443,9 @@ rows F1 and F3.
        cycle the line is read from the write buffer. The R register is then
        empty one cycle after the holding register fills, the copy is written
        in that cycle, and R loses one cycle per copy.
-     - No test covers it yet.
+     - No test covers it yet. A probe in the home unit testbench
+       (``default`` build, 523 forwards) counted 17 runs of two cycles with
+       ``media_rready`` low, beside 71 runs of one cycle.
    * - F3
      - Full build. Host 1 holds X modified with data D1, and media holds D0.
        Host 0 reads X, the BI to host 1 is answered dirty with D1, and host 1

@@ -454,8 +454,9 @@ rows F1 and F3.
        the tracker drops the error and replays the read, which reads D0 from
        media and returns it to host 0 without poison. D1 is lost, and the
        DRS carries stale data although the interface specification (section
-       Back-invalidate) says such a read returns the BIRSP's data. Only an
-       ``ERR_MEDIA_WRITE`` record with host 0's tag shows the failure.
+       Back-invalidate) says such a read returns the BIRSP's data. The
+       media dispatch logs an ``ERR_MEDIA_WRITE`` record with host 0's tag
+       for the write, but nothing in the response shows the failure.
      - Data corruption
      - Open. When the write of a read's dirty data gets a B error, the
        tracker does not read the line again and completes the read with a

@@ -191,6 +191,7 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Wall time and peak memory of `make synth`, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB in all: Yosys 54 min and 2.1 GB, netlist into OpenROAD 4 min and 7.4 GB, timing 26 min and 15.5 GB to the summary, then 5 min of the full path listing before it was stopped (known issues) | `make synth` |
 | Worst setup slack at 360 MHz, one home slice with default parameters, before the snoop filter joined the home pipeline | at least 0 ps | +514 ps, and +1,404 ps register to register | `make synth SYNTH_TOP=lpc_home` |
 | Cells and RAM macros, the same home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
+| Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, on a shared 8-core machine at a load near 19 | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, 3 bounded at depth 10), wall 163 s, CPU 323 s | `make formal` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 36 of 38 killed, 2 waived as equivalent: 32 of 34 in the last CI run, and the 4 snoop-filter rows, which joined CI later, killed by `unit/sf/default` in a run of `dv/mutants/run.py` on those rows alone | `make mutants` |
 | Wall clock of `.ci/run` with its six targets, 8 cores | at most 30 minutes | not measured (known issues) | `.ci/run` |
@@ -293,8 +294,8 @@ move (known issues), in which every top-level test of `range_max`,
 
 Each line is a test that fails, a target that is missed or not measured, a feature not yet built, or a weakness found by a test, a model or a review.
 
-1. `make synth` of the full default build finishes on this machine (1 h 29 min, 15.5 GB, see the results), but the block does not meet 360 MHz before placement. The synchronized reset is one net of 70,550 pins, because the reset tree is built only at placement, and `lpc_regs` uses it as data (`apb_pready` is the reset itself, and it gates the register access), so the paths from the reset synchronizer to `apb_pready`, `apb_prdata` and the decoder-window state of `lpc_regs_dec` show −138,328 ps. Those paths are left out of the figure before placement (syn/timing.tcl) and must be timed after the reset tree is built. Without them, the worst path is the combinational APB read path of known issue 2 (−1,075 ps from `apb_penable` to `apb_prdata`), and every register-to-register path meets the clock (worst +724.8 ps, from the P2 op register of `lpc_home_pipe` to its P2 entry register). The ten worst endpoints are all `apb_prdata` bits, and the total negative slack (−34,818 ps) is about that of the 32 read-data bits, but the endpoints below the ten worst were not listed. No RTL was changed for timing, so the latency and throughput figures are unchanged. After Yosys's mapping, which buffers by fanout, no other net drives more than 1,000 pins, so the tracker net with a fanout near 1,370 from the earlier flat run is split by buffers before placement and was not replicated in the RTL. The full listing of the three worst paths (`lpc_timing.rpt.paths`) was stopped after 5 minutes on the full build. The eight homes, the host ports and the crossbar rows and columns elaborate to one module each only with slang's instance cache (`--disable-instance-caching=false` in syn/config.mk), which its authors call experimental. The netlist has not been checked for equivalence against the RTL. There is no `make pnr` yet.
-2. The APB port captures each transfer in its setup cycle and completes it with one wait state, so the register bus, the read multiplexer of the decoder window (768 words in the default build) and every register write run from flop to flop, and `apb_prdata` and `apb_pslverr` come from flops. The full-build run of `make synth` in entry 1 timed the earlier, combinational read path (−1,075 ps from `apb_penable` to `apb_prdata`), and the registered path has not been timed in the full build.
+1. `make synth` of the full default build finishes on this machine (1 h 29 min, 15.5 GB, see the results), but the block did not meet 360 MHz before placement in that run, which was made before the APB read path was registered (entry 2). The synchronized reset is one net of 70,550 pins, because the reset tree is built only at placement, and the paths from the reset synchronizer to the APB outputs and the decoder-window state of `lpc_regs_dec` showed −138,328 ps. Those paths are left out of the figure before placement (syn/timing.tcl) and must be timed after the reset tree is built. Without them, the worst path of that run was the combinational APB read path (−1,075 ps from `apb_penable` to `apb_prdata`), which is now registered, and every register-to-register path met the clock (worst +724.8 ps, from the P2 op register of `lpc_home_pipe` to its P2 entry register). The full build has not been synthesized again since the APB change, the forward copy and the tracker split. After Yosys's mapping, which buffers by fanout, no other net drives more than 1,000 pins, so the tracker net with a fanout near 1,370 from the earlier flat run is split by buffers before placement and was not replicated in the RTL. The eight homes, the host ports and the crossbar rows and columns elaborate to one module each only with slang's instance cache (`--disable-instance-caching=false` in syn/config.mk), which its authors call experimental. The netlist has not been checked for equivalence against the RTL. There is no `make pnr` yet.
+2. The APB port captures each transfer in its setup cycle and completes it with one wait state, so the register bus, the read multiplexer of the decoder window (768 words in the default build) and every register write run from flop to flop, and `apb_prdata` and `apb_pslverr` come from flops. The configuration units synthesized alone meet 360 MHz with +1,109 ps (`make synth SYNTH_TOP=lpc_config`, ports at 30% of the cycle), but the full build with the APB port budgets of syn/constraints.sdc has not been timed since the change.
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.
 4. `qos_drs_forward` fails on the default and the minimal build. Host 0 returns no DRS credit and reads lines of a shared extent right behind host 1's full writes, while host 1 streams reads of its own region at the same home. Reads on shared lines are not forwarded, so the forwarding path is not the cause (a forward now copies the line into a read-buffer slot of the reading host and holds nothing of the writer's). The cause is the order on each line: host 1's write to a line often reaches the home after host 0's read of it and is linked behind that read, which waits in the read queue for host 0's read-buffer quota. Each such write then holds one of host 1's tracker entries until host 0 returns its credits, and once host 0's 42 waiting reads and host 1's 22 waiting writes hold all 64 entries of the home, host 1's private reads stop. The serial order requires the write to wait until the read before it has its data, so a fix must let such a read take its media data without a read-buffer slot of its host, or bound the entries of other hosts that wait behind it. On the minimal build the lines are not tracked and the same stop follows, with only 3 of the 278 reads forwarded. `qos_forward_copy`, where the host that writes the lines sends nothing else to the home, passes on both builds. Everything drains once host 0 returns its credits.
 6. `sf_birsp_dirty_poison` does not yet compare the `ERR_BI_POISON` record of a poisoned dirty BIRSP with the reference model. The home testbench (`unit/home/sf`) checks the record's type, host, tag, port and address, and that a poisoned clean BIRSP logs nothing.

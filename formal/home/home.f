@@ -13,6 +13,9 @@ lpc_media_queues.sv
 lpc_firewall.sv
 lpc_snoop_filter.sv
 lpc_bi_engine.sv
+lpc_tracker_cam.sv
+lpc_tracker_count.sv
+lpc_tracker_rsp.sv
 lpc_tracker.sv
 lpc_home_arb.sv
 lpc_home_pipe.sv

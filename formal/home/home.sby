@@ -33,6 +33,9 @@ home.f
 ../../rtl/home/lpc_firewall.sv
 ../../rtl/home/lpc_snoop_filter.sv
 ../../rtl/home/lpc_bi_engine.sv
+../../rtl/home/lpc_tracker_cam.sv
+../../rtl/home/lpc_tracker_count.sv
+../../rtl/home/lpc_tracker_rsp.sv
 ../../rtl/home/lpc_tracker.sv
 ../../rtl/home/lpc_home_arb.sv
 ../../rtl/home/lpc_home_pipe.sv

@@ -418,22 +418,24 @@ rows F1 and F3.
        wait on shared lines, and a read that took dirty data from a BIRSP
        waits the same way for its media read.
      - Isolation breach
-     - Open. Reserve the read's slot when the home takes the read rather
-       than at AR. The home then takes no read of host h while the slots h
-       holds and its taken reads without a slot reach ``RBUF_QUOTA[h]``, and
-       the read waits in h's request FIFO instead. Every read on a line
-       chain then has its slot, no chain waits for a host's DRS credits, a
-       forward uses the slot reserved for its read, and
-       ``buf_trk_fwd_room`` is no longer needed. The added sentence of
-       section Tracker quota is then withdrawn.
-     - Top-level test ``qos_drs_forward`` (full build, a known failure). No
-       test covers the minimal build case yet, because
-       ``qos_forward_copy`` writes only five lines again and checks the
-       reads of host 2, not those of the writer. A probe in the home unit
-       testbench (``default`` build, read-buffer quota 4 for host 0,
-       tracker quota 8 for host 1) showed host 1's read of another line
-       not taken for 3,000 cycles, and every op completing correctly once
-       host 0 returned its credits.
+     - Fixed. Read-buffer room is reserved when the home takes a read
+       (``lpc_home_rbuf_quota``). The home takes no read of host h while
+       the slots h holds and its taken reads without a slot reach
+       ``RBUF_QUOTA[h]``, and the read waits at the head of h's request
+       FIFO instead. A read that leaves without a slot gives its
+       reservation back when its poisoned DRS is formed. A forward uses the
+       reservation of its read, so ``buf_trk_fwd_room`` now only checks
+       free slots and forward-queue places. The sentence of section Tracker
+       quota that accepted the wait is withdrawn. A taken read can still
+       wait for a free slot while other hosts hold every slot, which the
+       interface specification states.
+     - Home unit test ``DRS hold`` (every ``tb_home`` build: read-buffer
+       quota 4 for host 0, tracker quota 8 for host 1, host 1's writes and
+       a read of another line must finish within 3,000 cycles while host 0
+       holds its DRS credits), and the checker ``lpc_rbuf_reserve_chk``
+       (reservations never underflow or overflow, are zero in an idle home,
+       and the slot count matches the read buffer's). Top-level test
+       ``qos_drs_forward``.
    * - F2
      - R data arrives in every cycle while a copy reaches the holding
        register in cycle k. ``buf_disp_r_hold`` is high in k, but the R
@@ -443,13 +445,12 @@ rows F1 and F3.
        stream the copy path runs one copy in four cycles and takes two of
        those four cycles from R.
      - Lesser, no target shown to fail
-     - Open. Drive ``buf_disp_r_hold`` from ``copy_read_q`` alone, the
-       cycle the line is read from the write buffer. The R register is then
-       empty one cycle after the holding register fills, the copy is written
-       in that cycle, and R loses one cycle per copy.
-     - No test covers it yet. A probe in the home unit testbench
-       (``default`` build, 523 forwards) counted 17 runs of two cycles with
-       ``media_rready`` low, beside 71 runs of one cycle.
+     - Fixed. ``buf_disp_r_hold`` is driven from ``copy_read_q`` alone,
+       the cycle the line is read from the write buffer. The R register is
+       then empty one cycle after the holding register fills, the copy is
+       written in that cycle at the latest, and R loses one cycle per copy.
+     - Home unit testbench, every build: ``media_rready`` is never low for
+       two cycles in a row over the whole run.
    * - F3
      - Full build. Host 1 holds X modified with data D1, and media holds D0.
        Host 0 reads X, the BI to host 1 is answered dirty with D1, and host 1
@@ -462,11 +463,11 @@ rows F1 and F3.
        media dispatch logs an ``ERR_MEDIA_WRITE`` record with host 0's tag
        for the write, but nothing in the response shows the failure.
      - Data corruption
-     - Open. When the write of a read's dirty data gets a B error, the
-       tracker does not read the line again and completes the read with a
-       poisoned DRS, as a failed host write completes with a poisoned NDR.
-       The interface specification states that outcome in its Poison
-       table.
-     - No test covers it yet. A probe in the home unit testbench (``sf``
-       build, SLVERR on the media write of the line) showed the DRS with
-       the old media data and no poison.
+     - Fixed. When the write of a read's dirty data gets a B error, the
+       tracker does not read the line again. It releases the read's
+       successor and completes the read with a zero, poisoned DRS, as a
+       failed host write completes with a poisoned NDR. The interface
+       specification states that outcome in its Poison table.
+     - Home unit test ``dirty write error`` (``sf`` build, SLVERR on the
+       media write of the line): the DRS is poisoned with zero data, media
+       keeps its old line, and a later read of another host returns it.

@@ -554,15 +554,15 @@ Each home has E = max(8, ``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries.
 Every request that a home takes holds one entry, from the cycle the home takes
 it from its request FIFO until the entry is freed: a read when its media data is
 in the read buffer, a forwarded read at the release point of the write it was
-forwarded from, a denied read when its poisoned response has been formed, and a
-write when its NDR leaves the home and any forward from it has copied its line
+forwarded from, a denied read or a read whose dirty data media refused (see
+Poison) when its poisoned response has been formed, and a write when its NDR leaves the home and any forward from it has copied its line
 (see Read-buffer quota). The use of host h at a home is the number of entries
-its requests hold there. A write from which a read was forwarded never waits
-for the reading host, so a host that holds back its DRS credits while it reads
-the lines another host writes uses up its own quotas and none of the writer's.
-A request that reaches the home after such a read on the same line waits for
-that read's data, as the order of the line requires, and holds its own host's
-entry in the meantime. The home does not take a request of host h
+its requests hold there. A read that the home has taken already holds room in
+its host's read-buffer quota (see Read-buffer quota), so neither the write it
+was forwarded from nor a request behind it on the same line waits for the
+reading host's DRS credits. A host that holds back its DRS credits while it
+reads the lines another host writes therefore uses up its own quotas and none
+of the writer's. The home does not take a request of host h
 while that use is at or above ``TRACKER_QUOTA[h]``, and takes requests of the
 other hosts in the meantime. Entries of background ops are not counted. A quota
 of 0 counts as 1, and a quota at or above E does not limit the host. One quota
@@ -578,33 +578,46 @@ used within four cycles of the write.
 Read-buffer quota
 ~~~~~~~~~~~~~~~~~
 
-Each home has ``READ_BUF_SLOTS`` read-buffer slots. A read takes a slot when
-its AR is issued. A forwarded read takes one at the forward, and the written
-line is copied from the write buffer into it, so its DRS leaves through the
-read buffer like the data of a media read. A read gives the slot back when its
-data leaves the read buffer for the home's one-entry DRS stage of that host,
-or when its data arrives if it goes straight to that stage. A host that
-returns DRS credits slowly therefore keeps its slots longer. Counting the
-stage, a host has at most ``RBUF_QUOTA[h]`` + 1 reads at a home between their
-AR handshake or forward and their DRS leaving the home. The home issues no AR
-for a read of host h while h holds ``RBUF_QUOTA[h]`` or more slots there. That
-read waits in the home's read queue, and reads of the other hosts are issued
-past it, so a host that holds back its DRS credits fills at most its own quota
-of slots and never stops another host's reads. Background reads are not
-counted. A quota of 0 counts as 1, a quota at or above ``READ_BUF_SLOTS`` does
-not limit the host, and lowering a quota below the current use behaves as for
-the tracker quota.
+Each home has ``READ_BUF_SLOTS`` read-buffer slots. A read of host h reserves
+room in h's quota when the home takes it from its request FIFO. The reservation
+becomes a slot when the read's AR is issued, or when the read is forwarded, in
+which case the written line is copied from the write buffer into the slot and
+the DRS leaves through the read buffer like the data of a media read. A read
+gives its slot back when its data leaves the read buffer for the home's
+one-entry DRS stage of that host, or when its data arrives if it goes straight
+to that stage. A read that never takes a slot (a denied read, or a read whose
+dirty data media refused, see Poison) gives its reservation back when its
+poisoned DRS is formed. A host that returns DRS credits slowly therefore keeps
+its slots longer. Counting the stage, a host has at most ``RBUF_QUOTA[h]`` + 1
+reads at a home between their AR handshake or forward and their DRS leaving the
+home.
 
-A read behind a full write is forwarded only when its host can take a slot
-with two of its quota to spare and the read buffer has two free slots.
-Otherwise it waits for the write's release point and is served from media
-like any other read, and the requests behind it on the line wait for its
+The use of host h at a home is the number of its slots and reservations there.
+The home does not take a read of host h while that use is at or above
+``RBUF_QUOTA[h]``. The read then waits at the head of h's request FIFO, where
+it also holds h's later requests to that home, and the home takes the requests
+of the other hosts in the meantime. A read that the home has taken never waits
+for its own host's DRS credits, so a host that holds back its DRS credits fills
+at most its own quota of slots and never stops another host's reads or the
+requests behind its own reads on a line. A taken read can still wait for a
+free slot while the other hosts hold every slot, which cannot happen while the
+quotas of the hosts that hold back their credits add up to less than
+``READ_BUF_SLOTS``. Background reads are not counted. A quota of 0 counts as
+1, and a quota at or above ``READ_BUF_SLOTS`` does not limit the host. When
+software lowers a quota below a host's use, nothing is cancelled, but the
+home issues no AR for a read of that host while it holds as many slots as
+the new quota, and takes no new read of that host until its use has fallen
+below the new quota. A raised quota is used within four cycles of the write.
+
+A read behind a full write is forwarded only when the read buffer has two free
+slots. Otherwise it waits for the write's release point and is served from
+media like any other read, and the requests behind it on the line wait for its
 media data. Which of the two serves a given read is free. Either way the read
 returns the written data. The copy waits only for the write buffer's read
 port, never for the reading host, so the write's entry is freed after its NDR
-whatever the reading host does. A read that takes dirty data
-from a BIRSP first writes that data to media from its own entry and then
-reads the line from media under its host's read-buffer quota, so it holds
+whatever the reading host does. A read that takes dirty data from a BIRSP
+first writes that data to media from its own entry and then reads the line
+from media under the reservation it made when the home took it, so it holds
 nothing of the answering host's either.
 
 The reset quotas leave a quarter of each resource to the other hosts:
@@ -729,6 +742,9 @@ partial write to a poisoned line    NDR without poison; the line stays poisoned 
                                     in media, so a later read returns poison
 full write to a poisoned line       NDR without poison; the poison is cleared    none
 host write, B is SLVERR or DECERR   NDR with ``poison`` set                      ``ERR_MEDIA_WRITE``
+read that took dirty BIRSP data,    DRS with zero data and ``poison`` set; the   ``ERR_MEDIA_WRITE``
+B of its media write is SLVERR or   line is not read again, so media keeps the
+DECERR                              data it held before the BIRSP
 denied read (firewall, not          DRS with zero data and ``poison`` set, no    ``ERR_DENIED``
 ALLOCATED, or outside the mask)     media access
 denied write                        NDR with ``poison`` set, no media access     ``ERR_DENIED``

@@ -37,6 +37,8 @@ Unit                         Instances  Job
 ``lpc_ras``                  one        error-record FIFO and drop counter
 ``lpc_qos_regulator``        per host   REQ token bucket and regulator level
 ``lpc_home_quota``           per media  per-host tracker use and quota flags
+``lpc_home_rbuf_quota``      per media  per-host read-buffer reservations and
+                                        quota flags
 ``lpc_home_level``           per media  home load level from occupancy
 ============================ ========== ===========================================
 
@@ -353,7 +355,7 @@ Signal                              Dir    Type              Meaning
 ``pipe_wbuf_entry``                 p to m tracker index     slot, equal to the tracker entry
 ``pipe_wbuf_data``                  p to m 512 bits          line data
 ``pipe_wbuf_mask``                  p to m 64 bits           byte mask, all ones for a full write
-``buf_trk_fwd_room[h]``             m to p logic             host h may take a forward, registered
+``buf_trk_fwd_room[h]``             m to p logic             a read of host h may take a forward, registered
 ``trk_fwd_valid``                   p to m logic             forward a write-buffer slot to a read
 ``trk_fwd``                         p to m ``fwd_op_t``      source slot, host and tag of the read
 ``buf_trk_fwd_done_valid``          m to p logic             the forwarded data has been copied out
@@ -365,7 +367,7 @@ Signal                              Dir    Type              Meaning
 ``disp_trk_wr_done_error``          m to p logic             BRESP was SLVERR or DECERR
 ``pipe_rsp_ndr_valid``              p to m logic             local NDR (write completion or denial)
 ``pipe_rsp_ndr``                    p to m ``ndr_msg_t``     the NDR
-``pipe_rsp_drs_valid``              p to m logic             local DRS with zero data and poison (denial)
+``pipe_rsp_drs_valid``              p to m logic             local DRS with zero data and poison (denial or refused dirty data)
 ``pipe_rsp_drs``                    p to m ``drs_msg_t``     the DRS, data field zero
 ``rsp_pipe_ndr_ready[h]``           m to p logic             room for a local NDR to host h, registered
 ``rsp_pipe_drs_ready[h]``           m to p logic             room for a local DRS to host h, registered
@@ -381,27 +383,30 @@ an error) or, for a background zero write, its ``home_san_done``. A
 forwarding source slot stays allocated until ``buf_trk_fwd_done`` names it, so
 a later write cannot overwrite the slot before the forward has copied it.
 
-A forward takes a read-buffer slot in the cycle of ``trk_fwd_valid``, charged
-to the reading host like an AR, and ``lpc_data_buf`` lowers
+A forward takes a read-buffer slot in the cycle of ``trk_fwd_valid``, under
+the reservation that the reading host made when the home took the read, and ``lpc_data_buf`` lowers
 ``buf_disp_slot_valid`` in that cycle, so the forward and an AR never take a
 slot together. The forward waits in a four-entry queue of ``lpc_data_buf``
 with its source and slot. When the write buffer's read port is idle (W reads
 go first) the source line is read into a holding register, which frees the
 source, and the holding register is written into the read buffer in a cycle
-without R data. If R data is in the way, ``buf_disp_r_hold`` pulls
-``media_rready`` low for one cycle. The write of the copy is announced on the
+without R data. ``buf_disp_r_hold`` is driven in the cycle of the write-buffer
+read and pulls ``media_rready`` low for exactly one cycle, so the R register is
+empty one cycle after the holding register fills and the copy is written in
+that cycle at the latest. A copy costs R one cycle. The write of the copy is announced on the
 ``buf_rsp_fill`` signals exactly as R data is, so the response stage sends
 the DRS of a forwarded read from its read-buffer slot. One copy is in flight
 at a time.
 
-``buf_trk_fwd_room[h]`` is registered. It is high when, after the takes and
-releases of the cycle, host h holds at least two slots fewer than its quota,
-the read buffer has at least two free slots and the forward queue has at
-least two free places. The tracker decides a forward on the flag of the
-cycle before ``trk_fwd_valid``, and one more take can happen in between, so
-two of each are needed. A read whose host has no room when its forward would
-be decided stays linked behind the write as an ordinary read and is issued
-to media at the write's release point.
+``buf_trk_fwd_room`` is registered and has the same value for every host. It
+is high when, after the takes and releases of the cycle, the read buffer has
+at least two free slots and the forward queue has at least two free places.
+The host quota needs no check here, because the read holds its reservation.
+The tracker decides a forward on the flag of the cycle before
+``trk_fwd_valid``, and one more take can happen in between, so two of each
+are needed. A read that finds no room when its forward would be decided
+stays linked behind the write as an ordinary read and is issued to media at
+the write's release point.
 
 Home pipeline and tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -425,9 +430,9 @@ so an op whose tail has gone starts at once (design-review finding 5).
 ``pipe_wbuf`` is written at P2, and ``pipe_disp`` is registered, so a request
 whose head appears in cycle k gives ``media_arvalid`` in cycle k+4. A
 forwarding request (``trk_fwd``) leaves one cycle after the P2 decision, which
-needs ``buf_trk_fwd_room`` of the reading host. A read that waits behind a
+needs ``buf_trk_fwd_room``. A read that waits behind a
 full write that has not been issued yet is forwarded when the write issues on
-its replay, if its host has room then, and otherwise stays an ordinary read
+its replay, if the read buffer has room then, and otherwise stays an ordinary read
 behind the write. The three media completion inputs are registered in the
 tracker. A forwarded read is freed at its source write's release point, and
 the source write stays allocated until ``buf_trk_fwd_done`` names it.
@@ -486,12 +491,26 @@ before its round robin. Both possible next values of each use, with and without
 a take, are compared with the quota from registered state, and the take picks
 one.
 
-``lpc_data_buf`` keeps the read-buffer slots held by each host in the same way:
-a slot taken at AR load or by a forward counts at once, and a slot given back
-(a read-buffer read for the DRS, or a bypassed fill) is registered with its
-host and counts a cycle later. ``buf_disp_host_full`` masks the host's read queue in
-``lpc_media_queues`` and blocks its bypass, so a host at its quota waits in its
-queue while other hosts' reads are issued.
+``lpc_home_rbuf_quota`` reserves read-buffer room when the arbiter takes a
+read. For each host it counts the slots held and the taken reads that hold no
+slot yet. A read taken from the request FIFO adds to the second count, a slot
+taken at AR load or by a forward moves the read to the first, a slot given
+back (a read-buffer read for the DRS, or a bypassed fill) leaves the first a
+cycle late, and a read answered by the tracker's own DRS (a denial, or a read
+whose dirty BIRSP data media refused) leaves the second. The arbiter does not
+take a read head of a host whose registered ``rquota_arb_full`` flag is set,
+and it takes that host's write heads and other hosts' requests in the
+meantime. The flag is formed like ``quota_arb_full``. A taken read therefore
+never waits for its own host's slots, so no request behind it on a line waits
+for that host's DRS credits.
+
+``lpc_data_buf`` keeps the same count of slots held per host, and
+``buf_disp_host_full`` masks the host's read queue in ``lpc_media_queues`` and
+blocks its bypass. This mask only acts after software has lowered a quota
+below the host's use, because the reservation keeps the slots held below the
+quota otherwise. A bound checker compares the two counts and checks that the
+reservation count never underflows or overflows and is zero whenever the home
+is idle.
 
 ``lpc_home_level`` turns the thresholds into entry counts over three registered
 steps (constant multiply, rounding, and the free-entry form of the tracker
@@ -641,7 +660,10 @@ done, and the replay issues its media op at P2. A read that received dirty
 data first writes that data from its write-buffer slot to media (with WUSER
 poison if the BIRSP was poisoned) and, after the B response, reads the line
 again, so its DRS carries the data and poison of the dirty BIRSP and its
-successor is released after both. Reads behind a write on a shared line are
+successor is released after both. If that B response is an error, the line is
+not read again, because media would return the data that the BIRSP replaced.
+The entry is released at once and answered through ``pipe_rsp_drs`` with zero
+data and poison. Reads behind a write on a shared line are
 not forwarded. A BIRSP's dirty data is written at P2 into the write-buffer
 slot of its owner when the owner is a read or an eviction, and dropped when
 the owner is a full write or a zero write. Under a partial write it goes to

@@ -45,8 +45,8 @@ export ADDER_MAP_FILE   :=
 # minimum keep size above any unit's size (in NAND2 equivalents) enforces.
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-LPC_KEEP_HOME   = lpc_home lpc_firewall lpc_home_arb lpc_home_quota lpc_home_level \
-                  lpc_snoop_filter lpc_bi_engine lpc_tracker lpc_home_pipe \
+LPC_KEEP_HOME   = lpc_home lpc_firewall lpc_home_arb lpc_home_quota lpc_home_rbuf_quota \
+                  lpc_home_level lpc_snoop_filter lpc_bi_engine lpc_tracker lpc_home_pipe \
                   lpc_media_dispatch lpc_data_buf lpc_home_rsp
 LPC_KEEP_HOST   = lpc_host_port lpc_tag_table lpc_addr_decode lpc_qos_regulator
 LPC_KEEP_XBAR   = lpc_req_xbar lpc_rsp_xbar

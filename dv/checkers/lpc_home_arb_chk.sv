@@ -10,6 +10,8 @@ module lpc_home_arb_chk #(
   input logic                 rst_n,
   input logic [NUM_HOSTS-1:0] xbar_home_req_valid,
   input logic [NUM_HOSTS-1:0] quota_arb_full,
+  input logic [NUM_HOSTS-1:0] rquota_arb_full,
+  input logic [NUM_HOSTS-1:0] host_read,
   input logic [NUM_HOSTS-1:0] home_xbar_req_pop,
   input logic                 cap_home_cfg_valid,
   input logic                 fw_arb_cfg_ready,
@@ -27,7 +29,7 @@ module lpc_home_arb_chk #(
   // A slot has no held pipeline, no waiting configuration op and tracker room
   assign slot     = !pipe_arb_hold && !(cap_home_cfg_valid && fw_arb_cfg_ready) &&
                     (trk_arb_free_count > COUNT_W'(pipe_arb_claims));
-  assign eligible = xbar_home_req_valid & ~quota_arb_full;
+  assign eligible = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & host_read);
 
   // Count the slots a waiting background op is passed over
   always_ff @(posedge clk or negedge rst_n) begin

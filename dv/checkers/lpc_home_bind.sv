@@ -126,6 +126,8 @@ bind lpc_home_arb lpc_home_arb_chk #(
   .rst_n              (rst_n),
   .xbar_home_req_valid(xbar_home_req_valid),
   .quota_arb_full     (quota_arb_full),
+  .rquota_arb_full    (rquota_arb_full),
+  .host_read          (host_read),
   .home_xbar_req_pop  (home_xbar_req_pop),
   .cap_home_cfg_valid (cap_home_cfg_valid),
   .fw_arb_cfg_ready   (fw_arb_cfg_ready),
@@ -134,4 +136,23 @@ bind lpc_home_arb lpc_home_arb_chk #(
   .pipe_arb_hold      (pipe_arb_hold),
   .pipe_arb_claims    (pipe_arb_claims),
   .trk_arb_free_count (trk_arb_free_count)
+);
+
+bind lpc_home lpc_rbuf_reserve_chk #(
+  .NUM_HOSTS     (NUM_HOSTS),
+  .HOME_ENTRIES  (HomeEntries),
+  .READ_BUF_SLOTS(READ_BUF_SLOTS)
+) u_lpc_rbuf_reserve_chk (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .arb_rquota_take     (arb_rquota_take),
+  .buf_rquota_slot_take(buf_rquota_slot_take),
+  .buf_rquota_fill_free(buf_rquota_fill_free),
+  .buf_rquota_read_free(buf_rquota_read_free),
+  .trk_rquota_drop     (trk_rquota_drop),
+  .held_q              (u_rbuf_quota.held_q),
+  .pending_q           (u_rbuf_quota.pending_q),
+  .host_used_q         (u_data_buf.host_used_q),
+  .pipe_arb_busy       (pipe_arb_busy),
+  .tracker_busy        (trk_fw_busy != '0)
 );

@@ -131,3 +131,54 @@ module lpc_home_level_chk
   else $error("%m: load level unknown");
 
 endmodule
+
+module lpc_rbuf_reserve_chk
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned NUM_HOSTS      = 4,
+  parameter  int unsigned HOME_ENTRIES   = 64,
+  parameter  int unsigned READ_BUF_SLOTS = 64,
+  localparam int unsigned HeldW          = $clog2(READ_BUF_SLOTS + 1),
+  localparam int unsigned PendingW       = $clog2(HOME_ENTRIES + 8 + 1),
+  localparam int unsigned UseW           = RbufQuotaW + 1
+) (
+  input logic                               clk,
+  input logic                               rst_n,
+  input logic [NUM_HOSTS-1:0]               arb_rquota_take,
+  input logic [NUM_HOSTS-1:0]               buf_rquota_slot_take,
+  input logic [NUM_HOSTS-1:0]               buf_rquota_fill_free,
+  input logic [NUM_HOSTS-1:0]               buf_rquota_read_free,
+  input logic [NUM_HOSTS-1:0]               trk_rquota_drop,
+  input logic [NUM_HOSTS-1:0][HeldW-1:0]    held_q,
+  input logic [NUM_HOSTS-1:0][PendingW-1:0] pending_q,
+  input logic [NUM_HOSTS-1:0][UseW-1:0]     host_used_q,
+  input logic                               pipe_arb_busy,
+  input logic                               tracker_busy
+);
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    // Every taken read gives its reservation back exactly once
+    a_pending_underflow : assert property (@(posedge clk) disable iff (!rst_n)
+      32'(pending_q[h]) >= 32'(buf_rquota_slot_take[h]) + 32'(trk_rquota_drop[h]))
+    else $error("%m: host %0d gave back a read reservation it did not hold", h);
+
+    a_pending_overflow : assert property (@(posedge clk) disable iff (!rst_n)
+      32'(pending_q[h]) <= HOME_ENTRIES + 4)
+    else $error("%m: host %0d holds %0d read reservations", h, pending_q[h]);
+
+    a_pending_idle : assert property (@(posedge clk) disable iff (!rst_n)
+      !pipe_arb_busy && !tracker_busy && !arb_rquota_take[h] |-> pending_q[h] == '0)
+    else $error("%m: host %0d keeps %0d read reservations in an idle home", h, pending_q[h]);
+
+    // The slots held match the read buffer's own count
+    a_held_underflow : assert property (@(posedge clk) disable iff (!rst_n)
+      32'(held_q[h]) >= 32'(buf_rquota_fill_free[h]) + 32'(buf_rquota_read_free[h]))
+    else $error("%m: host %0d gave back a slot it did not hold", h);
+
+    a_held_match : assert property (@(posedge clk) disable iff (!rst_n)
+      32'(held_q[h]) == 32'(host_used_q[h]))
+    else $error("%m: host %0d holds %0d slots, the read buffer counts %0d", h, held_q[h],
+                host_used_q[h]);
+  end
+
+endmodule

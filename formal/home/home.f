@@ -20,6 +20,7 @@ lpc_media_dispatch.sv
 lpc_data_buf.sv
 lpc_home_rsp.sv
 lpc_home_quota.sv
+lpc_home_rbuf_quota.sv
 lpc_home_level.sv
 lpc_home.sv
 lpc_home_formal.sv

@@ -40,6 +40,7 @@ home.f
 ../../rtl/home/lpc_data_buf.sv
 ../../rtl/home/lpc_home_rsp.sv
 ../../rtl/home/lpc_home_quota.sv
+../../rtl/home/lpc_home_rbuf_quota.sv
 ../../rtl/home/lpc_home_level.sv
 ../../rtl/home/lpc_home.sv
 lpc_home_formal.sv

@@ -18,6 +18,7 @@ module lpc_home_arb_formal
   input logic       [NUM_HOSTS-1:0] xbar_home_req_valid,
   input dec_req_t   [NUM_HOSTS-1:0] xbar_home_req,
   input logic       [NUM_HOSTS-1:0] quota_arb_full,
+  input logic       [NUM_HOSTS-1:0] rquota_arb_full,
   input logic       [NUM_HOSTS-1:0] xbar_home_birsp_valid,
   input birsp_msg_t [NUM_HOSTS-1:0] xbar_home_birsp,
   input logic       [    LineW-1:0] bi_arb_rsp_line_p0,
@@ -54,6 +55,7 @@ module lpc_home_arb_formal
   logic                     eager_q;
   logic                     slot;
   logic                     host_slot;
+  logic     [NUM_HOSTS-1:0] head_read;
   logic     [NUM_HOSTS-1:0] eligible;
 
   lpc_home_arb #(
@@ -69,6 +71,7 @@ module lpc_home_arb_formal
     .xbar_home_req            (xbar_home_req),
     .home_xbar_req_pop        (home_xbar_req_pop),
     .quota_arb_full           (quota_arb_full),
+    .rquota_arb_full          (rquota_arb_full),
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),
@@ -113,7 +116,13 @@ module lpc_home_arb_formal
   assign slot      = !pipe_arb_hold && !(cap_home_cfg_valid && fw_arb_cfg_ready) &&
                      (trk_arb_free_count > CountW'(pipe_arb_claims));
   assign host_slot = slot && (xbar_home_birsp_valid == '0) && !trk_arb_replay_valid;
-  assign eligible  = xbar_home_req_valid & ~quota_arb_full;
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      head_read[h] = (xbar_home_req[h].opcode == OP_RD);
+    end
+  end
+
+  assign eligible  = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & head_read);
 
   // Eager runs offer a host slot in every cycle
   always_ff @(posedge clk) begin

@@ -38,9 +38,11 @@ module lpc_data_buf
   input  logic [TagW-1:0]              disp_buf_slot_tag,
   input  logic                         disp_buf_slot_background,
 
-  // Read-buffer quotas and the hosts that have reached theirs
+  // Read-buffer quotas, the hosts that have reached theirs, and host slots given back
   input  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota,
   output logic [NUM_HOSTS-1:0]         buf_disp_host_full,
+  output logic [NUM_HOSTS-1:0]         buf_rquota_fill_free,
+  output logic [NUM_HOSTS-1:0]         buf_rquota_read_free,
 
   // R data into the read buffer, held off while a forwarded line waits for the port
   output logic                         buf_disp_r_hold,
@@ -99,9 +101,8 @@ module lpc_data_buf
   logic [HostW-1:0]          slot_take_host;
   logic                      slot_take_background;
   logic                      slot_room;
-  logic [NUM_HOSTS-1:0]      host_room;
   logic                      fwd_room_queue;
-  logic [NUM_HOSTS-1:0]      fwd_room_q;
+  logic                      fwd_room_q;
   logic [CountW-1:0]         used_next;
 
   // Read-buffer write and fill, from R or from a forward copy
@@ -213,9 +214,10 @@ module lpc_data_buf
     end
   end
 
-  // Write the copy in a cycle without R data, and hold R off while it waits
+  // Write the copy in a cycle without R data. Holding R off in the cycle of the
+  // write-buffer read leaves the R register empty one cycle after the copy is held.
   assign copy_write      = copy_hold_q && !disp_buf_rdata_valid;
-  assign buf_disp_r_hold = copy_hold_q && disp_buf_rdata_valid;
+  assign buf_disp_r_hold = copy_read_q;
 
   assign buf_trk_fwd_done_valid = fwd_done_valid_q;
   assign buf_trk_fwd_done_entry = fwd_done_entry_q;
@@ -392,9 +394,10 @@ module lpc_data_buf
     logic [UseW-1:0] used_taken;
 
     assign take       = slot_take && !slot_take_background && (slot_take_host == HostW'(h));
-    assign used_kept  = host_used_q[h] -
-                        UseW'(fill_free_q && (fill_free_host_q == HostW'(h))) -
-                        UseW'(rread_free_q && (rread_free_host_q == HostW'(h)));
+    assign buf_rquota_fill_free[h] = fill_free_q && (fill_free_host_q == HostW'(h));
+    assign buf_rquota_read_free[h] = rread_free_q && (rread_free_host_q == HostW'(h));
+    assign used_kept  = host_used_q[h] - UseW'(buf_rquota_fill_free[h]) -
+                        UseW'(buf_rquota_read_free[h]);
     assign used_taken = used_kept + 1'b1;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -409,28 +412,26 @@ module lpc_data_buf
         host_full_q[h] <= (used_kept >= quota_q[h]);
       end
     end
-
-    assign host_room[h] = take ? (used_taken + UseW'(2) <= quota_q[h])
-                               : (used_kept + UseW'(2) <= quota_q[h]);
   end
 
   assign buf_disp_host_full = host_full_q;
 
-  // Offer a forward to host h only with two slots of its quota, two free slots
-  // and two queue places left after this cycle. The tracker decides on this
-  // flag one cycle before the take, and one more take can land in between.
+  // Offer forwards only with two free slots and two queue places left after this
+  // cycle. The tracker decides on this flag one cycle before the take, and one
+  // more take can land in between. The host quota was reserved when the home
+  // took the read.
   assign slot_room      = ({1'b0, used_next} + (CountW + 1)'(2) <= (CountW + 1)'(READ_BUF_SLOTS));
   assign fwd_level_next = fwd_level + FwdLevelW'(trk_fwd_valid) - FwdLevelW'(fwd_read);
   assign fwd_room_queue = (fwd_level_next + FwdLevelW'(2) <= FwdLevelW'(FwdDepth));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_room_q <= '0;
+      fwd_room_q <= 1'b0;
     end else begin
-      fwd_room_q <= host_room & {NUM_HOSTS{slot_room && fwd_room_queue}};
+      fwd_room_q <= slot_room && fwd_room_queue;
     end
   end
 
-  assign buf_trk_fwd_room = fwd_room_q;
+  assign buf_trk_fwd_room = {NUM_HOSTS{fwd_room_q}};
 
 endmodule

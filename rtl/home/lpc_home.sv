@@ -283,6 +283,12 @@ module lpc_home
   logic     [   DispCountW-1:0] disp_level_queued;
   logic     [    NUM_HOSTS-1:0] buf_disp_host_full;
   logic     [    NUM_HOSTS-1:0] quota_arb_full;
+  logic     [    NUM_HOSTS-1:0] rquota_arb_full;
+  logic     [    NUM_HOSTS-1:0] arb_rquota_take;
+  logic     [    NUM_HOSTS-1:0] buf_rquota_slot_take;
+  logic     [    NUM_HOSTS-1:0] buf_rquota_fill_free;
+  logic     [    NUM_HOSTS-1:0] buf_rquota_read_free;
+  logic     [    NUM_HOSTS-1:0] trk_rquota_drop;
   logic     [        LoadW-1:0] level_rsp_load;
   logic                         buf_rsp_fill_valid;
   logic     [        SlotW-1:0] buf_rsp_fill_slot;
@@ -311,6 +317,7 @@ module lpc_home
     .xbar_home_req            (xbar_home_req),
     .home_xbar_req_pop        (home_xbar_req_pop),
     .quota_arb_full           (quota_arb_full),
+    .rquota_arb_full          (rquota_arb_full),
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),
@@ -659,6 +666,8 @@ module lpc_home
     .disp_buf_slot_background(disp_buf_slot_background),
     .regs_buf_rbuf_quota     (regs_buf_rbuf_quota),
     .buf_disp_host_full      (buf_disp_host_full),
+    .buf_rquota_fill_free    (buf_rquota_fill_free),
+    .buf_rquota_read_free    (buf_rquota_read_free),
     .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
@@ -727,6 +736,31 @@ module lpc_home
     .pipe_quota_alloc_host (pipe_trk_op_p2.host),
     .trk_quota_freed       (trk_fw_freed),
     .quota_arb_full        (quota_arb_full)
+  );
+
+  // Read-buffer quota per host, reserved when the home takes a read
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rquota
+    assign arb_rquota_take[h]      = home_xbar_req_pop[h] && (xbar_home_req[h].opcode == OP_RD);
+    assign buf_rquota_slot_take[h] = (disp_buf_slot_take && !disp_buf_slot_background &&
+                                      (disp_buf_slot_host == HostW'(h))) ||
+                                     (trk_fwd_valid && (trk_fwd.host == HostW'(h)));
+    assign trk_rquota_drop[h]      = pipe_rsp_drs_valid && (pipe_rsp_drs.host == HostW'(h));
+  end
+
+  lpc_home_rbuf_quota #(
+    .NUM_HOSTS     (NUM_HOSTS),
+    .HOME_ENTRIES  (HomeEntries),
+    .READ_BUF_SLOTS(READ_BUF_SLOTS)
+  ) u_rbuf_quota (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_home_qos       (regs_home_qos),
+    .arb_rquota_take     (arb_rquota_take),
+    .buf_rquota_slot_take(buf_rquota_slot_take),
+    .buf_rquota_fill_free(buf_rquota_fill_free),
+    .buf_rquota_read_free(buf_rquota_read_free),
+    .trk_rquota_drop     (trk_rquota_drop),
+    .rquota_arb_full     (rquota_arb_full)
   );
 
   // Load level from request-entry and queue occupancy, with the queue count

@@ -16,11 +16,12 @@ module lpc_home_arb
   input logic clk,
   input logic rst_n,
 
-  // Host request FIFO heads, and the hosts at their tracker quota
+  // Host request FIFO heads, and the hosts at their tracker or read-buffer quota
   input  logic     [NUM_HOSTS-1:0] xbar_home_req_valid,
   input  dec_req_t [NUM_HOSTS-1:0] xbar_home_req,
   output logic     [NUM_HOSTS-1:0] home_xbar_req_pop,
   input  logic     [NUM_HOSTS-1:0] quota_arb_full,
+  input  logic     [NUM_HOSTS-1:0] rquota_arb_full,
 
   // BIRSP FIFO heads
   input  logic       [NUM_HOSTS-1:0] xbar_home_birsp_valid,
@@ -73,6 +74,7 @@ module lpc_home_arb
   logic                      entry_ok;
   logic     [      AgeW-1:0] bg_age_q;
   logic                      bg_aged;
+  logic     [ NUM_HOSTS-1:0] host_read;
   logic     [ NUM_HOSTS-1:0] host_eligible;
   logic     [ NUM_HOSTS-1:0] host_grant;
   logic                      host_any;
@@ -111,7 +113,13 @@ module lpc_home_arb
   end
 
   // Round robin over host heads, skipping hosts at their quota
-  assign host_eligible = xbar_home_req_valid & ~quota_arb_full;
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      host_read[h] = (xbar_home_req[h].opcode == OP_RD);
+    end
+  end
+
+  assign host_eligible = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & host_read);
 
   lpc_rr_arb #(
     .N(NUM_HOSTS)

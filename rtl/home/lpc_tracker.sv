@@ -208,6 +208,8 @@ module lpc_tracker
   logic         [     EntryW-1:0] derived_entry_d;
 
   logic                           rd_next_valid;
+  logic                           rd_fail_valid;
+  logic                           rd_fail_next_valid;
   logic                           wr_next_valid;
   logic                           wr_next_forwarded;
   logic                           derived_next_valid;
@@ -296,6 +298,10 @@ module lpc_tracker
   assign wr_valid   = wr_seen && !data_valid;
 
   assign rd_next_valid = rd_valid && has_next_q[rd_entry];
+  // A read whose dirty data got a B error ends there, with a poisoned DRS
+  assign rd_fail_valid = FEATURE_SF && wr_valid && dirty_wr_q[wr_entry] && !evict_q[wr_entry] &&
+                         wr_error;
+  assign rd_fail_next_valid = rd_fail_valid && has_next_q[wr_entry];
   assign wr_next_valid = wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry]) &&
                          has_next_q[wr_entry];
   // A stale writeback and an eviction that hands over at its turn release at once
@@ -317,6 +323,7 @@ module lpc_tracker
   assign pred_release_now = (rd_valid && (rd_entry == pipe_trk_pred_entry_p2)) ||
                             (wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry]) &&
                              (wr_entry == pipe_trk_pred_entry_p2)) ||
+                            (rd_fail_valid && (wr_entry == pipe_trk_pred_entry_p2)) ||
                             (derived_valid_q && (derived_entry_q == pipe_trk_pred_entry_p2)) ||
                             (sf_rel_valid && (pipe_trk_sf_entry_p4 == pipe_trk_pred_entry_p2)) ||
                             (bi_rel_valid && (bi_trk_done_entry == pipe_trk_pred_entry_p2));
@@ -324,7 +331,7 @@ module lpc_tracker
   assign new_host_read = (pipe_trk_op_p2.opcode == OP_RD) && !pipe_trk_background_p2;
   assign alloc_ok = pipe_trk_alloc_valid_p2 && !pipe_trk_denied_p2;
   assign link = alloc_ok && pred_live;
-  // A read without read-buffer room for the copy waits for the write instead
+  // A read waits for the write instead while the read buffer has no room for the copy
   always_comb begin
     fwd_room_all                = '0;
     fwd_room_all[NUM_HOSTS-1:0] = buf_trk_fwd_room;
@@ -557,6 +564,9 @@ module lpc_tracker
     if (rd_next_valid) begin
       state_d[next_q[rd_entry]] = ST_READY;
     end
+    if (rd_fail_next_valid) begin
+      state_d[next_q[wr_entry]] = ST_READY;
+    end
     if (wr_next_valid && !wr_next_forwarded) begin
       state_d[next_q[wr_entry]] = ST_READY;
     end
@@ -571,9 +581,21 @@ module lpc_tracker
     end
 
     // Read the line again after the dirty data of a read reached media
-    if (wr_valid && dirty_wr_q[wr_entry] && !evict_q[wr_entry]) begin
+    if (wr_valid && dirty_wr_q[wr_entry] && !evict_q[wr_entry] && !wr_error) begin
       dirty_wr_d[wr_entry] = 1'b0;
       state_d[wr_entry]    = ST_READY;
+    end
+
+    // Release a read whose dirty data media refused, and answer it with poison.
+    // Reading the line again would return the data that the BIRSP replaced.
+    if (rd_fail_valid) begin
+      dirty_wr_d[wr_entry]    = 1'b0;
+      tail_d[wr_entry]        = 1'b0;
+      has_next_d[wr_entry]    = 1'b0;
+      fwd_succ_d[wr_entry]    = 1'b0;
+      state_d[wr_entry]       = ST_DONE;
+      error_d[wr_entry]       = 1'b1;
+      drs_pending_d[wr_entry] = 1'b1;
     end
 
     // Release a read whose data is in the read buffer

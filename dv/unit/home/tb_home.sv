@@ -78,9 +78,12 @@ module tb_home
   logic       [               1:0]      home_ras_err_valid;
   err_rec_t   [               1:0]      home_ras_err;
   logic                                 home_regs_corrected;
+  logic [NUM_HOSTS-1:0][QuotaW-1:0]     tracker_quota = '1;
+  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_quota = '1;
+  bit                                   drs_hold [NUM_HOSTS];
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_qos
-    assign regs_home_qos[h].tracker_quota = '1;
-    assign regs_home_qos[h].rbuf_quota    = '1;
+    assign regs_home_qos[h].tracker_quota = tracker_quota[h];
+    assign regs_home_qos[h].rbuf_quota    = rbuf_quota[h];
     assign regs_home_qos[h].weight        = regs_home_weight[h];
   end
 
@@ -271,6 +274,7 @@ module tb_home
     int     id;
     int     line;
     longint due;
+    bit     error;
   } axi_op_t;
 
   logic    [DataW-1:0] media_mem         [int];
@@ -282,6 +286,7 @@ module tb_home
   logic    [MaskW-1:0] w_mask            [$];
   bit                  w_poison          [$];
   bit                  media_poison      [int];
+  bit                  media_write_error [int];
   int                  media_latency_min;
   int                  media_latency_max;
   bit                  backpressure;
@@ -473,7 +478,13 @@ module tb_home
           media_poison[line] = w_poison[0];
         end
         void'(w_poison.pop_front());
-        media_mem[line] = merge(mem_read(media_mem, line), w_data.pop_front(), w_mask.pop_front());
+        op.error = media_write_error.exists(line);
+        if (op.error) begin
+          void'(w_data.pop_front());
+          void'(w_mask.pop_front());
+        end else begin
+          media_mem[line] = merge(mem_read(media_mem, line), w_data.pop_front(), w_mask.pop_front());
+        end
         op.id           = aw_ids.pop_front();
         op.line         = line;
         op.due          = cycle + longint'($urandom_range(media_latency_min, media_latency_max));
@@ -498,10 +509,13 @@ module tb_home
           end else if (home_xbar_drs.poison != txns[id].poison ||
                        home_xbar_drs.data !== txns[id].expected) begin
             fail($sformatf(
-                 "read host %0d tag %0h line %0h returned wrong data",
+                 "read host %0d tag %0h line %0h returned poison %0b data %0h..., expected %0h...",
                  txns[id].host,
                  txns[id].tag,
-                 txns[id].line
+                 txns[id].line,
+                 home_xbar_drs.poison,
+                 home_xbar_drs.data[31:0],
+                 txns[id].expected[31:0]
                  ));
           end
           finish_txn(id, "DRS");
@@ -602,7 +616,7 @@ module tb_home
       if (rst_n && i >= 0) begin
         media_bvalid <= 1'b1;
         media_bid    <= MEDIA_ID_WIDTH'(write_ops[i].id);
-        media_bresp  <= 2'b00;
+        media_bresp  <= write_ops[i].error ? 2'b10 : 2'b00;
         write_ops.delete(i);
       end
     end
@@ -633,7 +647,7 @@ module tb_home
         end
       end
       xbar_home_ndr_ready[h] <= always_ready || ($urandom_range(0, 7) != 0);
-      xbar_home_drs_ready[h] <= always_ready || ($urandom_range(0, 7) != 0);
+      xbar_home_drs_ready[h] <= !drs_hold[h] && (always_ready || ($urandom_range(0, 7) != 0));
     end
     cap_home_cfg_valid <= (cfg_queue.size() != 0);
     if (cfg_queue.size() != 0) begin
@@ -952,6 +966,98 @@ module tb_home
     end
   endtask
 
+  // Check that a forward copy holds R off for one cycle at a time
+  bit rready_low_q;
+  int rready_holds;
+  always @(posedge clk) begin
+    if (rst_n && cycle > 10) begin
+      if (!media_rready && rready_low_q) begin
+        fail($sformatf("media_rready low for more than one cycle at cycle %0d", cycle));
+      end
+      if (!media_rready && !rready_low_q) begin
+        rready_holds++;
+      end
+      rready_low_q <= !media_rready;
+    end else begin
+      rready_low_q <= 1'b0;
+    end
+  end
+
+  // A host that holds its DRS credits and reads the lines another host writes
+  task automatic test_drs_hold();
+    int x;
+    int y;
+    int read_id;
+    int write_id;
+    $display("[%0d] DRS hold: host 0 holds its DRS credits and reads behind host 1's writes",
+             cycle);
+    rbuf_quota[0]    = 4;
+    tracker_quota[1] = 8;
+    drs_hold[0]      = 1'b1;
+    idle(4);
+
+    // Fill host 0's read-buffer quota and queue two more of its reads
+    for (int k = 0; k < 6; k++) begin
+      void'(new_req(0, OP_RD, ExtentLines + 300 + k));
+    end
+    idle(300);
+    x = ExtentLines + 100;
+    y = ExtentLines + 200;
+
+    // Write a line, read it from host 0, and write it again past the tracker quota of host 1
+    void'(new_req(1, OP_WR, x));
+    idle(12);
+    void'(new_req(0, OP_RD, x));
+    idle(12);
+    for (int k = 0; k < 8; k++) begin
+      write_id = new_req(1, OP_WR, x);
+    end
+    read_id = new_req(1, OP_RD, y);
+    idle(3000);
+    $display("[%0d] DRS hold: host 1 last write done %0b, host 1 read done %0b, forwards %0d",
+             cycle, txns[write_id].done, txns[read_id].done, forwards);
+    if (!txns[write_id].done || !txns[read_id].done) begin
+      fail("host 1 was stopped by the reads of host 0, which holds its DRS credits");
+    end
+    if (u_home.u_data_buf.host_used_q[0] > 4) begin
+      fail($sformatf("host 0 holds %0d slots above its quota of 4",
+                     u_home.u_data_buf.host_used_q[0]));
+    end
+
+    // Return the credits and let every op finish
+    drs_hold[0] = 1'b0;
+    drain("DRS hold: host 0 returns its credits");
+    rbuf_quota[0]    = '1;
+    tracker_quota[1] = '1;
+  endtask
+
+  // A read whose dirty BI data media refuses to write gets a poisoned DRS
+  task automatic test_sf_dirty_write_error();
+    int               x;
+    int               id;
+    logic [DataW-1:0] old_data;
+    $display("[%0d] snoop filter: dirty BI data whose media write fails", cycle);
+    x = 6 * ExtentLines + 13;
+    read_meta(0, x, META_E, 1'b0, "dirty write error: host 0 takes a line exclusive");
+    host_store(0, x, 1'b0);
+    old_data             = mem_read(media_mem, x);
+    media_write_error[x] = 1'b1;
+
+    // Expect zero data with poison, and media left with the old line
+    id              = new_req(1, OP_RD, x);
+    txns[id].meta   = META_S;
+    txns[id].poison = 1'b1;
+    wait (txns[id].popped);
+    txns[id].expected = '0;
+    drain("dirty write error: host 1 reads the modified line");
+    media_write_error.delete(x);
+    if (mem_read(media_mem, x) !== old_data) begin
+      fail("media changed under a refused write");
+    end
+    model_mem[x] = old_data;
+    read_meta(2, x, META_NC, 1'b0, "dirty write error: host 2 reads the line from media");
+  endtask
+
   initial begin
     cycle                 = 0;
     errors                = 0;
@@ -1024,16 +1130,20 @@ module tb_home
     $display("[%0d] random: media backpressure on", cycle);
     backpressure = 1'b1;
     test_random(RANDOM_OPS / 2);
+    backpressure = 1'b0;
+    test_drs_hold();
     if (FEATURE_SF) begin
       backpressure = 1'b0;
       test_sf_random(RANDOM_OPS);
       test_sf_dirty();
       test_sf_records();
+      test_sf_dirty_write_error();
     end
 
     if (forwards == 0) begin
       fail("no read was forwarded from a write");
     end
+    $display("[%0d] %0d forwards, %0d single-cycle R holds", cycle, forwards, rready_holds);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

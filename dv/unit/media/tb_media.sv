@@ -148,6 +148,8 @@ module tb_media
   logic                            disp_buf_rdata_poison;
   logic [$clog2(HOME_ENTRIES+1)-1:0] disp_level_queued;
   logic [NUM_HOSTS-1:0]            buf_disp_host_full;
+  logic [NUM_HOSTS-1:0]            buf_rquota_fill_free;
+  logic [NUM_HOSTS-1:0]            buf_rquota_read_free;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota;
   logic                            buf_rsp_fill_valid;
   logic [SlotW-1:0]                buf_rsp_fill_slot;
@@ -299,6 +301,8 @@ module tb_media
     .disp_buf_slot_background(disp_buf_slot_background),
     .regs_buf_rbuf_quota     (regs_buf_rbuf_quota),
     .buf_disp_host_full      (buf_disp_host_full),
+    .buf_rquota_fill_free    (buf_rquota_fill_free),
+    .buf_rquota_read_free    (buf_rquota_read_free),
     .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),

@@ -188,6 +188,7 @@ module tb_tracker
     .xbar_home_req            (xbar_home_req),
     .home_xbar_req_pop        (home_xbar_req_pop),
     .quota_arb_full           ('0),
+    .rquota_arb_full          ('0),
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),

@@ -377,7 +377,12 @@ host_side     host ports, decoders and crossbars together: credits, tag
               table, duplicate tags, response arbitration, BIREQ routing, and
               REQ credits of regulated hosts against their rates
 home          home slice with an AXI model: budgets, one op per cycle,
-              ordering, firewall and responses; the configuration ``sf``
+              ordering, firewall and responses; host 0 holding its DRS
+              credits at a read-buffer quota of 4 while host 1 writes a line
+              that host 0 reads, nine times at a tracker quota of 8, and
+              reads another line, all of which must finish within 3,000
+              cycles; ``media_rready`` never low for two cycles in a row;
+              the configuration ``sf``
               adds shared extents with RD NC, S and E, a BI responder that
               answers clean after up to 200 cycles, two snoop-filter sets
               with 30 lines each so that ways are evicted while BIs are out,
@@ -390,7 +395,9 @@ home          home slice with an AXI model: budgets, one op per cycle,
               nothing and logs nothing, a poisoned dirty answer under a full
               write is dropped and logged, and stray answers (free request
               and eviction slots, a slot above the engine's, a second answer)
-              write nothing to media
+              write nothing to media, and a read whose dirty BI data gets
+              SLVERR on its media write gets a poisoned DRS with zero data
+              while media keeps its old line
 sf            snoop filter and BI engine against a model of the
               specification's decision table, BI slots and wait queues:
               stalls, full sets, evictions, every way busy, writebacks, dirty

@@ -271,7 +271,8 @@ module tb_media
 
   // Dispatch outputs that the media testbench does not check
   logic unused_dispatch;
-  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop};
+  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop, buf_rquota_fill_free,
+                            buf_rquota_read_free};
 
   lpc_data_buf #(
     .NUM_HOSTS     (NUM_HOSTS),

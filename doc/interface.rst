@@ -555,15 +555,15 @@ Every request that a home takes holds one entry, from the cycle the home takes
 it from its request FIFO until the entry is freed: a read when its media data is
 in the read buffer, a forwarded read at the release point of the write it was
 forwarded from, a denied read or a read whose dirty data media refused (see
-Poison) when its poisoned response has been formed, and a write when its NDR leaves the home and any forward from it has copied its line
-(see Read-buffer quota). The use of host h at a home is the number of entries
+Poison) when its poisoned response has been formed, and a write when its NDR
+leaves the home and any forward from it has copied its line (see Read-buffer
+quota). The use of host h at a home is the number of entries
 its requests hold there. A read that the home has taken already holds room in
 its host's read-buffer quota (see Read-buffer quota), so neither the write it
 was forwarded from nor a request behind it on the same line waits for the
 reading host's DRS credits. A host that holds back its DRS credits while it
 reads the lines another host writes therefore uses up its own quotas and none
-of the writer's. The home does not take a request of host h
-while that use is at or above ``TRACKER_QUOTA[h]``, and takes requests of the
+of the writer's. The home does not take a request of host h while that use is at or above ``TRACKER_QUOTA[h]``, and takes requests of the
 other hosts in the meantime. Entries of background ops are not counted. A quota
 of 0 counts as 1, and a quota at or above E does not limit the host. One quota
 per host applies at every home, and each home counts its own entries.
@@ -600,9 +600,9 @@ of the other hosts in the meantime. A read that the home has taken never waits
 for its own host's DRS credits, so a host that holds back its DRS credits fills
 at most its own quota of slots and never stops another host's reads or the
 requests behind its own reads on a line. A taken read can still wait for a
-free slot while the other hosts hold every slot, which cannot happen while the
-quotas of the hosts that hold back their credits add up to less than
-``READ_BUF_SLOTS``. Background reads are not counted. A quota of 0 counts as
+free slot while other hosts hold every slot. It waits for the DRS credits of
+other hosts only when the hosts that hold back their credits have quotas that
+add up to ``READ_BUF_SLOTS`` or more. Background reads are not counted. A quota of 0 counts as
 1, and a quota at or above ``READ_BUF_SLOTS`` does not limit the host. When
 software lowers a quota below a host's use, nothing is cancelled, but the
 home issues no AR for a read of that host while it holds as many slots as

@@ -296,12 +296,12 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 1. `make synth` of the full default build finishes on this machine (1 h 29 min, 15.5 GB, see the results), but the block does not meet 360 MHz before placement. The synchronized reset is one net of 70,550 pins, because the reset tree is built only at placement, and `lpc_regs` uses it as data (`apb_pready` is the reset itself, and it gates the register access), so the paths from the reset synchronizer to `apb_pready`, `apb_prdata` and the decoder-window state of `lpc_regs_dec` show −138,328 ps. Those paths are left out of the figure before placement (syn/timing.tcl) and must be timed after the reset tree is built. Without them, the worst path is the combinational APB read path of known issue 2 (−1,075 ps from `apb_penable` to `apb_prdata`), and every register-to-register path meets the clock (worst +724.8 ps, from the P2 op register of `lpc_home_pipe` to its P2 entry register). The ten worst endpoints are all `apb_prdata` bits, and the total negative slack (−34,818 ps) is about that of the 32 read-data bits, but the endpoints below the ten worst were not listed. No RTL was changed for timing, so the latency and throughput figures are unchanged. After Yosys's mapping, which buffers by fanout, no other net drives more than 1,000 pins, so the tracker net with a fanout near 1,370 from the earlier flat run is split by buffers before placement and was not replicated in the RTL. The full listing of the three worst paths (`lpc_timing.rpt.paths`) was stopped after 5 minutes on the full build. The eight homes, the host ports and the crossbar rows and columns elaborate to one module each only with slang's instance cache (`--disable-instance-caching=false` in syn/config.mk), which its authors call experimental. The netlist has not been checked for equivalence against the RTL. There is no `make pnr` yet.
 2. The APB port captures each transfer in its setup cycle and completes it with one wait state, so the register bus, the read multiplexer of the decoder window (768 words in the default build) and every register write run from flop to flop, and `apb_prdata` and `apb_pslverr` come from flops. The full-build run of `make synth` in entry 1 timed the earlier, combinational read path (−1,075 ps from `apb_penable` to `apb_prdata`), and the registered path has not been timed in the full build.
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.
-4. `qos_drs_forward` fails on the default and the minimal build. Host 0 returns no DRS credit and reads lines of a shared extent right behind host 1's full writes, while host 1 streams reads of its own region at the same home. Reads on shared lines are not forwarded, so the forwarding path is not the cause (a forward now copies the line into a read-buffer slot of the reading host and holds nothing of the writer's). The cause is the order on each line: host 1's write to a line often reaches the home after host 0's read of it and is linked behind that read, which waits in the read queue for host 0's read-buffer quota. Each such write then holds one of host 1's tracker entries until host 0 returns its credits, and once host 0's 42 waiting reads and host 1's 22 waiting writes hold all 64 entries of the home, host 1's private reads stop. The serial order requires the write to wait until the read before it has its data, so a fix must let such a read take its media data without a read-buffer slot of its host, or bound the entries of other hosts that wait behind it. On the minimal build the lines are not tracked and the same stop follows, with only 3 of the 278 reads forwarded. `qos_forward_copy`, where the host that writes the lines sends nothing else to the home, passes on both builds. Everything drains once host 0 returns its credits.
+4. A read that the home has taken holds room in its host's read-buffer quota, but it can still wait at AR for a free slot while the other hosts hold every slot of the home. Requests behind it on its line then wait too. With the reset quotas (48 of 64 slots) a single host that holds back its DRS credits leaves 16 slots to the others, but two such hosts can hold all 64, and a third host's reads and the requests behind them then wait for their credits. The same wait follows when software lowers a host's quota below the slots it holds, because the reads already taken do not issue their ARs until the host holds fewer slots than the new quota. No test covers either case.
 6. `sf_birsp_dirty_poison` does not yet compare the `ERR_BI_POISON` record of a poisoned dirty BIRSP with the reference model. The home testbench (`unit/home/sf`) checks the record's type, host, tag, port and address, and that a poisoned clean BIRSP logs nothing.
 7. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
 8. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers, the home testbench and the snoop-filter unit testbench, not by the Murphi models. The bound on the wait for a way is checked in both models, and `sf_evict_all_busy` exercises the wait at the top level without measuring it against the bound. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
 9. `make model` ran past its 300 s limit when the build machine was under a load of about 30. The figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
-10. `lpc_tracker.sv` still holds the entry state, the chains, the forwarding decisions and the snoop-filter states together in 785 lines (about 470 of them logic after the declarations), because they all update one next-state block. The hazard compare (`lpc_tracker_cam`), the response pick with the replay head (`lpc_tracker_rsp`) and the free count with the load level (`lpc_tracker_count`) are split out under it. Splitting the next-state block itself would need its per-entry updates to be arbitrated across modules.
+10. `lpc_tracker.sv` still holds the entry state, the chains, the forwarding decisions and the snoop-filter states together in 807 lines (about 490 of them logic after the declarations), because they all update one next-state block. The hazard compare (`lpc_tracker_cam`), the response pick with the replay head (`lpc_tracker_rsp`) and the free count with the load level (`lpc_tracker_count`) are split out under it. Splitting the next-state block itself would need its per-entry updates to be arbitrated across modules.
 11. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
 12. The eviction tests run on the `h8m3` build only, which has the 4K-entry snoop filter (64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document. Until the CI time was cut they ran on a build of their own with 4 hosts on 8 media ports (32 sets per home).
 13. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.

@@ -344,6 +344,7 @@ package lpc_ref_pkg;
     longint      stray_cycle[][int];
     bit          bi_free[][longint];
     int          count_free_birsp;
+    int          count_stray_taken;
     int count_stale_wb;
 
     // Host side
@@ -1072,6 +1073,24 @@ package lpc_ref_pkg;
       bi_line_id[host].delete(key);
       bi_id_line[host].delete(id);
       stray_cycle[host][id] = cycle;
+      stray_taken(host, id);
+    endfunction
+
+    // Withdraw the record of a stray that the home took as an answer. A BI that
+    // ends before its host has answered it was ended by a stray of its id, and
+    // that stray leaves no record. The host's own answer is counted as the stray
+    // instead, when it comes.
+    function void stray_taken(int host, int id);
+      for (int j = expect_records.size() - 1; j >= 0; j--) begin
+        if (expect_records[j].kind != ERR_BI_UNEXPECTED || expect_records[j].host != host) continue;
+        if (expect_records[j].tag != id) continue;
+        expect_records.delete(j);
+        count_stray_taken++;
+        if (verbose) $display("[ref] host %0d stray id 0x%02h taken as an answer", host, id);
+        return;
+      end
+      fail($sformatf("host %0d BI id 0x%02h ended before its answer, and no stray of the id is pending",
+                     host, id));
     endfunction
 
     function void bireq_seen(int host, host_bireq_t msg, longint cycle);

@@ -180,6 +180,8 @@ task automatic test_sf_stray_birsp();
              cycle, hosts[stray_host].repeat_gaps.size(), stray_host, gaps);
     $display("[%0d] %0d BIs reached their host within %0d cycles of a stray of their id, so the home could take either",
              cycle, model.count_free_birsp, lpc_ref_pkg::StrayWindow);
+    $display("[%0d] %0d of them ended before their host answered, so the home took a stray as the answer",
+             cycle, model.count_stray_taken);
   end
 
   // Every stray answer left exactly one record

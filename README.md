@@ -313,4 +313,4 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 18. The 32-cycle age rule of the media dispatch arbiter and of the home arbiter counts cycles, not grants. When a media port accepts an op less often than once every 33 cycles while background ops are always queued, every pick goes to background and the hosts at that port wait without a bound, and the same holds for the home arbiter when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. This was found by reasoning and no test shows it.
 19. Eight cover points of dv/coverage/cover_points.list are reached by no test, so `scripts/cover_points.py` reports them at zero: `record_bi_poison` (the missing record of item 6), `xbar_bireq_full` (`sf_random` lowers the hosts' BIREQ credits and filled a BIREQ crossbar FIFO on one random stream of the testbench, but not on the committed one, where it makes a BIREQ wait for a host credit instead), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the producer registers but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). The counts were read from 54 runs of the default build and 11 of the `sf4k` build compiled with `--coverage-user`. The points that only the `h2m16` and `minimal` builds reach (`ways_12`, `ways_16`, `mailbox_unsupported`) were not run with the cover modules, and `corner_evict_all_busy` was counted at zero under an earlier condition that no set can meet (at most 8 ways of a set are busy, one per BI request slot) and has not been run since it was changed.
 20. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
-21. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is the one that the snoop-filter unit testbench reports in item 5.
+21. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is the one that the snoop-filter unit testbench reports in item 5.

@@ -192,12 +192,13 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Worst setup slack at 360 MHz, one home slice with default parameters, before the snoop filter joined the home pipeline | at least 0 ps | +514 ps, and +1,404 ps register to register | `make synth SYNTH_TOP=lpc_home` |
 | Cells and RAM macros, the same home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
 | Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
-| SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, on a shared 8-core machine at a load near 19 | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, 3 bounded at depth 10), wall 163 s, CPU 323 s | `make formal` |
-| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 36 of 38 killed, 2 waived as equivalent: 32 of 34 in the last CI run, and the 4 snoop-filter rows, which joined CI later, killed by `unit/sf/default` in a run of `dv/mutants/run.py` on those rows alone | `make mutants` |
-| Wall clock of `.ci/run` with its six targets, 8 cores | at most 30 minutes | not measured (known issues) | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | not measured, estimated above it (known issues) | `.ci/run` |
-| Line coverage of rtl/, from the runs of the `default`, `h8m3`, `minimal` and `h2m16` builds and of 3 unit testbench configurations (99 runs, `qos_drs_forward` leaves no data) | at least 90% | 98.8% (2,875 of 2,909 lines), no exclusion | `scripts/coverage.py --only` with those runs |
-| Branch coverage of rtl/, the same runs | at least 90% | 98.7% (934 of 946 branches), no exclusion | `scripts/coverage.py --only` with those runs |
+| SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, 3 bounded at depth 10), wall 129 s, CPU 318 s | `make formal` |
+| Mutants of the units in dv/mutants/ci_units, the snoop-filter rows included | every row killed, at most two waived | 34 of 36 killed, 2 waived as equivalent, 0 survived | `make mutants` in `.ci/run` |
+| Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 2,286 s (38 minutes), missed (known issues) | `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 262 minutes as `make ci` counts its jobs (`make test` 203, of which 165 in the builds and test runs, `make mutants` 22, `make elab` 24, `make lint` 7, `make formal` 5), 225 minutes of user and system time of the whole run, missed (known issues) | `.ci/run` |
+| Line coverage of rtl/, merged from every CI test run of every CI build (150 runs) | at least 90% | 98.9% (2,923 of 2,957 lines), no exclusion | `make coverage` in `.ci/run` |
+| Branch coverage of rtl/, the same runs | at least 90% | 99.2% (976 of 984 branches), no exclusion | `make coverage` in `.ci/run` |
+| Cover points of the test plan (dv/coverage/cover_points.list), the same runs | every point hit | 138 of 145 hit, 7 at zero and listed in dv/coverage/known_zero.list (known issues) | `make coverage` in `.ci/run` |
 
 ### Area by unit, full default build
 
@@ -294,23 +295,23 @@ move (known issues), in which every top-level test of `range_max`,
 
 Each line is a test that fails, a target that is missed or not measured, a feature not yet built, or a weakness found by a test, a model or a review.
 
-1. `make synth` of the full default build finishes on this machine (1 h 29 min, 15.5 GB, see the results), but the block did not meet 360 MHz before placement in that run, which was made before the APB read path was registered (entry 2). The synchronized reset is one net of 70,550 pins, because the reset tree is built only at placement, and the paths from the reset synchronizer to the APB outputs and the decoder-window state of `lpc_regs_dec` showed −138,328 ps. Those paths are left out of the figure before placement (syn/timing.tcl) and must be timed after the reset tree is built. Without them, the worst path of that run was the combinational APB read path (−1,075 ps from `apb_penable` to `apb_prdata`), which is now registered, and every register-to-register path met the clock (worst +724.8 ps, from the P2 op register of `lpc_home_pipe` to its P2 entry register). The full build has not been synthesized again since the APB change, the forward copy and the tracker split. After Yosys's mapping, which buffers by fanout, no other net drives more than 1,000 pins, so the tracker net with a fanout near 1,370 from the earlier flat run is split by buffers before placement and was not replicated in the RTL. The eight homes, the host ports and the crossbar rows and columns elaborate to one module each only with slang's instance cache (`--disable-instance-caching=false` in syn/config.mk), which its authors call experimental. The netlist has not been checked for equivalence against the RTL. There is no `make pnr` yet.
+1. `make synth` of the full default build finishes on this machine (1 h 29 min, 15.5 GB, see the results), but the block did not meet 360 MHz before placement in that run, which was made before the APB read path was registered (entry 2). The synchronized reset is one net of 70,550 pins, because the reset tree is built only at placement, and the paths from the reset synchronizer to the APB outputs and the decoder-window state of `lpc_regs_dec` showed −138,328 ps. Those paths are left out of the figure before placement (syn/timing.tcl) and must be timed after the reset tree is built. Without them, the worst path of that run was the combinational APB read path (−1,075 ps from `apb_penable` to `apb_prdata`), which is now registered, and every register-to-register path met the clock (worst +724.8 ps, from the P2 op register of `lpc_home_pipe` to its P2 entry register). The full build has not been synthesized again since the APB change, the forward copy, the tracker split and the read-buffer reservation, so the area table has no row for `lpc_home_rbuf_quota`. After Yosys's mapping, which buffers by fanout, no other net drives more than 1,000 pins, so the tracker net with a fanout near 1,370 from the earlier flat run is split by buffers before placement and was not replicated in the RTL. The eight homes, the host ports and the crossbar rows and columns elaborate to one module each only with slang's instance cache (`--disable-instance-caching=false` in syn/config.mk), which its authors call experimental. The netlist has not been checked for equivalence against the RTL.
 2. The APB port captures each transfer in its setup cycle and completes it with one wait state, so the register bus, the read multiplexer of the decoder window (768 words in the default build) and every register write run from flop to flop, and `apb_prdata` and `apb_pslverr` come from flops. The configuration units synthesized alone meet 360 MHz with +1,109 ps (`make synth SYNTH_TOP=lpc_config`, ports at 30% of the cycle), but the full build with the APB port budgets of syn/constraints.sdc has not been timed since the change.
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.
 4. A read that the home has taken holds room in its host's read-buffer quota, but it can still wait at AR for a free slot while the other hosts hold every slot of the home. Requests behind it on its line then wait too. With the reset quotas (48 of 64 slots) a single host that holds back its DRS credits leaves 16 slots to the others, but two such hosts can hold all 64, and a third host's reads and the requests behind them then wait for their credits. The same wait follows when software lowers a host's quota below the slots it holds, because the reads already taken do not issue their ARs until the host holds fewer slots than the new quota. No test covers either case.
-6. `sf_birsp_dirty_poison` does not yet compare the `ERR_BI_POISON` record of a poisoned dirty BIRSP with the reference model. The home testbench (`unit/home/sf`) checks the record's type, host, tag, port and address, and that a poisoned clean BIRSP logs nothing.
-7. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
-8. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers, the home testbench and the snoop-filter unit testbench, not by the Murphi models. The bound on the wait for a way is checked in both models, and `sf_evict_all_busy` exercises the wait at the top level without measuring it against the bound. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
-9. `make model` ran past its 300 s limit when the build machine was under a load of about 30. The figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
-10. `lpc_tracker.sv` still holds the entry state, the chains, the forwarding decisions and the snoop-filter states together in 807 lines (about 490 of them logic after the declarations), because they all update one next-state block. The hazard compare (`lpc_tracker_cam`), the response pick with the replay head (`lpc_tracker_rsp`) and the free count with the load level (`lpc_tracker_count`) are split out under it. Splitting the next-state block itself would need its per-entry updates to be arbitrated across modules.
-11. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
-12. The eviction tests run on the `h8m3` build only, which has the 4K-entry snoop filter (64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document. Until the CI time was cut they ran on a build of their own with 4 hosts on 8 media ports (32 sets per home).
-13. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
-14. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
-15. `make coverage` has not been run over the whole CI set. Over the runs of the `default`, `h8m3`, `minimal` and `h2m16` builds and 3 unit testbench configurations it gives 98.8% of lines and 98.7% of branches of rtl/ with no exclusion, and the largest uncovered area is 17 lines of `lpc_regs_dec.sv`. The cover points are counted by scripts/cover_points.py, which `make coverage` runs and without which it fails.
-16. The whole of `.ci/run` with its six targets has not been run since the CI time was cut, so neither its wall clock nor its CPU time is measured. Before, the last `.ci/run` on a clean clone on this 8-core machine took 2,757 s (46 minutes) for four targets: `make lint` 258 s and `make elab` 490 s beside `make test` and `make mutants`, which took the whole 2,757 s with 6 jobs (145 passed, 0 failed, 4 known failures; 32 of 34 mutants killed, 2 waived). Ten top-level builds took 7 to 48 CPU minutes each to compile (`range_max` 32, `home2048` 48). CI now compiles five. From the builds and tests measured one at a time (section CI time), the CI builds, their tests, the unit testbenches and the mutants come to about 165 CPU minutes (`default`, `h8m3`, `minimal` and `h2m16` measured at 112 minutes with their tests, `range_min`, the unit testbenches and the mutants estimated), before `make lint`, `make elab` and `make formal`, whose CPU time is not measured. By this estimate CI exceeds the 150 CPU minutes, and the next cut to measure is in the 42 unit testbench builds (58 to 71 CPU seconds each where measured, about 1,700 in all with ccache by estimate), more than the compile of any top-level build. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (292 s in that run).
-17. The formal proofs run at small sizes, and three of them are bounded (doc/test_plan.rst, section Formal proofs). The host-port proof and the two home proofs reach 10 cycles from reset, which covers a request's path through the home, its record and its response, but not a long wait behind other ops on the same line. The home proofs leave the snoop filter out (`FEATURE_SF=0`), the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3 (2 hosts use every weight up to 15). Larger sizes and depths ran past the time budget of `make formal`.
-18. The 32-cycle age rule of the media dispatch arbiter and of the home arbiter counts cycles, not grants. When a media port accepts an op less often than once every 33 cycles while background ops are always queued, every pick goes to background and the hosts at that port wait without a bound, and the same holds for the home arbiter when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. This was found by reasoning and no test shows it.
-19. Eight cover points of dv/coverage/cover_points.list are reached by no test, so `scripts/cover_points.py` reports them at zero: `record_bi_poison` (the missing record of item 6), `xbar_bireq_full` (`sf_random` lowers the hosts' BIREQ credits and filled a BIREQ crossbar FIFO on one random stream of the testbench, but not on the committed one, where it makes a BIREQ wait for a host credit instead), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the producer registers but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). The counts were read from 54 runs of the default build and 11 of the `sf4k` build compiled with `--coverage-user`. The points that only the `h2m16` and `minimal` builds reach (`ways_12`, `ways_16`, `mailbox_unsupported`) were not run with the cover modules, and `corner_evict_all_busy` was counted at zero under an earlier condition that no set can meet (at most 8 ways of a set are busy, one per BI request slot) and has not been run since it was changed.
-20. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
-21. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is the one that the snoop-filter unit testbench reports in item 5.
+5. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
+6. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers, the home testbench and the snoop-filter unit testbench, not by the Murphi models. The bound on the wait for a way is checked in both models, and `sf_evict_all_busy` exercises the wait at the top level without measuring it against the bound. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
+7. `make model` ran past its 300 s limit when the build machine was under a load of about 30. The figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
+8. `lpc_tracker.sv` still holds the entry state, the chains, the forwarding decisions and the snoop-filter states together in 807 lines (about 490 of them logic after the declarations), because they all update one next-state block. The hazard compare (`lpc_tracker_cam`), the response pick with the replay head (`lpc_tracker_rsp`) and the free count with the load level (`lpc_tracker_count`) are split out under it. Splitting the next-state block itself would need its per-entry updates to be arbitrated across modules.
+9. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
+10. The eviction tests run on the `h8m3` build only, which has the 4K-entry snoop filter (64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document. Until the CI time was cut they ran on a build of their own with 4 hosts on 8 media ports (32 sets per home).
+11. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
+12. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
+13. The last `.ci/run` on a clean clone on this 8-core machine passed in 2,286 s (38 minutes) with all six targets: `make test` and `make mutants` shared one pool of 6 jobs for 2,279 s (152 passed, 0 failed; 36 mutants, 34 killed and 2 waived), beside `make lint` (450 s), `make elab` (1,016 s) and `make formal` (146 s), and `make coverage` took 5 s after the pool. That misses the 30-minute aim, and the CPU time of its jobs, 262 minutes as `make ci` counts them, misses the 150-minute limit, so on a 2-core machine CI would come near its 120-minute limit. The compiles of the five top-level builds are most of it (1,000 to 1,400 CPU seconds each), then the 42 unit testbench builds (about 1,700 CPU seconds), the tests of `default` and `h8m3` (about 1,200 and 800 CPU seconds), `make elab` (1,451) and the mutants (1,333). The next cuts to measure are fewer unit testbench configurations built once per unit, a lower optimization for the top-level builds whose tests are short (`minimal`, `h2m16`, `range_min`), and the per-build elaboration of `make elab`. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (449 s of wall clock in an earlier run).
+14. The formal proofs run at small sizes, and three of them are bounded (doc/test_plan.rst, section Formal proofs). The host-port proof and the two home proofs reach 10 cycles from reset, which covers a request's path through the home, its record and its response, but not a long wait behind other ops on the same line. The home proofs leave the snoop filter out (`FEATURE_SF=0`), the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3 (2 hosts use every weight up to 15). Larger sizes and depths ran past the time budget of `make formal`.
+15. The 32-cycle age rule of the media dispatch arbiter and of the home arbiter counts cycles, not grants. When a media port accepts an op less often than once every 33 cycles while background ops are always queued, every pick goes to background and the hosts at that port wait without a bound, and the same holds for the home arbiter when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. This was found by reasoning and no test shows it.
+16. Seven cover points of dv/coverage/cover_points.list are reached by no CI test and are listed, each with its reason, in dv/coverage/known_zero.list, so `make coverage` reports them as known zeros without failing: `xbar_bireq_full` (`sf_random` lowers the hosts' BIREQ credits, but on the committed random stream a BIREQ waits for a host credit before a crossbar FIFO fills), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the home's record register but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
+17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
+18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
+19. There is no `make pnr` and no gate-level run (`make gls`) yet, so no unit has been laid out and the synthesized netlist has not been simulated.
+20. `make test-release` has not been run since the range builds (`range_max`, `home2048`, `stock`, `sf128k`) left CI. Every top-level test of those builds passed in the last full `.ci/run` before the move, which predates the changes to the home, the snoop filter and the register port listed in the results.

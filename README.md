@@ -85,8 +85,12 @@ and a branch is each arm of an `if` and of a `?:` operator. It leaves out the li
 with its reason. It prints the figures per file, the totals and the largest
 uncovered areas, and it fails below 90% for either lines or branches, when a
 CI test left no data (a known failure may), or when an exclusion matches
-nothing. It then runs `scripts/cover_points.py` on the merged file and fails
-if that script fails or is missing. Run `make test` first.
+nothing. It then runs `scripts/cover_points.py` on the merged file, which
+prints every cover point of dv/coverage/cover_points.list with its count, and
+fails if that script fails or is missing. The script fails on a point that is
+missing or at zero, except a point listed with its reason in
+dv/coverage/known_zero.list, which it reports as a known zero, in the way
+dv/tests/known_failures.list treats a test. Run `make test` first.
 
 Every top-level test of one build shares its compiled model and picks its test
 with `+TEST`, `+SEED` and its own plusargs from dv/tests/tests.list. The design

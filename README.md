@@ -105,7 +105,7 @@ then the wall and CPU time of the whole run. Every proof instantiates one unit
 at a small size by its ports: the round-robin arbiter, the weighted media
 arbiter, the home source arbiter with its age rule, the tag accounting and
 response arbitration of a host port, and the firewall and line order of a
-home slice. A proof that fails, times out (`FORMAL_TIMEOUT`, 240 s) or ends
+home slice. A proof that fails, times out (`FORMAL_TIMEOUT`, 1,200 s) or ends
 undecided fails the target, and so does a missing `sby` or `yosys`. Each
 property is also a concurrent assertion in the bound checker of its unit.
 

@@ -78,10 +78,16 @@ config_args() {
   awk -v name="$1" '$1 == name { $1 = ""; print; found = 1 } END { exit !found }' dv/tests/configs
 }
 
-# Elaborate the shipped builds and the range builds side by side
+# Elaborate the shipped builds and the range builds, two at a time, largest
+# first. The range builds take 3.5 and 7 GB each, which beside the test
+# builds of make ci is as much as the machine should hold at once.
 start=$SECONDS
-builds=(default minimal range_min range_max home2048)
+jobs="${ELAB_JOBS:-2}"
+builds=(home2048 range_max default minimal range_min)
 for build in "${builds[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
   case $build in
     default) elab_build default rtl/lpc.f >"$out/$build.report" & ;;
     minimal) elab_build minimal rtl/lpc_minimal.f >"$out/$build.report" & ;;

@@ -24,10 +24,10 @@ VERILATOR_BUILD = [
     "-Werror-USERFATAL", "--x-initial", "unique",
 ]
 # Compile jobs of one build. A top-level build compiles about 70 MB of C++, so
-# it takes more jobs, which lets the last builds of a run use the cores that
+# it takes one more job, which lets the last builds of a run use the cores that
 # the finished ones leave idle.
 UNIT_BUILD_JOBS = 2
-TOP_BUILD_JOBS = 4
+TOP_BUILD_JOBS = 3
 # The test procedures of tb_top run a few times per test and make its largest
 # C++ file, so they are compiled without optimization, the design at -O1.
 TOP_MAKEFILE = Path(__file__).resolve().parent / "tb_top_opt.mk"

@@ -257,6 +257,11 @@ cfg_errors        order of one producer's records, 32 kept and the rest
 cfg_bg_progress   an extent on a port that four hosts flood with reads and
                   writes becomes FREE within 34 cycles per line plus 3,000
                   cycles, while the home keeps serving the hosts
+cfg_reset_release the release of cfg_release_drain rung without waiting, and a
+                  reset while the fifth extent waits at the home's full drain
+                  queue and ``MB_STATUS.BUSY`` is set: after reset every
+                  extent is FREE with no host, mapped again it reads zeros and
+                  takes writes, and the same release then runs to its end
 ================= ============================================================
 
 Top-level tests of QoS, RAS and the APB port
@@ -350,6 +355,12 @@ ras_ce               corrected-error counts from host reads and scrub reads, the
                      never again until a clear, thresholds written at or below
                      the count, threshold 0, CE_CLEAR, CORRECTED equal to
                      CE_COUNT, other ports untouched
+ras_media_drop       16 poisoned reads of host 0 and 16 failing writes of host 1
+                     at one media port, which holds back R and B and then
+                     returns them together, so R and B errors reach one home in
+                     the same cycles; with the FIFO never full, ``ERR_DROPS`` is
+                     not zero, every read record is kept, and the write records
+                     kept plus ``ERR_DROPS`` equal the writes
 apb_reset            reset in the setup and in the access cycle of a write, a
                      read and a doorbell, with the requester abandoning the
                      transfer or holding it through the reset; PREADY low in
@@ -590,8 +601,7 @@ the last cycle before the unit's reset asserts.
 The tests named in the last column reached the point in the runs of the
 default build and of a 4K snoop-filter build whose tests now run on ``h8m3``,
 or are the tests meant to reach it where the
-point lies in a build or a test that was not run with the cover modules. The
-known issues of the README list the points that no test reaches yet.
+point lies in a build or a test that was not run with the cover modules.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -788,7 +798,7 @@ Cover point                                      Condition                      
                                                                                               media_poison
 ``lpc_ras_cov.record_media_write``               ERR_MEDIA_WRITE record                       media_poison, ras_record_loss
 ``lpc_ras_cov.record_corrected``                 ERR_CORRECTED record                         apb_irq, ras_ce
-``lpc_ras_cov.record_bi_poison``                 ERR_BI_POISON record                         none, see the known issues
+``lpc_ras_cov.record_bi_poison``                 ERR_BI_POISON record                         sf_birsp_dirty_poison
 ``lpc_ras_cov.record_bad_opcode``                ERR_BAD_OPCODE record                        deny
 ``lpc_ras_cov.record_scrub_poison``              ERR_SCRUB_POISON record                      ras_poison_scrub,
                                                                                               ras_scrub_corner
@@ -859,7 +869,7 @@ Cover point                                      Condition                      
                                                                                               interleave3_top
 ``lpc_xbar_cov.xbar_drs_full``                   A DRS crossbar FIFO full                     apb_reset, axi_backpressure,
                                                                                               forwarding
-``lpc_xbar_cov.xbar_bireq_full``                 A BIREQ crossbar FIFO full                   none, see the known issues
+``lpc_xbar_cov.xbar_bireq_full``                 A BIREQ crossbar FIFO full                   sf_reset_bi
 ``lpc_home_arb_cov.home_tracker_full``           No request entry left for a waiting host     axi_backpressure, forwarding,
                                                                                               qos_drs_hold
 ``lpc_home_cov.home_quota_full``                 A host at its tracker quota                  home_stall, qos_drs_hold,
@@ -876,11 +886,11 @@ Cover point                                      Condition                      
 ``lpc_bi_engine_cov.bi_evict_entries_full``      Every eviction entry of a home busy          sf_evict_all_busy (h8m3),
                                                                                               sf_evict_dirty (h8m3),
                                                                                               sf_eviction_writeback (h8m3)
-``lpc_media_dispatch_cov.media_record_drop``     A media record lost at a full record queue   none, see the known issues
+``lpc_media_dispatch_cov.media_record_drop``     A media record lost at a full record queue   ras_media_drop
 ``lpc_ras_cov.record_fifo_full``                 Error-record FIFO full                       apb_irq, cfg_errors, deny
 ``lpc_ras_cov.record_register_drop``             A record lost at a full producer register    ras_record_loss
 ``lpc_ras_cov.record_fifo_drop``                 A record lost at a full FIFO                 apb_irq, cfg_errors, miss_hold
-``lpc_ras_cov.record_media_drop``                A media-side record loss reaches the drop    none, see the known issues
+``lpc_ras_cov.record_media_drop``                A media-side record loss reaches the drop    ras_media_drop
                                                  counter
 ``lpc_home_cov.media_ar_stall``                  AR held by the media port                    axi_backpressure, dup_tag,
                                                                                               home_stall
@@ -916,7 +926,7 @@ Cover point                                      Condition                      
                                                                                               (h8m3)
 ``lpc_host_port_cov.reset_port_response``        Reset with an NDR or DRS waiting at the host qos_reset, reset_traffic
                                                  port
-``lpc_host_port_cov.reset_port_bi``              Reset with a BIREQ or BIRSP at the host port none, see the known issues
+``lpc_host_port_cov.reset_port_bi``              Reset with a BIREQ or BIRSP at the host port sf_reset_bi
 ``lpc_addr_decode_cov.reset_decode``             Reset with a request in the decode stages    qos_reset, reset_traffic,
                                                                                               sf_reset_evict (h8m3)
 ``lpc_xbar_cov.reset_xbar_request``              Reset with a request in the request crossbar reset_traffic, sf_reset_evict
@@ -925,9 +935,9 @@ Cover point                                      Condition                      
                                                  crossbar
 ``lpc_home_cov.reset_home_request``              Reset with a request offered to a home       reset_traffic, sf_reset_evict
                                                                                               (h8m3)
-``lpc_home_cov.reset_home_birsp``                Reset with a BIRSP offered to a home         none, see the known issues
+``lpc_home_cov.reset_home_birsp``                Reset with a BIRSP offered to a home         sf_reset_bi
 ``lpc_home_cov.reset_home_response``             Reset with a response leaving a home         reset_traffic
-``lpc_home_cov.reset_home_config``               Reset with a configuration op offered to a   none, see the known issues
+``lpc_home_cov.reset_home_config``               Reset with a configuration op offered to a   cfg_reset_release
                                                  home
 ``lpc_home_cov.reset_home_background``           Reset with a zero write or scrub read        apb_reset, cfg_reset_stale,
                                                  offered to a home                            reset_traffic
@@ -942,7 +952,7 @@ Cover point                                      Condition                      
                                                  RELEASING extent
 ``lpc_capacity_cov.reset_sanitizing``            Reset while the extent table holds a         apb_reset, cfg_reset_stale,
                                                  SANITIZING extent                            reset_traffic
-``lpc_mailbox_cov.reset_mailbox``                Reset with a mailbox command in progress     none, see the known issues
+``lpc_mailbox_cov.reset_mailbox``                Reset with a mailbox command in progress     cfg_reset_release
 ``lpc_regs_cov.reset_apb``                       Reset in an APB transfer                     apb_reset, cfg_regs,
                                                                                               cfg_reset_stale
 ``lpc_regs_cov.apb_first_cycle``                 APB access in the first cycle after reset    apb_irq, apb_reset, cfg_regs
@@ -1156,6 +1166,16 @@ sf_random                   default, three or more hosts share 24 lines (20
                                     silent drops, random BI delays, small
                                     BIREQ credits, media reordering and
                                     backpressure, then reads every line back
+sf_reset_bi                 default host 1 writes eight lines of one home that
+                                    host 0 holds, which has one BIREQ credit
+                                    and returns none, and eight lines of
+                                    another home that hosts 2 and 3 hold, which
+                                    hold their answers and then send them one
+                                    cycle apart: a reset 9 cycles into that
+                                    burst, with seven BIREQs waiting for host
+                                    0 at its port and in the crossbar, then
+                                    the same traffic to its end against the
+                                    model and every line read back
 sf_no_filter                minimal no BIREQ is sent and stray BIRSPs are
                                     dropped with their credits returned
 latency                     default a read of a shared line that no host holds

@@ -50,6 +50,8 @@
   `include "test_sf_random.svh"
   `include "test_sf_stray.svh"
   `include "test_sf_drs_withhold.svh"
+  `include "test_sf_reset_bi.svh"
+  `include "test_ras_media_drop.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -136,6 +138,8 @@
   `LPC_TEST(sf_reset_evict)
   `LPC_TEST(miss_hold)
   `LPC_TEST(interleave_sweep)
+  `LPC_TEST(sf_reset_bi)
+  `LPC_TEST(ras_media_drop)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

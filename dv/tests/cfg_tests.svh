@@ -182,6 +182,7 @@
   `include "test_cfg_uncommit.svh"
   `include "test_cfg_errors.svh"
   `include "test_cfg_bg_progress.svh"
+  `include "test_cfg_reset_release.svh"
 
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -199,6 +200,7 @@
       "cfg_uncommit":    test_cfg_uncommit();
       "cfg_errors":      test_cfg_errors();
       "cfg_bg_progress": test_cfg_bg_progress();
+      "cfg_reset_release": test_cfg_reset_release();
       default:           handled = 1'b0;
     endcase
   endtask

@@ -6,7 +6,6 @@ import sys
 from pathlib import Path
 
 LIST = Path(__file__).resolve().parent.parent / "dv/coverage/cover_points.list"
-KNOWN = Path(__file__).resolve().parent.parent / "dv/coverage/known_zero.list"
 HEADER = "# SystemC::Coverage-3"
 
 
@@ -24,23 +23,6 @@ def read_list(path):
         seen.add(name)
         points.append((name, description.strip()))
     return points, errors
-
-
-def read_known(path, listed, errors):
-    """Return {name: reason} of the points that no test reaches yet."""
-    known = {}
-    if not path.exists():
-        return known
-    for number, text in enumerate(path.read_text().splitlines(), 1):
-        text = text.strip()
-        if not text or text.startswith("#"):
-            continue
-        name, _, reason = text.partition(" ")
-        if name not in listed or not reason.strip():
-            errors.append(f"{path}:{number}: {name} is not a listed cover point or has no reason")
-            continue
-        known[name] = reason.strip()
-    return known
 
 
 def point_name(key):
@@ -91,11 +73,9 @@ def main():
     parser = argparse.ArgumentParser(description="Print each listed cover point with its count")
     parser.add_argument("data", nargs="+", help="coverage.dat files, merged or not")
     parser.add_argument("--list", default=str(LIST), help="cover point list")
-    parser.add_argument("--known", default=str(KNOWN), help="points known to be at zero")
     args = parser.parse_args()
 
     points, errors = read_list(Path(args.list))
-    known = read_known(Path(args.known), {name for name, _ in points}, errors)
     if not points:
         errors.append(f"{args.list}: no cover points")
     counts = {}
@@ -128,21 +108,12 @@ def main():
         print(f"ERROR {error}")
     for name in missing:
         print(f"MISSING {name}")
-    # A listed zero is reported and does not fail, like a known test failure
-    unknown = [name for name in zero if name not in known]
     for name in zero:
-        if name in known:
-            print(f"KNOWN ZERO {name}: {known[name]}")
-        else:
-            print(f"ZERO {name}")
-    for name in sorted(set(known) - set(zero)):
-        print(f"!!! UNEXPECTED HIT {name}: listed in {Path(args.known).name}, "
-              "remove it from the list and from the known issues")
+        print(f"ZERO {name}")
     hit = len(points) - len(missing) - len(zero)
-    print(f"cover points: {hit} of {len(points)} hit, {len(zero)} at zero "
-          f"({len(zero) - len(unknown)} of them known), {len(missing)} missing, "
-          f"{len(errors)} errors")
-    return 1 if errors or missing or unknown else 0
+    print(f"cover points: {hit} of {len(points)} hit, {len(zero)} at zero, "
+          f"{len(missing)} missing, {len(errors)} errors")
+    return 1 if errors or missing or zero else 0
 
 
 if __name__ == "__main__":

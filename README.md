@@ -88,9 +88,7 @@ CI test left no data (a known failure may), or when an exclusion matches
 nothing. It then runs `scripts/cover_points.py` on the merged file, which
 prints every cover point of dv/coverage/cover_points.list with its count, and
 fails if that script fails or is missing. The script fails on a point that is
-missing or at zero, except a point listed with its reason in
-dv/coverage/known_zero.list, which it reports as a known zero, in the way
-dv/tests/known_failures.list treats a test. Run `make test` first.
+missing or at zero. Run `make test` first.
 
 Every top-level test of one build shares its compiled model and picks its test
 with `+TEST`, `+SEED` and its own plusargs from dv/tests/tests.list. The design
@@ -202,7 +200,7 @@ Figures measured by `make test` on the default test build unless the row says ot
 | CPU time of every job of `.ci/run` together | at most 150 minutes | 262 minutes as `make ci` counts its jobs (`make test` 203, of which 165 in the builds and test runs, `make mutants` 22, `make elab` 24, `make lint` 7, `make formal` 5), 225 minutes of user and system time of the whole run, missed (known issues) | `.ci/run` |
 | Line coverage of rtl/, merged from every CI test run of every CI build (150 runs) | at least 90% | 98.9% (2,923 of 2,957 lines), no exclusion | `make coverage` in `.ci/run` |
 | Branch coverage of rtl/, the same runs | at least 90% | 99.2% (976 of 984 branches), no exclusion | `make coverage` in `.ci/run` |
-| Cover points of the test plan (dv/coverage/cover_points.list), the same runs | every point hit | 138 of 145 hit, 7 at zero and listed in dv/coverage/known_zero.list (known issues) | `make coverage` in `.ci/run` |
+| Cover points of the test plan (dv/coverage/cover_points.list), the same runs | every point hit | 138 of 145 hit, 7 at zero, which tests added since reach in their own runs (known issues) | `make coverage` in `.ci/run` |
 
 ### Area by unit, full default build
 
@@ -314,7 +312,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 13. The last `.ci/run` on a clean clone on this 8-core machine passed in 2,286 s (38 minutes) with all six targets: `make test` and `make mutants` shared one pool of 6 jobs for 2,279 s (152 passed, 0 failed; 36 mutants, 34 killed and 2 waived), beside `make lint` (450 s), `make elab` (1,016 s) and `make formal` (146 s), and `make coverage` took 5 s after the pool. That misses the 30-minute aim, and the CPU time of its jobs, 262 minutes as `make ci` counts them, misses the 150-minute limit, so on a 2-core machine CI would come near its 120-minute limit. The compiles of the five top-level builds are most of it (1,000 to 1,400 CPU seconds each), then the 42 unit testbench builds (about 1,700 CPU seconds), the tests of `default` and `h8m3` (about 1,200 and 800 CPU seconds), `make elab` (1,451) and the mutants (1,333). The next cuts to measure are fewer unit testbench configurations built once per unit, a lower optimization for the top-level builds whose tests are short (`minimal`, `h2m16`, `range_min`), and the per-build elaboration of `make elab`. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (449 s of wall clock in an earlier run).
 14. The formal proofs run at small sizes, and three of them are bounded (doc/test_plan.rst, section Formal proofs). The host-port proof and the two home proofs reach 10 cycles from reset, which covers a request's path through the home, its record and its response, but not a long wait behind other ops on the same line. The home proofs leave the snoop filter out (`FEATURE_SF=0`), the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3 (2 hosts use every weight up to 15). Larger sizes and depths ran past the time budget of `make formal`.
 15. The 32-cycle age rule of the media dispatch arbiter and of the home arbiter counts cycles, not grants. When a media port accepts an op less often than once every 33 cycles while background ops are always queued, every pick goes to background and the hosts at that port wait without a bound, and the same holds for the home arbiter when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. This was found by reasoning and no test shows it.
-16. Seven cover points of dv/coverage/cover_points.list are reached by no CI test and are listed, each with its reason, in dv/coverage/known_zero.list, so `make coverage` reports them as known zeros without failing: `xbar_bireq_full` (`sf_random` lowers the hosts' BIREQ credits, but on the committed random stream a BIREQ waits for a host credit before a crossbar FIFO fills), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the home's record register but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
+16. The last `.ci/run` left 7 of the 145 cover points at zero. `sf_reset_bi` now reaches `xbar_bireq_full`, `reset_port_bi` and `reset_home_birsp`, `ras_media_drop` reaches `media_record_drop` and `record_media_drop`, and `cfg_reset_release` reaches `reset_home_config` and `reset_mailbox`, each in its own run on the default build (`scripts/cover_points.py` on its `coverage.dat`). `make coverage` now fails on any point at zero. It has not been run over every CI build since these tests were added, so the figure in the results is still that of the last `.ci/run`. `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
 19. There is no `make pnr` and no gate-level run (`make gls`) yet, so no unit has been laid out and the synthesized netlist has not been simulated.

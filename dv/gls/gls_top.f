@@ -1,0 +1,20 @@
+// Top-level testbench on a netlist: no checkers or cover modules, whose
+// targets are gone after synthesis. The netlist and the cell models are
+// added by mk/gls.mk.
+dv/tb/tb.vlt
++incdir+dv/tb
++incdir+dv/tests
+rtl/lpc_pkg.sv
+rtl/common/macros/fakeram7_2048x39.sv
+rtl/common/macros/fakeram7_256x32.sv
+rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/macros/fakeregfile_32x46.sv
+rtl/common/macros/fakeregfile_64x64.sv
+dv/model/lpc_ref_pkg.sv
+dv/tb/lpc_tb_pkg.sv
+dv/tb/lpc_tb_env.sv
+dv/tb/lpc_host_bfm.sv
+dv/tb/lpc_axi_mem_bfm.sv
+dv/tb/lpc_apb_master.sv
+dv/tb/lpc_watchdog.sv
+dv/tb/tb_top.sv

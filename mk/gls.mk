@@ -1,0 +1,25 @@
+# Gate-level runs of the synthesized reduced build, outside CI
+# The reset check reads GLS_NETLIST, the reduced build that make pnr lays out.
+# Its 256 MB extents are zeroed after reset for about a billion cycles before
+# a host can be given one, so the top-level test reads GLS_TEST_NETLIST, the
+# same sizes synthesized with the 16 KB extents of the top-level test builds.
+
+GLS_WORK          := $(BUILD)/gls
+GLS_NETLIST       ?= $(BUILD)/synth/results/asap7/lpc/reduced/1_2_yosys.v
+GLS_TEST_SIZES    := NUM_HOSTS 2 NUM_MEDIA 2 TRACKER_ENTRIES 128 SF_ENTRIES 4096 \
+                     EXTENT_SHIFT 14 MEDIA_EXTENTS 16
+GLS_TEST_BUILD    ?= $(BUILD)/gls_synth
+GLS_TEST_NETLIST  ?= $(GLS_TEST_BUILD)/synth/results/asap7/lpc/default/1_2_yosys.v
+GLS_TEST_PARAMS   := $(foreach pair,$(shell printf '%s=%s\n' $(GLS_TEST_SIZES)),-G$(pair))
+GLS_TEST          ?= private_write
+GLS_SEED          ?= 2
+GLS_TIMEOUT       ?= 14400
+
+.PHONY: gls
+gls:
+	@GLS_WORK=$(GLS_WORK) GLS_NETLIST=$(GLS_NETLIST) GLS_TEST_NETLIST=$(GLS_TEST_NETLIST) \
+	  GLS_TEST_PARAMS="$(GLS_TEST_PARAMS)" GLS_TEST=$(GLS_TEST) GLS_SEED=$(GLS_SEED) \
+	  GLS_TIMEOUT=$(GLS_TIMEOUT) \
+	  GLS_NETLIST_HINT="make synth SYNTH_BUILD=reduced" \
+	  GLS_TEST_NETLIST_HINT='make synth BUILD=$(GLS_TEST_BUILD) LPC_TOP_PARAMS="$(GLS_TEST_SIZES)"' \
+	  scripts/gls.sh

@@ -158,6 +158,67 @@ extent per home, each line once, zero data with every strobe and no poison).
 The range builds are linted and elaborated as well. A size that cannot work is
 refused at elaboration, and lint/rejected_builds lists one build for each rule.
 
+### Gate-level runs (make gls)
+
+`make gls` simulates the netlist that `make synth` writes for the reduced
+build (2 host ports, 2 media ports, a 128-entry tracker and a 4K-entry snoop
+filter, every other parameter at its default) with the platform's cell models
+(the `*RVT*.v` files and `empty.v` of `verilog/stdcell` under `FLOW_HOME`) and
+the macro models of rtl/common/macros. It runs two checks and fails if either
+one fails or cannot run, for example on a missing tool, cell model or netlist.
+It is not part of CI. Run `make synth SYNTH_BUILD=reduced` first. The
+netlist of the results below came from `make synth` with the same sizes in
+`LPC_TOP_PARAMS`.
+
+The reset check (dv/gls/tb_gls_reset.sv) runs the whole `lpc_top` netlist in
+Icarus, so every register starts at X. It holds reset for 16 cycles with every
+host, media and APB input idle (no valid, no credit, AXI ready low), releases
+it, and then samples the control outputs in the middle of each of 3,000
+cycles: the valid and credit of every host channel, every AXI valid and ready,
+`apb_pready`, `apb_pslverr` and `irq`. The 3,000 cycles cover the extent table
+walk (512 cycles), the snoop-filter walk and the first zero writes. Each output
+bit that is X or Z is printed by name with the cycle it was first seen, and any
+such bit fails the check.
+
+The top-level test builds tb_top in Verilator from dv/gls/gls_top.f, which
+puts the netlist in place of the RTL and leaves out the bound checkers and
+cover modules, whose targets are gone after synthesis. On single cells,
+Verilator 5.052 runs the user-defined primitives of the cell models as Icarus
+does and ignores their specify blocks, which hold only timing. The netlist's `lpc_top` has no parameters, so
+Verilator reports the ones that tb_top passes as not found, and a report of
+that kind about a port fails the build. The test is `private_write` with seed 2,
+run as dv/tests/tests.list runs it: full and partial writes, writebacks, reads
+and random streams of both hosts, with every response checked against the
+reference model and every directed read against the data written.
+
+That test cannot run on the netlist of the reduced build. Its extents are
+256 MB, every extent is zeroed after reset before a host can be given one, and
+each home zeroes 256 extents of 4M lines, about a billion cycles. The test
+therefore runs on a second netlist of the same sizes with the 16 KB extents
+and 16 extents per port of the top-level test builds, which you make with
+`make synth BUILD=build/gls_synth LPC_TOP_PARAMS="NUM_HOSTS 2 NUM_MEDIA 2
+TRACKER_ENTRIES 128 SF_ENTRIES 4096 EXTENT_SHIFT 14 MEDIA_EXTENTS 16"`. In RTL
+at those sizes the test passes in 15,748 cycles, 5,315 of them in bring-up.
+
+| Variable | Default | Read by |
+| --- | --- | --- |
+| `GLS_NETLIST` | `$(BUILD)/synth/results/asap7/lpc/reduced/1_2_yosys.v` | reset check |
+| `GLS_TEST_NETLIST` | `$(BUILD)/gls_synth/synth/results/asap7/lpc/default/1_2_yosys.v` | top-level test |
+| `GLS_TEST`, `GLS_SEED` | `private_write`, 2 | top-level test |
+| `GLS_TIMEOUT` | 14,400 s | each simulation |
+
+The results below were measured on an 8-core machine shared with layout and
+other builds. The reset check and the missing-netlist failure of the test come
+from one `make gls` run (1,526 s), the other rows from the same commands run
+by hand.
+
+| Run | Netlist | Result | Cycles | Wall time | Peak memory |
+| --- | --- | --- | --- | --- | --- |
+| Reset check, Icarus 13 | reduced build, 717,208 cells | passed, no X or Z on any control output | 16 in reset, 3,000 after | compile 133 s, run 1,394 s | 7.2 GB to compile, 2.8 GB to run |
+| `private_write` seed 2, Verilator 5.052 | reduced build with 16 KB extents | failed, the netlist is missing because it has not been synthesized | | | |
+| tb_top built in Verilator 5.052, as a trial of the build | reduced build, 717,208 cells | stopped, Verilator had not finished reading and optimizing the netlist and had written no C++ | | 64 min, 63 CPU minutes | 5.4 GB |
+| `private_write` seed 2 in RTL, for its cycle count | none, RTL at the reduced sizes with 16 KB extents and the checkers | passed | 15,748 | build 290 s, run 4 s | 0.7 GB to build |
+
 ## Features
 
 | Feature | State |
@@ -317,5 +378,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 16. Seven cover points of dv/coverage/cover_points.list are reached by no CI test and are listed, each with its reason, in dv/coverage/known_zero.list, so `make coverage` reports them as known zeros without failing: `xbar_bireq_full` (`sf_random` lowers the hosts' BIREQ credits, but on the committed random stream a BIREQ waits for a host credit before a crossbar FIFO fills), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the home's record register but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
-19. There is no `make pnr` and no gate-level run (`make gls`) yet, so no unit has been laid out and the synthesized netlist has not been simulated.
+19. There is no `make pnr` yet, so no unit has been laid out.
 20. `make test-release` has not been run since the range builds (`range_max`, `home2048`, `stock`, `sf128k`) left CI. Every top-level test of those builds passed in the last full `.ci/run` before the move, which predates the changes to the home, the snoop filter and the register port listed in the results.
+21. The top-level test of `make gls` has not passed on a netlist, so `make gls` fails today. The second netlist that it needs, the reduced build with 16 KB extents (Gate-level runs), has not been synthesized, and the run on it has not been tried.A trial build of tb_top on the netlist of the reduced build was stopped after 64 minutes, before Verilator had written any C++ (Gate-level runs), so the time that Verilator takes on a netlist of about 700,000 cells is not known, and Verilator's handling of the cell models was checked only on single cells. If the build cannot finish, the test needs a smaller form, for example one home's netlist in the home testbench.
+22. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` that leaves one output bit at X and one at Z, which it printed by name before failing.

@@ -1,6 +1,7 @@
-// Top-level testbench on a netlist: no checkers or cover modules, whose
-// targets are gone after synthesis. The netlist and the cell models are
-// added by mk/gls.mk.
+// Gate-level file list of tb_top
+
+// The checkers and cover modules are left out, because their targets are
+// gone after synthesis. scripts/gls.sh adds the cell models and the netlist.
 dv/tb/tb.vlt
 +incdir+dv/tb
 +incdir+dv/tests

@@ -37,6 +37,8 @@ export SYNTH_CANONICALIZE_TCL = $(LPC_ROOT)/syn/canonicalize.tcl
 # coarse pass, so make synth runs a copy of the flow's synth.tcl that
 # passes them to that pass too.
 export SYNTH_ARGS        = -noabc -noshare
+# Leave adders to abc rather than the platform's adder map, which the
+# flow's ASAP7 setup names but the clock period does not need
 export ADDER_MAP_FILE   :=
 
 # Keep the hierarchy, so each distinct module is synthesized once and the
@@ -67,6 +69,10 @@ export SYNTH_KEEP_MODULES = $(LPC_TOP)
 endif
 
 # Corners, slow for setup and fast for hold
+# Every step of the flow times both corners, so that placement, CTS and
+# routing repair setup at the slow corner and hold at the fast one. Each
+# corner also reads the liberty files of the RAM macros, which the platform
+# lists of each corner leave out.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -77,9 +83,23 @@ LPC_MACROS              = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
                           fakeram7_256x32 fakeram7_2048x39
 export ADDITIONAL_LEFS  = $(foreach macro,$(LPC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(LPC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# The fakeram and fakeregfile macros have a LEF and a liberty file but no
+# GDS, so the final merge leaves their cells empty
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan and placement
+# A core at 40% utilization leaves room for the buffers and hold cells that
+# the repair steps add. syn/pnr_floorplan.tcl lowers the utilization of a
+# unit whose ports need more core edge than its cells give.
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+export PRE_FLOORPLAN_TCL = $(LPC_ROOT)/syn/pnr_floorplan.tcl
+export LPC_PIN_TRACKS    = 3
+# Keep 2 um around every macro for the power straps and the pin escapes
 export MACRO_PLACE_HALO  = 2 2
+
+# Timing repair
+# CTS and global routing repair hold on estimated parasitics, and the final
+# figure comes from extracted ones, so hold is repaired to 10 ps above zero
+# to keep the extracted hold slack at the fast corner from going negative.
+export HOLD_SLACK_MARGIN = 10

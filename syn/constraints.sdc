@@ -10,6 +10,21 @@ create_clock -name core_clk -period $clk_period $clk_port
 set_clock_uncertainty -setup 50 [get_clocks core_clk]
 set_clock_uncertainty -hold 20 [get_clocks core_clk]
 
+# Reference pin of the port delays
+# Every port delay is taken from the clock pin of one register of the block
+# rather than from the clock port. The neighbours that launch and capture at
+# the ports hang on the same balanced clock tree, so after CTS their clock
+# arrives with the latency of the block's own registers. Before CTS the pin
+# sees the ideal clock, and the delays are those of the clock edge.
+set reference_names {}
+foreach pin [all_registers -clock_pins] {
+  lappend reference_names [get_full_name $pin]
+}
+if {[llength $reference_names] == 0} {
+  error "the block has no register to take the port delays from"
+}
+set reference_pin [get_pins [lindex [lsort $reference_names] 0]]
+
 # Pick ports by name and direction
 proc lpc_ports {pattern direction} {
   set result {}
@@ -24,13 +39,14 @@ proc lpc_ports {pattern direction} {
 # Set a maximum delay on a port group, keeping the minimum delays below.
 # A unit synthesized alone may have no port of a group.
 proc lpc_port_delays {inputs outputs max_delay} {
+  global reference_pin
   if {[llength $inputs] > 0} {
-    set_input_delay -max $max_delay -clock core_clk $inputs
-    set_input_delay -min 20 -clock core_clk $inputs
+    set_input_delay -max $max_delay -clock core_clk -reference_pin $reference_pin $inputs
+    set_input_delay -min 20 -clock core_clk -reference_pin $reference_pin $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -max $max_delay -clock core_clk $outputs
-    set_output_delay -min -10 -clock core_clk $outputs
+    set_output_delay -max $max_delay -clock core_clk -reference_pin $reference_pin $outputs
+    set_output_delay -min -10 -clock core_clk -reference_pin $reference_pin $outputs
   }
 }
 
@@ -40,13 +56,13 @@ proc lpc_port_delays {inputs outputs max_delay} {
 # left for its clock-to-q, setup and the route on either side. A unit
 # synthesized alone gets the same budget on its own ports, because its
 # neighbours register what they send and receive.
-set_input_delay -max 833 -clock core_clk [all_inputs -no_clocks]
-set_output_delay -max 833 -clock core_clk [all_outputs]
+set_input_delay -max 833 -clock core_clk -reference_pin $reference_pin [all_inputs -no_clocks]
+set_output_delay -max 833 -clock core_clk -reference_pin $reference_pin [all_outputs]
 # The fastest launch is an ASAP7 flop clock-to-q at the fast corner with no
 # wire (about 20 ps). The capture flop hold time is about 10 ps, which a
 # negative minimum output delay expresses.
-set_input_delay -min 20 -clock core_clk [all_inputs -no_clocks]
-set_output_delay -min -10 -clock core_clk [all_outputs]
+set_input_delay -min 20 -clock core_clk -reference_pin $reference_pin [all_inputs -no_clocks]
+set_output_delay -min -10 -clock core_clk -reference_pin $reference_pin [all_outputs]
 
 # Media AXI ports
 # A DDR5 subchannel controller sits on the far side of the floorplan and

@@ -164,6 +164,10 @@ def read_stat(stat):
             continue
         fail(f"cannot parse the line '{line}' of {stat}")
 
+    # Yosys names no top module when the netlist has a single one
+    if top is None and len(modules) == 1:
+        top = next(iter(modules))
+        top_area = modules[top]["area"]
     if top is None or top not in modules:
         fail(f"{stat} has no top module with its area")
     for name, entry in modules.items():

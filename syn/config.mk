@@ -95,6 +95,7 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export PRE_FLOORPLAN_TCL = $(LPC_ROOT)/syn/pnr_floorplan.tcl
 export LPC_PIN_TRACKS    = 3
+export LPC_MIN_CORE_SIDE = 10
 # Keep 2 um around every macro for the power straps and the pin escapes
 export MACRO_PLACE_HALO  = 2 2
 

@@ -24,7 +24,14 @@ set side_cells [expr {sqrt($cell_area * 100.0 / $::env(CORE_UTILIZATION))}]
 set side_ports [expr {$ports * $pitch * $::env(LPC_PIN_TRACKS) / 4.0}]
 puts "lpc floorplan: $ports ports, cell area [format %.1f $cell_area] um2,\
   core side [format %.1f $side_cells] um for the cells and [format %.1f $side_ports] um for the ports"
-if {$side_ports > $side_cells} {
-  set ::env(CORE_UTILIZATION) [format %.2f [expr {100.0 * $cell_area / ($side_ports * $side_ports)}]]
-  puts "lpc floorplan: core utilization lowered to $::env(CORE_UTILIZATION)% for the ports"
+
+# Keep the core wide enough for the power straps and the rows
+# A core of a few microns leaves no row room for a tap cell beside a flop,
+# and detailed placement then fails, so the core side is at least
+# LPC_MIN_CORE_SIDE microns.
+set side [expr {max($side_ports, $::env(LPC_MIN_CORE_SIDE))}]
+if {$side > $side_cells} {
+  set ::env(CORE_UTILIZATION) [format %.2f [expr {100.0 * $cell_area / ($side * $side)}]]
+  puts "lpc floorplan: core utilization lowered to $::env(CORE_UTILIZATION)% for a core side of\
+    [format %.1f $side] um"
 }

@@ -113,13 +113,41 @@ property is also a concurrent assertion in the bound checker of its unit.
 scripts on ASAP7 (`FLOW_HOME` must point at the flow's `flow` folder) and times
 the netlist at the slow corner before placement, on data pins only, because
 the reset tree is not buffered until placement. It uses syn/config.mk and
-syn/constraints.sdc, the same two files that a reduced layout run takes with
-its sizes in `LPC_TOP_PARAMS`. scripts/synth_report.py then prints the cell
+syn/constraints.sdc, the same two files that `make pnr` takes.
+scripts/synth_report.py then prints the cell
 count, the macro count, the worst setup slack and the ten worst endpoints, and
 fails if a report or a section of one is missing. `make synth SYNTH_TOP=lpc_home`
 synthesizes one unit alone with the same files, its ports at 30% of the cycle.
+`make synth SYNTH_BUILD=reduced` synthesizes the reduced build of the
+requirements (2 host ports, 2 media ports, 128 tracker entries and a 4K snoop
+filter), whose sizes are the `build` line of syn/pnr_units, and keeps its
+results under the flow variant `reduced`. Its netlist is
+`$(BUILD)/synth/results/asap7/lpc/reduced/1_2_yosys.v`
+(`SYNTH_REDUCED_NETLIST` in mk/synth.mk). With `SYNTH_TOP` it synthesizes
+one unit with the parameters that the unit has inside the reduced build.
 `make synth` is not part of CI. Arrays above 4,096 bits are mapped to the platform's fakeram macros
 (doc/microarchitecture.rst, section RAM macros).
+
+`make pnr UNIT=lpc_home_level` lays out one unit of the reduced build with the
+stock OpenROAD flow (synthesis, floorplan, placement, CTS, global and detailed
+routing and the final reports) from syn/config.mk and syn/constraints.sdc.
+`make pnr` alone lays out every unit of syn/pnr_units in turn, one at a time,
+smallest first. The reduced build is about 717,000 cells, far past what a
+layout on a 24 GB machine can hold, so it is laid out unit by unit, and each
+unit gets the parameter values that it has inside the reduced build (its line
+in syn/pnr_units). A unit instantiated more than once (a home's units, a host's
+port and decoder) is laid out once. The modules that only wire units together
+(`lpc_top`, `lpc_host_side`, `lpc_home` and `lpc_config`) are listed there as
+glue. The flow runs with `PNR_CORES` threads (3 by default), and a lock keeps
+a second `make pnr` from starting in the same build folder. A unit above
+`PNR_MAX_CELLS` (40,000) cells after synthesis is stopped before the
+floorplan, because about 60,000 ASAP7 cells take 18 GB, and it must be laid out
+as sub-units. About 30,000 cells route in an hour, so the whole list takes
+several runs. At the end scripts/pnr_report.py prints one row per unit and
+fails if a report or a section of one is missing, a line cannot be parsed, a
+net is unrouted, the router left a DRC violation, or the setup slack at the
+slow corner or the hold slack at the fast corner is negative. `make pnr` is
+not part of CI. The results are in the layout table below.
 
 After a reset every extent is zeroed before it can be added, because the
 DRAM keeps its contents through a reset. In the default build each home zeroes
@@ -193,6 +221,7 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Worst setup slack at 360 MHz, full default build, without the paths from the reset synchronizer | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps; worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
 | Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (by unit below) | `make synth` |
 | Wall time and peak memory of `make synth`, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB in all: Yosys 54 min and 2.1 GB, netlist into OpenROAD 4 min and 7.4 GB, timing 26 min and 15.5 GB to the summary, then 5 min of the full path listing before it was stopped (known issues) | `make synth` |
+| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), without the paths from the reset synchronizer | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry); 717,208 cells, 80 macros, 110,287 um2 | `make synth` with the reduced sizes (now `make synth SYNTH_BUILD=reduced`) |
 | Worst setup slack at 360 MHz, one home slice with default parameters, before the snoop filter joined the home pipeline | at least 0 ps | +514 ps, and +1,404 ps register to register | `make synth SYNTH_TOP=lpc_home` |
 | Cells and RAM macros, the same home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
 | Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
@@ -250,6 +279,92 @@ flops in their FIFOs of depth 2, and the sanitize lanes 16,384. The reasons
 these arrays stay in flops, and the copies of a line that the request and
 response paths keep in flops, are given in doc/microarchitecture.rst (section
 Arrays kept in flops).
+
+### Layout of the reduced build (make pnr)
+
+The reduced build is laid out unit by unit, from the one syn/config.mk and
+syn/constraints.sdc, with `make pnr UNIT=name` for each unit of syn/pnr_units.
+Each row is one layout of one unit with the parameters it has inside the
+reduced build. The cells of the synthesis column are those of one instance in
+the synthesis of the whole reduced build (`make synth` with the reduced sizes,
+results above), and a unit laid out alone has more after layout because of the
+port, clock, repair and hold buffers. Slacks are from the final netlist timed
+on the parasitics that OpenRCX extracted at the end of the flow, setup at the
+slow corner (WC) and hold at the fast corner (BC). The figures come from
+scripts/pnr_report.py at the end of `make pnr`.
+
+| Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `lpc_reset_sync` | 1 | 5 alone | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | clean |
+| `lpc_home_level` | 2 | 372 | 705 | 0 | 186 | +1,547.1 | +7.9 | 754 | 0 | clean |
+| `lpc_tracker_count` | 2 | 418 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean |
+| `lpc_home_rbuf_quota` | 2 | 605 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_regs_ras` | 1 | 906 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_mailbox` | 1 | 937 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_regs_qos` | 1 | 1,062 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_scrub` | 1 | 1,094 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_capacity` | 1 | 1,611 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_regs` | 1 | 1,926 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_home_quota` | 2 | 2,743 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_tracker_cam` | 2 | 3,402 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_home_arb` | 2 | 4,171 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_firewall` | 2 | 5,060 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_media_queues` | 4 | 5,359 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_home_pipe` | 2 | 6,370 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_snoop_filter` | 2 | 6,968 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_data_buf` | 2 | 10,406 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_tracker_rsp` | 2 | 13,883 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_bi_engine` | 2 | 17,758 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_ras` | 1 | 19,358 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_rsp_xbar` | 1 | 20,847 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_req_xbar` | 1 | 26,399 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_tag_table` | 2 | 27,176 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_sanitize` | 1 | 27,356 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run (48,930 cells with its tag table, above the limit, needs the tag table placed as a macro) |
+| `lpc_tracker` | 2 | 58,756 | | | | | | | | not run (above the 40,000-cell limit, needs its sub-units placed as macros) |
+| `lpc_media_dispatch` | 2 | 92,055 | | | | | | | | not run (above the 40,000-cell limit, split not chosen) |
+
+The glue modules are not laid out. `lpc_top` holds the reset synchronizer,
+which is laid out as `lpc_reset_sync`. `lpc_host_side` holds no cell of its
+own, and `lpc_config` holds one. `lpc_home` holds 33 cells of glue logic
+between its units (the quota enables and the clamp of the queued count for
+the load level), which no
+unit layout contains (known issues).
+
+Three units are above the 40,000-cell limit and must be laid out as sub-units
+whose layouts are placed as macros in the parent. The sub-units are units of
+their own in syn/pnr_units, and their synthesis column gives the cells of one
+instance synthesized alone (`make synth SYNTH_BUILD=reduced SYNTH_TOP=name`).
+`lpc_host_port` is 21,754 cells around its tag table (`lpc_tag_table`,
+27,176). `lpc_tracker` holds its hazard compare (`lpc_tracker_cam`), its
+response pick (`lpc_tracker_rsp`) and its free count (`lpc_tracker_count`),
+and its own entry state and next-state logic are about 41,000 cells of its
+58,756, which is still at the limit. `lpc_media_dispatch` holds two
+`lpc_media_queues` (5,359 cells each), but about 81,000 of its cells lie
+elsewhere, and its split is not chosen yet. `make pnr` cannot yet place a
+laid-out unit as a macro in another, so the three parents stop after
+synthesis (known issues).
+
+Every port of a unit keeps the budget that syn/constraints.sdc gives a unit
+synthesized alone: 833 ps of the 2,778 ps cycle outside the unit for the
+maximum delay, and 20 ps (input) and −10 ps (output) for the minimum delay,
+with the media and APB groups at their own budgets. The delays are taken from
+the clock pin of one register of the unit, so that after CTS the neighbour
+that launches or captures at a port has the clock latency of the unit's own
+registers, as it would on the balanced tree of the whole block. The first
+layout of `lpc_home_level` took the delays from the clock port and stopped in
+the hold repair of CTS, which ran out of buffers with −121 ps of hold slack
+left at its inputs, about the insertion delay of its clock tree.
+Before CTS the register clock pin sees the ideal clock, so the synthesis
+figures do not change. Hold is repaired to 10 ps above zero
+(`HOLD_SLACK_MARGIN`) because CTS and global routing repair on estimated
+parasitics. The core is sized at 40% utilization and lowered for a unit whose
+ports need more core edge (three M4 or M5 tracks per port) or whose core would
+be under 10 um on a side (syn/pnr_floorplan.tcl).
 
 ### CI time
 
@@ -317,5 +432,5 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 16. Seven cover points of dv/coverage/cover_points.list are reached by no CI test and are listed, each with its reason, in dv/coverage/known_zero.list, so `make coverage` reports them as known zeros without failing: `xbar_bireq_full` (`sf_random` lowers the hosts' BIREQ credits, but on the committed random stream a BIREQ waits for a host credit before a crossbar FIFO fills), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the home's record register but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
-19. There is no `make pnr` and no gate-level run (`make gls`) yet, so no unit has been laid out and the synthesized netlist has not been simulated.
+19. `make pnr` has laid out 3 of the 32 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine: `lpc_media_dispatch` (92,055 cells), `lpc_tracker` (58,756) and `lpc_host_port` with its tag table (48,930). Each must be laid out as sub-units whose layouts are placed as macros in the parent, and `make pnr` cannot yet turn a finished unit into a macro (LEF and liberty abstract) for its parent, so these three stop after synthesis. Without its three sub-units the tracker still holds about 41,000 cells in its next-state block (entry 8), and about 81,000 cells of the media dispatch lie outside its two `lpc_media_queues`, so its split is not chosen. The 33 glue cells of `lpc_home` are in no unit layout. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin. There is no gate-level run (`make gls`) yet, so the synthesized netlist has not been simulated.
 20. `make test-release` has not been run since the range builds (`range_max`, `home2048`, `stock`, `sf128k`) left CI. Every top-level test of those builds passed in the last full `.ci/run` before the move, which predates the changes to the home, the snoop filter and the register port listed in the results.

@@ -11,11 +11,32 @@ PNR_SCRIPT_COPY = $(PNR_WORK)/synth.tcl
 PNR_UNIT_LIST   = $(shell awk '$$1 == "unit" { print $$2 }' $(PNR_UNITS_FILE))
 UNIT          ?=
 
+PNR_RESULTS     = $(PNR_WORK)/results/asap7/lpc
+
+# Sub-units that a unit places as macros, from its blocks line
+pnr_blocks = $(strip $(shell awk -v name=$(1) '$$1 == "blocks" && $$2 == name \
+               { $$1 = $$2 = ""; print }' $(PNR_UNITS_FILE)))
+
 # Flow of one unit, its results under a variant named after the unit
 pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
            WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) LPC_TOP=$(1) \
            LPC_TOP_PARAMS="$(strip $(call reduced_params,$(1)))" FLOW_VARIANT=$(1) \
+           LPC_BLOCKS="$(call pnr_blocks,$(1))" LPC_BLOCK_DIR=$(PNR_RESULTS) \
            SYNTH_SCRIPT=$(PNR_SCRIPT_COPY)
+
+# Write the abstract of each finished sub-unit that a unit places
+define pnr_abstracts
+	for block in $(call pnr_blocks,$(1)); do \
+	  if [ ! -f $(PNR_RESULTS)/$$block/6_final.odb ]; then \
+	    echo "pnr: $(1) places $$block, which is not laid out yet"; exit 1; fi; \
+	  echo "pnr: writing the abstract of $$block for $(1)"; \
+	  $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) LPC_TOP=$$block FLOW_VARIANT=$$block \
+	    SYNTH_SCRIPT=$(PNR_SCRIPT_COPY) generate_abstract >>$(PNR_WORK)/$(1).log 2>&1 && \
+	  [ -f $(PNR_RESULTS)/$$block/$$block.lef ] || { \
+	    echo "pnr: the abstract of $$block failed, see $(PNR_WORK)/$(1).log"; exit 1; }; \
+	done
+endef
 
 # Lay out one unit, stopping after synthesis if it is too large for the
 # machine. The lock keeps a second layout from starting in the same build.
@@ -24,7 +45,9 @@ define pnr_unit
 	case "$(call reduced_params,$(1))" in *MISSING*) \
 	  echo "pnr: $(1) has no unit line in $(PNR_UNITS_FILE)"; exit 1;; esac; \
 	unit_start=$$SECONDS; \
-	$(call pnr_flow,$(1)) synth >$(PNR_WORK)/$(1).log 2>&1 || { \
+	: >$(PNR_WORK)/$(1).log; \
+	$(call pnr_abstracts,$(1)); \
+	$(call pnr_flow,$(1)) synth >>$(PNR_WORK)/$(1).log 2>&1 || { \
 	  echo "pnr: synthesis of $(1) failed, last lines of $(PNR_WORK)/$(1).log:"; \
 	  tail -n 20 $(PNR_WORK)/$(1).log; exit 1; }; \
 	cells=$$(awk '$$NF == "cells" && $$1 ~ /^[0-9]+$$/ { print $$1; exit }' \

@@ -16,3 +16,16 @@ foreach module $lpc_modules {
     yosys chtype -map $module $base
   }
 }
+
+# Strip the parameters of the black boxes
+# A unit that is laid out alone and placed as a macro is read from its
+# abstract, which has no parameters, so the instances of its black box must
+# not carry any.
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach block $::env(SYNTH_BLACKBOXES) {
+    set cells [tee -q -s result.string dump t:$block]
+    foreach {match name} [regexp -all -inline {parameter \\(\S+)} $cells] {
+      yosys setparam -unset $name t:$block
+    }
+  }
+}

@@ -75,14 +75,28 @@ endif
 # lists of each corner leave out.
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(LPC_MACRO_LIBS) $(call lpc_block_libs,WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(LPC_MACRO_LIBS) $(call lpc_block_libs,BC)
 
 # RAM macros that the wrappers in rtl/common may pick
 LPC_MACROS              = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
                           fakeram7_256x32 fakeram7_2048x39
-export ADDITIONAL_LEFS  = $(foreach macro,$(LPC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS  = $(foreach macro,$(LPC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+LPC_MACRO_LIBS          = $(foreach macro,$(LPC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Laid-out units placed as macros in a parent unit
+# make pnr names them in LPC_BLOCKS and their layouts in LPC_BLOCK_DIR. Each
+# one is read from the abstract (LEF and a liberty file per corner) of its
+# own layout, and synthesis leaves it as a black box. Their liberty files
+# stay out of ADDITIONAL_LIBS, because Yosys then checks the parameters of
+# the instance against the liberty cell, which has none.
+LPC_BLOCKS             ?=
+LPC_BLOCK_DIR          ?=
+lpc_block_libs          = $(foreach block,$(LPC_BLOCKS),$(LPC_BLOCK_DIR)/$(block)/$(block)_$(1).lib)
+export ADDITIONAL_LEFS  = $(foreach macro,$(LPC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) \
+                          $(foreach block,$(LPC_BLOCKS),$(LPC_BLOCK_DIR)/$(block)/$(block).lef)
+export ADDITIONAL_LIBS  = $(LPC_MACRO_LIBS)
+export SYNTH_BLACKBOXES = $(LPC_BLOCKS)
+export ADDITIONAL_GDS   = $(foreach block,$(LPC_BLOCKS),$(LPC_BLOCK_DIR)/$(block)/6_final.gds)
 # The fakeram and fakeregfile macros have a LEF and a liberty file but no
 # GDS, so the final merge leaves their cells empty
 export GDS_ALLOW_EMPTY  = fake.*

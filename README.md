@@ -297,12 +297,12 @@ scripts/pnr_report.py at the end of `make pnr`.
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `lpc_reset_sync` | 1 | 5 alone | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | clean |
 | `lpc_home_level` | 2 | 372 | 705 | 0 | 186 | +1,547.1 | +7.9 | 754 | 0 | clean |
-| `lpc_tracker_count` | 2 | 418 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_tracker_count` | 2 | 418 alone | 545 | 0 | 149 | +1,485.0 | +10.8 | 613 | 0 | clean |
 | `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean |
-| `lpc_home_rbuf_quota` | 2 | 605 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_regs_ras` | 1 | 906 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_mailbox` | 1 | 937 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_regs_qos` | 1 | 1,062 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_home_rbuf_quota` | 2 | 605 | 627 | 0 | 171 | +1,122.4 | +15.4 | 654 | 0 | clean |
+| `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean |
+| `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
+| `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean |
 | `lpc_scrub` | 1 | 1,094 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_capacity` | 1 | 1,611 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_regs` | 1 | 1,926 | | | | | | | | not run (queued, the list takes several runs) |
@@ -324,30 +324,32 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_tag_table` | 2 | 27,176 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_sanitize` | 1 | 27,356 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run (48,930 cells with its tag table, above the limit, needs the tag table placed as a macro) |
-| `lpc_tracker` | 2 | 58,756 | | | | | | | | not run (above the 40,000-cell limit, needs its sub-units placed as macros) |
-| `lpc_media_dispatch` | 2 | 92,055 | | | | | | | | not run (above the 40,000-cell limit, split not chosen) |
+| `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run (queued, places its laid-out tag table as a macro) |
+| `lpc_tracker` | 2 | 58,756 | | | | | | | | not run (about 41,000 cells without its sub-units, above the limit) |
+| `lpc_media_dispatch` | 2 | 92,055 | | | | | | | | not run (above the limit, split not chosen) |
 
 The glue modules are not laid out. `lpc_top` holds the reset synchronizer,
 which is laid out as `lpc_reset_sync`. `lpc_host_side` holds no cell of its
 own, and `lpc_config` holds one. `lpc_home` holds 33 cells of glue logic
 between its units (the quota enables and the clamp of the queued count for
-the load level), which no
-unit layout contains (known issues).
+the load level), which no unit layout contains (known issues).
 
-Three units are above the 40,000-cell limit and must be laid out as sub-units
-whose layouts are placed as macros in the parent. The sub-units are units of
-their own in syn/pnr_units, and their synthesis column gives the cells of one
-instance synthesized alone (`make synth SYNTH_BUILD=reduced SYNTH_TOP=name`).
-`lpc_host_port` is 21,754 cells around its tag table (`lpc_tag_table`,
-27,176). `lpc_tracker` holds its hazard compare (`lpc_tracker_cam`), its
-response pick (`lpc_tracker_rsp`) and its free count (`lpc_tracker_count`),
-and its own entry state and next-state logic are about 41,000 cells of its
-58,756, which is still at the limit. `lpc_media_dispatch` holds two
-`lpc_media_queues` (5,359 cells each), but about 81,000 of its cells lie
-elsewhere, and its split is not chosen yet. `make pnr` cannot yet place a
-laid-out unit as a macro in another, so the three parents stop after
-synthesis (known issues).
+Three units are above the 40,000-cell limit and must be laid out as sub-units.
+The sub-units are units of their own in syn/pnr_units, and their synthesis
+column gives the cells of one instance synthesized alone
+(`make synth SYNTH_BUILD=reduced SYNTH_TOP=name`). A blocks line of
+syn/pnr_units names a parent and the sub-units that it places as macros.
+For such a parent `make pnr` writes the abstract of each finished sub-unit
+(its LEF and a liberty timing model for each corner) and synthesizes the
+parent with the sub-units as black boxes, so only the parent's own cells count
+against the limit. `lpc_host_port` is 21,754 cells around its tag table
+(`lpc_tag_table`, 27,176), which it places as a macro. `lpc_tracker` places
+its hazard compare (`lpc_tracker_cam`), its response pick
+(`lpc_tracker_rsp`) and its free count (`lpc_tracker_count`), but its own
+entry state and next-state logic are about 41,000 of its 58,756 cells, so it
+still stops at the limit. `lpc_media_dispatch` holds two `lpc_media_queues`
+(5,359 cells each), but about 81,000 of its cells lie elsewhere, and its
+split is not chosen yet (known issues).
 
 Every port of a unit keeps the budget that syn/constraints.sdc gives a unit
 synthesized alone: 833 ps of the 2,778 ps cycle outside the unit for the
@@ -432,5 +434,5 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 16. Seven cover points of dv/coverage/cover_points.list are reached by no CI test and are listed, each with its reason, in dv/coverage/known_zero.list, so `make coverage` reports them as known zeros without failing: `xbar_bireq_full` (`sf_random` lowers the hosts' BIREQ credits, but on the committed random stream a BIREQ waits for a host credit before a crossbar FIFO fills), `media_record_drop` and `record_media_drop` (`ras_record_loss` fills the error-record FIFO and the home's record register but not the media-side record queues), and the reset points `reset_port_bi`, `reset_home_birsp`, `reset_home_config` and `reset_mailbox` (no test asserts reset while a BI message, a configuration op or a mailbox command is in progress). `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
-19. `make pnr` has laid out 3 of the 32 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine: `lpc_media_dispatch` (92,055 cells), `lpc_tracker` (58,756) and `lpc_host_port` with its tag table (48,930). Each must be laid out as sub-units whose layouts are placed as macros in the parent, and `make pnr` cannot yet turn a finished unit into a macro (LEF and liberty abstract) for its parent, so these three stop after synthesis. Without its three sub-units the tracker still holds about 41,000 cells in its next-state block (entry 8), and about 81,000 cells of the media dispatch lie outside its two `lpc_media_queues`, so its split is not chosen. The 33 glue cells of `lpc_home` are in no unit layout. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin. There is no gate-level run (`make gls`) yet, so the synthesized netlist has not been simulated.
+19. `make pnr` has laid out 8 of the 32 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine: `lpc_media_dispatch` (92,055 cells), `lpc_tracker` (58,756) and `lpc_host_port` with its tag table (48,930). `make pnr` places laid-out sub-units as macros in their parent (the blocks lines of syn/pnr_units), but that was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract. No parent has been laid out with a macro yet. Without its three sub-units the tracker still holds about 41,000 cells in its next-state block (entry 8), and about 81,000 cells of the media dispatch lie outside its two `lpc_media_queues`, so the split of both must go further before they can be laid out. The 33 glue cells of `lpc_home` are in no unit layout. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin. There is no gate-level run (`make gls`) yet, so the synthesized netlist has not been simulated.
 20. `make test-release` has not been run since the range builds (`range_max`, `home2048`, `stock`, `sf128k`) left CI. Every top-level test of those builds passed in the last full `.ci/run` before the move, which predates the changes to the home, the snoop filter and the register port listed in the results.

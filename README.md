@@ -136,9 +136,9 @@ smallest first. The reduced build is about 717,000 cells, far past what a
 layout on a 24 GB machine can hold, so it is laid out unit by unit, and each
 unit gets the parameter values that it has inside the reduced build (its line
 in syn/pnr_units). A unit instantiated more than once (a home's units, a host's
-port and decoder) is laid out once. The modules that only wire units together
+port and decoder) is laid out once. The modules that join the units
 (`lpc_top`, `lpc_host_side`, `lpc_home` and `lpc_config`) are listed there as
-glue. The flow runs with `PNR_CORES` threads (3 by default), and a lock keeps
+glue and are not laid out. The flow runs with `PNR_CORES` threads (3 by default), and a lock keeps
 a second `make pnr` from starting in the same build folder. A unit above
 `PNR_MAX_CELLS` (40,000) cells after synthesis is stopped before the
 floorplan, because about 60,000 ASAP7 cells take 18 GB, and it must be laid out

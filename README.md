@@ -306,7 +306,7 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean |
 | `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean |
 | `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean |
-| `lpc_home_quota` | 2 | 2,743 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_home_quota` | 2 | 2,743 | | | | | | | | not run (in progress, its synthesis was stopped at the end of the run) |
 | `lpc_tracker_cam` | 2 | 3,402 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_arb` | 2 | 4,171 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_firewall` | 2 | 5,060 | | | | | | | | not run (queued, the list takes several runs) |

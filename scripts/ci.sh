@@ -20,13 +20,14 @@ timed() {
   echo $? >"$out/$target.status"
 }
 
-# Lint, elab and formal take a few cores for a few minutes, so they take two
-# jobs out of the test pool
+# Lint, elab and formal run beside the test pool. They end within the first
+# third of the run, and the compiles of a build join the pool's job server,
+# so the pool takes every core rather than leave two idle after they end.
 echo "ci: make lint, make elab and make formal in the background, logs in $out"
 timed lint JOBS=2 &
 timed elab &
 timed formal &
-test_jobs=$((jobs > 4 ? jobs - 2 : jobs))
+test_jobs=$jobs
 
 # Tests and mutants share one job pool, each mutant after its test passes
 echo "ci: make test and make mutants with $test_jobs jobs"

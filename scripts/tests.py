@@ -21,13 +21,8 @@ TEST_TIMEOUT = 300
 # build and runs the long top-level tests about five times faster.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
-    "-Werror-USERFATAL", "--x-initial", "unique",
+    "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
 ]
-# Compile jobs of one build. A top-level build compiles about 70 MB of C++, so
-# it takes one more job, which lets the last builds of a run use the cores that
-# the finished ones leave idle.
-UNIT_BUILD_JOBS = 2
-TOP_BUILD_JOBS = 3
 # The test procedures of tb_top run a few times per test and make its largest
 # C++ file, so they are compiled without optimization, the design at -O1.
 TOP_MAKEFILE = Path(__file__).resolve().parent / "tb_top_opt.mk"
@@ -90,7 +85,6 @@ def make_plan(root, build):
                 "dir": str(build / name),
                 "exe": f"Vtb_{unit}",
                 "opt": "-O0",
-                "jobs": UNIT_BUILD_JOBS,
                 "args": ["-f", f"dv/unit/{unit}/tb.f", "--top-module", f"tb_{unit}"] + args,
                 "coverage": COVERAGE_ARGS,
                 "release": False,
@@ -111,7 +105,6 @@ def make_plan(root, build):
                 "dir": str(build / "top" / config),
                 "exe": "Vtb_top",
                 "opt": "-O1",
-                "jobs": TOP_BUILD_JOBS,
                 "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top",
                          "-MAKEFLAGS", f"-f {TOP_MAKEFILE}"] + args,
                 "coverage": COVERAGE_ARGS,
@@ -172,8 +165,7 @@ def compile_build(plan, name, quiet=False):
     out.mkdir(parents=True, exist_ok=True)
     stamp = out / ".built"
     stamp.unlink(missing_ok=True)
-    command = VERILATOR_BUILD + ["-j", str(spec["jobs"]), "-MAKEFLAGS", f"OPT_FAST={spec['opt']}",
-                                 "--Mdir", str(out),
+    command = VERILATOR_BUILD + ["-MAKEFLAGS", f"OPT_FAST={spec['opt']}", "--Mdir", str(out),
                                  "-o", spec["exe"]] + spec.get("coverage", []) + spec["args"]
     environment = dict(os.environ)
 

@@ -54,7 +54,7 @@ It runs six targets, which you can also run one by one:
 
 `make ci` runs `make lint`, `make elab` and `make formal` in the background
 while the tests and the mutants share one job pool of `JOBS` (all cores by
-default, less two for the background targets). Each mutant starts as soon as
+default). Each mutant starts as soon as
 the test that should catch it has passed. `make coverage` runs once the pool
 is done. At the end `make ci` prints the status, wall-clock seconds and CPU
 seconds of each target and of the whole run, and it fails if any target
@@ -284,13 +284,13 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Worst setup slack at 360 MHz, one home slice with default parameters, before the snoop filter joined the home pipeline | at least 0 ps | +514 ps, and +1,404 ps register to register | `make synth SYNTH_TOP=lpc_home` |
 | Cells and RAM macros, the same home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
 | Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
-| SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, 3 bounded at depth 10), wall 129 s, CPU 318 s | `make formal` |
+| SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, 3 bounded at depth 10), wall 125 s, CPU 321 s | `make formal` |
 | Mutants of the units in dv/mutants/ci_units, the snoop-filter rows included | every row killed, at most two waived | 34 of 36 killed, 2 waived as equivalent, 0 survived | `make mutants` in `.ci/run` |
-| Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 2,286 s (38 minutes), missed (known issues) | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | 262 minutes as `make ci` counts its jobs (`make test` 203, of which 165 in the builds and test runs, `make mutants` 22, `make elab` 24, `make lint` 7, `make formal` 5), 225 minutes of user and system time of the whole run, missed (known issues) | `.ci/run` |
-| Line coverage of rtl/, merged from every CI test run of every CI build (150 runs) | at least 90% | 98.9% (2,923 of 2,957 lines), no exclusion | `make coverage` in `.ci/run` |
+| Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,977 s (33 minutes), missed (known issues) | `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 260 minutes as `make ci` counts its jobs (`make test` 202, of which 164 in the builds and test runs, `make mutants` 21, `make elab` 25, `make lint` 7, `make formal` 5), missed (known issues) | `.ci/run` |
+| Line coverage of rtl/, merged from every CI test run of every CI build (156 runs) | at least 90% | 98.9% (2,923 of 2,957 lines), no exclusion | `make coverage` in `.ci/run` |
 | Branch coverage of rtl/, the same runs | at least 90% | 99.2% (976 of 984 branches), no exclusion | `make coverage` in `.ci/run` |
-| Cover points of the test plan (dv/coverage/cover_points.list), the same runs | every point hit | 138 of 145 hit, 7 at zero, which tests added since reach in their own runs (known issues) | `make coverage` in `.ci/run` |
+| Cover points of the test plan (dv/coverage/cover_points.list), the same runs | every point hit | 145 of 145 hit | `make coverage` in `.ci/run` |
 
 ### Area by unit, full default build
 
@@ -431,51 +431,60 @@ be under 10 um on a side (syn/pnr_floorplan.tcl).
 
 `.ci/run` must take at most 30 minutes of wall clock on an 8-core machine and
 at most 150 CPU minutes for all its jobs together, so that a 2-core machine
-stays well inside the CI limit of 120 minutes. The figures below are CPU
-seconds from `scripts/tests.py run --jobs 2`, measured one build at a time on
-an 8-core machine that other jobs loaded to between 10 and 18. ccache was not
-installed, so every build also compiled Verilator's runtime library (about
-27 CPU seconds), which CI compiles once because `.ci/run` installs ccache.
+stays well inside the CI limit of 120 minutes. The last run on a clean clone of
+this 8-core machine misses both (known issues):
 
-| Build | Compile, before | Compile, with coverage | Tests | CPU of its tests |
+| Target | Status | Wall s | CPU s | Most of it |
 | --- | --- | --- | --- | --- |
-| `default` | 911 | 1,025 | 59 | 1,223 |
-| `h8m3` with the 4K filter and 32 extents per port | not measured | 1,071 | 18 | 823 |
-| `minimal` | not measured | 1,026 | 16 | 53 |
-| `h2m16` | not measured | 1,410 | 4 | 90 |
-| unit `home`, configuration `default`, at `-O0` | not measured | 71 | 1 | 1.6 |
-| unit `home`, configuration `default`, at `-O1` | not measured | 88 | 1 | 0.24 |
-| unit `addr_decode`, configurations `default` and `media3_one_decoder` | not measured | 62 and 58 | 2 | 2 |
+| `make lint` | passed | 417 | 429 | Verilator and slang on every build, the testbenches and the refused sizes |
+| `make test` | 156 passed, 0 failed | 1,970 | 12,116 | the five top-level builds (596 to 1,498 CPU s of compile each), the 42 unit testbench builds, and the tests of `default` and `h8m3` |
+| `make elab` | passed | 1,075 | 1,470 | `home2048` and `range_max`, most of it in Yosys's `check` pass |
+| `make coverage` | passed | 6 | 6 | merging 156 coverage files |
+| `make formal` | 11 of 11 | 136 | 322 | the three bounded proofs |
+| `make mutants` | 34 killed, 2 waived | 1,970 | 1,242 | a unit testbench build for each of the 36 rows |
+| all | passed | 1,977 | 15,585 | |
 
-Coverage instrumentation costs 12% more compile CPU in the default build and
-nothing measurable in its runs (`random` 14 s before and 12 s after, `perf_read`
-49 s and 49 s). The homes of a build are one module, so the home, which makes
-half of the C++ of a top-level build, is compiled once per build, and every
-top-level test of a build runs on that one model. Hierarchical Verilation
-would not cut that C++. A lower optimization was measured on the home
-testbench only. It compiles in 44 CPU seconds at `-O0` and 61 at `-O1`
-(without the runtime library) and runs more than six times slower at `-O0`.
-On the default build, whose 59 tests take 1,223 CPU seconds at `-O1`, that
-would cost far more than it saves. By the same ratios it would about break
-even on `minimal` and `h2m16` (1,026 and 1,410 CPU seconds of compile against
-53 and 90 of tests), so every top-level build stays at `-O1`. It was not tried
-on a top-level build. The
-cuts are therefore in the number of builds: CI compiles 5 top-level builds
-instead of 10 (the 4K snoop filter rides on `h8m3`, and 4 range builds run
-with `make test-release`). Riding on `h8m3` needs 32 extents per port there,
-which doubles the zeroing after reset and makes the other `h8m3` tests
-slower (`cfg_reset_stale` 36 CPU seconds with 16 extents, 61 with 32).
+`make test` and `make mutants` share one pool of jobs, so their wall clock is
+that of the pool. The pool takes every core, because `make lint`, `make elab`
+and `make formal` end within the first part of the run, and the compiles of a
+build take their jobs from the pool's job server rather than from a count of
+their own.
+The CPU time of the run spread over 8 cores (1,948 s) is about its wall
+clock, so the machine was busy throughout and only less CPU can shorten it.
 
-`make test-release` has not been run since the range builds left CI. Their
-last results are those of `make test` in the last full `.ci/run` before the
-move (known issues), in which every top-level test of `range_max`,
-`home2048`, `stock` and `sf128k` passed.
+Most of the CPU goes into the C++ that Verilator writes for the five top-level
+builds, about 74 MB for the default build, compiled at about 12 CPU seconds a
+megabyte at `-O1`. Verilator 5.052 writes the code of a module once for every
+instance. An instance reads its inputs through its parent's signals, and every
+assertion message carries the instance name, so the eight homes of the default
+build make 36.6 MB of it as eight copies, and the sixteen homes of `h2m16`
+make that build the slowest. These changes were measured against it and left
+out:
+
+| Change | Measured | Result |
+| --- | --- | --- |
+| Hierarchical Verilation with `hier_block` on `lpc_home` | the block was built on its own, but the parent elaborated the parameterized home again (81 MB of C++); in a small test a block without parameters was substituted and one with parameters was not | left out |
+| Signals of `lpc_home` public, or every checker kept out of line | 87.6 MB and 75.9 MB of C++ against 74 MB | left out |
+| Per-entry assertions of the tracker and arbiter checkers as one assertion each | 36.3 MB of home C++ against 36.6 MB | left out |
+| `--unroll-count 16` | 71.2 MB against 74 MB | left out |
+| `-O0` on `range_min` | compile 500 CPU s against 563, tests 38 against 12 | even, left out |
+| `-Og` on `default` | compile 903 CPU s against 1,083, tests 18% to 43% slower (`same_line_hosts` 210 s against 154, `perf_read` 66 against 46) | a loss on `default`; on `minimal`, `h2m16` and `range_min` it would save an estimated 400 CPU s, not made |
+| clang 14 in place of gcc 12 | unit `sf` build 285 CPU s against 68 | left out |
+| slang's instance cache in `make elab` | `default` 100 user s against 119, `range_max` 469 against 469; 70% of the time is Yosys's `check` pass | left out |
+
+Coverage instrumentation costs about 8% of the C++ of the default build
+(68.4 MB without it) and nothing measurable in its runs.
+
+`make test-release` was last run on this machine on the current RTL, one
+build at a time: 5 passed, 0 failed, in 3,448 s of wall clock. Its builds took
+7,954 CPU seconds to compile (`range_max` 2,154, `home2048` 3,514, `stock`
+1,159 and `sf128k` 1,127) and 422 to run.
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed or not measured, a feature not yet built, or a weakness found by a test, a model or a review.
 
-1. `make synth` of the full default build finishes on this machine (1 h 29 min, 15.5 GB, see the results), but the block did not meet 360 MHz before placement in that run, which was made before the APB read path was registered (entry 2). The synchronized reset is one net of 70,550 pins, because the reset tree is built only at placement, and the paths from the reset synchronizer to the APB outputs and the decoder-window state of `lpc_regs_dec` showed −138,328 ps. Those paths are left out of the figure before placement (syn/timing.tcl) and must be timed after the reset tree is built. Without them, the worst path of that run was the combinational APB read path (−1,075 ps from `apb_penable` to `apb_prdata`), which is now registered, and every register-to-register path met the clock (worst +724.8 ps, from the P2 op register of `lpc_home_pipe` to its P2 entry register). The full build has not been synthesized again since the APB change, the forward copy, the tracker split and the read-buffer reservation, so the area table has no row for `lpc_home_rbuf_quota`. After Yosys's mapping, which buffers by fanout, no other net drives more than 1,000 pins, so the tracker net with a fanout near 1,370 from the earlier flat run is split by buffers before placement and was not replicated in the RTL. The eight homes, the host ports and the crossbar rows and columns elaborate to one module each only with slang's instance cache (`--disable-instance-caching=false` in syn/config.mk), which its authors call experimental. The netlist has not been checked for equivalence against the RTL.
+1. `make synth` of the full default build finishes on this machine (1 h 29 min, 15.5 GB, see the results), but the block did not meet 360 MHz before placement in that run, which was made before the APB read path was registered (entry 2). The synchronized reset is one net of 70,550 pins, because the reset tree is built only at placement, and the paths from the reset synchronizer to the APB outputs and the decoder-window state of `lpc_regs_dec` showed −138,328 ps. Those paths are left out of the figure before placement (syn/timing.tcl) and must be timed after the reset tree is built. Without them, the worst path of that run was the combinational APB read path (−1,075 ps from `apb_penable` to `apb_prdata`), which is now registered, and every register-to-register path met the clock (worst +724.8 ps, from the P2 op register of `lpc_home_pipe` to its P2 entry register). The full build has not been synthesized again since the APB change, the forward copy, the tracker split and the read-buffer reservation, so the area table has no row for `lpc_home_rbuf_quota`. The reduced build, synthesized after those changes, meets the clock before placement with +366.6 ps (+596.1 ps register to register, results), but its APB port and its units are smaller than the default build's. After Yosys's mapping, which buffers by fanout, no other net drives more than 1,000 pins, so the tracker net with a fanout near 1,370 from the earlier flat run is split by buffers before placement and was not replicated in the RTL. The eight homes, the host ports and the crossbar rows and columns elaborate to one module each only with slang's instance cache (`--disable-instance-caching=false` in syn/config.mk), which its authors call experimental. The netlist has not been checked for equivalence against the RTL.
 2. The APB port captures each transfer in its setup cycle and completes it with one wait state, so the register bus, the read multiplexer of the decoder window (768 words in the default build) and every register write run from flop to flop, and `apb_prdata` and `apb_pslverr` come from flops. The configuration units synthesized alone meet 360 MHz with +1,109 ps (`make synth SYNTH_TOP=lpc_config`, ports at 30% of the cycle), but the full build with the APB port budgets of syn/constraints.sdc has not been timed since the change.
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled. The RAM wrappers and the RAM-backed `lpc_fifo` rely on the hold. The ASAP7 fakeram liberty files state neither behaviour, so both must be confirmed for the macros that are taped out.
 4. A read that the home has taken holds room in its host's read-buffer quota, but it can still wait at AR for a free slot while the other hosts hold every slot of the home. Requests behind it on its line then wait too. With the reset quotas (48 of 64 slots) a single host that holds back its DRS credits leaves 16 slots to the others, but two such hosts can hold all 64, and a third host's reads and the requests behind them then wait for their credits. The same wait follows when software lowers a host's quota below the slots it holds, because the reads already taken do not issue their ARs until the host holds fewer slots than the new quota. No test covers either case.
@@ -487,13 +496,12 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 10. The eviction tests run on the `h8m3` build only, which has the 4K-entry snoop filter (64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document. Until the CI time was cut they ran on a build of their own with 4 hosts on 8 media ports (32 sets per home).
 11. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
 12. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
-13. The last `.ci/run` on a clean clone on this 8-core machine passed in 2,286 s (38 minutes) with all six targets: `make test` and `make mutants` shared one pool of 6 jobs for 2,279 s (152 passed, 0 failed; 36 mutants, 34 killed and 2 waived), beside `make lint` (450 s), `make elab` (1,016 s) and `make formal` (146 s), and `make coverage` took 5 s after the pool. That misses the 30-minute aim, and the CPU time of its jobs, 262 minutes as `make ci` counts them, misses the 150-minute limit, so on a 2-core machine CI would come near its 120-minute limit. The compiles of the five top-level builds are most of it (1,000 to 1,400 CPU seconds each), then the 42 unit testbench builds (about 1,700 CPU seconds), the tests of `default` and `h8m3` (about 1,200 and 800 CPU seconds), `make elab` (1,451) and the mutants (1,333). The next cuts to measure are fewer unit testbench configurations built once per unit, a lower optimization for the top-level builds whose tests are short (`minimal`, `h2m16`, `range_min`), and the per-build elaboration of `make elab`. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (449 s of wall clock in an earlier run).
+13. The last `.ci/run` on a clean clone on this 8-core machine passed in 1,977 s (33 minutes) with all six targets, against the 30-minute aim, and the CPU time of its jobs, 260 minutes as `make ci` counts them, misses the 150-minute limit, so on a 2-core machine CI would take about two hours and could pass its 120-minute limit. This is the second attempt at both figures. The earlier one cut the top-level builds from 10 to 5 and put coverage into the test builds; this one gave the test pool every core (38 minutes before) and measured the cuts listed under CI time, none of which paid. The compiles of the five top-level builds are most of the CPU (596 to 1,498 CPU seconds each), because Verilator 5.052 writes a module's C++ once for every instance, so the homes make half of each build's C++ as one copy per home. Getting under the limit needs C++ shared between the instances of a module, which a Verilator that substitutes a parameterized hierarchical block would give. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (about 460 s of wall clock).
 14. The formal proofs run at small sizes, and three of them are bounded (doc/test_plan.rst, section Formal proofs). The host-port proof and the two home proofs reach 10 cycles from reset, which covers a request's path through the home, its record and its response, but not a long wait behind other ops on the same line. The home proofs leave the snoop filter out (`FEATURE_SF=0`), the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3 (2 hosts use every weight up to 15). Larger sizes and depths ran past the time budget of `make formal`.
 15. The 32-cycle age rule of the media dispatch arbiter and of the home arbiter counts cycles, not grants. When a media port accepts an op less often than once every 33 cycles while background ops are always queued, every pick goes to background and the hosts at that port wait without a bound, and the same holds for the home arbiter when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. This was found by reasoning and no test shows it.
-16. The last `.ci/run` left 7 of the 145 cover points at zero. `sf_reset_bi` now reaches `xbar_bireq_full`, `reset_port_bi` and `reset_home_birsp`, `ras_media_drop` reaches `media_record_drop` and `record_media_drop`, and `cfg_reset_release` reaches `reset_home_config` and `reset_mailbox`, each in its own run on the default build (`scripts/cover_points.py` on its `coverage.dat`). `make coverage` now fails on any point at zero. It has not been run over every CI build since these tests were added, so the figure in the results is still that of the last `.ci/run`. `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
+16. Every cover point of dv/coverage/cover_points.list was hit in the last `.ci/run`, and `make coverage` fails on any at zero. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls during the burst of answers, so a change of latency on the host side could leave it at zero, which `make coverage` would then report. `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
 19. `make pnr` has laid out 11 of the 32 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine: `lpc_media_dispatch` (92,055 cells), `lpc_tracker` (58,756) and `lpc_host_port` with its tag table (48,930). `make pnr` places laid-out sub-units as macros in their parent (the blocks lines of syn/pnr_units), but that was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract. No parent has been laid out with a macro yet. Without its three sub-units the tracker still holds about 41,000 cells in its next-state block (entry 8), and about 81,000 cells of the media dispatch lie outside its two `lpc_media_queues`, so the split of both must go further before they can be laid out. The 33 glue cells of `lpc_home` are in no unit layout. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin.
-20. `make test-release` has not been run since the range builds (`range_max`, `home2048`, `stock`, `sf128k`) left CI. Every top-level test of those builds passed in the last full `.ci/run` before the move, which predates the changes to the home, the snoop filter and the register port listed in the results.
-21. The top-level test of `make gls` has not passed on a netlist, so `make gls` fails today. The second netlist that it needs, the reduced build with 16 KB extents (Gate-level runs), has not been synthesized, and the run on it has not been tried. A trial build of tb_top on the netlist of the reduced build was stopped after 64 minutes, before Verilator had written any C++ (Gate-level runs), so the time that Verilator takes on a netlist of about 700,000 cells is not known, and Verilator's handling of the cell models was checked only on single cells. If the build cannot finish, the test needs a smaller form, for example one home's netlist in the home testbench.
-22. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` that leaves one output bit at X and one at Z, which it printed by name before failing.
+20. The top-level test of `make gls` has not passed on a netlist, so `make gls` fails today. The second netlist that it needs, the reduced build with 16 KB extents (Gate-level runs), has not been synthesized, and the run on it has not been tried. A trial build of tb_top on the netlist of the reduced build was stopped after 64 minutes, before Verilator had written any C++ (Gate-level runs), so the time that Verilator takes on a netlist of about 700,000 cells is not known, and Verilator's handling of the cell models was checked only on single cells. If the build cannot finish, the test needs a smaller form, for example one home's netlist in the home testbench.
+21. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` that leaves one output bit at X and one at Z, which it printed by name before failing.

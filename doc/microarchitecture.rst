@@ -340,7 +340,11 @@ Home internals
 ``lpc_home`` contains the pipeline side (``lpc_home_arb``, ``lpc_home_pipe``,
 ``lpc_firewall``, ``lpc_tracker``, and with ``FEATURE_SF`` also
 ``lpc_snoop_filter`` and ``lpc_bi_engine``) and the media side
-(``lpc_media_dispatch``, ``lpc_data_buf``, ``lpc_home_rsp``). ``HOME_ENTRIES``
+(``lpc_media_dispatch``, ``lpc_data_buf``, ``lpc_home_rsp``), and beside them
+the QoS units ``lpc_home_quota``, ``lpc_home_rbuf_quota`` and
+``lpc_home_level``. ``lpc_home`` itself only connects these units, so a unit
+that needs a signal in another form (a per-host flag, a clamped count) derives
+it itself. ``HOME_ENTRIES``
 is ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, and a tracker
 index is ``TrackerIndexW`` bits wide with the unused high bits zero.
 
@@ -483,7 +487,8 @@ QoS in the home
 ~~~~~~~~~~~~~~~
 
 ``lpc_home_quota`` keeps the tracker use of each host. It adds a request when
-the arbiter pops it, records the owner of the entry allocated at P2, and
+the arbiter pops it, records the owner of an entry that P2 allocates to a host
+request (an op from the host FIFOs that is not a background op), and
 subtracts freed entries (``trk_fw_freed``) after a registered per-host count in
 groups of eight and in total, so a free reaches the use three cycles late. The
 arbiter masks the request heads with the registered ``quota_arb_full`` flags
@@ -497,7 +502,12 @@ slot yet. A read taken from the request FIFO adds to the second count, a slot
 taken at AR load or by a forward moves the read to the first, a slot given
 back (a read-buffer read for the DRS, or a bypassed fill) leaves the first a
 cycle late, and a read answered by the tracker's own DRS (a denial, or a read
-whose dirty BIRSP data media refused) leaves the second. The arbiter does not
+whose dirty BIRSP data media refused) leaves the second. The unit takes these
+events as they leave their units and decodes the host of each itself: the
+pops of the arbiter with the opcodes of the request heads, the slot take of
+the dispatch with its host and background flag, the forward of the tracker
+with its host, the per-host slot frees of ``lpc_data_buf``, and the tracker's
+DRS with its host. The arbiter does not
 take a read head of a host whose registered ``rquota_arb_full`` flag is set,
 and it takes that host's write heads and other hosts' requests in the
 meantime. The flag is formed like ``quota_arb_full``. A taken read therefore
@@ -515,7 +525,10 @@ is idle.
 ``lpc_home_level`` turns the thresholds into entry counts over three registered
 steps (constant multiply, rounding, and the free-entry form of the tracker
 limit), then compares the tracker's registered free count and the dispatch
-queued count with one compare each and registers the level.
+queued count with one compare each and registers the level. The dispatch
+also queues eviction and dirty-data writes, so its count can pass the request
+entries, and the unit cuts the count to the request entries before the
+compare.
 ``lpc_home_rsp`` puts that level on every NDR and DRS of the home.
 
 Snoop filter rules

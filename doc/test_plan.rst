@@ -434,10 +434,12 @@ qos           regulator against a model of the specification's bucket in
               10,000-cycle windows at 5%, 20%, 50% and 90%, rates of zero and
               of a full line, burst of one, a burst after an idle time,
               random settings under traffic, reset under traffic; home level
-              against the threshold rule for every level value; tracker
-              quota flags against the entries held, with quotas lowered
-              below use; QoS register reset values, strobes, the rate clamp,
-              holes and reset
+              against the threshold rule for every level value, with queued
+              counts above the request entries; tracker quota flags against
+              the entries held, with allocations of configuration, BI,
+              replayed and background ops beside the host requests and
+              quotas lowered below use; QoS register reset values, strobes,
+              the rate clamp, holes and reset
 config        registers, mailbox, capacity, sanitize and RAS with home
               models, see below
 ras           media-side error-record queue of one home: R and B errors in

@@ -39,7 +39,8 @@ bind lpc_data_buf lpc_rbuf_quota_chk #(
 );
 
 bind lpc_home_level lpc_home_level_chk #(
-  .HOME_ENTRIES(HOME_ENTRIES)
+  .HOME_ENTRIES (HOME_ENTRIES),
+  .QUEUE_ENTRIES(QUEUE_ENTRIES)
 ) u_lpc_home_level_chk (
   .clk                 (clk),
   .rst_n               (rst_n),

@@ -109,19 +109,21 @@ endmodule
 module lpc_home_level_chk
   import lpc_pkg::*;
 #(
-  parameter  int unsigned HOME_ENTRIES = 64,
-  localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1)
+  parameter  int unsigned HOME_ENTRIES  = 64,
+  parameter  int unsigned QUEUE_ENTRIES = HOME_ENTRIES,
+  localparam int unsigned CountW        = $clog2(HOME_ENTRIES + 1),
+  localparam int unsigned QueuedW       = $clog2(QUEUE_ENTRIES + 1)
 ) (
-  input logic              clk,
-  input logic              rst_n,
-  input logic [CountW-1:0] trk_level_free_count,
-  input logic [CountW-1:0] disp_level_queued,
-  input logic [LoadW-1:0]  level_rsp_load
+  input logic               clk,
+  input logic               rst_n,
+  input logic [ CountW-1:0] trk_level_free_count,
+  input logic [QueuedW-1:0] disp_level_queued,
+  input logic [  LoadW-1:0] level_rsp_load
 );
 
-  // Occupancies stay within the home's entries
+  // Occupancies stay within the entries that can hold them
   a_counts_bound : assert property (@(posedge clk) disable iff (!rst_n)
-    32'(trk_level_free_count) <= HOME_ENTRIES && 32'(disp_level_queued) <= HOME_ENTRIES)
+    32'(trk_level_free_count) <= HOME_ENTRIES && 32'(disp_level_queued) <= QUEUE_ENTRIES)
   else $error("%m: occupancy out of range, free %0d queued %0d", trk_level_free_count,
               disp_level_queued);
 
@@ -144,11 +146,11 @@ module lpc_rbuf_reserve_chk
 ) (
   input logic                               clk,
   input logic                               rst_n,
-  input logic [NUM_HOSTS-1:0]               arb_rquota_take,
-  input logic [NUM_HOSTS-1:0]               buf_rquota_slot_take,
+  input logic [NUM_HOSTS-1:0]               read_take,
+  input logic [NUM_HOSTS-1:0]               slot_take,
   input logic [NUM_HOSTS-1:0]               buf_rquota_fill_free,
   input logic [NUM_HOSTS-1:0]               buf_rquota_read_free,
-  input logic [NUM_HOSTS-1:0]               trk_rquota_drop,
+  input logic [NUM_HOSTS-1:0]               read_drop,
   input logic [NUM_HOSTS-1:0][HeldW-1:0]    held_q,
   input logic [NUM_HOSTS-1:0][PendingW-1:0] pending_q,
   input logic [NUM_HOSTS-1:0][UseW-1:0]     host_used_q,
@@ -159,7 +161,7 @@ module lpc_rbuf_reserve_chk
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     // Every taken read gives its reservation back exactly once
     a_pending_underflow : assert property (@(posedge clk) disable iff (!rst_n)
-      32'(pending_q[h]) >= 32'(buf_rquota_slot_take[h]) + 32'(trk_rquota_drop[h]))
+      32'(pending_q[h]) >= 32'(slot_take[h]) + 32'(read_drop[h]))
     else $error("%m: host %0d gave back a read reservation it did not hold", h);
 
     a_pending_overflow : assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,7 +169,7 @@ module lpc_rbuf_reserve_chk
     else $error("%m: host %0d holds %0d read reservations", h, pending_q[h]);
 
     a_pending_idle : assert property (@(posedge clk) disable iff (!rst_n)
-      !pipe_arb_busy && !tracker_busy && !arb_rquota_take[h] |-> pending_q[h] == '0)
+      !pipe_arb_busy && !tracker_busy && !read_take[h] |-> pending_q[h] == '0)
     else $error("%m: host %0d keeps %0d read reservations in an idle home", h, pending_q[h]);
 
     // The slots held match the read buffer's own count

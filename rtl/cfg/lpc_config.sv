@@ -266,7 +266,8 @@ module lpc_config
     .scrub_regs_passes  (scrub_regs_passes)
   );
 
-  // The snoop-filter window has no registers yet
+  // The snoop-filter window has no registers yet. Synthesis ties its constant
+  // response off with one tie cell in this module, which is wiring, not logic.
   logic unused_sf_req;
   assign sf_regs_rsp   = '0;
   assign unused_sf_req = ^regs_sf_req;

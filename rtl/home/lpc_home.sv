@@ -284,11 +284,8 @@ module lpc_home
   logic     [    NUM_HOSTS-1:0] buf_disp_host_full;
   logic     [    NUM_HOSTS-1:0] quota_arb_full;
   logic     [    NUM_HOSTS-1:0] rquota_arb_full;
-  logic     [    NUM_HOSTS-1:0] arb_rquota_take;
-  logic     [    NUM_HOSTS-1:0] buf_rquota_slot_take;
   logic     [    NUM_HOSTS-1:0] buf_rquota_fill_free;
   logic     [    NUM_HOSTS-1:0] buf_rquota_read_free;
-  logic     [    NUM_HOSTS-1:0] trk_rquota_drop;
   logic     [        LoadW-1:0] level_rsp_load;
   logic                         buf_rsp_fill_valid;
   logic     [        SlotW-1:0] buf_rsp_fill_slot;
@@ -726,25 +723,23 @@ module lpc_home
     .NUM_HOSTS   (NUM_HOSTS),
     .HOME_ENTRIES(HomeEntries)
   ) u_quota (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .regs_home_qos         (regs_home_qos),
-    .arb_quota_take        (home_xbar_req_pop),
-    .pipe_quota_alloc_valid(pipe_trk_alloc_valid_p2 && !pipe_trk_background_p2 &&
-                            (pipe_trk_op_p2.source == SRC_OP_HOST)),
-    .pipe_quota_alloc_entry(pipe_trk_alloc_entry_p2),
-    .pipe_quota_alloc_host (pipe_trk_op_p2.host),
-    .trk_quota_freed       (trk_fw_freed),
-    .quota_arb_full        (quota_arb_full)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .regs_home_qos              (regs_home_qos),
+    .arb_quota_take             (home_xbar_req_pop),
+    .pipe_quota_alloc_valid     (pipe_trk_alloc_valid_p2),
+    .pipe_quota_alloc_entry     (pipe_trk_alloc_entry_p2),
+    .pipe_quota_alloc_source    (pipe_trk_op_p2.source),
+    .pipe_quota_alloc_background(pipe_trk_background_p2),
+    .pipe_quota_alloc_host      (pipe_trk_op_p2.host),
+    .trk_quota_freed            (trk_fw_freed),
+    .quota_arb_full             (quota_arb_full)
   );
 
   // Read-buffer quota per host, reserved when the home takes a read
+  opcode_e [NUM_HOSTS-1:0] xbar_rquota_opcode;
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rquota
-    assign arb_rquota_take[h]      = home_xbar_req_pop[h] && (xbar_home_req[h].opcode == OP_RD);
-    assign buf_rquota_slot_take[h] = (disp_buf_slot_take && !disp_buf_slot_background &&
-                                      (disp_buf_slot_host == HostW'(h))) ||
-                                     (trk_fwd_valid && (trk_fwd.host == HostW'(h)));
-    assign trk_rquota_drop[h]      = pipe_rsp_drs_valid && (pipe_rsp_drs.host == HostW'(h));
+    assign xbar_rquota_opcode[h] = xbar_home_req[h].opcode;
   end
 
   lpc_home_rbuf_quota #(
@@ -752,31 +747,33 @@ module lpc_home
     .HOME_ENTRIES  (HomeEntries),
     .READ_BUF_SLOTS(READ_BUF_SLOTS)
   ) u_rbuf_quota (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .regs_home_qos       (regs_home_qos),
-    .arb_rquota_take     (arb_rquota_take),
-    .buf_rquota_slot_take(buf_rquota_slot_take),
-    .buf_rquota_fill_free(buf_rquota_fill_free),
-    .buf_rquota_read_free(buf_rquota_read_free),
-    .trk_rquota_drop     (trk_rquota_drop),
-    .rquota_arb_full     (rquota_arb_full)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .regs_home_qos              (regs_home_qos),
+    .arb_rquota_pop             (home_xbar_req_pop),
+    .xbar_rquota_opcode         (xbar_rquota_opcode),
+    .disp_rquota_slot_take      (disp_buf_slot_take),
+    .disp_rquota_slot_host      (disp_buf_slot_host),
+    .disp_rquota_slot_background(disp_buf_slot_background),
+    .trk_rquota_fwd_valid       (trk_fwd_valid),
+    .trk_rquota_fwd_host        (trk_fwd.host),
+    .buf_rquota_fill_free       (buf_rquota_fill_free),
+    .buf_rquota_read_free       (buf_rquota_read_free),
+    .trk_rquota_drs_valid       (pipe_rsp_drs_valid),
+    .trk_rquota_drs_host        (pipe_rsp_drs.host),
+    .rquota_arb_full            (rquota_arb_full)
   );
 
-  // Load level from request-entry and queue occupancy, with the queue count
-  // cut to the request entries because evictions and dirty writes queue too
-  logic [LevelCountW-1:0] level_queued;
-  assign level_queued = (disp_level_queued > DispCountW'(ReqEntries)) ? LevelCountW'(ReqEntries)
-                                                                      : LevelCountW'(disp_level_queued);
-
+  // Load level from request-entry and queue occupancy
   lpc_home_level #(
-    .HOME_ENTRIES(ReqEntries)
+    .HOME_ENTRIES (ReqEntries),
+    .QUEUE_ENTRIES(BufEntries)
   ) u_level (
     .clk                 (clk),
     .rst_n               (rst_n),
     .regs_home_level     (regs_home_level),
     .trk_level_free_count(LevelCountW'(trk_arb_free_count)),
-    .disp_level_queued   (level_queued),
+    .disp_level_queued   (disp_level_queued),
     .level_rsp_load      (level_rsp_load)
   );
 

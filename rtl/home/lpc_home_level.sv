@@ -3,15 +3,17 @@
 module lpc_home_level
   import lpc_pkg::*;
 #(
-  parameter  int unsigned HOME_ENTRIES = 64,
-  localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1)
+  parameter  int unsigned HOME_ENTRIES  = 64,
+  parameter  int unsigned QUEUE_ENTRIES = HOME_ENTRIES,
+  localparam int unsigned CountW        = $clog2(HOME_ENTRIES + 1),
+  localparam int unsigned QueuedW       = $clog2(QUEUE_ENTRIES + 1)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  qos_level_cfg_t        regs_home_level,
-  input  logic     [CountW-1:0] trk_level_free_count,
-  input  logic     [CountW-1:0] disp_level_queued,
-  output logic     [ LoadW-1:0] level_rsp_load
+  input  logic                   clk,
+  input  logic                   rst_n,
+  input  qos_level_cfg_t         regs_home_level,
+  input  logic     [ CountW-1:0] trk_level_free_count,
+  input  logic     [QueuedW-1:0] disp_level_queued,
+  output logic     [  LoadW-1:0] level_rsp_load
 );
 
   localparam int unsigned Levels   = 3;
@@ -26,6 +28,16 @@ module lpc_home_level
   logic           [Levels-1:0][ProductW-1:0] queue_rounded;
   logic           [Levels-1:0]               reached;
   logic           [ LoadW-1:0]               level_q;
+  logic           [CountW-1:0]               queued;
+
+  if (QUEUE_ENTRIES < HOME_ENTRIES) begin : g_bad_queue_entries
+    $error("QUEUE_ENTRIES must be at least HOME_ENTRIES");
+  end
+
+  // Cut the queued count to the entries, because evictions and dirty writes
+  // queue at dispatch too
+  assign queued = (disp_level_queued > QueuedW'(HOME_ENTRIES)) ? CountW'(HOME_ENTRIES)
+                                                               : CountW'(disp_level_queued);
 
   // Scale the thresholds to entries over three registered steps, so the
   // constant multiply and the rounding each have a cycle. Level n is reached
@@ -60,7 +72,7 @@ module lpc_home_level
   // Compare the occupancies and take the highest level reached
   for (genvar n = 0; n < Levels; n++) begin : g_level
     assign reached[n] = (trk_level_free_count <= free_limit_q[n]) ||
-                        (disp_level_queued >= queue_limit_q[n]);
+                        (queued >= queue_limit_q[n]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

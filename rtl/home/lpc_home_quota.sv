@@ -17,6 +17,8 @@ module lpc_home_quota
   // Entry allocation at P2 and entries freed
   input  logic                                 pipe_quota_alloc_valid,
   input  logic          [      EntryW-1:0]     pipe_quota_alloc_entry,
+  input  op_source_e                           pipe_quota_alloc_source,
+  input  logic                                 pipe_quota_alloc_background,
   input  logic          [       HostW-1:0]     pipe_quota_alloc_host,
   input  logic          [HOME_ENTRIES-1:0]     trk_quota_freed,
 
@@ -42,15 +44,19 @@ module lpc_home_quota
   logic [   NUM_HOSTS-1:0][UseW-1:0]            use_q;
   logic [   NUM_HOSTS-1:0][UseW-1:0]            quota_q;
   logic [   NUM_HOSTS-1:0]                      full_q;
+  logic                                         host_alloc;
 
-  // Record the owner at allocation, background entries own nothing
+  // Record the owner when a host request is allocated, other entries own nothing
+  assign host_alloc = pipe_quota_alloc_valid && !pipe_quota_alloc_background &&
+                      (pipe_quota_alloc_source == SRC_OP_HOST);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned_q <= '0;
       freed_q <= '0;
     end else begin
       for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
-        if (pipe_quota_alloc_valid && (pipe_quota_alloc_entry == EntryW'(e))) begin
+        if (host_alloc && (pipe_quota_alloc_entry == EntryW'(e))) begin
           owned_q[e] <= 1'b1;
         end else if (trk_quota_freed[e]) begin
           owned_q[e] <= 1'b0;
@@ -61,7 +67,7 @@ module lpc_home_quota
   end
 
   always_ff @(posedge clk) begin
-    if (pipe_quota_alloc_valid) begin
+    if (host_alloc) begin
       owner_q[pipe_quota_alloc_entry] <= pipe_quota_alloc_host;
     end
   end

@@ -13,7 +13,9 @@ module tb_qos
 
   localparam int unsigned HomeEntries    = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReqCountW      = $clog2(REQ_CREDITS + 1);
+  localparam int unsigned QueueEntries   = HomeEntries + EvictEntries + BiReqSlots;
   localparam int unsigned CountW         = $clog2(HomeEntries + 1);
+  localparam int unsigned QueuedW        = $clog2(QueueEntries + 1);
   localparam int unsigned EntryW         = $clog2(HomeEntries);
   localparam int unsigned OneLine        = 65536;
   localparam int unsigned Window         = 10000;
@@ -64,13 +66,15 @@ module tb_qos
 
   qos_level_cfg_t                     level_cfg;
   logic           [CountW-1:0]        level_free;
-  logic           [CountW-1:0]        level_queued;
+  logic           [QueuedW-1:0]       level_queued;
   logic           [LoadW-1:0]         level_load;
 
   qos_host_cfg_t  [NUM_HOSTS-1:0]     quota_cfg;
   logic           [NUM_HOSTS-1:0]     quota_take;
   logic                               quota_alloc_valid;
   logic           [EntryW-1:0]        quota_alloc_entry;
+  op_source_e                         quota_alloc_source;
+  logic                               quota_alloc_background;
   logic           [HostW-1:0]         quota_alloc_host;
   logic           [HomeEntries-1:0]   quota_freed;
   logic           [NUM_HOSTS-1:0]     quota_full;
@@ -94,7 +98,8 @@ module tb_qos
   );
 
   lpc_home_level #(
-    .HOME_ENTRIES(HomeEntries)
+    .HOME_ENTRIES (HomeEntries),
+    .QUEUE_ENTRIES(QueueEntries)
   ) u_level (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -108,15 +113,17 @@ module tb_qos
     .NUM_HOSTS   (NUM_HOSTS),
     .HOME_ENTRIES(HomeEntries)
   ) u_quota (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .regs_home_qos         (quota_cfg),
-    .arb_quota_take        (quota_take),
-    .pipe_quota_alloc_valid(quota_alloc_valid),
-    .pipe_quota_alloc_entry(quota_alloc_entry),
-    .pipe_quota_alloc_host (quota_alloc_host),
-    .trk_quota_freed       (quota_freed),
-    .quota_arb_full        (quota_full)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .regs_home_qos              (quota_cfg),
+    .arb_quota_take             (quota_take),
+    .pipe_quota_alloc_valid     (quota_alloc_valid),
+    .pipe_quota_alloc_entry     (quota_alloc_entry),
+    .pipe_quota_alloc_source    (quota_alloc_source),
+    .pipe_quota_alloc_background(quota_alloc_background),
+    .pipe_quota_alloc_host      (quota_alloc_host),
+    .trk_quota_freed            (quota_freed),
+    .quota_arb_full             (quota_full)
   );
 
   lpc_regs_qos #(
@@ -411,10 +418,12 @@ module tb_qos
 
   task automatic level_tests();
     int unsigned seen [4];
+    int unsigned queued_above;
     logic [LoadW-1:0] expected;
-    $display("[%0d] home level: %0d entries, random thresholds and occupancies", cycle,
-             HomeEntries);
+    $display("[%0d] home level: %0d entries, up to %0d queued, random thresholds and occupancies",
+             cycle, HomeEntries, QueueEntries);
     seen = '{0, 0, 0, 0};
+    queued_above = 0;
     for (int round = 0; round < 400; round++) begin
       case (round % 4)
         0: level_cfg = {8'd224, 8'd192, 8'd128, 8'd224, 8'd192, 8'd128};
@@ -431,10 +440,12 @@ module tb_qos
         int unsigned free;
         int unsigned queued;
         free   = chance(10) ? HomeEntries : (chance(10) ? 0 : $urandom_range(HomeEntries));
-        queued = chance(30) ? 0 : $urandom_range(HomeEntries);
+        queued = chance(30) ? 0 : (chance(10) ? $urandom_range(QueueEntries, HomeEntries)
+                                              : $urandom_range(HomeEntries));
         level_free   = CountW'(free);
-        level_queued = CountW'(queued);
+        level_queued = QueuedW'(queued);
         expected = home_level_of(level_cfg, free, queued);
+        queued_above += int'(queued > HomeEntries);
         @(posedge clk);
         #1;
         if (level_load !== expected) begin
@@ -444,11 +455,12 @@ module tb_qos
         seen[expected]++;
       end
     end
-    $display("[%0d] home level: values seen 0:%0d 1:%0d 2:%0d 3:%0d", cycle, seen[0], seen[1],
-             seen[2], seen[3]);
+    $display("[%0d] home level: values seen 0:%0d 1:%0d 2:%0d 3:%0d, queued above entries %0d",
+             cycle, seen[0], seen[1], seen[2], seen[3], queued_above);
     foreach (seen[l]) begin
       if (seen[l] == 0) fail($sformatf("home level %0d never produced", l));
     end
+    if (queued_above == 0) fail("no queued count above the entries");
     level_free   = CountW'(HomeEntries);
     level_queued = '0;
   endtask
@@ -458,6 +470,7 @@ module tb_qos
   // ------------------------------------------------------------------
 
   int          held [NUM_HOSTS];
+  int          other_held;
   int          owner [HomeEntries];
   int          alloc_host_q [2];
   bit          alloc_valid_q [2];
@@ -466,6 +479,7 @@ module tb_qos
   int unsigned quota_eff [NUM_HOSTS];
   int unsigned quota_hits;
   int unsigned quota_takes;
+  int unsigned other_allocs;
 
   task automatic set_quota(int host, int unsigned quota);
     quota_cfg[host].tracker_quota = QuotaW'(quota);
@@ -482,6 +496,8 @@ module tb_qos
     for (int e = 0; e < int'(HomeEntries); e++) begin
       owner[e] = -1;
     end
+    other_held   = 0;
+    other_allocs = 0;
     alloc_valid_q = '{0, 0};
     quota_hits  = 0;
     quota_takes = 0;
@@ -509,11 +525,15 @@ module tb_qos
       end
 
       // Allocate two cycles after the take, as P2 does
-      quota_alloc_valid = 1'b0;
+      quota_alloc_valid      = 1'b0;
+      quota_alloc_source     = SRC_OP_HOST;
+      quota_alloc_background = 1'b0;
+      taken = 0;
+      for (int h = 0; h < NUM_HOSTS; h++) taken += held[h];
       if (alloc_valid_q[1]) begin
         free_count = 0;
         for (int e = 0; e < int'(HomeEntries); e++) begin
-          if (owner[e] < 0 && !quota_alloc_valid) begin
+          if (owner[e] == -1 && !quota_alloc_valid) begin
             owner[e]          = alloc_host_q[1];
             quota_alloc_valid = 1'b1;
             quota_alloc_entry = EntryW'(e);
@@ -521,17 +541,37 @@ module tb_qos
           end
         end
         if (!quota_alloc_valid) fail("no free entry for an allocation");
+      end else if (chance(15) && taken + other_held + 3 < int'(HomeEntries)) begin
+        // Allocate an entry that no host request holds, with a random host field
+        for (int e = 0; e < int'(HomeEntries); e++) begin
+          if (owner[e] == -1 && !quota_alloc_valid) begin
+            owner[e]          = -2;
+            quota_alloc_valid = 1'b1;
+            quota_alloc_entry = EntryW'(e);
+            quota_alloc_host  = HostW'($urandom_range(NUM_HOSTS - 1));
+          end
+        end
+        case ($urandom_range(4))
+          0: quota_alloc_source = SRC_OP_CONFIG;
+          1: quota_alloc_source = SRC_OP_BIRSP;
+          2: quota_alloc_source = SRC_OP_REPLAY;
+          3: quota_alloc_source = SRC_OP_BG;
+          default: quota_alloc_source = SRC_OP_HOST;
+        endcase
+        quota_alloc_background = (quota_alloc_source == SRC_OP_HOST) || chance(50);
+        if (quota_alloc_valid) begin
+          other_held++;
+          other_allocs++;
+        end
       end
       alloc_valid_q[1] = alloc_valid_q[0];
       alloc_host_q[1]  = alloc_host_q[0];
 
       // Take one host that is not held back, while entries remain
       quota_take = '0;
-      taken = 0;
-      for (int h = 0; h < NUM_HOSTS; h++) taken += held[h];
       pick = $urandom_range(NUM_HOSTS - 1);
       alloc_valid_q[0] = 1'b0;
-      if (chance(70) && !quota_full[pick] && taken + 2 < int'(HomeEntries)) begin
+      if (chance(70) && !quota_full[pick] && taken + other_held + 2 < int'(HomeEntries)) begin
         quota_take[pick] = 1'b1;
         held[pick]++;
         alloc_valid_q[0] = 1'b1;
@@ -542,12 +582,16 @@ module tb_qos
       // Free a few allocated entries, not the one allocated this cycle
       quota_freed = '0;
       for (int e = 0; e < int'(HomeEntries); e++) begin
-        if (owner[e] >= 0 && !(quota_alloc_valid && quota_alloc_entry == EntryW'(e)) &&
+        if (owner[e] != -1 && !(quota_alloc_valid && quota_alloc_entry == EntryW'(e)) &&
             chance((c % 3000 < 1500) ? 2 : 8)) begin
           quota_freed[e] = 1'b1;
-          held[owner[e]]--;
+          if (owner[e] >= 0) begin
+            held[owner[e]]--;
+            last_free = cycle;
+          end else begin
+            other_held--;
+          end
           owner[e] = -1;
-          last_free = cycle;
         end
       end
 
@@ -561,11 +605,12 @@ module tb_qos
     quota_take        = '0;
     quota_freed       = '0;
     quota_alloc_valid = 1'b0;
-    $display("[%0d] tracker quota: %0d takes, held back in %0d host-cycles", cycle, quota_takes,
-             quota_hits);
+    $display("[%0d] tracker quota: %0d takes, held back in %0d host-cycles, %0d other allocations",
+             cycle, quota_takes, quota_hits, other_allocs);
     if (quota_hits == 0 || quota_takes == 0) begin
       fail("tracker quota never reached");
     end
+    if (other_allocs == 0) fail("no allocation outside the host requests");
   endtask
 
   // ------------------------------------------------------------------
@@ -701,9 +746,11 @@ module tb_qos
     quota_cfg    = '0;
     quota_take   = '0;
     quota_freed  = '0;
-    quota_alloc_valid = 1'b0;
-    quota_alloc_entry = '0;
-    quota_alloc_host  = '0;
+    quota_alloc_valid      = 1'b0;
+    quota_alloc_entry      = '0;
+    quota_alloc_source     = SRC_OP_HOST;
+    quota_alloc_background = 1'b0;
+    quota_alloc_host       = '0;
     regs_req     = '0;
     level_seen   = '{0, 0, 0, 0};
     rst_n = 1'b1;

@@ -388,10 +388,12 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_media_dispatch` | 2 | 92,055 | | | | | | | | not run (above the limit, split not chosen) |
 
 The glue modules are not laid out. `lpc_top` holds the reset synchronizer,
-which is laid out as `lpc_reset_sync`. `lpc_host_side` holds no cell of its
-own, and `lpc_config` holds one. `lpc_home` holds 33 cells of glue logic
-between its units (the quota enables and the clamp of the queued count for
-the load level), which no unit layout contains (known issues).
+which is laid out as `lpc_reset_sync`. `lpc_host_side` and `lpc_home` hold no
+cell of their own. `lpc_config` holds one tie cell, the constant response of
+the snoop-filter window where it enters `lpc_regs`. The quota enables and the
+clamp of the queued count for the load level, which were once glue logic of
+`lpc_home`, sit in `lpc_home_quota`, `lpc_home_rbuf_quota` and
+`lpc_home_level`.
 
 Three units are above the 40,000-cell limit and must be laid out as sub-units.
 The sub-units are units of their own in syn/pnr_units, and their synthesis
@@ -502,6 +504,6 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 16. Every cover point of dv/coverage/cover_points.list was hit in the last `.ci/run`, and `make coverage` fails on any at zero. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls during the burst of answers, so a change of latency on the host side could leave it at zero, which `make coverage` would then report. `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
-19. `make pnr` has laid out 13 of the 32 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine: `lpc_media_dispatch` (92,055 cells), `lpc_tracker` (58,756) and `lpc_host_port` with its tag table (48,930). `make pnr` places laid-out sub-units as macros in their parent (the blocks lines of syn/pnr_units), but that was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract. No parent has been laid out with a macro yet. Without its three sub-units the tracker still holds about 41,000 cells in its next-state block (entry 8), and about 81,000 cells of the media dispatch lie outside its two `lpc_media_queues`, so the split of both must go further before they can be laid out. The 33 glue cells of `lpc_home` are in no unit layout. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin.
+19. `make pnr` has laid out 13 of the 32 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine: `lpc_media_dispatch` (92,055 cells), `lpc_tracker` (58,756) and `lpc_host_port` with its tag table (48,930). `make pnr` places laid-out sub-units as macros in their parent (the blocks lines of syn/pnr_units), but that was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract. No parent has been laid out with a macro yet. Without its three sub-units the tracker still holds about 41,000 cells in its next-state block (entry 8), and about 81,000 cells of the media dispatch lie outside its two `lpc_media_queues`, so the split of both must go further before they can be laid out. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin.
 20. The top-level test of `make gls` has not passed on a netlist, so `make gls` fails today. The second netlist that it needs, the reduced build with 16 KB extents (Gate-level runs), has not been synthesized, and the run on it has not been tried. A trial build of tb_top on the netlist of the reduced build was stopped after 64 minutes, before Verilator had written any C++ (Gate-level runs), so the time that Verilator takes on a netlist of about 700,000 cells is not known, and Verilator's handling of the cell models was checked only on single cells. If the build cannot finish, the test needs a smaller form, for example one home's netlist in the home testbench.
 21. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` that leaves one output bit at X and one at Z, which it printed by name before failing.

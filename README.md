@@ -355,7 +355,7 @@ scripts/pnr_report.py at the end of `make pnr`.
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `lpc_reset_sync` | 1 | 5 alone | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | clean |
-| `lpc_home_level` | 2 | 372 | 705 | 0 | 186 | +1,547.1 | +7.9 | 754 | 0 | clean |
+| `lpc_home_level` | 2 | 409 alone | 746 | 0 | 193 | +1,546.4 | +8.6 | 797 | 0 | clean |
 | `lpc_tracker_count` | 2 | 418 alone | 545 | 0 | 149 | +1,485.0 | +10.8 | 613 | 0 | clean |
 | `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean |
 | `lpc_home_rbuf_quota` | 2 | 605 | 627 | 0 | 171 | +1,122.4 | +15.4 | 654 | 0 | clean |
@@ -367,7 +367,7 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean |
 | `lpc_home_quota` | 2 | 2,743 | 3,153 | 0 | 1,001 | +1,469.8 | +5.0 | 3,235 | 0 | clean |
 | `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean |
-| `lpc_home_arb` | 2 | 4,171 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_home_arb` | 2 | 4,171 | 6,454 | 0 | 13,001 | +262.8 | +11.4 | 8,935 | 0 | clean |
 | `lpc_firewall` | 2 | 5,060 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_media_queues` | 4 | 5,359 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_pipe` | 2 | 6,370 | | | | | | | | not run (queued, the list takes several runs) |

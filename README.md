@@ -358,7 +358,7 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_home_level` | 2 | 409 alone | 746 | 0 | 193 | +1,546.4 | +8.6 | 797 | 0 | clean |
 | `lpc_tracker_count` | 2 | 418 alone | 545 | 0 | 149 | +1,485.0 | +10.8 | 613 | 0 | clean |
 | `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean |
-| `lpc_home_rbuf_quota` | 2 | 605 | 627 | 0 | 171 | +1,122.4 | +15.4 | 654 | 0 | clean |
+| `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | clean |
 | `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean |
 | `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
 | `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean |

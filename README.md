@@ -365,7 +365,7 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean |
 | `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean |
 | `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean |
-| `lpc_home_quota` | 2 | 2,743 | 3,153 | 0 | 1,001 | +1,469.8 | +5.0 | 3,235 | 0 | clean |
+| `lpc_home_quota` | 2 | 2,688 alone | 3,129 | 0 | 1,001 | +1,370.4 | +10.0 | 3,215 | 0 | clean |
 | `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean |
 | `lpc_home_arb` | 2 | 4,171 | 6,454 | 0 | 13,001 | +262.8 | +11.4 | 8,935 | 0 | clean |
 | `lpc_firewall` | 2 | 5,060 | | | | | | | | not run (queued, the list takes several runs) |

@@ -368,7 +368,7 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_home_quota` | 2 | 2,688 alone | 3,129 | 0 | 1,001 | +1,370.4 | +10.0 | 3,215 | 0 | clean |
 | `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean |
 | `lpc_home_arb` | 2 | 4,171 | 6,454 | 0 | 13,001 | +262.8 | +11.4 | 8,935 | 0 | clean |
-| `lpc_firewall` | 2 | 5,060 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean |
 | `lpc_media_queues` | 4 | 5,359 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_pipe` | 2 | 6,370 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_snoop_filter` | 2 | 6,968 | | | | | | | | not run (queued, the list takes several runs) |

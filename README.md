@@ -369,7 +369,7 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean |
 | `lpc_home_arb` | 2 | 4,171 | 6,454 | 0 | 13,001 | +262.8 | +11.4 | 8,935 | 0 | clean |
 | `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean |
-| `lpc_media_queues` | 4 | 5,359 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_media_queues` | 4 | 5,359 alone | 5,117 | 0 | 1,603 | +548.2 | +26.2 | 5,110 | 0 | clean |
 | `lpc_home_pipe` | 2 | 6,370 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_snoop_filter` | 2 | 6,968 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |

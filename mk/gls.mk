@@ -2,7 +2,8 @@
 # The reset check reads GLS_NETLIST, the reduced build that make pnr lays out.
 # Its 256 MB extents are zeroed after reset for about a billion cycles before
 # a host can be given one, so the top-level test reads GLS_TEST_NETLIST, the
-# same sizes synthesized with the 16 KB extents of the top-level test builds.
+# same sizes synthesized with the 16 KB extents of the top-level test builds,
+# and the reset check runs on that netlist too.
 
 GLS_WORK          := $(BUILD)/gls
 GLS_NETLIST       ?= $(BUILD)/synth/results/asap7/lpc/reduced/1_2_yosys.v
@@ -11,15 +12,20 @@ GLS_TEST_SIZES    := NUM_HOSTS 2 NUM_MEDIA 2 TRACKER_ENTRIES 128 SF_ENTRIES 4096
 GLS_TEST_BUILD    ?= $(BUILD)/gls_synth
 GLS_TEST_NETLIST  ?= $(GLS_TEST_BUILD)/synth/results/asap7/lpc/default/1_2_yosys.v
 GLS_TEST_PARAMS   := $(foreach pair,$(shell printf '%s=%s\n' $(GLS_TEST_SIZES)),-G$(pair))
+# Media address width of the test netlist, EXTENT_SHIFT plus log2 of MEDIA_EXTENTS
+GLS_TEST_RESET_PARAMS := -Ptb_gls_reset.AXI_ADDR_W=18
+GLS_STEPS         ?= cells reset test_reset test
 GLS_TEST          ?= private_write
 GLS_SEED          ?= 2
 GLS_TIMEOUT       ?= 14400
+GLS_JOBS          ?= 2
 
 .PHONY: gls
 gls:
 	@GLS_WORK=$(GLS_WORK) GLS_NETLIST=$(GLS_NETLIST) GLS_TEST_NETLIST=$(GLS_TEST_NETLIST) \
-	  GLS_TEST_PARAMS="$(GLS_TEST_PARAMS)" GLS_TEST=$(GLS_TEST) GLS_SEED=$(GLS_SEED) \
-	  GLS_TIMEOUT=$(GLS_TIMEOUT) \
+	  GLS_TEST_PARAMS="$(GLS_TEST_PARAMS)" GLS_TEST_RESET_PARAMS="$(GLS_TEST_RESET_PARAMS)" \
+	  GLS_TEST=$(GLS_TEST) GLS_SEED=$(GLS_SEED) GLS_TIMEOUT=$(GLS_TIMEOUT) GLS_JOBS=$(GLS_JOBS) \
+	  GLS_STEPS="$(GLS_STEPS)" \
 	  GLS_NETLIST_HINT="make synth SYNTH_BUILD=reduced" \
 	  GLS_TEST_NETLIST_HINT='make synth BUILD=$(GLS_TEST_BUILD) LPC_TOP_PARAMS="$(GLS_TEST_SIZES)"' \
 	  scripts/gls.sh

@@ -11,6 +11,7 @@ test_params=${GLS_TEST_PARAMS:-}
 test_name=${GLS_TEST:-private_write}
 seed=${GLS_SEED:-2}
 timeout_seconds=${GLS_TIMEOUT:-14400}
+jobs=${GLS_JOBS:-2}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 macros=(rtl/common/macros/*.sv)
 mkdir -p "$work"
@@ -51,56 +52,177 @@ check_netlist() {
 
 # Reset check in Icarus, every register starting at X
 run_reset() {
-  local log=$work/reset.log
-  check_netlist "$netlist" "${GLS_NETLIST_HINT:-make synth SYNTH_BUILD=reduced}" || return 1
-  echo "gls: compiling the reset check on $netlist"
+  local name=$1 net=$2 hint=$3 params=$4
+  local log=$work/$name.log
+  check_netlist "$net" "$hint" || return 1
+  echo "gls: compiling the $name check on $net"
 
   # Icarus says sorry about conditional edge paths in the flop models and
   # leaves them out, which loses only their delays
-  if ! timed "$work/reset_compile.time" iverilog -g2012 -s tb_gls_reset -o "$work/reset.vvp" \
-    rtl/lpc_pkg.sv dv/gls/tb_gls_reset.sv "${macros[@]}" "$cells"/*RVT*.v "$cells/empty.v" \
-    "$netlist" >"$work/reset_compile.log" 2>&1; then
-    echo "gls: the reset check did not compile, last lines of $work/reset_compile.log:"
-    grep -v "sorry: ifnone" "$work/reset_compile.log" | tail -n 20
+  # shellcheck disable=SC2086
+  if ! timed "$work/${name}_compile.time" iverilog -g2012 -s tb_gls_reset $params \
+    -o "$work/$name.vvp" rtl/lpc_pkg.sv dv/gls/tb_gls_reset.sv "${macros[@]}" \
+    "$cells"/*RVT*.v "$cells/empty.v" "$net" >"$work/${name}_compile.log" 2>&1; then
+    echo "gls: the $name check did not compile, last lines of $work/${name}_compile.log:"
+    grep -v "sorry: ifnone" "$work/${name}_compile.log" | tail -n 20
     return 1
   fi
-  report "compiling the reset check" "$work/reset_compile.time"
+  report "compiling the $name check" "$work/${name}_compile.time"
 
   # Run it and read its verdict
-  echo "gls: running the reset check, log $log"
-  timed "$work/reset.time" timeout "$timeout_seconds" vvp -n "$work/reset.vvp" >"$log" 2>&1
+  echo "gls: running the $name check, log $log"
+  timed "$work/$name.time" timeout "$timeout_seconds" vvp -n "$work/$name.vvp" >"$log" 2>&1
   local status=$?
   grep -E "X/Z on|GLS RESET" "$log" | head -n 50
-  report "the reset check" "$work/reset.time"
+  report "the $name check" "$work/$name.time"
   if [ $status -ne 0 ] || ! grep -q "^GLS RESET PASSED" "$log" || grep -q "FAILED" "$log"; then
-    echo "gls: reset check FAILED (exit $status)"
+    echo "gls: $name check FAILED (exit $status)"
     return 1
   fi
-  echo "gls: reset check passed"
+  echo "gls: $name check passed"
+}
+
+# Flop chain of the cell models in both simulators, which must agree for the
+# top-level test in Verilator to mean anything
+run_cells() {
+  local out=$work/cells
+  local status=0
+  mkdir -p "$out"
+  echo "gls: running the flop chain check in Icarus"
+  if ! iverilog -g2012 -s tb_gls_cells -o "$out/cells.vvp" dv/gls/tb_gls_cells.sv \
+    "$cells"/*RVT*.v "$cells/empty.v" >"$out/icarus_compile.log" 2>&1; then
+    echo "gls: the flop chain check did not compile in Icarus"
+    return 1
+  fi
+  vvp -n "$out/cells.vvp" >"$out/icarus.log" 2>&1
+  grep -E "stage pattern|GLS CELLS" "$out/icarus.log"
+  grep -q "^GLS CELLS PASSED" "$out/icarus.log" || status=1
+
+  echo "gls: running the flop chain check in Verilator"
+  if ! verilator --binary --timing -Wno-fatal --x-initial unique --Mdir "$out/obj" \
+    --top-module tb_gls_cells dv/gls/tb_gls_cells.sv "$cells"/*RVT*.v "$cells/empty.v" \
+    >"$out/verilator_build.log" 2>&1; then
+    echo "gls: the flop chain check did not build in Verilator"
+    return 1
+  fi
+  "$out/obj/Vtb_gls_cells" +verilator+rand+reset+2 >"$out/verilator.log" 2>&1
+  grep -E "stage pattern|GLS CELLS" "$out/verilator.log"
+  grep -q "^GLS CELLS PASSED" "$out/verilator.log" || status=1
+  return $status
+}
+
+# Split the netlist into one file per module, keeping the files that did not
+# change, and list the modules that instantiate no other module of it
+split_netlist() {
+  local net=$1 dir=$2 file
+  rm -rf "$dir.new"
+  mkdir -p "$dir" "$dir.new"
+  awk -v dir="$dir.new" '
+    /^module / { name = $2; sub(/\(.*/, "", name); file = dir "/" name ".v" }
+    file != "" { print > file }
+    /^endmodule/ { close(file); file = "" }
+  ' "$net"
+  for file in "$dir.new"/*.v; do
+    cmp -s "$file" "$dir/$(basename "$file")" || mv "$file" "$dir/"
+  done
+  rm -rf "$dir.new"
+  awk '
+    FNR == NR && /^module / { name = $2; sub(/\(.*/, "", name); modules[name] = 1; next }
+    FNR == NR { next }
+    /^module / { name = $2; sub(/\(.*/, "", name); parent[name] = 0 }
+    /^ +[A-Za-z_][A-Za-z0-9_$]* / && ($1 in modules) { parent[name] = 1 }
+    END { for (name in parent) print (parent[name] ? "glue" : "leaf"), name }
+  ' "$net" "$net" | sort >"$dir.list"
+}
+
+# Verilate one leaf module of the netlist into a library with its wrapper
+build_block() {
+  local module=$1 out=$2
+  local dir=$out/blocks/$module
+  if [ -f "$dir/lib$module.a" ] && [ "$dir/lib$module.a" -nt "$out/netlist/$module.v" ]; then
+    echo "gls: block $module is up to date"
+    return 0
+  fi
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  # Keep every C++ file a compile of its own, because one job would
+  # otherwise group them all into one file
+  if ! timed "$dir.time" verilator --cc --build -j 1 --output-groups 0 --lib-create "$module" \
+    --top-module "$module" --Mdir "$dir" -Wno-fatal --x-initial unique \
+    -MAKEFLAGS VM_PARALLEL_BUILDS=1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+    ${cache_flags[@]+"${cache_flags[@]}"} \
+    "${macros[@]}" "$cells"/*RVT*.v "$cells/empty.v" "$out/netlist/$module.v" \
+    >"$dir.log" 2>&1; then
+    echo "gls: block $module did not build, last lines of $dir.log:"
+    grep -v "SPECIFYIGN" "$dir.log" | tail -n 10
+    rm -f "$dir/lib$module.a"
+    return 1
+  fi
+  echo "gls: block $module took $(tail -n 1 "$dir.time")"
 }
 
 # One top-level test of tb_top on the netlist in Verilator
 run_test() {
   local out=$work/top
   local log=$work/$test_name.log
+  local leaves glue
   check_netlist "$test_netlist" "${GLS_TEST_NETLIST_HINT:-make synth}" || return 1
-  mkdir -p "$out"
-  echo "gls: building tb_top on $test_netlist with $test_params"
+  mkdir -p "$out/blocks"
+
+  # Verilate each module of the netlist that holds only cells and macros as a
+  # block of its own, GLS_JOBS at a time. A flat build of the whole netlist grows
+  # faster than its cell count in Verilator's inlining and scheduling, and the
+  # two homes share the blocks of one home.
+  split_netlist "$test_netlist" "$out/netlist"
+  leaves=$(awk '$1 == "leaf" { print $2 }' "$out/netlist.list" |
+    while read -r module; do echo "$(wc -c <"$out/netlist/$module.v") $module"; done |
+    sort -rn | awk '{ print $2 }')
+  glue=$(awk '$1 == "glue" { print $2 }' "$out/netlist.list")
+  echo "gls: building $(echo "$leaves" | wc -w) blocks of $test_netlist, largest first," \
+    "and $(echo "$glue" | tr '\n' ' ')with tb_top"
+  # Share compiled objects between the blocks, whose runtime files are the
+  # same, and between runs
+  cache_flags=()
+  if command -v ccache >/dev/null; then
+    cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
+    export CCACHE_DIR=${CCACHE_DIR:-$PWD/$work/ccache}
+  fi
+  export -f build_block timed
+  export cells
+  export CACHE_FLAGS="${cache_flags[*]}"
+  export MACROS="${macros[*]}"
+  start=$SECONDS
+  if ! echo "$leaves" | xargs -P "$jobs" -I{} bash -c \
+    'macros=($MACROS); cache_flags=($CACHE_FLAGS); build_block "$1" "$2"' _ {} "$out"; then
+    echo "gls: a block of the netlist did not build"
+    return 1
+  fi
+  echo "gls: the blocks took $((SECONDS - start)) s"
 
   # A parameter that tb_top passes to the netlist's lpc_top is not found, so
   # PINNOTFOUND is kept a warning and any such warning about a port fails
+  echo "gls: building tb_top with $test_params"
+  local -a sources=()
+  for module in $glue; do
+    sources+=("$out/netlist/$module.v")
+  done
+  for module in $leaves; do
+    sources+=("$out/blocks/$module/$module.sv" "$(realpath "$out/blocks/$module/lib$module.a")")
+  done
   rm -f "$out/Vtb_top"
+  # shellcheck disable=SC2086
   if ! timed "$work/top_build.time" verilator --binary --timing --assert -Wno-fatal \
-    -Werror-USERERROR -Werror-USERFATAL -Wwarn-PINNOTFOUND --x-initial unique -j 2 \
+    -Werror-USERERROR -Werror-USERFATAL -Wwarn-PINNOTFOUND --x-initial unique -j "$jobs" \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS "-f $PWD/scripts/tb_top_opt.mk" --Mdir "$out" \
+    ${cache_flags[@]+"${cache_flags[@]}"} \
     -o Vtb_top -f dv/gls/gls_top.f --top-module tb_top $test_params \
-    "$cells"/*RVT*.v "$cells/empty.v" "$test_netlist" >"$work/top_build.log" 2>&1 ||
+    "$cells"/*RVT*.v "$cells/empty.v" "${sources[@]}" >"$work/top_build.log" 2>&1 ||
     [ ! -x "$out/Vtb_top" ]; then
     echo "gls: tb_top did not build, last lines of $work/top_build.log:"
     grep -v "SPECIFYIGN" "$work/top_build.log" | tail -n 20
     return 1
   fi
-  if grep "PINNOTFOUND" "$work/top_build.log" | grep -v "Parameter not found"; then
+  if grep "^%Warning-PINNOTFOUND" "$work/top_build.log" | grep -v "Parameter not found"; then
     echo "gls: a port of the netlist's lpc_top does not match tb_top"
     return 1
   fi
@@ -122,12 +244,37 @@ run_test() {
   echo "gls: $test_name passed"
 }
 
-# Run both and fail if either fails
+# Run each check and fail if any fails
 check_inputs || exit 1
-reset_status=0
-test_status=0
-run_reset || reset_status=1
-run_test || test_status=1
-echo "gls: reset check $([ $reset_status -eq 0 ] && echo passed || echo FAILED)," \
-  "$test_name $([ $test_status -eq 0 ] && echo passed || echo FAILED)"
-exit $((reset_status | test_status))
+steps=${GLS_STEPS:-cells reset test_reset test}
+failed=0
+summary=
+for step in $steps; do
+  case $step in
+    cells)
+      run_cells
+      ;;
+    reset)
+      run_reset reset "$netlist" "${GLS_NETLIST_HINT:-make synth SYNTH_BUILD=reduced}" ""
+      ;;
+    test_reset)
+      run_reset test_reset "$test_netlist" "${GLS_TEST_NETLIST_HINT:-make synth}" \
+        "${GLS_TEST_RESET_PARAMS:-}"
+      ;;
+    test)
+      run_test
+      ;;
+    *)
+      echo "gls: unknown step $step"
+      false
+      ;;
+  esac
+  if [ $? -eq 0 ]; then
+    summary="$summary $step passed,"
+  else
+    summary="$summary $step FAILED,"
+    failed=1
+  fi
+done
+echo "gls:${summary%,}"
+exit $failed

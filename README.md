@@ -186,15 +186,41 @@ refused at elaboration, and lint/rejected_builds lists one build for each rule.
 
 ### Gate-level runs (make gls)
 
-`make gls` simulates the netlist that `make synth` writes for the reduced
-build (2 host ports, 2 media ports, a 128-entry tracker and a 4K-entry snoop
-filter, every other parameter at its default) with the platform's cell models
-(the `*RVT*.v` files and `empty.v` of `verilog/stdcell` under `FLOW_HOME`) and
-the macro models of rtl/common/macros. It runs two checks and fails if either
-one fails or cannot run, for example on a missing tool, cell model or netlist.
-It is not part of CI. Run `make synth SYNTH_BUILD=reduced` first. The
-netlist of the results below came from `make synth` with the same sizes in
-`LPC_TOP_PARAMS`.
+`make gls` simulates two netlists that `make synth` writes at the reduced
+sizes (2 host ports, 2 media ports, a 128-entry tracker and a 4K-entry snoop
+filter) with the platform's cell models (the `*RVT*.v` files and `empty.v` of
+`verilog/stdcell` under `FLOW_HOME`) and the macro models of
+rtl/common/macros. It runs the four checks below in turn. Each one fails on
+its own, and `make gls` fails if any of them fails or cannot run, for example
+on a missing tool or cell model. A missing netlist fails the checks that need
+it and prints the command that makes it. `GLS_STEPS` picks some of the
+checks, for example `make gls GLS_STEPS="reset test_reset"`. `make gls` is
+not part of CI.
+
+| Check | Netlist | Simulator |
+| --- | --- | --- |
+| `cells` | a chain of four flop cells (dv/gls/tb_gls_cells.sv) | Icarus 13 and Verilator 5.052 |
+| `reset` | the reduced build, with its 256 MB extents (`GLS_NETLIST`) | Icarus 13 |
+| `test_reset` | the same sizes with 16 KB extents (`GLS_TEST_NETLIST`) | Icarus 13 |
+| `test` | the same sizes with 16 KB extents (`GLS_TEST_NETLIST`) | Verilator 5.052 |
+
+The reduced build is the one that `make pnr` lays out, and
+`make synth SYNTH_BUILD=reduced` writes its netlist. The top-level test
+cannot run on it. Its extents are 256 MB, every extent is zeroed after reset
+before a host can be given one, and each home zeroes 256 extents of 4M lines,
+about a billion cycles. The test therefore runs on a second netlist of the
+same sizes with the 16 KB extents and 16 extents per port of the top-level
+test builds, which you make with
+`make synth BUILD=build/gls_synth LPC_TOP_PARAMS="NUM_HOSTS 2 NUM_MEDIA 2
+TRACKER_ENTRIES 128 SF_ENTRIES 4096 EXTENT_SHIFT 14 MEDIA_EXTENTS 16"`. The
+reset check runs on both netlists, so that the reset check and the test run on
+one netlist.
+
+The flop chain check sends a one-cycle pulse into two `DFFHQx4` and two
+`DFFASRHQNx1` cells (the two flops that synthesis maps to) on one clock and
+expects the pulse one flop further at every edge. It runs in both
+simulators, because the top-level test means something only if Verilator runs
+the flop models as Icarus does.
 
 The reset check (dv/gls/tb_gls_reset.sv) runs the whole `lpc_top` netlist in
 Icarus, so every register starts at X. It holds reset for 16 cycles with every
@@ -202,48 +228,81 @@ host, media and APB input idle (no valid, no credit, AXI ready low), releases
 it, and then samples the control outputs in the middle of each of 3,000
 cycles: the valid and credit of every host channel, every AXI valid and ready,
 `apb_pready`, `apb_pslverr` and `irq`. The 3,000 cycles cover the extent table
-walk (512 cycles), the snoop-filter walk and the first zero writes. Each output
-bit that is X or Z is printed by name with the cycle it was first seen, and any
-such bit fails the check.
+walk, the snoop-filter walk and the first zero writes. Each output bit that is
+X or Z is printed by name with the cycle it was first seen, and any such bit
+fails the check. On the 16 KB-extent netlist the testbench takes the 18-bit
+media address of that netlist (`AXI_ADDR_W`).
 
 The top-level test builds tb_top in Verilator from dv/gls/gls_top.f, which
 puts the netlist in place of the RTL and leaves out the bound checkers and
-cover modules, whose targets are gone after synthesis. On single cells,
-Verilator 5.052 runs the user-defined primitives of the cell models as Icarus
-does and ignores their specify blocks, which hold only timing. The netlist's `lpc_top` has no parameters, so
-Verilator reports the ones that tb_top passes as not found, and a report of
-that kind about a port fails the build. The test is `private_write` with seed 2,
-run as dv/tests/tests.list runs it: full and partial writes, writebacks, reads
-and random streams of both hosts, with every response checked against the
-reference model and every directed read against the data written.
+cover modules, whose targets are gone after synthesis. The test is
+`private_write` with seed 2, run as dv/tests/tests.list runs it: full and
+partial writes, writebacks, reads and random streams of both hosts, with every
+response checked against the reference model and every directed read against
+the data written. In RTL at those sizes it passes in 15,748 cycles, 5,315 of
+them in bring-up. The netlist's `lpc_top` has no parameters, so Verilator
+reports the ones that tb_top passes as not found, and a report of that kind
+about a port fails the build.
 
-That test cannot run on the netlist of the reduced build. Its extents are
-256 MB, every extent is zeroed after reset before a host can be given one, and
-each home zeroes 256 extents of 4M lines, about a billion cycles. The test
-therefore runs on a second netlist of the same sizes with the 16 KB extents
-and 16 extents per port of the top-level test builds, which you make with
-`make synth BUILD=build/gls_synth LPC_TOP_PARAMS="NUM_HOSTS 2 NUM_MEDIA 2
-TRACKER_ENTRIES 128 SF_ENTRIES 4096 EXTENT_SHIFT 14 MEDIA_EXTENTS 16"`. In RTL
-at those sizes the test passes in 15,748 cycles, 5,315 of them in bring-up.
+A build of tb_top on the whole netlist in one Verilator run was stopped after
+64 minutes and 5.4 GB, before it had written any C++. Verilator's inlining and
+scheduling stages grow with about the square of the cells in one module, as
+the table below shows for units cut from the netlist of the reduced build
+(`verilator --cc --stats`, one thread). Verilator's own hierarchical mode (`hier_block` with
+`--hierarchical`) does not help, because it passes every file of the top-level
+build to the run of each block, and tb_top pulls the whole netlist in through
+`lpc_top`. Each block's run then held 2.5 GB, even for the 536 cells of
+`lpc_qos_regulator`.
+
+| Unit | Cells | Verilator to C++ | Inlining | Scheduling (`sched-create-nba`) | Peak memory |
+| --- | --- | --- | --- | --- | --- |
+| `lpc_home_pipe` | 6,370 | 10.8 s | 0.3 s | 0.6 s | 0.2 GB |
+| `lpc_bi_engine` | 17,758 | 30.1 s | 1.9 s | 1.4 s | 0.5 GB |
+| `lpc_tracker` | 58,756 | 130.7 s | 20.5 s | 12.9 s | 1.4 GB |
+
+scripts/gls.sh therefore splits the netlist into one file per module and
+verilates every module that holds only cells and macros (each unit that
+synthesis keeps, such as `lpc_tracker`) into a library of its own with
+`--lib-create`, `GLS_JOBS` at a time. A library is built again only when its
+module changes. The modules that join them (`lpc_top`, `lpc_home`,
+`lpc_config`, and `lpc_host_port`, which holds `lpc_tag_table`) are compiled
+with tb_top, which reaches each library through the wrapper module that
+Verilator writes for it. The two homes and the two host ports share the
+libraries of their units. A wrapper evaluates its block on every change of
+the block's inputs and on every clock edge, and a path that leaves a block and
+comes back through another is settled by Verilator's loop over circular
+logic (its `UNOPTFLAT` warnings). Verilator ignores the specify blocks of the
+cell models, which hold only timing. The libraries run in the testbench's
+Verilator context, so `+verilator+rand+reset+2` gives their registers random
+initial values as in RTL, which was checked on a small library.
 
 | Variable | Default | Read by |
 | --- | --- | --- |
-| `GLS_NETLIST` | `$(BUILD)/synth/results/asap7/lpc/reduced/1_2_yosys.v` | reset check |
-| `GLS_TEST_NETLIST` | `$(BUILD)/gls_synth/synth/results/asap7/lpc/default/1_2_yosys.v` | top-level test |
-| `GLS_TEST`, `GLS_SEED` | `private_write`, 2 | top-level test |
+| `GLS_NETLIST` | `$(BUILD)/synth/results/asap7/lpc/reduced/1_2_yosys.v` | `reset` |
+| `GLS_TEST_NETLIST` | `$(BUILD)/gls_synth/synth/results/asap7/lpc/default/1_2_yosys.v` | `test_reset`, `test` |
+| `GLS_STEPS` | `cells reset test_reset test` | `make gls` |
+| `GLS_TEST`, `GLS_SEED` | `private_write`, 2 | `test` |
+| `GLS_JOBS` | 2 | `test`, libraries built at once and compile jobs of tb_top |
 | `GLS_TIMEOUT` | 14,400 s | each simulation |
 
 The results below were measured on an 8-core machine shared with layout and
-other builds. The reset check and the missing-netlist failure of the test come
-from one `make gls` run (1,526 s), the other rows from the same commands run
-by hand.
+other builds, each from `make gls` with `GLS_STEPS` set to the checks of the
+row. The 16 KB-extent netlist was synthesized from commit fbb722e by
+`make synth` in 1,816 s and 3.5 GB (635,637 cells, 68 macros, worst setup
+slack +387.9 ps before placement). The netlist of the reduced build was
+synthesized from commit 7c5ca00. `make gls` fails today, because the flop
+chain check and the top-level test fail in Verilator (known issues).
 
 | Run | Netlist | Result | Cycles | Wall time | Peak memory |
 | --- | --- | --- | --- | --- | --- |
-| Reset check, Icarus 13 | reduced build, 717,208 cells | passed, no X or Z on any control output | 16 in reset, 3,000 after | compile 133 s, run 1,394 s | 7.2 GB to compile, 2.8 GB to run |
-| `private_write` seed 2, Verilator 5.052 | reduced build with 16 KB extents | failed, the netlist is missing because it has not been synthesized | | | |
-| tb_top built in Verilator 5.052, as a trial of the build | reduced build, 717,208 cells | stopped, Verilator had not finished reading and optimizing the netlist and had written no C++ | | 64 min, 63 CPU minutes | 5.4 GB |
-| `private_write` seed 2 in RTL, for its cycle count | none, RTL at the reduced sizes with 16 KB extents and the checkers | passed | 15,748 | build 290 s, run 4 s | 0.7 GB to build |
+| `cells`, Icarus 13 | four flop cells | passed, the pulse moved one flop per edge | 18 | compile and run under 1 s | |
+| `cells`, Verilator 5.052 | four flop cells | failed, after edges 2, 3 and 4 the chain held 0110, 1000 and 0000 against 0010, 0100 and 1000 | 18 | build 20 s, run under 1 s | 0.3 GB to build |
+| `reset`, Icarus 13 | reduced build, 717,208 cells | passed, no X or Z on any control output (an earlier run) | 16 in reset, 3,000 after | compile 133 s, run 1,394 s | 7.2 GB to compile, 2.8 GB to run |
+| `test_reset`, Icarus 13 | 16 KB extents, 635,637 cells | passed, no X or Z on any control output | 16 in reset, 3,000 after | compile 102 s, run 1,057 s | 6.4 GB to compile, 2.5 GB to run |
+| `test`, libraries of the 26 units, Verilator 5.052 | 16 KB extents, 368,058 cells in the units once | built | | 1,719 s with `GLS_JOBS=3` (`lpc_media_dispatch` 1,313 s, `lpc_tracker` 636 s) | 1.9 GB for `lpc_media_dispatch` |
+| `test`, tb_top with the libraries, Verilator 5.052 | 16 KB extents | built | | 638 s | 2.8 GB |
+| `test`, `private_write` seed 2 | 16 KB extents | stopped after 715 s, no line after the reset release, so bring-up had not finished | about 20,000, from the clock calls of one library (30 to 40 cycles a second) | 715 s | |
+| `private_write` seed 2 in RTL, for its cycle count | none, RTL at the same sizes with the checkers | passed | 15,748 | build 290 s, run 4 s | 0.7 GB to build |
 
 ## Features
 
@@ -503,5 +562,5 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
 19. `make pnr` has laid out 13 of the 32 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine: `lpc_media_dispatch` (92,055 cells), `lpc_tracker` (58,756) and `lpc_host_port` with its tag table (48,930). `make pnr` places laid-out sub-units as macros in their parent (the blocks lines of syn/pnr_units), but that was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract. No parent has been laid out with a macro yet. Without its three sub-units the tracker still holds about 41,000 cells in its next-state block (entry 8), and about 81,000 cells of the media dispatch lie outside its two `lpc_media_queues`, so the split of both must go further before they can be laid out. The 33 glue cells of `lpc_home` are in no unit layout. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin.
-20. The top-level test of `make gls` has not passed on a netlist, so `make gls` fails today. The second netlist that it needs, the reduced build with 16 KB extents (Gate-level runs), has not been synthesized, and the run on it has not been tried. A trial build of tb_top on the netlist of the reduced build was stopped after 64 minutes, before Verilator had written any C++ (Gate-level runs), so the time that Verilator takes on a netlist of about 700,000 cells is not known, and Verilator's handling of the cell models was checked only on single cells. If the build cannot finish, the test needs a smaller form, for example one home's netlist in the home testbench.
+20. The top-level test of `make gls` fails on the netlist with 16 KB extents, so `make gls` fails. Verilator 5.052 runs the sequential user-defined primitives of the platform's flop models with a race. In the flop chain check (Gate-level runs) a one-cycle pulse is sent into two `DFFHQx4` and two `DFFASRHQNx1` cells on one clock. Icarus moves it one flop per edge, as expected, but in Verilator a `DFFASRHQNx1` takes the value that the flop before it takes at the same edge, so after edges 2, 3 and 4 the chain holds 0110, 1000 and 0000 against 0010, 0100 and 1000. On the netlist, `private_write` seed 2 ran for 715 s (about 20,000 cycles, counted from the clock calls of one library) without printing a line after the reset release, where RTL leaves bring-up after 5,315 cycles, and it was stopped. The Verilator build itself is bounded once each unit is a library of its own (1,719 s for the 26 libraries with three jobs, 638 s for tb_top), but no Verilator option that was tried (`--inline-mult 0`, `-fno-inline`, `--x-assign unique`) removed the race, and the cell models may not be replaced. Icarus runs the flop models correctly but cannot compile tb_top, whose reference model uses unpacked structs, `inside` and other constructs that Icarus rejects. The smallest form of the test that could still pass is a directed test of the private path in the language subset of tb_gls_reset for Icarus, which brings the device up over APB, writes and reads lines of both hosts and checks every read against the data written. It has not been written, and at the 2.9 cycles a second at which Icarus runs this netlist its bring-up alone would take about 30 minutes.
 21. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` that leaves one output bit at X and one at Z, which it printed by name before failing.

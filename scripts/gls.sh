@@ -13,6 +13,10 @@ seed=${GLS_SEED:-2}
 timeout_seconds=${GLS_TIMEOUT:-14400}
 jobs=${GLS_JOBS:-2}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
+# Verilator's data-flow optimization lets a flop model of the cells take the
+# value that the flop before it takes at the same edge, so it is turned off
+# wherever Verilator reads the cell models
+cell_flags=(--x-initial unique -fno-dfg)
 macros=(rtl/common/macros/*.sv)
 mkdir -p "$work"
 
@@ -99,7 +103,7 @@ run_cells() {
   grep -q "^GLS CELLS PASSED" "$out/icarus.log" || status=1
 
   echo "gls: running the flop chain check in Verilator"
-  if ! verilator --binary --timing -Wno-fatal --x-initial unique --Mdir "$out/obj" \
+  if ! verilator --binary --timing -Wno-fatal "${cell_flags[@]}" --Mdir "$out/obj" \
     --top-module tb_gls_cells dv/gls/tb_gls_cells.sv "$cells"/*RVT*.v "$cells/empty.v" \
     >"$out/verilator_build.log" 2>&1; then
     echo "gls: the flop chain check did not build in Verilator"
@@ -139,7 +143,8 @@ split_netlist() {
 build_block() {
   local module=$1 out=$2
   local dir=$out/blocks/$module
-  if [ -f "$dir/lib$module.a" ] && [ "$dir/lib$module.a" -nt "$out/netlist/$module.v" ]; then
+  if [ -f "$dir/lib$module.a" ] && [ "$dir/lib$module.a" -nt "$out/netlist/$module.v" ] &&
+    [ "$(cat "$dir.flags" 2>/dev/null)" = "${cell_flags[*]}" ]; then
     echo "gls: block $module is up to date"
     return 0
   fi
@@ -148,7 +153,7 @@ build_block() {
   # Keep every C++ file a compile of its own, because one job would
   # otherwise group them all into one file
   if ! timed "$dir.time" verilator --cc --build -j 1 --output-groups 0 --lib-create "$module" \
-    --top-module "$module" --Mdir "$dir" -Wno-fatal --x-initial unique \
+    --top-module "$module" --Mdir "$dir" -Wno-fatal "${cell_flags[@]}" \
     -MAKEFLAGS VM_PARALLEL_BUILDS=1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
     ${cache_flags[@]+"${cache_flags[@]}"} \
     "${macros[@]}" "$cells"/*RVT*.v "$cells/empty.v" "$out/netlist/$module.v" \
@@ -158,6 +163,7 @@ build_block() {
     rm -f "$dir/lib$module.a"
     return 1
   fi
+  echo "${cell_flags[*]}" >"$dir.flags"
   echo "gls: block $module took $(tail -n 1 "$dir.time")"
 }
 
@@ -190,10 +196,12 @@ run_test() {
   export -f build_block timed
   export cells
   export CACHE_FLAGS="${cache_flags[*]}"
+  export CELL_FLAGS="${cell_flags[*]}"
   export MACROS="${macros[*]}"
   start=$SECONDS
   if ! echo "$leaves" | xargs -P "$jobs" -I{} bash -c \
-    'macros=($MACROS); cache_flags=($CACHE_FLAGS); build_block "$1" "$2"' _ {} "$out"; then
+    'macros=($MACROS); cache_flags=($CACHE_FLAGS); cell_flags=($CELL_FLAGS)
+     build_block "$1" "$2"' _ {} "$out"; then
     echo "gls: a block of the netlist did not build"
     return 1
   fi
@@ -212,7 +220,7 @@ run_test() {
   rm -f "$out/Vtb_top"
   # shellcheck disable=SC2086
   if ! timed "$work/top_build.time" verilator --binary --timing --assert -Wno-fatal \
-    -Werror-USERERROR -Werror-USERFATAL -Wwarn-PINNOTFOUND --x-initial unique -j "$jobs" \
+    -Werror-USERERROR -Werror-USERFATAL -Wwarn-PINNOTFOUND "${cell_flags[@]}" -j "$jobs" \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS "-f $PWD/scripts/tb_top_opt.mk" --Mdir "$out" \
     ${cache_flags[@]+"${cache_flags[@]}"} \
     -o Vtb_top -f dv/gls/gls_top.f --top-module tb_top $test_params \

@@ -220,7 +220,14 @@ The flop chain check sends a one-cycle pulse into two `DFFHQx4` and two
 `DFFASRHQNx1` cells (the two flops that synthesis maps to) on one clock and
 expects the pulse one flop further at every edge. It runs in both
 simulators, because the top-level test means something only if Verilator runs
-the flop models as Icarus does.
+the flop models as Icarus does. With its default optimizations Verilator 5.052
+fails it: a `DFFASRHQNx1` takes the value that the flop before it takes at the
+same edge, so after edges 2, 3 and 4 the chain holds 0110, 1000 and 0000
+against 0010, 0100 and 1000. The race stayed with `--inline-mult 0`,
+`-fno-inline`, `-fno-gate`, `--x-assign unique` and without `--timing`, and it
+went away with `-O0` and with `-fno-dfg` alone, in either order of the
+instances. scripts/gls.sh therefore passes `-fno-dfg` to every Verilator run
+that reads the cell models.
 
 The reset check (dv/gls/tb_gls_reset.sv) runs the whole `lpc_top` netlist in
 Icarus, so every register starts at X. It holds reset for 16 cycles with every
@@ -271,8 +278,8 @@ Verilator writes for it. The two homes and the two host ports share the
 libraries of their units. A wrapper evaluates its block on every change of
 the block's inputs and on every clock edge, and a path that leaves a block and
 comes back through another is settled by Verilator's loop over circular
-logic (its `UNOPTFLAT` warnings). Verilator ignores the specify blocks of the
-cell models, which hold only timing. The libraries run in the testbench's
+logic (its `UNOPTFLAT` warnings). Verilator runs the user-defined primitives
+of the cell models and ignores their specify blocks, which hold only timing. The libraries run in the testbench's
 Verilator context, so `+verilator+rand+reset+2` gives their registers random
 initial values as in RTL, which was checked on a small library.
 
@@ -290,18 +297,22 @@ other builds, each from `make gls` with `GLS_STEPS` set to the checks of the
 row. The 16 KB-extent netlist was synthesized from commit fbb722e by
 `make synth` in 1,816 s and 3.5 GB (635,637 cells, 68 macros, worst setup
 slack +387.9 ps before placement). The netlist of the reduced build was
-synthesized from commit 7c5ca00. `make gls` fails today, because the flop
-chain check and the top-level test fail in Verilator (known issues).
+synthesized from commit 7c5ca00. `make gls` fails today, because the top-level
+test does not leave bring-up on the netlist (known issues).
 
 | Run | Netlist | Result | Cycles | Wall time | Peak memory |
 | --- | --- | --- | --- | --- | --- |
 | `cells`, Icarus 13 | four flop cells | passed, the pulse moved one flop per edge | 18 | compile and run under 1 s | |
-| `cells`, Verilator 5.052 | four flop cells | failed, after edges 2, 3 and 4 the chain held 0110, 1000 and 0000 against 0010, 0100 and 1000 | 18 | build 20 s, run under 1 s | 0.3 GB to build |
+| `cells`, Verilator 5.052 with `-fno-dfg` | four flop cells | passed, the pulse moved one flop per edge | 18 | build 20 s, run under 1 s | 0.3 GB to build |
+| `cells`, Verilator 5.052 with its default optimizations | four flop cells | failed, after edges 2, 3 and 4 the chain held 0110, 1000 and 0000 against 0010, 0100 and 1000 | 18 | build 20 s, run under 1 s | 0.3 GB to build |
 | `reset`, Icarus 13 | reduced build, 717,208 cells | passed, no X or Z on any control output (an earlier run) | 16 in reset, 3,000 after | compile 133 s, run 1,394 s | 7.2 GB to compile, 2.8 GB to run |
 | `test_reset`, Icarus 13 | 16 KB extents, 635,637 cells | passed, no X or Z on any control output | 16 in reset, 3,000 after | compile 102 s, run 1,057 s | 6.4 GB to compile, 2.5 GB to run |
-| `test`, libraries of the 26 units, Verilator 5.052 | 16 KB extents, 368,058 cells in the units once | built | | 1,719 s with `GLS_JOBS=3` (`lpc_media_dispatch` 1,313 s, `lpc_tracker` 636 s) | 1.9 GB for `lpc_media_dispatch` |
-| `test`, tb_top with the libraries, Verilator 5.052 | 16 KB extents | built | | 638 s | 2.8 GB |
-| `test`, `private_write` seed 2 | 16 KB extents | stopped after 715 s, no line after the reset release, so bring-up had not finished | about 20,000, from the clock calls of one library (30 to 40 cycles a second) | 715 s | |
+| `test`, libraries of the 26 units with `-fno-dfg` | 16 KB extents, 368,058 cells in the units once | built | | 1,250 s with `GLS_JOBS=3` (`lpc_media_dispatch` 942 s, `lpc_tracker` 457 s) | 1.9 GB for `lpc_media_dispatch` |
+| `test`, tb_top with those libraries | 16 KB extents | built | | 421 s | 2.1 GB |
+| `test`, `private_write` seed 2 | 16 KB extents | stopped after 669 s with no line after the reset release, so bring-up had not finished | about 17,000, from the clock calls of one library (26 cycles a second) | 669 s | 0.1 GB |
+| `test`, libraries of the 26 units with the default optimizations | 16 KB extents | built | | 1,719 s with `GLS_JOBS=3` (`lpc_media_dispatch` 1,313 s, `lpc_tracker` 636 s) | 1.9 GB for `lpc_media_dispatch` |
+| `test`, tb_top with those libraries | 16 KB extents | built | | 638 s | 2.8 GB |
+| `test`, `private_write` seed 2 on those libraries | 16 KB extents | stopped after 715 s with no line after the reset release, so bring-up had not finished | about 20,000, from the clock calls of one library (30 to 40 cycles a second) | 715 s | |
 | `private_write` seed 2 in RTL, for its cycle count | none, RTL at the same sizes with the checkers | passed | 15,748 | build 290 s, run 4 s | 0.7 GB to build |
 
 ## Features
@@ -562,5 +573,5 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
 19. `make pnr` has laid out 13 of the 32 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine: `lpc_media_dispatch` (92,055 cells), `lpc_tracker` (58,756) and `lpc_host_port` with its tag table (48,930). `make pnr` places laid-out sub-units as macros in their parent (the blocks lines of syn/pnr_units), but that was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract. No parent has been laid out with a macro yet. Without its three sub-units the tracker still holds about 41,000 cells in its next-state block (entry 8), and about 81,000 cells of the media dispatch lie outside its two `lpc_media_queues`, so the split of both must go further before they can be laid out. The 33 glue cells of `lpc_home` are in no unit layout. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin.
-20. The top-level test of `make gls` fails on the netlist with 16 KB extents, so `make gls` fails. Verilator 5.052 runs the sequential user-defined primitives of the platform's flop models with a race. In the flop chain check (Gate-level runs) a one-cycle pulse is sent into two `DFFHQx4` and two `DFFASRHQNx1` cells on one clock. Icarus moves it one flop per edge, as expected, but in Verilator a `DFFASRHQNx1` takes the value that the flop before it takes at the same edge, so after edges 2, 3 and 4 the chain holds 0110, 1000 and 0000 against 0010, 0100 and 1000. On the netlist, `private_write` seed 2 ran for 715 s (about 20,000 cycles, counted from the clock calls of one library) without printing a line after the reset release, where RTL leaves bring-up after 5,315 cycles, and it was stopped. The Verilator build itself is bounded once each unit is a library of its own (1,719 s for the 26 libraries with three jobs, 638 s for tb_top), but no Verilator option that was tried (`--inline-mult 0`, `-fno-inline`, `--x-assign unique`) removed the race, and the cell models may not be replaced. Icarus runs the flop models correctly but cannot compile tb_top, whose reference model uses unpacked structs, `inside` and other constructs that Icarus rejects. The smallest form of the test that could still pass is a directed test of the private path in the language subset of tb_gls_reset for Icarus, which brings the device up over APB, writes and reads lines of both hosts and checks every read against the data written. It has not been written, and at the 2.9 cycles a second at which Icarus runs this netlist its bring-up alone would take about 30 minutes.
+20. The top-level test of `make gls` (`private_write` seed 2 on the netlist with 16 KB extents) fails, so `make gls` fails. With its default optimizations Verilator 5.052 runs the sequential user-defined primitives of the platform's flop models with a race, shown by the flop chain check (Gate-level runs): a `DFFASRHQNx1` takes the value that the flop before it takes at the same edge. On libraries built that way the test ran for 715 s (about 20,000 cycles, counted from the clock calls of one library) without printing a line after the reset release. With `-fno-dfg` the chain check passes, but the test still printed no line after the reset release by cycle 15,000 (it was stopped after 669 s, about 17,000 cycles) (the testbench flushes its log every 5,000 cycles), where RTL at the same sizes leaves bring-up after 5,315 cycles. The cause has not been found. The four-flop chain does not cover a flop of the modules compiled with tb_top feeding a flop inside a library, whose wrapper samples its inputs on the clock edge, nor the wrappers' evaluation of paths between blocks. The reset check passes on the same netlist in Icarus, and Icarus runs the flop models correctly, but it cannot compile tb_top, whose reference model uses unpacked structs, `inside` and other constructs that Icarus rejects. The Verilator build itself is bounded once each unit is a library of its own (1,250 s for the 26 libraries with three jobs, 421 s for tb_top). The smallest form of the test that could pass without Verilator is a directed test of the private path in the language subset of tb_gls_reset for Icarus, which brings the device up over APB, writes and reads lines of both hosts and checks every read against the data written. It has not been written, and at the 2.9 cycles a second at which Icarus runs this netlist its bring-up alone would take about 30 minutes.
 21. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` that leaves one output bit at X and one at Z, which it printed by name before failing.

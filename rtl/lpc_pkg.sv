@@ -402,6 +402,20 @@ package lpc_pkg;
     return (entries < MinHomeEntries) ? MinHomeEntries : entries;
   endfunction
 
+  // Tracker entry states
+  typedef enum logic [3:0] {
+    TRK_FREE   = 4'd0,
+    TRK_WAIT   = 4'd1,
+    TRK_READY  = 4'd2,
+    TRK_REPLAY = 4'd3,
+    TRK_ISSUED = 4'd4,
+    TRK_FWD    = 4'd5,
+    TRK_DONE   = 4'd6,
+    TRK_DENIED = 4'd7,
+    TRK_BI     = 4'd8,
+    TRK_PARK   = 4'd9
+  } trk_state_e;
+
   // Snoop filter and BI engine
   localparam int unsigned SfWays = 16;
   localparam int unsigned SfWayW = $clog2(SfWays);

@@ -112,21 +112,12 @@ module lpc_tracker
   output logic [HomeEntries-1:0] trk_fw_freed
 );
 
-  typedef enum logic [3:0] {
-    ST_FREE   = 4'd0,
-    ST_WAIT   = 4'd1,
-    ST_READY  = 4'd2,
-    ST_REPLAY = 4'd3,
-    ST_ISSUED = 4'd4,
-    ST_FWD    = 4'd5,
-    ST_DONE   = 4'd6,
-    ST_DENIED = 4'd7,
-    ST_BI     = 4'd8,
-    ST_PARK   = 4'd9
-  } entry_state_e;
+  localparam int unsigned TrackerBanks = 4;
+  localparam int unsigned BankEntries  = (HomeEntries + TrackerBanks - 1) / TrackerBanks;
+  localparam int unsigned NumBanks     = (HomeEntries + BankEntries - 1) / BankEntries;
 
-  // Control state
-  entry_state_e                   state_q            [HomeEntries];
+  // Control state, held in the banks
+  trk_state_e                     state_q            [HomeEntries];
   logic         [HomeEntries-1:0] tail_q;
   logic         [HomeEntries-1:0] has_next_q;
   logic         [     EntryW-1:0] next_q             [HomeEntries];
@@ -143,36 +134,19 @@ module lpc_tracker
   logic         [HomeEntries-1:0] dirty_wr_q;
   logic         [HomeEntries-1:0] poison_q;
   logic         [      SlotW-1:0] data_slot_q        [HomeEntries];
-  logic         [     EntryW-1:0] data_owner_q       [ BiReqSlots];
-
-  entry_state_e                   state_d            [HomeEntries];
-  logic         [HomeEntries-1:0] tail_d;
-  logic         [HomeEntries-1:0] has_next_d;
-  logic         [     EntryW-1:0] next_d             [HomeEntries];
-  logic         [HomeEntries-1:0] fwd_pending_d;
-  logic         [HomeEntries-1:0] fwd_succ_d;
-  logic         [HomeEntries-1:0] next_forwarded_d;
-  logic         [HomeEntries-1:0] ndr_pending_d;
-  logic         [HomeEntries-1:0] drs_pending_d;
-  logic         [HomeEntries-1:0] san_pending_d;
-  logic         [HomeEntries-1:0] error_d;
-  logic         [HomeEntries-1:0] sf_done_d;
-  logic         [HomeEntries-1:0] evict_d;
-  logic         [HomeEntries-1:0] fresh_d;
-  logic         [HomeEntries-1:0] dirty_wr_d;
-  logic         [HomeEntries-1:0] poison_d;
 
   // Snoop-filter release events
   logic                           sf_rel_valid;
   logic                           sf_rel_next_valid;
   logic                           bi_rel_valid;
   logic                           bi_rel_next_valid;
+  logic                           bi_take_dirty;
   logic                           evict_free_valid_d;
   logic         [     EntryW-1:0] evict_free_entry_d;
   logic                           evict_free_valid_q;
   logic         [     EntryW-1:0] evict_free_entry_q;
 
-  // Payload, written at allocation
+  // Payload, written at allocation and held in the banks
   logic         [      HostW-1:0] host_q             [HomeEntries];
   logic         [       TagW-1:0] tag_q              [HomeEntries];
   opcode_e                        opcode_q           [HomeEntries];
@@ -196,6 +170,7 @@ module lpc_tracker
   logic                           wr_valid;
   logic                           data_valid;
   logic         [      SlotW-1:0] data_slot;
+  logic         [     EntryW-1:0] data_owner_q       [ BiReqSlots];
   logic                           data_free_valid_q;
   logic         [      SlotW-1:0] data_free_slot_q;
   logic         [     EntryW-1:0] wr_entry;
@@ -212,7 +187,26 @@ module lpc_tracker
   logic                           rd_fail_next_valid;
   logic                           wr_next_valid;
   logic                           wr_next_forwarded;
+  logic                           wr_next_wake_valid;
   logic                           derived_next_valid;
+
+  // Entries named by each event, in the order of priority of the banks
+  logic         [HomeEntries-1:0] alloc_sel;
+  logic         [HomeEntries-1:0] link_sel;
+  logic         [HomeEntries-1:0] replay_sel;
+  logic         [HomeEntries-1:0] replay_next_sel;
+  logic         [HomeEntries-1:0] load_sel;
+  logic         [HomeEntries-1:0] sf_sel;
+  logic         [HomeEntries-1:0] evict_sel;
+  logic         [HomeEntries-1:0] hand_sel;
+  logic         [HomeEntries-1:0] bi_sel;
+  logic         [HomeEntries-1:0] wake_sel;
+  logic         [HomeEntries-1:0] sf_rel_sel;
+  logic         [HomeEntries-1:0] data_sel;
+  logic         [HomeEntries-1:0] rd_sel;
+  logic         [HomeEntries-1:0] wr_sel;
+  logic         [HomeEntries-1:0] derived_sel;
+  logic         [HomeEntries-1:0] fwd_done_sel;
 
   // P2 decision
   logic                           pred_release_now;
@@ -243,10 +237,10 @@ module lpc_tracker
   // Decode the state vectors
   always_comb begin
     for (int unsigned e = 0; e < HomeEntries; e++) begin
-      free_vec[e]     = (state_q[e] == ST_FREE);
-      free_req_vec[e] = (state_q[e] == ST_FREE) && (e < ReqEntries);
-      ready_vec[e]    = (state_q[e] == ST_READY);
-      denied_vec[e]   = (state_q[e] == ST_DENIED);
+      free_vec[e]     = (state_q[e] == TRK_FREE);
+      free_req_vec[e] = (state_q[e] == TRK_FREE) && (e < ReqEntries);
+      ready_vec[e]    = (state_q[e] == TRK_READY);
+      denied_vec[e]   = (state_q[e] == TRK_DENIED);
     end
   end
 
@@ -314,6 +308,7 @@ module lpc_tracker
   assign bi_rel_next_valid = bi_rel_valid && has_next_q[bi_trk_done_entry];
   assign wr_next_forwarded = next_forwarded_q[wr_entry];
   assign derived_next_valid = derived_valid_q && has_next_q[derived_entry_q];
+  assign wr_next_wake_valid = wr_next_valid && !wr_next_forwarded;
 
   // Release a forwarded read one cycle after its source write
   assign derived_valid_d = wr_next_valid && wr_next_forwarded;
@@ -340,9 +335,9 @@ module lpc_tracker
   assign new_fwd_room    = fwd_room_all[pipe_trk_op_p2.host];
   assign replay_fwd_room = fwd_room_all[host_q[next_q[pipe_trk_replay_entry_p2]]];
   assign fwd_now         = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
-                           (state_q[pipe_trk_pred_entry_p2] == ST_ISSUED) && new_fwd_room;
+                           (state_q[pipe_trk_pred_entry_p2] == TRK_ISSUED) && new_fwd_room;
   assign fwd_later       = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
-                           (state_q[pipe_trk_pred_entry_p2] != ST_ISSUED);
+                           (state_q[pipe_trk_pred_entry_p2] != TRK_ISSUED);
   assign replay_fwd      = pipe_trk_replay_valid_p2 && fwd_succ_q[pipe_trk_replay_entry_p2] &&
                            replay_fwd_room;
 
@@ -400,337 +395,167 @@ module lpc_tracker
     .arb_trk_replay_pop       (arb_trk_replay_pop)
   );
 
-  // Next entry state
+  // Decode each event to the entry it names
+  function automatic logic [HomeEntries-1:0] entry_select(logic valid, logic [EntryW-1:0] entry);
+    logic [HomeEntries-1:0] select;
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      select[e] = valid && (entry == EntryW'(e));
+    end
+    return select;
+  endfunction
+
+  assign alloc_sel = entry_select(pipe_trk_alloc_valid_p2, pipe_trk_alloc_entry_p2);
+  assign link_sel = entry_select(link, pipe_trk_pred_entry_p2);
+  assign replay_sel = entry_select(pipe_trk_replay_valid_p2, pipe_trk_replay_entry_p2);
+  assign replay_next_sel = entry_select(replay_fwd, next_q[pipe_trk_replay_entry_p2]);
+  assign load_sel = entry_select(replay_load, replay_index);
+  assign sf_sel = entry_select(FEATURE_SF && pipe_trk_sf_valid_p4, pipe_trk_sf_entry_p4);
+  assign evict_sel = entry_select(FEATURE_SF && pipe_trk_evict_alloc_p4, pipe_trk_evict_entry_p4);
+  assign hand_sel =
+      entry_select(FEATURE_SF && pipe_trk_sf_valid_p4 && pipe_trk_sf_handover_p4,
+                   pipe_trk_hand_entry_p4) |
+      entry_select(FEATURE_SF && bi_trk_done_valid && bi_trk_done_evict, bi_trk_done_hand_entry);
+  assign bi_sel = entry_select(FEATURE_SF && bi_trk_done_valid, bi_trk_done_entry);
+  assign sf_rel_sel = entry_select(sf_rel_valid, pipe_trk_sf_entry_p4);
+  assign data_sel = entry_select(data_valid, data_owner_q[data_slot[$clog2(BiReqSlots)-1:0]]);
+  assign rd_sel = entry_select(rd_valid, rd_entry);
+  assign wr_sel = entry_select(wr_valid, wr_entry);
+  assign derived_sel = entry_select(derived_valid_q, derived_entry_q);
+  assign fwd_done_sel = entry_select(fwd_done_valid, fwd_done_entry);
+
+  // Wake entries held for a BI slot and the successors of released entries
+  assign wake_sel = entry_select(FEATURE_SF && bi_trk_wake_valid, bi_trk_wake_entry) |
+                    entry_select(sf_rel_next_valid, next_q[pipe_trk_sf_entry_p4]) |
+                    entry_select(bi_rel_next_valid, next_q[bi_trk_done_entry]) |
+                    entry_select(rd_next_valid, next_q[rd_entry]) |
+                    entry_select(rd_fail_next_valid, next_q[wr_entry]) |
+                    entry_select(wr_next_wake_valid, next_q[wr_entry]) |
+                    entry_select(derived_next_valid, next_q[derived_entry_q]);
+
+  // Free an eviction entry at a hand-over, at a clean BI end or at its B response
+  assign bi_take_dirty = bi_trk_done_dirty &&
+                         (opcode_q[bi_trk_done_entry] != OP_WR || bi_trk_done_evict) &&
+                         !background_q[bi_trk_done_entry];
+
   always_comb begin
-    state_d          = state_q;
-    tail_d           = tail_q;
-    has_next_d       = has_next_q;
-    next_d           = next_q;
-    fwd_pending_d    = fwd_pending_q;
-    fwd_succ_d       = fwd_succ_q;
-    next_forwarded_d = next_forwarded_q;
-    ndr_pending_d    = ndr_pending_q;
-    drs_pending_d    = drs_pending_q;
-    san_pending_d    = san_pending_q;
-    error_d          = error_q;
-    sf_done_d        = sf_done_q;
-    evict_d          = evict_q;
-    fresh_d          = fresh_q;
-    dirty_wr_d       = dirty_wr_q;
-    poison_d         = poison_q;
     evict_free_valid_d = 1'b0;
     evict_free_entry_d = pipe_trk_sf_entry_p4;
-
-    // Allocate the new entry, or link a new eviction
-    if (pipe_trk_alloc_valid_p2) begin
-      sf_done_d[pipe_trk_alloc_entry_p2] = 1'b0;
-      evict_d[pipe_trk_alloc_entry_p2] = pipe_trk_evict_p2;
-      fresh_d[pipe_trk_alloc_entry_p2] = 1'b0;
-      dirty_wr_d[pipe_trk_alloc_entry_p2] = 1'b0;
-      poison_d[pipe_trk_alloc_entry_p2] = 1'b0;
-      tail_d[pipe_trk_alloc_entry_p2] = alloc_ok;
-      has_next_d[pipe_trk_alloc_entry_p2] = 1'b0;
-      fwd_pending_d[pipe_trk_alloc_entry_p2] = 1'b0;
-      fwd_succ_d[pipe_trk_alloc_entry_p2] = 1'b0;
-      next_forwarded_d[pipe_trk_alloc_entry_p2] = 1'b0;
-      san_pending_d[pipe_trk_alloc_entry_p2] = 1'b0;
-      error_d[pipe_trk_alloc_entry_p2] = pipe_trk_denied_p2;
-      ndr_pending_d[pipe_trk_alloc_entry_p2] = pipe_trk_denied_p2 &&
-                                               (pipe_trk_op_p2.opcode != OP_RD);
-      drs_pending_d[pipe_trk_alloc_entry_p2] = pipe_trk_denied_p2 &&
-                                               (pipe_trk_op_p2.opcode == OP_RD);
-      if (pipe_trk_denied_p2) begin
-        state_d[pipe_trk_alloc_entry_p2] = ST_DENIED;
-      end else if (!pred_live) begin
-        state_d[pipe_trk_alloc_entry_p2] = ST_ISSUED;
-      end else if (fwd_now) begin
-        state_d[pipe_trk_alloc_entry_p2] = ST_FWD;
-      end else begin
-        state_d[pipe_trk_alloc_entry_p2] = ST_WAIT;
-      end
+    if (FEATURE_SF && pipe_trk_sf_valid_p4 && !pipe_trk_sf_bi_p4 && !pipe_trk_sf_park_p4 &&
+        !pipe_trk_sf_stale_p4 && pipe_trk_sf_handover_p4) begin
+      evict_free_valid_d = 1'b1;
     end
-
-    // Link behind the live tail
-    if (link) begin
-      tail_d[pipe_trk_pred_entry_p2]     = 1'b0;
-      has_next_d[pipe_trk_pred_entry_p2] = 1'b1;
-      next_d[pipe_trk_pred_entry_p2]     = pipe_trk_alloc_entry_p2;
-      if (fwd_now) begin
-        fwd_pending_d[pipe_trk_pred_entry_p2]    = 1'b1;
-        next_forwarded_d[pipe_trk_pred_entry_p2] = 1'b1;
-      end
-      if (fwd_later) begin
-        fwd_succ_d[pipe_trk_pred_entry_p2] = 1'b1;
-      end
+    if (FEATURE_SF && bi_trk_done_valid && !bi_take_dirty && bi_trk_done_evict) begin
+      evict_free_valid_d = 1'b1;
+      evict_free_entry_d = bi_trk_done_entry;
     end
-
-    // Issue a replayed entry and forward its waiting successor
-    if (pipe_trk_replay_valid_p2) begin
-      state_d[pipe_trk_replay_entry_p2]    = ST_ISSUED;
-      fwd_succ_d[pipe_trk_replay_entry_p2] = 1'b0;
-      if (replay_fwd) begin
-        fwd_pending_d[pipe_trk_replay_entry_p2]    = 1'b1;
-        next_forwarded_d[pipe_trk_replay_entry_p2] = 1'b1;
-        state_d[next_q[pipe_trk_replay_entry_p2]]  = ST_FWD;
-      end
-    end
-
-    // Move the picked entry to the replay head
-    if (replay_load) begin
-      state_d[replay_index] = ST_REPLAY;
-    end
-
-    // Apply the snoop-filter outcome of the op that had its turn
-    if (FEATURE_SF && pipe_trk_sf_valid_p4) begin
-      if (pipe_trk_sf_bi_p4) begin
-        state_d[pipe_trk_sf_entry_p4] = ST_BI;
-      end else if (pipe_trk_sf_park_p4) begin
-        state_d[pipe_trk_sf_entry_p4] = ST_PARK;
-      end else if (pipe_trk_sf_stale_p4) begin
-        state_d[pipe_trk_sf_entry_p4]       = ST_DONE;
-        ndr_pending_d[pipe_trk_sf_entry_p4] = 1'b1;
-      end else if (pipe_trk_sf_handover_p4) begin
-        state_d[pipe_trk_sf_entry_p4] = ST_DONE;
-        evict_free_valid_d            = 1'b1;
-      end else begin
-        sf_done_d[pipe_trk_sf_entry_p4] = 1'b1;
-      end
-    end
-
-    // Reserve an eviction entry, which links at its own P2
-    if (FEATURE_SF && pipe_trk_evict_alloc_p4) begin
-      state_d[pipe_trk_evict_entry_p4]  = ST_READY;
-      evict_d[pipe_trk_evict_entry_p4]  = 1'b1;
-      fresh_d[pipe_trk_evict_entry_p4]  = 1'b1;
-      sf_done_d[pipe_trk_evict_entry_p4] = 1'b0;
-      tail_d[pipe_trk_evict_entry_p4]   = 1'b0;
-      has_next_d[pipe_trk_evict_entry_p4] = 1'b0;
-      dirty_wr_d[pipe_trk_evict_entry_p4] = 1'b0;
-      poison_d[pipe_trk_evict_entry_p4] = 1'b0;
-      fwd_succ_d[pipe_trk_evict_entry_p4] = 1'b0;
-      fwd_pending_d[pipe_trk_evict_entry_p4] = 1'b0;
-      next_forwarded_d[pipe_trk_evict_entry_p4] = 1'b0;
-      ndr_pending_d[pipe_trk_evict_entry_p4] = 1'b0;
-      drs_pending_d[pipe_trk_evict_entry_p4] = 1'b0;
-      san_pending_d[pipe_trk_evict_entry_p4] = 1'b0;
-      error_d[pipe_trk_evict_entry_p4] = 1'b0;
-    end
-
-    // Hand the way to the parked entry at the end of an eviction
-    if (FEATURE_SF && pipe_trk_sf_valid_p4 && pipe_trk_sf_handover_p4) begin
-      state_d[pipe_trk_hand_entry_p4] = ST_READY;
-    end
-
-    // End a BI phase: replay the owner with its snoop-filter turn done
-    if (FEATURE_SF && bi_trk_done_valid) begin
-      sf_done_d[bi_trk_done_entry] = 1'b1;
-      if (bi_trk_done_evict) begin
-        state_d[bi_trk_done_hand_entry] = ST_READY;
-      end
-      if (bi_trk_done_dirty && (opcode_q[bi_trk_done_entry] != OP_WR || bi_trk_done_evict) &&
-          !background_q[bi_trk_done_entry]) begin
-        dirty_wr_d[bi_trk_done_entry] = 1'b1;
-        poison_d[bi_trk_done_entry]   = bi_trk_done_poison;
-        state_d[bi_trk_done_entry]    = ST_READY;
-      end else if (bi_trk_done_evict) begin
-        state_d[bi_trk_done_entry] = ST_DONE;
-        tail_d[bi_trk_done_entry]  = 1'b0;
-        has_next_d[bi_trk_done_entry] = 1'b0;
-        evict_free_valid_d         = 1'b1;
-        evict_free_entry_d         = bi_trk_done_entry;
-      end else begin
-        state_d[bi_trk_done_entry] = ST_READY;
-      end
-    end
-
-    // Wake an entry whose BI slot or eviction entry is now held for it
-    if (FEATURE_SF && bi_trk_wake_valid) begin
-      state_d[bi_trk_wake_entry] = ST_READY;
-    end
-
-    // Release at a stale writeback or a clean hand-over
-    if (sf_rel_valid) begin
-      tail_d[pipe_trk_sf_entry_p4]     = 1'b0;
-      has_next_d[pipe_trk_sf_entry_p4] = 1'b0;
-    end
-    if (sf_rel_next_valid) begin
-      state_d[next_q[pipe_trk_sf_entry_p4]] = ST_READY;
-    end
-    if (bi_rel_next_valid) begin
-      state_d[next_q[bi_trk_done_entry]] = ST_READY;
-    end
-
-    // Wake successors of released entries
-    if (rd_next_valid) begin
-      state_d[next_q[rd_entry]] = ST_READY;
-    end
-    if (rd_fail_next_valid) begin
-      state_d[next_q[wr_entry]] = ST_READY;
-    end
-    if (wr_next_valid && !wr_next_forwarded) begin
-      state_d[next_q[wr_entry]] = ST_READY;
-    end
-    if (derived_next_valid) begin
-      state_d[next_q[derived_entry_q]] = ST_READY;
-    end
-
-    // Write the partial write itself once the dirty data under it is on media
-    if (data_valid) begin
-      dirty_wr_d[data_owner_q[data_slot[$clog2(BiReqSlots)-1:0]]] = 1'b0;
-      state_d[data_owner_q[data_slot[$clog2(BiReqSlots)-1:0]]]    = ST_READY;
-    end
-
-    // Read the line again after the dirty data of a read reached media
-    if (wr_valid && dirty_wr_q[wr_entry] && !evict_q[wr_entry] && !wr_error) begin
-      dirty_wr_d[wr_entry] = 1'b0;
-      state_d[wr_entry]    = ST_READY;
-    end
-
-    // Release a read whose dirty data media refused, and answer it with poison.
-    // Reading the line again would return the data that the BIRSP replaced.
-    if (rd_fail_valid) begin
-      dirty_wr_d[wr_entry]    = 1'b0;
-      tail_d[wr_entry]        = 1'b0;
-      has_next_d[wr_entry]    = 1'b0;
-      fwd_succ_d[wr_entry]    = 1'b0;
-      state_d[wr_entry]       = ST_DONE;
-      error_d[wr_entry]       = 1'b1;
-      drs_pending_d[wr_entry] = 1'b1;
-    end
-
-    // Release a read whose data is in the read buffer
-    if (rd_valid) begin
-      tail_d[rd_entry]     = 1'b0;
-      has_next_d[rd_entry] = 1'b0;
-      fwd_succ_d[rd_entry] = 1'b0;
-      if (background_q[rd_entry]) begin
-        state_d[rd_entry]       = ST_DONE;
-        san_pending_d[rd_entry] = 1'b1;
-      end else begin
-        state_d[rd_entry] = ST_FREE;
-      end
-    end
-
-    // Release a write at its B response, and an eviction without a response
-    if (wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry])) begin
-      tail_d[wr_entry]     = 1'b0;
-      has_next_d[wr_entry] = 1'b0;
-      fwd_succ_d[wr_entry] = 1'b0;
-      state_d[wr_entry]    = ST_DONE;
-      error_d[wr_entry]    = wr_error;
-      if (evict_q[wr_entry]) begin
-        evict_free_valid_d = 1'b1;
-        evict_free_entry_d = wr_entry;
-      end else if (background_q[wr_entry]) begin
-        san_pending_d[wr_entry] = 1'b1;
-      end else begin
-        ndr_pending_d[wr_entry] = 1'b1;
-      end
-    end
-
-    // Release and free a forwarded read
-    if (derived_valid_q) begin
-      tail_d[derived_entry_q]     = 1'b0;
-      has_next_d[derived_entry_q] = 1'b0;
-      state_d[derived_entry_q]    = ST_FREE;
-    end
-
-    // Clear sent responses and finished forwards
-    ndr_pending_d = ndr_pending_d & ~ndr_grant;
-    drs_pending_d = drs_pending_d & ~drs_grant;
-    san_pending_d = san_pending_d & ~san_grant;
-    if (fwd_done_valid) begin
-      fwd_pending_d[fwd_done_entry] = 1'b0;
-    end
-
-    // Free finished entries, whose chain links were cleared at their release
-    for (int unsigned e = 0; e < HomeEntries; e++) begin
-      if ((state_d[e] == ST_DONE || state_d[e] == ST_DENIED) && !ndr_pending_d[e] &&
-          !drs_pending_d[e] && !san_pending_d[e] && !fwd_pending_d[e]) begin
-        state_d[e] = ST_FREE;
-      end
+    if (wr_valid && evict_q[wr_entry]) begin
+      evict_free_valid_d = 1'b1;
+      evict_free_entry_d = wr_entry;
     end
   end
 
-  always_comb begin
-    for (int unsigned e = 0; e < HomeEntries; e++) begin
-      trk_fw_freed[e] = (state_q[e] != ST_FREE) && (state_d[e] == ST_FREE);
-    end
+  // Hold the entry state and payload in banks
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    localparam int unsigned First = b * BankEntries;
+    localparam int unsigned Count = (HomeEntries - First < BankEntries) ? HomeEntries - First :
+                                                                           BankEntries;
+    localparam int unsigned Last  = First + Count - 1;
+
+    lpc_tracker_bank #(
+      .HOME_ENTRIES(HomeEntries),
+      .BANK_ENTRIES(Count),
+      .LINE_W      (LINE_W),
+      .FEATURE_SF  (FEATURE_SF)
+    ) u_bank (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .alloc_sel              (alloc_sel[Last:First]),
+      .link_sel               (link_sel[Last:First]),
+      .replay_sel             (replay_sel[Last:First]),
+      .replay_next_sel        (replay_next_sel[Last:First]),
+      .load_sel               (load_sel[Last:First]),
+      .sf_sel                 (sf_sel[Last:First]),
+      .evict_sel              (evict_sel[Last:First]),
+      .hand_sel               (hand_sel[Last:First]),
+      .bi_sel                 (bi_sel[Last:First]),
+      .wake_sel               (wake_sel[Last:First]),
+      .sf_rel_sel             (sf_rel_sel[Last:First]),
+      .data_sel               (data_sel[Last:First]),
+      .rd_sel                 (rd_sel[Last:First]),
+      .wr_sel                 (wr_sel[Last:First]),
+      .derived_sel            (derived_sel[Last:First]),
+      .fwd_done_sel           (fwd_done_sel[Last:First]),
+      .pipe_trk_alloc_entry_p2(pipe_trk_alloc_entry_p2),
+      .pipe_trk_op_p2         (pipe_trk_op_p2),
+      .pipe_trk_background_p2 (pipe_trk_background_p2),
+      .pipe_trk_denied_p2     (pipe_trk_denied_p2),
+      .pipe_trk_shared_p2     (pipe_trk_shared_p2),
+      .pipe_trk_evict_p2      (pipe_trk_evict_p2),
+      .pred_live              (pred_live),
+      .fwd_now                (fwd_now),
+      .fwd_later              (fwd_later),
+      .replay_fwd             (replay_fwd),
+      .pipe_trk_sf_bi_p4      (pipe_trk_sf_bi_p4),
+      .pipe_trk_sf_park_p4    (pipe_trk_sf_park_p4),
+      .pipe_trk_sf_stale_p4   (pipe_trk_sf_stale_p4),
+      .pipe_trk_sf_handover_p4(pipe_trk_sf_handover_p4),
+      .pipe_trk_evict_line_p4 (pipe_trk_evict_line_p4),
+      .bi_trk_done_dirty      (bi_trk_done_dirty),
+      .bi_trk_done_poison     (bi_trk_done_poison),
+      .bi_trk_done_evict      (bi_trk_done_evict),
+      .bi_trk_done_slot       (bi_trk_done_slot),
+      .wr_error               (wr_error),
+      .ndr_grant              (ndr_grant[Last:First]),
+      .drs_grant              (drs_grant[Last:First]),
+      .san_grant              (san_grant[Last:First]),
+      .state_q                (state_q[First:Last]),
+      .tail_q                 (tail_q[Last:First]),
+      .has_next_q             (has_next_q[Last:First]),
+      .next_q                 (next_q[First:Last]),
+      .fwd_pending_q          (fwd_pending_q[Last:First]),
+      .fwd_succ_q             (fwd_succ_q[Last:First]),
+      .next_forwarded_q       (next_forwarded_q[Last:First]),
+      .ndr_pending_q          (ndr_pending_q[Last:First]),
+      .drs_pending_q          (drs_pending_q[Last:First]),
+      .san_pending_q          (san_pending_q[Last:First]),
+      .error_q                (error_q[Last:First]),
+      .sf_done_q              (sf_done_q[Last:First]),
+      .evict_q                (evict_q[Last:First]),
+      .fresh_q                (fresh_q[Last:First]),
+      .dirty_wr_q             (dirty_wr_q[Last:First]),
+      .poison_q               (poison_q[Last:First]),
+      .data_slot_q            (data_slot_q[First:Last]),
+      .trk_fw_freed           (trk_fw_freed[Last:First]),
+      .host_q                 (host_q[First:Last]),
+      .tag_q                  (tag_q[First:Last]),
+      .opcode_q               (opcode_q[First:Last]),
+      .meta_q                 (meta_q[First:Last]),
+      .line_q                 (line_q[First:Last]),
+      .bg_kind_q              (bg_kind_q[First:Last]),
+      .background_q           (background_q[Last:First]),
+      .fwd_source_q           (fwd_source_q[Last:First])
+    );
   end
 
-  // Update control state
+  // Register the central events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned e = 0; e < HomeEntries; e++) begin
-        state_q[e] <= ST_FREE;
-        next_q[e]  <= '0;
-      end
-      tail_q           <= '0;
-      has_next_q       <= '0;
-      fwd_pending_q    <= '0;
-      fwd_succ_q       <= '0;
-      next_forwarded_q <= '0;
-      ndr_pending_q    <= '0;
-      drs_pending_q    <= '0;
-      san_pending_q    <= '0;
-      error_q          <= '0;
-      derived_valid_q  <= 1'b0;
-      derived_entry_q  <= '0;
-      sf_done_q        <= '0;
-      evict_q          <= '0;
-      fresh_q          <= '0;
-      dirty_wr_q       <= '0;
-      poison_q         <= '0;
+      derived_valid_q    <= 1'b0;
+      derived_entry_q    <= '0;
       evict_free_valid_q <= 1'b0;
       evict_free_entry_q <= '0;
     end else begin
-      state_q          <= state_d;
-      next_q           <= next_d;
-      sf_done_q        <= sf_done_d;
-      evict_q          <= evict_d;
-      fresh_q          <= fresh_d;
-      dirty_wr_q       <= dirty_wr_d;
-      poison_q         <= poison_d;
+      derived_valid_q    <= derived_valid_d;
+      derived_entry_q    <= derived_entry_d;
       evict_free_valid_q <= evict_free_valid_d;
       evict_free_entry_q <= evict_free_entry_d;
-      tail_q           <= tail_d;
-      has_next_q       <= has_next_d;
-      fwd_pending_q    <= fwd_pending_d;
-      fwd_succ_q       <= fwd_succ_d;
-      next_forwarded_q <= next_forwarded_d;
-      ndr_pending_q    <= ndr_pending_d;
-      drs_pending_q    <= drs_pending_d;
-      san_pending_q    <= san_pending_d;
-      error_q          <= error_d;
-      derived_valid_q  <= derived_valid_d;
-      derived_entry_q  <= derived_entry_d;
     end
   end
 
-  // Write the payload at allocation
+  // Keep the shared bit for the checker alone, so synthesis drops it
   always_ff @(posedge clk) begin
     if (pipe_trk_alloc_valid_p2) begin
-      host_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.host;
-      tag_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.tag;
-      opcode_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.opcode;
-      meta_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.meta;
-      line_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.line[LINE_W-1:0];
-      bg_kind_q[pipe_trk_alloc_entry_p2] <= pipe_trk_op_p2.bg_kind;
-      background_q[pipe_trk_alloc_entry_p2] <= pipe_trk_background_p2;
       shared_q[pipe_trk_alloc_entry_p2] <= pipe_trk_shared_p2 || pipe_trk_evict_p2;
-      fwd_source_q[pipe_trk_alloc_entry_p2] <= (pipe_trk_op_p2.opcode == OP_WR) &&
-                                               (pipe_trk_op_p2.meta != META_WB) &&
-                                               !pipe_trk_background_p2 && !pipe_trk_shared_p2;
-    end
-    if (FEATURE_SF && pipe_trk_evict_alloc_p4) begin
-      line_q[pipe_trk_evict_entry_p4] <= pipe_trk_evict_line_p4;
-      opcode_q[pipe_trk_evict_entry_p4] <= OP_WR;
-      meta_q[pipe_trk_evict_entry_p4] <= META_WB;
-      host_q[pipe_trk_evict_entry_p4] <= '0;
-      tag_q[pipe_trk_evict_entry_p4] <= '0;
-      bg_kind_q[pipe_trk_evict_entry_p4] <= BG_ZERO_WRITE;
-      background_q[pipe_trk_evict_entry_p4] <= 1'b0;
-      fwd_source_q[pipe_trk_evict_entry_p4] <= 1'b0;
     end
   end
 
@@ -738,7 +563,6 @@ module lpc_tracker
   always_ff @(posedge clk) begin
     if (FEATURE_SF && bi_trk_done_valid && bi_trk_done_dirty && !bi_trk_done_evict &&
         opcode_q[bi_trk_done_entry] == OP_WRP) begin
-      data_slot_q[bi_trk_done_entry] <= bi_trk_done_slot;
       data_owner_q[bi_trk_done_slot[$clog2(BiReqSlots)-1:0]] <= bi_trk_done_entry;
     end
   end
@@ -798,10 +622,11 @@ module lpc_tracker
 
   assign pipe_rsp_load = load_q;
 
-  // Only the low bits of a tracker index name an entry of this home
+  // Only the low bits of a tracker index name an entry of this home. The
+  // shared bits and the pending forwards are read by the checker alone.
   logic unused_tracker;
   assign unused_tracker = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry,
                             disp_trk_rd_done_entry, disp_trk_wr_done_entry,
-                            buf_trk_fwd_done_entry, pipe_trk_sf_go_p4, shared_q};
+                            buf_trk_fwd_done_entry, pipe_trk_sf_go_p4, shared_q, fwd_pending_q};
 
 endmodule

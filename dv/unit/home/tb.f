@@ -24,6 +24,7 @@ rtl/home/lpc_bi_engine.sv
 rtl/home/lpc_tracker_cam.sv
 rtl/home/lpc_tracker_rsp.sv
 rtl/home/lpc_tracker_count.sv
+rtl/home/lpc_tracker_bank.sv
 rtl/home/lpc_tracker.sv
 rtl/home/lpc_home.sv
 dv/checkers/lpc_fifo_chk.sv

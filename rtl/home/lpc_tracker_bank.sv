@@ -1,0 +1,425 @@
+// Tracker entry bank
+
+module lpc_tracker_bank
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned HOME_ENTRIES = 64,
+  parameter  int unsigned BANK_ENTRIES = 16,
+  parameter  int unsigned LINE_W       = 32,
+  parameter  bit          FEATURE_SF   = 1'b0,
+  localparam int unsigned EntryW       = $clog2(HOME_ENTRIES),
+  localparam int unsigned SlotW        = $clog2(BiSlots)
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // Entries of this bank named by each event of the cycle, in the order of
+  // the tracker's priority
+  input logic [BANK_ENTRIES-1:0] alloc_sel,
+  input logic [BANK_ENTRIES-1:0] link_sel,
+  input logic [BANK_ENTRIES-1:0] replay_sel,
+  input logic [BANK_ENTRIES-1:0] replay_next_sel,
+  input logic [BANK_ENTRIES-1:0] load_sel,
+  input logic [BANK_ENTRIES-1:0] sf_sel,
+  input logic [BANK_ENTRIES-1:0] evict_sel,
+  input logic [BANK_ENTRIES-1:0] hand_sel,
+  input logic [BANK_ENTRIES-1:0] bi_sel,
+  input logic [BANK_ENTRIES-1:0] wake_sel,
+  input logic [BANK_ENTRIES-1:0] sf_rel_sel,
+  input logic [BANK_ENTRIES-1:0] data_sel,
+  input logic [BANK_ENTRIES-1:0] rd_sel,
+  input logic [BANK_ENTRIES-1:0] wr_sel,
+  input logic [BANK_ENTRIES-1:0] derived_sel,
+  input logic [BANK_ENTRIES-1:0] fwd_done_sel,
+
+  // Allocation and link at P2, with the decisions of the tracker
+  input logic     [EntryW-1:0] pipe_trk_alloc_entry_p2,
+  input home_op_t              pipe_trk_op_p2,
+  input logic                  pipe_trk_background_p2,
+  input logic                  pipe_trk_denied_p2,
+  input logic                  pipe_trk_shared_p2,
+  input logic                  pipe_trk_evict_p2,
+  input logic                  pred_live,
+  input logic                  fwd_now,
+  input logic                  fwd_later,
+  input logic                  replay_fwd,
+
+  // Snoop-filter outcome, eviction entries and BI ends
+  input logic              pipe_trk_sf_bi_p4,
+  input logic              pipe_trk_sf_park_p4,
+  input logic              pipe_trk_sf_stale_p4,
+  input logic              pipe_trk_sf_handover_p4,
+  input logic [LINE_W-1:0] pipe_trk_evict_line_p4,
+  input logic              bi_trk_done_dirty,
+  input logic              bi_trk_done_poison,
+  input logic              bi_trk_done_evict,
+  input logic [ SlotW-1:0] bi_trk_done_slot,
+
+  // Registered B response
+  input logic wr_error,
+
+  // Sent responses
+  input logic [BANK_ENTRIES-1:0] ndr_grant,
+  input logic [BANK_ENTRIES-1:0] drs_grant,
+  input logic [BANK_ENTRIES-1:0] san_grant,
+
+  // Control state
+  output trk_state_e                    state_q         [BANK_ENTRIES],
+  output logic       [BANK_ENTRIES-1:0] tail_q,
+  output logic       [BANK_ENTRIES-1:0] has_next_q,
+  output logic       [      EntryW-1:0] next_q          [BANK_ENTRIES],
+  output logic       [BANK_ENTRIES-1:0] fwd_pending_q,
+  output logic       [BANK_ENTRIES-1:0] fwd_succ_q,
+  output logic       [BANK_ENTRIES-1:0] next_forwarded_q,
+  output logic       [BANK_ENTRIES-1:0] ndr_pending_q,
+  output logic       [BANK_ENTRIES-1:0] drs_pending_q,
+  output logic       [BANK_ENTRIES-1:0] san_pending_q,
+  output logic       [BANK_ENTRIES-1:0] error_q,
+  output logic       [BANK_ENTRIES-1:0] sf_done_q,
+  output logic       [BANK_ENTRIES-1:0] evict_q,
+  output logic       [BANK_ENTRIES-1:0] fresh_q,
+  output logic       [BANK_ENTRIES-1:0] dirty_wr_q,
+  output logic       [BANK_ENTRIES-1:0] poison_q,
+  output logic       [       SlotW-1:0] data_slot_q     [BANK_ENTRIES],
+  output logic       [BANK_ENTRIES-1:0] trk_fw_freed,
+
+  // Payload
+  output logic     [       HostW-1:0] host_q       [BANK_ENTRIES],
+  output logic     [        TagW-1:0] tag_q        [BANK_ENTRIES],
+  output opcode_e                     opcode_q     [BANK_ENTRIES],
+  output meta_e                       meta_q       [BANK_ENTRIES],
+  output logic     [      LINE_W-1:0] line_q       [BANK_ENTRIES],
+  output bg_kind_e                    bg_kind_q    [BANK_ENTRIES],
+  output logic     [BANK_ENTRIES-1:0] background_q,
+  output logic     [BANK_ENTRIES-1:0] fwd_source_q
+);
+
+  trk_state_e                    state_d          [BANK_ENTRIES];
+  logic       [BANK_ENTRIES-1:0] tail_d;
+  logic       [BANK_ENTRIES-1:0] has_next_d;
+  logic       [      EntryW-1:0] next_d           [BANK_ENTRIES];
+  logic       [BANK_ENTRIES-1:0] fwd_pending_d;
+  logic       [BANK_ENTRIES-1:0] fwd_succ_d;
+  logic       [BANK_ENTRIES-1:0] next_forwarded_d;
+  logic       [BANK_ENTRIES-1:0] ndr_pending_d;
+  logic       [BANK_ENTRIES-1:0] drs_pending_d;
+  logic       [BANK_ENTRIES-1:0] san_pending_d;
+  logic       [BANK_ENTRIES-1:0] error_d;
+  logic       [BANK_ENTRIES-1:0] sf_done_d;
+  logic       [BANK_ENTRIES-1:0] evict_d;
+  logic       [BANK_ENTRIES-1:0] fresh_d;
+  logic       [BANK_ENTRIES-1:0] dirty_wr_d;
+  logic       [BANK_ENTRIES-1:0] poison_d;
+
+  // Next entry state. Each entry sees the updates in the order of the
+  // tracker's priority, so a later update of the same cycle wins.
+  always_comb begin
+    state_d          = state_q;
+    tail_d           = tail_q;
+    has_next_d       = has_next_q;
+    next_d           = next_q;
+    fwd_pending_d    = fwd_pending_q;
+    fwd_succ_d       = fwd_succ_q;
+    next_forwarded_d = next_forwarded_q;
+    ndr_pending_d    = ndr_pending_q;
+    drs_pending_d    = drs_pending_q;
+    san_pending_d    = san_pending_q;
+    error_d          = error_q;
+    sf_done_d        = sf_done_q;
+    evict_d          = evict_q;
+    fresh_d          = fresh_q;
+    dirty_wr_d       = dirty_wr_q;
+    poison_d         = poison_q;
+
+    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+      // Allocate the new entry, or link a new eviction
+      if (alloc_sel[e]) begin
+        sf_done_d[e]        = 1'b0;
+        evict_d[e]          = pipe_trk_evict_p2;
+        fresh_d[e]          = 1'b0;
+        dirty_wr_d[e]       = 1'b0;
+        poison_d[e]         = 1'b0;
+        tail_d[e]           = !pipe_trk_denied_p2;
+        has_next_d[e]       = 1'b0;
+        fwd_pending_d[e]    = 1'b0;
+        fwd_succ_d[e]       = 1'b0;
+        next_forwarded_d[e] = 1'b0;
+        san_pending_d[e]    = 1'b0;
+        error_d[e]          = pipe_trk_denied_p2;
+        ndr_pending_d[e]    = pipe_trk_denied_p2 && (pipe_trk_op_p2.opcode != OP_RD);
+        drs_pending_d[e]    = pipe_trk_denied_p2 && (pipe_trk_op_p2.opcode == OP_RD);
+        if (pipe_trk_denied_p2) begin
+          state_d[e] = TRK_DENIED;
+        end else if (!pred_live) begin
+          state_d[e] = TRK_ISSUED;
+        end else if (fwd_now) begin
+          state_d[e] = TRK_FWD;
+        end else begin
+          state_d[e] = TRK_WAIT;
+        end
+      end
+
+      // Link behind the live tail
+      if (link_sel[e]) begin
+        tail_d[e]     = 1'b0;
+        has_next_d[e] = 1'b1;
+        next_d[e]     = pipe_trk_alloc_entry_p2;
+        if (fwd_now) begin
+          fwd_pending_d[e]    = 1'b1;
+          next_forwarded_d[e] = 1'b1;
+        end
+        if (fwd_later) begin
+          fwd_succ_d[e] = 1'b1;
+        end
+      end
+
+      // Issue a replayed entry and forward its waiting successor
+      if (replay_sel[e]) begin
+        state_d[e]    = TRK_ISSUED;
+        fwd_succ_d[e] = 1'b0;
+        if (replay_fwd) begin
+          fwd_pending_d[e]    = 1'b1;
+          next_forwarded_d[e] = 1'b1;
+        end
+      end
+      if (replay_next_sel[e]) begin
+        state_d[e] = TRK_FWD;
+      end
+
+      // Move the picked entry to the replay head
+      if (load_sel[e]) begin
+        state_d[e] = TRK_REPLAY;
+      end
+
+      // Apply the snoop-filter outcome of the op that had its turn
+      if (sf_sel[e]) begin
+        if (pipe_trk_sf_bi_p4) begin
+          state_d[e] = TRK_BI;
+        end else if (pipe_trk_sf_park_p4) begin
+          state_d[e] = TRK_PARK;
+        end else if (pipe_trk_sf_stale_p4) begin
+          state_d[e]       = TRK_DONE;
+          ndr_pending_d[e] = 1'b1;
+        end else if (pipe_trk_sf_handover_p4) begin
+          state_d[e] = TRK_DONE;
+        end else begin
+          sf_done_d[e] = 1'b1;
+        end
+      end
+
+      // Reserve an eviction entry, which links at its own P2
+      if (evict_sel[e]) begin
+        state_d[e]          = TRK_READY;
+        evict_d[e]          = 1'b1;
+        fresh_d[e]          = 1'b1;
+        sf_done_d[e]        = 1'b0;
+        tail_d[e]           = 1'b0;
+        has_next_d[e]       = 1'b0;
+        dirty_wr_d[e]       = 1'b0;
+        poison_d[e]         = 1'b0;
+        fwd_succ_d[e]       = 1'b0;
+        fwd_pending_d[e]    = 1'b0;
+        next_forwarded_d[e] = 1'b0;
+        ndr_pending_d[e]    = 1'b0;
+        drs_pending_d[e]    = 1'b0;
+        san_pending_d[e]    = 1'b0;
+        error_d[e]          = 1'b0;
+      end
+
+      // Hand the way to the parked entry at the end of an eviction
+      if (hand_sel[e]) begin
+        state_d[e] = TRK_READY;
+      end
+
+      // End a BI phase: replay the owner with its snoop-filter turn done
+      if (bi_sel[e]) begin
+        sf_done_d[e] = 1'b1;
+        if (bi_trk_done_dirty && (opcode_q[e] != OP_WR || bi_trk_done_evict) &&
+            !background_q[e]) begin
+          dirty_wr_d[e] = 1'b1;
+          poison_d[e]   = bi_trk_done_poison;
+          state_d[e]    = TRK_READY;
+        end else if (bi_trk_done_evict) begin
+          state_d[e]    = TRK_DONE;
+          tail_d[e]     = 1'b0;
+          has_next_d[e] = 1'b0;
+        end else begin
+          state_d[e] = TRK_READY;
+        end
+      end
+
+      // Release at a stale writeback or a clean hand-over
+      if (sf_rel_sel[e]) begin
+        tail_d[e]     = 1'b0;
+        has_next_d[e] = 1'b0;
+      end
+
+      // Wake entries held for a BI slot and successors of released entries
+      if (wake_sel[e]) begin
+        state_d[e] = TRK_READY;
+      end
+
+      // Write the partial write itself once the dirty data under it is on media
+      if (data_sel[e]) begin
+        dirty_wr_d[e] = 1'b0;
+        state_d[e]    = TRK_READY;
+      end
+
+      // Read the line again after the dirty data of a read reached media
+      if (wr_sel[e] && dirty_wr_q[e] && !evict_q[e] && !wr_error) begin
+        dirty_wr_d[e] = 1'b0;
+        state_d[e]    = TRK_READY;
+      end
+
+      // Release a read whose dirty data media refused, and answer it with poison.
+      // Reading the line again would return the data that the BIRSP replaced.
+      if (FEATURE_SF && wr_sel[e] && dirty_wr_q[e] && !evict_q[e] && wr_error) begin
+        dirty_wr_d[e]    = 1'b0;
+        tail_d[e]        = 1'b0;
+        has_next_d[e]    = 1'b0;
+        fwd_succ_d[e]    = 1'b0;
+        state_d[e]       = TRK_DONE;
+        error_d[e]       = 1'b1;
+        drs_pending_d[e] = 1'b1;
+      end
+
+      // Release a read whose data is in the read buffer
+      if (rd_sel[e]) begin
+        tail_d[e]     = 1'b0;
+        has_next_d[e] = 1'b0;
+        fwd_succ_d[e] = 1'b0;
+        if (background_q[e]) begin
+          state_d[e]       = TRK_DONE;
+          san_pending_d[e] = 1'b1;
+        end else begin
+          state_d[e] = TRK_FREE;
+        end
+      end
+
+      // Release a write at its B response, and an eviction without a response
+      if (wr_sel[e] && (!dirty_wr_q[e] || evict_q[e])) begin
+        tail_d[e]     = 1'b0;
+        has_next_d[e] = 1'b0;
+        fwd_succ_d[e] = 1'b0;
+        state_d[e]    = TRK_DONE;
+        error_d[e]    = wr_error;
+        if (!evict_q[e]) begin
+          if (background_q[e]) begin
+            san_pending_d[e] = 1'b1;
+          end else begin
+            ndr_pending_d[e] = 1'b1;
+          end
+        end
+      end
+
+      // Release and free a forwarded read
+      if (derived_sel[e]) begin
+        tail_d[e]     = 1'b0;
+        has_next_d[e] = 1'b0;
+        state_d[e]    = TRK_FREE;
+      end
+
+      // Clear sent responses and finished forwards
+      ndr_pending_d[e] = ndr_pending_d[e] && !ndr_grant[e];
+      drs_pending_d[e] = drs_pending_d[e] && !drs_grant[e];
+      san_pending_d[e] = san_pending_d[e] && !san_grant[e];
+      if (fwd_done_sel[e]) begin
+        fwd_pending_d[e] = 1'b0;
+      end
+
+      // Free finished entries, whose chain links were cleared at their release
+      if ((state_d[e] == TRK_DONE || state_d[e] == TRK_DENIED) && !ndr_pending_d[e] &&
+          !drs_pending_d[e] && !san_pending_d[e] && !fwd_pending_d[e]) begin
+        state_d[e] = TRK_FREE;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+      trk_fw_freed[e] = (state_q[e] != TRK_FREE) && (state_d[e] == TRK_FREE);
+    end
+  end
+
+  // Update control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+        state_q[e] <= TRK_FREE;
+        next_q[e]  <= '0;
+      end
+      tail_q           <= '0;
+      has_next_q       <= '0;
+      fwd_pending_q    <= '0;
+      fwd_succ_q       <= '0;
+      next_forwarded_q <= '0;
+      ndr_pending_q    <= '0;
+      drs_pending_q    <= '0;
+      san_pending_q    <= '0;
+      error_q          <= '0;
+      sf_done_q        <= '0;
+      evict_q          <= '0;
+      fresh_q          <= '0;
+      dirty_wr_q       <= '0;
+      poison_q         <= '0;
+    end else begin
+      state_q          <= state_d;
+      next_q           <= next_d;
+      sf_done_q        <= sf_done_d;
+      evict_q          <= evict_d;
+      fresh_q          <= fresh_d;
+      dirty_wr_q       <= dirty_wr_d;
+      poison_q         <= poison_d;
+      tail_q           <= tail_d;
+      has_next_q       <= has_next_d;
+      fwd_pending_q    <= fwd_pending_d;
+      fwd_succ_q       <= fwd_succ_d;
+      next_forwarded_q <= next_forwarded_d;
+      ndr_pending_q    <= ndr_pending_d;
+      drs_pending_q    <= drs_pending_d;
+      san_pending_q    <= san_pending_d;
+      error_q          <= error_d;
+    end
+  end
+
+  // Write the payload at allocation
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+      if (alloc_sel[e]) begin
+        host_q[e]       <= pipe_trk_op_p2.host;
+        tag_q[e]        <= pipe_trk_op_p2.tag;
+        opcode_q[e]     <= pipe_trk_op_p2.opcode;
+        meta_q[e]       <= pipe_trk_op_p2.meta;
+        line_q[e]       <= pipe_trk_op_p2.line[LINE_W-1:0];
+        bg_kind_q[e]    <= pipe_trk_op_p2.bg_kind;
+        background_q[e] <= pipe_trk_background_p2;
+        fwd_source_q[e] <= (pipe_trk_op_p2.opcode == OP_WR) && (pipe_trk_op_p2.meta != META_WB) &&
+                           !pipe_trk_background_p2 && !pipe_trk_shared_p2;
+      end
+      if (evict_sel[e]) begin
+        line_q[e]       <= pipe_trk_evict_line_p4;
+        opcode_q[e]     <= OP_WR;
+        meta_q[e]       <= META_WB;
+        host_q[e]       <= '0;
+        tag_q[e]        <= '0;
+        bg_kind_q[e]    <= BG_ZERO_WRITE;
+        background_q[e] <= 1'b0;
+        fwd_source_q[e] <= 1'b0;
+      end
+    end
+  end
+
+  // Remember where the dirty data under a partial write waits
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+      if (bi_sel[e] && bi_trk_done_dirty && !bi_trk_done_evict && opcode_q[e] == OP_WRP) begin
+        data_slot_q[e] <= bi_trk_done_slot;
+      end
+    end
+  end
+
+  // Only the low bits of the op name its line
+  logic unused_bank;
+  assign unused_bank = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry};
+
+endmodule

@@ -411,15 +411,36 @@ the write's release point.
 Home pipeline and tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``lpc_tracker`` holds the entry state, the chains, the release events, the
-forwarding decisions and the snoop-filter outcomes in one next-state block.
-Three modules under it take the parts that only read that state:
-``lpc_tracker_cam`` (the hazard compare and the free-entry pick),
-``lpc_tracker_rsp`` (the NDR, DRS and background completion picks and the
-replay head) and ``lpc_tracker_count`` (the free-entry count and the
-tracker's load level). Their ports carry the tracker's state vectors and
-payload arrays by name, and ``lpc_tracker`` keeps its own ports, so the bound
-checkers still bind to it.
+``lpc_tracker`` decides the link and forwarding of the op at P2, registers
+the media completions and frees the BI slots of eviction entries and of dirty
+data. The entries themselves are held in up to four banks, and three more
+modules take the parts that only read the entry state.
+
+========================= ==================================================
+Module                    Contents
+========================= ==================================================
+``lpc_tracker_bank``      entry state, chain links, pending responses and
+                          forwards, snoop-filter flags and payload of a run
+                          of consecutive entries, with their next-state logic
+``lpc_tracker_cam``       hazard compare and free-entry pick
+``lpc_tracker_rsp``       NDR, DRS and background completion picks, replay head
+``lpc_tracker_count``     free-entry count and the tracker's load level
+========================= ==================================================
+
+The tracker decodes every event to a one-hot vector over the entries
+(allocation, link, replay, snoop-filter outcome, wake-up, completion and
+release), and each bank takes its slice of every vector. A bank applies the
+events to each of its entries in one fixed order of priority, so a later
+update of an entry in the same cycle wins as it would in one next-state
+block. A wake-up of a released entry's successor, and every other read of an
+entry chosen by an index, is muxed in ``lpc_tracker`` from the outputs of the
+banks, so a bank never reads another bank. A bank has no parameter that
+depends on its place, and the banks are of equal size where the entry count
+allows (four banks of 17 entries when a home has 68), so they are one module
+for synthesis and layout. The ports of these modules carry the tracker's
+state vectors and payload arrays by name, and ``lpc_tracker`` keeps its own
+ports and reassembles the full vectors, so the bound checkers still bind to
+it.
 
 The hazard CAM compares the line of the op in P0 with every tail entry, and
 the match is reduced at P1. The predecessor is picked at P1, and an older op

@@ -461,6 +461,16 @@ module lpc_tracker
                                                                            BankEntries;
     localparam int unsigned Last  = First + Count - 1;
 
+    trk_state_e              bank_state_q    [Count];
+    logic       [EntryW-1:0] bank_next_q     [Count];
+    logic       [ SlotW-1:0] bank_data_slot_q[Count];
+    logic       [ HostW-1:0] bank_host_q     [Count];
+    logic       [  TagW-1:0] bank_tag_q      [Count];
+    opcode_e                 bank_opcode_q   [Count];
+    meta_e                   bank_meta_q     [Count];
+    logic       [LINE_W-1:0] bank_line_q     [Count];
+    bg_kind_e                bank_bg_kind_q  [Count];
+
     lpc_tracker_bank #(
       .HOME_ENTRIES(HomeEntries),
       .BANK_ENTRIES(Count),
@@ -508,10 +518,10 @@ module lpc_tracker
       .ndr_grant              (ndr_grant[Last:First]),
       .drs_grant              (drs_grant[Last:First]),
       .san_grant              (san_grant[Last:First]),
-      .state_q                (state_q[First:Last]),
+      .state_q                (bank_state_q),
       .tail_q                 (tail_q[Last:First]),
       .has_next_q             (has_next_q[Last:First]),
-      .next_q                 (next_q[First:Last]),
+      .next_q                 (bank_next_q),
       .fwd_pending_q          (fwd_pending_q[Last:First]),
       .fwd_succ_q             (fwd_succ_q[Last:First]),
       .next_forwarded_q       (next_forwarded_q[Last:First]),
@@ -524,17 +534,31 @@ module lpc_tracker
       .fresh_q                (fresh_q[Last:First]),
       .dirty_wr_q             (dirty_wr_q[Last:First]),
       .poison_q               (poison_q[Last:First]),
-      .data_slot_q            (data_slot_q[First:Last]),
+      .data_slot_q            (bank_data_slot_q),
       .trk_fw_freed           (trk_fw_freed[Last:First]),
-      .host_q                 (host_q[First:Last]),
-      .tag_q                  (tag_q[First:Last]),
-      .opcode_q               (opcode_q[First:Last]),
-      .meta_q                 (meta_q[First:Last]),
-      .line_q                 (line_q[First:Last]),
-      .bg_kind_q              (bg_kind_q[First:Last]),
+      .host_q                 (bank_host_q),
+      .tag_q                  (bank_tag_q),
+      .opcode_q               (bank_opcode_q),
+      .meta_q                 (bank_meta_q),
+      .line_q                 (bank_line_q),
+      .bg_kind_q              (bank_bg_kind_q),
       .background_q           (background_q[Last:First]),
       .fwd_source_q           (fwd_source_q[Last:First])
     );
+
+    // Join the arrays of the banks entry by entry, because Verilator 5.052
+    // stopped with an internal error on unpacked slices in a 2,048-entry home
+    for (genvar e = 0; e < Count; e++) begin : g_entry
+      assign state_q[First+e]     = bank_state_q[e];
+      assign next_q[First+e]      = bank_next_q[e];
+      assign data_slot_q[First+e] = bank_data_slot_q[e];
+      assign host_q[First+e]      = bank_host_q[e];
+      assign tag_q[First+e]       = bank_tag_q[e];
+      assign opcode_q[First+e]    = bank_opcode_q[e];
+      assign meta_q[First+e]      = bank_meta_q[e];
+      assign line_q[First+e]      = bank_line_q[e];
+      assign bg_kind_q[First+e]   = bank_bg_kind_q[e];
+    end
   end
 
   // Register the central events

@@ -111,228 +111,264 @@ module lpc_tracker_bank
   logic       [BANK_ENTRIES-1:0] dirty_wr_d;
   logic       [BANK_ENTRIES-1:0] poison_d;
 
-  // Next entry state. Each entry sees the updates in the order of the
-  // tracker's priority, so a later update of the same cycle wins.
-  always_comb begin
-    state_d          = state_q;
-    tail_d           = tail_q;
-    has_next_d       = has_next_q;
-    next_d           = next_q;
-    fwd_pending_d    = fwd_pending_q;
-    fwd_succ_d       = fwd_succ_q;
-    next_forwarded_d = next_forwarded_q;
-    ndr_pending_d    = ndr_pending_q;
-    drs_pending_d    = drs_pending_q;
-    san_pending_d    = san_pending_q;
-    error_d          = error_q;
-    sf_done_d        = sf_done_q;
-    evict_d          = evict_q;
-    fresh_d          = fresh_q;
-    dirty_wr_d       = dirty_wr_q;
-    poison_d         = poison_q;
+  // Next entry state. Each entry has a process of its own, because Yosys took
+  // over half an hour to convert one process for a bank of 510 entries. Each
+  // entry sees the updates in the order of the tracker's priority, so a later
+  // update of the same cycle wins.
+  for (genvar e = 0; e < BANK_ENTRIES; e++) begin : g_entry
+    trk_state_e        entry_state_d;
+    logic              entry_tail_d;
+    logic              entry_has_next_d;
+    logic [EntryW-1:0] entry_next_d;
+    logic              entry_fwd_pending_d;
+    logic              entry_fwd_succ_d;
+    logic              entry_next_forwarded_d;
+    logic              entry_ndr_pending_d;
+    logic              entry_drs_pending_d;
+    logic              entry_san_pending_d;
+    logic              entry_error_d;
+    logic              entry_sf_done_d;
+    logic              entry_evict_d;
+    logic              entry_fresh_d;
+    logic              entry_dirty_wr_d;
+    logic              entry_poison_d;
 
-    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+    always_comb begin
+      entry_state_d          = state_q[e];
+      entry_tail_d           = tail_q[e];
+      entry_has_next_d       = has_next_q[e];
+      entry_next_d           = next_q[e];
+      entry_fwd_pending_d    = fwd_pending_q[e];
+      entry_fwd_succ_d       = fwd_succ_q[e];
+      entry_next_forwarded_d = next_forwarded_q[e];
+      entry_ndr_pending_d    = ndr_pending_q[e];
+      entry_drs_pending_d    = drs_pending_q[e];
+      entry_san_pending_d    = san_pending_q[e];
+      entry_error_d          = error_q[e];
+      entry_sf_done_d        = sf_done_q[e];
+      entry_evict_d          = evict_q[e];
+      entry_fresh_d          = fresh_q[e];
+      entry_dirty_wr_d       = dirty_wr_q[e];
+      entry_poison_d         = poison_q[e];
+
       // Allocate the new entry, or link a new eviction
       if (alloc_sel[e]) begin
-        sf_done_d[e]        = 1'b0;
-        evict_d[e]          = pipe_trk_evict_p2;
-        fresh_d[e]          = 1'b0;
-        dirty_wr_d[e]       = 1'b0;
-        poison_d[e]         = 1'b0;
-        tail_d[e]           = !pipe_trk_denied_p2;
-        has_next_d[e]       = 1'b0;
-        fwd_pending_d[e]    = 1'b0;
-        fwd_succ_d[e]       = 1'b0;
-        next_forwarded_d[e] = 1'b0;
-        san_pending_d[e]    = 1'b0;
-        error_d[e]          = pipe_trk_denied_p2;
-        ndr_pending_d[e]    = pipe_trk_denied_p2 && (pipe_trk_op_p2.opcode != OP_RD);
-        drs_pending_d[e]    = pipe_trk_denied_p2 && (pipe_trk_op_p2.opcode == OP_RD);
+        entry_sf_done_d        = 1'b0;
+        entry_evict_d          = pipe_trk_evict_p2;
+        entry_fresh_d          = 1'b0;
+        entry_dirty_wr_d       = 1'b0;
+        entry_poison_d         = 1'b0;
+        entry_tail_d           = !pipe_trk_denied_p2;
+        entry_has_next_d       = 1'b0;
+        entry_fwd_pending_d    = 1'b0;
+        entry_fwd_succ_d       = 1'b0;
+        entry_next_forwarded_d = 1'b0;
+        entry_san_pending_d    = 1'b0;
+        entry_error_d          = pipe_trk_denied_p2;
+        entry_ndr_pending_d    = pipe_trk_denied_p2 && (pipe_trk_op_p2.opcode != OP_RD);
+        entry_drs_pending_d    = pipe_trk_denied_p2 && (pipe_trk_op_p2.opcode == OP_RD);
         if (pipe_trk_denied_p2) begin
-          state_d[e] = TRK_DENIED;
+          entry_state_d = TRK_DENIED;
         end else if (!pred_live) begin
-          state_d[e] = TRK_ISSUED;
+          entry_state_d = TRK_ISSUED;
         end else if (fwd_now) begin
-          state_d[e] = TRK_FWD;
+          entry_state_d = TRK_FWD;
         end else begin
-          state_d[e] = TRK_WAIT;
+          entry_state_d = TRK_WAIT;
         end
       end
 
       // Link behind the live tail
       if (link_sel[e]) begin
-        tail_d[e]     = 1'b0;
-        has_next_d[e] = 1'b1;
-        next_d[e]     = pipe_trk_alloc_entry_p2;
+        entry_tail_d     = 1'b0;
+        entry_has_next_d = 1'b1;
+        entry_next_d     = pipe_trk_alloc_entry_p2;
         if (fwd_now) begin
-          fwd_pending_d[e]    = 1'b1;
-          next_forwarded_d[e] = 1'b1;
+          entry_fwd_pending_d    = 1'b1;
+          entry_next_forwarded_d = 1'b1;
         end
         if (fwd_later) begin
-          fwd_succ_d[e] = 1'b1;
+          entry_fwd_succ_d = 1'b1;
         end
       end
 
       // Issue a replayed entry and forward its waiting successor
       if (replay_sel[e]) begin
-        state_d[e]    = TRK_ISSUED;
-        fwd_succ_d[e] = 1'b0;
+        entry_state_d    = TRK_ISSUED;
+        entry_fwd_succ_d = 1'b0;
         if (replay_fwd) begin
-          fwd_pending_d[e]    = 1'b1;
-          next_forwarded_d[e] = 1'b1;
+          entry_fwd_pending_d    = 1'b1;
+          entry_next_forwarded_d = 1'b1;
         end
       end
       if (replay_next_sel[e]) begin
-        state_d[e] = TRK_FWD;
+        entry_state_d = TRK_FWD;
       end
 
       // Move the picked entry to the replay head
       if (load_sel[e]) begin
-        state_d[e] = TRK_REPLAY;
+        entry_state_d = TRK_REPLAY;
       end
 
       // Apply the snoop-filter outcome of the op that had its turn
       if (sf_sel[e]) begin
         if (pipe_trk_sf_bi_p4) begin
-          state_d[e] = TRK_BI;
+          entry_state_d = TRK_BI;
         end else if (pipe_trk_sf_park_p4) begin
-          state_d[e] = TRK_PARK;
+          entry_state_d = TRK_PARK;
         end else if (pipe_trk_sf_stale_p4) begin
-          state_d[e]       = TRK_DONE;
-          ndr_pending_d[e] = 1'b1;
+          entry_state_d       = TRK_DONE;
+          entry_ndr_pending_d = 1'b1;
         end else if (pipe_trk_sf_handover_p4) begin
-          state_d[e] = TRK_DONE;
+          entry_state_d = TRK_DONE;
         end else begin
-          sf_done_d[e] = 1'b1;
+          entry_sf_done_d = 1'b1;
         end
       end
 
       // Reserve an eviction entry, which links at its own P2
       if (evict_sel[e]) begin
-        state_d[e]          = TRK_READY;
-        evict_d[e]          = 1'b1;
-        fresh_d[e]          = 1'b1;
-        sf_done_d[e]        = 1'b0;
-        tail_d[e]           = 1'b0;
-        has_next_d[e]       = 1'b0;
-        dirty_wr_d[e]       = 1'b0;
-        poison_d[e]         = 1'b0;
-        fwd_succ_d[e]       = 1'b0;
-        fwd_pending_d[e]    = 1'b0;
-        next_forwarded_d[e] = 1'b0;
-        ndr_pending_d[e]    = 1'b0;
-        drs_pending_d[e]    = 1'b0;
-        san_pending_d[e]    = 1'b0;
-        error_d[e]          = 1'b0;
+        entry_state_d          = TRK_READY;
+        entry_evict_d          = 1'b1;
+        entry_fresh_d          = 1'b1;
+        entry_sf_done_d        = 1'b0;
+        entry_tail_d           = 1'b0;
+        entry_has_next_d       = 1'b0;
+        entry_dirty_wr_d       = 1'b0;
+        entry_poison_d         = 1'b0;
+        entry_fwd_succ_d       = 1'b0;
+        entry_fwd_pending_d    = 1'b0;
+        entry_next_forwarded_d = 1'b0;
+        entry_ndr_pending_d    = 1'b0;
+        entry_drs_pending_d    = 1'b0;
+        entry_san_pending_d    = 1'b0;
+        entry_error_d          = 1'b0;
       end
 
       // Hand the way to the parked entry at the end of an eviction
       if (hand_sel[e]) begin
-        state_d[e] = TRK_READY;
+        entry_state_d = TRK_READY;
       end
 
       // End a BI phase: replay the owner with its snoop-filter turn done
       if (bi_sel[e]) begin
-        sf_done_d[e] = 1'b1;
+        entry_sf_done_d = 1'b1;
         if (bi_trk_done_dirty && (opcode_q[e] != OP_WR || bi_trk_done_evict) &&
             !background_q[e]) begin
-          dirty_wr_d[e] = 1'b1;
-          poison_d[e]   = bi_trk_done_poison;
-          state_d[e]    = TRK_READY;
+          entry_dirty_wr_d = 1'b1;
+          entry_poison_d   = bi_trk_done_poison;
+          entry_state_d    = TRK_READY;
         end else if (bi_trk_done_evict) begin
-          state_d[e]    = TRK_DONE;
-          tail_d[e]     = 1'b0;
-          has_next_d[e] = 1'b0;
+          entry_state_d    = TRK_DONE;
+          entry_tail_d     = 1'b0;
+          entry_has_next_d = 1'b0;
         end else begin
-          state_d[e] = TRK_READY;
+          entry_state_d = TRK_READY;
         end
       end
 
       // Release at a stale writeback or a clean hand-over
       if (sf_rel_sel[e]) begin
-        tail_d[e]     = 1'b0;
-        has_next_d[e] = 1'b0;
+        entry_tail_d     = 1'b0;
+        entry_has_next_d = 1'b0;
       end
 
       // Wake entries held for a BI slot and successors of released entries
       if (wake_sel[e]) begin
-        state_d[e] = TRK_READY;
+        entry_state_d = TRK_READY;
       end
 
       // Write the partial write itself once the dirty data under it is on media
       if (data_sel[e]) begin
-        dirty_wr_d[e] = 1'b0;
-        state_d[e]    = TRK_READY;
+        entry_dirty_wr_d = 1'b0;
+        entry_state_d    = TRK_READY;
       end
 
       // Read the line again after the dirty data of a read reached media
       if (wr_sel[e] && dirty_wr_q[e] && !evict_q[e] && !wr_error) begin
-        dirty_wr_d[e] = 1'b0;
-        state_d[e]    = TRK_READY;
+        entry_dirty_wr_d = 1'b0;
+        entry_state_d    = TRK_READY;
       end
 
       // Release a read whose dirty data media refused, and answer it with poison.
       // Reading the line again would return the data that the BIRSP replaced.
       if (FEATURE_SF && wr_sel[e] && dirty_wr_q[e] && !evict_q[e] && wr_error) begin
-        dirty_wr_d[e]    = 1'b0;
-        tail_d[e]        = 1'b0;
-        has_next_d[e]    = 1'b0;
-        fwd_succ_d[e]    = 1'b0;
-        state_d[e]       = TRK_DONE;
-        error_d[e]       = 1'b1;
-        drs_pending_d[e] = 1'b1;
+        entry_dirty_wr_d    = 1'b0;
+        entry_tail_d        = 1'b0;
+        entry_has_next_d    = 1'b0;
+        entry_fwd_succ_d    = 1'b0;
+        entry_state_d       = TRK_DONE;
+        entry_error_d       = 1'b1;
+        entry_drs_pending_d = 1'b1;
       end
 
       // Release a read whose data is in the read buffer
       if (rd_sel[e]) begin
-        tail_d[e]     = 1'b0;
-        has_next_d[e] = 1'b0;
-        fwd_succ_d[e] = 1'b0;
+        entry_tail_d     = 1'b0;
+        entry_has_next_d = 1'b0;
+        entry_fwd_succ_d = 1'b0;
         if (background_q[e]) begin
-          state_d[e]       = TRK_DONE;
-          san_pending_d[e] = 1'b1;
+          entry_state_d       = TRK_DONE;
+          entry_san_pending_d = 1'b1;
         end else begin
-          state_d[e] = TRK_FREE;
+          entry_state_d = TRK_FREE;
         end
       end
 
       // Release a write at its B response, and an eviction without a response
       if (wr_sel[e] && (!dirty_wr_q[e] || evict_q[e])) begin
-        tail_d[e]     = 1'b0;
-        has_next_d[e] = 1'b0;
-        fwd_succ_d[e] = 1'b0;
-        state_d[e]    = TRK_DONE;
-        error_d[e]    = wr_error;
+        entry_tail_d     = 1'b0;
+        entry_has_next_d = 1'b0;
+        entry_fwd_succ_d = 1'b0;
+        entry_state_d    = TRK_DONE;
+        entry_error_d    = wr_error;
         if (!evict_q[e]) begin
           if (background_q[e]) begin
-            san_pending_d[e] = 1'b1;
+            entry_san_pending_d = 1'b1;
           end else begin
-            ndr_pending_d[e] = 1'b1;
+            entry_ndr_pending_d = 1'b1;
           end
         end
       end
 
       // Release and free a forwarded read
       if (derived_sel[e]) begin
-        tail_d[e]     = 1'b0;
-        has_next_d[e] = 1'b0;
-        state_d[e]    = TRK_FREE;
+        entry_tail_d     = 1'b0;
+        entry_has_next_d = 1'b0;
+        entry_state_d    = TRK_FREE;
       end
 
       // Clear sent responses and finished forwards
-      ndr_pending_d[e] = ndr_pending_d[e] && !ndr_grant[e];
-      drs_pending_d[e] = drs_pending_d[e] && !drs_grant[e];
-      san_pending_d[e] = san_pending_d[e] && !san_grant[e];
+      entry_ndr_pending_d = entry_ndr_pending_d && !ndr_grant[e];
+      entry_drs_pending_d = entry_drs_pending_d && !drs_grant[e];
+      entry_san_pending_d = entry_san_pending_d && !san_grant[e];
       if (fwd_done_sel[e]) begin
-        fwd_pending_d[e] = 1'b0;
+        entry_fwd_pending_d = 1'b0;
       end
 
       // Free finished entries, whose chain links were cleared at their release
-      if ((state_d[e] == TRK_DONE || state_d[e] == TRK_DENIED) && !ndr_pending_d[e] &&
-          !drs_pending_d[e] && !san_pending_d[e] && !fwd_pending_d[e]) begin
-        state_d[e] = TRK_FREE;
+      if ((entry_state_d == TRK_DONE || entry_state_d == TRK_DENIED) && !entry_ndr_pending_d &&
+          !entry_drs_pending_d && !entry_san_pending_d && !entry_fwd_pending_d) begin
+        entry_state_d = TRK_FREE;
       end
     end
+
+    assign state_d[e]          = entry_state_d;
+    assign tail_d[e]           = entry_tail_d;
+    assign has_next_d[e]       = entry_has_next_d;
+    assign next_d[e]           = entry_next_d;
+    assign fwd_pending_d[e]    = entry_fwd_pending_d;
+    assign fwd_succ_d[e]       = entry_fwd_succ_d;
+    assign next_forwarded_d[e] = entry_next_forwarded_d;
+    assign ndr_pending_d[e]    = entry_ndr_pending_d;
+    assign drs_pending_d[e]    = entry_drs_pending_d;
+    assign san_pending_d[e]    = entry_san_pending_d;
+    assign error_d[e]          = entry_error_d;
+    assign sf_done_d[e]        = entry_sf_done_d;
+    assign evict_d[e]          = entry_evict_d;
+    assign fresh_d[e]          = entry_fresh_d;
+    assign dirty_wr_d[e]       = entry_dirty_wr_d;
+    assign poison_d[e]         = entry_poison_d;
   end
 
   always_comb begin

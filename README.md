@@ -367,7 +367,9 @@ Figures measured by `make test` on the default test build unless the row says ot
 The table comes from `make synth` (scripts/synth_report.py). Each row is one
 instance of a kept unit without the kept units below it, and the share is that
 of all its instances in the area of the block. Area is the standard-cell and
-macro area in um2 before placement.
+macro area in um2 before placement. The run predates the move of the tracker's
+entries into `lpc_tracker_bank` and the split of `lpc_media_dispatch`, so the
+rows of those two units hold the logic that now sits in their sub-units.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: |
@@ -433,6 +435,7 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
 | `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean |
 | `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean |
+| `lpc_media_records` | 2 | 1,286 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean |
 | `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean |
 | `lpc_home_quota` | 2 | 2,688 alone | 3,129 | 0 | 1,001 | +1,370.4 | +10.0 | 3,215 | 0 | clean |
@@ -440,22 +443,26 @@ scripts/pnr_report.py at the end of `make pnr`.
 | `lpc_home_arb` | 2 | 4,171 | 6,454 | 0 | 13,001 | +262.8 | +11.4 | 8,935 | 0 | clean |
 | `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean |
 | `lpc_media_queues` | 4 | 5,359 alone | 5,117 | 0 | 1,603 | +548.2 | +26.2 | 5,110 | 0 | clean |
-| `lpc_home_pipe` | 2 | 6,370 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean |
 | `lpc_snoop_filter` | 2 | 6,968 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_tracker_bank` | 8 | 7,869 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_data_buf` | 2 | 10,406 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_tracker_rsp` | 2 | 13,883 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_bi_engine` | 2 | 17,758 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_media_read` | 2 | 18,840 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_ras` | 1 | 19,358 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_rsp_xbar` | 1 | 20,847 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_media_write` | 2 | 23,892 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_media_side` | 2 | 24,361 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_req_xbar` | 1 | 26,399 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_tag_table` | 2 | 27,176 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_sanitize` | 1 | 27,356 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run (queued, places its laid-out tag table as a macro) |
-| `lpc_tracker` | 2 | 58,756 | | | | | | | | not run (about 41,000 cells without its sub-units, above the limit) |
-| `lpc_media_dispatch` | 2 | 92,055 | | | | | | | | not run (above the limit, split not chosen) |
+| `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | not run (places its cam, response pick, count and four banks as macros, not all laid out yet) |
+| `lpc_media_dispatch` | 2 | 92 of its own, and its sub-units | | | | | | | | not run (places its two queues, side table, read path, write path and record queue as macros, not all laid out yet) |
 
 The glue modules are not laid out. `lpc_top` holds the reset synchronizer,
 which is laid out as `lpc_reset_sync`. `lpc_host_side` and `lpc_home` hold no
@@ -476,11 +483,15 @@ parent with the sub-units as black boxes, so only the parent's own cells count
 against the limit. `lpc_host_port` is 21,754 cells around its tag table
 (`lpc_tag_table`, 27,176), which it places as a macro. `lpc_tracker` places
 its hazard compare (`lpc_tracker_cam`), its response pick
-(`lpc_tracker_rsp`) and its free count (`lpc_tracker_count`), but its own
-entry state and next-state logic are about 41,000 of its 58,756 cells, so it
-still stops at the limit. `lpc_media_dispatch` holds two `lpc_media_queues`
-(5,359 cells each), but about 81,000 of its cells lie elsewhere, and its
-split is not chosen yet (known issues).
+(`lpc_tracker_rsp`), its free count (`lpc_tracker_count`) and four banks of
+17 entries (`lpc_tracker_bank`), which hold the entry state, the payload and
+the next-state logic, and keeps 15,008 cells of its own.
+`lpc_media_dispatch` places its two `lpc_media_queues`, its side table
+(`lpc_media_side`), its read path (`lpc_media_read`), its write path
+(`lpc_media_write`) and its error-record queue (`lpc_media_records`), and
+keeps 92 cells of its own. The own cells of a parent come from
+`make synth SYNTH_BUILD=reduced SYNTH_TOP=name` with its sub-units named in
+`SYNTH_KEEP_MODULES` on the command line, so that they stay modules.
 
 Every port of a unit keeps the budget that syn/constraints.sdc gives a unit
 synthesized alone: 833 ps of the 2,778 ps cycle outside the unit for the
@@ -563,7 +574,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 5. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
 6. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers, the home testbench and the snoop-filter unit testbench, not by the Murphi models. The bound on the wait for a way is checked in both models, and `sf_evict_all_busy` exercises the wait at the top level without measuring it against the bound. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
 7. `make model` ran past its 300 s limit when the build machine was under a load of about 30. The figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
-8. `lpc_tracker.sv` still holds the entry state, the chains, the forwarding decisions and the snoop-filter states together in 807 lines (about 490 of them logic after the declarations), because they all update one next-state block. The hazard compare (`lpc_tracker_cam`), the response pick with the replay head (`lpc_tracker_rsp`) and the free count with the load level (`lpc_tracker_count`) are split out under it. Splitting the next-state block itself would need its per-entry updates to be arbitrated across modules.
+8. `lpc_tracker` synthesized alone (`make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` with its sub-units kept) has a worst setup slack of -82.5 ps, against +22.2 ps before its entries moved into `lpc_tracker_bank`. The path runs from the port `pipe_trk_replay_entry_p2` through the `next_q` and host reads, the forward decision of a replay, the one-hot decode of the events and the free check of a bank to the port `trk_fw_freed`, with the 833 ps budget of the SDC at each end, and about 330 ps of it lies in the bank. Runs of the same logic gave -47.5 to -89.4 ps. It is a path between two ports of the tracker, so the synthesis of the whole build, where both ends are registers of other units, does not show it, but the layout of `lpc_tracker` with the port budgets will fail on it until the RTL shortens the path.
 9. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
 10. The eviction tests run on the `h8m3` build only, which has the 4K-entry snoop filter (64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document. Until the CI time was cut they ran on a build of their own with 4 hosts on 8 media ports (32 sets per home).
 11. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
@@ -574,6 +585,6 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 16. Every cover point of dv/coverage/cover_points.list was hit in the last `.ci/run`, and `make coverage` fails on any at zero. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls during the burst of answers, so a change of latency on the host side could leave it at zero, which `make coverage` would then report. `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
-19. `make pnr` has laid out 13 of the 32 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine: `lpc_media_dispatch` (92,055 cells), `lpc_tracker` (58,756) and `lpc_host_port` with its tag table (48,930). `make pnr` places laid-out sub-units as macros in their parent (the blocks lines of syn/pnr_units), but that was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract. No parent has been laid out with a macro yet. Without its three sub-units the tracker still holds about 41,000 cells in its next-state block (entry 8), and about 81,000 cells of the media dispatch lie outside its two `lpc_media_queues`, so the split of both must go further before they can be laid out. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin.
+19. `make pnr` has laid out LAIDOUT of the UNITS units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine and place their sub-units as macros (the blocks lines of syn/pnr_units): `lpc_host_port` its tag table, `lpc_tracker` its cam, response pick, count and four banks, and `lpc_media_dispatch` its two queues, side table, read path, write path and record queue. Placing a macro was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract, and no parent has been laid out with a macro yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin.
 20. The top-level test of `make gls` (`private_write` seed 2 on the netlist with 16 KB extents) fails, so `make gls` fails. With its default optimizations Verilator 5.052 runs the sequential user-defined primitives of the platform's flop models with a race, shown by the flop chain check (Gate-level runs): a `DFFASRHQNx1` takes the value that the flop before it takes at the same edge. On libraries built that way the test ran for 715 s (about 20,000 cycles, counted from the clock calls of one library) without printing a line after the reset release. With `-fno-dfg` the chain check passes, but the test still printed no line after the reset release by cycle 15,000 (it was stopped after 669 s, about 17,000 cycles) (the testbench flushes its log every 5,000 cycles), where RTL at the same sizes leaves bring-up after 5,315 cycles. The cause has not been found. A flop of the modules compiled with tb_top that feeds a flop inside a small library, which feeds a flop outside it again, moved a pulse one flop per edge as in Icarus, so the clock edge at a library boundary was checked. Not checked are the combinational paths that leave a block and come back through another, the macro models inside libraries, and orders of flops and gates inside the large units other than the four-flop chain. The reset check passes on the same netlist in Icarus, and Icarus runs the flop models correctly, but it cannot compile tb_top, whose reference model uses unpacked structs, `inside` and other constructs that Icarus rejects. The Verilator build itself is bounded once each unit is a library of its own (1,250 s for the 26 libraries with three jobs, 421 s for tb_top). The smallest form of the test that could pass without Verilator is a directed test of the private path in the language subset of tb_gls_reset for Icarus, which brings the device up over APB, writes and reads lines of both hosts and checks every read against the data written. It has not been written, and at the 2.9 cycles a second at which Icarus runs this netlist its bring-up alone would take about 30 minutes.
 21. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` that leaves one output bit at X and one at Z, which it printed by name before failing.

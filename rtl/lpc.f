@@ -35,6 +35,10 @@ rtl/host/lpc_host_side.sv
 // Home slice
 rtl/home/lpc_linked_fifos.sv
 rtl/home/lpc_media_queues.sv
+rtl/home/lpc_media_side.sv
+rtl/home/lpc_media_read.sv
+rtl/home/lpc_media_write.sv
+rtl/home/lpc_media_records.sv
 rtl/home/lpc_firewall.sv
 rtl/home/lpc_snoop_filter.sv
 rtl/home/lpc_bi_engine.sv

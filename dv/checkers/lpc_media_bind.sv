@@ -32,15 +32,15 @@ bind lpc_media_dispatch lpc_media_dispatch_chk #(
   .media_arsize       (media_arsize),
   .media_arburst      (media_arburst),
   .media_rready       (media_rready),
-  .r_valid_q          (r_valid_q),
-  .r_id_q             (r_id_q),
-  .b_valid_q          (b_valid_q),
-  .b_id_q             (b_id_q),
-  .rd_id_busy         (rd_id_busy),
-  .wr_id_busy         (wr_id_busy),
+  .r_valid_q          (u_read.r_valid_q),
+  .r_id_q             (u_read.r_id_q),
+  .b_valid_q          (u_write.b_valid_q),
+  .b_id_q             (u_write.b_id_q),
+  .rd_id_busy         (u_read.rd_id_busy),
+  .wr_id_busy         (u_write.wr_id_busy),
   .buf_disp_slot_valid(buf_disp_slot_valid),
   .disp_buf_slot_take (disp_buf_slot_take),
-  .record_level_q     (record_level_q)
+  .record_level_q     (u_records.record_level_q)
 );
 
 bind lpc_data_buf lpc_data_buf_chk #(
@@ -98,7 +98,7 @@ bind lpc_home_rsp lpc_home_rsp_chk #(
   .drs_pop            (drs_pop)
 );
 
-bind lpc_media_dispatch lpc_media_record_chk #(
+bind lpc_media_records lpc_media_record_chk #(
   .DEPTH(RecordDepth)
 ) u_lpc_media_record_chk (
   .clk               (clk),

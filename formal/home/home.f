@@ -10,6 +10,10 @@ lpc_ram_1rw.sv
 lpc_ram_1r1w.sv
 lpc_linked_fifos.sv
 lpc_media_queues.sv
+lpc_media_side.sv
+lpc_media_read.sv
+lpc_media_write.sv
+lpc_media_records.sv
 lpc_firewall.sv
 lpc_snoop_filter.sv
 lpc_bi_engine.sv

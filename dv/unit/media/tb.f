@@ -13,6 +13,10 @@ rtl/common/lpc_credit_tx.sv
 rtl/common/lpc_credit_rx.sv
 rtl/home/lpc_linked_fifos.sv
 rtl/home/lpc_media_queues.sv
+rtl/home/lpc_media_side.sv
+rtl/home/lpc_media_read.sv
+rtl/home/lpc_media_write.sv
+rtl/home/lpc_media_records.sv
 rtl/home/lpc_media_dispatch.sv
 rtl/home/lpc_data_buf.sv
 rtl/home/lpc_home_rsp.sv

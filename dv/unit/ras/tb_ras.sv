@@ -187,7 +187,7 @@ module tb_ras
                             media_wstrb, media_wlast, media_wuser, media_bready, media_araddr,
                             media_arlen, media_arsize, media_arburst, media_rready};
 
-  bind lpc_media_dispatch lpc_media_record_chk #(
+  bind lpc_media_records lpc_media_record_chk #(
     .DEPTH(RecordDepth)
   ) u_lpc_media_record_chk (
     .clk               (clk),

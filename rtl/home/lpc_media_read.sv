@@ -1,0 +1,194 @@
+// Media read path, AR to read completion
+
+module lpc_media_read
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned HOME_ENTRIES   = 64,
+  parameter  int unsigned MEDIA_ID_WIDTH = 4,
+  parameter  int unsigned READ_BUF_SLOTS = 64,
+  parameter  int unsigned EXTENT_SHIFT   = 28,
+  parameter  int unsigned MEDIA_EXTENTS  = 256,
+  localparam int unsigned AXI_ADDR_W     = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS),
+  localparam int unsigned MediaLineW     = AXI_ADDR_W - LineOffsetW,
+  localparam int unsigned SlotW          = $clog2(READ_BUF_SLOTS),
+  localparam int unsigned EntryW         = $clog2(HOME_ENTRIES)
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+
+  // AR issue
+  output logic                       ar_free,
+  input  logic                       ar_load,
+  input  logic [EntryW-1:0]          ar_entry,
+  input  logic [MediaLineW-1:0]      side_ar_line,
+  input  logic [SlotW-1:0]           buf_disp_slot,
+
+  // Media AR
+  output logic                       media_arvalid,
+  input  logic                       media_arready,
+  output logic [MEDIA_ID_WIDTH-1:0]  media_arid,
+  output logic [AXI_ADDR_W-1:0]      media_araddr,
+  output logic [7:0]                 media_arlen,
+  output logic [2:0]                 media_arsize,
+  output logic [1:0]                 media_arburst,
+
+  // Media R
+  input  logic                       media_rvalid,
+  output logic                       media_rready,
+  input  logic [MEDIA_ID_WIDTH-1:0]  media_rid,
+  input  logic [DataW-1:0]           media_rdata,
+  input  logic [1:0]                 media_rresp,
+  input  logic                       media_rlast,
+  input  logic [1:0]                 media_ruser,
+
+  // R data into the read buffer
+  input  logic                       buf_disp_r_hold,
+  output logic                       disp_buf_rdata_valid,
+  output logic [SlotW-1:0]           disp_buf_rdata_slot,
+  output logic [DataW-1:0]           disp_buf_rdata,
+  output logic                       disp_buf_rdata_poison,
+
+  // Read completions
+  output logic                       rd_done_valid_q,
+  output logic [EntryW-1:0]          rd_done_entry_q,
+  output logic                       rd_error_q,
+  output logic                       corrected_q
+);
+
+  localparam int unsigned IdCount   = 1 << MEDIA_ID_WIDTH;
+  localparam logic [1:0]  BurstIncr = 2'b01;
+  localparam logic [2:0]  SizeLine  = 3'd6;
+
+  logic [EntryW-1:0]         slot_entry_q [READ_BUF_SLOTS];
+
+  logic                      ar_valid_q;
+  logic [MEDIA_ID_WIDTH-1:0] ar_id_q;
+  logic [AXI_ADDR_W-1:0]     ar_addr_q;
+  logic [SlotW-1:0]          ar_slot_q;
+  logic                      ar_handshake;
+
+  logic                      r_ready_q;
+  logic                      r_handshake;
+  logic                      r_valid_q;
+  logic [MEDIA_ID_WIDTH-1:0] r_id_q;
+  logic [DataW-1:0]          r_data_q;
+  logic                      r_error_q;
+  logic [1:0]                r_user_q;
+  logic [SlotW-1:0]          r_slot;
+  logic                      r_poison;
+  logic [IdCount-1:0]        rd_id_busy;
+
+  // AR register
+  assign ar_free = !ar_valid_q || media_arready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_free) begin
+      ar_valid_q <= ar_load;
+    end
+  end
+
+  // The media ID is the low line bits, so ops on one line keep their order
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_id_q   <= side_ar_line[MEDIA_ID_WIDTH-1:0];
+      ar_addr_q <= {side_ar_line, {LineOffsetW{1'b0}}};
+      ar_slot_q <= buf_disp_slot;
+    end
+  end
+
+  assign ar_handshake  = ar_valid_q && media_arready;
+  assign media_arvalid = ar_valid_q;
+  assign media_arid    = ar_id_q;
+  assign media_araddr  = ar_addr_q;
+  assign media_arlen   = 8'd0;
+  assign media_arsize  = SizeLine;
+  assign media_arburst = BurstIncr;
+
+  // Map the read-buffer slot back to its entry
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      slot_entry_q[buf_disp_slot] <= ar_entry;
+    end
+  end
+
+  // Read order per ID
+  lpc_linked_fifos #(
+    .KEYS (IdCount),
+    .NODES(READ_BUF_SLOTS)
+  ) u_read_ids (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(ar_handshake),
+    .push_key  (ar_id_q),
+    .push_node (ar_slot_q),
+    .pop_valid (r_valid_q),
+    .pop_key   (r_id_q),
+    .pop_node  (r_slot),
+    .nonempty  (rd_id_busy)
+  );
+
+  // Accept R from the first cycle after reset. R pauses for one cycle when a
+  // forwarded line waits for the read-buffer write port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_ready_q <= 1'b0;
+    end else begin
+      r_ready_q <= !buf_disp_r_hold;
+    end
+  end
+
+  assign media_rready = r_ready_q;
+  assign r_handshake  = media_rvalid && r_ready_q;
+
+  // R register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= r_handshake;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_handshake) begin
+      r_id_q   <= media_rid;
+      r_data_q <= media_rdata;
+      r_error_q <= media_rresp[1];
+      r_user_q <= media_ruser;
+    end
+  end
+
+  // Map R to its slot and fill the read buffer
+  assign r_poison              = r_user_q[0] || r_error_q;
+  assign disp_buf_rdata_valid  = r_valid_q;
+  assign disp_buf_rdata_slot   = r_slot;
+  assign disp_buf_rdata        = r_data_q;
+  assign disp_buf_rdata_poison = r_poison;
+
+  // Read completions to the tracker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_done_valid_q <= 1'b0;
+      rd_error_q      <= 1'b0;
+      corrected_q     <= 1'b0;
+    end else begin
+      rd_done_valid_q <= r_valid_q;
+      rd_error_q      <= r_valid_q && r_poison;
+      corrected_q     <= r_valid_q && r_user_q[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid_q) begin
+      rd_done_entry_q <= slot_entry_q[r_slot];
+    end
+  end
+
+  // Fields left unused on purpose: RLAST is always set on single-beat bursts, OKAY and
+  // EXOKAY both count as success, and the busy vector only feeds the checker
+  logic unused_read;
+  assign unused_read = media_rlast ^ media_rresp[0] ^ (^rd_id_busy);
+
+endmodule

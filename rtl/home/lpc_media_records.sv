@@ -1,0 +1,124 @@
+// Media error-record queue
+
+module lpc_media_records
+  import lpc_pkg::*;
+(
+  input  logic                   clk,
+  input  logic                   rst_n,
+
+  // Home number for records
+  input  logic [MediaW-1:0]      top_home_index,
+
+  // Read completion with poison, and its op
+  input  logic                   rd_error_q,
+  input  logic [HostW-1:0]       side_rd_host,
+  input  logic [TagW-1:0]        side_rd_tag,
+  input  logic [LocalLineW-1:0]  side_rd_line,
+  input  logic                   side_rd_background,
+
+  // Write completion, and its op
+  input  logic                   wr_done_valid_q,
+  input  logic                   wr_done_error_q,
+  input  logic [HostW-1:0]       side_wr_host,
+  input  logic [TagW-1:0]        side_wr_tag,
+  input  logic [LocalLineW-1:0]  side_wr_line,
+  input  logic                   side_wr_background,
+
+  // Records to RAS
+  output logic                   disp_ras_err_valid,
+  output err_rec_t               disp_ras_err,
+  output logic                   disp_ras_drop
+);
+
+  localparam int unsigned RecordDepth  = 4;
+  localparam int unsigned RecordPtrW   = $clog2(RecordDepth);
+  localparam int unsigned RecordLevelW = $clog2(RecordDepth + 1);
+
+  // Error record of a media response
+  function automatic err_rec_t media_record(err_type_e kind, logic [HostW-1:0] host,
+                                            logic [TagW-1:0] tag, logic [LocalLineW-1:0] line,
+                                            logic background);
+    err_rec_t record;
+    record.source = (background && (kind == ERR_MEDIA_POISON)) ? SRC_SCRUB : SRC_MEDIA;
+    record.kind   = (background && (kind == ERR_MEDIA_POISON)) ? ERR_SCRUB_POISON : kind;
+    record.host   = host;
+    record.tag    = tag;
+    record.port   = top_home_index;
+    record.addr   = HpaW'({line, {LineOffsetW{1'b0}}});
+    return record;
+  endfunction
+
+  err_rec_t                  rd_record;
+  err_rec_t                  wr_record;
+  logic                      wr_error;
+  logic                      err_valid_q;
+  err_rec_t                  err_q;
+  err_rec_t                  record_q [RecordDepth];
+  logic [RecordLevelW-1:0]   record_level_q;
+  logic [RecordPtrW-1:0]     record_head_q;
+  logic [RecordPtrW-1:0]     record_tail_q;
+  logic [1:0]                record_push;
+  logic [1:0]                record_keep;
+  logic                      record_pop;
+  logic                      record_drop_q;
+
+  // Build error records while the entries are still live
+  assign rd_record = media_record(ERR_MEDIA_POISON, side_rd_host, side_rd_tag, side_rd_line,
+                                  side_rd_background);
+  assign wr_record = media_record(ERR_MEDIA_WRITE, side_wr_host, side_wr_tag, side_wr_line,
+                                  side_wr_background);
+  assign wr_error  = wr_done_valid_q && wr_done_error_q;
+
+  // Queue records from R and B, two can arrive in one cycle. A full queue pops one
+  // record in that cycle, so it has room for the R record and drops only the B record.
+  assign record_push = {wr_error, rd_error_q};
+  assign record_pop  = (record_level_q != '0);
+  assign record_keep = {record_push[1] && !(record_push[0] &&
+                                            record_level_q == RecordLevelW'(RecordDepth)),
+                        record_push[0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_level_q <= '0;
+      record_head_q  <= '0;
+      record_tail_q  <= '0;
+    end else begin
+      record_level_q <= record_level_q + RecordLevelW'(record_keep[0]) +
+                        RecordLevelW'(record_keep[1]) - RecordLevelW'(record_pop);
+      record_head_q  <= record_head_q + RecordPtrW'(record_pop);
+      record_tail_q  <= record_tail_q + RecordPtrW'(record_keep[0]) +
+                        RecordPtrW'(record_keep[1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_keep[0]) begin
+      record_q[record_tail_q] <= rd_record;
+    end
+    if (record_keep[1]) begin
+      record_q[record_tail_q + RecordPtrW'(record_keep[0])] <= wr_record;
+    end
+  end
+
+  // Send one record per cycle from a register, and count a lost one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q   <= 1'b0;
+      record_drop_q <= 1'b0;
+    end else begin
+      err_valid_q   <= record_pop;
+      record_drop_q <= record_push[1] && !record_keep[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_pop) begin
+      err_q <= record_q[record_head_q];
+    end
+  end
+
+  assign disp_ras_err_valid = err_valid_q;
+  assign disp_ras_err       = err_q;
+  assign disp_ras_drop      = record_drop_q;
+
+endmodule

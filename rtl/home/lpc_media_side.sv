@@ -1,0 +1,120 @@
+// Media dispatch side table
+
+module lpc_media_side
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned HOME_ENTRIES  = 64,
+  parameter  int unsigned EXTENT_SHIFT  = 28,
+  parameter  int unsigned MEDIA_EXTENTS = 256,
+  localparam int unsigned AXI_ADDR_W    = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS),
+  localparam int unsigned MediaLineW    = AXI_ADDR_W - LineOffsetW,
+  localparam int unsigned EntryW        = $clog2(HOME_ENTRIES)
+) (
+  input  logic                   clk,
+
+  // Media ops from the pipeline
+  input  logic                   pipe_disp_valid,
+  input  disp_op_t               pipe_disp,
+
+  // AR read port, the new op itself on a bypass
+  input  logic                   rd_bypass,
+  input  logic [EntryW-1:0]      rq_pick_entry,
+  output logic [MediaLineW-1:0]  side_ar_line,
+  output logic [HostW-1:0]       disp_buf_slot_host,
+  output logic [TagW-1:0]        disp_buf_slot_tag,
+  output logic                   disp_buf_slot_background,
+
+  // AW read port
+  input  logic [EntryW-1:0]      wq_pick_entry,
+  output logic [MediaLineW-1:0]  side_aw_line,
+  output logic                   side_aw_poison,
+
+  // Read record port
+  input  logic [EntryW-1:0]      rd_done_entry_q,
+  output logic [HostW-1:0]       side_rd_host,
+  output logic [TagW-1:0]        side_rd_tag,
+  output logic [LocalLineW-1:0]  side_rd_line,
+  output logic                   side_rd_background,
+
+  // Write record port
+  input  logic [EntryW-1:0]      wr_done_entry_q,
+  output logic [HostW-1:0]       side_wr_host,
+  output logic [TagW-1:0]        side_wr_tag,
+  output logic [LocalLineW-1:0]  side_wr_line,
+  output logic                   side_wr_background
+);
+
+  typedef struct packed {
+    logic [HostW-1:0]      host;
+    logic [TagW-1:0]       tag;
+    logic [LocalLineW-1:0] line;
+    logic                  poison;
+    logic                  background;
+  } side_t;
+
+  // Read one entry through a one-hot AND-OR select, which maps to about half
+  // the cells of an indexed read of the same table
+  function automatic side_t side_read(side_t entries [HOME_ENTRIES], logic [EntryW-1:0] entry);
+    side_t result;
+    result = '0;
+    for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+      result = result | (entries[e] & {$bits(side_t){entry == EntryW'(e)}});
+    end
+    return result;
+  endfunction
+
+  side_t             side_q [HOME_ENTRIES];
+  logic [EntryW-1:0] disp_entry;
+  side_t             disp_side;
+  side_t             ar_side;
+  side_t             aw_side;
+  side_t             rd_side;
+  side_t             wr_side;
+
+  // Split the incoming op
+  assign disp_entry            = pipe_disp.entry[EntryW-1:0];
+  assign disp_side.host        = pipe_disp.host;
+  assign disp_side.tag         = pipe_disp.tag;
+  assign disp_side.line        = pipe_disp.line;
+  assign disp_side.poison      = pipe_disp.poison;
+  assign disp_side.background  = pipe_disp.background;
+
+  // Record each op beside its tracker entry
+  always_ff @(posedge clk) begin
+    if (pipe_disp_valid) begin
+      side_q[disp_entry] <= disp_side;
+    end
+  end
+
+  // Read for AR and the read-buffer slot
+  assign ar_side                  = rd_bypass ? disp_side : side_read(side_q, rq_pick_entry);
+  assign side_ar_line             = ar_side.line[MediaLineW-1:0];
+  assign disp_buf_slot_host       = ar_side.host;
+  assign disp_buf_slot_tag        = ar_side.tag;
+  assign disp_buf_slot_background = ar_side.background;
+
+  // Read for AW
+  assign aw_side        = side_read(side_q, wq_pick_entry);
+  assign side_aw_line   = aw_side.line[MediaLineW-1:0];
+  assign side_aw_poison = aw_side.poison;
+
+  // Read for the error records while the entries are still live
+  assign rd_side   = side_read(side_q, rd_done_entry_q);
+  assign wr_side   = side_read(side_q, wr_done_entry_q);
+
+  assign side_rd_host       = rd_side.host;
+  assign side_rd_tag        = rd_side.tag;
+  assign side_rd_line       = rd_side.line;
+  assign side_rd_background = rd_side.background;
+  assign side_wr_host       = wr_side.host;
+  assign side_wr_tag        = wr_side.tag;
+  assign side_wr_line       = wr_side.line;
+  assign side_wr_background = wr_side.background;
+
+  // Fields that a port does not use, and op fields kept elsewhere
+  logic unused_side;
+  assign unused_side = ar_side.poison ^ (^aw_side.host) ^ (^aw_side.tag) ^ aw_side.background ^
+                       (^ar_side.line) ^ (^aw_side.line) ^ rd_side.poison ^ wr_side.poison ^
+                       pipe_disp.write ^ (^pipe_disp.entry);
+
+endmodule

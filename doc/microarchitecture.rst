@@ -457,15 +457,15 @@ and complete at media in issue order. Reads and writes keep separate order
 tables, linked over read-buffer slots and over tracker entries, so an ID is
 always usable and only ``READ_BUF_SLOTS`` limits the reads in flight.
 
-Each channel keeps a side table per tracker entry and linked per-host and
-background queues. A host keeps the grant while it has ops and has used fewer
-grants in a row than its weight. A read that finds the read queues empty and a
-slot free bypasses the queue, so ``pipe_disp_valid`` in cycle j gives
-``media_arvalid`` in cycle j+1. Writes always pass through the queue, so AW
-leaves in cycle j+2 at the earliest. W data is read from the write buffer when
-the AW is chosen and passes a two-deep W FIFO, so W may lead AW. The
-background age rule counts from the cycle in which a background op reaches the
-head of its queue.
+The dispatch keeps one side table entry per tracker entry, and each channel
+keeps linked per-host and background queues. A host keeps the grant while it
+has ops and has used fewer grants in a row than its weight. A read that finds
+the read queues empty and a slot free bypasses the queue, so
+``pipe_disp_valid`` in cycle j gives ``media_arvalid`` in cycle j+1. Writes
+always pass through the queue, so AW leaves in cycle j+2 at the earliest. W
+data is read from the write buffer when the AW is chosen and passes a two-deep
+W FIFO, so W may lead AW. The background age rule counts from the cycle in
+which a background op reaches the head of its queue.
 
 R is registered, and its data goes straight into a one-entry holding register
 of its host, so the DRS can leave in cycle j+2 after the R handshake. The
@@ -478,6 +478,29 @@ R and B errors can arrive in one cycle, so dispatch queues up to four error
 records. Poison on a background read is logged as ``SRC_SCRUB`` with
 ``ERR_SCRUB_POISON``. The queued-op count (``disp_level_queued``) goes to the
 level unit.
+
+``lpc_media_dispatch`` itself holds the two ``lpc_media_queues``, the bypass
+and issue decisions and the queued-op count. The rest is split along the data
+paths into four modules, which ``make pnr`` lays out on their own and places
+as macros in the dispatch.
+
+======================== ===============================================================
+Module                   Contents
+======================== ===============================================================
+``lpc_media_side``       side table (host, tag, line, poison and background of every
+                         entry) with its read ports for AR and the read-buffer slot, for
+                         AW, and for the R and B records
+``lpc_media_read``       AR register, slot-to-entry table, read order per ID, R register
+                         and read completions
+``lpc_media_write``      AW register, W FIFO, write order per ID, B register and write
+                         completions
+``lpc_media_records``    error-record queue and the record register towards ``lpc_ras``
+======================== ===============================================================
+
+The read ports of the side table are AND-OR selects from a one-hot decode of
+the entry rather than indexed reads, which synthesize to far more cells. In
+the reduced build ``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_media_side``
+gave 24,450 cells with the selects and 37,492 with indexed reads.
 
 QoS in the home
 ~~~~~~~~~~~~~~~

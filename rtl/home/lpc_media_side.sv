@@ -52,24 +52,14 @@ module lpc_media_side
     logic                  background;
   } side_t;
 
-  // Read one entry through a one-hot AND-OR select, which maps to about half
-  // the cells of an indexed read of the same table
-  function automatic side_t side_read(side_t entries [HOME_ENTRIES], logic [EntryW-1:0] entry);
-    side_t result;
-    result = '0;
-    for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
-      result = result | (entries[e] & {$bits(side_t){entry == EntryW'(e)}});
-    end
-    return result;
-  endfunction
-
-  side_t             side_q [HOME_ENTRIES];
-  logic [EntryW-1:0] disp_entry;
-  side_t             disp_side;
-  side_t             ar_side;
-  side_t             aw_side;
-  side_t             rd_side;
-  side_t             wr_side;
+  side_t [HOME_ENTRIES-1:0] side_q;
+  logic  [      EntryW-1:0] disp_entry;
+  side_t                    disp_side;
+  side_t                    queue_side;
+  side_t                    ar_side;
+  side_t                    aw_side;
+  side_t                    rd_side;
+  side_t                    wr_side;
 
   // Split the incoming op
   assign disp_entry            = pipe_disp.entry[EntryW-1:0];
@@ -81,27 +71,41 @@ module lpc_media_side
 
   // Record each op beside its tracker entry
   always_ff @(posedge clk) begin
-    if (pipe_disp_valid) begin
-      side_q[disp_entry] <= disp_side;
+    for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+      if (pipe_disp_valid && (disp_entry == EntryW'(e))) begin
+        side_q[e] <= disp_side;
+      end
+    end
+  end
+
+  // Read the table through one-hot AND-OR selects, which map to about half the
+  // cells of indexed reads. The table is a packed array so that synthesis keeps
+  // it in flops instead of inferring a memory.
+  always_comb begin
+    queue_side = '0;
+    aw_side    = '0;
+    rd_side    = '0;
+    wr_side    = '0;
+    for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+      queue_side = queue_side | (side_q[e] & {$bits(side_t){rq_pick_entry == EntryW'(e)}});
+      aw_side    = aw_side | (side_q[e] & {$bits(side_t){wq_pick_entry == EntryW'(e)}});
+      rd_side    = rd_side | (side_q[e] & {$bits(side_t){rd_done_entry_q == EntryW'(e)}});
+      wr_side    = wr_side | (side_q[e] & {$bits(side_t){wr_done_entry_q == EntryW'(e)}});
     end
   end
 
   // Read for AR and the read-buffer slot
-  assign ar_side                  = rd_bypass ? disp_side : side_read(side_q, rq_pick_entry);
+  assign ar_side                  = rd_bypass ? disp_side : queue_side;
   assign side_ar_line             = ar_side.line[MediaLineW-1:0];
   assign disp_buf_slot_host       = ar_side.host;
   assign disp_buf_slot_tag        = ar_side.tag;
   assign disp_buf_slot_background = ar_side.background;
 
   // Read for AW
-  assign aw_side        = side_read(side_q, wq_pick_entry);
   assign side_aw_line   = aw_side.line[MediaLineW-1:0];
   assign side_aw_poison = aw_side.poison;
 
   // Read for the error records while the entries are still live
-  assign rd_side   = side_read(side_q, rd_done_entry_q);
-  assign wr_side   = side_read(side_q, wr_done_entry_q);
-
   assign side_rd_host       = rd_side.host;
   assign side_rd_tag        = rd_side.tag;
   assign side_rd_line       = rd_side.line;

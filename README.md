@@ -585,6 +585,6 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 16. Every cover point of dv/coverage/cover_points.list was hit in the last `.ci/run`, and `make coverage` fails on any at zero. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls during the burst of answers, so a change of latency on the host side could leave it at zero, which `make coverage` would then report. `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.
 17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. A version of the testbench that declared two more tests ahead of it drew other values on seed 17 from `+verilator+rand+reset+2` and `$urandom`, and that run saw at most 63 reads outstanding against the target of 64. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. A top-level test sees a BI only when its BIREQ leaves the device, not when the home launches it. So the model cannot tell a stray BIRSP that entered the home just before its slot was launched again, which must be dropped, from one that entered just after, whose outcome is free. It treats every BIREQ that reaches a host within 32 cycles of a stray of the same id as free, and the host's answer to such a BI as a stray for the next BI of its id, and checks only the other lines for them. A BI of that kind that ends before the host has answered it (its id or line is used again) must have taken a stray of its id, so the model withdraws one record of such a stray and expects the record from the host's own answer, which comes later. This assumes clean answers, which is what the stray host of `sf_stray_birsp` sends. The race itself is checked in the snoop-filter unit testbench.
-19. `make pnr` has laid out LAIDOUT of the UNITS units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine and place their sub-units as macros (the blocks lines of syn/pnr_units): `lpc_host_port` its tag table, `lpc_tracker` its cam, response pick, count and four banks, and `lpc_media_dispatch` its two queues, side table, read path, write path and record queue. Placing a macro was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract, and no parent has been laid out with a macro yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin.
+19. `make pnr` has laid out 17 of the 37 units of the reduced build (syn/pnr_units), each with every net routed, no DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner (the layout table in the results). The others are not run yet, because about 30,000 cells route in an hour on this machine and the list takes several runs of `make pnr`. Three units are above the 40,000-cell limit of the machine and place their sub-units as macros (the blocks lines of syn/pnr_units): `lpc_host_port` its tag table, `lpc_tracker` its cam, response pick, count and four banks, and `lpc_media_dispatch` its two queues, side table, read path, write path and record queue. Placing a macro was run only as far as the synthesis of `lpc_tracker` with `lpc_tracker_count` as a macro and the read of its netlist against the abstract, and no parent has been laid out with a macro yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed, and a unit's port delays are taken from the clock pin of one of its registers, which assumes the whole block's tree is balanced to that pin.
 20. The top-level test of `make gls` (`private_write` seed 2 on the netlist with 16 KB extents) fails, so `make gls` fails. With its default optimizations Verilator 5.052 runs the sequential user-defined primitives of the platform's flop models with a race, shown by the flop chain check (Gate-level runs): a `DFFASRHQNx1` takes the value that the flop before it takes at the same edge. On libraries built that way the test ran for 715 s (about 20,000 cycles, counted from the clock calls of one library) without printing a line after the reset release. With `-fno-dfg` the chain check passes, but the test still printed no line after the reset release by cycle 15,000 (it was stopped after 669 s, about 17,000 cycles) (the testbench flushes its log every 5,000 cycles), where RTL at the same sizes leaves bring-up after 5,315 cycles. The cause has not been found. A flop of the modules compiled with tb_top that feeds a flop inside a small library, which feeds a flop outside it again, moved a pulse one flop per edge as in Icarus, so the clock edge at a library boundary was checked. Not checked are the combinational paths that leave a block and come back through another, the macro models inside libraries, and orders of flops and gates inside the large units other than the four-flop chain. The reset check passes on the same netlist in Icarus, and Icarus runs the flop models correctly, but it cannot compile tb_top, whose reference model uses unpacked structs, `inside` and other constructs that Icarus rejects. The Verilator build itself is bounded once each unit is a library of its own (1,250 s for the 26 libraries with three jobs, 421 s for tb_top). The smallest form of the test that could pass without Verilator is a directed test of the private path in the language subset of tb_gls_reset for Icarus, which brings the device up over APB, writes and reads lines of both hosts and checks every read against the data written. It has not been written, and at the 2.9 cycles a second at which Icarus runs this netlist its bring-up alone would take about 30 minutes.
 21. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` that leaves one output bit at X and one at Z, which it printed by name before failing.

@@ -579,7 +579,7 @@ Each line is a test that fails, a target that is missed or not measured, a featu
 10. The eviction tests run on the `h8m3` build only, which has the 4K-entry snoop filter (64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document. Until the CI time was cut they ran on a build of their own with 4 hosts on 8 media ports (32 sets per home).
 11. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
 12. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The default-parameter build (`stock`, 256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
-13. The last `.ci/run` on a clean clone on this 8-core machine passed in 1,977 s (33 minutes) with all six targets, against the 30-minute aim, and the CPU time of its jobs, 260 minutes as `make ci` counts them, misses the 150-minute limit, so on a 2-core machine CI would take about two hours and could pass its 120-minute limit. This is the second attempt at both figures. The earlier one cut the top-level builds from 10 to 5 and put coverage into the test builds; this one gave the test pool every core (38 minutes before) and measured the cuts listed under CI time, none of which paid. The compiles of the five top-level builds are most of the CPU (596 to 1,498 CPU seconds each), because Verilator 5.052 writes a module's C++ once for every instance, so the homes make half of each build's C++ as one copy per home. Getting under the limit needs C++ shared between the instances of a module, which a Verilator that substitutes a parameterized hierarchical block would give. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (about 460 s of wall clock).
+13. The last `.ci/run` on a clean clone on this 8-core machine passed in 1,977 s (33 minutes) with all six targets, against the 30-minute aim, and the CPU time of its jobs, 260 minutes as `make ci` counts them, misses the 150-minute limit, so on a 2-core machine CI would take about two hours and could pass its 120-minute limit. This is the second attempt at both figures. The earlier one cut the top-level builds from 10 to 5 and put coverage into the test builds; this one gave the test pool every core (38 minutes before) and measured the cuts listed under CI time, none of which paid. The compiles of the five top-level builds are most of the CPU (596 to 1,498 CPU seconds each), because Verilator 5.052 writes a module's C++ once for every instance, so the homes make half of each build's C++ as one copy per home. Getting under the limit needs C++ shared between the instances of a module, which a Verilator that substitutes a parameterized hierarchical block would give. The wall-clock limit per test is 900 s, because `same_line_hosts` on `h8m3` sends 4,800 operations of eight hosts to one line through the snoop filter (about 460 s of wall clock). Those figures predate the move of the tracker's entries into `lpc_tracker_bank` and the split of `lpc_media_dispatch`. Built side by side on the loaded machine, the default top-level model of the split RTL took 1,331 CPU s to build against 1,113 s before, and its runs of `private_write` seed 2 and `perf_read` seed 13 took 57 and 61 CPU s against 35 and 43 s, so the next `.ci/run` will take longer than the figures above. A `.ci/run` of the split RTL beside a layout run took 2,898 s and 333 CPU minutes, and its `make elab` was stopped by the kernel for lack of memory, which `make elab` run alone afterwards did not repeat (5 builds clean in 603 s, 7.9 GB at most). Neither of those runs measures the targets, because the machine was shared.
 14. The formal proofs run at small sizes, and three of them are bounded (doc/test_plan.rst, section Formal proofs). The host-port proof and the two home proofs reach 10 cycles from reset, which covers a request's path through the home, its record and its response, but not a long wait behind other ops on the same line. The home proofs leave the snoop filter out (`FEATURE_SF=0`), the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3 (2 hosts use every weight up to 15). Larger sizes and depths ran past the time budget of `make formal`.
 15. The 32-cycle age rule of the media dispatch arbiter and of the home arbiter counts cycles, not grants. When a media port accepts an op less often than once every 33 cycles while background ops are always queued, every pick goes to background and the hosts at that port wait without a bound, and the same holds for the home arbiter when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. This was found by reasoning and no test shows it.
 16. Every cover point of dv/coverage/cover_points.list was hit in the last `.ci/run`, and `make coverage` fails on any at zero. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls during the burst of answers, so a change of latency on the host side could leave it at zero, which `make coverage` would then report. `corner_release_busy` counts a release that reaches a home with any busy tracker entry, which is weaker than the corner case of a release while the owner of the extent still has reads in flight.

@@ -1,0 +1,313 @@
+Lena-PMC verification
+=====================
+
+Lena-PMC is checked by six make targets that CI runs together: lint, the
+tests, elaboration, coverage, the formal proofs and the mutants. You can run
+each of them alone from the top of the repository, and every build goes under
+``$(BUILD)`` (``build`` by default). Two more checks run outside CI.
+``make test-release`` runs the range builds that CI leaves out, and
+``make model`` runs the protocol models. The tests themselves, and what each
+one checks, are listed in the test plan.
+
+Tests
+-----
+
+``make test`` builds and runs every unit testbench and every top-level test of
+the CI builds with scripts/tests.py, ``JOBS`` at a time (every core by
+default), and ends with a line ``N passed, N failed``. Every build prints its
+CPU seconds when it has been compiled and every test when it has run, and the
+run ends with a table of CPU seconds per build and per build's tests.
+
+Each test has a wall-clock limit of ``TEST_TIMEOUT``, 900 s by default. The
+limit is set by ``same_line_hosts`` on ``h8m3``, which sends 4,800 operations
+of eight hosts to one line through the snoop filter and takes about 460 s of
+wall clock.
+
+To run a part of the suite, give ``scripts/tests.py run`` a list of test-name
+globs, for example::
+
+   python3 scripts/tests.py run --jobs 3 --only 'top/stock/*,unit/media/*'
+
+Add ``--reuse`` to run against builds that are already compiled, so that only
+the missing ones are compiled.
+
+Every top-level test of one build shares the build's compiled model and picks
+its test with ``+TEST``, ``+SEED`` and its own plusargs from
+dv/tests/tests.list. The design is compiled at ``-O1`` and the test
+procedures of tb_top without optimization (scripts/tb_top_opt.mk), because
+they make the largest C++ file and run only a few times per test.
+
+Top-level builds
+----------------
+
+The DRAM keeps its contents through a reset, so every extent is zeroed after
+reset before it can be added. In the default build each home zeroes its 256
+extents of 4M lines, which takes about 3 seconds at 360 MHz with all homes in
+parallel. The unit and top-level tests that run zeroing to completion
+therefore use builds with ``EXTENT_SHIFT=14`` (16 KB extents) and
+``MEDIA_EXTENTS=16`` (32 in ``h8m3``), listed in dv/tests/configs. Every other
+parameter of the default test build is the default.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 14 42
+
+   * - Build
+     - Parameters
+     - Run by
+     - Tests
+   * - ``default``
+     - defaults, 16 KB extents
+     - ``make test``
+     - the private path, the measurements, the configuration, QoS, RAS and
+       APB tests and the snoop-filter tests
+   * - ``minimal``
+     - all four feature options off
+     - ``make test``
+     - private path, random, configuration, isolation, load-level and
+       interrupt tests
+   * - ``h8m3``
+     - 8 hosts on 3 media ports, a 4K-entry snoop filter (64 sets per home),
+       32 extents per port
+     - ``make test``
+     - random, 3-way interleave, configuration, the snoop-filter eviction tests
+       and two shared random runs
+   * - ``h2m16``
+     - 2 hosts on 16 media ports
+     - ``make test``
+     - random and reads at 16 KB granularity, configuration
+   * - ``range_min``
+     - 1 host, 1 media port, 64 tracker entries, 4K snoop filter, 1 decoder
+     - ``make test``
+     - random, private writes, forwarding, configuration
+   * - ``range_max``
+     - 8 hosts, 16 media ports, 2,048 tracker entries, 128K snoop filter,
+       8 decoders
+     - ``make test-release``
+     - a short random run, decoder commit
+   * - ``home2048``
+     - 4 hosts on 1 media port, so one home holds all 2,048 tracker entries
+     - ``make test-release``
+     - a short random run
+   * - ``stock``
+     - every parameter at its default, 256 MB extents
+     - ``make test-release``
+     - ``default_build``
+   * - ``sf128k``
+     - a 128K-entry snoop filter
+     - ``make test-release``
+     - a short shared random run
+
+CI builds the five configurations that the requirements name, which are the
+default and minimal builds and the three corner configurations. The smallest
+snoop filter rides on ``h8m3``, which is compiled anyway. The other four range
+builds take about 110 CPU minutes to compile between them (``home2048`` alone
+48), which does not fit the CI budget of 150 CPU minutes for all six targets.
+They are listed in dv/tests/release_builds and run with ``make test-release``
+before every release. ``make lint`` and ``make elab`` still check every range
+build in CI.
+
+The ``stock`` build cannot add an extent within a test, because zeroing after
+reset takes millions of cycles. Its test ``default_build`` checks the build
+registers, that every extent is SANITIZING and cannot be added, decoder
+commits and refusals at the 256 MB extent size, denied reads and writes,
+decode misses and their error records, and the first zero writes on every
+media port (one extent per home, each line once, zero data with every strobe
+and no poison).
+
+A size that cannot work is refused at elaboration, and lint/rejected_builds
+lists one build for each rule.
+
+Release builds
+--------------
+
+``make test-release`` runs the tests of the builds listed in
+dv/tests/release_builds with the same script and options as ``make test``.
+It was last run on the current RTL on an 8-core machine, one build at a time,
+and passed 5 tests of 5 in 3,448 s of wall clock. Its builds took 7,954 CPU
+seconds to compile (``range_max`` 2,154, ``home2048`` 3,514, ``stock`` 1,159
+and ``sf128k`` 1,127) and 422 to run.
+
+Coverage
+--------
+
+Every build of ``make test`` is compiled with Verilator's line and user
+coverage (``--coverage-line --coverage-user``), so coverage needs no build of
+its own. dv/coverage/scope.vlt keeps the testbench, the reference model and
+the checkers uninstrumented. Each test run leaves ``coverage.dat`` in its run
+folder, so you must run ``make test`` before ``make coverage``.
+
+``make coverage`` merges the files of every CI test, unit and top-level, with
+``verilator_coverage``. A line counts as covered when a line or branch point
+that holds it was reached, as in the lcov output of ``verilator_coverage``,
+and a branch is each arm of an ``if`` and of a ``?:`` operator. The lines and
+branches listed in dv/coverage/exclusions.list are left out, each with its
+reason. The target prints the figures per file, the totals and the largest
+uncovered areas. It fails below 90% for either lines or branches, when a CI
+test left no data (a known failure may), or when an exclusion matches
+nothing.
+
+It then runs scripts/cover_points.py on the merged file, which prints every
+cover point of dv/coverage/cover_points.list with its count and fails on a
+point that is missing or at zero. ``make coverage`` fails if that script fails
+or is missing.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in formal/ (test plan, section
+Formal proofs), three at a time (``FORMAL_JOBS``). It prints each proof's
+result, whether it is unbounded (abc pdr) or bounded and to what depth, and
+its time, then the wall and CPU time of the whole run. A proof that fails,
+times out (``FORMAL_TIMEOUT``, 1,200 s) or ends undecided fails the target,
+and so does a missing ``sby`` or ``yosys``.
+
+Every proof instantiates one unit at a small size by its ports: the
+round-robin arbiter, the weighted media arbiter, the home source arbiter with
+its age rule, the tag accounting and response arbitration of a host port, and
+the firewall and line order of a home slice. Each property is also a
+concurrent assertion in the bound checker of its unit.
+
+Three proofs are bounded. The host-port proof and the two home proofs reach 10
+cycles from reset, which covers a request's path through the home, its record
+and its response, but not a long wait behind other ops on the same line. The
+home proofs leave the snoop filter out (``FEATURE_SF=0``), and the host-port
+proof uses 4 of the 4,096 tags. The weighted-arbiter proof uses every weight
+up to 15 for 2 hosts and weights up to 3 for 3 hosts. Larger sizes and depths
+ran past the time budget of ``make formal``.
+
+Mutants
+-------
+
+Each row of dv/mutants/mutants.tsv is a one-line RTL fault and the test that
+should catch it. The rows are drawn by dv/mutants/draw.py and only appended.
+``make mutants`` runs dv/mutants/run.py on the rows of the units listed in
+dv/mutants/ci_units. It applies each row to a copy of rtl/ under the build
+folder, builds the named test against the copy and expects the test to fail
+within ``MUTANT_TIMEOUT`` (300 s). A row whose fault is equivalent is waived in
+its status column with a reason, and at most two rows may be waived.
+
+Lint and elaboration
+--------------------
+
+``make lint`` runs Verilator ``-Wall`` and slang on the default, minimal and
+range builds, and Verilator ``-Wall`` on the top-level testbench and every
+unit testbench. It also checks that both tools refuse every size listed in
+lint/rejected_builds with the message that ``lpc_top`` prints. The waivers of
+the RTL are in lint/verilator.vlt and those of the testbench in
+lint/testbench.vlt, each with its reason.
+
+``make elab`` reads the default, minimal and range builds into Yosys with
+``read_slang`` and fails on a latch, a combinational loop, or an undriven or
+multiply driven net. Most of its time goes into Yosys's ``check`` pass on
+``home2048`` and ``range_max``. Run alone after the tracker and dispatch
+splits, it elaborated the five builds clean in 603 s with 7.9 GB at most.
+
+Protocol models
+---------------
+
+``make model`` checks the Murphi models of the back-invalidate protocol and of
+the home pipeline with rumur (protocol models document), each within a limit
+of 300 s. It then runs each plan rule that the models must still refute and
+expects the model to find its error. The figures in the README come from runs
+at a machine load of about 10. At a load of about 30 a run went past the
+limit.
+
+The earlier victim rule needs about 530 s to show its unbounded wait, so it
+is left out of ``make model``. You run it alone with::
+
+   make model-faults MODEL_FAULTS=bi_victim_idle MODEL_LIMIT=900
+
+Continuous integration
+----------------------
+
+``make ci`` runs ``make lint``, ``make elab`` and ``make formal`` in the
+background while the tests and the mutants share one job pool of ``JOBS``
+(every core by default). Each mutant starts as soon as the test that should
+catch it has passed. ``make coverage`` runs once the pool is done. At the end
+``make ci`` prints the status, wall-clock seconds and CPU seconds of each
+target and of the whole run. It fails if any target fails, and a target that
+cannot run, such as a missing ``make formal``, fails it too.
+
+The pool takes every core, because ``make lint``, ``make elab`` and
+``make formal`` end within the first part of the run, and the compiles of a
+build take their jobs from the pool's job server rather than from a count of
+their own.
+
+``.ci/run`` is the command that CI calls. It installs the distribution
+packages that are missing (make, g++, perl, python3, coreutils and ccache),
+and it fails unless the machine image provides ``verilator``,
+``verilator_coverage``, ``yosys``, ``slang``, ``sby``, ``iverilog`` and
+``verible-verilog-format``. It then runs ``make ci`` and ends with the test
+count of ``make test``.
+
+CI time
+-------
+
+The README gives the limits and the wall and CPU seconds of each target in the
+last ``.ci/run`` on a clean clone. In that run the CPU time spread over 8
+cores (1,948 s) was about the wall clock, so the machine was busy throughout
+and only less CPU can shorten the run.
+
+Most of the CPU goes into the C++ that Verilator writes for the five top-level
+builds, about 74 MB for the default build, compiled at about 12 CPU seconds a
+megabyte at ``-O1``. Verilator 5.052 writes the code of a module once for
+every instance. An instance reads its inputs through its parent's signals,
+and every assertion message carries the instance name, so the eight homes of
+the default build make 36.6 MB of it as eight copies, and the sixteen homes of
+``h2m16`` make that build the slowest. Getting under the CPU limit needs C++
+shared between the instances of a module, which a Verilator that substitutes a
+parameterized hierarchical block would give. The changes below were measured
+against the default build and left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 24
+
+   * - Change
+     - Measured
+     - Result
+   * - Hierarchical Verilation with ``hier_block`` on ``lpc_home``
+     - the block was built on its own, but the parent elaborated the
+       parameterized home again (81 MB of C++); in a small test a block
+       without parameters was substituted and one with parameters was not
+     - left out
+   * - Signals of ``lpc_home`` public, or every checker kept out of line
+     - 87.6 MB and 75.9 MB of C++ against 74 MB
+     - left out
+   * - Per-entry assertions of the tracker and arbiter checkers as one
+       assertion each
+     - 36.3 MB of home C++ against 36.6 MB
+     - left out
+   * - ``--unroll-count 16``
+     - 71.2 MB against 74 MB
+     - left out
+   * - ``-O0`` on ``range_min``
+     - compile 500 CPU s against 563, tests 38 against 12
+     - even, left out
+   * - ``-Og`` on ``default``
+     - compile 903 CPU s against 1,083, tests 18% to 43% slower
+       (``same_line_hosts`` 210 s against 154, ``perf_read`` 66 against 46)
+     - a loss on ``default``; on ``minimal``, ``h2m16`` and ``range_min`` it
+       would save an estimated 400 CPU s, not made
+   * - clang 14 in place of gcc 12
+     - unit ``sf`` build 285 CPU s against 68
+     - left out
+   * - slang's instance cache in ``make elab``
+     - ``default`` 100 user s against 119, ``range_max`` 469 against 469;
+       70% of the time is Yosys's ``check`` pass
+     - left out
+
+Coverage instrumentation costs about 8% of the C++ of the default build
+(68.4 MB without it) and nothing measurable in its runs.
+
+The figures of the last run predate the move of the tracker's entries into
+``lpc_tracker_bank`` and the split of ``lpc_media_dispatch``. Built side by
+side on a loaded machine, the default top-level model of the split RTL took
+1,331 CPU s to build against 1,113 s before, and its runs of
+``private_write`` seed 2 and ``perf_read`` seed 13 took 57 and 61 CPU s
+against 35 and 43 s. The next ``.ci/run`` will therefore take longer. A
+``.ci/run`` of the split RTL beside a layout run took 2,898 s and 333 CPU
+minutes, and the kernel stopped its ``make elab`` for lack of memory, which
+``make elab`` run alone afterwards did not repeat. Neither of those runs
+measures the targets, because the machine was shared.

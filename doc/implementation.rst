@@ -85,7 +85,8 @@ therefore split by buffers before placement and is not replicated in the RTL.
 The homes hold 73% of the area, and the media dispatch (97,317 cells per home)
 is the largest unit, larger than the tracker. The crossbars hold 81,080 flops
 in their FIFOs of depth 2, and the sanitize lanes 16,384. The reasons these
-arrays stay in flops are given in the microarchitecture document (section
+arrays stay in flops, and the copies of a line that the request and response
+paths keep in flops, are given in the microarchitecture document (section
 Arrays kept in flops).
 
 APB port

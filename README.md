@@ -151,7 +151,9 @@ rows of the tracker and the dispatch hold the logic of their sub-units.
 Each row is one layout of one unit with `make pnr UNIT=name`, at the
 parameters that the unit has inside the reduced build. The synthesis column
 gives the cells of one instance in the synthesis of the whole reduced build,
-or of the unit synthesized alone where it says so. Slacks are from the final
+or of the unit synthesized alone where it says so. A unit laid out alone has
+more cells after layout because of its port, clock, repair and hold buffers.
+Slacks are from the final
 netlist on the parasitics that OpenRCX extracted, setup at the slow corner (WC)
 and hold at the fast corner (BC), as scripts/pnr_report.py prints them.
 
@@ -224,7 +226,7 @@ Each entry is a test that fails, a target that is missed or not measured, a feat
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled, which the RAM wrappers and the RAM-backed `lpc_fifo` rely on. The ASAP7 fakeram liberty files state neither, so both must be confirmed for the macros that are taped out.
 4. A read that the home has taken can wait at AR for a read-buffer slot while other hosts hold every slot of the home, and the requests behind it on its line wait too. With the reset quotas (48 of 64 slots) one host that holds back its DRS credits leaves 16 slots, but two can hold all 64. Lowering a host's quota below the slots it holds has the same effect, because its reads already taken issue no AR until it holds fewer slots than the new quota. No test covers it.
 5. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
-6. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers and the home and snoop-filter unit testbenches, not by the Murphi models, which check the bound on the wait for a way. `sf_evict_all_busy` reaches that wait at the top level without measuring it. At most 8 ways of a set wait on a BI at once.
+6. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers and the home and snoop-filter unit testbenches, not by the Murphi models, which check the bound on the wait for a way. `sf_evict_all_busy` reaches that wait at the top level without measuring it. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
 7. `make model` ran past its 300 s limit under a machine load of about 30, and its figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
 8. `lpc_tracker` synthesized alone (`make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`) has −82.5 ps of setup slack (−47.5 to −89.4 ps over runs of the same logic) from `pipe_trk_replay_entry_p2` to `trk_fw_freed`, with the 833 ps port budget at each end and about 330 ps in `lpc_tracker_bank`. The whole-build synthesis cannot show this port-to-port path, but the layout of `lpc_tracker` will fail on it until the RTL shortens it.
 9. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
@@ -235,7 +237,7 @@ Each entry is a test that fails, a target that is missed or not measured, a feat
 14. The formal proofs run at small sizes. The host-port proof and the two home proofs are bounded at 10 cycles, which misses a long wait behind other ops on a line. The home proofs leave out the snoop filter, the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3. Larger sizes and depths ran past the time budget of `make formal`.
 15. The 32-cycle age rule of the dispatch and home arbiters counts cycles, not grants. If a media port accepts an op less often than once in 33 cycles while background ops are always queued, every pick goes to background and its hosts wait without a bound. The home arbiter does the same when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. It was found by reasoning, and no test shows it.
 16. Every cover point was hit in the last `.ci/run`. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls in a burst of answers, so a change of host-side latency could leave it at zero, which `make coverage` would report. `corner_release_busy` counts a release that meets any busy tracker entry, which is weaker than a release while the extent's owner still has reads in flight.
-17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. Another stream of seed 17 saw at most 63. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
+17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. When two more tests were declared ahead of it, seed 17 drew other values from `+verilator+rand+reset+2` and `$urandom`, and the test saw at most 63. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
 18. The top-level model sees a BI only when its BIREQ leaves the device, so it cannot tell a stray BIRSP that must be dropped from one whose outcome is free. It treats a BIREQ within 32 cycles of a stray of its id as free, takes the host's answer as the stray of the next BI of that id, and checks only the other lines for them. When such a BI ends before the host has answered, the model expects the stray's error record from that later answer. This assumes the clean answers that `sf_stray_birsp` sends, and the snoop-filter unit testbench checks the race itself.
 19. `make pnr` has laid out 17 of the 37 units of the reduced build, each clean in the layout table. The others wait for more runs, at about 30,000 cells routed an hour. No parent of sub-units placed as macros has been laid out yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed.
 20. The top-level test of `make gls` (`private_write` seed 2 on the netlist with 16 KB extents) fails, so `make gls` fails. With `-fno-dfg` against Verilator's flop race it printed no line after the reset release by about 17,000 cycles, where RTL leaves bring-up after 5,315. The cause has not been found, and Icarus cannot compile tb_top (implementation chapter, section Gate-level runs).

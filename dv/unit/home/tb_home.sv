@@ -27,6 +27,10 @@ module tb_home
   localparam int unsigned SharedArBudget = ArBudget + 2;
   localparam int unsigned SfSets = SF_ENTRIES / NUM_MEDIA / SfWays;
   localparam int unsigned DrsBudget = 3;
+  localparam int unsigned ReqEntries = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF);
+  localparam int unsigned FlightTarget = (READ_BUF_SLOTS < ReqEntries) ? READ_BUF_SLOTS : ReqEntries;
+  localparam int unsigned FlightRounds = 5;
+  localparam int unsigned FlightQuiet = 200;
 
   logic   clk;
   logic   rst_n;
@@ -199,14 +203,12 @@ module tb_home
   );
 
   // Outputs that this testbench does not check, among them the advisory load
-  // levels, the home of a BIREQ, the sanitize and RAS ports and the AW burst
-  // fields
+  // levels, the home of a BIREQ and the sanitize and RAS ports
   logic unused_outputs;
   assign unused_outputs = ^{home_xbar_ndr.load, home_xbar_drs.load, home_xbar_bireq.home,
                             home_cap_drain_valid, home_cap_drain_extent, home_san_bg_ready,
                             home_san_done_valid, home_san_done, home_ras_drop,
-                            home_ras_err_valid[1], home_ras_err[1], home_regs_corrected,
-                            media_awlen, media_awsize, media_awburst};
+                            home_ras_err_valid[1], home_ras_err[1], home_regs_corrected};
 
   // Transactions of the reference model
   typedef struct {
@@ -290,6 +292,8 @@ module tb_home
   int                  media_latency_min;
   int                  media_latency_max;
   bit                  backpressure;
+  bit                  r_hold;
+  int                  reads_out_max;
   bit                  always_ready;
   int                  pops;
   int                  forwards;
@@ -450,6 +454,9 @@ module tb_home
         op.line = int'(media_araddr) >> LineOffsetW;
         op.due  = cycle + longint'($urandom_range(media_latency_min, media_latency_max));
         read_ops.push_back(op);
+        if (read_ops.size() > reads_out_max) begin
+          reads_out_max = read_ops.size();
+        end
         last_ar_at   = cycle;
         last_ar_line = op.line;
         if (media_arlen != 8'd0 || media_arsize != 3'd6 || media_arburst != 2'd1) begin
@@ -458,6 +465,9 @@ module tb_home
       end
       if (media_awvalid && media_awready) begin
         aw_count++;
+        if (media_awlen != 8'd0 || media_awsize != 3'd6 || media_awburst != 2'd1) begin
+          fail("AW is not a single 64-byte INCR beat");
+        end
         aw_lines.push_back(int'(media_awaddr) >> LineOffsetW);
         aw_ids.push_back(int'(media_awid));
       end
@@ -592,11 +602,11 @@ module tb_home
       xbar_home_bireq_ready[h] <= always_ready || ($urandom_range(0, 3) != 0);
     end
 
-    // Drive R and B
+    // Drive R and B, and hold every R when asked
     if (!media_rvalid || media_rready) begin
       int i;
       media_rvalid <= 1'b0;
-      i = pick_due(read_ops);
+      i = r_hold ? -1 : pick_due(read_ops);
       if (rst_n && i >= 0) begin
         media_rvalid <= 1'b1;
         media_rid    <= MEDIA_ID_WIDTH'(read_ops[i].id);
@@ -1031,6 +1041,228 @@ module tb_home
     tracker_quota[1] = '1;
   endtask
 
+  // Ops offered to the home in one case of the reads-in-flight test
+  typedef struct {
+    int      host;
+    opcode_e opcode;
+    int      line;
+  } offer_t;
+
+  // Queue reads and writes for one host on lines of extent 1 that no other op
+  // of the case uses. Reads take the first 160 lines and writes the rest.
+  function automatic void offer_host(ref offer_t offers[$], input int host, input int reads,
+                                     input int writes, input int base, input bit writes_first,
+                                     input bit shuffle);
+    offer_t list[$];
+    for (int k = 0; k < writes; k++) begin
+      list.push_back('{host: host, opcode: OP_WR,
+                       line: ExtentLines + 160 + (base + host * 24 + k) % 96});
+    end
+    for (int k = 0; k < reads; k++) begin
+      offer_t read;
+      read = '{host: host, opcode: OP_RD, line: ExtentLines + (base + host * 40 + k) % 160};
+      if (writes_first) begin
+        list.push_back(read);
+      end else begin
+        list.push_front(read);
+      end
+    end
+    if (shuffle) begin
+      for (int k = list.size() - 1; k > 0; k--) begin
+        int     pick;
+        offer_t swap;
+        pick       = $urandom_range(0, k);
+        swap       = list[k];
+        list[k]    = list[pick];
+        list[pick] = swap;
+      end
+    end
+    foreach (list[k]) begin
+      offers.push_back(list[k]);
+    end
+  endfunction
+
+  // Merge the per-host lists in host order, reversed host order or at random
+  function automatic void arrange(ref offer_t offers[$], input int order);
+    offer_t sorted[$];
+    if (order == 1) begin
+      for (int h = NUM_HOSTS - 1; h >= 0; h--) begin
+        foreach (offers[k]) begin
+          if (offers[k].host == h) begin
+            sorted.push_back(offers[k]);
+          end
+        end
+      end
+      offers = sorted;
+    end else if (order >= 2) begin
+      int next[NUM_HOSTS];
+      int left[NUM_HOSTS];
+      int total;
+      total = offers.size();
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        left[h] = 0;
+        next[h] = 0;
+      end
+      foreach (offers[k]) begin
+        left[offers[k].host]++;
+      end
+      // Draw each next op from a host in proportion to the ops it has left
+      while (sorted.size() < total) begin
+        int pick;
+        int host;
+        pick = $urandom_range(0, total - sorted.size() - 1);
+        host = 0;
+        while (pick >= left[host]) begin
+          pick -= left[host];
+          host++;
+        end
+        while (offers[next[host]].host != host) begin
+          next[host]++;
+        end
+        sorted.push_back(offers[next[host]]);
+        next[host]++;
+        left[host]--;
+      end
+      offers = sorted;
+    end
+  endfunction
+
+  // Offer the ops with media holding every R, then count the reads outstanding
+  // once the count has not moved for a while
+  task automatic flight_case(string name, ref offer_t offers[$], input int gap,
+                             input int expected);
+    int outstanding;
+    int quiet;
+    idle(4);
+    r_hold        = 1'b1;
+    reads_out_max = 0;
+    foreach (offers[k]) begin
+      void'(new_req(offers[k].host, offers[k].opcode, offers[k].line));
+      if (gap > 0) begin
+        idle($urandom_range(0, gap));
+      end
+    end
+    outstanding = -1;
+    quiet       = 0;
+    while (quiet < int'(FlightQuiet)) begin
+      @(negedge clk);
+      if (read_ops.size() != outstanding) begin
+        outstanding = read_ops.size();
+        quiet       = 0;
+      end else begin
+        quiet++;
+      end
+    end
+    $display("[%0d] reads in flight: %s, %0d ops offered, %0d reads outstanding, at most %0d, expected %0d",
+             cycle, name, offers.size(), outstanding, reads_out_max, expected);
+    if (outstanding != expected || reads_out_max != expected) begin
+      fail($sformatf("%s: %0d reads outstanding, at most %0d, expected exactly %0d", name,
+                     outstanding, reads_out_max, expected));
+    end
+    r_hold = 1'b0;
+    drain(name);
+  endtask
+
+  // Fill one media port with reads while media holds every R, for several
+  // arrival orders and quota settings
+  task automatic test_reads_in_flight();
+    int tracker_reset;
+    int rbuf_reset;
+    int per_host;
+    $display("[%0d] directed: %0d reads in flight at one port while media holds R", cycle,
+             FlightTarget);
+    tracker_reset     = (NUM_HOSTS > 1) ? int'(ReqEntries) - int'(ReqEntries) / 4
+                                        : int'(ReqEntries);
+    rbuf_reset        = (NUM_HOSTS > 1) ? int'(READ_BUF_SLOTS) - int'(READ_BUF_SLOTS) / 4
+                                        : int'(READ_BUF_SLOTS);
+    per_host          = (int'(FlightTarget) + 8 + int'(NUM_HOSTS) - 1) / int'(NUM_HOSTS);
+    per_host          = (per_host > tracker_reset) ? tracker_reset : per_host;
+    per_host          = (per_host > rbuf_reset) ? rbuf_reset : per_host;
+    reads_nc          = 1'b1;
+    media_latency_min = 20;
+    media_latency_max = 20;
+    always_ready      = 1'b1;
+
+    for (int round = 0; round < int'(FlightRounds); round++) begin
+      offer_t offers[$];
+      int     base;
+      int     gap;
+      bit     shuffle;
+      string  order;
+      void'($urandom(32'h5eed_0000 + 32'(round)));
+      base    = $urandom_range(0, 159);
+      gap     = (round < 2) ? 0 : round - 1;
+      shuffle = (round != 0);
+      order   = (round == 0) ? "host by host" : (round == 1) ? "host by host, reversed" : "mixed";
+      $display("[%0d] reads in flight: round %0d, order %s, gaps up to %0d cycles", cycle, round,
+               order, gap);
+
+      // One host whose quotas allow every slot
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        tracker_quota[h] = QuotaW'(ReqEntries);
+        rbuf_quota[h]    = RbufQuotaW'(READ_BUF_SLOTS);
+      end
+      offers.delete();
+      offer_host(offers, 0, int'(FlightTarget) + 8, 0, base, 1'b1, shuffle);
+      flight_case("one host", offers, gap, int'(FlightTarget));
+
+      // Every host at the reset quotas
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        tracker_quota[h] = QuotaW'(tracker_reset);
+        rbuf_quota[h]    = RbufQuotaW'(rbuf_reset);
+      end
+      offers.delete();
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        offer_host(offers, h, per_host, 0, base, 1'b1, shuffle);
+      end
+      arrange(offers, round);
+      flight_case("hosts at the reset quotas", offers, gap, int'(FlightTarget));
+
+      // The same with writes queued among the reads, ahead of them in the first round
+      offers.delete();
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        offer_host(offers, h, per_host, 4, base, round == 0, shuffle);
+      end
+      arrange(offers, round);
+      flight_case("hosts at the reset quotas with writes", offers, gap, int'(FlightTarget));
+
+      // Two hosts whose quotas add up to the port's reads exactly
+      if (NUM_HOSTS > 1) begin
+        for (int h = 0; h < NUM_HOSTS; h++) begin
+          tracker_quota[h] = QuotaW'((h < 2) ? FlightTarget / 2 : 1);
+          rbuf_quota[h]    = RbufQuotaW'((h < 2) ? FlightTarget / 2 : 1);
+        end
+        offers.delete();
+        for (int h = 0; h < 2; h++) begin
+          offer_host(offers, h, int'(FlightTarget) / 2 + 4, 0, base, 1'b1, shuffle);
+        end
+        arrange(offers, round);
+        flight_case("two hosts at quotas that add up to the slots", offers, gap,
+                    int'(FlightTarget));
+      end
+
+      // A second read of one line waits for the first one's data, so one
+      // entry holds a read without an AR
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        tracker_quota[h] = QuotaW'(ReqEntries);
+        rbuf_quota[h]    = RbufQuotaW'(READ_BUF_SLOTS);
+      end
+      offers.delete();
+      offer_host(offers, 0, int'(FlightTarget) + 8, 0, base, 1'b1, 1'b0);
+      offers[2].line = offers[0].line;
+      flight_case("one host reading one line twice", offers, gap, int'(FlightTarget) - 1);
+    end
+
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      tracker_quota[h] = '1;
+      rbuf_quota[h]    = '1;
+    end
+    reads_nc          = 1'b0;
+    media_latency_min = 2;
+    media_latency_max = 40;
+    always_ready      = 1'b0;
+  endtask
+
   // A read whose dirty BI data media refuses to write gets a poisoned DRS
   task automatic test_sf_dirty_write_error();
     int               x;
@@ -1066,6 +1298,8 @@ module tb_home
     media_latency_min     = 2;
     media_latency_max     = 40;
     backpressure          = 1'b0;
+    r_hold                = 1'b0;
+    reads_out_max         = 0;
     always_ready          = 1'b0;
     pops                  = 0;
     forwards              = 0;
@@ -1132,6 +1366,7 @@ module tb_home
     test_random(RANDOM_OPS / 2);
     backpressure = 1'b0;
     test_drs_hold();
+    test_reads_in_flight();
     if (FEATURE_SF) begin
       backpressure = 1'b0;
       test_sf_random(RANDOM_OPS);

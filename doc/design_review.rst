@@ -148,9 +148,10 @@ First review
      - Target miss
      - A read frees its entry when its R data is in the read buffer, whose
        slot holds host, tag and poison until the DRS.
-     - Tracker testbench, ``test_read_free`` (``dv/unit/tracker``), and the
-       top-level test ``reads_in_flight``, which sees 64 reads outstanding on
-       one port.
+     - Tracker testbench, ``test_read_free`` (``dv/unit/tracker``), the home
+       testbench, which holds every R and counts exactly 64 reads outstanding
+       at its port for several hosts, quotas and arrival orders, and the
+       top-level test ``reads_in_flight``.
    * - 14
      - With random 8-way traffic a home stalled for about 27 cycles fills a
        host's depth-2 FIFO and blocks that host at every home.

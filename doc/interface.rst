@@ -311,6 +311,15 @@ IDs 0 to 2^MEDIA_ID_WIDTH - 1, and relies only on the AXI4 ordering of
 responses with the same ID. It raises ``bready`` and ``rready`` for every
 outstanding transfer.
 
+A read holds a tracker entry of its home (see Tracker quota) until its data is
+in the read buffer, and a read-buffer slot from its AR. A port therefore has at
+most min(E, ``READ_BUF_SLOTS``) reads outstanding, and it reaches that number
+when the quotas let its home fill that many entries with reads of distinct
+lines. A read that waits behind an earlier request to its line (see Ordering
+and races) holds its entry without an AR, so while the entries are full each
+such read leaves the port one read short. In the default build E and
+``READ_BUF_SLOTS`` are both 64.
+
 The tests use a media model in which a line's poison is set by the test and
 stays until a write with all 64 strobes set clears it, and a partial write
 leaves it set.

@@ -388,7 +388,14 @@ host_side     host ports, decoders and crossbars together: credits, tag
               table, duplicate tags, response arbitration, BIREQ routing, and
               REQ credits of regulated hosts against their rates
 home          home slice with an AXI model: budgets, one op per cycle,
-              ordering, firewall and responses; host 0 holding its DRS
+              ordering, firewall and responses; AR and AW each one 64-byte
+              INCR beat; with media holding every R, exactly as many reads
+              outstanding as the smaller of the read-buffer slots and the
+              request entries, for one host whose quotas allow every slot,
+              for every host at the reset quotas with and without writes
+              queued, and for two hosts whose quotas add up to the slots,
+              each in five arrival orders, and one read fewer when a host
+              reads one line twice; host 0 holding its DRS
               credits at a read-buffer quota of 4 while host 1 writes a line
               that host 0 reads, nine times at a tracker quota of 8, and
               reads another line, all of which must finish within 3,000

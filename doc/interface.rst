@@ -294,8 +294,8 @@ any extent of its range in the wrong state changes nothing and returns an
 error code. With ``FEATURE_DC`` = 0 every extent command returns
 ``MB_RC_UNSUPPORTED``.
 
-Zero writes run at background priority. A background op that has waited 32
-cycles takes the next slot at its home, so zeroing always progresses. A 256 MB
+Zero writes run at background priority under the rule of section Weighted
+arbitration, so zeroing always progresses. A 256 MB
 extent is 4M lines, so zeroing one takes at least 4M cycles at its home.
 
 Media ports
@@ -646,9 +646,15 @@ read-buffer quota has no read ready. When every host always has ops ready at a
 port, host h receives w(h) / (sum of w) of that port's AR slots (and of its AW
 slots), measured over any whole number of rounds.
 
-Background ops (zero writes and scrub reads) rank below every host, except a
-background op that has waited 32 cycles at the head of its queue, which takes
-the next slot.
+Background ops (zero writes and scrub reads) rank below every host, at the
+home and at each media channel, except that a background op that has seen 32
+grants to other sources at the head of its queue takes the next grant. At a
+media channel a grant is an AR or AW handshake, and the other sources are the
+hosts. At the home a grant is an op taken into the home, and the other sources
+are host requests and the home's own BI responses and retries. The count
+starts when the op reaches the head and no cycle counts, so the bound holds at
+any ``AxREADY`` rate. While a host has an op waiting, two background grants
+are therefore at least 32 grants to other sources apart.
 
 Load level
 ~~~~~~~~~~
@@ -1067,7 +1073,7 @@ read once per pass, whatever the extent's state or owner.
 The first reads start ``SCRUB_INTERVAL`` cycles after ``ENABLE`` is set, and
 each later set of reads starts ``SCRUB_INTERVAL`` cycles after the one before.
 A home takes a scrub read as a background op, after host requests and under the
-32-cycle background age rule, and the scrub waits until every home has taken
+background rule of section Weighted arbitration, and the scrub waits until every home has taken
 its read of a line before the reads of the next line start. So the time between
 two reads at a port is ``SCRUB_INTERVAL`` cycles when the homes take the reads
 at once, and longer when a home is busy. A new ``SCRUB_INTERVAL`` applies from

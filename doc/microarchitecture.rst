@@ -489,8 +489,8 @@ the read queues empty and a slot free bypasses the queue, so
 ``pipe_disp_valid`` in cycle j gives ``media_arvalid`` in cycle j+1. Writes
 always pass through the queue, so AW leaves in cycle j+2 at the earliest. W
 data is read from the write buffer when the AW is chosen and passes a two-deep
-W FIFO, so W may lead AW. The background age rule counts from the cycle in
-which a background op reaches the head of its queue.
+W FIFO, so W may lead AW. Background ops wait under the rule of section
+Arbiters and background ops.
 
 R is registered, and its data goes straight into a one-entry holding register
 of its host, so the DRS can leave in cycle j+2 after the R handshake. The
@@ -526,6 +526,72 @@ The read ports of the side table are AND-OR selects from a one-hot decode of
 the entry rather than indexed reads, which synthesize to far more cells. In
 the reduced build ``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_media_side``
 gave 24,450 cells with the selects and 37,492 with indexed reads.
+
+Arbiters and background ops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lpc_home_arb`` gives P0 at most one op per cycle. Its sources, highest
+first, are listed below. An op that needs a tracker entry is taken only in a
+slot, which is a cycle with room beyond the claims of the ops in P1 to P4, no
+held pipeline and no waiting configuration op.
+
+=============================== ==============================================
+Source                          Taken when
+=============================== ==============================================
+configuration op                the pipeline is empty, and it holds every other
+                                source while it waits
+urgent background op            its head has seen 32 picks of other sources
+BIRSP                           lowest host first
+replay                          the tracker offers one
+host request                    round robin over the eligible FIFO heads
+background op                   no source above has an op
+=============================== ==============================================
+
+The AR and AW channels of ``lpc_media_dispatch`` each have an
+``lpc_media_queues``, whose weighted round robin is given in the interface
+specification (section Weighted arbitration). Its background queue ranks below
+every host unless its head is urgent.
+
+Both arbiters count the wait of a background op in picks, never in cycles. A
+pick of the home arbiter is an op that enters P0 (a configuration op is not a
+pick). A pick of ``lpc_media_queues`` is an op loaded into the AR or AW
+register, so each pick is one handshake on the port, in pick order. A read
+that bypasses the queues is not a pick, and the background queue is empty
+then. The rule is the same at both arbiters, with M = 32:
+
+* The background head counts the picks given to other sources from the cycle
+  it reaches the head. At the home these are BIRSPs, replays and host
+  requests, and at a media channel they are host ops. The count restarts at
+  zero when the head is picked or the background source has no op.
+* After M picks the head is urgent and takes the next pick it can take, which
+  at the home is the next slot.
+
+Two bounds follow, whatever the rate of slots or of ``media_arready`` and
+``media_awready``:
+
+* A waiting background op is passed over by at most M = 32 picks.
+* While a host op waits, two background picks are at least M picks of other
+  sources apart. A host op that waits through P picks of other sources
+  therefore sees at most N = 1 + floor(P / M) background picks. At the home P
+  is at most H - 1 host picks plus the BIRSPs and replays in the wait, so
+  N = 1 when none of those come. At a media channel P is at most W (H - 1)
+  with W = 15 the largest weight, so N = 1 + floor(15 (H - 1) / 32), which is
+  2 for the four hosts of the default build and 4 for eight hosts.
+
+A host op waits here when its FIFO head is eligible at the home (valid and not
+held by its tracker or read-buffer quota), or when its host's queue at a media
+channel holds an op and the host is not at its read-buffer quota. Under a
+saturating host load each arbiter gives background one pick in 33.
+
+The architecture counted 32 cycles of waiting. That let background take every
+pick once picks came less often than once every 33 cycles, for example at a
+media port that accepts one op in 51 cycles or at a home whose tracker is full
+of zero writes, so the hosts there waited without a bound. The count is now
+kept in picks for that reason.
+
+The count and the urgent flag are flops, so the grant path reads one flop
+for the rule, as it did for the cycle count. The count advances on the grant
+of the cycle, which only feeds the flop enables.
 
 QoS in the home
 ~~~~~~~~~~~~~~~
@@ -661,16 +727,18 @@ Bound on the wait
 
 The bound needs three orders, which the design keeps: replays leave the
 tracker round robin among the woken entries, request slots and eviction
-entries are granted in queue order, and a background op that has waited 32
-cycles takes the next slot at P0 and at dispatch. In the terms below, N is
+entries are granted in queue order, and a background op that has seen 32
+picks of other sources takes the next slot at P0 and the next pick at
+dispatch (section Arbiters and background ops). In the terms below, N is
 the number of tracker entries of the home, R = N - 4 the request entries, H
 the number of hosts and S = 12 the BI slots.
 
 * One replay, from its wake to its turn at P3, waits for at most the BIRSPs
   that can be outstanding (S + H (N - 1)), the other woken entries ahead of
   it at up to 3 cycles each (a P1 stall on a shared set), 4 cycles of its own
-  and the background slots among them (one in 32):
-  T_rp <= S + H (N - 1) + 3 (N - 1) + 4 + ceil(T_rp / 32).
+  and the background picks among them (at most one, then one per 32 other
+  picks):
+  T_rp <= S + H (N - 1) + 3 (N - 1) + 4 + 1 + floor(T_rp / 32).
 * One entry ahead of the eviction on V needs T_e <= T_rp + T_slot + T_bi +
   T_med, where T_slot is its wait in the slot queue, T_bi one BI round trip and
   T_med its media time behind up to N - 1 other media ops of the home (a BI

@@ -3,7 +3,7 @@
 module lpc_home_arb_chk #(
   parameter  int unsigned NUM_HOSTS = 4,
   parameter  int unsigned COUNT_W   = 7,
-  localparam int unsigned AgeLimit  = 32,
+  localparam int unsigned PickLimit = 32,
   localparam int unsigned WaitW     = 8
 ) (
   input logic                 clk,
@@ -17,19 +17,22 @@ module lpc_home_arb_chk #(
   input logic                 fw_arb_cfg_ready,
   input logic                 san_home_bg_valid,
   input logic                 home_san_bg_ready,
+  input logic                 arb_pipe_valid_p0,
   input logic                 pipe_arb_hold,
   input logic [        2:0]   pipe_arb_claims,
   input logic [COUNT_W-1:0]   trk_arb_free_count
 );
 
   logic                 slot;
+  logic                 other_pick;
   logic [NUM_HOSTS-1:0] eligible;
   logic [    WaitW-1:0] background_slots_q;
 
   // A slot has no held pipeline, no waiting configuration op and tracker room
-  assign slot     = !pipe_arb_hold && !(cap_home_cfg_valid && fw_arb_cfg_ready) &&
+  assign slot       = !pipe_arb_hold && !(cap_home_cfg_valid && fw_arb_cfg_ready) &&
                     (trk_arb_free_count > COUNT_W'(pipe_arb_claims));
-  assign eligible = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & host_read);
+  assign eligible   = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & host_read);
+  assign other_pick = arb_pipe_valid_p0 && !home_san_bg_ready;
 
   // Count the slots a waiting background op is passed over
   always_ff @(posedge clk or negedge rst_n) begin
@@ -42,9 +45,10 @@ module lpc_home_arb_chk #(
     end
   end
 
-  // A background op is taken by the slot after its 32nd passed slot
-  a_background_age :
-  assert property (@(posedge clk) disable iff (!rst_n) background_slots_q <= WaitW'(AgeLimit))
+  // Every slot that passes a waiting background op is a pick of another
+  // source, so 32 picks bound the slots it is passed over
+  a_background_picks :
+  assert property (@(posedge clk) disable iff (!rst_n) background_slots_q <= WaitW'(PickLimit))
   else $error("%m: background op passed over %0d slots", background_slots_q);
 
   a_pop_eligible :
@@ -68,6 +72,31 @@ module lpc_home_arb_chk #(
     a_host_turn :
     assert property (@(posedge clk) disable iff (!rst_n) passed_q <= WaitW'(NUM_HOSTS - 1))
     else $error("%m: host %0d passed over %0d times", h, passed_q);
+
+    // Two background picks in one host wait are 32 other picks apart
+    logic                 background_seen_q;
+    logic [WaitW-1:0]     since_background_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        background_seen_q  <= 1'b0;
+        since_background_q <= '0;
+      end else if (!eligible[h] || home_xbar_req_pop[h]) begin
+        background_seen_q  <= 1'b0;
+        since_background_q <= '0;
+      end else if (home_san_bg_ready) begin
+        background_seen_q  <= 1'b1;
+        since_background_q <= '0;
+      end else if (other_pick && (since_background_q < WaitW'(PickLimit))) begin
+        since_background_q <= since_background_q + 1'b1;
+      end
+    end
+
+    a_host_background_picks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      eligible[h] && home_san_bg_ready |->
+        !background_seen_q || (since_background_q == WaitW'(PickLimit)))
+    else $error("%m: host %0d passed by background after %0d other picks", h, since_background_q);
   end
 
 endmodule

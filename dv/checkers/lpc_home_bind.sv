@@ -133,6 +133,7 @@ bind lpc_home_arb lpc_home_arb_chk #(
   .fw_arb_cfg_ready   (fw_arb_cfg_ready),
   .san_home_bg_valid  (san_home_bg_valid),
   .home_san_bg_ready  (home_san_bg_ready),
+  .arb_pipe_valid_p0  (arb_pipe_valid_p0),
   .pipe_arb_hold      (pipe_arb_hold),
   .pipe_arb_claims    (pipe_arb_claims),
   .trk_arb_free_count (trk_arb_free_count)

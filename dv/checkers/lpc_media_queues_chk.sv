@@ -4,7 +4,7 @@ module lpc_media_queues_chk #(
   parameter  int unsigned NUM_HOSTS  = 4,
   localparam int unsigned ClassW     = $clog2(NUM_HOSTS + 1),
   localparam int unsigned MaxWeight  = 15,
-  localparam int unsigned AgeLimit   = 32,
+  localparam int unsigned PickLimit  = 32,
   localparam int unsigned WaitW      = 8
 ) (
   input logic                 clk,
@@ -17,7 +17,12 @@ module lpc_media_queues_chk #(
   input logic                 empty
 );
 
-  logic [WaitW-1:0] background_cycles_q;
+  logic             background_pick;
+  logic             host_pick;
+  logic [WaitW-1:0] background_passed_q;
+
+  assign background_pick = pick_take && (pick_class == ClassW'(NUM_HOSTS));
+  assign host_pick       = pick_take && (pick_class != ClassW'(NUM_HOSTS));
 
   // The bypass runs only while every queue is empty
   a_bypass_empty :
@@ -42,22 +47,46 @@ module lpc_media_queues_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
       passed_q <= WaitW'(MaxWeight * (NUM_HOSTS - 1)))
     else $error("%m: host %0d passed over %0d times", h, passed_q);
+
+    // Two background picks in one host wait are 32 host picks apart
+    logic             background_seen_q;
+    logic [WaitW-1:0] since_background_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        background_seen_q  <= 1'b0;
+        since_background_q <= '0;
+      end else if (!host_req[h] || (pick_take && (pick_class == ClassW'(h)))) begin
+        background_seen_q  <= 1'b0;
+        since_background_q <= '0;
+      end else if (background_pick) begin
+        background_seen_q  <= 1'b1;
+        since_background_q <= '0;
+      end else if (host_pick && (since_background_q < WaitW'(PickLimit))) begin
+        since_background_q <= since_background_q + 1'b1;
+      end
+    end
+
+    a_host_background_picks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      host_req[h] && background_pick |->
+        !background_seen_q || (since_background_q == WaitW'(PickLimit)))
+    else $error("%m: host %0d passed by background after %0d host picks", h, since_background_q);
   end
 
-  // Background that has waited 32 cycles takes the next pick
+  // Background that has been passed by 32 host picks takes the next pick
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      background_cycles_q <= '0;
-    end else if (!background_req || (pick_take && (pick_class == ClassW'(NUM_HOSTS)))) begin
-      background_cycles_q <= '0;
-    end else if (background_cycles_q != '1) begin
-      background_cycles_q <= background_cycles_q + 1'b1;
+      background_passed_q <= '0;
+    end else if (!background_req || background_pick) begin
+      background_passed_q <= '0;
+    end else if (host_pick) begin
+      background_passed_q <= background_passed_q + 1'b1;
     end
   end
 
-  a_background_age :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (background_cycles_q >= WaitW'(AgeLimit)) && pick_take |-> pick_class == ClassW'(NUM_HOSTS))
-  else $error("%m: background passed over after %0d cycles", background_cycles_q);
+  a_background_picks :
+  assert property (@(posedge clk) disable iff (!rst_n) background_passed_q <= WaitW'(PickLimit))
+  else $error("%m: background passed over by %0d host picks", background_passed_q);
 
 endmodule

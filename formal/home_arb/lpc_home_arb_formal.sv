@@ -9,7 +9,7 @@ module lpc_home_arb_formal
   localparam int unsigned LineW           = 16,
   localparam int unsigned HomeEntries     = request_entries(TRACKER_ENTRIES, NUM_MEDIA, 1'b0),
   localparam int unsigned CountW          = $clog2(HomeEntries + 1),
-  localparam int unsigned AgeLimit        = 32,
+  localparam int unsigned PickLimit       = 32,
   localparam int unsigned WaitW           = 7
 ) (
   input logic clk,
@@ -57,6 +57,7 @@ module lpc_home_arb_formal
   logic                     host_slot;
   logic     [NUM_HOSTS-1:0] head_read;
   logic     [NUM_HOSTS-1:0] eligible;
+  logic                     other_pick;
 
   lpc_home_arb #(
     .NUM_HOSTS      (NUM_HOSTS),
@@ -124,7 +125,10 @@ module lpc_home_arb_formal
 
   assign eligible  = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & head_read);
 
-  // Eager runs offer a host slot in every cycle
+  // A pick is an op entering P0, other picks are those of BIRSPs, replays and hosts
+  assign other_pick = arb_pipe_valid_p0 && !home_san_bg_ready;
+
+  // Slots are free inputs, and eager runs offer a host slot in every cycle
   always_ff @(posedge clk) begin
     if (first_q) begin
       eager_q <= eager;
@@ -148,7 +152,8 @@ module lpc_home_arb_formal
     end
   end
 
-  // Count the slots a waiting background op is passed over
+  // Count the slots a waiting background op is passed over, each of which is a
+  // pick of another source
   logic [WaitW-1:0] background_slots_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,14 +168,38 @@ module lpc_home_arb_formal
 
   always_comb begin
     if (rst_n) begin
-      assert (background_slots_q <= WaitW'(AgeLimit));
+      assert (background_slots_q <= WaitW'(PickLimit));
     end
   end
 
-  // Count grants to other hosts and cycles while a host is eligible
+  // Count grants to other hosts, background picks and cycles while a host is
+  // eligible, two background picks in one wait being 32 other picks apart
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     logic [WaitW-1:0] passed_q;
     logic [WaitW-1:0] cycles_q;
+    logic             background_seen_q;
+    logic [WaitW-1:0] since_background_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        background_seen_q  <= 1'b0;
+        since_background_q <= '0;
+      end else if (!eligible[h] || home_xbar_req_pop[h]) begin
+        background_seen_q  <= 1'b0;
+        since_background_q <= '0;
+      end else if (home_san_bg_ready) begin
+        background_seen_q  <= 1'b1;
+        since_background_q <= '0;
+      end else if (other_pick && (since_background_q < WaitW'(PickLimit))) begin
+        since_background_q <= since_background_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n && eligible[h] && home_san_bg_ready) begin
+        assert (!background_seen_q || (since_background_q == WaitW'(PickLimit)));
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -7,9 +7,9 @@ module lpc_media_queues_formal #(
   localparam int unsigned EntryW       = $clog2(HOME_ENTRIES),
   localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1),
   parameter  int unsigned MAX_WEIGHT   = 15,
-  localparam int unsigned AgeLimit     = 32,
+  localparam int unsigned PickLimit    = 32,
   localparam int unsigned HostPicks    = MAX_WEIGHT * (NUM_HOSTS - 1),
-  localparam int unsigned HostCycles   = HostPicks + (HostPicks + AgeLimit) / (AgeLimit + 1),
+  localparam int unsigned HostCycles   = HostPicks + 1 + HostPicks / PickLimit,
   localparam int unsigned WaitW        = 8
 ) (
   input logic                      clk,
@@ -77,7 +77,7 @@ module lpc_media_queues_formal #(
     assume (!bypass_take || (empty && !pick_take && !push_valid));
   end
 
-  // Eager runs take a pick in every cycle that has one
+  // Picks are free inputs, and eager runs take a pick in every cycle that has one
   always_ff @(posedge clk) begin
     if (first_q) begin
       eager_q <= eager;
@@ -130,15 +130,45 @@ module lpc_media_queues_formal #(
     end
   end
 
-  // Count picks of other hosts and cycles while a host waits
+  // Count picks of other hosts, background picks and cycles while a host
+  // waits, two background picks in one wait being 32 host picks apart
+  logic background_pick;
+  logic host_pick;
+
+  assign background_pick = pick_take && (picked_class == ClassW'(NUM_HOSTS));
+  assign host_pick       = pick_take && (picked_class != ClassW'(NUM_HOSTS));
+
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     logic             waiting;
     logic             served;
     logic [WaitW-1:0] passed_q;
     logic [WaitW-1:0] cycles_q;
+    logic             background_seen_q;
+    logic [WaitW-1:0] since_background_q;
 
     assign waiting = host_ready_queued[h];
     assign served  = pick_take && (picked_class == ClassW'(h));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        background_seen_q  <= 1'b0;
+        since_background_q <= '0;
+      end else if (!waiting || served) begin
+        background_seen_q  <= 1'b0;
+        since_background_q <= '0;
+      end else if (background_pick) begin
+        background_seen_q  <= 1'b1;
+        since_background_q <= '0;
+      end else if (host_pick && (since_background_q < WaitW'(PickLimit))) begin
+        since_background_q <= since_background_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n && waiting && background_pick) begin
+        assert (!background_seen_q || (since_background_q == WaitW'(PickLimit)));
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -163,23 +193,29 @@ module lpc_media_queues_formal #(
     end
   end
 
-  // Count cycles while background waits, when every pick is taken
+  // Count host picks while background waits, and cycles when every pick is taken
+  logic [WaitW-1:0] background_passed_q;
   logic [WaitW-1:0] background_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      background_passed_q <= '0;
       background_cycles_q <= '0;
-    end else if ((count_q[NUM_HOSTS] == '0) ||
-                 (pick_take && (picked_class == ClassW'(NUM_HOSTS)))) begin
+    end else if ((count_q[NUM_HOSTS] == '0) || background_pick) begin
+      background_passed_q <= '0;
       background_cycles_q <= '0;
     end else begin
+      background_passed_q <= background_passed_q + WaitW'(host_pick);
       background_cycles_q <= background_cycles_q + 1'b1;
     end
   end
 
   always_comb begin
-    if (rst_n && eager_q) begin
-      assert (background_cycles_q <= WaitW'(AgeLimit));
+    if (rst_n) begin
+      assert (background_passed_q <= WaitW'(PickLimit));
+      if (eager_q) begin
+        assert (background_cycles_q <= WaitW'(PickLimit));
+      end
     end
   end
 

@@ -67,13 +67,14 @@ module lpc_home_arb
   // Eviction entries sit above the request entries, so the free count that
   // the tracker reports already leaves them out
   localparam int unsigned EvictReserve = 0;
-  localparam int unsigned AgeLimit = 32;
-  localparam int unsigned AgeW = $clog2(AgeLimit + 1);
+  localparam int unsigned PickLimit = 32;
+  localparam int unsigned PickW = $clog2(PickLimit);
 
   logic                      cfg_wait;
   logic                      entry_ok;
-  logic     [      AgeW-1:0] bg_age_q;
-  logic                      bg_aged;
+  logic                      other_pick;
+  logic     [     PickW-1:0] bg_passed_q;
+  logic                      bg_aged_q;
   logic     [ NUM_HOSTS-1:0] host_read;
   logic     [ NUM_HOSTS-1:0] host_eligible;
   logic     [ NUM_HOSTS-1:0] host_grant;
@@ -99,16 +100,21 @@ module lpc_home_arb
   // Hold other sources while a configuration op waits for an empty pipeline
   assign cfg_wait = cap_home_cfg_valid && fw_arb_cfg_ready;
 
-  // Age the background head
-  assign bg_aged  = (bg_age_q == AgeW'(AgeLimit));
+  // Count the picks that pass the background head
+  // The count advances on picks, never on cycles, so a home whose slots come
+  // rarely still gives the hosts 32 picks for every aged background op.
+  assign other_pick = take_birsp || take_replay || take_host;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bg_age_q <= '0;
+      bg_passed_q <= '0;
+      bg_aged_q   <= 1'b0;
     end else if (!san_home_bg_valid || home_san_bg_ready) begin
-      bg_age_q <= '0;
-    end else if (!bg_aged) begin
-      bg_age_q <= bg_age_q + 1'b1;
+      bg_passed_q <= '0;
+      bg_aged_q   <= 1'b0;
+    end else if (other_pick && !bg_aged_q) begin
+      bg_passed_q <= bg_passed_q + 1'b1;
+      bg_aged_q   <= (bg_passed_q == PickW'(PickLimit - 1));
     end
   end
 
@@ -155,7 +161,7 @@ module lpc_home_arb
       // The op in P1 waits for its snoop-filter set
     end else if (cfg_wait) begin
       take_cfg = !pipe_arb_busy;
-    end else if (san_home_bg_valid && bg_aged && entry_ok) begin
+    end else if (san_home_bg_valid && bg_aged_q && entry_ok) begin
       take_aged_bg = 1'b1;
     end else if (birsp_any) begin
       take_birsp = 1'b1;

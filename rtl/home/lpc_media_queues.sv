@@ -24,8 +24,8 @@ module lpc_media_queues
 );
 
   localparam int unsigned HostIndexW = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
-  localparam int unsigned AgeW       = 6;
-  localparam int unsigned AgeLimit   = 32;
+  localparam int unsigned PickLimit  = 32;
+  localparam int unsigned PickW      = $clog2(PickLimit);
   localparam int unsigned RunW       = 4;
 
   logic [NUM_HOSTS:0]     nonempty;
@@ -45,8 +45,9 @@ module lpc_media_queues
   logic [RunW-1:0]        run_q;
   logic [RunW-1:0]        last_weight;
   logic                   stay;
-  logic                   background_urgent;
-  logic [AgeW-1:0]        background_age_q;
+  logic                   host_pick;
+  logic                   background_urgent_q;
+  logic [PickW-1:0]       background_passed_q;
 
   // A host held by its read-buffer quota has no op ready
   assign host_req       = nonempty[NUM_HOSTS-1:0] & host_ready;
@@ -93,11 +94,10 @@ module lpc_media_queues
     end
   end
 
-  // Rank background below hosts unless it has waited too long
-  assign background_urgent = (background_age_q >= AgeW'(AgeLimit));
-  assign pick_background   = background_urgent || (host_req == '0);
-  assign pick_host         = stay ? last_host_q : rr_index;
-  assign pick_class        = pick_background ? ClassW'(NUM_HOSTS) : ClassW'(pick_host);
+  // Rank background below hosts unless 32 host picks have passed it
+  assign pick_background = background_urgent_q || (host_req == '0);
+  assign pick_host       = stay ? last_host_q : rr_index;
+  assign pick_class      = pick_background ? ClassW'(NUM_HOSTS) : ClassW'(pick_host);
 
   // Track weight runs, an op that bypassed the queues counts as a grant
   assign bypass_host = bypass_take && (bypass_class != ClassW'(NUM_HOSTS));
@@ -118,14 +118,21 @@ module lpc_media_queues
     end
   end
 
-  // Age the background head
+  // Count the host picks that pass the background head
+  // Picks are AR or AW register loads, never cycles, so a port that accepts
+  // rarely still gives the hosts 32 picks for every urgent background op.
+  assign host_pick = pick_take && !pick_background;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      background_age_q <= '0;
+      background_passed_q <= '0;
+      background_urgent_q <= 1'b0;
     end else if (!background_req || (pick_take && pick_background)) begin
-      background_age_q <= '0;
-    end else if (!background_urgent) begin
-      background_age_q <= background_age_q + 1'b1;
+      background_passed_q <= '0;
+      background_urgent_q <= 1'b0;
+    end else if (host_pick && !background_urgent_q) begin
+      background_passed_q <= background_passed_q + 1'b1;
+      background_urgent_q <= (background_passed_q == PickW'(PickLimit - 1));
     end
   end
 

@@ -138,10 +138,13 @@ First review
      - Four hosts offering 1.2 ops per cycle to one home kept the host source
        eligible every cycle, so background ops never ran.
      - Missed bound
-     - A background op that has waited 32 cycles takes the next slot at the
-       home and dispatch arbiters.
+     - A background op that has been passed over by 32 picks of other sources
+       takes the next slot at the home arbiter and the next pick at the
+       dispatch arbiters. The wait is counted in picks rather than cycles, so
+       the hosts keep 32 picks in 33 when picks come rarely.
      - Top-level test ``cfg_bg_progress``, tracker testbench
-       ``test_background_age`` and the age phase of the media testbench.
+       ``test_background_age``, the age phase of the media testbench, and the
+       proofs ``home_arb`` and ``media_queues``.
    * - 13
      - A read held its entry from P2 to the DRS, so 64 entries per home gave
        at most 49 reads in flight against the required 64.

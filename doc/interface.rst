@@ -651,7 +651,9 @@ home and at each media channel, except that a background op that has seen 32
 grants to other sources at the head of its queue takes the next grant. At a
 media channel a grant is an AR or AW handshake, and the other sources are the
 hosts. At the home a grant is an op taken into the home, and the other sources
-are host requests and the home's own BI responses and retries. The count
+are host requests and the home's own BI responses and retries. There the
+background op waits for a free tracker entry once it has seen 32, and BI
+responses and retries, which need none, still go ahead in the meantime. The count
 starts when the op reaches the head and no cycle counts, so the bound holds at
 any ``AxREADY`` rate. While a host has an op waiting, two background grants
 are therefore at least 32 grants to other sources apart.

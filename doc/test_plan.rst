@@ -493,19 +493,28 @@ Proof               Unit and size             Property                          
 rr_arb_n2 to n9     ``lpc_rr_arb``, 2, 3, 5   the grant is one requester that asks; a          unbounded
                     and 9 requesters          requester that keeps asking is granted after at
                                               most N - 1 grants to others
-media_queues_h2,    ``lpc_media_queues``, 2   every pick is a queued op of a class with room;  unbounded
-media_queues_h3     hosts with weights up to  a waiting host sees at most W x (N - 1) picks of
-                    15, 3 hosts with weights  other hosts (W the largest weight); with a pick
-                    up to 3, 2 entries per    in every cycle it is passed over for at most
-                    class                     W x (N - 1) + ceil(W x (N - 1) / 33) cycles and
-                                              waiting background for at most 32
-home_arb_h2,        ``lpc_home_arb``, 2 and   a waiting background op is passed over by at     unbounded
-home_arb_h4         4 hosts                   most 32 slots (a slot has no held pipeline, no
-                                              waiting configuration op and tracker room); an
-                                              eligible host is passed over by at most N - 1
-                                              host grants, and for at most N cycles when
-                                              every cycle is a slot with no BIRSP or replay
-                                              waiting
+media_queues_h2,    ``lpc_media_queues``, 2   with the pick input free in every cycle: every   unbounded
+media_queues_h3     hosts with weights up to  pick is a queued op of a class with room; a
+                    15, 3 hosts with weights  waiting host sees at most W x (N - 1) picks of
+                    up to 3, 2 entries per    other hosts (W the largest weight), and two
+                    class                     background picks in its wait are at least 32
+                                              host picks apart; waiting background is passed
+                                              over by at most 32 host picks. In runs that
+                                              take a pick in every cycle that has one, a host
+                                              waits at most W x (N - 1) + 1 +
+                                              floor(W x (N - 1) / 32) cycles and background
+                                              at most 32
+home_arb_h2,        ``lpc_home_arb``, 2 and   with slots free in every cycle (a slot has no    unbounded
+home_arb_h4         4 hosts                   held pipeline, no waiting configuration op and
+                                              tracker room): a waiting background op is
+                                              passed over by at most 32 slots, each of them a
+                                              pick of another source; an eligible host is
+                                              passed over by at most N - 1 host grants, and
+                                              two background picks in its wait are at least
+                                              32 picks of other sources (BIRSPs, replays and
+                                              hosts) apart. In runs where every cycle is a
+                                              slot with no BIRSP or replay waiting, a host
+                                              waits at most N cycles
 host_port_m2        ``lpc_host_port``, 2      a response reaches the host only for an          bounded, depth
                     homes, 8 REQ credits,     outstanding tag; decode never holds two          10
                     tags 0 to 3               requests with one tag; a request with an

@@ -24,7 +24,7 @@ module tb_media
   localparam int unsigned PhaseCycles    = 1500;
   localparam int unsigned ArBudget       = 1;
   localparam int unsigned DrsBudget      = 3;
-  localparam int unsigned AgeBudget      = 34;
+  localparam int unsigned AgeHostArs     = 34;
 
   typedef logic [LineW-1:0] line_t;
   typedef logic [DataW-1:0] data_t;
@@ -475,7 +475,7 @@ module tb_media
   int          age_line_valid;
   line_t       age_line;
   longint      age_wait;
-  longint      age_stalls;
+  int          age_host_ars;
 
   function automatic int key_of(int host, int tag);
     return host * NumTags + tag;
@@ -920,12 +920,6 @@ module tb_media
     int         pick;
     beat_t      beat;
 
-    // Count AR stalls once the background read is due, they delay it legitimately
-    if (age_line_valid == 1 && cycle >= disp_cycle_of[age_line] + 33 && media_arvalid &&
-        !media_arready) begin
-      age_stalls++;
-    end
-
     // AR
     if (media_arvalid && media_arready) begin
       line_t line;
@@ -943,6 +937,9 @@ module tb_media
           ar_hosts.push_back(entries[line_entry[line]].background ? -1 : host);
         end
         if (!entries[line_entry[line]].background) begin
+          if (age_line_valid == 1) begin
+            age_host_ars++;
+          end
           host_reads[host]++;
           if (host_reads[host] > host_reads_max[host]) begin
             host_reads_max[host] = host_reads[host];
@@ -957,7 +954,7 @@ module tb_media
         end
       end
       if (age_line_valid == 1 && line == age_line) begin
-        age_wait = cycle - disp_cycle_of[line] - age_stalls;
+        age_wait = cycle - disp_cycle_of[line];
         age_line_valid = 0;
       end
       if (traffic_on && disp_cycle_of.exists(line) && latency_samples > 0 &&
@@ -1277,13 +1274,15 @@ module tb_media
     regs_home_weight = '0;
   endtask
 
-  // Directed: one background read among host floods must win within the age bound
+  // Directed: one background read among host floods must win within the age bound,
+  // which is 32 host picks after it reaches the head, the host read in the AR
+  // register as it is dispatched and the one picked in that cycle
   task automatic age_phase();
     $display("[%0d] age: background read under a host flood", cycle);
     set_knobs(100, 0, 0, 0, 0, 60, 100, 2, 4, 0, 100);
     traffic_on = 1'b1;
     repeat (200) @(posedge clk);
-    age_stalls     = 0;
+    age_host_ars   = 0;
     age_line_valid = 2;
     background_pct = 100;
     for (int i = 0; i < StallCycles && age_line_valid == 2; i++) begin
@@ -1292,12 +1291,10 @@ module tb_media
     background_pct = 0;
     repeat (150) @(posedge clk);
     drain("age");
-    $display("[%0d] age: background read waited %0d cycles for AR (bound %0d)", cycle,
-             age_wait, AgeBudget);
-    $display("[%0d] age: %0d cycles of AR backpressure after it was due not counted", cycle,
-             age_stalls);
-    if (age_line_valid != 0 || age_wait > longint'(AgeBudget)) begin
-      fail($sformatf("background read waited %0d cycles", age_wait));
+    $display("[%0d] age: background read waited %0d cycles and %0d host ARs for AR (bound %0d ARs)",
+             cycle, age_wait, age_host_ars, AgeHostArs);
+    if (age_line_valid != 0 || age_host_ars > AgeHostArs) begin
+      fail($sformatf("background read waited %0d host ARs", age_host_ars));
     end
   endtask
 
@@ -1435,7 +1432,7 @@ module tb_media
     record_ar_hosts    = 1'b0;
     age_line_valid     = 0;
     age_wait           = 0;
-    age_stalls         = 0;
+    age_host_ars       = 0;
     traffic_on         = 1'b0;
     latency_samples    = 0;
     ar_latency_max     = 0;

@@ -503,6 +503,8 @@ module tb_tracker
   int                      birsp_records;
   longint                  bg_offered_at;
   longint                  bg_longest_wait;
+  int                      bg_passed;
+  int                      bg_most_passed;
   bit                      media_hold;
   int                      media_latency_max;
 
@@ -724,7 +726,7 @@ module tb_tracker
         end
       end
 
-      // Admit background ops
+      // Admit background ops, counting the host requests taken while one waits
       if (home_san_bg_ready) begin
         if (!san_home_bg_valid || bg_queue.size() == 0) begin
           fail("background ready with no op offered");
@@ -734,7 +736,15 @@ module tb_tracker
           if (cycle - bg_offered_at > bg_longest_wait) begin
             bg_longest_wait = cycle - bg_offered_at;
           end
+          if (bg_passed > bg_most_passed) begin
+            bg_most_passed = bg_passed;
+          end
         end
+        bg_passed = 0;
+      end else if (!san_home_bg_valid) begin
+        bg_passed = 0;
+      end else if (home_xbar_req_pop != '0) begin
+        bg_passed++;
       end
 
       // Apply configuration ops
@@ -1321,6 +1331,7 @@ module tb_tracker
     int ops;
     $display("[%0d] directed: background op under a host flood", cycle);
     bg_longest_wait   = 0;
+    bg_most_passed    = 0;
     media_latency_max = 8;
     ops               = 0;
     while (ops < 600) begin
@@ -1337,9 +1348,10 @@ module tb_tracker
     end
     drain("background age");
     media_latency_max = 30;
-    $display("[%0d] background age: longest wait %0d cycles", cycle, bg_longest_wait);
-    if (bg_longest_wait > 48) begin
-      fail($sformatf("background op waited %0d cycles under a flood", bg_longest_wait));
+    $display("[%0d] background age: longest wait %0d cycles and %0d host requests", cycle,
+             bg_longest_wait, bg_most_passed);
+    if (bg_most_passed > 32) begin
+      fail($sformatf("background op passed over by %0d host requests", bg_most_passed));
     end
   endtask
 
@@ -1421,6 +1433,8 @@ module tb_tracker
     birsp_records         = 0;
     bg_offered_at         = 0;
     bg_longest_wait       = 0;
+    bg_passed             = 0;
+    bg_most_passed        = 0;
     media_latency_max     = 30;
     release_pending       = 1'b0;
     drains_seen           = 0;

@@ -421,14 +421,21 @@ tracker       hazard chains and release points against a reference order of
               each line, with background and configuration ops; forwards
               made only while the reading host has read-buffer room, and a
               read without room served from media after the write with the
-              next write on the line behind it
+              next write on the line behind it; a background op under a host
+              flood passed over by at most 32 host requests, and background
+              ops always offered while the tracker frees an entry about once
+              in 40 cycles, where no two background ops are taken during one
+              host head's wait with fewer than 32 other ops between them
 media         media dispatch and data buffers: AXI ID allocation, reordered
               responses, reads in flight, forwarding through a copy into a
               read-buffer slot, AR shares by weight, the home level on every
               response, and a host whose DRS room is held low for a whole
               phase, with other hosts' writes forwarded to it, while the other
               hosts' reads keep completing and the held host stays within its
-              read-buffer quota
+              read-buffer quota; a background read under a host flood at 60%
+              ``media_arready`` issued within 34 host ARs of its dispatch
+              (32 host picks after it reaches the head, the read in the AR
+              register and the one picked as it is dispatched)
 qos           regulator against a model of the specification's bucket in
               every cycle (allow and level), regulated rate over sliding
               10,000-cycle windows at 5%, 20%, 50% and 90%, rates of zero and

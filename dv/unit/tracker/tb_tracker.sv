@@ -507,6 +507,9 @@ module tb_tracker
   int                      bg_most_passed;
   bit                      media_hold;
   int                      media_latency_max;
+  int                      bg_media_latency;
+  bit   [   NUM_HOSTS-1:0] host_bg_seen;
+  int                      host_since_bg     [   NUM_HOSTS];
 
   // Background and configuration sources
   int                      bg_queue          [            $];
@@ -747,6 +750,23 @@ module tb_tracker
         bg_passed++;
       end
 
+      // Two background ops taken while a host head waits are 32 other ops apart
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (!xbar_home_req_valid[h] || home_xbar_req_pop[h]) begin
+          host_bg_seen[h]  = 1'b0;
+          host_since_bg[h] = 0;
+        end else if (home_san_bg_ready) begin
+          if (host_bg_seen[h] && host_since_bg[h] < 32) begin
+            fail($sformatf("host %0d passed by a second background op after %0d other ops", h,
+                           host_since_bg[h]));
+          end
+          host_bg_seen[h]  = 1'b1;
+          host_since_bg[h] = 0;
+        end else if (arb_pipe_valid_p0) begin
+          host_since_bg[h]++;
+        end
+      end
+
       // Apply configuration ops
       if (home_cap_cfg_ready) begin
         cfg_op_t op;
@@ -827,6 +847,9 @@ module tb_tracker
           media_txn[entry] = id;
           media_due[entry] = media_hold ? Hold :
             cycle + longint'($urandom_range(2, media_latency_max));
+          if (txns[id].background && bg_media_latency > 0 && !media_hold) begin
+            media_due[entry] = cycle + longint'(bg_media_latency);
+          end
         end
       end
 
@@ -1355,6 +1378,40 @@ module tb_tracker
     end
   endtask
 
+  // Background ops always offered at a home whose tracker frees an entry about
+  // once every 40 cycles, so picks come far less often than cycles
+  task automatic test_background_rare_slots();
+    int ops;
+    int lines;
+    $display("[%0d] directed: background ops beside a host flood with rare slots", cycle);
+    bg_most_passed    = 0;
+    media_latency_max = 80 * HomeEntries;
+    bg_media_latency  = 2;
+    ops               = 0;
+    lines             = 0;
+    while (ops < 40 * NUM_HOSTS) begin
+      @(negedge clk);
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (host_queue[h].size() < HostDepth && host_outstanding[h] < HostLimit) begin
+          void'(new_req(h, OP_RD, META_NC, ExtentLines + 64 + ($urandom_range(0, 63))));
+          ops++;
+        end
+      end
+      if (bg_queue.size() == 0 && bg_current < 0) begin
+        void'(new_bg(BG_SCRUB_READ, ExtentLines + 150 + (lines % 8)));
+        lines++;
+      end
+    end
+    drain("background rare slots");
+    media_latency_max = 30;
+    bg_media_latency  = 0;
+    $display("[%0d] background rare slots: %0d background ops, at most %0d host requests passed one",
+             cycle, lines, bg_most_passed);
+    if (bg_most_passed > 32) begin
+      fail($sformatf("background op passed over by %0d host requests", bg_most_passed));
+    end
+  endtask
+
   // Random same-line traffic from every host
   task automatic test_random(int ops);
     int issued;
@@ -1435,6 +1492,8 @@ module tb_tracker
     bg_longest_wait       = 0;
     bg_passed             = 0;
     bg_most_passed        = 0;
+    bg_media_latency      = 0;
+    host_bg_seen          = '0;
     media_latency_max     = 30;
     release_pending       = 1'b0;
     drains_seen           = 0;
@@ -1477,6 +1536,7 @@ module tb_tracker
     test_write_error();
     test_background_age();
     test_random(RANDOM_OPS);
+    test_background_rare_slots();
 
     if (FEATURE_DC && err_records != denied_count) begin
       fail($sformatf("%0d error records for %0d denials", err_records, denied_count));

@@ -30,7 +30,7 @@ module lpc_home_arb_chk #(
 
   // A slot has no held pipeline, no waiting configuration op and tracker room
   assign slot       = !pipe_arb_hold && !(cap_home_cfg_valid && fw_arb_cfg_ready) &&
-                    (trk_arb_free_count > COUNT_W'(pipe_arb_claims));
+                      (trk_arb_free_count > COUNT_W'(pipe_arb_claims));
   assign eligible   = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & host_read);
   assign other_pick = arb_pipe_valid_p0 && !home_san_bg_ready;
 
@@ -74,8 +74,8 @@ module lpc_home_arb_chk #(
     else $error("%m: host %0d passed over %0d times", h, passed_q);
 
     // Two background picks in one host wait are 32 other picks apart
-    logic                 background_seen_q;
-    logic [WaitW-1:0]     since_background_q;
+    logic             background_seen_q;
+    logic [WaitW-1:0] since_background_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

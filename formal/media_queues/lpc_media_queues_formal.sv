@@ -1,16 +1,17 @@
 // Weighted media arbiter proof
 
 module lpc_media_queues_formal #(
-  parameter  int unsigned NUM_HOSTS    = 2,
-  parameter  int unsigned HOME_ENTRIES = 8,
-  localparam int unsigned ClassW       = $clog2(NUM_HOSTS + 1),
-  localparam int unsigned EntryW       = $clog2(HOME_ENTRIES),
-  localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1),
-  parameter  int unsigned MAX_WEIGHT   = 15,
-  localparam int unsigned PickLimit    = 32,
-  localparam int unsigned HostPicks    = MAX_WEIGHT * (NUM_HOSTS - 1),
-  localparam int unsigned HostCycles   = HostPicks + 1 + HostPicks / PickLimit,
-  localparam int unsigned WaitW        = 8
+  parameter  int unsigned NUM_HOSTS       = 2,
+  parameter  int unsigned HOME_ENTRIES    = 8,
+  localparam int unsigned ClassW          = $clog2(NUM_HOSTS + 1),
+  localparam int unsigned EntryW          = $clog2(HOME_ENTRIES),
+  localparam int unsigned CountW          = $clog2(HOME_ENTRIES + 1),
+  parameter  int unsigned MAX_WEIGHT      = 15,
+  localparam int unsigned PickLimit       = 32,
+  localparam int unsigned HostPicks       = MAX_WEIGHT * (NUM_HOSTS - 1),
+  localparam int unsigned BackgroundPicks = 1 + HostPicks / PickLimit,
+  localparam int unsigned HostCycles      = HostPicks + BackgroundPicks,
+  localparam int unsigned WaitW           = 8
 ) (
   input logic                      clk,
   input logic                      rst_n,
@@ -145,6 +146,7 @@ module lpc_media_queues_formal #(
     logic [WaitW-1:0] cycles_q;
     logic             background_seen_q;
     logic [WaitW-1:0] since_background_q;
+    logic [WaitW-1:0] background_picks_q;
 
     assign waiting = host_ready_queued[h];
     assign served  = pick_take && (picked_class == ClassW'(h));
@@ -164,9 +166,23 @@ module lpc_media_queues_formal #(
       end
     end
 
+    // Count the background picks of the wait, at most 1 + W x (NUM_HOSTS - 1) / 32
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        background_picks_q <= '0;
+      end else if (!waiting || served) begin
+        background_picks_q <= '0;
+      end else if (background_pick) begin
+        background_picks_q <= background_picks_q + 1'b1;
+      end
+    end
+
     always_comb begin
       if (rst_n && waiting && background_pick) begin
         assert (!background_seen_q || (since_background_q == WaitW'(PickLimit)));
+      end
+      if (rst_n) begin
+        assert (background_picks_q <= WaitW'(BackgroundPicks));
       end
     end
 

@@ -569,7 +569,10 @@ then. The rule is the same at both arbiters, with M = 32:
 Two bounds follow, whatever the rate of slots or of ``media_arready`` and
 ``media_awready``:
 
-* A waiting background op is passed over by at most M = 32 picks.
+* A waiting background op is passed over by at most M = 32 picks. At the
+  home only the picks made in slots count here, because BIRSPs and replays,
+  which need no tracker entry, still go ahead while an urgent background op
+  waits for room.
 * While a host op waits, two background picks are at least M picks of other
   sources apart. A host op that waits through P picks of other sources
   therefore sees at most N = 1 + floor(P / M) background picks. At the home P
@@ -590,8 +593,7 @@ of zero writes, so the hosts there waited without a bound. The count is now
 kept in picks for that reason.
 
 The count and the urgent flag are flops, so the grant path reads one flop
-for the rule, as it did for the cycle count. The count advances on the grant
-of the cycle, which only feeds the flop enables.
+for the rule. The grant of the cycle feeds only the enables of the count.
 
 QoS in the home
 ~~~~~~~~~~~~~~~

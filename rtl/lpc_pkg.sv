@@ -40,12 +40,22 @@ package lpc_pkg;
   localparam int unsigned LocalLineW = MaxLocalAddrW - LineOffsetW;
   localparam int unsigned ExtentIndexW = $clog2(MaxMediaExtents);
   localparam int unsigned GlobalExtentW = MediaW + ExtentIndexW;
-  localparam int unsigned TrackerIndexW = $clog2(MaxTrackerEntries);
   localparam int unsigned BiSlotW = 4;
   localparam int unsigned BiIdW = MediaW + BiSlotW;
   localparam int unsigned MaxWays = 16;
   localparam int unsigned ErrSourceW = 4;
   localparam int unsigned ErrTypeW = 4;
+
+  // Snoop filter and BI engine
+  localparam int unsigned SfWays = 16;
+  localparam int unsigned SfWayW = $clog2(SfWays);
+  localparam int unsigned BiReqSlots = 8;
+  localparam int unsigned EvictEntries = 4;
+  localparam int unsigned BiSlots = BiReqSlots + EvictEntries;
+
+  // Tracker index, wide enough for every write-buffer slot of the largest home
+  // (request entries, eviction entries and dirty-data slots)
+  localparam int unsigned TrackerIndexW = $clog2(MaxTrackerEntries + EvictEntries + BiReqSlots);
 
   // Host request opcodes
   typedef enum logic [1:0] {
@@ -416,13 +426,6 @@ package lpc_pkg;
     TRK_PARK   = 4'd9
   } trk_state_e;
 
-  // Snoop filter and BI engine
-  localparam int unsigned SfWays = 16;
-  localparam int unsigned SfWayW = $clog2(SfWays);
-  localparam int unsigned BiReqSlots = 8;
-  localparam int unsigned EvictEntries = 4;
-  localparam int unsigned BiSlots = BiReqSlots + EvictEntries;
-
   // Snoop-filter turn of the op in P3
   typedef enum logic [2:0] {
     SF_RD_NC = 3'd0,
@@ -457,20 +460,6 @@ package lpc_pkg;
     logic [LocalLineW-1:0] victim_line;
     logic                  handover;
   } sf_result_t;
-
-  // Request entries of a home. The eviction entries sit above them, and above
-  // those the write buffer has one slot per request BI slot for dirty data
-  // under a partial write. The request entries give way where the tracker
-  // index would overflow.
-  function automatic int unsigned request_entries(int unsigned tracker_entries,
-                                                  int unsigned num_media, bit feature_sf);
-    int unsigned entries;
-    entries = home_entries(tracker_entries, num_media);
-    if (feature_sf && entries + EvictEntries + BiReqSlots > (1 << TrackerIndexW)) begin
-      entries = (1 << TrackerIndexW) - EvictEntries - BiReqSlots;
-    end
-    return entries;
-  endfunction
 
   // BI slot launch, pipeline P3 to BI engine
   typedef struct packed {

@@ -60,10 +60,26 @@ module lpc_tracker_chk
   logic [             1:0] media_ops_q  [HOME_ENTRIES];
   logic [HOME_ENTRIES-1:0] responded;
   logic [HOME_ENTRIES-1:0] issued;
+  logic [HOME_ENTRIES-1:0] allocated;
   logic [HOME_ENTRIES-1:0] had_dirty_q;
+  logic [HOME_ENTRIES-1:0] over_answered;
+  logic [HOME_ENTRIES-1:0] freed_unanswered;
+  logic [HOME_ENTRIES-1:0] over_issued;
   logic [      CountW-1:0] free_req_pop;
   logic                    chain_ok;
   logic                    tails_ok;
+  logic [HOME_ENTRIES-1:0] pointed;
+  bit                      tail_lines   [logic [LINE_W-1:0]];
+
+  // Lowest entry of a flag vector, for the messages
+  function automatic int lowest_entry(logic [HOME_ENTRIES-1:0] flags);
+    for (int e = 0; e < HOME_ENTRIES; e++) begin
+      if (flags[e]) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
 
   // Count busy entries from allocations and frees
   always_comb begin
@@ -106,8 +122,8 @@ module lpc_tracker_chk
   a_rd_done_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
     disp_trk_rd_done_valid |->
-      state_q[disp_trk_rd_done_entry[EntryW-1:0]] == StateIssued &&
-      disp_trk_rd_done_entry[TrackerIndexW-1:EntryW] == '0)
+      disp_trk_rd_done_entry < TrackerIndexW'(HOME_ENTRIES) &&
+      state_q[disp_trk_rd_done_entry[EntryW-1:0]] == StateIssued)
   else $error("%m: R data for entry %0d that has no read issued", disp_trk_rd_done_entry);
 
   a_wr_done_issued :
@@ -130,6 +146,7 @@ module lpc_tracker_chk
   always_comb begin
     responded = ndr_grant | drs_grant | san_grant;
     issued    = '0;
+    allocated = '0;
     if (fwd_go_q) begin
       responded[fwd_dst_q] = 1'b1;
     end
@@ -148,72 +165,96 @@ module lpc_tracker_chk
     if (pipe_trk_sf_valid_p4 && pipe_trk_sf_go_p4) begin
       issued[pipe_trk_sf_entry_p4] = 1'b1;
     end
+    if (pipe_trk_alloc_valid_p2 && !pipe_trk_evict_p2) begin
+      allocated[pipe_trk_alloc_entry_p2] = 1'b1;
+    end
+    if (pipe_trk_evict_alloc_p4) begin
+      allocated[pipe_trk_evict_entry_p4] = 1'b1;
+    end
   end
 
-  for (genvar e = 0; e < HOME_ENTRIES; e++) begin : g_entry
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+  // Update every entry in one process, so a large home stays cheap to compile
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
         responses_q[e] <= '0;
         media_ops_q[e] <= '0;
-        had_dirty_q[e] <= 1'b0;
-      end else if ((pipe_trk_alloc_valid_p2 && !pipe_trk_evict_p2 &&
-                    pipe_trk_alloc_entry_p2 == EntryW'(e)) ||
-                   (pipe_trk_evict_alloc_p4 && pipe_trk_evict_entry_p4 == EntryW'(e))) begin
-        responses_q[e] <= '0;
-        media_ops_q[e] <= 2'(issued[e]);
-        had_dirty_q[e] <= 1'b0;
-      end else begin
-        if (dirty_wr_q[e]) begin
-          had_dirty_q[e] <= 1'b1;
-        end
-        if (responded[e] && responses_q[e] != 2'd3) begin
-          responses_q[e] <= responses_q[e] + 1'b1;
-        end
-        if (issued[e] && media_ops_q[e] != 2'd3) begin
-          media_ops_q[e] <= media_ops_q[e] + 1'b1;
+      end
+      had_dirty_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+        if (allocated[e]) begin
+          responses_q[e] <= '0;
+          media_ops_q[e] <= 2'(issued[e]);
+          had_dirty_q[e] <= 1'b0;
+        end else begin
+          if (dirty_wr_q[e]) begin
+            had_dirty_q[e] <= 1'b1;
+          end
+          if (responded[e] && responses_q[e] != 2'd3) begin
+            responses_q[e] <= responses_q[e] + 1'b1;
+          end
+          if (issued[e] && media_ops_q[e] != 2'd3) begin
+            media_ops_q[e] <= media_ops_q[e] + 1'b1;
+          end
         end
       end
     end
-
-    a_one_response :
-    assert property (@(posedge clk) disable iff (!rst_n) responses_q[e] <= 2'd1)
-    else $error("%m: entry %0d answered %0d times", e, responses_q[e]);
-
-    a_response_at_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      trk_fw_freed[e] && !evict_q[e] |-> responses_q[e] + 2'(responded[e]) == 2'd1)
-    else $error("%m: entry %0d freed with %0d responses", e, responses_q[e]);
-
-    // A read that got dirty BI data writes it first and then reads the line
-    a_one_media_op :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      media_ops_q[e] <= 2'd1 + 2'(had_dirty_q[e] && !evict_q[e]))
-    else $error("%m: entry %0d issued to media %0d times", e, media_ops_q[e]);
-
-    a_denied_no_media :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_trk_alloc_valid_p2 && pipe_trk_denied_p2 |-> !trk_pipe_start_p2)
-    else $error("%m: denied op sent to media");
   end
 
-  // Chains: successors are live and distinct, at most one tail per line
+  // Flag the entries that break a rule of their allocation
+  always_comb begin
+    for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+      over_answered[e] = (responses_q[e] > 2'd1);
+      freed_unanswered[e] = trk_fw_freed[e] && !evict_q[e] &&
+                            (responses_q[e] + 2'(responded[e]) != 2'd1);
+      // A read that got dirty BI data writes it first and then reads the line
+      over_issued[e] = (media_ops_q[e] > 2'd1 + 2'(had_dirty_q[e] && !evict_q[e]));
+    end
+  end
+
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) over_answered == '0)
+  else $error("%m: entry %0d answered more than once", lowest_entry(over_answered));
+
+  a_response_at_free :
+  assert property (@(posedge clk) disable iff (!rst_n) freed_unanswered == '0)
+  else $error("%m: entry %0d freed without exactly one response",
+              lowest_entry(freed_unanswered));
+
+  a_one_media_op :
+  assert property (@(posedge clk) disable iff (!rst_n) over_issued == '0)
+  else $error("%m: entry %0d issued to media too often", lowest_entry(over_issued));
+
+  a_denied_no_media :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_trk_alloc_valid_p2 && pipe_trk_denied_p2 |-> !trk_pipe_start_p2)
+  else $error("%m: denied op sent to media");
+
+  // Chains: successors are live and distinct, at most one tail per line. Each
+  // successor and each tail line is marked once, so the check is linear in the
+  // entries.
   always_comb begin
     chain_ok = 1'b1;
     tails_ok = 1'b1;
+    pointed  = '0;
+    tail_lines.delete();
     for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
       if (tail_q[e] && free_vec[e]) begin
         chain_ok = 1'b0;
       end
-      if (has_next_q[e] && (free_vec[next_q[e]] || next_q[e] == EntryW'(e) || free_vec[e])) begin
-        chain_ok = 1'b0;
-      end
-      for (int unsigned f = e + 1; f < HOME_ENTRIES; f++) begin
-        if (has_next_q[e] && has_next_q[f] && next_q[e] == next_q[f]) begin
+      if (has_next_q[e]) begin
+        if (free_vec[next_q[e]] || next_q[e] == EntryW'(e) || free_vec[e] ||
+            pointed[next_q[e]]) begin
           chain_ok = 1'b0;
         end
-        if (tail_q[e] && tail_q[f] && line_q[e] == line_q[f]) begin
+        pointed[next_q[e]] = 1'b1;
+      end
+      if (tail_q[e]) begin
+        if (tail_lines.exists(line_q[e])) begin
           tails_ok = 1'b0;
         end
+        tail_lines[line_q[e]] = 1'b1;
       end
     end
   end

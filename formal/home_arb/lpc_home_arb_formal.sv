@@ -7,7 +7,7 @@ module lpc_home_arb_formal
   parameter  int unsigned TRACKER_ENTRIES = 8,
   localparam int unsigned NUM_MEDIA       = 1,
   localparam int unsigned LineW           = 16,
-  localparam int unsigned HomeEntries     = request_entries(TRACKER_ENTRIES, NUM_MEDIA, 1'b0),
+  localparam int unsigned HomeEntries     = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
   localparam int unsigned CountW          = $clog2(HomeEntries + 1),
   localparam int unsigned AgeLimit        = 32,
   localparam int unsigned WaitW           = 7

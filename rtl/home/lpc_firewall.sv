@@ -10,8 +10,7 @@ module lpc_firewall
   parameter  int unsigned EXTENT_SHIFT    = 28,
   parameter  int unsigned LINE_W          = 32,
   parameter  bit          FEATURE_DC      = 1'b1,
-  parameter  bit          FEATURE_SF      = 1'b0,
-  localparam int unsigned HomeEntries     = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF)
+  localparam int unsigned HomeEntries     = home_entries(TRACKER_ENTRIES, NUM_MEDIA)
 ) (
   input logic clk,
   input logic rst_n,

@@ -104,7 +104,7 @@ module lpc_home
   input  logic [               1:0] media_ruser
 );
 
-  localparam int unsigned ReqEntries = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF);
+  localparam int unsigned ReqEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned HomeEntries = ReqEntries + (FEATURE_SF ? EvictEntries : 0);
   localparam int unsigned EntryW = $clog2(HomeEntries);
   localparam int unsigned BufEntries = HomeEntries + (FEATURE_SF ? BiReqSlots : 0);
@@ -458,8 +458,7 @@ module lpc_home
     .MEDIA_EXTENTS  (MEDIA_EXTENTS),
     .EXTENT_SHIFT   (EXTENT_SHIFT),
     .LINE_W         (LineW),
-    .FEATURE_DC     (FEATURE_DC),
-    .FEATURE_SF     (FEATURE_SF)
+    .FEATURE_DC     (FEATURE_DC)
   ) u_firewall (
     .clk                  (clk),
     .rst_n                (rst_n),

@@ -9,7 +9,7 @@ module lpc_home_pipe
   parameter  int unsigned LINE_W          = 32,
   parameter  bit          FEATURE_DC      = 1'b1,
   parameter  bit          FEATURE_SF      = 1'b0,
-  localparam int unsigned ReqEntries      = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF),
+  localparam int unsigned ReqEntries      = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
   localparam int unsigned HomeEntries     = ReqEntries + (FEATURE_SF ? EvictEntries : 0),
   localparam int unsigned EntryW          = $clog2(HomeEntries),
   localparam int unsigned SlotW           = $clog2(BiSlots)

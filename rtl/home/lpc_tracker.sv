@@ -8,7 +8,7 @@ module lpc_tracker
   parameter  int unsigned TRACKER_ENTRIES = 512,
   parameter  int unsigned LINE_W          = 32,
   parameter  bit          FEATURE_SF      = 1'b0,
-  localparam int unsigned ReqEntries      = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF),
+  localparam int unsigned ReqEntries      = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
   localparam int unsigned HomeEntries     = ReqEntries + (FEATURE_SF ? EvictEntries : 0),
   localparam int unsigned EntryW          = $clog2(HomeEntries),
   localparam int unsigned CountW          = $clog2(HomeEntries + 1),

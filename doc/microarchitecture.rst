@@ -345,8 +345,14 @@ the QoS units ``lpc_home_quota``, ``lpc_home_rbuf_quota`` and
 ``lpc_home_level``. ``lpc_home`` itself only connects these units, so a unit
 that needs a signal in another form (a per-host flag, a clamped count) derives
 it itself. ``HOME_ENTRIES``
-is ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, and a tracker
-index is ``TrackerIndexW`` bits wide with the unused high bits zero.
+is ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, and every
+one of them can be taken by a request. A tracker index names a write-buffer
+slot, and with ``FEATURE_SF`` the write buffer holds the request entries, the
+four eviction entries above them and the eight dirty-data slots above those
+(section Shared ops in the pipeline). ``TrackerIndexW`` is 12 bits, enough
+for the 2,060 slots of the largest home (2,048 request entries on one media
+port). A home uses the low bits that its own slots need, and the high bits
+are zero, so a home of the default build uses 7 of them.
 
 The two sides meet with these signals.
 

@@ -421,7 +421,11 @@ tracker       hazard chains and release points against a reference order of
               each line, with background and configuration ops; forwards
               made only while the reading host has read-buffer room, and a
               read without room served from media after the write with the
-              next write on the line behind it
+              next write on the line behind it; every request entry filled
+              with a read held at media, a free count of 0, and every entry
+              free again after the R data; the configuration ``full2048``
+              (one home of 2,048 request entries and the four eviction
+              entries above them) runs only that fill and expects 2,048
 media         media dispatch and data buffers: AXI ID allocation, reordered
               responses, reads in flight, forwarding through a copy into a
               read-buffer slot, AR shares by weight, the home level on every

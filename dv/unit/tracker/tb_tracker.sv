@@ -9,12 +9,16 @@ module tb_tracker
   parameter int unsigned MEDIA_EXTENTS   = 16,
   parameter int unsigned EXTENT_SHIFT    = 14,
   parameter bit          FEATURE_DC      = 1'b1,
-  parameter int unsigned RANDOM_OPS      = 6000
+  parameter bit          FEATURE_SF      = 1'b0,
+  parameter int unsigned RANDOM_OPS      = 6000,
+  parameter bit          FILL_ONLY       = 1'b0
 );
 
+  // Request entries of the home, and the eviction entries above them
   localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
-  localparam int unsigned EntryW = $clog2(HomeEntries);
-  localparam int unsigned CountW = $clog2(HomeEntries + 1);
+  localparam int unsigned TrackerEntries = HomeEntries + (FEATURE_SF ? EvictEntries : 0);
+  localparam int unsigned EntryW = $clog2(TrackerEntries);
+  localparam int unsigned CountW = $clog2(TrackerEntries + 1);
   localparam int unsigned LineW = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS) - LineOffsetW;
   localparam int unsigned ExtentLines = 1 << (EXTENT_SHIFT - LineOffsetW);
   localparam int unsigned MaxTxns = 32768;
@@ -122,8 +126,8 @@ module tb_tracker
   home_op_t                       trk_arb_replay;
   logic                           trk_arb_replay_background;
   logic                           arb_trk_replay_pop;
-  logic       [  HomeEntries-1:0] trk_fw_busy;
-  logic       [  HomeEntries-1:0] trk_fw_freed;
+  logic       [TrackerEntries-1:0] trk_fw_busy;
+  logic       [TrackerEntries-1:0] trk_fw_freed;
 
 
   // Snoop-filter ports, idle in this build
@@ -180,7 +184,8 @@ module tb_tracker
   lpc_home_arb #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
-    .TRACKER_ENTRIES(TRACKER_ENTRIES)
+    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .FEATURE_SF     (FEATURE_SF)
   ) u_arb (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -224,7 +229,8 @@ module tb_tracker
     .NUM_MEDIA      (NUM_MEDIA),
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
     .LINE_W         (LineW),
-    .FEATURE_DC     (FEATURE_DC)
+    .FEATURE_DC     (FEATURE_DC),
+    .FEATURE_SF     (FEATURE_SF)
   ) u_pipe (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -340,8 +346,8 @@ module tb_tracker
     .arb_fw_cfg           (arb_fw_cfg),
     .cap_home_cfg         (cap_home_cfg),
     .fw_arb_cfg_ready     (fw_arb_cfg_ready),
-    .trk_fw_busy          (trk_fw_busy),
-    .trk_fw_freed         (trk_fw_freed),
+    .trk_fw_busy          (trk_fw_busy[HomeEntries-1:0]),
+    .trk_fw_freed         (trk_fw_freed[HomeEntries-1:0]),
     .home_cap_drain_valid (home_cap_drain_valid),
     .home_cap_drain_extent(home_cap_drain_extent)
   );
@@ -350,7 +356,8 @@ module tb_tracker
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
-    .LINE_W         (LineW)
+    .LINE_W         (LineW),
+    .FEATURE_SF     (FEATURE_SF)
   ) u_tracker (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -444,6 +451,13 @@ module tb_tracker
                             trk_bi_data_free_valid, trk_bi_data_free_slot,
                             trk_bi_evict_free_slot};
 
+  // The release snapshot covers the request entries alone
+  if (FEATURE_SF) begin : g_evict_unused
+    logic unused_evict;
+    assign unused_evict = ^{trk_fw_busy[TrackerEntries-1:HomeEntries],
+                            trk_fw_freed[TrackerEntries-1:HomeEntries]};
+  end
+
   // Transactions of the reference model
   typedef struct {
     int               host;
@@ -485,14 +499,14 @@ module tb_tracker
   int                      replay_forwards;
 
   // Media side model, indexed by tracker entry
-  logic    [    DataW-1:0] slot_data         [  HomeEntries];
-  logic    [    MaskW-1:0] slot_mask         [  HomeEntries];
-  bit                      media_busy        [  HomeEntries];
-  longint                  media_due         [  HomeEntries];
-  int                      media_txn         [  HomeEntries];
-  bit                      fwd_busy          [  HomeEntries];
-  longint                  fwd_due           [  HomeEntries];
-  int                      fwd_txn           [  HomeEntries];
+  logic    [    DataW-1:0] slot_data         [TrackerEntries];
+  logic    [    MaskW-1:0] slot_mask         [TrackerEntries];
+  bit                      media_busy        [TrackerEntries];
+  longint                  media_due         [TrackerEntries];
+  int                      media_txn         [TrackerEntries];
+  bit                      fwd_busy          [TrackerEntries];
+  longint                  fwd_due           [TrackerEntries];
+  int                      fwd_txn           [TrackerEntries];
   int                      rd_events         [            $];
   int                      wr_events         [            $];
   int                      fwd_events        [            $];
@@ -950,7 +964,7 @@ module tb_tracker
         bit write_taken;
         read_taken  = 1'b0;
         write_taken = 1'b0;
-        for (int e = 0; e < HomeEntries; e++) begin
+        for (int e = 0; e < TrackerEntries; e++) begin
           if (media_busy[e] && media_due[e] <= cycle) begin
             int id;
             id = media_txn[e];
@@ -984,7 +998,7 @@ module tb_tracker
       end
 
       // Copy forwarded slots, one per cycle
-      for (int e = 0; e < HomeEntries; e++) begin
+      for (int e = 0; e < TrackerEntries; e++) begin
         if (fwd_busy[e] && fwd_due[e] <= cycle) begin
           int id;
           id = fwd_txn[e];
@@ -1225,10 +1239,16 @@ module tb_tracker
     end
   endtask
 
-  // Design review, first review 13: a read frees its entry once its data is in the read buffer
+  // Design review, first review 13: a read frees its entry once its data is in the read buffer.
+  // Every request entry of the home is filled with a read held at media, one line each.
   task automatic test_read_free();
     int ids[$];
-    $display("[%0d] directed: reads free their entries at R data", cycle);
+    $display("[%0d] directed: reads fill all %0d entries and free them at R data", cycle,
+             HomeEntries);
+    if (trk_arb_free_count != CountW'(HomeEntries)) begin
+      fail($sformatf("%0d entries free before the fill, %0d expected", trk_arb_free_count,
+                     HomeEntries));
+    end
     media_hold = 1'b1;
     for (int i = 0; i < int'(HomeEntries); i++) begin
       ids.push_back(new_req(i % NUM_HOSTS, OP_RD, META_NC, ExtentLines + 64 + i));
@@ -1241,6 +1261,8 @@ module tb_tracker
     end
     media_hold = 1'b0;
     idle(4);
+    $display("[%0d] read free: %0d reads at media, %0d entries free", cycle, ids.size(),
+             trk_arb_free_count);
     if (trk_arb_free_count != '0) begin
       fail($sformatf("%0d entries free with every entry a waiting read", trk_arb_free_count));
     end
@@ -1433,7 +1455,7 @@ module tb_tracker
     for (int x = 0; x < int'(MEDIA_EXTENTS); x++) begin
       model_mask[x] = '0;
     end
-    for (int e = 0; e < int'(HomeEntries); e++) begin
+    for (int e = 0; e < int'(TrackerEntries); e++) begin
       media_busy[e] = 1'b0;
       fwd_busy[e]   = 1'b0;
     end
@@ -1441,8 +1463,15 @@ module tb_tracker
       seed = 1;
     end
     void'($urandom(seed));
-    $display("tb_tracker: %0d hosts, %0d entries, firewall %0b, seed %0d", NUM_HOSTS, HomeEntries,
-             FEATURE_DC, seed);
+    $display("tb_tracker: %0d hosts, %0d entries, %0d with eviction entries, firewall %0b, seed %0d",
+             NUM_HOSTS, HomeEntries, TrackerEntries, FEATURE_DC, seed);
+
+    // The fill puts one read on each line of extent 1 from line 64 up
+    if (64 + HomeEntries > ExtentLines) begin
+      $display("ERROR: extent of %0d lines too small for %0d reads", ExtentLines, HomeEntries);
+      $display("TEST FAILED");
+      $fatal(1, "configuration");
+    end
 
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -1454,15 +1483,19 @@ module tb_tracker
     cfg(CFG_ALLOCATE, 2, MaxHosts'(1));
     idle(20);
 
-    test_forward_chain();
-    test_forward_no_room();
-    test_release_bypass();
-    test_read_free();
-    test_forward_slot();
-    test_birsp_drop();
-    test_write_error();
-    test_background_age();
-    test_random(RANDOM_OPS);
+    if (FILL_ONLY) begin
+      test_read_free();
+    end else begin
+      test_forward_chain();
+      test_forward_no_room();
+      test_release_bypass();
+      test_read_free();
+      test_forward_slot();
+      test_birsp_drop();
+      test_write_error();
+      test_background_age();
+      test_random(RANDOM_OPS);
+    end
 
     if (FEATURE_DC && err_records != denied_count) begin
       fail($sformatf("%0d error records for %0d denials", err_records, denied_count));

@@ -425,7 +425,8 @@ tracker       hazard chains and release points against a reference order of
               with a read held at media, a free count of 0, and every entry
               free again after the R data; the configuration ``full2048``
               (one home of 2,048 request entries and the four eviction
-              entries above them) runs only that fill and expects 2,048
+              entries above them) runs only that fill, with a free count of
+              2,048 before and after it
 media         media dispatch and data buffers: AXI ID allocation, reordered
               responses, reads in flight, forwarding through a copy into a
               read-buffer slot, AR shares by weight, the home level on every

@@ -432,7 +432,12 @@ tracker       hazard chains and release points against a reference order of
               flood passed over by at most 32 host requests, and background
               ops always offered while the tracker frees an entry about once
               in 40 cycles, where no two background ops are taken during one
-              host head's wait with fewer than 32 other ops between them
+              host head's wait with fewer than 32 other ops between them;
+              every request entry filled with a read held at media, a free
+              count of 0, and every entry free again after the R data; the
+              configuration ``full2048`` (one home of 2,048 request entries
+              and the four eviction entries above them) runs only that fill,
+              with a free count of 2,048 before and after it
 media         media dispatch and data buffers: AXI ID allocation, reordered
               responses, reads in flight, forwarding through a copy into a
               read-buffer slot, AR shares by weight, the home level on every

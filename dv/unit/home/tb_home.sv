@@ -27,7 +27,7 @@ module tb_home
   localparam int unsigned SharedArBudget = ArBudget + 2;
   localparam int unsigned SfSets = SF_ENTRIES / NUM_MEDIA / SfWays;
   localparam int unsigned DrsBudget = 3;
-  localparam int unsigned ReqEntries = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF);
+  localparam int unsigned ReqEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned FlightTarget = (READ_BUF_SLOTS < ReqEntries) ? READ_BUF_SLOTS : ReqEntries;
   localparam int unsigned FlightRounds = 5;
   localparam int unsigned FlightQuiet = 200;

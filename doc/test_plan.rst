@@ -144,57 +144,70 @@ h8m3.
 Top-level tests of the data path
 --------------------------------
 
-================= ============================================================
-Test              What it checks
-================= ============================================================
-private_read      reads with every meta value, blocking and with many tags in
-                  flight, from every host
-private_write     full and partial writes of every mask shape, merging,
-                  writebacks of lines taken exclusive
-forwarding        reads right behind full writes, write-read-write-read on one
-                  line, reads behind partial writes
-same_line_hosts   several hosts writing and reading the same lines through
-                  different HPAs
-same_line_race    two requests to one line at every small gap and media
-                  latency
-deny              decode misses, unowned and unallocated extents and opcode 3
-                  beside allowed traffic, with their error records
-dup_tag           a second request with an outstanding tag is dropped and the
-                  first completes once
-miss_hold         48 decode misses of a host that holds back its NDR and DRS
-                  credits for 600 cycles fill the host port's local response
-                  queues, and every miss completes with poison once the
-                  credits return
-media_poison      RUSER poison, SLVERR and DECERR reads, write errors, a
-                  partial write keeping poison and a full write clearing it,
-                  corrected reads counted per port
-axi_backpressure  random traffic with every AXI channel and the host credits
-                  stalled at random
-interleave3_top   3-way interleave at the top of the HPA space and of the
-                  media ports, with the AW address of each line
-interleave_sweep  one decoder for every way count the build allows and every
-                  granularity from 256 B to 16 KB, with the AW port and
-                  address and the read-back data of both ends of the first
-                  and last chunks of each window
-reads_in_flight   reads in flight at one slow media port up to the read
-                  buffer size
-home_stall        one stalled home and a host's requests to the other homes
-reset_traffic     reset in mid-traffic and accesses in the first cycles after
-                  it, a second reset during the zeroing
-random            random traffic with random media and host settings
-perf_read         read throughput of 4 hosts at 8 ways and 256 B, printed as
-                  a measurement against 3.6 lines per cycle
-perf_mix          the same with a 2:1 read-to-write mix, against 3.2
-latency           uncontended read latency, REQ to AR and R to DRS, against 8
-                  and 5 cycles
-default_build     the ``stock`` build while its reset zeroing runs: build
-                  registers, every extent SANITIZING and refused by
-                  ADD_EXTENT, decoder commits and refusals at the 256 MB extent
-                  size, denied reads and writes, decode misses and their error
-                  records, and the first zero writes on every media port (one
-                  extent per home, each line once, zero data, every strobe,
-                  no poison)
-================= ============================================================
+======================= ============================================================
+Test                    What it checks
+======================= ============================================================
+private_read            reads with every meta value, blocking and with many tags in
+                        flight, from every host
+private_write           full and partial writes of every mask shape, merging,
+                        writebacks of lines taken exclusive
+forwarding              reads right behind full writes, write-read-write-read on one
+                        line, reads behind partial writes
+same_line_hosts         several hosts writing and reading the same lines through
+                        different HPAs
+same_line_race          two requests to one line at every small gap and media
+                        latency
+deny                    decode misses, unowned and unallocated extents and opcode 3
+                        beside allowed traffic, with their error records
+dup_tag                 a second request with an outstanding tag is dropped and the
+                        first completes once
+miss_hold               48 decode misses of a host that holds back its NDR and DRS
+                        credits for 600 cycles fill the host port's local response
+                        queues, and every miss completes with poison once the
+                        credits return
+media_poison            RUSER poison, SLVERR and DECERR reads, write errors, a
+                        partial write keeping poison and a full write clearing it,
+                        corrected reads counted per port
+axi_backpressure        random traffic with every AXI channel and the host credits
+                        stalled at random
+interleave3_top         3-way interleave at the top of the HPA space and of the
+                        media ports, with the AW address of each line
+interleave_sweep        one decoder for every way count the build allows and every
+                        granularity from 256 B to 16 KB, with the AW port and
+                        address and the read-back data of both ends of the first
+                        and last chunks of each window
+reads_in_flight         reads in flight at one slow media port up to the read
+                        buffer size
+reads_in_flight_orders  media port 0 holds every R while reads of private lines
+                        arrive there, with random gaps, lines and meta: from one
+                        host whose quotas cover the home and whose reserve is 0,
+                        its reset value or the whole home while every other
+                        reserve is 0; from every host at the reset settings with
+                        24 reads each; and from every host with 12 writes to other
+                        lines mixed in among its 24 reads. In each case, once no AR
+                        has come for 400 cycles, exactly 64 reads (the read buffer,
+                        or the tracker when it is smaller) are outstanding at the
+                        port. A fourth case repeats the second with one host
+                        reading its first line twice: the second read waits behind
+                        the first and holds its entry and its room, so exactly 63
+                        are outstanding. Five seeds give five orders of arrival
+home_stall              one stalled home and a host's requests to the other homes
+reset_traffic           reset in mid-traffic and accesses in the first cycles after
+                        it, a second reset during the zeroing
+random                  random traffic with random media and host settings
+perf_read               read throughput of 4 hosts at 8 ways and 256 B, printed as
+                        a measurement against 3.6 lines per cycle
+perf_mix                the same with a 2:1 read-to-write mix, against 3.2
+latency                 uncontended read latency, REQ to AR and R to DRS, against 8
+                        and 5 cycles
+default_build           the ``stock`` build while its reset zeroing runs: build
+                        registers, every extent SANITIZING and refused by
+                        ADD_EXTENT, decoder commits and refusals at the 256 MB extent
+                        size, denied reads and writes, decode misses and their error
+                        records, and the first zero writes on every media port (one
+                        extent per home, each line once, zero data, every strobe,
+                        no poison)
+======================= ============================================================
 
 Top-level tests of the configuration path
 -----------------------------------------
@@ -320,6 +333,49 @@ qos_edges            rate 0 stops the host once its credits are spent, a rate of
                      traffic within the credit bound of the specification,
                      tracker and read-buffer quotas lowered and raised under
                      traffic, seen as the reads outstanding at media
+qos_hold_credits     every host but the last holds back its NDR and DRS credits
+                     behind a full backlog of reads and writes that visits
+                     every home in turn; the last host reads and writes its
+                     private lines with 8 requests in flight, first alone and
+                     then beside them, each request within the wait limit below
+                     and some at every home, and its rate beside the held
+                     credits is printed against its rate alone; the credits
+                     then return and every request of every host is answered
+                     once (default and minimal builds)
+qos_quota_lower      host 0 holds back its NDR and DRS credits behind a full
+                     backlog of reads on every home while media port 0 takes no
+                     AR, so every read that home 0 takes waits at AR; its quotas
+                     are then lowered to 4 and its reserves to 2, below what it
+                     holds, and the port runs again; exactly the reads that home
+                     0 had taken (its reserve and the whole pool, 40 at the reset
+                     settings) reach AR before host 0 returns its credits, and no
+                     new one; hosts 1 to 3 keep every request within the wait
+                     limit throughout, off port 0 while it is stopped; every
+                     request of host 0 completes, and once those sent before the
+                     lowering are answered host 0 has at most 4 reads at any
+                     media port; the reset values are then written back under
+                     traffic (default and minimal builds)
+qos_shared_hold      hosts 0 and 1 share one extent per media port with host 3;
+                     in the default build host 0 holds a line of every port
+                     modified and host 1 another shared; hosts 0 and 1, which
+                     advertise two credits per channel, hold back their NDR,
+                     DRS and BIREQ credits with requests open on two more shared
+                     lines per port and a full backlog on their private lines;
+                     host 3 sends two requests per port to those shared lines,
+                     which may wait, while hosts 2 and 3 read and write their
+                     private lines with 6 requests in flight, each within the
+                     wait limit; once the credits return every request
+                     completes once. The minimal build has no snoop filter, and
+                     its lines are shared through decoders of several hosts
+                     that map the same media, so there the shared requests wait
+                     only behind the open requests of hosts 0 and 1 on their
+                     lines (default and minimal builds)
+media_bg_bound       media port 1 raises AWREADY, WREADY and ARREADY in one
+                     cycle of every 51 while the scrub reads every port at an
+                     interval of 2 and the zero writes of a released extent
+                     wait there; host 3 reads its own lines on the port, two at
+                     a time, and each read must reach AR within the background
+                     bound below
 qos_reset            reset in mid-traffic with every regulator, quota and weight
                      changed; REG_RATE written in the first cycle after reset,
                      a request sent with each host's first credit, one credit
@@ -373,6 +429,55 @@ apb_irq              for each of the six interrupt sources, its status with the 
                      without its byte strobe, a clear while records wait for
                      ``ERR_NONEMPTY``, and its clear, reading the irq line
 ==================== ============================================================
+
+Bounded waits of the isolation tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A host whose NDR and DRS credits flow, and whose reserves are at least 1,
+completes its requests to lines that it does not share with the hosts that
+hold back their credits in a bounded wait (interface specification, Quality of
+service). ``qos_hold_credits``, ``qos_quota_lower`` and ``qos_shared_hold``
+check every request of such a host against a limit L, counted from the cycle
+the request is queued at the host to the cycle of its response. The host keeps
+at most K requests in flight, on lines with nothing outstanding, and K is at
+most its reserve at one home. With D the media latency and H the number of
+hosts,
+
+.. code-block:: text
+
+   L = 8 + 4 + D + 5 + K x (2H + 2)
+
+The terms are the budget from REQ to AR of an uncontended read (8 cycles),
+the four cycles by which a freed unit can be counted late, the media latency,
+the budget from R to DRS (5 cycles), and for each request of the host that can
+be ahead of it at one home one round of the home arbiter over every host, one
+round of the dispatch arbiter at weight 1, and one cycle each of the host's
+request and response channels. Writes are taken to have the budgets of reads.
+No background op runs in these tests. With D = 40 and four hosts, L is 137
+cycles for K = 8 and 117 cycles for K = 6. The testbench's cycle watchdog
+stands behind the limit.
+
+``media_bg_bound`` checks each host read r at the slowed media port against
+the background rule of the interface specification (Quality of service,
+Weighted arbitration): while a host op waits, two background grants are at
+least 32 grants to other sources apart. Let S(r) be the scrub reads (ARs that
+are not host reads), Z(r) the zero writes (AWs to the released extent) and
+A(r) the host reads that the port takes after r's REQ and before r's AR, and E
+the tracker entries of a home (64). Then
+
+.. code-block:: text
+
+   S(r) <= E + 6 + floor(A(r) / 32)
+   Z(r) <= E + 10 + S(r) + A(r)
+
+At most E background ops are in the home when r arrives, at most 4 more are
+taken while r travels to the home and one while r waits at the head of its
+request FIFO, and once r is in its host's read queue at most 1 + floor(A / 32)
+scrub reads go ahead of it. The zero writes add the AW handshakes that share
+the ready cycles of r's wait, which is why AWREADY and ARREADY are raised in
+the same cycles. A read that is still waiting when either count passes its
+bound fails at once, so the test ends without the watchdog under a rule that
+counts cycles.
 
 Unit tests
 ----------

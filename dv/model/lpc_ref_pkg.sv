@@ -47,6 +47,8 @@ package lpc_ref_pkg;
   localparam bit [15:0] RegRegControl    = 16'h0180;
   localparam bit [15:0] RegLevelTracker  = 16'h01A0;
   localparam bit [15:0] RegLevelQueue    = 16'h01A4;
+  localparam bit [15:0] RegTrackerReserve = 16'h01C0;
+  localparam bit [15:0] RegRbufReserve   = 16'h01E0;
   localparam bit [15:0] RegMbCommand     = 16'h0200;
   localparam bit [15:0] RegMbArg0        = 16'h0204;
   localparam bit [15:0] RegMbArg1        = 16'h0208;
@@ -374,6 +376,8 @@ package lpc_ref_pkg;
     bit        feature_scrub = 1'b1;
     bit [31:0] tracker_quota[];
     bit [31:0] rbuf_quota[];
+    bit [31:0] tracker_reserve[];
+    bit [31:0] rbuf_reserve[];
     bit [31:0] reg_rate[];
     bit [31:0] reg_control[];
     bit [31:0] level_tracker;
@@ -425,6 +429,8 @@ package lpc_ref_pkg;
       weights = new[num_hosts];
       tracker_quota = new[num_hosts];
       rbuf_quota = new[num_hosts];
+      tracker_reserve = new[num_hosts];
+      rbuf_reserve = new[num_hosts];
       reg_rate = new[num_hosts];
       reg_control = new[num_hosts];
       ce_threshold = new[num_media];
@@ -1741,11 +1747,30 @@ package lpc_ref_pkg;
         tracker_quota[h] = (num_hosts > 1) ? 32'(entries - entries / 4) : 32'(entries);
         rbuf_quota[h] = (num_hosts > 1) ? 32'(read_buf_slots - read_buf_slots / 4) :
                         32'(read_buf_slots);
+        tracker_reserve[h] = 32'(reserve_reset(entries));
+        rbuf_reserve[h] = 32'(reserve_reset(read_buf_slots));
         reg_rate[h] = 32'h0001_0000;
         reg_control[h] = 32'h0000_1000;
       end
       level_tracker = 32'h00E0_C080;
       level_queue = 32'h00E0_C080;
+    endfunction
+
+    // Reset reserve of a resource: an equal share of half of it for every host
+    function int reserve_reset(int capacity);
+      int share;
+      share = capacity / (2 * num_hosts);
+      return (share < 1) ? 1 : share;
+    endfunction
+
+    // Value that a reserve write stores: the field, cut to what the other hosts leave
+    function bit [31:0] reserve_clamp(bit [31:0] reserves[], int h, bit [31:0] value,
+                                      int capacity);
+      int others;
+      others = 0;
+      for (int j = 0; j < num_hosts; j++) if (j != h) others += int'(reserves[j]);
+      if (others >= capacity) return '0;
+      return (int'(value) > capacity - others) ? 32'(capacity - others) : value;
     endfunction
 
     // Register group and host of a QoS address, -1 when unmapped
@@ -1754,6 +1779,11 @@ package lpc_ref_pkg;
       h = 0;
       if (addr == RegLevelTracker) return 5;
       if (addr == RegLevelQueue) return 6;
+      if (addr >= RegTrackerReserve && addr < RegMbCommand) begin
+        group = (addr < RegRbufReserve) ? 7 : 8;
+        h = ((int'(addr) - int'(RegTrackerReserve)) % 'h20) / 4;
+        return (h < num_hosts) ? group : -1;
+      end
       if (addr < RegWeight || addr >= RegLevelTracker) return -1;
       group = (int'(addr) - int'(RegWeight)) / 'h20;
       h = ((int'(addr) - int'(RegWeight)) % 'h20) / 4;
@@ -1781,6 +1811,12 @@ package lpc_ref_pkg;
         4: reg_control[h] = merge(reg_control[h], data, strb, 32'h0000_FF01);
         5: level_tracker = merge(level_tracker, data, strb, 32'h00FF_FFFF);
         6: level_queue = merge(level_queue, data, strb, 32'h00FF_FFFF);
+        7: tracker_reserve[h] = reserve_clamp(tracker_reserve, h,
+                                              merge(tracker_reserve[h], data, strb, 32'hFFF),
+                                              home_entries_of());
+        8: rbuf_reserve[h] = reserve_clamp(rbuf_reserve, h,
+                                           merge(rbuf_reserve[h], data, strb, 32'h1FF),
+                                           read_buf_slots);
         default: ;
       endcase
     endfunction
@@ -1795,6 +1831,8 @@ package lpc_ref_pkg;
         4: return reg_control[h];
         5: return level_tracker;
         6: return level_queue;
+        7: return tracker_reserve[h];
+        8: return rbuf_reserve[h];
         default: return '0;
       endcase
     endfunction

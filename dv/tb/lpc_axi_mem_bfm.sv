@@ -75,6 +75,7 @@ module lpc_axi_mem_bfm
   } rsp_item_t;
 
   addr_item_t aw_q[$];
+  bit         ready_slot;
   data_item_t w_q[$];
   rsp_item_t  b_q[NumIds][$];
   rsp_item_t  r_q[NumIds][$];
@@ -297,11 +298,12 @@ module lpc_axi_mem_bfm
       for (int id = 0; id < int'(NumIds); id++) st.pending += b_q[id].size() + r_q[id].size();
 
       // Draw the ready signals for the next cycle
-      awready <= !st.freeze_aw &&
+      ready_slot = (st.ready_period == 0) || ((cycle + 1) % longint'(st.ready_period) == 0);
+      awready <= !st.freeze_aw && ready_slot &&
                  !(st.aw_stall_pct != 0 && $urandom_range(0, 99) < st.aw_stall_pct);
-      wready <= !st.freeze_aw &&
+      wready <= !st.freeze_aw && ready_slot &&
                 !(st.w_stall_pct != 0 && $urandom_range(0, 99) < st.w_stall_pct);
-      arready <= !st.freeze_ar &&
+      arready <= !st.freeze_ar && ready_slot &&
                  !(st.ar_stall_pct != 0 && $urandom_range(0, 99) < st.ar_stall_pct);
     end
   end

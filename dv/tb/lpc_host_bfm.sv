@@ -64,8 +64,9 @@ module lpc_host_bfm
   longint      repeat_last;
 
   // Decide whether one due credit goes back this cycle
-  function automatic bit give_credit(ref int unsigned owed, ref int unsigned avail);
-    if (owed == 0) return 1'b0;
+  function automatic bit give_credit(ref int unsigned owed, ref int unsigned avail,
+                                     input bit hold);
+    if (owed == 0 || hold) return 1'b0;
     if (hosts[HOST].withhold_pct != 0 &&
         $urandom_range(0, 99) < hosts[HOST].withhold_pct) return 1'b0;
     owed--;
@@ -208,9 +209,9 @@ module lpc_host_bfm
       end
 
       // Return response credits, one per channel per cycle
-      ndr_credit <= give_credit(ndr_owed, ndr_avail);
-      drs_credit <= give_credit(drs_owed, drs_avail);
-      bireq_credit <= give_credit(bireq_owed, bireq_avail);
+      ndr_credit <= give_credit(ndr_owed, ndr_avail, st.hold_ndr);
+      drs_credit <= give_credit(drs_owed, drs_avail, st.hold_drs);
+      bireq_credit <= give_credit(bireq_owed, bireq_avail, st.hold_bireq);
 
       // Send one request when a credit is held
       req_valid <= 1'b0;

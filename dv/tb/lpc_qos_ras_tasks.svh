@@ -7,6 +7,8 @@
   localparam logic [15:0] RegRegControl   = 16'h0180;
   localparam logic [15:0] RegLevelTracker = 16'h01A0;
   localparam logic [15:0] RegLevelQueue   = 16'h01A4;
+  localparam logic [15:0] RegTrackerReserve = 16'h01C0;
+  localparam logic [15:0] RegRbufReserve  = 16'h01E0;
 
   // RAS registers
   localparam logic [15:0] RegScrubControl  = 16'h0400;

@@ -189,6 +189,11 @@ package lpc_tb_pkg;
     // Percent of cycles a due credit return is held back
     int unsigned withhold_pct = 0;
 
+    // Hold back every credit return of one channel while set
+    bit          hold_ndr;
+    bit          hold_drs;
+    bit          hold_bireq;
+
     // Percent of cycles a ready request is held back
     int unsigned stall_pct = 0;
 
@@ -448,6 +453,10 @@ package lpc_tb_pkg;
     // Hold every ready low while set
     bit freeze_ar;
     bit freeze_aw;
+
+    // Raise AWREADY, WREADY and ARREADY only in one cycle of every ready_period, when
+    // not zero
+    int unsigned ready_period = 0;
 
     // Contents, keyed by line index (port-local byte address >> 6)
     bit               init_random = 1'b1;

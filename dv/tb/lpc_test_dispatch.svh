@@ -52,6 +52,14 @@
   `include "test_sf_drs_withhold.svh"
   `include "test_sf_reset_bi.svh"
   `include "test_ras_media_drop.svh"
+  `include "lpc_isolation_monitors.svh"
+  `include "test_qos_hold_common.svh"
+  `include "test_qos_hold_credits.svh"
+  `include "test_qos_quota_lower.svh"
+  `include "test_qos_shared_hold.svh"
+  `include "test_media_bg_bound.svh"
+  `include "test_reads_in_flight_orders.svh"
+  `include "test_qos_reserve_regs.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -140,6 +148,12 @@
   `LPC_TEST(interleave_sweep)
   `LPC_TEST(sf_reset_bi)
   `LPC_TEST(ras_media_drop)
+  `LPC_TEST(qos_hold_credits)
+  `LPC_TEST(qos_quota_lower)
+  `LPC_TEST(qos_shared_hold)
+  `LPC_TEST(media_bg_bound)
+  `LPC_TEST(reads_in_flight_orders)
+  `LPC_TEST(qos_reserve_regs)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

@@ -370,6 +370,11 @@ qos_shared_hold      hosts 0 and 1 share one extent per media port with host 3;
                      that map the same media, so there the shared requests wait
                      only behind the open requests of hosts 0 and 1 on their
                      lines (default and minimal builds)
+qos_reserve_regs     reset value of every TRACKER_RESERVE and RBUF_RESERVE, holes
+                     past the last host, a write cut to what the other reserves
+                     leave, a lowered reserve that leaves room for another, byte
+                     strobes applied before the cut, and the reset values again
+                     after a reset (default and minimal builds)
 media_bg_bound       media port 1 raises AWREADY, WREADY and ARREADY in one
                      cycle of every 51 while the scrub reads every port at an
                      interval of 2 and the zero writes of a released extent

@@ -47,8 +47,6 @@ package lpc_ref_pkg;
   localparam bit [15:0] RegRegControl    = 16'h0180;
   localparam bit [15:0] RegLevelTracker  = 16'h01A0;
   localparam bit [15:0] RegLevelQueue    = 16'h01A4;
-  localparam bit [15:0] RegTrackerReserve = 16'h01C0;
-  localparam bit [15:0] RegRbufReserve   = 16'h01E0;
   localparam bit [15:0] RegMbCommand     = 16'h0200;
   localparam bit [15:0] RegMbArg0        = 16'h0204;
   localparam bit [15:0] RegMbArg1        = 16'h0208;
@@ -1747,8 +1745,10 @@ package lpc_ref_pkg;
         tracker_quota[h] = (num_hosts > 1) ? 32'(entries - entries / 4) : 32'(entries);
         rbuf_quota[h] = (num_hosts > 1) ? 32'(read_buf_slots - read_buf_slots / 4) :
                         32'(read_buf_slots);
-        tracker_reserve[h] = 32'(reserve_reset(entries));
-        rbuf_reserve[h] = 32'(reserve_reset(read_buf_slots));
+        tracker_reserve[h] = (entries / (2 * num_hosts) < 1) ? 32'd1 :
+                             32'(entries / (2 * num_hosts));
+        rbuf_reserve[h] = (read_buf_slots / (2 * num_hosts) < 1) ? 32'd1 :
+                          32'(read_buf_slots / (2 * num_hosts));
         reg_rate[h] = 32'h0001_0000;
         reg_control[h] = 32'h0000_1000;
       end
@@ -1756,34 +1756,17 @@ package lpc_ref_pkg;
       level_queue = 32'h00E0_C080;
     endfunction
 
-    // Reset reserve of a resource: an equal share of half of it for every host
-    function int reserve_reset(int capacity);
-      int share;
-      share = capacity / (2 * num_hosts);
-      return (share < 1) ? 1 : share;
-    endfunction
-
-    // Value that a reserve write stores: the field, cut to what the other hosts leave
-    function bit [31:0] reserve_clamp(bit [31:0] reserves[], int h, bit [31:0] value,
-                                      int capacity);
-      int others;
-      others = 0;
-      for (int j = 0; j < num_hosts; j++) if (j != h) others += int'(reserves[j]);
-      if (others >= capacity) return '0;
-      return (int'(value) > capacity - others) ? 32'(capacity - others) : value;
-    endfunction
-
     // Register group and host of a QoS address, -1 when unmapped
     function int qos_decode(bit [15:0] addr, output int h);
       int group;
       h = 0;
+      if (addr >= 16'h01C0 && addr < 16'h0200) begin
+        h = (int'(addr) % 'h20) / 4;
+        if (h >= num_hosts) return -1;
+        return (addr < 16'h01E0) ? 7 : 8;
+      end
       if (addr == RegLevelTracker) return 5;
       if (addr == RegLevelQueue) return 6;
-      if (addr >= RegTrackerReserve && addr < RegMbCommand) begin
-        group = (addr < RegRbufReserve) ? 7 : 8;
-        h = ((int'(addr) - int'(RegTrackerReserve)) % 'h20) / 4;
-        return (h < num_hosts) ? group : -1;
-      end
       if (addr < RegWeight || addr >= RegLevelTracker) return -1;
       group = (int'(addr) - int'(RegWeight)) / 'h20;
       h = ((int'(addr) - int'(RegWeight)) % 'h20) / 4;
@@ -1819,6 +1802,17 @@ package lpc_ref_pkg;
                                            read_buf_slots);
         default: ;
       endcase
+    endfunction
+
+    // A reserve is clamped to what the other hosts' reserves leave
+    function bit [31:0] reserve_clamp(bit [31:0] reserves[], int h, bit [31:0] value,
+                                      int capacity);
+      int others;
+      others = 0;
+      for (int j = 0; j < num_hosts; j++) begin
+        if (j != h) others += int'(reserves[j]);
+      end
+      return (int'(value) > capacity - others) ? 32'(capacity - others) : value;
     endfunction
 
     function bit [31:0] qos_read(bit [15:0] addr);

@@ -484,12 +484,13 @@ Quality of service
 
 Four mechanisms share the device among the hosts. A token-bucket regulator per
 host limits the rate at which the host may send requests. In every home a
-tracker quota and a read-buffer quota per host keep one host from taking all of
-a home's tracker entries or read-buffer slots, and a weighted round robin
+quota and a reserve per host of the tracker entries and of the read-buffer
+slots keep one host from taking all of a home's entries or slots, whatever it
+does with its credits, and a weighted round robin
 shares each media port's AR and AW issue slots. The load level in every NDR and
 DRS tells the host how busy the serving home and its own regulator are. The
 regulators can be left out of a build (``FEATURE_QOS_REG`` = 0). The quotas,
-the weighted arbitration and the home level are in every build. Their registers
+reserves, weighted arbitration and home level are in every build. Their registers
 are listed under QoS registers.
 
 Regulator
@@ -547,67 +548,99 @@ reset                             Regulators disabled, buckets full, owed credit
                                   initial ``REQ_CREDITS`` (see Credits).
 ================================= ==========================================================
 
-Tracker quota
-~~~~~~~~~~~~~
+Tracker and read-buffer shares
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each home has E = max(8, ``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries.
-Every request that a home takes holds one entry, from the cycle the home takes
-it from its request FIFO until the entry is freed: a read when its media data is
-in the read buffer, a forwarded read at the release point of the write it was
-forwarded from, a denied read or a read whose dirty data media refused (see
-Poison) when its poisoned response has been formed, and a write when its NDR
-leaves the home and any forward from it has copied its line (see Read-buffer
-quota). The use of host h at a home is the number of entries
-its requests hold there. A read that the home has taken already holds room in
-its host's read-buffer quota (see Read-buffer quota), so neither the write it
-was forwarded from nor a request behind it on the same line waits for the
-reading host's DRS credits. A host that holds back its DRS credits while it
-reads the lines another host writes therefore uses up its own quotas and none
-of the writer's. The home does not take a request of host h while that use is at or above ``TRACKER_QUOTA[h]``, and takes requests of the
-other hosts in the meantime. Entries of background ops are not counted. A quota
-of 0 counts as 1, and a quota at or above E does not limit the host. One quota
-per host applies at every home, and each home counts its own entries.
+Each home shares two resources among the hosts: its E = max(8,
+``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries and its ``READ_BUF_SLOTS``
+read-buffer slots. Each host has a quota and a reserve of each. The reserve is
+room that no other host can take. The rest of the home, above the reserves,
+is a pool that every host can draw on up to its quota. One set of registers
+applies at every home, and each home keeps its own counts.
 
-A freed entry is subtracted from the use up to four cycles later, so the use
-that the home compares can be higher than the entries held, never lower. When
-software lowers a quota below a host's use, nothing is cancelled: the
-requests that hold entries complete normally, and the home takes no new request
-of that host until its use has fallen below the new quota. A raised quota is
-used within four cycles of the write.
+The use u(h) of host h at a home is counted for each resource:
 
-Read-buffer quota
-~~~~~~~~~~~~~~~~~
+=================== ======================================= ==========================================
+Resource            A unit is held by                       Until
+=================== ======================================= ==========================================
+tracker entry       every request of h that the home has    the entry is freed: a read when its media
+                    taken, from the cycle the home takes    data is in the read buffer, a forwarded
+                    it from its request FIFO                read at the release point of the write it
+                                                            was forwarded from, a denied read or a read
+                                                            whose dirty data media refused (see Poison)
+                                                            when its poisoned DRS is formed, and a
+                                                            write when its NDR leaves the home and any
+                                                            forward from it has copied its line
+read-buffer slot    every read of h that the home has       its data leaves the read buffer for the
+                    taken, from the cycle the home takes    home's one-entry DRS stage of h, or goes
+                    it                                      straight into that stage when it arrives,
+                                                            or, for a read that never takes a slot (a
+                                                            denied read or a read whose dirty data
+                                                            media refused), its poisoned DRS is formed
+=================== ======================================= ==========================================
 
-Each home has ``READ_BUF_SLOTS`` read-buffer slots. A read of host h reserves
-room in h's quota when the home takes it from its request FIFO. The reservation
-becomes a slot when the read's AR is issued, or when the read is forwarded, in
-which case the written line is copied from the write buffer into the slot and
-the DRS leaves through the read buffer like the data of a media read. A read
-gives its slot back when its data leaves the read buffer for the home's
-one-entry DRS stage of that host, or when its data arrives if it goes straight
-to that stage. A read that never takes a slot (a denied read, or a read whose
-dirty data media refused, see Poison) gives its reservation back when its
-poisoned DRS is formed. A host that returns DRS credits slowly therefore keeps
-its slots longer. Counting the stage, a host has at most ``RBUF_QUOTA[h]`` + 1
-reads at a home between their AR handshake or forward and their DRS leaving the
-home.
+A read takes its physical slot when its AR is issued or when it is forwarded,
+but its unit is held from the cycle the home takes it. With C the capacity of
+the resource (E or ``READ_BUF_SLOTS``), q(h) the quota (0 counts as 1) and
+r'(h) the reserve that the home applies (see Changes under traffic), the free
+part of the pool is
 
-The use of host h at a home is the number of its slots and reservations there.
-The home does not take a read of host h while that use is at or above
-``RBUF_QUOTA[h]``. The read then waits at the head of h's request FIFO, where
-it also holds h's later requests to that home, and the home takes the requests
-of the other hosts in the meantime. A read that the home has taken never waits
-for its own host's DRS credits, so a host that holds back its DRS credits fills
-at most its own quota of slots and never stops another host's reads or the
-requests behind its own reads on a line. A taken read can still wait for a
-free slot while other hosts hold every slot. It waits for the DRS credits of
-other hosts only when the hosts that hold back their credits have quotas that
-add up to ``READ_BUF_SLOTS`` or more. Background reads are not counted. A quota of 0 counts as
-1, and a quota at or above ``READ_BUF_SLOTS`` does not limit the host. When
-software lowers a quota below a host's use, nothing is cancelled, but the
-home issues no AR for a read of that host while it holds as many slots as
-the new quota, and takes no new read of that host until its use has fallen
-below the new quota. A raised quota is used within four cycles of the write.
+    F = C - sum over all hosts of max(u(h), r'(h))
+
+A host's use up to its reserve comes out of its reserve, and use above it
+comes out of the pool, so a freed unit goes back to the pool while the host
+uses more than its reserve.
+
+The home takes a request of host h from its request FIFO only when all of the
+following hold:
+
+* for the tracker entries, u(h) < q(h), and u(h) < r'(h) or F >= 1;
+* for a read, the same for the read-buffer slots;
+* the tracker has a free entry.
+
+Otherwise the request waits at the head of h's request FIFO, where it also
+holds h's later requests to that home, and the home takes the requests of the
+other hosts in the meantime. The home takes at most one request per cycle, so
+F is never negative. A freed unit is subtracted from the use up to four cycles
+later, so the use and the pool that the home compares are never more
+favourable than the true ones.
+
+Because every unit is taken with the request, a request that the home has
+taken never waits for a tracker entry or a read-buffer slot that another host
+holds. A read is issued on AR as soon as its turn in the weighted round robin
+comes (see Weighted arbitration), and the home checks no quota at AR. A host
+that holds back its NDR or DRS credits keeps at most max(u(h), r'(h)) of each
+resource, its reads never stop at AR, and neither the write that one of its
+reads was forwarded from nor a request behind its reads on a line waits for
+its credits.
+
+Background ops (zero writes and scrub reads) have no reserve and are not
+counted. They take any free entry, and a scrub read takes any free slot at its
+AR. They never wait for a host, so every entry or slot that they hold is free
+again after one media access. A host that is below its reserve can therefore
+wait for a free entry or slot only while a background op holds it.
+
+The isolation of the requirements follows. Take any set of hosts that hold back
+their NDR and DRS credits, and a host h whose credits flow and whose two
+reserves are at least 1. A request of h that a home has taken waits only for
+media, for its own credits and for earlier requests on its line, so on a line
+that h does not share with the holding hosts it completes in bounded time. h's
+use then falls below its reserve in bounded time, and the home takes h's next
+request within a bounded number of cycles. A host whose reserve is 0 has no
+such promise. It is served from the pool when the pool has room.
+
+The promise does not extend to BIREQ credits. A host that holds them back
+breaks the host rules of Back-invalidate and never answers its BIREQs, so the
+BI slots, eviction entries and snoop-filter ways that wait on it stay busy.
+Requests of other hosts to lines of shared extents can then wait as well,
+even on lines that the holding host does not share, because they need a BI
+slot of the same home. Lines of private extents never need one.
+
+A host can hold the whole home when the other hosts' reserves are 0 and its
+quota is at least the capacity. With the reset values every host can hold its
+reserve plus the whole pool (40 entries and 40 slots in the default build), and
+four hosts with enough reads waiting can hold all 64 slots of a home between
+them, so a media port can have ``READ_BUF_SLOTS`` reads in flight.
 
 A read behind a full write is forwarded only when the read buffer has two free
 slots. Otherwise it waits for the write's release point and is served from
@@ -617,10 +650,25 @@ returns the written data. The copy waits only for the write buffer's read
 port, never for the reading host, so the write's entry is freed after its NDR
 whatever the reading host does. A read that takes dirty data from a BIRSP
 first writes that data to media from its own entry and then reads the line
-from media under the reservation it made when the home took it, so it holds
-nothing of the answering host's either.
+from media under the unit it took when the home took it, so it holds nothing
+of the answering host's either. Counting the DRS stage, a host has at most
+its read-buffer use + 1 reads at a home between their AR handshake or forward
+and their DRS leaving the home.
 
-The reset quotas leave a quarter of each resource to the other hosts:
+Reserve registers
+~~~~~~~~~~~~~~~~~
+
+The sum of the reserves of each resource never exceeds its capacity. A write
+to ``TRACKER_RESERVE[h]`` stores min(v, E - the sum of ``TRACKER_RESERVE`` of
+every other host), where v is the written field after the byte strobes are
+applied, and a write to ``RBUF_RESERVE[h]`` does the same with
+``READ_BUF_SLOTS``. The stored value reads back, so you can see the clamp. To
+give one host more than its reset share, lower the other hosts' reserves
+first. A reserve above the host's quota leaves the difference unused by every
+host.
+
+The reset quotas leave a quarter of each resource to the other hosts, and
+the reset reserves give every host an equal share of half of each resource:
 
 =================== ===================================================================
 Register            Reset value
@@ -628,9 +676,40 @@ Register            Reset value
 ``TRACKER_QUOTA``   E - floor(E / 4) when ``NUM_HOSTS`` > 1, E when ``NUM_HOSTS`` = 1
 ``RBUF_QUOTA``      ``READ_BUF_SLOTS`` - floor(``READ_BUF_SLOTS`` / 4) when ``NUM_HOSTS`` > 1,
                     ``READ_BUF_SLOTS`` when ``NUM_HOSTS`` = 1
+``TRACKER_RESERVE`` max(1, floor(E / (2 x ``NUM_HOSTS``)))
+``RBUF_RESERVE``    max(1, floor(``READ_BUF_SLOTS`` / (2 x ``NUM_HOSTS``)))
 =================== ===================================================================
 
-In the default build both reset values are 48 (of 64 entries and 64 slots).
+In the default build both quotas reset to 48 and both reserves to 8, so each
+pool holds 32. The reset reserves fit in every legal build, because
+``NUM_HOSTS`` is at most 8 and both capacities are at least 8. With 8 hosts and
+8 entries per home every host reserves one entry and the pool is empty.
+
+Changes under traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+A change of a quota or a reserve never cancels anything and holds back only
+requests that a home has not yet taken.
+
+=============================== ================================================================
+Change                          Behaviour
+=============================== ================================================================
+quota lowered below u(h)        The home takes no request of h that needs the resource until
+                                u(h) has fallen below the new quota. The requests it has taken
+                                complete normally, and its reads are issued on AR as usual.
+quota raised                    Used within four cycles of the write.
+reserve lowered                 r'(h) follows within four cycles of the write. The units of h
+                                above the new reserve then count against the pool. F does not
+                                fall.
+reserve raised                  Each home raises r'(h) by one unit per cycle, each taken from
+                                the pool, while F >= 1. While any host's r' is below its
+                                register, no host draws on the pool of that home. Until the
+                                raise is done h keeps the reserve it had.
+=============================== ================================================================
+
+Every unused reserve is therefore free at every moment. Note that a raised
+reserve waits for the pool, so it takes effect only as the hosts that hold the
+pool give units back.
 
 Weighted arbitration
 ~~~~~~~~~~~~~~~~~~~~
@@ -641,8 +720,7 @@ and the next AW each with its own weighted round robin. Let w(h) be
 grants h again while h has an op ready and has had fewer than w(h) grants in a
 row. Otherwise it grants the next host after h in index order, wrapping
 around, that has an op ready. A read that is issued at once because every read
-queue is empty counts as a grant to its host. A host whose reads wait on its
-read-buffer quota has no read ready. When every host always has ops ready at a
+queue is empty counts as a grant to its host. When every host always has ops ready at a
 port, host h receives w(h) / (sum of w) of that port's AR slots (and of its AW
 slots), measured over any whole number of rounds.
 
@@ -898,14 +976,20 @@ Address        Name               Access Reset       Contents
 0x01A4         LEVEL_QUEUE        RW     0x00E0C080  [7:0], [15:8], [23:16] media-queue
                                                      thresholds of levels 1, 2 and 3 in 1/256
                                                      of E
+0x01C0 + 4 h   TRACKER_RESERVE[h] RW     see text    [11:0] tracker entries reserved for host
+                                                     h at each home, clamped on write
+0x01E0 + 4 h   RBUF_RESERVE[h]    RW     see text    [8:0] read-buffer slots reserved for host
+                                                     h at each home, clamped on write
 ============== ================== ====== =========== ========================================
 
 A write to ``REG_RATE`` stores min(written value, 0x10000), where the written
 value is the full 32-bit word after the byte strobes are applied, so a rate
-above one line per cycle reads back as 0x00010000. The reset quotas are given
-under Read-buffer quota. A regulator uses a new ``REG_RATE`` or ``REG_CONTROL``
+above one line per cycle reads back as 0x00010000. The reset quotas and reserves
+and the clamp of a reserve write are given under Reserve registers. A regulator uses a new ``REG_RATE`` or ``REG_CONTROL``
 from the second cycle after the first APB access cycle of the write. The homes use
-a new weight or quota within four cycles, and new level thresholds within six.
+a new weight or quota within four cycles, a lowered reserve within four and a
+raised one as described under Changes under traffic, and new level thresholds
+within six.
 
 Mailbox
 ~~~~~~~

@@ -433,8 +433,8 @@ rows F1 and F3.
        quota 4 for host 0, tracker quota 8 for host 1, host 1's writes and
        a read of another line must finish within 3,000 cycles while host 0
        holds its DRS credits), and the checker ``lpc_rbuf_reserve_chk``
-       (reservations never underflow or overflow, are zero in an idle home,
-       and the slot count matches the read buffer's). Top-level test
+       (every slot in use and every read queued for AR is covered by a
+       unit, and every unit is back in an idle home). Top-level test
        ``qos_drs_forward``.
    * - F2
      - R data arrives in every cycle while a copy reaches the holding
@@ -471,3 +471,118 @@ rows F1 and F3.
      - Home unit test ``dirty write error`` (``sf`` build, SLVERR on the
        media write of the line): the DRS is poisoned with zero data, media
        keeps its old line, and a later read of another host returns it.
+
+Review of the reserve rule
+--------------------------
+
+The per-host reserves and the shared pool of the tracker entries and
+read-buffer slots of a home (interface specification, section Tracker and
+read-buffer shares) changed the architecture. Before their RTL was written,
+the rule, with the requirements and the interface specification, was given
+to a reviewer who had no part in it and who looked for a case where it
+deadlocks, loses throughput at the figures of the requirements or lets one
+host stop another. The reviewer worked the cases by hand and ran nothing. The
+rule was then changed as the table says. The earlier design, in which a read
+found its slot only at AR and the quotas alone shared a home, is the case
+that the review started from: two hosts that hold back their DRS credits at
+the reset quotas hold every slot of a home, and the taken reads of a third
+host wait at AR for their credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 30 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Eight hosts and 8 entries per home, so every reserve is 1 and the pool
+       is empty, and zero writes are queued at home 0. Hosts 1 to 7 hold
+       back their NDR credits and keep their entries. When host 0's read
+       frees its entry, host 0's use is still counted for four cycles, so a
+       zero write takes the entry. When that write frees it, the next zero
+       write has waited 32 cycles and takes it again by the age rule. Host 0
+       gets no entry at home 0 until the sanitize queue is empty. Scrub
+       reads take the slot of a host read that the home has taken in the
+       same way at AR.
+     - Isolation breach
+     - Fixed. Background ops draw on the pool only and are counted in it,
+       so they never take a unit that backs a reserve. The home takes a
+       background op only while its pools have room (``quota_arb_bg_full``
+       into ``lpc_home_arb``), and its age keeps counting meanwhile. A scrub
+       read holds its read-buffer unit from the take, so a read at AR always
+       finds a slot. Hosts that hold back their credits and fill a pool now
+       stop zeroing and scrub at that home, which the interface
+       specification states.
+     - Checker ``lpc_rbuf_reserve_chk`` (every slot in use and every read
+       queued for AR covered by a unit, every tracker entry of a host
+       request or background op covered by a unit) and
+       ``lpc_home_reserve_chk`` (hosts and background never hold or reserve
+       more than the capacity), in every home testbench and top-level run.
+       The case itself: none yet.
+   * - R2
+     - Two reserves are raised while the pool is empty. One unit comes back,
+       and both raises step in the same cycle, so the hosts hold or reserve
+       65 of 64 slots and a read that host 0 takes inside its reserve waits
+       at AR for a slot that only the raised hosts can free.
+     - Isolation breach, if each raise were built on its own
+     - The rule now states, as the RTL does: one raise step per home, per
+       resource and per cycle, the lowest host first, each taking a pool
+       unit, and no host or background op draws on that pool while a raise
+       is pending. The freeze is per resource.
+     - ``lpc_home_reserve_chk`` (no raise step shares a cycle with a pool
+       draw, a step is one unit and never passes the register, and the sum
+       never passes the capacity). Tracker reserve test of the QoS unit
+       testbench (reserves set on an empty home, then random traffic).
+   * - R3
+     - 64 reads in flight at one port from four hosts with writes queued.
+       A write that the home has taken holds an entry until its NDR, so
+       with E = 64 the reads reach 64 only while no write is in the home.
+     - Ambiguity of the target
+     - The interface specification states that the 64 reads need every
+       entry, and that writes waiting in the request FIFOs behind the reads
+       do not count. No setting of quotas or reserves can change it.
+     - Top-level test ``reads_in_flight``.
+   * - R4
+     - A host sends a BIRSP in every cycle whose id names home 0 and no
+       waiting BI. The home takes BIRSPs ahead of host requests and drops an
+       unexpected one only after it has used an op slot, so home 0 takes no
+       request of any host.
+     - Isolation breach by a host that breaks the BIRSP rule
+     - Not fixed. The interface specification names it as a limit of the
+       promise beside a host that holds back its BIREQ credits. The fix is
+       to drop an unexpected BIRSP before the home arbiter.
+     - None yet.
+   * - R5
+     - The release point of a write was not defined in the interface
+       specification. If it were the NDR, a scrub read behind a write of a
+       host that holds back its NDR credits would keep its entry for as
+       long as that host holds them.
+     - Ambiguity
+     - The interface specification (section Ordering and races) defines the
+       release point of every request, a write's being its media write
+       response, and says that a request never waits for the response
+       credits of the one before it.
+     - Home unit test ``DRS hold`` (host 1's writes behind the reads of
+       host 0, which holds its DRS credits). A scrub read behind a write of
+       a holding host: none yet.
+   * - R6
+     - A read answered with dirty BIRSP data was said to return that data in
+       one section and to read the line again from media in another, which
+       gives different poison, records and corrected counts when media
+       reports an error on the second read.
+     - Ambiguity
+     - The interface specification (section Back-invalidate) states the
+       path of the RTL: the data is written, the line is read again, and
+       the DRS carries what media returns.
+     - Home unit test ``dirty write error`` for a refused write. An error
+       of media on the second read: none yet.
+   * - R7
+     - The rule said that the compared use and pool are never below the true
+       ones, where the pool is never above. E was defined as at least 8 per
+       home while the parameters refuse a build with fewer than 8.
+     - Ambiguity
+     - Both corrected in the interface specification.
+     - Not applicable.

@@ -295,7 +295,9 @@ error code. With ``FEATURE_DC`` = 0 every extent command returns
 ``MB_RC_UNSUPPORTED``.
 
 Zero writes run at background priority. A background op that has waited 32
-cycles takes the next slot at its home, so zeroing always progresses. A 256 MB
+cycles takes the next slot at its home in which the tracker pool has room
+(see Quality of service), so zeroing progresses unless hosts that hold back
+their credits keep the whole pool. A 256 MB
 extent is 4M lines, so zeroing one takes at least 4M cycles at its home.
 
 Media ports
@@ -359,7 +361,19 @@ Ordering and races
 ------------------
 
 The home of a DPA is the single point that orders all requests to it. It
-serves the requests to one line one at a time in the order they reach it.
+serves the requests to one line one at a time in the order they reach it. A
+request waits for the one before it on its line only until that request's
+release point, and never for its response credits:
+
+============================== ==========================================================
+Request before it              Release point
+============================== ==========================================================
+read served from media         its data is in the read buffer
+read served by forwarding      the release point of the write it was forwarded from
+write (WR or WRP, meta NC)     its media write response, after every BIREQ it needed
+writeback (meta WB)            its media write response, or at once when it is stale
+denied request                 none, it joins no line's order
+============================== ==========================================================
 
 ==================================== ================================================================
 Case                                 Outcome
@@ -440,8 +454,13 @@ WR or WRP with meta WB            written (WRP with its byte mask) only if h is 
 zero write of sanitize            a BIREQ to every holder, dirty data is dropped, then zeros
 ================================= ===========================================================
 
-A read that gets a dirty BIRSP returns that data (with its poison) and writes
-it to media before its successor on the line is served. A write to a line
+A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set
+if the BIRSP carried poison) and, after the write response, reads the line
+again, so its DRS carries what media then returns: the BIRSP's data and
+poison, with poison and a record added if media reports poison or an error on
+that read as on any read. If media refuses the write, the line is not read
+again and the read gets a DRS with zero data and poison. Its successor on the
+line is served after both. A write to a line
 whose holder answers dirty overwrites the dirty data. A read behind a write
 to a line of a shared extent is not forwarded, so it waits for the write's
 media response. RD S and RD E on a line that the filter does not track need
@@ -551,9 +570,9 @@ reset                             Regulators disabled, buckets full, owed credit
 Tracker and read-buffer shares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each home shares two resources among the hosts: its E = max(8,
-``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries and its ``READ_BUF_SLOTS``
-read-buffer slots. Each host has a quota and a reserve of each. The reserve is
+Each home shares two resources among the hosts: its E = ``TRACKER_ENTRIES`` /
+``NUM_MEDIA`` tracker entries (at least 8 in every legal build) and its
+``READ_BUF_SLOTS`` read-buffer slots. Each host has a quota and a reserve of each. The reserve is
 room that no other host can take. The rest of the home, above the reserves,
 is a pool that every host can draw on up to its quota. One set of registers
 applies at every home, and each home keeps its own counts.
@@ -581,11 +600,11 @@ read-buffer slot    every read of h that the home has       its data leaves the 
 
 A read takes its physical slot when its AR is issued or when it is forwarded,
 but its unit is held from the cycle the home takes it. With C the capacity of
-the resource (E or ``READ_BUF_SLOTS``), q(h) the quota (0 counts as 1) and
-r'(h) the reserve that the home applies (see Changes under traffic), the free
-part of the pool is
+the resource (E or ``READ_BUF_SLOTS``), q(h) the quota (0 counts as 1),
+r'(h) the reserve that the home applies (see Changes under traffic) and b the
+units that background ops hold (see below), the free part of the pool is
 
-    F = C - sum over all hosts of max(u(h), r'(h))
+    F = C - b - sum over all hosts of max(u(h), r'(h))
 
 A host's use up to its reserve comes out of its reserve, and use above it
 comes out of the pool, so a freed unit goes back to the pool while the host
@@ -600,10 +619,11 @@ following hold:
 
 Otherwise the request waits at the head of h's request FIFO, where it also
 holds h's later requests to that home, and the home takes the requests of the
-other hosts in the meantime. The home takes at most one request per cycle, so
-F is never negative. A freed unit is subtracted from the use up to four cycles
-later, so the use and the pool that the home compares are never more
-favourable than the true ones.
+other hosts in the meantime. The home takes at most one request or background
+op per cycle, so F is never negative. A freed unit is subtracted from the use
+up to four cycles later and returns to the pool up to eight cycles later, so
+the use and the pool that the home compares are never more favourable than
+the true ones.
 
 Because every unit is taken with the request, a request that the home has
 taken never waits for a tracker entry or a read-buffer slot that another host
@@ -614,17 +634,23 @@ resource, its reads never stop at AR, and neither the write that one of its
 reads was forwarded from nor a request behind its reads on a line waits for
 its credits.
 
-Background ops (zero writes and scrub reads) have no reserve and are not
-counted. They take any free entry, and a scrub read takes any free slot at its
-AR. They never wait for a host, so every entry or slot that they hold is free
-again after one media access. A host that is below its reserve can therefore
-wait for a free entry or slot only while a background op holds it.
+Background ops (zero writes and scrub reads) have no reserve and draw on the
+pool only. The home takes a background op only while F >= 1 for the tracker
+entries and, for a scrub read, for the read-buffer slots, and the op holds its
+units as a host request does: a zero write its entry until its media write
+response, and a scrub read its entry until its data is in the read buffer and
+its slot until then as well. A background op that has waited 32 cycles takes
+the next slot in which its pools have room (see Weighted arbitration). So no
+background op takes a unit that backs a reserve, and hosts that hold back
+their credits and fill a pool stop the zero writes and scrub reads of that
+home until units come back to the pool.
 
 The isolation of the requirements follows. Take any set of hosts that hold back
 their NDR and DRS credits, and a host h whose credits flow and whose two
 reserves are at least 1. A request of h that a home has taken waits only for
-media, for its own credits and for earlier requests on its line, so on a line
-that h does not share with the holding hosts it completes in bounded time. h's
+media, for its own credits and for earlier requests on its line up to their
+release points (see Ordering and races), so on a line that h does not share
+with the holding hosts it completes in bounded time. h's
 use then falls below its reserve in bounded time, and the home takes h's next
 request within a bounded number of cycles. A host whose reserve is 0 has no
 such promise. It is served from the pool when the pool has room.
@@ -636,11 +662,19 @@ Requests of other hosts to lines of shared extents can then wait as well,
 even on lines that the holding host does not share, because they need a BI
 slot of the same home. Lines of private extents never need one.
 
+Nor does it cover a host that sends BIRSPs that no BI expects. The home takes a
+BIRSP ahead of every host request, and drops an unexpected one only after it
+has used an op slot of the home, so a host that sends such BIRSPs in every
+cycle can keep the home from taking any request.
+
 A host can hold the whole home when the other hosts' reserves are 0 and its
 quota is at least the capacity. With the reset values every host can hold its
 reserve plus the whole pool (40 entries and 40 slots in the default build), and
-four hosts with enough reads waiting can hold all 64 slots of a home between
-them, so a media port can have ``READ_BUF_SLOTS`` reads in flight.
+four hosts with at least 16 reads each waiting can hold all 64 slots of a home
+between them. A media port can then have ``READ_BUF_SLOTS`` reads in flight
+when the home has at least as many tracker entries and holds no write, because
+a write that the home has taken holds an entry until its NDR. Writes that wait
+in the request FIFOs behind the reads do not count.
 
 A read behind a full write is forwarded only when the read buffer has two free
 slots. Otherwise it waits for the write's release point and is served from
@@ -650,8 +684,8 @@ returns the written data. The copy waits only for the write buffer's read
 port, never for the reading host, so the write's entry is freed after its NDR
 whatever the reading host does. A read that takes dirty data from a BIRSP
 first writes that data to media from its own entry and then reads the line
-from media under the unit it took when the home took it, so it holds nothing
-of the answering host's either. Counting the DRS stage, a host has at most
+from media under the unit it took when the home took it (see
+Back-invalidate), so it holds nothing of the answering host's either. Counting the DRS stage, a host has at most
 its read-buffer use + 1 reads at a home between their AR handshake or forward
 and their DRS leaving the home.
 
@@ -701,10 +735,13 @@ quota raised                    Used within four cycles of the write.
 reserve lowered                 r'(h) follows within four cycles of the write. The units of h
                                 above the new reserve then count against the pool. F does not
                                 fall.
-reserve raised                  Each home raises r'(h) by one unit per cycle, each taken from
-                                the pool, while F >= 1. While any host's r' is below its
-                                register, no host draws on the pool of that home. Until the
-                                raise is done h keeps the reserve it had.
+reserve raised                  Each home raises the r' of one host by one unit per cycle, the
+                                lowest host first, while F >= 1, and each step takes a unit of
+                                the pool even when the host already holds more than its new
+                                reserve. While any host's r' is below its register, no host
+                                and no background op draws on that pool of that home. The two
+                                resources are raised and frozen separately. Until the raise is
+                                done h keeps the reserve it had.
 =============================== ================================================================
 
 Every unused reserve is therefore free at every moment. Note that a raised
@@ -726,7 +763,8 @@ slots), measured over any whole number of rounds.
 
 Background ops (zero writes and scrub reads) rank below every host, except a
 background op that has waited 32 cycles at the head of its queue, which takes
-the next slot.
+the next slot. A scrub read holds its read-buffer room from the cycle the home
+takes it, so it never takes a slot that a host read needs.
 
 Load level
 ~~~~~~~~~~

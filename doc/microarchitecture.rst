@@ -36,9 +36,11 @@ Unit                         Instances  Job
 ``lpc_sanitize``             one        zero writes of released extents
 ``lpc_ras``                  one        error-record FIFO and drop counter
 ``lpc_qos_regulator``        per host   REQ token bucket and regulator level
-``lpc_home_quota``           per media  per-host tracker use and quota flags
-``lpc_home_rbuf_quota``      per media  per-host read-buffer reservations and
+``lpc_home_quota``           per media  per-host tracker use, reserve and quota
+                                        flags
+``lpc_home_rbuf_quota``      per media  per-host read-buffer use, reserve and
                                         quota flags
+``lpc_home_reserve``         2 per home reserve and pool count of one resource
 ``lpc_home_level``           per media  home load level from occupancy
 ============================ ========== ===========================================
 
@@ -80,8 +82,8 @@ Signal                           Dir    Type                           Meaning
 ``home_san_bg_ready``            out    logic                          op taken this cycle
 ``home_san_done_valid``          out    logic                          a background op completed
 ``home_san_done``                out    ``bg_done_t``                  its completion
-``regs_home_qos[h]``             in     ``qos_host_cfg_t``             tracker quota, read-buffer quota and
-                                                                       dispatch weight of host h
+``regs_home_qos[h]``             in     ``qos_host_cfg_t``             tracker and read-buffer quotas and
+                                                                       reserves and dispatch weight of host h
 ``regs_home_level``              in     ``qos_level_cfg_t``            load-level thresholds
 ``home_ras_err_valid[1:0]``      out    logic                          error record pulses, pipeline and media
 ``home_ras_err[1:0]``            out    ``err_rec_t``                  error records
@@ -341,8 +343,8 @@ Home internals
 ``lpc_firewall``, ``lpc_tracker``, and with ``FEATURE_SF`` also
 ``lpc_snoop_filter`` and ``lpc_bi_engine``) and the media side
 (``lpc_media_dispatch``, ``lpc_data_buf``, ``lpc_home_rsp``), and beside them
-the QoS units ``lpc_home_quota``, ``lpc_home_rbuf_quota`` and
-``lpc_home_level``. ``lpc_home`` itself only connects these units, so a unit
+the QoS units ``lpc_home_quota``, ``lpc_home_rbuf_quota`` (each with an
+``lpc_home_reserve``) and ``lpc_home_level``. ``lpc_home`` itself only connects these units, so a unit
 that needs a signal in another form (a per-host flag, a clamped count) derives
 it itself. ``HOME_ENTRIES``
 is ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, and a tracker
@@ -405,7 +407,7 @@ at a time.
 ``buf_trk_fwd_room`` is registered and has the same value for every host. It
 is high when, after the takes and releases of the cycle, the read buffer has
 at least two free slots and the forward queue has at least two free places.
-The host quota needs no check here, because the read holds its reservation.
+No quota is checked here, because the read holds its read-buffer unit.
 The tracker decides a forward on the flag of the cycle before
 ``trk_fwd_valid``, and one more take can happen in between, so two of each
 are needed. A read that finds no room when its forward would be decided
@@ -530,41 +532,60 @@ gave 24,450 cells with the selects and 37,492 with indexed reads.
 QoS in the home
 ~~~~~~~~~~~~~~~
 
-``lpc_home_quota`` keeps the tracker use of each host. It adds a request when
-the arbiter pops it, records the owner of an entry that P2 allocates to a host
-request (an op from the host FIFOs that is not a background op), and
-subtracts freed entries (``trk_fw_freed``) after a registered per-host count in
-groups of eight and in total, so a free reaches the use three cycles late. The
-arbiter masks the request heads with the registered ``quota_arb_full`` flags
-before its round robin. Both possible next values of each use, with and without
-a take, are compared with the quota from registered state, and the take picks
-one.
+``lpc_home_reserve`` applies the quota, reserve and pool rule of the
+interface specification (section Tracker and read-buffer shares) to one
+resource, and the home has one for the tracker entries and one for the
+read-buffer slots. It counts the use of each host, a take at once and a free
+as it arrives, and the units of background ops as one more class without a
+reserve. It keeps the applied reserve r' of each host, which follows a lowered
+register at once and rises by one unit per step. Each host has two registered
+flags, below its quota and below its r', computed for both outcomes of the
+take from registered state, and the take picks one. The pool is never searched
+or summed on the take path. Instead max(u, r') of every host and the
+background use are registered, summed in groups of four and then in total,
+and the capacity minus that sum is registered as the pool base, four cycles
+after the events it holds. The pool is open in the next cycle when the base
+exceeds the units drawn from the pool in the last three cycles and in this one
+(takes above a reserve, background takes and raise steps), so the registered
+``pool_room`` flag never promises a unit that is gone, and a free only reaches
+it late. A raise step and a draw on the pool never share a cycle, because no
+host or background op draws while a raise is pending. The arbiter's mask of a
+host is ``!(below quota && (below r' || pool open))``, an AND-OR of registered
+flags, as the quota flag alone was before.
 
-``lpc_home_rbuf_quota`` reserves read-buffer room when the arbiter takes a
-read. For each host it counts the slots held and the taken reads that hold no
-slot yet. A read taken from the request FIFO adds to the second count, a slot
-taken at AR load or by a forward moves the read to the first, a slot given
-back (a read-buffer read for the DRS, or a bypassed fill) leaves the first a
-cycle late, and a read answered by the tracker's own DRS (a denial, or a read
-whose dirty BIRSP data media refused) leaves the second. The unit takes these
-events as they leave their units and decodes the host of each itself: the
-pops of the arbiter with the opcodes of the request heads, the slot take of
-the dispatch with its host and background flag, the forward of the tracker
-with its host, the per-host slot frees of ``lpc_data_buf``, and the tracker's
-DRS with its host. The arbiter does not
-take a read head of a host whose registered ``rquota_arb_full`` flag is set,
-and it takes that host's write heads and other hosts' requests in the
-meantime. The flag is formed like ``quota_arb_full``. A taken read therefore
-never waits for its own host's slots, so no request behind it on a line waits
-for that host's DRS credits.
+``lpc_home_quota`` feeds the tracker instance. It adds a request when the
+arbiter pops it and a background op when the arbiter takes it, records the
+owner of an entry that P2 allocates to a new host request or background op
+(replays and eviction entries own nothing), and subtracts freed entries
+(``trk_fw_freed``) after a registered count per owner in groups of eight and in
+total, so a free reaches the use four cycles late and the pool eight cycles
+late.
 
-``lpc_data_buf`` keeps the same count of slots held per host, and
-``buf_disp_host_full`` masks the host's read queue in ``lpc_media_queues`` and
-blocks its bypass. This mask only acts after software has lowered a quota
-below the host's use, because the reservation keeps the slots held below the
-quota otherwise. A bound checker compares the two counts and checks that the
-reservation count never underflows or overflows and is zero whenever the home
-is idle.
+``lpc_home_rbuf_quota`` feeds the read-buffer instance. A read takes its unit
+when the arbiter pops it from a host FIFO and a scrub read when the arbiter
+takes it, and the unit comes back when ``lpc_data_buf`` gives the slot back (a
+read-buffer read for the DRS, a bypassed fill, or the fill of a scrub read) or
+when the tracker forms the read's own DRS (a denial, or a read whose dirty
+BIRSP data media refused). The frees are registered once more before the
+count. A forward takes its slot inside the unit of its read, so it is not an
+event here.
+
+The arbiter does not take a head of a host whose ``quota_arb_full`` is set, nor
+a read head whose ``rquota_arb_full`` is set, and it takes no background op
+while ``quota_arb_bg_full`` is set (the tracker pool closed, or the read-buffer
+pool closed for a scrub read), without resetting the background op's age.
+``lpc_media_dispatch`` and ``lpc_data_buf`` check no quota at AR. The bound
+checkers check that the hosts and background never hold or reserve more than
+the capacity, that every tracker entry of a host request or background op and
+every read-buffer slot in use or read queued for AR is covered by a unit, that
+raise steps are single units and never pass the register, and that every unit
+is back once the home has been idle for eight cycles.
+
+``lpc_regs_qos`` clamps a reserve write to the capacity minus the other hosts'
+reserves. It registers the sum of each reserve bank and then the room each
+host leaves to its own write, so the clamp is a compare and a select on
+registered values. The APB port completes a transfer at most every third
+cycle, so the room of a write already counts the write before it.
 
 ``lpc_home_level`` turns the thresholds into entry counts over three registered
 steps (constant multiply, rounding, and the free-entry form of the tracker

@@ -366,12 +366,21 @@ package lpc_pkg;
     logic [QosBurstW-1:0] burst;
   } qos_reg_cfg_t;
 
-  // Per-host limits that every home applies
+  // Per-host limits and reserves that every home applies
   typedef struct packed {
     logic [QuotaW-1:0]     tracker_quota;
     logic [RbufQuotaW-1:0] rbuf_quota;
+    logic [QuotaW-1:0]     tracker_reserve;
+    logic [RbufQuotaW-1:0] rbuf_reserve;
     logic [WeightW-1:0]    weight;
   } qos_host_cfg_t;
+
+  // Reset reserve of each host, an equal share of half the capacity and at least one
+  function automatic int unsigned reserve_reset(int unsigned capacity, int unsigned num_hosts);
+    int unsigned share;
+    share = capacity / (2 * num_hosts);
+    return (share < 1) ? 1 : share;
+  endfunction
 
   // Home load-level thresholds, occupancy in 1/256 of capacity for levels 1 to 3
   typedef struct packed {

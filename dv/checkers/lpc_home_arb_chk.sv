@@ -11,6 +11,7 @@ module lpc_home_arb_chk #(
   input logic [NUM_HOSTS-1:0] xbar_home_req_valid,
   input logic [NUM_HOSTS-1:0] quota_arb_full,
   input logic [NUM_HOSTS-1:0] rquota_arb_full,
+  input logic                 quota_arb_bg_full,
   input logic [NUM_HOSTS-1:0] host_read,
   input logic [NUM_HOSTS-1:0] home_xbar_req_pop,
   input logic                 cap_home_cfg_valid,
@@ -37,7 +38,7 @@ module lpc_home_arb_chk #(
       background_slots_q <= '0;
     end else if (!san_home_bg_valid || home_san_bg_ready) begin
       background_slots_q <= '0;
-    end else if (slot) begin
+    end else if (slot && !quota_arb_bg_full) begin
       background_slots_q <= background_slots_q + 1'b1;
     end
   end

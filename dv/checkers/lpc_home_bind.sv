@@ -127,6 +127,7 @@ bind lpc_home_arb lpc_home_arb_chk #(
   .xbar_home_req_valid(xbar_home_req_valid),
   .quota_arb_full     (quota_arb_full),
   .rquota_arb_full    (rquota_arb_full),
+  .quota_arb_bg_full  (quota_arb_bg_full),
   .host_read          (host_read),
   .home_xbar_req_pop  (home_xbar_req_pop),
   .cap_home_cfg_valid (cap_home_cfg_valid),
@@ -141,18 +142,22 @@ bind lpc_home_arb lpc_home_arb_chk #(
 bind lpc_home lpc_rbuf_reserve_chk #(
   .NUM_HOSTS     (NUM_HOSTS),
   .HOME_ENTRIES  (HomeEntries),
-  .READ_BUF_SLOTS(READ_BUF_SLOTS)
+  .READ_BUF_SLOTS(READ_BUF_SLOTS),
+  .TRACKER_USE_W (((QuotaW > $clog2(ReqEntries + 1)) ? QuotaW : $clog2(ReqEntries + 1)) + 1),
+  .RBUF_USE_W    (((RbufQuotaW > $clog2(READ_BUF_SLOTS + 1)) ? RbufQuotaW :
+                   $clog2(READ_BUF_SLOTS + 1)) + 1)
 ) u_lpc_rbuf_reserve_chk (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .read_take           (u_rbuf_quota.read_take),
-  .slot_take           (u_rbuf_quota.slot_take),
-  .buf_rquota_fill_free(buf_rquota_fill_free),
-  .buf_rquota_read_free(buf_rquota_read_free),
-  .read_drop           (u_rbuf_quota.read_drop),
-  .held_q              (u_rbuf_quota.held_q),
-  .pending_q           (u_rbuf_quota.pending_q),
-  .host_used_q         (u_data_buf.host_used_q),
-  .pipe_arb_busy       (pipe_arb_busy),
-  .tracker_busy        (trk_fw_busy != '0)
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .tracker_use_q    (u_quota.u_reserve.use_q),
+  .rbuf_use_q       (u_rbuf_quota.u_reserve.use_q),
+  .tracker_bg_use_q (u_quota.u_reserve.background_use_q),
+  .rbuf_bg_use_q    (u_rbuf_quota.u_reserve.background_use_q),
+  .owned_q          (u_quota.owned_q),
+  .slot_free_q      (u_data_buf.slot_free_q),
+  .rd_push          (u_dispatch.rd_push),
+  .ar_from_queue    (u_dispatch.ar_from_queue),
+  .pipe_arb_busy    (pipe_arb_busy),
+  .tracker_busy     (trk_fw_busy != '0),
+  .home_xbar_req_pop(home_xbar_req_pop)
 );

@@ -14,28 +14,27 @@ bind lpc_qos_regulator lpc_qos_regulator_chk #(
   .reg_port_load  (reg_port_load)
 );
 
-bind lpc_home_quota lpc_home_quota_chk #(
-  .NUM_HOSTS   (NUM_HOSTS),
-  .HOME_ENTRIES(HOME_ENTRIES)
-) u_lpc_home_quota_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .arb_quota_take(arb_quota_take),
-  .quota_arb_full(quota_arb_full),
-  .use_q         (use_q)
-);
-
-bind lpc_data_buf lpc_rbuf_quota_chk #(
-  .NUM_HOSTS     (NUM_HOSTS),
-  .READ_BUF_SLOTS(READ_BUF_SLOTS)
-) u_lpc_rbuf_quota_chk (
-  .clk                     (clk),
-  .rst_n                   (rst_n),
-  .disp_buf_slot_take      (disp_buf_slot_take),
-  .disp_buf_slot_host      (disp_buf_slot_host),
-  .disp_buf_slot_background(disp_buf_slot_background),
-  .host_full_q             (host_full_q),
-  .host_used_q             (host_used_q)
+bind lpc_home_reserve lpc_home_reserve_chk #(
+  .NUM_HOSTS(NUM_HOSTS),
+  .CAPACITY (CAPACITY),
+  .FREE_W   (FREE_W),
+  .COUNT_W  (CountW)
+) u_lpc_home_reserve_chk (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .unit_take      (unit_take),
+  .unit_free      (unit_free),
+  .background_take(background_take),
+  .background_free(background_free),
+  .reserve_full   (reserve_full),
+  .background_full(background_full),
+  .background_use_q(background_use_q),
+  .use_q          (use_q),
+  .applied_q      (applied_q),
+  .reserve_q      (reserve_q),
+  .below_reserve_q(below_reserve_q),
+  .pool_take      (pool_take),
+  .raise_step     (raise_step)
 );
 
 bind lpc_home_level lpc_home_level_chk #(

@@ -43,65 +43,83 @@ module lpc_qos_regulator_chk
 
 endmodule
 
-module lpc_home_quota_chk
-  import lpc_pkg::*;
-#(
-  parameter  int unsigned NUM_HOSTS    = 4,
-  parameter  int unsigned HOME_ENTRIES = 64,
-  localparam int unsigned UseW         = QuotaW + 1
+module lpc_home_reserve_chk #(
+  parameter  int unsigned NUM_HOSTS = 4,
+  parameter  int unsigned CAPACITY  = 64,
+  parameter  int unsigned FREE_W    = 2,
+  parameter  int unsigned COUNT_W   = 13
 ) (
-  input logic                            clk,
-  input logic                            rst_n,
-  input logic [NUM_HOSTS-1:0]            arb_quota_take,
-  input logic [NUM_HOSTS-1:0]            quota_arb_full,
-  input logic [NUM_HOSTS-1:0][UseW-1:0]  use_q
+  input logic                               clk,
+  input logic                               rst_n,
+  input logic [NUM_HOSTS-1:0]               unit_take,
+  input logic [NUM_HOSTS-1:0][FREE_W-1:0]   unit_free,
+  input logic                               background_take,
+  input logic [FREE_W-1:0]                  background_free,
+  input logic [NUM_HOSTS-1:0]               reserve_full,
+  input logic                               background_full,
+  input logic [COUNT_W-1:0]                 background_use_q,
+  input logic [NUM_HOSTS-1:0][COUNT_W-1:0]  use_q,
+  input logic [NUM_HOSTS-1:0][COUNT_W-1:0]  applied_q,
+  input logic [NUM_HOSTS-1:0][COUNT_W-1:0]  reserve_q,
+  input logic [NUM_HOSTS-1:0]               below_reserve_q,
+  input logic                               pool_take,
+  input logic                               raise_step
 );
 
-  // One host request per cycle, never from a host at its quota
-  a_take_onehot : assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(arb_quota_take))
-  else $error("%m: more than one host request taken in a cycle");
+  int unsigned committed;
 
-  a_take_below_quota : assert property (@(posedge clk) disable iff (!rst_n)
-    (arb_quota_take & quota_arb_full) == '0)
-  else $error("%m: request taken from a host at its tracker quota");
-
-  // The use counts never pass the entries of the home and the pipeline
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    a_use_bound : assert property (@(posedge clk) disable iff (!rst_n)
-      32'(use_q[h]) <= HOME_ENTRIES + 8)
-    else $error("%m: host %0d use %0d out of range", h, use_q[h]);
+  // Sum what the hosts hold or keep reserved and what background holds
+  always_comb begin
+    committed = 32'(background_use_q);
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      committed += (use_q[h] > applied_q[h]) ? 32'(use_q[h]) : 32'(applied_q[h]);
+    end
   end
 
-endmodule
+  // One unit per cycle, never to a host that may not take one
+  a_take_onehot : assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({unit_take, background_take}))
+  else $error("%m: more than one unit taken in a cycle");
 
-module lpc_rbuf_quota_chk
-  import lpc_pkg::*;
-#(
-  parameter  int unsigned NUM_HOSTS      = 4,
-  parameter  int unsigned READ_BUF_SLOTS = 64,
-  localparam int unsigned UseW           = RbufQuotaW + 1
-) (
-  input logic                           clk,
-  input logic                           rst_n,
-  input logic                           disp_buf_slot_take,
-  input logic [HostW-1:0]               disp_buf_slot_host,
-  input logic                           disp_buf_slot_background,
-  input logic [NUM_HOSTS-1:0]           host_full_q,
-  input logic [NUM_HOSTS-1:0][UseW-1:0] host_used_q
-);
+  a_take_allowed : assert property (@(posedge clk) disable iff (!rst_n)
+    (unit_take & reserve_full) == '0 && !(background_take && background_full))
+  else $error("%m: unit taken by a host at its quota, reserve and pool, or by background");
 
-  // A host read takes a slot only below the host's quota
-  a_take_below_quota : assert property (@(posedge clk) disable iff (!rst_n)
-    disp_buf_slot_take && !disp_buf_slot_background |->
-      32'(disp_buf_slot_host) < NUM_HOSTS && !host_full_q[32'(disp_buf_slot_host) % NUM_HOSTS])
-  else $error("%m: read of host %0d took a slot at its quota", disp_buf_slot_host);
+  a_background_free_held : assert property (@(posedge clk) disable iff (!rst_n)
+    32'(background_free) <= 32'(background_use_q))
+  else $error("%m: background gave back %0d units while holding %0d", background_free,
+              background_use_q);
 
-  // The per-host counts never pass the slots
+  // The pool is never overdrawn, so every unused reserve is free
+  a_pool_never_negative : assert property (@(posedge clk) disable iff (!rst_n)
+    committed <= CAPACITY)
+  else $error("%m: hosts hold or reserve %0d units of %0d", committed, CAPACITY);
+
+  // A raise step and a pool take never share a cycle
+  a_pool_one_consumer : assert property (@(posedge clk) disable iff (!rst_n)
+    !(pool_take && raise_step))
+  else $error("%m: raise step and pool take in one cycle");
+
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    a_used_bound : assert property (@(posedge clk) disable iff (!rst_n)
-      32'(host_used_q[h]) <= READ_BUF_SLOTS)
-    else $error("%m: host %0d holds %0d slots", h, host_used_q[h]);
+    // A host gives back only units it holds
+    a_free_held : assert property (@(posedge clk) disable iff (!rst_n)
+      32'(unit_free[h]) <= 32'(use_q[h]))
+    else $error("%m: host %0d gave back %0d units while holding %0d", h, unit_free[h],
+                use_q[h]);
+
+    // Use above the reserve came from the pool, one unit per take
+    a_pool_take_counted : assert property (@(posedge clk) disable iff (!rst_n)
+      unit_take[h] && !below_reserve_q[h] |-> pool_take)
+    else $error("%m: host %0d drew on the pool uncounted", h);
+
+    // An applied reserve rises one unit per step and never past its register
+    a_raise_step : assert property (@(posedge clk) disable iff (!rst_n)
+      32'(applied_q[h]) <= 32'($past(applied_q[h])) + 1)
+    else $error("%m: host %0d reserve rose by more than one unit", h);
+
+    a_applied_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      applied_q[h] > $past(applied_q[h]) |-> applied_q[h] <= $past(reserve_q[h]))
+    else $error("%m: host %0d reserve applied past its register", h);
   end
 
 endmodule
@@ -140,47 +158,89 @@ module lpc_rbuf_reserve_chk
   parameter  int unsigned NUM_HOSTS      = 4,
   parameter  int unsigned HOME_ENTRIES   = 64,
   parameter  int unsigned READ_BUF_SLOTS = 64,
-  localparam int unsigned HeldW          = $clog2(READ_BUF_SLOTS + 1),
-  localparam int unsigned PendingW       = $clog2(HOME_ENTRIES + 8 + 1),
-  localparam int unsigned UseW           = RbufQuotaW + 1
+  parameter  int unsigned TRACKER_USE_W  = 13,
+  parameter  int unsigned RBUF_USE_W     = 10
 ) (
-  input logic                               clk,
-  input logic                               rst_n,
-  input logic [NUM_HOSTS-1:0]               read_take,
-  input logic [NUM_HOSTS-1:0]               slot_take,
-  input logic [NUM_HOSTS-1:0]               buf_rquota_fill_free,
-  input logic [NUM_HOSTS-1:0]               buf_rquota_read_free,
-  input logic [NUM_HOSTS-1:0]               read_drop,
-  input logic [NUM_HOSTS-1:0][HeldW-1:0]    held_q,
-  input logic [NUM_HOSTS-1:0][PendingW-1:0] pending_q,
-  input logic [NUM_HOSTS-1:0][UseW-1:0]     host_used_q,
-  input logic                               pipe_arb_busy,
-  input logic                               tracker_busy
+  input logic                                     clk,
+  input logic                                     rst_n,
+  input logic [NUM_HOSTS-1:0][TRACKER_USE_W-1:0]  tracker_use_q,
+  input logic [NUM_HOSTS-1:0][RBUF_USE_W-1:0]     rbuf_use_q,
+  input logic [TRACKER_USE_W-1:0]                 tracker_bg_use_q,
+  input logic [RBUF_USE_W-1:0]                    rbuf_bg_use_q,
+  input logic [HOME_ENTRIES-1:0]                  owned_q,
+  input logic [READ_BUF_SLOTS-1:0]                slot_free_q,
+  input logic                                     rd_push,
+  input logic                                     ar_from_queue,
+  input logic                                     pipe_arb_busy,
+  input logic                                     tracker_busy,
+  input logic [NUM_HOSTS-1:0]                     home_xbar_req_pop
 );
 
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    // Every taken read gives its reservation back exactly once
-    a_pending_underflow : assert property (@(posedge clk) disable iff (!rst_n)
-      32'(pending_q[h]) >= 32'(slot_take[h]) + 32'(read_drop[h]))
-    else $error("%m: host %0d gave back a read reservation it did not hold", h);
+  localparam int unsigned IdleCycles = 8;
 
-    a_pending_overflow : assert property (@(posedge clk) disable iff (!rst_n)
-      32'(pending_q[h]) <= HOME_ENTRIES + 4)
-    else $error("%m: host %0d holds %0d read reservations", h, pending_q[h]);
+  int unsigned tracker_use;
+  int unsigned rbuf_use;
+  int unsigned entries_owned;
+  int unsigned slots_used;
+  int unsigned queued_q;
+  int unsigned idle_q;
+  logic        home_idle;
 
-    a_pending_idle : assert property (@(posedge clk) disable iff (!rst_n)
-      !pipe_arb_busy && !tracker_busy && !read_take[h] |-> pending_q[h] == '0)
-    else $error("%m: host %0d keeps %0d read reservations in an idle home", h, pending_q[h]);
-
-    // The slots held match the read buffer's own count
-    a_held_underflow : assert property (@(posedge clk) disable iff (!rst_n)
-      32'(held_q[h]) >= 32'(buf_rquota_fill_free[h]) + 32'(buf_rquota_read_free[h]))
-    else $error("%m: host %0d gave back a slot it did not hold", h);
-
-    a_held_match : assert property (@(posedge clk) disable iff (!rst_n)
-      32'(held_q[h]) == 32'(host_used_q[h]))
-    else $error("%m: host %0d holds %0d slots, the read buffer counts %0d", h, held_q[h],
-                host_used_q[h]);
+  // Count what the home holds for hosts and what the quota units say
+  always_comb begin
+    tracker_use   = 32'(tracker_bg_use_q);
+    rbuf_use      = 32'(rbuf_bg_use_q);
+    entries_owned = 0;
+    slots_used    = 0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      tracker_use += 32'(tracker_use_q[h]);
+      rbuf_use    += 32'(rbuf_use_q[h]);
+    end
+    for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+      entries_owned += 32'(owned_q[e]);
+    end
+    for (int unsigned s = 0; s < READ_BUF_SLOTS; s++) begin
+      slots_used += 32'(!slot_free_q[s]);
+    end
   end
+
+  // Count the reads queued for AR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= 0;
+    end else begin
+      queued_q <= queued_q + 32'(rd_push) - 32'(ar_from_queue);
+    end
+  end
+
+  // Every entry of a host request or background op is counted in a unit
+  a_entries_counted : assert property (@(posedge clk) disable iff (!rst_n)
+    entries_owned <= tracker_use)
+  else $error("%m: %0d entries held, %0d counted", entries_owned, tracker_use);
+
+  // Slots in use and queued reads fit in the room that the units count, so a
+  // queued read always finds a free slot
+  a_read_finds_slot : assert property (@(posedge clk) disable iff (!rst_n)
+    slots_used + queued_q <= rbuf_use)
+  else $error("%m: %0d slots used and %0d reads queued, %0d units counted", slots_used,
+              queued_q, rbuf_use);
+
+  // Every unit comes back once the home has been idle for a few cycles
+  assign home_idle = !pipe_arb_busy && !tracker_busy && (home_xbar_req_pop == '0) &&
+                     (slots_used == 0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 0;
+    end else if (!home_idle) begin
+      idle_q <= 0;
+    end else if (idle_q < IdleCycles) begin
+      idle_q <= idle_q + 1;
+    end
+  end
+
+  a_units_returned : assert property (@(posedge clk) disable iff (!rst_n)
+    idle_q >= IdleCycles |-> tracker_use == 0 && rbuf_use == 0)
+  else $error("%m: idle home still counts %0d entries and %0d slots", tracker_use, rbuf_use);
 
 endmodule

@@ -374,6 +374,8 @@ package lpc_ref_pkg;
     bit        feature_scrub = 1'b1;
     bit [31:0] tracker_quota[];
     bit [31:0] rbuf_quota[];
+    bit [31:0] tracker_reserve[];
+    bit [31:0] rbuf_reserve[];
     bit [31:0] reg_rate[];
     bit [31:0] reg_control[];
     bit [31:0] level_tracker;
@@ -425,6 +427,8 @@ package lpc_ref_pkg;
       weights = new[num_hosts];
       tracker_quota = new[num_hosts];
       rbuf_quota = new[num_hosts];
+      tracker_reserve = new[num_hosts];
+      rbuf_reserve = new[num_hosts];
       reg_rate = new[num_hosts];
       reg_control = new[num_hosts];
       ce_threshold = new[num_media];
@@ -1741,6 +1745,10 @@ package lpc_ref_pkg;
         tracker_quota[h] = (num_hosts > 1) ? 32'(entries - entries / 4) : 32'(entries);
         rbuf_quota[h] = (num_hosts > 1) ? 32'(read_buf_slots - read_buf_slots / 4) :
                         32'(read_buf_slots);
+        tracker_reserve[h] = (entries / (2 * num_hosts) < 1) ? 32'd1 :
+                             32'(entries / (2 * num_hosts));
+        rbuf_reserve[h] = (read_buf_slots / (2 * num_hosts) < 1) ? 32'd1 :
+                          32'(read_buf_slots / (2 * num_hosts));
         reg_rate[h] = 32'h0001_0000;
         reg_control[h] = 32'h0000_1000;
       end
@@ -1752,6 +1760,11 @@ package lpc_ref_pkg;
     function int qos_decode(bit [15:0] addr, output int h);
       int group;
       h = 0;
+      if (addr >= 16'h01C0 && addr < 16'h0200) begin
+        h = (int'(addr) % 'h20) / 4;
+        if (h >= num_hosts) return -1;
+        return (addr < 16'h01E0) ? 7 : 8;
+      end
       if (addr == RegLevelTracker) return 5;
       if (addr == RegLevelQueue) return 6;
       if (addr < RegWeight || addr >= RegLevelTracker) return -1;
@@ -1781,8 +1794,25 @@ package lpc_ref_pkg;
         4: reg_control[h] = merge(reg_control[h], data, strb, 32'h0000_FF01);
         5: level_tracker = merge(level_tracker, data, strb, 32'h00FF_FFFF);
         6: level_queue = merge(level_queue, data, strb, 32'h00FF_FFFF);
+        7: tracker_reserve[h] = reserve_clamp(tracker_reserve, h,
+                                              merge(tracker_reserve[h], data, strb, 32'hFFF),
+                                              home_entries_of());
+        8: rbuf_reserve[h] = reserve_clamp(rbuf_reserve, h,
+                                           merge(rbuf_reserve[h], data, strb, 32'h1FF),
+                                           read_buf_slots);
         default: ;
       endcase
+    endfunction
+
+    // A reserve is clamped to what the other hosts' reserves leave
+    function bit [31:0] reserve_clamp(bit [31:0] reserves[], int h, bit [31:0] value,
+                                      int capacity);
+      int others;
+      others = 0;
+      for (int j = 0; j < num_hosts; j++) begin
+        if (j != h) others += int'(reserves[j]);
+      end
+      return (int'(value) > capacity - others) ? 32'(capacity - others) : value;
     endfunction
 
     function bit [31:0] qos_read(bit [15:0] addr);
@@ -1795,6 +1825,8 @@ package lpc_ref_pkg;
         4: return reg_control[h];
         5: return level_tracker;
         6: return level_queue;
+        7: return tracker_reserve[h];
+        8: return rbuf_reserve[h];
         default: return '0;
       endcase
     endfunction

@@ -27,6 +27,7 @@ lpc_home_pipe.sv
 lpc_media_dispatch.sv
 lpc_data_buf.sv
 lpc_home_rsp.sv
+lpc_home_reserve.sv
 lpc_home_quota.sv
 lpc_home_rbuf_quota.sv
 lpc_home_level.sv

@@ -19,6 +19,7 @@ module lpc_home_arb_formal
   input dec_req_t   [NUM_HOSTS-1:0] xbar_home_req,
   input logic       [NUM_HOSTS-1:0] quota_arb_full,
   input logic       [NUM_HOSTS-1:0] rquota_arb_full,
+  input logic                       quota_arb_bg_full,
   input logic       [NUM_HOSTS-1:0] xbar_home_birsp_valid,
   input birsp_msg_t [NUM_HOSTS-1:0] xbar_home_birsp,
   input logic       [    LineW-1:0] bi_arb_rsp_line_p0,
@@ -72,6 +73,7 @@ module lpc_home_arb_formal
     .home_xbar_req_pop        (home_xbar_req_pop),
     .quota_arb_full           (quota_arb_full),
     .rquota_arb_full          (rquota_arb_full),
+    .quota_arb_bg_full        (quota_arb_bg_full),
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),
@@ -156,7 +158,7 @@ module lpc_home_arb_formal
       background_slots_q <= '0;
     end else if (!san_home_bg_valid || home_san_bg_ready) begin
       background_slots_q <= '0;
-    end else if (slot) begin
+    end else if (slot && !quota_arb_bg_full) begin
       background_slots_q <= background_slots_q + 1'b1;
     end
   end

@@ -7,6 +7,7 @@ module lpc_regs_qos
   parameter int unsigned NUM_MEDIA       = 8,
   parameter int unsigned TRACKER_ENTRIES = 512,
   parameter int unsigned READ_BUF_SLOTS  = 64,
+  parameter bit          FEATURE_SF      = 1'b1,
   parameter bit          FEATURE_QOS_REG = 1'b1
 ) (
   input  logic                           clk,
@@ -19,12 +20,16 @@ module lpc_regs_qos
 );
 
   localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
+  localparam int unsigned ReqEntries  = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF);
+  localparam int unsigned ReserveSumW = QuotaW + 4;
 
   // Reset quotas leave a quarter of each resource to the other hosts
   localparam int unsigned TrackerQuotaReset =
       (NUM_HOSTS > 1) ? HomeEntries - HomeEntries / 4 : HomeEntries;
   localparam int unsigned RbufQuotaReset =
       (NUM_HOSTS > 1) ? READ_BUF_SLOTS - READ_BUF_SLOTS / 4 : READ_BUF_SLOTS;
+  localparam int unsigned TrackerReserveReset = reserve_reset(ReqEntries, NUM_HOSTS);
+  localparam int unsigned RbufReserveReset    = reserve_reset(READ_BUF_SLOTS, NUM_HOSTS);
 
   localparam logic [QosRateW-1:0]  RateReset      = QosRateW'(1) << 16;
   localparam logic [QosBurstW-1:0] BurstReset     = QosBurstW'(16);
@@ -40,12 +45,22 @@ module lpc_regs_qos
   localparam logic [2:0] BankRate         = 3'd3;
   localparam logic [2:0] BankControl      = 3'd4;
   localparam logic [2:0] BankLevel        = 3'd5;
+  localparam logic [2:0] BankTrackerReserve = 3'd6;
+  localparam logic [2:0] BankRbufReserve  = 3'd7;
   localparam logic [2:0] LevelTracker     = 3'd0;
   localparam logic [2:0] LevelQueue       = 3'd1;
 
   logic [NUM_HOSTS-1:0][WeightW-1:0]    weight_q;
   logic [NUM_HOSTS-1:0][QuotaW-1:0]     tracker_quota_q;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_quota_q;
+  logic [NUM_HOSTS-1:0][QuotaW-1:0]     tracker_reserve_q;
+  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_reserve_q;
+  logic [ReserveSumW-1:0]               tracker_reserve_sum_q;
+  logic [ReserveSumW-1:0]               rbuf_reserve_sum_q;
+  logic [NUM_HOSTS-1:0][ReserveSumW-1:0] tracker_room_q;
+  logic [NUM_HOSTS-1:0][ReserveSumW-1:0] rbuf_room_q;
+  logic [ReserveSumW-1:0]               tracker_reserve_sum;
+  logic [ReserveSumW-1:0]               rbuf_reserve_sum;
   logic [2:0][7:0]                      level_tracker_q;
   logic [2:0][7:0]                      level_queue_q;
   logic [NUM_HOSTS-1:0]                 enable_q;
@@ -77,7 +92,8 @@ module lpc_regs_qos
         mapped = (index == LevelTracker) || (index == LevelQueue);
       end else if (regulator_bank) begin
         mapped = FEATURE_QOS_REG && host_ok;
-      end else if (bank <= BankRbufQuota) begin
+      end else if ((bank <= BankRbufQuota) || (bank == BankTrackerReserve) ||
+                   (bank == BankRbufReserve)) begin
         mapped = host_ok;
       end
     end
@@ -92,6 +108,8 @@ module lpc_regs_qos
           BankWeight:       old_word = 32'(weight_q[h]);
           BankTrackerQuota: old_word = 32'(tracker_quota_q[h]);
           BankRbufQuota:    old_word = 32'(rbuf_quota_q[h]);
+          BankTrackerReserve: old_word = 32'(tracker_reserve_q[h]);
+          BankRbufReserve:  old_word = 32'(rbuf_reserve_q[h]);
           BankRate:         old_word = 32'(rate_q[h]);
           BankControl:      old_word = {16'd0, burst_q[h], 7'd0, enable_q[h]};
           default:          old_word = '0;
@@ -120,16 +138,57 @@ module lpc_regs_qos
   assign qos_regs_rsp.error = 1'b0;
   assign qos_regs_rsp.rdata = old_word;
 
+  // Sum the reserves, then the room each host leaves to a write of its own.
+  // APB writes come at least three cycles apart, so the room of a write
+  // already counts the write before it.
+  always_comb begin
+    tracker_reserve_sum = '0;
+    rbuf_reserve_sum    = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      tracker_reserve_sum = tracker_reserve_sum + ReserveSumW'(tracker_reserve_q[h]);
+      rbuf_reserve_sum    = rbuf_reserve_sum + ReserveSumW'(rbuf_reserve_q[h]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_reserve_sum_q <= ReserveSumW'(NUM_HOSTS * TrackerReserveReset);
+      rbuf_reserve_sum_q    <= ReserveSumW'(NUM_HOSTS * RbufReserveReset);
+      tracker_room_q        <= {NUM_HOSTS{ReserveSumW'(ReqEntries - (NUM_HOSTS - 1) *
+                                                              TrackerReserveReset)}};
+      rbuf_room_q           <= {NUM_HOSTS{ReserveSumW'(READ_BUF_SLOTS - (NUM_HOSTS - 1) *
+                                                              RbufReserveReset)}};
+    end else begin
+      tracker_reserve_sum_q <= tracker_reserve_sum;
+      rbuf_reserve_sum_q    <= rbuf_reserve_sum;
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        tracker_room_q[h] <= ReserveSumW'(ReqEntries) - tracker_reserve_sum_q +
+                             ReserveSumW'(tracker_reserve_q[h]);
+        rbuf_room_q[h]    <= ReserveSumW'(READ_BUF_SLOTS) - rbuf_reserve_sum_q +
+                             ReserveSumW'(rbuf_reserve_q[h]);
+      end
+    end
+  end
+
   // Per-host registers
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    logic selected;
+    logic                   selected;
+    logic [ReserveSumW-1:0] tracker_reserve_word;
+    logic [ReserveSumW-1:0] rbuf_reserve_word;
+
     assign selected = write_hit && (index == 3'(h));
+
+    // Clamp a reserve to what the other hosts leave
+    assign tracker_reserve_word = ReserveSumW'(new_word[QuotaW-1:0]);
+    assign rbuf_reserve_word    = ReserveSumW'(new_word[RbufQuotaW-1:0]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         weight_q[h]        <= WeightW'(1);
         tracker_quota_q[h] <= QuotaW'(TrackerQuotaReset);
         rbuf_quota_q[h]    <= RbufQuotaW'(RbufQuotaReset);
+        tracker_reserve_q[h] <= QuotaW'(TrackerReserveReset);
+        rbuf_reserve_q[h]  <= RbufQuotaW'(RbufReserveReset);
       end else if (selected) begin
         if (bank == BankWeight) begin
           weight_q[h] <= new_word[WeightW-1:0];
@@ -140,11 +199,21 @@ module lpc_regs_qos
         if (bank == BankRbufQuota) begin
           rbuf_quota_q[h] <= new_word[RbufQuotaW-1:0];
         end
+        if (bank == BankTrackerReserve) begin
+          tracker_reserve_q[h] <= (tracker_reserve_word > tracker_room_q[h]) ?
+                                  QuotaW'(tracker_room_q[h]) : new_word[QuotaW-1:0];
+        end
+        if (bank == BankRbufReserve) begin
+          rbuf_reserve_q[h] <= (rbuf_reserve_word > rbuf_room_q[h]) ?
+                               RbufQuotaW'(rbuf_room_q[h]) : new_word[RbufQuotaW-1:0];
+        end
       end
     end
 
     assign regs_home_qos[h].tracker_quota = tracker_quota_q[h];
     assign regs_home_qos[h].rbuf_quota    = rbuf_quota_q[h];
+    assign regs_home_qos[h].tracker_reserve = tracker_reserve_q[h];
+    assign regs_home_qos[h].rbuf_reserve  = rbuf_reserve_q[h];
     assign regs_home_qos[h].weight        = weight_q[h];
 
     if (FEATURE_QOS_REG) begin : g_regulator

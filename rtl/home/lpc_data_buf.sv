@@ -38,11 +38,10 @@ module lpc_data_buf
   input  logic [TagW-1:0]              disp_buf_slot_tag,
   input  logic                         disp_buf_slot_background,
 
-  // Read-buffer quotas, the hosts that have reached theirs, and host slots given back
-  input  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota,
-  output logic [NUM_HOSTS-1:0]         buf_disp_host_full,
+  // Host and background slots given back
   output logic [NUM_HOSTS-1:0]         buf_rquota_fill_free,
   output logic [NUM_HOSTS-1:0]         buf_rquota_read_free,
+  output logic                         buf_rquota_bg_free,
 
   // R data into the read buffer, held off while a forwarded line waits for the port
   output logic                         buf_disp_r_hold,
@@ -71,7 +70,6 @@ module lpc_data_buf
   localparam int unsigned EntryW  = $clog2(HOME_ENTRIES);
   localparam int unsigned CountW  = $clog2(READ_BUF_SLOTS + 1);
   localparam int unsigned WbufW   = MaskW + DataW;
-  localparam int unsigned UseW    = RbufQuotaW + 1;
   localparam int unsigned FwdDepth = 4;
   localparam int unsigned FwdLevelW = $clog2(FwdDepth + 1);
 
@@ -98,8 +96,6 @@ module lpc_data_buf
 
   // Slot take, from an AR or a forward
   logic                      slot_take;
-  logic [HostW-1:0]          slot_take_host;
-  logic                      slot_take_background;
   logic                      slot_room;
   logic                      fwd_room_queue;
   logic                      fwd_room_q;
@@ -129,12 +125,10 @@ module lpc_data_buf
   logic                      fill_release;
   logic [CountW-1:0]         used_q;
   logic                      fill_free_q;
+  logic                      bg_free_q;
   logic [HostW-1:0]          fill_free_host_q;
   logic                      rread_free_q;
   logic [HostW-1:0]          rread_free_host_q;
-  logic [NUM_HOSTS-1:0][UseW-1:0] quota_q;
-  logic [NUM_HOSTS-1:0][UseW-1:0] host_used_q;
-  logic [NUM_HOSTS-1:0]      host_full_q;
   logic [TagW-1:0]           rread_tag_q;
   logic                      rread_poison_q;
 
@@ -267,8 +261,6 @@ module lpc_data_buf
   assign buf_disp_slot_valid  = slot_valid_q && !trk_fwd_valid;
   assign buf_disp_slot        = slot_pick_q;
   assign slot_take            = disp_buf_slot_take || trk_fwd_valid;
-  assign slot_take_host       = trk_fwd_valid ? trk_fwd.host : disp_buf_slot_host;
-  assign slot_take_background = !trk_fwd_valid && disp_buf_slot_background;
 
   // Keep host, tag and kind of each reserved slot
   always_ff @(posedge clk) begin
@@ -354,13 +346,15 @@ module lpc_data_buf
   assign used_next = used_q + CountW'(slot_take) - CountW'(fill_release) -
                      CountW'(rsp_buf_rread_valid);
 
-  // Register the host of each slot given back, background slots never count
+  // Register the owner of each slot given back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_free_q  <= 1'b0;
+      bg_free_q    <= 1'b0;
       rread_free_q <= 1'b0;
     end else begin
       fill_free_q  <= fill_release && !fill_background;
+      bg_free_q    <= fill_release && fill_background;
       rread_free_q <= rsp_buf_rread_valid;
     end
   end
@@ -374,52 +368,18 @@ module lpc_data_buf
     end
   end
 
-  // Register the quotas, 0 counts as 1, and hold no host back out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quota_q <= '1;
-    end else begin
-      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-        quota_q[h] <= (regs_buf_rbuf_quota[h] == '0) ? UseW'(1) : UseW'(regs_buf_rbuf_quota[h]);
-      end
-    end
-  end
+  // Name the host of each slot given back
+  assign buf_rquota_bg_free = bg_free_q;
 
-  // Count the slots of each host, a take at once and a release a cycle late.
-  // Both outcomes of the take are compared from registered state, and the
-  // take only selects one, to keep the compare off the AR path.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    logic            take;
-    logic [UseW-1:0] used_kept;
-    logic [UseW-1:0] used_taken;
-
-    assign take       = slot_take && !slot_take_background && (slot_take_host == HostW'(h));
     assign buf_rquota_fill_free[h] = fill_free_q && (fill_free_host_q == HostW'(h));
     assign buf_rquota_read_free[h] = rread_free_q && (rread_free_host_q == HostW'(h));
-    assign used_kept  = host_used_q[h] - UseW'(buf_rquota_fill_free[h]) -
-                        UseW'(buf_rquota_read_free[h]);
-    assign used_taken = used_kept + 1'b1;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        host_used_q[h] <= '0;
-        host_full_q[h] <= 1'b0;
-      end else if (take) begin
-        host_used_q[h] <= used_taken;
-        host_full_q[h] <= (used_taken >= quota_q[h]);
-      end else begin
-        host_used_q[h] <= used_kept;
-        host_full_q[h] <= (used_kept >= quota_q[h]);
-      end
-    end
   end
-
-  assign buf_disp_host_full = host_full_q;
 
   // Offer forwards only with two free slots and two queue places left after this
   // cycle. The tracker decides on this flag one cycle before the take, and one
-  // more take can land in between. The host quota was reserved when the home
-  // took the read.
+  // more take can land in between. The read's room was taken when the home
+  // took it.
   assign slot_room      = ({1'b0, used_next} + (CountW + 1)'(2) <= (CountW + 1)'(READ_BUF_SLOTS));
   assign fwd_level_next = fwd_level + FwdLevelW'(trk_fwd_valid) - FwdLevelW'(fwd_read);
   assign fwd_room_queue = (fwd_level_next + FwdLevelW'(2) <= FwdLevelW'(FwdDepth));

@@ -117,12 +117,10 @@ module lpc_home
   localparam int unsigned DispCountW = $clog2(BufEntries + 1);
   localparam int unsigned LevelCountW = $clog2(ReqEntries + 1);
 
-  // Dispatch weights and read-buffer quotas from the QoS settings
-  logic [NUM_HOSTS-1:0][3:0]            regs_home_weight;
-  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota;
+  // Dispatch weights from the QoS settings
+  logic [NUM_HOSTS-1:0][3:0] regs_home_weight;
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_weight
-    assign regs_home_weight[h]    = regs_home_qos[h].weight;
-    assign regs_buf_rbuf_quota[h] = regs_home_qos[h].rbuf_quota;
+    assign regs_home_weight[h] = regs_home_qos[h].weight;
   end
 
   // Arbiter to pipeline
@@ -281,11 +279,15 @@ module lpc_home
   logic     [        DataW-1:0] disp_buf_rdata;
   logic                         disp_buf_rdata_poison;
   logic     [   DispCountW-1:0] disp_level_queued;
-  logic     [    NUM_HOSTS-1:0] buf_disp_host_full;
   logic     [    NUM_HOSTS-1:0] quota_arb_full;
   logic     [    NUM_HOSTS-1:0] rquota_arb_full;
+  logic                         quota_arb_bg_full;
+  logic                         rquota_arb_bg_full;
+  logic                         arb_quota_bg_full;
+  logic                         bg_scrub_read;
   logic     [    NUM_HOSTS-1:0] buf_rquota_fill_free;
   logic     [    NUM_HOSTS-1:0] buf_rquota_read_free;
+  logic                         buf_rquota_bg_free;
   logic     [        LoadW-1:0] level_rsp_load;
   logic                         buf_rsp_fill_valid;
   logic     [        SlotW-1:0] buf_rsp_fill_slot;
@@ -315,6 +317,7 @@ module lpc_home
     .home_xbar_req_pop        (home_xbar_req_pop),
     .quota_arb_full           (quota_arb_full),
     .rquota_arb_full          (rquota_arb_full),
+    .quota_arb_bg_full        (arb_quota_bg_full),
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),
@@ -586,7 +589,6 @@ module lpc_home
     .buf_disp_wread_mask     (buf_disp_wread_mask),
     .buf_disp_slot_valid     (buf_disp_slot_valid),
     .buf_disp_slot           (buf_disp_slot),
-    .buf_disp_host_full      (buf_disp_host_full),
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
@@ -661,10 +663,9 @@ module lpc_home
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
     .disp_buf_slot_background(disp_buf_slot_background),
-    .regs_buf_rbuf_quota     (regs_buf_rbuf_quota),
-    .buf_disp_host_full      (buf_disp_host_full),
     .buf_rquota_fill_free    (buf_rquota_fill_free),
     .buf_rquota_read_free    (buf_rquota_read_free),
+    .buf_rquota_bg_free      (buf_rquota_bg_free),
     .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
@@ -718,25 +719,28 @@ module lpc_home
     .xbar_home_drs_ready (xbar_home_drs_ready)
   );
 
-  // Tracker quota per host
+  // Tracker quota and reserve per host
   lpc_home_quota #(
     .NUM_HOSTS   (NUM_HOSTS),
-    .HOME_ENTRIES(HomeEntries)
+    .HOME_ENTRIES(HomeEntries),
+    .REQ_ENTRIES (ReqEntries)
   ) u_quota (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .regs_home_qos              (regs_home_qos),
     .arb_quota_take             (home_xbar_req_pop),
+    .arb_quota_bg_take          (home_san_bg_ready),
     .pipe_quota_alloc_valid     (pipe_trk_alloc_valid_p2),
     .pipe_quota_alloc_entry     (pipe_trk_alloc_entry_p2),
     .pipe_quota_alloc_source    (pipe_trk_op_p2.source),
     .pipe_quota_alloc_background(pipe_trk_background_p2),
     .pipe_quota_alloc_host      (pipe_trk_op_p2.host),
     .trk_quota_freed            (trk_fw_freed),
-    .quota_arb_full             (quota_arb_full)
+    .quota_arb_full             (quota_arb_full),
+    .quota_arb_bg_full          (quota_arb_bg_full)
   );
 
-  // Read-buffer quota per host, reserved when the home takes a read
+  // Read-buffer quota and reserve per host, room taken when the home takes a read
   opcode_e [NUM_HOSTS-1:0] xbar_rquota_opcode;
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rquota
     assign xbar_rquota_opcode[h] = xbar_home_req[h].opcode;
@@ -744,7 +748,6 @@ module lpc_home
 
   lpc_home_rbuf_quota #(
     .NUM_HOSTS     (NUM_HOSTS),
-    .HOME_ENTRIES  (HomeEntries),
     .READ_BUF_SLOTS(READ_BUF_SLOTS)
   ) u_rbuf_quota (
     .clk                        (clk),
@@ -752,17 +755,19 @@ module lpc_home
     .regs_home_qos              (regs_home_qos),
     .arb_rquota_pop             (home_xbar_req_pop),
     .xbar_rquota_opcode         (xbar_rquota_opcode),
-    .disp_rquota_slot_take      (disp_buf_slot_take),
-    .disp_rquota_slot_host      (disp_buf_slot_host),
-    .disp_rquota_slot_background(disp_buf_slot_background),
-    .trk_rquota_fwd_valid       (trk_fwd_valid),
-    .trk_rquota_fwd_host        (trk_fwd.host),
+    .arb_rquota_bg_take         (home_san_bg_ready && bg_scrub_read),
     .buf_rquota_fill_free       (buf_rquota_fill_free),
     .buf_rquota_read_free       (buf_rquota_read_free),
+    .buf_rquota_bg_free         (buf_rquota_bg_free),
     .trk_rquota_drs_valid       (pipe_rsp_drs_valid),
     .trk_rquota_drs_host        (pipe_rsp_drs.host),
-    .rquota_arb_full            (rquota_arb_full)
+    .rquota_arb_full            (rquota_arb_full),
+    .rquota_arb_bg_full         (rquota_arb_bg_full)
   );
+
+  // Hold background ops while their pools are closed, a scrub read needs both
+  assign bg_scrub_read     = (san_home_bg.kind == BG_SCRUB_READ);
+  assign arb_quota_bg_full = quota_arb_bg_full || (bg_scrub_read && rquota_arb_bg_full);
 
   // Load level from request-entry and queue occupancy
   lpc_home_level #(

@@ -16,12 +16,14 @@ module lpc_home_arb
   input logic clk,
   input logic rst_n,
 
-  // Host request FIFO heads, and the hosts at their tracker or read-buffer quota
+  // Host request FIFO heads, the hosts at their tracker or read-buffer quota,
+  // and background ops held by their pools
   input  logic     [NUM_HOSTS-1:0] xbar_home_req_valid,
   input  dec_req_t [NUM_HOSTS-1:0] xbar_home_req,
   output logic     [NUM_HOSTS-1:0] home_xbar_req_pop,
   input  logic     [NUM_HOSTS-1:0] quota_arb_full,
   input  logic     [NUM_HOSTS-1:0] rquota_arb_full,
+  input  logic                     quota_arb_bg_full,
 
   // BIRSP FIFO heads
   input  logic       [NUM_HOSTS-1:0] xbar_home_birsp_valid,
@@ -155,7 +157,7 @@ module lpc_home_arb
       // The op in P1 waits for its snoop-filter set
     end else if (cfg_wait) begin
       take_cfg = !pipe_arb_busy;
-    end else if (san_home_bg_valid && bg_aged && entry_ok) begin
+    end else if (san_home_bg_valid && bg_aged && entry_ok && !quota_arb_bg_full) begin
       take_aged_bg = 1'b1;
     end else if (birsp_any) begin
       take_birsp = 1'b1;
@@ -163,7 +165,7 @@ module lpc_home_arb
       take_replay = 1'b1;
     end else if (host_any && entry_ok) begin
       take_host = 1'b1;
-    end else if (san_home_bg_valid && entry_ok) begin
+    end else if (san_home_bg_valid && entry_ok && !quota_arb_bg_full) begin
       take_bg = 1'b1;
     end
   end

@@ -1,18 +1,20 @@
-// Per-host tracker quota of a home
+// Per-host tracker quota and reserve of a home
 
 module lpc_home_quota
   import lpc_pkg::*;
 #(
   parameter  int unsigned NUM_HOSTS    = 4,
   parameter  int unsigned HOME_ENTRIES = 64,
+  parameter  int unsigned REQ_ENTRIES  = 64,
   localparam int unsigned EntryW       = $clog2(HOME_ENTRIES)
 ) (
   input  logic                                 clk,
   input  logic                                 rst_n,
   input  qos_host_cfg_t [   NUM_HOSTS-1:0]     regs_home_qos,
 
-  // Host requests taken by the arbiter
+  // Host requests and background ops taken by the arbiter
   input  logic          [   NUM_HOSTS-1:0]     arb_quota_take,
+  input  logic                                 arb_quota_bg_take,
 
   // Entry allocation at P2 and entries freed
   input  logic                                 pipe_quota_alloc_valid,
@@ -22,33 +24,45 @@ module lpc_home_quota
   input  logic          [       HostW-1:0]     pipe_quota_alloc_host,
   input  logic          [HOME_ENTRIES-1:0]     trk_quota_freed,
 
-  // Hosts at their quota
-  output logic          [   NUM_HOSTS-1:0]     quota_arb_full
+  // Hosts whose requests the home must not take, and the same for background ops
+  output logic          [   NUM_HOSTS-1:0]     quota_arb_full,
+  output logic                                 quota_arb_bg_full
 );
 
   localparam int unsigned GroupSize   = 8;
   localparam int unsigned Groups      = (HOME_ENTRIES + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
   localparam int unsigned CountW      = $clog2(HOME_ENTRIES + 1);
-  localparam int unsigned UseW        = QuotaW + 1;
+  localparam int unsigned Classes     = NUM_HOSTS + 1;
+  localparam int unsigned ClassW      = $clog2(Classes);
 
-  // Owner of each entry that a host request holds
+  // Owner of each entry that a host request or background op holds, the
+  // background class numbered after the hosts
   logic [HOME_ENTRIES-1:0]                      owned_q;
-  logic [       HostW-1:0]                      owner_q         [HOME_ENTRIES];
+  logic [      ClassW-1:0]                      owner_q         [HOME_ENTRIES];
   logic [HOME_ENTRIES-1:0]                      freed_q;
 
-  logic [   NUM_HOSTS-1:0][Groups-1:0][GroupCountW-1:0] group_freed_q;
-  logic [   NUM_HOSTS-1:0][Groups-1:0][GroupCountW-1:0] group_freed_d;
-  logic [   NUM_HOSTS-1:0][CountW-1:0]          freed_sum_q;
-  logic [   NUM_HOSTS-1:0][CountW-1:0]          freed_sum_d;
-  logic [   NUM_HOSTS-1:0][UseW-1:0]            use_q;
-  logic [   NUM_HOSTS-1:0][UseW-1:0]            quota_q;
-  logic [   NUM_HOSTS-1:0]                      full_q;
+  logic [     Classes-1:0][Groups-1:0][GroupCountW-1:0] group_freed_q;
+  logic [     Classes-1:0][Groups-1:0][GroupCountW-1:0] group_freed_d;
+  logic [     Classes-1:0][CountW-1:0]          freed_sum_q;
+  logic [     Classes-1:0][CountW-1:0]          freed_sum_d;
+  logic [   NUM_HOSTS-1:0][QuotaW-1:0]          cfg_quota;
+  logic [   NUM_HOSTS-1:0][QuotaW-1:0]          cfg_reserve;
+  logic                                         request_entry;
   logic                                         host_alloc;
+  logic                                         bg_alloc;
+  logic                                         class_alloc;
+  logic [      ClassW-1:0]                      alloc_class;
 
-  // Record the owner when a host request is allocated, other entries own nothing
-  assign host_alloc = pipe_quota_alloc_valid && !pipe_quota_alloc_background &&
-                      (pipe_quota_alloc_source == SRC_OP_HOST);
+  // Record the owner of a new host request or background op. Replays and
+  // eviction entries own nothing.
+  assign request_entry = (32'(pipe_quota_alloc_entry) < REQ_ENTRIES);
+  assign host_alloc    = pipe_quota_alloc_valid && !pipe_quota_alloc_background &&
+                         (pipe_quota_alloc_source == SRC_OP_HOST) && request_entry;
+  assign bg_alloc      = pipe_quota_alloc_valid && pipe_quota_alloc_background &&
+                         (pipe_quota_alloc_source == SRC_OP_BG) && request_entry;
+  assign class_alloc   = host_alloc || bg_alloc;
+  assign alloc_class   = bg_alloc ? ClassW'(NUM_HOSTS) : ClassW'(pipe_quota_alloc_host);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,7 +70,7 @@ module lpc_home_quota
       freed_q <= '0;
     end else begin
       for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
-        if (host_alloc && (pipe_quota_alloc_entry == EntryW'(e))) begin
+        if (class_alloc && (pipe_quota_alloc_entry == EntryW'(e))) begin
           owned_q[e] <= 1'b1;
         end else if (trk_quota_freed[e]) begin
           owned_q[e] <= 1'b0;
@@ -67,8 +81,8 @@ module lpc_home_quota
   end
 
   always_ff @(posedge clk) begin
-    if (host_alloc) begin
-      owner_q[pipe_quota_alloc_entry] <= pipe_quota_alloc_host;
+    if (class_alloc) begin
+      owner_q[pipe_quota_alloc_entry] <= alloc_class;
     end
   end
 
@@ -77,12 +91,12 @@ module lpc_home_quota
   // only holds a host back a little longer.
   always_comb begin
     group_freed_d = '0;
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+    for (int unsigned h = 0; h < Classes; h++) begin
       for (int unsigned g = 0; g < Groups; g++) begin
         for (int unsigned b = 0; b < GroupSize; b++) begin
           if (g * GroupSize + b < HOME_ENTRIES) begin
             group_freed_d[h][g] += GroupCountW'(freed_q[g*GroupSize+b] &&
-                                                (owner_q[g*GroupSize+b] == HostW'(h)));
+                                                (owner_q[g*GroupSize+b] == ClassW'(h)));
           end
         end
       end
@@ -91,7 +105,7 @@ module lpc_home_quota
 
   always_comb begin
     freed_sum_d = '0;
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+    for (int unsigned h = 0; h < Classes; h++) begin
       for (int unsigned g = 0; g < Groups; g++) begin
         freed_sum_d[h] += CountW'(group_freed_q[h][g]);
       end
@@ -108,41 +122,35 @@ module lpc_home_quota
     end
   end
 
-  // Register the quotas, 0 counts as 1, and hold no host back out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quota_q <= '1;
-    end else begin
-      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-        quota_q[h] <= (regs_home_qos[h].tracker_quota == '0) ? UseW'(1)
-                                                            : UseW'(regs_home_qos[h].tracker_quota);
-      end
-    end
+  // Share the request entries between reserves and the pool
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cfg
+    assign cfg_quota[h]   = regs_home_qos[h].tracker_quota;
+    assign cfg_reserve[h] = regs_home_qos[h].tracker_reserve;
   end
 
-  // Count a take at once and a free late. Both outcomes of the take are
-  // compared from registered state, and the take only selects one.
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    logic [UseW-1:0] use_kept;
-    logic [UseW-1:0] use_taken;
+  lpc_home_reserve #(
+    .NUM_HOSTS    (NUM_HOSTS),
+    .CAPACITY     (REQ_ENTRIES),
+    .LIMIT_W      (QuotaW),
+    .FREE_W       (CountW),
+    .RESERVE_RESET(reserve_reset(REQ_ENTRIES, NUM_HOSTS))
+  ) u_reserve (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_quota   (cfg_quota),
+    .cfg_reserve (cfg_reserve),
+    .unit_take      (arb_quota_take),
+    .unit_free      (freed_sum_q[NUM_HOSTS-1:0]),
+    .background_take(arb_quota_bg_take),
+    .background_free(freed_sum_q[NUM_HOSTS]),
+    .reserve_full   (quota_arb_full),
+    .background_full(quota_arb_bg_full)
+  );
 
-    assign use_kept  = use_q[h] - UseW'(freed_sum_q[h]);
-    assign use_taken = use_kept + 1'b1;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        use_q[h]  <= '0;
-        full_q[h] <= 1'b0;
-      end else if (arb_quota_take[h]) begin
-        use_q[h]  <= use_taken;
-        full_q[h] <= (use_taken >= quota_q[h]);
-      end else begin
-        use_q[h]  <= use_kept;
-        full_q[h] <= (use_kept >= quota_q[h]);
-      end
-    end
-  end
-
-  assign quota_arb_full = full_q;
+  // Only the limits of the tracker are used here
+  logic unused_quota_cfg;
+  assign unused_quota_cfg = ^{regs_home_qos[NUM_HOSTS-1].rbuf_quota,
+                              regs_home_qos[NUM_HOSTS-1].rbuf_reserve,
+                              regs_home_qos[NUM_HOSTS-1].weight};
 
 endmodule

@@ -1,109 +1,93 @@
-// Per-host read-buffer quota of a home
+// Per-host read-buffer quota and reserve of a home
 
 module lpc_home_rbuf_quota
   import lpc_pkg::*;
 #(
   parameter  int unsigned NUM_HOSTS      = 4,
-  parameter  int unsigned HOME_ENTRIES   = 64,
-  parameter  int unsigned READ_BUF_SLOTS = 64,
-  localparam int unsigned UseW           = RbufQuotaW + 1,
-  localparam int unsigned HeldW          = $clog2(READ_BUF_SLOTS + 1),
-  localparam int unsigned PendingW       = $clog2(HOME_ENTRIES + 8 + 1),
-  localparam int unsigned SumW           = ((HeldW > PendingW) ? HeldW : PendingW) + 1,
-  localparam int unsigned CompareW       = (SumW > UseW) ? SumW : UseW
+  parameter  int unsigned READ_BUF_SLOTS = 64
 ) (
   input  logic                                 clk,
   input  logic                                 rst_n,
   input  qos_host_cfg_t [   NUM_HOSTS-1:0]     regs_home_qos,
 
-  // Request heads popped by the arbiter
+  // Request heads popped by the arbiter, and scrub reads taken
   input  logic          [   NUM_HOSTS-1:0]     arb_rquota_pop,
   input  opcode_e       [   NUM_HOSTS-1:0]     xbar_rquota_opcode,
-
-  // Slots taken at AR
-  input  logic                                 disp_rquota_slot_take,
-  input  logic          [       HostW-1:0]     disp_rquota_slot_host,
-  input  logic                                 disp_rquota_slot_background,
-
-  // Forwarded reads, each taking a slot
-  input  logic                                 trk_rquota_fwd_valid,
-  input  logic          [       HostW-1:0]     trk_rquota_fwd_host,
+  input  logic                                 arb_rquota_bg_take,
 
   // Slots given back
   input  logic          [   NUM_HOSTS-1:0]     buf_rquota_fill_free,
   input  logic          [   NUM_HOSTS-1:0]     buf_rquota_read_free,
+  input  logic                                 buf_rquota_bg_free,
 
   // DRS formed by the tracker, for reads that leave without a slot
   input  logic                                 trk_rquota_drs_valid,
   input  logic          [       HostW-1:0]     trk_rquota_drs_host,
 
-  // Hosts whose reads the arbiter must not take
-  output logic          [   NUM_HOSTS-1:0]     rquota_arb_full
+  // Hosts whose reads the arbiter must not take, and the same for scrub reads
+  output logic          [   NUM_HOSTS-1:0]     rquota_arb_full,
+  output logic                                 rquota_arb_bg_full
 );
 
-  logic [NUM_HOSTS-1:0][    UseW-1:0] quota_q;
-  logic [NUM_HOSTS-1:0][   HeldW-1:0] held_q;
-  logic [NUM_HOSTS-1:0][PendingW-1:0] pending_q;
-  logic [NUM_HOSTS-1:0]               full_q;
-  logic [NUM_HOSTS-1:0]               read_take;
-  logic [NUM_HOSTS-1:0]               slot_take;
-  logic [NUM_HOSTS-1:0]               read_drop;
+  localparam int unsigned FreeW = 2;
 
-  // Decode the events per host. A host read takes a slot at its AR or at its
-  // forward, and a DRS formed by the tracker drops a read that never took one.
+  logic [NUM_HOSTS-1:0]                 read_take;
+  logic [NUM_HOSTS-1:0]                 read_drop;
+  logic [NUM_HOSTS-1:0][FreeW-1:0]      read_free_q;
+  logic                                 bg_free_q;
+  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_quota;
+  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_reserve;
+
+  // Decode the events per host. A read holds its room from the take until its
+  // slot is given back, or until the tracker forms its DRS when it never took one.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_event
     assign read_take[h] = arb_rquota_pop[h] && (xbar_rquota_opcode[h] == OP_RD);
-    assign slot_take[h] = (disp_rquota_slot_take && !disp_rquota_slot_background &&
-                           (disp_rquota_slot_host == HostW'(h))) ||
-                          (trk_rquota_fwd_valid && (trk_rquota_fwd_host == HostW'(h)));
     assign read_drop[h] = trk_rquota_drs_valid && (trk_rquota_drs_host == HostW'(h));
   end
 
-  // Register the quotas, 0 counts as 1, and hold no host back out of reset
+  // Register the room given back, which only holds a host back a cycle longer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quota_q <= '1;
+      read_free_q <= '0;
+      bg_free_q   <= 1'b0;
     end else begin
+      bg_free_q <= buf_rquota_bg_free;
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-        quota_q[h] <= (regs_home_qos[h].rbuf_quota == '0) ? UseW'(1)
-                                                          : UseW'(regs_home_qos[h].rbuf_quota);
+        read_free_q[h] <= FreeW'(buf_rquota_fill_free[h]) + FreeW'(buf_rquota_read_free[h]) +
+                          FreeW'(read_drop[h]);
       end
     end
   end
 
-  // Count the slots held and the taken reads still without a slot. A slot
-  // take moves a read from one count to the other and leaves the sum alone.
-  // Both outcomes of the arbiter take are compared from registered state.
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    logic [   HeldW-1:0] held_next;
-    logic [PendingW-1:0] pending_kept;
-    logic [CompareW-1:0] use_kept;
-    logic [CompareW-1:0] use_taken;
-
-    assign held_next    = held_q[h] + HeldW'(slot_take[h]) -
-                          HeldW'(buf_rquota_fill_free[h]) - HeldW'(buf_rquota_read_free[h]);
-    assign pending_kept = pending_q[h] - PendingW'(slot_take[h]) -
-                          PendingW'(read_drop[h]);
-    assign use_kept     = CompareW'(held_next) + CompareW'(pending_kept);
-    assign use_taken    = use_kept + 1'b1;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        held_q[h]    <= '0;
-        pending_q[h] <= '0;
-        full_q[h]    <= 1'b0;
-      end else if (read_take[h]) begin
-        held_q[h]    <= held_next;
-        pending_q[h] <= pending_kept + 1'b1;
-        full_q[h]    <= (use_taken >= CompareW'(quota_q[h]));
-      end else begin
-        held_q[h]    <= held_next;
-        pending_q[h] <= pending_kept;
-        full_q[h]    <= (use_kept >= CompareW'(quota_q[h]));
-      end
-    end
+  // Share the read-buffer slots between reserves and the pool
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cfg
+    assign cfg_quota[h]   = regs_home_qos[h].rbuf_quota;
+    assign cfg_reserve[h] = regs_home_qos[h].rbuf_reserve;
   end
 
-  assign rquota_arb_full = full_q;
+  lpc_home_reserve #(
+    .NUM_HOSTS    (NUM_HOSTS),
+    .CAPACITY     (READ_BUF_SLOTS),
+    .LIMIT_W      (RbufQuotaW),
+    .FREE_W       (FreeW),
+    .RESERVE_RESET(reserve_reset(READ_BUF_SLOTS, NUM_HOSTS))
+  ) u_reserve (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_quota   (cfg_quota),
+    .cfg_reserve (cfg_reserve),
+    .unit_take      (read_take),
+    .unit_free      (read_free_q),
+    .background_take(arb_rquota_bg_take),
+    .background_free(FreeW'(bg_free_q)),
+    .reserve_full   (rquota_arb_full),
+    .background_full(rquota_arb_bg_full)
+  );
+
+  // Only the limits of the read buffer are used here
+  logic unused_rquota_cfg;
+  assign unused_rquota_cfg = ^{regs_home_qos[NUM_HOSTS-1].tracker_quota,
+                               regs_home_qos[NUM_HOSTS-1].tracker_reserve,
+                               regs_home_qos[NUM_HOSTS-1].weight};
 
 endmodule

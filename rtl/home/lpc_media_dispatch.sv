@@ -40,7 +40,6 @@ module lpc_media_dispatch
   // Read-buffer slot reservation at AR issue
   input  logic                                buf_disp_slot_valid,
   input  logic          [SlotW-1:0]           buf_disp_slot,
-  input  logic          [NUM_HOSTS-1:0]       buf_disp_host_full,
   output logic                                disp_buf_slot_take,
   output logic          [HostW-1:0]           disp_buf_slot_host,
   output logic          [TagW-1:0]            disp_buf_slot_tag,
@@ -149,7 +148,6 @@ module lpc_media_dispatch
   logic                      side_wr_background;
 
   logic [CountW-1:0]         queued_q;
-  logic                      disp_host_ready;
 
   // Split the incoming op
   assign disp_entry            = pipe_disp.entry[EntryW-1:0];
@@ -192,18 +190,10 @@ module lpc_media_dispatch
     .side_wr_background      (side_wr_background)
   );
 
-  // Read queues, a host at its read-buffer quota waits in its queue
-  always_comb begin
-    disp_host_ready = 1'b1;
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      if (!pipe_disp.background && (pipe_disp.host == HostW'(h)) && buf_disp_host_full[h]) begin
-        disp_host_ready = 1'b0;
-      end
-    end
-  end
-
+  // Read queues. Every read took its read-buffer room when the home took it,
+  // so only a free slot is needed at AR.
   assign rd_bypass       = pipe_disp_valid && !pipe_disp.write && rq_empty && ar_free &&
-                           buf_disp_slot_valid && disp_host_ready;
+                           buf_disp_slot_valid;
   assign rd_push       = pipe_disp_valid && !pipe_disp.write && !rd_bypass;
   assign ar_from_queue = rq_pick_valid && ar_free && buf_disp_slot_valid;
   assign ar_load       = rd_bypass || ar_from_queue;
@@ -215,7 +205,7 @@ module lpc_media_dispatch
     .clk             (clk),
     .rst_n           (rst_n),
     .regs_home_weight(regs_home_weight),
-    .host_ready      (~buf_disp_host_full),
+    .host_ready      ('1),
     .push_valid      (rd_push),
     .push_class      (disp_class),
     .push_entry      (disp_entry),

@@ -53,10 +53,16 @@
 #define LPC_REG_CONTROL(h)        (0x0180u + 4u * (unsigned)(h))
 #define LPC_LEVEL_TRACKER         0x01A0u
 #define LPC_LEVEL_QUEUE           0x01A4u
+#define LPC_TRACKER_RESERVE(h)    (0x01C0u + 4u * (unsigned)(h))
+#define LPC_RBUF_RESERVE(h)       (0x01E0u + 4u * (unsigned)(h))
 
 #define LPC_WEIGHT_MASK           0xFu
 #define LPC_TRACKER_QUOTA_MASK    0xFFFu
 #define LPC_RBUF_QUOTA_MASK       0x1FFu
+
+/* A reserve write is clamped to what the other hosts' reserves leave of the home */
+#define LPC_TRACKER_RESERVE_MASK  0xFFFu
+#define LPC_RBUF_RESERVE_MASK     0x1FFu
 
 /* Regulator rate in 1/65536 line per cycle, larger values are stored as one line */
 #define LPC_REG_RATE_MASK         0x1FFFFu

@@ -17,6 +17,7 @@ rtl/home/lpc_media_records.sv
 rtl/home/lpc_media_dispatch.sv
 rtl/home/lpc_data_buf.sv
 rtl/home/lpc_home_rsp.sv
+rtl/home/lpc_home_reserve.sv
 rtl/home/lpc_home_quota.sv
 rtl/home/lpc_home_rbuf_quota.sv
 rtl/home/lpc_home_level.sv

@@ -82,9 +82,12 @@ module tb_home
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_quota = '1;
   bit                                   drs_hold [NUM_HOSTS];
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_qos
-    assign regs_home_qos[h].tracker_quota = tracker_quota[h];
-    assign regs_home_qos[h].rbuf_quota    = rbuf_quota[h];
-    assign regs_home_qos[h].weight        = regs_home_weight[h];
+    assign regs_home_qos[h].tracker_quota   = tracker_quota[h];
+    assign regs_home_qos[h].rbuf_quota      = rbuf_quota[h];
+    assign regs_home_qos[h].tracker_reserve =
+        QuotaW'(reserve_reset(request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF), NUM_HOSTS));
+    assign regs_home_qos[h].rbuf_reserve    = RbufQuotaW'(reserve_reset(READ_BUF_SLOTS, NUM_HOSTS));
+    assign regs_home_qos[h].weight          = regs_home_weight[h];
   end
 
   logic                                 media_awvalid;
@@ -1019,9 +1022,9 @@ module tb_home
     if (!txns[write_id].done || !txns[read_id].done) begin
       fail("host 1 was stopped by the reads of host 0, which holds its DRS credits");
     end
-    if (u_home.u_data_buf.host_used_q[0] > 4) begin
+    if (u_home.u_rbuf_quota.u_reserve.use_q[0] > 4) begin
       fail($sformatf("host 0 holds %0d slots above its quota of 4",
-                     u_home.u_data_buf.host_used_q[0]));
+                     u_home.u_rbuf_quota.u_reserve.use_q[0]));
     end
 
     // Return the credits and let every op finish

@@ -147,10 +147,8 @@ module tb_media
   logic [DataW-1:0]                disp_buf_rdata;
   logic                            disp_buf_rdata_poison;
   logic [$clog2(HOME_ENTRIES+1)-1:0] disp_level_queued;
-  logic [NUM_HOSTS-1:0]            buf_disp_host_full;
   logic [NUM_HOSTS-1:0]            buf_rquota_fill_free;
   logic [NUM_HOSTS-1:0]            buf_rquota_read_free;
-  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] regs_buf_rbuf_quota;
   logic                            buf_rsp_fill_valid;
   logic [SlotW-1:0]                buf_rsp_fill_slot;
   logic [HostW-1:0]                buf_rsp_fill_host;
@@ -221,7 +219,6 @@ module tb_media
     .buf_disp_wread_mask     (buf_disp_wread_mask),
     .buf_disp_slot_valid     (buf_disp_slot_valid),
     .buf_disp_slot           (buf_disp_slot),
-    .buf_disp_host_full      (buf_disp_host_full),
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
@@ -271,8 +268,7 @@ module tb_media
 
   // Dispatch outputs that the media testbench does not check
   logic unused_dispatch;
-  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop, buf_rquota_fill_free,
-                            buf_rquota_read_free};
+  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop};
 
   lpc_data_buf #(
     .NUM_HOSTS     (NUM_HOSTS),
@@ -300,8 +296,6 @@ module tb_media
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
     .disp_buf_slot_background(disp_buf_slot_background),
-    .regs_buf_rbuf_quota     (regs_buf_rbuf_quota),
-    .buf_disp_host_full      (buf_disp_host_full),
     .buf_rquota_fill_free    (buf_rquota_fill_free),
     .buf_rquota_read_free    (buf_rquota_read_free),
     .buf_disp_r_hold         (buf_disp_r_hold),
@@ -377,8 +371,7 @@ module tb_media
   int          forced_host;
   int unsigned tracker_quota;
   int unsigned rbuf_quota [NUM_HOSTS];
-  int unsigned rbuf_limit [NUM_HOSTS];
-  longint      rbuf_change;
+  int unsigned host_units [NUM_HOSTS];
   int unsigned host_entries [NUM_HOSTS];
   int unsigned host_reads [NUM_HOSTS];
   int unsigned host_reads_max [NUM_HOSTS];
@@ -547,6 +540,7 @@ module tb_media
     for (int h = 0; h < NUM_HOSTS; h++) begin
       host_entries[h] = 0;
       host_reads[h]   = 0;
+      host_units[h]   = 0;
     end
     line_busy.delete();
     line_entry.delete();
@@ -568,14 +562,9 @@ module tb_media
     return (NUM_HOSTS > 1) ? capacity - capacity / 4 : capacity;
   endfunction
 
-  // Program read-buffer quotas, the old ones still bound the count for a few cycles
+  // Set the read-buffer quota that the stand-in for the home arbiter applies
   task automatic set_rbuf_quota(int host, int unsigned quota);
-    int unsigned effective;
-    effective = (quota == 0) ? 1 : quota;
-    rbuf_limit[host] = (effective > rbuf_quota[host]) ? effective : rbuf_quota[host];
-    rbuf_quota[host] = effective;
-    regs_buf_rbuf_quota[host] = RbufQuotaW'(quota);
-    rbuf_change = cycle;
+    rbuf_quota[host] = (quota == 0) ? 1 : quota;
   endtask
 
   // Check the outputs seen at this edge
@@ -584,6 +573,15 @@ module tb_media
     int      key;
     expect_t item;
     bit      found;
+
+    // Read-buffer room given back by the data buffer
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (host_units[h] < 32'(buf_rquota_fill_free[h]) + 32'(buf_rquota_read_free[h])) begin
+        fail($sformatf("host %0d gave back a slot it did not hold", h));
+      end else begin
+        host_units[h] -= 32'(buf_rquota_fill_free[h]) + 32'(buf_rquota_read_free[h]);
+      end
+    end
 
     if (disp_trk_rd_done_valid) begin
       e = int'(disp_trk_rd_done_entry);
@@ -762,6 +760,8 @@ module tb_media
     int l;
     int host;
     int tag;
+    bit op_write;
+    bit op_background;
 
     pipe_disp_valid    <= 1'b0;
     pipe_wbuf_valid    <= 1'b0;
@@ -775,16 +775,22 @@ module tb_media
       l = free_line();
       host = (forced_host >= 0) ? forced_host : $urandom_range(NUM_HOSTS - 1);
       tag = new_tag(host);
+      op_write = chance(write_pct);
+      op_background = chance(background_pct);
       // Stand in for the home arbiter, which holds a host at its tracker quota
+      // and a host read at its read-buffer quota
       if (host_entries[host] >= tracker_quota) begin
+        e = -1;
+      end
+      if (!op_write && !op_background && host_units[host] >= rbuf_quota[host]) begin
         e = -1;
       end
       if (e >= 0 && l >= 0 && tag >= 0) begin
         entry_t op;
         op             = '{default: '0};
         op.busy        = 1'b1;
-        op.write       = chance(write_pct);
-        op.background  = chance(background_pct);
+        op.write       = op_write;
+        op.background  = op_background;
         op.host        = op.background ? 0 : host;
         op.tag         = op.background ? 0 : tag;
         op.line        = line_pool[l];
@@ -798,6 +804,9 @@ module tb_media
         entries[e]          = op;
         if (!op.background) begin
           host_entries[op.host]++;
+        end
+        if (!op.background && !op.write) begin
+          host_units[op.host]++;
         end
         line_busy[op.line]  = 1'b1;
         line_entry[op.line] = e;
@@ -847,13 +856,14 @@ module tb_media
             entries[s].fwd_pending == 0 && entries[s].disp_cycle < cycle) begin
           // The forwarded read passed the home arbiter, so its host was below its quota
           host = $urandom_range(NUM_HOSTS - 1);
-          tag  = (host_entries[host] >= tracker_quota || !fwd_room_seen[host]) ? -1
-                                                                               : new_tag(host);
+          tag  = (host_entries[host] >= tracker_quota || !fwd_room_seen[host] ||
+                  host_units[host] >= rbuf_quota[host]) ? -1 : new_tag(host);
           if (tag >= 0) begin
             expected[key_of(host, tag)] = '{ndr: 1'b0, media: 1'b0, resolved: 1'b1,
                                              line: entries[s].line, data: entries[s].data,
                                              poison: 1'b0};
             entries[s].fwd_pending++;
+            host_units[host]++;
             trk_fwd_valid  <= 1'b1;
             trk_fwd.source <= TrackerIndexW'(s);
             trk_fwd.host   <= HostW'(host);
@@ -947,12 +957,9 @@ module tb_media
           if (host_reads[host] > host_reads_max[host]) begin
             host_reads_max[host] = host_reads[host];
           end
-          if (cycle > rbuf_change + 8) begin
-            rbuf_limit[host] = rbuf_quota[host];
-          end
-          if (host_reads[host] > rbuf_limit[host] + 1) begin
-            fail($sformatf("host %0d has %0d reads past AR, read-buffer quota %0d", host,
-                           host_reads[host], rbuf_limit[host]));
+          if (host_reads[host] > host_units[host] + 1) begin
+            fail($sformatf("host %0d has %0d reads past AR, read-buffer room for %0d", host,
+                           host_reads[host], host_units[host]));
           end
         end
       end
@@ -1422,11 +1429,9 @@ module tb_media
     blocked_host       = -1;
     held_host          = -1;
     tracker_quota      = reset_quota(HOME_ENTRIES);
-    rbuf_change        = 0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       rbuf_quota[h]          = reset_quota(READ_BUF_SLOTS);
-      rbuf_limit[h]          = rbuf_quota[h];
-      regs_buf_rbuf_quota[h] = RbufQuotaW'(rbuf_quota[h]);
+      host_units[h]          = 0;
       host_entries[h]        = 0;
       host_reads[h]          = 0;
       host_reads_max[h]      = 0;

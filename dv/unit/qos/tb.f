@@ -1,6 +1,7 @@
 rtl/lpc_pkg.sv
 rtl/host/lpc_qos_regulator.sv
 rtl/home/lpc_home_level.sv
+rtl/home/lpc_home_reserve.sv
 rtl/home/lpc_home_quota.sv
 rtl/cfg/lpc_regs_qos.sv
 dv/checkers/lpc_qos_chk.sv

@@ -78,6 +78,8 @@ module tb_qos
   logic           [HostW-1:0]         quota_alloc_host;
   logic           [HomeEntries-1:0]   quota_freed;
   logic           [NUM_HOSTS-1:0]     quota_full;
+  logic                               quota_bg_take;
+  logic                               quota_bg_full;
 
   reg_req_t                           regs_req;
   reg_rsp_t                           regs_rsp;
@@ -111,19 +113,22 @@ module tb_qos
 
   lpc_home_quota #(
     .NUM_HOSTS   (NUM_HOSTS),
-    .HOME_ENTRIES(HomeEntries)
+    .HOME_ENTRIES(HomeEntries),
+    .REQ_ENTRIES (HomeEntries)
   ) u_quota (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .regs_home_qos              (quota_cfg),
     .arb_quota_take             (quota_take),
+    .arb_quota_bg_take          (quota_bg_take),
     .pipe_quota_alloc_valid     (quota_alloc_valid),
     .pipe_quota_alloc_entry     (quota_alloc_entry),
     .pipe_quota_alloc_source    (quota_alloc_source),
     .pipe_quota_alloc_background(quota_alloc_background),
     .pipe_quota_alloc_host      (quota_alloc_host),
     .trk_quota_freed            (quota_freed),
-    .quota_arb_full             (quota_full)
+    .quota_arb_full             (quota_full),
+    .quota_arb_bg_full          (quota_bg_full)
   );
 
   lpc_regs_qos #(
@@ -509,14 +514,15 @@ module tb_qos
       @(posedge clk);
       #1;
 
-      // Check the flags against the entries held and in flight
+      // Check the flags against the entries held and in flight. A freed entry
+      // returns to the pool up to eight cycles after it is freed.
       if (cycle > quota_changed + 3) begin
         for (int h = 0; h < NUM_HOSTS; h++) begin
           if (held[h] >= int'(quota_eff[h]) && !quota_full[h]) begin
             fail($sformatf("host %0d holds %0d entries, quota %0d, not held back", h, held[h],
                            quota_eff[h]));
           end
-          if (held[h] < int'(quota_eff[h]) && quota_full[h] && cycle > last_free + 4) begin
+          if (held[h] < int'(quota_eff[h]) && quota_full[h] && cycle > last_free + 8) begin
             fail($sformatf("host %0d holds %0d entries, quota %0d, held back", h, held[h],
                            quota_eff[h]));
           end
@@ -528,6 +534,7 @@ module tb_qos
       quota_alloc_valid      = 1'b0;
       quota_alloc_source     = SRC_OP_HOST;
       quota_alloc_background = 1'b0;
+      quota_bg_take          = 1'b0;
       taken = 0;
       for (int h = 0; h < NUM_HOSTS; h++) taken += held[h];
       if (alloc_valid_q[1]) begin
@@ -562,6 +569,12 @@ module tb_qos
         if (quota_alloc_valid) begin
           other_held++;
           other_allocs++;
+          // A new background op was taken from the pool by the arbiter
+          quota_bg_take = (quota_alloc_source == SRC_OP_BG) && quota_alloc_background;
+          if (quota_bg_take && quota_bg_full) begin
+            quota_bg_take = 1'b0;
+            quota_alloc_background = 1'b0;
+          end
         end
       end
       alloc_valid_q[1] = alloc_valid_q[0];
@@ -585,9 +598,9 @@ module tb_qos
         if (owner[e] != -1 && !(quota_alloc_valid && quota_alloc_entry == EntryW'(e)) &&
             chance((c % 3000 < 1500) ? 2 : 8)) begin
           quota_freed[e] = 1'b1;
+          last_free = cycle;
           if (owner[e] >= 0) begin
             held[owner[e]]--;
-            last_free = cycle;
           end else begin
             other_held--;
           end
@@ -603,6 +616,7 @@ module tb_qos
       end
     end
     quota_take        = '0;
+    quota_bg_take     = 1'b0;
     quota_freed       = '0;
     quota_alloc_valid = 1'b0;
     $display("[%0d] tracker quota: %0d takes, held back in %0d host-cycles, %0d other allocations",
@@ -611,6 +625,182 @@ module tb_qos
       fail("tracker quota never reached");
     end
     if (other_allocs == 0) fail("no allocation outside the host requests");
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tracker reserves and pool
+  // ------------------------------------------------------------------
+
+  int unsigned reserve [NUM_HOSTS];
+  longint      host_last_free [NUM_HOSTS];
+
+  // Pool left after what every host holds or keeps reserved, from the exact counts
+  function automatic int pool_left();
+    int committed;
+    committed = 0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      committed += (held[h] > int'(reserve[h])) ? held[h] : int'(reserve[h]);
+    end
+    return int'(HomeEntries) - committed;
+  endfunction
+
+  // Free every entry that a host request holds
+  task automatic reserve_drain();
+    quota_take = '0;
+    repeat (4) @(posedge clk);
+    #1;
+    quota_freed = '0;
+    for (int e = 0; e < int'(HomeEntries); e++) begin
+      if (owner[e] >= 0) begin
+        quota_freed[e] = 1'b1;
+        held[owner[e]]--;
+        owner[e] = -1;
+      end
+    end
+    @(posedge clk);
+    #1;
+    quota_freed = '0;
+  endtask
+
+  // Random takes and frees against random reserves. The device must never let
+  // the hosts hold or reserve more than the home has, must never hold back a
+  // host below its reserve, and must open the pool while it has room.
+  task automatic reserve_tests();
+    int unsigned pool_hits;
+    int unsigned reserve_takes;
+    int unsigned pool_takes;
+    longint      settled;
+    longint      last_any_free;
+    $display("[%0d] tracker reserves: %0d entries, %0d hosts", cycle, HomeEntries, NUM_HOSTS);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      held[h] = 0;
+      reserve[h] = 0;
+      host_last_free[h] = cycle;
+      set_quota(h, HomeEntries);
+      quota_cfg[h].tracker_reserve = '0;
+    end
+    for (int e = 0; e < int'(HomeEntries); e++) begin
+      owner[e] = -1;
+    end
+    alloc_valid_q = '{0, 0};
+    pool_hits     = 0;
+    reserve_takes = 0;
+    pool_takes    = 0;
+    last_any_free = cycle;
+    settled       = cycle;
+    for (int phase = 0; phase < 8; phase++) begin
+      int left;
+
+      // New reserves on an empty home, the last phases fill the home with reserves
+      reserve_drain();
+      left = int'(HomeEntries);
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        int unsigned share;
+        share = (phase >= 6) ? int'(HomeEntries) / NUM_HOSTS
+                             : $urandom_range(int'(HomeEntries) / NUM_HOSTS);
+        if (phase >= 6 && h == NUM_HOSTS - 1) share = left;
+        if (int'(share) > left) share = left;
+        reserve[h] = share;
+        left -= int'(share);
+        quota_cfg[h].tracker_reserve = QuotaW'(share);
+        if (phase == 3) set_quota(h, $urandom_range(HomeEntries, 1));
+      end
+      $display("[%0d] tracker reserves: phase %0d, %0d entries left to the pool", cycle, phase,
+               left);
+      repeat (2 * HomeEntries + 16) @(posedge clk);
+      #1;
+      settled = cycle;
+
+      for (int c = 0; c < 3000; c++) begin
+        int pick;
+        int free_pct;
+
+        // Check the flags against the exact counts
+        if (pool_left() < 0) begin
+          fail($sformatf("hosts hold or reserve %0d entries more than the home has",
+                         -pool_left()));
+        end
+        for (int h = 0; h < NUM_HOSTS; h++) begin
+          if (held[h] < int'(reserve[h]) && held[h] < int'(quota_eff[h]) && quota_full[h] &&
+              cycle > host_last_free[h] + 8) begin
+            fail($sformatf("host %0d holds %0d entries below its reserve %0d, held back", h,
+                           held[h], reserve[h]));
+          end
+          if (held[h] < int'(quota_eff[h]) && quota_full[h] && pool_left() >= 5 &&
+              cycle > last_any_free + 12 && cycle > settled + 8) begin
+            fail($sformatf("host %0d held back with %0d entries left in the pool", h,
+                           pool_left()));
+          end
+          pool_hits += int'(quota_full[h] && held[h] >= int'(reserve[h]) &&
+                            held[h] < int'(quota_eff[h]));
+        end
+
+        // Allocate two cycles after the take
+        quota_alloc_valid      = 1'b0;
+        quota_alloc_source     = SRC_OP_HOST;
+        quota_alloc_background = 1'b0;
+        if (alloc_valid_q[1]) begin
+          for (int e = 0; e < int'(HomeEntries); e++) begin
+            if (owner[e] == -1 && !quota_alloc_valid) begin
+              owner[e]          = alloc_host_q[1];
+              quota_alloc_valid = 1'b1;
+              quota_alloc_entry = EntryW'(e);
+              quota_alloc_host  = HostW'(alloc_host_q[1]);
+            end
+          end
+          if (!quota_alloc_valid) fail("no free entry for an allocation");
+        end
+        alloc_valid_q[1] = alloc_valid_q[0];
+        alloc_host_q[1]  = alloc_host_q[0];
+
+        // Take from a random host that the device allows
+        quota_take = '0;
+        alloc_valid_q[0] = 1'b0;
+        pick = $urandom_range(NUM_HOSTS - 1);
+        if (chance(80) && !quota_full[pick]) begin
+          if (held[pick] < int'(reserve[pick])) reserve_takes++;
+          else pool_takes++;
+          quota_take[pick] = 1'b1;
+          held[pick]++;
+          alloc_valid_q[0] = 1'b1;
+          alloc_host_q[0]  = pick;
+        end
+
+        // Free entries, slowly in the first half of a phase so that the pool fills,
+        // and host 0 never in odd phases, as a host that holds its credits
+        free_pct = (c < 1500) ? 1 : 6;
+        quota_freed = '0;
+        for (int e = 0; e < int'(HomeEntries); e++) begin
+          if (owner[e] >= 0 && !(quota_alloc_valid && quota_alloc_entry == EntryW'(e)) &&
+              !(phase % 2 == 1 && owner[e] == 0) && chance(free_pct)) begin
+            quota_freed[e] = 1'b1;
+            held[owner[e]]--;
+            host_last_free[owner[e]] = cycle;
+            last_any_free = cycle;
+            owner[e] = -1;
+          end
+        end
+
+        // Lower a reserve under traffic, which holds back only new takes
+        if (phase == 4 && c == 1500) begin
+          quota_cfg[0].tracker_reserve = '0;
+          reserve[0] = 0;
+          settled = cycle;
+        end
+        @(posedge clk);
+        #1;
+      end
+    end
+    reserve_drain();
+    quota_take = '0;
+    $display("[%0d] tracker reserves: %0d takes within reserves, %0d from the pool, pool closed in %0d host-cycles",
+             cycle, reserve_takes, pool_takes, pool_hits);
+    if (reserve_takes == 0 || pool_takes == 0 || pool_hits == 0) begin
+      fail("tracker reserves: reserve, pool or a full pool never reached");
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      set_quota(h, HomeEntries - HomeEntries / 4);
+    end
   endtask
 
   // ------------------------------------------------------------------
@@ -650,6 +840,10 @@ module tb_qos
   task automatic register_tests();
     int unsigned tracker_reset;
     int unsigned rbuf_reset;
+    int unsigned tracker_reserve;
+    int unsigned rbuf_reserve;
+    tracker_reserve = (HomeEntries / (2 * NUM_HOSTS) < 1) ? 1 : HomeEntries / (2 * NUM_HOSTS);
+    rbuf_reserve = (READ_BUF_SLOTS / (2 * NUM_HOSTS) < 1) ? 1 : READ_BUF_SLOTS / (2 * NUM_HOSTS);
     tracker_reset = (NUM_HOSTS > 1) ? HomeEntries - HomeEntries / 4 : HomeEntries;
     rbuf_reset    = (NUM_HOSTS > 1) ? READ_BUF_SLOTS - READ_BUF_SLOTS / 4 : READ_BUF_SLOTS;
     $display("[%0d] registers: reset values, quotas %0d and %0d", cycle, tracker_reset,
@@ -663,12 +857,39 @@ module tb_qos
       expect_read(16'h0160 + 16'(4 * h), host && FEATURE_QOS_REG, 32'h0001_0000, "REG_RATE");
       expect_read(16'h0180 + 16'(4 * h), host && FEATURE_QOS_REG, 32'h0000_1000,
                   "REG_CONTROL");
+      expect_read(16'h01C0 + 16'(4 * h), host, 32'(tracker_reserve), "TRACKER_RESERVE");
+      expect_read(16'h01E0 + 16'(4 * h), host, 32'(rbuf_reserve), "RBUF_RESERVE");
     end
     expect_read(16'h01A0, 1'b1, 32'h00E0_C080, "LEVEL_TRACKER");
     expect_read(16'h01A4, 1'b1, 32'h00E0_C080, "LEVEL_QUEUE");
     begin
-      logic [15:0] holes [5] = '{16'h01A8, 16'h01C0, 16'h01FC, 16'h0200, 16'h00FC};
-      for (int i = 0; i < 5; i++) expect_read(holes[i], 1'b0, '0, "unmapped");
+      logic [15:0] holes [4] = '{16'h01A8, 16'h01BC, 16'h0200, 16'h00FC};
+      for (int i = 0; i < 4; i++) expect_read(holes[i], 1'b0, '0, "unmapped");
+    end
+
+    // A reserve write is clamped to what the other hosts leave
+    $display("[%0d] registers: reserves %0d and %0d, clamped writes", cycle, tracker_reserve,
+             rbuf_reserve);
+    write_reg(16'h01C0, 32'hFFFF_FFFF);
+    expect_read(16'h01C0, 1'b1, 32'(HomeEntries - (NUM_HOSTS - 1) * tracker_reserve),
+                "TRACKER_RESERVE[0] clamped");
+    write_reg(16'h01E0, 32'h0000_0005, 4'b0001);
+    expect_read(16'h01E0, 1'b1, 32'h5, "RBUF_RESERVE[0]");
+    write_reg(16'h01E0, 32'h0000_FF00, 4'b0010);
+    expect_read(16'h01E0, 1'b1, 32'(READ_BUF_SLOTS - (NUM_HOSTS - 1) * rbuf_reserve),
+                "RBUF_RESERVE[0] clamped after a strobe");
+    if (NUM_HOSTS > 1) begin
+      write_reg(16'h01C4, 32'h0000_0FFF);
+      expect_read(16'h01C4, 1'b1, 32'(tracker_reserve), "TRACKER_RESERVE[1] with no room");
+      write_reg(16'h01C0, 32'h0);
+      write_reg(16'h01C4, 32'h0000_0FFF);
+      expect_read(16'h01C4, 1'b1, 32'(HomeEntries - (NUM_HOSTS - 2) * tracker_reserve),
+                  "TRACKER_RESERVE[1] clamped");
+      if (regs_home_qos[1].tracker_reserve !==
+          QuotaW'(HomeEntries - (NUM_HOSTS - 2) * tracker_reserve) ||
+          regs_home_qos[0].tracker_reserve !== '0) begin
+        fail("TRACKER_RESERVE not on the home settings");
+      end
     end
 
     $display("[%0d] registers: writes, strobes and the rate clamp", cycle);
@@ -712,6 +933,7 @@ module tb_qos
     // A reset returns every register to its reset value
     do_reset(2);
     expect_read(16'h0100, 1'b1, 32'h1, "WEIGHT[0] after reset");
+    expect_read(16'h01C0, 1'b1, 32'(tracker_reserve), "TRACKER_RESERVE[0] after reset");
     expect_read(16'h01A0, 1'b1, 32'h00E0_C080, "LEVEL_TRACKER after reset");
     if (FEATURE_QOS_REG) begin
       expect_read(16'h0180, 1'b1, 32'h0000_1000, "REG_CONTROL[0] after reset");
@@ -745,6 +967,7 @@ module tb_qos
     level_queued = '0;
     quota_cfg    = '0;
     quota_take   = '0;
+    quota_bg_take = 1'b0;
     quota_freed  = '0;
     quota_alloc_valid      = 1'b0;
     quota_alloc_entry      = '0;
@@ -761,6 +984,7 @@ module tb_qos
     register_tests();
     level_tests();
     quota_tests();
+    reserve_tests();
     if (FEATURE_QOS_REG) begin
       regulator_tests();
     end

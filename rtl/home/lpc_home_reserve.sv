@@ -1,0 +1,210 @@
+// Per-host reserve and shared pool of one home resource
+
+module lpc_home_reserve #(
+  parameter  int unsigned NUM_HOSTS     = 4,
+  parameter  int unsigned CAPACITY      = 64,
+  parameter  int unsigned LIMIT_W       = 12,
+  parameter  int unsigned FREE_W        = 2,
+  parameter  int unsigned RESERVE_RESET = 8,
+  localparam int unsigned CapW          = $clog2(CAPACITY + 1),
+  localparam int unsigned CountW        = ((LIMIT_W > CapW) ? LIMIT_W : CapW) + 1
+) (
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+
+  // Quota and reserve registers of every host
+  input  logic [NUM_HOSTS-1:0][LIMIT_W-1:0]    cfg_quota,
+  input  logic [NUM_HOSTS-1:0][LIMIT_W-1:0]    cfg_reserve,
+
+  // Units taken this cycle, at most one by a host or background, and units given back
+  input  logic [NUM_HOSTS-1:0]                 unit_take,
+  input  logic [NUM_HOSTS-1:0][FREE_W-1:0]     unit_free,
+  input  logic                                 background_take,
+  input  logic [FREE_W-1:0]                    background_free,
+
+  // Hosts, and background ops, that may take no unit in this cycle
+  output logic [NUM_HOSTS-1:0]                 reserve_full,
+  output logic                                 background_full
+);
+
+  localparam int unsigned GroupSize = 4;
+  localparam int unsigned Classes   = NUM_HOSTS + 1;
+  localparam int unsigned Groups    = (Classes + GroupSize - 1) / GroupSize;
+  localparam int unsigned SumW      = CountW + $clog2(NUM_HOSTS + 1) + 1;
+  localparam int unsigned BaseW     = SumW + 1;
+  localparam int unsigned Unseen    = 3;
+
+  logic [NUM_HOSTS-1:0][CountW-1:0]     quota_q;
+  logic [NUM_HOSTS-1:0][CountW-1:0]     reserve_q;
+  logic [NUM_HOSTS-1:0][CountW-1:0]     use_q;
+  logic [NUM_HOSTS-1:0][CountW-1:0]     applied_q;
+  logic [NUM_HOSTS-1:0][CountW-1:0]     applied_next;
+  logic [NUM_HOSTS-1:0]                 below_quota_q;
+  logic [NUM_HOSTS-1:0]                 below_reserve_q;
+  logic [CountW-1:0]                    background_use_q;
+  logic [Classes-1:0][CountW-1:0]       held_q;
+  logic [Groups-1:0][SumW-1:0]          group_q;
+  logic [Groups-1:0][SumW-1:0]          group_sum;
+  logic [SumW-1:0]                      held_total;
+  logic signed [BaseW-1:0]              pool_base_q;
+  logic [Unseen-1:0]                    unseen_q;
+  logic [1:0]                           unseen_count;
+  logic                                 pool_room_q;
+  logic                                 raise_pending_q;
+
+  logic [NUM_HOSTS-1:0]                 raise_want;
+  logic [NUM_HOSTS-1:0]                 lower_want;
+  logic [NUM_HOSTS-1:0]                 raise_pick;
+  logic                                 raise_step;
+  logic                                 pool_open;
+  logic                                 pool_take;
+  logic                                 consume;
+
+  // Register the settings, a quota of 0 counts as 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quota_q   <= '1;
+      reserve_q <= {NUM_HOSTS{CountW'(RESERVE_RESET)}};
+    end else begin
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        quota_q[h]   <= (cfg_quota[h] == '0) ? CountW'(1) : CountW'(cfg_quota[h]);
+        reserve_q[h] <= CountW'(cfg_reserve[h]);
+      end
+    end
+  end
+
+  // Lower an applied reserve at once, raise it one unit per step from the pool
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      raise_want[h] = (applied_q[h] < reserve_q[h]);
+      lower_want[h] = (reserve_q[h] < applied_q[h]);
+    end
+  end
+
+  assign raise_step = pool_room_q && raise_pending_q && (raise_want != '0);
+  assign raise_pick = raise_step ? (raise_want & (~raise_want + 1'b1)) : '0;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      applied_next[h] = lower_want[h] ? reserve_q[h] : applied_q[h] + CountW'(raise_pick[h]);
+    end
+  end
+
+  // Hosts and background ops draw on the pool only while no raise waits for
+  // it, so a raise step and a pool take never fall in one cycle
+  assign pool_open = pool_room_q && !raise_pending_q;
+  assign pool_take = ((unit_take & ~below_reserve_q) != '0) || background_take;
+  assign consume   = pool_take || raise_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_q       <= {NUM_HOSTS{CountW'(RESERVE_RESET)}};
+      raise_pending_q <= 1'b0;
+    end else begin
+      applied_q       <= applied_next;
+      raise_pending_q <= (raise_want != '0);
+    end
+  end
+
+  // Count the use of each host, a take at once and a free as it arrives. Both
+  // outcomes of the take are compared from registered state.
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    logic [CountW-1:0] use_kept;
+    logic [CountW-1:0] use_taken;
+
+    assign use_kept  = use_q[h] - CountW'(unit_free[h]);
+    assign use_taken = use_kept + 1'b1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        use_q[h]           <= '0;
+        below_quota_q[h]   <= 1'b1;
+        below_reserve_q[h] <= (RESERVE_RESET > 0);
+      end else if (unit_take[h]) begin
+        use_q[h]           <= use_taken;
+        below_quota_q[h]   <= (use_taken < quota_q[h]);
+        below_reserve_q[h] <= (use_taken < applied_next[h]);
+      end else begin
+        use_q[h]           <= use_kept;
+        below_quota_q[h]   <= (use_kept < quota_q[h]);
+        below_reserve_q[h] <= (use_kept < applied_next[h]);
+      end
+    end
+  end
+
+  // Count background units, which have no reserve and come from the pool
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      background_use_q <= '0;
+    end else begin
+      background_use_q <= background_use_q - CountW'(background_free) +
+                          CountW'(background_take);
+    end
+  end
+
+  // Sum what every host holds or keeps reserved and what background holds, in
+  // two stages. An event reaches the pool base four cycles after its own cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= {{CountW{1'b0}}, {NUM_HOSTS{CountW'(RESERVE_RESET)}}};
+    end else begin
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        held_q[h] <= (use_q[h] > applied_q[h]) ? use_q[h] : applied_q[h];
+      end
+      held_q[NUM_HOSTS] <= background_use_q;
+    end
+  end
+
+  always_comb begin
+    group_sum = '0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      for (int unsigned k = 0; k < GroupSize; k++) begin
+        if (g * GroupSize + k < Classes) begin
+          group_sum[g] = group_sum[g] + SumW'(held_q[g*GroupSize+k]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_total = '0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      held_total = held_total + group_q[g];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        group_q[g] <= SumW'(RESERVE_RESET * (((g + 1) * GroupSize > NUM_HOSTS) ?
+                                             ((g * GroupSize > NUM_HOSTS) ? 0 :
+                                              NUM_HOSTS - g * GroupSize) : GroupSize));
+      end
+      pool_base_q <= BaseW'(CAPACITY) - BaseW'(NUM_HOSTS * RESERVE_RESET);
+    end else begin
+      group_q     <= group_sum;
+      pool_base_q <= BaseW'(CAPACITY) - BaseW'(held_total);
+    end
+  end
+
+  // Take from the base the units consumed since the events it holds, and
+  // decide the pool room of the next cycle for both outcomes of this one
+  assign unseen_count = 2'(unseen_q[0]) + 2'(unseen_q[1]) + 2'(unseen_q[2]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unseen_q    <= '0;
+      pool_room_q <= 1'b0;
+    end else begin
+      unseen_q    <= {unseen_q[Unseen-2:0], consume};
+      pool_room_q <= consume ? (pool_base_q > $signed(BaseW'(unseen_count) + BaseW'(1)))
+                             : (pool_base_q > $signed(BaseW'(unseen_count)));
+    end
+  end
+
+  // Allow a host below its quota that is below its reserve or finds the pool
+  // open, and background ops while the pool is open
+  assign reserve_full    = ~(below_quota_q & (below_reserve_q | {NUM_HOSTS{pool_open}}));
+  assign background_full = !pool_open;
+
+endmodule

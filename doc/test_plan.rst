@@ -428,7 +428,8 @@ media         media dispatch and data buffers: AXI ID allocation, reordered
               response, and a host whose DRS room is held low for a whole
               phase, with other hosts' writes forwarded to it, while the other
               hosts' reads keep completing and the held host stays within its
-              read-buffer quota
+              read-buffer room (the testbench holds a host read at its
+              read-buffer quota where the home arbiter would)
 qos           regulator against a model of the specification's bucket in
               every cycle (allow and level), regulated rate over sliding
               10,000-cycle windows at 5%, 20%, 50% and 90%, rates of zero and
@@ -438,8 +439,13 @@ qos           regulator against a model of the specification's bucket in
               counts above the request entries; tracker quota flags against
               the entries held, with allocations of configuration, BI,
               replayed and background ops beside the host requests and
-              quotas lowered below use; QoS register reset values, strobes,
-              the rate clamp, holes and reset
+              quotas lowered below use; tracker reserves and pool against the
+              exact counts (never more held or reserved than the home has, a
+              host below its reserve never held back, the pool open while it
+              has room), with random reserves, reserves that fill the home, a
+              host that frees nothing for a phase and a reserve lowered under
+              traffic; QoS register reset values, strobes, the rate clamp, the
+              reserve clamp, holes and reset
 config        registers, mailbox, capacity, sanitize and RAS with home
               models, see below
 ras           media-side error-record queue of one home: R and B errors in

@@ -47,3 +47,15 @@ bind lpc_home_level lpc_home_level_chk #(
   .disp_level_queued   (disp_level_queued),
   .level_rsp_load      (level_rsp_load)
 );
+
+bind lpc_regs_qos lpc_regs_qos_chk #(
+  .NUM_HOSTS      (NUM_HOSTS),
+  .TRACKER_ENTRIES(ReqEntries),
+  .READ_BUF_SLOTS (READ_BUF_SLOTS)
+) u_lpc_regs_qos_chk (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .regs_qos_req     (regs_qos_req),
+  .tracker_reserve_q(tracker_reserve_q),
+  .rbuf_reserve_q   (rbuf_reserve_q)
+);

@@ -584,7 +584,8 @@ module tb_qos
       quota_take = '0;
       pick = $urandom_range(NUM_HOSTS - 1);
       alloc_valid_q[0] = 1'b0;
-      if (chance(70) && !quota_full[pick] && taken + other_held + 2 < int'(HomeEntries)) begin
+      if (chance(70) && !quota_full[pick] && !quota_bg_take &&
+          taken + other_held + 2 < int'(HomeEntries)) begin
         quota_take[pick] = 1'b1;
         held[pick]++;
         alloc_valid_q[0] = 1'b1;
@@ -672,6 +673,12 @@ module tb_qos
     longint      settled;
     longint      last_any_free;
     $display("[%0d] tracker reserves: %0d entries, %0d hosts", cycle, HomeEntries, NUM_HOSTS);
+    // Start from reset, so that no entry of the quota test is still counted
+    quota_take        = '0;
+    quota_bg_take     = 1'b0;
+    quota_freed       = '0;
+    quota_alloc_valid = 1'b0;
+    do_reset(3);
     for (int h = 0; h < NUM_HOSTS; h++) begin
       held[h] = 0;
       reserve[h] = 0;
@@ -819,6 +826,9 @@ module tb_qos
     @(posedge clk);
     #1;
     regs_req = '0;
+    // The APB port completes at most one access every three cycles
+    repeat (2) @(posedge clk);
+    #1;
   endtask
 
   task automatic expect_read(logic [15:0] addr, bit mapped, logic [31:0] value, string name);

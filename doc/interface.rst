@@ -572,9 +572,9 @@ Tracker and read-buffer shares
 
 Each home shares two resources among the hosts: its E = ``TRACKER_ENTRIES`` /
 ``NUM_MEDIA`` tracker entries (at least 8 in every legal build) and its
-``READ_BUF_SLOTS`` read-buffer slots. Each host has a quota and a reserve of each. The reserve is
-room that no other host can take. The rest of the home, above the reserves,
-is a pool that every host can draw on up to its quota. One set of registers
+``READ_BUF_SLOTS`` read-buffer slots. Each host has a quota and a reserve of
+each. The reserve is room that no other host can take. The rest of the home,
+above the reserves, is a pool that every host can draw on up to its quota. One set of registers
 applies at every home, and each home keeps its own counts.
 
 The use u(h) of host h at a home is counted for each resource:
@@ -638,8 +638,8 @@ Background ops (zero writes and scrub reads) have no reserve and draw on the
 pool only. The home takes a background op only while F >= 1 for the tracker
 entries and, for a scrub read, for the read-buffer slots, and the op holds its
 units as a host request does: a zero write its entry until its media write
-response, and a scrub read its entry until its data is in the read buffer and
-its slot until then as well. A background op that has waited 32 cycles takes
+response, and a scrub read its entry and its slot until its data is in the
+read buffer. A background op that has waited 32 cycles takes
 the next slot in which its pools have room (see Weighted arbitration). So no
 background op takes a unit that backs a reserve, and hosts that hold back
 their credits and fill a pool stop the zero writes and scrub reads of that
@@ -650,9 +650,9 @@ their NDR and DRS credits, and a host h whose credits flow and whose two
 reserves are at least 1. A request of h that a home has taken waits only for
 media, for its own credits and for earlier requests on its line up to their
 release points (see Ordering and races), so on a line that h does not share
-with the holding hosts it completes in bounded time. h's
-use then falls below its reserve in bounded time, and the home takes h's next
-request within a bounded number of cycles. A host whose reserve is 0 has no
+with the holding hosts it completes in bounded time. h's use then falls below
+its reserve in bounded time, and the home takes h's next request within a
+bounded number of cycles. A host whose reserve is 0 has no
 such promise. It is served from the pool when the pool has room.
 
 The promise does not extend to BIREQ credits. A host that holds them back
@@ -685,9 +685,9 @@ port, never for the reading host, so the write's entry is freed after its NDR
 whatever the reading host does. A read that takes dirty data from a BIRSP
 first writes that data to media from its own entry and then reads the line
 from media under the unit it took when the home took it (see
-Back-invalidate), so it holds nothing of the answering host's either. Counting the DRS stage, a host has at most
-its read-buffer use + 1 reads at a home between their AR handshake or forward
-and their DRS leaving the home.
+Back-invalidate), so it holds nothing of the answering host's either.
+Counting the DRS stage, a host has at most its read-buffer use + 1 reads at a
+home between their AR handshake or forward and their DRS leaving the home.
 
 Reserve registers
 ~~~~~~~~~~~~~~~~~

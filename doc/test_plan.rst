@@ -882,7 +882,7 @@ Cover point                                      Condition                      
                                                                                               qos_drs_hold
 ``lpc_home_cov.home_quota_full``                 A host at its tracker quota                  home_stall, qos_drs_hold,
                                                                                               qos_edges
-``lpc_home_cov.home_read_quota_full``            A host at its read-buffer quota              qos_drs_hold, qos_edges
+``lpc_home_cov.home_read_quota_full``            A host whose reads wait for read-buffer room qos_drs_hold, qos_edges
 ``lpc_home_cov.home_read_buffer_full``           No free read-buffer slot                     qos_drs_hold
 ``lpc_home_cov.home_drain_full``                 A release refused at a full drain queue      cfg_release_drain,
                                                                                               sf_sanitize_evict (h8m3)

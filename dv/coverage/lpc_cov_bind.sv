@@ -37,7 +37,7 @@ bind lpc_home lpc_home_cov #(
   .clk             (clk),
   .rst_n           (rst_n),
   .quota_full      (quota_arb_full != '0),
-  .read_quota_full (buf_disp_host_full != '0),
+  .read_quota_full (rquota_arb_full != '0),
   .read_slot_valid (buf_disp_slot_valid),
   .release_refused (cap_home_cfg_valid && (cap_home_cfg.kind == lpc_pkg::CFG_RELEASE) &&
                     !fw_arb_cfg_ready),

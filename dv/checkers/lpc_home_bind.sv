@@ -159,5 +159,6 @@ bind lpc_home lpc_rbuf_reserve_chk #(
   .ar_from_queue    (u_dispatch.ar_from_queue),
   .pipe_arb_busy    (pipe_arb_busy),
   .tracker_busy     (trk_fw_busy != '0),
-  .home_xbar_req_pop(home_xbar_req_pop)
+  .home_xbar_req_pop(home_xbar_req_pop),
+  .home_san_bg_ready(home_san_bg_ready)
 );

@@ -173,7 +173,8 @@ module lpc_rbuf_reserve_chk
   input logic                                     ar_from_queue,
   input logic                                     pipe_arb_busy,
   input logic                                     tracker_busy,
-  input logic [NUM_HOSTS-1:0]                     home_xbar_req_pop
+  input logic [NUM_HOSTS-1:0]                     home_xbar_req_pop,
+  input logic                                     home_san_bg_ready
 );
 
   localparam int unsigned IdleCycles = 8;
@@ -227,7 +228,7 @@ module lpc_rbuf_reserve_chk
 
   // Every unit comes back once the home has been idle for a few cycles
   assign home_idle = !pipe_arb_busy && !tracker_busy && (home_xbar_req_pop == '0) &&
-                     (slots_used == 0);
+                     !home_san_bg_ready && (slots_used == 0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -668,9 +668,8 @@ has used an op slot of the home, so a host that sends such BIRSPs in every
 cycle can keep the home from taking any request.
 
 A host can hold the whole home when the other hosts' reserves are 0 and its
-quota is at least the capacity. With the reset values every host can hold its
-reserve plus the whole pool (40 entries and 40 slots in the default build), and
-four hosts with at least 16 reads each waiting can hold all 64 slots of a home
+quota is at least the capacity. With the reset values every host can hold up
+to its quota (32 entries and 32 slots in the default build), and four hosts with at least 16 reads each waiting can hold all 64 slots of a home
 between them. A media port can then have ``READ_BUF_SLOTS`` reads in flight
 when the home has at least as many tracker entries and holds no write, because
 a write that the home has taken holds an entry until its NDR. Writes that wait
@@ -701,21 +700,23 @@ give one host more than its reset share, lower the other hosts' reserves
 first. A reserve above the host's quota leaves the difference unused by every
 host.
 
-The reset quotas leave a quarter of each resource to the other hosts, and
-the reset reserves give every host an equal share of half of each resource:
+The reset quotas let a host hold at most half of each resource, and the reset
+reserves give every host an equal share of the other half:
 
 =================== ===================================================================
 Register            Reset value
 =================== ===================================================================
-``TRACKER_QUOTA``   E - floor(E / 4) when ``NUM_HOSTS`` > 1, E when ``NUM_HOSTS`` = 1
-``RBUF_QUOTA``      ``READ_BUF_SLOTS`` - floor(``READ_BUF_SLOTS`` / 4) when ``NUM_HOSTS`` > 1,
+``TRACKER_QUOTA``   floor(E / 2) when ``NUM_HOSTS`` > 1, E when ``NUM_HOSTS`` = 1
+``RBUF_QUOTA``      floor(``READ_BUF_SLOTS`` / 2) when ``NUM_HOSTS`` > 1,
                     ``READ_BUF_SLOTS`` when ``NUM_HOSTS`` = 1
 ``TRACKER_RESERVE`` max(1, floor(E / (2 x ``NUM_HOSTS``)))
 ``RBUF_RESERVE``    max(1, floor(``READ_BUF_SLOTS`` / (2 x ``NUM_HOSTS``)))
 =================== ===================================================================
 
-In the default build both quotas reset to 48 and both reserves to 8, so each
-pool holds 32. The reset reserves fit in every legal build, because
+In the default build both quotas reset to 32 and both reserves to 8, so each
+pool holds 32. A host that holds back its credits then keeps at most 32 entries
+and 32 slots of a home, and a host beside it is left at least its reserve, or
+16 when the other two hosts are idle, because their reserves stay free. The reset reserves fit in every legal build, because
 ``NUM_HOSTS`` is at most 8 and both capacities are at least 8. With 8 hosts and
 8 entries per home every host reserves one entry and the pool is empty.
 

@@ -151,8 +151,8 @@
     longint unsigned saved_base[$] = hosts[0].region_base;
     longint unsigned saved_lines[$] = hosts[0].region_lines;
     int unsigned     entries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
-    int unsigned     quota = (NUM_HOSTS > 1) ? entries - entries / 4 : entries;
-    int unsigned     rbuf_quota = (NUM_HOSTS > 1) ? READ_BUF_SLOTS - READ_BUF_SLOTS / 4 :
+    int unsigned     quota = (NUM_HOSTS > 1) ? entries / 2 : entries;
+    int unsigned     rbuf_quota = (NUM_HOSTS > 1) ? READ_BUF_SLOTS / 2 :
                                   READ_BUF_SLOTS;
 
     $display("[%0d] quota changes under traffic", cycle);

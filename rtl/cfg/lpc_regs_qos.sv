@@ -23,11 +23,11 @@ module lpc_regs_qos
   localparam int unsigned ReqEntries  = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF);
   localparam int unsigned ReserveSumW = QuotaW + 4;
 
-  // Reset quotas leave a quarter of each resource to the other hosts
+  // Reset quotas let one host hold half of each resource
   localparam int unsigned TrackerQuotaReset =
-      (NUM_HOSTS > 1) ? HomeEntries - HomeEntries / 4 : HomeEntries;
+      (NUM_HOSTS > 1) ? HomeEntries / 2 : HomeEntries;
   localparam int unsigned RbufQuotaReset =
-      (NUM_HOSTS > 1) ? READ_BUF_SLOTS - READ_BUF_SLOTS / 4 : READ_BUF_SLOTS;
+      (NUM_HOSTS > 1) ? READ_BUF_SLOTS / 2 : READ_BUF_SLOTS;
   localparam int unsigned TrackerReserveReset = reserve_reset(ReqEntries, NUM_HOSTS);
   localparam int unsigned RbufReserveReset    = reserve_reset(READ_BUF_SLOTS, NUM_HOSTS);
 

@@ -554,10 +554,12 @@ media         media dispatch and data buffers: AXI ID allocation, reordered
               response, and a host whose DRS room is held low for a whole
               phase, with other hosts' writes forwarded to it, while the other
               hosts' reads keep completing and the held host stays within its
-              read-buffer quota; a background read under a host flood at 60%
-              ``media_arready`` issued within 34 host ARs of its dispatch
-              (32 host picks after it reaches the head, the read in the AR
-              register and the one picked as it is dispatched)
+              read-buffer room (the testbench holds a host read at its
+              read-buffer quota where the home arbiter would); a background
+              read under a host flood at 60% ``media_arready`` issued within
+              34 host ARs of its dispatch (32 host picks after it reaches the
+              head, the read in the AR register and the one picked as it is
+              dispatched)
 qos           regulator against a model of the specification's bucket in
               every cycle (allow and level), regulated rate over sliding
               10,000-cycle windows at 5%, 20%, 50% and 90%, rates of zero and
@@ -567,8 +569,13 @@ qos           regulator against a model of the specification's bucket in
               counts above the request entries; tracker quota flags against
               the entries held, with allocations of configuration, BI,
               replayed and background ops beside the host requests and
-              quotas lowered below use; QoS register reset values, strobes,
-              the rate clamp, holes and reset
+              quotas lowered below use; tracker reserves and pool against the
+              exact counts (never more held or reserved than the home has, a
+              host below its reserve never held back, the pool open while it
+              has room), with random reserves, reserves that fill the home, a
+              host that frees nothing for a phase and a reserve lowered under
+              traffic; QoS register reset values, strobes, the rate clamp, the
+              reserve clamp, holes and reset
 config        registers, mailbox, capacity, sanitize and RAS with home
               models, see below
 ras           media-side error-record queue of one home: R and B errors in
@@ -1014,7 +1021,7 @@ Cover point                                      Condition                      
                                                                                               qos_drs_hold
 ``lpc_home_cov.home_quota_full``                 A host at its tracker quota                  home_stall, qos_drs_hold,
                                                                                               qos_edges
-``lpc_home_cov.home_read_quota_full``            A host at its read-buffer quota              qos_drs_hold, qos_edges
+``lpc_home_cov.home_read_quota_full``            A host whose reads wait for read-buffer room qos_drs_hold, qos_edges
 ``lpc_home_cov.home_read_buffer_full``           No free read-buffer slot                     qos_drs_hold
 ``lpc_home_cov.home_drain_full``                 A release refused at a full drain queue      cfg_release_drain,
                                                                                               sf_sanitize_evict (h8m3)

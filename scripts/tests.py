@@ -26,6 +26,9 @@ VERILATOR_BUILD = [
 # The test procedures of tb_top run a few times per test and make its largest
 # C++ file, so they are compiled without optimization, the design at -O1.
 TOP_MAKEFILE = Path(__file__).resolve().parent / "tb_top_opt.mk"
+# A unit testbench is compiled as one C++ file. At -O0 the two precompiled
+# headers and the headers that every file reads cost more than the code.
+UNIT_MAKEFLAGS = ["VM_PARALLEL_BUILDS=0"]
 # Every test build counts lines, branches and cover points, so make coverage
 # reads the test runs and needs no build of its own
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage/scope.vlt"]
@@ -85,6 +88,7 @@ def make_plan(root, build):
                 "dir": str(build / name),
                 "exe": f"Vtb_{unit}",
                 "opt": "-O0",
+                "make": UNIT_MAKEFLAGS,
                 "args": ["-f", f"dv/unit/{unit}/tb.f", "--top-module", f"tb_{unit}"] + args,
                 "coverage": COVERAGE_ARGS,
                 "release": False,
@@ -167,6 +171,8 @@ def compile_build(plan, name, quiet=False):
     stamp.unlink(missing_ok=True)
     command = VERILATOR_BUILD + ["-MAKEFLAGS", f"OPT_FAST={spec['opt']}", "--Mdir", str(out),
                                  "-o", spec["exe"]] + spec.get("coverage", []) + spec["args"]
+    for flag in spec.get("make", []):
+        command += ["-MAKEFLAGS", flag]
     environment = dict(os.environ)
 
     # Reuse compiled objects across builds and mutants when ccache is there

@@ -6,7 +6,7 @@ cd "$(dirname "$0")/.."
 out="${BUILD:-build}/lint"
 jobs="${JOBS:-$(nproc)}"
 mkdir -p "$out"
-rm -f "$out"/*.status
+rm -f "$out"/*.status "$out"/*.time
 labels=()
 start=$SECONDS
 
@@ -30,7 +30,8 @@ run_step() {
     wait -n
   done
   (
-    "$@" >"$log" 2>&1
+    TIMEFORMAT='%R %U %S'
+    { time "$@" >"$log" 2>&1; } 2>"$log.time"
     echo $? >"$log.status"
   ) &
 }
@@ -155,12 +156,14 @@ failures=0
 for label in "${labels[@]}"; do
   log="$out/${label// /_}.log"
   status=$(cat "$log.status" 2>/dev/null || echo missing)
+  read -r wall user system <"$log.time" 2>/dev/null || wall=0 user=0 system=0
+  took=$(awk -v w="$wall" -v u="$user" -v s="$system" 'BEGIN { printf "%.0f s, %.0f CPU s", w, u + s }')
   if [ "$status" = 0 ]; then
-    echo "lint: $label: clean"
+    echo "lint: $label: clean ($took)"
   else
     failures=$((failures + 1))
     count=$(grep -E "$finding" "$log" | grep -cv "Exiting due to")
-    echo "lint: $label: FAILED (exit $status), $count findings"
+    echo "lint: $label: FAILED (exit $status, $took), $count findings"
     grep -E "$finding" "$log" | grep -v "Exiting due to" | head -n 40 | sed 's/^/    /'
   fi
 done

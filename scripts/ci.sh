@@ -23,10 +23,18 @@ timed() {
 # Lint, elab and formal run beside the test pool. They end within the first
 # third of the run, and the compiles of a build join the pool's job server,
 # so the pool takes every core rather than leave two idle after they end.
-echo "ci: make lint, make elab and make formal in the background, logs in $out"
-timed lint JOBS=2 &
-timed elab &
-timed formal &
+# Below four cores each of them takes one job, which leaves most of the
+# machine to the pool.
+if [ "$jobs" -ge 4 ]; then
+  lint_jobs=2 elab_jobs=2 formal_jobs=3
+else
+  lint_jobs=1 elab_jobs=1 formal_jobs=1
+fi
+echo "ci: make lint, make elab and make formal in the background with $lint_jobs, $elab_jobs" \
+  "and $formal_jobs jobs, logs in $out"
+timed lint JOBS=$lint_jobs &
+timed elab ELAB_JOBS=$elab_jobs &
+timed formal FORMAL_JOBS=$formal_jobs &
 test_jobs=$jobs
 
 # Tests and mutants share one job pool, each mutant after its test passes

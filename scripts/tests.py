@@ -16,6 +16,10 @@ import time
 from pathlib import Path
 
 TEST_TIMEOUT = 300
+# A test's limit is in CPU seconds, so that a test that shares a small machine
+# with other jobs is not stopped for waiting. A wall-clock limit of four times
+# as much stops a test that waits without running.
+WALL_LIMIT_FACTOR = 4
 # Unit testbenches run for seconds, so they are compiled without optimization.
 # The top-level builds are compiled at -O1, which takes about twice as long to
 # build and runs the long top-level tests about five times faster.
@@ -311,7 +315,8 @@ def build_home_library(plan, spec, out, cache, environment):
         return spec["args"], status or 1
 
     # Stand in for lpc_home with its own header, and refuse other parameters
-    mismatch = " ||\n      ".join(f"{parameter} != ({value})" for parameter, value in values.items())
+    mismatch = " ||\n      ".join(f"{parameter} != ({value})"
+                                   for parameter, value in values.items())
     (home / f"{HOME_MODULE}.sv").write_text(
         f"// Home slice linked from {HOME_LIBRARY}, written by scripts/tests.py\n\n"
         f"{library['header']}\n\n"
@@ -356,16 +361,26 @@ def run_test(plan, name, timeout):
     (rundir / "run.cmd").write_text(shlex.join(command) + "\n")
     (rundir / COVERAGE_FILE).unlink(missing_ok=True)
     start = time.time()
+
+    # Stop the test with SIGXCPU at its CPU limit, without a core file
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 30))
+        resource.setrlimit(resource.RLIMIT_CORE, (0, 0))
+
     with open(rundir / "run.log", "w") as log:
         process = subprocess.Popen(command, cwd=rundir, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True,
+                                   preexec_fn=limit)
         try:
-            status = process.wait(timeout=timeout)
+            status = process.wait(timeout=timeout * WALL_LIMIT_FACTOR)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "TIMEOUT", f"wall-clock limit of {timeout} s", time.time() - start
+            return ("TIMEOUT", f"wall-clock limit of {timeout * WALL_LIMIT_FACTOR} s",
+                    time.time() - start)
     seconds = time.time() - start
+    if status == -signal.SIGXCPU:
+        return "TIMEOUT", f"CPU limit of {timeout} s", seconds
     lines = (rundir / "run.log").read_text(errors="replace").splitlines()
     passed = any(PASS_LINE.match(line) for line in lines)
     failed = [line for line in lines if FAIL_LINE.search(line)]
@@ -480,7 +495,7 @@ def command_run(args):
         Path(spec["dir"], "result.json").unlink(missing_ok=True)
     chosen = "named" if args.only else "release" if args.release else "CI"
     print(f"tests: {len(plan['builds'])} builds, {len(plan['tests'])} {chosen} tests, "
-          f"{args.jobs} jobs, {args.timeout} s limit per test", flush=True)
+          f"{args.jobs} jobs, a limit of {args.timeout} CPU s per test", flush=True)
 
     # Pick the mutants whose tests are in the plan
     mutant_rows, mutant_problems = [], []
@@ -499,7 +514,8 @@ def command_run(args):
                 else:
                     mutant_problems.append(f"{row['id']} names test {row['test']}, which is not run")
             print(f"mutants: {len(mutant_rows)} rows of units {', '.join(units) or '-'}, "
-                  f"{args.mutant_timeout} s limit per run, after their tests pass", flush=True)
+                  f"a limit of {args.mutant_timeout} CPU s per run, after their tests pass",
+                  flush=True)
 
     # Build and run in parallel
     start = time.time()

@@ -169,7 +169,7 @@ def main():
     if not rows and not problems:
         return 0
     print(f"mutants: {len(rows)} rows of units {', '.join(units) or '-'}, {args.jobs} jobs, "
-          f"{args.timeout} s limit per run")
+          f"a limit of {args.timeout} CPU s per run")
 
     # Check that every named test passes without a fault
     workers = max(1, args.jobs // 2)

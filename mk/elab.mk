@@ -1,4 +1,4 @@
-# Yosys elaboration checks of the default and minimal builds
+# Yosys elaboration checks of the builds that CI tests
 
 .PHONY: elab
 elab:

@@ -4,6 +4,13 @@
 test:
 	python3 scripts/tests.py run --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-# Range builds that run before every release, outside CI
+# Range builds that run before every release, outside CI, and the Yosys
+# elaboration of the two largest, which make lint still checks in CI
+RELEASE_ELAB_BUILDS := range_max home2048
+
 test-release:
-	python3 scripts/tests.py run --release --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	@status=0; \
+	python3 scripts/tests.py run --release --build $(BUILD) --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) || status=1; \
+	scripts/elab.sh $(RELEASE_ELAB_BUILDS) || status=1; \
+	exit $$status

@@ -78,12 +78,22 @@ config_args() {
   awk -v name="$1" '$1 == name { $1 = ""; print; found = 1 } END { exit !found }' dv/tests/configs
 }
 
-# Elaborate the shipped builds and the range builds, two at a time, largest
-# first. The range builds take 3.5 and 7 GB each, which beside the test
-# builds of make ci is as much as the machine should hold at once.
+# Elaborate the builds named on the command line, or else the five builds
+# that CI tests, two at a time in the order given. make test-release
+# elaborates the range builds, which take 3.5 and 7 GB each.
 start=$SECONDS
 jobs="${ELAB_JOBS:-2}"
-builds=(home2048 range_max default minimal range_min)
+if [ "$#" -ne 0 ]; then
+  builds=("$@")
+else
+  builds=(h2m16 default h8m3 minimal range_min)
+fi
+for build in "${builds[@]}"; do
+  if [ "$build" != default ] && [ "$build" != minimal ] && ! config_args "$build" >/dev/null; then
+    echo "elab: build $build is not in dv/tests/configs"
+    exit 1
+  fi
+done
 for build in "${builds[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
@@ -92,10 +102,7 @@ for build in "${builds[@]}"; do
     default) elab_build default rtl/lpc.f >"$out/$build.report" & ;;
     minimal) elab_build minimal rtl/lpc_minimal.f >"$out/$build.report" & ;;
     *)
-      if ! args=$(config_args "$build"); then
-        echo "elab: build $build is not in dv/tests/configs"
-        exit 1
-      fi
+      args=$(config_args "$build")
       # shellcheck disable=SC2086
       elab_build "$build" rtl/lpc.f $args >"$out/$build.report" &
       ;;

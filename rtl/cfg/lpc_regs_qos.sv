@@ -20,7 +20,7 @@ module lpc_regs_qos
 );
 
   localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
-  localparam int unsigned ReqEntries  = request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF);
+  localparam int unsigned ReqEntries  = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReserveSumW = QuotaW + 4;
 
   // Reset quotas let one host hold half of each resource

@@ -89,7 +89,7 @@ module tb_home
     assign regs_home_qos[h].tracker_quota   = tracker_quota[h];
     assign regs_home_qos[h].rbuf_quota      = rbuf_quota[h];
     assign regs_home_qos[h].tracker_reserve =
-        QuotaW'(reserve_reset(request_entries(TRACKER_ENTRIES, NUM_MEDIA, FEATURE_SF), NUM_HOSTS));
+        QuotaW'(reserve_reset(home_entries(TRACKER_ENTRIES, NUM_MEDIA), NUM_HOSTS));
     assign regs_home_qos[h].rbuf_reserve    = RbufQuotaW'(reserve_reset(READ_BUF_SLOTS, NUM_HOSTS));
     assign regs_home_qos[h].weight          = regs_home_weight[h];
   end

@@ -84,13 +84,17 @@ module tb_home
   logic                                 home_regs_corrected;
   logic [NUM_HOSTS-1:0][QuotaW-1:0]     tracker_quota = '1;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_quota = '1;
+  localparam int unsigned TrackerReserveReset =
+      reserve_reset(home_entries(TRACKER_ENTRIES, NUM_MEDIA), NUM_HOSTS);
+  localparam int unsigned RbufReserveReset = reserve_reset(READ_BUF_SLOTS, NUM_HOSTS);
+  logic [NUM_HOSTS-1:0][QuotaW-1:0]     tracker_reserve = {NUM_HOSTS{QuotaW'(TrackerReserveReset)}};
+  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_reserve = {NUM_HOSTS{RbufQuotaW'(RbufReserveReset)}};
   bit                                   drs_hold [NUM_HOSTS];
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_qos
     assign regs_home_qos[h].tracker_quota   = tracker_quota[h];
     assign regs_home_qos[h].rbuf_quota      = rbuf_quota[h];
-    assign regs_home_qos[h].tracker_reserve =
-        QuotaW'(reserve_reset(home_entries(TRACKER_ENTRIES, NUM_MEDIA), NUM_HOSTS));
-    assign regs_home_qos[h].rbuf_reserve    = RbufQuotaW'(reserve_reset(READ_BUF_SLOTS, NUM_HOSTS));
+    assign regs_home_qos[h].tracker_reserve = tracker_reserve[h];
+    assign regs_home_qos[h].rbuf_reserve    = rbuf_reserve[h];
     assign regs_home_qos[h].weight          = regs_home_weight[h];
   end
 
@@ -1174,10 +1178,8 @@ module tb_home
     int per_host;
     $display("[%0d] directed: %0d reads in flight at one port while media holds R", cycle,
              FlightTarget);
-    tracker_reset     = (NUM_HOSTS > 1) ? int'(ReqEntries) - int'(ReqEntries) / 4
-                                        : int'(ReqEntries);
-    rbuf_reset        = (NUM_HOSTS > 1) ? int'(READ_BUF_SLOTS) - int'(READ_BUF_SLOTS) / 4
-                                        : int'(READ_BUF_SLOTS);
+    tracker_reset     = (NUM_HOSTS > 1) ? int'(ReqEntries) / 2 : int'(ReqEntries);
+    rbuf_reset        = (NUM_HOSTS > 1) ? int'(READ_BUF_SLOTS) / 2 : int'(READ_BUF_SLOTS);
     per_host          = (int'(FlightTarget) + 8 + int'(NUM_HOSTS) - 1) / int'(NUM_HOSTS);
     per_host          = (per_host > tracker_reset) ? tracker_reset : per_host;
     per_host          = (per_host > rbuf_reset) ? rbuf_reset : per_host;
@@ -1200,19 +1202,24 @@ module tb_home
       $display("[%0d] reads in flight: round %0d, order %s, gaps up to %0d cycles", cycle, round,
                order, gap);
 
-      // One host whose quotas allow every slot
+      // One host whose quotas and reserves allow every slot, the other
+      // hosts' reserves lowered to 0 first
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        tracker_quota[h] = QuotaW'(ReqEntries);
-        rbuf_quota[h]    = RbufQuotaW'(READ_BUF_SLOTS);
+        tracker_quota[h]   = QuotaW'(ReqEntries);
+        rbuf_quota[h]      = RbufQuotaW'(READ_BUF_SLOTS);
+        tracker_reserve[h] = '0;
+        rbuf_reserve[h]    = '0;
       end
       offers.delete();
       offer_host(offers, 0, int'(FlightTarget) + 8, 0, base, 1'b1, shuffle);
       flight_case("one host", offers, gap, int'(FlightTarget));
 
-      // Every host at the reset quotas
+      // Every host at the reset quotas and reserves
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        tracker_quota[h] = QuotaW'(tracker_reset);
-        rbuf_quota[h]    = RbufQuotaW'(rbuf_reset);
+        tracker_quota[h]   = QuotaW'(tracker_reset);
+        rbuf_quota[h]      = RbufQuotaW'(rbuf_reset);
+        tracker_reserve[h] = QuotaW'(TrackerReserveReset);
+        rbuf_reserve[h]    = RbufQuotaW'(RbufReserveReset);
       end
       offers.delete();
       for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -1232,8 +1239,10 @@ module tb_home
       // Two hosts whose quotas add up to the port's reads exactly
       if (NUM_HOSTS > 1) begin
         for (int h = 0; h < NUM_HOSTS; h++) begin
-          tracker_quota[h] = QuotaW'((h < 2) ? FlightTarget / 2 : 1);
-          rbuf_quota[h]    = RbufQuotaW'((h < 2) ? FlightTarget / 2 : 1);
+          tracker_quota[h]   = QuotaW'((h < 2) ? FlightTarget / 2 : 1);
+          rbuf_quota[h]      = RbufQuotaW'((h < 2) ? FlightTarget / 2 : 1);
+          tracker_reserve[h] = '0;
+          rbuf_reserve[h]    = '0;
         end
         offers.delete();
         for (int h = 0; h < 2; h++) begin
@@ -1247,8 +1256,10 @@ module tb_home
       // A second read of one line waits for the first one's data, so one
       // entry holds a read without an AR
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        tracker_quota[h] = QuotaW'(ReqEntries);
-        rbuf_quota[h]    = RbufQuotaW'(READ_BUF_SLOTS);
+        tracker_quota[h]   = QuotaW'(ReqEntries);
+        rbuf_quota[h]      = RbufQuotaW'(READ_BUF_SLOTS);
+        tracker_reserve[h] = '0;
+        rbuf_reserve[h]    = '0;
       end
       offers.delete();
       offer_host(offers, 0, int'(FlightTarget) + 8, 0, base, 1'b1, 1'b0);
@@ -1257,8 +1268,10 @@ module tb_home
     end
 
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      tracker_quota[h] = '1;
-      rbuf_quota[h]    = '1;
+      tracker_quota[h]   = '1;
+      rbuf_quota[h]      = '1;
+      tracker_reserve[h] = QuotaW'(TrackerReserveReset);
+      rbuf_reserve[h]    = RbufQuotaW'(RbufReserveReset);
     end
     reads_nc          = 1'b0;
     media_latency_min = 2;

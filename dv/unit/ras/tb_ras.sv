@@ -66,7 +66,6 @@ module tb_ras
   logic          [SlotW-1:0]             disp_buf_rdata_slot;
   logic          [DataW-1:0]             disp_buf_rdata;
   logic                                  disp_buf_rdata_poison;
-  logic          [NUM_HOSTS-1:0]         buf_disp_host_full;
   logic          [$clog2(HOME_ENTRIES+1)-1:0] disp_level_queued;
   logic                                  disp_ras_err_valid;
   err_rec_t                              disp_ras_err;
@@ -129,7 +128,6 @@ module tb_ras
     .buf_disp_wread_mask     (buf_disp_wread_mask),
     .buf_disp_slot_valid     (buf_disp_slot_valid),
     .buf_disp_slot           (buf_disp_slot),
-    .buf_disp_host_full      (buf_disp_host_full),
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
@@ -215,7 +213,6 @@ module tb_ras
   end
   assign buf_disp_slot_valid = 1'b1;
   assign buf_disp_slot       = next_slot;
-  assign buf_disp_host_full  = '0;
 
   // Media model: collect AR and AW, answer when the test releases them
   logic [MEDIA_ID_WIDTH-1:0] ar_ids[$];

@@ -189,6 +189,7 @@ module tb_tracker
     .home_xbar_req_pop        (home_xbar_req_pop),
     .quota_arb_full           ('0),
     .rquota_arb_full          ('0),
+    .quota_arb_bg_full        (1'b0),
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),

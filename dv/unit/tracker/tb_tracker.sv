@@ -38,12 +38,21 @@ module tb_tracker
     forever #5 clk = ~clk;
   end
 
+  // The fill of every entry has a deadline of its own, because the general
+  // watchdog takes hours of simulation in a 2,048-entry home
+  longint fill_deadline;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle >= WatchdogCycles) begin
       $display("ERROR: watchdog expired at cycle %0d", cycle);
       $display("TEST FAILED");
       $fatal(1, "watchdog");
+    end
+    if (fill_deadline > 0 && cycle >= fill_deadline) begin
+      $display("ERROR: cycle %0d: reads of the fill not all at media by the deadline", cycle);
+      $display("TEST FAILED");
+      $fatal(1, "fill deadline");
     end
   end
 
@@ -1249,7 +1258,8 @@ module tb_tracker
       fail($sformatf("%0d entries free before the fill, %0d expected", trk_arb_free_count,
                      HomeEntries));
     end
-    media_hold = 1'b1;
+    media_hold    = 1'b1;
+    fill_deadline = cycle + 4 * longint'(HomeEntries) + 200;
     for (int i = 0; i < int'(HomeEntries); i++) begin
       ids.push_back(new_req(i % NUM_HOSTS, OP_RD, META_NC, ExtentLines + 64 + i));
       if (host_queue[i%NUM_HOSTS].size() >= HostDepth) begin
@@ -1259,7 +1269,8 @@ module tb_tracker
     foreach (ids[i]) begin
       wait_dispatched(ids[i]);
     end
-    media_hold = 1'b0;
+    fill_deadline = 0;
+    media_hold    = 1'b0;
     idle(4);
     $display("[%0d] read free: %0d reads at media, %0d entries free", cycle, ids.size(),
              trk_arb_free_count);
@@ -1442,6 +1453,7 @@ module tb_tracker
     birsp_expected        = 0;
     birsp_records         = 0;
     bg_offered_at         = 0;
+    fill_deadline         = 0;
     bg_longest_wait       = 0;
     media_latency_max     = 30;
     release_pending       = 1'b0;

@@ -347,9 +347,9 @@ qos_quota_lower      host 0 holds back its NDR and DRS credits behind a full
                      AR, so every read that home 0 takes waits at AR; its quotas
                      are then lowered to 4 and its reserves to 2, below what it
                      holds, and the port runs again; exactly the reads that home
-                     0 had taken (its reserve and the whole pool, 40 at the reset
-                     settings) reach AR before host 0 returns its credits, and no
-                     new one; hosts 1 to 3 keep every request within the wait
+                     0 had taken (the smaller of its quota and its reserve plus
+                     the whole pool) reach AR before host 0 returns its credits,
+                     and no new one; hosts 1 to 3 keep every request within the wait
                      limit throughout, off port 0 while it is stopped; every
                      request of host 0 completes, and once those sent before the
                      lowering are answered host 0 has at most 4 reads at any

@@ -17,11 +17,12 @@ task automatic test_qos_quota_lower();
   longint      cycles = 2000;
   int unsigned limit = qh_limit(QhDepth);
   int unsigned entries = HOME_ENTRIES;
-  int unsigned quota = (NUM_HOSTS > 1) ? entries - entries / 4 : entries;
-  int unsigned rbuf_quota = (NUM_HOSTS > 1) ? READ_BUF_SLOTS - READ_BUF_SLOTS / 4 :
-                            READ_BUF_SLOTS;
-  int unsigned reserve = entries / (2 * NUM_HOSTS);
-  int unsigned rbuf_reserve = READ_BUF_SLOTS / (2 * NUM_HOSTS);
+  int unsigned quota = model.tracker_quota[0];
+  int unsigned rbuf_quota = model.rbuf_quota[0];
+  int unsigned reserve = model.tracker_reserve[0];
+  int unsigned rbuf_reserve = model.rbuf_reserve[0];
+  int unsigned reserves = 0;
+  int unsigned rbuf_reserves = 0;
   int unsigned taken;
   int unsigned taken_rbuf;
   int unsigned ars_stopped;
@@ -36,14 +37,17 @@ task automatic test_qos_quota_lower();
     tb_fail("the quota lowering test needs at least two hosts");
     return;
   end
-  if (reserve < 1) reserve = 1;
-  if (rbuf_reserve < 1) rbuf_reserve = 1;
 
   // Home 0 takes reads of host 0 up to its quota or its reserve and the whole pool,
-  // whichever is less, since the other hosts hold nothing there
-  taken = reserve + entries - NUM_HOSTS * reserve;
+  // whichever is less, since the other hosts hold nothing there. The shares are the
+  // reset values of the model's registers.
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    reserves += model.tracker_reserve[h];
+    rbuf_reserves += model.rbuf_reserve[h];
+  end
+  taken = reserve + entries - reserves;
   if (taken > quota) taken = quota;
-  taken_rbuf = rbuf_reserve + READ_BUF_SLOTS - NUM_HOSTS * rbuf_reserve;
+  taken_rbuf = rbuf_reserve + READ_BUF_SLOTS - rbuf_reserves;
   if (taken_rbuf > rbuf_quota) taken_rbuf = rbuf_quota;
   if (taken_rbuf < taken) taken = taken_rbuf;
 

@@ -3,14 +3,18 @@
   // Set the quotas and reserves of every host, lowering reserves before raising any so
   // that no write is cut by the clamp
   task automatic rif_set_shares(int unsigned quota[MaxHosts], int unsigned rbuf_quota[MaxHosts],
-                                int unsigned reserve[MaxHosts]);
+                                int unsigned reserve[MaxHosts],
+                                int unsigned rbuf_reserve[MaxHosts]);
     for (int pass = 0; pass < 2; pass++) begin
       for (int h = 0; h < int'(NUM_HOSTS); h++) begin
         automatic logic [31:0] value;
         cfg_read(RegTrackerReserve + 16'(4 * h), value);
         if ((pass == 0) == (reserve[h] < value)) begin
           cfg_write(RegTrackerReserve + 16'(4 * h), reserve[h]);
-          cfg_write(RegRbufReserve + 16'(4 * h), reserve[h]);
+        end
+        cfg_read(RegRbufReserve + 16'(4 * h), value);
+        if ((pass == 0) == (rbuf_reserve[h] < value)) begin
+          cfg_write(RegRbufReserve + 16'(4 * h), rbuf_reserve[h]);
         end
       end
     end
@@ -53,10 +57,11 @@
 task automatic test_reads_in_flight_orders();
   int unsigned     target = (READ_BUF_SLOTS < HOME_ENTRIES) ? READ_BUF_SLOTS : HOME_ENTRIES;
   int unsigned     entries = HOME_ENTRIES;
-  int unsigned     reset_quota = (NUM_HOSTS > 1) ? entries - entries / 4 : entries;
-  int unsigned     reset_rbuf_quota = (NUM_HOSTS > 1) ? READ_BUF_SLOTS - READ_BUF_SLOTS / 4 :
-                                      READ_BUF_SLOTS;
-  int unsigned     reset_reserve = entries / (2 * NUM_HOSTS);
+  int unsigned     reset_quota[MaxHosts];
+  int unsigned     reset_rbuf_quota[MaxHosts];
+  int unsigned     reset_reserve[MaxHosts];
+  int unsigned     reset_rbuf_reserve[MaxHosts];
+  int unsigned     rbuf_reserve[MaxHosts];
   int unsigned     quota[MaxHosts];
   int unsigned     rbuf_quota[MaxHosts];
   int unsigned     reserve[MaxHosts];
@@ -67,7 +72,13 @@ task automatic test_reads_in_flight_orders();
   string           names[4] = '{"one host", "every host at the reset settings",
                                 "every host with writes queued", "one line read twice"};
 
-  if (reset_reserve < 1) reset_reserve = 1;
+  // Take the reset shares from the model's registers
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    reset_quota[h] = model.tracker_quota[h];
+    reset_rbuf_quota[h] = model.rbuf_quota[h];
+    reset_reserve[h] = model.tracker_reserve[h];
+    reset_rbuf_reserve[h] = model.rbuf_reserve[h];
+  end
   u_watchdog.set_limit(200000);
   media_all(40, 40, 0, 1'b1);
   bring_up();
@@ -87,19 +98,23 @@ task automatic test_reads_in_flight_orders();
     // One host alone may hold the whole home, with a random one of the reserves that
     // allow it; otherwise every host is at its reset shares
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
-      quota[h] = reset_quota;
-      rbuf_quota[h] = reset_rbuf_quota;
-      reserve[h] = reset_reserve;
+      quota[h] = reset_quota[h];
+      rbuf_quota[h] = reset_rbuf_quota[h];
+      reserve[h] = reset_reserve[h];
+      rbuf_reserve[h] = reset_rbuf_reserve[h];
       if (kind == 0) begin
-        int unsigned choices[3] = '{0, reset_reserve, entries};
-        reserve[h] = (h == single) ? choices[$urandom_range(0, 2)] : 0;
+        int unsigned pick = $urandom_range(0, 2);
+        int unsigned choices[3] = '{0, reset_reserve[h], entries};
+        int unsigned rbuf_choices[3] = '{0, reset_rbuf_reserve[h], READ_BUF_SLOTS};
+        reserve[h] = (h == single) ? choices[pick] : 0;
+        rbuf_reserve[h] = (h == single) ? rbuf_choices[pick] : 0;
         if (h == single) begin
           quota[h] = entries;
           rbuf_quota[h] = READ_BUF_SLOTS;
         end
       end
     end
-    rif_set_shares(quota, rbuf_quota, reserve);
+    rif_set_shares(quota, rbuf_quota, reserve, rbuf_reserve);
     $display("[%0d] %s: R held at port 0, host %0d reserve %0d", cycle, names[kind], single,
              reserve[single]);
 
@@ -145,10 +160,5 @@ task automatic test_reads_in_flight_orders();
   end
 
   // Put every share back at its reset value
-  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
-    quota[h] = reset_quota;
-    rbuf_quota[h] = reset_rbuf_quota;
-    reserve[h] = reset_reserve;
-  end
-  rif_set_shares(quota, rbuf_quota, reserve);
+  rif_set_shares(reset_quota, reset_rbuf_quota, reset_reserve, reset_rbuf_reserve);
 endtask

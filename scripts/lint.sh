@@ -64,9 +64,11 @@ check_rejected() {
   local tool=$1 message=$2
   shift 2
   local status=0 output
+  # Make the refusal an error, so that Verilator stops after elaboration rather
+  # than lint the whole design at a size that cannot work
   if [ "$tool" = verilator ]; then
-    output=$(verilator --lint-only -Wall lint/verilator.vlt -f rtl/lpc.f --top-module lpc_top "$@" 2>&1) ||
-      status=$?
+    output=$(verilator --lint-only -Wall -Wno-fatal -Werror-USERERROR lint/verilator.vlt \
+      -f rtl/lpc.f --top-module lpc_top "$@" 2>&1) || status=$?
   else
     output=$(slang -q --error-limit=0 -f lint/slang.f -f rtl/lpc.f --top lpc_top "$@" 2>&1) ||
       status=$?

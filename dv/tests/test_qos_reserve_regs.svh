@@ -51,7 +51,7 @@ task automatic test_qos_reserve_regs();
   // Byte strobes apply before the clamp, and bits above the field read zero
   cfg_write(RegRbufReserve, 32'h0);
   model.expect_strobe(4'b0010);
-  u_apb.transfer(1'b1, RegRbufReserve, 32'hFFFF_0001, 4'b0010, rdata, slverr, ok);
+  u_apb.transfer(1'b1, RegRbufReserve, 32'hFFFF_0101, 4'b0010, rdata, slverr, ok);
   tb_check(ok && !slverr, "RBUF_RESERVE[0] write with strobes 0010 failed");
   qr_expect_reg(RegRbufReserve, (READ_BUF_SLOTS - (NUM_HOSTS - 1) * rbuf_reserve < 256) ?
                 READ_BUF_SLOTS - (NUM_HOSTS - 1) * rbuf_reserve : 256, '1,

@@ -233,7 +233,6 @@ module lpc_config
     .NUM_MEDIA      (NUM_MEDIA),
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
     .READ_BUF_SLOTS (READ_BUF_SLOTS),
-    .FEATURE_SF     (FEATURE_SF),
     .FEATURE_QOS_REG(FEATURE_QOS_REG)
   ) u_regs_qos (
     .clk            (clk),

@@ -7,7 +7,6 @@ module lpc_regs_qos
   parameter int unsigned NUM_MEDIA       = 8,
   parameter int unsigned TRACKER_ENTRIES = 512,
   parameter int unsigned READ_BUF_SLOTS  = 64,
-  parameter bit          FEATURE_SF      = 1'b1,
   parameter bit          FEATURE_QOS_REG = 1'b1
 ) (
   input  logic                           clk,

@@ -64,6 +64,12 @@ module lpc_home_quota
   assign class_alloc   = host_alloc || bg_alloc;
   assign alloc_class   = bg_alloc ? ClassW'(NUM_HOSTS) : ClassW'(pipe_quota_alloc_host);
 
+  // Host bits above the class index carry nothing in a build of few hosts
+  if (ClassW < HostW) begin : g_unused_host
+    logic unused_host_bits;
+    assign unused_host_bits = ^pipe_quota_alloc_host[HostW-1:ClassW];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned_q <= '0;

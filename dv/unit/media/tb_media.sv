@@ -149,6 +149,7 @@ module tb_media
   logic [$clog2(HOME_ENTRIES+1)-1:0] disp_level_queued;
   logic [NUM_HOSTS-1:0]            buf_rquota_fill_free;
   logic [NUM_HOSTS-1:0]            buf_rquota_read_free;
+  logic                            buf_rquota_bg_free;
   logic                            buf_rsp_fill_valid;
   logic [SlotW-1:0]                buf_rsp_fill_slot;
   logic [HostW-1:0]                buf_rsp_fill_host;
@@ -268,7 +269,7 @@ module tb_media
 
   // Dispatch outputs that the media testbench does not check
   logic unused_dispatch;
-  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop};
+  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop, buf_rquota_bg_free};
 
   lpc_data_buf #(
     .NUM_HOSTS     (NUM_HOSTS),
@@ -298,6 +299,7 @@ module tb_media
     .disp_buf_slot_background(disp_buf_slot_background),
     .buf_rquota_fill_free    (buf_rquota_fill_free),
     .buf_rquota_read_free    (buf_rquota_read_free),
+    .buf_rquota_bg_free      (buf_rquota_bg_free),
     .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),

@@ -64,10 +64,10 @@ The details of each target are in doc/verification.rst and doc/implementation.rs
 | Host ports | REQ ingress on 16 credits, a 4,096-tag outstanding table per host with duplicate-tag drop, NDR and DRS egress on host credits with round robin among the homes and local responses, BIREQ egress and BIRSP ingress on credits |
 | Address decode | two-stage forward decode for 1, 2, 3, 4, 6, 8, 12 and 16 ways at 256 B to 16 KB, modulo 3 without a divider, decoder commit with every check including repeated targets and per-port DPA overlap, lock, decode-miss answers, reverse decode for BIREQ |
 | Crossbars | per-(host, home) request FIFOs of depth `XBAR_DEPTH`, per-(home, host) response FIFOs so no host waits behind another |
-| Home slice | pipeline P0 to P4 with the source priorities and the 32-cycle background age rule, firewall bank, tracker with the hazard CAM, per-line chains, release points, write-to-read forwarding and release drains, media dispatch with weighted round robin, a shared AXI ID pool with order tables and 64 reads in flight, write and read buffers, per-host response lists |
+| Home slice | pipeline P0 to P4 with the source priorities and the background rule counted in picks (a background op passed over by 32 picks of other sources takes the next one), firewall bank, tracker with the hazard CAM, per-line chains, release points, write-to-read forwarding and release drains, media dispatch with weighted round robin, a shared AXI ID pool with order tables and 64 reads in flight, write and read buffers, per-host response lists |
 | Snoop filter and back-invalidate | per home: 16-way inclusive snoop filter on a 1R1W RAM with its reset walk, set read at P1 with the set-conflict stall, decision at P3 and set write at P4; BI engine with 8 request slots and 4 eviction slots, BIREQ through reverse decode, a BIRSP taken only by a slot that waits on its host for the line it looked up on entry, dirty and poisoned data used for reads and merged under writes, a stray BIRSP dropped with an `ERR_BI_UNEXPECTED` record and a poisoned dirty one logged as `ERR_BI_POISON`; eviction entries from a reserve, linked as the tail of the victim line, with the way handed to the waiting op so the wait is bounded; writeback owner check for full and partial writebacks; sanitize zero writes through the filter; without `FEATURE_SF` a shared extent of more than one host is refused by ADD_EXTENT |
 | Dynamic capacity | master extent table with the reset walk, ADD, RELEASE and GET through the mailbox, release drain, zeroing of released extents and of every extent after reset, with one zeroing lane per home |
-| QoS | token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acting on REQ credits alone, per-host tracker and read-buffer quotas in every home, weighted round robin of AR and AW per media port, load level in NDR and DRS from home occupancy and the regulator; regulators removed by `FEATURE_QOS_REG=0` |
+| QoS | token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acting on REQ credits alone, per-host tracker and read-buffer quotas in every home above per-host reserves and a shared pool, so a host that holds back its credits never takes another host's reserve, weighted round robin of AR and AW per media port, load level in NDR and DRS from home occupancy and the regulator; regulators removed by `FEATURE_QOS_REG=0` |
 | Patrol scrub | `lpc_scrub` reads every line of every media port at a programmed interval as background reads through the homes, shares each home's background channel with the zero writes, logs poison as scrub records, with progress, pass count and a wrap interrupt; removed by `FEATURE_SCRUB=0` |
 | Registers and RAS | APB4 completer with one wait state, registered read data and PSLVERR, and PREADY low in reset, a register bus to the decoder, QoS, RAS and snoop-filter windows, identity and build registers, six interrupt sources, mailbox, error-record FIFO with one register per producer and every lost record counted in ERR_DROPS (the media-side record queues included), per-port corrected-error counters with programmable thresholds, and the C header sw/include/lpc_regs.h |
 | RAM macros | arrays above 4,096 bits tiled onto ASAP7 fakeram and fakeregfile macros, with simulation models of the macros in rtl/common/macros |
@@ -83,7 +83,7 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | `make test`, `latency` |
 | Media R to host DRS, uncontended | at most 5 cycles | 4 | `make test`, `latency` |
 | Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | `make test`, `latency` |
-| Reads outstanding on one media port | 64 | 64 | `make test`, `reads_in_flight` |
+| Reads outstanding on one media port, media holding every R, reads of distinct lines | 64 | 64 for one host whose quota and reserve allow every slot, for four hosts at the reset settings with and without writes queued, on five seeds | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
 | 99th-percentile read latency of each of three hosts reading at 20% of port rate beside a host flooding at full port rate without a regulator limit, every host on one media port, against its value with the flooding host idle | at most 1.5 times | default build 1.07, 0.93 and 0.94 times (p99 80/75, 74/80 and 76/81 cycles); minimal build 1.19, 1.13 and 1.04 times (p99 75/63, 76/67 and 78/75 cycles) | `make test`, `qos_isolation` |
 | Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
@@ -202,7 +202,7 @@ and hold at the fast corner (BC), as scripts/pnr_report.py prints them.
 `.ci/run` must take at most 30 minutes of wall clock on an 8-core machine and
 at most 150 CPU minutes for all its jobs, so that a 2-core machine stays well
 inside the CI limit of 120 minutes. The last run on a clean clone of an 8-core
-machine missed both (known issue 13):
+machine missed both (known issue 10):
 
 | Target | Status | Wall s | CPU s | Most of it |
 | --- | --- | --- | --- | --- |
@@ -224,21 +224,19 @@ Each entry is a test that fails, a target that is missed or not measured, a feat
 1. The full default build was last synthesized before the APB read path was registered and before the tracker and dispatch splits. That run missed 360 MHz on the APB read path (−1,075 ps), and every register-to-register path met it (+724.8 ps). The paths from the reset synchronizer (one net of 70,550 pins, −138,328 ps) can be timed only once placement builds the reset tree. The netlist has not been checked for equivalence against the RTL.
 2. The APB port completes each transfer with one wait state from flops. The configuration units alone meet 360 MHz with +1,109 ps (`make synth SYNTH_TOP=lpc_config`), but the full build with the APB port budgets of syn/constraints.sdc has not been timed since the port was registered.
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled, which the RAM wrappers and the RAM-backed `lpc_fifo` rely on. The ASAP7 fakeram liberty files state neither, so both must be confirmed for the macros that are taped out.
-4. A read that the home has taken can wait at AR for a read-buffer slot while other hosts hold every slot of the home, and the requests behind it on its line wait too. With the reset quotas (48 of 64 slots) one host that holds back its DRS credits leaves 16 slots, but two can hold all 64. Lowering a host's quota below the slots it holds has the same effect, because its reads already taken issue no AR until it holds fewer slots than the new quota. No test covers it.
-5. A home whose request entries, eviction entries and dirty-data slots would not fit the 11-bit tracker index (one media port with 2,048 tracker entries) takes 2,036 request entries instead of 2,048.
-6. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers and the home and snoop-filter unit testbenches, not by the Murphi models, which check the bound on the wait for a way. `sf_evict_all_busy` reaches that wait at the top level without measuring it. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
-7. `make model` ran past its 300 s limit under a machine load of about 30, and its figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
-8. `lpc_tracker` synthesized alone (`make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`) has −82.5 ps of setup slack (−47.5 to −89.4 ps over runs of the same logic) from `pipe_trk_replay_entry_p2` to `trk_fw_freed`, with the 833 ps port budget at each end and about 330 ps in `lpc_tracker_bank`. The whole-build synthesis cannot show this port-to-port path, but the layout of `lpc_tracker` will fail on it until the RTL shortens it.
-9. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
-10. The eviction tests run on the `h8m3` build only (4K-entry snoop filter, 64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document.
-11. The home testbench does not check the media write address channel's `awlen`, `awsize` and `awburst`, though it checks those of the read channel. The top-level AXI model checks both.
-12. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The `stock` build (256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
-13. The last `.ci/run` on a clean clone took 1,977 s (33 minutes) against the 30-minute aim and 260 CPU minutes against the 150-minute limit, so on a 2-core machine it could pass CI's 120-minute limit. Most of the CPU compiles the five top-level builds, because Verilator 5.052 writes a module's C++ once per instance. The figures predate the tracker and dispatch splits, which made the default model slower to build and run (verification chapter, section CI time).
-14. The formal proofs run at small sizes. The host-port proof and the two home proofs are bounded at 10 cycles, which misses a long wait behind other ops on a line. The home proofs leave out the snoop filter, the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3. Larger sizes and depths ran past the time budget of `make formal`.
-15. The 32-cycle age rule of the dispatch and home arbiters counts cycles, not grants. If a media port accepts an op less often than once in 33 cycles while background ops are always queued, every pick goes to background and its hosts wait without a bound. The home arbiter does the same when its slots (cycles with tracker room and no held pipeline) come that rarely. The proofs bound a host's wait only with a pick or a slot in every cycle. It was found by reasoning, and no test shows it.
-16. Every cover point was hit in the last `.ci/run`. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls in a burst of answers, so a change of host-side latency could leave it at zero, which `make coverage` would report. `corner_release_busy` counts a release that meets any busy tracker entry, which is weaker than a release while the extent's owner still has reads in flight.
-17. `reads_in_flight` passes with 64 reads outstanding at one media port, but the figure depends on the random stream. When two more tests were declared ahead of it, seed 17 drew other values from `+verilator+rand+reset+2` and `$urandom`, and the test saw at most 63. The test or the home needs a look to find whether 64 is reached only under some orders of arrival.
-18. The top-level model sees a BI only when its BIREQ leaves the device, so it cannot tell a stray BIRSP that must be dropped from one whose outcome is free. It treats a BIREQ within 32 cycles of a stray of its id as free, takes the host's answer as the stray of the next BI of that id, and checks only the other lines for them. When such a BI ends before the host has answered, the model expects the stray's error record from that later answer. This assumes the clean answers that `sf_stray_birsp` sends, and the snoop-filter unit testbench checks the race itself.
-19. `make pnr` has laid out 20 of the 37 units of the reduced build, each clean in the layout table. The others wait for more runs, at about 30,000 cells routed an hour. No parent of sub-units placed as macros has been laid out yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed.
-20. The top-level test of `make gls` (`private_write` seed 2 on the netlist with 16 KB extents) fails, so `make gls` fails. With `-fno-dfg` against Verilator's flop race it printed no line after the reset release by about 17,000 cycles, where RTL leaves bring-up after 5,315. The cause has not been found, and Icarus cannot compile tb_top (implementation chapter, section Gate-level runs).
-21. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` with one output bit at X and one at Z, which it named and failed.
+4. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers and the home and snoop-filter unit testbenches, not by the Murphi models, which check the bound on the wait for a way. `sf_evict_all_busy` reaches that wait at the top level without measuring it. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
+5. `make model` ran past its 300 s limit under a machine load of about 30, and its figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
+6. `lpc_tracker` synthesized alone (`make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`) has −82.5 ps of setup slack (−47.5 to −89.4 ps over runs of the same logic) from `pipe_trk_replay_entry_p2` to `trk_fw_freed`, with the 833 ps port budget at each end and about 330 ps in `lpc_tracker_bank`. The whole-build synthesis cannot show this port-to-port path, but the layout of `lpc_tracker` will fail on it until the RTL shortens it.
+7. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
+8. The eviction tests run on the `h8m3` build only (4K-entry snoop filter, 64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document.
+9. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The `stock` build (256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
+10. The last `.ci/run` on a clean clone took 1,977 s (33 minutes) against the 30-minute aim and 260 CPU minutes against the 150-minute limit, so on a 2-core machine it could pass CI's 120-minute limit. Most of the CPU compiles the five top-level builds, because Verilator 5.052 writes a module's C++ once per instance. The figures predate the tracker and dispatch splits, which made the default model slower to build and run (verification chapter, section CI time).
+11. The formal proofs run at small sizes. The host-port proof and the two home proofs are bounded at 10 cycles, which misses a long wait behind other ops on a line. The home proofs leave out the snoop filter, the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3. Larger sizes and depths ran past the time budget of `make formal`.
+12. Every cover point was hit in the last `.ci/run`. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls in a burst of answers, so a change of host-side latency could leave it at zero, which `make coverage` would report. `corner_release_busy` counts a release that meets any busy tracker entry, which is weaker than a release while the extent's owner still has reads in flight.
+13. The top-level model sees a BI only when its BIREQ leaves the device, so it cannot tell a stray BIRSP that must be dropped from one whose outcome is free. It treats a BIREQ within 32 cycles of a stray of its id as free, takes the host's answer as the stray of the next BI of that id, and checks only the other lines for them. When such a BI ends before the host has answered, the model expects the stray's error record from that later answer. This assumes the clean answers that `sf_stray_birsp` sends, and the snoop-filter unit testbench checks the race itself.
+14. `make pnr` has laid out 20 of the 37 units of the reduced build, each clean in the layout table. `lpc_data_buf` failed global routing at 40% core utilization (275 overflows, 156 of them on M6, around its read and write buffer macros) in its first attempt. The units changed since their layout must be laid out again: `lpc_home_arb` and `lpc_media_queues` (background rule counted in picks), `lpc_home_quota`, `lpc_home_rbuf_quota` and `lpc_regs_qos` (reserves and pool), `lpc_firewall` (one parameter fewer), and the new `lpc_home_reserve`, which syn/pnr_units does not list yet. No parent of sub-units placed as macros has been laid out yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed.
+15. The top-level test of `make gls` (`private_write` seed 2 on the netlist with 16 KB extents) fails, so `make gls` fails. With `-fno-dfg` against Verilator's flop race it printed no line after the reset release by about 17,000 cycles, where RTL leaves bring-up after 5,315. The cause has not been found, and Icarus cannot compile tb_top (implementation chapter, section Gate-level runs).
+16. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` with one output bit at X and one at Z, which it named and failed.
+17. A host that sends a BIRSP in every cycle whose id names a home and no waiting BI takes every op slot of that home, because the home arbiter ranks BIRSPs above host requests and drops an unexpected one only after it has used a slot (doc/design_review.rst, review of the reserve rule, R4). The promise of doc/interface.rst, section Quality of service, names it as a limit beside a host that holds back its BIREQ credits, which keeps the BI slots and eviction entries that wait on it. Neither is fixed, and no test shows either.
+18. Background ops draw on the pool of each home, so while hosts that hold back their credits keep every unit of a pool, zero writes and scrub reads wait at that home. They run again as soon as a unit comes back.
+19. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so with the 12-bit tracker index of a one-port home of 2,048 entries each is 4,096 deep for at most 2,052 waiting entries. Sizing them by the tracker entries would halve that RAM and change the default build.

@@ -1017,8 +1017,8 @@ Cover point                                      Condition                      
 ``lpc_xbar_cov.xbar_drs_full``                   A DRS crossbar FIFO full                     apb_reset, axi_backpressure,
                                                                                               forwarding
 ``lpc_xbar_cov.xbar_bireq_full``                 A BIREQ crossbar FIFO full                   sf_reset_bi
-``lpc_home_arb_cov.home_tracker_full``           No request entry left for a waiting host     axi_backpressure, forwarding,
-                                                                                              qos_drs_hold
+``lpc_home_arb_cov.home_tracker_full``           A host request held, its share of the        qos_hold_credits,
+                                                 request entries used up                      qos_quota_lower
 ``lpc_home_cov.home_quota_full``                 A host at its tracker quota                  home_stall, qos_drs_hold,
                                                                                               qos_edges
 ``lpc_home_cov.home_read_quota_full``            A host whose reads wait for read-buffer room qos_drs_hold, qos_edges

@@ -76,7 +76,7 @@ bind lpc_home_arb lpc_home_arb_cov u_lpc_home_arb_cov (
   .rst_n       (rst_n),
   .take_aged   (take_aged_bg),
   .host_waiting(host_eligible != '0),
-  .entry_ok    (entry_ok)
+  .host_held   ((xbar_home_req_valid & quota_arb_full) != '0)
 );
 
 bind lpc_tracker lpc_tracker_cov u_lpc_tracker_cov (

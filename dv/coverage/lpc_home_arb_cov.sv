@@ -5,13 +5,13 @@ module lpc_home_arb_cov (
   input logic rst_n,
   input logic take_aged,
   input logic host_waiting,
-  input logic entry_ok
+  input logic host_held
 );
 
   // Background op taken by the age rule while hosts wait
   home_background_aged : cover property (@(posedge clk) rst_n && take_aged && host_waiting);
 
-  // No request entry left while hosts wait
-  home_tracker_full : cover property (@(posedge clk) rst_n && host_waiting && !entry_ok);
+  // Host request held with its share of the request entries used up
+  home_tracker_full : cover property (@(posedge clk) rst_n && host_held);
 
 endmodule

@@ -86,6 +86,8 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Reads outstanding on one media port, media holding every R, reads of distinct lines | 64 | 64 for one host whose quota and reserve allow every slot, for four hosts at the reset settings with and without writes queued, on five seeds | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
 | 99th-percentile read latency of each of three hosts reading at 20% of port rate beside a host flooding at full port rate without a regulator limit, every host on one media port, against its value with the flooding host idle | at most 1.5 times | default build 1.04, 0.93 and 0.94 times (p99 78/75, 74/80 and 76/81 cycles); minimal build 1.19, 1.13 and 1.04 times (p99 75/63, 76/67 and 78/75 cycles) | `make test`, `qos_isolation` |
 | Requests of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (ratio 1.00, longest wait within the 137-cycle limit); minimal build 0.143 against 0.141 (1.01); every tag of every host completed once after the credits came back | `make test`, `qos_hold_credits` |
+| Private-line requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines they share with one of them, against their rate alone | every private request within 117 cycles | default build ratio 1.00 and 1.00, longest wait 61 cycles; minimal build 1.00 and 1.00, longest wait 59 cycles | `make test`, `qos_shared_hold` |
+| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51 with background ops always queued | at most 70 scrub reads (doc/microarchitecture.rst, section Arbiters and background ops) | at most 2, 3 and 1; 24 of 24 host reads granted, longest wait 154 cycles | `make test`, `media_bg_bound` |
 | Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |

@@ -106,6 +106,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 # the repair steps add. syn/pnr_floorplan.tcl lowers the utilization of a
 # unit whose ports need more core edge than its cells give.
 export CORE_UTILIZATION ?= 40
+# The RAM macros of lpc_data_buf have all their pins on one edge in M4, and
+# global routing ran out of M4 to M6 tracks beside them at 40%, so that unit
+# gets a larger core
+ifeq ($(LPC_TOP),lpc_data_buf)
+export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY    ?= 0.60
 export PRE_FLOORPLAN_TCL = $(LPC_ROOT)/syn/pnr_floorplan.tcl
 export LPC_PIN_TRACKS    = 3

@@ -578,6 +578,11 @@ qos           regulator against a model of the specification's bucket in
               reserve clamp, holes and reset
 config        registers, mailbox, capacity, sanitize and RAS with home
               models, see below
+lpc_regs_h    on each build of ``tb_config``, the C header compiled as C99
+              and C++11 against every register that APB reads after reset:
+              the same set of offsets, every reset value, and the writable
+              bits that the header gives, read back after a write of all
+              ones
 ras           media-side error-record queue of one home: R and B errors in
               the same cycles until it overflows, records and drops against a
               model of the four-record queue of the specification

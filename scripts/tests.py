@@ -61,6 +61,11 @@ COVERAGE_FILE = "coverage.dat"
 # Builds whose tests run before a release with make test-release, not in CI
 RELEASE_BUILDS = "dv/tests/release_builds"
 SIM_ARGS = ["+verilator+rand+reset+2"]
+# The C register header is checked against the register map that the
+# configuration testbench reads over APB, once for every build of it
+HEADER_UNIT = "config"
+HEADER_TEST = "lpc_regs_h"
+HEADER_CHECK = Path(__file__).resolve().parent / "regs_header.py"
 PASS_LINE = re.compile(r"^\s*(\S+\s+)?TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"TEST FAILED|^%(Error|Fatal)")
 SEED_LINE = re.compile(r"^[1-9][0-9]*$")
@@ -123,6 +128,13 @@ def make_plan(root, build):
                 "dir": str(build / name / "run"),
                 "args": ["+verilator+seed+1"] + SIM_ARGS,
             }
+            if unit == HEADER_UNIT:
+                tests[f"{name}/{HEADER_TEST}"] = {
+                    "build": name,
+                    "dir": str(build / name / HEADER_TEST),
+                    "wrapper": [sys.executable, str(HEADER_CHECK), "--root", str(root.resolve())],
+                    "args": ["+verilator+seed+1"] + SIM_ARGS,
+                }
 
     # Top-level tests
     test_list = root / "dv/tests/tests.list"
@@ -357,7 +369,7 @@ def run_test(plan, name, timeout):
     build = plan["builds"][spec["build"]]
     rundir = Path(spec["dir"])
     rundir.mkdir(parents=True, exist_ok=True)
-    command = [str(Path(build["dir"]) / build["exe"])] + spec["args"]
+    command = spec.get("wrapper", []) + [str(Path(build["dir"]) / build["exe"])] + spec["args"]
     (rundir / "run.cmd").write_text(shlex.join(command) + "\n")
     (rundir / COVERAGE_FILE).unlink(missing_ok=True)
     start = time.time()

@@ -3,6 +3,57 @@
 #ifndef LPC_REGS_H
 #define LPC_REGS_H
 
+/* Build parameters that the reset values and register counts assume. The
+   defaults are those of the RTL. Define any of them before including this
+   file to describe another build. */
+#ifndef LPC_PARAM_NUM_HOSTS
+#define LPC_PARAM_NUM_HOSTS       4u
+#endif
+#ifndef LPC_PARAM_NUM_MEDIA
+#define LPC_PARAM_NUM_MEDIA       8u
+#endif
+#ifndef LPC_PARAM_NUM_DECODERS
+#define LPC_PARAM_NUM_DECODERS    8u
+#endif
+#ifndef LPC_PARAM_MEDIA_EXTENTS
+#define LPC_PARAM_MEDIA_EXTENTS   256u
+#endif
+#ifndef LPC_PARAM_EXTENT_SHIFT
+#define LPC_PARAM_EXTENT_SHIFT    28u
+#endif
+#ifndef LPC_PARAM_TRACKER_ENTRIES
+#define LPC_PARAM_TRACKER_ENTRIES 512u
+#endif
+#ifndef LPC_PARAM_SF_ENTRIES
+#define LPC_PARAM_SF_ENTRIES      65536u
+#endif
+#ifndef LPC_PARAM_MEDIA_ID_WIDTH
+#define LPC_PARAM_MEDIA_ID_WIDTH  4u
+#endif
+#ifndef LPC_PARAM_READ_BUF_SLOTS
+#define LPC_PARAM_READ_BUF_SLOTS  64u
+#endif
+#ifndef LPC_PARAM_FEATURE_SF
+#define LPC_PARAM_FEATURE_SF      1u
+#endif
+#ifndef LPC_PARAM_FEATURE_DC
+#define LPC_PARAM_FEATURE_DC      1u
+#endif
+#ifndef LPC_PARAM_FEATURE_SCRUB
+#define LPC_PARAM_FEATURE_SCRUB   1u
+#endif
+#ifndef LPC_PARAM_FEATURE_QOS_REG
+#define LPC_PARAM_FEATURE_QOS_REG 1u
+#endif
+
+/* Largest counts of any build */
+#define LPC_MAX_HOSTS             8u
+#define LPC_MAX_MEDIA             16u
+#define LPC_MAX_DECODERS          8u
+
+/* Tracker entries of each home */
+#define LPC_HOME_ENTRIES          (LPC_PARAM_TRACKER_ENTRIES / LPC_PARAM_NUM_MEDIA)
+
 /* Global registers */
 #define LPC_ID                    0x0000u
 #define LPC_VERSION               0x0004u
@@ -44,8 +95,32 @@
 #define LPC_IRQ_ERR_DROP          (1u << 3)
 #define LPC_IRQ_SCRUB_WRAP        (1u << 4)
 #define LPC_IRQ_CE_THRESHOLD      (1u << 5)
+#define LPC_IRQ_ENABLE_MASK       0x3Fu
 
-/* QoS registers, one set for every home */
+#define LPC_ID_RESET              LPC_ID_VALUE
+#define LPC_VERSION_RESET         LPC_VERSION_VALUE
+#define LPC_BUILD_SIZE_RESET \
+  ((LPC_PARAM_NUM_HOSTS << LPC_BUILD_SIZE_HOSTS_SHIFT) | \
+   (LPC_PARAM_NUM_MEDIA << LPC_BUILD_SIZE_MEDIA_SHIFT) | \
+   (LPC_PARAM_NUM_DECODERS << LPC_BUILD_SIZE_DECODERS_SHIFT) | \
+   (LPC_PARAM_EXTENT_SHIFT << LPC_BUILD_SIZE_EXT_SHIFT_SHIFT))
+#define LPC_BUILD_TABLE_RESET \
+  ((LPC_PARAM_MEDIA_EXTENTS << LPC_BUILD_TABLE_EXTENTS_SHIFT) | \
+   (LPC_PARAM_TRACKER_ENTRIES << LPC_BUILD_TABLE_TRACKER_SHIFT))
+#define LPC_BUILD_FEATURES_RESET \
+  ((LPC_PARAM_FEATURE_SF ? LPC_FEATURE_SF : 0u) | \
+   (LPC_PARAM_FEATURE_DC ? LPC_FEATURE_DC : 0u) | \
+   (LPC_PARAM_FEATURE_SCRUB ? LPC_FEATURE_SCRUB : 0u) | \
+   (LPC_PARAM_FEATURE_QOS_REG ? LPC_FEATURE_QOS_REG : 0u) | \
+   (LPC_PARAM_MEDIA_ID_WIDTH << LPC_BUILD_ID_WIDTH_SHIFT))
+#define LPC_BUILD_SF_RESET        LPC_PARAM_SF_ENTRIES
+#define LPC_SCRATCH_RESET         0x00000000u
+#define LPC_STATUS_RESET          0x00000000u
+#define LPC_IRQ_STATUS_RESET      0x00000000u
+#define LPC_IRQ_ENABLE_RESET      0x00000000u
+
+/* QoS registers, one set for every home. REG_RATE and REG_CONTROL exist only
+   in builds with LPC_PARAM_FEATURE_QOS_REG. */
 #define LPC_WEIGHT(h)             (0x0100u + 4u * (unsigned)(h))
 #define LPC_TRACKER_QUOTA(h)      (0x0120u + 4u * (unsigned)(h))
 #define LPC_RBUF_QUOTA(h)         (0x0140u + 4u * (unsigned)(h))
@@ -75,7 +150,23 @@
 /* Load-level thresholds in 1/256 of the home's tracker entries */
 #define LPC_LEVEL_SHIFT(n)        (8u * ((unsigned)(n) - 1u))
 #define LPC_LEVEL_MASK            0xFFu
-#define LPC_LEVEL_RESET           0x00E0C080u
+
+/* Reset quotas let one host hold half of each resource of a home */
+#define LPC_WEIGHT_RESET          0x1u
+#define LPC_TRACKER_QUOTA_RESET \
+  (LPC_PARAM_NUM_HOSTS > 1u ? LPC_HOME_ENTRIES / 2u : LPC_HOME_ENTRIES)
+#define LPC_RBUF_QUOTA_RESET \
+  (LPC_PARAM_NUM_HOSTS > 1u ? LPC_PARAM_READ_BUF_SLOTS / 2u : LPC_PARAM_READ_BUF_SLOTS)
+#define LPC_TRACKER_RESERVE_RESET \
+  (LPC_HOME_ENTRIES / (2u * LPC_PARAM_NUM_HOSTS) > 1u ? \
+   LPC_HOME_ENTRIES / (2u * LPC_PARAM_NUM_HOSTS) : 1u)
+#define LPC_RBUF_RESERVE_RESET \
+  (LPC_PARAM_READ_BUF_SLOTS / (2u * LPC_PARAM_NUM_HOSTS) > 1u ? \
+   LPC_PARAM_READ_BUF_SLOTS / (2u * LPC_PARAM_NUM_HOSTS) : 1u)
+#define LPC_REG_RATE_RESET        LPC_REG_RATE_ONE_LINE
+#define LPC_REG_CONTROL_RESET     0x00001000u
+#define LPC_LEVEL_TRACKER_RESET   0x00E0C080u
+#define LPC_LEVEL_QUEUE_RESET     0x00E0C080u
 
 /* Mailbox */
 #define LPC_MB_COMMAND            0x0200u
@@ -87,6 +178,10 @@
 #define LPC_MB_STATUS             0x0218u
 #define LPC_MB_RESULT             0x021Cu
 
+#define LPC_MB_COMMAND_MASK       0xFFu
+#define LPC_MB_ARG2_HOSTS_MASK    0xFFu
+#define LPC_MB_ARG3_SHARED        (1u << 0)
+
 #define LPC_MB_STATUS_BUSY        (1u << 0)
 #define LPC_MB_STATUS_READY       (1u << 1)
 #define LPC_MB_STATUS_RC_SHIFT    8u
@@ -96,6 +191,15 @@
 #define LPC_MB_RESULT_HOSTS_SHIFT 8u
 #define LPC_MB_RESULT_HOSTS_MASK  0xFFu
 #define LPC_MB_RESULT_SHARED      (1u << 16)
+
+#define LPC_MB_COMMAND_RESET      0x00000000u
+#define LPC_MB_ARG0_RESET         0x00000000u
+#define LPC_MB_ARG1_RESET         0x00000000u
+#define LPC_MB_ARG2_RESET         0x00000000u
+#define LPC_MB_ARG3_RESET         0x00000000u
+#define LPC_MB_DOORBELL_RESET     0x00000000u
+#define LPC_MB_STATUS_RESET       0x00000000u
+#define LPC_MB_RESULT_RESET       0x00000000u
 
 #define LPC_MB_NOP                0x00u
 #define LPC_MB_ADD_EXTENT         0x01u
@@ -138,6 +242,14 @@
 #define LPC_ERR_REC_ADDR_HI_MASK  0xFFFFFu
 #define LPC_CORRECTED_MASK        0xFFFFu
 
+#define LPC_ERR_LEVEL_RESET       0x00000000u
+#define LPC_ERR_POP_RESET         0x00000000u
+#define LPC_ERR_RECORD0_RESET     0x00000000u
+#define LPC_ERR_RECORD1_RESET     0x00000000u
+#define LPC_ERR_RECORD2_RESET     0x00000000u
+#define LPC_ERR_DROPS_RESET       0x00000000u
+#define LPC_CORRECTED_RESET       0x00000000u
+
 #define LPC_SRC_HOST_PORT         0x0u
 #define LPC_SRC_DECODE            0x1u
 #define LPC_SRC_HOME              0x2u
@@ -156,7 +268,8 @@
 #define LPC_ERR_SCRUB_POISON      0x8u
 #define LPC_ERR_BI_UNEXPECTED     0x9u
 
-/* RAS window: patrol scrub (FEATURE_SCRUB builds) and corrected-error thresholds */
+/* RAS window: patrol scrub and corrected-error thresholds. The scrub registers
+   exist only in builds with LPC_PARAM_FEATURE_SCRUB. */
 #define LPC_SCRUB_CONTROL         0x0400u
 #define LPC_SCRUB_INTERVAL        0x0404u
 #define LPC_SCRUB_STATUS          0x0408u
@@ -170,11 +283,20 @@
 #define LPC_SCRUB_CONTROL_ENABLE  (1u << 0)
 #define LPC_SCRUB_CONTROL_RESTART (1u << 1)
 #define LPC_SCRUB_INTERVAL_MASK   0xFFFFFFu
-#define LPC_SCRUB_INTERVAL_RESET  0x1000u
 #define LPC_SCRUB_STATUS_BUSY     (1u << 0)
 #define LPC_CE_PORT(m)            (1u << (unsigned)(m))
 #define LPC_CE_THRESHOLD_MASK     0xFFFFu
 #define LPC_CE_COUNT_MASK         0xFFFFu
+
+#define LPC_SCRUB_CONTROL_RESET   0x00000000u
+#define LPC_SCRUB_INTERVAL_RESET  0x00001000u
+#define LPC_SCRUB_STATUS_RESET    0x00000000u
+#define LPC_SCRUB_PROGRESS_RESET  0x00000000u
+#define LPC_SCRUB_PASSES_RESET    0x00000000u
+#define LPC_CE_CLEAR_RESET        0x00000000u
+#define LPC_CE_CROSSED_RESET      0x00000000u
+#define LPC_CE_THRESHOLD_RESET    0x00000000u
+#define LPC_CE_COUNT_RESET        0x00000000u
 
 /* Decoders */
 #define LPC_DEC(h, d)             (0x1000u + 0x200u * (unsigned)(h) + 0x40u * (unsigned)(d))
@@ -195,6 +317,8 @@
 #define LPC_DEC_DPA_HI_MASK       0x3Fu
 #define LPC_DEC_TARGET_SHIFT(i)   (4u * ((unsigned)(i) & 7u))
 #define LPC_DEC_TARGET_MASK       0xFu
+#define LPC_DEC_WAYS_MASK         0xFu
+#define LPC_DEC_GRAN_MASK         0x7u
 
 #define LPC_DEC_CONTROL_COMMIT    (1u << 0)
 #define LPC_DEC_CONTROL_LOCK      (1u << 1)
@@ -204,6 +328,19 @@
 #define LPC_DEC_STATUS_BUSY       (1u << 2)
 #define LPC_DEC_STATUS_CODE_SHIFT 8u
 #define LPC_DEC_STATUS_CODE_MASK  0xFu
+
+#define LPC_DEC_HPA_BASE_LO_RESET 0x00000000u
+#define LPC_DEC_HPA_BASE_HI_RESET 0x00000000u
+#define LPC_DEC_HPA_SIZE_LO_RESET 0x00000000u
+#define LPC_DEC_HPA_SIZE_HI_RESET 0x00000000u
+#define LPC_DEC_DPA_BASE_LO_RESET 0x00000000u
+#define LPC_DEC_DPA_BASE_HI_RESET 0x00000000u
+#define LPC_DEC_WAYS_RESET        0x00000000u
+#define LPC_DEC_GRAN_RESET        0x00000000u
+#define LPC_DEC_TARGETS_LO_RESET  0x00000000u
+#define LPC_DEC_TARGETS_HI_RESET  0x00000000u
+#define LPC_DEC_CONTROL_RESET     0x00000000u
+#define LPC_DEC_STATUS_RESET      0x00000000u
 
 #define LPC_WAYS_1                0x0u
 #define LPC_WAYS_2                0x1u

@@ -11,6 +11,7 @@ module tb_config
   parameter int unsigned TRACKER_ENTRIES = 512,
   parameter int unsigned SF_ENTRIES      = 65536,
   parameter int unsigned MEDIA_ID_WIDTH  = 4,
+  parameter int unsigned READ_BUF_SLOTS  = 64,
   parameter bit          FEATURE_SF      = 1'b1,
   parameter bit          FEATURE_DC      = 1'b1,
   parameter bit          FEATURE_SCRUB   = 1'b1,
@@ -164,6 +165,7 @@ module tb_config
     .TRACKER_ENTRIES(TRACKER_ENTRIES),
     .SF_ENTRIES     (SF_ENTRIES),
     .MEDIA_ID_WIDTH (MEDIA_ID_WIDTH),
+    .READ_BUF_SLOTS (READ_BUF_SLOTS),
     .FEATURE_SF     (FEATURE_SF),
     .FEATURE_DC     (FEATURE_DC),
     .FEATURE_SCRUB  (FEATURE_SCRUB),
@@ -1057,6 +1059,7 @@ module tb_config
   // Tests
 
   `include "tb_config_ras.svh"
+  `include "tb_config_regmap.svh"
 
   task automatic test_reset_values();
     logic [31:0] data;
@@ -1811,6 +1814,8 @@ module tb_config
     end
   endtask
 
+  string dump_path;
+
   initial begin
     errors = 0;
     rst_n = 1'b0;
@@ -1819,6 +1824,17 @@ module tb_config
              NUM_HOSTS, NUM_MEDIA, NUM_DECODERS, MEDIA_EXTENTS, Lines, FEATURE_DC);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // Dump the register map alone for the check of the C header
+    if ($value$plusargs("REG_DUMP=%s", dump_path)) begin
+      dump_registers(dump_path);
+      if (errors == 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end
+      $display("TEST FAILED with %0d errors", errors);
+      $fatal(1, "tb_config");
+    end
 
     test_doorbell_before_ready();
     test_reset_values();

@@ -19,6 +19,7 @@ READ_LINE = re.compile(r"^read 0x([0-9a-fA-F]{4}) 0x([0-9a-fA-F]{8})$")
 ONES_LINE = re.compile(r"^ones 0x([0-9a-fA-F]{4}) 0x([0-9a-fA-F]{8})( slverr)?$")
 REG_LINE = re.compile(r"^reg (LPC_[A-Z0-9_]+)(\([0-9,]+\))? 0x([0-9A-F]{4}) 0x([0-9A-F]{8}) "
                       r"0x([0-9A-F]{8}) (-|0x[0-9A-F]{8})$")
+ABSENT_LINE = re.compile(r"^absent (LPC_[A-Z0-9_]+)$")
 RESET_MACRO = re.compile(r"^\s*#\s*define\s+(LPC_[A-Z0-9_]+)_RESET\b", re.M)
 
 
@@ -121,7 +122,8 @@ def main():
 
     # Register list of the header at the same parameters
     header = parse(list_header(root, rundir, params, problems) if params else [],
-                   {"param": PARAM_LINE, "reg": REG_LINE}, "header list", problems)
+                   {"param": PARAM_LINE, "reg": REG_LINE, "absent": ABSENT_LINE}, "header list",
+                   problems)
     assumed = {match.group(1): int(match.group(2)) for match in header["param"]}
     if params and assumed != params:
         problems.append(f"the header list assumes {assumed}, the RTL was built with {params}")
@@ -138,14 +140,21 @@ def main():
                              "ones": expected_ones}
     print(f"regs_h: the header lists {len(registers)} registers", flush=True)
 
-    # Every register of the header, with a reset value, must be in the list
+    # Every register of the header, known by its reset value, must be listed
+    # or left out by a feature of the build
     text = (root / HEADER).read_text()
     defined = set(RESET_MACRO.findall(text))
     listed = {register["base"] for register in registers.values()}
-    for base in sorted(defined - listed):
+    left_out = {match.group(1) for match in header["absent"]}
+    for base in sorted(defined - listed - left_out):
         problems.append(f"{base} has a reset value in the header but is not in the list")
-    for base in sorted(listed - defined):
+    for base in sorted((listed | left_out) - defined):
         problems.append(f"{base} is listed without a {base}_RESET macro in the header")
+    for base in sorted(listed & left_out):
+        problems.append(f"{base} is listed and also left out of this build")
+    if left_out:
+        print(f"regs_h: left out of this build by its features: {', '.join(sorted(left_out))}",
+              flush=True)
 
     # Compare offsets, first reads and the read back of all ones
     compared_ones = 0

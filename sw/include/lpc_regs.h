@@ -3,9 +3,9 @@
 #ifndef LPC_REGS_H
 #define LPC_REGS_H
 
-/* Build parameters that the reset values and register counts assume. The
-   defaults are those of the RTL. Define any of them before including this
-   file to describe another build. */
+/* Build parameters that the reset values and register counts assume, those
+   of the default build. Define any of them before including this file to
+   describe another build. */
 #ifndef LPC_PARAM_NUM_HOSTS
 #define LPC_PARAM_NUM_HOSTS       4u
 #endif

@@ -23,6 +23,11 @@ static void put(const char *name, const char *index, unsigned offset, unsigned r
   }
 }
 
+/* Name a register that the header has but a build without its feature leaves out */
+static void absent(const char *name) {
+  printf("absent %s\n", name);
+}
+
 static void put_same(const char *name, const char *index, unsigned offset, unsigned reset,
                      unsigned long long ones) {
   put(name, index, offset, reset, reset, ones);
@@ -108,6 +113,10 @@ int main(void) {
              clamp(LPC_RBUF_RESERVE_MASK,
                    LPC_PARAM_READ_BUF_SLOTS - (LPC_PARAM_NUM_HOSTS - 1u) * LPC_RBUF_RESERVE_RESET));
   }
+  if (!LPC_PARAM_FEATURE_QOS_REG) {
+    absent("LPC_REG_RATE");
+    absent("LPC_REG_CONTROL");
+  }
   put_same("LPC_LEVEL_TRACKER", "", LPC_LEVEL_TRACKER, LPC_LEVEL_TRACKER_RESET, levels);
   put_same("LPC_LEVEL_QUEUE", "", LPC_LEVEL_QUEUE, LPC_LEVEL_QUEUE_RESET, levels);
 
@@ -142,6 +151,12 @@ int main(void) {
     put_same("LPC_SCRUB_STATUS", "", LPC_SCRUB_STATUS, LPC_SCRUB_STATUS_RESET, NO_MASK);
     put_same("LPC_SCRUB_PROGRESS", "", LPC_SCRUB_PROGRESS, LPC_SCRUB_PROGRESS_RESET, NO_MASK);
     put_same("LPC_SCRUB_PASSES", "", LPC_SCRUB_PASSES, LPC_SCRUB_PASSES_RESET, NO_MASK);
+  } else {
+    absent("LPC_SCRUB_CONTROL");
+    absent("LPC_SCRUB_INTERVAL");
+    absent("LPC_SCRUB_STATUS");
+    absent("LPC_SCRUB_PROGRESS");
+    absent("LPC_SCRUB_PASSES");
   }
   put_same("LPC_CE_CLEAR", "", LPC_CE_CLEAR, LPC_CE_CLEAR_RESET, NO_MASK);
   put_same("LPC_CE_CROSSED", "", LPC_CE_CROSSED, LPC_CE_CROSSED_RESET, NO_MASK);

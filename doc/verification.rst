@@ -37,24 +37,20 @@ dv/tests/tests.list. The design is compiled at ``-O1`` and the test
 procedures of tb_top without optimization (scripts/tb_top_opt.mk), because
 they make the largest C++ file and run only a few times per test.
 
-The register header sw/include/lpc_regs.h is checked against the RTL by the
-test ``unit/config/NAME/lpc_regs_h``, which runs on each build of the
-configuration testbench and reuses its compiled model. scripts/regs_header.py
-runs ``tb_config`` with ``+REG_DUMP``, which reads every word address from
-0x0000 to 0xFFFC over APB as the first transfer after a reset, and then
-writes all ones to every mapped address after a reset and reads it back. The
-script compiles dv/unit/config/lpc_regs_list.c with the header, as C99 with
-gcc and as C++11 with g++ (``-Wall -Wextra -Werror -pedantic``), at the
-build parameters that the testbench prints, and the program lists every
-register with its offset, reset value and, where the header gives them, its
-writable bits. The test fails on a register in one list and not in the other,
-a differing offset, value after reset or read back, a ``_RESET`` macro of the
-header that the list leaves out, or a line it cannot parse. The first read
-after reset is expected to differ from the reset value in two places, as the
-specification describes. ``STATUS.SANITIZE_BUSY`` is set, because the reset
-walk queues every extent for zeroing, and without ``FEATURE_DC``
-``READY`` is set in ``STATUS`` and ``MB_STATUS``. The header assumes the parameter defaults of the specification unless
-you define its ``LPC_PARAM_`` macros before including it.
+The register header sw/include/lpc_regs.h is checked by
+``unit/config/NAME/lpc_regs_h`` on the default, minimal and wide builds of
+``tb_config``, whose compiled model it reuses. With ``+REG_DUMP`` the
+testbench reads every word address from 0x0000 to 0xFFFC as the first APB
+transfer after a reset, then writes all ones to each mapped address and reads
+it back. scripts/regs_header.py compiles dv/unit/config/lpc_regs_list.c with
+the header as C99 and as C++11 (``-Wall -Wextra -Werror -pedantic``) at the
+parameters that the testbench prints, and fails on a register in one list and
+not the other, a differing offset, value after reset or writable bits, a
+``_RESET`` macro that the list leaves out, or a line it cannot parse. The
+first read sees ``STATUS.SANITIZE_BUSY`` set, because the reset walk queues
+every extent for zeroing, and ``READY`` set without ``FEATURE_DC``. The check
+does not run at the parameters of the default build, which the header assumes
+unless you define its ``LPC_PARAM_`` macros.
 
 Top-level builds
 ----------------

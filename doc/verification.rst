@@ -48,9 +48,10 @@ parameters that the testbench prints, and fails on a register in one list and
 not the other, a differing offset, value after reset or writable bits, a
 ``_RESET`` macro that the list leaves out, or a line it cannot parse. The
 first read sees ``STATUS.SANITIZE_BUSY`` set, because the reset walk queues
-every extent for zeroing, and ``READY`` set without ``FEATURE_DC``. The check
-does not run at the parameters of the default build, which the header assumes
-unless you define its ``LPC_PARAM_`` macros.
+every extent for zeroing, and ``READY`` set without ``FEATURE_DC``. The header
+assumes the parameters of the default build unless you define its
+``LPC_PARAM_`` macros, and the check compiles it once without them to confirm
+that, but no RTL build at those parameters is read.
 
 Top-level builds
 ----------------

@@ -14,6 +14,12 @@ COMPILERS = [
     ("C", ["gcc", "-std=c99", "-Wall", "-Wextra", "-Werror", "-pedantic"]),
     ("C++", ["g++", "-x", "c++", "-std=c++11", "-Wall", "-Wextra", "-Werror", "-pedantic"]),
 ]
+# Parameters of the default build, from the specification's parameter table
+DEFAULT_BUILD = {
+    "NUM_HOSTS": 4, "NUM_MEDIA": 8, "NUM_DECODERS": 8, "MEDIA_EXTENTS": 256, "EXTENT_SHIFT": 28,
+    "TRACKER_ENTRIES": 512, "SF_ENTRIES": 65536, "MEDIA_ID_WIDTH": 4, "READ_BUF_SLOTS": 64,
+    "FEATURE_SF": 1, "FEATURE_DC": 1, "FEATURE_SCRUB": 1, "FEATURE_QOS_REG": 1,
+}
 PARAM_LINE = re.compile(r"^param ([A-Z_]+) (\d+)$")
 READ_LINE = re.compile(r"^read 0x([0-9a-fA-F]{4}) 0x([0-9a-fA-F]{8})$")
 ONES_LINE = re.compile(r"^ones 0x([0-9a-fA-F]{4}) 0x([0-9a-fA-F]{8})( slverr)?$")
@@ -65,18 +71,19 @@ def run_testbench(command, rundir, problems):
     return dump.read_text().splitlines()
 
 
-def list_header(root, rundir, params, problems):
+def list_header(root, rundir, params, problems, compilers=COMPILERS):
     """Compile the register lister as C and as C++ and return the lines it prints."""
     defines = [f"-DLPC_PARAM_{name}={value}u" for name, value in sorted(params.items())]
     outputs = []
-    for language, compiler in COMPILERS:
+    for language, compiler in compilers:
         if shutil.which(compiler[0]) is None:
             problems.append(f"{compiler[0]} is not installed, the header cannot be compiled")
             continue
-        program = rundir / f"lpc_regs_list_{compiler[0]}"
+        program = rundir / f"lpc_regs_list_{compiler[0]}{'' if params else '_default'}"
         command = compiler + [f"-I{root / 'sw/include'}"] + defines + [
             "-o", str(program), str(root / LISTER)]
-        print(f"regs_h: compiling {HEADER} as {language}: {' '.join(compiler)}", flush=True)
+        print(f"regs_h: compiling {HEADER} as {language}: {' '.join(compiler)}"
+              f"{'' if params else ', with the parameters that it assumes'}", flush=True)
         result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True)
         if result.returncode != 0:
@@ -89,10 +96,11 @@ def list_header(root, rundir, params, problems):
         outputs.append(result.stdout)
     if len(outputs) == 2 and outputs[0] != outputs[1]:
         problems.append("the register lists of the C and the C++ build differ")
-    if outputs:
-        (rundir / "header_regs.txt").write_text(outputs[0])
-        return outputs[0].splitlines()
-    return []
+    if not outputs:
+        return []
+    name = "header_regs.txt" if params else "header_default_regs.txt"
+    (rundir / name).write_text(outputs[0])
+    return outputs[0].splitlines()
 
 
 def main():
@@ -124,9 +132,9 @@ def main():
     header = parse(list_header(root, rundir, params, problems) if params else [],
                    {"param": PARAM_LINE, "reg": REG_LINE, "absent": ABSENT_LINE}, "header list",
                    problems)
-    assumed = {match.group(1): int(match.group(2)) for match in header["param"]}
-    if params and assumed != params:
-        problems.append(f"the header list assumes {assumed}, the RTL was built with {params}")
+    compiled = {match.group(1): int(match.group(2)) for match in header["param"]}
+    if params and compiled != params:
+        problems.append(f"the header was compiled for {compiled}, the RTL was built with {params}")
     registers = {}
     for match in header["reg"]:
         name = match.group(1) + (match.group(2) or "")
@@ -139,6 +147,13 @@ def main():
                              "reset": int(match.group(4), 16), "first": int(match.group(5), 16),
                              "ones": expected_ones}
     print(f"regs_h: the header lists {len(registers)} registers", flush=True)
+
+    # The parameters that the header assumes must be those of the default build
+    default = parse(list_header(root, rundir, {}, problems, COMPILERS[:1]), {
+        "param": PARAM_LINE, "reg": REG_LINE, "absent": ABSENT_LINE}, "default list", problems)
+    assumed = {match.group(1): int(match.group(2)) for match in default["param"]}
+    if assumed != DEFAULT_BUILD:
+        problems.append(f"the header assumes {assumed}, the default build is {DEFAULT_BUILD}")
 
     # Every register of the header, known by its reset value, must be listed
     # or left out by a feature of the build

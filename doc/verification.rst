@@ -37,6 +37,22 @@ dv/tests/tests.list. The design is compiled at ``-O1`` and the test
 procedures of tb_top without optimization (scripts/tb_top_opt.mk), because
 they make the largest C++ file and run only a few times per test.
 
+The register header sw/include/lpc_regs.h is checked by
+``unit/config/NAME/lpc_regs_h`` on the default, minimal and wide builds of
+``tb_config``, whose compiled model it reuses. With ``+REG_DUMP`` the
+testbench reads every word address from 0x0000 to 0xFFFC as the first APB
+transfer after a reset, then writes all ones to each mapped address and reads
+it back. scripts/regs_header.py compiles dv/unit/config/lpc_regs_list.c with
+the header as C99 and as C++11 (``-Wall -Wextra -Werror -pedantic``) at the
+parameters that the testbench prints, and fails on a register in one list and
+not the other, a differing offset, value after reset or writable bits, a
+``_RESET`` macro that the list leaves out, or a line it cannot parse. The
+first read sees ``STATUS.SANITIZE_BUSY`` set, because the reset walk queues
+every extent for zeroing, and ``READY`` set without ``FEATURE_DC``. The header
+assumes the parameters of the default build unless you define its
+``LPC_PARAM_`` macros, and the check compiles it once without them to confirm
+that, but no RTL build at those parameters is read.
+
 Top-level builds
 ----------------
 

@@ -5,8 +5,10 @@ Lena-PMC is a pooled-memory controller for a type-3 memory expander. It joins
 ``NUM_HOSTS`` host ports to ``NUM_MEDIA`` AXI4 media ports and lets the hosts
 share the DRAM behind the media ports. Every host sees memory through its own
 address decoders, and every access is checked against the extent table before
-it reaches media. The block runs on one clock (``clk``, 360 MHz in the ASAP7
-reference flow) with one active-low asynchronous reset (``rst_n``).
+it reaches media. Each media port has one home, the unit that serves and
+orders every request to that port, so home m is media port m. The block runs
+on one clock (``clk``, 360 MHz in the ASAP7 reference flow) with one
+active-low asynchronous reset (``rst_n``).
 
 This document describes what you see at the ports and registers. It is the
 reference for the testbench and for software. The internal structure is in the
@@ -37,8 +39,13 @@ Parameter                    Default   Legal values
 ============================ ========= ===================================================
 
 A parameter outside its legal values stops elaboration with an error message
-that names the rule, and so does a build with fewer than 8 tracker entries per
-home (for example 64 entries on 16 media ports). The minimal
+that names the rule. This includes ``FEATURE_SF`` = 1 with ``FEATURE_DC`` = 0
+and a build with fewer than 8 tracker entries per home (for example 64 entries
+on 16 media ports). Every integer inside a range is legal, and only
+``MEDIA_EXTENTS`` must be a power of two. Each home has
+E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries for requests,
+and the remainder of the division is not used (170 per home for 512 entries on
+3 media ports). The minimal
 build sets the four ``FEATURE_`` parameters to 0. The address width of a media
 port is ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the
 default build.
@@ -47,7 +54,9 @@ Ports
 -----
 
 Every port is sampled on the rising edge of ``clk``. The host ports are arrays
-indexed by host, and the media ports are arrays indexed by media port.
+indexed by host, and the media ports are arrays indexed by media port. Every
+output is driven from flops, so no output depends on an input of the same
+cycle.
 
 =========================== ====== ======================= =============================================
 Port                        Dir    Width or type           Description
@@ -88,6 +97,16 @@ Port                        Dir    Width or type           Description
 ``irq``                     out    1                       level interrupt, see Registers
 =========================== ====== ======================= =============================================
 
+The media ports have no AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION, AWUSER,
+ARUSER or BUSER. A media controller that has these inputs takes them as 0,
+and any BUSER it returns is not used.
+
+A payload is undefined while its valid is low, in both directions, and the
+device ignores the host payloads then. The control outputs (every valid,
+credit and ready output, ``apb_pready``, ``apb_pslverr`` and ``irq``) are
+known at all times, and ``apb_prdata`` reads zero outside the last access
+cycle of a read.
+
 Host channel payloads
 ---------------------
 
@@ -115,6 +134,11 @@ Field       Bits  Meaning
 id). ``host_birsp_t`` holds ``id`` (8), ``dirty`` (1), ``poison`` (1) and
 ``data`` (512, meaningful when dirty).
 
+``meta`` matters only on a line of a shared extent in a build with
+``FEATURE_SF`` = 1 (see Back-invalidate). Everywhere else a request is served
+as if its meta were ``META_NC``, so a writeback to a private extent, or in a
+build without the snoop filter, is written to media like any other write.
+
 Credits
 -------
 
@@ -133,48 +157,105 @@ DRS              host         chosen by the host, 1 to 64
 BIREQ            host         chosen by the host, 1 to 64
 ================ ============ ==================================================
 
-The device returns its initial REQ and BIRSP credits one per cycle once it
-has left reset and initialized its tables (see Reset). After that, it returns
-a REQ credit for each request it takes out of its ingress buffer, including a
-request it drops. The host returns its initial NDR, DRS and BIREQ credits
-only after the device has returned its first REQ credit to it, because a
-credit returned earlier can arrive while the device is still in reset and is
-lost. The host must return a credit for every response it takes. The device sends at most one NDR, one DRS and one BIREQ per host per
-cycle. With at least 8 REQ credits and 64 tags in flight, a host can issue one
-request per cycle without a stall, and the default build advertises 16.
+A credit can be spent from the cycle in which its wire is high, so a host may
+send a REQ or a BIRSP in the cycle in which it sees the credit. The device
+adds a host's credit to its count at the end of the cycle in which the wire is
+high, so an NDR, DRS or BIREQ can use a credit returned in cycle t from cycle
+t + 2 on.
+
+The device returns its initial REQ and BIRSP credits once it has left reset
+and initialized its tables (see Reset). Both start in the same cycle for every
+host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
+the last initial BIRSP credit comes in the fourth cycle and the last REQ
+credit in cycle ``REQ_CREDITS``. After that, the device returns a REQ credit
+for each request it takes out of its ingress buffer into decode, including a
+request it drops as a duplicate. In an idle device with the regulator
+disabled, the credit of a REQ sent in cycle t comes back in cycle t + 2, so a
+host with at least 8 REQ credits can issue one request per cycle without a
+stall. The default build advertises 16. There is no bound on the return while
+the host's decode is stalled (see below) or its regulator withholds credits. A
+host may have as many requests outstanding as it has tags.
+
+The device returns a BIRSP credit when the BIRSP leaves the 4-entry buffer of
+the host port, which happens once the home named in its id has taken the
+previous BIRSP of that host. A host can therefore pass one BIRSP every two
+cycles. A home takes BIRSPs ahead of host requests and needs no tracker entry
+for them, so the BIRSP credits come back whatever the REQ traffic.
+
+The host returns its initial NDR, DRS and BIREQ credits only after the device
+has returned its first REQ credit to it. A credit returned while ``rst_n`` is
+low, or before the internal reset is released (see Reset), is lost. One
+returned after the release is counted, even before the first REQ credit. The
+host must return a credit for every response it takes. The device does not
+check the credit rules. A REQ or BIRSP sent without a credit, or more NDR, DRS
+or BIREQ credits returned than the responses taken (a count above 64), has an
+undefined outcome, and a testbench must treat it as an error of the host.
+
+A host's requests pass, in order, its ingress buffer of ``REQ_CREDITS``
+entries, two decode stages and one request FIFO of ``XBAR_DEPTH`` entries per
+home. When a request finds the FIFO of its home full, decode stalls, and the
+host's later requests to every home wait behind it. Decode misses and opcode
+3 are answered at the host port from a two-entry queue for NDRs and one for
+DRSs. A host that holds back its NDR or DRS credits fills that queue after two
+such requests, and decode then stalls in the same way.
+
+The device sends at most one NDR, one DRS and one BIREQ per host per cycle.
+Each host port picks its next NDR, and separately its next DRS, round robin
+among the homes and its own queue of locally answered requests, one per cycle
+while the host has a credit. A response at the head of a home's queue is
+therefore sent within ``NUM_MEDIA`` other responses of its channel to that
+host.
 
 Requests and responses
 ----------------------
 
 Each request gets exactly one response: a DRS for a read, an NDR for a write.
-A denied or failed request gets its response with ``poison`` set (a DRS with
-zero data for a read). The only exception is a request whose tag is still
-outstanding at that host: it is dropped, its credit is returned, no response
-is sent and an error record is logged, and the earlier request with that tag
-is not affected. A tag becomes outstanding when the REQ transfer happens and
-free in the cycle its response is sent. Responses come back in any order.
+A denied or failed request gets its response with ``poison`` set. A denied
+read and a read that misses every decoder get a DRS with zero data, and a read
+that media answers with poison gets the data media returned (see Poison). The
+only exception is a request whose tag is still outstanding at that host: it is
+dropped, its credit is returned, no response is sent and an error record is
+logged, and the earlier request with that tag is not affected. A tag becomes
+outstanding in the cycle of its REQ transfer and free in the cycle in which
+the valid of its response is high. A REQ with that tag in the same cycle as
+the response, or later, is a new request, and one in any earlier cycle is a
+duplicate. Responses come back in any order.
 
 ========================= ====================================== ====================
 Request                   Outcome                                Error record
 ========================= ====================================== ====================
 read, allowed             DRS with the line, poison from media   on media poison
-write, allowed            NDR after media accepted the write     on a write error
+write, allowed            NDR after the write's B handshake      on a write error
 any, decode miss          DRS zero and poison, or NDR poison     ``ERR_DECODE_MISS``
 opcode 3                  NDR poison                             ``ERR_BAD_OPCODE``
 any, denied by firewall   DRS zero and poison, or NDR poison     ``ERR_DENIED``
 tag outstanding           dropped, no response                   ``ERR_TAG_DUPLICATE``
 ========================= ====================================== ====================
 
+A request with several faults gets the outcome and the one record of the
+first that applies, in the order duplicate tag, opcode 3, decode miss and
+denial. Opcode 3 is answered at the host side whether or not its address hits
+a decoder.
+
 A meta value that is not defined for the opcode is taken as ``META_NC``. A
 partial write changes only the bytes whose mask bit is set, and the mask of a
-full write is ignored (all 64 bytes are written). A write carries
+full write is ignored (all 64 bytes are written). A WRP is always served as a
+partial write. With an all-zero mask it goes to media with ``wstrb`` 0 and
+gets its NDR after the B response. With an all-ones mask it writes every
+byte, and media sees all 64 strobes as for a full write, but it is never a
+forwarding source (see Ordering and races). A write carries
 no poison from the host. The device sets ``wuser`` (poison) only on a write of
 data that arrived poisoned in a dirty BIRSP.
 
 Poison on a read is set when media returns ``ruser[0]`` (poison) or
 ``rresp`` of SLVERR or DECERR. A write whose ``bresp`` is SLVERR or DECERR
-completes with a poisoned NDR. ``ruser[1]`` (corrected) changes nothing at
-the host and is counted per media port.
+completes with a poisoned NDR. Such a write keeps its place in the order of
+its line, and what media holds for the line after it is what media made of
+the write, which the device does not define. A read served from media later
+returns what media returns, and a read forwarded from the write before its B
+response has already returned the written data. ``ruser[1]`` (corrected)
+changes nothing at the host and is counted per media port. ``rresp`` and
+``bresp`` of EXOKAY are taken as OKAY.
 
 The ``load`` field of every NDR and DRS is a load level from 0 (light) to 3
 (heavy). It is the larger of the serving home's level and the host's own

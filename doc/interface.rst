@@ -282,6 +282,22 @@ granularity    256 B to 16 KB in powers of two (codes in ``gran_e``)
 targets        media port of each way position, up to 16
 ============== =================================================================
 
+======== ===== ========= ===========
+Way code Ways  Gran code Granularity
+======== ===== ========= ===========
+0        1     0         256 B
+1        2     1         512 B
+2        4     2         1 KB
+3        8     3         2 KB
+4        16    4         4 KB
+8        3     5         8 KB
+9        6     6         16 KB
+10       12
+======== ===== ========= ===========
+
+Every other code is undefined, so a way code of 5 to 7 or 11 to 15 and a
+granularity code of 7 are refused.
+
 For an HPA inside the window:
 
 * offset = HPA - base
@@ -303,11 +319,12 @@ port (``DEC_ST_OVERLAP_DPA``). These checks keep two HPAs of one host from
 reaching one media line. Decoders of different hosts may overlap freely.
 
 When several checks fail, the status names the first in this order:
-``DEC_ST_LOCKED``, ``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``,
-``DEC_ST_SIZE``, ``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
+``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``, ``DEC_ST_SIZE``,
+``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
 ``DEC_ST_OVERLAP_DPA``. ``DEC_ST_SIZE`` also covers a window that runs past
-the top of the 52-bit HPA space. A commit takes ``NUM_DECODERS`` + 4 cycles at
-the decoder and an uncommit 2 cycles.
+the top of the 52-bit HPA space. A commit never returns ``DEC_ST_LOCKED``,
+which only an uncommit of a locked decoder gives. The time a command takes is
+given under Decoders.
 
 A committed decoder's fields cannot be written. A locked decoder cannot be
 uncommitted until reset (``DEC_ST_LOCKED``). An uncommit is also refused with
@@ -316,19 +333,26 @@ contains a shared extent that is not FREE, because the host may still hold
 lines of it that a back-invalidate must reach at the same HPA.
 
 An HPA that no committed decoder of the host contains is a decode miss. The
-host side answers it at once (see Requests and responses).
+host side answers it at once (see Requests and responses). A request is
+decoded once, at the host side, so a request that has been decoded completes
+normally when its decoder is uncommitted afterwards.
 
 For a back-invalidate the device maps the DPA back to the host's HPA through
 the committed decoder whose target list holds the port and whose DPA range
 holds the address. The rules above make that decoder unique. If none exists,
 the device does not send the BIREQ, completes the back-invalidate as a clean
-response and logs an ``ERR_DECODE_MISS`` record whose tag field holds the BI id
-and whose address is the port-local byte address. The uncommit rule makes this
-case unreachable for a shared extent that is not FREE.
+response and logs an ``ERR_DECODE_MISS`` record with source ``SRC_DECODE``,
+the host that the BIREQ was for, the BI id in tag bits 7 to 0 (bits 11 to 8
+zero), the home's media port and the port-local byte address of the line. The
+uncommit rule makes this case unreachable for a shared extent that is not
+FREE.
 
 The BI id carries the home in bits 7 to 4 and the BI slot of that home in bits
-3 to 0. A BIRSP whose id names a home at or above ``NUM_MEDIA`` is dropped and
-its credit returned.
+3 to 0. Every home has 12 BI slots, a fixed number: slots 0 to 7 serve
+requests and slots 8 to 11 serve evictions (see Back-invalidate). Slot numbers
+12 to 15 are never used. A BIRSP whose id names a home at or above
+``NUM_MEDIA`` is dropped at the host port and its credit returned, and no
+record is logged for it.
 
 Extents, firewall and sanitize
 ------------------------------
@@ -462,8 +486,25 @@ read served from media         its data is in the read buffer
 read served by forwarding      the release point of the write it was forwarded from
 write (WR or WRP, meta NC)     its media write response, after every BIREQ it needed
 writeback (meta WB)            its media write response, or at once when it is stale
+eviction of a snoop-filter way the media write response of its dirty data, or its last
+                               BIRSP when no data came back dirty
 denied request                 none, it joins no line's order
 ============================== ==========================================================
+
+Scrub reads, zero writes and evictions take their place in the order of their
+line like host requests: a scrub read as a read that is never forwarded, a
+zero write as a write that is never a forwarding source, and an eviction as
+shown above. A writeback is never a forwarding source either.
+
+The order respects real time across hosts. A request sent after another
+host has received the response of its request to the same line comes after
+that request in the line's order. The port that shows the order is the media
+port. The ops of one line that reach media are issued on AR and AW in the
+line's order, one at a time (see Media ports). A read forwarded from a write
+comes right after that write, and a stale writeback or a denied request
+appears nowhere in the order. Requests to different lines have no order, even
+from one host to one home. A host that needs one must wait for the response
+of the first request before it sends the second.
 
 ==================================== ================================================================
 Case                                 Outcome
@@ -482,12 +523,15 @@ responses                            Their order is free, even on one line. A re
                                      before the NDR of an earlier write it was forwarded from.
 access racing ADD_EXTENT             Requests checked before the home applied the mask are denied, later
                                      ones allowed. Which side a request in flight during the command
-                                     falls on is free.
+                                     falls on is free. A request answered before the doorbell write is
+                                     before, and one sent after software has seen ``MB_STATUS.BUSY``
+                                     clear is after. Every other request is in flight, including one
+                                     sent before the doorbell that still waits in a FIFO.
 access racing RELEASE_EXTENT         Requests checked before the home cleared the mask complete
                                      normally, later ones are denied. Which side a request in flight
-                                     falls on is free.
-access racing a decoder write or     The request is decoded with the decoder before or after the
-commit                               change, and which one is free.
+                                     falls on is free, with in flight as for ADD_EXTENT.
+access racing a decoder commit or    The request is decoded with the decoder before or after the
+uncommit                             change, and which one is free (see Decoders).
 BI racing the host's own read        The host answers the BI at once (see Back-invalidate). The data of
                                      the fill is used once and not cached.
 BI racing the host's own writeback   The host answers dirty with the writeback's data. The writeback
@@ -1335,7 +1379,9 @@ Decoders
 
 Decoder ``d`` of host ``h`` has 16 registers at ``0x1000 + 0x200 h + 0x40 d``.
 The field registers are RW while the decoder is neither committed nor busy,
-and read-only otherwise.
+and read-only otherwise. ``BUSY`` belongs to the decoder, so the fields of an
+uncommitted decoder can be written while another decoder of the same host
+runs a command.
 
 ====== ============== ====== ========== ================================================
 Offset Name           Access Reset      Contents
@@ -1361,7 +1407,11 @@ Offset Name           Access Reset      Contents
 
 Offsets 0x30 to 0x3C are unmapped. A write to ``CONTROL`` acts on bits 0 and 1
 as the table below gives. ``BUSY`` is set from the write until the command has
-finished, and a host runs one decoder command at a time.
+finished, and a host runs one decoder command at a time. Every ``CONTROL``
+write of a host while a command of that host runs completes with
+``apb_pslverr`` and is ignored, whatever action it would take. An action done
+at once never sets ``BUSY``. It writes the status in the first access cycle,
+and an action of none changes neither ``BUSY`` nor the status.
 
 ====================== ====== ==== ===============================================
 Decoder state          COMMIT LOCK Action
@@ -1380,7 +1430,39 @@ locked                 1      any  none
 ====================== ====== ==== ===============================================
 
 The DPA range of a decoder on each of its ``ways`` target ports is
-``[DPA base, DPA base + size / ways)``. The shared check reads one extent of
-the master table per cycle, so an uncommit takes up to one cycle per extent
-that the decoder covers, and waits while a mailbox command runs. A reset
-uncommits and unlocks every decoder.
+``[DPA base, DPA base + size / ways)``. The shared check refuses the uncommit
+when any extent in that range has the shared bit and is not FREE, whichever
+hosts its mask names. With ``FEATURE_DC`` = 1 and ``FEATURE_SF`` = 0 an
+extent added with shared 1 for one host counts as well. With ``FEATURE_DC`` =
+0 there is no check. A reset uncommits and unlocks every decoder.
+
+Cycles are counted from the first access cycle a of the ``CONTROL`` write.
+``BUSY`` reads 1 from cycle a + 1. A commit clears it in cycle
+a + ``NUM_DECODERS`` + 6. An uncommit clears it in cycle a + 4 when
+``FEATURE_DC`` = 0. With ``FEATURE_DC`` = 1 the shared check reads one extent
+of the master table per cycle, X extents in all (the decoder's size divided by
+the extent size), and while the table is idle ``BUSY`` clears in cycle
+a + X + 8, or in cycle a + X + 5 when the check refuses. The check waits while
+the master table serves a mailbox command or a zeroing step. A mailbox command
+in turn waits from the start of the check until the decoder is uncommitted, so
+no extent of the range can become shared in between. The new decoder state is
+used for every request that the host sends after software has read ``BUSY``
+as 0. A request that was sent earlier and has not had its response when the
+command starts may be decoded with the old or the new state, and which one is
+free.
+
+=========================== ==== ==================================================
+``DEC_STATUS[11:8]``        Code Meaning
+=========================== ==== ==================================================
+``DEC_ST_OK``               0    the command was carried out
+``DEC_ST_ALIGN``            1    base, size or DPA base not aligned to the extent
+``DEC_ST_SIZE``             2    size, DPA range or HPA window out of range
+``DEC_ST_WAYS``             3    undefined way code
+``DEC_ST_GRAN``             4    undefined granularity code
+``DEC_ST_TARGET``           5    a used target at or above ``NUM_MEDIA``
+``DEC_ST_REPEAT``           6    a port repeated among the used targets
+``DEC_ST_OVERLAP_HPA``      7    HPA window overlaps a committed decoder of the host
+``DEC_ST_OVERLAP_DPA``      8    DPA range overlaps a committed decoder of the host
+``DEC_ST_LOCKED``           9    uncommit of a locked decoder
+``DEC_ST_SHARED_BUSY``      10   uncommit over a shared extent that is not FREE
+=========================== ==== ==================================================

@@ -362,14 +362,21 @@ Media is divided into extents of 2^EXTENT_SHIFT bytes. The extent index is
 ``NUM_MEDIA x MEDIA_EXTENTS`` extents. Each extent has a state, a host mask
 and a shared bit.
 
-=============== ==================================================================
-State           Meaning
-=============== ==================================================================
-FREE            zeroed and unowned, ADD_EXTENT may give it to hosts
-ALLOCATED       the hosts in its mask may access it
-RELEASING       the mask is cleared, requests accepted earlier are draining
-SANITIZING      every line is being zeroed, or is queued to be
-=============== ==================================================================
+=============== ==== ============================================ =================
+State           Code Meaning                                      Mask and shared
+=============== ==== ============================================ =================
+FREE            0    zeroed and unowned, ADD_EXTENT may give it   both 0
+                     to hosts
+ALLOCATED       1    the hosts in its mask may access it          as added
+RELEASING       2    the mask is cleared, requests accepted       mask 0, shared
+                     earlier are draining                         kept
+SANITIZING      3    every line is being zeroed, or is queued to  mask 0, shared
+                     be                                           kept, both 0
+                                                                  after reset
+=============== ==== ============================================ =================
+
+The code is ``extent_state_e``, and GET_EXTENT returns the state, mask and
+shared bit of the table.
 
 Every request to an extent is checked by its home. A request is allowed when
 the extent is ALLOCATED and the requesting host is in the mask. Anything else
@@ -392,18 +399,36 @@ The mailbox commands are:
   When they have drained, the extent becomes SANITIZING, every line is written
   with zeros, and after the last write response it becomes FREE and sets the
   sanitize-done interrupt status bit. The shared bit is kept until FREE.
+  The drain waits for every request that held a tracker entry of the home
+  (of any extent) when the home cleared the mask, until that entry is freed:
+  a read when its media data is in the read buffer, a write when its NDR
+  leaves the home, and a denied request when its response leaves the home.
+  A host that holds back its NDR credits can therefore delay the zeroing.
 * GET_EXTENT (index): returns the state, mask and shared bit.
 
 A command that names an extent outside the table, has a bad argument, or finds
 any extent of its range in the wrong state changes nothing and returns an
 error code. With ``FEATURE_DC`` = 0 every extent command returns
-``MB_RC_UNSUPPORTED``.
+``MB_RC_UNSUPPORTED``. A range may span several media ports. A command checks
+and changes its whole range as one step against the end of zeroing, so an ADD
+that races the end of zeroing of an extent in its range either finds it FREE
+and returns OK or returns BAD_STATE, and which one is free.
+
+A command has no fixed latency. ADD_EXTENT scans its range at one extent per
+cycle and then hands one extent per cycle to its home, and a home takes the
+hand-over only once its pipeline is empty, so busy homes delay it. A home
+holds up to four releases that are still draining, and a RELEASE_EXTENT of a
+fifth extent of that home waits until one of them has drained. GET_EXTENT
+takes a few cycles. Each command also waits while the master table serves a
+zeroing step or a decoder uncommit check.
 
 Zero writes run at background priority under the rule of section Weighted
 arbitration, and a background op takes a tracker entry only where the pool
 has room (see Quality of service), so zeroing progresses unless hosts that
 hold back their credits keep the whole pool. A 256 MB
 extent is 4M lines, so zeroing one takes at least 4M cycles at its home.
+Every line of the extent is written exactly once, with all 64 strobes set and
+``wuser`` 0, and the order of the lines is free.
 
 Media ports
 -----------
@@ -411,12 +436,30 @@ Media ports
 Each media port is an AXI4 manager with 512-bit data. Every transfer is one
 beat: ``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1. The address is
 the port-local byte address of the line. ``WSTRB`` is the byte mask of the
-write (all ones for a full write and for zero writes). The device follows the
+write. It is all ones for a full write, a zero write and every write of dirty
+BIRSP data. A WRP whose holder answers dirty gives two writes, the dirty line
+with all strobes set and then the WRP with its own mask. The device follows the
 AXI4 handshake rules on all five channels and accepts any amount of
 backpressure. It has up to ``READ_BUF_SLOTS`` reads outstanding per port, uses
 IDs 0 to 2^MEDIA_ID_WIDTH - 1, and relies only on the AXI4 ordering of
-responses with the same ID. It raises ``bready`` and ``rready`` for every
-outstanding transfer.
+responses with the same ID. ``bready`` is high in every cycle after reset.
+``rready`` is high too, except for one cycle per forwarded read, in which the
+copy of the forwarded line takes the write port of the read buffer.
+
+At most one transfer per line is outstanding at a port, counting host
+requests, scrub reads, zero writes, eviction writes and the writes of dirty
+BIRSP data. A read is outstanding from its AR handshake to its R handshake and
+a write from its AW handshake to its B handshake, and the next op of the line
+is not issued before that. The ID of every op is the low ``MEDIA_ID_WIDTH``
+bits of its line number. The number of writes outstanding at a port is bounded
+only by the tracker entries of its home (E, and with ``FEATURE_SF`` 4 eviction
+entries and 8 dirty-data slots more). A W beat may be sent before its AW, as
+AXI4 allows.
+
+The device expects only the responses that AXI4 allows for its own
+transfers. An R or B with an ID that has nothing outstanding has an undefined
+outcome, and a testbench must treat it as an error of the media model.
+``rlast`` is not checked, so every R beat is taken as the whole line.
 
 A read holds a tracker entry of its home (see Tracker quota) until its data is
 in the read buffer, and a read-buffer slot from its AR. A port therefore has at
@@ -439,37 +482,64 @@ clock edges after it rises. Reset discards every transaction in the device
 without a response, clears every credit count, uncommits and unlocks every
 decoder, clears the error FIFO, the interrupt status, the corrected-error
 counts and thresholds, stops the patrol scrub and returns its progress to line
-0, and starts the extent table walk. The host must treat a reset as the loss of every outstanding
-request and reset its own credit counts. The media ports must be reset with
-the device, because the device forgets every outstanding AXI transfer.
+0, and starts the extent table walk. The host must treat a reset as the loss
+of every outstanding request and reset its own credit counts. The media ports
+must be reset with the device, because the device forgets every outstanding
+AXI transfer.
+
+The outputs fall asynchronously with ``rst_n``. A transfer counts only at a
+rising edge at which ``rst_n`` is high, so a transfer, credit or handshake at
+an edge that finds ``rst_n`` low is lost. From the fall of ``rst_n`` until the
+internal release, every valid, credit and ready output, ``apb_pready``,
+``apb_pslverr``, ``apb_prdata`` and ``irq`` is 0. The credit outputs stay 0
+until the walk below has finished.
+
+Cycles after a reset are numbered from cycle 1, the clock cycle that starts
+with the first rising edge at which ``rst_n`` is sampled high. The internal
+reset is released at the edge that starts cycle 2.
 
 The DRAM keeps its contents through a reset. So the walk marks every extent
 SANITIZING, and every extent is zeroed before it can become FREE again. No
-host can read the data of an earlier owner after a reset.
+host can read the data of an earlier owner after a reset. The walk queues the
+extents of each port for zeroing in index order, and each home zeroes one
+extent at a time, so extent ``m x MEDIA_EXTENTS`` is the first of port m to
+become FREE, after its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode
+that skips zeroing. In the default build the first extent of a port is FREE
+only after about 4M cycles, so a testbench that needs host traffic soon after
+reset uses a build with 16 KB extents (``EXTENT_SHIFT`` = 14, 256 lines per
+extent). With ``FEATURE_DC`` = 0 nothing is zeroed, ``STATUS.SANITIZE_BUSY``
+stays 0, ``SANITIZE_DONE`` is never set and media keeps its contents, and a
+line whose write was in flight at media when the reset came holds whatever
+the media controller made of it.
 
 With ``FEATURE_SF`` each home also clears its snoop filter after a reset, one
-set per cycle (``SF_ENTRIES / (16 x NUM_MEDIA)`` cycles, rounded down to a
-power of two). A request to a shared extent that reaches the home earlier
-waits in the home until the walk has finished, and requests behind it wait
-with it. No BIREQ is sent for a line that a host cached before the reset,
-because the host holds no line of the device after a reset.
+set per cycle from cycle 2, which takes ``SF_SETS`` cycles (see
+Back-invalidate). A request to a shared extent that reaches the home earlier
+waits in the home until the walk has finished, and every later op of that
+home, of any host or background, waits behind it. This can happen only in a
+build whose zeroing of an extent is shorter than the walk. No BIREQ is sent
+for a line that a host cached before the reset, because the host holds no
+line of the device after a reset.
 
 ============ =========================================================================
 Port         First transfer accepted after reset
 ============ =========================================================================
-APB          ``apb_pready`` stays low until the internal reset is released; a transfer
-             can complete from the fifth cycle after ``rst_n`` rises
-REQ, BIRSP   after the device returns the first credit, which happens once the extent
-             table walk has finished (``NUM_MEDIA x MEDIA_EXTENTS`` cycles plus a few;
-             at once with ``FEATURE_DC`` = 0); the READY bit is then set
+APB          ``apb_pready`` stays low until the internal reset is released. The
+             setup cycle of the first transfer can be cycle 2, and ``apb_pready``
+             is then high in cycle 4
+REQ, BIRSP   after the device returns the first credit, in cycle
+             ``NUM_MEDIA x MEDIA_EXTENTS`` + 2 when the extent table walk has
+             finished, or in cycle 3 with ``FEATURE_DC`` = 0. The READY bit is set
+             in the same cycle
 NDR, DRS,    the device sends nothing until the host returns credits, which the
 BIREQ        host does after it has received its first REQ credit
-AXI          the device drives no valid during reset and starts with the first request
+AXI          the device drives no valid during reset and starts with the first
+             request. ``bready`` and ``rready`` are high from cycle 3 (see Media
+             ports)
 ============ =========================================================================
 
-A host may send a REQ in the same cycle it sees its first credit. Extents stay
-SANITIZING until their zeroing is done, so requests to them are denied until
-software has added them again.
+Extents stay SANITIZING until their zeroing is done, so requests to them are
+denied until software has added them again.
 
 Ordering and races
 ------------------

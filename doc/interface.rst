@@ -615,7 +615,9 @@ duplicate tag                        The second request is dropped and the first
 Back-invalidate
 ---------------
 
-Lines of shared extents are tracked by a snoop filter at their home. Before a
+Lines of shared extents are tracked by a snoop filter at their home, and with
+``FEATURE_SF`` = 1 that holds for every extent added with shared 1, even when
+its mask names one host. Before a
 host gets exclusive ownership or a write completes, every other holder of the
 line is invalidated with a BIREQ, and the BI completes when its BIRSP arrives.
 A host that follows the rules below can never deadlock the device, because
@@ -638,25 +640,50 @@ the BI completion never waits on the REQ channel.
 The device always accepts a BIRSP, because every outstanding BI has a slot.
 
 Each home tracks the lines of its shared extents in a 16-way snoop filter of
-``SF_ENTRIES / NUM_MEDIA`` entries. A host is a holder of a line from the DRS
-of its RD S or RD E until its BIRSP for the line, its writeback, or a write by
-another host that invalidated it. The home serves the requests to one line in
-the order they reach it, and at its turn each request sees the holders below.
+``SF_SETS`` sets, where ``SF_SETS`` is ``SF_ENTRIES / (16 x NUM_MEDIA)``
+rounded down to a power of two (1,024 sets of 16 ways for 65,536 entries on 3
+media ports). The set of a line is the low log2(``SF_SETS``) bits of its
+port-local line number (byte address bits 6 and up).
 
-================================= ===========================================================
-Request by host h, at its turn    What the home does
-================================= ===========================================================
-RD S or RD NC                     if another host holds the line exclusive, a BIREQ to that
-                                  host first; then the read
-RD E                              a BIREQ to every other holder first; then the read, and h
-                                  becomes the only holder
-WR or WRP with meta NC            a BIREQ to every other holder first; then the write, and
-                                  the NDR after its media write response
-WR or WRP with meta WB            written (WRP with its byte mask) only if h is still the
-                                  exclusive holder; otherwise an NDR with no media write
-                                  (the data came back earlier in a dirty BIRSP)
-zero write of sanitize            a BIREQ to every holder, dirty data is dropped, then zeros
-================================= ===========================================================
+A host is a holder of a line from the turn of its RD S or RD E at the home,
+which lies between its REQ and its DRS, so a write served in between sends it
+a BIREQ. It stays a holder until the home takes its BIRSP for the line or its
+writeback as the exclusive holder. The home serves the requests to one line
+in the order they reach it, and at its turn each request sees the holders
+below. The exclusive holder is a host that is the only holder after a RD E.
+
+========================= ======================================= ==========================
+Request by host h, at     What the home does                      h afterwards
+its turn
+========================= ======================================= ==========================
+RD NC                     if another host holds the line          unchanged
+                          exclusive, a BIREQ to that host first;
+                          then the read
+RD S                      the same; then the read                 a holder, not exclusive
+RD E                      a BIREQ to every other holder first;    the only holder, exclusive
+                          then the read
+WR or WRP with meta NC    a BIREQ to every other holder first;    a holder, not exclusive,
+                          then the write, and the NDR after its   if it was one, otherwise
+                          media write response                    not a holder
+WR or WRP with meta WB    written (WRP with its byte mask) only   not a holder when written,
+                          if h is the exclusive holder; otherwise unchanged when stale
+                          stale, an NDR with no media write (the
+                          data came back earlier in a dirty
+                          BIRSP)
+zero write of sanitize    a BIREQ to every holder, dirty data is  (no host holds the line)
+                          dropped, then zeros
+========================= ======================================= ==========================
+
+So a host that held a line exclusive and then sent RD S or a write with meta
+NC to it is no longer the exclusive holder, and a later writeback of it is
+stale. The NDR of a stale writeback has no poison, carries the home's load
+level and logs no record.
+
+A way stops tracking its line when no holder is left after the exclusive
+holder's writeback, after a write by a host that held no copy, or after a zero
+write. A way whose holders left through BIRSPs to a RD NC keeps its line with
+no holder. A host that drops a clean line silently stays a holder for the
+device.
 
 A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set
 if the BIRSP carried poison) and, after the write response, reads the line
@@ -664,22 +691,43 @@ again, so its DRS carries what media then returns: the BIRSP's data and
 poison, with poison and a record added if media reports poison or an error on
 that read as on any read. If media refuses the write, the line is not read
 again and the read gets a DRS with zero data and poison. Its successor on the
-line is served after both. A write to a line
-whose holder answers dirty overwrites the dirty data. A read behind a write
+line is served after both. A full write to a line
+whose holder answers dirty overwrites the dirty data. A WRP whose holder
+answers dirty first writes the dirty line and then its own bytes over it, so
+the line ends as the dirty data with the WRP's bytes merged in. The WRP's NDR
+is poisoned only when the B of its own write is an error, also when the dirty
+data carried poison. A read behind a write
 to a line of a shared extent is not forwarded, so it waits for the write's
-media response. RD S and RD E on a line that the filter does not track need
-a way of its set. When the set is full, the home evicts another line of the
-set: every holder of that line gets a BIREQ, and any dirty data is written to
+media response.
+
+RD S and RD E on a line that the filter does not track need a way of its set.
+They take a way that no line uses, or else evict another line of the set:
+every holder of that line gets a BIREQ, and any dirty data is written to
 media. The host may therefore get a BIREQ for a line that it has not touched
-for a long time. The eviction runs after every request that reached the home
-before it on the evicted line, and the waiting read is served as soon as the
-eviction's BIRSPs have arrived. No later request can delay it, so its wait is
-bounded by the requests already queued on the evicted line, one BIREQ round
-trip and a few cycles.
+for a long time. A way is chosen as the victim even when every way of the set
+is waiting on a BI. The victim is the lowest-numbered way that is neither
+promised to another eviction nor in a BI phase, or else the lowest-numbered
+way not promised to another eviction. A new line takes the lowest-numbered
+free way. Each home has 4 eviction entries, and a read that finds all of them
+busy waits for one, in arrival order with the other reads that wait. The
+eviction runs after every request that reached the home before it on the
+evicted line, and the waiting read is served as soon as the eviction's BIRSPs
+have arrived and any dirty data is on media. No request that reaches the home
+after the read can delay it. Its wait has no fixed bound in cycles, and it
+grows only with the requests already queued on the evicted line, the
+evictions ahead of it and one BIREQ round trip. If media refuses the dirty
+data of an eviction, the home logs an ``ERR_MEDIA_WRITE`` record with host 0
+and tag 0, and the line then holds what media made of the write.
+
+A host has at most one BIREQ outstanding for a line. A second BIREQ for the
+line comes only after the home has taken the answer to the first. A host can
+have up to 12 BIREQs outstanding at each home, one per BI slot.
 
 The home takes a BIRSP as an answer only while the BI slot named by its id
 waits on that host, and only if the slot still serves the line it served when
-the BIRSP entered the home. Every other BIRSP that reaches a home is dropped
+the BIRSP entered the home. A late or second answer that reaches the home
+while its slot waits on the same host for a new BI of the same line may be
+taken as the answer to that BI, and whether it is taken or dropped is free. Every other BIRSP that reaches a home is dropped
 there: one with an id that no BI uses, from a host that was not a target, a
 second answer, or a late answer whose slot was launched again for another
 line. A dropped BIRSP changes no snoop-filter state, no BI and no request, its
@@ -691,16 +739,18 @@ BIREQ before it has received it breaks the rules above, and whether that
 answer is taken or dropped is free. Either way it can act only on the line of
 that BI.
 
-A conflict-free shared read (a line that no other host holds exclusive, with a
-free or matching way and no other op on its snoop-filter set in the pipeline)
-takes at most 2 cycles more than a private read from ``host_req_valid`` to
-``media_arvalid``.
+A conflict-free shared read takes at most 10 cycles from ``host_req_valid``
+to ``media_arvalid``, 2 more than the bound of a private read. At the ports it
+is a read of a line of a shared extent that no other host holds exclusive,
+whose set tracks the line or has a free way, sent while no other request or
+BIRSP of the same home is in flight.
 
 The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
-the device sends no BIREQ and returns BIRSP credits, and ADD_EXTENT of a
-shared extent whose mask names more than one host returns
-``MB_RC_UNSUPPORTED``. An extent with shared 1 and one host is served like a
-private one.
+the device sends no BIREQ, and ADD_EXTENT of a shared extent whose mask names
+more than one host returns ``MB_RC_UNSUPPORTED``. A BIRSP that a host sends to
+a home of such a build is dropped there with one ``ERR_BI_UNEXPECTED`` record,
+and its credit is returned. In such a build an extent with shared 1 and one
+host is served like a private one.
 
 Quality of service
 ------------------
@@ -1054,10 +1104,13 @@ sanitize                            zero writes only, with all strobes set and  
                                     ``wuser`` 0, so zeroing clears the poison of
                                     every line of the extent; sanitize never
                                     reads
-dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
-answering a read or an eviction     1, and every read served from that data
-                                    (the read that caused the BI, or a later
-                                    read of the line) gets ``poison`` set
+dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``, and
+answering a read or an eviction     1, and every read served from that data      ``ERR_MEDIA_POISON``
+                                    (the read that caused the BI, or a later     for each read that
+                                    read of the line) gets ``poison`` set        media answers with
+                                                                                 poison, including the
+                                                                                 read again of the read
+                                                                                 that caused the BI
 dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
 answering a partial write           1 and the partial write merges over it, so
                                     the line stays poisoned
@@ -1089,7 +1142,10 @@ record it is counted in ``ERR_DROPS`` instead when it cannot be kept.
 
 A read that races a scrub read of the same line is ordered with it at the home,
 and each gets the poison media returns to it: the host read gets a poisoned
-DRS, and the scrub logs one record for its own read. A host write never
+DRS, and the scrub logs one record for its own read. A scrub read whose R beat
+has both poison and ``ruser[1]`` logs its ``ERR_SCRUB_POISON`` record and
+increments ``CE_COUNT``, and the order of that record and of any
+``ERR_CORRECTED`` record it causes is free. A host write never
 carries poison, because the REQ channel has no poison bit.
 
 Performance

@@ -1063,10 +1063,11 @@ Error records
 -------------
 
 Every unit that sees an error logs a record with its source, type, host, tag,
-media port and address (the HPA for decode misses, the port-local byte address
-otherwise). Records go into a 32-entry FIFO read over APB. A record that cannot
-be kept increments the drop counter (see Error-record registers). The datapath
-never waits for an error record.
+media port and address. Records go into a 32-entry FIFO read over APB. A record
+that cannot be kept increments the drop counter (see Error-record registers).
+The datapath never waits for an error record. Every event logs exactly one
+record, so the records popped plus ``ERR_DROPS`` equal the events, and a read
+whose R beat has both ``ruser[0]`` and an error response logs one record.
 
 ==== ====================== ==========================================================
 Code Type                   Logged when
@@ -1084,6 +1085,41 @@ Code Type                   Logged when
 9    ``ERR_BI_UNEXPECTED``  a BIRSP arrives that no outstanding BI expects, and is
                             dropped
 ==== ====================== ==========================================================
+
+The fields of each type are below. A request's address is its HPA with bits 5
+to 0 zero, and a line's address is its port-local byte address. A field that
+does not apply is 0. The producer is the unit whose register takes the record
+(see Error-record registers).
+
+====================== ===================== ============ ============= ========== ============
+Type                   Source (code)         Host         Tag           Media port Address
+====================== ===================== ============ ============= ========== ============
+``ERR_TAG_DUPLICATE``  ``SRC_HOST_PORT`` (0) requester    its tag       0          request HPA
+``ERR_DECODE_MISS``,   ``SRC_DECODE`` (1)    requester    its tag       0          request HPA
+request
+``ERR_BAD_OPCODE``     ``SRC_DECODE`` (1)    requester    its tag       0          request HPA
+``ERR_DECODE_MISS``,   ``SRC_DECODE`` (1)    BIREQ target BI id         home       line
+back-invalidate
+``ERR_DENIED``         ``SRC_HOME`` (2)      requester    its tag       home       line
+``ERR_BI_POISON``      ``SRC_HOME`` (2)      answering    BI id         home       line
+``ERR_BI_UNEXPECTED``  ``SRC_HOME`` (2)      answering    BI id         home       0
+``ERR_MEDIA_POISON``   ``SRC_MEDIA`` (3)     requester    its tag       port       line
+``ERR_MEDIA_WRITE``    ``SRC_MEDIA`` (3)     requester,   its tag, 0    port       line
+                                             0 for zero   for zero and
+                                             and eviction eviction
+                                             writes       writes
+``ERR_SCRUB_POISON``   ``SRC_SCRUB`` (5)     0            0             port       line
+``ERR_CORRECTED``      ``SRC_MEDIA`` (3)     0            0             port       0
+====================== ===================== ============ ============= ========== ============
+
+Source code 4 (``SRC_CAPACITY``) is reserved. The producers are the host
+ports (``ERR_TAG_DUPLICATE``), the decoders (``ERR_DECODE_MISS`` of requests
+and of back-invalidates, ``ERR_BAD_OPCODE``), the home pipelines
+(``ERR_DENIED``, ``ERR_BI_POISON``, ``ERR_BI_UNEXPECTED``), the home media
+sides (``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE``, ``ERR_SCRUB_POISON``) and
+the corrected-error thresholds (``ERR_CORRECTED``). A read that took dirty
+BIRSP data and whose write of it fails logs ``ERR_MEDIA_WRITE`` with the
+read's host and tag.
 
 Poison
 ------
@@ -1170,9 +1206,29 @@ requests of a regulated host that always has   within 3% of its programmed rate 
 one to send                                    10,000-cycle window
 ============================================== ===========================================
 
-Cycles are counted from the cycle in which ``host_req_valid`` is high to the
-cycle in which ``media_arvalid`` is first high, and from the cycle of the R
-handshake to the cycle in which ``host_drs_valid`` is high.
+A latency is the difference of two cycle numbers: from the cycle in which
+``host_req_valid`` is high to the cycle in which ``media_arvalid`` is first
+high, and from the cycle of the R handshake to the cycle in which
+``host_drs_valid`` is high. A read is uncontended when it is the only request
+and the only BIRSP in the device, no zero write or scrub read is in the
+device, the host holds DRS credits and ``media_arready`` is high. While
+zeroing runs, a read at that home can also wait for the zero writes that the
+background rule lets ahead of it.
+
+The throughput figures count every DRS and NDR transfer of the four hosts over
+20,000 cycles that start after 2,000 cycles of warm-up. Every host keeps up to
+256 requests outstanding, returns every credit at once, and runs with the
+reset QoS settings. Each media model answers 40 cycles after the address
+handshake, with no backpressure. In the 2:1 mix every host picks each request
+at random, a read with weight 2 and a full write with weight 1.
+
+In the isolation figure all four hosts use private regions on one media port.
+Each of the three light hosts offers a RD NC with probability 0.2 in every
+cycle, and its latency is counted from the cycle in which the read is offered
+to the cycle of its DRS, so a wait for a REQ credit counts. The flooding host
+sends only reads, keeps up to 1,024 outstanding and returns its credits at
+once. The unloaded value is measured in the same run with the flooding host
+idle, and every QoS register keeps its reset value.
 
 Registers
 ---------
@@ -1415,7 +1471,10 @@ B record arrive together, the R record is kept and the B record is dropped.
 Every drop is counted, also when several happen in one cycle, and
 ``ERR_DROPS`` reflects a drop within four cycles of it. Records of one
 producer enter the FIFO in their order of arrival, and the order between
-producers is free.
+producers is free. A record reaches the FIFO two or more cycles after its
+event, and one that finds the FIFO full in the cycle of an ``ERR_POP`` is
+dropped, so whether a record logged near a pop of a full FIFO is kept or
+dropped is free.
 
 RAS registers
 ~~~~~~~~~~~~~

@@ -1244,8 +1244,10 @@ cycle, and a write takes effect at the end of it. ``apb_prdata`` and
 ``apb_pslverr`` come from registers and are valid in the second access cycle.
 
 ``apb_pready`` is low while the device is in reset. A requester that holds
-its access phase through a reset sees it completed after the reset against
-the reset values. If the setup cycle fell in reset, the device captures the
+its access phase through a reset sees it carried out after the reset on the
+registers as reset, so a held write takes effect (``SCRATCH`` then holds the
+written value) and a held read returns a value after the reset. If the setup
+cycle fell in reset, the device captures the
 transfer in the first access cycle after the reset instead, and the transfer
 completes with two wait states. A transfer that the requester abandons at a
 reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
@@ -1257,9 +1259,11 @@ per-port or per-decoder register beyond the build's ``NUM_HOSTS``,
 ``NUM_MEDIA`` or ``NUM_DECODERS``, completes with ``apb_pslverr`` high, reads
 zero and writes nothing. A write to a read-only register or field is ignored
 and completes without error. Reserved bits read zero. Two writes also complete
-with ``apb_pslverr`` and are ignored: a write to ``MB_DOORBELL`` while the
-mailbox is busy or not ready, and a write to a decoder ``CONTROL`` register
-while a decoder command of the same host is running.
+with ``apb_pslverr`` and are ignored: a write to ``MB_DOORBELL`` that would
+start a command (bit 0 and its strobe set) while the mailbox is busy or not
+ready, and a write to a decoder ``CONTROL`` register while a decoder command
+of the same host is running. A doorbell write that starts nothing completes
+without error.
 
 Access types are RO (read-only), RW (read-write), W1C (write one to clear) and
 WO (write-only, reads zero).
@@ -1287,10 +1291,15 @@ Address  Name             Access Reset        Contents
 0x0024   IRQ_ENABLE       RW     0x00000000   [5:0] one enable per IRQ_STATUS bit
 ======== ================ ====== ============ ============================================
 
+``REQ_CREDITS``, ``XBAR_DEPTH`` and ``READ_BUF_SLOTS`` have no register, so
+software must know them from the build. E follows from ``BUILD_SIZE`` and
+``BUILD_TABLE``, and a host sees ``REQ_CREDITS`` as the number of its initial
+credits.
+
 ``STATUS.READY`` is set when the extent table walk after reset has finished
 (at once with FEATURE_DC off) and stays set until the next reset.
 ``STATUS.SANITIZE_BUSY`` is set while any extent is queued for zeroing or being
-zeroed. After a reset every extent is zeroed before it becomes FREE, so
+zeroed, and not for an extent that is still RELEASING. After a reset every extent is zeroed before it becomes FREE, so
 ``SANITIZE_BUSY`` stays set for about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
 cycles.
 
@@ -1361,8 +1370,11 @@ Mailbox
 Software writes ``MB_COMMAND`` and the arguments, then writes 1 to
 ``MB_DOORBELL`` bit 0. The mailbox copies the command and arguments at the
 doorbell, so they can be rewritten while a command runs. It sets
-``MB_STATUS.BUSY`` until the command has finished, then writes the return code
-and sets ``IRQ_STATUS.MB_DONE``.
+``MB_STATUS.BUSY`` from the cycle after the doorbell's first access cycle
+until the command has finished. The return code and ``MB_RESULT`` change one
+cycle before ``BUSY`` falls, and ``IRQ_STATUS.MB_DONE`` is set in the cycle in
+which ``BUSY`` reads 0, so both a poll of ``BUSY`` and the interrupt find the
+return code valid.
 
 ======== ============ ====== ========== ==============================================
 Address  Name         Access Reset      Contents
@@ -1384,7 +1396,10 @@ Address  Name         Access Reset      Contents
 ``MB_STATUS.READY`` equals ``STATUS.READY``. An extent index is the global
 index ``port * MEDIA_EXTENTS + local extent``, and the table holds
 ``NUM_MEDIA * MEDIA_EXTENTS`` extents. Bits of the arguments outside the listed
-fields are ignored.
+fields are ignored. The last index is computed without wraparound, so
+``ARG0`` 1 with ``ARG1`` 0xFFFFFFFF returns BAD_INDEX. Every bit of the host
+mask counts toward "more than one host", including bits at or above
+``NUM_HOSTS``.
 
 ======================= ====== ===================================================
 Command                 Code   Effect
@@ -1427,7 +1442,9 @@ its turn and then while its zero writes run, and it becomes FREE after the
 last zero write has its B response. Each home zeroes one extent at a time, in
 the order the extents drained, and the homes work in parallel. The reset walk marks every extent SANITIZING, so every extent is
 zeroed after reset before ADD_EXTENT can use it, and ADD_EXTENT on an extent
-that is still SANITIZING returns BAD_STATE.
+that is still SANITIZING returns BAD_STATE. ``IRQ_STATUS.SANITIZE_DONE`` is set
+in the cycle in which its extent becomes FREE in the table, so every mailbox
+command started after that finds the extent FREE.
 
 A zero write whose B response is SLVERR or DECERR still counts toward the
 extent, and the home logs an ``ERR_MEDIA_WRITE`` record for it, so software
@@ -1480,8 +1497,9 @@ RAS registers
 ~~~~~~~~~~~~~
 
 The patrol scrub and the corrected-error thresholds are set up in the RAS
-window. The scrub registers exist only with ``FEATURE_SCRUB`` = 1, and they are
-unmapped otherwise.
+window. The scrub registers (0x0400 to 0x0410) exist only with
+``FEATURE_SCRUB`` = 1, and they are unmapped otherwise. The ``CE_`` registers
+and ``CORRECTED[m]`` exist in every build.
 
 =========== ================ ====== ========== ============================================
 Address     Name             Access Reset      Contents
@@ -1515,8 +1533,13 @@ at the same time. A pass covers the line indices 0 to
 ``(MEDIA_EXTENTS << (EXTENT_SHIFT - 6)) - 1``, so every line of every extent is
 read once per pass, whatever the extent's state or owner.
 
-The first reads start ``SCRUB_INTERVAL`` cycles after ``ENABLE`` is set, and
-each later set of reads starts ``SCRUB_INTERVAL`` cycles after the one before.
+The first reads start ``SCRUB_INTERVAL`` cycles after the first access cycle
+of the write that sets ``ENABLE``, and each later set of reads starts
+``SCRUB_INTERVAL`` cycles after the one before. A set of reads starts when the
+reads are offered to the homes. On an otherwise idle device the AR of each
+scrub read follows its start by the same number of cycles, so the ARs of one
+port are ``SCRUB_INTERVAL`` cycles apart. With host traffic each AR is delayed
+by the home and the media arbitration, and the spacing of the ARs is free.
 A home takes a scrub read as a background op, after host requests and under the
 background rule of section Weighted arbitration, and the scrub waits until every home has taken
 its read of a line before the reads of the next line start. So the time between
@@ -1527,10 +1550,13 @@ issue takes zero writes and scrub reads in turn.
 
 Clearing ``ENABLE`` stops the scrub after the reads already started, and
 ``SCRUB_STATUS.BUSY`` stays set until they have completed. Setting ``ENABLE``
-again resumes at ``SCRUB_PROGRESS``. ``RESTART`` sets ``SCRUB_PROGRESS`` to 0
-and may be written together with ``ENABLE``. When the reads of the last line
-start, ``SCRUB_PROGRESS`` returns to 0, ``SCRUB_PASSES`` is incremented and
-``IRQ_STATUS.SCRUB_WRAP`` is set. A reset stops the scrub and clears its
+again resumes at ``SCRUB_PROGRESS``. ``SCRUB_PROGRESS`` advances when the
+reads of a line start, before the homes have taken them. ``RESTART`` sets
+``SCRUB_PROGRESS`` to 0 at once and may be written together with ``ENABLE``.
+Reads that have already started still complete, and the next set of reads
+uses line 0. When the reads of the last line start, ``SCRUB_PROGRESS``
+returns to 0 and ``SCRUB_PASSES`` is incremented, and
+``IRQ_STATUS.SCRUB_WRAP`` is set one cycle later. A reset stops the scrub and clears its
 progress and pass count.
 
 A scrub read is an ordinary read at its home. It is ordered with the host
@@ -1553,9 +1579,11 @@ scrub. The count includes a read from the third cycle after its R handshake
 on. When an increment makes the count equal to a nonzero
 ``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record with source
 ``SRC_MEDIA``, host 0, tag 0, the port and address 0, sets ``CE_CROSSED[m]``
-and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF and
-logs nothing more until it is cleared, because it meets the threshold only
-once. Writing a threshold at or below the current count logs nothing.
+and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF.
+With an unchanged threshold it logs nothing more until it is cleared, because
+it meets the threshold only once. Writing a threshold at or below the current
+count logs nothing, and writing one above it arms the port again, so the
+increment that meets the new threshold logs another record.
 ``CE_CLEAR`` sets the count to 0, or to 1 when a corrected read arrives in the
 same cycle, in which case a threshold of 1 is crossed at once.
 

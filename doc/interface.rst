@@ -166,8 +166,8 @@ t + 2 on.
 The device returns its initial REQ and BIRSP credits once it has left reset
 and initialized its tables (see Reset). Both start in the same cycle for every
 host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
-the last initial BIRSP credit comes in the fourth cycle and the last REQ
-credit in cycle ``REQ_CREDITS``. After that, the device returns a REQ credit
+the 4 BIRSP credits take 4 cycles and the REQ credits ``REQ_CREDITS`` cycles,
+because every regulator is disabled after reset. After that, the device returns a REQ credit
 for each request it takes out of its ingress buffer into decode, including a
 request it drops as a duplicate. In an idle device with the regulator
 disabled, the credit of a REQ sent in cycle t comes back in cycle t + 2, so a
@@ -653,8 +653,7 @@ in the order they reach it, and at its turn each request sees the holders
 below. The exclusive holder is a host that is the only holder after a RD E.
 
 ========================= ======================================= ==========================
-Request by host h, at     What the home does                      h afterwards
-its turn
+Request by h, at its turn What the home does                      h afterwards
 ========================= ======================================= ==========================
 RD NC                     if another host holds the line          unchanged
                           exclusive, a BIREQ to that host first;
@@ -1303,7 +1302,8 @@ zeroed, and not for an extent that is still RELEASING. After a reset every exten
 ``SANITIZE_BUSY`` stays set for about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
 cycles.
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. An
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, one cycle
+after the registers change, because it is registered. An
 ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. When
 the set event and the clear meet in one cycle, the bit stays set.
 

@@ -177,8 +177,8 @@ the host's decode is stalled (see below) or its regulator withholds credits. A
 host may have as many requests outstanding as it has tags.
 
 The device returns a BIRSP credit when the BIRSP leaves the 4-entry buffer of
-the host port, which happens once the home named in its id has taken the
-previous BIRSP of that host. A host can therefore pass one BIRSP every two
+the host port, which happens once the previous BIRSP of that host has been
+taken by the home named in its id. A host can therefore pass one BIRSP every two
 cycles. A home takes BIRSPs ahead of host requests and needs no tracker entry
 for them, so the BIRSP credits come back whatever the REQ traffic.
 
@@ -195,9 +195,10 @@ A host's requests pass, in order, its ingress buffer of ``REQ_CREDITS``
 entries, two decode stages and one request FIFO of ``XBAR_DEPTH`` entries per
 home. When a request finds the FIFO of its home full, decode stalls, and the
 host's later requests to every home wait behind it. Decode misses and opcode
-3 are answered at the host port from a two-entry queue for NDRs and one for
-DRSs. A host that holds back its NDR or DRS credits fills that queue after two
-such requests, and decode then stalls in the same way.
+3 are answered at the host port from two two-entry queues, one for NDRs and
+one for DRSs, and their REQ credits come back when they enter decode, before
+their responses. A host that holds back its NDR or DRS credits fills a queue
+after two such requests, and decode then stalls in the same way.
 
 The device sends at most one NDR, one DRS and one BIREQ per host per cycle.
 Each host port picks its next NDR, and separately its next DRS, round robin

@@ -5,8 +5,10 @@ Lena-PMC is a pooled-memory controller for a type-3 memory expander. It joins
 ``NUM_HOSTS`` host ports to ``NUM_MEDIA`` AXI4 media ports and lets the hosts
 share the DRAM behind the media ports. Every host sees memory through its own
 address decoders, and every access is checked against the extent table before
-it reaches media. The block runs on one clock (``clk``, 360 MHz in the ASAP7
-reference flow) with one active-low asynchronous reset (``rst_n``).
+it reaches media. Each media port has one home, the unit that serves and
+orders every request to that port, so home m is media port m. The block runs
+on one clock (``clk``, 360 MHz in the ASAP7 reference flow) with one
+active-low asynchronous reset (``rst_n``).
 
 This document describes what you see at the ports and registers. It is the
 reference for the testbench and for software. The internal structure is in the
@@ -37,8 +39,13 @@ Parameter                    Default   Legal values
 ============================ ========= ===================================================
 
 A parameter outside its legal values stops elaboration with an error message
-that names the rule, and so does a build with fewer than 8 tracker entries per
-home (for example 64 entries on 16 media ports). The minimal
+that names the rule. This includes ``FEATURE_SF`` = 1 with ``FEATURE_DC`` = 0
+and a build with fewer than 8 tracker entries per home (for example 64 entries
+on 16 media ports). Every integer inside a range is legal, and only
+``MEDIA_EXTENTS`` must be a power of two. Each home has
+E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries for requests,
+and the remainder of the division is not used (170 per home for 512 entries on
+3 media ports). The minimal
 build sets the four ``FEATURE_`` parameters to 0. The address width of a media
 port is ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the
 default build.
@@ -47,7 +54,9 @@ Ports
 -----
 
 Every port is sampled on the rising edge of ``clk``. The host ports are arrays
-indexed by host, and the media ports are arrays indexed by media port.
+indexed by host, and the media ports are arrays indexed by media port. Every
+output is driven from flops, so no output depends on an input of the same
+cycle.
 
 =========================== ====== ======================= =============================================
 Port                        Dir    Width or type           Description
@@ -88,6 +97,16 @@ Port                        Dir    Width or type           Description
 ``irq``                     out    1                       level interrupt, see Registers
 =========================== ====== ======================= =============================================
 
+The media ports have no AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION, AWUSER,
+ARUSER or BUSER. A media controller that has these inputs takes them as 0,
+and any BUSER it returns is not used.
+
+A payload is undefined while its valid is low, in both directions, and the
+device ignores the host payloads then. The control outputs (every valid,
+credit and ready output, ``apb_pready``, ``apb_pslverr`` and ``irq``) are
+known at all times, and ``apb_prdata`` reads zero outside the last access
+cycle of a read.
+
 Host channel payloads
 ---------------------
 
@@ -115,6 +134,11 @@ Field       Bits  Meaning
 id). ``host_birsp_t`` holds ``id`` (8), ``dirty`` (1), ``poison`` (1) and
 ``data`` (512, meaningful when dirty).
 
+``meta`` matters only on a line of a shared extent in a build with
+``FEATURE_SF`` = 1 (see Back-invalidate). Everywhere else a request is served
+as if its meta were ``META_NC``, so a writeback to a private extent, or in a
+build without the snoop filter, is written to media like any other write.
+
 Credits
 -------
 
@@ -133,48 +157,106 @@ DRS              host         chosen by the host, 1 to 64
 BIREQ            host         chosen by the host, 1 to 64
 ================ ============ ==================================================
 
-The device returns its initial REQ and BIRSP credits one per cycle once it
-has left reset and initialized its tables (see Reset). After that, it returns
-a REQ credit for each request it takes out of its ingress buffer, including a
-request it drops. The host returns its initial NDR, DRS and BIREQ credits
-only after the device has returned its first REQ credit to it, because a
-credit returned earlier can arrive while the device is still in reset and is
-lost. The host must return a credit for every response it takes. The device sends at most one NDR, one DRS and one BIREQ per host per
-cycle. With at least 8 REQ credits and 64 tags in flight, a host can issue one
-request per cycle without a stall, and the default build advertises 16.
+A credit can be spent from the cycle in which its wire is high, so a host may
+send a REQ or a BIRSP in the cycle in which it sees the credit. The device
+adds a host's credit to its count at the end of the cycle in which the wire is
+high, so an NDR, DRS or BIREQ can use a credit returned in cycle t from cycle
+t + 2 on.
+
+The device returns its initial REQ and BIRSP credits once it has left reset
+and initialized its tables (see Reset). Both start in the same cycle for every
+host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
+the 4 BIRSP credits take 4 cycles and the REQ credits ``REQ_CREDITS`` cycles,
+because every regulator is disabled after reset. After that, the device returns a REQ credit
+for each request it takes out of its ingress buffer into decode, including a
+request it drops as a duplicate. In an idle device with the regulator
+disabled, the credit of a REQ sent in cycle t comes back in cycle t + 2, so a
+host with at least 8 REQ credits can issue one request per cycle without a
+stall. The default build advertises 16. There is no bound on the return while
+the host's decode is stalled (see below) or its regulator withholds credits. A
+host may have as many requests outstanding as it has tags.
+
+The device returns a BIRSP credit when the BIRSP leaves the 4-entry buffer of
+the host port, which happens once the previous BIRSP of that host has been
+taken by the home named in its id. A host can therefore pass one BIRSP every two
+cycles. A home takes BIRSPs ahead of host requests and needs no tracker entry
+for them, so the BIRSP credits come back whatever the REQ traffic.
+
+The host returns its initial NDR, DRS and BIREQ credits only after the device
+has returned its first REQ credit to it. A credit returned while ``rst_n`` is
+low, or before the internal reset is released (see Reset), is lost. One
+returned after the release is counted, even before the first REQ credit. The
+host must return a credit for every response it takes. The device does not
+check the credit rules. A REQ or BIRSP sent without a credit, or more NDR, DRS
+or BIREQ credits returned than the responses taken (a count above 64), has an
+undefined outcome, and a testbench must treat it as an error of the host.
+
+A host's requests pass, in order, its ingress buffer of ``REQ_CREDITS``
+entries, two decode stages and one request FIFO of ``XBAR_DEPTH`` entries per
+home. When a request finds the FIFO of its home full, decode stalls, and the
+host's later requests to every home wait behind it. Decode misses and opcode
+3 are answered at the host port from two two-entry queues, one for NDRs and
+one for DRSs, and their REQ credits come back when they enter decode, before
+their responses. A host that holds back its NDR or DRS credits fills a queue
+after two such requests, and decode then stalls in the same way.
+
+The device sends at most one NDR, one DRS and one BIREQ per host per cycle.
+Each host port picks its next NDR, and separately its next DRS, round robin
+among the homes and its own queue of locally answered requests, one per cycle
+while the host has a credit. A response at the head of a home's queue is
+therefore sent within ``NUM_MEDIA`` other responses of its channel to that
+host.
 
 Requests and responses
 ----------------------
 
 Each request gets exactly one response: a DRS for a read, an NDR for a write.
-A denied or failed request gets its response with ``poison`` set (a DRS with
-zero data for a read). The only exception is a request whose tag is still
-outstanding at that host: it is dropped, its credit is returned, no response
-is sent and an error record is logged, and the earlier request with that tag
-is not affected. A tag becomes outstanding when the REQ transfer happens and
-free in the cycle its response is sent. Responses come back in any order.
+A denied or failed request gets its response with ``poison`` set. A denied
+read and a read that misses every decoder get a DRS with zero data, and a read
+that media answers with poison gets the data media returned (see Poison). The
+only exception is a request whose tag is still outstanding at that host: it is
+dropped, its credit is returned, no response is sent and an error record is
+logged, and the earlier request with that tag is not affected. A tag becomes
+outstanding in the cycle of its REQ transfer and free in the cycle in which
+the valid of its response is high. A REQ with that tag in the same cycle as
+the response, or later, is a new request, and one in any earlier cycle is a
+duplicate. Responses come back in any order.
 
 ========================= ====================================== ====================
 Request                   Outcome                                Error record
 ========================= ====================================== ====================
 read, allowed             DRS with the line, poison from media   on media poison
-write, allowed            NDR after media accepted the write     on a write error
+write, allowed            NDR after the write's B handshake      on a write error
 any, decode miss          DRS zero and poison, or NDR poison     ``ERR_DECODE_MISS``
 opcode 3                  NDR poison                             ``ERR_BAD_OPCODE``
 any, denied by firewall   DRS zero and poison, or NDR poison     ``ERR_DENIED``
 tag outstanding           dropped, no response                   ``ERR_TAG_DUPLICATE``
 ========================= ====================================== ====================
 
+A request with several faults gets the outcome and the one record of the
+first that applies, in the order duplicate tag, opcode 3, decode miss and
+denial. Opcode 3 is answered at the host side whether or not its address hits
+a decoder.
+
 A meta value that is not defined for the opcode is taken as ``META_NC``. A
 partial write changes only the bytes whose mask bit is set, and the mask of a
-full write is ignored (all 64 bytes are written). A write carries
+full write is ignored (all 64 bytes are written). A WRP is always served as a
+partial write. With an all-zero mask it goes to media with ``wstrb`` 0 and
+gets its NDR after the B response. With an all-ones mask it writes every
+byte, and media sees all 64 strobes as for a full write, but it is never a
+forwarding source (see Ordering and races). A write carries
 no poison from the host. The device sets ``wuser`` (poison) only on a write of
 data that arrived poisoned in a dirty BIRSP.
 
 Poison on a read is set when media returns ``ruser[0]`` (poison) or
 ``rresp`` of SLVERR or DECERR. A write whose ``bresp`` is SLVERR or DECERR
-completes with a poisoned NDR. ``ruser[1]`` (corrected) changes nothing at
-the host and is counted per media port.
+completes with a poisoned NDR. Such a write keeps its place in the order of
+its line, and what media holds for the line after it is what media made of
+the write, which the device does not define. A read served from media later
+returns what media returns, and a read forwarded from the write before its B
+response has already returned the written data. ``ruser[1]`` (corrected)
+changes nothing at the host and is counted per media port. ``rresp`` and
+``bresp`` of EXOKAY are taken as OKAY.
 
 The ``load`` field of every NDR and DRS is a load level from 0 (light) to 3
 (heavy). It is the larger of the serving home's level and the host's own
@@ -201,6 +283,22 @@ granularity    256 B to 16 KB in powers of two (codes in ``gran_e``)
 targets        media port of each way position, up to 16
 ============== =================================================================
 
+======== ===== ========= ===========
+Way code Ways  Gran code Granularity
+======== ===== ========= ===========
+0        1     0         256 B
+1        2     1         512 B
+2        4     2         1 KB
+3        8     3         2 KB
+4        16    4         4 KB
+8        3     5         8 KB
+9        6     6         16 KB
+10       12
+======== ===== ========= ===========
+
+Every other code is undefined, so a way code of 5 to 7 or 11 to 15 and a
+granularity code of 7 are refused.
+
 For an HPA inside the window:
 
 * offset = HPA - base
@@ -222,11 +320,12 @@ port (``DEC_ST_OVERLAP_DPA``). These checks keep two HPAs of one host from
 reaching one media line. Decoders of different hosts may overlap freely.
 
 When several checks fail, the status names the first in this order:
-``DEC_ST_LOCKED``, ``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``,
-``DEC_ST_SIZE``, ``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
+``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``, ``DEC_ST_SIZE``,
+``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
 ``DEC_ST_OVERLAP_DPA``. ``DEC_ST_SIZE`` also covers a window that runs past
-the top of the 52-bit HPA space. A commit takes ``NUM_DECODERS`` + 4 cycles at
-the decoder and an uncommit 2 cycles.
+the top of the 52-bit HPA space. A commit never returns ``DEC_ST_LOCKED``,
+which only an uncommit of a locked decoder gives. The time a command takes is
+given under Decoders.
 
 A committed decoder's fields cannot be written. A locked decoder cannot be
 uncommitted until reset (``DEC_ST_LOCKED``). An uncommit is also refused with
@@ -235,19 +334,26 @@ contains a shared extent that is not FREE, because the host may still hold
 lines of it that a back-invalidate must reach at the same HPA.
 
 An HPA that no committed decoder of the host contains is a decode miss. The
-host side answers it at once (see Requests and responses).
+host side answers it at once (see Requests and responses). A request is
+decoded once, at the host side, so a request that has been decoded completes
+normally when its decoder is uncommitted afterwards.
 
 For a back-invalidate the device maps the DPA back to the host's HPA through
 the committed decoder whose target list holds the port and whose DPA range
 holds the address. The rules above make that decoder unique. If none exists,
 the device does not send the BIREQ, completes the back-invalidate as a clean
-response and logs an ``ERR_DECODE_MISS`` record whose tag field holds the BI id
-and whose address is the port-local byte address. The uncommit rule makes this
-case unreachable for a shared extent that is not FREE.
+response and logs an ``ERR_DECODE_MISS`` record with source ``SRC_DECODE``,
+the host that the BIREQ was for, the BI id in tag bits 7 to 0 (bits 11 to 8
+zero), the home's media port and the port-local byte address of the line. The
+uncommit rule makes this case unreachable for a shared extent that is not
+FREE.
 
 The BI id carries the home in bits 7 to 4 and the BI slot of that home in bits
-3 to 0. A BIRSP whose id names a home at or above ``NUM_MEDIA`` is dropped and
-its credit returned.
+3 to 0. Every home has 12 BI slots, a fixed number: slots 0 to 7 serve
+requests and slots 8 to 11 serve evictions (see Back-invalidate). Slot numbers
+12 to 15 are never used. A BIRSP whose id names a home at or above
+``NUM_MEDIA`` is dropped at the host port and its credit returned, and no
+record is logged for it.
 
 Extents, firewall and sanitize
 ------------------------------
@@ -257,14 +363,21 @@ Media is divided into extents of 2^EXTENT_SHIFT bytes. The extent index is
 ``NUM_MEDIA x MEDIA_EXTENTS`` extents. Each extent has a state, a host mask
 and a shared bit.
 
-=============== ==================================================================
-State           Meaning
-=============== ==================================================================
-FREE            zeroed and unowned, ADD_EXTENT may give it to hosts
-ALLOCATED       the hosts in its mask may access it
-RELEASING       the mask is cleared, requests accepted earlier are draining
-SANITIZING      every line is being zeroed, or is queued to be
-=============== ==================================================================
+=============== ==== ============================================ =================
+State           Code Meaning                                      Mask and shared
+=============== ==== ============================================ =================
+FREE            0    zeroed and unowned, ADD_EXTENT may give it   both 0
+                     to hosts
+ALLOCATED       1    the hosts in its mask may access it          as added
+RELEASING       2    the mask is cleared, requests accepted       mask 0, shared
+                     earlier are draining                         kept
+SANITIZING      3    every line is being zeroed, or is queued to  mask 0, shared
+                     be                                           kept, both 0
+                                                                  after reset
+=============== ==== ============================================ =================
+
+The code is ``extent_state_e``, and GET_EXTENT returns the state, mask and
+shared bit of the table.
 
 Every request to an extent is checked by its home. A request is allowed when
 the extent is ALLOCATED and the requesting host is in the mask. Anything else
@@ -287,18 +400,36 @@ The mailbox commands are:
   When they have drained, the extent becomes SANITIZING, every line is written
   with zeros, and after the last write response it becomes FREE and sets the
   sanitize-done interrupt status bit. The shared bit is kept until FREE.
+  The drain waits for every request that held a tracker entry of the home
+  (of any extent) when the home cleared the mask, until that entry is freed:
+  a read when its media data is in the read buffer, a write when its NDR
+  leaves the home, and a denied request when its response leaves the home.
+  A host that holds back its NDR credits can therefore delay the zeroing.
 * GET_EXTENT (index): returns the state, mask and shared bit.
 
 A command that names an extent outside the table, has a bad argument, or finds
 any extent of its range in the wrong state changes nothing and returns an
 error code. With ``FEATURE_DC`` = 0 every extent command returns
-``MB_RC_UNSUPPORTED``.
+``MB_RC_UNSUPPORTED``. A range may span several media ports. A command checks
+and changes its whole range as one step against the end of zeroing, so an ADD
+that races the end of zeroing of an extent in its range either finds it FREE
+and returns OK or returns BAD_STATE, and which one is free.
+
+A command has no fixed latency. ADD_EXTENT scans its range at one extent per
+cycle and then hands one extent per cycle to its home, and a home takes the
+hand-over only once its pipeline is empty, so busy homes delay it. A home
+holds up to four releases that are still draining, and a RELEASE_EXTENT of a
+fifth extent of that home waits until one of them has drained. GET_EXTENT
+takes a few cycles. Each command also waits while the master table serves a
+zeroing step or a decoder uncommit check.
 
 Zero writes run at background priority under the rule of section Weighted
 arbitration, and a background op takes a tracker entry only where the pool
 has room (see Quality of service), so zeroing progresses unless hosts that
 hold back their credits keep the whole pool. A 256 MB
 extent is 4M lines, so zeroing one takes at least 4M cycles at its home.
+Every line of the extent is written exactly once, with all 64 strobes set and
+``wuser`` 0, and the order of the lines is free.
 
 Media ports
 -----------
@@ -306,12 +437,30 @@ Media ports
 Each media port is an AXI4 manager with 512-bit data. Every transfer is one
 beat: ``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1. The address is
 the port-local byte address of the line. ``WSTRB`` is the byte mask of the
-write (all ones for a full write and for zero writes). The device follows the
+write. It is all ones for a full write, a zero write and every write of dirty
+BIRSP data. A WRP whose holder answers dirty gives two writes, the dirty line
+with all strobes set and then the WRP with its own mask. The device follows the
 AXI4 handshake rules on all five channels and accepts any amount of
 backpressure. It has up to ``READ_BUF_SLOTS`` reads outstanding per port, uses
 IDs 0 to 2^MEDIA_ID_WIDTH - 1, and relies only on the AXI4 ordering of
-responses with the same ID. It raises ``bready`` and ``rready`` for every
-outstanding transfer.
+responses with the same ID. ``bready`` is high in every cycle after reset.
+``rready`` is high too, except for one cycle per forwarded read, in which the
+copy of the forwarded line takes the write port of the read buffer.
+
+At most one transfer per line is outstanding at a port, counting host
+requests, scrub reads, zero writes, eviction writes and the writes of dirty
+BIRSP data. A read is outstanding from its AR handshake to its R handshake and
+a write from its AW handshake to its B handshake, and the next op of the line
+is not issued before that. The ID of every op is the low ``MEDIA_ID_WIDTH``
+bits of its line number. The number of writes outstanding at a port is bounded
+only by the tracker entries of its home (E, and with ``FEATURE_SF`` 4 eviction
+entries and 8 dirty-data slots more). A W beat may be sent before its AW, as
+AXI4 allows.
+
+The device expects only the responses that AXI4 allows for its own
+transfers. An R or B with an ID that has nothing outstanding has an undefined
+outcome, and a testbench must treat it as an error of the media model.
+``rlast`` is not checked, so every R beat is taken as the whole line.
 
 A read holds a tracker entry of its home (see Tracker quota) until its data is
 in the read buffer, and a read-buffer slot from its AR. A port therefore has at
@@ -334,37 +483,64 @@ clock edges after it rises. Reset discards every transaction in the device
 without a response, clears every credit count, uncommits and unlocks every
 decoder, clears the error FIFO, the interrupt status, the corrected-error
 counts and thresholds, stops the patrol scrub and returns its progress to line
-0, and starts the extent table walk. The host must treat a reset as the loss of every outstanding
-request and reset its own credit counts. The media ports must be reset with
-the device, because the device forgets every outstanding AXI transfer.
+0, and starts the extent table walk. The host must treat a reset as the loss
+of every outstanding request and reset its own credit counts. The media ports
+must be reset with the device, because the device forgets every outstanding
+AXI transfer.
+
+The outputs fall asynchronously with ``rst_n``. A transfer counts only at a
+rising edge at which ``rst_n`` is high, so a transfer, credit or handshake at
+an edge that finds ``rst_n`` low is lost. From the fall of ``rst_n`` until the
+internal release, every valid, credit and ready output, ``apb_pready``,
+``apb_pslverr``, ``apb_prdata`` and ``irq`` is 0. The credit outputs stay 0
+until the walk below has finished.
+
+Cycles after a reset are numbered from cycle 1, the clock cycle that starts
+with the first rising edge at which ``rst_n`` is sampled high. The internal
+reset is released at the edge that starts cycle 2.
 
 The DRAM keeps its contents through a reset. So the walk marks every extent
 SANITIZING, and every extent is zeroed before it can become FREE again. No
-host can read the data of an earlier owner after a reset.
+host can read the data of an earlier owner after a reset. The walk queues the
+extents of each port for zeroing in index order, and each home zeroes one
+extent at a time, so extent ``m x MEDIA_EXTENTS`` is the first of port m to
+become FREE, after its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode
+that skips zeroing. In the default build the first extent of a port is FREE
+only after about 4M cycles, so a testbench that needs host traffic soon after
+reset uses a build with 16 KB extents (``EXTENT_SHIFT`` = 14, 256 lines per
+extent). With ``FEATURE_DC`` = 0 nothing is zeroed, ``STATUS.SANITIZE_BUSY``
+stays 0, ``SANITIZE_DONE`` is never set and media keeps its contents, and a
+line whose write was in flight at media when the reset came holds whatever
+the media controller made of it.
 
 With ``FEATURE_SF`` each home also clears its snoop filter after a reset, one
-set per cycle (``SF_ENTRIES / (16 x NUM_MEDIA)`` cycles, rounded down to a
-power of two). A request to a shared extent that reaches the home earlier
-waits in the home until the walk has finished, and requests behind it wait
-with it. No BIREQ is sent for a line that a host cached before the reset,
-because the host holds no line of the device after a reset.
+set per cycle from cycle 2, which takes ``SF_SETS`` cycles (see
+Back-invalidate). A request to a shared extent that reaches the home earlier
+waits in the home until the walk has finished, and every later op of that
+home, of any host or background, waits behind it. This can happen only in a
+build whose zeroing of an extent is shorter than the walk. No BIREQ is sent
+for a line that a host cached before the reset, because the host holds no
+line of the device after a reset.
 
 ============ =========================================================================
 Port         First transfer accepted after reset
 ============ =========================================================================
-APB          ``apb_pready`` stays low until the internal reset is released; a transfer
-             can complete from the fifth cycle after ``rst_n`` rises
-REQ, BIRSP   after the device returns the first credit, which happens once the extent
-             table walk has finished (``NUM_MEDIA x MEDIA_EXTENTS`` cycles plus a few;
-             at once with ``FEATURE_DC`` = 0); the READY bit is then set
+APB          ``apb_pready`` stays low until the internal reset is released. The
+             setup cycle of the first transfer can be cycle 2, and ``apb_pready``
+             is then high in cycle 4
+REQ, BIRSP   after the device returns the first credit, in cycle
+             ``NUM_MEDIA x MEDIA_EXTENTS`` + 2 when the extent table walk has
+             finished, or in cycle 3 with ``FEATURE_DC`` = 0. The READY bit is set
+             in the same cycle
 NDR, DRS,    the device sends nothing until the host returns credits, which the
 BIREQ        host does after it has received its first REQ credit
-AXI          the device drives no valid during reset and starts with the first request
+AXI          the device drives no valid during reset and starts with the first
+             request. ``bready`` and ``rready`` are high from cycle 3 (see Media
+             ports)
 ============ =========================================================================
 
-A host may send a REQ in the same cycle it sees its first credit. Extents stay
-SANITIZING until their zeroing is done, so requests to them are denied until
-software has added them again.
+Extents stay SANITIZING until their zeroing is done, so requests to them are
+denied until software has added them again.
 
 Ordering and races
 ------------------
@@ -381,8 +557,25 @@ read served from media         its data is in the read buffer
 read served by forwarding      the release point of the write it was forwarded from
 write (WR or WRP, meta NC)     its media write response, after every BIREQ it needed
 writeback (meta WB)            its media write response, or at once when it is stale
+eviction of a snoop-filter way the media write response of its dirty data, or its last
+                               BIRSP when no data came back dirty
 denied request                 none, it joins no line's order
 ============================== ==========================================================
+
+Scrub reads, zero writes and evictions take their place in the order of their
+line like host requests: a scrub read as a read that is never forwarded, a
+zero write as a write that is never a forwarding source, and an eviction as
+shown above. A writeback is never a forwarding source either.
+
+The order respects real time across hosts. A request sent after another
+host has received the response of its request to the same line comes after
+that request in the line's order. The port that shows the order is the media
+port. The ops of one line that reach media are issued on AR and AW in the
+line's order, one at a time (see Media ports). A read forwarded from a write
+comes right after that write, and a stale writeback or a denied request
+appears nowhere in the order. Requests to different lines have no order, even
+from one host to one home. A host that needs one must wait for the response
+of the first request before it sends the second.
 
 ==================================== ================================================================
 Case                                 Outcome
@@ -401,12 +594,15 @@ responses                            Their order is free, even on one line. A re
                                      before the NDR of an earlier write it was forwarded from.
 access racing ADD_EXTENT             Requests checked before the home applied the mask are denied, later
                                      ones allowed. Which side a request in flight during the command
-                                     falls on is free.
+                                     falls on is free. A request answered before the doorbell write is
+                                     before, and one sent after software has seen ``MB_STATUS.BUSY``
+                                     clear is after. Every other request is in flight, including one
+                                     sent before the doorbell that still waits in a FIFO.
 access racing RELEASE_EXTENT         Requests checked before the home cleared the mask complete
                                      normally, later ones are denied. Which side a request in flight
-                                     falls on is free.
-access racing a decoder write or     The request is decoded with the decoder before or after the
-commit                               change, and which one is free.
+                                     falls on is free, with in flight as for ADD_EXTENT.
+access racing a decoder commit or    The request is decoded with the decoder before or after the
+uncommit                             change, and which one is free (see Decoders).
 BI racing the host's own read        The host answers the BI at once (see Back-invalidate). The data of
                                      the fill is used once and not cached.
 BI racing the host's own writeback   The host answers dirty with the writeback's data. The writeback
@@ -420,7 +616,9 @@ duplicate tag                        The second request is dropped and the first
 Back-invalidate
 ---------------
 
-Lines of shared extents are tracked by a snoop filter at their home. Before a
+Lines of shared extents are tracked by a snoop filter at their home, and with
+``FEATURE_SF`` = 1 that holds for every extent added with shared 1, even when
+its mask names one host. Before a
 host gets exclusive ownership or a write completes, every other holder of the
 line is invalidated with a BIREQ, and the BI completes when its BIRSP arrives.
 A host that follows the rules below can never deadlock the device, because
@@ -443,25 +641,49 @@ the BI completion never waits on the REQ channel.
 The device always accepts a BIRSP, because every outstanding BI has a slot.
 
 Each home tracks the lines of its shared extents in a 16-way snoop filter of
-``SF_ENTRIES / NUM_MEDIA`` entries. A host is a holder of a line from the DRS
-of its RD S or RD E until its BIRSP for the line, its writeback, or a write by
-another host that invalidated it. The home serves the requests to one line in
-the order they reach it, and at its turn each request sees the holders below.
+``SF_SETS`` sets, where ``SF_SETS`` is ``SF_ENTRIES / (16 x NUM_MEDIA)``
+rounded down to a power of two (1,024 sets of 16 ways for 65,536 entries on 3
+media ports). The set of a line is the low log2(``SF_SETS``) bits of its
+port-local line number (byte address bits 6 and up).
 
-================================= ===========================================================
-Request by host h, at its turn    What the home does
-================================= ===========================================================
-RD S or RD NC                     if another host holds the line exclusive, a BIREQ to that
-                                  host first; then the read
-RD E                              a BIREQ to every other holder first; then the read, and h
-                                  becomes the only holder
-WR or WRP with meta NC            a BIREQ to every other holder first; then the write, and
-                                  the NDR after its media write response
-WR or WRP with meta WB            written (WRP with its byte mask) only if h is still the
-                                  exclusive holder; otherwise an NDR with no media write
-                                  (the data came back earlier in a dirty BIRSP)
-zero write of sanitize            a BIREQ to every holder, dirty data is dropped, then zeros
-================================= ===========================================================
+A host is a holder of a line from the turn of its RD S or RD E at the home,
+which lies between its REQ and its DRS, so a write served in between sends it
+a BIREQ. It stays a holder until the home takes its BIRSP for the line or its
+writeback as the exclusive holder. The home serves the requests to one line
+in the order they reach it, and at its turn each request sees the holders
+below. The exclusive holder is a host that is the only holder after a RD E.
+
+========================= ======================================= ==========================
+Request by h, at its turn What the home does                      h afterwards
+========================= ======================================= ==========================
+RD NC                     if another host holds the line          unchanged
+                          exclusive, a BIREQ to that host first;
+                          then the read
+RD S                      the same; then the read                 a holder, not exclusive
+RD E                      a BIREQ to every other holder first;    the only holder, exclusive
+                          then the read
+WR or WRP with meta NC    a BIREQ to every other holder first;    a holder, not exclusive,
+                          then the write, and the NDR after its   if it was one, otherwise
+                          media write response                    not a holder
+WR or WRP with meta WB    written (WRP with its byte mask) only   not a holder when written,
+                          if h is the exclusive holder; otherwise unchanged when stale
+                          stale, an NDR with no media write (the
+                          data came back earlier in a dirty
+                          BIRSP)
+zero write of sanitize    a BIREQ to every holder, dirty data is  (no host holds the line)
+                          dropped, then zeros
+========================= ======================================= ==========================
+
+So a host that held a line exclusive and then sent RD S or a write with meta
+NC to it is no longer the exclusive holder, and a later writeback of it is
+stale. The NDR of a stale writeback has no poison, carries the home's load
+level and logs no record.
+
+A way stops tracking its line when no holder is left after the exclusive
+holder's writeback, after a write by a host that held no copy, or after a zero
+write. A way whose holders left through BIRSPs to a RD NC keeps its line with
+no holder. A host that drops a clean line silently stays a holder for the
+device.
 
 A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set
 if the BIRSP carried poison) and, after the write response, reads the line
@@ -469,22 +691,43 @@ again, so its DRS carries what media then returns: the BIRSP's data and
 poison, with poison and a record added if media reports poison or an error on
 that read as on any read. If media refuses the write, the line is not read
 again and the read gets a DRS with zero data and poison. Its successor on the
-line is served after both. A write to a line
-whose holder answers dirty overwrites the dirty data. A read behind a write
+line is served after both. A full write to a line
+whose holder answers dirty overwrites the dirty data. A WRP whose holder
+answers dirty first writes the dirty line and then its own bytes over it, so
+the line ends as the dirty data with the WRP's bytes merged in. The WRP's NDR
+is poisoned only when the B of its own write is an error, also when the dirty
+data carried poison. A read behind a write
 to a line of a shared extent is not forwarded, so it waits for the write's
-media response. RD S and RD E on a line that the filter does not track need
-a way of its set. When the set is full, the home evicts another line of the
-set: every holder of that line gets a BIREQ, and any dirty data is written to
+media response.
+
+RD S and RD E on a line that the filter does not track need a way of its set.
+They take a way that no line uses, or else evict another line of the set:
+every holder of that line gets a BIREQ, and any dirty data is written to
 media. The host may therefore get a BIREQ for a line that it has not touched
-for a long time. The eviction runs after every request that reached the home
-before it on the evicted line, and the waiting read is served as soon as the
-eviction's BIRSPs have arrived. No later request can delay it, so its wait is
-bounded by the requests already queued on the evicted line, one BIREQ round
-trip and a few cycles.
+for a long time. A way is chosen as the victim even when every way of the set
+is waiting on a BI. The victim is the lowest-numbered way that is neither
+promised to another eviction nor in a BI phase, or else the lowest-numbered
+way not promised to another eviction. A new line takes the lowest-numbered
+free way. Each home has 4 eviction entries, and a read that finds all of them
+busy waits for one, in arrival order with the other reads that wait. The
+eviction runs after every request that reached the home before it on the
+evicted line, and the waiting read is served as soon as the eviction's BIRSPs
+have arrived and any dirty data is on media. No request that reaches the home
+after the read can delay it. Its wait has no fixed bound in cycles, and it
+grows only with the requests already queued on the evicted line, the
+evictions ahead of it and one BIREQ round trip. If media refuses the dirty
+data of an eviction, the home logs an ``ERR_MEDIA_WRITE`` record with host 0
+and tag 0, and the line then holds what media made of the write.
+
+A host has at most one BIREQ outstanding for a line. A second BIREQ for the
+line comes only after the home has taken the answer to the first. A host can
+have up to 12 BIREQs outstanding at each home, one per BI slot.
 
 The home takes a BIRSP as an answer only while the BI slot named by its id
 waits on that host, and only if the slot still serves the line it served when
-the BIRSP entered the home. Every other BIRSP that reaches a home is dropped
+the BIRSP entered the home. A late or second answer that reaches the home
+while its slot waits on the same host for a new BI of the same line may be
+taken as the answer to that BI, and whether it is taken or dropped is free. Every other BIRSP that reaches a home is dropped
 there: one with an id that no BI uses, from a host that was not a target, a
 second answer, or a late answer whose slot was launched again for another
 line. A dropped BIRSP changes no snoop-filter state, no BI and no request, its
@@ -496,16 +739,18 @@ BIREQ before it has received it breaks the rules above, and whether that
 answer is taken or dropped is free. Either way it can act only on the line of
 that BI.
 
-A conflict-free shared read (a line that no other host holds exclusive, with a
-free or matching way and no other op on its snoop-filter set in the pipeline)
-takes at most 2 cycles more than a private read from ``host_req_valid`` to
-``media_arvalid``.
+A conflict-free shared read takes at most 10 cycles from ``host_req_valid``
+to ``media_arvalid``, 2 more than the bound of a private read. At the ports it
+is a read of a line of a shared extent that no other host holds exclusive,
+whose set tracks the line or has a free way, sent while no other request or
+BIRSP of the same home is in flight.
 
 The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
-the device sends no BIREQ and returns BIRSP credits, and ADD_EXTENT of a
-shared extent whose mask names more than one host returns
-``MB_RC_UNSUPPORTED``. An extent with shared 1 and one host is served like a
-private one.
+the device sends no BIREQ, and ADD_EXTENT of a shared extent whose mask names
+more than one host returns ``MB_RC_UNSUPPORTED``. A BIRSP that a host sends to
+a home of such a build is dropped there with one ``ERR_BI_UNEXPECTED`` record,
+and its credit is returned. In such a build an extent with shared 1 and one
+host is served like a private one.
 
 Quality of service
 ------------------
@@ -818,10 +1063,11 @@ Error records
 -------------
 
 Every unit that sees an error logs a record with its source, type, host, tag,
-media port and address (the HPA for decode misses, the port-local byte address
-otherwise). Records go into a 32-entry FIFO read over APB. A record that cannot
-be kept increments the drop counter (see Error-record registers). The datapath
-never waits for an error record.
+media port and address. Records go into a 32-entry FIFO read over APB. A record
+that cannot be kept increments the drop counter (see Error-record registers).
+The datapath never waits for an error record. Every event logs exactly one
+record, so the records popped plus ``ERR_DROPS`` equal the events, and a read
+whose R beat has both ``ruser[0]`` and an error response logs one record.
 
 ==== ====================== ==========================================================
 Code Type                   Logged when
@@ -839,6 +1085,41 @@ Code Type                   Logged when
 9    ``ERR_BI_UNEXPECTED``  a BIRSP arrives that no outstanding BI expects, and is
                             dropped
 ==== ====================== ==========================================================
+
+The fields of each type are below. A request's address is its HPA with bits 5
+to 0 zero, and a line's address is its port-local byte address. A field that
+does not apply is 0. The producer is the unit whose register takes the record
+(see Error-record registers).
+
+====================== ===================== ============ ============= ========== ============
+Type                   Source (code)         Host         Tag           Media port Address
+====================== ===================== ============ ============= ========== ============
+``ERR_TAG_DUPLICATE``  ``SRC_HOST_PORT`` (0) requester    its tag       0          request HPA
+``ERR_DECODE_MISS``,   ``SRC_DECODE`` (1)    requester    its tag       0          request HPA
+request
+``ERR_BAD_OPCODE``     ``SRC_DECODE`` (1)    requester    its tag       0          request HPA
+``ERR_DECODE_MISS``,   ``SRC_DECODE`` (1)    BIREQ target BI id         home       line
+back-invalidate
+``ERR_DENIED``         ``SRC_HOME`` (2)      requester    its tag       home       line
+``ERR_BI_POISON``      ``SRC_HOME`` (2)      answering    BI id         home       line
+``ERR_BI_UNEXPECTED``  ``SRC_HOME`` (2)      answering    BI id         home       0
+``ERR_MEDIA_POISON``   ``SRC_MEDIA`` (3)     requester    its tag       port       line
+``ERR_MEDIA_WRITE``    ``SRC_MEDIA`` (3)     requester,   its tag, 0    port       line
+                                             0 for zero   for zero and
+                                             and eviction eviction
+                                             writes       writes
+``ERR_SCRUB_POISON``   ``SRC_SCRUB`` (5)     0            0             port       line
+``ERR_CORRECTED``      ``SRC_MEDIA`` (3)     0            0             port       0
+====================== ===================== ============ ============= ========== ============
+
+Source code 4 (``SRC_CAPACITY``) is reserved. The producers are the host
+ports (``ERR_TAG_DUPLICATE``), the decoders (``ERR_DECODE_MISS`` of requests
+and of back-invalidates, ``ERR_BAD_OPCODE``), the home pipelines
+(``ERR_DENIED``, ``ERR_BI_POISON``, ``ERR_BI_UNEXPECTED``), the home media
+sides (``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE``, ``ERR_SCRUB_POISON``) and
+the corrected-error thresholds (``ERR_CORRECTED``). A read that took dirty
+BIRSP data and whose write of it fails logs ``ERR_MEDIA_WRITE`` with the
+read's host and tag.
 
 Poison
 ------
@@ -859,10 +1140,13 @@ sanitize                            zero writes only, with all strobes set and  
                                     ``wuser`` 0, so zeroing clears the poison of
                                     every line of the extent; sanitize never
                                     reads
-dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
-answering a read or an eviction     1, and every read served from that data
-                                    (the read that caused the BI, or a later
-                                    read of the line) gets ``poison`` set
+dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``, and
+answering a read or an eviction     1, and every read served from that data      ``ERR_MEDIA_POISON``
+                                    (the read that caused the BI, or a later     for each read that
+                                    read of the line) gets ``poison`` set        media answers with
+                                                                                 poison, including the
+                                                                                 read again of the read
+                                                                                 that caused the BI
 dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
 answering a partial write           1 and the partial write merges over it, so
                                     the line stays poisoned
@@ -894,7 +1178,10 @@ record it is counted in ``ERR_DROPS`` instead when it cannot be kept.
 
 A read that races a scrub read of the same line is ordered with it at the home,
 and each gets the poison media returns to it: the host read gets a poisoned
-DRS, and the scrub logs one record for its own read. A host write never
+DRS, and the scrub logs one record for its own read. A scrub read whose R beat
+has both poison and ``ruser[1]`` logs its ``ERR_SCRUB_POISON`` record and
+increments ``CE_COUNT``, and the order of that record and of any
+``ERR_CORRECTED`` record it causes is free. A host write never
 carries poison, because the REQ channel has no poison bit.
 
 Performance
@@ -919,9 +1206,29 @@ requests of a regulated host that always has   within 3% of its programmed rate 
 one to send                                    10,000-cycle window
 ============================================== ===========================================
 
-Cycles are counted from the cycle in which ``host_req_valid`` is high to the
-cycle in which ``media_arvalid`` is first high, and from the cycle of the R
-handshake to the cycle in which ``host_drs_valid`` is high.
+A latency is the difference of two cycle numbers: from the cycle in which
+``host_req_valid`` is high to the cycle in which ``media_arvalid`` is first
+high, and from the cycle of the R handshake to the cycle in which
+``host_drs_valid`` is high. A read is uncontended when it is the only request
+and the only BIRSP in the device, no zero write or scrub read is in the
+device, the host holds DRS credits and ``media_arready`` is high. While
+zeroing runs, a read at that home can also wait for the zero writes that the
+background rule lets ahead of it.
+
+The throughput figures count every DRS and NDR transfer of the four hosts over
+20,000 cycles that start after 2,000 cycles of warm-up. Every host keeps up to
+256 requests outstanding, returns every credit at once, and runs with the
+reset QoS settings. Each media model answers 40 cycles after the address
+handshake, with no backpressure. In the 2:1 mix every host picks each request
+at random, a read with weight 2 and a full write with weight 1.
+
+In the isolation figure all four hosts use private regions on one media port.
+Each of the three light hosts offers a RD NC with probability 0.2 in every
+cycle, and its latency is counted from the cycle in which the read is offered
+to the cycle of its DRS, so a wait for a REQ credit counts. The flooding host
+sends only reads, keeps up to 1,024 outstanding and returns its credits at
+once. The unloaded value is measured in the same run with the flooding host
+idle, and every QoS register keeps its reset value.
 
 Registers
 ---------
@@ -937,8 +1244,10 @@ cycle, and a write takes effect at the end of it. ``apb_prdata`` and
 ``apb_pslverr`` come from registers and are valid in the second access cycle.
 
 ``apb_pready`` is low while the device is in reset. A requester that holds
-its access phase through a reset sees it completed after the reset against
-the reset values. If the setup cycle fell in reset, the device captures the
+its access phase through a reset sees it carried out after the reset on the
+registers as reset, so a held write takes effect (``SCRATCH`` then holds the
+written value) and a held read returns a value after the reset. If the setup
+cycle fell in reset, the device captures the
 transfer in the first access cycle after the reset instead, and the transfer
 completes with two wait states. A transfer that the requester abandons at a
 reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
@@ -950,9 +1259,11 @@ per-port or per-decoder register beyond the build's ``NUM_HOSTS``,
 ``NUM_MEDIA`` or ``NUM_DECODERS``, completes with ``apb_pslverr`` high, reads
 zero and writes nothing. A write to a read-only register or field is ignored
 and completes without error. Reserved bits read zero. Two writes also complete
-with ``apb_pslverr`` and are ignored: a write to ``MB_DOORBELL`` while the
-mailbox is busy or not ready, and a write to a decoder ``CONTROL`` register
-while a decoder command of the same host is running.
+with ``apb_pslverr`` and are ignored: a write to ``MB_DOORBELL`` that would
+start a command (bit 0 and its strobe set) while the mailbox is busy or not
+ready, and a write to a decoder ``CONTROL`` register while a decoder command
+of the same host is running. A doorbell write that starts nothing completes
+without error.
 
 Access types are RO (read-only), RW (read-write), W1C (write one to clear) and
 WO (write-only, reads zero).
@@ -980,14 +1291,20 @@ Address  Name             Access Reset        Contents
 0x0024   IRQ_ENABLE       RW     0x00000000   [5:0] one enable per IRQ_STATUS bit
 ======== ================ ====== ============ ============================================
 
+``REQ_CREDITS``, ``XBAR_DEPTH`` and ``READ_BUF_SLOTS`` have no register, so
+software must know them from the build. E follows from ``BUILD_SIZE`` and
+``BUILD_TABLE``, and a host sees ``REQ_CREDITS`` as the number of its initial
+credits.
+
 ``STATUS.READY`` is set when the extent table walk after reset has finished
 (at once with FEATURE_DC off) and stays set until the next reset.
 ``STATUS.SANITIZE_BUSY`` is set while any extent is queued for zeroing or being
-zeroed. After a reset every extent is zeroed before it becomes FREE, so
+zeroed, and not for an extent that is still RELEASING. After a reset every extent is zeroed before it becomes FREE, so
 ``SANITIZE_BUSY`` stays set for about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
 cycles.
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. An
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, one cycle
+after the registers change, because it is registered. An
 ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. When
 the set event and the clear meet in one cycle, the bit stays set.
 
@@ -1054,8 +1371,11 @@ Mailbox
 Software writes ``MB_COMMAND`` and the arguments, then writes 1 to
 ``MB_DOORBELL`` bit 0. The mailbox copies the command and arguments at the
 doorbell, so they can be rewritten while a command runs. It sets
-``MB_STATUS.BUSY`` until the command has finished, then writes the return code
-and sets ``IRQ_STATUS.MB_DONE``.
+``MB_STATUS.BUSY`` from the cycle after the doorbell's first access cycle
+until the command has finished. The return code and ``MB_RESULT`` change one
+cycle before ``BUSY`` falls, and ``IRQ_STATUS.MB_DONE`` is set in the cycle in
+which ``BUSY`` reads 0, so both a poll of ``BUSY`` and the interrupt find the
+return code valid.
 
 ======== ============ ====== ========== ==============================================
 Address  Name         Access Reset      Contents
@@ -1077,7 +1397,10 @@ Address  Name         Access Reset      Contents
 ``MB_STATUS.READY`` equals ``STATUS.READY``. An extent index is the global
 index ``port * MEDIA_EXTENTS + local extent``, and the table holds
 ``NUM_MEDIA * MEDIA_EXTENTS`` extents. Bits of the arguments outside the listed
-fields are ignored.
+fields are ignored. The last index is computed without wraparound, so
+``ARG0`` 1 with ``ARG1`` 0xFFFFFFFF returns BAD_INDEX. Every bit of the host
+mask counts toward "more than one host", including bits at or above
+``NUM_HOSTS``.
 
 ======================= ====== ===================================================
 Command                 Code   Effect
@@ -1120,7 +1443,9 @@ its turn and then while its zero writes run, and it becomes FREE after the
 last zero write has its B response. Each home zeroes one extent at a time, in
 the order the extents drained, and the homes work in parallel. The reset walk marks every extent SANITIZING, so every extent is
 zeroed after reset before ADD_EXTENT can use it, and ADD_EXTENT on an extent
-that is still SANITIZING returns BAD_STATE.
+that is still SANITIZING returns BAD_STATE. ``IRQ_STATUS.SANITIZE_DONE`` is set
+in the cycle in which its extent becomes FREE in the table, so every mailbox
+command started after that finds the extent FREE.
 
 A zero write whose B response is SLVERR or DECERR still counts toward the
 extent, and the home logs an ``ERR_MEDIA_WRITE`` record for it, so software
@@ -1164,14 +1489,18 @@ B record arrive together, the R record is kept and the B record is dropped.
 Every drop is counted, also when several happen in one cycle, and
 ``ERR_DROPS`` reflects a drop within four cycles of it. Records of one
 producer enter the FIFO in their order of arrival, and the order between
-producers is free.
+producers is free. A record reaches the FIFO two or more cycles after its
+event, and one that finds the FIFO full in the cycle of an ``ERR_POP`` is
+dropped, so whether a record logged near a pop of a full FIFO is kept or
+dropped is free.
 
 RAS registers
 ~~~~~~~~~~~~~
 
 The patrol scrub and the corrected-error thresholds are set up in the RAS
-window. The scrub registers exist only with ``FEATURE_SCRUB`` = 1, and they are
-unmapped otherwise.
+window. The scrub registers (0x0400 to 0x0410) exist only with
+``FEATURE_SCRUB`` = 1, and they are unmapped otherwise. The ``CE_`` registers
+and ``CORRECTED[m]`` exist in every build.
 
 =========== ================ ====== ========== ============================================
 Address     Name             Access Reset      Contents
@@ -1205,8 +1534,13 @@ at the same time. A pass covers the line indices 0 to
 ``(MEDIA_EXTENTS << (EXTENT_SHIFT - 6)) - 1``, so every line of every extent is
 read once per pass, whatever the extent's state or owner.
 
-The first reads start ``SCRUB_INTERVAL`` cycles after ``ENABLE`` is set, and
-each later set of reads starts ``SCRUB_INTERVAL`` cycles after the one before.
+The first reads start ``SCRUB_INTERVAL`` cycles after the first access cycle
+of the write that sets ``ENABLE``, and each later set of reads starts
+``SCRUB_INTERVAL`` cycles after the one before. A set of reads starts when the
+reads are offered to the homes. On an otherwise idle device the AR of each
+scrub read follows its start by the same number of cycles, so the ARs of one
+port are ``SCRUB_INTERVAL`` cycles apart. With host traffic each AR is delayed
+by the home and the media arbitration, and the spacing of the ARs is free.
 A home takes a scrub read as a background op, after host requests and under the
 background rule of section Weighted arbitration, and the scrub waits until every home has taken
 its read of a line before the reads of the next line start. So the time between
@@ -1217,10 +1551,13 @@ issue takes zero writes and scrub reads in turn.
 
 Clearing ``ENABLE`` stops the scrub after the reads already started, and
 ``SCRUB_STATUS.BUSY`` stays set until they have completed. Setting ``ENABLE``
-again resumes at ``SCRUB_PROGRESS``. ``RESTART`` sets ``SCRUB_PROGRESS`` to 0
-and may be written together with ``ENABLE``. When the reads of the last line
-start, ``SCRUB_PROGRESS`` returns to 0, ``SCRUB_PASSES`` is incremented and
-``IRQ_STATUS.SCRUB_WRAP`` is set. A reset stops the scrub and clears its
+again resumes at ``SCRUB_PROGRESS``. ``SCRUB_PROGRESS`` advances when the
+reads of a line start, before the homes have taken them. ``RESTART`` sets
+``SCRUB_PROGRESS`` to 0 at once and may be written together with ``ENABLE``.
+Reads that have already started still complete, and the next set of reads
+uses line 0. When the reads of the last line start, ``SCRUB_PROGRESS``
+returns to 0 and ``SCRUB_PASSES`` is incremented, and
+``IRQ_STATUS.SCRUB_WRAP`` is set one cycle later. A reset stops the scrub and clears its
 progress and pass count.
 
 A scrub read is an ordinary read at its home. It is ordered with the host
@@ -1243,9 +1580,11 @@ scrub. The count includes a read from the third cycle after its R handshake
 on. When an increment makes the count equal to a nonzero
 ``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record with source
 ``SRC_MEDIA``, host 0, tag 0, the port and address 0, sets ``CE_CROSSED[m]``
-and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF and
-logs nothing more until it is cleared, because it meets the threshold only
-once. Writing a threshold at or below the current count logs nothing.
+and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF.
+With an unchanged threshold it logs nothing more until it is cleared, because
+it meets the threshold only once. Writing a threshold at or below the current
+count logs nothing, and writing one above it arms the port again, so the
+increment that meets the new threshold logs another record.
 ``CE_CLEAR`` sets the count to 0, or to 1 when a corrected read arrives in the
 same cycle, in which case a threshold of 1 is crossed at once.
 
@@ -1254,7 +1593,9 @@ Decoders
 
 Decoder ``d`` of host ``h`` has 16 registers at ``0x1000 + 0x200 h + 0x40 d``.
 The field registers are RW while the decoder is neither committed nor busy,
-and read-only otherwise.
+and read-only otherwise. ``BUSY`` belongs to the decoder, so the fields of an
+uncommitted decoder can be written while another decoder of the same host
+runs a command.
 
 ====== ============== ====== ========== ================================================
 Offset Name           Access Reset      Contents
@@ -1280,7 +1621,11 @@ Offset Name           Access Reset      Contents
 
 Offsets 0x30 to 0x3C are unmapped. A write to ``CONTROL`` acts on bits 0 and 1
 as the table below gives. ``BUSY`` is set from the write until the command has
-finished, and a host runs one decoder command at a time.
+finished, and a host runs one decoder command at a time. Every ``CONTROL``
+write of a host while a command of that host runs completes with
+``apb_pslverr`` and is ignored, whatever action it would take. An action done
+at once never sets ``BUSY``. It writes the status in the first access cycle,
+and an action of none changes neither ``BUSY`` nor the status.
 
 ====================== ====== ==== ===============================================
 Decoder state          COMMIT LOCK Action
@@ -1299,7 +1644,39 @@ locked                 1      any  none
 ====================== ====== ==== ===============================================
 
 The DPA range of a decoder on each of its ``ways`` target ports is
-``[DPA base, DPA base + size / ways)``. The shared check reads one extent of
-the master table per cycle, so an uncommit takes up to one cycle per extent
-that the decoder covers, and waits while a mailbox command runs. A reset
-uncommits and unlocks every decoder.
+``[DPA base, DPA base + size / ways)``. The shared check refuses the uncommit
+when any extent in that range has the shared bit and is not FREE, whichever
+hosts its mask names. With ``FEATURE_DC`` = 1 and ``FEATURE_SF`` = 0 an
+extent added with shared 1 for one host counts as well. With ``FEATURE_DC`` =
+0 there is no check. A reset uncommits and unlocks every decoder.
+
+Cycles are counted from the first access cycle a of the ``CONTROL`` write.
+``BUSY`` reads 1 from cycle a + 1. A commit clears it in cycle
+a + ``NUM_DECODERS`` + 6. An uncommit clears it in cycle a + 4 when
+``FEATURE_DC`` = 0. With ``FEATURE_DC`` = 1 the shared check reads one extent
+of the master table per cycle, X extents in all (the decoder's size divided by
+the extent size), and while the table is idle ``BUSY`` clears in cycle
+a + X + 8, or in cycle a + X + 5 when the check refuses. The check waits while
+the master table serves a mailbox command or a zeroing step. A mailbox command
+in turn waits from the start of the check until the decoder is uncommitted, so
+no extent of the range can become shared in between. The new decoder state is
+used for every request that the host sends after software has read ``BUSY``
+as 0. A request that was sent earlier and has not had its response when the
+command starts may be decoded with the old or the new state, and which one is
+free.
+
+=========================== ==== ==================================================
+``DEC_STATUS[11:8]``        Code Meaning
+=========================== ==== ==================================================
+``DEC_ST_OK``               0    the command was carried out
+``DEC_ST_ALIGN``            1    base, size or DPA base not aligned to the extent
+``DEC_ST_SIZE``             2    size, DPA range or HPA window out of range
+``DEC_ST_WAYS``             3    undefined way code
+``DEC_ST_GRAN``             4    undefined granularity code
+``DEC_ST_TARGET``           5    a used target at or above ``NUM_MEDIA``
+``DEC_ST_REPEAT``           6    a port repeated among the used targets
+``DEC_ST_OVERLAP_HPA``      7    HPA window overlaps a committed decoder of the host
+``DEC_ST_OVERLAP_DPA``      8    DPA range overlaps a committed decoder of the host
+``DEC_ST_LOCKED``           9    uncommit of a locked decoder
+``DEC_ST_SHARED_BUSY``      10   uncommit over a shared extent that is not FREE
+=========================== ==== ==================================================

@@ -43,6 +43,7 @@ package lpc_pkg;
   localparam int unsigned BiSlotW = 4;
   localparam int unsigned BiIdW = MediaW + BiSlotW;
   localparam int unsigned MaxWays = 16;
+  localparam int unsigned WayCountW = $clog2(MaxWays + 1);
   localparam int unsigned ErrSourceW = 4;
   localparam int unsigned ErrTypeW = 4;
 
@@ -53,8 +54,9 @@ package lpc_pkg;
   localparam int unsigned EvictEntries = 4;
   localparam int unsigned BiSlots = BiReqSlots + EvictEntries;
 
-  // Tracker index, wide enough for every write-buffer slot of the largest home
-  // (request entries, eviction entries and dirty-data slots)
+  // Tracker index of the largest home
+  // It also numbers the write-buffer slots (request entries, eviction entries and
+  // dirty-data slots).
   localparam int unsigned TrackerIndexW = $clog2(MaxTrackerEntries + EvictEntries + BiReqSlots);
 
   // Host request opcodes
@@ -105,20 +107,23 @@ package lpc_pkg;
   } extent_state_e;
 
   // Mailbox commands and return codes
-  typedef enum logic [7:0] {
+  localparam int unsigned MbCodeW = 8;
+  localparam int unsigned MbArgs = 4;
+
+  typedef enum logic [MbCodeW-1:0] {
     MB_NOP            = 8'h00,
     MB_ADD_EXTENT     = 8'h01,
     MB_RELEASE_EXTENT = 8'h02,
     MB_GET_EXTENT     = 8'h03
   } mb_command_e;
 
-  typedef enum logic [7:0] {
-    MB_RC_OK          = 8'h00,
-    MB_RC_BAD_COMMAND = 8'h01,
-    MB_RC_BAD_INDEX   = 8'h02,
-    MB_RC_BAD_STATE   = 8'h03,
+  typedef enum logic [MbCodeW-1:0] {
+    MB_RC_OK           = 8'h00,
+    MB_RC_BAD_COMMAND  = 8'h01,
+    MB_RC_BAD_INDEX    = 8'h02,
+    MB_RC_BAD_STATE    = 8'h03,
     MB_RC_BAD_ARGUMENT = 8'h04,
-    MB_RC_UNSUPPORTED = 8'h05
+    MB_RC_UNSUPPORTED  = 8'h05
   } mb_rc_e;
 
   // Decoder programming
@@ -128,17 +133,17 @@ package lpc_pkg;
   } dec_op_e;
 
   typedef enum logic [3:0] {
-    DEC_ST_OK           = 4'd0,
-    DEC_ST_ALIGN        = 4'd1,
-    DEC_ST_SIZE         = 4'd2,
-    DEC_ST_WAYS         = 4'd3,
-    DEC_ST_GRAN         = 4'd4,
-    DEC_ST_TARGET       = 4'd5,
-    DEC_ST_REPEAT       = 4'd6,
-    DEC_ST_OVERLAP_HPA  = 4'd7,
-    DEC_ST_OVERLAP_DPA  = 4'd8,
-    DEC_ST_LOCKED       = 4'd9,
-    DEC_ST_SHARED_BUSY  = 4'd10
+    DEC_ST_OK          = 4'd0,
+    DEC_ST_ALIGN       = 4'd1,
+    DEC_ST_SIZE        = 4'd2,
+    DEC_ST_WAYS        = 4'd3,
+    DEC_ST_GRAN        = 4'd4,
+    DEC_ST_TARGET      = 4'd5,
+    DEC_ST_REPEAT      = 4'd6,
+    DEC_ST_OVERLAP_HPA = 4'd7,
+    DEC_ST_OVERLAP_DPA = 4'd8,
+    DEC_ST_LOCKED      = 4'd9,
+    DEC_ST_SHARED_BUSY = 4'd10
   } dec_status_e;
 
   // Home configuration ops
@@ -165,28 +170,28 @@ package lpc_pkg;
   } err_source_e;
 
   typedef enum logic [ErrTypeW-1:0] {
-    ERR_TAG_DUPLICATE  = 4'd0,
-    ERR_DECODE_MISS    = 4'd1,
-    ERR_DENIED         = 4'd2,
-    ERR_MEDIA_POISON   = 4'd3,
-    ERR_MEDIA_WRITE    = 4'd4,
-    ERR_CORRECTED      = 4'd5,
-    ERR_BI_POISON      = 4'd6,
-    ERR_BAD_OPCODE     = 4'd7,
-    ERR_SCRUB_POISON   = 4'd8,
-    ERR_BI_UNEXPECTED  = 4'd9
+    ERR_TAG_DUPLICATE = 4'd0,
+    ERR_DECODE_MISS   = 4'd1,
+    ERR_DENIED        = 4'd2,
+    ERR_MEDIA_POISON  = 4'd3,
+    ERR_MEDIA_WRITE   = 4'd4,
+    ERR_CORRECTED     = 4'd5,
+    ERR_BI_POISON     = 4'd6,
+    ERR_BAD_OPCODE    = 4'd7,
+    ERR_SCRUB_POISON  = 4'd8,
+    ERR_BI_UNEXPECTED = 4'd9
   } err_type_e;
 
   typedef logic [BiIdW-1:0] bi_id_t;
 
   // Host channel payloads
   typedef struct packed {
-    opcode_e              opcode;
-    meta_e                meta;
-    logic [HpaLineW-1:0]  addr;
-    logic [TagW-1:0]      tag;
-    logic [MaskW-1:0]     mask;
-    logic [DataW-1:0]     data;
+    opcode_e             opcode;
+    meta_e               meta;
+    logic [HpaLineW-1:0] addr;
+    logic [TagW-1:0]     tag;
+    logic [MaskW-1:0]    mask;
+    logic [DataW-1:0]    data;
   } host_req_t;
 
   typedef struct packed {
@@ -214,7 +219,7 @@ package lpc_pkg;
     logic [DataW-1:0] data;
   } host_birsp_t;
 
-  // Decoded request, host side to home
+  // Decoded request
   typedef struct packed {
     logic [HostW-1:0]      host;
     logic [TagW-1:0]       tag;
@@ -226,7 +231,7 @@ package lpc_pkg;
     logic [DataW-1:0]      data;
   } dec_req_t;
 
-  // Responses, home or host side to host port
+  // Host responses
   typedef struct packed {
     logic [HostW-1:0] host;
     logic [TagW-1:0]  tag;
@@ -242,7 +247,7 @@ package lpc_pkg;
     logic [DataW-1:0] data;
   } drs_msg_t;
 
-  // Back-invalidate request and response between home and host side
+  // Back-invalidate messages
   typedef struct packed {
     logic [HostW-1:0]      host;
     logic [MediaW-1:0]     home;
@@ -258,19 +263,19 @@ package lpc_pkg;
     logic [DataW-1:0] data;
   } birsp_msg_t;
 
-  // Decoder programming, registers to address decode
+  // Decoder programming
   typedef struct packed {
-    dec_op_e                             op;
-    logic [DecoderW-1:0]                 index;
-    logic [HpaW-1:0]                     hpa_base;
-    logic [HpaW-1:0]                     hpa_size;
-    logic [MaxLocalAddrW-1:0]            dpa_base;
-    ways_e                               ways;
-    gran_e                               gran;
-    logic [MaxWays-1:0][MediaW-1:0]      targets;
+    dec_op_e                        op;
+    logic [DecoderW-1:0]            index;
+    logic [HpaW-1:0]                hpa_base;
+    logic [HpaW-1:0]                hpa_size;
+    logic [MaxLocalAddrW-1:0]       dpa_base;
+    ways_e                          ways;
+    gran_e                          gran;
+    logic [MaxWays-1:0][MediaW-1:0] targets;
   } dec_cfg_t;
 
-  // Configuration op, capacity to home firewall bank
+  // Firewall configuration op
   typedef struct packed {
     cfg_kind_e               kind;
     logic [ExtentIndexW-1:0] extent;
@@ -278,13 +283,13 @@ package lpc_pkg;
     logic                    shared;
   } cfg_op_t;
 
-  // Background op, sanitize or scrub to home
+  // Background op
   typedef struct packed {
     bg_kind_e              kind;
     logic [LocalLineW-1:0] line;
   } bg_op_t;
 
-  // Background op completion, home to sanitize or scrub
+  // Background op completion
   typedef struct packed {
     bg_kind_e              kind;
     logic [LocalLineW-1:0] line;
@@ -293,15 +298,15 @@ package lpc_pkg;
 
   // Error record
   typedef struct packed {
-    err_source_e         source;
-    err_type_e           kind;
-    logic [HostW-1:0]    host;
-    logic [TagW-1:0]     tag;
-    logic [MediaW-1:0]   port;
-    logic [HpaW-1:0]     addr;
+    err_source_e       source;
+    err_type_e         kind;
+    logic [HostW-1:0]  host;
+    logic [TagW-1:0]   tag;
+    logic [MediaW-1:0] port;
+    logic [HpaW-1:0]   addr;
   } err_rec_t;
 
-  // Home pipeline sources, highest priority first
+  // Home pipeline sources
   typedef enum logic [2:0] {
     SRC_OP_CONFIG = 3'd0,
     SRC_OP_BIRSP  = 3'd1,
@@ -310,19 +315,19 @@ package lpc_pkg;
     SRC_OP_BG     = 3'd4
   } op_source_e;
 
-  // Op in the home pipeline, data and mask travel beside it
+  // Home pipeline op
   typedef struct packed {
-    op_source_e                 source;
-    opcode_e                    opcode;
-    meta_e                      meta;
-    logic [HostW-1:0]           host;
-    logic [TagW-1:0]            tag;
-    logic [LocalLineW-1:0]      line;
-    logic [TrackerIndexW-1:0]   entry;
-    bg_kind_e                   bg_kind;
+    op_source_e               source;
+    opcode_e                  opcode;
+    meta_e                    meta;
+    logic [HostW-1:0]         host;
+    logic [TagW-1:0]          tag;
+    logic [LocalLineW-1:0]    line;
+    logic [TrackerIndexW-1:0] entry;
+    bg_kind_e                 bg_kind;
   } home_op_t;
 
-  // Media op, home pipeline to dispatch
+  // Media op
   typedef struct packed {
     logic [TrackerIndexW-1:0] entry;
     logic [HostW-1:0]         host;
@@ -333,34 +338,46 @@ package lpc_pkg;
     logic [LocalLineW-1:0]    line;
   } disp_op_t;
 
-  // Forwarded read, tracker to data buffers
+  // Forwarded read
   typedef struct packed {
     logic [TrackerIndexW-1:0] source;
     logic [HostW-1:0]         host;
     logic [TagW-1:0]          tag;
   } fwd_op_t;
 
-  // Register bus, lpc_regs to its sub-blocks. A request is held for the
-  // one cycle of the APB access phase and the sub-block answers in that cycle.
+  // APB and AXI4 field widths
+  localparam int unsigned ApbAddrW = 16;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned ApbStrbW = ApbDataW / 8;
+  localparam int unsigned ApbProtW = 3;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned AxiSizeW = 3;
+  localparam int unsigned AxiBurstW = 2;
+  localparam int unsigned AxiRespW = 2;
+  localparam int unsigned MediaUserW = 2;
+
+  // Register bus, lpc_regs to its sub-blocks
+  // A request is held for the one cycle of the APB access phase, and the
+  // sub-block answers in that cycle.
   typedef struct packed {
-    logic        read;
-    logic        write;
-    logic [15:0] addr;
-    logic [31:0] wdata;
-    logic [3:0]  strb;
+    logic                read;
+    logic                write;
+    logic [ApbAddrW-1:0] addr;
+    logic [ApbDataW-1:0] wdata;
+    logic [ApbStrbW-1:0] strb;
   } reg_req_t;
 
   typedef struct packed {
-    logic        hit;
-    logic        error;
-    logic [31:0] rdata;
+    logic                hit;
+    logic                error;
+    logic [ApbDataW-1:0] rdata;
   } reg_rsp_t;
 
   // Register windows of the sub-blocks
-  localparam logic [15:0] RegQosBase = 16'h0100;
-  localparam logic [15:0] RegRasBase = 16'h0400;
-  localparam logic [15:0] RegSfBase = 16'h0500;
-  localparam logic [15:0] RegWindowMask = 16'hFF00;
+  localparam logic [ApbAddrW-1:0] RegQosBase = 16'h0100;
+  localparam logic [ApbAddrW-1:0] RegRasBase = 16'h0400;
+  localparam logic [ApbAddrW-1:0] RegSfBase = 16'h0500;
+  localparam logic [ApbAddrW-1:0] RegWindowMask = 16'hFF00;
 
   // QoS settings
   localparam int unsigned QosRateW = 17;
@@ -376,7 +393,7 @@ package lpc_pkg;
     logic [QosBurstW-1:0] burst;
   } qos_reg_cfg_t;
 
-  // Per-host limits and reserves that every home applies
+  // Per-host home limits
   typedef struct packed {
     logic [QuotaW-1:0]     tracker_quota;
     logic [RbufQuotaW-1:0] rbuf_quota;
@@ -393,9 +410,12 @@ package lpc_pkg;
   endfunction
 
   // Home load-level thresholds, occupancy in 1/256 of capacity for levels 1 to 3
+  localparam int unsigned LoadLevels = 3;
+  localparam int unsigned LevelThresholdW = 8;
+
   typedef struct packed {
-    logic [2:0][7:0] tracker;
-    logic [2:0][7:0] media_queue;
+    logic [LoadLevels-1:0][LevelThresholdW-1:0] tracker;
+    logic [LoadLevels-1:0][LevelThresholdW-1:0] media_queue;
   } qos_level_cfg_t;
 
   // Way count from its code
@@ -435,7 +455,7 @@ package lpc_pkg;
     TRK_PARK   = 4'd9
   } trk_state_e;
 
-  // Snoop-filter turn of the op in P3
+  // Snoop-filter turn kinds
   typedef enum logic [2:0] {
     SF_RD_NC = 3'd0,
     SF_RD_S  = 3'd1,
@@ -470,7 +490,7 @@ package lpc_pkg;
     logic                  handover;
   } sf_result_t;
 
-  // BI slot launch, pipeline P3 to BI engine
+  // BI slot launch
   typedef struct packed {
     logic [$clog2(BiSlots)-1:0] slot;
     logic [LocalLineW-1:0]      line;

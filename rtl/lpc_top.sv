@@ -3,105 +3,105 @@
 module lpc_top
   import lpc_pkg::*;
 #(
-  parameter int unsigned NUM_HOSTS       = 4,
-  parameter int unsigned NUM_MEDIA       = 8,
-  parameter int unsigned TRACKER_ENTRIES = 512,
-  parameter int unsigned SF_ENTRIES      = 65536,
-  parameter int unsigned NUM_DECODERS    = 8,
-  parameter int unsigned MEDIA_EXTENTS   = 256,
-  parameter int unsigned EXTENT_SHIFT    = 28,
-  parameter int unsigned MEDIA_ID_WIDTH  = 4,
-  parameter int unsigned REQ_CREDITS     = 16,
-  parameter int unsigned XBAR_DEPTH      = 2,
-  parameter int unsigned READ_BUF_SLOTS  = 64,
-  parameter bit          FEATURE_SF      = 1'b1,
-  parameter bit          FEATURE_DC      = 1'b1,
-  parameter bit          FEATURE_SCRUB   = 1'b1,
-  parameter bit          FEATURE_QOS_REG = 1'b1,
-  localparam int unsigned AXI_ADDR_W     = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS)
+  parameter  int unsigned NUM_HOSTS       = 4,
+  parameter  int unsigned NUM_MEDIA       = 8,
+  parameter  int unsigned TRACKER_ENTRIES = 512,
+  parameter  int unsigned SF_ENTRIES      = 65536,
+  parameter  int unsigned NUM_DECODERS    = 8,
+  parameter  int unsigned MEDIA_EXTENTS   = 256,
+  parameter  int unsigned EXTENT_SHIFT    = 28,
+  parameter  int unsigned MEDIA_ID_WIDTH  = 4,
+  parameter  int unsigned REQ_CREDITS     = 16,
+  parameter  int unsigned XBAR_DEPTH      = 2,
+  parameter  int unsigned READ_BUF_SLOTS  = 64,
+  parameter  bit          FEATURE_SF      = 1'b1,
+  parameter  bit          FEATURE_DC      = 1'b1,
+  parameter  bit          FEATURE_SCRUB   = 1'b1,
+  parameter  bit          FEATURE_QOS_REG = 1'b1,
+  localparam int unsigned AXI_ADDR_W      = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS)
 ) (
-  input  logic                                            clk,
-  input  logic                                            rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Host REQ
-  input  logic        [NUM_HOSTS-1:0]                     host_req_valid,
-  input  host_req_t   [NUM_HOSTS-1:0]                     host_req,
-  output logic        [NUM_HOSTS-1:0]                     host_req_credit,
+  input  logic      [NUM_HOSTS-1:0] host_req_valid,
+  input  host_req_t [NUM_HOSTS-1:0] host_req,
+  output logic      [NUM_HOSTS-1:0] host_req_credit,
 
   // Host NDR
-  output logic        [NUM_HOSTS-1:0]                     host_ndr_valid,
-  output host_ndr_t   [NUM_HOSTS-1:0]                     host_ndr,
-  input  logic        [NUM_HOSTS-1:0]                     host_ndr_credit,
+  output logic      [NUM_HOSTS-1:0] host_ndr_valid,
+  output host_ndr_t [NUM_HOSTS-1:0] host_ndr,
+  input  logic      [NUM_HOSTS-1:0] host_ndr_credit,
 
   // Host DRS
-  output logic        [NUM_HOSTS-1:0]                     host_drs_valid,
-  output host_drs_t   [NUM_HOSTS-1:0]                     host_drs,
-  input  logic        [NUM_HOSTS-1:0]                     host_drs_credit,
+  output logic      [NUM_HOSTS-1:0] host_drs_valid,
+  output host_drs_t [NUM_HOSTS-1:0] host_drs,
+  input  logic      [NUM_HOSTS-1:0] host_drs_credit,
 
   // Host BIREQ
-  output logic        [NUM_HOSTS-1:0]                     host_bireq_valid,
-  output host_bireq_t [NUM_HOSTS-1:0]                     host_bireq,
-  input  logic        [NUM_HOSTS-1:0]                     host_bireq_credit,
+  output logic        [NUM_HOSTS-1:0] host_bireq_valid,
+  output host_bireq_t [NUM_HOSTS-1:0] host_bireq,
+  input  logic        [NUM_HOSTS-1:0] host_bireq_credit,
 
   // Host BIRSP
-  input  logic        [NUM_HOSTS-1:0]                     host_birsp_valid,
-  input  host_birsp_t [NUM_HOSTS-1:0]                     host_birsp,
-  output logic        [NUM_HOSTS-1:0]                     host_birsp_credit,
+  input  logic        [NUM_HOSTS-1:0] host_birsp_valid,
+  input  host_birsp_t [NUM_HOSTS-1:0] host_birsp,
+  output logic        [NUM_HOSTS-1:0] host_birsp_credit,
 
   // Media AW
-  output logic        [NUM_MEDIA-1:0]                     media_awvalid,
-  input  logic        [NUM_MEDIA-1:0]                     media_awready,
-  output logic        [NUM_MEDIA-1:0][MEDIA_ID_WIDTH-1:0] media_awid,
-  output logic        [NUM_MEDIA-1:0][AXI_ADDR_W-1:0]     media_awaddr,
-  output logic        [NUM_MEDIA-1:0][7:0]                media_awlen,
-  output logic        [NUM_MEDIA-1:0][2:0]                media_awsize,
-  output logic        [NUM_MEDIA-1:0][1:0]                media_awburst,
+  output logic [NUM_MEDIA-1:0]                     media_awvalid,
+  input  logic [NUM_MEDIA-1:0]                     media_awready,
+  output logic [NUM_MEDIA-1:0][MEDIA_ID_WIDTH-1:0] media_awid,
+  output logic [NUM_MEDIA-1:0][    AXI_ADDR_W-1:0] media_awaddr,
+  output logic [NUM_MEDIA-1:0][       AxiLenW-1:0] media_awlen,
+  output logic [NUM_MEDIA-1:0][      AxiSizeW-1:0] media_awsize,
+  output logic [NUM_MEDIA-1:0][     AxiBurstW-1:0] media_awburst,
 
   // Media W
-  output logic        [NUM_MEDIA-1:0]                     media_wvalid,
-  input  logic        [NUM_MEDIA-1:0]                     media_wready,
-  output logic        [NUM_MEDIA-1:0][DataW-1:0]          media_wdata,
-  output logic        [NUM_MEDIA-1:0][MaskW-1:0]          media_wstrb,
-  output logic        [NUM_MEDIA-1:0]                     media_wlast,
-  output logic        [NUM_MEDIA-1:0]                     media_wuser,
+  output logic [NUM_MEDIA-1:0]            media_wvalid,
+  input  logic [NUM_MEDIA-1:0]            media_wready,
+  output logic [NUM_MEDIA-1:0][DataW-1:0] media_wdata,
+  output logic [NUM_MEDIA-1:0][MaskW-1:0] media_wstrb,
+  output logic [NUM_MEDIA-1:0]            media_wlast,
+  output logic [NUM_MEDIA-1:0]            media_wuser,
 
   // Media B
-  input  logic        [NUM_MEDIA-1:0]                     media_bvalid,
-  output logic        [NUM_MEDIA-1:0]                     media_bready,
-  input  logic        [NUM_MEDIA-1:0][MEDIA_ID_WIDTH-1:0] media_bid,
-  input  logic        [NUM_MEDIA-1:0][1:0]                media_bresp,
+  input  logic [NUM_MEDIA-1:0]                     media_bvalid,
+  output logic [NUM_MEDIA-1:0]                     media_bready,
+  input  logic [NUM_MEDIA-1:0][MEDIA_ID_WIDTH-1:0] media_bid,
+  input  logic [NUM_MEDIA-1:0][      AxiRespW-1:0] media_bresp,
 
   // Media AR
-  output logic        [NUM_MEDIA-1:0]                     media_arvalid,
-  input  logic        [NUM_MEDIA-1:0]                     media_arready,
-  output logic        [NUM_MEDIA-1:0][MEDIA_ID_WIDTH-1:0] media_arid,
-  output logic        [NUM_MEDIA-1:0][AXI_ADDR_W-1:0]     media_araddr,
-  output logic        [NUM_MEDIA-1:0][7:0]                media_arlen,
-  output logic        [NUM_MEDIA-1:0][2:0]                media_arsize,
-  output logic        [NUM_MEDIA-1:0][1:0]                media_arburst,
+  output logic [NUM_MEDIA-1:0]                     media_arvalid,
+  input  logic [NUM_MEDIA-1:0]                     media_arready,
+  output logic [NUM_MEDIA-1:0][MEDIA_ID_WIDTH-1:0] media_arid,
+  output logic [NUM_MEDIA-1:0][    AXI_ADDR_W-1:0] media_araddr,
+  output logic [NUM_MEDIA-1:0][       AxiLenW-1:0] media_arlen,
+  output logic [NUM_MEDIA-1:0][      AxiSizeW-1:0] media_arsize,
+  output logic [NUM_MEDIA-1:0][     AxiBurstW-1:0] media_arburst,
 
   // Media R
-  input  logic        [NUM_MEDIA-1:0]                     media_rvalid,
-  output logic        [NUM_MEDIA-1:0]                     media_rready,
-  input  logic        [NUM_MEDIA-1:0][MEDIA_ID_WIDTH-1:0] media_rid,
-  input  logic        [NUM_MEDIA-1:0][DataW-1:0]          media_rdata,
-  input  logic        [NUM_MEDIA-1:0][1:0]                media_rresp,
-  input  logic        [NUM_MEDIA-1:0]                     media_rlast,
-  input  logic        [NUM_MEDIA-1:0][1:0]                media_ruser,
+  input  logic [NUM_MEDIA-1:0]                     media_rvalid,
+  output logic [NUM_MEDIA-1:0]                     media_rready,
+  input  logic [NUM_MEDIA-1:0][MEDIA_ID_WIDTH-1:0] media_rid,
+  input  logic [NUM_MEDIA-1:0][         DataW-1:0] media_rdata,
+  input  logic [NUM_MEDIA-1:0][      AxiRespW-1:0] media_rresp,
+  input  logic [NUM_MEDIA-1:0]                     media_rlast,
+  input  logic [NUM_MEDIA-1:0][    MediaUserW-1:0] media_ruser,
 
   // APB4 completer
-  input  logic                                            apb_psel,
-  input  logic                                            apb_penable,
-  input  logic                                            apb_pwrite,
-  input  logic        [15:0]                              apb_paddr,
-  input  logic        [31:0]                              apb_pwdata,
-  input  logic        [3:0]                               apb_pstrb,
-  input  logic        [2:0]                               apb_pprot,
-  output logic        [31:0]                              apb_prdata,
-  output logic                                            apb_pready,
-  output logic                                            apb_pslverr,
+  input  logic                apb_psel,
+  input  logic                apb_penable,
+  input  logic                apb_pwrite,
+  input  logic [ApbAddrW-1:0] apb_paddr,
+  input  logic [ApbDataW-1:0] apb_pwdata,
+  input  logic [ApbStrbW-1:0] apb_pstrb,
+  input  logic [ApbProtW-1:0] apb_pprot,
+  output logic [ApbDataW-1:0] apb_prdata,
+  output logic                apb_pready,
+  output logic                apb_pslverr,
 
-  output logic                                            irq
+  output logic irq
 );
 
   // Check parameter ranges
@@ -147,54 +147,54 @@ module lpc_top
     $error("FEATURE_SF needs FEATURE_DC");
   end
 
-  logic rst_n_sync;
+  logic                                             rst_n_sync;
 
   // Host side and homes
-  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req_valid;
-  dec_req_t    [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req;
-  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_req_pop;
-  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp_valid;
-  birsp_msg_t  [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp;
-  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_birsp_pop;
-  logic        [NUM_MEDIA-1:0]                home_xbar_ndr_valid;
-  ndr_msg_t    [NUM_MEDIA-1:0]                home_xbar_ndr;
-  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_ndr_ready;
-  logic        [NUM_MEDIA-1:0]                home_xbar_drs_valid;
-  drs_msg_t    [NUM_MEDIA-1:0]                home_xbar_drs;
-  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_drs_ready;
-  logic        [NUM_MEDIA-1:0]                home_xbar_bireq_valid;
-  bireq_msg_t  [NUM_MEDIA-1:0]                home_xbar_bireq;
-  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_bireq_ready;
+  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_req_valid;
+  dec_req_t       [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_req;
+  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] home_xbar_req_pop;
+  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_birsp_valid;
+  birsp_msg_t     [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_birsp;
+  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] home_xbar_birsp_pop;
+  logic           [NUM_MEDIA-1:0]                   home_xbar_ndr_valid;
+  ndr_msg_t       [NUM_MEDIA-1:0]                   home_xbar_ndr;
+  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_ndr_ready;
+  logic           [NUM_MEDIA-1:0]                   home_xbar_drs_valid;
+  drs_msg_t       [NUM_MEDIA-1:0]                   home_xbar_drs;
+  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_drs_ready;
+  logic           [NUM_MEDIA-1:0]                   home_xbar_bireq_valid;
+  bireq_msg_t     [NUM_MEDIA-1:0]                   home_xbar_bireq;
+  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_bireq_ready;
 
   // Configuration and host side
-  logic                                       cap_port_init_done;
-  logic        [NUM_HOSTS-1:0]                regs_dec_cfg_valid;
-  dec_cfg_t    [NUM_HOSTS-1:0]                regs_dec_cfg;
-  logic        [NUM_HOSTS-1:0]                dec_regs_cfg_done;
-  dec_status_e [NUM_HOSTS-1:0]                dec_regs_cfg_status;
-  logic        [NUM_HOSTS-1:0]                port_ras_err_valid;
-  err_rec_t    [NUM_HOSTS-1:0]                port_ras_err;
-  logic        [NUM_HOSTS-1:0]                dec_ras_err_valid;
-  err_rec_t    [NUM_HOSTS-1:0]                dec_ras_err;
+  logic                                             cap_port_init_done;
+  logic           [NUM_HOSTS-1:0]                   regs_dec_cfg_valid;
+  dec_cfg_t       [NUM_HOSTS-1:0]                   regs_dec_cfg;
+  logic           [NUM_HOSTS-1:0]                   dec_regs_cfg_done;
+  dec_status_e    [NUM_HOSTS-1:0]                   dec_regs_cfg_status;
+  logic           [NUM_HOSTS-1:0]                   port_ras_err_valid;
+  err_rec_t       [NUM_HOSTS-1:0]                   port_ras_err;
+  logic           [NUM_HOSTS-1:0]                   dec_ras_err_valid;
+  err_rec_t       [NUM_HOSTS-1:0]                   dec_ras_err;
 
   // Configuration and homes
-  logic        [NUM_MEDIA-1:0]                    cap_home_cfg_valid;
-  cfg_op_t     [NUM_MEDIA-1:0]                    cap_home_cfg;
-  logic        [NUM_MEDIA-1:0]                    home_cap_cfg_ready;
-  logic        [NUM_MEDIA-1:0]                    home_cap_drain_valid;
-  logic        [NUM_MEDIA-1:0][ExtentIndexW-1:0]  home_cap_drain_extent;
-  logic        [NUM_MEDIA-1:0]                    san_home_bg_valid;
-  bg_op_t      [NUM_MEDIA-1:0]                    san_home_bg;
-  logic        [NUM_MEDIA-1:0]                    home_san_bg_ready;
-  logic        [NUM_MEDIA-1:0]                    home_san_done_valid;
-  bg_done_t    [NUM_MEDIA-1:0]                    home_san_done;
-  qos_host_cfg_t [NUM_HOSTS-1:0]                  regs_home_qos;
-  qos_level_cfg_t                                 regs_home_level;
-  qos_reg_cfg_t  [NUM_HOSTS-1:0]                  regs_host_reg;
-  logic        [NUM_MEDIA-1:0]                    home_ras_drop;
-  logic        [NUM_MEDIA-1:0][1:0]               home_ras_err_valid;
-  err_rec_t    [NUM_MEDIA-1:0][1:0]               home_ras_err;
-  logic        [NUM_MEDIA-1:0]                    home_regs_corrected;
+  logic           [NUM_MEDIA-1:0]                   cap_home_cfg_valid;
+  cfg_op_t        [NUM_MEDIA-1:0]                   cap_home_cfg;
+  logic           [NUM_MEDIA-1:0]                   home_cap_cfg_ready;
+  logic           [NUM_MEDIA-1:0]                   home_cap_drain_valid;
+  logic           [NUM_MEDIA-1:0][ExtentIndexW-1:0] home_cap_drain_extent;
+  logic           [NUM_MEDIA-1:0]                   san_home_bg_valid;
+  bg_op_t         [NUM_MEDIA-1:0]                   san_home_bg;
+  logic           [NUM_MEDIA-1:0]                   home_san_bg_ready;
+  logic           [NUM_MEDIA-1:0]                   home_san_done_valid;
+  bg_done_t       [NUM_MEDIA-1:0]                   home_san_done;
+  qos_host_cfg_t  [NUM_HOSTS-1:0]                   regs_home_qos;
+  qos_level_cfg_t                                   regs_home_level;
+  qos_reg_cfg_t   [NUM_HOSTS-1:0]                   regs_host_reg;
+  logic           [NUM_MEDIA-1:0]                   home_ras_drop;
+  logic           [NUM_MEDIA-1:0][             1:0] home_ras_err_valid;
+  err_rec_t       [NUM_MEDIA-1:0][             1:0] home_ras_err;
+  logic           [NUM_MEDIA-1:0]                   home_regs_corrected;
 
   // Synchronize reset release
   lpc_reset_sync u_reset_sync (
@@ -205,13 +205,13 @@ module lpc_top
 
   // Host ports, decoders and crossbars
   lpc_host_side #(
-    .NUM_HOSTS    (NUM_HOSTS),
-    .NUM_MEDIA    (NUM_MEDIA),
-    .NUM_DECODERS (NUM_DECODERS),
-    .MEDIA_EXTENTS(MEDIA_EXTENTS),
-    .EXTENT_SHIFT (EXTENT_SHIFT),
-    .REQ_CREDITS  (REQ_CREDITS),
-    .XBAR_DEPTH   (XBAR_DEPTH),
+    .NUM_HOSTS      (NUM_HOSTS),
+    .NUM_MEDIA      (NUM_MEDIA),
+    .NUM_DECODERS   (NUM_DECODERS),
+    .MEDIA_EXTENTS  (MEDIA_EXTENTS),
+    .EXTENT_SHIFT   (EXTENT_SHIFT),
+    .REQ_CREDITS    (REQ_CREDITS),
+    .XBAR_DEPTH     (XBAR_DEPTH),
     .FEATURE_QOS_REG(FEATURE_QOS_REG)
   ) u_host_side (
     .clk                  (clk),
@@ -258,7 +258,7 @@ module lpc_top
     .regs_host_reg        (regs_host_reg)
   );
 
-  // Home slices, one per media port
+  // Home slices
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home
     lpc_home #(
       .NUM_HOSTS      (NUM_HOSTS),
@@ -340,7 +340,7 @@ module lpc_top
     );
   end
 
-  // Registers, mailbox, capacity, sanitize, scrub and error records
+  // Configuration units
   lpc_config #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),

@@ -16,7 +16,8 @@ module lpc_credit_rx #(
 
   assign credit_out = enable && (pending != '0);
 
-  // Start with the whole buffer owed, then return one credit per cycle
+  // Return one credit per cycle
+  // The whole buffer is owed out of reset, so the sender starts with no credit.
   always_comb begin
     pending_next = pending;
     if (release_slot) begin
@@ -30,7 +31,7 @@ module lpc_credit_rx #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= CountW'(DEPTH);
-    end else begin
+    end else if (release_slot != credit_out) begin
       pending <= pending_next;
     end
   end

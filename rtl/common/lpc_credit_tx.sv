@@ -14,7 +14,7 @@ module lpc_credit_tx #(
 
   assign available = (count != '0);
 
-  // Count returned and spent credits, consume only while available
+  // Count returned and spent credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;

@@ -17,9 +17,9 @@ module lpc_fifo #(
   output logic [LevelW-1:0] level
 );
 
-  // Arrays above the flow's memory limit go to a RAM wrapper
+  // Put large arrays in RAM
   localparam int unsigned FlopBits = 4096;
-  localparam bit          UseRam   = (WIDTH * DEPTH) > FlopBits;
+  localparam bit UseRam = (WIDTH * DEPTH) > FlopBits;
 
   // Push only while not full and pop only while not empty, which the bound
   // checker asserts, so no guard logic is spent here.
@@ -68,17 +68,17 @@ module lpc_fifo #(
     // The head entry sits in a register or on the RAM output, and the rest
     // wait in the RAM. A push into an empty FIFO goes straight to the head
     // register, so an entry can still be popped in the cycle after its push.
-    logic [WIDTH-1:0] head_q;
-    logic             head_valid_q;
-    logic             head_from_ram_q;
-    logic [WIDTH-1:0] ram_rd_data;
+    logic [ WIDTH-1:0] head_q;
+    logic              head_valid_q;
+    logic              head_from_ram_q;
+    logic [ WIDTH-1:0] ram_rd_data;
     logic [LevelW-1:0] ram_count_q;
-    logic [ PtrW-1:0] wr_ptr_q;
-    logic [ PtrW-1:0] rd_ptr_q;
-    logic             need_head;
-    logic             ram_read;
-    logic             bypass;
-    logic             ram_write;
+    logic [  PtrW-1:0] wr_ptr_q;
+    logic [  PtrW-1:0] rd_ptr_q;
+    logic              need_head;
+    logic              ram_read;
+    logic              bypass;
+    logic              ram_write;
 
     assign need_head = !head_valid_q || pop;
     assign ram_read  = need_head && (ram_count_q != '0);
@@ -99,7 +99,7 @@ module lpc_fifo #(
       .rd_data(ram_rd_data)
     );
 
-    // Advance the RAM pointers and the head
+    // Advance pointers and head
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wr_ptr_q        <= '0;
@@ -124,7 +124,7 @@ module lpc_fifo #(
       end
     end
 
-    // Load the head register on a bypass
+    // Load the bypassed head
     always_ff @(posedge clk) begin
       if (bypass) begin
         head_q <= push_data;

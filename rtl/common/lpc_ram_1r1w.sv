@@ -14,16 +14,16 @@ module lpc_ram_1r1w #(
   output logic [WIDTH-1:0] rd_data
 );
 
-  // Arrays above the flow's memory limit are tiled from fakeregfile macros
-  localparam int unsigned FlopBits   = 4096;
-  localparam bit          UseMacros  = (WIDTH * DEPTH) > FlopBits;
+  // Tile large arrays from macros
+  localparam int unsigned FlopBits = 4096;
+  localparam bit UseMacros = (WIDTH * DEPTH) > FlopBits;
   localparam int unsigned MacroDepth = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
   localparam int unsigned MacroWidth = (MacroDepth == 32) ? 46 : 64;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-  localparam int unsigned Rows       = (DEPTH + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned Columns    = (WIDTH + MacroWidth - 1) / MacroWidth;
-  localparam int unsigned RowW       = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned TileW      = Columns * MacroWidth;
+  localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned TileW = Columns * MacroWidth;
 
   if (!UseMacros) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
@@ -43,19 +43,19 @@ module lpc_ram_1r1w #(
     end
 
   end else begin : g_macros
-    logic [MacroAddrW-1:0]       wr_word;
-    logic [MacroAddrW-1:0]       rd_word;
-    logic [RowW-1:0]             wr_row;
-    logic [RowW-1:0]             rd_row;
-    logic [RowW-1:0]             rd_row_q;
-    logic [TileW-1:0]            wr_data_tile;
-    logic [Rows-1:0][TileW-1:0]  row_rd_data;
+    logic [MacroAddrW-1:0]            wr_word;
+    logic [MacroAddrW-1:0]            rd_word;
+    logic [      RowW-1:0]            wr_row;
+    logic [      RowW-1:0]            rd_row;
+    logic [      RowW-1:0]            rd_row_q;
+    logic [     TileW-1:0]            wr_data_tile;
+    logic [      Rows-1:0][TileW-1:0] row_rd_data;
     // The last column pads the width past WIDTH, and those bits are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [TileW-1:0]            rd_data_tile;
+    logic [     TileW-1:0]            rd_data_tile;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Split the address into macro row and word
+    // Split row and word
     assign wr_word      = MacroAddrW'(wr_addr);
     assign rd_word      = MacroAddrW'(rd_addr);
     assign wr_data_tile = TileW'(wr_data);

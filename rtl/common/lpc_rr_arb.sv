@@ -39,7 +39,7 @@ module lpc_rr_arb #(
     return result;
   endfunction
 
-  // Keep only the lowest set bit
+  // Keep the lowest bit
   function automatic logic [N-1:0] lowest_one(logic [N-1:0] bits);
     return bits & ~shift_up(prefix_or(bits));
   endfunction
@@ -54,7 +54,7 @@ module lpc_rr_arb #(
     grant_valid  = (req != '0);
   end
 
-  // Encode the one-hot grant with OR trees
+  // Encode the grant
   always_comb begin
     grant_index = '0;
     for (int unsigned i = 0; i < N; i++) begin
@@ -62,7 +62,7 @@ module lpc_rr_arb #(
     end
   end
 
-  // Move the pointer past the winner
+  // Move past the winner
   assign mask_next = shift_up(prefix_or(grant));
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -9,47 +9,47 @@ module lpc_addr_decode
   parameter int unsigned MEDIA_EXTENTS = 256,
   parameter int unsigned EXTENT_SHIFT  = 28
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
-  input  logic       [HostW-1:0]     host_id,
+  input logic             clk,
+  input logic             rst_n,
+  input logic [HostW-1:0] host_id,
 
   // Decoder commands
-  input  logic                       regs_dec_cfg_valid,
-  input  dec_cfg_t                   regs_dec_cfg,
-  output logic                       dec_regs_cfg_done,
-  output dec_status_e                dec_regs_cfg_status,
+  input  logic        regs_dec_cfg_valid,
+  input  dec_cfg_t    regs_dec_cfg,
+  output logic        dec_regs_cfg_done,
+  output dec_status_e dec_regs_cfg_status,
 
   // Requests from the host port
-  input  logic                       port_dec_req_valid,
-  input  host_req_t                  port_dec_req,
-  output logic                       dec_port_req_ready,
+  input  logic      port_dec_req_valid,
+  input  host_req_t port_dec_req,
+  output logic      dec_port_req_ready,
 
   // Decoded requests to the crossbar
-  output logic                       dec_xbar_req_valid,
-  output dec_req_t                   dec_xbar_req,
-  input  logic       [NUM_MEDIA-1:0] xbar_dec_req_full,
+  output logic                     dec_xbar_req_valid,
+  output dec_req_t                 dec_xbar_req,
+  input  logic     [NUM_MEDIA-1:0] xbar_dec_req_full,
 
   // Local responses for misses
-  output logic                       dec_port_ndr_valid,
-  output logic                       dec_port_drs_valid,
-  output logic       [TagW-1:0]      dec_port_local_tag,
-  input  logic                       port_dec_ndr_ready,
-  input  logic                       port_dec_drs_ready,
+  output logic            dec_port_ndr_valid,
+  output logic            dec_port_drs_valid,
+  output logic [TagW-1:0] dec_port_local_tag,
+  input  logic            port_dec_ndr_ready,
+  input  logic            port_dec_drs_ready,
 
   // Reverse decode
-  input  logic                       port_dec_bireq_valid,
-  input  bireq_msg_t                 port_dec_bireq,
-  output logic                       dec_port_bireq_ready,
-  output logic                       dec_port_bireq_valid,
-  output host_bireq_t                dec_port_bireq,
-  input  logic                       port_dec_bireq_ready,
-  output logic                       dec_port_birsp_valid,
-  output birsp_msg_t                 dec_port_birsp,
-  input  logic                       port_dec_birsp_ready,
+  input  logic        port_dec_bireq_valid,
+  input  bireq_msg_t  port_dec_bireq,
+  output logic        dec_port_bireq_ready,
+  output logic        dec_port_bireq_valid,
+  output host_bireq_t dec_port_bireq,
+  input  logic        port_dec_bireq_ready,
+  output logic        dec_port_birsp_valid,
+  output birsp_msg_t  dec_port_birsp,
+  input  logic        port_dec_birsp_ready,
 
   // Error records
-  output logic                       dec_ras_err_valid,
-  output err_rec_t                   dec_ras_err
+  output logic     dec_ras_err_valid,
+  output err_rec_t dec_ras_err
 );
 
   // Simulate apart from the parent to keep the generated code short
@@ -57,61 +57,61 @@ module lpc_addr_decode
 
   localparam int unsigned DecIndexW = (NUM_DECODERS > 1) ? $clog2(NUM_DECODERS) : 1;
   localparam int unsigned PortLineW = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS) - LineOffsetW;
-  localparam int unsigned RowW      = PortLineW + 2;
-  localparam int unsigned PosW      = $clog2(MaxWays);
+  localparam int unsigned RowW = PortLineW + 2;
+  localparam int unsigned PosW = $clog2(MaxWays);
 
   // Decoder table
-  logic       [NUM_DECODERS-1:0] committed_q;
-  dec_entry_t [NUM_DECODERS-1:0] entry_q;
-  logic                          commit_table_write;
-  logic                          commit_table_clear;
-  logic       [DecIndexW-1:0]    commit_table_index;
-  dec_entry_t                    commit_table_entry;
+  logic       [ NUM_DECODERS-1:0]             committed_q;
+  dec_entry_t [ NUM_DECODERS-1:0]             entry_q;
+  logic                                       commit_table_write;
+  logic                                       commit_table_clear;
+  logic       [    DecIndexW-1:0]             commit_table_index;
+  dec_entry_t                                 commit_table_entry;
 
   // Stage one
-  logic       [NUM_DECODERS-1:0] d1_hit;
-  dec_entry_t                    d1_entry;
-  logic       [HpaLineW-1:0]     d1_sum;
-  logic       [RowW-1:0]         d1_shifted;
-  logic                          d1_valid_q;
-  logic                          d1_miss_q;
-  host_req_t                     d1_req_q;
-  logic       [RowW-1:0]         d1_row_q;
-  logic       [MaxChunkShift-1:0] d1_low_q;
-  gran_e                         d1_gran_q;
-  logic       [WayShiftW-1:0]    d1_shift_q;
-  logic                          d1_mod3_q;
-  logic [MaxWays-1:0][MediaW-1:0] d1_targets_q;
-  logic                          d1_ready;
+  logic       [ NUM_DECODERS-1:0]             d1_hit;
+  dec_entry_t                                 d1_entry;
+  logic       [     HpaLineW-1:0]             d1_sum;
+  logic       [         RowW-1:0]             d1_shifted;
+  logic                                       d1_valid_q;
+  logic                                       d1_miss_q;
+  host_req_t                                  d1_req_q;
+  logic       [         RowW-1:0]             d1_row_q;
+  logic       [MaxChunkShift-1:0]             d1_low_q;
+  gran_e                                      d1_gran_q;
+  logic       [    WayShiftW-1:0]             d1_shift_q;
+  logic                                       d1_mod3_q;
+  logic       [      MaxWays-1:0][MediaW-1:0] d1_targets_q;
+  logic                                       d1_ready;
 
   // Stage two
   // The quotient fits the port line width because commit bounds the DPA range
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [RowW-1:0]         d2_third;
+  logic       [         RowW-1:0]             d2_third;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [1:0]              d2_rem3;
-  logic       [PortLineW-1:0]    d2_row;
-  logic       [1:0]              d2_rem;
-  logic       [PosW-1:0]         d2_pos;
-  logic       [PortLineW-1:0]    d2_line;
-  meta_e                         d2_meta;
-  logic       [MaskW-1:0]        d2_mask;
-  logic                          d2_valid_q;
-  logic                          d2_miss_q;
-  dec_req_t                      d2_req_q;
-  logic       [HpaLineW-1:0]     d2_hpa_q;
-  logic                          d2_ready;
-  logic                          d2_local;
-  logic                          d2_read;
-  logic       [MaxMedia-1:0]     full_ext;
+  logic       [              1:0]             d2_rem3;
+  logic       [    PortLineW-1:0]             d2_row;
+  logic       [              1:0]             d2_rem;
+  logic       [         PosW-1:0]             d2_pos;
+  logic       [    PortLineW-1:0]             d2_line;
+  meta_e                                      d2_meta;
+  logic       [        MaskW-1:0]             d2_mask;
+  logic                                       d2_valid_q;
+  logic                                       d2_miss_q;
+  dec_req_t                                   d2_req_q;
+  logic       [     HpaLineW-1:0]             d2_hpa_q;
+  logic                                       d2_ready;
+  logic                                       d2_local;
+  logic                                       d2_read;
+  logic       [     MaxMedia-1:0]             full_ext;
 
   // Error records
-  logic                          local_fire;
-  err_rec_t                      local_err;
-  logic                          reverse_err_valid;
-  err_rec_t                      reverse_err;
-  logic                          err_valid_q;
-  err_rec_t                      err_q;
+  logic                                       local_fire;
+  err_rec_t                                   local_err;
+  logic                                       reverse_err_valid;
+  err_rec_t                                   reverse_err;
+  logic                                       err_valid_q;
+  err_rec_t                                   err_q;
 
   lpc_dec_commit #(
     .NUM_MEDIA    (NUM_MEDIA),
@@ -148,7 +148,7 @@ module lpc_addr_decode
     end
   end
 
-  // Match the window and offset the address by the decoder constant
+  // Match and offset the address
   always_comb begin
     d1_entry = '0;
     d1_sum   = '0;
@@ -199,17 +199,16 @@ module lpc_addr_decode
     .remainder(d2_rem3)
   );
 
-  // Pick the target and form the port-local line
+  // Pick target and local line
   always_comb begin
     logic [PosW-1:0] chunk_bits;
-    d2_row     = PortLineW'(d1_mod3_q ? d2_third : d1_row_q);
-    d2_rem     = d1_mod3_q ? d2_rem3 : 2'd0;
+    d2_row = PortLineW'(d1_mod3_q ? d2_third : d1_row_q);
+    d2_rem = d1_mod3_q ? d2_rem3 : 2'd0;
     chunk_bits = PosW'(d1_low_q >> gran_lines_shift(d1_gran_q));
-    d2_pos     = (PosW'(d2_rem) << d1_shift_q) |
-                 (chunk_bits & ~({PosW{1'b1}} << d1_shift_q));
-    d2_line    = (d2_row << gran_lines_shift(d1_gran_q)) |
-                 (PortLineW'(d1_low_q) & ~({PortLineW{1'b1}} << gran_lines_shift(d1_gran_q)));
-    d2_meta    = d1_req_q.meta;
+    d2_pos = (PosW'(d2_rem) << d1_shift_q) | (chunk_bits & ~({PosW{1'b1}} << d1_shift_q));
+    d2_line = (d2_row << gran_lines_shift(d1_gran_q)) |
+      (PortLineW'(d1_low_q) & ~({PortLineW{1'b1}} << gran_lines_shift(d1_gran_q)));
+    d2_meta = d1_req_q.meta;
     if ((d1_req_q.opcode == OP_RD && d1_req_q.meta == META_WB) ||
         (d1_req_q.opcode != OP_RD && (d1_req_q.meta == META_S || d1_req_q.meta == META_E))) begin
       d2_meta = META_NC;
@@ -229,44 +228,44 @@ module lpc_addr_decode
   always_ff @(posedge clk) begin
     if (d2_ready && d1_valid_q) begin
       d2_miss_q <= d1_miss_q;
-      d2_hpa_q  <= d1_req_q.addr;
-      d2_req_q  <= '{
-        host:   host_id,
-        tag:    d1_req_q.tag,
+      d2_hpa_q <= d1_req_q.addr;
+      d2_req_q <= '{
+        host: host_id,
+        tag: d1_req_q.tag,
         opcode: d1_req_q.opcode,
-        meta:   d2_meta,
-        home:   d1_targets_q[d2_pos],
-        line:   LocalLineW'(d2_line),
-        mask:   d2_mask,
-        data:   d1_req_q.data
+        meta: d2_meta,
+        home: d1_targets_q[d2_pos],
+        line: LocalLineW'(d2_line),
+        mask: d2_mask,
+        data: d1_req_q.data
       };
     end
   end
 
-  // Route to the crossbar or answer locally
+  // Route or answer locally
   always_comb begin
     full_ext = '0;
     full_ext[NUM_MEDIA-1:0] = xbar_dec_req_full;
   end
 
-  assign d2_local           = d2_miss_q;
-  assign d2_read            = (d2_req_q.opcode == OP_RD);
+  assign d2_local = d2_miss_q;
+  assign d2_read = (d2_req_q.opcode == OP_RD);
   assign dec_xbar_req_valid = d2_valid_q && !d2_local && !full_ext[d2_req_q.home];
-  assign dec_xbar_req       = d2_req_q;
+  assign dec_xbar_req = d2_req_q;
   assign dec_port_ndr_valid = d2_valid_q && d2_local && !d2_read;
   assign dec_port_drs_valid = d2_valid_q && d2_local && d2_read;
   assign dec_port_local_tag = d2_req_q.tag;
 
   assign local_fire = (dec_port_ndr_valid && port_dec_ndr_ready) ||
                       (dec_port_drs_valid && port_dec_drs_ready);
-  assign local_err  = '{
-    source: SRC_DECODE,
-    kind:   (d2_req_q.opcode == OP_RSV) ? ERR_BAD_OPCODE : ERR_DECODE_MISS,
-    host:   host_id,
-    tag:    d2_req_q.tag,
-    port:   '0,
-    addr:   {d2_hpa_q, LineOffsetW'(0)}
-  };
+  assign local_err = '{
+      source: SRC_DECODE,
+      kind: (d2_req_q.opcode == OP_RSV) ? ERR_BAD_OPCODE : ERR_DECODE_MISS,
+      host: host_id,
+      tag: d2_req_q.tag,
+      port: '0,
+      addr: {d2_hpa_q, LineOffsetW'(0)}
+    };
 
   lpc_dec_reverse #(
     .NUM_DECODERS (NUM_DECODERS),

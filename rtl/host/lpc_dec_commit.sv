@@ -4,29 +4,29 @@ module lpc_dec_commit
   import lpc_pkg::*;
   import lpc_host_pkg::*;
 #(
-  parameter int unsigned NUM_MEDIA     = 8,
-  parameter int unsigned NUM_DECODERS  = 8,
-  parameter int unsigned MEDIA_EXTENTS = 256,
-  parameter int unsigned EXTENT_SHIFT  = 28,
-  localparam int unsigned DecIndexW    = (NUM_DECODERS > 1) ? $clog2(NUM_DECODERS) : 1
+  parameter  int unsigned NUM_MEDIA     = 8,
+  parameter  int unsigned NUM_DECODERS  = 8,
+  parameter  int unsigned MEDIA_EXTENTS = 256,
+  parameter  int unsigned EXTENT_SHIFT  = 28,
+  localparam int unsigned DecIndexW     = (NUM_DECODERS > 1) ? $clog2(NUM_DECODERS) : 1
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                                 regs_dec_cfg_valid,
-  input  dec_cfg_t                             regs_dec_cfg,
-  output logic                                 dec_regs_cfg_done,
-  output dec_status_e                          dec_regs_cfg_status,
+  input  logic        regs_dec_cfg_valid,
+  input  dec_cfg_t    regs_dec_cfg,
+  output logic        dec_regs_cfg_done,
+  output dec_status_e dec_regs_cfg_status,
 
-  input  logic       [NUM_DECODERS-1:0]        table_committed,
-  input  dec_entry_t [NUM_DECODERS-1:0]        table_entry,
-  output logic                                 commit_table_write,
-  output logic                                 commit_table_clear,
-  output logic       [DecIndexW-1:0]           commit_table_index,
-  output dec_entry_t                           commit_table_entry
+  input  logic       [NUM_DECODERS-1:0] table_committed,
+  input  dec_entry_t [NUM_DECODERS-1:0] table_entry,
+  output logic                          commit_table_write,
+  output logic                          commit_table_clear,
+  output logic       [   DecIndexW-1:0] commit_table_index,
+  output dec_entry_t                    commit_table_entry
 );
 
-  localparam int unsigned ExtentCountW    = HpaW - EXTENT_SHIFT;
+  localparam int unsigned ExtentCountW = HpaW - EXTENT_SHIFT;
   localparam int unsigned ExtentLineShift = EXTENT_SHIFT - LineOffsetW;
 
   typedef enum logic [2:0] {
@@ -37,58 +37,58 @@ module lpc_dec_commit
     ST_FINISH
   } state_e;
 
-  state_e                    state_q;
-  dec_cfg_t                  cmd_q;
-  logic [DecIndexW-1:0]      scan_index_q;
+  state_e                         state_q;
+  dec_cfg_t                       cmd_q;
+  logic        [   DecIndexW-1:0] scan_index_q;
 
   // Field results
-  logic                      fields_locked;
-  logic                      fields_align;
-  logic                      fields_size;
-  logic                      fields_target;
-  logic                      fields_repeat;
-  logic [MaxWays-1:0]        fields_used;
-  logic [MaxMedia-1:0]       fields_port_mask;
-  logic [ExtentCountW-1:0]   fields_port_extents;
-  logic [HpaLineW-1:0]       fields_dpa_scaled;
-  logic [ExtentCountW-1:0]   extent_count;
-  logic [ExtentCountW-1:0]   extent_shifted;
-  logic [ExtentCountW-1:0]   extent_third;
-  logic [1:0]                extent_rem;
-  logic [WayShiftW-1:0]      cmd_way_shift;
-  logic                      cmd_mod3;
-  logic [LocalLineW-1:0]     cmd_dpa_line;
-  logic [HpaLineW-1:0]       cmd_hpa_base_line;
+  logic                           fields_locked;
+  logic                           fields_align;
+  logic                           fields_size;
+  logic                           fields_target;
+  logic                           fields_repeat;
+  logic        [     MaxWays-1:0] fields_used;
+  logic        [    MaxMedia-1:0] fields_port_mask;
+  logic        [ExtentCountW-1:0] fields_port_extents;
+  logic        [    HpaLineW-1:0] fields_dpa_scaled;
+  logic        [ExtentCountW-1:0] extent_count;
+  logic        [ExtentCountW-1:0] extent_shifted;
+  logic        [ExtentCountW-1:0] extent_third;
+  logic        [             1:0] extent_rem;
+  logic        [   WayShiftW-1:0] cmd_way_shift;
+  logic                           cmd_mod3;
+  logic        [  LocalLineW-1:0] cmd_dpa_line;
+  logic        [    HpaLineW-1:0] cmd_hpa_base_line;
 
-  logic                      locked_q;
-  logic                      align_q;
-  logic                      size_q;
-  logic                      target_q;
-  logic                      repeat_q;
-  logic [MaxWays-1:0]        used_q;
-  logic [MaxMedia-1:0]       port_mask_q;
-  logic [ExtentCountW-1:0]   port_extents_q;
-  logic [HpaLineW-1:0]       dpa_scaled_q;
+  logic                           locked_q;
+  logic                           align_q;
+  logic                           size_q;
+  logic                           target_q;
+  logic                           repeat_q;
+  logic        [     MaxWays-1:0] used_q;
+  logic        [    MaxMedia-1:0] port_mask_q;
+  logic        [ExtentCountW-1:0] port_extents_q;
+  logic        [    HpaLineW-1:0] dpa_scaled_q;
 
   // Sum results
-  logic [HpaLineW:0]         hpa_limit_q;
-  logic [ExtentCountW:0]     dpa_end_extent_q;
-  logic [HpaLineW-1:0]       add_const_q;
-  logic [LocalLineW:0]       dpa_limit_line;
+  logic        [      HpaLineW:0] hpa_limit_q;
+  logic        [  ExtentCountW:0] dpa_end_extent_q;
+  logic        [    HpaLineW-1:0] add_const_q;
+  logic        [    LocalLineW:0] dpa_limit_line;
 
   // Scan results
-  logic                      overlap_hpa_q;
-  logic                      overlap_dpa_q;
-  logic                      scan_hpa_hit;
-  logic                      scan_dpa_hit;
+  logic                           overlap_hpa_q;
+  logic                           overlap_dpa_q;
+  logic                           scan_hpa_hit;
+  logic                           scan_dpa_hit;
 
   // Finish
-  logic                      hpa_fit;
-  logic                      dpa_fit;
-  dec_status_e               finish_status;
-  logic                      finish_commit;
-  logic                      done_q;
-  dec_status_e               status_q;
+  logic                           hpa_fit;
+  logic                           dpa_fit;
+  dec_status_e                    finish_status;
+  logic                           finish_commit;
+  logic                           done_q;
+  dec_status_e                    status_q;
 
   assign extent_count      = cmd_q.hpa_size[HpaW-1:EXTENT_SHIFT];
   assign cmd_way_shift     = ways_shift(cmd_q.ways);
@@ -105,12 +105,11 @@ module lpc_dec_commit
     .remainder(extent_rem)
   );
 
-  // Check the fields of the command
+  // Check the command fields
   always_comb begin
     int unsigned way_count;
-    way_count        = ways_count(cmd_q.ways);
-    fields_locked    = (32'(cmd_q.index) >= NUM_DECODERS) ||
-                       table_committed[DecIndexW'(cmd_q.index)];
+    way_count = ways_count(cmd_q.ways);
+    fields_locked = (32'(cmd_q.index) >= NUM_DECODERS) || table_committed[DecIndexW'(cmd_q.index)];
     fields_align     = (cmd_q.hpa_base[EXTENT_SHIFT-1:0] != '0) ||
                        (cmd_q.hpa_size[EXTENT_SHIFT-1:0] != '0) ||
                        (cmd_q.dpa_base[EXTENT_SHIFT-1:0] != '0);
@@ -118,10 +117,10 @@ module lpc_dec_commit
                        ((extent_count & ~({ExtentCountW{1'b1}} << cmd_way_shift)) != '0) ||
                        (cmd_mod3 && (extent_rem != 2'd0));
     fields_port_extents = cmd_mod3 ? extent_third : extent_shifted;
-    fields_used      = '0;
+    fields_used = '0;
     fields_port_mask = '0;
-    fields_target    = 1'b0;
-    fields_repeat    = 1'b0;
+    fields_target = 1'b0;
+    fields_repeat = 1'b0;
     for (int unsigned p = 0; p < MaxWays; p++) begin
       if (p < way_count) begin
         fields_used[p] = 1'b1;
@@ -142,7 +141,7 @@ module lpc_dec_commit
     end
   end
 
-  // Compare against one committed decoder per cycle
+  // Scan one decoder per cycle
   assign scan_hpa_hit = ({1'b0, cmd_hpa_base_line} < table_entry[scan_index_q].hpa_limit) &&
                         ({1'b0, table_entry[scan_index_q].hpa_base} < hpa_limit_q);
   assign dpa_limit_line = (LocalLineW + 1)'(dpa_end_extent_q) << ExtentLineShift;
@@ -244,11 +243,10 @@ module lpc_dec_commit
   // Register sums
   always_ff @(posedge clk) begin
     if (state_q == ST_SUMS) begin
-      hpa_limit_q      <= {1'b0, cmd_hpa_base_line} +
-                          {1'b0, cmd_q.hpa_size[HpaW-1:LineOffsetW]};
+      hpa_limit_q <= {1'b0, cmd_hpa_base_line} + {1'b0, cmd_q.hpa_size[HpaW-1:LineOffsetW]};
       dpa_end_extent_q <= (ExtentCountW + 1)'(cmd_q.dpa_base[MaxLocalAddrW-1:EXTENT_SHIFT]) +
                           (ExtentCountW + 1)'(port_extents_q);
-      add_const_q      <= dpa_scaled_q - cmd_hpa_base_line;
+      add_const_q <= dpa_scaled_q - cmd_hpa_base_line;
     end
   end
 
@@ -270,16 +268,16 @@ module lpc_dec_commit
                          (32'(cmd_q.index) < NUM_DECODERS);
     commit_table_index = DecIndexW'(cmd_q.index);
     commit_table_entry = '{
-      hpa_base:  cmd_hpa_base_line,
+      hpa_base: cmd_hpa_base_line,
       hpa_limit: hpa_limit_q,
-      dpa_base:  cmd_dpa_line,
+      dpa_base: cmd_dpa_line,
       dpa_limit: dpa_limit_line,
       add_const: add_const_q,
-      gran:      cmd_q.gran,
+      gran: cmd_q.gran,
       way_shift: cmd_way_shift,
-      mod3:      cmd_mod3,
-      used:      used_q,
-      targets:   cmd_q.targets,
+      mod3: cmd_mod3,
+      used: used_q,
+      targets: cmd_q.targets,
       port_mask: port_mask_q
     };
   end

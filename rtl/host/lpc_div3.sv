@@ -5,7 +5,7 @@ module lpc_div3 #(
 ) (
   input  logic [WIDTH-1:0] dividend,
   output logic [WIDTH-1:0] quotient,
-  output logic [1:0]       remainder
+  output logic [      1:0] remainder
 );
 
   localparam int unsigned Levels = $clog2(WIDTH);
@@ -21,22 +21,21 @@ module lpc_div3 #(
     return {a[0], a[1]};
   endfunction
 
-  logic [1:0] suffix_rem [WIDTH];
+  logic [1:0] suffix_rem[WIDTH];
 
   // Reduce every suffix dividend[WIDTH-1:i] modulo three with a prefix tree.
   // Spans meet with weight 2 at the first level and weight 1 above, because
   // 2^(2^l) mod 3 is 1 for every l above zero.
   always_comb begin
-    logic [1:0] level_rem [WIDTH];
-    logic [1:0] next_rem  [WIDTH];
+    logic [1:0] level_rem[WIDTH];
+    logic [1:0] next_rem [WIDTH];
     for (int unsigned i = 0; i < WIDTH; i++) begin
       level_rem[i] = {1'b0, dividend[i]};
     end
     for (int unsigned l = 0; l < Levels; l++) begin
       for (int unsigned i = 0; i < WIDTH; i++) begin
         if (i + (1 << l) < WIDTH) begin
-          next_rem[i] = add_mod3((l == 0) ? double_mod3(level_rem[i+(1<<l)])
-                                          : level_rem[i+(1<<l)],
+          next_rem[i] = add_mod3((l == 0) ? double_mod3(level_rem[i+(1<<l)]) : level_rem[i+(1<<l)],
                                  level_rem[i]);
         end else begin
           next_rem[i] = level_rem[i];
@@ -47,7 +46,7 @@ module lpc_div3 #(
     suffix_rem = level_rem;
   end
 
-  // Form each quotient bit from the remainder of the bits above it
+  // Form the quotient bits
   always_comb begin
     logic [1:0] upper_rem;
     for (int unsigned i = 0; i < WIDTH; i++) begin

@@ -3,73 +3,73 @@
 module lpc_host_side
   import lpc_pkg::*;
 #(
-  parameter int unsigned NUM_HOSTS     = 4,
-  parameter int unsigned NUM_MEDIA     = 8,
-  parameter int unsigned NUM_DECODERS  = 8,
-  parameter int unsigned MEDIA_EXTENTS = 256,
-  parameter int unsigned EXTENT_SHIFT  = 28,
-  parameter int unsigned REQ_CREDITS   = 16,
-  parameter int unsigned XBAR_DEPTH    = 2,
+  parameter int unsigned NUM_HOSTS       = 4,
+  parameter int unsigned NUM_MEDIA       = 8,
+  parameter int unsigned NUM_DECODERS    = 8,
+  parameter int unsigned MEDIA_EXTENTS   = 256,
+  parameter int unsigned EXTENT_SHIFT    = 28,
+  parameter int unsigned REQ_CREDITS     = 16,
+  parameter int unsigned XBAR_DEPTH      = 2,
   parameter bit          FEATURE_QOS_REG = 1'b1
 ) (
-  input  logic                                       clk,
-  input  logic                                       rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Host REQ
-  input  logic        [NUM_HOSTS-1:0]                host_req_valid,
-  input  host_req_t   [NUM_HOSTS-1:0]                host_req,
-  output logic        [NUM_HOSTS-1:0]                host_req_credit,
+  input  logic      [NUM_HOSTS-1:0] host_req_valid,
+  input  host_req_t [NUM_HOSTS-1:0] host_req,
+  output logic      [NUM_HOSTS-1:0] host_req_credit,
 
   // Host NDR
-  output logic        [NUM_HOSTS-1:0]                host_ndr_valid,
-  output host_ndr_t   [NUM_HOSTS-1:0]                host_ndr,
-  input  logic        [NUM_HOSTS-1:0]                host_ndr_credit,
+  output logic      [NUM_HOSTS-1:0] host_ndr_valid,
+  output host_ndr_t [NUM_HOSTS-1:0] host_ndr,
+  input  logic      [NUM_HOSTS-1:0] host_ndr_credit,
 
   // Host DRS
-  output logic        [NUM_HOSTS-1:0]                host_drs_valid,
-  output host_drs_t   [NUM_HOSTS-1:0]                host_drs,
-  input  logic        [NUM_HOSTS-1:0]                host_drs_credit,
+  output logic      [NUM_HOSTS-1:0] host_drs_valid,
+  output host_drs_t [NUM_HOSTS-1:0] host_drs,
+  input  logic      [NUM_HOSTS-1:0] host_drs_credit,
 
   // Host BIREQ
-  output logic        [NUM_HOSTS-1:0]                host_bireq_valid,
-  output host_bireq_t [NUM_HOSTS-1:0]                host_bireq,
-  input  logic        [NUM_HOSTS-1:0]                host_bireq_credit,
+  output logic        [NUM_HOSTS-1:0] host_bireq_valid,
+  output host_bireq_t [NUM_HOSTS-1:0] host_bireq,
+  input  logic        [NUM_HOSTS-1:0] host_bireq_credit,
 
   // Host BIRSP
-  input  logic        [NUM_HOSTS-1:0]                host_birsp_valid,
-  input  host_birsp_t [NUM_HOSTS-1:0]                host_birsp,
-  output logic        [NUM_HOSTS-1:0]                host_birsp_credit,
+  input  logic        [NUM_HOSTS-1:0] host_birsp_valid,
+  input  host_birsp_t [NUM_HOSTS-1:0] host_birsp,
+  output logic        [NUM_HOSTS-1:0] host_birsp_credit,
 
   // Homes
-  output logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req_valid,
-  output dec_req_t    [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req,
-  input  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_req_pop,
-  output logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp_valid,
-  output birsp_msg_t  [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp,
-  input  logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_birsp_pop,
-  input  logic        [NUM_MEDIA-1:0]                home_xbar_ndr_valid,
-  input  ndr_msg_t    [NUM_MEDIA-1:0]                home_xbar_ndr,
-  output logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_ndr_ready,
-  input  logic        [NUM_MEDIA-1:0]                home_xbar_drs_valid,
-  input  drs_msg_t    [NUM_MEDIA-1:0]                home_xbar_drs,
-  output logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_drs_ready,
-  input  logic        [NUM_MEDIA-1:0]                home_xbar_bireq_valid,
-  input  bireq_msg_t  [NUM_MEDIA-1:0]                home_xbar_bireq,
-  output logic        [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_bireq_ready,
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req_valid,
+  output dec_req_t   [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req,
+  input  logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_req_pop,
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp_valid,
+  output birsp_msg_t [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp,
+  input  logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_birsp_pop,
+  input  logic       [NUM_MEDIA-1:0]                home_xbar_ndr_valid,
+  input  ndr_msg_t   [NUM_MEDIA-1:0]                home_xbar_ndr,
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_ndr_ready,
+  input  logic       [NUM_MEDIA-1:0]                home_xbar_drs_valid,
+  input  drs_msg_t   [NUM_MEDIA-1:0]                home_xbar_drs,
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_drs_ready,
+  input  logic       [NUM_MEDIA-1:0]                home_xbar_bireq_valid,
+  input  bireq_msg_t [NUM_MEDIA-1:0]                home_xbar_bireq,
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_bireq_ready,
 
   // Configuration and error records
-  input  logic                                       cap_port_init_done,
-  input  logic        [NUM_HOSTS-1:0]                regs_dec_cfg_valid,
-  input  dec_cfg_t    [NUM_HOSTS-1:0]                regs_dec_cfg,
-  output logic        [NUM_HOSTS-1:0]                dec_regs_cfg_done,
-  output dec_status_e [NUM_HOSTS-1:0]                dec_regs_cfg_status,
-  output logic        [NUM_HOSTS-1:0]                port_ras_err_valid,
-  output err_rec_t    [NUM_HOSTS-1:0]                port_ras_err,
-  output logic        [NUM_HOSTS-1:0]                dec_ras_err_valid,
-  output err_rec_t    [NUM_HOSTS-1:0]                dec_ras_err,
+  input  logic                        cap_port_init_done,
+  input  logic        [NUM_HOSTS-1:0] regs_dec_cfg_valid,
+  input  dec_cfg_t    [NUM_HOSTS-1:0] regs_dec_cfg,
+  output logic        [NUM_HOSTS-1:0] dec_regs_cfg_done,
+  output dec_status_e [NUM_HOSTS-1:0] dec_regs_cfg_status,
+  output logic        [NUM_HOSTS-1:0] port_ras_err_valid,
+  output err_rec_t    [NUM_HOSTS-1:0] port_ras_err,
+  output logic        [NUM_HOSTS-1:0] dec_ras_err_valid,
+  output err_rec_t    [NUM_HOSTS-1:0] dec_ras_err,
 
   // Token-bucket regulator settings
-  input  qos_reg_cfg_t [NUM_HOSTS-1:0]               regs_host_reg
+  input qos_reg_cfg_t [NUM_HOSTS-1:0] regs_host_reg
 );
 
   // Port to decode
@@ -78,7 +78,7 @@ module lpc_host_side
   logic        [NUM_HOSTS-1:0]                dec_port_req_ready;
   logic        [NUM_HOSTS-1:0]                dec_port_ndr_valid;
   logic        [NUM_HOSTS-1:0]                dec_port_drs_valid;
-  logic        [NUM_HOSTS-1:0][TagW-1:0]      dec_port_local_tag;
+  logic        [NUM_HOSTS-1:0][     TagW-1:0] dec_port_local_tag;
   logic        [NUM_HOSTS-1:0]                port_dec_ndr_ready;
   logic        [NUM_HOSTS-1:0]                port_dec_drs_ready;
   logic        [NUM_HOSTS-1:0]                port_dec_bireq_valid;
@@ -91,7 +91,7 @@ module lpc_host_side
   birsp_msg_t  [NUM_HOSTS-1:0]                dec_port_birsp;
   logic        [NUM_HOSTS-1:0]                port_dec_birsp_ready;
 
-  // Decode and ports to the crossbars
+  // Decoders to crossbars
   logic        [NUM_HOSTS-1:0]                dec_xbar_req_valid;
   dec_req_t    [NUM_HOSTS-1:0]                dec_xbar_req;
   logic        [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_dec_req_full;
@@ -111,9 +111,9 @@ module lpc_host_side
   // Regulator hooks
   localparam int unsigned ReqCountW = $clog2(REQ_CREDITS + 1);
 
-  logic        [NUM_HOSTS-1:0]                reg_port_allow;
-  logic        [NUM_HOSTS-1:0][LoadW-1:0]     reg_port_load;
-  logic        [NUM_HOSTS-1:0][ReqCountW-1:0] port_reg_owed;
+  logic [NUM_HOSTS-1:0]                reg_port_allow;
+  logic [NUM_HOSTS-1:0][    LoadW-1:0] reg_port_load;
+  logic [NUM_HOSTS-1:0][ReqCountW-1:0] port_reg_owed;
 
   // Regulate REQ credits per host
   if (FEATURE_QOS_REG) begin : g_regulator

@@ -6,40 +6,40 @@ module lpc_qos_regulator
   parameter  int unsigned REQ_CREDITS = 16,
   localparam int unsigned ReqCountW   = $clog2(REQ_CREDITS + 1)
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  qos_reg_cfg_t         regs_reg_cfg,
-  input  logic [ReqCountW-1:0] port_reg_owed,
-  input  logic                 port_reg_credit,
-  output logic                 reg_port_allow,
-  output logic [    LoadW-1:0] reg_port_load
+  input  logic                         clk,
+  input  logic                         rst_n,
+  input  qos_reg_cfg_t                 regs_reg_cfg,
+  input  logic         [ReqCountW-1:0] port_reg_owed,
+  input  logic                         port_reg_credit,
+  output logic                         reg_port_allow,
+  output logic         [    LoadW-1:0] reg_port_load
 );
 
   localparam int unsigned FractionW = 16;
-  localparam int unsigned TokenW    = QosBurstW + FractionW;
+  localparam int unsigned TokenW = QosBurstW + FractionW;
   localparam logic [QosRateW-1:0] OneLine = QosRateW'(1) << FractionW;
 
   // Settings, registered once so the bucket update starts from flops
   logic                 enable_q;
-  logic [QosRateW-1:0]  rate_q;
-  logic [TokenW-1:0]    rate_less_line_q;
-  logic [TokenW-1:0]    capacity_q;
-  logic [TokenW-1:0]    headroom_q;
-  logic [QosRateW-1:0]  rate_clamped;
+  logic [ QosRateW-1:0] rate_q;
+  logic [   TokenW-1:0] rate_less_line_q;
+  logic [   TokenW-1:0] capacity_q;
+  logic [   TokenW-1:0] headroom_q;
+  logic [ QosRateW-1:0] rate_clamped;
   logic [QosBurstW-1:0] burst_lines;
-  logic [TokenW-1:0]    capacity;
+  logic [   TokenW-1:0] capacity;
 
   // Bucket
-  logic [TokenW-1:0]    tokens_q;
-  logic [TokenW-1:0]    tokens_d;
+  logic [   TokenW-1:0] tokens_q;
+  logic [   TokenW-1:0] tokens_d;
   logic                 have_line;
   logic                 owed;
-  logic [TokenW-1:0]    sum_keep;
-  logic [TokenW-1:0]    sum_spend;
+  logic [   TokenW-1:0] sum_keep;
+  logic [   TokenW-1:0] sum_spend;
   logic                 at_capacity;
-  logic [LoadW-1:0]     level_q;
+  logic [    LoadW-1:0] level_q;
 
-  // Clamp the rate to one line and the burst to at least one line
+  // Clamp rate and burst
   assign rate_clamped = (regs_reg_cfg.rate > OneLine) ? OneLine : regs_reg_cfg.rate;
   assign burst_lines  = (regs_reg_cfg.burst == '0) ? QosBurstW'(1) : regs_reg_cfg.burst;
   assign capacity     = {burst_lines, FractionW'(0)};
@@ -60,7 +60,7 @@ module lpc_qos_regulator
     end
   end
 
-  // Return a credit only with a whole line in the bucket
+  // Allow on a whole line
   assign have_line      = (tokens_q[TokenW-1:FractionW] != '0);
   assign owed           = (port_reg_owed != '0);
   assign reg_port_allow = !enable_q || have_line;
@@ -68,9 +68,9 @@ module lpc_qos_regulator
   // Add the rate, spend a line per credit, and cut to capacity only while
   // nothing is owed, so a waiting host loses no fraction of a line. A sum
   // that could pass the top bit is always replaced by the capacity.
-  assign sum_keep    = tokens_q + TokenW'(rate_q);
-  assign sum_spend   = tokens_q + rate_less_line_q;
-  assign at_capacity = (tokens_q >= headroom_q);
+  assign sum_keep       = tokens_q + TokenW'(rate_q);
+  assign sum_spend      = tokens_q + rate_less_line_q;
+  assign at_capacity    = (tokens_q >= headroom_q);
 
   // A line that cannot be spent (before the first credit after reset) is
   // also cut, so the bucket never grows past one line above capacity
@@ -94,7 +94,7 @@ module lpc_qos_regulator
     end
   end
 
-  // Level from the credits held back
+  // Load from owed credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_q <= '0;

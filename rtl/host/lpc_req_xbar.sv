@@ -7,26 +7,26 @@ module lpc_req_xbar
   parameter int unsigned NUM_MEDIA  = 8,
   parameter int unsigned XBAR_DEPTH = 2
 ) (
-  input  logic                                       clk,
-  input  logic                                       rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Decoded requests
-  input  logic       [NUM_HOSTS-1:0]                 dec_xbar_req_valid,
-  input  dec_req_t   [NUM_HOSTS-1:0]                 dec_xbar_req,
-  output logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  xbar_dec_req_full,
+  input  logic     [NUM_HOSTS-1:0]                dec_xbar_req_valid,
+  input  dec_req_t [NUM_HOSTS-1:0]                dec_xbar_req,
+  output logic     [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_dec_req_full,
 
   // BIRSPs from the host ports
-  input  logic       [NUM_HOSTS-1:0]                 port_xbar_birsp_valid,
-  input  birsp_msg_t [NUM_HOSTS-1:0]                 port_xbar_birsp,
-  output logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  xbar_port_birsp_full,
+  input  logic       [NUM_HOSTS-1:0]                port_xbar_birsp_valid,
+  input  birsp_msg_t [NUM_HOSTS-1:0]                port_xbar_birsp,
+  output logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_port_birsp_full,
 
   // Heads toward the homes
-  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0]  xbar_home_req_valid,
-  output dec_req_t   [NUM_MEDIA-1:0][NUM_HOSTS-1:0]  xbar_home_req,
-  input  logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0]  home_xbar_req_pop,
-  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0]  xbar_home_birsp_valid,
-  output birsp_msg_t [NUM_MEDIA-1:0][NUM_HOSTS-1:0]  xbar_home_birsp,
-  input  logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0]  home_xbar_birsp_pop
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req_valid,
+  output dec_req_t   [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_req,
+  input  logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_req_pop,
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp_valid,
+  output birsp_msg_t [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_birsp,
+  input  logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] home_xbar_birsp_pop
 );
 
   logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0] row_req_valid;

@@ -47,9 +47,9 @@ module lpc_req_xbar_row
       .room      (req_room)
     );
 
-    assign xbar_dec_req_full[m] = !req_room;
+    assign xbar_dec_req_full[m]     = !req_room;
 
-    // Offer the BIRSP to the home its id names
+    // Offer BIRSP to its home
     assign xbar_home_birsp_valid[m] = birsp_valid_q && (32'(birsp_q.id[BiIdW-1-:MediaW]) == m);
     assign xbar_home_birsp[m]       = birsp_q;
   end

@@ -6,30 +6,30 @@ module lpc_rsp_xbar
   parameter int unsigned NUM_HOSTS = 4,
   parameter int unsigned NUM_MEDIA = 8
 ) (
-  input  logic                                       clk,
-  input  logic                                       rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Responses and BIREQs from the homes
-  input  logic       [NUM_MEDIA-1:0]                 home_xbar_ndr_valid,
-  input  ndr_msg_t   [NUM_MEDIA-1:0]                 home_xbar_ndr,
-  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0]  xbar_home_ndr_ready,
-  input  logic       [NUM_MEDIA-1:0]                 home_xbar_drs_valid,
-  input  drs_msg_t   [NUM_MEDIA-1:0]                 home_xbar_drs,
-  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0]  xbar_home_drs_ready,
-  input  logic       [NUM_MEDIA-1:0]                 home_xbar_bireq_valid,
-  input  bireq_msg_t [NUM_MEDIA-1:0]                 home_xbar_bireq,
-  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0]  xbar_home_bireq_ready,
+  input  logic       [NUM_MEDIA-1:0]                home_xbar_ndr_valid,
+  input  ndr_msg_t   [NUM_MEDIA-1:0]                home_xbar_ndr,
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_ndr_ready,
+  input  logic       [NUM_MEDIA-1:0]                home_xbar_drs_valid,
+  input  drs_msg_t   [NUM_MEDIA-1:0]                home_xbar_drs,
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_drs_ready,
+  input  logic       [NUM_MEDIA-1:0]                home_xbar_bireq_valid,
+  input  bireq_msg_t [NUM_MEDIA-1:0]                home_xbar_bireq,
+  output logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] xbar_home_bireq_ready,
 
   // Heads toward the host ports
-  output logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  xbar_port_ndr_valid,
-  output ndr_msg_t   [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  xbar_port_ndr,
-  input  logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  port_xbar_ndr_pop,
-  output logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  xbar_port_drs_valid,
-  output drs_msg_t   [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  xbar_port_drs,
-  input  logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  port_xbar_drs_pop,
-  output logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  xbar_port_bireq_valid,
-  output bireq_msg_t [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  xbar_port_bireq,
-  input  logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0]  port_xbar_bireq_pop
+  output logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_port_ndr_valid,
+  output ndr_msg_t   [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_port_ndr,
+  input  logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0] port_xbar_ndr_pop,
+  output logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_port_drs_valid,
+  output drs_msg_t   [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_port_drs,
+  input  logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0] port_xbar_drs_pop,
+  output logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_port_bireq_valid,
+  output bireq_msg_t [NUM_HOSTS-1:0][NUM_MEDIA-1:0] xbar_port_bireq,
+  input  logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0] port_xbar_bireq_pop
 );
 
   logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] column_ndr_valid;

@@ -1,7 +1,7 @@
 // Outstanding-tag table
 
 module lpc_tag_table #(
-  parameter int unsigned NUM_TAGS = 4096,
+  parameter  int unsigned NUM_TAGS  = 4096,
   localparam int unsigned TagIndexW = $clog2(NUM_TAGS)
 ) (
   input  logic                 clk,
@@ -22,7 +22,7 @@ module lpc_tag_table #(
 
   assign check_outstanding = outstanding_q[check_tag];
 
-  // Decode the set and clear positions
+  // Decode set and clear
   always_comb begin
     set_mask   = '0;
     clear_mask = '0;

@@ -1,8 +1,8 @@
 // Crossbar queue for one source and destination pair
 
 module lpc_xbar_queue #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 2,
+  parameter  int unsigned WIDTH  = 8,
+  parameter  int unsigned DEPTH  = 2,
   localparam int unsigned LevelW = $clog2(DEPTH + 1)
 ) (
   input  logic             clk,

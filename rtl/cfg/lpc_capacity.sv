@@ -1,4 +1,4 @@
-// Master extent table and configuration ops
+// Master extent table
 
 module lpc_capacity
   import lpc_pkg::*;
@@ -25,10 +25,10 @@ module lpc_capacity
   output logic          [     MaxHosts-1:0] cap_mb_hosts,
   output logic                              cap_mb_shared,
 
-  // Shared-extent check before a decoder uncommit
+  // Shared-extent check
   input  logic                              regs_cap_check_valid,
   input  logic [   MaxWays-1:0][MediaW-1:0] regs_cap_check_targets,
-  input  logic [           4:0]             regs_cap_check_ways,
+  input  logic [ WayCountW-1:0]             regs_cap_check_ways,
   input  logic [ CheckExtW-1:0]             regs_cap_check_dpa_extent,
   input  logic [CheckSizeW-1:0]             regs_cap_check_size,
   output logic                              cap_regs_check_accept,
@@ -117,7 +117,7 @@ module lpc_capacity
   logic                                        lane_pick_done;
 
   logic        [      MaxWays-1:0][MediaW-1:0] check_targets_q;
-  logic        [              4:0]             check_ways_q;
+  logic        [    WayCountW-1:0]             check_ways_q;
   logic        [    CheckExtW-1:0]             check_row_q;
   logic        [   CheckSizeW-1:0]             check_size_q;
   logic        [         AccW-1:0]             check_acc_q;
@@ -139,7 +139,7 @@ module lpc_capacity
   cfg_op_t                                     cfg_op;
   logic                                        cfg_fire;
 
-  // Table address of a port and local extent
+  // Table address of an extent
   function automatic logic [TableAddrW-1:0] table_addr(logic [MediaW-1:0] port,
                                                        logic [LocalExtW-1:0] extent);
     return TableAddrW'((32'(port) << LocalExtW) | 32'(extent));
@@ -183,12 +183,12 @@ module lpc_capacity
   assign cap_mb_accept         = (state_q == ST_IDLE) && !lane_grant_valid &&
                                  !regs_cap_check_valid && mb_cap_valid;
 
-  // Scan a range before changing any extent
+  // Scan before any change
   assign scan_issue = (state_q == ST_SCAN) && !scan_issued_q;
   assign scan_bad   = (command_q == MB_ADD_EXTENT) ? (ram_rdata.state != EXT_FREE)
                                                    : (ram_rdata.state != EXT_ALLOCATED);
 
-  // Walk a decoder range, one extent per cycle
+  // Walk a decoder range
   assign check_end   = (check_ways_q == '0) ||
                        ((check_size_q >> AccW) == '0 && check_acc_q >= check_size_q[AccW-1:0]) ||
                        (check_row_q >= CheckExtW'(MEDIA_EXTENTS));
@@ -259,7 +259,7 @@ module lpc_capacity
     endcase
   end
 
-  // Offer configuration ops to the home of the extent
+  // Offer firewall ops
   always_comb begin
     cfg_valid     = 1'b0;
     cfg_port      = index_port(index_q);
@@ -295,7 +295,7 @@ module lpc_capacity
     assign cap_home_cfg_valid[m] = cfg_valid && (cfg_port == MediaW'(m));
     assign cap_home_cfg[m]       = cfg_op;
 
-    // Queue extents for zeroing, from the walk or a drained release
+    // Queue extents for zeroing
     always_comb begin
       cap_san_push_valid[m]  = home_cap_drain_valid[m];
       cap_san_push_marked[m] = 1'b0;

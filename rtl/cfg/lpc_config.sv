@@ -21,17 +21,17 @@ module lpc_config
   input logic rst_n,
 
   // APB4 completer
-  input  logic        apb_psel,
-  input  logic        apb_penable,
-  input  logic        apb_pwrite,
-  input  logic [15:0] apb_paddr,
-  input  logic [31:0] apb_pwdata,
-  input  logic [ 3:0] apb_pstrb,
-  input  logic [ 2:0] apb_pprot,
-  output logic [31:0] apb_prdata,
-  output logic        apb_pready,
-  output logic        apb_pslverr,
-  output logic        irq,
+  input  logic                apb_psel,
+  input  logic                apb_penable,
+  input  logic                apb_pwrite,
+  input  logic [ApbAddrW-1:0] apb_paddr,
+  input  logic [ApbDataW-1:0] apb_pwdata,
+  input  logic [ApbStrbW-1:0] apb_pstrb,
+  input  logic [ApbProtW-1:0] apb_pprot,
+  output logic [ApbDataW-1:0] apb_prdata,
+  output logic                apb_pready,
+  output logic                apb_pslverr,
+  output logic                irq,
 
   // Host side
   output logic                        cap_port_init_done,
@@ -44,7 +44,7 @@ module lpc_config
   input  logic        [NUM_HOSTS-1:0] dec_ras_err_valid,
   input  err_rec_t    [NUM_HOSTS-1:0] dec_ras_err,
 
-  // Homes
+  // Home interfaces
   output logic           [NUM_MEDIA-1:0]                   cap_home_cfg_valid,
   output cfg_op_t        [NUM_MEDIA-1:0]                   cap_home_cfg,
   input  logic           [NUM_MEDIA-1:0]                   home_cap_cfg_ready,
@@ -72,8 +72,8 @@ module lpc_config
   localparam int unsigned IntervalW = 24;
 
   logic                                              regs_mb_doorbell;
-  logic          [              7:0]                 regs_mb_command;
-  logic          [              3:0][          31:0] regs_mb_args;
+  logic          [      MbCodeW-1:0]                 regs_mb_command;
+  logic          [       MbArgs-1:0][  ApbDataW-1:0] regs_mb_args;
   logic                                              mb_regs_busy;
   logic                                              mb_regs_done;
   mb_rc_e                                            mb_regs_rc;
@@ -99,7 +99,7 @@ module lpc_config
   logic                                              cap_regs_san_done;
   logic                                              regs_cap_check_valid;
   logic          [      MaxWays-1:0][    MediaW-1:0] regs_cap_check_targets;
-  logic          [              4:0]                 regs_cap_check_ways;
+  logic          [    WayCountW-1:0]                 regs_cap_check_ways;
   logic          [    CheckExtW-1:0]                 regs_cap_check_dpa_extent;
   logic          [   CheckSizeW-1:0]                 regs_cap_check_size;
   logic                                              cap_regs_check_accept;
@@ -111,7 +111,7 @@ module lpc_config
   logic          [    ErrLevelW-1:0]                 ras_regs_level;
   logic                                              ras_regs_head_valid;
   err_rec_t                                          ras_regs_head;
-  logic          [             31:0]                 ras_regs_drops;
+  logic          [     ApbDataW-1:0]                 ras_regs_drops;
   logic                                              ras_regs_drop;
 
   logic          [ NumProducers-1:0]                 prod_ras_err_valid;
@@ -266,13 +266,14 @@ module lpc_config
     .scrub_regs_passes  (scrub_regs_passes)
   );
 
-  // The snoop-filter window has no registers yet. Synthesis ties its constant
-  // response off with one tie cell in this module, which is wiring, not logic.
+  // Answer the empty snoop-filter window
+  // Its constant response is one tie cell in this module, which is wiring and
+  // not logic.
   logic unused_sf_req;
   assign sf_regs_rsp   = '0;
   assign unused_sf_req = ^regs_sf_req;
 
-  // Mailbox
+  // Mailbox sequencer
   lpc_mailbox #(
     .NUM_HOSTS    (NUM_HOSTS),
     .NUM_MEDIA    (NUM_MEDIA),
@@ -420,7 +421,7 @@ module lpc_config
     logic init_done_q;
     logic unused_dc;
 
-    // Without dynamic capacity the homes get no ops and extent commands are refused
+    // Refuse extent commands without capacity
     assign unused_dc = ^{home_cap_cfg_ready, home_cap_drain_valid, home_cap_drain_extent,
                          scrub_san_bg_ready, home_san_done_valid, home_san_done,
                          mb_cap_valid, mb_cap_command, mb_cap_first, mb_cap_last,
@@ -457,7 +458,7 @@ module lpc_config
   end
 
   if (FEATURE_SCRUB) begin : g_scrub
-    // Patrol scrub, sharing each home's background channel with the zero writes
+    // Patrol scrub and zero writes
     lpc_scrub #(
       .NUM_MEDIA      (NUM_MEDIA),
       .MEDIA_EXTENTS  (MEDIA_EXTENTS),
@@ -485,7 +486,7 @@ module lpc_config
   end else begin : g_no_scrub
     logic unused_scrub;
 
-    // Without the scrub the zero writes own the background channel
+    // Pass zero writes alone
     assign unused_scrub       = ^{regs_scrub_enable, regs_scrub_interval, regs_scrub_restart};
     assign san_home_bg_valid  = san_scrub_bg_valid;
     assign san_home_bg        = san_scrub_bg;

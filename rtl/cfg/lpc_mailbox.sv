@@ -12,18 +12,18 @@ module lpc_mailbox
   input logic clk,
   input logic rst_n,
 
-  // Doorbell and arguments from the register file
-  input  logic                               regs_mb_doorbell,
-  input  logic          [         7:0]       regs_mb_command,
-  input  logic          [         3:0][31:0] regs_mb_args,
-  output logic                               mb_regs_busy,
-  output logic                               mb_regs_done,
-  output mb_rc_e                             mb_regs_rc,
-  output extent_state_e                      mb_regs_state,
-  output logic          [MaxHosts-1:0]       mb_regs_hosts,
-  output logic                               mb_regs_shared,
+  // Doorbell and arguments
+  input  logic                                       regs_mb_doorbell,
+  input  logic          [ MbCodeW-1:0]               regs_mb_command,
+  input  logic          [  MbArgs-1:0][ApbDataW-1:0] regs_mb_args,
+  output logic                                       mb_regs_busy,
+  output logic                                       mb_regs_done,
+  output mb_rc_e                                     mb_regs_rc,
+  output extent_state_e                              mb_regs_state,
+  output logic          [MaxHosts-1:0]               mb_regs_hosts,
+  output logic                                       mb_regs_shared,
 
-  // Extent commands to the capacity engine
+  // Extent commands
   output logic                              mb_cap_valid,
   output mb_command_e                       mb_cap_command,
   output logic          [GlobalExtentW-1:0] mb_cap_first,
@@ -66,7 +66,7 @@ module lpc_mailbox
   logic          [     MaxHosts-1:0] result_hosts_q;
   logic                              result_shared_q;
 
-  // Check the command and its arguments in a fixed order
+  // Check command and arguments
   assign is_range   = (command_q == MB_ADD_EXTENT) || (command_q == MB_RELEASE_EXTENT);
   assign is_extent  = is_range || (command_q == MB_GET_EXTENT);
   assign room       = 32'(TableDepth) - first_q;
@@ -97,7 +97,7 @@ module lpc_mailbox
     end
   end
 
-  // Sequence one command at a time
+  // Sequence the command
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q         <= MB_IDLE;

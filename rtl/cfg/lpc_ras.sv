@@ -13,11 +13,11 @@ module lpc_ras
   input logic clk,
   input logic rst_n,
 
-  // Producers
+  // Producer records
   input logic     [NUM_PRODUCERS-1:0] prod_ras_err_valid,
   input err_rec_t [NUM_PRODUCERS-1:0] prod_ras_err,
 
-  // Records lost ahead of the producer registers, one bit per home
+  // Records lost at the homes
   input logic [NUM_MEDIA-1:0] home_ras_drop,
 
   // Register access
@@ -62,7 +62,7 @@ module lpc_ras
   logic                         head_pop;
   logic     [         RecW-1:0] ram_rd_data;
 
-  // Pick one full register per cycle
+  // Pick a full register
   lpc_rr_arb #(
     .N(NUM_PRODUCERS)
   ) u_arb (
@@ -77,7 +77,8 @@ module lpc_ras
 
   assign pick_rec  = slot_rec_q[arb_grant_index];
 
-  // Producer registers, a record meeting a full register is dropped
+  // Fill producer registers
+  // A record that meets a full register is dropped.
   assign slot_drop = prod_ras_err_valid & slot_valid_q & ~arb_grant;
 
   for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_slot
@@ -140,7 +141,7 @@ module lpc_ras
 
   assign ras_regs_drop = (drop_vec_q != '0);
 
-  // Record FIFO with a show-ahead head register
+  // Record FIFO
   lpc_ram_1r1w #(
     .WIDTH(RecW),
     .DEPTH(FIFO_DEPTH)

@@ -22,17 +22,17 @@ module lpc_regs
   input logic rst_n,
 
   // APB4 completer
-  input  logic        apb_psel,
-  input  logic        apb_penable,
-  input  logic        apb_pwrite,
-  input  logic [15:0] apb_paddr,
-  input  logic [31:0] apb_pwdata,
-  input  logic [ 3:0] apb_pstrb,
-  input  logic [ 2:0] apb_pprot,
-  output logic [31:0] apb_prdata,
-  output logic        apb_pready,
-  output logic        apb_pslverr,
-  output logic        irq,
+  input  logic                apb_psel,
+  input  logic                apb_penable,
+  input  logic                apb_pwrite,
+  input  logic [ApbAddrW-1:0] apb_paddr,
+  input  logic [ApbDataW-1:0] apb_pwdata,
+  input  logic [ApbStrbW-1:0] apb_pstrb,
+  input  logic [ApbProtW-1:0] apb_pprot,
+  output logic [ApbDataW-1:0] apb_prdata,
+  output logic                apb_pready,
+  output logic                apb_pslverr,
+  output logic                irq,
 
   // Register bus to the sub-blocks
   output reg_req_t regs_rdec_req,
@@ -45,15 +45,15 @@ module lpc_regs
   input  reg_rsp_t sf_regs_rsp,
 
   // Mailbox
-  output logic                               regs_mb_doorbell,
-  output logic          [         7:0]       regs_mb_command,
-  output logic          [         3:0][31:0] regs_mb_args,
-  input  logic                               mb_regs_busy,
-  input  logic                               mb_regs_done,
-  input  mb_rc_e                             mb_regs_rc,
-  input  extent_state_e                      mb_regs_state,
-  input  logic          [MaxHosts-1:0]       mb_regs_hosts,
-  input  logic                               mb_regs_shared,
+  output logic                                       regs_mb_doorbell,
+  output logic          [ MbCodeW-1:0]               regs_mb_command,
+  output logic          [  MbArgs-1:0][ApbDataW-1:0] regs_mb_args,
+  input  logic                                       mb_regs_busy,
+  input  logic                                       mb_regs_done,
+  input  mb_rc_e                                     mb_regs_rc,
+  input  extent_state_e                              mb_regs_state,
+  input  logic          [MaxHosts-1:0]               mb_regs_hosts,
+  input  logic                                       mb_regs_shared,
 
   // Capacity and sanitize status
   input logic cap_regs_ready,
@@ -65,7 +65,7 @@ module lpc_regs
   input  logic     [ErrLevelW-1:0] ras_regs_level,
   input  logic                     ras_regs_head_valid,
   input  err_rec_t                 ras_regs_head,
-  input  logic     [         31:0] ras_regs_drops,
+  input  logic     [ ApbDataW-1:0] ras_regs_drops,
   input  logic                     ras_regs_drop,
 
   // RAS events and corrected counts
@@ -74,8 +74,8 @@ module lpc_regs
   input logic                                 scrub_regs_wrap
 );
 
-  localparam logic [31:0] IdValue = 32'h4C50_4D43;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4C50_4D43;
+  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
   localparam int unsigned IrqW = 6;
 
   // APB transfer states
@@ -114,8 +114,8 @@ module lpc_regs
   localparam logic [5:0] WordMbStatus = 6'h06;
   localparam logic [5:0] WordMbResult = 6'h07;
 
-  // Implemented bits of the mailbox arguments
-  localparam logic [3:0][31:0] MbArgMask = {
+  // Implemented argument bits
+  localparam logic [MbArgs-1:0][ApbDataW-1:0] MbArgMask = {
     32'h0000_0001, 32'h0000_00FF, 32'hFFFF_FFFF, 32'hFFFF_FFFF
   };
 
@@ -127,55 +127,55 @@ module lpc_regs
   localparam logic [5:0] WordErrRecord2 = 6'h04;
   localparam logic [5:0] WordErrDrops = 6'h05;
 
-  // Merge the written byte lanes into a register value
-  function automatic logic [31:0] lane_merge(logic [31:0] old_value, logic [31:0] new_value,
-                                             logic [3:0] strb);
-    logic [31:0] merged;
-    for (int unsigned b = 0; b < 4; b++) begin
+  // Merge written byte lanes
+  function automatic logic [ApbDataW-1:0] lane_merge(
+    logic [ApbDataW-1:0] old_value, logic [ApbDataW-1:0] new_value, logic [ApbStrbW-1:0] strb);
+    logic [ApbDataW-1:0] merged;
+    for (int unsigned b = 0; b < ApbStrbW; b++) begin
       merged[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
     end
     return merged;
   endfunction
 
-  region_e                   region;
-  logic                      own_hit;
-  logic                      own_error;
-  logic     [    31:0]       own_rdata;
-  logic     [     5:0]       word;
-  logic     [     7:0]       window;
-  logic                      sel_rdec;
-  logic                      sel_qos;
-  logic                      sel_rras;
-  logic                      sel_sf;
-  logic                      any_hit;
-  logic                      any_error;
-  logic     [    31:0]       any_rdata;
+  region_e                                 region;
+  logic                                    own_hit;
+  logic                                    own_error;
+  logic       [ApbDataW-1:0]               own_rdata;
+  logic       [         5:0]               word;
+  logic       [         7:0]               window;
+  logic                                    sel_rdec;
+  logic                                    sel_qos;
+  logic                                    sel_rras;
+  logic                                    sel_sf;
+  logic                                    any_hit;
+  logic                                    any_error;
+  logic       [ApbDataW-1:0]               any_rdata;
 
-  apb_state_e                apb_state_q;
-  logic                      apb_capture;
-  logic                      apb_write_q;
-  logic     [    15:0]       apb_addr_q;
-  logic     [    31:0]       apb_wdata_q;
-  logic     [     3:0]       apb_strb_q;
-  logic     [    31:0]       apb_rdata_q;
-  logic                      apb_error_q;
-  logic                      apb_access;
-  logic                      apb_read;
-  logic                      apb_write;
-  logic                      own_write;
-  logic     [IrqW-1:0]       wr_ones;
-  logic                      doorbell_write;
-  logic                      doorbell_reject;
-  reg_req_t                  bus_req;
+  apb_state_e                              apb_state_q;
+  logic                                    apb_capture;
+  logic                                    apb_write_q;
+  logic       [ApbAddrW-1:0]               apb_addr_q;
+  logic       [ApbDataW-1:0]               apb_wdata_q;
+  logic       [ApbStrbW-1:0]               apb_strb_q;
+  logic       [ApbDataW-1:0]               apb_rdata_q;
+  logic                                    apb_error_q;
+  logic                                    apb_access;
+  logic                                    apb_read;
+  logic                                    apb_write;
+  logic                                    own_write;
+  logic       [    IrqW-1:0]               wr_ones;
+  logic                                    doorbell_write;
+  logic                                    doorbell_reject;
+  reg_req_t                                bus_req;
 
-  logic     [    31:0]       scratch_q;
-  logic     [IrqW-1:0]       irq_status_q;
-  logic     [IrqW-1:0]       irq_enable_q;
-  logic     [IrqW-1:0]       irq_set;
-  logic     [IrqW-1:0]       irq_clear;
-  logic     [     7:0]       mb_command_q;
-  logic     [     3:0][31:0] mb_args_q;
-  logic                      unused_inputs;
+  logic       [ApbDataW-1:0]               scratch_q;
+  logic       [    IrqW-1:0]               irq_status_q;
+  logic       [    IrqW-1:0]               irq_enable_q;
+  logic       [    IrqW-1:0]               irq_set;
+  logic       [    IrqW-1:0]               irq_clear;
+  logic       [ MbCodeW-1:0]               mb_command_q;
+  logic       [  MbArgs-1:0][ApbDataW-1:0] mb_args_q;
+  logic                                    unused_inputs;
 
   // Ignore PENABLE, protection and the byte offset
   assign unused_inputs = ^{apb_penable, apb_pprot, apb_addr_q[1:0]};
@@ -183,7 +183,7 @@ module lpc_regs
   // Capture the transfer in its setup phase, or in its first access cycle when the setup
   // phase fell in reset. The register bus then runs from flops, and the read data and
   // PSLVERR are registered for the last access cycle, so every transfer has one wait state.
-  assign apb_capture = apb_psel && (apb_state_q == APB_IDLE);
+  assign apb_capture   = apb_psel && (apb_state_q == APB_IDLE);
 
   // Step through execute and done
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,7 +225,7 @@ module lpc_regs
   assign apb_read = apb_access && !apb_write_q;
   assign apb_write = apb_access && apb_write_q;
 
-  // Drive the register bus, each window sees only its own accesses
+  // Drive the register bus
   assign window = apb_addr_q[15:8];
   assign sel_rdec = (apb_addr_q[15:12] == 4'h1);
   assign sel_qos = ((apb_addr_q & RegWindowMask) == RegQosBase);
@@ -253,7 +253,7 @@ module lpc_regs
     regs_sf_req.write   = apb_write && sel_sf;
   end
 
-  // Decode the registers of this block
+  // Decode own registers
   assign word = apb_addr_q[7:2];
 
   always_comb begin
@@ -283,7 +283,7 @@ module lpc_regs
     endcase
   end
 
-  // Read the registers of this block
+  // Read own registers
   always_comb begin
     own_rdata = '0;
     case (region)
@@ -354,7 +354,7 @@ module lpc_regs
     end
   end
 
-  // A doorbell while the mailbox is busy or not ready completes with an error
+  // Refuse a doorbell while busy
   assign wr_ones = apb_wdata_q[IrqW-1:0] & {IrqW{apb_strb_q[0]}};
   assign doorbell_write = apb_write && own_hit && region == RGN_MAILBOX &&
                           word == WordMbDoorbell && wr_ones[0];
@@ -389,7 +389,7 @@ module lpc_regs
     end
   end
 
-  // Register the response for the last access cycle
+  // Register the response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_rdata_q <= '0;
@@ -424,16 +424,17 @@ module lpc_regs
         irq_enable_q <= apb_wdata_q[IrqW-1:0];
       end
       if (region == RGN_MAILBOX && word == WordMbCommand && apb_strb_q[0]) begin
-        mb_command_q <= apb_wdata_q[7:0];
+        mb_command_q <= apb_wdata_q[MbCodeW-1:0];
       end
       if (region == RGN_MAILBOX && word >= WordMbArg0 && word <= WordMbArg3) begin
-        mb_args_q[word[1:0]-2'd1] <= lane_merge(mb_args_q[word[1:0]-2'd1], apb_wdata_q, apb_strb_q) &
-            MbArgMask[word[1:0]-2'd1];
+        mb_args_q[word[1:0]-2'd1] <= lane_merge(mb_args_q[word[1:0]-2'd1], apb_wdata_q,
+                                                apb_strb_q) & MbArgMask[word[1:0]-2'd1];
       end
     end
   end
 
-  // Interrupt status, a set wins over a clear
+  // Set and clear interrupts
+  // A set wins over a clear in the same cycle.
   assign irq_set = {
     rras_regs_ce_event,
     scrub_regs_wrap,

@@ -26,7 +26,7 @@ module lpc_regs_dec
   // Shared-extent check before an uncommit
   output logic                              regs_cap_check_valid,
   output logic [   MaxWays-1:0][MediaW-1:0] regs_cap_check_targets,
-  output logic [           4:0]             regs_cap_check_ways,
+  output logic [ WayCountW-1:0]             regs_cap_check_ways,
   output logic [ CheckExtW-1:0]             regs_cap_check_dpa_extent,
   output logic [CheckSizeW-1:0]             regs_cap_check_size,
   input  logic                              cap_regs_check_accept,
@@ -36,27 +36,29 @@ module lpc_regs_dec
 );
 
   localparam int unsigned HostArbW = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
+  localparam int unsigned DecWordW = 4;
+  localparam int unsigned TargetsPerWord = ApbDataW / MediaW;
 
   // Decoder word offsets
-  localparam logic [3:0] DecHpaBaseLo = 4'h0;
-  localparam logic [3:0] DecHpaBaseHi = 4'h1;
-  localparam logic [3:0] DecHpaSizeLo = 4'h2;
-  localparam logic [3:0] DecHpaSizeHi = 4'h3;
-  localparam logic [3:0] DecDpaBaseLo = 4'h4;
-  localparam logic [3:0] DecDpaBaseHi = 4'h5;
-  localparam logic [3:0] DecWays = 4'h6;
-  localparam logic [3:0] DecGran = 4'h7;
-  localparam logic [3:0] DecTargetsLo = 4'h8;
-  localparam logic [3:0] DecTargetsHi = 4'h9;
-  localparam logic [3:0] DecControl = 4'hA;
-  localparam logic [3:0] DecStatus = 4'hB;
+  localparam logic [DecWordW-1:0] DecHpaBaseLo = 4'h0;
+  localparam logic [DecWordW-1:0] DecHpaBaseHi = 4'h1;
+  localparam logic [DecWordW-1:0] DecHpaSizeLo = 4'h2;
+  localparam logic [DecWordW-1:0] DecHpaSizeHi = 4'h3;
+  localparam logic [DecWordW-1:0] DecDpaBaseLo = 4'h4;
+  localparam logic [DecWordW-1:0] DecDpaBaseHi = 4'h5;
+  localparam logic [DecWordW-1:0] DecWays = 4'h6;
+  localparam logic [DecWordW-1:0] DecGran = 4'h7;
+  localparam logic [DecWordW-1:0] DecTargetsLo = 4'h8;
+  localparam logic [DecWordW-1:0] DecTargetsHi = 4'h9;
+  localparam logic [DecWordW-1:0] DecControl = 4'hA;
+  localparam logic [DecWordW-1:0] DecStatus = 4'hB;
 
   typedef struct packed {
     logic [HpaW-1:0]                hpa_base;
     logic [HpaW-1:0]                hpa_size;
     logic [MaxLocalAddrW-1:0]       dpa_base;
-    logic [3:0]                     ways;
-    logic [2:0]                     gran;
+    logic [$bits(ways_e)-1:0]       ways;
+    logic [$bits(gran_e)-1:0]       gran;
     logic [MaxWays-1:0][MediaW-1:0] targets;
   } dec_fields_t;
 
@@ -76,66 +78,67 @@ module lpc_regs_dec
   } seq_state_e;
 
   // Decoder word of one decoder
-  function automatic logic [31:0] dec_word(dec_fields_t fields, dec_state_t st, logic [3:0] word);
-    logic [63:0] targets;
+  function automatic logic [ApbDataW-1:0] dec_word(dec_fields_t fields, dec_state_t st,
+                                                   logic [DecWordW-1:0] word);
+    logic [2*ApbDataW-1:0] targets;
     targets = fields.targets;
     case (word)
-      DecHpaBaseLo: return fields.hpa_base[31:0];
-      DecHpaBaseHi: return 32'(fields.hpa_base[HpaW-1:32]);
-      DecHpaSizeLo: return fields.hpa_size[31:0];
-      DecHpaSizeHi: return 32'(fields.hpa_size[HpaW-1:32]);
-      DecDpaBaseLo: return fields.dpa_base[31:0];
-      DecDpaBaseHi: return 32'(fields.dpa_base[MaxLocalAddrW-1:32]);
-      DecWays:      return 32'(fields.ways);
-      DecGran:      return 32'(fields.gran);
-      DecTargetsLo: return targets[31:0];
-      DecTargetsHi: return targets[63:32];
+      DecHpaBaseLo: return fields.hpa_base[ApbDataW-1:0];
+      DecHpaBaseHi: return ApbDataW'(fields.hpa_base[HpaW-1:ApbDataW]);
+      DecHpaSizeLo: return fields.hpa_size[ApbDataW-1:0];
+      DecHpaSizeHi: return ApbDataW'(fields.hpa_size[HpaW-1:ApbDataW]);
+      DecDpaBaseLo: return fields.dpa_base[ApbDataW-1:0];
+      DecDpaBaseHi: return ApbDataW'(fields.dpa_base[MaxLocalAddrW-1:ApbDataW]);
+      DecWays:      return ApbDataW'(fields.ways);
+      DecGran:      return ApbDataW'(fields.gran);
+      DecTargetsLo: return targets[ApbDataW-1:0];
+      DecTargetsHi: return targets[2*ApbDataW-1:ApbDataW];
       DecControl:   return {30'd0, st.locked, st.committed};
       DecStatus:    return {20'd0, st.status, 5'd0, st.busy, st.locked, st.committed};
       default:      return '0;
     endcase
   endfunction
 
-  // Merge the written byte lanes into a register value
-  function automatic logic [31:0] lane_merge(logic [31:0] old_value, logic [31:0] new_value,
-                                             logic [3:0] strb);
-    logic [31:0] merged;
-    for (int unsigned b = 0; b < 4; b++) begin
+  // Merge written byte lanes
+  function automatic logic [ApbDataW-1:0] lane_merge(
+    logic [ApbDataW-1:0] old_value, logic [ApbDataW-1:0] new_value, logic [ApbStrbW-1:0] strb);
+    logic [ApbDataW-1:0] merged;
+    for (int unsigned b = 0; b < ApbStrbW; b++) begin
       merged[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
     end
     return merged;
   endfunction
 
-  logic        [              2:0]             host_sel;
-  logic        [              2:0]             decoder_sel;
-  logic        [              3:0]             word_sel;
-  logic                                        mapped;
-  logic        [             31:0]             read_word;
-  logic                                        control_write;
-  logic                                        control_reject;
-  logic                                        field_fire;
+  logic        [        HostW-1:0]               host_sel;
+  logic        [     DecoderW-1:0]               decoder_sel;
+  logic        [     DecWordW-1:0]               word_sel;
+  logic                                          mapped;
+  logic        [     ApbDataW-1:0]               read_word;
+  logic                                          control_write;
+  logic                                          control_reject;
+  logic                                          field_fire;
 
-  dec_fields_t                                 fields_q          [NUM_HOSTS][NUM_DECODERS];
-  dec_state_t                                  dstate_q          [NUM_HOSTS][NUM_DECODERS];
+  dec_fields_t                                   fields_q          [NUM_HOSTS][NUM_DECODERS];
+  dec_state_t                                    dstate_q          [NUM_HOSTS][NUM_DECODERS];
 
-  seq_state_e  [    NUM_HOSTS-1:0]             seq_state_q;
-  logic        [    NUM_HOSTS-1:0][       2:0] seq_decoder_q;
-  logic        [    NUM_HOSTS-1:0]             seq_uncommit_q;
-  logic        [    NUM_HOSTS-1:0]             seq_lock_q;
-  dec_fields_t [    NUM_HOSTS-1:0]             seq_fields;
-  logic        [    NUM_HOSTS-1:0]             host_busy;
+  seq_state_e  [    NUM_HOSTS-1:0]               seq_state_q;
+  logic        [    NUM_HOSTS-1:0][DecoderW-1:0] seq_decoder_q;
+  logic        [    NUM_HOSTS-1:0]               seq_uncommit_q;
+  logic        [    NUM_HOSTS-1:0]               seq_lock_q;
+  dec_fields_t [    NUM_HOSTS-1:0]               seq_fields;
+  logic        [    NUM_HOSTS-1:0]               host_busy;
 
-  logic        [    NUM_HOSTS-1:0]             check_req;
-  logic        [    NUM_HOSTS-1:0]             check_grant;
-  logic                                        check_grant_valid;
-  logic        [     HostArbW-1:0]             check_grant_index;
-  logic        [     HostArbW-1:0]             check_owner_q;
-  logic                                        check_hold_q;
-  logic        [      MaxWays-1:0][MediaW-1:0] check_targets;
-  logic        [              3:0]             check_ways;
-  logic        [MaxLocalAddrW-1:0]             check_dpa_base;
-  logic        [         HpaW-1:0]             check_hpa_size;
-  logic                                        unused_req;
+  logic        [    NUM_HOSTS-1:0]               check_req;
+  logic        [    NUM_HOSTS-1:0]               check_grant;
+  logic                                          check_grant_valid;
+  logic        [     HostArbW-1:0]               check_grant_index;
+  logic        [     HostArbW-1:0]               check_owner_q;
+  logic                                          check_hold_q;
+  logic        [      MaxWays-1:0][  MediaW-1:0] check_targets;
+  logic        [$bits(ways_e)-1:0]               check_ways;
+  logic        [MaxLocalAddrW-1:0]               check_dpa_base;
+  logic        [         HpaW-1:0]               check_hpa_size;
+  logic                                          unused_req;
 
   // Decode the access
   assign host_sel = regs_rdec_req.addr[11:9];
@@ -157,14 +160,14 @@ module lpc_regs_dec
     read_word = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       for (int unsigned d = 0; d < NUM_DECODERS; d++) begin
-        if (host_sel == 3'(h) && decoder_sel == 3'(d)) begin
+        if (host_sel == HostW'(h) && decoder_sel == DecoderW'(d)) begin
           read_word = dec_word(fields_q[h][d], dstate_q[h][d], word_sel);
         end
       end
     end
   end
 
-  // A CONTROL write while the host runs a command completes with an error
+  // Refuse CONTROL while busy
   assign control_write       = regs_rdec_req.write && mapped && (word_sel == DecControl);
   assign control_reject      = control_write && host_busy[HostArbW'(host_sel)];
   assign field_fire          = regs_rdec_req.write && mapped;
@@ -181,7 +184,7 @@ module lpc_regs_dec
     logic target_committed;
     logic target_locked;
 
-    assign control_fire = control_write && !control_reject && host_sel == 3'(h) &&
+    assign control_fire = control_write && !control_reject && host_sel == HostW'(h) &&
                           regs_rdec_req.strb[0];
     assign commit_bit = regs_rdec_req.wdata[0];
     assign lock_bit = regs_rdec_req.wdata[1];
@@ -190,7 +193,7 @@ module lpc_regs_dec
       target_committed = 1'b0;
       target_locked    = 1'b0;
       for (int unsigned d = 0; d < NUM_DECODERS; d++) begin
-        if (decoder_sel == 3'(d)) begin
+        if (decoder_sel == DecoderW'(d)) begin
           target_committed = dstate_q[h][d].committed;
           target_locked    = dstate_q[h][d].locked;
         end
@@ -198,44 +201,44 @@ module lpc_regs_dec
     end
 
     for (genvar d = 0; d < NUM_DECODERS; d++) begin : g_decoder
-      logic        field_write;
-      logic [31:0] old_word;
-      logic [31:0] new_word;
+      logic                field_write;
+      logic [ApbDataW-1:0] old_word;
+      logic [ApbDataW-1:0] new_word;
 
-      assign field_write = field_fire && host_sel == 3'(h) && decoder_sel == 3'(d) &&
+      assign field_write = field_fire && host_sel == HostW'(h) && decoder_sel == DecoderW'(d) &&
                            !dstate_q[h][d].committed && !dstate_q[h][d].busy;
       assign old_word = dec_word(fields_q[h][d], dstate_q[h][d], word_sel);
       assign new_word = lane_merge(old_word, regs_rdec_req.wdata, regs_rdec_req.strb);
 
-      // Write fields while uncommitted and idle
+      // Write uncommitted fields
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fields_q[h][d] <= '0;
         end else if (field_write) begin
           case (word_sel)
-            DecHpaBaseLo: fields_q[h][d].hpa_base[31:0] <= new_word;
-            DecHpaBaseHi: fields_q[h][d].hpa_base[HpaW-1:32] <= new_word[HpaW-33:0];
-            DecHpaSizeLo: fields_q[h][d].hpa_size[31:0] <= new_word;
-            DecHpaSizeHi: fields_q[h][d].hpa_size[HpaW-1:32] <= new_word[HpaW-33:0];
-            DecDpaBaseLo: fields_q[h][d].dpa_base[31:0] <= new_word;
+            DecHpaBaseLo: fields_q[h][d].hpa_base[ApbDataW-1:0] <= new_word;
+            DecHpaBaseHi: fields_q[h][d].hpa_base[HpaW-1:ApbDataW] <= new_word[HpaW-ApbDataW-1:0];
+            DecHpaSizeLo: fields_q[h][d].hpa_size[ApbDataW-1:0] <= new_word;
+            DecHpaSizeHi: fields_q[h][d].hpa_size[HpaW-1:ApbDataW] <= new_word[HpaW-ApbDataW-1:0];
+            DecDpaBaseLo: fields_q[h][d].dpa_base[ApbDataW-1:0] <= new_word;
             DecDpaBaseHi: begin
-              fields_q[h][d].dpa_base[MaxLocalAddrW-1:32] <= new_word[MaxLocalAddrW-33:0];
+              fields_q[h][d].dpa_base[MaxLocalAddrW-1:ApbDataW] <= new_word[MaxLocalAddrW-ApbDataW-1:0];
             end
-            DecWays:      fields_q[h][d].ways <= new_word[3:0];
-            DecGran:      fields_q[h][d].gran <= new_word[2:0];
-            DecTargetsLo: fields_q[h][d].targets[7:0] <= new_word;
-            DecTargetsHi: fields_q[h][d].targets[15:8] <= new_word;
+            DecWays:      fields_q[h][d].ways <= new_word[$bits(ways_e)-1:0];
+            DecGran:      fields_q[h][d].gran <= new_word[$bits(gran_e)-1:0];
+            DecTargetsLo: fields_q[h][d].targets[TargetsPerWord-1:0] <= new_word;
+            DecTargetsHi: fields_q[h][d].targets[MaxWays-1:TargetsPerWord] <= new_word;
             default: begin
             end
           endcase
         end
       end
 
-      // Track commit, lock, busy and the last status
+      // Track decoder state
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           dstate_q[h][d] <= '{committed: 1'b0, locked: 1'b0, busy: 1'b0, status: DEC_ST_OK};
-        end else if (control_fire && decoder_sel == 3'(d)) begin
+        end else if (control_fire && decoder_sel == DecoderW'(d)) begin
           if (!dstate_q[h][d].committed && commit_bit) begin
             dstate_q[h][d].busy <= 1'b1;
           end else if (dstate_q[h][d].locked && !commit_bit) begin
@@ -246,7 +249,7 @@ module lpc_regs_dec
           end else if (dstate_q[h][d].committed && !commit_bit) begin
             dstate_q[h][d].busy <= 1'b1;
           end
-        end else if (seq_decoder_q[h] == 3'(d) && dstate_q[h][d].busy) begin
+        end else if (seq_decoder_q[h] == DecoderW'(d) && dstate_q[h][d].busy) begin
           if (seq_state_q[h] == SEQ_CHECK_WAIT && cap_regs_check_done &&
               check_owner_q == HostArbW'(h) && cap_regs_check_busy) begin
             dstate_q[h][d].busy   <= 1'b0;
@@ -263,7 +266,7 @@ module lpc_regs_dec
       end
     end
 
-    // Sequence one decoder command of this host
+    // Sequence decoder commands
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         seq_state_q[h]    <= SEQ_IDLE;
@@ -309,11 +312,11 @@ module lpc_regs_dec
       end
     end
 
-    // Fields of the decoder being programmed
+    // Select programmed fields
     always_comb begin
       seq_fields[h] = '0;
       for (int unsigned d = 0; d < NUM_DECODERS; d++) begin
-        if (seq_decoder_q[h] == 3'(d)) begin
+        if (seq_decoder_q[h] == DecoderW'(d)) begin
           seq_fields[h] = fields_q[h][d];
         end
       end
@@ -332,7 +335,7 @@ module lpc_regs_dec
     assign check_req[h]             = (seq_state_q[h] == SEQ_CHECK);
   end
 
-  // Shared-extent check, one host at a time
+  // Arbitrate shared-extent checks
   lpc_rr_arb #(
     .N(NUM_HOSTS)
   ) u_check_arb (
@@ -362,11 +365,11 @@ module lpc_regs_dec
 
   assign regs_cap_check_valid      = check_grant_valid;
   assign regs_cap_check_targets    = check_targets;
-  assign regs_cap_check_ways       = 5'(ways_count(ways_e'(check_ways)));
+  assign regs_cap_check_ways       = WayCountW'(ways_count(ways_e'(check_ways)));
   assign regs_cap_check_dpa_extent = CheckExtW'(check_dpa_base >> EXTENT_SHIFT);
   assign regs_cap_check_size       = CheckSizeW'(check_hpa_size >> EXTENT_SHIFT);
 
-  // Hold the capacity engine until the uncommit has landed
+  // Hold capacity until uncommit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_owner_q <= '0;

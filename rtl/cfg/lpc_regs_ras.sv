@@ -132,7 +132,8 @@ module lpc_regs_ras
   assign regs_scrub_interval = interval_q;
   assign regs_scrub_restart  = write_fire && scrub_word && word == WordScrubControl && wr_ones[1];
 
-  // Count corrected reads and log the crossing of each threshold once
+  // Count corrected reads
+  // Each threshold crossing is logged once.
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_port
     logic                  step;
     logic [CorrectedW-1:0] base;

@@ -1,4 +1,4 @@
-// Sanitize engine, one zeroing lane per home
+// Sanitize engine
 
 module lpc_sanitize
   import lpc_pkg::*;
@@ -10,12 +10,13 @@ module lpc_sanitize
   input logic clk,
   input logic rst_n,
 
-  // Extents queued for zeroing, marked when already SANITIZING in the table
+  // Extents queued for zeroing
   input logic [NUM_MEDIA-1:0]                   cap_san_push_valid,
   input logic [NUM_MEDIA-1:0]                   cap_san_push_marked,
   input logic [NUM_MEDIA-1:0][ExtentIndexW-1:0] cap_san_push_extent,
 
-  // Table updates, mark SANITIZING (0) or done (1)
+  // Table updates
+  // The done flag is 0 to mark SANITIZING and 1 when zeroing is done.
   output logic [NUM_MEDIA-1:0]                   san_cap_req_valid,
   output logic [NUM_MEDIA-1:0]                   san_cap_req_done,
   output logic [NUM_MEDIA-1:0][ExtentIndexW-1:0] san_cap_req_extent,
@@ -83,7 +84,8 @@ module lpc_sanitize
     assign push        = cap_san_push_valid[m];
     assign push_marked = cap_san_push_valid[m] && cap_san_push_marked[m];
 
-    // Queue of extents waiting for this lane, one read port for marking and popping
+    // Queue waiting extents
+    // The queue has one read port, shared by marking and popping.
     lpc_ram_1r1w #(
       .WIDTH(LocalExtW),
       .DEPTH(MEDIA_EXTENTS)
@@ -97,7 +99,8 @@ module lpc_sanitize
       .rd_data(queue_rd_data)
     );
 
-    // Mark drained extents first, so the table shows SANITIZING while they wait
+    // Mark drained extents first
+    // The table then shows SANITIZING while the extents wait.
     assign mark_read   = (mark_state_q == MARK_IDLE) && (unmarked_q != '0);
     assign pop_read    = (state_q == LANE_IDLE) && (queued_q != unmarked_q) && !mark_read;
     assign ram_rd_en   = mark_read || pop_read;
@@ -129,7 +132,7 @@ module lpc_sanitize
       end
     end
 
-    // Read the next unmarked extent and ask for its table update
+    // Request the next mark
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         mark_state_q  <= MARK_IDLE;
@@ -155,7 +158,7 @@ module lpc_sanitize
       end
     end
 
-    // One table request at a time, held until acknowledged
+    // Hold the table request
     assign done_ack = cap_san_req_ack[m] && req_active_q && req_done_q;
     assign mark_ack = cap_san_req_ack[m] && req_active_q && !req_done_q;
 
@@ -179,7 +182,7 @@ module lpc_sanitize
       end
     end
 
-    // Step through the lines of one extent
+    // Step through extent lines
     assign issue_fire = (state_q == LANE_ISSUE) && home_san_bg_ready[m];
     assign issue_last = (line_q == '1);
     assign zero_done  = home_san_done_valid[m] && (home_san_done[m].kind == BG_ZERO_WRITE);
@@ -223,7 +226,7 @@ module lpc_sanitize
           default: state_q <= LANE_IDLE;
         endcase
 
-        // Count completions of the extent being zeroed
+        // Count zero-write completions
         if (state_q == LANE_READ) begin
           done_count_q <= '0;
         end else if (zero_done) begin

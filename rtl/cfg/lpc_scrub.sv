@@ -21,7 +21,7 @@ module lpc_scrub
   output logic [         31:0] scrub_regs_passes,
   output logic                 scrub_regs_wrap,
 
-  // Zero writes from the sanitize lanes
+  // Sanitize zero writes
   input  logic   [NUM_MEDIA-1:0] san_scrub_bg_valid,
   input  bg_op_t [NUM_MEDIA-1:0] san_scrub_bg,
   output logic   [NUM_MEDIA-1:0] scrub_san_bg_ready,
@@ -74,7 +74,8 @@ module lpc_scrub
     end
   end
 
-  // Step through the lines, every port reads the same line at each tick
+  // Step through the lines
+  // Every port reads the same line at each tick.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_q       <= '0;
@@ -110,7 +111,8 @@ module lpc_scrub
     logic                    scrub_done;
     logic [OutstandingW-1:0] outstanding_q;
 
-    // Alternate between zero writes and scrub reads, hold the choice while the home waits
+    // Alternate zero writes and reads
+    // The choice is held while the home waits.
     assign select_scrub = hold_q ? hold_scrub_q :
                           (pending_q[m] && (!san_scrub_bg_valid[m] || turn_scrub_q));
     assign handshake = scrub_home_bg_valid[m] && home_scrub_bg_ready[m];
@@ -134,7 +136,7 @@ module lpc_scrub
     assign scrub_home_bg[m].line  = select_scrub ? LocalLineW'(issue_line_q) : san_scrub_bg[m].line;
     assign scrub_san_bg_ready[m]  = home_scrub_bg_ready[m] && !select_scrub;
 
-    // Hold the lane's read until the home takes it
+    // Hold the lane read
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_q[m] <= 1'b0;
@@ -143,7 +145,7 @@ module lpc_scrub
       end
     end
 
-    // Count reads in flight at the home
+    // Count reads in flight
     assign scrub_done = home_scrub_done_valid[m] && (home_scrub_done[m].kind == BG_SCRUB_READ);
 
     always_ff @(posedge clk or negedge rst_n) begin

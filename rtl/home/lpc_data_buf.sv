@@ -1,109 +1,109 @@
-// Write and read buffers of a home slice
+// Home data buffers
 
 module lpc_data_buf
   import lpc_pkg::*;
 #(
-  parameter int unsigned NUM_HOSTS      = 4,
-  parameter int unsigned HOME_ENTRIES   = 64,
-  parameter int unsigned READ_BUF_SLOTS = 64,
-  localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS)
+  parameter  int unsigned NUM_HOSTS      = 4,
+  parameter  int unsigned HOME_ENTRIES   = 64,
+  parameter  int unsigned READ_BUF_SLOTS = 64,
+  localparam int unsigned SlotW          = $clog2(READ_BUF_SLOTS)
 ) (
-  input  logic                         clk,
-  input  logic                         rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Write-buffer fill from the pipeline
-  input  logic                         pipe_wbuf_valid,
-  input  logic [TrackerIndexW-1:0]     pipe_wbuf_entry,
-  input  logic [DataW-1:0]             pipe_wbuf_data,
-  input  logic [MaskW-1:0]             pipe_wbuf_mask,
+  input logic                     pipe_wbuf_valid,
+  input logic [TrackerIndexW-1:0] pipe_wbuf_entry,
+  input logic [        DataW-1:0] pipe_wbuf_data,
+  input logic [        MaskW-1:0] pipe_wbuf_mask,
 
-  // Write-buffer read for W, always granted
-  input  logic                         disp_buf_wread_valid,
-  input  logic [TrackerIndexW-1:0]     disp_buf_wread_entry,
-  output logic [DataW-1:0]             buf_disp_wread_data,
-  output logic [MaskW-1:0]             buf_disp_wread_mask,
+  // Write-buffer read for W
+  input  logic                     disp_buf_wread_valid,
+  input  logic [TrackerIndexW-1:0] disp_buf_wread_entry,
+  output logic [        DataW-1:0] buf_disp_wread_data,
+  output logic [        MaskW-1:0] buf_disp_wread_mask,
 
-  // Forwards, copied from the write buffer into a read-buffer slot
-  input  logic                         trk_fwd_valid,
-  input  fwd_op_t                      trk_fwd,
-  output logic [NUM_HOSTS-1:0]         buf_trk_fwd_room,
-  output logic                         buf_trk_fwd_done_valid,
-  output logic [TrackerIndexW-1:0]     buf_trk_fwd_done_entry,
+  // Forward copies
+  input  logic                        trk_fwd_valid,
+  input  fwd_op_t                     trk_fwd,
+  output logic    [    NUM_HOSTS-1:0] buf_trk_fwd_room,
+  output logic                        buf_trk_fwd_done_valid,
+  output logic    [TrackerIndexW-1:0] buf_trk_fwd_done_entry,
 
-  // Read-buffer slot reservation at AR issue
-  output logic                         buf_disp_slot_valid,
-  output logic [SlotW-1:0]             buf_disp_slot,
-  input  logic                         disp_buf_slot_take,
-  input  logic [HostW-1:0]             disp_buf_slot_host,
-  input  logic [TagW-1:0]              disp_buf_slot_tag,
-  input  logic                         disp_buf_slot_background,
+  // Slot reservation at AR
+  output logic             buf_disp_slot_valid,
+  output logic [SlotW-1:0] buf_disp_slot,
+  input  logic             disp_buf_slot_take,
+  input  logic [HostW-1:0] disp_buf_slot_host,
+  input  logic [ TagW-1:0] disp_buf_slot_tag,
+  input  logic             disp_buf_slot_background,
 
-  // Host and background slots given back
-  output logic [NUM_HOSTS-1:0]         buf_rquota_fill_free,
-  output logic [NUM_HOSTS-1:0]         buf_rquota_read_free,
-  output logic                         buf_rquota_bg_free,
+  // Slots given back
+  output logic [NUM_HOSTS-1:0] buf_rquota_fill_free,
+  output logic [NUM_HOSTS-1:0] buf_rquota_read_free,
+  output logic                 buf_rquota_bg_free,
 
-  // R data into the read buffer, held off while a forwarded line waits for the port
-  output logic                         buf_disp_r_hold,
-  input  logic                         disp_buf_rdata_valid,
-  input  logic [SlotW-1:0]             disp_buf_rdata_slot,
-  input  logic [DataW-1:0]             disp_buf_rdata,
-  input  logic                         disp_buf_rdata_poison,
+  // R data into the buffer
+  output logic             buf_disp_r_hold,
+  input  logic             disp_buf_rdata_valid,
+  input  logic [SlotW-1:0] disp_buf_rdata_slot,
+  input  logic [DataW-1:0] disp_buf_rdata,
+  input  logic             disp_buf_rdata_poison,
 
-  // Filled slot announced to the response stage, data passed for the bypass
-  output logic                         buf_rsp_fill_valid,
-  output logic [SlotW-1:0]             buf_rsp_fill_slot,
-  output logic [HostW-1:0]             buf_rsp_fill_host,
-  output logic [TagW-1:0]              buf_rsp_fill_tag,
-  output logic                         buf_rsp_fill_poison,
-  output logic [DataW-1:0]             buf_rsp_fill_data,
-  input  logic                         rsp_buf_fill_bypass,
+  // Filled slot and bypass data
+  output logic             buf_rsp_fill_valid,
+  output logic [SlotW-1:0] buf_rsp_fill_slot,
+  output logic [HostW-1:0] buf_rsp_fill_host,
+  output logic [ TagW-1:0] buf_rsp_fill_tag,
+  output logic             buf_rsp_fill_poison,
+  output logic [DataW-1:0] buf_rsp_fill_data,
+  input  logic             rsp_buf_fill_bypass,
 
-  // Read-buffer read for the DRS, slot freed, data one cycle later
-  input  logic                         rsp_buf_rread_valid,
-  input  logic [SlotW-1:0]             rsp_buf_rread_slot,
-  output logic [DataW-1:0]             buf_rsp_rread_data,
-  output logic [TagW-1:0]              buf_rsp_rread_tag,
-  output logic                         buf_rsp_rread_poison
+  // Read-buffer read for DRS
+  input  logic             rsp_buf_rread_valid,
+  input  logic [SlotW-1:0] rsp_buf_rread_slot,
+  output logic [DataW-1:0] buf_rsp_rread_data,
+  output logic [ TagW-1:0] buf_rsp_rread_tag,
+  output logic             buf_rsp_rread_poison
 );
 
-  localparam int unsigned EntryW  = $clog2(HOME_ENTRIES);
-  localparam int unsigned CountW  = $clog2(READ_BUF_SLOTS + 1);
-  localparam int unsigned WbufW   = MaskW + DataW;
+  localparam int unsigned EntryW = $clog2(HOME_ENTRIES);
+  localparam int unsigned CountW = $clog2(READ_BUF_SLOTS + 1);
+  localparam int unsigned WbufW = MaskW + DataW;
   localparam int unsigned FwdDepth = 4;
   localparam int unsigned FwdLevelW = $clog2(FwdDepth + 1);
 
   logic                      wbuf_rd_en;
-  logic [EntryW-1:0]         wbuf_rd_addr;
-  logic [WbufW-1:0]          wbuf_rd_data;
+  logic [        EntryW-1:0] wbuf_rd_addr;
+  logic [         WbufW-1:0] wbuf_rd_data;
   logic                      fwd_read;
   logic                      fwd_done_valid_q;
-  logic [TrackerIndexW-1:0]  fwd_done_entry_q;
+  logic [ TrackerIndexW-1:0] fwd_done_entry_q;
 
   // Forward copy
-  logic [TrackerIndexW-1:0]  fwd_head_source;
-  logic [SlotW-1:0]          fwd_head_slot;
+  logic [ TrackerIndexW-1:0] fwd_head_source;
+  logic [         SlotW-1:0] fwd_head_slot;
   logic                      fwd_empty;
   logic                      unused_fwd_full;
-  logic [FwdLevelW-1:0]      fwd_level;
-  logic [FwdLevelW-1:0]      fwd_level_next;
+  logic [     FwdLevelW-1:0] fwd_level;
+  logic [     FwdLevelW-1:0] fwd_level_next;
   logic                      copy_read_q;
-  logic [SlotW-1:0]          copy_read_slot_q;
+  logic [         SlotW-1:0] copy_read_slot_q;
   logic                      copy_hold_q;
-  logic [SlotW-1:0]          copy_slot_q;
-  logic [DataW-1:0]          copy_data_q;
+  logic [         SlotW-1:0] copy_slot_q;
+  logic [         DataW-1:0] copy_data_q;
   logic                      copy_write;
 
-  // Slot take, from an AR or a forward
+  // Slot take
   logic                      slot_take;
   logic                      slot_room;
   logic                      fwd_room_queue;
   logic                      fwd_room_q;
-  logic [CountW-1:0]         used_next;
+  logic [        CountW-1:0] used_next;
 
-  // Read-buffer write and fill, from R or from a forward copy
+  // Read-buffer write and fill
   logic                      fill_any;
-  logic [SlotW-1:0]          fill_slot;
+  logic [         SlotW-1:0] fill_slot;
 
   logic [READ_BUF_SLOTS-1:0] slot_free_q;
   logic [READ_BUF_SLOTS-1:0] slot_free_next;
@@ -113,30 +113,30 @@ module lpc_data_buf
   logic [READ_BUF_SLOTS-1:0] slot_free_after;
   logic [READ_BUF_SLOTS-1:0] slot_after_below;
   logic [READ_BUF_SLOTS-1:0] slot_after_lowest;
-  logic [SlotW-1:0]          slot_after_pick;
-  logic [SlotW-1:0]          slot_pick;
-  logic [SlotW-1:0]          slot_pick_q;
+  logic [         SlotW-1:0] slot_after_pick;
+  logic [         SlotW-1:0] slot_pick;
+  logic [         SlotW-1:0] slot_pick_q;
   logic                      slot_valid_q;
-  logic [HostW-1:0]          slot_host_q [READ_BUF_SLOTS];
-  logic [TagW-1:0]           slot_tag_q [READ_BUF_SLOTS];
+  logic [         HostW-1:0] slot_host_q       [READ_BUF_SLOTS];
+  logic [          TagW-1:0] slot_tag_q        [READ_BUF_SLOTS];
   logic                      slot_background_q [READ_BUF_SLOTS];
   logic [READ_BUF_SLOTS-1:0] slot_poison_q;
   logic                      fill_background;
   logic                      fill_release;
-  logic [CountW-1:0]         used_q;
+  logic [        CountW-1:0] used_q;
   logic                      fill_free_q;
   logic                      bg_free_q;
-  logic [HostW-1:0]          fill_free_host_q;
+  logic [         HostW-1:0] fill_free_host_q;
   logic                      rread_free_q;
-  logic [HostW-1:0]          rread_free_host_q;
-  logic [TagW-1:0]           rread_tag_q;
+  logic [         HostW-1:0] rread_free_host_q;
+  logic [          TagW-1:0] rread_tag_q;
   logic                      rread_poison_q;
 
   // Write buffer, W reads first and forward copies take idle cycles. One copy
   // is in flight at a time, so the holding register is always free for it.
   assign fwd_read     = !fwd_empty && !disp_buf_wread_valid && !copy_read_q &&
                         (!copy_hold_q || copy_write);
-  assign wbuf_rd_en   = disp_buf_wread_valid || fwd_read;
+  assign wbuf_rd_en = disp_buf_wread_valid || fwd_read;
   assign wbuf_rd_addr = disp_buf_wread_valid ? disp_buf_wread_entry[EntryW-1:0]
                                              : fwd_head_source[EntryW-1:0];
 
@@ -157,14 +157,14 @@ module lpc_data_buf
   assign buf_disp_wread_mask = wbuf_rd_data[DataW+:MaskW];
 
   if (EntryW < TrackerIndexW) begin : g_entry_high
-    // Entry bits above the home's range are zero by definition
+    // Entry bits above the home's range are zero.
     logic unused_entry_high;
     assign unused_entry_high = (^pipe_wbuf_entry[TrackerIndexW-1:EntryW]) ^
                                (^disp_buf_wread_entry[TrackerIndexW-1:EntryW]) ^
                                (^trk_fwd.source[TrackerIndexW-1:EntryW]);
   end
 
-  // Queue forwards with the slot they took
+  // Queue forwards with slots
   lpc_fifo #(
     .WIDTH(TrackerIndexW + SlotW),
     .DEPTH(FwdDepth)
@@ -180,7 +180,7 @@ module lpc_data_buf
     .level    (fwd_level)
   );
 
-  // Release the forwarding source once its data is out of the array
+  // Release the forwarding source
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_done_valid_q <= 1'b0;
@@ -210,8 +210,8 @@ module lpc_data_buf
 
   // Write the copy in a cycle without R data. Holding R off in the cycle of the
   // write-buffer read leaves the R register empty one cycle after the copy is held.
-  assign copy_write      = copy_hold_q && !disp_buf_rdata_valid;
-  assign buf_disp_r_hold = copy_read_q;
+  assign copy_write             = copy_hold_q && !disp_buf_rdata_valid;
+  assign buf_disp_r_hold        = copy_read_q;
 
   assign buf_trk_fwd_done_valid = fwd_done_valid_q;
   assign buf_trk_fwd_done_entry = fwd_done_entry_q;
@@ -220,11 +220,11 @@ module lpc_data_buf
   // the slot taken this cycle, come from registered state and the take only selects
   // one, so the search stays off the AR and R paths. A slot freed this cycle is
   // offered one cycle later.
-  assign slot_taken_mask = READ_BUF_SLOTS'(1) << slot_pick_q;
-  assign slot_free_after = slot_free_q & ~slot_taken_mask;
+  assign slot_taken_mask        = READ_BUF_SLOTS'(1) << slot_pick_q;
+  assign slot_free_after        = slot_free_q & ~slot_taken_mask;
 
   always_comb begin
-    slot_free_below = slot_free_q << 1;
+    slot_free_below  = slot_free_q << 1;
     slot_after_below = slot_free_after << 1;
     for (int unsigned shift = 1; shift < READ_BUF_SLOTS; shift = shift * 2) begin
       slot_free_below  = slot_free_below | (slot_free_below << shift);
@@ -257,12 +257,13 @@ module lpc_data_buf
     end
   end
 
-  // A forward takes the offered slot, and no AR can take it in that cycle
-  assign buf_disp_slot_valid  = slot_valid_q && !trk_fwd_valid;
-  assign buf_disp_slot        = slot_pick_q;
-  assign slot_take            = disp_buf_slot_take || trk_fwd_valid;
+  // Take the offered slot
+  // A forward has the slot, and no AR can take it in that cycle.
+  assign buf_disp_slot_valid = slot_valid_q && !trk_fwd_valid;
+  assign buf_disp_slot       = slot_pick_q;
+  assign slot_take           = disp_buf_slot_take || trk_fwd_valid;
 
-  // Keep host, tag and kind of each reserved slot
+  // Keep reserved slot fields
   always_ff @(posedge clk) begin
     if (disp_buf_slot_take) begin
       slot_host_q[buf_disp_slot]       <= disp_buf_slot_host;
@@ -292,7 +293,8 @@ module lpc_data_buf
     .rd_data(buf_rsp_rread_data)
   );
 
-  // Announce the fill, background reads end here and release their slot
+  // Announce the fill
+  // A background read ends here and releases its slot.
   assign fill_background     = disp_buf_rdata_valid && slot_background_q[fill_slot];
   assign buf_rsp_fill_valid  = fill_any && !fill_background;
   assign buf_rsp_fill_slot   = fill_slot;
@@ -308,7 +310,7 @@ module lpc_data_buf
     end
   end
 
-  // Tag and poison travel with the read-buffer data
+  // Read tag and poison
   always_ff @(posedge clk) begin
     if (rsp_buf_rread_valid) begin
       rread_tag_q    <= slot_tag_q[rsp_buf_rread_slot];
@@ -346,7 +348,7 @@ module lpc_data_buf
   assign used_next = used_q + CountW'(slot_take) - CountW'(fill_release) -
                      CountW'(rsp_buf_rread_valid);
 
-  // Register the owner of each slot given back
+  // Register freed slot owners
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_free_q  <= 1'b0;
@@ -368,7 +370,7 @@ module lpc_data_buf
     end
   end
 
-  // Name the host of each slot given back
+  // Name hosts of freed slots
   assign buf_rquota_bg_free = bg_free_q;
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host

@@ -8,27 +8,29 @@ module lpc_home_level
   localparam int unsigned CountW        = $clog2(HOME_ENTRIES + 1),
   localparam int unsigned QueuedW       = $clog2(QUEUE_ENTRIES + 1)
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  qos_level_cfg_t         regs_home_level,
-  input  logic     [ CountW-1:0] trk_level_free_count,
-  input  logic     [QueuedW-1:0] disp_level_queued,
-  output logic     [  LoadW-1:0] level_rsp_load
+  input  logic                         clk,
+  input  logic                         rst_n,
+  input  qos_level_cfg_t               regs_home_level,
+  input  logic           [ CountW-1:0] trk_level_free_count,
+  input  logic           [QueuedW-1:0] disp_level_queued,
+  output logic           [  LoadW-1:0] level_rsp_load
 );
 
-  localparam int unsigned Levels   = 3;
-  localparam int unsigned ProductW = 8 + CountW;
+  localparam int unsigned ProductW = LevelThresholdW + CountW;
+  localparam int unsigned ThresholdMax = (1 << LevelThresholdW) - 1;
+  localparam int unsigned ResetRounded = (ThresholdMax * HOME_ENTRIES + ThresholdMax) >>
+                                         LevelThresholdW;
 
-  qos_level_cfg_t                           thresholds_q;
-  logic           [Levels-1:0][ProductW-1:0] tracker_product_q;
-  logic           [Levels-1:0][ProductW-1:0] queue_product_q;
-  logic           [Levels-1:0][  CountW-1:0] free_limit_q;
-  logic           [Levels-1:0][  CountW-1:0] queue_limit_q;
-  logic           [Levels-1:0][ProductW-1:0] tracker_rounded;
-  logic           [Levels-1:0][ProductW-1:0] queue_rounded;
-  logic           [Levels-1:0]               reached;
-  logic           [ LoadW-1:0]               level_q;
-  logic           [CountW-1:0]               queued;
+  qos_level_cfg_t                                thresholds_q;
+  logic           [LoadLevels-1:0][ProductW-1:0] tracker_product_q;
+  logic           [LoadLevels-1:0][ProductW-1:0] queue_product_q;
+  logic           [LoadLevels-1:0][  CountW-1:0] free_limit_q;
+  logic           [LoadLevels-1:0][  CountW-1:0] queue_limit_q;
+  logic           [LoadLevels-1:0][ProductW-1:0] tracker_rounded;
+  logic           [LoadLevels-1:0][ProductW-1:0] queue_rounded;
+  logic           [LoadLevels-1:0]               reached;
+  logic           [     LoadW-1:0]               level_q;
+  logic           [    CountW-1:0]               queued;
 
   if (QUEUE_ENTRIES < HOME_ENTRIES) begin : g_bad_queue_entries
     $error("QUEUE_ENTRIES must be at least HOME_ENTRIES");
@@ -45,22 +47,22 @@ module lpc_home_level
   // quotient, and a tracker count is compared as free entries. Out of reset
   // every step holds the value of a threshold of 255.
   always_comb begin
-    for (int unsigned n = 0; n < Levels; n++) begin
-      tracker_rounded[n] = (tracker_product_q[n] + ProductW'(255)) >> 8;
-      queue_rounded[n]   = (queue_product_q[n] + ProductW'(255)) >> 8;
+    for (int unsigned n = 0; n < LoadLevels; n++) begin
+      tracker_rounded[n] = (tracker_product_q[n] + ProductW'(ThresholdMax)) >> LevelThresholdW;
+      queue_rounded[n]   = (queue_product_q[n] + ProductW'(ThresholdMax)) >> LevelThresholdW;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       thresholds_q      <= '1;
-      tracker_product_q <= {Levels{ProductW'(255 * HOME_ENTRIES)}};
-      queue_product_q   <= {Levels{ProductW'(255 * HOME_ENTRIES)}};
-      free_limit_q      <= {Levels{CountW'(HOME_ENTRIES - (255 * HOME_ENTRIES + 255) / 256)}};
-      queue_limit_q     <= {Levels{CountW'((255 * HOME_ENTRIES + 255) / 256)}};
+      tracker_product_q <= {LoadLevels{ProductW'(ThresholdMax * HOME_ENTRIES)}};
+      queue_product_q   <= {LoadLevels{ProductW'(ThresholdMax * HOME_ENTRIES)}};
+      free_limit_q      <= {LoadLevels{CountW'(HOME_ENTRIES - ResetRounded)}};
+      queue_limit_q     <= {LoadLevels{CountW'(ResetRounded)}};
     end else begin
       thresholds_q <= regs_home_level;
-      for (int unsigned n = 0; n < Levels; n++) begin
+      for (int unsigned n = 0; n < LoadLevels; n++) begin
         tracker_product_q[n] <= ProductW'(thresholds_q.tracker[n]) * ProductW'(HOME_ENTRIES);
         queue_product_q[n]   <= ProductW'(thresholds_q.media_queue[n]) * ProductW'(HOME_ENTRIES);
         free_limit_q[n]      <= CountW'(HOME_ENTRIES) - CountW'(tracker_rounded[n]);
@@ -69,10 +71,9 @@ module lpc_home_level
     end
   end
 
-  // Compare the occupancies and take the highest level reached
-  for (genvar n = 0; n < Levels; n++) begin : g_level
-    assign reached[n] = (trk_level_free_count <= free_limit_q[n]) ||
-                        (queued >= queue_limit_q[n]);
+  // Take the highest level
+  for (genvar n = 0; n < LoadLevels; n++) begin : g_level
+    assign reached[n] = (trk_level_free_count <= free_limit_q[n]) || (queued >= queue_limit_q[n]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -36,29 +36,29 @@ module lpc_home_pipe
   input  logic [NUM_HOSTS-1:0] fw_pipe_mask_p1,
   input  logic                 fw_pipe_shared_p1,
 
-  // Tracker
-  output logic     [LINE_W-1:0] pipe_trk_line_p0,
-  input  logic                  trk_pipe_hit_p1,
-  input  logic     [EntryW-1:0] trk_pipe_hit_entry_p1,
-  input  logic     [EntryW-1:0] trk_pipe_free_entry_p1,
-  output logic                  pipe_trk_alloc_valid_p2,
-  output logic     [EntryW-1:0] pipe_trk_alloc_entry_p2,
-  output home_op_t              pipe_trk_op_p2,
-  output logic                  pipe_trk_background_p2,
-  output logic                  pipe_trk_denied_p2,
-  output logic                  pipe_trk_pred_valid_p2,
-  output logic     [EntryW-1:0] pipe_trk_pred_entry_p2,
-  output logic                  pipe_trk_shared_p2,
-  output logic                  pipe_trk_evict_p2,
-  input  logic                  trk_pipe_start_p2,
-  output logic                  pipe_trk_replay_valid_p2,
-  output logic     [EntryW-1:0] pipe_trk_replay_entry_p2,
-  input  logic                  trk_pipe_replay_sf_done_p2,
-  input  logic                  trk_pipe_replay_write_p2,
-  input  logic                  trk_pipe_replay_poison_p2,
-  input  logic                  trk_pipe_replay_evict_p2,
-  input  logic                  trk_pipe_replay_fresh_p2,
-  input  logic [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2,
+  // Tracker interface
+  output logic     [       LINE_W-1:0] pipe_trk_line_p0,
+  input  logic                         trk_pipe_hit_p1,
+  input  logic     [       EntryW-1:0] trk_pipe_hit_entry_p1,
+  input  logic     [       EntryW-1:0] trk_pipe_free_entry_p1,
+  output logic                         pipe_trk_alloc_valid_p2,
+  output logic     [       EntryW-1:0] pipe_trk_alloc_entry_p2,
+  output home_op_t                     pipe_trk_op_p2,
+  output logic                         pipe_trk_background_p2,
+  output logic                         pipe_trk_denied_p2,
+  output logic                         pipe_trk_pred_valid_p2,
+  output logic     [       EntryW-1:0] pipe_trk_pred_entry_p2,
+  output logic                         pipe_trk_shared_p2,
+  output logic                         pipe_trk_evict_p2,
+  input  logic                         trk_pipe_start_p2,
+  output logic                         pipe_trk_replay_valid_p2,
+  output logic     [       EntryW-1:0] pipe_trk_replay_entry_p2,
+  input  logic                         trk_pipe_replay_sf_done_p2,
+  input  logic                         trk_pipe_replay_write_p2,
+  input  logic                         trk_pipe_replay_poison_p2,
+  input  logic                         trk_pipe_replay_evict_p2,
+  input  logic                         trk_pipe_replay_fresh_p2,
+  input  logic     [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2,
 
   // Snoop-filter outcome to the tracker
   output logic              pipe_trk_sf_valid_p4,
@@ -74,46 +74,46 @@ module lpc_home_pipe
   output logic [LINE_W-1:0] pipe_trk_evict_line_p4,
 
   // Snoop filter
-  output logic              pipe_sf_read_p1,
-  output logic [LINE_W-1:0] pipe_sf_line_p1,
-  input  logic              sf_pipe_stall_p1,
-  output logic              pipe_sf_turn_p3,
-  output sf_op_t            pipe_sf_op_p3,
-  input  sf_result_t        sf_pipe_result_p3,
+  output logic                    pipe_sf_read_p1,
+  output logic       [LINE_W-1:0] pipe_sf_line_p1,
+  input  logic                    sf_pipe_stall_p1,
+  output logic                    pipe_sf_turn_p3,
+  output sf_op_t                  pipe_sf_op_p3,
+  input  sf_result_t              sf_pipe_result_p3,
 
   // BI engine
-  output logic       [     EntryW-1:0] pipe_bi_entry_p3,
-  output logic                         pipe_bi_turn_p3,
-  input  logic                         bi_pipe_slot_ok_p3,
-  input  logic                         bi_pipe_evict_ok_p3,
-  input  logic       [      SlotW-1:0] bi_pipe_free_slot_p3,
-  input  logic       [      SlotW-1:0] bi_pipe_evict_slot_p3,
-  output logic       [      SlotW-1:0] pipe_bi_slot_p3,
-  input  logic       [     LINE_W-1:0] bi_pipe_hand_line_p3,
-  input  logic       [     EntryW-1:0] bi_pipe_hand_entry_p3,
-  output logic                         pipe_bi_evict_valid_p3,
-  output logic       [     LINE_W-1:0] pipe_bi_evict_line_p3,
-  output logic       [     LINE_W-1:0] pipe_bi_evict_hand_line_p3,
-  output logic       [     EntryW-1:0] pipe_bi_evict_hand_entry_p3,
-  output logic                         pipe_bi_launch_valid_p3,
-  output bi_launch_t                   pipe_bi_launch_p3,
-  output logic                         pipe_bi_wait_valid_p3,
-  output logic                         pipe_bi_wait_way_p3,
-  output logic                         pipe_bi_rsp_valid_p2,
-  output bi_id_t                       pipe_bi_rsp_id_p2,
-  output logic       [      HostW-1:0] pipe_bi_rsp_host_p2,
-  output logic       [     LINE_W-1:0] pipe_bi_rsp_line_p2,
-  input  logic                         bi_pipe_rsp_data_p2,
+  output logic       [       EntryW-1:0] pipe_bi_entry_p3,
+  output logic                           pipe_bi_turn_p3,
+  input  logic                           bi_pipe_slot_ok_p3,
+  input  logic                           bi_pipe_evict_ok_p3,
+  input  logic       [        SlotW-1:0] bi_pipe_free_slot_p3,
+  input  logic       [        SlotW-1:0] bi_pipe_evict_slot_p3,
+  output logic       [        SlotW-1:0] pipe_bi_slot_p3,
+  input  logic       [       LINE_W-1:0] bi_pipe_hand_line_p3,
+  input  logic       [       EntryW-1:0] bi_pipe_hand_entry_p3,
+  output logic                           pipe_bi_evict_valid_p3,
+  output logic       [       LINE_W-1:0] pipe_bi_evict_line_p3,
+  output logic       [       LINE_W-1:0] pipe_bi_evict_hand_line_p3,
+  output logic       [       EntryW-1:0] pipe_bi_evict_hand_entry_p3,
+  output logic                           pipe_bi_launch_valid_p3,
+  output bi_launch_t                     pipe_bi_launch_p3,
+  output logic                           pipe_bi_wait_valid_p3,
+  output logic                           pipe_bi_wait_way_p3,
+  output logic                           pipe_bi_rsp_valid_p2,
+  output bi_id_t                         pipe_bi_rsp_id_p2,
+  output logic       [        HostW-1:0] pipe_bi_rsp_host_p2,
+  output logic       [       LINE_W-1:0] pipe_bi_rsp_line_p2,
+  input  logic                           bi_pipe_rsp_data_p2,
   input  logic       [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2,
-  output logic                         pipe_bi_rsp_valid_p3,
-  output bi_id_t                       pipe_bi_rsp_id_p3,
-  output logic       [      HostW-1:0] pipe_bi_rsp_host_p3,
-  output logic                         pipe_bi_rsp_dirty_p3,
-  output logic                         pipe_bi_rsp_poison_p3,
-  input  logic                         bi_pipe_rsp_expected_p3,
-  input  logic                         bi_pipe_rsp_last_p3,
-  input  sf_kind_e                     bi_pipe_rsp_owner_kind_p3,
-  input  logic       [      HostW-1:0] bi_pipe_rsp_owner_host_p3,
+  output logic                           pipe_bi_rsp_valid_p3,
+  output bi_id_t                         pipe_bi_rsp_id_p3,
+  output logic       [        HostW-1:0] pipe_bi_rsp_host_p3,
+  output logic                           pipe_bi_rsp_dirty_p3,
+  output logic                           pipe_bi_rsp_poison_p3,
+  input  logic                           bi_pipe_rsp_expected_p3,
+  input  logic                           bi_pipe_rsp_last_p3,
+  input  sf_kind_e                       bi_pipe_rsp_owner_kind_p3,
+  input  logic       [        HostW-1:0] bi_pipe_rsp_owner_host_p3,
 
   // Media side
   output logic                         pipe_disp_valid,
@@ -183,7 +183,7 @@ module lpc_home_pipe
   logic                    p2_issue_write;
   logic                    p2_turn;
 
-  // Dispatch candidates of P2 and P3, and the one-entry skid behind them
+  // Dispatch candidates and skid
   logic                    p2_disp_valid;
   disp_op_t                p2_disp;
   logic                    p3_disp_valid;
@@ -207,11 +207,11 @@ module lpc_home_pipe
   assign pipe_arb_hold = p1_stall;
 
   assign pipe_arb_busy = p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q;
-  // Count allocations the free count of the tracker does not show yet
+  // Count unseen allocations
   assign pipe_arb_claims = 3'(p1_valid_q && p1_new_q) + 3'(p2_valid_q && p2_new_q) +
                            3'(p3_new_q) + 3'(p4_new_q);
 
-  // P0 to P1, compare with the allocations ahead in the pipeline
+  // P0 to P1
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid_q  <= 1'b0;
@@ -237,7 +237,8 @@ module lpc_home_pipe
     end
   end
 
-  // Decide access at P1, background ops skip the host check
+  // Decide access at P1
+  // Background ops skip the host check.
   always_comb begin
     p1_mask                = '0;
     p1_mask[NUM_HOSTS-1:0] = fw_pipe_mask_p1;
@@ -247,13 +248,14 @@ module lpc_home_pipe
     end
   end
 
-  // Read the snoop-filter set of an op on a shared extent, scrub reads aside
+  // Read the snoop-filter set
+  // Only an op on a shared extent reads it, and a scrub read never does.
   assign p1_shared = FEATURE_SF && fw_pipe_shared_p1 && !p1_denied &&
                      !(p1_background_q && p1_op_q.bg_kind == BG_SCRUB_READ);
   assign pipe_sf_read_p1 = p1_valid_q && p1_shared;
   assign pipe_sf_line_p1 = p1_op_q.line[LINE_W-1:0];
 
-  // Choose the youngest older op on the line
+  // Choose the predecessor
   always_comb begin
     p1_pred_valid = 1'b0;
     p1_pred_entry = trk_pipe_hit_entry_p1;
@@ -292,7 +294,8 @@ module lpc_home_pipe
     end
   end
 
-  // Allocate, link or issue at P2. A new eviction links here like a new op.
+  // Allocate, link or issue
+  // A new eviction links here like a new op.
   assign p2_birsp                 = p2_valid_q && (p2_op_q.source == SRC_OP_BIRSP);
   assign p2_replay                = p2_valid_q && (p2_op_q.source == SRC_OP_REPLAY);
   assign p2_evict_link            = FEATURE_SF && p2_replay && trk_pipe_replay_fresh_p2;
@@ -311,7 +314,9 @@ module lpc_home_pipe
   assign pipe_trk_replay_valid_p2 = p2_replay && !p2_evict_link;
   assign pipe_trk_replay_entry_p2 = p2_op_q.entry[EntryW-1:0];
 
-  // Issue private ops and finished shared ops at P2, send others to their turn at P3
+  // Issue or wait for the turn
+  // Private ops and finished shared ops issue at P2, and the others take their
+  // turn at P3.
   always_comb begin
     p2_issue       = 1'b0;
     p2_issue_write = p2_write;
@@ -332,21 +337,22 @@ module lpc_home_pipe
     end
   end
 
-  // Write the slot of a new write, or the dirty data of a BIRSP for its owner
+  // Write the write-buffer slot
+  // A new write fills its own slot and a dirty BIRSP fills its owner's.
   assign pipe_bi_rsp_valid_p2 = p2_birsp;
-  assign pipe_bi_rsp_id_p2    = bi_id_t'(p2_op_q.tag[BiIdW-1:0]);
-  assign pipe_bi_rsp_host_p2  = p2_op_q.host;
-  assign pipe_bi_rsp_line_p2  = p2_op_q.line[LINE_W-1:0];
+  assign pipe_bi_rsp_id_p2 = bi_id_t'(p2_op_q.tag[BiIdW-1:0]);
+  assign pipe_bi_rsp_host_p2 = p2_op_q.host;
+  assign pipe_bi_rsp_line_p2 = p2_op_q.line[LINE_W-1:0];
   assign pipe_wbuf_valid      = (p2_valid_q && p2_new_q && !p2_denied_q && p2_write) ||
                                 (FEATURE_SF && p2_birsp && p2_op_q.tag[BirspDirtyBit] &&
                                  bi_pipe_rsp_data_p2);
-  assign pipe_wbuf_entry      = p2_birsp ? bi_pipe_rsp_wbuf_p2 : TrackerIndexW'(p2_entry_q);
-  assign pipe_wbuf_data       = p2_data_q;
-  assign pipe_wbuf_mask       = p2_birsp ? '1 : p2_mask_q;
+  assign pipe_wbuf_entry = p2_birsp ? bi_pipe_rsp_wbuf_p2 : TrackerIndexW'(p2_entry_q);
+  assign pipe_wbuf_data = p2_data_q;
+  assign pipe_wbuf_mask = p2_birsp ? '1 : p2_mask_q;
 
   always_comb begin
-    p2_disp_valid     = p2_issue;
-    p2_disp.entry     = TrackerIndexW'(pipe_trk_alloc_entry_p2);
+    p2_disp_valid = p2_issue;
+    p2_disp.entry = TrackerIndexW'(pipe_trk_alloc_entry_p2);
     if (p2_replay) begin
       p2_disp.entry = trk_pipe_replay_wbuf_p2;
     end
@@ -390,7 +396,7 @@ module lpc_home_pipe
     end
   end
 
-  // Turn of an op at P3 in the snoop filter
+  // Snoop-filter turn at P3
   always_comb begin
     sf_kind_e kind;
     kind = SF_RD_NC;
@@ -418,53 +424,55 @@ module lpc_home_pipe
     pipe_sf_op_p3.hand_line  = LocalLineW'(bi_pipe_hand_line_p3);
   end
 
-  assign pipe_sf_turn_p3       = p3_turn_q || (p3_birsp_q && bi_pipe_rsp_expected_p3);
-  assign pipe_bi_entry_p3      = p3_entry_q;
-  assign pipe_bi_turn_p3       = p3_turn_q;
+  assign pipe_sf_turn_p3 = p3_turn_q || (p3_birsp_q && bi_pipe_rsp_expected_p3);
+  assign pipe_bi_entry_p3 = p3_entry_q;
+  assign pipe_bi_turn_p3 = p3_turn_q;
 
-  // An eviction entry owns the BI slot of the same number in the reserve
+  // Map eviction entries to slots
+  // An eviction entry owns the BI slot of the same number in the reserve.
   assign pipe_bi_slot_p3 = p3_birsp_q ? SlotW'(p3_op_q.tag[BiSlotW-1:0]) :
                            SlotW'(BiReqSlots) + SlotW'(p3_entry_q - EntryW'(ReqEntries));
 
-  // Act on the result of a request's turn
+  // Act on the turn result
   always_comb begin
     logic stale;
     stale = (pipe_sf_op_p3.kind == SF_WB) && !sf_pipe_result_p3.owner;
 
-    pipe_bi_launch_valid_p3      = p3_turn_q && sf_pipe_result_p3.bi;
-    pipe_bi_launch_p3.slot       = p3_evict_q ? pipe_bi_slot_p3 : bi_pipe_free_slot_p3;
-    pipe_bi_launch_p3.line       = LocalLineW'(p3_op_q.line);
-    pipe_bi_launch_p3.targets    = sf_pipe_result_p3.targets;
-    pipe_bi_launch_p3.owner      = TrackerIndexW'(p3_entry_q);
+    pipe_bi_launch_valid_p3 = p3_turn_q && sf_pipe_result_p3.bi;
+    pipe_bi_launch_p3.slot = p3_evict_q ? pipe_bi_slot_p3 : bi_pipe_free_slot_p3;
+    pipe_bi_launch_p3.line = LocalLineW'(p3_op_q.line);
+    pipe_bi_launch_p3.targets = sf_pipe_result_p3.targets;
+    pipe_bi_launch_p3.owner = TrackerIndexW'(p3_entry_q);
     pipe_bi_launch_p3.owner_kind = pipe_sf_op_p3.kind;
     pipe_bi_launch_p3.owner_host = p3_op_q.host;
-    pipe_bi_launch_p3.merge      = (p3_op_q.opcode == OP_WRP) && !p3_birsp_q;
+    pipe_bi_launch_p3.merge = (p3_op_q.opcode == OP_WRP) && !p3_birsp_q;
 
-    pipe_bi_evict_valid_p3       = p3_turn_q && sf_pipe_result_p3.evict;
-    pipe_bi_evict_line_p3        = LINE_W'(sf_pipe_result_p3.victim_line);
-    pipe_bi_evict_hand_line_p3   = p3_op_q.line[LINE_W-1:0];
-    pipe_bi_evict_hand_entry_p3  = p3_entry_q;
+    pipe_bi_evict_valid_p3 = p3_turn_q && sf_pipe_result_p3.evict;
+    pipe_bi_evict_line_p3 = LINE_W'(sf_pipe_result_p3.victim_line);
+    pipe_bi_evict_hand_line_p3 = p3_op_q.line[LINE_W-1:0];
+    pipe_bi_evict_hand_entry_p3 = p3_entry_q;
     pipe_bi_wait_valid_p3        = p3_turn_q && (sf_pipe_result_p3.slot_wait || (sf_pipe_result_p3.park && !sf_pipe_result_p3.evict));
-    pipe_bi_wait_way_p3          = sf_pipe_result_p3.park;
+    pipe_bi_wait_way_p3 = sf_pipe_result_p3.park;
 
-    pipe_bi_rsp_valid_p3         = p3_birsp_q;
-    pipe_bi_rsp_id_p3            = bi_id_t'(p3_op_q.tag[BiIdW-1:0]);
-    pipe_bi_rsp_host_p3          = p3_op_q.host;
-    pipe_bi_rsp_dirty_p3         = p3_op_q.tag[BirspDirtyBit];
-    pipe_bi_rsp_poison_p3        = p3_op_q.tag[BirspPoisonBit];
+    pipe_bi_rsp_valid_p3 = p3_birsp_q;
+    pipe_bi_rsp_id_p3 = bi_id_t'(p3_op_q.tag[BiIdW-1:0]);
+    pipe_bi_rsp_host_p3 = p3_op_q.host;
+    pipe_bi_rsp_dirty_p3 = p3_op_q.tag[BirspDirtyBit];
+    pipe_bi_rsp_poison_p3 = p3_op_q.tag[BirspPoisonBit];
 
     p3_disp_valid                = p3_turn_q && !sf_pipe_result_p3.bi && !sf_pipe_result_p3.park &&
                                    !sf_pipe_result_p3.slot_wait && !stale && !p3_evict_q;
-    p3_disp.entry                = TrackerIndexW'(p3_entry_q);
-    p3_disp.host                 = p3_op_q.host;
-    p3_disp.tag                  = p3_op_q.tag;
-    p3_disp.write                = (p3_op_q.opcode != OP_RD);
-    p3_disp.background           = p3_background_q;
-    p3_disp.poison               = 1'b0;
-    p3_disp.line                 = p3_op_q.line;
+    p3_disp.entry = TrackerIndexW'(p3_entry_q);
+    p3_disp.host = p3_op_q.host;
+    p3_disp.tag = p3_op_q.tag;
+    p3_disp.write = (p3_op_q.opcode != OP_RD);
+    p3_disp.background = p3_background_q;
+    p3_disp.poison = 1'b0;
+    p3_disp.line = p3_op_q.line;
   end
 
-  // P3 to P4, the tracker takes the outcome one cycle later
+  // P3 to P4
+  // The tracker takes the outcome one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_trk_sf_valid_p4    <= 1'b0;
@@ -477,16 +485,16 @@ module lpc_home_pipe
 
   always_ff @(posedge clk) begin
     if (p3_turn_q) begin
-      pipe_trk_sf_entry_p4    <= p3_entry_q;
-      pipe_trk_sf_go_p4       <= p3_disp_valid;
-      pipe_trk_sf_bi_p4       <= sf_pipe_result_p3.bi;
-      pipe_trk_sf_park_p4     <= sf_pipe_result_p3.park || sf_pipe_result_p3.slot_wait;
-      pipe_trk_sf_stale_p4    <= (pipe_sf_op_p3.kind == SF_WB) && !sf_pipe_result_p3.owner;
+      pipe_trk_sf_entry_p4 <= p3_entry_q;
+      pipe_trk_sf_go_p4 <= p3_disp_valid;
+      pipe_trk_sf_bi_p4 <= sf_pipe_result_p3.bi;
+      pipe_trk_sf_park_p4 <= sf_pipe_result_p3.park || sf_pipe_result_p3.slot_wait;
+      pipe_trk_sf_stale_p4 <= (pipe_sf_op_p3.kind == SF_WB) && !sf_pipe_result_p3.owner;
       pipe_trk_sf_handover_p4 <= sf_pipe_result_p3.handover;
-      pipe_trk_hand_entry_p4  <= bi_pipe_hand_entry_p3;
+      pipe_trk_hand_entry_p4 <= bi_pipe_hand_entry_p3;
       pipe_trk_evict_entry_p4 <= EntryW'(ReqEntries) +
                                  EntryW'(bi_pipe_evict_slot_p3 - SlotW'(BiReqSlots));
-      pipe_trk_evict_line_p4  <= LINE_W'(sf_pipe_result_p3.victim_line);
+      pipe_trk_evict_line_p4 <= LINE_W'(sf_pipe_result_p3.victim_line);
     end
   end
 
@@ -519,10 +527,11 @@ module lpc_home_pipe
   end
 
   assign pipe_disp_valid = disp_valid_q;
-  assign pipe_disp       = disp_q;
+  assign pipe_disp = disp_q;
 
-  // Log a denial, a BIRSP that no BI is waiting for, or a taken dirty BIRSP
-  // with poison, at P3
+  // Log errors at P3
+  // A denial, a BIRSP that no BI waits for, or a taken dirty BIRSP with poison
+  // makes a record.
   assign p3_bi_unexpected = p3_birsp_q && (!FEATURE_SF || !bi_pipe_rsp_expected_p3);
   assign p3_bi_poison     = FEATURE_SF && p3_birsp_q && bi_pipe_rsp_expected_p3 &&
                             p3_op_q.tag[BirspDirtyBit] && p3_op_q.tag[BirspPoisonBit];
@@ -535,7 +544,7 @@ module lpc_home_pipe
     end
   end
 
-  // A stray BIRSP has no line of its own, so its record carries address 0
+  // A stray BIRSP has no line of its own, so its record carries address 0.
   always_ff @(posedge clk) begin
     if (p3_valid_q) begin
       err_q.source <= SRC_HOME;
@@ -552,7 +561,6 @@ module lpc_home_pipe
 
   // The snoop filter reports these, and P3 needs none of them
   logic unused_pipe;
-  assign unused_pipe = ^{p3_op_q.source, p3_op_q.entry, p3_op_q.bg_kind,
-                         sf_pipe_result_p3.tracked};
+  assign unused_pipe = ^{p3_op_q.source, p3_op_q.entry, p3_op_q.bg_kind, sf_pipe_result_p3.tracked};
 
 endmodule

@@ -1,55 +1,55 @@
-// Response stage of a home slice
+// Home response stage
 
 module lpc_home_rsp
   import lpc_pkg::*;
 #(
-  parameter int unsigned NUM_HOSTS      = 4,
-  parameter int unsigned READ_BUF_SLOTS = 64,
-  localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS)
+  parameter  int unsigned NUM_HOSTS      = 4,
+  parameter  int unsigned READ_BUF_SLOTS = 64,
+  localparam int unsigned SlotW          = $clog2(READ_BUF_SLOTS)
 ) (
-  input  logic                         clk,
-  input  logic                         rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  // Local NDR and DRS from the pipeline
-  input  logic                         pipe_rsp_ndr_valid,
-  input  ndr_msg_t                     pipe_rsp_ndr,
-  output logic [NUM_HOSTS-1:0]         rsp_pipe_ndr_ready,
-  input  logic                         pipe_rsp_drs_valid,
-  input  drs_msg_t                     pipe_rsp_drs,
-  output logic [NUM_HOSTS-1:0]         rsp_pipe_drs_ready,
+  // Local NDR and DRS
+  input  logic                     pipe_rsp_ndr_valid,
+  input  ndr_msg_t                 pipe_rsp_ndr,
+  output logic     [NUM_HOSTS-1:0] rsp_pipe_ndr_ready,
+  input  logic                     pipe_rsp_drs_valid,
+  input  drs_msg_t                 pipe_rsp_drs,
+  output logic     [NUM_HOSTS-1:0] rsp_pipe_drs_ready,
 
   // Filled read-buffer slots
-  input  logic                         buf_rsp_fill_valid,
-  input  logic [SlotW-1:0]             buf_rsp_fill_slot,
-  input  logic [HostW-1:0]             buf_rsp_fill_host,
-  input  logic [TagW-1:0]              buf_rsp_fill_tag,
-  input  logic                         buf_rsp_fill_poison,
-  input  logic [DataW-1:0]             buf_rsp_fill_data,
-  output logic                         rsp_buf_fill_bypass,
+  input  logic             buf_rsp_fill_valid,
+  input  logic [SlotW-1:0] buf_rsp_fill_slot,
+  input  logic [HostW-1:0] buf_rsp_fill_host,
+  input  logic [ TagW-1:0] buf_rsp_fill_tag,
+  input  logic             buf_rsp_fill_poison,
+  input  logic [DataW-1:0] buf_rsp_fill_data,
+  output logic             rsp_buf_fill_bypass,
 
   // Read-buffer read for the DRS
-  output logic                         rsp_buf_rread_valid,
-  output logic [SlotW-1:0]             rsp_buf_rread_slot,
-  input  logic [DataW-1:0]             buf_rsp_rread_data,
-  input  logic [TagW-1:0]              buf_rsp_rread_tag,
-  input  logic                         buf_rsp_rread_poison,
+  output logic             rsp_buf_rread_valid,
+  output logic [SlotW-1:0] rsp_buf_rread_slot,
+  input  logic [DataW-1:0] buf_rsp_rread_data,
+  input  logic [ TagW-1:0] buf_rsp_rread_tag,
+  input  logic             buf_rsp_rread_poison,
 
   // Home load level
-  input  logic [LoadW-1:0]             level_rsp_load,
+  input logic [LoadW-1:0] level_rsp_load,
 
   // Responses to the crossbar
-  output logic                         home_xbar_ndr_valid,
-  output ndr_msg_t                     home_xbar_ndr,
-  input  logic [NUM_HOSTS-1:0]         xbar_home_ndr_ready,
-  output logic                         home_xbar_drs_valid,
-  output drs_msg_t                     home_xbar_drs,
-  input  logic [NUM_HOSTS-1:0]         xbar_home_drs_ready
+  output logic                     home_xbar_ndr_valid,
+  output ndr_msg_t                 home_xbar_ndr,
+  input  logic     [NUM_HOSTS-1:0] xbar_home_ndr_ready,
+  output logic                     home_xbar_drs_valid,
+  output drs_msg_t                 home_xbar_drs,
+  input  logic     [NUM_HOSTS-1:0] xbar_home_drs_ready
 );
 
-  localparam int unsigned HostIndexW  = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
-  localparam int unsigned PipeDepth   = 2;
-  localparam int unsigned PipeLevelW  = $clog2(PipeDepth + 1);
-  localparam int unsigned ShortW      = TagW + 1;
+  localparam int unsigned HostIndexW = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
+  localparam int unsigned PipeDepth = 2;
+  localparam int unsigned PipeLevelW = $clog2(PipeDepth + 1);
+  localparam int unsigned ShortW = TagW + 1;
 
   typedef enum logic [1:0] {
     STAGE_EMPTY,
@@ -68,7 +68,7 @@ module lpc_home_rsp
     logic            poison;
   } short_rsp_t;
 
-  // First source with a response, in alternating order
+  // Pick the first source
   function automatic source_e first_source(source_e first, logic read, logic pipe);
     if (first == SOURCE_PIPE) begin
       return pipe ? SOURCE_PIPE : (read ? SOURCE_READ : SOURCE_NONE);
@@ -76,59 +76,59 @@ module lpc_home_rsp
     return read ? SOURCE_READ : (pipe ? SOURCE_PIPE : SOURCE_NONE);
   endfunction
 
-  logic [LoadW-1:0]         load_level;
+  logic       [     LoadW-1:0] load_level;
 
-  logic [NUM_HOSTS-1:0]     ndr_push;
-  logic [NUM_HOSTS-1:0]     ndr_pop;
-  logic [NUM_HOSTS-1:0]     ndr_empty;
-  logic [NUM_HOSTS-1:0]     ndr_ready_q;
-  short_rsp_t               ndr_head [NUM_HOSTS];
-  logic [NUM_HOSTS-1:0]     ndr_eligible;
-  logic [NUM_HOSTS-1:0]     ndr_grant;
-  logic [HostIndexW-1:0]    ndr_index;
-  logic                     ndr_any;
+  logic       [ NUM_HOSTS-1:0] ndr_push;
+  logic       [ NUM_HOSTS-1:0] ndr_pop;
+  logic       [ NUM_HOSTS-1:0] ndr_empty;
+  logic       [ NUM_HOSTS-1:0] ndr_ready_q;
+  short_rsp_t                  ndr_head       [NUM_HOSTS];
+  logic       [ NUM_HOSTS-1:0] ndr_eligible;
+  logic       [ NUM_HOSTS-1:0] ndr_grant;
+  logic       [HostIndexW-1:0] ndr_index;
+  logic                        ndr_any;
 
-  logic [NUM_HOSTS-1:0]     pdrs_push;
-  logic [NUM_HOSTS-1:0]     pdrs_pop;
-  logic [NUM_HOSTS-1:0]     pdrs_empty;
-  logic [NUM_HOSTS-1:0]     pdrs_ready_q;
-  short_rsp_t               pdrs_head [NUM_HOSTS];
+  logic       [ NUM_HOSTS-1:0] pdrs_push;
+  logic       [ NUM_HOSTS-1:0] pdrs_pop;
+  logic       [ NUM_HOSTS-1:0] pdrs_empty;
+  logic       [ NUM_HOSTS-1:0] pdrs_ready_q;
+  short_rsp_t                  pdrs_head      [NUM_HOSTS];
 
-  stage_e                   stage_q [NUM_HOSTS];
-  logic [TagW-1:0]          stage_tag_q [NUM_HOSTS];
-  logic                     stage_poison_q [NUM_HOSTS];
-  logic [DataW-1:0]         stage_data_q [NUM_HOSTS];
-  logic [NUM_HOSTS-1:0]     stage_busy;
-  logic [NUM_HOSTS-1:0]     stage_free;
-  logic [NUM_HOSTS-1:0]     stage_empty;
-  source_e                  first_q [NUM_HOSTS];
-  source_e                  want [NUM_HOSTS];
-  logic [NUM_HOSTS-1:0]     want_read;
-  logic [NUM_HOSTS-1:0]     want_pipe;
-  logic [NUM_HOSTS-1:0]     refill_load;
+  stage_e                      stage_q        [NUM_HOSTS];
+  logic       [      TagW-1:0] stage_tag_q    [NUM_HOSTS];
+  logic                        stage_poison_q [NUM_HOSTS];
+  logic       [     DataW-1:0] stage_data_q   [NUM_HOSTS];
+  logic       [ NUM_HOSTS-1:0] stage_busy;
+  logic       [ NUM_HOSTS-1:0] stage_free;
+  logic       [ NUM_HOSTS-1:0] stage_empty;
+  source_e                     first_q        [NUM_HOSTS];
+  source_e                     want           [NUM_HOSTS];
+  logic       [ NUM_HOSTS-1:0] want_read;
+  logic       [ NUM_HOSTS-1:0] want_pipe;
+  logic       [ NUM_HOSTS-1:0] refill_load;
 
-  logic [NUM_HOSTS-1:0]     drs_eligible;
-  logic [NUM_HOSTS-1:0]     drs_grant;
-  logic [HostIndexW-1:0]    drs_index;
-  logic                     drs_any;
-  logic [NUM_HOSTS-1:0]     drs_pop;
-  stage_e                   drs_stage;
-  logic [DataW-1:0]         drs_stage_data;
+  logic       [ NUM_HOSTS-1:0] drs_eligible;
+  logic       [ NUM_HOSTS-1:0] drs_grant;
+  logic       [HostIndexW-1:0] drs_index;
+  logic                        drs_any;
+  logic       [ NUM_HOSTS-1:0] drs_pop;
+  stage_e                      drs_stage;
+  logic       [     DataW-1:0] drs_stage_data;
 
-  logic [HostIndexW-1:0]    fill_host;
-  logic [NUM_HOSTS-1:0]     bypass_load;
-  logic                     read_push;
-  logic [NUM_HOSTS-1:0]     read_nonempty;
-  logic [NUM_HOSTS-1:0]     read_grant;
-  logic [HostIndexW-1:0]    read_index;
-  logic                     read_any;
-  logic [NUM_HOSTS-1:0]     read_load;
+  logic       [HostIndexW-1:0] fill_host;
+  logic       [ NUM_HOSTS-1:0] bypass_load;
+  logic                        read_push;
+  logic       [ NUM_HOSTS-1:0] read_nonempty;
+  logic       [ NUM_HOSTS-1:0] read_grant;
+  logic       [HostIndexW-1:0] read_index;
+  logic                        read_any;
+  logic       [ NUM_HOSTS-1:0] read_load;
 
-  logic [NUM_HOSTS-1:0]     pipe_load;
+  logic       [ NUM_HOSTS-1:0] pipe_load;
 
   assign load_level = level_rsp_load;
 
-  // Local NDR and DRS queues per host
+  // Local queues per host
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_fifo
     logic [PipeLevelW-1:0] ndr_level;
     logic [PipeLevelW-1:0] pdrs_level;
@@ -168,7 +168,7 @@ module lpc_home_rsp
       .level    (pdrs_level)
     );
 
-    // Register the room flags from the next level
+    // Register room flags
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ndr_ready_q[h]  <= 1'b0;
@@ -185,7 +185,7 @@ module lpc_home_rsp
   assign rsp_pipe_ndr_ready = ndr_ready_q;
   assign rsp_pipe_drs_ready = pdrs_ready_q;
 
-  // Send one NDR to a host with room
+  // Send one NDR
   assign ndr_eligible = ~ndr_empty & xbar_home_ndr_ready;
 
   lpc_rr_arb #(
@@ -200,14 +200,14 @@ module lpc_home_rsp
     .grant_index(ndr_index)
   );
 
-  assign ndr_pop             = ndr_grant;
-  assign home_xbar_ndr_valid = ndr_any;
-  assign home_xbar_ndr.host  = HostW'(ndr_index);
-  assign home_xbar_ndr.tag   = ndr_head[ndr_index].tag;
+  assign ndr_pop              = ndr_grant;
+  assign home_xbar_ndr_valid  = ndr_any;
+  assign home_xbar_ndr.host   = HostW'(ndr_index);
+  assign home_xbar_ndr.tag    = ndr_head[ndr_index].tag;
   assign home_xbar_ndr.poison = ndr_head[ndr_index].poison;
-  assign home_xbar_ndr.load  = load_level;
+  assign home_xbar_ndr.load   = load_level;
 
-  // Send one staged DRS to a host with room
+  // Send one staged DRS
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_busy
     assign stage_busy[h] = (stage_q[h] != STAGE_EMPTY);
   end
@@ -229,7 +229,7 @@ module lpc_home_rsp
   assign drs_pop   = drs_grant;
   assign drs_stage = stage_q[drs_index];
 
-  // A filling stage sends straight from the RAM output
+  // Send from the RAM output
   always_comb begin
     drs_stage_data = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
@@ -257,13 +257,13 @@ module lpc_home_rsp
   // The choice uses registered state only, so the RAM read addresses start early.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_want
     assign stage_empty[h] = !stage_busy[h];
-    assign want[h]        = stage_empty[h] ? first_source(first_q[h], read_nonempty[h],
-                                                          !pdrs_empty[h])
-                                           : SOURCE_NONE;
-    assign want_read[h]   = (want[h] == SOURCE_READ);
-    assign want_pipe[h]   = (want[h] == SOURCE_PIPE);
+    assign want[h] = stage_empty[h] ? first_source(
+      first_q[h], read_nonempty[h], !pdrs_empty[h]
+    ) : SOURCE_NONE;
+    assign want_read[h] = (want[h] == SOURCE_READ);
+    assign want_pipe[h] = (want[h] == SOURCE_PIPE);
 
-    // Rotate the first source after each refill
+    // Rotate the first source
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         first_q[h] <= SOURCE_READ;
@@ -275,16 +275,17 @@ module lpc_home_rsp
 
   assign refill_load = read_load | pipe_load;
 
-  // R data bypasses into a stage that is free and not refilled this cycle
+  // Bypass R data into a stage
+  // Only a free stage that is not refilled this cycle takes it.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_free
     assign stage_free[h] = (!stage_busy[h] || drs_pop[h]) && !refill_load[h];
   end
 
-  assign fill_host           = HostIndexW'(buf_rsp_fill_host);
+  assign fill_host = HostIndexW'(buf_rsp_fill_host);
   assign bypass_load         = (buf_rsp_fill_valid && stage_free[fill_host]) ?
                                NUM_HOSTS'(1) << fill_host : '0;
   assign rsp_buf_fill_bypass = (bypass_load != '0);
-  assign read_push           = buf_rsp_fill_valid && !rsp_buf_fill_bypass;
+  assign read_push = buf_rsp_fill_valid && !rsp_buf_fill_bypass;
 
   lpc_linked_fifos #(
     .KEYS (NUM_HOSTS),
@@ -318,8 +319,8 @@ module lpc_home_rsp
   assign rsp_buf_rread_valid = read_any;
 
   // Zero-data responses from the pipeline
-  assign pipe_load = want_pipe;
-  assign pdrs_pop  = pipe_load;
+  assign pipe_load           = want_pipe;
+  assign pdrs_pop            = pipe_load;
 
   // Advance each stage
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_stage

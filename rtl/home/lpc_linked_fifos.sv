@@ -1,26 +1,26 @@
-// Per-key FIFOs linked through a shared node table
+// Linked per-key FIFOs
 
 module lpc_linked_fifos #(
-  parameter int unsigned KEYS  = 16,
-  parameter int unsigned NODES = 64,
+  parameter  int unsigned KEYS  = 16,
+  parameter  int unsigned NODES = 64,
   localparam int unsigned KeyW  = (KEYS > 1) ? $clog2(KEYS) : 1,
   localparam int unsigned NodeW = (NODES > 1) ? $clog2(NODES) : 1
 ) (
   input  logic             clk,
   input  logic             rst_n,
   input  logic             push_valid,
-  input  logic [KeyW-1:0]  push_key,
+  input  logic [ KeyW-1:0] push_key,
   input  logic [NodeW-1:0] push_node,
   input  logic             pop_valid,
-  input  logic [KeyW-1:0]  pop_key,
+  input  logic [ KeyW-1:0] pop_key,
   output logic [NodeW-1:0] pop_node,
-  output logic [KEYS-1:0]  nonempty
+  output logic [ KEYS-1:0] nonempty
 );
 
-  logic [NodeW-1:0] next_q [NODES];
-  logic [NodeW-1:0] head_q [KEYS];
-  logic [NodeW-1:0] tail_q [KEYS];
-  logic [KEYS-1:0]  nonempty_q;
+  logic [NodeW-1:0] next_q     [NODES];
+  logic [NodeW-1:0] head_q     [ KEYS];
+  logic [NodeW-1:0] tail_q     [ KEYS];
+  logic [ KEYS-1:0] nonempty_q;
   logic             do_pop;
   logic             pop_last;
 
@@ -57,7 +57,7 @@ module lpc_linked_fifos #(
     end
   end
 
-  // Link a new node behind the tail
+  // Link behind the tail
   always_ff @(posedge clk) begin
     if (push_valid && nonempty_q[push_key]) begin
       next_q[tail_q[push_key]] <= push_node;

@@ -1,166 +1,165 @@
-// Media dispatch of a home slice
+// Home media dispatch
 
 module lpc_media_dispatch
   import lpc_pkg::*;
 #(
-  parameter int unsigned NUM_HOSTS      = 4,
-  parameter int unsigned HOME_ENTRIES   = 64,
-  parameter int unsigned MEDIA_ID_WIDTH = 4,
-  parameter int unsigned READ_BUF_SLOTS = 64,
-  parameter int unsigned EXTENT_SHIFT   = 28,
-  parameter int unsigned MEDIA_EXTENTS  = 256,
-  localparam int unsigned AXI_ADDR_W    = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS),
-  localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS),
-  localparam int unsigned QueuedW       = $clog2(HOME_ENTRIES + 1)
+  parameter  int unsigned NUM_HOSTS      = 4,
+  parameter  int unsigned HOME_ENTRIES   = 64,
+  parameter  int unsigned MEDIA_ID_WIDTH = 4,
+  parameter  int unsigned READ_BUF_SLOTS = 64,
+  parameter  int unsigned EXTENT_SHIFT   = 28,
+  parameter  int unsigned MEDIA_EXTENTS  = 256,
+  localparam int unsigned AXI_ADDR_W     = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS),
+  localparam int unsigned SlotW          = $clog2(READ_BUF_SLOTS),
+  localparam int unsigned QueuedW        = $clog2(HOME_ENTRIES + 1)
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Home number for records
-  input  logic                 [MediaW-1:0]   top_home_index,
+  input logic [MediaW-1:0] top_home_index,
 
   // Media ops from the pipeline
-  input  logic                                pipe_disp_valid,
-  input  disp_op_t                            pipe_disp,
-  input  logic          [NUM_HOSTS-1:0][3:0]  regs_home_weight,
+  input logic                                  pipe_disp_valid,
+  input disp_op_t                              pipe_disp,
+  input logic     [NUM_HOSTS-1:0][WeightW-1:0] regs_home_weight,
 
   // Completions to the tracker
-  output logic                                disp_trk_rd_done_valid,
-  output logic          [TrackerIndexW-1:0]   disp_trk_rd_done_entry,
-  output logic                                disp_trk_wr_done_valid,
-  output logic          [TrackerIndexW-1:0]   disp_trk_wr_done_entry,
-  output logic                                disp_trk_wr_done_error,
+  output logic                     disp_trk_rd_done_valid,
+  output logic [TrackerIndexW-1:0] disp_trk_rd_done_entry,
+  output logic                     disp_trk_wr_done_valid,
+  output logic [TrackerIndexW-1:0] disp_trk_wr_done_entry,
+  output logic                     disp_trk_wr_done_error,
 
-  // Write-buffer read for W, data one cycle after the request
-  output logic                                disp_buf_wread_valid,
-  output logic          [TrackerIndexW-1:0]   disp_buf_wread_entry,
-  input  logic          [DataW-1:0]           buf_disp_wread_data,
-  input  logic          [MaskW-1:0]           buf_disp_wread_mask,
+  // Write-buffer read for W
+  output logic                     disp_buf_wread_valid,
+  output logic [TrackerIndexW-1:0] disp_buf_wread_entry,
+  input  logic [        DataW-1:0] buf_disp_wread_data,
+  input  logic [        MaskW-1:0] buf_disp_wread_mask,
 
-  // Read-buffer slot reservation at AR issue
-  input  logic                                buf_disp_slot_valid,
-  input  logic          [SlotW-1:0]           buf_disp_slot,
-  output logic                                disp_buf_slot_take,
-  output logic          [HostW-1:0]           disp_buf_slot_host,
-  output logic          [TagW-1:0]            disp_buf_slot_tag,
-  output logic                                disp_buf_slot_background,
+  // Slot reservation at AR
+  input  logic             buf_disp_slot_valid,
+  input  logic [SlotW-1:0] buf_disp_slot,
+  output logic             disp_buf_slot_take,
+  output logic [HostW-1:0] disp_buf_slot_host,
+  output logic [ TagW-1:0] disp_buf_slot_tag,
+  output logic             disp_buf_slot_background,
 
   // R data into the read buffer
-  input  logic                                buf_disp_r_hold,
-  output logic                                disp_buf_rdata_valid,
-  output logic          [SlotW-1:0]           disp_buf_rdata_slot,
-  output logic          [DataW-1:0]           disp_buf_rdata,
-  output logic                                disp_buf_rdata_poison,
+  input  logic             buf_disp_r_hold,
+  output logic             disp_buf_rdata_valid,
+  output logic [SlotW-1:0] disp_buf_rdata_slot,
+  output logic [DataW-1:0] disp_buf_rdata,
+  output logic             disp_buf_rdata_poison,
 
-  // Ops waiting in the queues, for the load level
-  output logic          [QueuedW-1:0]         disp_level_queued,
+  // Queued ops for load
+  output logic [QueuedW-1:0] disp_level_queued,
 
-  // Media error records and corrected count
-  output logic                                disp_ras_err_valid,
-  output err_rec_t                            disp_ras_err,
-  output logic                                disp_ras_drop,
-  output logic                                home_regs_corrected,
+  // Error records
+  output logic     disp_ras_err_valid,
+  output err_rec_t disp_ras_err,
+  output logic     disp_ras_drop,
+  output logic     home_regs_corrected,
 
   // Media AW
-  output logic                                media_awvalid,
-  input  logic                                media_awready,
-  output logic          [MEDIA_ID_WIDTH-1:0]  media_awid,
-  output logic          [AXI_ADDR_W-1:0]      media_awaddr,
-  output logic          [7:0]                 media_awlen,
-  output logic          [2:0]                 media_awsize,
-  output logic          [1:0]                 media_awburst,
+  output logic                      media_awvalid,
+  input  logic                      media_awready,
+  output logic [MEDIA_ID_WIDTH-1:0] media_awid,
+  output logic [    AXI_ADDR_W-1:0] media_awaddr,
+  output logic [       AxiLenW-1:0] media_awlen,
+  output logic [      AxiSizeW-1:0] media_awsize,
+  output logic [     AxiBurstW-1:0] media_awburst,
 
   // Media W
-  output logic                                media_wvalid,
-  input  logic                                media_wready,
-  output logic          [DataW-1:0]           media_wdata,
-  output logic          [MaskW-1:0]           media_wstrb,
-  output logic                                media_wlast,
-  output logic                                media_wuser,
+  output logic             media_wvalid,
+  input  logic             media_wready,
+  output logic [DataW-1:0] media_wdata,
+  output logic [MaskW-1:0] media_wstrb,
+  output logic             media_wlast,
+  output logic             media_wuser,
 
   // Media B
-  input  logic                                media_bvalid,
-  output logic                                media_bready,
-  input  logic          [MEDIA_ID_WIDTH-1:0]  media_bid,
-  input  logic          [1:0]                 media_bresp,
+  input  logic                      media_bvalid,
+  output logic                      media_bready,
+  input  logic [MEDIA_ID_WIDTH-1:0] media_bid,
+  input  logic [      AxiRespW-1:0] media_bresp,
 
   // Media AR
-  output logic                                media_arvalid,
-  input  logic                                media_arready,
-  output logic          [MEDIA_ID_WIDTH-1:0]  media_arid,
-  output logic          [AXI_ADDR_W-1:0]      media_araddr,
-  output logic          [7:0]                 media_arlen,
-  output logic          [2:0]                 media_arsize,
-  output logic          [1:0]                 media_arburst,
+  output logic                      media_arvalid,
+  input  logic                      media_arready,
+  output logic [MEDIA_ID_WIDTH-1:0] media_arid,
+  output logic [    AXI_ADDR_W-1:0] media_araddr,
+  output logic [       AxiLenW-1:0] media_arlen,
+  output logic [      AxiSizeW-1:0] media_arsize,
+  output logic [     AxiBurstW-1:0] media_arburst,
 
   // Media R
-  input  logic                                media_rvalid,
-  output logic                                media_rready,
-  input  logic          [MEDIA_ID_WIDTH-1:0]  media_rid,
-  input  logic          [DataW-1:0]           media_rdata,
-  input  logic          [1:0]                 media_rresp,
-  input  logic                                media_rlast,
-  input  logic          [1:0]                 media_ruser
+  input  logic                      media_rvalid,
+  output logic                      media_rready,
+  input  logic [MEDIA_ID_WIDTH-1:0] media_rid,
+  input  logic [         DataW-1:0] media_rdata,
+  input  logic [      AxiRespW-1:0] media_rresp,
+  input  logic                      media_rlast,
+  input  logic [    MediaUserW-1:0] media_ruser
 );
 
-  localparam int unsigned EntryW     = $clog2(HOME_ENTRIES);
-  localparam int unsigned ClassW     = $clog2(NUM_HOSTS + 1);
-  localparam int unsigned CountW     = EntryW + 1;
+  localparam int unsigned EntryW = $clog2(HOME_ENTRIES);
+  localparam int unsigned ClassW = $clog2(NUM_HOSTS + 1);
+  localparam int unsigned CountW = EntryW + 1;
   localparam int unsigned MediaLineW = AXI_ADDR_W - LineOffsetW;
 
-  logic [EntryW-1:0]         disp_entry;
-  logic [ClassW-1:0]         disp_class;
+  logic [    EntryW-1:0] disp_entry;
+  logic [    ClassW-1:0] disp_class;
 
-  logic                      rd_push;
-  logic                      rd_bypass;
-  logic                      rq_pick_valid;
-  logic [EntryW-1:0]         rq_pick_entry;
-  logic                      rq_empty;
-  logic                      ar_free;
-  logic                      ar_from_queue;
-  logic                      ar_load;
-  logic [EntryW-1:0]         ar_entry;
-  logic [MediaLineW-1:0]     side_ar_line;
+  logic                  rd_push;
+  logic                  rd_bypass;
+  logic                  rq_pick_valid;
+  logic [    EntryW-1:0] rq_pick_entry;
+  logic                  rq_empty;
+  logic                  ar_free;
+  logic                  ar_from_queue;
+  logic                  ar_load;
+  logic [    EntryW-1:0] ar_entry;
+  logic [MediaLineW-1:0] side_ar_line;
 
-  logic                      wr_push;
-  logic                      wq_pick_valid;
-  logic [EntryW-1:0]         wq_pick_entry;
-  logic                      unused_wq_empty;
-  logic                      aw_load;
-  logic [MediaLineW-1:0]     side_aw_line;
-  logic                      side_aw_poison;
+  logic                  wr_push;
+  logic                  wq_pick_valid;
+  logic [    EntryW-1:0] wq_pick_entry;
+  logic                  unused_wq_empty;
+  logic                  aw_load;
+  logic [MediaLineW-1:0] side_aw_line;
+  logic                  side_aw_poison;
 
-  logic                      rd_done_valid_q;
-  logic [EntryW-1:0]         rd_done_entry_q;
-  logic                      rd_error_q;
-  logic                      corrected_q;
-  logic                      wr_done_valid_q;
-  logic [EntryW-1:0]         wr_done_entry_q;
-  logic                      wr_done_error_q;
+  logic                  rd_done_valid_q;
+  logic [    EntryW-1:0] rd_done_entry_q;
+  logic                  rd_error_q;
+  logic                  corrected_q;
+  logic                  wr_done_valid_q;
+  logic [    EntryW-1:0] wr_done_entry_q;
+  logic                  wr_done_error_q;
 
-  logic [HostW-1:0]          side_rd_host;
-  logic [TagW-1:0]           side_rd_tag;
-  logic [LocalLineW-1:0]     side_rd_line;
-  logic                      side_rd_background;
-  logic [HostW-1:0]          side_wr_host;
-  logic [TagW-1:0]           side_wr_tag;
-  logic [LocalLineW-1:0]     side_wr_line;
-  logic                      side_wr_background;
+  logic [     HostW-1:0] side_rd_host;
+  logic [      TagW-1:0] side_rd_tag;
+  logic [LocalLineW-1:0] side_rd_line;
+  logic                  side_rd_background;
+  logic [     HostW-1:0] side_wr_host;
+  logic [      TagW-1:0] side_wr_tag;
+  logic [LocalLineW-1:0] side_wr_line;
+  logic                  side_wr_background;
 
-  logic [CountW-1:0]         queued_q;
+  logic [    CountW-1:0] queued_q;
 
   // Split the incoming op
-  assign disp_entry            = pipe_disp.entry[EntryW-1:0];
-  assign disp_class            = pipe_disp.background ? ClassW'(NUM_HOSTS)
-                                                      : ClassW'(pipe_disp.host);
+  assign disp_entry = pipe_disp.entry[EntryW-1:0];
+  assign disp_class = pipe_disp.background ? ClassW'(NUM_HOSTS) : ClassW'(pipe_disp.host);
 
   if (EntryW < TrackerIndexW) begin : g_entry_high
-    // Entry bits above the home's range are zero by definition
+    // Entry bits above the home's range are zero.
     logic unused_entry_high;
     assign unused_entry_high = ^pipe_disp.entry[TrackerIndexW-1:EntryW];
   end
 
-  // Record each op beside its tracker entry
+  // Record ops by entry
   lpc_media_side #(
     .HOME_ENTRIES (HOME_ENTRIES),
     .EXTENT_SHIFT (EXTENT_SHIFT),
@@ -194,9 +193,9 @@ module lpc_media_dispatch
   // so only a free slot is needed at AR.
   assign rd_bypass       = pipe_disp_valid && !pipe_disp.write && rq_empty && ar_free &&
                            buf_disp_slot_valid;
-  assign rd_push       = pipe_disp_valid && !pipe_disp.write && !rd_bypass;
+  assign rd_push = pipe_disp_valid && !pipe_disp.write && !rd_bypass;
   assign ar_from_queue = rq_pick_valid && ar_free && buf_disp_slot_valid;
-  assign ar_load       = rd_bypass || ar_from_queue;
+  assign ar_load = rd_bypass || ar_from_queue;
 
   lpc_media_queues #(
     .NUM_HOSTS   (NUM_HOSTS),
@@ -217,10 +216,11 @@ module lpc_media_dispatch
     .empty           (rq_empty)
   );
 
-  // Select the AR source, the bypass runs only while every read queue is empty
+  // Select the AR source
+  // The bypass runs only while every read queue is empty.
   assign ar_entry = rd_bypass ? disp_entry : rq_pick_entry;
 
-  // Reserve the read-buffer slot with the AR
+  // Reserve the slot
   assign disp_buf_slot_take = ar_load;
 
   // Read path
@@ -354,11 +354,11 @@ module lpc_media_dispatch
     .disp_ras_drop     (disp_ras_drop)
   );
 
-  // Count queued ops for the load level
+  // Count queued ops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_q <= '0;
-    end else begin
+    end else if (rd_push || wr_push || ar_from_queue || aw_load) begin
       queued_q <= queued_q + CountW'(rd_push || wr_push) - CountW'(ar_from_queue) -
                   CountW'(aw_load);
     end
@@ -366,7 +366,7 @@ module lpc_media_dispatch
 
   assign disp_level_queued = QueuedW'(queued_q);
 
-  // The write queues are never bypassed, so their empty flag is not needed
+  // The write queues are never bypassed, so their empty flag is not needed.
   logic unused_dispatch;
   assign unused_dispatch = unused_wq_empty;
 

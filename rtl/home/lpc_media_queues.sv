@@ -1,55 +1,55 @@
-// Media op queues with weighted round robin
+// Weighted media queues
 
 module lpc_media_queues
   import lpc_pkg::*;
 #(
-  parameter int unsigned NUM_HOSTS    = 4,
-  parameter int unsigned HOME_ENTRIES = 64,
-  localparam int unsigned ClassW      = $clog2(NUM_HOSTS + 1),
-  localparam int unsigned EntryW      = $clog2(HOME_ENTRIES)
+  parameter  int unsigned NUM_HOSTS    = 4,
+  parameter  int unsigned HOME_ENTRIES = 64,
+  localparam int unsigned ClassW       = $clog2(NUM_HOSTS + 1),
+  localparam int unsigned EntryW       = $clog2(HOME_ENTRIES)
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic [NUM_HOSTS-1:0][3:0]     regs_home_weight,
-  input  logic [NUM_HOSTS-1:0]          host_ready,
-  input  logic                          push_valid,
-  input  logic [ClassW-1:0]             push_class,
-  input  logic [EntryW-1:0]             push_entry,
-  output logic                          pick_valid,
-  output logic [EntryW-1:0]             pick_entry,
-  input  logic                          pick_take,
-  input  logic                          bypass_take,
-  input  logic [ClassW-1:0]             bypass_class,
-  output logic                          empty
+  input  logic                              clk,
+  input  logic                              rst_n,
+  input  logic [NUM_HOSTS-1:0][WeightW-1:0] regs_home_weight,
+  input  logic [NUM_HOSTS-1:0]              host_ready,
+  input  logic                              push_valid,
+  input  logic [   ClassW-1:0]              push_class,
+  input  logic [   EntryW-1:0]              push_entry,
+  output logic                              pick_valid,
+  output logic [   EntryW-1:0]              pick_entry,
+  input  logic                              pick_take,
+  input  logic                              bypass_take,
+  input  logic [   ClassW-1:0]              bypass_class,
+  output logic                              empty
 );
 
   localparam int unsigned HostIndexW = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
-  localparam int unsigned PickLimit  = 32;
-  localparam int unsigned PickW      = $clog2(PickLimit);
-  localparam int unsigned RunW       = 4;
+  localparam int unsigned PickLimit = 32;
+  localparam int unsigned PickW = $clog2(PickLimit);
+  localparam int unsigned RunW = 4;
 
-  logic [NUM_HOSTS:0]     nonempty;
-  logic [NUM_HOSTS-1:0]   host_req;
-  logic                   background_req;
-  logic [ClassW-1:0]      pick_class;
-  logic                   pick_background;
-  logic [HostIndexW-1:0]  pick_host;
-  logic [HostIndexW-1:0]  rr_index;
-  logic [NUM_HOSTS-1:0]   above_last;
-  logic [NUM_HOSTS-1:0]   rr_req;
-  logic [NUM_HOSTS-1:0]   rr_grant;
-  logic                   grant_take;
-  logic [HostIndexW-1:0]  grant_host;
-  logic                   bypass_host;
-  logic [HostIndexW-1:0]  last_host_q;
-  logic [RunW-1:0]        run_q;
-  logic [RunW-1:0]        last_weight;
-  logic                   stay;
-  logic                   host_pick;
-  logic                   background_urgent_q;
-  logic [PickW-1:0]       background_passed_q;
+  logic [   NUM_HOSTS:0] nonempty;
+  logic [ NUM_HOSTS-1:0] host_req;
+  logic                  background_req;
+  logic [    ClassW-1:0] pick_class;
+  logic                  pick_background;
+  logic [HostIndexW-1:0] pick_host;
+  logic [HostIndexW-1:0] rr_index;
+  logic [ NUM_HOSTS-1:0] above_last;
+  logic [ NUM_HOSTS-1:0] rr_req;
+  logic [ NUM_HOSTS-1:0] rr_grant;
+  logic                  grant_take;
+  logic [HostIndexW-1:0] grant_host;
+  logic                  bypass_host;
+  logic [HostIndexW-1:0] last_host_q;
+  logic [      RunW-1:0] run_q;
+  logic [      RunW-1:0] last_weight;
+  logic                  stay;
+  logic                  host_pick;
+  logic                  background_urgent_q;
+  logic [     PickW-1:0] background_passed_q;
 
-  // A host held by its read-buffer quota has no op ready
+  // Mask hosts at quota
   assign host_req       = nonempty[NUM_HOSTS-1:0] & host_ready;
   assign background_req = nonempty[NUM_HOSTS];
   assign empty          = (nonempty == '0);
@@ -71,12 +71,12 @@ module lpc_media_queues
     .nonempty  (nonempty)
   );
 
-  // Keep the last host while it has ops and weight left
+  // Keep the last host
   assign last_weight = (regs_home_weight[last_host_q] == '0) ? RunW'(1)
                                                              : regs_home_weight[last_host_q];
-  assign stay        = host_req[last_host_q] && (run_q < last_weight);
+  assign stay = host_req[last_host_q] && (run_q < last_weight);
 
-  // Otherwise take the next host after the last one
+  // Else take the next host
   always_comb begin
     above_last = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
@@ -94,15 +94,17 @@ module lpc_media_queues
     end
   end
 
-  // Rank background below hosts unless 32 host picks have passed it
+  // Rank the background head
+  // Background ranks below hosts until 32 host picks have passed it.
   assign pick_background = background_urgent_q || (host_req == '0);
   assign pick_host       = stay ? last_host_q : rr_index;
   assign pick_class      = pick_background ? ClassW'(NUM_HOSTS) : ClassW'(pick_host);
 
-  // Track weight runs, an op that bypassed the queues counts as a grant
-  assign bypass_host = bypass_take && (bypass_class != ClassW'(NUM_HOSTS));
-  assign grant_take  = (pick_take && !pick_background) || bypass_host;
-  assign grant_host  = bypass_host ? HostIndexW'(bypass_class) : pick_host;
+  // Track weight runs
+  // An op that bypassed the queues counts as a grant.
+  assign bypass_host     = bypass_take && (bypass_class != ClassW'(NUM_HOSTS));
+  assign grant_take      = (pick_take && !pick_background) || bypass_host;
+  assign grant_host      = bypass_host ? HostIndexW'(bypass_class) : pick_host;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,4 +1,4 @@
-// Media read path, AR to read completion
+// Media read path
 
 module lpc_media_read
   import lpc_pkg::*;
@@ -13,70 +13,70 @@ module lpc_media_read
   localparam int unsigned SlotW          = $clog2(READ_BUF_SLOTS),
   localparam int unsigned EntryW         = $clog2(HOME_ENTRIES)
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // AR issue
-  output logic                       ar_free,
-  input  logic                       ar_load,
-  input  logic [EntryW-1:0]          ar_entry,
-  input  logic [MediaLineW-1:0]      side_ar_line,
-  input  logic [SlotW-1:0]           buf_disp_slot,
+  output logic                  ar_free,
+  input  logic                  ar_load,
+  input  logic [    EntryW-1:0] ar_entry,
+  input  logic [MediaLineW-1:0] side_ar_line,
+  input  logic [     SlotW-1:0] buf_disp_slot,
 
   // Media AR
-  output logic                       media_arvalid,
-  input  logic                       media_arready,
-  output logic [MEDIA_ID_WIDTH-1:0]  media_arid,
-  output logic [AXI_ADDR_W-1:0]      media_araddr,
-  output logic [7:0]                 media_arlen,
-  output logic [2:0]                 media_arsize,
-  output logic [1:0]                 media_arburst,
+  output logic                      media_arvalid,
+  input  logic                      media_arready,
+  output logic [MEDIA_ID_WIDTH-1:0] media_arid,
+  output logic [    AXI_ADDR_W-1:0] media_araddr,
+  output logic [       AxiLenW-1:0] media_arlen,
+  output logic [      AxiSizeW-1:0] media_arsize,
+  output logic [     AxiBurstW-1:0] media_arburst,
 
   // Media R
-  input  logic                       media_rvalid,
-  output logic                       media_rready,
-  input  logic [MEDIA_ID_WIDTH-1:0]  media_rid,
-  input  logic [DataW-1:0]           media_rdata,
-  input  logic [1:0]                 media_rresp,
-  input  logic                       media_rlast,
-  input  logic [1:0]                 media_ruser,
+  input  logic                      media_rvalid,
+  output logic                      media_rready,
+  input  logic [MEDIA_ID_WIDTH-1:0] media_rid,
+  input  logic [         DataW-1:0] media_rdata,
+  input  logic [      AxiRespW-1:0] media_rresp,
+  input  logic                      media_rlast,
+  input  logic [    MediaUserW-1:0] media_ruser,
 
-  // R data into the read buffer
-  input  logic                       buf_disp_r_hold,
-  output logic                       disp_buf_rdata_valid,
-  output logic [SlotW-1:0]           disp_buf_rdata_slot,
-  output logic [DataW-1:0]           disp_buf_rdata,
-  output logic                       disp_buf_rdata_poison,
+  // R data into the buffer
+  input  logic             buf_disp_r_hold,
+  output logic             disp_buf_rdata_valid,
+  output logic [SlotW-1:0] disp_buf_rdata_slot,
+  output logic [DataW-1:0] disp_buf_rdata,
+  output logic             disp_buf_rdata_poison,
 
   // Read completions
-  output logic                       rd_done_valid_q,
-  output logic [EntryW-1:0]          rd_done_entry_q,
-  output logic                       rd_error_q,
-  output logic                       corrected_q
+  output logic              rd_done_valid_q,
+  output logic [EntryW-1:0] rd_done_entry_q,
+  output logic              rd_error_q,
+  output logic              corrected_q
 );
 
-  localparam int unsigned IdCount   = 1 << MEDIA_ID_WIDTH;
-  localparam logic [1:0]  BurstIncr = 2'b01;
-  localparam logic [2:0]  SizeLine  = 3'd6;
+  localparam int unsigned IdCount = 1 << MEDIA_ID_WIDTH;
+  localparam logic [AxiBurstW-1:0] BurstIncr = 2'b01;
+  localparam logic [AxiSizeW-1:0] SizeLine = AxiSizeW'(LineOffsetW);
 
-  logic [EntryW-1:0]         slot_entry_q [READ_BUF_SLOTS];
+  logic [        EntryW-1:0] slot_entry_q [READ_BUF_SLOTS];
 
   logic                      ar_valid_q;
   logic [MEDIA_ID_WIDTH-1:0] ar_id_q;
-  logic [AXI_ADDR_W-1:0]     ar_addr_q;
-  logic [SlotW-1:0]          ar_slot_q;
+  logic [    AXI_ADDR_W-1:0] ar_addr_q;
+  logic [         SlotW-1:0] ar_slot_q;
   logic                      ar_handshake;
 
   logic                      r_ready_q;
   logic                      r_handshake;
   logic                      r_valid_q;
   logic [MEDIA_ID_WIDTH-1:0] r_id_q;
-  logic [DataW-1:0]          r_data_q;
+  logic [         DataW-1:0] r_data_q;
   logic                      r_error_q;
-  logic [1:0]                r_user_q;
-  logic [SlotW-1:0]          r_slot;
+  logic [    MediaUserW-1:0] r_user_q;
+  logic [         SlotW-1:0] r_slot;
   logic                      r_poison;
-  logic [IdCount-1:0]        rd_id_busy;
+  logic [       IdCount-1:0] rd_id_busy;
 
   // AR register
   assign ar_free = !ar_valid_q || media_arready;
@@ -89,7 +89,7 @@ module lpc_media_read
     end
   end
 
-  // The media ID is the low line bits, so ops on one line keep their order
+  // The media ID is the low line bits, so ops on one line keep their order.
   always_ff @(posedge clk) begin
     if (ar_load) begin
       ar_id_q   <= side_ar_line[MEDIA_ID_WIDTH-1:0];
@@ -102,11 +102,11 @@ module lpc_media_read
   assign media_arvalid = ar_valid_q;
   assign media_arid    = ar_id_q;
   assign media_araddr  = ar_addr_q;
-  assign media_arlen   = 8'd0;
+  assign media_arlen   = '0;
   assign media_arsize  = SizeLine;
   assign media_arburst = BurstIncr;
 
-  // Map the read-buffer slot back to its entry
+  // Map slots to entries
   always_ff @(posedge clk) begin
     if (ar_load) begin
       slot_entry_q[buf_disp_slot] <= ar_entry;
@@ -153,14 +153,14 @@ module lpc_media_read
 
   always_ff @(posedge clk) begin
     if (r_handshake) begin
-      r_id_q   <= media_rid;
+      r_id_q <= media_rid;
       r_data_q <= media_rdata;
       r_error_q <= media_rresp[1];
       r_user_q <= media_ruser;
     end
   end
 
-  // Map R to its slot and fill the read buffer
+  // Fill the read buffer
   assign r_poison              = r_user_q[0] || r_error_q;
   assign disp_buf_rdata_valid  = r_valid_q;
   assign disp_buf_rdata_slot   = r_slot;

@@ -3,38 +3,38 @@
 module lpc_media_records
   import lpc_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Home number for records
-  input  logic [MediaW-1:0]      top_home_index,
+  input logic [MediaW-1:0] top_home_index,
 
-  // Read completion with poison, and its op
-  input  logic                   rd_error_q,
-  input  logic [HostW-1:0]       side_rd_host,
-  input  logic [TagW-1:0]        side_rd_tag,
-  input  logic [LocalLineW-1:0]  side_rd_line,
-  input  logic                   side_rd_background,
+  // Poisoned read completion
+  input logic                  rd_error_q,
+  input logic [     HostW-1:0] side_rd_host,
+  input logic [      TagW-1:0] side_rd_tag,
+  input logic [LocalLineW-1:0] side_rd_line,
+  input logic                  side_rd_background,
 
   // Write completion, and its op
-  input  logic                   wr_done_valid_q,
-  input  logic                   wr_done_error_q,
-  input  logic [HostW-1:0]       side_wr_host,
-  input  logic [TagW-1:0]        side_wr_tag,
-  input  logic [LocalLineW-1:0]  side_wr_line,
-  input  logic                   side_wr_background,
+  input logic                  wr_done_valid_q,
+  input logic                  wr_done_error_q,
+  input logic [     HostW-1:0] side_wr_host,
+  input logic [      TagW-1:0] side_wr_tag,
+  input logic [LocalLineW-1:0] side_wr_line,
+  input logic                  side_wr_background,
 
   // Records to RAS
-  output logic                   disp_ras_err_valid,
-  output err_rec_t               disp_ras_err,
-  output logic                   disp_ras_drop
+  output logic     disp_ras_err_valid,
+  output err_rec_t disp_ras_err,
+  output logic     disp_ras_drop
 );
 
-  localparam int unsigned RecordDepth  = 4;
-  localparam int unsigned RecordPtrW   = $clog2(RecordDepth);
+  localparam int unsigned RecordDepth = 4;
+  localparam int unsigned RecordPtrW = $clog2(RecordDepth);
   localparam int unsigned RecordLevelW = $clog2(RecordDepth + 1);
 
-  // Error record of a media response
+  // Media error record
   function automatic err_rec_t media_record(err_type_e kind, logic [HostW-1:0] host,
                                             logic [TagW-1:0] tag, logic [LocalLineW-1:0] line,
                                             logic background);
@@ -48,46 +48,48 @@ module lpc_media_records
     return record;
   endfunction
 
-  err_rec_t                  rd_record;
-  err_rec_t                  wr_record;
-  logic                      wr_error;
-  logic                      err_valid_q;
-  err_rec_t                  err_q;
-  err_rec_t                  record_q [RecordDepth];
-  logic [RecordLevelW-1:0]   record_level_q;
-  logic [RecordPtrW-1:0]     record_head_q;
-  logic [RecordPtrW-1:0]     record_tail_q;
-  logic [1:0]                record_push;
-  logic [1:0]                record_keep;
-  logic                      record_pop;
-  logic                      record_drop_q;
+  err_rec_t                    rd_record;
+  err_rec_t                    wr_record;
+  logic                        wr_error;
+  logic                        err_valid_q;
+  err_rec_t                    err_q;
+  err_rec_t                    record_q       [RecordDepth];
+  logic     [RecordLevelW-1:0] record_level_q;
+  logic     [  RecordPtrW-1:0] record_head_q;
+  logic     [  RecordPtrW-1:0] record_tail_q;
+  logic     [             1:0] record_push;
+  logic     [             1:0] record_keep;
+  logic                        record_pop;
+  logic                        record_drop_q;
 
-  // Build error records while the entries are still live
-  assign rd_record = media_record(ERR_MEDIA_POISON, side_rd_host, side_rd_tag, side_rd_line,
-                                  side_rd_background);
-  assign wr_record = media_record(ERR_MEDIA_WRITE, side_wr_host, side_wr_tag, side_wr_line,
-                                  side_wr_background);
-  assign wr_error  = wr_done_valid_q && wr_done_error_q;
+  // Build records from live entries
+  assign rd_record = media_record(
+    ERR_MEDIA_POISON, side_rd_host, side_rd_tag, side_rd_line, side_rd_background
+  );
+  assign wr_record = media_record(
+    ERR_MEDIA_WRITE, side_wr_host, side_wr_tag, side_wr_line, side_wr_background
+  );
+  assign wr_error = wr_done_valid_q && wr_done_error_q;
 
   // Queue records from R and B, two can arrive in one cycle. A full queue pops one
   // record in that cycle, so it has room for the R record and drops only the B record.
   assign record_push = {wr_error, rd_error_q};
-  assign record_pop  = (record_level_q != '0);
-  assign record_keep = {record_push[1] && !(record_push[0] &&
-                                            record_level_q == RecordLevelW'(RecordDepth)),
-                        record_push[0]};
+  assign record_pop = (record_level_q != '0);
+  assign record_keep = {
+    record_push[1] && !(record_push[0] && record_level_q == RecordLevelW'(RecordDepth)),
+    record_push[0]
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_level_q <= '0;
       record_head_q  <= '0;
       record_tail_q  <= '0;
-    end else begin
+    end else if ((record_keep != '0) || record_pop) begin
       record_level_q <= record_level_q + RecordLevelW'(record_keep[0]) +
                         RecordLevelW'(record_keep[1]) - RecordLevelW'(record_pop);
-      record_head_q  <= record_head_q + RecordPtrW'(record_pop);
-      record_tail_q  <= record_tail_q + RecordPtrW'(record_keep[0]) +
-                        RecordPtrW'(record_keep[1]);
+      record_head_q <= record_head_q + RecordPtrW'(record_pop);
+      record_tail_q <= record_tail_q + RecordPtrW'(record_keep[0]) + RecordPtrW'(record_keep[1]);
     end
   end
 
@@ -96,11 +98,11 @@ module lpc_media_records
       record_q[record_tail_q] <= rd_record;
     end
     if (record_keep[1]) begin
-      record_q[record_tail_q + RecordPtrW'(record_keep[0])] <= wr_record;
+      record_q[record_tail_q+RecordPtrW'(record_keep[0])] <= wr_record;
     end
   end
 
-  // Send one record per cycle from a register, and count a lost one
+  // Send records, count drops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q   <= 1'b0;

@@ -10,38 +10,38 @@ module lpc_media_side
   localparam int unsigned MediaLineW    = AXI_ADDR_W - LineOffsetW,
   localparam int unsigned EntryW        = $clog2(HOME_ENTRIES)
 ) (
-  input  logic                   clk,
+  input logic clk,
 
   // Media ops from the pipeline
-  input  logic                   pipe_disp_valid,
-  input  disp_op_t               pipe_disp,
+  input logic     pipe_disp_valid,
+  input disp_op_t pipe_disp,
 
-  // AR read port, the new op itself on a bypass
-  input  logic                   rd_bypass,
-  input  logic [EntryW-1:0]      rq_pick_entry,
-  output logic [MediaLineW-1:0]  side_ar_line,
-  output logic [HostW-1:0]       disp_buf_slot_host,
-  output logic [TagW-1:0]        disp_buf_slot_tag,
-  output logic                   disp_buf_slot_background,
+  // AR read port
+  input  logic                  rd_bypass,
+  input  logic [    EntryW-1:0] rq_pick_entry,
+  output logic [MediaLineW-1:0] side_ar_line,
+  output logic [     HostW-1:0] disp_buf_slot_host,
+  output logic [      TagW-1:0] disp_buf_slot_tag,
+  output logic                  disp_buf_slot_background,
 
   // AW read port
-  input  logic [EntryW-1:0]      wq_pick_entry,
-  output logic [MediaLineW-1:0]  side_aw_line,
-  output logic                   side_aw_poison,
+  input  logic [    EntryW-1:0] wq_pick_entry,
+  output logic [MediaLineW-1:0] side_aw_line,
+  output logic                  side_aw_poison,
 
   // Read record port
-  input  logic [EntryW-1:0]      rd_done_entry_q,
-  output logic [HostW-1:0]       side_rd_host,
-  output logic [TagW-1:0]        side_rd_tag,
-  output logic [LocalLineW-1:0]  side_rd_line,
-  output logic                   side_rd_background,
+  input  logic [    EntryW-1:0] rd_done_entry_q,
+  output logic [     HostW-1:0] side_rd_host,
+  output logic [      TagW-1:0] side_rd_tag,
+  output logic [LocalLineW-1:0] side_rd_line,
+  output logic                  side_rd_background,
 
   // Write record port
-  input  logic [EntryW-1:0]      wr_done_entry_q,
-  output logic [HostW-1:0]       side_wr_host,
-  output logic [TagW-1:0]        side_wr_tag,
-  output logic [LocalLineW-1:0]  side_wr_line,
-  output logic                   side_wr_background
+  input  logic [    EntryW-1:0] wr_done_entry_q,
+  output logic [     HostW-1:0] side_wr_host,
+  output logic [      TagW-1:0] side_wr_tag,
+  output logic [LocalLineW-1:0] side_wr_line,
+  output logic                  side_wr_background
 );
 
   typedef struct packed {
@@ -62,14 +62,14 @@ module lpc_media_side
   side_t                    wr_side;
 
   // Split the incoming op
-  assign disp_entry            = pipe_disp.entry[EntryW-1:0];
-  assign disp_side.host        = pipe_disp.host;
-  assign disp_side.tag         = pipe_disp.tag;
-  assign disp_side.line        = pipe_disp.line;
-  assign disp_side.poison      = pipe_disp.poison;
-  assign disp_side.background  = pipe_disp.background;
+  assign disp_entry           = pipe_disp.entry[EntryW-1:0];
+  assign disp_side.host       = pipe_disp.host;
+  assign disp_side.tag        = pipe_disp.tag;
+  assign disp_side.line       = pipe_disp.line;
+  assign disp_side.poison     = pipe_disp.poison;
+  assign disp_side.background = pipe_disp.background;
 
-  // Record each op beside its tracker entry
+  // Record ops by entry
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
       if (pipe_disp_valid && (disp_entry == EntryW'(e))) begin
@@ -94,7 +94,7 @@ module lpc_media_side
     end
   end
 
-  // Read for AR and the read-buffer slot
+  // Read for AR
   assign ar_side                  = rd_bypass ? disp_side : queue_side;
   assign side_ar_line             = ar_side.line[MediaLineW-1:0];
   assign disp_buf_slot_host       = ar_side.host;
@@ -102,18 +102,18 @@ module lpc_media_side
   assign disp_buf_slot_background = ar_side.background;
 
   // Read for AW
-  assign side_aw_line   = aw_side.line[MediaLineW-1:0];
-  assign side_aw_poison = aw_side.poison;
+  assign side_aw_line             = aw_side.line[MediaLineW-1:0];
+  assign side_aw_poison           = aw_side.poison;
 
-  // Read for the error records while the entries are still live
-  assign side_rd_host       = rd_side.host;
-  assign side_rd_tag        = rd_side.tag;
-  assign side_rd_line       = rd_side.line;
-  assign side_rd_background = rd_side.background;
-  assign side_wr_host       = wr_side.host;
-  assign side_wr_tag        = wr_side.tag;
-  assign side_wr_line       = wr_side.line;
-  assign side_wr_background = wr_side.background;
+  // Read for error records
+  assign side_rd_host             = rd_side.host;
+  assign side_rd_tag              = rd_side.tag;
+  assign side_rd_line             = rd_side.line;
+  assign side_rd_background       = rd_side.background;
+  assign side_wr_host             = wr_side.host;
+  assign side_wr_tag              = wr_side.tag;
+  assign side_wr_line             = wr_side.line;
+  assign side_wr_background       = wr_side.background;
 
   // Fields that a port does not use, and op fields kept elsewhere
   logic unused_side;

@@ -1,4 +1,4 @@
-// Media write path, AW and W to write completion
+// Media write path
 
 module lpc_media_write
   import lpc_pkg::*;
@@ -11,84 +11,84 @@ module lpc_media_write
   localparam int unsigned MediaLineW     = AXI_ADDR_W - LineOffsetW,
   localparam int unsigned EntryW         = $clog2(HOME_ENTRIES)
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  // AW issue from the write queues
-  input  logic                       wq_pick_valid,
-  input  logic [EntryW-1:0]          wq_pick_entry,
-  output logic                       aw_load,
-  input  logic [MediaLineW-1:0]      side_aw_line,
-  input  logic                       side_aw_poison,
+  // AW issue
+  input  logic                  wq_pick_valid,
+  input  logic [    EntryW-1:0] wq_pick_entry,
+  output logic                  aw_load,
+  input  logic [MediaLineW-1:0] side_aw_line,
+  input  logic                  side_aw_poison,
 
-  // Write-buffer read for W, data one cycle after the request
-  output logic                       disp_buf_wread_valid,
-  output logic [TrackerIndexW-1:0]   disp_buf_wread_entry,
-  input  logic [DataW-1:0]           buf_disp_wread_data,
-  input  logic [MaskW-1:0]           buf_disp_wread_mask,
+  // Write-buffer read for W
+  output logic                     disp_buf_wread_valid,
+  output logic [TrackerIndexW-1:0] disp_buf_wread_entry,
+  input  logic [        DataW-1:0] buf_disp_wread_data,
+  input  logic [        MaskW-1:0] buf_disp_wread_mask,
 
   // Media AW
-  output logic                       media_awvalid,
-  input  logic                       media_awready,
-  output logic [MEDIA_ID_WIDTH-1:0]  media_awid,
-  output logic [AXI_ADDR_W-1:0]      media_awaddr,
-  output logic [7:0]                 media_awlen,
-  output logic [2:0]                 media_awsize,
-  output logic [1:0]                 media_awburst,
+  output logic                      media_awvalid,
+  input  logic                      media_awready,
+  output logic [MEDIA_ID_WIDTH-1:0] media_awid,
+  output logic [    AXI_ADDR_W-1:0] media_awaddr,
+  output logic [       AxiLenW-1:0] media_awlen,
+  output logic [      AxiSizeW-1:0] media_awsize,
+  output logic [     AxiBurstW-1:0] media_awburst,
 
   // Media W
-  output logic                       media_wvalid,
-  input  logic                       media_wready,
-  output logic [DataW-1:0]           media_wdata,
-  output logic [MaskW-1:0]           media_wstrb,
-  output logic                       media_wlast,
-  output logic                       media_wuser,
+  output logic             media_wvalid,
+  input  logic             media_wready,
+  output logic [DataW-1:0] media_wdata,
+  output logic [MaskW-1:0] media_wstrb,
+  output logic             media_wlast,
+  output logic             media_wuser,
 
   // Media B
-  input  logic                       media_bvalid,
-  output logic                       media_bready,
-  input  logic [MEDIA_ID_WIDTH-1:0]  media_bid,
-  input  logic [1:0]                 media_bresp,
+  input  logic                      media_bvalid,
+  output logic                      media_bready,
+  input  logic [MEDIA_ID_WIDTH-1:0] media_bid,
+  input  logic [      AxiRespW-1:0] media_bresp,
 
   // Write completions
-  output logic                       wr_done_valid_q,
-  output logic [EntryW-1:0]          wr_done_entry_q,
-  output logic                       wr_done_error_q
+  output logic              wr_done_valid_q,
+  output logic [EntryW-1:0] wr_done_entry_q,
+  output logic              wr_done_error_q
 );
 
-  localparam int unsigned IdCount   = 1 << MEDIA_ID_WIDTH;
-  localparam int unsigned WLevelW   = 2;
-  localparam int unsigned WUsedW    = 3;
-  localparam int unsigned WBeatW    = 1 + MaskW + DataW;
-  localparam logic [1:0]  BurstIncr = 2'b01;
-  localparam logic [2:0]  SizeLine  = 3'd6;
+  localparam int unsigned IdCount = 1 << MEDIA_ID_WIDTH;
+  localparam int unsigned WLevelW = 2;
+  localparam int unsigned WUsedW = 3;
+  localparam int unsigned WBeatW = 1 + MaskW + DataW;
+  localparam logic [AxiBurstW-1:0] BurstIncr = 2'b01;
+  localparam logic [AxiSizeW-1:0] SizeLine = AxiSizeW'(LineOffsetW);
 
   logic                      aw_free;
   logic                      aw_valid_q;
   logic [MEDIA_ID_WIDTH-1:0] aw_id_q;
-  logic [AXI_ADDR_W-1:0]     aw_addr_q;
-  logic [EntryW-1:0]         aw_entry_q;
+  logic [    AXI_ADDR_W-1:0] aw_addr_q;
+  logic [        EntryW-1:0] aw_entry_q;
   logic                      aw_handshake;
 
   logic                      w_inflight_q;
   logic                      w_inflight_poison_q;
   logic                      w_pop;
-  logic [WLevelW-1:0]        w_level;
-  logic [WUsedW-1:0]         w_used;
+  logic [       WLevelW-1:0] w_level;
+  logic [        WUsedW-1:0] w_used;
   logic                      w_room;
   logic                      w_empty;
   logic                      unused_w_full;
-  logic [WBeatW-1:0]         w_head;
+  logic [        WBeatW-1:0] w_head;
 
   logic                      b_ready_q;
   logic                      b_handshake;
   logic                      b_valid_q;
   logic [MEDIA_ID_WIDTH-1:0] b_id_q;
   logic                      b_error_q;
-  logic [EntryW-1:0]         b_entry;
-  logic [IdCount-1:0]        wr_id_busy;
+  logic [        EntryW-1:0] b_entry;
+  logic [       IdCount-1:0] wr_id_busy;
 
-  // Issue AW and the write-buffer read together while W has room
+  // Issue AW and W read
   assign aw_free  = !aw_valid_q || media_awready;
   assign w_pop    = media_wvalid && media_wready;
   assign w_used   = WUsedW'(w_level) + WUsedW'(w_inflight_q) - WUsedW'(w_pop);
@@ -98,7 +98,7 @@ module lpc_media_write
   assign disp_buf_wread_valid = aw_load;
   assign disp_buf_wread_entry = TrackerIndexW'(wq_pick_entry);
 
-  // AW register, the media ID is the low line bits
+  // Load the AW register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
@@ -119,7 +119,7 @@ module lpc_media_write
   assign media_awvalid = aw_valid_q;
   assign media_awid    = aw_id_q;
   assign media_awaddr  = aw_addr_q;
-  assign media_awlen   = 8'd0;
+  assign media_awlen   = '0;
   assign media_awsize  = SizeLine;
   assign media_awburst = BurstIncr;
 
@@ -175,7 +175,7 @@ module lpc_media_write
     .nonempty  (wr_id_busy)
   );
 
-  // Accept B from the first cycle after reset
+  // Accept B after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_ready_q <= 1'b0;
@@ -198,7 +198,7 @@ module lpc_media_write
 
   always_ff @(posedge clk) begin
     if (b_handshake) begin
-      b_id_q   <= media_bid;
+      b_id_q <= media_bid;
       b_error_q <= media_bresp[1];
     end
   end

@@ -19,7 +19,7 @@ module lpc_snoop_filter
   input  logic [LINE_W-1:0] pipe_sf_line_p1,
   output logic              sf_pipe_stall_p1,
 
-  // Decision at P3, set write at P4
+  // Decision and set write
   input  logic       pipe_sf_turn_p3,
   input  sf_op_t     pipe_sf_op_p3,
   output sf_result_t sf_pipe_result_p3
@@ -39,46 +39,46 @@ module lpc_snoop_filter
   localparam int unsigned SetBits = $bits(set_t);
 
   // Reset walk
-  logic                    init_q;
-  logic [      SetW-1:0]   init_set_q;
+  logic                     init_q;
+  logic       [   SetW-1:0] init_set_q;
 
-  // Stage shadows of the ops that read their set
-  logic                    p2_valid_q;
-  logic [    LINE_W-1:0]   p2_line_q;
-  logic                    p3_valid_q;
-  logic [    LINE_W-1:0]   p3_line_q;
-  set_t                    p3_set_q;
-  logic [    SfWays-1:0]   p3_hit_q;
-  logic [    SfWays-1:0]   p3_free_q;
-  logic [    SfWays-1:0]   p3_idle_q;
-  logic [    SfWays-1:0]   p3_open_q;
-  logic                    p4_write_q;
-  logic [      SetW-1:0]   p4_index_q;
-  set_t                    p4_set_q;
+  // Set-reading stage shadows
+  logic                     p2_valid_q;
+  logic       [ LINE_W-1:0] p2_line_q;
+  logic                     p3_valid_q;
+  logic       [ LINE_W-1:0] p3_line_q;
+  set_t                     p3_set_q;
+  logic       [ SfWays-1:0] p3_hit_q;
+  logic       [ SfWays-1:0] p3_free_q;
+  logic       [ SfWays-1:0] p3_idle_q;
+  logic       [ SfWays-1:0] p3_open_q;
+  logic                     p4_write_q;
+  logic       [   SetW-1:0] p4_index_q;
+  set_t                     p4_set_q;
 
-  logic                    read_go;
-  logic [      SetW-1:0]   read_index;
-  set_t                    p2_set;
-  logic [   SetBits-1:0]   ram_rd_data;
-  logic                    ram_wr_en;
-  logic [      SetW-1:0]   ram_wr_addr;
-  logic [   SetBits-1:0]   ram_wr_data;
+  logic                     read_go;
+  logic       [   SetW-1:0] read_index;
+  set_t                     p2_set;
+  logic       [SetBits-1:0] ram_rd_data;
+  logic                     ram_wr_en;
+  logic       [   SetW-1:0] ram_wr_addr;
+  logic       [SetBits-1:0] ram_wr_data;
 
   // P3 decision
-  logic                    hit_any;
-  logic [    SfWayW-1:0]   hit_way;
-  logic                    free_any;
-  logic [    SfWayW-1:0]   free_way;
-  logic                    victim_any;
-  logic [    SfWayW-1:0]   victim_way;
-  way_t                    way;
-  way_t                    way_new;
-  logic [    SfWayW-1:0]   way_index;
-  logic                    way_write;
-  set_t                    set_new;
-  sf_result_t              result;
+  logic                     hit_any;
+  logic       [ SfWayW-1:0] hit_way;
+  logic                     free_any;
+  logic       [ SfWayW-1:0] free_way;
+  logic                     victim_any;
+  logic       [ SfWayW-1:0] victim_way;
+  way_t                     way;
+  way_t                     way_new;
+  logic       [ SfWayW-1:0] way_index;
+  logic                     way_write;
+  set_t                     set_new;
+  sf_result_t               result;
 
-  // Lowest set bit of a way vector and its index
+  // Lowest way and index
   function automatic logic [SfWayW-1:0] lowest_index(logic [SfWays-1:0] value);
     logic [SfWays-1:0] below;
     logic [SfWayW-1:0] index;
@@ -117,7 +117,7 @@ module lpc_snoop_filter
 
   assign sf_pipe_ready = !init_q;
 
-  // Stall a read whose set an op in P2 to P4 may still write
+  // Stall on a pending set write
   assign read_index = pipe_sf_line_p1[SetW-1:0];
   assign sf_pipe_stall_p1 = pipe_sf_read_p1 &&
                             (init_q ||
@@ -184,25 +184,25 @@ module lpc_snoop_filter
   assign victim_any = |p3_open_q;
   assign victim_way = (|p3_idle_q) ? lowest_index(p3_idle_q) : lowest_index(p3_open_q);
 
-  // Decide the op's turn on its line
+  // Decide the turn
   always_comb begin
-    logic [NUM_HOSTS-1:0] self;
-    logic [NUM_HOSTS-1:0] owner_self;
-    logic [NUM_HOSTS-1:0] others;
-    logic                 finish;
-    sf_kind_e             finish_kind;
-    logic [NUM_HOSTS-1:0] finish_self;
+    logic     [NUM_HOSTS-1:0] self;
+    logic     [NUM_HOSTS-1:0] owner_self;
+    logic     [NUM_HOSTS-1:0] others;
+    logic                     finish;
+    sf_kind_e                 finish_kind;
+    logic     [NUM_HOSTS-1:0] finish_self;
 
-    self        = host_bit(pipe_sf_op_p3.host);
-    owner_self  = host_bit(pipe_sf_op_p3.owner_host);
-    way         = p3_set_q[hit_way];
-    way_new     = way;
-    way_index   = hit_way;
-    way_write   = 1'b0;
-    others      = way.sharers & ~self;
-    finish      = 1'b0;
-    finish_kind = pipe_sf_op_p3.kind;
-    finish_self = self;
+    self               = host_bit(pipe_sf_op_p3.host);
+    owner_self         = host_bit(pipe_sf_op_p3.owner_host);
+    way                = p3_set_q[hit_way];
+    way_new            = way;
+    way_index          = hit_way;
+    way_write          = 1'b0;
+    others             = way.sharers & ~self;
+    finish             = 1'b0;
+    finish_kind        = pipe_sf_op_p3.kind;
+    finish_self        = self;
 
     result             = '0;
     result.tracked     = hit_any;
@@ -247,7 +247,8 @@ module lpc_snoop_filter
         end
       end
       default: begin
-        // A BI response removes its host, and the last one ends the owner's BI phase
+        // Remove answering hosts
+        // The last BI response ends the owner's BI phase.
         way_new.sharers = way.sharers & ~self;
         way_new.excl    = way.excl && (way_new.sharers != '0);
         way_write       = 1'b1;
@@ -260,7 +261,7 @@ module lpc_snoop_filter
       end
     endcase
 
-    // Launch BIs, or wait for a BI slot
+    // Launch BIs or wait
     if (result.targets != '0) begin
       if (pipe_sf_op_p3.kind == SF_EVICT || pipe_sf_op_p3.bi_ok) begin
         result.bi    = 1'b1;
@@ -272,7 +273,7 @@ module lpc_snoop_filter
       end
     end
 
-    // End the turn of an op that has no BI outstanding
+    // End turns without BIs
     if (finish) begin
       way_write = 1'b1;
       case (finish_kind)
@@ -295,7 +296,7 @@ module lpc_snoop_filter
           way_new.valid   = way.victim;
         end
         SF_EVICT: begin
-          // Hand the way to the entry that waits for it
+          // Hand over the way
           way_new         = '0;
           way_new.valid   = 1'b1;
           way_new.tag     = SfTagW'(32'(pipe_sf_op_p3.hand_line) >> SetW);
@@ -306,7 +307,8 @@ module lpc_snoop_filter
       endcase
     end
 
-    // Allocate a way for RD S and RD E on an untracked line
+    // Allocate a way
+    // RD S and RD E allocate one on an untracked line.
     if (!hit_any && (pipe_sf_op_p3.kind == SF_RD_S || pipe_sf_op_p3.kind == SF_RD_E)) begin
       if (free_any) begin
         way_index       = free_way;
@@ -334,7 +336,7 @@ module lpc_snoop_filter
 
   assign sf_pipe_result_p3 = result;
 
-  // P3 to P4, the set write
+  // Register the set write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p4_write_q <= 1'b0;

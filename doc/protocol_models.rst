@@ -1,8 +1,8 @@
 Protocol models
 ===============
 
-The back-invalidate protocol of the shared lines is checked with two Murphi
-models before the snoop-filter RTL is written. The message model
+The back-invalidate protocol of the shared lines was checked with two Murphi
+models before the snoop-filter RTL was written. The message model
 (``formal/murphi/lpc_bi_protocol.m``) has hosts, a home and media that trade
 messages in any order, and it checks ownership, data, order and deadlock. The
 pipeline model (``formal/murphi/lpc_home_pipe.m``) has the same protocol run
@@ -16,11 +16,11 @@ evictions.
 Running the models
 ------------------
 
-``make model`` runs both models and then every plan rule that a model
-refutes. It needs the ``rumur`` package and a C compiler. The verifiers are
-generated with ``--threads 2``, compiled with ``cc -O2 -mcx16 -lpthread`` in
-``build/model/`` and each run is limited to 300 seconds. The target is not
-part of CI.
+You run both models, and then every plan rule that a model refutes, with
+``make model``. It needs the ``rumur`` package and a C compiler. The verifiers
+are generated with ``--threads 2`` and compiled with
+``cc -O2 -mcx16 -lpthread`` in ``build/model/``, and each run is limited to
+300 seconds. The target is not part of CI.
 
 .. code-block:: text
 
@@ -92,9 +92,8 @@ load. The rule removes no reachable state in either model, because with one
 way the level wake cannot hold while an eviction is pending.
 
 Both models report no error with the specification's rules, including the
-bound on the wait for a way. The state counts
-are after symmetry reduction over hosts, lines and tracker entries, which are
-scalarsets.
+bound on the wait for a way. The state counts are after symmetry reduction
+over hosts, lines and tracker entries, which are scalarsets.
 
 Message model
 -------------
@@ -202,7 +201,7 @@ What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
 * Hosts issue RD S, RD E and WR only. RD NC, WRP, writebacks and sanitize are
-  covered by the message model.
+  left to the message model.
 * One write or store per run. With two writes and three request entries the
   model ran past five minutes.
 * Two request entries and one reserve entry. With three request entries the
@@ -372,7 +371,7 @@ The rules in force for the victim are those of the last row.
 Rules for the snoop-filter RTL
 ------------------------------
 
-Your snoop filter, BI engine and tracker must follow these rules, which the
+The snoop filter, BI engine and tracker must follow these rules, which the
 models check.
 
 #. Every request to a line is served in the order it passed P2, and an entry

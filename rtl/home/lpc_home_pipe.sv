@@ -207,6 +207,7 @@ module lpc_home_pipe
   assign pipe_arb_hold = p1_stall;
 
   assign pipe_arb_busy = p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q;
+
   // Count unseen allocations
   assign pipe_arb_claims = 3'(p1_valid_q && p1_new_q) + 3'(p2_valid_q && p2_new_q) +
                            3'(p3_new_q) + 3'(p4_new_q);

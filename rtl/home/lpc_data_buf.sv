@@ -339,7 +339,7 @@ module lpc_data_buf
     if (!rst_n) begin
       slot_free_q <= '1;
       used_q      <= '0;
-    end else begin
+    end else if (slot_take || fill_release || rsp_buf_rread_valid) begin
       slot_free_q <= slot_free_next;
       used_q      <= used_next;
     end

@@ -144,8 +144,9 @@ module lpc_regs_dec
   assign host_sel = regs_rdec_req.addr[11:9];
   assign decoder_sel = regs_rdec_req.addr[8:6];
   assign word_sel = regs_rdec_req.addr[5:2];
-  assign mapped      = (regs_rdec_req.addr[15:12] == 4'h1) && (32'(host_sel) < NUM_HOSTS) &&
-                       (32'(decoder_sel) < NUM_DECODERS) && (word_sel <= DecStatus);
+  assign mapped = ((regs_rdec_req.addr & RegDecMask) == RegDecBase) &&
+                  (32'(host_sel) < NUM_HOSTS) && (32'(decoder_sel) < NUM_DECODERS) &&
+                  (word_sel <= DecStatus);
   assign unused_req = ^{regs_rdec_req.read, regs_rdec_req.addr[1:0]};
 
   always_comb begin
@@ -222,7 +223,8 @@ module lpc_regs_dec
             DecHpaSizeHi: fields_q[h][d].hpa_size[HpaW-1:ApbDataW] <= new_word[HpaW-ApbDataW-1:0];
             DecDpaBaseLo: fields_q[h][d].dpa_base[ApbDataW-1:0] <= new_word;
             DecDpaBaseHi: begin
-              fields_q[h][d].dpa_base[MaxLocalAddrW-1:ApbDataW] <= new_word[MaxLocalAddrW-ApbDataW-1:0];
+              fields_q[h][d].dpa_base[MaxLocalAddrW-1:ApbDataW] <=
+                  new_word[MaxLocalAddrW-ApbDataW-1:0];
             end
             DecWays:      fields_q[h][d].ways <= new_word[$bits(ways_e)-1:0];
             DecGran:      fields_q[h][d].gran <= new_word[$bits(gran_e)-1:0];

@@ -452,7 +452,8 @@ module lpc_home_pipe
     pipe_bi_evict_line_p3 = LINE_W'(sf_pipe_result_p3.victim_line);
     pipe_bi_evict_hand_line_p3 = p3_op_q.line[LINE_W-1:0];
     pipe_bi_evict_hand_entry_p3 = p3_entry_q;
-    pipe_bi_wait_valid_p3        = p3_turn_q && (sf_pipe_result_p3.slot_wait || (sf_pipe_result_p3.park && !sf_pipe_result_p3.evict));
+    pipe_bi_wait_valid_p3 = p3_turn_q && (sf_pipe_result_p3.slot_wait ||
+                                          (sf_pipe_result_p3.park && !sf_pipe_result_p3.evict));
     pipe_bi_wait_way_p3 = sf_pipe_result_p3.park;
 
     pipe_bi_rsp_valid_p3 = p3_birsp_q;

@@ -134,8 +134,8 @@ module lpc_config
   logic          [    IntervalW-1:0]                 regs_scrub_interval;
   logic                                              regs_scrub_restart;
   logic                                              scrub_regs_busy;
-  logic          [             31:0]                 scrub_regs_line;
-  logic          [             31:0]                 scrub_regs_passes;
+  logic          [     ApbDataW-1:0]                 scrub_regs_line;
+  logic          [     ApbDataW-1:0]                 scrub_regs_passes;
   logic                                              scrub_regs_wrap;
 
   logic          [    NUM_MEDIA-1:0]                 san_scrub_bg_valid;

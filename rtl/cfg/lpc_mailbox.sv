@@ -50,16 +50,16 @@ module lpc_mailbox
   } mb_state_e;
 
   mb_state_e                         state_q;
-  logic          [              7:0] command_q;
-  logic          [             31:0] first_q;
-  logic          [             31:0] count_q;
+  logic          [      MbCodeW-1:0] command_q;
+  logic          [     ApbDataW-1:0] first_q;
+  logic          [     ApbDataW-1:0] count_q;
   logic          [     MaxHosts-1:0] hosts_q;
   logic                              shared_q;
   mb_rc_e                            rc_q;
   mb_rc_e                            check_rc;
   logic                              is_range;
   logic                              is_extent;
-  logic          [             31:0] room;
+  logic          [     ApbDataW-1:0] room;
   logic          [GlobalExtentW-1:0] last_index;
 
   extent_state_e                     result_state_q;
@@ -69,7 +69,7 @@ module lpc_mailbox
   // Check command and arguments
   assign is_range   = (command_q == MB_ADD_EXTENT) || (command_q == MB_RELEASE_EXTENT);
   assign is_extent  = is_range || (command_q == MB_GET_EXTENT);
-  assign room       = 32'(TableDepth) - first_q;
+  assign room       = ApbDataW'(TableDepth) - first_q;
   assign last_index = first_q[GlobalExtentW-1:0] + count_q[GlobalExtentW-1:0] - 1'b1;
 
   always_comb begin
@@ -90,7 +90,7 @@ module lpc_mailbox
     end else if (command_q == MB_ADD_EXTENT && !shared_q &&
                  (hosts_q & (hosts_q - 1'b1)) != '0) begin
       check_rc = MB_RC_BAD_ARGUMENT;
-    end else if (is_extent && first_q >= 32'(TableDepth)) begin
+    end else if (is_extent && first_q >= ApbDataW'(TableDepth)) begin
       check_rc = MB_RC_BAD_INDEX;
     end else if (is_range && count_q > room) begin
       check_rc = MB_RC_BAD_INDEX;

@@ -27,8 +27,8 @@ module lpc_regs_ras
   output logic [IntervalW-1:0] regs_scrub_interval,
   output logic                 regs_scrub_restart,
   input  logic                 scrub_regs_busy,
-  input  logic [         31:0] scrub_regs_line,
-  input  logic [         31:0] scrub_regs_passes
+  input  logic [ ApbDataW-1:0] scrub_regs_line,
+  input  logic [ ApbDataW-1:0] scrub_regs_passes
 );
 
   localparam logic [IntervalW-1:0] IntervalReset = IntervalW'(4096);
@@ -45,12 +45,12 @@ module lpc_regs_ras
   localparam logic [5:0] WordCeCount = 6'h20;
 
   logic [          5:0]                 word;
-  logic [          3:0]                 port;
+  logic [   MediaW-1:0]                 port;
   logic                                 scrub_word;
   logic                                 threshold_word;
   logic                                 count_word;
   logic                                 mapped;
-  logic [         31:0]                 read_word;
+  logic [ ApbDataW-1:0]                 read_word;
   logic [         15:0]                 wr_ones;
   logic                                 write_fire;
   logic [NUM_MEDIA-1:0]                 clear;

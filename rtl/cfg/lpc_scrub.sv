@@ -17,8 +17,8 @@ module lpc_scrub
   input  logic [IntervalW-1:0] regs_scrub_interval,
   input  logic                 regs_scrub_restart,
   output logic                 scrub_regs_busy,
-  output logic [         31:0] scrub_regs_line,
-  output logic [         31:0] scrub_regs_passes,
+  output logic [ ApbDataW-1:0] scrub_regs_line,
+  output logic [ ApbDataW-1:0] scrub_regs_passes,
   output logic                 scrub_regs_wrap,
 
   // Sanitize zero writes
@@ -45,7 +45,7 @@ module lpc_scrub
   logic [    LineW-1:0] line_q;
   logic [    LineW-1:0] issue_line_q;
   logic                 last_line;
-  logic [         31:0] passes_q;
+  logic [ ApbDataW-1:0] passes_q;
   logic                 wrap_q;
   logic [NUM_MEDIA-1:0] pending_q;
   logic [NUM_MEDIA-1:0] lane_busy;

@@ -373,6 +373,16 @@ package lpc_pkg;
     logic [ApbDataW-1:0] rdata;
   } reg_rsp_t;
 
+  // Merge written byte lanes of a register
+  function automatic logic [ApbDataW-1:0] lane_merge(
+    logic [ApbDataW-1:0] old_value, logic [ApbDataW-1:0] new_value, logic [ApbStrbW-1:0] strb);
+    logic [ApbDataW-1:0] merged;
+    for (int unsigned b = 0; b < ApbStrbW; b++) begin
+      merged[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
   // Register windows of the sub-blocks
   localparam logic [ApbAddrW-1:0] RegQosBase = 16'h0100;
   localparam logic [ApbAddrW-1:0] RegRasBase = 16'h0400;

@@ -127,16 +127,6 @@ module lpc_regs
   localparam logic [5:0] WordErrRecord2 = 6'h04;
   localparam logic [5:0] WordErrDrops = 6'h05;
 
-  // Merge written byte lanes
-  function automatic logic [ApbDataW-1:0] lane_merge(
-    logic [ApbDataW-1:0] old_value, logic [ApbDataW-1:0] new_value, logic [ApbStrbW-1:0] strb);
-    logic [ApbDataW-1:0] merged;
-    for (int unsigned b = 0; b < ApbStrbW; b++) begin
-      merged[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
-    end
-    return merged;
-  endfunction
-
   region_e                                 region;
   logic                                    own_hit;
   logic                                    own_error;

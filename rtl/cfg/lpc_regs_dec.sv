@@ -99,16 +99,6 @@ module lpc_regs_dec
     endcase
   endfunction
 
-  // Merge written byte lanes
-  function automatic logic [ApbDataW-1:0] lane_merge(
-    logic [ApbDataW-1:0] old_value, logic [ApbDataW-1:0] new_value, logic [ApbStrbW-1:0] strb);
-    logic [ApbDataW-1:0] merged;
-    for (int unsigned b = 0; b < ApbStrbW; b++) begin
-      merged[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
-    end
-    return merged;
-  endfunction
-
   logic        [        HostW-1:0]               host_sel;
   logic        [     DecoderW-1:0]               decoder_sel;
   logic        [     DecWordW-1:0]               word_sel;

@@ -486,7 +486,7 @@ module lpc_config
   end else begin : g_no_scrub
     logic unused_scrub;
 
-    // Pass zero writes alone
+    // Pass zero writes through
     assign unused_scrub       = ^{regs_scrub_enable, regs_scrub_interval, regs_scrub_restart};
     assign san_home_bg_valid  = san_scrub_bg_valid;
     assign san_home_bg        = san_scrub_bg;

@@ -99,6 +99,7 @@ module lpc_media_write
   assign disp_buf_wread_entry = TrackerIndexW'(wq_pick_entry);
 
   // Load the AW register
+  // The media ID is the low line bits, so ops on one line keep their order.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;

@@ -388,8 +388,8 @@ package lpc_pkg;
   localparam logic [ApbAddrW-1:0] RegRasBase = 16'h0400;
   localparam logic [ApbAddrW-1:0] RegSfBase = 16'h0500;
   localparam logic [ApbAddrW-1:0] RegWindowMask = 16'hFF00;
-  localparam logic [ApbAddrW-1:0] RegDecBase = 16'h1000;
-  localparam logic [ApbAddrW-1:0] RegDecMask = 16'hF000;
+  localparam logic [ApbAddrW-1:0] RegDecoderBase = 16'h1000;
+  localparam logic [ApbAddrW-1:0] RegDecoderMask = 16'hF000;
 
   // QoS settings
   localparam int unsigned QosRateW = 17;

@@ -217,7 +217,7 @@ module lpc_regs
 
   // Drive the register bus
   assign window = apb_addr_q[15:8];
-  assign sel_rdec = ((apb_addr_q & RegDecMask) == RegDecBase);
+  assign sel_rdec = ((apb_addr_q & RegDecoderMask) == RegDecoderBase);
   assign sel_qos = ((apb_addr_q & RegWindowMask) == RegQosBase);
   assign sel_rras = ((apb_addr_q & RegWindowMask) == RegRasBase);
   assign sel_sf = ((apb_addr_q & RegWindowMask) == RegSfBase);

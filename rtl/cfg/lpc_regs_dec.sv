@@ -134,7 +134,7 @@ module lpc_regs_dec
   assign host_sel = regs_rdec_req.addr[11:9];
   assign decoder_sel = regs_rdec_req.addr[8:6];
   assign word_sel = regs_rdec_req.addr[5:2];
-  assign mapped = ((regs_rdec_req.addr & RegDecMask) == RegDecBase) &&
+  assign mapped = ((regs_rdec_req.addr & RegDecoderMask) == RegDecoderBase) &&
                   (32'(host_sel) < NUM_HOSTS) && (32'(decoder_sel) < NUM_DECODERS) &&
                   (word_sel <= DecStatus);
   assign unused_req = ^{regs_rdec_req.read, regs_rdec_req.addr[1:0]};

@@ -33,27 +33,31 @@ TOP_MAKEFILE = Path(__file__).resolve().parent / "tb_top_opt.mk"
 # A unit testbench is compiled as one C++ file. At -O0 the two precompiled
 # headers and the headers that every file reads cost more than the code.
 UNIT_MAKEFLAGS = ["VM_PARALLEL_BUILDS=0"]
-# A top-level build with more than one home compiles lpc_home once, as a
-# Verilator library that every home links, because Verilator writes the C++
-# of a module once per instance and the homes are half of a build. Every home
-# of a build has the same parameters, since the home index is a port.
-HOME_MODULE = "lpc_home"
-HOME_SOURCE = "rtl/home/lpc_home.sv"
-HOME_LIBRARY = "lpc_home_library"
+# A top-level build compiles each of these modules once, as a Verilator
+# library that every instance links, when it has more than one instance,
+# because Verilator writes the C++ of a module once per instance. The homes,
+# host ports and address decoders make most of a build. Every instance of one
+# has the same parameters, since its index is a port. Each module is named
+# with its source and the parameter of tb_top that counts its instances.
+LIBRARY_MODULES = {
+    "lpc_home": ("rtl/home/lpc_home.sv", "NUM_MEDIA"),
+    "lpc_host_port": ("rtl/host/lpc_host_port.sv", "NUM_HOSTS"),
+    "lpc_addr_decode": ("rtl/host/lpc_addr_decode.sv", "NUM_HOSTS"),
+}
+TB_TOP_SOURCE = "dv/tb/tb_top.sv"
 VERILATOR_LIBRARY = [
     "verilator", "--cc", "--assert", "-Wno-fatal", "-Werror-USERERROR",
-    "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2", "--lib-create", HOME_LIBRARY,
-    "--top-module", HOME_MODULE,
+    "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
 ]
 # The bound checkers and cover points, which the library takes from the
 # testbench file list
 CHECKER_DIRS = ("dv/checkers/", "dv/coverage/")
-HOME_PARAMETER = re.compile(r"^\s*parameter\s+.*?\b([A-Z][A-Z0-9_]*)\s*=\s*(.+?),?\s*$")
+PARAMETER = re.compile(r"^\s*parameter\s+.*?\b([A-Z][A-Z0-9_]*)\s*=\s*(.+?),?\s*$")
 # The library's wrapper frees its model in the final block, before the
 # testbench's main writes the coverage counters that the model holds, so the
 # model is left for the process exit to free
 LIBRARY_FREE = "delete handlep__V;"
-HOME_BIND = re.compile(rf"^[ \t]*bind\s+{HOME_MODULE}\s[^;]*;[ \t]*\n?", re.M)
+BIND = r"^[ \t]*bind\s+{}\s[^;]*;[ \t]*\n?"
 # Every test build counts lines, branches and cover points, so make coverage
 # reads the test runs and needs no build of its own
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage/scope.vlt"]
@@ -129,7 +133,9 @@ def make_plan(root, build):
     if test_list.exists():
         configs = read_configs(root / "dv/tests/configs", errors, "top")
         release = read_release(root, configs, errors)
-        home = read_home(root, errors)
+        headers = {module: read_header(root, source, module, errors)
+                   for module, (source, _) in LIBRARY_MODULES.items()}
+        defaults = read_header(root, TB_TOP_SOURCE, "tb_top", errors)
         for config, args in configs.items():
             builds[f"top/{config}"] = {
                 "dir": str(build / "top" / config),
@@ -139,7 +145,7 @@ def make_plan(root, build):
                          "-MAKEFLAGS", f"-f {TOP_MAKEFILE}"] + args,
                 "coverage": COVERAGE_ARGS,
                 "release": config in release,
-                "library": home_library(home, args),
+                "libraries": libraries(headers, defaults, args),
             }
         if not (root / "dv/tb/tb.f").exists():
             errors.append(("top", "dv/tb/tb.f missing"))
@@ -168,43 +174,45 @@ def make_plan(root, build):
             "tests": tests, "errors": errors}
 
 
-def read_home(root, errors):
-    """Return the header of lpc_home up to its port list and its parameters."""
-    path = Path(root) / HOME_SOURCE
+def read_header(root, source, module, errors):
+    """Return the header of a module up to the end of its port list, and its parameters."""
+    path = Path(root) / source
     lines = path.read_text().splitlines() if path.exists() else []
     start = next((index for index, text in enumerate(lines)
-                  if text.startswith(f"module {HOME_MODULE}")), None)
+                  if text.startswith(f"module {module}")), None)
     end = next((index for index, text in enumerate(lines) if text == ");"), None)
     if start is None or end is None or end < start:
-        errors.append(("top", f"{HOME_SOURCE}: cannot find the port list of {HOME_MODULE}"))
+        errors.append(("top", f"{source}: cannot find the header of {module}"))
         return None
     parameters = {}
     for text in lines[start:end]:
-        match = HOME_PARAMETER.match(text)
+        match = PARAMETER.match(text)
         if match:
             parameters[match.group(1)] = match.group(2)
-    if "NUM_MEDIA" not in parameters:
-        errors.append(("top", f"{HOME_SOURCE}: cannot read the parameters of {HOME_MODULE}"))
-        return None
-    return {"header": "\n".join(lines[start:end + 1]), "parameters": parameters}
+    return {"module": module, "source": source, "header": "\n".join(lines[start:end + 1]),
+            "parameters": parameters}
 
 
-def home_library(home, args):
-    """Return the parameters of a build's home library, or None for a single home."""
-    if home is None:
-        return None
-    values = dict(home["parameters"])
-    defines = []
+def libraries(headers, defaults, args):
+    """Return the libraries of a top-level build, one per module with several instances."""
+    overrides, defines = {}, []
     for arg in args:
         if arg.startswith("-G"):
             name, value = arg[2:].split("=", 1)
-            if name in values:
-                values[name] = value
+            overrides[name] = value
         else:
             defines.append(arg)
-    if values["NUM_MEDIA"].strip() == "1":
-        return None
-    return {"header": home["header"], "values": values, "defines": defines}
+    chosen = []
+    for module, (_, count) in LIBRARY_MODULES.items():
+        header = headers[module]
+        if header is None or defaults is None:
+            continue
+        instances = overrides.get(count, defaults["parameters"].get(count, "1"))
+        if instances.strip() == "1":
+            continue
+        values = {name: overrides.get(name, value) for name, value in header["parameters"].items()}
+        chosen.append(dict(header, values=values, defines=defines))
+    return chosen
 
 
 def read_release(root, configs, errors):
@@ -248,12 +256,12 @@ def compile_build(plan, name, quiet=False):
     start = time.time()
     cpu_start = cpu_seconds()
 
-    # Compile the home library first, then the rest of the build around it.
+    # Compile the libraries first, then the rest of the build around them.
     # The model is linked again every time, because its makefile does not
-    # depend on the library.
+    # depend on the libraries.
     status = 0
-    if spec.get("library"):
-        args, status = build_home_library(plan, spec, out, cache, environment)
+    if spec.get("libraries"):
+        args, status = build_libraries(plan, spec, out, cache, environment)
         (out / spec["exe"]).unlink(missing_ok=True)
     command = VERILATOR_BUILD + ["-MAKEFLAGS", f"OPT_FAST={spec['opt']}", "--Mdir", str(out),
                                  "-o", spec["exe"]] + spec.get("coverage", []) + args + cache
@@ -261,7 +269,7 @@ def compile_build(plan, name, quiet=False):
         command += ["-MAKEFLAGS", flag]
     (out / "build.cmd").write_text(shlex.join(command) + "\n")
     if status == 0:
-        with open(out / "build.log", "a" if spec.get("library") else "w") as log:
+        with open(out / "build.log", "a" if spec.get("libraries") else "w") as log:
             status = subprocess.run(command, cwd=plan["root"], stdout=log,
                                     stderr=subprocess.STDOUT, env=environment).returncode
     if status != 0 or not (out / spec["exe"]).exists():
@@ -276,79 +284,87 @@ def compile_build(plan, name, quiet=False):
     return True
 
 
-def build_home_library(plan, spec, out, cache, environment):
-    """Compile lpc_home into a library and return the build's arguments that link it."""
-    library = spec["library"]
+def build_libraries(plan, spec, out, cache, environment):
+    """Compile the libraries of a build and return the build's arguments that link them."""
     root = Path(plan["root"])
-    home = out / "home"
-    home.mkdir(parents=True, exist_ok=True)
-    values = library["values"]
-
-    # Compile the library with every checker and cover point bound into the home
+    work = out / "libraries"
+    work.mkdir(parents=True, exist_ok=True)
+    (out / "build.log").write_text("")
     checkers = [text.strip() for text in (root / "dv/tb/tb.f").read_text().splitlines()
                 if text.strip().startswith(CHECKER_DIRS + ("+incdir+",))]
-    (home / "library.f").write_text("\n".join(["-f rtl/lpc.f"] + checkers) + "\n")
-    command = VERILATOR_LIBRARY + ["--Mdir", str(home / "library")] + spec.get("coverage", []) + [
-        "-f", str(home / "library.f")] + [
-        f"-G{parameter}={value}" for parameter, value in values.items()
-    ] + library["defines"]
-    make = ["make", "-C", str(home / "library"), "-f", f"V{HOME_MODULE}.mk", "-j", "2",
-            f"OPT_FAST={spec['opt']}"] + cache[1::2]
-    (home / "library.cmd").write_text(shlex.join(command) + "\n" + shlex.join(make) + "\n")
-    with open(out / "build.log", "w") as log:
-        status = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                env=environment).returncode
-        if status != 0:
-            return spec["args"], status
-        wrapper = home / "library" / f"{HOME_LIBRARY}.cpp"
-        text = wrapper.read_text() if wrapper.exists() else ""
-        if text.count(LIBRARY_FREE) != 1:
-            log.write(f"{wrapper} does not free its model once with {LIBRARY_FREE}\n")
-            return spec["args"], 1
-        if f"// {LIBRARY_FREE}" not in text:
-            wrapper.write_text(text.replace(LIBRARY_FREE, f"// {LIBRARY_FREE}"))
-        log.flush()
-        status = subprocess.run(make, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                env=environment).returncode
-    archive = home / "library" / f"lib{HOME_LIBRARY}.a"
-    if status != 0 or not archive.exists():
-        return spec["args"], status or 1
+    (work / "library.f").write_text("\n".join(["-f rtl/lpc.f"] + checkers) + "\n")
+    stand_ins, linked = {}, []
+    for library in spec["libraries"]:
+        module, values = library["module"], library["values"]
+        name = f"{module}_library"
+        folder = work / module
 
-    # Stand in for lpc_home with its own header, and refuse other parameters
-    mismatch = " ||\n      ".join(f"{parameter} != ({value})"
-                                   for parameter, value in values.items())
-    (home / f"{HOME_MODULE}.sv").write_text(
-        f"// Home slice linked from {HOME_LIBRARY}, written by scripts/tests.py\n\n"
-        f"{library['header']}\n\n"
-        f"  if ({mismatch}) begin : g_library_parameters\n"
-        f"    $error(\"{HOME_LIBRARY} was built for other parameters\");\n"
-        f"  end\n\n"
-        f"  {HOME_LIBRARY} u_library (.*);\n\n"
-        f"endmodule\n")
+        # Compile the library with every checker and cover point bound into it
+        command = VERILATOR_LIBRARY + ["--lib-create", name, "--top-module", module, "--Mdir",
+                                       str(folder)] + spec.get("coverage", []) + [
+            "-f", str(work / "library.f")] + [
+            f"-G{parameter}={value}" for parameter, value in values.items()
+        ] + library["defines"]
+        make = ["make", "-C", str(folder), "-f", f"V{module}.mk", "-j", "2",
+                f"OPT_FAST={spec['opt']}"] + cache[1::2]
+        (work / f"{module}.cmd").write_text(shlex.join(command) + "\n" + shlex.join(make) + "\n")
+        with open(out / "build.log", "a") as log:
+            status = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    env=environment).returncode
+            if status != 0:
+                return spec["args"], status
+            wrapper = folder / f"{name}.cpp"
+            text = wrapper.read_text() if wrapper.exists() else ""
+            if text.count(LIBRARY_FREE) != 1:
+                log.write(f"{wrapper} does not free its model once with {LIBRARY_FREE}\n")
+                return spec["args"], 1
+            if f"// {LIBRARY_FREE}" not in text:
+                wrapper.write_text(text.replace(LIBRARY_FREE, f"// {LIBRARY_FREE}"))
+            log.flush()
+            status = subprocess.run(make, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    env=environment).returncode
+        archive = folder / f"lib{name}.a"
+        if status != 0 or not archive.exists():
+            return spec["args"], status or 1
+        linked += [str(folder / f"{name}.sv"), str(archive.resolve())]
 
-    # Point the file lists at the stand-in and leave out the binds into
-    # lpc_home, which the library holds
+        # Stand in for the module with its own header, and refuse other parameters
+        mismatch = " ||\n      ".join(f"{parameter} != ({value})"
+                                       for parameter, value in values.items())
+        stand_ins[library["source"]] = work / f"{module}.sv"
+        (work / f"{module}.sv").write_text(
+            f"// {module} linked from {name}, written by scripts/tests.py\n\n"
+            f"{library['header']}\n\n"
+            f"  if ({mismatch}) begin : g_library_parameters\n"
+            f"    $error(\"{name} was built for other parameters\");\n"
+            f"  end\n\n"
+            f"  {name} u_library (.*);\n\n"
+            f"endmodule\n")
+
+    # Point the file lists at the stand-ins and leave out the binds into the
+    # library modules, which the libraries hold
+    binds = re.compile("|".join(BIND.format(library["module"]) for library in spec["libraries"]),
+                       re.M)
     lists = {}
     for file_list, kind in (("rtl/lpc.f", "rtl"), ("dv/tb/tb.f", "tb")):
         lines, replaced = [], 0
         for text in (root / file_list).read_text().splitlines():
             word = text.strip()
-            if word == HOME_SOURCE:
-                text, replaced = str(home / f"{HOME_MODULE}.sv"), replaced + 1
+            if word in stand_ins:
+                text, replaced = str(stand_ins[word]), replaced + 1
             elif word.endswith(".sv") and (root / word).exists():
-                source = (root / word).read_text()
-                kept, count = HOME_BIND.subn("", source)
+                kept, count = binds.subn("", (root / word).read_text())
                 if count:
-                    text, replaced = str(home / Path(word).name), replaced + count
-                    (home / Path(word).name).write_text(kept)
+                    text = str(work / Path(word).name)
+                    (work / Path(word).name).write_text(kept)
             lines.append(text)
-        if kind == "rtl" and replaced != 1:
-            (out / "build.log").write_text(f"{file_list} does not list {HOME_SOURCE} once\n")
+        if kind == "rtl" and replaced != len(stand_ins):
+            with open(out / "build.log", "a") as log:
+                log.write(f"{file_list} does not list each of {', '.join(stand_ins)} once\n")
             return spec["args"], 1
-        lists[file_list] = home / f"{kind}.f"
+        lists[file_list] = work / f"{kind}.f"
         lists[file_list].write_text("\n".join(lines) + "\n")
-    args = [str(lists.get(arg, arg)) for arg in spec["args"]]
-    return args + [str(home / "library" / f"{HOME_LIBRARY}.sv"), str(archive.resolve())], 0
+    return [str(lists.get(arg, arg)) for arg in spec["args"]] + linked, 0
 
 
 def run_test(plan, name, timeout):

@@ -49,6 +49,10 @@ VERILATOR_LIBRARY = [
     "verilator", "--cc", "--assert", "-Wno-fatal", "-Werror-USERERROR",
     "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
 ]
+# A library of less C++ than this is compiled as one file, as a unit testbench
+# is. A larger one is compiled file by file, because at -O1 one large file
+# takes gcc longer than its parts.
+LIBRARY_ONE_FILE_BYTES = 4_000_000
 # The bound checkers and cover points, which the library takes from the
 # testbench file list
 CHECKER_DIRS = ("dv/checkers/", "dv/coverage/")
@@ -305,14 +309,19 @@ def build_libraries(plan, spec, out, cache, environment):
             "-f", str(work / "library.f")] + [
             f"-G{parameter}={value}" for parameter, value in values.items()
         ] + library["defines"]
-        make = ["make", "-C", str(folder), "-f", f"V{module}.mk", "-j", "2",
-                f"OPT_FAST={spec['opt']}"] + cache[1::2]
-        (work / f"{module}.cmd").write_text(shlex.join(command) + "\n" + shlex.join(make) + "\n")
         with open(out / "build.log", "a") as log:
             status = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
                                     env=environment).returncode
             if status != 0:
                 return spec["args"], status
+            make = ["make", "-C", str(folder), "-f", f"V{module}.mk", "-j", "2",
+                    f"OPT_FAST={spec['opt']}"] + cache[1::2]
+            size = sum(path.stat().st_size for path in folder.glob("*.cpp")
+                       if not path.name.endswith("__ALL.cpp"))
+            if size < LIBRARY_ONE_FILE_BYTES:
+                make.append("VM_PARALLEL_BUILDS=0")
+            (work / f"{module}.cmd").write_text(shlex.join(command) + "\n" +
+                                                shlex.join(make) + "\n")
             wrapper = folder / f"{name}.cpp"
             text = wrapper.read_text() if wrapper.exists() else ""
             if text.count(LIBRARY_FREE) != 1:

@@ -24,8 +24,8 @@ WALL_LIMIT_FACTOR = 4
 # The top-level builds are compiled at -O1, which takes about twice as long to
 # build and runs the long top-level tests about five times faster.
 VERILATOR_BUILD = [
-    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
-    "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
+    "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+    "-Werror-USERERROR", "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
 ]
 # The test procedures of tb_top run a few times per test and make its largest
 # C++ file, so they are compiled without optimization, the design at -O1.
@@ -62,6 +62,17 @@ PARAMETER = re.compile(r"^\s*parameter\s+.*?\b([A-Z][A-Z0-9_]*)\s*=\s*(.+?),?\s*
 # model is left for the process exit to free
 LIBRARY_FREE = "delete handlep__V;"
 BIND = r"^[ \t]*bind\s+{}\s[^;]*;[ \t]*\n?"
+# Verilator writes a C++ file for each small class of the testbench, and each
+# of them loads the precompiled header of the whole model for a few hundred
+# bytes of code, about a CPU second apiece. A build compiled file by file
+# therefore compiles its files below this size as one file for the fast code
+# and one for the slow code. The test procedures of tb_top keep their own
+# files, which scripts/tb_top_opt.mk compiles without optimization, and so do
+# the groups of files that Verilator writes for a library, which are small
+# files that include large ones.
+SMALL_FILE_BYTES = 64_000
+CLASS_LIST = r"^VM_CLASSES_{} \+= \\\n((?:[ \t]+\S+ \\\n)*)"
+OWN_FILE = re.compile(r"_tb_top__[0-9]+$|_vm_classes_")
 # Every test build counts lines, branches and cover points, so make coverage
 # reads the test runs and needs no build of its own
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage/scope.vlt"]
@@ -145,8 +156,8 @@ def make_plan(root, build):
                 "dir": str(build / "top" / config),
                 "exe": "Vtb_top",
                 "opt": "-O1",
-                "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top",
-                         "-MAKEFLAGS", f"-f {TOP_MAKEFILE}"] + args,
+                "make": ["-f", str(TOP_MAKEFILE)],
+                "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top"] + args,
                 "coverage": COVERAGE_ARGS,
                 "release": config in release,
                 "libraries": libraries(headers, defaults, args),
@@ -253,7 +264,7 @@ def compile_build(plan, name, quiet=False):
 
     # Reuse compiled objects across builds and mutants when ccache is there
     if shutil.which("ccache"):
-        cache = ["-MAKEFLAGS", "OBJCACHE=ccache"]
+        cache = ["OBJCACHE=ccache"]
         environment.setdefault("CCACHE_DIR", plan["cache"])
     if not quiet:
         print(f"build {name}", flush=True)
@@ -267,15 +278,25 @@ def compile_build(plan, name, quiet=False):
     if spec.get("libraries"):
         args, status = build_libraries(plan, spec, out, cache, environment)
         (out / spec["exe"]).unlink(missing_ok=True)
-    command = VERILATOR_BUILD + ["-MAKEFLAGS", f"OPT_FAST={spec['opt']}", "--Mdir", str(out),
-                                 "-o", spec["exe"]] + spec.get("coverage", []) + args + cache
-    for flag in spec.get("make", []):
-        command += ["-MAKEFLAGS", flag]
+
+    # Verilate, then compile with the small files joined
+    command = VERILATOR_BUILD + ["--Mdir", str(out), "-o", spec["exe"]] + spec.get(
+        "coverage", []) + args
+    make = ["make", "-C", str(out), "-f", f"{spec['exe']}.mk", "-j", "2",
+            f"OPT_FAST={spec['opt']}"] + spec.get("make", []) + cache
     (out / "build.cmd").write_text(shlex.join(command) + "\n")
     if status == 0:
         with open(out / "build.log", "a" if spec.get("libraries") else "w") as log:
             status = subprocess.run(command, cwd=plan["root"], stdout=log,
                                     stderr=subprocess.STDOUT, env=environment).returncode
+            if status == 0:
+                if "VM_PARALLEL_BUILDS=0" not in make:
+                    make += join_small_files(out, spec["exe"])
+                with open(out / "build.cmd", "a") as record:
+                    record.write(shlex.join(make) + "\n")
+                log.flush()
+                status = subprocess.run(make, cwd=plan["root"], stdout=log,
+                                        stderr=subprocess.STDOUT, env=environment).returncode
     if status != 0 or not (out / spec["exe"]).exists():
         if not quiet:
             print(f"BUILD FAILED {name} (exit {status}), last lines of {out}/build.log:")
@@ -286,6 +307,30 @@ def compile_build(plan, name, quiet=False):
     if not quiet:
         print(f"built {name} in {time.time() - start:.0f} s, {cpu:.0f} s of CPU", flush=True)
     return True
+
+
+def join_small_files(out, prefix):
+    """Join the small C++ files of a build into one file each for the fast and slow code.
+
+    Return the make arguments that list the joined files in place of their parts."""
+    path = out / f"{prefix}_classes.mk"
+    classes = path.read_text() if path.exists() else ""
+    arguments = []
+    for kind, suffix in (("FAST", ""), ("SLOW", "__Slow")):
+        match = re.search(CLASS_LIST.format(kind), classes, re.M)
+        names = match.group(1).replace("\\", " ").split() if match else []
+        small = [name for name in names if not OWN_FILE.search(name)
+                 and (out / f"{name}.cpp").stat().st_size < SMALL_FILE_BYTES]
+        if len(small) < 2:
+            continue
+        joined = f"{prefix}__joined{suffix}"
+        text = "".join(f'#include "{name}.cpp"\n' for name in small)
+        path = out / f"{joined}.cpp"
+        if not path.exists() or path.read_text() != text:
+            path.write_text(text)
+        kept = [name for name in names if name not in small] + [joined]
+        arguments.append(f"VM_CLASSES_{kind}={' '.join(kept)}")
+    return arguments
 
 
 def build_libraries(plan, spec, out, cache, environment):
@@ -315,11 +360,13 @@ def build_libraries(plan, spec, out, cache, environment):
             if status != 0:
                 return spec["args"], status
             make = ["make", "-C", str(folder), "-f", f"V{module}.mk", "-j", "2",
-                    f"OPT_FAST={spec['opt']}"] + cache[1::2]
+                    f"OPT_FAST={spec['opt']}"] + cache
             size = sum(path.stat().st_size for path in folder.glob("*.cpp")
-                       if not path.name.endswith("__ALL.cpp"))
+                       if not path.name.endswith(("__ALL.cpp", "__joined.cpp", "__joined__Slow.cpp")))
             if size < LIBRARY_ONE_FILE_BYTES:
                 make.append("VM_PARALLEL_BUILDS=0")
+            else:
+                make += join_small_files(folder, f"V{module}")
             (work / f"{module}.cmd").write_text(shlex.join(command) + "\n" +
                                                 shlex.join(make) + "\n")
             wrapper = folder / f"{name}.cpp"

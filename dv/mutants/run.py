@@ -50,6 +50,10 @@ def build_and_run(tree, build, test, timeout, cache):
     plan["cache"] = str(cache)
     if test not in plan["tests"]:
         return "missing", f"no test named {test}"
+
+    # Leave out the coverage counters, which judge no run and which make
+    # coverage never reads from a mutant
+    plan["builds"][plan["tests"][test]["build"]]["coverage"] = []
     if not tests.compile_build(plan, plan["tests"][test]["build"], quiet=True):
         return "build error", f"see {plan['builds'][plan['tests'][test]['build']]['dir']}/build.log"
     verdict, reason, _ = tests.run_test(plan, test, timeout)

@@ -66,13 +66,17 @@ BIND = r"^[ \t]*bind\s+{}\s[^;]*;[ \t]*\n?"
 # of them loads the precompiled header of the whole model for a few hundred
 # bytes of code, about a CPU second apiece. A build compiled file by file
 # therefore compiles its files below this size as one file for the fast code
-# and one for the slow code. The test procedures of tb_top keep their own
-# files, which scripts/tb_top_opt.mk compiles without optimization, and so do
-# the groups of files that Verilator writes for a library, which are small
-# files that include large ones.
+# and one for the slow code. The groups of files that Verilator writes for a
+# library are small files that include large ones, and are left alone.
 SMALL_FILE_BYTES = 64_000
 CLASS_LIST = r"^VM_CLASSES_{} \+= \\\n((?:[ \t]+\S+ \\\n)*)"
-OWN_FILE = re.compile(r"_tb_top__[0-9]+$|_vm_classes_")
+VERILATOR_GROUP = re.compile(r"_vm_classes_")
+# The test procedures of tb_top are compiled without optimization and without
+# the precompiled header (scripts/tb_top_opt.mk), so each of their files reads
+# every header of the model, about 3.5 CPU s. They are joined into files of up
+# to this size, whose names keep the pattern that the makefile selects.
+PROCEDURE_FILE = re.compile(r"_tb_top__[0-9]+$")
+PROCEDURE_GROUP_BYTES = 4_000_000
 # Every test build counts lines, branches and cover points, so make coverage
 # reads the test runs and needs no build of its own
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage/scope.vlt"]
@@ -310,7 +314,7 @@ def compile_build(plan, name, quiet=False):
 
 
 def join_small_files(out, prefix):
-    """Join the small C++ files of a build into one file each for the fast and slow code.
+    """Join the small C++ files of a build, and its test procedures into a few files.
 
     Return the make arguments that list the joined files in place of their parts."""
     path = out / f"{prefix}_classes.mk"
@@ -319,17 +323,37 @@ def join_small_files(out, prefix):
     for kind, suffix in (("FAST", ""), ("SLOW", "__Slow")):
         match = re.search(CLASS_LIST.format(kind), classes, re.M)
         names = match.group(1).replace("\\", " ").split() if match else []
-        small = [name for name in names if not OWN_FILE.search(name)
-                 and (out / f"{name}.cpp").stat().st_size < SMALL_FILE_BYTES]
-        if len(small) < 2:
-            continue
-        joined = f"{prefix}__joined{suffix}"
-        text = "".join(f'#include "{name}.cpp"\n' for name in small)
-        path = out / f"{joined}.cpp"
-        if not path.exists() or path.read_text() != text:
-            path.write_text(text)
-        kept = [name for name in names if name not in small] + [joined]
-        arguments.append(f"VM_CLASSES_{kind}={' '.join(kept)}")
+        sizes = {name: (out / f"{name}.cpp").stat().st_size for name in names}
+
+        # Collect the small files, and the procedures in files of a bounded size
+        groups = [(f"{prefix}__joined{suffix}", [
+            name for name in names if sizes[name] < SMALL_FILE_BYTES
+            and not PROCEDURE_FILE.search(name) and not VERILATOR_GROUP.search(name)])]
+        procedures = []
+        for name in names:
+            if not PROCEDURE_FILE.search(name):
+                continue
+            if not procedures or sum(sizes[part] for part in procedures[-1]) + sizes[name] > \
+                    PROCEDURE_GROUP_BYTES:
+                procedures.append([])
+            procedures[-1].append(name)
+        groups += [(f"{prefix}_tb_top__joined{index}", parts)
+                   for index, parts in enumerate(procedures)]
+
+        # Write each group of two or more files as one file
+        joined = {}
+        for group, parts in groups:
+            if len(parts) < 2:
+                continue
+            text = "".join(f'#include "{name}.cpp"\n' for name in parts)
+            path = out / f"{group}.cpp"
+            if not path.exists() or path.read_text() != text:
+                path.write_text(text)
+            joined.update({name: group for name in parts})
+        if joined:
+            kept = [name for name in names if name not in joined]
+            kept += sorted(set(joined.values()), key=list(joined.values()).index)
+            arguments.append(f"VM_CLASSES_{kind}={' '.join(kept)}")
     return arguments
 
 

@@ -185,7 +185,9 @@ should catch it. The rows are drawn by dv/mutants/draw.py and only appended.
 dv/mutants/ci_units. It applies each row to a copy of rtl/ under the build
 folder, builds the named test against the copy and expects the test to fail
 within ``MUTANT_TIMEOUT`` (300 s). A row whose fault is equivalent is waived in
-its status column with a reason, and at most two rows may be waived.
+its status column with a reason, and at most two rows may be waived. The
+mutant builds leave out the coverage counters, which judge no run, so
+``make coverage`` reads the test runs only.
 
 Lint and elaboration
 --------------------
@@ -230,9 +232,11 @@ target and of the whole run. It fails if any target fails, and a target that
 cannot run, such as a missing ``make formal``, fails it too.
 
 The pool takes every core, because ``make lint``, ``make elab`` and
-``make formal`` end within the first part of the run, and the compiles of a
-build take their jobs from the pool's job server rather than from a count of
-their own.
+``make formal`` end within the first part of the run. The pool starts the
+top-level builds first and the mutants last, so the run ends on jobs of less
+than a minute each. Each build compiles with two jobs of its own beside the
+pool's jobs, which keeps the cores busy while another build runs Verilator or
+links.
 
 ``.ci/run`` is the command that CI calls. It installs the distribution
 packages that are missing (make, g++, perl, python3, coreutils and ccache),
@@ -244,21 +248,95 @@ count of ``make test``.
 CI time
 -------
 
-The README gives the limits and the wall and CPU seconds of each target in the
-last ``.ci/run`` on a clean clone. In that run the CPU time spread over 8
-cores (1,948 s) was about the wall clock, so the machine was busy throughout
-and only less CPU can shorten the run.
+CI stops a run at 120 minutes, and the machine that runs it may have only two
+cores. ``.ci/run`` restricted to two cores (``taskset -c 0,1``) must therefore
+end within 100 minutes. Both cores stay busy until the pool ends on its short
+mutant jobs, so the wall clock of such a run is about half of its CPU time,
+and only less CPU can shorten it. The README gives the limits and the wall and
+CPU seconds of each target in the last ``.ci/run`` on a clean clone.
 
-Most of the CPU goes into the C++ that Verilator writes for the five top-level
-builds, about 74 MB for the default build, compiled at about 12 CPU seconds a
-megabyte at ``-O1``. Verilator 5.052 writes the code of a module once for
-every instance. An instance reads its inputs through its parent's signals,
-and every assertion message carries the instance name, so the eight homes of
-the default build make 36.6 MB of it as eight copies, and the sixteen homes of
-``h2m16`` make that build the slowest. Getting under the CPU limit needs C++
-shared between the instances of a module, which a Verilator that substitutes a
-parameterized hierarchical block would give. The changes below were measured
-against the default build and left out.
+Most of the CPU goes into compiling the C++ that Verilator writes for the five
+top-level builds and into running the top-level tests. scripts/tests.py keeps
+the compile time down as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Reason
+   * - ``lpc_home``, ``lpc_host_port`` and ``lpc_addr_decode`` are compiled
+       once per top-level build as a Verilator library (``--lib-create``)
+       that every instance links, when the build has more than one instance
+     - Verilator 5.052 writes the code of a module once for every instance,
+       and the homes alone were half of the C++ of the default build
+   * - a library of less than 4 MB of C++ and every unit testbench are
+       compiled as one C++ file
+     - below that size the precompiled header and the headers that every
+       file reads cost more than the code
+   * - the C++ files of a top-level build below 64 KB are joined into one
+       file for the fast code and one for the slow code
+     - Verilator writes a file for each class of the testbench, about 200 of
+       them in a build, and each loaded the precompiled header of the whole
+       model for a few hundred bytes of code
+   * - the test procedures of ``tb_top`` are joined into files of up to 4 MB
+     - they are compiled without optimization and so without the precompiled
+       header, and each of their 18 files read every header of the model
+   * - the mutant builds leave out the coverage counters
+     - a mutant unit testbench compiles and runs about 15% faster without
+       them
+   * - ccache is used within the run
+     - ``.ci/run`` gives every run an empty ``HOME``, so only objects
+       compiled earlier in the same run are reused, mostly the Verilator
+       runtime of each kind of build
+
+The compile CPU seconds of the five top-level builds, first in the last
+``.ci/run`` on a clean clone before these joins and the two smaller libraries,
+and then in the job pool of ``make ci`` (``make test`` and ``make mutants``)
+run by itself on two cores of the same machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Build
+     - Homes only as a library
+     - Now
+     - Change
+   * - ``default``
+     - 930
+     - 454
+     - −476
+   * - ``minimal``
+     - 874
+     - 432
+     - −442
+   * - ``h8m3``
+     - 1,079
+     - 499
+     - −580
+   * - ``h2m16``
+     - 953
+     - 463
+     - −490
+   * - ``range_min``
+     - 643
+     - 219
+     - −424
+   * - all five
+     - 4,479
+     - 2,067
+     - −2,412
+
+In that pool run the 48 builds took 3,111 CPU s to compile (the 43 unit
+testbenches 1,044 of them), the 171 tests 3,590 to run (``default`` 2,057 and
+``h8m3`` 774) and the 43 mutants 1,105. The pool used 7,857 CPU s in 3,962 s
+of wall clock, so both cores were busy to its end. With ``make lint``,
+``make elab`` and ``make formal`` at their figures in the README (555, 528 and
+316 CPU s), a two-core ``.ci/run`` comes to about 9,260 CPU s, or about 78
+minutes. That estimate has not been checked by a two-core ``.ci/run``.
+
+The changes below were measured and left out.
 
 .. list-table::
    :header-rows: 1
@@ -288,10 +366,17 @@ against the default build and left out.
    * - ``-Og`` on ``default``
      - compile 903 CPU s against 1,083, tests 18% to 43% slower
        (``same_line_hosts`` 210 s against 154, ``perf_read`` 66 against 46)
-     - a loss on ``default``; on ``minimal``, ``h2m16`` and ``range_min`` it
-       would save an estimated 400 CPU s, not made
+     - a loss on ``default``; on ``minimal``, ``h2m16`` and ``range_min``
+       it was estimated to save 400 CPU s before the joins halved their
+       compile time, not made
    * - clang 14 in place of gcc 12
      - unit ``sf`` build 285 CPU s against 68
+     - left out
+   * - Mutant builds compiled file by file, so that ccache reuses the
+       files of the unit testbench that a mutant leaves unchanged
+     - a mutant of the ``cfg`` testbench changed 1 to 8 of its 10 large C++
+       files, and the testbench compiled file by file took about 44 CPU s
+       at ``-O0`` against 23 as one file
      - left out
    * - slang's instance cache in ``make elab``
      - ``default`` 100 user s against 119, ``range_max`` 469 against 469;
@@ -300,14 +385,3 @@ against the default build and left out.
 
 Coverage instrumentation costs about 8% of the C++ of the default build
 (68.4 MB without it) and nothing measurable in its runs.
-
-The figures of the last run predate the move of the tracker's entries into
-``lpc_tracker_bank`` and the split of ``lpc_media_dispatch``. Built side by
-side on a loaded machine, the default top-level model of the split RTL took
-1,331 CPU s to build against 1,113 s before, and its runs of
-``private_write`` seed 2 and ``perf_read`` seed 13 took 57 and 61 CPU s
-against 35 and 43 s. The next ``.ci/run`` will therefore take longer. A
-``.ci/run`` of the split RTL beside a layout run took 2,898 s and 333 CPU
-minutes, and the kernel stopped its ``make elab`` for lack of memory, which
-``make elab`` run alone afterwards did not repeat. Neither of those runs
-measures the targets, because the machine was shared.

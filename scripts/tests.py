@@ -385,8 +385,9 @@ def build_libraries(plan, spec, out, cache, environment):
                 return spec["args"], status
             make = ["make", "-C", str(folder), "-f", f"V{module}.mk", "-j", "2",
                     f"OPT_FAST={spec['opt']}"] + cache
+            joined = ("__ALL.cpp", "__joined.cpp", "__joined__Slow.cpp")
             size = sum(path.stat().st_size for path in folder.glob("*.cpp")
-                       if not path.name.endswith(("__ALL.cpp", "__joined.cpp", "__joined__Slow.cpp")))
+                       if not path.name.endswith(joined))
             if size < LIBRARY_ONE_FILE_BYTES:
                 make.append("VM_PARALLEL_BUILDS=0")
             else:

@@ -24,8 +24,8 @@ WALL_LIMIT_FACTOR = 4
 # The top-level builds are compiled at -O1, which takes about twice as long to
 # build and runs the long top-level tests about five times faster.
 VERILATOR_BUILD = [
-    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
-    "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
+    "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+    "-Werror-USERERROR", "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
 ]
 # The test procedures of tb_top run a few times per test and make its largest
 # C++ file, so they are compiled without optimization, the design at -O1.
@@ -33,27 +33,50 @@ TOP_MAKEFILE = Path(__file__).resolve().parent / "tb_top_opt.mk"
 # A unit testbench is compiled as one C++ file. At -O0 the two precompiled
 # headers and the headers that every file reads cost more than the code.
 UNIT_MAKEFLAGS = ["VM_PARALLEL_BUILDS=0"]
-# A top-level build with more than one home compiles lpc_home once, as a
-# Verilator library that every home links, because Verilator writes the C++
-# of a module once per instance and the homes are half of a build. Every home
-# of a build has the same parameters, since the home index is a port.
-HOME_MODULE = "lpc_home"
-HOME_SOURCE = "rtl/home/lpc_home.sv"
-HOME_LIBRARY = "lpc_home_library"
+# A top-level build compiles each of these modules once, as a Verilator
+# library that every instance links, when it has more than one instance,
+# because Verilator writes the C++ of a module once per instance. The homes,
+# host ports and address decoders make most of a build. Every instance of one
+# has the same parameters, since its index is a port. Each module is named
+# with its source and the parameter of tb_top that counts its instances.
+LIBRARY_MODULES = {
+    "lpc_home": ("rtl/home/lpc_home.sv", "NUM_MEDIA"),
+    "lpc_host_port": ("rtl/host/lpc_host_port.sv", "NUM_HOSTS"),
+    "lpc_addr_decode": ("rtl/host/lpc_addr_decode.sv", "NUM_HOSTS"),
+}
+TB_TOP_SOURCE = "dv/tb/tb_top.sv"
 VERILATOR_LIBRARY = [
     "verilator", "--cc", "--assert", "-Wno-fatal", "-Werror-USERERROR",
-    "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2", "--lib-create", HOME_LIBRARY,
-    "--top-module", HOME_MODULE,
+    "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
 ]
+# A library of less C++ than this is compiled as one file, as a unit testbench
+# is. A larger one is compiled file by file, because at -O1 one large file
+# takes gcc longer than its parts.
+LIBRARY_ONE_FILE_BYTES = 4_000_000
 # The bound checkers and cover points, which the library takes from the
 # testbench file list
 CHECKER_DIRS = ("dv/checkers/", "dv/coverage/")
-HOME_PARAMETER = re.compile(r"^\s*parameter\s+.*?\b([A-Z][A-Z0-9_]*)\s*=\s*(.+?),?\s*$")
+PARAMETER = re.compile(r"^\s*parameter\s+.*?\b([A-Z][A-Z0-9_]*)\s*=\s*(.+?),?\s*$")
 # The library's wrapper frees its model in the final block, before the
 # testbench's main writes the coverage counters that the model holds, so the
 # model is left for the process exit to free
 LIBRARY_FREE = "delete handlep__V;"
-HOME_BIND = re.compile(rf"^[ \t]*bind\s+{HOME_MODULE}\s[^;]*;[ \t]*\n?", re.M)
+BIND = r"^[ \t]*bind\s+{}\s[^;]*;[ \t]*\n?"
+# Verilator writes a C++ file for each small class of the testbench, and each
+# of them loads the precompiled header of the whole model for a few hundred
+# bytes of code, about a CPU second apiece. A build compiled file by file
+# therefore compiles its files below this size as one file for the fast code
+# and one for the slow code. The groups of files that Verilator writes for a
+# library are small files that include large ones, and are left alone.
+SMALL_FILE_BYTES = 64_000
+CLASS_LIST = r"^VM_CLASSES_{} \+= \\\n((?:[ \t]+\S+ \\\n)*)"
+VERILATOR_GROUP = re.compile(r"_vm_classes_")
+# The test procedures of tb_top are compiled without optimization and without
+# the precompiled header (scripts/tb_top_opt.mk), so each of their files reads
+# every header of the model, about 3.5 CPU s. They are joined into files of up
+# to this size, whose names keep the pattern that the makefile selects.
+PROCEDURE_FILE = re.compile(r"_tb_top__[0-9]+$")
+PROCEDURE_GROUP_BYTES = 4_000_000
 # Every test build counts lines, branches and cover points, so make coverage
 # reads the test runs and needs no build of its own
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage/scope.vlt"]
@@ -141,17 +164,19 @@ def make_plan(root, build):
     if test_list.exists():
         configs = read_configs(root / "dv/tests/configs", errors, "top")
         release = read_release(root, configs, errors)
-        home = read_home(root, errors)
+        headers = {module: read_header(root, source, module, errors)
+                   for module, (source, _) in LIBRARY_MODULES.items()}
+        defaults = read_header(root, TB_TOP_SOURCE, "tb_top", errors)
         for config, args in configs.items():
             builds[f"top/{config}"] = {
                 "dir": str(build / "top" / config),
                 "exe": "Vtb_top",
                 "opt": "-O1",
-                "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top",
-                         "-MAKEFLAGS", f"-f {TOP_MAKEFILE}"] + args,
+                "make": ["-f", str(TOP_MAKEFILE)],
+                "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top"] + args,
                 "coverage": COVERAGE_ARGS,
                 "release": config in release,
-                "library": home_library(home, args),
+                "libraries": libraries(headers, defaults, args),
             }
         if not (root / "dv/tb/tb.f").exists():
             errors.append(("top", "dv/tb/tb.f missing"))
@@ -180,43 +205,45 @@ def make_plan(root, build):
             "tests": tests, "errors": errors}
 
 
-def read_home(root, errors):
-    """Return the header of lpc_home up to its port list and its parameters."""
-    path = Path(root) / HOME_SOURCE
+def read_header(root, source, module, errors):
+    """Return the header of a module up to the end of its port list, and its parameters."""
+    path = Path(root) / source
     lines = path.read_text().splitlines() if path.exists() else []
     start = next((index for index, text in enumerate(lines)
-                  if text.startswith(f"module {HOME_MODULE}")), None)
+                  if text.startswith(f"module {module}")), None)
     end = next((index for index, text in enumerate(lines) if text == ");"), None)
     if start is None or end is None or end < start:
-        errors.append(("top", f"{HOME_SOURCE}: cannot find the port list of {HOME_MODULE}"))
+        errors.append(("top", f"{source}: cannot find the header of {module}"))
         return None
     parameters = {}
     for text in lines[start:end]:
-        match = HOME_PARAMETER.match(text)
+        match = PARAMETER.match(text)
         if match:
             parameters[match.group(1)] = match.group(2)
-    if "NUM_MEDIA" not in parameters:
-        errors.append(("top", f"{HOME_SOURCE}: cannot read the parameters of {HOME_MODULE}"))
-        return None
-    return {"header": "\n".join(lines[start:end + 1]), "parameters": parameters}
+    return {"module": module, "source": source, "header": "\n".join(lines[start:end + 1]),
+            "parameters": parameters}
 
 
-def home_library(home, args):
-    """Return the parameters of a build's home library, or None for a single home."""
-    if home is None:
-        return None
-    values = dict(home["parameters"])
-    defines = []
+def libraries(headers, defaults, args):
+    """Return the libraries of a top-level build, one per module with several instances."""
+    overrides, defines = {}, []
     for arg in args:
         if arg.startswith("-G"):
             name, value = arg[2:].split("=", 1)
-            if name in values:
-                values[name] = value
+            overrides[name] = value
         else:
             defines.append(arg)
-    if values["NUM_MEDIA"].strip() == "1":
-        return None
-    return {"header": home["header"], "values": values, "defines": defines}
+    chosen = []
+    for module, (_, count) in LIBRARY_MODULES.items():
+        header = headers[module]
+        if header is None or defaults is None:
+            continue
+        instances = overrides.get(count, defaults["parameters"].get(count, "1"))
+        if instances.strip() == "1":
+            continue
+        values = {name: overrides.get(name, value) for name, value in header["parameters"].items()}
+        chosen.append(dict(header, values=values, defines=defines))
+    return chosen
 
 
 def read_release(root, configs, errors):
@@ -253,29 +280,39 @@ def compile_build(plan, name, quiet=False):
 
     # Reuse compiled objects across builds and mutants when ccache is there
     if shutil.which("ccache"):
-        cache = ["-MAKEFLAGS", "OBJCACHE=ccache"]
+        cache = ["OBJCACHE=ccache"]
         environment.setdefault("CCACHE_DIR", plan["cache"])
     if not quiet:
         print(f"build {name}", flush=True)
     start = time.time()
     cpu_start = cpu_seconds()
 
-    # Compile the home library first, then the rest of the build around it.
+    # Compile the libraries first, then the rest of the build around them.
     # The model is linked again every time, because its makefile does not
-    # depend on the library.
+    # depend on the libraries.
     status = 0
-    if spec.get("library"):
-        args, status = build_home_library(plan, spec, out, cache, environment)
+    if spec.get("libraries"):
+        args, status = build_libraries(plan, spec, out, cache, environment)
         (out / spec["exe"]).unlink(missing_ok=True)
-    command = VERILATOR_BUILD + ["-MAKEFLAGS", f"OPT_FAST={spec['opt']}", "--Mdir", str(out),
-                                 "-o", spec["exe"]] + spec.get("coverage", []) + args + cache
-    for flag in spec.get("make", []):
-        command += ["-MAKEFLAGS", flag]
+
+    # Verilate, then compile with the small files joined
+    command = VERILATOR_BUILD + ["--Mdir", str(out), "-o", spec["exe"]] + spec.get(
+        "coverage", []) + args
+    make = ["make", "-C", str(out), "-f", f"{spec['exe']}.mk", "-j", "2",
+            f"OPT_FAST={spec['opt']}"] + spec.get("make", []) + cache
     (out / "build.cmd").write_text(shlex.join(command) + "\n")
     if status == 0:
-        with open(out / "build.log", "a" if spec.get("library") else "w") as log:
+        with open(out / "build.log", "a" if spec.get("libraries") else "w") as log:
             status = subprocess.run(command, cwd=plan["root"], stdout=log,
                                     stderr=subprocess.STDOUT, env=environment).returncode
+            if status == 0:
+                if "VM_PARALLEL_BUILDS=0" not in make:
+                    make += join_small_files(out, spec["exe"])
+                with open(out / "build.cmd", "a") as record:
+                    record.write(shlex.join(make) + "\n")
+                log.flush()
+                status = subprocess.run(make, cwd=plan["root"], stdout=log,
+                                        stderr=subprocess.STDOUT, env=environment).returncode
     if status != 0 or not (out / spec["exe"]).exists():
         if not quiet:
             print(f"BUILD FAILED {name} (exit {status}), last lines of {out}/build.log:")
@@ -288,79 +325,139 @@ def compile_build(plan, name, quiet=False):
     return True
 
 
-def build_home_library(plan, spec, out, cache, environment):
-    """Compile lpc_home into a library and return the build's arguments that link it."""
-    library = spec["library"]
-    root = Path(plan["root"])
-    home = out / "home"
-    home.mkdir(parents=True, exist_ok=True)
-    values = library["values"]
+def join_small_files(out, prefix):
+    """Join the small C++ files of a build, and its test procedures into a few files.
 
-    # Compile the library with every checker and cover point bound into the home
+    Return the make arguments that list the joined files in place of their parts."""
+    path = out / f"{prefix}_classes.mk"
+    classes = path.read_text() if path.exists() else ""
+    arguments = []
+    for kind, suffix in (("FAST", ""), ("SLOW", "__Slow")):
+        match = re.search(CLASS_LIST.format(kind), classes, re.M)
+        names = match.group(1).replace("\\", " ").split() if match else []
+        sizes = {name: (out / f"{name}.cpp").stat().st_size for name in names}
+
+        # Collect the small files, and the procedures in files of a bounded size
+        groups = [(f"{prefix}__joined{suffix}", [
+            name for name in names if sizes[name] < SMALL_FILE_BYTES
+            and not PROCEDURE_FILE.search(name) and not VERILATOR_GROUP.search(name)])]
+        procedures = []
+        for name in names:
+            if not PROCEDURE_FILE.search(name):
+                continue
+            if not procedures or sum(sizes[part] for part in procedures[-1]) + sizes[name] > \
+                    PROCEDURE_GROUP_BYTES:
+                procedures.append([])
+            procedures[-1].append(name)
+        groups += [(f"{prefix}_tb_top__joined{index}", parts)
+                   for index, parts in enumerate(procedures)]
+
+        # Write each group of two or more files as one file
+        joined = {}
+        for group, parts in groups:
+            if len(parts) < 2:
+                continue
+            text = "".join(f'#include "{name}.cpp"\n' for name in parts)
+            path = out / f"{group}.cpp"
+            if not path.exists() or path.read_text() != text:
+                path.write_text(text)
+            joined.update({name: group for name in parts})
+        if joined:
+            kept = [name for name in names if name not in joined]
+            kept += sorted(set(joined.values()), key=list(joined.values()).index)
+            arguments.append(f"VM_CLASSES_{kind}={' '.join(kept)}")
+    return arguments
+
+
+def build_libraries(plan, spec, out, cache, environment):
+    """Compile the libraries of a build and return the build's arguments that link them."""
+    root = Path(plan["root"])
+    work = out / "libraries"
+    work.mkdir(parents=True, exist_ok=True)
+    (out / "build.log").write_text("")
     checkers = [text.strip() for text in (root / "dv/tb/tb.f").read_text().splitlines()
                 if text.strip().startswith(CHECKER_DIRS + ("+incdir+",))]
-    (home / "library.f").write_text("\n".join(["-f rtl/lpc.f"] + checkers) + "\n")
-    command = VERILATOR_LIBRARY + ["--Mdir", str(home / "library")] + spec.get("coverage", []) + [
-        "-f", str(home / "library.f")] + [
-        f"-G{parameter}={value}" for parameter, value in values.items()
-    ] + library["defines"]
-    make = ["make", "-C", str(home / "library"), "-f", f"V{HOME_MODULE}.mk", "-j", "2",
-            f"OPT_FAST={spec['opt']}"] + cache[1::2]
-    (home / "library.cmd").write_text(shlex.join(command) + "\n" + shlex.join(make) + "\n")
-    with open(out / "build.log", "w") as log:
-        status = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                env=environment).returncode
-        if status != 0:
-            return spec["args"], status
-        wrapper = home / "library" / f"{HOME_LIBRARY}.cpp"
-        text = wrapper.read_text() if wrapper.exists() else ""
-        if text.count(LIBRARY_FREE) != 1:
-            log.write(f"{wrapper} does not free its model once with {LIBRARY_FREE}\n")
-            return spec["args"], 1
-        if f"// {LIBRARY_FREE}" not in text:
-            wrapper.write_text(text.replace(LIBRARY_FREE, f"// {LIBRARY_FREE}"))
-        log.flush()
-        status = subprocess.run(make, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                env=environment).returncode
-    archive = home / "library" / f"lib{HOME_LIBRARY}.a"
-    if status != 0 or not archive.exists():
-        return spec["args"], status or 1
+    (work / "library.f").write_text("\n".join(["-f rtl/lpc.f"] + checkers) + "\n")
+    stand_ins, linked = {}, []
+    for library in spec["libraries"]:
+        module, values = library["module"], library["values"]
+        name = f"{module}_library"
+        folder = work / module
 
-    # Stand in for lpc_home with its own header, and refuse other parameters
-    mismatch = " ||\n      ".join(f"{parameter} != ({value})"
-                                   for parameter, value in values.items())
-    (home / f"{HOME_MODULE}.sv").write_text(
-        f"// Home slice linked from {HOME_LIBRARY}, written by scripts/tests.py\n\n"
-        f"{library['header']}\n\n"
-        f"  if ({mismatch}) begin : g_library_parameters\n"
-        f"    $error(\"{HOME_LIBRARY} was built for other parameters\");\n"
-        f"  end\n\n"
-        f"  {HOME_LIBRARY} u_library (.*);\n\n"
-        f"endmodule\n")
+        # Compile the library with every checker and cover point bound into it
+        command = VERILATOR_LIBRARY + ["--lib-create", name, "--top-module", module, "--Mdir",
+                                       str(folder)] + spec.get("coverage", []) + [
+            "-f", str(work / "library.f")] + [
+            f"-G{parameter}={value}" for parameter, value in values.items()
+        ] + library["defines"]
+        with open(out / "build.log", "a") as log:
+            status = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    env=environment).returncode
+            if status != 0:
+                return spec["args"], status
+            make = ["make", "-C", str(folder), "-f", f"V{module}.mk", "-j", "2",
+                    f"OPT_FAST={spec['opt']}"] + cache
+            joined = ("__ALL.cpp", "__joined.cpp", "__joined__Slow.cpp")
+            size = sum(path.stat().st_size for path in folder.glob("*.cpp")
+                       if not path.name.endswith(joined))
+            if size < LIBRARY_ONE_FILE_BYTES:
+                make.append("VM_PARALLEL_BUILDS=0")
+            else:
+                make += join_small_files(folder, f"V{module}")
+            (work / f"{module}.cmd").write_text(shlex.join(command) + "\n" +
+                                                shlex.join(make) + "\n")
+            wrapper = folder / f"{name}.cpp"
+            text = wrapper.read_text() if wrapper.exists() else ""
+            if text.count(LIBRARY_FREE) != 1:
+                log.write(f"{wrapper} does not free its model once with {LIBRARY_FREE}\n")
+                return spec["args"], 1
+            if f"// {LIBRARY_FREE}" not in text:
+                wrapper.write_text(text.replace(LIBRARY_FREE, f"// {LIBRARY_FREE}"))
+            log.flush()
+            status = subprocess.run(make, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    env=environment).returncode
+        archive = folder / f"lib{name}.a"
+        if status != 0 or not archive.exists():
+            return spec["args"], status or 1
+        linked += [str(folder / f"{name}.sv"), str(archive.resolve())]
 
-    # Point the file lists at the stand-in and leave out the binds into
-    # lpc_home, which the library holds
+        # Stand in for the module with its own header, and refuse other parameters
+        mismatch = " ||\n      ".join(f"{parameter} != ({value})"
+                                       for parameter, value in values.items())
+        stand_ins[library["source"]] = work / f"{module}.sv"
+        (work / f"{module}.sv").write_text(
+            f"// {module} linked from {name}, written by scripts/tests.py\n\n"
+            f"{library['header']}\n\n"
+            f"  if ({mismatch}) begin : g_library_parameters\n"
+            f"    $error(\"{name} was built for other parameters\");\n"
+            f"  end\n\n"
+            f"  {name} u_library (.*);\n\n"
+            f"endmodule\n")
+
+    # Point the file lists at the stand-ins and leave out the binds into the
+    # library modules, which the libraries hold
+    binds = re.compile("|".join(BIND.format(library["module"]) for library in spec["libraries"]),
+                       re.M)
     lists = {}
     for file_list, kind in (("rtl/lpc.f", "rtl"), ("dv/tb/tb.f", "tb")):
         lines, replaced = [], 0
         for text in (root / file_list).read_text().splitlines():
             word = text.strip()
-            if word == HOME_SOURCE:
-                text, replaced = str(home / f"{HOME_MODULE}.sv"), replaced + 1
+            if word in stand_ins:
+                text, replaced = str(stand_ins[word]), replaced + 1
             elif word.endswith(".sv") and (root / word).exists():
-                source = (root / word).read_text()
-                kept, count = HOME_BIND.subn("", source)
+                kept, count = binds.subn("", (root / word).read_text())
                 if count:
-                    text, replaced = str(home / Path(word).name), replaced + count
-                    (home / Path(word).name).write_text(kept)
+                    text = str(work / Path(word).name)
+                    (work / Path(word).name).write_text(kept)
             lines.append(text)
-        if kind == "rtl" and replaced != 1:
-            (out / "build.log").write_text(f"{file_list} does not list {HOME_SOURCE} once\n")
+        if kind == "rtl" and replaced != len(stand_ins):
+            with open(out / "build.log", "a") as log:
+                log.write(f"{file_list} does not list each of {', '.join(stand_ins)} once\n")
             return spec["args"], 1
-        lists[file_list] = home / f"{kind}.f"
+        lists[file_list] = work / f"{kind}.f"
         lists[file_list].write_text("\n".join(lines) + "\n")
-    args = [str(lists.get(arg, arg)) for arg in spec["args"]]
-    return args + [str(home / "library" / f"{HOME_LIBRARY}.sv"), str(archive.resolve())], 0
+    return [str(lists.get(arg, arg)) for arg in spec["args"]] + linked, 0
 
 
 def run_test(plan, name, timeout):

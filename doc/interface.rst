@@ -295,9 +295,9 @@ error code. With ``FEATURE_DC`` = 0 every extent command returns
 ``MB_RC_UNSUPPORTED``.
 
 Zero writes run at background priority under the rule of section Weighted
-arbitration, and a background op takes a tracker entry only where the pool
-has room (see Quality of service), so zeroing progresses unless hosts that
-hold back their credits keep the whole pool. A 256 MB
+arbitration, and each home keeps one tracker entry for background ops (see
+Quality of service), so zeroing progresses whatever the hosts do with their
+NDR and DRS credits. A 256 MB
 extent is 4M lines, so zeroing one takes at least 4M cycles at its home.
 
 Media ports
@@ -441,6 +441,7 @@ the BI completion never waits on the REQ channel.
 * After a reset of the device, a host holds no line of the device.
 
 The device always accepts a BIRSP, because every outstanding BI has a slot.
+A BIRSP that no BIREQ asked for is dropped (see below).
 
 Each home tracks the lines of its shared extents in a 16-way snoop filter of
 ``SF_ENTRIES / NUM_MEDIA`` entries. A host is a holder of a line from the DRS
@@ -482,19 +483,39 @@ eviction's BIRSPs have arrived. No later request can delay it, so its wait is
 bounded by the requests already queued on the evicted line, one BIREQ round
 trip and a few cycles.
 
+Each host port first checks every BIRSP against the BIREQs it has sent to its
+host. The port keeps one outstanding bit per BI id of the build. The bit of an
+id is set in the cycle a BIREQ with that id is sent to the host
+(``host_bireq_valid`` high) and cleared when a BIRSP with that id leaves the
+port for its home. The check is made when the BIRSP reaches the head of the
+port's four-entry BIRSP buffer:
+
+* A BIRSP whose id names a home at or above ``NUM_MEDIA`` is dropped without
+  a record (see Address decode).
+* A BIRSP whose id has its bit clear is dropped at the port. It reaches no
+  home and uses no op slot, and the port logs exactly one
+  ``ERR_BI_UNEXPECTED`` record for it, with the fields that a home gives the
+  record (below) and the media port that the id names.
+* Any other BIRSP clears the bit and goes on to the home that the id names.
+
+A reset clears every bit. A home therefore receives at most one BIRSP from host h for each BIREQ that
+it has sent to h, whatever h sends. Every BIRSP takes its buffer entry and
+returns its credit in the usual way, also when it is dropped. A BIRSP that is
+dropped at the port may wait at the head of the buffer for up to one cycle
+per duplicate-tag record of the same port that is logged meanwhile, so that
+neither record is lost at the port.
+
 The home takes a BIRSP as an answer only while the BI slot named by its id
 waits on that host, and only if the slot still serves the line it served when
 the BIRSP entered the home. Every other BIRSP that reaches a home is dropped
-there: one with an id that no BI uses, from a host that was not a target, a
-second answer, or a late answer whose slot was launched again for another
-line. A dropped BIRSP changes no snoop-filter state, no BI and no request, its
-data is not used, and the home logs exactly one ``ERR_BI_UNEXPECTED`` record
-for it, with source ``SRC_HOME``, the answering host, the BI id in the tag
-field, the home's media port and address 0. A BIRSP whose id names a home
-outside the build reaches no home (see Address decode). A host that answers a
-BIREQ before it has received it breaks the rules above, and whether that
-answer is taken or dropped is free. Either way it can act only on the line of
-that BI.
+there, for example a BIRSP whose slot launched again for another line while
+the BIRSP was on its way. A dropped BIRSP changes no snoop-filter state, no BI
+and no request, and its data is not used. Each dropped BIRSP whose id names a
+home of the build, at the port or at the home, logs exactly one ``ERR_BI_UNEXPECTED`` record with source
+``SRC_HOME``, the answering host, the BI id in the tag field, the media port
+of the home that the id names and address 0. A host that answers a BIREQ
+before it has received it breaks the rules above, and whether that answer is
+taken or dropped is free. Either way it can act only on the line of that BI.
 
 A conflict-free shared read (a line that no other host holds exclusive, with a
 free or matching way and no other op on its snoop-filter set in the pipeline)
@@ -502,7 +523,8 @@ takes at most 2 cycles more than a private read from ``host_req_valid`` to
 ``media_arvalid``.
 
 The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
-the device sends no BIREQ and returns BIRSP credits, and ADD_EXTENT of a
+the device sends no BIREQ, so every BIRSP is dropped at its host port with
+its record and its credit returned, and ADD_EXTENT of a
 shared extent whose mask names more than one host returns
 ``MB_RC_UNSUPPORTED``. An extent with shared 1 and one host is served like a
 private one.
@@ -584,7 +606,9 @@ Each home shares two resources among the hosts: its E = ``TRACKER_ENTRIES`` /
 ``READ_BUF_SLOTS`` read-buffer slots. Each host has a quota and a reserve of
 each. The reserve is room that no other host can take. The rest of the home,
 above the reserves, is a pool that every host can draw on up to its quota. One set of registers
-applies at every home, and each home keeps its own counts.
+applies at every home, and each home keeps its own counts. Each home also has
+one tracker entry more than E, the background entry, which only zero writes
+and scrub reads can use (see below).
 
 The use u(h) of host h at a home is counted for each resource:
 
@@ -609,11 +633,16 @@ read-buffer slot    every read of h that the home has       its data leaves the 
 
 A read takes its physical slot when its AR is issued or when it is forwarded,
 but its unit is held from the cycle the home takes it. With C the capacity of
-the resource (E or ``READ_BUF_SLOTS``), q(h) the quota (0 counts as 1),
-r'(h) the reserve that the home applies (see Changes under traffic) and b the
-units that background ops hold (see below), the free part of the pool is
+the resource, q(h) the quota (0 counts as 1), r'(h) the reserve that the home
+applies (see Changes under traffic), b the units that background ops hold and
+r_b the background reserve (see below), the free part of the pool is
 
-    F = C - b - sum over all hosts of max(u(h), r'(h))
+    F = C - max(b, r_b) - sum over all hosts of max(u(h), r'(h))
+
+For the tracker entries C = E + 1 and r_b = 1 (the background entry). For the
+read-buffer slots C = ``READ_BUF_SLOTS`` and r_b = 0. The hosts together can
+therefore hold at most E entries and ``READ_BUF_SLOTS`` slots of a home, as
+they could without the background entry.
 
 A host's use up to its reserve comes out of its reserve, and use above it
 comes out of the pool, so a freed unit goes back to the pool while the host
@@ -643,16 +672,38 @@ resource, its reads never stop at AR, and neither the write that one of its
 reads was forwarded from nor a request behind its reads on a line waits for
 its credits.
 
-Background ops (zero writes and scrub reads) have no reserve and draw on the
-pool only. The home takes a background op only while F >= 1 for the tracker
-entries and, for a scrub read, for the read-buffer slots, and the op holds its
-units as a host request does: a zero write its entry until its media write
-response, and a scrub read its entry and its slot until its data is in the
-read buffer. A background op that has waited 32 cycles takes
-the next slot in which its pools have room (see Weighted arbitration). So no
-background op takes a unit that backs a reserve, and hosts that hold back
-their credits and fill a pool stop the zero writes and scrub reads of that
-home until units come back to the pool.
+Background ops (zero writes and scrub reads) hold their units as a host
+request does: a zero write its entry until its media write response, and a
+scrub read its entry and its slot until its data is in the read buffer. The
+home takes a background op only when all of the following hold:
+
+* for the tracker entries, b < 1 (the background entry is unused) or F >= 1;
+* for a scrub read, F >= 1 for the read-buffer slots;
+* the tracker has a free entry.
+
+One background op at a time can therefore always take a tracker entry,
+whatever the hosts hold, and further ones draw on the pool. No background op
+takes a unit that backs a host's reserve. A background op that has seen 32
+picks of other sources takes the next slot in which it can be taken (see
+Weighted arbitration).
+
+A zero write that the home has taken waits only for media, for earlier
+requests on its line up to their release points and, on a shared extent, for
+the BIRSPs of its BIREQs. Its wait to be taken is bounded by the background
+rule and by the previous background op on the background entry, which waits
+for the same things. So when every host answers its BIREQs, zeroing, and with
+it RELEASE_EXTENT and the zeroing after reset, progresses at every home
+whatever the hosts do with their NDR and DRS credits.
+
+Scrub reads have no read-buffer reserve, because the hosts must be able to
+hold every slot of a home (see below). Zero writes and scrub reads reach a
+home through one background input (see Patrol scrub). A scrub read that the
+home cannot take because its read-buffer pool is closed never holds back the
+zero writes of that home: while the pool is closed and a zero write is
+waiting, the zero write is offered instead, and the scrub read is offered
+again once the pool has room. Hosts that hold back their DRS credits and fill
+the read-buffer pool of a home stop its scrub reads for as long as they hold
+it.
 
 The isolation of the requirements follows. Take any set of hosts that hold back
 their NDR and DRS credits, and a host h whose credits flow and whose two
@@ -671,10 +722,17 @@ Requests of other hosts to lines of shared extents can then wait as well,
 even on lines that the holding host does not share, because they need a BI
 slot of the same home. Lines of private extents never need one.
 
-Nor does it cover a host that sends BIRSPs that no BI expects. The home takes a
-BIRSP ahead of every host request, and drops an unexpected one only after it
-has used an op slot of the home, so a host that sends such BIRSPs in every
-cycle can keep the home from taking any request.
+A BI cannot be completed without its host's answer, because the host may hold
+the only modified copy of the line. Completing it after a time-out would
+either lose that data or poison the line for every host that shares it, and
+keeping a host that withholds its answers to the lines it shares would need a
+share of the BI slots, eviction entries and wait queues per host. This limit
+therefore stays.
+
+A host that sends BIRSPs that no BIREQ asked for is covered. Its host port
+drops every such BIRSP before it reaches a home (see Back-invalidate), so it
+takes no op slot of any home, and each home sees at most one BIRSP of that
+host per BIREQ it has sent the host.
 
 A host can hold the whole home when the other hosts' reserves are 0 and its
 quota is at least the capacity. With the reset values every host can hold up
@@ -700,7 +758,9 @@ home between their AR handshake or forward and their DRS leaving the home.
 Reserve registers
 ~~~~~~~~~~~~~~~~~
 
-The sum of the reserves of each resource never exceeds its capacity. A write
+The sum of the host reserves never exceeds E for the tracker entries or
+``READ_BUF_SLOTS`` for the read-buffer slots, so the background entry is never
+part of a host reserve. A write
 to ``TRACKER_RESERVE[h]`` stores min(v, E - the sum of ``TRACKER_RESERVE`` of
 every other host), where v is the written field after the byte strobes are
 applied, and a write to ``RBUF_RESERVE[h]`` does the same with
@@ -777,9 +837,9 @@ grants to other sources at the head of its queue takes the next grant. At a
 media channel a grant is an AR or AW handshake, and the other sources are the
 hosts. At the home a grant is an op taken into the home, and the other sources
 are host requests and the home's own BI responses and retries. There the
-background op waits for a free tracker entry and for room in the pool once it
-has seen 32, and BI responses and retries, which need none, still go ahead in
-the meantime. The count starts when the op reaches the head and no cycle
+background op waits until it can be taken (see Tracker and read-buffer
+shares) once it has seen 32, and BI responses and retries, which need no
+entry, still go ahead in the meantime. The count starts when the op reaches the head and no cycle
 counts, so the bound holds at any ``AxREADY`` rate. While a host has an op
 waiting, two background grants are therefore at least 32 grants to other
 sources apart. A scrub read holds its read-buffer room from the cycle the home
@@ -791,7 +851,8 @@ Load level
 The home level compares two occupancies of the home against the thresholds of
 ``LEVEL_TRACKER`` and ``LEVEL_QUEUE``, with E as the capacity of both:
 
-* N_t, the home's tracker entries in use, of every host and background op;
+* N_t, the home's tracker entries in use, of every host and background op,
+  the background entry included, so N_t can reach E + 1;
 * N_q, the media ops waiting in the home's read and write queues, accepted
   from the pipeline but not yet issued on AR or AW.
 
@@ -836,8 +897,8 @@ Code Type                   Logged when
                             Poison)
 7    ``ERR_BAD_OPCODE``     a request carries opcode 3
 8    ``ERR_SCRUB_POISON``   a patrol scrub read returns poison or an R error
-9    ``ERR_BI_UNEXPECTED``  a BIRSP arrives that no outstanding BI expects, and is
-                            dropped
+9    ``ERR_BI_UNEXPECTED``  a BIRSP is dropped at its host port or at its home (see
+                            Back-invalidate)
 ==== ====================== ==========================================================
 
 Poison
@@ -871,7 +932,7 @@ answering a full write or a zero    clears the line's poison
 write
 clean BIRSP with ``poison`` set     the poison bit is ignored, because a clean   none
                                     answer carries no data
-BIRSP that no BI expects            dropped, whatever its ``dirty`` and          ``ERR_BI_UNEXPECTED``
+BIRSP that no BIREQ or BI expects   dropped, whatever its ``dirty`` and          ``ERR_BI_UNEXPECTED``
                                     ``poison`` bits (see Back-invalidate)        only
 partial write to a poisoned line    NDR without poison; the line stays poisoned  none
                                     in media, so a later read returns poison
@@ -1213,7 +1274,9 @@ its read of a line before the reads of the next line start. So the time between
 two reads at a port is ``SCRUB_INTERVAL`` cycles when the homes take the reads
 at once, and longer when a home is busy. A new ``SCRUB_INTERVAL`` applies from
 the next set of reads. A home that also has zero writes to
-issue takes zero writes and scrub reads in turn.
+issue takes zero writes and scrub reads in turn, except that zero writes go
+first while its read-buffer pool is closed to scrub reads (see Tracker and
+read-buffer shares).
 
 Clearing ``ENABLE`` stops the scrub after the reads already started, and
 ``SCRUB_STATUS.BUSY`` stays set until they have completed. Setting ``ENABLE``

@@ -121,7 +121,23 @@ Signal                         Dir    Type                           Meaning
 
 Inside the host side, each host port and decoder takes its host index as a
 constant input (``host_id``) rather than a parameter, so one elaborated module
-serves every host. ``lpc_req_xbar`` holds one BIRSP register per host rather
+serves every host.
+
+Each host port checks a BIRSP at the head of its BIRSP buffer against an
+outstanding bit per BI id, ``NUM_MEDIA`` x ``BiSlots`` bits in all. A BIREQ
+sets the bit of its id in the cycle it is registered toward the host, and a
+BIRSP that passes to the crossbar clears it. A head whose bit is clear is
+popped and dropped, and the port logs ``ERR_BI_UNEXPECTED`` for it with source
+``SRC_HOME`` and the home of the id, so the record is the one a home would
+log. The port's record output is shared with the duplicate-tag record, which
+goes first. The dropped BIRSP's record waits in a one-record register, and
+the next drop waits at the head while that register is full, so the port
+loses no record. The bit is read through a mux on the head's id, which comes
+from the buffer's flops, and the pop is decided from flops as before, so the
+check adds no stage to the BIRSP path. The decoder's answer for a BI that
+found no HPA does not pass the check, because its BIREQ never left the port.
+
+``lpc_req_xbar`` holds one BIRSP register per host rather
 than a FIFO per (host, home), because the homes pop every BIRSP head at once.
 A host can therefore pass one BIRSP every two cycles. The QoS regulator's load
 level enters the host port on ``regs_port_load``. Each ``lpc_qos_regulator``
@@ -182,7 +198,13 @@ home takes it, and the next tick waits until every lane is empty. Each lane
 merges the scrub op with the zero writes of ``lpc_sanitize`` onto the home's
 background channel. When both have an op, they alternate, and the choice is
 held while the home has not taken the op, so ``san_home_bg`` is stable while
-``san_home_bg_valid`` is high. Completions on ``home_san_done`` go to both
+``san_home_bg_valid`` is high. The one exception is a scrub read that the home
+cannot take because its read-buffer pool is closed to background. Each home
+reports that on ``home_scrub_rbuf_full``, which the lane registers once more,
+and while the registered flag is set and a zero write waits, the lane offers
+the zero write instead, and the scrub read waits in the lane. The flag comes
+from flops at both ends, so the offer is decided from registered state as
+before. Completions on ``home_san_done`` go to both
 units, and each counts only its own kind. The home serves a scrub read as a
 background read: ``lpc_media_dispatch`` logs poison on it as
 ``ERR_SCRUB_POISON``, and the tracker completes it on ``home_san_done`` without
@@ -346,14 +368,15 @@ Home internals
 the QoS units ``lpc_home_quota``, ``lpc_home_rbuf_quota`` (each with an
 ``lpc_home_reserve``) and ``lpc_home_level``. ``lpc_home`` itself only connects these units, so a unit
 that needs a signal in another form (a per-host flag, a clamped count) derives
-it itself. ``HOME_ENTRIES``
-is ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, and every
-one of them can be taken by a request. A tracker index names a write-buffer
-slot, and with ``FEATURE_SF`` the write buffer holds the request entries, the
-four eviction entries above them and the eight dirty-data slots above those
-(section Shared ops in the pipeline). ``TrackerIndexW`` is 12 bits, enough
-for the 2,060 slots of the largest home (2,048 request entries on one media
-port). A home uses the low bits that its own slots need, and the high bits
+it itself. The request entries of a home are E =
+``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, which hosts
+and background ops can take, and the background entry above them, which only
+background ops can take (section QoS in the home). A tracker index names a
+write-buffer slot, and with ``FEATURE_SF`` the write buffer holds the request
+entries, the four eviction entries above them and the eight dirty-data slots
+above those (section Shared ops in the pipeline). ``TrackerIndexW`` is 12
+bits, enough for the 2,061 slots of the largest home (2,048 request entries
+on one media port). A home uses the low bits that its own slots need, and the high bits
 are zero, so a home of the default build uses 7 of them.
 
 The two sides meet with these signals.
@@ -610,8 +633,10 @@ QoS in the home
 interface specification (section Tracker and read-buffer shares) to one
 resource, and the home has one for the tracker entries and one for the
 read-buffer slots. It counts the use of each host, a take at once and a free
-as it arrives, and the units of background ops as one more class without a
-reserve. It keeps the applied reserve r' of each host, which follows a lowered
+as it arrives, and the units of background ops as one more class with a fixed
+reserve (``BACKGROUND_RESERVE``, 1 for the tracker instance and 0 for the
+read-buffer instance). A registered flag says that background is below its
+reserve, and a background take below it is not a pool draw. It keeps the applied reserve r' of each host, which follows a lowered
 register at once and rises by one unit per step. Each host has two registered
 flags, below its quota and below its r', computed for both outcomes of the
 take from registered state, and the take picks one. The pool is never searched
@@ -627,7 +652,14 @@ host or background op draws while a raise is pending. The arbiter's mask of a
 host is ``!(below quota && (below r' || pool open))``, an AND-OR of registered
 flags, as the quota flag alone was before.
 
-``lpc_home_quota`` feeds the tracker instance. It adds a request when the
+``lpc_home_quota`` feeds the tracker instance. The home builds the tracker
+with ``ReqEntries`` = E + ``BgEntries`` request entries (``BgEntries`` = 1 in
+the package), and the instance has the capacity E + 1 with a background
+reserve of 1, so the hosts can hold E entries as before and background one
+more. The reserve reset values, the reserve clamp of ``lpc_regs_qos`` and the
+load level all use E. ``lpc_home_level`` gets the extra entry as
+``SPARE_ENTRIES`` and adds it to its registered free-entry limits, so a
+level is reached at the same count of entries in use as before. It adds a request when the
 arbiter pops it and a background op when the arbiter takes it, records the
 owner of an entry that P2 allocates to a new host request or background op
 (replays and eviction entries own nothing), and subtracts freed entries

@@ -124,7 +124,8 @@ constant input (``host_id``) rather than a parameter, so one elaborated module
 serves every host.
 
 Each host port checks a BIRSP at the head of its BIRSP buffer against an
-outstanding bit per BI id, ``NUM_MEDIA`` x ``BiSlots`` bits in all. A BIREQ
+outstanding bit per BI id, ``NUM_MEDIA`` x 16 bits in all (every slot value of
+the id, of which a home uses 12). A BIREQ
 sets the bit of its id in the cycle it is registered toward the host, and a
 BIRSP that passes to the crossbar clears it. A head whose bit is clear is
 popped and dropped, and the port logs ``ERR_BI_UNEXPECTED`` for it with source

@@ -53,9 +53,14 @@ package lpc_pkg;
   localparam int unsigned EvictEntries = 4;
   localparam int unsigned BiSlots = BiReqSlots + EvictEntries;
 
+  // Tracker entries of each home beyond its share of TRACKER_ENTRIES, kept for
+  // zero writes and scrub reads
+  localparam int unsigned BgEntries = 1;
+
   // Tracker index, wide enough for every write-buffer slot of the largest home
-  // (request entries, eviction entries and dirty-data slots)
-  localparam int unsigned TrackerIndexW = $clog2(MaxTrackerEntries + EvictEntries + BiReqSlots);
+  // (request entries, the background entry, eviction entries and dirty-data slots)
+  localparam int unsigned TrackerIndexW = $clog2(MaxTrackerEntries + BgEntries + EvictEntries +
+                                                 BiReqSlots);
 
   // Host request opcodes
   typedef enum logic [1:0] {

@@ -38,7 +38,11 @@ bind lpc_host_port lpc_host_port_chk #(
   .xbar_port_drs_valid  (xbar_port_drs_valid),
   .port_xbar_birsp_valid(port_xbar_birsp_valid),
   .port_xbar_birsp      (port_xbar_birsp),
-  .xbar_port_birsp_full (xbar_port_birsp_full)
+  .xbar_port_birsp_full (xbar_port_birsp_full),
+  .host_bireq_valid     (host_bireq_valid),
+  .host_bireq           (host_bireq),
+  .dec_port_birsp_valid (dec_port_birsp_valid),
+  .birsp_drop_stray     (birsp_drop_stray)
 );
 
 bind lpc_tag_table lpc_tag_table_chk #(

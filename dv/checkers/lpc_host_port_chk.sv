@@ -43,7 +43,11 @@ module lpc_host_port_chk
   input logic [NUM_MEDIA-1:0]   xbar_port_drs_valid,
   input logic                   port_xbar_birsp_valid,
   input birsp_msg_t             port_xbar_birsp,
-  input logic [NUM_MEDIA-1:0]   xbar_port_birsp_full
+  input logic [NUM_MEDIA-1:0]   xbar_port_birsp_full,
+  input logic                   host_bireq_valid,
+  input host_bireq_t            host_bireq,
+  input logic                   dec_port_birsp_valid,
+  input logic                   birsp_drop_stray
 );
 
   logic [ReqCountW-1:0]   host_req_credits_q;
@@ -192,9 +196,59 @@ module lpc_host_port_chk
 
   a_duplicate_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (port_ras_err_valid == duplicate_q[1]) &&
-    (!port_ras_err_valid || ((port_ras_err.kind == ERR_TAG_DUPLICATE) &&
-                             (port_ras_err.tag == duplicate_tag_q[1]))))
+    (duplicate_q[1] == (port_ras_err_valid && (port_ras_err.kind == ERR_TAG_DUPLICATE))) &&
+    (!duplicate_q[1] || (port_ras_err.tag == duplicate_tag_q[1])))
   else $error("%m: duplicate-tag record does not match the duplicate requests");
+
+  // BIRSP check: a BIRSP from the host reaches a home only while a BIREQ of its
+  // id is outstanding at the host, as seen on the host wires
+  logic [(1 << BiIdW)-1:0] asked_q;
+  logic                    host_birsp_pass;
+  logic                    stray_record;
+  logic [1:0]              stray_pending_q;
+
+  assign host_birsp_pass = port_xbar_birsp_valid && !dec_port_birsp_valid;
+  assign stray_record    = port_ras_err_valid && (port_ras_err.kind == ERR_BI_UNEXPECTED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asked_q         <= '0;
+      stray_pending_q <= '0;
+    end else begin
+      if (host_birsp_pass) begin
+        asked_q[port_xbar_birsp.id] <= 1'b0;
+      end
+      if (host_bireq_valid) begin
+        asked_q[host_bireq.id] <= 1'b1;
+      end
+      stray_pending_q <= stray_pending_q + 2'(birsp_drop_stray) - 2'(stray_record);
+    end
+  end
+
+  a_birsp_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_birsp_pass |-> asked_q[port_xbar_birsp.id])
+  else $error("%m: BIRSP id 0x%02h passed with no BIREQ of that id outstanding",
+              port_xbar_birsp.id);
+
+  a_bireq_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_bireq_valid |-> !asked_q[host_bireq.id])
+  else $error("%m: BIREQ id 0x%02h sent while one of that id is outstanding", host_bireq.id);
+
+  // Every BIRSP dropped at the port gives one record, held at most while
+  // duplicate-tag records go first
+  a_stray_record_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stray_pending_q <= 2'd1) && (!stray_record || (stray_pending_q == 2'd1)))
+  else $error("%m: BIRSP drop records out of step with the drops");
+
+  a_stray_record_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stray_record |-> (port_ras_err.source == SRC_HOME) && (port_ras_err.host == host_id) &&
+                     (port_ras_err.addr == '0) &&
+                     (port_ras_err.port == port_ras_err.tag[BiIdW-1-:MediaW]) &&
+                     (32'(port_ras_err.port) < NUM_MEDIA))
+  else $error("%m: bad record for a dropped BIRSP");
 
 endmodule

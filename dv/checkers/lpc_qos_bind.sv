@@ -18,7 +18,8 @@ bind lpc_home_reserve lpc_home_reserve_chk #(
   .NUM_HOSTS(NUM_HOSTS),
   .CAPACITY (CAPACITY),
   .FREE_W   (FREE_W),
-  .COUNT_W  (CountW)
+  .COUNT_W  (CountW),
+  .BACKGROUND_RESERVE(BACKGROUND_RESERVE)
 ) u_lpc_home_reserve_chk (
   .clk            (clk),
   .rst_n          (rst_n),
@@ -34,12 +35,14 @@ bind lpc_home_reserve lpc_home_reserve_chk #(
   .reserve_q      (reserve_q),
   .below_reserve_q(below_reserve_q),
   .pool_take      (pool_take),
-  .raise_step     (raise_step)
+  .raise_step     (raise_step),
+  .pool_open      (pool_open)
 );
 
 bind lpc_home_level lpc_home_level_chk #(
   .HOME_ENTRIES (HOME_ENTRIES),
-  .QUEUE_ENTRIES(QUEUE_ENTRIES)
+  .QUEUE_ENTRIES(QUEUE_ENTRIES),
+  .SPARE_ENTRIES(SPARE_ENTRIES)
 ) u_lpc_home_level_chk (
   .clk                 (clk),
   .rst_n               (rst_n),

@@ -47,7 +47,8 @@ module lpc_home_reserve_chk #(
   parameter  int unsigned NUM_HOSTS = 4,
   parameter  int unsigned CAPACITY  = 64,
   parameter  int unsigned FREE_W    = 2,
-  parameter  int unsigned COUNT_W   = 13
+  parameter  int unsigned COUNT_W   = 13,
+  parameter  int unsigned BACKGROUND_RESERVE = 0
 ) (
   input logic                               clk,
   input logic                               rst_n,
@@ -63,14 +64,16 @@ module lpc_home_reserve_chk #(
   input logic [NUM_HOSTS-1:0][COUNT_W-1:0]  reserve_q,
   input logic [NUM_HOSTS-1:0]               below_reserve_q,
   input logic                               pool_take,
-  input logic                               raise_step
+  input logic                               raise_step,
+  input logic                               pool_open
 );
 
   int unsigned committed;
 
   // Sum what the hosts hold or keep reserved and what background holds
   always_comb begin
-    committed = 32'(background_use_q);
+    committed = (32'(background_use_q) > BACKGROUND_RESERVE) ? 32'(background_use_q) :
+                                                               BACKGROUND_RESERVE;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       committed += (use_q[h] > applied_q[h]) ? 32'(use_q[h]) : 32'(applied_q[h]);
     end
@@ -94,6 +97,24 @@ module lpc_home_reserve_chk #(
   a_pool_never_negative : assert property (@(posedge clk) disable iff (!rst_n)
     committed <= CAPACITY)
   else $error("%m: hosts hold or reserve %0d units of %0d", committed, CAPACITY);
+
+  // Background takes above its own reserve come from the open pool, and one
+  // within it is always possible
+  logic background_below;
+
+  if (BACKGROUND_RESERVE > 0) begin : g_background_reserve
+    assign background_below = (32'(background_use_q) < BACKGROUND_RESERVE);
+  end else begin : g_no_background_reserve
+    assign background_below = 1'b0;
+  end
+
+  a_background_pool_take : assert property (@(posedge clk) disable iff (!rst_n)
+    background_take && !background_below |-> pool_take && pool_open)
+  else $error("%m: background drew on the pool uncounted or while it was closed");
+
+  a_background_reserve_open : assert property (@(posedge clk) disable iff (!rst_n)
+    background_below |-> !background_full)
+  else $error("%m: background held back below its own reserve");
 
   // A raise step and a pool take never share a cycle
   a_pool_one_consumer : assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,7 +150,8 @@ module lpc_home_level_chk
 #(
   parameter  int unsigned HOME_ENTRIES  = 64,
   parameter  int unsigned QUEUE_ENTRIES = HOME_ENTRIES,
-  localparam int unsigned CountW        = $clog2(HOME_ENTRIES + 1),
+  parameter  int unsigned SPARE_ENTRIES = 0,
+  localparam int unsigned CountW        = $clog2(HOME_ENTRIES + SPARE_ENTRIES + 1),
   localparam int unsigned QueuedW       = $clog2(QUEUE_ENTRIES + 1)
 ) (
   input logic               clk,
@@ -141,7 +163,8 @@ module lpc_home_level_chk
 
   // Occupancies stay within the entries that can hold them
   a_counts_bound : assert property (@(posedge clk) disable iff (!rst_n)
-    32'(trk_level_free_count) <= HOME_ENTRIES && 32'(disp_level_queued) <= QUEUE_ENTRIES)
+    32'(trk_level_free_count) <= HOME_ENTRIES + SPARE_ENTRIES &&
+    32'(disp_level_queued) <= QUEUE_ENTRIES)
   else $error("%m: occupancy out of range, free %0d queued %0d", trk_level_free_count,
               disp_level_queued);
 

@@ -51,6 +51,7 @@ module lpc_home
   input  logic     san_home_bg_valid,
   input  bg_op_t   san_home_bg,
   output logic     home_san_bg_ready,
+  output logic     home_san_scrub_full,
   output logic     home_san_done_valid,
   output bg_done_t home_san_done,
 
@@ -104,7 +105,12 @@ module lpc_home
   input  logic [               1:0] media_ruser
 );
 
-  localparam int unsigned ReqEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
+  localparam int unsigned HostEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
+  localparam int unsigned ReqEntries = HostEntries + BgEntries;
+
+  // Size the pipeline units for every request entry of the home, the
+  // background entry included. They take their entry count from this product.
+  localparam int unsigned UnitTrackerEntries = ReqEntries * NUM_MEDIA;
   localparam int unsigned HomeEntries = ReqEntries + (FEATURE_SF ? EvictEntries : 0);
   localparam int unsigned EntryW = $clog2(HomeEntries);
   localparam int unsigned BufEntries = HomeEntries + (FEATURE_SF ? BiReqSlots : 0);
@@ -306,7 +312,7 @@ module lpc_home
   lpc_home_arb #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
-    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .TRACKER_ENTRIES(UnitTrackerEntries),
     .LINE_W         (LineW),
     .FEATURE_SF     (FEATURE_SF)
   ) u_arb (
@@ -352,7 +358,7 @@ module lpc_home
   lpc_home_pipe #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
-    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .TRACKER_ENTRIES(UnitTrackerEntries),
     .LINE_W         (LineW),
     .FEATURE_DC     (FEATURE_DC),
     .FEATURE_SF     (FEATURE_SF)
@@ -457,7 +463,7 @@ module lpc_home
   lpc_firewall #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
-    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .TRACKER_ENTRIES(UnitTrackerEntries),
     .MEDIA_EXTENTS  (MEDIA_EXTENTS),
     .EXTENT_SHIFT   (EXTENT_SHIFT),
     .LINE_W         (LineW),
@@ -482,7 +488,7 @@ module lpc_home
   lpc_tracker #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
-    .TRACKER_ENTRIES(TRACKER_ENTRIES),
+    .TRACKER_ENTRIES(UnitTrackerEntries),
     .LINE_W         (LineW),
     .FEATURE_SF     (FEATURE_SF)
   ) u_tracker (
@@ -722,7 +728,8 @@ module lpc_home
   lpc_home_quota #(
     .NUM_HOSTS   (NUM_HOSTS),
     .HOME_ENTRIES(HomeEntries),
-    .REQ_ENTRIES (ReqEntries)
+    .REQ_ENTRIES (ReqEntries),
+    .BG_ENTRIES  (BgEntries)
   ) u_quota (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -764,14 +771,17 @@ module lpc_home
     .rquota_arb_bg_full         (rquota_arb_bg_full)
   );
 
-  // Hold background ops while their pools are closed, a scrub read needs both
-  assign bg_scrub_read     = (san_home_bg.kind == BG_SCRUB_READ);
-  assign arb_quota_bg_full = quota_arb_bg_full || (bg_scrub_read && rquota_arb_bg_full);
+  // Hold background ops while their pools are closed, a scrub read needs both.
+  // The read-buffer flag also tells the scrub to offer zero writes first.
+  assign bg_scrub_read       = (san_home_bg.kind == BG_SCRUB_READ);
+  assign arb_quota_bg_full   = quota_arb_bg_full || (bg_scrub_read && rquota_arb_bg_full);
+  assign home_san_scrub_full = rquota_arb_bg_full;
 
   // Load level from request-entry and queue occupancy
   lpc_home_level #(
-    .HOME_ENTRIES (ReqEntries),
-    .QUEUE_ENTRIES(BufEntries)
+    .HOME_ENTRIES (HostEntries),
+    .QUEUE_ENTRIES(BufEntries),
+    .SPARE_ENTRIES(BgEntries)
   ) u_level (
     .clk                 (clk),
     .rst_n               (rst_n),

@@ -5,7 +5,8 @@ module lpc_home_level
 #(
   parameter  int unsigned HOME_ENTRIES  = 64,
   parameter  int unsigned QUEUE_ENTRIES = HOME_ENTRIES,
-  localparam int unsigned CountW        = $clog2(HOME_ENTRIES + 1),
+  parameter  int unsigned SPARE_ENTRIES = 0,
+  localparam int unsigned CountW        = $clog2(HOME_ENTRIES + SPARE_ENTRIES + 1),
   localparam int unsigned QueuedW       = $clog2(QUEUE_ENTRIES + 1)
 ) (
   input  logic                   clk,
@@ -42,8 +43,9 @@ module lpc_home_level
   // Scale the thresholds to entries over three registered steps, so the
   // constant multiply and the rounding each have a cycle. Level n is reached
   // when count * 256 >= threshold * entries, that is count >= the rounded-up
-  // quotient, and a tracker count is compared as free entries. Out of reset
-  // every step holds the value of a threshold of 255.
+  // quotient, and a tracker count is compared as free entries. The spare
+  // entries are counted free beyond the entries. Out of reset every step holds
+  // the value of a threshold of 255.
   always_comb begin
     for (int unsigned n = 0; n < Levels; n++) begin
       tracker_rounded[n] = (tracker_product_q[n] + ProductW'(255)) >> 8;
@@ -56,14 +58,16 @@ module lpc_home_level
       thresholds_q      <= '1;
       tracker_product_q <= {Levels{ProductW'(255 * HOME_ENTRIES)}};
       queue_product_q   <= {Levels{ProductW'(255 * HOME_ENTRIES)}};
-      free_limit_q      <= {Levels{CountW'(HOME_ENTRIES - (255 * HOME_ENTRIES + 255) / 256)}};
+      free_limit_q      <= {Levels{CountW'(HOME_ENTRIES + SPARE_ENTRIES -
+                                          (255 * HOME_ENTRIES + 255) / 256)}};
       queue_limit_q     <= {Levels{CountW'((255 * HOME_ENTRIES + 255) / 256)}};
     end else begin
       thresholds_q <= regs_home_level;
       for (int unsigned n = 0; n < Levels; n++) begin
         tracker_product_q[n] <= ProductW'(thresholds_q.tracker[n]) * ProductW'(HOME_ENTRIES);
         queue_product_q[n]   <= ProductW'(thresholds_q.media_queue[n]) * ProductW'(HOME_ENTRIES);
-        free_limit_q[n]      <= CountW'(HOME_ENTRIES) - CountW'(tracker_rounded[n]);
+        free_limit_q[n]      <= CountW'(HOME_ENTRIES + SPARE_ENTRIES) -
+                                CountW'(tracker_rounded[n]);
         queue_limit_q[n]     <= CountW'(queue_rounded[n]);
       end
     end

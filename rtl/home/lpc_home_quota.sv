@@ -6,6 +6,7 @@ module lpc_home_quota
   parameter  int unsigned NUM_HOSTS    = 4,
   parameter  int unsigned HOME_ENTRIES = 64,
   parameter  int unsigned REQ_ENTRIES  = 64,
+  parameter  int unsigned BG_ENTRIES   = 0,
   localparam int unsigned EntryW       = $clog2(HOME_ENTRIES)
 ) (
   input  logic                                 clk,
@@ -139,7 +140,8 @@ module lpc_home_quota
     .CAPACITY     (REQ_ENTRIES),
     .LIMIT_W      (QuotaW),
     .FREE_W       (CountW),
-    .RESERVE_RESET(reserve_reset(REQ_ENTRIES, NUM_HOSTS))
+    .RESERVE_RESET(reserve_reset(REQ_ENTRIES - BG_ENTRIES, NUM_HOSTS)),
+    .BACKGROUND_RESERVE(BG_ENTRIES)
   ) u_reserve (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -6,6 +6,7 @@ module lpc_home_reserve #(
   parameter  int unsigned LIMIT_W       = 12,
   parameter  int unsigned FREE_W        = 2,
   parameter  int unsigned RESERVE_RESET = 8,
+  parameter  int unsigned BACKGROUND_RESERVE = 0,
   localparam int unsigned CapW          = $clog2(CAPACITY + 1),
   localparam int unsigned CountW        = ((LIMIT_W > CapW) ? LIMIT_W : CapW) + 1
 ) (
@@ -34,6 +35,19 @@ module lpc_home_reserve #(
   localparam int unsigned BaseW     = SumW + 1;
   localparam int unsigned Unseen    = 3;
 
+  // Reset sum of each group, the background class after the hosts
+  function automatic int unsigned group_reset(int unsigned group);
+    int unsigned sum = 0;
+    for (int unsigned c = group * GroupSize; c < (group + 1) * GroupSize; c++) begin
+      if (c < NUM_HOSTS) begin
+        sum += RESERVE_RESET;
+      end else if (c == NUM_HOSTS) begin
+        sum += BACKGROUND_RESERVE;
+      end
+    end
+    return sum;
+  endfunction
+
   logic [NUM_HOSTS-1:0][CountW-1:0]     quota_q;
   logic [NUM_HOSTS-1:0][CountW-1:0]     reserve_q;
   logic [NUM_HOSTS-1:0][CountW-1:0]     use_q;
@@ -42,6 +56,8 @@ module lpc_home_reserve #(
   logic [NUM_HOSTS-1:0]                 below_quota_q;
   logic [NUM_HOSTS-1:0]                 below_reserve_q;
   logic [CountW-1:0]                    background_use_q;
+  logic [CountW-1:0]                    background_use_next;
+  logic                                 below_background_q;
   logic [Classes-1:0][CountW-1:0]       held_q;
   logic [Groups-1:0][SumW-1:0]          group_q;
   logic [Groups-1:0][SumW-1:0]          group_sum;
@@ -58,6 +74,7 @@ module lpc_home_reserve #(
   logic                                 raise_step;
   logic                                 pool_open;
   logic                                 pool_take;
+  logic                                 background_pool_take;
   logic                                 consume;
 
   // Register the settings, a quota of 0 counts as 1
@@ -93,7 +110,8 @@ module lpc_home_reserve #(
   // Hosts and background ops draw on the pool only while no raise waits for
   // it, so a raise step and a pool take never fall in one cycle
   assign pool_open = pool_room_q && !raise_pending_q;
-  assign pool_take = ((unit_take & ~below_reserve_q) != '0) || background_take;
+  assign background_pool_take = background_take && !below_background_q;
+  assign pool_take = ((unit_take & ~below_reserve_q) != '0) || background_pool_take;
   assign consume   = pool_take || raise_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -132,26 +150,42 @@ module lpc_home_reserve #(
     end
   end
 
-  // Count background units, which have no reserve and come from the pool
+  // Count background units, the first BACKGROUND_RESERVE of them from its own
+  // reserve and the rest from the pool
+  assign background_use_next = background_use_q - CountW'(background_free) +
+                               CountW'(background_take);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       background_use_q <= '0;
     end else begin
-      background_use_q <= background_use_q - CountW'(background_free) +
-                          CountW'(background_take);
+      background_use_q <= background_use_next;
     end
+  end
+
+  if (BACKGROUND_RESERVE > 0) begin : g_background_reserve
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        below_background_q <= 1'b1;
+      end else begin
+        below_background_q <= (background_use_next < CountW'(BACKGROUND_RESERVE));
+      end
+    end
+  end else begin : g_no_background_reserve
+    assign below_background_q = 1'b0;
   end
 
   // Sum what every host holds or keeps reserved and what background holds, in
   // two stages. An event reaches the pool base four cycles after its own cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= {{CountW{1'b0}}, {NUM_HOSTS{CountW'(RESERVE_RESET)}}};
+      held_q <= {CountW'(BACKGROUND_RESERVE), {NUM_HOSTS{CountW'(RESERVE_RESET)}}};
     end else begin
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         held_q[h] <= (use_q[h] > applied_q[h]) ? use_q[h] : applied_q[h];
       end
-      held_q[NUM_HOSTS] <= background_use_q;
+      held_q[NUM_HOSTS] <= (background_use_q > CountW'(BACKGROUND_RESERVE)) ?
+                           background_use_q : CountW'(BACKGROUND_RESERVE);
     end
   end
 
@@ -176,11 +210,10 @@ module lpc_home_reserve #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned g = 0; g < Groups; g++) begin
-        group_q[g] <= SumW'(RESERVE_RESET * (((g + 1) * GroupSize > NUM_HOSTS) ?
-                                             ((g * GroupSize > NUM_HOSTS) ? 0 :
-                                              NUM_HOSTS - g * GroupSize) : GroupSize));
+        group_q[g] <= SumW'(group_reset(g));
       end
-      pool_base_q <= BaseW'(CAPACITY) - BaseW'(NUM_HOSTS * RESERVE_RESET);
+      pool_base_q <= BaseW'(CAPACITY) - BaseW'(NUM_HOSTS * RESERVE_RESET) -
+                     BaseW'(BACKGROUND_RESERVE);
     end else begin
       group_q     <= group_sum;
       pool_base_q <= BaseW'(CAPACITY) - BaseW'(held_total);
@@ -203,8 +236,8 @@ module lpc_home_reserve #(
   end
 
   // Allow a host below its quota that is below its reserve or finds the pool
-  // open, and background ops while the pool is open
+  // open, and background ops below their reserve or while the pool is open
   assign reserve_full    = ~(below_quota_q & (below_reserve_q | {NUM_HOSTS{pool_open}}));
-  assign background_full = !pool_open;
+  assign background_full = !(below_background_q || pool_open);
 
 endmodule

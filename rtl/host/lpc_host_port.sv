@@ -90,6 +90,7 @@ module lpc_host_port
   localparam int unsigned RspSources   = NUM_MEDIA + 1;
   localparam int unsigned RspIndexW    = $clog2(RspSources);
   localparam int unsigned MediaIndexW  = (NUM_MEDIA > 1) ? $clog2(NUM_MEDIA) : 1;
+  localparam int unsigned BiSlotIds    = 1 << BiSlotW;
 
   // REQ ingress
   logic                    in_valid_q;
@@ -146,8 +147,26 @@ module lpc_host_port
   host_birsp_t             birsp_head;
   logic                    birsp_fifo_empty;
   logic [MediaW-1:0]       birsp_head_home;
+  logic [BiSlotW-1:0]      birsp_head_slot;
   logic                    birsp_head_known;
+  logic                    birsp_head_bit;
+  logic                    birsp_head_asked;
+  logic                    birsp_head_ready;
+  logic                    birsp_pass;
+  logic                    birsp_drop_unknown;
+  logic                    birsp_drop_stray;
   logic [MaxMedia-1:0]     birsp_full_ext;
+
+  // BI ids asked of the host and not yet answered
+  logic [NUM_MEDIA-1:0][BiSlotIds-1:0] bi_asked_q;
+  logic [MediaW-1:0]       bireq_home;
+  logic [BiSlotW-1:0]      bireq_slot;
+
+  // Record of a BIRSP dropped at the port
+  logic                    stray_err_valid_q;
+  err_rec_t                stray_err_q;
+  logic                    stray_err_emit;
+  logic                    stray_err_room;
 
   // Read only by the bound checker, or fields fixed for this port
   /* verilator lint_off UNUSEDSIGNAL */
@@ -270,8 +289,9 @@ module lpc_host_port
     end
   end
 
-  assign port_ras_err_valid = dup_err_valid_q;
-  assign port_ras_err       = dup_err_q;
+  // Share the record output, a duplicate tag first
+  assign port_ras_err_valid = dup_err_valid_q || stray_err_valid_q;
+  assign port_ras_err       = dup_err_valid_q ? dup_err_q : stray_err_q;
 
   // Queue local NDRs and DRSs
   assign port_dec_ndr_ready = !local_ndr_full;
@@ -508,25 +528,83 @@ module lpc_host_port
     .pending     (birsp_owed)
   );
 
-  // Pass BIRSPs to the home named in the BI id, a miss answer first.
-  // A BIRSP whose id names no home is dropped.
+  // Pass a BIRSP to the home named in its BI id only while a BIREQ of that id
+  // is outstanding at this host, a miss answer first. Drop one whose id names
+  // no home silently, and one that no BIREQ asked for with a record.
   always_comb begin
     birsp_full_ext = '0;
     birsp_full_ext[NUM_MEDIA-1:0] = xbar_port_birsp_full;
   end
 
   assign birsp_head_home  = birsp_head.id[BiIdW-1-:MediaW];
+  assign birsp_head_slot  = birsp_head.id[BiSlotW-1:0];
   assign birsp_head_known = (32'(birsp_head_home) < NUM_MEDIA);
+  assign birsp_head_bit   = bi_asked_q[birsp_head_home[MediaIndexW-1:0]][birsp_head_slot];
+  assign birsp_head_asked = birsp_head_known && birsp_head_bit;
+  assign birsp_head_ready = !birsp_fifo_empty && !dec_port_birsp_valid;
+
+  assign birsp_pass         = birsp_head_ready && birsp_head_asked &&
+                              !birsp_full_ext[birsp_head_home];
+  assign birsp_drop_unknown = birsp_head_ready && !birsp_head_known;
+  assign birsp_drop_stray   = birsp_head_ready && birsp_head_known && !birsp_head_asked &&
+                              stray_err_room;
+  assign birsp_fifo_pop     = birsp_pass || birsp_drop_unknown || birsp_drop_stray;
+
   assign port_dec_birsp_ready = !birsp_full_ext[dec_port_birsp.id[BiIdW-1-:MediaW]];
-  assign birsp_fifo_pop   = !birsp_fifo_empty && !dec_port_birsp_valid &&
-                            (!birsp_head_known || !birsp_full_ext[birsp_head_home]);
+
+  // Mark a BI id when its BIREQ goes to the host, clear it when the answer passes
+  assign bireq_home = dec_port_bireq.id[BiIdW-1-:MediaW];
+  assign bireq_slot = dec_port_bireq.id[BiSlotW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bi_asked_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
+        for (int unsigned k = 0; k < BiSlotIds; k++) begin
+          if (bireq_send && (bireq_home == MediaW'(m)) && (bireq_slot == BiSlotW'(k))) begin
+            bi_asked_q[m][k] <= 1'b1;
+          end else if (birsp_pass && (birsp_head_home == MediaW'(m)) &&
+                       (birsp_head_slot == BiSlotW'(k))) begin
+            bi_asked_q[m][k] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Hold the record of a dropped BIRSP until the record output is free. The
+  // next drop waits at the head meanwhile, so no record is lost here.
+  assign stray_err_emit = stray_err_valid_q && !dup_err_valid_q;
+  assign stray_err_room = !stray_err_valid_q || stray_err_emit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stray_err_valid_q <= 1'b0;
+    end else if (stray_err_room) begin
+      stray_err_valid_q <= birsp_drop_stray;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (birsp_drop_stray) begin
+      stray_err_q <= '{
+        source: SRC_HOME,
+        kind:   ERR_BI_UNEXPECTED,
+        host:   host_id,
+        tag:    TagW'(birsp_head.id),
+        port:   birsp_head_home,
+        addr:   '0
+      };
+    end
+  end
 
   always_comb begin
     if (dec_port_birsp_valid) begin
       port_xbar_birsp_valid = port_dec_birsp_ready;
       port_xbar_birsp       = dec_port_birsp;
     end else begin
-      port_xbar_birsp_valid = birsp_fifo_pop && birsp_head_known;
+      port_xbar_birsp_valid = birsp_pass;
       port_xbar_birsp       = '{
         host:   host_id,
         id:     birsp_head.id,

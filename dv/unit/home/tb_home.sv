@@ -74,6 +74,7 @@ module tb_home
   logic                                 san_home_bg_valid;
   bg_op_t                               san_home_bg;
   logic                                 home_san_bg_ready;
+  logic                                 home_san_scrub_full;
   logic                                 home_san_done_valid;
   bg_done_t                             home_san_done;
   logic       [     NUM_HOSTS-1:0][3:0] regs_home_weight;
@@ -90,6 +91,7 @@ module tb_home
   logic [NUM_HOSTS-1:0][QuotaW-1:0]     tracker_reserve = {NUM_HOSTS{QuotaW'(TrackerReserveReset)}};
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_reserve = {NUM_HOSTS{RbufQuotaW'(RbufReserveReset)}};
   bit                                   drs_hold [NUM_HOSTS];
+  bit                                   ndr_hold [NUM_HOSTS];
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_qos
     assign regs_home_qos[h].tracker_quota   = tracker_quota[h];
     assign regs_home_qos[h].rbuf_quota      = rbuf_quota[h];
@@ -168,6 +170,7 @@ module tb_home
     .san_home_bg_valid    (san_home_bg_valid),
     .san_home_bg          (san_home_bg),
     .home_san_bg_ready    (home_san_bg_ready),
+    .home_san_scrub_full  (home_san_scrub_full),
     .home_san_done_valid  (home_san_done_valid),
     .home_san_done        (home_san_done),
     .regs_home_qos        (regs_home_qos),
@@ -213,8 +216,8 @@ module tb_home
   // levels, the home of a BIREQ and the sanitize and RAS ports
   logic unused_outputs;
   assign unused_outputs = ^{home_xbar_ndr.load, home_xbar_drs.load, home_xbar_bireq.home,
-                            home_cap_drain_valid, home_cap_drain_extent, home_san_bg_ready,
-                            home_san_done_valid, home_san_done, home_ras_drop,
+                            home_cap_drain_valid, home_cap_drain_extent,
+                            home_san_done.line, home_san_done.error, home_ras_drop,
                             home_ras_err_valid[1], home_ras_err[1], home_regs_corrected};
 
   // Transactions of the reference model
@@ -663,7 +666,7 @@ module tb_home
           txns[id].head_at = cycle + 1;
         end
       end
-      xbar_home_ndr_ready[h] <= always_ready || ($urandom_range(0, 7) != 0);
+      xbar_home_ndr_ready[h] <= !ndr_hold[h] && (always_ready || ($urandom_range(0, 7) != 0));
       xbar_home_drs_ready[h] <= !drs_hold[h] && (always_ready || ($urandom_range(0, 7) != 0));
     end
     cap_home_cfg_valid <= (cfg_queue.size() != 0);
@@ -999,6 +1002,141 @@ module tb_home
       rready_low_q <= 1'b0;
     end
   end
+
+  // Count background ops taken and completed
+  int bg_taken;
+  int bg_zero_done;
+  int bg_scrub_done;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (san_home_bg_valid && home_san_bg_ready) begin
+        bg_taken++;
+      end
+      if (home_san_done_valid) begin
+        if (home_san_done.kind == BG_ZERO_WRITE) begin
+          bg_zero_done++;
+        end else begin
+          bg_scrub_done++;
+        end
+      end
+    end
+  end
+
+  // Offer one background op and wait until the home takes it or the limit passes
+  task automatic offer_bg(bg_kind_e kind, int line, int limit, output int waited);
+    int taken;
+    taken = bg_taken;
+    san_home_bg_valid = 1'b1;
+    san_home_bg       = '{kind: kind, line: LocalLineW'(line)};
+    waited            = 0;
+    while (bg_taken == taken && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    san_home_bg_valid = 1'b0;
+  endtask
+
+  // Every host holds back its NDR credits with the request entries full of its
+  // writes. The background entry must still take zero writes one after another.
+  // Then every host holds back its DRS credits with every read-buffer slot
+  // held, and a scrub read must wait with the home's scrub flag set.
+  task automatic test_bg_hold();
+    localparam int Zeros = 6;
+    localparam int TakeLimit = 400;
+    int held;
+    int waited;
+    int longest;
+    int zero_done;
+    int scrub_done;
+    int reads;
+    $display("[%0d] background hold: every host holds its NDR credits", cycle);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      ndr_hold[h] = 1'b1;
+    end
+    for (int k = 0; k < 2 * int'(ReqEntries); k++) begin
+      void'(new_req(k % NUM_HOSTS, OP_WR, ExtentLines + k));
+    end
+    idle(800);
+    held = 0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      held += int'(u_home.u_quota.u_reserve.use_q[h]);
+    end
+    $display("[%0d] background hold: the hosts hold %0d of %0d request entries", cycle, held,
+             ReqEntries);
+    if (held != int'(ReqEntries)) begin
+      fail($sformatf("the hosts hold %0d request entries, expected all %0d", held, ReqEntries));
+    end
+
+    // Zero writes take the background entry in turn
+    longest   = 0;
+    zero_done = bg_zero_done;
+    for (int k = 0; k < Zeros; k++) begin
+      offer_bg(BG_ZERO_WRITE, k, TakeLimit, waited);
+      longest = (waited > longest) ? waited : longest;
+      if (waited >= TakeLimit) begin
+        fail($sformatf("zero write %0d not taken in %0d cycles", k, TakeLimit));
+        break;
+      end
+    end
+    idle(200);
+    $display("[%0d] background hold: %0d of %0d zero writes done, longest wait %0d cycles",
+             cycle, bg_zero_done - zero_done, Zeros, longest);
+    if (bg_zero_done - zero_done != Zeros) begin
+      fail($sformatf("%0d of %0d zero writes done while the hosts hold their NDR credits",
+                     bg_zero_done - zero_done, Zeros));
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      ndr_hold[h] = 1'b0;
+    end
+    drain("background hold: the hosts return their NDR credits");
+
+    // Fill every read-buffer slot with reads whose DRS cannot leave
+    $display("[%0d] background hold: every host holds its DRS credits", cycle);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      drs_hold[h] = 1'b1;
+    end
+    reads = int'(READ_BUF_SLOTS) + 2 * int'(NUM_HOSTS);
+    for (int k = 0; k < reads; k++) begin
+      void'(new_req(k % NUM_HOSTS, OP_RD, ExtentLines + k));
+    end
+    idle(800);
+    if (!home_san_scrub_full) begin
+      fail("scrub flag low with every read-buffer slot held");
+    end
+    scrub_done = bg_scrub_done;
+    offer_bg(BG_SCRUB_READ, 40, 200, waited);
+    if (waited < 200) begin
+      fail("scrub read taken with every read-buffer slot held");
+    end
+
+    // Zero writes still pass while the scrub read cannot be taken
+    zero_done = bg_zero_done;
+    for (int k = 0; k < 2; k++) begin
+      offer_bg(BG_ZERO_WRITE, k, TakeLimit, waited);
+      if (waited >= TakeLimit) begin
+        fail("zero write not taken while the read buffer is full");
+      end
+    end
+    idle(200);
+    if (bg_zero_done - zero_done != 2) begin
+      fail("zero writes did not complete while the read buffer was full");
+    end
+
+    // Release the slots, and the scrub read is taken and completes
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      drs_hold[h] = 1'b0;
+    end
+    offer_bg(BG_SCRUB_READ, 40, 2000, waited);
+    if (waited >= 2000) begin
+      fail("scrub read not taken after the hosts returned their DRS credits");
+    end
+    drain("background hold: the hosts return their DRS credits");
+    idle(200);
+    $display("[%0d] background hold: scrub read done %0b", cycle, bg_scrub_done == scrub_done + 1);
+    if (bg_scrub_done != scrub_done + 1) begin
+      fail("scrub read did not complete");
+    end
+  endtask
 
   // A host that holds its DRS credits and reads the lines another host writes
   task automatic test_drs_hold();
@@ -1383,6 +1521,7 @@ module tb_home
     backpressure = 1'b0;
     test_drs_hold();
     test_reads_in_flight();
+    test_bg_hold();
     if (FEATURE_SF) begin
       backpressure = 1'b0;
       test_sf_random(RANDOM_OPS);

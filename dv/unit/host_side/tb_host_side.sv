@@ -269,6 +269,10 @@ module tb_host_side;
   bit                           regulated;
   int unsigned                  credits_seen [NUM_HOSTS];
   int unsigned bireq_rate;
+  int unsigned stray_rate;
+  int unsigned stray_inflight [NUM_HOSTS][int];
+  int unsigned strays_sent;
+  int unsigned strays_dropped;
   int unsigned max_delay;
   bit          traffic_on;
   bit          latency_check;
@@ -368,6 +372,35 @@ module tb_host_side;
         drs_owed[h]   -= 32'(host_drs_credit[h]);
         bireq_owed[h] -= 32'(host_bireq_credit[h]);
 
+        // Queue a BIRSP that no BIREQ asked for, sometimes naming no home. A
+        // known id is kept from this host's BIREQs until the port has dropped it.
+        if (traffic_on && $urandom_range(999) < stray_rate) begin
+          host_birsp_t stray;
+          int unsigned stray_home;
+          int unsigned stray_slot;
+          stray_home = $urandom_range((NUM_MEDIA < MaxMedia) ? NUM_MEDIA : MaxMedia - 1);
+          stray_slot = $urandom_range(15);
+          if (stray_home >= NUM_MEDIA ||
+              !(bi_slots[stray_home][stray_slot].valid &&
+                32'(bi_slots[stray_home][stray_slot].host) == h)) begin
+            stray = '{id: BiIdW'({4'(stray_home), 4'(stray_slot)}), dirty: 1'($urandom()),
+                      poison: 1'($urandom()), data: Layout::random_data()};
+            host_birsp_queue[h].push_back('{due: cycle, birsp: stray});
+            strays_sent++;
+            if (stray_home < NUM_MEDIA) begin
+              stray_inflight[h][int'(stray.id)]++;
+              port_err_expected[h].push_back('{
+                source: SRC_HOME,
+                kind:   ERR_BI_UNEXPECTED,
+                host:   HostW'(h),
+                tag:    TagW'(stray.id),
+                port:   MediaW'(stray_home),
+                addr:   '0
+              });
+            end
+          end
+        end
+
         // BIRSPs on BIRSP credits
         if (host_birsp_queue[h].size() != 0 && birsp_credits[h] != 0 &&
             host_birsp_queue[h][0].due <= cycle) begin
@@ -414,7 +447,8 @@ module tb_host_side;
         slot = 4'($urandom_range(15));
         host = $urandom_range(num_hosts - 1);
         if (traffic_on && $urandom_range(999) < bireq_rate && !bi_slots[m][slot].valid &&
-            xbar_home_bireq_ready[m][host]) begin
+            xbar_home_bireq_ready[m][host] &&
+            !stray_inflight[host].exists(int'({4'(m), 4'(slot)}))) begin
           home_xbar_bireq_valid[m] = 1'b1;
           home_xbar_bireq[m].host  = HostW'(host);
           home_xbar_bireq[m].home  = MediaW'(m);
@@ -532,6 +566,15 @@ module tb_host_side;
           records++;
           if (!take_record(port_err_expected[h], port_ras_err[h])) begin
             fail($sformatf("host %0d: port record %p unexpected", h, port_ras_err[h]));
+          end else if (port_ras_err[h].kind == ERR_BI_UNEXPECTED) begin
+            strays_dropped++;
+            k = int'(port_ras_err[h].tag);
+            if (stray_inflight[h].exists(k)) begin
+              stray_inflight[h][k] = stray_inflight[h][k] - 1;
+              if (stray_inflight[h][k] == 0) begin
+                stray_inflight[h].delete(k);
+              end
+            end
           end
         end
         if (dec_ras_err_valid[h]) begin
@@ -801,6 +844,7 @@ module tb_host_side;
       port_err_expected[h].delete();
       dec_err_expected[h].delete();
       host_birsp_queue[h].delete();
+      stray_inflight[h].delete();
       req_credits[h]   = 0;
       birsp_credits[h] = 0;
       last_send[h]     = 0;
@@ -917,6 +961,19 @@ module tb_host_side;
     max_delay   = 40;
     run_phase("backpressure", 6000);
 
+    // BI traffic with BIRSPs that no BIREQ asked for, which the ports drop
+    send_rate   = 90;
+    dup_rate    = 10;
+    miss_rate   = 5;
+    pop_rate    = 80;
+    credit_rate = 90;
+    bireq_rate  = 30;
+    stray_rate  = 150;
+    max_delay   = 12;
+    run_phase("strays", 6000);
+    stray_rate  = 0;
+    $display("  %0d stray BIRSPs sent, %0d dropped with a record", strays_sent, strays_dropped);
+
     // Egress as the bottleneck, the arbiter checkers bound every wait
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
       drs_from_home[m] = 0;
@@ -995,7 +1052,7 @@ module tb_host_side;
              sent_requests, dup_requests, home_requests, responses, bireqs_done, birsps_done,
              records);
     if (home_requests == 0 || dup_requests == 0 || local_responses == 0 ||
-        (NUM_HOSTS * NUM_MEDIA > 1 && bireqs_done == 0)) begin
+        (NUM_HOSTS * NUM_MEDIA > 1 && bireqs_done == 0) || strays_dropped == 0) begin
       fail("a traffic class was never exercised");
     end
     if (errors != 0) begin

@@ -525,15 +525,26 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        background op only while its pools have room (``quota_arb_bg_full``
        into ``lpc_home_arb``), and its age keeps counting meanwhile. A scrub
        read holds its read-buffer unit from the take, so a read at AR always
-       finds a slot. Hosts that hold back their credits and fill a pool now
-       stop zeroing and scrub at that home, which the interface
-       specification states.
+       finds a slot. Hosts that hold back their credits and fill a pool then
+       stopped zeroing and scrub at that home. Each home now has one tracker
+       entry beyond E that only background ops take, counted as their
+       reserve, so zeroing no longer waits for the hosts' credits, and the
+       patrol scrub offers zero writes ahead of a scrub read that the home
+       cannot take for read-buffer room. Scrub reads still wait for the
+       read-buffer pool, because the hosts must be able to hold every slot
+       of a home for the reads in flight of the requirements.
      - Checker ``lpc_rbuf_reserve_chk`` (every slot in use and every read
        queued for AR covered by a unit, every tracker entry of a host
        request or background op covered by a unit) and
        ``lpc_home_reserve_chk`` (hosts and background never hold or reserve
        more than the capacity), in every home testbench and top-level run.
-       The case itself: none yet.
+       ``lpc_home_reserve_chk`` also checks that background within its
+       reserve is never held back and that background above it draws only
+       on the open pool. The case with every request entry held by hosts
+       that hold their NDR credits, and with every read-buffer slot held:
+       home unit test ``background hold``. The zero writes past a scrub read
+       waiting for room: scrub case of the configuration unit testbench.
+       Top-level: none yet.
    * - R2
      - Two reserves are raised while the pool is empty. One unit comes back,
        and both raises step in the same cycle, so the hosts hold or reserve
@@ -563,10 +574,16 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        unexpected one only after it has used an op slot, so home 0 takes no
        request of any host.
      - Isolation breach by a host that breaks the BIRSP rule
-     - Not fixed. The interface specification names it as a limit of the
-       promise beside a host that holds back its BIREQ credits. The fix is
-       to drop an unexpected BIRSP before the home arbiter.
-     - None yet.
+     - Fixed. Each host port keeps an outstanding bit per BI id, set by the
+       BIREQ it sends its host and cleared by the BIRSP that passes, and
+       drops a BIRSP whose bit is clear with the ``ERR_BI_UNEXPECTED`` record
+       a home would log, so a home receives at most one BIRSP per BIREQ it
+       sent. A host that withholds its BIREQ answers remains a stated limit
+       of the interface specification.
+     - Checker ``lpc_host_port_chk`` (a BIRSP passes only while a BIREQ of
+       its id is outstanding on the host wires, no BIREQ is sent for an id
+       that is outstanding, one record per dropped BIRSP). Host-side unit
+       test phase ``strays``. Top-level: none yet.
    * - R5
      - The release point of a write was not defined in the interface
        specification. If it were the NDR, a scrub read behind a write of a

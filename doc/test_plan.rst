@@ -495,8 +495,12 @@ common        FIFO, round-robin arbiter, RAM wrappers, credit counters and
 addr_decode   forward and reverse decode against a model for every way count
               and granularity, and the commit checks
 host_side     host ports, decoders and crossbars together: credits, tag
-              table, duplicate tags, response arbitration, BIREQ routing, and
-              REQ credits of regulated hosts against their rates
+              table, duplicate tags, response arbitration, BIREQ routing,
+              REQ credits of regulated hosts against their rates, and BIRSPs
+              that no BIREQ asked for (ids of homes in and outside the build,
+              beside duplicate tags), each of which must reach no home and
+              leave exactly one ``ERR_BI_UNEXPECTED`` record with source
+              ``SRC_HOME`` when its id names a home of the build
 home          home slice with an AXI model: budgets, one op per cycle,
               ordering, firewall and responses; AR and AW each one 64-byte
               INCR beat; with media holding every R, exactly as many reads
@@ -509,7 +513,13 @@ home          home slice with an AXI model: budgets, one op per cycle,
               credits at a read-buffer quota of 4 while host 1 writes a line
               that host 0 reads, nine times at a tracker quota of 8, and
               reads another line, all of which must finish within 3,000
-              cycles; ``media_rready`` never low for two cycles in a row;
+              cycles; every host holding its NDR credits with every request
+              entry held by its writes, while six zero writes are each taken
+              within 400 cycles and complete, then every host holding its
+              DRS credits with every read-buffer slot held, where the scrub
+              flag is set, a scrub read is not taken, two zero writes still
+              complete and the scrub read completes once the credits return;
+              ``media_rready`` never low for two cycles in a row;
               the configuration ``sf``
               adds shared extents with RD NC, S and E, a BI responder that
               answers clean after up to 200 cycles, two snoop-filter sets
@@ -602,7 +612,10 @@ scrub             reset values, reads exactly ``SCRUB_INTERVAL`` cycles apart
                   at every home with ready homes, the minimum of 2, stop and
                   resume at ``SCRUB_PROGRESS``, one full pass from a restart
                   under random backpressure with every line read once and
-                  ``SCRUB_WRAP`` set, scrub reads and zero writes in turn
+                  ``SCRUB_WRAP`` set, scrub reads and zero writes in turn,
+                  and the zero writes of a released extent all taken while
+                  home 0 reports its read-buffer pool closed and refuses the
+                  scrub read that waits for it
 irq_sources       each ``IRQ_STATUS`` source alone: set, masked, enabled,
                   cleared by its own bit only and only with its strobe
 apb_reset         an access phase held over a reset (``apb_pready`` low in

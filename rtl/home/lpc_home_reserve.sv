@@ -56,7 +56,8 @@ module lpc_home_reserve #(
   logic [NUM_HOSTS-1:0]                 below_quota_q;
   logic [NUM_HOSTS-1:0]                 below_reserve_q;
   logic [CountW-1:0]                    background_use_q;
-  logic [CountW-1:0]                    background_use_next;
+  logic [CountW-1:0]                    background_use_kept;
+  logic [CountW-1:0]                    background_use_taken;
   logic                                 below_background_q;
   logic [Classes-1:0][CountW-1:0]       held_q;
   logic [Groups-1:0][SumW-1:0]          group_q;
@@ -151,15 +152,16 @@ module lpc_home_reserve #(
   end
 
   // Count background units, the first BACKGROUND_RESERVE of them from its own
-  // reserve and the rest from the pool
-  assign background_use_next = background_use_q - CountW'(background_free) +
-                               CountW'(background_take);
+  // reserve and the rest from the pool. The reserve flag is compared for both
+  // outcomes of the take, as the host flags are.
+  assign background_use_kept  = background_use_q - CountW'(background_free);
+  assign background_use_taken = background_use_kept + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       background_use_q <= '0;
     end else begin
-      background_use_q <= background_use_next;
+      background_use_q <= background_take ? background_use_taken : background_use_kept;
     end
   end
 
@@ -167,8 +169,10 @@ module lpc_home_reserve #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         below_background_q <= 1'b1;
+      end else if (background_take) begin
+        below_background_q <= (background_use_taken < CountW'(BACKGROUND_RESERVE));
       end else begin
-        below_background_q <= (background_use_next < CountW'(BACKGROUND_RESERVE));
+        below_background_q <= (background_use_kept < CountW'(BACKGROUND_RESERVE));
       end
     end
   end else begin : g_no_background_reserve

@@ -343,13 +343,16 @@ module lpc_host_port_formal
   end
 
   // A response reaches the host only for an outstanding tag, decode never
-  // holds two requests with one tag, and a duplicate logs exactly one record
+  // holds two requests with one tag, and a duplicate logs exactly one record.
+  // The port's other records are those of BIRSPs that no BIREQ asked for.
   always_comb begin
     if (rst_n) begin
       assert (!host_sees || outstanding_q);
       assert (!decode_takes || (side_q == SIDE_IDLE));
-      assert ((port_ras_err_valid && (port_ras_err.tag == tag_q)) == duplicate_q[1]);
-      assert (!port_ras_err_valid || (port_ras_err.kind == ERR_TAG_DUPLICATE));
+      assert ((port_ras_err_valid && (port_ras_err.kind == ERR_TAG_DUPLICATE) &&
+               (port_ras_err.tag == tag_q)) == duplicate_q[1]);
+      assert (!port_ras_err_valid || (port_ras_err.kind == ERR_TAG_DUPLICATE) ||
+              (port_ras_err.kind == ERR_BI_UNEXPECTED));
     end
   end
 

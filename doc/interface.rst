@@ -498,12 +498,12 @@ port's four-entry BIRSP buffer:
   record (below) and the media port that the id names.
 * Any other BIRSP clears the bit and goes on to the home that the id names.
 
-A reset clears every bit. A home therefore receives at most one BIRSP from host h for each BIREQ that
-it has sent to h, whatever h sends. Every BIRSP takes its buffer entry and
-returns its credit in the usual way, also when it is dropped. A BIRSP that is
-dropped at the port may wait at the head of the buffer for up to one cycle
-per duplicate-tag record of the same port that is logged meanwhile, so that
-neither record is lost at the port.
+A reset clears every bit. A home therefore receives at most one BIRSP from
+host h for each BIREQ that it has sent to h, whatever h sends. Every BIRSP
+takes its buffer entry and returns its credit in the usual way, also when it
+is dropped. A BIRSP that is dropped at the port may wait at the head of the
+buffer for up to one cycle per duplicate-tag record of the same port that is
+logged meanwhile, so that neither record is lost at the port.
 
 The home takes a BIRSP as an answer only while the BI slot named by its id
 waits on that host, and only if the slot still serves the line it served when
@@ -511,9 +511,10 @@ the BIRSP entered the home. Every other BIRSP that reaches a home is dropped
 there, for example a BIRSP whose slot launched again for another line while
 the BIRSP was on its way. A dropped BIRSP changes no snoop-filter state, no BI
 and no request, and its data is not used. Each dropped BIRSP whose id names a
-home of the build, at the port or at the home, logs exactly one ``ERR_BI_UNEXPECTED`` record with source
-``SRC_HOME``, the answering host, the BI id in the tag field, the media port
-of the home that the id names and address 0. A host that answers a BIREQ
+home of the build, at the port or at the home, logs exactly one
+``ERR_BI_UNEXPECTED`` record with source ``SRC_HOME``, the answering host, the
+BI id in the tag field, the media port of the home that the id names and
+address 0. A host that answers a BIREQ
 before it has received it breaks the rules above, and whether that answer is
 taken or dropped is free. Either way it can act only on the line of that BI.
 
@@ -724,10 +725,11 @@ slot of the same home. Lines of private extents never need one.
 
 A BI cannot be completed without its host's answer, because the host may hold
 the only modified copy of the line. Completing it after a time-out would
-either lose that data or poison the line for every host that shares it, and
-keeping a host that withholds its answers to the lines it shares would need a
-share of the BI slots, eviction entries and wait queues per host. This limit
-therefore stays.
+either lose that data or poison the line for every host that shares it.
+Confining the wait to the lines that the withholding host shares would need a
+share of the BI slots, eviction entries and wait queues per host in place of
+the arrival-order queues that bound the wait for a way. This limit therefore
+stays.
 
 A host that sends BIRSPs that no BIREQ asked for is covered. Its host port
 drops every such BIRSP before it reaches a home (see Back-invalidate), so it
@@ -839,8 +841,8 @@ hosts. At the home a grant is an op taken into the home, and the other sources
 are host requests and the home's own BI responses and retries. There the
 background op waits until it can be taken (see Tracker and read-buffer
 shares) once it has seen 32, and BI responses and retries, which need no
-entry, still go ahead in the meantime. The count starts when the op reaches the head and no cycle
-counts, so the bound holds at any ``AxREADY`` rate. While a host has an op
+entry, still go ahead in the meantime. The count starts when the op reaches
+the head and no cycle counts, so the bound holds at any ``AxREADY`` rate. While a host has an op
 waiting, two background grants are therefore at least 32 grants to other
 sources apart. A scrub read holds its read-buffer room from the cycle the home
 takes it, so it never takes a slot that a host read needs.

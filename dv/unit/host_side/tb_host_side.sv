@@ -377,13 +377,13 @@ module tb_host_side;
         if (traffic_on && $urandom_range(999) < stray_rate) begin
           host_birsp_t stray;
           int unsigned stray_home;
-          int unsigned stray_slot;
+          logic [BiSlotW-1:0] stray_slot;
           stray_home = $urandom_range((NUM_MEDIA < MaxMedia) ? NUM_MEDIA : MaxMedia - 1);
-          stray_slot = $urandom_range(15);
+          stray_slot = BiSlotW'($urandom_range(15));
           if (stray_home >= NUM_MEDIA ||
               !(bi_slots[stray_home][stray_slot].valid &&
                 32'(bi_slots[stray_home][stray_slot].host) == h)) begin
-            stray = '{id: BiIdW'({4'(stray_home), 4'(stray_slot)}), dirty: 1'($urandom()),
+            stray = '{id: BiIdW'({4'(stray_home), stray_slot}), dirty: 1'($urandom()),
                       poison: 1'($urandom()), data: Layout::random_data()};
             host_birsp_queue[h].push_back('{due: cycle, birsp: stray});
             strays_sent++;

@@ -476,6 +476,14 @@ load level like every other response of the home. Up to four release drains can 
 ``CFG_RELEASE`` is held at the configuration source while all four are
 waiting. The release snapshot covers every busy entry of the home.
 
+The firewall and the quota see the tracker's entries through two vectors
+that come from flops. ``trk_fw_busy`` is the entry state, and
+``trk_fw_freed`` marks an entry in the first cycle that it is free, one cycle
+after the event that freed it. The free check of a bank sits behind the
+replay, forward and completion decisions of the cycle, so it is registered in
+the bank to keep it off the ports of ``lpc_tracker``. A release snapshot
+therefore drains one cycle after the free of its last entry.
+
 The free-entry count lags the tracker state by two cycles because it is
 summed in two stages, and P0 subtracts the claims of the ops in P1 to P4, so
 it never over-counts. The eviction entries are not counted, because they
@@ -631,9 +639,9 @@ flags, as the quota flag alone was before.
 arbiter pops it and a background op when the arbiter takes it, records the
 owner of an entry that P2 allocates to a new host request or background op
 (replays and eviction entries own nothing), and subtracts freed entries
-(``trk_fw_freed``) after a registered count per owner in groups of eight and in
-total, so a free reaches the use four cycles late and the pool eight cycles
-late.
+(``trk_fw_freed``, registered in the tracker) after a registered count per
+owner in groups of eight and in total, so a free reaches the use four cycles
+late and the pool eight cycles late.
 
 ``lpc_home_rbuf_quota`` feeds the read-buffer instance. A read takes its unit
 when the arbiter pops it from a host FIFO and a scrub read when the arbiter

@@ -81,7 +81,9 @@ module lpc_tracker_chk
     return -1;
   endfunction
 
-  // Count busy entries from allocations and frees
+  // Count busy entries from allocations and frees. A free is reported in the
+  // first cycle that its entry is free, so the count still holds the entries
+  // reported in this cycle.
   always_comb begin
     free_pop     = '0;
     free_req_pop = '0;
@@ -106,8 +108,12 @@ module lpc_tracker_chk
 
   a_no_leak :
   assert property (@(posedge clk) disable iff (!rst_n)
-    busy_count_q + free_pop == CountW'(HOME_ENTRIES))
-  else $error("%m: %0d busy and %0d free entries", busy_count_q, free_pop);
+    busy_count_q + free_pop == CountW'(HOME_ENTRIES) + freed_pop)
+  else $error("%m: %0d busy, %0d free and %0d freed entries", busy_count_q, free_pop, freed_pop);
+
+  a_freed_is_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_fw_freed & ~free_vec) == '0)
+  else $error("%m: entry %0d reported freed while busy", lowest_entry(trk_fw_freed & ~free_vec));
 
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) trk_arb_free_count == $past(free_req_pop, 2))
@@ -206,8 +212,7 @@ module lpc_tracker_chk
   always_comb begin
     for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
       over_answered[e] = (responses_q[e] > 2'd1);
-      freed_unanswered[e] = trk_fw_freed[e] && !evict_q[e] &&
-                            (responses_q[e] + 2'(responded[e]) != 2'd1);
+      freed_unanswered[e] = trk_fw_freed[e] && !evict_q[e] && (responses_q[e] != 2'd1);
       // A read that got dirty BI data writes it first and then reads the line
       over_issued[e] = (media_ops_q[e] > 2'd1 + 2'(had_dirty_q[e] && !evict_q[e]));
     end

@@ -40,7 +40,7 @@ module lpc_home_quota
   // background class numbered after the hosts
   logic [HOME_ENTRIES-1:0]                      owned_q;
   logic [      ClassW-1:0]                      owner_q         [HOME_ENTRIES];
-  logic [HOME_ENTRIES-1:0]                      freed_q;
+  logic [HOME_ENTRIES-1:0]                      owned_freed;
 
   logic [     Classes-1:0][Groups-1:0][GroupCountW-1:0] group_freed_q;
   logic [     Classes-1:0][Groups-1:0][GroupCountW-1:0] group_freed_d;
@@ -73,7 +73,6 @@ module lpc_home_quota
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned_q <= '0;
-      freed_q <= '0;
     end else begin
       for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
         if (class_alloc && (pipe_quota_alloc_entry == EntryW'(e))) begin
@@ -82,9 +81,10 @@ module lpc_home_quota
           owned_q[e] <= 1'b0;
         end
       end
-      freed_q <= trk_quota_freed & owned_q;
     end
   end
+
+  assign owned_freed = trk_quota_freed & owned_q;
 
   always_ff @(posedge clk) begin
     if (class_alloc) begin
@@ -93,15 +93,16 @@ module lpc_home_quota
   end
 
   // Count the freed entries of each host in two stages, per group of eight
-  // and then in total. A freed entry leaves the use three cycles late, which
-  // only holds a host back a little longer.
+  // and then in total. The tracker reports a free in the first cycle that the
+  // entry is free, and the use drops three cycles later, which only holds a
+  // host back a little longer.
   always_comb begin
     group_freed_d = '0;
     for (int unsigned h = 0; h < Classes; h++) begin
       for (int unsigned g = 0; g < Groups; g++) begin
         for (int unsigned b = 0; b < GroupSize; b++) begin
           if (g * GroupSize + b < HOME_ENTRIES) begin
-            group_freed_d[h][g] += GroupCountW'(freed_q[g*GroupSize+b] &&
+            group_freed_d[h][g] += GroupCountW'(owned_freed[g*GroupSize+b] &&
                                                 (owner_q[g*GroupSize+b] == ClassW'(h)));
           end
         end

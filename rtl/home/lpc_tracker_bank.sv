@@ -371,9 +371,16 @@ module lpc_tracker_bank
     assign poison_d[e]         = entry_poison_d;
   end
 
-  always_comb begin
-    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
-      trk_fw_freed[e] = (state_q[e] != TRK_FREE) && (state_d[e] == TRK_FREE);
+  // Report a freed entry in the first cycle that it is free. The port comes
+  // from a flop because the free check sits behind the replay, forward and
+  // completion decisions of the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_fw_freed <= '0;
+    end else begin
+      for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+        trk_fw_freed[e] <= (state_q[e] != TRK_FREE) && (state_d[e] == TRK_FREE);
+      end
     end
   end
 

@@ -101,20 +101,39 @@ configuration units synthesized alone meet 360 MHz with +1,109 ps
 build with the APB port budgets of syn/constraints.sdc has not been timed
 since this change.
 
-Tracker port-to-port path
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Tracker port-to-port paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``lpc_tracker`` synthesized alone
-(``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`` with its sub-units
-kept) has a worst setup slack of −82.5 ps, and runs of the same logic gave
-−47.5 to −89.4 ps. The path runs from the port ``pipe_trk_replay_entry_p2``
-through the ``next_q`` and host reads, the forward decision of a replay, the
-one-hot decode of the events and the free check of a bank to the port
-``trk_fw_freed``, with the 833 ps budget of the SDC at each end. About 330 ps
-of it lies in ``lpc_tracker_bank``. In the synthesis of the whole build both
-ends are registers of other units, so the path does not show there, but the
-layout of ``lpc_tracker`` with the port budgets will fail on it until the RTL
-shortens the path.
+``lpc_tracker`` is laid out alone with the port budgets of
+syn/constraints.sdc, so a path from one of its input ports to one of its
+output ports has 1,062 ps (the cycle less 833 ps at each end and 50 ps of
+uncertainty). In the synthesis of the whole build both ends are registers of
+other units, so these paths do not show there.
+
+The free check of a bank used to drive ``trk_fw_freed`` directly. The path ran
+from the port ``pipe_trk_replay_entry_p2`` through the ``next_q`` and host
+reads, the forward decision of a replay, the one-hot decode of the events and
+the free check to the port ``trk_fw_freed``, and about 330 ps of it lay in
+``lpc_tracker_bank``. ``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker``
+gave −113.1 ps on it in its last run before the change, with all 68 bits of
+``trk_fw_freed`` failing and no other endpoint, and earlier runs of the same
+logic gave −47.5 to −89.4 ps. Each bank now registers its freed vector
+(microarchitecture document, section Home pipeline and tracker), and the
+quota dropped its own input register, so a free reaches the quota use as
+late as before.
+
+The same command after the change gives a worst setup slack of −0.6 ps on one
+endpoint, with no path through ``trk_fw_freed`` among the ten worst. The path
+runs from ``rsp_pipe_drs_ready`` through the pick of a local DRS in
+``lpc_tracker_rsp`` (the round robin over the entries and the AND-OR select of
+the tag) to ``pipe_rsp_drs``. The next ones, at +34.5 ps and above, run from
+the same ready flags to other bits of the DRS tag and from
+``pipe_trk_replay_entry_p2`` to the replay flags of P2. Both kinds lie within
+the spread of runs of the same logic, so the layout of ``lpc_tracker`` can
+still fail on them. ``lpc_tracker_bank``
+alone (``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker_bank``) has
++1,482.7 ps and no path from an input port to an output port. These runs keep
+no sub-unit as a module.
 
 Layout
 ------

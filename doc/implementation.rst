@@ -132,8 +132,11 @@ the same ready flags to other bits of the DRS tag and from
 the spread of runs of the same logic, so the layout of ``lpc_tracker`` can
 still fail on them. ``lpc_tracker_bank``
 alone (``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker_bank``) has
-+1,482.7 ps and no path from an input port to an output port. These runs keep
-no sub-unit as a module.
++1,482.7 ps and no path from an input port to an output port, and
+``lpc_home_quota`` alone (``make synth SYNTH_BUILD=reduced
+SYNTH_TOP=lpc_home_quota``) has +1,301.3 ps, with +1,411.6 ps from
+``trk_quota_freed`` to its first count register. These runs keep no sub-unit
+as a module.
 
 Layout
 ------

@@ -375,6 +375,33 @@ qos_reserve_regs     reset value of every TRACKER_RESERVE and RBUF_RESERVE, hole
                      leave, a lowered reserve that leaves room for another, byte
                      strobes applied before the cut, and the reset values again
                      after a reset (default and minimal builds)
+birsp_flood          every host's region on media port 0, as in qos_isolation;
+                     hosts 1 to 3 read and write it at 20% of port rate, first
+                     alone and then while host 0 sends a BIRSP whose id names
+                     home 0 and no BI in every cycle that its four BIRSP
+                     credits allow; each light host's 99th-percentile read
+                     latency within 1.5 times its value alone and every request
+                     answered once; host 0 then sends three such BIRSPs to
+                     every home in turn; for each BIRSP one
+                     ``ERR_BI_UNEXPECTED`` record with the fields of
+                     Back-invalidate or one count in ``ERR_DROPS``, every
+                     record of the second part kept, and the BIRSP credits all
+                     back (default and minimal builds)
+qos_bg_reserve       hosts 0 to 2 hold back their NDR and DRS credits behind a
+                     full backlog of reads and writes, two writes in three, on
+                     every home and on media port 1 for every other request,
+                     until no host can send; host 3 then releases its extent on
+                     port 1, which must be FREE within the zeroing limit below,
+                     and the scrub then starts at interval 2 and must reach line
+                     32 within the scrub limit below, with the credits still
+                     held; because scrub reads have no read-buffer reserve, the
+                     test first checks from the unanswered reads that every
+                     home's read-buffer pool still has room; once the credits
+                     return every request completes once; the
+                     minimal build has no background op, so there the test
+                     checks only that RELEASE_EXTENT returns UNSUPPORTED, that
+                     ``SCRUB_CONTROL`` answers PSLVERR and that every request
+                     completes (default and minimal builds)
 media_bg_bound       media port 1 raises AWREADY, WREADY and ARREADY in one
                      cycle of every 51 while the scrub reads every port at an
                      interval of 2 and the zero writes of a released extent
@@ -483,6 +510,26 @@ the ready cycles of r's wait, which is why AWREADY and ARREADY are raised in
 the same cycles. A read that is still waiting when either count passes its
 bound fails at once, so the test ends without the watchdog under a rule that
 counts cycles.
+
+``qos_bg_reserve`` bounds one background op at a home whose hosts all hold
+back their credits. With D the media latency, an op waits at most 33 picks
+under the background rule at the home and 33 grants at the media channel,
+takes the REQ to AR budget (8 cycles) to reach media, D cycles there and the R
+to DRS budget (5 cycles) for its response to free its entry, and its unit
+returns to the pool at most 8 cycles later. Ops are counted one at a time, as
+a reserve of one unit allows, so for an extent of N lines and a scrub interval
+I
+
+.. code-block:: text
+
+   B = 33 + 33 + 8 + D + 5 + 8
+   zeroing limit = N x B + 1000
+   scrub limit   = 32 x (I + 2 x B)
+
+The 1,000 cycles cover the mailbox commands and the polls of GET_EXTENT. A
+scrub line may wait for one zero write as well, because a home that has both
+takes them in turn. With D = 40, N = 256 (16 KB extents) and I = 2, B is 127
+cycles, the zeroing limit 33,512 cycles and the scrub limit 8,192 cycles.
 
 Unit tests
 ----------

@@ -345,6 +345,9 @@ package lpc_ref_pkg;
     bit          bi_free[][longint];
     int          count_free_birsp;
     int          count_stray_taken;
+
+    // Expected records that the last lossy match left unmatched
+    int          records_unmatched;
     int count_stale_wb;
 
     // Host side
@@ -1032,8 +1035,11 @@ package lpc_ref_pkg;
     endfunction
 
     // Match records read over APB with the expected ones, each exactly once, and
-    // return how many matched. Records of other types are left to the test.
-    function int check_records(err_rec_t seen[$]);
+    // return how many matched. Records of other types are left to the test. When
+    // lossy is set the FIFO may have dropped records, so an expected record that
+    // no record matches is counted in records_unmatched instead of failing, for the
+    // test to compare with ERR_DROPS.
+    function int check_records(err_rec_t seen[$], bit lossy = 1'b0);
       int matched = 0;
       bit used[] = new[expect_records.size()];
       foreach (seen[i]) begin
@@ -1058,8 +1064,13 @@ package lpc_ref_pkg;
           matched++;
         end
       end
+      records_unmatched = 0;
       foreach (expect_records[j]) begin
         if (used[j]) continue;
+        if (lossy) begin
+          records_unmatched++;
+          continue;
+        end
         fail($sformatf("no %s record with source SRC_HOME, host %0d, tag 0x%0h, port %0d, address 0x%0h (BIRSP at cycle %0d)",
                        expect_records[j].kind.name(), expect_records[j].host,
                        expect_records[j].tag, expect_records[j].port, expect_records[j].addr,

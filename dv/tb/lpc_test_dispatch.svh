@@ -60,6 +60,8 @@
   `include "test_media_bg_bound.svh"
   `include "test_reads_in_flight_orders.svh"
   `include "test_qos_reserve_regs.svh"
+  `include "test_birsp_flood.svh"
+  `include "test_qos_bg_reserve.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -154,6 +156,8 @@
   `LPC_TEST(media_bg_bound)
   `LPC_TEST(reads_in_flight_orders)
   `LPC_TEST(qos_reserve_regs)
+  `LPC_TEST(birsp_flood)
+  `LPC_TEST(qos_bg_reserve)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

@@ -734,7 +734,7 @@ port's four-entry BIRSP buffer:
 * A BIRSP whose id names a home at or above ``NUM_MEDIA`` is dropped without
   a record (see Address decode).
 * A BIRSP whose id has its bit clear is dropped at the port. It reaches no
-  home and uses no op slot, and the port logs exactly one
+  home, so no home spends an op on it, and the port logs exactly one
   ``ERR_BI_UNEXPECTED`` record for it, with the fields that a home gives the
   record (below) and the media port that the id names.
 * Any other BIRSP clears the bit and goes on to the home that the id names.
@@ -817,11 +817,24 @@ average. Over any window of N cycles in which the host always has a request
 waiting, the credits returned differ from N x R / 65536 by at most
 max(``BURST``, 1) + 1.
 
+The bound assumes that the host's requests leave its ingress buffer as fast
+as the regulator allows. A request sent in cycle t into an empty ingress
+buffer is owed from cycle t + 2 when decode is not stalled. While a full
+request FIFO stalls the host's decode (see Credits), nothing more is owed, and
+the host gets fewer credits than its rate.
+
+The requirement that a regulated host stays within 3% of its rate over every
+10,000-cycle window follows from this bound only when
+(max(``BURST``, 1) + 1) x 65536 <= 300 x R, for example for a ``RATE`` of at
+least 0x0E82 with the reset ``BURST`` of 16. At lower rates only the bound
+above holds. The 3% is counted on the host's REQ transfers while the host
+always has a request waiting, over windows that start once the host has spent
+the credits it held and the full bucket it was enabled with.
+
 Before the device has returned its first REQ credit after reset, T is cut to
 min(T + R, C) in every cycle. While ``ENABLE`` is 0 the bucket is held full (T = C) and owed credits are
 returned one per cycle, as in a build without regulators. After reset every
-regulator is disabled, so the initial credits come back at once, and a
-regulator that is enabled starts with a full bucket.
+regulator is disabled, so the initial credits come back at once.
 
 ================================= ==========================================================
 Case                              Behaviour
@@ -840,6 +853,9 @@ change of ``RATE`` or ``BURST``   The bucket keeps its tokens. The new values ar
                                   the second cycle after the first APB access cycle of the
                                   write. A bucket above a lowered capacity is cut to it in the
                                   first cycle that starts with no credit owed.
+``ENABLE`` 0 to 1                 The first cycle that uses the new value starts with a
+                                  full bucket, so a credit that is owed is returned in that
+                                  cycle.
 ``ENABLE`` 1 to 0                 Withheld credits are returned one per cycle.
 reset                             Regulators disabled, buckets full, owed credits are the
                                   initial ``REQ_CREDITS`` (see Credits).
@@ -902,13 +918,33 @@ following hold:
 * for a read, the same for the read-buffer slots;
 * the tracker has a free entry.
 
-Otherwise the request waits at the head of h's request FIFO, where it also
-holds h's later requests to that home, and the home takes the requests of the
-other hosts in the meantime. The home takes at most one request or background
-op per cycle, so F is never negative. A freed unit is subtracted from the use
-up to four cycles later and returns to the pool up to eight cycles later, so
-the use and the pool that the home compares are never more favourable than
-the true ones.
+Otherwise the request waits at the head of h's request FIFO. Once that FIFO is
+full it stalls h's decode, and h's later requests to every home wait behind it
+(see Credits). The home takes the requests of the other hosts in the meantime.
+The home takes at most one op per cycle, so F is never negative. A freed unit
+is subtracted from the use up to four cycles later and returns to the pool up
+to eight cycles later, so the use and the pool that the home compares are
+never more favourable than the true ones.
+
+The home picks the op of each cycle from these sources, highest priority
+first:
+
+1. the hand-over of an extent command (see Extents, firewall and sanitize),
+   which waits for an empty pipeline and holds every other source meanwhile;
+2. a background op that has seen 32 picks of other sources (see Weighted
+   arbitration), once it can be taken;
+3. a BIRSP, lowest host first;
+4. a retry, which is a request that the home has already taken and that takes
+   its turn again, for example after its BI phase or after a wait for a way, a
+   BI slot or an eviction entry;
+5. a host request, round robin over the request FIFO heads that can be taken;
+6. any other background op.
+
+A request or background op is taken only in a cycle in which the tracker has
+room for it beyond the ops already in the home's pipeline. A request that can
+be taken therefore waits for at most ``NUM_HOSTS`` - 1 requests of other
+hosts, plus the hand-overs, BIRSPs and retries that the home takes meanwhile
+and the background ops that Weighted arbitration allows.
 
 Because every unit is taken with the request, a request that the home has
 taken never waits for a tracker entry or a read-buffer slot that another host
@@ -930,9 +966,7 @@ home takes a background op only when all of the following hold:
 
 One background op at a time can therefore always take a tracker entry,
 whatever the hosts hold, and further ones draw on the pool. No background op
-takes a unit that backs a host's reserve. A background op that has seen 32
-picks of other sources takes the next slot in which it can be taken (see
-Weighted arbitration).
+takes a unit that backs a host's reserve.
 
 A zero write that the home has taken waits only for media, for earlier
 requests on its line up to their release points and, on a shared extent, for
@@ -978,8 +1012,8 @@ the arrival-order queues that bound the wait for a way. This limit therefore
 stays.
 
 A host that sends BIRSPs that no BIREQ asked for is covered. Its host port
-drops every such BIRSP before it reaches a home (see Back-invalidate), so it
-takes no op slot of any home, and each home sees at most one BIRSP of that
+drops every such BIRSP before it reaches a home (see Back-invalidate), so no
+home spends an op on it, and each home sees at most one BIRSP of that
 host per BIREQ it has sent the host.
 
 A host can hold the whole home when the other hosts' reserves are 0 and its
@@ -1001,7 +1035,11 @@ first writes that data to media from its own entry and then reads the line
 from media under the unit it took when the home took it (see
 Back-invalidate), so it holds nothing of the answering host's either.
 Counting the DRS stage, a host has at most its read-buffer use + 1 reads at a
-home between their AR handshake or forward and their DRS leaving the home.
+home between their AR handshake or forward and their DRS leaving the home,
+which is at most q(h) + 1 while ``RBUF_QUOTA`` has not been lowered below the
+use. The use, r' and F are internal, so a testbench sees the shares through
+this bound, through the progress of a host whose two reserves are at least 1
+(above) and through the isolation figure of section Performance.
 
 Reserve registers
 ~~~~~~~~~~~~~~~~~
@@ -1064,7 +1102,9 @@ reserve raised                  Each home raises the r' of one host by one unit 
 
 Every unused reserve is therefore free at every moment. Note that a raised
 reserve waits for the pool, so it takes effect only as the hosts that hold the
-pool give units back.
+pool give units back. No register shows r'. When no host and no background op
+holds units of the pool, a raise of n units is done within n + 8 cycles of the
+write.
 
 Weighted arbitration
 ~~~~~~~~~~~~~~~~~~~~
@@ -1074,24 +1114,33 @@ and the next AW each with its own weighted round robin. Let w(h) be
 ``WEIGHT[h]``, with 0 counting as 1. After a grant to host h, the arbiter
 grants h again while h has an op ready and has had fewer than w(h) grants in a
 row. Otherwise it grants the next host after h in index order, wrapping
-around, that has an op ready. A read that is issued at once because every read
-queue is empty counts as a grant to its host. When every host always has ops ready at a
-port, host h receives w(h) / (sum of w) of that port's AR slots (and of its AW
-slots), measured over any whole number of rounds.
+around, that has an op ready. After reset each arbiter starts as if host 0 had
+just been granted with no grant of its run used, so host 0 is granted first
+when it has an op ready. A host has an op ready at AR while its read queue at
+that port holds an op, and at AW while its write queue holds one. No quota is
+checked there. A read that is issued at once because every read queue is
+empty counts as a grant to its host. A round is a sequence of grants in which
+every host that stays ready receives its run of w(h) grants once. When every
+host always has ops ready at a port, host h receives w(h) / (sum of w) of that
+port's AR slots (and of its AW slots), measured over any whole number of
+rounds. Which op is in which queue depends on pipeline timing, so a testbench
+should check the shares over whole rounds rather than the exact sequence of
+grants.
 
 Background ops (zero writes and scrub reads) rank below every host, at the
 home and at each media channel, except that a background op that has seen 32
-grants to other sources at the head of its queue takes the next grant. At a
-media channel a grant is an AR or AW handshake, and the other sources are the
-hosts. At the home a grant is an op taken into the home, and the other sources
-are host requests and the home's own BI responses and retries. There the
-background op waits until it can be taken (see Tracker and read-buffer
-shares) once it has seen 32, and BI responses and retries, which need no
-entry, still go ahead in the meantime. The count starts when the op reaches
-the head and no cycle counts, so the bound holds at any ``AxREADY`` rate. While a host has an op
-waiting, two background grants are therefore at least 32 grants to other
-sources apart. A scrub read holds its read-buffer room from the cycle the home
-takes it, so it never takes a slot that a host read needs.
+picks of other sources at the head of its queue takes the next pick it can
+take. At a media channel a pick is an AR or AW handshake, and the other
+sources are the hosts. At the home a pick is an op taken into the home, and
+the other sources are host requests, BIRSPs and retries (an extent hand-over
+is not a pick). There the background op waits until it can be taken (see
+Tracker and read-buffer shares) once it has seen 32, and BIRSPs and retries,
+which need no entry, still go ahead in the meantime. The count starts at zero
+when the op reaches the head. It counts picks and never cycles, so the bound
+holds at any ``AxREADY`` rate and however seldom the home has room. While a
+host has an op waiting, two background picks are therefore at least 32 picks
+of other sources apart. A scrub read holds its read-buffer room from the cycle
+the home takes it, so it never takes a slot that a host read needs.
 
 Load level
 ~~~~~~~~~~
@@ -1121,7 +1170,18 @@ An NDR or DRS from a home carries the larger of that home's level and the
 regulator level of its host. The home level is taken at most four cycles
 before the response leaves the home, and the regulator level at most three
 cycles before the response leaves the host port. Both levels are 0 when the
-device is idle with its reset settings.
+device is idle with its reset settings, that is with no request, no zero
+write and no scrub read in flight. While zeroing runs, the zero writes in
+flight count in N_t, so the home level can be above 0.
+
+To check a home level exactly, hold the occupancy still. With
+``media_arready`` of a port held low and no background op at its home, k reads
+of one host to distinct lines of that port hold k tracker entries of the home
+(k no larger than either quota of the host). A request that the home then
+denies gets a response whose level counts those k entries, and whether it also
+counts the denied request's own entry is free, so choose thresholds that k and
+k + 1 entries reach alike. Set ``LEVEL_QUEUE`` high enough that the queued
+reads reach no level.
 
 Error records
 -------------

@@ -622,9 +622,10 @@ Two bounds follow, whatever the rate of slots or of ``media_arready`` and
   2 for the four hosts of the default build and 4 for eight hosts.
 
 A host op waits here when its FIFO head is eligible at the home (valid and not
-held by its tracker or read-buffer quota), or when its host's queue at a media
-channel holds an op and the host is not at its read-buffer quota. Under a
-saturating host load each arbiter gives background one pick in 33.
+held by a quota or reserve), or when its host's queue at a media channel holds
+an op. No quota is checked at AR or AW, because ``lpc_media_dispatch`` ties
+the ``host_ready`` input of both queues high. Under a saturating host load
+each arbiter gives background one pick in 33.
 
 The architecture counted 32 cycles of waiting. That let background take every
 pick once picks came less often than once every 33 cycles, for example at a

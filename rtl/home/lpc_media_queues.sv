@@ -49,7 +49,7 @@ module lpc_media_queues
   logic                  background_urgent_q;
   logic [     PickW-1:0] background_passed_q;
 
-  // Mask hosts at quota
+  // Mask hosts not ready
   assign host_req       = nonempty[NUM_HOSTS-1:0] & host_ready;
   assign background_req = nonempty[NUM_HOSTS];
   assign empty          = (nonempty == '0);

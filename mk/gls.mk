@@ -14,7 +14,8 @@ GLS_TEST_NETLIST  ?= $(GLS_TEST_BUILD)/synth/results/asap7/lpc/default/1_2_yosys
 GLS_TEST_PARAMS   := $(foreach pair,$(shell printf '%s=%s\n' $(GLS_TEST_SIZES)),-G$(pair))
 # Media address width of the test netlist, EXTENT_SHIFT plus log2 of MEDIA_EXTENTS
 GLS_TEST_RESET_PARAMS := -Ptb_gls_reset.AXI_ADDR_W=18
-GLS_STEPS         ?= cells reset test_reset test
+GLS_STEPS         ?= cells reset test_reset mixed test
+GLS_UNITS         ?=
 GLS_TEST          ?= private_write
 GLS_SEED          ?= 2
 GLS_TIMEOUT       ?= 14400
@@ -25,7 +26,7 @@ gls:
 	@GLS_WORK=$(GLS_WORK) GLS_NETLIST=$(GLS_NETLIST) GLS_TEST_NETLIST=$(GLS_TEST_NETLIST) \
 	  GLS_TEST_PARAMS="$(GLS_TEST_PARAMS)" GLS_TEST_RESET_PARAMS="$(GLS_TEST_RESET_PARAMS)" \
 	  GLS_TEST=$(GLS_TEST) GLS_SEED=$(GLS_SEED) GLS_TIMEOUT=$(GLS_TIMEOUT) GLS_JOBS=$(GLS_JOBS) \
-	  GLS_STEPS="$(GLS_STEPS)" \
+	  GLS_STEPS="$(GLS_STEPS)" GLS_UNITS="$(GLS_UNITS)" \
 	  GLS_NETLIST_HINT="make synth SYNTH_BUILD=reduced" \
 	  GLS_TEST_NETLIST_HINT='make synth BUILD=$(GLS_TEST_BUILD) LPC_TOP_PARAMS="$(GLS_TEST_SIZES)"' \
 	  scripts/gls.sh

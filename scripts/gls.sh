@@ -4,7 +4,7 @@
 set -u
 cd "$(dirname "$0")/.."
 
-work=${GLS_WORK:-build/gls}
+work=$(realpath -m "${GLS_WORK:-build/gls}")
 netlist=${GLS_NETLIST:?}
 test_netlist=${GLS_TEST_NETLIST:-$netlist}
 test_params=${GLS_TEST_PARAMS:-}
@@ -19,6 +19,14 @@ cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 cell_flags=(--x-initial unique -fno-dfg)
 macros=(rtl/common/macros/*.sv)
 mkdir -p "$work"
+
+# Share compiled objects between the blocks, whose runtime files are the
+# same, and between runs
+cache_flags=()
+if command -v ccache >/dev/null; then
+  cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
+  export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
+fi
 
 # Run a command with its wall time and peak memory written to a file
 timed() {
@@ -137,6 +145,12 @@ split_netlist() {
     /^ +[A-Za-z_][A-Za-z0-9_$]* / && ($1 in modules) { parent[name] = 1 }
     END { for (name in parent) print (parent[name] ? "glue" : "leaf"), name }
   ' "$net" "$net" | sort >"$dir.list"
+  awk '
+    FNR == NR && /^module / { name = $2; sub(/\(.*/, "", name); modules[name] = 1; next }
+    FNR == NR { next }
+    /^module / { name = $2; sub(/\(.*/, "", name) }
+    /^ +[A-Za-z_][A-Za-z0-9_$]* / && ($1 in modules) { print name, $1 }
+  ' "$net" "$net" | sort -u >"$dir.tree"
 }
 
 # Verilate one leaf module of the netlist into a library with its wrapper
@@ -167,38 +181,32 @@ build_block() {
   echo "gls: block $module took $(tail -n 1 "$dir.time")"
 }
 
-# One top-level test of tb_top on the netlist in Verilator
-run_test() {
-  local out=$work/top
-  local log=$work/$test_name.log
-  local leaves glue
+# Split the test netlist and verilate each module that holds only cells and
+# macros as a block of its own, GLS_JOBS at a time
+prepare_blocks() {
+  out=$work/top
   check_netlist "$test_netlist" "${GLS_TEST_NETLIST_HINT:-make synth}" || return 1
   mkdir -p "$out/blocks"
 
-  # Verilate each module of the netlist that holds only cells and macros as a
-  # block of its own, GLS_JOBS at a time. A flat build of the whole netlist grows
-  # faster than its cell count in Verilator's inlining and scheduling, and the
-  # two homes share the blocks of one home.
+  # A flat build of the whole netlist grows faster than its cell count in
+  # Verilator's inlining and scheduling, and the two homes share the blocks of
+  # one home
   split_netlist "$test_netlist" "$out/netlist"
   leaves=$(awk '$1 == "leaf" { print $2 }' "$out/netlist.list" |
     while read -r module; do echo "$(wc -c <"$out/netlist/$module.v") $module"; done |
     sort -rn | awk '{ print $2 }')
   glue=$(awk '$1 == "glue" { print $2 }' "$out/netlist.list")
+  if [ -n "${blocks_built:-}" ]; then
+    return 0
+  fi
   echo "gls: building $(echo "$leaves" | wc -w) blocks of $test_netlist, largest first," \
     "and $(echo "$glue" | tr '\n' ' ')with tb_top"
-  # Share compiled objects between the blocks, whose runtime files are the
-  # same, and between runs
-  cache_flags=()
-  if command -v ccache >/dev/null; then
-    cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
-    export CCACHE_DIR=${CCACHE_DIR:-$PWD/$work/ccache}
-  fi
   export -f build_block timed
   export cells
   export CACHE_FLAGS="${cache_flags[*]}"
   export CELL_FLAGS="${cell_flags[*]}"
   export MACROS="${macros[*]}"
-  start=$SECONDS
+  local start=$SECONDS
   if ! echo "$leaves" | xargs -P "$jobs" -I{} bash -c \
     'macros=($MACROS); cache_flags=($CACHE_FLAGS); cell_flags=($CELL_FLAGS)
      build_block "$1" "$2"' _ {} "$out"; then
@@ -206,6 +214,142 @@ run_test() {
     return 1
   fi
   echo "gls: the blocks took $((SECONDS - start)) s"
+  blocks_built=1
+}
+
+# Print the last cycle that a test log names
+last_cycle() {
+  grep -oE "^\[[0-9]+\]|watchdog expired at cycle [0-9]+" "$1" | tail -n 1 | grep -oE "[0-9]+"
+}
+
+# Run tb_top as tests.list runs it and write its verdict to a file
+run_tb_top() {
+  local dir=$1 log=$2 verdict=$3
+  (cd "$dir" && timed "$dir/run.time" timeout "$timeout_seconds" ./Vtb_top \
+    "+TEST=$test_name" "+SEED=$seed" "+verilator+seed+$seed" +verilator+rand+reset+2) \
+    >"$log" 2>&1
+  local status=$?
+  grep -E "^\[[0-9]+\]|TEST (PASSED|FAILED)|^ERROR" "$log" | tail -n 15
+  report "$test_name" "$dir/run.time"
+  if [ $status -ne 0 ] || ! grep -qE "^\s*(\S+\s+)?TEST PASSED\s*$" "$log" ||
+    grep -qE "TEST FAILED|^%(Error|Fatal)" "$log"; then
+    if [ $status -eq 124 ]; then
+      echo "stopped after $timeout_seconds s" >"$verdict"
+    else
+      echo "failed" >"$verdict"
+    fi
+    return 1
+  fi
+  echo "passed" >"$verdict"
+}
+
+# Fail on a port of a netlist module that does not match its instance
+check_ports() {
+  if grep -E "^%Warning-PINNOTFOUND" "$1" | grep -v "Parameter not found"; then
+    echo "gls: a port of the netlist does not match its instance in $1"
+    return 1
+  fi
+  if grep -A2 -E "^%Warning-(WIDTH|PINMISSING|PINCONNECTEMPTY)" "$1" | grep -B1 -E "Pin|pin"; then
+    echo "gls: a port of the netlist has another width or is left open in $1"
+    return 1
+  fi
+}
+
+# The netlist modules below a module, itself included
+netlist_subtree() {
+  local module=$1 child
+  echo "$module"
+  for child in $(awk -v name="$module" '$1 == name { print $2 }' "$out/netlist.tree"); do
+    netlist_subtree "$child"
+  done
+}
+
+# tb_top on RTL with one unit and the units below it taken from the netlist
+run_mixed_unit() {
+  local unit=$1
+  local dir=$work/mixed/$unit${GLS_PROBE:+.probe_$GLS_PROBE}
+  local -a replaced=() sources=() cell_files=()
+  local module
+  mkdir -p "$dir"
+  rm -f "$dir/verdict" "$dir/Vtb_top"
+  if [ "$unit" != none ]; then
+    if ! grep -qE "^(leaf|glue) $unit$" "$out/netlist.list" || [ "$unit" = lpc_top ]; then
+      echo "gls: $unit is not a unit of the netlist below lpc_top"
+      echo "not a unit" >"$dir/verdict"
+      return 1
+    fi
+    mapfile -t replaced < <(netlist_subtree "$unit" | sort -u)
+  fi
+  echo "gls: mixed run of $unit, netlist modules ${replaced[*]:-none}"
+
+  # Take the RTL and the testbench without the checkers bound into the netlist
+  local -a probe=()
+  if [ -n "${GLS_PROBE:-}" ]; then
+    probe=(--probe "$GLS_PROBE" --probe-netlist "$out/netlist/$GLS_PROBE.v")
+  fi
+  if ! python3 scripts/gls_mixed.py --out "$dir" ${probe[@]+"${probe[@]}"} \
+    --replace ${replaced[@]+"${replaced[@]}"}; then
+    echo "no file list" >"$dir/verdict"
+    return 1
+  fi
+  for module in ${replaced[@]+"${replaced[@]}"}; do
+    if grep -qE "^glue $module$" "$out/netlist.list"; then
+      sources+=("$out/netlist/$module.v")
+      cell_files=("$cells"/*RVT*.v "$cells/empty.v")
+    else
+      sources+=("$out/blocks/$module/$module.sv" "$(realpath "$out/blocks/$module/lib$module.a")")
+    fi
+  done
+
+  # shellcheck disable=SC2086
+  if ! timed "$dir/build.time" verilator --binary --timing --assert -Wno-fatal \
+    -Werror-USERERROR -Werror-USERFATAL -Wwarn-PINNOTFOUND "${cell_flags[@]}" -j "$jobs" \
+    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS "-f $PWD/scripts/tb_top_opt.mk" --Mdir "$dir/obj" \
+    ${cache_flags[@]+"${cache_flags[@]}"} \
+    -o ../Vtb_top -f "$dir/mixed.f" --top-module tb_top $test_params \
+    ${cell_files[@]+"${cell_files[@]}"} ${sources[@]+"${sources[@]}"} \
+    >"$dir/build.log" 2>&1 || [ ! -x "$dir/Vtb_top" ]; then
+    echo "gls: the mixed build of $unit failed, last lines of $dir/build.log:"
+    grep -v "SPECIFYIGN" "$dir/build.log" | tail -n 20
+    echo "did not build" >"$dir/verdict"
+    return 1
+  fi
+  if ! check_ports "$dir/build.log"; then
+    echo "ports differ" >"$dir/verdict"
+    return 1
+  fi
+  report "building the mixed run of $unit" "$dir/build.time"
+  echo "gls: running $test_name seed $seed with $unit from the netlist, log $dir/run.log"
+  run_tb_top "$dir" "$dir/run.log" "$dir/verdict"
+}
+
+# Mixed runs of every unit, or of those in GLS_UNITS, with a table of results
+run_mixed() {
+  local units unit failed=0 table=$work/mixed.txt
+  out=$work/top
+  if [ "${GLS_UNITS:-}" != none ]; then
+    prepare_blocks || return 1
+  fi
+  units=${GLS_UNITS:-$(awk '$2 != "lpc_top" { print $2 }' "$out/netlist.list")}
+  printf "%-24s %-26s %8s %10s %10s %10s\n" unit result cycles build_s run_s run_kb >"$table"
+  for unit in $units; do
+    run_mixed_unit "$unit" || failed=1
+    local dir=$work/mixed/$unit${GLS_PROBE:+.probe_$GLS_PROBE}
+    printf "%-24s %-26s %8s %10s %10s %10s\n" "$unit" "$(cat "$dir/verdict" 2>/dev/null)" \
+      "$(last_cycle "$dir/run.log" 2>/dev/null)" \
+      "$(awk '{ print $1 }' "$dir/build.time" 2>/dev/null)" \
+      "$(awk '{ print $1 }' "$dir/run.time" 2>/dev/null)" \
+      "$(awk '{ print $3 }' "$dir/run.time" 2>/dev/null)" >>"$table"
+  done
+  echo "gls: mixed runs, $table:"
+  cat "$table"
+  return $failed
+}
+
+# One top-level test of tb_top on the netlist in Verilator
+run_test() {
+  local log=$work/$test_name.log
+  prepare_blocks || return 1
 
   # A parameter that tb_top passes to the netlist's lpc_top is not found, so
   # PINNOTFOUND is kept a warning and any such warning about a port fails
@@ -230,31 +374,21 @@ run_test() {
     grep -v "SPECIFYIGN" "$work/top_build.log" | tail -n 20
     return 1
   fi
-  if grep "^%Warning-PINNOTFOUND" "$work/top_build.log" | grep -v "Parameter not found"; then
-    echo "gls: a port of the netlist's lpc_top does not match tb_top"
-    return 1
-  fi
+  check_ports "$work/top_build.log" || return 1
   report "building tb_top" "$work/top_build.time"
 
   # Run the test as tests.list runs it
   echo "gls: running $test_name seed $seed, log $log"
-  (cd "$out" && timed "../top_run.time" timeout "$timeout_seconds" ./Vtb_top \
-    "+TEST=$test_name" "+SEED=$seed" "+verilator+seed+$seed" +verilator+rand+reset+2) \
-    >"$log" 2>&1
-  local status=$?
-  grep -E "^\[[0-9]+\]|TEST (PASSED|FAILED)" "$log" | tail -n 15
-  report "$test_name" "$work/top_run.time"
-  if [ $status -ne 0 ] || ! grep -qE "^\s*(\S+\s+)?TEST PASSED\s*$" "$log" ||
-    grep -qE "TEST FAILED|^%(Error|Fatal)" "$log"; then
-    echo "gls: $test_name FAILED (exit $status)"
+  run_tb_top "$out" "$log" "$out/verdict" || {
+    echo "gls: $test_name FAILED"
     return 1
-  fi
+  }
   echo "gls: $test_name passed"
 }
 
 # Run each check and fail if any fails
 check_inputs || exit 1
-steps=${GLS_STEPS:-cells reset test_reset test}
+steps=${GLS_STEPS:-cells reset test_reset mixed test}
 failed=0
 summary=
 for step in $steps; do
@@ -268,6 +402,9 @@ for step in $steps; do
     test_reset)
       run_reset test_reset "$test_netlist" "${GLS_TEST_NETLIST_HINT:-make synth}" \
         "${GLS_TEST_RESET_PARAMS:-}"
+      ;;
+    mixed)
+      run_mixed
       ;;
     test)
       run_test

@@ -229,7 +229,8 @@ run_tb_top() {
     "+TEST=$test_name" "+SEED=$seed" "+verilator+seed+$seed" +verilator+rand+reset+2) \
     >"$log" 2>&1
   local status=$?
-  grep -E "^\[[0-9]+\]|TEST (PASSED|FAILED)|^ERROR" "$log" | tail -n 15
+  grep -E "^\[[0-9]+\]|TEST (PASSED|FAILED)|^ERROR" "$log" | grep -v "gls: cycle reached" |
+    tail -n 15
   report "$test_name" "$dir/run.time"
   if [ $status -ne 0 ] || ! grep -qE "^\s*(\S+\s+)?TEST PASSED\s*$" "$log" ||
     grep -qE "TEST FAILED|^%(Error|Fatal)" "$log"; then
@@ -272,13 +273,16 @@ run_mixed_unit() {
   local module
   mkdir -p "$dir"
   rm -f "$dir/verdict" "$dir/Vtb_top"
+  # Take several units at once when they are joined by +
   if [ "$unit" != none ]; then
-    if ! grep -qE "^(leaf|glue) $unit$" "$out/netlist.list" || [ "$unit" = lpc_top ]; then
-      echo "gls: $unit is not a unit of the netlist below lpc_top"
-      echo "not a unit" >"$dir/verdict"
-      return 1
-    fi
-    mapfile -t replaced < <(netlist_subtree "$unit" | sort -u)
+    for module in ${unit//+/ }; do
+      if ! grep -qE "^(leaf|glue) $module$" "$out/netlist.list" || [ "$module" = lpc_top ]; then
+        echo "gls: $module is not a unit of the netlist below lpc_top"
+        echo "not a unit" >"$dir/verdict"
+        return 1
+      fi
+    done
+    mapfile -t replaced < <(for module in ${unit//+/ }; do netlist_subtree "$module"; done | sort -u)
   fi
   echo "gls: mixed run of $unit, netlist modules ${replaced[*]:-none}"
 

@@ -108,6 +108,7 @@ def main():
             print(f"gls_mixed: left out of {word}: {', '.join(dropped)}")
         else:
             words.append(word)
+    words.insert(words.index("dv/tb/tb_top.sv"), "dv/gls/lpc_gls_progress.sv")
     if args.probe:
         probe = write_probe(args.probe, args.probe_netlist, out)
         if probe is None:

@@ -18,4 +18,5 @@ dv/tb/lpc_host_bfm.sv
 dv/tb/lpc_axi_mem_bfm.sv
 dv/tb/lpc_apb_master.sv
 dv/tb/lpc_watchdog.sv
+dv/gls/lpc_gls_progress.sv
 dv/tb/tb_top.sv

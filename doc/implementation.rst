@@ -222,7 +222,7 @@ Gate-level runs
 ``make gls`` simulates two netlists that ``make synth`` writes at the reduced
 sizes, with the platform's cell models (the ``*RVT*.v`` files and ``empty.v``
 of ``verilog/stdcell`` under ``FLOW_HOME``) and the macro models of
-rtl/common/macros. It runs the four checks below in turn. Each check fails on
+rtl/common/macros. It runs the five checks below in turn. Each check fails on
 its own, and ``make gls`` fails if any of them fails or cannot run, for
 example on a missing tool or cell model. A missing netlist fails the checks
 that need it, and the target prints the command that makes it. ``GLS_STEPS``
@@ -245,6 +245,9 @@ picks some of the checks, for example
    * - ``test_reset``
      - the same sizes with 16 KB extents (``GLS_TEST_NETLIST``)
      - Icarus 13
+   * - ``mixed``
+     - one unit of the 16 KB-extent netlist at a time, the rest in RTL
+     - Verilator 5.052
    * - ``test``
      - the same sizes with 16 KB extents (``GLS_TEST_NETLIST``)
      - Verilator 5.052
@@ -263,14 +266,20 @@ picks some of the checks, for example
      - ``$(BUILD)/gls_synth/synth/results/asap7/lpc/default/1_2_yosys.v``
      - ``test_reset``, ``test``
    * - ``GLS_STEPS``
-     - ``cells reset test_reset test``
+     - ``cells reset test_reset mixed test``
      - ``make gls``
+   * - ``GLS_UNITS``
+     - every module of the netlist below ``lpc_top``
+     - ``mixed``, units joined by ``+`` run in one build
+   * - ``GLS_PROBE``
+     - none
+     - ``mixed``, a module whose port changes are printed
    * - ``GLS_TEST``, ``GLS_SEED``
      - ``private_write``, 2
-     - ``test``
+     - ``mixed``, ``test``
    * - ``GLS_JOBS``
      - 2
-     - ``test``, libraries built at once and compile jobs of tb_top
+     - ``mixed``, ``test``, libraries built at once and compile jobs of tb_top
    * - ``GLS_TIMEOUT``
      - 14,400 s
      - each simulation
@@ -397,6 +406,41 @@ RTL, which was checked on a small library. A flop of the modules compiled with
 tb_top that feeds a flop inside a small library, which feeds a flop outside it
 again, moved a pulse one flop per edge as in Icarus, so the clock edge at a
 library boundary was checked.
+
+Mixed runs
+~~~~~~~~~~
+
+A mixed run builds tb_top on the RTL at the sizes of the 16 KB-extent netlist
+(the ``-G`` values of ``GLS_TEST_SIZES`` in mk/gls.mk) with one unit taken from
+the netlist, and runs ``private_write`` seed 2 against the reference model as
+the top-level test does. A unit that is a leaf of the netlist (``lpc_tracker``,
+``lpc_regs``) comes in as its library from the ``test`` step. A unit that
+holds other units (``lpc_home``, ``lpc_config``, ``lpc_host_port``) comes in
+as its netlist module with the libraries of every unit below it, so its row
+covers them too. Each unit of the netlist below ``lpc_top`` gets a run of its
+own, and a run that fails points at that unit or at the boundary between its
+library and the RTL.
+
+scripts/gls_mixed.py writes the file list of each run. It drops the RTL
+file of every replaced module, and it leaves out each bound checker and cover
+module that binds into a replaced module or reaches into one through a
+hierarchical path (the reserve checker of ``lpc_home`` reads
+``u_quota.u_reserve.use_q``). It prints the name of each one that it leaves
+out. Every other checker stays bound, so the RTL around the unit is still
+checked. The netlist modules have no parameters, so a parameter that the RTL
+passes to one is reported as not found, and a report of that kind, a width
+warning or an open connection about a port fails the build.
+
+``GLS_PROBE`` names a module whose ports are printed at every falling clock
+edge on which they change, with the simulation time, for example::
+
+   make gls GLS_STEPS=mixed GLS_UNITS="none lpc_config" GLS_PROBE=lpc_sanitize
+
+The unit ``none`` builds the RTL alone. The first line at which the two logs
+differ gives the first cycle and port at which the netlist leaves the RTL.
+Every gate-level build of tb_top also binds dv/gls/lpc_gls_progress.sv,
+which prints the cycle every 1,000 cycles and flushes the log, so a run that
+stops still shows how far it got.
 
 Results
 ~~~~~~~

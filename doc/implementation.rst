@@ -445,13 +445,83 @@ stops still shows how far it got.
 Results
 ~~~~~~~
 
-The results below were measured on an 8-core machine shared with layout and
-other builds, each from ``make gls`` with ``GLS_STEPS`` set to the checks of
-the row. The 16 KB-extent netlist was synthesized from commit fbb722e by
-``make synth`` in 1,816 s and 3.5 GB (635,637 cells, 68 macros, worst setup
-slack +387.9 ps before placement). The netlist of the reduced build was
-synthesized from commit 7c5ca00. ``make gls`` fails today, because the
-top-level test does not leave bring-up on the netlist.
+The mixed runs below were measured on an 8-core machine shared with other
+builds, two cores given to ``make gls``, with ``GLS_STEPS=mixed`` and the units
+of each row in ``GLS_UNITS``. Their 16 KB-extent netlist was synthesized from
+commit 4444131 by ``make synth`` in 1,705 s (620,286 cells, 68 macros, worst
+setup slack +506.8 ps before placement). Its 26 libraries took 2,072 s with
+``GLS_JOBS=2``, the largest ``lpc_media_dispatch`` with 994 s and 1.8 GB. A
+build is slower when another build shares its two cores, and a build that
+finds its objects in the compiler cache takes under a minute. The RTL of the
+same commit passes the test in 18,093 cycles and leaves bring-up at cycle
+7,494.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 10 14 12
+
+   * - Units from the netlist
+     - Result
+     - Cycles
+     - Wall time
+     - Peak memory
+   * - none (RTL alone)
+     - passed
+     - 18,093
+     - build 531 s, run 3.7 s
+     - 0.75 GB to build, 47 MB to run
+   * - ``lpc_config`` and the nine units below it
+     - failed, bring-up did not finish and the cycle watchdog stopped the
+       test. Media port 0 had seen 512 zero writes and port 1 256, where
+       bring-up writes 4,096 to each.
+     - 150,003
+     - build 40 s, run 298 s
+     - 0.44 GB to build, 29 MB to run
+   * - ``lpc_home`` and the twelve units below it, in both homes
+     - stopped by hand with no line after the reset release, so bring-up had
+       not finished
+     - 12,000
+     - build 412 s, run 197 s
+     - 0.75 GB to build, 39 MB to run
+   * - ``lpc_host_port`` with ``lpc_tag_table``, ``lpc_addr_decode``,
+       ``lpc_qos_regulator``, ``lpc_req_xbar`` and ``lpc_rsp_xbar``
+     - failed, bring-up finished at cycle 7,494 as in RTL, then every host
+       write came back poisoned with no media write (5,126 model errors)
+     - 11,161
+     - build 1,177 s, run 106 s
+     - 70 MB to run
+
+Each of the three groups fails on its own, so the fault is not in one unit.
+The runs of single units, which would name the units inside each group, were
+started but not finished (the build of ``lpc_regs`` alone was stopped), and
+the whole netlist (``test``) was not run on this netlist.
+
+The ``lpc_config`` run was repeated with ``GLS_PROBE=lpc_sanitize`` against
+the RTL with the same probe. Both sanitize lanes zero their first extent and
+ask ``lpc_capacity`` to mark it done. In RTL the table acknowledges each
+request one cycle later (cycles 455 and 478). In the mixed run it acknowledges
+lane 0 at cycle 455, and lane 1's request from cycle 482 is never
+acknowledged. From cycle 916 both lanes hold a done request and no port of
+``lpc_sanitize`` changes again. The ports first differ at cycle 37, on
+``home_san_done`` from the RTL homes, because the memory model's random
+latencies are drawn in another order once the set of processes differs, so the
+order of completions differs from there on while the lanes still see every
+completion. The suspect in this group is ``lpc_capacity``, whose lane
+arbitration or table port stops taking lane requests.
+
+Five of the libraries, ``lpc_capacity``, ``lpc_regs``, ``lpc_regs_dec``,
+``lpc_home_pipe`` and ``lpc_bi_engine``, are the only ones whose Verilator
+wrapper treats an input other than ``clk`` as a clock (``rst_n``, and in
+``lpc_bi_engine`` also ``xbar_home_bireq_ready`` and ``top_home_index``). Such
+an input reaches the library only on the wrapper's clock call, not on its
+combinational call. Two failing groups hold such a library and the third
+(the host side) does not, so this alone does not explain the failures, and it
+has not been checked in a small case.
+
+The earlier runs below were measured on the netlist of commit fbb722e, which
+``make synth`` made in 1,816 s and 3.5 GB (635,637 cells, 68 macros, worst
+setup slack +387.9 ps before placement). The netlist of the reduced build was
+synthesized from commit 7c5ca00.
 
 .. list-table::
    :header-rows: 1

@@ -219,7 +219,8 @@ prepare_blocks() {
 
 # Print the last cycle that a test log names
 last_cycle() {
-  grep -oE "^\[[0-9]+\]|watchdog expired at cycle [0-9]+" "$1" | tail -n 1 | grep -oE "[0-9]+"
+  grep -oE "^\[[0-9]+\] [^%]|watchdog expired at cycle [0-9]+" "$1" | tail -n 1 |
+    grep -oE "[0-9]+" | head -n 1
 }
 
 # Run tb_top as tests.list runs it and write its verdict to a file
@@ -341,9 +342,9 @@ run_mixed() {
     local dir=$work/mixed/$unit${GLS_PROBE:+.probe_$GLS_PROBE}
     printf "%-24s %-26s %8s %10s %10s %10s\n" "$unit" "$(cat "$dir/verdict" 2>/dev/null)" \
       "$(last_cycle "$dir/run.log" 2>/dev/null)" \
-      "$(awk '{ print $1 }' "$dir/build.time" 2>/dev/null)" \
-      "$(awk '{ print $1 }' "$dir/run.time" 2>/dev/null)" \
-      "$(awk '{ print $3 }' "$dir/run.time" 2>/dev/null)" >>"$table"
+      "$(tail -n 1 "$dir/build.time" 2>/dev/null | awk '{ print $1 }')" \
+      "$(tail -n 1 "$dir/run.time" 2>/dev/null | awk '{ print $1 }')" \
+      "$(tail -n 1 "$dir/run.time" 2>/dev/null | awk '{ print $3 }')" >>"$table"
   done
   echo "gls: mixed runs, $table:"
   cat "$table"

@@ -342,8 +342,8 @@ cover modules, whose targets are gone after synthesis. The test is
 ``private_write`` with seed 2, run as dv/tests/tests.list runs it: full and
 partial writes, writebacks, reads and random streams of both hosts, with
 every response checked against the reference model and every directed read
-against the data written. In RTL at those sizes it passes in 15,748 cycles,
-5,315 of them in bring-up. The netlist's ``lpc_top`` has no parameters, so
+against the data written. In RTL at those sizes it passes in 18,093 cycles,
+7,494 of them in bring-up (``make gls GLS_STEPS=mixed GLS_UNITS=none``). The netlist's ``lpc_top`` has no parameters, so
 Verilator reports the ones that tb_top passes as not found, and a report of
 that kind about a port fails the build.
 

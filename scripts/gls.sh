@@ -181,6 +181,38 @@ build_block() {
   echo "gls: block $module took $(tail -n 1 "$dir.time")"
 }
 
+# lpc_capacity of the test netlist against its RTL, with the stimulus that
+# stops bring-up in the mixed run of lpc_config, in Verilator with the flags of
+# the libraries and, for the netlist alone, in Icarus
+run_capacity() {
+  local dir=$work/capacity
+  check_netlist "$test_netlist" "${GLS_TEST_NETLIST_HINT:-make synth}" || return 1
+  mkdir -p "$dir"
+  split_netlist "$test_netlist" "$work/top/netlist"
+  sed 's/^module lpc_capacity(/module lpc_capacity_gate(/' "$work/top/netlist/lpc_capacity.v" \
+    >"$dir/lpc_capacity_gate.v"
+  echo "gls: running the capacity case in Icarus, netlist alone"
+  if ! iverilog -g2012 -DGLS_NETLIST_ONLY -s tb_gls_capacity -o "$dir/capacity.vvp" \
+    dv/gls/tb_gls_capacity.sv "$cells"/*RVT*.v "$cells/empty.v" "$dir/lpc_capacity_gate.v" \
+    >"$dir/icarus_compile.log" 2>&1; then
+    echo "gls: the capacity case did not compile in Icarus"
+    return 1
+  fi
+  vvp -n "$dir/capacity.vvp" +trace >"$dir/icarus.log" 2>&1
+  grep -E "GLS CAPACITY" "$dir/icarus.log"
+  echo "gls: running the capacity case in Verilator, RTL against netlist"
+  if ! verilator --binary --timing -Wno-fatal "${cell_flags[@]}" --Mdir "$dir/obj" \
+    --top-module tb_gls_capacity rtl/lpc_pkg.sv rtl/common/lpc_rr_arb.sv \
+    rtl/common/lpc_ram_1rw.sv "${macros[@]}" rtl/cfg/lpc_capacity.sv dv/gls/tb_gls_capacity.sv \
+    "$cells"/*RVT*.v "$cells/empty.v" "$dir/lpc_capacity_gate.v" >"$dir/verilator_build.log" 2>&1; then
+    echo "gls: the capacity case did not build in Verilator"
+    return 1
+  fi
+  "$dir/obj/Vtb_gls_capacity" +verilator+rand+reset+2 +trace >"$dir/verilator.log" 2>&1
+  grep -E "^cycle [0-9]+: RTL|GLS CAPACITY" "$dir/verilator.log" | head -n 10
+  grep -q "^GLS CAPACITY PASSED" "$dir/icarus.log" && grep -q "^GLS CAPACITY PASSED" "$dir/verilator.log"
+}
+
 # Split the test netlist and verilate each module that holds only cells and
 # macros as a block of its own, GLS_JOBS at a time
 prepare_blocks() {
@@ -393,7 +425,7 @@ run_test() {
 
 # Run each check and fail if any fails
 check_inputs || exit 1
-steps=${GLS_STEPS:-cells reset test_reset mixed test}
+steps=${GLS_STEPS:-cells capacity reset test_reset mixed test}
 failed=0
 summary=
 for step in $steps; do
@@ -407,6 +439,9 @@ for step in $steps; do
     test_reset)
       run_reset test_reset "$test_netlist" "${GLS_TEST_NETLIST_HINT:-make synth}" \
         "${GLS_TEST_RESET_PARAMS:-}"
+      ;;
+    capacity)
+      run_capacity
       ;;
     mixed)
       run_mixed

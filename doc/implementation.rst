@@ -222,7 +222,7 @@ Gate-level runs
 ``make gls`` simulates two netlists that ``make synth`` writes at the reduced
 sizes, with the platform's cell models (the ``*RVT*.v`` files and ``empty.v``
 of ``verilog/stdcell`` under ``FLOW_HOME``) and the macro models of
-rtl/common/macros. It runs the five checks below in turn. Each check fails on
+rtl/common/macros. It runs the six checks below in turn. Each check fails on
 its own, and ``make gls`` fails if any of them fails or cannot run, for
 example on a missing tool or cell model. A missing netlist fails the checks
 that need it, and the target prints the command that makes it. ``GLS_STEPS``
@@ -245,6 +245,10 @@ picks some of the checks, for example
    * - ``test_reset``
      - the same sizes with 16 KB extents (``GLS_TEST_NETLIST``)
      - Icarus 13
+   * - ``capacity``
+     - ``lpc_capacity`` of the 16 KB-extent netlist against its RTL
+       (dv/gls/tb_gls_capacity.sv)
+     - Verilator 5.052, and Icarus 13 for the netlist alone
    * - ``mixed``
      - one unit of the 16 KB-extent netlist at a time, the rest in RTL
      - Verilator 5.052
@@ -266,7 +270,7 @@ picks some of the checks, for example
      - ``$(BUILD)/gls_synth/synth/results/asap7/lpc/default/1_2_yosys.v``
      - ``test_reset``, ``test``
    * - ``GLS_STEPS``
-     - ``cells reset test_reset mixed test``
+     - ``cells capacity reset test_reset mixed test``
      - ``make gls``
    * - ``GLS_UNITS``
      - every module of the netlist below ``lpc_top``
@@ -491,10 +495,26 @@ same commit passes the test in 18,093 cycles and leaves bring-up at cycle
      - build 1,177 s, run 106 s
      - 70 MB to run
 
-Each of the three groups fails on its own, so the fault is not in one unit.
-The runs of single units, which would name the units inside each group, were
-started but not finished (the build of ``lpc_regs`` alone was stopped), and
-the whole netlist (``test``) was not run on this netlist.
+   * - ``lpc_capacity``
+     - failed as the ``lpc_config`` run, with the same 512 and 256 zero writes
+     - 150,003
+     - build 647 s, run 59 s
+     - 20 MB to run
+   * - ``lpc_req_xbar``
+     - passed
+     - 18,093
+     - build 642 s, run 23 s
+     - 52 MB to run
+   * - ``lpc_addr_decode``
+     - failed as the host-side run, with every host write poisoned
+     - 11,161
+     - build 431 s, run 25 s
+     - 53 MB to run
+
+Each of the three groups fails on its own. Of the single units, only
+``lpc_capacity``, ``lpc_req_xbar`` and ``lpc_addr_decode`` were run. The runs
+of the other 23 units, of ``lpc_host_port`` and of the whole netlist
+(``test``) were not made on this netlist.
 
 The ``lpc_config`` run was repeated with ``GLS_PROBE=lpc_sanitize`` against
 the RTL with the same probe. Both sanitize lanes zero their first extent and
@@ -506,8 +526,30 @@ acknowledged. From cycle 916 both lanes hold a done request and no port of
 ``home_san_done`` from the RTL homes, because the memory model's random
 latencies are drawn in another order once the set of processes differs, so the
 order of completions differs from there on while the lanes still see every
-completion. The suspect in this group is ``lpc_capacity``, whose lane
-arbitration or table port stops taking lane requests.
+completion. The run of ``lpc_capacity`` alone fails in the same way, and its
+port changes show the first done request acknowledged at cycle 455 and lane
+1's request from cycle 477 never taken, with no ``cap_home_cfg_valid`` to
+home 1.
+
+The capacity check (``make gls GLS_STEPS=capacity``) puts the RTL and the
+netlist of ``lpc_capacity`` side by side with the same inputs. It lets the
+table walk finish and then sends one done request on each lane in turn,
+dropping each request in the cycle after its acknowledgement, as
+``lpc_sanitize`` does. In Verilator, with the flags of the libraries
+(``--x-initial unique -fno-dfg``), the netlist holds ``cap_san_req_ack`` and
+``cap_home_cfg_valid`` for one cycle after the RTL drops them, for each of the
+four requests. In Icarus the same netlist drops them in the same cycle as the
+RTL. The netlist is therefore right on this stimulus, and Verilator runs it
+wrongly. A second configuration operation sent to a home in that extra cycle
+would explain the stopped lanes, but that step was not traced. The same
+build with Verilator's ``-O0`` passes the capacity check. It still fails with
+``-fno-gate``, ``-fno-table``, ``-fno-reorder``, ``-fno-subst`` and
+``-fno-life`` added to ``-fno-dfg``, and ``-fno-inline`` did not build. The
+libraries have not been rebuilt with ``-O0``, so whether it clears the mixed
+runs, and what it costs in build time and speed, is not known. Until then a
+mixed or whole-netlist run in Verilator does not show whether the netlist is
+right. The host-side failure of ``lpc_addr_decode`` has not been compared
+with Icarus, and it may have the same cause.
 
 Five of the libraries, ``lpc_capacity``, ``lpc_regs``, ``lpc_regs_dec``,
 ``lpc_home_pipe`` and ``lpc_bi_engine``, are the only ones whose Verilator

@@ -510,11 +510,18 @@ same commit passes the test in 18,093 cycles and leaves bring-up at cycle
      - 11,161
      - build 431 s, run 25 s
      - 53 MB to run
+   * - ``lpc_host_port`` with ``lpc_tag_table``
+     - stopped by its 300 s limit (``GLS_TIMEOUT=300``) after 70 errors, the
+       first at cycle 14,963 (an NDR for host 0 tag 0xc09 with no request
+       outstanding)
+     - 73,000
+     - build 1,010 s, run 300 s
+     - 59 MB to run
 
 Each of the three groups fails on its own. Of the single units, only
-``lpc_capacity``, ``lpc_req_xbar`` and ``lpc_addr_decode`` were run. The runs
-of the other 23 units, of ``lpc_host_port`` and of the whole netlist
-(``test``) were not made on this netlist.
+``lpc_capacity``, ``lpc_req_xbar``, ``lpc_addr_decode`` and ``lpc_host_port``
+were run. The runs of the other 22 units and of the whole netlist (``test``)
+were not made on this netlist.
 
 The ``lpc_config`` run was repeated with ``GLS_PROBE=lpc_sanitize`` against
 the RTL with the same probe. Both sanitize lanes zero their first extent and

@@ -251,7 +251,7 @@ Gate-level runs
 ``make gls`` simulates two netlists that ``make synth`` writes at the reduced
 sizes, with the platform's cell models (the ``*RVT*.v`` files and ``empty.v``
 of ``verilog/stdcell`` under ``FLOW_HOME``) and the macro models of
-rtl/common/macros. It runs the four checks below in turn. Each check fails on
+rtl/common/macros. It runs the six checks below in turn. Each check fails on
 its own, and ``make gls`` fails if any of them fails or cannot run, for
 example on a missing tool or cell model. A missing netlist fails the checks
 that need it, and the target prints the command that makes it. ``GLS_STEPS``
@@ -274,6 +274,13 @@ picks some of the checks, for example
    * - ``test_reset``
      - the same sizes with 16 KB extents (``GLS_TEST_NETLIST``)
      - Icarus 13
+   * - ``capacity``
+     - ``lpc_capacity`` of the 16 KB-extent netlist against its RTL
+       (dv/gls/tb_gls_capacity.sv)
+     - Verilator 5.052, and Icarus 13 for the netlist alone
+   * - ``mixed``
+     - one unit of the 16 KB-extent netlist at a time, the rest in RTL
+     - Verilator 5.052
    * - ``test``
      - the same sizes with 16 KB extents (``GLS_TEST_NETLIST``)
      - Verilator 5.052
@@ -292,14 +299,20 @@ picks some of the checks, for example
      - ``$(BUILD)/gls_synth/synth/results/asap7/lpc/default/1_2_yosys.v``
      - ``test_reset``, ``test``
    * - ``GLS_STEPS``
-     - ``cells reset test_reset test``
+     - ``cells capacity reset test_reset mixed test``
      - ``make gls``
+   * - ``GLS_UNITS``
+     - every module of the netlist below ``lpc_top``
+     - ``mixed``, units joined by ``+`` run in one build
+   * - ``GLS_PROBE``
+     - none
+     - ``mixed``, a module whose port changes are printed
    * - ``GLS_TEST``, ``GLS_SEED``
      - ``private_write``, 2
-     - ``test``
+     - ``mixed``, ``test``
    * - ``GLS_JOBS``
      - 2
-     - ``test``, libraries built at once and compile jobs of tb_top
+     - ``mixed``, ``test``, libraries built at once and compile jobs of tb_top
    * - ``GLS_TIMEOUT``
      - 14,400 s
      - each simulation
@@ -362,8 +375,8 @@ cover modules, whose targets are gone after synthesis. The test is
 ``private_write`` with seed 2, run as dv/tests/tests.list runs it: full and
 partial writes, writebacks, reads and random streams of both hosts, with
 every response checked against the reference model and every directed read
-against the data written. In RTL at those sizes it passes in 15,748 cycles,
-5,315 of them in bring-up. The netlist's ``lpc_top`` has no parameters, so
+against the data written. In RTL at those sizes it passes in 18,093 cycles,
+7,494 of them in bring-up (``make gls GLS_STEPS=mixed GLS_UNITS=none``). The netlist's ``lpc_top`` has no parameters, so
 Verilator reports the ones that tb_top passes as not found, and a report of
 that kind about a port fails the build.
 
@@ -427,16 +440,166 @@ tb_top that feeds a flop inside a small library, which feeds a flop outside it
 again, moved a pulse one flop per edge as in Icarus, so the clock edge at a
 library boundary was checked.
 
+Mixed runs
+~~~~~~~~~~
+
+A mixed run builds tb_top on the RTL at the sizes of the 16 KB-extent netlist
+(the ``-G`` values of ``GLS_TEST_SIZES`` in mk/gls.mk) with one unit taken from
+the netlist, and runs ``private_write`` seed 2 against the reference model as
+the top-level test does. A unit that is a leaf of the netlist (``lpc_tracker``,
+``lpc_regs``) comes in as its library from the ``test`` step. A unit that
+holds other units (``lpc_home``, ``lpc_config``, ``lpc_host_port``) comes in
+as its netlist module with the libraries of every unit below it, so its row
+covers them too. Each unit of the netlist below ``lpc_top`` gets a run of its
+own, and a run that fails points at that unit or at the boundary between its
+library and the RTL.
+
+scripts/gls_mixed.py writes the file list of each run. It drops the RTL
+file of every replaced module, and it leaves out each bound checker and cover
+module that binds into a replaced module or reaches into one through a
+hierarchical path (the reserve checker of ``lpc_home`` reads
+``u_quota.u_reserve.use_q``). It prints the name of each one that it leaves
+out. Every other checker stays bound, so the RTL around the unit is still
+checked. The netlist modules have no parameters, so a parameter that the RTL
+passes to one is reported as not found, and a report of that kind, a width
+warning or an open connection about a port fails the build.
+
+``GLS_PROBE`` names a module whose ports are printed at every falling clock
+edge on which they change, with the simulation time, for example::
+
+   make gls GLS_STEPS=mixed GLS_UNITS="none lpc_config" GLS_PROBE=lpc_sanitize
+
+The unit ``none`` builds the RTL alone. The first line at which the two logs
+differ gives the first cycle and port at which the netlist leaves the RTL.
+Every gate-level build of tb_top also binds dv/gls/lpc_gls_progress.sv,
+which prints the cycle every 1,000 cycles and flushes the log, so a run that
+stops still shows how far it got.
+
 Results
 ~~~~~~~
 
-The results below were measured on an 8-core machine shared with layout and
-other builds, each from ``make gls`` with ``GLS_STEPS`` set to the checks of
-the row. The 16 KB-extent netlist was synthesized from commit fbb722e by
-``make synth`` in 1,816 s and 3.5 GB (635,637 cells, 68 macros, worst setup
-slack +387.9 ps before placement). The netlist of the reduced build was
-synthesized from commit 7c5ca00. ``make gls`` fails today, because the
-top-level test does not leave bring-up on the netlist.
+The mixed runs below were measured on an 8-core machine shared with other
+builds, two cores given to ``make gls``, with ``GLS_STEPS=mixed`` and the units
+of each row in ``GLS_UNITS``. Their 16 KB-extent netlist was synthesized from
+commit 4444131 by ``make synth`` in 1,705 s (620,286 cells, 68 macros, worst
+setup slack +506.8 ps before placement). Its 26 libraries took 2,072 s with
+``GLS_JOBS=2``, the largest ``lpc_media_dispatch`` with 994 s and 1.8 GB. A
+build is slower when another build shares its two cores, and a build that
+finds its objects in the compiler cache takes under a minute. The RTL of the
+same commit passes the test in 18,093 cycles and leaves bring-up at cycle
+7,494.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 10 14 12
+
+   * - Units from the netlist
+     - Result
+     - Cycles
+     - Wall time
+     - Peak memory
+   * - none (RTL alone)
+     - passed
+     - 18,093
+     - build 531 s, run 3.7 s
+     - 0.75 GB to build, 47 MB to run
+   * - ``lpc_config`` and the nine units below it
+     - failed, bring-up did not finish and the cycle watchdog stopped the
+       test. Media port 0 had seen 512 zero writes and port 1 256, where
+       bring-up writes 4,096 to each.
+     - 150,003
+     - build 40 s, run 298 s
+     - 0.44 GB to build, 29 MB to run
+   * - ``lpc_home`` and the twelve units below it, in both homes
+     - stopped by hand with no line after the reset release, so bring-up had
+       not finished
+     - 12,000
+     - build 412 s, run 197 s
+     - 0.75 GB to build, 39 MB to run
+   * - ``lpc_host_port`` with ``lpc_tag_table``, ``lpc_addr_decode``,
+       ``lpc_qos_regulator``, ``lpc_req_xbar`` and ``lpc_rsp_xbar``
+     - failed, bring-up finished at cycle 7,494 as in RTL, then every host
+       write came back poisoned with no media write (5,126 model errors)
+     - 11,161
+     - build 1,177 s, run 106 s
+     - 70 MB to run
+
+   * - ``lpc_capacity``
+     - failed as the ``lpc_config`` run, with the same 512 and 256 zero writes
+     - 150,003
+     - build 647 s, run 59 s
+     - 20 MB to run
+   * - ``lpc_req_xbar``
+     - passed
+     - 18,093
+     - build 642 s, run 23 s
+     - 52 MB to run
+   * - ``lpc_addr_decode``
+     - failed as the host-side run, with every host write poisoned
+     - 11,161
+     - build 431 s, run 25 s
+     - 53 MB to run
+   * - ``lpc_host_port`` with ``lpc_tag_table``
+     - stopped by its 300 s limit (``GLS_TIMEOUT=300``) after 70 errors, the
+       first at cycle 14,963 (an NDR for host 0 tag 0xc09 with no request
+       outstanding)
+     - 73,000
+     - build 1,010 s, run 300 s
+     - 59 MB to run
+
+Each of the three groups fails on its own. Of the single units, only
+``lpc_capacity``, ``lpc_req_xbar``, ``lpc_addr_decode`` and ``lpc_host_port``
+were run. The runs of the other 22 units and of the whole netlist (``test``)
+were not made on this netlist.
+
+The ``lpc_config`` run was repeated with ``GLS_PROBE=lpc_sanitize`` against
+the RTL with the same probe. Both sanitize lanes zero their first extent and
+ask ``lpc_capacity`` to mark it done. In RTL the table acknowledges each
+request one cycle later (cycles 455 and 478). In the mixed run it acknowledges
+lane 0 at cycle 455, and lane 1's request from cycle 482 is never
+acknowledged. From cycle 916 both lanes hold a done request and no port of
+``lpc_sanitize`` changes again. The ports first differ at cycle 37, on
+``home_san_done`` from the RTL homes, because the memory model's random
+latencies are drawn in another order once the set of processes differs, so the
+order of completions differs from there on while the lanes still see every
+completion. The run of ``lpc_capacity`` alone fails in the same way, and its
+port changes show the first done request acknowledged at cycle 455 and lane
+1's request from cycle 477 never taken, with no ``cap_home_cfg_valid`` to
+home 1.
+
+The capacity check (``make gls GLS_STEPS=capacity``) puts the RTL and the
+netlist of ``lpc_capacity`` side by side with the same inputs. It lets the
+table walk finish and then sends one done request on each lane in turn,
+dropping each request in the cycle after its acknowledgement, as
+``lpc_sanitize`` does. In Verilator, with the flags of the libraries
+(``--x-initial unique -fno-dfg``), the netlist holds ``cap_san_req_ack`` and
+``cap_home_cfg_valid`` for one cycle after the RTL drops them, for each of the
+four requests. In Icarus the same netlist drops them in the same cycle as the
+RTL. The netlist is therefore right on this stimulus, and Verilator runs it
+wrongly. A second configuration operation sent to a home in that extra cycle
+would explain the stopped lanes, but that step was not traced. The same
+build with Verilator's ``-O0`` passes the capacity check. It still fails with
+``-fno-gate``, ``-fno-table``, ``-fno-reorder``, ``-fno-subst`` and
+``-fno-life`` added to ``-fno-dfg``, and ``-fno-inline`` did not build. The
+libraries have not been rebuilt with ``-O0``, so whether it clears the mixed
+runs, and what it costs in build time and speed, is not known. Until then a
+mixed or whole-netlist run in Verilator does not show whether the netlist is
+right. The host-side failure of ``lpc_addr_decode`` has not been compared
+with Icarus, and it may have the same cause.
+
+Five of the libraries, ``lpc_capacity``, ``lpc_regs``, ``lpc_regs_dec``,
+``lpc_home_pipe`` and ``lpc_bi_engine``, are the only ones whose Verilator
+wrapper treats an input other than ``clk`` as a clock (``rst_n``, and in
+``lpc_bi_engine`` also ``xbar_home_bireq_ready`` and ``top_home_index``). Such
+an input reaches the library only on the wrapper's clock call, not on its
+combinational call. Two failing groups hold such a library and the third
+(the host side) does not, so this alone does not explain the failures, and it
+has not been checked in a small case.
+
+The earlier runs below were measured on the netlist of commit fbb722e, which
+``make synth`` made in 1,816 s and 3.5 GB (635,637 cells, 68 macros, worst
+setup slack +387.9 ps before placement). The netlist of the reduced build was
+synthesized from commit 7c5ca00.
 
 .. list-table::
    :header-rows: 1

@@ -60,8 +60,9 @@ package lpc_pkg;
 
   // Tracker index, wide enough for every write-buffer slot of the largest home
   // (request entries, the background entry, eviction entries and dirty-data slots)
-  localparam int unsigned TrackerIndexW = $clog2(MaxTrackerEntries + BgEntries + EvictEntries +
-                                                 BiReqSlots);
+  localparam int unsigned TrackerIndexW = $clog2(
+    MaxTrackerEntries + BgEntries + EvictEntries + BiReqSlots
+  );
 
   // Host request opcodes
   typedef enum logic [1:0] {

@@ -491,13 +491,13 @@ module lpc_config
     // Without the scrub the zero writes own the background channel
     assign unused_scrub       = ^{regs_scrub_enable, regs_scrub_interval, regs_scrub_restart,
                                   home_san_scrub_full};
-    assign san_home_bg_valid  = san_scrub_bg_valid;
-    assign san_home_bg        = san_scrub_bg;
+    assign san_home_bg_valid = san_scrub_bg_valid;
+    assign san_home_bg = san_scrub_bg;
     assign scrub_san_bg_ready = home_san_bg_ready;
-    assign scrub_regs_busy    = 1'b0;
-    assign scrub_regs_line    = '0;
-    assign scrub_regs_passes  = '0;
-    assign scrub_regs_wrap    = 1'b0;
+    assign scrub_regs_busy = 1'b0;
+    assign scrub_regs_line = '0;
+    assign scrub_regs_passes = '0;
+    assign scrub_regs_wrap = 1'b0;
   end
 
 endmodule

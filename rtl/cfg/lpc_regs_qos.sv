@@ -19,63 +19,61 @@ module lpc_regs_qos
 );
 
   localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
-  localparam int unsigned ReqEntries  = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
+  localparam int unsigned ReqEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReserveSumW = QuotaW + 4;
 
   // Reset quotas let one host hold half of each resource
-  localparam int unsigned TrackerQuotaReset =
-      (NUM_HOSTS > 1) ? HomeEntries / 2 : HomeEntries;
-  localparam int unsigned RbufQuotaReset =
-      (NUM_HOSTS > 1) ? READ_BUF_SLOTS / 2 : READ_BUF_SLOTS;
+  localparam int unsigned TrackerQuotaReset = (NUM_HOSTS > 1) ? HomeEntries / 2 : HomeEntries;
+  localparam int unsigned RbufQuotaReset = (NUM_HOSTS > 1) ? READ_BUF_SLOTS / 2 : READ_BUF_SLOTS;
   localparam int unsigned TrackerReserveReset = reserve_reset(ReqEntries, NUM_HOSTS);
-  localparam int unsigned RbufReserveReset    = reserve_reset(READ_BUF_SLOTS, NUM_HOSTS);
+  localparam int unsigned RbufReserveReset = reserve_reset(READ_BUF_SLOTS, NUM_HOSTS);
 
-  localparam logic [QosRateW-1:0]  RateReset      = QosRateW'(1) << 16;
-  localparam logic [QosBurstW-1:0] BurstReset     = QosBurstW'(16);
-  localparam logic [7:0]           Level1Reset    = 8'd128;
-  localparam logic [7:0]           Level2Reset    = 8'd192;
-  localparam logic [7:0]           Level3Reset    = 8'd224;
-  localparam logic [31:0]          OneLineWord    = 32'h0001_0000;
+  localparam logic [QosRateW-1:0] RateReset = QosRateW'(1) << 16;
+  localparam logic [QosBurstW-1:0] BurstReset = QosBurstW'(16);
+  localparam logic [7:0] Level1Reset = 8'd128;
+  localparam logic [7:0] Level2Reset = 8'd192;
+  localparam logic [7:0] Level3Reset = 8'd224;
+  localparam logic [31:0] OneLineWord = 32'h0001_0000;
 
   // Word offsets inside the window
-  localparam logic [2:0] BankWeight       = 3'd0;
+  localparam logic [2:0] BankWeight = 3'd0;
   localparam logic [2:0] BankTrackerQuota = 3'd1;
-  localparam logic [2:0] BankRbufQuota    = 3'd2;
-  localparam logic [2:0] BankRate         = 3'd3;
-  localparam logic [2:0] BankControl      = 3'd4;
-  localparam logic [2:0] BankLevel        = 3'd5;
+  localparam logic [2:0] BankRbufQuota = 3'd2;
+  localparam logic [2:0] BankRate = 3'd3;
+  localparam logic [2:0] BankControl = 3'd4;
+  localparam logic [2:0] BankLevel = 3'd5;
   localparam logic [2:0] BankTrackerReserve = 3'd6;
-  localparam logic [2:0] BankRbufReserve  = 3'd7;
-  localparam logic [2:0] LevelTracker     = 3'd0;
-  localparam logic [2:0] LevelQueue       = 3'd1;
+  localparam logic [2:0] BankRbufReserve = 3'd7;
+  localparam logic [2:0] LevelTracker = 3'd0;
+  localparam logic [2:0] LevelQueue = 3'd1;
 
-  logic [NUM_HOSTS-1:0][WeightW-1:0]    weight_q;
-  logic [NUM_HOSTS-1:0][QuotaW-1:0]     tracker_quota_q;
-  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_quota_q;
-  logic [NUM_HOSTS-1:0][QuotaW-1:0]     tracker_reserve_q;
-  logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] rbuf_reserve_q;
-  logic [ReserveSumW-1:0]               tracker_reserve_sum_q;
-  logic [ReserveSumW-1:0]               rbuf_reserve_sum_q;
-  logic [NUM_HOSTS-1:0][ReserveSumW-1:0] tracker_room_q;
-  logic [NUM_HOSTS-1:0][ReserveSumW-1:0] rbuf_room_q;
-  logic [ReserveSumW-1:0]               tracker_reserve_sum;
-  logic [ReserveSumW-1:0]               rbuf_reserve_sum;
-  logic [2:0][7:0]                      level_tracker_q;
-  logic [2:0][7:0]                      level_queue_q;
-  logic [NUM_HOSTS-1:0]                 enable_q;
-  logic [NUM_HOSTS-1:0][QosRateW-1:0]   rate_q;
-  logic [NUM_HOSTS-1:0][QosBurstW-1:0]  burst_q;
+  logic [  NUM_HOSTS-1:0][    WeightW-1:0] weight_q;
+  logic [  NUM_HOSTS-1:0][     QuotaW-1:0] tracker_quota_q;
+  logic [  NUM_HOSTS-1:0][ RbufQuotaW-1:0] rbuf_quota_q;
+  logic [  NUM_HOSTS-1:0][     QuotaW-1:0] tracker_reserve_q;
+  logic [  NUM_HOSTS-1:0][ RbufQuotaW-1:0] rbuf_reserve_q;
+  logic [ReserveSumW-1:0]                  tracker_reserve_sum_q;
+  logic [ReserveSumW-1:0]                  rbuf_reserve_sum_q;
+  logic [  NUM_HOSTS-1:0][ReserveSumW-1:0] tracker_room_q;
+  logic [  NUM_HOSTS-1:0][ReserveSumW-1:0] rbuf_room_q;
+  logic [ReserveSumW-1:0]                  tracker_reserve_sum;
+  logic [ReserveSumW-1:0]                  rbuf_reserve_sum;
+  logic [            2:0][            7:0] level_tracker_q;
+  logic [            2:0][            7:0] level_queue_q;
+  logic [  NUM_HOSTS-1:0]                  enable_q;
+  logic [  NUM_HOSTS-1:0][   QosRateW-1:0] rate_q;
+  logic [  NUM_HOSTS-1:0][  QosBurstW-1:0] burst_q;
 
-  logic                                 in_window;
-  logic [2:0]                           bank;
-  logic [2:0]                           index;
-  logic                                 host_ok;
-  logic                                 regulator_bank;
-  logic                                 mapped;
-  logic [31:0]                          byte_mask;
-  logic [31:0]                          old_word;
-  logic [31:0]                          new_word;
-  logic                                 write_hit;
+  logic                                    in_window;
+  logic [            2:0]                  bank;
+  logic [            2:0]                  index;
+  logic                                    host_ok;
+  logic                                    regulator_bank;
+  logic                                    mapped;
+  logic [           31:0]                  byte_mask;
+  logic [           31:0]                  old_word;
+  logic [           31:0]                  new_word;
+  logic                                    write_hit;
 
   // Decode the access
   assign in_window      = ((regs_qos_req.addr & RegWindowMask) == RegQosBase);
@@ -104,14 +102,14 @@ module lpc_regs_qos
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       if (index == 3'(h)) begin
         case (bank)
-          BankWeight:       old_word = 32'(weight_q[h]);
-          BankTrackerQuota: old_word = 32'(tracker_quota_q[h]);
-          BankRbufQuota:    old_word = 32'(rbuf_quota_q[h]);
+          BankWeight:         old_word = 32'(weight_q[h]);
+          BankTrackerQuota:   old_word = 32'(tracker_quota_q[h]);
+          BankRbufQuota:      old_word = 32'(rbuf_quota_q[h]);
           BankTrackerReserve: old_word = 32'(tracker_reserve_q[h]);
-          BankRbufReserve:  old_word = 32'(rbuf_reserve_q[h]);
-          BankRate:         old_word = 32'(rate_q[h]);
-          BankControl:      old_word = {16'd0, burst_q[h], 7'd0, enable_q[h]};
-          default:          old_word = '0;
+          BankRbufReserve:    old_word = 32'(rbuf_reserve_q[h]);
+          BankRate:           old_word = 32'(rate_q[h]);
+          BankControl:        old_word = {16'd0, burst_q[h], 7'd0, enable_q[h]};
+          default:            old_word = '0;
         endcase
       end
     end
@@ -130,10 +128,10 @@ module lpc_regs_qos
     end
   end
 
-  assign new_word  = (old_word & ~byte_mask) | (regs_qos_req.wdata & byte_mask);
+  assign new_word = (old_word & ~byte_mask) | (regs_qos_req.wdata & byte_mask);
   assign write_hit = regs_qos_req.write && mapped;
 
-  assign qos_regs_rsp.hit   = (regs_qos_req.read || regs_qos_req.write) && mapped;
+  assign qos_regs_rsp.hit = (regs_qos_req.read || regs_qos_req.write) && mapped;
   assign qos_regs_rsp.error = 1'b0;
   assign qos_regs_rsp.rdata = old_word;
 
@@ -152,11 +150,10 @@ module lpc_regs_qos
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracker_reserve_sum_q <= ReserveSumW'(NUM_HOSTS * TrackerReserveReset);
-      rbuf_reserve_sum_q    <= ReserveSumW'(NUM_HOSTS * RbufReserveReset);
+      rbuf_reserve_sum_q <= ReserveSumW'(NUM_HOSTS * RbufReserveReset);
       tracker_room_q        <= {NUM_HOSTS{ReserveSumW'(ReqEntries - (NUM_HOSTS - 1) *
                                                               TrackerReserveReset)}};
-      rbuf_room_q           <= {NUM_HOSTS{ReserveSumW'(READ_BUF_SLOTS - (NUM_HOSTS - 1) *
-                                                              RbufReserveReset)}};
+      rbuf_room_q <= {NUM_HOSTS{ReserveSumW'(READ_BUF_SLOTS - (NUM_HOSTS - 1) * RbufReserveReset)}};
     end else begin
       tracker_reserve_sum_q <= tracker_reserve_sum;
       rbuf_reserve_sum_q    <= rbuf_reserve_sum;
@@ -183,11 +180,11 @@ module lpc_regs_qos
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        weight_q[h]        <= WeightW'(1);
-        tracker_quota_q[h] <= QuotaW'(TrackerQuotaReset);
-        rbuf_quota_q[h]    <= RbufQuotaW'(RbufQuotaReset);
+        weight_q[h]          <= WeightW'(1);
+        tracker_quota_q[h]   <= QuotaW'(TrackerQuotaReset);
+        rbuf_quota_q[h]      <= RbufQuotaW'(RbufQuotaReset);
         tracker_reserve_q[h] <= QuotaW'(TrackerReserveReset);
-        rbuf_reserve_q[h]  <= RbufQuotaW'(RbufReserveReset);
+        rbuf_reserve_q[h]    <= RbufQuotaW'(RbufReserveReset);
       end else if (selected) begin
         if (bank == BankWeight) begin
           weight_q[h] <= new_word[WeightW-1:0];
@@ -209,11 +206,11 @@ module lpc_regs_qos
       end
     end
 
-    assign regs_home_qos[h].tracker_quota = tracker_quota_q[h];
-    assign regs_home_qos[h].rbuf_quota    = rbuf_quota_q[h];
+    assign regs_home_qos[h].tracker_quota   = tracker_quota_q[h];
+    assign regs_home_qos[h].rbuf_quota      = rbuf_quota_q[h];
     assign regs_home_qos[h].tracker_reserve = tracker_reserve_q[h];
-    assign regs_home_qos[h].rbuf_reserve  = rbuf_reserve_q[h];
-    assign regs_home_qos[h].weight        = weight_q[h];
+    assign regs_home_qos[h].rbuf_reserve    = rbuf_reserve_q[h];
+    assign regs_home_qos[h].weight          = weight_q[h];
 
     if (FEATURE_QOS_REG) begin : g_regulator
       logic [QosRateW-1:0] rate_word;

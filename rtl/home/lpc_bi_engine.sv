@@ -25,14 +25,14 @@ module lpc_bi_engine
   output logic [  SlotW-1:0] bi_pipe_evict_slot_p3,
 
   // Eviction reserve, BI launch and waits at P3
-  input logic                   pipe_bi_evict_valid_p3,
-  input logic      [LINE_W-1:0] pipe_bi_evict_line_p3,
-  input logic      [LINE_W-1:0] pipe_bi_evict_hand_line_p3,
-  input logic     [ENTRY_W-1:0] pipe_bi_evict_hand_entry_p3,
-  input logic                   pipe_bi_launch_valid_p3,
-  input bi_launch_t             pipe_bi_launch_p3,
-  input logic                   pipe_bi_wait_valid_p3,
-  input logic                   pipe_bi_wait_way_p3,
+  input logic                     pipe_bi_evict_valid_p3,
+  input logic       [ LINE_W-1:0] pipe_bi_evict_line_p3,
+  input logic       [ LINE_W-1:0] pipe_bi_evict_hand_line_p3,
+  input logic       [ENTRY_W-1:0] pipe_bi_evict_hand_entry_p3,
+  input logic                     pipe_bi_launch_valid_p3,
+  input bi_launch_t               pipe_bi_launch_p3,
+  input logic                     pipe_bi_wait_valid_p3,
+  input logic                     pipe_bi_wait_way_p3,
 
   // BIREQ toward the response crossbar
   output logic                       home_xbar_bireq_valid,
@@ -44,28 +44,28 @@ module lpc_bi_engine
   output logic   [LINE_W-1:0] bi_arb_rsp_line_p0,
 
   // BIRSP check and owner lookup at P2, for the dirty data and the take at P3
-  input  logic                 pipe_bi_rsp_valid_p2,
-  input  bi_id_t               pipe_bi_rsp_id_p2,
-  input  logic     [HostW-1:0] pipe_bi_rsp_host_p2,
-  input  logic    [LINE_W-1:0] pipe_bi_rsp_line_p2,
-  output logic                 bi_pipe_rsp_data_p2,
+  input  logic                       pipe_bi_rsp_valid_p2,
+  input  bi_id_t                     pipe_bi_rsp_id_p2,
+  input  logic   [        HostW-1:0] pipe_bi_rsp_host_p2,
+  input  logic   [       LINE_W-1:0] pipe_bi_rsp_line_p2,
+  output logic                       bi_pipe_rsp_data_p2,
   output logic   [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2,
 
   // Eviction record lookup at P3
-  input  logic   [  SlotW-1:0] pipe_bi_slot_p3,
-  output logic   [ LINE_W-1:0] bi_pipe_hand_line_p3,
-  output logic   [ENTRY_W-1:0] bi_pipe_hand_entry_p3,
+  input  logic [  SlotW-1:0] pipe_bi_slot_p3,
+  output logic [ LINE_W-1:0] bi_pipe_hand_line_p3,
+  output logic [ENTRY_W-1:0] bi_pipe_hand_entry_p3,
 
   // BIRSP at P3
   input  logic                   pipe_bi_rsp_valid_p3,
   input  bi_id_t                 pipe_bi_rsp_id_p3,
-  input  logic       [HostW-1:0] pipe_bi_rsp_host_p3,
+  input  logic     [  HostW-1:0] pipe_bi_rsp_host_p3,
   input  logic                   pipe_bi_rsp_dirty_p3,
   input  logic                   pipe_bi_rsp_poison_p3,
   output logic                   bi_pipe_rsp_expected_p3,
   output logic                   bi_pipe_rsp_last_p3,
   output sf_kind_e               bi_pipe_rsp_owner_kind_p3,
-  output logic       [HostW-1:0] bi_pipe_rsp_owner_host_p3,
+  output logic     [  HostW-1:0] bi_pipe_rsp_owner_host_p3,
   output logic     [ENTRY_W-1:0] bi_pipe_rsp_owner_p3,
 
   // End of a BI phase, to the tracker
@@ -89,68 +89,68 @@ module lpc_bi_engine
 );
 
   // Slot state
-  logic     [  BiSlots-1:0]                valid_q;
-  logic     [  BiSlots-1:0]                active_q;
-  logic     [  BiSlots-1:0][NUM_HOSTS-1:0] pending_q;
-  logic     [  BiSlots-1:0][NUM_HOSTS-1:0] unsent_q;
-  logic     [  BiSlots-1:0]                dirty_q;
-  logic     [  BiSlots-1:0]                poison_q;
-  logic     [  BiSlots-1:0]                merge_q;
-  logic     [   LINE_W-1:0]                line_q      [BiSlots];
-  logic     [  ENTRY_W-1:0]                owner_q     [BiSlots];
-  sf_kind_e                                owner_kind_q[BiSlots];
-  logic     [    HostW-1:0]                owner_host_q[BiSlots];
-  logic     [   LINE_W-1:0]                hand_line_q [BiSlots];
-  logic     [  ENTRY_W-1:0]                hand_entry_q[BiSlots];
+  logic     [     BiSlots-1:0]                valid_q;
+  logic     [     BiSlots-1:0]                active_q;
+  logic     [     BiSlots-1:0][NUM_HOSTS-1:0] pending_q;
+  logic     [     BiSlots-1:0][NUM_HOSTS-1:0] unsent_q;
+  logic     [     BiSlots-1:0]                dirty_q;
+  logic     [     BiSlots-1:0]                poison_q;
+  logic     [     BiSlots-1:0]                merge_q;
+  logic     [      LINE_W-1:0]                line_q            [BiSlots];
+  logic     [     ENTRY_W-1:0]                owner_q           [BiSlots];
+  sf_kind_e                                   owner_kind_q      [BiSlots];
+  logic     [       HostW-1:0]                owner_host_q      [BiSlots];
+  logic     [      LINE_W-1:0]                hand_line_q       [BiSlots];
+  logic     [     ENTRY_W-1:0]                hand_entry_q      [BiSlots];
 
-  logic     [  BiSlots-1:0]                valid_d;
-  logic     [  BiSlots-1:0]                active_d;
-  logic     [  BiSlots-1:0][NUM_HOSTS-1:0] pending_d;
-  logic     [  BiSlots-1:0][NUM_HOSTS-1:0] unsent_d;
-  logic     [  BiSlots-1:0]                dirty_d;
-  logic     [  BiSlots-1:0]                poison_d;
+  logic     [     BiSlots-1:0]                valid_d;
+  logic     [     BiSlots-1:0]                active_d;
+  logic     [     BiSlots-1:0][NUM_HOSTS-1:0] pending_d;
+  logic     [     BiSlots-1:0][NUM_HOSTS-1:0] unsent_d;
+  logic     [     BiSlots-1:0]                dirty_d;
+  logic     [     BiSlots-1:0]                poison_d;
 
   // Free slots
-  logic     [BiReqSlots-1:0]               req_free;
-  logic     [EvictEntries-1:0]             evict_free;
-  logic                                    req_any;
-  logic                                    evict_any;
-  logic     [    SlotW-1:0]                req_slot;
-  logic     [    SlotW-1:0]                evict_slot;
+  logic     [  BiReqSlots-1:0]                req_free;
+  logic     [EvictEntries-1:0]                evict_free;
+  logic                                       req_any;
+  logic                                       evict_any;
+  logic     [       SlotW-1:0]                req_slot;
+  logic     [       SlotW-1:0]                evict_slot;
 
   // Wait queues, 0 for BI slots and 1 for eviction entries
-  logic     [          1:0]                queue_push;
-  logic     [          1:0]                queue_pop;
-  logic     [          1:0]                queue_empty;
-  logic     [          1:0]                queue_full;
-  logic     [  ENTRY_W-1:0]                queue_head  [2];
-  logic     [  ENTRY_W:0]                  queue_level [2];
-  logic     [          1:0]                held_q;
-  logic     [  ENTRY_W-1:0]                holder_q    [2];
-  logic     [          1:0]                room;
-  logic     [          1:0]                holder_turn;
+  logic     [             1:0]                queue_push;
+  logic     [             1:0]                queue_pop;
+  logic     [             1:0]                queue_empty;
+  logic     [             1:0]                queue_full;
+  logic     [     ENTRY_W-1:0]                queue_head        [      2];
+  logic     [       ENTRY_W:0]                queue_level       [      2];
+  logic     [             1:0]                held_q;
+  logic     [     ENTRY_W-1:0]                holder_q          [      2];
+  logic     [             1:0]                room;
+  logic     [             1:0]                holder_turn;
 
   // BIREQ pick
-  logic     [  BiSlots-1:0]                send_req;
-  logic     [  BiSlots-1:0]                send_grant;
-  logic                                    send_any;
-  logic     [    SlotW-1:0]                send_slot;
-  logic     [NUM_HOSTS-1:0]                send_hosts;
-  logic     [NUM_HOSTS-1:0]                send_host_bit;
-  logic     [    HostW-1:0]                send_host;
+  logic     [     BiSlots-1:0]                send_req;
+  logic     [     BiSlots-1:0]                send_grant;
+  logic                                       send_any;
+  logic     [       SlotW-1:0]                send_slot;
+  logic     [   NUM_HOSTS-1:0]                send_hosts;
+  logic     [   NUM_HOSTS-1:0]                send_host_bit;
+  logic     [       HostW-1:0]                send_host;
 
   // BIRSP check at P2 and take at P3
-  logic     [    SlotW-1:0]                check_slot_p2;
-  logic     [NUM_HOSTS-1:0]                check_host_bit_p2;
-  logic                                    check_ok_p2;
-  logic                                    rsp_ok_q;
-  logic     [    SlotW-1:0]                rsp_slot;
-  logic     [NUM_HOSTS-1:0]                rsp_host_bit;
-  logic                                    rsp_take;
-  logic                                    rsp_last;
+  logic     [       SlotW-1:0]                check_slot_p2;
+  logic     [   NUM_HOSTS-1:0]                check_host_bit_p2;
+  logic                                       check_ok_p2;
+  logic                                       rsp_ok_q;
+  logic     [       SlotW-1:0]                rsp_slot;
+  logic     [   NUM_HOSTS-1:0]                rsp_host_bit;
+  logic                                       rsp_take;
+  logic                                       rsp_last;
 
-  logic                                    done_valid_q;
-  logic     [    SlotW-1:0]                done_slot_q;
+  logic                                       done_valid_q;
+  logic     [       SlotW-1:0]                done_slot_q;
 
   function automatic logic [NUM_HOSTS-1:0] host_bit(logic [HostW-1:0] host);
     logic [NUM_HOSTS-1:0] value;
@@ -187,8 +187,8 @@ module lpc_bi_engine
   assign evict_any = |evict_free;
 
   // A held slot belongs to its woken entry, and a newcomer queues behind waiters
-  assign room[0] = req_any && !(held_q[0] && $countones(req_free) == 1);
-  assign room[1] = evict_any && !(held_q[1] && $countones(evict_free) == 1);
+  assign room[0]   = req_any && !(held_q[0] && $countones(req_free) == 1);
+  assign room[1]   = evict_any && !(held_q[1] && $countones(evict_free) == 1);
   for (genvar q = 0; q < 2; q++) begin : g_holder
     assign holder_turn[q] = held_q[q] && pipe_bi_turn_p3 && (holder_q[q] == pipe_bi_entry_p3);
   end
@@ -262,7 +262,7 @@ module lpc_bi_engine
   );
 
   always_comb begin
-    send_hosts    = '0;
+    send_hosts = '0;
     for (int unsigned s = 0; s < BiSlots; s++) begin
       send_hosts |= send_grant[s] ? (unsent_q[s] & xbar_home_bireq_ready) : '0;
     end
@@ -274,31 +274,31 @@ module lpc_bi_engine
   end
 
   assign home_xbar_bireq_valid = send_any;
-  assign home_xbar_bireq.host  = send_host;
-  assign home_xbar_bireq.home  = top_home_index;
-  assign home_xbar_bireq.line  = LocalLineW'(line_q[send_slot]);
-  assign home_xbar_bireq.id    = bi_id_t'({top_home_index, BiSlotW'(send_slot)});
+  assign home_xbar_bireq.host = send_host;
+  assign home_xbar_bireq.home = top_home_index;
+  assign home_xbar_bireq.line = LocalLineW'(line_q[send_slot]);
+  assign home_xbar_bireq.id = bi_id_t'({top_home_index, BiSlotW'(send_slot)});
 
   // Look up the line of a BIRSP entering P0
   assign bi_arb_rsp_line_p0 = line_q[SlotW'(arb_bi_rsp_id_p0[BiSlotW-1:0])];
 
   // Take a BIRSP at P3 only if its check at P2 passed
-  assign rsp_slot     = SlotW'(pipe_bi_rsp_id_p3[BiSlotW-1:0]);
+  assign rsp_slot = SlotW'(pipe_bi_rsp_id_p3[BiSlotW-1:0]);
   assign rsp_host_bit = host_bit(pipe_bi_rsp_host_p3);
-  assign rsp_take     = pipe_bi_rsp_valid_p3 && rsp_ok_q;
-  assign rsp_last     = ((pending_q[rsp_slot] & ~rsp_host_bit) == '0);
+  assign rsp_take = pipe_bi_rsp_valid_p3 && rsp_ok_q;
+  assign rsp_last = ((pending_q[rsp_slot] & ~rsp_host_bit) == '0);
 
-  assign bi_pipe_rsp_expected_p3   = rsp_take;
-  assign bi_pipe_rsp_last_p3       = rsp_last;
+  assign bi_pipe_rsp_expected_p3 = rsp_take;
+  assign bi_pipe_rsp_last_p3 = rsp_last;
   assign bi_pipe_rsp_owner_kind_p3 = owner_kind_q[rsp_slot];
   assign bi_pipe_rsp_owner_host_p3 = owner_host_q[rsp_slot];
-  assign bi_pipe_rsp_owner_p3      = owner_q[rsp_slot];
+  assign bi_pipe_rsp_owner_p3 = owner_q[rsp_slot];
 
   // Check a BIRSP at P2 against its slot as P3 will find it. The line looked
   // up at P0 must still be the slot's, so that a late answer never reaches a
   // slot launched again, and the answer now at P3 is folded in, so that a
   // repeated answer right behind it writes no data.
-  assign check_slot_p2     = SlotW'(pipe_bi_rsp_id_p2[BiSlotW-1:0]);
+  assign check_slot_p2 = SlotW'(pipe_bi_rsp_id_p2[BiSlotW-1:0]);
   assign check_host_bit_p2 = host_bit(pipe_bi_rsp_host_p2);
   assign check_ok_p2 = pipe_bi_rsp_valid_p2 &&
                        (pipe_bi_rsp_id_p2[BiSlotW-1:0] < BiSlotW'(BiSlots)) &&
@@ -320,7 +320,7 @@ module lpc_bi_engine
                                 (owner_kind_q[check_slot_p2] inside
                                  {SF_RD_NC, SF_RD_S, SF_RD_E, SF_EVICT}));
 
-  assign bi_pipe_hand_line_p3  = hand_line_q[pipe_bi_slot_p3];
+  assign bi_pipe_hand_line_p3 = hand_line_q[pipe_bi_slot_p3];
   assign bi_pipe_hand_entry_p3 = hand_entry_q[pipe_bi_slot_p3];
 
   // Next slot state

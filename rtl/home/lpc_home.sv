@@ -57,11 +57,11 @@ module lpc_home
 
   // Registers and RAS
   input  qos_host_cfg_t  [NUM_HOSTS-1:0] regs_home_qos,
-  input  qos_level_cfg_t                regs_home_level,
-  output logic                          home_ras_drop,
-  output logic     [          1:0]      home_ras_err_valid,
-  output err_rec_t [          1:0]      home_ras_err,
-  output logic                          home_regs_corrected,
+  input  qos_level_cfg_t                 regs_home_level,
+  output logic                           home_ras_drop,
+  output logic           [          1:0] home_ras_err_valid,
+  output err_rec_t       [          1:0] home_ras_err,
+  output logic                           home_regs_corrected,
 
   // Media AW
   output logic                      media_awvalid,
@@ -130,183 +130,183 @@ module lpc_home
   end
 
   // Arbiter to pipeline
-  logic                         arb_pipe_valid_p0;
-  home_op_t                     arb_pipe_op_p0;
-  logic                         arb_pipe_background_p0;
-  logic                         arb_pipe_new_p0;
-  logic     [        DataW-1:0] arb_pipe_data_p0;
-  logic     [        MaskW-1:0] arb_pipe_mask_p0;
-  logic                         pipe_arb_busy;
-  logic                         pipe_arb_hold;
-  logic     [              2:0] pipe_arb_claims;
-  bi_id_t                       arb_bi_rsp_id_p0;
-  logic     [        LineW-1:0] bi_arb_rsp_line_p0;
-  logic                         arb_fw_cfg_valid;
-  cfg_op_t                      arb_fw_cfg;
-  logic                         fw_arb_cfg_ready;
+  logic                           arb_pipe_valid_p0;
+  home_op_t                       arb_pipe_op_p0;
+  logic                           arb_pipe_background_p0;
+  logic                           arb_pipe_new_p0;
+  logic       [        DataW-1:0] arb_pipe_data_p0;
+  logic       [        MaskW-1:0] arb_pipe_mask_p0;
+  logic                           pipe_arb_busy;
+  logic                           pipe_arb_hold;
+  logic       [              2:0] pipe_arb_claims;
+  bi_id_t                         arb_bi_rsp_id_p0;
+  logic       [        LineW-1:0] bi_arb_rsp_line_p0;
+  logic                           arb_fw_cfg_valid;
+  cfg_op_t                        arb_fw_cfg;
+  logic                           fw_arb_cfg_ready;
 
   // Pipeline, firewall and tracker
-  logic     [        LineW-1:0] pipe_fw_line_p0;
-  logic     [    NUM_HOSTS-1:0] fw_pipe_mask_p1;
-  logic                         fw_pipe_shared_p1;
-  logic     [        LineW-1:0] pipe_trk_line_p0;
-  logic                         trk_pipe_hit_p1;
-  logic     [       EntryW-1:0] trk_pipe_hit_entry_p1;
-  logic     [       EntryW-1:0] trk_pipe_free_entry_p1;
-  logic     [       CountW-1:0] trk_arb_free_count;
-  logic                         pipe_trk_alloc_valid_p2;
-  logic     [       EntryW-1:0] pipe_trk_alloc_entry_p2;
-  home_op_t                     pipe_trk_op_p2;
-  logic                         pipe_trk_background_p2;
-  logic                         pipe_trk_denied_p2;
-  logic                         pipe_trk_pred_valid_p2;
-  logic     [       EntryW-1:0] pipe_trk_pred_entry_p2;
-  logic                         trk_pipe_start_p2;
-  logic                         pipe_trk_replay_valid_p2;
-  logic     [       EntryW-1:0] pipe_trk_replay_entry_p2;
-  logic                         pipe_trk_shared_p2;
-  logic                         pipe_trk_evict_p2;
-  logic                         trk_pipe_replay_sf_done_p2;
-  logic                         trk_pipe_replay_write_p2;
-  logic                         trk_pipe_replay_poison_p2;
-  logic                         trk_pipe_replay_evict_p2;
-  logic                         trk_pipe_replay_fresh_p2;
-  logic     [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2;
-  logic     [ BiSlotIndexW-1:0] bi_trk_done_slot;
-  logic                         trk_bi_data_free_valid;
-  logic     [ BiSlotIndexW-1:0] trk_bi_data_free_slot;
-  logic                         pipe_trk_sf_valid_p4;
-  logic     [       EntryW-1:0] pipe_trk_sf_entry_p4;
-  logic                         pipe_trk_sf_go_p4;
-  logic                         pipe_trk_sf_bi_p4;
-  logic                         pipe_trk_sf_park_p4;
-  logic                         pipe_trk_sf_stale_p4;
-  logic                         pipe_trk_sf_handover_p4;
-  logic     [       EntryW-1:0] pipe_trk_hand_entry_p4;
-  logic                         pipe_trk_evict_alloc_p4;
-  logic     [       EntryW-1:0] pipe_trk_evict_entry_p4;
-  logic     [        LineW-1:0] pipe_trk_evict_line_p4;
+  logic       [        LineW-1:0] pipe_fw_line_p0;
+  logic       [    NUM_HOSTS-1:0] fw_pipe_mask_p1;
+  logic                           fw_pipe_shared_p1;
+  logic       [        LineW-1:0] pipe_trk_line_p0;
+  logic                           trk_pipe_hit_p1;
+  logic       [       EntryW-1:0] trk_pipe_hit_entry_p1;
+  logic       [       EntryW-1:0] trk_pipe_free_entry_p1;
+  logic       [       CountW-1:0] trk_arb_free_count;
+  logic                           pipe_trk_alloc_valid_p2;
+  logic       [       EntryW-1:0] pipe_trk_alloc_entry_p2;
+  home_op_t                       pipe_trk_op_p2;
+  logic                           pipe_trk_background_p2;
+  logic                           pipe_trk_denied_p2;
+  logic                           pipe_trk_pred_valid_p2;
+  logic       [       EntryW-1:0] pipe_trk_pred_entry_p2;
+  logic                           trk_pipe_start_p2;
+  logic                           pipe_trk_replay_valid_p2;
+  logic       [       EntryW-1:0] pipe_trk_replay_entry_p2;
+  logic                           pipe_trk_shared_p2;
+  logic                           pipe_trk_evict_p2;
+  logic                           trk_pipe_replay_sf_done_p2;
+  logic                           trk_pipe_replay_write_p2;
+  logic                           trk_pipe_replay_poison_p2;
+  logic                           trk_pipe_replay_evict_p2;
+  logic                           trk_pipe_replay_fresh_p2;
+  logic       [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2;
+  logic       [ BiSlotIndexW-1:0] bi_trk_done_slot;
+  logic                           trk_bi_data_free_valid;
+  logic       [ BiSlotIndexW-1:0] trk_bi_data_free_slot;
+  logic                           pipe_trk_sf_valid_p4;
+  logic       [       EntryW-1:0] pipe_trk_sf_entry_p4;
+  logic                           pipe_trk_sf_go_p4;
+  logic                           pipe_trk_sf_bi_p4;
+  logic                           pipe_trk_sf_park_p4;
+  logic                           pipe_trk_sf_stale_p4;
+  logic                           pipe_trk_sf_handover_p4;
+  logic       [       EntryW-1:0] pipe_trk_hand_entry_p4;
+  logic                           pipe_trk_evict_alloc_p4;
+  logic       [       EntryW-1:0] pipe_trk_evict_entry_p4;
+  logic       [        LineW-1:0] pipe_trk_evict_line_p4;
 
   // Snoop filter and BI engine
-  logic                         pipe_sf_read_p1;
-  logic     [        LineW-1:0] pipe_sf_line_p1;
-  logic                         sf_pipe_stall_p1;
-  logic                         pipe_sf_turn_p3;
-  sf_op_t                       pipe_sf_op_p3;
-  sf_result_t                   sf_pipe_result_p3;
-  logic     [       EntryW-1:0] pipe_bi_entry_p3;
-  logic                         pipe_bi_turn_p3;
-  logic                         bi_pipe_slot_ok_p3;
-  logic                         bi_pipe_evict_ok_p3;
-  logic     [ BiSlotIndexW-1:0] bi_pipe_free_slot_p3;
-  logic     [ BiSlotIndexW-1:0] bi_pipe_evict_slot_p3;
-  logic     [ BiSlotIndexW-1:0] pipe_bi_slot_p3;
-  logic     [        LineW-1:0] bi_pipe_hand_line_p3;
-  logic     [       EntryW-1:0] bi_pipe_hand_entry_p3;
-  logic                         pipe_bi_evict_valid_p3;
-  logic     [        LineW-1:0] pipe_bi_evict_line_p3;
-  logic     [        LineW-1:0] pipe_bi_evict_hand_line_p3;
-  logic     [       EntryW-1:0] pipe_bi_evict_hand_entry_p3;
-  logic                         pipe_bi_launch_valid_p3;
-  bi_launch_t                   pipe_bi_launch_p3;
-  logic                         pipe_bi_wait_valid_p3;
-  logic                         pipe_bi_wait_way_p3;
-  logic                         pipe_bi_rsp_valid_p2;
-  bi_id_t                       pipe_bi_rsp_id_p2;
-  logic     [        HostW-1:0] pipe_bi_rsp_host_p2;
-  logic     [        LineW-1:0] pipe_bi_rsp_line_p2;
-  logic                         bi_pipe_rsp_data_p2;
-  logic     [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2;
-  logic                         pipe_bi_rsp_valid_p3;
-  bi_id_t                       pipe_bi_rsp_id_p3;
-  logic     [        HostW-1:0] pipe_bi_rsp_host_p3;
-  logic                         pipe_bi_rsp_dirty_p3;
-  logic                         pipe_bi_rsp_poison_p3;
-  logic                         bi_pipe_rsp_expected_p3;
-  logic                         bi_pipe_rsp_last_p3;
-  sf_kind_e                     bi_pipe_rsp_owner_kind_p3;
-  logic     [        HostW-1:0] bi_pipe_rsp_owner_host_p3;
-  logic                         bi_trk_done_valid;
-  logic     [       EntryW-1:0] bi_trk_done_entry;
-  logic                         bi_trk_done_dirty;
-  logic                         bi_trk_done_poison;
-  logic                         bi_trk_done_evict;
-  logic     [       EntryW-1:0] bi_trk_done_hand_entry;
-  logic                         bi_trk_wake_valid;
-  logic     [       EntryW-1:0] bi_trk_wake_entry;
-  logic                         trk_bi_evict_free_valid;
-  logic     [ BiSlotIndexW-1:0] trk_bi_evict_free_slot;
-  logic                         trk_arb_replay_valid;
-  home_op_t                     trk_arb_replay;
-  logic                         trk_arb_replay_background;
-  logic                         arb_trk_replay_pop;
-  logic     [  HomeEntries-1:0] trk_fw_busy;
-  logic     [  HomeEntries-1:0] trk_fw_freed;
+  logic                           pipe_sf_read_p1;
+  logic       [        LineW-1:0] pipe_sf_line_p1;
+  logic                           sf_pipe_stall_p1;
+  logic                           pipe_sf_turn_p3;
+  sf_op_t                         pipe_sf_op_p3;
+  sf_result_t                     sf_pipe_result_p3;
+  logic       [       EntryW-1:0] pipe_bi_entry_p3;
+  logic                           pipe_bi_turn_p3;
+  logic                           bi_pipe_slot_ok_p3;
+  logic                           bi_pipe_evict_ok_p3;
+  logic       [ BiSlotIndexW-1:0] bi_pipe_free_slot_p3;
+  logic       [ BiSlotIndexW-1:0] bi_pipe_evict_slot_p3;
+  logic       [ BiSlotIndexW-1:0] pipe_bi_slot_p3;
+  logic       [        LineW-1:0] bi_pipe_hand_line_p3;
+  logic       [       EntryW-1:0] bi_pipe_hand_entry_p3;
+  logic                           pipe_bi_evict_valid_p3;
+  logic       [        LineW-1:0] pipe_bi_evict_line_p3;
+  logic       [        LineW-1:0] pipe_bi_evict_hand_line_p3;
+  logic       [       EntryW-1:0] pipe_bi_evict_hand_entry_p3;
+  logic                           pipe_bi_launch_valid_p3;
+  bi_launch_t                     pipe_bi_launch_p3;
+  logic                           pipe_bi_wait_valid_p3;
+  logic                           pipe_bi_wait_way_p3;
+  logic                           pipe_bi_rsp_valid_p2;
+  bi_id_t                         pipe_bi_rsp_id_p2;
+  logic       [        HostW-1:0] pipe_bi_rsp_host_p2;
+  logic       [        LineW-1:0] pipe_bi_rsp_line_p2;
+  logic                           bi_pipe_rsp_data_p2;
+  logic       [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2;
+  logic                           pipe_bi_rsp_valid_p3;
+  bi_id_t                         pipe_bi_rsp_id_p3;
+  logic       [        HostW-1:0] pipe_bi_rsp_host_p3;
+  logic                           pipe_bi_rsp_dirty_p3;
+  logic                           pipe_bi_rsp_poison_p3;
+  logic                           bi_pipe_rsp_expected_p3;
+  logic                           bi_pipe_rsp_last_p3;
+  sf_kind_e                       bi_pipe_rsp_owner_kind_p3;
+  logic       [        HostW-1:0] bi_pipe_rsp_owner_host_p3;
+  logic                           bi_trk_done_valid;
+  logic       [       EntryW-1:0] bi_trk_done_entry;
+  logic                           bi_trk_done_dirty;
+  logic                           bi_trk_done_poison;
+  logic                           bi_trk_done_evict;
+  logic       [       EntryW-1:0] bi_trk_done_hand_entry;
+  logic                           bi_trk_wake_valid;
+  logic       [       EntryW-1:0] bi_trk_wake_entry;
+  logic                           trk_bi_evict_free_valid;
+  logic       [ BiSlotIndexW-1:0] trk_bi_evict_free_slot;
+  logic                           trk_arb_replay_valid;
+  home_op_t                       trk_arb_replay;
+  logic                           trk_arb_replay_background;
+  logic                           arb_trk_replay_pop;
+  logic       [  HomeEntries-1:0] trk_fw_busy;
+  logic       [  HomeEntries-1:0] trk_fw_freed;
 
   // Pipeline side to media side
-  logic                         pipe_disp_valid;
-  disp_op_t                     pipe_disp;
-  logic                         pipe_wbuf_valid;
-  logic     [TrackerIndexW-1:0] pipe_wbuf_entry;
-  logic     [        DataW-1:0] pipe_wbuf_data;
-  logic     [        MaskW-1:0] pipe_wbuf_mask;
-  logic                         trk_fwd_valid;
-  fwd_op_t                      trk_fwd;
-  logic     [    NUM_HOSTS-1:0] buf_trk_fwd_room;
-  logic                         buf_disp_r_hold;
-  logic                         buf_trk_fwd_done_valid;
-  logic     [TrackerIndexW-1:0] buf_trk_fwd_done_entry;
-  logic                         disp_trk_rd_done_valid;
-  logic     [TrackerIndexW-1:0] disp_trk_rd_done_entry;
-  logic                         disp_trk_wr_done_valid;
-  logic     [TrackerIndexW-1:0] disp_trk_wr_done_entry;
-  logic                         disp_trk_wr_done_error;
-  logic                         pipe_rsp_ndr_valid;
-  ndr_msg_t                     pipe_rsp_ndr;
-  logic     [    NUM_HOSTS-1:0] rsp_pipe_ndr_ready;
-  logic                         pipe_rsp_drs_valid;
-  drs_msg_t                     pipe_rsp_drs;
-  logic     [    NUM_HOSTS-1:0] rsp_pipe_drs_ready;
-  logic     [        LoadW-1:0] pipe_rsp_load;
+  logic                           pipe_disp_valid;
+  disp_op_t                       pipe_disp;
+  logic                           pipe_wbuf_valid;
+  logic       [TrackerIndexW-1:0] pipe_wbuf_entry;
+  logic       [        DataW-1:0] pipe_wbuf_data;
+  logic       [        MaskW-1:0] pipe_wbuf_mask;
+  logic                           trk_fwd_valid;
+  fwd_op_t                        trk_fwd;
+  logic       [    NUM_HOSTS-1:0] buf_trk_fwd_room;
+  logic                           buf_disp_r_hold;
+  logic                           buf_trk_fwd_done_valid;
+  logic       [TrackerIndexW-1:0] buf_trk_fwd_done_entry;
+  logic                           disp_trk_rd_done_valid;
+  logic       [TrackerIndexW-1:0] disp_trk_rd_done_entry;
+  logic                           disp_trk_wr_done_valid;
+  logic       [TrackerIndexW-1:0] disp_trk_wr_done_entry;
+  logic                           disp_trk_wr_done_error;
+  logic                           pipe_rsp_ndr_valid;
+  ndr_msg_t                       pipe_rsp_ndr;
+  logic       [    NUM_HOSTS-1:0] rsp_pipe_ndr_ready;
+  logic                           pipe_rsp_drs_valid;
+  drs_msg_t                       pipe_rsp_drs;
+  logic       [    NUM_HOSTS-1:0] rsp_pipe_drs_ready;
+  logic       [        LoadW-1:0] pipe_rsp_load;
 
   // Inside the media side
-  logic                         disp_buf_wread_valid;
-  logic     [TrackerIndexW-1:0] disp_buf_wread_entry;
-  logic     [        DataW-1:0] buf_disp_wread_data;
-  logic     [        MaskW-1:0] buf_disp_wread_mask;
-  logic                         buf_disp_slot_valid;
-  logic     [        SlotW-1:0] buf_disp_slot;
-  logic                         disp_buf_slot_take;
-  logic     [        HostW-1:0] disp_buf_slot_host;
-  logic     [         TagW-1:0] disp_buf_slot_tag;
-  logic                         disp_buf_slot_background;
-  logic                         disp_buf_rdata_valid;
-  logic     [        SlotW-1:0] disp_buf_rdata_slot;
-  logic     [        DataW-1:0] disp_buf_rdata;
-  logic                         disp_buf_rdata_poison;
-  logic     [   DispCountW-1:0] disp_level_queued;
-  logic     [    NUM_HOSTS-1:0] quota_arb_full;
-  logic     [    NUM_HOSTS-1:0] rquota_arb_full;
-  logic                         quota_arb_bg_full;
-  logic                         rquota_arb_bg_full;
-  logic                         arb_quota_bg_full;
-  logic                         bg_scrub_read;
-  logic     [    NUM_HOSTS-1:0] buf_rquota_fill_free;
-  logic     [    NUM_HOSTS-1:0] buf_rquota_read_free;
-  logic                         buf_rquota_bg_free;
-  logic     [        LoadW-1:0] level_rsp_load;
-  logic                         buf_rsp_fill_valid;
-  logic     [        SlotW-1:0] buf_rsp_fill_slot;
-  logic     [        HostW-1:0] buf_rsp_fill_host;
-  logic     [         TagW-1:0] buf_rsp_fill_tag;
-  logic                         buf_rsp_fill_poison;
-  logic     [        DataW-1:0] buf_rsp_fill_data;
-  logic                         rsp_buf_fill_bypass;
-  logic                         rsp_buf_rread_valid;
-  logic     [        SlotW-1:0] rsp_buf_rread_slot;
-  logic     [        DataW-1:0] buf_rsp_rread_data;
-  logic     [         TagW-1:0] buf_rsp_rread_tag;
-  logic                         buf_rsp_rread_poison;
+  logic                           disp_buf_wread_valid;
+  logic       [TrackerIndexW-1:0] disp_buf_wread_entry;
+  logic       [        DataW-1:0] buf_disp_wread_data;
+  logic       [        MaskW-1:0] buf_disp_wread_mask;
+  logic                           buf_disp_slot_valid;
+  logic       [        SlotW-1:0] buf_disp_slot;
+  logic                           disp_buf_slot_take;
+  logic       [        HostW-1:0] disp_buf_slot_host;
+  logic       [         TagW-1:0] disp_buf_slot_tag;
+  logic                           disp_buf_slot_background;
+  logic                           disp_buf_rdata_valid;
+  logic       [        SlotW-1:0] disp_buf_rdata_slot;
+  logic       [        DataW-1:0] disp_buf_rdata;
+  logic                           disp_buf_rdata_poison;
+  logic       [   DispCountW-1:0] disp_level_queued;
+  logic       [    NUM_HOSTS-1:0] quota_arb_full;
+  logic       [    NUM_HOSTS-1:0] rquota_arb_full;
+  logic                           quota_arb_bg_full;
+  logic                           rquota_arb_bg_full;
+  logic                           arb_quota_bg_full;
+  logic                           bg_scrub_read;
+  logic       [    NUM_HOSTS-1:0] buf_rquota_fill_free;
+  logic       [    NUM_HOSTS-1:0] buf_rquota_read_free;
+  logic                           buf_rquota_bg_free;
+  logic       [        LoadW-1:0] level_rsp_load;
+  logic                           buf_rsp_fill_valid;
+  logic       [        SlotW-1:0] buf_rsp_fill_slot;
+  logic       [        HostW-1:0] buf_rsp_fill_host;
+  logic       [         TagW-1:0] buf_rsp_fill_tag;
+  logic                           buf_rsp_fill_poison;
+  logic       [        DataW-1:0] buf_rsp_fill_data;
+  logic                           rsp_buf_fill_bypass;
+  logic                           rsp_buf_rread_valid;
+  logic       [        SlotW-1:0] rsp_buf_rread_slot;
+  logic       [        DataW-1:0] buf_rsp_rread_data;
+  logic       [         TagW-1:0] buf_rsp_rread_tag;
+  logic                           buf_rsp_rread_poison;
 
   // Source arbiter
   lpc_home_arb #(
@@ -363,100 +363,100 @@ module lpc_home
     .FEATURE_DC     (FEATURE_DC),
     .FEATURE_SF     (FEATURE_SF)
   ) u_pipe (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .top_home_index          (top_home_index),
-    .arb_pipe_valid_p0       (arb_pipe_valid_p0),
-    .arb_pipe_op_p0          (arb_pipe_op_p0),
-    .arb_pipe_background_p0  (arb_pipe_background_p0),
-    .arb_pipe_new_p0         (arb_pipe_new_p0),
-    .arb_pipe_data_p0        (arb_pipe_data_p0),
-    .arb_pipe_mask_p0        (arb_pipe_mask_p0),
-    .pipe_arb_busy           (pipe_arb_busy),
-    .pipe_arb_hold           (pipe_arb_hold),
-    .pipe_arb_claims         (pipe_arb_claims),
-    .pipe_fw_line_p0         (pipe_fw_line_p0),
-    .fw_pipe_mask_p1         (fw_pipe_mask_p1),
-    .fw_pipe_shared_p1       (fw_pipe_shared_p1),
-    .pipe_trk_line_p0        (pipe_trk_line_p0),
-    .trk_pipe_hit_p1         (trk_pipe_hit_p1),
-    .trk_pipe_hit_entry_p1   (trk_pipe_hit_entry_p1),
-    .trk_pipe_free_entry_p1  (trk_pipe_free_entry_p1),
-    .pipe_trk_alloc_valid_p2 (pipe_trk_alloc_valid_p2),
-    .pipe_trk_alloc_entry_p2 (pipe_trk_alloc_entry_p2),
-    .pipe_trk_op_p2          (pipe_trk_op_p2),
-    .pipe_trk_background_p2  (pipe_trk_background_p2),
-    .pipe_trk_denied_p2      (pipe_trk_denied_p2),
-    .pipe_trk_pred_valid_p2  (pipe_trk_pred_valid_p2),
-    .pipe_trk_pred_entry_p2  (pipe_trk_pred_entry_p2),
-    .pipe_trk_shared_p2      (pipe_trk_shared_p2),
-    .pipe_trk_evict_p2       (pipe_trk_evict_p2),
-    .trk_pipe_start_p2       (trk_pipe_start_p2),
-    .pipe_trk_replay_valid_p2(pipe_trk_replay_valid_p2),
-    .pipe_trk_replay_entry_p2(pipe_trk_replay_entry_p2),
-    .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
-    .trk_pipe_replay_write_p2(trk_pipe_replay_write_p2),
-    .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
-    .trk_pipe_replay_evict_p2(trk_pipe_replay_evict_p2),
-    .trk_pipe_replay_fresh_p2(trk_pipe_replay_fresh_p2),
-    .trk_pipe_replay_wbuf_p2 (trk_pipe_replay_wbuf_p2),
-    .pipe_trk_sf_valid_p4    (pipe_trk_sf_valid_p4),
-    .pipe_trk_sf_entry_p4    (pipe_trk_sf_entry_p4),
-    .pipe_trk_sf_go_p4       (pipe_trk_sf_go_p4),
-    .pipe_trk_sf_bi_p4       (pipe_trk_sf_bi_p4),
-    .pipe_trk_sf_park_p4     (pipe_trk_sf_park_p4),
-    .pipe_trk_sf_stale_p4    (pipe_trk_sf_stale_p4),
-    .pipe_trk_sf_handover_p4 (pipe_trk_sf_handover_p4),
-    .pipe_trk_hand_entry_p4  (pipe_trk_hand_entry_p4),
-    .pipe_trk_evict_alloc_p4 (pipe_trk_evict_alloc_p4),
-    .pipe_trk_evict_entry_p4 (pipe_trk_evict_entry_p4),
-    .pipe_trk_evict_line_p4  (pipe_trk_evict_line_p4),
-    .pipe_sf_read_p1         (pipe_sf_read_p1),
-    .pipe_sf_line_p1         (pipe_sf_line_p1),
-    .sf_pipe_stall_p1        (sf_pipe_stall_p1),
-    .pipe_sf_turn_p3         (pipe_sf_turn_p3),
-    .pipe_sf_op_p3           (pipe_sf_op_p3),
-    .sf_pipe_result_p3       (sf_pipe_result_p3),
-    .pipe_bi_entry_p3        (pipe_bi_entry_p3),
-    .pipe_bi_turn_p3         (pipe_bi_turn_p3),
-    .bi_pipe_slot_ok_p3      (bi_pipe_slot_ok_p3),
-    .bi_pipe_evict_ok_p3     (bi_pipe_evict_ok_p3),
-    .bi_pipe_free_slot_p3    (bi_pipe_free_slot_p3),
-    .bi_pipe_evict_slot_p3   (bi_pipe_evict_slot_p3),
-    .pipe_bi_slot_p3         (pipe_bi_slot_p3),
-    .bi_pipe_hand_line_p3    (bi_pipe_hand_line_p3),
-    .bi_pipe_hand_entry_p3   (bi_pipe_hand_entry_p3),
-    .pipe_bi_evict_valid_p3  (pipe_bi_evict_valid_p3),
-    .pipe_bi_evict_line_p3   (pipe_bi_evict_line_p3),
-    .pipe_bi_evict_hand_line_p3(pipe_bi_evict_hand_line_p3),
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .top_home_index             (top_home_index),
+    .arb_pipe_valid_p0          (arb_pipe_valid_p0),
+    .arb_pipe_op_p0             (arb_pipe_op_p0),
+    .arb_pipe_background_p0     (arb_pipe_background_p0),
+    .arb_pipe_new_p0            (arb_pipe_new_p0),
+    .arb_pipe_data_p0           (arb_pipe_data_p0),
+    .arb_pipe_mask_p0           (arb_pipe_mask_p0),
+    .pipe_arb_busy              (pipe_arb_busy),
+    .pipe_arb_hold              (pipe_arb_hold),
+    .pipe_arb_claims            (pipe_arb_claims),
+    .pipe_fw_line_p0            (pipe_fw_line_p0),
+    .fw_pipe_mask_p1            (fw_pipe_mask_p1),
+    .fw_pipe_shared_p1          (fw_pipe_shared_p1),
+    .pipe_trk_line_p0           (pipe_trk_line_p0),
+    .trk_pipe_hit_p1            (trk_pipe_hit_p1),
+    .trk_pipe_hit_entry_p1      (trk_pipe_hit_entry_p1),
+    .trk_pipe_free_entry_p1     (trk_pipe_free_entry_p1),
+    .pipe_trk_alloc_valid_p2    (pipe_trk_alloc_valid_p2),
+    .pipe_trk_alloc_entry_p2    (pipe_trk_alloc_entry_p2),
+    .pipe_trk_op_p2             (pipe_trk_op_p2),
+    .pipe_trk_background_p2     (pipe_trk_background_p2),
+    .pipe_trk_denied_p2         (pipe_trk_denied_p2),
+    .pipe_trk_pred_valid_p2     (pipe_trk_pred_valid_p2),
+    .pipe_trk_pred_entry_p2     (pipe_trk_pred_entry_p2),
+    .pipe_trk_shared_p2         (pipe_trk_shared_p2),
+    .pipe_trk_evict_p2          (pipe_trk_evict_p2),
+    .trk_pipe_start_p2          (trk_pipe_start_p2),
+    .pipe_trk_replay_valid_p2   (pipe_trk_replay_valid_p2),
+    .pipe_trk_replay_entry_p2   (pipe_trk_replay_entry_p2),
+    .trk_pipe_replay_sf_done_p2 (trk_pipe_replay_sf_done_p2),
+    .trk_pipe_replay_write_p2   (trk_pipe_replay_write_p2),
+    .trk_pipe_replay_poison_p2  (trk_pipe_replay_poison_p2),
+    .trk_pipe_replay_evict_p2   (trk_pipe_replay_evict_p2),
+    .trk_pipe_replay_fresh_p2   (trk_pipe_replay_fresh_p2),
+    .trk_pipe_replay_wbuf_p2    (trk_pipe_replay_wbuf_p2),
+    .pipe_trk_sf_valid_p4       (pipe_trk_sf_valid_p4),
+    .pipe_trk_sf_entry_p4       (pipe_trk_sf_entry_p4),
+    .pipe_trk_sf_go_p4          (pipe_trk_sf_go_p4),
+    .pipe_trk_sf_bi_p4          (pipe_trk_sf_bi_p4),
+    .pipe_trk_sf_park_p4        (pipe_trk_sf_park_p4),
+    .pipe_trk_sf_stale_p4       (pipe_trk_sf_stale_p4),
+    .pipe_trk_sf_handover_p4    (pipe_trk_sf_handover_p4),
+    .pipe_trk_hand_entry_p4     (pipe_trk_hand_entry_p4),
+    .pipe_trk_evict_alloc_p4    (pipe_trk_evict_alloc_p4),
+    .pipe_trk_evict_entry_p4    (pipe_trk_evict_entry_p4),
+    .pipe_trk_evict_line_p4     (pipe_trk_evict_line_p4),
+    .pipe_sf_read_p1            (pipe_sf_read_p1),
+    .pipe_sf_line_p1            (pipe_sf_line_p1),
+    .sf_pipe_stall_p1           (sf_pipe_stall_p1),
+    .pipe_sf_turn_p3            (pipe_sf_turn_p3),
+    .pipe_sf_op_p3              (pipe_sf_op_p3),
+    .sf_pipe_result_p3          (sf_pipe_result_p3),
+    .pipe_bi_entry_p3           (pipe_bi_entry_p3),
+    .pipe_bi_turn_p3            (pipe_bi_turn_p3),
+    .bi_pipe_slot_ok_p3         (bi_pipe_slot_ok_p3),
+    .bi_pipe_evict_ok_p3        (bi_pipe_evict_ok_p3),
+    .bi_pipe_free_slot_p3       (bi_pipe_free_slot_p3),
+    .bi_pipe_evict_slot_p3      (bi_pipe_evict_slot_p3),
+    .pipe_bi_slot_p3            (pipe_bi_slot_p3),
+    .bi_pipe_hand_line_p3       (bi_pipe_hand_line_p3),
+    .bi_pipe_hand_entry_p3      (bi_pipe_hand_entry_p3),
+    .pipe_bi_evict_valid_p3     (pipe_bi_evict_valid_p3),
+    .pipe_bi_evict_line_p3      (pipe_bi_evict_line_p3),
+    .pipe_bi_evict_hand_line_p3 (pipe_bi_evict_hand_line_p3),
     .pipe_bi_evict_hand_entry_p3(pipe_bi_evict_hand_entry_p3),
-    .pipe_bi_launch_valid_p3 (pipe_bi_launch_valid_p3),
-    .pipe_bi_launch_p3       (pipe_bi_launch_p3),
-    .pipe_bi_wait_valid_p3   (pipe_bi_wait_valid_p3),
-    .pipe_bi_wait_way_p3     (pipe_bi_wait_way_p3),
-    .pipe_bi_rsp_valid_p2    (pipe_bi_rsp_valid_p2),
-    .pipe_bi_rsp_id_p2       (pipe_bi_rsp_id_p2),
-    .pipe_bi_rsp_host_p2     (pipe_bi_rsp_host_p2),
-    .pipe_bi_rsp_line_p2     (pipe_bi_rsp_line_p2),
-    .bi_pipe_rsp_data_p2     (bi_pipe_rsp_data_p2),
-    .bi_pipe_rsp_wbuf_p2     (bi_pipe_rsp_wbuf_p2),
-    .pipe_bi_rsp_valid_p3    (pipe_bi_rsp_valid_p3),
-    .pipe_bi_rsp_id_p3       (pipe_bi_rsp_id_p3),
-    .pipe_bi_rsp_host_p3     (pipe_bi_rsp_host_p3),
-    .pipe_bi_rsp_dirty_p3    (pipe_bi_rsp_dirty_p3),
-    .pipe_bi_rsp_poison_p3   (pipe_bi_rsp_poison_p3),
-    .bi_pipe_rsp_expected_p3 (bi_pipe_rsp_expected_p3),
-    .bi_pipe_rsp_last_p3     (bi_pipe_rsp_last_p3),
-    .bi_pipe_rsp_owner_kind_p3(bi_pipe_rsp_owner_kind_p3),
-    .bi_pipe_rsp_owner_host_p3(bi_pipe_rsp_owner_host_p3),
-    .pipe_disp_valid         (pipe_disp_valid),
-    .pipe_disp               (pipe_disp),
-    .pipe_wbuf_valid         (pipe_wbuf_valid),
-    .pipe_wbuf_entry         (pipe_wbuf_entry),
-    .pipe_wbuf_data          (pipe_wbuf_data),
-    .pipe_wbuf_mask          (pipe_wbuf_mask),
-    .pipe_ras_err_valid      (home_ras_err_valid[0]),
-    .pipe_ras_err            (home_ras_err[0])
+    .pipe_bi_launch_valid_p3    (pipe_bi_launch_valid_p3),
+    .pipe_bi_launch_p3          (pipe_bi_launch_p3),
+    .pipe_bi_wait_valid_p3      (pipe_bi_wait_valid_p3),
+    .pipe_bi_wait_way_p3        (pipe_bi_wait_way_p3),
+    .pipe_bi_rsp_valid_p2       (pipe_bi_rsp_valid_p2),
+    .pipe_bi_rsp_id_p2          (pipe_bi_rsp_id_p2),
+    .pipe_bi_rsp_host_p2        (pipe_bi_rsp_host_p2),
+    .pipe_bi_rsp_line_p2        (pipe_bi_rsp_line_p2),
+    .bi_pipe_rsp_data_p2        (bi_pipe_rsp_data_p2),
+    .bi_pipe_rsp_wbuf_p2        (bi_pipe_rsp_wbuf_p2),
+    .pipe_bi_rsp_valid_p3       (pipe_bi_rsp_valid_p3),
+    .pipe_bi_rsp_id_p3          (pipe_bi_rsp_id_p3),
+    .pipe_bi_rsp_host_p3        (pipe_bi_rsp_host_p3),
+    .pipe_bi_rsp_dirty_p3       (pipe_bi_rsp_dirty_p3),
+    .pipe_bi_rsp_poison_p3      (pipe_bi_rsp_poison_p3),
+    .bi_pipe_rsp_expected_p3    (bi_pipe_rsp_expected_p3),
+    .bi_pipe_rsp_last_p3        (bi_pipe_rsp_last_p3),
+    .bi_pipe_rsp_owner_kind_p3  (bi_pipe_rsp_owner_kind_p3),
+    .bi_pipe_rsp_owner_host_p3  (bi_pipe_rsp_owner_host_p3),
+    .pipe_disp_valid            (pipe_disp_valid),
+    .pipe_disp                  (pipe_disp),
+    .pipe_wbuf_valid            (pipe_wbuf_valid),
+    .pipe_wbuf_entry            (pipe_wbuf_entry),
+    .pipe_wbuf_data             (pipe_wbuf_data),
+    .pipe_wbuf_mask             (pipe_wbuf_mask),
+    .pipe_ras_err_valid         (home_ras_err_valid[0]),
+    .pipe_ras_err               (home_ras_err[0])
   );
 
   // Firewall bank
@@ -492,80 +492,80 @@ module lpc_home
     .LINE_W         (LineW),
     .FEATURE_SF     (FEATURE_SF)
   ) u_tracker (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .pipe_trk_line_p0         (pipe_trk_line_p0),
-    .trk_pipe_hit_p1          (trk_pipe_hit_p1),
-    .trk_pipe_hit_entry_p1    (trk_pipe_hit_entry_p1),
-    .trk_pipe_free_entry_p1   (trk_pipe_free_entry_p1),
-    .trk_arb_free_count       (trk_arb_free_count),
-    .pipe_trk_alloc_valid_p2  (pipe_trk_alloc_valid_p2),
-    .pipe_trk_alloc_entry_p2  (pipe_trk_alloc_entry_p2),
-    .pipe_trk_op_p2           (pipe_trk_op_p2),
-    .pipe_trk_background_p2   (pipe_trk_background_p2),
-    .pipe_trk_denied_p2       (pipe_trk_denied_p2),
-    .pipe_trk_pred_valid_p2   (pipe_trk_pred_valid_p2),
-    .pipe_trk_pred_entry_p2   (pipe_trk_pred_entry_p2),
-    .pipe_trk_shared_p2       (pipe_trk_shared_p2),
-    .pipe_trk_evict_p2        (pipe_trk_evict_p2),
-    .trk_pipe_start_p2        (trk_pipe_start_p2),
-    .pipe_trk_replay_valid_p2 (pipe_trk_replay_valid_p2),
-    .pipe_trk_replay_entry_p2 (pipe_trk_replay_entry_p2),
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .pipe_trk_line_p0          (pipe_trk_line_p0),
+    .trk_pipe_hit_p1           (trk_pipe_hit_p1),
+    .trk_pipe_hit_entry_p1     (trk_pipe_hit_entry_p1),
+    .trk_pipe_free_entry_p1    (trk_pipe_free_entry_p1),
+    .trk_arb_free_count        (trk_arb_free_count),
+    .pipe_trk_alloc_valid_p2   (pipe_trk_alloc_valid_p2),
+    .pipe_trk_alloc_entry_p2   (pipe_trk_alloc_entry_p2),
+    .pipe_trk_op_p2            (pipe_trk_op_p2),
+    .pipe_trk_background_p2    (pipe_trk_background_p2),
+    .pipe_trk_denied_p2        (pipe_trk_denied_p2),
+    .pipe_trk_pred_valid_p2    (pipe_trk_pred_valid_p2),
+    .pipe_trk_pred_entry_p2    (pipe_trk_pred_entry_p2),
+    .pipe_trk_shared_p2        (pipe_trk_shared_p2),
+    .pipe_trk_evict_p2         (pipe_trk_evict_p2),
+    .trk_pipe_start_p2         (trk_pipe_start_p2),
+    .pipe_trk_replay_valid_p2  (pipe_trk_replay_valid_p2),
+    .pipe_trk_replay_entry_p2  (pipe_trk_replay_entry_p2),
     .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
-    .trk_pipe_replay_write_p2 (trk_pipe_replay_write_p2),
-    .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
-    .trk_pipe_replay_evict_p2 (trk_pipe_replay_evict_p2),
-    .trk_pipe_replay_fresh_p2 (trk_pipe_replay_fresh_p2),
-    .trk_pipe_replay_wbuf_p2  (trk_pipe_replay_wbuf_p2),
-    .pipe_trk_sf_valid_p4     (pipe_trk_sf_valid_p4),
-    .pipe_trk_sf_entry_p4     (pipe_trk_sf_entry_p4),
-    .pipe_trk_sf_go_p4        (pipe_trk_sf_go_p4),
-    .pipe_trk_sf_bi_p4        (pipe_trk_sf_bi_p4),
-    .pipe_trk_sf_park_p4      (pipe_trk_sf_park_p4),
-    .pipe_trk_sf_stale_p4     (pipe_trk_sf_stale_p4),
-    .pipe_trk_sf_handover_p4  (pipe_trk_sf_handover_p4),
-    .pipe_trk_hand_entry_p4   (pipe_trk_hand_entry_p4),
-    .pipe_trk_evict_alloc_p4  (pipe_trk_evict_alloc_p4),
-    .pipe_trk_evict_entry_p4  (pipe_trk_evict_entry_p4),
-    .pipe_trk_evict_line_p4   (pipe_trk_evict_line_p4),
-    .bi_trk_done_valid        (bi_trk_done_valid),
-    .bi_trk_done_entry        (bi_trk_done_entry),
-    .bi_trk_done_dirty        (bi_trk_done_dirty),
-    .bi_trk_done_poison       (bi_trk_done_poison),
-    .bi_trk_done_evict        (bi_trk_done_evict),
-    .bi_trk_done_hand_entry   (bi_trk_done_hand_entry),
-    .bi_trk_done_slot         (bi_trk_done_slot),
-    .bi_trk_wake_valid        (bi_trk_wake_valid),
-    .bi_trk_wake_entry        (bi_trk_wake_entry),
-    .trk_bi_evict_free_valid  (trk_bi_evict_free_valid),
-    .trk_bi_evict_free_slot   (trk_bi_evict_free_slot),
-    .trk_bi_data_free_valid   (trk_bi_data_free_valid),
-    .trk_bi_data_free_slot    (trk_bi_data_free_slot),
-    .trk_arb_replay_valid     (trk_arb_replay_valid),
-    .trk_arb_replay           (trk_arb_replay),
-    .trk_arb_replay_background(trk_arb_replay_background),
-    .arb_trk_replay_pop       (arb_trk_replay_pop),
-    .disp_trk_rd_done_valid   (disp_trk_rd_done_valid),
-    .disp_trk_rd_done_entry   (disp_trk_rd_done_entry),
-    .disp_trk_wr_done_valid   (disp_trk_wr_done_valid),
-    .disp_trk_wr_done_entry   (disp_trk_wr_done_entry),
-    .disp_trk_wr_done_error   (disp_trk_wr_done_error),
-    .buf_trk_fwd_done_valid   (buf_trk_fwd_done_valid),
-    .buf_trk_fwd_done_entry   (buf_trk_fwd_done_entry),
-    .buf_trk_fwd_room         (buf_trk_fwd_room),
-    .trk_fwd_valid            (trk_fwd_valid),
-    .trk_fwd                  (trk_fwd),
-    .pipe_rsp_ndr_valid       (pipe_rsp_ndr_valid),
-    .pipe_rsp_ndr             (pipe_rsp_ndr),
-    .rsp_pipe_ndr_ready       (rsp_pipe_ndr_ready),
-    .pipe_rsp_drs_valid       (pipe_rsp_drs_valid),
-    .pipe_rsp_drs             (pipe_rsp_drs),
-    .rsp_pipe_drs_ready       (rsp_pipe_drs_ready),
-    .home_san_done_valid      (home_san_done_valid),
-    .home_san_done            (home_san_done),
-    .pipe_rsp_load            (pipe_rsp_load),
-    .trk_fw_busy              (trk_fw_busy),
-    .trk_fw_freed             (trk_fw_freed)
+    .trk_pipe_replay_write_p2  (trk_pipe_replay_write_p2),
+    .trk_pipe_replay_poison_p2 (trk_pipe_replay_poison_p2),
+    .trk_pipe_replay_evict_p2  (trk_pipe_replay_evict_p2),
+    .trk_pipe_replay_fresh_p2  (trk_pipe_replay_fresh_p2),
+    .trk_pipe_replay_wbuf_p2   (trk_pipe_replay_wbuf_p2),
+    .pipe_trk_sf_valid_p4      (pipe_trk_sf_valid_p4),
+    .pipe_trk_sf_entry_p4      (pipe_trk_sf_entry_p4),
+    .pipe_trk_sf_go_p4         (pipe_trk_sf_go_p4),
+    .pipe_trk_sf_bi_p4         (pipe_trk_sf_bi_p4),
+    .pipe_trk_sf_park_p4       (pipe_trk_sf_park_p4),
+    .pipe_trk_sf_stale_p4      (pipe_trk_sf_stale_p4),
+    .pipe_trk_sf_handover_p4   (pipe_trk_sf_handover_p4),
+    .pipe_trk_hand_entry_p4    (pipe_trk_hand_entry_p4),
+    .pipe_trk_evict_alloc_p4   (pipe_trk_evict_alloc_p4),
+    .pipe_trk_evict_entry_p4   (pipe_trk_evict_entry_p4),
+    .pipe_trk_evict_line_p4    (pipe_trk_evict_line_p4),
+    .bi_trk_done_valid         (bi_trk_done_valid),
+    .bi_trk_done_entry         (bi_trk_done_entry),
+    .bi_trk_done_dirty         (bi_trk_done_dirty),
+    .bi_trk_done_poison        (bi_trk_done_poison),
+    .bi_trk_done_evict         (bi_trk_done_evict),
+    .bi_trk_done_hand_entry    (bi_trk_done_hand_entry),
+    .bi_trk_done_slot          (bi_trk_done_slot),
+    .bi_trk_wake_valid         (bi_trk_wake_valid),
+    .bi_trk_wake_entry         (bi_trk_wake_entry),
+    .trk_bi_evict_free_valid   (trk_bi_evict_free_valid),
+    .trk_bi_evict_free_slot    (trk_bi_evict_free_slot),
+    .trk_bi_data_free_valid    (trk_bi_data_free_valid),
+    .trk_bi_data_free_slot     (trk_bi_data_free_slot),
+    .trk_arb_replay_valid      (trk_arb_replay_valid),
+    .trk_arb_replay            (trk_arb_replay),
+    .trk_arb_replay_background (trk_arb_replay_background),
+    .arb_trk_replay_pop        (arb_trk_replay_pop),
+    .disp_trk_rd_done_valid    (disp_trk_rd_done_valid),
+    .disp_trk_rd_done_entry    (disp_trk_rd_done_entry),
+    .disp_trk_wr_done_valid    (disp_trk_wr_done_valid),
+    .disp_trk_wr_done_entry    (disp_trk_wr_done_entry),
+    .disp_trk_wr_done_error    (disp_trk_wr_done_error),
+    .buf_trk_fwd_done_valid    (buf_trk_fwd_done_valid),
+    .buf_trk_fwd_done_entry    (buf_trk_fwd_done_entry),
+    .buf_trk_fwd_room          (buf_trk_fwd_room),
+    .trk_fwd_valid             (trk_fwd_valid),
+    .trk_fwd                   (trk_fwd),
+    .pipe_rsp_ndr_valid        (pipe_rsp_ndr_valid),
+    .pipe_rsp_ndr              (pipe_rsp_ndr),
+    .rsp_pipe_ndr_ready        (rsp_pipe_ndr_ready),
+    .pipe_rsp_drs_valid        (pipe_rsp_drs_valid),
+    .pipe_rsp_drs              (pipe_rsp_drs),
+    .rsp_pipe_drs_ready        (rsp_pipe_drs_ready),
+    .home_san_done_valid       (home_san_done_valid),
+    .home_san_done             (home_san_done),
+    .pipe_rsp_load             (pipe_rsp_load),
+    .trk_fw_busy               (trk_fw_busy),
+    .trk_fw_freed              (trk_fw_freed)
   );
 
   // Media dispatch
@@ -756,19 +756,19 @@ module lpc_home
     .NUM_HOSTS     (NUM_HOSTS),
     .READ_BUF_SLOTS(READ_BUF_SLOTS)
   ) u_rbuf_quota (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .regs_home_qos              (regs_home_qos),
-    .arb_rquota_pop             (home_xbar_req_pop),
-    .xbar_rquota_opcode         (xbar_rquota_opcode),
-    .arb_rquota_bg_take         (home_san_bg_ready && bg_scrub_read),
-    .buf_rquota_fill_free       (buf_rquota_fill_free),
-    .buf_rquota_read_free       (buf_rquota_read_free),
-    .buf_rquota_bg_free         (buf_rquota_bg_free),
-    .trk_rquota_drs_valid       (pipe_rsp_drs_valid),
-    .trk_rquota_drs_host        (pipe_rsp_drs.host),
-    .rquota_arb_full            (rquota_arb_full),
-    .rquota_arb_bg_full         (rquota_arb_bg_full)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_home_qos       (regs_home_qos),
+    .arb_rquota_pop      (home_xbar_req_pop),
+    .xbar_rquota_opcode  (xbar_rquota_opcode),
+    .arb_rquota_bg_take  (home_san_bg_ready && bg_scrub_read),
+    .buf_rquota_fill_free(buf_rquota_fill_free),
+    .buf_rquota_read_free(buf_rquota_read_free),
+    .buf_rquota_bg_free  (buf_rquota_bg_free),
+    .trk_rquota_drs_valid(pipe_rsp_drs_valid),
+    .trk_rquota_drs_host (pipe_rsp_drs.host),
+    .rquota_arb_full     (rquota_arb_full),
+    .rquota_arb_bg_full  (rquota_arb_bg_full)
   );
 
   // Hold background ops while their pools are closed, a scrub read needs both.
@@ -802,7 +802,7 @@ module lpc_home
 
     // Eviction entries never join a release snapshot, and the pipeline
     // waits for the reset walk through the stall of the first set read
-    logic unused_sf;
+    logic              unused_sf;
     assign unused_sf = ^{sf_pipe_ready, bi_pipe_rsp_owner_p3,
                          trk_fw_busy[HomeEntries-1:ReqEntries],
                          trk_fw_freed[HomeEntries-1:ReqEntries]};
@@ -824,10 +824,10 @@ module lpc_home
     );
 
     lpc_bi_engine #(
-      .NUM_HOSTS (NUM_HOSTS),
-      .LINE_W    (LineW),
-      .ENTRY_W   (EntryW),
-      .BUF_BASE  (HomeEntries)
+      .NUM_HOSTS(NUM_HOSTS),
+      .LINE_W   (LineW),
+      .ENTRY_W  (EntryW),
+      .BUF_BASE (HomeEntries)
     ) u_bi_engine (
       .clk                        (clk),
       .rst_n                      (rst_n),

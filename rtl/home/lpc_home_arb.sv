@@ -97,10 +97,10 @@ module lpc_home_arb
   meta_e                     host_meta;
 
   // Check room outside the reserve for one more op
-  assign entry_ok = (trk_arb_free_count > CountW'(pipe_arb_claims) + CountW'(EvictReserve));
+  assign entry_ok   = (trk_arb_free_count > CountW'(pipe_arb_claims) + CountW'(EvictReserve));
 
   // Hold other sources while a configuration op waits for an empty pipeline
-  assign cfg_wait = cap_home_cfg_valid && fw_arb_cfg_ready;
+  assign cfg_wait   = cap_home_cfg_valid && fw_arb_cfg_ready;
 
   // Count the picks that pass the background head
   // The count advances on picks, never on cycles, so a home whose slots come
@@ -215,12 +215,14 @@ module lpc_home_arb
     end else if (take_birsp) begin
       // The tag field carries the BI id with the dirty and poison bits above it
       arb_pipe_op_p0.source = SRC_OP_BIRSP;
-      arb_pipe_op_p0.host   = xbar_home_birsp[birsp_index].host;
-      arb_pipe_op_p0.tag    = TagW'({xbar_home_birsp[birsp_index].poison,
-                                     xbar_home_birsp[birsp_index].dirty,
-                                     xbar_home_birsp[birsp_index].id});
-      arb_pipe_op_p0.line   = LocalLineW'(bi_arb_rsp_line_p0);
-      arb_pipe_data_p0      = xbar_home_birsp[birsp_index].data;
+      arb_pipe_op_p0.host = xbar_home_birsp[birsp_index].host;
+      arb_pipe_op_p0.tag = TagW'({
+        xbar_home_birsp[birsp_index].poison,
+        xbar_home_birsp[birsp_index].dirty,
+        xbar_home_birsp[birsp_index].id
+      });
+      arb_pipe_op_p0.line = LocalLineW'(bi_arb_rsp_line_p0);
+      arb_pipe_data_p0 = xbar_home_birsp[birsp_index].data;
     end else if (take_replay) begin
       arb_pipe_op_p0         = trk_arb_replay;
       arb_pipe_background_p0 = trk_arb_replay_background;

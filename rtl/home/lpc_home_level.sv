@@ -67,8 +67,7 @@ module lpc_home_level
       for (int unsigned n = 0; n < LoadLevels; n++) begin
         tracker_product_q[n] <= ProductW'(thresholds_q.tracker[n]) * ProductW'(HOME_ENTRIES);
         queue_product_q[n]   <= ProductW'(thresholds_q.media_queue[n]) * ProductW'(HOME_ENTRIES);
-        free_limit_q[n]      <= CountW'(HOME_ENTRIES + SPARE_ENTRIES) -
-                                CountW'(tracker_rounded[n]);
+        free_limit_q[n]      <= CountW'(HOME_ENTRIES + SPARE_ENTRIES) - CountW'(tracker_rounded[n]);
         queue_limit_q[n]     <= CountW'(queue_rounded[n]);
       end
     end

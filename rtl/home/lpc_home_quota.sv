@@ -9,51 +9,51 @@ module lpc_home_quota
   parameter  int unsigned BG_ENTRIES   = 0,
   localparam int unsigned EntryW       = $clog2(HOME_ENTRIES)
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
-  input  qos_host_cfg_t [   NUM_HOSTS-1:0]     regs_home_qos,
+  input logic                          clk,
+  input logic                          rst_n,
+  input qos_host_cfg_t [NUM_HOSTS-1:0] regs_home_qos,
 
   // Host requests and background ops taken by the arbiter
-  input  logic          [   NUM_HOSTS-1:0]     arb_quota_take,
-  input  logic                                 arb_quota_bg_take,
+  input logic [NUM_HOSTS-1:0] arb_quota_take,
+  input logic                 arb_quota_bg_take,
 
   // Entry allocation at P2 and entries freed
-  input  logic                                 pipe_quota_alloc_valid,
-  input  logic          [      EntryW-1:0]     pipe_quota_alloc_entry,
-  input  op_source_e                           pipe_quota_alloc_source,
-  input  logic                                 pipe_quota_alloc_background,
-  input  logic          [       HostW-1:0]     pipe_quota_alloc_host,
-  input  logic          [HOME_ENTRIES-1:0]     trk_quota_freed,
+  input logic                          pipe_quota_alloc_valid,
+  input logic       [      EntryW-1:0] pipe_quota_alloc_entry,
+  input op_source_e                    pipe_quota_alloc_source,
+  input logic                          pipe_quota_alloc_background,
+  input logic       [       HostW-1:0] pipe_quota_alloc_host,
+  input logic       [HOME_ENTRIES-1:0] trk_quota_freed,
 
   // Hosts whose requests the home must not take, and the same for background ops
-  output logic          [   NUM_HOSTS-1:0]     quota_arb_full,
-  output logic                                 quota_arb_bg_full
+  output logic [NUM_HOSTS-1:0] quota_arb_full,
+  output logic                 quota_arb_bg_full
 );
 
-  localparam int unsigned GroupSize   = 8;
-  localparam int unsigned Groups      = (HOME_ENTRIES + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned Groups = (HOME_ENTRIES + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
-  localparam int unsigned CountW      = $clog2(HOME_ENTRIES + 1);
-  localparam int unsigned Classes     = NUM_HOSTS + 1;
-  localparam int unsigned ClassW      = $clog2(Classes);
+  localparam int unsigned CountW = $clog2(HOME_ENTRIES + 1);
+  localparam int unsigned Classes = NUM_HOSTS + 1;
+  localparam int unsigned ClassW = $clog2(Classes);
 
   // Owner of each entry that a host request or background op holds, the
   // background class numbered after the hosts
-  logic [HOME_ENTRIES-1:0]                      owned_q;
-  logic [      ClassW-1:0]                      owner_q         [HOME_ENTRIES];
-  logic [HOME_ENTRIES-1:0]                      owned_freed;
+  logic [HOME_ENTRIES-1:0]                              owned_q;
+  logic [      ClassW-1:0]                              owner_q       [HOME_ENTRIES];
+  logic [HOME_ENTRIES-1:0]                              owned_freed;
 
   logic [     Classes-1:0][Groups-1:0][GroupCountW-1:0] group_freed_q;
   logic [     Classes-1:0][Groups-1:0][GroupCountW-1:0] group_freed_d;
-  logic [     Classes-1:0][CountW-1:0]          freed_sum_q;
-  logic [     Classes-1:0][CountW-1:0]          freed_sum_d;
-  logic [   NUM_HOSTS-1:0][QuotaW-1:0]          cfg_quota;
-  logic [   NUM_HOSTS-1:0][QuotaW-1:0]          cfg_reserve;
-  logic                                         request_entry;
-  logic                                         host_alloc;
-  logic                                         bg_alloc;
-  logic                                         class_alloc;
-  logic [      ClassW-1:0]                      alloc_class;
+  logic [     Classes-1:0][CountW-1:0]                  freed_sum_q;
+  logic [     Classes-1:0][CountW-1:0]                  freed_sum_d;
+  logic [   NUM_HOSTS-1:0][QuotaW-1:0]                  cfg_quota;
+  logic [   NUM_HOSTS-1:0][QuotaW-1:0]                  cfg_reserve;
+  logic                                                 request_entry;
+  logic                                                 host_alloc;
+  logic                                                 bg_alloc;
+  logic                                                 class_alloc;
+  logic [      ClassW-1:0]                              alloc_class;
 
   // Record the owner of a new host request or background op. Replays and
   // eviction entries own nothing.
@@ -62,8 +62,8 @@ module lpc_home_quota
                          (pipe_quota_alloc_source == SRC_OP_HOST) && request_entry;
   assign bg_alloc      = pipe_quota_alloc_valid && pipe_quota_alloc_background &&
                          (pipe_quota_alloc_source == SRC_OP_BG) && request_entry;
-  assign class_alloc   = host_alloc || bg_alloc;
-  assign alloc_class   = bg_alloc ? ClassW'(NUM_HOSTS) : ClassW'(pipe_quota_alloc_host);
+  assign class_alloc = host_alloc || bg_alloc;
+  assign alloc_class = bg_alloc ? ClassW'(NUM_HOSTS) : ClassW'(pipe_quota_alloc_host);
 
   // Host bits above the class index carry nothing in a build of few hosts
   if (ClassW < HostW) begin : g_unused_host
@@ -137,17 +137,17 @@ module lpc_home_quota
   end
 
   lpc_home_reserve #(
-    .NUM_HOSTS    (NUM_HOSTS),
-    .CAPACITY     (REQ_ENTRIES),
-    .LIMIT_W      (QuotaW),
-    .FREE_W       (CountW),
-    .RESERVE_RESET(reserve_reset(REQ_ENTRIES - BG_ENTRIES, NUM_HOSTS)),
+    .NUM_HOSTS         (NUM_HOSTS),
+    .CAPACITY          (REQ_ENTRIES),
+    .LIMIT_W           (QuotaW),
+    .FREE_W            (CountW),
+    .RESERVE_RESET     (reserve_reset(REQ_ENTRIES - BG_ENTRIES, NUM_HOSTS)),
     .BACKGROUND_RESERVE(BG_ENTRIES)
   ) u_reserve (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .cfg_quota   (cfg_quota),
-    .cfg_reserve (cfg_reserve),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_quota      (cfg_quota),
+    .cfg_reserve    (cfg_reserve),
     .unit_take      (arb_quota_take),
     .unit_free      (freed_sum_q[NUM_HOSTS-1:0]),
     .background_take(arb_quota_bg_take),

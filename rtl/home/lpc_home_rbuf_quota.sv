@@ -3,37 +3,37 @@
 module lpc_home_rbuf_quota
   import lpc_pkg::*;
 #(
-  parameter  int unsigned NUM_HOSTS      = 4,
-  parameter  int unsigned READ_BUF_SLOTS = 64
+  parameter int unsigned NUM_HOSTS      = 4,
+  parameter int unsigned READ_BUF_SLOTS = 64
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
-  input  qos_host_cfg_t [   NUM_HOSTS-1:0]     regs_home_qos,
+  input logic                          clk,
+  input logic                          rst_n,
+  input qos_host_cfg_t [NUM_HOSTS-1:0] regs_home_qos,
 
   // Request heads popped by the arbiter, and scrub reads taken
-  input  logic          [   NUM_HOSTS-1:0]     arb_rquota_pop,
-  input  opcode_e       [   NUM_HOSTS-1:0]     xbar_rquota_opcode,
-  input  logic                                 arb_rquota_bg_take,
+  input logic    [NUM_HOSTS-1:0] arb_rquota_pop,
+  input opcode_e [NUM_HOSTS-1:0] xbar_rquota_opcode,
+  input logic                    arb_rquota_bg_take,
 
   // Slots given back
-  input  logic          [   NUM_HOSTS-1:0]     buf_rquota_fill_free,
-  input  logic          [   NUM_HOSTS-1:0]     buf_rquota_read_free,
-  input  logic                                 buf_rquota_bg_free,
+  input logic [NUM_HOSTS-1:0] buf_rquota_fill_free,
+  input logic [NUM_HOSTS-1:0] buf_rquota_read_free,
+  input logic                 buf_rquota_bg_free,
 
   // DRS formed by the tracker, for reads that leave without a slot
-  input  logic                                 trk_rquota_drs_valid,
-  input  logic          [       HostW-1:0]     trk_rquota_drs_host,
+  input logic             trk_rquota_drs_valid,
+  input logic [HostW-1:0] trk_rquota_drs_host,
 
   // Hosts whose reads the arbiter must not take, and the same for scrub reads
-  output logic          [   NUM_HOSTS-1:0]     rquota_arb_full,
-  output logic                                 rquota_arb_bg_full
+  output logic [NUM_HOSTS-1:0] rquota_arb_full,
+  output logic                 rquota_arb_bg_full
 );
 
   localparam int unsigned FreeW = 2;
 
   logic [NUM_HOSTS-1:0]                 read_take;
   logic [NUM_HOSTS-1:0]                 read_drop;
-  logic [NUM_HOSTS-1:0][FreeW-1:0]      read_free_q;
+  logic [NUM_HOSTS-1:0][     FreeW-1:0] read_free_q;
   logic                                 bg_free_q;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_quota;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_reserve;
@@ -72,10 +72,10 @@ module lpc_home_rbuf_quota
     .FREE_W       (FreeW),
     .RESERVE_RESET(reserve_reset(READ_BUF_SLOTS, NUM_HOSTS))
   ) u_reserve (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .cfg_quota   (cfg_quota),
-    .cfg_reserve (cfg_reserve),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_quota      (cfg_quota),
+    .cfg_reserve    (cfg_reserve),
     .unit_take      (read_take),
     .unit_free      (read_free_q),
     .background_take(arb_rquota_bg_take),

@@ -1,39 +1,39 @@
 // Per-host reserve and shared pool of one home resource
 
 module lpc_home_reserve #(
-  parameter  int unsigned NUM_HOSTS     = 4,
-  parameter  int unsigned CAPACITY      = 64,
-  parameter  int unsigned LIMIT_W       = 12,
-  parameter  int unsigned FREE_W        = 2,
-  parameter  int unsigned RESERVE_RESET = 8,
+  parameter  int unsigned NUM_HOSTS          = 4,
+  parameter  int unsigned CAPACITY           = 64,
+  parameter  int unsigned LIMIT_W            = 12,
+  parameter  int unsigned FREE_W             = 2,
+  parameter  int unsigned RESERVE_RESET      = 8,
   parameter  int unsigned BACKGROUND_RESERVE = 0,
-  localparam int unsigned CapW          = $clog2(CAPACITY + 1),
-  localparam int unsigned CountW        = ((LIMIT_W > CapW) ? LIMIT_W : CapW) + 1
+  localparam int unsigned CapW               = $clog2(CAPACITY + 1),
+  localparam int unsigned CountW             = ((LIMIT_W > CapW) ? LIMIT_W : CapW) + 1
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Quota and reserve registers of every host
-  input  logic [NUM_HOSTS-1:0][LIMIT_W-1:0]    cfg_quota,
-  input  logic [NUM_HOSTS-1:0][LIMIT_W-1:0]    cfg_reserve,
+  input logic [NUM_HOSTS-1:0][LIMIT_W-1:0] cfg_quota,
+  input logic [NUM_HOSTS-1:0][LIMIT_W-1:0] cfg_reserve,
 
   // Units taken this cycle, at most one by a host or background, and units given back
-  input  logic [NUM_HOSTS-1:0]                 unit_take,
-  input  logic [NUM_HOSTS-1:0][FREE_W-1:0]     unit_free,
-  input  logic                                 background_take,
-  input  logic [FREE_W-1:0]                    background_free,
+  input logic [NUM_HOSTS-1:0]             unit_take,
+  input logic [NUM_HOSTS-1:0][FREE_W-1:0] unit_free,
+  input logic                             background_take,
+  input logic [   FREE_W-1:0]             background_free,
 
   // Hosts, and background ops, that may take no unit in this cycle
-  output logic [NUM_HOSTS-1:0]                 reserve_full,
-  output logic                                 background_full
+  output logic [NUM_HOSTS-1:0] reserve_full,
+  output logic                 background_full
 );
 
   localparam int unsigned GroupSize = 4;
-  localparam int unsigned Classes   = NUM_HOSTS + 1;
-  localparam int unsigned Groups    = (Classes + GroupSize - 1) / GroupSize;
-  localparam int unsigned SumW      = CountW + $clog2(NUM_HOSTS + 1) + 1;
-  localparam int unsigned BaseW     = SumW + 1;
-  localparam int unsigned Unseen    = 3;
+  localparam int unsigned Classes = NUM_HOSTS + 1;
+  localparam int unsigned Groups = (Classes + GroupSize - 1) / GroupSize;
+  localparam int unsigned SumW = CountW + $clog2(NUM_HOSTS + 1) + 1;
+  localparam int unsigned BaseW = SumW + 1;
+  localparam int unsigned Unseen = 3;
 
   // Reset sum of each group, the background class after the hosts
   function automatic int unsigned group_reset(int unsigned group);
@@ -48,35 +48,35 @@ module lpc_home_reserve #(
     return sum;
   endfunction
 
-  logic [NUM_HOSTS-1:0][CountW-1:0]     quota_q;
-  logic [NUM_HOSTS-1:0][CountW-1:0]     reserve_q;
-  logic [NUM_HOSTS-1:0][CountW-1:0]     use_q;
-  logic [NUM_HOSTS-1:0][CountW-1:0]     applied_q;
-  logic [NUM_HOSTS-1:0][CountW-1:0]     applied_next;
-  logic [NUM_HOSTS-1:0]                 below_quota_q;
-  logic [NUM_HOSTS-1:0]                 below_reserve_q;
-  logic [CountW-1:0]                    background_use_q;
-  logic [CountW-1:0]                    background_use_kept;
-  logic [CountW-1:0]                    background_use_taken;
-  logic                                 below_background_q;
-  logic [Classes-1:0][CountW-1:0]       held_q;
-  logic [Groups-1:0][SumW-1:0]          group_q;
-  logic [Groups-1:0][SumW-1:0]          group_sum;
-  logic [SumW-1:0]                      held_total;
-  logic signed [BaseW-1:0]              pool_base_q;
-  logic [Unseen-1:0]                    unseen_q;
-  logic [1:0]                           unseen_count;
-  logic                                 pool_room_q;
-  logic                                 raise_pending_q;
+  logic        [NUM_HOSTS-1:0][CountW-1:0] quota_q;
+  logic        [NUM_HOSTS-1:0][CountW-1:0] reserve_q;
+  logic        [NUM_HOSTS-1:0][CountW-1:0] use_q;
+  logic        [NUM_HOSTS-1:0][CountW-1:0] applied_q;
+  logic        [NUM_HOSTS-1:0][CountW-1:0] applied_next;
+  logic        [NUM_HOSTS-1:0]             below_quota_q;
+  logic        [NUM_HOSTS-1:0]             below_reserve_q;
+  logic        [   CountW-1:0]             background_use_q;
+  logic        [   CountW-1:0]             background_use_kept;
+  logic        [   CountW-1:0]             background_use_taken;
+  logic                                    below_background_q;
+  logic        [  Classes-1:0][CountW-1:0] held_q;
+  logic        [   Groups-1:0][  SumW-1:0] group_q;
+  logic        [   Groups-1:0][  SumW-1:0] group_sum;
+  logic        [     SumW-1:0]             held_total;
+  logic signed [    BaseW-1:0]             pool_base_q;
+  logic        [   Unseen-1:0]             unseen_q;
+  logic        [          1:0]             unseen_count;
+  logic                                    pool_room_q;
+  logic                                    raise_pending_q;
 
-  logic [NUM_HOSTS-1:0]                 raise_want;
-  logic [NUM_HOSTS-1:0]                 lower_want;
-  logic [NUM_HOSTS-1:0]                 raise_pick;
-  logic                                 raise_step;
-  logic                                 pool_open;
-  logic                                 pool_take;
-  logic                                 background_pool_take;
-  logic                                 consume;
+  logic        [NUM_HOSTS-1:0]             raise_want;
+  logic        [NUM_HOSTS-1:0]             lower_want;
+  logic        [NUM_HOSTS-1:0]             raise_pick;
+  logic                                    raise_step;
+  logic                                    pool_open;
+  logic                                    pool_take;
+  logic                                    background_pool_take;
+  logic                                    consume;
 
   // Register the settings, a quota of 0 counts as 1
   always_ff @(posedge clk or negedge rst_n) begin
@@ -113,7 +113,7 @@ module lpc_home_reserve #(
   assign pool_open = pool_room_q && !raise_pending_q;
   assign background_pool_take = background_take && !below_background_q;
   assign pool_take = ((unit_take & ~below_reserve_q) != '0) || background_pool_take;
-  assign consume   = pool_take || raise_step;
+  assign consume = pool_take || raise_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,9 +233,12 @@ module lpc_home_reserve #(
       unseen_q    <= '0;
       pool_room_q <= 1'b0;
     end else begin
-      unseen_q    <= {unseen_q[Unseen-2:0], consume};
-      pool_room_q <= consume ? (pool_base_q > $signed(BaseW'(unseen_count) + BaseW'(1)))
-                             : (pool_base_q > $signed(BaseW'(unseen_count)));
+      unseen_q <= {unseen_q[Unseen-2:0], consume};
+      pool_room_q <= consume ? (pool_base_q > $signed(
+        BaseW'(unseen_count) + BaseW'(1)
+      )) : (pool_base_q > $signed(
+        BaseW'(unseen_count)
+      ));
     end
   end
 

@@ -39,13 +39,13 @@ module lpc_tracker
   output logic                  trk_pipe_start_p2,
 
   // Replay issue at P2
-  input  logic              pipe_trk_replay_valid_p2,
-  input  logic [EntryW-1:0] pipe_trk_replay_entry_p2,
-  output logic              trk_pipe_replay_sf_done_p2,
-  output logic              trk_pipe_replay_write_p2,
-  output logic              trk_pipe_replay_poison_p2,
-  output logic              trk_pipe_replay_evict_p2,
-  output logic              trk_pipe_replay_fresh_p2,
+  input  logic                     pipe_trk_replay_valid_p2,
+  input  logic [       EntryW-1:0] pipe_trk_replay_entry_p2,
+  output logic                     trk_pipe_replay_sf_done_p2,
+  output logic                     trk_pipe_replay_write_p2,
+  output logic                     trk_pipe_replay_poison_p2,
+  output logic                     trk_pipe_replay_evict_p2,
+  output logic                     trk_pipe_replay_fresh_p2,
   output logic [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2,
 
   // Snoop-filter outcome of the op that had its turn at P3, one cycle later
@@ -113,27 +113,27 @@ module lpc_tracker
 );
 
   localparam int unsigned TrackerBanks = 4;
-  localparam int unsigned BankEntries  = (HomeEntries + TrackerBanks - 1) / TrackerBanks;
-  localparam int unsigned NumBanks     = (HomeEntries + BankEntries - 1) / BankEntries;
+  localparam int unsigned BankEntries = (HomeEntries + TrackerBanks - 1) / TrackerBanks;
+  localparam int unsigned NumBanks = (HomeEntries + BankEntries - 1) / BankEntries;
 
   // Control state, held in the banks
   trk_state_e                     state_q            [HomeEntries];
-  logic         [HomeEntries-1:0] tail_q;
-  logic         [HomeEntries-1:0] has_next_q;
-  logic         [     EntryW-1:0] next_q             [HomeEntries];
-  logic         [HomeEntries-1:0] fwd_pending_q;
-  logic         [HomeEntries-1:0] fwd_succ_q;
-  logic         [HomeEntries-1:0] next_forwarded_q;
-  logic         [HomeEntries-1:0] ndr_pending_q;
-  logic         [HomeEntries-1:0] drs_pending_q;
-  logic         [HomeEntries-1:0] san_pending_q;
-  logic         [HomeEntries-1:0] error_q;
-  logic         [HomeEntries-1:0] sf_done_q;
-  logic         [HomeEntries-1:0] evict_q;
-  logic         [HomeEntries-1:0] fresh_q;
-  logic         [HomeEntries-1:0] dirty_wr_q;
-  logic         [HomeEntries-1:0] poison_q;
-  logic         [      SlotW-1:0] data_slot_q        [HomeEntries];
+  logic       [  HomeEntries-1:0] tail_q;
+  logic       [  HomeEntries-1:0] has_next_q;
+  logic       [       EntryW-1:0] next_q             [HomeEntries];
+  logic       [  HomeEntries-1:0] fwd_pending_q;
+  logic       [  HomeEntries-1:0] fwd_succ_q;
+  logic       [  HomeEntries-1:0] next_forwarded_q;
+  logic       [  HomeEntries-1:0] ndr_pending_q;
+  logic       [  HomeEntries-1:0] drs_pending_q;
+  logic       [  HomeEntries-1:0] san_pending_q;
+  logic       [  HomeEntries-1:0] error_q;
+  logic       [  HomeEntries-1:0] sf_done_q;
+  logic       [  HomeEntries-1:0] evict_q;
+  logic       [  HomeEntries-1:0] fresh_q;
+  logic       [  HomeEntries-1:0] dirty_wr_q;
+  logic       [  HomeEntries-1:0] poison_q;
+  logic       [        SlotW-1:0] data_slot_q        [HomeEntries];
 
   // Snoop-filter release events
   logic                           sf_rel_valid;
@@ -142,45 +142,45 @@ module lpc_tracker
   logic                           bi_rel_next_valid;
   logic                           bi_take_dirty;
   logic                           evict_free_valid_d;
-  logic         [     EntryW-1:0] evict_free_entry_d;
+  logic       [       EntryW-1:0] evict_free_entry_d;
   logic                           evict_free_valid_q;
-  logic         [     EntryW-1:0] evict_free_entry_q;
+  logic       [       EntryW-1:0] evict_free_entry_q;
 
   // Payload, written at allocation and held in the banks
-  logic         [      HostW-1:0] host_q             [HomeEntries];
-  logic         [       TagW-1:0] tag_q              [HomeEntries];
+  logic       [        HostW-1:0] host_q             [HomeEntries];
+  logic       [         TagW-1:0] tag_q              [HomeEntries];
   opcode_e                        opcode_q           [HomeEntries];
   meta_e                          meta_q             [HomeEntries];
-  logic         [     LINE_W-1:0] line_q             [HomeEntries];
+  logic       [       LINE_W-1:0] line_q             [HomeEntries];
   bg_kind_e                       bg_kind_q          [HomeEntries];
-  logic         [HomeEntries-1:0] background_q;
-  logic         [HomeEntries-1:0] fwd_source_q;
-  logic         [HomeEntries-1:0] shared_q;
+  logic       [  HomeEntries-1:0] background_q;
+  logic       [  HomeEntries-1:0] fwd_source_q;
+  logic       [  HomeEntries-1:0] shared_q;
 
-  logic         [HomeEntries-1:0] free_vec;
-  logic         [HomeEntries-1:0] free_req_vec;
-  logic         [HomeEntries-1:0] ready_vec;
-  logic         [HomeEntries-1:0] denied_vec;
+  logic       [  HomeEntries-1:0] free_vec;
+  logic       [  HomeEntries-1:0] free_req_vec;
+  logic       [  HomeEntries-1:0] ready_vec;
+  logic       [  HomeEntries-1:0] denied_vec;
 
   // Completion events
   logic                           rd_valid;
-  logic         [     EntryW-1:0] rd_entry;
+  logic       [       EntryW-1:0] rd_entry;
   logic                           wr_seen;
-  logic         [TrackerIndexW-1:0] wr_index;
+  logic       [TrackerIndexW-1:0] wr_index;
   logic                           wr_valid;
   logic                           data_valid;
-  logic         [      SlotW-1:0] data_slot;
-  logic         [     EntryW-1:0] data_owner_q       [ BiReqSlots];
+  logic       [        SlotW-1:0] data_slot;
+  logic       [       EntryW-1:0] data_owner_q       [ BiReqSlots];
   logic                           data_free_valid_q;
-  logic         [      SlotW-1:0] data_free_slot_q;
-  logic         [     EntryW-1:0] wr_entry;
+  logic       [        SlotW-1:0] data_free_slot_q;
+  logic       [       EntryW-1:0] wr_entry;
   logic                           wr_error;
   logic                           fwd_done_valid;
-  logic         [     EntryW-1:0] fwd_done_entry;
+  logic       [       EntryW-1:0] fwd_done_entry;
   logic                           derived_valid_q;
-  logic         [     EntryW-1:0] derived_entry_q;
+  logic       [       EntryW-1:0] derived_entry_q;
   logic                           derived_valid_d;
-  logic         [     EntryW-1:0] derived_entry_d;
+  logic       [       EntryW-1:0] derived_entry_d;
 
   logic                           rd_next_valid;
   logic                           rd_fail_valid;
@@ -191,22 +191,22 @@ module lpc_tracker
   logic                           derived_next_valid;
 
   // Entries named by each event, in the order of priority of the banks
-  logic         [HomeEntries-1:0] alloc_sel;
-  logic         [HomeEntries-1:0] link_sel;
-  logic         [HomeEntries-1:0] replay_sel;
-  logic         [HomeEntries-1:0] replay_next_sel;
-  logic         [HomeEntries-1:0] load_sel;
-  logic         [HomeEntries-1:0] sf_sel;
-  logic         [HomeEntries-1:0] evict_sel;
-  logic         [HomeEntries-1:0] hand_sel;
-  logic         [HomeEntries-1:0] bi_sel;
-  logic         [HomeEntries-1:0] wake_sel;
-  logic         [HomeEntries-1:0] sf_rel_sel;
-  logic         [HomeEntries-1:0] data_sel;
-  logic         [HomeEntries-1:0] rd_sel;
-  logic         [HomeEntries-1:0] wr_sel;
-  logic         [HomeEntries-1:0] derived_sel;
-  logic         [HomeEntries-1:0] fwd_done_sel;
+  logic       [  HomeEntries-1:0] alloc_sel;
+  logic       [  HomeEntries-1:0] link_sel;
+  logic       [  HomeEntries-1:0] replay_sel;
+  logic       [  HomeEntries-1:0] replay_next_sel;
+  logic       [  HomeEntries-1:0] load_sel;
+  logic       [  HomeEntries-1:0] sf_sel;
+  logic       [  HomeEntries-1:0] evict_sel;
+  logic       [  HomeEntries-1:0] hand_sel;
+  logic       [  HomeEntries-1:0] bi_sel;
+  logic       [  HomeEntries-1:0] wake_sel;
+  logic       [  HomeEntries-1:0] sf_rel_sel;
+  logic       [  HomeEntries-1:0] data_sel;
+  logic       [  HomeEntries-1:0] rd_sel;
+  logic       [  HomeEntries-1:0] wr_sel;
+  logic       [  HomeEntries-1:0] derived_sel;
+  logic       [  HomeEntries-1:0] fwd_done_sel;
 
   // P2 decision
   logic                           pred_release_now;
@@ -217,22 +217,22 @@ module lpc_tracker
   logic                           fwd_now;
   logic                           fwd_later;
   logic                           replay_fwd;
-  logic         [   MaxHosts-1:0] fwd_room_all;
+  logic       [     MaxHosts-1:0] fwd_room_all;
   logic                           new_fwd_room;
   logic                           replay_fwd_room;
 
   // Forward register
   logic                           fwd_go_q;
-  logic         [     EntryW-1:0] fwd_src_q;
-  logic         [     EntryW-1:0] fwd_dst_q;
+  logic       [       EntryW-1:0] fwd_src_q;
+  logic       [       EntryW-1:0] fwd_dst_q;
 
   // Response pick, replay head and free count
-  logic         [HomeEntries-1:0] ndr_grant;
-  logic         [HomeEntries-1:0] drs_grant;
-  logic         [HomeEntries-1:0] san_grant;
-  logic         [     EntryW-1:0] replay_index;
+  logic       [  HomeEntries-1:0] ndr_grant;
+  logic       [  HomeEntries-1:0] drs_grant;
+  logic       [  HomeEntries-1:0] san_grant;
+  logic       [       EntryW-1:0] replay_index;
   logic                           replay_load;
-  logic         [      LoadW-1:0] load_q;
+  logic       [        LoadW-1:0] load_q;
 
   // Decode the state vectors
   always_comb begin
@@ -288,8 +288,8 @@ module lpc_tracker
   // A write above the tracker entries carries the dirty data under a partial
   // write, from the write-buffer slot of its BI slot
   assign data_valid = FEATURE_SF && wr_seen && (wr_index >= TrackerIndexW'(HomeEntries));
-  assign data_slot  = SlotW'(wr_index - TrackerIndexW'(HomeEntries));
-  assign wr_valid   = wr_seen && !data_valid;
+  assign data_slot = SlotW'(wr_index - TrackerIndexW'(HomeEntries));
+  assign wr_valid = wr_seen && !data_valid;
 
   assign rd_next_valid = rd_valid && has_next_q[rd_entry];
   // A read whose dirty data got a B error ends there, with a poisoned DRS
@@ -332,7 +332,7 @@ module lpc_tracker
     fwd_room_all[NUM_HOSTS-1:0] = buf_trk_fwd_room;
   end
 
-  assign new_fwd_room    = fwd_room_all[pipe_trk_op_p2.host];
+  assign new_fwd_room = fwd_room_all[pipe_trk_op_p2.host];
   assign replay_fwd_room = fwd_room_all[host_q[next_q[pipe_trk_replay_entry_p2]]];
   assign fwd_now         = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
                            (state_q[pipe_trk_pred_entry_p2] == TRK_ISSUED) && new_fwd_room;
@@ -345,10 +345,10 @@ module lpc_tracker
 
   // Tell P2 how to issue a replayed entry
   assign trk_pipe_replay_sf_done_p2 = sf_done_q[pipe_trk_replay_entry_p2];
-  assign trk_pipe_replay_write_p2   = dirty_wr_q[pipe_trk_replay_entry_p2];
-  assign trk_pipe_replay_poison_p2  = poison_q[pipe_trk_replay_entry_p2];
-  assign trk_pipe_replay_evict_p2   = evict_q[pipe_trk_replay_entry_p2];
-  assign trk_pipe_replay_fresh_p2   = fresh_q[pipe_trk_replay_entry_p2];
+  assign trk_pipe_replay_write_p2 = dirty_wr_q[pipe_trk_replay_entry_p2];
+  assign trk_pipe_replay_poison_p2 = poison_q[pipe_trk_replay_entry_p2];
+  assign trk_pipe_replay_evict_p2 = evict_q[pipe_trk_replay_entry_p2];
+  assign trk_pipe_replay_fresh_p2 = fresh_q[pipe_trk_replay_entry_p2];
   assign trk_pipe_replay_wbuf_p2    =
       (dirty_wr_q[pipe_trk_replay_entry_p2] && opcode_q[pipe_trk_replay_entry_p2] == OP_WRP) ?
       TrackerIndexW'(HomeEntries) + TrackerIndexW'(data_slot_q[pipe_trk_replay_entry_p2]) :
@@ -411,10 +411,11 @@ module lpc_tracker
   assign load_sel = entry_select(replay_load, replay_index);
   assign sf_sel = entry_select(FEATURE_SF && pipe_trk_sf_valid_p4, pipe_trk_sf_entry_p4);
   assign evict_sel = entry_select(FEATURE_SF && pipe_trk_evict_alloc_p4, pipe_trk_evict_entry_p4);
-  assign hand_sel =
-      entry_select(FEATURE_SF && pipe_trk_sf_valid_p4 && pipe_trk_sf_handover_p4,
-                   pipe_trk_hand_entry_p4) |
-      entry_select(FEATURE_SF && bi_trk_done_valid && bi_trk_done_evict, bi_trk_done_hand_entry);
+  assign hand_sel = entry_select(
+    FEATURE_SF && pipe_trk_sf_valid_p4 && pipe_trk_sf_handover_p4, pipe_trk_hand_entry_p4
+  ) | entry_select(
+    FEATURE_SF && bi_trk_done_valid && bi_trk_done_evict, bi_trk_done_hand_entry
+  );
   assign bi_sel = entry_select(FEATURE_SF && bi_trk_done_valid, bi_trk_done_entry);
   assign sf_rel_sel = entry_select(sf_rel_valid, pipe_trk_sf_entry_p4);
   assign data_sel = entry_select(data_valid, data_owner_q[data_slot[$clog2(BiReqSlots)-1:0]]);
@@ -424,13 +425,21 @@ module lpc_tracker
   assign fwd_done_sel = entry_select(fwd_done_valid, fwd_done_entry);
 
   // Wake entries held for a BI slot and the successors of released entries
-  assign wake_sel = entry_select(FEATURE_SF && bi_trk_wake_valid, bi_trk_wake_entry) |
-                    entry_select(sf_rel_next_valid, next_q[pipe_trk_sf_entry_p4]) |
-                    entry_select(bi_rel_next_valid, next_q[bi_trk_done_entry]) |
-                    entry_select(rd_next_valid, next_q[rd_entry]) |
-                    entry_select(rd_fail_next_valid, next_q[wr_entry]) |
-                    entry_select(wr_next_wake_valid, next_q[wr_entry]) |
-                    entry_select(derived_next_valid, next_q[derived_entry_q]);
+  assign wake_sel = entry_select(
+    FEATURE_SF && bi_trk_wake_valid, bi_trk_wake_entry
+  ) | entry_select(
+    sf_rel_next_valid, next_q[pipe_trk_sf_entry_p4]
+  ) | entry_select(
+    bi_rel_next_valid, next_q[bi_trk_done_entry]
+  ) | entry_select(
+    rd_next_valid, next_q[rd_entry]
+  ) | entry_select(
+    rd_fail_next_valid, next_q[wr_entry]
+  ) | entry_select(
+    wr_next_wake_valid, next_q[wr_entry]
+  ) | entry_select(
+    derived_next_valid, next_q[derived_entry_q]
+  );
 
   // Free an eviction entry at a hand-over, at a clean BI end or at its B response
   assign bi_take_dirty = bi_trk_done_dirty &&
@@ -459,7 +468,7 @@ module lpc_tracker
     localparam int unsigned First = b * BankEntries;
     localparam int unsigned Count = (HomeEntries - First < BankEntries) ? HomeEntries - First :
                                                                            BankEntries;
-    localparam int unsigned Last  = First + Count - 1;
+    localparam int unsigned Last = First + Count - 1;
 
     trk_state_e              bank_state_q    [Count];
     logic       [EntryW-1:0] bank_next_q     [Count];
@@ -603,7 +612,7 @@ module lpc_tracker
   end
 
   assign trk_bi_data_free_valid = data_free_valid_q;
-  assign trk_bi_data_free_slot  = data_free_slot_q;
+  assign trk_bi_data_free_slot = data_free_slot_q;
 
   // Free the BI slot of an eviction entry when the entry is freed
   assign trk_bi_evict_free_valid = evict_free_valid_q;

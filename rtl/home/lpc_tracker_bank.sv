@@ -84,12 +84,12 @@ module lpc_tracker_bank
   output logic       [BANK_ENTRIES-1:0] trk_fw_freed,
 
   // Payload
-  output logic     [       HostW-1:0] host_q       [BANK_ENTRIES],
-  output logic     [        TagW-1:0] tag_q        [BANK_ENTRIES],
-  output opcode_e                     opcode_q     [BANK_ENTRIES],
-  output meta_e                       meta_q       [BANK_ENTRIES],
-  output logic     [      LINE_W-1:0] line_q       [BANK_ENTRIES],
-  output bg_kind_e                    bg_kind_q    [BANK_ENTRIES],
+  output logic     [       HostW-1:0] host_q      [BANK_ENTRIES],
+  output logic     [        TagW-1:0] tag_q       [BANK_ENTRIES],
+  output opcode_e                     opcode_q    [BANK_ENTRIES],
+  output meta_e                       meta_q      [BANK_ENTRIES],
+  output logic     [      LINE_W-1:0] line_q      [BANK_ENTRIES],
+  output bg_kind_e                    bg_kind_q   [BANK_ENTRIES],
   output logic     [BANK_ENTRIES-1:0] background_q,
   output logic     [BANK_ENTRIES-1:0] fwd_source_q
 );
@@ -116,22 +116,22 @@ module lpc_tracker_bank
   // entry sees the updates in the order of the tracker's priority, so a later
   // update of the same cycle wins.
   for (genvar e = 0; e < BANK_ENTRIES; e++) begin : g_entry
-    trk_state_e        entry_state_d;
-    logic              entry_tail_d;
-    logic              entry_has_next_d;
-    logic [EntryW-1:0] entry_next_d;
-    logic              entry_fwd_pending_d;
-    logic              entry_fwd_succ_d;
-    logic              entry_next_forwarded_d;
-    logic              entry_ndr_pending_d;
-    logic              entry_drs_pending_d;
-    logic              entry_san_pending_d;
-    logic              entry_error_d;
-    logic              entry_sf_done_d;
-    logic              entry_evict_d;
-    logic              entry_fresh_d;
-    logic              entry_dirty_wr_d;
-    logic              entry_poison_d;
+    trk_state_e              entry_state_d;
+    logic                    entry_tail_d;
+    logic                    entry_has_next_d;
+    logic       [EntryW-1:0] entry_next_d;
+    logic                    entry_fwd_pending_d;
+    logic                    entry_fwd_succ_d;
+    logic                    entry_next_forwarded_d;
+    logic                    entry_ndr_pending_d;
+    logic                    entry_drs_pending_d;
+    logic                    entry_san_pending_d;
+    logic                    entry_error_d;
+    logic                    entry_sf_done_d;
+    logic                    entry_evict_d;
+    logic                    entry_fresh_d;
+    logic                    entry_dirty_wr_d;
+    logic                    entry_poison_d;
 
     always_comb begin
       entry_state_d          = state_q[e];
@@ -429,12 +429,12 @@ module lpc_tracker_bank
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
       if (alloc_sel[e]) begin
-        host_q[e]       <= pipe_trk_op_p2.host;
-        tag_q[e]        <= pipe_trk_op_p2.tag;
-        opcode_q[e]     <= pipe_trk_op_p2.opcode;
-        meta_q[e]       <= pipe_trk_op_p2.meta;
-        line_q[e]       <= pipe_trk_op_p2.line[LINE_W-1:0];
-        bg_kind_q[e]    <= pipe_trk_op_p2.bg_kind;
+        host_q[e] <= pipe_trk_op_p2.host;
+        tag_q[e] <= pipe_trk_op_p2.tag;
+        opcode_q[e] <= pipe_trk_op_p2.opcode;
+        meta_q[e] <= pipe_trk_op_p2.meta;
+        line_q[e] <= pipe_trk_op_p2.line[LINE_W-1:0];
+        bg_kind_q[e] <= pipe_trk_op_p2.bg_kind;
         background_q[e] <= pipe_trk_background_p2;
         fwd_source_q[e] <= (pipe_trk_op_p2.opcode == OP_WR) && (pipe_trk_op_p2.meta != META_WB) &&
                            !pipe_trk_background_p2 && !pipe_trk_shared_p2;

@@ -24,7 +24,7 @@ module lpc_tracker_count
   localparam int unsigned Level2 = (ReqEntries * 3) / 4;
   localparam int unsigned Level3 = (ReqEntries * 7) / 8;
 
-  logic [GroupCountW-1:0] group_count_q [Groups];
+  logic [GroupCountW-1:0] group_count_q[Groups];
   logic [     CountW-1:0] free_count_q;
   logic [     CountW-1:0] free_count_d;
   logic [     CountW-1:0] busy_count;

@@ -44,30 +44,30 @@ module lpc_tracker_rsp
   output bg_done_t                 home_san_done,
 
   // Replay source, loaded with the picked entry
-  output logic              replay_load,
-  output logic [EntryW-1:0] replay_index,
-  output logic              trk_arb_replay_valid,
-  output home_op_t          trk_arb_replay,
-  output logic              trk_arb_replay_background,
-  input  logic              arb_trk_replay_pop
+  output logic                  replay_load,
+  output logic     [EntryW-1:0] replay_index,
+  output logic                  trk_arb_replay_valid,
+  output home_op_t              trk_arb_replay,
+  output logic                  trk_arb_replay_background,
+  input  logic                  arb_trk_replay_pop
 );
 
-  logic [   MaxHosts-1:0] ndr_ready_all;
-  logic [   MaxHosts-1:0] drs_ready_all;
-  logic [HomeEntries-1:0] ndr_req;
-  logic [HomeEntries-1:0] drs_req;
-  logic                   ndr_any;
-  logic                   drs_any;
-  logic                   san_any;
-  logic [     EntryW-1:0] ndr_arb_index;
-  logic [     EntryW-1:0] drs_arb_index;
-  logic [     EntryW-1:0] san_arb_index;
-  logic [     EntryW-1:0] replay_arb_index;
-  logic [HomeEntries-1:0] replay_grant;
-  logic                   replay_any;
-  logic                   head_valid_q;
-  home_op_t               head_op_q;
-  logic                   head_background_q;
+  logic     [   MaxHosts-1:0] ndr_ready_all;
+  logic     [   MaxHosts-1:0] drs_ready_all;
+  logic     [HomeEntries-1:0] ndr_req;
+  logic     [HomeEntries-1:0] drs_req;
+  logic                       ndr_any;
+  logic                       drs_any;
+  logic                       san_any;
+  logic     [     EntryW-1:0] ndr_arb_index;
+  logic     [     EntryW-1:0] drs_arb_index;
+  logic     [     EntryW-1:0] san_arb_index;
+  logic     [     EntryW-1:0] replay_arb_index;
+  logic     [HomeEntries-1:0] replay_grant;
+  logic                       replay_any;
+  logic                       head_valid_q;
+  home_op_t                   head_op_q;
+  logic                       head_background_q;
 
   // Pick responses for hosts with room
   always_comb begin

@@ -7,183 +7,183 @@ module lpc_host_port
   parameter  int unsigned REQ_CREDITS = 16,
   localparam int unsigned ReqCountW   = $clog2(REQ_CREDITS + 1)
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic        [HostW-1:0]       host_id,
-  input  logic                          cap_port_init_done,
-  input  logic        [LoadW-1:0]       regs_port_load,
+  input logic             clk,
+  input logic             rst_n,
+  input logic [HostW-1:0] host_id,
+  input logic             cap_port_init_done,
+  input logic [LoadW-1:0] regs_port_load,
 
   // REQ credit regulator
-  input  logic                          reg_port_allow,
-  output logic        [ReqCountW-1:0]   port_reg_owed,
+  input  logic                 reg_port_allow,
+  output logic [ReqCountW-1:0] port_reg_owed,
 
   // Host channels
-  input  logic                          host_req_valid,
-  input  host_req_t                     host_req,
-  output logic                          host_req_credit,
-  output logic                          host_ndr_valid,
-  output host_ndr_t                     host_ndr,
-  input  logic                          host_ndr_credit,
-  output logic                          host_drs_valid,
-  output host_drs_t                     host_drs,
-  input  logic                          host_drs_credit,
-  output logic                          host_bireq_valid,
-  output host_bireq_t                   host_bireq,
-  input  logic                          host_bireq_credit,
-  input  logic                          host_birsp_valid,
-  input  host_birsp_t                   host_birsp,
-  output logic                          host_birsp_credit,
+  input  logic        host_req_valid,
+  input  host_req_t   host_req,
+  output logic        host_req_credit,
+  output logic        host_ndr_valid,
+  output host_ndr_t   host_ndr,
+  input  logic        host_ndr_credit,
+  output logic        host_drs_valid,
+  output host_drs_t   host_drs,
+  input  logic        host_drs_credit,
+  output logic        host_bireq_valid,
+  output host_bireq_t host_bireq,
+  input  logic        host_bireq_credit,
+  input  logic        host_birsp_valid,
+  input  host_birsp_t host_birsp,
+  output logic        host_birsp_credit,
 
   // Requests to decode
-  output logic                          port_dec_req_valid,
-  output host_req_t                     port_dec_req,
-  input  logic                          dec_port_req_ready,
+  output logic      port_dec_req_valid,
+  output host_req_t port_dec_req,
+  input  logic      dec_port_req_ready,
 
   // Local responses from decode
-  input  logic                          dec_port_ndr_valid,
-  input  logic                          dec_port_drs_valid,
-  input  logic        [TagW-1:0]        dec_port_local_tag,
-  output logic                          port_dec_ndr_ready,
-  output logic                          port_dec_drs_ready,
+  input  logic            dec_port_ndr_valid,
+  input  logic            dec_port_drs_valid,
+  input  logic [TagW-1:0] dec_port_local_tag,
+  output logic            port_dec_ndr_ready,
+  output logic            port_dec_drs_ready,
 
   // Response heads from the homes
-  input  logic        [NUM_MEDIA-1:0]   xbar_port_ndr_valid,
-  input  ndr_msg_t    [NUM_MEDIA-1:0]   xbar_port_ndr,
-  output logic        [NUM_MEDIA-1:0]   port_xbar_ndr_pop,
-  input  logic        [NUM_MEDIA-1:0]   xbar_port_drs_valid,
-  input  drs_msg_t    [NUM_MEDIA-1:0]   xbar_port_drs,
-  output logic        [NUM_MEDIA-1:0]   port_xbar_drs_pop,
-  input  logic        [NUM_MEDIA-1:0]   xbar_port_bireq_valid,
-  input  bireq_msg_t  [NUM_MEDIA-1:0]   xbar_port_bireq,
-  output logic        [NUM_MEDIA-1:0]   port_xbar_bireq_pop,
+  input  logic       [NUM_MEDIA-1:0] xbar_port_ndr_valid,
+  input  ndr_msg_t   [NUM_MEDIA-1:0] xbar_port_ndr,
+  output logic       [NUM_MEDIA-1:0] port_xbar_ndr_pop,
+  input  logic       [NUM_MEDIA-1:0] xbar_port_drs_valid,
+  input  drs_msg_t   [NUM_MEDIA-1:0] xbar_port_drs,
+  output logic       [NUM_MEDIA-1:0] port_xbar_drs_pop,
+  input  logic       [NUM_MEDIA-1:0] xbar_port_bireq_valid,
+  input  bireq_msg_t [NUM_MEDIA-1:0] xbar_port_bireq,
+  output logic       [NUM_MEDIA-1:0] port_xbar_bireq_pop,
 
   // Reverse decode
-  output logic                          port_dec_bireq_valid,
-  output bireq_msg_t                    port_dec_bireq,
-  input  logic                          dec_port_bireq_ready,
-  input  logic                          dec_port_bireq_valid,
-  input  host_bireq_t                   dec_port_bireq,
-  output logic                          port_dec_bireq_ready,
-  input  logic                          dec_port_birsp_valid,
-  input  birsp_msg_t                    dec_port_birsp,
-  output logic                          port_dec_birsp_ready,
+  output logic        port_dec_bireq_valid,
+  output bireq_msg_t  port_dec_bireq,
+  input  logic        dec_port_bireq_ready,
+  input  logic        dec_port_bireq_valid,
+  input  host_bireq_t dec_port_bireq,
+  output logic        port_dec_bireq_ready,
+  input  logic        dec_port_birsp_valid,
+  input  birsp_msg_t  dec_port_birsp,
+  output logic        port_dec_birsp_ready,
 
   // BIRSP to the homes
-  output logic                          port_xbar_birsp_valid,
-  output birsp_msg_t                    port_xbar_birsp,
-  input  logic        [NUM_MEDIA-1:0]   xbar_port_birsp_full,
+  output logic                       port_xbar_birsp_valid,
+  output birsp_msg_t                 port_xbar_birsp,
+  input  logic       [NUM_MEDIA-1:0] xbar_port_birsp_full,
 
   // Error records
-  output logic                          port_ras_err_valid,
-  output err_rec_t                      port_ras_err
+  output logic     port_ras_err_valid,
+  output err_rec_t port_ras_err
 );
 
   // Simulate apart from the parent to keep the generated code short
   /*verilator no_inline_module*/
 
-  localparam int unsigned BirspDepth   = 4;
-  localparam int unsigned LocalDepth   = 2;
-  localparam int unsigned ReqLevelW    = $clog2(REQ_CREDITS + 1);
-  localparam int unsigned BirspLevelW  = $clog2(BirspDepth + 1);
-  localparam int unsigned LocalLevelW  = $clog2(LocalDepth + 1);
+  localparam int unsigned BirspDepth = 4;
+  localparam int unsigned LocalDepth = 2;
+  localparam int unsigned ReqLevelW = $clog2(REQ_CREDITS + 1);
+  localparam int unsigned BirspLevelW = $clog2(BirspDepth + 1);
+  localparam int unsigned LocalLevelW = $clog2(LocalDepth + 1);
   localparam int unsigned CreditCountW = $clog2(MaxHostCredits + 1);
-  localparam int unsigned RspSources   = NUM_MEDIA + 1;
-  localparam int unsigned RspIndexW    = $clog2(RspSources);
-  localparam int unsigned MediaIndexW  = (NUM_MEDIA > 1) ? $clog2(NUM_MEDIA) : 1;
-  localparam int unsigned BiSlotIds    = 1 << BiSlotW;
+  localparam int unsigned RspSources = NUM_MEDIA + 1;
+  localparam int unsigned RspIndexW = $clog2(RspSources);
+  localparam int unsigned MediaIndexW = (NUM_MEDIA > 1) ? $clog2(NUM_MEDIA) : 1;
+  localparam int unsigned BiSlotIds = 1 << BiSlotW;
 
   // REQ ingress
-  logic                    in_valid_q;
-  host_req_t               in_req_q;
-  logic                    in_outstanding;
-  logic                    in_in_table;
-  logic                    in_pass;
-  logic                    in_drop;
-  logic                    req_fifo_push;
-  logic                    req_fifo_pop;
-  host_req_t               req_fifo_head;
-  logic                    req_fifo_empty;
-  logic                    req_taken;
-  logic [ReqCountW-1:0]    req_owed_q;
-  logic [ReqCountW-1:0]    req_owed_next;
-  logic                    dup_err_valid_q;
-  err_rec_t                dup_err_q;
+  logic                                          in_valid_q;
+  host_req_t                                     in_req_q;
+  logic                                          in_outstanding;
+  logic                                          in_in_table;
+  logic                                          in_pass;
+  logic                                          in_drop;
+  logic                                          req_fifo_push;
+  logic                                          req_fifo_pop;
+  host_req_t                                     req_fifo_head;
+  logic                                          req_fifo_empty;
+  logic                                          req_taken;
+  logic        [   ReqCountW-1:0]                req_owed_q;
+  logic        [   ReqCountW-1:0]                req_owed_next;
+  logic                                          dup_err_valid_q;
+  err_rec_t                                      dup_err_q;
 
   // NDR egress
-  logic                    local_ndr_empty;
-  logic                    local_ndr_full;
-  logic [TagW-1:0]         local_ndr_tag;
-  logic [RspSources-1:0]   ndr_req;
-  logic [RspSources-1:0]   ndr_grant;
-  logic                    ndr_grant_valid;
-  logic                    ndr_credit_available;
-  logic                    ndr_send;
-  logic                    ndr_valid_q;
-  host_ndr_t               ndr_q;
+  logic                                          local_ndr_empty;
+  logic                                          local_ndr_full;
+  logic        [        TagW-1:0]                local_ndr_tag;
+  logic        [  RspSources-1:0]                ndr_req;
+  logic        [  RspSources-1:0]                ndr_grant;
+  logic                                          ndr_grant_valid;
+  logic                                          ndr_credit_available;
+  logic                                          ndr_send;
+  logic                                          ndr_valid_q;
+  host_ndr_t                                     ndr_q;
 
   // DRS egress
-  logic                    local_drs_empty;
-  logic                    local_drs_full;
-  logic [TagW-1:0]         local_drs_tag;
-  logic [RspSources-1:0]   drs_req;
-  logic [RspSources-1:0]   drs_grant;
-  logic                    drs_grant_valid;
-  logic                    drs_credit_available;
-  logic                    drs_send;
-  logic                    drs_valid_q;
-  host_drs_t               drs_q;
+  logic                                          local_drs_empty;
+  logic                                          local_drs_full;
+  logic        [        TagW-1:0]                local_drs_tag;
+  logic        [  RspSources-1:0]                drs_req;
+  logic        [  RspSources-1:0]                drs_grant;
+  logic                                          drs_grant_valid;
+  logic                                          drs_credit_available;
+  logic                                          drs_send;
+  logic                                          drs_valid_q;
+  host_drs_t                                     drs_q;
 
   // BIREQ egress
-  logic [NUM_MEDIA-1:0]    bireq_grant;
-  logic                    bireq_grant_valid;
-  logic [MediaIndexW-1:0]  bireq_grant_index;
-  logic                    bireq_credit_available;
-  logic                    bireq_send;
-  logic                    bireq_valid_q;
-  host_bireq_t             bireq_q;
+  logic        [   NUM_MEDIA-1:0]                bireq_grant;
+  logic                                          bireq_grant_valid;
+  logic        [ MediaIndexW-1:0]                bireq_grant_index;
+  logic                                          bireq_credit_available;
+  logic                                          bireq_send;
+  logic                                          bireq_valid_q;
+  host_bireq_t                                   bireq_q;
 
   // BIRSP ingress
-  logic                    birsp_fifo_pop;
-  host_birsp_t             birsp_head;
-  logic                    birsp_fifo_empty;
-  logic [MediaW-1:0]       birsp_head_home;
-  logic [BiSlotW-1:0]      birsp_head_slot;
-  logic                    birsp_head_known;
-  logic                    birsp_head_bit;
-  logic                    birsp_head_asked;
-  logic                    birsp_head_ready;
-  logic                    birsp_pass;
-  logic                    birsp_drop_unknown;
-  logic                    birsp_drop_stray;
-  logic [MaxMedia-1:0]     birsp_full_ext;
+  logic                                          birsp_fifo_pop;
+  host_birsp_t                                   birsp_head;
+  logic                                          birsp_fifo_empty;
+  logic        [      MediaW-1:0]                birsp_head_home;
+  logic        [     BiSlotW-1:0]                birsp_head_slot;
+  logic                                          birsp_head_known;
+  logic                                          birsp_head_bit;
+  logic                                          birsp_head_asked;
+  logic                                          birsp_head_ready;
+  logic                                          birsp_pass;
+  logic                                          birsp_drop_unknown;
+  logic                                          birsp_drop_stray;
+  logic        [    MaxMedia-1:0]                birsp_full_ext;
 
   // BI ids asked of the host and not yet answered
-  logic [NUM_MEDIA-1:0][BiSlotIds-1:0] bi_asked_q;
-  logic [MediaW-1:0]       bireq_home;
-  logic [BiSlotW-1:0]      bireq_slot;
+  logic        [   NUM_MEDIA-1:0][BiSlotIds-1:0] bi_asked_q;
+  logic        [      MediaW-1:0]                bireq_home;
+  logic        [     BiSlotW-1:0]                bireq_slot;
 
   // Record of a BIRSP dropped at the port
-  logic                    stray_err_valid_q;
-  err_rec_t                stray_err_q;
-  logic                    stray_err_emit;
-  logic                    stray_err_room;
+  logic                                          stray_err_valid_q;
+  err_rec_t                                      stray_err_q;
+  logic                                          stray_err_emit;
+  logic                                          stray_err_room;
 
   // Read only by the bound checker, or fields fixed for this port
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    req_fifo_full;
-  logic [ReqLevelW-1:0]    req_fifo_level;
-  logic [LocalLevelW-1:0]  local_ndr_level;
-  logic [RspIndexW-1:0]    ndr_grant_index;
-  logic [CreditCountW-1:0] ndr_credit_count;
-  ndr_msg_t                ndr_pick;
-  logic [LocalLevelW-1:0]  local_drs_level;
-  logic [RspIndexW-1:0]    drs_grant_index;
-  logic [CreditCountW-1:0] drs_credit_count;
-  drs_msg_t                drs_pick;
-  logic [CreditCountW-1:0] bireq_credit_count;
-  logic                    birsp_fifo_full;
-  logic [BirspLevelW-1:0]  birsp_fifo_level;
-  logic [BirspLevelW-1:0]  birsp_owed;
+  logic                                          req_fifo_full;
+  logic        [   ReqLevelW-1:0]                req_fifo_level;
+  logic        [ LocalLevelW-1:0]                local_ndr_level;
+  logic        [   RspIndexW-1:0]                ndr_grant_index;
+  logic        [CreditCountW-1:0]                ndr_credit_count;
+  ndr_msg_t                                      ndr_pick;
+  logic        [ LocalLevelW-1:0]                local_drs_level;
+  logic        [   RspIndexW-1:0]                drs_grant_index;
+  logic        [CreditCountW-1:0]                drs_credit_count;
+  drs_msg_t                                      drs_pick;
+  logic        [CreditCountW-1:0]                bireq_credit_count;
+  logic                                          birsp_fifo_full;
+  logic        [ BirspLevelW-1:0]                birsp_fifo_level;
+  logic        [ BirspLevelW-1:0]                birsp_owed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Register the request
@@ -227,10 +227,10 @@ module lpc_host_port
 
   // Bypass the buffer when it is empty
   assign port_dec_req_valid = !req_fifo_empty || in_pass;
-  assign port_dec_req       = req_fifo_empty ? in_req_q : req_fifo_head;
-  assign req_taken          = port_dec_req_valid && dec_port_req_ready;
-  assign req_fifo_pop       = !req_fifo_empty && dec_port_req_ready;
-  assign req_fifo_push      = in_pass && !(req_fifo_empty && dec_port_req_ready);
+  assign port_dec_req = req_fifo_empty ? in_req_q : req_fifo_head;
+  assign req_taken = port_dec_req_valid && dec_port_req_ready;
+  assign req_fifo_pop = !req_fifo_empty && dec_port_req_ready;
+  assign req_fifo_push = in_pass && !(req_fifo_empty && dec_port_req_ready);
 
   lpc_fifo #(
     .WIDTH($bits(host_req_t)),
@@ -280,11 +280,11 @@ module lpc_host_port
     if (in_drop) begin
       dup_err_q <= '{
         source: SRC_HOST_PORT,
-        kind:   ERR_TAG_DUPLICATE,
-        host:   host_id,
-        tag:    in_req_q.tag,
-        port:   '0,
-        addr:   {in_req_q.addr, LineOffsetW'(0)}
+        kind: ERR_TAG_DUPLICATE,
+        host: host_id,
+        tag: in_req_q.tag,
+        port: '0,
+        addr: {in_req_q.addr, LineOffsetW'(0)}
       };
     end
   end
@@ -376,9 +376,9 @@ module lpc_host_port
   always_ff @(posedge clk) begin
     if (ndr_send) begin
       ndr_q <= '{
-        tag:    ndr_pick.tag,
+        tag: ndr_pick.tag,
         poison: ndr_pick.poison,
-        load:   (ndr_pick.load > regs_port_load) ? ndr_pick.load : regs_port_load
+        load: (ndr_pick.load > regs_port_load) ? ndr_pick.load : regs_port_load
       };
     end
   end
@@ -387,7 +387,7 @@ module lpc_host_port
   assign host_ndr       = ndr_q;
 
   // Arbitrate DRSs among the homes and the local queue
-  assign drs_req = {!local_drs_empty, xbar_port_drs_valid};
+  assign drs_req        = {!local_drs_empty, xbar_port_drs_valid};
 
   lpc_rr_arb #(
     .N(RspSources)
@@ -435,10 +435,10 @@ module lpc_host_port
   always_ff @(posedge clk) begin
     if (drs_send) begin
       drs_q <= '{
-        tag:    drs_pick.tag,
+        tag: drs_pick.tag,
         poison: drs_pick.poison,
-        load:   (drs_pick.load > regs_port_load) ? drs_pick.load : regs_port_load,
-        data:   drs_pick.data
+        load: (drs_pick.load > regs_port_load) ? drs_pick.load : regs_port_load,
+        data: drs_pick.data
       };
     end
   end
@@ -536,19 +536,18 @@ module lpc_host_port
     birsp_full_ext[NUM_MEDIA-1:0] = xbar_port_birsp_full;
   end
 
-  assign birsp_head_home  = birsp_head.id[BiIdW-1-:MediaW];
-  assign birsp_head_slot  = birsp_head.id[BiSlotW-1:0];
+  assign birsp_head_home = birsp_head.id[BiIdW-1-:MediaW];
+  assign birsp_head_slot = birsp_head.id[BiSlotW-1:0];
   assign birsp_head_known = (32'(birsp_head_home) < NUM_MEDIA);
-  assign birsp_head_bit   = bi_asked_q[birsp_head_home[MediaIndexW-1:0]][birsp_head_slot];
+  assign birsp_head_bit = bi_asked_q[birsp_head_home[MediaIndexW-1:0]][birsp_head_slot];
   assign birsp_head_asked = birsp_head_known && birsp_head_bit;
   assign birsp_head_ready = !birsp_fifo_empty && !dec_port_birsp_valid;
 
-  assign birsp_pass         = birsp_head_ready && birsp_head_asked &&
-                              !birsp_full_ext[birsp_head_home];
+  assign birsp_pass = birsp_head_ready && birsp_head_asked && !birsp_full_ext[birsp_head_home];
   assign birsp_drop_unknown = birsp_head_ready && !birsp_head_known;
   assign birsp_drop_stray   = birsp_head_ready && birsp_head_known && !birsp_head_asked &&
                               stray_err_room;
-  assign birsp_fifo_pop     = birsp_pass || birsp_drop_unknown || birsp_drop_stray;
+  assign birsp_fifo_pop = birsp_pass || birsp_drop_unknown || birsp_drop_stray;
 
   assign port_dec_birsp_ready = !birsp_full_ext[dec_port_birsp.id[BiIdW-1-:MediaW]];
 
@@ -590,11 +589,11 @@ module lpc_host_port
     if (birsp_drop_stray) begin
       stray_err_q <= '{
         source: SRC_HOME,
-        kind:   ERR_BI_UNEXPECTED,
-        host:   host_id,
-        tag:    TagW'(birsp_head.id),
-        port:   birsp_head_home,
-        addr:   '0
+        kind: ERR_BI_UNEXPECTED,
+        host: host_id,
+        tag: TagW'(birsp_head.id),
+        port: birsp_head_home,
+        addr: '0
       };
     end
   end
@@ -605,12 +604,12 @@ module lpc_host_port
       port_xbar_birsp       = dec_port_birsp;
     end else begin
       port_xbar_birsp_valid = birsp_pass;
-      port_xbar_birsp       = '{
-        host:   host_id,
-        id:     birsp_head.id,
-        dirty:  birsp_head.dirty,
+      port_xbar_birsp = '{
+        host: host_id,
+        id: birsp_head.id,
+        dirty: birsp_head.dirty,
         poison: birsp_head.poison,
-        data:   birsp_head.data
+        data: birsp_head.data
       };
     end
   end

@@ -211,8 +211,12 @@ Lint and elaboration
 ``make lint`` runs Verilator ``-Wall`` and slang on the default, minimal and
 range builds, and Verilator ``-Wall`` on the top-level testbench and every
 unit testbench. It also checks that both tools refuse every size listed in
-lint/rejected_builds with the message that ``lpc_top`` prints. The waivers of
-the RTL are in lint/verilator.vlt and those of the testbench in
+lint/rejected_builds with the message that ``lpc_top`` prints, and that every
+RTL file is in the format that ``verible-verilog-format`` gives it with the
+flags of lint/verible_format.flags. To format a file, run
+``verible-verilog-format --flagfile=lint/verible_format.flags --inplace FILE``
+and then move the rows of dv/mutants/mutants.tsv that name its lines. The
+waivers of the RTL are in lint/verilator.vlt and those of the testbench in
 lint/testbench.vlt, each with its reason.
 
 ``make elab`` reads the default, minimal and range builds into Yosys with

@@ -13,7 +13,7 @@ start=$SECONDS
 # Report patterns of both tools
 finding='^%(Warning|Error)|(^|: )(warning|error):'
 
-for tool in verilator slang; do
+for tool in verilator slang verible-verilog-format; do
   if ! command -v "$tool" >/dev/null; then
     echo "lint: $tool is not on PATH"
     exit 1
@@ -100,6 +100,20 @@ lint_top() {
 }
 
 run_step "file list" check_file_list
+
+# Check that every RTL file is in the Verible format of lint/verible_format.flags
+check_format() {
+  local file status=0
+  for file in $(find rtl -name '*.sv' | sort); do
+    if ! verible-verilog-format --flagfile=lint/verible_format.flags --verify "$file" >/dev/null 2>&1; then
+      echo "error: $file differs from verible-verilog-format --flagfile=lint/verible_format.flags"
+      status=1
+    fi
+  done
+  return $status
+}
+
+run_step "verible format" check_format
 
 # Shipped builds
 lint_top default rtl/lpc.f lpc_top

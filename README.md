@@ -41,7 +41,7 @@ Every flow runs from the Makefile. CI runs `.ci/run`, which calls `make ci`.
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default, minimal and range builds and on every testbench, and a check that each size in lint/rejected_builds is refused |
+| `make lint` | Verilator `-Wall` and slang on the default, minimal and range builds and on every testbench, a check that each size in lint/rejected_builds is refused, and the Verible format of every RTL file |
 | `make test` | builds and runs every unit testbench and every top-level test of the CI builds, and ends with `N passed, N failed` |
 | `make elab` | reads the default, minimal and range builds into Yosys and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make coverage` | merges the line, branch and cover-point data of the `make test` runs and fails below 90% or on a cover point at zero |
@@ -232,7 +232,7 @@ Each entry is a test that fails, a target that is missed or not measured, a feat
 3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled, which the RAM wrappers and the RAM-backed `lpc_fifo` rely on. The ASAP7 fakeram liberty files state neither, so both must be confirmed for the macros that are taped out.
 4. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers and the home and snoop-filter unit testbenches, not by the Murphi models, which check the bound on the wait for a way. `sf_evict_all_busy` reaches that wait at the top level without measuring it. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
 5. `make model` ran past its 300 s limit under a machine load of about 30, and its figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
-6. `lpc_tracker` synthesized alone (`make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`) has −82.5 ps of setup slack (−47.5 to −89.4 ps over runs of the same logic) from `pipe_trk_replay_entry_p2` to `trk_fw_freed`, with the 833 ps port budget at each end and about 330 ps in `lpc_tracker_bank`. The whole-build synthesis cannot show this port-to-port path, but the layout of `lpc_tracker` will fail on it until the RTL shortens it.
+6. `lpc_tracker` synthesized alone (`make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`, sub-units flattened) misses 360 MHz by 0.6 ps on a port-to-port path from `rsp_pipe_drs_ready` through the DRS pick over 68 entries to `pipe_rsp_drs`, with the 833 ps port budget at each end. The earlier failing path to `trk_fw_freed` (−113.1 ps in the same run before the fix) is gone, because the banks now register the freed vector. The next paths have +34.5 ps (the same ready flags to other tag bits) and +43.5 ps (`pipe_trk_replay_entry_p2` to the replay flags), so the layout of `lpc_tracker` can still fail until the DRS pick starts from registered state.
 7. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
 8. The eviction tests run on the `h8m3` build only (4K-entry snoop filter, 64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document.
 9. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The `stock` build (256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
@@ -240,9 +240,13 @@ Each entry is a test that fails, a target that is missed or not measured, a feat
 11. The formal proofs run at small sizes. The host-port proof and the two home proofs are bounded at 10 cycles, which misses a long wait behind other ops on a line. The home proofs leave out the snoop filter, the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3. Larger sizes and depths ran past the time budget of `make formal`.
 12. Every cover point was hit in the last `.ci/run`. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls in a burst of answers, so a change of host-side latency could leave it at zero, which `make coverage` would report. `corner_release_busy` counts a release that meets any busy tracker entry, which is weaker than a release while the extent's owner still has reads in flight.
 13. The top-level model sees a BI only when its BIREQ leaves the device, so it cannot tell a stray BIRSP that must be dropped from one whose outcome is free. It treats a BIREQ within 32 cycles of a stray of its id as free, takes the host's answer as the stray of the next BI of that id, and checks only the other lines for them. When such a BI ends before the host has answered, the model expects the stray's error record from that later answer. This assumes the clean answers that `sf_stray_birsp` sends, and the snoop-filter unit testbench checks the race itself.
-14. `make pnr` has laid out 20 of the 37 units of the reduced build, each clean in the layout table. `lpc_data_buf` failed global routing at 40% core utilization (275 overflows, 156 of them on M6, around its read and write buffer macros) in its first attempt. The units changed since their layout must be laid out again: `lpc_home_arb` and `lpc_media_queues` (background rule counted in picks), `lpc_home_quota`, `lpc_home_rbuf_quota` and `lpc_regs_qos` (reserves and pool), `lpc_firewall` (one parameter fewer), and the new `lpc_home_reserve`, which syn/pnr_units does not list yet. No parent of sub-units placed as macros has been laid out yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed.
-15. The top-level test of `make gls` (`private_write` seed 2 on the netlist with 16 KB extents) fails, so `make gls` fails. With `-fno-dfg` against Verilator's flop race it printed no line after the reset release by about 17,000 cycles, where RTL leaves bring-up after 5,315. The cause has not been found, and Icarus cannot compile tb_top (implementation chapter, section Gate-level runs).
+14. `make pnr` has laid out 20 of the 37 units of the reduced build, each clean in the layout table. `lpc_data_buf` failed global routing in both attempts, at 40% core utilization (275 overflows, 156 of them on M6) and at 25% (142 overflows, 69 on M6, 9,907 cells), with the congestion beside its RAM macros, whose pins all sit on one edge in M4. The next attempt needs a macro placement that turns those edges toward open core. The units changed since their layout must be laid out again: `lpc_home_arb` and `lpc_media_queues` (background rule counted in picks), `lpc_home_quota` and `lpc_home_rbuf_quota` (reserves and pool, with `lpc_home_reserve` inside both, and the background entry), `lpc_regs_qos`, `lpc_firewall`, `lpc_tracker_bank` and `lpc_home_level`. No parent of sub-units placed as macros has been laid out yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed.
+15. `make gls` fails. The mixed runs (tb_top in RTL with one unit of the 16 KB-extent netlist in place) fail for `lpc_capacity` (and so for `lpc_config`), `lpc_addr_decode` and the host side, and `lpc_home` did not finish bring-up in the time given. For `lpc_capacity` the cause is Verilator, not the netlist: dv/gls/tb_gls_capacity.sv runs the RTL and the netlist side by side, and in Verilator with the flags of the libraries the netlist holds its acknowledge and configuration-valid outputs one cycle too long, while Icarus runs the same netlist as the RTL and Verilator at `-O0` passes (implementation chapter, section Gate-level runs). The other failing units have not been compared against Icarus yet, 22 units have no mixed run, and the whole-netlist test has not run on this netlist.
 16. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` with one output bit at X and one at Z, which it named and failed.
-17. A host that sends a BIRSP in every cycle whose id names a home and no waiting BI takes every op slot of that home, because the home arbiter ranks BIRSPs above host requests and drops an unexpected one only after it has used a slot (doc/design_review.rst, review of the reserve rule, R4). The promise of doc/interface.rst, section Quality of service, names it as a limit beside a host that holds back its BIREQ credits, which keeps the BI slots and eviction entries that wait on it. Neither is fixed, and no test shows either.
-18. Background ops draw on the pool of each home, so while hosts that hold back their credits keep every unit of a pool, zero writes and scrub reads wait at that home. They run again as soon as a unit comes back.
+17. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps the BI slots, eviction entries and snoop-filter ways that wait on its answer, and requests of other hosts to shared lines of that home can then wait on them, even on lines that the holding host does not share. The interface specification (section Quality of service) names this as a limit, because a BI cannot end without the answer of a host that may hold the only modified copy, and confining it to the host's own lines would need per-host shares of the BI slots and wait queues. No test shows it. A host that sends BIRSPs that no BI expects no longer stops a home: the host port drops such a BIRSP with its record (`birsp_flood`).
+18. RELEASE_EXTENT does not complete while other hosts hold back their NDR or DRS credits at the home of the extent, because the release drain waits for every tracker entry busy at that home when it cleared the mask, of any extent. `qos_bg_reserve` fails on the default build for that reason (the extent stays RELEASING past its 33,512-cycle limit) and is listed in dv/tests/known_failures.list. The specification promises that zeroing, and with it RELEASE_EXTENT, progresses whatever the hosts do with those credits, so the drain must wait only for entries of the released extent. Zero writes themselves always find the background entry of their home. Scrub reads have no read-buffer reserve, so they still wait while hosts that hold back their DRS credits fill a home's read buffer.
 19. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so with the 12-bit tracker index of a one-port home of 2,048 entries each is 4,096 deep for at most 2,052 waiting entries. Sizing them by the tracker entries would halve that RAM and change the default build.
+20. The register header check (`unit/config/*/lpc_regs_h`) reads the register file of the `tb_config` builds (four hosts and four media ports with 16 KB extents, minimal, and eight hosts on three ports), not the default build, and it compares read-back only for registers whose writable bits the header gives.
+21. The regulator keeps a host within 3% of its rate over every 10,000-cycle window only while (max(`BURST`, 1) + 1) x 65,536 <= 300 x `RATE` (interface specification, section Regulator), for example a rate of at least 0x0E82 with the reset burst of 16. Below that the burst alone can pass the 3% figure, and only the credit bound of that section holds.
+22. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against the limit of 1.5 (default seeds 120 and 121, about 500 reads each), so the margin is small.
+23. The house-style review left these open: comment labels in the home, tracker, host-port and QoS-register files, literal widths in `lpc_home`, `lpc_regs_qos` and `lpc_bi_engine`, flop enables for the registers of `lpc_tracker.sv` that load every cycle (about lines 280 to 286) and for `req_owed_q` of `lpc_host_port` and `snapshot_q` of `lpc_firewall`, and three gates of background-hold logic in the glue module `lpc_home`.

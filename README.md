@@ -61,13 +61,13 @@ The details of each target are in doc/verification.rst and doc/implementation.rs
 
 | Feature | State |
 | --- | --- |
-| Host ports | REQ ingress on 16 credits, a 4,096-tag outstanding table per host with duplicate-tag drop, NDR and DRS egress on host credits with round robin among the homes and local responses, BIREQ egress and BIRSP ingress on credits |
+| Host ports | REQ ingress on 16 credits, a 4,096-tag outstanding table per host with duplicate-tag drop, NDR and DRS egress on host credits with round robin among the homes and local responses, BIREQ egress and BIRSP ingress on credits, each BIRSP checked against the BIREQs sent to that host and an unasked one dropped at the port with its record |
 | Address decode | two-stage forward decode for 1, 2, 3, 4, 6, 8, 12 and 16 ways at 256 B to 16 KB, modulo 3 without a divider, decoder commit with every check including repeated targets and per-port DPA overlap, lock, decode-miss answers, reverse decode for BIREQ |
 | Crossbars | per-(host, home) request FIFOs of depth `XBAR_DEPTH`, per-(home, host) response FIFOs so no host waits behind another |
 | Home slice | pipeline P0 to P4 with the source priorities and the background rule counted in picks (a background op passed over by 32 picks of other sources takes the next one), firewall bank, tracker with the hazard CAM, per-line chains, release points, write-to-read forwarding and release drains, media dispatch with weighted round robin, a shared AXI ID pool with order tables and 64 reads in flight, write and read buffers, per-host response lists |
 | Snoop filter and back-invalidate | per home: 16-way inclusive snoop filter on a 1R1W RAM with its reset walk, set read at P1 with the set-conflict stall, decision at P3 and set write at P4; BI engine with 8 request slots and 4 eviction slots, BIREQ through reverse decode, a BIRSP taken only by a slot that waits on its host for the line it looked up on entry, dirty and poisoned data used for reads and merged under writes, a stray BIRSP dropped with an `ERR_BI_UNEXPECTED` record and a poisoned dirty one logged as `ERR_BI_POISON`; eviction entries from a reserve, linked as the tail of the victim line, with the way handed to the waiting op so the wait is bounded; writeback owner check for full and partial writebacks; sanitize zero writes through the filter; without `FEATURE_SF` a shared extent of more than one host is refused by ADD_EXTENT |
 | Dynamic capacity | master extent table with the reset walk, ADD, RELEASE and GET through the mailbox, release drain, zeroing of released extents and of every extent after reset, with one zeroing lane per home |
-| QoS | token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acting on REQ credits alone, per-host tracker and read-buffer quotas in every home above per-host reserves and a shared pool, so a host that holds back its credits never takes another host's reserve, weighted round robin of AR and AW per media port, load level in NDR and DRS from home occupancy and the regulator; regulators removed by `FEATURE_QOS_REG=0` |
+| QoS | token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acting on REQ credits alone, per-host tracker and read-buffer quotas in every home above per-host reserves and a shared pool, so a host that holds back its credits never takes another host's reserve, one tracker entry in every home kept for zero writes, weighted round robin of AR and AW per media port, load level in NDR and DRS from home occupancy and the regulator; regulators removed by `FEATURE_QOS_REG=0` |
 | Patrol scrub | `lpc_scrub` reads every line of every media port at a programmed interval as background reads through the homes, shares each home's background channel with the zero writes, logs poison as scrub records, with progress, pass count and a wrap interrupt; removed by `FEATURE_SCRUB=0` |
 | Registers and RAS | APB4 completer with one wait state, registered read data and PSLVERR, and PREADY low in reset, a register bus to the decoder, QoS, RAS and snoop-filter windows, identity and build registers, six interrupt sources, mailbox, error-record FIFO with one register per producer and every lost record counted in ERR_DROPS (the media-side record queues included), per-port corrected-error counters with programmable thresholds, and the C header sw/include/lpc_regs.h |
 | RAM macros | arrays above 4,096 bits tiled onto ASAP7 fakeram and fakeregfile macros, with simulation models of the macros in rtl/common/macros |
@@ -88,6 +88,8 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Requests of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (ratio 1.00, longest wait within the 137-cycle limit); minimal build 0.143 against 0.141 (1.01); every tag of every host completed once after the credits came back | `make test`, `qos_hold_credits` |
 | Private-line requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines they share with one of them, against their rate alone | every private request within 117 cycles | default build ratio 1.00 and 1.00, longest wait 61 cycles; minimal build 1.00 and 1.00, longest wait 59 cycles | `make test`, `qos_shared_hold` |
 | Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51 with background ops always queued | at most 70 scrub reads (doc/microarchitecture.rst, section Arbiters and background ops) | at most 2, 3 and 1; 24 of 24 host reads granted, longest wait 154 cycles | `make test`, `media_bg_bound` |
+| 99th-percentile read latency of each of three hosts reading and writing at 20% of port rate on one media port, beside a host that sends a BIRSP that no BI expects in every cycle to that port's home, against its value without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 times (seed 120) and 0.65, 1.38 and 1.06 (seed 121), at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS; minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | `make test`, `birsp_flood` |
+| Release of an extent of the one host whose credits flow, while the other hosts hold back their NDR and DRS credits behind a full backlog on every home | FREE within 33,512 cycles (the test's bound from the specification) | default build still RELEASING after 33,572 cycles, failed (known issue 18); the scrub reached 32 lines in 1,580 cycles against 8,192 | `make test`, `qos_bg_reserve` |
 | Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |

@@ -400,11 +400,13 @@ The mailbox commands are:
   When they have drained, the extent becomes SANITIZING, every line is written
   with zeros, and after the last write response it becomes FREE and sets the
   sanitize-done interrupt status bit. The shared bit is kept until FREE.
-  The drain waits for every request that held a tracker entry of the home
-  (of any extent) when the home cleared the mask, until that entry is freed:
-  a read when its media data is in the read buffer, a write when its NDR
-  leaves the home, and a denied request when its response leaves the home.
-  A host that holds back its NDR credits can therefore delay the zeroing.
+  The drain waits for the requests to the released extent that held a
+  tracker entry of its home when the home cleared the mask, until each entry
+  is freed: a read when its media data is in the read buffer, a write when
+  its NDR leaves the home, and a denied request when its response leaves the
+  home. Requests to other extents never delay it. A host that holds back its
+  NDR or DRS credits can delay the zeroing only through its own requests to
+  the released extent, taken before the release.
 * GET_EXTENT (index): returns the state, mask and shared bit.
 
 A command that names an extent outside the table, has a bad argument, or finds
@@ -974,7 +976,9 @@ the BIRSPs of its BIREQs. Its wait to be taken is bounded by the background
 rule and by the previous background op on the background entry, which waits
 for the same things. So when every host answers its BIREQs, zeroing, and with
 it RELEASE_EXTENT and the zeroing after reset, progresses at every home
-whatever the hosts do with their NDR and DRS credits.
+whatever the hosts do with their NDR and DRS credits. The one exception is
+the drain before zeroing, which waits for the responses of requests to the
+released extent taken before the release (see Extents).
 
 Scrub reads have no read-buffer reserve, because the hosts must be able to
 hold every slot of a home (see below). Zero writes and scrub reads reach a

@@ -498,10 +498,22 @@ A denied request holds a tracker entry until its poisoned response has been
 taken, so a denial never stalls the pipeline. Denied responses carry the home's
 load level like every other response of the home. Up to four release drains can wait in a home, and a further
 ``CFG_RELEASE`` is held at the configuration source while all four are
-waiting. The release snapshot covers every busy entry of the home.
+waiting.
+
+A release snapshot covers the busy request entries whose line lies in the
+released extent. The firewall registers the release and its extent index, and
+in the next cycle it compares the extent bits of every entry line
+(``trk_fw_line``) with that index and adds the busy entries that match to the
+snapshot. The release is taken only while P1 to P4 are empty, so no entry is
+allocated in that cycle, every request that passed the old mask already holds
+its entry, and the line of a busy entry cannot change. A drained release is
+reported no earlier than the cycle after the compare. Eviction entries never
+join a snapshot, and a forwarded read or a write whose dirty data is still in
+a BI slot is covered by its own entry, whose line is its own.
 
 The firewall and the quota see the tracker's entries through two vectors
-that come from flops. ``trk_fw_busy`` is the entry state, and
+that come from flops, and the firewall also reads the entry lines.
+``trk_fw_busy`` is the entry state, and
 ``trk_fw_freed`` marks an entry in the first cycle that it is free, one cycle
 after the event that freed it. The free check of a bank sits behind the
 replay, forward and completion decisions of the cycle, so it is registered in

@@ -3,23 +3,38 @@
 module lpc_firewall_chk
   import lpc_pkg::*;
 #(
-  parameter int unsigned NUM_HOSTS    = 4,
-  parameter int unsigned HOME_ENTRIES = 64,
-  parameter bit          FEATURE_DC   = 1'b1
+  parameter int unsigned NUM_HOSTS     = 4,
+  parameter int unsigned HOME_ENTRIES  = 64,
+  parameter int unsigned MEDIA_EXTENTS = 256,
+  parameter int unsigned EXTENT_SHIFT  = 28,
+  parameter int unsigned LINE_W        = 32,
+  parameter bit          FEATURE_DC    = 1'b1
 ) (
-  input logic                       clk,
-  input logic                       rst_n,
-  input logic                       arb_fw_cfg_valid,
-  input cfg_op_t                    arb_fw_cfg,
-  input logic                       fw_arb_cfg_ready,
-  input logic    [   NUM_HOSTS-1:0] fw_pipe_mask_p1,
-  input logic    [HOME_ENTRIES-1:0] trk_fw_busy,
-  input logic    [HOME_ENTRIES-1:0] trk_fw_freed,
-  input logic                       home_cap_drain_valid
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic                          arb_fw_cfg_valid,
+  input cfg_op_t                       arb_fw_cfg,
+  input logic                          fw_arb_cfg_ready,
+  input logic    [      NUM_HOSTS-1:0] fw_pipe_mask_p1,
+  input logic    [   HOME_ENTRIES-1:0] trk_fw_busy,
+  input logic    [   HOME_ENTRIES-1:0] trk_fw_freed,
+  input logic    [         LINE_W-1:0] trk_fw_line          [HOME_ENTRIES],
+  input logic                          home_cap_drain_valid,
+  input logic    [ExtentIndexW-1:0]    home_cap_drain_extent
 );
 
-  logic [HOME_ENTRIES-1:0] snapshot_q;
-  logic                    release_seen_q;
+  // Enough room to follow every release the home can hold
+  localparam int unsigned Pending = 8;
+  localparam int unsigned LinesPerExtent = 1 << (EXTENT_SHIFT - LineOffsetW);
+
+  logic [HOME_ENTRIES-1:0] pending_snapshot_q[Pending];
+  logic [ExtentIndexW-1:0] pending_extent_q  [Pending];
+  int unsigned             pending_count_q;
+  logic                    release_op;
+  logic                    release_q;
+  logic [HOME_ENTRIES-1:0] busy_q;
+
+  assign release_op = arb_fw_cfg_valid && arb_fw_cfg.kind == CFG_RELEASE;
 
   // A release is taken only with room to record its drain
   a_release_room :
@@ -35,31 +50,103 @@ module lpc_firewall_chk
   assert property (@(posedge clk) disable iff (!rst_n) !FEATURE_DC |-> !home_cap_drain_valid)
   else $error("%m: drain reported with dynamic capacity off");
 
-  // Follow the entries busy at the latest release
+  // Name the extent of a line the way the capacity table numbers them
+  function automatic int unsigned extent_of(logic [LINE_W-1:0] line);
+    return int'((64'(line) / 64'(LinesPerExtent)) % 64'(MEDIA_EXTENTS));
+  endfunction
+
+  // Follow each release with the busy entries of its extent, in release order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snapshot_q     <= '0;
-      release_seen_q <= 1'b0;
-    end else begin
-      if (arb_fw_cfg_valid && arb_fw_cfg.kind == CFG_RELEASE) begin
-        snapshot_q     <= (snapshot_q | trk_fw_busy) & ~trk_fw_freed;
-        release_seen_q <= 1'b1;
-      end else begin
-        snapshot_q <= snapshot_q & ~trk_fw_freed;
+      for (int unsigned p = 0; p < Pending; p++) begin
+        pending_snapshot_q[p] <= '0;
+        pending_extent_q[p]   <= '0;
       end
+      pending_count_q <= 0;
+    end else begin
+      logic        [HOME_ENTRIES-1:0] snapshot    [Pending];
+      logic        [ExtentIndexW-1:0] extent      [Pending];
+      int unsigned                    count;
+      logic        [HOME_ENTRIES-1:0] release_busy;
+      count = pending_count_q;
+      for (int unsigned p = 0; p < Pending; p++) begin
+        snapshot[p] = pending_snapshot_q[p];
+        extent[p]   = pending_extent_q[p];
+      end
+      if (home_cap_drain_valid && count > 0) begin
+        for (int unsigned p = 0; p + 1 < Pending; p++) begin
+          snapshot[p] = snapshot[p+1];
+          extent[p]   = extent[p+1];
+        end
+        count--;
+      end
+      if (release_op && count < Pending) begin
+        for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+          release_busy[e] = trk_fw_busy[e] &&
+                            extent_of(trk_fw_line[e]) == int'(arb_fw_cfg.extent) % MEDIA_EXTENTS;
+        end
+        snapshot[count] = release_busy;
+        extent[count]   = arb_fw_cfg.extent;
+        count++;
+      end
+      for (int unsigned p = 0; p < Pending; p++) begin
+        pending_snapshot_q[p] <= snapshot[p] & ~trk_fw_freed;
+        pending_extent_q[p]   <= extent[p];
+      end
+      pending_count_q <= count;
     end
   end
 
-  // A drain is reported only after a release and never while its entries are busy
+  // A drain is reported only for the oldest release still waiting
   a_drain_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n) home_cap_drain_valid |-> release_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n) home_cap_drain_valid |-> pending_count_q > 0)
   else $error("%m: drain reported with no release");
 
-  // A run of drains starts only when every snapshot entry has been freed
+  a_drain_extent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home_cap_drain_valid && pending_count_q > 0 |-> home_cap_drain_extent == pending_extent_q[0])
+  else $error("%m: drain of extent %0d reported, oldest release is of extent %0d",
+              home_cap_drain_extent, pending_extent_q[0]);
+
+  // A drain is reported only when every entry of its extent busy at the release is free
   a_drain_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) home_cap_drain_valid && !$past(
-    home_cap_drain_valid
-  ) |-> snapshot_q == '0)
-  else $error("%m: drain reported while snapshot entries are busy");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    home_cap_drain_valid && pending_count_q > 0 |-> pending_snapshot_q[0] == '0)
+  else $error("%m: drain of extent %0d reported while entries of the extent are busy",
+              home_cap_drain_extent);
+
+  // The firewall compares entry lines one cycle after a release, so no entry
+  // may become busy in that cycle and a busy entry keeps its line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+      busy_q    <= '0;
+    end else begin
+      release_q <= release_op;
+      busy_q    <= trk_fw_busy;
+    end
+  end
+
+  a_no_alloc_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_q |-> (trk_fw_busy & ~busy_q) == '0)
+  else $error("%m: tracker entry allocated in the cycle after a release");
+
+  // Copy each line to a packed signal, because Verilator 5.052 stops on
+  // $stable of an element of an unpacked array port
+  for (genvar e = 0; e < HOME_ENTRIES; e++) begin : g_entry
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] line_q;
+
+    assign line = trk_fw_line[e];
+
+    always_ff @(posedge clk) begin
+      line_q <= line;
+    end
+
+    a_line_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      trk_fw_busy[e] && busy_q[e] |-> line == line_q)
+    else $error("%m: line of busy entry %0d changed", e);
+  end
 
 endmodule

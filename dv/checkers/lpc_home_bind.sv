@@ -48,19 +48,24 @@ bind lpc_tracker lpc_tracker_chk #(
 );
 
 bind lpc_firewall lpc_firewall_chk #(
-  .NUM_HOSTS   (NUM_HOSTS),
-  .HOME_ENTRIES(HomeEntries),
-  .FEATURE_DC  (FEATURE_DC)
+  .NUM_HOSTS    (NUM_HOSTS),
+  .HOME_ENTRIES (HomeEntries),
+  .MEDIA_EXTENTS(MEDIA_EXTENTS),
+  .EXTENT_SHIFT (EXTENT_SHIFT),
+  .LINE_W       (LINE_W),
+  .FEATURE_DC   (FEATURE_DC)
 ) u_lpc_firewall_chk (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .arb_fw_cfg_valid    (arb_fw_cfg_valid),
-  .arb_fw_cfg          (arb_fw_cfg),
-  .fw_arb_cfg_ready    (fw_arb_cfg_ready),
-  .fw_pipe_mask_p1     (fw_pipe_mask_p1),
-  .trk_fw_busy         (trk_fw_busy),
-  .trk_fw_freed        (trk_fw_freed),
-  .home_cap_drain_valid(home_cap_drain_valid)
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .arb_fw_cfg_valid     (arb_fw_cfg_valid),
+  .arb_fw_cfg           (arb_fw_cfg),
+  .fw_arb_cfg_ready     (fw_arb_cfg_ready),
+  .fw_pipe_mask_p1      (fw_pipe_mask_p1),
+  .trk_fw_busy          (trk_fw_busy),
+  .trk_fw_freed         (trk_fw_freed),
+  .trk_fw_line          (trk_fw_line),
+  .home_cap_drain_valid (home_cap_drain_valid),
+  .home_cap_drain_extent(home_cap_drain_extent)
 );
 
 bind lpc_home lpc_home_chk #(

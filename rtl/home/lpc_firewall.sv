@@ -29,6 +29,7 @@ module lpc_firewall
   // Release snapshot
   input  logic [ HomeEntries-1:0] trk_fw_busy,
   input  logic [ HomeEntries-1:0] trk_fw_freed,
+  input  logic [      LINE_W-1:0] trk_fw_line          [HomeEntries],
   output logic                    home_cap_drain_valid,
   output logic [ExtentIndexW-1:0] home_cap_drain_extent
 );
@@ -38,14 +39,26 @@ module lpc_firewall
   localparam int unsigned DrainDepth = 4;
   localparam int unsigned DrainLevelW = $clog2(DrainDepth + 1);
 
+  // Only the extent bits of an entry line are compared
+  logic unused_line;
+  always_comb begin
+    unused_line = 1'b0;
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      unused_line = unused_line ^ (^trk_fw_line[e]);
+    end
+  end
+
   if (FEATURE_DC) begin : g_bank
-    logic [    NUM_HOSTS-1:0] mask_q        [MEDIA_EXTENTS];
+    logic [    NUM_HOSTS-1:0] mask_q           [MEDIA_EXTENTS];
     logic [MEDIA_EXTENTS-1:0] shared_q;
     logic [      ExtentW-1:0] read_extent;
     logic [      ExtentW-1:0] cfg_extent;
     logic [  HomeEntries-1:0] snapshot_q;
     logic [  HomeEntries-1:0] snapshot_d;
+    logic [  HomeEntries-1:0] release_match;
     logic                     release_op;
+    logic                     release_q;
+    logic [      ExtentW-1:0] release_extent_q;
     logic                     drain_full;
     logic                     drain_empty;
     logic [  DrainLevelW-1:0] drain_level;
@@ -97,11 +110,36 @@ module lpc_firewall
     // Refuse a release while the drain queue is full
     assign fw_arb_cfg_ready = !(cap_home_cfg.kind == CFG_RELEASE && drain_full);
 
-    // Snapshot every busy entry at a release
+    // Register the release for the entry compare
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        release_q <= 1'b0;
+      end else begin
+        release_q <= release_op;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        release_extent_q <= '0;
+      end else if (release_op) begin
+        release_extent_q <= cfg_extent;
+      end
+    end
+
+    // Snapshot the busy entries of the released extent one cycle after the
+    // release. The release is taken only with P1 to P4 empty, so no entry is
+    // allocated in that cycle and a line register of a busy entry is stable.
+    always_comb begin
+      for (int unsigned e = 0; e < HomeEntries; e++) begin
+        release_match[e] = (trk_fw_line[e][ExtentLow+:ExtentW] == release_extent_q);
+      end
+    end
+
     always_comb begin
       snapshot_d = snapshot_q;
-      if (release_op) begin
-        snapshot_d = snapshot_d | trk_fw_busy;
+      if (release_q) begin
+        snapshot_d = snapshot_d | (trk_fw_busy & release_match);
       end
       snapshot_d = snapshot_d & ~trk_fw_freed;
     end
@@ -114,8 +152,9 @@ module lpc_firewall
       end
     end
 
-    // Report extents whose snapshot has drained, one per cycle
-    assign eligible_base = (snapshot_q == '0) ? drain_level : eligible_q;
+    // Report extents whose snapshot has drained, one per cycle. The newest
+    // release is left out in the cycle before its entries reach the snapshot.
+    assign eligible_base = (snapshot_q == '0) ? drain_level - DrainLevelW'(release_q) : eligible_q;
     assign drain_pop     = (eligible_base != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin

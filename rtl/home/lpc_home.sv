@@ -242,6 +242,8 @@ module lpc_home
   logic                           arb_trk_replay_pop;
   logic       [  HomeEntries-1:0] trk_fw_busy;
   logic       [  HomeEntries-1:0] trk_fw_freed;
+  logic       [        LineW-1:0] trk_fw_line                 [HomeEntries];
+  logic       [        LineW-1:0] trk_fw_req_line             [ ReqEntries];
 
   // Pipeline side to media side
   logic                           pipe_disp_valid;
@@ -480,6 +482,7 @@ module lpc_home
     .fw_arb_cfg_ready     (fw_arb_cfg_ready),
     .trk_fw_busy          (trk_fw_busy[ReqEntries-1:0]),
     .trk_fw_freed         (trk_fw_freed[ReqEntries-1:0]),
+    .trk_fw_line          (trk_fw_req_line),
     .home_cap_drain_valid (home_cap_drain_valid),
     .home_cap_drain_extent(home_cap_drain_extent)
   );
@@ -565,8 +568,15 @@ module lpc_home
     .home_san_done             (home_san_done),
     .pipe_rsp_load             (pipe_rsp_load),
     .trk_fw_busy               (trk_fw_busy),
-    .trk_fw_freed              (trk_fw_freed)
+    .trk_fw_freed              (trk_fw_freed),
+    .trk_fw_line               (trk_fw_line)
   );
+
+  // Pass the lines of the request entries to the firewall, element by element
+  // to avoid the unpacked slices that Verilator 5.052 mishandles
+  for (genvar e = 0; e < ReqEntries; e++) begin : g_fw_line
+    assign trk_fw_req_line[e] = trk_fw_line[e];
+  end
 
   // Media dispatch
   lpc_media_dispatch #(

@@ -109,7 +109,8 @@ module lpc_tracker
 
   // Release snapshot
   output logic [HomeEntries-1:0] trk_fw_busy,
-  output logic [HomeEntries-1:0] trk_fw_freed
+  output logic [HomeEntries-1:0] trk_fw_freed,
+  output logic [     LINE_W-1:0] trk_fw_line [HomeEntries]
 );
 
   localparam int unsigned TrackerBanks = 4;
@@ -245,6 +246,7 @@ module lpc_tracker
   end
 
   assign trk_fw_busy = ~free_vec;
+  assign trk_fw_line = line_q;
 
   // Compare tails at P0 and pick a free entry at P1
   lpc_tracker_cam #(

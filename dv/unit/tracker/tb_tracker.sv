@@ -137,7 +137,8 @@ module tb_tracker
   logic                           arb_trk_replay_pop;
   logic       [TrackerEntries-1:0] trk_fw_busy;
   logic       [TrackerEntries-1:0] trk_fw_freed;
-
+  logic       [         LineW-1:0] trk_fw_line     [TrackerEntries];
+  logic       [         LineW-1:0] trk_fw_req_line [   HomeEntries];
 
   // Snoop-filter ports, idle in this build
   logic                   pipe_arb_hold;
@@ -358,6 +359,7 @@ module tb_tracker
     .fw_arb_cfg_ready     (fw_arb_cfg_ready),
     .trk_fw_busy          (trk_fw_busy[HomeEntries-1:0]),
     .trk_fw_freed         (trk_fw_freed[HomeEntries-1:0]),
+    .trk_fw_line          (trk_fw_req_line),
     .home_cap_drain_valid (home_cap_drain_valid),
     .home_cap_drain_extent(home_cap_drain_extent)
   );
@@ -442,8 +444,13 @@ module tb_tracker
     .home_san_done            (home_san_done),
     .pipe_rsp_load            (pipe_rsp_load),
     .trk_fw_busy              (trk_fw_busy),
-    .trk_fw_freed             (trk_fw_freed)
+    .trk_fw_freed             (trk_fw_freed),
+    .trk_fw_line              (trk_fw_line)
   );
+
+  for (genvar e = 0; e < HomeEntries; e++) begin : g_fw_line
+    assign trk_fw_req_line[e] = trk_fw_line[e];
+  end
 
   // Outputs that this testbench does not check, among them the advisory load
   // levels and the snoop-filter ports, which are idle in this build
@@ -543,6 +550,7 @@ module tb_tracker
   int                      release_extent;
   bit                      release_pending;
   int                      drains_seen;
+  int                      drain_others_open;
 
   // Report a failed check
   function automatic void fail(string msg);
@@ -804,7 +812,8 @@ module tb_tracker
               model_mask[int'(op.extent)] = '0;
               release_snapshot.delete();
               for (int i = 0; i < txn_count; i++) begin
-                if (txns[i].popped && !txns[i].done) begin
+                if (txns[i].popped && !txns[i].done &&
+                    extent_of(txns[i].line) == int'(op.extent)) begin
                   release_snapshot.push_back(i);
                 end
               end
@@ -990,6 +999,11 @@ module tb_tracker
         drains_seen++;
         if (!release_pending || int'(home_cap_drain_extent) != release_extent) begin
           fail($sformatf("unexpected drain of extent %0d", home_cap_drain_extent));
+        end
+        for (int i = 0; i < txn_count; i++) begin
+          if (txns[i].popped && !txns[i].done && extent_of(txns[i].line) != release_extent) begin
+            drain_others_open++;
+          end
         end
         foreach (release_snapshot[i]) begin
           if (!txns[release_snapshot[i]].done) begin
@@ -1501,8 +1515,9 @@ module tb_tracker
       end
     end
     drain("random");
-    $display("[%0d] random: %0d release drains seen, %0d forwards at a replayed write", cycle,
-             (drains_seen > 1) ? 1 : drains_seen, replay_forwards);
+    $display("[%0d] random: %0d release drains seen, %0d ops of other extents open at the drain",
+             cycle, (drains_seen > 1) ? 1 : drains_seen, drain_others_open);
+    $display("[%0d] random: %0d forwards at a replayed write", cycle, replay_forwards);
     if (FEATURE_DC && drains_seen < 1) begin
       fail("release of extent 2 never drained");
     end
@@ -1532,6 +1547,7 @@ module tb_tracker
     media_latency_max     = 30;
     release_pending       = 1'b0;
     drains_seen           = 0;
+    drain_others_open     = 0;
     xbar_home_birsp_valid = '0;
     xbar_home_birsp       = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin

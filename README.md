@@ -246,9 +246,10 @@ Each entry is a test that fails, a target that is missed or not measured, a feat
 15. `make gls` fails. The mixed runs (tb_top in RTL with one unit of the 16 KB-extent netlist in place) fail for `lpc_capacity` (and so for `lpc_config`), `lpc_addr_decode` and the host side, and `lpc_home` did not finish bring-up in the time given. For `lpc_capacity` the cause is Verilator, not the netlist: dv/gls/tb_gls_capacity.sv runs the RTL and the netlist side by side, and in Verilator with the flags of the libraries the netlist holds its acknowledge and configuration-valid outputs one cycle too long, while Icarus runs the same netlist as the RTL and Verilator at `-O0` passes (implementation chapter, section Gate-level runs). The other failing units have not been compared against Icarus yet, 22 units have no mixed run, and the whole-netlist test has not run on this netlist.
 16. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` with one output bit at X and one at Z, which it named and failed.
 17. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps the BI slots, eviction entries and snoop-filter ways that wait on its answer, and requests of other hosts to shared lines of that home can then wait on them, even on lines that the holding host does not share. The interface specification (section Quality of service) names this as a limit, because a BI cannot end without the answer of a host that may hold the only modified copy, and confining it to the host's own lines would need per-host shares of the BI slots and wait queues. No test shows it. A host that sends BIRSPs that no BI expects no longer stops a home: the host port drops such a BIRSP with its record (`birsp_flood`).
-18. RELEASE_EXTENT does not complete while other hosts hold back their NDR or DRS credits at the home of the extent, because the release drain waits for every tracker entry busy at that home when it cleared the mask, of any extent. `qos_bg_reserve` fails on the default build for that reason (the extent stays RELEASING past its 33,512-cycle limit) and is listed in dv/tests/known_failures.list. The specification promises that zeroing, and with it RELEASE_EXTENT, progresses whatever the hosts do with those credits, so the drain must wait only for entries of the released extent. Zero writes themselves always find the background entry of their home. Scrub reads have no read-buffer reserve, so they still wait while hosts that hold back their DRS credits fill a home's read buffer.
+18. The release drain of a home waits for the requests of the released extent that held a tracker entry when the home cleared the mask, until their entries are freed, so a host that holds back its NDR or DRS credits with requests to that extent still delays its zeroing. For a private extent that host is its owner. Requests to other extents no longer hold a release (`qos_bg_reserve`). Scrub reads have no read-buffer reserve, so they still wait while hosts that hold back their DRS credits fill a home's read buffer.
 19. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so with the 12-bit tracker index of a one-port home of 2,048 entries each is 4,096 deep for at most 2,052 waiting entries. Sizing them by the tracker entries would halve that RAM and change the default build.
 20. The register header check (`unit/config/*/lpc_regs_h`) reads the register file of the `tb_config` builds (four hosts and four media ports with 16 KB extents, minimal, and eight hosts on three ports), not the default build, and it compares read-back only for registers whose writable bits the header gives.
 21. The regulator keeps a host within 3% of its rate over every 10,000-cycle window only while (max(`BURST`, 1) + 1) x 65,536 <= 300 x `RATE` (interface specification, section Regulator), for example a rate of at least 0x0E82 with the reset burst of 16. Below that the burst alone can pass the 3% figure, and only the credit bound of that section holds.
 22. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against the limit of 1.5 (default seeds 120 and 121, about 500 reads each), so the margin is small.
 23. The house-style review left these open: comment labels in the home, tracker, host-port and QoS-register files, literal widths in `lpc_home`, `lpc_regs_qos` and `lpc_bi_engine`, flop enables for the registers of `lpc_tracker.sv` that load every cycle (about lines 280 to 286) and for `req_owed_q` of `lpc_host_port` and `snapshot_q` of `lpc_firewall`, and three gates of background-hold logic in the glue module `lpc_home`.
+24. The reference model takes a REQ sent in the cycle in which the response of its tag leaves the device as a duplicate, while the RTL and the interface specification (section Requests and responses) take it as a new request. No test reuses a tag in that cycle, so no run shows it, but a host model that does would fail on a correct response.

@@ -17,6 +17,11 @@ cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 # value that the flop before it takes at the same edge, so it is turned off
 # wherever Verilator reads the cell models
 cell_flags=(--x-initial unique -fno-dfg)
+# Verilate the netlist at -O0 by default, because with its default
+# optimizations Verilator holds two outputs of the lpc_capacity netlist one
+# cycle too long in the capacity case, where Icarus and -O0 follow the RTL.
+# GLS_VERILATOR_OPT set empty gives Verilator's own default
+read -r -a netlist_opt <<<"${GLS_VERILATOR_OPT--O0}"
 macros=(rtl/common/macros/*.sv)
 mkdir -p "$work"
 
@@ -158,7 +163,7 @@ build_block() {
   local module=$1 out=$2
   local dir=$out/blocks/$module
   if [ -f "$dir/lib$module.a" ] && [ "$dir/lib$module.a" -nt "$out/netlist/$module.v" ] &&
-    [ "$(cat "$dir.flags" 2>/dev/null)" = "${cell_flags[*]}" ]; then
+    [ "$(cat "$dir.flags" 2>/dev/null)" = "${cell_flags[*]} ${netlist_opt[*]}" ]; then
     echo "gls: block $module is up to date"
     return 0
   fi
@@ -167,7 +172,7 @@ build_block() {
   # Keep every C++ file a compile of its own, because one job would
   # otherwise group them all into one file
   if ! timed "$dir.time" verilator --cc --build -j 1 --output-groups 0 --lib-create "$module" \
-    --top-module "$module" --Mdir "$dir" -Wno-fatal "${cell_flags[@]}" \
+    --top-module "$module" --Mdir "$dir" -Wno-fatal "${cell_flags[@]}" ${netlist_opt[@]+"${netlist_opt[@]}"} \
     -MAKEFLAGS VM_PARALLEL_BUILDS=1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
     ${cache_flags[@]+"${cache_flags[@]}"} \
     "${macros[@]}" "$cells"/*RVT*.v "$cells/empty.v" "$out/netlist/$module.v" \
@@ -177,7 +182,7 @@ build_block() {
     rm -f "$dir/lib$module.a"
     return 1
   fi
-  echo "${cell_flags[*]}" >"$dir.flags"
+  echo "${cell_flags[*]} ${netlist_opt[*]}" >"$dir.flags"
   echo "gls: block $module took $(tail -n 1 "$dir.time")"
 }
 
@@ -200,9 +205,9 @@ run_capacity() {
   fi
   vvp -n "$dir/capacity.vvp" +trace >"$dir/icarus.log" 2>&1
   grep -E "GLS CAPACITY" "$dir/icarus.log"
-  echo "gls: running the capacity case in Verilator, RTL against netlist"
-  if ! verilator --binary --timing -Wno-fatal "${cell_flags[@]}" --Mdir "$dir/obj" \
-    --top-module tb_gls_capacity rtl/lpc_pkg.sv rtl/common/lpc_rr_arb.sv \
+  echo "gls: running the capacity case in Verilator ${netlist_opt[*]:-at its default}, RTL against netlist"
+  if ! verilator --binary --timing -Wno-fatal "${cell_flags[@]}" \
+    ${netlist_opt[@]+"${netlist_opt[@]}"} --Mdir "$dir/obj" --top-module tb_gls_capacity rtl/lpc_pkg.sv rtl/common/lpc_rr_arb.sv \
     rtl/common/lpc_ram_1rw.sv "${macros[@]}" rtl/cfg/lpc_capacity.sv dv/gls/tb_gls_capacity.sv \
     "$cells"/*RVT*.v "$cells/empty.v" "$dir/lpc_capacity_gate.v" >"$dir/verilator_build.log" 2>&1; then
     echo "gls: the capacity case did not build in Verilator"
@@ -214,8 +219,10 @@ run_capacity() {
 }
 
 # Split the test netlist and verilate each module that holds only cells and
-# macros as a block of its own, GLS_JOBS at a time
+# macros as a block of its own, GLS_JOBS at a time, or only the blocks below
+# the units given
 prepare_blocks() {
+  local units=${1:-} wanted
   out=$work/top
   check_netlist "$test_netlist" "${GLS_TEST_NETLIST_HINT:-make synth}" || return 1
   mkdir -p "$out/blocks"
@@ -231,22 +238,36 @@ prepare_blocks() {
   if [ -n "${blocks_built:-}" ]; then
     return 0
   fi
-  echo "gls: building $(echo "$leaves" | wc -w) blocks of $test_netlist, largest first," \
-    "and $(echo "$glue" | tr '\n' ' ')with tb_top"
+
+  # Keep the blocks that the units given hold
+  local -a build=()
+  if [ -n "$units" ]; then
+    wanted=$(for module in ${units//+/ }; do netlist_subtree "$module"; done | sort -u)
+    mapfile -t build < <(grep -xF -f <(echo "$wanted") <<<"$leaves")
+    echo "gls: building the ${#build[@]} blocks below $units, largest first"
+  else
+    mapfile -t build <<<"$leaves"
+    echo "gls: building $(echo "$leaves" | wc -w) blocks of $test_netlist, largest first," \
+      "and $(echo "$glue" | tr '\n' ' ')with tb_top"
+  fi
   export -f build_block timed
   export cells
   export CACHE_FLAGS="${cache_flags[*]}"
   export CELL_FLAGS="${cell_flags[*]}"
+  export NETLIST_OPT="${netlist_opt[*]}"
   export MACROS="${macros[*]}"
   local start=$SECONDS
-  if ! echo "$leaves" | xargs -P "$jobs" -I{} bash -c \
+  if [ ${#build[@]} -gt 0 ] && ! printf '%s\n' "${build[@]}" | xargs -P "$jobs" -I{} bash -c \
     'macros=($MACROS); cache_flags=($CACHE_FLAGS); cell_flags=($CELL_FLAGS)
+     netlist_opt=($NETLIST_OPT)
      build_block "$1" "$2"' _ {} "$out"; then
     echo "gls: a block of the netlist did not build"
     return 1
   fi
   echo "gls: the blocks took $((SECONDS - start)) s"
-  blocks_built=1
+  if [ -z "$units" ]; then
+    blocks_built=1
+  fi
 }
 
 # Print the last cycle that a test log names
@@ -329,10 +350,12 @@ run_mixed_unit() {
     echo "no file list" >"$dir/verdict"
     return 1
   fi
+  local -a top_opt=()
   for module in ${replaced[@]+"${replaced[@]}"}; do
     if grep -qE "^glue $module$" "$out/netlist.list"; then
       sources+=("$out/netlist/$module.v")
       cell_files=("$cells"/*RVT*.v "$cells/empty.v")
+      top_opt=(${netlist_opt[@]+"${netlist_opt[@]}"})
     else
       sources+=("$out/blocks/$module/$module.sv" "$(realpath "$out/blocks/$module/lib$module.a")")
     fi
@@ -341,6 +364,7 @@ run_mixed_unit() {
   # shellcheck disable=SC2086
   if ! timed "$dir/build.time" verilator --binary --timing --assert -Wno-fatal \
     -Werror-USERERROR -Werror-USERFATAL -Wwarn-PINNOTFOUND "${cell_flags[@]}" -j "$jobs" \
+    ${top_opt[@]+"${top_opt[@]}"} \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS "-f $PWD/scripts/tb_top_opt.mk" --Mdir "$dir/obj" \
     ${cache_flags[@]+"${cache_flags[@]}"} \
     -o ../Vtb_top -f "$dir/mixed.f" --top-module tb_top $test_params \
@@ -365,7 +389,7 @@ run_mixed() {
   local units unit failed=0 table=$work/mixed.txt
   out=$work/top
   if [ "${GLS_UNITS:-}" != none ]; then
-    prepare_blocks || return 1
+    prepare_blocks "${GLS_UNITS:-}" || return 1
   fi
   units=${GLS_UNITS:-$(awk '$2 != "lpc_top" { print $2 }' "$out/netlist.list")}
   printf "%-24s %-26s %8s %10s %10s %10s\n" unit result cycles build_s run_s run_kb >"$table"
@@ -402,6 +426,7 @@ run_test() {
   # shellcheck disable=SC2086
   if ! timed "$work/top_build.time" verilator --binary --timing --assert -Wno-fatal \
     -Werror-USERERROR -Werror-USERFATAL -Wwarn-PINNOTFOUND "${cell_flags[@]}" -j "$jobs" \
+    ${netlist_opt[@]+"${netlist_opt[@]}"} \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS "-f $PWD/scripts/tb_top_opt.mk" --Mdir "$out" \
     ${cache_flags[@]+"${cache_flags[@]}"} \
     -o Vtb_top -f dv/gls/gls_top.f --top-module tb_top $test_params \

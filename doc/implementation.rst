@@ -316,6 +316,10 @@ picks some of the checks, for example
    * - ``GLS_TIMEOUT``
      - 14,400 s
      - each simulation
+   * - ``GLS_VERILATOR_OPT``
+     - ``-O0``
+     - ``capacity``, ``mixed``, ``test``, Verilator's optimization of the
+       netlist, empty for its default
 
 Netlists
 ~~~~~~~~
@@ -350,7 +354,9 @@ edges 2, 3 and 4 the chain holds 0110, 1000 and 0000 against 0010, 0100 and
 ``-fno-gate``, ``--x-assign unique`` and without ``--timing``, and it went
 away with ``-O0`` and with ``-fno-dfg`` alone, in either order of the
 instances. scripts/gls.sh therefore passes ``-fno-dfg`` to every Verilator run
-that reads the cell models.
+that reads the cell models. The capacity check below found a second fault
+that ``-fno-dfg`` does not clear, so the netlist is also verilated at
+``-O0`` (``GLS_VERILATOR_OPT``).
 
 Reset check
 ~~~~~~~~~~~
@@ -422,11 +428,15 @@ scripts/gls.sh therefore splits the netlist into one file per module and
 verilates every module that holds only cells and macros (each unit that
 synthesis keeps, such as ``lpc_tracker``) into a library of its own with
 ``--lib-create``, ``GLS_JOBS`` at a time. A library is built again only when
-its module changes. The modules that join them (``lpc_top``, ``lpc_home``,
-``lpc_config``, and ``lpc_host_port``, which holds ``lpc_tag_table``) are
-compiled with tb_top, which reaches each library through the wrapper module
-that Verilator writes for it. The two homes and the two host ports share the
-libraries of their units.
+its module or its Verilator flags change, and a mixed run builds only the
+libraries below its units. The modules that join them (``lpc_top``,
+``lpc_home``, ``lpc_config``, and ``lpc_host_port``, which holds
+``lpc_tag_table``) are compiled with tb_top, which reaches each library through
+the wrapper module that Verilator writes for it. The two homes and the two
+host ports share the libraries of their units. Verilator takes one
+optimization level for a whole run, so a build of tb_top that compiles one of
+these netlist modules runs at ``GLS_VERILATOR_OPT`` for the RTL as well, and a
+mixed run whose units are all libraries keeps Verilator's default for tb_top.
 
 A wrapper evaluates its block on every change of the block's inputs and on
 every clock edge, and a path that leaves a block and comes back through

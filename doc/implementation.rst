@@ -490,7 +490,9 @@ Results
 
 The mixed runs below were measured on an 8-core machine shared with other
 builds, two cores given to ``make gls``, with ``GLS_STEPS=mixed`` and the units
-of each row in ``GLS_UNITS``. Their 16 KB-extent netlist was synthesized from
+of each row in ``GLS_UNITS``. They were made before ``GLS_VERILATOR_OPT``, so
+the libraries and tb_top were verilated at Verilator's default optimizations
+with ``-fno-dfg``. Their 16 KB-extent netlist was synthesized from
 commit 4444131 by ``make synth`` in 1,705 s (620,286 cells, 68 macros, worst
 setup slack +506.8 ps before placement). Its 26 libraries took 2,072 s with
 ``GLS_JOBS=2``, the largest ``lpc_media_dispatch`` with 994 s and 1.8 GB. A
@@ -590,12 +592,88 @@ wrongly. A second configuration operation sent to a home in that extra cycle
 would explain the stopped lanes, but that step was not traced. The same
 build with Verilator's ``-O0`` passes the capacity check. It still fails with
 ``-fno-gate``, ``-fno-table``, ``-fno-reorder``, ``-fno-subst`` and
-``-fno-life`` added to ``-fno-dfg``, and ``-fno-inline`` did not build. The
-libraries have not been rebuilt with ``-O0``, so whether it clears the mixed
-runs, and what it costs in build time and speed, is not known. Until then a
-mixed or whole-netlist run in Verilator does not show whether the netlist is
-right. The host-side failure of ``lpc_addr_decode`` has not been compared
-with Icarus, and it may have the same cause.
+``-fno-life`` added to ``-fno-dfg``, and ``-fno-inline`` did not build.
+
+Runs at -O0
+~~~~~~~~~~~
+
+``make gls`` now verilates the netlist at ``-O0`` (``GLS_VERILATOR_OPT``).
+The runs below were made on the same netlist, with the RTL and testbench of
+commit 4444131 from which it was synthesized and the gate-level scripts that
+hold ``GLS_VERILATOR_OPT``, on two cores of the shared machine. The capacity check was run at ``-O0`` and again with
+``GLS_VERILATOR_OPT`` empty, which gives Verilator's default. The library rows
+give one ``make gls`` block build each, and the ``lpc_addr_decode`` rows
+give only the run of Verilator that writes the C++ (``verilator --cc`` with
+the flags of a library).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 10 14 12
+
+   * - Run
+     - Result
+     - Cycles
+     - Wall time
+     - Peak memory
+   * - ``capacity`` at ``-O0``
+     - passed in Verilator and in Icarus
+     -
+     - 225 s, both simulators
+     - 0.3 GB
+   * - ``capacity`` at Verilator's default
+     - failed, the netlist held ``cap_san_req_ack`` and
+       ``cap_home_cfg_valid`` one cycle longer than the RTL at cycles 65, 77,
+       89 and 101. Icarus passed.
+     -
+     - 59 s, the RTL objects from the compiler cache
+     - 0.3 GB
+   * - ``lpc_capacity`` library at ``-O0``
+     - built, 171 C++ files
+     -
+     - 219 s
+     - 0.3 GB
+   * - ``lpc_capacity`` library at the default, from the table above
+     - built, 14 C++ files
+     -
+     - 53 s
+     - 0.3 GB
+   * - mixed run of ``lpc_capacity`` at ``-O0``, tb_top at the default
+     - passed, bring-up finished at cycle 7,494 as in RTL
+     - 18,093
+     - build 316 s, run 15 s
+     - 0.75 GB to build, 52 MB to run
+   * - ``lpc_req_xbar`` library at ``-O0``
+     - stopped by hand after about 16 minutes with 42 of its 258 C++ files
+       compiled, against 49 files and 298 s in all at the default
+     -
+     -
+     - 1.5 GB in Verilator
+   * - ``lpc_addr_decode`` to C++ at ``-O0``
+     - 369 C++ files, 215 MB
+     -
+     - 110 s
+     - 1.6 GB
+   * - ``lpc_addr_decode`` to C++ at the default
+     - 62 C++ files, 48 MB
+     -
+     - 51 s
+     - 0.75 GB
+
+The netlist of ``lpc_capacity`` therefore passes ``private_write`` seed 2 at
+``-O0``, and the earlier failures of the ``lpc_capacity`` and ``lpc_config``
+runs came from Verilator, not from the netlist. The ``lpc_config`` run has not
+been repeated at ``-O0``.
+
+At ``-O0`` Verilator writes five to twelve times as many C++ files for a
+library. The ``lpc_req_xbar`` build compiled about 42 files in 16 minutes on
+one core while a second build of the same library held the other, so at that
+rate the library alone would take over an hour and a half. The libraries of ``lpc_addr_decode``, ``lpc_req_xbar``,
+``lpc_rsp_xbar`` and ``lpc_tag_table`` were not built at ``-O0``. The mixed
+runs of ``lpc_addr_decode``, the host side, ``lpc_req_xbar`` and ``lpc_home``
+have not been made at ``-O0``, and neither has the whole netlist (``test``).
+Until they are, the host-side failure of ``lpc_addr_decode`` at the default
+may be the same fault of Verilator or a fault of the netlist, because it has
+not been compared with Icarus.
 
 Five of the libraries, ``lpc_capacity``, ``lpc_regs``, ``lpc_regs_dec``,
 ``lpc_home_pipe`` and ``lpc_bi_engine``, are the only ones whose Verilator

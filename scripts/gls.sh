@@ -17,11 +17,13 @@ cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 # value that the flop before it takes at the same edge, so it is turned off
 # wherever Verilator reads the cell models
 cell_flags=(--x-initial unique -fno-dfg)
-# Verilate the netlist at -O0 by default, because with its default
-# optimizations Verilator holds two outputs of the lpc_capacity netlist one
-# cycle too long in the capacity case, where Icarus and -O0 follow the RTL.
-# GLS_VERILATOR_OPT set empty gives Verilator's own default
+
+# Verilate the netlist at -O0, because at its default optimizations Verilator
+# holds two outputs of the lpc_capacity netlist one cycle too long in the
+# capacity case, where Icarus and -O0 follow the RTL. An empty
+# GLS_VERILATOR_OPT gives Verilator's own default
 read -r -a netlist_opt <<<"${GLS_VERILATOR_OPT--O0}"
+
 macros=(rtl/common/macros/*.sv)
 mkdir -p "$work"
 

@@ -658,18 +658,36 @@ the flags of a library).
      -
      - 51 s
      - 0.75 GB
+   * - ``lpc_addr_decode`` library at ``-O0``, its C++ compiled at
+       ``-O0`` with two jobs
+     - built, 370 C++ files
+     -
+     - 963 s
+     - 1.6 GB
+   * - ``lpc_addr_decode`` library at the default, from the table above
+     - built
+     -
+     - 349 s, one job
+     - 0.75 GB
 
 The netlist of ``lpc_capacity`` therefore passes ``private_write`` seed 2 at
 ``-O0``, and the earlier failures of the ``lpc_capacity`` and ``lpc_config``
 runs came from Verilator, not from the netlist. The ``lpc_config`` run has not
 been repeated at ``-O0``.
 
+The ``lpc_addr_decode`` library was built by hand with the Verilator flags of
+``make gls`` but with its C++ compiled at ``-O0`` and two jobs, because
+scripts/gls.sh compiles a library at ``-O1`` with one job. A mixed run of
+``lpc_addr_decode`` on it built in 379 s (0.75 GB) and ran about 1,000 cycles
+a minute, where the run of ``lpc_capacity`` ran about 1,200 cycles a second.
+It had not finished when this table was written, so its result is not given.
+
 At ``-O0`` Verilator writes five to twelve times as many C++ files for a
 library. The ``lpc_req_xbar`` build compiled about 42 files in 16 minutes on
 one core while a second build of the same library held the other, so at that
-rate the library alone would take over an hour and a half. The libraries of ``lpc_addr_decode``, ``lpc_req_xbar``,
-``lpc_rsp_xbar`` and ``lpc_tag_table`` were not built at ``-O0``. The mixed
-runs of ``lpc_addr_decode``, the host side, ``lpc_req_xbar`` and ``lpc_home``
+rate the library alone would take over an hour and a half. The libraries of
+``lpc_req_xbar``, ``lpc_rsp_xbar`` and ``lpc_tag_table`` were not built at
+``-O0``. The mixed runs of the host side, ``lpc_req_xbar`` and ``lpc_home``
 have not been made at ``-O0``, and neither has the whole netlist (``test``).
 Until they are, the host-side failure of ``lpc_addr_decode`` at the default
 may be the same fault of Verilator or a fault of the netlist, because it has

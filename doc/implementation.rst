@@ -680,7 +680,11 @@ The ``lpc_addr_decode`` library was built by hand with the Verilator flags of
 scripts/gls.sh compiles a library at ``-O1`` with one job. A mixed run of
 ``lpc_addr_decode`` on it built in 379 s (0.75 GB) and ran about 1,000 cycles
 a minute, where the run of ``lpc_capacity`` ran about 1,200 cycles a second.
-It had not finished when this table was written, so its result is not given.
+It left bring-up at cycle 7,494 as in RTL and was stopped by hand at cycle
+11,000 with no error, where the host-side run at the default gave its first
+error at cycle 7,873 (a write with no media write before its NDR). It did not
+reach the verdict of the test, so it is not counted as passed, but the
+host-side failure at the default is most likely the same fault of Verilator.
 
 At ``-O0`` Verilator writes five to twelve times as many C++ files for a
 library. The ``lpc_req_xbar`` build compiled about 42 files in 16 minutes on
@@ -689,9 +693,8 @@ rate the library alone would take over an hour and a half. The libraries of
 ``lpc_req_xbar``, ``lpc_rsp_xbar`` and ``lpc_tag_table`` were not built at
 ``-O0``. The mixed runs of the host side, ``lpc_req_xbar`` and ``lpc_home``
 have not been made at ``-O0``, and neither has the whole netlist (``test``).
-Until they are, the host-side failure of ``lpc_addr_decode`` at the default
-may be the same fault of Verilator or a fault of the netlist, because it has
-not been compared with Icarus.
+The ports of ``lpc_addr_decode`` were not compared with Icarus or with the
+RTL (``GLS_PROBE``).
 
 Five of the libraries, ``lpc_capacity``, ``lpc_regs``, ``lpc_regs_dec``,
 ``lpc_home_pipe`` and ``lpc_bi_engine``, are the only ones whose Verilator

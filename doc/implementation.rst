@@ -316,6 +316,10 @@ picks some of the checks, for example
    * - ``GLS_TIMEOUT``
      - 14,400 s
      - each simulation
+   * - ``GLS_VERILATOR_OPT``
+     - ``-O0``
+     - ``capacity``, ``mixed``, ``test``, Verilator's optimization of the
+       netlist, empty for its default
 
 Netlists
 ~~~~~~~~
@@ -350,7 +354,9 @@ edges 2, 3 and 4 the chain holds 0110, 1000 and 0000 against 0010, 0100 and
 ``-fno-gate``, ``--x-assign unique`` and without ``--timing``, and it went
 away with ``-O0`` and with ``-fno-dfg`` alone, in either order of the
 instances. scripts/gls.sh therefore passes ``-fno-dfg`` to every Verilator run
-that reads the cell models.
+that reads the cell models. The capacity check below found a second fault
+that ``-fno-dfg`` does not clear, so the netlist is also verilated at
+``-O0`` (``GLS_VERILATOR_OPT``).
 
 Reset check
 ~~~~~~~~~~~
@@ -422,11 +428,15 @@ scripts/gls.sh therefore splits the netlist into one file per module and
 verilates every module that holds only cells and macros (each unit that
 synthesis keeps, such as ``lpc_tracker``) into a library of its own with
 ``--lib-create``, ``GLS_JOBS`` at a time. A library is built again only when
-its module changes. The modules that join them (``lpc_top``, ``lpc_home``,
-``lpc_config``, and ``lpc_host_port``, which holds ``lpc_tag_table``) are
-compiled with tb_top, which reaches each library through the wrapper module
-that Verilator writes for it. The two homes and the two host ports share the
-libraries of their units.
+its module or its Verilator flags change, and a mixed run builds only the
+libraries below its units. The modules that join them (``lpc_top``,
+``lpc_home``, ``lpc_config``, and ``lpc_host_port``, which holds
+``lpc_tag_table``) are compiled with tb_top, which reaches each library through
+the wrapper module that Verilator writes for it. The two homes and the two
+host ports share the libraries of their units. Verilator takes one
+optimization level for a whole run, so a build of tb_top that compiles one of
+these netlist modules runs at ``GLS_VERILATOR_OPT`` for the RTL as well, and a
+mixed run whose units are all libraries keeps Verilator's default for tb_top.
 
 A wrapper evaluates its block on every change of the block's inputs and on
 every clock edge, and a path that leaves a block and comes back through
@@ -480,7 +490,9 @@ Results
 
 The mixed runs below were measured on an 8-core machine shared with other
 builds, two cores given to ``make gls``, with ``GLS_STEPS=mixed`` and the units
-of each row in ``GLS_UNITS``. Their 16 KB-extent netlist was synthesized from
+of each row in ``GLS_UNITS``. They were made before ``GLS_VERILATOR_OPT``, so
+the libraries and tb_top were verilated at Verilator's default optimizations
+with ``-fno-dfg``. Their 16 KB-extent netlist was synthesized from
 commit 4444131 by ``make synth`` in 1,705 s (620,286 cells, 68 macros, worst
 setup slack +506.8 ps before placement). Its 26 libraries took 2,072 s with
 ``GLS_JOBS=2``, the largest ``lpc_media_dispatch`` with 994 s and 1.8 GB. A
@@ -580,12 +592,109 @@ wrongly. A second configuration operation sent to a home in that extra cycle
 would explain the stopped lanes, but that step was not traced. The same
 build with Verilator's ``-O0`` passes the capacity check. It still fails with
 ``-fno-gate``, ``-fno-table``, ``-fno-reorder``, ``-fno-subst`` and
-``-fno-life`` added to ``-fno-dfg``, and ``-fno-inline`` did not build. The
-libraries have not been rebuilt with ``-O0``, so whether it clears the mixed
-runs, and what it costs in build time and speed, is not known. Until then a
-mixed or whole-netlist run in Verilator does not show whether the netlist is
-right. The host-side failure of ``lpc_addr_decode`` has not been compared
-with Icarus, and it may have the same cause.
+``-fno-life`` added to ``-fno-dfg``, and ``-fno-inline`` did not build.
+
+Runs at -O0
+~~~~~~~~~~~
+
+``make gls`` now verilates the netlist at ``-O0`` (``GLS_VERILATOR_OPT``).
+The runs below were made on the same netlist, with the RTL and testbench of
+commit 4444131 from which it was synthesized and the gate-level scripts that
+hold ``GLS_VERILATOR_OPT``, on two cores of the shared machine. The capacity check was run at ``-O0`` and again with
+``GLS_VERILATOR_OPT`` empty, which gives Verilator's default. The library rows
+give one ``make gls`` block build each, and the ``lpc_addr_decode`` rows
+give only the run of Verilator that writes the C++ (``verilator --cc`` with
+the flags of a library).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 10 14 12
+
+   * - Run
+     - Result
+     - Cycles
+     - Wall time
+     - Peak memory
+   * - ``capacity`` at ``-O0``
+     - passed in Verilator and in Icarus
+     -
+     - 225 s, both simulators
+     - 0.3 GB
+   * - ``capacity`` at Verilator's default
+     - failed, the netlist held ``cap_san_req_ack`` and
+       ``cap_home_cfg_valid`` one cycle longer than the RTL at cycles 65, 77,
+       89 and 101. Icarus passed.
+     -
+     - 59 s, the RTL objects from the compiler cache
+     - 0.3 GB
+   * - ``lpc_capacity`` library at ``-O0``
+     - built, 171 C++ files
+     -
+     - 219 s
+     - 0.3 GB
+   * - ``lpc_capacity`` library at the default, from the table above
+     - built, 14 C++ files
+     -
+     - 53 s
+     - 0.3 GB
+   * - mixed run of ``lpc_capacity`` at ``-O0``, tb_top at the default
+     - passed, bring-up finished at cycle 7,494 as in RTL
+     - 18,093
+     - build 316 s, run 15 s
+     - 0.75 GB to build, 52 MB to run
+   * - ``lpc_req_xbar`` library at ``-O0``
+     - stopped by hand after about 16 minutes with 42 of its 258 C++ files
+       compiled, against 49 files and 298 s in all at the default
+     -
+     -
+     - 1.5 GB in Verilator
+   * - ``lpc_addr_decode`` to C++ at ``-O0``
+     - 369 C++ files, 215 MB
+     -
+     - 110 s
+     - 1.6 GB
+   * - ``lpc_addr_decode`` to C++ at the default
+     - 62 C++ files, 48 MB
+     -
+     - 51 s
+     - 0.75 GB
+   * - ``lpc_addr_decode`` library at ``-O0``, its C++ compiled at
+       ``-O0`` with two jobs
+     - built, 370 C++ files
+     -
+     - 963 s
+     - 1.6 GB
+   * - ``lpc_addr_decode`` library at the default, from the table above
+     - built
+     -
+     - 349 s, one job
+     - 0.75 GB
+
+The netlist of ``lpc_capacity`` therefore passes ``private_write`` seed 2 at
+``-O0``, and the earlier failures of the ``lpc_capacity`` and ``lpc_config``
+runs came from Verilator, not from the netlist. The ``lpc_config`` run has not
+been repeated at ``-O0``.
+
+The ``lpc_addr_decode`` library was built by hand with the Verilator flags of
+``make gls`` but with its C++ compiled at ``-O0`` and two jobs, because
+scripts/gls.sh compiles a library at ``-O1`` with one job. A mixed run of
+``lpc_addr_decode`` on it built in 379 s (0.75 GB) and ran about 1,000 cycles
+a minute, where the run of ``lpc_capacity`` ran about 1,200 cycles a second.
+It left bring-up at cycle 7,494 as in RTL and was stopped by hand at cycle
+11,000 with no error, where the host-side run at the default gave its first
+error at cycle 7,873 (a write with no media write before its NDR). It did not
+reach the verdict of the test, so it is not counted as passed, but the
+host-side failure at the default is most likely the same fault of Verilator.
+
+At ``-O0`` Verilator writes five to twelve times as many C++ files for a
+library. The ``lpc_req_xbar`` build compiled about 42 files in 16 minutes on
+one core while a second build of the same library held the other, so at that
+rate the library alone would take over an hour and a half. The libraries of
+``lpc_req_xbar``, ``lpc_rsp_xbar`` and ``lpc_tag_table`` were not built at
+``-O0``. The mixed runs of the host side, ``lpc_req_xbar`` and ``lpc_home``
+have not been made at ``-O0``, and neither has the whole netlist (``test``).
+The ports of ``lpc_addr_decode`` were not compared with Icarus or with the
+RTL (``GLS_PROBE``).
 
 Five of the libraries, ``lpc_capacity``, ``lpc_regs``, ``lpc_regs_dec``,
 ``lpc_home_pipe`` and ``lpc_bi_engine``, are the only ones whose Verilator

@@ -243,7 +243,7 @@ Each entry is a test that fails, a target that is missed or not measured, a feat
 12. Every cover point was hit in the last `.ci/run`. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls in a burst of answers, so a change of host-side latency could leave it at zero, which `make coverage` would report. `corner_release_busy` counts a release that meets any busy tracker entry, which is weaker than a release while the extent's owner still has reads in flight.
 13. The top-level model sees a BI only when its BIREQ leaves the device, so it cannot tell a stray BIRSP that must be dropped from one whose outcome is free. It treats a BIREQ within 32 cycles of a stray of its id as free, takes the host's answer as the stray of the next BI of that id, and checks only the other lines for them. When such a BI ends before the host has answered, the model expects the stray's error record from that later answer. This assumes the clean answers that `sf_stray_birsp` sends, and the snoop-filter unit testbench checks the race itself.
 14. `make pnr` has laid out 20 of the 37 units of the reduced build, each clean in the layout table. `lpc_data_buf` failed global routing in both attempts, at 40% core utilization (275 overflows, 156 of them on M6) and at 25% (142 overflows, 69 on M6, 9,907 cells), with the congestion beside its RAM macros, whose pins all sit on one edge in M4. The next attempt needs a macro placement that turns those edges toward open core. `lpc_media_queues` was laid out again clean with the background rule counted in picks. The units changed since their layout must be laid out again: `lpc_home_arb` (background rule counted in picks), `lpc_home_quota` and `lpc_home_rbuf_quota` (reserves and pool, with `lpc_home_reserve` inside both, and the background entry), `lpc_regs_qos`, `lpc_firewall`, `lpc_tracker_bank` and `lpc_home_level`. No parent of sub-units placed as macros has been laid out yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed.
-15. `make gls` fails. The mixed runs (tb_top in RTL with one unit of the 16 KB-extent netlist in place) fail for `lpc_capacity` (and so for `lpc_config`), `lpc_addr_decode` and the host side, and `lpc_home` did not finish bring-up in the time given. For `lpc_capacity` the cause is Verilator, not the netlist: dv/gls/tb_gls_capacity.sv runs the RTL and the netlist side by side, and in Verilator with the flags of the libraries the netlist holds its acknowledge and configuration-valid outputs one cycle too long, while Icarus runs the same netlist as the RTL and Verilator at `-O0` passes (implementation chapter, section Gate-level runs). The other failing units have not been compared against Icarus yet, 22 units have no mixed run, and the whole-netlist test has not run on this netlist.
+15. `make gls` fails. With the libraries at Verilator's default optimization the mixed runs (tb_top in RTL with one unit of the 16 KB-extent netlist in place) failed for `lpc_capacity` (and so `lpc_config`), `lpc_addr_decode` and the host side, and `lpc_home` did not finish bring-up in the time given. For `lpc_capacity` the cause is Verilator: dv/gls/tb_gls_capacity.sv runs the RTL and the netlist side by side, the netlist holds two outputs one cycle too long at the default and not at `-O0`, and Icarus runs it like the RTL. At `-O0` (now the default of `GLS_VERILATOR_OPT`) the mixed run of `lpc_capacity` passes. The other units have no mixed run at `-O0` yet (the `lpc_addr_decode` run showed no error by cycle 11,000 and was stopped), because the libraries take 3 to 4 times as long to build at `-O0`, and the whole-netlist test has not run (implementation chapter, section Gate-level runs). The netlist of these runs predates the RTL changes to the tracker, the host port and the home's background entry.
 16. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` with one output bit at X and one at Z, which it named and failed.
 17. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps the BI slots, eviction entries and snoop-filter ways that wait on its answer, and requests of other hosts to shared lines of that home can then wait on them, even on lines that the holding host does not share. The interface specification (section Quality of service) names this as a limit, because a BI cannot end without the answer of a host that may hold the only modified copy, and confining it to the host's own lines would need per-host shares of the BI slots and wait queues. No test shows it. A host that sends BIRSPs that no BI expects no longer stops a home: the host port drops such a BIRSP with its record (`birsp_flood`).
 18. The release drain of a home waits for the requests of the released extent that held a tracker entry when the home cleared the mask, until their entries are freed, so a host that holds back its NDR or DRS credits with requests to that extent still delays its zeroing. For a private extent that host is its owner. Requests to other extents no longer hold a release (`qos_bg_reserve`). Scrub reads have no read-buffer reserve, so they still wait while hosts that hold back their DRS credits fill a home's read buffer.

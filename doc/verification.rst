@@ -354,7 +354,8 @@ testbenches 1,044 of them), the 171 tests 3,590 to run (``default`` 2,057 and
 of wall clock, so both cores were busy to its end. With ``make lint``,
 ``make elab`` and ``make formal`` at their figures in the README (555, 528 and
 316 CPU s), a two-core ``.ci/run`` comes to about 9,260 CPU s, or about 78
-minutes. That estimate has not been checked by a two-core ``.ci/run``.
+minutes. The two-core ``.ci/run`` of these changes, with 182 tests and 47
+mutant rows, passed in 4,829 s (80 minutes), as the README gives it.
 
 The changes below were measured and left out.
 

@@ -72,6 +72,7 @@ pnr:
 	if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "pnr: FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; \
 	fi; \
+	python3 scripts/pnr_units_check.py || exit 1; \
 	mkdir -p $(PNR_WORK); \
 	exec 9>$(PNR_WORK)/lock; \
 	if ! flock -n 9; then echo "pnr: another layout is running in $(PNR_WORK)"; exit 1; fi; \

@@ -115,6 +115,9 @@ check_format() {
 
 run_step "verible format" check_format
 
+# Check the unit list of make pnr against the elaborated reduced build
+run_step "pnr units" python3 scripts/pnr_units_check.py
+
 # Shipped builds
 lint_top default rtl/lpc.f lpc_top
 lint_top minimal rtl/lpc_minimal.f lpc_top

@@ -22,41 +22,6 @@ hand-written SystemVerilog on one clock, aimed at 360 MHz on ASAP7.
                      lpc_sanitize, lpc_scrub, lpc_ras ──► irq                        (lpc_config)
 ```
 
-## Documents
-
-| Document | Contents |
-| --- | --- |
-| doc/interface.rst | ports, channel payloads, credits, decode, extents, coherence and host rules, QoS, poison, reset, ordering, registers |
-| doc/microarchitecture.rst | unit boundaries, the home pipeline, the snoop filter and its bounded wait, RAM macros |
-| doc/design_review.rst | the review findings and the tests that cover them |
-| doc/protocol_models.rst | the Murphi models of the back-invalidate protocol and home pipeline |
-| doc/test_plan.rst | the tests and what each one checks |
-| doc/verification.rst | how to run the tests, coverage, proofs, mutants, lint and CI, and the top-level builds |
-| doc/implementation.rst | how to run synthesis, layout and the gate-level checks, with their results |
-| sw/include/lpc_regs.h | the register map for software |
-
-## Building and testing
-
-Every flow runs from the Makefile. CI runs `.ci/run`, which calls `make ci`.
-
-| Command | What it does |
-| --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default, minimal and range builds and on every testbench, a check that each size in lint/rejected_builds is refused, and the Verible format of every RTL file |
-| `make test` | builds and runs every unit testbench and every top-level test of the CI builds, and ends with `N passed, N failed` |
-| `make elab` | reads the default, minimal and range builds into Yosys and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make coverage` | merges the line, branch and cover-point data of the `make test` runs and fails below 90% or on a cover point at zero |
-| `make formal` | runs the SymbiYosys proofs and fails on a proof that fails or is undecided |
-| `make mutants` | runs each RTL fault of dv/mutants/mutants.tsv for the units in dv/mutants/ci_units against the test that should catch it |
-| `make ci` | runs the six targets above together and prints the status, wall and CPU seconds of each |
-| `.ci/run` | installs the distribution packages that are missing, checks the tools of the machine image and runs `make ci` |
-| `make test-release` | runs the tests of the range builds in dv/tests/release_builds, which CI leaves out, before every release |
-| `make model` | checks the Murphi models of the back-invalidate protocol and the home pipeline with rumur, outside CI |
-| `make synth` | synthesizes and times the full default build on ASAP7 (`SYNTH_BUILD=reduced` for the reduced build, `SYNTH_TOP=name` for one unit), outside CI |
-| `make pnr` | lays out the reduced build unit by unit (`UNIT=name` for one unit), outside CI |
-| `make gls` | runs the gate-level checks on the netlists of the reduced sizes, outside CI |
-
-The details of each target are in doc/verification.rst and doc/implementation.rst.
-
 ## Features
 
 | Feature | State |
@@ -72,9 +37,46 @@ The details of each target are in doc/verification.rst and doc/implementation.rs
 | Registers and RAS | APB4 completer with one wait state, registered read data and PSLVERR, and PREADY low in reset, a register bus to the decoder, QoS, RAS and snoop-filter windows, identity and build registers, six interrupt sources, mailbox, error-record FIFO with one register per producer and every lost record counted in ERR_DROPS (the media-side record queues included), per-port corrected-error counters with programmable thresholds, and the C header sw/include/lpc_regs.h |
 | RAM macros | arrays above 4,096 bits tiled onto ASAP7 fakeram and fakeregfile macros, with simulation models of the macros in rtl/common/macros |
 
+## Documents
+
+| Document | Contents |
+| --- | --- |
+| doc/interface.rst | ports, channel payloads, credits, decode, extents, coherence and host rules, QoS, poison, reset, ordering, registers |
+| doc/microarchitecture.rst | unit boundaries, the home pipeline, the snoop filter and its bounded wait, RAM macros |
+| doc/design_review.rst | the review findings and the tests that cover them |
+| doc/protocol_models.rst | the Murphi models of the back-invalidate protocol and home pipeline |
+| doc/test_plan.rst | the tests and what each one checks |
+| doc/verification.rst | how to run the tests, coverage, proofs, mutants, lint and CI, the test builds, CI time and the limits of the reference model |
+| doc/implementation.rst | how to run synthesis, layout and the gate-level checks, and how to read their results |
+| sw/include/lpc_regs.h | the register map for software |
+
+## Make targets
+
+Every flow runs from the Makefile, and CI runs `.ci/run`. The verification
+chapter describes the checks and the implementation chapter the flows.
+
+| Command | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the default, minimal and range builds and every testbench, the refused sizes, the Verible format and the unit list of `make pnr` |
+| `make test` | every unit testbench and every top-level test of the CI builds, ending with `N passed, N failed` |
+| `make elab` | Yosys elaboration of the default, minimal and range builds, failing on a latch, a loop, or an undriven or multiply driven net |
+| `make coverage` | merged line, branch and cover-point data of the `make test` runs, failing below 90% or on a cover point at zero |
+| `make formal` | the SymbiYosys proofs, failing on a proof that fails or is undecided |
+| `make mutants` | each RTL fault of dv/mutants/mutants.tsv for the units in dv/mutants/ci_units, against the test that should catch it |
+| `make ci` | the six targets above together, with the status, wall and CPU seconds of each |
+| `.ci/run` | installs missing distribution packages, checks the tools of the machine image and runs `make ci` |
+| `make test-release` | the tests of the range builds in dv/tests/release_builds, which CI leaves out, before every release |
+| `make model` | the Murphi models of the back-invalidate protocol and the home pipeline in rumur, outside CI |
+| `make synth` | synthesis and timing of the full default build on ASAP7 (`SYNTH_BUILD=reduced`, `SYNTH_TOP=name`), outside CI |
+| `make pnr` | layout of the reduced build unit by unit (`UNIT=name` for one unit), outside CI |
+| `make gls` | the gate-level checks on the netlists of the reduced sizes, outside CI |
+
 ## Measured results
 
-Figures measured by `make test` on the default test build unless the row says otherwise, by `make model`, by `make formal`, and by `make synth`. The synthesis figures are from the OpenROAD flow on ASAP7 at the slow corner before placement, without wire load.
+The figures were measured by `make test` on the default test build unless the
+row says otherwise, and by the make target in the last column. The synthesis
+figures are from the OpenROAD flow on ASAP7 at the slow corner before
+placement, without wire load.
 
 | Figure | Requirement | Measured | Make target, test |
 | --- | --- | --- | --- |
@@ -90,17 +92,15 @@ Figures measured by `make test` on the default test build unless the row says ot
 | Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51 with background ops always queued | at most 70 scrub reads (doc/microarchitecture.rst, section Arbiters and background ops) | at most 2, 3 and 1; 24 of 24 host reads granted, longest wait 154 cycles | `make test`, `media_bg_bound` |
 | 99th-percentile read latency of each of three hosts reading and writing at 20% of port rate on one media port, beside a host that sends a BIRSP that no BI expects in every cycle to that port's home, against its value without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 times (seed 120) and 0.65, 1.38 and 1.06 (seed 121), at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS; minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | `make test`, `birsp_flood` |
 | Release of an extent of the one host whose credits flow, while the other hosts hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 scrubbed lines within 8,192 (the test's bounds from the specification) | default build FREE after 13,984 and 13,940 cycles (seeds 122 and 123), 32 lines scrubbed in 1,580 and 1,579 cycles; the minimal build has no dynamic capacity and checks the held credits only | `make test`, `qos_bg_reserve` |
-| Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed on the final RTL, 3,603 CPU s to compile | `make test-release`, `home2048` |
+| Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 3,603 CPU s to compile | `make test-release`, `home2048` |
 | Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
 | Worst setup slack at 360 MHz, full default build, every path | at least 0 ps | −138,328 ps, on paths that start at the reset synchronizer (one net of 70,550 pins before placement, known issues) | `make synth` |
 | Worst setup slack at 360 MHz, full default build, without the paths from the reset synchronizer | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps; worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
 | Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (by unit below) | `make synth` |
-| Wall time and peak memory of `make synth`, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB in all: Yosys 54 min and 2.1 GB, netlist into OpenROAD 4 min and 7.4 GB, timing 26 min and 15.5 GB to the summary, then 5 min of the full path listing before it was stopped (known issues) | `make synth` |
-| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), without the paths from the reset synchronizer | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry); 717,208 cells, 80 macros, 110,287 um2 | `make synth` with the reduced sizes (now `make synth SYNTH_BUILD=reduced`) |
-| Worst setup slack at 360 MHz, one home slice with default parameters, before the snoop filter joined the home pipeline | at least 0 ps | +514 ps, and +1,404 ps register to register | `make synth SYNTH_TOP=lpc_home` |
-| Cells and RAM macros, the same home slice | none | 176,888 cells, 17 macros | `make synth SYNTH_TOP=lpc_home` |
+| Wall time and peak memory of `make synth`, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB in all: Yosys 54 min and 2.1 GB, netlist into OpenROAD 4 min and 7.4 GB, timing 26 min and 15.5 GB to the summary, then 5 min of the full listing of the three worst paths before it was stopped | `make synth` |
+| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), without the paths from the reset synchronizer | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry); 717,208 cells, 80 macros, 110,287 um2 | `make synth` at the reduced sizes (now `SYNTH_BUILD=reduced`) |
 | Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, among them both starvation proofs with free slots and picks; 3 bounded at depth 10), wall 326 s and CPU 285 s on two cores | `make formal` |
 | Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check and background-entry rows included | every row killed, at most two waived | 45 of 47 killed, 2 waived as equivalent, 0 survived | `make mutants` in `.ci/run` |
@@ -113,12 +113,10 @@ Figures measured by `make test` on the default test build unless the row says ot
 
 ### Area by unit, full default build
 
-The table comes from `make synth` (scripts/synth_report.py). Each row is one
-instance of a kept unit without the kept units below it, and the share is that
-of all its instances. Area is the standard-cell and macro area before
-placement. The run predates `lpc_home_rbuf_quota`, the move of the tracker's
-entries into `lpc_tracker_bank` and the split of `lpc_media_dispatch`, so the
-rows of the tracker and the dispatch hold the logic of their sub-units.
+Each row is one instance of a unit that `make synth` keeps, without the kept
+units below it, and the share covers all its instances. The run predates the
+tracker and dispatch splits (known issue 1), so those two rows hold the logic
+of their sub-units.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: |
@@ -155,14 +153,10 @@ rows of the tracker and the dispatch hold the logic of their sub-units.
 
 ### Layout of the reduced build (make pnr)
 
-Each row is one layout of one unit with `make pnr UNIT=name`, at the
-parameters that the unit has inside the reduced build. The synthesis column
-gives the cells of one instance in the synthesis of the whole reduced build,
-or of the unit synthesized alone where it says so. A unit laid out alone has
-more cells after layout because of its port, clock, repair and hold buffers.
-Slacks are from the final
-netlist on the parasitics that OpenRCX extracted, setup at the slow corner (WC)
-and hold at the fast corner (BC), as scripts/pnr_report.py prints them.
+Each row is one layout with `make pnr UNIT=name` at the parameters that the
+unit has inside the reduced build. Slacks are from the final netlist with
+extracted parasitics, setup at the slow corner and hold at the fast corner
+(implementation chapter, section Layout results).
 
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -204,59 +198,118 @@ and hold at the fast corner (BC), as scripts/pnr_report.py prints them.
 | `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | not run (places its cam, response pick, count and four banks as macros, not all laid out yet) |
 | `lpc_media_dispatch` | 2 | 92 of its own, and its sub-units | | | | | | | | not run (places its two queues, side table, read path, write path and record queue as macros, not all laid out yet) |
 
-### CI time
-
-`.ci/run` must pass within 100 minutes of wall clock on two cores, so that CI
-stays inside its limit of 120 minutes on a 2-core machine, and it aims at
-30 minutes on eight cores. The two runs below were made on clean clones of this
-8-core machine restricted to cores 0 and 1 (`taskset -c 0,1`, so `nproc`
-gives 2), with no layout running. The first is of commit 4444131, the second of
-commit 259a387, after the top-level builds joined their small C++ files and
-compiled their host ports and address decoders as libraries too
-(doc/verification.rst, section CI time). Since the second run the release
-drain changed and `qos_bg_reserve` passes on the default build, and `make test`
-of the final commit passed 182 of 182 on four cores.
-
-| Target | Status, second run | Wall s, first | CPU s, first | Wall s, second | CPU s, second |
-| --- | --- | ---: | ---: | ---: | ---: |
-| `make lint` | passed | 1,282 | 550 | 1,643 | 555 |
-| `make test` | 180 passed, 0 failed, 2 known failures | 5,707 | 9,932 | 4,820 | 8,275 |
-| `make elab` | passed | 1,268 | 540 | 1,526 | 512 |
-| `make coverage` | passed | 6 | 6 | 7 | 7 |
-| `make formal` | 11 of 11 | 473 | 360 | 335 | 285 |
-| `make mutants` | 45 killed, 2 waived | 5,707 | 1,361 | 4,820 | 1,297 |
-| all | passed | 5,716 | 12,749 | 4,829 | 10,931 |
-
-`make test` and `make mutants` share one pool of jobs, so their wall clock is
-that of the pool, and `make lint`, `make elab` and `make formal` run beside it
-with one job each. In the second run the top-level builds took 461 (default)
-to 332 (`range_min`) CPU s to compile, against 643 to 1,079 before.
-
 ## Known issues
 
-Each entry is a test that fails, a target that is missed or not measured, a feature not yet built, or a weakness found by a test, a model or a review.
+Each entry is a test that fails, a target that is missed or not measured, a
+feature not yet built, or a weakness found by a test, a model or a review.
 
-1. The full default build was last synthesized before the APB read path was registered and before the tracker and dispatch splits. That run missed 360 MHz on the APB read path (−1,075 ps), and every register-to-register path met it (+724.8 ps). The paths from the reset synchronizer (one net of 70,550 pins, −138,328 ps) can be timed only once placement builds the reset tree. The netlist has not been checked for equivalence against the RTL.
-2. The APB port completes each transfer with one wait state from flops. The configuration units alone meet 360 MHz with +1,109 ps (`make synth SYNTH_TOP=lpc_config`), but the full build with the APB port budgets of syn/constraints.sdc has not been timed since the port was registered.
-3. The macro models in rtl/common/macros return the old word when a read hits the address written in the same cycle, and hold their read data while no read is enabled, which the RAM wrappers and the RAM-backed `lpc_fifo` rely on. The ASAP7 fakeram liberty files state neither, so both must be confirmed for the macros that are taped out.
-4. The snoop filter's wait queues, several sets per home and several eviction entries are checked by the bound checkers and the home and snoop-filter unit testbenches, not by the Murphi models, which check the bound on the wait for a way. `sf_evict_all_busy` reaches that wait at the top level without measuring it. With 8 request slots per home, at most 8 ways of a set wait on a BI at once.
-5. `make model` ran past its 300 s limit under a machine load of about 30, and its figures above come from runs at a load of about 10. The run of the earlier victim rule that shows its unbounded wait needs about 530 s and is run by hand.
-6. `lpc_tracker` synthesized alone (`make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`, sub-units flattened) misses 360 MHz by 0.6 ps on a port-to-port path from `rsp_pipe_drs_ready` through the DRS pick over 68 entries to `pipe_rsp_drs`, with the 833 ps port budget at each end. The earlier failing path to `trk_fw_freed` (−113.1 ps in the same run before the fix) is gone, because the banks now register the freed vector. The next paths have +34.5 ps (the same ready flags to other tag bits) and +43.5 ps (`pipe_trk_replay_entry_p2` to the replay flags), so the layout of `lpc_tracker` can still fail until the DRS pick starts from registered state.
-7. The reference model does not see stores in a host cache. It takes a host's modified data into the serial order only at its dirty BIRSP, so a read answered while another host holds the line exclusive is flagged only when that host's exclusive grant came before the read was sent.
-8. The eviction tests run on the `h8m3` build only (4K-entry snoop filter, 64 sets per home), because in the default test build a port has fewer lines than its snoop filter has entries. They assume the set index of the microarchitecture document.
-9. Traffic to allocated extents runs only on builds with `EXTENT_SHIFT=14` and `MEDIA_EXTENTS` of 16 or 32, because every extent is zeroed after reset. The `stock` build (256 MB extents) runs only `default_build`, which covers what can be seen before the first extent is FREE.
-10. `.ci/run` used 182 CPU minutes as `make ci` counts its jobs in the last two-core run, against the 150-minute aim, while it passed in 80 minutes of wall clock against the 100-minute limit on two cores. Most of the CPU is still the C++ of the five top-level builds and their tests (doc/verification.rst, section CI time).
-11. The formal proofs run at small sizes. The host-port proof and the two home proofs are bounded at 10 cycles, which misses a long wait behind other ops on a line. The home proofs leave out the snoop filter, the host-port proof uses 4 of the 4,096 tags, and the weighted-arbiter proof for 3 hosts uses weights up to 3. Larger sizes and depths ran past the time budget of `make formal`.
-12. Every cover point was hit in the last `.ci/run`. `reset_home_birsp` is hit once, in `sf_reset_bi`, and depends on the cycle in which reset falls in a burst of answers, so a change of host-side latency could leave it at zero, which `make coverage` would report. `corner_release_busy` counts a release that meets any busy tracker entry, which is weaker than a release while the extent's owner still has reads in flight.
-13. The top-level model sees a BI only when its BIREQ leaves the device, so it cannot tell a stray BIRSP that must be dropped from one whose outcome is free. It treats a BIREQ within 32 cycles of a stray of its id as free, takes the host's answer as the stray of the next BI of that id, and checks only the other lines for them. When such a BI ends before the host has answered, the model expects the stray's error record from that later answer. This assumes the clean answers that `sf_stray_birsp` sends, and the snoop-filter unit testbench checks the race itself.
-14. `make pnr` has laid out 20 of the 37 units of the reduced build, each clean in the layout table. `lpc_data_buf` failed global routing in both attempts, at 40% core utilization (275 overflows, 156 of them on M6) and at 25% (142 overflows, 69 on M6, 9,907 cells), with the congestion beside its RAM macros, whose pins all sit on one edge in M4. The next attempt needs a macro placement that turns those edges toward open core. `lpc_media_queues` was laid out again clean with the background rule counted in picks. The units changed since their layout must be laid out again: `lpc_home_arb` (background rule counted in picks), `lpc_home_quota` and `lpc_home_rbuf_quota` (reserves and pool, with `lpc_home_reserve` inside both, and the background entry), `lpc_regs_qos`, `lpc_firewall`, `lpc_tracker_bank` and `lpc_home_level`. No parent of sub-units placed as macros has been laid out yet. The units are laid out alone, so the wires between units and the clock tree of the whole block are not timed.
-15. `make gls` fails. With the libraries at Verilator's default optimization the mixed runs (tb_top in RTL with one unit of the 16 KB-extent netlist in place) failed for `lpc_capacity` (and so `lpc_config`), `lpc_addr_decode` and the host side, and `lpc_home` did not finish bring-up in the time given. For `lpc_capacity` the cause is Verilator: dv/gls/tb_gls_capacity.sv runs the RTL and the netlist side by side, the netlist holds two outputs one cycle too long at the default and not at `-O0`, and Icarus runs it like the RTL. At `-O0` (now the default of `GLS_VERILATOR_OPT`) the mixed run of `lpc_capacity` passes. The other units have no mixed run at `-O0` yet (the `lpc_addr_decode` run showed no error by cycle 11,000 and was stopped), because the libraries take 3 to 4 times as long to build at `-O0`, and the whole-netlist test has not run (implementation chapter, section Gate-level runs). The netlist of these runs predates the RTL changes to the tracker, the host port and the home's background entry.
-16. The reset check of `make gls` samples the outputs with every input idle and the AXI ready inputs low, and the gate-level runs have zero delay, so they do not check timing. Its failure path was run only against a stand-in `lpc_top` with one output bit at X and one at Z, which it named and failed.
-17. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps the BI slots, eviction entries and snoop-filter ways that wait on its answer, and requests of other hosts to shared lines of that home can then wait on them, even on lines that the holding host does not share. The interface specification (section Quality of service) names this as a limit, because a BI cannot end without the answer of a host that may hold the only modified copy, and confining it to the host's own lines would need per-host shares of the BI slots and wait queues. No test shows it. A host that sends BIRSPs that no BI expects no longer stops a home: the host port drops such a BIRSP with its record (`birsp_flood`).
-18. The release drain of a home waits for the requests of the released extent that held a tracker entry when the home cleared the mask, until their entries are freed, so a host that holds back its NDR or DRS credits with requests to that extent still delays its zeroing. For a private extent that host is its owner. Requests to other extents no longer hold a release (`qos_bg_reserve`). Scrub reads have no read-buffer reserve, so they still wait while hosts that hold back their DRS credits fill a home's read buffer.
-19. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so with the 12-bit tracker index of a one-port home of 2,048 entries each is 4,096 deep for at most 2,052 waiting entries. Sizing them by the tracker entries would halve that RAM and change the default build.
-20. The register header check (`unit/config/*/lpc_regs_h`) reads the register file of the `tb_config` builds (four hosts and four media ports with 16 KB extents, minimal, and eight hosts on three ports), not the default build, and it compares read-back only for registers whose writable bits the header gives.
-21. The regulator keeps a host within 3% of its rate over every 10,000-cycle window only while (max(`BURST`, 1) + 1) x 65,536 <= 300 x `RATE` (interface specification, section Regulator), for example a rate of at least 0x0E82 with the reset burst of 16. Below that the burst alone can pass the 3% figure, and only the credit bound of that section holds.
-22. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against the limit of 1.5 (default seeds 120 and 121, about 500 reads each), so the margin is small.
-23. The house-style review left these open: comment labels in the home, tracker, host-port and QoS-register files, literal widths in `lpc_home`, `lpc_regs_qos` and `lpc_bi_engine`, flop enables for the registers of `lpc_tracker.sv` that load every cycle (about lines 280 to 286) and for `req_owed_q` of `lpc_host_port` and `snapshot_q` of `lpc_firewall`, and three gates of background-hold logic in the glue module `lpc_home`.
-24. The reference model takes a REQ sent in the cycle in which the response of its tag leaves the device as a duplicate, while the RTL and the interface specification (section Requests and responses) take it as a new request. No test reuses a tag in that cycle, so no run shows it, but a host model that does would fail on a correct response.
+1. The full default build was last synthesized before the APB read path was
+   registered and before the tracker and dispatch splits, and that run missed
+   360 MHz on the APB read path. The paths from the reset synchronizer can be
+   timed only after placement, and the netlist has not been checked for
+   equivalence against the RTL (implementation chapter, section Full default
+   build).
+2. The configuration units with the registered APB port meet 360 MHz alone,
+   but the full build with the APB port budgets of syn/constraints.sdc has not
+   been timed since the port was registered (implementation chapter, section
+   APB port).
+3. The RAM wrappers and the RAM-backed `lpc_fifo` rely on two behaviours of
+   the macro models in rtl/common/macros: a read of the address written in the
+   same cycle returns the old word, and read data holds while no read is
+   enabled. The ASAP7 fakeram liberty files state neither, so both must be
+   confirmed for the macros that are taped out.
+4. The snoop filter's wait queues, several sets per home and several eviction
+   entries are checked by the bound checkers and the home and snoop-filter
+   unit testbenches, not by the Murphi models, and no top-level test measures
+   the wait for a way (verification chapter, section Limits of the checks).
+5. `make model` ran past its 300 s limit under a machine load of about 30, and
+   its figures come from runs at a load of about 10. The run of the earlier
+   victim rule needs about 530 s and is run by hand (verification chapter,
+   section Protocol models).
+6. `lpc_tracker` synthesized alone at the reduced sizes misses 360 MHz by
+   0.6 ps on a port-to-port path through the DRS pick, and its next paths have
+   little margin, so its layout can still fail until the DRS pick starts from
+   registered state (implementation chapter, section Tracker port-to-port
+   paths).
+7. The reference model does not see stores in a host cache and takes a host's
+   modified data into the serial order only at its dirty BIRSP. A read answered
+   while another host holds the line exclusive is therefore flagged only when
+   that grant came before the read was sent.
+8. The eviction tests run on the `h8m3` build only, because in the default
+   test build a port has fewer lines than its snoop filter has entries. They
+   assume the set index of the microarchitecture document.
+9. Traffic to allocated extents runs only on builds with 16 KB extents,
+   because every extent is zeroed after reset. The `stock` build (256 MB
+   extents) runs only `default_build` (verification chapter, section
+   Top-level builds).
+10. The two-core `.ci/run` passed within its 100-minute limit but missed the
+    150-minute CPU aim, mostly in the C++ of the five top-level builds and
+    their tests (verification chapter, section CI time).
+11. The formal proofs run at small sizes, and the host-port proof and the two
+    home proofs are bounded at 10 cycles, which misses a long wait behind
+    other ops on a line. Larger sizes and depths ran past the time budget of
+    `make formal` (verification chapter, section Formal proofs).
+12. Every cover point was hit in the last `.ci/run`, but `reset_home_birsp`
+    is hit only once and depends on the cycle in which reset falls, and
+    `corner_release_busy` is weaker than the corner case it stands for
+    (verification chapter, section Coverage).
+13. The top-level model sees a BI only when its BIREQ leaves the device, so it
+    treats a BIREQ within 32 cycles of a stray BIRSP of its id as free and
+    checks only the other lines for it. The snoop-filter unit testbench checks
+    that race (verification chapter, section Limits of the checks).
+14. `make pnr` has laid out 20 of the 37 units of the reduced build, each clean
+    in the layout table. `lpc_data_buf` failed global routing in both attempts
+    beside its RAM macros. Units changed since their layout must be laid out
+    again, and no parent of sub-units placed as macros has been laid out
+    (implementation chapter, section Layout results).
+15. `make gls` fails. With the libraries at Verilator's default optimization
+    the mixed runs (tb_top in RTL with one unit of the 16 KB-extent netlist in
+    place) failed for `lpc_capacity` (and so `lpc_config`), `lpc_addr_decode`
+    and the host side, and `lpc_home` did not finish bring-up in the time
+    given. For `lpc_capacity` the cause is Verilator: dv/gls/tb_gls_capacity.sv
+    runs the RTL and the netlist side by side, the netlist holds two outputs
+    one cycle too long at the default and not at `-O0`, and Icarus runs it like
+    the RTL. At `-O0` (now the default of `GLS_VERILATOR_OPT`) the mixed run of
+    `lpc_capacity` passes. The other units have no mixed run at `-O0` yet (the
+    `lpc_addr_decode` run showed no error by cycle 11,000 and was stopped),
+    because the libraries take 3 to 4 times as long to build at `-O0`, and the
+    whole-netlist test has not run (implementation chapter, section Gate-level
+    runs). The netlist of these runs predates the RTL changes to the tracker,
+    the host port and the home's background entry.
+16. The reset check of `make gls` samples the outputs with every input idle and
+    the AXI ready inputs low, and the gate-level runs have zero delay, so they
+    do not check timing. Its failure path was run only against a stand-in
+    `lpc_top` with one output bit at X and one at Z, which it named and failed.
+17. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps
+    the BI slots, eviction entries and snoop-filter ways that wait on its
+    answer, so requests of other hosts to shared lines of that home can wait
+    on them. The interface specification (section Tracker and read-buffer
+    shares) names this as a limit, and no test shows it.
+18. A release drain waits for the requests of the released extent that held a
+    tracker entry at the release, so a host that holds back its NDR or DRS
+    credits with requests to that extent still delays its zeroing. Scrub reads
+    have no read-buffer reserve and wait while such hosts fill a home's read
+    buffer.
+19. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so a
+    one-port home of 2,048 entries has queues of 4,096 for at most 2,052
+    waiting entries. Sizing them by the tracker entries would halve that RAM
+    and change the default build.
+20. The register header check reads the register file of the `tb_config`
+    builds, not the default build, and compares read-back only for registers
+    whose writable bits the header gives (verification chapter, section Tests).
+21. The regulator keeps a host within 3% of its rate over every 10,000-cycle
+    window only above the rate that the interface specification (section
+    Regulator) gives for its burst. Below it the burst alone can pass the 3%
+    figure.
+22. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
+    the limit of 1.5, on about 500 reads each, so the margin is small.
+23. The house-style review left these open: comment labels in the home,
+    tracker, host-port and QoS-register files, literal widths in `lpc_home`,
+    `lpc_regs_qos` and `lpc_bi_engine`, flop enables for the registers of
+    `lpc_tracker.sv` that load every cycle (about lines 280 to 286), for
+    `req_owed_q` of `lpc_host_port` and for `snapshot_q` of `lpc_firewall`,
+    and three gates of background-hold logic in the glue module `lpc_home`.
+24. The reference model takes a REQ sent in the cycle in which the response of
+    its tag leaves the device as a duplicate, where the RTL and the interface
+    specification (section Requests and responses) take it as a new request.
+    No test reuses a tag in that cycle, so no run shows it.

@@ -139,10 +139,12 @@ Release builds
 
 ``make test-release`` runs the tests of the builds listed in
 dv/tests/release_builds with the same script and options as ``make test``.
-It was last run on the current RTL on an 8-core machine, one build at a time,
-and passed 5 tests of 5 in 3,448 s of wall clock. Its builds took 7,954 CPU
-seconds to compile (``range_max`` 2,154, ``home2048`` 3,514, ``stock`` 1,159
-and ``sf128k`` 1,127) and 422 to run.
+Its last full run was made on the RTL of an earlier commit, one build at a
+time on an 8-core machine, and passed 5 tests of 5 in 3,448 s of wall clock.
+Its builds took 7,954 CPU seconds to compile (``range_max`` 2,154,
+``home2048`` 3,514, ``stock`` 1,159 and ``sf128k`` 1,127) and 422 to run.
+``home2048`` was run again on a later commit, and that result is in the
+README.
 
 Coverage
 --------
@@ -167,6 +169,13 @@ It then runs scripts/cover_points.py on the merged file, which prints every
 cover point of dv/coverage/cover_points.list with its count and fails on a
 point that is missing or at zero. ``make coverage`` fails if that script fails
 or is missing.
+
+Two cover points need care. ``reset_home_birsp`` is hit once, in
+``sf_reset_bi``, and only when reset falls in a burst of BI answers, so a
+change of host-side latency can leave it at zero, and ``make coverage`` will
+then fail. ``corner_release_busy`` counts a release that meets any busy
+tracker entry, which is weaker than the corner case of a release while the
+extent's owner still has reads in flight.
 
 Formal proofs
 -------------
@@ -240,6 +249,26 @@ is left out of ``make model``. You run it alone with::
 
    make model-faults MODEL_FAULTS=bi_victim_idle MODEL_LIMIT=900
 
+Limits of the checks
+--------------------
+
+The Murphi models check the bound on the wait for a way with one set of one
+way and one eviction entry. The wait queues of the snoop filter, several sets
+per home and several eviction entries are checked only by the bound checkers
+and by the unit testbenches of the home and the snoop filter.
+``sf_evict_all_busy`` reaches the wait for a way at the top level but does not
+measure it. With 8 request slots per home, at most 8 ways of a set can wait on
+a BI at once.
+
+The top-level reference model sees a BI only when its BIREQ leaves the
+device, so it cannot tell a stray BIRSP that must be dropped from one whose
+outcome is free. It treats a BIREQ within 32 cycles of a stray of its id as
+free, takes the host's answer to it as the stray of the next BI of that id,
+and checks only the other lines for them. When such a BI ends before the host
+has answered, the model expects the stray's error record from that later
+answer. This assumes the clean answers that ``sf_stray_birsp`` sends. The
+race itself is checked by the snoop-filter unit testbench.
+
 Continuous integration
 ----------------------
 
@@ -269,11 +298,59 @@ CI time
 -------
 
 CI stops a run at 120 minutes, and the machine that runs it may have only two
-cores. ``.ci/run`` restricted to two cores (``taskset -c 0,1``) must therefore
-end within 100 minutes. Both cores stay busy until the pool ends on its short
-mutant jobs, so the wall clock of such a run is about half of its CPU time,
-and only less CPU can shorten it. The README gives the limits and the wall and
-CPU seconds of each target in the last ``.ci/run`` on a clean clone.
+cores. ``.ci/run`` restricted to two cores must therefore end within
+100 minutes, and on eight cores it aims at 30 minutes. To measure it as CI
+would, run it on a clean clone with no layout running on the same cores::
+
+   taskset -c 0,1 .ci/run
+
+``nproc`` then reports 2, so ``make ci`` runs a pool of two jobs. Both cores stay busy
+until the pool ends on its short mutant jobs, so the wall clock of such a run
+is about half of its CPU time, and only less CPU can shorten it. The totals of
+the last runs are in the README.
+
+The last two-core run, on a clean clone of commit 259a387, gave the figures
+below for each target. ``make test`` and ``make mutants`` share the pool, so
+both show its wall clock, and ``make lint``, ``make elab`` and
+``make formal`` run beside it with one job each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 18 18
+
+   * - Target
+     - Status
+     - Wall s
+     - CPU s
+   * - ``make lint``
+     - passed
+     - 1,643
+     - 555
+   * - ``make test``
+     - 180 passed, 0 failed, 2 known failures
+     - 4,820
+     - 8,275
+   * - ``make elab``
+     - passed
+     - 1,526
+     - 512
+   * - ``make coverage``
+     - passed
+     - 7
+     - 7
+   * - ``make formal``
+     - 11 of 11
+     - 335
+     - 285
+   * - ``make mutants``
+     - 45 killed, 2 waived
+     - 4,820
+     - 1,297
+
+In that run the top-level builds took from 461 CPU s (``default``) down to
+332 (``range_min``) to compile. Since then the release drain has changed,
+``qos_bg_reserve`` passes on the default build, and ``make test`` passed 182
+tests of 182 on four cores.
 
 Most of the CPU goes into compiling the C++ that Verilator writes for the five
 top-level builds and into running the top-level tests. scripts/tests.py keeps
@@ -310,52 +387,31 @@ the compile time down as follows.
        compiled earlier in the same run are reused, mostly the Verilator
        runtime of each kind of build
 
-The compile CPU seconds of the five top-level builds, first in the last
-``.ci/run`` on a clean clone before these joins and the two smaller libraries,
-and then in the job pool of ``make ci`` (``make test`` and ``make mutants``)
-run by itself on two cores of the same machine:
+An earlier run of the pool alone (``make test`` and ``make mutants``) on two
+cores, with 171 tests and 43 mutants, shows where the CPU goes. Its 48 builds
+took 3,111 CPU s to compile, 1,044 of them for the 43 unit testbenches, and
+the five top-level builds took the figures below. The tests took 3,590 CPU s
+to run (``default`` 2,057 and ``h8m3`` 774) and the mutants 1,105. The pool
+used 7,857 CPU s in 3,962 s of wall clock, so both cores were busy to its end.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 50 50
 
    * - Build
-     - Homes only as a library
-     - Now
-     - Change
+     - Compile CPU s
    * - ``default``
-     - 930
      - 454
-     - −476
    * - ``minimal``
-     - 874
      - 432
-     - −442
    * - ``h8m3``
-     - 1,079
      - 499
-     - −580
    * - ``h2m16``
-     - 953
      - 463
-     - −490
    * - ``range_min``
-     - 643
      - 219
-     - −424
    * - all five
-     - 4,479
      - 2,067
-     - −2,412
-
-In that pool run the 48 builds took 3,111 CPU s to compile (the 43 unit
-testbenches 1,044 of them), the 171 tests 3,590 to run (``default`` 2,057 and
-``h8m3`` 774) and the 43 mutants 1,105. The pool used 7,857 CPU s in 3,962 s
-of wall clock, so both cores were busy to its end. With ``make lint``,
-``make elab`` and ``make formal`` at their figures in the README (555, 528 and
-316 CPU s), a two-core ``.ci/run`` comes to about 9,260 CPU s, or about 78
-minutes. The two-core ``.ci/run`` of these changes, with 182 tests and 47
-mutant rows, passed in 4,829 s (80 minutes), as the README gives it.
 
 The changes below were measured and left out.
 
@@ -387,9 +443,7 @@ The changes below were measured and left out.
    * - ``-Og`` on ``default``
      - compile 903 CPU s against 1,083, tests 18% to 43% slower
        (``same_line_hosts`` 210 s against 154, ``perf_read`` 66 against 46)
-     - a loss on ``default``; on ``minimal``, ``h2m16`` and ``range_min``
-       it was estimated to save 400 CPU s before the joins halved their
-       compile time, not made
+     - a loss on ``default``, not tried on the other builds since the joins
    * - clang 14 in place of gcc 12
      - unit ``sf`` build 285 CPU s against 68
      - left out

@@ -28,8 +28,10 @@ macros).
 
 scripts/synth_report.py then prints the cell count, the macro count, the worst
 setup slack, the ten worst endpoints, and the cells, flops, macros and area
-of every kept unit. It fails
-if a report or a section of one is missing.
+of every kept unit. It fails if a report or a section of one is missing. The
+area is the standard-cell and macro area before placement, and a unit's row
+leaves out the kept units below it. syn/timing.tcl also writes the three worst
+paths in full to a file beside the report.
 
 .. list-table::
    :header-rows: 1
@@ -64,16 +66,20 @@ Full default build
 ~~~~~~~~~~~~~~~~~~
 
 The last ``make synth`` of the full build was run before the APB read path was
-registered. Its worst path was the combinational APB read path (−1,075 ps from
-``apb_penable`` to ``apb_prdata``). Every register-to-register path met the
-clock, the worst with +724.8 ps from the P2 op register of ``lpc_home_pipe``
-to its P2 entry register. The paths from the reset synchronizer to the APB
-outputs and to the decoder-window state of ``lpc_regs_dec`` showed
-−138,328 ps.
+registered. Its worst path was the combinational APB read path from
+``apb_penable`` to ``apb_prdata``. Every register-to-register path met the
+clock, the worst from the P2 op register of ``lpc_home_pipe`` to its P2 entry
+register. The paths from the reset synchronizer to the APB outputs and to the
+decoder-window state of ``lpc_regs_dec`` failed by far, and they can be timed
+only once placement has built the reset tree. The README gives the slacks,
+the run time and the memory. On the full build the listing of the three worst
+paths in full did not finish and was stopped.
 
 The full build has not been synthesized again since the APB change, the
-forward copy, the split of the tracker and the read-buffer reservation, so
-the area table has no row for ``lpc_home_rbuf_quota``. The reduced build,
+forward copy, the split of the tracker and the dispatch, and the read-buffer
+reservation. The area table in the README therefore has no row for
+``lpc_home_rbuf_quota``, and its rows of ``lpc_tracker`` and
+``lpc_media_dispatch`` hold the logic of their sub-units. The reduced build,
 synthesized after those changes, meets the clock before placement, but its
 APB port and its units are smaller than those of the default build. The
 netlist has not been checked for equivalence against the RTL.
@@ -96,7 +102,7 @@ The APB port captures each transfer in its setup cycle and completes it with
 one wait state. The register bus, the read multiplexer of the decoder window
 (768 words in the default build) and every register write therefore run from
 flop to flop, and ``apb_prdata`` and ``apb_pslverr`` come from flops. The
-configuration units synthesized alone meet 360 MHz with +1,109 ps
+configuration units synthesized alone meet 360 MHz
 (``make synth SYNTH_TOP=lpc_config``, ports at 30% of the cycle). The full
 build with the APB port budgets of syn/constraints.sdc has not been timed
 since this change.
@@ -110,17 +116,15 @@ output ports has 1,062 ps (the cycle less 833 ps at each end and 50 ps of
 uncertainty). In the synthesis of the whole build both ends are registers of
 other units, so these paths do not show there.
 
-The free check of a bank used to drive ``trk_fw_freed`` directly. The path ran
-from the port ``pipe_trk_replay_entry_p2`` through the ``next_q`` and host
-reads, the forward decision of a replay, the one-hot decode of the events and
-the free check to the port ``trk_fw_freed``, and about 330 ps of it lay in
-``lpc_tracker_bank``. ``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker``
-gave −113.1 ps on it in its last run before the change, with all 68 bits of
-``trk_fw_freed`` failing and no other endpoint, and earlier runs of the same
-logic gave −47.5 to −89.4 ps. Each bank now registers its freed vector
-(microarchitecture document, section Home pipeline and tracker), and the
-quota dropped its own input register, so a free reaches the quota use as
-late as before.
+Each bank registers its freed vector (microarchitecture document, section
+Home pipeline and tracker), because the path from the port
+``pipe_trk_replay_entry_p2`` through a bank's free check to the port
+``trk_fw_freed`` failed while the check drove the port directly. The quota
+takes the registered vector without an input register of its own, so a free
+reaches the quota use in the same cycle as it did before. Runs of
+``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`` on that earlier
+logic gave −47.5 to −113.1 ps on the one path, so the slack of a path can
+move by tens of picoseconds from one run to the next.
 
 The same command after the change gives a worst setup slack of −0.6 ps on one
 endpoint, with no path through ``trk_fw_freed`` among the ten worst. The path
@@ -129,14 +133,13 @@ runs from ``rsp_pipe_drs_ready`` through the pick of a local DRS in
 the tag) to ``pipe_rsp_drs``. The next ones, at +34.5 ps and above, run from
 the same ready flags to other bits of the DRS tag and from
 ``pipe_trk_replay_entry_p2`` to the replay flags of P2. Both kinds lie within
-the spread of runs of the same logic, so the layout of ``lpc_tracker`` can
-still fail on them. ``lpc_tracker_bank``
-alone (``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker_bank``) has
-+1,482.7 ps and no path from an input port to an output port, and
-``lpc_home_quota`` alone (``make synth SYNTH_BUILD=reduced
-SYNTH_TOP=lpc_home_quota``) has +1,301.3 ps, with +1,411.6 ps from
-``trk_quota_freed`` to its first count register. These runs keep no sub-unit
-as a module.
+that spread, so the layout of ``lpc_tracker`` can still fail on them until the
+DRS pick starts from registered state. ``lpc_tracker_bank`` alone
+(``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker_bank``) has
++1,482.7 ps and no path from an input port to an output port, and ``lpc_home_quota``
+alone (``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_home_quota``) has
++1,301.3 ps, with +1,411.6 ps from ``trk_quota_freed`` to its first count
+register. These runs keep no sub-unit as a module.
 
 Layout
 ------
@@ -244,6 +247,31 @@ global routing repair on estimated parasitics. The core is sized at 40%
 utilization, and lower for a unit whose ports need more core edge (three M4 or
 M5 tracks per port) or whose core would be under 10 um on a side
 (syn/pnr_floorplan.tcl).
+
+Layout results
+~~~~~~~~~~~~~~
+
+The layout table of the README has one row per unit of syn/pnr_units. The
+layout columns are those that scripts/pnr_report.py prints, and the synthesis
+column gives the cells of one instance in the synthesis of the whole reduced
+build, or of the unit synthesized alone where the row says so. A unit laid
+out alone has more cells after layout because of its port, clock, repair and
+hold buffers. The slacks are from the final netlist on the parasitics that
+OpenRCX extracted, setup at the slow corner (WC) and hold at the fast corner
+(BC). A row marked not run waits for a later run of ``make pnr``.
+
+``lpc_data_buf`` failed global routing at 40% and at 25% core utilization
+(9,907 cells in the second attempt). The congestion lies beside its RAM
+macros, whose pins all sit on one edge in M4, so the next attempt needs a
+macro placement that turns those edges toward open core.
+
+These units have changed since their layout and must be laid out again:
+
+* ``lpc_home_arb``, for the background rule counted in picks;
+* ``lpc_home_quota`` and ``lpc_home_rbuf_quota``, for the reserves and the
+  pool, with ``lpc_home_reserve`` inside both, and the background entry;
+* ``lpc_regs_qos``, ``lpc_firewall``, ``lpc_tracker_bank`` and
+  ``lpc_home_level``.
 
 Gate-level runs
 ---------------

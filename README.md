@@ -154,9 +154,9 @@ of their sub-units.
 ### Layout of the reduced build (make pnr)
 
 Each row is one layout with `make pnr UNIT=name` at the parameters that the
-unit has inside the reduced build. Slacks are from the final netlist with
-extracted parasitics, setup at the slow corner and hold at the fast corner
-(implementation chapter, section Layout results).
+unit has inside the reduced build, with setup slack at the slow corner and
+hold slack at the fast corner (implementation chapter, section Layout
+results).
 
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -226,10 +226,10 @@ feature not yet built, or a weakness found by a test, a model or a review.
    its figures come from runs at a load of about 10. The run of the earlier
    victim rule needs about 530 s and is run by hand (verification chapter,
    section Protocol models).
-6. `lpc_tracker` synthesized alone at the reduced sizes misses 360 MHz by
-   0.6 ps on a port-to-port path through the DRS pick, and its next paths have
-   little margin, so its layout can still fail until the DRS pick starts from
-   registered state (implementation chapter, section Tracker port-to-port
+6. `lpc_tracker` synthesized alone at the reduced sizes narrowly misses
+   360 MHz on a port-to-port path through the DRS pick, and its next paths
+   have little margin, so its layout can still fail until the DRS pick starts
+   from registered state (implementation chapter, section Tracker port-to-port
    paths).
 7. The reference model does not see stores in a host cache and takes a host's
    modified data into the serial order only at its dirty BIRSP. A read answered

@@ -46,7 +46,7 @@ hand-written SystemVerilog on one clock, aimed at 360 MHz on ASAP7.
 | doc/design_review.rst | the review findings and the tests that cover them |
 | doc/protocol_models.rst | the Murphi models of the back-invalidate protocol and home pipeline |
 | doc/test_plan.rst | the tests and what each one checks |
-| doc/verification.rst | how to run the tests, coverage, proofs, mutants, lint and CI, the test builds, CI time and the limits of the reference model |
+| doc/verification.rst | how to run the tests, coverage, proofs, mutants, lint and CI, the test builds, CI time and the limits of the checks |
 | doc/implementation.rst | how to run synthesis, layout and the gate-level checks, and how to read their results |
 | sw/include/lpc_regs.h | the register map for software |
 
@@ -96,7 +96,7 @@ placement, without wire load.
 | Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
-| Worst setup slack at 360 MHz, full default build, every path | at least 0 ps | −138,328 ps, on paths that start at the reset synchronizer (one net of 70,550 pins before placement, known issues) | `make synth` |
+| Worst setup slack at 360 MHz, full default build, every path | at least 0 ps | −138,328 ps, on paths that start at the reset synchronizer (one net of 70,550 pins before placement, known issue 1) | `make synth` |
 | Worst setup slack at 360 MHz, full default build, without the paths from the reset synchronizer | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps; worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
 | Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (by unit below) | `make synth` |
 | Wall time and peak memory of `make synth`, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB in all: Yosys 54 min and 2.1 GB, netlist into OpenROAD 4 min and 7.4 GB, timing 26 min and 15.5 GB to the summary, then 5 min of the full listing of the three worst paths before it was stopped | `make synth` |

@@ -222,9 +222,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
    entries are checked by the bound checkers and the home and snoop-filter
    unit testbenches, not by the Murphi models, and no top-level test measures
    the wait for a way (verification chapter, section Limits of the checks).
-5. `make model` ran past its 300 s limit under a machine load of about 30, and
-   its figures come from runs at a load of about 10. The run of the earlier
-   victim rule needs about 530 s and is run by hand (verification chapter,
+5. `make model` can run past its time limit on a loaded machine, and its
+   figures come from runs at a lower load. The run of the earlier victim
+   rule takes longer than the limit and is run by hand (verification chapter,
    section Protocol models).
 6. `lpc_tracker` synthesized alone at the reduced sizes narrowly misses
    360 MHz on a port-to-port path through the DRS pick, and its next paths
@@ -246,16 +246,16 @@ feature not yet built, or a weakness found by a test, a model or a review.
     150-minute CPU aim, mostly in the C++ of the five top-level builds and
     their tests (verification chapter, section CI time).
 11. The formal proofs run at small sizes, and the host-port proof and the two
-    home proofs are bounded at 10 cycles, which misses a long wait behind
-    other ops on a line. Larger sizes and depths ran past the time budget of
+    home proofs are bounded in depth, which misses a long wait behind other
+    ops on a line. Larger sizes and depths ran past the time budget of
     `make formal` (verification chapter, section Formal proofs).
 12. Every cover point was hit in the last `.ci/run`, but `reset_home_birsp`
     is hit only once and depends on the cycle in which reset falls, and
     `corner_release_busy` is weaker than the corner case it stands for
     (verification chapter, section Coverage).
 13. The top-level model sees a BI only when its BIREQ leaves the device, so it
-    treats a BIREQ within 32 cycles of a stray BIRSP of its id as free and
-    checks only the other lines for it. The snoop-filter unit testbench checks
+    treats a BIREQ shortly after a stray BIRSP of its id as free and checks
+    only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
 14. `make pnr` has laid out 20 of the 37 units of the reduced build, each clean
     in the layout table. `lpc_data_buf` failed global routing in both attempts

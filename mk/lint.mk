@@ -1,4 +1,4 @@
-# Lint of the default and minimal builds
+# Lint of the builds, the testbenches, the RTL format and the unit list of make pnr
 
 .PHONY: lint
 lint:

@@ -107,10 +107,14 @@ export GDS_ALLOW_EMPTY  = fake.*
 # unit whose ports need more core edge than its cells give.
 export CORE_UTILIZATION ?= 40
 # The RAM macros of lpc_data_buf have all their pins on one edge in M4, and
-# global routing ran out of M4 to M6 tracks beside them at 40%, so that unit
-# gets a larger core
+# global routing ran out of M4 to M6 tracks beside them when the macro
+# placer packed them together. That unit places its macros by hand in two
+# columns with the pin edges facing the core boundary, which needs a tall
+# core.
 ifeq ($(LPC_TOP),lpc_data_buf)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION    = 26
+export CORE_ASPECT_RATIO   = 4.7
+export MACRO_PLACEMENT_TCL = $(LPC_ROOT)/syn/pnr_data_buf_macros.tcl
 endif
 export PLACE_DENSITY    ?= 0.60
 export PRE_FLOORPLAN_TCL = $(LPC_ROOT)/syn/pnr_floorplan.tcl

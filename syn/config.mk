@@ -112,9 +112,11 @@ export CORE_UTILIZATION ?= 40
 # columns with the pin edges facing the core boundary, which needs a tall
 # core.
 ifeq ($(LPC_TOP),lpc_data_buf)
-export CORE_UTILIZATION    = 26
-export CORE_ASPECT_RATIO   = 4.7
-export MACRO_PLACEMENT_TCL = $(LPC_ROOT)/syn/pnr_data_buf_macros.tcl
+export CORE_UTILIZATION     = 26
+export CORE_ASPECT_RATIO    = 4.7
+export MACRO_PLACEMENT_TCL  = $(LPC_ROOT)/syn/pnr_data_buf_macros.tcl
+export PRE_CTS_TCL          = $(LPC_ROOT)/syn/pnr_hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LPC_ROOT)/syn/pnr_hold_buffers.tcl
 endif
 export PLACE_DENSITY    ?= 0.60
 export PRE_FLOORPLAN_TCL = $(LPC_ROOT)/syn/pnr_floorplan.tcl

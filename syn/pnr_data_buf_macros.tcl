@@ -1,19 +1,5 @@
 # Macro placement of lpc_data_buf
 
-# The RAM macros have every signal pin on their west edge in M4, so they are
-# stacked in two columns along the west and east sides of a tall core with
-# the pin edges turned toward the core boundary. Nearly all of their data
-# nets run to ports, and a channel of standard cells between each pin edge
-# and the boundary lets them leave on M4 without crossing a macro. The
-# address, enable and forward-copy nets reach the pins over the macros on
-# M5 to M7.
-#
-# West column, pins west (R0): the write-RAM tiles of the data bits.
-# East column, pins east (MY): the read-RAM tiles, then the write-RAM tile
-# of the byte mask, which has no read-RAM partner.
-# Each write-RAM data tile sits at about the height of the read-RAM tile
-# that takes its forward copies, so the copy nets cross the core straight.
-
 # Boundary channel width, halo included, in microns
 set channel_width 10.0
 
@@ -52,6 +38,11 @@ if {[dict size $write_tiles] == 0 || [dict size $read_tiles] == 0} {
 }
 
 # Split the tiles between the columns
+# Every signal pin of these macros sits on one edge in M4, and nearly all of
+# their data nets run to ports, so each column faces its pin edge toward the
+# core boundary across a channel of standard cells. A write tile of data bits
+# goes west beside the read tile that takes its forward copies, and the tile
+# of the byte mask, which has no such partner, goes east.
 set west_column {}
 set east_column {}
 foreach column [lsort -integer [dict keys $read_tiles]] {

@@ -107,10 +107,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 # unit whose ports need more core edge than its cells give.
 export CORE_UTILIZATION ?= 40
 # The RAM macros of lpc_data_buf have all their pins on one edge in M4, and
-# global routing ran out of M4 to M6 tracks beside them when the macro
-# placer packed them together. That unit places its macros by hand in two
-# columns with the pin edges facing the core boundary, which needs a tall
-# core.
+# global routing ran out of M4 to M6 tracks beside them where the flow's
+# macro placer put them. That unit places them by hand in two columns along
+# the sides of a tall core (syn/pnr_data_buf_macros.tcl), and its hold
+# repair may use the platform's hold buffers (syn/pnr_hold_buffers.tcl).
 ifeq ($(LPC_TOP),lpc_data_buf)
 export CORE_UTILIZATION     = 26
 export CORE_ASPECT_RATIO    = 4.7

@@ -1,11 +1,11 @@
 # Hold buffers for lpc_data_buf
 
 # Free the platform's hold buffers (HB1xp67 to HB4xp67) for the hold repair
-# of CTS and global routing. Each RAM write-data pin fed from a port needs
-# about 60 to 75 ps at the fast corner against the 50 ps hold of the macro,
-# which takes five or six BUFx2 per pin and runs the repair out of buffers.
-# The platform keeps them out only through its pattern for fractional-drive
-# cells, so the pattern is expanded to cell names without them.
+# of CTS and global routing. Every RAM write-data pin that a port feeds
+# starts about 60 to 75 ps short of hold at the fast corner, because the
+# macros need 50 ps, and with BUFx2 alone the CTS repair stopped at its
+# buffer limit. The platform shuts these cells out only through its pattern
+# for fractional-drive cells, so the list is expanded to names without them.
 set dont_use {}
 foreach pattern $::env(DONT_USE_CELLS) {
   foreach cell [get_lib_cells -quiet $pattern] {

@@ -5,6 +5,7 @@ set channel_width 10.0
 
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
+# Read the core box
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]

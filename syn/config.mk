@@ -107,10 +107,16 @@ export GDS_ALLOW_EMPTY  = fake.*
 # unit whose ports need more core edge than its cells give.
 export CORE_UTILIZATION ?= 40
 # The RAM macros of lpc_data_buf have all their pins on one edge in M4, and
-# global routing ran out of M4 to M6 tracks beside them at 40%, so that unit
-# gets a larger core
+# global routing ran out of M4 to M6 tracks beside them where the flow's
+# macro placer put them. That unit places them by hand in two columns along
+# the sides of a tall core (syn/pnr_data_buf_macros.tcl), and its hold
+# repair may use the platform's hold buffers (syn/pnr_hold_buffers.tcl).
 ifeq ($(LPC_TOP),lpc_data_buf)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION     = 26
+export CORE_ASPECT_RATIO    = 4.7
+export MACRO_PLACEMENT_TCL  = $(LPC_ROOT)/syn/pnr_data_buf_macros.tcl
+export PRE_CTS_TCL          = $(LPC_ROOT)/syn/pnr_hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LPC_ROOT)/syn/pnr_hold_buffers.tcl
 endif
 export PLACE_DENSITY    ?= 0.60
 export PRE_FLOORPLAN_TCL = $(LPC_ROOT)/syn/pnr_floorplan.tcl

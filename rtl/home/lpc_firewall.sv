@@ -1,4 +1,4 @@
-// Home firewall bank and release drain
+// Home firewall bank
 
 module lpc_firewall
   import lpc_pkg::*;
@@ -15,7 +15,7 @@ module lpc_firewall
   input logic clk,
   input logic rst_n,
 
-  // Bank read at P0, result at P1
+  // Bank read
   input  logic [   LINE_W-1:0] pipe_fw_line_p0,
   output logic [NUM_HOSTS-1:0] fw_pipe_mask_p1,
   output logic                 fw_pipe_shared_p1,
@@ -96,7 +96,7 @@ module lpc_firewall
       end
     end
 
-    // Read the bank for the op at P0
+    // Read the bank
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fw_pipe_mask_p1   <= '0;
@@ -107,10 +107,10 @@ module lpc_firewall
       end
     end
 
-    // Refuse a release while the drain queue is full
+    // Refuse a release when full
     assign fw_arb_cfg_ready = !(cap_home_cfg.kind == CFG_RELEASE && drain_full);
 
-    // Register the release for the entry compare
+    // Register the release
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         release_q <= 1'b0;
@@ -127,9 +127,10 @@ module lpc_firewall
       end
     end
 
-    // Snapshot the busy entries of the released extent one cycle after the
-    // release. The release is taken only with P1 to P4 empty, so no entry is
-    // allocated in that cycle and a line register of a busy entry is stable.
+    // Snapshot busy entries
+    // The snapshot is taken one cycle after the release. The release is taken
+    // only with P1 to P4 empty, so no entry is allocated in that cycle and the
+    // line register of a busy entry is stable.
     always_comb begin
       for (int unsigned e = 0; e < HomeEntries; e++) begin
         release_match[e] = (trk_fw_line[e][ExtentLow+:ExtentW] == release_extent_q);
@@ -147,13 +148,14 @@ module lpc_firewall
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         snapshot_q <= '0;
-      end else begin
+      end else if (release_q || (trk_fw_freed != '0)) begin
         snapshot_q <= snapshot_d;
       end
     end
 
-    // Report extents whose snapshot has drained, one per cycle. The newest
-    // release is left out in the cycle before its entries reach the snapshot.
+    // Report drained extents
+    // One extent is reported per cycle. The newest release is left out in the
+    // cycle before its entries reach the snapshot.
     assign eligible_base = (snapshot_q == '0) ? drain_level - DrainLevelW'(release_q) : eligible_q;
     assign drain_pop     = (eligible_base != '0);
 

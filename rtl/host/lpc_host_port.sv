@@ -216,16 +216,16 @@ module lpc_host_port
     .clear_drs_tag    (drs_pick.tag)
   );
 
-  // Drop a request whose tag is outstanding, otherwise mark the tag. A tag
-  // whose response is on the host wires this cycle still counts, so a request
-  // sent before the host saw the response is always a duplicate.
+  // Drop duplicate tags
+  // A tag whose response is on the host wires this cycle still counts, so a
+  // request sent before the host saw the response is always a duplicate.
   assign in_outstanding = in_in_table ||
                           (ndr_valid_q && (ndr_q.tag == in_req_q.tag)) ||
                           (drs_valid_q && (drs_q.tag == in_req_q.tag));
   assign in_pass = in_valid_q && !in_outstanding;
   assign in_drop = in_valid_q && in_outstanding;
 
-  // Bypass the buffer when it is empty
+  // Bypass an empty buffer
   assign port_dec_req_valid = !req_fifo_empty || in_pass;
   assign port_dec_req = req_fifo_empty ? in_req_q : req_fifo_head;
   assign req_taken = port_dec_req_valid && dec_port_req_ready;
@@ -247,8 +247,9 @@ module lpc_host_port
     .level    (req_fifo_level)
   );
 
-  // Return REQ credits once the tables are ready, one per cycle, while the
-  // regulator has a token
+  // Return REQ credits
+  // One credit per cycle is returned once the tables are ready and while the
+  // regulator has a token.
   assign host_req_credit = cap_port_init_done && (req_owed_q != '0) && reg_port_allow;
   assign port_reg_owed   = req_owed_q;
 
@@ -262,7 +263,7 @@ module lpc_host_port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_owed_q <= ReqCountW'(REQ_CREDITS);
-    end else begin
+    end else if (req_taken || in_drop || host_req_credit) begin
       req_owed_q <= req_owed_next;
     end
   end
@@ -289,7 +290,8 @@ module lpc_host_port
     end
   end
 
-  // Share the record output, a duplicate tag first
+  // Share the record output
+  // A duplicate-tag record goes ahead of a stray one.
   assign port_ras_err_valid = dup_err_valid_q || stray_err_valid_q;
   assign port_ras_err       = dup_err_valid_q ? dup_err_q : stray_err_q;
 
@@ -327,7 +329,7 @@ module lpc_host_port
     .level    (local_drs_level)
   );
 
-  // Arbitrate NDRs among the homes and the local queue
+  // Arbitrate NDRs
   assign ndr_req = {!local_ndr_empty, xbar_port_ndr_valid};
 
   lpc_rr_arb #(
@@ -386,7 +388,7 @@ module lpc_host_port
   assign host_ndr_valid = ndr_valid_q;
   assign host_ndr       = ndr_q;
 
-  // Arbitrate DRSs among the homes and the local queue
+  // Arbitrate DRSs
   assign drs_req        = {!local_drs_empty, xbar_port_drs_valid};
 
   lpc_rr_arb #(
@@ -446,7 +448,7 @@ module lpc_host_port
   assign host_drs_valid = drs_valid_q;
   assign host_drs       = drs_q;
 
-  // Pick a BIREQ head for reverse decode
+  // Pick a BIREQ head
   if (NUM_MEDIA > 1) begin : g_bireq_arb
     lpc_rr_arb #(
       .N(NUM_MEDIA)
@@ -528,9 +530,11 @@ module lpc_host_port
     .pending     (birsp_owed)
   );
 
-  // Pass a BIRSP to the home named in its BI id only while a BIREQ of that id
-  // is outstanding at this host, a miss answer first. Drop one whose id names
-  // no home silently, and one that no BIREQ asked for with a record.
+  // Check BIRSP ids
+  // A BIRSP passes to the home named in its BI id only while a BIREQ of that
+  // id is outstanding at this host, and a miss answer goes first. One whose id
+  // names no home is dropped silently, and one that no BIREQ asked for is
+  // dropped with a record.
   always_comb begin
     birsp_full_ext = '0;
     birsp_full_ext[NUM_MEDIA-1:0] = xbar_port_birsp_full;
@@ -551,7 +555,7 @@ module lpc_host_port
 
   assign port_dec_birsp_ready = !birsp_full_ext[dec_port_birsp.id[BiIdW-1-:MediaW]];
 
-  // Mark a BI id when its BIREQ goes to the host, clear it when the answer passes
+  // Track asked BI ids
   assign bireq_home = dec_port_bireq.id[BiIdW-1-:MediaW];
   assign bireq_slot = dec_port_bireq.id[BiSlotW-1:0];
 
@@ -572,8 +576,9 @@ module lpc_host_port
     end
   end
 
-  // Hold the record of a dropped BIRSP until the record output is free. The
-  // next drop waits at the head meanwhile, so no record is lost here.
+  // Hold the stray record
+  // The next drop waits at the head until the record output is free, so no
+  // record is lost here.
   assign stray_err_emit = stray_err_valid_q && !dup_err_valid_q;
   assign stray_err_room = !stray_err_valid_q || stray_err_emit;
 

@@ -30,55 +30,67 @@ module lpc_regs_qos
 
   localparam logic [QosRateW-1:0] RateReset = QosRateW'(1) << 16;
   localparam logic [QosBurstW-1:0] BurstReset = QosBurstW'(16);
-  localparam logic [7:0] Level1Reset = 8'd128;
-  localparam logic [7:0] Level2Reset = 8'd192;
-  localparam logic [7:0] Level3Reset = 8'd224;
-  localparam logic [31:0] OneLineWord = 32'h0001_0000;
+  localparam logic [LevelThresholdW-1:0] Level1Reset = LevelThresholdW'(128);
+  localparam logic [LevelThresholdW-1:0] Level2Reset = LevelThresholdW'(192);
+  localparam logic [LevelThresholdW-1:0] Level3Reset = LevelThresholdW'(224);
+  localparam logic [ApbDataW-1:0] OneLineWord = ApbDataW'(RateReset);
+
+  // Word address fields
+  localparam int unsigned QosIndexLsb = 2;
+  localparam int unsigned QosIndexW = 3;
+  localparam int unsigned QosBankLsb = QosIndexLsb + QosIndexW;
+  localparam int unsigned QosBankW = 3;
+  localparam int unsigned QosWindowLsb = QosBankLsb + QosBankW;
+
+  // Register fields
+  localparam int unsigned ControlEnableBit = 0;
+  localparam int unsigned ControlBurstLsb = 8;
+  localparam int unsigned LevelWordW = LoadLevels * LevelThresholdW;
 
   // Word offsets inside the window
-  localparam logic [2:0] BankWeight = 3'd0;
-  localparam logic [2:0] BankTrackerQuota = 3'd1;
-  localparam logic [2:0] BankRbufQuota = 3'd2;
-  localparam logic [2:0] BankRate = 3'd3;
-  localparam logic [2:0] BankControl = 3'd4;
-  localparam logic [2:0] BankLevel = 3'd5;
-  localparam logic [2:0] BankTrackerReserve = 3'd6;
-  localparam logic [2:0] BankRbufReserve = 3'd7;
-  localparam logic [2:0] LevelTracker = 3'd0;
-  localparam logic [2:0] LevelQueue = 3'd1;
+  localparam logic [QosBankW-1:0] BankWeight = QosBankW'(0);
+  localparam logic [QosBankW-1:0] BankTrackerQuota = QosBankW'(1);
+  localparam logic [QosBankW-1:0] BankRbufQuota = QosBankW'(2);
+  localparam logic [QosBankW-1:0] BankRate = QosBankW'(3);
+  localparam logic [QosBankW-1:0] BankControl = QosBankW'(4);
+  localparam logic [QosBankW-1:0] BankLevel = QosBankW'(5);
+  localparam logic [QosBankW-1:0] BankTrackerReserve = QosBankW'(6);
+  localparam logic [QosBankW-1:0] BankRbufReserve = QosBankW'(7);
+  localparam logic [QosIndexW-1:0] LevelTracker = QosIndexW'(0);
+  localparam logic [QosIndexW-1:0] LevelQueue = QosIndexW'(1);
 
-  logic [  NUM_HOSTS-1:0][    WeightW-1:0] weight_q;
-  logic [  NUM_HOSTS-1:0][     QuotaW-1:0] tracker_quota_q;
-  logic [  NUM_HOSTS-1:0][ RbufQuotaW-1:0] rbuf_quota_q;
-  logic [  NUM_HOSTS-1:0][     QuotaW-1:0] tracker_reserve_q;
-  logic [  NUM_HOSTS-1:0][ RbufQuotaW-1:0] rbuf_reserve_q;
-  logic [ReserveSumW-1:0]                  tracker_reserve_sum_q;
-  logic [ReserveSumW-1:0]                  rbuf_reserve_sum_q;
-  logic [  NUM_HOSTS-1:0][ReserveSumW-1:0] tracker_room_q;
-  logic [  NUM_HOSTS-1:0][ReserveSumW-1:0] rbuf_room_q;
-  logic [ReserveSumW-1:0]                  tracker_reserve_sum;
-  logic [ReserveSumW-1:0]                  rbuf_reserve_sum;
-  logic [            2:0][            7:0] level_tracker_q;
-  logic [            2:0][            7:0] level_queue_q;
-  logic [  NUM_HOSTS-1:0]                  enable_q;
-  logic [  NUM_HOSTS-1:0][   QosRateW-1:0] rate_q;
-  logic [  NUM_HOSTS-1:0][  QosBurstW-1:0] burst_q;
+  logic [  NUM_HOSTS-1:0][        WeightW-1:0] weight_q;
+  logic [  NUM_HOSTS-1:0][         QuotaW-1:0] tracker_quota_q;
+  logic [  NUM_HOSTS-1:0][     RbufQuotaW-1:0] rbuf_quota_q;
+  logic [  NUM_HOSTS-1:0][         QuotaW-1:0] tracker_reserve_q;
+  logic [  NUM_HOSTS-1:0][     RbufQuotaW-1:0] rbuf_reserve_q;
+  logic [ReserveSumW-1:0]                      tracker_reserve_sum_q;
+  logic [ReserveSumW-1:0]                      rbuf_reserve_sum_q;
+  logic [  NUM_HOSTS-1:0][    ReserveSumW-1:0] tracker_room_q;
+  logic [  NUM_HOSTS-1:0][    ReserveSumW-1:0] rbuf_room_q;
+  logic [ReserveSumW-1:0]                      tracker_reserve_sum;
+  logic [ReserveSumW-1:0]                      rbuf_reserve_sum;
+  logic [ LoadLevels-1:0][LevelThresholdW-1:0] level_tracker_q;
+  logic [ LoadLevels-1:0][LevelThresholdW-1:0] level_queue_q;
+  logic [  NUM_HOSTS-1:0]                      enable_q;
+  logic [  NUM_HOSTS-1:0][       QosRateW-1:0] rate_q;
+  logic [  NUM_HOSTS-1:0][      QosBurstW-1:0] burst_q;
+  logic [  NUM_HOSTS-1:0][       ApbDataW-1:0] control_word;
 
-  logic                                    in_window;
-  logic [            2:0]                  bank;
-  logic [            2:0]                  index;
-  logic                                    host_ok;
-  logic                                    regulator_bank;
-  logic                                    mapped;
-  logic [           31:0]                  byte_mask;
-  logic [           31:0]                  old_word;
-  logic [           31:0]                  new_word;
-  logic                                    write_hit;
+  logic                                        in_window;
+  logic [   QosBankW-1:0]                      bank;
+  logic [  QosIndexW-1:0]                      index;
+  logic                                        host_ok;
+  logic                                        regulator_bank;
+  logic                                        mapped;
+  logic [   ApbDataW-1:0]                      old_word;
+  logic [   ApbDataW-1:0]                      new_word;
+  logic                                        write_hit;
 
   // Decode the access
   assign in_window      = ((regs_qos_req.addr & RegWindowMask) == RegQosBase);
-  assign bank           = regs_qos_req.addr[7:5];
-  assign index          = regs_qos_req.addr[4:2];
+  assign bank           = regs_qos_req.addr[QosBankLsb+:QosBankW];
+  assign index          = regs_qos_req.addr[QosIndexLsb+:QosIndexW];
   assign host_ok        = (32'(index) < NUM_HOSTS);
   assign regulator_bank = (bank == BankRate) || (bank == BankControl);
 
@@ -96,39 +108,33 @@ module lpc_regs_qos
     end
   end
 
-  // Read the addressed register as a word
+  // Read the addressed word
   always_comb begin
     old_word = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      if (index == 3'(h)) begin
+      if (index == QosIndexW'(h)) begin
         case (bank)
-          BankWeight:         old_word = 32'(weight_q[h]);
-          BankTrackerQuota:   old_word = 32'(tracker_quota_q[h]);
-          BankRbufQuota:      old_word = 32'(rbuf_quota_q[h]);
-          BankTrackerReserve: old_word = 32'(tracker_reserve_q[h]);
-          BankRbufReserve:    old_word = 32'(rbuf_reserve_q[h]);
-          BankRate:           old_word = 32'(rate_q[h]);
-          BankControl:        old_word = {16'd0, burst_q[h], 7'd0, enable_q[h]};
+          BankWeight:         old_word = ApbDataW'(weight_q[h]);
+          BankTrackerQuota:   old_word = ApbDataW'(tracker_quota_q[h]);
+          BankRbufQuota:      old_word = ApbDataW'(rbuf_quota_q[h]);
+          BankTrackerReserve: old_word = ApbDataW'(tracker_reserve_q[h]);
+          BankRbufReserve:    old_word = ApbDataW'(rbuf_reserve_q[h]);
+          BankRate:           old_word = ApbDataW'(rate_q[h]);
+          BankControl:        old_word = control_word[h];
           default:            old_word = '0;
         endcase
       end
     end
     if (bank == BankLevel) begin
-      old_word = (index == LevelTracker) ? {8'd0, level_tracker_q} : {8'd0, level_queue_q};
+      old_word = (index == LevelTracker) ? ApbDataW'(level_tracker_q) : ApbDataW'(level_queue_q);
     end
     if (!mapped) begin
       old_word = '0;
     end
   end
 
-  // Merge the written bytes, a rate above one line is stored as one line
-  always_comb begin
-    for (int unsigned b = 0; b < 4; b++) begin
-      byte_mask[8*b+:8] = {8{regs_qos_req.strb[b]}};
-    end
-  end
-
-  assign new_word = (old_word & ~byte_mask) | (regs_qos_req.wdata & byte_mask);
+  // Merge the written bytes
+  assign new_word = lane_merge(old_word, regs_qos_req.wdata, regs_qos_req.strb);
   assign write_hit = regs_qos_req.write && mapped;
 
   assign qos_regs_rsp.hit = (regs_qos_req.read || regs_qos_req.write) && mapped;
@@ -172,9 +178,9 @@ module lpc_regs_qos
     logic [ReserveSumW-1:0] tracker_reserve_word;
     logic [ReserveSumW-1:0] rbuf_reserve_word;
 
-    assign selected = write_hit && (index == 3'(h));
+    assign selected = write_hit && (index == QosIndexW'(h));
 
-    // Clamp a reserve to what the other hosts leave
+    // Clamp the reserve
     assign tracker_reserve_word = ReserveSumW'(new_word[QuotaW-1:0]);
     assign rbuf_reserve_word    = ReserveSumW'(new_word[RbufQuotaW-1:0]);
 
@@ -206,14 +212,19 @@ module lpc_regs_qos
       end
     end
 
-    assign regs_home_qos[h].tracker_quota   = tracker_quota_q[h];
-    assign regs_home_qos[h].rbuf_quota      = rbuf_quota_q[h];
+    assign regs_home_qos[h].tracker_quota = tracker_quota_q[h];
+    assign regs_home_qos[h].rbuf_quota = rbuf_quota_q[h];
     assign regs_home_qos[h].tracker_reserve = tracker_reserve_q[h];
-    assign regs_home_qos[h].rbuf_reserve    = rbuf_reserve_q[h];
-    assign regs_home_qos[h].weight          = weight_q[h];
+    assign regs_home_qos[h].rbuf_reserve = rbuf_reserve_q[h];
+    assign regs_home_qos[h].weight = weight_q[h];
+
+    assign control_word[h] = (ApbDataW'(burst_q[h]) << ControlBurstLsb) |
+                             (ApbDataW'(enable_q[h]) << ControlEnableBit);
 
     if (FEATURE_QOS_REG) begin : g_regulator
       logic [QosRateW-1:0] rate_word;
+
+      // Store a rate above one line as one line
       assign rate_word = (new_word > OneLineWord) ? RateReset : new_word[QosRateW-1:0];
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -226,8 +237,8 @@ module lpc_regs_qos
             rate_q[h] <= rate_word;
           end
           if (bank == BankControl) begin
-            burst_q[h]  <= new_word[15:8];
-            enable_q[h] <= new_word[0];
+            burst_q[h]  <= new_word[ControlBurstLsb+:QosBurstW];
+            enable_q[h] <= new_word[ControlEnableBit];
           end
         end
       end
@@ -248,10 +259,10 @@ module lpc_regs_qos
       level_queue_q   <= {Level3Reset, Level2Reset, Level1Reset};
     end else if (write_hit && (bank == BankLevel)) begin
       if (index == LevelTracker) begin
-        level_tracker_q <= new_word[23:0];
+        level_tracker_q <= new_word[LevelWordW-1:0];
       end
       if (index == LevelQueue) begin
-        level_queue_q <= new_word[23:0];
+        level_queue_q <= new_word[LevelWordW-1:0];
       end
     end
   end
@@ -262,6 +273,10 @@ module lpc_regs_qos
   // Only the window bits of the address and the data bits of each register are
   // used, and the top byte is used only by the rate clamp
   logic unused_regs_qos;
-  assign unused_regs_qos = ^{regs_qos_req.addr[15:8], regs_qos_req.addr[1:0], new_word[31:24]};
+  assign unused_regs_qos = ^{
+    regs_qos_req.addr[ApbAddrW-1:QosWindowLsb],
+    regs_qos_req.addr[QosIndexLsb-1:0],
+    new_word[ApbDataW-1:LevelWordW]
+  };
 
 endmodule

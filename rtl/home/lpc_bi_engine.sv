@@ -8,15 +8,16 @@ module lpc_bi_engine
   parameter  int unsigned ENTRY_W    = 6,
   parameter  int unsigned BUF_BASE   = 68,
   localparam int unsigned SlotW      = $clog2(BiSlots),
-  localparam int unsigned QueueDepth = 1 << ENTRY_W
+  localparam int unsigned QueueDepth = 1 << ENTRY_W,
+  localparam int unsigned WaitQueues = 2
 ) (
   input logic clk,
   input logic rst_n,
 
-  // Home number for records and BI ids
+  // Home number
   input logic [MediaW-1:0] top_home_index,
 
-  // Slot room for the decision at P3
+  // Slot room at P3
   input  logic [ENTRY_W-1:0] pipe_bi_entry_p3,
   input  logic               pipe_bi_turn_p3,
   output logic               bi_pipe_slot_ok_p3,
@@ -24,7 +25,7 @@ module lpc_bi_engine
   output logic [  SlotW-1:0] bi_pipe_free_slot_p3,
   output logic [  SlotW-1:0] bi_pipe_evict_slot_p3,
 
-  // Eviction reserve, BI launch and waits at P3
+  // Launch and waits at P3
   input logic                     pipe_bi_evict_valid_p3,
   input logic       [ LINE_W-1:0] pipe_bi_evict_line_p3,
   input logic       [ LINE_W-1:0] pipe_bi_evict_hand_line_p3,
@@ -43,7 +44,7 @@ module lpc_bi_engine
   input  bi_id_t              arb_bi_rsp_id_p0,
   output logic   [LINE_W-1:0] bi_arb_rsp_line_p0,
 
-  // BIRSP check and owner lookup at P2, for the dirty data and the take at P3
+  // BIRSP check at P2
   input  logic                       pipe_bi_rsp_valid_p2,
   input  bi_id_t                     pipe_bi_rsp_id_p2,
   input  logic   [        HostW-1:0] pipe_bi_rsp_host_p2,
@@ -68,7 +69,7 @@ module lpc_bi_engine
   output logic     [  HostW-1:0] bi_pipe_rsp_owner_host_p3,
   output logic     [ENTRY_W-1:0] bi_pipe_rsp_owner_p3,
 
-  // End of a BI phase, to the tracker
+  // BI phase end
   output logic               bi_trk_done_valid,
   output logic [ENTRY_W-1:0] bi_trk_done_entry,
   output logic               bi_trk_done_dirty,
@@ -77,13 +78,13 @@ module lpc_bi_engine
   output logic [ENTRY_W-1:0] bi_trk_done_hand_entry,
   output logic [  SlotW-1:0] bi_trk_done_slot,
 
-  // Eviction entry freed, or the dirty data under a partial write written
+  // Slot frees
   input logic             trk_bi_evict_free_valid,
   input logic [SlotW-1:0] trk_bi_evict_free_slot,
   input logic             trk_bi_data_free_valid,
   input logic [SlotW-1:0] trk_bi_data_free_slot,
 
-  // Wake of a waiting entry whose slot is now held for it
+  // Wake of a waiting entry
   output logic               bi_trk_wake_valid,
   output logic [ENTRY_W-1:0] bi_trk_wake_entry
 );
@@ -96,12 +97,12 @@ module lpc_bi_engine
   logic     [     BiSlots-1:0]                dirty_q;
   logic     [     BiSlots-1:0]                poison_q;
   logic     [     BiSlots-1:0]                merge_q;
-  logic     [      LINE_W-1:0]                line_q            [BiSlots];
-  logic     [     ENTRY_W-1:0]                owner_q           [BiSlots];
-  sf_kind_e                                   owner_kind_q      [BiSlots];
-  logic     [       HostW-1:0]                owner_host_q      [BiSlots];
-  logic     [      LINE_W-1:0]                hand_line_q       [BiSlots];
-  logic     [     ENTRY_W-1:0]                hand_entry_q      [BiSlots];
+  logic     [      LINE_W-1:0]                line_q            [   BiSlots];
+  logic     [     ENTRY_W-1:0]                owner_q           [   BiSlots];
+  sf_kind_e                                   owner_kind_q      [   BiSlots];
+  logic     [       HostW-1:0]                owner_host_q      [   BiSlots];
+  logic     [      LINE_W-1:0]                hand_line_q       [   BiSlots];
+  logic     [     ENTRY_W-1:0]                hand_entry_q      [   BiSlots];
 
   logic     [     BiSlots-1:0]                valid_d;
   logic     [     BiSlots-1:0]                active_d;
@@ -109,6 +110,7 @@ module lpc_bi_engine
   logic     [     BiSlots-1:0][NUM_HOSTS-1:0] unsent_d;
   logic     [     BiSlots-1:0]                dirty_d;
   logic     [     BiSlots-1:0]                poison_d;
+  logic                                       slot_update;
 
   // Free slots
   logic     [  BiReqSlots-1:0]                req_free;
@@ -118,17 +120,18 @@ module lpc_bi_engine
   logic     [       SlotW-1:0]                req_slot;
   logic     [       SlotW-1:0]                evict_slot;
 
-  // Wait queues, 0 for BI slots and 1 for eviction entries
-  logic     [             1:0]                queue_push;
-  logic     [             1:0]                queue_pop;
-  logic     [             1:0]                queue_empty;
-  logic     [             1:0]                queue_full;
-  logic     [     ENTRY_W-1:0]                queue_head        [      2];
-  logic     [       ENTRY_W:0]                queue_level       [      2];
-  logic     [             1:0]                held_q;
-  logic     [     ENTRY_W-1:0]                holder_q          [      2];
-  logic     [             1:0]                room;
-  logic     [             1:0]                holder_turn;
+  // Wait queues
+  // Queue 0 holds waits for BI slots and queue 1 waits for eviction entries.
+  logic     [  WaitQueues-1:0]                queue_push;
+  logic     [  WaitQueues-1:0]                queue_pop;
+  logic     [  WaitQueues-1:0]                queue_empty;
+  logic     [  WaitQueues-1:0]                queue_full;
+  logic     [     ENTRY_W-1:0]                queue_head        [WaitQueues];
+  logic     [       ENTRY_W:0]                queue_level       [WaitQueues];
+  logic     [  WaitQueues-1:0]                held_q;
+  logic     [     ENTRY_W-1:0]                holder_q          [WaitQueues];
+  logic     [  WaitQueues-1:0]                room;
+  logic     [  WaitQueues-1:0]                holder_turn;
 
   // BIREQ pick
   logic     [     BiSlots-1:0]                send_req;
@@ -161,7 +164,7 @@ module lpc_bi_engine
     return value;
   endfunction
 
-  // Find the lowest free request slot and eviction slot
+  // Find the lowest free slots
   always_comb begin
     req_slot   = '0;
     evict_slot = '0;
@@ -189,7 +192,7 @@ module lpc_bi_engine
   // A held slot belongs to its woken entry, and a newcomer queues behind waiters
   assign room[0]   = req_any && !(held_q[0] && $countones(req_free) == 1);
   assign room[1]   = evict_any && !(held_q[1] && $countones(evict_free) == 1);
-  for (genvar q = 0; q < 2; q++) begin : g_holder
+  for (genvar q = 0; q < WaitQueues; q++) begin : g_holder
     assign holder_turn[q] = held_q[q] && pipe_bi_turn_p3 && (holder_q[q] == pipe_bi_entry_p3);
   end
 
@@ -198,11 +201,11 @@ module lpc_bi_engine
   assign bi_pipe_free_slot_p3  = req_slot;
   assign bi_pipe_evict_slot_p3 = evict_slot;
 
-  // Queue the entries that found no room, in order
+  // Queue entries without room
   assign queue_push[0] = pipe_bi_wait_valid_p3 && !pipe_bi_wait_way_p3;
   assign queue_push[1] = pipe_bi_wait_valid_p3 && pipe_bi_wait_way_p3;
 
-  for (genvar q = 0; q < 2; q++) begin : g_queue
+  for (genvar q = 0; q < WaitQueues; q++) begin : g_queue
     lpc_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(QueueDepth)
@@ -218,8 +221,8 @@ module lpc_bi_engine
       .level    (queue_level[q])
     );
 
-    // Wake the head when its resource is free and hold that resource for it
-    // One wake per cycle, so the eviction queue yields to the slot queue
+    // Wake the head and hold its resource
+    // One entry wakes per cycle, so the eviction queue yields to the slot queue.
     if (q == 0) begin : g_slot_pop
       assign queue_pop[q] = !queue_empty[q] && !held_q[q] && req_any;
     end else begin : g_way_pop
@@ -242,7 +245,7 @@ module lpc_bi_engine
   assign bi_trk_wake_valid = |queue_pop;
   assign bi_trk_wake_entry = queue_pop[0] ? queue_head[0] : queue_head[1];
 
-  // Pick a slot with a BI to send, then its lowest host with room
+  // Pick a BI to send
   always_comb begin
     for (int unsigned s = 0; s < BiSlots; s++) begin
       send_req[s] = |(unsent_q[s] & xbar_home_bireq_ready);
@@ -279,10 +282,10 @@ module lpc_bi_engine
   assign home_xbar_bireq.line = LocalLineW'(line_q[send_slot]);
   assign home_xbar_bireq.id = bi_id_t'({top_home_index, BiSlotW'(send_slot)});
 
-  // Look up the line of a BIRSP entering P0
+  // Look up the BIRSP line
   assign bi_arb_rsp_line_p0 = line_q[SlotW'(arb_bi_rsp_id_p0[BiSlotW-1:0])];
 
-  // Take a BIRSP at P3 only if its check at P2 passed
+  // Take a checked BIRSP
   assign rsp_slot = SlotW'(pipe_bi_rsp_id_p3[BiSlotW-1:0]);
   assign rsp_host_bit = host_bit(pipe_bi_rsp_host_p3);
   assign rsp_take = pipe_bi_rsp_valid_p3 && rsp_ok_q;
@@ -294,10 +297,11 @@ module lpc_bi_engine
   assign bi_pipe_rsp_owner_host_p3 = owner_host_q[rsp_slot];
   assign bi_pipe_rsp_owner_p3 = owner_q[rsp_slot];
 
-  // Check a BIRSP at P2 against its slot as P3 will find it. The line looked
-  // up at P0 must still be the slot's, so that a late answer never reaches a
-  // slot launched again, and the answer now at P3 is folded in, so that a
-  // repeated answer right behind it writes no data.
+  // Check a BIRSP at P2
+  // The check sees the slot as P3 will find it. The line looked up at P0 must
+  // still be the slot's, so that a late answer never reaches a slot launched
+  // again, and the answer now at P3 is folded in, so that a repeated answer
+  // right behind it writes no data.
   assign check_slot_p2 = SlotW'(pipe_bi_rsp_id_p2[BiSlotW-1:0]);
   assign check_host_bit_p2 = host_bit(pipe_bi_rsp_host_p2);
   assign check_ok_p2 = pipe_bi_rsp_valid_p2 &&
@@ -309,8 +313,9 @@ module lpc_bi_engine
                        !(rsp_take && (rsp_slot == check_slot_p2) &&
                          (rsp_last || (rsp_host_bit == check_host_bit_p2)));
 
-  // Keep the dirty data of a read or an eviction in the owner's slot, and
-  // that under a partial write in the slot's own write-buffer slot. Drop it
+  // Place the dirty data
+  // The dirty data of a read or an eviction goes to the owner's slot, and that
+  // under a partial write to the BI slot's own write-buffer slot. It is dropped
   // under a full write or a zero write, whose own data is newer.
   assign bi_pipe_rsp_wbuf_p2 = merge_q[check_slot_p2] ?
                                TrackerIndexW'(BUF_BASE) + TrackerIndexW'(check_slot_p2) :
@@ -345,7 +350,7 @@ module lpc_bi_engine
       active_d[evict_slot] = 1'b0;
     end
 
-    // Launch the BIs of an op at its turn
+    // Launch BIs at the turn
     if (pipe_bi_launch_valid_p3) begin
       valid_d[launch_slot]   = 1'b1;
       active_d[launch_slot]  = 1'b1;
@@ -355,7 +360,7 @@ module lpc_bi_engine
       poison_d[launch_slot]  = 1'b0;
     end
 
-    // Take a BIRSP, and free a request slot at its last one
+    // Take a BIRSP
     if (rsp_take) begin
       pending_d[rsp_slot] = pending_q[rsp_slot] & ~rsp_host_bit;
       dirty_d[rsp_slot]   = dirty_q[rsp_slot] || pipe_bi_rsp_dirty_p3;
@@ -370,7 +375,7 @@ module lpc_bi_engine
       end
     end
 
-    // Free an eviction slot when its entry is freed
+    // Free eviction slots
     if (trk_bi_evict_free_valid) begin
       valid_d[trk_bi_evict_free_slot] = 1'b0;
     end
@@ -379,24 +384,33 @@ module lpc_bi_engine
     end
   end
 
+  assign slot_update = send_any || pipe_bi_evict_valid_p3 || pipe_bi_launch_valid_p3 || rsp_take ||
+                       trk_bi_evict_free_valid || trk_bi_data_free_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q      <= '0;
-      active_q     <= '0;
-      pending_q    <= '0;
-      unsent_q     <= '0;
-      dirty_q      <= '0;
-      poison_q     <= '0;
+      valid_q   <= '0;
+      active_q  <= '0;
+      pending_q <= '0;
+      unsent_q  <= '0;
+      dirty_q   <= '0;
+      poison_q  <= '0;
+    end else if (slot_update) begin
+      valid_q   <= valid_d;
+      active_q  <= active_d;
+      pending_q <= pending_d;
+      unsent_q  <= unsent_d;
+      dirty_q   <= dirty_d;
+      poison_q  <= poison_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       done_valid_q <= 1'b0;
       done_slot_q  <= '0;
       rsp_ok_q     <= 1'b0;
     end else begin
-      valid_q      <= valid_d;
-      active_q     <= active_d;
-      pending_q    <= pending_d;
-      unsent_q     <= unsent_d;
-      dirty_q      <= dirty_d;
-      poison_q     <= poison_d;
       done_valid_q <= rsp_take && rsp_last;
       rsp_ok_q     <= check_ok_p2;
       if (rsp_take && rsp_last) begin
@@ -421,7 +435,7 @@ module lpc_bi_engine
     end
   end
 
-  // Report the end of a BI phase with what came back
+  // Report the BI phase end
   assign bi_trk_done_valid      = done_valid_q;
   assign bi_trk_done_entry      = owner_q[done_slot_q];
   assign bi_trk_done_dirty      = dirty_q[done_slot_q];

@@ -58,6 +58,12 @@ package lpc_pkg;
   // zero writes and scrub reads
   localparam int unsigned BgEntries = 1;
 
+  // Home error producers (pipeline and media dispatch)
+  localparam int unsigned HomeErrProducers = 2;
+
+  // New ops held in P1 to P4, counted for the arbiter
+  localparam int unsigned ClaimCountW = 3;
+
   // Tracker index, wide enough for every write-buffer slot of the largest home
   // (request entries, the background entry, eviction entries and dirty-data slots)
   localparam int unsigned TrackerIndexW = $clog2(

@@ -147,55 +147,55 @@ module lpc_top
     $error("FEATURE_SF needs FEATURE_DC");
   end
 
-  logic                                             rst_n_sync;
+  logic                                                 rst_n_sync;
 
   // Host side and homes
-  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_req_valid;
-  dec_req_t       [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_req;
-  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] home_xbar_req_pop;
-  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_birsp_valid;
-  birsp_msg_t     [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_birsp;
-  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] home_xbar_birsp_pop;
-  logic           [NUM_MEDIA-1:0]                   home_xbar_ndr_valid;
-  ndr_msg_t       [NUM_MEDIA-1:0]                   home_xbar_ndr;
-  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_ndr_ready;
-  logic           [NUM_MEDIA-1:0]                   home_xbar_drs_valid;
-  drs_msg_t       [NUM_MEDIA-1:0]                   home_xbar_drs;
-  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_drs_ready;
-  logic           [NUM_MEDIA-1:0]                   home_xbar_bireq_valid;
-  bireq_msg_t     [NUM_MEDIA-1:0]                   home_xbar_bireq;
-  logic           [NUM_MEDIA-1:0][   NUM_HOSTS-1:0] xbar_home_bireq_ready;
+  logic           [NUM_MEDIA-1:0][       NUM_HOSTS-1:0] xbar_home_req_valid;
+  dec_req_t       [NUM_MEDIA-1:0][       NUM_HOSTS-1:0] xbar_home_req;
+  logic           [NUM_MEDIA-1:0][       NUM_HOSTS-1:0] home_xbar_req_pop;
+  logic           [NUM_MEDIA-1:0][       NUM_HOSTS-1:0] xbar_home_birsp_valid;
+  birsp_msg_t     [NUM_MEDIA-1:0][       NUM_HOSTS-1:0] xbar_home_birsp;
+  logic           [NUM_MEDIA-1:0][       NUM_HOSTS-1:0] home_xbar_birsp_pop;
+  logic           [NUM_MEDIA-1:0]                       home_xbar_ndr_valid;
+  ndr_msg_t       [NUM_MEDIA-1:0]                       home_xbar_ndr;
+  logic           [NUM_MEDIA-1:0][       NUM_HOSTS-1:0] xbar_home_ndr_ready;
+  logic           [NUM_MEDIA-1:0]                       home_xbar_drs_valid;
+  drs_msg_t       [NUM_MEDIA-1:0]                       home_xbar_drs;
+  logic           [NUM_MEDIA-1:0][       NUM_HOSTS-1:0] xbar_home_drs_ready;
+  logic           [NUM_MEDIA-1:0]                       home_xbar_bireq_valid;
+  bireq_msg_t     [NUM_MEDIA-1:0]                       home_xbar_bireq;
+  logic           [NUM_MEDIA-1:0][       NUM_HOSTS-1:0] xbar_home_bireq_ready;
 
   // Configuration and host side
-  logic                                             cap_port_init_done;
-  logic           [NUM_HOSTS-1:0]                   regs_dec_cfg_valid;
-  dec_cfg_t       [NUM_HOSTS-1:0]                   regs_dec_cfg;
-  logic           [NUM_HOSTS-1:0]                   dec_regs_cfg_done;
-  dec_status_e    [NUM_HOSTS-1:0]                   dec_regs_cfg_status;
-  logic           [NUM_HOSTS-1:0]                   port_ras_err_valid;
-  err_rec_t       [NUM_HOSTS-1:0]                   port_ras_err;
-  logic           [NUM_HOSTS-1:0]                   dec_ras_err_valid;
-  err_rec_t       [NUM_HOSTS-1:0]                   dec_ras_err;
+  logic                                                 cap_port_init_done;
+  logic           [NUM_HOSTS-1:0]                       regs_dec_cfg_valid;
+  dec_cfg_t       [NUM_HOSTS-1:0]                       regs_dec_cfg;
+  logic           [NUM_HOSTS-1:0]                       dec_regs_cfg_done;
+  dec_status_e    [NUM_HOSTS-1:0]                       dec_regs_cfg_status;
+  logic           [NUM_HOSTS-1:0]                       port_ras_err_valid;
+  err_rec_t       [NUM_HOSTS-1:0]                       port_ras_err;
+  logic           [NUM_HOSTS-1:0]                       dec_ras_err_valid;
+  err_rec_t       [NUM_HOSTS-1:0]                       dec_ras_err;
 
   // Configuration and homes
-  logic           [NUM_MEDIA-1:0]                   cap_home_cfg_valid;
-  cfg_op_t        [NUM_MEDIA-1:0]                   cap_home_cfg;
-  logic           [NUM_MEDIA-1:0]                   home_cap_cfg_ready;
-  logic           [NUM_MEDIA-1:0]                   home_cap_drain_valid;
-  logic           [NUM_MEDIA-1:0][ExtentIndexW-1:0] home_cap_drain_extent;
-  logic           [NUM_MEDIA-1:0]                   san_home_bg_valid;
-  bg_op_t         [NUM_MEDIA-1:0]                   san_home_bg;
-  logic           [NUM_MEDIA-1:0]                   home_san_bg_ready;
-  logic           [NUM_MEDIA-1:0]                   home_san_scrub_full;
-  logic           [NUM_MEDIA-1:0]                   home_san_done_valid;
-  bg_done_t       [NUM_MEDIA-1:0]                   home_san_done;
-  qos_host_cfg_t  [NUM_HOSTS-1:0]                   regs_home_qos;
-  qos_level_cfg_t                                   regs_home_level;
-  qos_reg_cfg_t   [NUM_HOSTS-1:0]                   regs_host_reg;
-  logic           [NUM_MEDIA-1:0]                   home_ras_drop;
-  logic           [NUM_MEDIA-1:0][             1:0] home_ras_err_valid;
-  err_rec_t       [NUM_MEDIA-1:0][             1:0] home_ras_err;
-  logic           [NUM_MEDIA-1:0]                   home_regs_corrected;
+  logic           [NUM_MEDIA-1:0]                       cap_home_cfg_valid;
+  cfg_op_t        [NUM_MEDIA-1:0]                       cap_home_cfg;
+  logic           [NUM_MEDIA-1:0]                       home_cap_cfg_ready;
+  logic           [NUM_MEDIA-1:0]                       home_cap_drain_valid;
+  logic           [NUM_MEDIA-1:0][    ExtentIndexW-1:0] home_cap_drain_extent;
+  logic           [NUM_MEDIA-1:0]                       san_home_bg_valid;
+  bg_op_t         [NUM_MEDIA-1:0]                       san_home_bg;
+  logic           [NUM_MEDIA-1:0]                       home_san_bg_ready;
+  logic           [NUM_MEDIA-1:0]                       home_san_scrub_full;
+  logic           [NUM_MEDIA-1:0]                       home_san_done_valid;
+  bg_done_t       [NUM_MEDIA-1:0]                       home_san_done;
+  qos_host_cfg_t  [NUM_HOSTS-1:0]                       regs_home_qos;
+  qos_level_cfg_t                                       regs_home_level;
+  qos_reg_cfg_t   [NUM_HOSTS-1:0]                       regs_host_reg;
+  logic           [NUM_MEDIA-1:0]                       home_ras_drop;
+  logic           [NUM_MEDIA-1:0][HomeErrProducers-1:0] home_ras_err_valid;
+  err_rec_t       [NUM_MEDIA-1:0][HomeErrProducers-1:0] home_ras_err;
+  logic           [NUM_MEDIA-1:0]                       home_regs_corrected;
 
   // Synchronize reset release
   lpc_reset_sync u_reset_sync (

@@ -45,24 +45,24 @@ module lpc_config
   input  err_rec_t    [NUM_HOSTS-1:0] dec_ras_err,
 
   // Home interfaces
-  output logic           [NUM_MEDIA-1:0]                   cap_home_cfg_valid,
-  output cfg_op_t        [NUM_MEDIA-1:0]                   cap_home_cfg,
-  input  logic           [NUM_MEDIA-1:0]                   home_cap_cfg_ready,
-  input  logic           [NUM_MEDIA-1:0]                   home_cap_drain_valid,
-  input  logic           [NUM_MEDIA-1:0][ExtentIndexW-1:0] home_cap_drain_extent,
-  output logic           [NUM_MEDIA-1:0]                   san_home_bg_valid,
-  output bg_op_t         [NUM_MEDIA-1:0]                   san_home_bg,
-  input  logic           [NUM_MEDIA-1:0]                   home_san_bg_ready,
-  input  logic           [NUM_MEDIA-1:0]                   home_san_scrub_full,
-  input  logic           [NUM_MEDIA-1:0]                   home_san_done_valid,
-  input  bg_done_t       [NUM_MEDIA-1:0]                   home_san_done,
-  output qos_host_cfg_t  [NUM_HOSTS-1:0]                   regs_home_qos,
-  output qos_level_cfg_t                                   regs_home_level,
-  output qos_reg_cfg_t   [NUM_HOSTS-1:0]                   regs_host_reg,
-  input  logic           [NUM_MEDIA-1:0]                   home_ras_drop,
-  input  logic           [NUM_MEDIA-1:0][             1:0] home_ras_err_valid,
-  input  err_rec_t       [NUM_MEDIA-1:0][             1:0] home_ras_err,
-  input  logic           [NUM_MEDIA-1:0]                   home_regs_corrected
+  output logic           [NUM_MEDIA-1:0]                       cap_home_cfg_valid,
+  output cfg_op_t        [NUM_MEDIA-1:0]                       cap_home_cfg,
+  input  logic           [NUM_MEDIA-1:0]                       home_cap_cfg_ready,
+  input  logic           [NUM_MEDIA-1:0]                       home_cap_drain_valid,
+  input  logic           [NUM_MEDIA-1:0][    ExtentIndexW-1:0] home_cap_drain_extent,
+  output logic           [NUM_MEDIA-1:0]                       san_home_bg_valid,
+  output bg_op_t         [NUM_MEDIA-1:0]                       san_home_bg,
+  input  logic           [NUM_MEDIA-1:0]                       home_san_bg_ready,
+  input  logic           [NUM_MEDIA-1:0]                       home_san_scrub_full,
+  input  logic           [NUM_MEDIA-1:0]                       home_san_done_valid,
+  input  bg_done_t       [NUM_MEDIA-1:0]                       home_san_done,
+  output qos_host_cfg_t  [NUM_HOSTS-1:0]                       regs_home_qos,
+  output qos_level_cfg_t                                       regs_home_level,
+  output qos_reg_cfg_t   [NUM_HOSTS-1:0]                       regs_host_reg,
+  input  logic           [NUM_MEDIA-1:0]                       home_ras_drop,
+  input  logic           [NUM_MEDIA-1:0][HomeErrProducers-1:0] home_ras_err_valid,
+  input  err_rec_t       [NUM_MEDIA-1:0][HomeErrProducers-1:0] home_ras_err,
+  input  logic           [NUM_MEDIA-1:0]                       home_regs_corrected
 );
 
   localparam int unsigned NumProducers = 2 * NUM_HOSTS + 3 * NUM_MEDIA;

@@ -1,4 +1,4 @@
-// Home slice of one media port
+// Home slice
 
 module lpc_home
   import lpc_pkg::*;
@@ -18,7 +18,7 @@ module lpc_home
   input logic clk,
   input logic rst_n,
 
-  // Home number for records and BI ids
+  // Home number
   input logic [MediaW-1:0] top_home_index,
 
   // Request and BIRSP FIFO heads
@@ -29,7 +29,7 @@ module lpc_home
   input  birsp_msg_t [NUM_HOSTS-1:0] xbar_home_birsp,
   output logic       [NUM_HOSTS-1:0] home_xbar_birsp_pop,
 
-  // Responses and BIREQ to the crossbar
+  // Responses and BIREQ
   output logic                       home_xbar_ndr_valid,
   output ndr_msg_t                   home_xbar_ndr,
   input  logic       [NUM_HOSTS-1:0] xbar_home_ndr_ready,
@@ -40,7 +40,7 @@ module lpc_home
   output bireq_msg_t                 home_xbar_bireq,
   input  logic       [NUM_HOSTS-1:0] xbar_home_bireq_ready,
 
-  // Capacity
+  // Capacity interface
   input  logic                       cap_home_cfg_valid,
   input  cfg_op_t                    cap_home_cfg,
   output logic                       home_cap_cfg_ready,
@@ -56,21 +56,21 @@ module lpc_home
   output bg_done_t home_san_done,
 
   // Registers and RAS
-  input  qos_host_cfg_t  [NUM_HOSTS-1:0] regs_home_qos,
-  input  qos_level_cfg_t                 regs_home_level,
-  output logic                           home_ras_drop,
-  output logic           [          1:0] home_ras_err_valid,
-  output err_rec_t       [          1:0] home_ras_err,
-  output logic                           home_regs_corrected,
+  input  qos_host_cfg_t  [       NUM_HOSTS-1:0] regs_home_qos,
+  input  qos_level_cfg_t                        regs_home_level,
+  output logic                                  home_ras_drop,
+  output logic           [HomeErrProducers-1:0] home_ras_err_valid,
+  output err_rec_t       [HomeErrProducers-1:0] home_ras_err,
+  output logic                                  home_regs_corrected,
 
   // Media AW
   output logic                      media_awvalid,
   input  logic                      media_awready,
   output logic [MEDIA_ID_WIDTH-1:0] media_awid,
   output logic [    AXI_ADDR_W-1:0] media_awaddr,
-  output logic [               7:0] media_awlen,
-  output logic [               2:0] media_awsize,
-  output logic [               1:0] media_awburst,
+  output logic [       AxiLenW-1:0] media_awlen,
+  output logic [      AxiSizeW-1:0] media_awsize,
+  output logic [     AxiBurstW-1:0] media_awburst,
 
   // Media W
   output logic             media_wvalid,
@@ -84,25 +84,25 @@ module lpc_home
   input  logic                      media_bvalid,
   output logic                      media_bready,
   input  logic [MEDIA_ID_WIDTH-1:0] media_bid,
-  input  logic [               1:0] media_bresp,
+  input  logic [      AxiRespW-1:0] media_bresp,
 
   // Media AR
   output logic                      media_arvalid,
   input  logic                      media_arready,
   output logic [MEDIA_ID_WIDTH-1:0] media_arid,
   output logic [    AXI_ADDR_W-1:0] media_araddr,
-  output logic [               7:0] media_arlen,
-  output logic [               2:0] media_arsize,
-  output logic [               1:0] media_arburst,
+  output logic [       AxiLenW-1:0] media_arlen,
+  output logic [      AxiSizeW-1:0] media_arsize,
+  output logic [     AxiBurstW-1:0] media_arburst,
 
   // Media R
   input  logic                      media_rvalid,
   output logic                      media_rready,
   input  logic [MEDIA_ID_WIDTH-1:0] media_rid,
   input  logic [         DataW-1:0] media_rdata,
-  input  logic [               1:0] media_rresp,
+  input  logic [      AxiRespW-1:0] media_rresp,
   input  logic                      media_rlast,
-  input  logic [               1:0] media_ruser
+  input  logic [    MediaUserW-1:0] media_ruser
 );
 
   localparam int unsigned HostEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
@@ -123,8 +123,8 @@ module lpc_home
   localparam int unsigned DispCountW = $clog2(BufEntries + 1);
   localparam int unsigned LevelCountW = $clog2(ReqEntries + 1);
 
-  // Dispatch weights from the QoS settings
-  logic [NUM_HOSTS-1:0][3:0] regs_home_weight;
+  // Split dispatch weights
+  logic [NUM_HOSTS-1:0][WeightW-1:0] regs_home_weight;
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_weight
     assign regs_home_weight[h] = regs_home_qos[h].weight;
   end
@@ -138,7 +138,7 @@ module lpc_home
   logic       [        MaskW-1:0] arb_pipe_mask_p0;
   logic                           pipe_arb_busy;
   logic                           pipe_arb_hold;
-  logic       [              2:0] pipe_arb_claims;
+  logic       [  ClaimCountW-1:0] pipe_arb_claims;
   bi_id_t                         arb_bi_rsp_id_p0;
   logic       [        LineW-1:0] bi_arb_rsp_line_p0;
   logic                           arb_fw_cfg_valid;
@@ -290,9 +290,7 @@ module lpc_home
   logic       [    NUM_HOSTS-1:0] quota_arb_full;
   logic       [    NUM_HOSTS-1:0] rquota_arb_full;
   logic                           quota_arb_bg_full;
-  logic                           rquota_arb_bg_full;
-  logic                           arb_quota_bg_full;
-  logic                           bg_scrub_read;
+  logic                           rquota_arb_bg_hold;
   logic       [    NUM_HOSTS-1:0] buf_rquota_fill_free;
   logic       [    NUM_HOSTS-1:0] buf_rquota_read_free;
   logic                           buf_rquota_bg_free;
@@ -325,7 +323,7 @@ module lpc_home
     .home_xbar_req_pop        (home_xbar_req_pop),
     .quota_arb_full           (quota_arb_full),
     .rquota_arb_full          (rquota_arb_full),
-    .quota_arb_bg_full        (arb_quota_bg_full),
+    .quota_arb_bg_full        (rquota_arb_bg_hold),
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),
@@ -734,7 +732,7 @@ module lpc_home
     .xbar_home_drs_ready (xbar_home_drs_ready)
   );
 
-  // Tracker quota and reserve per host
+  // Tracker quotas
   lpc_home_quota #(
     .NUM_HOSTS   (NUM_HOSTS),
     .HOME_ENTRIES(HomeEntries),
@@ -756,7 +754,8 @@ module lpc_home
     .quota_arb_bg_full          (quota_arb_bg_full)
   );
 
-  // Read-buffer quota and reserve per host, room taken when the home takes a read
+  // Read-buffer quotas
+  // A read takes its room when the home takes it.
   opcode_e [NUM_HOSTS-1:0] xbar_rquota_opcode;
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rquota
     assign xbar_rquota_opcode[h] = xbar_home_req[h].opcode;
@@ -771,23 +770,20 @@ module lpc_home
     .regs_home_qos       (regs_home_qos),
     .arb_rquota_pop      (home_xbar_req_pop),
     .xbar_rquota_opcode  (xbar_rquota_opcode),
-    .arb_rquota_bg_take  (home_san_bg_ready && bg_scrub_read),
+    .arb_rquota_bg_take  (home_san_bg_ready),
+    .san_rquota_bg_kind  (san_home_bg.kind),
+    .quota_rquota_bg_full(quota_arb_bg_full),
     .buf_rquota_fill_free(buf_rquota_fill_free),
     .buf_rquota_read_free(buf_rquota_read_free),
     .buf_rquota_bg_free  (buf_rquota_bg_free),
     .trk_rquota_drs_valid(pipe_rsp_drs_valid),
     .trk_rquota_drs_host (pipe_rsp_drs.host),
     .rquota_arb_full     (rquota_arb_full),
-    .rquota_arb_bg_full  (rquota_arb_bg_full)
+    .rquota_arb_bg_hold  (rquota_arb_bg_hold),
+    .rquota_san_bg_full  (home_san_scrub_full)
   );
 
-  // Hold background ops while their pools are closed, a scrub read needs both.
-  // The read-buffer flag also tells the scrub to offer zero writes first.
-  assign bg_scrub_read       = (san_home_bg.kind == BG_SCRUB_READ);
-  assign arb_quota_bg_full   = quota_arb_bg_full || (bg_scrub_read && rquota_arb_bg_full);
-  assign home_san_scrub_full = rquota_arb_bg_full;
-
-  // Load level from request-entry and queue occupancy
+  // Load level
   lpc_home_level #(
     .HOME_ENTRIES (HostEntries),
     .QUEUE_ENTRIES(BufEntries),
@@ -895,7 +891,8 @@ module lpc_home
       .bi_trk_wake_entry          (bi_trk_wake_entry)
     );
   end else begin : g_no_sf
-    // No snoop filter: no BIREQ, and every BIRSP is logged as unexpected
+    // Tie off the snoop filter
+    // Without it no BIREQ is sent, and every BIRSP is logged as unexpected.
     assign home_xbar_bireq_valid     = 1'b0;
     assign home_xbar_bireq           = '0;
     assign bi_arb_rsp_line_p0        = '0;

@@ -16,8 +16,7 @@ module lpc_home_arb
   input logic clk,
   input logic rst_n,
 
-  // Host request FIFO heads, the hosts at their tracker or read-buffer quota,
-  // and background ops held by their pools
+  // Host heads and full flags
   input  logic     [NUM_HOSTS-1:0] xbar_home_req_valid,
   input  dec_req_t [NUM_HOSTS-1:0] xbar_home_req,
   output logic     [NUM_HOSTS-1:0] home_xbar_req_pop,
@@ -52,10 +51,10 @@ module lpc_home_arb
   output logic     arb_trk_replay_pop,
 
   // Pipeline occupancy and tracker room
-  input logic              pipe_arb_busy,
-  input logic              pipe_arb_hold,
-  input logic [       2:0] pipe_arb_claims,
-  input logic [CountW-1:0] trk_arb_free_count,
+  input logic                   pipe_arb_busy,
+  input logic                   pipe_arb_hold,
+  input logic [ClaimCountW-1:0] pipe_arb_claims,
+  input logic [     CountW-1:0] trk_arb_free_count,
 
   // Op entering P0
   output logic                 arb_pipe_valid_p0,
@@ -96,10 +95,10 @@ module lpc_home_arb
   dec_req_t                  host_req;
   meta_e                     host_meta;
 
-  // Check room outside the reserve for one more op
+  // Check room for one op
   assign entry_ok   = (trk_arb_free_count > CountW'(pipe_arb_claims) + CountW'(EvictReserve));
 
-  // Hold other sources while a configuration op waits for an empty pipeline
+  // Hold for a configuration op
   assign cfg_wait   = cap_home_cfg_valid && fw_arb_cfg_ready;
 
   // Count the picks that pass the background head
@@ -120,7 +119,7 @@ module lpc_home_arb
     end
   end
 
-  // Round robin over host heads, skipping hosts at their quota
+  // Pick a host head
   always_comb begin
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       host_read[h] = (xbar_home_req[h].opcode == OP_RD);
@@ -184,7 +183,7 @@ module lpc_home_arb
   assign arb_trk_replay_pop  = take_replay;
   assign home_xbar_req_pop   = take_host ? host_grant : '0;
 
-  // Treat a meta value that is illegal for its opcode as NC
+  // Demote illegal meta to NC
   assign host_req            = xbar_home_req[host_index];
 
   always_comb begin

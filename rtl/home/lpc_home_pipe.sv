@@ -21,15 +21,15 @@ module lpc_home_pipe
   input logic [MediaW-1:0] top_home_index,
 
   // Op entering P0
-  input  logic                 arb_pipe_valid_p0,
-  input  home_op_t             arb_pipe_op_p0,
-  input  logic                 arb_pipe_background_p0,
-  input  logic                 arb_pipe_new_p0,
-  input  logic     [DataW-1:0] arb_pipe_data_p0,
-  input  logic     [MaskW-1:0] arb_pipe_mask_p0,
-  output logic                 pipe_arb_busy,
-  output logic                 pipe_arb_hold,
-  output logic     [      2:0] pipe_arb_claims,
+  input  logic                       arb_pipe_valid_p0,
+  input  home_op_t                   arb_pipe_op_p0,
+  input  logic                       arb_pipe_background_p0,
+  input  logic                       arb_pipe_new_p0,
+  input  logic     [      DataW-1:0] arb_pipe_data_p0,
+  input  logic     [      MaskW-1:0] arb_pipe_mask_p0,
+  output logic                       pipe_arb_busy,
+  output logic                       pipe_arb_hold,
+  output logic     [ClaimCountW-1:0] pipe_arb_claims,
 
   // Firewall bank
   output logic [   LINE_W-1:0] pipe_fw_line_p0,
@@ -209,8 +209,9 @@ module lpc_home_pipe
   assign pipe_arb_busy = p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q;
 
   // Count unseen allocations
-  assign pipe_arb_claims = 3'(p1_valid_q && p1_new_q) + 3'(p2_valid_q && p2_new_q) +
-                           3'(p3_new_q) + 3'(p4_new_q);
+  assign pipe_arb_claims = ClaimCountW'(p1_valid_q && p1_new_q) +
+                           ClaimCountW'(p2_valid_q && p2_new_q) + ClaimCountW'(p3_new_q) +
+                           ClaimCountW'(p4_new_q);
 
   // P0 to P1
   always_ff @(posedge clk or negedge rst_n) begin

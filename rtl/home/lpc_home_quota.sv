@@ -1,4 +1,4 @@
-// Per-host tracker quota and reserve of a home
+// Home tracker quotas
 
 module lpc_home_quota
   import lpc_pkg::*;
@@ -13,11 +13,11 @@ module lpc_home_quota
   input logic                          rst_n,
   input qos_host_cfg_t [NUM_HOSTS-1:0] regs_home_qos,
 
-  // Host requests and background ops taken by the arbiter
+  // Ops taken by the arbiter
   input logic [NUM_HOSTS-1:0] arb_quota_take,
   input logic                 arb_quota_bg_take,
 
-  // Entry allocation at P2 and entries freed
+  // Allocated and freed entries
   input logic                          pipe_quota_alloc_valid,
   input logic       [      EntryW-1:0] pipe_quota_alloc_entry,
   input op_source_e                    pipe_quota_alloc_source,
@@ -25,7 +25,7 @@ module lpc_home_quota
   input logic       [       HostW-1:0] pipe_quota_alloc_host,
   input logic       [HOME_ENTRIES-1:0] trk_quota_freed,
 
-  // Hosts whose requests the home must not take, and the same for background ops
+  // Full flags
   output logic [NUM_HOSTS-1:0] quota_arb_full,
   output logic                 quota_arb_bg_full
 );
@@ -37,8 +37,8 @@ module lpc_home_quota
   localparam int unsigned Classes = NUM_HOSTS + 1;
   localparam int unsigned ClassW = $clog2(Classes);
 
-  // Owner of each entry that a host request or background op holds, the
-  // background class numbered after the hosts
+  // Entry owners
+  // The background class is numbered after the hosts.
   logic [HOME_ENTRIES-1:0]                              owned_q;
   logic [      ClassW-1:0]                              owner_q       [HOME_ENTRIES];
   logic [HOME_ENTRIES-1:0]                              owned_freed;
@@ -55,8 +55,8 @@ module lpc_home_quota
   logic                                                 class_alloc;
   logic [      ClassW-1:0]                              alloc_class;
 
-  // Record the owner of a new host request or background op. Replays and
-  // eviction entries own nothing.
+  // Record new owners
+  // Replays and eviction entries own nothing.
   assign request_entry = (32'(pipe_quota_alloc_entry) < REQ_ENTRIES);
   assign host_alloc    = pipe_quota_alloc_valid && !pipe_quota_alloc_background &&
                          (pipe_quota_alloc_source == SRC_OP_HOST) && request_entry;
@@ -93,10 +93,10 @@ module lpc_home_quota
     end
   end
 
-  // Count the freed entries of each host in two stages, per group of eight
-  // and then in total. The tracker reports a free in the first cycle that the
-  // entry is free, and the use drops three cycles later, which only holds a
-  // host back a little longer.
+  // Count freed entries
+  // The count takes two stages, per group of eight and then in total. The
+  // tracker reports a free in the first cycle that the entry is free, and the
+  // use drops three cycles later, which only holds a host back a little longer.
   always_comb begin
     group_freed_d = '0;
     for (int unsigned h = 0; h < Classes; h++) begin
@@ -130,7 +130,7 @@ module lpc_home_quota
     end
   end
 
-  // Share the request entries between reserves and the pool
+  // Share the request entries
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cfg
     assign cfg_quota[h]   = regs_home_qos[h].tracker_quota;
     assign cfg_reserve[h] = regs_home_qos[h].tracker_reserve;

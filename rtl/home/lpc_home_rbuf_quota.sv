@@ -1,4 +1,4 @@
-// Per-host read-buffer quota and reserve of a home
+// Home read-buffer quotas
 
 module lpc_home_rbuf_quota
   import lpc_pkg::*;
@@ -10,23 +10,28 @@ module lpc_home_rbuf_quota
   input logic                          rst_n,
   input qos_host_cfg_t [NUM_HOSTS-1:0] regs_home_qos,
 
-  // Request heads popped by the arbiter, and scrub reads taken
-  input logic    [NUM_HOSTS-1:0] arb_rquota_pop,
-  input opcode_e [NUM_HOSTS-1:0] xbar_rquota_opcode,
-  input logic                    arb_rquota_bg_take,
+  // Heads popped and background ops taken
+  input logic     [NUM_HOSTS-1:0] arb_rquota_pop,
+  input opcode_e  [NUM_HOSTS-1:0] xbar_rquota_opcode,
+  input logic                     arb_rquota_bg_take,
+  input bg_kind_e                 san_rquota_bg_kind,
+
+  // Tracker pool of background ops
+  input logic quota_rquota_bg_full,
 
   // Slots given back
   input logic [NUM_HOSTS-1:0] buf_rquota_fill_free,
   input logic [NUM_HOSTS-1:0] buf_rquota_read_free,
   input logic                 buf_rquota_bg_free,
 
-  // DRS formed by the tracker, for reads that leave without a slot
+  // Slotless DRS from the tracker
   input logic             trk_rquota_drs_valid,
   input logic [HostW-1:0] trk_rquota_drs_host,
 
-  // Hosts whose reads the arbiter must not take, and the same for scrub reads
+  // Full flags
   output logic [NUM_HOSTS-1:0] rquota_arb_full,
-  output logic                 rquota_arb_bg_full
+  output logic                 rquota_arb_bg_hold,
+  output logic                 rquota_san_bg_full
 );
 
   localparam int unsigned FreeW = 2;
@@ -37,15 +42,26 @@ module lpc_home_rbuf_quota
   logic                                 bg_free_q;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_quota;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_reserve;
+  logic                                 background_full;
+  logic                                 scrub_read;
+  logic                                 scrub_take;
 
-  // Decode the events per host. A read holds its room from the take until its
-  // slot is given back, or until the tracker forms its DRS when it never took one.
+  // Decode the events per host
+  // A read holds its room from the take until its slot is given back, or until
+  // the tracker forms its DRS when it never took one.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_event
     assign read_take[h] = arb_rquota_pop[h] && (xbar_rquota_opcode[h] == OP_RD);
     assign read_drop[h] = trk_rquota_drs_valid && (trk_rquota_drs_host == HostW'(h));
   end
 
-  // Register the room given back, which only holds a host back a cycle longer
+  // Hold closed background ops
+  // A scrub read needs both pools open, and only a scrub read takes a slot.
+  assign scrub_read         = (san_rquota_bg_kind == BG_SCRUB_READ);
+  assign scrub_take         = arb_rquota_bg_take && scrub_read;
+  assign rquota_arb_bg_hold = quota_rquota_bg_full || (scrub_read && background_full);
+  assign rquota_san_bg_full = background_full;
+
+  // Register the room given back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_free_q <= '0;
@@ -59,7 +75,7 @@ module lpc_home_rbuf_quota
     end
   end
 
-  // Share the read-buffer slots between reserves and the pool
+  // Share the read-buffer slots
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cfg
     assign cfg_quota[h]   = regs_home_qos[h].rbuf_quota;
     assign cfg_reserve[h] = regs_home_qos[h].rbuf_reserve;
@@ -78,10 +94,10 @@ module lpc_home_rbuf_quota
     .cfg_reserve    (cfg_reserve),
     .unit_take      (read_take),
     .unit_free      (read_free_q),
-    .background_take(arb_rquota_bg_take),
+    .background_take(scrub_take),
     .background_free(FreeW'(bg_free_q)),
     .reserve_full   (rquota_arb_full),
-    .background_full(rquota_arb_bg_full)
+    .background_full(background_full)
   );
 
   // Only the limits of the read buffer are used here

@@ -1,4 +1,4 @@
-// Per-host reserve and shared pool of one home resource
+// Home resource reserve and pool
 
 module lpc_home_reserve #(
   parameter  int unsigned NUM_HOSTS          = 4,
@@ -13,17 +13,18 @@ module lpc_home_reserve #(
   input logic clk,
   input logic rst_n,
 
-  // Quota and reserve registers of every host
+  // Host settings
   input logic [NUM_HOSTS-1:0][LIMIT_W-1:0] cfg_quota,
   input logic [NUM_HOSTS-1:0][LIMIT_W-1:0] cfg_reserve,
 
-  // Units taken this cycle, at most one by a host or background, and units given back
+  // Units taken and given back
+  // At most one unit is taken per cycle, by a host or by background.
   input logic [NUM_HOSTS-1:0]             unit_take,
   input logic [NUM_HOSTS-1:0][FREE_W-1:0] unit_free,
   input logic                             background_take,
   input logic [   FREE_W-1:0]             background_free,
 
-  // Hosts, and background ops, that may take no unit in this cycle
+  // Full flags
   output logic [NUM_HOSTS-1:0] reserve_full,
   output logic                 background_full
 );
@@ -35,7 +36,8 @@ module lpc_home_reserve #(
   localparam int unsigned BaseW = SumW + 1;
   localparam int unsigned Unseen = 3;
 
-  // Reset sum of each group, the background class after the hosts
+  // Reset sums per group
+  // The background class is numbered after the hosts.
   function automatic int unsigned group_reset(int unsigned group);
     int unsigned sum = 0;
     for (int unsigned c = group * GroupSize; c < (group + 1) * GroupSize; c++) begin
@@ -78,7 +80,8 @@ module lpc_home_reserve #(
   logic                                    background_pool_take;
   logic                                    consume;
 
-  // Register the settings, a quota of 0 counts as 1
+  // Register the settings
+  // A quota of 0 counts as 1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quota_q   <= '1;
@@ -91,7 +94,9 @@ module lpc_home_reserve #(
     end
   end
 
-  // Lower an applied reserve at once, raise it one unit per step from the pool
+  // Apply reserve changes
+  // A lower reserve applies at once, and a higher one rises one unit per step
+  // from the pool.
   always_comb begin
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       raise_want[h] = (applied_q[h] < reserve_q[h]);
@@ -108,8 +113,9 @@ module lpc_home_reserve #(
     end
   end
 
-  // Hosts and background ops draw on the pool only while no raise waits for
-  // it, so a raise step and a pool take never fall in one cycle
+  // Gate pool takes
+  // Hosts and background ops draw on the pool only while no raise waits for it,
+  // so a raise step and a pool take never fall in one cycle.
   assign pool_open = pool_room_q && !raise_pending_q;
   assign background_pool_take = background_take && !below_background_q;
   assign pool_take = ((unit_take & ~below_reserve_q) != '0) || background_pool_take;
@@ -125,8 +131,9 @@ module lpc_home_reserve #(
     end
   end
 
-  // Count the use of each host, a take at once and a free as it arrives. Both
-  // outcomes of the take are compared from registered state.
+  // Count host use
+  // A take counts at once and a free as it arrives. Both outcomes of the take
+  // are compared from registered state.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     logic [CountW-1:0] use_kept;
     logic [CountW-1:0] use_taken;
@@ -151,9 +158,10 @@ module lpc_home_reserve #(
     end
   end
 
-  // Count background units, the first BACKGROUND_RESERVE of them from its own
-  // reserve and the rest from the pool. The reserve flag is compared for both
-  // outcomes of the take, as the host flags are.
+  // Count background units
+  // The first BACKGROUND_RESERVE units come from the background reserve and the
+  // rest from the pool. The reserve flag is compared for both outcomes of the
+  // take, as the host flags are.
   assign background_use_kept  = background_use_q - CountW'(background_free);
   assign background_use_taken = background_use_kept + 1'b1;
 
@@ -179,8 +187,9 @@ module lpc_home_reserve #(
     assign below_background_q = 1'b0;
   end
 
-  // Sum what every host holds or keeps reserved and what background holds, in
-  // two stages. An event reaches the pool base four cycles after its own cycle.
+  // Sum held and reserved units
+  // The sum takes two stages, so an event reaches the pool base four cycles
+  // after its own cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= {CountW'(BACKGROUND_RESERVE), {NUM_HOSTS{CountW'(RESERVE_RESET)}}};
@@ -224,8 +233,9 @@ module lpc_home_reserve #(
     end
   end
 
-  // Take from the base the units consumed since the events it holds, and
-  // decide the pool room of the next cycle for both outcomes of this one
+  // Update the pool base
+  // The base loses the units consumed since the events it holds, and the pool
+  // room of the next cycle is decided for both outcomes of this one.
   assign unseen_count = 2'(unseen_q[0]) + 2'(unseen_q[1]) + 2'(unseen_q[2]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,8 +252,7 @@ module lpc_home_reserve #(
     end
   end
 
-  // Allow a host below its quota that is below its reserve or finds the pool
-  // open, and background ops below their reserve or while the pool is open
+  // Form the full flags
   assign reserve_full    = ~(below_quota_q & (below_reserve_q | {NUM_HOSTS{pool_open}}));
   assign background_full = !(below_background_q || pool_open);
 

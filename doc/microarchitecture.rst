@@ -369,7 +369,12 @@ Home internals
 the QoS units ``lpc_home_quota``, ``lpc_home_rbuf_quota`` (each with an
 ``lpc_home_reserve``) and ``lpc_home_level``. ``lpc_home`` itself only connects these units, so a unit
 that needs a signal in another form (a per-host flag, a clamped count) derives
-it itself. The request entries of a home are E =
+it itself. To keep each file under 600 lines, two glue modules inside
+``lpc_home`` hold part of this wiring. ``lpc_home_pipe_sf`` contains
+``lpc_home_pipe`` with the snoop filter and the BI engine (or their tie-offs
+without ``FEATURE_SF``), and ``lpc_home_media`` contains the media side and
+``lpc_home_level``. The arbiter, the firewall bank, the tracker and the quota
+units are instantiated in ``lpc_home`` itself. The request entries of a home are E =
 ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, which hosts
 and background ops can take, and the background entry above them, which only
 background ops can take (section QoS in the home). A tracker index names a

@@ -56,6 +56,8 @@ rtl/home/lpc_home_reserve.sv
 rtl/home/lpc_home_quota.sv
 rtl/home/lpc_home_rbuf_quota.sv
 rtl/home/lpc_home_level.sv
+rtl/home/lpc_home_pipe_sf.sv
+rtl/home/lpc_home_media.sv
 rtl/home/lpc_home.sv
 
 // Configuration

@@ -38,7 +38,7 @@ bind lpc_home lpc_home_cov #(
   .rst_n           (rst_n),
   .quota_full      (quota_arb_full != '0),
   .read_quota_full (rquota_arb_full != '0),
-  .read_slot_valid (buf_disp_slot_valid),
+  .read_slot_valid (u_media.buf_disp_slot_valid),
   .release_refused (cap_home_cfg_valid && (cap_home_cfg.kind == lpc_pkg::CFG_RELEASE) &&
                     !fw_arb_cfg_ready),
   .request_valid   (xbar_home_req_valid != '0),

@@ -31,5 +31,7 @@ lpc_home_reserve.sv
 lpc_home_quota.sv
 lpc_home_rbuf_quota.sv
 lpc_home_level.sv
+lpc_home_pipe_sf.sv
+lpc_home_media.sv
 lpc_home.sv
 lpc_home_formal.sv

@@ -51,5 +51,7 @@ home.f
 ../../rtl/home/lpc_home_quota.sv
 ../../rtl/home/lpc_home_rbuf_quota.sv
 ../../rtl/home/lpc_home_level.sv
+../../rtl/home/lpc_home_pipe_sf.sv
+../../rtl/home/lpc_home_media.sv
 ../../rtl/home/lpc_home.sv
 lpc_home_formal.sv

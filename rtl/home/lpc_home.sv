@@ -119,194 +119,119 @@ module lpc_home
   localparam int unsigned SfSets = 1 << ($clog2(SfSetsRaw + 1) - 1);
   localparam int unsigned CountW = $clog2(HomeEntries + 1);
   localparam int unsigned LineW = AXI_ADDR_W - LineOffsetW;
-  localparam int unsigned SlotW = $clog2(READ_BUF_SLOTS);
-  localparam int unsigned DispCountW = $clog2(BufEntries + 1);
   localparam int unsigned LevelCountW = $clog2(ReqEntries + 1);
 
-  // Split dispatch weights
-  logic [NUM_HOSTS-1:0][WeightW-1:0] regs_home_weight;
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_weight
-    assign regs_home_weight[h] = regs_home_qos[h].weight;
-  end
-
   // Arbiter to pipeline
-  logic                           arb_pipe_valid_p0;
-  home_op_t                       arb_pipe_op_p0;
-  logic                           arb_pipe_background_p0;
-  logic                           arb_pipe_new_p0;
-  logic       [        DataW-1:0] arb_pipe_data_p0;
-  logic       [        MaskW-1:0] arb_pipe_mask_p0;
-  logic                           pipe_arb_busy;
-  logic                           pipe_arb_hold;
-  logic       [  ClaimCountW-1:0] pipe_arb_claims;
-  bi_id_t                         arb_bi_rsp_id_p0;
-  logic       [        LineW-1:0] bi_arb_rsp_line_p0;
-  logic                           arb_fw_cfg_valid;
-  cfg_op_t                        arb_fw_cfg;
-  logic                           fw_arb_cfg_ready;
+  logic                         arb_pipe_valid_p0;
+  home_op_t                     arb_pipe_op_p0;
+  logic                         arb_pipe_background_p0;
+  logic                         arb_pipe_new_p0;
+  logic     [        DataW-1:0] arb_pipe_data_p0;
+  logic     [        MaskW-1:0] arb_pipe_mask_p0;
+  logic                         pipe_arb_busy;
+  logic                         pipe_arb_hold;
+  logic     [  ClaimCountW-1:0] pipe_arb_claims;
+  bi_id_t                       arb_bi_rsp_id_p0;
+  logic     [        LineW-1:0] bi_arb_rsp_line_p0;
+  logic                         arb_fw_cfg_valid;
+  cfg_op_t                      arb_fw_cfg;
+  logic                         fw_arb_cfg_ready;
 
   // Pipeline, firewall and tracker
-  logic       [        LineW-1:0] pipe_fw_line_p0;
-  logic       [    NUM_HOSTS-1:0] fw_pipe_mask_p1;
-  logic                           fw_pipe_shared_p1;
-  logic       [        LineW-1:0] pipe_trk_line_p0;
-  logic                           trk_pipe_hit_p1;
-  logic       [       EntryW-1:0] trk_pipe_hit_entry_p1;
-  logic       [       EntryW-1:0] trk_pipe_free_entry_p1;
-  logic       [       CountW-1:0] trk_arb_free_count;
-  logic                           pipe_trk_alloc_valid_p2;
-  logic       [       EntryW-1:0] pipe_trk_alloc_entry_p2;
-  home_op_t                       pipe_trk_op_p2;
-  logic                           pipe_trk_background_p2;
-  logic                           pipe_trk_denied_p2;
-  logic                           pipe_trk_pred_valid_p2;
-  logic       [       EntryW-1:0] pipe_trk_pred_entry_p2;
-  logic                           trk_pipe_start_p2;
-  logic                           pipe_trk_replay_valid_p2;
-  logic       [       EntryW-1:0] pipe_trk_replay_entry_p2;
-  logic                           pipe_trk_shared_p2;
-  logic                           pipe_trk_evict_p2;
-  logic                           trk_pipe_replay_sf_done_p2;
-  logic                           trk_pipe_replay_write_p2;
-  logic                           trk_pipe_replay_poison_p2;
-  logic                           trk_pipe_replay_evict_p2;
-  logic                           trk_pipe_replay_fresh_p2;
-  logic       [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2;
-  logic       [ BiSlotIndexW-1:0] bi_trk_done_slot;
-  logic                           trk_bi_data_free_valid;
-  logic       [ BiSlotIndexW-1:0] trk_bi_data_free_slot;
-  logic                           pipe_trk_sf_valid_p4;
-  logic       [       EntryW-1:0] pipe_trk_sf_entry_p4;
-  logic                           pipe_trk_sf_go_p4;
-  logic                           pipe_trk_sf_bi_p4;
-  logic                           pipe_trk_sf_park_p4;
-  logic                           pipe_trk_sf_stale_p4;
-  logic                           pipe_trk_sf_handover_p4;
-  logic       [       EntryW-1:0] pipe_trk_hand_entry_p4;
-  logic                           pipe_trk_evict_alloc_p4;
-  logic       [       EntryW-1:0] pipe_trk_evict_entry_p4;
-  logic       [        LineW-1:0] pipe_trk_evict_line_p4;
+  logic     [        LineW-1:0] pipe_fw_line_p0;
+  logic     [    NUM_HOSTS-1:0] fw_pipe_mask_p1;
+  logic                         fw_pipe_shared_p1;
+  logic     [        LineW-1:0] pipe_trk_line_p0;
+  logic                         trk_pipe_hit_p1;
+  logic     [       EntryW-1:0] trk_pipe_hit_entry_p1;
+  logic     [       EntryW-1:0] trk_pipe_free_entry_p1;
+  logic     [       CountW-1:0] trk_arb_free_count;
+  logic                         pipe_trk_alloc_valid_p2;
+  logic     [       EntryW-1:0] pipe_trk_alloc_entry_p2;
+  home_op_t                     pipe_trk_op_p2;
+  logic                         pipe_trk_background_p2;
+  logic                         pipe_trk_denied_p2;
+  logic                         pipe_trk_pred_valid_p2;
+  logic     [       EntryW-1:0] pipe_trk_pred_entry_p2;
+  logic                         trk_pipe_start_p2;
+  logic                         pipe_trk_replay_valid_p2;
+  logic     [       EntryW-1:0] pipe_trk_replay_entry_p2;
+  logic                         pipe_trk_shared_p2;
+  logic                         pipe_trk_evict_p2;
+  logic                         trk_pipe_replay_sf_done_p2;
+  logic                         trk_pipe_replay_write_p2;
+  logic                         trk_pipe_replay_poison_p2;
+  logic                         trk_pipe_replay_evict_p2;
+  logic                         trk_pipe_replay_fresh_p2;
+  logic     [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2;
+  logic     [ BiSlotIndexW-1:0] bi_trk_done_slot;
+  logic                         trk_bi_data_free_valid;
+  logic     [ BiSlotIndexW-1:0] trk_bi_data_free_slot;
+  logic                         pipe_trk_sf_valid_p4;
+  logic     [       EntryW-1:0] pipe_trk_sf_entry_p4;
+  logic                         pipe_trk_sf_go_p4;
+  logic                         pipe_trk_sf_bi_p4;
+  logic                         pipe_trk_sf_park_p4;
+  logic                         pipe_trk_sf_stale_p4;
+  logic                         pipe_trk_sf_handover_p4;
+  logic     [       EntryW-1:0] pipe_trk_hand_entry_p4;
+  logic                         pipe_trk_evict_alloc_p4;
+  logic     [       EntryW-1:0] pipe_trk_evict_entry_p4;
+  logic     [        LineW-1:0] pipe_trk_evict_line_p4;
 
-  // Snoop filter and BI engine
-  logic                           pipe_sf_read_p1;
-  logic       [        LineW-1:0] pipe_sf_line_p1;
-  logic                           sf_pipe_stall_p1;
-  logic                           pipe_sf_turn_p3;
-  sf_op_t                         pipe_sf_op_p3;
-  sf_result_t                     sf_pipe_result_p3;
-  logic       [       EntryW-1:0] pipe_bi_entry_p3;
-  logic                           pipe_bi_turn_p3;
-  logic                           bi_pipe_slot_ok_p3;
-  logic                           bi_pipe_evict_ok_p3;
-  logic       [ BiSlotIndexW-1:0] bi_pipe_free_slot_p3;
-  logic       [ BiSlotIndexW-1:0] bi_pipe_evict_slot_p3;
-  logic       [ BiSlotIndexW-1:0] pipe_bi_slot_p3;
-  logic       [        LineW-1:0] bi_pipe_hand_line_p3;
-  logic       [       EntryW-1:0] bi_pipe_hand_entry_p3;
-  logic                           pipe_bi_evict_valid_p3;
-  logic       [        LineW-1:0] pipe_bi_evict_line_p3;
-  logic       [        LineW-1:0] pipe_bi_evict_hand_line_p3;
-  logic       [       EntryW-1:0] pipe_bi_evict_hand_entry_p3;
-  logic                           pipe_bi_launch_valid_p3;
-  bi_launch_t                     pipe_bi_launch_p3;
-  logic                           pipe_bi_wait_valid_p3;
-  logic                           pipe_bi_wait_way_p3;
-  logic                           pipe_bi_rsp_valid_p2;
-  bi_id_t                         pipe_bi_rsp_id_p2;
-  logic       [        HostW-1:0] pipe_bi_rsp_host_p2;
-  logic       [        LineW-1:0] pipe_bi_rsp_line_p2;
-  logic                           bi_pipe_rsp_data_p2;
-  logic       [TrackerIndexW-1:0] bi_pipe_rsp_wbuf_p2;
-  logic                           pipe_bi_rsp_valid_p3;
-  bi_id_t                         pipe_bi_rsp_id_p3;
-  logic       [        HostW-1:0] pipe_bi_rsp_host_p3;
-  logic                           pipe_bi_rsp_dirty_p3;
-  logic                           pipe_bi_rsp_poison_p3;
-  logic                           bi_pipe_rsp_expected_p3;
-  logic                           bi_pipe_rsp_last_p3;
-  sf_kind_e                       bi_pipe_rsp_owner_kind_p3;
-  logic       [        HostW-1:0] bi_pipe_rsp_owner_host_p3;
-  logic                           bi_trk_done_valid;
-  logic       [       EntryW-1:0] bi_trk_done_entry;
-  logic                           bi_trk_done_dirty;
-  logic                           bi_trk_done_poison;
-  logic                           bi_trk_done_evict;
-  logic       [       EntryW-1:0] bi_trk_done_hand_entry;
-  logic                           bi_trk_wake_valid;
-  logic       [       EntryW-1:0] bi_trk_wake_entry;
-  logic                           trk_bi_evict_free_valid;
-  logic       [ BiSlotIndexW-1:0] trk_bi_evict_free_slot;
-  logic                           trk_arb_replay_valid;
-  home_op_t                       trk_arb_replay;
-  logic                           trk_arb_replay_background;
-  logic                           arb_trk_replay_pop;
-  logic       [  HomeEntries-1:0] trk_fw_busy;
-  logic       [  HomeEntries-1:0] trk_fw_freed;
-  logic       [        LineW-1:0] trk_fw_line                 [HomeEntries];
-  logic       [        LineW-1:0] trk_fw_req_line             [ ReqEntries];
+  // BI engine and tracker
+  logic                         bi_trk_done_valid;
+  logic     [       EntryW-1:0] bi_trk_done_entry;
+  logic                         bi_trk_done_dirty;
+  logic                         bi_trk_done_poison;
+  logic                         bi_trk_done_evict;
+  logic     [       EntryW-1:0] bi_trk_done_hand_entry;
+  logic                         bi_trk_wake_valid;
+  logic     [       EntryW-1:0] bi_trk_wake_entry;
+  logic                         trk_bi_evict_free_valid;
+  logic     [ BiSlotIndexW-1:0] trk_bi_evict_free_slot;
+  logic                         trk_arb_replay_valid;
+  home_op_t                     trk_arb_replay;
+  logic                         trk_arb_replay_background;
+  logic                         arb_trk_replay_pop;
+  logic     [  HomeEntries-1:0] trk_fw_busy;
+  logic     [  HomeEntries-1:0] trk_fw_freed;
+  logic     [        LineW-1:0] trk_fw_line                [HomeEntries];
+  logic     [        LineW-1:0] trk_fw_req_line            [ ReqEntries];
 
-  // Pipeline side to media side
-  logic                           pipe_disp_valid;
-  disp_op_t                       pipe_disp;
-  logic                           pipe_wbuf_valid;
-  logic       [TrackerIndexW-1:0] pipe_wbuf_entry;
-  logic       [        DataW-1:0] pipe_wbuf_data;
-  logic       [        MaskW-1:0] pipe_wbuf_mask;
-  logic                           trk_fwd_valid;
-  fwd_op_t                        trk_fwd;
-  logic       [    NUM_HOSTS-1:0] buf_trk_fwd_room;
-  logic                           buf_disp_r_hold;
-  logic                           buf_trk_fwd_done_valid;
-  logic       [TrackerIndexW-1:0] buf_trk_fwd_done_entry;
-  logic                           disp_trk_rd_done_valid;
-  logic       [TrackerIndexW-1:0] disp_trk_rd_done_entry;
-  logic                           disp_trk_wr_done_valid;
-  logic       [TrackerIndexW-1:0] disp_trk_wr_done_entry;
-  logic                           disp_trk_wr_done_error;
-  logic                           pipe_rsp_ndr_valid;
-  ndr_msg_t                       pipe_rsp_ndr;
-  logic       [    NUM_HOSTS-1:0] rsp_pipe_ndr_ready;
-  logic                           pipe_rsp_drs_valid;
-  drs_msg_t                       pipe_rsp_drs;
-  logic       [    NUM_HOSTS-1:0] rsp_pipe_drs_ready;
-  logic       [        LoadW-1:0] pipe_rsp_load;
+  // Media side
+  logic                         pipe_disp_valid;
+  disp_op_t                     pipe_disp;
+  logic                         pipe_wbuf_valid;
+  logic     [TrackerIndexW-1:0] pipe_wbuf_entry;
+  logic     [        DataW-1:0] pipe_wbuf_data;
+  logic     [        MaskW-1:0] pipe_wbuf_mask;
+  logic                         trk_fwd_valid;
+  fwd_op_t                      trk_fwd;
+  logic     [    NUM_HOSTS-1:0] buf_trk_fwd_room;
+  logic                         buf_trk_fwd_done_valid;
+  logic     [TrackerIndexW-1:0] buf_trk_fwd_done_entry;
+  logic                         disp_trk_rd_done_valid;
+  logic     [TrackerIndexW-1:0] disp_trk_rd_done_entry;
+  logic                         disp_trk_wr_done_valid;
+  logic     [TrackerIndexW-1:0] disp_trk_wr_done_entry;
+  logic                         disp_trk_wr_done_error;
+  logic                         pipe_rsp_ndr_valid;
+  ndr_msg_t                     pipe_rsp_ndr;
+  logic     [    NUM_HOSTS-1:0] rsp_pipe_ndr_ready;
+  logic                         pipe_rsp_drs_valid;
+  drs_msg_t                     pipe_rsp_drs;
+  logic     [    NUM_HOSTS-1:0] rsp_pipe_drs_ready;
+  logic     [        LoadW-1:0] pipe_rsp_load;
 
-  // Inside the media side
-  logic                           disp_buf_wread_valid;
-  logic       [TrackerIndexW-1:0] disp_buf_wread_entry;
-  logic       [        DataW-1:0] buf_disp_wread_data;
-  logic       [        MaskW-1:0] buf_disp_wread_mask;
-  logic                           buf_disp_slot_valid;
-  logic       [        SlotW-1:0] buf_disp_slot;
-  logic                           disp_buf_slot_take;
-  logic       [        HostW-1:0] disp_buf_slot_host;
-  logic       [         TagW-1:0] disp_buf_slot_tag;
-  logic                           disp_buf_slot_background;
-  logic                           disp_buf_rdata_valid;
-  logic       [        SlotW-1:0] disp_buf_rdata_slot;
-  logic       [        DataW-1:0] disp_buf_rdata;
-  logic                           disp_buf_rdata_poison;
-  logic       [   DispCountW-1:0] disp_level_queued;
-  logic       [    NUM_HOSTS-1:0] quota_arb_full;
-  logic       [    NUM_HOSTS-1:0] rquota_arb_full;
-  logic                           quota_arb_bg_full;
-  logic                           rquota_arb_bg_hold;
-  logic       [    NUM_HOSTS-1:0] buf_rquota_fill_free;
-  logic       [    NUM_HOSTS-1:0] buf_rquota_read_free;
-  logic                           buf_rquota_bg_free;
-  logic       [        LoadW-1:0] level_rsp_load;
-  logic                           buf_rsp_fill_valid;
-  logic       [        SlotW-1:0] buf_rsp_fill_slot;
-  logic       [        HostW-1:0] buf_rsp_fill_host;
-  logic       [         TagW-1:0] buf_rsp_fill_tag;
-  logic                           buf_rsp_fill_poison;
-  logic       [        DataW-1:0] buf_rsp_fill_data;
-  logic                           rsp_buf_fill_bypass;
-  logic                           rsp_buf_rread_valid;
-  logic       [        SlotW-1:0] rsp_buf_rread_slot;
-  logic       [        DataW-1:0] buf_rsp_rread_data;
-  logic       [         TagW-1:0] buf_rsp_rread_tag;
-  logic                           buf_rsp_rread_poison;
+  // Quotas
+  logic     [    NUM_HOSTS-1:0] quota_arb_full;
+  logic     [    NUM_HOSTS-1:0] rquota_arb_full;
+  logic                         quota_arb_bg_full;
+  logic                         rquota_arb_bg_hold;
+  logic     [    NUM_HOSTS-1:0] buf_rquota_fill_free;
+  logic     [    NUM_HOSTS-1:0] buf_rquota_read_free;
+  logic                         buf_rquota_bg_free;
 
   // Source arbiter
   lpc_home_arb #(
@@ -354,109 +279,91 @@ module lpc_home
     .arb_pipe_mask_p0         (arb_pipe_mask_p0)
   );
 
-  // Pipeline stages
-  lpc_home_pipe #(
+  // Pipeline, snoop filter and BI engine
+  lpc_home_pipe_sf #(
     .NUM_HOSTS      (NUM_HOSTS),
     .NUM_MEDIA      (NUM_MEDIA),
     .TRACKER_ENTRIES(UnitTrackerEntries),
+    .HOME_ENTRIES   (HomeEntries),
+    .SF_SETS        (SfSets),
     .LINE_W         (LineW),
     .FEATURE_DC     (FEATURE_DC),
     .FEATURE_SF     (FEATURE_SF)
-  ) u_pipe (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .top_home_index             (top_home_index),
-    .arb_pipe_valid_p0          (arb_pipe_valid_p0),
-    .arb_pipe_op_p0             (arb_pipe_op_p0),
-    .arb_pipe_background_p0     (arb_pipe_background_p0),
-    .arb_pipe_new_p0            (arb_pipe_new_p0),
-    .arb_pipe_data_p0           (arb_pipe_data_p0),
-    .arb_pipe_mask_p0           (arb_pipe_mask_p0),
-    .pipe_arb_busy              (pipe_arb_busy),
-    .pipe_arb_hold              (pipe_arb_hold),
-    .pipe_arb_claims            (pipe_arb_claims),
-    .pipe_fw_line_p0            (pipe_fw_line_p0),
-    .fw_pipe_mask_p1            (fw_pipe_mask_p1),
-    .fw_pipe_shared_p1          (fw_pipe_shared_p1),
-    .pipe_trk_line_p0           (pipe_trk_line_p0),
-    .trk_pipe_hit_p1            (trk_pipe_hit_p1),
-    .trk_pipe_hit_entry_p1      (trk_pipe_hit_entry_p1),
-    .trk_pipe_free_entry_p1     (trk_pipe_free_entry_p1),
-    .pipe_trk_alloc_valid_p2    (pipe_trk_alloc_valid_p2),
-    .pipe_trk_alloc_entry_p2    (pipe_trk_alloc_entry_p2),
-    .pipe_trk_op_p2             (pipe_trk_op_p2),
-    .pipe_trk_background_p2     (pipe_trk_background_p2),
-    .pipe_trk_denied_p2         (pipe_trk_denied_p2),
-    .pipe_trk_pred_valid_p2     (pipe_trk_pred_valid_p2),
-    .pipe_trk_pred_entry_p2     (pipe_trk_pred_entry_p2),
-    .pipe_trk_shared_p2         (pipe_trk_shared_p2),
-    .pipe_trk_evict_p2          (pipe_trk_evict_p2),
-    .trk_pipe_start_p2          (trk_pipe_start_p2),
-    .pipe_trk_replay_valid_p2   (pipe_trk_replay_valid_p2),
-    .pipe_trk_replay_entry_p2   (pipe_trk_replay_entry_p2),
-    .trk_pipe_replay_sf_done_p2 (trk_pipe_replay_sf_done_p2),
-    .trk_pipe_replay_write_p2   (trk_pipe_replay_write_p2),
-    .trk_pipe_replay_poison_p2  (trk_pipe_replay_poison_p2),
-    .trk_pipe_replay_evict_p2   (trk_pipe_replay_evict_p2),
-    .trk_pipe_replay_fresh_p2   (trk_pipe_replay_fresh_p2),
-    .trk_pipe_replay_wbuf_p2    (trk_pipe_replay_wbuf_p2),
-    .pipe_trk_sf_valid_p4       (pipe_trk_sf_valid_p4),
-    .pipe_trk_sf_entry_p4       (pipe_trk_sf_entry_p4),
-    .pipe_trk_sf_go_p4          (pipe_trk_sf_go_p4),
-    .pipe_trk_sf_bi_p4          (pipe_trk_sf_bi_p4),
-    .pipe_trk_sf_park_p4        (pipe_trk_sf_park_p4),
-    .pipe_trk_sf_stale_p4       (pipe_trk_sf_stale_p4),
-    .pipe_trk_sf_handover_p4    (pipe_trk_sf_handover_p4),
-    .pipe_trk_hand_entry_p4     (pipe_trk_hand_entry_p4),
-    .pipe_trk_evict_alloc_p4    (pipe_trk_evict_alloc_p4),
-    .pipe_trk_evict_entry_p4    (pipe_trk_evict_entry_p4),
-    .pipe_trk_evict_line_p4     (pipe_trk_evict_line_p4),
-    .pipe_sf_read_p1            (pipe_sf_read_p1),
-    .pipe_sf_line_p1            (pipe_sf_line_p1),
-    .sf_pipe_stall_p1           (sf_pipe_stall_p1),
-    .pipe_sf_turn_p3            (pipe_sf_turn_p3),
-    .pipe_sf_op_p3              (pipe_sf_op_p3),
-    .sf_pipe_result_p3          (sf_pipe_result_p3),
-    .pipe_bi_entry_p3           (pipe_bi_entry_p3),
-    .pipe_bi_turn_p3            (pipe_bi_turn_p3),
-    .bi_pipe_slot_ok_p3         (bi_pipe_slot_ok_p3),
-    .bi_pipe_evict_ok_p3        (bi_pipe_evict_ok_p3),
-    .bi_pipe_free_slot_p3       (bi_pipe_free_slot_p3),
-    .bi_pipe_evict_slot_p3      (bi_pipe_evict_slot_p3),
-    .pipe_bi_slot_p3            (pipe_bi_slot_p3),
-    .bi_pipe_hand_line_p3       (bi_pipe_hand_line_p3),
-    .bi_pipe_hand_entry_p3      (bi_pipe_hand_entry_p3),
-    .pipe_bi_evict_valid_p3     (pipe_bi_evict_valid_p3),
-    .pipe_bi_evict_line_p3      (pipe_bi_evict_line_p3),
-    .pipe_bi_evict_hand_line_p3 (pipe_bi_evict_hand_line_p3),
-    .pipe_bi_evict_hand_entry_p3(pipe_bi_evict_hand_entry_p3),
-    .pipe_bi_launch_valid_p3    (pipe_bi_launch_valid_p3),
-    .pipe_bi_launch_p3          (pipe_bi_launch_p3),
-    .pipe_bi_wait_valid_p3      (pipe_bi_wait_valid_p3),
-    .pipe_bi_wait_way_p3        (pipe_bi_wait_way_p3),
-    .pipe_bi_rsp_valid_p2       (pipe_bi_rsp_valid_p2),
-    .pipe_bi_rsp_id_p2          (pipe_bi_rsp_id_p2),
-    .pipe_bi_rsp_host_p2        (pipe_bi_rsp_host_p2),
-    .pipe_bi_rsp_line_p2        (pipe_bi_rsp_line_p2),
-    .bi_pipe_rsp_data_p2        (bi_pipe_rsp_data_p2),
-    .bi_pipe_rsp_wbuf_p2        (bi_pipe_rsp_wbuf_p2),
-    .pipe_bi_rsp_valid_p3       (pipe_bi_rsp_valid_p3),
-    .pipe_bi_rsp_id_p3          (pipe_bi_rsp_id_p3),
-    .pipe_bi_rsp_host_p3        (pipe_bi_rsp_host_p3),
-    .pipe_bi_rsp_dirty_p3       (pipe_bi_rsp_dirty_p3),
-    .pipe_bi_rsp_poison_p3      (pipe_bi_rsp_poison_p3),
-    .bi_pipe_rsp_expected_p3    (bi_pipe_rsp_expected_p3),
-    .bi_pipe_rsp_last_p3        (bi_pipe_rsp_last_p3),
-    .bi_pipe_rsp_owner_kind_p3  (bi_pipe_rsp_owner_kind_p3),
-    .bi_pipe_rsp_owner_host_p3  (bi_pipe_rsp_owner_host_p3),
-    .pipe_disp_valid            (pipe_disp_valid),
-    .pipe_disp                  (pipe_disp),
-    .pipe_wbuf_valid            (pipe_wbuf_valid),
-    .pipe_wbuf_entry            (pipe_wbuf_entry),
-    .pipe_wbuf_data             (pipe_wbuf_data),
-    .pipe_wbuf_mask             (pipe_wbuf_mask),
-    .pipe_ras_err_valid         (home_ras_err_valid[0]),
-    .pipe_ras_err               (home_ras_err[0])
+  ) u_pipe_sf (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .top_home_index            (top_home_index),
+    .arb_pipe_valid_p0         (arb_pipe_valid_p0),
+    .arb_pipe_op_p0            (arb_pipe_op_p0),
+    .arb_pipe_background_p0    (arb_pipe_background_p0),
+    .arb_pipe_new_p0           (arb_pipe_new_p0),
+    .arb_pipe_data_p0          (arb_pipe_data_p0),
+    .arb_pipe_mask_p0          (arb_pipe_mask_p0),
+    .pipe_arb_busy             (pipe_arb_busy),
+    .pipe_arb_hold             (pipe_arb_hold),
+    .pipe_arb_claims           (pipe_arb_claims),
+    .arb_bi_rsp_id_p0          (arb_bi_rsp_id_p0),
+    .bi_arb_rsp_line_p0        (bi_arb_rsp_line_p0),
+    .pipe_fw_line_p0           (pipe_fw_line_p0),
+    .fw_pipe_mask_p1           (fw_pipe_mask_p1),
+    .fw_pipe_shared_p1         (fw_pipe_shared_p1),
+    .pipe_trk_line_p0          (pipe_trk_line_p0),
+    .trk_pipe_hit_p1           (trk_pipe_hit_p1),
+    .trk_pipe_hit_entry_p1     (trk_pipe_hit_entry_p1),
+    .trk_pipe_free_entry_p1    (trk_pipe_free_entry_p1),
+    .pipe_trk_alloc_valid_p2   (pipe_trk_alloc_valid_p2),
+    .pipe_trk_alloc_entry_p2   (pipe_trk_alloc_entry_p2),
+    .pipe_trk_op_p2            (pipe_trk_op_p2),
+    .pipe_trk_background_p2    (pipe_trk_background_p2),
+    .pipe_trk_denied_p2        (pipe_trk_denied_p2),
+    .pipe_trk_pred_valid_p2    (pipe_trk_pred_valid_p2),
+    .pipe_trk_pred_entry_p2    (pipe_trk_pred_entry_p2),
+    .trk_pipe_start_p2         (trk_pipe_start_p2),
+    .pipe_trk_replay_valid_p2  (pipe_trk_replay_valid_p2),
+    .pipe_trk_replay_entry_p2  (pipe_trk_replay_entry_p2),
+    .pipe_trk_shared_p2        (pipe_trk_shared_p2),
+    .pipe_trk_evict_p2         (pipe_trk_evict_p2),
+    .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
+    .trk_pipe_replay_write_p2  (trk_pipe_replay_write_p2),
+    .trk_pipe_replay_poison_p2 (trk_pipe_replay_poison_p2),
+    .trk_pipe_replay_evict_p2  (trk_pipe_replay_evict_p2),
+    .trk_pipe_replay_fresh_p2  (trk_pipe_replay_fresh_p2),
+    .trk_pipe_replay_wbuf_p2   (trk_pipe_replay_wbuf_p2),
+    .bi_trk_done_slot          (bi_trk_done_slot),
+    .trk_bi_data_free_valid    (trk_bi_data_free_valid),
+    .trk_bi_data_free_slot     (trk_bi_data_free_slot),
+    .pipe_trk_sf_valid_p4      (pipe_trk_sf_valid_p4),
+    .pipe_trk_sf_entry_p4      (pipe_trk_sf_entry_p4),
+    .pipe_trk_sf_go_p4         (pipe_trk_sf_go_p4),
+    .pipe_trk_sf_bi_p4         (pipe_trk_sf_bi_p4),
+    .pipe_trk_sf_park_p4       (pipe_trk_sf_park_p4),
+    .pipe_trk_sf_stale_p4      (pipe_trk_sf_stale_p4),
+    .pipe_trk_sf_handover_p4   (pipe_trk_sf_handover_p4),
+    .pipe_trk_hand_entry_p4    (pipe_trk_hand_entry_p4),
+    .pipe_trk_evict_alloc_p4   (pipe_trk_evict_alloc_p4),
+    .pipe_trk_evict_entry_p4   (pipe_trk_evict_entry_p4),
+    .pipe_trk_evict_line_p4    (pipe_trk_evict_line_p4),
+    .bi_trk_done_valid         (bi_trk_done_valid),
+    .bi_trk_done_entry         (bi_trk_done_entry),
+    .bi_trk_done_dirty         (bi_trk_done_dirty),
+    .bi_trk_done_poison        (bi_trk_done_poison),
+    .bi_trk_done_evict         (bi_trk_done_evict),
+    .bi_trk_done_hand_entry    (bi_trk_done_hand_entry),
+    .bi_trk_wake_valid         (bi_trk_wake_valid),
+    .bi_trk_wake_entry         (bi_trk_wake_entry),
+    .trk_bi_evict_free_valid   (trk_bi_evict_free_valid),
+    .trk_bi_evict_free_slot    (trk_bi_evict_free_slot),
+    .pipe_disp_valid           (pipe_disp_valid),
+    .pipe_disp                 (pipe_disp),
+    .pipe_wbuf_valid           (pipe_wbuf_valid),
+    .pipe_wbuf_entry           (pipe_wbuf_entry),
+    .pipe_wbuf_data            (pipe_wbuf_data),
+    .pipe_wbuf_mask            (pipe_wbuf_mask),
+    .home_xbar_bireq_valid     (home_xbar_bireq_valid),
+    .home_xbar_bireq           (home_xbar_bireq),
+    .xbar_home_bireq_ready     (xbar_home_bireq_ready),
+    .pipe_ras_err_valid        (home_ras_err_valid[0]),
+    .pipe_ras_err              (home_ras_err[0])
   );
 
   // Firewall bank
@@ -576,160 +483,88 @@ module lpc_home
     assign trk_fw_req_line[e] = trk_fw_line[e];
   end
 
-  // Media dispatch
-  lpc_media_dispatch #(
+  // Media side and responses
+  lpc_home_media #(
     .NUM_HOSTS     (NUM_HOSTS),
-    .HOME_ENTRIES  (BufEntries),
-    .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
-    .READ_BUF_SLOTS(READ_BUF_SLOTS),
+    .HOST_ENTRIES  (HostEntries),
+    .BUF_ENTRIES   (BufEntries),
+    .MEDIA_EXTENTS (MEDIA_EXTENTS),
     .EXTENT_SHIFT  (EXTENT_SHIFT),
-    .MEDIA_EXTENTS (MEDIA_EXTENTS)
-  ) u_dispatch (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .top_home_index          (top_home_index),
-    .pipe_disp_valid         (pipe_disp_valid),
-    .pipe_disp               (pipe_disp),
-    .regs_home_weight        (regs_home_weight),
-    .disp_trk_rd_done_valid  (disp_trk_rd_done_valid),
-    .disp_trk_rd_done_entry  (disp_trk_rd_done_entry),
-    .disp_trk_wr_done_valid  (disp_trk_wr_done_valid),
-    .disp_trk_wr_done_entry  (disp_trk_wr_done_entry),
-    .disp_trk_wr_done_error  (disp_trk_wr_done_error),
-    .disp_buf_wread_valid    (disp_buf_wread_valid),
-    .disp_buf_wread_entry    (disp_buf_wread_entry),
-    .buf_disp_wread_data     (buf_disp_wread_data),
-    .buf_disp_wread_mask     (buf_disp_wread_mask),
-    .buf_disp_slot_valid     (buf_disp_slot_valid),
-    .buf_disp_slot           (buf_disp_slot),
-    .disp_buf_slot_take      (disp_buf_slot_take),
-    .disp_buf_slot_host      (disp_buf_slot_host),
-    .disp_buf_slot_tag       (disp_buf_slot_tag),
-    .disp_buf_slot_background(disp_buf_slot_background),
-    .buf_disp_r_hold         (buf_disp_r_hold),
-    .disp_buf_rdata_valid    (disp_buf_rdata_valid),
-    .disp_buf_rdata_slot     (disp_buf_rdata_slot),
-    .disp_buf_rdata          (disp_buf_rdata),
-    .disp_buf_rdata_poison   (disp_buf_rdata_poison),
-    .disp_level_queued       (disp_level_queued),
-    .disp_ras_err_valid      (home_ras_err_valid[1]),
-    .disp_ras_err            (home_ras_err[1]),
-    .disp_ras_drop           (home_ras_drop),
-    .home_regs_corrected     (home_regs_corrected),
-    .media_awvalid           (media_awvalid),
-    .media_awready           (media_awready),
-    .media_awid              (media_awid),
-    .media_awaddr            (media_awaddr),
-    .media_awlen             (media_awlen),
-    .media_awsize            (media_awsize),
-    .media_awburst           (media_awburst),
-    .media_wvalid            (media_wvalid),
-    .media_wready            (media_wready),
-    .media_wdata             (media_wdata),
-    .media_wstrb             (media_wstrb),
-    .media_wlast             (media_wlast),
-    .media_wuser             (media_wuser),
-    .media_bvalid            (media_bvalid),
-    .media_bready            (media_bready),
-    .media_bid               (media_bid),
-    .media_bresp             (media_bresp),
-    .media_arvalid           (media_arvalid),
-    .media_arready           (media_arready),
-    .media_arid              (media_arid),
-    .media_araddr            (media_araddr),
-    .media_arlen             (media_arlen),
-    .media_arsize            (media_arsize),
-    .media_arburst           (media_arburst),
-    .media_rvalid            (media_rvalid),
-    .media_rready            (media_rready),
-    .media_rid               (media_rid),
-    .media_rdata             (media_rdata),
-    .media_rresp             (media_rresp),
-    .media_rlast             (media_rlast),
-    .media_ruser             (media_ruser)
-  );
-
-  // Data buffers
-  lpc_data_buf #(
-    .NUM_HOSTS     (NUM_HOSTS),
-    .HOME_ENTRIES  (BufEntries),
+    .MEDIA_ID_WIDTH(MEDIA_ID_WIDTH),
     .READ_BUF_SLOTS(READ_BUF_SLOTS)
-  ) u_data_buf (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .pipe_wbuf_valid         (pipe_wbuf_valid),
-    .pipe_wbuf_entry         (pipe_wbuf_entry),
-    .pipe_wbuf_data          (pipe_wbuf_data),
-    .pipe_wbuf_mask          (pipe_wbuf_mask),
-    .disp_buf_wread_valid    (disp_buf_wread_valid),
-    .disp_buf_wread_entry    (disp_buf_wread_entry),
-    .buf_disp_wread_data     (buf_disp_wread_data),
-    .buf_disp_wread_mask     (buf_disp_wread_mask),
-    .trk_fwd_valid           (trk_fwd_valid),
-    .trk_fwd                 (trk_fwd),
-    .buf_trk_fwd_room        (buf_trk_fwd_room),
-    .buf_trk_fwd_done_valid  (buf_trk_fwd_done_valid),
-    .buf_trk_fwd_done_entry  (buf_trk_fwd_done_entry),
-    .buf_disp_slot_valid     (buf_disp_slot_valid),
-    .buf_disp_slot           (buf_disp_slot),
-    .disp_buf_slot_take      (disp_buf_slot_take),
-    .disp_buf_slot_host      (disp_buf_slot_host),
-    .disp_buf_slot_tag       (disp_buf_slot_tag),
-    .disp_buf_slot_background(disp_buf_slot_background),
-    .buf_rquota_fill_free    (buf_rquota_fill_free),
-    .buf_rquota_read_free    (buf_rquota_read_free),
-    .buf_rquota_bg_free      (buf_rquota_bg_free),
-    .buf_disp_r_hold         (buf_disp_r_hold),
-    .disp_buf_rdata_valid    (disp_buf_rdata_valid),
-    .disp_buf_rdata_slot     (disp_buf_rdata_slot),
-    .disp_buf_rdata          (disp_buf_rdata),
-    .disp_buf_rdata_poison   (disp_buf_rdata_poison),
-    .buf_rsp_fill_valid      (buf_rsp_fill_valid),
-    .buf_rsp_fill_slot       (buf_rsp_fill_slot),
-    .buf_rsp_fill_host       (buf_rsp_fill_host),
-    .buf_rsp_fill_tag        (buf_rsp_fill_tag),
-    .buf_rsp_fill_poison     (buf_rsp_fill_poison),
-    .buf_rsp_fill_data       (buf_rsp_fill_data),
-    .rsp_buf_fill_bypass     (rsp_buf_fill_bypass),
-    .rsp_buf_rread_valid     (rsp_buf_rread_valid),
-    .rsp_buf_rread_slot      (rsp_buf_rread_slot),
-    .buf_rsp_rread_data      (buf_rsp_rread_data),
-    .buf_rsp_rread_tag       (buf_rsp_rread_tag),
-    .buf_rsp_rread_poison    (buf_rsp_rread_poison)
-  );
-
-  // Response stage
-  lpc_home_rsp #(
-    .NUM_HOSTS     (NUM_HOSTS),
-    .READ_BUF_SLOTS(READ_BUF_SLOTS)
-  ) u_rsp (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .pipe_rsp_ndr_valid  (pipe_rsp_ndr_valid),
-    .pipe_rsp_ndr        (pipe_rsp_ndr),
-    .rsp_pipe_ndr_ready  (rsp_pipe_ndr_ready),
-    .pipe_rsp_drs_valid  (pipe_rsp_drs_valid),
-    .pipe_rsp_drs        (pipe_rsp_drs),
-    .rsp_pipe_drs_ready  (rsp_pipe_drs_ready),
-    .buf_rsp_fill_valid  (buf_rsp_fill_valid),
-    .buf_rsp_fill_slot   (buf_rsp_fill_slot),
-    .buf_rsp_fill_host   (buf_rsp_fill_host),
-    .buf_rsp_fill_tag    (buf_rsp_fill_tag),
-    .buf_rsp_fill_poison (buf_rsp_fill_poison),
-    .buf_rsp_fill_data   (buf_rsp_fill_data),
-    .rsp_buf_fill_bypass (rsp_buf_fill_bypass),
-    .rsp_buf_rread_valid (rsp_buf_rread_valid),
-    .rsp_buf_rread_slot  (rsp_buf_rread_slot),
-    .buf_rsp_rread_data  (buf_rsp_rread_data),
-    .buf_rsp_rread_tag   (buf_rsp_rread_tag),
-    .buf_rsp_rread_poison(buf_rsp_rread_poison),
-    .level_rsp_load      (level_rsp_load),
-    .home_xbar_ndr_valid (home_xbar_ndr_valid),
-    .home_xbar_ndr       (home_xbar_ndr),
-    .xbar_home_ndr_ready (xbar_home_ndr_ready),
-    .home_xbar_drs_valid (home_xbar_drs_valid),
-    .home_xbar_drs       (home_xbar_drs),
-    .xbar_home_drs_ready (xbar_home_drs_ready)
+  ) u_media (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .top_home_index        (top_home_index),
+    .pipe_disp_valid       (pipe_disp_valid),
+    .pipe_disp             (pipe_disp),
+    .pipe_wbuf_valid       (pipe_wbuf_valid),
+    .pipe_wbuf_entry       (pipe_wbuf_entry),
+    .pipe_wbuf_data        (pipe_wbuf_data),
+    .pipe_wbuf_mask        (pipe_wbuf_mask),
+    .trk_fwd_valid         (trk_fwd_valid),
+    .trk_fwd               (trk_fwd),
+    .buf_trk_fwd_room      (buf_trk_fwd_room),
+    .buf_trk_fwd_done_valid(buf_trk_fwd_done_valid),
+    .buf_trk_fwd_done_entry(buf_trk_fwd_done_entry),
+    .disp_trk_rd_done_valid(disp_trk_rd_done_valid),
+    .disp_trk_rd_done_entry(disp_trk_rd_done_entry),
+    .disp_trk_wr_done_valid(disp_trk_wr_done_valid),
+    .disp_trk_wr_done_entry(disp_trk_wr_done_entry),
+    .disp_trk_wr_done_error(disp_trk_wr_done_error),
+    .trk_level_free_count  (LevelCountW'(trk_arb_free_count)),
+    .pipe_rsp_ndr_valid    (pipe_rsp_ndr_valid),
+    .pipe_rsp_ndr          (pipe_rsp_ndr),
+    .rsp_pipe_ndr_ready    (rsp_pipe_ndr_ready),
+    .pipe_rsp_drs_valid    (pipe_rsp_drs_valid),
+    .pipe_rsp_drs          (pipe_rsp_drs),
+    .rsp_pipe_drs_ready    (rsp_pipe_drs_ready),
+    .home_xbar_ndr_valid   (home_xbar_ndr_valid),
+    .home_xbar_ndr         (home_xbar_ndr),
+    .xbar_home_ndr_ready   (xbar_home_ndr_ready),
+    .home_xbar_drs_valid   (home_xbar_drs_valid),
+    .home_xbar_drs         (home_xbar_drs),
+    .xbar_home_drs_ready   (xbar_home_drs_ready),
+    .buf_rquota_fill_free  (buf_rquota_fill_free),
+    .buf_rquota_read_free  (buf_rquota_read_free),
+    .buf_rquota_bg_free    (buf_rquota_bg_free),
+    .regs_home_qos         (regs_home_qos),
+    .regs_home_level       (regs_home_level),
+    .disp_ras_err_valid    (home_ras_err_valid[1]),
+    .disp_ras_err          (home_ras_err[1]),
+    .home_ras_drop         (home_ras_drop),
+    .home_regs_corrected   (home_regs_corrected),
+    .media_awvalid         (media_awvalid),
+    .media_awready         (media_awready),
+    .media_awid            (media_awid),
+    .media_awaddr          (media_awaddr),
+    .media_awlen           (media_awlen),
+    .media_awsize          (media_awsize),
+    .media_awburst         (media_awburst),
+    .media_wvalid          (media_wvalid),
+    .media_wready          (media_wready),
+    .media_wdata           (media_wdata),
+    .media_wstrb           (media_wstrb),
+    .media_wlast           (media_wlast),
+    .media_wuser           (media_wuser),
+    .media_bvalid          (media_bvalid),
+    .media_bready          (media_bready),
+    .media_bid             (media_bid),
+    .media_bresp           (media_bresp),
+    .media_arvalid         (media_arvalid),
+    .media_arready         (media_arready),
+    .media_arid            (media_arid),
+    .media_araddr          (media_araddr),
+    .media_arlen           (media_arlen),
+    .media_arsize          (media_arsize),
+    .media_arburst         (media_arburst),
+    .media_rvalid          (media_rvalid),
+    .media_rready          (media_rready),
+    .media_rid             (media_rid),
+    .media_rdata           (media_rdata),
+    .media_rresp           (media_rresp),
+    .media_rlast           (media_rlast),
+    .media_ruser           (media_ruser)
   );
 
   // Tracker quotas
@@ -783,156 +618,15 @@ module lpc_home
     .rquota_san_bg_full  (home_san_scrub_full)
   );
 
-  // Load level
-  lpc_home_level #(
-    .HOME_ENTRIES (HostEntries),
-    .QUEUE_ENTRIES(BufEntries),
-    .SPARE_ENTRIES(BgEntries)
-  ) u_level (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .regs_home_level     (regs_home_level),
-    .trk_level_free_count(LevelCountW'(trk_arb_free_count)),
-    .disp_level_queued   (disp_level_queued),
-    .level_rsp_load      (level_rsp_load)
-  );
-
   // The tracker's own level is replaced by the level unit's
   logic unused_pipe_load;
   assign unused_pipe_load = ^pipe_rsp_load;
 
-  // Snoop filter and BI engine
-  if (FEATURE_SF) begin : g_sf
-    logic              sf_pipe_ready;
-    logic [EntryW-1:0] bi_pipe_rsp_owner_p3;
-
-    // Eviction entries never join a release snapshot, and the pipeline
-    // waits for the reset walk through the stall of the first set read
-    logic              unused_sf;
-    assign unused_sf = ^{sf_pipe_ready, bi_pipe_rsp_owner_p3,
-                         trk_fw_busy[HomeEntries-1:ReqEntries],
-                         trk_fw_freed[HomeEntries-1:ReqEntries]};
-
-    lpc_snoop_filter #(
-      .NUM_HOSTS(NUM_HOSTS),
-      .SF_SETS  (SfSets),
-      .LINE_W   (LineW)
-    ) u_snoop_filter (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .sf_pipe_ready    (sf_pipe_ready),
-      .pipe_sf_read_p1  (pipe_sf_read_p1),
-      .pipe_sf_line_p1  (pipe_sf_line_p1),
-      .sf_pipe_stall_p1 (sf_pipe_stall_p1),
-      .pipe_sf_turn_p3  (pipe_sf_turn_p3),
-      .pipe_sf_op_p3    (pipe_sf_op_p3),
-      .sf_pipe_result_p3(sf_pipe_result_p3)
-    );
-
-    lpc_bi_engine #(
-      .NUM_HOSTS(NUM_HOSTS),
-      .LINE_W   (LineW),
-      .ENTRY_W  (EntryW),
-      .BUF_BASE (HomeEntries)
-    ) u_bi_engine (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .top_home_index             (top_home_index),
-      .pipe_bi_entry_p3           (pipe_bi_entry_p3),
-      .pipe_bi_turn_p3            (pipe_bi_turn_p3),
-      .bi_pipe_slot_ok_p3         (bi_pipe_slot_ok_p3),
-      .bi_pipe_evict_ok_p3        (bi_pipe_evict_ok_p3),
-      .bi_pipe_free_slot_p3       (bi_pipe_free_slot_p3),
-      .bi_pipe_evict_slot_p3      (bi_pipe_evict_slot_p3),
-      .pipe_bi_evict_valid_p3     (pipe_bi_evict_valid_p3),
-      .pipe_bi_evict_line_p3      (pipe_bi_evict_line_p3),
-      .pipe_bi_evict_hand_line_p3 (pipe_bi_evict_hand_line_p3),
-      .pipe_bi_evict_hand_entry_p3(pipe_bi_evict_hand_entry_p3),
-      .pipe_bi_launch_valid_p3    (pipe_bi_launch_valid_p3),
-      .pipe_bi_launch_p3          (pipe_bi_launch_p3),
-      .pipe_bi_wait_valid_p3      (pipe_bi_wait_valid_p3),
-      .pipe_bi_wait_way_p3        (pipe_bi_wait_way_p3),
-      .home_xbar_bireq_valid      (home_xbar_bireq_valid),
-      .home_xbar_bireq            (home_xbar_bireq),
-      .xbar_home_bireq_ready      (xbar_home_bireq_ready),
-      .arb_bi_rsp_id_p0           (arb_bi_rsp_id_p0),
-      .bi_arb_rsp_line_p0         (bi_arb_rsp_line_p0),
-      .pipe_bi_rsp_valid_p2       (pipe_bi_rsp_valid_p2),
-      .pipe_bi_rsp_id_p2          (pipe_bi_rsp_id_p2),
-      .pipe_bi_rsp_host_p2        (pipe_bi_rsp_host_p2),
-      .pipe_bi_rsp_line_p2        (pipe_bi_rsp_line_p2),
-      .bi_pipe_rsp_data_p2        (bi_pipe_rsp_data_p2),
-      .bi_pipe_rsp_wbuf_p2        (bi_pipe_rsp_wbuf_p2),
-      .pipe_bi_slot_p3            (pipe_bi_slot_p3),
-      .bi_pipe_hand_line_p3       (bi_pipe_hand_line_p3),
-      .bi_pipe_hand_entry_p3      (bi_pipe_hand_entry_p3),
-      .pipe_bi_rsp_valid_p3       (pipe_bi_rsp_valid_p3),
-      .pipe_bi_rsp_id_p3          (pipe_bi_rsp_id_p3),
-      .pipe_bi_rsp_host_p3        (pipe_bi_rsp_host_p3),
-      .pipe_bi_rsp_dirty_p3       (pipe_bi_rsp_dirty_p3),
-      .pipe_bi_rsp_poison_p3      (pipe_bi_rsp_poison_p3),
-      .bi_pipe_rsp_expected_p3    (bi_pipe_rsp_expected_p3),
-      .bi_pipe_rsp_last_p3        (bi_pipe_rsp_last_p3),
-      .bi_pipe_rsp_owner_kind_p3  (bi_pipe_rsp_owner_kind_p3),
-      .bi_pipe_rsp_owner_host_p3  (bi_pipe_rsp_owner_host_p3),
-      .bi_pipe_rsp_owner_p3       (bi_pipe_rsp_owner_p3),
-      .bi_trk_done_valid          (bi_trk_done_valid),
-      .bi_trk_done_entry          (bi_trk_done_entry),
-      .bi_trk_done_dirty          (bi_trk_done_dirty),
-      .bi_trk_done_poison         (bi_trk_done_poison),
-      .bi_trk_done_evict          (bi_trk_done_evict),
-      .bi_trk_done_hand_entry     (bi_trk_done_hand_entry),
-      .bi_trk_done_slot           (bi_trk_done_slot),
-      .trk_bi_evict_free_valid    (trk_bi_evict_free_valid),
-      .trk_bi_evict_free_slot     (trk_bi_evict_free_slot),
-      .trk_bi_data_free_valid     (trk_bi_data_free_valid),
-      .trk_bi_data_free_slot      (trk_bi_data_free_slot),
-      .bi_trk_wake_valid          (bi_trk_wake_valid),
-      .bi_trk_wake_entry          (bi_trk_wake_entry)
-    );
-  end else begin : g_no_sf
-    // Tie off the snoop filter
-    // Without it no BIREQ is sent, and every BIRSP is logged as unexpected.
-    assign home_xbar_bireq_valid     = 1'b0;
-    assign home_xbar_bireq           = '0;
-    assign bi_arb_rsp_line_p0        = '0;
-    assign sf_pipe_stall_p1          = 1'b0;
-    assign sf_pipe_result_p3         = '0;
-    assign bi_pipe_slot_ok_p3        = 1'b0;
-    assign bi_pipe_evict_ok_p3       = 1'b0;
-    assign bi_pipe_free_slot_p3      = '0;
-    assign bi_pipe_evict_slot_p3     = '0;
-    assign bi_pipe_hand_line_p3      = '0;
-    assign bi_pipe_hand_entry_p3     = '0;
-    assign bi_pipe_rsp_data_p2       = 1'b0;
-    assign bi_pipe_rsp_wbuf_p2       = '0;
-    assign bi_pipe_rsp_expected_p3   = 1'b0;
-    assign bi_pipe_rsp_last_p3       = 1'b0;
-    assign bi_pipe_rsp_owner_kind_p3 = SF_RD_NC;
-    assign bi_pipe_rsp_owner_host_p3 = '0;
-    assign bi_trk_done_valid         = 1'b0;
-    assign bi_trk_done_entry         = '0;
-    assign bi_trk_done_dirty         = 1'b0;
-    assign bi_trk_done_poison        = 1'b0;
-    assign bi_trk_done_evict         = 1'b0;
-    assign bi_trk_done_hand_entry    = '0;
-    assign bi_trk_done_slot          = '0;
-    assign bi_trk_wake_valid         = 1'b0;
-    assign bi_trk_wake_entry         = '0;
-
-    logic unused_no_sf;
-    assign unused_no_sf = ^{xbar_home_bireq_ready, arb_bi_rsp_id_p0, pipe_sf_read_p1,
-                            pipe_sf_line_p1, pipe_sf_turn_p3, pipe_sf_op_p3, pipe_bi_entry_p3,
-                            pipe_bi_turn_p3, pipe_bi_slot_p3, pipe_bi_evict_valid_p3,
-                            pipe_bi_evict_line_p3, pipe_bi_evict_hand_line_p3,
-                            pipe_bi_evict_hand_entry_p3, pipe_bi_launch_valid_p3,
-                            pipe_bi_launch_p3, pipe_bi_wait_valid_p3, pipe_bi_wait_way_p3,
-                            pipe_bi_rsp_valid_p2, pipe_bi_rsp_id_p2, pipe_bi_rsp_host_p2,
-                            pipe_bi_rsp_line_p2, pipe_bi_rsp_valid_p3,
-                            pipe_bi_rsp_id_p3, pipe_bi_rsp_host_p3, pipe_bi_rsp_dirty_p3,
-                            pipe_bi_rsp_poison_p3, trk_bi_evict_free_valid,
-                            trk_bi_evict_free_slot, trk_bi_data_free_valid,
-                            trk_bi_data_free_slot, SfSets};
+  // Eviction entries never join a release snapshot
+  if (FEATURE_SF) begin : g_evict_fw
+    logic unused_evict_fw;
+    assign unused_evict_fw = ^{trk_fw_busy[HomeEntries-1:ReqEntries],
+                               trk_fw_freed[HomeEntries-1:ReqEntries]};
   end
 
 endmodule

@@ -31,6 +31,8 @@ rtl/home/lpc_tracker_rsp.sv
 rtl/home/lpc_tracker_count.sv
 rtl/home/lpc_tracker_bank.sv
 rtl/home/lpc_tracker.sv
+rtl/home/lpc_home_pipe_sf.sv
+rtl/home/lpc_home_media.sv
 rtl/home/lpc_home.sv
 dv/checkers/lpc_fifo_chk.sv
 dv/checkers/lpc_rr_arb_chk.sv

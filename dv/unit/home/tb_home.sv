@@ -450,10 +450,10 @@ module tb_home
           bi_records_seen++;
         end
       end
-      if (FEATURE_SF && u_home.pipe_bi_evict_valid_p3) begin
+      if (FEATURE_SF && u_home.u_pipe_sf.pipe_bi_evict_valid_p3) begin
         evictions++;
       end
-      if (FEATURE_SF && u_home.pipe_bi_wait_valid_p3) begin
+      if (FEATURE_SF && u_home.u_pipe_sf.pipe_bi_wait_valid_p3) begin
         waits++;
       end
 

@@ -96,6 +96,14 @@ decoder status                 the status must name a check that fails, or
                                be OK when none fails
 ============================== =============================================
 
+A tag is outstanding from the cycle of its REQ to the cycle in which the
+valid of its response is high. The monitor reports the REQs of a cycle before
+its responses, so the model holds a REQ whose tag is outstanding until every
+transfer of that cycle is in (``cycle_end``). If a response of that tag left in
+the same cycle, the REQ is a new request. Otherwise it is a duplicate, it is
+dropped, and its ``ERR_TAG_DUPLICATE`` record (host port, host, tag and HPA)
+is added to the records that the tests match.
+
 Each mismatch is printed at once as one line with host, tag, HPA, expected
 and seen values, and ``final_check`` returns the error count. The test
 fails when it is not zero.
@@ -161,6 +169,17 @@ deny                    decode misses, unowned and unallocated extents and opcod
                         beside allowed traffic, with their error records
 dup_tag                 a second request with an outstanding tag is dropped and the
                         first completes once
+tag_reuse               every host streams reads, writes and partial writes and, in
+                        70% of the cycles with an NDR or DRS, sends a new request
+                        with that response's tag in the same cycle (at least 20
+                        per channel and host). Then each host in turn holds back
+                        its NDR and DRS credits, and for three writes and three
+                        reads lets one credit back and sends a second REQ with the
+                        waiting tag so that it arrives exactly one cycle before the
+                        response, while the other hosts keep streaming with tag
+                        reuse. Each second REQ must be dropped with one
+                        ``ERR_TAG_DUPLICATE`` record that the model expects, and
+                        the first request must complete once
 miss_hold               48 decode misses of a host that holds back its NDR and DRS
                         credits for 600 cycles fill the host port's local response
                         queues, and every miss completes with poison once the
@@ -781,7 +800,9 @@ Cover points
 The cover points are ``cover property`` statements in cover modules under
 ``dv/coverage``, one module per unit, bound into the RTL the way the checkers
 in ``dv/checkers`` are. They read the unit's own signals and add no logic to
-the design. ``dv/coverage/cover_points.list`` names every point with a short
+the design. ``lpc_host_tag_cov`` is the exception: it is instantiated in
+``tb_top`` on the host ports of ``lpc_top``, because its events are defined by
+the port transfers alone. ``dv/coverage/cover_points.list`` names every point with a short
 description, and the tables below give the condition of each and the tests
 that reach it.
 
@@ -1110,6 +1131,22 @@ Cover point                                      Condition                      
                                                                                               interleave3_top
 ``lpc_home_cov.media_w_stall``                   W held by the media port                     axi_backpressure, dup_tag,
                                                                                               interleave3_top
+================================================ ============================================ ==============================
+
+Tag reuse at the host ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Condition                                    Reached by
+================================================ ============================================ ==============================
+``lpc_host_tag_cov.tag_reuse_ndr``               A REQ with the tag of an NDR to its host in  tag_reuse
+                                                 the same cycle
+``lpc_host_tag_cov.tag_reuse_drs``               A REQ with the tag of a DRS to its host in   tag_reuse
+                                                 the same cycle
+``lpc_host_tag_cov.tag_duplicate_ndr_before``    A REQ with the tag of an NDR to its host in  tag_reuse
+                                                 the next cycle
+``lpc_host_tag_cov.tag_duplicate_drs_before``    A REQ with the tag of a DRS to its host in   tag_reuse
+                                                 the next cycle
 ================================================ ============================================ ==============================
 
 Interrupt sources

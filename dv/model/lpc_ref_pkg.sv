@@ -352,6 +352,16 @@ package lpc_ref_pkg;
 
     // Host side
     lpc_ref_txn   tags[][int];
+
+    // A REQ whose tag was outstanding when it was sent, held to the end of its
+    // cycle, because a response of that tag in the same cycle makes it new
+    bit           held_valid[];
+    host_req_t    held_req[];
+    int count_duplicates;
+    int count_same_cycle_reuse;
+
+    // Records due for the dropped duplicates, for the tests to match and clear
+    ref_record_t dup_records[$];
     ref_decoder_t decoders[][];
     ref_dec_cmd_t dec_cmd[];
 
@@ -417,6 +427,8 @@ package lpc_ref_pkg;
       lines_per_extent = 1 << (extent_shift - LineOffsetW);
       total_extents = num_media * media_extents;
       tags = new[num_hosts];
+      held_valid = new[num_hosts];
+      held_req = new[num_hosts];
       copy_state = new[num_hosts];
       copy_data = new[num_hosts];
       copy_cycle = new[num_hosts];
@@ -486,8 +498,10 @@ package lpc_ref_pkg;
     function void reset();
       lpc_ref_line line;
       expect_records.delete();
+      dup_records.delete();
       for (int h = 0; h < num_hosts; h++) begin
         tags[h].delete();
+        held_valid[h] = 1'b0;
         copy_state[h].delete();
         copy_data[h].delete();
         copy_cycle[h].delete();
@@ -643,23 +657,62 @@ package lpc_ref_pkg;
     // Host channels
 
     function void req_sent(int host, host_req_t req, longint cycle);
-      lpc_ref_txn txn;
-      int         port;
-      longint     local_addr;
-      lpc_ref_line line;
       now = cycle;
       if (host < 0 || host >= num_hosts) begin
         fail($sformatf("request on host %0d outside the build", host));
         return;
       end
 
-      // Drop a duplicate tag, it gets no response
+      // Hold a REQ of an outstanding tag until the responses of its cycle are seen
       if (tags[host].exists(int'(req.tag))) begin
-        if (verbose) begin
-          $display("[ref] host %0d tag 0x%03h duplicate, dropped", host, req.tag);
+        if (held_valid[host]) begin
+          fail($sformatf("host %0d: two REQs held in one cycle, cycle_end not called", host));
         end
+        held_valid[host] = 1'b1;
+        held_req[host] = req;
         return;
       end
+      take_request(host, req, cycle);
+    endfunction
+
+    // Decide the held REQs once every transfer of the cycle has been reported.
+    // The tag is free in the cycle in which the valid of its response is high, so
+    // a REQ beside that response is a new request and any earlier one a duplicate.
+    function void cycle_end(longint cycle);
+      now = cycle;
+      for (int h = 0; h < num_hosts; h++) begin
+        if (!held_valid[h]) continue;
+        held_valid[h] = 1'b0;
+        if (tags[h].exists(int'(held_req[h].tag))) begin
+          ref_record_t rec;
+          rec.kind = ERR_TAG_DUPLICATE;
+          rec.host = h;
+          rec.port = 0;
+          rec.tag = int'(held_req[h].tag);
+          rec.addr = longint'(held_req[h].addr) << LineOffsetW;
+          rec.cycle = cycle;
+          dup_records.push_back(rec);
+          count_duplicates++;
+          if (verbose) begin
+            $display("[ref] host %0d tag 0x%03h duplicate, dropped", h, held_req[h].tag);
+          end
+        end else begin
+          count_same_cycle_reuse++;
+          if (verbose) begin
+            $display("[ref] host %0d tag 0x%03h reused beside its response", h,
+                     held_req[h].tag);
+          end
+          take_request(h, held_req[h], cycle);
+        end
+      end
+    endfunction
+
+    // Open a transaction for a REQ that is not a duplicate
+    function void take_request(int host, host_req_t req, longint cycle);
+      lpc_ref_txn  txn;
+      int          port;
+      longint      local_addr;
+      lpc_ref_line line;
 
       txn = new();
       txn.host = host;
@@ -2335,6 +2388,10 @@ package lpc_ref_pkg;
       $display("[ref] checked %0d reads, %0d writes, %0d denied, %0d media writes, %0d zero writes, %0d media reads, %0d APB reads",
                count_reads, count_writes, count_denied, count_media_writes, count_zero_writes,
                count_media_reads, count_apb_checked);
+      if (count_duplicates != 0 || count_same_cycle_reuse != 0) begin
+        $display("[ref] %0d duplicate tags dropped, %0d tags reused in the cycle of their response",
+                 count_duplicates, count_same_cycle_reuse);
+      end
       if (count_unchecked_data != 0) begin
         $display("[ref] %0d reads had bytes of unknown initial content", count_unchecked_data);
       end

@@ -56,6 +56,24 @@ module lpc_host_bfm
   int unsigned start_wait;
   bi_wait_t    bi_q[$];
 
+  // Requests driven from the rising edge, and those that reuse the tag of a
+  // response in its own cycle, driven from the falling edge
+  logic        issue_valid;
+  host_req_t   issue_req;
+  logic        reuse_valid;
+  host_req_t   reuse_req;
+  bit          reuse_tag;
+
+  // Held credits still to let back one by one, per channel
+  int unsigned ndr_release_left;
+  int unsigned drs_release_left;
+  int unsigned no_release;
+  bit          ndr_given;
+  bit          drs_given;
+
+  assign req_valid = issue_valid | reuse_valid;
+  assign req = reuse_valid ? reuse_req : issue_req;
+
   // Answer to send again, and when
   bit          repeat_valid;
   host_birsp_t repeat_rsp;
@@ -65,10 +83,15 @@ module lpc_host_bfm
 
   // Decide whether one due credit goes back this cycle
   function automatic bit give_credit(ref int unsigned owed, ref int unsigned avail,
-                                     input bit hold);
-    if (owed == 0 || hold) return 1'b0;
-    if (hosts[HOST].withhold_pct != 0 &&
-        $urandom_range(0, 99) < hosts[HOST].withhold_pct) return 1'b0;
+                                     input bit hold, ref int unsigned freed);
+    if (owed == 0) return 1'b0;
+    if (hold) begin
+      if (freed == 0) return 1'b0;
+      freed--;
+    end else if (hosts[HOST].withhold_pct != 0 &&
+                 $urandom_range(0, 99) < hosts[HOST].withhold_pct) begin
+      return 1'b0;
+    end
     owed--;
     avail++;
     return 1'b1;
@@ -111,7 +134,7 @@ module lpc_host_bfm
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid <= 1'b0;
+      issue_valid <= 1'b0;
       ndr_credit <= 1'b0;
       drs_credit <= 1'b0;
       bireq_credit <= 1'b0;
@@ -124,6 +147,7 @@ module lpc_host_bfm
       ndr_owed = 0;
       drs_owed = 0;
       bireq_owed = 0;
+      no_release = 0;
       bi_q.delete();
       repeat_valid = 1'b0;
       repeat_last = 0;
@@ -170,6 +194,12 @@ module lpc_host_bfm
         end
       end
 
+      // Spend the credit of a request sent from the falling edge
+      if (reuse_valid === 1'b1) begin
+        if (req_held == 0) tb_fail($sformatf("host %0d: tag reuse sent without a credit", HOST));
+        else req_held--;
+      end
+
       // Take responses
       if (ndr_valid === 1'b1) begin
         if (ndr_avail == 0) tb_fail($sformatf("host %0d: NDR sent without a credit", HOST));
@@ -208,19 +238,49 @@ module lpc_host_bfm
         bi_q.push_back(w);
       end
 
-      // Return response credits, one per channel per cycle
-      ndr_credit <= give_credit(ndr_owed, ndr_avail, st.hold_ndr);
-      drs_credit <= give_credit(drs_owed, drs_avail, st.hold_drs);
-      bireq_credit <= give_credit(bireq_owed, bireq_avail, st.hold_bireq);
+      // Open the request that reused the tag of a response seen beside it, now
+      // that the response has closed the tag
+      if (reuse_valid === 1'b1) begin
+        if (reuse_tag) st.reuse_open(reuse_req);
+        st.sent++;
+      end
 
-      // Send one request when a credit is held
-      req_valid <= 1'b0;
-      req.tag <= TagW'($urandom);
-      req.addr <= HpaLineW'({$urandom, $urandom});
-      if (req_held > 0 && st.issue_q.size() > 0 &&
-          !(st.stall_pct != 0 && $urandom_range(0, 99) < st.stall_pct)) begin
-        req_valid <= 1'b1;
-        req <= st.issue_q.pop_front();
+      // Return response credits, one per channel per cycle. A released credit
+      // of a held channel sets the cycle of a request armed behind it.
+      ndr_release_left = st.ndr_release;
+      drs_release_left = st.drs_release;
+      ndr_given = give_credit(ndr_owed, ndr_avail, st.hold_ndr, ndr_release_left);
+      drs_given = give_credit(drs_owed, drs_avail, st.hold_drs, drs_release_left);
+      ndr_credit <= ndr_given;
+      drs_credit <= drs_given;
+      bireq_credit <= give_credit(bireq_owed, bireq_avail, st.hold_bireq, no_release);
+      if (st.armed_valid && st.armed_due < 0 &&
+          (st.armed_drs ? (drs_given && st.drs_release != drs_release_left) :
+                          (ndr_given && st.ndr_release != ndr_release_left))) begin
+        st.armed_due = cycle + 1 + longint'(st.armed_delay);
+        st.armed_credit_cycle = cycle + 1;
+      end
+      st.ndr_release = ndr_release_left;
+      st.drs_release = drs_release_left;
+      st.ndr_credits_device = ndr_avail;
+      st.drs_credits_device = drs_avail;
+
+      // Send one request when a credit is held, the armed one in its cycle. A
+      // host that reuses tags sends from the falling edge instead.
+      issue_valid <= 1'b0;
+      issue_req.tag <= TagW'($urandom);
+      issue_req.addr <= HpaLineW'({$urandom, $urandom});
+      if (req_held > 0 && st.armed_valid && st.armed_due >= 0 && cycle + 1 >= st.armed_due) begin
+        issue_valid <= 1'b1;
+        issue_req <= st.armed_req;
+        st.armed_valid = 1'b0;
+        st.armed_sent_cycle = cycle + 1;
+        req_held--;
+        st.sent++;
+      end else if (st.reuse_pct == 0 && req_held > 0 && st.issue_q.size() > 0 &&
+                   !(st.stall_pct != 0 && $urandom_range(0, 99) < st.stall_pct)) begin
+        issue_valid <= 1'b1;
+        issue_req <= st.issue_q.pop_front();
         req_held--;
         st.sent++;
       end
@@ -271,6 +331,49 @@ module lpc_host_bfm
           bi_q.delete(due_index);
           birsp_held--;
           st.birsp_sent++;
+        end
+      end
+    end
+  end
+
+  // Send a request in the cycle of a response of this host, with the tag of that
+  // response. The device drives its outputs from flops, so they are settled at
+  // the falling edge, and the request is taken at the next rising edge. The
+  // credit is spent and the tag opened at that edge.
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reuse_valid <= 1'b0;
+      reuse_tag = 1'b0;
+    end else if (hosts[HOST] != null) begin
+      automatic lpc_host_state st = hosts[HOST];
+      automatic int            tag = -1;
+      automatic bit            on_drs = 1'b0;
+      automatic host_req_t     next;
+
+      // Pick the response whose tag is taken again
+      if (st.reuse_pct != 0 && $urandom_range(0, 99) < st.reuse_pct) begin
+        automatic bit ndr_ok = ndr_valid === 1'b1 && st.reuse_ok(int'(ndr.tag));
+        automatic bit drs_ok = drs_valid === 1'b1 && st.reuse_ok(int'(drs.tag));
+        if (ndr_ok && drs_ok) on_drs = $urandom_range(0, 1) == 1;
+        else on_drs = drs_ok;
+        if (ndr_ok || drs_ok) tag = on_drs ? int'(drs.tag) : int'(ndr.tag);
+      end
+
+      reuse_valid <= 1'b0;
+      reuse_tag = 1'b0;
+      reuse_req.tag <= TagW'($urandom);
+      reuse_req.addr <= HpaLineW'({$urandom, $urandom});
+      if (st.reuse_pct != 0 && req_held > 0 && issue_valid !== 1'b1) begin
+        if (tag >= 0) begin
+          next = st.reuse_request(tag);
+          reuse_valid <= 1'b1;
+          reuse_req <= next;
+          reuse_tag = 1'b1;
+          if (on_drs) st.reuse_drs_count++;
+          else st.reuse_ndr_count++;
+        end else if (st.issue_q.size() > 0) begin
+          reuse_valid <= 1'b1;
+          reuse_req <= st.issue_q.pop_front();
         end
       end
     end

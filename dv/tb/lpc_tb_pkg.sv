@@ -241,6 +241,29 @@ package lpc_tb_pkg;
     // Requests waiting for a REQ credit
     host_req_t issue_q[$];
 
+    // Percent of the cycles with an NDR or DRS of a pool tag in which a request
+    // with that tag is sent beside it, and the number sent on each channel
+    int unsigned     reuse_pct = 0;
+    longint unsigned reuse_ndr_count;
+    longint unsigned reuse_drs_count;
+
+    // Held NDR and DRS credits to let back one at a time, and the credits the
+    // device holds for this host
+    int unsigned ndr_release;
+    int unsigned drs_release;
+    int unsigned ndr_credits_device;
+    int unsigned drs_credits_device;
+
+    // One request sent a number of cycles after the cycle of the next released
+    // credit of its channel, with the cycles seen
+    bit          armed_valid;
+    bit          armed_drs;
+    host_req_t   armed_req;
+    int unsigned armed_delay;
+    longint      armed_due;
+    longint      armed_credit_cycle;
+    longint      armed_sent_cycle;
+
     // Per-tag bookkeeping
     int          expect_count[NumTags];
     bit          pool_tag[NumTags];
@@ -302,6 +325,9 @@ package lpc_tb_pkg;
       for (int t = 0; t < int'(pool_size); t++) free_tags.push_back(t);
       in_flight = 0;
       issue_q.delete();
+      armed_valid = 1'b0;
+      ndr_release = 0;
+      drs_release = 0;
       line_state.delete();
       line_data.delete();
       line_dirty.delete();
@@ -342,6 +368,55 @@ package lpc_tb_pkg;
 
     // Queue one request for the port
     function void push(host_req_t req, bit from_pool, bit fill);
+      open_tag(req, from_pool, fill);
+      issue_q.push_back(req);
+    endfunction
+
+    // Arm one request behind the next released credit of a held channel
+    function void arm(host_req_t req, bit on_drs, int unsigned delay);
+      armed_valid = 1'b1;
+      armed_drs = on_drs;
+      armed_req = req;
+      armed_delay = delay;
+      armed_due = -1;
+      armed_credit_cycle = -1;
+      armed_sent_cycle = -1;
+    endfunction
+
+    // Whether the tag of a response can be taken again beside it
+    function bit reuse_ok(int unsigned tag);
+      return expect_count[tag] == 1 && pool_tag[tag] && tag < pool_size;
+    endfunction
+
+    // Build a request of the stream mix for a tag taken again
+    function host_req_t reuse_request(int unsigned tag);
+      host_req_t   req;
+      int unsigned total = read_weight + write_weight + partial_weight;
+      int unsigned pick = $urandom_range(0, (total == 0) ? 0 : total - 1);
+      req.tag = TagW'(tag);
+      req.meta = META_NC;
+      req.addr = random_addr();
+      req.data = random_line();
+      req.mask = '1;
+      if (pick < read_weight || total == 0) begin
+        req.opcode = OP_RD;
+      end else if (pick < read_weight + write_weight) begin
+        req.opcode = OP_WR;
+      end else begin
+        req.opcode = OP_WRP;
+        req.mask = random_mask();
+      end
+      return req;
+    endfunction
+
+    // Open a request whose tag came back in the same cycle
+    function void reuse_open(host_req_t req);
+      claim_tag(32'(req.tag));
+      open_tag(req, 1'b1, 1'b0);
+    endfunction
+
+    // Mark a tag outstanding with its request
+    function void open_tag(host_req_t req, bit from_pool, bit fill);
       int unsigned tag = 32'(req.tag);
       expect_count[tag]++;
       pool_tag[tag] = from_pool;
@@ -356,7 +431,6 @@ package lpc_tb_pkg;
       if (fill) fill_count[req.addr]++;
       if (line_out.exists(req.addr)) line_out[req.addr]++;
       else line_out[req.addr] = 1;
-      issue_q.push_back(req);
     endfunction
 
     // Whether a writeback to this line is outstanding

@@ -10,6 +10,7 @@
   `include "test_same_line_hosts.svh"
   `include "test_deny.svh"
   `include "test_dup_tag.svh"
+  `include "test_tag_reuse.svh"
   `include "test_miss_hold.svh"
   `include "test_media_poison.svh"
   `include "test_axi_backpressure.svh"
@@ -89,6 +90,7 @@
   `LPC_TEST(same_line_hosts)
   `LPC_TEST(deny)
   `LPC_TEST(dup_tag)
+  `LPC_TEST(tag_reuse)
   `LPC_TEST(media_poison)
   `LPC_TEST(axi_backpressure)
   `LPC_TEST(interleave3_top)

@@ -277,6 +277,20 @@ module tb_top
     .pslverr(apb_pslverr)
   );
 
+  // Tag reuse cover points
+  lpc_host_tag_cov #(
+    .NUM_HOSTS(NUM_HOSTS)
+  ) u_host_tag_cov (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .host_req_valid(host_req_valid),
+    .host_req      (host_req),
+    .host_ndr_valid(host_ndr_valid),
+    .host_ndr      (host_ndr),
+    .host_drs_valid(host_drs_valid),
+    .host_drs      (host_drs)
+  );
+
   // Cycle watchdog
   lpc_watchdog #(
     .NUM_HOSTS(NUM_HOSTS),
@@ -362,6 +376,9 @@ module tb_top
           end
           if (host_bireq_valid[h]) model.bireq_seen(h, host_bireq[h], cycle);
         end
+
+        // Decide REQs of outstanding tags now that the responses of the cycle are in
+        model.cycle_end(cycle);
       end
     end
   end

@@ -1,0 +1,56 @@
+// Host tag reuse cover points
+
+module lpc_host_tag_cov
+  import lpc_pkg::*;
+#(
+  parameter int unsigned NUM_HOSTS = 4
+) (
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic      [NUM_HOSTS-1:0]  host_req_valid,
+  input host_req_t [NUM_HOSTS-1:0]  host_req,
+  input logic      [NUM_HOSTS-1:0]  host_ndr_valid,
+  input host_ndr_t [NUM_HOSTS-1:0]  host_ndr,
+  input logic      [NUM_HOSTS-1:0]  host_drs_valid,
+  input host_drs_t [NUM_HOSTS-1:0]  host_drs
+);
+
+  logic [NUM_HOSTS-1:0] reuse_ndr;
+  logic [NUM_HOSTS-1:0] reuse_drs;
+  logic [NUM_HOSTS-1:0] early_ndr;
+  logic [NUM_HOSTS-1:0] early_drs;
+  logic [NUM_HOSTS-1:0] req_valid_q;
+  logic [NUM_HOSTS-1:0][TagW-1:0] req_tag_q;
+
+  // Register each host's last REQ tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= '0;
+      req_tag_q <= '0;
+    end else begin
+      for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+        req_valid_q[h] <= host_req_valid[h];
+        if (host_req_valid[h]) req_tag_q[h] <= host_req[h].tag;
+      end
+    end
+  end
+
+  // Match REQ tags against the responses of the same and the next cycle
+  always_comb begin
+    for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+      reuse_ndr[h] = host_req_valid[h] && host_ndr_valid[h] &&
+                     host_req[h].tag == host_ndr[h].tag;
+      reuse_drs[h] = host_req_valid[h] && host_drs_valid[h] &&
+                     host_req[h].tag == host_drs[h].tag;
+      early_ndr[h] = req_valid_q[h] && host_ndr_valid[h] && req_tag_q[h] == host_ndr[h].tag;
+      early_drs[h] = req_valid_q[h] && host_drs_valid[h] && req_tag_q[h] == host_drs[h].tag;
+    end
+  end
+
+  // Tag taken again in the cycle of its response, and one cycle too early
+  tag_reuse_ndr : cover property (@(posedge clk) rst_n && |reuse_ndr);
+  tag_reuse_drs : cover property (@(posedge clk) rst_n && |reuse_drs);
+  tag_duplicate_ndr_before : cover property (@(posedge clk) rst_n && |early_ndr);
+  tag_duplicate_drs_before : cover property (@(posedge clk) rst_n && |early_drs);
+
+endmodule

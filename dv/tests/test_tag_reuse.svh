@@ -1,0 +1,189 @@
+// Tags taken again in the cycle their response leaves
+
+// Check the error records drained so far against the duplicates the model dropped
+task automatic tag_reuse_records(ref int unsigned checked);
+  err_rec_t    recs[$];
+  logic [31:0] drops;
+  cfg_drain_errors(recs);
+  cfg_read(RegErrDrops, drops);
+  tb_check(drops == 0, $sformatf("%0d error records dropped", drops));
+  foreach (recs[i]) begin
+    int hit = -1;
+    if (recs[i].kind != ERR_TAG_DUPLICATE) begin
+      tb_fail($sformatf("unexpected error record of type %s", recs[i].kind.name()));
+      continue;
+    end
+    foreach (model.dup_records[j]) begin
+      if (model.dup_records[j].host == int'(recs[i].host) &&
+          model.dup_records[j].tag == int'(recs[i].tag) &&
+          model.dup_records[j].addr == longint'(recs[i].addr) &&
+          recs[i].source == SRC_HOST_PORT && recs[i].port == 0) begin
+        hit = j;
+        break;
+      end
+    end
+    if (hit < 0) begin
+      tb_fail($sformatf("ERR_TAG_DUPLICATE source %s host %0d tag 0x%03x port %0d address 0x%0h matches no dropped request",
+                        recs[i].source.name(), recs[i].host, recs[i].tag, recs[i].port,
+                        recs[i].addr));
+    end else begin
+      model.dup_records.delete(hit);
+      checked++;
+    end
+  end
+  foreach (model.dup_records[j]) begin
+    tb_fail($sformatf("no ERR_TAG_DUPLICATE record for host %0d tag 0x%03x address 0x%0h",
+                      model.dup_records[j].host, model.dup_records[j].tag,
+                      model.dup_records[j].addr));
+  end
+  model.dup_records.delete();
+endtask
+
+task automatic test_tag_reuse();
+  int unsigned ops = 800;
+  int unsigned rounds = 6;
+  int unsigned records = 0;
+  int unsigned dups_sent = 0;
+  int unsigned one_before[2] = '{0, 0};
+  longint unsigned reuse_total[2] = '{0, 0};
+  void'($value$plusargs("OPS=%d", ops));
+
+  media_all(1, 30, 10, 1'b1);
+  setup_default();
+
+  // Stream from every host, each taking tags again beside their responses
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    host_mix(h, 2, 1, 1);
+    hosts[h].max_in_flight = 96;
+    hosts[h].reuse_pct = 70;
+  end
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    fork
+      automatic int hh = h;
+      host_stream(hh, ops);
+    join_none
+  end
+  wait fork;
+  for (int h = 0; h < int'(NUM_HOSTS); h++) hosts[h].reuse_pct = 0;
+  hosts_wait_idle();
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    $display("[%0d] host %0d: %0d tags taken again beside an NDR, %0d beside a DRS", cycle, h,
+             hosts[h].reuse_ndr_count, hosts[h].reuse_drs_count);
+    tb_check(hosts[h].reuse_ndr_count >= 20 && hosts[h].reuse_drs_count >= 20,
+             $sformatf("host %0d: too few tags taken again (%0d NDR, %0d DRS)", h,
+                       hosts[h].reuse_ndr_count, hosts[h].reuse_drs_count));
+  end
+  tag_reuse_records(records);
+  tb_check(model.count_duplicates == 0,
+           $sformatf("model dropped %0d requests as duplicates in the streams",
+                     model.count_duplicates));
+  $display("[%0d] same-cycle streams done, %0d requests taken as new by the model", cycle,
+           model.count_same_cycle_reuse);
+
+  // Send a request one cycle before the response of its tag leaves, one host at a
+  // time beside reusing streams of the others
+  media_all(1, 10, 0, 1'b1);
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    lpc_host_state st = hosts[h];
+    int unsigned   delay[2] = '{1, 1};
+
+    // Use up the device's NDR and DRS credits of this host while holding the returns
+    st.hold_ndr = 1'b1;
+    st.hold_drs = 1'b1;
+    while (st.ndr_credits_device != 0 || st.drs_credits_device != 0) begin
+      int tags[$];
+      for (int i = 0; i < int'(st.ndr_credits_device); i++) begin
+        int tag;
+        host_write(h, st.random_addr(), random_line(), tag);
+        tags.push_back(tag);
+      end
+      for (int i = 0; i < int'(st.drs_credits_device); i++) begin
+        int tag;
+        host_read(h, st.random_addr(), META_NC, tag);
+        tags.push_back(tag);
+      end
+      foreach (tags[i]) begin
+        logic [DataW-1:0] data;
+        bit               poison;
+        bit               ok;
+        host_wait(h, tags[i], data, poison, ok);
+      end
+      wait_cycles(4);
+    end
+    $display("[%0d] host %0d: device holds no NDR or DRS credit", cycle, h);
+
+    for (int other = 0; other < int'(NUM_HOSTS); other++) begin
+      if (other == h) continue;
+      hosts[other].reuse_pct = 70;
+      fork
+        automatic int hh = other;
+        host_stream(hh, 150);
+      join_none
+    end
+
+    for (int round = 0; round < int'(rounds); round++) begin
+      bit               on_drs = (round % 2) == 1;
+      int               tag;
+      host_req_t        dup;
+      logic [DataW-1:0] data;
+      bit               poison;
+      bit               ok;
+      longint           gap;
+
+      // Queue the request, let media answer it, then let one credit back
+      if (on_drs) host_read(h, st.random_addr(), META_NC, tag);
+      else host_write(h, st.random_addr(), random_line(), tag);
+      wait_cycles(120);
+      tb_check(!st.done[tag], $sformatf("host %0d: tag 0x%03x answered without a credit", h,
+                                        tag));
+      dup.opcode = opcode_e'($urandom_range(0, 2));
+      dup.meta = META_NC;
+      dup.addr = st.random_addr();
+      dup.tag = TagW'(tag);
+      dup.mask = random_mask();
+      dup.data = random_line();
+      st.arm(dup, on_drs, delay[on_drs]);
+      if (on_drs) st.drs_release++;
+      else st.ndr_release++;
+      dups_sent++;
+
+      // The response must come once, for the first request
+      host_wait(h, tag, data, poison, ok);
+      tb_check(ok && !poison, $sformatf("host %0d: tag 0x%03x failed", h, tag));
+      while (st.armed_valid) @(clk_tick);
+      gap = st.rsp_cycle[tag] - st.armed_sent_cycle;
+      $display("[%0d] host %0d: %s tag 0x%03x credit at %0d, second REQ at %0d, response at %0d",
+               cycle, h, on_drs ? "DRS" : "NDR", tag, st.armed_credit_cycle,
+               st.armed_sent_cycle, st.rsp_cycle[tag]);
+      tb_check(gap >= 1, $sformatf("host %0d: second REQ of tag 0x%03x not before the response",
+                                   h, tag));
+      if (gap == 1) one_before[on_drs]++;
+      else if (gap > 1) delay[on_drs] += int'(gap) - 1;
+    end
+
+    // Let the held credits back, finish the streams and check the records
+    st.hold_ndr = 1'b0;
+    st.hold_drs = 1'b0;
+    wait fork;
+    for (int other = 0; other < int'(NUM_HOSTS); other++) hosts[other].reuse_pct = 0;
+    hosts_wait_idle();
+    tag_reuse_records(records);
+  end
+
+  // Totals
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    reuse_total[0] += hosts[h].reuse_ndr_count;
+    reuse_total[1] += hosts[h].reuse_drs_count;
+  end
+  $display("[%0d] %0d tags taken again beside an NDR, %0d beside a DRS", cycle, reuse_total[0],
+           reuse_total[1]);
+  $display("[%0d] %0d second REQs one cycle before an NDR, %0d before a DRS, of %0d sent", cycle,
+           one_before[0], one_before[1], dups_sent);
+  $display("[%0d] %0d ERR_TAG_DUPLICATE records matched, model: %0d duplicates, %0d reused", cycle,
+           records, model.count_duplicates, model.count_same_cycle_reuse);
+  tb_check(one_before[0] >= NUM_HOSTS && one_before[1] >= NUM_HOSTS,
+           "too few second REQs exactly one cycle before the response");
+  tb_check(model.count_duplicates == dups_sent && records == dups_sent,
+           $sformatf("%0d duplicates sent, model dropped %0d, %0d records", dups_sent,
+                     model.count_duplicates, records));
+endtask

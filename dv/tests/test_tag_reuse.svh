@@ -147,7 +147,7 @@ task automatic test_tag_reuse();
       else st.ndr_release++;
       dups_sent++;
 
-      // The response must come once, for the first request
+      // Expect one response, for the first request
       host_wait(h, tag, data, poison, ok);
       tb_check(ok && !poison, $sformatf("host %0d: tag 0x%03x failed", h, tag));
       while (st.armed_valid) @(clk_tick);

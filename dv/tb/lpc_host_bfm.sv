@@ -67,7 +67,7 @@ module lpc_host_bfm
   // Held credits still to let back one by one, per channel
   int unsigned ndr_release_left;
   int unsigned drs_release_left;
-  int unsigned no_release;
+  int unsigned bireq_release_left;
   bit          ndr_given;
   bit          drs_given;
 
@@ -147,7 +147,6 @@ module lpc_host_bfm
       ndr_owed = 0;
       drs_owed = 0;
       bireq_owed = 0;
-      no_release = 0;
       bi_q.delete();
       repeat_valid = 1'b0;
       repeat_last = 0;
@@ -249,11 +248,12 @@ module lpc_host_bfm
       // of a held channel sets the cycle of a request armed behind it.
       ndr_release_left = st.ndr_release;
       drs_release_left = st.drs_release;
+      bireq_release_left = st.bireq_release;
       ndr_given = give_credit(ndr_owed, ndr_avail, st.hold_ndr, ndr_release_left);
       drs_given = give_credit(drs_owed, drs_avail, st.hold_drs, drs_release_left);
       ndr_credit <= ndr_given;
       drs_credit <= drs_given;
-      bireq_credit <= give_credit(bireq_owed, bireq_avail, st.hold_bireq, no_release);
+      bireq_credit <= give_credit(bireq_owed, bireq_avail, st.hold_bireq, bireq_release_left);
       if (st.armed_valid && st.armed_due < 0 &&
           (st.armed_drs ? (drs_given && st.drs_release != drs_release_left) :
                           (ndr_given && st.ndr_release != ndr_release_left))) begin
@@ -262,6 +262,7 @@ module lpc_host_bfm
       end
       st.ndr_release = ndr_release_left;
       st.drs_release = drs_release_left;
+      st.bireq_release = bireq_release_left;
       st.ndr_credits_device = ndr_avail;
       st.drs_credits_device = drs_avail;
 

@@ -247,10 +247,11 @@ package lpc_tb_pkg;
     longint unsigned reuse_ndr_count;
     longint unsigned reuse_drs_count;
 
-    // Held NDR and DRS credits to let back one at a time, and the credits the
+    // Held credits to let back one at a time, and the NDR and DRS credits the
     // device holds for this host
     int unsigned ndr_release;
     int unsigned drs_release;
+    int unsigned bireq_release;
     int unsigned ndr_credits_device;
     int unsigned drs_credits_device;
 
@@ -328,6 +329,7 @@ package lpc_tb_pkg;
       armed_valid = 1'b0;
       ndr_release = 0;
       drs_release = 0;
+      bireq_release = 0;
       line_state.delete();
       line_data.delete();
       line_dirty.delete();

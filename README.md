@@ -309,7 +309,6 @@ feature not yet built, or a weakness found by a test, a model or a review.
     `lpc_tracker.sv` that load every cycle (about lines 280 to 286), for
     `req_owed_q` of `lpc_host_port` and for `snapshot_q` of `lpc_firewall`,
     and three gates of background-hold logic in the glue module `lpc_home`.
-24. The reference model takes a REQ sent in the cycle in which the response of
-    its tag leaves the device as a duplicate, where the RTL and the interface
-    specification (section Requests and responses) take it as a new request.
-    No test reuses a tag in that cycle, so no run shows it.
+24. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
+    only. The same reuse by a shared read or a writeback to a shared line,
+    which the model opens only after the BIREQs of that cycle, is not run.

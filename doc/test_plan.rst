@@ -402,6 +402,21 @@ qos_bg_reserve       hosts 0 to 2 hold back their NDR and DRS credits behind a
                      checks only that RELEASE_EXTENT returns UNSUPPORTED, that
                      ``SCRUB_CONTROL`` answers PSLVERR and that every request
                      completes (default and minimal builds)
+qos_scrub_rbuf_full  every ``RBUF_RESERVE`` is 0 and every ``RBUF_QUOTA`` the
+                     whole read buffer; every host holds back its NDR and DRS
+                     credits behind reads over every home, sending a read to a
+                     home only once its previous read there has reached AR,
+                     until every home refuses a read of every host, which with
+                     the reserves at 0 means that the hosts hold every
+                     read-buffer slot (and every port has at least
+                     ``READ_BUF_SLOTS`` unanswered reads past AR); the scrub
+                     then starts at interval 2 and must reach line 32 within the
+                     scrub limit below, with the credits still held, and log
+                     one ``ERR_SCRUB_POISON`` record per port for a poisoned
+                     line; once the credits return every request completes
+                     once; the minimal build checks the full read buffers, that
+                     ``SCRUB_CONTROL`` answers PSLVERR and that every request
+                     completes (default and minimal builds)
 media_bg_bound       media port 1 raises AWREADY, WREADY and ARREADY in one
                      cycle of every 51 while the scrub reads every port at an
                      interval of 2 and the zero writes of a released extent
@@ -530,6 +545,13 @@ The 1,000 cycles cover the mailbox commands and the polls of GET_EXTENT. A
 scrub line may wait for one zero write as well, because a home that has both
 takes them in turn. With D = 40, N = 256 (16 KB extents) and I = 2, B is 127
 cycles, the zeroing limit 33,512 cycles and the scrub limit 8,192 cycles.
+
+``qos_scrub_rbuf_full`` holds the scrub to the same limit, 8,192 cycles for 32
+lines at I = 2, while the hosts hold every read-buffer slot of every home. The
+limit assumes that a scrub read takes no read-buffer slot and holds only its
+tracker entry (the background entry or a unit of the pool) until its R beat
+arrives. While scrub reads still need room in the read-buffer pool, the scrub
+stops in this test and the test is a known failure.
 
 Unit tests
 ----------

@@ -62,6 +62,7 @@
   `include "test_qos_reserve_regs.svh"
   `include "test_birsp_flood.svh"
   `include "test_qos_bg_reserve.svh"
+  `include "test_qos_scrub_rbuf_full.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -158,6 +159,7 @@
   `LPC_TEST(qos_reserve_regs)
   `LPC_TEST(birsp_flood)
   `LPC_TEST(qos_bg_reserve)
+  `LPC_TEST(qos_scrub_rbuf_full)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

@@ -157,6 +157,7 @@ task automatic test_qos_scrub_rbuf_full();
   longint unsigned held_sent = 0;
   longint unsigned sent_after = 0;
   logic [31:0]     progress = '0;
+  logic [31:0]     last;
   logic [31:0]     status;
   bit              full;
 
@@ -205,7 +206,9 @@ task automatic test_qos_scrub_rbuf_full();
     start = cycle;
     qr_scrub_start(interval);
     forever begin
+      last = progress;
       cfg_read(RegScrubProgress, progress);
+      if (progress != last) $display("[%0d] SCRUB_PROGRESS %0d", cycle, progress);
       if (longint'(progress) >= scrub_lines) break;
       if (cycle - start > scrub_limit) begin
         cfg_read(RegScrubStatus, status);

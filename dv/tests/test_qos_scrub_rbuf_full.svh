@@ -172,6 +172,13 @@ task automatic test_qos_scrub_rbuf_full();
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     cfg_write(RegRbufQuota + 16'(4 * h), 32'(READ_BUF_SLOTS));
   end
+
+  // Read them back, because the check of the full read buffers rests on these values
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    qr_expect_reg(RegRbufReserve + 16'(4 * h), 32'd0, '1, $sformatf("RBUF_RESERVE[%0d]", h));
+    qr_expect_reg(RegRbufQuota + 16'(4 * h), 32'(READ_BUF_SLOTS), '1,
+                  $sformatf("RBUF_QUOTA[%0d]", h));
+  end
   wait_cycles(8);
 
   // Fill the read buffers
@@ -201,8 +208,9 @@ task automatic test_qos_scrub_rbuf_full();
     scrub_limit = scrub_lines * (longint'(interval) + 2 * bg_op_limit());
     for (int m = 0; m < int'(NUM_MEDIA); m++) media_poison(m, RbufFullPoisonLine, MEDIA_POISON);
     rbuf_full_other_ars = '{default: 0};
-    $display("[%0d] scrub at interval %0d, %0d lines within %0d cycles%s", cycle, interval,
-             scrub_lines, scrub_limit, full ? "" : ", with the read buffers not shown full");
+    if (!full) $display("[%0d] the scrub starts without every read buffer shown full", cycle);
+    $display("[%0d] scrub at interval %0d, %0d lines within %0d cycles", cycle, interval,
+             scrub_lines, scrub_limit);
     start = cycle;
     qr_scrub_start(interval);
     forever begin

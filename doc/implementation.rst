@@ -172,11 +172,8 @@ The modules that join the units (``lpc_top``, ``lpc_host_side``,
 ``lpc_home`` and ``lpc_config``) are listed as glue in syn/pnr_units and are
 not laid out. ``lpc_top`` holds the reset synchronizer, which is laid out as
 ``lpc_reset_sync``. ``lpc_host_side`` holds no cell of its own.
-``lpc_home`` contains three gates that keep background ops out while their
-pools are closed. An AND gate and an OR gate form ``arb_quota_bg_full`` from
-the background flags of ``lpc_home_quota`` and ``lpc_home_rbuf_quota`` and the
-kind of the op, and a second AND gate passes a background take to
-``lpc_home_rbuf_quota`` only for a scrub read. ``lpc_config`` holds one tie
+``lpc_home`` only connects its units, and the background flag of
+``lpc_home_quota`` goes straight to ``lpc_home_arb``. ``lpc_config`` holds one tie
 cell, the constant response of the snoop-filter window where it enters
 ``lpc_regs``, and in a build with ``FEATURE_DC`` = 0 also the flop
 ``init_done_q``, which reports the end of initialization one cycle after

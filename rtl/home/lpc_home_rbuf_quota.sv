@@ -10,23 +10,20 @@ module lpc_home_rbuf_quota
   input logic                          rst_n,
   input qos_host_cfg_t [NUM_HOSTS-1:0] regs_home_qos,
 
-  // Request heads popped by the arbiter, and scrub reads taken
+  // Request heads popped by the arbiter
   input logic    [NUM_HOSTS-1:0] arb_rquota_pop,
   input opcode_e [NUM_HOSTS-1:0] xbar_rquota_opcode,
-  input logic                    arb_rquota_bg_take,
 
   // Slots given back
   input logic [NUM_HOSTS-1:0] buf_rquota_fill_free,
   input logic [NUM_HOSTS-1:0] buf_rquota_read_free,
-  input logic                 buf_rquota_bg_free,
 
   // DRS formed by the tracker, for reads that leave without a slot
   input logic             trk_rquota_drs_valid,
   input logic [HostW-1:0] trk_rquota_drs_host,
 
-  // Hosts whose reads the arbiter must not take, and the same for scrub reads
-  output logic [NUM_HOSTS-1:0] rquota_arb_full,
-  output logic                 rquota_arb_bg_full
+  // Hosts whose reads the arbiter must not take
+  output logic [NUM_HOSTS-1:0] rquota_arb_full
 );
 
   localparam int unsigned FreeW = 2;
@@ -34,7 +31,7 @@ module lpc_home_rbuf_quota
   logic [NUM_HOSTS-1:0]                 read_take;
   logic [NUM_HOSTS-1:0]                 read_drop;
   logic [NUM_HOSTS-1:0][     FreeW-1:0] read_free_q;
-  logic                                 bg_free_q;
+  logic                                 unused_background_full;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_quota;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_reserve;
 
@@ -49,9 +46,7 @@ module lpc_home_rbuf_quota
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_free_q <= '0;
-      bg_free_q   <= 1'b0;
     end else begin
-      bg_free_q <= buf_rquota_bg_free;
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         read_free_q[h] <= FreeW'(buf_rquota_fill_free[h]) + FreeW'(buf_rquota_read_free[h]) +
                           FreeW'(read_drop[h]);
@@ -78,16 +73,18 @@ module lpc_home_rbuf_quota
     .cfg_reserve    (cfg_reserve),
     .unit_take      (read_take),
     .unit_free      (read_free_q),
-    .background_take(arb_rquota_bg_take),
-    .background_free(FreeW'(bg_free_q)),
+    .background_take(1'b0),
+    .background_free('0),
     .reserve_full   (rquota_arb_full),
-    .background_full(rquota_arb_bg_full)
+    .background_full(unused_background_full)
   );
 
-  // Only the limits of the read buffer are used here
+  // Only the limits of the read buffer are used here. Scrub reads take no slot,
+  // so the background class stays empty and its flag is not needed.
   logic unused_rquota_cfg;
   assign unused_rquota_cfg = ^{regs_home_qos[NUM_HOSTS-1].tracker_quota,
                                regs_home_qos[NUM_HOSTS-1].tracker_reserve,
-                               regs_home_qos[NUM_HOSTS-1].weight};
+                               regs_home_qos[NUM_HOSTS-1].weight,
+                               unused_background_full};
 
 endmodule

@@ -141,7 +141,6 @@ module tb_media
   logic                            disp_buf_slot_take;
   logic [HostW-1:0]                disp_buf_slot_host;
   logic [TagW-1:0]                 disp_buf_slot_tag;
-  logic                            disp_buf_slot_background;
   logic                            disp_buf_rdata_valid;
   logic [SlotW-1:0]                disp_buf_rdata_slot;
   logic [DataW-1:0]                disp_buf_rdata;
@@ -149,7 +148,6 @@ module tb_media
   logic [$clog2(HOME_ENTRIES+1)-1:0] disp_level_queued;
   logic [NUM_HOSTS-1:0]            buf_rquota_fill_free;
   logic [NUM_HOSTS-1:0]            buf_rquota_read_free;
-  logic                            buf_rquota_bg_free;
   logic                            buf_rsp_fill_valid;
   logic [SlotW-1:0]                buf_rsp_fill_slot;
   logic [HostW-1:0]                buf_rsp_fill_host;
@@ -223,7 +221,6 @@ module tb_media
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
-    .disp_buf_slot_background(disp_buf_slot_background),
     .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
@@ -269,7 +266,7 @@ module tb_media
 
   // Dispatch outputs that the media testbench does not check
   logic unused_dispatch;
-  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop, buf_rquota_bg_free};
+  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop};
 
   lpc_data_buf #(
     .NUM_HOSTS     (NUM_HOSTS),
@@ -296,10 +293,8 @@ module tb_media
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
-    .disp_buf_slot_background(disp_buf_slot_background),
     .buf_rquota_fill_free    (buf_rquota_fill_free),
     .buf_rquota_read_free    (buf_rquota_read_free),
-    .buf_rquota_bg_free      (buf_rquota_bg_free),
     .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),

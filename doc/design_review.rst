@@ -437,7 +437,7 @@ rows F1 and F3.
        quota 4 for host 0, tracker quota 8 for host 1, host 1's writes and
        a read of another line must finish within 3,000 cycles while host 0
        holds its DRS credits), and the checker ``lpc_rbuf_reserve_chk``
-       (every slot in use and every read queued for AR is covered by a
+       (every slot in use and every host read queued for AR is covered by a
        unit, and every unit is back in an idle home). Top-level test
        ``qos_drs_forward``.
    * - F2

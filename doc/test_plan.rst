@@ -615,7 +615,8 @@ media         media dispatch and data buffers: AXI ID allocation, reordered
               read under a host flood at 60% ``media_arready`` issued within
               34 host ARs of its dispatch (32 host picks after it reaches the
               head, the read in the AR register and the one picked as it is
-              dispatched)
+              dispatched); at least 4 scrub reads completed in 400 cycles
+              while one host with no DRS room holds every read-buffer slot
 qos           regulator against a model of the specification's bucket in
               every cycle (allow and level), regulated rate over sliding
               10,000-cycle windows at 5%, 20%, 50% and 90%, rates of zero and

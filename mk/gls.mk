@@ -14,13 +14,13 @@ GLS_TEST_NETLIST  ?= $(GLS_TEST_BUILD)/synth/results/asap7/lpc/default/1_2_yosys
 GLS_TEST_PARAMS   := $(foreach pair,$(shell printf '%s=%s\n' $(GLS_TEST_SIZES)),-G$(pair))
 # Media address width of the test netlist, EXTENT_SHIFT plus log2 of MEDIA_EXTENTS
 GLS_TEST_RESET_PARAMS := -Ptb_gls_reset.AXI_ADDR_W=18
-GLS_STEPS         ?= cells capacity reset test_reset mixed test
+GLS_STEPS         ?= cells ring models capacity reset test_reset mixed test
 GLS_UNITS         ?=
 GLS_TEST          ?= private_write
 GLS_SEED          ?= 2
 GLS_TIMEOUT       ?= 14400
 GLS_JOBS          ?= 2
-GLS_VERILATOR_OPT ?= -O0
+GLS_VERILATOR_OPT ?=
 
 .PHONY: gls
 gls:

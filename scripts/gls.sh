@@ -13,16 +13,15 @@ seed=${GLS_SEED:-2}
 timeout_seconds=${GLS_TIMEOUT:-14400}
 jobs=${GLS_JOBS:-2}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
-# Verilator's data-flow optimization lets a flop model of the cells take the
-# value that the flop before it takes at the same edge, so it is turned off
-# wherever Verilator reads the cell models
-cell_flags=(--x-initial unique -fno-dfg)
+seq_models=dv/gls/lpc_gls_seq_cells.v
+cell_flags=(--x-initial unique)
 
-# Verilate the netlist at -O0, because at its default optimizations Verilator
-# holds two outputs of the lpc_capacity netlist one cycle too long in the
-# capacity case, where Icarus and -O0 follow the RTL. An empty
-# GLS_VERILATOR_OPT gives Verilator's own default
-read -r -a netlist_opt <<<"${GLS_VERILATOR_OPT--O0}"
+# Verilator's own default optimization unless GLS_VERILATOR_OPT gives another
+read -r -a netlist_opt <<<"${GLS_VERILATOR_OPT:-}"
+
+# Build each library with one compile job, GLS_JOBS libraries at a time
+lib_jobs=1
+lib_make=(-MAKEFLAGS VM_PARALLEL_BUILDS=1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0)
 
 macros=(rtl/common/macros/*.sv)
 mkdir -p "$work"
@@ -35,16 +34,36 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
 fi
 
-# Run a command with its wall time and peak memory written to a file
+# Run a command with its wall time and peak memory written to a file, and
+# add both to the figures of the current check
 timed() {
-  local stats=$1
+  local stats=$1 status
   shift
   /usr/bin/time -o "$stats" -f "%e s, %M KB" "$@"
+  status=$?
+  account "$stats"
+  return $status
+}
+
+# Raise the peak memory of the current check to that of a stats file
+account() {
+  local kb
+  kb=$(tail -n 1 "$1" 2>/dev/null | awk '{ print $3 }')
+  if [[ "$kb" =~ ^[0-9]+$ ]] && [ "$kb" -gt "$check_kb" ]; then
+    check_kb=$kb
+  fi
 }
 
 # Print the wall time and peak memory of a step
 report() {
   echo "gls: $1 took $(tail -n 1 "$2")"
+}
+
+# Add a row to the results table
+record() {
+  local name=$1 result=$2 cycles=$3 seconds=$4 kb=$5
+  printf "%-28s %-30s %9s %9s %9s\n" "$name" "$result" "${cycles:--}" "$seconds" \
+    "$((kb / 1024))" >>"$results"
 }
 
 # Find the tools, the cell models and a netlist
@@ -58,6 +77,34 @@ check_inputs() {
   done
   if [ -z "${FLOW_HOME:-}" ] || ! ls "$cells"/*RVT*.v >/dev/null 2>&1 || [ ! -f "$cells/empty.v" ]; then
     echo "gls: no ASAP7 cell models under FLOW_HOME ($cells)"
+    return 1
+  fi
+
+  # Icarus runs the platform's models, Verilator the flop models of dv/gls
+  # in place of the sequential file
+  icarus_cells=("$cells"/*RVT*.v "$cells/empty.v")
+  mapfile -t seq_file < <(ls "$cells"/*SEQ*RVT*.v)
+  if [ ${#seq_file[@]} -ne 1 ]; then
+    echo "gls: expected one sequential cell file under $cells, found ${#seq_file[@]}"
+    return 1
+  fi
+  mapfile -t verilator_cells < <(ls "$cells"/*RVT*.v | grep -vxF "${seq_file[0]}")
+  verilator_cells+=("$seq_models" "$cells/empty.v")
+}
+
+# Fail on a sequential cell of the platform that the flop models lack
+check_seq_cells() {
+  local net=$1 used missing
+  used=$(awk 'FNR == NR && /^module / { name = $2; sub(/\(.*/, "", name); seq[name] = 1; next }
+    FNR == NR { next }
+    ($1 in seq) { count[$1]++ }
+    END { for (name in count) print name, count[name] }' "${seq_file[0]}" "$net" | sort)
+  echo "gls: sequential cells of $net: $(awk '{ printf "%s%s %s", sep, $1, $2; sep = ", " }' <<<"$used")"
+  missing=$(awk 'FNR == NR && /^module / { name = $2; sub(/\(.*/, "", name); model[name] = 1; next }
+    FNR == NR { next }
+    NF && !($1 in model) { print $1 }' "$seq_models" <(echo "$used"))
+  if [ -n "$missing" ]; then
+    echo "gls: $seq_models has no model of" $missing
     return 1
   fi
 }
@@ -81,7 +128,7 @@ run_reset() {
   # shellcheck disable=SC2086
   if ! timed "$work/${name}_compile.time" iverilog -g2012 -s tb_gls_reset $params \
     -o "$work/$name.vvp" rtl/lpc_pkg.sv dv/gls/tb_gls_reset.sv "${macros[@]}" \
-    "$cells"/*RVT*.v "$cells/empty.v" "$net" >"$work/${name}_compile.log" 2>&1; then
+    "${icarus_cells[@]}" "$net" >"$work/${name}_compile.log" 2>&1; then
     echo "gls: the $name check did not compile, last lines of $work/${name}_compile.log:"
     grep -v "sorry: ifnone" "$work/${name}_compile.log" | tail -n 20
     return 1
@@ -94,6 +141,7 @@ run_reset() {
   local status=$?
   grep -E "X/Z on|GLS RESET" "$log" | head -n 50
   report "the $name check" "$work/$name.time"
+  check_cycles=$(grep -oE "control outputs for [0-9]+ cycles" "$log" | grep -oE "[0-9]+")
   if [ $status -ne 0 ] || ! grep -q "^GLS RESET PASSED" "$log" || grep -q "FAILED" "$log"; then
     echo "gls: $name check FAILED (exit $status)"
     return 1
@@ -101,33 +149,96 @@ run_reset() {
   echo "gls: $name check passed"
 }
 
-# Flop chain of the cell models in both simulators, which must agree for the
-# top-level test in Verilator to mean anything
-run_cells() {
-  local out=$work/cells
-  local status=0
-  mkdir -p "$out"
-  echo "gls: running the flop chain check in Icarus"
-  if ! iverilog -g2012 -s tb_gls_cells -o "$out/cells.vvp" dv/gls/tb_gls_cells.sv \
-    "$cells"/*RVT*.v "$cells/empty.v" >"$out/icarus_compile.log" 2>&1; then
-    echo "gls: the flop chain check did not compile in Icarus"
+# Build a small testbench in Verilator and run it, log in $2/$3.log
+verilate_small() {
+  local top=$1 dir=$2 name=$3
+  shift 3
+  rm -rf "$dir/$name"
+  if ! timed "$dir/$name.build.time" verilator --binary --timing -Wno-fatal "$@" \
+    --Mdir "$dir/$name" --top-module "$top" >"$dir/${name}_build.log" 2>&1; then
+    echo "gls: $top did not build in Verilator ($name), last lines of $dir/${name}_build.log:"
+    grep -v "SPECIFYIGN" "$dir/${name}_build.log" | tail -n 10
     return 1
   fi
-  vvp -n "$out/cells.vvp" >"$out/icarus.log" 2>&1
+  timed "$dir/$name.run.time" "$dir/$name/V$top" +verilator+rand+reset+2 \
+    ${run_args[@]+"${run_args[@]}"} >"$dir/$name.log" 2>&1
+}
+
+# Compile a small testbench in Icarus and run it, log in $2/$3.log
+icarus_small() {
+  local top=$1 dir=$2 name=$3
+  shift 3
+  if ! iverilog -g2012 -s "$top" -o "$dir/$name.vvp" "$@" >"$dir/${name}_compile.log" 2>&1; then
+    echo "gls: $top did not compile in Icarus ($name), last lines of $dir/${name}_compile.log:"
+    grep -v "sorry: ifnone" "$dir/${name}_compile.log" | tail -n 10
+    return 1
+  fi
+  timed "$dir/$name.time" vvp -n "$dir/$name.vvp" ${run_args[@]+"${run_args[@]}"} >"$dir/$name.log" 2>&1
+}
+
+# Flop chain of the platform's models in Icarus and of the flop models in
+# Verilator with the flags of the netlist, which must agree for the
+# top-level test in Verilator to mean anything
+run_cells() {
+  local out=$work/cells status=0
+  mkdir -p "$out"
+  local -a run_args=()
+  echo "gls: running the flop chain check in Icarus on the platform's models"
+  icarus_small tb_gls_cells "$out" icarus dv/gls/tb_gls_cells.sv "${icarus_cells[@]}" || return 1
   grep -E "stage pattern|GLS CELLS" "$out/icarus.log"
   grep -q "^GLS CELLS PASSED" "$out/icarus.log" || status=1
 
-  echo "gls: running the flop chain check in Verilator"
-  if ! verilator --binary --timing -Wno-fatal "${cell_flags[@]}" --Mdir "$out/obj" \
-    --top-module tb_gls_cells dv/gls/tb_gls_cells.sv "$cells"/*RVT*.v "$cells/empty.v" \
-    >"$out/verilator_build.log" 2>&1; then
-    echo "gls: the flop chain check did not build in Verilator"
-    return 1
-  fi
-  "$out/obj/Vtb_gls_cells" +verilator+rand+reset+2 >"$out/verilator.log" 2>&1
+  echo "gls: running the flop chain check in Verilator on the flop models"
+  verilate_small tb_gls_cells "$out" verilator "${cell_flags[@]}" ${netlist_opt[@]+"${netlist_opt[@]}"} \
+    dv/gls/tb_gls_cells.sv "${verilator_cells[@]}" || return 1
   grep -E "stage pattern|GLS CELLS" "$out/verilator.log"
   grep -q "^GLS CELLS PASSED" "$out/verilator.log" || status=1
   return $status
+}
+
+# Two flops loading each other. Verilator at its default optimization runs
+# the platform's models wrongly and the flop models rightly, and Icarus runs
+# the platform's models rightly. The check fails if any of that changes.
+run_ring() {
+  local out=$work/ring status=0
+  mkdir -p "$out"
+  local -a run_args=()
+  echo "gls: running the flop ring in Icarus on the platform's models"
+  icarus_small tb_gls_ring "$out" icarus dv/gls/tb_gls_ring.sv "${icarus_cells[@]}" || return 1
+  grep "GLS RING" "$out/icarus.log"
+  grep -q "^GLS RING PASSED" "$out/icarus.log" || status=1
+
+  echo "gls: running the flop ring in Verilator at its default on the platform's models, expecting it to fail"
+  verilate_small tb_gls_ring "$out" verilator_platform "${cell_flags[@]}" \
+    dv/gls/tb_gls_ring.sv "${icarus_cells[@]}" || return 1
+  grep "GLS RING" "$out/verilator_platform.log"
+  if ! grep -q "^GLS RING FAILED" "$out/verilator_platform.log"; then
+    echo "gls: the platform's flop models no longer fail in Verilator, so the flop models may not be needed"
+    status=1
+  fi
+
+  echo "gls: running the flop ring in Verilator on the flop models"
+  verilate_small tb_gls_ring "$out" verilator "${cell_flags[@]}" ${netlist_opt[@]+"${netlist_opt[@]}"} \
+    dv/gls/tb_gls_ring.sv "${verilator_cells[@]}" || return 1
+  grep "GLS RING" "$out/verilator.log"
+  grep -q "^GLS RING PASSED" "$out/verilator.log" || status=1
+  return $status
+}
+
+# Flop models against the platform's models in Icarus, on random clock, data
+# and asynchronous pins
+run_models() {
+  local out=$work/models
+  mkdir -p "$out"
+  sed 's/^module \([A-Za-z0-9_]*_ASAP7_75t_R\) /module \1_behavioral /' "$seq_models" \
+    >"$out/models_renamed.v"
+  local -a run_args=("+seed=$seed")
+  echo "gls: running the flop models against the platform's models in Icarus"
+  icarus_small tb_gls_seq_models "$out" icarus dv/gls/tb_gls_seq_models.sv "$out/models_renamed.v" \
+    "${icarus_cells[@]}" || return 1
+  grep -E "^seq models: [0-9]+ checks|GLS SEQ MODELS|against" "$out/icarus.log"
+  check_cycles=$(grep -oE "^seq models: [0-9]+ cycles" "$out/icarus.log" | grep -oE "[0-9]+")
+  grep -q "^GLS SEQ MODELS PASSED" "$out/icarus.log"
 }
 
 # Split the netlist into one file per module, keeping the files that did not
@@ -164,8 +275,9 @@ split_netlist() {
 build_block() {
   local module=$1 out=$2
   local dir=$out/blocks/$module
+  local flags="${cell_flags[*]} ${netlist_opt[*]} ${lib_make[*]}"
   if [ -f "$dir/lib$module.a" ] && [ "$dir/lib$module.a" -nt "$out/netlist/$module.v" ] &&
-    [ "$(cat "$dir.flags" 2>/dev/null)" = "${cell_flags[*]} ${netlist_opt[*]}" ]; then
+    [ "$dir/lib$module.a" -nt "$seq_models" ] && [ "$(cat "$dir.flags" 2>/dev/null)" = "$flags" ]; then
     echo "gls: block $module is up to date"
     return 0
   fi
@@ -173,49 +285,42 @@ build_block() {
   mkdir -p "$dir"
   # Keep every C++ file a compile of its own, because one job would
   # otherwise group them all into one file
-  if ! timed "$dir.time" verilator --cc --build -j 1 --output-groups 0 --lib-create "$module" \
-    --top-module "$module" --Mdir "$dir" -Wno-fatal "${cell_flags[@]}" ${netlist_opt[@]+"${netlist_opt[@]}"} \
-    -MAKEFLAGS VM_PARALLEL_BUILDS=1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+  if ! /usr/bin/time -o "$dir.time" -f "%e s, %M KB" verilator --cc --build -j "$lib_jobs" \
+    --output-groups 0 --lib-create "$module" --top-module "$module" --Mdir "$dir" -Wno-fatal \
+    "${cell_flags[@]}" ${netlist_opt[@]+"${netlist_opt[@]}"} "${lib_make[@]}" \
     ${cache_flags[@]+"${cache_flags[@]}"} \
-    "${macros[@]}" "$cells"/*RVT*.v "$cells/empty.v" "$out/netlist/$module.v" \
+    "${macros[@]}" "${verilator_cells[@]}" "$out/netlist/$module.v" \
     >"$dir.log" 2>&1; then
     echo "gls: block $module did not build, last lines of $dir.log:"
     grep -v "SPECIFYIGN" "$dir.log" | tail -n 10
     rm -f "$dir/lib$module.a"
     return 1
   fi
-  echo "${cell_flags[*]} ${netlist_opt[*]}" >"$dir.flags"
+  echo "$flags" >"$dir.flags"
   echo "gls: block $module took $(tail -n 1 "$dir.time")"
 }
 
 # lpc_capacity of the test netlist against its RTL, with the stimulus that
-# stops bring-up in the mixed run of lpc_config, in Verilator with the flags of
-# the libraries and, for the netlist alone, in Icarus
+# once stopped bring-up, in Verilator with the flags of the libraries and,
+# for the netlist alone, in Icarus
 run_capacity() {
   local dir=$work/capacity
   check_netlist "$test_netlist" "${GLS_TEST_NETLIST_HINT:-make synth}" || return 1
   mkdir -p "$dir"
   split_netlist "$test_netlist" "$work/top/netlist"
+  check_seq_cells "$work/top/netlist/lpc_capacity.v" || return 1
   sed 's/^module lpc_capacity(/module lpc_capacity_gate(/' "$work/top/netlist/lpc_capacity.v" \
     >"$dir/lpc_capacity_gate.v"
+  local -a run_args=(+trace)
   echo "gls: running the capacity case in Icarus, netlist alone"
-  if ! iverilog -g2012 -DGLS_NETLIST_ONLY -s tb_gls_capacity -o "$dir/capacity.vvp" \
-    dv/gls/tb_gls_capacity.sv "$cells"/*RVT*.v "$cells/empty.v" "$dir/lpc_capacity_gate.v" \
-    >"$dir/icarus_compile.log" 2>&1; then
-    echo "gls: the capacity case did not compile in Icarus"
-    return 1
-  fi
-  vvp -n "$dir/capacity.vvp" +trace >"$dir/icarus.log" 2>&1
+  icarus_small tb_gls_capacity "$dir" icarus -DGLS_NETLIST_ONLY dv/gls/tb_gls_capacity.sv \
+    "${icarus_cells[@]}" "$dir/lpc_capacity_gate.v" || return 1
   grep -E "GLS CAPACITY" "$dir/icarus.log"
   echo "gls: running the capacity case in Verilator ${netlist_opt[*]:-at its default}, RTL against netlist"
-  if ! verilator --binary --timing -Wno-fatal "${cell_flags[@]}" \
-    ${netlist_opt[@]+"${netlist_opt[@]}"} --Mdir "$dir/obj" --top-module tb_gls_capacity rtl/lpc_pkg.sv rtl/common/lpc_rr_arb.sv \
-    rtl/common/lpc_ram_1rw.sv "${macros[@]}" rtl/cfg/lpc_capacity.sv dv/gls/tb_gls_capacity.sv \
-    "$cells"/*RVT*.v "$cells/empty.v" "$dir/lpc_capacity_gate.v" >"$dir/verilator_build.log" 2>&1; then
-    echo "gls: the capacity case did not build in Verilator"
-    return 1
-  fi
-  "$dir/obj/Vtb_gls_capacity" +verilator+rand+reset+2 +trace >"$dir/verilator.log" 2>&1
+  verilate_small tb_gls_capacity "$dir" verilator "${cell_flags[@]}" ${netlist_opt[@]+"${netlist_opt[@]}"} \
+    rtl/lpc_pkg.sv rtl/common/lpc_rr_arb.sv rtl/common/lpc_ram_1rw.sv "${macros[@]}" \
+    rtl/cfg/lpc_capacity.sv dv/gls/tb_gls_capacity.sv "${verilator_cells[@]}" \
+    "$dir/lpc_capacity_gate.v" || return 1
   grep -E "^cycle [0-9]+: RTL|GLS CAPACITY" "$dir/verilator.log" | head -n 10
   grep -q "^GLS CAPACITY PASSED" "$dir/icarus.log" && grep -q "^GLS CAPACITY PASSED" "$dir/verilator.log"
 }
@@ -233,6 +338,7 @@ prepare_blocks() {
   # Verilator's inlining and scheduling, and the two homes share the blocks of
   # one home
   split_netlist "$test_netlist" "$out/netlist"
+  check_seq_cells "$test_netlist" || return 1
   leaves=$(awk '$1 == "leaf" { print $2 }' "$out/netlist.list" |
     while read -r module; do echo "$(wc -c <"$out/netlist/$module.v") $module"; done |
     sort -rn | awk '{ print $2 }')
@@ -252,20 +358,25 @@ prepare_blocks() {
     echo "gls: building $(echo "$leaves" | wc -w) blocks of $test_netlist, largest first," \
       "and $(echo "$glue" | tr '\n' ' ')with tb_top"
   fi
-  export -f build_block timed
-  export cells
+  export -f build_block
+  export seq_models lib_jobs
   export CACHE_FLAGS="${cache_flags[*]}"
   export CELL_FLAGS="${cell_flags[*]}"
   export NETLIST_OPT="${netlist_opt[*]}"
   export MACROS="${macros[*]}"
-  local start=$SECONDS
+  export VERILATOR_CELLS="${verilator_cells[*]}"
+  export LIB_MAKE="${lib_make[*]}"
+  local start=$SECONDS module
   if [ ${#build[@]} -gt 0 ] && ! printf '%s\n' "${build[@]}" | xargs -P "$jobs" -I{} bash -c \
     'macros=($MACROS); cache_flags=($CACHE_FLAGS); cell_flags=($CELL_FLAGS)
-     netlist_opt=($NETLIST_OPT)
+     netlist_opt=($NETLIST_OPT); verilator_cells=($VERILATOR_CELLS); lib_make=($LIB_MAKE)
      build_block "$1" "$2"' _ {} "$out"; then
     echo "gls: a block of the netlist did not build"
     return 1
   fi
+  for module in "${build[@]}"; do
+    account "$out/blocks/$module.time"
+  done
   echo "gls: the blocks took $((SECONDS - start)) s"
   if [ -z "$units" ]; then
     blocks_built=1
@@ -281,10 +392,12 @@ last_cycle() {
 # Run tb_top as tests.list runs it and write its verdict to a file
 run_tb_top() {
   local dir=$1 log=$2 verdict=$3
-  (cd "$dir" && timed "$dir/run.time" timeout "$timeout_seconds" ./Vtb_top \
-    "+TEST=$test_name" "+SEED=$seed" "+verilator+seed+$seed" +verilator+rand+reset+2) \
+  (cd "$dir" && /usr/bin/time -o "$dir/run.time" -f "%e s, %M KB" timeout "$timeout_seconds" \
+    ./Vtb_top "+TEST=$test_name" "+SEED=$seed" "+verilator+seed+$seed" +verilator+rand+reset+2) \
     >"$log" 2>&1
   local status=$?
+  account "$dir/run.time"
+  check_cycles=$(last_cycle "$log")
   grep -E "^\[[0-9]+\]|TEST (PASSED|FAILED)|^ERROR" "$log" | grep -v "gls: cycle reached" |
     tail -n 15
   report "$test_name" "$dir/run.time"
@@ -356,7 +469,7 @@ run_mixed_unit() {
   for module in ${replaced[@]+"${replaced[@]}"}; do
     if grep -qE "^glue $module$" "$out/netlist.list"; then
       sources+=("$out/netlist/$module.v")
-      cell_files=("$cells"/*RVT*.v "$cells/empty.v")
+      cell_files=("${verilator_cells[@]}")
       top_opt=(${netlist_opt[@]+"${netlist_opt[@]}"})
     else
       sources+=("$out/blocks/$module/$module.sv" "$(realpath "$out/blocks/$module/lib$module.a")")
@@ -386,26 +499,26 @@ run_mixed_unit() {
   run_tb_top "$dir" "$dir/run.log" "$dir/verdict"
 }
 
-# Mixed runs of every unit, or of those in GLS_UNITS, with a table of results
+# Mixed runs of every unit, or of those in GLS_UNITS, each a row of the
+# results table. The default starts with the RTL alone (none) for its cycles.
 run_mixed() {
-  local units unit failed=0 table=$work/mixed.txt
+  local units unit failed=0 dir start
   out=$work/top
   if [ "${GLS_UNITS:-}" != none ]; then
     prepare_blocks "${GLS_UNITS:-}" || return 1
+    record "mixed: libraries" passed "" "$((SECONDS - check_start))" "$check_kb"
   fi
-  units=${GLS_UNITS:-$(awk '$2 != "lpc_top" { print $2 }' "$out/netlist.list")}
-  printf "%-24s %-26s %8s %10s %10s %10s\n" unit result cycles build_s run_s run_kb >"$table"
+  units=${GLS_UNITS:-none $(awk '$2 != "lpc_top" { print $2 }' "$out/netlist.list")}
   for unit in $units; do
+    start=$SECONDS
+    check_kb=0
+    check_cycles=
     run_mixed_unit "$unit" || failed=1
-    local dir=$work/mixed/$unit${GLS_PROBE:+.probe_$GLS_PROBE}
-    printf "%-24s %-26s %8s %10s %10s %10s\n" "$unit" "$(cat "$dir/verdict" 2>/dev/null)" \
-      "$(last_cycle "$dir/run.log" 2>/dev/null)" \
-      "$(tail -n 1 "$dir/build.time" 2>/dev/null | awk '{ print $1 }')" \
-      "$(tail -n 1 "$dir/run.time" 2>/dev/null | awk '{ print $1 }')" \
-      "$(tail -n 1 "$dir/run.time" 2>/dev/null | awk '{ print $3 }')" >>"$table"
+    dir=$work/mixed/$unit${GLS_PROBE:+.probe_$GLS_PROBE}
+    record "mixed $unit" "$(cat "$dir/verdict" 2>/dev/null || echo "no verdict")" "$check_cycles" \
+      "$((SECONDS - start))" "$check_kb"
   done
-  echo "gls: mixed runs, $table:"
-  cat "$table"
+  recorded=1
   return $failed
 }
 
@@ -432,7 +545,7 @@ run_test() {
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS "-f $PWD/scripts/tb_top_opt.mk" --Mdir "$out" \
     ${cache_flags[@]+"${cache_flags[@]}"} \
     -o Vtb_top -f dv/gls/gls_top.f --top-module tb_top $test_params \
-    "$cells"/*RVT*.v "$cells/empty.v" "${sources[@]}" >"$work/top_build.log" 2>&1 ||
+    "${verilator_cells[@]}" "${sources[@]}" >"$work/top_build.log" 2>&1 ||
     [ ! -x "$out/Vtb_top" ]; then
     echo "gls: tb_top did not build, last lines of $work/top_build.log:"
     grep -v "SPECIFYIGN" "$work/top_build.log" | tail -n 20
@@ -450,15 +563,27 @@ run_test() {
   echo "gls: $test_name passed"
 }
 
-# Run each check and fail if any fails
+# Run each check, print the results table and fail if any check fails
 check_inputs || exit 1
-steps=${GLS_STEPS:-cells capacity reset test_reset mixed test}
+results=$work/results.txt
+printf "%-28s %-30s %9s %9s %9s\n" check result cycles wall_s peak_mb >"$results"
+steps=${GLS_STEPS:-cells ring models capacity reset test_reset mixed test}
 failed=0
-summary=
 for step in $steps; do
+  check_start=$SECONDS
+  check_kb=0
+  check_cycles=
+  recorded=
+  echo "gls: check $step"
   case $step in
     cells)
       run_cells
+      ;;
+    ring)
+      run_ring
+      ;;
+    models)
+      run_models
       ;;
     reset)
       run_reset reset "$netlist" "${GLS_NETLIST_HINT:-make synth SYNTH_BUILD=reduced}" ""
@@ -482,11 +607,18 @@ for step in $steps; do
       ;;
   esac
   if [ $? -eq 0 ]; then
-    summary="$summary $step passed,"
+    result=passed
   else
-    summary="$summary $step FAILED,"
+    result=FAILED
     failed=1
   fi
+  echo "gls: check $step $result"
+  if [ -z "$recorded" ]; then
+    record "$step" "$result" "$check_cycles" "$((SECONDS - check_start))" "$check_kb"
+  elif [ "$result" = FAILED ]; then
+    record "$step" "FAILED, see the rows above" "" "$((SECONDS - check_start))" "$check_kb"
+  fi
 done
-echo "gls:${summary%,}"
+echo "gls: results, $results:"
+cat "$results"
 exit $failed

@@ -249,41 +249,59 @@ Gate-level runs
 ---------------
 
 ``make gls`` simulates two netlists that ``make synth`` writes at the reduced
-sizes, with the platform's cell models (the ``*RVT*.v`` files and ``empty.v``
-of ``verilog/stdcell`` under ``FLOW_HOME``) and the macro models of
-rtl/common/macros. It runs the six checks below in turn. Each check fails on
-its own, and ``make gls`` fails if any of them fails or cannot run, for
-example on a missing tool or cell model. A missing netlist fails the checks
-that need it, and the target prints the command that makes it. ``GLS_STEPS``
-picks some of the checks, for example
-``make gls GLS_STEPS="reset test_reset"``.
+sizes. Icarus runs them with the platform's cell models (the ``*RVT*.v`` files
+and ``empty.v`` of ``verilog/stdcell`` under ``FLOW_HOME``). Verilator runs
+them with the same combinational cells and with the flop models of
+dv/gls/lpc_gls_seq_cells.v in place of the sequential file, for the reason
+given in section Flop models for Verilator. Both take the macro models of
+rtl/common/macros.
+
+With no options ``make gls`` runs every check below in turn and ends with a
+results table (``$(BUILD)/gls/results.txt``) that has one row per check, one
+row per mixed run and a row for the libraries, each with its result, the
+cycles simulated, the wall time and the peak memory. Each check fails on its
+own, and ``make gls`` fails if any check fails or cannot run, for example on a
+missing tool, cell model or netlist. For a missing netlist the target prints
+the command that makes it. ``GLS_STEPS`` picks some of the checks, for
+example ``make gls GLS_STEPS="reset test_reset"``.
 
 .. list-table::
    :header-rows: 1
    :widths: 14 56 30
 
    * - Check
-     - Netlist
+     - What it runs
      - Simulator
    * - ``cells``
-     - a chain of four flop cells (dv/gls/tb_gls_cells.sv)
-     - Icarus 13 and Verilator 5.052
-   * - ``reset``
-     - the reduced build, with its 256 MB extents (``GLS_NETLIST``)
-     - Icarus 13
-   * - ``test_reset``
-     - the same sizes with 16 KB extents (``GLS_TEST_NETLIST``)
-     - Icarus 13
+     - a chain of four flops, two of each cell that synthesis maps to
+       (dv/gls/tb_gls_cells.sv)
+     - Icarus on the platform's models, Verilator on the flop models
+   * - ``ring``
+     - two flops that load each other (dv/gls/tb_gls_ring.sv)
+     - Icarus and Verilator on the platform's models, Verilator on the flop
+       models
+   * - ``models``
+     - the flop models against the platform's cells on random inputs
+       (dv/gls/tb_gls_seq_models.sv)
+     - Icarus
    * - ``capacity``
-     - ``lpc_capacity`` of the 16 KB-extent netlist against its RTL
+     - ``lpc_capacity`` of the test netlist against its RTL
        (dv/gls/tb_gls_capacity.sv)
-     - Verilator 5.052, and Icarus 13 for the netlist alone
+     - Verilator, and Icarus for the netlist alone
+   * - ``reset``
+     - the reduced build with its 256 MB extents (``GLS_NETLIST``)
+     - Icarus
+   * - ``test_reset``
+     - the test netlist, the same sizes with 16 KB extents
+       (``GLS_TEST_NETLIST``)
+     - Icarus
    * - ``mixed``
-     - one unit of the 16 KB-extent netlist at a time, the rest in RTL
-     - Verilator 5.052
+     - tb_top on the RTL with one unit of the test netlist in place, for the
+       RTL alone and for every unit in turn
+     - Verilator
    * - ``test``
-     - the same sizes with 16 KB extents (``GLS_TEST_NETLIST``)
-     - Verilator 5.052
+     - tb_top on the whole test netlist
+     - Verilator
 
 .. list-table::
    :header-rows: 1
@@ -297,29 +315,28 @@ picks some of the checks, for example
      - ``reset``
    * - ``GLS_TEST_NETLIST``
      - ``$(BUILD)/gls_synth/synth/results/asap7/lpc/default/1_2_yosys.v``
-     - ``test_reset``, ``test``
+     - ``capacity``, ``test_reset``, ``mixed``, ``test``
    * - ``GLS_STEPS``
-     - ``cells capacity reset test_reset mixed test``
+     - ``cells ring models capacity reset test_reset mixed test``
      - ``make gls``
    * - ``GLS_UNITS``
-     - every module of the netlist below ``lpc_top``
+     - ``none`` and every module of the test netlist below ``lpc_top``
      - ``mixed``, units joined by ``+`` run in one build
    * - ``GLS_PROBE``
      - none
      - ``mixed``, a module whose port changes are printed
    * - ``GLS_TEST``, ``GLS_SEED``
      - ``private_write``, 2
-     - ``mixed``, ``test``
+     - ``mixed``, ``test``, and ``models`` takes the seed
    * - ``GLS_JOBS``
      - 2
-     - ``mixed``, ``test``, libraries built at once and compile jobs of tb_top
+     - libraries built at once, and compile jobs of tb_top
    * - ``GLS_TIMEOUT``
      - 14,400 s
      - each simulation
    * - ``GLS_VERILATOR_OPT``
-     - ``-O0``
-     - ``capacity``, ``mixed``, ``test``, Verilator's optimization of the
-       netlist, empty for its default
+     - empty, Verilator's default
+     - Verilator's optimization of the netlist, for example ``-O0``
 
 Netlists
 ~~~~~~~~
@@ -335,487 +352,123 @@ test builds, which you make with::
    make synth BUILD=build/gls_synth LPC_TOP_PARAMS="NUM_HOSTS 2 NUM_MEDIA 2
    TRACKER_ENTRIES 128 SF_ENTRIES 4096 EXTENT_SHIFT 14 MEDIA_EXTENTS 16"
 
-The reset check runs on both netlists, so that the reset check and the test
-also run on one netlist.
+With ``BUILD=build`` this writes the netlist where ``GLS_TEST_NETLIST``
+expects it. For another build folder, give ``make synth`` that folder
+followed by ``/gls_synth``. The reset check runs on both netlists, so that the
+reset check and the test also run on one netlist.
 
-Flop chain check
-~~~~~~~~~~~~~~~~
+Flop models for Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The flop chain check sends a one-cycle pulse into two ``DFFHQx4`` and two
-``DFFASRHQNx1`` cells (the two flops that synthesis maps to) on one clock and
-expects the pulse one flop further at every edge. It runs in both simulators,
-because the top-level test means something only if Verilator runs the flop
-models as Icarus does.
+The platform's flop cells are built from sequential UDPs. Verilator 5.052
+turns each such UDP into a block triggered by the clock that updates the
+flop with blocking assignments. A flop that reads another flop's output can
+therefore take the value that the other flop takes at the same edge, and
+which flops do so depends on Verilator's ordering and optimization. The
+``ring`` check shows this with two cells, a ``DFFHQx4`` and a ``DFFASRHQNx1``
+that load each other. Icarus and Verilator at ``-O0`` run the platform's
+models as a ring of period four, and Verilator at its default optimization,
+with or without ``-fno-dfg``, gets 6 of the 9 states wrong. The same fault
+made the netlist of ``lpc_capacity`` hold two outputs one cycle too long in
+the ``capacity`` check. ``-O0`` avoids it but makes the libraries several
+times larger and slower to build.
 
-With its default optimizations Verilator 5.052 fails it. A ``DFFASRHQNx1``
-takes the value that the flop before it takes at the same edge, so after
-edges 2, 3 and 4 the chain holds 0110, 1000 and 0000 against 0010, 0100 and
-1000. The race stayed with ``--inline-mult 0``, ``-fno-inline``,
-``-fno-gate``, ``--x-assign unique`` and without ``--timing``, and it went
-away with ``-O0`` and with ``-fno-dfg`` alone, in either order of the
-instances. scripts/gls.sh therefore passes ``-fno-dfg`` to every Verilator run
-that reads the cell models. The capacity check below found a second fault
-that ``-fno-dfg`` does not clear, so the netlist is also verilated at
-``-O0`` (``GLS_VERILATOR_OPT``).
+dv/gls/lpc_gls_seq_cells.v therefore models the two sequential cells that
+synthesis maps to, ``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``,
+with the module and port names of the platform and nonblocking assignments.
+In ``DFFASRHQNx1`` a low ``SETN`` wins over a low ``RESETN``, and releasing
+``SETN`` while ``RESETN`` is low resets the flop, as the UDP table gives it.
+The ``models`` check runs both models beside the platform's cells in Icarus
+for 200,000 cycles of random clock, data, ``RESETN`` and ``SETN``, and it
+fails on any difference, X included. Every pin changes away from the clock
+edges, because an edge on a data or asynchronous pin at the clock edge is a
+timing violation whose outcome the models need not share. scripts/gls.sh
+fails before any Verilator build of a netlist that instantiates a cell of the
+platform's sequential file that the models lack, and it lists the
+sequential cells that the netlist uses.
+
+The ``ring`` check passes only while the fault shows, with the platform's
+models in Verilator at its default optimization, and not with the flop
+models. If a later Verilator runs the platform's models correctly, the check
+fails and tells you that the flop models may no longer be needed. The
+``cells`` check needs no ``-fno-dfg`` with the flop models, so none of the
+Verilator runs uses it.
 
 Reset check
 ~~~~~~~~~~~
 
 The reset check (dv/gls/tb_gls_reset.sv) runs the whole ``lpc_top`` netlist
-in Icarus, so every register starts at X. It holds reset for 16 cycles with
-every host, media and APB input idle (no valid, no credit, AXI ready low),
-releases it, and samples the control outputs in the middle of each of 3,000
-cycles: the valid and credit of every host channel, every AXI valid and
-ready, ``apb_pready``, ``apb_pslverr`` and ``irq``. The 3,000 cycles cover the
-extent table walk, the snoop-filter walk and the first zero writes. Each
-output bit that is X or Z is printed by name with the cycle in which it was
-first seen, and any such bit fails the check. On the 16 KB-extent netlist the
-testbench takes the 18-bit media address of that netlist (``AXI_ADDR_W``).
+in Icarus on the platform's models, so every register starts at X. It holds
+reset for 16 cycles with every host, media and APB input idle (no valid, no
+credit, AXI ready low), releases it, and samples the control outputs in the
+middle of each of 3,000 cycles: the valid and credit of every host channel,
+every AXI valid and ready, ``apb_pready``, ``apb_pslverr`` and ``irq``. The
+3,000 cycles cover the extent table walk, the snoop-filter walk and the first
+zero writes. Each output bit that is X or Z is printed by name with the cycle
+in which it was first seen, and any such bit fails the check. On the test
+netlist the testbench takes its 18-bit media address (``AXI_ADDR_W``).
+
+Libraries of the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A build of tb_top on the whole netlist in one Verilator run does not finish,
+because Verilator's inlining and scheduling grow with about the square of the
+cells in one module. scripts/gls.sh therefore splits the test netlist into
+one file per module and verilates every module that holds only cells and
+macros (each unit that synthesis keeps, such as ``lpc_tracker``) into a
+library of its own with ``--lib-create``, ``GLS_JOBS`` libraries at a time.
+A library is built again only when its module, the flop models or its flags
+change. The modules that join the units (``lpc_top``, ``lpc_home``,
+``lpc_config`` and ``lpc_host_port``, which holds ``lpc_tag_table``) are
+compiled with tb_top, which reaches each library through the wrapper module
+that Verilator writes for it. The two homes and the two host ports share the
+libraries of their units.
 
 Top-level test
 ~~~~~~~~~~~~~~
 
-The top-level test builds tb_top in Verilator from dv/gls/gls_top.f, which
-puts the netlist in place of the RTL and leaves out the bound checkers and
-cover modules, whose targets are gone after synthesis. The test is
-``private_write`` with seed 2, run as dv/tests/tests.list runs it: full and
-partial writes, writebacks, reads and random streams of both hosts, with
-every response checked against the reference model and every directed read
-against the data written. In RTL at those sizes it passes in 18,093 cycles,
-7,494 of them in bring-up (``make gls GLS_STEPS=mixed GLS_UNITS=none``). The netlist's ``lpc_top`` has no parameters, so
-Verilator reports the ones that tb_top passes as not found, and a report of
-that kind about a port fails the build.
+The ``test`` check builds tb_top from dv/gls/gls_top.f, which puts the
+netlist in place of the RTL and leaves out the bound checkers and cover
+modules, whose targets are gone after synthesis. It runs ``private_write``
+with seed 2 as dv/tests/tests.list runs it: full and partial writes,
+writebacks, reads and random streams of both hosts, with every response
+checked against the reference model and every directed read against the data
+written. The netlist's ``lpc_top`` has no parameters, so Verilator reports
+the ones that tb_top passes as not found, and a report of that kind about a
+port, a width warning or an open connection fails the build. Every
+gate-level build of tb_top binds dv/gls/lpc_gls_progress.sv, which prints the
+cycle every 1,000 cycles and flushes the log, so a run that stops still shows
+how far it got.
 
-A build of tb_top on the whole netlist in one Verilator run was stopped after
-64 minutes and 5.4 GB, before it had written any C++. Verilator's inlining and
-scheduling stages grow with about the square of the cells in one module, as
-the table below shows for units cut from the netlist of the reduced build
-(``verilator --cc --stats``, one thread). Verilator's own hierarchical mode
-(``hier_block`` with ``--hierarchical``) does not help, because it passes
-every file of the top-level build to the run of each block, and tb_top pulls
-the whole netlist in through ``lpc_top``. Each block's run then held 2.5 GB,
-even for the 536 cells of ``lpc_qos_regulator``.
+Mixed runs and finding a faulty unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Verilator to C++
-     - Inlining
-     - Scheduling (``sched-create-nba``)
-     - Peak memory
-   * - ``lpc_home_pipe``
-     - 6,370
-     - 10.8 s
-     - 0.3 s
-     - 0.6 s
-     - 0.2 GB
-   * - ``lpc_bi_engine``
-     - 17,758
-     - 30.1 s
-     - 1.9 s
-     - 1.4 s
-     - 0.5 GB
-   * - ``lpc_tracker``
-     - 58,756
-     - 130.7 s
-     - 20.5 s
-     - 12.9 s
-     - 1.4 GB
-
-scripts/gls.sh therefore splits the netlist into one file per module and
-verilates every module that holds only cells and macros (each unit that
-synthesis keeps, such as ``lpc_tracker``) into a library of its own with
-``--lib-create``, ``GLS_JOBS`` at a time. A library is built again only when
-its module or its Verilator flags change, and a mixed run builds only the
-libraries below its units. The modules that join them (``lpc_top``,
-``lpc_home``, ``lpc_config``, and ``lpc_host_port``, which holds
-``lpc_tag_table``) are compiled with tb_top, which reaches each library through
-the wrapper module that Verilator writes for it. The two homes and the two
-host ports share the libraries of their units. Verilator takes one
-optimization level for a whole run, so a build of tb_top that compiles one of
-these netlist modules runs at ``GLS_VERILATOR_OPT`` for the RTL as well, and a
-mixed run whose units are all libraries keeps Verilator's default for tb_top.
-
-A wrapper evaluates its block on every change of the block's inputs and on
-every clock edge, and a path that leaves a block and comes back through
-another is settled by Verilator's loop over circular logic (its
-``UNOPTFLAT`` warnings). Verilator runs the user-defined primitives of the
-cell models and ignores their specify blocks, which hold only timing. The
-libraries run in the testbench's Verilator context, so
-``+verilator+rand+reset+2`` gives their registers random initial values as in
-RTL, which was checked on a small library. A flop of the modules compiled with
-tb_top that feeds a flop inside a small library, which feeds a flop outside it
-again, moved a pulse one flop per edge as in Icarus, so the clock edge at a
-library boundary was checked.
-
-Mixed runs
-~~~~~~~~~~
-
-A mixed run builds tb_top on the RTL at the sizes of the 16 KB-extent netlist
-(the ``-G`` values of ``GLS_TEST_SIZES`` in mk/gls.mk) with one unit taken from
+A mixed run builds tb_top on the RTL at the sizes of the test netlist (the
+``-G`` values of ``GLS_TEST_SIZES`` in mk/gls.mk) with one unit taken from
 the netlist, and runs ``private_write`` seed 2 against the reference model as
-the top-level test does. A unit that is a leaf of the netlist (``lpc_tracker``,
-``lpc_regs``) comes in as its library from the ``test`` step. A unit that
-holds other units (``lpc_home``, ``lpc_config``, ``lpc_host_port``) comes in
-as its netlist module with the libraries of every unit below it, so its row
-covers them too. Each unit of the netlist below ``lpc_top`` gets a run of its
-own, and a run that fails points at that unit or at the boundary between its
-library and the RTL.
+the ``test`` check does. A unit that is a leaf of the netlist comes in as its
+library. A unit that holds other units (``lpc_home``, ``lpc_config``,
+``lpc_host_port``) comes in as its netlist module with the libraries of every
+unit below it, so its row covers them too. The first run, ``none``, builds
+the RTL alone and gives the cycles that every other row must match. If the
+whole-netlist test fails, the mixed rows tell you which unit to look at.
 
-scripts/gls_mixed.py writes the file list of each run. It drops the RTL
-file of every replaced module, and it leaves out each bound checker and cover
-module that binds into a replaced module or reaches into one through a
-hierarchical path (the reserve checker of ``lpc_home`` reads
-``u_quota.u_reserve.use_q``). It prints the name of each one that it leaves
-out. Every other checker stays bound, so the RTL around the unit is still
-checked. The netlist modules have no parameters, so a parameter that the RTL
-passes to one is reported as not found, and a report of that kind, a width
-warning or an open connection about a port fails the build.
+scripts/gls_mixed.py writes the file list of each run. It drops the RTL file
+of every replaced module and leaves out each bound checker and cover module
+that binds into a replaced module or reaches into one through a hierarchical
+path, and it prints the name of each one. Every other checker stays bound, so
+the RTL around the unit is still checked.
 
-``GLS_PROBE`` names a module whose ports are printed at every falling clock
-edge on which they change, with the simulation time, for example::
+To find the first difference of a failing unit, print its ports in the RTL
+run and in the mixed run with ``GLS_PROBE``, which prints every port of the
+named module that changed at a falling clock edge, with the simulation
+time::
 
-   make gls GLS_STEPS=mixed GLS_UNITS="none lpc_config" GLS_PROBE=lpc_sanitize
+   make gls GLS_STEPS=mixed GLS_UNITS="none lpc_capacity" GLS_PROBE=lpc_capacity
 
-The unit ``none`` builds the RTL alone. The first line at which the two logs
-differ gives the first cycle and port at which the netlist leaves the RTL.
-Every gate-level build of tb_top also binds dv/gls/lpc_gls_progress.sv,
-which prints the cycle every 1,000 cycles and flushes the log, so a run that
-stops still shows how far it got.
-
-Results
-~~~~~~~
-
-The mixed runs below were measured on an 8-core machine shared with other
-builds, two cores given to ``make gls``, with ``GLS_STEPS=mixed`` and the units
-of each row in ``GLS_UNITS``. They were made before ``GLS_VERILATOR_OPT``, so
-the libraries and tb_top were verilated at Verilator's default optimizations
-with ``-fno-dfg``. Their 16 KB-extent netlist was synthesized from
-commit 4444131 by ``make synth`` in 1,705 s (620,286 cells, 68 macros, worst
-setup slack +506.8 ps before placement). Its 26 libraries took 2,072 s with
-``GLS_JOBS=2``, the largest ``lpc_media_dispatch`` with 994 s and 1.8 GB. A
-build is slower when another build shares its two cores, and a build that
-finds its objects in the compiler cache takes under a minute. The RTL of the
-same commit passes the test in 18,093 cycles and leaves bring-up at cycle
-7,494.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 36 10 14 12
-
-   * - Units from the netlist
-     - Result
-     - Cycles
-     - Wall time
-     - Peak memory
-   * - none (RTL alone)
-     - passed
-     - 18,093
-     - build 531 s, run 3.7 s
-     - 0.75 GB to build, 47 MB to run
-   * - ``lpc_config`` and the nine units below it
-     - failed, bring-up did not finish and the cycle watchdog stopped the
-       test. Media port 0 had seen 512 zero writes and port 1 256, where
-       bring-up writes 4,096 to each.
-     - 150,003
-     - build 40 s, run 298 s
-     - 0.44 GB to build, 29 MB to run
-   * - ``lpc_home`` and the twelve units below it, in both homes
-     - stopped by hand with no line after the reset release, so bring-up had
-       not finished
-     - 12,000
-     - build 412 s, run 197 s
-     - 0.75 GB to build, 39 MB to run
-   * - ``lpc_host_port`` with ``lpc_tag_table``, ``lpc_addr_decode``,
-       ``lpc_qos_regulator``, ``lpc_req_xbar`` and ``lpc_rsp_xbar``
-     - failed, bring-up finished at cycle 7,494 as in RTL, then every host
-       write came back poisoned with no media write (5,126 model errors)
-     - 11,161
-     - build 1,177 s, run 106 s
-     - 70 MB to run
-
-   * - ``lpc_capacity``
-     - failed as the ``lpc_config`` run, with the same 512 and 256 zero writes
-     - 150,003
-     - build 647 s, run 59 s
-     - 20 MB to run
-   * - ``lpc_req_xbar``
-     - passed
-     - 18,093
-     - build 642 s, run 23 s
-     - 52 MB to run
-   * - ``lpc_addr_decode``
-     - failed as the host-side run, with every host write poisoned
-     - 11,161
-     - build 431 s, run 25 s
-     - 53 MB to run
-   * - ``lpc_host_port`` with ``lpc_tag_table``
-     - stopped by its 300 s limit (``GLS_TIMEOUT=300``) after 70 errors, the
-       first at cycle 14,963 (an NDR for host 0 tag 0xc09 with no request
-       outstanding)
-     - 73,000
-     - build 1,010 s, run 300 s
-     - 59 MB to run
-
-Each of the three groups fails on its own. Of the single units, only
-``lpc_capacity``, ``lpc_req_xbar``, ``lpc_addr_decode`` and ``lpc_host_port``
-were run. The runs of the other 22 units and of the whole netlist (``test``)
-were not made on this netlist.
-
-The ``lpc_config`` run was repeated with ``GLS_PROBE=lpc_sanitize`` against
-the RTL with the same probe. Both sanitize lanes zero their first extent and
-ask ``lpc_capacity`` to mark it done. In RTL the table acknowledges each
-request one cycle later (cycles 455 and 478). In the mixed run it acknowledges
-lane 0 at cycle 455, and lane 1's request from cycle 482 is never
-acknowledged. From cycle 916 both lanes hold a done request and no port of
-``lpc_sanitize`` changes again. The ports first differ at cycle 37, on
-``home_san_done`` from the RTL homes, because the memory model's random
-latencies are drawn in another order once the set of processes differs, so the
-order of completions differs from there on while the lanes still see every
-completion. The run of ``lpc_capacity`` alone fails in the same way, and its
-port changes show the first done request acknowledged at cycle 455 and lane
-1's request from cycle 477 never taken, with no ``cap_home_cfg_valid`` to
-home 1.
-
-The capacity check (``make gls GLS_STEPS=capacity``) puts the RTL and the
-netlist of ``lpc_capacity`` side by side with the same inputs. It lets the
-table walk finish and then sends one done request on each lane in turn,
-dropping each request in the cycle after its acknowledgement, as
-``lpc_sanitize`` does. In Verilator, with the flags of the libraries
-(``--x-initial unique -fno-dfg``), the netlist holds ``cap_san_req_ack`` and
-``cap_home_cfg_valid`` for one cycle after the RTL drops them, for each of the
-four requests. In Icarus the same netlist drops them in the same cycle as the
-RTL. The netlist is therefore right on this stimulus, and Verilator runs it
-wrongly. A second configuration operation sent to a home in that extra cycle
-would explain the stopped lanes, but that step was not traced. The same
-build with Verilator's ``-O0`` passes the capacity check. It still fails with
-``-fno-gate``, ``-fno-table``, ``-fno-reorder``, ``-fno-subst`` and
-``-fno-life`` added to ``-fno-dfg``, and ``-fno-inline`` did not build.
-
-Runs at -O0
-~~~~~~~~~~~
-
-``make gls`` now verilates the netlist at ``-O0`` (``GLS_VERILATOR_OPT``).
-The runs below were made on the same netlist, with the RTL and testbench of
-commit 4444131 from which it was synthesized and the gate-level scripts that
-hold ``GLS_VERILATOR_OPT``, on two cores of the shared machine. The capacity check was run at ``-O0`` and again with
-``GLS_VERILATOR_OPT`` empty, which gives Verilator's default. The library rows
-give one ``make gls`` block build each, and the ``lpc_addr_decode`` rows
-give only the run of Verilator that writes the C++ (``verilator --cc`` with
-the flags of a library).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 34 10 14 12
-
-   * - Run
-     - Result
-     - Cycles
-     - Wall time
-     - Peak memory
-   * - ``capacity`` at ``-O0``
-     - passed in Verilator and in Icarus
-     -
-     - 225 s, both simulators
-     - 0.3 GB
-   * - ``capacity`` at Verilator's default
-     - failed, the netlist held ``cap_san_req_ack`` and
-       ``cap_home_cfg_valid`` one cycle longer than the RTL at cycles 65, 77,
-       89 and 101. Icarus passed.
-     -
-     - 59 s, the RTL objects from the compiler cache
-     - 0.3 GB
-   * - ``lpc_capacity`` library at ``-O0``
-     - built, 171 C++ files
-     -
-     - 219 s
-     - 0.3 GB
-   * - ``lpc_capacity`` library at the default, from the table above
-     - built, 14 C++ files
-     -
-     - 53 s
-     - 0.3 GB
-   * - mixed run of ``lpc_capacity`` at ``-O0``, tb_top at the default
-     - passed, bring-up finished at cycle 7,494 as in RTL
-     - 18,093
-     - build 316 s, run 15 s
-     - 0.75 GB to build, 52 MB to run
-   * - ``lpc_req_xbar`` library at ``-O0``
-     - stopped by hand after about 16 minutes with 42 of its 258 C++ files
-       compiled, against 49 files and 298 s in all at the default
-     -
-     -
-     - 1.5 GB in Verilator
-   * - ``lpc_addr_decode`` to C++ at ``-O0``
-     - 369 C++ files, 215 MB
-     -
-     - 110 s
-     - 1.6 GB
-   * - ``lpc_addr_decode`` to C++ at the default
-     - 62 C++ files, 48 MB
-     -
-     - 51 s
-     - 0.75 GB
-   * - ``lpc_addr_decode`` library at ``-O0``, its C++ compiled at
-       ``-O0`` with two jobs
-     - built, 370 C++ files
-     -
-     - 963 s
-     - 1.6 GB
-   * - ``lpc_addr_decode`` library at the default, from the table above
-     - built
-     -
-     - 349 s, one job
-     - 0.75 GB
-
-The netlist of ``lpc_capacity`` therefore passes ``private_write`` seed 2 at
-``-O0``, and the earlier failures of the ``lpc_capacity`` and ``lpc_config``
-runs came from Verilator, not from the netlist. The ``lpc_config`` run has not
-been repeated at ``-O0``.
-
-The ``lpc_addr_decode`` library was built by hand with the Verilator flags of
-``make gls`` but with its C++ compiled at ``-O0`` and two jobs, because
-scripts/gls.sh compiles a library at ``-O1`` with one job. A mixed run of
-``lpc_addr_decode`` on it built in 379 s (0.75 GB) and ran about 1,000 cycles
-a minute, where the run of ``lpc_capacity`` ran about 1,200 cycles a second.
-It left bring-up at cycle 7,494 as in RTL and was stopped by hand at cycle
-11,000 with no error, where the host-side run at the default gave its first
-error at cycle 7,873 (a write with no media write before its NDR). It did not
-reach the verdict of the test, so it is not counted as passed, but the
-host-side failure at the default is most likely the same fault of Verilator.
-
-At ``-O0`` Verilator writes five to twelve times as many C++ files for a
-library. The ``lpc_req_xbar`` build compiled about 42 files in 16 minutes on
-one core while a second build of the same library held the other, so at that
-rate the library alone would take over an hour and a half. The libraries of
-``lpc_req_xbar``, ``lpc_rsp_xbar`` and ``lpc_tag_table`` were not built at
-``-O0``. The mixed runs of the host side, ``lpc_req_xbar`` and ``lpc_home``
-have not been made at ``-O0``, and neither has the whole netlist (``test``).
-The ports of ``lpc_addr_decode`` were not compared with Icarus or with the
-RTL (``GLS_PROBE``).
-
-Five of the libraries, ``lpc_capacity``, ``lpc_regs``, ``lpc_regs_dec``,
-``lpc_home_pipe`` and ``lpc_bi_engine``, are the only ones whose Verilator
-wrapper treats an input other than ``clk`` as a clock (``rst_n``, and in
-``lpc_bi_engine`` also ``xbar_home_bireq_ready`` and ``top_home_index``). Such
-an input reaches the library only on the wrapper's clock call, not on its
-combinational call. Two failing groups hold such a library and the third
-(the host side) does not, so this alone does not explain the failures, and it
-has not been checked in a small case.
-
-The earlier runs below were measured on the netlist of commit fbb722e, which
-``make synth`` made in 1,816 s and 3.5 GB (635,637 cells, 68 macros, worst
-setup slack +387.9 ps before placement). The netlist of the reduced build was
-synthesized from commit 7c5ca00.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 14 24 14 18 12
-
-   * - Run
-     - Netlist
-     - Result
-     - Cycles
-     - Wall time
-     - Peak memory
-   * - ``cells``, Icarus 13
-     - four flop cells
-     - passed, the pulse moved one flop per edge
-     - 18
-     - compile and run under 1 s
-     -
-   * - ``cells``, Verilator 5.052 with ``-fno-dfg``
-     - four flop cells
-     - passed, the pulse moved one flop per edge
-     - 18
-     - build 20 s, run under 1 s
-     - 0.3 GB to build
-   * - ``cells``, Verilator 5.052 with its default optimizations
-     - four flop cells
-     - failed, after edges 2, 3 and 4 the chain held 0110, 1000 and 0000
-       against 0010, 0100 and 1000
-     - 18
-     - build 20 s, run under 1 s
-     - 0.3 GB to build
-   * - ``reset``, Icarus 13
-     - reduced build, 717,208 cells
-     - passed, no X or Z on any control output (an earlier run)
-     - 16 in reset, 3,000 after
-     - compile 133 s, run 1,394 s
-     - 7.2 GB to compile, 2.8 GB to run
-   * - ``test_reset``, Icarus 13
-     - 16 KB extents, 635,637 cells
-     - passed, no X or Z on any control output
-     - 16 in reset, 3,000 after
-     - compile 102 s, run 1,057 s
-     - 6.4 GB to compile, 2.5 GB to run
-   * - ``test``, libraries of the 26 units with ``-fno-dfg``
-     - 16 KB extents, 368,058 cells in the units once
-     - built
-     -
-     - 1,250 s with ``GLS_JOBS=3`` (``lpc_media_dispatch`` 942 s,
-       ``lpc_tracker`` 457 s)
-     - 1.9 GB for ``lpc_media_dispatch``
-   * - ``test``, tb_top with those libraries
-     - 16 KB extents
-     - built
-     -
-     - 421 s
-     - 2.1 GB
-   * - ``test``, ``private_write`` seed 2
-     - 16 KB extents
-     - stopped after 669 s with no line after the reset release, so bring-up
-       had not finished
-     - about 17,000, from the clock calls of one library (26 cycles a second)
-     - 669 s
-     - 0.1 GB
-   * - ``test``, libraries of the 26 units with the default optimizations
-     - 16 KB extents
-     - built
-     -
-     - 1,719 s with ``GLS_JOBS=3`` (``lpc_media_dispatch`` 1,313 s,
-       ``lpc_tracker`` 636 s)
-     - 1.9 GB for ``lpc_media_dispatch``
-   * - ``test``, tb_top with those libraries
-     - 16 KB extents
-     - built
-     -
-     - 638 s
-     - 2.8 GB
-   * - ``test``, ``private_write`` seed 2 on those libraries
-     - 16 KB extents
-     - stopped after 715 s with no line after the reset release, so bring-up
-       had not finished
-     - about 20,000, from the clock calls of one library (30 to 40 cycles a
-       second)
-     - 715 s
-     -
-   * - ``private_write`` seed 2 in RTL, for its cycle count
-     - none, RTL at the same sizes with the checkers
-     - passed
-     - 15,748
-     - build 290 s, run 4 s
-     - 0.7 GB to build
-
-The testbench flushes its log every 5,000 cycles, so with ``-fno-dfg`` the
-test had printed no line after the reset release by cycle 15,000, where RTL at
-the same sizes leaves bring-up after 5,315 cycles. The cause has not been
-found. Not yet checked are the combinational paths that leave a block and
-come back through another, the macro models inside libraries, and orders of
-flops and gates inside the large units other than the four-flop chain.
-
-The reset check passes on the same netlist in Icarus, which runs the flop
-models correctly, but Icarus cannot compile tb_top, whose reference model uses
-unpacked structs, ``inside`` and other constructs that Icarus rejects. The
-smallest form of the test that could pass without Verilator is a directed test
-of the private path in the language subset of tb_gls_reset for Icarus, which
-brings the device up over APB, writes and reads lines of both hosts and checks
-every read against the data written. It has not been written, and at the 2.9
-cycles a second at which Icarus runs this netlist its bring-up alone would take
-about 30 minutes.
-
-The reset check samples the outputs with every input idle and the AXI ready
-inputs low, and the gate-level runs have zero delay, so they do not check
-timing.
+The first line at which the two logs differ gives the cycle and the port.
+Note that the memory model draws its random latencies in another order once
+the set of processes differs, so the ports of a unit that talks to the media
+ports can differ early without a fault. For such a unit, compare the unit
+against its RTL with the same inputs in a small testbench, as
+dv/gls/tb_gls_capacity.sv does for ``lpc_capacity``.

@@ -14,7 +14,10 @@ timeout_seconds=${GLS_TIMEOUT:-14400}
 jobs=${GLS_JOBS:-2}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 seq_models=dv/gls/lpc_gls_seq_cells.v
-cell_flags=(--x-initial unique)
+# Verilator's data-flow optimization merges the AND-OR trees of a large unit
+# into single expressions, one of which took 5.9 GB to compile in
+# lpc_media_dispatch, so it is turned off for every netlist build
+cell_flags=(--x-initial unique -fno-dfg)
 
 # Verilator's own default optimization unless GLS_VERILATOR_OPT gives another
 read -r -a netlist_opt <<<"${GLS_VERILATOR_OPT:-}"

@@ -368,10 +368,10 @@ which flops do so depends on Verilator's ordering and optimization. The
 ``ring`` check shows this with two cells, a ``DFFHQx4`` and a ``DFFASRHQNx1``
 that load each other. Icarus and Verilator at ``-O0`` run the platform's
 models as a ring of period four, and Verilator at its default optimization,
-with or without ``-fno-dfg``, gets 6 of the 9 states wrong. The same fault
-made the netlist of ``lpc_capacity`` hold two outputs one cycle too long in
-the ``capacity`` check. ``-O0`` avoids it but makes the libraries several
-times larger and slower to build.
+with or without ``-fno-dfg``, gets 6 of the 9 states wrong. The ``capacity``
+check once failed in the same way on an older netlist, where the netlist of
+``lpc_capacity`` held two outputs one cycle too long. ``-O0`` avoids the
+fault but makes the libraries several times larger and slower to build.
 
 dv/gls/lpc_gls_seq_cells.v therefore models the two sequential cells that
 synthesis maps to, ``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``,
@@ -390,9 +390,13 @@ sequential cells that the netlist uses.
 The ``ring`` check passes only while the fault shows, with the platform's
 models in Verilator at its default optimization, and not with the flop
 models. If a later Verilator runs the platform's models correctly, the check
-fails and tells you that the flop models may no longer be needed. The
-``cells`` check needs no ``-fno-dfg`` with the flop models, so none of the
-Verilator runs uses it.
+fails and tells you that the flop models may no longer be needed.
+
+The ``cells`` check passes on the flop models with and without
+``-fno-dfg``. The netlist builds still turn Verilator's data-flow
+optimization off, because it merges the AND-OR trees of
+``lpc_media_dispatch`` into expressions of which one took 5.9 GB to compile.
+Without it the largest compile of that library takes under 1 GB.
 
 Reset check
 ~~~~~~~~~~~
@@ -450,8 +454,11 @@ the ``test`` check does. A unit that is a leaf of the netlist comes in as its
 library. A unit that holds other units (``lpc_home``, ``lpc_config``,
 ``lpc_host_port``) comes in as its netlist module with the libraries of every
 unit below it, so its row covers them too. The first run, ``none``, builds
-the RTL alone and gives the cycles that every other row must match. If the
-whole-netlist test fails, the mixed rows tell you which unit to look at.
+the RTL alone for comparison. The cycle counts of the rows need not match,
+because the memory model draws its random latencies in another order once the
+set of processes differs, and every response is checked against the reference
+model in each run. If the whole-netlist test fails, the mixed rows tell you
+which unit to look at.
 
 scripts/gls_mixed.py writes the file list of each run. It drops the RTL file
 of every replaced module and leaves out each bound checker and cover module
@@ -472,3 +479,84 @@ the set of processes differs, so the ports of a unit that talks to the media
 ports can differ early without a fault. For such a unit, compare the unit
 against its RTL with the same inputs in a small testbench, as
 dv/gls/tb_gls_capacity.sv does for ``lpc_capacity``.
+
+Results
+~~~~~~~
+
+The runs below were made with ``make gls`` on two cores of an 8-core machine
+that other builds shared, so the wall times are upper bounds. The test
+netlist was synthesized from commit 2bf3c7a by ``make synth`` in 1,965 s
+(625,238 cells and 68 macros, worst setup slack +444.3 ps before placement).
+It holds 42,159 ``DFFHQx4`` and 13,237 ``DFFASRHQNx1`` cells and no other
+sequential cell. The RTL of the same commit passes ``private_write`` seed 2
+at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 10 12 14
+
+   * - Check
+     - Result
+     - Cycles
+     - Wall time
+     - Peak memory
+   * - ``cells``
+     - passed, the pulse moved one flop per edge in Icarus on the platform's
+       models and in Verilator on the flop models
+     - 18
+     - 53 s
+     - 0.3 GB
+   * - ``ring``
+     - passed. Icarus ran the platform's models as a ring of period four,
+       Verilator at its default got 6 of 9 states wrong on them, and
+       Verilator on the flop models got every state right.
+     - 12
+     - 99 s
+     - 0.3 GB
+   * - ``models``
+     - passed, no difference in 800,000 comparisons, with 49,782 changes of
+       ``RESETN`` or ``SETN`` and 12,528 releases of one pin while the other
+       was low
+     - 200,000
+     - 14 s
+     - 7 MB
+   * - ``capacity``
+     - passed in Verilator and in Icarus
+     - 110
+     - 113 s
+     - 0.3 GB
+   * - ``reset``
+     - not run, because no netlist of the reduced build was made from this
+       commit
+     -
+     -
+     -
+   * - ``test_reset``
+     - failed, X on ``media_arvalid[0]`` from cycle 25 and on
+       ``media_awvalid[0]``, ``media_wvalid[0]`` and ``media_rready[0]``
+       from cycles 26 and 27. The run was stopped at cycle 300 with 2,162
+       unknown output bits counted.
+     - 300
+     - 516 s, 100 s of it to compile
+     - 6.2 GB to compile, 2.4 GB to run
+   * - libraries of the 26 units
+     - built
+     -
+     - 1,200 s, ``lpc_media_dispatch`` 394 s
+     - 1.4 GB for ``lpc_media_dispatch``
+   * - ``mixed none``, the RTL alone
+     - passed
+     - 17,801
+     - 450 s, 7 s of it to run
+     - 0.7 GB
+   * - ``mixed lpc_config``, with the nine units below it
+     - passed
+     - 17,905
+     - 639 s, 9 s of it to run
+     - 0.7 GB
+   * - ``test``, the whole netlist
+     - passed, bring-up left at cycle 7,342 and every response matched the
+       reference model
+     - 18,002
+     - 287 s after the libraries (tb_top 270 s, run 17 s)
+     - 1.6 GB

@@ -560,3 +560,25 @@ at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
      - 18,002
      - 287 s after the libraries (tb_top 270 s, run 17 s)
      - 1.6 GB
+
+The mixed runs of ``lpc_home``, ``lpc_host_port`` and the 26 leaf units one
+at a time have not been made on this netlist, and neither has ``make gls``
+with no options in one go. The whole-netlist test covers every unit at once,
+so the mixed rows are needed only to localize a later fault. Each mixed run
+takes 7 to 11 minutes on two cores, almost all of it to build tb_top, so the
+30 mixed runs of a full ``make gls`` take four to six hours. With the reset
+check of the reduced build (about 25 minutes on an earlier netlist) and the
+other checks, expect ``make gls`` to take five to seven hours on two cores.
+
+The ``test_reset`` failure does not come from the flop models, because the
+check runs in Icarus on the platform's models. The first control nets to go
+to X are the busy flags of ``lpc_tracker`` in home 0 (``trk_fw_busy``), 2.5
+cycles after reset is released, while every valid input of the tracker is
+still 0. The same happens to the ``lpc_tracker`` netlist alone in Icarus,
+held in reset for four cycles with every valid, pop, ready and room input at
+0. With the other inputs at X every busy flag goes to X at the first clock
+edge after reset, and with the other inputs at 0 ``trk_fw_busy[0]`` still
+goes to X. A register without reset or a macro output inside the tracker
+therefore reaches the busy state of entry 0 in the netlist. Whether the RTL
+has the same dependency, or synthesis only made the logic pessimistic about
+X, has not been found.

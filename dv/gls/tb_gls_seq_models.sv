@@ -53,8 +53,9 @@ module tb_gls_seq_models #(
     if (cell_q !== model_q || cell_qn !== model_qn) begin
       errors++;
       if (errors <= 10) begin
-        $display("%0t %s: DFFHQx4 %b against %b, DFFASRHQNx1 %b against %b (D %b RESETN %b SETN %b)",
-                 $time, when, cell_q, model_q, cell_qn, model_qn, data, resetn, setn);
+        $display(
+          "%0t %s: DFFHQx4 %b against %b, DFFASRHQNx1 %b against %b (D %b RESETN %b SETN %b)",
+          $time, when, cell_q, model_q, cell_qn, model_qn, data, resetn, setn);
       end
     end
   endtask
@@ -103,8 +104,9 @@ module tb_gls_seq_models #(
       if (cycle % 50000 == 0) $display("seq models: cycle %0d, %0d errors", cycle, errors);
     end
 
-    $display("seq models: %0d checks, %0d pin changes, %0d with both pins low, %0d releases under the other pin",
-             checks, async_changes, both_low, release_under_other);
+    $display(
+      "seq models: %0d checks, %0d pin changes, %0d with both pins low, %0d releases under the other pin",
+      checks, async_changes, both_low, release_under_other);
     if (errors == 0 && release_under_other > 0) $display("GLS SEQ MODELS PASSED");
     else $display("GLS SEQ MODELS FAILED: %0d mismatches", errors);
     $finish;

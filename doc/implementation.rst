@@ -554,6 +554,11 @@ at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
      - 17,905
      - 639 s, 9 s of it to run
      - 0.7 GB
+   * - ``mixed lpc_home``, with the twelve units below it in both homes
+     - passed
+     - 18,002
+     - 337 s, 22 s of it to run
+     - 0.7 GB
    * - ``test``, the whole netlist
      - passed, bring-up left at cycle 7,342 and every response matched the
        reference model

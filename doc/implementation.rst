@@ -428,6 +428,13 @@ compiled with tb_top, which reaches each library through the wrapper module
 that Verilator writes for it. The two homes and the two host ports share the
 libraries of their units.
 
+Each library compiles its C++ with one job, at ``-O1`` and at ``-O0`` for the
+code that runs once, and ``GLS_JOBS`` libraries build at once, largest first.
+On two cores the 26 libraries took 1,200 s of wall time for 2,376 s of
+summed build time, so both cores stayed busy to the end. Compiled objects are
+kept in a compiler cache under the work folder, so a library whose C++ did not
+change builds again in seconds.
+
 Top-level test
 ~~~~~~~~~~~~~~
 

@@ -431,9 +431,9 @@ libraries of their units.
 Each library compiles its C++ with one job, at ``-O1`` and at ``-O0`` for the
 code that runs once, and ``GLS_JOBS`` libraries build at once, largest first.
 On two cores the 26 libraries took 1,200 s of wall time for 2,376 s of
-summed build time, so both cores stayed busy to the end. Compiled objects are
-kept in a compiler cache under the work folder, so a library whose C++ did not
-change builds again in seconds.
+summed build time, so both cores stayed busy to the end. Compiling the C++
+of tb_top at ``-O0`` instead of ``-O1`` did not shorten a mixed build (452 s
+against 443 s for the RTL alone).
 
 Top-level test
 ~~~~~~~~~~~~~~

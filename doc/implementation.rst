@@ -566,6 +566,31 @@ at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
      - 18,002
      - 337 s, 22 s of it to run
      - 0.7 GB
+   * - ``mixed lpc_host_port``, with ``lpc_tag_table``, in both host ports
+     - passed
+     - 17,905
+     - 485 s
+     - 0.7 GB
+   * - ``mixed lpc_addr_decode``
+     - passed
+     - 17,905
+     - 340 s
+     - 0.7 GB
+   * - ``mixed lpc_qos_regulator``
+     - passed
+     - 17,905
+     - 343 s
+     - 0.7 GB
+   * - ``mixed lpc_req_xbar``
+     - passed
+     - 17,905
+     - 345 s
+     - 0.7 GB
+   * - ``mixed lpc_rsp_xbar``
+     - passed
+     - 17,905
+     - 338 s
+     - 0.7 GB
    * - ``test``, the whole netlist
      - passed, bring-up left at cycle 7,342 and every response matched the
        reference model
@@ -573,14 +598,16 @@ at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
      - 287 s after the libraries (tb_top 270 s, run 17 s)
      - 1.6 GB
 
-The mixed runs of ``lpc_home``, ``lpc_host_port`` and the 26 leaf units one
-at a time have not been made on this netlist, and neither has ``make gls``
-with no options in one go. The whole-netlist test covers every unit at once,
-so the mixed rows are needed only to localize a later fault. Each mixed run
-takes 7 to 11 minutes on two cores, almost all of it to build tb_top, so the
-30 mixed runs of a full ``make gls`` take four to six hours. With the reset
+The mixed rows above replace each of the seven modules below ``lpc_top`` in
+turn, so every unit of the netlist has run in one of them. The runs of the
+22 leaf units below ``lpc_config``, ``lpc_home`` and ``lpc_host_port`` one at
+a time have not been made on this netlist, and neither has ``make gls`` with
+no options in one go. The mixed rows are needed only to localize a fault,
+because the whole-netlist test covers every unit at once. A mixed run takes
+6 to 11 minutes on two cores, almost all of it to build tb_top, so the 30
+mixed runs of a full ``make gls`` take three to five hours. With the reset
 check of the reduced build (about 25 minutes on an earlier netlist) and the
-other checks, expect ``make gls`` to take five to seven hours on two cores.
+other checks, expect ``make gls`` to take four to six hours on two cores.
 
 The ``test_reset`` failure does not come from the flop models, because the
 check runs in Icarus on the platform's models. The first control nets to go

@@ -607,7 +607,7 @@ because the whole-netlist test covers every unit at once. A mixed run takes
 6 to 11 minutes on two cores, almost all of it to build tb_top, so the 30
 mixed runs of a full ``make gls`` take three to five hours. With the reset
 check of the reduced build (about 25 minutes on an earlier netlist) and the
-other checks, expect ``make gls`` to take four to six hours on two cores.
+other checks, expect ``make gls`` to take four to seven hours on two cores.
 
 The ``test_reset`` failure does not come from the flop models, because the
 check runs in Icarus on the platform's models. The first control nets to go

@@ -591,6 +591,18 @@ at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
      - 17,905
      - 338 s
      - 0.7 GB
+   * - ``mixed lpc_capacity``
+     - passed
+     - 17,905
+     - 301 s
+     - 0.7 GB
+   * - ``mixed lpc_tracker``
+     - did not build, because ``trk_fw_line`` is an unpacked array of 69
+       lines in the RTL of ``lpc_home`` and an 828-bit vector in the netlist
+       of ``lpc_tracker``
+     -
+     - 3 s
+     - 0.1 GB
    * - ``test``, the whole netlist
      - passed, bring-up left at cycle 7,342 and every response matched the
        reference model
@@ -599,9 +611,13 @@ at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
      - 1.6 GB
 
 The mixed rows above replace each of the seven modules below ``lpc_top`` in
-turn, so every unit of the netlist has run in one of them. The runs of the
-22 leaf units below ``lpc_config``, ``lpc_home`` and ``lpc_host_port`` one at
-a time have not been made on this netlist, and neither has ``make gls`` with
+turn, so every unit of the netlist has run in one of them. A leaf unit whose
+RTL port is an unpacked array cannot be put alone into the RTL, because the
+netlist flattens the port into one vector, so its own mixed run fails to
+build, as for ``lpc_tracker``. Its group run (``lpc_home``) is the one that
+localizes a fault in it. Apart from ``lpc_capacity`` and ``lpc_tracker``,
+the runs of the 22 leaf units below ``lpc_config``, ``lpc_home`` and
+``lpc_host_port`` one at a time have not been made on this netlist, and neither has ``make gls`` with
 no options in one go. The mixed rows are needed only to localize a fault,
 because the whole-netlist test covers every unit at once. A mixed run takes
 6 to 11 minutes on two cores, almost all of it to build tb_top, so the 30

@@ -603,6 +603,11 @@ at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
      -
      - 3 s
      - 0.1 GB
+   * - ``mixed lpc_media_dispatch``
+     - passed
+     - 18,002
+     - 319 s
+     - 0.7 GB
    * - ``test``, the whole netlist
      - passed, bring-up left at cycle 7,342 and every response matched the
        reference model
@@ -615,8 +620,8 @@ turn, so every unit of the netlist has run in one of them. A leaf unit whose
 RTL port is an unpacked array cannot be put alone into the RTL, because the
 netlist flattens the port into one vector, so its own mixed run fails to
 build, as for ``lpc_tracker``. Its group run (``lpc_home``) is the one that
-localizes a fault in it. Apart from ``lpc_capacity`` and ``lpc_tracker``,
-the runs of the 22 leaf units below ``lpc_config``, ``lpc_home`` and
+localizes a fault in it. Apart from ``lpc_capacity``, ``lpc_tracker`` and
+``lpc_media_dispatch``, the runs of the 22 leaf units below ``lpc_config``, ``lpc_home`` and
 ``lpc_host_port`` one at a time have not been made on this netlist, and neither has ``make gls`` with
 no options in one go. The mixed rows are needed only to localize a fault,
 because the whole-netlist test covers every unit at once. A mixed run takes

@@ -198,6 +198,37 @@ results).
 | `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | not run (places its cam, response pick, count and four banks as macros, not all laid out yet) |
 | `lpc_media_dispatch` | 2 | 92 of its own, and its sub-units | | | | | | | | not run (places its two queues, side table, read path, write path and record queue as macros, not all laid out yet) |
 
+### Gate-level runs (make gls)
+
+Each row is one run of `make gls` on the 16 KB-extent netlist of the reduced
+sizes, synthesized from commit 2bf3c7a (625,238 cells, 68 macros), on two
+cores. A mixed run is tb_top on the RTL with the named module from the netlist,
+with every unit below it, and each runs `private_write` seed 2 against the
+reference model (implementation chapter, section Gate-level runs).
+
+| Run | Result | Cycles | Wall time | Peak memory |
+| --- | --- | ---: | --- | ---: |
+| flop ring, models against the platform's cells, capacity check | passed | | | |
+| mixed, RTL alone | passed | 17,801 | 450 s | 0.7 GB |
+| mixed, `lpc_config` | passed | 17,905 | 639 s | 0.7 GB |
+| mixed, `lpc_home` | passed | 18,002 | 337 s | 0.7 GB |
+| mixed, `lpc_host_port` | passed | 17,905 | 485 s | 0.8 GB |
+| mixed, `lpc_addr_decode` | passed | 17,905 | 340 s | 0.7 GB |
+| mixed, `lpc_qos_regulator` | passed | 17,905 | 343 s | 0.7 GB |
+| mixed, `lpc_req_xbar` | passed | 17,905 | 345 s | 0.7 GB |
+| mixed, `lpc_rsp_xbar` | passed | 17,905 | 338 s | 0.7 GB |
+| mixed, `lpc_capacity` | passed | 17,905 | 301 s | 0.7 GB |
+| mixed, `lpc_media_dispatch` | passed | 18,002 | 319 s | 0.7 GB |
+| mixed, `lpc_tracker` | did not build (unpacked port) | | 3 s | 0.1 GB |
+| mixed, the other 19 units below `lpc_config`, `lpc_home` and `lpc_host_port` | not run alone | | | |
+| whole netlist | passed, every response checked | 18,002 | 1,200 s libraries, 270 s tb_top, 17 s run | 1.6 GB |
+| reset check of the 16 KB-extent netlist, Icarus | failed, X on media valid outputs from cycle 25 | 300, stopped | | |
+| reset check of the reduced build, Icarus | not run, no netlist of today's RTL | | | |
+
+The RTL has changed since commit 2bf3c7a (the split of the home glue, scrub
+reads without a read-buffer slot and the house-style fixes), so these runs
+must be repeated on the release RTL.
+
 ## Known issues
 
 Each entry is a test that fails, a target that is missed or not measured, a
@@ -262,20 +293,15 @@ feature not yet built, or a weakness found by a test, a model or a review.
     beside its RAM macros. Units changed since their layout must be laid out
     again, and no parent of sub-units placed as macros has been laid out
     (implementation chapter, section Layout results).
-15. `make gls` fails. With the libraries at Verilator's default optimization
-    the mixed runs (tb_top in RTL with one unit of the 16 KB-extent netlist in
-    place) failed for `lpc_capacity` (and so `lpc_config`), `lpc_addr_decode`
-    and the host side, and `lpc_home` did not finish bring-up in the time
-    given. For `lpc_capacity` the cause is Verilator: dv/gls/tb_gls_capacity.sv
-    runs the RTL and the netlist side by side, the netlist holds two outputs
-    one cycle too long at the default and not at `-O0`, and Icarus runs it like
-    the RTL. At `-O0` (now the default of `GLS_VERILATOR_OPT`) the mixed run of
-    `lpc_capacity` passes. The other units have no mixed run at `-O0` yet (the
-    `lpc_addr_decode` run showed no error by cycle 11,000 and was stopped),
-    because the libraries take 3 to 4 times as long to build at `-O0`, and the
-    whole-netlist test has not run (implementation chapter, section Gate-level
-    runs). The netlist of these runs predates the RTL changes to the tracker,
-    the host port and the home's background entry.
+15. `make gls` fails two of its checks on the 16 KB-extent netlist of commit
+    2bf3c7a, while its whole-netlist test passes. The reset check of that
+    netlist in Icarus sees X on the media valid outputs of port 0 from cycle 25,
+    first on `trk_fw_busy[0]` of `lpc_tracker` with every input known, cause
+    not found. The mixed run of `lpc_tracker` alone does not build, because its
+    port `trk_fw_line` is an unpacked array in the RTL and a flat vector in the
+    netlist (the `lpc_home` run holds it). The reduced-build reset check and 19
+    single-unit mixed runs were not run (implementation chapter, section
+    Gate-level runs).
 16. The reset check of `make gls` samples the outputs with every input idle and
     the AXI ready inputs low, and the gate-level runs have zero delay, so they
     do not check timing. Its failure path was run only against a stand-in
@@ -287,9 +313,7 @@ feature not yet built, or a weakness found by a test, a model or a review.
     shares) names this as a limit, and no test shows it.
 18. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
-    credits with requests to that extent still delays its zeroing. Scrub reads
-    have no read-buffer reserve and wait while such hosts fill a home's read
-    buffer.
+    credits with requests to that extent still delays its zeroing.
 19. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so a
     one-port home of 2,048 entries has queues of 4,096 for at most 2,052
     waiting entries. Sizing them by the tracker entries would halve that RAM
@@ -303,12 +327,14 @@ feature not yet built, or a weakness found by a test, a model or a review.
     figure.
 22. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
-23. The house-style review left these open: comment labels in the home,
-    tracker, host-port and QoS-register files, literal widths in `lpc_home`,
-    `lpc_regs_qos` and `lpc_bi_engine`, flop enables for the registers of
-    `lpc_tracker.sv` that load every cycle (about lines 280 to 286), for
-    `req_owed_q` of `lpc_host_port` and for `snapshot_q` of `lpc_firewall`,
-    and three gates of background-hold logic in the glue module `lpc_home`.
+23. House-style items still open: comment labels and explicit enables of the
+    registers that load every cycle in the tracker files (`lpc_tracker.sv`
+    about lines 280 to 286); registers that load every cycle with the hold
+    folded into the next value (`applied_q` of `lpc_home_reserve`, the
+    pipelined sums of `lpc_home_quota` and `lpc_regs_qos`); literal widths of
+    the register-map address slices in `lpc_regs`, `lpc_regs_ras` and
+    `lpc_regs_dec`; the `pending` port of `lpc_credit_rx` without `_q`; and the
+    flop `init_done_q` in the glue module `lpc_config`.
 24. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
     only. The same reuse by a shared read or a writeback to a shared line,
     which the model opens only after the BIREQs of that cycle, is not run.

@@ -258,18 +258,27 @@ hold buffers. The slacks are from the final netlist on the parasitics that
 OpenRCX extracted, setup at the slow corner (WC) and hold at the fast corner
 (BC). A row marked not run waits for a later run of ``make pnr``.
 
-``lpc_data_buf`` failed global routing at 40% and at 25% core utilization
-(9,907 cells in the second attempt). The congestion lies beside its RAM
-macros, whose pins all sit on one edge in M4, so the next attempt needs a
-macro placement that turns those edges toward open core.
+``lpc_data_buf`` places its 17 RAM macros by hand (syn/pnr_data_buf_macros.tcl)
+in two columns along the long sides of a core of 69 by 324 um at 26%
+utilization. Every pin of these macros sits on one edge in M4, and most of
+their nets go straight to ports, so each column turns its pin edges toward the
+nearer core boundary, with 10 um of standard cells outside it and 32 um
+between the columns. The flow's own macro placement left global routing with
+275 overflows at 40% and 142 at 25%. The write-data pins of the macros start
+about 60 to 75 ps short of hold at the fast corner, and with the default
+buffers the clock-tree hold repair reached its buffer limit, so this unit
+also lets the repair use the platform's hold buffers (syn/pnr_hold_buffers.tcl,
+the HB cells that the platform leaves out only through its pattern for
+fractional-drive cells).
 
-These units have changed since their layout and must be laid out again:
-
-* ``lpc_home_arb``, for the background rule counted in picks;
-* ``lpc_home_quota`` and ``lpc_home_rbuf_quota``, for the reserves and the
-  pool, with ``lpc_home_reserve`` inside both, and the background entry;
-* ``lpc_regs_qos``, ``lpc_firewall``, ``lpc_tracker_bank`` and
-  ``lpc_home_level``.
+A row marked stale was laid out before the unit's sizes in the reduced build
+or its RTL last changed (the background entry added one tracker entry to every
+home, and the home's style pass and the scrub change touched the others), and
+must be laid out again. syn/pnr_units is checked against an elaboration of
+the reduced build by scripts/pnr_units_check.py, which ``make lint`` and
+``make pnr`` run, so a unit line cannot keep old sizes. The last of the four
+tracker banks of a home holds 15 entries against 18 in the others, and its
+variant line names that version, which is not laid out on its own.
 
 Gate-level runs
 ---------------

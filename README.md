@@ -134,12 +134,12 @@ of their sub-units.
 | `lpc_scrub` | 1 | 1,859 | 229 | 0 | 237 | 0.0% |
 | `lpc_home` (glue) | 8 | 11 | 0 | 0 | 1 | 0.0% |
 | `lpc_bi_engine` | 8 | 17,853 | 2,837 | 0 | 2,331 | 3.7% |
-| `lpc_data_buf` | 8 | 8,461 | 1,273 | 17 | 5,459 | 8.6% |
+| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand; laid out before scrub reads stopped taking a slot |
 | `lpc_firewall` | 8 | 7,753 | 1,399 | 0 | 1,092 | 1.7% |
-| `lpc_home_arb` | 8 | 8,067 | 10 | 0 | 735 | 1.2% |
-| `lpc_home_level` | 8 | 373 | 140 | 0 | 77 | 0.1% |
+| `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | clean |
+| `lpc_home_level` | 2 | 373 alone | 720 | 0 | 185 | +1,504.2 | +8.5 | 769 | 0 | clean |
 | `lpc_home_pipe` | 8 | 6,505 | 1,611 | 0 | 1,017 | 1.6% |
-| `lpc_home_quota` | 8 | 7,150 | 868 | 0 | 951 | 1.5% |
+| `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | clean |
 | `lpc_home_rsp` | 8 | 37,227 | 4,984 | 0 | 4,817 | 7.6% |
 | `lpc_media_dispatch` | 8 | 97,317 | 8,853 | 0 | 11,203 | 17.7% |
 | `lpc_snoop_filter` | 8 | 10,310 | 1,074 | 32 | 10,058 | 15.9% |
@@ -154,36 +154,38 @@ of their sub-units.
 ### Layout of the reduced build (make pnr)
 
 Each row is one layout with `make pnr UNIT=name` at the parameters that the
-unit has inside the reduced build, with setup slack at the slow corner and
+unit has inside the reduced build (the rows of `lpc_home_level`,
+`lpc_tracker_count`, `lpc_home_quota`, `lpc_home_arb` and `lpc_data_buf` from
+commit 2bf3c7a, the data buffer's placement from cf73643), with setup slack at the slow corner and
 hold slack at the fast corner (implementation chapter, section Layout
 results).
 
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `lpc_reset_sync` | 1 | 5 alone | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | clean |
-| `lpc_home_level` | 2 | 409 alone | 746 | 0 | 193 | +1,546.4 | +8.6 | 797 | 0 | clean |
-| `lpc_tracker_count` | 2 | 418 alone | 545 | 0 | 149 | +1,485.0 | +10.8 | 613 | 0 | clean |
+| `lpc_home_level` | 2 | 373 alone | 720 | 0 | 185 | +1,504.2 | +8.5 | 769 | 0 | clean |
+| `lpc_tracker_count` | 2 | 481 alone | 605 | 0 | 164 | +1,484.8 | +15.0 | 673 | 0 | clean |
 | `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean |
-| `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | clean |
+| `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean |
 | `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
-| `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean |
+| `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean |
 | `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | clean |
 | `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean |
 | `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean |
-| `lpc_home_quota` | 2 | 2,688 alone | 3,129 | 0 | 1,001 | +1,370.4 | +10.0 | 3,215 | 0 | clean |
-| `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean |
-| `lpc_home_arb` | 2 | 4,171 | 6,454 | 0 | 13,001 | +262.8 | +11.4 | 8,935 | 0 | clean |
-| `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean |
-| `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean |
-| `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean |
+| `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | clean |
+| `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
+| `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | clean |
+| `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
+| `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
+| `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean |
 | `lpc_tracker_bank` | 8 | 7,869 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_data_buf` | 2 | 10,406 | | | | | | | | failed global routing in both attempts: at 40% utilization 275 overflows (156 on M6), at 25% 142 overflows (69 on M6), beside its RAM macros |
+| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand; laid out before scrub reads stopped taking a slot |
 | `lpc_tracker_rsp` | 2 | 13,883 alone | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean |
+| `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_read` | 2 | 18,840 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_ras` | 1 | 19,358 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_rsp_xbar` | 1 | 20,847 | | | | | | | | not run (queued, the list takes several runs) |
@@ -288,11 +290,13 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-14. `make pnr` has laid out 20 of the 37 units of the reduced build, each clean
-    in the layout table. `lpc_data_buf` failed global routing in both attempts
-    beside its RAM macros. Units changed since their layout must be laid out
-    again, and no parent of sub-units placed as macros has been laid out
-    (implementation chapter, section Layout results).
+14. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 8 of
+    them before their sizes or RTL changed (stale in the layout table), and 16
+    units are not laid out, among them the three parents of sub-units placed
+    as macros. `lpc_data_buf` now routes with its RAM macros placed by hand.
+    The units are laid out alone, so the wires between them and the clock
+    tree of the whole block are not timed (implementation chapter, section
+    Layout results).
 15. `make gls` fails two of its checks on the 16 KB-extent netlist of commit
     2bf3c7a, while its whole-netlist test passes. The reset check of that
     netlist in Icarus sees X on the media valid outputs of port 0 from cycle 25,

@@ -134,7 +134,10 @@ the tag) to ``pipe_rsp_drs``. The next ones, at +34.5 ps and above, run from
 the same ready flags to other bits of the DRS tag and from
 ``pipe_trk_replay_entry_p2`` to the replay flags of P2. Both kinds lie within
 that spread, so the layout of ``lpc_tracker`` can still fail on them until the
-DRS pick starts from registered state. ``lpc_tracker_bank`` alone
+DRS pick starts from registered state. With the background entry each home
+has 69 entries, and the same command then gives −3.1 ps (total −12.5 ps) on
+the paths from ``pipe_trk_replay_entry_p2`` to four replay flags, +7.5 ps on
+a write-buffer path and +30.3 ps on the DRS pick. ``lpc_tracker_bank`` alone
 (``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker_bank``) has
 +1,482.7 ps and no path from an input port to an output port, and ``lpc_home_quota``
 alone (``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_home_quota``) has

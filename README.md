@@ -260,11 +260,12 @@ feature not yet built, or a weakness found by a test, a model or a review.
    figures come from runs at a lower load. The run of the earlier victim
    rule takes longer than the limit and is run by hand (verification chapter,
    section Protocol models).
-6. `lpc_tracker` synthesized alone at the reduced sizes narrowly misses
-   360 MHz on a port-to-port path through the DRS pick, and its next paths
-   have little margin, so its layout can still fail until the DRS pick starts
-   from registered state (implementation chapter, section Tracker port-to-port
-   paths).
+6. `lpc_tracker` synthesized alone at the reduced sizes (69 entries per home)
+   misses 360 MHz by 3.1 ps (total −12.5 ps) on port-to-port paths from
+   `pipe_trk_replay_entry_p2` to the replay flags of P2, and the DRS pick
+   from `rsp_pipe_drs_ready` has +30.3 ps, so its layout can still fail until
+   both start from registered state (implementation chapter, section Tracker
+   port-to-port paths).
 7. The reference model does not see stores in a host cache and takes a host's
    modified data into the serial order only at its dirty BIRSP. A read answered
    while another host holds the line exclusive is therefore flagged only when

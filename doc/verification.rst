@@ -184,7 +184,7 @@ Formal proofs
 Formal proofs), three at a time (``FORMAL_JOBS``). It prints each proof's
 result, whether it is unbounded (abc pdr) or bounded and to what depth, and
 its time, then the wall and CPU time of the whole run. A proof that fails,
-times out (``FORMAL_TIMEOUT``, 3,600 s) or ends undecided fails the target,
+times out (``FORMAL_TIMEOUT``, 1,200 s) or ends undecided fails the target,
 and so does a missing ``sby`` or ``yosys``.
 
 Every proof instantiates one unit at a small size by its ports: the

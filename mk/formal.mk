@@ -1,10 +1,9 @@
 # SymbiYosys proofs at small sizes
 
 FORMAL_JOBS    ?= 3
-# The slowest proof (home_order) takes about 600 s on an idle machine, since
-# the read order table takes the tracker entries as nodes, and ran past 1,200 s
+# The slowest proof takes about 130 s on an idle machine and ran past 240 s
 # beside the CI test pool, so the limit leaves room for a loaded or small machine
-FORMAL_TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal
 formal:

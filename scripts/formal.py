@@ -13,7 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-PROOF_TIMEOUT = 3600
+PROOF_TIMEOUT = 1200
 
 
 def sby_lines(sby_file, task, option):

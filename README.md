@@ -92,7 +92,6 @@ placement, without wire load.
 | Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51 with background ops always queued | at most 70 scrub reads (doc/microarchitecture.rst, section Arbiters and background ops) | at most 2, 3 and 1; 24 of 24 host reads granted, longest wait 154 cycles | `make test`, `media_bg_bound` |
 | 99th-percentile read latency of each of three hosts reading and writing at 20% of port rate on one media port, beside a host that sends a BIRSP that no BI expects in every cycle to that port's home, against its value without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 times (seed 120) and 0.65, 1.38 and 1.06 (seed 121), at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS; minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | `make test`, `birsp_flood` |
 | Release of an extent of the one host whose credits flow, while the other hosts hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 scrubbed lines within 8,192 (the test's bounds from the specification) | default build FREE after 13,984 and 13,940 cycles (seeds 122 and 123), 32 lines scrubbed in 1,580 and 1,579 cycles; the minimal build has no dynamic capacity and checks the held credits only | `make test`, `qos_bg_reserve` |
-| Scrub progress while every host holds back its NDR and DRS credits and holds every read-buffer slot of every home (quotas 64, reserves 0) | 32 lines within 8,192 cycles (scrub limit of `qos_bg_reserve`) | default build line 33 after 80 and 79 cycles (seeds 120 and 121), every request completed once after the credits came back; the minimal build has no scrub and checks the held credits only | `make test`, `qos_scrub_rbuf_full` |
 | Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 3,603 CPU s to compile | `make test-release`, `home2048` |
 | Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |

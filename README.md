@@ -103,7 +103,7 @@ placement, without wire load.
 | Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), without the paths from the reset synchronizer | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry); 717,208 cells, 80 macros, 110,287 um2 | `make synth` at the reduced sizes (now `SYNTH_BUILD=reduced`) |
 | Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, among them both starvation proofs with free slots and picks; 3 bounded at depth 10), wall 335 s and CPU 285 s on two cores as `make ci` counts them | `make formal` |
-| Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check, background-entry and scrub-slot rows included | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 1013a76) | `make mutants` in `.ci/run` |
+| Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check and background-entry rows included | every row killed, at most two waived | 45 of 47 killed, 2 waived as equivalent, 0 survived | `make mutants` in `.ci/run` |
 | Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,611 s (27 minutes) for commit 4444131, as the CI of that landing reported it | `.ci/run` |
 | Wall clock of `.ci/run` with its six targets on a clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), every target passed | `.ci/run` |
 | CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes as `make ci` counts its jobs on two cores (`make test` 138, of which 115 in the builds and test runs, `make mutants` 22, `make lint` 9, `make elab` 9, `make formal` 5), missed (known issue 10) | `.ci/run` |
@@ -134,7 +134,7 @@ of their sub-units.
 | `lpc_scrub` | 1 | 1,859 | 229 | 0 | 237 | 0.0% |
 | `lpc_home` (glue) | 8 | 11 | 0 | 0 | 1 | 0.0% |
 | `lpc_bi_engine` | 8 | 17,853 | 2,837 | 0 | 2,331 | 3.7% |
-| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand; laid out before scrub reads stopped taking a slot |
+| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand |
 | `lpc_firewall` | 8 | 7,753 | 1,399 | 0 | 1,092 | 1.7% |
 | `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | clean |
 | `lpc_home_level` | 2 | 373 alone | 720 | 0 | 185 | +1,504.2 | +8.5 | 769 | 0 | clean |
@@ -183,7 +183,7 @@ results).
 | `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean |
 | `lpc_tracker_bank` | 8 | 7,869 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand; laid out before scrub reads stopped taking a slot |
+| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand |
 | `lpc_tracker_rsp` | 2 | 13,883 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_read` | 2 | 18,840 alone | | | | | | | | not run (queued, the list takes several runs) |
@@ -227,9 +227,8 @@ reference model (implementation chapter, section Gate-level runs).
 | reset check of the 16 KB-extent netlist, Icarus | failed, X on media valid outputs from cycle 25 | 300, stopped | | |
 | reset check of the reduced build, Icarus | not run, no netlist of today's RTL | | | |
 
-The RTL has changed since commit 2bf3c7a (the split of the home glue, scrub
-reads without a read-buffer slot and the house-style fixes), so these runs
-must be repeated on the release RTL.
+The RTL has changed since commit 2bf3c7a (the split of the home glue and the
+house-style fixes), so these runs must be repeated on the release RTL.
 
 ## Known issues
 
@@ -291,7 +290,7 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-14. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 8 of
+14. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 7 of
     them before their sizes or RTL changed (stale in the layout table), and 16
     units are not laid out, among them the three parents of sub-units placed
     as macros. `lpc_data_buf` now routes with its RAM macros placed by hand.
@@ -318,7 +317,12 @@ feature not yet built, or a weakness found by a test, a model or a review.
     shares) names this as a limit, and no test shows it.
 18. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
-    credits with requests to that extent still delays its zeroing.
+    credits with requests to that extent still delays its zeroing. Scrub reads
+    take a read-buffer slot, so hosts that hold back their DRS credits and
+    hold every slot of a home stop its scrub: `qos_scrub_rbuf_full` fails on
+    the default build (`SCRUB_PROGRESS` stays at 1 and the home's bound
+    checker stops the run 512 cycles after the scrub starts) and is listed in
+    dv/tests/known_failures.list.
 19. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so a
     one-port home of 2,048 entries has queues of 4,096 for at most 2,052
     waiting entries. Sizing them by the tracker entries would halve that RAM

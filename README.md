@@ -104,7 +104,7 @@ placement, without wire load.
 | Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, among them both starvation proofs with free slots and picks; 3 bounded at depth 10), wall 335 s and CPU 285 s on two cores as `make ci` counts them | `make formal` |
 | Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check and background-entry rows included | every row killed, at most two waived | 45 of 47 killed, 2 waived as equivalent, 0 survived (commit 5e0d05f) | `make mutants` in `.ci/run` |
-| Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,611 s (27 minutes) for commit 4444131, as the CI of that landing reported it | `.ci/run` |
+| Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,424 s (24 minutes) for commit 5e0d05f on a clean clone, every target passed | `.ci/run` |
 | Wall clock of `.ci/run` with its six targets on a clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), every target passed | `.ci/run` |
 | CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes as `make ci` counts its jobs on two cores (`make test` 138, of which 115 in the builds and test runs, `make mutants` 22, `make lint` 9, `make elab` 9, `make formal` 5), missed (known issue 10) | `.ci/run` |
 | Line coverage of rtl/, merged from every CI test run of every CI build (188 runs) | at least 90% | 98.9% (3,062 of 3,095 lines), no exclusion (commit 5e0d05f) | `make coverage` in `.ci/run` |

@@ -267,14 +267,41 @@ models in rtl/common/macros, so every test exercises the macro mapping.
 
 A 1R1W array needs no banking, because ``fakeregfile`` has its own read and
 write ports (``rclk``/``raddr_in`` and ``wclk``/``waddr_in``, both on the core
-clock). The one-port ``fakeram7`` macros serve only ``lpc_ram_1rw``, whose
-users never read and write in one cycle. The write mask of ``fakeregfile`` is
-tied high, because no user writes part of a word. The high address bits pick
-the row. Only that row is enabled, and a register of those bits, loaded with
-each read, selects the row's output, so the read data holds while the wrapper
-is idle, as the flop version does. A read of the address being written in the
-same cycle returns the old word in the models and in the flop version. The
-padding bits of the last column are written as zero and never read.
+clock). The one-port ``fakeram7`` macros serve only ``lpc_ram_1rw``. The write
+mask of ``fakeregfile`` is tied high, because no user writes part of a word.
+The high address bits pick the row, and only that row is enabled. The padding
+bits of the last column are written as zero and never read.
+
+The macros are taken as the ASAP7 platform models them. Macro read data is
+valid only in the cycle after the read enable. A ``fakeram7`` output changes
+on a write and is undefined after an idle cycle. A ``fakeregfile`` read and
+write of one address in one cycle returns an undefined word, because the
+platform states no outcome for it. The models in rtl/common/macros drive every
+undefined word to a new pseudo-random value in each cycle, so that a test sees
+any use of it. The wrappers hide all of this, and their flop and macro
+branches have the same port behaviour:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Read in cycle t
+     - ``rd_data`` afterwards
+   * - ``lpc_ram_1rw``
+     - ``en`` high and ``wr`` low: the word stored at ``addr``
+     - valid from cycle t + 1 and held until the cycle after the next read,
+       through writes and idle cycles
+   * - ``lpc_ram_1r1w``
+     - ``rd_en`` high: the word stored at ``rd_addr``, or the word written in
+       cycle t when ``wr_en`` is high for the same address
+     - valid from cycle t + 1 and held until the cycle after the next read,
+       through writes to any address and idle cycles
+
+A write in cycle t is seen by every later read, and by a same-cycle read of
+``lpc_ram_1r1w``. Read data before the first read after reset is undefined.
+The macro branch holds the data in a register that takes the macro output in
+the cycle after a read, or the write data on a same-address read and write,
+and selects it with one multiplexer after the macro output.
 
 A ``lpc_fifo`` above 4,096 bits keeps its entries in ``lpc_ram_1r1w``
 behind a head stage. The head is either a register or the RAM output. A push

@@ -18,15 +18,14 @@ FANOUT_HEADER = re.compile(r"^high fanout nets \(above (\d+) pins\): (\d+)$")
 FANOUT_LINE = re.compile(r"^fanout: (\d+) (\S+)$")
 
 # Yosys stat of the hierarchical netlist
-STAT_MODULE = re.compile(r"^=== (.+) ===$")
+STAT_MODULE = re.compile(r"^=== \\?(.+) ===$")
 STAT_CELLS = re.compile(r"^\s*(\d+)\s+(\S+)\s+cells$")
 STAT_SUBMODULES = re.compile(r"^\s*(\d+)\s+(\S+)\s+submodules$")
-STAT_ITEM = re.compile(r"^\s*(\d+)\s+(\S+)\s{3}(\S+)$")
+STAT_ITEM = re.compile(r"^\s*(\d+)\s+(\S+)\s{3}\\?(\S+)$")
 STAT_COUNT = re.compile(r"^\s*(\d+|-)\s+(\S+)\s+[a-z ]+$")
 STAT_AREA = re.compile(r"^Chip area for module '\\?(.+)': ([0-9.]+)$")
 STAT_TOP_AREA = re.compile(r"^Chip area for top module '\\?(.+)': ([0-9.]+)$")
-STAT_SEQUENTIAL = re.compile(r"^of which used for sequential elements: ")
-# The RAM macros of syn/config.mk and the ASAP7 flops, one bit each
+STAT_SKIP = re.compile(r"^($|[|+]|of which used for sequential elements: )")
 MACRO_CELL = re.compile(r"^fake(ram|regfile)")
 FLOP_CELL = re.compile(r"DFF")
 
@@ -37,183 +36,136 @@ def fail(message):
 
 
 def read(path):
-    path = Path(path)
-    if not path.is_file():
+    if not Path(path).is_file():
         fail(f"{path} is missing")
-    text = path.read_text()
+    text = Path(path).read_text()
     if not text.strip():
         fail(f"{path} is empty")
     return text.splitlines()
 
 
-def read_timing(timing):
-    values = {}
-    paths = {}
-    fanout = None
-    section = None
-    ended = False
-    for line in read(timing):
-        line = line.strip()
+def read_timing(path):
+    """Return the counts, the path sections and the high-fanout section of the timing report."""
+    values, sections, section = {}, {}, None
+    for line in map(str.strip, read(path)):
         if line == "end of report":
-            ended = True
             break
-        if line in SECTIONS:
-            section = line
-            paths[section] = []
+        header = FANOUT_HEADER.match(line)
+        if line in SECTIONS or header:
+            section = "fanout" if header else line
+            sections[section] = []
+            if header:
+                values["fanout limit"], values["fanout count"] = map(int, header.groups())
             continue
-        match = FANOUT_HEADER.match(line)
-        if match:
-            section = "fanout"
-            fanout = {"limit": int(match.group(1)), "count": int(match.group(2)), "nets": []}
-            continue
-        if section == "fanout":
-            match = FANOUT_LINE.match(line)
+        if section:
+            match = (FANOUT_LINE if section == "fanout" else PATH_LINE).match(line)
             if not match:
-                fail(f"cannot parse the line '{line}' of {timing}")
-            fanout["nets"].append((int(match.group(1)), match.group(2)))
+                fail(f"cannot parse the line '{line}' of {path}")
+            sections[section].append(match.groups())
             continue
-        if section is not None:
-            match = PATH_LINE.match(line)
-            if not match:
-                fail(f"cannot parse the line '{line}' of {timing}")
-            paths[section].append(match.groups())
-            continue
-        for name, pattern in COUNT_LINES.items():
-            match = pattern.match(line)
-            if match:
-                values[name] = match.group(1)
-                break
-        else:
-            fail(f"cannot parse the line '{line}' of {timing}")
+        name = next((name for name, pattern in COUNT_LINES.items() if pattern.match(line)), None)
+        if name is None:
+            fail(f"cannot parse the line '{line}' of {path}")
+        values[name] = COUNT_LINES[name].match(line).group(1)
+    else:
+        fail(f"{path} has no end of report")
     missing = [name for name in COUNT_LINES if name not in values]
-    missing += [name for name in SECTIONS if name not in paths]
-    if fanout is None:
-        missing.append("high fanout nets")
-    if not ended:
-        missing.append("end of report")
+    missing += [name for name in SECTIONS if name not in sections]
+    missing += [] if "fanout" in sections else ["high fanout nets"]
     if missing:
-        fail(f"{timing} has no {', '.join(missing)}")
-    if not paths[SECTIONS[0]]:
-        fail(f"{timing} lists no path")
-    if len(fanout["nets"]) != fanout["count"]:
-        fail(f"{timing} counts {fanout['count']} high fanout nets and lists {len(fanout['nets'])}")
-    return values, paths, fanout
+        fail(f"{path} has no {', '.join(missing)}")
+    if not sections[SECTIONS[0]]:
+        fail(f"{path} lists no path")
+    if len(sections["fanout"]) != values["fanout count"]:
+        fail(f"{path} counts {values['fanout count']} high fanout nets and lists "
+             f"{len(sections['fanout'])}")
+    return values, sections
 
 
-def read_stat(stat):
-    modules = {}
-    top = None
-    top_area = None
-    module = None
-    block = None
-    for line in read(stat):
-        match = STAT_MODULE.match(line.strip())
+def read_stat(path):
+    """Return the cells, flops, macros, area and submodules of each module, and the top."""
+    modules, module, block, top = {}, None, None, None
+    for line in read(path):
+        stripped = line.strip()
+        match = STAT_MODULE.match(stripped)
         if match:
-            name = match.group(1).lstrip("\\")
-            module = None if name == "design hierarchy" else name
-            if module is not None:
-                if module in modules:
-                    fail(f"{stat} lists module {module} twice")
+            module = None if match.group(1) == "design hierarchy" else match.group(1)
+            if module in modules:
+                fail(f"{path} lists module {module} twice")
+            if module:
                 modules[module] = {"cells": 0, "area": None, "flops": 0, "macros": 0,
-                                   "macro_area": 0.0, "children": {}}
+                                   "children": {}}
             block = None
             continue
         if module is None:
-            match = STAT_TOP_AREA.match(line.strip())
-            if match:
-                top, top_area = match.group(1), float(match.group(2))
+            top = STAT_TOP_AREA.match(stripped) or top
             continue
         entry = modules[module]
-        stripped = line.strip()
-        if not stripped or stripped.startswith("|") or stripped.startswith("+"):
+        area = STAT_AREA.match(stripped)
+        cells, item = STAT_CELLS.match(line), STAT_ITEM.match(line)
+        if area:
+            if area.group(1) != module:
+                fail(f"{path} gives the area of {area.group(1)} inside module {module}")
+            entry["area"], block = float(area.group(2)), None
+        elif STAT_SKIP.match(stripped):
             continue
-        match = STAT_AREA.match(stripped)
-        if match:
-            if match.group(1) != module:
-                fail(f"{stat} gives the area of {match.group(1)} inside module {module}")
-            entry["area"] = float(match.group(2))
+        elif cells or STAT_SUBMODULES.match(line):
+            block = "cells" if cells else "submodules"
+            entry["cells"] = int(cells.group(1)) if cells else entry["cells"]
+        elif item and block == "submodules":
+            entry["children"][item.group(3)] = int(item.group(1))
+        elif item and block and MACRO_CELL.match(item.group(3)):
+            if item.group(2) == "-":
+                fail(f"{path} has no area for macro {item.group(3)} in module {module}")
+            entry["macros"] += int(item.group(1))
+        elif item and block:
+            entry["flops"] += int(item.group(1)) if FLOP_CELL.search(item.group(3)) else 0
+        elif STAT_COUNT.match(line):
             block = None
-            continue
-        if STAT_SEQUENTIAL.match(stripped):
-            continue
-        match = STAT_CELLS.match(line)
-        if match:
-            entry["cells"] = int(match.group(1))
-            block = "cells"
-            continue
-        match = STAT_SUBMODULES.match(line)
-        if match:
-            block = "submodules"
-            continue
-        match = STAT_ITEM.match(line)
-        if match and block is not None:
-            count, area, name = int(match.group(1)), match.group(2), match.group(3)
-            if block == "submodules":
-                entry["children"][name.lstrip("\\")] = count
-            elif MACRO_CELL.match(name):
-                entry["macros"] += count
-                if area == "-":
-                    fail(f"{stat} has no area for macro {name} in module {module}")
-                entry["macro_area"] += float(area)
-            elif FLOP_CELL.search(name):
-                entry["flops"] += count
-            continue
-        match = STAT_COUNT.match(line)
-        if match:
-            block = None
-            continue
-        fail(f"cannot parse the line '{line}' of {stat}")
+        else:
+            fail(f"cannot parse the line '{line}' of {path}")
 
     # Yosys names no top module when the netlist has a single one
     if top is None and len(modules) == 1:
-        top = next(iter(modules))
-        top_area = modules[top]["area"]
+        top, top_area = next(iter(modules)), next(iter(modules.values()))["area"]
+    elif top is not None:
+        top, top_area = top.group(1), float(top.group(2))
     if top is None or top not in modules:
-        fail(f"{stat} has no top module with its area")
+        fail(f"{path} has no top module with its area")
     for name, entry in modules.items():
         if entry["area"] is None:
-            fail(f"{stat} has no area for module {name}")
+            fail(f"{path} has no area for module {name}")
         for child in entry["children"]:
             if child not in modules:
-                fail(f"{stat} lists submodule {child} of {name} without its statistics")
+                fail(f"{path} lists submodule {child} of {name} without its statistics")
     return modules, top, top_area
 
 
-def count_instances(modules, top):
-    # Walk the hierarchy from the top, in order of first appearance
-    instances = {top: 1}
-    order = [(top, 0)]
-    seen = {top}
+def print_units(modules, top, top_area):
+    """Print each kept module once, in order of first appearance, with its instance count."""
+    instances, order = {}, {}
 
-    def visit(name, depth):
-        for child, count in modules[name]["children"].items():
-            instances[child] = instances.get(child, 0) + instances[name] * count
-            if child not in seen:
-                seen.add(child)
-                order.append((child, depth + 1))
-                visit(child, depth + 1)
+    # Walk every path from the top, so a module under several parents counts each
+    def visit(name, count, depth):
+        instances[name] = instances.get(name, 0) + count
+        order.setdefault(name, depth)
+        for child, number in modules[name]["children"].items():
+            visit(child, count * number, depth + 1)
 
-    visit(top, 0)
-    return instances, order
-
-
-def print_units(modules, top, top_area, instances, order):
-    total = {"cells": 0, "flops": 0, "macros": 0, "area": 0.0}
-    for name, _ in order:
-        for key in total:
-            total[key] += modules[name][key] * instances[name]
+    visit(top, 1, 0)
+    total = {key: sum(modules[name][key] * instances[name] for name in order)
+             for key in ("cells", "flops", "macros", "area")}
     if abs(total["area"] - top_area) > 0.001 * top_area + 1.0:
         fail(f"the module areas add up to {total['area']:.0f} um2, Yosys gives {top_area:.0f} um2")
-
     print("synth report: cells, flops, macros and area of each kept module, one instance,")
     print("  without the kept modules below it (area in um2, share of the whole block)")
-    print(f"  {'module':<28} {'inst':>4} {'cells':>9} {'flops':>8} {'macros':>6} {'area':>10} {'share':>6}")
-    for name, depth in order:
+    print(f"  {'module':<28} {'inst':>4} {'cells':>9} {'flops':>8} {'macros':>6} {'area':>10} "
+          f"{'share':>6}")
+    for name, depth in order.items():
         entry = modules[name]
-        label = "  " * depth + name
         share = 100.0 * entry["area"] * instances[name] / total["area"] if total["area"] else 0.0
-        print(f"  {label:<28} {instances[name]:>4} {entry['cells']:>9,} {entry['flops']:>8,} "
-              f"{entry['macros']:>6} {entry['area']:>10,.0f} {share:>5.1f}%")
+        print(f"  {'  ' * depth + name:<28} {instances[name]:>4} {entry['cells']:>9,} "
+              f"{entry['flops']:>8,} {entry['macros']:>6} {entry['area']:>10,.0f} {share:>5.1f}%")
     print(f"  {'total, every instance':<28} {'':>4} {total['cells']:>9,} {total['flops']:>8,} "
           f"{total['macros']:>6} {total['area']:>10,.0f} {100.0:>5.1f}%")
     return total
@@ -222,14 +174,10 @@ def print_units(modules, top, top_area, instances, order):
 def main():
     if len(sys.argv) != 3:
         fail("usage: synth_report.py TIMING_REPORT YOSYS_STAT")
-    timing, stat = sys.argv[1], sys.argv[2]
-
-    values, paths, fanout = read_timing(timing)
-    modules, top, top_area = read_stat(stat)
-    instances, order = count_instances(modules, top)
-
+    values, sections = read_timing(sys.argv[1])
+    modules, top, top_area = read_stat(sys.argv[2])
     print(f"synth report: cells {values['cells']}, macros {values['macros']}")
-    total = print_units(modules, top, top_area, instances, order)
+    total = print_units(modules, top, top_area)
     if int(values["cells"]) != total["cells"] or int(values["macros"]) != total["macros"]:
         fail(f"the netlist has {values['cells']} cells and {values['macros']} macros, "
              f"the Yosys statistics {total['cells']} and {total['macros']}")
@@ -238,10 +186,12 @@ def main():
     for section in SECTIONS:
         print(f"synth report: {section}")
         print(f"  {'slack (ps)':>10}  {'startpoint':<56} endpoint")
-        for slack, start, end in paths[section]:
+        for slack, start, end in sections[section]:
             print(f"  {slack:>10}  {start:<56} {end}")
-    print(f"synth report: {fanout['count']} nets drive more than {fanout['limit']} pins")
-    for count, pin in sorted(fanout["nets"], reverse=True):
+    print(f"synth report: {values['fanout count']} nets drive more than "
+          f"{values['fanout limit']} pins")
+    for count, pin in sorted(sections["fanout"], key=lambda net: (int(net[0]), net[1]),
+                             reverse=True):
         print(f"  {count:>6}  {pin}")
     return 0
 

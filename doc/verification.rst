@@ -18,10 +18,10 @@ default), and ends with a line ``N passed, N failed``. Every build prints its
 CPU seconds when it has been compiled and every test when it has run, and the
 run ends with a table of CPU seconds per build and per build's tests.
 
-Each test has a wall-clock limit of ``TEST_TIMEOUT``, 900 s by default. The
-limit is set by ``same_line_hosts`` on ``h8m3``, which sends 4,800 operations
-of eight hosts to one line through the snoop filter and takes about 460 s of
-wall clock.
+Each test has a limit of ``TEST_TIMEOUT`` CPU seconds, 900 by default, and a
+wall-clock limit of four times as much. The limit is set by
+``same_line_hosts`` on ``h8m3``, which sends 4,800 operations of eight hosts
+to one line through the snoop filter and takes about 460 s of wall clock.
 
 To run a part of the suite, give ``scripts/tests.py run`` a list of test-name
 globs, for example::

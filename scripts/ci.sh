@@ -3,13 +3,14 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
+: "${TEST_TIMEOUT:?is set by make ci}" "${MUTANT_TIMEOUT:?is set by make ci}"
 build="${BUILD:-build}"
 jobs="${JOBS:-$(nproc)}"
 out="$build/ci"
-mkdir -p "$out"
-rm -f "$out"/*.status "$out"/*.time "$build/test/cpu.json"
 start=$SECONDS
 TIMEFORMAT='%R %U %S'
+mkdir -p "$out"
+rm -f "$out"/*.status "$out"/*.time "$build/test/cpu.json"
 
 # Run one make target with its own log, keeping its status and times
 timed() {
@@ -20,11 +21,9 @@ timed() {
   echo $? >"$out/$target.status"
 }
 
-# Lint, elab and formal run beside the test pool. They end within the first
-# third of the run, and the compiles of a build join the pool's job server,
-# so the pool takes every core rather than leave two idle after they end.
-# Below four cores each of them takes one job, which leaves most of the
-# machine to the pool.
+# Run lint, elab and formal beside the test pool. They end within the first
+# third of the run, so the pool takes every core. Below four cores they take
+# one job each.
 if [ "$jobs" -ge 4 ]; then
   lint_jobs=2 elab_jobs=2 formal_jobs=3
 else
@@ -35,53 +34,42 @@ echo "ci: make lint, make elab and make formal in the background with $lint_jobs
 timed lint JOBS=$lint_jobs &
 timed elab ELAB_JOBS=$elab_jobs &
 timed formal FORMAL_JOBS=$formal_jobs &
-test_jobs=$jobs
 
-# Tests and mutants share one job pool, each mutant after its test passes
-echo "ci: make test and make mutants with $test_jobs jobs"
-{ time python3 scripts/tests.py run --build "$build" --jobs "$test_jobs" \
-  --timeout "${TEST_TIMEOUT:-300}" --mutants --mutant-timeout "${MUTANT_TIMEOUT:-300}"; } \
-  2>"$out/pool.time"
-test_status=$?
+# Run the tests and the mutants in one pool, each mutant after its test passes
+echo "ci: make test and make mutants with $jobs jobs"
+{ time python3 scripts/tests.py run --build "$build" --jobs "$jobs" --timeout "$TEST_TIMEOUT" \
+  --mutants --mutant-timeout "$MUTANT_TIMEOUT"; } 2>"$out/pool.time"
+echo $? >"$out/pool.status"
 
-# Coverage reads the coverage files that the test runs left
+# Read the coverage files that the test runs left
 echo "ci: make coverage"
 timed coverage
 cat "$out/coverage.log"
 wait
-
-# Show lint, elab and formal
-status=$test_status
 for target in lint elab formal; do
   echo "ci: ---- make $target ----"
   cat "$out/$target.log"
 done
 
-# Print every target's wall and CPU seconds, the pool split by tests.py
-cpu_of() {
-  python3 -c 'import json, sys; print("%.0f" % json.load(open(sys.argv[1])).get(sys.argv[2], 0))' \
-    "$build/test/cpu.json" "$1" 2>/dev/null || echo 0
-}
-read -r pool_wall pool_user pool_system <"$out/pool.time"
-pool_cpu=$(python3 -c "print('%.0f' % ($pool_user + $pool_system))")
-test_cpu=$(cpu_of test)
-mutant_cpu=$(cpu_of mutants)
-total_cpu=0
+# Print each target's status, wall and CPU seconds, the pool split by tests.py
+cpu_split=$(python3 -c 'import json, sys; table = json.load(open(sys.argv[1]))
+print("%.0f %.0f" % (table.get("test", 0), table.get("mutants", 0)))' "$build/test/cpu.json" 2>/dev/null ||
+  echo "0 0")
+read -r test_cpu mutant_cpu <<<"$cpu_split"
+read -r pool_wall _ <"$out/pool.time" || pool_wall=0
+status=0 total_cpu=0
 echo "ci: target      status  wall s   CPU s"
 for target in lint test elab coverage formal mutants; do
   case $target in
-    test)
-      result=$test_status wall=$pool_wall cpu=$((pool_cpu - mutant_cpu)) ;;
-    mutants)
-      result=$test_status wall=$pool_wall cpu=$mutant_cpu ;;
-    *)
-      result=$(cat "$out/$target.status" 2>/dev/null || echo missing)
-      read -r wall user system <"$out/$target.time" || wall=0 user=0 system=0
-      cpu=$(python3 -c "print('%.0f' % ($user + $system))") ;;
+    test | mutants) file=pool ;;
+    *) file=$target ;;
   esac
-  if [ "$result" != 0 ]; then
-    status=1
-  fi
+  result=$(cat "$out/$file.status" 2>/dev/null || echo missing)
+  read -r wall user system <"$out/$file.time" || wall=0 user=0 system=0
+  cpu=$(awk -v u="$user" -v s="$system" 'BEGIN { printf "%.0f", u + s }')
+  [ "$target" = test ] && cpu=$((cpu - mutant_cpu))
+  [ "$target" = mutants ] && cpu=$mutant_cpu
+  [ "$result" = 0 ] || status=1
   total_cpu=$((total_cpu + cpu))
   printf 'ci: %-10s %7s %7.0f %7s\n' "$target" "$result" "$wall" "$cpu"
 done

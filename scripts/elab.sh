@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
-# Yosys elaboration checks of the shipped builds
+# Yosys elaboration checks of the builds
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
 out="${BUILD:-build}/elab"
+jobs="${ELAB_JOBS:-2}"
+start=$SECONDS
 mkdir -p "$out"
 
 for tool in yosys slang; do
@@ -15,11 +17,8 @@ done
 
 # Elaborate one build and count latches, loops, undriven and multiply driven nets
 elab_build() {
-  local build=$1 file_list=$2
+  local build=$1 file_list=$2 begin=$SECONDS log="$out/$1.log" undriven_log="$out/$1.undriven.log"
   shift 2
-  local log="$out/$build.log"
-  local undriven_log="$out/$build.undriven.log"
-  local begin=$SECONDS
   echo "elab: $build build ($file_list${*:+ $*}), top lpc_top"
   # The quota counters unroll one step per host and tracker entry, past
   # slang's default limit of 4,000 in a home of 2,048 entries
@@ -40,17 +39,15 @@ elab_build() {
   # check cannot see, so slang's own analysis counts those
   slang -q --top lpc_top -f "$file_list" -Wundriven-port -Wunassigned-variable "$@" \
     >"$undriven_log" 2>&1
-  local status=$?
-
-  local latch_messages latch_cells loops multiple used_undriven problems undriven
+  local status=$? latch_messages latch_cells loops multiple used_undriven problems undriven
   latch_messages=$(grep -c 'Latch inferred' "$log")
-  latch_cells=$(sed -n '/^ELAB_LATCH_CELLS$/,/objects/p' "$log" | grep -oE '^[0-9]+ objects' | cut -d' ' -f1)
+  latch_cells=$(sed -n '/^ELAB_LATCH_CELLS$/,/objects/p' "$log" | grep -oE '^[0-9]+ objects' |
+    cut -d' ' -f1)
   loops=$(grep -c 'found logic loop' "$log")
   multiple=$(grep -c 'multiple conflicting drivers' "$log")
   used_undriven=$(grep -c 'is used but has no driver' "$log")
   problems=$(grep -oE 'Found and reported [0-9]+ problems' "$log" | grep -oE '[0-9]+' | tail -n 1)
   undriven=$(grep -cE 'warning: .*\[-W(undriven-port|unassigned-variable)\]' "$undriven_log")
-
   if [ -z "$latch_cells" ] || [ -z "$problems" ] || [ "$status" -ne 0 ]; then
     echo "  FAILED: could not read the results from $log and $undriven_log"
     tail -n 10 "$undriven_log" | sed 's/^/    /'
@@ -62,8 +59,7 @@ elab_build() {
   echo "  used nets without a driver: $used_undriven"
   echo "  undriven output ports and unassigned variables (slang): $undriven"
   echo "  problems reported by check: $problems"
-  if [ "$latch_messages" -ne 0 ] || [ "$latch_cells" -ne 0 ] || [ "$problems" -ne 0 ] ||
-    [ "$undriven" -ne 0 ]; then
+  if [ $((latch_messages + latch_cells + problems + undriven)) -ne 0 ]; then
     echo "  FAILED, findings:"
     grep -E 'Latch inferred|found logic loop|multiple conflicting|has no driver|is a latch' "$log" |
       head -n 20 | sed 's/^/    /'
@@ -73,48 +69,39 @@ elab_build() {
   echo "  clean in $((SECONDS - begin)) s"
 }
 
-# Parameters of a build in dv/tests/configs
-config_args() {
-  awk -v name="$1" '$1 == name { $1 = ""; print; found = 1 } END { exit !found }' dv/tests/configs
-}
-
-# Elaborate the builds named on the command line, or else the five builds
-# that CI tests, two at a time in the order given. make test-release
-# elaborates the range builds, which take 3.5 and 7 GB each.
-start=$SECONDS
-jobs="${ELAB_JOBS:-2}"
-if [ "$#" -ne 0 ]; then
-  builds=("$@")
-else
-  builds=(h2m16 default h8m3 minimal range_min)
-fi
+# Elaborate the builds named on the command line, or else the five that CI
+# tests, $jobs at a time
+builds=("$@")
+[ "$#" -ne 0 ] || builds=(h2m16 default h8m3 minimal range_min)
+declare -A args
 for build in "${builds[@]}"; do
-  if [ "$build" != default ] && [ "$build" != minimal ] && ! config_args "$build" >/dev/null; then
-    echo "elab: build $build is not in dv/tests/configs"
-    exit 1
-  fi
+  case $build in
+    default) args[$build]="rtl/lpc.f" ;;
+    minimal) args[$build]="rtl/lpc_minimal.f" ;;
+    *)
+      if ! args[$build]="rtl/lpc.f $(awk -v name="$build" '$1 == name { $1 = ""; print; found = 1 }
+          END { exit !found }' dv/tests/configs)"; then
+        echo "elab: build $build is not in dv/tests/configs"
+        exit 1
+      fi
+      ;;
+  esac
 done
+declare -A job
 for build in "${builds[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
-  case $build in
-    default) elab_build default rtl/lpc.f >"$out/$build.report" & ;;
-    minimal) elab_build minimal rtl/lpc_minimal.f >"$out/$build.report" & ;;
-    *)
-      args=$(config_args "$build")
-      # shellcheck disable=SC2086
-      elab_build "$build" rtl/lpc.f $args >"$out/$build.report" &
-      ;;
-  esac
-  eval "job_$build=\$!"
-done
-failures=0
-for build in "${builds[@]}"; do
-  job="job_$build"
-  wait "${!job}" || failures=$((failures + 1))
-  cat "$out/$build.report"
+  # shellcheck disable=SC2086
+  elab_build "$build" ${args[$build]} >"$out/$build.report" &
+  job[$build]=$!
 done
 
+# Report each build in order
+failures=0
+for build in "${builds[@]}"; do
+  wait "${job[$build]}" || failures=$((failures + 1))
+  cat "$out/$build.report"
+done
 echo "elab: ${#builds[@]} builds, $failures failed in $((SECONDS - start)) s (logs in $out)"
 [ "$failures" -eq 0 ]

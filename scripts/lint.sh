@@ -1,17 +1,15 @@
 #!/usr/bin/env bash
-# Verilator and slang lint of the shipped builds, the range builds and the testbench
+# Lint of the builds, the testbenches, the RTL format and the unit list of make pnr
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
 out="${BUILD:-build}/lint"
 jobs="${JOBS:-$(nproc)}"
-mkdir -p "$out"
-rm -f "$out"/*.status "$out"/*.time
+finding='^%(Warning|Error)|(^|: )(warning|error):'
 labels=()
 start=$SECONDS
-
-# Report patterns of both tools
-finding='^%(Warning|Error)|(^|: )(warning|error):'
+mkdir -p "$out"
+rm -f "$out"/*.status "$out"/*.time
 
 for tool in verilator slang verible-verilog-format; do
   if ! command -v "$tool" >/dev/null; then
@@ -20,11 +18,10 @@ for tool in verilator slang verible-verilog-format; do
   fi
 done
 
-# Start one lint step in the background, at most $jobs at a time
+# Start one step in the background, at most $jobs at a time
 run_step() {
-  local label=$1
+  local label=$1 log="$out/${1// /_}.log"
   shift
-  local log="$out/${label// /_}.log"
   labels+=("$label")
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
@@ -36,23 +33,30 @@ run_step() {
   ) &
 }
 
-# Check that rtl/lpc.f lists every RTL file and nothing else
+# Check that rtl/lpc.f lists every RTL file once and nothing else
 check_file_list() {
-  local listed status=0
+  local listed file status=0
   listed=$(grep -E '^[[:space:]]*rtl/.*\.sv[[:space:]]*$' rtl/lpc.f | sed 's/[[:space:]]//g' | sort)
   for file in $(find rtl -name '*.sv' | sort); do
-    if ! grep -qx "$file" <<<"$listed"; then
-      echo "warning: $file is not in rtl/lpc.f"
-      status=1
-    fi
+    grep -qx "$file" <<<"$listed" || { echo "warning: $file is not in rtl/lpc.f"; status=1; }
   done
   for file in $(uniq -d <<<"$listed"); do
     echo "error: rtl/lpc.f lists $file more than once"
     status=1
   done
   for file in $listed; do
-    if [ ! -f "$file" ]; then
-      echo "error: rtl/lpc.f lists $file, which does not exist"
+    [ -f "$file" ] || { echo "error: rtl/lpc.f lists $file, which does not exist"; status=1; }
+  done
+  return $status
+}
+
+# Check that every RTL file is in the Verible format
+check_format() {
+  local file status=0
+  for file in $(find rtl -name '*.sv' | sort); do
+    if ! verible-verilog-format --flagfile=lint/verible_format.flags --verify "$file" \
+      >/dev/null 2>&1; then
+      echo "error: $file differs from verible-verilog-format --flagfile=lint/verible_format.flags"
       status=1
     fi
   done
@@ -61,11 +65,9 @@ check_file_list() {
 
 # Expect a build to be refused at elaboration with its message
 check_rejected() {
-  local tool=$1 message=$2
+  local tool=$1 message=$2 output status=0
   shift 2
-  local status=0 output
-  # Make the refusal an error, so that Verilator stops after elaboration rather
-  # than lint the whole design at a size that cannot work
+  # Make the refusal an error, so Verilator stops after elaboration
   if [ "$tool" = verilator ]; then
     output=$(verilator --lint-only -Wall -Wno-fatal -Werror-USERERROR lint/verilator.vlt \
       -f rtl/lpc.f --top-module lpc_top "$@" 2>&1) || status=$?
@@ -85,66 +87,37 @@ check_rejected() {
   echo "refused with \"$message\""
 }
 
-# Parameters of a build in dv/tests/configs
-config_args() {
-  awk -v name="$1" '$1 == name { $1 = ""; print; found = 1 } END { exit !found }' dv/tests/configs
-}
-
-# Lint one top with both tools
-lint_top() {
-  local build=$1 file_list=$2 top=$3
-  shift 3
-  run_step "$build $top verilator" \
-    verilator --lint-only -Wall lint/verilator.vlt -f "$file_list" --top-module "$top" "$@"
-  run_step "$build $top slang" slang -q -f lint/slang.f -f "$file_list" --top "$top" "$@"
+# Lint one build with both tools
+lint_build() {
+  local build=$1 file_list=$2
+  shift 2
+  run_step "$build lpc_top verilator" \
+    verilator --lint-only -Wall lint/verilator.vlt -f "$file_list" --top-module lpc_top "$@"
+  run_step "$build lpc_top slang" slang -q -f lint/slang.f -f "$file_list" --top lpc_top "$@"
 }
 
 run_step "file list" check_file_list
-
-# Check that every RTL file is in the Verible format of lint/verible_format.flags
-check_format() {
-  local file status=0
-  for file in $(find rtl -name '*.sv' | sort); do
-    if ! verible-verilog-format --flagfile=lint/verible_format.flags --verify "$file" >/dev/null 2>&1; then
-      echo "error: $file differs from verible-verilog-format --flagfile=lint/verible_format.flags"
-      status=1
-    fi
-  done
-  return $status
-}
-
 run_step "verible format" check_format
-
-# Check the unit list of make pnr against the elaborated reduced build
 run_step "pnr units" python3 scripts/pnr_units_check.py
 
-# Shipped builds
-lint_top default rtl/lpc.f lpc_top
-lint_top minimal rtl/lpc_minimal.f lpc_top
-
-# Range builds at the ends of every size range
+# Lint the shipped builds and the range builds
+lint_build default rtl/lpc.f
+lint_build minimal rtl/lpc_minimal.f
 for build in range_min range_max home2048; do
-  if ! args=$(config_args "$build"); then
+  if ! args=$(awk -v name="$build" '$1 == name { $1 = ""; print; found = 1 }
+      END { exit !found }' dv/tests/configs); then
     echo "lint: build $build is not in dv/tests/configs"
     exit 1
   fi
   # shellcheck disable=SC2086
-  lint_top "$build" rtl/lpc.f lpc_top $args
+  lint_build "$build" rtl/lpc.f $args
 done
 
-# Lint each unit top that the file list has and lpc_top does not instantiate yet
-for unit in lpc_host_side lpc_home lpc_config; do
-  if grep -Eq "^[[:space:]]*rtl/.*/$unit\.sv[[:space:]]*$" rtl/lpc.f &&
-    ! grep -Eq "^[[:space:]]*$unit([[:space:]]|$)" rtl/lpc_top.sv; then
-    lint_top unit "rtl/lpc.f" "$unit"
-  fi
-done
-
-# Sizes that cannot work, each refused with its message
+# Check that each size that cannot work is refused with its message
 while IFS= read -r line; do
   line=${line%%#*}
   [ -n "${line// /}" ] || continue
-  name=$(awk '{print $1}' <<<"$line")
+  name=${line%% *}
   params=$(sed -E 's/^[^ ]+ +//; s/ +: .*$//' <<<"$line")
   message=$(sed -E 's/^[^:]*: +//' <<<"$line")
   if [ -z "$params" ] || [ -z "$message" ] || [ "$message" = "$line" ]; then
@@ -157,17 +130,14 @@ while IFS= read -r line; do
   done
 done <lint/rejected_builds
 
-# Testbench at the default parameters, and every unit testbench
-run_step "testbench tb_top verilator" \
-  verilator --lint-only -Wall --timing lint/verilator.vlt lint/testbench.vlt \
-  -f rtl/lpc.f -f dv/tb/tb.f --top-module tb_top
+# Lint the top-level testbench and every unit testbench
+testbench=(verilator --lint-only -Wall --timing lint/verilator.vlt lint/testbench.vlt)
+run_step "testbench tb_top verilator" "${testbench[@]}" -f rtl/lpc.f -f dv/tb/tb.f \
+  --top-module tb_top
 for file_list in dv/unit/*/tb.f; do
   unit=$(basename "$(dirname "$file_list")")
-  run_step "testbench tb_$unit verilator" \
-    verilator --lint-only -Wall --timing lint/verilator.vlt lint/testbench.vlt \
-    -f "$file_list" --top-module "tb_$unit"
+  run_step "testbench tb_$unit verilator" "${testbench[@]}" -f "$file_list" --top-module "tb_$unit"
 done
-
 wait
 
 # Report every step in order
@@ -186,6 +156,5 @@ for label in "${labels[@]}"; do
     grep -E "$finding" "$log" | grep -v "Exiting due to" | head -n 40 | sed 's/^/    /'
   fi
 done
-
 echo "lint: ${#labels[@]} steps, $failures failed in $((SECONDS - start)) s (logs in $out)"
 [ "$failures" -eq 0 ]

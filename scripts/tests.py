@@ -15,171 +15,129 @@ import sys
 import time
 from pathlib import Path
 
-TEST_TIMEOUT = 300
-# A test's limit is in CPU seconds, so that a test that shares a small machine
-# with other jobs is not stopped for waiting. A wall-clock limit of four times
-# as much stops a test that waits without running.
+ROOT = Path(__file__).resolve().parent.parent
+VERILATOR = ["--assert", "-Wno-fatal", "-Werror-USERERROR", "-Werror-USERFATAL",
+             "--x-initial", "unique", "-j", "2"]
+VERILATOR_BUILD = ["verilator", "--cc", "--exe", "--main", "--timing"] + VERILATOR
+VERILATOR_LIBRARY = ["verilator", "--cc"] + VERILATOR
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage/scope.vlt"]
+COVERAGE_FILE = "coverage.dat"
+SIM_ARGS = ["+verilator+rand+reset+2"]
+RELEASE_BUILDS = "dv/tests/release_builds"
+KNOWN_FAILURES = "dv/tests/known_failures.list"
+
+# A test is stopped at its limit in CPU seconds, or at four times as much wall clock
 WALL_LIMIT_FACTOR = 4
-# Unit testbenches run for seconds, so they are compiled without optimization.
-# The top-level builds are compiled at -O1, which takes about twice as long to
-# build and runs the long top-level tests about five times faster.
-VERILATOR_BUILD = [
-    "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
-    "-Werror-USERERROR", "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
-]
-# The test procedures of tb_top run a few times per test and make its largest
-# C++ file, so they are compiled without optimization, the design at -O1.
-TOP_MAKEFILE = Path(__file__).resolve().parent / "tb_top_opt.mk"
-# A unit testbench is compiled as one C++ file. At -O0 the two precompiled
-# headers and the headers that every file reads cost more than the code.
-UNIT_MAKEFLAGS = ["VM_PARALLEL_BUILDS=0"]
-# A top-level build compiles each of these modules once, as a Verilator
-# library that every instance links, when it has more than one instance,
-# because Verilator writes the C++ of a module once per instance. The homes,
-# host ports and address decoders make most of a build. Every instance of one
-# has the same parameters, since its index is a port. Each module is named
-# with its source and the parameter of tb_top that counts its instances.
+
+# Modules compiled once per top-level build as a library that every instance
+# links, with the parameter of tb_top that counts their instances. Verilator
+# writes the C++ of a module once per instance, and the homes alone were half
+# of a build.
 LIBRARY_MODULES = {
     "lpc_home": ("rtl/home/lpc_home.sv", "NUM_MEDIA"),
     "lpc_host_port": ("rtl/host/lpc_host_port.sv", "NUM_HOSTS"),
     "lpc_addr_decode": ("rtl/host/lpc_addr_decode.sv", "NUM_HOSTS"),
 }
-TB_TOP_SOURCE = "dv/tb/tb_top.sv"
-VERILATOR_LIBRARY = [
-    "verilator", "--cc", "--assert", "-Wno-fatal", "-Werror-USERERROR",
-    "-Werror-USERFATAL", "--x-initial", "unique", "-j", "2",
-]
-# A library of less C++ than this is compiled as one file, as a unit testbench
-# is. A larger one is compiled file by file, because at -O1 one large file
-# takes gcc longer than its parts.
 LIBRARY_ONE_FILE_BYTES = 4_000_000
-# The bound checkers and cover points, which the library takes from the
-# testbench file list
-CHECKER_DIRS = ("dv/checkers/", "dv/coverage/")
+CHECKER_DIRS = ("dv/checkers/", "dv/coverage/", "+incdir+")
 PARAMETER = re.compile(r"^\s*parameter\s+.*?\b([A-Z][A-Z0-9_]*)\s*=\s*(.+?),?\s*$")
-# The library's wrapper frees its model in the final block, before the
-# testbench's main writes the coverage counters that the model holds, so the
-# model is left for the process exit to free
-LIBRARY_FREE = "delete handlep__V;"
 BIND = r"^[ \t]*bind\s+{}\s[^;]*;[ \t]*\n?"
-# Verilator writes a C++ file for each small class of the testbench, and each
-# of them loads the precompiled header of the whole model for a few hundred
-# bytes of code, about a CPU second apiece. A build compiled file by file
-# therefore compiles its files below this size as one file for the fast code
-# and one for the slow code. The groups of files that Verilator writes for a
-# library are small files that include large ones, and are left alone.
+
+# The library wrapper frees its model in its final block, before main writes
+# the coverage counters that the model holds, so the exit frees it instead
+LIBRARY_FREE = "delete handlep__V;"
+
+# Small class files are joined, and the tb_top procedures, which
+# scripts/tb_top_opt.mk compiles at -O0 without the precompiled header, are
+# joined into files of a bounded size under a name that makefile selects
 SMALL_FILE_BYTES = 64_000
-CLASS_LIST = r"^VM_CLASSES_{} \+= \\\n((?:[ \t]+\S+ \\\n)*)"
-VERILATOR_GROUP = re.compile(r"_vm_classes_")
-# The test procedures of tb_top are compiled without optimization and without
-# the precompiled header (scripts/tb_top_opt.mk), so each of their files reads
-# every header of the model, about 3.5 CPU s. They are joined into files of up
-# to this size, whose names keep the pattern that the makefile selects.
-PROCEDURE_FILE = re.compile(r"_tb_top__[0-9]+$")
 PROCEDURE_GROUP_BYTES = 4_000_000
-# Every test build counts lines, branches and cover points, so make coverage
-# reads the test runs and needs no build of its own
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage/scope.vlt"]
-COVERAGE_FILE = "coverage.dat"
-# Builds whose tests run before a release with make test-release, not in CI
-RELEASE_BUILDS = "dv/tests/release_builds"
-SIM_ARGS = ["+verilator+rand+reset+2"]
-# The C register header is checked against the register map that the
-# configuration testbench reads over APB, once for every build of it
-HEADER_UNIT = "config"
-HEADER_TEST = "lpc_regs_h"
-HEADER_CHECK = Path(__file__).resolve().parent / "regs_header.py"
+PROCEDURE_FILE = re.compile(r"_tb_top__[0-9]+$")
+VERILATOR_GROUP = re.compile(r"_vm_classes_")
+CLASS_LIST = r"^VM_CLASSES_{} \+= \\\n((?:[ \t]+\S+ \\\n)*)"
+
+# The C register header is checked against the map that the config testbench reads
+HEADER_UNIT, HEADER_TEST = "config", "lpc_regs_h"
 PASS_LINE = re.compile(r"^\s*(\S+\s+)?TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"TEST FAILED|^%(Error|Fatal)")
-SEED_LINE = re.compile(r"^[1-9][0-9]*$")
+SEED = re.compile(r"^[1-9][0-9]*$")
 CONFIG_ARG = re.compile(r"^(-G[A-Za-z_][A-Za-z0-9_]*=\S+|\+define\+\S+|-D\S+)$")
 
 
 def read_lines(path):
     """Return (line number, words) for each line that is not blank or a comment."""
-    rows = []
-    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
-        text = text.split("#", 1)[0].strip()
-        if text:
-            rows.append((number, shlex.split(text)))
-    return rows
+    return [(number, shlex.split(text.split("#", 1)[0]))
+            for number, text in enumerate(Path(path).read_text().splitlines(), 1)
+            if text.split("#", 1)[0].strip()]
 
 
 def read_configs(path, errors, owner):
-    """Parse a configs file into {name: [args]}, absent means one default build."""
+    """Return {name: args} of a configs file, one default build if there is none."""
     if not path.exists():
         return {"default": []}
     configs = {}
-    for number, words in read_lines(path):
-        name, args = words[0], words[1:]
-        bad = [arg for arg in args if not CONFIG_ARG.match(arg)]
-        if bad or name in configs or "/" in name:
+    for number, (name, *args) in read_lines(path):
+        if name in configs or "/" in name or not all(CONFIG_ARG.match(arg) for arg in args):
             errors.append((f"{owner}/{name}", f"{path}:{number}: bad config line"))
-            continue
-        configs[name] = args
+        else:
+            configs[name] = args
     if not configs:
         errors.append((owner, f"{path}: no config lines"))
     return configs
 
 
 def make_plan(root, build):
-    """Collect every build and test from dv/unit/*/ and dv/tests/tests.list."""
-    root = Path(root)
-    build = Path(build).resolve()
+    """Collect every build and test of dv/unit/*/ and dv/tests/tests.list."""
+    root, build = Path(root).resolve(), Path(build).resolve()
     builds, tests, errors = {}, {}, []
+
+    def add_build(name, exe, opt, make, args, release=False, libraries=()):
+        builds[name] = {"dir": str(build / name), "exe": exe, "opt": opt, "make": make,
+                        "args": args, "coverage": COVERAGE_ARGS, "release": release,
+                        "libraries": list(libraries)}
 
     # Unit testbenches
     for unit_dir in sorted((root / "dv/unit").glob("*/")):
         unit = unit_dir.name
-        file_list = unit_dir / "tb.f"
-        if not file_list.exists():
-            errors.append((f"unit/{unit}", f"{file_list.relative_to(root)} missing"))
+        if not (unit_dir / "tb.f").exists():
+            errors.append((f"unit/{unit}", f"dv/unit/{unit}/tb.f missing"))
             continue
         for config, args in read_configs(unit_dir / "configs", errors, f"unit/{unit}").items():
             name = f"unit/{unit}/{config}"
-            builds[name] = {
-                "dir": str(build / name),
-                "exe": f"Vtb_{unit}",
-                "opt": "-O0",
-                "make": UNIT_MAKEFLAGS,
-                "args": ["-f", f"dv/unit/{unit}/tb.f", "--top-module", f"tb_{unit}"] + args,
-                "coverage": COVERAGE_ARGS,
-                "release": False,
-            }
-            tests[name] = {
-                "build": name,
-                "dir": str(build / name / "run"),
-                "args": ["+verilator+seed+1"] + SIM_ARGS,
-            }
+            add_build(name, f"Vtb_{unit}", "-O0", ["VM_PARALLEL_BUILDS=0"],
+                      ["-f", f"dv/unit/{unit}/tb.f", "--top-module", f"tb_{unit}"] + args)
+            tests[name] = {"build": name, "dir": str(build / name / "run"),
+                           "args": ["+verilator+seed+1"] + SIM_ARGS}
             if unit == HEADER_UNIT:
-                tests[f"{name}/{HEADER_TEST}"] = {
-                    "build": name,
-                    "dir": str(build / name / HEADER_TEST),
-                    "wrapper": [sys.executable, str(HEADER_CHECK), "--root", str(root.resolve())],
-                    "args": ["+verilator+seed+1"] + SIM_ARGS,
-                }
+                tests[f"{name}/{HEADER_TEST}"] = dict(
+                    tests[name], dir=str(build / name / HEADER_TEST),
+                    wrapper=[sys.executable, str(ROOT / "scripts/regs_header.py"),
+                             "--root", str(root)])
 
-    # Top-level tests
+    # Top-level builds
     test_list = root / "dv/tests/tests.list"
     if test_list.exists():
         configs = read_configs(root / "dv/tests/configs", errors, "top")
-        release = read_release(root, configs, errors)
+        release = set()
+        if (root / RELEASE_BUILDS).exists():
+            for number, words in read_lines(root / RELEASE_BUILDS):
+                if len(words) == 1 and words[0] in configs:
+                    release.add(words[0])
+                else:
+                    errors.append((f"top/{words[0]}", f"{RELEASE_BUILDS}:{number}: not a build "
+                                   "of dv/tests/configs"))
         headers = {module: read_header(root, source, module, errors)
                    for module, (source, _) in LIBRARY_MODULES.items()}
-        defaults = read_header(root, TB_TOP_SOURCE, "tb_top", errors)
+        defaults = read_header(root, "dv/tb/tb_top.sv", "tb_top", errors)
         for config, args in configs.items():
-            builds[f"top/{config}"] = {
-                "dir": str(build / "top" / config),
-                "exe": "Vtb_top",
-                "opt": "-O1",
-                "make": ["-f", str(TOP_MAKEFILE)],
-                "args": ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top"] + args,
-                "coverage": COVERAGE_ARGS,
-                "release": config in release,
-                "libraries": libraries(headers, defaults, args),
-            }
+            add_build(f"top/{config}", "Vtb_top", "-O1",
+                      ["-f", str(ROOT / "scripts/tb_top_opt.mk")],
+                      ["-f", "rtl/lpc.f", "-f", "dv/tb/tb.f", "--top-module", "tb_top"] + args,
+                      config in release, libraries(headers, defaults, args))
         if not (root / "dv/tb/tb.f").exists():
             errors.append(("top", "dv/tb/tb.f missing"))
+
+        # Top-level tests
         for number, words in read_lines(test_list):
             where = f"dv/tests/tests.list:{number}"
             if len(words) < 3:
@@ -189,24 +147,22 @@ def make_plan(root, build):
             name = f"top/{config}/{test}/{seed}"
             if config not in configs:
                 errors.append((name, f"{where}: config {config} is not in dv/tests/configs"))
-            elif not SEED_LINE.match(seed):
+            elif not SEED.match(seed):
                 # Seed 0 would make Verilator pick a seed of its own
                 errors.append((name, f"{where}: seed must be a positive integer"))
             elif name in tests:
                 errors.append((name, f"{where}: repeats an earlier line"))
             else:
-                tests[name] = {
-                    "build": f"top/{config}",
-                    "dir": str(build / "top" / config / "run" / test / seed),
-                    "args": [f"+TEST={test}", f"+SEED={seed}", f"+verilator+seed+{seed}"]
-                    + SIM_ARGS + plusargs,
-                }
-    return {"root": str(root.resolve()), "cache": str(build / "ccache"), "builds": builds,
+                tests[name] = {"build": f"top/{config}",
+                               "dir": str(build / "top" / config / "run" / test / seed),
+                               "args": [f"+TEST={test}", f"+SEED={seed}",
+                                        f"+verilator+seed+{seed}"] + SIM_ARGS + plusargs}
+    return {"root": str(root), "cache": str(build / "ccache"), "builds": builds,
             "tests": tests, "errors": errors}
 
 
 def read_header(root, source, module, errors):
-    """Return the header of a module up to the end of its port list, and its parameters."""
+    """Return a module's header up to the end of its port list, and its parameters."""
     path = Path(root) / source
     lines = path.read_text().splitlines() if path.exists() else []
     start = next((index for index, text in enumerate(lines)
@@ -215,54 +171,28 @@ def read_header(root, source, module, errors):
     if start is None or end is None or end < start:
         errors.append(("top", f"{source}: cannot find the header of {module}"))
         return None
-    parameters = {}
-    for text in lines[start:end]:
-        match = PARAMETER.match(text)
-        if match:
-            parameters[match.group(1)] = match.group(2)
+    parameters = dict(match.groups() for match in map(PARAMETER.match, lines[start:end]) if match)
     return {"module": module, "source": source, "header": "\n".join(lines[start:end + 1]),
             "parameters": parameters}
 
 
 def libraries(headers, defaults, args):
     """Return the libraries of a top-level build, one per module with several instances."""
-    overrides, defines = {}, []
-    for arg in args:
-        if arg.startswith("-G"):
-            name, value = arg[2:].split("=", 1)
-            overrides[name] = value
-        else:
-            defines.append(arg)
+    overrides = dict(arg[2:].split("=", 1) for arg in args if arg.startswith("-G"))
+    defines = [arg for arg in args if not arg.startswith("-G")]
     chosen = []
     for module, (_, count) in LIBRARY_MODULES.items():
         header = headers[module]
         if header is None or defaults is None:
             continue
-        instances = overrides.get(count, defaults["parameters"].get(count, "1"))
-        if instances.strip() == "1":
-            continue
-        values = {name: overrides.get(name, value) for name, value in header["parameters"].items()}
-        chosen.append(dict(header, values=values, defines=defines))
+        if overrides.get(count, defaults["parameters"].get(count, "1")).strip() != "1":
+            values = {name: overrides.get(name, value)
+                      for name, value in header["parameters"].items()}
+            chosen.append(dict(header, values=values, defines=defines))
     return chosen
 
 
-def read_release(root, configs, errors):
-    """Return the build names listed in dv/tests/release_builds."""
-    path = Path(root) / RELEASE_BUILDS
-    if not path.exists():
-        return set()
-    names = set()
-    for number, words in read_lines(path):
-        if len(words) != 1 or words[0] not in configs:
-            errors.append((f"top/{words[0]}", f"{RELEASE_BUILDS}:{number}: not a build of "
-                           "dv/tests/configs"))
-            continue
-        names.add(words[0])
-    return names
-
-
 def cpu_seconds():
-    """User and system time of the finished child processes."""
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     return usage.ru_utime + usage.ru_stime
 
@@ -272,63 +202,56 @@ def compile_build(plan, name, quiet=False):
     spec = plan["builds"][name]
     out = Path(spec["dir"])
     out.mkdir(parents=True, exist_ok=True)
-    stamp = out / ".built"
-    stamp.unlink(missing_ok=True)
-    args = spec["args"]
-    cache = []
+    (out / ".built").unlink(missing_ok=True)
     environment = dict(os.environ)
-
-    # Reuse compiled objects across builds and mutants when ccache is there
+    cache = []
     if shutil.which("ccache"):
         cache = ["OBJCACHE=ccache"]
         environment.setdefault("CCACHE_DIR", plan["cache"])
     if not quiet:
         print(f"build {name}", flush=True)
-    start = time.time()
-    cpu_start = cpu_seconds()
+    start, cpu_start = time.time(), cpu_seconds()
 
-    # Compile the libraries first, then the rest of the build around them.
-    # The model is linked again every time, because its makefile does not
-    # depend on the libraries.
-    status = 0
-    if spec.get("libraries"):
+    # Compile the libraries, then link the model again around them
+    args, status = spec["args"], 0
+    (out / "build.log").write_text("")
+    if spec["libraries"]:
         args, status = build_libraries(plan, spec, out, cache, environment)
         (out / spec["exe"]).unlink(missing_ok=True)
 
     # Verilate, then compile with the small files joined
-    command = VERILATOR_BUILD + ["--Mdir", str(out), "-o", spec["exe"]] + spec.get(
-        "coverage", []) + args
+    command = VERILATOR_BUILD + ["--Mdir", str(out), "-o", spec["exe"]] + spec["coverage"] + args
     make = ["make", "-C", str(out), "-f", f"{spec['exe']}.mk", "-j", "2",
-            f"OPT_FAST={spec['opt']}"] + spec.get("make", []) + cache
+            f"OPT_FAST={spec['opt']}"] + spec["make"] + cache
     (out / "build.cmd").write_text(shlex.join(command) + "\n")
     if status == 0:
-        with open(out / "build.log", "a" if spec.get("libraries") else "w") as log:
-            status = subprocess.run(command, cwd=plan["root"], stdout=log,
-                                    stderr=subprocess.STDOUT, env=environment).returncode
-            if status == 0:
-                if "VM_PARALLEL_BUILDS=0" not in make:
-                    make += join_small_files(out, spec["exe"])
-                with open(out / "build.cmd", "a") as record:
-                    record.write(shlex.join(make) + "\n")
-                log.flush()
-                status = subprocess.run(make, cwd=plan["root"], stdout=log,
-                                        stderr=subprocess.STDOUT, env=environment).returncode
+        status = run_logged(command, plan["root"], out / "build.log", environment)
+    if status == 0:
+        if "VM_PARALLEL_BUILDS=0" not in make:
+            make += join_small_files(out, spec["exe"])
+        with open(out / "build.cmd", "a") as record:
+            record.write(shlex.join(make) + "\n")
+        status = run_logged(make, plan["root"], out / "build.log", environment)
     if status != 0 or not (out / spec["exe"]).exists():
         if not quiet:
             print(f"BUILD FAILED {name} (exit {status}), last lines of {out}/build.log:")
             print_tail(out / "build.log")
         return False
-    cpu = cpu_seconds() - cpu_start
-    stamp.write_text(json.dumps({"seconds": time.time() - start, "cpu": cpu}))
+    seconds, cpu = time.time() - start, cpu_seconds() - cpu_start
+    (out / ".built").write_text(json.dumps({"seconds": seconds, "cpu": cpu}))
     if not quiet:
-        print(f"built {name} in {time.time() - start:.0f} s, {cpu:.0f} s of CPU", flush=True)
+        print(f"built {name} in {seconds:.0f} s, {cpu:.0f} s of CPU", flush=True)
     return True
 
 
-def join_small_files(out, prefix):
-    """Join the small C++ files of a build, and its test procedures into a few files.
+def run_logged(command, cwd, log, environment):
+    with open(log, "a") as output:
+        return subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
+                              env=environment).returncode
 
-    Return the make arguments that list the joined files in place of their parts."""
+
+def join_small_files(out, prefix):
+    """Join small C++ files and the tb_top procedures, return the make arguments listing them."""
     path = out / f"{prefix}_classes.mk"
     classes = path.read_text() if path.exists() else ""
     arguments = []
@@ -337,15 +260,13 @@ def join_small_files(out, prefix):
         names = match.group(1).replace("\\", " ").split() if match else []
         sizes = {name: (out / f"{name}.cpp").stat().st_size for name in names}
 
-        # Collect the small files, and the procedures in files of a bounded size
+        # Group the small files, and the procedures up to a bounded size
         groups = [(f"{prefix}__joined{suffix}", [
             name for name in names if sizes[name] < SMALL_FILE_BYTES
             and not PROCEDURE_FILE.search(name) and not VERILATOR_GROUP.search(name)])]
         procedures = []
-        for name in names:
-            if not PROCEDURE_FILE.search(name):
-                continue
-            if not procedures or sum(sizes[part] for part in procedures[-1]) + sizes[name] > \
+        for name in filter(PROCEDURE_FILE.search, names):
+            if not procedures or sum(map(sizes.get, procedures[-1])) + sizes[name] > \
                     PROCEDURE_GROUP_BYTES:
                 procedures.append([])
             procedures[-1].append(name)
@@ -361,10 +282,10 @@ def join_small_files(out, prefix):
             path = out / f"{group}.cpp"
             if not path.exists() or path.read_text() != text:
                 path.write_text(text)
-            joined.update({name: group for name in parts})
+            joined.update(dict.fromkeys(parts, group))
         if joined:
-            kept = [name for name in names if name not in joined]
-            kept += sorted(set(joined.values()), key=list(joined.values()).index)
+            kept = [name for name in names if name not in joined] + list(dict.fromkeys(
+                joined.values()))
             arguments.append(f"VM_CLASSES_{kind}={' '.join(kept)}")
     return arguments
 
@@ -374,54 +295,46 @@ def build_libraries(plan, spec, out, cache, environment):
     root = Path(plan["root"])
     work = out / "libraries"
     work.mkdir(parents=True, exist_ok=True)
-    (out / "build.log").write_text("")
+    log = out / "build.log"
     checkers = [text.strip() for text in (root / "dv/tb/tb.f").read_text().splitlines()
-                if text.strip().startswith(CHECKER_DIRS + ("+incdir+",))]
+                if text.strip().startswith(CHECKER_DIRS)]
     (work / "library.f").write_text("\n".join(["-f rtl/lpc.f"] + checkers) + "\n")
     stand_ins, linked = {}, []
     for library in spec["libraries"]:
         module, values = library["module"], library["values"]
-        name = f"{module}_library"
-        folder = work / module
+        name, folder = f"{module}_library", work / module
 
-        # Compile the library with every checker and cover point bound into it
+        # Compile the module with every checker and cover point bound into it
         command = VERILATOR_LIBRARY + ["--lib-create", name, "--top-module", module, "--Mdir",
-                                       str(folder)] + spec.get("coverage", []) + [
+                                       str(folder)] + spec["coverage"] + [
             "-f", str(work / "library.f")] + [
-            f"-G{parameter}={value}" for parameter, value in values.items()
-        ] + library["defines"]
-        with open(out / "build.log", "a") as log:
-            status = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                    env=environment).returncode
-            if status != 0:
-                return spec["args"], status
-            make = ["make", "-C", str(folder), "-f", f"V{module}.mk", "-j", "2",
-                    f"OPT_FAST={spec['opt']}"] + cache
-            joined = ("__ALL.cpp", "__joined.cpp", "__joined__Slow.cpp")
-            size = sum(path.stat().st_size for path in folder.glob("*.cpp")
-                       if not path.name.endswith(joined))
-            if size < LIBRARY_ONE_FILE_BYTES:
-                make.append("VM_PARALLEL_BUILDS=0")
-            else:
-                make += join_small_files(folder, f"V{module}")
-            (work / f"{module}.cmd").write_text(shlex.join(command) + "\n" +
-                                                shlex.join(make) + "\n")
-            wrapper = folder / f"{name}.cpp"
-            text = wrapper.read_text() if wrapper.exists() else ""
-            if text.count(LIBRARY_FREE) != 1:
-                log.write(f"{wrapper} does not free its model once with {LIBRARY_FREE}\n")
-                return spec["args"], 1
-            if f"// {LIBRARY_FREE}" not in text:
-                wrapper.write_text(text.replace(LIBRARY_FREE, f"// {LIBRARY_FREE}"))
-            log.flush()
-            status = subprocess.run(make, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                    env=environment).returncode
+            f"-G{parameter}={value}" for parameter, value in values.items()] + library["defines"]
+        status = run_logged(command, root, log, environment)
+        if status != 0:
+            return spec["args"], status
+        make = ["make", "-C", str(folder), "-f", f"V{module}.mk", "-j", "2",
+                f"OPT_FAST={spec['opt']}"] + cache
+        joined = ("__ALL.cpp", "__joined.cpp", "__joined__Slow.cpp")
+        size = sum(path.stat().st_size for path in folder.glob("*.cpp")
+                   if not path.name.endswith(joined))
+        make += ["VM_PARALLEL_BUILDS=0"] if size < LIBRARY_ONE_FILE_BYTES else \
+            join_small_files(folder, f"V{module}")
+        (work / f"{module}.cmd").write_text(shlex.join(command) + "\n" + shlex.join(make) + "\n")
+        wrapper = folder / f"{name}.cpp"
+        text = wrapper.read_text() if wrapper.exists() else ""
+        if text.count(LIBRARY_FREE) != 1:
+            with open(log, "a") as output:
+                output.write(f"{wrapper} does not free its model once with {LIBRARY_FREE}\n")
+            return spec["args"], 1
+        if f"// {LIBRARY_FREE}" not in text:
+            wrapper.write_text(text.replace(LIBRARY_FREE, f"// {LIBRARY_FREE}"))
+        status = run_logged(make, root, log, environment)
         archive = folder / f"lib{name}.a"
         if status != 0 or not archive.exists():
             return spec["args"], status or 1
         linked += [str(folder / f"{name}.sv"), str(archive.resolve())]
 
-        # Stand in for the module with its own header, and refuse other parameters
+        # Stand in for the module with its own header, refusing other parameters
         mismatch = " ||\n      ".join(f"{parameter} != ({value})"
                                        for parameter, value in values.items())
         stand_ins[library["source"]] = work / f"{module}.sv"
@@ -434,8 +347,7 @@ def build_libraries(plan, spec, out, cache, environment):
             f"  {name} u_library (.*);\n\n"
             f"endmodule\n")
 
-    # Point the file lists at the stand-ins and leave out the binds into the
-    # library modules, which the libraries hold
+    # Point the file lists at the stand-ins, without the binds that the libraries hold
     binds = re.compile("|".join(BIND.format(library["module"]) for library in spec["libraries"]),
                        re.M)
     lists = {}
@@ -452,8 +364,8 @@ def build_libraries(plan, spec, out, cache, environment):
                     (work / Path(word).name).write_text(kept)
             lines.append(text)
         if kind == "rtl" and replaced != len(stand_ins):
-            with open(out / "build.log", "a") as log:
-                log.write(f"{file_list} does not list each of {', '.join(stand_ins)} once\n")
+            with open(log, "a") as output:
+                output.write(f"{file_list} does not list each of {', '.join(stand_ins)} once\n")
             return spec["args"], 1
         lists[file_list] = work / f"{kind}.f"
         lists[file_list].write_text("\n".join(lines) + "\n")
@@ -488,44 +400,37 @@ def run_test(plan, name, timeout):
             return ("TIMEOUT", f"wall-clock limit of {timeout * WALL_LIMIT_FACTOR} s",
                     time.time() - start)
     seconds = time.time() - start
+    lines = (rundir / "run.log").read_text(errors="replace").splitlines()
+    failed = [line for line in lines if FAIL_LINE.search(line)]
     if status == -signal.SIGXCPU:
         return "TIMEOUT", f"CPU limit of {timeout} s", seconds
-    lines = (rundir / "run.log").read_text(errors="replace").splitlines()
-    passed = any(PASS_LINE.match(line) for line in lines)
-    failed = [line for line in lines if FAIL_LINE.search(line)]
     if status != 0:
         return "FAIL", f"exit status {status}", seconds
     if failed:
         return "FAIL", f"log reports failure: {failed[0].strip()}", seconds
-    if not passed:
+    if not any(PASS_LINE.match(line) for line in lines):
         return "FAIL", "no TEST PASSED line", seconds
     return "PASS", "", seconds
 
 
 def print_tail(path, count=15):
-    try:
-        lines = Path(path).read_text(errors="replace").splitlines()
-    except OSError:
-        return
-    for line in lines[-count:]:
-        print(f"    {line}")
+    if Path(path).exists():
+        for line in Path(path).read_text(errors="replace").splitlines()[-count:]:
+            print(f"    {line}")
 
 
 def read_known(root, errors):
-    """Return {pattern: reason} from dv/tests/known_failures.list."""
-    path = Path(root) / "dv/tests/known_failures.list"
+    """Return {pattern: reason} of the known failures."""
+    path = Path(root) / KNOWN_FAILURES
     known = {}
-    if not path.exists():
-        return known
-    for number, text in enumerate(path.read_text().splitlines(), 1):
-        text = text.strip()
-        if not text or text.startswith("#"):
+    for number, text in enumerate(path.read_text().splitlines() if path.exists() else [], 1):
+        words = text.strip().split(None, 1)
+        if not words or words[0].startswith("#"):
             continue
-        words = text.split(None, 1)
         if len(words) < 2:
             errors.append(("known_failures", f"{path.name}:{number}: entry has no reason"))
-            continue
-        known[words[0]] = words[1]
+        else:
+            known[words[0]] = words[1]
     return known
 
 
@@ -533,77 +438,68 @@ def known_reason(known, name):
     """Match a full test name, a glob over it, or a bare top-level test name."""
     parts = name.split("/")
     for pattern, reason in known.items():
-        if fnmatch.fnmatchcase(name, pattern):
-            return reason
-        if "/" not in pattern and parts[0] == "top" and len(parts) == 4 and parts[2] == pattern:
+        if fnmatch.fnmatchcase(name, pattern) or (
+                "/" not in pattern and parts[0] == "top" and len(parts) == 4
+                and parts[2] == pattern):
             return reason
     return None
 
 
 def load_mutants():
-    """Import the mutant runner, which lives beside the mutant table."""
-    sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "dv/mutants"))
+    sys.path.insert(0, str(ROOT / "dv/mutants"))
     import run as mutants  # noqa: E402
     return mutants
 
 
-def write_makefile(plan, build, timeout, mutant_rows=(), mutant_timeout=0, reuse=False):
-    """Write the make rules that build and run everything in parallel."""
+def write_makefile(plan, build, args, mutant_rows):
+    """Write the make rules that build and run everything in one job pool."""
     script = Path(__file__).resolve()
     lines = [".PHONY: all FORCE", "FORCE:"]
     results = []
     for name, spec in plan["builds"].items():
-        lines += [f"{spec['dir']}/.built:{'' if reuse else ' FORCE'}",
+        lines += [f"{spec['dir']}/.built:{'' if args.reuse else ' FORCE'}",
                   f"\t@python3 {script} compile --build {build} {name}"]
 
     # Start the top-level builds first, they take longest
     for name, spec in sorted(plan["tests"].items(), key=lambda item: not item[0].startswith("top/")):
-        result = f"{spec['dir']}/result.json"
-        results.append(result)
-        stamp = f"{plan['builds'][spec['build']]['dir']}/.built"
-        lines += [f"{result}: {stamp}",
-                  f"\t@python3 {script} exec --build {build} --timeout {timeout} {name}"]
+        results.append(f"{spec['dir']}/result.json")
+        lines += [f"{results[-1]}: {plan['builds'][spec['build']]['dir']}/.built",
+                  f"\t@python3 {script} exec --build {build} --timeout {args.timeout} {name}"]
 
-    # Each mutant runs once its test has passed, in the same job pool
-    runner = script.parent.parent / "dv/mutants/run.py"
+    # Run each mutant once its test has passed
     for row in mutant_rows:
-        outcome = load_mutants().outcome_path(build, row["id"])
-        baseline = f"{plan['tests'][row['test']]['dir']}/result.json"
-        results.append(str(outcome))
-        lines += [f"{outcome}: {baseline}",
-                  f"\t@python3 {runner} --build {build} --timeout {mutant_timeout} "
-                  f"--row {row['id']} {baseline}"]
-    lines.insert(0, "all: " + " ".join(results))
-    path = Path(build) / "test/plan.mk"
-    path.write_text("\n".join(lines) + "\n")
+        results.append(str(load_mutants().outcome_path(build, row["id"])))
+        lines += [f"{results[-1]}: {plan['tests'][row['test']]['dir']}/result.json",
+                  f"\t@python3 {ROOT / 'dv/mutants/run.py'} --build {build} "
+                  f"--timeout {args.mutant_timeout} --row {row['id']} "
+                  f"{plan['tests'][row['test']]['dir']}/result.json"]
+    path = build / "test/plan.mk"
+    path.write_text("\n".join(["all: " + " ".join(results)] + lines) + "\n")
     return path
 
 
 def command_run(args):
-    root = Path(args.root).resolve()
     build = Path(args.build).resolve()
     (build / "test").mkdir(parents=True, exist_ok=True)
-    plan = make_plan(root, build)
+    plan = make_plan(ROOT, build)
 
-    # Keep the tests named by --only, or else those of the CI or the release
-    # builds, and the builds they need
+    # Keep the tests named by --only, or else those of the CI or the release builds
     if args.only:
-        patterns = args.only.split(",")
-        plan["tests"] = {name: spec for name, spec in plan["tests"].items()
-                         if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)}
-        plan["errors"] = [error for error in plan["errors"]
-                          if any(fnmatch.fnmatchcase(error[0], pattern) for pattern in patterns)]
+        def chosen(name):
+            return any(fnmatch.fnmatchcase(name, pattern) for pattern in args.only.split(","))
+        plan["errors"] = [error for error in plan["errors"] if chosen(error[0])]
     else:
-        plan["tests"] = {name: spec for name, spec in plan["tests"].items()
-                         if plan["builds"][spec["build"]]["release"] == args.release}
+        def chosen(name):
+            return plan["builds"][plan["tests"][name]["build"]]["release"] == args.release
+    plan["tests"] = {name: spec for name, spec in plan["tests"].items() if chosen(name)}
     needed = {spec["build"] for spec in plan["tests"].values()}
     plan["builds"] = {name: spec for name, spec in plan["builds"].items() if name in needed}
     (build / "test/plan.json").write_text(json.dumps(plan, indent=1))
     (build / "test/cpu.json").unlink(missing_ok=True)
     for spec in plan["tests"].values():
         Path(spec["dir"], "result.json").unlink(missing_ok=True)
-    chosen = "named" if args.only else "release" if args.release else "CI"
-    print(f"tests: {len(plan['builds'])} builds, {len(plan['tests'])} {chosen} tests, "
+    kind = "named" if args.only else "release" if args.release else "CI"
+    print(f"tests: {len(plan['builds'])} builds, {len(plan['tests'])} {kind} tests, "
           f"{args.jobs} jobs, a limit of {args.timeout} CPU s per test", flush=True)
 
     # Pick the mutants whose tests are in the plan
@@ -628,61 +524,49 @@ def command_run(args):
 
     # Build and run in parallel
     start = time.time()
-    makefile = write_makefile(plan, build, args.timeout, mutant_rows, args.mutant_timeout,
-                              args.reuse)
+    makefile = write_makefile(plan, build, args, mutant_rows)
     subprocess.run(["make", "--no-print-directory", "-k", f"-j{args.jobs}", "-f", str(makefile),
-                    "all"], cwd=root)
+                    "all"], cwd=ROOT)
 
-    # Collect results
+    # Collect the results
     errors = list(plan["errors"])
-    known = read_known(root, errors)
-    passed, failed, known_failed, surprises, failures = 0, 0, 0, [], []
-    test_cpu = {}
+    known = read_known(ROOT, errors)
+    passed, known_failed, failures, surprises, test_cpu = 0, 0, [], [], {}
     for name, spec in plan["tests"].items():
         result = Path(spec["dir"]) / "result.json"
+        verdict, reason = "FAIL", "build failed"
         if result.exists():
-            verdict, reason, _, cpu = json.loads(result.read_text())
-            test_cpu[name] = cpu
-        else:
-            verdict, reason = "FAIL", "build failed"
-        reason_known = known_reason(known, name)
+            verdict, reason, _, test_cpu[name] = json.loads(result.read_text())
+        listed = known_reason(known, name)
         if verdict == "PASS":
             passed += 1
-            if reason_known is not None:
+            if listed is not None:
                 surprises.append(name)
-        elif reason_known is not None:
+        elif listed is not None:
             known_failed += 1
-            print(f"KNOWN FAILURE {name}: {reason} (listed: {reason_known})")
+            print(f"KNOWN FAILURE {name}: {reason} (listed: {listed})")
         else:
-            failed += 1
             failures.append(f"{name}: {reason}")
     for name, reason in errors:
-        failed += 1
         failures.append(f"{name}: {reason}")
         print(f"FAIL {name}: {reason}")
     if not plan["tests"] and not errors:
-        failed += 1
         failures.append("no tests found under dv/unit/ or in dv/tests/tests.list")
 
     # Report
     for name in surprises:
-        print(f"!!! UNEXPECTED PASS {name}: listed in dv/tests/known_failures.list, "
+        print(f"!!! UNEXPECTED PASS {name}: listed in {KNOWN_FAILURES}, "
               "remove it from the list and from the known issues")
     if failures:
-        print("Failures:")
-        for line in failures:
-            print(f"  {line}")
-    summary = f"{passed} passed, {failed} failed"
+        print("Failures:\n" + "".join(f"  {line}\n" for line in failures), end="")
     print_cpu(plan, test_cpu, build)
-    print(f"tests: finished in {time.time() - start:.0f} s")
-    print(f"Known failures: {known_failed}")
-    print(summary)
-    (build / "test/summary.txt").write_text(f"Known failures: {known_failed}\n{summary}\n")
-    status = 0 if failed == 0 else 1
+    summary = f"Known failures: {known_failed}\n{passed} passed, {len(failures)} failed\n"
+    print(f"tests: finished in {time.time() - start:.0f} s\n{summary}", end="")
+    (build / "test/summary.txt").write_text(summary)
+    status = 1 if failures else 0
 
     # Mutant summary
     if args.mutants:
-        mutants = load_mutants()
         outcomes, mutant_cpu = [], 0.0
         for row in mutant_rows:
             path = mutants.outcome_path(build, row["id"])
@@ -691,14 +575,13 @@ def command_run(args):
             mutant_cpu += cpu
         print(f"mutants: {mutant_cpu:.0f} s of CPU in all")
         record_cpu(build, "mutants", mutant_cpu)
-        if mutants.summarize(mutant_rows, outcomes, mutant_problems, start) != 0:
-            status = 1
+        status |= mutants.summarize(mutant_rows, outcomes, mutant_problems, start)
     return status
 
 
 def record_cpu(build, target, cpu):
     """Keep a target's CPU seconds in test/cpu.json for the CI summary."""
-    path = Path(build) / "test/cpu.json"
+    path = build / "test/cpu.json"
     table = json.loads(path.read_text()) if path.exists() else {}
     table[target] = cpu
     path.write_text(json.dumps(table, indent=1))
@@ -709,9 +592,8 @@ def print_cpu(plan, test_cpu, build):
     total_build, total_test = 0.0, 0.0
     print("CPU seconds per build: compile, its tests, tests run")
     for name, spec in plan["builds"].items():
-        stamp = Path(spec["dir"]) / ".built"
         try:
-            compiled = json.loads(stamp.read_text())["cpu"]
+            compiled = json.loads((Path(spec["dir"]) / ".built").read_text())["cpu"]
         except (OSError, ValueError, KeyError):
             compiled = None
         runs = [cpu for test, cpu in test_cpu.items() if plan["tests"][test]["build"] == name]
@@ -723,16 +605,7 @@ def print_cpu(plan, test_cpu, build):
     record_cpu(build, "test", total_build + total_test)
 
 
-def load_plan(build):
-    return json.loads((Path(build).resolve() / "test/plan.json").read_text())
-
-
-def command_compile(args):
-    return 0 if compile_build(load_plan(args.build), args.name) else 1
-
-
-def command_exec(args):
-    plan = load_plan(args.build)
+def command_exec(args, plan):
     cpu_start = cpu_seconds()
     verdict, reason, seconds = run_test(plan, args.name, args.timeout)
     cpu = cpu_seconds() - cpu_start
@@ -752,29 +625,28 @@ def command_exec(args):
 
 
 def main():
-    common = argparse.ArgumentParser(add_help=False)
-    common.add_argument("--build", default="build")
     parser = argparse.ArgumentParser(description="Build and run the unit and top-level tests")
-    sub = parser.add_subparsers(dest="command", required=True)
-    run = sub.add_parser("run", parents=[common])
-    run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    run.add_argument("--root", default=str(Path(__file__).resolve().parent.parent),
-                     help="source tree holding rtl/ and dv/")
-    run.add_argument("--timeout", type=int, default=TEST_TIMEOUT)
-    run.add_argument("--only", help="comma-separated globs of test names, such as top/stock/*")
-    run.add_argument("--reuse", action="store_true",
-                     help="run against the builds already compiled, and compile only those missing")
-    run.add_argument("--release", action="store_true",
-                     help=f"run the tests of the builds in {RELEASE_BUILDS} instead of the CI set")
-    run.add_argument("--mutants", action="store_true",
-                     help="also run the mutants of dv/mutants/ci_units, each after its test")
-    run.add_argument("--mutant-timeout", type=int, default=120)
-    sub.add_parser("compile", parents=[common]).add_argument("name")
-    execute = sub.add_parser("exec", parents=[common])
-    execute.add_argument("--timeout", type=int, default=TEST_TIMEOUT)
-    execute.add_argument("name")
-    args = parser.parse_args()
-    return {"run": command_run, "compile": command_compile, "exec": command_exec}[args.command](args)
+    parser.add_argument("command", choices=["run", "compile", "exec"],
+                        help="compile and exec are the steps of one build or test that run writes")
+    parser.add_argument("name", nargs="?")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds per test")
+    parser.add_argument("--only", help="comma-separated globs of test names, such as top/stock/*")
+    parser.add_argument("--reuse", action="store_true",
+                        help="run against the builds already compiled, and compile only those missing")
+    parser.add_argument("--release", action="store_true",
+                        help=f"run the tests of the builds in {RELEASE_BUILDS} instead of the CI set")
+    parser.add_argument("--mutants", action="store_true",
+                        help="also run the mutants of dv/mutants/ci_units, each after its test")
+    parser.add_argument("--mutant-timeout", type=int, default=300)
+    args = parser.parse_intermixed_args()
+    if args.command == "run":
+        return command_run(args)
+    plan = json.loads((Path(args.build).resolve() / "test/plan.json").read_text())
+    if args.command == "compile":
+        return 0 if compile_build(plan, args.name) else 1
+    return command_exec(args, plan)
 
 
 if __name__ == "__main__":

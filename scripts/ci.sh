@@ -3,7 +3,7 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-: "${TEST_TIMEOUT:?is set by make ci}" "${MUTANT_TIMEOUT:?is set by make ci}"
+: "${TEST_TIMEOUT:?must be set, run make ci}" "${MUTANT_TIMEOUT:?must be set, run make ci}"
 build="${BUILD:-build}"
 jobs="${JOBS:-$(nproc)}"
 out="$build/ci"

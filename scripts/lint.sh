@@ -114,14 +114,11 @@ for build in range_min range_max home2048; do
 done
 
 # Check that each size that cannot work is refused with its message
-while IFS= read -r line; do
-  line=${line%%#*}
-  [ -n "${line// /}" ] || continue
-  name=${line%% *}
-  params=$(sed -E 's/^[^ ]+ +//; s/ +: .*$//' <<<"$line")
-  message=$(sed -E 's/^[^:]*: +//' <<<"$line")
+while read -r name line; do
+  [ -n "$name" ] && [ "${name:0:1}" != "#" ] || continue
+  params=${line%% : *} message=${line#* : }
   if [ -z "$params" ] || [ -z "$message" ] || [ "$message" = "$line" ]; then
-    echo "lint: lint/rejected_builds: cannot read \"$line\""
+    echo "lint: lint/rejected_builds: cannot read \"$name $line\""
     exit 1
   fi
   for tool in verilator slang; do

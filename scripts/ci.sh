@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Lint, tests, elaboration, coverage, formal proofs and mutants, with each target's time
+# CI targets with their times
 set -uo pipefail
 cd "$(dirname "$0")/.."
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Line, branch and cover-point coverage of the CI test runs
+# Coverage of the CI test runs
 
 import argparse
 import re

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Lint of the builds, the testbenches, the RTL format and the unit list of make pnr
+# Lint of the builds and testbenches
 set -uo pipefail
 cd "$(dirname "$0")/.."
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Check of syn/pnr_units against the elaborated reduced build
+# Layout unit list check
 
 import json
 import re

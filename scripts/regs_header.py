@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Check of sw/include/lpc_regs.h against the register map of the RTL
+# Register header check
 
 import argparse
 import re

@@ -12,7 +12,6 @@ INSTANCE = re.compile(r"^\s*(lpc_\w+)\s*(?:#\s*\(.*?\)\s*)?(u_\w+)\s*(?:\[[^]]*\
                       re.M | re.S)
 PATH = re.compile(r"\(\s*(u_\w+)\s*(?:\[[^]]*\]\s*)?\.")
 CHECKER_DIRS = ("dv/checkers/", "dv/coverage/")
-PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(\[\d+:\d+\]\s*)?(\w+)\s*;", re.M)
 
 
 def read_list(path):
@@ -33,43 +32,12 @@ def instances(module, sources):
     return {name: kind for kind, name in INSTANCE.findall((ROOT / path).read_text())}
 
 
-def write_probe(module, netlist, out):
-    """Write a module that prints every change of a netlist module's ports, bound into it."""
-    ports = [(width or "", name) for _, width, name in PORT.findall(Path(netlist).read_text())]
-    if not any(name == "clk" for _, name in ports):
-        print(f"gls_mixed: {netlist} has no port clk to sample {module} on")
-        return None
-    lines = ["// Port changes of one unit, written by scripts/gls_mixed.py", "",
-             "module lpc_gls_probe ("]
-    lines += [f"  input logic {width}{name}," for width, name in ports]
-    lines[-1] = lines[-1].rstrip(",")
-    lines += [");", ""]
-    lines += [f"  logic {width}last_{name};" for width, name in ports if name != "clk"]
-    lines += ["", "  // Print each port that changed, in the middle of the cycle",
-              "  always @(negedge clk) begin"]
-    for width, name in ports:
-        if name != "clk":
-            lines += [f"    if ({name} !== last_{name}) "
-                      f"$display(\"PROBE %0t %m {name} %h\", $time, {name});",
-                      f"    last_{name} <= {name};"]
-    lines += ["  end", "", "endmodule", "",
-              f"bind {module} lpc_gls_probe u_gls_probe ("]
-    lines += [f"  .{name}({name})," for _, name in ports]
-    lines[-1] = lines[-1].rstrip(",")
-    lines += [");", ""]
-    path = out / "lpc_gls_probe.sv"
-    path.write_text("\n".join(lines))
-    return path
-
-
 def main():
     parser = argparse.ArgumentParser(description="Write the file list of tb_top on RTL with "
                                      "some modules taken from the netlist")
     parser.add_argument("--out", required=True, help="folder for the list and edited bind files")
     parser.add_argument("--replace", nargs="*", default=[],
                         help="modules whose RTL the netlist replaces")
-    parser.add_argument("--probe", help="module whose port changes are printed")
-    parser.add_argument("--probe-netlist", help="netlist file of that module, for its ports")
     args = parser.parse_args()
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -109,12 +77,6 @@ def main():
         else:
             words.append(word)
     words.insert(words.index("dv/tb/tb_top.sv"), "dv/gls/lpc_gls_progress.sv")
-    if args.probe:
-        probe = write_probe(args.probe, args.probe_netlist, out)
-        if probe is None:
-            return 1
-        words.insert(words.index("dv/tb/tb_top.sv"), str(probe))
-        print(f"gls_mixed: printing the port changes of {args.probe}")
     (out / "mixed.f").write_text("\n".join(words) + "\n")
     return 0
 

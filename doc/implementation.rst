@@ -360,10 +360,7 @@ example ``make gls GLS_STEPS="reset test_reset"``.
      - ``make gls``
    * - ``GLS_UNITS``
      - ``none`` and every module of the test netlist below ``lpc_top``
-     - ``mixed``, units joined by ``+`` run in one build
-   * - ``GLS_PROBE``
-     - none
-     - ``mixed``, a module whose port changes are printed
+     - ``mixed``
    * - ``GLS_TEST``, ``GLS_SEED``
      - ``private_write``, 2
      - ``mixed``, ``test``, and ``models`` takes the seed
@@ -451,6 +448,24 @@ zero writes. Each output bit that is X or Z is printed by name with the cycle
 in which it was first seen, and any such bit fails the check. On the test
 netlist the testbench takes its 18-bit media address (``AXI_ADDR_W``).
 
+To find the unit where an X starts, run that unit's netlist alone in the same
+way. dv/gls/tb_gls_tracker_reset.sv does this for ``lpc_tracker``, outside
+``make gls``. It releases reset through two flop cells, as ``lpc_reset_sync``
+does, so the tracker leaves reset at a clock edge as it does in the block, and
+it checks the valid outputs, the busy and freed flags, the free count and the
+load level for 200 cycles. With ``+x_data`` every payload and entry input is
+held at X while the valid inputs stay low, and ``+vcd`` writes the waveform.
+For the tracker of the test netlist you run::
+
+   make synth SYNTH_TOP=lpc_tracker BUILD=build/trk \
+     LPC_TOP_PARAMS="NUM_HOSTS 2 NUM_MEDIA 2 TRACKER_ENTRIES 130 LINE_W 12 FEATURE_SF 1"
+   iverilog -g2012 -s tb_gls_tracker_reset -Ptb_gls_tracker_reset.LINE_W=12 \
+     -o tracker.vvp rtl/lpc_pkg.sv dv/gls/tb_gls_tracker_reset.sv \
+     rtl/common/macros/*.sv $FLOW_HOME/platforms/asap7/verilog/stdcell/*RVT*.v \
+     $FLOW_HOME/platforms/asap7/verilog/stdcell/empty.v \
+     build/trk/synth/results/asap7/lpc/lpc_tracker/1_2_yosys.v
+   vvp -n tracker.vvp +x_data
+
 Libraries of the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -512,19 +527,12 @@ that binds into a replaced module or reaches into one through a hierarchical
 path, and it prints the name of each one. Every other checker stays bound, so
 the RTL around the unit is still checked.
 
-To find the first difference of a failing unit, print its ports in the RTL
-run and in the mixed run with ``GLS_PROBE``, which prints every port of the
-named module that changed at a falling clock edge, with the simulation
-time::
-
-   make gls GLS_STEPS=mixed GLS_UNITS="none lpc_capacity" GLS_PROBE=lpc_capacity
-
-The first line at which the two logs differ gives the cycle and the port.
-Note that the memory model draws its random latencies in another order once
-the set of processes differs, so the ports of a unit that talks to the media
-ports can differ early without a fault. For such a unit, compare the unit
-against its RTL with the same inputs in a small testbench, as
-dv/gls/tb_gls_capacity.sv does for ``lpc_capacity``.
+To find the first difference of a failing unit, run the unit alone against its
+RTL with the same inputs in a small testbench, as dv/gls/tb_gls_capacity.sv
+does for ``lpc_capacity``. Two runs of tb_top cannot be compared port by port,
+because the memory model draws its random latencies in another order once the
+set of processes differs, so the ports of a unit that talks to the media ports
+can differ early without a fault.
 
 Results
 ~~~~~~~
@@ -670,14 +678,26 @@ check of the reduced build (about 25 minutes on an earlier netlist) and the
 other checks, expect ``make gls`` to take four to seven hours on two cores.
 
 The ``test_reset`` failure does not come from the flop models, because the
-check runs in Icarus on the platform's models. The first control nets to go
-to X are the busy flags of ``lpc_tracker`` in home 0 (``trk_fw_busy``), 2.5
-cycles after reset is released, while every valid input of the tracker is
-still 0. The same happens to the ``lpc_tracker`` netlist alone in Icarus,
-held in reset for four cycles with every valid, pop, ready and room input at
-0. With the other inputs at X every busy flag goes to X at the first clock
-edge after reset, and with the other inputs at 0 ``trk_fw_busy[0]`` still
-goes to X. A register without reset or a macro output inside the tracker
-therefore reaches the busy state of entry 0 in the netlist. Whether the RTL
-has the same dependency, or synthesis only made the logic pessimistic about
-X, has not been found.
+check runs in Icarus on the platform's models. In that run the first control
+nets to go to X were the busy flags of ``lpc_tracker`` in home 0
+(``trk_fw_busy``), about two cycles after the synchronized reset was released.
+
+The tracker and the home synthesized alone do not show it. The RTL of the
+tracker has not changed since commit 2bf3c7a. Its netlists at the reduced
+sizes (``LINE_W`` 30) and at the test sizes (``LINE_W`` 12) leave reset with
+every control output known in dv/gls/tb_gls_tracker_reset.sv, with every
+input at 0, with the payload and entry inputs at X, and with the ready and
+room inputs high. ``lpc_home`` synthesized alone at the test sizes, from the
+RTL of commit 2bf3c7a and from today's RTL, keeps every valid, ready and pop
+output known for 300 cycles after the same reset release, with its
+valid inputs low and its other inputs at 0, at X, or random and changing
+every cycle. No register without reset and no macro read before a write
+inside the home therefore reaches a control output while the home is idle.
+
+The tracker does show the symptom of the top-level run when one of its
+completion valids is X. With ``disp_trk_rd_done_valid`` at X and its entry
+input at 0, ``trk_fw_busy[0]`` goes to X two cycles after the reset release,
+ahead of every other output. The X of the top-level run most likely entered
+the home through one of its inputs, or the top-level netlist differs from the
+units synthesized alone. Which of the two it is has not been found, because
+no test netlist of today's RTL has been made.

@@ -348,9 +348,8 @@ run_tb_top() {
   grep -qx passed "$dir/verdict"
 }
 
-# lpc_capacity of the test netlist against its RTL, with the stimulus that
-# once stopped bring-up, in Verilator with the flags of the libraries and,
-# for the netlist alone, in Icarus
+# lpc_capacity of the test netlist against its RTL in Verilator with the
+# flags of the libraries, and the netlist alone in Icarus
 run_capacity() {
   local -a run_args=(+trace)
   split_netlist || return 1

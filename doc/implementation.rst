@@ -691,8 +691,12 @@ room inputs high. ``lpc_home`` synthesized alone at the test sizes, from the
 RTL of commit 2bf3c7a and from today's RTL, keeps every valid, ready and pop
 output known for 300 cycles after the same reset release, with its
 valid inputs low and its other inputs at 0, at X, or random and changing
-every cycle. No register without reset and no macro read before a write
-inside the home therefore reaches a control output while the home is idle.
+every cycle. ``lpc_config`` of today's RTL at the test sizes, synthesized
+alone, keeps every valid, ready and pop output and ``irq`` known for 3,000
+cycles, through its table walks and the first zero writes, with the APB
+select and enable low, the ready inputs from the homes high and its other
+inputs at X. No register without reset and no macro read before a write
+inside these units therefore reaches a control output after reset.
 
 The tracker does show the symptom of the top-level run when one of its
 completion valids is X. With ``disp_trk_rd_done_valid`` at X and its entry

@@ -693,8 +693,7 @@ output known for 300 cycles after the same reset release, with its
 valid inputs low and its other inputs at 0, at X, or random and changing
 every cycle. ``lpc_config`` of today's RTL at the test sizes, synthesized
 alone, keeps every valid, ready and pop output and ``irq`` known for 3,000
-cycles, through its table walks and the first zero writes, with the APB
-select and enable low, the ready inputs from the homes high and its other
+cycles after reset, with the APB select and enable low, the ready inputs from the homes high and its other
 inputs at X. No register without reset and no macro read before a write
 inside these units therefore reaches a control output after reset.
 

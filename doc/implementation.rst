@@ -694,13 +694,15 @@ valid inputs low and its other inputs at 0, at X, or random and changing
 every cycle. ``lpc_config`` of today's RTL at the test sizes, synthesized
 alone, keeps every valid, ready and pop output and ``irq`` known for 3,000
 cycles after reset, with the APB select and enable low, the ready inputs from the homes high and its other
-inputs at X. No register without reset and no macro read before a write
+inputs at X. ``lpc_req_xbar`` and ``lpc_rsp_xbar`` at the reduced sizes do
+the same for 300 cycles with their valid inputs low, their ready inputs high
+and their payload inputs at X. No register without reset and no macro read before a write
 inside these units therefore reaches a control output after reset.
 
 The tracker does show the symptom of the top-level run when one of its
 completion valids is X. With ``disp_trk_rd_done_valid`` at X and its entry
 input at 0, ``trk_fw_busy[0]`` goes to X two cycles after the reset release,
-ahead of every other output. The X of the top-level run most likely entered
-the home through one of its inputs, or the top-level netlist differs from the
-units synthesized alone. Which of the two it is has not been found, because
-no test netlist of today's RTL has been made.
+ahead of every other output. The X of the top-level run therefore came from a
+unit not run alone (the host ports and the decoders) or from a top-level
+netlist that differs from the units synthesized alone. Which of the two it is
+has not been found, because no test netlist of today's RTL has been made.

@@ -682,27 +682,41 @@ check runs in Icarus on the platform's models. In that run the first control
 nets to go to X were the busy flags of ``lpc_tracker`` in home 0
 (``trk_fw_busy``), about two cycles after the synchronized reset was released.
 
-The tracker and the home synthesized alone do not show it. The RTL of the
-tracker has not changed since commit 2bf3c7a. Its netlists at the reduced
-sizes (``LINE_W`` 30) and at the test sizes (``LINE_W`` 12) leave reset with
-every control output known in dv/gls/tb_gls_tracker_reset.sv, with every
-input at 0, with the payload and entry inputs at X, and with the ready and
-room inputs high. ``lpc_home`` synthesized alone at the test sizes, from the
-RTL of commit 2bf3c7a and from today's RTL, keeps every valid, ready and pop
-output known for 300 cycles after the same reset release, with its
-valid inputs low and its other inputs at 0, at X, or random and changing
-every cycle. ``lpc_config`` of today's RTL at the test sizes, synthesized
-alone, keeps every valid, ready and pop output and ``irq`` known for 3,000
-cycles after reset, with the APB select and enable low, the ready inputs from the homes high and its other
-inputs at X. ``lpc_req_xbar`` and ``lpc_rsp_xbar`` at the reduced sizes do
-the same for 300 cycles with their valid inputs low, their ready inputs high
-and their payload inputs at X. No register without reset and no macro read before a write
-inside these units therefore reaches a control output after reset.
+No unit synthesized alone shows it. The RTL of the tracker has not changed
+since commit 2bf3c7a. Its netlists at the reduced sizes (``LINE_W`` 30) and
+at the test sizes (``LINE_W`` 12) leave reset with every control output known
+in dv/gls/tb_gls_tracker_reset.sv, with every input at 0, with the payload
+and entry inputs at X, and with the ready and room inputs high. The other
+runs below check every valid, ready and pop output after the same reset
+release, with the valid inputs low. None of them saw an X.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Netlist, synthesized alone
+     - Cycles
+     - Other inputs
+   * - ``lpc_home`` at the test sizes, RTL of commit 2bf3c7a and of today
+     - 300
+     - at 0, at X, at X with the ready inputs high, or random and changing
+       every cycle with the ready inputs high
+   * - ``lpc_config`` at the test sizes, today's RTL
+     - 3,000
+     - at 0, or at X with the APB select and enable low and the ready inputs
+       from the homes high (``irq`` checked too)
+   * - ``lpc_req_xbar`` and ``lpc_rsp_xbar`` at the reduced sizes, today's RTL
+     - 300
+     - at 0, or at X with the ready inputs high
+
+No register without reset and no macro read before a write inside these
+units therefore reaches one of their control outputs after reset.
 
 The tracker does show the symptom of the top-level run when one of its
 completion valids is X. With ``disp_trk_rd_done_valid`` at X and its entry
 input at 0, ``trk_fw_busy[0]`` goes to X two cycles after the reset release,
-ahead of every other output. The X of the top-level run therefore came from a
-unit not run alone (the host ports and the decoders) or from a top-level
-netlist that differs from the units synthesized alone. Which of the two it is
-has not been found, because no test netlist of today's RTL has been made.
+ahead of every other output. The X of the top-level run most likely came
+from a unit that was not run alone (the host ports, the decoders and the
+regulators) or from a top-level netlist that differs from the units
+synthesized alone. Which of the two it is has not been found, because no test
+netlist of today's RTL has been made.

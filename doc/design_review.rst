@@ -437,7 +437,7 @@ rows F1 and F3.
        quota 4 for host 0, tracker quota 8 for host 1, host 1's writes and
        a read of another line must finish within 3,000 cycles while host 0
        holds its DRS credits), and the checker ``lpc_rbuf_reserve_chk``
-       (every slot in use and every read queued for AR is covered by a
+       (every slot in use and every host read queued for AR is covered by a
        unit, and every unit is back in an idle home). Top-level test
        ``qos_drs_forward``.
    * - F2
@@ -520,20 +520,20 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        reads take the slot of a host read that the home has taken in the
        same way at AR.
      - Isolation breach
-     - Fixed. Background ops draw on the pool only and are counted in it,
-       so they never take a unit that backs a reserve. The home takes a
-       background op only while its pools have room (``quota_arb_bg_full``
-       into ``lpc_home_arb``), and its age keeps counting meanwhile. A scrub
-       read holds its read-buffer unit from the take, so a read at AR always
-       finds a slot. Hosts that hold back their credits and fill a pool then
-       stopped zeroing and scrub at that home. Each home now has one tracker
-       entry beyond E that only background ops take, counted as their
-       reserve, so zeroing no longer waits for the hosts' credits, and the
-       patrol scrub offers zero writes ahead of a scrub read that the home
-       cannot take for read-buffer room. Scrub reads still wait for the
-       read-buffer pool, because the hosts must be able to hold every slot
-       of a home for the reads in flight of the requirements.
-     - Checker ``lpc_rbuf_reserve_chk`` (every slot in use and every read
+     - Fixed. Background ops draw on the tracker pool only and are counted
+       in it, so they never take a unit that backs a reserve. The home takes
+       a background op only while that pool has room (``quota_arb_bg_full``
+       into ``lpc_home_arb``), and its age keeps counting meanwhile. Hosts
+       that hold back their credits and fill the pool then stopped zeroing
+       and scrub at that home, so each home now has one tracker entry beyond
+       E that only background ops take, counted as their reserve. A scrub
+       read takes no read-buffer slot. Its R beat is dropped before the read
+       buffer and frees its entry, so it never takes the slot of a host read
+       and never waits for the read-buffer pool, while the hosts can still
+       hold every slot of a home for the reads in flight of the
+       requirements. Zeroing and scrub therefore no longer wait for the
+       hosts' credits.
+     - Checker ``lpc_rbuf_reserve_chk`` (every slot in use and every host read
        queued for AR covered by a unit, every tracker entry of a host
        request or background op covered by a unit) and
        ``lpc_home_reserve_chk`` (hosts and background never hold or reserve
@@ -541,10 +541,9 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        ``lpc_home_reserve_chk`` also checks that background within its
        reserve is never held back and that background above it draws only
        on the open pool. The case with every request entry held by hosts
-       that hold their NDR credits, and with every read-buffer slot held:
-       home unit test ``background hold``. The zero writes past a scrub read
-       waiting for room: scrub case of the configuration unit testbench.
-       Top-level: none yet.
+       that hold their NDR credits, and with every read-buffer slot held
+       while a scrub read is taken and completes: home unit test
+       ``background hold``. Top-level: none yet.
    * - R2
      - Two reserves are raised while the pool is empty. One unit comes back,
        and both raises step in the same cycle, so the hosts hold or reserve

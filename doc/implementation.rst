@@ -176,9 +176,8 @@ The modules that join the units (``lpc_top``, ``lpc_host_side``,
 listed as glue in syn/pnr_units and are not laid out. ``lpc_top`` holds the
 reset synchronizer, which is laid out as ``lpc_reset_sync``.
 ``lpc_host_side``, ``lpc_home``, ``lpc_home_pipe_sf`` and ``lpc_home_media``
-hold no cell of their own. The gates that keep background ops out while their
-pools are closed sit in ``lpc_home_rbuf_quota``, which drives the background
-hold of the arbiter (``rquota_arb_bg_hold``). ``lpc_config`` holds one tie
+hold no cell of their own, and the background flag of ``lpc_home_quota`` goes
+straight to ``lpc_home_arb``. ``lpc_config`` holds one tie
 cell, the constant response of the snoop-filter window where it enters
 ``lpc_regs``, and in a build with ``FEATURE_DC`` = 0 also the flop
 ``init_done_q``, which reports the end of initialization one cycle after

@@ -443,9 +443,9 @@ write. It is all ones for a full write, a zero write and every write of dirty
 BIRSP data. A WRP whose holder answers dirty gives two writes, the dirty line
 with all strobes set and then the WRP with its own mask. The device follows the
 AXI4 handshake rules on all five channels and accepts any amount of
-backpressure. It has up to ``READ_BUF_SLOTS`` reads outstanding per port, uses
-IDs 0 to 2^MEDIA_ID_WIDTH - 1, and relies only on the AXI4 ordering of
-responses with the same ID. ``bready`` is high in every cycle after reset.
+backpressure. It has up to ``READ_BUF_SLOTS`` host reads outstanding per port
+and scrub reads beside them (see below). It uses IDs 0 to 2^MEDIA_ID_WIDTH - 1
+and relies only on the AXI4 ordering of responses with the same ID. ``bready`` is high in every cycle after reset.
 ``rready`` is high too, except for one cycle per forwarded read, in which the
 copy of the forwarded line takes the write port of the read buffer.
 
@@ -464,13 +464,16 @@ transfers. An R or B with an ID that has nothing outstanding has an undefined
 outcome, and a testbench must treat it as an error of the media model.
 ``rlast`` is not checked, so every R beat is taken as the whole line.
 
-A read holds a tracker entry of its home (see Tracker quota) until its data is
-in the read buffer, and a read-buffer slot from its AR. A port therefore has at
-most min(E, ``READ_BUF_SLOTS``) reads outstanding, and it reaches that number
-when the quotas let its home fill that many entries with reads of distinct
-lines. A read that waits behind an earlier request to its line (see Ordering
-and races) holds its entry without an AR, so while the entries are full each
-such read leaves the port one read short. In the default build E and
+A host read holds a tracker entry of its home (see Tracker and read-buffer
+shares) until its data is in the read buffer, and a read-buffer slot from its
+AR. A scrub read holds a tracker entry until its R beat and never takes a
+read-buffer slot. A port therefore has at most min(E, ``READ_BUF_SLOTS``) host
+reads outstanding, and it reaches that number when the quotas let its home fill
+that many entries with reads of distinct lines. With scrub reads counted, a
+port has at most E + 1 reads outstanding, because the home has E + 1 entries
+for requests and background ops. A read that waits behind an earlier request
+to its line (see Ordering and races) holds its entry without an AR, so while
+the entries are full each such read leaves the port one read short. In the default build E and
 ``READ_BUF_SLOTS`` are both 64.
 
 The tests use a media model in which a line's poison is set by the test and
@@ -556,6 +559,7 @@ release point, and never for its response credits:
 Request before it              Release point
 ============================== ==========================================================
 read served from media         its data is in the read buffer
+scrub read                     its R beat
 read served by forwarding      the release point of the write it was forwarded from
 write (WR or WRP, meta NC)     its media write response, after every BIREQ it needed
 writeback (meta WB)            its media write response, or at once when it is stale
@@ -905,9 +909,10 @@ r_b the background reserve (see below), the free part of the pool is
     F = C - max(b, r_b) - sum over all hosts of max(u(h), r'(h))
 
 For the tracker entries C = E + 1 and r_b = 1 (the background entry). For the
-read-buffer slots C = ``READ_BUF_SLOTS`` and r_b = 0. The hosts together can
-therefore hold at most E entries and ``READ_BUF_SLOTS`` slots of a home, as
-they could without the background entry.
+read-buffer slots C = ``READ_BUF_SLOTS`` and b = r_b = 0, because no
+background op takes a slot. The hosts together can therefore hold at most E
+entries and ``READ_BUF_SLOTS`` slots of a home, as they could without the
+background entry.
 
 A host's use up to its reserve comes out of its reserve, and use above it
 comes out of the pool, so a freed unit goes back to the pool while the host
@@ -957,13 +962,13 @@ resource, its reads never stop at AR, and neither the write that one of its
 reads was forwarded from nor a request behind its reads on a line waits for
 its credits.
 
-Background ops (zero writes and scrub reads) hold their units as a host
-request does: a zero write its entry until its media write response, and a
-scrub read its entry and its slot until its data is in the read buffer. The
-home takes a background op only when all of the following hold:
+Background ops (zero writes and scrub reads) hold tracker entries only. A
+zero write holds its entry until its media write response, and a scrub read
+holds its entry until its R beat. A scrub read takes no read-buffer slot,
+because its data is dropped when it arrives. The home takes a background op
+only when both of the following hold:
 
 * for the tracker entries, b < 1 (the background entry is unused) or F >= 1;
-* for a scrub read, F >= 1 for the read-buffer slots;
 * the tracker has a free entry.
 
 One background op at a time can therefore always take a tracker entry,
@@ -972,23 +977,17 @@ takes a unit that backs a host's reserve.
 
 A zero write that the home has taken waits only for media, for earlier
 requests on its line up to their release points and, on a shared extent, for
-the BIRSPs of its BIREQs. Its wait to be taken is bounded by the background
-rule and by the previous background op on the background entry, which waits
-for the same things. So when every host answers its BIREQs, zeroing, and with
-it RELEASE_EXTENT and the zeroing after reset, progresses at every home
-whatever the hosts do with their NDR and DRS credits. The one exception is
-the drain before zeroing, which waits for the responses of requests to the
+the BIRSPs of its BIREQs. A scrub read that the home has taken waits only for
+media and for earlier requests on its line up to their release points. The
+wait of either to be taken is bounded by the background rule and by the
+previous background op on the background entry, which waits for the same
+things. Zero writes and scrub reads reach a home through one background input,
+which offers them in turn (see Patrol scrub). So when every host answers its
+BIREQs, zeroing (and with it RELEASE_EXTENT and the zeroing after reset) and
+the patrol scrub progress at every home within the bound of the background
+rule, whatever the hosts do with their NDR and DRS credits. The one exception
+is the drain before zeroing, which waits for the responses of requests to the
 released extent taken before the release (see Extents).
-
-Scrub reads have no read-buffer reserve, because the hosts must be able to
-hold every slot of a home (see below). Zero writes and scrub reads reach a
-home through one background input (see Patrol scrub). A scrub read that the
-home cannot take because its read-buffer pool is closed never holds back the
-zero writes of that home: while the pool is closed and a zero write is
-waiting, the zero write is offered instead, and the scrub read is offered
-again once the pool has room. Hosts that hold back their DRS credits and fill
-the read-buffer pool of a home stop its scrub reads for as long as they hold
-it.
 
 The isolation of the requirements follows. Take any set of hosts that hold back
 their NDR and DRS credits, and a host h whose credits flow and whose two
@@ -1143,8 +1142,8 @@ which need no entry, still go ahead in the meantime. The count starts at zero
 when the op reaches the head. It counts picks and never cycles, so the bound
 holds at any ``AxREADY`` rate and however seldom the home has room. While a
 host has an op waiting, two background picks are therefore at least 32 picks
-of other sources apart. A scrub read holds its read-buffer room from the cycle
-the home takes it, so it never takes a slot that a host read needs.
+of other sources apart. A scrub read needs no read-buffer slot at AR, so it
+never waits for one and never takes one that a host read needs.
 
 Load level
 ~~~~~~~~~~
@@ -1306,7 +1305,9 @@ record it is counted in ``ERR_DROPS`` instead when it cannot be kept.
 
 A read that races a scrub read of the same line is ordered with it at the home,
 and each gets the poison media returns to it: the host read gets a poisoned
-DRS, and the scrub logs one record for its own read. A scrub read whose R beat
+DRS, and the scrub logs one record for its own read. The data of the scrub
+read is dropped at its R beat whether or not it carries poison, so it never
+reaches a host and never takes the read-buffer slot of the host read. A scrub read whose R beat
 has both poison and ``ruser[1]`` logs its ``ERR_SCRUB_POISON`` record and
 increments ``CE_COUNT``, and the order of that record and of any
 ``ERR_CORRECTED`` record it causes is free. A host write never
@@ -1675,9 +1676,7 @@ its read of a line before the reads of the next line start. So the time between
 two reads at a port is ``SCRUB_INTERVAL`` cycles when the homes take the reads
 at once, and longer when a home is busy. A new ``SCRUB_INTERVAL`` applies from
 the next set of reads. A home that also has zero writes to
-issue takes zero writes and scrub reads in turn, except that zero writes go
-first while its read-buffer pool is closed to scrub reads (see Tracker and
-read-buffer shares).
+issue takes zero writes and scrub reads in turn.
 
 Clearing ``ENABLE`` stops the scrub after the reads already started, and
 ``SCRUB_STATUS.BUSY`` stays set until they have completed. Setting ``ENABLE``
@@ -1692,10 +1691,12 @@ progress and pass count.
 
 A scrub read is an ordinary read at its home. It is ordered with the host
 requests to its line like a read of another host, it is never forwarded from
-the write buffer, and it sends no response to any host. Its data is dropped. A
-scrub read that returns poison (``ruser[0]``, SLVERR or DECERR) logs one
-``ERR_SCRUB_POISON`` record with source ``SRC_SCRUB``, host 0, tag 0, the media
-port and the port-local byte address of the line. The scrub does not write
+the write buffer, and it sends no response to any host. It takes no
+read-buffer slot. Its data is dropped at its R beat, and its tracker entry is
+freed in the same cycle. A scrub read that returns poison (``ruser[0]``,
+SLVERR or DECERR) logs one ``ERR_SCRUB_POISON`` record with source
+``SRC_SCRUB``, host 0, tag 0, the media port and the port-local byte address
+of the line. The scrub does not write
 the line, so its poison stays in media until a full-line write. A scrub read
 of a line of a shared extent reads the media copy, sends no BIREQ and leaves
 the snoop filter as it was, so a line that a host holds modified is checked as

@@ -199,18 +199,13 @@ home takes it, and the next tick waits until every lane is empty. Each lane
 merges the scrub op with the zero writes of ``lpc_sanitize`` onto the home's
 background channel. When both have an op, they alternate, and the choice is
 held while the home has not taken the op, so ``san_home_bg`` is stable while
-``san_home_bg_valid`` is high. The one exception is a scrub read that the home
-cannot take because its read-buffer pool is closed to background. Each home
-reports that on ``home_scrub_rbuf_full``, which the lane registers once more,
-and while the registered flag is set and a zero write waits, the lane offers
-the zero write instead, and the scrub read waits in the lane. The flag comes
-from flops at both ends, so the offer is decided from registered state as
-before. Completions on ``home_san_done`` go to both
+``san_home_bg_valid`` is high. Completions on ``home_san_done`` go to both
 units, and each counts only its own kind. The home serves a scrub read as a
-background read: ``lpc_media_dispatch`` logs poison on it as
-``ERR_SCRUB_POISON``, and the tracker completes it on ``home_san_done`` without
-a host response. With ``FEATURE_SCRUB`` = 0 the zero writes drive the channel
-directly.
+background read that takes no read-buffer slot. ``lpc_media_dispatch`` issues
+its AR without one, drops its R beat before the read buffer and logs poison on
+it as ``ERR_SCRUB_POISON``, and the tracker frees its entry and completes it on
+``home_san_done`` without a host response. With ``FEATURE_SCRUB`` = 0 the zero
+writes drive the channel directly.
 
 Error records
 -------------
@@ -428,7 +423,7 @@ Signal                              Dir    Type              Meaning
 ``trk_fwd``                         p to m ``fwd_op_t``      source slot, host and tag of the read
 ``buf_trk_fwd_done_valid``          m to p logic             the forwarded data has been copied out
 ``buf_trk_fwd_done_entry``          m to p tracker index     source slot that was read
-``disp_trk_rd_done_valid``          m to p logic             a read's R data is in the read buffer
+``disp_trk_rd_done_valid``          m to p logic             a read's R beat has arrived (host read: its data is in the read buffer)
 ``disp_trk_rd_done_entry``          m to p tracker index     its tracker entry
 ``disp_trk_wr_done_valid``          m to p logic             a write's B response arrived
 ``disp_trk_wr_done_entry``          m to p tracker index     its tracker entry
@@ -442,11 +437,13 @@ Signal                              Dir    Type              Meaning
 ``pipe_rsp_load``                   p to m 2 bits            load level from tracker occupancy
 =================================== ====== ================= ====================================================
 
-Each media op has exactly one completion. A read completes through
+Each media op has exactly one completion. A host read completes through
 ``disp_trk_rd_done`` when its R data, host, tag and poison are in the read
 buffer, and the response stage then sends its DRS without further help from
-the tracker. A write completes through ``disp_trk_wr_done``, and the tracker
-then sends its NDR through ``pipe_rsp_ndr`` (poisoned when the B response was
+the tracker. A scrub read completes through ``disp_trk_rd_done`` in the
+cycle after its R beat, at the same point as a host read, and its data never
+enters the read buffer. A write completes through ``disp_trk_wr_done``, and
+the tracker then sends its NDR through ``pipe_rsp_ndr`` (poisoned when the B response was
 an error) or, for a background zero write, its ``home_san_done``. A
 forwarding source slot stays allocated until ``buf_trk_fwd_done`` names it, so
 a later write cannot overwrite the slot before the forward has copied it.
@@ -563,14 +560,18 @@ Media side
 Reads and writes share one AXI ID space, and the ID of an op is the low
 ``MEDIA_ID_WIDTH`` bits of its line, so two ops on one line always share an ID
 and complete at media in issue order. Reads and writes keep separate order
-tables, linked over read-buffer slots and over tracker entries, so an ID is
-always usable and only ``READ_BUF_SLOTS`` limits the reads in flight.
+tables, so an ID is always usable. The write table is linked over tracker
+entries. The read table is linked over read-buffer slots for host reads and
+over tracker entries for scrub reads, which are numbered after the slots
+(node ``READ_BUF_SLOTS`` + entry). A scrub read therefore needs no slot to keep
+its place in the ID order, the R beat tells the two kinds apart from the node
+alone, and only ``READ_BUF_SLOTS`` limits the host reads in flight.
 
 The dispatch keeps one side table entry per tracker entry, and each channel
 keeps linked per-host and background queues. A host keeps the grant while it
 has ops and has used fewer grants in a row than its weight. A read that finds
-the read queues empty and a slot free bypasses the queue, so
-``pipe_disp_valid`` in cycle j gives ``media_arvalid`` in cycle j+1. Writes
+the read queues empty and a slot free (a scrub read needs none) bypasses the
+queue, so ``pipe_disp_valid`` in cycle j gives ``media_arvalid`` in cycle j+1. Writes
 always pass through the queue, so AW leaves in cycle j+2 at the earliest. W
 data is read from the write buffer when the AW is chosen and passes a two-deep
 W FIFO, so W may lead AW. Background ops wait under the rule of section
@@ -599,8 +600,8 @@ Module                   Contents
 ``lpc_media_side``       side table (host, tag, line, poison and background of every
                          entry) with its read ports for AR and the read-buffer slot, for
                          AW, and for the R and B records
-``lpc_media_read``       AR register, slot-to-entry table, read order per ID, R register
-                         and read completions
+``lpc_media_read``       AR register, slot-to-entry table, read order per ID, R
+                         register, read completions and the drop of scrub read data
 ``lpc_media_write``      AW register, W FIFO, write order per ID, B register and write
                          completions
 ``lpc_media_records``    error-record queue and the record register towards ``lpc_ras``
@@ -688,8 +689,9 @@ interface specification (section Tracker and read-buffer shares) to one
 resource, and the home has one for the tracker entries and one for the
 read-buffer slots. It counts the use of each host, a take at once and a free
 as it arrives, and the units of background ops as one more class with a fixed
-reserve (``BACKGROUND_RESERVE``, 1 for the tracker instance and 0 for the
-read-buffer instance). A registered flag says that background is below its
+reserve (``BACKGROUND_RESERVE``, 1 for the tracker instance). Background ops
+take no read-buffer slot, so the read-buffer instance has its background take
+and free tied to 0. A registered flag says that background is below its
 reserve, and a background take below it is not a pool draw. It keeps the applied reserve r' of each host, which follows a lowered
 register at once and rises by one unit per step. Each host has two registered
 flags, below its quota and below its r', computed for both outcomes of the
@@ -722,23 +724,22 @@ owner in groups of eight and in total, so a free reaches the use four cycles
 late and the pool eight cycles late.
 
 ``lpc_home_rbuf_quota`` feeds the read-buffer instance. A read takes its unit
-when the arbiter pops it from a host FIFO and a scrub read when the arbiter
-takes it, and the unit comes back when ``lpc_data_buf`` gives the slot back (a
-read-buffer read for the DRS, a bypassed fill, or the fill of a scrub read) or
-when the tracker forms the read's own DRS (a denial, or a read whose dirty
-BIRSP data media refused). The frees are registered once more before the
+when the arbiter pops it from a host FIFO, and the unit comes back when
+``lpc_data_buf`` gives the slot back (a read-buffer read for the DRS or a
+bypassed fill) or when the tracker forms the read's own DRS (a denial, or a
+read whose dirty BIRSP data media refused). The frees are registered once more before the
 count. A forward takes its slot inside the unit of its read, so it is not an
 event here.
 
 The arbiter does not take a head of a host whose ``quota_arb_full`` is set, nor
 a read head whose ``rquota_arb_full`` is set, and it takes no background op
-while ``quota_arb_bg_full`` is set (the tracker pool closed, or the read-buffer
-pool closed for a scrub read), without resetting the background op's age.
+while ``quota_arb_bg_full`` is set (the tracker pool closed), without
+resetting the background op's age.
 ``lpc_media_dispatch`` and ``lpc_data_buf`` check no quota at AR. The bound
 checkers check that the hosts and background never hold or reserve more than
 the capacity, that every tracker entry of a host request or background op and
-every read-buffer slot in use or read queued for AR is covered by a unit, that
-raise steps are single units and never pass the register, and that every unit
+every read-buffer slot in use or host read queued for AR is covered by a unit,
+that raise steps are single units and never pass the register, and that every unit
 is back once the home has been idle for eight cycles.
 
 ``lpc_regs_qos`` clamps a reserve write to the capacity minus the other hosts'

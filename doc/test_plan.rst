@@ -413,10 +413,9 @@ qos_bg_reserve       hosts 0 to 2 hold back their NDR and DRS credits behind a
                      port 1, which must be FREE within the zeroing limit below,
                      and the scrub then starts at interval 2 and must reach line
                      32 within the scrub limit below, with the credits still
-                     held; because scrub reads have no read-buffer reserve, the
-                     test first checks from the unanswered reads that every
-                     home's read-buffer pool still has room; once the credits
-                     return every request completes once; the
+                     held; the test first checks from the unanswered reads that
+                     every home's read-buffer pool still has room; once the
+                     credits return every request completes once; the
                      minimal build has no background op, so there the test
                      checks only that RELEASE_EXTENT returns UNSUPPORTED, that
                      ``SCRUB_CONTROL`` answers PSLVERR and that every request
@@ -567,10 +566,9 @@ cycles, the zeroing limit 33,512 cycles and the scrub limit 8,192 cycles.
 
 ``qos_scrub_rbuf_full`` holds the scrub to the same limit, 8,192 cycles for 32
 lines at I = 2, while the hosts hold every read-buffer slot of every home. The
-limit assumes that a scrub read takes no read-buffer slot and holds only its
-tracker entry (the background entry or a unit of the pool) until its R beat
-arrives. While scrub reads still need room in the read-buffer pool, the scrub
-stops in this test and the test is a known failure.
+same B applies, because a scrub read takes no read-buffer slot and holds only
+its tracker entry (the background entry or a unit of the pool) until its R
+beat arrives, so the held slots never hold it back.
 
 Unit tests
 ----------
@@ -604,9 +602,9 @@ home          home slice with an AXI model: budgets, one op per cycle,
               cycles; every host holding its NDR credits with every request
               entry held by its writes, while six zero writes are each taken
               within 400 cycles and complete, then every host holding its
-              DRS credits with every read-buffer slot held, where the scrub
-              flag is set, a scrub read is not taken, two zero writes still
-              complete and the scrub read completes once the credits return;
+              DRS credits with every read-buffer slot held, where a scrub
+              read is taken, reaches AR and completes within 400 cycles and
+              two zero writes complete, all with the credits still held;
               ``media_rready`` never low for two cycles in a row;
               the configuration ``sf``
               adds shared extents with RD NC, S and E, a BI responder that
@@ -657,7 +655,8 @@ media         media dispatch and data buffers: AXI ID allocation, reordered
               read under a host flood at 60% ``media_arready`` issued within
               34 host ARs of its dispatch (32 host picks after it reaches the
               head, the read in the AR register and the one picked as it is
-              dispatched)
+              dispatched); at least 4 scrub reads completed in 400 cycles
+              while one host with no DRS room holds every read-buffer slot
 qos           regulator against a model of the specification's bucket in
               every cycle (allow and level), regulated rate over sliding
               10,000-cycle windows at 5%, 20%, 50% and 90%, rates of zero and
@@ -705,10 +704,7 @@ scrub             reset values, reads exactly ``SCRUB_INTERVAL`` cycles apart
                   at every home with ready homes, the minimum of 2, stop and
                   resume at ``SCRUB_PROGRESS``, one full pass from a restart
                   under random backpressure with every line read once and
-                  ``SCRUB_WRAP`` set, scrub reads and zero writes in turn,
-                  and the zero writes of a released extent all taken while
-                  home 0 reports its read-buffer pool closed and refuses the
-                  scrub read that waits for it
+                  ``SCRUB_WRAP`` set, and scrub reads and zero writes in turn
 irq_sources       each ``IRQ_STATUS`` source alone: set, masked, enabled,
                   cleared by its own bit only and only with its strobe
 apb_reset         an access phase held over a reset (``apb_pready`` low in

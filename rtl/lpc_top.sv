@@ -186,7 +186,6 @@ module lpc_top
   logic           [NUM_MEDIA-1:0]                       san_home_bg_valid;
   bg_op_t         [NUM_MEDIA-1:0]                       san_home_bg;
   logic           [NUM_MEDIA-1:0]                       home_san_bg_ready;
-  logic           [NUM_MEDIA-1:0]                       home_san_scrub_full;
   logic           [NUM_MEDIA-1:0]                       home_san_done_valid;
   bg_done_t       [NUM_MEDIA-1:0]                       home_san_done;
   qos_host_cfg_t  [NUM_HOSTS-1:0]                       regs_home_qos;
@@ -299,7 +298,6 @@ module lpc_top
       .san_home_bg_valid    (san_home_bg_valid[m]),
       .san_home_bg          (san_home_bg[m]),
       .home_san_bg_ready    (home_san_bg_ready[m]),
-      .home_san_scrub_full  (home_san_scrub_full[m]),
       .home_san_done_valid  (home_san_done_valid[m]),
       .home_san_done        (home_san_done[m]),
       .regs_home_qos        (regs_home_qos),
@@ -388,7 +386,6 @@ module lpc_top
     .san_home_bg_valid    (san_home_bg_valid),
     .san_home_bg          (san_home_bg),
     .home_san_bg_ready    (home_san_bg_ready),
-    .home_san_scrub_full  (home_san_scrub_full),
     .home_san_done_valid  (home_san_done_valid),
     .home_san_done        (home_san_done),
     .regs_home_qos        (regs_home_qos),

@@ -131,7 +131,6 @@ bind lpc_scrub lpc_scrub_chk #(
   .scrub_home_bg_valid  (scrub_home_bg_valid),
   .scrub_home_bg        (scrub_home_bg),
   .home_scrub_bg_ready  (home_scrub_bg_ready),
-  .home_scrub_rbuf_full (home_scrub_rbuf_full),
   .home_scrub_done_valid(home_scrub_done_valid),
   .home_scrub_done      (home_scrub_done)
 );

@@ -153,18 +153,17 @@ bind lpc_home lpc_rbuf_reserve_chk #(
   .RBUF_USE_W    (((RbufQuotaW > $clog2(READ_BUF_SLOTS + 1)) ? RbufQuotaW :
                    $clog2(READ_BUF_SLOTS + 1)) + 1)
 ) u_lpc_rbuf_reserve_chk (
-  .clk              (clk),
-  .rst_n            (rst_n),
-  .tracker_use_q    (u_quota.u_reserve.use_q),
-  .rbuf_use_q       (u_rbuf_quota.u_reserve.use_q),
-  .tracker_bg_use_q (u_quota.u_reserve.background_use_q),
-  .rbuf_bg_use_q    (u_rbuf_quota.u_reserve.background_use_q),
-  .owned_q          (u_quota.owned_q),
-  .slot_free_q      (u_media.u_data_buf.slot_free_q),
-  .rd_push          (u_media.u_dispatch.rd_push),
-  .ar_from_queue    (u_media.u_dispatch.ar_from_queue),
-  .pipe_arb_busy    (pipe_arb_busy),
-  .tracker_busy     (trk_fw_busy != '0),
-  .home_xbar_req_pop(home_xbar_req_pop),
-  .home_san_bg_ready(home_san_bg_ready)
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .tracker_use_q     (u_quota.u_reserve.use_q),
+  .rbuf_use_q        (u_rbuf_quota.u_reserve.use_q),
+  .tracker_bg_use_q  (u_quota.u_reserve.background_use_q),
+  .owned_q           (u_quota.owned_q),
+  .slot_free_q       (u_media.u_data_buf.slot_free_q),
+  .host_rd_push      (u_media.u_dispatch.rd_push && !u_media.u_dispatch.pipe_disp.background),
+  .host_ar_from_queue(u_media.u_dispatch.ar_from_queue && !u_media.u_dispatch.rq_pick_background),
+  .pipe_arb_busy     (pipe_arb_busy),
+  .tracker_busy      (trk_fw_busy != '0),
+  .home_xbar_req_pop (home_xbar_req_pop),
+  .home_san_bg_ready (home_san_bg_ready)
 );

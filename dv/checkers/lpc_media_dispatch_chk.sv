@@ -8,7 +8,7 @@ module lpc_media_dispatch_chk
   parameter int unsigned READ_BUF_SLOTS = 64,
   parameter int unsigned AXI_ADDR_W     = 36,
   localparam int unsigned IdCount       = 1 << MEDIA_ID_WIDTH,
-  localparam int unsigned ReadCountW    = $clog2(READ_BUF_SLOTS + 1),
+  localparam int unsigned ReadCountW    = $clog2(READ_BUF_SLOTS + HOME_ENTRIES + 1),
   localparam int unsigned WriteCountW   = $clog2(HOME_ENTRIES + 1)
 ) (
   input logic                      clk,
@@ -45,12 +45,19 @@ module lpc_media_dispatch_chk
   input logic [IdCount-1:0]        wr_id_busy,
   input logic                      buf_disp_slot_valid,
   input logic                      disp_buf_slot_take,
+  input logic                      ar_load,
+  input logic                      ar_background,
+  input logic                      side_ar_background,
+  input logic                      r_background,
+  input logic                      disp_buf_rdata_valid,
   input logic [2:0]                record_level_q
 );
 
   logic [ReadCountW-1:0]  read_count_q [IdCount];
   logic [WriteCountW-1:0] write_count_q [IdCount];
   logic [ReadCountW-1:0]  reads_total_q;
+  logic                   ar_kind_q;
+  bit                     kind_q [IdCount][$];
 
   // Skip the first edge, before which an asynchronous reset may not have been seen
   logic started_q = 1'b0;
@@ -107,6 +114,42 @@ module lpc_media_dispatch_chk
     disp_buf_slot_take |-> buf_disp_slot_valid)
   else $error("%m: AR issued without a free read-buffer slot");
 
+  // A host read takes a slot at AR and a scrub read never does
+  a_ar_kind : assert property (@(posedge clk) disable iff (!rst_n)
+    ar_load |-> ar_background == side_ar_background)
+  else $error("%m: AR picked as background %0b, side table says %0b", ar_background,
+              side_ar_background);
+
+  a_ar_slot : assert property (@(posedge clk) disable iff (!rst_n)
+    ar_load |-> disp_buf_slot_take == !ar_background)
+  else $error("%m: AR of background %0b with slot take %0b", ar_background,
+              disp_buf_slot_take);
+
+  // Keep the kind of every read per ID, so each R is known as host or scrub
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_kind_q <= 1'b0;
+      for (int unsigned i = 0; i < IdCount; i++) begin
+        kind_q[i].delete();
+      end
+    end else begin
+      if (media_arvalid && media_arready) begin
+        kind_q[media_arid].push_back(ar_kind_q);
+      end
+      if (ar_load) begin
+        ar_kind_q <= ar_background;
+      end
+      if (r_valid_q && (kind_q[r_id_q].size() != 0)) begin
+        a_r_kind : assert (r_background == kind_q[r_id_q][0] &&
+                           disp_buf_rdata_valid == !kind_q[r_id_q][0])
+        else $error("%m: R on ID %0d of a %s read taken as background %0b, buffer write %0b",
+                    r_id_q, kind_q[r_id_q][0] ? "scrub" : "host", r_background,
+                    disp_buf_rdata_valid);
+        void'(kind_q[r_id_q].pop_front());
+      end
+    end
+  end
+
   // Shadow the order tables by counting per ID
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,8 +169,8 @@ module lpc_media_dispatch_chk
                                          (media_awid == MEDIA_ID_WIDTH'(i))) -
                             WriteCountW'(b_valid_q && (b_id_q == MEDIA_ID_WIDTH'(i)));
       end
-      reads_total_q <= reads_total_q + ReadCountW'(media_arvalid && media_arready) -
-                       ReadCountW'(r_valid_q);
+      reads_total_q <= reads_total_q + ReadCountW'(media_arvalid && media_arready && !ar_kind_q) -
+                       ReadCountW'(r_valid_q && !r_background);
     end
   end
 
@@ -152,10 +195,10 @@ module lpc_media_dispatch_chk
                 write_count_q[i]);
   end
 
-  // Reads in flight never exceed the read buffer
+  // Host reads in flight never exceed the read buffer
   a_reads_bound : assert property (@(posedge clk) disable iff (!rst_n)
     reads_total_q <= ReadCountW'(READ_BUF_SLOTS))
-  else $error("%m: %0d reads in flight", reads_total_q);
+  else $error("%m: %0d host reads in flight", reads_total_q);
 
   // The error record queue never overflows
   a_record_room : assert property (@(posedge clk) disable iff (!rst_n) record_level_q <= 3'd4)

@@ -189,11 +189,10 @@ module lpc_rbuf_reserve_chk
   input logic [NUM_HOSTS-1:0][TRACKER_USE_W-1:0]  tracker_use_q,
   input logic [NUM_HOSTS-1:0][RBUF_USE_W-1:0]     rbuf_use_q,
   input logic [TRACKER_USE_W-1:0]                 tracker_bg_use_q,
-  input logic [RBUF_USE_W-1:0]                    rbuf_bg_use_q,
   input logic [HOME_ENTRIES-1:0]                  owned_q,
   input logic [READ_BUF_SLOTS-1:0]                slot_free_q,
-  input logic                                     rd_push,
-  input logic                                     ar_from_queue,
+  input logic                                     host_rd_push,
+  input logic                                     host_ar_from_queue,
   input logic                                     pipe_arb_busy,
   input logic                                     tracker_busy,
   input logic [NUM_HOSTS-1:0]                     home_xbar_req_pop,
@@ -213,7 +212,7 @@ module lpc_rbuf_reserve_chk
   // Count what the home holds for hosts and what the quota units say
   always_comb begin
     tracker_use   = 32'(tracker_bg_use_q);
-    rbuf_use      = 32'(rbuf_bg_use_q);
+    rbuf_use      = 0;
     entries_owned = 0;
     slots_used    = 0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
@@ -228,12 +227,12 @@ module lpc_rbuf_reserve_chk
     end
   end
 
-  // Count the reads queued for AR
+  // Count the host reads queued for AR, scrub reads hold no unit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_q <= 0;
     end else begin
-      queued_q <= queued_q + 32'(rd_push) - 32'(ar_from_queue);
+      queued_q <= queued_q + 32'(host_rd_push) - 32'(host_ar_from_queue);
     end
   end
 

@@ -17,7 +17,6 @@ module lpc_scrub_chk
   input logic     [ NUM_MEDIA-1:0] scrub_home_bg_valid,
   input bg_op_t   [ NUM_MEDIA-1:0] scrub_home_bg,
   input logic     [ NUM_MEDIA-1:0] home_scrub_bg_ready,
-  input logic     [ NUM_MEDIA-1:0] home_scrub_rbuf_full,
   input logic     [ NUM_MEDIA-1:0] home_scrub_done_valid,
   input bg_done_t [ NUM_MEDIA-1:0] home_scrub_done
 );
@@ -66,33 +65,12 @@ module lpc_scrub_chk
       end
     end
 
-    // The background channel holds its op until the home takes it, except that
-    // a scrub read gives way to a waiting zero write while the home's
-    // read-buffer pool was closed in the cycle before
-    logic rbuf_full_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rbuf_full_q <= 1'b0;
-      end else begin
-        rbuf_full_q <= home_scrub_rbuf_full[m];
-      end
-    end
-
+    // The background channel holds its op until the home takes it
     a_bg_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       scrub_home_bg_valid[m] && !home_scrub_bg_ready[m] |=>
-      scrub_home_bg_valid[m] && ($stable(scrub_home_bg[m]) ||
-                                 ($past(scrub_home_bg[m].kind) == BG_SCRUB_READ &&
-                                  rbuf_full_q && san_scrub_bg_valid[m])))
+      scrub_home_bg_valid[m] && $stable(scrub_home_bg[m]))
     else $error("%m: background op of home %0d changed while waiting", m);
-
-    // A zero write is offered whenever the read-buffer pool was closed
-    a_zero_first :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rbuf_full_q && san_scrub_bg_valid[m] |-> scrub_home_bg[m].kind == BG_ZERO_WRITE)
-    else $error("%m: scrub read of home %0d offered ahead of a zero write with the pool closed",
-                m);
 
     // Zero writes are taken only when the home takes one and the scrub is not chosen
     a_san_ready :

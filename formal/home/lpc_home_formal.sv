@@ -63,7 +63,6 @@ module lpc_home_formal
   logic                       home_cap_drain_valid;
   logic    [ExtentIndexW-1:0] home_cap_drain_extent;
   logic                       home_san_bg_ready;
-  logic                       home_san_scrub_full;
   logic                       home_san_done_valid;
   bg_done_t                   home_san_done;
   logic                       home_ras_drop;
@@ -128,7 +127,6 @@ module lpc_home_formal
     .san_home_bg_valid    (san_home_bg_valid),
     .san_home_bg          (san_home_bg),
     .home_san_bg_ready    (home_san_bg_ready),
-    .home_san_scrub_full  (home_san_scrub_full),
     .home_san_done_valid  (home_san_done_valid),
     .home_san_done        (home_san_done),
     .regs_home_qos        (regs_home_qos),

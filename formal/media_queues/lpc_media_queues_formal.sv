@@ -28,6 +28,7 @@ module lpc_media_queues_formal #(
 
   logic                    pick_valid;
   logic [EntryW-1:0]       pick_entry;
+  logic                    pick_background;
   logic                    empty;
   logic                    first_q = 1'b1;
   logic [HOME_ENTRIES-1:0] live_q;
@@ -49,6 +50,7 @@ module lpc_media_queues_formal #(
     .push_entry      (push_entry),
     .pick_valid      (pick_valid),
     .pick_entry      (pick_entry),
+    .pick_background (pick_background),
     .pick_take       (pick_take),
     .bypass_take     (bypass_take),
     .bypass_class    (bypass_class),
@@ -128,6 +130,9 @@ module lpc_media_queues_formal #(
     end
     if (rst_n) begin
       assert (pick_valid == ((count_q[NUM_HOSTS] != '0) || (host_ready_queued != '0)));
+    end
+    if (rst_n && pick_valid) begin
+      assert (pick_background == (picked_class == ClassW'(NUM_HOSTS)));
     end
   end
 

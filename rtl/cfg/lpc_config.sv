@@ -53,7 +53,6 @@ module lpc_config
   output logic           [NUM_MEDIA-1:0]                       san_home_bg_valid,
   output bg_op_t         [NUM_MEDIA-1:0]                       san_home_bg,
   input  logic           [NUM_MEDIA-1:0]                       home_san_bg_ready,
-  input  logic           [NUM_MEDIA-1:0]                       home_san_scrub_full,
   input  logic           [NUM_MEDIA-1:0]                       home_san_done_valid,
   input  bg_done_t       [NUM_MEDIA-1:0]                       home_san_done,
   output qos_host_cfg_t  [NUM_HOSTS-1:0]                       regs_home_qos,
@@ -481,7 +480,6 @@ module lpc_config
       .scrub_home_bg_valid  (san_home_bg_valid),
       .scrub_home_bg        (san_home_bg),
       .home_scrub_bg_ready  (home_san_bg_ready),
-      .home_scrub_rbuf_full (home_san_scrub_full),
       .home_scrub_done_valid(home_san_done_valid),
       .home_scrub_done      (home_san_done)
     );
@@ -489,15 +487,14 @@ module lpc_config
     logic unused_scrub;
 
     // Without the scrub the zero writes own the background channel
-    assign unused_scrub       = ^{regs_scrub_enable, regs_scrub_interval, regs_scrub_restart,
-                                  home_san_scrub_full};
-    assign san_home_bg_valid = san_scrub_bg_valid;
-    assign san_home_bg = san_scrub_bg;
+    assign unused_scrub       = ^{regs_scrub_enable, regs_scrub_interval, regs_scrub_restart};
+    assign san_home_bg_valid  = san_scrub_bg_valid;
+    assign san_home_bg        = san_scrub_bg;
     assign scrub_san_bg_ready = home_san_bg_ready;
-    assign scrub_regs_busy = 1'b0;
-    assign scrub_regs_line = '0;
-    assign scrub_regs_passes = '0;
-    assign scrub_regs_wrap = 1'b0;
+    assign scrub_regs_busy    = 1'b0;
+    assign scrub_regs_line    = '0;
+    assign scrub_regs_passes  = '0;
+    assign scrub_regs_wrap    = 1'b0;
   end
 
 endmodule

@@ -30,14 +30,13 @@ module lpc_scrub
   output logic     [NUM_MEDIA-1:0] scrub_home_bg_valid,
   output bg_op_t   [NUM_MEDIA-1:0] scrub_home_bg,
   input  logic     [NUM_MEDIA-1:0] home_scrub_bg_ready,
-  input  logic     [NUM_MEDIA-1:0] home_scrub_rbuf_full,
   input  logic     [NUM_MEDIA-1:0] home_scrub_done_valid,
   input  bg_done_t [NUM_MEDIA-1:0] home_scrub_done
 );
 
   localparam int unsigned LineW = EXTENT_SHIFT - LineOffsetW + $clog2(MEDIA_EXTENTS);
   localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
-  localparam int unsigned OutstandingW = $clog2(HomeEntries + 1);
+  localparam int unsigned OutstandingW = $clog2(HomeEntries + BgEntries + 1);
 
   logic [IntervalW-1:0] limit_q;
   logic [IntervalW-1:0] timer_q;
@@ -108,20 +107,14 @@ module lpc_scrub
     logic                    hold_q;
     logic                    hold_scrub_q;
     logic                    turn_scrub_q;
-    logic                    rbuf_full_q;
-    logic                    scrub_blocked;
     logic                    handshake;
     logic                    scrub_done;
     logic [OutstandingW-1:0] outstanding_q;
 
     // Alternate zero writes and reads
-    // The choice is held while the home waits. A waiting zero write goes ahead
-    // of a scrub read that the home cannot take for lack of read-buffer room,
-    // so zeroing never waits on the read-buffer pool.
-    assign scrub_blocked = rbuf_full_q && san_scrub_bg_valid[m];
-    assign select_scrub  = !scrub_blocked &&
-                           (hold_q ? hold_scrub_q :
-                                     (pending_q[m] && (!san_scrub_bg_valid[m] || turn_scrub_q)));
+    // The choice is held while the home waits.
+    assign select_scrub  = hold_q ? hold_scrub_q :
+                                    (pending_q[m] && (!san_scrub_bg_valid[m] || turn_scrub_q));
     assign handshake = scrub_home_bg_valid[m] && home_scrub_bg_ready[m];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -129,9 +122,7 @@ module lpc_scrub
         hold_q       <= 1'b0;
         hold_scrub_q <= 1'b0;
         turn_scrub_q <= 1'b0;
-        rbuf_full_q  <= 1'b0;
       end else begin
-        rbuf_full_q  <= home_scrub_rbuf_full[m];
         hold_q       <= scrub_home_bg_valid[m] && !home_scrub_bg_ready[m];
         hold_scrub_q <= select_scrub;
         if (handshake) begin

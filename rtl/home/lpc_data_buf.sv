@@ -36,12 +36,10 @@ module lpc_data_buf
   input  logic             disp_buf_slot_take,
   input  logic [HostW-1:0] disp_buf_slot_host,
   input  logic [ TagW-1:0] disp_buf_slot_tag,
-  input  logic             disp_buf_slot_background,
 
   // Slots given back
   output logic [NUM_HOSTS-1:0] buf_rquota_fill_free,
   output logic [NUM_HOSTS-1:0] buf_rquota_read_free,
-  output logic                 buf_rquota_bg_free,
 
   // R data into the buffer
   output logic             buf_disp_r_hold,
@@ -119,13 +117,10 @@ module lpc_data_buf
   logic                      slot_valid_q;
   logic [         HostW-1:0] slot_host_q       [READ_BUF_SLOTS];
   logic [          TagW-1:0] slot_tag_q        [READ_BUF_SLOTS];
-  logic                      slot_background_q [READ_BUF_SLOTS];
   logic [READ_BUF_SLOTS-1:0] slot_poison_q;
-  logic                      fill_background;
   logic                      fill_release;
   logic [        CountW-1:0] used_q;
   logic                      fill_free_q;
-  logic                      bg_free_q;
   logic [         HostW-1:0] fill_free_host_q;
   logic                      rread_free_q;
   logic [         HostW-1:0] rread_free_host_q;
@@ -266,13 +261,11 @@ module lpc_data_buf
   // Keep reserved slot fields
   always_ff @(posedge clk) begin
     if (disp_buf_slot_take) begin
-      slot_host_q[buf_disp_slot]       <= disp_buf_slot_host;
-      slot_tag_q[buf_disp_slot]        <= disp_buf_slot_tag;
-      slot_background_q[buf_disp_slot] <= disp_buf_slot_background;
+      slot_host_q[buf_disp_slot] <= disp_buf_slot_host;
+      slot_tag_q[buf_disp_slot]  <= disp_buf_slot_tag;
     end else if (trk_fwd_valid) begin
-      slot_host_q[buf_disp_slot]       <= trk_fwd.host;
-      slot_tag_q[buf_disp_slot]        <= trk_fwd.tag;
-      slot_background_q[buf_disp_slot] <= 1'b0;
+      slot_host_q[buf_disp_slot] <= trk_fwd.host;
+      slot_tag_q[buf_disp_slot]  <= trk_fwd.tag;
     end
   end
 
@@ -294,15 +287,13 @@ module lpc_data_buf
   );
 
   // Announce the fill
-  // A background read ends here and releases its slot.
-  assign fill_background     = disp_buf_rdata_valid && slot_background_q[fill_slot];
-  assign buf_rsp_fill_valid  = fill_any && !fill_background;
+  assign buf_rsp_fill_valid  = fill_any;
   assign buf_rsp_fill_slot   = fill_slot;
   assign buf_rsp_fill_host   = slot_host_q[fill_slot];
   assign buf_rsp_fill_tag    = slot_tag_q[fill_slot];
   assign buf_rsp_fill_poison = disp_buf_rdata_valid && disp_buf_rdata_poison;
   assign buf_rsp_fill_data   = disp_buf_rdata_valid ? disp_buf_rdata : copy_data_q;
-  assign fill_release        = fill_any && (fill_background || rsp_buf_fill_bypass);
+  assign fill_release        = fill_any && rsp_buf_fill_bypass;
 
   always_ff @(posedge clk) begin
     if (fill_any) begin
@@ -352,11 +343,9 @@ module lpc_data_buf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_free_q  <= 1'b0;
-      bg_free_q    <= 1'b0;
       rread_free_q <= 1'b0;
     end else begin
-      fill_free_q  <= fill_release && !fill_background;
-      bg_free_q    <= fill_release && fill_background;
+      fill_free_q  <= fill_release;
       rread_free_q <= rsp_buf_rread_valid;
     end
   end
@@ -371,8 +360,6 @@ module lpc_data_buf
   end
 
   // Name hosts of freed slots
-  assign buf_rquota_bg_free = bg_free_q;
-
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     assign buf_rquota_fill_free[h] = fill_free_q && (fill_free_host_q == HostW'(h));
     assign buf_rquota_read_free[h] = rread_free_q && (rread_free_host_q == HostW'(h));

@@ -51,7 +51,6 @@ module lpc_home
   input  logic     san_home_bg_valid,
   input  bg_op_t   san_home_bg,
   output logic     home_san_bg_ready,
-  output logic     home_san_scrub_full,
   output logic     home_san_done_valid,
   output bg_done_t home_san_done,
 
@@ -228,10 +227,8 @@ module lpc_home
   logic     [    NUM_HOSTS-1:0] quota_arb_full;
   logic     [    NUM_HOSTS-1:0] rquota_arb_full;
   logic                         quota_arb_bg_full;
-  logic                         rquota_arb_bg_hold;
   logic     [    NUM_HOSTS-1:0] buf_rquota_fill_free;
   logic     [    NUM_HOSTS-1:0] buf_rquota_read_free;
-  logic                         buf_rquota_bg_free;
 
   // Source arbiter
   lpc_home_arb #(
@@ -248,7 +245,7 @@ module lpc_home
     .home_xbar_req_pop        (home_xbar_req_pop),
     .quota_arb_full           (quota_arb_full),
     .rquota_arb_full          (rquota_arb_full),
-    .quota_arb_bg_full        (rquota_arb_bg_hold),
+    .quota_arb_bg_full        (quota_arb_bg_full),
     .xbar_home_birsp_valid    (xbar_home_birsp_valid),
     .xbar_home_birsp          (xbar_home_birsp),
     .home_xbar_birsp_pop      (home_xbar_birsp_pop),
@@ -527,7 +524,6 @@ module lpc_home
     .xbar_home_drs_ready   (xbar_home_drs_ready),
     .buf_rquota_fill_free  (buf_rquota_fill_free),
     .buf_rquota_read_free  (buf_rquota_read_free),
-    .buf_rquota_bg_free    (buf_rquota_bg_free),
     .regs_home_qos         (regs_home_qos),
     .regs_home_level       (regs_home_level),
     .disp_ras_err_valid    (home_ras_err_valid[1]),
@@ -605,17 +601,11 @@ module lpc_home
     .regs_home_qos       (regs_home_qos),
     .arb_rquota_pop      (home_xbar_req_pop),
     .xbar_rquota_opcode  (xbar_rquota_opcode),
-    .arb_rquota_bg_take  (home_san_bg_ready),
-    .san_rquota_bg_kind  (san_home_bg.kind),
-    .quota_rquota_bg_full(quota_arb_bg_full),
     .buf_rquota_fill_free(buf_rquota_fill_free),
     .buf_rquota_read_free(buf_rquota_read_free),
-    .buf_rquota_bg_free  (buf_rquota_bg_free),
     .trk_rquota_drs_valid(pipe_rsp_drs_valid),
     .trk_rquota_drs_host (pipe_rsp_drs.host),
-    .rquota_arb_full     (rquota_arb_full),
-    .rquota_arb_bg_hold  (rquota_arb_bg_hold),
-    .rquota_san_bg_full  (home_san_scrub_full)
+    .rquota_arb_full     (rquota_arb_full)
   );
 
   // The tracker's own level is replaced by the level unit's

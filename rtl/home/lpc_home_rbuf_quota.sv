@@ -10,28 +10,20 @@ module lpc_home_rbuf_quota
   input logic                          rst_n,
   input qos_host_cfg_t [NUM_HOSTS-1:0] regs_home_qos,
 
-  // Heads popped and background ops taken
-  input logic     [NUM_HOSTS-1:0] arb_rquota_pop,
-  input opcode_e  [NUM_HOSTS-1:0] xbar_rquota_opcode,
-  input logic                     arb_rquota_bg_take,
-  input bg_kind_e                 san_rquota_bg_kind,
-
-  // Tracker pool of background ops
-  input logic quota_rquota_bg_full,
+  // Heads popped
+  input logic    [NUM_HOSTS-1:0] arb_rquota_pop,
+  input opcode_e [NUM_HOSTS-1:0] xbar_rquota_opcode,
 
   // Slots given back
   input logic [NUM_HOSTS-1:0] buf_rquota_fill_free,
   input logic [NUM_HOSTS-1:0] buf_rquota_read_free,
-  input logic                 buf_rquota_bg_free,
 
   // Slotless DRS from the tracker
   input logic             trk_rquota_drs_valid,
   input logic [HostW-1:0] trk_rquota_drs_host,
 
   // Full flags
-  output logic [NUM_HOSTS-1:0] rquota_arb_full,
-  output logic                 rquota_arb_bg_hold,
-  output logic                 rquota_san_bg_full
+  output logic [NUM_HOSTS-1:0] rquota_arb_full
 );
 
   localparam int unsigned FreeW = 2;
@@ -39,12 +31,9 @@ module lpc_home_rbuf_quota
   logic [NUM_HOSTS-1:0]                 read_take;
   logic [NUM_HOSTS-1:0]                 read_drop;
   logic [NUM_HOSTS-1:0][     FreeW-1:0] read_free_q;
-  logic                                 bg_free_q;
+  logic                                 unused_background_full;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_quota;
   logic [NUM_HOSTS-1:0][RbufQuotaW-1:0] cfg_reserve;
-  logic                                 background_full;
-  logic                                 scrub_read;
-  logic                                 scrub_take;
 
   // Decode the events per host
   // A read holds its room from the take until its slot is given back, or until
@@ -54,20 +43,11 @@ module lpc_home_rbuf_quota
     assign read_drop[h] = trk_rquota_drs_valid && (trk_rquota_drs_host == HostW'(h));
   end
 
-  // Hold closed background ops
-  // A scrub read needs both pools open, and only a scrub read takes a slot.
-  assign scrub_read         = (san_rquota_bg_kind == BG_SCRUB_READ);
-  assign scrub_take         = arb_rquota_bg_take && scrub_read;
-  assign rquota_arb_bg_hold = quota_rquota_bg_full || (scrub_read && background_full);
-  assign rquota_san_bg_full = background_full;
-
   // Register the room given back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_free_q <= '0;
-      bg_free_q   <= 1'b0;
     end else begin
-      bg_free_q <= buf_rquota_bg_free;
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         read_free_q[h] <= FreeW'(buf_rquota_fill_free[h]) + FreeW'(buf_rquota_read_free[h]) +
                           FreeW'(read_drop[h]);
@@ -94,16 +74,18 @@ module lpc_home_rbuf_quota
     .cfg_reserve    (cfg_reserve),
     .unit_take      (read_take),
     .unit_free      (read_free_q),
-    .background_take(scrub_take),
-    .background_free(FreeW'(bg_free_q)),
+    .background_take(1'b0),
+    .background_free('0),
     .reserve_full   (rquota_arb_full),
-    .background_full(background_full)
+    .background_full(unused_background_full)
   );
 
-  // Only the limits of the read buffer are used here
+  // Only the limits of the read buffer are used here. Scrub reads take no slot,
+  // so the background class stays empty and its flag is not needed.
   logic unused_rquota_cfg;
   assign unused_rquota_cfg = ^{regs_home_qos[NUM_HOSTS-1].tracker_quota,
                                regs_home_qos[NUM_HOSTS-1].tracker_reserve,
-                               regs_home_qos[NUM_HOSTS-1].weight};
+                               regs_home_qos[NUM_HOSTS-1].weight,
+                               unused_background_full};
 
 endmodule

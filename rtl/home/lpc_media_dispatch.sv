@@ -43,7 +43,6 @@ module lpc_media_dispatch
   output logic             disp_buf_slot_take,
   output logic [HostW-1:0] disp_buf_slot_host,
   output logic [ TagW-1:0] disp_buf_slot_tag,
-  output logic             disp_buf_slot_background,
 
   // R data into the read buffer
   input  logic             buf_disp_r_hold,
@@ -115,10 +114,12 @@ module lpc_media_dispatch
   logic                  rd_bypass;
   logic                  rq_pick_valid;
   logic [    EntryW-1:0] rq_pick_entry;
+  logic                  rq_pick_background;
   logic                  rq_empty;
   logic                  ar_free;
   logic                  ar_from_queue;
   logic                  ar_load;
+  logic                  ar_background;
   logic [    EntryW-1:0] ar_entry;
   logic [MediaLineW-1:0] side_ar_line;
 
@@ -126,6 +127,7 @@ module lpc_media_dispatch
   logic                  wq_pick_valid;
   logic [    EntryW-1:0] wq_pick_entry;
   logic                  unused_wq_empty;
+  logic                  unused_wq_background;
   logic                  aw_load;
   logic [MediaLineW-1:0] side_aw_line;
   logic                  side_aw_poison;
@@ -165,36 +167,36 @@ module lpc_media_dispatch
     .EXTENT_SHIFT (EXTENT_SHIFT),
     .MEDIA_EXTENTS(MEDIA_EXTENTS)
   ) u_side (
-    .clk                     (clk),
-    .pipe_disp_valid         (pipe_disp_valid),
-    .pipe_disp               (pipe_disp),
-    .rd_bypass               (rd_bypass),
-    .rq_pick_entry           (rq_pick_entry),
-    .side_ar_line            (side_ar_line),
-    .disp_buf_slot_host      (disp_buf_slot_host),
-    .disp_buf_slot_tag       (disp_buf_slot_tag),
-    .disp_buf_slot_background(disp_buf_slot_background),
-    .wq_pick_entry           (wq_pick_entry),
-    .side_aw_line            (side_aw_line),
-    .side_aw_poison          (side_aw_poison),
-    .rd_done_entry_q         (rd_done_entry_q),
-    .side_rd_host            (side_rd_host),
-    .side_rd_tag             (side_rd_tag),
-    .side_rd_line            (side_rd_line),
-    .side_rd_background      (side_rd_background),
-    .wr_done_entry_q         (wr_done_entry_q),
-    .side_wr_host            (side_wr_host),
-    .side_wr_tag             (side_wr_tag),
-    .side_wr_line            (side_wr_line),
-    .side_wr_background      (side_wr_background)
+    .clk               (clk),
+    .pipe_disp_valid   (pipe_disp_valid),
+    .pipe_disp         (pipe_disp),
+    .rd_bypass         (rd_bypass),
+    .rq_pick_entry     (rq_pick_entry),
+    .side_ar_line      (side_ar_line),
+    .disp_buf_slot_host(disp_buf_slot_host),
+    .disp_buf_slot_tag (disp_buf_slot_tag),
+    .wq_pick_entry     (wq_pick_entry),
+    .side_aw_line      (side_aw_line),
+    .side_aw_poison    (side_aw_poison),
+    .rd_done_entry_q   (rd_done_entry_q),
+    .side_rd_host      (side_rd_host),
+    .side_rd_tag       (side_rd_tag),
+    .side_rd_line      (side_rd_line),
+    .side_rd_background(side_rd_background),
+    .wr_done_entry_q   (wr_done_entry_q),
+    .side_wr_host      (side_wr_host),
+    .side_wr_tag       (side_wr_tag),
+    .side_wr_line      (side_wr_line),
+    .side_wr_background(side_wr_background)
   );
 
-  // Read queues. Every read took its read-buffer room when the home took it,
-  // so only a free slot is needed at AR.
+  // Read queues. Every host read took its read-buffer room when the home took
+  // it, so only a free slot is needed at AR. A scrub read needs none, and scrub
+  // reads are the only reads in the background queue.
   assign rd_bypass       = pipe_disp_valid && !pipe_disp.write && rq_empty && ar_free &&
-                           buf_disp_slot_valid;
+                           (buf_disp_slot_valid || pipe_disp.background);
   assign rd_push = pipe_disp_valid && !pipe_disp.write && !rd_bypass;
-  assign ar_from_queue = rq_pick_valid && ar_free && buf_disp_slot_valid;
+  assign ar_from_queue = rq_pick_valid && ar_free && (buf_disp_slot_valid || rq_pick_background);
   assign ar_load = rd_bypass || ar_from_queue;
 
   lpc_media_queues #(
@@ -210,6 +212,7 @@ module lpc_media_dispatch
     .push_entry      (disp_entry),
     .pick_valid      (rq_pick_valid),
     .pick_entry      (rq_pick_entry),
+    .pick_background (rq_pick_background),
     .pick_take       (ar_from_queue),
     .bypass_take     (rd_bypass),
     .bypass_class    (disp_class),
@@ -219,9 +222,10 @@ module lpc_media_dispatch
   // Select the AR source
   // The bypass runs only while every read queue is empty.
   assign ar_entry = rd_bypass ? disp_entry : rq_pick_entry;
+  assign ar_background = rd_bypass ? pipe_disp.background : rq_pick_background;
 
   // Reserve the slot
-  assign disp_buf_slot_take = ar_load;
+  assign disp_buf_slot_take = ar_load && !ar_background;
 
   // Read path
   lpc_media_read #(
@@ -235,6 +239,7 @@ module lpc_media_dispatch
     .rst_n                (rst_n),
     .ar_free              (ar_free),
     .ar_load              (ar_load),
+    .ar_background        (ar_background),
     .ar_entry             (ar_entry),
     .side_ar_line         (side_ar_line),
     .buf_disp_slot        (buf_disp_slot),
@@ -279,6 +284,7 @@ module lpc_media_dispatch
     .push_entry      (disp_entry),
     .pick_valid      (wq_pick_valid),
     .pick_entry      (wq_pick_entry),
+    .pick_background (unused_wq_background),
     .pick_take       (aw_load),
     .bypass_take     (1'b0),
     .bypass_class    (disp_class),
@@ -366,8 +372,9 @@ module lpc_media_dispatch
 
   assign disp_level_queued = QueuedW'(queued_q);
 
-  // The write queues are never bypassed, so their empty flag is not needed.
+  // The write queues are never bypassed and hold no read, so their empty and
+  // background flags are not needed.
   logic unused_dispatch;
-  assign unused_dispatch = unused_wq_empty;
+  assign unused_dispatch = unused_wq_empty ^ unused_wq_background;
 
 endmodule

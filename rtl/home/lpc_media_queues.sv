@@ -17,6 +17,7 @@ module lpc_media_queues
   input  logic [   EntryW-1:0]              push_entry,
   output logic                              pick_valid,
   output logic [   EntryW-1:0]              pick_entry,
+  output logic                              pick_background,
   input  logic                              pick_take,
   input  logic                              bypass_take,
   input  logic [   ClassW-1:0]              bypass_class,
@@ -32,7 +33,6 @@ module lpc_media_queues
   logic [ NUM_HOSTS-1:0] host_req;
   logic                  background_req;
   logic [    ClassW-1:0] pick_class;
-  logic                  pick_background;
   logic [HostIndexW-1:0] pick_host;
   logic [HostIndexW-1:0] rr_index;
   logic [ NUM_HOSTS-1:0] above_last;

@@ -11,7 +11,9 @@ module lpc_media_read
   localparam int unsigned AXI_ADDR_W     = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS),
   localparam int unsigned MediaLineW     = AXI_ADDR_W - LineOffsetW,
   localparam int unsigned SlotW          = $clog2(READ_BUF_SLOTS),
-  localparam int unsigned EntryW         = $clog2(HOME_ENTRIES)
+  localparam int unsigned EntryW         = $clog2(HOME_ENTRIES),
+  localparam int unsigned ReadNodes      = READ_BUF_SLOTS + HOME_ENTRIES,
+  localparam int unsigned NodeW          = $clog2(ReadNodes)
 ) (
   input logic clk,
   input logic rst_n,
@@ -19,6 +21,7 @@ module lpc_media_read
   // AR issue
   output logic                  ar_free,
   input  logic                  ar_load,
+  input  logic                  ar_background,
   input  logic [    EntryW-1:0] ar_entry,
   input  logic [MediaLineW-1:0] side_ar_line,
   input  logic [     SlotW-1:0] buf_disp_slot,
@@ -64,7 +67,7 @@ module lpc_media_read
   logic                      ar_valid_q;
   logic [MEDIA_ID_WIDTH-1:0] ar_id_q;
   logic [    AXI_ADDR_W-1:0] ar_addr_q;
-  logic [         SlotW-1:0] ar_slot_q;
+  logic [         NodeW-1:0] ar_node_q;
   logic                      ar_handshake;
 
   logic                      r_ready_q;
@@ -74,6 +77,8 @@ module lpc_media_read
   logic [         DataW-1:0] r_data_q;
   logic                      r_error_q;
   logic [    MediaUserW-1:0] r_user_q;
+  logic [         NodeW-1:0] r_node;
+  logic                      r_background;
   logic [         SlotW-1:0] r_slot;
   logic                      r_poison;
   logic [       IdCount-1:0] rd_id_busy;
@@ -89,12 +94,14 @@ module lpc_media_read
     end
   end
 
-  // The media ID is the low line bits, so ops on one line keep their order.
+  // The media ID is the low line bits, so ops on one line keep their order. A
+  // scrub read has no slot and is numbered by its entry after the slots instead.
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      ar_id_q   <= side_ar_line[MEDIA_ID_WIDTH-1:0];
+      ar_id_q <= side_ar_line[MEDIA_ID_WIDTH-1:0];
       ar_addr_q <= {side_ar_line, {LineOffsetW{1'b0}}};
-      ar_slot_q <= buf_disp_slot;
+      ar_node_q <= ar_background ? NodeW'(READ_BUF_SLOTS) + NodeW'(ar_entry) :
+                                   NodeW'(buf_disp_slot);
     end
   end
 
@@ -108,7 +115,7 @@ module lpc_media_read
 
   // Map slots to entries
   always_ff @(posedge clk) begin
-    if (ar_load) begin
+    if (ar_load && !ar_background) begin
       slot_entry_q[buf_disp_slot] <= ar_entry;
     end
   end
@@ -116,16 +123,16 @@ module lpc_media_read
   // Read order per ID
   lpc_linked_fifos #(
     .KEYS (IdCount),
-    .NODES(READ_BUF_SLOTS)
+    .NODES(ReadNodes)
   ) u_read_ids (
     .clk       (clk),
     .rst_n     (rst_n),
     .push_valid(ar_handshake),
     .push_key  (ar_id_q),
-    .push_node (ar_slot_q),
+    .push_node (ar_node_q),
     .pop_valid (r_valid_q),
     .pop_key   (r_id_q),
-    .pop_node  (r_slot),
+    .pop_node  (r_node),
     .nonempty  (rd_id_busy)
   );
 
@@ -160,9 +167,11 @@ module lpc_media_read
     end
   end
 
-  // Fill the read buffer
+  // Fill the read buffer, scrub data is dropped here
+  assign r_background          = (r_node >= NodeW'(READ_BUF_SLOTS));
+  assign r_slot                = SlotW'(r_node);
   assign r_poison              = r_user_q[0] || r_error_q;
-  assign disp_buf_rdata_valid  = r_valid_q;
+  assign disp_buf_rdata_valid  = r_valid_q && !r_background;
   assign disp_buf_rdata_slot   = r_slot;
   assign disp_buf_rdata        = r_data_q;
   assign disp_buf_rdata_poison = r_poison;
@@ -182,7 +191,8 @@ module lpc_media_read
 
   always_ff @(posedge clk) begin
     if (r_valid_q) begin
-      rd_done_entry_q <= slot_entry_q[r_slot];
+      rd_done_entry_q <= r_background ? EntryW'(r_node - NodeW'(READ_BUF_SLOTS)) :
+                                        slot_entry_q[r_slot];
     end
   end
 

@@ -22,7 +22,6 @@ module lpc_media_side
   output logic [MediaLineW-1:0] side_ar_line,
   output logic [     HostW-1:0] disp_buf_slot_host,
   output logic [      TagW-1:0] disp_buf_slot_tag,
-  output logic                  disp_buf_slot_background,
 
   // AW read port
   input  logic [    EntryW-1:0] wq_pick_entry,
@@ -95,29 +94,29 @@ module lpc_media_side
   end
 
   // Read for AR
-  assign ar_side                  = rd_bypass ? disp_side : queue_side;
-  assign side_ar_line             = ar_side.line[MediaLineW-1:0];
-  assign disp_buf_slot_host       = ar_side.host;
-  assign disp_buf_slot_tag        = ar_side.tag;
-  assign disp_buf_slot_background = ar_side.background;
+  assign ar_side            = rd_bypass ? disp_side : queue_side;
+  assign side_ar_line       = ar_side.line[MediaLineW-1:0];
+  assign disp_buf_slot_host = ar_side.host;
+  assign disp_buf_slot_tag  = ar_side.tag;
 
   // Read for AW
-  assign side_aw_line             = aw_side.line[MediaLineW-1:0];
-  assign side_aw_poison           = aw_side.poison;
+  assign side_aw_line       = aw_side.line[MediaLineW-1:0];
+  assign side_aw_poison     = aw_side.poison;
 
   // Read for error records
-  assign side_rd_host             = rd_side.host;
-  assign side_rd_tag              = rd_side.tag;
-  assign side_rd_line             = rd_side.line;
-  assign side_rd_background       = rd_side.background;
-  assign side_wr_host             = wr_side.host;
-  assign side_wr_tag              = wr_side.tag;
-  assign side_wr_line             = wr_side.line;
-  assign side_wr_background       = wr_side.background;
+  assign side_rd_host       = rd_side.host;
+  assign side_rd_tag        = rd_side.tag;
+  assign side_rd_line       = rd_side.line;
+  assign side_rd_background = rd_side.background;
+  assign side_wr_host       = wr_side.host;
+  assign side_wr_tag        = wr_side.tag;
+  assign side_wr_line       = wr_side.line;
+  assign side_wr_background = wr_side.background;
 
   // Fields that a port does not use, and op fields kept elsewhere
   logic unused_side;
-  assign unused_side = ar_side.poison ^ (^aw_side.host) ^ (^aw_side.tag) ^ aw_side.background ^
+  assign unused_side = ar_side.poison ^ ar_side.background ^ (^aw_side.host) ^ (^aw_side.tag) ^
+                       aw_side.background ^
                        (^ar_side.line) ^ (^aw_side.line) ^ rd_side.poison ^ wr_side.poison ^
                        pipe_disp.write ^ (^pipe_disp.entry);
 

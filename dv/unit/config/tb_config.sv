@@ -143,9 +143,7 @@ module tb_config
   logic        [NUM_MEDIA-1:0]                   san_home_bg_valid;
   bg_op_t      [NUM_MEDIA-1:0]                   san_home_bg;
   logic        [NUM_MEDIA-1:0]                   home_san_bg_ready;
-  logic        [NUM_MEDIA-1:0]                   home_san_scrub_full;
   logic        [NUM_MEDIA-1:0]                   home_bg_ready_q;
-  bit                                            scrub_full [NUM_MEDIA];
   logic        [NUM_MEDIA-1:0]                   home_san_done_valid;
   bg_done_t    [NUM_MEDIA-1:0]                   home_san_done;
   logic        [NUM_HOSTS-1:0][             3:0] regs_home_weight;
@@ -204,7 +202,6 @@ module tb_config
     .san_home_bg_valid    (san_home_bg_valid),
     .san_home_bg          (san_home_bg),
     .home_san_bg_ready    (home_san_bg_ready),
-    .home_san_scrub_full  (home_san_scrub_full),
     .home_san_done_valid  (home_san_done_valid),
     .home_san_done        (home_san_done),
     .regs_home_qos        (regs_home_qos),
@@ -439,11 +436,9 @@ module tb_config
     zero_inflight[g]--;
   endfunction
 
-  // Home models. Like a home, a model takes no scrub read while it reports its
-  // read-buffer pool closed.
+  // Home models
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home
-    assign home_san_bg_ready[m] = home_bg_ready_q[m] &&
-                                  !(home_san_scrub_full[m] && san_home_bg[m].kind == BG_SCRUB_READ);
+    assign home_san_bg_ready[m] = home_bg_ready_q[m];
 
     int unsigned pending_line[$];
     longint      pending_due [$];
@@ -453,7 +448,6 @@ module tb_config
       if (!rst_n) begin
         home_cap_cfg_ready[m]    <= 1'b0;
         home_bg_ready_q[m]       <= 1'b0;
-        home_san_scrub_full[m]   <= 1'b0;
         home_san_done_valid[m]   <= 1'b0;
         home_san_done[m]         <= '0;
         home_cap_drain_valid[m]  <= 1'b0;
@@ -463,8 +457,7 @@ module tb_config
         pending_scrub.delete();
       end else begin
         home_cap_cfg_ready[m] <= ($urandom_range(0, 99) < cfg_ready_pct);
-        home_bg_ready_q[m]     <= ($urandom_range(0, 99) < bg_ready_pct);
-        home_san_scrub_full[m] <= scrub_full[m];
+        home_bg_ready_q[m]    <= ($urandom_range(0, 99) < bg_ready_pct);
 
         if (cap_home_cfg_valid[m] && home_cap_cfg_ready[m]) begin
           home_cfg(m, cap_home_cfg[m]);

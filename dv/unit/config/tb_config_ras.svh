@@ -378,25 +378,6 @@
       end
       scrub_check_run(2, 1'b0, 0, "beside zeroing");
       apb_write(AddrIrqStatus, 32'h3F);
-
-      // Zeroing passes a scrub read that home 0 cannot take for read-buffer room
-      g = free_run(0, 1);
-      if (g < 0) fail("no FREE extent on home 0 for the closed read buffer case");
-      zero_before = int'(zero_writes);
-      scrub_full[0] = 1'b1;
-      apb_write(AddrScrubControl, 32'h3);
-      mb_check(CmdAddExtent, longint'(g), 1, 1, 1'b0);
-      mb_check(CmdReleaseExtent, longint'(g), 1, 0, 1'b0);
-      wait_sanitize_idle(longint'(Lines) * 8 + 4000);
-      $display("  %0d zero writes with the read buffer of home 0 closed to scrub reads",
-               int'(zero_writes) - zero_before);
-      if (int'(zero_writes) - zero_before != int'(Lines)) begin
-        fail($sformatf("%0d zero writes past a waiting scrub read, expected %0d",
-                       int'(zero_writes) - zero_before, Lines));
-      end
-      scrub_full[0] = 1'b0;
-      scrub_stop();
-      apb_write(AddrIrqStatus, 32'h3F);
     end
     bg_ready_pct = 80;
   endtask

@@ -74,7 +74,6 @@ module tb_home
   logic                                 san_home_bg_valid;
   bg_op_t                               san_home_bg;
   logic                                 home_san_bg_ready;
-  logic                                 home_san_scrub_full;
   logic                                 home_san_done_valid;
   bg_done_t                             home_san_done;
   logic       [     NUM_HOSTS-1:0][3:0] regs_home_weight;
@@ -170,7 +169,6 @@ module tb_home
     .san_home_bg_valid    (san_home_bg_valid),
     .san_home_bg          (san_home_bg),
     .home_san_bg_ready    (home_san_bg_ready),
-    .home_san_scrub_full  (home_san_scrub_full),
     .home_san_done_valid  (home_san_done_valid),
     .home_san_done        (home_san_done),
     .regs_home_qos        (regs_home_qos),
@@ -1039,7 +1037,7 @@ module tb_home
   // Every host holds back its NDR credits with the request entries full of its
   // writes. The background entry must still take zero writes one after another.
   // Then every host holds back its DRS credits with every read-buffer slot
-  // held, and a scrub read must wait with the home's scrub flag set.
+  // held, and a scrub read, which takes no slot, must still be taken and complete.
   task automatic test_bg_hold();
     localparam int Zeros = 6;
     localparam int TakeLimit = 400;
@@ -1100,42 +1098,41 @@ module tb_home
       void'(new_req(k % NUM_HOSTS, OP_RD, ExtentLines + k));
     end
     idle(800);
-    if (!home_san_scrub_full) begin
-      fail("scrub flag low with every read-buffer slot held");
-    end
-    scrub_done = bg_scrub_done;
-    offer_bg(BG_SCRUB_READ, 40, 200, waited);
-    if (waited < 200) begin
-      fail("scrub read taken with every read-buffer slot held");
+    $display("[%0d] background hold: %0d read-buffer slots free", cycle,
+             $countones(u_home.u_media.u_data_buf.slot_free_q));
+    if (u_home.u_media.u_data_buf.slot_free_q != '0) begin
+      fail("read-buffer slots left free while every host holds its DRS credits");
     end
 
-    // Zero writes still pass while the scrub read cannot be taken
-    zero_done = bg_zero_done;
+    // Scrub reads and zero writes still pass with every slot held
+    scrub_done = bg_scrub_done;
+    zero_done  = bg_zero_done;
     for (int k = 0; k < 2; k++) begin
+      offer_bg(BG_SCRUB_READ, 40 + k, TakeLimit, waited);
+      if (waited >= TakeLimit) begin
+        fail($sformatf("scrub read %0d not taken in %0d cycles with every read-buffer slot held",
+                       k, TakeLimit));
+      end
       offer_bg(BG_ZERO_WRITE, k, TakeLimit, waited);
       if (waited >= TakeLimit) begin
         fail("zero write not taken while the read buffer is full");
       end
     end
     idle(200);
+    $display("[%0d] background hold: %0d scrub reads and %0d zero writes done with the read buffer full",
+             cycle, bg_scrub_done - scrub_done, bg_zero_done - zero_done);
+    if (bg_scrub_done - scrub_done != 2) begin
+      fail("scrub reads did not complete while the read buffer was full");
+    end
     if (bg_zero_done - zero_done != 2) begin
       fail("zero writes did not complete while the read buffer was full");
     end
 
-    // Release the slots, and the scrub read is taken and completes
+    // Return the credits and drain
     for (int h = 0; h < NUM_HOSTS; h++) begin
       drs_hold[h] = 1'b0;
     end
-    offer_bg(BG_SCRUB_READ, 40, 2000, waited);
-    if (waited >= 2000) begin
-      fail("scrub read not taken after the hosts returned their DRS credits");
-    end
     drain("background hold: the hosts return their DRS credits");
-    idle(200);
-    $display("[%0d] background hold: scrub read done %0b", cycle, bg_scrub_done == scrub_done + 1);
-    if (bg_scrub_done != scrub_done + 1) begin
-      fail("scrub read did not complete");
-    end
   endtask
 
   // A host that holds its DRS credits and reads the lines another host writes

@@ -141,7 +141,6 @@ module tb_media
   logic                            disp_buf_slot_take;
   logic [HostW-1:0]                disp_buf_slot_host;
   logic [TagW-1:0]                 disp_buf_slot_tag;
-  logic                            disp_buf_slot_background;
   logic                            disp_buf_rdata_valid;
   logic [SlotW-1:0]                disp_buf_rdata_slot;
   logic [DataW-1:0]                disp_buf_rdata;
@@ -149,7 +148,6 @@ module tb_media
   logic [$clog2(HOME_ENTRIES+1)-1:0] disp_level_queued;
   logic [NUM_HOSTS-1:0]            buf_rquota_fill_free;
   logic [NUM_HOSTS-1:0]            buf_rquota_read_free;
-  logic                            buf_rquota_bg_free;
   logic                            buf_rsp_fill_valid;
   logic [SlotW-1:0]                buf_rsp_fill_slot;
   logic [HostW-1:0]                buf_rsp_fill_host;
@@ -223,7 +221,6 @@ module tb_media
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
-    .disp_buf_slot_background(disp_buf_slot_background),
     .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
@@ -269,7 +266,7 @@ module tb_media
 
   // Dispatch outputs that the media testbench does not check
   logic unused_dispatch;
-  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop, buf_rquota_bg_free};
+  assign unused_dispatch = ^{disp_level_queued, disp_ras_drop};
 
   lpc_data_buf #(
     .NUM_HOSTS     (NUM_HOSTS),
@@ -296,10 +293,8 @@ module tb_media
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
-    .disp_buf_slot_background(disp_buf_slot_background),
     .buf_rquota_fill_free    (buf_rquota_fill_free),
     .buf_rquota_read_free    (buf_rquota_read_free),
-    .buf_rquota_bg_free      (buf_rquota_bg_free),
     .buf_disp_r_hold         (buf_disp_r_hold),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
@@ -427,6 +422,7 @@ module tb_media
 
   // Statistics
   int unsigned reads_sent;
+  int unsigned background_reads_done;
   int unsigned writes_sent;
   int unsigned background_sent;
   int unsigned forwards_sent;
@@ -609,6 +605,8 @@ module tb_media
         entries[e].busy = 1'b0;
         if (!entries[e].background) begin
           host_entries[entries[e].host]--;
+        end else begin
+          background_reads_done++;
         end
         last_progress = cycle;
       end
@@ -1418,6 +1416,53 @@ module tb_media
     drain("held");
   endtask
 
+  // Directed: host 0 holds every read-buffer slot with no DRS room, and scrub
+  // reads, which take no slot, must still reach media and complete
+  task automatic full_buffer_phase();
+    int unsigned waited;
+    int unsigned done_before;
+    int unsigned full_cycles;
+    $display("[%0d] full buffer: host 0 fills the read buffer with no DRS room", cycle);
+    held_host   = 0;
+    forced_host = 0;
+    set_rbuf_quota(0, READ_BUF_SLOTS);
+    set_knobs(100, 0, 0, 0, 0, 100, 100, 1, 40, 0, 100);
+    traffic_on = 1'b1;
+    waited     = 0;
+    while (u_data_buf.slot_free_q != '0 && waited < StallCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_data_buf.slot_free_q != '0) begin
+      fail($sformatf("full buffer: %0d read-buffer slots still free after %0d cycles",
+                     $countones(u_data_buf.slot_free_q), StallCycles));
+    end
+
+    // Mix scrub reads into host 0's reads, which take back any slot that the DRS
+    // stage frees
+    done_before    = background_reads_done;
+    full_cycles    = 0;
+    background_pct = 50;
+    repeat (400) begin
+      @(posedge clk);
+      full_cycles += 32'(u_data_buf.slot_free_q == '0);
+    end
+    background_pct = 0;
+    $display("[%0d] full buffer: %0d scrub reads done in 400 cycles, %0d of them with every slot held",
+             cycle, background_reads_done - done_before, full_cycles);
+    if (background_reads_done - done_before < 4 || full_cycles < 350) begin
+      fail($sformatf("full buffer: %0d scrub reads done, every slot held in %0d of 400 cycles",
+                     background_reads_done - done_before, full_cycles));
+    end
+
+    // Return the DRS room and drain
+    held_host   = -1;
+    forced_host = -1;
+    set_knobs(0, 0, 0, 0, 0, 100, 100, 1, 40, 0, 100);
+    drain("full buffer");
+    set_rbuf_quota(0, reset_quota(READ_BUF_SLOTS));
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) begin
@@ -1442,6 +1487,7 @@ module tb_media
     age_host_ars       = 0;
     traffic_on         = 1'b0;
     latency_samples    = 0;
+    background_reads_done = 0;
     ar_latency_max     = 0;
     drs_latency_max    = 0;
     last_progress      = 0;
@@ -1467,6 +1513,7 @@ module tb_media
     weight_phase();
     age_phase();
     held_phase();
+    full_buffer_phase();
     random_phase("random", CYCLES / 2, 1'b0);
     random_phase("reset", CYCLES / 2, 1'b1);
 

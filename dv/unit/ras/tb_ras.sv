@@ -61,7 +61,6 @@ module tb_ras
   logic                                  disp_buf_slot_take;
   logic          [HostW-1:0]             disp_buf_slot_host;
   logic          [TagW-1:0]              disp_buf_slot_tag;
-  logic                                  disp_buf_slot_background;
   logic                                  disp_buf_rdata_valid;
   logic          [SlotW-1:0]             disp_buf_rdata_slot;
   logic          [DataW-1:0]             disp_buf_rdata;
@@ -131,7 +130,6 @@ module tb_ras
     .disp_buf_slot_take      (disp_buf_slot_take),
     .disp_buf_slot_host      (disp_buf_slot_host),
     .disp_buf_slot_tag       (disp_buf_slot_tag),
-    .disp_buf_slot_background(disp_buf_slot_background),
     .buf_disp_r_hold         (1'b0),
     .disp_buf_rdata_valid    (disp_buf_rdata_valid),
     .disp_buf_rdata_slot     (disp_buf_rdata_slot),
@@ -178,7 +176,7 @@ module tb_ras
   // Outputs that the RAS testbench does not check
   logic unused_outputs;
   assign unused_outputs = ^{disp_trk_rd_done_valid, disp_trk_rd_done_entry, disp_buf_wread_valid,
-                            disp_buf_slot_host, disp_buf_slot_tag, disp_buf_slot_background,
+                            disp_buf_slot_host, disp_buf_slot_tag,
                             disp_buf_rdata_valid, disp_buf_rdata_slot, disp_buf_rdata,
                             disp_buf_rdata_poison, disp_level_queued, home_regs_corrected,
                             media_awaddr, media_awlen, media_awsize, media_awburst, media_wdata,

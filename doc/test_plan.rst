@@ -762,17 +762,24 @@ host_port_m2        ``lpc_host_port``, 2      a response reaches the host only f
                                               the host at most 2 x (NUM_MEDIA + 1) + 1 cycles
                                               after it is offered
 home_firewall       ``lpc_home``, 2 hosts, 8  a request taken while its host is outside its     bounded, depth
-                    entries, 16 extents of    extent's mask makes no AR or AW to the extent,   10
-                    16 KB, 2-bit AXI IDs,     gets an NDR with poison or a DRS with poison and
-                    FEATURE_SF = 0            zero data, and logs exactly one ``ERR_DENIED``
-                                              record within 6 cycles; an allowed request
+                    entries, 8 read-buffer    extent's mask makes no AR or AW to the extent,   10
+                    slots, 16 extents of 16   gets an NDR with poison or a DRS with poison and
+                    KB, 2-bit AXI IDs,        zero data, and logs exactly one ``ERR_DENIED``
+                    FEATURE_SF = 0            record within 6 cycles; an allowed request
                                               logs none
-home_order          the same                  one media op (AR to R, AW to B) on a line at a   bounded, depth
-                                              time; of two requests on a line, the second      10
+home_order          the same with 2           one media op (AR to R, AW to B) on a line at a   bounded, depth
+                    read-buffer slots         time; of two requests on a line, the second      10
                                               reaches media after the first (a read not
                                               before the AR of an earlier write, a write not
                                               before the AR of an earlier read, and the first
                                               W of two partial writes carries the first mask)
+media_read_s2e2     ``lpc_media_read``, 2     with reads loaded freely on free entries and     unbounded
+                    read-buffer slots, 2      slots and R beats on any ID with a read
+                    entries, 1-bit AXI IDs    outstanding: the R beat of any read, host or
+                    (a read order table of 4  scrub, is the one its ID order gives it; a host
+                    nodes)                    read's beat fills its own slot and a scrub
+                                              read's beat fills none, and the completion one
+                                              cycle later names the read's own entry
 =================== ========================= ================================================ ================
 
 The wrappers assume the following, each from the specification or from the

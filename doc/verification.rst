@@ -189,9 +189,9 @@ and so does a missing ``sby`` or ``yosys``.
 
 Every proof instantiates one unit at a small size by its ports: the
 round-robin arbiter, the weighted media arbiter, the home source arbiter with
-its age rule, the tag accounting and response arbitration of a host port, and
-the firewall and line order of a home slice. Each property is also a
-concurrent assertion in the bound checker of its unit.
+its age rule, the tag accounting and response arbitration of a host port, the
+firewall and line order of a home slice, and the read order of a media port.
+Each property is also a concurrent assertion in the bound checker of its unit.
 
 Three proofs are bounded. The host-port proof and the two home proofs reach 10
 cycles from reset, which covers a request's path through the home, its record
@@ -200,6 +200,21 @@ home proofs leave the snoop filter out (``FEATURE_SF=0``), and the host-port
 proof uses 4 of the 4,096 tags. The weighted-arbiter proof uses every weight
 up to 15 for 2 hosts and weights up to 3 for 3 hosts. Larger sizes and depths
 ran past the time budget of ``make formal``.
+
+The read order table of a media port has one node for every read-buffer slot
+and one for every tracker entry of the home, because a scrub read keeps its
+place in the ID order by its entry. With 8 slots and 9 entries the home order
+proof ran for more than 20 minutes, and with 4 slots it took about 190 CPU
+seconds against about 60 with 2, so it runs with 2 slots and 11 nodes, while
+the firewall proof keeps 8 slots. Within its 10 cycles the order proof
+therefore never has more than 2 host reads past AR at once, although scrub
+reads can fill the other nodes. The table itself is proved unbounded in the
+media read proof, for any read and any order of R beats, at 2 slots, 2 entries
+and 2 IDs (4 nodes). That proof with 2 slots and 3 entries (5 nodes, the
+uneven count of the real builds) was stopped undecided after 4 minutes, and
+so was one with 4 slots and 4 entries after 1 minute, so a table with a node
+count that is not a power of two is proved only inside the bounded home
+proofs.
 
 Mutants
 -------

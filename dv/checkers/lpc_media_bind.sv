@@ -45,6 +45,11 @@ bind lpc_media_dispatch lpc_media_dispatch_chk #(
   .side_ar_background  (u_side.ar_side.background),
   .r_background        (u_read.r_background),
   .disp_buf_rdata_valid(disp_buf_rdata_valid),
+  .ar_entry            (ar_entry),
+  .buf_disp_slot       (buf_disp_slot),
+  .disp_buf_rdata_slot (disp_buf_rdata_slot),
+  .rd_done_valid_q     (rd_done_valid_q),
+  .rd_done_entry_q     (rd_done_entry_q),
   .record_level_q      (u_records.record_level_q)
 );
 

@@ -9,7 +9,9 @@ module lpc_media_dispatch_chk
   parameter int unsigned AXI_ADDR_W     = 36,
   localparam int unsigned IdCount       = 1 << MEDIA_ID_WIDTH,
   localparam int unsigned ReadCountW    = $clog2(READ_BUF_SLOTS + HOME_ENTRIES + 1),
-  localparam int unsigned WriteCountW   = $clog2(HOME_ENTRIES + 1)
+  localparam int unsigned WriteCountW   = $clog2(HOME_ENTRIES + 1),
+  localparam int unsigned EntryW        = $clog2(HOME_ENTRIES),
+  localparam int unsigned SlotW         = $clog2(READ_BUF_SLOTS)
 ) (
   input logic                      clk,
   input logic                      rst_n,
@@ -50,14 +52,28 @@ module lpc_media_dispatch_chk
   input logic                      side_ar_background,
   input logic                      r_background,
   input logic                      disp_buf_rdata_valid,
+  input logic [EntryW-1:0]         ar_entry,
+  input logic [SlotW-1:0]          buf_disp_slot,
+  input logic [SlotW-1:0]          disp_buf_rdata_slot,
+  input logic                      rd_done_valid_q,
+  input logic [EntryW-1:0]         rd_done_entry_q,
   input logic [2:0]                record_level_q
 );
+
+  typedef struct {
+    bit          background;
+    int unsigned slot;
+    int unsigned entry;
+  } read_record_t;
 
   logic [ReadCountW-1:0]  read_count_q [IdCount];
   logic [WriteCountW-1:0] write_count_q [IdCount];
   logic [ReadCountW-1:0]  reads_total_q;
-  logic                   ar_kind_q;
-  bit                     kind_q [IdCount][$];
+  read_record_t           ar_record_q;
+  read_record_t           read_q [IdCount][$];
+  read_record_t           head;
+  bit                     done_due_q;
+  int unsigned            done_entry_q;
 
   // Skip the first edge, before which an asynchronous reset may not have been seen
   logic started_q = 1'b0;
@@ -125,30 +141,45 @@ module lpc_media_dispatch_chk
   else $error("%m: AR of background %0b with slot take %0b", ar_background,
               disp_buf_slot_take);
 
-  // Keep the kind of every read per ID, so each R is known as host or scrub
+  // Keep every read per ID, so each R is known as host or scrub and fills the
+  // slot and completes the entry of the read it answers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_kind_q <= 1'b0;
+      ar_record_q <= '{default: 0};
+      done_due_q  <= 1'b0;
       for (int unsigned i = 0; i < IdCount; i++) begin
-        kind_q[i].delete();
+        read_q[i].delete();
       end
     end else begin
       if (media_arvalid && media_arready) begin
-        kind_q[media_arid].push_back(ar_kind_q);
+        read_q[media_arid].push_back(ar_record_q);
       end
       if (ar_load) begin
-        ar_kind_q <= ar_background;
+        ar_record_q <= '{ar_background, 32'(buf_disp_slot), 32'(ar_entry)};
       end
-      if (r_valid_q && (kind_q[r_id_q].size() != 0)) begin
-        a_r_kind : assert (r_background == kind_q[r_id_q][0] &&
-                           disp_buf_rdata_valid == !kind_q[r_id_q][0])
+      done_due_q <= 1'b0;
+      if (r_valid_q && (read_q[r_id_q].size() != 0)) begin
+        head = read_q[r_id_q][0];
+        a_r_kind : assert (r_background == head.background &&
+                           disp_buf_rdata_valid == !head.background)
         else $error("%m: R on ID %0d of a %s read taken as background %0b, buffer write %0b",
-                    r_id_q, kind_q[r_id_q][0] ? "scrub" : "host", r_background,
+                    r_id_q, head.background ? "scrub" : "host", r_background,
                     disp_buf_rdata_valid);
-        void'(kind_q[r_id_q].pop_front());
+        a_r_slot : assert (head.background || (32'(disp_buf_rdata_slot) == head.slot))
+        else $error("%m: R on ID %0d fills slot %0d, its read holds slot %0d", r_id_q,
+                    disp_buf_rdata_slot, head.slot);
+        done_due_q   <= 1'b1;
+        done_entry_q <= head.entry;
+        void'(read_q[r_id_q].pop_front());
       end
     end
   end
+
+  // Complete the entry of the read one cycle after its R
+  a_r_done : assert property (@(posedge clk) disable iff (!rst_n)
+    rd_done_valid_q == done_due_q && (!done_due_q || 32'(rd_done_entry_q) == done_entry_q))
+  else $error("%m: read completion %0b for entry %0d, due %0b for entry %0d", rd_done_valid_q,
+              rd_done_entry_q, done_due_q, done_entry_q);
 
   // Shadow the order tables by counting per ID
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,7 +200,8 @@ module lpc_media_dispatch_chk
                                          (media_awid == MEDIA_ID_WIDTH'(i))) -
                             WriteCountW'(b_valid_q && (b_id_q == MEDIA_ID_WIDTH'(i)));
       end
-      reads_total_q <= reads_total_q + ReadCountW'(media_arvalid && media_arready && !ar_kind_q) -
+      reads_total_q <= reads_total_q + ReadCountW'(media_arvalid && media_arready &&
+                                                   !ar_record_q.background) -
                        ReadCountW'(r_valid_q && !r_background);
     end
   end

@@ -1,4 +1,7 @@
 # Firewall and line order of one home slice at a small size
+# The order task has two read-buffer slots, because with eight the read order
+# table over slots and entries took it past the time budget of make formal.
+# formal/media_read proves that table alone.
 
 [tasks]
 firewall
@@ -13,7 +16,7 @@ abc bmc3
 
 [script]
 firewall: read_slang -f home.f --top lpc_home_formal
-order: read_slang -f home.f --top lpc_home_formal -G CHECK_ORDER=1
+order: read_slang -f home.f --top lpc_home_formal -G CHECK_ORDER=1 -G READ_BUF_SLOTS=2
 prep -top lpc_home_formal
 
 [files]

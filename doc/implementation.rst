@@ -276,8 +276,8 @@ fractional-drive cells).
 
 A row marked stale was laid out before the unit's sizes in the reduced build
 or its RTL last changed (the background entry added one tracker entry to every
-home, and the home's style pass touched the others), and
-must be laid out again. syn/pnr_units is checked against an elaboration of
+home, and the home's style pass and the scrub reads without a read-buffer slot
+touched the others), and must be laid out again. syn/pnr_units is checked against an elaboration of
 the reduced build by scripts/pnr_units_check.py, which ``make lint`` and
 ``make pnr`` run, so a unit line cannot keep old sizes. The last of the four
 tracker banks of a home holds 15 entries against 18 in the others, and its

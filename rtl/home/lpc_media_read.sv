@@ -167,7 +167,7 @@ module lpc_media_read
     end
   end
 
-  // Fill the read buffer, scrub data is dropped here
+  // Fill the read buffer and drop scrub data
   assign r_background          = (r_node >= NodeW'(READ_BUF_SLOTS));
   assign r_slot                = SlotW'(r_node);
   assign r_poison              = r_user_q[0] || r_error_q;

@@ -71,7 +71,6 @@ module lpc_media_dispatch_chk
   logic [ReadCountW-1:0]  reads_total_q;
   read_record_t           ar_record_q;
   read_record_t           read_q [IdCount][$];
-  read_record_t           head;
   bit                     done_due_q;
   int unsigned            done_entry_q;
 
@@ -159,17 +158,17 @@ module lpc_media_dispatch_chk
       end
       done_due_q <= 1'b0;
       if (r_valid_q && (read_q[r_id_q].size() != 0)) begin
-        head = read_q[r_id_q][0];
-        a_r_kind : assert (r_background == head.background &&
-                           disp_buf_rdata_valid == !head.background)
+        a_r_kind : assert (r_background == read_q[r_id_q][0].background &&
+                           disp_buf_rdata_valid == !read_q[r_id_q][0].background)
         else $error("%m: R on ID %0d of a %s read taken as background %0b, buffer write %0b",
-                    r_id_q, head.background ? "scrub" : "host", r_background,
+                    r_id_q, read_q[r_id_q][0].background ? "scrub" : "host", r_background,
                     disp_buf_rdata_valid);
-        a_r_slot : assert (head.background || (32'(disp_buf_rdata_slot) == head.slot))
+        a_r_slot : assert (read_q[r_id_q][0].background ||
+                           (32'(disp_buf_rdata_slot) == read_q[r_id_q][0].slot))
         else $error("%m: R on ID %0d fills slot %0d, its read holds slot %0d", r_id_q,
-                    disp_buf_rdata_slot, head.slot);
+                    disp_buf_rdata_slot, read_q[r_id_q][0].slot);
         done_due_q   <= 1'b1;
-        done_entry_q <= head.entry;
+        done_entry_q <= read_q[r_id_q][0].entry;
         void'(read_q[r_id_q].pop_front());
       end
     end

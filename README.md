@@ -89,9 +89,10 @@ placement, without wire load.
 | 99th-percentile read latency of each of three hosts reading at 20% of port rate beside a host flooding at full port rate without a regulator limit, every host on one media port, against its value with the flooding host idle | at most 1.5 times | default build 1.04, 0.93 and 0.94 times (p99 78/75, 74/80 and 76/81 cycles); minimal build 1.19, 1.13 and 1.04 times (p99 75/63, 76/67 and 78/75 cycles) | `make test`, `qos_isolation` |
 | Requests of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (ratio 1.00, longest wait within the 137-cycle limit); minimal build 0.143 against 0.141 (1.01); every tag of every host completed once after the credits came back | `make test`, `qos_hold_credits` |
 | Private-line requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines they share with one of them, against their rate alone | every private request within 117 cycles | default build ratio 1.00 and 1.00, longest wait 61 cycles; minimal build 1.00 and 1.00, longest wait 59 cycles | `make test`, `qos_shared_hold` |
-| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51 with background ops always queued | at most 70 scrub reads (doc/microarchitecture.rst, section Arbiters and background ops) | at most 2, 3 and 1; 24 of 24 host reads granted, longest wait 154 cycles | `make test`, `media_bg_bound` |
+| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51 with background ops always queued | at most 70 scrub reads (doc/microarchitecture.rst, section Arbiters and background ops) | at most 1, 2 and 1; 24 of 24 host reads granted, longest wait 147 cycles | `make test`, `media_bg_bound` |
 | 99th-percentile read latency of each of three hosts reading and writing at 20% of port rate on one media port, beside a host that sends a BIRSP that no BI expects in every cycle to that port's home, against its value without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 times (seed 120) and 0.65, 1.38 and 1.06 (seed 121), at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS; minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | `make test`, `birsp_flood` |
-| Release of an extent of the one host whose credits flow, while the other hosts hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 scrubbed lines within 8,192 (the test's bounds from the specification) | default build FREE after 13,984 and 13,940 cycles (seeds 122 and 123), 32 lines scrubbed in 1,580 and 1,579 cycles; the minimal build has no dynamic capacity and checks the held credits only | `make test`, `qos_bg_reserve` |
+| Release of an extent of the one host whose credits flow, while the other hosts hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 scrubbed lines within 8,192 (the test's bounds from the specification) | default build FREE after 13,917 and 14,001 cycles (seeds 122 and 123), 32 lines scrubbed in 1,577 and 1,581 cycles; the minimal build has no dynamic capacity and checks the held credits only | `make test`, `qos_bg_reserve` |
+| Scrub progress while every host holds back its NDR and DRS credits and holds every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 80 and 79 cycles (seeds 120 and 121), every request completed once after the credits came back; the minimal build checks the held credits only | `make test`, `qos_scrub_rbuf_full` |
 | Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 3,603 CPU s to compile | `make test-release`, `home2048` |
 | Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
@@ -170,7 +171,7 @@ results).
 | `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean |
 | `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
 | `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean |
+| `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | clean |
 | `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean |
 | `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean |
@@ -183,7 +184,7 @@ results).
 | `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean |
 | `lpc_tracker_bank` | 8 | 7,869 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand |
+| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_tracker_rsp` | 2 | 13,883 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_read` | 2 | 18,840 alone | | | | | | | | not run (queued, the list takes several runs) |
@@ -281,7 +282,10 @@ feature not yet built, or a weakness found by a test, a model or a review.
 11. The formal proofs run at small sizes, and the host-port proof and the two
     home proofs are bounded in depth, which misses a long wait behind other
     ops on a line. Larger sizes and depths ran past the time budget of
-    `make formal` (verification chapter, section Formal proofs).
+    `make formal`. The home order proof runs with 2 read-buffer slots, and the
+    read order table is proved alone at 4 nodes, so node counts that are not a
+    power of two are covered only by the bounded home proofs (verification
+    chapter, section Formal proofs).
 12. Every cover point was hit in the last `.ci/run`, but `reset_home_birsp`
     is hit only once and depends on the cycle in which reset falls, and
     `corner_release_busy` is weaker than the corner case it stands for
@@ -317,12 +321,7 @@ feature not yet built, or a weakness found by a test, a model or a review.
     shares) names this as a limit, and no test shows it.
 18. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
-    credits with requests to that extent still delays its zeroing. Scrub reads
-    take a read-buffer slot, so hosts that hold back their DRS credits and
-    hold every slot of a home stop its scrub: `qos_scrub_rbuf_full` fails on
-    the default build (`SCRUB_PROGRESS` stays at 1 and the home's bound
-    checker stops the run 512 cycles after the scrub starts) and is listed in
-    dv/tests/known_failures.list.
+    credits with requests to that extent still delays its zeroing.
 19. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so a
     one-port home of 2,048 entries has queues of 4,096 for at most 2,052
     waiting entries. Sizing them by the tracker entries would halve that RAM

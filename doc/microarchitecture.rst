@@ -307,7 +307,12 @@ A ``lpc_fifo`` above 4,096 bits keeps its entries in ``lpc_ram_1r1w``
 behind a head stage. The head is either a register or the RAM output. A push
 into an empty FIFO is written to the head register, so an entry can be popped
 in the cycle after its push, as in the flop version, and a pop that leaves
-entries in the RAM reads the next one in the same cycle.
+entries in the RAM reads the next one in the same cycle. A head on the RAM
+output needs no register of its own, because the wrapper holds the word until
+the next read, and the FIFO reads the RAM again only when the head is popped.
+The write and read pointers meet only when the RAM is empty or the FIFO is
+full, so a slot is never written and read in the same cycle. The FIFO's bound
+checker asserts this.
 
 In the default build each home holds 17 ``fakeregfile_64x64`` macros (9 for
 the 64 x 576 write buffer and 8 for the 64 x 512 read buffer) and a snoop

@@ -2,7 +2,8 @@
 
 module lpc_fifo_chk #(
   parameter  int unsigned DEPTH  = 2,
-  localparam int unsigned LevelW = $clog2(DEPTH + 1)
+  localparam int unsigned LevelW = $clog2(DEPTH + 1),
+  localparam int unsigned PtrW   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic              clk,
   input logic              rst_n,
@@ -10,7 +11,11 @@ module lpc_fifo_chk #(
   input logic              pop,
   input logic              full,
   input logic              empty,
-  input logic [LevelW-1:0] level
+  input logic [LevelW-1:0] level,
+  input logic              store_write,
+  input logic              store_read,
+  input logic [  PtrW-1:0] wr_ptr,
+  input logic [  PtrW-1:0] rd_ptr
 );
 
   // Overflow and underflow
@@ -47,5 +52,13 @@ module lpc_fifo_chk #(
   a_level_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (push == pop) |=> $stable(level))
   else $error("%m: level changed without push or pop");
+
+  // No slot written and read in one cycle
+  // A RAM-backed FIFO relies on this, because the RAM wrapper bypasses the
+  // written word on a same-address read.
+  a_no_slot_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(store_write && store_read && (wr_ptr == rd_ptr)))
+  else $error("%m: slot %0d written and read in one cycle", wr_ptr);
 
 endmodule

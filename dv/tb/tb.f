@@ -8,6 +8,8 @@ dv/checkers/lpc_credit_rx_chk.sv
 dv/checkers/lpc_credit_tx_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_fifo_chk.sv
+dv/checkers/lpc_ram_1rw_chk.sv
+dv/checkers/lpc_ram_1r1w_chk.sv
 dv/checkers/lpc_firewall_chk.sv
 dv/checkers/lpc_home_chk.sv
 dv/checkers/lpc_home_arb_chk.sv

@@ -21,6 +21,11 @@ module lpc_fifo #(
   localparam int unsigned FlopBits = 4096;
   localparam bit UseRam = (WIDTH * DEPTH) > FlopBits;
 
+  logic            store_write;
+  logic            store_read;
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
+
   // Push only while not full and pop only while not empty, which the bound
   // checker asserts, so no guard logic is spent here.
   assign full  = (level == LevelW'(DEPTH));
@@ -35,27 +40,27 @@ module lpc_fifo #(
     end
   end
 
-  if (!UseRam) begin : g_flops
-    logic [WIDTH-1:0] storage_q[DEPTH];
-    logic [ PtrW-1:0] wr_ptr_q;
-    logic [ PtrW-1:0] rd_ptr_q;
-
-    assign pop_data = storage_q[rd_ptr_q];
-
-    // Advance pointers
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        wr_ptr_q <= '0;
-        rd_ptr_q <= '0;
-      end else begin
-        if (push) begin
-          wr_ptr_q <= (wr_ptr_q == PtrW'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
-        end
-        if (pop) begin
-          rd_ptr_q <= (rd_ptr_q == PtrW'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
-        end
+  // Advance pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+    end else begin
+      if (store_write) begin
+        wr_ptr_q <= (wr_ptr_q == PtrW'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (store_read) begin
+        rd_ptr_q <= (rd_ptr_q == PtrW'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
       end
     end
+  end
+
+  if (!UseRam) begin : g_flops
+    logic [WIDTH-1:0] storage_q[DEPTH];
+
+    assign store_write = push;
+    assign store_read  = pop;
+    assign pop_data    = storage_q[rd_ptr_q];
 
     // Store data
     always_ff @(posedge clk) begin
@@ -68,13 +73,13 @@ module lpc_fifo #(
     // The head entry sits in a register or on the RAM output, and the rest
     // wait in the RAM. A push into an empty FIFO goes straight to the head
     // register, so an entry can still be popped in the cycle after its push.
+    // The RAM output stays valid while it is the head, because the wrapper
+    // holds it until the next read and the next read is issued only on a pop.
     logic [ WIDTH-1:0] head_q;
     logic              head_valid_q;
     logic              head_from_ram_q;
     logic [ WIDTH-1:0] ram_rd_data;
     logic [LevelW-1:0] ram_count_q;
-    logic [  PtrW-1:0] wr_ptr_q;
-    logic [  PtrW-1:0] rd_ptr_q;
     logic              need_head;
     logic              ram_read;
     logic              bypass;
@@ -85,6 +90,9 @@ module lpc_fifo #(
     assign bypass    = need_head && (ram_count_q == '0) && push;
     assign ram_write = push && !bypass;
     assign pop_data  = head_from_ram_q ? ram_rd_data : head_q;
+
+    assign store_write = ram_write;
+    assign store_read  = ram_read;
 
     lpc_ram_1r1w #(
       .WIDTH(WIDTH),
@@ -99,21 +107,13 @@ module lpc_fifo #(
       .rd_data(ram_rd_data)
     );
 
-    // Advance pointers and head
+    // Count RAM entries and track the head
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        wr_ptr_q        <= '0;
-        rd_ptr_q        <= '0;
         ram_count_q     <= '0;
         head_valid_q    <= 1'b0;
         head_from_ram_q <= 1'b0;
       end else begin
-        if (ram_write) begin
-          wr_ptr_q <= (wr_ptr_q == PtrW'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
-        end
-        if (ram_read) begin
-          rd_ptr_q <= (rd_ptr_q == PtrW'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
-        end
         if (ram_write != ram_read) begin
           ram_count_q <= ram_write ? ram_count_q + 1'b1 : ram_count_q - 1'b1;
         end

@@ -35,10 +35,10 @@ module lpc_ram_1r1w #(
       end
     end
 
-    // Read port, old data on a same-address write
+    // Read port, new data on a same-address write
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data <= mem_q[rd_addr];
+        rd_data <= (wr_en && (wr_addr == rd_addr)) ? wr_data : mem_q[rd_addr];
       end
     end
 
@@ -48,6 +48,12 @@ module lpc_ram_1r1w #(
     logic [      RowW-1:0]            wr_row;
     logic [      RowW-1:0]            rd_row;
     logic [      RowW-1:0]            rd_row_q;
+    logic                             collision;
+    logic                             read_q;
+    logic                             collision_q;
+    logic                             macro_valid;
+    logic [     WIDTH-1:0]            macro_rd_data;
+    logic [     WIDTH-1:0]            hold_q;
     logic [     TileW-1:0]            wr_data_tile;
     logic [      Rows-1:0][TileW-1:0] row_rd_data;
     // The last column pads the width past WIDTH, and those bits are never read
@@ -68,11 +74,15 @@ module lpc_ram_1r1w #(
       assign rd_row = '0;
     end
 
-    // Hold the row select with the macro outputs while idle
+    // Track the last read
+    // The wrapper has no reset. read_q follows rd_en from the first clock
+    // edge, and rd_data is undefined until the first read in any case.
+    assign collision = rd_en && wr_en && (rd_addr == wr_addr);
+
     always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
-      end
+      read_q      <= rd_en;
+      collision_q <= collision;
+      rd_row_q    <= rd_row;
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -124,8 +134,23 @@ module lpc_ram_1r1w #(
     end
 
     // Select the row read last
-    assign rd_data_tile = row_rd_data[rd_row_q];
-    assign rd_data      = rd_data_tile[WIDTH-1:0];
+    assign rd_data_tile  = row_rd_data[rd_row_q];
+    assign macro_rd_data = rd_data_tile[WIDTH-1:0];
+
+    // Hold the word past the cycle after the read
+    // The macro returns no defined word for a read of the address written in
+    // the same cycle, so the written word is taken here instead.
+    assign macro_valid   = read_q && !collision_q;
+
+    always_ff @(posedge clk) begin
+      if (collision) begin
+        hold_q <= wr_data;
+      end else if (macro_valid) begin
+        hold_q <= macro_rd_data;
+      end
+    end
+
+    assign rd_data = macro_valid ? macro_rd_data : hold_q;
   end
 
 endmodule

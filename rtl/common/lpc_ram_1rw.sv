@@ -42,6 +42,9 @@ module lpc_ram_1rw #(
     logic [MacroAddrW-1:0]            word;
     logic [      RowW-1:0]            row_sel;
     logic [      RowW-1:0]            rd_row_q;
+    logic                             read_q;
+    logic [     WIDTH-1:0]            macro_rd_data;
+    logic [     WIDTH-1:0]            hold_q;
     logic [     TileW-1:0]            wr_data_tile;
     logic [      Rows-1:0][TileW-1:0] row_rd_data;
     // The last column pads the width past WIDTH, and those bits are never read
@@ -59,11 +62,12 @@ module lpc_ram_1rw #(
       assign row_sel = '0;
     end
 
-    // Hold the row select with the macro outputs on writes and while idle
+    // Track the last access
+    // The wrapper has no reset. read_q follows en from the first clock edge,
+    // and rd_data is undefined until the first read in any case.
     always_ff @(posedge clk) begin
-      if (en && !wr) begin
-        rd_row_q <= row_sel;
-      end
+      read_q   <= en && !wr;
+      rd_row_q <= row_sel;
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -95,8 +99,18 @@ module lpc_ram_1rw #(
     end
 
     // Select the row read last
-    assign rd_data_tile = row_rd_data[rd_row_q];
-    assign rd_data      = rd_data_tile[WIDTH-1:0];
+    assign rd_data_tile  = row_rd_data[rd_row_q];
+    assign macro_rd_data = rd_data_tile[WIDTH-1:0];
+
+    // Hold the word past the cycle after the read
+    // The macro output is valid only in that cycle and changes on a write.
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        hold_q <= macro_rd_data;
+      end
+    end
+
+    assign rd_data = read_q ? macro_rd_data : hold_q;
   end
 
 endmodule

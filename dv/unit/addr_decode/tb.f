@@ -24,6 +24,8 @@ rtl/host/lpc_rsp_xbar_column.sv
 rtl/host/lpc_rsp_xbar.sv
 rtl/host/lpc_host_side.sv
 dv/checkers/lpc_fifo_chk.sv
+dv/checkers/lpc_ram_1rw_chk.sv
+dv/checkers/lpc_ram_1r1w_chk.sv
 dv/checkers/lpc_credit_rx_chk.sv
 dv/checkers/lpc_credit_tx_chk.sv
 dv/checkers/lpc_rr_arb_chk.sv

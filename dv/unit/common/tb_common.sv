@@ -365,14 +365,15 @@ module tb_common #(
       ram_reads++;
     end
 
+    // Write first, so a same-address read sees the new word
+    if (dual_wr_en) begin
+      dual_model[dual_wr_addr] = dual_wr_data;
+      dual_known[dual_wr_addr] = 1'b1;
+    end
     if (dual_rd_en) begin
       dual_expect       = dual_model[dual_rd_addr];
       dual_expect_known = 1'b1;
       dual_reads++;
-    end
-    if (dual_wr_en) begin
-      dual_model[dual_wr_addr] = dual_wr_data;
-      dual_known[dual_wr_addr] = 1'b1;
     end
 
     if (credit_wire) begin

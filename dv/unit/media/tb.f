@@ -21,6 +21,8 @@ rtl/home/lpc_media_dispatch.sv
 rtl/home/lpc_data_buf.sv
 rtl/home/lpc_home_rsp.sv
 dv/checkers/lpc_fifo_chk.sv
+dv/checkers/lpc_ram_1rw_chk.sv
+dv/checkers/lpc_ram_1r1w_chk.sv
 dv/checkers/lpc_rr_arb_chk.sv
 dv/checkers/lpc_credit_tx_chk.sv
 dv/checkers/lpc_credit_rx_chk.sv

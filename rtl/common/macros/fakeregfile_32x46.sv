@@ -12,7 +12,19 @@ module fakeregfile_32x46 (
   input  logic [45:0] wmask_in
 );
 
-  logic [45:0] mem_q[32];
+  logic [45:0] mem_q       [32];
+  logic [45:0] random_word;
+  logic        collision;
+
+  // Draw a new word every cycle
+`ifdef SYNTHESIS
+  // Yosys has no random source. The x word becomes a free input in the proofs.
+  assign random_word = 'x;
+`else
+  always_ff @(posedge rclk) begin
+    random_word <= 46'({$urandom, $urandom});
+  end
+`endif
 
   // Write the masked bits
   always_ff @(posedge wclk) begin
@@ -21,10 +33,16 @@ module fakeregfile_32x46 (
     end
   end
 
-  // Read, old data on a same-address write, output held while idle
+  // Read data is valid only after a read of another address than the one
+  // written, and random otherwise, as the platform states no value there.
+  // Both clocks are the same net in every use.
+  assign collision = wen_in && (waddr_in == raddr_in);
+
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && !collision) begin
       rdata_out <= mem_q[raddr_in];
+    end else begin
+      rdata_out <= random_word;
     end
   end
 

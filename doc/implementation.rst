@@ -293,7 +293,9 @@ and ``empty.v`` of ``verilog/stdcell`` under ``FLOW_HOME``). Verilator runs
 them with the same combinational cells and with the flop models of
 dv/gls/lpc_gls_seq_cells.v in place of the sequential file, for the reason
 given in section Flop models for Verilator. Both take the macro models of
-rtl/common/macros.
+rtl/common/macros. Where the platform leaves a macro output undefined, the
+models return a new ``$urandom`` word in each cycle, so the RTL and a netlist
+agree only on the words that the RAM wrappers pass on.
 
 With no options ``make gls`` runs every check below in turn and ends with a
 results table (``$(BUILD)/gls/results.txt``) that has one row per check, one

@@ -201,6 +201,11 @@ proof uses 4 of the 4,096 tags. The weighted-arbiter proof uses every weight
 up to 15 for 2 hosts and weights up to 3 for 3 hosts. Larger sizes and depths
 ran past the time budget of ``make formal``.
 
+At the size of the home proofs the write buffer is tiled from
+``fakeregfile_32x46`` models. Yosys reads their undefined read words as x,
+which the proofs turn into free inputs, so the proofs hold for any word that
+the macro returns there.
+
 Mutants
 -------
 

@@ -216,6 +216,11 @@ so was one with 4 slots and 4 entries after 1 minute, so a table with a node
 count that is not a power of two is proved only inside the bounded home
 proofs.
 
+At the size of the home proofs the write buffer is tiled from
+``fakeregfile_32x46`` models. Yosys reads their undefined read words as x,
+which the proofs turn into free inputs, so the proofs hold for any word that
+the macro returns there.
+
 Mutants
 -------
 

@@ -580,6 +580,17 @@ Testbench     What it checks
 ============= =================================================================
 common        FIFO, round-robin arbiter, RAM wrappers, credit counters and
               reset synchronizer against models, with resets in mid-traffic
+ram           ``lpc_ram_1r1w``, ``lpc_ram_1rw`` and ``lpc_fifo`` at the shapes
+              of the builds (see below): random reads, writes and idle cycles
+              in phases of back-to-back reads, single reads held over long
+              runs of idle cycles and of writes to the read address, reads in
+              the cycle after a write of their address, and for
+              ``lpc_ram_1r1w`` a read and a write of one address in one
+              cycle; ``rd_data`` checked in every cycle from the cycle after
+              a read up to the cycle after the next read; FIFO level, flags
+              and head in every cycle through fill, drain, hold, idle and
+              streaming phases and three resets in mid-traffic, each followed
+              by a push in the first cycle after it
 addr_decode   forward and reverse decode against a model for every way count
               and granularity, and the commit checks
 host_side     host ports, decoders and crossbars together: credits, tag
@@ -716,6 +727,60 @@ apb_reset         an access phase held over a reset (``apb_pready`` low in
                   first cycle after reset (one wait state), a write cut by
                   reset at the requester leaves the reset value
 ================= ============================================================
+
+The RAM testbench (``tb_ram``) runs every shape below side by side for 8,000
+cycles on one seed in one build. Each shape has its own model, an associative
+array that gives the expected word from the port behaviour table of the
+microarchitecture document (section RAM macros). Addresses are drawn near the
+row edges of the tiling, in a small window that moves every phase, and across
+the whole depth. A read of an address that was never written is not checked,
+and neither is the data that it leaves until the next read. The macro and tiling
+columns follow that document's tiling table, and each shape prints them with
+its count of checked words by kind.
+
+======== ============= ========================================= ===========================
+Wrapper  Depth x width Macros                                    Size in the builds
+======== ============= ========================================= ===========================
+1R1W     16 x 638      ``fakeregfile_32x46``, 1 row of 14        host REQ FIFO
+                       columns, 6 padding bits
+1R1W     64 x 512      ``fakeregfile_64x64``, 1 row of 8 columns read buffer
+1R1W     45 x 576      ``fakeregfile_64x64``, 1 row of 9 columns write buffer of ``h2m16``
+1R1W     64 x 304      ``fakeregfile_64x64``, 1 row of 5         snoop filter of ``h8m3``
+                       columns, 16 padding bits
+1R1W     77 x 576      ``fakeregfile_128x64``, 1 row of 9        write buffer
+                       columns
+1R1W     512 x 176     ``fakeregfile_128x64``, 4 rows of 3       snoop filter of the builds
+                       columns, 16 padding bits                  with 16 KB extents
+1R1W     183 x 576     ``fakeregfile_128x64``, 2 rows of 9       write buffer of ``h8m3``
+                       columns, the second row in part
+1R1W     4,096 x 12    ``fakeregfile_128x64``, 32 rows of 1      ``home2048``
+                       column, 52 padding bits
+1R1W     512 x 464     ``fakeregfile_128x64``, 4 rows of 8       snoop filter of ``stock``
+                       columns, 48 padding bits
+1R1W     64 x 65       ``fakeregfile_64x64``, 1 row of 2         just above the flop limit
+                       columns, 63 padding bits
+1R1W     64 x 64       flops                                     at the flop limit
+1R1W     32 x 79       flops                                     error FIFO
+1R1W     16 x 4        flops                                     default build
+1RW      2,048 x 11    ``fakeram7_2048x39``, 1 row of 1 column,  extent table of ``stock``
+                       28 padding bits
+1RW      512 x 11      ``fakeram7_256x32``, 2 rows of 1 column,  extent table of the
+                       21 padding bits                           reduced build of
+                                                                 ``make pnr``
+1RW      300 x 80      ``fakeram7_256x32``, 2 rows of 3 columns, several columns
+                       16 padding bits
+1RW      2,600 x 40    ``fakeram7_2048x39``, 2 rows of 2         several rows and columns
+                       columns, 38 padding bits
+1RW      128 x 11      flops                                     extent table of the builds
+                                                                 with 16 KB extents
+1RW      256 x 16      flops                                     at the flop limit
+FIFO     16 x 638      ``lpc_ram_1r1w`` on ``fakeregfile_32x46`` host REQ FIFO
+FIFO     16 x 300      ``lpc_ram_1r1w`` on ``fakeregfile_32x46`` several columns
+FIFO     3 x 1,500     ``lpc_ram_1r1w`` on ``fakeregfile_32x46`` a shallow FIFO on a RAM
+FIFO     2 x 631       flops                                     crossbar request queue
+FIFO     128 x 7       flops                                     a deep FIFO in flops
+FIFO     1 x 8         flops                                     a FIFO of one entry
+======== ============= ========================================= ===========================
 
 Formal proofs
 -------------

@@ -761,7 +761,8 @@ Wrapper  Depth x width Macros                                    Size in the bui
                        columns, 63 padding bits
 1R1W     64 x 64       flops                                     at the flop limit
 1R1W     32 x 79       flops                                     error FIFO
-1R1W     16 x 4        flops                                     default build
+1R1W     16 x 4        flops                                     sanitize queue of the
+                                                                 builds with 16 KB extents
 1RW      2,048 x 11    ``fakeram7_2048x39``, 1 row of 1 column,  extent table of ``stock``
                        28 padding bits
 1RW      512 x 11      ``fakeram7_256x32``, 2 rows of 1 column,  extent table of the

@@ -123,7 +123,7 @@ module tb_ram #(
     );
   end
 
-  // Progress and result
+  // Report progress and the result
   initial begin
     int unsigned checked;
     int unsigned mismatches;

@@ -285,7 +285,7 @@ module tb_ram_1rw_shape
     drive_idle();
     next_phase();
 
-    // Random phases
+    // Run random phases
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       if (phase_left == 0) begin

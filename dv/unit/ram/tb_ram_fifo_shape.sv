@@ -213,14 +213,14 @@ module tb_ram_fifo_shape
       reset_cycle[index] = (index + 1) * CYCLES / (Resets + 1) + $urandom_range(100);
     end
 
-    // Reset
+    // Hold reset for two cycles
     rst_n = 1'b0;
     drive_idle();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     next_phase();
 
-    // Random phases with resets
+    // Run random phases with resets
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       if (resets_done < Resets && cycle == reset_cycle[resets_done]) begin
@@ -239,7 +239,7 @@ module tb_ram_fifo_shape
       step_model();
     end
 
-    // Drain and report
+    // Drain the queue and report
     while (model.size() != 0) begin
       @(negedge clk);
       drive_idle();

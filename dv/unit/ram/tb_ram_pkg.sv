@@ -71,6 +71,13 @@ package tb_ram_pkg;
     return (width * depth <= FlopLimitBits);
   endfunction
 
+  function automatic string count_of(int unsigned count, string noun);
+    if (count == 1) begin
+      return $sformatf("1 %s", noun);
+    end
+    return $sformatf("%0d %ss", count, noun);
+  endfunction
+
   function automatic string shape_name(bit dual_port, int unsigned width, int unsigned depth);
     int unsigned rows;
     int unsigned columns;
@@ -92,7 +99,7 @@ package tb_ram_pkg;
       macro = "fakeregfile";
     end
     return $sformatf(
-      "%s (%s_%0dx%0d, %0d rows of %0d columns, %0d padding bits)",
+      "%s (%s_%0dx%0d, %s of %s, %0d padding bits)",
       name,
       macro,
       macro_depth(
@@ -101,8 +108,12 @@ package tb_ram_pkg;
       macro_width(
         dual_port, depth
       ),
-      rows,
-      columns,
+      count_of(
+        rows, "row"
+      ),
+      count_of(
+        columns, "column"
+      ),
       padding
     );
   endfunction

@@ -7,6 +7,8 @@ rtl/common/lpc_ram_1rw.sv
 rtl/common/lpc_ram_1r1w.sv
 rtl/common/lpc_fifo.sv
 dv/checkers/lpc_fifo_chk.sv
+dv/checkers/lpc_ram_1rw_chk.sv
+dv/checkers/lpc_ram_1r1w_chk.sv
 dv/checkers/lpc_rr_arb_chk.sv
 dv/checkers/lpc_credit_tx_chk.sv
 dv/checkers/lpc_credit_rx_chk.sv

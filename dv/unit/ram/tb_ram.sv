@@ -151,9 +151,10 @@ module tb_ram #(
     if (mismatches == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d mismatches", mismatches);
     end
-    $display("TEST FAILED");
-    $fatal(1, "%0d mismatches", mismatches);
   end
 
 endmodule

@@ -35,7 +35,7 @@ hand-written SystemVerilog on one clock, aimed at 360 MHz on ASAP7.
 | QoS | token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acting on REQ credits alone, per-host tracker and read-buffer quotas in every home above per-host reserves and a shared pool, so a host that holds back its credits never takes another host's reserve, one tracker entry in every home kept for zero writes, weighted round robin of AR and AW per media port, load level in NDR and DRS from home occupancy and the regulator; regulators removed by `FEATURE_QOS_REG=0` |
 | Patrol scrub | `lpc_scrub` reads every line of every media port at a programmed interval as background reads through the homes, shares each home's background channel with the zero writes, logs poison as scrub records, with progress, pass count and a wrap interrupt; removed by `FEATURE_SCRUB=0` |
 | Registers and RAS | APB4 completer with one wait state, registered read data and PSLVERR, and PREADY low in reset, a register bus to the decoder, QoS, RAS and snoop-filter windows, identity and build registers, six interrupt sources, mailbox, error-record FIFO with one register per producer and every lost record counted in ERR_DROPS (the media-side record queues included), per-port corrected-error counters with programmable thresholds, and the C header sw/include/lpc_regs.h |
-| RAM macros | arrays above 4,096 bits tiled onto ASAP7 fakeram and fakeregfile macros, with simulation models of the macros in rtl/common/macros |
+| RAM macros | arrays above 4,096 bits tiled onto ASAP7 fakeram and fakeregfile macros, with the read word held in the wrapper and a same-address write bypassed, and simulation models in rtl/common/macros that return a new random word wherever the platform leaves the output undefined, checked by `unit/ram` at 25 shapes |
 
 ## Documents
 
@@ -107,7 +107,7 @@ placement, without wire load.
 | Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check and background-entry rows included | every row killed, at most two waived | 45 of 47 killed, 2 waived as equivalent, 0 survived (commit 5e0d05f) | `make mutants` in `.ci/run` |
 | Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,424 s (24 minutes) for commit 5e0d05f on a clean clone, every target passed | `.ci/run` |
 | Wall clock of `.ci/run` with its six targets on a clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), every target passed | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes as `make ci` counts its jobs on two cores (`make test` 138, of which 115 in the builds and test runs, `make mutants` 22, `make lint` 9, `make elab` 9, `make formal` 5), missed (known issue 10) | `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes as `make ci` counts its jobs on two cores (`make test` 138, of which 115 in the builds and test runs, `make mutants` 22, `make lint` 9, `make elab` 9, `make formal` 5), missed (known issue 9) | `.ci/run` |
 | Line coverage of rtl/, merged from every CI test run of every CI build (188 runs) | at least 90% | 98.9% (3,062 of 3,095 lines), no exclusion (commit 5e0d05f) | `make coverage` in `.ci/run` |
 | Branch coverage of rtl/, the same runs | at least 90% | 99.3% (1,025 of 1,032 branches), no exclusion | `make coverage` in `.ci/run` |
 | Cover points of the test plan (dv/coverage/cover_points.list), the same runs | every point hit | 149 of 149 hit, the four tag-reuse points and `home_tracker_full` (a host request held with its share of the request entries used up) among them | `make coverage` in `.ci/run` |
@@ -117,7 +117,9 @@ placement, without wire load.
 Each row is one instance of a unit that `make synth` keeps, without the kept
 units below it, and the share covers all its instances. The run predates the
 tracker and dispatch splits (known issue 1), so those two rows hold the logic
-of their sub-units.
+of their sub-units, and it predates the read word held in the RAM wrappers,
+which adds about 1,100 flops to each data buffer (`make synth` of
+`lpc_data_buf` alone at the reduced sizes).
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: |
@@ -173,7 +175,7 @@ results).
 | `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | clean |
-| `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean |
+| `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean |
 | `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | clean |
 | `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
@@ -181,7 +183,7 @@ results).
 | `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean |
+| `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_tracker_bank` | 8 | 7,869 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
@@ -228,8 +230,10 @@ reference model (implementation chapter, section Gate-level runs).
 | reset check of the 16 KB-extent netlist, Icarus | failed, X on media valid outputs from cycle 25 | 300, stopped | | |
 | reset check of the reduced build, Icarus | not run, no netlist of today's RTL | | | |
 
-The RTL has changed since commit 2bf3c7a (the split of the home glue and the
-house-style fixes), so these runs must be repeated on the release RTL.
+The RTL has changed since commit 2bf3c7a (the split of the home glue, the
+house-style fixes, the RAM wrappers that hold their read word and the scrub
+reads without a read-buffer slot), so these runs must be repeated on the
+release RTL.
 
 ## Known issues
 
@@ -246,62 +250,57 @@ feature not yet built, or a weakness found by a test, a model or a review.
    but the full build with the APB port budgets of syn/constraints.sdc has not
    been timed since the port was registered (implementation chapter, section
    APB port).
-3. The RAM wrappers and the RAM-backed `lpc_fifo` rely on two behaviours of
-   the macro models in rtl/common/macros: a read of the address written in the
-   same cycle returns the old word, and read data holds while no read is
-   enabled. The ASAP7 fakeram liberty files state neither, so both must be
-   confirmed for the macros that are taped out.
-4. The snoop filter's wait queues, several sets per home and several eviction
+3. The snoop filter's wait queues, several sets per home and several eviction
    entries are checked by the bound checkers and the home and snoop-filter
    unit testbenches, not by the Murphi models, and no top-level test measures
    the wait for a way (verification chapter, section Limits of the checks).
-5. `make model` can run past its time limit on a loaded machine, and its
+4. `make model` can run past its time limit on a loaded machine, and its
    figures come from runs at a lower load. The run of the earlier victim
    rule takes longer than the limit and is run by hand (verification chapter,
    section Protocol models).
-6. `lpc_tracker` synthesized alone at the reduced sizes (69 entries per home)
+5. `lpc_tracker` synthesized alone at the reduced sizes (69 entries per home)
    misses 360 MHz by 3.1 ps (total −12.5 ps) on port-to-port paths from
    `pipe_trk_replay_entry_p2` to the replay flags of P2, and the DRS pick
    from `rsp_pipe_drs_ready` has +30.3 ps, so its layout can still fail until
    both start from registered state (implementation chapter, section Tracker
    port-to-port paths).
-7. The reference model does not see stores in a host cache and takes a host's
+6. The reference model does not see stores in a host cache and takes a host's
    modified data into the serial order only at its dirty BIRSP. A read answered
    while another host holds the line exclusive is therefore flagged only when
    that grant came before the read was sent.
-8. The eviction tests run on the `h8m3` build only, because in the default
+7. The eviction tests run on the `h8m3` build only, because in the default
    test build a port has fewer lines than its snoop filter has entries. They
    assume the set index of the microarchitecture document.
-9. Traffic to allocated extents runs only on builds with 16 KB extents,
+8. Traffic to allocated extents runs only on builds with 16 KB extents,
    because every extent is zeroed after reset. The `stock` build (256 MB
    extents) runs only `default_build` (verification chapter, section
    Top-level builds).
-10. The two-core `.ci/run` passed within its 100-minute limit but missed the
-    150-minute CPU aim, mostly in the C++ of the five top-level builds and
-    their tests (verification chapter, section CI time).
-11. The formal proofs run at small sizes, and the host-port proof and the two
+9. The two-core `.ci/run` passed within its 100-minute limit but missed the
+   150-minute CPU aim, mostly in the C++ of the five top-level builds and
+   their tests (verification chapter, section CI time).
+10. The formal proofs run at small sizes, and the host-port proof and the two
     home proofs are bounded in depth, which misses a long wait behind other
     ops on a line. Larger sizes and depths ran past the time budget of
     `make formal`. The home order proof runs with 2 read-buffer slots, and the
     read order table is proved alone at 4 nodes, so node counts that are not a
     power of two are covered only by the bounded home proofs (verification
     chapter, section Formal proofs).
-12. Every cover point was hit in the last `.ci/run`, but `reset_home_birsp`
+11. Every cover point was hit in the last `.ci/run`, but `reset_home_birsp`
     is hit only once and depends on the cycle in which reset falls, and
     `corner_release_busy` is weaker than the corner case it stands for
     (verification chapter, section Coverage).
-13. The top-level model sees a BI only when its BIREQ leaves the device, so it
+12. The top-level model sees a BI only when its BIREQ leaves the device, so it
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-14. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 7 of
+13. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 7 of
     them before their sizes or RTL changed (stale in the layout table), and 16
     units are not laid out, among them the three parents of sub-units placed
     as macros. `lpc_data_buf` now routes with its RAM macros placed by hand.
     The units are laid out alone, so the wires between them and the clock
     tree of the whole block are not timed (implementation chapter, section
     Layout results).
-15. `make gls` fails two of its checks on the 16 KB-extent netlist of commit
+14. `make gls` fails two of its checks on the 16 KB-extent netlist of commit
     2bf3c7a, while its whole-netlist test passes. The reset check of that
     netlist in Icarus sees X on the media valid outputs of port 0 from cycle 25,
     first on `trk_fw_busy[0]` of `lpc_tracker` with every input known, cause
@@ -310,32 +309,32 @@ feature not yet built, or a weakness found by a test, a model or a review.
     netlist (the `lpc_home` run holds it). The reduced-build reset check and 19
     single-unit mixed runs were not run (implementation chapter, section
     Gate-level runs).
-16. The reset check of `make gls` samples the outputs with every input idle and
+15. The reset check of `make gls` samples the outputs with every input idle and
     the AXI ready inputs low, and the gate-level runs have zero delay, so they
     do not check timing. Its failure path was run only against a stand-in
     `lpc_top` with one output bit at X and one at Z, which it named and failed.
-17. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps
+16. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps
     the BI slots, eviction entries and snoop-filter ways that wait on its
     answer, so requests of other hosts to shared lines of that home can wait
     on them. The interface specification (section Tracker and read-buffer
     shares) names this as a limit, and no test shows it.
-18. A release drain waits for the requests of the released extent that held a
+17. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
     credits with requests to that extent still delays its zeroing.
-19. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so a
+18. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so a
     one-port home of 2,048 entries has queues of 4,096 for at most 2,052
     waiting entries. Sizing them by the tracker entries would halve that RAM
     and change the default build.
-20. The register header check reads the register file of the `tb_config`
+19. The register header check reads the register file of the `tb_config`
     builds, not the default build, and compares read-back only for registers
     whose writable bits the header gives (verification chapter, section Tests).
-21. The regulator keeps a host within 3% of its rate over every 10,000-cycle
+20. The regulator keeps a host within 3% of its rate over every 10,000-cycle
     window only above the rate that the interface specification (section
     Regulator) gives for its burst. Below it the burst alone can pass the 3%
     figure.
-22. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
+21. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
-23. House-style items still open: comment labels and explicit enables of the
+22. House-style items still open: comment labels and explicit enables of the
     registers that load every cycle in the tracker files (`lpc_tracker.sv`
     about lines 280 to 286); registers that load every cycle with the hold
     folded into the next value (`applied_q` of `lpc_home_reserve`, the
@@ -343,6 +342,6 @@ feature not yet built, or a weakness found by a test, a model or a review.
     the register-map address slices in `lpc_regs`, `lpc_regs_ras` and
     `lpc_regs_dec`; the `pending` port of `lpc_credit_rx` without `_q`; and the
     flop `init_done_q` in the glue module `lpc_config`.
-24. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
+23. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
     only. The same reuse by a shared read or a writeback to a shared line,
     which the model opens only after the BIREQs of that cycle, is not run.

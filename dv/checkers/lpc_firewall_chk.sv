@@ -18,7 +18,7 @@ module lpc_firewall_chk
   input logic    [      NUM_HOSTS-1:0] fw_pipe_mask_p1,
   input logic    [   HOME_ENTRIES-1:0] trk_fw_busy,
   input logic    [   HOME_ENTRIES-1:0] trk_fw_freed,
-  input logic    [         LINE_W-1:0] trk_fw_line          [HOME_ENTRIES],
+  input logic    [   HOME_ENTRIES-1:0][LINE_W-1:0] trk_fw_line,
   input logic                          home_cap_drain_valid,
   input logic    [ExtentIndexW-1:0]    home_cap_drain_extent
 );
@@ -131,8 +131,7 @@ module lpc_firewall_chk
   assert property (@(posedge clk) disable iff (!rst_n) release_q |-> (trk_fw_busy & ~busy_q) == '0)
   else $error("%m: tracker entry allocated in the cycle after a release");
 
-  // Copy each line to a packed signal, because Verilator 5.052 stops on
-  // $stable of an element of an unpacked array port
+  // Keep the line of each entry from the last cycle
   for (genvar e = 0; e < HOME_ENTRIES; e++) begin : g_entry
     logic [LINE_W-1:0] line;
     logic [LINE_W-1:0] line_q;

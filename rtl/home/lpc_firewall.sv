@@ -27,11 +27,11 @@ module lpc_firewall
   output logic    fw_arb_cfg_ready,
 
   // Release snapshot
-  input  logic [ HomeEntries-1:0] trk_fw_busy,
-  input  logic [ HomeEntries-1:0] trk_fw_freed,
-  input  logic [      LINE_W-1:0] trk_fw_line          [HomeEntries],
-  output logic                    home_cap_drain_valid,
-  output logic [ExtentIndexW-1:0] home_cap_drain_extent
+  input  logic [ HomeEntries-1:0]             trk_fw_busy,
+  input  logic [ HomeEntries-1:0]             trk_fw_freed,
+  input  logic [ HomeEntries-1:0][LINE_W-1:0] trk_fw_line,
+  output logic                                home_cap_drain_valid,
+  output logic [ExtentIndexW-1:0]             home_cap_drain_extent
 );
 
   localparam int unsigned ExtentW = $clog2(MEDIA_EXTENTS);
@@ -41,12 +41,7 @@ module lpc_firewall
 
   // Only the extent bits of an entry line are compared
   logic unused_line;
-  always_comb begin
-    unused_line = 1'b0;
-    for (int unsigned e = 0; e < HomeEntries; e++) begin
-      unused_line = unused_line ^ (^trk_fw_line[e]);
-    end
-  end
+  assign unused_line = ^trk_fw_line;
 
   if (FEATURE_DC) begin : g_bank
     logic [    NUM_HOSTS-1:0] mask_q           [MEDIA_EXTENTS];

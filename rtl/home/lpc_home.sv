@@ -154,6 +154,8 @@ module lpc_home
   logic                         pipe_trk_pred_valid_p2;
   logic     [       EntryW-1:0] pipe_trk_pred_entry_p2;
   logic                         trk_pipe_start_p2;
+  logic                         pipe_trk_replay_valid_p1;
+  logic     [       EntryW-1:0] pipe_trk_replay_entry_p1;
   logic                         pipe_trk_replay_valid_p2;
   logic     [       EntryW-1:0] pipe_trk_replay_entry_p2;
   logic                         pipe_trk_shared_p2;
@@ -196,8 +198,6 @@ module lpc_home
   logic                         arb_trk_replay_pop;
   logic     [  HomeEntries-1:0] trk_fw_busy;
   logic     [  HomeEntries-1:0] trk_fw_freed;
-  logic     [        LineW-1:0] trk_fw_line                [HomeEntries];
-  logic     [        LineW-1:0] trk_fw_req_line            [ ReqEntries];
 
   // Media side
   logic                         pipe_disp_valid;
@@ -319,6 +319,8 @@ module lpc_home
     .pipe_trk_pred_valid_p2    (pipe_trk_pred_valid_p2),
     .pipe_trk_pred_entry_p2    (pipe_trk_pred_entry_p2),
     .trk_pipe_start_p2         (trk_pipe_start_p2),
+    .pipe_trk_replay_valid_p1  (pipe_trk_replay_valid_p1),
+    .pipe_trk_replay_entry_p1  (pipe_trk_replay_entry_p1),
     .pipe_trk_replay_valid_p2  (pipe_trk_replay_valid_p2),
     .pipe_trk_replay_entry_p2  (pipe_trk_replay_entry_p2),
     .pipe_trk_shared_p2        (pipe_trk_shared_p2),
@@ -366,6 +368,9 @@ module lpc_home
     .pipe_ras_err              (home_ras_err[0])
   );
 
+  // Lines of the tracker entries, for the release snapshot
+  logic [HomeEntries-1:0][LineW-1:0] trk_fw_line;
+
   // Firewall bank
   lpc_firewall #(
     .NUM_HOSTS      (NUM_HOSTS),
@@ -387,7 +392,7 @@ module lpc_home
     .fw_arb_cfg_ready     (fw_arb_cfg_ready),
     .trk_fw_busy          (trk_fw_busy[ReqEntries-1:0]),
     .trk_fw_freed         (trk_fw_freed[ReqEntries-1:0]),
-    .trk_fw_line          (trk_fw_req_line),
+    .trk_fw_line          (trk_fw_line[ReqEntries-1:0]),
     .home_cap_drain_valid (home_cap_drain_valid),
     .home_cap_drain_extent(home_cap_drain_extent)
   );
@@ -417,6 +422,8 @@ module lpc_home
     .pipe_trk_shared_p2        (pipe_trk_shared_p2),
     .pipe_trk_evict_p2         (pipe_trk_evict_p2),
     .trk_pipe_start_p2         (trk_pipe_start_p2),
+    .pipe_trk_replay_valid_p1  (pipe_trk_replay_valid_p1),
+    .pipe_trk_replay_entry_p1  (pipe_trk_replay_entry_p1),
     .pipe_trk_replay_valid_p2  (pipe_trk_replay_valid_p2),
     .pipe_trk_replay_entry_p2  (pipe_trk_replay_entry_p2),
     .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
@@ -476,12 +483,6 @@ module lpc_home
     .trk_fw_freed              (trk_fw_freed),
     .trk_fw_line               (trk_fw_line)
   );
-
-  // Pass the lines of the request entries to the firewall, element by element
-  // to avoid the unpacked slices that Verilator 5.052 mishandles
-  for (genvar e = 0; e < ReqEntries; e++) begin : g_fw_line
-    assign trk_fw_req_line[e] = trk_fw_line[e];
-  end
 
   // Media side and responses
   lpc_home_media #(
@@ -626,7 +627,8 @@ module lpc_home
   if (FEATURE_SF) begin : g_evict_fw
     logic unused_evict_fw;
     assign unused_evict_fw = ^{trk_fw_busy[HomeEntries-1:ReqEntries],
-                               trk_fw_freed[HomeEntries-1:ReqEntries]};
+                               trk_fw_freed[HomeEntries-1:ReqEntries],
+                               trk_fw_line[HomeEntries-1:ReqEntries]};
   end
 
 endmodule

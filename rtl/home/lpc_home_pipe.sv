@@ -51,6 +51,8 @@ module lpc_home_pipe
   output logic                         pipe_trk_shared_p2,
   output logic                         pipe_trk_evict_p2,
   input  logic                         trk_pipe_start_p2,
+  output logic                         pipe_trk_replay_valid_p1,
+  output logic     [       EntryW-1:0] pipe_trk_replay_entry_p1,
   output logic                         pipe_trk_replay_valid_p2,
   output logic     [       EntryW-1:0] pipe_trk_replay_entry_p2,
   input  logic                         trk_pipe_replay_sf_done_p2,
@@ -256,6 +258,10 @@ module lpc_home_pipe
                      !(p1_background_q && p1_op_q.bg_kind == BG_SCRUB_READ);
   assign pipe_sf_read_p1 = p1_valid_q && p1_shared;
   assign pipe_sf_line_p1 = p1_op_q.line[LINE_W-1:0];
+
+  // Let the tracker read the replay flags of a replayed op in P1
+  assign pipe_trk_replay_valid_p1 = p1_valid_q && (p1_op_q.source == SRC_OP_REPLAY);
+  assign pipe_trk_replay_entry_p1 = p1_op_q.entry[EntryW-1:0];
 
   // Choose the predecessor
   always_comb begin

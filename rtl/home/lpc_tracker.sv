@@ -38,7 +38,9 @@ module lpc_tracker
   input  logic                  pipe_trk_evict_p2,
   output logic                  trk_pipe_start_p2,
 
-  // Replay issue at P2
+  // Replay issue at P2, with the flags read at P1
+  input  logic                     pipe_trk_replay_valid_p1,
+  input  logic [       EntryW-1:0] pipe_trk_replay_entry_p1,
   input  logic                     pipe_trk_replay_valid_p2,
   input  logic [       EntryW-1:0] pipe_trk_replay_entry_p2,
   output logic                     trk_pipe_replay_sf_done_p2,
@@ -108,9 +110,9 @@ module lpc_tracker
   output logic     [    LoadW-1:0] pipe_rsp_load,
 
   // Release snapshot
-  output logic [HomeEntries-1:0] trk_fw_busy,
-  output logic [HomeEntries-1:0] trk_fw_freed,
-  output logic [     LINE_W-1:0] trk_fw_line [HomeEntries]
+  output logic [HomeEntries-1:0]             trk_fw_busy,
+  output logic [HomeEntries-1:0]             trk_fw_freed,
+  output logic [HomeEntries-1:0][LINE_W-1:0] trk_fw_line
 );
 
   localparam int unsigned TrackerBanks = 4;
@@ -134,7 +136,24 @@ module lpc_tracker
   logic       [  HomeEntries-1:0] fresh_q;
   logic       [  HomeEntries-1:0] dirty_wr_q;
   logic       [  HomeEntries-1:0] poison_q;
-  logic       [        SlotW-1:0] data_slot_q        [HomeEntries];
+
+  // Control state of the next cycle
+  logic       [  HomeEntries-1:0] ndr_pending_next;
+  logic       [  HomeEntries-1:0] drs_pending_next;
+  logic       [  HomeEntries-1:0] sf_done_next;
+  logic       [  HomeEntries-1:0] dirty_wr_next;
+  logic       [  HomeEntries-1:0] poison_next;
+  logic       [  HomeEntries-1:0] evict_next;
+  logic       [  HomeEntries-1:0] fresh_next;
+
+  // Replay flags of the op in P2
+  logic                           replay_sf_done_q;
+  logic                           replay_write_q;
+  logic                           replay_poison_q;
+  logic                           replay_evict_q;
+  logic                           replay_fresh_q;
+  logic       [TrackerIndexW-1:0] replay_wbuf_q;
+  logic       [TrackerIndexW-1:0] replay_wbuf_d;
 
   // Snoop-filter release events
   logic                           sf_rel_valid;
@@ -246,7 +265,12 @@ module lpc_tracker
   end
 
   assign trk_fw_busy = ~free_vec;
-  assign trk_fw_line = line_q;
+
+  always_comb begin
+    for (int unsigned e = 0; e < HomeEntries; e++) begin
+      trk_fw_line[e] = line_q[e];
+    end
+  end
 
   // Compare tails at P0 and pick a free entry at P1
   lpc_tracker_cam #(
@@ -279,12 +303,25 @@ module lpc_tracker
     end
   end
 
+  // Hold the entry of each completion
   always_ff @(posedge clk) begin
-    rd_entry       <= disp_trk_rd_done_entry[EntryW-1:0];
-    wr_entry       <= disp_trk_wr_done_entry[EntryW-1:0];
-    wr_index       <= disp_trk_wr_done_entry;
-    wr_error       <= disp_trk_wr_done_error;
-    fwd_done_entry <= buf_trk_fwd_done_entry[EntryW-1:0];
+    if (disp_trk_rd_done_valid) begin
+      rd_entry <= disp_trk_rd_done_entry[EntryW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_trk_wr_done_valid) begin
+      wr_entry <= disp_trk_wr_done_entry[EntryW-1:0];
+      wr_index <= disp_trk_wr_done_entry;
+      wr_error <= disp_trk_wr_done_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buf_trk_fwd_done_valid) begin
+      fwd_done_entry <= buf_trk_fwd_done_entry[EntryW-1:0];
+    end
   end
 
   // A write above the tracker entries carries the dirty data under a partial
@@ -345,16 +382,43 @@ module lpc_tracker
 
   assign trk_pipe_start_p2 = alloc_ok && !pred_live;
 
+  // Slot of the dirty data under each partial write, in the next cycle
+  logic [HomeEntries-1:0][SlotW-1:0] data_slot_next;
+
   // Tell P2 how to issue a replayed entry
-  assign trk_pipe_replay_sf_done_p2 = sf_done_q[pipe_trk_replay_entry_p2];
-  assign trk_pipe_replay_write_p2 = dirty_wr_q[pipe_trk_replay_entry_p2];
-  assign trk_pipe_replay_poison_p2 = poison_q[pipe_trk_replay_entry_p2];
-  assign trk_pipe_replay_evict_p2 = evict_q[pipe_trk_replay_entry_p2];
-  assign trk_pipe_replay_fresh_p2 = fresh_q[pipe_trk_replay_entry_p2];
-  assign trk_pipe_replay_wbuf_p2    =
-      (dirty_wr_q[pipe_trk_replay_entry_p2] && opcode_q[pipe_trk_replay_entry_p2] == OP_WRP) ?
-      TrackerIndexW'(HomeEntries) + TrackerIndexW'(data_slot_q[pipe_trk_replay_entry_p2]) :
-      TrackerIndexW'(pipe_trk_replay_entry_p2);
+  // The flags are read at P1 from the next state of the entry and registered,
+  // so P2 sees the same values as a read of the state there, without the
+  // entry index in the path. P2 follows P1 in the next cycle, and an op held
+  // in P1 reads its flags again.
+  assign replay_wbuf_d =
+      (dirty_wr_next[pipe_trk_replay_entry_p1] && opcode_q[pipe_trk_replay_entry_p1] == OP_WRP) ?
+      TrackerIndexW'(HomeEntries) + TrackerIndexW'(data_slot_next[pipe_trk_replay_entry_p1]) :
+      TrackerIndexW'(pipe_trk_replay_entry_p1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_sf_done_q <= 1'b0;
+      replay_write_q   <= 1'b0;
+      replay_poison_q  <= 1'b0;
+      replay_evict_q   <= 1'b0;
+      replay_fresh_q   <= 1'b0;
+      replay_wbuf_q    <= '0;
+    end else if (pipe_trk_replay_valid_p1) begin
+      replay_sf_done_q <= sf_done_next[pipe_trk_replay_entry_p1];
+      replay_write_q   <= dirty_wr_next[pipe_trk_replay_entry_p1];
+      replay_poison_q  <= poison_next[pipe_trk_replay_entry_p1];
+      replay_evict_q   <= evict_next[pipe_trk_replay_entry_p1];
+      replay_fresh_q   <= fresh_next[pipe_trk_replay_entry_p1];
+      replay_wbuf_q    <= replay_wbuf_d;
+    end
+  end
+
+  assign trk_pipe_replay_sf_done_p2 = replay_sf_done_q;
+  assign trk_pipe_replay_write_p2   = replay_write_q;
+  assign trk_pipe_replay_poison_p2  = replay_poison_q;
+  assign trk_pipe_replay_evict_p2   = replay_evict_q;
+  assign trk_pipe_replay_fresh_p2   = replay_fresh_q;
+  assign trk_pipe_replay_wbuf_p2    = replay_wbuf_q;
 
   // Pick responses for hosts with room and the next woken entry to replay
   lpc_tracker_rsp #(
@@ -364,8 +428,10 @@ module lpc_tracker
   ) u_rsp (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .ndr_pending_q            (ndr_pending_q),
-    .drs_pending_q            (drs_pending_q),
+    .ndr_pending_next         (ndr_pending_next),
+    .drs_pending_next         (drs_pending_next),
+    .alloc_sel                (alloc_sel),
+    .alloc_host               (pipe_trk_op_p2.host),
     .san_pending_q            (san_pending_q),
     .ready_vec                (ready_vec),
     .denied_vec               (denied_vec),
@@ -472,15 +538,14 @@ module lpc_tracker
                                                                            BankEntries;
     localparam int unsigned Last = First + Count - 1;
 
-    trk_state_e              bank_state_q    [Count];
-    logic       [EntryW-1:0] bank_next_q     [Count];
-    logic       [ SlotW-1:0] bank_data_slot_q[Count];
-    logic       [ HostW-1:0] bank_host_q     [Count];
-    logic       [  TagW-1:0] bank_tag_q      [Count];
-    opcode_e                 bank_opcode_q   [Count];
-    meta_e                   bank_meta_q     [Count];
-    logic       [LINE_W-1:0] bank_line_q     [Count];
-    bg_kind_e                bank_bg_kind_q  [Count];
+    trk_state_e              bank_state_q  [Count];
+    logic       [EntryW-1:0] bank_next_q   [Count];
+    logic       [ HostW-1:0] bank_host_q   [Count];
+    logic       [  TagW-1:0] bank_tag_q    [Count];
+    opcode_e                 bank_opcode_q [Count];
+    meta_e                   bank_meta_q   [Count];
+    logic       [LINE_W-1:0] bank_line_q   [Count];
+    bg_kind_e                bank_bg_kind_q[Count];
 
     lpc_tracker_bank #(
       .HOME_ENTRIES(HomeEntries),
@@ -545,8 +610,15 @@ module lpc_tracker
       .fresh_q                (fresh_q[Last:First]),
       .dirty_wr_q             (dirty_wr_q[Last:First]),
       .poison_q               (poison_q[Last:First]),
-      .data_slot_q            (bank_data_slot_q),
       .trk_fw_freed           (trk_fw_freed[Last:First]),
+      .ndr_pending_next       (ndr_pending_next[Last:First]),
+      .drs_pending_next       (drs_pending_next[Last:First]),
+      .sf_done_next           (sf_done_next[Last:First]),
+      .dirty_wr_next          (dirty_wr_next[Last:First]),
+      .poison_next            (poison_next[Last:First]),
+      .evict_next             (evict_next[Last:First]),
+      .fresh_next             (fresh_next[Last:First]),
+      .data_slot_next         (data_slot_next[Last:First]),
       .host_q                 (bank_host_q),
       .tag_q                  (bank_tag_q),
       .opcode_q               (bank_opcode_q),
@@ -560,15 +632,14 @@ module lpc_tracker
     // Join the arrays of the banks entry by entry, because Verilator 5.052
     // stopped with an internal error on unpacked slices in a 2,048-entry home
     for (genvar e = 0; e < Count; e++) begin : g_entry
-      assign state_q[First+e]     = bank_state_q[e];
-      assign next_q[First+e]      = bank_next_q[e];
-      assign data_slot_q[First+e] = bank_data_slot_q[e];
-      assign host_q[First+e]      = bank_host_q[e];
-      assign tag_q[First+e]       = bank_tag_q[e];
-      assign opcode_q[First+e]    = bank_opcode_q[e];
-      assign meta_q[First+e]      = bank_meta_q[e];
-      assign line_q[First+e]      = bank_line_q[e];
-      assign bg_kind_q[First+e]   = bank_bg_kind_q[e];
+      assign state_q[First+e]   = bank_state_q[e];
+      assign next_q[First+e]    = bank_next_q[e];
+      assign host_q[First+e]    = bank_host_q[e];
+      assign tag_q[First+e]     = bank_tag_q[e];
+      assign opcode_q[First+e]  = bank_opcode_q[e];
+      assign meta_q[First+e]    = bank_meta_q[e];
+      assign line_q[First+e]    = bank_line_q[e];
+      assign bg_kind_q[First+e] = bank_bg_kind_q[e];
     end
   end
 
@@ -576,13 +647,25 @@ module lpc_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       derived_valid_q    <= 1'b0;
-      derived_entry_q    <= '0;
       evict_free_valid_q <= 1'b0;
-      evict_free_entry_q <= '0;
     end else begin
       derived_valid_q    <= derived_valid_d;
-      derived_entry_q    <= derived_entry_d;
       evict_free_valid_q <= evict_free_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derived_entry_q <= '0;
+    end else if (derived_valid_d) begin
+      derived_entry_q <= derived_entry_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_free_entry_q <= '0;
+    end else if (evict_free_valid_d) begin
       evict_free_entry_q <= evict_free_entry_d;
     end
   end
@@ -606,10 +689,16 @@ module lpc_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_free_valid_q <= 1'b0;
-      data_free_slot_q  <= '0;
     end else begin
       data_free_valid_q <= data_valid;
-      data_free_slot_q  <= data_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_free_slot_q <= '0;
+    end else if (data_valid) begin
+      data_free_slot_q <= data_slot;
     end
   end
 
@@ -658,10 +747,13 @@ module lpc_tracker
   assign pipe_rsp_load = load_q;
 
   // Only the low bits of a tracker index name an entry of this home. The
-  // shared bits and the pending forwards are read by the checker alone.
+  // shared bits, the pending forwards and the registered flags that the
+  // response pick and the replay flags read one cycle ahead are left to the
+  // checker.
   logic unused_tracker;
   assign unused_tracker = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry,
                             disp_trk_rd_done_entry, disp_trk_wr_done_entry,
-                            buf_trk_fwd_done_entry, pipe_trk_sf_go_p4, shared_q, fwd_pending_q};
+                            buf_trk_fwd_done_entry, pipe_trk_sf_go_p4, shared_q, fwd_pending_q,
+                            ndr_pending_q, drs_pending_q, sf_done_q, fresh_q, poison_q};
 
 endmodule

@@ -13,19 +13,21 @@ module lpc_tracker_rsp
   input logic rst_n,
 
   // Entry state and payload of the tracker
-  input logic     [HomeEntries-1:0] ndr_pending_q,
-  input logic     [HomeEntries-1:0] drs_pending_q,
+  input logic     [HomeEntries-1:0] ndr_pending_next,
+  input logic     [HomeEntries-1:0] drs_pending_next,
+  input logic     [HomeEntries-1:0] alloc_sel,
+  input logic     [      HostW-1:0] alloc_host,
   input logic     [HomeEntries-1:0] san_pending_q,
   input logic     [HomeEntries-1:0] ready_vec,
   input logic     [HomeEntries-1:0] denied_vec,
   input logic     [HomeEntries-1:0] error_q,
   input logic     [HomeEntries-1:0] background_q,
-  input logic     [      HostW-1:0] host_q       [HomeEntries],
-  input logic     [       TagW-1:0] tag_q        [HomeEntries],
-  input opcode_e                    opcode_q     [HomeEntries],
-  input meta_e                      meta_q       [HomeEntries],
-  input logic     [     LINE_W-1:0] line_q       [HomeEntries],
-  input bg_kind_e                   bg_kind_q    [HomeEntries],
+  input logic     [      HostW-1:0] host_q          [HomeEntries],
+  input logic     [       TagW-1:0] tag_q           [HomeEntries],
+  input opcode_e                    opcode_q        [HomeEntries],
+  input meta_e                      meta_q          [HomeEntries],
+  input logic     [     LINE_W-1:0] line_q          [HomeEntries],
+  input bg_kind_e                   bg_kind_q       [HomeEntries],
   input logic     [      LoadW-1:0] load_q,
 
   // Responses picked this cycle
@@ -52,58 +54,177 @@ module lpc_tracker_rsp
   input  logic                  arb_trk_replay_pop
 );
 
-  logic     [   MaxHosts-1:0] ndr_ready_all;
-  logic     [   MaxHosts-1:0] drs_ready_all;
-  logic     [HomeEntries-1:0] ndr_req;
-  logic     [HomeEntries-1:0] drs_req;
-  logic                       ndr_any;
-  logic                       drs_any;
-  logic                       san_any;
-  logic     [     EntryW-1:0] ndr_arb_index;
-  logic     [     EntryW-1:0] drs_arb_index;
-  logic     [     EntryW-1:0] san_arb_index;
-  logic     [     EntryW-1:0] replay_arb_index;
-  logic     [HomeEntries-1:0] replay_grant;
-  logic                       replay_any;
-  logic                       head_valid_q;
-  home_op_t                   head_op_q;
-  logic                       head_background_q;
+  localparam int unsigned Channels = 2;
+  localparam int unsigned ChannelNdr = 0;
+  localparam int unsigned ChannelDrs = 1;
+  localparam int unsigned HostIndexW = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
 
-  // Pick responses for hosts with room
+  logic     [HomeEntries-1:0][      HostW-1:0] host_next;
+  logic     [   Channels-1:0][HomeEntries-1:0] pending_next;
+  logic     [   Channels-1:0][  NUM_HOSTS-1:0] channel_ready;
+  logic     [   Channels-1:0][HomeEntries-1:0] channel_grant;
+  logic     [   Channels-1:0]                  channel_valid;
+  logic     [   Channels-1:0][      HostW-1:0] channel_host;
+  logic     [   Channels-1:0][       TagW-1:0] channel_tag;
+  logic     [   Channels-1:0]                  channel_error;
+  logic     [   Channels-1:0]                  channel_denied;
+  logic                                        san_any;
+  logic     [     EntryW-1:0]                  san_arb_index;
+  logic     [     EntryW-1:0]                  replay_arb_index;
+  logic     [HomeEntries-1:0]                  replay_grant;
+  logic                                        replay_any;
+  logic                                        head_valid_q;
+  home_op_t                                    head_op_q;
+  logic                                        head_background_q;
+
+  // Keep the lowest set bit, in log depth
+  function automatic logic [HomeEntries-1:0] lowest_one(logic [HomeEntries-1:0] bits);
+    logic [HomeEntries-1:0] above;
+    above = bits;
+    for (int unsigned span = 1; span < HomeEntries; span = span * 2) begin
+      above = above | (above << span);
+    end
+    return bits & ~(above << 1);
+  endfunction
+
+  // Take the host of a denied request allocated in this cycle
   always_comb begin
-    ndr_ready_all                = '0;
-    drs_ready_all                = '0;
-    ndr_ready_all[NUM_HOSTS-1:0] = rsp_pipe_ndr_ready;
-    drs_ready_all[NUM_HOSTS-1:0] = rsp_pipe_drs_ready;
     for (int unsigned e = 0; e < HomeEntries; e++) begin
-      ndr_req[e] = ndr_pending_q[e] && ndr_ready_all[host_q[e]];
-      drs_req[e] = drs_pending_q[e] && drs_ready_all[host_q[e]];
+      host_next[e] = alloc_sel[e] ? alloc_host : host_q[e];
     end
   end
 
-  lpc_rr_arb #(
-    .N(HomeEntries)
-  ) u_ndr_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req        (ndr_req),
-    .advance    (1'b1),
-    .grant      (ndr_grant),
-    .grant_valid(ndr_any),
-    .grant_index(ndr_arb_index)
-  );
+  assign pending_next[ChannelNdr]  = ndr_pending_next;
+  assign pending_next[ChannelDrs]  = drs_pending_next;
+  assign channel_ready[ChannelNdr] = rsp_pipe_ndr_ready;
+  assign channel_ready[ChannelDrs] = rsp_pipe_drs_ready;
 
-  lpc_rr_arb #(
-    .N(HomeEntries)
-  ) u_drs_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req        (drs_req),
-    .advance    (1'b1),
-    .grant      (drs_grant),
-    .grant_valid(drs_any),
-    .grant_index(drs_arb_index)
-  );
+  // Pick NDR and DRS in two steps. Each host's candidate entry is chosen a
+  // cycle ahead from the next pending flags and registered, so that only the
+  // pick among hosts with room follows the ready flags.
+  for (genvar c = 0; c < Channels; c++) begin : g_channel
+    logic [ NUM_HOSTS-1:0]                  cand_valid;
+    logic [ NUM_HOSTS-1:0][HomeEntries-1:0] cand_select;
+    logic [ NUM_HOSTS-1:0][       TagW-1:0] cand_tag;
+    logic [ NUM_HOSTS-1:0]                  cand_error;
+    logic [ NUM_HOSTS-1:0]                  cand_denied;
+    logic [ NUM_HOSTS-1:0]                  host_req;
+    logic [ NUM_HOSTS-1:0]                  host_grant;
+    logic                                   host_any;
+    logic [HostIndexW-1:0]                  host_index;
+
+    // Pick a host with room and a candidate
+    assign host_req = cand_valid & channel_ready[c];
+
+    lpc_rr_arb #(
+      .N(NUM_HOSTS)
+    ) u_host_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (host_req),
+      .advance    (1'b1),
+      .grant      (host_grant),
+      .grant_valid(host_any),
+      .grant_index(host_index)
+    );
+
+    // Send the candidate of that host
+    always_comb begin
+      channel_grant[c]  = '0;
+      channel_tag[c]    = '0;
+      channel_error[c]  = 1'b0;
+      channel_denied[c] = 1'b0;
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        channel_grant[c] |= host_grant[h] ? cand_select[h] : '0;
+        channel_tag[c] |= host_grant[h] ? cand_tag[h] : '0;
+        channel_error[c] |= host_grant[h] && cand_error[h];
+        channel_denied[c] |= host_grant[h] && cand_denied[h];
+      end
+    end
+
+    assign channel_valid[c] = host_any;
+    assign channel_host[c]  = HostW'(host_index);
+
+    // Choose each host's candidate for the next cycle, round robin over its
+    // entries from the one after its last sent entry
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      logic                   valid_q;
+      logic [     EntryW-1:0] entry_q;
+      logic [HomeEntries-1:0] mask_q;
+      logic [HomeEntries-1:0] mask_d;
+      logic [HomeEntries-1:0] request;
+      logic [HomeEntries-1:0] masked;
+      logic [HomeEntries-1:0] pick;
+      logic [     EntryW-1:0] pick_entry;
+
+      always_comb begin
+        for (int unsigned e = 0; e < HomeEntries; e++) begin
+          request[e] = pending_next[c][e] && (host_next[e] == HostW'(h));
+          mask_d[e]  = host_grant[h] ? (EntryW'(e) > entry_q) : mask_q[e];
+        end
+        masked     = request & mask_d;
+        pick       = lowest_one((masked != '0) ? masked : request);
+        pick_entry = '0;
+        for (int unsigned e = 0; e < HomeEntries; e++) begin
+          pick_entry |= pick[e] ? EntryW'(e) : '0;
+        end
+      end
+
+      // Register the candidate
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q <= 1'b0;
+        end else begin
+          valid_q <= (request != '0);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          entry_q <= '0;
+        end else if (request != '0) begin
+          entry_q <= pick_entry;
+        end
+      end
+
+      // Move past the sent entry
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mask_q <= '1;
+        end else if (host_grant[h]) begin
+          mask_q <= mask_d;
+        end
+      end
+
+      // Read the candidate's fields from flops
+      always_comb begin
+        for (int unsigned e = 0; e < HomeEntries; e++) begin
+          cand_select[h][e] = valid_q && (entry_q == EntryW'(e));
+        end
+      end
+
+      assign cand_valid[h]  = valid_q;
+      assign cand_tag[h]    = tag_q[entry_q];
+      assign cand_error[h]  = error_q[entry_q];
+      assign cand_denied[h] = denied_vec[entry_q];
+    end
+  end
+
+  assign ndr_grant           = channel_grant[ChannelNdr];
+  assign drs_grant           = channel_grant[ChannelDrs];
+
+  assign pipe_rsp_ndr_valid  = channel_valid[ChannelNdr];
+  assign pipe_rsp_ndr.host   = channel_host[ChannelNdr];
+  assign pipe_rsp_ndr.tag    = channel_tag[ChannelNdr];
+  assign pipe_rsp_ndr.poison = channel_error[ChannelNdr];
+  assign pipe_rsp_ndr.load   = channel_denied[ChannelNdr] ? '0 : load_q;
+
+  assign pipe_rsp_drs_valid  = channel_valid[ChannelDrs];
+  assign pipe_rsp_drs.host   = channel_host[ChannelDrs];
+  assign pipe_rsp_drs.tag    = channel_tag[ChannelDrs];
+  assign pipe_rsp_drs.poison = 1'b1;
+  assign pipe_rsp_drs.load   = '0;
+  assign pipe_rsp_drs.data   = '0;
 
   lpc_rr_arb #(
     .N(HomeEntries)
@@ -117,59 +238,28 @@ module lpc_tracker_rsp
     .grant_index(san_arb_index)
   );
 
-  // Select response fields with AND-OR trees on the one-hot grants, which
-  // keeps the path from the ready flags short
+  // Select the zero-write and scrub result and the replay entry with AND-OR
+  // trees on the one-hot grants
   always_comb begin
-    logic [ HostW-1:0] ndr_host;
-    logic [  TagW-1:0] ndr_tag;
-    logic              ndr_poison;
-    logic              ndr_denied;
-    logic [ HostW-1:0] drs_host;
-    logic [  TagW-1:0] drs_tag;
     logic              san_kind;
     logic [LINE_W-1:0] san_line;
     logic              san_error;
-    ndr_host     = '0;
-    ndr_tag      = '0;
-    ndr_poison   = 1'b0;
-    ndr_denied   = 1'b0;
-    drs_host     = '0;
-    drs_tag      = '0;
     san_kind     = 1'b0;
     san_line     = '0;
     san_error    = 1'b0;
     replay_index = '0;
     for (int unsigned e = 0; e < HomeEntries; e++) begin
-      ndr_host |= ndr_grant[e] ? host_q[e] : '0;
-      ndr_tag |= ndr_grant[e] ? tag_q[e] : '0;
-      ndr_poison |= ndr_grant[e] && error_q[e];
-      ndr_denied |= ndr_grant[e] && denied_vec[e];
-      drs_host |= drs_grant[e] ? host_q[e] : '0;
-      drs_tag |= drs_grant[e] ? tag_q[e] : '0;
       san_kind |= san_grant[e] && (bg_kind_q[e] == BG_SCRUB_READ);
       san_line |= san_grant[e] ? line_q[e] : '0;
       san_error |= san_grant[e] && error_q[e];
       replay_index |= replay_grant[e] ? EntryW'(e) : '0;
     end
 
-    pipe_rsp_ndr.host   = ndr_host;
-    pipe_rsp_ndr.tag    = ndr_tag;
-    pipe_rsp_ndr.poison = ndr_poison;
-    pipe_rsp_ndr.load   = ndr_denied ? '0 : load_q;
-
-    pipe_rsp_drs.host   = drs_host;
-    pipe_rsp_drs.tag    = drs_tag;
-    pipe_rsp_drs.poison = 1'b1;
-    pipe_rsp_drs.load   = '0;
-    pipe_rsp_drs.data   = '0;
-
     home_san_done.kind  = san_kind ? BG_SCRUB_READ : BG_ZERO_WRITE;
     home_san_done.line  = LocalLineW'(san_line);
     home_san_done.error = san_error;
   end
 
-  assign pipe_rsp_ndr_valid  = ndr_any;
-  assign pipe_rsp_drs_valid  = drs_any;
   assign home_san_done_valid = san_any;
 
   // Pick the next woken entry for the replay head
@@ -216,8 +306,10 @@ module lpc_tracker_rsp
   assign trk_arb_replay            = head_op_q;
   assign trk_arb_replay_background = head_background_q;
 
-  // The arbiters' index outputs are not used, the grants select with AND-OR trees
+  // The entry arbiters' index outputs are not used, the grants select with
+  // AND-OR trees. A DRS is always poisoned and carries no load level.
   logic unused_index;
-  assign unused_index = ^{ndr_arb_index, drs_arb_index, san_arb_index, replay_arb_index};
+  assign unused_index = ^{san_arb_index, replay_arb_index, channel_error[ChannelDrs],
+                          channel_denied[ChannelDrs]};
 
 endmodule

@@ -129,6 +129,8 @@ module tb_tracker
   logic                           pipe_trk_pred_valid_p2;
   logic       [       EntryW-1:0] pipe_trk_pred_entry_p2;
   logic                           trk_pipe_start_p2;
+  logic                           pipe_trk_replay_valid_p1;
+  logic       [       EntryW-1:0] pipe_trk_replay_entry_p1;
   logic                           pipe_trk_replay_valid_p2;
   logic       [       EntryW-1:0] pipe_trk_replay_entry_p2;
   logic                           trk_arb_replay_valid;
@@ -137,8 +139,7 @@ module tb_tracker
   logic                           arb_trk_replay_pop;
   logic       [TrackerEntries-1:0] trk_fw_busy;
   logic       [TrackerEntries-1:0] trk_fw_freed;
-  logic       [         LineW-1:0] trk_fw_line     [TrackerEntries];
-  logic       [         LineW-1:0] trk_fw_req_line [   HomeEntries];
+  logic       [TrackerEntries-1:0][LineW-1:0] trk_fw_line;
 
   // Snoop-filter ports, idle in this build
   logic                   pipe_arb_hold;
@@ -272,6 +273,8 @@ module tb_tracker
     .pipe_trk_shared_p2      (pipe_trk_shared_p2),
     .pipe_trk_evict_p2       (pipe_trk_evict_p2),
     .trk_pipe_start_p2       (trk_pipe_start_p2),
+    .pipe_trk_replay_valid_p1(pipe_trk_replay_valid_p1),
+    .pipe_trk_replay_entry_p1(pipe_trk_replay_entry_p1),
     .pipe_trk_replay_valid_p2(pipe_trk_replay_valid_p2),
     .pipe_trk_replay_entry_p2(pipe_trk_replay_entry_p2),
     .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
@@ -359,7 +362,7 @@ module tb_tracker
     .fw_arb_cfg_ready     (fw_arb_cfg_ready),
     .trk_fw_busy          (trk_fw_busy[HomeEntries-1:0]),
     .trk_fw_freed         (trk_fw_freed[HomeEntries-1:0]),
-    .trk_fw_line          (trk_fw_req_line),
+    .trk_fw_line          (trk_fw_line[HomeEntries-1:0]),
     .home_cap_drain_valid (home_cap_drain_valid),
     .home_cap_drain_extent(home_cap_drain_extent)
   );
@@ -388,6 +391,8 @@ module tb_tracker
     .pipe_trk_shared_p2       (pipe_trk_shared_p2),
     .pipe_trk_evict_p2        (pipe_trk_evict_p2),
     .trk_pipe_start_p2        (trk_pipe_start_p2),
+    .pipe_trk_replay_valid_p1 (pipe_trk_replay_valid_p1),
+    .pipe_trk_replay_entry_p1 (pipe_trk_replay_entry_p1),
     .pipe_trk_replay_valid_p2 (pipe_trk_replay_valid_p2),
     .pipe_trk_replay_entry_p2 (pipe_trk_replay_entry_p2),
     .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
@@ -448,10 +453,6 @@ module tb_tracker
     .trk_fw_line              (trk_fw_line)
   );
 
-  for (genvar e = 0; e < HomeEntries; e++) begin : g_fw_line
-    assign trk_fw_req_line[e] = trk_fw_line[e];
-  end
-
   // Outputs that this testbench does not check, among them the advisory load
   // levels and the snoop-filter ports, which are idle in this build
   logic unused_outputs;
@@ -472,7 +473,8 @@ module tb_tracker
   if (FEATURE_SF) begin : g_evict_unused
     logic unused_evict;
     assign unused_evict = ^{trk_fw_busy[TrackerEntries-1:HomeEntries],
-                            trk_fw_freed[TrackerEntries-1:HomeEntries]};
+                            trk_fw_freed[TrackerEntries-1:HomeEntries],
+                            trk_fw_line[TrackerEntries-1:HomeEntries]};
   end
 
   // Transactions of the reference model

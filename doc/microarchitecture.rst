@@ -526,6 +526,30 @@ behind the write. The three media completion inputs are registered in the
 tracker. A forwarded read is freed at its source write's release point, and
 the source write stays allocated until ``buf_trk_fwd_done`` names it.
 
+A bank loads the control state of an entry only in a cycle with an event
+that names it. An entry that finishes with no response or copy pending is
+freed in that same cycle, so an entry with no event keeps its state, and the
+bound checker asserts that no finished entry is left with nothing pending.
+
+The pipeline reads the flags of a replayed entry at P2: its snoop-filter turn,
+dirty data to write, poison, eviction, fresh eviction and write-buffer slot.
+The tracker reads them one cycle earlier, at P1, from the next-cycle state of
+the entry named by ``pipe_trk_replay_entry_p1`` and registers them, so P2 sees
+the state of that cycle without a mux on ``pipe_trk_replay_entry_p2`` in its
+path. P2 always follows P1 by one cycle, and an op held in P1 by the
+snoop-filter stall reads its flags again in every cycle it waits.
+
+The local NDR and DRS are picked in two steps, so that only a small pick
+follows ``rsp_pipe_ndr_ready`` and ``rsp_pipe_drs_ready``. One cycle ahead,
+each host gets a candidate entry for each channel, chosen round robin among its
+entries from the banks' pending flags of the next cycle, and the candidate is
+registered. A denied request allocated in that cycle counts with the host of
+its op. In the cycle of the response a round robin among the hosts that have a
+candidate and room picks one, whose tag, poison and load level come from
+flops. A host's round robin moves past its sent entry, so a pending entry
+waits for at most one response of each other pending entry of its host while
+that host has room.
+
 A denied request holds a tracker entry until its poisoned response has been
 taken, so a denial never stalls the pipeline. Denied responses carry the home's
 load level like every other response of the home. Up to four release drains can wait in a home, and a further

@@ -3,7 +3,8 @@
 bind lpc_tracker lpc_tracker_chk #(
   .HOME_ENTRIES(HomeEntries),
   .REQ_ENTRIES (ReqEntries),
-  .LINE_W      (LINE_W)
+  .LINE_W      (LINE_W),
+  .NUM_HOSTS   (NUM_HOSTS)
 ) u_lpc_tracker_chk (
   .clk                     (clk),
   .rst_n                   (rst_n),
@@ -44,7 +45,30 @@ bind lpc_tracker lpc_tracker_chk #(
   .pipe_trk_sf_entry_p4    (pipe_trk_sf_entry_p4),
   .pipe_trk_sf_go_p4       (pipe_trk_sf_go_p4),
   .pipe_trk_evict_alloc_p4 (pipe_trk_evict_alloc_p4),
-  .pipe_trk_evict_entry_p4 (pipe_trk_evict_entry_p4)
+  .pipe_trk_evict_entry_p4 (pipe_trk_evict_entry_p4),
+  .ndr_pending_q           (ndr_pending_q),
+  .drs_pending_q           (drs_pending_q),
+  .san_pending_q           (san_pending_q),
+  .ndr_pending_next        (ndr_pending_next),
+  .drs_pending_next        (drs_pending_next),
+  .host_q                  (host_q),
+  .tag_q                   (tag_q),
+  .opcode_q                (opcode_q),
+  .poison_q                (poison_q),
+  .fresh_q                 (fresh_q),
+  .data_slot_next          (data_slot_next),
+  .pipe_rsp_ndr_valid      (pipe_rsp_ndr_valid),
+  .pipe_rsp_ndr            (pipe_rsp_ndr),
+  .rsp_pipe_ndr_ready      (rsp_pipe_ndr_ready),
+  .pipe_rsp_drs_valid      (pipe_rsp_drs_valid),
+  .pipe_rsp_drs            (pipe_rsp_drs),
+  .rsp_pipe_drs_ready      (rsp_pipe_drs_ready),
+  .trk_pipe_replay_sf_done_p2(trk_pipe_replay_sf_done_p2),
+  .trk_pipe_replay_write_p2(trk_pipe_replay_write_p2),
+  .trk_pipe_replay_poison_p2(trk_pipe_replay_poison_p2),
+  .trk_pipe_replay_evict_p2(trk_pipe_replay_evict_p2),
+  .trk_pipe_replay_fresh_p2(trk_pipe_replay_fresh_p2),
+  .trk_pipe_replay_wbuf_p2 (trk_pipe_replay_wbuf_p2)
 );
 
 bind lpc_firewall lpc_firewall_chk #(

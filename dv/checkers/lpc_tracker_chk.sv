@@ -6,8 +6,10 @@ module lpc_tracker_chk
   parameter  int unsigned HOME_ENTRIES = 64,
   parameter  int unsigned REQ_ENTRIES  = 64,
   parameter  int unsigned LINE_W       = 32,
+  parameter  int unsigned NUM_HOSTS    = 4,
   localparam int unsigned EntryW       = $clog2(HOME_ENTRIES),
-  localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1)
+  localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1),
+  localparam int unsigned SlotW        = $clog2(BiSlots)
 ) (
   input logic                     clk,
   input logic                     rst_n,
@@ -48,10 +50,35 @@ module lpc_tracker_chk
   input logic [       EntryW-1:0] pipe_trk_sf_entry_p4,
   input logic                     pipe_trk_sf_go_p4,
   input logic                     pipe_trk_evict_alloc_p4,
-  input logic [       EntryW-1:0] pipe_trk_evict_entry_p4
+  input logic [       EntryW-1:0] pipe_trk_evict_entry_p4,
+  input logic [ HOME_ENTRIES-1:0] ndr_pending_q,
+  input logic [ HOME_ENTRIES-1:0] drs_pending_q,
+  input logic [ HOME_ENTRIES-1:0] san_pending_q,
+  input logic [ HOME_ENTRIES-1:0] ndr_pending_next,
+  input logic [ HOME_ENTRIES-1:0] drs_pending_next,
+  input logic [        HostW-1:0] host_q                  [HOME_ENTRIES],
+  input logic [         TagW-1:0] tag_q                   [HOME_ENTRIES],
+  input opcode_e                  opcode_q                [HOME_ENTRIES],
+  input logic [ HOME_ENTRIES-1:0] poison_q,
+  input logic [ HOME_ENTRIES-1:0] fresh_q,
+  input logic [HOME_ENTRIES-1:0][SlotW-1:0] data_slot_next,
+  input logic                     pipe_rsp_ndr_valid,
+  input ndr_msg_t                 pipe_rsp_ndr,
+  input logic [    NUM_HOSTS-1:0] rsp_pipe_ndr_ready,
+  input logic                     pipe_rsp_drs_valid,
+  input drs_msg_t                 pipe_rsp_drs,
+  input logic [    NUM_HOSTS-1:0] rsp_pipe_drs_ready,
+  input logic                     trk_pipe_replay_sf_done_p2,
+  input logic                     trk_pipe_replay_write_p2,
+  input logic                     trk_pipe_replay_poison_p2,
+  input logic                     trk_pipe_replay_evict_p2,
+  input logic                     trk_pipe_replay_fresh_p2,
+  input logic [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2
 );
 
   localparam logic [3:0] StateIssued = 4'd4;
+  localparam logic [3:0] StateDone = 4'd6;
+  localparam logic [3:0] StateDenied = 4'd7;
 
   logic [      CountW-1:0] busy_count_q;
   logic [      CountW-1:0] free_pop;
@@ -271,5 +298,108 @@ module lpc_tracker_chk
   a_one_tail_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) tails_ok)
   else $error("%m: two tails on one line");
+
+  // The response pick reads the pending flags one cycle ahead
+  a_ndr_pending_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 ndr_pending_q == $past(ndr_pending_next))
+  else $error("%m: NDR pending flags differ from those of the cycle before");
+
+  a_drs_pending_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 drs_pending_q == $past(drs_pending_next))
+  else $error("%m: DRS pending flags differ from those of the cycle before");
+
+  // A local response names one pending entry of its host, and one is sent
+  // whenever a pending entry's host has room
+  logic [HOME_ENTRIES-1:0] ndr_ready_vec;
+  logic [HOME_ENTRIES-1:0] drs_ready_vec;
+  logic                    ndr_grant_ok;
+  logic                    drs_grant_ok;
+
+  always_comb begin
+    ndr_grant_ok = 1'b1;
+    drs_grant_ok = 1'b1;
+    for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+      ndr_ready_vec[e] = ndr_pending_q[e] && host_q[e] < NUM_HOSTS && rsp_pipe_ndr_ready[host_q[e]];
+      drs_ready_vec[e] = drs_pending_q[e] && host_q[e] < NUM_HOSTS && rsp_pipe_drs_ready[host_q[e]];
+      if (ndr_grant[e] && (!ndr_ready_vec[e] || host_q[e] != pipe_rsp_ndr.host ||
+                           tag_q[e] != pipe_rsp_ndr.tag)) begin
+        ndr_grant_ok = 1'b0;
+      end
+      if (drs_grant[e] && (!drs_ready_vec[e] || host_q[e] != pipe_rsp_drs.host ||
+                           tag_q[e] != pipe_rsp_drs.tag)) begin
+        drs_grant_ok = 1'b0;
+      end
+    end
+  end
+
+  a_ndr_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ndr_grant_ok && $onehot0(ndr_grant) && (pipe_rsp_ndr_valid == (ndr_grant != '0)))
+  else $error("%m: NDR for host %0d does not name one pending entry of that host",
+              pipe_rsp_ndr.host);
+
+  a_drs_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drs_grant_ok && $onehot0(drs_grant) && (pipe_rsp_drs_valid == (drs_grant != '0)))
+  else $error("%m: DRS for host %0d does not name one pending entry of that host",
+              pipe_rsp_drs.host);
+
+  a_ndr_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) ndr_ready_vec != '0 |-> pipe_rsp_ndr_valid)
+  else $error("%m: entry %0d waits for an NDR to a host with room", lowest_entry(ndr_ready_vec));
+
+  a_drs_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) drs_ready_vec != '0 |-> pipe_rsp_drs_valid)
+  else $error("%m: entry %0d waits for a DRS to a host with room", lowest_entry(drs_ready_vec));
+
+  // A finished entry waits only for a response or a copy, so an entry whose
+  // state does not change in a cycle without an event of its own is never left
+  // finished with nothing pending
+  logic [HOME_ENTRIES-1:0] idle_done;
+
+  always_comb begin
+    for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+      idle_done[e] = (state_q[e] == StateDone || state_q[e] == StateDenied) &&
+                     !ndr_pending_q[e] && !drs_pending_q[e] && !san_pending_q[e] &&
+                     !fwd_pending_q[e];
+    end
+  end
+
+  a_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_done == '0)
+  else $error("%m: entry %0d finished with nothing pending", lowest_entry(idle_done));
+
+  // P2 reads the replay flags from a register loaded at P1, so they must equal
+  // the state of the entry at P2
+  logic [SlotW-1:0]         data_slot_q [HOME_ENTRIES];
+  logic [TrackerIndexW-1:0] replay_wbuf;
+  logic                     replay_at_p2;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+      data_slot_q[e] <= data_slot_next[e];
+    end
+  end
+
+  assign replay_at_p2 = pipe_trk_replay_valid_p2 || pipe_trk_evict_p2;
+  assign replay_wbuf = (dirty_wr_q[pipe_trk_replay_entry_p2] &&
+                        opcode_q[pipe_trk_replay_entry_p2] == OP_WRP) ?
+                       TrackerIndexW'(HOME_ENTRIES) +
+                       TrackerIndexW'(data_slot_q[pipe_trk_replay_entry_p2]) :
+                       TrackerIndexW'(pipe_trk_replay_entry_p2);
+
+  a_replay_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 replay_at_p2 |->
+      trk_pipe_replay_sf_done_p2 == sf_done_q[pipe_trk_replay_entry_p2] &&
+      trk_pipe_replay_write_p2 == dirty_wr_q[pipe_trk_replay_entry_p2] &&
+      trk_pipe_replay_poison_p2 == poison_q[pipe_trk_replay_entry_p2] &&
+      trk_pipe_replay_evict_p2 == evict_q[pipe_trk_replay_entry_p2] &&
+      trk_pipe_replay_fresh_p2 == fresh_q[pipe_trk_replay_entry_p2] &&
+      trk_pipe_replay_wbuf_p2 == replay_wbuf)
+  else $error("%m: replay flags of entry %0d at P2 differ from its state",
+              pipe_trk_replay_entry_p2);
 
 endmodule

@@ -304,22 +304,30 @@ module lpc_tracker
   end
 
   // Hold the entry of each completion
-  always_ff @(posedge clk) begin
-    if (disp_trk_rd_done_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_entry <= '0;
+    end else if (disp_trk_rd_done_valid) begin
       rd_entry <= disp_trk_rd_done_entry[EntryW-1:0];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (disp_trk_wr_done_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_entry <= '0;
+      wr_index <= '0;
+      wr_error <= 1'b0;
+    end else if (disp_trk_wr_done_valid) begin
       wr_entry <= disp_trk_wr_done_entry[EntryW-1:0];
       wr_index <= disp_trk_wr_done_entry;
       wr_error <= disp_trk_wr_done_error;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (buf_trk_fwd_done_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_done_entry <= '0;
+    end else if (buf_trk_fwd_done_valid) begin
       fwd_done_entry <= buf_trk_fwd_done_entry[EntryW-1:0];
     end
   end

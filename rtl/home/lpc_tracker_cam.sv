@@ -28,6 +28,8 @@ module lpc_tracker_cam
 );
 
   logic [HomeEntries-1:0] match_q;
+  logic [     EntryW-1:0] first_entry;
+  logic [     EntryW-1:0] second_entry;
 
   // Mark every bit at or above the lowest set bit, in log depth
   function automatic logic [HomeEntries-1:0] prefix_or(logic [HomeEntries-1:0] value);
@@ -59,19 +61,26 @@ module lpc_tracker_cam
     end
   end
 
-  // Pick a free entry at P1, skipping the one being allocated at P2
+  // Pick a free entry at P1, skipping the one being allocated at P2. The two
+  // lowest free entries come from the state alone, and the P2 entry only
+  // chooses between them, to keep the P2 port off the priority pick.
   always_comb begin
-    logic [HomeEntries-1:0] candidates;
-    logic [HomeEntries-1:0] lowest;
-    candidates = free_req_vec;
-    if (pipe_trk_alloc_valid_p2) begin
-      candidates[pipe_trk_alloc_entry_p2] = 1'b0;
-    end
-    lowest                 = candidates & ~(prefix_or(candidates) << 1);
-    trk_pipe_free_entry_p1 = '0;
+    logic [HomeEntries-1:0] first;
+    logic [HomeEntries-1:0] second;
+    logic [HomeEntries-1:0] rest;
+    first = free_req_vec & ~(prefix_or(free_req_vec) << 1);
+    rest = free_req_vec & ~first;
+    second = rest & ~(prefix_or(rest) << 1);
+    first_entry = '0;
+    second_entry = '0;
     for (int unsigned e = 0; e < HomeEntries; e++) begin
-      trk_pipe_free_entry_p1 |= lowest[e] ? EntryW'(e) : '0;
+      first_entry |= first[e] ? EntryW'(e) : '0;
+      second_entry |= second[e] ? EntryW'(e) : '0;
     end
   end
+
+  assign trk_pipe_free_entry_p1 =
+      (pipe_trk_alloc_valid_p2 && pipe_trk_alloc_entry_p2 == first_entry) ? second_entry :
+                                                                             first_entry;
 
 endmodule

@@ -126,23 +126,63 @@ reaches the quota use in the same cycle as it did before. Runs of
 logic gave −47.5 to −113.1 ps on the one path, so the slack of a path can
 move by tens of picoseconds from one run to the next.
 
-The same command after the change gives a worst setup slack of −0.6 ps on one
-endpoint, with no path through ``trk_fw_freed`` among the ten worst. The path
-runs from ``rsp_pipe_drs_ready`` through the pick of a local DRS in
-``lpc_tracker_rsp`` (the round robin over the entries and the AND-OR select of
-the tag) to ``pipe_rsp_drs``. The next ones, at +34.5 ps and above, run from
-the same ready flags to other bits of the DRS tag and from
-``pipe_trk_replay_entry_p2`` to the replay flags of P2. Both kinds lie within
-that spread, so the layout of ``lpc_tracker`` can still fail on them until the
-DRS pick starts from registered state. With the background entry each home
-has 69 entries, and the same command then gives −3.1 ps (total −12.5 ps) on
-the paths from ``pipe_trk_replay_entry_p2`` to four replay flags, +7.5 ps on
-a write-buffer path and +30.3 ps on the DRS pick. ``lpc_tracker_bank`` alone
-(``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker_bank``) has
-+1,482.7 ps and no path from an input port to an output port, and ``lpc_home_quota``
-alone (``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_home_quota``) has
-+1,301.3 ps, with +1,411.6 ps from ``trk_quota_freed`` to its first count
-register. These runs keep no sub-unit as a module.
+Three more kinds of path from an input port to an output port ran through a
+mux or a pick over every entry. Each now starts or ends at a flop
+(microarchitecture document, section Home pipeline and tracker):
+
+* The replay flags of P2 are registered at P1 from the next-cycle state of
+  the banks, so ``pipe_trk_replay_entry_p2`` reaches no output port.
+* Each host's candidate for a local NDR and DRS is registered, so
+  ``rsp_pipe_ndr_ready`` and ``rsp_pipe_drs_ready`` reach ``pipe_rsp_ndr``
+  and ``pipe_rsp_drs`` only through the round robin among the hosts.
+* The free-entry pick finds the two lowest free entries from the state, and
+  ``pipe_trk_alloc_entry_p2`` only chooses between them.
+
+Before these changes, with 69 entries per home,
+``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`` gave −3.1 ps (total
+−12.5 ps) on the paths from ``pipe_trk_replay_entry_p2`` to four replay flags
+and +30.3 ps on the DRS pick. With the first two changes alone the free-entry
+pick became the worst path, at +57.0 ps. The table gives the runs after all
+three. A unit synthesized alone has no reset synchronizer and ``rst_n`` is a
+false path, so the worst path excludes nothing. These runs keep no sub-unit as
+a module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 34 12 10
+
+   * - Command
+     - Worst setup slack
+     - Worst path
+     - Register to register
+     - Cells
+   * - ``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker``
+     - +363.3 ps
+     - ``pipe_trk_sf_entry_p4`` to ``trk_pipe_start_p2``
+     - +1,508.0 ps
+     - 71,191
+   * - ``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker_rsp``
+     - +173.3 ps
+     - ``san_pending_q`` to ``home_san_done``
+     - +1,632.8 ps
+     - 21,668
+   * - ``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker_bank``
+     - +676.9 ps
+     - ``pipe_trk_sf_park_p4`` to ``sf_done_next``
+     - +2,208.6 ps
+     - 8,691
+
+The registered candidates, their round-robin masks and the replay flags add
+about 190 flops and 9,900 cells to ``lpc_tracker`` (61,301 cells before).
+A bank alone now has paths from its input ports to its next-state outputs,
+which end at flops inside ``lpc_tracker``. Laid out alone, those outputs must
+meet the budget of an ordinary output port, and in synthesis they do so with
+the slack in the table.
+
+``lpc_home_quota`` alone (``make synth SYNTH_BUILD=reduced
+SYNTH_TOP=lpc_home_quota``) has +1,301.3 ps, with +1,411.6 ps from
+``trk_quota_freed`` to its first count register. The whole reduced and default
+builds have not been synthesized with these changes.
 
 Layout
 ------
@@ -658,8 +698,10 @@ The mixed rows above replace each of the seven modules below ``lpc_top`` in
 turn, so every unit of the netlist has run in one of them. A leaf unit whose
 RTL port is an unpacked array cannot be put alone into the RTL, because the
 netlist flattens the port into one vector, so its own mixed run fails to
-build, as for ``lpc_tracker``. Its group run (``lpc_home``) is the one that
-localizes a fault in it. Apart from ``lpc_capacity``, ``lpc_tracker`` and
+build. That was the case for ``lpc_tracker`` on this netlist. Its port
+``trk_fw_line`` is now a packed array, and its mixed run has not been repeated
+on a netlist of that RTL, so its group run (``lpc_home``) is still the one
+that localizes a fault in it. Apart from ``lpc_capacity``, ``lpc_tracker`` and
 ``lpc_media_dispatch``, the runs of the 22 leaf units below ``lpc_config``, ``lpc_home`` and
 ``lpc_host_port`` one at a time have not been made on this netlist, and neither has ``make gls`` with
 no options in one go. The mixed rows are needed only to localize a fault,

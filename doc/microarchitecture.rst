@@ -526,6 +526,11 @@ behind the write. The three media completion inputs are registered in the
 tracker. A forwarded read is freed at its source write's release point, and
 the source write stays allocated until ``buf_trk_fwd_done`` names it.
 
+A bank loads the control state of an entry only in a cycle with an event
+that names it. An entry that finishes with no response or copy pending is
+freed in that same cycle, so an entry with no event keeps its state, and the
+bound checker asserts that no finished entry is left with nothing pending.
+
 The pipeline reads the flags of a replayed entry at P2: its snoop-filter turn,
 dirty data to write, poison, eviction, fresh eviction and write-buffer slot.
 The tracker reads them one cycle earlier, at P1, from the next-cycle state of

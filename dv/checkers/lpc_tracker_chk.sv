@@ -354,8 +354,9 @@ module lpc_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) drs_ready_vec != '0 |-> pipe_rsp_drs_valid)
   else $error("%m: entry %0d waits for a DRS to a host with room", lowest_entry(drs_ready_vec));
 
-  // A finished entry waits only for a response or a copy, and is freed in the
-  // cycle that the last of them ends
+  // A finished entry waits only for a response or a copy, so an entry whose
+  // state does not change in a cycle without an event of its own is never left
+  // finished with nothing pending
   logic [HOME_ENTRIES-1:0] idle_done;
 
   always_comb begin

@@ -120,6 +120,7 @@ module lpc_tracker_bank
   logic       [BANK_ENTRIES-1:0] fresh_d;
   logic       [BANK_ENTRIES-1:0] dirty_wr_d;
   logic       [BANK_ENTRIES-1:0] poison_d;
+  logic       [BANK_ENTRIES-1:0] update;
   logic       [BANK_ENTRIES-1:0] data_slot_write;
   logic       [       SlotW-1:0] data_slot_q      [BANK_ENTRIES];
 
@@ -396,6 +397,13 @@ module lpc_tracker_bank
     end
   end
 
+  // Update an entry only in a cycle with an event for it. Without one its next
+  // state equals its state, because an entry that finishes with nothing
+  // pending is freed in the cycle it finishes.
+  assign update = alloc_sel | link_sel | replay_sel | replay_next_sel | load_sel | sf_sel |
+                  evict_sel | hand_sel | bi_sel | wake_sel | sf_rel_sel | data_sel | rd_sel |
+                  wr_sel | derived_sel | fwd_done_sel | ndr_grant | drs_grant | san_grant;
+
   // Update control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,22 +426,26 @@ module lpc_tracker_bank
       dirty_wr_q       <= '0;
       poison_q         <= '0;
     end else begin
-      state_q          <= state_d;
-      next_q           <= next_d;
-      sf_done_q        <= sf_done_d;
-      evict_q          <= evict_d;
-      fresh_q          <= fresh_d;
-      dirty_wr_q       <= dirty_wr_d;
-      poison_q         <= poison_d;
-      tail_q           <= tail_d;
-      has_next_q       <= has_next_d;
-      fwd_pending_q    <= fwd_pending_d;
-      fwd_succ_q       <= fwd_succ_d;
-      next_forwarded_q <= next_forwarded_d;
-      ndr_pending_q    <= ndr_pending_d;
-      drs_pending_q    <= drs_pending_d;
-      san_pending_q    <= san_pending_d;
-      error_q          <= error_d;
+      for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+        if (update[e]) begin
+          state_q[e]          <= state_d[e];
+          next_q[e]           <= next_d[e];
+          sf_done_q[e]        <= sf_done_d[e];
+          evict_q[e]          <= evict_d[e];
+          fresh_q[e]          <= fresh_d[e];
+          dirty_wr_q[e]       <= dirty_wr_d[e];
+          poison_q[e]         <= poison_d[e];
+          tail_q[e]           <= tail_d[e];
+          has_next_q[e]       <= has_next_d[e];
+          fwd_pending_q[e]    <= fwd_pending_d[e];
+          fwd_succ_q[e]       <= fwd_succ_d[e];
+          next_forwarded_q[e] <= next_forwarded_d[e];
+          ndr_pending_q[e]    <= ndr_pending_d[e];
+          drs_pending_q[e]    <= drs_pending_d[e];
+          san_pending_q[e]    <= san_pending_d[e];
+          error_q[e]          <= error_d[e];
+        end
+      end
     end
   end
 

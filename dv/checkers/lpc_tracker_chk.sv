@@ -316,13 +316,19 @@ module lpc_tracker_chk
   logic [HOME_ENTRIES-1:0] drs_ready_vec;
   logic                    ndr_grant_ok;
   logic                    drs_grant_ok;
+  logic [    MaxHosts-1:0] ndr_ready_all;
+  logic [    MaxHosts-1:0] drs_ready_all;
 
   always_comb begin
-    ndr_grant_ok = 1'b1;
-    drs_grant_ok = 1'b1;
+    ndr_ready_all                = '0;
+    drs_ready_all                = '0;
+    ndr_ready_all[NUM_HOSTS-1:0] = rsp_pipe_ndr_ready;
+    drs_ready_all[NUM_HOSTS-1:0] = rsp_pipe_drs_ready;
+    ndr_grant_ok                 = 1'b1;
+    drs_grant_ok                 = 1'b1;
     for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
-      ndr_ready_vec[e] = ndr_pending_q[e] && host_q[e] < NUM_HOSTS && rsp_pipe_ndr_ready[host_q[e]];
-      drs_ready_vec[e] = drs_pending_q[e] && host_q[e] < NUM_HOSTS && rsp_pipe_drs_ready[host_q[e]];
+      ndr_ready_vec[e] = ndr_pending_q[e] && ndr_ready_all[host_q[e]];
+      drs_ready_vec[e] = drs_pending_q[e] && drs_ready_all[host_q[e]];
       if (ndr_grant[e] && (!ndr_ready_vec[e] || host_q[e] != pipe_rsp_ndr.host ||
                            tag_q[e] != pipe_rsp_ndr.tag)) begin
         ndr_grant_ok = 1'b0;

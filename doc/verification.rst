@@ -201,6 +201,13 @@ proof uses 4 of the 4,096 tags. The weighted-arbiter proof uses every weight
 up to 15 for 2 hosts and weights up to 3 for 3 hosts. Larger sizes and depths
 ran past the time budget of ``make formal``.
 
+The solver time of ``home_order`` at depth 10 changes by more than ten times
+with small changes of the tracker's logic. With the registered response pick
+and replay flags of the tracker it took 800 s (783 CPU s), nearly all in its
+last step, against 48 s for the RTL before them, on the same loaded machine
+(``scripts/formal.py --only home``, which ``make formal`` runs). That is within
+``FORMAL_TIMEOUT`` but over the time budget of ``make formal``.
+
 Mutants
 -------
 

@@ -546,9 +546,9 @@ entries from the banks' pending flags of the next cycle, and the candidate is
 registered. A denied request allocated in that cycle counts with the host of
 its op. In the cycle of the response a round robin among the hosts that have a
 candidate and room picks one, whose tag, poison and load level come from
-flops. A host's round robin moves past its sent entry, so a pending entry
-waits for at most one response of each other pending entry of its host while
-that host has room.
+flops. A host's round robin moves past its sent entry, so while its host has
+room a pending entry waits for at most one response from each other entry of
+that host.
 
 A denied request holds a tracker entry until its poisoned response has been
 taken, so a denial never stalls the pipeline. Denied responses carry the home's

@@ -221,6 +221,13 @@ At the size of the home proofs the write buffer is tiled from
 which the proofs turn into free inputs, so the proofs hold for any word that
 the macro returns there.
 
+The solver time of ``home_order`` at depth 10 changes by more than ten times
+with small changes of the tracker's logic. With the registered response pick
+and replay flags of the tracker it took 800 s (783 CPU s), nearly all in its
+last step, against 48 s for the RTL before them, on the same loaded machine
+(``scripts/formal.py --only home``, which ``make formal`` runs). That is within
+``FORMAL_TIMEOUT`` but over the time budget of ``make formal``.
+
 Mutants
 -------
 

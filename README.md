@@ -103,11 +103,12 @@ placement, without wire load.
 | Wall time and peak memory of `make synth`, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB in all: Yosys 54 min and 2.1 GB, netlist into OpenROAD 4 min and 7.4 GB, timing 26 min and 15.5 GB to the summary, then 5 min of the full listing of the three worst paths before it was stopped | `make synth` |
 | Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), without the paths from the reset synchronizer | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry); 717,208 cells, 80 macros, 110,287 um2 | `make synth` at the reduced sizes (now `SYNTH_BUILD=reduced`) |
 | Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
+| Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register; 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, among them both starvation proofs with free slots and picks; 3 bounded at depth 10), wall 335 s and CPU 285 s on two cores as `make ci` counts them | `make formal` |
 | Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check and background-entry rows included | every row killed, at most two waived | 45 of 47 killed, 2 waived as equivalent, 0 survived (commit 5e0d05f) | `make mutants` in `.ci/run` |
 | Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,424 s (24 minutes) for commit 5e0d05f on a clean clone, every target passed | `.ci/run` |
 | Wall clock of `.ci/run` with its six targets on a clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), every target passed | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes as `make ci` counts its jobs on two cores (`make test` 138, of which 115 in the builds and test runs, `make mutants` 22, `make lint` 9, `make elab` 9, `make formal` 5), missed (known issue 9) | `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes as `make ci` counts its jobs on two cores (`make test` 138, of which 115 in the builds and test runs, `make mutants` 22, `make lint` 9, `make elab` 9, `make formal` 5), missed (known issue 8) | `.ci/run` |
 | Line coverage of rtl/, merged from every CI test run of every CI build (188 runs) | at least 90% | 98.9% (3,062 of 3,095 lines), no exclusion (commit 5e0d05f) | `make coverage` in `.ci/run` |
 | Branch coverage of rtl/, the same runs | at least 90% | 99.3% (1,025 of 1,032 branches), no exclusion | `make coverage` in `.ci/run` |
 | Cover points of the test plan (dv/coverage/cover_points.list), the same runs | every point hit | 149 of 149 hit, the four tag-reuse points and `home_tracker_full` (a host request held with its share of the request entries used up) among them | `make coverage` in `.ci/run` |
@@ -184,10 +185,10 @@ results).
 | `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_tracker_bank` | 8 | 7,869 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_tracker_bank` | 8 | 8,691 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_tracker_rsp` | 2 | 13,883 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_tracker_rsp` | 2 | 21,668 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_read` | 2 | 18,840 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_ras` | 1 | 19,358 | | | | | | | | not run (queued, the list takes several runs) |
@@ -258,90 +259,87 @@ feature not yet built, or a weakness found by a test, a model or a review.
    figures come from runs at a lower load. The run of the earlier victim
    rule takes longer than the limit and is run by hand (verification chapter,
    section Protocol models).
-5. `lpc_tracker` synthesized alone at the reduced sizes (69 entries per home)
-   misses 360 MHz by 3.1 ps (total −12.5 ps) on port-to-port paths from
-   `pipe_trk_replay_entry_p2` to the replay flags of P2, and the DRS pick
-   from `rsp_pipe_drs_ready` has +30.3 ps, so its layout can still fail until
-   both start from registered state (implementation chapter, section Tracker
-   port-to-port paths).
-6. The reference model does not see stores in a host cache and takes a host's
+5. The reference model does not see stores in a host cache and takes a host's
    modified data into the serial order only at its dirty BIRSP. A read answered
    while another host holds the line exclusive is therefore flagged only when
    that grant came before the read was sent.
-7. The eviction tests run on the `h8m3` build only, because in the default
+6. The eviction tests run on the `h8m3` build only, because in the default
    test build a port has fewer lines than its snoop filter has entries. They
    assume the set index of the microarchitecture document.
-8. Traffic to allocated extents runs only on builds with 16 KB extents,
+7. Traffic to allocated extents runs only on builds with 16 KB extents,
    because every extent is zeroed after reset. The `stock` build (256 MB
    extents) runs only `default_build` (verification chapter, section
    Top-level builds).
-9. The two-core `.ci/run` passed within its 100-minute limit but missed the
+8. The two-core `.ci/run` passed within its 100-minute limit but missed the
    150-minute CPU aim, mostly in the C++ of the five top-level builds and
    their tests (verification chapter, section CI time).
-10. The formal proofs run at small sizes, and the host-port proof and the two
-    home proofs are bounded in depth, which misses a long wait behind other
-    ops on a line. Larger sizes and depths ran past the time budget of
-    `make formal`. The home order proof runs with 2 read-buffer slots, and the
-    read order table is proved alone at 4 nodes, so node counts that are not a
-    power of two are covered only by the bounded home proofs (verification
-    chapter, section Formal proofs).
-11. Every cover point was hit in the last `.ci/run`, but `reset_home_birsp`
+9. The formal proofs run at small sizes, and the host-port proof and the two
+   home proofs are bounded in depth, which misses a long wait behind other
+   ops on a line. Larger sizes and depths ran past the time budget of
+   `make formal`. The home order proof runs with 2 read-buffer slots, and the
+   read order table is proved alone at 4 nodes, so node counts that are not a
+   power of two are covered only by the bounded home proofs (verification
+   chapter, section Formal proofs).
+10. Every cover point was hit in the last `.ci/run`, but `reset_home_birsp`
     is hit only once and depends on the cycle in which reset falls, and
     `corner_release_busy` is weaker than the corner case it stands for
     (verification chapter, section Coverage).
-12. The top-level model sees a BI only when its BIREQ leaves the device, so it
+11. The top-level model sees a BI only when its BIREQ leaves the device, so it
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-13. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 7 of
+12. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 7 of
     them before their sizes or RTL changed (stale in the layout table), and 16
     units are not laid out, among them the three parents of sub-units placed
     as macros. `lpc_data_buf` now routes with its RAM macros placed by hand.
     The units are laid out alone, so the wires between them and the clock
     tree of the whole block are not timed (implementation chapter, section
     Layout results).
-14. `make gls` fails two of its checks on the 16 KB-extent netlist of commit
+13. `make gls` fails two of its checks on the 16 KB-extent netlist of commit
     2bf3c7a, while its whole-netlist test passes. The reset check of that
     netlist in Icarus sees X on the media valid outputs of port 0 from cycle 25,
     first on `trk_fw_busy[0]` of `lpc_tracker` with every input known, cause
-    not found. The mixed run of `lpc_tracker` alone does not build, because its
-    port `trk_fw_line` is an unpacked array in the RTL and a flat vector in the
-    netlist (the `lpc_home` run holds it). The reduced-build reset check and 19
-    single-unit mixed runs were not run (implementation chapter, section
-    Gate-level runs).
-15. The reset check of `make gls` samples the outputs with every input idle and
+    not found. The netlists of `lpc_tracker`, `lpc_home`, `lpc_config` and both
+    crossbars leave reset with every control output known when run alone in
+    Icarus from X, with idle, X or random payload inputs, and the tracker shows
+    the symptom only when a completion valid from media dispatch is X, so the
+    cause lies in a unit not run alone or in the top-level netlist.
+    `trk_fw_line` is now a packed port, and the mixed run of `lpc_tracker` has
+    not been repeated. The reduced-build reset check and 19 single-unit mixed
+    runs were not run (implementation chapter, section Gate-level runs).
+14. The reset check of `make gls` samples the outputs with every input idle and
     the AXI ready inputs low, and the gate-level runs have zero delay, so they
     do not check timing. Its failure path was run only against a stand-in
     `lpc_top` with one output bit at X and one at Z, which it named and failed.
-16. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps
+15. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps
     the BI slots, eviction entries and snoop-filter ways that wait on its
     answer, so requests of other hosts to shared lines of that home can wait
     on them. The interface specification (section Tracker and read-buffer
     shares) names this as a limit, and no test shows it.
-17. A release drain waits for the requests of the released extent that held a
+16. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
     credits with requests to that extent still delays its zeroing.
-18. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so a
+17. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so a
     one-port home of 2,048 entries has queues of 4,096 for at most 2,052
     waiting entries. Sizing them by the tracker entries would halve that RAM
     and change the default build.
-19. The register header check reads the register file of the `tb_config`
+18. The register header check reads the register file of the `tb_config`
     builds, not the default build, and compares read-back only for registers
     whose writable bits the header gives (verification chapter, section Tests).
-20. The regulator keeps a host within 3% of its rate over every 10,000-cycle
+19. The regulator keeps a host within 3% of its rate over every 10,000-cycle
     window only above the rate that the interface specification (section
     Regulator) gives for its burst. Below it the burst alone can pass the 3%
     figure.
-21. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
+20. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
-22. House-style items still open: comment labels and explicit enables of the
-    registers that load every cycle in the tracker files (`lpc_tracker.sv`
-    about lines 280 to 286); registers that load every cycle with the hold
+21. House-style items still open: the unpacked array ports between
+    `lpc_tracker` and its banks, response pick and hazard compare; registers
+    that load every cycle with the hold
     folded into the next value (`applied_q` of `lpc_home_reserve`, the
     pipelined sums of `lpc_home_quota` and `lpc_regs_qos`); literal widths of
     the register-map address slices in `lpc_regs`, `lpc_regs_ras` and
     `lpc_regs_dec`; the `pending` port of `lpc_credit_rx` without `_q`; and the
     flop `init_done_q` in the glue module `lpc_config`.
-23. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
+22. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
     only. The same reuse by a shared read or a writeback to a shared line,
     which the model opens only after the BIREQs of that cycle, is not run.

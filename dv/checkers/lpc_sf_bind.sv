@@ -24,8 +24,10 @@ bind lpc_snoop_filter lpc_snoop_filter_chk #(
 );
 
 bind lpc_bi_engine lpc_bi_engine_chk #(
-  .NUM_HOSTS(NUM_HOSTS),
-  .LINE_W   (LINE_W)
+  .NUM_HOSTS   (NUM_HOSTS),
+  .LINE_W      (LINE_W),
+  .ENTRY_W     (ENTRY_W),
+  .WAIT_ENTRIES(WAIT_ENTRIES)
 ) u_lpc_bi_engine_chk (
   .clk                    (clk),
   .rst_n                  (rst_n),
@@ -41,7 +43,10 @@ bind lpc_bi_engine lpc_bi_engine_chk #(
   .home_xbar_bireq        (home_xbar_bireq),
   .xbar_home_bireq_ready  (xbar_home_bireq_ready),
   .queue_push             (queue_push),
+  .queue_pop              (queue_pop),
   .queue_full             (queue_full),
+  .queue_head             (queue_head),
+  .pipe_bi_entry_p3       (pipe_bi_entry_p3),
   .trk_bi_evict_free_valid(trk_bi_evict_free_valid),
   .trk_bi_evict_free_slot (trk_bi_evict_free_slot),
   .dirty_q                (dirty_q),

@@ -3,13 +3,15 @@
 module lpc_bi_engine
   import lpc_pkg::*;
 #(
-  parameter  int unsigned NUM_HOSTS  = 4,
-  parameter  int unsigned LINE_W     = 30,
-  parameter  int unsigned ENTRY_W    = 6,
-  parameter  int unsigned BUF_BASE   = 68,
-  localparam int unsigned SlotW      = $clog2(BiSlots),
-  localparam int unsigned QueueDepth = 1 << ENTRY_W,
-  localparam int unsigned WaitQueues = 2
+  parameter  int unsigned NUM_HOSTS    = 4,
+  parameter  int unsigned LINE_W       = 30,
+  parameter  int unsigned ENTRY_W      = 6,
+  parameter  int unsigned WAIT_ENTRIES = 60,
+  parameter  int unsigned BUF_BASE     = 68,
+  localparam int unsigned SlotW        = $clog2(BiSlots),
+  localparam int unsigned QueueDepth   = WAIT_ENTRIES,
+  localparam int unsigned QueueLevelW  = $clog2(QueueDepth + 1),
+  localparam int unsigned WaitQueues   = 2
 ) (
   input logic clk,
   input logic rst_n,
@@ -122,12 +124,14 @@ module lpc_bi_engine
 
   // Wait queues
   // Queue 0 holds waits for BI slots and queue 1 waits for eviction entries.
+  // A queue holds at most WAIT_ENTRIES entries, because only request entries
+  // wait and each of them waits in one queue at a time.
   logic     [  WaitQueues-1:0]                queue_push;
   logic     [  WaitQueues-1:0]                queue_pop;
   logic     [  WaitQueues-1:0]                queue_empty;
   logic     [  WaitQueues-1:0]                queue_full;
   logic     [     ENTRY_W-1:0]                queue_head        [WaitQueues];
-  logic     [       ENTRY_W:0]                queue_level       [WaitQueues];
+  logic     [ QueueLevelW-1:0]                queue_level       [WaitQueues];
   logic     [  WaitQueues-1:0]                held_q;
   logic     [     ENTRY_W-1:0]                holder_q          [WaitQueues];
   logic     [  WaitQueues-1:0]                room;
@@ -154,6 +158,10 @@ module lpc_bi_engine
 
   logic                                       done_valid_q;
   logic     [       SlotW-1:0]                done_slot_q;
+
+  if (WAIT_ENTRIES == 0 || WAIT_ENTRIES + EvictEntries > (1 << ENTRY_W)) begin : g_bad_wait_entries
+    $error("WAIT_ENTRIES and the eviction entries must fit in ENTRY_W bits");
+  end
 
   function automatic logic [NUM_HOSTS-1:0] host_bit(logic [HostW-1:0] host);
     logic [NUM_HOSTS-1:0] value;

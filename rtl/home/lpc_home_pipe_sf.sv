@@ -253,6 +253,9 @@ module lpc_home_pipe_sf
 
   // Snoop filter and BI engine
   if (FEATURE_SF) begin : g_sf
+    // Eviction entries sit above the request entries and never wait for a slot or a way
+    localparam int unsigned WaitEntries = HOME_ENTRIES - EvictEntries;
+
     logic              sf_pipe_ready;
     logic [EntryW-1:0] bi_pipe_rsp_owner_p3;
 
@@ -277,10 +280,11 @@ module lpc_home_pipe_sf
     );
 
     lpc_bi_engine #(
-      .NUM_HOSTS(NUM_HOSTS),
-      .LINE_W   (LINE_W),
-      .ENTRY_W  (EntryW),
-      .BUF_BASE (HOME_ENTRIES)
+      .NUM_HOSTS   (NUM_HOSTS),
+      .LINE_W      (LINE_W),
+      .ENTRY_W     (EntryW),
+      .WAIT_ENTRIES(WaitEntries),
+      .BUF_BASE    (HOME_ENTRIES)
     ) u_bi_engine (
       .clk                        (clk),
       .rst_n                      (rst_n),

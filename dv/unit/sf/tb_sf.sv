@@ -127,10 +127,11 @@ module tb_sf
   );
 
   lpc_bi_engine #(
-    .NUM_HOSTS (NUM_HOSTS),
-    .LINE_W    (LINE_W),
-    .ENTRY_W   (ENTRY_W),
-    .BUF_BASE  (BUF_BASE)
+    .NUM_HOSTS   (NUM_HOSTS),
+    .LINE_W      (LINE_W),
+    .ENTRY_W     (ENTRY_W),
+    .WAIT_ENTRIES(ReqEntries),
+    .BUF_BASE    (BUF_BASE)
   ) u_bi (
     .clk                        (clk),
     .rst_n                      (rst_n),

@@ -1032,6 +1032,16 @@ one for eviction entries. When the resource of a queue is free, the head is
 woken and that resource is held for it until it takes its next turn at P3.
 While a queue is not empty, a newcomer that needs its resource joins it.
 
+Only request entries wait, and an entry waits in at most one queue at a time.
+Each queue is therefore ``WAIT_ENTRIES`` deep, the request entries of the
+home (the host entries and the background entry). Eviction entries never
+queue, because each owns its slot and needs no way. A home of the default
+build has two queues of 65 x 7 bits in flops. The one-port home of 2,048 entries
+(the ``home2048`` test build) has two queues of 2,049 x 12 bits, and each
+tiles onto 17 ``fakeregfile_128x64`` macros. The bound checker asserts that a
+push never finds its queue full, that only request entries are pushed and
+that no entry is pushed while it already waits.
+
 =================================== ====== ================= =============================================
 Port                                Dir    Type              Meaning
 =================================== ====== ================= =============================================
@@ -1098,7 +1108,8 @@ Port                                Dir    Type              Meaning
 =================================== ====== ================= =============================================
 
 The parameters are ``NUM_HOSTS``, ``LINE_W``, ``ENTRY_W`` (the tracker index
-width of the home) and ``BUF_BASE`` (the first write-buffer slot above the
+width of the home), ``WAIT_ENTRIES`` (the request entries of the home, set by
+``lpc_home_pipe_sf``) and ``BUF_BASE`` (the first write-buffer slot above the
 tracker entries). The home number arrives on the input ``top_home_index``,
 tied to a constant by ``lpc_top``, so that every home of a build is one
 module in a hierarchical synthesis.

@@ -383,8 +383,10 @@ Reset
 
 ``lpc_reset_sync`` in the top level releases the synchronized reset two clock
 edges after ``rst_n`` rises. ``lpc_capacity`` raises ``cap_port_init_done``
-when its table walk has finished (at once after reset with FEATURE_DC off),
-and every host port then returns its initial credits.
+when its table walk has finished, and every host port then returns its
+initial credits. With FEATURE_DC off there is no walk, and ``lpc_regs`` raises
+``regs_port_init_done`` in the cycle after reset, which ``lpc_config`` passes
+on as ``cap_port_init_done`` and as the READY status.
 
 Home internals
 --------------

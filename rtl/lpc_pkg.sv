@@ -402,6 +402,13 @@ package lpc_pkg;
   localparam logic [ApbAddrW-1:0] RegDecoderBase = 16'h1000;
   localparam logic [ApbAddrW-1:0] RegDecoderMask = 16'hF000;
 
+  // Register address fields
+  // A 256-byte window holds 64 words, picked by the address bits above the byte lanes.
+  localparam int unsigned RegWordLsb = 2;
+  localparam int unsigned RegWordW = 6;
+  localparam int unsigned RegWindowLsb = RegWordLsb + RegWordW;
+  localparam int unsigned RegWindowW = ApbAddrW - RegWindowLsb;
+
   // QoS settings
   localparam int unsigned QosRateW = 17;
   localparam int unsigned QosBurstW = 8;

@@ -31,7 +31,7 @@ bind lpc_credit_rx lpc_credit_rx_chk #(
   .enable      (enable),
   .release_slot(release_slot),
   .credit_out  (credit_out),
-  .pending     (pending)
+  .pending_q   (pending_q)
 );
 
 bind lpc_rr_arb lpc_rr_arb_chk #(

@@ -9,26 +9,26 @@ module lpc_credit_rx_chk #(
   input logic              enable,
   input logic              release_slot,
   input logic              credit_out,
-  input logic [CountW-1:0] pending
+  input logic [CountW-1:0] pending_q
 );
 
   // Credits only while enabled and owed
   a_credit_when_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_out |-> (enable && (pending != '0)))
+  assert property (@(posedge clk) disable iff (!rst_n) credit_out |-> (enable && (pending_q != '0)))
   else $error("%m: credit returned while disabled or none owed");
 
   a_credit_when_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) (enable && (pending != '0)) |-> credit_out)
+  assert property (@(posedge clk) disable iff (!rst_n) (enable && (pending_q != '0)) |-> credit_out)
   else $error("%m: owed credit held back while enabled");
 
   // Never owe more than the buffer
   a_pending_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(pending) <= DEPTH)
-  else $error("%m: %0d credits owed above depth %0d", pending, DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_q) <= DEPTH)
+  else $error("%m: %0d credits owed above depth %0d", pending_q, DEPTH);
 
   a_no_extra_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(release_slot && (pending == CountW'(DEPTH))))
+    !(release_slot && (pending_q == CountW'(DEPTH))))
   else $error("%m: slot released while the whole buffer is owed");
 
 endmodule

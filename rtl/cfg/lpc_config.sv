@@ -138,6 +138,7 @@ module lpc_config
   logic          [     ApbDataW-1:0]                 scrub_regs_line;
   logic          [     ApbDataW-1:0]                 scrub_regs_passes;
   logic                                              scrub_regs_wrap;
+  logic                                              regs_port_init_done;
 
   logic          [    NUM_MEDIA-1:0]                 san_scrub_bg_valid;
   bg_op_t        [    NUM_MEDIA-1:0]                 san_scrub_bg;
@@ -191,6 +192,7 @@ module lpc_config
     .cap_regs_ready     (cap_regs_ready),
     .san_regs_busy      (san_regs_busy),
     .cap_regs_san_done  (cap_regs_san_done),
+    .regs_port_init_done(regs_port_init_done),
     .regs_ras_pop       (regs_ras_pop),
     .ras_regs_level     (ras_regs_level),
     .ras_regs_head_valid(ras_regs_head_valid),
@@ -417,9 +419,10 @@ module lpc_config
       .san_regs_busy      (san_regs_busy)
     );
 
-    assign cap_regs_ready = cap_port_init_done;
+    logic unused_regs_init_done;
+    assign cap_regs_ready        = cap_port_init_done;
+    assign unused_regs_init_done = regs_port_init_done;
   end else begin : g_no_dc
-    logic init_done_q;
     logic unused_dc;
 
     // Refuse extent commands without capacity
@@ -431,31 +434,23 @@ module lpc_config
                          regs_cap_check_dpa_extent, regs_cap_check_size,
                          regs_cap_check_release};
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        init_done_q <= 1'b0;
-      end else begin
-        init_done_q <= 1'b1;
-      end
-    end
-
-    assign cap_port_init_done    = init_done_q;
-    assign cap_regs_ready        = init_done_q;
-    assign cap_home_cfg_valid    = '0;
-    assign cap_home_cfg          = '0;
-    assign san_scrub_bg_valid    = '0;
-    assign san_scrub_bg          = '0;
-    assign san_regs_busy         = 1'b0;
-    assign cap_regs_san_done     = 1'b0;
-    assign cap_mb_accept         = 1'b0;
-    assign cap_mb_done           = 1'b0;
-    assign cap_mb_rc             = MB_RC_UNSUPPORTED;
-    assign cap_mb_state          = EXT_FREE;
-    assign cap_mb_hosts          = '0;
-    assign cap_mb_shared         = 1'b0;
+    assign cap_port_init_done = regs_port_init_done;
+    assign cap_regs_ready = regs_port_init_done;
+    assign cap_home_cfg_valid = '0;
+    assign cap_home_cfg = '0;
+    assign san_scrub_bg_valid = '0;
+    assign san_scrub_bg = '0;
+    assign san_regs_busy = 1'b0;
+    assign cap_regs_san_done = 1'b0;
+    assign cap_mb_accept = 1'b0;
+    assign cap_mb_done = 1'b0;
+    assign cap_mb_rc = MB_RC_UNSUPPORTED;
+    assign cap_mb_state = EXT_FREE;
+    assign cap_mb_hosts = '0;
+    assign cap_mb_shared = 1'b0;
     assign cap_regs_check_accept = 1'b0;
-    assign cap_regs_check_done   = 1'b0;
-    assign cap_regs_check_busy   = 1'b0;
+    assign cap_regs_check_done = 1'b0;
+    assign cap_regs_check_busy = 1'b0;
   end
 
   if (FEATURE_SCRUB) begin : g_scrub

@@ -56,9 +56,10 @@ module lpc_regs
   input  logic                                       mb_regs_shared,
 
   // Capacity and sanitize status
-  input logic cap_regs_ready,
-  input logic san_regs_busy,
-  input logic cap_regs_san_done,
+  input  logic cap_regs_ready,
+  input  logic san_regs_busy,
+  input  logic cap_regs_san_done,
+  output logic regs_port_init_done,
 
   // Error records
   output logic                     regs_ras_pop,
@@ -94,25 +95,34 @@ module lpc_regs
     RGN_CORRECTED
   } region_e;
 
+  // Windows of this block
+  localparam logic [RegWindowW-1:0] WindowGlobal = RegWindowW'('h00);
+  localparam logic [RegWindowW-1:0] WindowMailbox = RegWindowW'('h02);
+  localparam logic [RegWindowW-1:0] WindowError = RegWindowW'('h03);
+
+  // The upper half of the error window holds the corrected-read counts
+  localparam int unsigned CorrectedIndexW = RegWordW - 1;
+
   // Global word offsets
-  localparam logic [5:0] WordId = 6'h00;
-  localparam logic [5:0] WordVersion = 6'h01;
-  localparam logic [5:0] WordBuildSize = 6'h02;
-  localparam logic [5:0] WordBuildTable = 6'h03;
-  localparam logic [5:0] WordBuildFeat = 6'h04;
-  localparam logic [5:0] WordBuildSf = 6'h05;
-  localparam logic [5:0] WordScratch = 6'h06;
-  localparam logic [5:0] WordStatus = 6'h07;
-  localparam logic [5:0] WordIrqStatus = 6'h08;
-  localparam logic [5:0] WordIrqEnable = 6'h09;
+  localparam logic [RegWordW-1:0] WordId = RegWordW'('h00);
+  localparam logic [RegWordW-1:0] WordVersion = RegWordW'('h01);
+  localparam logic [RegWordW-1:0] WordBuildSize = RegWordW'('h02);
+  localparam logic [RegWordW-1:0] WordBuildTable = RegWordW'('h03);
+  localparam logic [RegWordW-1:0] WordBuildFeat = RegWordW'('h04);
+  localparam logic [RegWordW-1:0] WordBuildSf = RegWordW'('h05);
+  localparam logic [RegWordW-1:0] WordScratch = RegWordW'('h06);
+  localparam logic [RegWordW-1:0] WordStatus = RegWordW'('h07);
+  localparam logic [RegWordW-1:0] WordIrqStatus = RegWordW'('h08);
+  localparam logic [RegWordW-1:0] WordIrqEnable = RegWordW'('h09);
 
   // Mailbox word offsets
-  localparam logic [5:0] WordMbCommand = 6'h00;
-  localparam logic [5:0] WordMbArg0 = 6'h01;
-  localparam logic [5:0] WordMbArg3 = 6'h04;
-  localparam logic [5:0] WordMbDoorbell = 6'h05;
-  localparam logic [5:0] WordMbStatus = 6'h06;
-  localparam logic [5:0] WordMbResult = 6'h07;
+  localparam logic [RegWordW-1:0] WordMbCommand = RegWordW'('h00);
+  localparam logic [RegWordW-1:0] WordMbArg0 = RegWordW'('h01);
+  localparam logic [RegWordW-1:0] WordMbArg3 = RegWordW'('h04);
+  localparam logic [RegWordW-1:0] WordMbDoorbell = RegWordW'('h05);
+  localparam logic [RegWordW-1:0] WordMbStatus = RegWordW'('h06);
+  localparam logic [RegWordW-1:0] WordMbResult = RegWordW'('h07);
+  localparam int unsigned MbArgIndexW = $clog2(MbArgs);
 
   // Implemented argument bits
   localparam logic [MbArgs-1:0][ApbDataW-1:0] MbArgMask = {
@@ -120,55 +130,55 @@ module lpc_regs
   };
 
   // Error word offsets
-  localparam logic [5:0] WordErrLevel = 6'h00;
-  localparam logic [5:0] WordErrPop = 6'h01;
-  localparam logic [5:0] WordErrRecord0 = 6'h02;
-  localparam logic [5:0] WordErrRecord1 = 6'h03;
-  localparam logic [5:0] WordErrRecord2 = 6'h04;
-  localparam logic [5:0] WordErrDrops = 6'h05;
+  localparam logic [RegWordW-1:0] WordErrLevel = RegWordW'('h00);
+  localparam logic [RegWordW-1:0] WordErrPop = RegWordW'('h01);
+  localparam logic [RegWordW-1:0] WordErrRecord0 = RegWordW'('h02);
+  localparam logic [RegWordW-1:0] WordErrRecord1 = RegWordW'('h03);
+  localparam logic [RegWordW-1:0] WordErrRecord2 = RegWordW'('h04);
+  localparam logic [RegWordW-1:0] WordErrDrops = RegWordW'('h05);
 
-  region_e                                 region;
-  logic                                    own_hit;
-  logic                                    own_error;
-  logic       [ApbDataW-1:0]               own_rdata;
-  logic       [         5:0]               word;
-  logic       [         7:0]               window;
-  logic                                    sel_rdec;
-  logic                                    sel_qos;
-  logic                                    sel_rras;
-  logic                                    sel_sf;
-  logic                                    any_hit;
-  logic                                    any_error;
-  logic       [ApbDataW-1:0]               any_rdata;
+  region_e                                   region;
+  logic                                      own_hit;
+  logic                                      own_error;
+  logic       [  ApbDataW-1:0]               own_rdata;
+  logic       [  RegWordW-1:0]               word;
+  logic       [RegWindowW-1:0]               window;
+  logic                                      sel_rdec;
+  logic                                      sel_qos;
+  logic                                      sel_rras;
+  logic                                      sel_sf;
+  logic                                      any_hit;
+  logic                                      any_error;
+  logic       [  ApbDataW-1:0]               any_rdata;
 
-  apb_state_e                              apb_state_q;
-  logic                                    apb_capture;
-  logic                                    apb_write_q;
-  logic       [ApbAddrW-1:0]               apb_addr_q;
-  logic       [ApbDataW-1:0]               apb_wdata_q;
-  logic       [ApbStrbW-1:0]               apb_strb_q;
-  logic       [ApbDataW-1:0]               apb_rdata_q;
-  logic                                    apb_error_q;
-  logic                                    apb_access;
-  logic                                    apb_read;
-  logic                                    apb_write;
-  logic                                    own_write;
-  logic       [    IrqW-1:0]               wr_ones;
-  logic                                    doorbell_write;
-  logic                                    doorbell_reject;
-  reg_req_t                                bus_req;
+  apb_state_e                                apb_state_q;
+  logic                                      apb_capture;
+  logic                                      apb_write_q;
+  logic       [  ApbAddrW-1:0]               apb_addr_q;
+  logic       [  ApbDataW-1:0]               apb_wdata_q;
+  logic       [  ApbStrbW-1:0]               apb_strb_q;
+  logic       [  ApbDataW-1:0]               apb_rdata_q;
+  logic                                      apb_error_q;
+  logic                                      apb_access;
+  logic                                      apb_read;
+  logic                                      apb_write;
+  logic                                      own_write;
+  logic       [      IrqW-1:0]               wr_ones;
+  logic                                      doorbell_write;
+  logic                                      doorbell_reject;
+  reg_req_t                                  bus_req;
 
-  logic       [ApbDataW-1:0]               scratch_q;
-  logic       [    IrqW-1:0]               irq_status_q;
-  logic       [    IrqW-1:0]               irq_enable_q;
-  logic       [    IrqW-1:0]               irq_set;
-  logic       [    IrqW-1:0]               irq_clear;
-  logic       [ MbCodeW-1:0]               mb_command_q;
-  logic       [  MbArgs-1:0][ApbDataW-1:0] mb_args_q;
-  logic                                    unused_inputs;
+  logic       [  ApbDataW-1:0]               scratch_q;
+  logic       [      IrqW-1:0]               irq_status_q;
+  logic       [      IrqW-1:0]               irq_enable_q;
+  logic       [      IrqW-1:0]               irq_set;
+  logic       [      IrqW-1:0]               irq_clear;
+  logic       [   MbCodeW-1:0]               mb_command_q;
+  logic       [    MbArgs-1:0][ApbDataW-1:0] mb_args_q;
+  logic                                      unused_inputs;
 
   // Ignore PENABLE, protection and the byte offset
-  assign unused_inputs = ^{apb_penable, apb_pprot, apb_addr_q[1:0]};
+  assign unused_inputs = ^{apb_penable, apb_pprot, apb_addr_q[RegWordLsb-1:0]};
 
   // Capture the transfer in its setup phase, or in its first access cycle when the setup
   // phase fell in reset. The register bus then runs from flops, and the read data and
@@ -216,7 +226,7 @@ module lpc_regs
   assign apb_write = apb_access && apb_write_q;
 
   // Drive the register bus
-  assign window = apb_addr_q[15:8];
+  assign window = apb_addr_q[RegWindowLsb+:RegWindowW];
   assign sel_rdec = ((apb_addr_q & RegDecoderMask) == RegDecoderBase);
   assign sel_qos = ((apb_addr_q & RegWindowMask) == RegQosBase);
   assign sel_rras = ((apb_addr_q & RegWindowMask) == RegRasBase);
@@ -244,24 +254,24 @@ module lpc_regs
   end
 
   // Decode own registers
-  assign word = apb_addr_q[7:2];
+  assign word = apb_addr_q[RegWordLsb+:RegWordW];
 
   always_comb begin
     region  = RGN_NONE;
     own_hit = 1'b0;
     case (window)
-      8'h00: begin
+      WindowGlobal: begin
         region  = RGN_GLOBAL;
         own_hit = (word <= WordIrqEnable);
       end
-      8'h02: begin
+      WindowMailbox: begin
         region  = RGN_MAILBOX;
         own_hit = (word <= WordMbResult);
       end
-      8'h03: begin
-        if (apb_addr_q[7]) begin
+      WindowError: begin
+        if (word[RegWordW-1]) begin
           region  = RGN_CORRECTED;
-          own_hit = (32'(apb_addr_q[6:2]) < NUM_MEDIA);
+          own_hit = (32'(word[CorrectedIndexW-1:0]) < NUM_MEDIA);
         end else begin
           region  = RGN_ERROR;
           own_hit = (word <= WordErrDrops);
@@ -303,7 +313,7 @@ module lpc_regs
           WordMbResult:  own_rdata = {15'd0, mb_regs_shared, mb_regs_hosts, 6'd0, mb_regs_state};
           default: begin
             if (word >= WordMbArg0 && word <= WordMbArg3) begin
-              own_rdata = mb_args_q[word[1:0]-2'd1];
+              own_rdata = mb_args_q[word[MbArgIndexW-1:0]-MbArgIndexW'(1)];
             end
           end
         endcase
@@ -322,15 +332,15 @@ module lpc_regs
             ras_regs_head.kind,
             ras_regs_head.source
           };
-          WordErrRecord1: own_rdata = ras_regs_head.addr[31:0];
-          WordErrRecord2: own_rdata = 32'(ras_regs_head.addr[HpaW-1:32]);
+          WordErrRecord1: own_rdata = ras_regs_head.addr[ApbDataW-1:0];
+          WordErrRecord2: own_rdata = ApbDataW'(ras_regs_head.addr[HpaW-1:ApbDataW]);
           WordErrDrops: own_rdata = ras_regs_drops;
           default: own_rdata = '0;
         endcase
       end
       RGN_CORRECTED: begin
         for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
-          if (apb_addr_q[6:2] == 5'(m)) begin
+          if (word[CorrectedIndexW-1:0] == CorrectedIndexW'(m)) begin
             own_rdata = 32'(rras_regs_corrected[m]);
           end
         end
@@ -450,6 +460,25 @@ module lpc_regs
     end else begin
       irq <= ((irq_status_q & irq_enable_q) != '0);
     end
+  end
+
+  // Open the ports after reset
+  // Without dynamic capacity there is no table walk, so the ports start in the
+  // cycle after reset. With it, lpc_capacity reports the end of its walk.
+  if (!FEATURE_DC) begin : g_init_done
+    logic init_done_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        init_done_q <= 1'b0;
+      end else if (!init_done_q) begin
+        init_done_q <= 1'b1;
+      end
+    end
+
+    assign regs_port_init_done = init_done_q;
+  end else begin : g_walk
+    assign regs_port_init_done = 1'b0;
   end
 
 endmodule

@@ -37,21 +37,24 @@ module lpc_regs_dec
 
   localparam int unsigned HostArbW = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
   localparam int unsigned DecWordW = 4;
+  localparam int unsigned DecWordLsb = RegWordLsb;
+  localparam int unsigned DecDecoderLsb = DecWordLsb + DecWordW;
+  localparam int unsigned DecHostLsb = DecDecoderLsb + DecoderW;
   localparam int unsigned TargetsPerWord = ApbDataW / MediaW;
 
   // Decoder word offsets
-  localparam logic [DecWordW-1:0] DecHpaBaseLo = 4'h0;
-  localparam logic [DecWordW-1:0] DecHpaBaseHi = 4'h1;
-  localparam logic [DecWordW-1:0] DecHpaSizeLo = 4'h2;
-  localparam logic [DecWordW-1:0] DecHpaSizeHi = 4'h3;
-  localparam logic [DecWordW-1:0] DecDpaBaseLo = 4'h4;
-  localparam logic [DecWordW-1:0] DecDpaBaseHi = 4'h5;
-  localparam logic [DecWordW-1:0] DecWays = 4'h6;
-  localparam logic [DecWordW-1:0] DecGran = 4'h7;
-  localparam logic [DecWordW-1:0] DecTargetsLo = 4'h8;
-  localparam logic [DecWordW-1:0] DecTargetsHi = 4'h9;
-  localparam logic [DecWordW-1:0] DecControl = 4'hA;
-  localparam logic [DecWordW-1:0] DecStatus = 4'hB;
+  localparam logic [DecWordW-1:0] DecHpaBaseLo = DecWordW'('h0);
+  localparam logic [DecWordW-1:0] DecHpaBaseHi = DecWordW'('h1);
+  localparam logic [DecWordW-1:0] DecHpaSizeLo = DecWordW'('h2);
+  localparam logic [DecWordW-1:0] DecHpaSizeHi = DecWordW'('h3);
+  localparam logic [DecWordW-1:0] DecDpaBaseLo = DecWordW'('h4);
+  localparam logic [DecWordW-1:0] DecDpaBaseHi = DecWordW'('h5);
+  localparam logic [DecWordW-1:0] DecWays = DecWordW'('h6);
+  localparam logic [DecWordW-1:0] DecGran = DecWordW'('h7);
+  localparam logic [DecWordW-1:0] DecTargetsLo = DecWordW'('h8);
+  localparam logic [DecWordW-1:0] DecTargetsHi = DecWordW'('h9);
+  localparam logic [DecWordW-1:0] DecControl = DecWordW'('hA);
+  localparam logic [DecWordW-1:0] DecStatus = DecWordW'('hB);
 
   typedef struct packed {
     logic [HpaW-1:0]                hpa_base;
@@ -131,13 +134,13 @@ module lpc_regs_dec
   logic                                          unused_req;
 
   // Decode the access
-  assign host_sel = regs_rdec_req.addr[11:9];
-  assign decoder_sel = regs_rdec_req.addr[8:6];
-  assign word_sel = regs_rdec_req.addr[5:2];
+  assign host_sel = regs_rdec_req.addr[DecHostLsb+:HostW];
+  assign decoder_sel = regs_rdec_req.addr[DecDecoderLsb+:DecoderW];
+  assign word_sel = regs_rdec_req.addr[DecWordLsb+:DecWordW];
   assign mapped = ((regs_rdec_req.addr & RegDecoderMask) == RegDecoderBase) &&
                   (32'(host_sel) < NUM_HOSTS) && (32'(decoder_sel) < NUM_DECODERS) &&
                   (word_sel <= DecStatus);
-  assign unused_req = ^{regs_rdec_req.read, regs_rdec_req.addr[1:0]};
+  assign unused_req = ^{regs_rdec_req.read, regs_rdec_req.addr[DecWordLsb-1:0]};
 
   always_comb begin
     host_busy = '0;

@@ -70,6 +70,9 @@ module lpc_regs_qos
   logic [  NUM_HOSTS-1:0][    ReserveSumW-1:0] rbuf_room_q;
   logic [ReserveSumW-1:0]                      tracker_reserve_sum;
   logic [ReserveSumW-1:0]                      rbuf_reserve_sum;
+  logic                                        reserve_write;
+  logic                                        reserve_changed_q;
+  logic                                        sum_changed_q;
   logic [ LoadLevels-1:0][LevelThresholdW-1:0] level_tracker_q;
   logic [ LoadLevels-1:0][LevelThresholdW-1:0] level_queue_q;
   logic [  NUM_HOSTS-1:0]                      enable_q;
@@ -153,16 +156,35 @@ module lpc_regs_qos
     end
   end
 
+  // Track a reserve write through the two stages
+  assign reserve_write = write_hit && ((bank == BankTrackerReserve) || (bank == BankRbufReserve));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_changed_q <= 1'b0;
+      sum_changed_q     <= 1'b0;
+    end else begin
+      reserve_changed_q <= reserve_write;
+      sum_changed_q     <= reserve_changed_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracker_reserve_sum_q <= ReserveSumW'(NUM_HOSTS * TrackerReserveReset);
-      rbuf_reserve_sum_q <= ReserveSumW'(NUM_HOSTS * RbufReserveReset);
-      tracker_room_q        <= {NUM_HOSTS{ReserveSumW'(ReqEntries - (NUM_HOSTS - 1) *
-                                                              TrackerReserveReset)}};
-      rbuf_room_q <= {NUM_HOSTS{ReserveSumW'(READ_BUF_SLOTS - (NUM_HOSTS - 1) * RbufReserveReset)}};
-    end else begin
+      rbuf_reserve_sum_q    <= ReserveSumW'(NUM_HOSTS * RbufReserveReset);
+    end else if (reserve_changed_q) begin
       tracker_reserve_sum_q <= tracker_reserve_sum;
       rbuf_reserve_sum_q    <= rbuf_reserve_sum;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_room_q <= {NUM_HOSTS{ReserveSumW'(ReqEntries - (NUM_HOSTS - 1) *
+                                                TrackerReserveReset)}};
+      rbuf_room_q <= {NUM_HOSTS{ReserveSumW'(READ_BUF_SLOTS - (NUM_HOSTS - 1) * RbufReserveReset)}};
+    end else if (reserve_changed_q || sum_changed_q) begin
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         tracker_room_q[h] <= ReserveSumW'(ReqEntries) - tracker_reserve_sum_q +
                              ReserveSumW'(tracker_reserve_q[h]);

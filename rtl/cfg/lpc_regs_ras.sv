@@ -34,17 +34,18 @@ module lpc_regs_ras
   localparam logic [IntervalW-1:0] IntervalReset = IntervalW'(4096);
 
   // Word offsets in the window
-  localparam logic [5:0] WordScrubControl = 6'h00;
-  localparam logic [5:0] WordScrubInterval = 6'h01;
-  localparam logic [5:0] WordScrubStatus = 6'h02;
-  localparam logic [5:0] WordScrubProgress = 6'h03;
-  localparam logic [5:0] WordScrubPasses = 6'h04;
-  localparam logic [5:0] WordCeClear = 6'h08;
-  localparam logic [5:0] WordCeCrossed = 6'h09;
-  localparam logic [5:0] WordCeThreshold = 6'h10;
-  localparam logic [5:0] WordCeCount = 6'h20;
+  // The counts and thresholds take blocks of 16 words, one word per port.
+  localparam logic [RegWordW-1:0] WordScrubControl = RegWordW'('h00);
+  localparam logic [RegWordW-1:0] WordScrubInterval = RegWordW'('h01);
+  localparam logic [RegWordW-1:0] WordScrubStatus = RegWordW'('h02);
+  localparam logic [RegWordW-1:0] WordScrubProgress = RegWordW'('h03);
+  localparam logic [RegWordW-1:0] WordScrubPasses = RegWordW'('h04);
+  localparam logic [RegWordW-1:0] WordCeClear = RegWordW'('h08);
+  localparam logic [RegWordW-1:0] WordCeCrossed = RegWordW'('h09);
+  localparam logic [RegWordW-1:0] WordCeThreshold = RegWordW'('h10);
+  localparam logic [RegWordW-1:0] WordCeCount = RegWordW'('h20);
 
-  logic [          5:0]                 word;
+  logic [ RegWordW-1:0]                 word;
   logic [   MediaW-1:0]                 port;
   logic                                 scrub_word;
   logic                                 threshold_word;
@@ -65,15 +66,17 @@ module lpc_regs_ras
   logic [NUM_MEDIA-1:0]                 crossing_q;
 
   // Decode the access
-  assign word = regs_rras_req.addr[7:2];
-  assign port = regs_rras_req.addr[5:2];
+  assign word = regs_rras_req.addr[RegWordLsb+:RegWordW];
+  assign port = regs_rras_req.addr[RegWordLsb+:MediaW];
   assign scrub_word = FEATURE_SCRUB && (word <= WordScrubPasses);
-  assign threshold_word = (word[5:4] == WordCeThreshold[5:4]) && (32'(port) < NUM_MEDIA);
-  assign count_word = (word[5:4] == WordCeCount[5:4]) && (32'(port) < NUM_MEDIA);
+  assign threshold_word = (word[RegWordW-1:MediaW] == WordCeThreshold[RegWordW-1:MediaW]) &&
+                          (32'(port) < NUM_MEDIA);
+  assign count_word = (word[RegWordW-1:MediaW] == WordCeCount[RegWordW-1:MediaW]) &&
+                      (32'(port) < NUM_MEDIA);
   assign mapped         = scrub_word || threshold_word || count_word ||
                           (word == WordCeClear) || (word == WordCeCrossed);
-  assign unused_req     = ^{regs_rras_req.read, regs_rras_req.addr[15:8], wr_ones,
-                            regs_rras_req.addr[1:0]};
+  assign unused_req     = ^{regs_rras_req.read, regs_rras_req.addr[ApbAddrW-1:RegWindowLsb], wr_ones,
+                            regs_rras_req.addr[RegWordLsb-1:0]};
 
   always_comb begin
     read_word = '0;
@@ -86,10 +89,10 @@ module lpc_regs_ras
       WordCeCrossed:     read_word = 32'(crossed_q);
       default: begin
         for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
-          if (threshold_word && port == 4'(m)) begin
+          if (threshold_word && port == MediaW'(m)) begin
             read_word = 32'(threshold_q[m]);
           end
-          if (count_word && port == 4'(m)) begin
+          if (count_word && port == MediaW'(m)) begin
             read_word = 32'(count_q[m]);
           end
         end
@@ -155,7 +158,7 @@ module lpc_regs_ras
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         threshold_q[m] <= '0;
-      end else if (write_fire && threshold_word && port == 4'(m)) begin
+      end else if (write_fire && threshold_word && port == MediaW'(m)) begin
         for (int unsigned b = 0; b < CorrectedW / 8; b++) begin
           if (regs_rras_req.strb[b]) begin
             threshold_q[m][8*b+:8] <= regs_rras_req.wdata[8*b+:8];

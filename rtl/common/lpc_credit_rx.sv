@@ -9,17 +9,17 @@ module lpc_credit_rx #(
   input  logic              enable,
   input  logic              release_slot,
   output logic              credit_out,
-  output logic [CountW-1:0] pending
+  output logic [CountW-1:0] pending_q
 );
 
   logic [CountW-1:0] pending_next;
 
-  assign credit_out = enable && (pending != '0);
+  assign credit_out = enable && (pending_q != '0);
 
   // Return one credit per cycle
   // The whole buffer is owed out of reset, so the sender starts with no credit.
   always_comb begin
-    pending_next = pending;
+    pending_next = pending_q;
     if (release_slot) begin
       pending_next = pending_next + 1'b1;
     end
@@ -30,9 +30,9 @@ module lpc_credit_rx #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending <= CountW'(DEPTH);
+      pending_q <= CountW'(DEPTH);
     end else if (release_slot != credit_out) begin
-      pending <= pending_next;
+      pending_q <= pending_next;
     end
   end
 

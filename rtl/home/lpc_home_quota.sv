@@ -47,6 +47,9 @@ module lpc_home_quota
   logic [     Classes-1:0][Groups-1:0][GroupCountW-1:0] group_freed_d;
   logic [     Classes-1:0][CountW-1:0]                  freed_sum_q;
   logic [     Classes-1:0][CountW-1:0]                  freed_sum_d;
+  logic                                                 freed_any;
+  logic                                                 group_valid_q;
+  logic                                                 sum_valid_q;
   logic [   NUM_HOSTS-1:0][QuotaW-1:0]                  cfg_quota;
   logic [   NUM_HOSTS-1:0][QuotaW-1:0]                  cfg_reserve;
   logic                                                 request_entry;
@@ -120,13 +123,32 @@ module lpc_home_quota
     end
   end
 
+  // Load each stage while it has counts to pass on or to clear
+  assign freed_any = (owned_freed != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q <= 1'b0;
+      sum_valid_q   <= 1'b0;
+    end else begin
+      group_valid_q <= freed_any;
+      sum_valid_q   <= group_valid_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_freed_q <= '0;
-      freed_sum_q   <= '0;
-    end else begin
+    end else if (freed_any || group_valid_q) begin
       group_freed_q <= group_freed_d;
-      freed_sum_q   <= freed_sum_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_sum_q <= '0;
+    end else if (group_valid_q || sum_valid_q) begin
+      freed_sum_q <= freed_sum_d;
     end
   end
 

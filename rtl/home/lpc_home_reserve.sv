@@ -55,6 +55,8 @@ module lpc_home_reserve #(
   logic        [NUM_HOSTS-1:0][CountW-1:0] use_q;
   logic        [NUM_HOSTS-1:0][CountW-1:0] applied_q;
   logic        [NUM_HOSTS-1:0][CountW-1:0] applied_next;
+  logic        [NUM_HOSTS-1:0][CountW-1:0] applied_step;
+  logic        [NUM_HOSTS-1:0]             applied_load;
   logic        [NUM_HOSTS-1:0]             below_quota_q;
   logic        [NUM_HOSTS-1:0]             below_reserve_q;
   logic        [   CountW-1:0]             background_use_q;
@@ -109,7 +111,9 @@ module lpc_home_reserve #(
 
   always_comb begin
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      applied_next[h] = lower_want[h] ? reserve_q[h] : applied_q[h] + CountW'(raise_pick[h]);
+      applied_load[h] = lower_want[h] || raise_pick[h];
+      applied_step[h] = lower_want[h] ? reserve_q[h] : applied_q[h] + 1'b1;
+      applied_next[h] = applied_load[h] ? applied_step[h] : applied_q[h];
     end
   end
 
@@ -121,12 +125,20 @@ module lpc_home_reserve #(
   assign pool_take = ((unit_take & ~below_reserve_q) != '0) || background_pool_take;
   assign consume = pool_take || raise_step;
 
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_applied
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        applied_q[h] <= CountW'(RESERVE_RESET);
+      end else if (applied_load[h]) begin
+        applied_q[h] <= applied_step[h];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      applied_q       <= {NUM_HOSTS{CountW'(RESERVE_RESET)}};
       raise_pending_q <= 1'b0;
     end else begin
-      applied_q       <= applied_next;
       raise_pending_q <= (raise_want != '0);
     end
   end

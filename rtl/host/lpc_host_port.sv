@@ -527,7 +527,7 @@ module lpc_host_port
     .enable      (cap_port_init_done),
     .release_slot(birsp_fifo_pop),
     .credit_out  (host_birsp_credit),
-    .pending     (birsp_owed)
+    .pending_q   (birsp_owed)
   );
 
   // Check BIRSP ids

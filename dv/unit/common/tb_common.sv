@@ -152,7 +152,7 @@ module tb_common #(
     .enable      (credit_enable),
     .release_slot(credit_release),
     .credit_out  (credit_wire),
-    .pending     (credit_pending)
+    .pending_q   (credit_pending)
   );
 
   // Reference models

@@ -223,10 +223,10 @@ the macro returns there.
 
 The solver time of ``home_order`` at depth 10 changes by more than ten times
 with small changes of the tracker's logic. With the registered response pick
-and replay flags of the tracker it took 800 s (783 CPU s), nearly all in its
-last step, against 48 s for the RTL before them, on the same loaded machine
-(``scripts/formal.py --only home``, which ``make formal`` runs). That is within
-``FORMAL_TIMEOUT`` but over the time budget of ``make formal``.
+and replay flags of the tracker and 8 read-buffer slots it took 800 s, against
+48 s before them. With 2 read-buffer slots, as it runs now, it took 180 s
+(``scripts/formal.py --only home`` on a loaded machine, which ``make formal``
+runs).
 
 Mutants
 -------

@@ -93,7 +93,7 @@ placement, without wire load.
 | 99th-percentile read latency of each of three hosts reading and writing at 20% of port rate on one media port, beside a host that sends a BIRSP that no BI expects in every cycle to that port's home, against its value without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 times (seed 120) and 0.65, 1.38 and 1.06 (seed 121), at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS; minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | `make test`, `birsp_flood` |
 | Release of an extent of the one host whose credits flow, while the other hosts hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 scrubbed lines within 8,192 (the test's bounds from the specification) | default build FREE after 13,917 and 14,001 cycles (seeds 122 and 123), 32 lines scrubbed in 1,577 and 1,581 cycles; the minimal build has no dynamic capacity and checks the held credits only | `make test`, `qos_bg_reserve` |
 | Scrub progress while every host holds back its NDR and DRS credits and holds every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 80 and 79 cycles (seeds 120 and 121), every request completed once after the credits came back; the minimal build checks the held credits only | `make test`, `qos_scrub_rbuf_full` |
-| Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 3,603 CPU s to compile | `make test-release`, `home2048` |
+| Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, before the house-style fixes of the register, quota and credit units | `make test-release`, `home2048` |
 | Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
@@ -319,27 +319,20 @@ feature not yet built, or a weakness found by a test, a model or a review.
 16. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
     credits with requests to that extent still delays its zeroing.
-17. The two wait queues of `lpc_bi_engine` are `1 << ENTRY_W` deep, so a
-    one-port home of 2,048 entries has queues of 4,096 for at most 2,052
-    waiting entries. Sizing them by the tracker entries would halve that RAM
-    and change the default build.
-18. The register header check reads the register file of the `tb_config`
+17. The register header check reads the register file of the `tb_config`
     builds, not the default build, and compares read-back only for registers
     whose writable bits the header gives (verification chapter, section Tests).
-19. The regulator keeps a host within 3% of its rate over every 10,000-cycle
+18. The regulator keeps a host within 3% of its rate over every 10,000-cycle
     window only above the rate that the interface specification (section
     Regulator) gives for its burst. Below it the burst alone can pass the 3%
     figure.
-20. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
+19. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
-21. House-style items still open: the unpacked array ports between
-    `lpc_tracker` and its banks, response pick and hazard compare; registers
-    that load every cycle with the hold
-    folded into the next value (`applied_q` of `lpc_home_reserve`, the
-    pipelined sums of `lpc_home_quota` and `lpc_regs_qos`); literal widths of
-    the register-map address slices in `lpc_regs`, `lpc_regs_ras` and
-    `lpc_regs_dec`; the `pending` port of `lpc_credit_rx` without `_q`; and the
-    flop `init_done_q` in the glue module `lpc_config`.
-22. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
+20. House-style items still open: the unpacked array ports between
+    `lpc_tracker` and its banks, response pick and hazard compare; `use_q` and
+    `background_use_q` of `lpc_home_reserve`, which load every cycle with the
+    hold folded into the next value; and the `count` port of `lpc_credit_tx`
+    without a stage suffix.
+21. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
     only. The same reuse by a shared read or a writeback to a shared line,
     which the model opens only after the BIREQs of that cycle, is not run.

@@ -171,32 +171,32 @@ results).
 | `lpc_tracker_count` | 2 | 481 alone | 605 | 0 | 164 | +1,484.8 | +15.0 | 673 | 0 | clean |
 | `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean |
 | `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean |
+| `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
 | `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | clean |
 | `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean |
-| `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | clean |
+| `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
+| `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | clean |
+| `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_tracker_bank` | 8 | 8,691 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
+| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_tracker_rsp` | 2 | 21,668 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_media_read` | 2 | 18,840 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_ras` | 1 | 19,358 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_rsp_xbar` | 1 | 20,847 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_rsp_xbar` | 1 | 20,845 | | | | | | | | failed once: detail routing stopped by the machine's memory limit at 9.9 GB, 60% into its first pass, beside other jobs |
 | `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_media_write` | 2 | 23,892 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_media_side` | 2 | 24,361 alone | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_req_xbar` | 1 | 26,399 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_req_xbar` | 1 | 26,395 | | | | | | | | failed once: detail routing stopped by the machine's memory limit at 22.0 GB, 10% into its first pass, beside other jobs |
 | `lpc_tag_table` | 2 | 27,176 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_sanitize` | 1 | 27,356 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run (queued, the list takes several runs) |
@@ -288,10 +288,13 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-12. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 7 of
-    them before their sizes or RTL changed (stale in the layout table), and 16
-    units are not laid out, among them the three parents of sub-units placed
-    as macros. `lpc_data_buf` now routes with its RAM macros placed by hand.
+12. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 15
+    of them before their sizes or RTL changed (stale in the layout table), and
+    16 units are not laid out, among them the three parents of sub-units placed
+    as macros. The detail routing of both crossbars was stopped by the
+    machine's memory limit (9.9 GB for `lpc_rsp_xbar` and 22 GB for
+    `lpc_req_xbar`, with fewer than 27,000 cells each and no global-routing
+    overflow), so they need an idle machine or a split into sub-units.
     The units are laid out alone, so the wires between them and the clock
     tree of the whole block are not timed (implementation chapter, section
     Layout results).

@@ -104,7 +104,7 @@ placement, without wire load.
 | Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), without the paths from the reset synchronizer | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry); 717,208 cells, 80 macros, 110,287 um2 | `make synth` at the reduced sizes (now `SYNTH_BUILD=reduced`) |
 | Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register; 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
-| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, with the read word held in the RAM wrappers, ports at 30% of the cycle | at least 0 ps, and no path longer than before the hold | `lpc_data_buf` +414.3 ps (+385.0 before), `lpc_snoop_filter` +590.3 ps (+590.0), `lpc_capacity` +782.6 ps (+770.2); the paths out of the macros are up to 95 ps longer by the added multiplexer and remain above 1.5 ns of slack; cells 16,611, 8,905 and 1,613 (9,921, 7,251 and 1,552 before) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
+| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, with the read word held in the RAM wrappers, ports at 30% of the cycle | at least 0 ps, and no path made longer by the hold | `lpc_data_buf` +414.3 ps (+385.0 before), `lpc_snoop_filter` +590.3 ps (+590.0), `lpc_capacity` +782.6 ps (+770.2), so no worst path is longer, but the paths out of the macros are up to 95 ps longer (known issue 22); cells 16,611, 8,905 and 1,613 (9,921, 7,251 and 1,552 before) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
 | SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 11 of 11 pass (8 unbounded by abc pdr, among them both starvation proofs with free slots and picks; 3 bounded at depth 10), wall 335 s and CPU 285 s on two cores as `make ci` counts them | `make formal` |
 | Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check and background-entry rows included | every row killed, at most two waived | 45 of 47 killed, 2 waived as equivalent, 0 survived (commit 5e0d05f) | `make mutants` in `.ci/run` |
 | Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,424 s (24 minutes) for commit 5e0d05f on a clean clone, every target passed | `.ci/run` |
@@ -340,3 +340,10 @@ feature not yet built, or a weakness found by a test, a model or a review.
 21. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
     only. The same reuse by a shared read or a writeback to a shared line,
     which the model opens only after the BIREQs of that cycle, is not run.
+22. The RAM wrappers hold every read word in a register behind one
+    multiplexer after the macro output, also where the consumer uses the word
+    only in the cycle after its read (the data buffers and the snoop filter).
+    The paths out of the macros are up to 95 ps longer (`lpc_data_buf` 1,677.0
+    to 1,581.7 ps of slack), although each unit's worst path is not, and each
+    data buffer has about 1,100 more flops. A wrapper without the hold for
+    those consumers would need its own port contract and unit test.

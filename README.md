@@ -198,7 +198,7 @@ results).
 | `lpc_media_write` | 2 | 23,892 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_media_side` | 2 | 24,361 alone | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_req_xbar` | 1 | 26,395 | | | | | | | | failed once: detail routing stopped by the machine's memory limit at 22.0 GB, 10% into its first pass, beside other jobs |
-| `lpc_tag_table` | 2 | 27,176 | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_tag_table` | 2 | 27,224 | | | | | | | | stopped once: detail routing at 9.6 GB left 17,179, 4,576 and 4,050 violations after its first three passes (74 minutes on two cores), stopped to free memory for other jobs |
 | `lpc_sanitize` | 1 | 27,356 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run (queued, places its laid-out tag table as a macro) |

@@ -3,13 +3,17 @@
 bind lpc_fifo lpc_fifo_chk #(
   .DEPTH(DEPTH)
 ) u_lpc_fifo_chk (
-  .clk  (clk),
-  .rst_n(rst_n),
-  .push (push),
-  .pop  (pop),
-  .full (full),
-  .empty(empty),
-  .level(level)
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .push       (push),
+  .pop        (pop),
+  .full       (full),
+  .empty      (empty),
+  .level      (level),
+  .store_write(store_write),
+  .store_read (store_read),
+  .wr_ptr     (wr_ptr_q),
+  .rd_ptr     (rd_ptr_q)
 );
 
 bind lpc_rr_arb lpc_rr_arb_chk #(

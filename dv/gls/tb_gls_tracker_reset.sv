@@ -311,12 +311,14 @@ module tb_gls_tracker_reset
     rsp_pipe_drs_ready = '0;
 
     // Leave every payload and entry input at X, as unreset datapath flops drive it
+    // The predecessor valid is among them, because the allocation valid qualifies it.
     if ($test$plusargs("x_data")) begin
       pipe_trk_line_p0 = 'x;
       pipe_trk_alloc_entry_p2 = 'x;
       pipe_trk_op_p2 = 'x;
       pipe_trk_background_p2 = 1'bx;
       pipe_trk_denied_p2 = 1'bx;
+      pipe_trk_pred_valid_p2 = 1'bx;
       pipe_trk_pred_entry_p2 = 'x;
       pipe_trk_shared_p2 = 1'bx;
       pipe_trk_evict_p2 = 1'bx;

@@ -454,7 +454,8 @@ way. dv/gls/tb_gls_tracker_reset.sv does this for ``lpc_tracker``, outside
 does, so the tracker leaves reset at a clock edge as it does in the block, and
 it checks the valid outputs, the busy and freed flags, the free count and the
 load level for 200 cycles. With ``+x_data`` every payload and entry input is
-held at X while the valid inputs stay low, and ``+vcd`` writes the waveform.
+held at X, and so is ``pipe_trk_pred_valid_p2``, which the allocation valid
+qualifies. The other valid inputs stay low. ``+vcd`` writes the waveform.
 For the tracker of the test netlist you run::
 
    make synth SYNTH_TOP=lpc_tracker BUILD=build/trk \
@@ -465,6 +466,14 @@ For the tracker of the test netlist you run::
      $FLOW_HOME/platforms/asap7/verilog/stdcell/empty.v \
      build/trk/synth/results/asap7/lpc/lpc_tracker/1_2_yosys.v
    vvp -n tracker.vvp +x_data
+
+abc can build other gates for a unit synthesized alone than for the same
+module inside the whole netlist, and an X that depends on those gates then
+shows only in the whole netlist. To run the module of the whole netlist
+instead, cut it out and give that file in place of the unit's netlist::
+
+   awk '/^module lpc_tracker\(/,/^endmodule/' \
+     build/gls_synth/synth/results/asap7/lpc/default/1_2_yosys.v >lpc_tracker.v
 
 Libraries of the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -588,8 +597,8 @@ at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
    * - ``test_reset``
      - failed, X on ``media_arvalid[0]`` from cycle 25 and on
        ``media_awvalid[0]``, ``media_wvalid[0]`` and ``media_rready[0]``
-       from cycles 26 and 27. The run was stopped at cycle 300 with 2,162
-       unknown output bits counted.
+       from cycles 26 and 27, an artifact of three-valued simulation. The
+       run was stopped at cycle 300 with 2,162 unknown output bits counted.
      - 300
      - 516 s, 100 s of it to compile
      - 6.2 GB to compile, 2.4 GB to run
@@ -677,18 +686,73 @@ mixed runs of a full ``make gls`` take three to five hours. With the reset
 check of the reduced build (about 25 minutes on an earlier netlist) and the
 other checks, expect ``make gls`` to take four to seven hours on two cores.
 
-The ``test_reset`` failure does not come from the flop models, because the
-check runs in Icarus on the platform's models. In that run the first control
-nets to go to X were the busy flags of ``lpc_tracker`` in home 0
-(``trk_fw_busy``), about two cycles after the synchronized reset was released.
+The ``test_reset`` failure of that netlist is explained in section X
+pessimism in the reset check.
 
-No unit synthesized alone shows it. The RTL of the tracker has not changed
-since commit 2bf3c7a. Its netlists at the reduced sizes (``LINE_W`` 30) and
-at the test sizes (``LINE_W`` 12) leave reset with every control output known
-in dv/gls/tb_gls_tracker_reset.sv, with every input at 0, with the payload
-and entry inputs at X, and with the ready and room inputs high. The other
-runs below check every valid, ready and pop output after the same reset
-release, with the valid inputs low. None of them saw an X.
+The checks below were run on the netlists of commit d6ce02c, on two cores of
+the same machine. The test netlist was synthesized by ``make synth`` in 834 s
+(623,864 cells and 68 macros, worst setup slack +577.9 ps before placement),
+with 42,159 ``DFFHQx4`` and 13,237 ``DFFASRHQNx1`` cells. The other checks
+have not been run on these netlists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 10 12 14
+
+   * - Check
+     - Result
+     - Cycles
+     - Wall time
+     - Peak memory
+   * - ``test_reset``
+     - passed, every control output known in every cycle after the reset
+       release
+     - 3,000
+     - 946 s, 64 s of it to compile
+     - 6.2 GB to compile, 2.4 GB to run
+   * - ``reset``
+     - REDUCED_RESULT
+     - REDUCED_CYCLES
+     - REDUCED_TIME
+     - REDUCED_MEMORY
+
+X pessimism in the reset check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The X that the reset check saw on the test netlist of commit 2bf3c7a is an
+artifact of three-valued simulation. The runs below found no netlist that
+differs from the RTL and no control register that the RTL leaves without
+reset. The test netlist synthesized again from that commit has the same size
+(625,238 cells, +444.3 ps) and fails in the same way, so the runs below were
+made on it.
+
+In a waveform of home 0 the first control nets to go to X are the entry
+states of ``lpc_tracker`` (``trk_fw_busy``), at the edge of cycle 19. That is
+the first edge after the synchronized reset is released inside the block, and
+the third after the testbench releases reset. No input of the tracker goes from a known value
+to X before then. The inputs that are X have been X since time zero, and all
+of them are payload or qualifiers of empty pipeline stages
+(``pipe_trk_pred_valid_p2`` among them).
+
+The ``lpc_tracker`` module cut from that netlist shows the X alone in
+dv/gls/tb_gls_tracker_reset.sv, with every input at 0 as well as with
+``+x_data``. The tracker synthesized alone from the same RTL does not. Both
+netlists have the same ports and the same flops (2,745 ``DFFHQx4`` and 2,218
+``DFFASRHQNx1``), so they differ only in the gates that abc chose.
+
+The X reaches the next state of entry 0 at one ``AND4x1`` cell. Two of its
+inputs depend only on the host fields of the tracker entries (``host_q`` of
+``lpc_tracker_bank``), which are written at allocation and have no reset.
+The two are never high together for any value of those fields, so the AND is
+always 0, but ``X & X`` is X in simulation. An evaluation of the cone of that
+state bit with 64 random fills of its 333 unknown flops gave 0 every time. With
+the project's flop models changed to start every flop without reset at a random
+value, the tracker of that netlist left reset with every entry free and a free
+count of 65 in three seeds, as the RTL does.
+
+No unit synthesized alone showed the X. Their reset runs check every valid,
+ready and pop output after the same reset release as the tracker run, with
+the valid inputs low.
 
 .. list-table::
    :header-rows: 1
@@ -697,26 +761,44 @@ release, with the valid inputs low. None of them saw an X.
    * - Netlist, synthesized alone
      - Cycles
      - Other inputs
-   * - ``lpc_home`` at the test sizes, RTL of commit 2bf3c7a and of today
+   * - ``lpc_tracker`` at the reduced sizes (``LINE_W`` 30) and at the test
+       sizes (``LINE_W`` 12), RTL of commit 1072344
+     - 200
+     - at 0, at X with ``+x_data``, or with the ready and room inputs high
+   * - ``lpc_home`` at the test sizes, RTL of commits 2bf3c7a and 1072344
      - 300
      - at 0, at X, at X with the ready inputs high, or random and changing
        every cycle with the ready inputs high
-   * - ``lpc_config`` at the test sizes, today's RTL
+   * - ``lpc_config`` at the test sizes, RTL of commit 1072344
      - 3,000
      - at 0, or at X with the APB select and enable low and the ready inputs
        from the homes high (``irq`` checked too)
-   * - ``lpc_req_xbar`` and ``lpc_rsp_xbar`` at the reduced sizes, today's RTL
+   * - ``lpc_req_xbar`` and ``lpc_rsp_xbar`` at the reduced sizes, RTL of
+       commit 1072344
      - 300
      - at 0, or at X with the ready inputs high
 
-No register without reset and no macro read before a write inside these
-units therefore reaches one of their control outputs after reset.
+The tracker runs of that table held ``pipe_trk_pred_valid_p2`` at 0 under
+``+x_data``. The testbench now holds it at X as well, because in the block it
+comes from a flop without reset that only the allocation valid qualifies.
 
-The tracker does show the symptom of the top-level run when one of its
-completion valids is X. With ``disp_trk_rd_done_valid`` at X and its entry
-input at 0, ``trk_fw_busy[0]`` goes to X two cycles after the reset release,
-ahead of every other output. The X of the top-level run most likely came
-from a unit that was not run alone (the host ports, the decoders and the
-regulators) or from a top-level netlist that differs from the units
-synthesized alone. Which of the two it is has not been found, because no test
-netlist of today's RTL has been made.
+dv/gls/tb_gls_xprop.sv shows the effect with ten cells. A payload flop without
+reset feeds two terms that cannot both be high, and their AND can set a control
+flop with reset. The control flop goes to X after reset only where the payload
+was never loaded. It passes while Icarus shows exactly that::
+
+   iverilog -g2012 -s tb_gls_xprop -o xprop.vvp dv/gls/tb_gls_xprop.sv \
+     $FLOW_HOME/platforms/asap7/verilog/stdcell/*RVT*.v \
+     $FLOW_HOME/platforms/asap7/verilog/stdcell/empty.v
+   vvp -n xprop.vvp
+
+Whether a netlist shows the X depends on the gates that abc builds, so the
+units synthesized alone and the test netlist of commit d6ce02c pass while the
+netlist of commit 2bf3c7a fails. The ``lpc_tracker`` module of the d6ce02c
+test netlist passes dv/gls/tb_gls_tracker_reset.sv with inputs at 0 and with
+``+x_data``. Because
+the host fields still have no reset, a later netlist can show the X again.
+When the reset check fails, find the first control flop that goes to X and
+check whether its cone depends on the unknown flops in two-valued logic. The
+reset check itself always starts from X, so that a control flop that really
+is left without reset still fails it.

@@ -683,7 +683,7 @@ no options in one go. The mixed rows are needed only to localize a fault,
 because the whole-netlist test covers every unit at once. A mixed run takes
 6 to 11 minutes on two cores, almost all of it to build tb_top, so the 30
 mixed runs of a full ``make gls`` take three to five hours. With the reset
-check of the reduced build (about 25 minutes on an earlier netlist) and the
+check of the reduced build (18 minutes on the netlist of commit d6ce02c) and the
 other checks, expect ``make gls`` to take four to seven hours on two cores.
 
 The ``test_reset`` failure of that netlist is explained in section X
@@ -692,8 +692,10 @@ pessimism in the reset check.
 The checks below were run on the netlists of commit d6ce02c, on two cores of
 the same machine. The test netlist was synthesized by ``make synth`` in 834 s
 (623,864 cells and 68 macros, worst setup slack +577.9 ps before placement),
-with 42,159 ``DFFHQx4`` and 13,237 ``DFFASRHQNx1`` cells. The other checks
-have not been run on these netlists.
+with 42,159 ``DFFHQx4`` and 13,237 ``DFFASRHQNx1`` cells. The netlist of the
+reduced build was synthesized by ``make synth SYNTH_BUILD=reduced`` in 1,165 s
+(704,145 cells and 80 macros, +489.3 ps), with 48,156 ``DFFHQx4`` and 14,125
+``DFFASRHQNx1`` cells. The other checks have not been run on these netlists.
 
 .. list-table::
    :header-rows: 1
@@ -711,10 +713,11 @@ have not been run on these netlists.
      - 946 s, 64 s of it to compile
      - 6.2 GB to compile, 2.4 GB to run
    * - ``reset``
-     - REDUCED_RESULT
-     - REDUCED_CYCLES
-     - REDUCED_TIME
-     - REDUCED_MEMORY
+     - passed, every control output known in every cycle after the reset
+       release
+     - 3,000
+     - 1,054 s, 79 s of it to compile
+     - 7.0 GB to compile, 2.7 GB to run
 
 X pessimism in the reset check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -793,8 +796,8 @@ was never loaded. It passes while Icarus shows exactly that::
    vvp -n xprop.vvp
 
 Whether a netlist shows the X depends on the gates that abc builds, so the
-units synthesized alone and the test netlist of commit d6ce02c pass while the
-netlist of commit 2bf3c7a fails. The ``lpc_tracker`` module of the d6ce02c
+units synthesized alone and both netlists of commit d6ce02c pass while the
+test netlist of commit 2bf3c7a fails. The ``lpc_tracker`` module of the d6ce02c
 test netlist passes dv/gls/tb_gls_tracker_reset.sv with inputs at 0 and with
 ``+x_data``. Because
 the host fields still have no reset, a later netlist can show the X again.

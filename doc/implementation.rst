@@ -683,8 +683,9 @@ no options in one go. The mixed rows are needed only to localize a fault,
 because the whole-netlist test covers every unit at once. A mixed run takes
 6 to 11 minutes on two cores, almost all of it to build tb_top, so the 30
 mixed runs of a full ``make gls`` take three to five hours. With the reset
-check of the reduced build (18 minutes on the netlist of commit d6ce02c) and the
-other checks, expect ``make gls`` to take four to seven hours on two cores.
+check of the reduced build (18 minutes on the netlist of commit d6ce02c) and
+the other checks, expect ``make gls`` to take four to seven hours on two
+cores.
 
 The ``test_reset`` failure of that netlist is explained in section X
 pessimism in the reset check.

@@ -229,8 +229,9 @@ reference model (implementation chapter, section Gate-level runs).
 | mixed, `lpc_tracker` | did not build (unpacked port) | | 3 s | 0.1 GB |
 | mixed, the other 19 units below `lpc_config`, `lpc_home` and `lpc_host_port` | not run alone | | | |
 | whole netlist | passed, every response checked | 18,002 | 1,200 s libraries, 270 s tb_top, 17 s run | 1.6 GB |
-| reset check of the 16 KB-extent netlist, Icarus | failed, X on media valid outputs from cycle 25 | 300, stopped | | |
-| reset check of the reduced build, Icarus | not run, no netlist of today's RTL | | | |
+| reset check of the 16 KB-extent netlist, Icarus | failed, X on media valid outputs from cycle 25 (three-valued pessimism, known issue 13) | 300, stopped | | |
+| reset check of the 16 KB-extent netlist of commit d6ce02c (623,864 cells), Icarus | passed, no unknown bit on any control output | 3,000 | 946 s | 6.2 GB |
+| reset check of the reduced-build netlist of commit d6ce02c (704,145 cells), Icarus | passed, no unknown bit on any control output | 3,000 | 1,054 s | 7.0 GB |
 
 The RTL has changed since commit 2bf3c7a (the split of the home glue, the
 house-style fixes, the RAM wrappers that hold their read word and the scrub
@@ -299,18 +300,17 @@ feature not yet built, or a weakness found by a test, a model or a review.
     The units are laid out alone, so the wires between them and the clock
     tree of the whole block are not timed (implementation chapter, section
     Layout results).
-13. `make gls` fails two of its checks on the 16 KB-extent netlist of commit
-    2bf3c7a, while its whole-netlist test passes. The reset check of that
-    netlist in Icarus sees X on the media valid outputs of port 0 from cycle 25,
-    first on `trk_fw_busy[0]` of `lpc_tracker` with every input known, cause
-    not found. The netlists of `lpc_tracker`, `lpc_home`, `lpc_config` and both
-    crossbars leave reset with every control output known when run alone in
-    Icarus from X, with idle, X or random payload inputs, and the tracker shows
-    the symptom only when a completion valid from media dispatch is X, so the
-    cause lies in a unit not run alone or in the top-level netlist.
-    `trk_fw_line` is now a packed port, and the mixed run of `lpc_tracker` has
-    not been repeated. The reduced-build reset check and 19 single-unit mixed
-    runs were not run (implementation chapter, section Gate-level runs).
+13. The reset check of the 16 KB-extent netlist of commit 2bf3c7a saw X from
+    cycle 25. The cause is three-valued pessimism in Icarus: an AND of two
+    terms that are exclusive in real logic, both built from the tracker
+    bank's `host_q`, which has no reset (dv/gls/tb_gls_xprop.sv shows it in ten
+    cells). Both netlists of commit d6ce02c pass the reset check, but because
+    `host_q` and other payload flops that feed tracker control still have no
+    reset, a later netlist can show it again. The other `make gls` checks and
+    19 single-unit mixed runs have not been run on those netlists, and the
+    mixed run of `lpc_tracker` has not been repeated since its port
+    `trk_fw_line` was packed (implementation chapter, section Gate-level
+    runs).
 14. The reset check of `make gls` samples the outputs with every input idle and
     the AXI ready inputs low, and the gate-level runs have zero delay, so they
     do not check timing. Its failure path was run only against a stand-in

@@ -105,12 +105,12 @@ placement, without wire load.
 | Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register; 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, with the read word held in the RAM wrappers, ports at 30% of the cycle | at least 0 ps, and no path made longer by the hold | `lpc_data_buf` +414.3 ps (+385.0 before), `lpc_snoop_filter` +590.3 ps (+590.0), `lpc_capacity` +782.6 ps (+770.2), so no worst path is longer, but the paths out of the macros are up to 95 ps longer (known issue 22); cells 16,611, 8,905 and 1,613 (9,921, 7,251 and 1,552 before) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
-| SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 pass (9 unbounded by abc pdr, among them both starvation proofs with free slots and picks and the media read order table; 3 bounded at depth 10), wall 187 s and CPU 339 s on five cores as `make ci` counts them, the longest `home_order` at 180 s | `make formal` |
-| Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check, background-entry and scrub-slot rows included | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 7666853) | `make mutants` in `.ci/run` |
-| Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,424 s (24 minutes) for commit 5e0d05f on a clean clone, every target passed | `.ci/run` |
+| SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 pass (9 unbounded by abc pdr, among them both starvation proofs with free slots and picks and the media read order table; 3 bounded at depth 10), wall 176 s and CPU 343 s on eight cores as `make ci` counts them, the longest `home_order` at 170 s (commit 32d0ef3) | `make formal` |
+| Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check, background-entry and scrub-slot rows included | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 32d0ef3) | `make mutants` in `.ci/run` |
+| Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,045 s (17 minutes) for commit 32d0ef3 on a clean clone, every target passed, beside a layout on two of the cores | `.ci/run` |
 | Wall clock of `.ci/run` with its six targets on a clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), every target passed | `.ci/run` |
 | CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes as `make ci` counts its jobs on two cores (`make test` 138, of which 115 in the builds and test runs, `make mutants` 22, `make lint` 9, `make elab` 9, `make formal` 5), missed (known issue 8) | `.ci/run` |
-| Line coverage of rtl/, merged from every CI test run of every CI build (189 runs) | at least 90% | 99.0% (3,170 of 3,203 lines), no exclusion (commit 7666853) | `make coverage` in `.ci/run` |
+| Line coverage of rtl/, merged from every CI test run of every CI build (189 runs) | at least 90% | 99.0% (3,170 of 3,203 lines), no exclusion (commit 32d0ef3) | `make coverage` in `.ci/run` |
 | Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,071 of 1,078 branches), no exclusion | `make coverage` in `.ci/run` |
 | Cover points of the test plan (dv/coverage/cover_points.list), the same runs | every point hit | 149 of 149 hit, the four tag-reuse points and `home_tracker_full` (a host request held with its share of the request entries used up) among them | `make coverage` in `.ci/run` |
 

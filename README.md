@@ -161,9 +161,10 @@ which adds about 1,100 flops to each data buffer (`make synth` of
 Each row is one layout with `make pnr UNIT=name` at the parameters that the
 unit has inside the reduced build (the rows of `lpc_home_level`,
 `lpc_tracker_count`, `lpc_home_quota`, `lpc_home_arb` and `lpc_data_buf` from
-commit 2bf3c7a, the data buffer's placement from cf73643), with setup slack at the slow corner and
-hold slack at the fast corner (implementation chapter, section Layout
-results).
+commit 2bf3c7a, the data buffer's placement from cf73643, `lpc_tracker_bank`
+from 18bdca7, and the crossbar and tag-table attempts from ebfbe86), with setup
+slack at the slow corner and hold slack at the fast corner (implementation
+chapter, section Layout results).
 
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -186,7 +187,7 @@ results).
 | `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_tracker_bank` | 8 | 8,691 alone | | | | | | | | not run (queued, the list takes several runs) |
+| `lpc_tracker_bank` | 8 | 8,691 alone | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | clean |
 | `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
 | `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale: to lay out again (sizes or RTL changed since) |
 | `lpc_tracker_rsp` | 2 | 21,668 alone | | | | | | | | not run (queued, the list takes several runs) |
@@ -290,9 +291,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-12. `make pnr` has laid out 21 of the 37 units of the reduced build clean, 15
+12. `make pnr` has laid out 22 of the 37 units of the reduced build clean, 15
     of them before their sizes or RTL changed (stale in the layout table), and
-    16 units are not laid out, among them the three parents of sub-units placed
+    15 units are not laid out, among them the three parents of sub-units placed
     as macros. The detail routing of both crossbars was stopped by the
     machine's memory limit (9.9 GB for `lpc_rsp_xbar` and 22 GB for
     `lpc_req_xbar`, with fewer than 27,000 cells each and no global-routing

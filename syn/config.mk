@@ -118,6 +118,12 @@ export MACRO_PLACEMENT_TCL  = $(LPC_ROOT)/syn/pnr_data_buf_macros.tcl
 export PRE_CTS_TCL          = $(LPC_ROOT)/syn/pnr_hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(LPC_ROOT)/syn/pnr_hold_buffers.tcl
 endif
+# The tag table's 4,096 flops with three decoders and a 4,096-way read
+# multiplexer left over 4,000 router violations after three detail routing
+# passes at 40% utilization, so its core is made larger
+ifeq ($(LPC_TOP),lpc_tag_table)
+export CORE_UTILIZATION = 30
+endif
 export PLACE_DENSITY    ?= 0.60
 export PRE_FLOORPLAN_TCL = $(LPC_ROOT)/syn/pnr_floorplan.tcl
 export LPC_PIN_TRACKS    = 3

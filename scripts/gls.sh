@@ -369,32 +369,46 @@ run_capacity() {
 }
 
 # tb_top on the RTL with one unit and the units below it from the netlist,
-# a row of the results table each. The first run, none, is the RTL alone.
+# a row of the results table
+mixed_one() {
+  local unit=$1 dir=$work/mixed/$1 start=$SECONDS
+  local -a replaced=()
+  check_kb=0
+  check_cycles=
+  mkdir -p "$dir"
+  [ "$unit" = none ] || mapfile -t replaced < <(netlist_subtree "$unit" | sort -u)
+  echo "gls: mixed run of $unit, netlist modules ${replaced[*]:-none}"
+  if [ "$unit" != none ] && ! grep -qE "^(leaf|glue) $unit$" "$netlist_dir.list"; then
+    echo "gls: $unit is not a module of the netlist"
+    echo "not a unit" >"$dir/verdict"
+  elif ! python3 scripts/gls_mixed.py --out "$dir" --replace "${replaced[@]}"; then
+    echo "no file list" >"$dir/verdict"
+  else
+    run_tb_top "$dir" "$dir/mixed.f" "${replaced[@]}" >"$dir/mixed.log" 2>&1
+    tail -n 20 "$dir/mixed.log"
+  fi
+  echo "gls: mixed run of $unit $(cat "$dir/verdict")"
+  record "mixed $unit" "$(cat "$dir/verdict")" "$check_cycles" "$((SECONDS - start))" "$check_kb"
+}
+
+# One mixed run per netlist module, GLS_MIXED_RUNS at a time, after the
+# libraries are built once. The first run, none, is the RTL alone.
 run_mixed() {
-  local unit dir start status=0
-  local -a replaced
+  local unit status=0
+  local -a units
   split_netlist || return 1
-  for unit in ${GLS_UNITS:-none $(awk '$1 != "child" && $2 != "lpc_top" { print $2 }' "$netlist_dir.list")}; do
-    start=$SECONDS
-    check_kb=0
-    check_cycles=
-    dir=$work/mixed/$unit
-    mkdir -p "$dir"
-    replaced=()
-    [ "$unit" = none ] || mapfile -t replaced < <(netlist_subtree "$unit" | sort -u)
-    echo "gls: mixed run of $unit, netlist modules ${replaced[*]:-none}"
-    if [ "$unit" != none ] && ! grep -qE "^(leaf|glue) $unit$" "$netlist_dir.list"; then
-      echo "gls: $unit is not a module of the netlist"
-      echo "not a unit" >"$dir/verdict"
-    elif ! build_blocks $(grep -xF -f <(printf '%s\n' "${replaced[@]}" _) <<<"$leaves"); then
-      echo "libraries did not build" >"$dir/verdict"
-    elif ! python3 scripts/gls_mixed.py --out "$dir" --replace "${replaced[@]}"; then
-      echo "no file list" >"$dir/verdict"
-    else
-      run_tb_top "$dir" "$dir/mixed.f" "${replaced[@]}"
-    fi
-    grep -qx passed "$dir/verdict" || status=1
-    record "mixed $unit" "$(cat "$dir/verdict")" "$check_cycles" "$((SECONDS - start))" "$check_kb"
+  build_blocks $leaves || return 1
+  read -r -a units <<<"${GLS_UNITS:-none $(awk '$1 != "child" && $2 != "lpc_top" { print $2 }' "$netlist_dir.list" | sort)}"
+  rm -rf "$work/mixed"
+  for unit in "${units[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$GLS_MIXED_RUNS" ]; do
+      wait -n
+    done
+    mixed_one "$unit" &
+  done
+  wait
+  for unit in "${units[@]}"; do
+    grep -qx passed "$work/mixed/$unit/verdict" 2>/dev/null || status=1
   done
   recorded=1
   return $status

@@ -398,7 +398,8 @@ run_mixed() {
   local -a units
   split_netlist || return 1
   build_blocks $leaves || return 1
-  read -r -a units <<<"${GLS_UNITS:-none $(awk '$1 != "child" && $2 != "lpc_top" { print $2 }' "$netlist_dir.list" | sort)}"
+  read -r -a units <<<"${GLS_UNITS:-none $(awk '$1 != "child" && $2 != "lpc_top" { print $2 }' "$netlist_dir.list" | sort | tr '\n' ' ')}"
+  echo "gls: ${#units[@]} mixed runs, $GLS_MIXED_RUNS at a time"
   rm -rf "$work/mixed"
   for unit in "${units[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$GLS_MIXED_RUNS" ]; do

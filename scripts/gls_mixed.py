@@ -10,7 +10,8 @@ ROOT = Path(__file__).resolve().parent.parent
 BIND = re.compile(r"^[ \t]*bind\s+(\w+)\s+(\w+)\b.*?\);[ \t]*\n?", re.M | re.S)
 INSTANCE = re.compile(r"^\s*(lpc_\w+)\s*(?:#\s*\(.*?\)\s*)?(u_\w+)\s*(?:\[[^]]*\]\s*)?\(",
                       re.M | re.S)
-PATH = re.compile(r"\(\s*(u_\w+)\s*(?:\[[^]]*\]\s*)?\.")
+PATH = re.compile(r"\(\s*((?:u_\w+\s*(?:\[[^]]*\]\s*)?\.\s*)+)")
+STEP = re.compile(r"(u_\w+)")
 CHECKER_DIRS = ("dv/checkers/", "dv/coverage/")
 
 
@@ -30,6 +31,17 @@ def instances(module, sources):
     if path is None:
         return {}
     return {name: kind for kind, name in INSTANCE.findall((ROOT / path).read_text())}
+
+
+def path_modules(target, path, sources):
+    """Return the modules that a dotted path from a target passes through."""
+    modules, module = set(), target
+    for name in STEP.findall(path):
+        module = instances(module, sources).get(name)
+        if module is None:
+            break
+        modules.add(module)
+    return modules
 
 
 def main():
@@ -62,7 +74,9 @@ def main():
 
         def keep(match):
             target, checker = match.group(1), match.group(2)
-            through = {instances(target, sources).get(name) for name in PATH.findall(match.group(0))}
+            through = set()
+            for path in PATH.findall(match.group(0)):
+                through |= path_modules(target, path, sources)
             if target in replaced or through & replaced:
                 dropped.append(f"{checker} in {target}")
                 return ""

@@ -41,43 +41,39 @@ hand-written SystemVerilog on one clock, aimed at 360 MHz on ASAP7.
 
 | Document | Contents |
 | --- | --- |
-| doc/interface.rst | ports, channel payloads, credits, decode, extents, coherence and host rules, QoS, poison, reset, ordering, registers |
-| doc/microarchitecture.rst | unit boundaries, the home pipeline, the snoop filter and its bounded wait, RAM macros |
+| doc/interface.rst | the specification of ports, decode, extents, coherence, QoS, RAS, reset, ordering and registers |
+| doc/microarchitecture.rst | units, the home pipeline, the snoop filter and the RAM macros |
 | doc/design_review.rst | the review findings and the tests that cover them |
-| doc/protocol_models.rst | the Murphi models of the back-invalidate protocol and home pipeline |
+| doc/protocol_models.rst | the Murphi models of the back-invalidate protocol and the home pipeline |
 | doc/test_plan.rst | the tests and what each one checks |
-| doc/verification.rst | how to run the tests, coverage, proofs, mutants, lint and CI, the test builds, CI time and the limits of the checks |
-| doc/implementation.rst | how to run synthesis, layout and the gate-level checks, and how to read their results |
+| doc/verification.rst | running the tests, coverage, proofs, mutants, lint and CI |
+| doc/implementation.rst | running synthesis, layout and the gate-level checks |
 | sw/include/lpc_regs.h | the register map for software |
 
 ## Make targets
 
-Every flow runs from the Makefile, and CI runs `.ci/run`. The verification
-chapter describes the checks and the implementation chapter the flows.
-
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default, minimal and range builds and every testbench, the refused sizes, the Verible format and the unit list of `make pnr` |
-| `make test` | every unit testbench and every top-level test of the CI builds, ending with `N passed, N failed` |
-| `make elab` | Yosys elaboration of the default, minimal and range builds, failing on a latch, a loop, or an undriven or multiply driven net |
-| `make coverage` | merged line, branch and cover-point data of the `make test` runs, failing below 90% or on a cover point at zero |
+| `make lint` | Verilator `-Wall` and slang on every shipped build and testbench, with the size, format and layout-unit checks |
+| `make test` | every unit testbench and top-level test of the CI builds, ending with `N passed, N failed` |
+| `make elab` | Yosys elaboration of every shipped build, failing on a latch, a loop, or an undriven or multiply driven net |
+| `make coverage` | line, branch and cover-point totals of the `make test` runs, failing below 90% or on a point at zero |
 | `make formal` | the SymbiYosys proofs, failing on a proof that fails or is undecided |
-| `make mutants` | each RTL fault of dv/mutants/mutants.tsv for the units in dv/mutants/ci_units, against the test that should catch it |
-| `make ci` | the six targets above together, with the status, wall and CPU seconds of each |
-| `.ci/run` | installs missing distribution packages, checks the tools of the machine image and runs `make ci` |
-| `make test-release` | the tests of the range builds in dv/tests/release_builds, which CI leaves out, before every release |
-| `make model` | the Murphi models of the back-invalidate protocol and the home pipeline in rumur, outside CI |
-| `make synth` | synthesis and timing of the full default build on ASAP7 (`SYNTH_BUILD=reduced`, `SYNTH_TOP=name`), outside CI |
-| `make pnr` | layout of the reduced build unit by unit (`UNIT=name` for one unit), outside CI |
-| `make gls` | the gate-level checks on the netlists of the reduced sizes, outside CI |
+| `make mutants` | each RTL fault of dv/mutants/mutants.tsv for the units in dv/mutants/ci_units, against its test |
+| `make ci` | the six targets above, with the status, wall and CPU seconds of each |
+| `.ci/run` | the CI entry point, which checks the machine's tools and runs `make ci` |
+| `make test-release` | the tests of the range builds in dv/tests/release_builds, outside CI, before every release |
+| `make model` | the Murphi models in rumur, outside CI |
+| `make synth` | synthesis and timing on ASAP7 of the full default build (`SYNTH_BUILD=reduced`, `SYNTH_TOP=name`), outside CI |
+| `make pnr` | layout of the reduced build unit by unit (`UNIT=name`), outside CI |
+| `make gls` | the gate-level checks on netlists of the reduced sizes, outside CI |
 
 ## Measured results
 
-The figures were measured by `make test` on the default test build unless the
-row says otherwise, and by the make target in the last column. The synthesis
-figures are from the OpenROAD flow on ASAP7 at the slow corner before
-placement, without wire load.
-
+Each figure was measured by the make target and test in its last column, on
+the default test build unless the row names another. Synthesis figures are
+from the OpenROAD flow on ASAP7 at the slow corner, before placement and
+without wire load. 
 | Figure | Requirement | Measured | Make target, test |
 | --- | --- | --- | --- |
 | Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.97 | `make test`, `perf_read` |
@@ -85,86 +81,45 @@ placement, without wire load.
 | Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | `make test`, `latency` |
 | Media R to host DRS, uncontended | at most 5 cycles | 4 | `make test`, `latency` |
 | Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | `make test`, `latency` |
-| Reads outstanding on one media port, media holding every R, reads of distinct lines | 64 | 64 for one host whose quota and reserve allow every slot, for four hosts at the reset settings with and without writes queued, on five seeds | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
-| 99th-percentile read latency of each of three hosts reading at 20% of port rate beside a host flooding at full port rate without a regulator limit, every host on one media port, against its value with the flooding host idle | at most 1.5 times | default build 1.04, 0.93 and 0.94 times (p99 78/75, 74/80 and 76/81 cycles); minimal build 1.19, 1.13 and 1.04 times (p99 75/63, 76/67 and 78/75 cycles) | `make test`, `qos_isolation` |
-| Requests of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (ratio 1.00, longest wait within the 137-cycle limit); minimal build 0.143 against 0.141 (1.01); every tag of every host completed once after the credits came back | `make test`, `qos_hold_credits` |
-| Private-line requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines they share with one of them, against their rate alone | every private request within 117 cycles | default build ratio 1.00 and 1.00, longest wait 61 cycles; minimal build 1.00 and 1.00, longest wait 59 cycles | `make test`, `qos_shared_hold` |
-| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51 with background ops always queued | at most 70 scrub reads (doc/microarchitecture.rst, section Arbiters and background ops) | at most 1, 2 and 1; 24 of 24 host reads granted, longest wait 147 cycles | `make test`, `media_bg_bound` |
-| 99th-percentile read latency of each of three hosts reading and writing at 20% of port rate on one media port, beside a host that sends a BIRSP that no BI expects in every cycle to that port's home, against its value without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 times (seed 120) and 0.65, 1.38 and 1.06 (seed 121), at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS; minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | `make test`, `birsp_flood` |
-| Release of an extent of the one host whose credits flow, while the other hosts hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 scrubbed lines within 8,192 (the test's bounds from the specification) | default build FREE after 13,917 and 14,001 cycles (seeds 122 and 123), 32 lines scrubbed in 1,577 and 1,581 cycles; the minimal build has no dynamic capacity and checks the held credits only | `make test`, `qos_bg_reserve` |
-| Scrub progress while every host holds back its NDR and DRS credits and holds every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 80 and 79 cycles (seeds 120 and 121), every request completed once after the credits came back; the minimal build checks the held credits only | `make test`, `qos_scrub_rbuf_full` |
-| Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, before the house-style fixes of the register, quota and credit units | `make test-release`, `home2048` |
-| Requests of a regulated host that always has one to send, in every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
+| Reads outstanding on one media port, media holding every R, distinct lines | 64 | 64, for one host whose quota and reserve allow every slot and for four hosts at the reset settings with and without writes queued, on five seeds | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
+| p99 read latency of three hosts at 20% of port rate beside one host flooding at full rate with no regulator limit, all on one media port, against the flooding host idle | at most 1.5 times | default build 1.04, 0.93 and 0.94 (p99 78/75, 74/80 and 76/81 cycles), minimal build 1.19, 1.13 and 1.04 (p99 75/63, 76/67 and 78/75 cycles) | `make test`, `qos_isolation` |
+| Rate of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (1.00), longest wait within the 137-cycle limit, minimal build 0.143 against 0.141 (1.01), every tag of every host completed once after the credits returned | `make test`, `qos_hold_credits` |
+| Private requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines shared with one of them, against their rate alone | every private request within 117 cycles | default build 1.00 and 1.00, longest wait 61 cycles, minimal build 1.00 and 1.00, longest wait 59 cycles | `make test`, `qos_shared_hold` |
+| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51, background ops always queued | at most 70 scrub reads (microarchitecture document, section Arbiters and background ops) | at most 1, 2 and 1, 24 of 24 host reads granted, longest wait 147 cycles | `make test`, `media_bg_bound` |
+| p99 read latency of three hosts reading and writing at 20% of port rate on one media port, beside a host sending an unexpected BIRSP to that home every cycle, against their values without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 (seed 120) and 0.65, 1.38 and 1.06 (seed 121) at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS, minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | `make test`, `birsp_flood` |
+| Release of an extent of the one host whose credits flow while the others hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 lines scrubbed within 8,192 (the test's bounds from the specification) | default build FREE after 13,917 and 14,001 cycles (seeds 122 and 123), 32 lines scrubbed in 1,577 and 1,581 cycles, the minimal build (no dynamic capacity) checks the held credits only | `make test`, `qos_bg_reserve` |
+| Scrub progress while every host holds back its NDR and DRS credits and every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 80 and 79 cycles (seeds 120 and 121), every request completed once after the credits returned, the minimal build checks the held credits only | `make test`, `qos_scrub_rbuf_full` |
+| Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, on RTL from before the house-style fixes of the register, quota and credit units | `make test-release`, `home2048` |
+| Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
-| Worst setup slack at 360 MHz, full default build, every path | at least 0 ps | −138,328 ps, on paths that start at the reset synchronizer (one net of 70,550 pins before placement, known issue 1) | `make synth` |
-| Worst setup slack at 360 MHz, full default build, without the paths from the reset synchronizer | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps; worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
-| Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (by unit below) | `make synth` |
-| Wall time and peak memory of `make synth`, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB in all: Yosys 54 min and 2.1 GB, netlist into OpenROAD 4 min and 7.4 GB, timing 26 min and 15.5 GB to the summary, then 5 min of the full listing of the three worst paths before it was stopped | `make synth` |
-| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), without the paths from the reset synchronizer | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry); 717,208 cells, 80 macros, 110,287 um2 | `make synth` at the reduced sizes (now `SYNTH_BUILD=reduced`) |
-| Worst setup slack at 360 MHz, configuration units alone (`lpc_config`) with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, and +1,644 ps register to register (`apb_addr_q` to `apb_prdata`); 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
-| Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register; 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
-| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, with the read word held in the RAM wrappers, ports at 30% of the cycle | at least 0 ps, and no path made longer by the hold | `lpc_data_buf` +414.3 ps (+385.0 before), `lpc_snoop_filter` +590.3 ps (+590.0), `lpc_capacity` +782.6 ps (+770.2), so no worst path is longer, but the paths out of the macros are up to 95 ps longer (known issue 22); cells 16,611, 8,905 and 1,613 (9,921, 7,251 and 1,552 before) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
-| SymbiYosys proofs of doc/test_plan.rst, section Formal proofs, inside `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 pass (9 unbounded by abc pdr, among them both starvation proofs with free slots and picks and the media read order table; 3 bounded at depth 10), wall 176 s and CPU 343 s on eight cores as `make ci` counts them, the longest `home_order` at 170 s (commit 32d0ef3) | `make formal` |
-| Mutants of the units in dv/mutants/ci_units, the snoop-filter, pick-counter, reserve, BIRSP-check, background-entry and scrub-slot rows included | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 32d0ef3) | `make mutants` in `.ci/run` |
-| Wall clock of `.ci/run` with its six targets on a clean clone, 8 cores | at most 30 minutes | 1,045 s (17 minutes) for commit 32d0ef3 on a clean clone, every target passed, beside a layout on two of the cores | `.ci/run` |
-| Wall clock of `.ci/run` with its six targets on a clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), every target passed | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes as `make ci` counts its jobs on two cores (`make test` 138, of which 115 in the builds and test runs, `make mutants` 22, `make lint` 9, `make elab` 9, `make formal` 5), missed (known issue 8) | `.ci/run` |
-| Line coverage of rtl/, merged from every CI test run of every CI build (189 runs) | at least 90% | 99.0% (3,170 of 3,203 lines), no exclusion (commit 32d0ef3) | `make coverage` in `.ci/run` |
+| Worst setup slack at 360 MHz, full default build, every path | at least 0 ps | −138,328 ps, on paths from the reset synchronizer (one net of 70,550 pins before placement, known issue 1) | `make synth` |
+| Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps, worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
+| Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (implementation chapter, section Area by unit) | `make synth` |
+| Wall time and peak memory, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB (implementation chapter, section Full default build) | `make synth` |
+| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry), 717,208 cells, 80 macros, 110,287 um2 | `make synth SYNTH_BUILD=reduced` |
+| Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
+| Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
+| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes with the read word held in the wrappers, ports at 30% of the cycle | at least 0 ps, and no path made longer by the hold | `lpc_data_buf` +414.3 ps, `lpc_snoop_filter` +590.3 ps, `lpc_capacity` +782.6 ps, no worst path longer, paths out of the macros up to 95 ps longer (known issue 22, implementation chapter, section RAM wrappers) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
+| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 176 s wall and 343 s CPU on eight cores, longest `home_order` 170 s (commit 32d0ef3) | `make formal` |
+| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 32d0ef3) | `make mutants` in `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,045 s (17 minutes), every target passed (commit 32d0ef3, beside a layout on two of the cores) | `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), every target passed (commit 259a387) | `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes on two cores (commit 259a387), missed (known issue 8) | `.ci/run` |
+| Line coverage of rtl/, every CI test run of every CI build (189 runs) | at least 90% | 99.0% (3,170 of 3,203 lines), no exclusion (commit 32d0ef3) | `make coverage` in `.ci/run` |
 | Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,071 of 1,078 branches), no exclusion | `make coverage` in `.ci/run` |
-| Cover points of the test plan (dv/coverage/cover_points.list), the same runs | every point hit | 149 of 149 hit, the four tag-reuse points and `home_tracker_full` (a host request held with its share of the request entries used up) among them | `make coverage` in `.ci/run` |
-
-### Area by unit, full default build
-
-Each row is one instance of a unit that `make synth` keeps, without the kept
-units below it, and the share covers all its instances. The run predates the
-tracker and dispatch splits (known issue 1), so those two rows hold the logic
-of their sub-units, and it predates the read word held in the RAM wrappers,
-which adds about 1,100 flops to each data buffer (`make synth` of
-`lpc_data_buf` alone at the reduced sizes).
-
-| Unit | Instances | Cells | Flops | Macros | Area (um2) | Share |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: |
-| `lpc_top` (reset synchronizer) | 1 | 6 | 2 | 0 | 1 | 0.0% |
-| `lpc_addr_decode` | 4 | 33,406 | 4,602 | 0 | 4,543 | 3.6% |
-| `lpc_config` | 1 | 1 | 0 | 0 | 0 | 0.0% |
-| `lpc_capacity` | 1 | 2,064 | 273 | 1 | 3,621 | 0.7% |
-| `lpc_mailbox` | 1 | 900 | 103 | 0 | 119 | 0.0% |
-| `lpc_ras` | 1 | 27,704 | 5,455 | 0 | 3,938 | 0.8% |
-| `lpc_regs` | 1 | 1,874 | 181 | 0 | 223 | 0.0% |
-| `lpc_regs_dec` | 1 | 46,546 | 7,079 | 0 | 6,456 | 1.3% |
-| `lpc_regs_qos` | 1 | 1,701 | 252 | 0 | 228 | 0.0% |
-| `lpc_regs_ras` | 1 | 3,133 | 297 | 0 | 372 | 0.1% |
-| `lpc_sanitize` | 1 | 97,800 | 17,400 | 0 | 13,625 | 2.7% |
-| `lpc_scrub` | 1 | 1,859 | 229 | 0 | 237 | 0.0% |
-| `lpc_home` (glue) | 8 | 11 | 0 | 0 | 1 | 0.0% |
-| `lpc_bi_engine` | 8 | 17,853 | 2,837 | 0 | 2,331 | 3.7% |
-| `lpc_data_buf` | 8 | 8,461 | 1,273 | 17 | 5,459 | 8.6% |
-| `lpc_firewall` | 8 | 7,753 | 1,399 | 0 | 1,092 | 1.7% |
-| `lpc_home_arb` | 8 | 8,067 | 10 | 0 | 735 | 1.2% |
-| `lpc_home_level` | 8 | 373 | 140 | 0 | 77 | 0.1% |
-| `lpc_home_pipe` | 8 | 6,505 | 1,611 | 0 | 1,017 | 1.6% |
-| `lpc_home_quota` | 8 | 7,150 | 868 | 0 | 951 | 1.5% |
-| `lpc_home_rsp` | 8 | 37,227 | 4,984 | 0 | 4,817 | 7.6% |
-| `lpc_media_dispatch` | 8 | 97,317 | 8,853 | 0 | 11,203 | 17.7% |
-| `lpc_snoop_filter` | 8 | 10,310 | 1,074 | 32 | 10,058 | 15.9% |
-| `lpc_tracker` | 8 | 66,953 | 7,402 | 0 | 8,562 | 13.5% |
-| `lpc_host_port` | 4 | 25,459 | 4,164 | 14 | 4,633 | 3.7% |
-| `lpc_tag_table` | 4 | 27,137 | 4,096 | 0 | 3,696 | 2.9% |
-| `lpc_qos_regulator` | 4 | 515 | 76 | 0 | 76 | 0.1% |
-| `lpc_req_xbar` | 1 | 200,709 | 42,616 | 0 | 29,162 | 5.8% |
-| `lpc_rsp_xbar` | 1 | 166,730 | 38,464 | 0 | 25,450 | 5.0% |
-| Total, every instance | | 3,040,935 | 407,711 | 449 | 505,649 | 100% |
+| Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 149 of 149 | `make coverage` in `.ci/run` |
 
 ### Layout of the reduced build (make pnr)
 
-Each row is one layout with `make pnr UNIT=name` at the parameters that the
-unit has inside the reduced build (the rows of `lpc_home_level`,
-`lpc_tracker_count`, `lpc_home_quota`, `lpc_home_arb` and `lpc_data_buf` from
-commit 2bf3c7a, the data buffer's placement from cf73643, `lpc_tracker_bank`
-from 18bdca7, and the crossbar and tag-table attempts from ebfbe86), with setup
-slack at the slow corner and hold slack at the fast corner (implementation
-chapter, section Layout results).
+Each row is one `make pnr UNIT=name` at the unit's parameters inside the
+reduced build, with setup slack at the slow corner and hold slack at the fast
+corner. The rows of `lpc_home_level`, `lpc_tracker_count`, `lpc_home_quota`,
+`lpc_home_arb` and `lpc_data_buf` come from commit 2bf3c7a (the data buffer's
+placement from cf73643), `lpc_tracker_bank` from 18bdca7, and the crossbar and
+tag-table attempts from ebfbe86. A stale row must be laid out again, because
+the unit's sizes or RTL changed after it (implementation chapter, section
+Layout results).
 
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -172,47 +127,49 @@ chapter, section Layout results).
 | `lpc_home_level` | 2 | 373 alone | 720 | 0 | 185 | +1,504.2 | +8.5 | 769 | 0 | clean |
 | `lpc_tracker_count` | 2 | 481 alone | 605 | 0 | 164 | +1,484.8 | +15.0 | 673 | 0 | clean |
 | `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean |
-| `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
+| `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | clean, stale |
+| `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean, stale |
 | `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
-| `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
+| `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean, stale |
+| `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean, stale |
 | `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | clean |
-| `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
+| `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean, stale |
+| `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean, stale |
+| `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | clean, stale |
+| `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean, stale |
+| `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | clean, stale |
+| `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean, stale |
+| `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean, stale |
+| `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale |
+| `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean, stale |
 | `lpc_tracker_bank` | 8 | 8,691 alone | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | clean |
-| `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_tracker_rsp` | 2 | 21,668 alone | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale: to lay out again (sizes or RTL changed since) |
-| `lpc_media_read` | 2 | 18,840 alone | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_ras` | 1 | 19,358 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_rsp_xbar` | 1 | 20,845 | | | | | | | | failed once: detail routing stopped by the machine's memory limit at 9.9 GB, 60% into its first pass, beside other jobs |
-| `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_media_write` | 2 | 23,892 alone | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_media_side` | 2 | 24,361 alone | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_req_xbar` | 1 | 26,395 | | | | | | | | failed once: detail routing stopped by the machine's memory limit at 22.0 GB, 10% into its first pass, beside other jobs |
-| `lpc_tag_table` | 2 | 27,224 | | | | | | | | stopped once: detail routing at 9.6 GB left 17,179, 4,576 and 4,050 violations after its first three passes (74 minutes on two cores), stopped to free memory for other jobs |
-| `lpc_sanitize` | 1 | 27,356 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run (queued, the list takes several runs) |
-| `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run (queued, places its laid-out tag table as a macro) |
-| `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | not run (places its cam, response pick, count and four banks as macros, not all laid out yet) |
-| `lpc_media_dispatch` | 2 | 92 of its own, and its sub-units | | | | | | | | not run (places its two queues, side table, read path, write path and record queue as macros, not all laid out yet) |
+| `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run |
+| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale |
+| `lpc_tracker_rsp` | 2 | 21,668 alone | | | | | | | | not run |
+| `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale |
+| `lpc_media_read` | 2 | 18,840 alone | | | | | | | | not run |
+| `lpc_ras` | 1 | 19,358 | | | | | | | | not run |
+| `lpc_rsp_xbar` | 1 | 20,845 | | | | | | | | detail routing stopped by the memory limit at 9.9 GB, 60% into its first pass |
+| `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run |
+| `lpc_media_write` | 2 | 23,892 alone | | | | | | | | not run |
+| `lpc_media_side` | 2 | 24,361 alone | | | | | | | | not run |
+| `lpc_req_xbar` | 1 | 26,395 | | | | | | | | detail routing stopped by the memory limit at 22.0 GB, 10% into its first pass |
+| `lpc_tag_table` | 2 | 27,224 | | | | | | | | stopped after three detail-routing passes at 9.6 GB (17,179, 4,576 and 4,050 violations, 74 minutes on two cores) |
+| `lpc_sanitize` | 1 | 27,356 | | | | | | | | not run |
+| `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run |
+| `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run, places its tag table as a macro |
+| `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | not run, places its sub-units as macros |
+| `lpc_media_dispatch` | 2 | 92 of its own, and its sub-units | | | | | | | | not run, places its sub-units as macros |
 
 ### Gate-level runs (make gls)
 
-Each row is one run of `make gls` on the 16 KB-extent netlist of the reduced
-sizes, synthesized from commit 2bf3c7a (625,238 cells, 68 macros), on two
-cores. A mixed run is tb_top on the RTL with the named module from the netlist,
-with every unit below it, and each runs `private_write` seed 2 against the
-reference model (implementation chapter, section Gate-level runs).
+Each row is one run of `make gls` on two cores, on the 16 KB-extent netlist of
+the reduced sizes synthesized from commit 2bf3c7a (625,238 cells, 68 macros)
+unless the row names another. A mixed run is tb_top on the RTL with the named
+module and every unit below it from the netlist. The mixed runs and the whole
+netlist run `private_write` seed 2 against the reference model
+(implementation chapter, section Gate-level runs). The RTL has changed since
+commit 2bf3c7a, so these runs must be repeated on the release RTL.
 
 | Run | Result | Cycles | Wall time | Peak memory |
 | --- | --- | ---: | --- | ---: |
@@ -234,11 +191,6 @@ reference model (implementation chapter, section Gate-level runs).
 | reset check of the 16 KB-extent netlist of commit d6ce02c (623,864 cells), Icarus | passed, no unknown bit on any control output | 3,000 | 946 s | 6.2 GB |
 | reset check of the reduced-build netlist of commit d6ce02c (704,145 cells), Icarus | passed, no unknown bit on any control output | 3,000 | 1,054 s | 7.0 GB |
 
-The RTL has changed since commit 2bf3c7a (the split of the home glue, the
-house-style fixes, the RAM wrappers that hold their read word and the scrub
-reads without a read-buffer slot), so these runs must be repeated on the
-release RTL.
-
 ## Known issues
 
 Each entry is a test that fails, a target that is missed or not measured, a
@@ -255,13 +207,13 @@ feature not yet built, or a weakness found by a test, a model or a review.
    been timed since the port was registered (implementation chapter, section
    APB port).
 3. The snoop filter's wait queues, several sets per home and several eviction
-   entries are checked by the bound checkers and the home and snoop-filter
-   unit testbenches, not by the Murphi models, and no top-level test measures
-   the wait for a way (verification chapter, section Limits of the checks).
+   entries are checked by the bound checkers and two unit testbenches, not by
+   the Murphi models, and no top-level test measures the wait for a way
+   (verification chapter, section Limits of the checks).
 4. `make model` can run past its time limit on a loaded machine, and its
-   figures come from runs at a lower load. The run of the earlier victim
-   rule takes longer than the limit and is run by hand (verification chapter,
-   section Protocol models).
+   figures come from runs at a lower load. The earlier victim rule takes
+   longer than the limit and is run by hand (verification chapter, section
+   Protocol models).
 5. The reference model does not see stores in a host cache and takes a host's
    modified data into the serial order only at its dirty BIRSP. A read answered
    while another host holds the line exclusive is therefore flagged only when
@@ -276,13 +228,10 @@ feature not yet built, or a weakness found by a test, a model or a review.
 8. The two-core `.ci/run` passed within its 100-minute limit but missed the
    150-minute CPU aim, mostly in the C++ of the five top-level builds and
    their tests (verification chapter, section CI time).
-9. The formal proofs run at small sizes, and the host-port proof and the two
-   home proofs are bounded in depth, which misses a long wait behind other
-   ops on a line. Larger sizes and depths ran past the time budget of
-   `make formal`. The home order proof runs with 2 read-buffer slots, and the
-   read order table is proved alone at 4 nodes, so node counts that are not a
-   power of two are covered only by the bounded home proofs (verification
-   chapter, section Formal proofs).
+9. The formal proofs run at small sizes. The host-port proof and the two home
+   proofs are bounded at depth 10, which misses a long wait behind other ops
+   on a line, and a read order table whose node count is not a power of two is
+   proved only inside them (verification chapter, section Formal proofs).
 10. Every cover point was hit in the last `.ci/run`, but `reset_home_birsp`
     is hit only once and depends on the cycle in which reset falls, and
     `corner_release_busy` is weaker than the corner case it stands for
@@ -292,35 +241,24 @@ feature not yet built, or a weakness found by a test, a model or a review.
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
 12. `make pnr` has laid out 22 of the 37 units of the reduced build clean, 15
-    of them before their sizes or RTL changed (stale in the layout table), and
-    15 units are not laid out, among them the three parents of sub-units placed
-    as macros. The detail routing of both crossbars was stopped by the
-    machine's memory limit (9.9 GB for `lpc_rsp_xbar` and 22 GB for
-    `lpc_req_xbar`, with fewer than 27,000 cells each and no global-routing
-    overflow), so they need an idle machine or a split into sub-units.
-    The units are laid out alone, so the wires between them and the clock
-    tree of the whole block are not timed (implementation chapter, section
-    Layout results).
+    of them stale, and 15 units are not laid out. Detail routing of both
+    crossbars was stopped by the machine's memory limit, and the wires between
+    units and the clock tree of the whole block are not timed (implementation
+    chapter, section Layout results).
 13. The reset check of the 16 KB-extent netlist of commit 2bf3c7a saw X from
-    cycle 25. The cause is three-valued pessimism in Icarus: an AND of two
-    terms that are exclusive in real logic, both built from the tracker
-    bank's `host_q`, which has no reset (dv/gls/tb_gls_xprop.sv shows it in ten
-    cells). Both netlists of commit d6ce02c pass the reset check, but because
-    `host_q` and other payload flops that feed tracker control still have no
-    reset, a later netlist can show it again. The other `make gls` checks and
-    19 single-unit mixed runs have not been run on those netlists, and the
-    mixed run of `lpc_tracker` has not been repeated since its port
-    `trk_fw_line` was packed (implementation chapter, section Gate-level
-    runs).
+    cycle 25, from three-valued pessimism in Icarus on tracker payload flops
+    without reset (`host_q`). The netlists of d6ce02c pass, but a later one can
+    fail again, and the other checks have not been run on them (implementation
+    chapter, section Gate-level runs).
 14. The reset check of `make gls` samples the outputs with every input idle and
     the AXI ready inputs low, and the gate-level runs have zero delay, so they
     do not check timing. Its failure path was run only against a stand-in
-    `lpc_top` with one output bit at X and one at Z, which it named and failed.
+    (implementation chapter, section Reset check).
 15. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps
-    the BI slots, eviction entries and snoop-filter ways that wait on its
-    answer, so requests of other hosts to shared lines of that home can wait
-    on them. The interface specification (section Tracker and read-buffer
-    shares) names this as a limit, and no test shows it.
+    the BI slots, eviction entries and snoop-filter ways that wait on it, so
+    other hosts' requests to shared lines of that home can wait too. The
+    interface specification (section Tracker and read-buffer shares) names
+    this limit, and no test shows it.
 16. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
     credits with requests to that extent still delays its zeroing.
@@ -334,17 +272,14 @@ feature not yet built, or a weakness found by a test, a model or a review.
 19. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
 20. House-style items still open: the unpacked array ports between
-    `lpc_tracker` and its banks, response pick and hazard compare; `use_q` and
-    `background_use_q` of `lpc_home_reserve`, which load every cycle with the
-    hold folded into the next value; and the `count` port of `lpc_credit_tx`
-    without a stage suffix.
+    `lpc_tracker` and its banks, response pick and hazard compare, `use_q` and
+    `background_use_q` of `lpc_home_reserve` (loaded every cycle, the hold
+    folded into the next value), and the `count` port of `lpc_credit_tx` without a stage suffix.
 21. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
     only. The same reuse by a shared read or a writeback to a shared line,
     which the model opens only after the BIREQs of that cycle, is not run.
-22. The RAM wrappers hold every read word in a register behind one
-    multiplexer after the macro output, also where the consumer uses the word
-    only in the cycle after its read (the data buffers and the snoop filter).
-    The paths out of the macros are up to 95 ps longer (`lpc_data_buf` 1,677.0
-    to 1,581.7 ps of slack), although each unit's worst path is not, and each
-    data buffer has about 1,100 more flops. A wrapper without the hold for
-    those consumers would need its own port contract and unit test.
+22. The RAM wrappers hold every read word in a register, also for consumers
+    that use it only in the cycle after the read (the data buffers and the
+    snoop filter). Paths out of the macros are up to 95 ps longer and each data
+    buffer has about 1,100 more flops (implementation chapter, section RAM
+    wrappers).

@@ -6,9 +6,10 @@ Lena-PMC is implemented with the stock OpenROAD flow scripts on ASAP7 at
 ``make pnr`` lays out the reduced build unit by unit, and ``make gls``
 simulates the synthesized netlists. None of them is part of CI. Each needs
 ``FLOW_HOME`` set to the flow's ``flow`` folder, and synthesis and layout read
-the same two files, syn/config.mk and syn/constraints.sdc. The figures that
-these targets measured are in the README, in the measured results, the area
-table and the layout table.
+the same two files, syn/config.mk and syn/constraints.sdc. The README gives
+the figures that these targets measured in its measured results, layout and
+gate-level tables, and section Area by unit gives the area of the full
+build.
 
 The reduced build of the requirements has 2 host ports, 2 media ports, 128
 tracker entries and a 4K-entry snoop filter. Its sizes are the ``build`` line
@@ -71,15 +72,16 @@ registered. Its worst path was the combinational APB read path from
 clock, the worst from the P2 op register of ``lpc_home_pipe`` to its P2 entry
 register. The paths from the reset synchronizer to the APB outputs and to the
 decoder-window state of ``lpc_regs_dec`` failed by far, and they can be timed
-only once placement has built the reset tree. The README gives the slacks,
-the run time and the memory. On the full build the listing of the three worst
-paths in full did not finish and was stopped.
+only once placement has built the reset tree. The README gives the slacks.
+The run took 1 h 29 min and 15.5 GB at most on 8 cores shared with other
+jobs. Yosys took 54 min and 2.1 GB, the read of the netlist into OpenROAD
+4 min and 7.4 GB, and timing 26 min and 15.5 GB to the summary. The full
+listing of the three worst paths then ran for 5 min without finishing and was
+stopped, so on the full build you should expect the summary only.
 
 The full build has not been synthesized again since the APB change, the
 forward copy, the split of the tracker and the dispatch, and the read-buffer
-reservation. The area table in the README therefore has no row for
-``lpc_home_rbuf_quota``, and its rows of ``lpc_tracker`` and
-``lpc_media_dispatch`` hold the logic of their sub-units. The reduced build,
+reservation. The reduced build,
 synthesized after those changes, meets the clock before placement, but its
 APB port and its units are smaller than those of the default build. The
 netlist has not been checked for equivalence against the RTL.
@@ -95,6 +97,239 @@ arrays stay in flops, and the copies of a line that the request and response
 paths keep in flops, are given in the microarchitecture document (section
 Arrays kept in flops).
 
+Area by unit
+~~~~~~~~~~~~
+
+Each row of the table is one instance of a unit that ``make synth`` keeps in
+the full default build, without the kept units below it, and the share covers
+all its instances. The run predates the tracker and dispatch splits, so the
+rows of ``lpc_tracker`` and ``lpc_media_dispatch`` hold the logic of their
+sub-units, and there is no row for ``lpc_home_rbuf_quota``. It also predates
+the read word held in the RAM wrappers, which adds about 1,100 flops to each
+data buffer (section RAM wrappers).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 12 12 10 14 12
+
+   * - Unit
+     - Instances
+     - Cells
+     - Flops
+     - Macros
+     - Area (um2)
+     - Share
+   * - ``lpc_top`` (reset synchronizer)
+     - 1
+     - 6
+     - 2
+     - 0
+     - 1
+     - 0.0%
+   * - ``lpc_addr_decode``
+     - 4
+     - 33,406
+     - 4,602
+     - 0
+     - 4,543
+     - 3.6%
+   * - ``lpc_config``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0.0%
+   * - ``lpc_capacity``
+     - 1
+     - 2,064
+     - 273
+     - 1
+     - 3,621
+     - 0.7%
+   * - ``lpc_mailbox``
+     - 1
+     - 900
+     - 103
+     - 0
+     - 119
+     - 0.0%
+   * - ``lpc_ras``
+     - 1
+     - 27,704
+     - 5,455
+     - 0
+     - 3,938
+     - 0.8%
+   * - ``lpc_regs``
+     - 1
+     - 1,874
+     - 181
+     - 0
+     - 223
+     - 0.0%
+   * - ``lpc_regs_dec``
+     - 1
+     - 46,546
+     - 7,079
+     - 0
+     - 6,456
+     - 1.3%
+   * - ``lpc_regs_qos``
+     - 1
+     - 1,701
+     - 252
+     - 0
+     - 228
+     - 0.0%
+   * - ``lpc_regs_ras``
+     - 1
+     - 3,133
+     - 297
+     - 0
+     - 372
+     - 0.1%
+   * - ``lpc_sanitize``
+     - 1
+     - 97,800
+     - 17,400
+     - 0
+     - 13,625
+     - 2.7%
+   * - ``lpc_scrub``
+     - 1
+     - 1,859
+     - 229
+     - 0
+     - 237
+     - 0.0%
+   * - ``lpc_home`` (glue)
+     - 8
+     - 11
+     - 0
+     - 0
+     - 1
+     - 0.0%
+   * - ``lpc_bi_engine``
+     - 8
+     - 17,853
+     - 2,837
+     - 0
+     - 2,331
+     - 3.7%
+   * - ``lpc_data_buf``
+     - 8
+     - 8,461
+     - 1,273
+     - 17
+     - 5,459
+     - 8.6%
+   * - ``lpc_firewall``
+     - 8
+     - 7,753
+     - 1,399
+     - 0
+     - 1,092
+     - 1.7%
+   * - ``lpc_home_arb``
+     - 8
+     - 8,067
+     - 10
+     - 0
+     - 735
+     - 1.2%
+   * - ``lpc_home_level``
+     - 8
+     - 373
+     - 140
+     - 0
+     - 77
+     - 0.1%
+   * - ``lpc_home_pipe``
+     - 8
+     - 6,505
+     - 1,611
+     - 0
+     - 1,017
+     - 1.6%
+   * - ``lpc_home_quota``
+     - 8
+     - 7,150
+     - 868
+     - 0
+     - 951
+     - 1.5%
+   * - ``lpc_home_rsp``
+     - 8
+     - 37,227
+     - 4,984
+     - 0
+     - 4,817
+     - 7.6%
+   * - ``lpc_media_dispatch``
+     - 8
+     - 97,317
+     - 8,853
+     - 0
+     - 11,203
+     - 17.7%
+   * - ``lpc_snoop_filter``
+     - 8
+     - 10,310
+     - 1,074
+     - 32
+     - 10,058
+     - 15.9%
+   * - ``lpc_tracker``
+     - 8
+     - 66,953
+     - 7,402
+     - 0
+     - 8,562
+     - 13.5%
+   * - ``lpc_host_port``
+     - 4
+     - 25,459
+     - 4,164
+     - 14
+     - 4,633
+     - 3.7%
+   * - ``lpc_tag_table``
+     - 4
+     - 27,137
+     - 4,096
+     - 0
+     - 3,696
+     - 2.9%
+   * - ``lpc_qos_regulator``
+     - 4
+     - 515
+     - 76
+     - 0
+     - 76
+     - 0.1%
+   * - ``lpc_req_xbar``
+     - 1
+     - 200,709
+     - 42,616
+     - 0
+     - 29,162
+     - 5.8%
+   * - ``lpc_rsp_xbar``
+     - 1
+     - 166,730
+     - 38,464
+     - 0
+     - 25,450
+     - 5.0%
+   * - Total, every instance
+     - 
+     - 3,040,935
+     - 407,711
+     - 449
+     - 505,649
+     - 100%
+
 APB port
 ~~~~~~~~
 
@@ -106,6 +341,41 @@ configuration units synthesized alone meet 360 MHz
 (``make synth SYNTH_TOP=lpc_config``, ports at 30% of the cycle). The full
 build with the APB port budgets of syn/constraints.sdc has not been timed
 since this change.
+
+RAM wrappers
+~~~~~~~~~~~~
+
+Every RAM wrapper holds its read word in a register behind one multiplexer
+after the macro output, also where the consumer uses the word only in the
+cycle after its read (the data buffers and the snoop filter). The RAM units
+synthesized alone at the reduced sizes
+(``make synth SYNTH_BUILD=reduced SYNTH_TOP=name``, ports at 30% of the cycle)
+show the cost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Unit
+     - Worst setup slack, hold in the wrapper (without)
+     - Cells (without)
+     - Paths out of the macros
+   * - ``lpc_data_buf``
+     - +414.3 ps (+385.0 ps)
+     - 16,611 (9,921)
+     - up to 95 ps longer (1,677.0 to 1,581.7 ps of slack)
+   * - ``lpc_snoop_filter``
+     - +590.3 ps (+590.0 ps)
+     - 8,905 (7,251)
+     -
+   * - ``lpc_capacity``
+     - +782.6 ps (+770.2 ps)
+     - 1,613 (1,552)
+     -
+
+No unit's worst path is longer, but each data buffer has about 1,100 more
+flops. A wrapper without the hold for those consumers would need its own port
+contract and unit test.
 
 Tracker port-to-port paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -138,13 +408,8 @@ mux or a pick over every entry. Each now starts or ends at a flop
 * The free-entry pick finds the two lowest free entries from the state, and
   ``pipe_trk_alloc_entry_p2`` only chooses between them.
 
-Before these changes, with 69 entries per home,
-``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`` gave −3.1 ps (total
-−12.5 ps) on the paths from ``pipe_trk_replay_entry_p2`` to four replay flags
-and +30.3 ps on the DRS pick. With the first two changes alone the free-entry
-pick became the worst path, at +57.0 ps. The table gives the runs after all
-three. A unit synthesized alone has no reset synchronizer and ``rst_n`` is a
-false path, so the worst path excludes nothing. These runs keep no sub-unit as
+The table gives the runs with all three. A unit synthesized alone has no
+reset synchronizer and ``rst_n`` is a false path, so the worst path excludes nothing. These runs keep no sub-unit as
 a module.
 
 .. list-table::
@@ -173,7 +438,7 @@ a module.
      - 8,691
 
 The registered candidates, their round-robin masks and the replay flags add
-about 190 flops and 9,900 cells to ``lpc_tracker`` (61,301 cells before).
+about 190 flops and 9,900 cells to ``lpc_tracker``.
 A bank alone now has paths from its input ports to its next-state outputs,
 which end at flops inside ``lpc_tracker``. Laid out alone, those outputs must
 meet the budget of an ordinary output port, and in synthesis they do so with
@@ -299,7 +564,16 @@ build, or of the unit synthesized alone where the row says so. A unit laid
 out alone has more cells after layout because of its port, clock, repair and
 hold buffers. The slacks are from the final netlist on the parasitics that
 OpenRCX extracted, setup at the slow corner (WC) and hold at the fast corner
-(BC). A row marked not run waits for a later run of ``make pnr``.
+(BC). A row marked not run is queued for a later run of ``make pnr``,
+because the whole list takes several runs.
+
+Both crossbars have fewer than 27,000 cells and no global-routing overflow,
+but their detail routing was stopped by the machine's memory limit while other
+jobs shared it (9.9 GB for ``lpc_rsp_xbar`` and 22 GB for ``lpc_req_xbar``).
+You must lay them out on an idle machine or split them into sub-units. The
+``lpc_tag_table`` run was stopped after its first three detail-routing passes
+to free memory for other jobs. Because every unit is laid out alone, the wires
+between units and the clock tree of the whole block are not timed.
 
 ``lpc_data_buf`` places its 17 RAM macros by hand (syn/pnr_data_buf_macros.tcl)
 in two columns along the long sides of a core of 69 by 324 um at 26%
@@ -445,9 +719,7 @@ which flops do so depends on Verilator's ordering and optimization. The
 ``ring`` check shows this with two cells, a ``DFFHQx4`` and a ``DFFASRHQNx1``
 that load each other. Icarus and Verilator at ``-O0`` run the platform's
 models as a ring of period four, and Verilator at its default optimization,
-with or without ``-fno-dfg``, gets 6 of the 9 states wrong. The ``capacity``
-check once failed in the same way on an older netlist, where the netlist of
-``lpc_capacity`` held two outputs one cycle too long. ``-O0`` avoids the
+with or without ``-fno-dfg``, gets 6 of the 9 states wrong. ``-O0`` avoids the
 fault but makes the libraries several times larger and slower to build.
 
 dv/gls/lpc_gls_seq_cells.v therefore models the two sequential cells that
@@ -486,7 +758,9 @@ middle of each of 3,000 cycles: the valid and credit of every host channel,
 every AXI valid and ready, ``apb_pready``, ``apb_pslverr`` and ``irq``. The
 3,000 cycles cover the extent table walk, the snoop-filter walk and the first
 zero writes. Each output bit that is X or Z is printed by name with the cycle
-in which it was first seen, and any such bit fails the check. On the test
+in which it was first seen, and any such bit fails the check. This failure
+path has been run only against a stand-in ``lpc_top`` with one output bit at
+X and one at Z, which the check named and failed on. On the test
 netlist the testbench takes its 18-bit media address (``AXI_ADDR_W``).
 
 To find the unit where an X starts, run that unit's netlist alone in the same

@@ -320,8 +320,9 @@ sanitize queues are under the limit and stay in flops.
 Arrays kept in flops
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` prints the flops of every kept unit (see the README for the
-figures of the default build). About 408,000 flops remain outside the macros.
+``make synth`` prints the flops of every kept unit (the implementation
+document, section Area by unit, gives the figures of the default build).
+About 408,000 flops remain outside the macros.
 The arrays among them stay in flops for the reasons below.
 
 .. list-table::

@@ -170,6 +170,9 @@ cover point of dv/coverage/cover_points.list with its count and fails on a
 point that is missing or at zero. ``make coverage`` fails if that script fails
 or is missing.
 
+The cover points include the four tag-reuse points and ``home_tracker_full``
+(a host request held with its share of the request entries used up).
+
 Two cover points need care. ``reset_home_birsp`` is hit once, in
 ``sf_reset_bi``, and only when reset falls in a burst of BI answers, so a
 change of host-side latency can leave it at zero, and ``make coverage`` will
@@ -193,7 +196,9 @@ its age rule, the tag accounting and response arbitration of a host port, the
 firewall and line order of a home slice, and the read order of a media port.
 Each property is also a concurrent assertion in the bound checker of its unit.
 
-Three proofs are bounded. The host-port proof and the two home proofs reach 10
+Nine proofs are unbounded (abc pdr), among them both starvation proofs with
+free slots and picks and the media read order table. Three proofs are
+bounded. The host-port proof and the two home proofs reach 10
 cycles from reset, which covers a request's path through the home, its record
 and its response, but not a long wait behind other ops on the same line. The
 home proofs leave the snoop filter out (``FEATURE_SF=0``), and the host-port
@@ -239,7 +244,9 @@ folder, builds the named test against the copy and expects the test to fail
 within ``MUTANT_TIMEOUT`` (300 s). A row whose fault is equivalent is waived in
 its status column with a reason, and at most two rows may be waived. The
 mutant builds leave out the coverage counters, which judge no run, so
-``make coverage`` reads the test runs only.
+``make coverage`` reads the test runs only. The rows that CI runs include
+those of the snoop filter, the pick counters, the reserves, the BIRSP check,
+the background entry and the scrub slots.
 
 Lint and elaboration
 --------------------
@@ -337,7 +344,10 @@ is about half of its CPU time, and only less CPU can shorten it. The totals of
 the last runs are in the README.
 
 The last two-core run, on a clean clone of commit 259a387, gave the figures
-below for each target. ``make test`` and ``make mutants`` share the pool, so
+below for each target, 4,829 s of wall clock and 182 CPU minutes in all
+(``make test`` 138, of which 115 in the builds and test runs,
+``make mutants`` 22, ``make lint`` 9, ``make elab`` 9 and ``make formal`` 5).
+``make test`` and ``make mutants`` share the pool, so
 both show its wall clock, and ``make lint``, ``make elab`` and
 ``make formal`` run beside it with one job each.
 

@@ -197,11 +197,9 @@ Each entry is a test that fails, a target that is missed or not measured, a
 feature not yet built, or a weakness found by a test, a model or a review.
 
 1. The full default build was last synthesized before the APB read path was
-   registered and before the tracker and dispatch splits, and that run missed
-   360 MHz on the APB read path. The paths from the reset synchronizer can be
-   timed only after placement, and the netlist has not been checked for
-   equivalence against the RTL (implementation chapter, section Full default
-   build).
+   registered and the tracker and dispatch split, and it missed 360 MHz on
+   that path. Reset paths can be timed only after placement, and no equivalence
+   check was run (implementation chapter, section Full default build).
 2. The configuration units with the registered APB port meet 360 MHz alone,
    but the full build with the APB port budgets of syn/constraints.sdc has not
    been timed since the port was registered (implementation chapter, section
@@ -245,11 +243,10 @@ feature not yet built, or a weakness found by a test, a model or a review.
     crossbars was stopped by the machine's memory limit, and the wires between
     units and the clock tree of the whole block are not timed (implementation
     chapter, section Layout results).
-13. The reset check of the 16 KB-extent netlist of commit 2bf3c7a saw X from
-    cycle 25, from three-valued pessimism in Icarus on tracker payload flops
-    without reset (`host_q`). The netlists of d6ce02c pass, but a later one can
-    fail again, and the other checks have not been run on them (implementation
-    chapter, section Gate-level runs).
+13. The reset check of the 2bf3c7a test netlist saw X from cycle 25, from
+    Icarus pessimism on tracker payload flops without reset (`host_q`). The
+    d6ce02c netlists pass, but a later one can fail, and the other checks were
+    not run on them (implementation chapter, section Gate-level runs).
 14. The reset check of `make gls` samples the outputs with every input idle and
     the AXI ready inputs low, and the gate-level runs have zero delay, so they
     do not check timing. Its failure path was run only against a stand-in

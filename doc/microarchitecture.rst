@@ -274,29 +274,84 @@ write of one address in one cycle returns an undefined word, because the
 platform states no outcome for it. The models in rtl/common/macros drive every
 undefined word to a new pseudo-random value in each cycle, so that a test sees
 any use of it. The wrappers hide all of this, and their flop and macro
-branches have the same port behaviour:
+branches have the same port behaviour. The parameter ``READ_HOLD`` of both
+wrappers sets how long the read word stays on ``rd_data``:
 
 .. list-table::
    :header-rows: 1
 
    * - Wrapper
+     - ``READ_HOLD``
      - Read in cycle t
      - ``rd_data`` afterwards
    * - ``lpc_ram_1rw``
+     - 1 (default)
      - ``en`` high and ``wr`` low: the word stored at ``addr``
      - valid from cycle t + 1 and held until the cycle after the next read,
        through writes and idle cycles
+   * - ``lpc_ram_1rw``
+     - 0
+     - ``en`` high and ``wr`` low: the word stored at ``addr``
+     - valid in cycle t + 1 only, and undefined (it can change) in every
+       other cycle
    * - ``lpc_ram_1r1w``
+     - 1 (default)
      - ``rd_en`` high: the word stored at ``rd_addr``, or the word written in
        cycle t when ``wr_en`` is high for the same address
      - valid from cycle t + 1 and held until the cycle after the next read,
        through writes to any address and idle cycles
+   * - ``lpc_ram_1r1w``
+     - 0
+     - ``rd_en`` high: the word stored at ``rd_addr``. A read of the address
+       written in cycle t is not allowed.
+     - valid in cycle t + 1 only, and undefined (it can change) in every
+       other cycle
 
-A write in cycle t is seen by every later read, and by a same-cycle read of
-``lpc_ram_1r1w``. Read data before the first read after reset is undefined.
-The macro branch holds the data in a register that takes the macro output in
-the cycle after a read, or the write data on a same-address read and write,
-and selects it with one multiplexer after the macro output.
+A write in cycle t is seen by every later read, and with ``READ_HOLD`` at 1 by
+a same-cycle read of ``lpc_ram_1r1w``. Read data before the first read after
+reset is undefined. The same rules hold in both branches, so a test that passes
+on one branch says nothing about which one was built.
+
+With ``READ_HOLD`` at 1, the macro branch holds the word in a register that
+takes the macro output in the cycle after a read, or the write data on a
+same-address read and write, and selects it with one multiplexer after the
+macro output. With ``READ_HOLD`` at 0, that register and multiplexer are left
+out and ``rd_data`` comes straight from the row selected by the registered row
+of the read. The flop branch keeps its registered read in both modes, and with
+``READ_HOLD`` at 0 it drops the bypass of the write data. A ``lpc_ram_1r1w``
+with ``READ_HOLD`` at 0 must never see ``rd_en`` and ``wr_en`` high for the
+same address in one cycle, because neither branch defines the word it would
+return, and the bound checker fails the test on it. Use ``READ_HOLD`` at 0 only
+where every consumer takes the word in the cycle after the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Wrapper
+     - ``READ_HOLD``
+     - Consumer of the word
+   * - ``lpc_data_buf.u_write_ram``
+     - ``lpc_ram_1r1w``
+     - 0
+     - W beat FIFO push and forward copy register, both in the cycle after
+       the read
+   * - ``lpc_data_buf.u_read_ram``
+     - ``lpc_ram_1r1w``
+     - 0
+     - DRS stage, sent or registered in the cycle after the read
+   * - ``lpc_snoop_filter.u_set_ram``
+     - ``lpc_ram_1r1w``
+     - 0
+     - P2 way compare, registered into P3 in the cycle after the read
+   * - ``lpc_fifo`` above 4,096 bits
+     - ``lpc_ram_1r1w``
+     - 1
+     - FIFO head, which can wait many cycles for its pop
+   * - every other instance
+     - either
+     - 1
+     - as before
 
 A ``lpc_fifo`` above 4,096 bits keeps its entries in ``lpc_ram_1r1w``
 behind a head stage. The head is either a register or the RAM output. A push

@@ -309,8 +309,7 @@ wrappers sets how long the read word stays on ``rd_data``:
 
 A write in cycle t is seen by every later read, and with ``READ_HOLD`` at 1 by
 a same-cycle read of ``lpc_ram_1r1w``. Read data before the first read after
-reset is undefined. The same rules hold in both branches, so a test that passes
-on one branch says nothing about which one was built.
+reset is undefined.
 
 With ``READ_HOLD`` at 1, the macro branch holds the word in a register that
 takes the macro output in the cycle after a read, or the write data on a

@@ -17,8 +17,9 @@ bind lpc_fifo lpc_fifo_chk #(
 );
 
 bind lpc_ram_1r1w lpc_ram_1r1w_chk #(
-  .WIDTH(WIDTH),
-  .DEPTH(DEPTH)
+  .WIDTH    (WIDTH),
+  .DEPTH    (DEPTH),
+  .READ_HOLD(READ_HOLD)
 ) u_lpc_ram_1r1w_chk (
   .clk    (clk),
   .wr_en  (wr_en),
@@ -30,7 +31,8 @@ bind lpc_ram_1r1w lpc_ram_1r1w_chk #(
 );
 
 bind lpc_ram_1rw lpc_ram_1rw_chk #(
-  .WIDTH(WIDTH)
+  .WIDTH    (WIDTH),
+  .READ_HOLD(READ_HOLD)
 ) u_lpc_ram_1rw_chk (
   .clk    (clk),
   .en     (en),

@@ -1,9 +1,10 @@
 // RAM wrapper checker, one read and one write port
 
 module lpc_ram_1r1w_chk #(
-  parameter  int unsigned WIDTH = 32,
-  parameter  int unsigned DEPTH = 64,
-  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned WIDTH     = 32,
+  parameter  int unsigned DEPTH     = 64,
+  parameter  bit          READ_HOLD = 1'b1,
+  localparam int unsigned AddrW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic             clk,
   input logic             wr_en,
@@ -29,13 +30,21 @@ module lpc_ram_1r1w_chk #(
 
   assign collision = rd_en && wr_en && (rd_addr == wr_addr);
 
-  a_collision_new_word :
-  assert property (@(posedge clk) collision |=> rd_data == $past(wr_data))
-  else $error("%m: same-address read missed the written word");
+  if (READ_HOLD) begin : g_hold
+    a_collision_new_word :
+    assert property (@(posedge clk) collision |=> rd_data == $past(wr_data))
+    else $error("%m: same-address read missed the written word");
 
-  // Hold until the cycle after the next read
-  a_hold :
-  assert property (@(posedge clk) read_started_q && !rd_en |=> $stable(rd_data))
-  else $error("%m: read data changed without a read");
+    // Hold until the cycle after the next read
+    a_hold :
+    assert property (@(posedge clk) read_started_q && !rd_en |=> $stable(rd_data))
+    else $error("%m: read data changed without a read");
+  end else begin : g_no_hold
+    // Keep reads off the address written
+    // Without the hold neither branch defines the word of such a read.
+    a_no_collision :
+    assert property (@(posedge clk) !collision)
+    else $error("%m: same-address read and write without the read hold");
+  end
 
 endmodule

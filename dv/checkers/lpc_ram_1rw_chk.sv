@@ -1,7 +1,8 @@
 // RAM wrapper checker, one shared read-write port
 
 module lpc_ram_1rw_chk #(
-  parameter int unsigned WIDTH = 32
+  parameter int unsigned WIDTH     = 32,
+  parameter bit          READ_HOLD = 1'b1
 ) (
   input logic             clk,
   input logic             en,
@@ -24,8 +25,12 @@ module lpc_ram_1rw_chk #(
   end
 
   // Hold through writes and idle cycles
-  a_hold :
-  assert property (@(posedge clk) read_started_q && !read |=> $stable(rd_data))
-  else $error("%m: read data changed without a read");
+  // Without the hold the word is defined only in the cycle after the read,
+  // which leaves no port rule to check here.
+  if (READ_HOLD) begin : g_hold
+    a_hold :
+    assert property (@(posedge clk) read_started_q && !read |=> $stable(rd_data))
+    else $error("%m: read data changed without a read");
+  end
 
 endmodule

@@ -1,9 +1,10 @@
 // RAM wrapper, one read and one write port
 
 module lpc_ram_1r1w #(
-  parameter  int unsigned WIDTH = 32,
-  parameter  int unsigned DEPTH = 64,
-  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned WIDTH     = 32,
+  parameter  int unsigned DEPTH     = 64,
+  parameter  bit          READ_HOLD = 1'b1,
+  localparam int unsigned AddrW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
   input  logic             wr_en,
@@ -35,10 +36,19 @@ module lpc_ram_1r1w #(
       end
     end
 
-    // Read port, new data on a same-address write
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_data <= (wr_en && (wr_addr == rd_addr)) ? wr_data : mem_q[rd_addr];
+    if (READ_HOLD) begin : g_bypass
+      // Read port, new data on a same-address write
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_data <= (wr_en && (wr_addr == rd_addr)) ? wr_data : mem_q[rd_addr];
+        end
+      end
+    end else begin : g_direct
+      // Read port
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_data <= mem_q[rd_addr];
+        end
       end
     end
 
@@ -48,12 +58,7 @@ module lpc_ram_1r1w #(
     logic [      RowW-1:0]            wr_row;
     logic [      RowW-1:0]            rd_row;
     logic [      RowW-1:0]            rd_row_q;
-    logic                             collision;
-    logic                             read_q;
-    logic                             collision_q;
-    logic                             macro_valid;
     logic [     WIDTH-1:0]            macro_rd_data;
-    logic [     WIDTH-1:0]            hold_q;
     logic [     TileW-1:0]            wr_data_tile;
     logic [      Rows-1:0][TileW-1:0] row_rd_data;
     // The last column pads the width past WIDTH, and those bits are never read
@@ -74,15 +79,9 @@ module lpc_ram_1r1w #(
       assign rd_row = '0;
     end
 
-    // Track the last read
-    // The wrapper has no reset. read_q follows rd_en from the first clock
-    // edge, and rd_data is undefined until the first read in any case.
-    assign collision = rd_en && wr_en && (rd_addr == wr_addr);
-
+    // Track the row read last
     always_ff @(posedge clk) begin
-      read_q      <= rd_en;
-      collision_q <= collision;
-      rd_row_q    <= rd_row;
+      rd_row_q <= rd_row;
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -137,20 +136,41 @@ module lpc_ram_1r1w #(
     assign rd_data_tile  = row_rd_data[rd_row_q];
     assign macro_rd_data = rd_data_tile[WIDTH-1:0];
 
-    // Hold the word past the cycle after the read
-    // The macro returns no defined word for a read of the address written in
-    // the same cycle, so the written word is taken here instead.
-    assign macro_valid   = read_q && !collision_q;
+    if (READ_HOLD) begin : g_hold
+      logic             collision;
+      logic             read_q;
+      logic             collision_q;
+      logic             macro_valid;
+      logic [WIDTH-1:0] hold_q;
 
-    always_ff @(posedge clk) begin
-      if (collision) begin
-        hold_q <= wr_data;
-      end else if (macro_valid) begin
-        hold_q <= macro_rd_data;
+      // Track the last read
+      // The wrapper has no reset. read_q follows rd_en from the first clock
+      // edge, and rd_data is undefined until the first read in any case.
+      assign collision = rd_en && wr_en && (rd_addr == wr_addr);
+
+      always_ff @(posedge clk) begin
+        read_q      <= rd_en;
+        collision_q <= collision;
       end
-    end
 
-    assign rd_data = macro_valid ? macro_rd_data : hold_q;
+      // Hold the word past the cycle after the read
+      // The macro returns no defined word for a read of the address written in
+      // the same cycle, so the written word is taken here instead.
+      assign macro_valid = read_q && !collision_q;
+
+      always_ff @(posedge clk) begin
+        if (collision) begin
+          hold_q <= wr_data;
+        end else if (macro_valid) begin
+          hold_q <= macro_rd_data;
+        end
+      end
+
+      assign rd_data = macro_valid ? macro_rd_data : hold_q;
+    end else begin : g_direct
+      // Pass the macro word
+      assign rd_data = macro_rd_data;
+    end
   end
 
 endmodule

@@ -1,9 +1,10 @@
 // RAM wrapper, one shared read-write port
 
 module lpc_ram_1rw #(
-  parameter  int unsigned WIDTH = 32,
-  parameter  int unsigned DEPTH = 64,
-  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned WIDTH     = 32,
+  parameter  int unsigned DEPTH     = 64,
+  parameter  bit          READ_HOLD = 1'b1,
+  localparam int unsigned AddrW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
   input  logic             en,
@@ -42,9 +43,7 @@ module lpc_ram_1rw #(
     logic [MacroAddrW-1:0]            word;
     logic [      RowW-1:0]            row_sel;
     logic [      RowW-1:0]            rd_row_q;
-    logic                             read_q;
     logic [     WIDTH-1:0]            macro_rd_data;
-    logic [     WIDTH-1:0]            hold_q;
     logic [     TileW-1:0]            wr_data_tile;
     logic [      Rows-1:0][TileW-1:0] row_rd_data;
     // The last column pads the width past WIDTH, and those bits are never read
@@ -62,11 +61,8 @@ module lpc_ram_1rw #(
       assign row_sel = '0;
     end
 
-    // Track the last access
-    // The wrapper has no reset. read_q follows en from the first clock edge,
-    // and rd_data is undefined until the first read in any case.
+    // Track the row accessed last
     always_ff @(posedge clk) begin
-      read_q   <= en && !wr;
       rd_row_q <= row_sel;
     end
 
@@ -102,15 +98,30 @@ module lpc_ram_1rw #(
     assign rd_data_tile  = row_rd_data[rd_row_q];
     assign macro_rd_data = rd_data_tile[WIDTH-1:0];
 
-    // Hold the word past the cycle after the read
-    // The macro output is valid only in that cycle and changes on a write.
-    always_ff @(posedge clk) begin
-      if (read_q) begin
-        hold_q <= macro_rd_data;
-      end
-    end
+    if (READ_HOLD) begin : g_hold
+      logic             read_q;
+      logic [WIDTH-1:0] hold_q;
 
-    assign rd_data = read_q ? macro_rd_data : hold_q;
+      // Track the last access
+      // The wrapper has no reset. read_q follows en from the first clock edge,
+      // and rd_data is undefined until the first read in any case.
+      always_ff @(posedge clk) begin
+        read_q <= en && !wr;
+      end
+
+      // Hold the word past the cycle after the read
+      // The macro output is valid only in that cycle and changes on a write.
+      always_ff @(posedge clk) begin
+        if (read_q) begin
+          hold_q <= macro_rd_data;
+        end
+      end
+
+      assign rd_data = read_q ? macro_rd_data : hold_q;
+    end else begin : g_direct
+      // Pass the macro word
+      assign rd_data = macro_rd_data;
+    end
   end
 
 endmodule

@@ -135,9 +135,11 @@ module lpc_data_buf
   assign wbuf_rd_addr = disp_buf_wread_valid ? disp_buf_wread_entry[EntryW-1:0]
                                              : fwd_head_source[EntryW-1:0];
 
+  // Both readers take the word in the cycle after the read, so it needs no hold.
   lpc_ram_1r1w #(
-    .WIDTH(WbufW),
-    .DEPTH(HOME_ENTRIES)
+    .WIDTH    (WbufW),
+    .DEPTH    (HOME_ENTRIES),
+    .READ_HOLD(1'b0)
   ) u_write_ram (
     .clk    (clk),
     .wr_en  (pipe_wbuf_valid),
@@ -273,9 +275,11 @@ module lpc_data_buf
   assign fill_any  = disp_buf_rdata_valid || copy_write;
   assign fill_slot = disp_buf_rdata_valid ? disp_buf_rdata_slot : copy_slot_q;
 
+  // The DRS stage sends or registers the word in the cycle after the read.
   lpc_ram_1r1w #(
-    .WIDTH(DataW),
-    .DEPTH(READ_BUF_SLOTS)
+    .WIDTH    (DataW),
+    .DEPTH    (READ_BUF_SLOTS),
+    .READ_HOLD(1'b0)
   ) u_read_ram (
     .clk    (clk),
     .wr_en  (fill_any),

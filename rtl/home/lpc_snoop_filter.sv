@@ -126,9 +126,11 @@ module lpc_snoop_filter
                              (p4_write_q && (p4_index_q == read_index)));
   assign read_go = pipe_sf_read_p1 && !sf_pipe_stall_p1;
 
+  // P2 registers the set at once, and the stall keeps reads off the set written.
   lpc_ram_1r1w #(
-    .WIDTH(SetBits),
-    .DEPTH(SF_SETS)
+    .WIDTH    (SetBits),
+    .DEPTH    (SF_SETS),
+    .READ_HOLD(1'b0)
   ) u_set_ram (
     .clk    (clk),
     .wr_en  (ram_wr_en),

@@ -10,6 +10,10 @@ module lpc_data_buf_chk
 ) (
   input logic                      clk,
   input logic                      rst_n,
+  input logic                      pipe_wbuf_valid,
+  input logic [TrackerIndexW-1:0]  wbuf_wr_entry,
+  input logic                      wbuf_rd_en,
+  input logic [TrackerIndexW-1:0]  wbuf_rd_entry,
   input logic                      disp_buf_wread_valid,
   input logic                      trk_fwd_valid,
   input fwd_op_t                   trk_fwd,
@@ -93,6 +97,15 @@ module lpc_data_buf_chk
   a_read_not_filling : assert property (@(posedge clk) disable iff (!rst_n)
     rsp_buf_rread_valid && disp_buf_rdata_valid |-> rsp_buf_rread_slot != disp_buf_rdata_slot)
   else $error("%m: slot %0d read while it fills", rsp_buf_rread_slot);
+
+  // Keep reads off the word written, because the RAMs have no read hold
+  a_read_not_copying : assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_buf_rread_valid && copy_write |-> rsp_buf_rread_slot != copy_slot_q)
+  else $error("%m: slot %0d read while the copy fills it", rsp_buf_rread_slot);
+
+  a_wbuf_read_not_filling : assert property (@(posedge clk) disable iff (!rst_n)
+    wbuf_rd_en && pipe_wbuf_valid |-> wbuf_rd_entry != wbuf_wr_entry)
+  else $error("%m: write-buffer entry %0d read while it fills", wbuf_rd_entry);
 
   a_bypass_fill : assert property (@(posedge clk) disable iff (!rst_n)
     rsp_buf_fill_bypass |-> buf_rsp_fill_valid)

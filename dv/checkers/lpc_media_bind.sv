@@ -59,6 +59,10 @@ bind lpc_data_buf lpc_data_buf_chk #(
 ) u_lpc_data_buf_chk (
   .clk                   (clk),
   .rst_n                 (rst_n),
+  .pipe_wbuf_valid       (pipe_wbuf_valid),
+  .wbuf_wr_entry         (TrackerIndexW'(pipe_wbuf_entry[EntryW-1:0])),
+  .wbuf_rd_en            (wbuf_rd_en),
+  .wbuf_rd_entry         (TrackerIndexW'(wbuf_rd_addr)),
   .disp_buf_wread_valid  (disp_buf_wread_valid),
   .trk_fwd_valid         (trk_fwd_valid),
   .trk_fwd               (trk_fwd),

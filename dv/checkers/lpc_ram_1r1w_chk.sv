@@ -26,6 +26,9 @@ module lpc_ram_1r1w_chk #(
   end
 
   // Same-address read and write
+  // Without the hold such a read is not allowed, and the checker of each user
+  // asserts that rule, because this one has no reset and users drive random
+  // enables before their first reset.
   logic collision;
 
   assign collision = rd_en && wr_en && (rd_addr == wr_addr);
@@ -39,12 +42,6 @@ module lpc_ram_1r1w_chk #(
     a_hold :
     assert property (@(posedge clk) read_started_q && !rd_en |=> $stable(rd_data))
     else $error("%m: read data changed without a read");
-  end else begin : g_no_hold
-    // Keep reads off the address written
-    // Without the hold neither branch defines the word of such a read.
-    a_no_collision :
-    assert property (@(posedge clk) !collision)
-    else $error("%m: same-address read and write without the read hold");
   end
 
 endmodule

@@ -322,8 +322,8 @@ with ``READ_HOLD`` at 0 must never see ``rd_en`` and ``wr_en`` high for the
 same address in one cycle, because neither branch defines the word it would
 return. The wrapper checker has no reset and cannot tell such a read from the
 random enables of a user before its first reset, so the checker of each user
-asserts the rule instead. Use ``READ_HOLD`` at 0 only
-where every consumer takes the word in the cycle after the read.
+asserts the rule instead. Use ``READ_HOLD`` at 0 only where every consumer
+takes the word in the cycle after the read.
 
 .. list-table::
    :header-rows: 1

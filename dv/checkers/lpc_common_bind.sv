@@ -46,7 +46,7 @@ bind lpc_credit_tx lpc_credit_tx_chk #(
   .credit_in(credit_in),
   .consume  (consume),
   .available(available),
-  .count    (count)
+  .count_q  (count_q)
 );
 
 bind lpc_credit_rx lpc_credit_rx_chk #(

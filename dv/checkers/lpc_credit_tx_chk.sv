@@ -9,7 +9,7 @@ module lpc_credit_tx_chk #(
   input logic              credit_in,
   input logic              consume,
   input logic              available,
-  input logic [CountW-1:0] count
+  input logic [CountW-1:0] count_q
 );
 
   // Spend only what was returned
@@ -19,16 +19,16 @@ module lpc_credit_tx_chk #(
 
   // Never hold more than the maximum
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= MAX_CREDITS)
-  else $error("%m: %0d credits above the maximum %0d", count, MAX_CREDITS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= MAX_CREDITS)
+  else $error("%m: %0d credits above the maximum %0d", count_q, MAX_CREDITS);
 
   a_no_excess_return :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (credit_in && !consume) |-> (count < CountW'(MAX_CREDITS)))
+    (credit_in && !consume) |-> (count_q < CountW'(MAX_CREDITS)))
   else $error("%m: credit returned while holding the maximum");
 
   a_available_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) available == (count != '0))
-  else $error("%m: available flag disagrees with count %0d", count);
+  assert property (@(posedge clk) disable iff (!rst_n) available == (count_q != '0))
+  else $error("%m: available flag disagrees with count %0d", count_q);
 
 endmodule

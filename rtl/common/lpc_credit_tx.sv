@@ -9,17 +9,17 @@ module lpc_credit_tx #(
   input  logic              credit_in,
   input  logic              consume,
   output logic              available,
-  output logic [CountW-1:0] count
+  output logic [CountW-1:0] count_q
 );
 
-  assign available = (count != '0);
+  assign available = (count_q != '0);
 
   // Count returned and spent credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count <= '0;
+      count_q <= '0;
     end else if (credit_in != consume) begin
-      count <= credit_in ? count + 1'b1 : count - 1'b1;
+      count_q <= credit_in ? count_q + 1'b1 : count_q - 1'b1;
     end
   end
 

@@ -352,7 +352,7 @@ module lpc_host_port
     .credit_in(host_ndr_credit),
     .consume  (ndr_send),
     .available(ndr_credit_available),
-    .count    (ndr_credit_count)
+    .count_q  (ndr_credit_count)
   );
 
   assign ndr_send          = ndr_grant_valid && ndr_credit_available;
@@ -411,7 +411,7 @@ module lpc_host_port
     .credit_in(host_drs_credit),
     .consume  (drs_send),
     .available(drs_credit_available),
-    .count    (drs_credit_count)
+    .count_q  (drs_credit_count)
   );
 
   assign drs_send          = drs_grant_valid && drs_credit_available;
@@ -480,7 +480,7 @@ module lpc_host_port
     .credit_in(host_bireq_credit),
     .consume  (bireq_send),
     .available(bireq_credit_available),
-    .count    (bireq_credit_count)
+    .count_q  (bireq_credit_count)
   );
 
   assign port_dec_bireq_ready = bireq_credit_available;

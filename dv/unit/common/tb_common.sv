@@ -141,7 +141,7 @@ module tb_common #(
     .credit_in(credit_wire),
     .consume  (credit_consume),
     .available(credit_available),
-    .count    (credit_count)
+    .count_q  (credit_count)
   );
 
   lpc_credit_rx #(

@@ -62,6 +62,7 @@ module lpc_home_reserve #(
   logic        [   CountW-1:0]             background_use_q;
   logic        [   CountW-1:0]             background_use_kept;
   logic        [   CountW-1:0]             background_use_taken;
+  logic                                    background_use_load;
   logic                                    below_background_q;
   logic        [  Classes-1:0][CountW-1:0] held_q;
   logic        [   Groups-1:0][  SumW-1:0] group_q;
@@ -149,21 +150,29 @@ module lpc_home_reserve #(
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     logic [CountW-1:0] use_kept;
     logic [CountW-1:0] use_taken;
+    logic              use_load;
 
     assign use_kept  = use_q[h] - CountW'(unit_free[h]);
     assign use_taken = use_kept + 1'b1;
+    assign use_load  = unit_take[h] || (unit_free[h] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        use_q[h]           <= '0;
+        use_q[h] <= '0;
+      end else if (use_load) begin
+        use_q[h] <= unit_take[h] ? use_taken : use_kept;
+      end
+    end
+
+    // Load the flags every cycle, because the settings can change on their own
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         below_quota_q[h]   <= 1'b1;
         below_reserve_q[h] <= (RESERVE_RESET > 0);
       end else if (unit_take[h]) begin
-        use_q[h]           <= use_taken;
         below_quota_q[h]   <= (use_taken < quota_q[h]);
         below_reserve_q[h] <= (use_taken < applied_next[h]);
       end else begin
-        use_q[h]           <= use_kept;
         below_quota_q[h]   <= (use_kept < quota_q[h]);
         below_reserve_q[h] <= (use_kept < applied_next[h]);
       end
@@ -176,11 +185,12 @@ module lpc_home_reserve #(
   // take, as the host flags are.
   assign background_use_kept  = background_use_q - CountW'(background_free);
   assign background_use_taken = background_use_kept + 1'b1;
+  assign background_use_load  = background_take || (background_free != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       background_use_q <= '0;
-    end else begin
+    end else if (background_use_load) begin
       background_use_q <= background_take ? background_use_taken : background_use_kept;
     end
   end

@@ -41,11 +41,14 @@ Parameter                    Default   Legal values
 A parameter outside its legal values stops elaboration with an error message
 that names the rule. This includes ``FEATURE_SF`` = 1 with ``FEATURE_DC`` = 0
 and a build with fewer than 8 tracker entries per home (for example 64 entries
-on 16 media ports). Every integer inside a range is legal, and only
+on 16 media ports). The range of ``SF_ENTRIES`` is checked in every build, also
+with ``FEATURE_SF`` = 0, and ``BUILD_SF`` reads the parameter. Every integer inside a range is legal, and only
 ``MEDIA_EXTENTS`` must be a power of two. Each home has
 E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries for requests,
 and the remainder of the division is not used (170 per home for 512 entries on
-3 media ports). The minimal
+3 media ports). ``TRACKER_ENTRIES`` and ``BUILD_TABLE`` count only these
+request entries. The background entry of each home and, with ``FEATURE_SF``,
+its eviction entries and dirty-data slots come in addition. The minimal
 build sets the four ``FEATURE_`` parameters to 0. The address width of a media
 port is ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the
 default build.
@@ -105,7 +108,9 @@ A payload is undefined while its valid is low, in both directions, and the
 device ignores the host payloads then. The control outputs (every valid,
 credit and ready output, ``apb_pready``, ``apb_pslverr`` and ``irq``) are
 known at all times, and ``apb_prdata`` reads zero outside the last access
-cycle of a read.
+cycle of a read. ``apb_pslverr`` is 0 in every cycle except the last access
+cycle of a transfer that fails. ``apb_pstrb`` is ignored on a read, so a read
+with a nonzero strobe is served normally.
 
 Host channel payloads
 ---------------------
@@ -260,7 +265,8 @@ changes nothing at the host and is counted per media port. ``rresp`` and
 
 The ``load`` field of every NDR and DRS is a load level from 0 (light) to 3
 (heavy). It is the larger of the serving home's level and the host's own
-regulator level, as Quality of service defines them. A request answered at the
+regulator level, as Quality of service defines them, for every NDR and DRS
+that a home sends, the NDR of a stale writeback included. A request answered at the
 host side (a decode miss or opcode 3) has no serving home and carries the
 regulator level alone.
 
@@ -438,14 +444,15 @@ Media ports
 
 Each media port is an AXI4 manager with 512-bit data. Every transfer is one
 beat: ``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1. The address is
-the port-local byte address of the line. ``WSTRB`` is the byte mask of the
+the port-local byte address of the line, so bits 5 to 0 of ``araddr`` and
+``awaddr`` are always 0. ``WSTRB`` is the byte mask of the
 write. It is all ones for a full write, a zero write and every write of dirty
 BIRSP data. A WRP whose holder answers dirty gives two writes, the dirty line
 with all strobes set and then the WRP with its own mask. The device follows the
 AXI4 handshake rules on all five channels and accepts any amount of
 backpressure. It has up to ``READ_BUF_SLOTS`` host reads outstanding per port
 and scrub reads beside them (see below). It uses IDs 0 to 2^MEDIA_ID_WIDTH - 1
-and relies only on the AXI4 ordering of responses with the same ID. ``bready`` is high in every cycle after reset.
+and relies only on the AXI4 ordering of responses with the same ID. ``bready`` is high in every cycle from cycle 3 after reset (see Reset).
 ``rready`` is high too, except for one cycle per forwarded read, in which the
 copy of the forwarded line takes the write port of the read buffer.
 
@@ -493,7 +500,9 @@ of every outstanding request and reset its own credit counts. The media ports
 must be reset with the device, because the device forgets every outstanding
 AXI transfer.
 
-The outputs fall asynchronously with ``rst_n``. A transfer counts only at a
+The control outputs fall asynchronously with ``rst_n``, and the payload
+outputs (host payloads, ``media_awaddr``, ``media_wdata`` and the like) are not
+reset and stay undefined while their valid is low. A transfer counts only at a
 rising edge at which ``rst_n`` is high, so a transfer, credit or handshake at
 an edge that finds ``rst_n`` low is lost. From the fall of ``rst_n`` until the
 internal release, every valid, credit and ready output, ``apb_pready``,

@@ -123,9 +123,8 @@ module lpc_firewall
     end
 
     // Snapshot busy entries
-    // The snapshot is taken one cycle after the release. The release is taken
-    // only with P1 to P4 empty, so no entry is allocated in that cycle and the
-    // line register of a busy entry is stable.
+    // Take the snapshot one cycle after the release, which is accepted only with P1 to P4 empty
+    // so that no busy line changes meanwhile.
     always_comb begin
       for (int unsigned e = 0; e < HomeEntries; e++) begin
         release_match[e] = (trk_fw_line[e][ExtentLow+:ExtentW] == release_extent_q);
@@ -149,15 +148,14 @@ module lpc_firewall
     end
 
     // Report drained extents
-    // One extent is reported per cycle. The newest release is left out in the
-    // cycle before its entries reach the snapshot.
+    // Leave out the newest release in the cycle before its entries reach the snapshot.
     assign eligible_base = (snapshot_q == '0) ? drain_level - DrainLevelW'(release_q) : eligible_q;
     assign drain_pop     = (eligible_base != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         eligible_q <= '0;
-      end else begin
+      end else if ((snapshot_q == '0) || drain_pop) begin
         eligible_q <= eligible_base - DrainLevelW'(drain_pop);
       end
     end

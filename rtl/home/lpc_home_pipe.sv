@@ -222,7 +222,9 @@ module lpc_home_pipe
       p1_ahead1_q <= 1'b0;
       p1_ahead2_q <= 1'b0;
     end else begin
-      p1_valid_q <= p1_stall || arb_pipe_valid_p0;
+      if (!p1_stall) begin
+        p1_valid_q <= arb_pipe_valid_p0;
+      end
       p1_ahead1_q <= !p1_stall && p1_valid_q &&
                      (p1_new_q || (FEATURE_SF && p1_op_q.source == SRC_OP_REPLAY)) &&
                      (p1_op_q.line[LINE_W-1:0] == p0_line);
@@ -507,8 +509,9 @@ module lpc_home_pipe
     end
   end
 
-  // Queue the media op. A P3 op and a P2 op can meet, and the later one waits
-  // one cycle in the skid register; each op issues once, so one entry is enough.
+  // Queue the media op
+  // A P3 op and a P2 op can meet, and the later one waits one cycle in the skid register.
+  // Each op issues once, so one skid entry is enough.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       disp_valid_q <= 1'b0;

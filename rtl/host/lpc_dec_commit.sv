@@ -251,8 +251,11 @@ module lpc_dec_commit
   end
 
   // Accumulate overlaps
-  always_ff @(posedge clk) begin
-    if (state_q == ST_SUMS) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overlap_hpa_q <= 1'b0;
+      overlap_dpa_q <= 1'b0;
+    end else if (state_q == ST_SUMS) begin
       overlap_hpa_q <= 1'b0;
       overlap_dpa_q <= 1'b0;
     end else if (state_q == ST_SCAN && table_committed[scan_index_q]) begin

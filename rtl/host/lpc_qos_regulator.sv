@@ -32,6 +32,7 @@ module lpc_qos_regulator
   // Bucket
   logic [   TokenW-1:0] tokens_q;
   logic [   TokenW-1:0] tokens_d;
+  logic                 tokens_load;
   logic                 have_line;
   logic                 owed;
   logic [   TokenW-1:0] sum_keep;
@@ -86,10 +87,13 @@ module lpc_qos_regulator
     end
   end
 
+  // Update the bucket
+  assign tokens_load = enable_q || (tokens_q != capacity_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tokens_q <= TokenW'(1) << FractionW;
-    end else begin
+    end else if (tokens_load) begin
       tokens_q <= tokens_d;
     end
   end

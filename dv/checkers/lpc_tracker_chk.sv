@@ -11,92 +11,92 @@ module lpc_tracker_chk
   localparam int unsigned CountW       = $clog2(HOME_ENTRIES + 1),
   localparam int unsigned SlotW        = $clog2(BiSlots)
 ) (
-  input logic                     clk,
-  input logic                     rst_n,
-  input logic [              3:0] state_q                 [HOME_ENTRIES],
-  input logic [ HOME_ENTRIES-1:0] tail_q,
-  input logic [ HOME_ENTRIES-1:0] has_next_q,
-  input logic [       EntryW-1:0] next_q                  [HOME_ENTRIES],
-  input logic [       LINE_W-1:0] line_q                  [HOME_ENTRIES],
-  input logic [ HOME_ENTRIES-1:0] background_q,
-  input logic [ HOME_ENTRIES-1:0] fwd_pending_q,
-  input logic [ HOME_ENTRIES-1:0] free_vec,
-  input logic [ HOME_ENTRIES-1:0] trk_fw_freed,
-  input logic [       CountW-1:0] trk_arb_free_count,
-  input logic                     pipe_trk_alloc_valid_p2,
-  input logic [       EntryW-1:0] pipe_trk_alloc_entry_p2,
-  input logic                     pipe_trk_denied_p2,
-  input logic                     trk_pipe_start_p2,
-  input logic                     pipe_trk_replay_valid_p2,
-  input logic [       EntryW-1:0] pipe_trk_replay_entry_p2,
-  input logic                     disp_trk_rd_done_valid,
-  input logic [TrackerIndexW-1:0] disp_trk_rd_done_entry,
-  input logic                     disp_trk_wr_done_valid,
-  input logic [TrackerIndexW-1:0] disp_trk_wr_done_entry,
-  input logic                     buf_trk_fwd_done_valid,
-  input logic [TrackerIndexW-1:0] buf_trk_fwd_done_entry,
-  input logic                     fwd_go_q,
-  input logic [       EntryW-1:0] fwd_dst_q,
-  input logic [ HOME_ENTRIES-1:0] ndr_grant,
-  input logic [ HOME_ENTRIES-1:0] drs_grant,
-  input logic [ HOME_ENTRIES-1:0] san_grant,
-  input logic [ HOME_ENTRIES-1:0] shared_q,
-  input logic [ HOME_ENTRIES-1:0] evict_q,
-  input logic [ HOME_ENTRIES-1:0] sf_done_q,
-  input logic [ HOME_ENTRIES-1:0] dirty_wr_q,
-  input logic                     pipe_trk_evict_p2,
-  input logic                     pipe_trk_shared_p2,
-  input logic                     pipe_trk_sf_valid_p4,
-  input logic [       EntryW-1:0] pipe_trk_sf_entry_p4,
-  input logic                     pipe_trk_sf_go_p4,
-  input logic                     pipe_trk_evict_alloc_p4,
-  input logic [       EntryW-1:0] pipe_trk_evict_entry_p4,
-  input logic [ HOME_ENTRIES-1:0] ndr_pending_q,
-  input logic [ HOME_ENTRIES-1:0] drs_pending_q,
-  input logic [ HOME_ENTRIES-1:0] san_pending_q,
-  input logic [ HOME_ENTRIES-1:0] ndr_pending_next,
-  input logic [ HOME_ENTRIES-1:0] drs_pending_next,
-  input logic [        HostW-1:0] host_q                  [HOME_ENTRIES],
-  input logic [         TagW-1:0] tag_q                   [HOME_ENTRIES],
-  input opcode_e                  opcode_q                [HOME_ENTRIES],
-  input logic [ HOME_ENTRIES-1:0] poison_q,
-  input logic [ HOME_ENTRIES-1:0] fresh_q,
-  input logic [HOME_ENTRIES-1:0][SlotW-1:0] data_slot_next,
-  input logic                     pipe_rsp_ndr_valid,
-  input ndr_msg_t                 pipe_rsp_ndr,
-  input logic [    NUM_HOSTS-1:0] rsp_pipe_ndr_ready,
-  input logic                     pipe_rsp_drs_valid,
-  input drs_msg_t                 pipe_rsp_drs,
-  input logic [    NUM_HOSTS-1:0] rsp_pipe_drs_ready,
-  input logic                     trk_pipe_replay_sf_done_p2,
-  input logic                     trk_pipe_replay_write_p2,
-  input logic                     trk_pipe_replay_poison_p2,
-  input logic                     trk_pipe_replay_evict_p2,
-  input logic                     trk_pipe_replay_fresh_p2,
-  input logic [TrackerIndexW-1:0] trk_pipe_replay_wbuf_p2
+  input logic                                     clk,
+  input logic                                     rst_n,
+  input logic     [ HOME_ENTRIES-1:0][       3:0] state_q,
+  input logic     [ HOME_ENTRIES-1:0]             tail_q,
+  input logic     [ HOME_ENTRIES-1:0]             has_next_q,
+  input logic     [ HOME_ENTRIES-1:0][EntryW-1:0] next_q,
+  input logic     [ HOME_ENTRIES-1:0][LINE_W-1:0] line_q,
+  input logic     [ HOME_ENTRIES-1:0]             background_q,
+  input logic     [ HOME_ENTRIES-1:0]             fwd_pending_q,
+  input logic     [ HOME_ENTRIES-1:0]             free_vec,
+  input logic     [ HOME_ENTRIES-1:0]             trk_fw_freed,
+  input logic     [       CountW-1:0]             trk_arb_free_count,
+  input logic                                     pipe_trk_alloc_valid_p2,
+  input logic     [       EntryW-1:0]             pipe_trk_alloc_entry_p2,
+  input logic                                     pipe_trk_denied_p2,
+  input logic                                     trk_pipe_start_p2,
+  input logic                                     pipe_trk_replay_valid_p2,
+  input logic     [       EntryW-1:0]             pipe_trk_replay_entry_p2,
+  input logic                                     disp_trk_rd_done_valid,
+  input logic     [TrackerIndexW-1:0]             disp_trk_rd_done_entry,
+  input logic                                     disp_trk_wr_done_valid,
+  input logic     [TrackerIndexW-1:0]             disp_trk_wr_done_entry,
+  input logic                                     buf_trk_fwd_done_valid,
+  input logic     [TrackerIndexW-1:0]             buf_trk_fwd_done_entry,
+  input logic                                     fwd_go_q,
+  input logic     [       EntryW-1:0]             fwd_dst_q,
+  input logic     [ HOME_ENTRIES-1:0]             ndr_grant,
+  input logic     [ HOME_ENTRIES-1:0]             drs_grant,
+  input logic     [ HOME_ENTRIES-1:0]             san_grant,
+  input logic     [ HOME_ENTRIES-1:0]             shared_q,
+  input logic     [ HOME_ENTRIES-1:0]             evict_q,
+  input logic     [ HOME_ENTRIES-1:0]             sf_done_q,
+  input logic     [ HOME_ENTRIES-1:0]             dirty_wr_q,
+  input logic                                     pipe_trk_evict_p2,
+  input logic                                     pipe_trk_shared_p2,
+  input logic                                     pipe_trk_sf_valid_p4,
+  input logic     [       EntryW-1:0]             pipe_trk_sf_entry_p4,
+  input logic                                     pipe_trk_sf_go_p4,
+  input logic                                     pipe_trk_evict_alloc_p4,
+  input logic     [       EntryW-1:0]             pipe_trk_evict_entry_p4,
+  input logic     [ HOME_ENTRIES-1:0]             ndr_pending_q,
+  input logic     [ HOME_ENTRIES-1:0]             drs_pending_q,
+  input logic     [ HOME_ENTRIES-1:0]             san_pending_q,
+  input logic     [ HOME_ENTRIES-1:0]             ndr_pending_next,
+  input logic     [ HOME_ENTRIES-1:0]             drs_pending_next,
+  input logic     [ HOME_ENTRIES-1:0][ HostW-1:0] host_q,
+  input logic     [ HOME_ENTRIES-1:0][  TagW-1:0] tag_q,
+  input opcode_e  [ HOME_ENTRIES-1:0]             opcode_q,
+  input logic     [ HOME_ENTRIES-1:0]             poison_q,
+  input logic     [ HOME_ENTRIES-1:0]             fresh_q,
+  input logic     [ HOME_ENTRIES-1:0][ SlotW-1:0] data_slot_next,
+  input logic                                     pipe_rsp_ndr_valid,
+  input ndr_msg_t                                 pipe_rsp_ndr,
+  input logic     [    NUM_HOSTS-1:0]             rsp_pipe_ndr_ready,
+  input logic                                     pipe_rsp_drs_valid,
+  input drs_msg_t                                 pipe_rsp_drs,
+  input logic     [    NUM_HOSTS-1:0]             rsp_pipe_drs_ready,
+  input logic                                     trk_pipe_replay_sf_done_p2,
+  input logic                                     trk_pipe_replay_write_p2,
+  input logic                                     trk_pipe_replay_poison_p2,
+  input logic                                     trk_pipe_replay_evict_p2,
+  input logic                                     trk_pipe_replay_fresh_p2,
+  input logic     [TrackerIndexW-1:0]             trk_pipe_replay_wbuf_p2
 );
 
   localparam logic [3:0] StateIssued = 4'd4;
   localparam logic [3:0] StateDone = 4'd6;
   localparam logic [3:0] StateDenied = 4'd7;
 
-  logic [      CountW-1:0] busy_count_q;
-  logic [      CountW-1:0] free_pop;
-  logic [      CountW-1:0] freed_pop;
-  logic [             1:0] responses_q  [HOME_ENTRIES];
-  logic [             1:0] media_ops_q  [HOME_ENTRIES];
-  logic [HOME_ENTRIES-1:0] responded;
-  logic [HOME_ENTRIES-1:0] issued;
-  logic [HOME_ENTRIES-1:0] allocated;
-  logic [HOME_ENTRIES-1:0] had_dirty_q;
-  logic [HOME_ENTRIES-1:0] over_answered;
-  logic [HOME_ENTRIES-1:0] freed_unanswered;
-  logic [HOME_ENTRIES-1:0] over_issued;
-  logic [      CountW-1:0] free_req_pop;
-  logic                    chain_ok;
-  logic                    tails_ok;
-  logic [HOME_ENTRIES-1:0] pointed;
-  bit                      tail_lines   [logic [LINE_W-1:0]];
+  logic [      CountW-1:0]      busy_count_q;
+  logic [      CountW-1:0]      free_pop;
+  logic [      CountW-1:0]      freed_pop;
+  logic [HOME_ENTRIES-1:0][1:0] responses_q;
+  logic [HOME_ENTRIES-1:0][1:0] media_ops_q;
+  logic [HOME_ENTRIES-1:0]      responded;
+  logic [HOME_ENTRIES-1:0]      issued;
+  logic [HOME_ENTRIES-1:0]      allocated;
+  logic [HOME_ENTRIES-1:0]      had_dirty_q;
+  logic [HOME_ENTRIES-1:0]      over_answered;
+  logic [HOME_ENTRIES-1:0]      freed_unanswered;
+  logic [HOME_ENTRIES-1:0]      over_issued;
+  logic [      CountW-1:0]      free_req_pop;
+  logic                         chain_ok;
+  logic                         tails_ok;
+  logic [HOME_ENTRIES-1:0]      pointed;
+  bit                           tail_lines       [logic [LINE_W-1:0]];
 
   // Lowest entry of a flag vector, for the messages
   function automatic int lowest_entry(logic [HOME_ENTRIES-1:0] flags);
@@ -251,8 +251,7 @@ module lpc_tracker_chk
 
   a_response_at_free :
   assert property (@(posedge clk) disable iff (!rst_n) freed_unanswered == '0)
-  else $error("%m: entry %0d freed without exactly one response",
-              lowest_entry(freed_unanswered));
+  else $error("%m: entry %0d freed without exactly one response", lowest_entry(freed_unanswered));
 
   a_one_media_op :
   assert property (@(posedge clk) disable iff (!rst_n) over_issued == '0)
@@ -301,13 +300,11 @@ module lpc_tracker_chk
 
   // The response pick reads the pending flags one cycle ahead
   a_ndr_pending_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ##1 ndr_pending_q == $past(ndr_pending_next))
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ndr_pending_q == $past(ndr_pending_next))
   else $error("%m: NDR pending flags differ from those of the cycle before");
 
   a_drs_pending_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ##1 drs_pending_q == $past(drs_pending_next))
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 drs_pending_q == $past(drs_pending_next))
   else $error("%m: DRS pending flags differ from those of the cycle before");
 
   // A local response names one pending entry of its host, and one is sent
@@ -341,16 +338,18 @@ module lpc_tracker_chk
   end
 
   a_ndr_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ndr_grant_ok && $onehot0(ndr_grant) && (pipe_rsp_ndr_valid == (ndr_grant != '0)))
-  else $error("%m: NDR for host %0d does not name one pending entry of that host",
-              pipe_rsp_ndr.host);
+  assert property (@(posedge clk) disable iff (!rst_n) ndr_grant_ok && $onehot0(
+    ndr_grant
+  ) && (pipe_rsp_ndr_valid == (ndr_grant != '0)))
+  else
+    $error("%m: NDR for host %0d does not name one pending entry of that host", pipe_rsp_ndr.host);
 
   a_drs_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    drs_grant_ok && $onehot0(drs_grant) && (pipe_rsp_drs_valid == (drs_grant != '0)))
-  else $error("%m: DRS for host %0d does not name one pending entry of that host",
-              pipe_rsp_drs.host);
+  assert property (@(posedge clk) disable iff (!rst_n) drs_grant_ok && $onehot0(
+    drs_grant
+  ) && (pipe_rsp_drs_valid == (drs_grant != '0)))
+  else
+    $error("%m: DRS for host %0d does not name one pending entry of that host", pipe_rsp_drs.host);
 
   a_ndr_sent :
   assert property (@(posedge clk) disable iff (!rst_n) ndr_ready_vec != '0 |-> pipe_rsp_ndr_valid)
@@ -379,9 +378,9 @@ module lpc_tracker_chk
 
   // P2 reads the replay flags from a register loaded at P1, so they must equal
   // the state of the entry at P2
-  logic [SlotW-1:0]         data_slot_q [HOME_ENTRIES];
-  logic [TrackerIndexW-1:0] replay_wbuf;
-  logic                     replay_at_p2;
+  logic [ HOME_ENTRIES-1:0][SlotW-1:0] data_slot_q;
+  logic [TrackerIndexW-1:0]            replay_wbuf;
+  logic                                replay_at_p2;
 
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
@@ -405,7 +404,7 @@ module lpc_tracker_chk
       trk_pipe_replay_evict_p2 == evict_q[pipe_trk_replay_entry_p2] &&
       trk_pipe_replay_fresh_p2 == fresh_q[pipe_trk_replay_entry_p2] &&
       trk_pipe_replay_wbuf_p2 == replay_wbuf)
-  else $error("%m: replay flags of entry %0d at P2 differ from its state",
-              pipe_trk_replay_entry_p2);
+  else
+    $error("%m: replay flags of entry %0d at P2 differ from its state", pipe_trk_replay_entry_p2);
 
 endmodule

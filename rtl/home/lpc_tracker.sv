@@ -120,139 +120,139 @@ module lpc_tracker
   localparam int unsigned NumBanks = (HomeEntries + BankEntries - 1) / BankEntries;
 
   // Control state, held in the banks
-  trk_state_e                     state_q            [HomeEntries];
-  logic       [  HomeEntries-1:0] tail_q;
-  logic       [  HomeEntries-1:0] has_next_q;
-  logic       [       EntryW-1:0] next_q             [HomeEntries];
-  logic       [  HomeEntries-1:0] fwd_pending_q;
-  logic       [  HomeEntries-1:0] fwd_succ_q;
-  logic       [  HomeEntries-1:0] next_forwarded_q;
-  logic       [  HomeEntries-1:0] ndr_pending_q;
-  logic       [  HomeEntries-1:0] drs_pending_q;
-  logic       [  HomeEntries-1:0] san_pending_q;
-  logic       [  HomeEntries-1:0] error_q;
-  logic       [  HomeEntries-1:0] sf_done_q;
-  logic       [  HomeEntries-1:0] evict_q;
-  logic       [  HomeEntries-1:0] fresh_q;
-  logic       [  HomeEntries-1:0] dirty_wr_q;
-  logic       [  HomeEntries-1:0] poison_q;
+  trk_state_e [  HomeEntries-1:0]             state_q;
+  logic       [  HomeEntries-1:0]             tail_q;
+  logic       [  HomeEntries-1:0]             has_next_q;
+  logic       [  HomeEntries-1:0][EntryW-1:0] next_q;
+  logic       [  HomeEntries-1:0]             fwd_pending_q;
+  logic       [  HomeEntries-1:0]             fwd_succ_q;
+  logic       [  HomeEntries-1:0]             next_forwarded_q;
+  logic       [  HomeEntries-1:0]             ndr_pending_q;
+  logic       [  HomeEntries-1:0]             drs_pending_q;
+  logic       [  HomeEntries-1:0]             san_pending_q;
+  logic       [  HomeEntries-1:0]             error_q;
+  logic       [  HomeEntries-1:0]             sf_done_q;
+  logic       [  HomeEntries-1:0]             evict_q;
+  logic       [  HomeEntries-1:0]             fresh_q;
+  logic       [  HomeEntries-1:0]             dirty_wr_q;
+  logic       [  HomeEntries-1:0]             poison_q;
 
   // Control state of the next cycle
-  logic       [  HomeEntries-1:0] ndr_pending_next;
-  logic       [  HomeEntries-1:0] drs_pending_next;
-  logic       [  HomeEntries-1:0] sf_done_next;
-  logic       [  HomeEntries-1:0] dirty_wr_next;
-  logic       [  HomeEntries-1:0] poison_next;
-  logic       [  HomeEntries-1:0] evict_next;
-  logic       [  HomeEntries-1:0] fresh_next;
+  logic       [  HomeEntries-1:0]             ndr_pending_next;
+  logic       [  HomeEntries-1:0]             drs_pending_next;
+  logic       [  HomeEntries-1:0]             sf_done_next;
+  logic       [  HomeEntries-1:0]             dirty_wr_next;
+  logic       [  HomeEntries-1:0]             poison_next;
+  logic       [  HomeEntries-1:0]             evict_next;
+  logic       [  HomeEntries-1:0]             fresh_next;
 
   // Replay flags of the op in P2
-  logic                           replay_sf_done_q;
-  logic                           replay_write_q;
-  logic                           replay_poison_q;
-  logic                           replay_evict_q;
-  logic                           replay_fresh_q;
-  logic       [TrackerIndexW-1:0] replay_wbuf_q;
-  logic       [TrackerIndexW-1:0] replay_wbuf_d;
+  logic                                       replay_sf_done_q;
+  logic                                       replay_write_q;
+  logic                                       replay_poison_q;
+  logic                                       replay_evict_q;
+  logic                                       replay_fresh_q;
+  logic       [TrackerIndexW-1:0]             replay_wbuf_q;
+  logic       [TrackerIndexW-1:0]             replay_wbuf_d;
 
   // Snoop-filter release events
-  logic                           sf_rel_valid;
-  logic                           sf_rel_next_valid;
-  logic                           bi_rel_valid;
-  logic                           bi_rel_next_valid;
-  logic                           bi_take_dirty;
-  logic                           evict_free_valid_d;
-  logic       [       EntryW-1:0] evict_free_entry_d;
-  logic                           evict_free_valid_q;
-  logic       [       EntryW-1:0] evict_free_entry_q;
+  logic                                       sf_rel_valid;
+  logic                                       sf_rel_next_valid;
+  logic                                       bi_rel_valid;
+  logic                                       bi_rel_next_valid;
+  logic                                       bi_take_dirty;
+  logic                                       evict_free_valid_d;
+  logic       [       EntryW-1:0]             evict_free_entry_d;
+  logic                                       evict_free_valid_q;
+  logic       [       EntryW-1:0]             evict_free_entry_q;
 
   // Payload, written at allocation and held in the banks
-  logic       [        HostW-1:0] host_q             [HomeEntries];
-  logic       [         TagW-1:0] tag_q              [HomeEntries];
-  opcode_e                        opcode_q           [HomeEntries];
-  meta_e                          meta_q             [HomeEntries];
-  logic       [       LINE_W-1:0] line_q             [HomeEntries];
-  bg_kind_e                       bg_kind_q          [HomeEntries];
-  logic       [  HomeEntries-1:0] background_q;
-  logic       [  HomeEntries-1:0] fwd_source_q;
-  logic       [  HomeEntries-1:0] shared_q;
+  logic       [  HomeEntries-1:0][ HostW-1:0] host_q;
+  logic       [  HomeEntries-1:0][  TagW-1:0] tag_q;
+  opcode_e    [  HomeEntries-1:0]             opcode_q;
+  meta_e      [  HomeEntries-1:0]             meta_q;
+  logic       [  HomeEntries-1:0][LINE_W-1:0] line_q;
+  bg_kind_e   [  HomeEntries-1:0]             bg_kind_q;
+  logic       [  HomeEntries-1:0]             background_q;
+  logic       [  HomeEntries-1:0]             fwd_source_q;
+  logic       [  HomeEntries-1:0]             shared_q;
 
-  logic       [  HomeEntries-1:0] free_vec;
-  logic       [  HomeEntries-1:0] free_req_vec;
-  logic       [  HomeEntries-1:0] ready_vec;
-  logic       [  HomeEntries-1:0] denied_vec;
+  logic       [  HomeEntries-1:0]             free_vec;
+  logic       [  HomeEntries-1:0]             free_req_vec;
+  logic       [  HomeEntries-1:0]             ready_vec;
+  logic       [  HomeEntries-1:0]             denied_vec;
 
   // Completion events
-  logic                           rd_valid;
-  logic       [       EntryW-1:0] rd_entry;
-  logic                           wr_seen;
-  logic       [TrackerIndexW-1:0] wr_index;
-  logic                           wr_valid;
-  logic                           data_valid;
-  logic       [        SlotW-1:0] data_slot;
-  logic       [       EntryW-1:0] data_owner_q       [ BiReqSlots];
-  logic                           data_free_valid_q;
-  logic       [        SlotW-1:0] data_free_slot_q;
-  logic       [       EntryW-1:0] wr_entry;
-  logic                           wr_error;
-  logic                           fwd_done_valid;
-  logic       [       EntryW-1:0] fwd_done_entry;
-  logic                           derived_valid_q;
-  logic       [       EntryW-1:0] derived_entry_q;
-  logic                           derived_valid_d;
-  logic       [       EntryW-1:0] derived_entry_d;
+  logic                                       rd_valid;
+  logic       [       EntryW-1:0]             rd_entry;
+  logic                                       wr_seen;
+  logic       [TrackerIndexW-1:0]             wr_index;
+  logic                                       wr_valid;
+  logic                                       data_valid;
+  logic       [        SlotW-1:0]             data_slot;
+  logic       [   BiReqSlots-1:0][EntryW-1:0] data_owner_q;
+  logic                                       data_free_valid_q;
+  logic       [        SlotW-1:0]             data_free_slot_q;
+  logic       [       EntryW-1:0]             wr_entry;
+  logic                                       wr_error;
+  logic                                       fwd_done_valid;
+  logic       [       EntryW-1:0]             fwd_done_entry;
+  logic                                       derived_valid_q;
+  logic       [       EntryW-1:0]             derived_entry_q;
+  logic                                       derived_valid_d;
+  logic       [       EntryW-1:0]             derived_entry_d;
 
-  logic                           rd_next_valid;
-  logic                           rd_fail_valid;
-  logic                           rd_fail_next_valid;
-  logic                           wr_next_valid;
-  logic                           wr_next_forwarded;
-  logic                           wr_next_wake_valid;
-  logic                           derived_next_valid;
+  logic                                       rd_next_valid;
+  logic                                       rd_fail_valid;
+  logic                                       rd_fail_next_valid;
+  logic                                       wr_next_valid;
+  logic                                       wr_next_forwarded;
+  logic                                       wr_next_wake_valid;
+  logic                                       derived_next_valid;
 
   // Entries named by each event, in the order of priority of the banks
-  logic       [  HomeEntries-1:0] alloc_sel;
-  logic       [  HomeEntries-1:0] link_sel;
-  logic       [  HomeEntries-1:0] replay_sel;
-  logic       [  HomeEntries-1:0] replay_next_sel;
-  logic       [  HomeEntries-1:0] load_sel;
-  logic       [  HomeEntries-1:0] sf_sel;
-  logic       [  HomeEntries-1:0] evict_sel;
-  logic       [  HomeEntries-1:0] hand_sel;
-  logic       [  HomeEntries-1:0] bi_sel;
-  logic       [  HomeEntries-1:0] wake_sel;
-  logic       [  HomeEntries-1:0] sf_rel_sel;
-  logic       [  HomeEntries-1:0] data_sel;
-  logic       [  HomeEntries-1:0] rd_sel;
-  logic       [  HomeEntries-1:0] wr_sel;
-  logic       [  HomeEntries-1:0] derived_sel;
-  logic       [  HomeEntries-1:0] fwd_done_sel;
+  logic       [  HomeEntries-1:0]             alloc_sel;
+  logic       [  HomeEntries-1:0]             link_sel;
+  logic       [  HomeEntries-1:0]             replay_sel;
+  logic       [  HomeEntries-1:0]             replay_next_sel;
+  logic       [  HomeEntries-1:0]             load_sel;
+  logic       [  HomeEntries-1:0]             sf_sel;
+  logic       [  HomeEntries-1:0]             evict_sel;
+  logic       [  HomeEntries-1:0]             hand_sel;
+  logic       [  HomeEntries-1:0]             bi_sel;
+  logic       [  HomeEntries-1:0]             wake_sel;
+  logic       [  HomeEntries-1:0]             sf_rel_sel;
+  logic       [  HomeEntries-1:0]             data_sel;
+  logic       [  HomeEntries-1:0]             rd_sel;
+  logic       [  HomeEntries-1:0]             wr_sel;
+  logic       [  HomeEntries-1:0]             derived_sel;
+  logic       [  HomeEntries-1:0]             fwd_done_sel;
 
   // P2 decision
-  logic                           pred_release_now;
-  logic                           pred_live;
-  logic                           new_host_read;
-  logic                           alloc_ok;
-  logic                           link;
-  logic                           fwd_now;
-  logic                           fwd_later;
-  logic                           replay_fwd;
-  logic       [     MaxHosts-1:0] fwd_room_all;
-  logic                           new_fwd_room;
-  logic                           replay_fwd_room;
+  logic                                       pred_release_now;
+  logic                                       pred_live;
+  logic                                       new_host_read;
+  logic                                       alloc_ok;
+  logic                                       link;
+  logic                                       fwd_now;
+  logic                                       fwd_later;
+  logic                                       replay_fwd;
+  logic       [     MaxHosts-1:0]             fwd_room_all;
+  logic                                       new_fwd_room;
+  logic                                       replay_fwd_room;
 
   // Forward register
-  logic                           fwd_go_q;
-  logic       [       EntryW-1:0] fwd_src_q;
-  logic       [       EntryW-1:0] fwd_dst_q;
+  logic                                       fwd_go_q;
+  logic       [       EntryW-1:0]             fwd_src_q;
+  logic       [       EntryW-1:0]             fwd_dst_q;
 
   // Response pick, replay head and free count
-  logic       [  HomeEntries-1:0] ndr_grant;
-  logic       [  HomeEntries-1:0] drs_grant;
-  logic       [  HomeEntries-1:0] san_grant;
-  logic       [       EntryW-1:0] replay_index;
-  logic                           replay_load;
-  logic       [        LoadW-1:0] load_q;
+  logic       [  HomeEntries-1:0]             ndr_grant;
+  logic       [  HomeEntries-1:0]             drs_grant;
+  logic       [  HomeEntries-1:0]             san_grant;
+  logic       [       EntryW-1:0]             replay_index;
+  logic                                       replay_load;
+  logic       [        LoadW-1:0]             load_q;
 
   // Decode the state vectors
   always_comb begin
@@ -546,14 +546,6 @@ module lpc_tracker
                                                                            BankEntries;
     localparam int unsigned Last = First + Count - 1;
 
-    trk_state_e              bank_state_q  [Count];
-    logic       [EntryW-1:0] bank_next_q   [Count];
-    logic       [ HostW-1:0] bank_host_q   [Count];
-    logic       [  TagW-1:0] bank_tag_q    [Count];
-    opcode_e                 bank_opcode_q [Count];
-    meta_e                   bank_meta_q   [Count];
-    logic       [LINE_W-1:0] bank_line_q   [Count];
-    bg_kind_e                bank_bg_kind_q[Count];
 
     lpc_tracker_bank #(
       .HOME_ENTRIES(HomeEntries),
@@ -602,10 +594,10 @@ module lpc_tracker
       .ndr_grant              (ndr_grant[Last:First]),
       .drs_grant              (drs_grant[Last:First]),
       .san_grant              (san_grant[Last:First]),
-      .state_q                (bank_state_q),
+      .state_q                (state_q[Last:First]),
       .tail_q                 (tail_q[Last:First]),
       .has_next_q             (has_next_q[Last:First]),
-      .next_q                 (bank_next_q),
+      .next_q                 (next_q[Last:First]),
       .fwd_pending_q          (fwd_pending_q[Last:First]),
       .fwd_succ_q             (fwd_succ_q[Last:First]),
       .next_forwarded_q       (next_forwarded_q[Last:First]),
@@ -627,28 +619,15 @@ module lpc_tracker
       .evict_next             (evict_next[Last:First]),
       .fresh_next             (fresh_next[Last:First]),
       .data_slot_next         (data_slot_next[Last:First]),
-      .host_q                 (bank_host_q),
-      .tag_q                  (bank_tag_q),
-      .opcode_q               (bank_opcode_q),
-      .meta_q                 (bank_meta_q),
-      .line_q                 (bank_line_q),
-      .bg_kind_q              (bank_bg_kind_q),
+      .host_q                 (host_q[Last:First]),
+      .tag_q                  (tag_q[Last:First]),
+      .opcode_q               (opcode_q[Last:First]),
+      .meta_q                 (meta_q[Last:First]),
+      .line_q                 (line_q[Last:First]),
+      .bg_kind_q              (bg_kind_q[Last:First]),
       .background_q           (background_q[Last:First]),
       .fwd_source_q           (fwd_source_q[Last:First])
     );
-
-    // Join the arrays of the banks entry by entry, because Verilator 5.052
-    // stopped with an internal error on unpacked slices in a 2,048-entry home
-    for (genvar e = 0; e < Count; e++) begin : g_entry
-      assign state_q[First+e]   = bank_state_q[e];
-      assign next_q[First+e]    = bank_next_q[e];
-      assign host_q[First+e]    = bank_host_q[e];
-      assign tag_q[First+e]     = bank_tag_q[e];
-      assign opcode_q[First+e]  = bank_opcode_q[e];
-      assign meta_q[First+e]    = bank_meta_q[e];
-      assign line_q[First+e]    = bank_line_q[e];
-      assign bg_kind_q[First+e] = bank_bg_kind_q[e];
-    end
   end
 
   // Register the central events

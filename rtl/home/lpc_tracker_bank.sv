@@ -64,23 +64,23 @@ module lpc_tracker_bank
   input logic [BANK_ENTRIES-1:0] san_grant,
 
   // Control state
-  output trk_state_e                    state_q         [BANK_ENTRIES],
-  output logic       [BANK_ENTRIES-1:0] tail_q,
-  output logic       [BANK_ENTRIES-1:0] has_next_q,
-  output logic       [      EntryW-1:0] next_q          [BANK_ENTRIES],
-  output logic       [BANK_ENTRIES-1:0] fwd_pending_q,
-  output logic       [BANK_ENTRIES-1:0] fwd_succ_q,
-  output logic       [BANK_ENTRIES-1:0] next_forwarded_q,
-  output logic       [BANK_ENTRIES-1:0] ndr_pending_q,
-  output logic       [BANK_ENTRIES-1:0] drs_pending_q,
-  output logic       [BANK_ENTRIES-1:0] san_pending_q,
-  output logic       [BANK_ENTRIES-1:0] error_q,
-  output logic       [BANK_ENTRIES-1:0] sf_done_q,
-  output logic       [BANK_ENTRIES-1:0] evict_q,
-  output logic       [BANK_ENTRIES-1:0] fresh_q,
-  output logic       [BANK_ENTRIES-1:0] dirty_wr_q,
-  output logic       [BANK_ENTRIES-1:0] poison_q,
-  output logic       [BANK_ENTRIES-1:0] trk_fw_freed,
+  output trk_state_e [BANK_ENTRIES-1:0]             state_q,
+  output logic       [BANK_ENTRIES-1:0]             tail_q,
+  output logic       [BANK_ENTRIES-1:0]             has_next_q,
+  output logic       [BANK_ENTRIES-1:0][EntryW-1:0] next_q,
+  output logic       [BANK_ENTRIES-1:0]             fwd_pending_q,
+  output logic       [BANK_ENTRIES-1:0]             fwd_succ_q,
+  output logic       [BANK_ENTRIES-1:0]             next_forwarded_q,
+  output logic       [BANK_ENTRIES-1:0]             ndr_pending_q,
+  output logic       [BANK_ENTRIES-1:0]             drs_pending_q,
+  output logic       [BANK_ENTRIES-1:0]             san_pending_q,
+  output logic       [BANK_ENTRIES-1:0]             error_q,
+  output logic       [BANK_ENTRIES-1:0]             sf_done_q,
+  output logic       [BANK_ENTRIES-1:0]             evict_q,
+  output logic       [BANK_ENTRIES-1:0]             fresh_q,
+  output logic       [BANK_ENTRIES-1:0]             dirty_wr_q,
+  output logic       [BANK_ENTRIES-1:0]             poison_q,
+  output logic       [BANK_ENTRIES-1:0]             trk_fw_freed,
 
   // Control state of the next cycle, read by the response pick and the
   // replay flags so that they start from flops
@@ -94,35 +94,35 @@ module lpc_tracker_bank
   output logic [BANK_ENTRIES-1:0][SlotW-1:0] data_slot_next,
 
   // Payload
-  output logic     [       HostW-1:0] host_q      [BANK_ENTRIES],
-  output logic     [        TagW-1:0] tag_q       [BANK_ENTRIES],
-  output opcode_e                     opcode_q    [BANK_ENTRIES],
-  output meta_e                       meta_q      [BANK_ENTRIES],
-  output logic     [      LINE_W-1:0] line_q      [BANK_ENTRIES],
-  output bg_kind_e                    bg_kind_q   [BANK_ENTRIES],
-  output logic     [BANK_ENTRIES-1:0] background_q,
-  output logic     [BANK_ENTRIES-1:0] fwd_source_q
+  output logic     [BANK_ENTRIES-1:0][ HostW-1:0] host_q,
+  output logic     [BANK_ENTRIES-1:0][  TagW-1:0] tag_q,
+  output opcode_e  [BANK_ENTRIES-1:0]             opcode_q,
+  output meta_e    [BANK_ENTRIES-1:0]             meta_q,
+  output logic     [BANK_ENTRIES-1:0][LINE_W-1:0] line_q,
+  output bg_kind_e [BANK_ENTRIES-1:0]             bg_kind_q,
+  output logic     [BANK_ENTRIES-1:0]             background_q,
+  output logic     [BANK_ENTRIES-1:0]             fwd_source_q
 );
 
-  trk_state_e                    state_d          [BANK_ENTRIES];
-  logic       [BANK_ENTRIES-1:0] tail_d;
-  logic       [BANK_ENTRIES-1:0] has_next_d;
-  logic       [      EntryW-1:0] next_d           [BANK_ENTRIES];
-  logic       [BANK_ENTRIES-1:0] fwd_pending_d;
-  logic       [BANK_ENTRIES-1:0] fwd_succ_d;
-  logic       [BANK_ENTRIES-1:0] next_forwarded_d;
-  logic       [BANK_ENTRIES-1:0] ndr_pending_d;
-  logic       [BANK_ENTRIES-1:0] drs_pending_d;
-  logic       [BANK_ENTRIES-1:0] san_pending_d;
-  logic       [BANK_ENTRIES-1:0] error_d;
-  logic       [BANK_ENTRIES-1:0] sf_done_d;
-  logic       [BANK_ENTRIES-1:0] evict_d;
-  logic       [BANK_ENTRIES-1:0] fresh_d;
-  logic       [BANK_ENTRIES-1:0] dirty_wr_d;
-  logic       [BANK_ENTRIES-1:0] poison_d;
-  logic       [BANK_ENTRIES-1:0] update;
-  logic       [BANK_ENTRIES-1:0] data_slot_write;
-  logic       [       SlotW-1:0] data_slot_q      [BANK_ENTRIES];
+  trk_state_e [BANK_ENTRIES-1:0]             state_d;
+  logic       [BANK_ENTRIES-1:0]             tail_d;
+  logic       [BANK_ENTRIES-1:0]             has_next_d;
+  logic       [BANK_ENTRIES-1:0][EntryW-1:0] next_d;
+  logic       [BANK_ENTRIES-1:0]             fwd_pending_d;
+  logic       [BANK_ENTRIES-1:0]             fwd_succ_d;
+  logic       [BANK_ENTRIES-1:0]             next_forwarded_d;
+  logic       [BANK_ENTRIES-1:0]             ndr_pending_d;
+  logic       [BANK_ENTRIES-1:0]             drs_pending_d;
+  logic       [BANK_ENTRIES-1:0]             san_pending_d;
+  logic       [BANK_ENTRIES-1:0]             error_d;
+  logic       [BANK_ENTRIES-1:0]             sf_done_d;
+  logic       [BANK_ENTRIES-1:0]             evict_d;
+  logic       [BANK_ENTRIES-1:0]             fresh_d;
+  logic       [BANK_ENTRIES-1:0]             dirty_wr_d;
+  logic       [BANK_ENTRIES-1:0]             poison_d;
+  logic       [BANK_ENTRIES-1:0]             update;
+  logic       [BANK_ENTRIES-1:0]             data_slot_write;
+  logic       [BANK_ENTRIES-1:0][ SlotW-1:0] data_slot_q;
 
   // Next entry state. Each entry has a process of its own, because Yosys took
   // over half an hour to convert one process for a bank of 510 entries. Each

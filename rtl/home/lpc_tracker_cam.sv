@@ -13,7 +13,7 @@ module lpc_tracker_cam
 
   // Entry state of the tracker
   input logic [HomeEntries-1:0] tail_q,
-  input logic [     LINE_W-1:0] line_q      [HomeEntries],
+  input logic [HomeEntries-1:0][LINE_W-1:0] line_q,
   input logic [HomeEntries-1:0] free_req_vec,
 
   // Hazard compare at P0, reduced at P1

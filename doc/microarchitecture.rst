@@ -1,10 +1,9 @@
 Lena-PMC microarchitecture
 ==========================
 
-This document fixes the boundaries between the units of Lena-PMC. The
-externally visible behaviour is in the interface specification
-(``doc/interface.rst``). The payload types named here are the packed structs of
-``rtl/lpc_pkg.sv``.
+Lena-PMC is split into units whose boundaries are fixed here. The behaviour
+seen at the ports and registers is given in the interface specification. The
+payload types named below are the packed structs of the package ``lpc_pkg``.
 
 Unit map
 --------

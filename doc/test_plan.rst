@@ -214,11 +214,12 @@ home_stall              one stalled home and a host's requests to the other home
 reset_traffic           reset in mid-traffic and accesses in the first cycles after
                         it, a second reset during the zeroing
 random                  random traffic with random media and host settings
-perf_read               read throughput of 4 hosts at 8 ways and 256 B, printed as
-                        a measurement against 3.6 lines per cycle
-perf_mix                the same with a 2:1 read-to-write mix, against 3.2
-latency                 uncontended read latency, REQ to AR and R to DRS, against 8
-                        and 5 cycles
+perf_read               read throughput of 4 hosts at 8 ways and 256 B, printed
+                        beside its target in the interface specification,
+                        section Performance
+perf_mix                the same with a 2:1 read-to-write mix, beside its target
+latency                 uncontended read latency, REQ to AR and R to DRS, beside
+                        the budgets of the same section
 default_build           the ``stock`` build while its reset zeroing runs: build
                         registers, every extent SANITIZING and refused by
                         ADD_EXTENT, decoder commits and refusals at the 256 MB extent

@@ -1,6 +1,6 @@
 // Lena-PMC reference model and scoreboard
 
-// The helper classes share this file with the model, and Verilator lint flags
+// The support classes share this file with the model, and Verilator lint flags
 // class members and unneeded API arguments as unused or undriven.
 /* verilator lint_off DECLFILENAME */
 /* verilator lint_off UNUSEDSIGNAL */

@@ -1,4 +1,4 @@
-// Snoop-filter test helpers
+// Snoop-filter test tasks
 
   // Media transfers of one watched line, and every B of its port
   int     sf_watch_port = -1;

@@ -325,7 +325,7 @@ module tb_sf
   pipe_op_t stage_p0, stage_p1, stage_p2, stage_p3, stage_p4;
   pipe_op_t rsp_queue[$];
 
-  // Host agents
+  // Host models
   typedef struct {
     longint due;
     int     host;
@@ -631,7 +631,7 @@ module tb_sf
   endfunction
 
   // ------------------------------------------------------------------
-  // BI slot helpers
+  // BI slot functions
   // ------------------------------------------------------------------
 
   function automatic int free_count(bit evict);
@@ -688,7 +688,7 @@ module tb_sf
   endfunction
 
   // ------------------------------------------------------------------
-  // Tracker helpers
+  // Tracker functions
   // ------------------------------------------------------------------
 
   function automatic entry_t blank_entry();
@@ -828,7 +828,7 @@ module tb_sf
     return op;
   endfunction
 
-  // Host agent answer to one BIREQ
+  // Answer one BIREQ as a host
   function automatic void host_answer(int host, int slot);
     answer_t a;
     a.host   = host;
@@ -1564,7 +1564,7 @@ module tb_sf
   end
 
   // ------------------------------------------------------------------
-  // Test helpers
+  // Test tasks
   // ------------------------------------------------------------------
 
   task automatic idle(int cycles);

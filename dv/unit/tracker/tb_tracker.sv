@@ -1215,7 +1215,7 @@ module tb_tracker
     endcase
   endfunction
 
-  // Design review, first review 2: a forwarded read must not let the next write pass its source
+  // Keep a forwarded read from letting the next write pass its source
   task automatic test_forward_chain();
     int w1;
     int r1;
@@ -1277,7 +1277,7 @@ module tb_tracker
     fwd_room_pct = 85;
   endtask
 
-  // Design review, first review 5: the tail is released in each cycle between compare and link
+  // Release the tail in each cycle between compare and link
   task automatic test_release_bypass();
     $display("[%0d] directed: tail released around the link of a new op", cycle);
     for (int d = 0; d < 6; d++) begin
@@ -1298,7 +1298,7 @@ module tb_tracker
     end
   endtask
 
-  // Design review, first review 13: a read frees its entry once its data is in the read buffer.
+  // Free an entry once its read data is buffered
   // Every request entry of the home is filled with a read held at media, one line each.
   task automatic test_read_free();
     int ids[$];

@@ -98,7 +98,7 @@ var
   san_busy : boolean;
   san_line : line_t;
 
--- Helpers
+-- Functions
 
 function corrupt() : value_t;
 begin

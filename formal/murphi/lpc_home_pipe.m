@@ -115,7 +115,7 @@ var
   latest  : array [line_t] of value_t;
   issued  : 0..MAX_WRITES;
 
--- Helpers
+-- Functions
 
 procedure clear_op(var o : op_t);
 begin

@@ -100,7 +100,7 @@ without wire load.
 | Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry), 717,208 cells, 80 macros, 110,287 um2 | `make synth SYNTH_BUILD=reduced` |
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
-| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes with the read word held in the wrappers, ports at 30% of the cycle | at least 0 ps, and no path made longer by the hold | `lpc_data_buf` +414.3 ps, `lpc_snoop_filter` +590.3 ps, `lpc_capacity` +782.6 ps, no worst path longer, paths out of the macros up to 95 ps longer (known issue 22, implementation chapter, section RAM wrappers) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
+| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation chapter, section RAM wrappers) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
 | SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 176 s wall and 343 s CPU on eight cores, longest `home_order` 170 s (commit 32d0ef3) | `make formal` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 32d0ef3) | `make mutants` in `.ci/run` |
 | Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,045 s (17 minutes), every target passed (commit 32d0ef3, beside a layout on two of the cores) | `.ci/run` |
@@ -117,7 +117,8 @@ reduced build, with setup slack at the slow corner and hold slack at the fast
 corner. The rows of `lpc_home_level`, `lpc_tracker_count`, `lpc_home_quota`,
 `lpc_home_arb` and `lpc_data_buf` come from commit 2bf3c7a (the data buffer's
 placement from cf73643), `lpc_tracker_bank` from 18bdca7, and the crossbar and
-tag-table attempts from ebfbe86. A stale row must be laid out again, because
+tag-table attempts from ebfbe86, and the rows of `lpc_home_rsp`, the crossbar
+column and row, `lpc_ras` and `lpc_tracker_rsp` from 12876ad. A stale row must be laid out again, because
 the unit's sizes or RTL changed after it (implementation chapter, section
 Layout results).
 
@@ -126,7 +127,7 @@ Layout results).
 | `lpc_reset_sync` | 1 | 5 alone | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | clean |
 | `lpc_home_level` | 2 | 373 alone | 720 | 0 | 185 | +1,504.2 | +8.5 | 769 | 0 | clean |
 | `lpc_tracker_count` | 2 | 481 alone | 605 | 0 | 164 | +1,484.8 | +15.0 | 673 | 0 | clean |
-| `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean |
+| `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean, stale |
 | `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | clean, stale |
 | `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean, stale |
 | `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
@@ -142,18 +143,18 @@ Layout results).
 | `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean, stale |
 | `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale |
 | `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean, stale |
-| `lpc_tracker_bank` | 8 | 8,691 alone | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | clean |
-| `lpc_home_rsp` | 2 | 8,283 | | | | | | | | not run |
+| `lpc_tracker_bank` | 8 | 8,691 alone | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | clean, stale |
+| `lpc_home_rsp` | 2 | 8,283 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | clean |
 | `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale |
-| `lpc_tracker_rsp` | 2 | 21,668 alone | | | | | | | | not run |
+| `lpc_tracker_rsp` | 2 | 21,762 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | failed once, setup from `san_pending_q` to `home_san_done` |
 | `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale |
-| `lpc_media_read` | 2 | 18,840 alone | | | | | | | | not run |
-| `lpc_ras` | 1 | 19,358 | | | | | | | | not run |
-| `lpc_rsp_xbar` | 1 | 20,845 | | | | | | | | detail routing stopped by the memory limit at 9.9 GB, 60% into its first pass |
+| `lpc_media_read` | 2 | 43,348 | | | | | | | | not run, above the 40,000-cell limit of `make pnr` |
+| `lpc_ras` | 1 | 19,358 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | clean |
+| `lpc_rsp_xbar_column` | 2 | 11,900 in layout | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | clean |
 | `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run |
 | `lpc_media_write` | 2 | 23,892 alone | | | | | | | | not run |
 | `lpc_media_side` | 2 | 24,361 alone | | | | | | | | not run |
-| `lpc_req_xbar` | 1 | 26,395 | | | | | | | | detail routing stopped by the memory limit at 22.0 GB, 10% into its first pass |
+| `lpc_req_xbar_row` | 2 | 16,004 in layout | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | clean |
 | `lpc_tag_table` | 2 | 27,224 | | | | | | | | stopped after three detail-routing passes at 9.6 GB (17,179, 4,576 and 4,050 violations, 74 minutes on two cores) |
 | `lpc_sanitize` | 1 | 27,356 | | | | | | | | not run |
 | `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run |
@@ -238,11 +239,11 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-12. `make pnr` has laid out 22 of the 37 units of the reduced build clean, 15
-    of them stale, and 15 units are not laid out. Detail routing of both
-    crossbars was stopped by the machine's memory limit, and the wires between
-    units and the clock tree of the whole block are not timed (implementation
-    chapter, section Layout results).
+12. `make pnr` has laid out 26 of the 37 units of the reduced build clean, 17
+    of them stale. `lpc_tracker_rsp` missed setup by 33.6 ps on its first
+    attempt, `lpc_media_read` is above the cell limit, and 9 units are not laid
+    out. The wires between units and the clock tree of the whole block are not
+    timed (implementation chapter, section Layout results).
 13. The reset check of the 2bf3c7a test netlist saw X from cycle 25, from
     Icarus pessimism on tracker payload flops without reset (`host_q`). The
     d6ce02c netlists pass, but a later one can fail, and the other checks were
@@ -268,15 +269,14 @@ feature not yet built, or a weakness found by a test, a model or a review.
     figure.
 19. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
-20. House-style items still open: the unpacked array ports between
-    `lpc_tracker` and its banks, response pick and hazard compare, `use_q` and
-    `background_use_q` of `lpc_home_reserve` (loaded every cycle, the hold
-    folded into the next value), and the `count` port of `lpc_credit_tx` without a stage suffix.
+20. House-style departures still open: zero padding written as literals in
+    the register words of `lpc_regs` and `lpc_regs_dec`, load levels and RAM
+    macro sizes written as bare numbers, and about 20 comments longer than
+    labels.
 21. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
     only. The same reuse by a shared read or a writeback to a shared line,
     which the model opens only after the BIREQs of that cycle, is not run.
-22. The RAM wrappers hold every read word in a register, also for consumers
-    that use it only in the cycle after the read (the data buffers and the
-    snoop filter). Paths out of the macros are up to 95 ps longer and each data
-    buffer has about 1,100 more flops (implementation chapter, section RAM
-    wrappers).
+22. The data buffers and the snoop filter read their RAMs without the read
+    hold, which needs no read and write of one entry in the same cycle. Their
+    checkers assert that rule in every simulation, but no proof shows it for
+    the write RAM of the data buffer.

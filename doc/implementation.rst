@@ -682,6 +682,9 @@ example ``make gls GLS_STEPS="reset test_reset"``.
    * - ``GLS_JOBS``
      - 2
      - libraries built at once, and compile jobs of tb_top
+   * - ``GLS_MIXED_RUNS``
+     - 2
+     - mixed runs side by side, each on its own copy of tb_top
    * - ``GLS_TIMEOUT``
      - 14,400 s
      - each simulation

@@ -203,7 +203,9 @@ units, and each counts only its own kind. The home serves a scrub read as a
 background read that takes no read-buffer slot. ``lpc_media_dispatch`` issues
 its AR without one, drops its R beat before the read buffer and logs poison on
 it as ``ERR_SCRUB_POISON``, and the tracker frees its entry and completes it on
-``home_san_done`` without a host response. With ``FEATURE_SCRUB`` = 0 the zero
+``home_san_done`` without a host response. The tracker registers
+``home_san_done``, so a completion reaches ``lpc_sanitize`` and ``lpc_scrub``
+in the cycle after its entry is freed. With ``FEATURE_SCRUB`` = 0 the zero
 writes drive the channel directly.
 
 Error records

@@ -69,6 +69,9 @@ module lpc_tracker_rsp
   logic     [   Channels-1:0]                  channel_error;
   logic     [   Channels-1:0]                  channel_denied;
   logic                                        san_any;
+  bg_done_t                                    san_done_next;
+  logic                                        san_done_valid_q;
+  bg_done_t                                    san_done_q;
   logic     [     EntryW-1:0]                  san_arb_index;
   logic     [     EntryW-1:0]                  replay_arb_index;
   logic     [HomeEntries-1:0]                  replay_grant;
@@ -255,12 +258,28 @@ module lpc_tracker_rsp
       replay_index |= replay_grant[e] ? EntryW'(e) : '0;
     end
 
-    home_san_done.kind  = san_kind ? BG_SCRUB_READ : BG_ZERO_WRITE;
-    home_san_done.line  = LocalLineW'(san_line);
-    home_san_done.error = san_error;
+    san_done_next.kind  = san_kind ? BG_SCRUB_READ : BG_ZERO_WRITE;
+    san_done_next.line  = LocalLineW'(san_line);
+    san_done_next.error = san_error;
   end
 
-  assign home_san_done_valid = san_any;
+  // Register the background result, which crosses to the configuration block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      san_done_valid_q <= 1'b0;
+    end else begin
+      san_done_valid_q <= san_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (san_any) begin
+      san_done_q <= san_done_next;
+    end
+  end
+
+  assign home_san_done_valid = san_done_valid_q;
+  assign home_san_done       = san_done_q;
 
   // Pick the next woken entry for the replay head
   assign replay_load         = replay_any && (!head_valid_q || arb_trk_replay_pop);

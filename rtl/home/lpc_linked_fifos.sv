@@ -21,11 +21,13 @@ module lpc_linked_fifos #(
   logic [NodeW-1:0] head_q     [ KEYS];
   logic [NodeW-1:0] tail_q     [ KEYS];
   logic [ KEYS-1:0] nonempty_q;
+  logic [NodeW-1:0] pop_next;
   logic             do_pop;
   logic             pop_last;
 
   assign nonempty = nonempty_q;
   assign pop_node = head_q[pop_key];
+  assign pop_next = next_q[pop_node];
   assign do_pop   = pop_valid && nonempty_q[pop_key];
   assign pop_last = (head_q[pop_key] == tail_q[pop_key]);
 
@@ -43,7 +45,7 @@ module lpc_linked_fifos #(
           if (pop_last) begin
             nonempty_q[k] <= 1'b0;
           end else begin
-            head_q[k] <= next_q[head_q[k]];
+            head_q[k] <= pop_next;
           end
         end
         if (push_valid && (push_key == KeyW'(k))) begin

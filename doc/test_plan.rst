@@ -1,7 +1,7 @@
 Lena-PMC test plan
 ==================
 
-Lena-PMC is verified at two levels. The hardest units have testbenches of
+Lena-PMC is tested at two levels. The hardest units have testbenches of
 their own, and the whole block runs in one top-level testbench with a host
 model per host port, an AXI4 memory model per media port and an APB master.
 Every top-level run feeds the transfers at the ports to a transaction-level
@@ -9,9 +9,6 @@ reference model, which checks every response. The tests are directed or
 random on fixed seeds, start from random initial state and run with
 assertions on. ``make test`` builds and runs all of them, and a test passes
 when the simulator exits 0 and prints ``TEST PASSED``.
-
-This plan lists the tests, what each one checks and the cover points they
-must reach.
 
 Reference model and scoreboard
 ------------------------------
@@ -197,19 +194,20 @@ interleave_sweep        one decoder for every way count the build allows and eve
                         and last chunks of each window
 reads_in_flight         reads in flight at one slow media port up to the read
                         buffer size
-reads_in_flight_orders  media port 0 holds every R while reads of private lines
-                        arrive there, with random gaps, lines and meta: from one
-                        host whose quotas cover the home and whose reserve is 0,
-                        its reset value or the whole home while every other
-                        reserve is 0; from every host at the reset settings with
-                        24 reads each; and from every host with 12 writes to other
-                        lines mixed in among its 24 reads. In each case, once no AR
-                        has come for 400 cycles, exactly 64 reads (the read buffer,
-                        or the tracker when it is smaller) are outstanding at the
-                        port. A fourth case repeats the second with one host
-                        reading its first line twice: the second read waits behind
-                        the first and holds its entry and its room, so exactly 63
-                        are outstanding. Five seeds give five orders of arrival
+reads_in_flight_orders  Media port 0 holds every R while reads of private lines
+                        arrive there, with random gaps, lines and meta. The reads
+                        come from one host whose quotas cover the home and whose
+                        reserve is 0, its reset value or the whole home while every
+                        other reserve is 0, then from every host at the reset
+                        settings with 24 reads each, and then from every host with
+                        12 writes to other lines mixed in among its 24 reads. In
+                        each case, once no AR has come for 400 cycles, exactly 64
+                        reads (the read buffer, or the tracker when it is smaller)
+                        are outstanding at the port. A fourth case repeats the
+                        second with one host reading its first line twice. The
+                        second read waits behind the first and holds its entry and
+                        its room, so exactly 63 are outstanding. Five seeds give
+                        five orders of arrival.
 home_stall              one stalled home and a host's requests to the other homes
 reset_traffic           reset in mid-traffic and accesses in the first cycles after
                         it, a second reset during the zeroing
@@ -249,16 +247,16 @@ cfg_regs          reset value of every register of the map, every decoder
                   zero, write-one-to-clear of IRQ_STATUS and the irq line,
                   byte strobes, PSLVERR and zero data at every hole of the
                   map, and reset of written registers
-cfg_decoder       each commit check (alignment of base, size and DPA base;
-                  size zero, not a multiple of ways times the extent size and
-                  past the end of the port; way and granularity codes; target
-                  at NUM_MEDIA; a repeated port; HPA overlap; per-port DPA
-                  overlap, also with the ports in swapped positions), the
-                  cases that must be accepted beside them, read-only fields
-                  of a committed decoder, every row of the CONTROL table,
-                  traffic through 3-, 6- and 12-way decoders up to the last
-                  line of the window, reset of every decoder, and PSLVERR on a
-                  CONTROL write during a long uncommit
+cfg_decoder       each commit check (alignment of base, size and DPA base, a
+                  size that is zero, not a multiple of ways times the extent
+                  size or past the end of the port, way and granularity codes,
+                  a target at NUM_MEDIA, a repeated port, HPA overlap, and
+                  per-port DPA overlap, also with the ports in swapped
+                  positions), the cases that must be accepted beside them,
+                  read-only fields of a committed decoder, every row of the
+                  CONTROL table, traffic through 3-, 6- and 12-way decoders up
+                  to the last line of the window, reset of every decoder, and
+                  PSLVERR on a CONTROL write during a long uncommit
 cfg_mailbox       NOP, unknown commands, UNSUPPORTED in the minimal build,
                   every BAD_ARGUMENT and BAD_INDEX case including 32-bit
                   wrap, BAD_STATE for ADD and RELEASE with nothing changed,
@@ -309,43 +307,44 @@ figure beside its requirement.
 ==================== ============================================================
 Test                 What it checks
 ==================== ============================================================
-qos_isolation        every host's region on media port 0; hosts 1 to 3 read at
+qos_isolation        Every host's region is on media port 0. Hosts 1 to 3 read at
                      20% of port rate, first with host 0 idle and then with host
-                     0 flooding reads at full port rate and no regulator limit;
-                     each light host's 99th-percentile latency, from the cycle
-                     the read is queued at the host to its DRS, within 1.5 times
-                     its value alone (default and minimal builds)
-qos_regulation       each host regulated to 5%, 20%, 50% or 90% of a line per
-                     cycle with a request always waiting; REQ transfers in every
-                     10,000-cycle window that starts in a 22,000-cycle record,
-                     one window per cycle, within 3% of the programmed rate
+                     0 flooding reads at full port rate and no regulator limit.
+                     Each light host's 99th-percentile latency, from the cycle
+                     the read is queued at the host to its DRS, must stay within
+                     1.5 times its value alone (default and minimal builds).
+qos_regulation       Each host is regulated to 5%, 20%, 50% or 90% of a line per
+                     cycle with a request always waiting. The REQ transfers in
+                     every 10,000-cycle window that starts in a 22,000-cycle
+                     record, one window per cycle, must be within 3% of the
+                     programmed rate.
 qos_level            every load level 0 to 3 on NDR and DRS from the home
                      thresholds of either occupancy, from the regulator (k
                      requests at rate 0 leave k - 1 credits owed), and the larger
                      of the two, and level 0 when idle with reset settings
-qos_weights          four hosts flooding reads at media port 0, which takes an
-                     AR on half the cycles, with the tracker quotas beyond four
-                     entries per host shared by weight so that every host keeps
-                     reads queued at dispatch; each host's share of the reads
-                     within 5% of w(h) / (sum of w) for weights 1, 2, 4, 8 and
-                     0, 3, 1, 15 and equal weights
-qos_drs_hold         host 0 returns no response credit for the whole run while
-                     it floods reads over every home; every other host completes
-                     reads in every 1,000-cycle interval
-qos_drs_forward      host 0 returns no response credit and reads lines of a
-                     shared extent right behind host 1's full writes while host
-                     1 streams reads of its own region at the same home; host
-                     1's own reads must complete in every 1,000-cycle interval;
-                     on the minimal build the lines are not tracked, so the
-                     reads are forwarded
-qos_forward_copy     host 0 returns no response credit and reads 160 lines
-                     right behind host 1's full writes, a few of them written
-                     again behind the read, while host 2 reads its own region
-                     at the same home; host 2's reads and host 1's writes
-                     complete in every 1,000-cycle interval, and after host 0
-                     returns its credits the model checks every read; on the
-                     minimal build the reads are forwarded, each through a copy
-                     into a read-buffer slot of host 0 while it has room
+qos_weights          Four hosts flood reads at media port 0, which takes an AR on
+                     half the cycles. The tracker quotas beyond four entries per
+                     host are shared by weight, so that every host keeps reads
+                     queued at dispatch. Each host's share of the reads must be
+                     within 5% of w(h) / (sum of w) for weights 1, 2, 4, 8 and 0,
+                     3, 1, 15 and equal weights.
+qos_drs_hold         Host 0 returns no response credit for the whole run while it
+                     floods reads over every home. Every other host must complete
+                     reads in every 1,000-cycle interval.
+qos_drs_forward      Host 0 returns no response credit and reads lines of a
+                     shared extent right behind host 1's full writes, while host
+                     1 streams reads of its own region at the same home. Host 1's
+                     own reads must complete in every 1,000-cycle interval. The
+                     minimal build does not track the lines, so there the reads
+                     are forwarded.
+qos_forward_copy     Host 0 returns no response credit and reads 160 lines right
+                     behind host 1's full writes, a few of them written again
+                     behind the read, while host 2 reads its own region at the
+                     same home. Host 2's reads and host 1's writes must complete
+                     in every 1,000-cycle interval, and after host 0 returns its
+                     credits the model checks every read. In the minimal build
+                     the reads are forwarded, each through a copy into a
+                     read-buffer slot of host 0 while it has room.
 qos_edges            rate 0 stops the host once its credits are spent, a rate of
                      one line per cycle runs it as fast as no regulator, a rate
                      written above one line reads back as one line, a burst of
@@ -353,104 +352,102 @@ qos_edges            rate 0 stops the host once its credits are spent, a rate of
                      traffic within the credit bound of the specification,
                      tracker and read-buffer quotas lowered and raised under
                      traffic, seen as the reads outstanding at media
-qos_hold_credits     every host but the last holds back its NDR and DRS credits
-                     behind a full backlog of reads and writes that visits
-                     every home in turn; the last host reads and writes its
-                     private lines with 8 requests in flight, first alone and
-                     then beside them, each request within the wait limit below
-                     and some at every home, and its rate beside the held
-                     credits is printed against its rate alone; the credits
-                     then return and every request of every host is answered
-                     once (default and minimal builds)
-qos_quota_lower      host 0 holds back its NDR and DRS credits behind a full
+qos_hold_credits     Every host but the last holds back its NDR and DRS credits
+                     behind a full backlog of reads and writes that visits every
+                     home in turn. The last host reads and writes its private
+                     lines with 8 requests in flight, first alone and then beside
+                     them. Each of its requests must complete within the wait
+                     limit below, some at every home, and its rate beside the
+                     held credits is printed against its rate alone. The credits
+                     then return, and every request of every host must be
+                     answered once (default and minimal builds).
+qos_quota_lower      Host 0 holds back its NDR and DRS credits behind a full
                      backlog of reads on every home while media port 0 takes no
-                     AR, so every read that home 0 takes waits at AR; its quotas
+                     AR, so every read that home 0 takes waits at AR. Its quotas
                      are then lowered to 4 and its reserves to 2, below what it
-                     holds, and the port runs again; exactly the reads that home
+                     holds, and the port runs again. Exactly the reads that home
                      0 had taken (the smaller of its quota and its reserve plus
-                     the whole pool) reach AR before host 0 returns its credits,
-                     and no new one; hosts 1 to 3 keep every request within the wait
-                     limit throughout, off port 0 while it is stopped; every
-                     request of host 0 completes, and once those sent before the
-                     lowering are answered host 0 has at most 4 reads at any
-                     media port; the reset values are then written back under
-                     traffic (default and minimal builds)
-qos_shared_hold      hosts 0 and 1 share one extent per media port with host 3;
-                     in the default build host 0 holds a line of every port
-                     modified and host 1 another shared; hosts 0 and 1, which
-                     advertise two credits per channel, hold back their NDR,
-                     DRS and BIREQ credits with requests open on two more shared
-                     lines per port and a full backlog on their private lines;
-                     host 3 sends two requests per port to those shared lines,
+                     the whole pool) must reach AR before host 0 returns its
+                     credits, and no new one. Hosts 1 to 3 keep every request
+                     within the wait limit throughout, off port 0 while it is
+                     stopped. Every request of host 0 completes, and once those
+                     sent before the lowering are answered, host 0 has at most 4
+                     reads at any media port. The reset values are then written
+                     back under traffic (default and minimal builds).
+qos_shared_hold      Hosts 0 and 1 share one extent per media port with host 3.
+                     In the default build host 0 holds a line of every port
+                     modified and host 1 another shared. Hosts 0 and 1, which
+                     advertise two credits per channel, hold back their NDR, DRS
+                     and BIREQ credits with requests open on two more shared
+                     lines per port and a full backlog on their private lines.
+                     Host 3 sends two requests per port to those shared lines,
                      which may wait, while hosts 2 and 3 read and write their
                      private lines with 6 requests in flight, each within the
-                     wait limit; once the credits return every request
-                     completes once. The minimal build has no snoop filter, and
-                     its lines are shared through decoders of several hosts
-                     that map the same media, so there the shared requests wait
-                     only behind the open requests of hosts 0 and 1 on their
-                     lines (default and minimal builds)
+                     wait limit. Once the credits return, every request completes
+                     once. The minimal build has no snoop filter, and its lines
+                     are shared through decoders of several hosts that map the
+                     same media, so there the shared requests wait only behind
+                     the open requests of hosts 0 and 1 on their lines (default
+                     and minimal builds).
 qos_reserve_regs     reset value of every TRACKER_RESERVE and RBUF_RESERVE, holes
                      past the last host, a write cut to what the other reserves
                      leave, a lowered reserve that leaves room for another, byte
                      strobes applied before the cut, and the reset values again
                      after a reset (default and minimal builds)
-birsp_flood          every host's region on media port 0, as in qos_isolation;
-                     hosts 1 to 3 read and write it at 20% of port rate, first
+birsp_flood          Every host's region is on media port 0, as in qos_isolation.
+                     Hosts 1 to 3 read and write it at 20% of port rate, first
                      alone and then while host 0 sends a BIRSP whose id names
-                     home 0 and no BI in every cycle that its four BIRSP
-                     credits allow; each light host's 99th-percentile read
-                     latency within 1.5 times its value alone and every request
-                     answered once; host 0 then sends three such BIRSPs to
-                     every home in turn; for each BIRSP one
+                     home 0 and no BI in every cycle that its four BIRSP credits
+                     allow. Each light host's 99th-percentile read latency must
+                     stay within 1.5 times its value alone, and every request
+                     must be answered once. Host 0 then sends three such BIRSPs
+                     to every home in turn. Each BIRSP must leave one
                      ``ERR_BI_UNEXPECTED`` record with the fields of
-                     Back-invalidate or one count in ``ERR_DROPS``, every
-                     record of the second part kept, and the BIRSP credits all
-                     back (default and minimal builds)
-qos_bg_reserve       hosts 0 to 2 hold back their NDR and DRS credits behind a
+                     Back-invalidate or one count in ``ERR_DROPS``, every record
+                     of the second part must be kept, and the BIRSP credits must
+                     all come back (default and minimal builds).
+qos_bg_reserve       Hosts 0 to 2 hold back their NDR and DRS credits behind a
                      full backlog of reads and writes, two writes in three, on
                      every home and on media port 1 for every other request,
-                     until no host can send; host 3 then releases its extent on
-                     port 1, which must be FREE within the zeroing limit below,
-                     and the scrub then starts at interval 2 and must reach line
-                     32 within the scrub limit below, with the credits still
-                     held; the test first checks from the unanswered reads that
-                     every home's read-buffer pool still has room; once the
-                     credits return every request completes once; the
-                     minimal build has no background op, so there the test
-                     checks only that RELEASE_EXTENT returns UNSUPPORTED, that
+                     until no host can send. Host 3 then releases its extent on
+                     port 1, which must be FREE within the zeroing limit below.
+                     The scrub then starts at interval 2 and must reach line 32
+                     within the scrub limit below, with the credits still held.
+                     Before this, the test checks from the unanswered reads that
+                     every home's read-buffer pool still has room. Once the
+                     credits return, every request completes once. The minimal
+                     build has no background op, so there the test checks only
+                     that RELEASE_EXTENT returns UNSUPPORTED, that
                      ``SCRUB_CONTROL`` answers PSLVERR and that every request
-                     completes (default and minimal builds)
-qos_scrub_rbuf_full  every ``RBUF_RESERVE`` is 0 and every ``RBUF_QUOTA`` the
-                     whole read buffer; every host holds back its NDR and DRS
+                     completes (default and minimal builds).
+qos_scrub_rbuf_full  Every ``RBUF_RESERVE`` is 0 and every ``RBUF_QUOTA`` the
+                     whole read buffer. Every host holds back its NDR and DRS
                      credits behind reads over every home, sending a read to a
-                     home only once its previous read there has reached AR,
-                     until every home refuses a read of every host, which with
-                     the reserves at 0 means that the hosts hold every
-                     read-buffer slot (and every port has at least
-                     ``READ_BUF_SLOTS`` unanswered reads past AR); the scrub
-                     then starts at interval 2 and must reach line 32 within the
-                     scrub limit below, with the credits still held, and log
-                     one ``ERR_SCRUB_POISON`` record per port for a poisoned
-                     line; once the credits return every request completes
-                     once; the minimal build checks the full read buffers, that
-                     ``SCRUB_CONTROL`` answers PSLVERR and that every request
-                     completes (default and minimal builds)
-media_bg_bound       media port 1 raises AWREADY, WREADY and ARREADY in one
-                     cycle of every 51 while the scrub reads every port at an
-                     interval of 2 and the zero writes of a released extent
-                     wait there; host 3 reads its own lines on the port, two at
-                     a time, and each read must reach AR within the background
-                     bound below
+                     home only once its previous read there has reached AR, until
+                     every home refuses a read of every host. With the reserves
+                     at 0 this means that the hosts hold every read-buffer slot
+                     (and every port has at least ``READ_BUF_SLOTS`` unanswered
+                     reads past AR). The scrub then starts at interval 2 and must
+                     reach line 32 within the scrub limit below, with the credits
+                     still held, and log one ``ERR_SCRUB_POISON`` record per port
+                     for a poisoned line. Once the credits return, every request
+                     completes once. The minimal build checks the full read
+                     buffers, that ``SCRUB_CONTROL`` answers PSLVERR and that
+                     every request completes (default and minimal builds).
+media_bg_bound       Media port 1 raises AWREADY, WREADY and ARREADY in one cycle
+                     of every 51 while the scrub reads every port at an interval
+                     of 2 and the zero writes of a released extent wait there.
+                     Host 3 reads its own lines on the port, two at a time, and
+                     each read must reach AR within the background bound below.
 qos_reset            reset in mid-traffic with every regulator, quota and weight
-                     changed; REG_RATE written in the first cycle after reset,
-                     a request sent with each host's first credit, one credit
-                     only for a host at rate 0, and every QoS register at its
-                     reset value
-ras_record_loss      poisoned reads and failing writes at full rate over every
-                     media port, R and B errors in the same cycles, nothing
-                     popped until the end; the records read out plus
-                     ``ERR_DROPS`` equal the poisoned responses
+                     changed, REG_RATE written in the first cycle after reset, a
+                     request sent with each host's first credit, one credit only
+                     for a host at rate 0, and every QoS register at its reset
+                     value
+ras_record_loss      Poisoned reads and failing writes run at full rate over
+                     every media port, with R and B errors in the same cycles and
+                     nothing popped until the end. The records read out plus
+                     ``ERR_DROPS`` must equal the poisoned responses.
 ras_scrub_rate       the interval between scrub reads at every port against a
                      programmed 37 cycles, reads in line order, then one pass at
                      the shortest interval reading every line of every port once
@@ -477,19 +474,20 @@ ras_ce               corrected-error counts from host reads and scrub reads, the
                      never again until a clear, thresholds written at or below
                      the count, threshold 0, CE_CLEAR, CORRECTED equal to
                      CE_COUNT, other ports untouched
-ras_media_drop       16 poisoned reads of host 0 and 16 failing writes of host 1
-                     at one media port, which holds back R and B and then
+ras_media_drop       Host 0 sends 16 poisoned reads and host 1 sends 16 failing
+                     writes to one media port, which holds back R and B and then
                      returns them together, so R and B errors reach one home in
-                     the same cycles; with the FIFO never full, ``ERR_DROPS`` is
+                     the same cycles. With the FIFO never full, ``ERR_DROPS`` is
                      not zero, every read record is kept, and the write records
-                     kept plus ``ERR_DROPS`` equal the writes
-apb_reset            reset in the setup and in the access cycle of a write, a
-                     read and a doorbell, with the requester abandoning the
-                     transfer or holding it through the reset; PREADY low in
-                     reset and in the first cycle after it, a held transfer and
-                     a transfer started in the first cycle after reset completing
-                     within nine cycles against the reset values, registers at
-                     their reset values and a working mailbox afterwards
+                     kept plus ``ERR_DROPS`` equal the writes.
+apb_reset            Reset falls in the setup and in the access cycle of a write,
+                     a read and a doorbell, with the requester abandoning the
+                     transfer or holding it through the reset. PREADY must be low
+                     in reset and in the first cycle after it. A held transfer
+                     and a transfer started in the first cycle after reset must
+                     complete within nine cycles against the reset values, and
+                     afterwards the registers must hold their reset values and
+                     the mailbox must work.
 apb_irq              for each of the six interrupt sources, its status with the enable
                      clear, the other enables set, its own enable, a clear
                      without its byte strobe, a clear while records wait for
@@ -525,8 +523,8 @@ stands behind the limit.
 
 ``media_bg_bound`` checks each host read r at the slowed media port against
 the background rule of the interface specification (Quality of service,
-Weighted arbitration): while a host op waits, two background grants are at
-least 32 grants to other sources apart. Let S(r) be the scrub reads (ARs that
+Weighted arbitration), under which two background grants are at least 32
+grants to other sources apart while a host op waits. Let S(r) be the scrub reads (ARs that
 are not host reads), Z(r) the zero writes (AWs to the released extent) and
 A(r) the host reads that the port takes after r's REQ and before r's AR, and E
 the tracker entries of a home (64). Then
@@ -580,16 +578,16 @@ Testbench     What it checks
 common        FIFO, round-robin arbiter, RAM wrappers, credit counters and
               reset synchronizer against models, with resets in mid-traffic
 ram           ``lpc_ram_1r1w``, ``lpc_ram_1rw`` and ``lpc_fifo`` at the shapes
-              of the builds (see below): random reads, writes and idle cycles
-              in phases of back-to-back reads, single reads held over long
+              of the builds (see below). Random reads, writes and idle cycles
+              run in phases of back-to-back reads, single reads held over long
               runs of idle cycles and of writes to the read address, reads in
-              the cycle after a write of their address, and for
-              ``lpc_ram_1r1w`` a read and a write of one address in one
-              cycle; ``rd_data`` checked in every cycle from the cycle after
-              a read up to the cycle after the next read; FIFO level, flags
-              and head in every cycle through fill, drain, hold, idle and
+              the cycle after a write of their address, and, for
+              ``lpc_ram_1r1w``, a read and a write of one address in one cycle.
+              ``rd_data`` is checked in every cycle from the cycle after a read
+              up to the cycle after the next read. FIFO level, flags and head
+              are checked in every cycle through fill, drain, hold, idle and
               streaming phases and three resets in mid-traffic, each followed
-              by a push in the first cycle after it
+              by a push in the first cycle after it.
 addr_decode   forward and reverse decode against a model for every way count
               and granularity, and the commit checks
 host_side     host ports, decoders and crossbars together: credits, tag
@@ -599,41 +597,40 @@ host_side     host ports, decoders and crossbars together: credits, tag
               beside duplicate tags), each of which must reach no home and
               leave exactly one ``ERR_BI_UNEXPECTED`` record with source
               ``SRC_HOME`` when its id names a home of the build
-home          home slice with an AXI model: budgets, one op per cycle,
-              ordering, firewall and responses; AR and AW each one 64-byte
-              INCR beat; with media holding every R, exactly as many reads
-              outstanding as the smaller of the read-buffer slots and the
-              request entries, for one host whose quotas allow every slot,
-              for every host at the reset quotas with and without writes
-              queued, and for two hosts whose quotas add up to the slots,
-              each in five arrival orders, and one read fewer when a host
-              reads one line twice; host 0 holding its DRS
-              credits at a read-buffer quota of 4 while host 1 writes a line
-              that host 0 reads, nine times at a tracker quota of 8, and
-              reads another line, all of which must finish within 3,000
-              cycles; every host holding its NDR credits with every request
-              entry held by its writes, while six zero writes are each taken
-              within 400 cycles and complete, then every host holding its
-              DRS credits with every read-buffer slot held, where a scrub
-              read is taken, reaches AR and completes within 400 cycles and
-              two zero writes complete, all with the credits still held;
-              ``media_rready`` never low for two cycles in a row;
-              the configuration ``sf``
-              adds shared extents with RD NC, S and E, a BI responder that
-              answers clean after up to 200 cycles, two snoop-filter sets
-              with 30 lines each so that ways are evicted while BIs are out,
-              the added latency of a conflict-free shared read, and directed
-              dirty and poisoned BI answers, including the eviction of ways
-              whose lines a host holds modified, half of them poisoned; every
-              ``ERR_BI_POISON`` and ``ERR_BI_UNEXPECTED`` record of the
-              pipeline is matched by type, host, tag, port and address
-              against the answers sent, a poisoned clean answer poisons
+home          The home slice runs with an AXI model. It checks budgets, one op
+              per cycle, ordering, firewall and responses, and that AR and AW
+              are each one 64-byte INCR beat. With media holding every R,
+              exactly as many reads must be outstanding as the smaller of the
+              read-buffer slots and the request entries. This is checked for
+              one host whose quotas allow every slot, for every host at the
+              reset quotas with and without writes queued, and for two hosts
+              whose quotas add up to the slots, each in five arrival orders,
+              and with one read fewer when a host reads one line twice. Host 0
+              then holds its DRS credits at a read-buffer quota of 4 while host
+              1 writes a line that host 0 reads, nine times at a tracker quota
+              of 8, and reads another line, and all of this must finish within
+              3,000 cycles. Every host then holds its NDR credits with every
+              request entry held by its writes, while six zero writes must each
+              be taken within 400 cycles and complete. Next every host holds
+              its DRS credits with every read-buffer slot held, and a scrub
+              read must be taken, reach AR and complete within 400 cycles and
+              two zero writes must complete, all with the credits still held.
+              ``media_rready`` is never low for two cycles in a row. The
+              configuration ``sf`` adds shared extents with RD NC, S and E, a
+              BI responder that answers clean after up to 200 cycles, two
+              snoop-filter sets with 30 lines each so that ways are evicted
+              while BIs are out, the added latency of a conflict-free shared
+              read, and directed dirty and poisoned BI answers, including the
+              eviction of ways whose lines a host holds modified, half of them
+              poisoned. Every ``ERR_BI_POISON`` and ``ERR_BI_UNEXPECTED``
+              record of the pipeline is matched by type, host, tag, port and
+              address against the answers sent. A poisoned clean answer poisons
               nothing and logs nothing, a poisoned dirty answer under a full
-              write is dropped and logged, and stray answers (free request
-              and eviction slots, a slot above the engine's, a second answer)
-              write nothing to media, and a read whose dirty BI data gets
-              SLVERR on its media write gets a poisoned DRS with zero data
-              while media keeps its old line
+              write is dropped and logged, and stray answers (free request and
+              eviction slots, a slot above the engine's, a second answer) write
+              nothing to media. A read whose dirty BI data gets SLVERR on its
+              media write gets a poisoned DRS with zero data while media keeps
+              its old line.
 sf            snoop filter and BI engine against a model of the
               specification's decision table, BI slots and wait queues:
               stalls, full sets, evictions, every way busy, writebacks, dirty
@@ -642,49 +639,51 @@ sf            snoop filter and BI engine against a model of the
               targets, repeated answers, and a late answer whose slot was
               launched again for another line), each of which must leave
               every slot and way unchanged
-tracker       hazard chains and release points against a reference order of
-              each line, with background and configuration ops; forwards
-              made only while the reading host has read-buffer room, and a
-              read without room served from media after the write with the
-              next write on the line behind it; a background op under a host
-              flood passed over by at most 32 host requests, and background
-              ops always offered while the tracker frees an entry about once
-              in 40 cycles, where no two background ops are taken during one
-              host head's wait with fewer than 32 other ops between them;
-              every request entry filled with a read held at media, a free
-              count of 0, and every entry free again after the R data; the
-              configuration ``full2048`` (one home of 2,048 request entries
-              and the four eviction entries above them) runs only that fill,
-              with a free count of 2,048 before and after it
-media         media dispatch and data buffers: AXI ID allocation, reordered
-              responses, reads in flight, forwarding through a copy into a
-              read-buffer slot, AR shares by weight, the home level on every
-              response, and a host whose DRS room is held low for a whole
-              phase, with other hosts' writes forwarded to it, while the other
-              hosts' reads keep completing and the held host stays within its
-              read-buffer room (the testbench holds a host read at its
-              read-buffer quota where the home arbiter would); a background
-              read under a host flood at 60% ``media_arready`` issued within
-              34 host ARs of its dispatch (32 host picks after it reaches the
-              head, the read in the AR register and the one picked as it is
-              dispatched); at least 4 scrub reads completed in 400 cycles
-              while one host with no DRS room holds every read-buffer slot
-qos           regulator against a model of the specification's bucket in
-              every cycle (allow and level), regulated rate over sliding
-              10,000-cycle windows at 5%, 20%, 50% and 90%, rates of zero and
-              of a full line, burst of one, a burst after an idle time,
-              random settings under traffic, reset under traffic; home level
-              against the threshold rule for every level value, with queued
-              counts above the request entries; tracker quota flags against
-              the entries held, with allocations of configuration, BI,
-              replayed and background ops beside the host requests and
-              quotas lowered below use; tracker reserves and pool against the
-              exact counts (never more held or reserved than the home has, a
-              host below its reserve never held back, the pool open while it
-              has room), with random reserves, reserves that fill the home, a
-              host that frees nothing for a phase and a reserve lowered under
-              traffic; QoS register reset values, strobes, the rate clamp, the
-              reserve clamp, holes and reset
+tracker       Hazard chains and release points are checked against a reference
+              order of each line, with background and configuration ops.
+              Forwards are made only while the reading host has read-buffer
+              room, and a read without room is served from media after the
+              write, with the next write on the line behind it. A background op
+              under a host flood is passed over by at most 32 host requests.
+              With background ops always offered while the tracker frees an
+              entry about once in 40 cycles, no two background ops are taken
+              during one host head's wait with fewer than 32 other ops between
+              them. Every request entry is filled with a read held at media,
+              the free count reaches 0, and every entry is free again after the
+              R data. The configuration ``full2048`` (one home of 2,048 request
+              entries and the four eviction entries above them) runs only that
+              fill, with a free count of 2,048 before and after it.
+media         Media dispatch and data buffers are checked for AXI ID
+              allocation, reordered responses, reads in flight, forwarding
+              through a copy into a read-buffer slot, AR shares by weight, the
+              home level on every response, and a host whose DRS room is held
+              low for a whole phase, with other hosts' writes forwarded to it,
+              while the other hosts' reads keep completing and the held host
+              stays within its read-buffer room (the testbench holds a host
+              read at its read-buffer quota where the home arbiter would). A
+              background read under a host flood at 60% ``media_arready`` must
+              be issued within 34 host ARs of its dispatch (32 host picks after
+              it reaches the head, the read in the AR register and the one
+              picked as it is dispatched). At least 4 scrub reads must complete
+              in 400 cycles while one host with no DRS room holds every
+              read-buffer slot.
+qos           The regulator is checked against a model of the specification's
+              bucket in every cycle (allow and level), for regulated rate over
+              sliding 10,000-cycle windows at 5%, 20%, 50% and 90%, rates of
+              zero and of a full line, a burst of one, a burst after an idle
+              time, random settings under traffic, and reset under traffic. The
+              home level is checked against the threshold rule for every level
+              value, with queued counts above the request entries. Tracker
+              quota flags are checked against the entries held, with
+              allocations of configuration, BI, replayed and background ops
+              beside the host requests and quotas lowered below use. Tracker
+              reserves and pool are checked against the exact counts (never
+              more held or reserved than the home has, a host below its reserve
+              never held back, the pool open while it has room), with random
+              reserves, reserves that fill the home, a host that frees nothing
+              for a phase and a reserve lowered under traffic. The QoS
+              registers are checked for reset values, strobes, the rate clamp,
+              the reserve clamp, holes and reset.
 config        registers, mailbox, capacity, sanitize and RAS with home
               models, see below
 lpc_regs_h    on each build of ``tb_config``, the C header compiled as C99
@@ -792,62 +791,74 @@ A bounded proof (``abc bmc3``) holds for every input sequence up to its depth,
 counted in cycles from reset, and says nothing beyond it. A proof that fails,
 runs out of time or ends undecided fails the target.
 
-=================== ========================= ================================================ ================
-Proof               Unit and size             Property                                         Kind
-=================== ========================= ================================================ ================
-rr_arb_n2 to n9     ``lpc_rr_arb``, 2, 3, 5   the grant is one requester that asks; a          unbounded
-                    and 9 requesters          requester that keeps asking is granted after at
-                                              most N - 1 grants to others
-media_queues_h2,    ``lpc_media_queues``, 2   with the pick input free in every cycle: every   unbounded
-media_queues_h3     hosts with weights up to  pick is a queued op of a class with room; a
-                    15, 3 hosts with weights  waiting host sees at most W x (N - 1) picks of
-                    up to 3, 2 entries per    other hosts (W the largest weight), and two
-                    class                     background picks in its wait are at least 32
-                                              host picks apart; waiting background is passed
-                                              over by at most 32 host picks. In runs that
-                                              take a pick in every cycle that has one, a host
-                                              waits at most W x (N - 1) + 1 +
-                                              floor(W x (N - 1) / 32) cycles and background
-                                              at most 32
-home_arb_h2,        ``lpc_home_arb``, 2 and   with slots free in every cycle (a slot has no    unbounded
-home_arb_h4         4 hosts                   held pipeline, no waiting configuration op and
-                                              tracker room): a waiting background op is
-                                              passed over by at most 32 slots, each of them a
-                                              pick of another source; an eligible host is
-                                              passed over by at most N - 1 host grants, and
-                                              two background picks in its wait are at least
-                                              32 picks of other sources (BIRSPs, replays and
-                                              hosts) apart. In runs where every cycle is a
-                                              slot with no BIRSP or replay waiting, a host
-                                              waits at most N cycles
-host_port_m2        ``lpc_host_port``, 2      a response reaches the host only for an          bounded, depth
-                    homes, 8 REQ credits,     outstanding tag; decode never holds two          10
-                    tags 0 to 3               requests with one tag; a request with an
-                                              outstanding tag logs exactly one
-                                              ``ERR_TAG_DUPLICATE`` record, two cycles later;
-                                              with host credits, an offered response reaches
-                                              the host at most 2 x (NUM_MEDIA + 1) + 1 cycles
-                                              after it is offered
-home_firewall       ``lpc_home``, 2 hosts, 8  a request taken while its host is outside its     bounded, depth
-                    entries, 8 read-buffer    extent's mask makes no AR or AW to the extent,   10
-                    slots, 16 extents of 16   gets an NDR with poison or a DRS with poison and
-                    KB, 2-bit AXI IDs,        zero data, and logs exactly one ``ERR_DENIED``
-                    FEATURE_SF = 0            record within 6 cycles; an allowed request
-                                              logs none
-home_order          the same with 2           one media op (AR to R, AW to B) on a line at a   bounded, depth
-                    read-buffer slots         time; of two requests on a line, the second      10
-                                              reaches media after the first (a read not
-                                              before the AR of an earlier write, a write not
-                                              before the AR of an earlier read, and the first
-                                              W of two partial writes carries the first mask)
-media_read_s2e2     ``lpc_media_read``, 2     with reads loaded freely on free entries and     unbounded
-                    read-buffer slots, 2      slots and R beats on any ID with a read
-                    entries, 1-bit AXI IDs    outstanding: the R beat of any read, host or
-                    (a read order table of 4  scrub, is the one its ID order gives it; a host
-                    nodes)                    read's beat fills its own slot and a scrub
-                                              read's beat fills none, and the completion one
-                                              cycle later names the read's own entry
-=================== ========================= ================================================ ================
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 46 12
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Kind
+   * - rr_arb_n2 to n9
+     - ``lpc_rr_arb``, 2, 3, 5 and 9 requesters
+     - The grant is one requester that asks. A requester that keeps asking is
+       granted after at most N - 1 grants to others.
+     - unbounded
+   * - media_queues_h2, media_queues_h3
+     - ``lpc_media_queues``, 2 hosts with weights up to 15, 3 hosts with
+       weights up to 3, 2 entries per class
+     - With the pick input free in every cycle, every pick is a queued op of a
+       class with room. A waiting host sees at most W x (N - 1) picks of other
+       hosts (W the largest weight), and two background picks in its wait are
+       at least 32 host picks apart. Waiting background is passed over by at
+       most 32 host picks. In runs that take a pick in every cycle that has
+       one, a host waits at most W x (N - 1) + 1 + floor(W x (N - 1) / 32)
+       cycles and background at most 32.
+     - unbounded
+   * - home_arb_h2, home_arb_h4
+     - ``lpc_home_arb``, 2 and 4 hosts
+     - The proof assumes slots free in every cycle (a slot has no held
+       pipeline, no waiting configuration op and tracker room). A waiting
+       background op is then passed over by at most 32 slots, each of them a
+       pick of another source. An eligible host is passed over by at most
+       N - 1 host grants, and two background picks in its wait are at least 32
+       picks of other sources (BIRSPs, replays and hosts) apart. In runs where
+       every cycle is a slot with no BIRSP or replay waiting, a host waits at
+       most N cycles.
+     - unbounded
+   * - host_port_m2
+     - ``lpc_host_port``, 2 homes, 8 REQ credits, tags 0 to 3
+     - A response reaches the host only for an outstanding tag, and decode
+       never holds two requests with one tag. A request with an outstanding
+       tag logs exactly one ``ERR_TAG_DUPLICATE`` record, two cycles later.
+       With host credits, an offered response reaches the host at most
+       2 x (NUM_MEDIA + 1) + 1 cycles after it is offered.
+     - bounded, depth 10
+   * - home_firewall
+     - ``lpc_home``, 2 hosts, 8 entries, 8 read-buffer slots, 16 extents of
+       16 KB, 2-bit AXI IDs, FEATURE_SF = 0
+     - A request taken while its host is outside its extent's mask makes no
+       AR or AW to the extent, gets an NDR with poison or a DRS with poison and
+       zero data, and logs exactly one ``ERR_DENIED`` record within 6 cycles.
+       An allowed request logs none.
+     - bounded, depth 10
+   * - home_order
+     - the same with 2 read-buffer slots
+     - One media op (AR to R, AW to B) is open on a line at a time. Of two
+       requests on a line, the second reaches media after the first (a read
+       not before the AR of an earlier write, a write not before the AR of an
+       earlier read, and the first W of two partial writes carries the first
+       mask).
+     - bounded, depth 10
+   * - media_read_s2e2
+     - ``lpc_media_read``, 2 read-buffer slots, 2 entries, 1-bit AXI IDs (a
+       read order table of 4 nodes)
+     - Reads are loaded freely on free entries and slots, and R beats arrive
+       on any ID with a read outstanding. The R beat of any read, host or
+       scrub, is the one its ID order gives it. A host read's beat fills its
+       own slot and a scrub read's beat fills none, and the completion one
+       cycle later names the read's own entry.
+     - unbounded
 
 The wrappers assume the following, each from the specification or from the
 unit's neighbours. Crossbar heads, configuration ops, background ops and
@@ -892,11 +903,11 @@ Cover points
 The cover points are ``cover property`` statements in cover modules under
 ``dv/coverage``, one module per unit, bound into the RTL the way the checkers
 in ``dv/checkers`` are. They read the unit's own signals and add no logic to
-the design. ``lpc_host_tag_cov`` is the exception: it is instantiated in
+the design. The exception is ``lpc_host_tag_cov``, which is instantiated in
 ``tb_top`` on the host ports of ``lpc_top``, because its events are defined by
-the port transfers alone. ``dv/coverage/cover_points.list`` names every point with a short
-description, and the tables below give the condition of each and the tests
-that reach it.
+the port transfers alone. ``dv/coverage/cover_points.list`` names every point
+with a short description, and the tables below give the condition of each and
+the tests that reach it.
 
 A test build compiled with ``--coverage-user`` writes the counts of every run
 to ``coverage.dat`` in the run folder. Verilator names a point in that file by
@@ -920,13 +931,13 @@ it.
 
 Each point samples on the rising clock edge. A point on a state (a queue at
 full, a channel stalled) is counted only while the unit is out of reset. A
-reset point is the sequence ``condition ##1 !rst_n``: the condition holds in
-the last cycle before the unit's reset asserts.
+reset point is the sequence ``condition ##1 !rst_n``, which matches when the
+condition holds in the last cycle before the unit's reset asserts.
 
-The tests named in the last column reached the point in the runs of the
-default build and of a 4K snoop-filter build whose tests now run on ``h8m3``,
-or are the tests meant to reach it where the
-point lies in a build or a test that was not run with the cover modules.
+The tests in the last column reached the point in the runs of the default
+build and of a 4K snoop-filter build, whose tests run on ``h8m3``. Where the
+point lies in a build or a test that was not run with the cover modules, the
+column names the tests meant to reach it.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1302,8 +1313,8 @@ Cover point                                      Condition                      
 Design review findings
 ----------------------
 
-The review findings that concern the configuration path are covered at the
-top level as follows. The design review document keeps the full table.
+The following top-level tests exercise the review findings that concern the
+configuration path. The design review document keeps the full table.
 
 ============================ ===================================================
 Finding                      Test
@@ -1361,11 +1372,11 @@ BIRSP records                  a test that reads the error records finds
 stray just before a BI         a BIREQ that reaches a host within 32 cycles
                                of a stray BIRSP of the same id may have been
                                launched before the stray entered the home,
-                               so whether the stray answers it is free; the
+                               so whether the stray answers it is free. The
                                model takes the host's copy as given up at
                                that BIREQ and uses no data of its answer,
                                and that answer counts as a stray for the
-                               next BI of its id
+                               next BI of its id.
 open BIs                       every BIREQ is answered by the end of the
                                test
 ============================== =============================================
@@ -1381,148 +1392,149 @@ choice.
 Snoop-filter tests
 ------------------
 
-=========================== ======= ===========================================
-Test                        Build   Stimulus and expected outcome
-=========================== ======= ===========================================
-sf_read_dirty_other         default g holds X modified and h reads X with each
-                                    meta: h gets g's data, g is invalidated and
-                                    media holds the data after
-sf_write_after_holders      default every other host holds X S with slow BI
-                                    answers, and h writes, partially writes or
-                                    reads E: every holder gets a BIREQ and
-                                    answers before h's response
-sf_crossing_writeback       default g writes X back while h writes X, up to 4
-                                    cycles apart in either order, with g's REQ
-                                    channel held in odd rounds and a read right
-                                    behind: the stale writeback completes with
-                                    an NDR and no media write, and X ends with
-                                    h's data (first review 1, 7 and 9)
-sf_read_behind_bi_write     default g's write waits on a held BI to k, and h's
-                                    RD E or RD S behind it is not served before
-                                    k answers, then gets g's data (first review
-                                    3)
-sf_dirty_read_release       default h reads X held modified by g, with every
-                                    B of X's port held, and i reads X right
-                                    behind: no AR of X leaves between the write
-                                    of the dirty data and its B, and both reads
-                                    get g's data (second review 2)
-sf_pipe_dirty_read_release  default the same with h's RD S and i's RD E sent
-                                    in one cycle
-sf_birsp_dirty_poison       default g answers dirty with poison: a read of X
-                                    is poisoned, media keeps the poison until a
-                                    full write, a partial write merges over it,
-                                    and each answer leaves one ``ERR_BI_POISON``
-                                    record of g and X beside the
-                                    ``ERR_MEDIA_POISON`` records of the media
-                                    reads; clean answers with poison set by an
-                                    E and an S holder poison nothing and log
-                                    nothing; where a set fits the shared range
-                                    (not in the default build), the eviction of
-                                    a modified line answered with poison logs
-                                    one record and leaves the line poisoned
-sf_p2_events                default three hosts read one line in one cycle,
-                                    and a fourth host writes it and reads it
-                                    with meta E a cycle or two later
-sf_birsp_same_cycle         default, the BIRSP of an RD E arrives 0 to 15
-                            h8m3    cycles after its BIREQ while two reads of
-                                    the same set pass the pipeline
-sf_birsp_unexpected         default BIRSPs with ids that no BI expects, a
-                                    second answer to an answered BI and an id
-                                    naming a home outside the build: each is
-                                    dropped with an ``ERR_BI_UNEXPECTED``
-                                    record (the last may have none), every
-                                    credit returns, and the filter still works
-sf_stray_birsp              default hosts 0 to 2 run random shared traffic on
-                                    lines of three sets of one home while host 3
-                                    holds nine lines of the same sets exclusive,
-                                    has them written by the others and repeats
-                                    its answers 1 to 8 cycles later (racing the
-                                    next launch of the slot), then sends late
-                                    answers, ids of BIs open for other hosts and
-                                    invented ids: the model checks every
-                                    response, no line has two writers, and
-                                    every stray answer leaves exactly one
-                                    ``ERR_BI_UNEXPECTED`` record of host 3 and
-                                    the home of its id
-sf_drs_withhold             default host 0 returns no DRS credit and reads (RD
-                                    NC) lines that host 1 holds modified, so
-                                    each read waits on host 1's dirty BIRSP,
-                                    while host 1 runs a 2:1 mix of reads and
-                                    writes in a private region of the same
-                                    home: host 1 completes reads in every
-                                    1,000-cycle interval, and its reads and
-                                    writes in 4,000 cycles are each at least
-                                    1 / 1.5 of those of the same traffic with
-                                    host 0 idle, the latency factor of the
-                                    isolation requirement taken as throughput
-                                    at a fixed number of requests in flight
-sf_release_in_flight        default the extent is released while host 0 holds
-                                    lines S, E and M and host 1 has 16 reads at
-                                    slow media: the reads complete, a writeback
-                                    sent after the release is denied, the
-                                    sanitize invalidates every copy and a new
-                                    owner reads zeros
-sf_sanitize_dirty           default three hosts hold 28 lines, 12 modified,
-                                    when the extent is released: every holder
-                                    gets a BIREQ at its own HPA, a holder's
-                                    decoder cannot be uncommitted before the
-                                    extent is FREE, and a new owner reads zeros
-                                    (first review 6)
-sf_eviction_hazard          h8m3    a read of a new line of a full set, and
-                                    writes and RD E of every line of the set a
-                                    few cycles later (models M1)
-sf_victim_lost_write        h8m3    one host writes a line of a full set twice
-                                    with the first B held, and a new line needs
-                                    a way: the line ends with the second write
-                                    (second review 4)
-sf_victim_read_overtaken    h8m3    a read of a line has its AR out when a new
-                                    line needs a way, and a write of the line
-                                    is sent after that AR: the read returns the
-                                    older value (models M2)
-sf_victim_second_bi         h8m3    an RD E waits behind a slow read of a line
-                                    when a new line needs a way (models M2)
-sf_eviction_writeback       h8m3    every line of a full set is written back
-                                    while new lines take ways, and later
-                                    writes of every line win (first review 8)
-sf_evict_all_busy           h8m3    every line of a full set has an RD E
-                                    waiting on a held BI, in a BI slot or
-                                    queued for one, when six new lines of the
-                                    set arrive, more than there are eviction
-                                    entries: none is served before the BI
-                                    answers, and all are served after (models
-                                    M3, victim-rule review V1, V2, V4 and V7)
-sf_sanitize_evict           h8m3    the extent is released while reads of new
-                                    lines of a full set are evicting its lines
-                                    (victim-rule review V3)
-sf_reset_evict              h8m3    a reset while evictions and BIs are in
-                                    flight, then the same traffic again
-                                    (victim-rule review V5)
-sf_evict_dirty              h8m3    evictions of 16 modified lines write each
-                                    line's own data (first review 4)
-sf_random                   default, three or more hosts share 24 lines (20
-                            h8m3    per set with the 4K filter of h8m3, so
-                            twice,  evictions are frequent) with reads of
-                            sf128k  every meta, full and partial writes,
-                                    stores, full and partial writebacks,
-                                    silent drops, random BI delays, small
-                                    BIREQ credits, media reordering and
-                                    backpressure, then reads every line back
-sf_reset_bi                 default host 1 writes eight lines of one home that
-                                    host 0 holds, which has one BIREQ credit
-                                    and returns none, and eight lines of
-                                    another home that hosts 2 and 3 hold, which
-                                    hold their answers and then send them one
-                                    cycle apart: a reset 9 cycles into that
-                                    burst, with seven BIREQs waiting for host
-                                    0 at its port and in the crossbar, then
-                                    the same traffic to its end against the
-                                    model and every line read back
-sf_no_filter                minimal no BIREQ is sent and stray BIRSPs are
-                                    dropped with their credits returned
-latency                     default a read of a shared line that no host holds
-                                    adds at most 2 cycles to the private read
-                                    (first review 11)
-=========================== ======= ===========================================
+=========================== ========= ===========================================
+Test                        Build     Stimulus and expected outcome
+=========================== ========= ===========================================
+sf_read_dirty_other         default   g holds X modified and h reads X with each
+                                      meta: h gets g's data, g is invalidated and
+                                      media holds the data after
+sf_write_after_holders      default   every other host holds X S with slow BI
+                                      answers, and h writes, partially writes or
+                                      reads E: every holder gets a BIREQ and
+                                      answers before h's response
+sf_crossing_writeback       default   g writes X back while h writes X, up to 4
+                                      cycles apart in either order, with g's REQ
+                                      channel held in odd rounds and a read right
+                                      behind: the stale writeback completes with
+                                      an NDR and no media write, and X ends with
+                                      h's data (first review 1, 7 and 9)
+sf_read_behind_bi_write     default   g's write waits on a held BI to k, and h's
+                                      RD E or RD S behind it is not served before
+                                      k answers, then gets g's data (first review
+                                      3)
+sf_dirty_read_release       default   h reads X held modified by g, with every
+                                      B of X's port held, and i reads X right
+                                      behind: no AR of X leaves between the write
+                                      of the dirty data and its B, and both reads
+                                      get g's data (second review 2)
+sf_pipe_dirty_read_release  default   the same with h's RD S and i's RD E sent
+                                      in one cycle
+sf_birsp_dirty_poison       default   Host g answers dirty with poison. A read of
+                                      X is poisoned, media keeps the poison until
+                                      a full write, a partial write merges over
+                                      it, and each answer leaves one
+                                      ``ERR_BI_POISON`` record of g and X beside
+                                      the ``ERR_MEDIA_POISON`` records of the
+                                      media reads. Clean answers with poison set
+                                      by an E and an S holder poison nothing and
+                                      log nothing. Where a set fits the shared
+                                      range (not in the default build), the
+                                      eviction of a modified line answered with
+                                      poison logs one record and leaves the line
+                                      poisoned.
+sf_p2_events                default   three hosts read one line in one cycle,
+                                      and a fourth host writes it and reads it
+                                      with meta E a cycle or two later
+sf_birsp_same_cycle         default,  the BIRSP of an RD E arrives 0 to 15
+                            h8m3      cycles after its BIREQ while two reads of
+                                      the same set pass the pipeline
+sf_birsp_unexpected         default   BIRSPs with ids that no BI expects, a
+                                      second answer to an answered BI and an id
+                                      naming a home outside the build: each is
+                                      dropped with an ``ERR_BI_UNEXPECTED``
+                                      record (the last may have none), every
+                                      credit returns, and the filter still works
+sf_stray_birsp              default   hosts 0 to 2 run random shared traffic on
+                                      lines of three sets of one home while host 3
+                                      holds nine lines of the same sets exclusive,
+                                      has them written by the others and repeats
+                                      its answers 1 to 8 cycles later (racing the
+                                      next launch of the slot), then sends late
+                                      answers, ids of BIs open for other hosts and
+                                      invented ids: the model checks every
+                                      response, no line has two writers, and
+                                      every stray answer leaves exactly one
+                                      ``ERR_BI_UNEXPECTED`` record of host 3 and
+                                      the home of its id
+sf_drs_withhold             default   host 0 returns no DRS credit and reads (RD
+                                      NC) lines that host 1 holds modified, so
+                                      each read waits on host 1's dirty BIRSP,
+                                      while host 1 runs a 2:1 mix of reads and
+                                      writes in a private region of the same
+                                      home: host 1 completes reads in every
+                                      1,000-cycle interval, and its reads and
+                                      writes in 4,000 cycles are each at least
+                                      1 / 1.5 of those of the same traffic with
+                                      host 0 idle, the latency factor of the
+                                      isolation requirement taken as throughput
+                                      at a fixed number of requests in flight
+sf_release_in_flight        default   the extent is released while host 0 holds
+                                      lines S, E and M and host 1 has 16 reads at
+                                      slow media: the reads complete, a writeback
+                                      sent after the release is denied, the
+                                      sanitize invalidates every copy and a new
+                                      owner reads zeros
+sf_sanitize_dirty           default   three hosts hold 28 lines, 12 modified,
+                                      when the extent is released: every holder
+                                      gets a BIREQ at its own HPA, a holder's
+                                      decoder cannot be uncommitted before the
+                                      extent is FREE, and a new owner reads zeros
+                                      (first review 6)
+sf_eviction_hazard          h8m3      a read of a new line of a full set, and
+                                      writes and RD E of every line of the set a
+                                      few cycles later (models M1)
+sf_victim_lost_write        h8m3      one host writes a line of a full set twice
+                                      with the first B held, and a new line needs
+                                      a way: the line ends with the second write
+                                      (second review 4)
+sf_victim_read_overtaken    h8m3      a read of a line has its AR out when a new
+                                      line needs a way, and a write of the line
+                                      is sent after that AR: the read returns the
+                                      older value (models M2)
+sf_victim_second_bi         h8m3      an RD E waits behind a slow read of a line
+                                      when a new line needs a way (models M2)
+sf_eviction_writeback       h8m3      every line of a full set is written back
+                                      while new lines take ways, and later
+                                      writes of every line win (first review 8)
+sf_evict_all_busy           h8m3      every line of a full set has an RD E
+                                      waiting on a held BI, in a BI slot or
+                                      queued for one, when six new lines of the
+                                      set arrive, more than there are eviction
+                                      entries: none is served before the BI
+                                      answers, and all are served after (models
+                                      M3, victim-rule review V1, V2, V4 and V7)
+sf_sanitize_evict           h8m3      the extent is released while reads of new
+                                      lines of a full set are evicting its lines
+                                      (victim-rule review V3)
+sf_reset_evict              h8m3      a reset while evictions and BIs are in
+                                      flight, then the same traffic again
+                                      (victim-rule review V5)
+sf_evict_dirty              h8m3      evictions of 16 modified lines write each
+                                      line's own data (first review 4)
+sf_random                   default,  three or more hosts share 24 lines (20
+                            h8m3      per set with the 4K filter of h8m3, so
+                            twice,    evictions are frequent) with reads of
+                            sf128k    every meta, full and partial writes,
+                                      stores, full and partial writebacks,
+                                      silent drops, random BI delays, small
+                                      BIREQ credits, media reordering and
+                                      backpressure, then reads every line back
+sf_reset_bi                 default   host 1 writes eight lines of one home that
+                                      host 0 holds, which has one BIREQ credit
+                                      and returns none, and eight lines of
+                                      another home that hosts 2 and 3 hold, which
+                                      hold their answers and then send them one
+                                      cycle apart: a reset 9 cycles into that
+                                      burst, with seven BIREQs waiting for host
+                                      0 at its port and in the crossbar, then
+                                      the same traffic to its end against the
+                                      model and every line read back
+sf_no_filter                minimal   no BIREQ is sent and stray BIRSPs are
+                                      dropped with their credits returned
+latency                     default   a read of a shared line that no host holds
+                                      adds at most 2 cycles to the private read
+                                      (first review 11)
+=========================== ========= ===========================================
 
 The counterexamples of the protocol models in ``dv/tests/cases`` are run as
 ``sf_dirty_read_release``, ``sf_pipe_dirty_read_release``,

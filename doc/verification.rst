@@ -198,9 +198,9 @@ Each property is also a concurrent assertion in the bound checker of its unit.
 
 Nine proofs are unbounded (abc pdr), among them both starvation proofs with
 free slots and picks and the media read order table. Three proofs are
-bounded. The host-port proof and the two home proofs reach 10
-cycles from reset, which covers a request's path through the home, its record
-and its response, but not a long wait behind other ops on the same line. The
+bounded. The host-port proof and the two home proofs reach 10 cycles from
+reset. That depth holds a request's path through the home, its record and its
+response, but not a long wait behind other ops on the same line. The
 home proofs leave the snoop filter out (``FEATURE_SF=0``), and the host-port
 proof uses 4 of the 4,096 tags. The weighted-arbiter proof uses every weight
 up to 15 for 2 hosts and weights up to 3 for 3 hosts. Larger sizes and depths
@@ -229,9 +229,9 @@ the macro returns there.
 The solver time of ``home_order`` at depth 10 changes by more than ten times
 with small changes of the tracker's logic. With the registered response pick
 and replay flags of the tracker and 8 read-buffer slots it took 800 s, against
-48 s before them. With 2 read-buffer slots, as it runs now, it took 180 s
-(``scripts/formal.py --only home`` on a loaded machine, which ``make formal``
-runs).
+48 s before them. With 2 read-buffer slots, the size at which it runs, it
+took 180 s (``scripts/formal.py --only home``, which ``make formal`` runs, on a
+loaded machine).
 
 Mutants
 -------
@@ -279,7 +279,7 @@ at a machine load of about 10. At a load of about 30 a run went past the
 limit.
 
 The earlier victim rule needs about 530 s to show its unbounded wait, so it
-is left out of ``make model``. You run it alone with::
+is left out of ``make model``. Run it alone with::
 
    make model-faults MODEL_FAULTS=bi_victim_idle MODEL_LIMIT=900
 
@@ -461,7 +461,7 @@ The changes below were measured and left out.
      - Result
    * - Hierarchical Verilation with ``hier_block`` on ``lpc_home``
      - the block was built on its own, but the parent elaborated the
-       parameterized home again (81 MB of C++); in a small test a block
+       parameterized home again (81 MB of C++), and in a small test a block
        without parameters was substituted and one with parameters was not
      - left out
    * - Signals of ``lpc_home`` public, or every checker kept out of line
@@ -491,8 +491,8 @@ The changes below were measured and left out.
        at ``-O0`` against 23 as one file
      - left out
    * - slang's instance cache in ``make elab``
-     - ``default`` 100 user s against 119, ``range_max`` 469 against 469;
-       70% of the time is Yosys's ``check`` pass
+     - ``default`` 100 user s against 119, ``range_max`` 469 against 469,
+       with 70% of the time in Yosys's ``check`` pass
      - left out
 
 Coverage instrumentation costs about 8% of the C++ of the default build

@@ -16,8 +16,8 @@ evictions.
 Running the models
 ------------------
 
-You run both models, and then every plan rule that a model refutes, with
-``make model``. It needs the ``rumur`` package and a C compiler. The verifiers
+``make model`` runs both models, and then every plan rule that a model
+refutes. It needs the ``rumur`` package and a C compiler. The verifiers
 are generated with ``--threads 2`` and compiled with
 ``cc -O2 -mcx16 -lpthread`` in ``build/model/``, and each run is limited to
 300 seconds. The target is not part of CI.
@@ -83,13 +83,13 @@ Model               States       Rules fired    Run time
 ``lpc_home_pipe``   4,410,565    12,350,721     184 s
 =================== ============ ============== ===========
 
-After the rule that only its eviction's hand-over wakes a parked entry that
-holds one, both models were run again under a load of about 34, the message
-model with ``MODEL_LIMIT=1200`` and the pipeline model by hand without a
-limit. They passed with the same counts as above (2,561,356 states in 1,115 s
-and 4,410,565 states in 1,085 s), past the 300 s limit only because of the
-load. The rule removes no reachable state in either model, because with one
-way the level wake cannot hold while an eviction is pending.
+Once the rule was added that a parked entry holding an eviction is woken only
+by that eviction's hand-over, both models were run again under a load of about
+34, the message model with ``MODEL_LIMIT=1200`` and the pipeline model by hand
+without a limit. They passed with the same counts as above (2,561,356 states
+in 1,115 s and 4,410,565 states in 1,085 s), past the 300 s limit only because
+of the load. The rule removes no reachable state in either model, because with
+one way the level wake cannot hold while an eviction is pending.
 
 Both models report no error with the specification's rules, including the
 bound on the wait for a way. The state counts are after symmetry reduction
@@ -189,7 +189,7 @@ Each cycle is computed in this order:
 #. Parked entries whose set has a usable way are woken.
 
 Hazard compares are done at P0 and are kept current while the op waits in P0
-to P2: an entry allocated at P2 by an older op (and, with the specification's
+to P2. An entry allocated at P2 by an older op (and, with the specification's
 rule, an eviction entry allocated at P3) becomes the op's tail, and a release
 or free of that tail marks it gone.
 
@@ -355,7 +355,6 @@ prevents it.
      - P2 links a new op behind an entry that has already been freed.
      - P2 sees every release and free of the compared tail.
      - ``bi_pipe_p2_events.txt``
-
    * - A way whose line has any unreleased tracker entry is never a victim
        (the rule above), and a parked entry wakes when that condition clears.
      - New requests on the victim line keep it live while the parked entry

@@ -5,8 +5,8 @@ The plan of Lena-PMC was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only the
 faults they could show. A second review later read the plan and the
 requirements again. The tables keep each failing case, its severity, the fix
-and the test or run that covers it. A row whose cover is "none yet" has no
-test that shows the case on the design.
+and the test or run that covers it. A row whose last column says "none yet" has
+no test that shows the case on the design.
 
 First review
 ------------
@@ -61,8 +61,8 @@ First review
        tail of V's chain (it first headed it, which second-review case 4
        refuted) and writes the dirty data to V.
      - Pipeline model (``make model``). Home testbench, configuration ``sf``
-       (``dv/unit/home``): a set of lines held modified by one host, one of
-       them evicted by another host's RD E, every line read back against the
+       (``dv/unit/home``), with a set of lines held modified by one host, one
+       of them evicted by another host's RD E, every line read back against the
        reference and checked on media. Top-level test ``sf_evict_dirty``
        (``h8m3`` build).
    * - 5
@@ -90,7 +90,7 @@ First review
      - A crossing writeback reaches the home after its host's dirty BI
        response because the host's FIFO or quota held it back.
      - Lost response
-     - Covered by the fix of finding 1.
+     - The fix of finding 1 applies.
      - Message model (``make model``). Top-level test
        ``sf_crossing_writeback``, whose odd rounds hold the host's REQ
        channel at 90 %.
@@ -109,7 +109,7 @@ First review
      - An absorbed writeback served as a forwarding source and a later read
        missed a newer write.
      - Data corruption
-     - Covered by the fix of finding 1.
+     - The fix of finding 1 applies.
      - Message model (``make model``). Top-level tests
        ``sf_crossing_writeback`` (a read behind the writeback) and
        ``sf_random``.
@@ -129,8 +129,8 @@ First review
      - Target miss
      - The snoop-filter RAM is 1R1W, and only an op whose set an older op is
        about to write stalls.
-     - Home testbench, configuration ``sf`` (``dv/unit/home``): a shared
-       read adds 1 cycle to a private read, and shared reads with meta NC on
+     - Home testbench, configuration ``sf`` (``dv/unit/home``), in which a
+       shared read adds 1 cycle to a private read and shared reads with meta NC on
        consecutive lines pass one home at 0.998 ops per cycle. The top-level
        test ``latency`` measures 9 cycles from REQ to AR for a conflict-free
        shared read against 8 for a private one.
@@ -259,7 +259,7 @@ snoop-filter tests.
        behind the eviction overtake an earlier read's AR, or an entry waiting
        behind a live entry send a second BI while the eviction's BI is out.
      - Data corruption
-     - Covered by the fix of second-review case 4.
+     - The fix of second-review case 4 applies.
      - Message model, ``bi_victim_read_overtaken.txt`` and
        ``bi_victim_second_bi.txt``. Top-level tests
        ``sf_victim_read_overtaken`` and ``sf_victim_second_bi`` (``h8m3``
@@ -306,7 +306,7 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
        woken after that. An op keeps its place until its turn takes the unit
        or needs none.
      - BI engine checker (queue overflow). The models do not contain the
-       queues. Snoop-filter testbench (``dv/unit/sf``): every wake is checked
+       queues. The snoop-filter testbench (``dv/unit/sf``) checks every wake
        against a model of both queues and their held units, with every way of
        a set busy.
    * - V2
@@ -363,8 +363,8 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
      - Unbounded wait
      - One slot covers every target of a line, each eviction entry owns its
        slot, and request slots are granted in queue order.
-     - BI engine checker. Snoop-filter testbench (``dv/unit/sf``): slot room
-       is checked in every turn against a model in which a newcomer queues
+     - BI engine checker. The snoop-filter testbench (``dv/unit/sf``) checks
+       slot room in every turn against a model in which a newcomer queues
        behind every waiting op.
    * - V8
      - First-review rows 4 and 8 still gave the refuted fix, and a cited
@@ -433,10 +433,10 @@ rows F1 and F3.
        quota that accepted the wait is withdrawn. A taken read can still
        wait for a free slot while other hosts hold every slot, which the
        interface specification states.
-     - Home unit test ``DRS hold`` (every ``tb_home`` build: read-buffer
-       quota 4 for host 0, tracker quota 8 for host 1, host 1's writes and
-       a read of another line must finish within 3,000 cycles while host 0
-       holds its DRS credits), and the checker ``lpc_rbuf_reserve_chk``
+     - Home unit test ``DRS hold`` in every ``tb_home`` build, where with a
+       read-buffer quota of 4 for host 0 and a tracker quota of 8 for host 1,
+       host 1's writes and a read of another line must finish within 3,000
+       cycles while host 0 holds its DRS credits, and the checker ``lpc_rbuf_reserve_chk``
        (every slot in use and every host read queued for AR is covered by a
        unit, and every unit is back in an idle home). Top-level test
        ``qos_drs_forward``.
@@ -453,8 +453,8 @@ rows F1 and F3.
        the cycle the line is read from the write buffer. The R register is
        then empty one cycle after the holding register fills, the copy is
        written in that cycle at the latest, and R loses one cycle per copy.
-     - Home unit testbench, every build: ``media_rready`` is never low for
-       two cycles in a row over the whole run.
+     - Home unit testbench, every build, which checks that ``media_rready``
+       is never low for two cycles in a row over the whole run.
    * - F3
      - Full build. Host 1 holds X modified with data D1, and media holds D0.
        Host 0 reads X, the BI to host 1 is answered dirty with D1, and host 1
@@ -473,8 +473,8 @@ rows F1 and F3.
        failed host write completes with a poisoned NDR. The interface
        specification states that outcome in its Poison table.
      - Home unit test ``dirty write error`` (``sf`` build, SLVERR on the
-       media write of the line): the DRS is poisoned with zero data, media
-       keeps its old line, and a later read of another host returns it.
+       media write of the line), in which the DRS is poisoned with zero data,
+       media keeps its old line, and a later read of another host returns it.
 
 Review of the reserve rule
 --------------------------
@@ -488,9 +488,9 @@ deadlocks, loses throughput at the figures of the requirements or lets one
 host stop another. The reviewer worked the cases by hand and ran nothing. The
 rule was then changed as the table says. The earlier design, in which a read
 found its slot only at AR and the quotas alone shared a home, is the case
-that the review started from: two hosts that hold back their DRS credits at
-the reset quotas hold every slot of a home, and the taken reads of a third
-host wait at AR for their credits.
+that the review started from. In it, two hosts that hold back their DRS
+credits at the reset quotas hold every slot of a home, and the taken reads of
+a third host wait at AR for their credits.
 
 The reset quotas were then lowered from three quarters to half of each
 resource. With quotas of 48 a host that held back its DRS credits kept 40
@@ -540,10 +540,10 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        more than the capacity), in every home testbench and top-level run.
        ``lpc_home_reserve_chk`` also checks that background within its
        reserve is never held back and that background above it draws only
-       on the open pool. The case with every request entry held by hosts
-       that hold their NDR credits, and with every read-buffer slot held
-       while a scrub read is taken and completes: home unit test
-       ``background hold``. Top-level: none yet.
+       on the open pool. The home unit test ``background hold`` runs the
+       case with every request entry held by hosts that hold their NDR
+       credits, and with every read-buffer slot held while a scrub read is
+       taken and completes. Top-level: none yet.
    * - R2
      - Two reserves are raised while the pool is empty. One unit comes back,
        and both raises step in the same cycle, so the hosts hold or reserve
@@ -594,8 +594,8 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        response, and says that a request never waits for the response
        credits of the one before it.
      - Home unit test ``DRS hold`` (host 1's writes behind the reads of
-       host 0, which holds its DRS credits). A scrub read behind a write of
-       a holding host: none yet.
+       host 0, which holds its DRS credits). For a scrub read behind a write of
+       a holding host, none yet.
    * - R6
      - A read answered with dirty BIRSP data was said to return that data in
        one section and to read the line again from media in another, which
@@ -605,8 +605,8 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
      - The interface specification (section Back-invalidate) states the
        path of the RTL: the data is written, the line is read again, and
        the DRS carries what media returns.
-     - Home unit test ``dirty write error`` for a refused write. An error
-       of media on the second read: none yet.
+     - Home unit test ``dirty write error`` for a refused write. For an error
+       of media on the second read, none yet.
    * - R7
      - The rule said that the compared use and pool are never below the true
        ones, where the pool is never above. E was defined as at least 8 per

@@ -81,8 +81,8 @@ stopped, so on the full build you should expect the summary only.
 
 The full build has not been synthesized again since the APB change, the
 forward copy, the split of the tracker and the dispatch, and the read-buffer
-reservation. The reduced build,
-synthesized after those changes, meets the clock before placement, but its
+reservation. The reduced build, synthesized after those changes, meets the
+clock before placement, but its
 APB port and its units are smaller than those of the default build. The
 netlist has not been checked for equivalence against the RTL.
 
@@ -409,8 +409,8 @@ mux or a pick over every entry. Each now starts or ends at a flop
   ``pipe_trk_alloc_entry_p2`` only chooses between them.
 
 The table gives the runs with all three. A unit synthesized alone has no
-reset synchronizer and ``rst_n`` is a false path, so the worst path excludes nothing. These runs keep no sub-unit as
-a module.
+reset synchronizer and ``rst_n`` is a false path, so the worst path excludes
+nothing. These runs keep no sub-unit as a module.
 
 .. list-table::
    :header-rows: 1
@@ -476,19 +476,18 @@ slack at the fast corner is negative.
 Glue modules
 ~~~~~~~~~~~~
 
-The modules that join the units (``lpc_top``, ``lpc_host_side``,
-``lpc_home``, ``lpc_home_pipe_sf``, ``lpc_home_media`` and ``lpc_config``) are
-listed as glue in syn/pnr_units and are not laid out. ``lpc_top`` holds the
-reset synchronizer, which is laid out as ``lpc_reset_sync``.
-``lpc_host_side``, ``lpc_home``, ``lpc_home_pipe_sf`` and ``lpc_home_media``
-hold no cell of their own, and the background flag of ``lpc_home_quota`` goes
-straight to ``lpc_home_arb``. ``lpc_config`` holds one tie
-cell, the constant response of the snoop-filter window where it enters
-``lpc_regs``, and in a build with ``FEATURE_DC`` = 0 also the flop
-``init_done_q``, which reports the end of initialization one cycle after
-reset in place of ``lpc_capacity``. The quota enables and the clamp of the
-queued count for the load level sit in ``lpc_home_quota``,
-``lpc_home_rbuf_quota`` and ``lpc_home_level``.
+The modules that join the units (``lpc_top``, ``lpc_host_side``, ``lpc_home``,
+``lpc_home_pipe_sf``, ``lpc_home_media`` and ``lpc_config``) are listed as
+glue in syn/pnr_units and are not laid out. ``lpc_top`` holds the reset
+synchronizer, which is laid out as ``lpc_reset_sync``. ``lpc_host_side``,
+``lpc_home``, ``lpc_home_pipe_sf`` and ``lpc_home_media`` hold no cell of
+their own, and the background flag of ``lpc_home_quota`` goes straight to
+``lpc_home_arb``. ``lpc_config`` holds one tie cell, the constant response of
+the snoop-filter window where it enters ``lpc_regs``, and in a build with
+``FEATURE_DC`` = 0 also the flop ``init_done_q``, which reports the end of
+initialization one cycle after reset in place of ``lpc_capacity``. The quota
+enables and the clamp of the queued count for the load level sit in
+``lpc_home_quota``, ``lpc_home_rbuf_quota`` and ``lpc_home_level``.
 
 Sub-units placed as macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,8 +532,9 @@ Port budgets and floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every port of a unit keeps the budget that syn/constraints.sdc gives a unit
-synthesized alone: 833 ps of the 2,778 ps cycle outside the unit for the
-maximum delay, and 20 ps (input) and −10 ps (output) for the minimum delay.
+synthesized alone. The maximum delay outside the unit is 833 ps of the
+2,778 ps cycle, and the minimum delay is 20 ps at an input and −10 ps at an
+output.
 The media and APB groups have budgets of their own.
 
 The port delays are taken from the clock pin of one register of the unit, so
@@ -590,10 +590,11 @@ fractional-drive cells).
 
 A row marked stale was laid out before the unit's sizes in the reduced build
 or its RTL last changed (the background entry added one tracker entry to every
-home, and the home's style pass and the scrub reads without a read-buffer slot
-touched the others), and must be laid out again. syn/pnr_units is checked against an elaboration of
-the reduced build by scripts/pnr_units_check.py, which ``make lint`` and
-``make pnr`` run, so a unit line cannot keep old sizes. The last of the four
+home, and the house-style changes of the home and the scrub reads without a
+read-buffer slot touched the others), and must be laid out again.
+syn/pnr_units is checked against an elaboration of the reduced build by
+scripts/pnr_units_check.py, which ``make lint`` and ``make pnr`` run, so a
+unit line cannot keep old sizes. The last of the four
 tracker banks of a home holds 15 entries against 18 in the others, and its
 variant line names that version, which is not laid out on its own.
 
@@ -759,7 +760,7 @@ reset for 16 cycles with every host, media and APB input idle (no valid, no
 credit, AXI ready low), releases it, and samples the control outputs in the
 middle of each of 3,000 cycles: the valid and credit of every host channel,
 every AXI valid and ready, ``apb_pready``, ``apb_pslverr`` and ``irq``. The
-3,000 cycles cover the extent table walk, the snoop-filter walk and the first
+3,000 cycles span the extent table walk, the snoop-filter walk and the first
 zero writes. Each output bit that is X or Z is printed by name with the cycle
 in which it was first seen, and any such bit fails the check. This failure
 path has been run only against a stand-in ``lpc_top`` with one output bit at
@@ -841,7 +842,7 @@ the netlist, and runs ``private_write`` seed 2 against the reference model as
 the ``test`` check does. A unit that is a leaf of the netlist comes in as its
 library. A unit that holds other units (``lpc_home``, ``lpc_config``,
 ``lpc_host_port``) comes in as its netlist module with the libraries of every
-unit below it, so its row covers them too. The first run, ``none``, builds
+unit below it, so its row includes them too. The first run, ``none``, builds
 the RTL alone for comparison. The cycle counts of the rows need not match,
 because the memory model draws its random latencies in another order once the
 set of processes differs, and every response is checked against the reference
@@ -997,10 +998,11 @@ build. That was the case for ``lpc_tracker`` on this netlist. Its port
 ``trk_fw_line`` is now a packed array, and its mixed run has not been repeated
 on a netlist of that RTL, so its group run (``lpc_home``) is still the one
 that localizes a fault in it. Apart from ``lpc_capacity``, ``lpc_tracker`` and
-``lpc_media_dispatch``, the runs of the 22 leaf units below ``lpc_config``, ``lpc_home`` and
-``lpc_host_port`` one at a time have not been made on this netlist, and neither has ``make gls`` with
-no options in one go. The mixed rows are needed only to localize a fault,
-because the whole-netlist test covers every unit at once. A mixed run takes
+``lpc_media_dispatch``, the runs of the 22 leaf units below ``lpc_config``,
+``lpc_home`` and ``lpc_host_port`` one at a time have not been made on this
+netlist, and neither has ``make gls`` with no options in one go. The mixed
+rows are needed only to localize a fault, because the whole-netlist test runs
+every unit at once. A mixed run takes
 6 to 11 minutes on two cores, almost all of it to build tb_top, so the 30
 mixed runs of a full ``make gls`` take three to five hours. With the reset
 check of the reduced build (18 minutes on the netlist of commit d6ce02c) and
@@ -1050,12 +1052,12 @@ reset. The test netlist synthesized again from that commit has the same size
 (625,238 cells, +444.3 ps) and fails in the same way, so the runs below were
 made on it.
 
-In a waveform of home 0 the first control nets to go to X are the entry
-states of ``lpc_tracker`` (``trk_fw_busy``), at the edge of cycle 19. That is
-the first edge after the synchronized reset is released inside the block, and
-the third after the testbench releases reset. No input of the tracker goes from a known value
-to X before then. The inputs that are X have been X since time zero, and all
-of them are payload or qualifiers of empty pipeline stages
+In a waveform of home 0 the first control nets to go to X are the entry states
+of ``lpc_tracker`` (``trk_fw_busy``), at the edge of cycle 19. That is the
+first edge after the synchronized reset is released inside the block, and the
+third after the testbench releases reset. No input of the tracker goes from a
+known value to X before then. The inputs that are X have been X since time
+zero, and all of them are payload or qualifiers of empty pipeline stages
 (``pipe_trk_pred_valid_p2`` among them).
 
 The ``lpc_tracker`` module cut from that netlist shows the X alone in

@@ -133,8 +133,8 @@ log. The port's record output is shared with the duplicate-tag record, which
 goes first. The dropped BIRSP's record waits in a one-record register, and
 the next drop waits at the head while that register is full, so the port
 loses no record. The bit is read through a mux on the head's id, which comes
-from the buffer's flops, and the pop is decided from flops as before, so the
-check adds no stage to the BIRSP path. The decoder's answer for a BI that
+from the buffer's flops, and the pop is decided from flops, so the check adds
+no stage to the BIRSP path. The decoder's answer for a BI that
 found no HPA does not pass the check, because its BIREQ never left the port.
 
 ``lpc_req_xbar`` holds one BIRSP register per host rather
@@ -351,7 +351,7 @@ takes the word in the cycle after the read.
    * - every other instance
      - either
      - 1
-     - as before
+     - any
 
 A ``lpc_fifo`` above 4,096 bits keeps its entries in ``lpc_ram_1r1w``
 behind a head stage. The head is either a register or the RAM output. A push
@@ -452,23 +452,24 @@ Home internals
 ``lpc_snoop_filter`` and ``lpc_bi_engine``) and the media side
 (``lpc_media_dispatch``, ``lpc_data_buf``, ``lpc_home_rsp``), and beside them
 the QoS units ``lpc_home_quota``, ``lpc_home_rbuf_quota`` (each with an
-``lpc_home_reserve``) and ``lpc_home_level``. ``lpc_home`` itself only connects these units, so a unit
-that needs a signal in another form (a per-host flag, a clamped count) derives
-it itself. To keep each file under 600 lines, two glue modules inside
-``lpc_home`` hold part of this wiring. ``lpc_home_pipe_sf`` contains
-``lpc_home_pipe`` with the snoop filter and the BI engine (or their tie-offs
-without ``FEATURE_SF``), and ``lpc_home_media`` contains the media side and
-``lpc_home_level``. The arbiter, the firewall bank, the tracker and the quota
-units are instantiated in ``lpc_home`` itself. The request entries of a home are E =
-``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, which hosts
-and background ops can take, and the background entry above them, which only
-background ops can take (section QoS in the home). A tracker index names a
-write-buffer slot, and with ``FEATURE_SF`` the write buffer holds the request
-entries, the four eviction entries above them and the eight dirty-data slots
-above those (section Shared ops in the pipeline). ``TrackerIndexW`` is 12
-bits, enough for the 2,061 slots of the largest home (2,048 request entries
-on one media port). A home uses the low bits that its own slots need, and the high bits
-are zero, so a home of the default build uses 7 of them.
+``lpc_home_reserve``) and ``lpc_home_level``. ``lpc_home`` itself only
+connects these units, so a unit that needs a signal in another form (a
+per-host flag, a clamped count) derives it itself. To keep each file under 600
+lines, two glue modules inside ``lpc_home`` hold part of this wiring.
+``lpc_home_pipe_sf`` contains ``lpc_home_pipe`` with the snoop filter and the
+BI engine (or their tie-offs without ``FEATURE_SF``), and ``lpc_home_media``
+contains the media side and ``lpc_home_level``. The arbiter, the firewall
+bank, the tracker and the quota units are instantiated in ``lpc_home`` itself.
+The request entries of a home are E = ``home_entries(TRACKER_ENTRIES,
+NUM_MEDIA)`` from the package, which hosts and background ops can take, and
+the background entry above them, which only background ops can take (section
+QoS in the home). A tracker index names a write-buffer slot, and with
+``FEATURE_SF`` the write buffer holds the request entries, the four eviction
+entries above them and the eight dirty-data slots above those (section Shared
+ops in the pipeline). ``TrackerIndexW`` is 12 bits, enough for the 2,061 slots
+of the largest home (2,048 request entries on one media port). A home uses the
+low bits that its own slots need, and the high bits are zero, so a home of the
+default build uses 7 of them.
 
 The two sides meet with these signals.
 
@@ -486,7 +487,7 @@ Signal                              Dir    Type              Meaning
 ``trk_fwd``                         p to m ``fwd_op_t``      source slot, host and tag of the read
 ``buf_trk_fwd_done_valid``          m to p logic             the forwarded data has been copied out
 ``buf_trk_fwd_done_entry``          m to p tracker index     source slot that was read
-``disp_trk_rd_done_valid``          m to p logic             a read's R beat has arrived (host read: its data is in the read buffer)
+``disp_trk_rd_done_valid``          m to p logic             a read's R beat has arrived (for a host read, its data is in the read buffer)
 ``disp_trk_rd_done_entry``          m to p tracker index     its tracker entry
 ``disp_trk_wr_done_valid``          m to p logic             a write's B response arrived
 ``disp_trk_wr_done_entry``          m to p tracker index     its tracker entry
@@ -503,28 +504,28 @@ Signal                              Dir    Type              Meaning
 Each media op has exactly one completion. A host read completes through
 ``disp_trk_rd_done`` when its R data, host, tag and poison are in the read
 buffer, and the response stage then sends its DRS without further help from
-the tracker. A scrub read completes through ``disp_trk_rd_done`` in the
-cycle after its R beat, at the same point as a host read, and its data never
-enters the read buffer. A write completes through ``disp_trk_wr_done``, and
-the tracker then sends its NDR through ``pipe_rsp_ndr`` (poisoned when the B response was
-an error) or, for a background zero write, its ``home_san_done``. A
-forwarding source slot stays allocated until ``buf_trk_fwd_done`` names it, so
-a later write cannot overwrite the slot before the forward has copied it.
+the tracker. A scrub read completes through ``disp_trk_rd_done`` in the cycle
+after its R beat, at the same point as a host read, and its data never enters
+the read buffer. A write completes through ``disp_trk_wr_done``, and the
+tracker then sends its NDR through ``pipe_rsp_ndr`` (poisoned when the B
+response was an error) or, for a background zero write, its ``home_san_done``.
+A forwarding source slot stays allocated until ``buf_trk_fwd_done`` names it,
+so a later write cannot overwrite the slot before the forward has copied it.
 
 A forward takes a read-buffer slot in the cycle of ``trk_fwd_valid``, under
-the reservation that the reading host made when the home took the read, and ``lpc_data_buf`` lowers
-``buf_disp_slot_valid`` in that cycle, so the forward and an AR never take a
-slot together. The forward waits in a four-entry queue of ``lpc_data_buf``
-with its source and slot. When the write buffer's read port is idle (W reads
-go first) the source line is read into a holding register, which frees the
-source, and the holding register is written into the read buffer in a cycle
-without R data. ``buf_disp_r_hold`` is driven in the cycle of the write-buffer
-read and pulls ``media_rready`` low for exactly one cycle, so the R register is
-empty one cycle after the holding register fills and the copy is written in
-that cycle at the latest. A copy costs R one cycle. The write of the copy is announced on the
-``buf_rsp_fill`` signals exactly as R data is, so the response stage sends
-the DRS of a forwarded read from its read-buffer slot. One copy is in flight
-at a time.
+the reservation that the reading host made when the home took the read, and
+``lpc_data_buf`` lowers ``buf_disp_slot_valid`` in that cycle, so the forward
+and an AR never take a slot together. The forward waits in a four-entry queue
+of ``lpc_data_buf`` with its source and slot. When the write buffer's read
+port is idle (W reads go first) the source line is read into a holding
+register, which frees the source, and the holding register is written into the
+read buffer in a cycle without R data. ``buf_disp_r_hold`` is driven in the
+cycle of the write-buffer read and pulls ``media_rready`` low for exactly one
+cycle, so the R register is empty one cycle after the holding register fills
+and the copy is written in that cycle at the latest. A copy costs R one cycle.
+The write of the copy is announced on the ``buf_rsp_fill`` signals exactly as
+R data is, so the response stage sends the DRS of a forwarded read from its
+read-buffer slot. One copy is in flight at a time.
 
 ``buf_trk_fwd_room`` is registered and has the same value for every host. It
 is high when, after the takes and releases of the cycle, the read buffer has
@@ -579,12 +580,12 @@ so an op whose tail has gone starts at once (design-review finding 5).
 ``pipe_wbuf`` is written at P2, and ``pipe_disp`` is registered, so a request
 whose head appears in cycle k gives ``media_arvalid`` in cycle k+4. A
 forwarding request (``trk_fwd``) leaves one cycle after the P2 decision, which
-needs ``buf_trk_fwd_room``. A read that waits behind a
-full write that has not been issued yet is forwarded when the write issues on
-its replay, if the read buffer has room then, and otherwise stays an ordinary read
-behind the write. The three media completion inputs are registered in the
-tracker. A forwarded read is freed at its source write's release point, and
-the source write stays allocated until ``buf_trk_fwd_done`` names it.
+needs ``buf_trk_fwd_room``. A read that waits behind a full write that has not
+been issued yet is forwarded when the write issues on its replay, if the read
+buffer has room then, and otherwise stays an ordinary read behind the write.
+The three media completion inputs are registered in the tracker. A forwarded
+read is freed at its source write's release point, and the source write stays
+allocated until ``buf_trk_fwd_done`` names it.
 
 A bank loads the control state of an entry only in a cycle with an event
 that names it. An entry that finishes with no response or copy pending is
@@ -611,10 +612,10 @@ room a pending entry waits for at most one response from each other entry of
 that host.
 
 A denied request holds a tracker entry until its poisoned response has been
-taken, so a denial never stalls the pipeline. Denied responses carry the home's
-load level like every other response of the home. Up to four release drains can wait in a home, and a further
-``CFG_RELEASE`` is held at the configuration source while all four are
-waiting.
+taken, so a denial never stalls the pipeline. Denied responses carry the
+home's load level like every other response of the home. Up to four release
+drains can wait in a home, and a further ``CFG_RELEASE`` is held at the
+configuration source while all four are waiting.
 
 A release snapshot covers the busy request entries whose line lies in the
 released extent. The firewall registers the release and its extent index, and
@@ -658,18 +659,19 @@ The dispatch keeps one side table entry per tracker entry, and each channel
 keeps linked per-host and background queues. A host keeps the grant while it
 has ops and has used fewer grants in a row than its weight. A read that finds
 the read queues empty and a slot free (a scrub read needs none) bypasses the
-queue, so ``pipe_disp_valid`` in cycle j gives ``media_arvalid`` in cycle j+1. Writes
-always pass through the queue, so AW leaves in cycle j+2 at the earliest. W
-data is read from the write buffer when the AW is chosen and passes a two-deep
-W FIFO, so W may lead AW. Background ops wait under the rule of section
-Arbiters and background ops.
+queue, so ``pipe_disp_valid`` in cycle j gives ``media_arvalid`` in cycle j+1.
+Writes always pass through the queue, so AW leaves in cycle j+2 at the
+earliest. W data is read from the write buffer when the AW is chosen and
+passes a two-deep W FIFO, so W may lead AW. Background ops wait under the rule
+of section Arbiters and background ops.
 
 R is registered, and its data goes straight into a one-entry holding register
 of its host, so the DRS can leave in cycle j+2 after the R handshake. The
 response stage keeps per-host ready lists of read-buffer slots, and two-deep
-per-host FIFOs for the local NDRs and DRSs of the pipeline. Refills of the holding registers are chosen from registered state
-only, for timing, so a host with a backlog drains from the read buffer at one
-DRS every two cycles, while the bypass path runs at one per cycle.
+per-host FIFOs for the local NDRs and DRSs of the pipeline. Refills of the
+holding registers are chosen from registered state only, for timing, so a host
+with a backlog drains from the read buffer at one DRS every two cycles, while
+the bypass path runs at one per cycle.
 
 R and B errors can arrive in one cycle, so dispatch queues up to four error
 records. Poison on a background read is logged as ``SRC_SCRUB`` with
@@ -771,29 +773,30 @@ for the rule. The grant of the cycle feeds only the enables of the count.
 QoS in the home
 ~~~~~~~~~~~~~~~
 
-``lpc_home_reserve`` applies the quota, reserve and pool rule of the
-interface specification (section Tracker and read-buffer shares) to one
-resource, and the home has one for the tracker entries and one for the
-read-buffer slots. It counts the use of each host, a take at once and a free
-as it arrives, and the units of background ops as one more class with a fixed
-reserve (``BACKGROUND_RESERVE``, 1 for the tracker instance). Background ops
-take no read-buffer slot, so the read-buffer instance has its background take
-and free tied to 0. A registered flag says that background is below its
-reserve, and a background take below it is not a pool draw. It keeps the applied reserve r' of each host, which follows a lowered
-register at once and rises by one unit per step. Each host has two registered
-flags, below its quota and below its r', computed for both outcomes of the
-take from registered state, and the take picks one. The pool is never searched
-or summed on the take path. Instead max(u, r') of every host and the
-background use are registered, summed in groups of four and then in total,
-and the capacity minus that sum is registered as the pool base, four cycles
-after the events it holds. The pool is open in the next cycle when the base
-exceeds the units drawn from the pool in the last three cycles and in this one
-(takes above a reserve, background takes and raise steps), so the registered
-``pool_room`` flag never promises a unit that is gone, and a free only reaches
-it late. A raise step and a draw on the pool never share a cycle, because no
-host or background op draws while a raise is pending. The arbiter's mask of a
-host is ``!(below quota && (below r' || pool open))``, an AND-OR of registered
-flags, as the quota flag alone was before.
+``lpc_home_reserve`` applies the quota, reserve and pool rule of the interface
+specification (section Tracker and read-buffer shares) to one resource, and
+the home has one for the tracker entries and one for the read-buffer slots. It
+counts the use of each host, a take at once and a free as it arrives, and the
+units of background ops as one more class with a fixed reserve
+(``BACKGROUND_RESERVE``, 1 for the tracker instance). Background ops take no
+read-buffer slot, so the read-buffer instance has its background take and free
+tied to 0. A registered flag says that background is below its reserve, and a
+background take below it is not a pool draw. It keeps the applied reserve r'
+of each host, which follows a lowered register at once and rises by one unit
+per step. Each host has two registered flags, below its quota and below its
+r', computed for both outcomes of the take from registered state, and the take
+picks one. The pool is never searched or summed on the take path. Instead
+max(u, r') of every host and the background use are registered, summed in
+groups of four and then in total, and the capacity minus that sum is
+registered as the pool base, four cycles after the events it holds. The pool
+is open in the next cycle when the base exceeds the units drawn from the pool
+in the last three cycles and in this one (takes above a reserve, background
+takes and raise steps), so the registered ``pool_room`` flag never promises a
+unit that is gone, and a free only reaches it late. A raise step and a draw on
+the pool never share a cycle, because no host or background op draws while a
+raise is pending. The arbiter's mask of a host is ``!(below quota && (below r'
+|| pool open))``, an AND-OR of registered flags, as the quota flag alone was
+before.
 
 ``lpc_home_quota`` feeds the tracker instance. The home builds the tracker
 with ``ReqEntries`` = E + ``BgEntries`` request entries (``BgEntries`` = 1 in
@@ -801,33 +804,33 @@ the package), and the instance has the capacity E + 1 with a background
 reserve of 1, so the hosts can hold E entries as before and background one
 more. The reserve reset values, the reserve clamp of ``lpc_regs_qos`` and the
 load level all use E. ``lpc_home_level`` gets the extra entry as
-``SPARE_ENTRIES`` and adds it to its registered free-entry limits, so a
-level is reached at the same count of entries in use as before. It adds a request when the
-arbiter pops it and a background op when the arbiter takes it, records the
-owner of an entry that P2 allocates to a new host request or background op
-(replays and eviction entries own nothing), and subtracts freed entries
-(``trk_fw_freed``, registered in the tracker) after a registered count per
-owner in groups of eight and in total, so a free reaches the use four cycles
-late and the pool eight cycles late.
+``SPARE_ENTRIES`` and adds it to its registered free-entry limits, so a level
+is reached at the same count of entries in use as before. It adds a request
+when the arbiter pops it and a background op when the arbiter takes it,
+records the owner of an entry that P2 allocates to a new host request or
+background op (replays and eviction entries own nothing), and subtracts freed
+entries (``trk_fw_freed``, registered in the tracker) after a registered count
+per owner in groups of eight and in total, so a free reaches the use four
+cycles late and the pool eight cycles late.
 
 ``lpc_home_rbuf_quota`` feeds the read-buffer instance. A read takes its unit
 when the arbiter pops it from a host FIFO, and the unit comes back when
 ``lpc_data_buf`` gives the slot back (a read-buffer read for the DRS or a
 bypassed fill) or when the tracker forms the read's own DRS (a denial, or a
-read whose dirty BIRSP data media refused). The frees are registered once more before the
-count. A forward takes its slot inside the unit of its read, so it is not an
-event here.
+read whose dirty BIRSP data media refused). The frees are registered once more
+before the count. A forward takes its slot inside the unit of its read, so it
+is not an event here.
 
-The arbiter does not take a head of a host whose ``quota_arb_full`` is set, nor
-a read head whose ``rquota_arb_full`` is set, and it takes no background op
-while ``quota_arb_bg_full`` is set (the tracker pool closed), without
-resetting the background op's age.
-``lpc_media_dispatch`` and ``lpc_data_buf`` check no quota at AR. The bound
-checkers check that the hosts and background never hold or reserve more than
-the capacity, that every tracker entry of a host request or background op and
-every read-buffer slot in use or host read queued for AR is covered by a unit,
-that raise steps are single units and never pass the register, and that every unit
-is back once the home has been idle for eight cycles.
+The arbiter does not take a head of a host whose ``quota_arb_full`` is set,
+nor a read head whose ``rquota_arb_full`` is set, and it takes no background
+op while ``quota_arb_bg_full`` is set (the tracker pool closed), without
+resetting the background op's age. ``lpc_media_dispatch`` and ``lpc_data_buf``
+check no quota at AR. The bound checkers check that the hosts and background
+never hold or reserve more than the capacity, that every tracker entry of a
+host request or background op and every read-buffer slot in use or host read
+queued for AR is covered by a unit, that raise steps are single units and
+never pass the register, and that every unit is back once the home has been
+idle for eight cycles.
 
 ``lpc_regs_qos`` clamps a reserve write to the capacity minus the other hosts'
 reserves. It registers the sum of each reserve bank and then the room each
@@ -906,10 +909,11 @@ wakes it, so a line is never held by two ways.
 
 At most ``EvictEntries`` ways of a home have the victim bit set, and
 ``EvictEntries`` is less than 16, so a victim always exists, even when every
-way of the set is busy with a BI. With 8 request slots and 4 eviction
-entries at most 12 ways of a set are busy or promised, so the idle way is
-always found first and a busy way is taken only if the slot counts grow. The reset walk of the snoop filter clears
-every way, including the victim bits, before the first set read.
+way of the set is busy with a BI. With 8 request slots and 4 eviction entries
+at most 12 ways of a set are busy or promised, so the idle way is always found
+first and a busy way is taken only if the slot counts grow. The reset walk of
+the snoop filter clears every way, including the victim bits, before the first
+set read.
 
 BI slots and wait queues
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -956,9 +960,9 @@ the number of hosts and S = 12 the BI slots.
   bounded in the same way with T_bi in place of the eviction time.
 
 Every term is finite and none grows with the number of requests that reach
-the home after the op parks, which is the property the later starvation
-proof needs. The pipeline and message models check the part of it that they
-contain as a count: while an entry waits for a way, at most
+the home after the op parks, which is the property that a proof of freedom
+from starvation needs. The pipeline and message models check the part of it
+that they contain as a count. While an entry waits for a way, at most
 ``2 x REQ_ENTRIES - 1`` other entries of the model take their turn. The wait
 queues, several sets and several eviction entries are not in the models.
 
@@ -1080,22 +1084,22 @@ Kind                        Condition                            Result and way 
                                                                  invalid if S is empty and ``victim`` clear
 ``SF_RD_S``, ``SF_RD_E``    not tracked, an invalid way          the way gets the line, S = {h}, ``excl``
                                                                  set for RD E
-``SF_RD_S``, ``SF_RD_E``    not tracked, no invalid way,         ``evict``, ``park`` and ``victim_line``;
-                            ``evict_ok``                         the victim way (lowest way without
+``SF_RD_S``, ``SF_RD_E``    not tracked, no invalid way,         ``evict``, ``park`` and ``victim_line``,
+                            ``evict_ok``                         and the victim way (lowest way without
                                                                  ``victim`` and not busy, else lowest
                                                                  without ``victim``) gets ``victim``
 ``SF_RD_S``, ``SF_RD_E``    not tracked, no invalid way,         ``park``
                             no ``evict_ok``
-``SF_WB``                   tracked, ``excl``, S = {h}           ``owner``; S emptied, way invalid unless
+``SF_WB``                   tracked, ``excl``, S = {h}           ``owner``, S emptied, way invalid unless
                                                                  ``victim``
 ``SF_WB``                   otherwise                            stale writeback, no change
 ``SF_ZERO``                 tracked, S not empty                 BI to S
 ``SF_ZERO``                 tracked, S empty                     way invalid unless ``victim``
 ``SF_EVICT``                S not empty                          BI to S
-``SF_EVICT``                S empty                              ``handover``; the way becomes
+``SF_EVICT``                S empty                              ``handover``, and the way becomes
                                                                  {``hand_line``, S empty}
 ``SF_BIRSP``                always                               h leaves S, ``excl`` cleared if S is
-                                                                 empty; with ``last``, ``busy`` cleared and
+                                                                 empty, and with ``last``, ``busy`` cleared and
                                                                  the owner's row above applied as if it had
                                                                  no BI to send
 =========================== ==================================== ============================================
@@ -1159,9 +1163,9 @@ Port                                Dir    Type              Meaning
 ``pipe_bi_rsp_id_p2``               in     ``bi_id_t``       its id
 ``pipe_bi_rsp_host_p2``             in     host index        the host that answered
 ``pipe_bi_rsp_line_p2``             in     ``LINE_W`` bits   the line it looked up at P0
-``bi_pipe_rsp_data_p2``             out    logic             keep its dirty data: P3 will take the
-                                                             BIRSP and the owner is a read, an eviction
-                                                             or a partial write
+``bi_pipe_rsp_data_p2``             out    logic             keep its dirty data, because P3 will take
+                                                             the BIRSP and the owner is a read, an
+                                                             eviction or a partial write
 ``bi_pipe_rsp_wbuf_p2``             out    tracker index     write-buffer slot for that data: the owner
                                                              entry, or ``BUF_BASE`` + slot under a
                                                              partial write
@@ -1202,20 +1206,20 @@ tracker entries). The home number arrives on the input ``top_home_index``,
 tied to a constant by ``lpc_top``, so that every home of a build is one
 module in a hierarchical synthesis.
 
-The engine decides at P2 whether P3 takes a BIRSP, and registers the result.
-A BIRSP is taken when its slot is running, waits on the answering host and
-holds the line that the BIRSP looked up at P0. The answer at P3 in the same
-cycle is counted in, because it may clear the host or end the slot. A slot
-launched at P3 while the BIRSP is in P2 was not running at P2, so an answer
-that reaches P2 in the cycle of its slot's launch is dropped. Deciding at P2 keeps
-the write of dirty data at P2 and the take at P3 in agreement, and it keeps
-the P3 take to one flop. A BIRSP that is not taken is dropped: it changes no
-slot and no way, writes no data, and the pipeline logs an
-``ERR_BI_UNEXPECTED`` record for it with address 0. A taken dirty BIRSP with
-poison set makes the pipeline log an ``ERR_BI_POISON`` record with the slot's
-line. Both records leave P3 through the home's record register, one per
-cycle at most, because P3 holds one op. A request slot is free again after its last BIRSP, except
-under a partial write that got dirty data, where it is freed by
+The engine decides at P2 whether P3 takes a BIRSP, and registers the result. A
+BIRSP is taken when its slot is running, waits on the answering host and holds
+the line that the BIRSP looked up at P0. The answer at P3 in the same cycle is
+counted in, because it may clear the host or end the slot. A slot launched at
+P3 while the BIRSP is in P2 was not running at P2, so an answer that reaches
+P2 in the cycle of its slot's launch is dropped. Deciding at P2 keeps the
+write of dirty data at P2 and the take at P3 in agreement, and it keeps the P3
+take to one flop. A BIRSP that is not taken is dropped. It changes no slot and
+no way, writes no data, and the pipeline logs an ``ERR_BI_UNEXPECTED`` record
+for it with address 0. A taken dirty BIRSP with poison set makes the pipeline
+log an ``ERR_BI_POISON`` record with the slot's line. Both records leave P3
+through the home's record register, one per cycle at most, because P3 holds
+one op. A request slot is free again after its last BIRSP, except under a
+partial write that got dirty data, where it is freed by
 ``trk_bi_data_free_valid``. An eviction slot stays taken until
 ``trk_bi_evict_free_valid`` names it, because the eviction entry may still be
 writing dirty data. The dirty data itself does not pass through the engine.

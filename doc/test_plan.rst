@@ -457,18 +457,19 @@ ras_scrub_corner     poison on a line that the scrub reads while host 0 reads it
                      reads poisoned, the partial write without poison, one scrub
                      record, and after a full write a clean read and no record
                      on the next pass
-ras_poison_host      media poison, SLVERR and DECERR on host reads: poisoned DRS
-                     with the line's data, one media record with every field
-ras_poison_scrub     the same three kinds found by the scrub: one scrub record
-                     each, no host response, the poison kept in media
-ras_poison_sanitize  a poisoned line of a released extent: no media read and no
-                     record while it is zeroed, no corrected count, and the next
-                     owner reads zeros without poison
-ras_poison_partial   a partial write to a poisoned line: NDR without poison and
-                     no record, the merged line read back with poison, cleared
-                     by a full write
-ras_poison_deny      denied reads and writes: zero data and poison, one
-                     ERR_DENIED record from the home, no media access
+ras_poison_host      media poison, SLVERR and DECERR on host reads, each giving a
+                     poisoned DRS with the line's data and one media record with
+                     every field
+ras_poison_scrub     the same three kinds found by the scrub, each giving one
+                     scrub record, no host response, and the poison kept in media
+ras_poison_sanitize  a poisoned line of a released extent, which gets no media
+                     read and no record while it is zeroed and no corrected
+                     count, and whose next owner reads zeros without poison
+ras_poison_partial   a partial write to a poisoned line, which gets an NDR
+                     without poison and no record, with the merged line read back
+                     with poison and cleared by a full write
+ras_poison_deny      denied reads and writes, which get zero data and poison, one
+                     ERR_DENIED record from the home, and no media access
 ras_ce               corrected-error counts from host reads and scrub reads, the
                      record, CE_CROSSED and CE_THRESHOLD at the crossing and
                      never again until a clear, thresholds written at or below
@@ -1369,7 +1370,7 @@ BIRSP records                  a test that reads the error records finds
                                tag, the home of the id as port, and address
                                0 for a stray or the port-local byte address
                                of the line for poison
-stray just before a BI         a BIREQ that reaches a host within 32 cycles
+stray just before a BI         A BIREQ that reaches a host within 32 cycles
                                of a stray BIRSP of the same id may have been
                                launched before the stray entered the home,
                                so whether the stray answers it is free. The
@@ -1395,30 +1396,31 @@ Snoop-filter tests
 =========================== ========= ===========================================
 Test                        Build     Stimulus and expected outcome
 =========================== ========= ===========================================
-sf_read_dirty_other         default   g holds X modified and h reads X with each
-                                      meta: h gets g's data, g is invalidated and
-                                      media holds the data after
-sf_write_after_holders      default   every other host holds X S with slow BI
+sf_read_dirty_other         default   Host g holds X modified and h reads X with
+                                      each meta. Host h gets g's data, g is
+                                      invalidated and media holds the data
+                                      afterwards.
+sf_write_after_holders      default   Every other host holds X S with slow BI
                                       answers, and h writes, partially writes or
-                                      reads E: every holder gets a BIREQ and
-                                      answers before h's response
-sf_crossing_writeback       default   g writes X back while h writes X, up to 4
-                                      cycles apart in either order, with g's REQ
+                                      reads E. Every holder gets a BIREQ and
+                                      answers before h's response.
+sf_crossing_writeback       default   Host g writes X back while h writes X, up to
+                                      4 cycles apart in either order, with g's REQ
                                       channel held in odd rounds and a read right
-                                      behind: the stale writeback completes with
+                                      behind. The stale writeback completes with
                                       an NDR and no media write, and X ends with
-                                      h's data (first review 1, 7 and 9)
-sf_read_behind_bi_write     default   g's write waits on a held BI to k, and h's
+                                      h's data (first review 1, 7 and 9).
+sf_read_behind_bi_write     default   Host g's write waits on a held BI to k, and h's
                                       RD E or RD S behind it is not served before
                                       k answers, then gets g's data (first review
-                                      3)
-sf_dirty_read_release       default   h reads X held modified by g, with every
-                                      B of X's port held, and i reads X right
-                                      behind: no AR of X leaves between the write
-                                      of the dirty data and its B, and both reads
-                                      get g's data (second review 2)
-sf_pipe_dirty_read_release  default   the same with h's RD S and i's RD E sent
-                                      in one cycle
+                                      3).
+sf_dirty_read_release       default   Host h reads X held modified by g, with
+                                      every B of X's port held, and i reads X
+                                      right behind. No AR of X leaves between the
+                                      write of the dirty data and its B, and both
+                                      reads get g's data (second review 2).
+sf_pipe_dirty_read_release  default   The same with h's RD S and i's RD E sent
+                                      in one cycle.
 sf_birsp_dirty_poison       default   Host g answers dirty with poison. A read of
                                       X is poisoned, media keeps the poison until
                                       a full write, a partial write merges over
@@ -1432,108 +1434,109 @@ sf_birsp_dirty_poison       default   Host g answers dirty with poison. A read o
                                       eviction of a modified line answered with
                                       poison logs one record and leaves the line
                                       poisoned.
-sf_p2_events                default   three hosts read one line in one cycle,
+sf_p2_events                default   Three hosts read one line in one cycle,
                                       and a fourth host writes it and reads it
-                                      with meta E a cycle or two later
-sf_birsp_same_cycle         default,  the BIRSP of an RD E arrives 0 to 15
+                                      with meta E a cycle or two later.
+sf_birsp_same_cycle         default,  The BIRSP of an RD E arrives 0 to 15
                             h8m3      cycles after its BIREQ while two reads of
-                                      the same set pass the pipeline
-sf_birsp_unexpected         default   BIRSPs with ids that no BI expects, a
-                                      second answer to an answered BI and an id
-                                      naming a home outside the build: each is
-                                      dropped with an ``ERR_BI_UNEXPECTED``
-                                      record (the last may have none), every
-                                      credit returns, and the filter still works
-sf_stray_birsp              default   hosts 0 to 2 run random shared traffic on
+                                      the same set pass the pipeline.
+sf_birsp_unexpected         default   BIRSPs arrive with ids that no BI expects,
+                                      as a second answer to an answered BI and
+                                      with an id naming a home outside the build.
+                                      Each is dropped with an
+                                      ``ERR_BI_UNEXPECTED`` record (the last may
+                                      have none), every credit returns, and the
+                                      filter still works.
+sf_stray_birsp              default   Hosts 0 to 2 run random shared traffic on
                                       lines of three sets of one home while host 3
                                       holds nine lines of the same sets exclusive,
                                       has them written by the others and repeats
                                       its answers 1 to 8 cycles later (racing the
                                       next launch of the slot), then sends late
                                       answers, ids of BIs open for other hosts and
-                                      invented ids: the model checks every
-                                      response, no line has two writers, and
-                                      every stray answer leaves exactly one
+                                      invented ids. The model checks every
+                                      response, no line has two writers, and every
+                                      stray answer leaves exactly one
                                       ``ERR_BI_UNEXPECTED`` record of host 3 and
-                                      the home of its id
-sf_drs_withhold             default   host 0 returns no DRS credit and reads (RD
+                                      the home of its id.
+sf_drs_withhold             default   Host 0 returns no DRS credit and reads (RD
                                       NC) lines that host 1 holds modified, so
                                       each read waits on host 1's dirty BIRSP,
                                       while host 1 runs a 2:1 mix of reads and
-                                      writes in a private region of the same
-                                      home: host 1 completes reads in every
-                                      1,000-cycle interval, and its reads and
-                                      writes in 4,000 cycles are each at least
-                                      1 / 1.5 of those of the same traffic with
-                                      host 0 idle, the latency factor of the
-                                      isolation requirement taken as throughput
-                                      at a fixed number of requests in flight
-sf_release_in_flight        default   the extent is released while host 0 holds
+                                      writes in a private region of the same home.
+                                      Host 1 completes reads in every 1,000-cycle
+                                      interval, and its reads and writes in 4,000
+                                      cycles are each at least 1 / 1.5 of those of
+                                      the same traffic with host 0 idle, the
+                                      latency factor of the isolation requirement
+                                      taken as throughput at a fixed number of
+                                      requests in flight.
+sf_release_in_flight        default   The extent is released while host 0 holds
                                       lines S, E and M and host 1 has 16 reads at
-                                      slow media: the reads complete, a writeback
+                                      slow media. The reads complete, a writeback
                                       sent after the release is denied, the
                                       sanitize invalidates every copy and a new
-                                      owner reads zeros
-sf_sanitize_dirty           default   three hosts hold 28 lines, 12 modified,
-                                      when the extent is released: every holder
-                                      gets a BIREQ at its own HPA, a holder's
-                                      decoder cannot be uncommitted before the
-                                      extent is FREE, and a new owner reads zeros
-                                      (first review 6)
-sf_eviction_hazard          h8m3      a read of a new line of a full set, and
+                                      owner reads zeros.
+sf_sanitize_dirty           default   Three hosts hold 28 lines, 12 modified, when
+                                      the extent is released. Every holder gets a
+                                      BIREQ at its own HPA, a holder's decoder
+                                      cannot be uncommitted before the extent is
+                                      FREE, and a new owner reads zeros (first
+                                      review 6).
+sf_eviction_hazard          h8m3      A read of a new line of a full set, and
                                       writes and RD E of every line of the set a
-                                      few cycles later (models M1)
-sf_victim_lost_write        h8m3      one host writes a line of a full set twice
+                                      few cycles later (models M1).
+sf_victim_lost_write        h8m3      One host writes a line of a full set twice
                                       with the first B held, and a new line needs
-                                      a way: the line ends with the second write
-                                      (second review 4)
-sf_victim_read_overtaken    h8m3      a read of a line has its AR out when a new
-                                      line needs a way, and a write of the line
-                                      is sent after that AR: the read returns the
-                                      older value (models M2)
-sf_victim_second_bi         h8m3      an RD E waits behind a slow read of a line
-                                      when a new line needs a way (models M2)
-sf_eviction_writeback       h8m3      every line of a full set is written back
+                                      a way. The line ends with the second write
+                                      (second review 4).
+sf_victim_read_overtaken    h8m3      A read of a line has its AR out when a new
+                                      line needs a way, and a write of the line is
+                                      sent after that AR. The read returns the
+                                      older value (models M2).
+sf_victim_second_bi         h8m3      An RD E waits behind a slow read of a line
+                                      when a new line needs a way (models M2).
+sf_eviction_writeback       h8m3      Every line of a full set is written back
                                       while new lines take ways, and later
-                                      writes of every line win (first review 8)
-sf_evict_all_busy           h8m3      every line of a full set has an RD E
-                                      waiting on a held BI, in a BI slot or
-                                      queued for one, when six new lines of the
-                                      set arrive, more than there are eviction
-                                      entries: none is served before the BI
-                                      answers, and all are served after (models
-                                      M3, victim-rule review V1, V2, V4 and V7)
-sf_sanitize_evict           h8m3      the extent is released while reads of new
+                                      writes of every line win (first review 8).
+sf_evict_all_busy           h8m3      Every line of a full set has an RD E waiting
+                                      on a held BI, in a BI slot or queued for
+                                      one, when six new lines of the set arrive,
+                                      more than there are eviction entries. None
+                                      is served before the BI answers, and all are
+                                      served after (models M3, victim-rule review
+                                      V1, V2, V4 and V7).
+sf_sanitize_evict           h8m3      The extent is released while reads of new
                                       lines of a full set are evicting its lines
-                                      (victim-rule review V3)
-sf_reset_evict              h8m3      a reset while evictions and BIs are in
+                                      (victim-rule review V3).
+sf_reset_evict              h8m3      A reset while evictions and BIs are in
                                       flight, then the same traffic again
-                                      (victim-rule review V5)
-sf_evict_dirty              h8m3      evictions of 16 modified lines write each
-                                      line's own data (first review 4)
-sf_random                   default,  three or more hosts share 24 lines (20
+                                      (victim-rule review V5).
+sf_evict_dirty              h8m3      Evictions of 16 modified lines write each
+                                      line's own data (first review 4).
+sf_random                   default,  Three or more hosts share 24 lines (20
                             h8m3      per set with the 4K filter of h8m3, so
                             twice,    evictions are frequent) with reads of
                             sf128k    every meta, full and partial writes,
                                       stores, full and partial writebacks,
                                       silent drops, random BI delays, small
                                       BIREQ credits, media reordering and
-                                      backpressure, then reads every line back
-sf_reset_bi                 default   host 1 writes eight lines of one home that
-                                      host 0 holds, which has one BIREQ credit
-                                      and returns none, and eight lines of
-                                      another home that hosts 2 and 3 hold, which
-                                      hold their answers and then send them one
-                                      cycle apart: a reset 9 cycles into that
-                                      burst, with seven BIREQs waiting for host
-                                      0 at its port and in the crossbar, then
-                                      the same traffic to its end against the
-                                      model and every line read back
-sf_no_filter                minimal   no BIREQ is sent and stray BIRSPs are
-                                      dropped with their credits returned
-latency                     default   a read of a shared line that no host holds
+                                      backpressure, then reads every line back.
+sf_reset_bi                 default   Host 1 writes eight lines of one home that
+                                      host 0 holds, which has one BIREQ credit and
+                                      returns none, and eight lines of another
+                                      home that hosts 2 and 3 hold, which hold
+                                      their answers and then send them one cycle
+                                      apart. A reset falls 9 cycles into that
+                                      burst, with seven BIREQs waiting for host 0
+                                      at its port and in the crossbar, and then
+                                      the same traffic runs to its end against the
+                                      model and every line is read back.
+sf_no_filter                minimal   No BIREQ is sent and stray BIRSPs are
+                                      dropped with their credits returned.
+latency                     default   A read of a shared line that no host holds
                                       adds at most 2 cycles to the private read
-                                      (first review 11)
+                                      (first review 11).
 =========================== ========= ===========================================
 
 The counterexamples of the protocol models in ``dv/tests/cases`` are run as

@@ -460,16 +460,16 @@ lines, two glue modules inside ``lpc_home`` hold part of this wiring.
 BI engine (or their tie-offs without ``FEATURE_SF``), and ``lpc_home_media``
 contains the media side and ``lpc_home_level``. The arbiter, the firewall
 bank, the tracker and the quota units are instantiated in ``lpc_home`` itself.
-The request entries of a home are E = ``home_entries(TRACKER_ENTRIES,
-NUM_MEDIA)`` from the package, which hosts and background ops can take, and
-the background entry above them, which only background ops can take (section
-QoS in the home). A tracker index names a write-buffer slot, and with
-``FEATURE_SF`` the write buffer holds the request entries, the four eviction
-entries above them and the eight dirty-data slots above those (section Shared
-ops in the pipeline). ``TrackerIndexW`` is 12 bits, enough for the 2,061 slots
-of the largest home (2,048 request entries on one media port). A home uses the
-low bits that its own slots need, and the high bits are zero, so a home of the
-default build uses 7 of them.
+The request entries of a home are E =
+``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, which hosts and
+background ops can take, and the background entry above them, which only
+background ops can take (section QoS in the home). A tracker index names a
+write-buffer slot, and with ``FEATURE_SF`` the write buffer holds the request
+entries, the four eviction entries above them and the eight dirty-data slots
+above those (section Shared ops in the pipeline). ``TrackerIndexW`` is 12
+bits, enough for the 2,061 slots of the largest home (2,048 request entries on
+one media port). A home uses the low bits that its own slots need, and the
+high bits are zero, so a home of the default build uses 7 of them.
 
 The two sides meet with these signals.
 
@@ -794,9 +794,9 @@ in the last three cycles and in this one (takes above a reserve, background
 takes and raise steps), so the registered ``pool_room`` flag never promises a
 unit that is gone, and a free only reaches it late. A raise step and a draw on
 the pool never share a cycle, because no host or background op draws while a
-raise is pending. The arbiter's mask of a host is ``!(below quota && (below r'
-|| pool open))``, an AND-OR of registered flags, as the quota flag alone was
-before.
+raise is pending. The arbiter's mask of a host is
+``!(below quota && (below r' || pool open))``, an AND-OR of registered flags,
+as the quota flag alone was before.
 
 ``lpc_home_quota`` feeds the tracker instance. The home builds the tracker
 with ``ReqEntries`` = E + ``BgEntries`` request entries (``BgEntries`` = 1 in

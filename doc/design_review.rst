@@ -161,9 +161,8 @@ First review
      - Lesser, no target failed
      - The plan's claim is corrected. The FIFO depth is a parameter, and the
        throughput and isolation tests measure the effect.
-     - Top-level tests ``home_stall``, ``perf_read`` and ``perf_mix``. The
-       isolation test is not written, because the QoS regulators are not
-       built.
+     - Top-level tests ``home_stall``, ``perf_read``, ``perf_mix`` and
+       ``qos_isolation``.
    * - 15
      - Two ports return poison in the same cycle. The single-write error FIFO
        kept one record and lost the other without counting it.
@@ -543,7 +542,8 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        on the open pool. The home unit test ``background hold`` runs the
        case with every request entry held by hosts that hold their NDR
        credits, and with every read-buffer slot held while a scrub read is
-       taken and completes. Top-level: none yet.
+       taken and completes. Top-level tests ``qos_bg_reserve`` and
+       ``qos_scrub_rbuf_full``.
    * - R2
      - Two reserves are raised while the pool is empty. One unit comes back,
        and both raises step in the same cycle, so the hosts hold or reserve
@@ -582,7 +582,7 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
      - Checker ``lpc_host_port_chk`` (a BIRSP passes only while a BIREQ of
        its id is outstanding on the host wires, no BIREQ is sent for an id
        that is outstanding, one record per dropped BIRSP). Host-side unit
-       test phase ``strays``. Top-level: none yet.
+       test phase ``strays``. Top-level test ``birsp_flood``.
    * - R5
      - The release point of a write was not defined in the interface
        specification. If it were the NDR, a scrub read behind a write of a

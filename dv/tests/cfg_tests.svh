@@ -1,4 +1,4 @@
-// Lena-PMC configuration tests, included in tb_top
+// Configuration tests
 
   // The tests take every output of the configuration tasks, including those
   // they do not check, so unused-variable warnings are off for this file.

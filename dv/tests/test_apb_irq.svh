@@ -1,4 +1,4 @@
-// Interrupt enable, status and clear of every source, through the APB port
+// Interrupt enable and clear
 
   // Wait for the irq line to follow a register change, then check it
   task automatic apb_irq_expect(input bit level, input string what);

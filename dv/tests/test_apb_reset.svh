@@ -1,4 +1,4 @@
-// Reset in the middle of an APB transfer, and APB access in the first cycle after reset
+// Reset during APB transfers
 
   // Assert rst_n at a random point of the current cycle, before its closing edge
   /* verilator lint_off ZERODLY */

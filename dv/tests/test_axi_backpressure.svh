@@ -1,4 +1,4 @@
-// Random traffic under backpressure on every AXI channel and on host credits
+// Backpressure on every channel
 
 task automatic test_axi_backpressure();
   // Small, withheld response credits on the host side, loaded at the next reset

@@ -1,4 +1,4 @@
-// Light hosts beside a host that floods the homes with unexpected BIRSPs
+// Unexpected BIRSP flood
 
   bit bf_flood_on;
 

@@ -1,4 +1,4 @@
-// Zeroing progress at a home saturated by host traffic
+// Zeroing under host traffic
 
   task automatic test_cfg_bg_progress();
     int unsigned     t[MaxWays];

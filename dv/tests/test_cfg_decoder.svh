@@ -1,4 +1,4 @@
-// Decoder commit checks, lock and interleaved traffic
+// Decoder commit and lock
 
   // Try one commit and check its status against one or two accepted codes
   task automatic cfgt_try_commit(input int h, input int d, input longint unsigned hpa_base,

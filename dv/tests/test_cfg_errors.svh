@@ -1,4 +1,4 @@
-// Error-record order, drops and simultaneous producers
+// Error-record order and drops
 
   // Pop one record and compare its fields
   task automatic cfgt_expect_record(input err_source_e source, input err_type_e kind,

@@ -1,4 +1,4 @@
-// Mailbox commands and their return codes
+// Mailbox commands
 
   // Check GET_EXTENT fields of one extent
   task automatic cfgt_expect_extent(input int unsigned index, input extent_state_e state,

@@ -1,4 +1,4 @@
-// Register reset values and access types
+// Register values and access types
 
   task automatic test_cfg_regs();
     logic [31:0] rdata;

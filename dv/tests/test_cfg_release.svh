@@ -1,4 +1,4 @@
-// Release of an extent with reads in flight
+// Release with reads in flight
 
   task automatic test_cfg_release();
     int                  h = 0;

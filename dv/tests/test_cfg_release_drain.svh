@@ -1,4 +1,4 @@
-// Release of more extents of one home than its drain queue holds
+// Release past the drain queue
 
   task automatic test_cfg_release_drain();
     int                  h = 0;

@@ -1,4 +1,4 @@
-// Reset while a release command waits for a home's drain queue
+// Reset during a release
 
   task automatic test_cfg_reset_release();
     int                  h = 0;

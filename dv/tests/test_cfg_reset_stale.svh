@@ -1,4 +1,4 @@
-// Reset with the DRAM keeping an earlier owner's data
+// Reset over stale DRAM data
 
   // Map the extent under test into both hosts
   task automatic cfgt_stale_decoders(input int old_host, input int new_host,

@@ -1,4 +1,4 @@
-// Sanitize of a released extent and reuse by another host
+// Sanitize and extent reuse
 
   task automatic test_cfg_sanitize();
     int               old_host = cfgt_host_a();

@@ -1,4 +1,4 @@
-// Uncommit of a decoder over shared extents
+// Uncommit over shared extents
 
   task automatic test_cfg_uncommit();
     int                  h = 0;

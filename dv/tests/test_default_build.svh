@@ -1,4 +1,4 @@
-// Default-parameter build while the reset zeroing runs
+// Default build during zeroing
 
 // Pop the error records and count them by type, with the drop counter
 task automatic default_build_tally(inout int unsigned seen[err_type_e], inout int unsigned drops);

@@ -1,4 +1,4 @@
-// Denied requests: not the owner, extent not allocated, decode miss, opcode 3
+// Denied requests
 
 task automatic test_deny();
   int unsigned     expect_denied = 0;

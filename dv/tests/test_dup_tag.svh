@@ -1,4 +1,4 @@
-// Requests whose tag is still outstanding
+// Duplicate tags
 
 task automatic test_dup_tag();
   int unsigned dups = 0;

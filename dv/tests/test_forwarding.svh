@@ -1,4 +1,4 @@
-// Reads behind writes to the same line
+// Write-to-read forwarding
 
 task automatic test_forwarding();
   int forwarded = 0;

@@ -1,4 +1,4 @@
-// A stalled home and the requests of one host to the other homes
+// One stalled home
 
 task automatic test_home_stall();
   int unsigned stalled_reads = 0;

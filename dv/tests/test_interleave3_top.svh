@@ -1,4 +1,4 @@
-// 3-way interleave at the top of the HPA space and of the media ports
+// 3-way interleave at the top
 
 // Write one line and check the port and address its AW went to
 task automatic check_mapping(int h, hpa_line_t addr);

@@ -1,4 +1,4 @@
-// Every way count the build allows and every granularity, one decoder each
+// Interleave ways and granularities
 
 task automatic test_interleave_sweep();
   int unsigned     legal[8] = '{1, 2, 3, 4, 6, 8, 12, 16};

@@ -1,4 +1,4 @@
-// Uncontended private read latency at the ports
+// Uncontended read latency
 
 task automatic test_latency();
   int          ar_max = 0;

@@ -1,4 +1,4 @@
-// Host reads granted within the background bound at a media port that is rarely ready
+// Background bound at one port
 
 // Media port 1 raises its ready signals in one cycle of every 51 while the scrub reads it
 // at the shortest interval and the zero writes of a released extent wait there. Host 3

@@ -1,4 +1,4 @@
-// Media poison, read errors, write errors and corrected reads
+// Media poison and errors
 
 task automatic test_media_poison();
   int unsigned      expect_poison = 0;

@@ -1,4 +1,4 @@
-// Decode misses of a host that holds back its few NDR and DRS credits
+// Decode misses with held credits
 
 task automatic test_miss_hold();
   longint unsigned  miss_base = 64'h8_0000_0000_0000;

@@ -1,4 +1,4 @@
-// Read throughput, and the same with a 2:1 read-to-write mix
+// Read throughput
 
 // Run every host at full rate over private 8-way regions and count lines per cycle
 task automatic throughput_run(string name, int unsigned reads, int unsigned writes,

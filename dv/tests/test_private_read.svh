@@ -1,4 +1,4 @@
-// Private reads with every meta value
+// Private reads
 
 task automatic test_private_read();
   logic [DataW-1:0] data;

@@ -1,4 +1,4 @@
-// Private full and partial writes and writebacks
+// Private writes and writebacks
 
 task automatic test_private_write();
   media_all(1, 60, 0, 1'b1);

@@ -1,4 +1,4 @@
-// Zero writes and scrub reads beside hosts that hold back their credits and fill the pools
+// Background ops beside full pools
 
   // Wait limit of one background op at a home whose hosts are all held, from the cycle
   // it can be taken to the cycle its unit is back: 33 picks under the background rule

@@ -1,5 +1,4 @@
-// A host that returns no DRS credits reads lines another host writes, forwarded from
-// the write buffer, and must still not stop that host's own reads
+// Forwarded reads with DRS held
 
 task automatic test_qos_drs_forward();
   longint unsigned shared_base = 64'h4_0000_0000;

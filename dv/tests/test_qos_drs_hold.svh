@@ -1,4 +1,4 @@
-// A host that returns no DRS credits never stops another host's reads
+// DRS credit hold
 
 // Host 0 returns none of its response credits while it floods reads over every home,
 // so its read data can only pile up in the read buffers. The other hosts read the same

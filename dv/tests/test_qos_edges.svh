@@ -1,4 +1,4 @@
-// Regulator and quota edges: rate 0 and one line per cycle, burst of one, changes under traffic
+// Regulator and quota edges
 
   // Credits returned to host h in recorded cycles [first, first + length)
   function automatic longint unsigned qos_credits(int h, int first, int length);

@@ -1,5 +1,4 @@
-// A host that returns no DRS credits reads the lines a second host writes, right
-// behind each write, while a third host reads its own region at the same home
+// Reads right behind writes, DRS held
 
 task automatic test_qos_forward_copy();
   longint unsigned shared_base = 64'h4_0000_0000;

@@ -1,4 +1,4 @@
-// Credit-hold and quota test tasks
+// Credit-hold test tasks
 
   // Requests that a host whose credits flow keeps in flight, at most one reserve of a home
   localparam int unsigned QhDepth = 8;

@@ -1,4 +1,4 @@
-// Hosts that hold back their response credits never stop a host whose credits flow
+// Held response credits
 
 // Every host but the last holds back its NDR and DRS credits with a full backlog of reads
 // and writes to its private lines on every home. The last host reads and writes its own

@@ -1,4 +1,4 @@
-// Light hosts' read latency beside a host that floods their home
+// Read latency isolation
 
 // Run the light hosts at their paced rate and return each one's 99th-percentile latency
 task automatic qos_light_phase(longint cycles, output int p99[MaxHosts],

@@ -1,4 +1,4 @@
-// Every load level at the NDR and DRS ports, from the home and from the regulator
+// Load levels
 
   // Thresholds for levels 1 to 3 that put a home at exactly one level under light traffic.
   // A threshold of 0 is always reached, and 255 needs nearly every entry in use.

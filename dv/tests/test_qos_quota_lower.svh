@@ -1,4 +1,4 @@
-// Quotas and reserves lowered below what a host holds, in mid-traffic
+// Quotas lowered under traffic
 
 // Host 0 holds back its NDR and DRS credits behind a full backlog of reads on every home,
 // while media port 0 takes no AR, so the reads that home 0 takes all wait at AR. The

@@ -1,4 +1,4 @@
-// Regulated request rates over sliding 10,000-cycle windows
+// Regulated request rates
 
   // Program and enable the regulator of host h
   task automatic qos_regulate(input int h, input logic [31:0] rate, input int unsigned burst);

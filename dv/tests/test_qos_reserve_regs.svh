@@ -1,4 +1,4 @@
-// Reserve registers: reset values, the clamp of a write, byte strobes and reset
+// Reserve registers
 
 // Every reserve reads its reset share after reset. A write stores the written field cut
 // to what the other hosts' reserves leave of the home, and the stored value reads back.

@@ -1,4 +1,4 @@
-// Reset in mid-traffic with the regulators active, and accesses in the first cycle after it
+// Reset with active regulators
 
   task automatic test_qos_reset();
     logic [31:0]      unused;

@@ -1,4 +1,4 @@
-// Patrol scrub beside hosts that hold every read-buffer slot
+// Scrub beside full read buffers
 
   // Port-local lines kept out of the host reads, so that no scrub read of the test waits
   // behind a host request on its line

@@ -1,4 +1,4 @@
-// Hosts that hold back their credits and share lines with a flowing host
+// Held credits on shared lines
 
 // Hosts 0 and 1 share one extent per media port with host 3. With the snoop filter,
 // host 0 holds a line of every port modified and host 1 another shared. Hosts 0 and 1

@@ -1,4 +1,4 @@
-// Read bandwidth shares at one saturated media port against the dispatch weights
+// Dispatch weight shares
 
 // Measure each host's share of the reads served over a window, with every host
 // flooding reads into the home of media port 0

@@ -1,4 +1,4 @@
-// Random traffic with random media and host settings
+// Random traffic
 
 task automatic test_random();
   int unsigned ops = 1500;

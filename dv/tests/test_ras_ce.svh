@@ -1,5 +1,4 @@
-// Corrected-error thresholds: counts from host and scrub reads, the record and interrupt
-// at the crossing, and read and clear
+// Corrected-error thresholds
 
   // Check the count, the crossed bit and the interrupt status of one port
   task automatic ras_ce_expect(input int port, input int count, input bit crossed,

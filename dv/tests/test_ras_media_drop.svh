@@ -1,4 +1,4 @@
-// Error records lost at the record queue of one home's media side
+// Media-side record loss
 
 // Host 0 reads poisoned lines and host 1 writes failing lines, all on the first
 // target port, while that port holds back every R and B. The port then returns

@@ -1,4 +1,4 @@
-// Poison paths: host read, scrub read, sanitize, partial write and denied access
+// Poison paths
 
   // Check one record against every field
   function automatic void ras_expect_record(err_rec_t rec, err_source_e source, err_type_e kind,

@@ -1,4 +1,4 @@
-// Error records lost at full queues are counted in ERR_DROPS
+// Record loss at full queues
 
 // Hosts 0 and 1 read lines that return poison while hosts 2 and 3 write lines that
 // return SLVERR, all at full rate over every media port, so R and B errors arrive in the

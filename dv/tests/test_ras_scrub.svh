@@ -1,5 +1,4 @@
-// Patrol scrub: interval between reads, one visit of every line per pass, and poison
-// returned on a line that the scrub and a host read together
+// Patrol scrub
 
   // Every port reads one line per interval, in line order, while the homes are idle.
   // Then one whole pass at the shortest interval visits every line of every port once.

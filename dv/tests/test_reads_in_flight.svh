@@ -1,4 +1,4 @@
-// Reads in flight at one media port
+// Reads in flight
 
 task automatic test_reads_in_flight();
   int unsigned target = (READ_BUF_SLOTS < HOME_ENTRIES) ? READ_BUF_SLOTS : HOME_ENTRIES;

@@ -1,4 +1,4 @@
-// Reads in flight at one media port on directed orders of arrival
+// Reads in flight, directed orders
 
   // Set the quotas and reserves of every host, lowering reserves before raising any so
   // that no write is cut by the clamp

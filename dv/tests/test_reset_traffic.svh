@@ -1,4 +1,4 @@
-// Reset in the middle of traffic, then accesses in the first cycles after it
+// Reset in mid-traffic
 
 task automatic test_reset_traffic();
   for (int round = 0; round < 2; round++) begin

@@ -1,4 +1,4 @@
-// Traffic from several hosts to the same lines
+// Several hosts on one line
 
 task automatic test_same_line_hosts();
   int unsigned         ways = default_ways();

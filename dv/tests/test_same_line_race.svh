@@ -1,4 +1,4 @@
-// Two requests to one line at every small gap and media latency
+// Same-line request race
 
 task automatic test_same_line_race();
   opcode_e pattern[6][2] = '{'{OP_RD, OP_WR}, '{OP_WR, OP_WR}, '{OP_WR, OP_RD},

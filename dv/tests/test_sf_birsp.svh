@@ -1,4 +1,4 @@
-// BIRSP timing, unexpected answers and builds without the filter
+// BIRSP timing and strays
 
 // A BI answer arrives 0 to 15 cycles after its BIREQ while another op on the
 // same snoop-filter set goes through the pipeline, so some answers meet the

@@ -1,4 +1,4 @@
-// Reads of lines that another host holds modified
+// Reads of modified lines
 
 // A read served from dirty BI data, with a second read right behind it. The
 // B of the dirty data's media write is held, and no AR of the line may leave

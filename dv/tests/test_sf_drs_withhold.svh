@@ -1,5 +1,4 @@
-// A host that returns no DRS credits reads lines that another host holds modified,
-// served from that host's dirty BIRSPs, and must not slow that host's own traffic
+// Dirty reads with DRS held
 
   bit sf_fills_stop;
   int sf_withhold_sent;

@@ -1,4 +1,4 @@
-// Snoop-filter evictions, run on a build with a small filter
+// Snoop-filter evictions
 
   localparam int unsigned SfWays = 16;
 

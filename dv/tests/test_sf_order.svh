@@ -1,4 +1,4 @@
-// Ordering of shared ops on one line
+// Shared ops on one line
 
 // Three hosts read one line with meta S in the same cycle, and later rounds
 // add a write and an exclusive read a cycle or two apart

@@ -1,4 +1,4 @@
-// Random shared traffic over a small set of lines
+// Random shared traffic
 
   // Check from the host caches that no line has two holders with write permission
   function automatic void sf_check_single_writer(int unsigned pos[$], longint unsigned idx[$]);

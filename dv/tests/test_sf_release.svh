@@ -1,4 +1,4 @@
-// Release and sanitize of shared extents with cached copies
+// Release of shared extents
 
   // Global index of the shared extent at way position pos
   function automatic int unsigned sf_extent(int unsigned pos);

@@ -1,4 +1,4 @@
-// Reset with back-invalidates on their way to a host and answers on their way to a home
+// Reset with BIs in flight
 
   // Fill lines 0 to lines-1 of way position pos, all at one home, shared into host h
   task automatic sfr_fill(int h, int unsigned pos, int unsigned lines);

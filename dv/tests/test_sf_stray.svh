@@ -1,4 +1,4 @@
-// Stray BIRSPs of one host beside random shared traffic of the others
+// Stray BIRSPs
 
   bit sf_stray_done;
 

@@ -1,4 +1,4 @@
-// Writebacks crossing a back-invalidate of the same line
+// Crossing writebacks
 
 // Host g writes back a modified line while host h writes it, with the two
 // requests a few cycles apart in either order, and a read of a third host

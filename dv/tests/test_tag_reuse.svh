@@ -1,4 +1,4 @@
-// Tags taken again in the cycle their response leaves
+// Tag reuse on response
 
 // Check the error records drained so far against the duplicates the model dropped
 task automatic tag_reuse_records(ref int unsigned checked);

@@ -1,4 +1,4 @@
-// QoS checkers: regulator, tracker quota, read-buffer quota and home level
+// QoS checkers
 
 module lpc_qos_regulator_chk
   import lpc_pkg::*;

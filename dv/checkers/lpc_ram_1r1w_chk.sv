@@ -1,4 +1,4 @@
-// RAM wrapper checker, one read and one write port
+// 1R1W RAM wrapper checker
 
 module lpc_ram_1r1w_chk #(
   parameter  int unsigned WIDTH     = 32,

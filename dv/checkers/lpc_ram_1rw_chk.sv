@@ -1,4 +1,4 @@
-// RAM wrapper checker, one shared read-write port
+// 1RW RAM wrapper checker
 
 module lpc_ram_1rw_chk #(
   parameter int unsigned WIDTH     = 32,

@@ -1,4 +1,4 @@
-// Lena-PMC configuration tasks, included in tb_top
+// Configuration tasks
 
   // Address of a decoder register
   function automatic logic [15:0] dec_reg(int h, int d, logic [15:0] offset);

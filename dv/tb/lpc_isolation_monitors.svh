@@ -1,4 +1,4 @@
-// Port monitors of the isolation and background-bound tests, included in tb_top
+// Isolation test monitors
 
   // Reads at media per host and port, from AR to R, for the hosts' private regions
   bit          qh_watch;

@@ -1,4 +1,4 @@
-// QoS and RAS test procedures, included in tb_top
+// QoS and RAS test tasks
 
   // QoS registers
   localparam logic [15:0] RegTrackerQuota = 16'h0120;

@@ -1,4 +1,4 @@
-// Lena-PMC testbench tasks, included in tb_top
+// Testbench tasks
 
   // Procedures shared by every test
   lpc_tb_env_pkg::lpc_tb_env env;

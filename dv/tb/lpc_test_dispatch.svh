@@ -1,4 +1,4 @@
-// Lena-PMC test dispatch, included in tb_top
+// Test dispatch
 
   // Test arithmetic mixes 32-bit and 64-bit integers, and every value stays far
   // inside both ranges, so width warnings are off for the test bodies.

@@ -1,4 +1,4 @@
-// Home firewall and line order proof
+// Home firewall and order proof
 
 module lpc_home_formal
   import lpc_pkg::*;

@@ -1,4 +1,4 @@
-// Host port tag accounting and response arbitration proof
+// Host port proof
 
 module lpc_host_port_formal
   import lpc_pkg::*;

@@ -1,4 +1,4 @@
-// QoS testbench: regulator, home level, tracker quota and QoS registers
+// QoS testbench
 
 module tb_qos
   import lpc_pkg::*;

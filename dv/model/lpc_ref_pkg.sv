@@ -462,7 +462,6 @@ package lpc_ref_pkg;
       reset();
     endfunction
 
-    // ------------------------------------------------------------------
     // Reporting
 
     function void fail(string text);
@@ -492,7 +491,6 @@ package lpc_ref_pkg;
       return "no difference";
     endfunction
 
-    // ------------------------------------------------------------------
     // Reset
 
     function void reset();
@@ -554,7 +552,6 @@ package lpc_ref_pkg;
       ready_seen = 1'b0;
     endfunction
 
-    // ------------------------------------------------------------------
     // Decode
 
     function bit dec_fields(int h, int d, output longint base, output longint size,
@@ -653,7 +650,6 @@ package lpc_ref_pkg;
       return OUT_DENY;
     endfunction
 
-    // ------------------------------------------------------------------
     // Host channels
 
     function void req_sent(int host, host_req_t req, longint cycle);
@@ -982,7 +978,6 @@ package lpc_ref_pkg;
       return bits;
     endfunction
 
-    // ------------------------------------------------------------------
     // Shared lines
 
     function bit line_shared(int extent);
@@ -1310,7 +1305,6 @@ package lpc_ref_pkg;
       line.writes = keep;
     endfunction
 
-    // ------------------------------------------------------------------
     // Media channels
 
     function bit media_addr_ok(int port, longint addr, string what);
@@ -1546,7 +1540,6 @@ package lpc_ref_pkg;
       line.base_known = FullMask;
     endfunction
 
-    // ------------------------------------------------------------------
     // Registers
 
     function bit reg_mapped(bit [15:0] addr);
@@ -1716,7 +1709,6 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // ------------------------------------------------------------------
     // QoS registers
 
     // Build parameters that the QoS and RAS registers depend on
@@ -1894,7 +1886,6 @@ package lpc_ref_pkg;
       endcase
     endfunction
 
-    // ------------------------------------------------------------------
     // Decoder registers
 
     function void dec_address(bit [15:0] addr, output int h, output int d, output int word);
@@ -2136,7 +2127,6 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // ------------------------------------------------------------------
     // Mailbox
 
     function void mb_doorbell();
@@ -2368,7 +2358,6 @@ package lpc_ref_pkg;
       endcase
     endfunction
 
-    // ------------------------------------------------------------------
     // End of test
 
     function int final_check();

@@ -33,7 +33,6 @@ package lpc_tb_env_pkg;
       EXTENT_BYTES = 64'd1 << extent_shift;
     endfunction
 
-    // ------------------------------------------------------------------
     // Time
 
     task tick();
@@ -44,7 +43,6 @@ package lpc_tb_env_pkg;
       repeat (n) @(clk_tick);
     endtask
 
-    // ------------------------------------------------------------------
     // APB
 
     // Queue one transfer for the requester and wait for its result
@@ -91,7 +89,6 @@ package lpc_tb_env_pkg;
       if (slverr) tb_fail($sformatf("APB read 0x%04x got PSLVERR", addr));
     endtask
 
-    // ------------------------------------------------------------------
     // Configuration
 
     function logic [15:0] dec_reg(int h, int d, logic [15:0] offset);
@@ -291,7 +288,6 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // ------------------------------------------------------------------
     // Hosts
 
     // Queue a request with a tag from the pool, waiting for a tag when none is free
@@ -430,7 +426,6 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // ------------------------------------------------------------------
     // Media
 
     function void media_poison(int m, longint line, media_err_e kind);
@@ -444,7 +439,6 @@ package lpc_tb_env_pkg;
       model.set_media_error(m, line << LineOffsetW, error);
     endfunction
 
-    // ------------------------------------------------------------------
     // Address arithmetic
 
     function ways_e ways_code(int unsigned ways);
@@ -494,7 +488,6 @@ package lpc_tb_env_pkg;
       return di.hpa_base + (row * di.ways + longint'(pos)) * di.gran + port_offset % di.gran;
     endfunction
 
-    // ------------------------------------------------------------------
     // Bring-up and regions
 
     task bring_up();
@@ -561,7 +554,6 @@ package lpc_tb_env_pkg;
                now, NUM_HOSTS, ways, gran, extents_per_port);
     endtask
 
-    // ------------------------------------------------------------------
     // Shared region
 
     // Extents at the top of each target port, mapped by decoder 1 of every host
@@ -744,7 +736,6 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // ------------------------------------------------------------------
     // Expected private contents
 
     function longint shadow_key(int h, hpa_line_t addr);

@@ -265,8 +265,7 @@ module tb_config
     if (errors <= 30) $display("ERROR: cycle %0d: %s", cycle, msg);
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Reference model of the extent table and the homes
+  // Extent table and home model
 
   model_state_e       ms                   [        TableDepth];
   logic         [7:0] model_hosts          [        TableDepth];
@@ -520,7 +519,6 @@ module tb_config
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Decoder models
 
   dec_shadow_t shadow            [NUM_HOSTS][NUM_DECODERS];
@@ -633,7 +631,6 @@ module tb_config
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Error-record producers
 
   logic     [NumProducers-1:0] prod_valid;
@@ -688,7 +685,6 @@ module tb_config
     return rec;
   endfunction
 
-  // ---------------------------------------------------------------------------
   // APB access
 
   // One process runs and checks every transfer, so the callers stay small
@@ -792,7 +788,6 @@ module tb_config
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // Mailbox
 
   // Mailbox codes as int, the type that the model and its callers use
@@ -1042,7 +1037,6 @@ module tb_config
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // Reset
 
   task automatic apply_reset(input int hold_cycles);
@@ -1058,7 +1052,6 @@ module tb_config
     rst_n = 1'b1;
   endtask
 
-  // ---------------------------------------------------------------------------
   // Tests
 
   `include "tb_config_ras.svh"

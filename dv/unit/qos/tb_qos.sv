@@ -151,10 +151,7 @@ module tb_qos
   logic unused_regs;
   assign unused_regs = ^{regs_home_qos, regs_host_reg};
 
-  // ------------------------------------------------------------------
-  // Regulator reference model, written from the specification
-  // ------------------------------------------------------------------
-
+  // Regulator model
   // Host and port stand-ins: the host sends on every credit it holds while it
   // wants to, and the port takes each request in the cycle after it is sent
   bit          host_wants;
@@ -402,10 +399,7 @@ module tb_qos
     end
   endtask
 
-  // ------------------------------------------------------------------
   // Home level
-  // ------------------------------------------------------------------
-
   function automatic logic [LoadW-1:0] home_level_of(qos_level_cfg_t cfg, int unsigned free,
                                                      int unsigned queued);
     logic [LoadW-1:0] level;
@@ -470,10 +464,7 @@ module tb_qos
     level_queued = '0;
   endtask
 
-  // ------------------------------------------------------------------
   // Tracker quota
-  // ------------------------------------------------------------------
-
   int          held [NUM_HOSTS];
   int          other_held;
   int          owner [HomeEntries];
@@ -628,10 +619,7 @@ module tb_qos
     if (other_allocs == 0) fail("no allocation outside the host requests");
   endtask
 
-  // ------------------------------------------------------------------
   // Tracker reserves and pool
-  // ------------------------------------------------------------------
-
   int unsigned reserve [NUM_HOSTS];
   longint      host_last_free [NUM_HOSTS];
 
@@ -810,10 +798,7 @@ module tb_qos
     end
   endtask
 
-  // ------------------------------------------------------------------
   // QoS registers
-  // ------------------------------------------------------------------
-
   task automatic reg_access(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
                             output reg_rsp_t rsp);
     regs_req.read  = !write;
@@ -950,10 +935,7 @@ module tb_qos
     end
   endtask
 
-  // ------------------------------------------------------------------
   // Reset and main sequence
-  // ------------------------------------------------------------------
-
   task automatic do_reset(int unsigned length);
     #2;
     rst_n = 1'b0;

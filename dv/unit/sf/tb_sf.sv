@@ -189,10 +189,7 @@ module tb_sf
     .bi_trk_wake_entry          (bi_trk_wake_entry)
   );
 
-  // ------------------------------------------------------------------
-  // Reference model: snoop-filter ways
-  // ------------------------------------------------------------------
-
+  // Model snoop-filter ways
   typedef struct {
     bit     valid;
     line_t  line;
@@ -205,10 +202,7 @@ module tb_sf
   way_t model_way[SF_SETS][SfWays];
   bit   model_changed;
 
-  // ------------------------------------------------------------------
-  // Reference model: BI slots and wait queues
-  // ------------------------------------------------------------------
-
+  // Model BI slots and wait queues
   typedef enum int {
     SLOT_FREE,
     SLOT_RESERVED,
@@ -255,10 +249,7 @@ module tb_sf
 
   done_t done_next;
 
-  // ------------------------------------------------------------------
-  // Testbench tracker: entries, line chains and release
-  // ------------------------------------------------------------------
-
+  // Testbench tracker
   typedef enum int {
     ENT_FREE,
     ENT_PIPE,
@@ -412,10 +403,7 @@ module tb_sf
     return kind.name();
   endfunction
 
-  // ------------------------------------------------------------------
-  // Snoop-filter decision from the specification's table
-  // ------------------------------------------------------------------
-
+  // Snoop-filter decision
   function automatic int find_way(line_t line);
     int set;
     set = set_of(line);
@@ -630,10 +618,7 @@ module tb_sf
     return count;
   endfunction
 
-  // ------------------------------------------------------------------
   // BI slot functions
-  // ------------------------------------------------------------------
-
   function automatic int free_count(bit evict);
     int count;
     count = 0;
@@ -687,10 +672,7 @@ module tb_sf
     return s;
   endfunction
 
-  // ------------------------------------------------------------------
   // Tracker functions
-  // ------------------------------------------------------------------
-
   function automatic entry_t blank_entry();
     entry_t e;
     e.state      = ENT_FREE;
@@ -795,10 +777,7 @@ module tb_sf
     return 1'b0;
   endfunction
 
-  // ------------------------------------------------------------------
   // Cycle driver
-  // ------------------------------------------------------------------
-
   pipe_op_t bubble;
 
   function automatic pipe_op_t op_for_entry(int entry);
@@ -1563,10 +1542,7 @@ module tb_sf
     end
   end
 
-  // ------------------------------------------------------------------
   // Test tasks
-  // ------------------------------------------------------------------
-
   task automatic idle(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -1625,10 +1601,7 @@ module tb_sf
     return find_way(line) >= 0;
   endfunction
 
-  // ------------------------------------------------------------------
   // Directed tests
-  // ------------------------------------------------------------------
-
   // Reset walk: ready rises after one write per set
   task automatic test_reset();
     longint start;
@@ -1889,10 +1862,7 @@ module tb_sf
     end
   endtask
 
-  // ------------------------------------------------------------------
   // Random traffic
-  // ------------------------------------------------------------------
-
   function automatic line_t random_line();
     if ($urandom_range(0, 9) == 0) begin
       return line_t'({$urandom(), $urandom()}) & line_t'((longint'(1) << 20) - 1);
@@ -1964,10 +1934,7 @@ module tb_sf
     drain("random");
   endtask
 
-  // ------------------------------------------------------------------
   // Test sequence
-  // ------------------------------------------------------------------
-
   initial begin
     int seed;
     errors = 0;

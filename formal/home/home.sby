@@ -1,7 +1,4 @@
-# Firewall and line order of one home slice at a small size
-# The order task has two read-buffer slots, because with eight the read order
-# table over slots and entries took it past the time budget of make formal.
-# formal/media_read proves that table alone.
+# Home firewall and line order
 
 [tasks]
 firewall
@@ -16,6 +13,8 @@ abc bmc3
 
 [script]
 firewall: read_slang -f home.f --top lpc_home_formal
+# Run the order task with two read-buffer slots, because eight took it past
+# the time budget of make formal. formal/media_read proves the order table alone.
 order: read_slang -f home.f --top lpc_home_formal -G CHECK_ORDER=1 -G READ_BUF_SLOTS=2
 prep -top lpc_home_formal
 

@@ -1,5 +1,4 @@
-# The home's source arbiter takes an aged background op and every eligible
-# host within a bound
+# Home source arbiter bound
 
 [tasks]
 h2

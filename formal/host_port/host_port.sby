@@ -1,4 +1,4 @@
-# Tag accounting and response arbitration of one host port
+# Host port tags and arbitration
 
 [tasks]
 m2

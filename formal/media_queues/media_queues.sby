@@ -1,5 +1,4 @@
-# The weighted round robin of a media port serves every waiting host and the
-# background queue within a bound
+# Media arbiter service bound
 
 [tasks]
 h2

@@ -1,5 +1,4 @@
-# Every R beat of a media port reaches its own read through the per-ID read
-# order, a host read by its read-buffer slot and a scrub read by its entry
+# Media read order
 
 [tasks]
 s2e2

@@ -1,4 +1,4 @@
-# Every requester that keeps asking is granted after at most N - 1 grants to others
+# Round-robin grant bound
 
 [tasks]
 n2

@@ -1,4 +1,4 @@
-# Line, branch and cover-point coverage of the CI test runs
+# Coverage of the CI tests
 
 .PHONY: coverage
 coverage:

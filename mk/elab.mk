@@ -1,4 +1,4 @@
-# Yosys elaboration checks of the builds that CI tests
+# Yosys elaboration checks
 
 .PHONY: elab
 elab:

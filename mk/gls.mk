@@ -1,12 +1,11 @@
-# Gate-level runs of the synthesized reduced build, outside CI
-# The reset check reads GLS_NETLIST, the reduced build that make pnr lays out.
-# Its 256 MB extents are zeroed after reset for about a billion cycles before
-# a host can be given one, so the top-level test reads GLS_TEST_NETLIST, the
-# same sizes synthesized with the 16 KB extents of the top-level test builds,
-# and the reset check runs on that netlist too.
+# Gate-level runs, outside CI
 
 GLS_WORK          := $(BUILD)/gls
+
+# Reduced build, reset check only
 GLS_NETLIST       ?= $(BUILD)/synth/results/asap7/lpc/reduced/1_2_yosys.v
+
+# Same sizes with 16 KB extents
 GLS_TEST_SIZES    := NUM_HOSTS 2 NUM_MEDIA 2 TRACKER_ENTRIES 128 SF_ENTRIES 4096 \
                      EXTENT_SHIFT 14 MEDIA_EXTENTS 16
 GLS_TEST_BUILD    ?= $(BUILD)/gls_synth
@@ -14,6 +13,8 @@ GLS_TEST_NETLIST  ?= $(GLS_TEST_BUILD)/synth/results/asap7/lpc/default/1_2_yosys
 GLS_TEST_PARAMS   := $(foreach pair,$(shell printf '%s=%s\n' $(GLS_TEST_SIZES)),-G$(pair))
 # Media address width of the test netlist, EXTENT_SHIFT plus log2 of MEDIA_EXTENTS
 GLS_TEST_RESET_PARAMS := -Ptb_gls_reset.AXI_ADDR_W=18
+
+# Checks, mixed units and test
 GLS_STEPS         ?= cells ring models capacity reset test_reset mixed test
 GLS_UNITS         ?=
 GLS_TEST          ?= private_write

@@ -1,4 +1,4 @@
-# Lint of the builds, the testbenches, the RTL format and the unit list of make pnr
+# Lint and format checks
 
 .PHONY: lint
 lint:

@@ -1,4 +1,4 @@
-# Deliberate RTL faults of the units listed in dv/mutants/ci_units
+# Mutant runs
 
 MUTANT_TIMEOUT ?= 300
 

@@ -1,13 +1,12 @@
-# Layout of the reduced build on the OpenROAD flow, unit by unit
-# make pnr UNIT=name lays out one unit of syn/pnr_units with the parameters
-# it has inside the reduced build. make pnr alone lays out every unit of the
-# list in turn. Both take syn/config.mk and syn/constraints.sdc, like make
-# synth, and end with the table of scripts/pnr_report.py.
+# Unit layouts of the reduced build
 
+# Flow threads and cell limit
 PNR_CORES     ?= 3
 PNR_MAX_CELLS ?= 40000
 PNR_WORK      := $(abspath $(BUILD))/pnr
 PNR_SCRIPT_COPY = $(PNR_WORK)/synth.tcl
+
+# One unit, or every unit in turn
 PNR_UNIT_LIST   = $(shell awk '$$1 == "unit" { print $$2 }' $(PNR_UNITS_FILE))
 UNIT          ?=
 

@@ -1,14 +1,13 @@
-# Synthesis on the OpenROAD flow, timed at the slow corner before placement.
-# SYNTH_TOP picks a unit to synthesize alone, the default is the full build.
-# SYNTH_BUILD=reduced takes the sizes of the reduced build from syn/pnr_units
-# (lpc_top at its reduced sizes, or a unit with the parameters it has inside
-# the reduced build) and keeps its results under a variant of its own.
-# The flow runs a copy of its synth.tcl, written into the work folder, whose
-# first hierarchical coarse pass also takes SYNTH_ARGS (see syn/config.mk).
+# Synthesis and timing on ASAP7
 
 SYNTH_CORES   ?= 4
+
+# Unit synthesized alone, or lpc_top
 SYNTH_TOP     ?= lpc_top
+
+# Build sizes, default or reduced
 SYNTH_BUILD   ?= default
+
 SYNTH_WORK    := $(abspath $(BUILD))/synth
 SYNTH_SCRIPT_COPY = $(SYNTH_WORK)/synth.tcl
 

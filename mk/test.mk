@@ -1,11 +1,10 @@
-# Unit and top-level tests, built and run in parallel
+# Unit and top-level tests
 
 .PHONY: test test-release
 test:
 	python3 scripts/tests.py run --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-# Range builds that run before every release, outside CI, and the Yosys
-# elaboration of the two largest, which make lint still checks in CI
+# Elaborate the two largest release builds
 RELEASE_ELAB_BUILDS := range_max home2048
 
 test-release:

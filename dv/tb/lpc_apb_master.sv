@@ -23,7 +23,7 @@ module lpc_apb_master
   // Longest wait for PREADY before a transfer counts as hung
   int unsigned ready_limit = 1000;
 
-  // Keep a transfer in its access phase through a device reset instead of abandoning it
+  // Hold the access phase through a device reset
   bit hold_in_reset;
 
   bit busy;

@@ -74,7 +74,7 @@
     env.cfg_commit_decoder(h, d, hpa_base, size, dpa_base, ways, gran, targets, lock, status);
   endtask
 
-  // Write a decoder CONTROL register and wait for the command to finish
+  // Write a decoder CONTROL register and wait
   task automatic cfg_decoder_control(input int h, input int d, input bit commit,
                                      input bit lock, output dec_status_e status);
     env.cfg_decoder_control(h, d, commit, lock, status);
@@ -85,7 +85,7 @@
     env.cfg_uncommit_decoder(h, d, status);
   endtask
 
-  // Read the oldest error record and pop it, valid low when the FIFO is empty
+  // Pop the oldest error record, valid low when empty
   task automatic cfg_pop_error(output err_rec_t rec, output bit valid);
     env.cfg_pop_error(rec, valid);
   endtask

@@ -106,7 +106,7 @@ module lpc_host_bfm
     rsp.dirty = 1'b0;
     rsp.data = random_line();
 
-    // A writeback not yet completed answers with its data, a modified line with its own
+    // Answer dirty for a pending writeback or a modified line
     if (st.wb_tag.exists(msg.addr)) begin
       rsp.dirty = 1'b1;
       rsp.data = st.wb_data[msg.addr];
@@ -222,7 +222,7 @@ module lpc_host_bfm
         st.bireq_seen++;
         st.bi_open++;
 
-        // A BIREQ that reuses the id of a pending repeat makes it an answer, so drop it
+        // Drop a pending repeat whose id a new BIREQ reuses
         if (repeat_valid && bireq.id == repeat_rsp.id) repeat_valid = 1'b0;
         if (st.repeat_cycle.exists(int'(bireq.id))) begin
           if (cycle - st.repeat_cycle[int'(bireq.id)] <= 64) begin

@@ -1,13 +1,13 @@
 // Isolation test monitors
 
-  // Reads at media per host and port, from AR to R, for the hosts' private regions
+  // Media reads per host and port
   bit          qh_watch;
   int          qh_owner_q[MaxMedia][1 << MEDIA_ID_WIDTH][$];
   int unsigned qh_reads[MaxHosts][MaxMedia];
   int unsigned qh_reads_max[MaxHosts][MaxMedia];
   int unsigned qh_ars[MaxHosts][MaxMedia];
 
-  // Host whose private region of setup_default holds a port-local line, -1 for none
+  // Owner of a port-local line, -1 for none
   function automatic int qh_owner(longint line);
     longint extent = line >> (EXTENT_SHIFT - LineOffsetW);
     longint owner = extent / longint'(default_extents());
@@ -22,7 +22,7 @@
       qh_reads = '{default: 0};
     end else if (qh_watch) begin
       for (int m = 0; m < int'(NUM_MEDIA); m++) begin
-        // Retire a read at its R beat, then count a new one at its AR
+        // Retire at R, then count at AR
         if (media_rvalid[m] && media_rready[m] === 1'b1 &&
             qh_owner_q[m][media_rid[m]].size() != 0) begin
           automatic int owner = qh_owner_q[m][media_rid[m]].pop_front();
@@ -43,7 +43,7 @@
     end
   end
 
-  // Handshakes at the watched port, counted for the bound of every host read
+  // Handshakes at the watched port
   int          bg_port = -1;
   int          bg_host = 0;
   longint      bg_zero_first;
@@ -64,7 +64,7 @@
   int          bg_granted;
   int          bg_late;
 
-  // Largest scrub reads and zero writes that may pass a host read that saw a host reads
+  // Background ops allowed past one host read
   function automatic longint bg_scrub_bound(longint reads);
     return longint'(HOME_ENTRIES) + 6 + reads / 32;
   endfunction
@@ -80,7 +80,7 @@
       automatic longint ar_line = longint'(media_araddr[bg_port]) >> LineOffsetW;
       automatic longint aw_line = longint'(media_awaddr[bg_port]) >> LineOffsetW;
 
-      // Close a host read at its AR, counting only the handshakes of earlier cycles
+      // Close a host read at its AR, counting earlier cycles only
       if (ar && bg_line_tag.exists(ar_line)) begin
         automatic int     tag = bg_line_tag[ar_line];
         automatic longint scrubs = bg_scrub_count - bg_snap_scrub[tag];
@@ -127,7 +127,7 @@
         end
       end
 
-      // Open a host read to the port at its REQ, after this cycle's handshakes
+      // Open a host read at its REQ
       if (host_req_valid[bg_host] && host_req[bg_host].opcode == OP_RD) begin
         automatic int              port;
         automatic longint unsigned local_addr;

@@ -94,14 +94,14 @@
     return sorted[rank-1];
   endfunction
 
-  // Give host h count extents on one media port, from extent slot first of that port
+  // Give host h extents on one port
   task automatic qr_region_on_port(int h, int d, int port, int unsigned first,
                                    int unsigned count,
                                    longint unsigned hpa_base = 64'h4_0000_0000);
     setup_region(h, d, hpa_base, 1, 256, port, longint'(first) << EXTENT_SHIFT, count);
   endtask
 
-  // Give every host two extents on media port 0, so all traffic meets at one home
+  // Give every host two extents on port 0
   task automatic qr_regions_one_home();
     for (int h = 0; h < int'(NUM_HOSTS); h++) qr_region_on_port(h, 0, 0, 2 * h, 2);
     $display("[%0d] %0d regions on media port 0", cycle, NUM_HOSTS);
@@ -160,7 +160,7 @@
                        name, addr, value, slverr, expected, mask));
   endtask
 
-  // Scrub reads seen at each media port: line index and cycle of the AR handshake
+  // Scrub AR lines and cycles per port
   bit     qr_scrub_watch;
   longint qr_ar_line[MaxMedia][$];
   longint qr_ar_cycle[MaxMedia][$];
@@ -210,7 +210,7 @@
     end
   endtask
 
-  // Wait until SCRUB_PROGRESS reads a line index or a later one, polling
+  // Poll SCRUB_PROGRESS up to a line
   task automatic qr_scrub_wait_progress(input longint line, input longint limit);
     logic [31:0] value;
     longint      start = cycle;
@@ -237,7 +237,7 @@
     end
   endtask
 
-  // Media port and port-local line of a host line, through the test's decoders
+  // Locate a host line at media
   function automatic void qr_locate(input int h, input hpa_line_t addr, output int port,
                                     output longint line);
     longint unsigned local_addr;

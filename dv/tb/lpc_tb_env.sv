@@ -207,7 +207,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Write a decoder CONTROL register and wait for the command to finish
+    // Write a decoder CONTROL register and wait
     task cfg_decoder_control(input int h, input int d, input bit commit, input bit lock,
                              output dec_status_e status);
       logic [31:0] value;
@@ -254,7 +254,7 @@ package lpc_tb_env_pkg;
       if (status == DEC_ST_OK) dec_info[h][d].valid = 1'b0;
     endtask
 
-    // Read the oldest error record and pop it, valid low when the FIFO is empty
+    // Pop the oldest error record, valid low when empty
     task cfg_pop_error(output err_rec_t rec, output bit valid);
       logic [31:0] level;
       logic [31:0] word0;
@@ -290,7 +290,7 @@ package lpc_tb_env_pkg;
 
     // Hosts
 
-    // Queue a request with a tag from the pool, waiting for a tag when none is free
+    // Queue a request, waiting for a free tag
     task host_issue(input int h, input opcode_e op, input meta_e meta, input hpa_line_t addr,
                     input logic [DataW-1:0] data, input logic [MaskW-1:0] mask,
                     input bit fill, output int tag);
@@ -324,7 +324,7 @@ package lpc_tb_env_pkg;
       st.push(req, 1'b1, fill);
     endtask
 
-    // Write a modified line back, full or partial, and drop it from the cache
+    // Write a modified line back and drop it
     task host_writeback(input int h, input hpa_line_t addr, input bit partial,
                         input logic [MaskW-1:0] mask, output int tag);
       lpc_host_state    st = hosts[h];
@@ -394,7 +394,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Issue random requests over the host's regions, count 0 runs until stream_stop
+    // Issue random requests, count 0 runs until stream_stop
     task host_stream(int h, longint unsigned count);
       lpc_host_state   st = hosts[h];
       int unsigned     epoch = st.epoch;
@@ -480,7 +480,7 @@ package lpc_tb_env_pkg;
       return 1'b0;
     endfunction
 
-    // HPA of a byte at way position pos and offset within the decoder's per-port range
+    // HPA at a way position and port offset
     function longint unsigned hpa_at(int h, int d, int unsigned pos,
                                      longint unsigned port_offset);
       dec_info_t       di = dec_info[h][d];
@@ -542,7 +542,7 @@ package lpc_tb_env_pkg;
       hosts[h].region_lines.push_back(size >> LineOffsetW);
     endtask
 
-    // Give every host its own region of extents_per_port extents on each of ways ports
+    // Give every host a private region
     task setup_private(int unsigned ways, int unsigned gran, int unsigned extents_per_port,
                        longint unsigned hpa_base);
       for (int h = 0; h < int'(NUM_HOSTS); h++) begin
@@ -556,7 +556,7 @@ package lpc_tb_env_pkg;
 
     // Shared region
 
-    // Extents at the top of each target port, mapped by decoder 1 of every host
+    // Top extents of each target port, decoder 1
     int unsigned     shared_targets[MaxWays];
     longint unsigned shared_dpa;
     longint unsigned shared_lines;
@@ -599,24 +599,24 @@ package lpc_tb_env_pkg;
                now, ways, shared_lines, mask);
     endtask
 
-    // HPA line of host h for way position pos and line index within the shared range
+    // HPA line of a shared line
     function hpa_line_t shared_line(int h, int unsigned pos, longint unsigned line);
       return hpa_line_t'(hpa_at(h, 1, pos, line << LineOffsetW) >> LineOffsetW);
     endfunction
 
-    // Port-local line index of a shared line, as the media sees it
+    // Port-local index of a shared line
     function longint shared_media_line(longint unsigned line);
       return longint'((shared_dpa >> LineOffsetW) + line);
     endfunction
 
-    // Snoop-filter sets of one home, taking the set from the low bits of the local line
+    // Snoop-filter sets per home
     function longint unsigned sf_sets(int unsigned sf_entries);
       longint unsigned sets = 1;
       while (sets * 2 * 16 * NUM_MEDIA <= longint'(sf_entries)) sets *= 2;
       return sets;
     endfunction
 
-    // Line index within the shared range of the k-th line of one snoop-filter set
+    // Shared line k of one set
     function longint unsigned shared_set_line(int unsigned sf_entries, longint unsigned set,
                                               int unsigned k);
       longint unsigned sets = sf_sets(sf_entries);
@@ -629,7 +629,7 @@ package lpc_tb_env_pkg;
       hosts[h].bi_hold = hold;
     endfunction
 
-    // Send one BIRSP of the caller's choice from host h and wait until it has left
+    // Send one chosen BIRSP and wait
     task inject_birsp(int h, host_birsp_t rsp, int limit = 1000);
       lpc_host_state   st = hosts[h];
       longint unsigned sent = st.birsp_sent;
@@ -644,7 +644,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Read a line into the cache and change it, leaving it modified with the given data
+    // Fill a line and leave it modified
     task make_modified(int h, hpa_line_t addr, logic [DataW-1:0] data);
       int               tag;
       bit               ok;
@@ -677,7 +677,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Issue random requests, stores, writebacks and evictions over the shared lines
+    // Issue random shared traffic
     task shared_stream(int h, longint unsigned count, int unsigned pos[$],
                        longint unsigned idx[$]);
       lpc_host_state   st = hosts[h];
@@ -769,7 +769,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Write a line, full or partial, and record it in the shadow copy
+    // Write a line and record it in the shadow copy
     task shadow_access(int h, hpa_line_t addr, logic [DataW-1:0] data,
                        logic [MaskW-1:0] mask, bit partial);
       logic [DataW-1:0] unused;

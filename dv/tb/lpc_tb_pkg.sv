@@ -105,7 +105,7 @@ package lpc_tb_pkg;
   localparam int unsigned DecStLocked        = 1;
   localparam int unsigned DecStBusy          = 2;
 
-  // Clock event and copies of the cycle count and reset, kept by tb_top
+  // Clock, cycle count and reset from tb_top
   event   clk_tick;
   longint now;
   bit     rst_n_now;
@@ -121,7 +121,7 @@ package lpc_tb_pkg;
   longint      apb_tickets;
   apb_rsp_t    apb_results[longint];
 
-  // Decoders, stream control and expected private contents shared by the tests
+  // State shared by the tests
   dec_info_t        dec_info[MaxHosts][MaxDecoders];
   bit               stream_stop;
   int unsigned      reset_count;
@@ -226,7 +226,7 @@ package lpc_tb_pkg;
     int unsigned bi_open;
     host_birsp_t birsp_log[$];
 
-    // Last BIREQ arrival and BIRSP answer per line, and every answer sent
+    // Last BIREQ and BIRSP per line, and every answer
     longint      bireq_cycle[hpa_line_t];
     longint      birsp_cycle[hpa_line_t];
     bit          birsp_dirty[hpa_line_t];
@@ -374,7 +374,7 @@ package lpc_tb_pkg;
       issue_q.push_back(req);
     endfunction
 
-    // Arm one request behind the next released credit of a held channel
+    // Arm a request behind the next released credit
     function void arm(host_req_t req, bit on_drs, int unsigned delay);
       armed_valid = 1'b1;
       armed_drs = on_drs;
@@ -390,7 +390,7 @@ package lpc_tb_pkg;
       return expect_count[tag] == 1 && pool_tag[tag] && tag < pool_size;
     endfunction
 
-    // Build a request of the stream mix for a tag taken again
+    // Build a stream request for a reused tag
     function host_req_t reuse_request(int unsigned tag);
       host_req_t   req;
       int unsigned total = read_weight + write_weight + partial_weight;

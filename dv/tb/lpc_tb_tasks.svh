@@ -101,7 +101,7 @@
     end
   endtask
 
-  // Queue a request with a tag from the pool, waiting for a tag when none is free
+  // Queue a request, waiting for a free tag
   task automatic host_issue(input int h, input opcode_e op, input meta_e meta,
                             input hpa_line_t addr, input logic [DataW-1:0] data,
                             input logic [MaskW-1:0] mask, input bit fill, output int tag);
@@ -131,7 +131,7 @@
     env.host_issue(h, OP_RD, exclusive ? META_E : META_S, addr, '0, '0, 1'b1, tag);
   endtask
 
-  // Change a line held exclusive in the host cache, making it modified
+  // Make an exclusive line modified
   function automatic bit host_cache_write(int h, hpa_line_t addr, logic [DataW-1:0] data,
                                           logic [MaskW-1:0] mask);
     lpc_host_state st = hosts[h];
@@ -143,13 +143,13 @@
     return 1;
   endfunction
 
-  // Write a modified line back, full or partial, and drop it from the cache
+  // Write a modified line back and drop it
   task automatic host_writeback(input int h, input hpa_line_t addr, input bit partial,
                                 input logic [MaskW-1:0] mask, output int tag);
     env.host_writeback(h, addr, partial, mask, tag);
   endtask
 
-  // Send a request with a chosen tag, outside the pool and its bookkeeping
+  // Send a request with a chosen tag, outside the pool
   function automatic void host_send_raw(int h, host_req_t req);
     hosts[h].issue_q.push_back(req);
     hosts[h].issued++;
@@ -188,12 +188,12 @@
     hosts[h].partial_weight = partials;
   endfunction
 
-  // Issue random requests over the host's regions, count 0 runs until stream_stop
+  // Issue random requests, count 0 runs until stream_stop
   task automatic host_stream(int h, longint unsigned count);
     env.host_stream(h, count);
   endtask
 
-  // Set the credits a host advertises, taking effect at the next reset
+  // Set advertised credits for the next reset
   function automatic void host_credits(int h, int unsigned ndr, int unsigned drs,
                                        int unsigned bireq);
     hosts[h].ndr_credits = ndr;
@@ -225,17 +225,17 @@
     end
   endfunction
 
-  // Make a media line return an error on reads until a full write clears it
+  // Fail reads of a media line until a full write
   function automatic void media_poison(int m, longint line, media_err_e kind);
     env.media_poison(m, line, kind);
   endfunction
 
-  // Make a media line return RUSER corrected on reads
+  // Mark reads of a media line corrected
   function automatic void media_corrected(int m, longint line, bit corrected);
     medias[m].corrected[line] = corrected;
   endfunction
 
-  // Make writes to a media line answer SLVERR and leave the line unchanged
+  // Fail writes of a media line with SLVERR
   function automatic void media_write_error(int m, longint line, bit error);
     env.media_write_error(m, line, error);
   endfunction
@@ -259,12 +259,12 @@
     return env.hpa_at(h, d, pos, port_offset);
   endfunction
 
-  // Line of decoder d of host h at way position pos and line index within the port range
+  // Line at a way position of a decoder
   function automatic hpa_line_t line_at(int h, int d, int unsigned pos, longint unsigned line);
     return hpa_line_t'(env.hpa_at(h, d, pos, line << LineOffsetW) >> LineOffsetW);
   endfunction
 
-  // Bring the device to READY and, with extents, wait for the reset zeroing
+  // Bring up and wait for the reset zeroing
   task automatic bring_up();
     env.bring_up();
   endtask
@@ -278,7 +278,7 @@
                      shared, mask);
   endtask
 
-  // Give every host its own region of extents_per_port extents on each of ways ports
+  // Give every host a private region
   task automatic setup_private(int unsigned ways, int unsigned gran,
                                int unsigned extents_per_port,
                                longint unsigned hpa_base = 64'h4_0000_0000);
@@ -306,14 +306,14 @@
     return gran;
   endfunction
 
-  // Bring up and give every host a private region of the build's widest interleave
+  // Bring up with private regions at the widest interleave
   task automatic setup_default(int unsigned gran = 0);
     env.bring_up();
     env.setup_private(default_ways(), (gran == 0) ? plusarg_gran() : gran, default_extents(),
                       64'h4_0000_0000);
   endtask
 
-  // Expected contents of private lines written by directed steps, zero until written
+  // Expected private contents, zero until written
   function automatic logic [DataW-1:0] shadow_get(int h, hpa_line_t addr);
     return env.shadow_get(h, addr);
   endfunction
@@ -328,7 +328,7 @@
     env.check_read(h, addr, meta);
   endtask
 
-  // Write a full or partial line and record it in the shadow copy
+  // Write a line and record it in the shadow copy
   task automatic shadow_full_write(int h, hpa_line_t addr, logic [DataW-1:0] data);
     env.shadow_access(h, addr, data, '1, 1'b0);
   endtask

@@ -18,7 +18,7 @@ module lpc_watchdog
   endfunction
 
   always @(posedge clk) begin
-    // Flush the log now and then so a run cut off by a time limit still shows its progress
+    // Flush the log now and then, so a run cut off by a time limit still shows its progress
     if (cycle % 5000 == 0) $fflush();
     if (cycle >= watchdog_limit) begin
       $display("ERROR: watchdog expired at cycle %0d", cycle);

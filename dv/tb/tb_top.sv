@@ -40,7 +40,7 @@ module tb_top
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Give the test procedures the clock, the cycle count and the reset
+  // Hand clock, cycle and reset to the tests
   always @(posedge clk) begin
     lpc_tb_pkg::now = cycle;
     ->lpc_tb_pkg::clk_tick;
@@ -308,7 +308,7 @@ module tb_top
   longint unsigned mon_ndr_count;
   longint unsigned mon_req_count;
 
-  // Report every port transfer to the model, in a fixed order within a cycle
+  // Report every port transfer to the model in a fixed order
   logic rst_prev_n;
 
   initial rst_prev_n = 1'b1;
@@ -377,7 +377,7 @@ module tb_top
           if (host_bireq_valid[h]) model.bireq_seen(h, host_bireq[h], cycle);
         end
 
-        // Decide REQs of outstanding tags now that the responses of the cycle are in
+        // Decide REQs of outstanding tags after the cycle's responses
         model.cycle_end(cycle);
       end
     end
@@ -409,7 +409,7 @@ module tb_top
     model = new(NUM_HOSTS, NUM_MEDIA, NUM_DECODERS, EXTENT_SHIFT, MEDIA_EXTENTS, FEATURE_DC);
     model.set_qos_ras_build(TRACKER_ENTRIES, READ_BUF_SLOTS, FEATURE_QOS_REG, FEATURE_SCRUB);
 
-    // Media starts at random data that the reset zeroing must clear, or at zero without it
+    // Start media at random data, or at zero without zeroing
     model.init_zero = !FEATURE_DC;
     model.feature_sf = FEATURE_SF;
     env = new(NUM_HOSTS, NUM_MEDIA, NUM_DECODERS, MEDIA_EXTENTS, EXTENT_SHIFT, REQ_CREDITS,

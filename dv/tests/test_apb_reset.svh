@@ -34,11 +34,9 @@
     end
   end
 
-  // Meet one transfer with a reset in its setup (phase 0) or access (phase 1) cycle. A
-  // requester reset with the device abandons it and starts a transfer in the first cycle
-  // after reset. A requester outside the reset holds it, and it completes after the reset.
-  // The cycle count read just after rst_n rises is two less than its value at the third
-  // clock edge, the first at which a transfer may complete.
+  // Meet one transfer with a reset in its setup (phase 0) or access (phase 1) cycle
+  // The cycle count read just after rst_n rises is two less than at the third clock
+  // edge, the first at which a transfer may complete.
   task automatic apb_reset_case(input bit write, input logic [15:0] addr,
                                 input logic [31:0] wdata, input int phase, input bit hold,
                                 input bit first_write, input string what);

@@ -2,9 +2,8 @@
 
   bit bf_flood_on;
 
-  // Keep host h sending a BIRSP in every cycle in which it holds a credit, each with an
-  // id that names one home and a random slot. The host has no request of its own, so no
-  // BI ever waits on it.
+  // Send a BIRSP on every credit of host h
+  // The host has no request of its own, so no BI ever waits on it.
   task automatic bf_flood(int h, int home);
     lpc_host_state st = hosts[h];
     while (bf_flood_on) begin
@@ -35,9 +34,7 @@
     end
   endtask
 
-  // Drain the error records and check one ERR_BI_UNEXPECTED record or one count in
-  // ERR_DROPS for each of the BIRSPs sent since the last check, each record with the
-  // fields of its BIRSP, and return the records kept
+  // Check one record or drop per BIRSP sent
   task automatic bf_check_records(input string phase, input longint strays,
                                   inout logic [31:0] drops, output int kept);
     err_rec_t    recs[$];
@@ -69,9 +66,7 @@
     drops = drops_now;
   endtask
 
-  // Queue reads and writes of host h on a fraction of cycles (per mille) for a number of
-  // cycles, two reads in three, and keep the latency of each read from the cycle it was
-  // queued at the host to its DRS
+  // Queue paced traffic and time each read
   task automatic bf_paced(int h, int unsigned permille, longint cycles);
     lpc_host_state st = hosts[h];
     int            tags[$];
@@ -132,12 +127,6 @@
     end
   endtask
 
-// Every host has a region on media port 0, as in the isolation figure. Hosts 1 to 3 read
-// and write it at 20% of port rate, first alone and then while host 0 sends a BIRSP
-// that names home 0 and no BI in every cycle that its credits allow. Each light host's
-// 99th-percentile read latency must stay within 1.5 times its value alone. Host 0 then
-// sends three such BIRSPs to every home in turn. Every dropped BIRSP leaves one
-// ERR_BI_UNEXPECTED record or one count in ERR_DROPS, with or without the snoop filter.
 task automatic test_birsp_flood();
   int              flooder = 0;
   longint          cycles = 4000;

@@ -1,9 +1,5 @@
 // Background bound at one port
 
-// Media port 1 raises its ready signals in one cycle of every 51 while the scrub reads it
-// at the shortest interval and the zero writes of a released extent wait there. Host 3
-// reads its own lines on that port, two at a time, and each read must reach AR within
-// the bounds of the specification on the scrub reads and zero writes that pass it.
 task automatic test_media_bg_bound();
   int unsigned     period = 51;
   int              reads = 24;

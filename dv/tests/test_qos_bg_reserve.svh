@@ -10,9 +10,7 @@
     return 33 + 33 + 8 + longint'(QhLatency) + 5 + 8;
   endfunction
 
-  // Read-buffer slots of home m that the held hosts 0 to last - 1 can hold at most, each
-  // its unanswered reads to the port or its reserve when that is larger, and every other
-  // host its reserve, so that the free part of the pool is at least the rest
+  // Read-buffer slots that the hosts can hold
   function automatic longint bg_rbuf_held(int m, int last);
     longint reserve = longint'(READ_BUF_SLOTS) / (2 * longint'(NUM_HOSTS));
     longint held = 0;
@@ -33,10 +31,8 @@
     return held;
   endfunction
 
-  // Keep host h's queue full of requests to its private lines, two writes (full or
-  // partial) and one read in every three, visiting home focus on every other request
-  // and every home in turn between, until stream_stop. The focus home fills first, so
-  // each host stops on a full pool there.
+  // Keep host h's queue full, two writes in three
+  // The focus home fills first, so each host stops on a full pool there.
   task automatic bg_backlog(int h, int focus);
     lpc_host_state   st = hosts[h];
     int unsigned     epoch = st.epoch;
@@ -66,16 +62,6 @@
     end
   endtask
 
-// Every host but the last holds back its NDR and DRS credits behind a full backlog of
-// reads and writes on every home, most of them to media port 1, until no host can send.
-// The last host then releases one of its extents on that port, whose zeroing must end
-// with the extent FREE within the limit below, and the scrub then starts and must read
-// 32 lines of every port within its limit, all while the credits are still held. Scrub
-// reads have no read-buffer reserve, so the test first checks that the backlog, two
-// writes in three, leaves the read-buffer pool of every home open. The
-// credits then come back and every tag of every host must complete once. A build
-// without extents and scrub has no background op, so there the test checks that
-// RELEASE_EXTENT is unsupported and the scrub registers are unmapped.
 task automatic test_qos_bg_reserve();
   int              flow = int'(NUM_HOSTS) - 1;
   int              port = (NUM_MEDIA > 1) ? 1 : 0;

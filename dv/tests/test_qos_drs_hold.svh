@@ -1,9 +1,5 @@
 // DRS credit hold
 
-// Host 0 returns none of its response credits while it floods reads over every home,
-// so its read data can only pile up in the read buffers. The other hosts read the same
-// homes and must keep completing reads in every interval of the run. Host 0 gets its
-// credits back only after the check, so that every tag can complete.
 task automatic test_qos_drs_hold();
   longint          interval = 1000;
   int              intervals = 6;

@@ -34,8 +34,7 @@
     end
   endtask
 
-  // Rate 0 stops the host once its credits are spent, and a rate of one line per cycle
-  // runs it as fast as without a regulator
+  // Rate 0 and one line per cycle
   task automatic qos_edge_rates();
     longint unsigned start;
     longint unsigned free_run;

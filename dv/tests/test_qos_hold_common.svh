@@ -41,8 +41,7 @@
     return (dec_info[h][0].size / dec_info[h][0].ways) >> LineOffsetW;
   endfunction
 
-  // Keep host h's queue full of reads and writes to its private lines, one write in every
-  // write_period requests (none when 0), visiting every home in turn, until stream_stop
+  // Keep host h's queue full
   task automatic qh_backlog(int h, int unsigned write_period = 3);
     lpc_host_state   st = hosts[h];
     int unsigned     epoch = st.epoch;
@@ -89,8 +88,7 @@
     end
   endtask
 
-  // Hold back or return the NDR and DRS credits of one host, and its BIREQ credits too
-  // when bireq is set
+  // Hold or return the response credits
   function automatic void qh_hold(int h, bit hold, bit bireq = 1'b0);
     hosts[h].hold_ndr = hold;
     hosts[h].hold_drs = hold;
@@ -121,10 +119,7 @@
     longint unsigned ports_answered;
   } qh_flow_t;
 
-  // Run reads and writes of host h over its private lines for a number of cycles with at
-  // most depth in flight, on lines with nothing outstanding and off media port skip. Every
-  // request must be answered within limit cycles of being queued at the host, and every
-  // home that it uses must answer some.
+  // Run host h's private traffic within limit
   task automatic qh_flow(input int h, input longint cycles, input int unsigned depth,
                          input int unsigned limit, input string phase, output qh_flow_t result,
                          input int skip = -1);

@@ -1,10 +1,5 @@
 // Held response credits
 
-// Every host but the last holds back its NDR and DRS credits with a full backlog of reads
-// and writes to its private lines on every home. The last host reads and writes its own
-// private lines beside them, first alone for its rate, and each of its requests must be
-// answered within the wait limit. The held credits then come back and every tag of every
-// host must complete once.
 task automatic test_qos_hold_credits();
   int          flow = int'(NUM_HOSTS) - 1;
   longint      cycles = 3000;

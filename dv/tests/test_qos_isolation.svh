@@ -23,9 +23,6 @@ task automatic qos_light_phase(longint cycles, output int p99[MaxHosts],
   end
 endtask
 
-// Every region sits on media port 0, so host 0 alone saturates that home. Hosts 1 to 3
-// read at 20% of port rate, first with host 0 idle and then with host 0 flooding at full
-// port rate and no regulator limit.
 task automatic test_qos_isolation();
   longint cycles = 4000;
   int     idle_p99[MaxHosts];

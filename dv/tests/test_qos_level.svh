@@ -8,8 +8,7 @@
     return value;
   endfunction
 
-  // Send reads and writes of host h, count at most outstanding, and check that every
-  // response carries the expected level
+  // Run one level round of host h
   task automatic qos_level_round(input int h, input int count, input int unsigned level,
                                  input string what);
     int               tags[$];

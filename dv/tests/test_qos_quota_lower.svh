@@ -1,15 +1,5 @@
 // Quotas lowered under traffic
 
-// Host 0 holds back its NDR and DRS credits behind a full backlog of reads on every home,
-// while media port 0 takes no AR, so the reads that home 0 takes all wait at AR. The
-// other hosts read and write their own lines, off port 0 while it is stopped. Host 0's
-// quotas are then lowered to 4 and its reserves to 2, below what it holds, and port 0
-// runs again. Nothing may be cancelled and only new requests may be held back: every
-// read that home 0 had taken reaches AR while host 0 still holds its credits, and no
-// other. The other hosts keep every request within the wait limit throughout. Once host
-// 0 returns its credits every request it sent completes, and from the time its earlier
-// requests have all completed it has at most 4 reads at any media port, because each
-// holds a tracker entry.
 task automatic test_qos_quota_lower();
   int unsigned lowered_quota = 4;
   int unsigned lowered_reserve = 2;

@@ -41,8 +41,6 @@
     if (low_rate < 0.0 || target < 0.0) tb_fail("negative rate");
   endfunction
 
-  // Each host is regulated to a different rate and always has a request waiting. Every
-  // 10,000-cycle window that starts in the recorded run is checked, one per cycle.
   task automatic test_qos_regulation();
     real         fractions[4] = '{0.05, 0.20, 0.50, 0.90};
     logic [31:0] rates[4];

@@ -1,7 +1,5 @@
 // Reserve registers
 
-// Every reserve reads its reset share after reset. A write stores the written field cut
-// to what the other hosts' reserves leave of the home, and the stored value reads back.
 task automatic test_qos_reserve_regs();
   int unsigned entries = HOME_ENTRIES;
   int unsigned reserve = entries / (2 * NUM_HOSTS);

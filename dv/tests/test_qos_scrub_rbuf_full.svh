@@ -38,10 +38,9 @@
     end
   endtask
 
-  // Keep one read of host h short of AR at every home until stream_stop. A new read goes
-  // to a port only once the host's previous read there has reached AR, so none of its
-  // request FIFOs ever holds two requests and its decode never stalls. A read that stays
-  // short of AR is therefore waiting at the head of its request FIFO.
+  // Keep one read of host h short of AR at every home
+  // A new read goes to a port only once the previous one there has reached AR, so
+  // a read short of AR waits at the head of its request FIFO.
   task automatic rbuf_full_reads(int h);
     lpc_host_state   st = hosts[h];
     int unsigned     epoch = st.epoch;
@@ -93,12 +92,10 @@
     end
   endtask
 
-  // Check from the unanswered reads that every home holds a full read buffer. With every
-  // RBUF_RESERVE at 0 and no background op, a read of a host below its quota that waits
-  // at the head of its request FIFO while the tracker is idle is refused only because
-  // the read-buffer pool is closed, that is when the hosts hold every slot. Each slot is
-  // held by a read that has passed AR and is unanswered, so there are at least as many of
-  // those as slots.
+  // Check that every home holds a full read buffer
+  // With every RBUF_RESERVE at 0 and no background op, a read below its quota at the
+  // head of its FIFO is refused at an idle tracker only when the hosts hold every
+  // slot, and each held slot is an unanswered read past AR.
   function automatic bit rbuf_full_check(string phase);
     bit full = 1'b1;
     for (int m = 0; m < int'(NUM_MEDIA); m++) begin
@@ -142,13 +139,6 @@
     return full;
   endfunction
 
-// Every host holds back its NDR and DRS credits behind reads over every home, with the
-// read-buffer reserves at 0 and the read-buffer quotas at the whole buffer, until every
-// home refuses a read of every host. The scrub then starts at interval 2 and must read 32
-// lines of every port within the scrub limit while the credits are still held, and its
-// poison must be logged once per port. The credits then return and every tag completes
-// once. A build without the scrub checks the full read buffers, the unmapped
-// SCRUB_CONTROL and the completion of every request.
 task automatic test_qos_scrub_rbuf_full();
   int unsigned     interval = 2;
   longint          scrub_lines = 32;

@@ -1,12 +1,5 @@
 // Held credits on shared lines
 
-// Hosts 0 and 1 share one extent per media port with host 3. With the snoop filter,
-// host 0 holds a line of every port modified and host 1 another shared. Hosts 0 and 1
-// then hold back their NDR, DRS and BIREQ credits, with requests of their own open on two
-// more shared lines per port and a full backlog on their private lines. Host 3 sends two
-// requests per port to the lines they hold, which may wait, and hosts 2 and 3 read and
-// write their private lines beside them, each request within the wait limit. Once the
-// credits return, every request completes.
 task automatic test_qos_shared_hold();
   int unsigned         ways = default_ways();
   int unsigned         depth = QhDepth - 2;

@@ -1,7 +1,6 @@
 // Dispatch weight shares
 
-// Measure each host's share of the reads served over a window, with every host
-// flooding reads into the home of media port 0
+// Measure read shares over a window
 task automatic qos_weight_phase(int unsigned weights[MaxHosts], longint window, real tolerance);
   longint unsigned start[MaxHosts];
   longint unsigned lines[MaxHosts];
@@ -46,8 +45,6 @@ task automatic qos_weight_phase(int unsigned weights[MaxHosts], longint window, 
            real'(total) / real'(window));
 endtask
 
-// Media port 0 takes an AR on half the cycles, so the reads of every host queue at its
-// dispatch, and the tracker quotas keep every host's queue from running dry. The shares must follow the weights within 5% of each expected share.
 task automatic test_qos_weights();
   int unsigned set_a[MaxHosts] = '{1, 2, 4, 8, 1, 1, 1, 1};
   int unsigned set_b[MaxHosts] = '{0, 3, 1, 15, 1, 1, 1, 1};

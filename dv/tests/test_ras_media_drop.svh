@@ -1,11 +1,5 @@
 // Media-side record loss
 
-// Host 0 reads poisoned lines and host 1 writes failing lines, all on the first
-// target port, while that port holds back every R and B. The port then returns
-// them in one burst, so an R error and a B error reach the home in the same
-// cycles, more records than its four-record queue can pass on. The FIFO is
-// never popped and takes every record made, so the only loss is at that queue,
-// and every lost record is a B record.
 task automatic test_ras_media_drop();
   int unsigned     lines = 16;
   int              port;

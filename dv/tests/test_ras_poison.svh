@@ -11,8 +11,7 @@
                        kind, host, tag, port, addr));
   endfunction
 
-  // Media poison, SLVERR and DECERR on host reads: poisoned DRS with the line's data,
-  // one media record each, and the line still poisoned afterwards
+  // Poison on host reads
   task automatic test_ras_poison_host();
     media_err_e kinds[3] = '{MEDIA_POISON, MEDIA_SLVERR, MEDIA_DECERR};
     u_watchdog.set_limit(100000);
@@ -54,8 +53,7 @@
     end
   endtask
 
-  // Scrub reads of lines with poison, SLVERR and DECERR: one scrub record each, no
-  // response to any host, and the poison kept in media
+  // Poison on scrub reads
   task automatic test_ras_poison_scrub();
     media_err_e       kinds[3] = '{MEDIA_POISON, MEDIA_SLVERR, MEDIA_DECERR};
     int               ports[3];
@@ -116,8 +114,7 @@
     end
   endtask
 
-  // Sanitize never reads: a poisoned line of a released extent is zeroed without a read
-  // or a record, and the next owner reads zeros without poison
+  // Sanitize over a poisoned line
   task automatic test_ras_poison_sanitize();
     hpa_line_t        addr;
     int               port;
@@ -198,8 +195,7 @@
     end
   endtask
 
-  // A partial write to a poisoned line merges its bytes and keeps the poison: the NDR has
-  // no poison and no record, a later read returns the merged line with poison
+  // Partial write to a poisoned line
   task automatic test_ras_poison_partial();
     u_watchdog.set_limit(100000);
     media_all(10, 40, 0, 1'b1);
@@ -239,8 +235,7 @@
     end
   endtask
 
-  // A denied read gets zero data and poison, a denied write poison, each one ERR_DENIED
-  // record and no media access
+  // Denied accesses
   task automatic test_ras_poison_deny();
     if (!FEATURE_DC || NUM_HOSTS < 2) begin
       tb_fail("the denied-access test needs dynamic capacity and two hosts");

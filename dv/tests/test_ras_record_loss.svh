@@ -1,10 +1,5 @@
 // Record loss at full queues
 
-// Hosts 0 and 1 read lines that return poison while hosts 2 and 3 write lines that
-// return SLVERR, all at full rate over every media port, so R and B errors arrive in the
-// same cycles and every record queue overflows. Nobody pops the FIFO until the traffic
-// is over. Every poisoned response stands for exactly one record, so the records read
-// out plus ERR_DROPS must equal the poisoned responses.
 task automatic test_ras_record_loss();
   longint unsigned requests = 1500;
   longint unsigned expected = 0;

@@ -1,7 +1,6 @@
 // Patrol scrub
 
-  // Every port reads one line per interval, in line order, while the homes are idle.
-  // Then one whole pass at the shortest interval visits every line of every port once.
+  // Scrub interval and passes
   task automatic test_ras_scrub_rate();
     int unsigned interval = 37;
     int          reads = 120;
@@ -103,8 +102,7 @@
             $sformatf("=%0d", lines), bad_order == 0);
   endtask
 
-  // Poison returned on a line that the scrub is reading while host 0 reads and writes it.
-  // The host reads get poison, the scrub logs one record, and a later full write clears it.
+  // Poison on a line the scrub reads
   task automatic test_ras_scrub_corner();
     hpa_line_t        addr;
     int               port;

@@ -24,8 +24,7 @@
     end
   endtask
 
-  // Send a host's requests of one case with random gaps, the first read twice when
-  // repeat_first is set
+  // Send one case of host h
   task automatic rif_send(int h, int unsigned reads, int unsigned writes, longint unsigned lines,
                           bit repeat_first);
     hpa_line_t base = hpa_line_t'(64'h4_0000_0000 >> LineOffsetW);
@@ -48,12 +47,6 @@
     end
   endtask
 
-// Media port 0 holds every R while reads arrive there, so the reads in flight stop at
-// what the home allows, which must be exactly the read buffer (or the tracker, when it
-// is smaller): one host whose quotas and reserve allow every slot, every host at the
-// reset settings, and every host with writes queued among its reads. Last, one host
-// reads its first line twice, and the second read waits behind the first and holds its
-// entry and its room in the read buffer, so one read fewer is in flight.
 task automatic test_reads_in_flight_orders();
   int unsigned     target = (READ_BUF_SLOTS < HOME_ENTRIES) ? READ_BUF_SLOTS : HOME_ENTRIES;
   int unsigned     entries = HOME_ENTRIES;

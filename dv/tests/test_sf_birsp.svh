@@ -1,8 +1,6 @@
 // BIRSP timing and strays
 
-// A BI answer arrives 0 to 15 cycles after its BIREQ while another op on the
-// same snoop-filter set goes through the pipeline, so some answers meet the
-// set write of that op
+// Answers that meet a set write
 task automatic test_sf_birsp_same_cycle();
   longint unsigned sets;
   media_all(2, 10, 0, 1'b1);
@@ -46,7 +44,7 @@ endtask
     wait_cycles(40);
   endtask
 
-// BIRSPs that no BI expects are logged and dropped, and their credits return
+// Unexpected BIRSPs
 task automatic test_sf_birsp_unexpected();
   err_rec_t         recs[$];
   int               unexpected = 0;
@@ -122,7 +120,7 @@ task automatic test_sf_birsp_unexpected();
   hosts_wait_idle();
 endtask
 
-// Without the filter no BIREQ is sent and BIRSP credits are still returned
+// Builds without the filter
 task automatic test_sf_no_filter();
   host_birsp_t rsp;
   setup_default();

@@ -117,9 +117,7 @@
     end
   endtask
 
-  // Read every error record over APB and match the BIRSP records with the model's
-  // expectation. Other records are returned to the caller, and a record lost to
-  // ERR_DROPS fails the test.
+  // Match the BIRSP records, returning the others
   task automatic sf_check_records(string what, output int matched, output err_rec_t others[$]);
     err_rec_t    recs[$];
     logic [31:0] drops;
@@ -143,10 +141,9 @@
     end
   endfunction
 
-  // Check that the other records are exactly the media poison records of the listed
-  // reads, each of host h at way position pos and line idx. A read marked optional
-  // may leave no record, because a read served from dirty data may also read the
-  // line back from media.
+  // Check the others against the poison of the listed reads
+  // A read marked optional may leave no record, because a read served from dirty
+  // data may also read the line back from media.
   function automatic void sf_media_poison_records(string what, err_rec_t others[$],
                                                   int host_q[$], int unsigned pos[$],
                                                   longint unsigned idx[$], bit optional[$]);

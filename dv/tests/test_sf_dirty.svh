@@ -1,8 +1,6 @@
 // Reads of modified lines
 
-// A read served from dirty BI data, with a second read right behind it. The
-// B of the dirty data's media write is held, and no AR of the line may leave
-// before that B.
+// Read dirty BI data with a second read behind
 task automatic sf_dirty_read_case(bit same_cycle);
   int unsigned rounds = 6;
   media_all(20, 40, 0, 1'b1);
@@ -78,7 +76,7 @@ task automatic test_sf_pipe_dirty_read_release();
   sf_dirty_read_case(1'b1);
 endtask
 
-// A read of each meta of a line held modified by another host
+// Reads of another host's modified line
 task automatic test_sf_read_dirty_other();
   media_all(10, 60, 10, 1'b1);
   sf_setup(default_ways(), 1);
@@ -110,9 +108,7 @@ task automatic test_sf_read_dirty_other();
   hosts_wait_idle();
 endtask
 
-// Dirty answers with poison: the read and the media copy carry it until a full write,
-// and each one logs an ERR_BI_POISON record of its host and line. Poison on a clean
-// answer and on the dirty answer of an eviction follow.
+// Dirty and clean answers with poison
 task automatic test_sf_birsp_dirty_poison();
   longint unsigned sets;
   int unsigned     extents = 1;

@@ -3,9 +3,7 @@
   bit sf_fills_stop;
   int sf_withhold_sent;
 
-  // Run host 1's private mix and its exclusive fills of shared lines for a number of
-  // cycles, with host 0 reading each filled line right behind when reader is set,
-  // and count host 1's responses after the warm-up
+  // Run host 1's traffic, host 0 reading behind
   task automatic sf_withhold_phase(bit reader, longint unsigned first_line, int unsigned lines,
                                    longint cycles, output longint unsigned reads,
                                    output longint unsigned writes, output int idle_intervals);

@@ -27,9 +27,7 @@
     $display("[%0d] host %0d holds %0d lines of one set", cycle, h, SfWays);
   endtask
 
-// An eviction entry allocated while host ops on the victim line are in P0 to
-// P2: a read of a new line and writes to every line of the full set arrive
-// together, a few cycles apart in each round
+// Eviction meets ops in P0 to P2
 task automatic test_sf_eviction_hazard();
   media_all(5, 30, 0, 1'b1);
   sf_evict_setup();
@@ -49,9 +47,8 @@ task automatic test_sf_eviction_hazard();
   end
 endtask
 
-// An older write to a line is still waiting for its B when a new line needs a
-// way of the full set. The same host writes the line twice, so the order of
-// the two writes is fixed and the line must end with the second.
+// Eviction of a line whose write waits for B
+// The same host writes the line twice, so the line must end with the second write.
 task automatic test_sf_victim_lost_write();
   media_all(5, 30, 0, 1'b1);
   sf_evict_setup();
@@ -85,8 +82,7 @@ task automatic test_sf_victim_lost_write();
   hosts_wait_idle();
 endtask
 
-// A read of a line has its AR out when a new line needs a way, and a write to
-// the line is sent only after that AR. The read must return the older value.
+// Read with its AR out at the eviction
 task automatic test_sf_victim_read_overtaken();
   media_all(5, 30, 0, 1'b1);
   sf_evict_setup();
@@ -125,9 +121,7 @@ task automatic test_sf_victim_read_overtaken();
   hosts_wait_idle();
 endtask
 
-// An RD E waits behind a live read of a line when a new line needs a way. No
-// host may get a second BI for one line while the first is open (the model
-// checks every BIREQ).
+// RD E behind a live read of the victim
 task automatic test_sf_victim_second_bi();
   media_all(5, 30, 0, 1'b1);
   sf_evict_setup();
@@ -153,8 +147,7 @@ task automatic test_sf_victim_second_bi();
   hosts_wait_idle();
 endtask
 
-// An eviction BIs a host whose writeback of the victim is in flight: every
-// line of the full set is written back while new lines take ways
+// Eviction meets a writeback in flight
 task automatic test_sf_eviction_writeback();
   media_all(5, 40, 10, 1'b1);
   sf_evict_setup();
@@ -196,10 +189,7 @@ task automatic test_sf_eviction_writeback();
   hosts_wait_idle();
 endtask
 
-// Every line of a full set has an exclusive read waiting on a BI to host 0,
-// in a BI slot or queued for one, when new lines of the set arrive: more of
-// them than there are eviction entries, so some wait in the way queue. No
-// new line may be served before host 0 answers, and all complete after.
+// Full set waiting on one host's BIs
 task automatic test_sf_evict_all_busy();
   media_all(5, 30, 0, 1'b1);
   sf_evict_setup();
@@ -250,7 +240,7 @@ task automatic test_sf_evict_all_busy();
   end
 endtask
 
-// Evictions of lines held modified write their dirty data to their own lines
+// Evictions of modified lines
 task automatic test_sf_evict_dirty();
   media_all(5, 40, 10, 1'b1);
   sf_evict_setup();
@@ -275,8 +265,7 @@ task automatic test_sf_evict_dirty();
   hosts_wait_idle();
 endtask
 
-// The extent is released while reads of new lines of a full set are still
-// evicting lines of it, so zero writes meet the evictions on victim lines
+// Release during evictions
 task automatic test_sf_sanitize_evict();
   mb_rc_e rc;
   media_all(5, 30, 0, 1'b1);
@@ -307,7 +296,7 @@ task automatic test_sf_sanitize_evict();
   $display("[%0d] extent sanitized with evictions in flight", cycle);
 endtask
 
-// A reset while evictions and BIs are in flight, then the same traffic again
+// Reset during evictions
 task automatic test_sf_reset_evict();
   for (int round = 0; round < 2; round++) begin
     media_all(5, 30, 0, 1'b1);

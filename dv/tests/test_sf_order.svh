@@ -1,7 +1,6 @@
 // Shared ops on one line
 
-// Three hosts read one line with meta S in the same cycle, and later rounds
-// add a write and an exclusive read a cycle or two apart
+// Same-cycle shared reads
 task automatic test_sf_p2_events();
   media_all(1, 20, 0, 1'b1);
   sf_setup(default_ways(), 1);
@@ -26,8 +25,7 @@ task automatic test_sf_p2_events();
   end
 endtask
 
-// A write or an exclusive read completes only after every other holder has
-// answered its BI, with slow answers
+// Write after every holder answers
 task automatic test_sf_write_after_holders();
   media_all(5, 30, 0, 1'b1);
   sf_setup(default_ways(), 1);
@@ -76,8 +74,7 @@ task automatic test_sf_write_after_holders();
   hosts_wait_idle();
 endtask
 
-// A write waits on a BI to the exclusive holder k, and an exclusive read of a
-// third host behind it may not be served until k has answered
+// Exclusive read behind a BI write
 task automatic test_sf_read_behind_bi_write();
   media_all(5, 30, 0, 1'b1);
   sf_setup(default_ways(), 1);

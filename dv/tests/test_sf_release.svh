@@ -39,10 +39,7 @@
     $display("[%0d] new owner read %0d lines of zeros", cycle, lines);
   endtask
 
-// Host 0 holds copies in every state and host 1 has reads at slow media when
-// the extent is released. The reads complete, a writeback sent after the
-// release is denied, the sanitize invalidates every copy and a new owner
-// reads zeros.
+// Release with copies and slow reads
 task automatic test_sf_release_in_flight();
   int               tags[$];
   int               wb_tag;
@@ -93,10 +90,7 @@ task automatic test_sf_release_in_flight();
   hosts_wait_idle();
 endtask
 
-// Three hosts hold copies, some modified, when the extent is released. The
-// zero writes BI every holder, the dirty data is dropped, the decoder of a
-// holder cannot be uncommitted before the extent is FREE, and a new owner
-// reads zeros.
+// Sanitize over modified copies
 task automatic test_sf_sanitize_dirty();
   media_all(5, 30, 10, 1'b1);
   sf_setup(1, 1);

@@ -25,12 +25,6 @@
     end
   endtask
 
-// Host 0 has one BIREQ credit and returns none, so the BIREQs of host 1's writes
-// to lines it holds at the first home back up at its port and in the crossbar.
-// Meanwhile hosts 2 and 3 hold their answers to host 1's writes at the second
-// home and then send them one cycle apart, so a BIRSP reaches that home in
-// nearly every cycle, and the reset falls inside that burst. The same traffic
-// then runs to its end against the model.
 task automatic test_sf_reset_bi();
   int unsigned     lines = 8;
   int unsigned     ways = (default_ways() > 4) ? 4 : default_ways();

@@ -1,9 +1,5 @@
 // Crossing writebacks
 
-// Host g writes back a modified line while host h writes it, with the two
-// requests a few cycles apart in either order, and a read of a third host
-// right behind. Odd rounds hold g's requests in its port for a while, so the
-// writeback can reach the home after g has answered the BI.
 task automatic test_sf_crossing_writeback();
   media_all(10, 50, 10, 1'b1);
   sf_setup(default_ways(), 1);
@@ -27,6 +23,9 @@ task automatic test_sf_crossing_writeback();
     sf_make_modified(g, sf_line(g, pos, line), owned);
     hosts[g].bi_delay_min = 0;
     hosts[g].bi_delay_max = (round % 3) * 4;
+
+    // Hold g's requests at its port in odd rounds, so the writeback can reach the
+    // home after g has answered the BI
     if (round % 2 == 1) hosts[g].stall_pct = 90;
 
     // Send the writeback and the write in the order of the offset

@@ -203,9 +203,9 @@ run_reset() {
     ! grep -q "FAILED" "$out/reset.log"
 }
 
-# Split the test netlist into one file per module, keeping the files that did
-# not change, and list each module as a leaf (cells and macros only) or as
-# glue, with its children
+# Split the test netlist into one file per module
+# Unchanged files are kept, and each module is listed as a leaf (cells and macros
+# only) or as glue with its children.
 split_netlist() {
   local file
   check_netlist "$GLS_TEST_NETLIST" "$GLS_TEST_NETLIST_HINT" || return 1

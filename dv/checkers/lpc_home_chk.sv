@@ -181,10 +181,7 @@ module lpc_home_chk
     else $error("%m: B for ID %0d with no write outstanding", i);
   end
 
-  // Firewall: follow each extent's host mask as configuration ops apply it.
-  // A request taken while its host is outside the mask logs one ERR_DENIED
-  // record and gets a poisoned response, and media sees an extent only while
-  // an allowed request or a background op on it is in flight.
+  // Firewall masks, denials and media access
   localparam int unsigned ExtentW = $clog2(MEDIA_EXTENTS);
   localparam int unsigned ExtentLow = EXTENT_SHIFT - LineOffsetW;
   localparam int unsigned LineW = AXI_ADDR_W - LineOffsetW;

@@ -142,9 +142,8 @@ module lpc_host_port_chk
      !birsp_full_ext[port_xbar_birsp.id[BiIdW-1-:MediaW]]))
   else $error("%m: BIRSP sent to a full or absent home");
 
-  // Tag accounting: a tag is outstanding from its REQ until its response is on
-  // the wires, and free again in that cycle. Every response carries an
-  // outstanding tag, and a REQ with an outstanding tag logs one record.
+  // Tag accounting
+  // A tag is free again in the cycle that its response is on the wires.
   logic [NumTags-1:0] outstanding_q;
   logic [NumTags-1:0] seen;
   logic               request_duplicate;

@@ -262,9 +262,8 @@ module lpc_tracker_chk
     pipe_trk_alloc_valid_p2 && pipe_trk_denied_p2 |-> !trk_pipe_start_p2)
   else $error("%m: denied op sent to media");
 
-  // Chains: successors are live and distinct, at most one tail per line. Each
-  // successor and each tail line is marked once, so the check is linear in the
-  // entries.
+  // Check chains and tails
+  // Each successor and tail line is marked once, so the check is linear in the entries.
   always_comb begin
     chain_ok = 1'b1;
     tails_ok = 1'b1;

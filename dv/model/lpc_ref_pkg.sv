@@ -1063,10 +1063,8 @@ package lpc_ref_pkg;
       return 1'b0;
     endfunction
 
-    // A BIRSP record has source SRC_HOME, the answering host, the BI id as tag, the
-    // home's port, and the line's port-local byte address for poison or 0 for a
-    // stray. Poison is logged for a dirty answer only, because a clean answer
-    // carries no data.
+    // Whether a BIRSP logs poison
+    // Poison is logged for a dirty answer only, because a clean answer carries no data.
     function bit bi_poison_logged(host_birsp_t msg);
       return msg.dirty && msg.poison;
     endfunction
@@ -1082,11 +1080,9 @@ package lpc_ref_pkg;
       expect_records.push_back(rec);
     endfunction
 
-    // Match records read over APB with the expected ones, each exactly once, and
-    // return how many matched. Records of other types are left to the test. When
-    // lossy is set the FIFO may have dropped records, so an expected record that
-    // no record matches is counted in records_unmatched instead of failing, for the
-    // test to compare with ERR_DROPS.
+    // Match the APB records with the expected ones, each once
+    // When lossy is set, an expected record that nothing matches is counted in
+    // records_unmatched, for the test to compare with ERR_DROPS.
     function int check_records(err_rec_t seen[$], bit lossy = 1'b0);
       int matched = 0;
       bit used[] = new[expect_records.size()];

@@ -210,10 +210,9 @@ package lpc_tb_pkg;
     // Answers sent ahead of the responder, with ids no BI may expect
     host_birsp_t birsp_inject[$];
 
-    // Send an answer a second time 1 to 8 cycles later (or never when no credit is
-    // there then), at most once per gap cycles, so that the home meets a duplicate
-    // close behind the answer. The gaps list how many cycles after each repeat the
-    // same id came back in a BIREQ to this host, where that was within 64 cycles.
+    // Repeat an answer 1 to 8 cycles later, once per gap
+    // The gaps list how many cycles after each repeat the same id came back in a BIREQ
+    // to this host, where that was within 64 cycles.
     bit          bi_repeat;
     int unsigned bi_repeat_gap = 24;
     int unsigned bi_repeat_delay_min = 1;

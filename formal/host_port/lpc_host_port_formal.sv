@@ -222,9 +222,9 @@ module lpc_host_port_formal
     end
   end
 
-  // Model the device side: it answers the watched tag once per request that
-  // decode takes, from one home or from the local queues, and holds the
-  // answer at its source until the port takes it
+  // Model the device side
+  // It answers the watched tag once per request that decode takes, and holds the
+  // answer at its source until the port takes it.
   assign decode_takes = port_dec_req_valid && dec_port_req_ready && (port_dec_req.tag == tag_q);
 
   always_comb begin
@@ -342,9 +342,7 @@ module lpc_host_port_formal
     end
   end
 
-  // A response reaches the host only for an outstanding tag, decode never
-  // holds two requests with one tag, and a duplicate logs exactly one record.
-  // The port's other records are those of BIRSPs that no BIREQ asked for.
+  // Responses for outstanding tags, one record per duplicate
   always_comb begin
     if (rst_n) begin
       assert (!host_sees || outstanding_q);

@@ -66,9 +66,8 @@ module lpc_media_queues_formal #(
     assume (rst_n == !first_q);
   end
 
-  // Give each class its own entries, so the class of a pick is seen in its
-  // entry number, push only an entry that is in no queue, one op per cycle
-  // from dispatch, and bypass only while every queue is empty
+  // Constrain weights, pushes and bypass
+  // Each class has its own entries, so the class of a pick is seen in its entry number.
   always_comb begin
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       assume (regs_home_weight[h] <= 4'(MAX_WEIGHT));

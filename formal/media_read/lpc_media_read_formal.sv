@@ -119,9 +119,7 @@ module lpc_media_read_formal
     assume (rst_n == !first_q);
   end
 
-  // Load only into a free AR register, with an entry that no read in flight
-  // holds and, for a host read, a free slot. Media answers only IDs with a
-  // read outstanding.
+  // Constrain AR loads and media answers
   always_comb begin
     assume (!ar_load || ar_free);
     assume (!ar_load || ((32'(ar_entry) < HOME_ENTRIES) && !entry_busy_q[ar_entry]));

@@ -950,9 +950,7 @@ module tb_home
     drain("records: host 2 writes over a poisoned modified line");
     read_meta(0, z, META_NC, 1'b0, "records: host 0 reads the written line");
 
-    // Stray answers: free request and eviction slots, a slot above the
-    // engine's, and a second answer to the last BI, each logged once and
-    // writing nothing
+    // Stray answers, each logged once
     aws          = aw_count;
     answer.due   = cycle;
     answer.data  = random_line();
@@ -1034,10 +1032,7 @@ module tb_home
     san_home_bg_valid = 1'b0;
   endtask
 
-  // Every host holds back its NDR credits with the request entries full of its
-  // writes. The background entry must still take zero writes one after another.
-  // Then every host holds back its DRS credits with every read-buffer slot
-  // held, and a scrub read, which takes no slot, must still be taken and complete.
+  // Background ops beside held credits
   task automatic test_bg_hold();
     localparam int Zeros = 6;
     localparam int TakeLimit = 400;

@@ -1281,9 +1281,9 @@ module tb_media
     regs_home_weight = '0;
   endtask
 
-  // Directed: one background read among host floods must win within the age bound,
-  // which is 32 host picks after it reaches the head, the host read in the AR
-  // register as it is dispatched and the one picked in that cycle
+  // Background read under a host flood
+  // The age bound is 32 host picks after it reaches the head, plus the host read in
+  // the AR register and the one picked in that cycle.
   task automatic age_phase();
     $display("[%0d] age: background read under a host flood", cycle);
     set_knobs(100, 0, 0, 0, 0, 60, 100, 2, 4, 0, 100);
@@ -1366,10 +1366,9 @@ module tb_media
     end
   endtask
 
-  // Directed: one host's DRS room held low for the whole phase, the other hosts'
-  // reads keep completing and the held host never passes its read-buffer quota.
-  // Writes of other hosts forwarded to the held host are copied into its slots,
-  // so the writers' entries are freed at their own completion.
+  // One host's DRS room held low
+  // Writes forwarded to the held host are copied into its slots, so the writers'
+  // entries are freed at their own completion.
   task automatic held_phase();
     longint stop;
     int unsigned others;

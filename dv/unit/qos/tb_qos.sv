@@ -651,9 +651,7 @@ module tb_qos
     quota_freed = '0;
   endtask
 
-  // Random takes and frees against random reserves. The device must never let
-  // the hosts hold or reserve more than the home has, must never hold back a
-  // host below its reserve, and must open the pool while it has room.
+  // Random takes and frees against random reserves
   task automatic reserve_tests();
     int unsigned pool_hits;
     int unsigned reserve_takes;

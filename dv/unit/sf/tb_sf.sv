@@ -1497,9 +1497,7 @@ module tb_sf
     end
   endtask
 
-  // A turn writes its set at P4 unless it is one the specification lists as writing nothing:
-  // an untracked line that needs no way, a stale writeback, a park without an eviction or a
-  // wait for a slot
+  // Whether a turn writes its set at P4
   function automatic bit writes_set(sf_kind_e kind, sf_result_t res);
     if (res.slot_wait || (res.park && !res.evict)) begin
       return 1'b0;

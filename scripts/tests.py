@@ -56,7 +56,7 @@ PROCEDURE_FILE = re.compile(r"_tb_top__[0-9]+$")
 VERILATOR_GROUP = re.compile(r"_vm_classes_")
 CLASS_LIST = r"^VM_CLASSES_{} \+= \\\n((?:[ \t]+\S+ \\\n)*)"
 
-# The C register header is checked against the map that the config testbench reads
+# Register header check on the config testbench
 HEADER_UNIT, HEADER_TEST = "config", "lpc_regs_h"
 PASS_LINE = re.compile(r"^\s*(\S+\s+)?TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"TEST FAILED|^%(Error|Fatal)")

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Draw one-line RTL faults into the mutant table
+# Mutant draw
 
 import argparse
 import fnmatch

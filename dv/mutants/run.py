@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Apply each mutant to a copy of the RTL and run the test that should catch it
+# Mutant runner
 
 import argparse
 import json

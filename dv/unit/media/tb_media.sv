@@ -1190,7 +1190,7 @@ module tb_media
     traffic_on    = saved_traffic;
   endtask
 
-  // Directed: isolated reads measure the AR and DRS latencies
+  // Isolated read latencies
   task automatic latency_phase();
     $display("[%0d] latency: isolated reads, no backpressure", cycle);
     set_knobs(0, 0, 0, 0, 0, 100, 100, 10, 10, 0, 100);
@@ -1216,7 +1216,7 @@ module tb_media
     end
   endtask
 
-  // Directed: two hosts with queued reads share AR by weight
+  // Weighted AR share of two hosts
   task automatic weight_phase();
     int run;
     int runs_bad;
@@ -1415,8 +1415,7 @@ module tb_media
     drain("held");
   endtask
 
-  // Directed: host 0 holds every read-buffer slot with no DRS room, and scrub
-  // reads, which take no slot, must still reach media and complete
+  // Scrub reads beside a full read buffer
   task automatic full_buffer_phase();
     int unsigned waited;
     int unsigned done_before;

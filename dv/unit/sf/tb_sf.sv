@@ -1158,6 +1158,8 @@ module tb_sf
         // Act on the model's decision
         if (res_model.bi) begin
           int s;
+
+          // Launch the BIs from a slot
           if (ents[e].kind == SF_EVICT) begin
             s = ents[e].slot;
           end else begin
@@ -1167,6 +1169,7 @@ module tb_sf
             end
           end
           if (s == done_slot_now) cov_slot_reuse++;
+
           pipe_bi_launch_valid_p3      = 1'b1;
           pipe_bi_launch_p3.slot       = SlotW'(s);
           pipe_bi_launch_p3.line       = LocalLineW'(ents[e].line);
@@ -1175,6 +1178,7 @@ module tb_sf
           pipe_bi_launch_p3.owner_kind = ents[e].kind;
           pipe_bi_launch_p3.owner_host = HostW'(ents[e].host);
           pipe_bi_launch_p3.merge      = ents[e].merge;
+
           slots[s].state      = SLOT_RUNNING;
           ghost_unsent[s]     = '0;
           slots[s].line       = ents[e].line;
@@ -1187,10 +1191,12 @@ module tb_sf
           slots[s].dirty      = 1'b0;
           slots[s].poison     = 1'b0;
           slots[s].dirty_ok   = '0;
+
           // Only an exclusive holder may answer dirty
           if (model_way[set_of(ents[e].line)][way_used].excl) begin
             slots[s].dirty_ok = res_model.targets;
           end
+
           ents[e].state = ENT_BI;
           cov_bi_launch++;
           if (busy_ways(set_of(ents[e].line)) > cov_max_busy_ways) begin
@@ -1199,19 +1205,24 @@ module tb_sf
         end else if (res_model.evict) begin
           int s;
           int x;
+
+          // Reserve an eviction slot and its entry, and park the op
           s = int'(bi_pipe_evict_slot_p3);
           if (s < int'(BiReqSlots) || s >= int'(BiSlots) || slots[s].state != SLOT_FREE) begin
             fail($sformatf("eviction slot %0d for entry %0d is not a free eviction slot", s, e));
             s = BiReqSlots;
           end
+
           pipe_bi_evict_valid_p3      = 1'b1;
           pipe_bi_evict_line_p3       = line_t'(res_model.victim_line);
           pipe_bi_evict_hand_line_p3  = ents[e].line;
           pipe_bi_evict_hand_entry_p3 = ENTRY_W'(e);
+
           slots[s].state      = SLOT_RESERVED;
           slots[s].line       = line_t'(res_model.victim_line);
           slots[s].hand_line  = ents[e].line;
           slots[s].hand_entry = e;
+
           x = EvictBase + s - BiReqSlots;
           if (ents[x].state != ENT_FREE) begin
             fail($sformatf("eviction entry %0d of slot %0d is still busy", x, s));
@@ -1224,14 +1235,17 @@ module tb_sf
           ents[x].hand_entry = e;
           link_entry(x, line_t'(res_model.victim_line));
           replay_queue.push_back(x);
+
           ents[e].state      = ENT_PARKED;
           ents[e].got_evict  = 1'b1;
           ents[e].park_cycle = cycle;
           ents[e].park_turns = turns_taken;
+
           cov_evict++;
           if (busy_ways(set_of(ents[e].line)) > 0) cov_evict_busy_set++;
           if (model_way[set_of(ents[e].line)][way_used].busy) cov_victim_busy++;
         end else if (res_model.park || res_model.slot_wait) begin
+          // Queue for a way or a slot
           pipe_bi_wait_valid_p3 = 1'b1;
           pipe_bi_wait_way_p3   = res_model.park;
           ents[e].state         = ENT_QUEUED;
@@ -1245,6 +1259,8 @@ module tb_sf
           end
         end else if (res_model.handover) begin
           int p;
+
+          // Hand the way to the parked op
           p = ents[e].hand_entry;
           cov_handover_turn++;
           slots[ents[e].slot].state = SLOT_FREEING;
@@ -1257,6 +1273,7 @@ module tb_sf
             fail($sformatf("eviction %0d hands its way to entry %0d, which is not parked", e, p));
           end
         end else begin
+          // Release a turn that needs no BI
           if (ents[e].kind == SF_WB) begin
             if (res_model.owner) begin
               cov_wb_owner++;
@@ -1275,6 +1292,8 @@ module tb_sf
       int  h;
       bit  exp_expected;
       bit  exp_last;
+
+      // Check the expected flag of the answer
       s = int'(stage_p3.id[BiSlotW-1:0]);
       h = stage_p3.host;
       exp_expected = stage_p3.ok && rsp_matches(s, h, stage_p3.line);
@@ -1288,7 +1307,9 @@ module tb_sf
       if (!exp_expected) begin
         cov_unexpected++;
       end
+
       if (exp_expected) begin
+        // Check the owner of the slot
         exp_last = (slots[s].pending == host_bit(h));
         if (bi_pipe_rsp_last_p3 != exp_last || bi_pipe_rsp_owner_kind_p3 != slots[s].owner_kind ||
             int'(bi_pipe_rsp_owner_host_p3) != slots[s].owner_host ||
@@ -1301,6 +1322,8 @@ module tb_sf
                exp_last, slots[s].owner_kind.name(), slots[s].owner_host, slots[s].owner,
                slots[s].hand_line));
         end
+
+        // Give the answer its snoop-filter turn
         op            = '0;
         op.kind       = SF_BIRSP;
         op.host       = HostW'(h);
@@ -1311,6 +1334,7 @@ module tb_sf
         pipe_sf_op_p3   = op;
         pipe_sf_turn_p3 = 1'b1;
         settle();
+
         op.owner_kind = slots[s].owner_kind;
         op.owner_host = HostW'(slots[s].owner_host);
         op.last       = exp_last;
@@ -1321,6 +1345,7 @@ module tb_sf
         stage_p3.changed = model_changed;
         check_result(res_seen, res_model, $sformatf("BIRSP slot %0d host %0d line 'h%0h", s, h,
                                                     stage_p3.line));
+
         // An answer ahead of its BIREQ leaves that BIREQ to be sent
         ghost_unsent[s] |= slots[s].unsent & host_bit(h);
         slots[s].pending[h] = 1'b0;
@@ -1330,6 +1355,8 @@ module tb_sf
           if (stage_p3.poison) slots[s].poison = 1'b1;
           if (wb_outstanding(h, slots[s].line)) cov_wb_crossing++;
         end
+
+        // Close the slot on its last answer
         if (exp_last) begin
           done_next = '{
               valid: 1'b1,

@@ -42,7 +42,7 @@ module lpc_bi_engine_chk
   input logic                                      done_valid_q
 );
 
-  // Every outstanding BI has a slot, and a BIREQ goes only to a host with room
+  // BI slots and BIREQ room
   a_unsent_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (unsent_q & ~pending_q) == '0)
   else $error("%m: BIREQ waiting to be sent with no target pending");
@@ -153,7 +153,7 @@ module lpc_bi_engine_chk
     bi_pipe_rsp_data_p2 |-> pipe_bi_rsp_valid_p2 ##1 rsp_take)
   else $error("%m: dirty data kept for a BIRSP that P3 does not take");
 
-  // A BIRSP that is not taken changes no slot and ends no BI phase
+  // An untaken BIRSP changes no slot and ends no BI
   a_rsp_drop_no_change :
   assert property (@(posedge clk) disable iff (!rst_n)
     pipe_bi_rsp_valid_p3 && !rsp_take |=>

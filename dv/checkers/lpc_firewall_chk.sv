@@ -108,7 +108,7 @@ module lpc_firewall_chk
   else $error("%m: drain of extent %0d reported, oldest release is of extent %0d",
               home_cap_drain_extent, pending_extent_q[0]);
 
-  // A drain is reported only when every entry of its extent busy at the release is free
+  // Drain only once the release's busy entries are free
   a_drain_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
     home_cap_drain_valid && pending_count_q > 0 |-> pending_snapshot_q[0] == '0)

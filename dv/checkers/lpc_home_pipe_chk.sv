@@ -23,7 +23,7 @@ module lpc_home_pipe_chk
   input err_rec_t err_q
 );
 
-  // The skid register takes one op, and a P3 op never meets a P2 op and a full skid
+  // Skid register room
   a_skid_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(skid_valid_q && p2_disp_valid && p3_disp_valid))
@@ -38,7 +38,7 @@ module lpc_home_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n) p1_stall |=> p1_valid_q)
   else $error("%m: stalled op left P1");
 
-  // A BIRSP that no BI expects takes no snoop-filter turn and leaves one record
+  // A stray BIRSP takes no turn and leaves one record
   a_stray_no_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
     p3_birsp_q && !bi_pipe_rsp_expected_p3 |-> !pipe_sf_turn_p3)

@@ -29,7 +29,7 @@ module lpc_media_queues_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bypass_take |-> empty && !pick_take)
   else $error("%m: bypass beside queued ops");
 
-  // A waiting host is passed over by at most the largest weight per other host
+  // Host wait bounded by the weights
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     logic [WaitW-1:0] passed_q;
 

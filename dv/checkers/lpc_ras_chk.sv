@@ -48,7 +48,7 @@ module lpc_ras_chk
     end
   end
 
-  // Every record is written, dropped, or waiting in a register or the drain stage
+  // Record conservation
   a_conserve :
   assert property (@(posedge clk) disable iff (!rst_n)
     produced_q + home_dropped_q == written_q + dropped_q + longint'($countones(
@@ -66,7 +66,7 @@ module lpc_ras_chk
     drain_write |-> ras_regs_level < LevelW'(FIFO_DEPTH))
   else $error("%m: write into a full FIFO");
 
-  // The head shows a record whenever one is stored, except while it is being fetched
+  // Head shows a stored record except during a fetch
   a_head_stored :
   assert property (@(posedge clk) disable iff (!rst_n)
     ras_regs_level != '0 |-> ras_regs_head_valid || rd_issue)

@@ -38,7 +38,7 @@ module lpc_regs_chk
     regs_sf_req.read || regs_sf_req.write
   };
 
-  // APB requester holds the transfer, the completer captures it in the setup phase
+  // Stable transfer, captured at setup
   a_requester_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     apb_psel && apb_penable |-> $stable(apb_paddr) && $stable(apb_pwrite) &&

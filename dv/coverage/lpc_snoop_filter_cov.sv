@@ -40,7 +40,7 @@ module lpc_snoop_filter_cov
   sf_writeback_stale : cover property (@(posedge clk) decide && (kind == SF_WB) && !owner);
   sf_birsp_last : cover property (@(posedge clk) decide && (kind == SF_BIRSP));
 
-  // A new line of a full set while every BI request slot of the home waits on a way of that set
+  // New line with every BI request slot waiting on its set
   corner_evict_all_busy : cover property (@(posedge clk)
     allocate_try && !free_any && slots_in_set);
 

@@ -328,7 +328,7 @@ module lpc_home_chk
         else $error("%m: AW to extent %0d with no allowed op on it", media_awaddr[EXTENT_SHIFT+:ExtentW]);
       end
 
-      // Line order: one media op on a line at a time
+      // One media op per line at a time
       if (media_rvalid && media_rready && (read_lines[media_rid].size() != 0)) begin
         done_line = read_lines[media_rid].pop_front();
         if (line_busy.exists(done_line) && (line_busy[done_line] > 1)) begin

@@ -199,8 +199,9 @@ module lpc_host_port_chk
     (!duplicate_q[1] || (port_ras_err.tag == duplicate_tag_q[1])))
   else $error("%m: duplicate-tag record does not match the duplicate requests");
 
-  // BIRSP check: a BIRSP from the host reaches a home only while a BIREQ of its
-  // id is outstanding at the host, as seen on the host wires
+  // BIRSP check
+  // A BIRSP from the host reaches a home only while a BIREQ of its id is outstanding
+  // at the host, as seen on the host wires.
   logic [(1 << BiIdW)-1:0] asked_q;
   logic                    host_birsp_pass;
   logic                    stray_record;

@@ -1204,7 +1204,7 @@ package lpc_ref_pkg;
       bi_line_id[host][key] = id;
       bi_id_line[host][id] = key;
 
-      // A stray of this id just before leaves the answer free: the home may take
+      // A stray of this id just before leaves the answer free, because the home may take
       // the stray, so the copy counts as given up now and its data as unused
       if (stray_cycle[host].exists(id) && cycle - stray_cycle[host][id] <= StrayWindow) begin
         count_free_birsp++;

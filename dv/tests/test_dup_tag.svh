@@ -49,7 +49,7 @@ task automatic test_dup_tag();
     tb_check(!hosts[h].done[tag], $sformatf("host %0d: tag 0x%03x answered before media ran", h,
                                             tag));
 
-    // Release media; exactly one response must come
+    // Release media and expect exactly one response
     medias[port].freeze_ar = 1'b0;
     medias[port].freeze_aw = 1'b0;
     host_wait(h, tag, data, poison, ok);

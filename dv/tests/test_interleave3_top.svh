@@ -94,7 +94,7 @@ task automatic test_interleave3_top();
   end
   $display("[%0d] top lines written and read", cycle);
 
-  // Just past the middle window and just below the top window: decode misses
+  // Expect decode misses just past the middle window and below the top window
   for (int h = 0; h < int'(users); h++) begin
     logic [DataW-1:0] data;
     bit               poison;

@@ -96,7 +96,7 @@ task automatic test_media_poison();
   end
   $display("[%0d] corrected reads done", cycle);
 
-  // Records: one per poisoned read and one per failed write
+  // Check one record per poisoned read and per failed write
   cfg_drain_errors(recs);
   cfg_read(RegErrDrops, drops);
   foreach (recs[i]) begin

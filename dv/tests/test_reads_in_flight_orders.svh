@@ -88,8 +88,8 @@ task automatic test_reads_in_flight_orders();
     longint unsigned ar_start = medias[0].ar_count;
     int unsigned     sent_reads = 0;
 
-    // One host alone may hold the whole home, with a random one of the reserves that
-    // allow it; otherwise every host is at its reset shares
+    // Let one host alone hold the whole home with a random reserve that allows it, or
+    // keep every host at its reset shares
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       quota[h] = reset_quota[h];
       rbuf_quota[h] = reset_rbuf_quota[h];

@@ -45,7 +45,7 @@ task automatic test_reset_traffic();
       hosts[h].push(probe, 1'b1, 1'b0);
     end
 
-    // Read ID at once: PREADY stays low until the internal reset is released
+    // Read ID at once, with PREADY low until the internal reset is released
     cfg_read_status(RegId, value, slverr);
     apb_done = cycle;
     tb_check(!slverr && value == 32'h4C50_4D43,

@@ -132,7 +132,7 @@ task automatic test_sf_stray_birsp();
              hosts[stray_host].birsp_repeat_count - repeats,
              hosts[stray_host].bi_repeat_delay_min, hosts[stray_host].bi_repeat_delay_max);
 
-    // Late answers: the last three answers again, long after their BIs ended
+    // Repeat the last three answers long after their BIs ended
     for (int i = 0; i < 3 && i < hosts[stray_host].birsp_log.size(); i++) begin
       host_birsp_t rsp = hosts[stray_host].birsp_log[hosts[stray_host].birsp_log.size() - 1 - i];
       sf_stray_send(stray_host, rsp.id, rsp.dirty, "late answer", injected);

@@ -246,7 +246,8 @@ module tb_home
   cfg_op_t                 cfg_queue       [            $];
   bit                      shared_ext      [MEDIA_EXTENTS];
 
-  // Back-invalidate responder: the hosts cache nothing, so every answer is clean
+  // Back-invalidate responder
+  // The hosts cache nothing, so every answer is clean.
   typedef struct {
     bi_id_t           id;
     longint           due;
@@ -820,8 +821,9 @@ module tb_home
     drain("random");
   endtask
 
-  // Shared traffic on two snoop-filter sets, more lines than ways, so ways are
-  // evicted while BIs are out; slow BI answers keep every way busy at times
+  // Shared traffic on two snoop-filter sets
+  // More lines than ways evict ways while BIs are out, and slow BI answers keep every
+  // way busy at times.
   task automatic test_sf_random(int ops);
     int issued;
     int lines[$];

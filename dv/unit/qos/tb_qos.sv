@@ -300,7 +300,7 @@ module tb_qos
       end
     end
 
-    // Rate zero: the bucket drains and then no credit comes back
+    // Rate zero drains the bucket, then returns no credit
     $display("[%0d] regulator: rate zero", cycle);
     set_regulator(1'b1, 0, 4);
     repeat (100) @(posedge clk);
@@ -335,7 +335,7 @@ module tb_qos
       end
     end
 
-    // Burst of one: never two credits in a row below one line per cycle
+    // Burst of one, never two credits in a row below one line per cycle
     $display("[%0d] regulator: burst 1 at 37.5%%", cycle);
     set_regulator(1'b1, 32'h6000, 1);
     check_windows("burst 1", 32'h6000, 2000);

@@ -212,7 +212,7 @@ module tb_ras
   assign buf_disp_slot_valid = 1'b1;
   assign buf_disp_slot       = next_slot;
 
-  // Media model: collect AR and AW, answer when the test releases them
+  // Media model, answering when the test releases
   logic [MEDIA_ID_WIDTH-1:0] ar_ids[$];
   logic [MEDIA_ID_WIDTH-1:0] aw_ids[$];
   int                        w_beats;

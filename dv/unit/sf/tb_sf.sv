@@ -485,7 +485,7 @@ module tb_sf
     endcase
   endfunction
 
-  // Decide one turn; apply it to the ways when apply is set
+  // Decide one turn, applying it to the ways when apply is set
   function automatic sf_result_t model_decide(line_t line, sf_op_t op, bit apply,
                                               output int way_used);
     sf_result_t res;
@@ -736,7 +736,7 @@ module tb_sf
     next_seq++;
   endfunction
 
-  // Create a request op; returns its entry or -1
+  // Create a request op, returning its entry or -1
   function automatic int new_op(sf_kind_e kind, int host, line_t line);
     int e;
     e = free_entry();
@@ -1627,7 +1627,7 @@ module tb_sf
   endfunction
 
   // Directed tests
-  // Reset walk: ready rises after one write per set
+  // Check that ready rises after one write per set
   task automatic test_reset();
     longint start;
     int     ready_at;

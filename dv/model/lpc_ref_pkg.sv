@@ -462,7 +462,6 @@ package lpc_ref_pkg;
       reset();
     endfunction
 
-    // ------------------------------------------------------------------
     // Reporting
 
     function void fail(string text);
@@ -492,7 +491,6 @@ package lpc_ref_pkg;
       return "no difference";
     endfunction
 
-    // ------------------------------------------------------------------
     // Reset
 
     function void reset();
@@ -554,7 +552,6 @@ package lpc_ref_pkg;
       ready_seen = 1'b0;
     endfunction
 
-    // ------------------------------------------------------------------
     // Decode
 
     function bit dec_fields(int h, int d, output longint base, output longint size,
@@ -653,7 +650,6 @@ package lpc_ref_pkg;
       return OUT_DENY;
     endfunction
 
-    // ------------------------------------------------------------------
     // Host channels
 
     function void req_sent(int host, host_req_t req, longint cycle);
@@ -982,7 +978,6 @@ package lpc_ref_pkg;
       return bits;
     endfunction
 
-    // ------------------------------------------------------------------
     // Shared lines
 
     function bit line_shared(int extent);
@@ -1068,10 +1063,8 @@ package lpc_ref_pkg;
       return 1'b0;
     endfunction
 
-    // A BIRSP record has source SRC_HOME, the answering host, the BI id as tag, the
-    // home's port, and the line's port-local byte address for poison or 0 for a
-    // stray. Poison is logged for a dirty answer only, because a clean answer
-    // carries no data.
+    // Whether a BIRSP logs poison
+    // Poison is logged for a dirty answer only, because a clean answer carries no data.
     function bit bi_poison_logged(host_birsp_t msg);
       return msg.dirty && msg.poison;
     endfunction
@@ -1087,11 +1080,9 @@ package lpc_ref_pkg;
       expect_records.push_back(rec);
     endfunction
 
-    // Match records read over APB with the expected ones, each exactly once, and
-    // return how many matched. Records of other types are left to the test. When
-    // lossy is set the FIFO may have dropped records, so an expected record that
-    // no record matches is counted in records_unmatched instead of failing, for the
-    // test to compare with ERR_DROPS.
+    // Match the APB records with the expected ones, each once
+    // When lossy is set, an expected record that nothing matches is counted in
+    // records_unmatched, for the test to compare with ERR_DROPS.
     function int check_records(err_rec_t seen[$], bit lossy = 1'b0);
       int matched = 0;
       bit used[] = new[expect_records.size()];
@@ -1213,7 +1204,7 @@ package lpc_ref_pkg;
       bi_line_id[host][key] = id;
       bi_id_line[host][id] = key;
 
-      // A stray of this id just before leaves the answer free: the home may take
+      // A stray of this id just before leaves the answer free, because the home may take
       // the stray, so the copy counts as given up now and its data as unused
       if (stray_cycle[host].exists(id) && cycle - stray_cycle[host][id] <= StrayWindow) begin
         count_free_birsp++;
@@ -1310,7 +1301,6 @@ package lpc_ref_pkg;
       line.writes = keep;
     endfunction
 
-    // ------------------------------------------------------------------
     // Media channels
 
     function bit media_addr_ok(int port, longint addr, string what);
@@ -1546,7 +1536,6 @@ package lpc_ref_pkg;
       line.base_known = FullMask;
     endfunction
 
-    // ------------------------------------------------------------------
     // Registers
 
     function bit reg_mapped(bit [15:0] addr);
@@ -1716,7 +1705,6 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // ------------------------------------------------------------------
     // QoS registers
 
     // Build parameters that the QoS and RAS registers depend on
@@ -1894,7 +1882,6 @@ package lpc_ref_pkg;
       endcase
     endfunction
 
-    // ------------------------------------------------------------------
     // Decoder registers
 
     function void dec_address(bit [15:0] addr, output int h, output int d, output int word);
@@ -2136,7 +2123,6 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // ------------------------------------------------------------------
     // Mailbox
 
     function void mb_doorbell();
@@ -2368,7 +2354,6 @@ package lpc_ref_pkg;
       endcase
     endfunction
 
-    // ------------------------------------------------------------------
     // End of test
 
     function int final_check();

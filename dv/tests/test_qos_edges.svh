@@ -1,4 +1,4 @@
-// Regulator and quota edges: rate 0 and one line per cycle, burst of one, changes under traffic
+// Regulator and quota edges
 
   // Credits returned to host h in recorded cycles [first, first + length)
   function automatic longint unsigned qos_credits(int h, int first, int length);
@@ -34,8 +34,7 @@
     end
   endtask
 
-  // Rate 0 stops the host once its credits are spent, and a rate of one line per cycle
-  // runs it as fast as without a regulator
+  // Rate 0 and one line per cycle
   task automatic qos_edge_rates();
     longint unsigned start;
     longint unsigned free_run;

@@ -1,4 +1,4 @@
-// QoS testbench: regulator, home level, tracker quota and QoS registers
+// QoS testbench
 
 module tb_qos
   import lpc_pkg::*;
@@ -151,10 +151,7 @@ module tb_qos
   logic unused_regs;
   assign unused_regs = ^{regs_home_qos, regs_host_reg};
 
-  // ------------------------------------------------------------------
-  // Regulator reference model, written from the specification
-  // ------------------------------------------------------------------
-
+  // Regulator model
   // Host and port stand-ins: the host sends on every credit it holds while it
   // wants to, and the port takes each request in the cycle after it is sent
   bit          host_wants;
@@ -303,7 +300,7 @@ module tb_qos
       end
     end
 
-    // Rate zero: the bucket drains and then no credit comes back
+    // Rate zero drains the bucket, then returns no credit
     $display("[%0d] regulator: rate zero", cycle);
     set_regulator(1'b1, 0, 4);
     repeat (100) @(posedge clk);
@@ -338,7 +335,7 @@ module tb_qos
       end
     end
 
-    // Burst of one: never two credits in a row below one line per cycle
+    // Burst of one, never two credits in a row below one line per cycle
     $display("[%0d] regulator: burst 1 at 37.5%%", cycle);
     set_regulator(1'b1, 32'h6000, 1);
     check_windows("burst 1", 32'h6000, 2000);
@@ -402,10 +399,7 @@ module tb_qos
     end
   endtask
 
-  // ------------------------------------------------------------------
   // Home level
-  // ------------------------------------------------------------------
-
   function automatic logic [LoadW-1:0] home_level_of(qos_level_cfg_t cfg, int unsigned free,
                                                      int unsigned queued);
     logic [LoadW-1:0] level;
@@ -470,10 +464,7 @@ module tb_qos
     level_queued = '0;
   endtask
 
-  // ------------------------------------------------------------------
   // Tracker quota
-  // ------------------------------------------------------------------
-
   int          held [NUM_HOSTS];
   int          other_held;
   int          owner [HomeEntries];
@@ -628,10 +619,7 @@ module tb_qos
     if (other_allocs == 0) fail("no allocation outside the host requests");
   endtask
 
-  // ------------------------------------------------------------------
   // Tracker reserves and pool
-  // ------------------------------------------------------------------
-
   int unsigned reserve [NUM_HOSTS];
   longint      host_last_free [NUM_HOSTS];
 
@@ -663,9 +651,7 @@ module tb_qos
     quota_freed = '0;
   endtask
 
-  // Random takes and frees against random reserves. The device must never let
-  // the hosts hold or reserve more than the home has, must never hold back a
-  // host below its reserve, and must open the pool while it has room.
+  // Random takes and frees against random reserves
   task automatic reserve_tests();
     int unsigned pool_hits;
     int unsigned reserve_takes;
@@ -810,10 +796,7 @@ module tb_qos
     end
   endtask
 
-  // ------------------------------------------------------------------
   // QoS registers
-  // ------------------------------------------------------------------
-
   task automatic reg_access(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
                             output reg_rsp_t rsp);
     regs_req.read  = !write;
@@ -950,10 +933,7 @@ module tb_qos
     end
   endtask
 
-  // ------------------------------------------------------------------
   // Reset and main sequence
-  // ------------------------------------------------------------------
-
   task automatic do_reset(int unsigned length);
     #2;
     rst_n = 1'b0;

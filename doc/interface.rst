@@ -483,9 +483,15 @@ to its line (see Ordering and races) holds its entry without an AR, so while
 the entries are full each such read leaves the port one read short. In the default build E and
 ``READ_BUF_SLOTS`` are both 64.
 
-The tests use a media model in which a line's poison is set by the test and
-stays until a write with all 64 strobes set clears it, and a partial write
-leaves it set.
+The device does not define what media holds for a line after a write that
+media refuses (see Requests and responses). The media model of the tests
+follows the poison rule of section Poison and leaves a line unchanged,
+data and poison, by a write that it answers with SLVERR. In that model a
+line's poison is set by the test or by a write with ``wuser`` 1, and it is
+cleared by a write with all 64 strobes set and ``wuser`` 0. So a full-line
+write of poisoned dirty BIRSP data poisons the line, and the read again and
+every later read of the line return poison until a full-line write clears
+it.
 
 Reset
 -----
@@ -596,28 +602,35 @@ of the first request before it sends the second.
 Case                                 Outcome
 ==================================== ================================================================
 one host, one line                   Requests are served in the order the host sent them. A read
-                                     returns the data of the host's latest earlier write to the line,
-                                     merged byte by byte for partial writes.
+                                     returns the latest write before it in the line's serial order,
+                                     as in the next row, merged byte by byte for partial writes. When
+                                     no other host writes the line, that is the host's own latest
+                                     earlier write.
 two hosts, one line                  The home picks a serial order, and which host's request comes
                                      first is free. Every read returns the latest write before it in
                                      that order.
 read after a full write              The read returns the written data. It may be forwarded from the
-                                     write buffer before media acknowledges the write.
+                                     write buffer before media acknowledges the write (see Tracker
+                                     and read-buffer shares). With ``FEATURE_SF`` = 1 a read of a line
+                                     of a shared extent is never forwarded.
 read after a partial write           The read returns the merged line, read from media after the write
                                      is acknowledged.
 responses                            Their order is free, even on one line. A read's DRS may leave
                                      before the NDR of an earlier write it was forwarded from.
 access racing ADD_EXTENT             Requests checked before the home applied the mask are denied, later
                                      ones allowed. Which side a request in flight during the command
-                                     falls on is free. A request answered before the doorbell write is
-                                     before, and one sent after software has seen ``MB_STATUS.BUSY``
-                                     clear is after. Every other request is in flight, including one
-                                     sent before the doorbell that still waits in a FIFO.
+                                     falls on is free. A request whose response valid is high in or
+                                     before the first access cycle of the doorbell write is before.
+                                     A request whose REQ is in or after the last access cycle of an
+                                     ``MB_STATUS`` read that returns ``BUSY`` 0 after the doorbell is
+                                     after. Every other request is in flight, including one sent
+                                     before the doorbell that still waits in a FIFO.
 access racing RELEASE_EXTENT         Requests checked before the home cleared the mask complete
                                      normally, later ones are denied. Which side a request in flight
                                      falls on is free, with in flight as for ADD_EXTENT.
 access racing a decoder commit or    The request is decoded with the decoder before or after the
-uncommit                             change, and which one is free (see Decoders).
+uncommit                             change, and which one is free. Decoders gives which requests
+                                     are in this case.
 BI racing the host's own read        The host answers the BI at once (see Back-invalidate). The data of
                                      the fill is used once and not cached.
 BI racing the host's own writeback   The host answers dirty with the writeback's data. The writeback
@@ -646,6 +659,9 @@ the BI completion never waits on the REQ channel.
 * After answering, the host holds the line invalid.
 * A host sends no new request to a line while its writeback to that line is
   outstanding.
+* A host that holds a line modified sends no request to that line other than
+  its writeback. To read or write the line through the device it writes the
+  line back first.
 * A fill whose line got a BIREQ while the read was outstanding is used once
   and not cached.
 * A host may drop a clean line silently.
@@ -690,9 +706,11 @@ zero write of sanitize    a BIREQ to every holder, dirty data is  (no host holds
                           dropped, then zeros
 ========================= ======================================= ==========================
 
-So a host that held a line exclusive and then sent RD S or a write with meta
-NC to it is no longer the exclusive holder, and a later writeback of it is
-stale. The NDR of a stale writeback has no poison, carries the home's load
+So a host that held a line exclusive and clean and then sent RD S or a write
+with meta NC to it is no longer the exclusive holder, and a later writeback of
+it is stale. A host that breaks the rule on modified lines is served as this
+table shows, so its modified data is lost with a RD S or a write, and a RD NC
+returns the copy in media, which is older than the host's own. The NDR of a stale writeback has no poison, carries the home's load
 level and logs no record.
 
 A way stops tracking its line when no holder is left after the exclusive
@@ -712,9 +730,23 @@ whose holder answers dirty overwrites the dirty data. A WRP whose holder
 answers dirty first writes the dirty line and then its own bytes over it, so
 the line ends as the dirty data with the WRP's bytes merged in. The WRP's NDR
 is poisoned only when the B of its own write is an error, also when the dirty
-data carried poison. A read behind a write
-to a line of a shared extent is not forwarded, so it waits for the write's
-media response.
+data carried poison. When media refuses the write of the dirty line, the home
+logs an ``ERR_MEDIA_WRITE`` record with the WRP's host and tag and still
+issues the WRP's own write after that B, and the WRP's NDR again depends only
+on the B of its own write. The line then holds the WRP's bytes merged over
+what media made of the refused write. With ``FEATURE_SF`` = 1 a read behind a
+write to a line of a shared extent is not forwarded, so it waits for the
+write's media response.
+
+The home treats every dirty BIRSP that it takes as an answer alike, whether
+the answering host was the exclusive holder or one of several holders. When
+several holders answer one BI dirty, which breaks the host rules, each answer
+is taken. Under a full write or a zero write their data is dropped. For a
+read, a WRP or an eviction their data goes to the same place, and one media
+write carries the data of the answer that the home took last, with ``wuser``
+set when any of the answers carried poison. Which answer's data is written is free. A testbench
+that lets its host BFM break the rules this way must accept the data of any of
+the dirty answers.
 
 RD S and RD E on a line that the filter does not track need a way of its set.
 They take a way that no line uses, or else evict another line of the set:
@@ -818,7 +850,8 @@ C = max(``BURST``, 1) x 65536, and the rate is R = min(``RATE``, 0x10000), so
 following, in this order:
 
 1. A REQ credit is returned in this cycle when the device owes the host at
-   least one credit and T >= 65536 at the start of the cycle.
+   least one credit and T >= 65536 at the start of the cycle. A credit that
+   is owed from cycle t can be returned in cycle t.
 2. If the device owed the host no credit at the start of the cycle, T becomes
    min(T + R, C). Otherwise T becomes T - 65536 x c + R, where c is 1 when a
    credit was returned and 0 otherwise.
@@ -838,13 +871,25 @@ buffer is owed from cycle t + 2 when decode is not stalled. While a full
 request FIFO stalls the host's decode (see Credits), nothing more is owed, and
 the host gets fewer credits than its rate.
 
-The requirement that a regulated host stays within 3% of its rate over every
-10,000-cycle window follows from this bound only when
-(max(``BURST``, 1) + 1) x 65536 <= 300 x R, for example for a ``RATE`` of at
-least 0x0E82 with the reset ``BURST`` of 16. At lower rates only the bound
-above holds. The 3% is counted on the host's REQ transfers while the host
-always has a request waiting, over windows that start once the host has spent
-the credits it held and the full bucket it was enabled with.
+A regulated host stays within 3% of its programmed rate over every
+10,000-cycle window, as the requirements demand, at every ``RATE`` from 0x00DB
+up and at every ``BURST``. Once the bucket it was enabled with has been spent,
+the device owes the host credits in every cycle, so the bucket is never cut and
+a credit is returned in exactly the cycles in which T reaches one line. The
+credits of any window of N cycles then differ from N x R / 65536 by less than
+one, and one line is at most 3% of the 10,000 x R / 65536 lines of a window
+when R >= 0x00DB (one line per 300 cycles). Below that rate a single request
+is more than 3% of a window, and the count of a window is within one of
+N x R / 65536.
+
+The 3% is counted on the host's REQ transfers. It applies while the host
+always has a request waiting, sends each request in the cycle in which it
+receives the credit for it, and keeps its decode free of stalls (for example
+with its tracker quota and media fast enough for its rate). The windows start
+once the host has sent ``REQ_CREDITS`` + max(``BURST``, 1) requests after the
+first access cycle of the write that set ``ENABLE``, because it has then spent
+the credits it held and the full bucket. A testbench must not count windows
+in which the host's decode may have stalled.
 
 Before the device has returned its first REQ credit after reset, T is cut to
 min(T + R, C) in every cycle. While ``ENABLE`` is 0 the bucket is held full (T = C) and owed credits are
@@ -1263,7 +1308,9 @@ Poison
 Poison marks data that must not be used. It reaches a host as the ``poison``
 bit of a DRS or NDR, and media as ``wuser`` on a write. Media keeps poison per
 line: a write with all 64 strobes set stores the line's new poison (``wuser``),
-and a partial write merges its bytes and leaves the line's poison as it was.
+and a write with any strobe low merges its bytes and leaves the line's poison
+as it was. What counts is the strobes on the W channel, not the opcode, so a
+WRP with an all-ones mask clears the poison of its line like a full write.
 
 =================================== ============================================ ======================
 Case                                Outcome                                      Error record
@@ -1285,7 +1332,8 @@ answering a read or an eviction     1, and every read served from that data     
                                                                                  that caused the BI
 dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
 answering a partial write           1 and the partial write merges over it, so
-                                    the line stays poisoned
+                                    the line stays poisoned, unless the WRP's
+                                    mask is all ones, whose write clears it
 dirty BIRSP with ``poison`` set,    the data is dropped under the write, which   ``ERR_BI_POISON``
 answering a full write or a zero    clears the line's poison
 write
@@ -1293,13 +1341,15 @@ clean BIRSP with ``poison`` set     the poison bit is ignored, because a clean  
                                     answer carries no data
 BIRSP that no BIREQ or BI expects   dropped, whatever its ``dirty`` and          ``ERR_BI_UNEXPECTED``
                                     ``poison`` bits (see Back-invalidate)        only
-partial write to a poisoned line    NDR without poison; the line stays poisoned  none
-                                    in media, so a later read returns poison
-full write to a poisoned line       NDR without poison; the poison is cleared    none
+WRP with a mask bit clear to a      NDR without poison; the line stays poisoned  none
+poisoned line                       in media, so a later read returns poison
+full write, or WRP with an all-ones NDR without poison; the poison is cleared    none
+mask, to a poisoned line
 host write, B is SLVERR or DECERR   NDR with ``poison`` set                      ``ERR_MEDIA_WRITE``
 read that took dirty BIRSP data,    DRS with zero data and ``poison`` set; the   ``ERR_MEDIA_WRITE``
-B of its media write is SLVERR or   line is not read again, so media keeps the
-DECERR                              data it held before the BIRSP
+B of its media write is SLVERR or   line is not read again, and it holds what
+DECERR                              media made of the refused write (see
+                                    Requests and responses)
 denied read (firewall, not          DRS with zero data and ``poison`` set, no    ``ERR_DENIED``
 ALLOCATED, or outside the mask)     media access
 denied write                        NDR with ``poison`` set, no media access     ``ERR_DENIED``
@@ -1326,7 +1376,14 @@ Performance
 -----------
 
 These are the required figures. The measured values are in the README, each
-with the make target that measured it.
+with the make target that measured it. The figures hold for the default
+parameters, and the extent size changes none of them, because it changes no
+pipeline stage. They are measured on the default parameters with 16 KB
+extents and 16 extents per port (``EXTENT_SHIFT`` = 14, ``MEDIA_EXTENTS`` =
+16), after the zeroing that follows reset has finished, with the patrol scrub
+disabled, so that no zero write or scrub read runs during a measurement. The
+isolation figure is also measured on the minimal build with the same two
+parameters.
 
 ============================================== ===========================================
 Figure                                         Requirement
@@ -1347,7 +1404,9 @@ one to send                                    10,000-cycle window
 A latency is the difference of two cycle numbers: from the cycle in which
 ``host_req_valid`` is high to the cycle in which ``media_arvalid`` is first
 high, and from the cycle of the R handshake to the cycle in which
-``host_drs_valid`` is high. A read is uncontended when it is the only request
+``host_drs_valid`` is high. A shared read adds its 2 cycles only from REQ to
+AR, and its R to DRS bound is the same 5 cycles. A read is uncontended when it
+is the only request
 and the only BIRSP in the device, no zero write or scrub read is in the
 device, the host holds DRS credits and ``media_arready`` is high. While
 zeroing runs, a read at that home can also wait for the zero writes that the
@@ -1356,17 +1415,24 @@ background rule lets ahead of it.
 The throughput figures count every DRS and NDR transfer of the four hosts over
 20,000 cycles that start after 2,000 cycles of warm-up. Every host keeps up to
 256 requests outstanding, returns every credit at once, and runs with the
-reset QoS settings. Each media model answers 40 cycles after the address
-handshake, with no backpressure. In the 2:1 mix every host picks each request
-at random, a read with weight 2 and a full write with weight 1.
+reset QoS settings. Each host has one decoder of 8 ways at 256 B over a private
+region of 2 extents on each of the 8 media ports, and it draws the line of
+every request uniformly at random from that region. Each media model answers a
+read 40 cycles after its AR handshake and a write 40 cycles after the later of
+its AW and W handshakes, with no backpressure. In the 2:1 mix every host picks
+each request at random, a read with weight 2 and a full write with weight 1.
 
-In the isolation figure all four hosts use private regions on one media port.
-Each of the three light hosts offers a RD NC with probability 0.2 in every
-cycle, and its latency is counted from the cycle in which the read is offered
-to the cycle of its DRS, so a wait for a REQ credit counts. The flooding host
-sends only reads, keeps up to 1,024 outstanding and returns its credits at
-once. The unloaded value is measured in the same run with the flooding host
-idle, and every QoS register keeps its reset value.
+In the isolation figure all four hosts use private regions on one media port,
+whose media model answers 40 cycles after each handshake with no
+backpressure. Each of the three light hosts offers a RD NC with probability
+0.2 in every cycle, and its latency is counted from the cycle in which the
+read is offered to the cycle of its DRS, so a wait for a REQ credit counts.
+The flooding host sends only reads, keeps up to 1,024 outstanding and returns
+its credits at once. The run first measures the light hosts for 4,000 cycles
+with the flooding host idle, which gives the unloaded value, and then, after
+the flooding host has run for 1,000 cycles, for 4,000 cycles beside it. Each
+phase gives each light host about 800 reads, and the 99th percentile is taken
+over the reads of one phase. Every QoS register keeps its reset value.
 
 Registers
 ---------
@@ -1381,16 +1447,38 @@ transfer, as APB requires. The device reads and writes in the first access
 cycle, and a write takes effect at the end of it. ``apb_prdata`` and
 ``apb_pslverr`` come from registers and are valid in the second access cycle.
 
+Every time in this document that is counted from the first access cycle of a
+transfer counts from the cycle in which the device carries the transfer out,
+which is always the cycle before the one with ``apb_pready`` high. A read
+returns the registers as they are in that cycle. A request is sent after
+software has read a value when its REQ transfer is in or after the last access
+cycle (``apb_pready`` high) of that read, and a response comes before a write
+when its valid is high in or before the first access cycle of the write.
+
 ``apb_pready`` is low while the device is in reset. A requester that holds
 its access phase through a reset sees it carried out after the reset on the
 registers as reset, so a held write takes effect (``SCRATCH`` then holds the
-written value) and a held read returns a value after the reset. If the setup
-cycle fell in reset, the device captures the
-transfer in the first access cycle after the reset instead, and the transfer
-completes with two wait states. A transfer that the requester abandons at a
+written value) and a held read returns a value after the reset. The device
+samples ``apb_psel`` first at the end of cycle 2 (see Reset), so a setup cycle
+in cycle 1 or earlier fell in reset. The device then captures the transfer at
+the end of cycle 2, carries it out in cycle 3 and raises ``apb_pready`` in
+cycle 4, so the transfer completes with two wait states. An access phase held
+through a reset completes in the same cycles. A transfer that the requester abandons at a
 reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
-honoured: a byte lane whose strobe is low is not written, and for a
-write-one-to-clear or action bit the strobe of its byte must be high.
+honoured: a byte lane whose strobe is low keeps its old value, and for a
+write-one-to-clear or action bit the strobe of its byte must be high. A rule
+that changes a written value, such as the clamp of ``REG_RATE`` or of a
+reserve, applies to the merged word, that is the old bytes under the low
+strobes and the written bytes under the high ones. A ``CONTROL`` write with the
+strobe of byte 0 low therefore takes no action in every decoder state, and
+while a decoder command of the same host runs it still completes with
+``apb_pslverr``.
+
+The requester must follow the APB4 protocol. A transfer that drops
+``apb_psel`` before ``apb_pready``, changes the address, direction, data or
+strobes during the transfer, or raises ``apb_penable`` without a setup cycle
+has an undefined outcome, and a testbench must treat it as an error of the
+requester.
 
 An access to an address that no table below lists, including a per-host,
 per-port or per-decoder register beyond the build's ``NUM_HOSTS``,
@@ -1799,11 +1887,17 @@ the extent size), and while the table is idle ``BUSY`` clears in cycle
 a + X + 8, or in cycle a + X + 5 when the check refuses. The check waits while
 the master table serves a mailbox command or a zeroing step. A mailbox command
 in turn waits from the start of the check until the decoder is uncommitted, so
-no extent of the range can become shared in between. The new decoder state is
-used for every request that the host sends after software has read ``BUSY``
-as 0. A request that was sent earlier and has not had its response when the
-command starts may be decoded with the old or the new state, and which one is
-free.
+no extent of the range can become shared in between. A request of the host
+whose response came before the ``CONTROL`` write was decoded with the old
+state. The new state is used for every request that the host sends after
+software has read ``BUSY`` as 0 (see Registers for both boundaries). Every
+other request of the host, including one sent while the command runs and one
+sent long before that still waits in the ingress buffer, may be decoded with
+the old or the new state, and which one is free. Every commit clears ``BUSY``
+in cycle a + ``NUM_DECODERS`` + 6, whether it is carried out or refused,
+because the scan of the other decoders always runs to its end. The shared check
+likewise always reads all X extents, so a refused uncommit clears ``BUSY`` in
+cycle a + X + 5 wherever the extent that refuses it lies.
 
 =========================== ==== ==================================================
 ``DEC_STATUS[11:8]``        Code Meaning

@@ -46,8 +46,9 @@ with ``FEATURE_SF`` = 0, and ``BUILD_SF`` reads the parameter. Every integer ins
 ``MEDIA_EXTENTS`` must be a power of two. Each home has
 E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries for requests,
 and the remainder of the division is not used (170 per home for 512 entries on
-3 media ports). ``TRACKER_ENTRIES`` and ``BUILD_TABLE`` count only these
-request entries. The background entry of each home and, with ``FEATURE_SF``,
+3 media ports). ``TRACKER_ENTRIES`` counts only these request entries, and
+``BUILD_TABLE`` reads the parameter as built, so it reads 512 in that build
+although 510 entries are used. The background entry of each home and, with ``FEATURE_SF``,
 its eviction entries and dirty-data slots come in addition. The minimal
 build sets the four ``FEATURE_`` parameters to 0. The address width of a media
 port is ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the
@@ -191,8 +192,10 @@ The host returns its initial NDR, DRS and BIREQ credits only after the device
 has returned its first REQ credit to it. A credit returned while ``rst_n`` is
 low, or before the internal reset is released (see Reset), is lost. One
 returned after the release is counted, even before the first REQ credit. The
-host must return a credit for every response it takes. The device does not
-check the credit rules. A REQ or BIRSP sent without a credit, or more NDR, DRS
+internal logic first samples the credit wires at the end of cycle 2, so a
+credit wire that is high in cycle 1 is lost and one that is high in cycle 2
+or later is counted. The host must return a credit for every response it
+takes. The device does not check the credit rules. A REQ or BIRSP sent without a credit, or more NDR, DRS
 or BIREQ credits returned than the responses taken (a count above 64), has an
 undefined outcome, and a testbench must treat it as an error of the host.
 
@@ -329,7 +332,9 @@ When several checks fail, the status names the first in this order:
 ``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``, ``DEC_ST_SIZE``,
 ``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
 ``DEC_ST_OVERLAP_DPA``. ``DEC_ST_SIZE`` also covers a window that runs past
-the top of the 52-bit HPA space. A commit never returns ``DEC_ST_LOCKED``,
+the top of the 52-bit HPA space and a DPA base at or above the port size
+(``MEDIA_EXTENTS`` << ``EXTENT_SHIFT``). A window that ends exactly at 2^52
+and a DPA range that ends exactly at the end of the port are legal. A commit never returns ``DEC_ST_LOCKED``,
 which only an uncommit of a locked decoder gives. The time a command takes is
 given under Decoders.
 
@@ -501,7 +506,10 @@ clock edges after it rises. Reset discards every transaction in the device
 without a response, clears every credit count, uncommits and unlocks every
 decoder, clears the error FIFO, the interrupt status, the corrected-error
 counts and thresholds, stops the patrol scrub and returns its progress to line
-0, and starts the extent table walk. The host must treat a reset as the loss
+0, and starts the extent table walk. Every register returns to the reset value
+that its table gives, including the decoder fields, the QoS registers,
+``SCRATCH``, the mailbox command, arguments and return code, ``IRQ_ENABLE``,
+``SCRUB_INTERVAL``, ``ERR_DROPS`` and ``SCRUB_PASSES``. The host must treat a reset as the loss
 of every outstanding request and reset its own credit counts. The media ports
 must be reset with the device, because the device forgets every outstanding
 AXI transfer.
@@ -517,7 +525,13 @@ until the walk below has finished.
 
 Cycles after a reset are numbered from cycle 1, the clock cycle that starts
 with the first rising edge at which ``rst_n`` is sampled high. The internal
-reset is released at the edge that starts cycle 2.
+reset is released at the edge that starts cycle 2, so the internal logic
+first samples its inputs at the end of cycle 2. ``rst_n`` may fall at any
+time and has no minimum low time beyond the cell library's pulse width,
+because every flop is reset asynchronously. Its rise passes a two-flop reset
+synchronizer. A testbench should let it rise away from a rising edge of
+``clk``. When it rises at an edge, whether that edge or the next one starts
+cycle 1 is free.
 
 The DRAM keeps its contents through a reset. So the walk marks every extent
 SANITIZING, and every extent is zeroed before it can become FREE again. No
@@ -588,9 +602,10 @@ line like host requests: a scrub read as a read that is never forwarded, a
 zero write as a write that is never a forwarding source, and an eviction as
 shown above. A writeback is never a forwarding source either.
 
-The order respects real time across hosts. A request sent after another
-host has received the response of its request to the same line comes after
-that request in the line's order. The port that shows the order is the media
+The order respects real time across hosts. A request whose REQ transfer is
+in or after the cycle in which another host's response valid is high, for a
+request to the same line, comes after that request in the line's order. The
+credit that the other host returns for the response plays no part. The port that shows the order is the media
 port. The ops of one line that reach media are issued on AR and AW in the
 line's order, one at a time (see Media ports). A read forwarded from a write
 comes right after that write, and a stale writeback or a denied request
@@ -680,7 +695,9 @@ port-local line number (byte address bits 6 and up).
 
 A host is a holder of a line from the turn of its RD S or RD E at the home,
 which lies between its REQ and its DRS, so a write served in between sends it
-a BIREQ. It stays a holder until the home takes its BIRSP for the line or its
+a BIREQ. The host stays a holder, and exclusive after RD E, also when its DRS
+carries poison, whether media returned poison or an error or refused the
+write of dirty data, so later BIREQs for the line still reach it. It stays a holder until the home takes its BIRSP for the line or its
 writeback as the exclusive holder. The home serves the requests to one line
 in the order they reach it, and at its turn each request sees the holders
 below. The exclusive holder is a host that is the only holder after a RD E.
@@ -716,8 +733,9 @@ level and logs no record.
 A way stops tracking its line when no holder is left after the exclusive
 holder's writeback, after a write by a host that held no copy, or after a zero
 write. A way whose holders left through BIRSPs to a RD NC keeps its line with
-no holder. A host that drops a clean line silently stays a holder for the
-device.
+no holder. Such a way is not free. A new line of its set evicts it like any
+other way, with an eviction entry and no BIREQ. A host that drops a clean line
+silently stays a holder for the device.
 
 A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set
 if the BIRSP carried poison) and, after the write response, reads the line
@@ -756,7 +774,11 @@ for a long time. A way is chosen as the victim even when every way of the set
 is waiting on a BI. The victim is the lowest-numbered way that is neither
 promised to another eviction nor in a BI phase, or else the lowest-numbered
 way not promised to another eviction. A new line takes the lowest-numbered
-free way. Each home has 4 eviction entries, and a read that finds all of them
+free way. Whether a way is in a BI phase is not visible at the ports, so which
+line an eviction picks, and with it which BIREQs it sends, can be predicted
+exactly only while no way of the set is in a BI phase. Otherwise the choice is
+free, and a testbench checks that every BIREQ names a line of which the host
+may still be a holder. Each home has 4 eviction entries, and a read that finds all of them
 busy waits for one, in arrival order with the other reads that wait. The
 eviction runs after every request that reached the home before it on the
 evicted line, and the waiting read is served as soon as the eviction's BIRSPs
@@ -1516,6 +1538,11 @@ Address  Name             Access Reset        Contents
                                               [4] SCRUB_WRAP, [5] CE_THRESHOLD
 0x0024   IRQ_ENABLE       RW     0x00000000   [5:0] one enable per IRQ_STATUS bit
 ======== ================ ====== ============ ============================================
+
+The six bits of ``IRQ_ENABLE`` are read-write in every build. In a build
+without the unit that sets an ``IRQ_STATUS`` bit (``SANITIZE_DONE`` without
+``FEATURE_DC``, ``SCRUB_WRAP`` without ``FEATURE_SCRUB``) that bit is never
+set and reads 0.
 
 ``REQ_CREDITS``, ``XBAR_DEPTH`` and ``READ_BUF_SLOTS`` have no register, so
 software must know them from the build. E follows from ``BUILD_SIZE`` and

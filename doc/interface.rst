@@ -101,6 +101,10 @@ Port                        Dir    Width or type           Description
 ``irq``                     out    1                       level interrupt, see Registers
 =========================== ====== ======================= =============================================
 
+The other AXI4 and APB4 signals have their standard widths: ``AxLEN`` 8,
+``AxSIZE`` 3, ``AxBURST`` 2, ``xRESP`` 2, ``apb_pstrb`` 4 and ``apb_pprot`` 3.
+The ID width is ``MEDIA_ID_WIDTH`` and the address width ``AXI_ADDR_W``.
+
 The media ports have no AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION, AWUSER,
 ARUSER or BUSER. A media controller that has these inputs takes them as 0,
 and any BUSER it returns is not used.
@@ -134,11 +138,12 @@ Field       Bits  Meaning
 ``data``    512   write data, byte i in bits 8i+7 to 8i; ignored for RD
 =========== ===== ====================================================================
 
-``host_ndr_t`` holds ``tag`` (12), ``poison`` (1) and ``load`` (2).
-``host_drs_t`` holds ``tag``, ``poison``, ``load`` and ``data`` (512).
-``host_bireq_t`` holds ``addr`` (46, HPA bits 51 to 6) and ``id`` (8, the BI
-id). ``host_birsp_t`` holds ``id`` (8), ``dirty`` (1), ``poison`` (1) and
-``data`` (512, meaningful when dirty).
+The other payloads are packed the same way, with their fields in this order
+from the most significant end. ``host_ndr_t`` holds ``tag`` (12), ``poison``
+(1) and ``load`` (2). ``host_drs_t`` holds ``tag``, ``poison``, ``load`` and
+``data`` (512). ``host_bireq_t`` holds ``addr`` (46, HPA bits 51 to 6) and
+``id`` (8, the BI id). ``host_birsp_t`` holds ``id`` (8), ``dirty`` (1),
+``poison`` (1) and ``data`` (512, meaningful when dirty).
 
 ``meta`` matters only on a line of a shared extent in a build with
 ``FEATURE_SF`` = 1 (see Back-invalidate). Everywhere else a request is served
@@ -175,16 +180,20 @@ host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
 the 4 BIRSP credits take 4 cycles and the REQ credits ``REQ_CREDITS`` cycles,
 because every regulator is disabled after reset. After that, the device returns a REQ credit
 for each request it takes out of its ingress buffer into decode, including a
-request it drops as a duplicate. In an idle device with the regulator
-disabled, the credit of a REQ sent in cycle t comes back in cycle t + 2, so a
-host with at least 8 REQ credits can issue one request per cycle without a
-stall. The default build advertises 16. There is no bound on the return while
+request it drops as a duplicate. It returns one owed credit in every cycle in
+which it owes one and the regulator allows it. In an idle device with the
+regulator disabled, or enabled with a bucket of at least one line, the credit
+of a REQ sent in cycle t comes back in exactly cycle t + 2. A host that sends
+one request per cycle gets each credit back 2 cycles after its REQ while decode
+does not stall, so 2 credits sustain full rate in an idle device. The minimum
+of 8 covers short decode stalls. The default build advertises 16. There is no bound on the return while
 the host's decode is stalled (see below) or its regulator withholds credits. A
 host may have as many requests outstanding as it has tags.
 
 The device returns a BIRSP credit when the BIRSP leaves the 4-entry buffer of
 the host port, which happens once the previous BIRSP of that host has been
-taken by the home named in its id. A host can therefore pass one BIRSP every two
+taken by the home named in its id. In an idle device the credit of a BIRSP
+sent in cycle t comes back in cycle t + 2. A host can pass one BIRSP every two
 cycles. A home takes BIRSPs ahead of host requests and needs no tracker entry
 for them, so the BIRSP credits come back whatever the REQ traffic.
 
@@ -213,13 +222,19 @@ Each host port picks its next NDR, and separately its next DRS, round robin
 among the homes and its own queue of locally answered requests, one per cycle
 while the host has a credit. A response at the head of a home's queue is
 therefore sent within ``NUM_MEDIA`` other responses of its channel to that
-host.
+host. BIREQs to a host are picked the same way, round robin among the homes,
+one per cycle while the host has a BIREQ credit, so a BIREQ at the head of a
+home's queue is sent within ``NUM_MEDIA`` - 1 other BIREQs to that host.
 
 Requests and responses
 ----------------------
 
 Each request gets exactly one response: a DRS for a read, an NDR for a write.
-A denied or failed request gets its response with ``poison`` set. A denied
+A denied or failed request gets its response with ``poison`` set. The
+specification gives no bound in cycles on the time from a REQ to its response,
+because a request waits for every earlier request to its line, for media, for
+BIRSPs and for its own host's credits. A testbench chooses its own watchdog
+from the media latency, the requests queued and the credits it returns. A denied
 read and a read that misses every decoder get a DRS with zero data, and a read
 that media answers with poison gets the data media returned (see Poison). The
 only exception is a request whose tag is still outstanding at that host: it is
@@ -357,7 +372,9 @@ response and logs an ``ERR_DECODE_MISS`` record with source ``SRC_DECODE``,
 the host that the BIREQ was for, the BI id in tag bits 7 to 0 (bits 11 to 8
 zero), the home's media port and the port-local byte address of the line. The
 uncommit rule makes this case unreachable for a shared extent that is not
-FREE.
+FREE. A host becomes a holder only through its own committed decoder, and
+reset clears the snoop filter with the decoders, so no sequence at the ports
+reaches this case.
 
 The BI id carries the home in bits 7 to 4 and the BI slot of that home in bits
 3 to 0. Every home has 12 BI slots, a fixed number: slots 0 to 7 serve
@@ -428,11 +445,18 @@ and changes its whole range as one step against the end of zeroing, so an ADD
 that races the end of zeroing of an extent in its range either finds it FREE
 and returns OK or returns BAD_STATE, and which one is free.
 
-A command has no fixed latency. ADD_EXTENT scans its range at one extent per
+A NOP, and every command that its argument checks refuse, sets ``BUSY`` in
+cycle a + 1 and clears it in cycle a + 3, where a is the first access cycle of
+the doorbell write, so no doorbell can meet a NOP still busy. Another command
+has no fixed latency, and the specification gives no bound on it in cycles. ADD_EXTENT scans its range at one extent per
 cycle and then hands one extent per cycle to its home, and a home takes the
 hand-over only once its pipeline is empty, so busy homes delay it. A home
 holds up to four releases that are still draining, and a RELEASE_EXTENT of a
-fifth extent of that home waits until one of them has drained. GET_EXTENT
+fifth extent of that home waits until one of them has drained. ``BUSY`` stays
+set meanwhile, and the home clears the mask of that extent only at its
+hand-over, so its requests stay in flight until the command completes. A host
+that holds back its NDR or DRS credits with requests to the four draining
+extents can therefore hold the mailbox busy. GET_EXTENT
 takes a few cycles. Each command also waits while the master table serves a
 zeroing step or a decoder uncommit check.
 
@@ -452,23 +476,29 @@ beat: ``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1. The address is
 the port-local byte address of the line, so bits 5 to 0 of ``araddr`` and
 ``awaddr`` are always 0. ``WSTRB`` is the byte mask of the
 write. It is all ones for a full write, a zero write and every write of dirty
-BIRSP data. A WRP whose holder answers dirty gives two writes, the dirty line
+BIRSP data. ``wdata`` carries the host's data on every byte lane of a WRP,
+also where the strobe is low. A WRP whose holder answers dirty gives two
+writes, the dirty line
 with all strobes set and then the WRP with its own mask. The device follows the
 AXI4 handshake rules on all five channels and accepts any amount of
 backpressure. It has up to ``READ_BUF_SLOTS`` host reads outstanding per port
 and scrub reads beside them (see below). It uses IDs 0 to 2^MEDIA_ID_WIDTH - 1
 and relies only on the AXI4 ordering of responses with the same ID. ``bready`` is high in every cycle from cycle 3 after reset (see Reset).
 ``rready`` is high too, except for one cycle per forwarded read, in which the
-copy of the forwarded line takes the write port of the read buffer.
+copy of the forwarded line takes the write port of the read buffer. That cycle
+lies between the read's REQ and its DRS, and its place is free, so a monitor
+checks that the cycles from cycle 3 on with ``rready`` low are no more than
+the forwarded reads. Both are low in cycles 1 and 2.
 
 At most one transfer per line is outstanding at a port, counting host
 requests, scrub reads, zero writes, eviction writes and the writes of dirty
 BIRSP data. A read is outstanding from its AR handshake to its R handshake and
 a write from its AW handshake to its B handshake, and the next op of the line
 is not issued before that. The ID of every op is the low ``MEDIA_ID_WIDTH``
-bits of its line number. The number of writes outstanding at a port is bounded
-only by the tracker entries of its home (E, and with ``FEATURE_SF`` 4 eviction
-entries and 8 dirty-data slots more). A W beat may be sent before its AW, as
+bits of its port-local line number (``awaddr`` or ``araddr`` bits 6 and up).
+The number of writes outstanding at a port is bounded only by the tracker
+entries of its home: E + 1 with the background entry, and with ``FEATURE_SF``
+4 eviction entries and 8 dirty-data slots more, E + 13 in all. A W beat may be sent before its AW, as
 AXI4 allows.
 
 The device expects only the responses that AXI4 allows for its own
@@ -537,8 +567,10 @@ The DRAM keeps its contents through a reset. So the walk marks every extent
 SANITIZING, and every extent is zeroed before it can become FREE again. No
 host can read the data of an earlier owner after a reset. The walk queues the
 extents of each port for zeroing in index order, and each home zeroes one
-extent at a time, so extent ``m x MEDIA_EXTENTS`` is the first of port m to
-become FREE, after its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode
+extent at a time, in the order the extents were queued. Its first zero writes
+start as soon as the walk has queued its first extent, and an extent released
+later is queued behind every extent that the walk queued. Extent
+``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE, after its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode
 that skips zeroing. In the default build the first extent of a port is FREE
 only after about 4M cycles, so a testbench that needs host traffic soon after
 reset uses a build with 16 KB extents (``EXTENT_SHIFT`` = 14, 256 lines per
@@ -727,8 +759,8 @@ So a host that held a line exclusive and clean and then sent RD S or a write
 with meta NC to it is no longer the exclusive holder, and a later writeback of
 it is stale. A host that breaks the rule on modified lines is served as this
 table shows, so its modified data is lost with a RD S or a write, and a RD NC
-returns the copy in media, which is older than the host's own. The NDR of a stale writeback has no poison, carries the home's load
-level and logs no record.
+returns the copy in media, which is older than the host's own. The NDR of a stale writeback has no poison, carries the load level of any
+NDR from a home (see Requests and responses) and logs no record.
 
 A way stops tracking its line when no holder is left after the exclusive
 holder's writeback, after a write by a host that held no copy, or after a zero
@@ -794,7 +826,10 @@ line comes only after the home has taken the answer to the first. A host can
 have up to 12 BIREQs outstanding at each home, one per BI slot.
 
 Each host port first checks every BIRSP against the BIREQs it has sent to its
-host. The port keeps one outstanding bit per BI id of the build. The bit of an
+host. The port keeps one outstanding bit per BI id of the build, that is for
+all 16 slot numbers of every home below ``NUM_MEDIA``. The bits of slots 12 to
+15 are never set, so a BIRSP with such an id is dropped with a record like
+any other whose bit is clear. The bit of an
 id is set in the cycle a BIREQ with that id is sent to the host
 (``host_bireq_valid`` high) and cleared when a BIRSP with that id leaves the
 port for its home. The check is made when the BIRSP reaches the head of the
@@ -839,8 +874,9 @@ whose set tracks the line or has a free way, sent while no other request or
 BIRSP of the same home is in flight.
 
 The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
-the device sends no BIREQ, so every BIRSP is dropped at its host port with
-its record and its credit returned, and ADD_EXTENT of a
+the device sends no BIREQ, so every BIRSP is dropped at its host port and its
+credit returned, with its ``ERR_BI_UNEXPECTED`` record when its id names a
+home below ``NUM_MEDIA`` and without one otherwise, as in every build, and ADD_EXTENT of a
 shared extent whose mask names more than one host returns
 ``MB_RC_UNSUPPORTED``. An extent with shared 1 and one host is served like a
 private one.
@@ -1116,7 +1152,11 @@ Back-invalidate), so it holds nothing of the answering host's either.
 Counting the DRS stage, a host has at most its read-buffer use + 1 reads at a
 home between their AR handshake or forward and their DRS leaving the home,
 which is at most q(h) + 1 while ``RBUF_QUOTA`` has not been lowered below the
-use. The use, r' and F are internal, so a testbench sees the shares through
+use. Between a home and ``host_drs`` a DRS passes the two-entry response FIFO
+of that home and host, so at the host port a host has at most q(h) + 3 reads
+of one home between their AR handshake or forward and the cycle in which their
+DRS is on ``host_drs``. The use, r' and F are internal, so a testbench sees
+the shares through
 this bound, through the progress of a host whose two reserves are at least 1
 (above) and through the isolation figure of section Performance.
 
@@ -1196,13 +1236,20 @@ row. Otherwise it grants the next host after h in index order, wrapping
 around, that has an op ready. After reset each arbiter starts as if host 0 had
 just been granted with no grant of its run used, so host 0 is granted first
 when it has an op ready. A host has an op ready at AR while its read queue at
-that port holds an op, and at AW while its write queue holds one. No quota is
+that port holds an op, and at AW while its write queue holds one. The write
+of dirty BIRSP data for a read or a WRP, and the read again of a read that took
+dirty data, go into the queues of the requesting host. The write of dirty data
+of an eviction and every zero write are background ops, and scrub reads are
+too. No quota is
 checked there. A read that is issued at once because every read queue is
 empty counts as a grant to its host. A round is a sequence of grants in which
 every host that stays ready receives its run of w(h) grants once. When every
 host always has ops ready at a port, host h receives w(h) / (sum of w) of that
 port's AR slots (and of its AW slots), measured over any whole number of
-rounds. Which op is in which queue depends on pipeline timing, so a testbench
+rounds. A new weight is used from the first grant at least four cycles after
+the first access cycle of its write, also by a run in progress, which ends
+once it has as many grants as the new weight. Which op is in which queue
+depends on pipeline timing, so a testbench
 should check the shares over whole rounds rather than the exact sequence of
 grants.
 
@@ -1218,7 +1265,11 @@ which need no entry, still go ahead in the meantime. The count starts at zero
 when the op reaches the head. It counts picks and never cycles, so the bound
 holds at any ``AxREADY`` rate and however seldom the home has room. While a
 host has an op waiting, two background picks are therefore at least 32 picks
-of other sources apart. A scrub read needs no read-buffer slot at AR, so it
+of other sources apart. Whether a host has an op waiting is internal, so a
+port monitor can check this rule only over an interval in which the test keeps
+ops of every host queued at the port, for example by flooding reads while
+``media_arready`` is low in most cycles. A scrub read needs no read-buffer
+slot at AR, so it
 never waits for one and never takes one that a host read needs.
 
 Load level
@@ -1254,7 +1305,9 @@ write and no scrub read in flight. While zeroing runs, the zero writes in
 flight count in N_t, so the home level can be above 0.
 
 To check a home level exactly, hold the occupancy still. With
-``media_arready`` of a port held low and no background op at its home, k reads
+``media_arready`` of a port held low and no background op at its home (which
+holds once ``SCRUB_CONTROL.ENABLE`` is 0 and both ``SCRUB_STATUS.BUSY`` and
+``STATUS.SANITIZE_BUSY`` read 0), k reads
 of one host to distinct lines of that port hold k tracker entries of the home
 (k no larger than either quota of the host). A request that the home then
 denies gets a response whose level counts those k entries, and whether it also
@@ -1315,12 +1368,19 @@ back-invalidate
 ``ERR_CORRECTED``      ``SRC_MEDIA`` (3)     0            0             port       0
 ====================== ===================== ============ ============= ========== ============
 
-Source code 4 (``SRC_CAPACITY``) is reserved. The producers are the host
-ports (``ERR_TAG_DUPLICATE``), the decoders (``ERR_DECODE_MISS`` of requests
-and of back-invalidates, ``ERR_BAD_OPCODE``), the home pipelines
-(``ERR_DENIED``, ``ERR_BI_POISON``, ``ERR_BI_UNEXPECTED``), the home media
-sides (``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE``, ``ERR_SCRUB_POISON``) and
-the corrected-error thresholds (``ERR_CORRECTED``). A read that took dirty
+Source code 4 (``SRC_CAPACITY``) is reserved. Each instance below is one
+producer with its own register, so a build has 2 x ``NUM_HOSTS`` + 3 x
+``NUM_MEDIA`` producers:
+
+* each host port: ``ERR_TAG_DUPLICATE``, and ``ERR_BI_UNEXPECTED`` for a
+  BIRSP dropped at that port, which carries source ``SRC_HOME`` all the same;
+* the decoders of each host: ``ERR_DECODE_MISS`` of requests and of
+  back-invalidates, and ``ERR_BAD_OPCODE``;
+* each home pipeline: ``ERR_DENIED``, ``ERR_BI_POISON``, and
+  ``ERR_BI_UNEXPECTED`` for a BIRSP dropped at that home;
+* each home media side: ``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE`` and
+  ``ERR_SCRUB_POISON``;
+* the corrected-error threshold of each media port: ``ERR_CORRECTED``. A read that took dirty
 BIRSP data and whose write of it fails logs ``ERR_MEDIA_WRITE`` with the
 read's host and tag.
 
@@ -1471,8 +1531,9 @@ cycle, and a write takes effect at the end of it. ``apb_prdata`` and
 
 Every time in this document that is counted from the first access cycle of a
 transfer counts from the cycle in which the device carries the transfer out,
-which is always the cycle before the one with ``apb_pready`` high. A read
-returns the registers as they are in that cycle. A request is sent after
+which is always the cycle before the one with ``apb_pready`` high, and so
+does a time counted from a write, such as "within four cycles of the write". A
+read returns the registers as they are in that cycle. A request is sent after
 software has read a value when its REQ transfer is in or after the last access
 cycle (``apb_pready`` high) of that read, and a response comes before a write
 when its valid is high in or before the first access cycle of the write.
@@ -1569,7 +1630,8 @@ SANITIZE_DONE   an extent becoming FREE after zeroing
 ERR_NONEMPTY    every cycle in which the error-record FIFO is not empty, so
                 a clear takes effect only once the FIFO is empty
 ERR_DROP        an error record being dropped, anywhere it is dropped
-SCRUB_WRAP      the patrol scrub issuing the reads of the last line of a pass
+SCRUB_WRAP      the start of the reads of the last line of a pass (see Patrol
+                scrub)
 CE_THRESHOLD    a media port's corrected-error count reaching its threshold
 =============== ===========================================================
 
@@ -1694,7 +1756,9 @@ An extent stays RELEASING until its home has drained the requests that were
 accepted before the release. It is then SANITIZING, first while it waits for
 its turn and then while its zero writes run, and it becomes FREE after the
 last zero write has its B response. Each home zeroes one extent at a time, in
-the order the extents drained, and the homes work in parallel. The reset walk marks every extent SANITIZING, so every extent is
+the order the extents were queued, and the homes work in parallel. A released
+extent is queued when it has drained, behind every extent that the reset walk
+queued. The reset walk marks every extent SANITIZING, so every extent is
 zeroed after reset before ADD_EXTENT can use it, and ADD_EXTENT on an extent
 that is still SANITIZING returns BAD_STATE. ``IRQ_STATUS.SANITIZE_DONE`` is set
 in the cycle in which its extent becomes FREE in the table, so every mailbox
@@ -1743,7 +1807,18 @@ Every drop is counted, also when several happen in one cycle, and
 ``ERR_DROPS`` reflects a drop within four cycles of it. Records of one
 producer enter the FIFO in their order of arrival, and the order between
 producers is free. A record reaches the FIFO two or more cycles after its
-event, and one that finds the FIFO full in the cycle of an ``ERR_POP`` is
+event. When nothing else is queued ahead of its cause (no other request in the
+host's ingress, decode or request FIFO, no other BIRSP in the buffer), no
+other record is pending and the FIFO has room, ``ERR_LEVEL`` counts it within
+16 cycles of the port event that shows its cause: the REQ transfer of a
+request that misses, is denied or has a duplicate tag, the R or B handshake of a media error, the
+cycle in which a BIRSP reaches the head of its host port's buffer, or the R
+handshake that makes a corrected-error count reach its threshold. Each
+further record that waits ahead of it can add one cycle. The host port passes
+its duplicate-tag and stray-BIRSP records to one producer register, so two
+records of one port in consecutive cycles can find that register full, and
+the second is then dropped and counted in ``ERR_DROPS`` like any other.
+A record that finds the FIFO full in the cycle of an ``ERR_POP`` is
 dropped, so whether a record logged near a pop of a full FIFO is kept or
 dropped is free.
 
@@ -1789,7 +1864,11 @@ read once per pass, whatever the extent's state or owner.
 
 The first reads start ``SCRUB_INTERVAL`` cycles after the first access cycle
 of the write that sets ``ENABLE``, and each later set of reads starts
-``SCRUB_INTERVAL`` cycles after the one before. A set of reads starts when the
+``SCRUB_INTERVAL`` cycles after the one before. The interval counter runs
+only while ``ENABLE`` is 1 and is cleared while it is 0. A write of 1 to
+``ENABLE`` that is already 1 therefore changes nothing, and clearing and
+setting it again waits a full ``SCRUB_INTERVAL`` before the next reads.
+``RESTART`` changes only the line of the next reads, never their time. A set of reads starts when the
 reads are offered to the homes. On an otherwise idle device the AR of each
 scrub read follows its start by the same number of cycles, so the ARs of one
 port are ``SCRUB_INTERVAL`` cycles apart. With host traffic each AR is delayed
@@ -1810,7 +1889,8 @@ reads of a line start, before the homes have taken them. ``RESTART`` sets
 Reads that have already started still complete, and the next set of reads
 uses line 0. When the reads of the last line start, ``SCRUB_PROGRESS``
 returns to 0 and ``SCRUB_PASSES`` is incremented, and
-``IRQ_STATUS.SCRUB_WRAP`` is set one cycle later. A reset stops the scrub and clears its
+``IRQ_STATUS.SCRUB_WRAP`` is set one cycle later, whatever the homes and media
+do with the reads. A reset stops the scrub and clears its
 progress and pass count.
 
 A scrub read is an ordinary read at its home. It is ordered with the host
@@ -1831,8 +1911,13 @@ Corrected-error thresholds
 
 Every read at a media port whose R beat has ``ruser[1]`` (corrected) set
 increments ``CE_COUNT[m]``, whether the read came from a host or from the
-scrub. The count includes a read from the third cycle after its R handshake
-on. When an increment makes the count equal to a nonzero
+scrub. A read whose R handshake is in cycle t increments the count at the end
+of cycle t + 2, so a read of ``CE_COUNT`` or ``CE_CROSSED`` carried out in
+cycle t + 2 or earlier returns the old value and one carried out in cycle
+t + 3 or later the new one. When that increment reaches the threshold,
+``IRQ_STATUS.CE_THRESHOLD`` reads 1 from cycle t + 4, and the
+``ERR_CORRECTED`` record enters its producer register at the end of cycle
+t + 3. When an increment makes the count equal to a nonzero
 ``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record with source
 ``SRC_MEDIA``, host 0, tag 0, the port and address 0, sets ``CE_CROSSED[m]``
 and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF.
@@ -1840,8 +1925,10 @@ With an unchanged threshold it logs nothing more until it is cleared, because
 it meets the threshold only once. Writing a threshold at or below the current
 count logs nothing, and writing one above it arms the port again, so the
 increment that meets the new threshold logs another record.
-``CE_CLEAR`` sets the count to 0, or to 1 when a corrected read arrives in the
-same cycle, in which case a threshold of 1 is crossed at once.
+``CE_CLEAR`` sets the count to 0 at the end of its first access cycle, or to 1
+when that cycle is the cycle t + 2 of a corrected read. In that case a
+threshold of 1 is crossed at once, ``CE_CROSSED[m]`` is left set and the
+crossing logs its record.
 
 Decoders
 ~~~~~~~~

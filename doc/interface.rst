@@ -1380,9 +1380,10 @@ producer with its own register, so a build has 2 x ``NUM_HOSTS`` + 3 x
   ``ERR_BI_UNEXPECTED`` for a BIRSP dropped at that home;
 * each home media side: ``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE`` and
   ``ERR_SCRUB_POISON``;
-* the corrected-error threshold of each media port: ``ERR_CORRECTED``. A read that took dirty
-BIRSP data and whose write of it fails logs ``ERR_MEDIA_WRITE`` with the
-read's host and tag.
+* the corrected-error threshold of each media port: ``ERR_CORRECTED``.
+
+A read that took dirty BIRSP data and whose write of it fails logs
+``ERR_MEDIA_WRITE`` with the read's host and tag.
 
 Poison
 ------

@@ -497,8 +497,9 @@ a write from its AW handshake to its B handshake, and the next op of the line
 is not issued before that. The ID of every op is the low ``MEDIA_ID_WIDTH``
 bits of its port-local line number (``awaddr`` or ``araddr`` bits 6 and up).
 The number of writes outstanding at a port is bounded only by the tracker
-entries of its home: E + 1 with the background entry, and with ``FEATURE_SF``
-4 eviction entries and 8 dirty-data slots more, E + 13 in all. A W beat may be sent before its AW, as
+entries of its home. It is at most E + 1 with the background entry, and
+E + 13 with ``FEATURE_SF``, which adds 4 eviction entries and 8 dirty-data
+slots. A W beat may be sent before its AW, as
 AXI4 allows.
 
 The device expects only the responses that AXI4 allows for its own
@@ -520,8 +521,8 @@ the entries are full each such read leaves the port one read short. In the defau
 
 The device does not define what media holds for a line after a write that
 media refuses (see Requests and responses). The media model of the tests
-follows the poison rule of section Poison and leaves a line unchanged,
-data and poison, by a write that it answers with SLVERR. In that model a
+follows the poison rule of section Poison and leaves both the data and the
+poison of a line unchanged when it answers a write with SLVERR. In that model a
 line's poison is set by the test or by a write with ``wuser`` 1, and it is
 cleared by a write with all 64 strobes set and ``wuser`` 0. So a full-line
 write of poisoned dirty BIRSP data poisons the line, and the read again and

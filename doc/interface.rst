@@ -46,8 +46,9 @@ with ``FEATURE_SF`` = 0, and ``BUILD_SF`` reads the parameter. Every integer ins
 ``MEDIA_EXTENTS`` must be a power of two. Each home has
 E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries for requests,
 and the remainder of the division is not used (170 per home for 512 entries on
-3 media ports). ``TRACKER_ENTRIES`` and ``BUILD_TABLE`` count only these
-request entries. The background entry of each home and, with ``FEATURE_SF``,
+3 media ports). ``TRACKER_ENTRIES`` counts only these request entries, and
+``BUILD_TABLE`` reads the parameter as built, so it reads 512 in that build
+although 510 entries are used. The background entry of each home and, with ``FEATURE_SF``,
 its eviction entries and dirty-data slots come in addition. The minimal
 build sets the four ``FEATURE_`` parameters to 0. The address width of a media
 port is ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the
@@ -100,6 +101,10 @@ Port                        Dir    Width or type           Description
 ``irq``                     out    1                       level interrupt, see Registers
 =========================== ====== ======================= =============================================
 
+The other AXI4 and APB4 signals have their standard widths: ``AxLEN`` 8,
+``AxSIZE`` 3, ``AxBURST`` 2, ``xRESP`` 2, ``apb_pstrb`` 4 and ``apb_pprot`` 3.
+The ID width is ``MEDIA_ID_WIDTH`` and the address width ``AXI_ADDR_W``.
+
 The media ports have no AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION, AWUSER,
 ARUSER or BUSER. A media controller that has these inputs takes them as 0,
 and any BUSER it returns is not used.
@@ -133,11 +138,12 @@ Field       Bits  Meaning
 ``data``    512   write data, byte i in bits 8i+7 to 8i; ignored for RD
 =========== ===== ====================================================================
 
-``host_ndr_t`` holds ``tag`` (12), ``poison`` (1) and ``load`` (2).
-``host_drs_t`` holds ``tag``, ``poison``, ``load`` and ``data`` (512).
-``host_bireq_t`` holds ``addr`` (46, HPA bits 51 to 6) and ``id`` (8, the BI
-id). ``host_birsp_t`` holds ``id`` (8), ``dirty`` (1), ``poison`` (1) and
-``data`` (512, meaningful when dirty).
+The other payloads are packed the same way, with their fields in this order
+from the most significant end. ``host_ndr_t`` holds ``tag`` (12), ``poison``
+(1) and ``load`` (2). ``host_drs_t`` holds ``tag``, ``poison``, ``load`` and
+``data`` (512). ``host_bireq_t`` holds ``addr`` (46, HPA bits 51 to 6) and
+``id`` (8, the BI id). ``host_birsp_t`` holds ``id`` (8), ``dirty`` (1),
+``poison`` (1) and ``data`` (512, meaningful when dirty).
 
 ``meta`` matters only on a line of a shared extent in a build with
 ``FEATURE_SF`` = 1 (see Back-invalidate). Everywhere else a request is served
@@ -174,16 +180,20 @@ host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
 the 4 BIRSP credits take 4 cycles and the REQ credits ``REQ_CREDITS`` cycles,
 because every regulator is disabled after reset. After that, the device returns a REQ credit
 for each request it takes out of its ingress buffer into decode, including a
-request it drops as a duplicate. In an idle device with the regulator
-disabled, the credit of a REQ sent in cycle t comes back in cycle t + 2, so a
-host with at least 8 REQ credits can issue one request per cycle without a
-stall. The default build advertises 16. There is no bound on the return while
+request it drops as a duplicate. It returns one owed credit in every cycle in
+which it owes one and the regulator allows it. In an idle device with the
+regulator disabled, or enabled with a bucket of at least one line, the credit
+of a REQ sent in cycle t comes back in exactly cycle t + 2. A host that sends
+one request per cycle gets each credit back 2 cycles after its REQ while decode
+does not stall, so 2 credits sustain full rate in an idle device. The minimum
+of 8 covers short decode stalls. The default build advertises 16. There is no bound on the return while
 the host's decode is stalled (see below) or its regulator withholds credits. A
 host may have as many requests outstanding as it has tags.
 
 The device returns a BIRSP credit when the BIRSP leaves the 4-entry buffer of
 the host port, which happens once the previous BIRSP of that host has been
-taken by the home named in its id. A host can therefore pass one BIRSP every two
+taken by the home named in its id. In an idle device the credit of a BIRSP
+sent in cycle t comes back in cycle t + 2. A host can pass one BIRSP every two
 cycles. A home takes BIRSPs ahead of host requests and needs no tracker entry
 for them, so the BIRSP credits come back whatever the REQ traffic.
 
@@ -191,8 +201,10 @@ The host returns its initial NDR, DRS and BIREQ credits only after the device
 has returned its first REQ credit to it. A credit returned while ``rst_n`` is
 low, or before the internal reset is released (see Reset), is lost. One
 returned after the release is counted, even before the first REQ credit. The
-host must return a credit for every response it takes. The device does not
-check the credit rules. A REQ or BIRSP sent without a credit, or more NDR, DRS
+internal logic first samples the credit wires at the end of cycle 2, so a
+credit wire that is high in cycle 1 is lost and one that is high in cycle 2
+or later is counted. The host must return a credit for every response it
+takes. The device does not check the credit rules. A REQ or BIRSP sent without a credit, or more NDR, DRS
 or BIREQ credits returned than the responses taken (a count above 64), has an
 undefined outcome, and a testbench must treat it as an error of the host.
 
@@ -210,13 +222,19 @@ Each host port picks its next NDR, and separately its next DRS, round robin
 among the homes and its own queue of locally answered requests, one per cycle
 while the host has a credit. A response at the head of a home's queue is
 therefore sent within ``NUM_MEDIA`` other responses of its channel to that
-host.
+host. BIREQs to a host are picked the same way, round robin among the homes,
+one per cycle while the host has a BIREQ credit, so a BIREQ at the head of a
+home's queue is sent within ``NUM_MEDIA`` - 1 other BIREQs to that host.
 
 Requests and responses
 ----------------------
 
 Each request gets exactly one response: a DRS for a read, an NDR for a write.
-A denied or failed request gets its response with ``poison`` set. A denied
+A denied or failed request gets its response with ``poison`` set. The
+specification gives no bound in cycles on the time from a REQ to its response,
+because a request waits for every earlier request to its line, for media, for
+BIRSPs and for its own host's credits. A testbench chooses its own watchdog
+from the media latency, the requests queued and the credits it returns. A denied
 read and a read that misses every decoder get a DRS with zero data, and a read
 that media answers with poison gets the data media returned (see Poison). The
 only exception is a request whose tag is still outstanding at that host: it is
@@ -329,7 +347,9 @@ When several checks fail, the status names the first in this order:
 ``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``, ``DEC_ST_SIZE``,
 ``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
 ``DEC_ST_OVERLAP_DPA``. ``DEC_ST_SIZE`` also covers a window that runs past
-the top of the 52-bit HPA space. A commit never returns ``DEC_ST_LOCKED``,
+the top of the 52-bit HPA space and a DPA base at or above the port size
+(``MEDIA_EXTENTS`` << ``EXTENT_SHIFT``). A window that ends exactly at 2^52
+and a DPA range that ends exactly at the end of the port are legal. A commit never returns ``DEC_ST_LOCKED``,
 which only an uncommit of a locked decoder gives. The time a command takes is
 given under Decoders.
 
@@ -352,7 +372,9 @@ response and logs an ``ERR_DECODE_MISS`` record with source ``SRC_DECODE``,
 the host that the BIREQ was for, the BI id in tag bits 7 to 0 (bits 11 to 8
 zero), the home's media port and the port-local byte address of the line. The
 uncommit rule makes this case unreachable for a shared extent that is not
-FREE.
+FREE. A host becomes a holder only through its own committed decoder, and
+reset clears the snoop filter with the decoders, so no sequence at the ports
+reaches this case.
 
 The BI id carries the home in bits 7 to 4 and the BI slot of that home in bits
 3 to 0. Every home has 12 BI slots, a fixed number: slots 0 to 7 serve
@@ -423,11 +445,18 @@ and changes its whole range as one step against the end of zeroing, so an ADD
 that races the end of zeroing of an extent in its range either finds it FREE
 and returns OK or returns BAD_STATE, and which one is free.
 
-A command has no fixed latency. ADD_EXTENT scans its range at one extent per
+A NOP, and every command that its argument checks refuse, sets ``BUSY`` in
+cycle a + 1 and clears it in cycle a + 3, where a is the first access cycle of
+the doorbell write, so no doorbell can meet a NOP still busy. Another command
+has no fixed latency, and the specification gives no bound on it in cycles. ADD_EXTENT scans its range at one extent per
 cycle and then hands one extent per cycle to its home, and a home takes the
 hand-over only once its pipeline is empty, so busy homes delay it. A home
 holds up to four releases that are still draining, and a RELEASE_EXTENT of a
-fifth extent of that home waits until one of them has drained. GET_EXTENT
+fifth extent of that home waits until one of them has drained. ``BUSY`` stays
+set meanwhile, and the home clears the mask of that extent only at its
+hand-over, so its requests stay in flight until the command completes. A host
+that holds back its NDR or DRS credits with requests to the four draining
+extents can therefore hold the mailbox busy. GET_EXTENT
 takes a few cycles. Each command also waits while the master table serves a
 zeroing step or a decoder uncommit check.
 
@@ -447,23 +476,30 @@ beat: ``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1. The address is
 the port-local byte address of the line, so bits 5 to 0 of ``araddr`` and
 ``awaddr`` are always 0. ``WSTRB`` is the byte mask of the
 write. It is all ones for a full write, a zero write and every write of dirty
-BIRSP data. A WRP whose holder answers dirty gives two writes, the dirty line
+BIRSP data. ``wdata`` carries the host's data on every byte lane of a WRP,
+also where the strobe is low. A WRP whose holder answers dirty gives two
+writes, the dirty line
 with all strobes set and then the WRP with its own mask. The device follows the
 AXI4 handshake rules on all five channels and accepts any amount of
 backpressure. It has up to ``READ_BUF_SLOTS`` host reads outstanding per port
 and scrub reads beside them (see below). It uses IDs 0 to 2^MEDIA_ID_WIDTH - 1
 and relies only on the AXI4 ordering of responses with the same ID. ``bready`` is high in every cycle from cycle 3 after reset (see Reset).
 ``rready`` is high too, except for one cycle per forwarded read, in which the
-copy of the forwarded line takes the write port of the read buffer.
+copy of the forwarded line takes the write port of the read buffer. That cycle
+lies between the read's REQ and its DRS, and its place is free, so a monitor
+checks that the cycles from cycle 3 on with ``rready`` low are no more than
+the forwarded reads. Both are low in cycles 1 and 2.
 
 At most one transfer per line is outstanding at a port, counting host
 requests, scrub reads, zero writes, eviction writes and the writes of dirty
 BIRSP data. A read is outstanding from its AR handshake to its R handshake and
 a write from its AW handshake to its B handshake, and the next op of the line
 is not issued before that. The ID of every op is the low ``MEDIA_ID_WIDTH``
-bits of its line number. The number of writes outstanding at a port is bounded
-only by the tracker entries of its home (E, and with ``FEATURE_SF`` 4 eviction
-entries and 8 dirty-data slots more). A W beat may be sent before its AW, as
+bits of its port-local line number (``awaddr`` or ``araddr`` bits 6 and up).
+The number of writes outstanding at a port is bounded only by the tracker
+entries of its home. It is at most E + 1 with the background entry, and
+E + 13 with ``FEATURE_SF``, which adds 4 eviction entries and 8 dirty-data
+slots. A W beat may be sent before its AW, as
 AXI4 allows.
 
 The device expects only the responses that AXI4 allows for its own
@@ -483,9 +519,15 @@ to its line (see Ordering and races) holds its entry without an AR, so while
 the entries are full each such read leaves the port one read short. In the default build E and
 ``READ_BUF_SLOTS`` are both 64.
 
-The tests use a media model in which a line's poison is set by the test and
-stays until a write with all 64 strobes set clears it, and a partial write
-leaves it set.
+The device does not define what media holds for a line after a write that
+media refuses (see Requests and responses). The media model of the tests
+follows the poison rule of section Poison and leaves both the data and the
+poison of a line unchanged when it answers a write with SLVERR. In that model a
+line's poison is set by the test or by a write with ``wuser`` 1, and it is
+cleared by a write with all 64 strobes set and ``wuser`` 0. So a full-line
+write of poisoned dirty BIRSP data poisons the line, and the read again and
+every later read of the line return poison until a full-line write clears
+it.
 
 Reset
 -----
@@ -495,7 +537,10 @@ clock edges after it rises. Reset discards every transaction in the device
 without a response, clears every credit count, uncommits and unlocks every
 decoder, clears the error FIFO, the interrupt status, the corrected-error
 counts and thresholds, stops the patrol scrub and returns its progress to line
-0, and starts the extent table walk. The host must treat a reset as the loss
+0, and starts the extent table walk. Every register returns to the reset value
+that its table gives, including the decoder fields, the QoS registers,
+``SCRATCH``, the mailbox command, arguments and return code, ``IRQ_ENABLE``,
+``SCRUB_INTERVAL``, ``ERR_DROPS`` and ``SCRUB_PASSES``. The host must treat a reset as the loss
 of every outstanding request and reset its own credit counts. The media ports
 must be reset with the device, because the device forgets every outstanding
 AXI transfer.
@@ -511,14 +556,22 @@ until the walk below has finished.
 
 Cycles after a reset are numbered from cycle 1, the clock cycle that starts
 with the first rising edge at which ``rst_n`` is sampled high. The internal
-reset is released at the edge that starts cycle 2.
+reset is released at the edge that starts cycle 2, so the internal logic
+first samples its inputs at the end of cycle 2. ``rst_n`` may fall at any
+time and has no minimum low time beyond the cell library's pulse width,
+because every flop is reset asynchronously. Its rise passes a two-flop reset
+synchronizer. A testbench should let it rise away from a rising edge of
+``clk``. When it rises at an edge, whether that edge or the next one starts
+cycle 1 is free.
 
 The DRAM keeps its contents through a reset. So the walk marks every extent
 SANITIZING, and every extent is zeroed before it can become FREE again. No
 host can read the data of an earlier owner after a reset. The walk queues the
 extents of each port for zeroing in index order, and each home zeroes one
-extent at a time, so extent ``m x MEDIA_EXTENTS`` is the first of port m to
-become FREE, after its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode
+extent at a time, in the order the extents were queued. Its first zero writes
+start as soon as the walk has queued its first extent, and an extent released
+later is queued behind every extent that the walk queued. Extent
+``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE, after its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode
 that skips zeroing. In the default build the first extent of a port is FREE
 only after about 4M cycles, so a testbench that needs host traffic soon after
 reset uses a build with 16 KB extents (``EXTENT_SHIFT`` = 14, 256 lines per
@@ -582,9 +635,10 @@ line like host requests: a scrub read as a read that is never forwarded, a
 zero write as a write that is never a forwarding source, and an eviction as
 shown above. A writeback is never a forwarding source either.
 
-The order respects real time across hosts. A request sent after another
-host has received the response of its request to the same line comes after
-that request in the line's order. The port that shows the order is the media
+The order respects real time across hosts. A request whose REQ transfer is
+in or after the cycle in which another host's response valid is high, for a
+request to the same line, comes after that request in the line's order. The
+credit that the other host returns for the response plays no part. The port that shows the order is the media
 port. The ops of one line that reach media are issued on AR and AW in the
 line's order, one at a time (see Media ports). A read forwarded from a write
 comes right after that write, and a stale writeback or a denied request
@@ -596,28 +650,35 @@ of the first request before it sends the second.
 Case                                 Outcome
 ==================================== ================================================================
 one host, one line                   Requests are served in the order the host sent them. A read
-                                     returns the data of the host's latest earlier write to the line,
-                                     merged byte by byte for partial writes.
+                                     returns the latest write before it in the line's serial order,
+                                     as in the next row, merged byte by byte for partial writes. When
+                                     no other host writes the line, that is the host's own latest
+                                     earlier write.
 two hosts, one line                  The home picks a serial order, and which host's request comes
                                      first is free. Every read returns the latest write before it in
                                      that order.
 read after a full write              The read returns the written data. It may be forwarded from the
-                                     write buffer before media acknowledges the write.
+                                     write buffer before media acknowledges the write (see Tracker
+                                     and read-buffer shares). With ``FEATURE_SF`` = 1 a read of a line
+                                     of a shared extent is never forwarded.
 read after a partial write           The read returns the merged line, read from media after the write
                                      is acknowledged.
 responses                            Their order is free, even on one line. A read's DRS may leave
                                      before the NDR of an earlier write it was forwarded from.
 access racing ADD_EXTENT             Requests checked before the home applied the mask are denied, later
                                      ones allowed. Which side a request in flight during the command
-                                     falls on is free. A request answered before the doorbell write is
-                                     before, and one sent after software has seen ``MB_STATUS.BUSY``
-                                     clear is after. Every other request is in flight, including one
-                                     sent before the doorbell that still waits in a FIFO.
+                                     falls on is free. A request whose response valid is high in or
+                                     before the first access cycle of the doorbell write is before.
+                                     A request whose REQ is in or after the last access cycle of an
+                                     ``MB_STATUS`` read that returns ``BUSY`` 0 after the doorbell is
+                                     after. Every other request is in flight, including one sent
+                                     before the doorbell that still waits in a FIFO.
 access racing RELEASE_EXTENT         Requests checked before the home cleared the mask complete
                                      normally, later ones are denied. Which side a request in flight
                                      falls on is free, with in flight as for ADD_EXTENT.
 access racing a decoder commit or    The request is decoded with the decoder before or after the
-uncommit                             change, and which one is free (see Decoders).
+uncommit                             change, and which one is free. Decoders gives which requests
+                                     are in this case.
 BI racing the host's own read        The host answers the BI at once (see Back-invalidate). The data of
                                      the fill is used once and not cached.
 BI racing the host's own writeback   The host answers dirty with the writeback's data. The writeback
@@ -646,6 +707,9 @@ the BI completion never waits on the REQ channel.
 * After answering, the host holds the line invalid.
 * A host sends no new request to a line while its writeback to that line is
   outstanding.
+* A host that holds a line modified sends no request to that line other than
+  its writeback. To read or write the line through the device it writes the
+  line back first.
 * A fill whose line got a BIREQ while the read was outstanding is used once
   and not cached.
 * A host may drop a clean line silently.
@@ -664,7 +728,9 @@ port-local line number (byte address bits 6 and up).
 
 A host is a holder of a line from the turn of its RD S or RD E at the home,
 which lies between its REQ and its DRS, so a write served in between sends it
-a BIREQ. It stays a holder until the home takes its BIRSP for the line or its
+a BIREQ. The host stays a holder, and exclusive after RD E, also when its DRS
+carries poison, whether media returned poison or an error or refused the
+write of dirty data, so later BIREQs for the line still reach it. It stays a holder until the home takes its BIRSP for the line or its
 writeback as the exclusive holder. The home serves the requests to one line
 in the order they reach it, and at its turn each request sees the holders
 below. The exclusive holder is a host that is the only holder after a RD E.
@@ -690,16 +756,19 @@ zero write of sanitize    a BIREQ to every holder, dirty data is  (no host holds
                           dropped, then zeros
 ========================= ======================================= ==========================
 
-So a host that held a line exclusive and then sent RD S or a write with meta
-NC to it is no longer the exclusive holder, and a later writeback of it is
-stale. The NDR of a stale writeback has no poison, carries the home's load
-level and logs no record.
+So a host that held a line exclusive and clean and then sent RD S or a write
+with meta NC to it is no longer the exclusive holder, and a later writeback of
+it is stale. A host that breaks the rule on modified lines is served as this
+table shows, so its modified data is lost with a RD S or a write, and a RD NC
+returns the copy in media, which is older than the host's own. The NDR of a stale writeback has no poison, carries the load level of any
+NDR from a home (see Requests and responses) and logs no record.
 
 A way stops tracking its line when no holder is left after the exclusive
 holder's writeback, after a write by a host that held no copy, or after a zero
 write. A way whose holders left through BIRSPs to a RD NC keeps its line with
-no holder. A host that drops a clean line silently stays a holder for the
-device.
+no holder. Such a way is not free. A new line of its set evicts it like any
+other way, with an eviction entry and no BIREQ. A host that drops a clean line
+silently stays a holder for the device.
 
 A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set
 if the BIRSP carried poison) and, after the write response, reads the line
@@ -712,9 +781,23 @@ whose holder answers dirty overwrites the dirty data. A WRP whose holder
 answers dirty first writes the dirty line and then its own bytes over it, so
 the line ends as the dirty data with the WRP's bytes merged in. The WRP's NDR
 is poisoned only when the B of its own write is an error, also when the dirty
-data carried poison. A read behind a write
-to a line of a shared extent is not forwarded, so it waits for the write's
-media response.
+data carried poison. When media refuses the write of the dirty line, the home
+logs an ``ERR_MEDIA_WRITE`` record with the WRP's host and tag and still
+issues the WRP's own write after that B, and the WRP's NDR again depends only
+on the B of its own write. The line then holds the WRP's bytes merged over
+what media made of the refused write. With ``FEATURE_SF`` = 1 a read behind a
+write to a line of a shared extent is not forwarded, so it waits for the
+write's media response.
+
+The home treats every dirty BIRSP that it takes as an answer alike, whether
+the answering host was the exclusive holder or one of several holders. When
+several holders answer one BI dirty, which breaks the host rules, each answer
+is taken. Under a full write or a zero write their data is dropped. For a
+read, a WRP or an eviction their data goes to the same place, and one media
+write carries the data of the answer that the home took last, with ``wuser``
+set when any of the answers carried poison. Which answer's data is written is free. A testbench
+that lets its host BFM break the rules this way must accept the data of any of
+the dirty answers.
 
 RD S and RD E on a line that the filter does not track need a way of its set.
 They take a way that no line uses, or else evict another line of the set:
@@ -724,7 +807,11 @@ for a long time. A way is chosen as the victim even when every way of the set
 is waiting on a BI. The victim is the lowest-numbered way that is neither
 promised to another eviction nor in a BI phase, or else the lowest-numbered
 way not promised to another eviction. A new line takes the lowest-numbered
-free way. Each home has 4 eviction entries, and a read that finds all of them
+free way. Whether a way is in a BI phase is not visible at the ports, so which
+line an eviction picks, and with it which BIREQs it sends, can be predicted
+exactly only while no way of the set is in a BI phase. Otherwise the choice is
+free, and a testbench checks that every BIREQ names a line of which the host
+may still be a holder. Each home has 4 eviction entries, and a read that finds all of them
 busy waits for one, in arrival order with the other reads that wait. The
 eviction runs after every request that reached the home before it on the
 evicted line, and the waiting read is served as soon as the eviction's BIRSPs
@@ -740,7 +827,10 @@ line comes only after the home has taken the answer to the first. A host can
 have up to 12 BIREQs outstanding at each home, one per BI slot.
 
 Each host port first checks every BIRSP against the BIREQs it has sent to its
-host. The port keeps one outstanding bit per BI id of the build. The bit of an
+host. The port keeps one outstanding bit per BI id of the build, that is for
+all 16 slot numbers of every home below ``NUM_MEDIA``. The bits of slots 12 to
+15 are never set, so a BIRSP with such an id is dropped with a record like
+any other whose bit is clear. The bit of an
 id is set in the cycle a BIREQ with that id is sent to the host
 (``host_bireq_valid`` high) and cleared when a BIRSP with that id leaves the
 port for its home. The check is made when the BIRSP reaches the head of the
@@ -785,8 +875,9 @@ whose set tracks the line or has a free way, sent while no other request or
 BIRSP of the same home is in flight.
 
 The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
-the device sends no BIREQ, so every BIRSP is dropped at its host port with
-its record and its credit returned, and ADD_EXTENT of a
+the device sends no BIREQ, so every BIRSP is dropped at its host port and its
+credit returned, with its ``ERR_BI_UNEXPECTED`` record when its id names a
+home below ``NUM_MEDIA`` and without one otherwise, as in every build, and ADD_EXTENT of a
 shared extent whose mask names more than one host returns
 ``MB_RC_UNSUPPORTED``. An extent with shared 1 and one host is served like a
 private one.
@@ -818,7 +909,8 @@ C = max(``BURST``, 1) x 65536, and the rate is R = min(``RATE``, 0x10000), so
 following, in this order:
 
 1. A REQ credit is returned in this cycle when the device owes the host at
-   least one credit and T >= 65536 at the start of the cycle.
+   least one credit and T >= 65536 at the start of the cycle. A credit that
+   is owed from cycle t can be returned in cycle t.
 2. If the device owed the host no credit at the start of the cycle, T becomes
    min(T + R, C). Otherwise T becomes T - 65536 x c + R, where c is 1 when a
    credit was returned and 0 otherwise.
@@ -838,13 +930,25 @@ buffer is owed from cycle t + 2 when decode is not stalled. While a full
 request FIFO stalls the host's decode (see Credits), nothing more is owed, and
 the host gets fewer credits than its rate.
 
-The requirement that a regulated host stays within 3% of its rate over every
-10,000-cycle window follows from this bound only when
-(max(``BURST``, 1) + 1) x 65536 <= 300 x R, for example for a ``RATE`` of at
-least 0x0E82 with the reset ``BURST`` of 16. At lower rates only the bound
-above holds. The 3% is counted on the host's REQ transfers while the host
-always has a request waiting, over windows that start once the host has spent
-the credits it held and the full bucket it was enabled with.
+A regulated host stays within 3% of its programmed rate over every
+10,000-cycle window, as the requirements demand, at every ``RATE`` from 0x00DB
+up and at every ``BURST``. Once the bucket it was enabled with has been spent,
+the device owes the host credits in every cycle, so the bucket is never cut and
+a credit is returned in exactly the cycles in which T reaches one line. The
+credits of any window of N cycles then differ from N x R / 65536 by less than
+one, and one line is at most 3% of the 10,000 x R / 65536 lines of a window
+when R >= 0x00DB (one line per 300 cycles). Below that rate a single request
+is more than 3% of a window, and the count of a window is within one of
+N x R / 65536.
+
+The 3% is counted on the host's REQ transfers. It applies while the host
+always has a request waiting, sends each request in the cycle in which it
+receives the credit for it, and keeps its decode free of stalls (for example
+with its tracker quota and media fast enough for its rate). The windows start
+once the host has sent ``REQ_CREDITS`` + max(``BURST``, 1) requests after the
+first access cycle of the write that set ``ENABLE``, because it has then spent
+the credits it held and the full bucket. A testbench must not count windows
+in which the host's decode may have stalled.
 
 Before the device has returned its first REQ credit after reset, T is cut to
 min(T + R, C) in every cycle. While ``ENABLE`` is 0 the bucket is held full (T = C) and owed credits are
@@ -1049,7 +1153,11 @@ Back-invalidate), so it holds nothing of the answering host's either.
 Counting the DRS stage, a host has at most its read-buffer use + 1 reads at a
 home between their AR handshake or forward and their DRS leaving the home,
 which is at most q(h) + 1 while ``RBUF_QUOTA`` has not been lowered below the
-use. The use, r' and F are internal, so a testbench sees the shares through
+use. Between a home and ``host_drs`` a DRS passes the two-entry response FIFO
+of that home and host, so at the host port a host has at most q(h) + 3 reads
+of one home between their AR handshake or forward and the cycle in which their
+DRS is on ``host_drs``. The use, r' and F are internal, so a testbench sees
+the shares through
 this bound, through the progress of a host whose two reserves are at least 1
 (above) and through the isolation figure of section Performance.
 
@@ -1129,13 +1237,20 @@ row. Otherwise it grants the next host after h in index order, wrapping
 around, that has an op ready. After reset each arbiter starts as if host 0 had
 just been granted with no grant of its run used, so host 0 is granted first
 when it has an op ready. A host has an op ready at AR while its read queue at
-that port holds an op, and at AW while its write queue holds one. No quota is
+that port holds an op, and at AW while its write queue holds one. The write
+of dirty BIRSP data for a read or a WRP, and the read again of a read that took
+dirty data, go into the queues of the requesting host. The write of dirty data
+of an eviction and every zero write are background ops, and scrub reads are
+too. No quota is
 checked there. A read that is issued at once because every read queue is
 empty counts as a grant to its host. A round is a sequence of grants in which
 every host that stays ready receives its run of w(h) grants once. When every
 host always has ops ready at a port, host h receives w(h) / (sum of w) of that
 port's AR slots (and of its AW slots), measured over any whole number of
-rounds. Which op is in which queue depends on pipeline timing, so a testbench
+rounds. A new weight is used from the first grant at least four cycles after
+the first access cycle of its write, also by a run in progress, which ends
+once it has as many grants as the new weight. Which op is in which queue
+depends on pipeline timing, so a testbench
 should check the shares over whole rounds rather than the exact sequence of
 grants.
 
@@ -1151,7 +1266,11 @@ which need no entry, still go ahead in the meantime. The count starts at zero
 when the op reaches the head. It counts picks and never cycles, so the bound
 holds at any ``AxREADY`` rate and however seldom the home has room. While a
 host has an op waiting, two background picks are therefore at least 32 picks
-of other sources apart. A scrub read needs no read-buffer slot at AR, so it
+of other sources apart. Whether a host has an op waiting is internal, so a
+port monitor can check this rule only over an interval in which the test keeps
+ops of every host queued at the port, for example by flooding reads while
+``media_arready`` is low in most cycles. A scrub read needs no read-buffer
+slot at AR, so it
 never waits for one and never takes one that a host read needs.
 
 Load level
@@ -1187,7 +1306,9 @@ write and no scrub read in flight. While zeroing runs, the zero writes in
 flight count in N_t, so the home level can be above 0.
 
 To check a home level exactly, hold the occupancy still. With
-``media_arready`` of a port held low and no background op at its home, k reads
+``media_arready`` of a port held low and no background op at its home (which
+holds once ``SCRUB_CONTROL.ENABLE`` is 0 and both ``SCRUB_STATUS.BUSY`` and
+``STATUS.SANITIZE_BUSY`` read 0), k reads
 of one host to distinct lines of that port hold k tracker entries of the home
 (k no larger than either quota of the host). A request that the home then
 denies gets a response whose level counts those k entries, and whether it also
@@ -1248,14 +1369,22 @@ back-invalidate
 ``ERR_CORRECTED``      ``SRC_MEDIA`` (3)     0            0             port       0
 ====================== ===================== ============ ============= ========== ============
 
-Source code 4 (``SRC_CAPACITY``) is reserved. The producers are the host
-ports (``ERR_TAG_DUPLICATE``), the decoders (``ERR_DECODE_MISS`` of requests
-and of back-invalidates, ``ERR_BAD_OPCODE``), the home pipelines
-(``ERR_DENIED``, ``ERR_BI_POISON``, ``ERR_BI_UNEXPECTED``), the home media
-sides (``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE``, ``ERR_SCRUB_POISON``) and
-the corrected-error thresholds (``ERR_CORRECTED``). A read that took dirty
-BIRSP data and whose write of it fails logs ``ERR_MEDIA_WRITE`` with the
-read's host and tag.
+Source code 4 (``SRC_CAPACITY``) is reserved. Each instance below is one
+producer with its own register, so a build has 2 x ``NUM_HOSTS`` + 3 x
+``NUM_MEDIA`` producers:
+
+* each host port: ``ERR_TAG_DUPLICATE``, and ``ERR_BI_UNEXPECTED`` for a
+  BIRSP dropped at that port, which carries source ``SRC_HOME`` all the same;
+* the decoders of each host: ``ERR_DECODE_MISS`` of requests and of
+  back-invalidates, and ``ERR_BAD_OPCODE``;
+* each home pipeline: ``ERR_DENIED``, ``ERR_BI_POISON``, and
+  ``ERR_BI_UNEXPECTED`` for a BIRSP dropped at that home;
+* each home media side: ``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE`` and
+  ``ERR_SCRUB_POISON``;
+* the corrected-error threshold of each media port: ``ERR_CORRECTED``.
+
+A read that took dirty BIRSP data and whose write of it fails logs
+``ERR_MEDIA_WRITE`` with the read's host and tag.
 
 Poison
 ------
@@ -1263,7 +1392,9 @@ Poison
 Poison marks data that must not be used. It reaches a host as the ``poison``
 bit of a DRS or NDR, and media as ``wuser`` on a write. Media keeps poison per
 line: a write with all 64 strobes set stores the line's new poison (``wuser``),
-and a partial write merges its bytes and leaves the line's poison as it was.
+and a write with any strobe low merges its bytes and leaves the line's poison
+as it was. What counts is the strobes on the W channel, not the opcode, so a
+WRP with an all-ones mask clears the poison of its line like a full write.
 
 =================================== ============================================ ======================
 Case                                Outcome                                      Error record
@@ -1285,7 +1416,8 @@ answering a read or an eviction     1, and every read served from that data     
                                                                                  that caused the BI
 dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
 answering a partial write           1 and the partial write merges over it, so
-                                    the line stays poisoned
+                                    the line stays poisoned, unless the WRP's
+                                    mask is all ones, whose write clears it
 dirty BIRSP with ``poison`` set,    the data is dropped under the write, which   ``ERR_BI_POISON``
 answering a full write or a zero    clears the line's poison
 write
@@ -1293,13 +1425,15 @@ clean BIRSP with ``poison`` set     the poison bit is ignored, because a clean  
                                     answer carries no data
 BIRSP that no BIREQ or BI expects   dropped, whatever its ``dirty`` and          ``ERR_BI_UNEXPECTED``
                                     ``poison`` bits (see Back-invalidate)        only
-partial write to a poisoned line    NDR without poison; the line stays poisoned  none
-                                    in media, so a later read returns poison
-full write to a poisoned line       NDR without poison; the poison is cleared    none
+WRP with a mask bit clear to a      NDR without poison; the line stays poisoned  none
+poisoned line                       in media, so a later read returns poison
+full write, or WRP with an all-ones NDR without poison; the poison is cleared    none
+mask, to a poisoned line
 host write, B is SLVERR or DECERR   NDR with ``poison`` set                      ``ERR_MEDIA_WRITE``
 read that took dirty BIRSP data,    DRS with zero data and ``poison`` set; the   ``ERR_MEDIA_WRITE``
-B of its media write is SLVERR or   line is not read again, so media keeps the
-DECERR                              data it held before the BIRSP
+B of its media write is SLVERR or   line is not read again, and it holds what
+DECERR                              media made of the refused write (see
+                                    Requests and responses)
 denied read (firewall, not          DRS with zero data and ``poison`` set, no    ``ERR_DENIED``
 ALLOCATED, or outside the mask)     media access
 denied write                        NDR with ``poison`` set, no media access     ``ERR_DENIED``
@@ -1326,7 +1460,14 @@ Performance
 -----------
 
 These are the required figures. The measured values are in the README, each
-with the make target that measured it.
+with the make target that measured it. The figures hold for the default
+parameters, and the extent size changes none of them, because it changes no
+pipeline stage. They are measured on the default parameters with 16 KB
+extents and 16 extents per port (``EXTENT_SHIFT`` = 14, ``MEDIA_EXTENTS`` =
+16), after the zeroing that follows reset has finished, with the patrol scrub
+disabled, so that no zero write or scrub read runs during a measurement. The
+isolation figure is also measured on the minimal build with the same two
+parameters.
 
 ============================================== ===========================================
 Figure                                         Requirement
@@ -1347,7 +1488,9 @@ one to send                                    10,000-cycle window
 A latency is the difference of two cycle numbers: from the cycle in which
 ``host_req_valid`` is high to the cycle in which ``media_arvalid`` is first
 high, and from the cycle of the R handshake to the cycle in which
-``host_drs_valid`` is high. A read is uncontended when it is the only request
+``host_drs_valid`` is high. A shared read adds its 2 cycles only from REQ to
+AR, and its R to DRS bound is the same 5 cycles. A read is uncontended when it
+is the only request
 and the only BIRSP in the device, no zero write or scrub read is in the
 device, the host holds DRS credits and ``media_arready`` is high. While
 zeroing runs, a read at that home can also wait for the zero writes that the
@@ -1356,17 +1499,24 @@ background rule lets ahead of it.
 The throughput figures count every DRS and NDR transfer of the four hosts over
 20,000 cycles that start after 2,000 cycles of warm-up. Every host keeps up to
 256 requests outstanding, returns every credit at once, and runs with the
-reset QoS settings. Each media model answers 40 cycles after the address
-handshake, with no backpressure. In the 2:1 mix every host picks each request
-at random, a read with weight 2 and a full write with weight 1.
+reset QoS settings. Each host has one decoder of 8 ways at 256 B over a private
+region of 2 extents on each of the 8 media ports, and it draws the line of
+every request uniformly at random from that region. Each media model answers a
+read 40 cycles after its AR handshake and a write 40 cycles after the later of
+its AW and W handshakes, with no backpressure. In the 2:1 mix every host picks
+each request at random, a read with weight 2 and a full write with weight 1.
 
-In the isolation figure all four hosts use private regions on one media port.
-Each of the three light hosts offers a RD NC with probability 0.2 in every
-cycle, and its latency is counted from the cycle in which the read is offered
-to the cycle of its DRS, so a wait for a REQ credit counts. The flooding host
-sends only reads, keeps up to 1,024 outstanding and returns its credits at
-once. The unloaded value is measured in the same run with the flooding host
-idle, and every QoS register keeps its reset value.
+In the isolation figure all four hosts use private regions on one media port,
+whose media model answers 40 cycles after each handshake with no
+backpressure. Each of the three light hosts offers a RD NC with probability
+0.2 in every cycle, and its latency is counted from the cycle in which the
+read is offered to the cycle of its DRS, so a wait for a REQ credit counts.
+The flooding host sends only reads, keeps up to 1,024 outstanding and returns
+its credits at once. The run first measures the light hosts for 4,000 cycles
+with the flooding host idle, which gives the unloaded value, and then, after
+the flooding host has run for 1,000 cycles, for 4,000 cycles beside it. Each
+phase gives each light host about 800 reads, and the 99th percentile is taken
+over the reads of one phase. Every QoS register keeps its reset value.
 
 Registers
 ---------
@@ -1381,16 +1531,39 @@ transfer, as APB requires. The device reads and writes in the first access
 cycle, and a write takes effect at the end of it. ``apb_prdata`` and
 ``apb_pslverr`` come from registers and are valid in the second access cycle.
 
+Every time in this document that is counted from the first access cycle of a
+transfer counts from the cycle in which the device carries the transfer out,
+which is always the cycle before the one with ``apb_pready`` high, and so
+does a time counted from a write, such as "within four cycles of the write". A
+read returns the registers as they are in that cycle. A request is sent after
+software has read a value when its REQ transfer is in or after the last access
+cycle (``apb_pready`` high) of that read, and a response comes before a write
+when its valid is high in or before the first access cycle of the write.
+
 ``apb_pready`` is low while the device is in reset. A requester that holds
 its access phase through a reset sees it carried out after the reset on the
 registers as reset, so a held write takes effect (``SCRATCH`` then holds the
-written value) and a held read returns a value after the reset. If the setup
-cycle fell in reset, the device captures the
-transfer in the first access cycle after the reset instead, and the transfer
-completes with two wait states. A transfer that the requester abandons at a
+written value) and a held read returns a value after the reset. The device
+samples ``apb_psel`` first at the end of cycle 2 (see Reset), so a setup cycle
+in cycle 1 or earlier fell in reset. The device then captures the transfer at
+the end of cycle 2, carries it out in cycle 3 and raises ``apb_pready`` in
+cycle 4, so the transfer completes with two wait states. An access phase held
+through a reset completes in the same cycles. A transfer that the requester abandons at a
 reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
-honoured: a byte lane whose strobe is low is not written, and for a
-write-one-to-clear or action bit the strobe of its byte must be high.
+honoured: a byte lane whose strobe is low keeps its old value, and for a
+write-one-to-clear or action bit the strobe of its byte must be high. A rule
+that changes a written value, such as the clamp of ``REG_RATE`` or of a
+reserve, applies to the merged word, that is the old bytes under the low
+strobes and the written bytes under the high ones. A ``CONTROL`` write with the
+strobe of byte 0 low therefore takes no action in every decoder state, and
+while a decoder command of the same host runs it still completes with
+``apb_pslverr``.
+
+The requester must follow the APB4 protocol. A transfer that drops
+``apb_psel`` before ``apb_pready``, changes the address, direction, data or
+strobes during the transfer, or raises ``apb_penable`` without a setup cycle
+has an undefined outcome, and a testbench must treat it as an error of the
+requester.
 
 An access to an address that no table below lists, including a per-host,
 per-port or per-decoder register beyond the build's ``NUM_HOSTS``,
@@ -1429,6 +1602,11 @@ Address  Name             Access Reset        Contents
 0x0024   IRQ_ENABLE       RW     0x00000000   [5:0] one enable per IRQ_STATUS bit
 ======== ================ ====== ============ ============================================
 
+The six bits of ``IRQ_ENABLE`` are read-write in every build. In a build
+without the unit that sets an ``IRQ_STATUS`` bit (``SANITIZE_DONE`` without
+``FEATURE_DC``, ``SCRUB_WRAP`` without ``FEATURE_SCRUB``) that bit is never
+set and reads 0.
+
 ``REQ_CREDITS``, ``XBAR_DEPTH`` and ``READ_BUF_SLOTS`` have no register, so
 software must know them from the build. E follows from ``BUILD_SIZE`` and
 ``BUILD_TABLE``, and a host sees ``REQ_CREDITS`` as the number of its initial
@@ -1454,7 +1632,8 @@ SANITIZE_DONE   an extent becoming FREE after zeroing
 ERR_NONEMPTY    every cycle in which the error-record FIFO is not empty, so
                 a clear takes effect only once the FIFO is empty
 ERR_DROP        an error record being dropped, anywhere it is dropped
-SCRUB_WRAP      the patrol scrub issuing the reads of the last line of a pass
+SCRUB_WRAP      the start of the reads of the last line of a pass (see Patrol
+                scrub)
 CE_THRESHOLD    a media port's corrected-error count reaching its threshold
 =============== ===========================================================
 
@@ -1579,7 +1758,9 @@ An extent stays RELEASING until its home has drained the requests that were
 accepted before the release. It is then SANITIZING, first while it waits for
 its turn and then while its zero writes run, and it becomes FREE after the
 last zero write has its B response. Each home zeroes one extent at a time, in
-the order the extents drained, and the homes work in parallel. The reset walk marks every extent SANITIZING, so every extent is
+the order the extents were queued, and the homes work in parallel. A released
+extent is queued when it has drained, behind every extent that the reset walk
+queued. The reset walk marks every extent SANITIZING, so every extent is
 zeroed after reset before ADD_EXTENT can use it, and ADD_EXTENT on an extent
 that is still SANITIZING returns BAD_STATE. ``IRQ_STATUS.SANITIZE_DONE`` is set
 in the cycle in which its extent becomes FREE in the table, so every mailbox
@@ -1628,7 +1809,18 @@ Every drop is counted, also when several happen in one cycle, and
 ``ERR_DROPS`` reflects a drop within four cycles of it. Records of one
 producer enter the FIFO in their order of arrival, and the order between
 producers is free. A record reaches the FIFO two or more cycles after its
-event, and one that finds the FIFO full in the cycle of an ``ERR_POP`` is
+event. When nothing else is queued ahead of its cause (no other request in the
+host's ingress, decode or request FIFO, no other BIRSP in the buffer), no
+other record is pending and the FIFO has room, ``ERR_LEVEL`` counts it within
+16 cycles of the port event that shows its cause: the REQ transfer of a
+request that misses, is denied or has a duplicate tag, the R or B handshake of a media error, the
+cycle in which a BIRSP reaches the head of its host port's buffer, or the R
+handshake that makes a corrected-error count reach its threshold. Each
+further record that waits ahead of it can add one cycle. The host port passes
+its duplicate-tag and stray-BIRSP records to one producer register, so two
+records of one port in consecutive cycles can find that register full, and
+the second is then dropped and counted in ``ERR_DROPS`` like any other.
+A record that finds the FIFO full in the cycle of an ``ERR_POP`` is
 dropped, so whether a record logged near a pop of a full FIFO is kept or
 dropped is free.
 
@@ -1674,7 +1866,11 @@ read once per pass, whatever the extent's state or owner.
 
 The first reads start ``SCRUB_INTERVAL`` cycles after the first access cycle
 of the write that sets ``ENABLE``, and each later set of reads starts
-``SCRUB_INTERVAL`` cycles after the one before. A set of reads starts when the
+``SCRUB_INTERVAL`` cycles after the one before. The interval counter runs
+only while ``ENABLE`` is 1 and is cleared while it is 0. A write of 1 to
+``ENABLE`` that is already 1 therefore changes nothing, and clearing and
+setting it again waits a full ``SCRUB_INTERVAL`` before the next reads.
+``RESTART`` changes only the line of the next reads, never their time. A set of reads starts when the
 reads are offered to the homes. On an otherwise idle device the AR of each
 scrub read follows its start by the same number of cycles, so the ARs of one
 port are ``SCRUB_INTERVAL`` cycles apart. With host traffic each AR is delayed
@@ -1695,7 +1891,8 @@ reads of a line start, before the homes have taken them. ``RESTART`` sets
 Reads that have already started still complete, and the next set of reads
 uses line 0. When the reads of the last line start, ``SCRUB_PROGRESS``
 returns to 0 and ``SCRUB_PASSES`` is incremented, and
-``IRQ_STATUS.SCRUB_WRAP`` is set one cycle later. A reset stops the scrub and clears its
+``IRQ_STATUS.SCRUB_WRAP`` is set one cycle later, whatever the homes and media
+do with the reads. A reset stops the scrub and clears its
 progress and pass count.
 
 A scrub read is an ordinary read at its home. It is ordered with the host
@@ -1716,8 +1913,13 @@ Corrected-error thresholds
 
 Every read at a media port whose R beat has ``ruser[1]`` (corrected) set
 increments ``CE_COUNT[m]``, whether the read came from a host or from the
-scrub. The count includes a read from the third cycle after its R handshake
-on. When an increment makes the count equal to a nonzero
+scrub. A read whose R handshake is in cycle t increments the count at the end
+of cycle t + 2, so a read of ``CE_COUNT`` or ``CE_CROSSED`` carried out in
+cycle t + 2 or earlier returns the old value and one carried out in cycle
+t + 3 or later the new one. When that increment reaches the threshold,
+``IRQ_STATUS.CE_THRESHOLD`` reads 1 from cycle t + 4, and the
+``ERR_CORRECTED`` record enters its producer register at the end of cycle
+t + 3. When an increment makes the count equal to a nonzero
 ``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record with source
 ``SRC_MEDIA``, host 0, tag 0, the port and address 0, sets ``CE_CROSSED[m]``
 and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF.
@@ -1725,8 +1927,10 @@ With an unchanged threshold it logs nothing more until it is cleared, because
 it meets the threshold only once. Writing a threshold at or below the current
 count logs nothing, and writing one above it arms the port again, so the
 increment that meets the new threshold logs another record.
-``CE_CLEAR`` sets the count to 0, or to 1 when a corrected read arrives in the
-same cycle, in which case a threshold of 1 is crossed at once.
+``CE_CLEAR`` sets the count to 0 at the end of its first access cycle, or to 1
+when that cycle is the cycle t + 2 of a corrected read. In that case a
+threshold of 1 is crossed at once, ``CE_CROSSED[m]`` is left set and the
+crossing logs its record.
 
 Decoders
 ~~~~~~~~
@@ -1799,11 +2003,17 @@ the extent size), and while the table is idle ``BUSY`` clears in cycle
 a + X + 8, or in cycle a + X + 5 when the check refuses. The check waits while
 the master table serves a mailbox command or a zeroing step. A mailbox command
 in turn waits from the start of the check until the decoder is uncommitted, so
-no extent of the range can become shared in between. The new decoder state is
-used for every request that the host sends after software has read ``BUSY``
-as 0. A request that was sent earlier and has not had its response when the
-command starts may be decoded with the old or the new state, and which one is
-free.
+no extent of the range can become shared in between. A request of the host
+whose response came before the ``CONTROL`` write was decoded with the old
+state. The new state is used for every request that the host sends after
+software has read ``BUSY`` as 0 (see Registers for both boundaries). Every
+other request of the host, including one sent while the command runs and one
+sent long before that still waits in the ingress buffer, may be decoded with
+the old or the new state, and which one is free. Every commit clears ``BUSY``
+in cycle a + ``NUM_DECODERS`` + 6, whether it is carried out or refused,
+because the scan of the other decoders always runs to its end. The shared check
+likewise always reads all X extents, so a refused uncommit clears ``BUSY`` in
+cycle a + X + 5 wherever the extent that refuses it lies.
 
 =========================== ==== ==================================================
 ``DEC_STATUS[11:8]``        Code Meaning

@@ -97,7 +97,7 @@ without wire load.
 | Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps, worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
 | Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (implementation chapter, section Area by unit) | `make synth` |
 | Wall time and peak memory, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB (implementation chapter, section Full default build) | `make synth` |
-| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +366.6 ps (`media_arready` to `rquota_arb_full` of `lpc_home_rbuf_quota`), +596.1 ps register to register (`lpc_home_pipe` P2 entry), 717,208 cells, 80 macros, 110,287 um2 | `make synth SYNTH_BUILD=reduced` |
+| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +795.1 ps (`media_wready` to the read address of the data buffer's write RAM), +902.7 ps register to register (`r_id_q` of `lpc_media_read` to `fwd_room_q` of `lpc_data_buf`), 668,959 cells, 80 macros, 107,076 um2, 853 s and 3.7 GB (commit f26abeb) | `make synth SYNTH_BUILD=reduced` |
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation chapter, section RAM wrappers) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
@@ -263,10 +263,10 @@ feature not yet built, or a weakness found by a test, a model or a review.
 17. The register header check reads the register file of the `tb_config`
     builds, not the default build, and compares read-back only for registers
     whose writable bits the header gives (verification chapter, section Tests).
-18. The regulator keeps a host within 3% of its rate over every 10,000-cycle
-    window only above the rate that the interface specification (section
-    Regulator) gives for its burst. Below it the burst alone can pass the 3%
-    figure.
+18. The interface specification (section Regulator) gives the 3% figure at
+    every `RATE` from 0x00DB, once the host has spent its starting bucket.
+    `qos_regulation` runs rates of 5%, 20%, 50% and 90% of a line per cycle,
+    so no rate below 0x0CCD is tested.
 19. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
 20. House-style departures still open: zero padding written as literals in

@@ -26,7 +26,7 @@ LINES = {
     "read": re.compile(r"^read 0x([0-9a-fA-F]{4}) 0x([0-9a-fA-F]{8})$"),
     "ones": re.compile(r"^ones 0x([0-9a-fA-F]{4}) 0x([0-9a-fA-F]{8})( slverr)?$"),
     "reg": re.compile(r"^reg (LPC_[A-Z0-9_]+)(\([0-9,]+\))? 0x([0-9A-F]{4}) 0x([0-9A-F]{8}) "
-                      r"0x([0-9A-F]{8}) (-|0x[0-9A-F]{8})$"),
+                      r"0x([0-9A-F]{8}) 0x[0-9A-F]{8} (-|0x[0-9A-F]{8})$"),
     "absent": re.compile(r"^absent (LPC_[A-Z0-9_]+)$"),
 }
 RESET_MACRO = re.compile(r"^\s*#\s*define\s+(LPC_[A-Z0-9_]+)_RESET\b", re.M)
@@ -99,16 +99,71 @@ def list_header(root, rundir, params, languages, problems):
     return outputs[0].splitlines()
 
 
+def check_listed(root, listed, left_out, problems):
+    """Check that every register with a reset value is listed or left out by a feature."""
+    defined = set(RESET_MACRO.findall((root / HEADER).read_text()))
+    problems += [f"{base} has a reset value in the header but is not in the list"
+                 for base in sorted(defined - listed - left_out)]
+    problems += [f"{base} is listed without a {base}_RESET macro in the header"
+                 for base in sorted((listed | left_out) - defined)]
+    problems += [f"{base} is listed and also left out of this build"
+                 for base in sorted(listed & left_out)]
+    if left_out:
+        print(f"regs_h: left out of this build by its features: {', '.join(sorted(left_out))}",
+              flush=True)
+
+
+def report(problems):
+    for problem in problems:
+        print(f"ERROR: {problem}")
+    print(f"TEST FAILED with {len(problems)} errors" if problems else "TEST PASSED")
+    return 1 if problems else 0
+
+
+def run_top(root, rundir, settings, testbench):
+    """List the header at the parameters of a top-level build and run the test that reads it."""
+    problems, params = [], {}
+    for setting in settings:
+        name, _, value = setting.partition("=")
+        if not value.isdigit():
+            problems.append(f"bad build parameter {setting}")
+        elif name in DEFAULT_BUILD:
+            params[name] = int(value)
+    problems += [f"no value given for build parameter {name}"
+                 for name in DEFAULT_BUILD if name not in params]
+    if problems:
+        return report(problems)
+
+    # List the header's registers at the build's parameters
+    header = parse(list_header(root, rundir, params, ("C", "C++"), problems),
+                   ("param", "reg", "absent"), "header list", problems)
+    check_listed(root, {base for base, *_ in header["reg"]},
+                 {base for (base,) in header["absent"]}, problems)
+    if problems:
+        return report(problems)
+    listing = rundir / "header_regs.txt"
+    print(f"regs_h: the header lists {len(header['reg'])} registers, running "
+          f"{Path(testbench[0]).name} on {listing.name}", flush=True)
+
+    # The testbench compares the list with the device and reports the verdict
+    return subprocess.run(testbench + [f"+REG_LIST={listing}"], cwd=rundir).returncode
+
+
 def main():
     parser = argparse.ArgumentParser(description="Compare the C register header with the RTL")
     parser.add_argument("--root", default=str(Path(__file__).resolve().parent.parent))
+    parser.add_argument("--top", action="append", default=[], metavar="NAME=VALUE",
+                        help="list the header at these parameters of a top-level build and run "
+                             "its test with +REG_LIST, in place of the configuration testbench")
     parser.add_argument("testbench", nargs=argparse.REMAINDER,
-                        help="the configuration testbench and its arguments")
+                        help="the configuration testbench, or tb_top, and its arguments")
     args = parser.parse_args()
     root, rundir, problems = Path(args.root).resolve(), Path.cwd(), []
     if not args.testbench:
         print("regs_h: no testbench given\nTEST FAILED")
         return 1
+    if args.top:
+        return run_top(root, rundir, args.top, args.testbench)
 
     # Read the register map of the RTL
     rtl = parse(run_testbench(args.testbench, rundir, problems), ("param", "read", "ones"),
@@ -146,18 +201,8 @@ def main():
         problems.append(f"the header assumes {assumed}, the default build is {DEFAULT_BUILD}")
 
     # Check that every register with a reset value is listed or left out by a feature
-    defined = set(RESET_MACRO.findall((root / HEADER).read_text()))
-    listed = {register["base"] for register in registers.values()}
-    left_out = {base for (base,) in header["absent"]}
-    problems += [f"{base} has a reset value in the header but is not in the list"
-                 for base in sorted(defined - listed - left_out)]
-    problems += [f"{base} is listed without a {base}_RESET macro in the header"
-                 for base in sorted((listed | left_out) - defined)]
-    problems += [f"{base} is listed and also left out of this build"
-                 for base in sorted(listed & left_out)]
-    if left_out:
-        print(f"regs_h: left out of this build by its features: {', '.join(sorted(left_out))}",
-              flush=True)
+    check_listed(root, {register["base"] for register in registers.values()},
+                 {base for (base,) in header["absent"]}, problems)
 
     # Compare offsets, first reads and the read back of all ones
     compared = 0
@@ -185,11 +230,7 @@ def main():
     print(f"regs_h: compared {len(registers)} offsets and reset values and the writable bits "
           f"of {compared} registers", flush=True)
 
-    # Report
-    for problem in problems:
-        print(f"ERROR: {problem}")
-    print(f"TEST FAILED with {len(problems)} errors" if problems else "TEST PASSED")
-    return 1 if problems else 0
+    return report(problems)
 
 
 if __name__ == "__main__":

@@ -6,16 +6,20 @@
 
 #define NO_MASK 0xFFFFFFFFFFull
 
+/* The header gives no mask for a field that fills the whole word */
+#define WHOLE_WORD 0xFFFFFFFFull
+
 static unsigned long long clamp(unsigned mask, unsigned room) {
   return mask < room ? mask : room;
 }
 
 /* Print one register: name, offset, reset value, the value of the first read
-   after reset, and the value read after a write of all ones where the header
-   gives the writable bits */
+   after reset, the value once the reset walk and zeroing have finished, and
+   the value read after a write of all ones where the header gives the
+   writable bits */
 static void put(const char *name, const char *index, unsigned offset, unsigned reset,
-                unsigned first, unsigned long long ones) {
-  printf("reg %s%s 0x%04X 0x%08X 0x%08X ", name, index, offset, reset, first);
+                unsigned first, unsigned idle, unsigned long long ones) {
+  printf("reg %s%s 0x%04X 0x%08X 0x%08X 0x%08X ", name, index, offset, reset, first, idle);
   if (ones == NO_MASK) {
     printf("-\n");
   } else {
@@ -30,13 +34,14 @@ static void absent(const char *name) {
 
 static void put_same(const char *name, const char *index, unsigned offset, unsigned reset,
                      unsigned long long ones) {
-  put(name, index, offset, reset, reset, ones);
+  put(name, index, offset, reset, reset, reset, ones);
 }
 
 int main(void) {
   char index[32];
   unsigned first_status = 0u;
   unsigned first_mailbox = 0u;
+  unsigned idle_irq = 0u;
   unsigned levels = 0u;
   unsigned targets = 0u;
   unsigned h;
@@ -54,9 +59,11 @@ int main(void) {
 
   /* The reset walk queues every extent for zeroing, so SANITIZE_BUSY is set
      after reset. Without dynamic capacity there is no walk, and READY is set
-     in the first cycle after reset instead. */
+     in the first cycle after reset instead. Once zeroing has finished, READY
+     stays set and every extent that became FREE has set SANITIZE_DONE. */
   if (LPC_PARAM_FEATURE_DC) {
     first_status = LPC_STATUS_SANITIZE_BUSY;
+    idle_irq = LPC_IRQ_SANITIZE_DONE;
   } else {
     first_status = LPC_STATUS_READY;
     first_mailbox = LPC_MB_STATUS_READY;
@@ -84,9 +91,11 @@ int main(void) {
   put_same("LPC_BUILD_TABLE", "", LPC_BUILD_TABLE, LPC_BUILD_TABLE_RESET, NO_MASK);
   put_same("LPC_BUILD_FEATURES", "", LPC_BUILD_FEATURES, LPC_BUILD_FEATURES_RESET, NO_MASK);
   put_same("LPC_BUILD_SF", "", LPC_BUILD_SF, LPC_BUILD_SF_RESET, NO_MASK);
-  put_same("LPC_SCRATCH", "", LPC_SCRATCH, LPC_SCRATCH_RESET, NO_MASK);
-  put("LPC_STATUS", "", LPC_STATUS, LPC_STATUS_RESET, LPC_STATUS_RESET | first_status, NO_MASK);
-  put_same("LPC_IRQ_STATUS", "", LPC_IRQ_STATUS, LPC_IRQ_STATUS_RESET, NO_MASK);
+  put_same("LPC_SCRATCH", "", LPC_SCRATCH, LPC_SCRATCH_RESET, WHOLE_WORD);
+  put("LPC_STATUS", "", LPC_STATUS, LPC_STATUS_RESET, LPC_STATUS_RESET | first_status,
+      LPC_STATUS_RESET | LPC_STATUS_READY, NO_MASK);
+  put("LPC_IRQ_STATUS", "", LPC_IRQ_STATUS, LPC_IRQ_STATUS_RESET, LPC_IRQ_STATUS_RESET,
+      LPC_IRQ_STATUS_RESET | idle_irq, NO_MASK);
   put_same("LPC_IRQ_ENABLE", "", LPC_IRQ_ENABLE, LPC_IRQ_ENABLE_RESET, LPC_IRQ_ENABLE_MASK);
 
   /* QoS registers of every host */
@@ -122,13 +131,13 @@ int main(void) {
 
   /* Mailbox */
   put_same("LPC_MB_COMMAND", "", LPC_MB_COMMAND, LPC_MB_COMMAND_RESET, LPC_MB_COMMAND_MASK);
-  put_same("LPC_MB_ARG0", "", LPC_MB_ARG0, LPC_MB_ARG0_RESET, NO_MASK);
-  put_same("LPC_MB_ARG1", "", LPC_MB_ARG1, LPC_MB_ARG1_RESET, NO_MASK);
+  put_same("LPC_MB_ARG0", "", LPC_MB_ARG0, LPC_MB_ARG0_RESET, WHOLE_WORD);
+  put_same("LPC_MB_ARG1", "", LPC_MB_ARG1, LPC_MB_ARG1_RESET, WHOLE_WORD);
   put_same("LPC_MB_ARG2", "", LPC_MB_ARG2, LPC_MB_ARG2_RESET, LPC_MB_ARG2_HOSTS_MASK);
   put_same("LPC_MB_ARG3", "", LPC_MB_ARG3, LPC_MB_ARG3_RESET, LPC_MB_ARG3_SHARED);
   put_same("LPC_MB_DOORBELL", "", LPC_MB_DOORBELL, LPC_MB_DOORBELL_RESET, NO_MASK);
   put("LPC_MB_STATUS", "", LPC_MB_STATUS, LPC_MB_STATUS_RESET,
-      LPC_MB_STATUS_RESET | first_mailbox, NO_MASK);
+      LPC_MB_STATUS_RESET | first_mailbox, LPC_MB_STATUS_RESET | LPC_MB_STATUS_READY, NO_MASK);
   put_same("LPC_MB_RESULT", "", LPC_MB_RESULT, LPC_MB_RESULT_RESET, NO_MASK);
 
   /* Error records and corrected counts */
@@ -145,7 +154,8 @@ int main(void) {
 
   /* RAS window */
   if (LPC_PARAM_FEATURE_SCRUB) {
-    put_same("LPC_SCRUB_CONTROL", "", LPC_SCRUB_CONTROL, LPC_SCRUB_CONTROL_RESET, NO_MASK);
+    put_same("LPC_SCRUB_CONTROL", "", LPC_SCRUB_CONTROL, LPC_SCRUB_CONTROL_RESET,
+             LPC_SCRUB_CONTROL_ENABLE);
     put_same("LPC_SCRUB_INTERVAL", "", LPC_SCRUB_INTERVAL, LPC_SCRUB_INTERVAL_RESET,
              LPC_SCRUB_INTERVAL_MASK);
     put_same("LPC_SCRUB_STATUS", "", LPC_SCRUB_STATUS, LPC_SCRUB_STATUS_RESET, NO_MASK);
@@ -173,15 +183,15 @@ int main(void) {
       unsigned base = LPC_DEC(h, d);
       sprintf(index, "(%u,%u)", h, d);
       put_same("LPC_DEC_HPA_BASE_LO", index, base + LPC_DEC_HPA_BASE_LO,
-               LPC_DEC_HPA_BASE_LO_RESET, NO_MASK);
+               LPC_DEC_HPA_BASE_LO_RESET, WHOLE_WORD);
       put_same("LPC_DEC_HPA_BASE_HI", index, base + LPC_DEC_HPA_BASE_HI,
                LPC_DEC_HPA_BASE_HI_RESET, LPC_DEC_HPA_HI_MASK);
       put_same("LPC_DEC_HPA_SIZE_LO", index, base + LPC_DEC_HPA_SIZE_LO,
-               LPC_DEC_HPA_SIZE_LO_RESET, NO_MASK);
+               LPC_DEC_HPA_SIZE_LO_RESET, WHOLE_WORD);
       put_same("LPC_DEC_HPA_SIZE_HI", index, base + LPC_DEC_HPA_SIZE_HI,
                LPC_DEC_HPA_SIZE_HI_RESET, LPC_DEC_HPA_HI_MASK);
       put_same("LPC_DEC_DPA_BASE_LO", index, base + LPC_DEC_DPA_BASE_LO,
-               LPC_DEC_DPA_BASE_LO_RESET, NO_MASK);
+               LPC_DEC_DPA_BASE_LO_RESET, WHOLE_WORD);
       put_same("LPC_DEC_DPA_BASE_HI", index, base + LPC_DEC_DPA_BASE_HI,
                LPC_DEC_DPA_BASE_HI_RESET, LPC_DEC_DPA_HI_MASK);
       put_same("LPC_DEC_WAYS", index, base + LPC_DEC_WAYS, LPC_DEC_WAYS_RESET,

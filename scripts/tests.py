@@ -56,8 +56,11 @@ PROCEDURE_FILE = re.compile(r"_tb_top__[0-9]+$")
 VERILATOR_GROUP = re.compile(r"_vm_classes_")
 CLASS_LIST = r"^VM_CLASSES_{} \+= \\\n((?:[ \t]+\S+ \\\n)*)"
 
-# The C register header is checked against the map that the config testbench reads
+# The C register header is checked against the map that the config testbench
+# reads, and against each top-level build by the test that reads its listing
 HEADER_UNIT, HEADER_TEST = "config", "lpc_regs_h"
+HEADER_TOP_TEST = "regs_header"
+SV_NUMBER = re.compile(r"^(?:[0-9]*'([bdh]))?([0-9a-fA-F_]+)$")
 PASS_LINE = re.compile(r"^\s*(\S+\s+)?TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"TEST FAILED|^%(Error|Fatal)")
 SEED = re.compile(r"^[1-9][0-9]*$")
@@ -157,6 +160,11 @@ def make_plan(root, build):
                                "dir": str(build / "top" / config / "run" / test / seed),
                                "args": [f"+TEST={test}", f"+SEED={seed}",
                                         f"+verilator+seed+{seed}"] + SIM_ARGS + plusargs}
+                if test == HEADER_TOP_TEST and defaults is not None:
+                    tests[name]["wrapper"] = [
+                        sys.executable, str(ROOT / "scripts/regs_header.py"), "--root",
+                        str(root)] + [f"--top={parameter}={value}" for parameter, value in
+                                      build_parameters(defaults, configs[config], name, errors)]
     return {"root": str(root), "cache": str(build / "ccache"), "builds": builds,
             "tests": tests, "errors": errors}
 
@@ -174,6 +182,21 @@ def read_header(root, source, module, errors):
     parameters = dict(match.groups() for match in map(PARAMETER.match, lines[start:end]) if match)
     return {"module": module, "source": source, "header": "\n".join(lines[start:end + 1]),
             "parameters": parameters}
+
+
+def build_parameters(defaults, args, name, errors):
+    """Return (name, value) of every tb_top parameter of a build, with its overrides."""
+    values = dict(defaults["parameters"], **dict(
+        arg[2:].split("=", 1) for arg in args if arg.startswith("-G")))
+    numbers = []
+    for parameter, text in values.items():
+        match = SV_NUMBER.match(text.strip())
+        if match is None:
+            errors.append((name, f"parameter {parameter} = {text} is not a number"))
+            continue
+        base = {"b": 2, "h": 16}.get(match.group(1), 10)
+        numbers.append((parameter, int(match.group(2).replace("_", ""), base)))
+    return numbers
 
 
 def libraries(headers, defaults, args):

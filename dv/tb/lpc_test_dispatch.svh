@@ -64,6 +64,7 @@
   `include "test_birsp_flood.svh"
   `include "test_qos_bg_reserve.svh"
   `include "test_qos_scrub_rbuf_full.svh"
+  `include "test_regs_header.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -162,6 +163,7 @@
   `LPC_TEST(birsp_flood)
   `LPC_TEST(qos_bg_reserve)
   `LPC_TEST(qos_scrub_rbuf_full)
+  `LPC_TEST(regs_header)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

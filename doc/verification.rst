@@ -53,6 +53,16 @@ assumes the parameters of the default build unless you define its
 ``LPC_PARAM_`` macros, and the check compiles it once without them to confirm
 that, but no RTL build at those parameters is read.
 
+The top-level test ``regs_header`` checks the header against the ``default``,
+``minimal``, ``range_min`` and ``h2m16`` builds of tb_top, from a list that
+scripts/regs_header.py compiles from the header at the build's parameters and
+passes with ``+REG_LIST``. Once the zeroing after reset has finished, the test
+reads every address below 0x2000 and every 256th word above it, expects each
+listed register at its listed value and PSLVERR everywhere else, then writes
+every register by its access type in the interface specification and reads it
+back, restoring each value it changed. Write-only registers, ``SCRUB_CONTROL``
+and decoder ``CONTROL`` are written only with zero, which starts nothing.
+
 Top-level builds
 ----------------
 

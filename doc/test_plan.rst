@@ -247,6 +247,9 @@ cfg_regs          reset value of every register of the map, every decoder
                   zero, write-one-to-clear of IRQ_STATUS and the irq line,
                   byte strobes, PSLVERR and zero data at every hole of the
                   map, and reset of written registers
+regs_header       every register of sw/include/lpc_regs.h at its offset and
+                  idle value, and its access type, on the default, minimal,
+                  range_min and h2m16 builds
 cfg_decoder       each commit check (alignment of base, size and DPA base, a
                   size that is zero, not a multiple of ways times the extent
                   size or past the end of the port, way and granularity codes,

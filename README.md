@@ -260,9 +260,12 @@ feature not yet built, or a weakness found by a test, a model or a review.
 16. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
     credits with requests to that extent still delays its zeroing.
-17. The register header check reads the register file of the `tb_config`
-    builds, not the default build, and compares read-back only for registers
-    whose writable bits the header gives (verification chapter, section Tests).
+17. The register header is compared with the RTL on the `default`, `minimal`,
+    `range_min` and `h2m16` builds, all with 16 KB extents, and not at the
+    256 MB extents of its default parameters, whose zeroing after reset takes
+    millions of cycles. The top-level check writes only zero to decoder
+    `CONTROL`, `SCRUB_CONTROL` and the write-only registers, because a one
+    starts a command (verification chapter, section Tests).
 18. The interface specification (section Regulator) gives the 3% figure at
     every `RATE` from 0x00DB, once the host has spent its starting bucket.
     `qos_regulation` runs rates of 5%, 20%, 50% and 90% of a line per cycle,

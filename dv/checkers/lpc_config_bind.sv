@@ -84,20 +84,20 @@ bind lpc_ras lpc_ras_chk #(
   .NUM_MEDIA    (NUM_MEDIA),
   .FIFO_DEPTH   (FIFO_DEPTH)
 ) u_lpc_ras_chk (
-  .clk                (clk),
-  .rst_n              (rst_n),
-  .prod_ras_err_valid (prod_ras_err_valid),
-  .home_ras_drop      (home_ras_drop),
-  .slot_valid_q       (slot_valid_q),
-  .slot_drop          (slot_drop),
-  .drain_valid_q      (drain_valid_q),
-  .drain_write        (drain_write),
-  .drain_drop         (drain_drop),
-  .rd_issue           (rd_issue),
-  .regs_ras_pop       (regs_ras_pop),
-  .ras_regs_head_valid(ras_regs_head_valid),
-  .ras_regs_level     (ras_regs_level),
-  .ras_regs_drops     (ras_regs_drops)
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .producer_ras_err_valid(producer_ras_err_valid),
+  .home_ras_drop         (home_ras_drop),
+  .slot_valid_q          (slot_valid_q),
+  .slot_drop             (slot_drop),
+  .drain_valid_q         (drain_valid_q),
+  .drain_write           (drain_write),
+  .drain_drop            (drain_drop),
+  .rd_issue              (rd_issue),
+  .regs_ras_pop          (regs_ras_pop),
+  .ras_regs_head_valid   (ras_regs_head_valid),
+  .ras_regs_level        (ras_regs_level),
+  .ras_regs_drops        (ras_regs_drops)
 );
 
 bind lpc_regs_ras lpc_regs_ras_chk #(

@@ -10,7 +10,7 @@ module lpc_ras_chk
 ) (
   input logic                     clk,
   input logic                     rst_n,
-  input logic [NUM_PRODUCERS-1:0] prod_ras_err_valid,
+  input logic [NUM_PRODUCERS-1:0] producer_ras_err_valid,
   input logic [    NUM_MEDIA-1:0] home_ras_drop,
   input logic [NUM_PRODUCERS-1:0] slot_valid_q,
   input logic [NUM_PRODUCERS-1:0] slot_drop,
@@ -38,7 +38,7 @@ module lpc_ras_chk
       home_dropped_q <= 0;
     end else begin
       home_dropped_q <= home_dropped_q + longint'($countones(home_ras_drop));
-      produced_q <= produced_q + longint'($countones(prod_ras_err_valid));
+      produced_q <= produced_q + longint'($countones(producer_ras_err_valid));
       dropped_q <= dropped_q + longint'($countones(
           slot_drop
       )) + longint'(drain_drop) + longint'($countones(

@@ -172,7 +172,7 @@ bind lpc_ras lpc_ras_cov u_lpc_ras_cov (
   .slot_drop  (slot_drop != '0),
   .fifo_drop  (drain_drop),
   .media_drop (home_ras_drop != '0),
-  .two_records($countones(prod_ras_err_valid) > 1)
+  .two_records($countones(producer_ras_err_valid) > 1)
 );
 
 bind lpc_regs lpc_regs_cov u_lpc_regs_cov (

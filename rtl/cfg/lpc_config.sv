@@ -114,8 +114,8 @@ module lpc_config
   logic          [     ApbDataW-1:0]                 ras_regs_drops;
   logic                                              ras_regs_drop;
 
-  logic          [ NumProducers-1:0]                 prod_ras_err_valid;
-  err_rec_t      [ NumProducers-1:0]                 prod_ras_err;
+  logic          [ NumProducers-1:0]                 producer_ras_err_valid;
+  err_rec_t      [ NumProducers-1:0]                 producer_ras_err;
 
   reg_req_t                                          regs_rdec_req;
   reg_rsp_t                                          rdec_regs_rsp;
@@ -310,36 +310,36 @@ module lpc_config
 
   // Error records in producer order
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_producers
-    assign prod_ras_err_valid[h]           = port_ras_err_valid[h];
-    assign prod_ras_err[h]                 = port_ras_err[h];
-    assign prod_ras_err_valid[NUM_HOSTS+h] = dec_ras_err_valid[h];
-    assign prod_ras_err[NUM_HOSTS+h]       = dec_ras_err[h];
+    assign producer_ras_err_valid[h]           = port_ras_err_valid[h];
+    assign producer_ras_err[h]                 = port_ras_err[h];
+    assign producer_ras_err_valid[NUM_HOSTS+h] = dec_ras_err_valid[h];
+    assign producer_ras_err[NUM_HOSTS+h]       = dec_ras_err[h];
   end
 
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home_producers
-    assign prod_ras_err_valid[2*NUM_HOSTS+m]             = home_ras_err_valid[m][0];
-    assign prod_ras_err[2*NUM_HOSTS+m]                   = home_ras_err[m][0];
-    assign prod_ras_err_valid[2*NUM_HOSTS+NUM_MEDIA+m]   = home_ras_err_valid[m][1];
-    assign prod_ras_err[2*NUM_HOSTS+NUM_MEDIA+m]         = home_ras_err[m][1];
-    assign prod_ras_err_valid[2*NUM_HOSTS+2*NUM_MEDIA+m] = rras_ras_err_valid[m];
-    assign prod_ras_err[2*NUM_HOSTS+2*NUM_MEDIA+m]       = rras_ras_err[m];
+    assign producer_ras_err_valid[2*NUM_HOSTS+m]             = home_ras_err_valid[m][0];
+    assign producer_ras_err[2*NUM_HOSTS+m]                   = home_ras_err[m][0];
+    assign producer_ras_err_valid[2*NUM_HOSTS+NUM_MEDIA+m]   = home_ras_err_valid[m][1];
+    assign producer_ras_err[2*NUM_HOSTS+NUM_MEDIA+m]         = home_ras_err[m][1];
+    assign producer_ras_err_valid[2*NUM_HOSTS+2*NUM_MEDIA+m] = rras_ras_err_valid[m];
+    assign producer_ras_err[2*NUM_HOSTS+2*NUM_MEDIA+m]       = rras_ras_err[m];
   end
 
   lpc_ras #(
     .NUM_PRODUCERS(NumProducers),
     .NUM_MEDIA    (NUM_MEDIA)
   ) u_ras (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .prod_ras_err_valid (prod_ras_err_valid),
-    .prod_ras_err       (prod_ras_err),
-    .home_ras_drop      (home_ras_drop),
-    .regs_ras_pop       (regs_ras_pop),
-    .ras_regs_level     (ras_regs_level),
-    .ras_regs_head_valid(ras_regs_head_valid),
-    .ras_regs_head      (ras_regs_head),
-    .ras_regs_drops     (ras_regs_drops),
-    .ras_regs_drop      (ras_regs_drop)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .producer_ras_err_valid(producer_ras_err_valid),
+    .producer_ras_err      (producer_ras_err),
+    .home_ras_drop         (home_ras_drop),
+    .regs_ras_pop          (regs_ras_pop),
+    .ras_regs_level        (ras_regs_level),
+    .ras_regs_head_valid   (ras_regs_head_valid),
+    .ras_regs_head         (ras_regs_head),
+    .ras_regs_drops        (ras_regs_drops),
+    .ras_regs_drop         (ras_regs_drop)
   );
 
   if (FEATURE_DC) begin : g_dc

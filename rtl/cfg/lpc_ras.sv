@@ -14,8 +14,8 @@ module lpc_ras
   input logic rst_n,
 
   // Producer records
-  input logic     [NUM_PRODUCERS-1:0] prod_ras_err_valid,
-  input err_rec_t [NUM_PRODUCERS-1:0] prod_ras_err,
+  input logic     [NUM_PRODUCERS-1:0] producer_ras_err_valid,
+  input err_rec_t [NUM_PRODUCERS-1:0] producer_ras_err,
 
   // Records lost at the homes
   input logic [NUM_MEDIA-1:0] home_ras_drop,
@@ -79,20 +79,20 @@ module lpc_ras
 
   // Fill producer registers
   // A record that meets a full register is dropped.
-  assign slot_drop = prod_ras_err_valid & slot_valid_q & ~arb_grant;
+  assign slot_drop = producer_ras_err_valid & slot_valid_q & ~arb_grant;
 
   for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_slot
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_valid_q[p] <= 1'b0;
-      end else if (prod_ras_err_valid[p] || arb_grant[p]) begin
-        slot_valid_q[p] <= prod_ras_err_valid[p] || (slot_valid_q[p] && !arb_grant[p]);
+      end else if (producer_ras_err_valid[p] || arb_grant[p]) begin
+        slot_valid_q[p] <= producer_ras_err_valid[p] || (slot_valid_q[p] && !arb_grant[p]);
       end
     end
 
     always_ff @(posedge clk) begin
-      if (prod_ras_err_valid[p] && (!slot_valid_q[p] || arb_grant[p])) begin
-        slot_rec_q[p] <= prod_ras_err[p];
+      if (producer_ras_err_valid[p] && (!slot_valid_q[p] || arb_grant[p])) begin
+        slot_rec_q[p] <= producer_ras_err[p];
       end
     end
   end

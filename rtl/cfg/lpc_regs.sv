@@ -137,6 +137,34 @@ module lpc_regs
   localparam logic [RegWordW-1:0] WordErrRecord2 = RegWordW'('h04);
   localparam logic [RegWordW-1:0] WordErrDrops = RegWordW'('h05);
 
+  // Build word fields
+  localparam int unsigned BuildSizeFieldW = 8;
+  localparam int unsigned BuildTableFieldW = 16;
+  localparam int unsigned FeatureFlagsW = 4;
+  localparam int unsigned FeatureIdLsb = 8;
+  localparam int unsigned FeatureIdW = 4;
+  localparam int unsigned FeatureGapW = FeatureIdLsb - FeatureFlagsW;
+  localparam int unsigned FeatureTopW = ApbDataW - FeatureIdLsb - FeatureIdW;
+
+  // Status word fields
+  localparam int unsigned StatusFlagsW = 2;
+  localparam int unsigned StatusTopW = ApbDataW - StatusFlagsW;
+
+  // Mailbox status and result fields
+  localparam int unsigned MbStatusFlagsW = 2;
+  localparam int unsigned MbStatusRcLsb = 8;
+  localparam int unsigned MbStatusGapW = MbStatusRcLsb - MbStatusFlagsW;
+  localparam int unsigned MbStatusTopW = ApbDataW - MbStatusRcLsb - MbCodeW;
+  localparam int unsigned MbResultHostsLsb = 8;
+  localparam int unsigned MbResultGapW = MbResultHostsLsb - $bits(extent_state_e);
+  localparam int unsigned MbResultTopW = ApbDataW - MbResultHostsLsb - MaxHosts - 1;
+
+  // Error record word fields
+  localparam int unsigned ErrRecordTagLsb = 12;
+  localparam int unsigned ErrRecordPortLsb = ErrRecordTagLsb + TagW;
+  localparam int unsigned ErrRecordTagGapW = ErrRecordTagLsb - ErrSourceW - ErrTypeW - HostW;
+  localparam int unsigned ErrRecordTopW = ApbDataW - 1 - ErrRecordPortLsb - MediaW;
+
   region_e                                   region;
   logic                                      own_hit;
   logic                                      own_error;
@@ -292,25 +320,43 @@ module lpc_regs
           WordId: own_rdata = IdValue;
           WordVersion: own_rdata = VersionValue;
           WordBuildSize:
-          own_rdata = {8'(EXTENT_SHIFT), 8'(NUM_DECODERS), 8'(NUM_MEDIA), 8'(NUM_HOSTS)};
-          WordBuildTable: own_rdata = {16'(TRACKER_ENTRIES), 16'(MEDIA_EXTENTS)};
+          own_rdata = {
+            BuildSizeFieldW'(EXTENT_SHIFT),
+            BuildSizeFieldW'(NUM_DECODERS),
+            BuildSizeFieldW'(NUM_MEDIA),
+            BuildSizeFieldW'(NUM_HOSTS)
+          };
+          WordBuildTable:
+          own_rdata = {BuildTableFieldW'(TRACKER_ENTRIES), BuildTableFieldW'(MEDIA_EXTENTS)};
           WordBuildFeat:
           own_rdata = {
-            20'd0, 4'(MEDIA_ID_WIDTH), 4'd0, FEATURE_QOS_REG, FEATURE_SCRUB, FEATURE_DC, FEATURE_SF
+            FeatureTopW'(0),
+            FeatureIdW'(MEDIA_ID_WIDTH),
+            FeatureGapW'(0),
+            FEATURE_QOS_REG,
+            FEATURE_SCRUB,
+            FEATURE_DC,
+            FEATURE_SF
           };
-          WordBuildSf: own_rdata = 32'(SF_ENTRIES);
+          WordBuildSf: own_rdata = ApbDataW'(SF_ENTRIES);
           WordScratch: own_rdata = scratch_q;
-          WordStatus: own_rdata = {30'd0, san_regs_busy, cap_regs_ready};
-          WordIrqStatus: own_rdata = 32'(irq_status_q);
-          WordIrqEnable: own_rdata = 32'(irq_enable_q);
+          WordStatus: own_rdata = {StatusTopW'(0), san_regs_busy, cap_regs_ready};
+          WordIrqStatus: own_rdata = ApbDataW'(irq_status_q);
+          WordIrqEnable: own_rdata = ApbDataW'(irq_enable_q);
           default: own_rdata = '0;
         endcase
       end
       RGN_MAILBOX: begin
         case (word)
-          WordMbCommand: own_rdata = 32'(mb_command_q);
-          WordMbStatus:  own_rdata = {16'd0, mb_regs_rc, 6'd0, cap_regs_ready, mb_regs_busy};
-          WordMbResult:  own_rdata = {15'd0, mb_regs_shared, mb_regs_hosts, 6'd0, mb_regs_state};
+          WordMbCommand: own_rdata = ApbDataW'(mb_command_q);
+          WordMbStatus:
+          own_rdata = {
+            MbStatusTopW'(0), mb_regs_rc, MbStatusGapW'(0), cap_regs_ready, mb_regs_busy
+          };
+          WordMbResult:
+          own_rdata = {
+            MbResultTopW'(0), mb_regs_shared, mb_regs_hosts, MbResultGapW'(0), mb_regs_state
+          };
           default: begin
             if (word >= WordMbArg0 && word <= WordMbArg3) begin
               own_rdata = mb_args_q[word[MbArgIndexW-1:0]-MbArgIndexW'(1)];
@@ -320,14 +366,14 @@ module lpc_regs
       end
       RGN_ERROR: begin
         case (word)
-          WordErrLevel: own_rdata = 32'(ras_regs_level);
+          WordErrLevel: own_rdata = ApbDataW'(ras_regs_level);
           WordErrRecord0:
           own_rdata = {
             ras_regs_head_valid,
-            3'd0,
+            ErrRecordTopW'(0),
             ras_regs_head.port,
             ras_regs_head.tag,
-            1'b0,
+            ErrRecordTagGapW'(0),
             ras_regs_head.host,
             ras_regs_head.kind,
             ras_regs_head.source
@@ -341,7 +387,7 @@ module lpc_regs
       RGN_CORRECTED: begin
         for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
           if (word[CorrectedIndexW-1:0] == CorrectedIndexW'(m)) begin
-            own_rdata = 32'(rras_regs_corrected[m]);
+            own_rdata = ApbDataW'(rras_regs_corrected[m]);
           end
         end
       end

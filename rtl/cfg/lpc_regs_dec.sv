@@ -56,6 +56,16 @@ module lpc_regs_dec
   localparam logic [DecWordW-1:0] DecControl = DecWordW'('hA);
   localparam logic [DecWordW-1:0] DecStatus = DecWordW'('hB);
 
+  // Control and status fields
+  localparam int unsigned DecCommitBit = 0;
+  localparam int unsigned DecLockBit = 1;
+  localparam int unsigned DecControlW = 2;
+  localparam int unsigned DecControlTopW = ApbDataW - DecControlW;
+  localparam int unsigned DecStatusFlagsW = 3;
+  localparam int unsigned DecStatusCodeLsb = 8;
+  localparam int unsigned DecStatusGapW = DecStatusCodeLsb - DecStatusFlagsW;
+  localparam int unsigned DecStatusTopW = ApbDataW - DecStatusCodeLsb - $bits(dec_status_e);
+
   typedef struct packed {
     logic [HpaW-1:0]                hpa_base;
     logic [HpaW-1:0]                hpa_size;
@@ -92,13 +102,14 @@ module lpc_regs_dec
       DecHpaSizeHi: return ApbDataW'(fields.hpa_size[HpaW-1:ApbDataW]);
       DecDpaBaseLo: return fields.dpa_base[ApbDataW-1:0];
       DecDpaBaseHi: return ApbDataW'(fields.dpa_base[MaxLocalAddrW-1:ApbDataW]);
-      DecWays:      return ApbDataW'(fields.ways);
-      DecGran:      return ApbDataW'(fields.gran);
+      DecWays: return ApbDataW'(fields.ways);
+      DecGran: return ApbDataW'(fields.gran);
       DecTargetsLo: return targets[ApbDataW-1:0];
       DecTargetsHi: return targets[2*ApbDataW-1:ApbDataW];
-      DecControl:   return {30'd0, st.locked, st.committed};
-      DecStatus:    return {20'd0, st.status, 5'd0, st.busy, st.locked, st.committed};
-      default:      return '0;
+      DecControl: return {DecControlTopW'(0), st.locked, st.committed};
+      DecStatus:
+      return {DecStatusTopW'(0), st.status, DecStatusGapW'(0), st.busy, st.locked, st.committed};
+      default: return '0;
     endcase
   endfunction
 
@@ -180,8 +191,8 @@ module lpc_regs_dec
 
     assign control_fire = control_write && !control_reject && host_sel == HostW'(h) &&
                           regs_rdec_req.strb[0];
-    assign commit_bit = regs_rdec_req.wdata[0];
-    assign lock_bit = regs_rdec_req.wdata[1];
+    assign commit_bit = regs_rdec_req.wdata[DecCommitBit];
+    assign lock_bit = regs_rdec_req.wdata[DecLockBit];
 
     always_comb begin
       target_committed = 1'b0;

@@ -18,8 +18,18 @@ module lpc_ram_1r1w #(
   // Tile large arrays from macros
   localparam int unsigned FlopBits = 4096;
   localparam bit UseMacros = (WIDTH * DEPTH) > FlopBits;
-  localparam int unsigned MacroDepth = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
-  localparam int unsigned MacroWidth = (MacroDepth == 32) ? 46 : 64;
+
+  // Register file macro shapes
+  localparam int unsigned ShallowDepth = 32;
+  localparam int unsigned ShallowWidth = 46;
+  localparam int unsigned MediumDepth = 64;
+  localparam int unsigned DeepDepth = 128;
+  localparam int unsigned WideWidth = 64;
+
+  // Pick the macro
+  localparam int unsigned MacroDepth = (DEPTH <= ShallowDepth) ? ShallowDepth :
+      ((DEPTH <= MediumDepth) ? MediumDepth : DeepDepth);
+  localparam int unsigned MacroWidth = (MacroDepth == ShallowDepth) ? ShallowWidth : WideWidth;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
@@ -92,7 +102,7 @@ module lpc_ram_1r1w #(
       assign row_rd_en = rd_en && (rd_row == RowW'(row));
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
-        if (MacroDepth == 32) begin : g_32x46
+        if (MacroDepth == ShallowDepth) begin : g_32x46
           fakeregfile_32x46 u_macro (
             .rclk     (clk),
             .wclk     (clk),
@@ -104,7 +114,7 @@ module lpc_ram_1r1w #(
             .wdata_in (wr_data_tile[column*MacroWidth+:MacroWidth]),
             .wmask_in ('1)
           );
-        end else if (MacroDepth == 64) begin : g_64x64
+        end else if (MacroDepth == MediumDepth) begin : g_64x64
           fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .wclk     (clk),

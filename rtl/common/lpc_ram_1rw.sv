@@ -17,8 +17,17 @@ module lpc_ram_1rw #(
   // Tile large arrays from macros
   localparam int unsigned FlopBits = 4096;
   localparam bit UseMacros = (WIDTH * DEPTH) > FlopBits;
-  localparam int unsigned MacroDepth = (DEPTH >= 1024) ? 2048 : 256;
-  localparam int unsigned MacroWidth = (MacroDepth == 2048) ? 39 : 32;
+
+  // SRAM macro shapes
+  localparam int unsigned DeepDepth = 2048;
+  localparam int unsigned DeepWidth = 39;
+  localparam int unsigned ShallowDepth = 256;
+  localparam int unsigned ShallowWidth = 32;
+  localparam int unsigned DeepFromDepth = 1024;
+
+  // Pick the macro
+  localparam int unsigned MacroDepth = (DEPTH >= DeepFromDepth) ? DeepDepth : ShallowDepth;
+  localparam int unsigned MacroWidth = (MacroDepth == DeepDepth) ? DeepWidth : ShallowWidth;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
@@ -72,7 +81,7 @@ module lpc_ram_1rw #(
       assign row_en = en && (row_sel == RowW'(row));
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
-        if (MacroDepth == 2048) begin : g_2048x39
+        if (MacroDepth == DeepDepth) begin : g_2048x39
           fakeram7_2048x39 u_macro (
             .clk    (clk),
             .rd_out (row_rd_data[row][column*MacroWidth+:MacroWidth]),

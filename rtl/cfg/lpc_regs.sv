@@ -473,8 +473,9 @@ module lpc_regs
         mb_command_q <= apb_wdata_q[MbCodeW-1:0];
       end
       if (region == RGN_MAILBOX && word >= WordMbArg0 && word <= WordMbArg3) begin
-        mb_args_q[word[1:0]-2'd1] <= lane_merge(mb_args_q[word[1:0]-2'd1], apb_wdata_q,
-                                                apb_strb_q) & MbArgMask[word[1:0]-2'd1];
+        mb_args_q[word[MbArgIndexW-1:0]-MbArgIndexW'(1)] <=
+          lane_merge(mb_args_q[word[MbArgIndexW-1:0]-MbArgIndexW'(1)], apb_wdata_q, apb_strb_q) &
+          MbArgMask[word[MbArgIndexW-1:0]-MbArgIndexW'(1)];
       end
     end
   end

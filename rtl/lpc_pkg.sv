@@ -439,6 +439,12 @@ package lpc_pkg;
     return (share < 1) ? 1 : share;
   endfunction
 
+  // Response load levels
+  localparam logic [LoadW-1:0] LoadLight = LoadW'(0);
+  localparam logic [LoadW-1:0] LoadModerate = LoadW'(1);
+  localparam logic [LoadW-1:0] LoadHigh = LoadW'(2);
+  localparam logic [LoadW-1:0] LoadHeavy = LoadW'(3);
+
   // Home load-level thresholds, occupancy in 1/256 of capacity for levels 1 to 3
   localparam int unsigned LoadLevels = 3;
   localparam int unsigned LevelThresholdW = 8;

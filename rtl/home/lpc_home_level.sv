@@ -82,13 +82,13 @@ module lpc_home_level
     if (!rst_n) begin
       level_q <= '0;
     end else if (reached[2]) begin
-      level_q <= 2'd3;
+      level_q <= LoadHeavy;
     end else if (reached[1]) begin
-      level_q <= 2'd2;
+      level_q <= LoadHigh;
     end else if (reached[0]) begin
-      level_q <= 2'd1;
+      level_q <= LoadModerate;
     end else begin
-      level_q <= 2'd0;
+      level_q <= LoadLight;
     end
   end
 

@@ -74,13 +74,13 @@ module lpc_tracker_count
     end else begin
       free_count_q <= free_count_d;
       if (busy_count >= CountW'(Level3)) begin
-        load_q <= 2'd3;
+        load_q <= LoadHeavy;
       end else if (busy_count >= CountW'(Level2)) begin
-        load_q <= 2'd2;
+        load_q <= LoadHigh;
       end else if (busy_count >= CountW'(Level1)) begin
-        load_q <= 2'd1;
+        load_q <= LoadModerate;
       end else begin
-        load_q <= 2'd0;
+        load_q <= LoadLight;
       end
     end
   end

@@ -359,7 +359,7 @@ module lpc_host_port
   assign port_xbar_ndr_pop = ndr_send ? ndr_grant[NUM_MEDIA-1:0] : '0;
 
   always_comb begin
-    ndr_pick = '{host: host_id, tag: local_ndr_tag, poison: 1'b1, load: '0};
+    ndr_pick = '{host: host_id, tag: local_ndr_tag, poison: 1'b1, load: LoadLight};
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
       if (ndr_grant[m]) begin
         ndr_pick = xbar_port_ndr[m];
@@ -418,7 +418,7 @@ module lpc_host_port
   assign port_xbar_drs_pop = drs_send ? drs_grant[NUM_MEDIA-1:0] : '0;
 
   always_comb begin
-    drs_pick = '{host: host_id, tag: local_drs_tag, poison: 1'b1, load: '0, data: '0};
+    drs_pick = '{host: host_id, tag: local_drs_tag, poison: 1'b1, load: LoadLight, data: '0};
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
       if (drs_grant[m]) begin
         drs_pick = xbar_port_drs[m];

@@ -103,15 +103,15 @@ module lpc_qos_regulator
     if (!rst_n) begin
       level_q <= '0;
     end else if (!enable_q) begin
-      level_q <= '0;
+      level_q <= LoadLight;
     end else if (32'(port_reg_owed) * 4 >= 3 * REQ_CREDITS) begin
-      level_q <= 2'd3;
+      level_q <= LoadHeavy;
     end else if (32'(port_reg_owed) * 2 >= REQ_CREDITS) begin
-      level_q <= 2'd2;
+      level_q <= LoadHigh;
     end else if (32'(port_reg_owed) * 4 >= REQ_CREDITS) begin
-      level_q <= 2'd1;
+      level_q <= LoadModerate;
     end else begin
-      level_q <= 2'd0;
+      level_q <= LoadLight;
     end
   end
 

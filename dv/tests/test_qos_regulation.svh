@@ -22,21 +22,36 @@
                                             int length, real rate, real tolerance);
     longint unsigned low = '1;
     longint unsigned high = 0;
+    int              low_start = first;
+    int              high_start = first;
     real             target = rate * real'(length);
     real             low_rate;
     real             high_rate;
     real             worst;
+    if (last < first) begin
+      tb_fail($sformatf("%s: no window of %0d cycles to check", name, length));
+      return;
+    end
     for (int start = first; start <= last; start++) begin
       longint unsigned count = qos_reqs(h, start, length);
-      if (count < low) low = count;
-      if (count > high) high = count;
+      if (count < low) begin
+        low = count;
+        low_start = start;
+      end
+      if (count > high) begin
+        high = count;
+        high_start = start;
+      end
     end
     low_rate = real'(low) / real'(length);
     high_rate = real'(high) / real'(length);
     worst = (rate - low_rate > high_rate - rate) ? rate - low_rate : high_rate - rate;
     measure(name,
-            $sformatf("worst=%0.2f%% (rate %0.4f to %0.4f over %0d windows, programmed %0.4f)",
-                      100.0 * worst / rate, low_rate, high_rate, last - first + 1, rate),
+            $sformatf({"worst=%0.2f%% (rate %0.4f to %0.4f over %0d windows, programmed %0.4f, ",
+                       "%0d to %0d lines against %0.2f, worst window from record cycle %0d)"},
+                      100.0 * worst / rate, low_rate, high_rate, last - first + 1, rate, low,
+                      high, target,
+                      (rate - low_rate > high_rate - rate) ? low_start : high_start),
             $sformatf("<=%0.0f%%", tolerance * 100.0), worst <= tolerance * rate);
     if (low_rate < 0.0 || target < 0.0) tb_fail("negative rate");
   endfunction

@@ -32,6 +32,7 @@
   `include "test_qos_forward_copy.svh"
   `include "test_qos_weights.svh"
   `include "test_qos_regulation.svh"
+  `include "test_qos_regulation_low.svh"
   `include "test_qos_level.svh"
   `include "test_qos_edges.svh"
   `include "test_qos_reset.svh"
@@ -110,6 +111,7 @@
   `LPC_TEST(qos_forward_copy)
   `LPC_TEST(qos_weights)
   `LPC_TEST(qos_regulation)
+  `LPC_TEST(qos_regulation_low)
   `LPC_TEST(qos_level)
   `LPC_TEST(qos_edges)
   `LPC_TEST(qos_reset)

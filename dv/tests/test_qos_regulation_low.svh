@@ -15,6 +15,7 @@
     int unsigned host_burst[MaxHosts];
     int          window = 10000;
     int          record_cycles = 34000;
+    bit          burst_first = $test$plusargs("BURST_BEFORE_ENABLE");
 
     if (!FEATURE_QOS_REG) begin
       tb_fail("the regulation test needs a build with regulators");
@@ -33,9 +34,13 @@
     end
 
     // Enable every regulator while the hosts are idle, so every request of the record
-    // comes after the write that set ENABLE
+    // comes after the write that set ENABLE. With +BURST_BEFORE_ENABLE the burst is
+    // written first with ENABLE still 0.
     hosts_wait_idle();
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+      if (burst_first) begin
+        cfg_write(RegRegControl + 16'(4 * h), {16'h0, 8'(host_burst[h]), 8'h0});
+      end
       qos_regulate(h, host_rate[h], host_burst[h]);
       $display("[%0d] host %0d: rate 0x%04h, burst %0d", cycle, h, host_rate[h], host_burst[h]);
     end
@@ -58,14 +63,33 @@
     stream_stop = 1'b1;
     wait fork;
 
+    // Check the credits of the whole record against a bucket that was full at the start
+    for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+      longint unsigned credits = qr_credit_sum[h][record_cycles-1];
+      real             expected = real'((host_burst[h] == 0) ? 1 : host_burst[h]) +
+                                  real'(record_cycles) * real'(host_rate[h]) / 65536.0;
+      $display("[%0d] host %0d: %0d credits, %0d requests, %0d of them in the first 1000 cycles",
+               cycle, h, credits, qr_req_sum[h][record_cycles-1], qos_reqs(h, 0, 1000));
+      $display("[%0d] host %0d: %0.1f credits expected in %0d cycles", cycle, h, expected,
+               record_cycles);
+      tb_check(real'(credits) + 2.0 >= expected && real'(credits) <= expected + 1.0,
+               $sformatf("host %0d: %0d credits in %0d cycles, expected %0.1f", h, credits,
+                         record_cycles, expected));
+    end
+
     // Check every window that starts after the credits held and the full bucket are spent
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       longint unsigned spent = REQ_CREDITS + ((host_burst[h] == 0) ? 1 : host_burst[h]);
       int              first = qos_after_request(h, spent);
       int              last = record_cycles - window;
+      if (first < 0) begin
+        tb_fail($sformatf("host %0d: %0d requests in the record, not the %0d that spend the bucket",
+                          h, qr_req_sum[h][record_cycles-1], spent));
+        continue;
+      end
       $display("[%0d] host %0d: request %0d sent by record cycle %0d, windows from %0d to %0d",
                cycle, h, spent, first - 1, first, last);
-      if (first < 0 || last - first < 2 * window) begin
+      if (last - first < 2 * window) begin
         tb_fail($sformatf("host %0d: the record holds fewer than three windows after request %0d",
                           h, spent));
         continue;

@@ -318,6 +318,18 @@ qos_regulation       Each host is regulated to 5%, 20%, 50% or 90% of a line per
                      every 10,000-cycle window that starts in a 22,000-cycle
                      record, one window per cycle, must be within 3% of the
                      programmed rate.
+qos_regulation_low   Each host is regulated to 0x00DB, 0x0100, 0x0290 or 0x0800
+                     (0.33% to 3.1% of a line per cycle) with a burst of 255, 0, 8
+                     or 32, enabled while it is idle by one ``REG_CONTROL`` write,
+                     or with ``+BURST_BEFORE_ENABLE`` by a write of the burst and
+                     then one of ``ENABLE``. The host then always has a request
+                     waiting. Its credits over the 34,000-cycle record must be
+                     those of a bucket full at the enable plus the rate, at most
+                     two lines fewer or one more. Every 10,000-cycle window that
+                     starts after the host has sent ``REQ_CREDITS`` + max(BURST,
+                     1) requests, one window per cycle and at least three end to
+                     end, must be within 3% of the programmed rate, which is one
+                     line at 0x00DB.
 qos_level            every load level 0 to 3 on NDR and DRS from the home
                      thresholds of either occupancy, from the regulator (k
                      requests at rate 0 leave k - 1 credits owed), and the larger

@@ -269,8 +269,6 @@ module lpc_config
   );
 
   // Answer the empty snoop-filter window
-  // Its constant response is one tie cell in this module, which is wiring and
-  // not logic.
   logic unused_sf_req;
   assign sf_regs_rsp   = '0;
   assign unused_sf_req = ^regs_sf_req;

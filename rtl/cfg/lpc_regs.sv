@@ -100,7 +100,7 @@ module lpc_regs
   localparam logic [RegWindowW-1:0] WindowMailbox = RegWindowW'('h02);
   localparam logic [RegWindowW-1:0] WindowError = RegWindowW'('h03);
 
-  // The upper half of the error window holds the corrected-read counts
+  // Corrected counts, upper half
   localparam int unsigned CorrectedIndexW = RegWordW - 1;
 
   // Global word offsets
@@ -208,9 +208,8 @@ module lpc_regs
   // Ignore PENABLE, protection and the byte offset
   assign unused_inputs = ^{apb_penable, apb_pprot, apb_addr_q[RegWordLsb-1:0]};
 
-  // Capture the transfer in its setup phase, or in its first access cycle when the setup
-  // phase fell in reset. The register bus then runs from flops, and the read data and
-  // PSLVERR are registered for the last access cycle, so every transfer has one wait state.
+  // Capture the transfer
+  // A setup phase that fell in reset is captured in the first access cycle instead.
   assign apb_capture   = apb_psel && (apb_state_q == APB_IDLE);
 
   // Step through execute and done
@@ -510,8 +509,6 @@ module lpc_regs
   end
 
   // Open the ports after reset
-  // Without dynamic capacity there is no table walk, so the ports start in the
-  // cycle after reset. With it, lpc_capacity reports the end of its walk.
   if (!FEATURE_DC) begin : g_init_done
     logic init_done_q;
 

@@ -292,8 +292,7 @@ module lpc_regs_qos
   assign regs_home_level.tracker     = level_tracker_q;
   assign regs_home_level.media_queue = level_queue_q;
 
-  // Only the window bits of the address and the data bits of each register are
-  // used, and the top byte is used only by the rate clamp
+  // Unused address and data bits
   logic unused_regs_qos;
   assign unused_regs_qos = ^{
     regs_qos_req.addr[ApbAddrW-1:QosWindowLsb],

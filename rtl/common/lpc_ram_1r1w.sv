@@ -71,7 +71,7 @@ module lpc_ram_1r1w #(
     logic [     WIDTH-1:0]            macro_rd_data;
     logic [     TileW-1:0]            wr_data_tile;
     logic [      Rows-1:0][TileW-1:0] row_rd_data;
-    // The last column pads the width past WIDTH, and those bits are never read
+    // Unread last-column padding
     /* verilator lint_off UNUSEDSIGNAL */
     logic [     TileW-1:0]            rd_data_tile;
     /* verilator lint_on UNUSEDSIGNAL */

@@ -154,7 +154,7 @@ module lpc_data_buf
   assign buf_disp_wread_mask = wbuf_rd_data[DataW+:MaskW];
 
   if (EntryW < TrackerIndexW) begin : g_entry_high
-    // Entry bits above the home's range are zero.
+    // Unused high entry bits
     logic unused_entry_high;
     assign unused_entry_high = (^pipe_wbuf_entry[TrackerIndexW-1:EntryW]) ^
                                (^disp_buf_wread_entry[TrackerIndexW-1:EntryW]) ^

@@ -609,7 +609,7 @@ module lpc_home
     .rquota_arb_full     (rquota_arb_full)
   );
 
-  // The tracker's own level is replaced by the level unit's
+  // Unused tracker level
   logic unused_pipe_load;
   assign unused_pipe_load = ^pipe_rsp_load;
 

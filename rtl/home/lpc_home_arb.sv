@@ -239,7 +239,7 @@ module lpc_home_arb
 
   assign arb_bi_rsp_id_p0 = xbar_home_birsp[birsp_index].id;
 
-  // The crossbar has already routed the request to this home
+  // Unused home field
   logic unused_arb;
   assign unused_arb = ^host_req.home;
 

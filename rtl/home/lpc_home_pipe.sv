@@ -571,7 +571,7 @@ module lpc_home_pipe
   assign pipe_ras_err_valid = err_valid_q;
   assign pipe_ras_err       = err_q;
 
-  // The snoop filter reports these, and P3 needs none of them
+  // Unused P3 fields
   logic unused_pipe;
   assign unused_pipe = ^{p3_op_q.source, p3_op_q.entry, p3_op_q.bg_kind, sf_pipe_result_p3.tracked};
 

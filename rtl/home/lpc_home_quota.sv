@@ -68,7 +68,7 @@ module lpc_home_quota
   assign class_alloc = host_alloc || bg_alloc;
   assign alloc_class = bg_alloc ? ClassW'(NUM_HOSTS) : ClassW'(pipe_quota_alloc_host);
 
-  // Host bits above the class index carry nothing in a build of few hosts
+  // Unused high host bits
   if (ClassW < HostW) begin : g_unused_host
     logic unused_host_bits;
     assign unused_host_bits = ^pipe_quota_alloc_host[HostW-1:ClassW];
@@ -178,7 +178,7 @@ module lpc_home_quota
     .background_full(quota_arb_bg_full)
   );
 
-  // Only the limits of the tracker are used here
+  // Unused read-buffer limits
   logic unused_quota_cfg;
   assign unused_quota_cfg = ^{regs_home_qos[NUM_HOSTS-1].rbuf_quota,
                               regs_home_qos[NUM_HOSTS-1].rbuf_reserve,

@@ -80,8 +80,8 @@ module lpc_home_rbuf_quota
     .background_full(unused_background_full)
   );
 
-  // Only the limits of the read buffer are used here. Scrub reads take no slot,
-  // so the background class stays empty and its flag is not needed.
+  // Unused tracker limits and background flag
+  // Scrub reads take no slot, so the background class stays empty.
   logic unused_rquota_cfg;
   assign unused_rquota_cfg = ^{regs_home_qos[NUM_HOSTS-1].tracker_quota,
                                regs_home_qos[NUM_HOSTS-1].tracker_reserve,

@@ -355,8 +355,7 @@ module lpc_home_rsp
     end
   end
 
-  // Fields left unused on purpose: the load of local messages is replaced by the home's own,
-  // local DRS data is zero, and host numbers above NUM_HOSTS never occur
+  // Unused local fields and hosts
   logic unused_fields;
   assign unused_fields = (^pipe_rsp_ndr.load) ^ (^pipe_rsp_drs.load) ^ (^pipe_rsp_drs.data) ^
                          (^buf_rsp_fill_host);

@@ -156,7 +156,7 @@ module lpc_media_dispatch
   assign disp_class = pipe_disp.background ? ClassW'(NUM_HOSTS) : ClassW'(pipe_disp.host);
 
   if (EntryW < TrackerIndexW) begin : g_entry_high
-    // Entry bits above the home's range are zero.
+    // Unused high entry bits
     logic unused_entry_high;
     assign unused_entry_high = ^pipe_disp.entry[TrackerIndexW-1:EntryW];
   end
@@ -372,8 +372,7 @@ module lpc_media_dispatch
 
   assign disp_level_queued = QueuedW'(queued_q);
 
-  // The write queues are never bypassed and hold no read, so their empty and
-  // background flags are not needed.
+  // Unused write-queue flags
   logic unused_dispatch;
   assign unused_dispatch = unused_wq_empty ^ unused_wq_background;
 

@@ -196,8 +196,7 @@ module lpc_media_read
     end
   end
 
-  // Fields left unused on purpose: RLAST is always set on single-beat bursts, OKAY and
-  // EXOKAY both count as success, and the busy vector only feeds the checker
+  // Unused read-side bits
   logic unused_read;
   assign unused_read = media_rlast ^ media_rresp[0] ^ (^rd_id_busy);
 

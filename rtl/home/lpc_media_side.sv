@@ -113,7 +113,7 @@ module lpc_media_side
   assign side_wr_line       = wr_side.line;
   assign side_wr_background = wr_side.background;
 
-  // Fields that a port does not use, and op fields kept elsewhere
+  // Unused port and op fields
   logic unused_side;
   assign unused_side = ar_side.poison ^ ar_side.background ^ (^aw_side.host) ^ (^aw_side.tag) ^
                        aw_side.background ^

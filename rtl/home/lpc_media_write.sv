@@ -221,8 +221,7 @@ module lpc_media_write
     end
   end
 
-  // Fields left unused on purpose: OKAY and EXOKAY both count as success, and the
-  // busy vector only feeds the checker
+  // Unused write-side bits
   logic unused_write;
   assign unused_write = media_bresp[0] ^ (^wr_id_busy) ^ unused_w_full;
 

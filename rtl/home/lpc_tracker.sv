@@ -733,10 +733,7 @@ module lpc_tracker
 
   assign pipe_rsp_load = load_q;
 
-  // Only the low bits of a tracker index name an entry of this home. The
-  // shared bits, the pending forwards and the registered flags that the
-  // response pick and the replay flags read one cycle ahead are left to the
-  // checker.
+  // Unused bits and checker-only state
   logic unused_tracker;
   assign unused_tracker = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry,
                             disp_trk_rd_done_entry, disp_trk_wr_done_entry,

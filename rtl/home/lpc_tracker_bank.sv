@@ -502,7 +502,7 @@ module lpc_tracker_bank
   assign evict_next       = evict_d;
   assign fresh_next       = fresh_d;
 
-  // Only the low bits of the op name its line
+  // Unused op fields
   logic unused_bank;
   assign unused_bank = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry};
 

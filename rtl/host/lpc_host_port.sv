@@ -168,7 +168,7 @@ module lpc_host_port
   logic                                          stray_err_emit;
   logic                                          stray_err_room;
 
-  // Read only by the bound checker, or fields fixed for this port
+  // Checker-only and fixed fields
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                          req_fifo_full;
   logic        [   ReqLevelW-1:0]                req_fifo_level;

@@ -134,7 +134,7 @@ module lpc_host_side
     assign reg_port_allow = '1;
     assign reg_port_load  = '0;
 
-    // Settings and owed counts have no user in a build without regulators
+    // Unused without regulators
     logic unused_regulator;
     assign unused_regulator = ^{regs_host_reg, port_reg_owed};
   end

@@ -17,7 +17,7 @@ module lpc_xbar_queue #(
 
   logic              full;
   logic              empty;
-  // The level is read only by the bound FIFO checker
+  // Level for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LevelW-1:0] level;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -81,19 +81,19 @@ module lpc_regs_ras
   always_comb begin
     read_word = '0;
     case (word)
-      WordScrubControl:  read_word = 32'(enable_q);
-      WordScrubInterval: read_word = 32'(interval_q);
-      WordScrubStatus:   read_word = 32'(scrub_regs_busy);
+      WordScrubControl:  read_word = ApbDataW'(enable_q);
+      WordScrubInterval: read_word = ApbDataW'(interval_q);
+      WordScrubStatus:   read_word = ApbDataW'(scrub_regs_busy);
       WordScrubProgress: read_word = scrub_regs_line;
       WordScrubPasses:   read_word = scrub_regs_passes;
-      WordCeCrossed:     read_word = 32'(crossed_q);
+      WordCeCrossed:     read_word = ApbDataW'(crossed_q);
       default: begin
         for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
           if (threshold_word && port == MediaW'(m)) begin
-            read_word = 32'(threshold_q[m]);
+            read_word = ApbDataW'(threshold_q[m]);
           end
           if (count_word && port == MediaW'(m)) begin
-            read_word = 32'(count_q[m]);
+            read_word = ApbDataW'(count_q[m]);
           end
         end
       end

@@ -98,7 +98,7 @@ module lpc_scrub
     end
   end
 
-  assign scrub_regs_line   = 32'(line_q);
+  assign scrub_regs_line   = ApbDataW'(line_q);
   assign scrub_regs_passes = passes_q;
   assign scrub_regs_wrap   = wrap_q;
 

@@ -73,11 +73,13 @@ module lpc_qos_regulator
   assign sum_spend      = tokens_q + rate_less_line_q;
   assign at_capacity    = (tokens_q >= headroom_q);
 
-  // A line that cannot be spent (before the first credit after reset) is
-  // also cut, so the bucket never grows past one line above capacity
+  // Fill a disabled bucket to the incoming burst, so that a write of burst
+  // and enable together starts with the new burst. A line that cannot be
+  // spent (before the first credit after reset) is also cut, so the bucket
+  // never grows past one line above capacity.
   always_comb begin
     if (!enable_q) begin
-      tokens_d = capacity_q;
+      tokens_d = capacity;
     end else if (port_reg_credit) begin
       tokens_d = sum_spend;
     end else if (!owed || have_line) begin
@@ -88,7 +90,7 @@ module lpc_qos_regulator
   end
 
   // Update the bucket
-  assign tokens_load = enable_q || (tokens_q != capacity_q);
+  assign tokens_load = enable_q || (tokens_q != capacity);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -214,9 +214,10 @@ module tb_qos
       level_seen[reg_port_load]++;
       credit = (owed != 0) && allow;
 
-      // Bucket step
+      // Bucket step, a disabled bucket held full at the burst that takes effect
       if (!used_enable) begin
-        tokens = used_capacity;
+        tokens = ((reg_cfg.burst == 0) ? longint'(1) : longint'(reg_cfg.burst)) *
+                 longint'(OneLine);
       end else if (credit) begin
         tokens = tokens - longint'(OneLine) + used_rate;
       end else if (owed == 0 || tokens >= longint'(OneLine)) begin

@@ -91,6 +91,7 @@ without wire load.
 | Scrub progress while every host holds back its NDR and DRS credits and every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 80 and 79 cycles (seeds 120 and 121), every request completed once after the credits returned, the minimal build checks the held credits only | `make test`, `qos_scrub_rbuf_full` |
 | Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, on RTL from before the house-style fixes of the register, quota and credit units | `make test-release`, `home2048` |
 | Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
+| The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seed 137) | `make test`, `qos_regulation_low` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
 | Worst setup slack at 360 MHz, full default build, every path | at least 0 ps | −138,328 ps, on paths from the reset synchronizer (one net of 70,550 pins before placement, known issue 1) | `make synth` |
@@ -266,20 +267,18 @@ feature not yet built, or a weakness found by a test, a model or a review.
     millions of cycles. The top-level check writes only zero to decoder
     `CONTROL`, `SCRUB_CONTROL` and the write-only registers, because a one
     starts a command (verification chapter, section Tests).
-18. The interface specification (section Regulator) gives the 3% figure at
-    every `RATE` from 0x00DB, once the host has spent its starting bucket.
-    `qos_regulation` runs rates of 5%, 20%, 50% and 90% of a line per cycle,
-    so no rate below 0x0CCD is tested.
-19. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
+18. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
-20. House-style departures still open: zero padding written as literals in
-    the register words of `lpc_regs` and `lpc_regs_dec`, load levels and RAM
-    macro sizes written as bare numbers, and about 20 comments longer than
-    labels.
-21. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
+19. House-style departures still open: `lpc_tracker` has about 620 lines of
+    logic and is not split, `lpc_tracker_count` computes a load level that
+    nothing reads, `lpc_linked_fifos` has no bound checker, a few control
+    flops of `lpc_home_pipe` and `lpc_tracker_bank` have no reset, several
+    ports between the tracker and media sub-units are named like registers,
+    and integer compares use `32'` casts.
+20. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
     only. The same reuse by a shared read or a writeback to a shared line,
     which the model opens only after the BIREQs of that cycle, is not run.
-22. The data buffers and the snoop filter read their RAMs without the read
+21. The data buffers and the snoop filter read their RAMs without the read
     hold, which needs no read and write of one entry in the same cycle. Their
     checkers assert that rule in every simulation, but no proof shows it for
     the write RAM of the data buffer.

@@ -98,7 +98,7 @@ without wire load.
 | Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps, worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
 | Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (implementation chapter, section Area by unit) | `make synth` |
 | Wall time and peak memory, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB (implementation chapter, section Full default build) | `make synth` |
-| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +795.1 ps (`media_wready` to the read address of the data buffer's write RAM), +902.7 ps register to register (`r_id_q` of `lpc_media_read` to `fwd_room_q` of `lpc_data_buf`), 668,959 cells, 80 macros, 107,076 um2, 853 s and 3.7 GB (commit f26abeb) | `make synth SYNTH_BUILD=reduced` |
+| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +795.1 ps (`media_wready` to the read address of the data buffer's write RAM), +902.7 ps register to register (`r_id_q` of `lpc_media_read` to `fwd_room_q` of `lpc_data_buf`), 669,083 cells, 80 macros, 107,089 um2, 1,098 s and 3.7 GB (commit a433dac) | `make synth SYNTH_BUILD=reduced` |
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation chapter, section RAM wrappers) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |

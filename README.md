@@ -102,13 +102,13 @@ without wire load.
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation chapter, section RAM wrappers) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
-| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 176 s wall and 343 s CPU on eight cores, longest `home_order` 170 s (commit 32d0ef3) | `make formal` |
-| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 32d0ef3) | `make mutants` in `.ci/run` |
-| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,045 s (17 minutes), every target passed (commit 32d0ef3, beside a layout on two of the cores) | `.ci/run` |
+| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 65 s wall and 197 s CPU on eight cores, longest `host_port_m2` 59 s (commit a433dac) | `make formal` |
+| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit a433dac) | `make mutants` in `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,454 s (24 minutes), every target passed (commit a433dac, beside a layout on three of the cores and the gate-level synthesis and runs) | `.ci/run` |
 | Wall clock of `.ci/run`, clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), every target passed (commit 259a387) | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes on two cores (commit 259a387), missed (known issue 8) | `.ci/run` |
-| Line coverage of rtl/, every CI test run of every CI build (189 runs) | at least 90% | 99.0% (3,170 of 3,203 lines), no exclusion (commit 32d0ef3) | `make coverage` in `.ci/run` |
-| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,071 of 1,078 branches), no exclusion | `make coverage` in `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 125 minutes on eight cores (commit a433dac), 182 minutes on two cores (commit 259a387), missed on two cores (known issue 8) | `.ci/run` |
+| Line coverage of rtl/, every CI test run of every CI build (195 runs) | at least 90% | 98.9% (3,204 of 3,238 lines), no exclusion (commit a433dac) | `make coverage` in `.ci/run` |
+| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,083 of 1,090 branches), no exclusion | `make coverage` in `.ci/run` |
 | Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 149 of 149 | `make coverage` in `.ci/run` |
 
 ### Layout of the reduced build (make pnr)

@@ -282,3 +282,11 @@ feature not yet built, or a weakness found by a test, a model or a review.
     hold, which needs no read and write of one entry in the same cycle. Their
     checkers assert that rule in every simulation, but no proof shows it for
     the write RAM of the data buffer.
+22. The reference model lags the latest rules of the interface
+    specification. With several dirty answers it expects the poison of one
+    answer rather than the OR, it does not accept the poisoned zero DRS of a
+    read whose dirty-data write media refused, it drops a holder after a
+    poisoned DRS, and it fixes the decode of a request at send across a
+    decoder command. No current test reaches these cases. The credit return
+    cycles, the 16-cycle bound of error records, the timing of the
+    corrected-error threshold and the media ready rules are not checked.

@@ -567,10 +567,9 @@ OpenRCX extracted, setup at the slow corner (WC) and hold at the fast corner
 (BC). A row marked not run is queued for a later run of ``make pnr``,
 because the whole list takes several runs.
 
-Both crossbars have fewer than 27,000 cells and no global-routing overflow,
-but their detail routing was stopped by the machine's memory limit while other
-jobs shared it (9.9 GB for ``lpc_rsp_xbar`` and 22 GB for ``lpc_req_xbar``).
-You must lay them out on an idle machine or split them into sub-units. The
+The crossbars are laid out as one request row and one response column,
+because each crossbar whole stopped in detail routing at the machine's memory
+limit (9.9 GB for ``lpc_rsp_xbar`` and 22 GB for ``lpc_req_xbar``). The
 ``lpc_tag_table`` run was stopped after its first three detail-routing passes
 to free memory for other jobs. Because every unit is laid out alone, the wires
 between units and the clock tree of the whole block are not timed.

@@ -119,7 +119,7 @@ corner. The rows of `lpc_home_level`, `lpc_tracker_count`, `lpc_home_quota`,
 `lpc_home_arb` and `lpc_data_buf` come from commit 2bf3c7a (the data buffer's
 placement from cf73643), `lpc_tracker_bank` from 18bdca7, and the crossbar and
 tag-table attempts from ebfbe86, and the rows of `lpc_home_rsp`, the crossbar
-column and row, `lpc_ras` and `lpc_tracker_rsp` from 12876ad. A stale row must be laid out again, because
+column and row, `lpc_ras` and `lpc_tracker_rsp` from 12876ad, and `lpc_sanitize` from 6288201 (75 minutes on three cores, 9.3 GB). A stale row must be laid out again, because
 the unit's sizes or RTL changed after it (implementation chapter, section
 Layout results).
 
@@ -157,7 +157,7 @@ Layout results).
 | `lpc_media_side` | 2 | 24,361 alone | | | | | | | | not run |
 | `lpc_req_xbar_row` | 2 | 16,004 in layout | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | clean |
 | `lpc_tag_table` | 2 | 27,224 | | | | | | | | stopped after three detail-routing passes at 9.6 GB (17,179, 4,576 and 4,050 violations, 74 minutes on two cores) |
-| `lpc_sanitize` | 1 | 27,356 | | | | | | | | not run |
+| `lpc_sanitize` | 1 | 27,714 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | clean |
 | `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run |
 | `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run, places its tag table as a macro |
 | `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | not run, places its sub-units as macros |

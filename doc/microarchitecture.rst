@@ -703,6 +703,12 @@ the entry rather than indexed reads, which synthesize to far more cells. In
 the reduced build ``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_media_side``
 gave 24,450 cells with the selects and 37,492 with indexed reads.
 
+The linked FIFOs of the read and write order (``lpc_linked_fifos``) read the
+successor of the popped head once, through one select on the popped node,
+rather than once for every key. With one read per key ``lpc_media_read`` had
+43,348 cells, and with one read it has 12,376 and meets the clock with
++706.7 ps alone (``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_media_read``).
+
 Arbiters and background ops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

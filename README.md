@@ -145,11 +145,11 @@ Layout results).
 | `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale |
 | `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean, stale |
 | `lpc_tracker_bank` | 8 | 8,691 alone | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | clean, stale |
-| `lpc_home_rsp` | 2 | 8,283 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | clean |
+| `lpc_home_rsp` | 2 | 7,988 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | clean, stale |
 | `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale |
 | `lpc_tracker_rsp` | 2 | 21,762 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | failed once, setup from `san_pending_q` to `home_san_done` |
 | `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale |
-| `lpc_media_read` | 2 | 43,348 | | | | | | | | not run, above the 40,000-cell limit of `make pnr` |
+| `lpc_media_read` | 2 | 12,376 alone | | | | | | | | not run |
 | `lpc_ras` | 1 | 19,358 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | clean |
 | `lpc_rsp_xbar_column` | 2 | 11,900 in layout | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | clean |
 | `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run |

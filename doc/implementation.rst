@@ -864,182 +864,26 @@ can differ early without a fault.
 Results
 ~~~~~~~
 
-The runs below were made with ``make gls`` on two cores of an 8-core machine
-that other builds shared, so the wall times are upper bounds. The test
-netlist was synthesized from commit 2bf3c7a by ``make synth`` in 1,965 s
-(625,238 cells and 68 macros, worst setup slack +444.3 ps before placement).
-It holds 42,159 ``DFFHQx4`` and 13,237 ``DFFASRHQNx1`` cells and no other
-sequential cell. The RTL of the same commit passes ``private_write`` seed 2
-at these sizes in 17,801 cycles and leaves bring-up at cycle 7,418.
+The README gives the result, cycles, wall time and peak memory of every check
+of the last run. Both netlists of that run were synthesized from commit
+a433dac. The test netlist took 930 s in ``make synth`` (589,019 cells and 68
+macros, worst setup slack +716.1 ps before placement), with 42,584
+``DFFHQx4`` and 13,496 ``DFFASRHQNx1`` cells in its module definitions. The
+reduced build took 1,098 s in ``make synth SYNTH_BUILD=reduced`` (669,083
+cells and 80 macros, +795.1 ps), with 48,611 ``DFFHQx4`` and 14,384
+``DFFASRHQNx1`` cells.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 38 10 12 14
+The run was made on an 8-core machine that layouts and CI shared, as three
+calls of ``make gls`` side by side: ``cells``, ``ring``, ``models``,
+``capacity``, ``mixed`` and ``test`` in one with ``GLS_MIXED_RUNS=3``, and
+``reset`` and ``test_reset`` in one call each. The wall times are therefore
+upper bounds. The 26 libraries of the test netlist took 700 s, and each mixed
+run took 4 to 8 minutes, almost all of it to build tb_top.
 
-   * - Check
-     - Result
-     - Cycles
-     - Wall time
-     - Peak memory
-   * - ``cells``
-     - passed, the pulse moved one flop per edge in Icarus on the platform's
-       models and in Verilator on the flop models
-     - 18
-     - 53 s
-     - 0.3 GB
-   * - ``ring``
-     - passed. Icarus ran the platform's models as a ring of period four,
-       Verilator at its default got 6 of 9 states wrong on them, and
-       Verilator on the flop models got every state right.
-     - 12
-     - 99 s
-     - 0.3 GB
-   * - ``models``
-     - passed, no difference in 800,000 comparisons, with 49,782 changes of
-       ``RESETN`` or ``SETN`` and 12,528 releases of one pin while the other
-       was low
-     - 200,000
-     - 14 s
-     - 7 MB
-   * - ``capacity``
-     - passed in Verilator and in Icarus
-     - 110
-     - 113 s
-     - 0.3 GB
-   * - ``reset``
-     - not run, because no netlist of the reduced build was made from this
-       commit
-     -
-     -
-     -
-   * - ``test_reset``
-     - failed, X on ``media_arvalid[0]`` from cycle 25 and on
-       ``media_awvalid[0]``, ``media_wvalid[0]`` and ``media_rready[0]``
-       from cycles 26 and 27, an artifact of three-valued simulation. The
-       run was stopped at cycle 300 with 2,162 unknown output bits counted.
-     - 300
-     - 516 s, 100 s of it to compile
-     - 6.2 GB to compile, 2.4 GB to run
-   * - libraries of the 26 units
-     - built
-     -
-     - 1,200 s, ``lpc_media_dispatch`` 394 s
-     - 1.4 GB for ``lpc_media_dispatch``
-   * - ``mixed none``, the RTL alone
-     - passed
-     - 17,801
-     - 450 s, 7 s of it to run
-     - 0.7 GB
-   * - ``mixed lpc_config``, with the nine units below it
-     - passed
-     - 17,905
-     - 639 s, 9 s of it to run
-     - 0.7 GB
-   * - ``mixed lpc_home``, with the twelve units below it in both homes
-     - passed
-     - 18,002
-     - 337 s, 22 s of it to run
-     - 0.7 GB
-   * - ``mixed lpc_host_port``, with ``lpc_tag_table``, in both host ports
-     - passed
-     - 17,905
-     - 485 s
-     - 0.7 GB
-   * - ``mixed lpc_addr_decode``
-     - passed
-     - 17,905
-     - 340 s
-     - 0.7 GB
-   * - ``mixed lpc_qos_regulator``
-     - passed
-     - 17,905
-     - 343 s
-     - 0.7 GB
-   * - ``mixed lpc_req_xbar``
-     - passed
-     - 17,905
-     - 345 s
-     - 0.7 GB
-   * - ``mixed lpc_rsp_xbar``
-     - passed
-     - 17,905
-     - 338 s
-     - 0.7 GB
-   * - ``mixed lpc_capacity``
-     - passed
-     - 17,905
-     - 301 s
-     - 0.7 GB
-   * - ``mixed lpc_tracker``
-     - did not build, because ``trk_fw_line`` is an unpacked array of 69
-       lines in the RTL of ``lpc_home`` and an 828-bit vector in the netlist
-       of ``lpc_tracker``
-     -
-     - 3 s
-     - 0.1 GB
-   * - ``mixed lpc_media_dispatch``
-     - passed
-     - 18,002
-     - 319 s
-     - 0.7 GB
-   * - ``test``, the whole netlist
-     - passed, bring-up left at cycle 7,342 and every response matched the
-       reference model
-     - 18,002
-     - 287 s after the libraries (tb_top 270 s, run 17 s)
-     - 1.6 GB
-
-The mixed rows above replace each of the seven modules below ``lpc_top`` in
-turn, so every unit of the netlist has run in one of them. A leaf unit whose
-RTL port is an unpacked array cannot be put alone into the RTL, because the
-netlist flattens the port into one vector, so its own mixed run fails to
-build. That was the case for ``lpc_tracker`` on this netlist. Its port
-``trk_fw_line`` is now a packed array, and its mixed run has not been repeated
-on a netlist of that RTL, so its group run (``lpc_home``) is still the one
-that localizes a fault in it. Apart from ``lpc_capacity``, ``lpc_tracker`` and
-``lpc_media_dispatch``, the runs of the 22 leaf units below ``lpc_config``,
-``lpc_home`` and ``lpc_host_port`` one at a time have not been made on this
-netlist, and neither has ``make gls`` with no options in one go. The mixed
-rows are needed only to localize a fault, because the whole-netlist test runs
-every unit at once. A mixed run takes
-6 to 11 minutes on two cores, almost all of it to build tb_top, so the 30
-mixed runs of a full ``make gls`` take three to five hours. With the reset
-check of the reduced build (18 minutes on the netlist of commit d6ce02c) and
-the other checks, expect ``make gls`` to take four to seven hours on two
-cores.
-
-The ``test_reset`` failure of that netlist is explained in section X
-pessimism in the reset check.
-
-The checks below were run on the netlists of commit d6ce02c, on two cores of
-the same machine. The test netlist was synthesized by ``make synth`` in 834 s
-(623,864 cells and 68 macros, worst setup slack +577.9 ps before placement),
-with 42,159 ``DFFHQx4`` and 13,237 ``DFFASRHQNx1`` cells. The netlist of the
-reduced build was synthesized by ``make synth SYNTH_BUILD=reduced`` in 1,165 s
-(704,145 cells and 80 macros, +489.3 ps), with 48,156 ``DFFHQx4`` and 14,125
-``DFFASRHQNx1`` cells. The other checks have not been run on these netlists.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 38 10 12 14
-
-   * - Check
-     - Result
-     - Cycles
-     - Wall time
-     - Peak memory
-   * - ``test_reset``
-     - passed, every control output known in every cycle after the reset
-       release
-     - 3,000
-     - 946 s, 64 s of it to compile
-     - 6.2 GB to compile, 2.4 GB to run
-   * - ``reset``
-     - passed, every control output known in every cycle after the reset
-       release
-     - 3,000
-     - 1,054 s, 79 s of it to compile
-     - 7.0 GB to compile, 2.7 GB to run
+Every mixed run ends ``private_write`` seed 2 at cycle 18,012 except those of
+``lpc_home`` and ``lpc_media_dispatch``, which end at cycle 17,511. Both pass
+against the reference model. The netlist of ``lpc_media_dispatch`` is part of
+both, and the cause of the difference has not been traced.
 
 X pessimism in the reset check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -165,33 +165,56 @@ Layout results).
 
 ### Gate-level runs (make gls)
 
-Each row is one run of `make gls` on two cores, on the 16 KB-extent netlist of
-the reduced sizes synthesized from commit 2bf3c7a (625,238 cells, 68 macros)
-unless the row names another. A mixed run is tb_top on the RTL with the named
-module and every unit below it from the netlist. The mixed runs and the whole
-netlist run `private_write` seed 2 against the reference model
-(implementation chapter, section Gate-level runs). The RTL has changed since
-commit 2bf3c7a, so these runs must be repeated on the release RTL.
+Every check of `make gls` passed on netlists synthesized from commit a433dac:
+the test netlist of the reduced sizes with 16 KB extents (589,019 cells, 68
+macros) and the reduced build (669,083 cells, 80 macros). A mixed run is
+tb_top on the RTL with the named module and every unit below it from the
+netlist. The mixed runs and the whole netlist run `private_write` seed 2
+against the reference model. The checks ran as three calls of `make gls` side
+by side on a shared 8-core machine, so the wall times are upper bounds
+(implementation chapter, section Gate-level runs). Later commits change only
+comments and documents.
 
 | Run | Result | Cycles | Wall time | Peak memory |
-| --- | --- | ---: | --- | ---: |
-| flop ring, models against the platform's cells, capacity check | passed | | | |
-| mixed, RTL alone | passed | 17,801 | 450 s | 0.7 GB |
-| mixed, `lpc_config` | passed | 17,905 | 639 s | 0.7 GB |
-| mixed, `lpc_home` | passed | 18,002 | 337 s | 0.7 GB |
-| mixed, `lpc_host_port` | passed | 17,905 | 485 s | 0.8 GB |
-| mixed, `lpc_addr_decode` | passed | 17,905 | 340 s | 0.7 GB |
-| mixed, `lpc_qos_regulator` | passed | 17,905 | 343 s | 0.7 GB |
-| mixed, `lpc_req_xbar` | passed | 17,905 | 345 s | 0.7 GB |
-| mixed, `lpc_rsp_xbar` | passed | 17,905 | 338 s | 0.7 GB |
-| mixed, `lpc_capacity` | passed | 17,905 | 301 s | 0.7 GB |
-| mixed, `lpc_media_dispatch` | passed | 18,002 | 319 s | 0.7 GB |
-| mixed, `lpc_tracker` | did not build (unpacked port) | | 3 s | 0.1 GB |
-| mixed, the other 19 units below `lpc_config`, `lpc_home` and `lpc_host_port` | not run alone | | | |
-| whole netlist | passed, every response checked | 18,002 | 1,200 s libraries, 270 s tb_top, 17 s run | 1.6 GB |
-| reset check of the 16 KB-extent netlist, Icarus | failed, X on media valid outputs from cycle 25 (three-valued pessimism, known issue 13) | 300, stopped | | |
-| reset check of the 16 KB-extent netlist of commit d6ce02c (623,864 cells), Icarus | passed, no unknown bit on any control output | 3,000 | 946 s | 6.2 GB |
-| reset check of the reduced-build netlist of commit d6ce02c (704,145 cells), Icarus | passed, no unknown bit on any control output | 3,000 | 1,054 s | 7.0 GB |
+| --- | --- | ---: | ---: | ---: |
+| flop chain on the cell models | passed |  | 10 s | 7 MB |
+| flop ring | passed |  | 22 s | 7 MB |
+| flop models against the platform's cells | passed | 200,000 | 3 s | 7 MB |
+| `lpc_capacity` netlist against its RTL | passed |  | 28 s | 20 MB |
+| libraries of the 26 units of the test netlist | built | | 700 s | |
+| mixed, RTL alone | passed | 18,012 | 284 s | 0.7 GB |
+| mixed, `lpc_addr_decode` | passed | 18,012 | 287 s | 0.7 GB |
+| mixed, `lpc_bi_engine` | passed | 18,012 | 297 s | 0.7 GB |
+| mixed, `lpc_capacity` | passed | 18,012 | 273 s | 0.7 GB |
+| mixed, `lpc_config` | passed | 18,012 | 273 s | 0.7 GB |
+| mixed, `lpc_data_buf` | passed | 18,012 | 277 s | 0.7 GB |
+| mixed, `lpc_home` | passed | 17,511 | 246 s | 0.7 GB |
+| mixed, `lpc_firewall` | passed | 18,012 | 272 s | 0.7 GB |
+| mixed, `lpc_home_arb` | passed | 18,012 | 278 s | 0.7 GB |
+| mixed, `lpc_home_level` | passed | 18,012 | 258 s | 0.7 GB |
+| mixed, `lpc_home_pipe` | passed | 18,012 | 256 s | 0.7 GB |
+| mixed, `lpc_home_quota` | passed | 18,012 | 246 s | 0.7 GB |
+| mixed, `lpc_home_rbuf_quota` | passed | 18,012 | 301 s | 0.7 GB |
+| mixed, `lpc_home_rsp` | passed | 18,012 | 296 s | 0.7 GB |
+| mixed, `lpc_host_port` | passed | 18,012 | 482 s | 0.8 GB |
+| mixed, `lpc_mailbox` | passed | 18,012 | 300 s | 0.7 GB |
+| mixed, `lpc_media_dispatch` | passed | 17,511 | 291 s | 0.7 GB |
+| mixed, `lpc_qos_regulator` | passed | 18,012 | 287 s | 0.7 GB |
+| mixed, `lpc_ras` | passed | 18,012 | 268 s | 0.7 GB |
+| mixed, `lpc_regs` | passed | 18,012 | 266 s | 0.7 GB |
+| mixed, `lpc_regs_dec` | passed | 18,012 | 244 s | 0.7 GB |
+| mixed, `lpc_regs_qos` | passed | 18,012 | 249 s | 0.7 GB |
+| mixed, `lpc_regs_ras` | passed | 18,012 | 248 s | 0.7 GB |
+| mixed, `lpc_req_xbar` | passed | 18,012 | 241 s | 0.7 GB |
+| mixed, `lpc_rsp_xbar` | passed | 18,012 | 240 s | 0.7 GB |
+| mixed, `lpc_sanitize` | passed | 18,012 | 242 s | 0.7 GB |
+| mixed, `lpc_scrub` | passed | 18,012 | 247 s | 0.7 GB |
+| mixed, `lpc_snoop_filter` | passed | 18,012 | 276 s | 0.7 GB |
+| mixed, `lpc_tag_table` | passed | 18,012 | 277 s | 0.7 GB |
+| mixed, `lpc_tracker` | passed | 18,012 | 173 s | 0.7 GB |
+| whole test netlist, Verilator | passed, 1,593 reads and 3,557 writes checked against the reference model | 17,511 | 169 s | 1.6 GB |
+| reset check of the test netlist, Icarus | passed, every control output known | 3,000 | 1,167 s | 5.8 GB |
+| reset check of the reduced-build netlist, Icarus | passed, every control output known | 3,000 | 1,408 s | 6.5 GB |
 
 ## Known issues
 
@@ -245,10 +268,11 @@ feature not yet built, or a weakness found by a test, a model or a review.
     attempt, `lpc_media_read` is above the cell limit, and 9 units are not laid
     out. The wires between units and the clock tree of the whole block are not
     timed (implementation chapter, section Layout results).
-13. The reset check of the 2bf3c7a test netlist saw X from cycle 25, from
-    Icarus pessimism on tracker payload flops without reset (`host_q`). The
-    d6ce02c netlists pass, but a later one can fail, and the other checks were
-    not run on them (implementation chapter, section Gate-level runs).
+13. The reset checks pass on the a433dac netlists, but Icarus can show X on
+    a later netlist, from tracker payload flops without reset (`host_q`)
+    whose AND terms are never high together, depending on the gates that
+    synthesis picks. The 2bf3c7a test netlist failed that way (implementation
+    chapter, section X pessimism in the reset check).
 14. The reset check of `make gls` samples the outputs with every input idle and
     the AXI ready inputs low, and the gate-level runs have zero delay, so they
     do not check timing. Its failure path was run only against a stand-in

@@ -147,7 +147,7 @@ Layout results).
 | `lpc_tracker_bank` | 8 | 8,691 alone | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | clean, stale |
 | `lpc_home_rsp` | 2 | 7,988 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | clean, stale |
 | `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale |
-| `lpc_tracker_rsp` | 2 | 21,762 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | failed once, setup from `san_pending_q` to `home_san_done` |
+| `lpc_tracker_rsp` | 2 | 21,762 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
 | `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale |
 | `lpc_media_read` | 2 | 12,376 alone | | | | | | | | not run |
 | `lpc_ras` | 1 | 19,358 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | clean |
@@ -263,11 +263,12 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-12. `make pnr` has laid out 26 of the 37 units of the reduced build clean, 17
+12. `make pnr` has laid out 27 of the 37 units of the reduced build clean, 18
     of them stale. `lpc_tracker_rsp` missed setup by 33.6 ps on its first
-    attempt, `lpc_media_read` is above the cell limit, and 9 units are not laid
-    out. The wires between units and the clock tree of the whole block are not
-    timed (implementation chapter, section Layout results).
+    attempt, and its second attempt, after the fix, was stopped in detail
+    routing. `lpc_tag_table` was stopped in detail routing, and 8 units are
+    not laid out. The wires between units and the clock tree of the whole
+    block are not timed (implementation chapter, section Layout results).
 13. The reset checks pass on the a433dac netlists, but Icarus can show X on
     a later netlist, from tracker payload flops without reset (`host_q`)
     whose AND terms are never high together, depending on the gates that

@@ -119,7 +119,7 @@ corner. The rows of `lpc_home_level`, `lpc_tracker_count`, `lpc_home_quota`,
 `lpc_home_arb` and `lpc_data_buf` come from commit 2bf3c7a (the data buffer's
 placement from cf73643), `lpc_tracker_bank` from 18bdca7, and the crossbar and
 tag-table attempts from ebfbe86, and the rows of `lpc_home_rsp`, the crossbar
-column and row, `lpc_ras` and `lpc_tracker_rsp` from 12876ad, and `lpc_sanitize` from 6288201 (75 minutes on three cores, 9.3 GB). A stale row must be laid out again, because
+column and row, `lpc_ras` and `lpc_tracker_rsp` from 12876ad, `lpc_sanitize` from 6288201 (75 minutes on three cores, 9.3 GB), and `lpc_media_read` from f26abeb (33 minutes, 5.5 GB). A stale row must be laid out again, because
 the unit's sizes or RTL changed after it (implementation chapter, section
 Layout results).
 
@@ -149,7 +149,7 @@ Layout results).
 | `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale |
 | `lpc_tracker_rsp` | 2 | 21,762 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
 | `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale |
-| `lpc_media_read` | 2 | 12,376 alone | | | | | | | | not run |
+| `lpc_media_read` | 2 | 12,376 alone | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | clean |
 | `lpc_ras` | 1 | 19,358 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | clean |
 | `lpc_rsp_xbar_column` | 2 | 11,900 in layout | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | clean |
 | `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run |
@@ -263,10 +263,10 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-12. `make pnr` has laid out 27 of the 37 units of the reduced build clean, 18
+12. `make pnr` has laid out 28 of the 37 units of the reduced build clean, 18
     of them stale. `lpc_tracker_rsp` missed setup by 33.6 ps on its first
     attempt, and its second attempt, after the fix, was stopped in detail
-    routing. `lpc_tag_table` was stopped in detail routing, and 8 units are
+    routing. `lpc_tag_table` was stopped in detail routing, and 7 units are
     not laid out. The wires between units and the clock tree of the whole
     block are not timed (implementation chapter, section Layout results).
 13. The reset checks pass on the a433dac netlists, but Icarus can show X on

@@ -115,13 +115,20 @@ without wire load.
 
 Each row is one `make pnr UNIT=name` at the unit's parameters inside the
 reduced build, with setup slack at the slow corner and hold slack at the fast
-corner. The rows of `lpc_home_level`, `lpc_tracker_count`, `lpc_home_quota`,
-`lpc_home_arb` and `lpc_data_buf` come from commit 2bf3c7a (the data buffer's
-placement from cf73643), `lpc_tracker_bank` from 18bdca7, and the crossbar and
-tag-table attempts from ebfbe86, and the rows of `lpc_home_rsp`, the crossbar
-column and row, `lpc_ras` and `lpc_tracker_rsp` from 12876ad, `lpc_sanitize` from 6288201 (75 minutes on three cores, 9.3 GB), and `lpc_media_read` from f26abeb (33 minutes, 5.5 GB). A stale row must be laid out again, because
-the unit's sizes or RTL changed after it (implementation chapter, section
-Layout results).
+corner. The rows come from these commits:
+
+- 2bf3c7a: `lpc_home_level`, `lpc_tracker_count`, `lpc_home_quota`,
+  `lpc_home_arb` and `lpc_data_buf` (its placement from cf73643);
+- 18bdca7: `lpc_tracker_bank`;
+- ebfbe86: the crossbar and tag-table attempts;
+- 12876ad: `lpc_home_rsp`, the crossbar column and row, `lpc_ras` and the
+  first `lpc_tracker_rsp` attempt;
+- 6288201: `lpc_sanitize` (75 minutes on three cores, 9.3 GB);
+- f26abeb: `lpc_media_read` (33 minutes, 5.5 GB) and the second
+  `lpc_tracker_rsp` attempt.
+
+A stale row must be laid out again, because the unit's sizes or RTL changed
+after it (implementation chapter, section Layout results).
 
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |

@@ -33,8 +33,8 @@ memory            one history per media line: the value before the first
 tags              one entry per outstanding request of each host
 host copies       for each host and line of a shared extent, the state (I,
                   S or E) and data granted by the DRS of an RD S or RD E,
-                  cleared by the host's BIRSP or by its own next request to
-                  the line
+                  with or without poison, cleared by the host's BIRSP or by
+                  its own next request to the line
 BIs               one entry per open BIREQ of each host, keyed by line and
                   by BI id
 dirty data        the data of each dirty BIRSP, kept as a write of the line
@@ -919,9 +919,11 @@ Cover points
 The cover points are ``cover property`` statements in cover modules under
 ``dv/coverage``, one module per unit, bound into the RTL the way the checkers
 in ``dv/checkers`` are. They read the unit's own signals and add no logic to
-the design. The exception is ``lpc_host_tag_cov``, which is instantiated in
+the design. The exceptions are ``lpc_host_tag_cov``, which is instantiated in
 ``tb_top`` on the host ports of ``lpc_top``, because its events are defined by
-the port transfers alone. ``dv/coverage/cover_points.list`` names every point
+the port transfers alone, and ``lpc_ref_bi_cov``, also in ``tb_top``, which
+counts cases of the specification that the reference model recognizes at the
+ports. ``dv/coverage/cover_points.list`` names every point
 with a short description, and the tables below give the condition of each and
 the tests that reach it.
 
@@ -1268,6 +1270,21 @@ Cover point                                      Condition                      
                                                  the next cycle
 ================================================ ============================================ ==============================
 
+Back-invalidate cases of the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ============================================ ==============================
+Cover point                                      Condition                                    Reached by
+================================================ ============================================ ==============================
+``lpc_ref_bi_cov.bi_dirty_poison_or``            A media write of dirty data after several    sf_dirty_poison_or
+                                                 dirty answers to one BI, some with poison
+                                                 and some without
+``lpc_ref_bi_cov.bi_dirty_write_refused_read``   A DRS with zero data and poison of a read    sf_dirty_write_refused,
+                                                 whose write of dirty data media refused      sf_holder_after_poison
+``lpc_ref_bi_cov.holder_after_poison_drs``       A BIREQ to a host that holds the line        sf_holder_after_poison,
+                                                 through a DRS with poison                    sf_dirty_write_refused
+================================================ ============================================ ==============================
+
 Interrupt sources
 ~~~~~~~~~~~~~~~~~
 
@@ -1350,7 +1367,9 @@ It does not see stores in a host cache, so it takes a host's modified data
 into a line's serial order when the host answers a BI dirty. Media must then
 receive that data, or a later write of the same line must replace it (a
 full write, or a partial write merged over it, which reaches media as a full
-line). A read may return dirty data that media has not received yet.
+line). A read may return dirty data that media has not received yet. When
+several hosts answer one BI dirty, the model accepts the data of any of the
+answers, as the specification leaves that choice free.
 
 ============================== =============================================
 Check                          Error printed
@@ -1372,15 +1391,37 @@ fill used once                 a read whose line got a BIREQ while it was
 writeback                      a writeback that a BIRSP of its host crossed
                                is never written, and a writeback of the
                                exclusive owner with no BI is written
-dirty data at media            WUSER equals the BIRSP's poison, and a read
-                               may carry poison from poisoned dirty data
+dirty data at media            WUSER equals the OR of the poison of every
+                               dirty answer of the line since its last
+                               write, which is the BIRSP's own poison when
+                               one host answers, and a read may carry poison
+                               from poisoned dirty data
+refused dirty data             after media answers the write of dirty data
+                               with an error, a read of the line sent before
+                               the answer and not yet seen at media may get
+                               a DRS with zero data and poison, and must when
+                               it is the only such read. For each read that
+                               gets it the model expects an
+                               ``ERR_MEDIA_WRITE`` record with source
+                               ``SRC_MEDIA``, the read's host and tag, the
+                               port and the line's port-local address
+holder after poison            a DRS with poison of an RD S or RD E makes
+                               its host a holder like any other DRS
+                               (exclusive after RD E), so the single writer,
+                               owned line, new value and writeback checks
+                               apply to it. The data of such a copy is not
+                               compared with other copies. A zero DRS with
+                               poison of a read that raced an extent command
+                               may be a denial and makes no holder
 BIRSP records                  a test that reads the error records finds
                                exactly one ``ERR_BI_UNEXPECTED`` record for
                                every BIRSP whose id was open for no BI of its
                                host when it was sent (an id naming a home
-                               outside the build excepted), and one
+                               outside the build excepted), one
                                ``ERR_BI_POISON`` record for every dirty
-                               BIRSP with poison, each with source
+                               BIRSP with poison, and the
+                               ``ERR_MEDIA_WRITE`` records of refused dirty
+                               data above. The first two have source
                                ``SRC_HOME``, the BIRSP's host, the BI id as
                                tag, the home of the id as port, and address
                                0 for a stray or the port-local byte address
@@ -1402,8 +1443,11 @@ unless the test sets it), dirty with the writeback's data when a writeback
 of the line has not completed, dirty with the line when it holds it M, and
 clean otherwise. It drops the line on answering, marks a fill outstanding on
 the line as used once, and returns every credit. A test can hold the answers
-of a host, poison its dirty answers, or send BIRSPs with ids of its own
-choice.
+of a host, poison its dirty answers, force the next answer on a line dirty
+with data and poison of its choice, or send BIRSPs with ids of its own
+choice. A forced dirty answer from a host that holds the line shared breaks
+the host rules of the specification, and the tests that use it expect what
+the specification gives for that case.
 
 Snoop-filter tests
 ------------------
@@ -1537,6 +1581,39 @@ sf_random                   default,  Three or more hosts share 24 lines (20
                                       silent drops, random BI delays, small
                                       BIREQ credits, media reordering and
                                       backpressure, then reads every line back.
+sf_dirty_poison_or          default   Hosts 1 and 2 hold X shared and are forced
+                                      to answer dirty, one of them with poison,
+                                      the poisoned answer first in even rounds
+                                      and last in odd ones. Host 0 reads X with
+                                      meta E (two rounds) or writes it
+                                      partially (two rounds). The media write
+                                      of the dirty data carries WUSER 1, the
+                                      read gets the data of either answer with
+                                      poison, a read after the WRP gets either
+                                      answer with the WRP's bytes and poison,
+                                      and each round leaves one
+                                      ``ERR_BI_POISON`` record and the
+                                      ``ERR_MEDIA_POISON`` record of the read
+                                      of media.
+sf_dirty_write_refused      default   Host 0 holds X modified and media answers
+                                      every write of X with SLVERR. Host 1
+                                      reads X with meta E, S, NC and E, the
+                                      last with a poisoned answer. The read
+                                      gets zero data with poison, the dirty
+                                      data is written once and X is not read
+                                      again before the DRS, the model matches
+                                      one ``ERR_MEDIA_WRITE`` record with host
+                                      1's tag per round, and host 2's RD NC
+                                      then reads media's copy of X without
+                                      poison and invalidates host 1 first
+                                      after its RD E.
+sf_holder_after_poison      default   Host 1 reads X with meta S or E and gets
+                                      poison from RUSER, SLVERR, DECERR or a
+                                      refused write of host 3's dirty data.
+                                      Host 2's next RD E, RD NC, WR or RD S
+                                      of X sends host 1 a BIREQ first, and
+                                      after an RD E with poison host 1's
+                                      writeback of X is written.
 sf_reset_bi                 default   Host 1 writes eight lines of one home that
                                       host 0 holds, which has one BIREQ credit and
                                       returns none, and eight lines of another

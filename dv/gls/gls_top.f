@@ -2,7 +2,8 @@
 
 // The checkers and the bound cover modules are left out, because their targets
 // are gone after synthesis. The tag cover module watches the top's ports from
-// tb_top and stays. scripts/gls.sh adds the cell models and the netlist.
+// tb_top and stays, and so does the cover module of the model's BI cases.
+// scripts/gls.sh adds the cell models and the netlist.
 dv/tb/tb.vlt
 +incdir+dv/tb
 +incdir+dv/tests
@@ -13,6 +14,7 @@ rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 dv/coverage/lpc_host_tag_cov.sv
+dv/coverage/lpc_ref_bi_cov.sv
 dv/model/lpc_ref_pkg.sv
 dv/tb/lpc_tb_pkg.sv
 dv/tb/lpc_tb_env.sv

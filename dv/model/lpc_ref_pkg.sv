@@ -186,6 +186,8 @@ package lpc_ref_pkg;
     bit           dirty;
     int           bi_host;
     bit           poison;
+    bit           refused_may;
+    bit           refused_must;
 
     function new();
       key = -1;
@@ -329,6 +331,7 @@ package lpc_ref_pkg;
     int         copy_state[][longint];
     line_data_t copy_data[][longint];
     longint     copy_cycle[][longint];
+    bit         copy_poison[][longint];
     longint     last_sent[][longint];
     int         bi_line_id[][longint];
     longint     bi_id_line[][int];
@@ -337,6 +340,11 @@ package lpc_ref_pkg;
     int count_grants;
     int count_unexpected_birsp;
     int count_bi_poison;
+
+    // Back-invalidate cases of the specification seen so far, for the cover points
+    int count_dirty_poison_or;
+    int count_refused_read;
+    int count_poison_holder_bi;
 
     // Error records expected from BIRSPs, in the order they were sent, and the
     // last stray BIRSP of each host and id
@@ -432,6 +440,7 @@ package lpc_ref_pkg;
       copy_state = new[num_hosts];
       copy_data = new[num_hosts];
       copy_cycle = new[num_hosts];
+      copy_poison = new[num_hosts];
       last_sent = new[num_hosts];
       bi_line_id = new[num_hosts];
       bi_id_line = new[num_hosts];
@@ -503,6 +512,7 @@ package lpc_ref_pkg;
         copy_state[h].delete();
         copy_data[h].delete();
         copy_cycle[h].delete();
+        copy_poison[h].delete();
         last_sent[h].delete();
         bi_line_id[h].delete();
         bi_id_line[h].delete();
@@ -863,7 +873,16 @@ package lpc_ref_pkg;
         OUT_EITHER: begin
           if (!(rsp.poison && rsp.data == '0)) check_read(txn, rsp);
         end
-        default: check_read(txn, rsp);
+        default: begin
+          if (txn.refused_may && rsp.poison && rsp.data == '0) begin
+            refused_read(txn);
+          end else if (txn.refused_must) begin
+            fail_txn(txn, "read whose dirty BI data media refused", "zero data with poison",
+                     $sformatf("poison %0d data %s", rsp.poison, short_data(rsp.data)));
+          end else begin
+            check_read(txn, rsp);
+          end
+        end
       endcase
       if (txn.outcome != OUT_DENY && txn.outcome != OUT_UNSURE) shared_grant(txn, rsp);
       release_line(txn);
@@ -960,6 +979,18 @@ package lpc_ref_pkg;
       end
     endfunction
 
+    // A read whose write of dirty BI data media refused is not read again. Its
+    // DRS has zero data and poison, and media logs the write with its host and tag.
+    function void refused_read(lpc_ref_txn txn);
+      count_refused_read++;
+      expect_record(ERR_MEDIA_WRITE, txn.host, int'(txn.key >> 48), txn.tag,
+                    (txn.key & ((longint'(1) << 48) - 1)) << LineOffsetW);
+      if (verbose) begin
+        $display("[ref] host %0d tag 0x%03h zero DRS with poison after a refused dirty write",
+                 txn.host, txn.tag);
+      end
+    endfunction
+
     // True when w is the one required write not yet at media
     function bit only_unplaced(lpc_ref_line line, lpc_ref_txn txn, lpc_ref_txn w);
       foreach (line.writes[i]) begin
@@ -1003,9 +1034,12 @@ package lpc_ref_pkg;
       end
       copy_state[txn.host].delete(txn.key);
       copy_data[txn.host].delete(txn.key);
+      copy_poison[txn.host].delete(txn.key);
     endfunction
 
-    // A read with meta S or E grants a copy unless a BI for the line met it
+    // A read with meta S or E makes its host a holder unless a BI for the line met
+    // it, also when its DRS carries poison. A zero DRS with poison of a request
+    // that raced an extent command may be a denial, which makes no holder.
     function void shared_grant(lpc_ref_txn txn, host_drs_t rsp);
       int want;
       if (!txn.shared || !txn.is_read()) return;
@@ -1019,7 +1053,8 @@ package lpc_ref_pkg;
                    "a response without one");
         end
       end
-      if (rsp.poison || txn.bi_seen) return;
+      if (txn.bi_seen) return;
+      if (txn.outcome == OUT_EITHER && rsp.poison && rsp.data == '0) return;
 
       // A later request of the same host to the line supersedes the fill
       if (last_sent[txn.host].exists(txn.key) && last_sent[txn.host][txn.key] > txn.sent) return;
@@ -1035,7 +1070,8 @@ package lpc_ref_pkg;
           fail_txn(txn, $sformatf("grant of %s", state_name(want)),
                    "every other host without write permission",
                    $sformatf("host %0d still holds %s", g, state_name(other)));
-        end else if (copy_data[g][txn.key] != rsp.data) begin
+        end else if (copy_data[g][txn.key] != rsp.data && !rsp.poison
+                     && !copy_poison[g].exists(txn.key)) begin
           fail_txn(txn, "grant of S", $sformatf("the data host %0d holds S", g),
                    short_data(rsp.data));
         end
@@ -1043,6 +1079,7 @@ package lpc_ref_pkg;
       copy_state[txn.host][txn.key] = want;
       copy_data[txn.host][txn.key] = rsp.data;
       copy_cycle[txn.host][txn.key] = now;
+      if (rsp.poison) copy_poison[txn.host][txn.key] = 1'b1;
     endfunction
 
     // Every copy still held when a new value enters the line must already hold it
@@ -1088,17 +1125,22 @@ package lpc_ref_pkg;
       bit used[] = new[expect_records.size()];
       foreach (seen[i]) begin
         int hit = -1;
-        if (!(seen[i].kind inside {ERR_BI_UNEXPECTED, ERR_BI_POISON})) continue;
+        if (!(seen[i].kind inside {ERR_BI_UNEXPECTED, ERR_BI_POISON, ERR_MEDIA_WRITE})) continue;
         foreach (expect_records[j]) begin
           if (used[j] || expect_records[j].kind != seen[i].kind) continue;
           if (expect_records[j].host != int'(seen[i].host)) continue;
           if (expect_records[j].port != int'(seen[i].port)) continue;
           if (expect_records[j].tag != int'(seen[i].tag)) continue;
           if (expect_records[j].addr != longint'(seen[i].addr)) continue;
-          if (seen[i].source != SRC_HOME) continue;
+          if (seen[i].source != ((seen[i].kind == ERR_MEDIA_WRITE) ? SRC_MEDIA : SRC_HOME)) begin
+            continue;
+          end
           hit = j;
           break;
         end
+
+        // Write errors of requests are left to the tests
+        if (hit < 0 && seen[i].kind == ERR_MEDIA_WRITE) continue;
         if (hit < 0) begin
           fail($sformatf("error record %s source %s host %0d tag 0x%0h port %0d address 0x%0h expected by no BIRSP",
                          seen[i].kind.name(), seen[i].source.name(), seen[i].host, seen[i].tag,
@@ -1115,7 +1157,7 @@ package lpc_ref_pkg;
           records_unmatched++;
           continue;
         end
-        fail($sformatf("no %s record with source SRC_HOME, host %0d, tag 0x%0h, port %0d, address 0x%0h (BIRSP at cycle %0d)",
+        fail($sformatf("no %s record with host %0d, tag 0x%0h, port %0d, address 0x%0h (expected at cycle %0d)",
                        expect_records[j].kind.name(), expect_records[j].host,
                        expect_records[j].tag, expect_records[j].port, expect_records[j].addr,
                        expect_records[j].cycle));
@@ -1203,6 +1245,7 @@ package lpc_ref_pkg;
       end
       bi_line_id[host][key] = id;
       bi_id_line[host][id] = key;
+      if (copy_poison[host].exists(key)) count_poison_holder_bi++;
 
       // A stray of this id just before leaves the answer free, because the home may take
       // the stray, so the copy counts as given up now and its data as unused
@@ -1211,6 +1254,7 @@ package lpc_ref_pkg;
         bi_free[host][key] = 1'b1;
         copy_state[host].delete(key);
         copy_data[host].delete(key);
+        copy_poison[host].delete(key);
         if (verbose) begin
           $display("[ref] host %0d BIREQ id 0x%02h %0d cycles after a stray of that id", host,
                    id, cycle - stray_cycle[host][id]);
@@ -1246,6 +1290,7 @@ package lpc_ref_pkg;
       bi_line_id[host].delete(key);
       copy_state[host].delete(key);
       copy_data[host].delete(key);
+      copy_poison[host].delete(key);
 
       // A writeback still outstanding has now been answered through the BI
       foreach (tags[host][tag]) begin
@@ -1287,6 +1332,30 @@ package lpc_ref_pkg;
       dirty.poison = msg.poison;
       dirty.meta = META_NC;
       line.writes.push_back(dirty);
+    endfunction
+
+    // Media refused the write of dirty BI data. The read that took the data gets a
+    // zero DRS with poison. The model cannot see which read that is, so every read
+    // of the line sent before the answer and not yet at media may get it, and the
+    // only such read must.
+    function void refused_dirty(lpc_ref_line line, lpc_ref_txn dirty);
+      int          count;
+      lpc_ref_txn  only;
+      count = 0;
+      only = null;
+      foreach (line.reads[i]) begin
+        lpc_ref_txn r;
+        r = line.reads[i];
+        if (!r.shared || r.at_media || r.sent >= dirty.sent) continue;
+        r.refused_may = 1'b1;
+        count++;
+        only = r;
+      end
+      if (count == 1) only.refused_must = 1'b1;
+      if (verbose) begin
+        $display("[ref] line 0x%0h dirty data of host %0d refused by media, %0d reads may take it",
+                 dirty.key, dirty.bi_host, count);
+      end
     endfunction
 
     // Drop dirty data that an older BI returned once a later value reaches media
@@ -1362,6 +1431,9 @@ package lpc_ref_pkg;
       lpc_ref_txn  cand;
       bit          error;
       bit          poison_ok;
+      bit          answers_poison;
+      int          answers;
+      int          answers_poisoned;
       key = line_key(port, addr);
       extent = extent_of(port, addr);
       line = get_line(key, extent);
@@ -1411,14 +1483,33 @@ package lpc_ref_pkg;
           end
         end
 
+        // Gather the dirty answers to the BI of this data, which are every dirty answer
+        // of the line since its last write. When several hosts answer dirty, one write
+        // carries the data of any of them and the OR of their poison.
+        answers = 0;
+        answers_poisoned = 0;
+        if (match.dirty) begin
+          foreach (line.writes[i]) begin
+            cand = line.writes[i];
+            if (!cand.dirty || cand.pos >= 0) continue;
+            answers++;
+            if (cand.poison) answers_poisoned++;
+          end
+        end
+        answers_poison = answers_poisoned != 0;
+        if (answers > 1 && answers_poisoned != 0 && answers_poisoned != answers) begin
+          count_dirty_poison_or++;
+        end
+
         // Poison only on data that came poisoned from a host
-        poison_ok = match.dirty ? (w.poison == match.poison)
+        poison_ok = match.dirty ? (w.poison == answers_poison)
                                 : (!w.poison || (merged != null && merged.poison)
                                    || (match.shared && dirty_poison(line)));
         if (!poison_ok) begin
           if (match.dirty) begin
-            fail($sformatf("media write port %0d address 0x%0h of dirty BI data from host %0d: expected WUSER %0d, seen %0d",
-                           port, addr, match.bi_host, match.poison, w.poison));
+            fail($sformatf("media write port %0d address 0x%0h of dirty BI data from host %0d, %0d dirty answers, %0d poisoned: expected WUSER %0d, seen %0d",
+                           port, addr, match.bi_host, answers, answers_poisoned, answers_poison,
+                           w.poison));
           end else begin
             fail_txn(match, "media write", "WUSER clear", "poison");
           end
@@ -1443,6 +1534,11 @@ package lpc_ref_pkg;
         end
         match.pos = line.hist_data.size();
         match.error_at_place = error;
+        if (match.dirty && error) refused_dirty(line, match);
+
+        // The written dirty data carries the poison of every answer, and a partial
+        // write merged over it later may carry it too
+        if (match.dirty) match.poison = answers_poison;
         if (match.outcome == OUT_EITHER) match.outcome = OUT_ALLOW;
         if (merged != null) merged.pos = match.pos;
         line.place(w.data, w.strb, error, w.cycle);

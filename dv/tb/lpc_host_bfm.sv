@@ -119,6 +119,15 @@ module lpc_host_bfm
       rsp.poison = 1'b1;
     end
 
+    // Answer dirty where a test forces it
+    if (st.bi_force_data.exists(msg.addr)) begin
+      rsp.dirty = 1'b1;
+      rsp.data = st.bi_force_data[msg.addr];
+      rsp.poison = st.bi_force_poison[msg.addr];
+      st.bi_force_data.delete(msg.addr);
+      st.bi_force_poison.delete(msg.addr);
+    end
+
     // Drop the copy and note the answer for the tests
     st.line_state.delete(msg.addr);
     st.line_data.delete(msg.addr);

@@ -207,6 +207,11 @@ package lpc_tb_pkg;
     int unsigned bi_poison_pct = 0;
     bit          bi_poison_clean;
 
+    // Lines whose next answer is dirty with the given data and poison, whatever the
+    // host holds. A host that holds the line only shared breaks the host rules so.
+    logic [DataW-1:0] bi_force_data[hpa_line_t];
+    bit               bi_force_poison[hpa_line_t];
+
     // Answers sent ahead of the responder, with ids no BI may expect
     host_birsp_t birsp_inject[$];
 
@@ -334,6 +339,8 @@ package lpc_tb_pkg;
       line_dirty.delete();
       line_out.delete();
       birsp_inject.delete();
+      bi_force_data.delete();
+      bi_force_poison.delete();
       birsp_log.delete();
       repeat_cycle.delete();
       bi_open = 0;

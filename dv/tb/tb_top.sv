@@ -303,6 +303,19 @@ module tb_top
   // Reference model and scoreboard
   lpc_ref_pkg::lpc_ref_model model;
 
+  // Back-invalidate cases counted by the model
+  int ref_dirty_poison_or;
+  int ref_refused_read;
+  int ref_poison_holder_bi;
+
+  lpc_ref_bi_cov u_ref_bi_cov (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .dirty_poison_or_count (ref_dirty_poison_or),
+    .refused_read_count    (ref_refused_read),
+    .poison_holder_bi_count(ref_poison_holder_bi)
+  );
+
   // Transfers seen at the ports, counted for the measurements
   longint unsigned mon_drs_count;
   longint unsigned mon_ndr_count;
@@ -379,6 +392,9 @@ module tb_top
 
         // Decide REQs of outstanding tags after the cycle's responses
         model.cycle_end(cycle);
+        ref_dirty_poison_or <= model.count_dirty_poison_or;
+        ref_refused_read <= model.count_refused_read;
+        ref_poison_holder_bi <= model.count_poison_holder_bi;
       end
     end
   end

@@ -1395,7 +1395,11 @@ dirty data at media            WUSER equals the OR of the poison of every
                                dirty answer of the line since its last
                                write, which is the BIRSP's own poison when
                                one host answers, and a read may carry poison
-                               from poisoned dirty data
+                               from poisoned dirty data. A request write with
+                               every strobe set must carry WUSER 0, also
+                               after poisoned dirty data, and a partial write
+                               over that data, alone or merged with it into
+                               a full line, may carry 1
 refused dirty data             after media answers the write of dirty data
                                with an error, a read of the line sent before
                                the answer and not yet seen at media may get
@@ -1614,6 +1618,15 @@ sf_holder_after_poison      default   Host 1 reads X with meta S or E and gets
                                       of X sends host 1 a BIREQ first, and
                                       after an RD E with poison host 1's
                                       writeback of X is written.
+sf_poison_wrp_full_mask     default   Host 0 writes X partially with every mask
+                                      bit set after host 1, holding X modified,
+                                      answers dirty with poison, and after hosts
+                                      1 and 2, holding X shared, are forced to
+                                      answer dirty, the first with poison. The
+                                      WRP's own write carries WUSER 0, its NDR
+                                      has no poison, and a read of X returns the
+                                      WRP's data without poison and leaves no
+                                      ``ERR_MEDIA_POISON`` record.
 sf_reset_bi                 default   Host 1 writes eight lines of one home that
                                       host 0 holds, which has one BIREQ credit and
                                       returns none, and eight lines of another

@@ -316,11 +316,13 @@ race itself is checked by the snoop-filter unit testbench.
 The model follows the back-invalidate rules of the specification for several
 dirty answers to one BI, for a read whose write of dirty data media refuses
 and for a holder whose DRS carries poison. It expects the OR of the answers'
-poison on the write of dirty data and accepts the data of any answer. It
-cannot see which read took the dirty data, so after a refused write it
-accepts a zero DRS with poison from every read of the line sent before the
-answer and not yet seen at media, requires it when there is only one such
-read, and expects the ``ERR_MEDIA_WRITE`` record of each read that gets it.
+poison on the write of dirty data and accepts the data of any answer, and it
+expects WUSER 0 on a request write with every strobe set, which clears the
+poison of its line also after poisoned dirty data. It cannot see which read
+took the dirty data, so after a refused write it accepts a zero DRS with
+poison from every read of the line sent before the answer and not yet seen
+at media, requires it when there is only one such read, and expects the
+``ERR_MEDIA_WRITE`` record of each read that gets it.
 An RD S or RD E with poison makes its host a holder, and exclusive after
 RD E, so a grant, a write or a writeback that ignores that holder is
 flagged. The model does not compare the data of a poisoned DRS with the

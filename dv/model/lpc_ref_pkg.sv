@@ -1501,10 +1501,12 @@ package lpc_ref_pkg;
           count_dirty_poison_or++;
         end
 
-        // Poison only on data that came poisoned from a host
+        // Poison only on data that came poisoned from a host. A request write with
+        // every strobe set clears the poison of the line, also over dirty data.
         poison_ok = match.dirty ? (w.poison == answers_poison)
                                 : (!w.poison || (merged != null && merged.poison)
-                                   || (match.shared && dirty_poison(line)));
+                                   || (match.shared && dirty_poison(line)
+                                       && w.strb != FullMask));
         if (!poison_ok) begin
           if (match.dirty) begin
             fail($sformatf("media write port %0d address 0x%0h of dirty BI data from host %0d, %0d dirty answers, %0d poisoned: expected WUSER %0d, seen %0d",

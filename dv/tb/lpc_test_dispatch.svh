@@ -159,6 +159,7 @@
   `LPC_TEST(sf_dirty_poison_or)
   `LPC_TEST(sf_dirty_write_refused)
   `LPC_TEST(sf_holder_after_poison)
+  `LPC_TEST(sf_poison_wrp_full_mask)
   `LPC_TEST(ras_media_drop)
   `LPC_TEST(qos_hold_credits)
   `LPC_TEST(qos_quota_lower)

@@ -297,3 +297,61 @@ task automatic test_sf_holder_after_poison();
            $sformatf("the model saw %0d BIREQs to holders after a poisoned DRS, expected 5",
                      model.count_poison_holder_bi));
 endtask
+
+// A WRP with every mask bit set over poisoned dirty data clears the poison of
+// the line, after one poisoned answer and after two answers of which one is
+// poisoned
+task automatic test_sf_poison_wrp_full_mask();
+  int              media_host[$];
+  int unsigned     media_pos[$];
+  longint unsigned media_idx[$];
+  media_all(10, 40, 0, 1'b1);
+  sf_setup(2, 1);
+
+  for (int round = 0; round < 2; round++) begin
+    int               h = 0;
+    int               g[2] = '{1, 2};
+    int               reader = 3;
+    int unsigned      pos = round % 2;
+    longint unsigned  line = longint'(round) + 3;
+    logic [DataW-1:0] wdata = random_line();
+    logic [DataW-1:0] data;
+    bit               poison;
+    int               tag;
+
+    if (round == 0) begin
+      // One host holds the line modified and answers with poison
+      sf_make_modified(g[0], sf_line(g[0], pos, line), random_line());
+      hosts[g[0]].bi_poison_pct = 100;
+    end else begin
+      // Two shared holders are forced to answer dirty, the first with poison
+      for (int k = 0; k < 2; k++) sf_fill(g[k], sf_line(g[k], pos, line), 1'b0);
+      for (int k = 0; k < 2; k++) begin
+        hosts[g[k]].bi_force_data[sf_line(g[k], pos, line)] = random_line();
+        hosts[g[k]].bi_force_poison[sf_line(g[k], pos, line)] = (k == 0);
+      end
+      hosts[g[1]].bi_delay_min = 40;
+      hosts[g[1]].bi_delay_max = 40;
+    end
+
+    host_write_partial(h, sf_line(h, pos, line), wdata, '1, tag);
+    sf_wait(h, tag, data, poison, "WRP with every mask bit set over poisoned dirty data");
+    hosts[g[0]].bi_poison_pct = 0;
+    hosts[g[1]].bi_delay_min = 0;
+    hosts[g[1]].bi_delay_max = 8;
+    tb_check(!poison, $sformatf("round %0d: WRP NDR poisoned, its own write succeeded", round));
+    tb_check(hosts[g[0]].birsp_dirty.exists(sf_line(g[0], pos, line)) &&
+             hosts[g[0]].birsp_dirty[sf_line(g[0], pos, line)],
+             $sformatf("round %0d: host %0d sent no dirty answer", round, g[0]));
+
+    // The line holds the WRP's data without poison
+    host_read_wait(reader, sf_line(reader, pos, line), META_NC, data, poison);
+    tb_check(!poison && data === wdata,
+             $sformatf("round %0d: read after the WRP: poison %0d, data %s", round, poison,
+                       (data === wdata) ? "as written" : "not as written"));
+    $display("[%0d] round %0d: WRP with every mask bit set over %s checked", cycle, round,
+             (round == 0) ? "a poisoned dirty answer" : "two dirty answers, one poisoned");
+  end
+  hosts_wait_idle();
+  sf_model_records("WRP with every mask bit set", 2, 0, media_host, media_pos, media_idx);
+endtask

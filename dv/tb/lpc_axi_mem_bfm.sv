@@ -69,6 +69,7 @@ module lpc_axi_mem_bfm
   typedef struct {
     longint           due;
     longint           order;
+    longint           line;
     logic [1:0]       resp;
     logic [DataW-1:0] data;
     logic [1:0]       user;
@@ -117,6 +118,7 @@ module lpc_axi_mem_bfm
         if (r_q[id].size() == 0) continue;
         due = r_q[id][0].due;
         order = r_q[id][0].order;
+        if (st.hold_r.exists(r_q[id][0].line) && st.hold_r[r_q[id][0].line]) continue;
       end
       if (due > cycle + 1) continue;
       if (st.reorder) begin
@@ -219,6 +221,7 @@ module lpc_axi_mem_bfm
         else st.write_line(a.line, d.data, d.strb, d.poison);
         b.due = cycle + latency();
         b.order = order_count++;
+        b.line = a.line;
         b_q[a.id].push_back(b);
       end
 
@@ -242,6 +245,7 @@ module lpc_axi_mem_bfm
         if (st.corrected.exists(line) && st.corrected[line]) r.user[1] = 1'b1;
         r.due = cycle + latency();
         r.order = order_count++;
+        r.line = line;
         r_q[arid].push_back(r);
         st.ar_count++;
         st.last_ar_cycle = cycle;

@@ -541,6 +541,9 @@ package lpc_tb_pkg;
     bit               corrected[longint];
     bit               write_error[longint];
 
+    // Hold the R beat of every read of a line while set, and the later reads of its ID
+    bit               hold_r[longint];
+
     // Counters
     longint unsigned ar_count;
     longint unsigned aw_count;

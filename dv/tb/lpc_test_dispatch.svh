@@ -53,6 +53,7 @@
   `include "test_sf_stray.svh"
   `include "test_sf_drs_withhold.svh"
   `include "test_sf_reset_bi.svh"
+  `include "test_reset_birsp.svh"
   `include "test_ras_media_drop.svh"
   `include "lpc_isolation_monitors.svh"
   `include "test_qos_hold_common.svh"
@@ -155,6 +156,7 @@
   `LPC_TEST(miss_hold)
   `LPC_TEST(interleave_sweep)
   `LPC_TEST(sf_reset_bi)
+  `LPC_TEST(reset_birsp)
   `LPC_TEST(ras_media_drop)
   `LPC_TEST(qos_hold_credits)
   `LPC_TEST(qos_quota_lower)

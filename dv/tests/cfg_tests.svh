@@ -183,6 +183,7 @@
   `include "test_cfg_errors.svh"
   `include "test_cfg_bg_progress.svh"
   `include "test_cfg_reset_release.svh"
+  `include "test_cfg_release_reads.svh"
 
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -201,6 +202,7 @@
       "cfg_errors":      test_cfg_errors();
       "cfg_bg_progress": test_cfg_bg_progress();
       "cfg_reset_release": test_cfg_reset_release();
+      "cfg_release_reads": test_cfg_release_reads();
       default:           handled = 1'b0;
     endcase
   endtask

@@ -10,6 +10,12 @@ random on fixed seeds, start from random initial state and run with
 assertions on. ``make test`` builds and runs all of them, and a test passes
 when the simulator exits 0 and prints ``TEST PASSED``.
 
+A test sets the latency, backpressure and reordering of each memory model,
+marks lines that return poison or errors, and can hold the R beat of chosen
+lines, with the later R beats of the same ID behind it, until it lets them
+go. The hold keeps a read between its AR and its R for as long as a test
+needs, which a fixed latency cannot do exactly.
+
 Reference model and scoreboard
 ------------------------------
 
@@ -269,6 +275,16 @@ cfg_mailbox       NOP, unknown commands, UNSUPPORTED in the minimal build,
 cfg_release       reads at media when RELEASE_EXTENT completes are served with
                   their data, requests after it are denied, the extent stays
                   RELEASING while reads drain, then becomes FREE
+cfg_release_reads on the default and h8m3 builds, eight reads of the owner to
+                  one extent whose AR has reached media while the media model
+                  holds their R beats, and RELEASE_EXTENT completed while they
+                  wait: the extent stays RELEASING with no zero write and no
+                  SANITIZE_DONE for 400 cycles, the owner's reads and writes
+                  are denied with their ``ERR_DENIED`` records, the held reads
+                  then return their data without poison, the zero writes
+                  start only after the last held R and write every line once,
+                  the extent passes SANITIZING to FREE with SANITIZE_DONE, a
+                  new owner reads zeros and the old one stays denied
 cfg_release_drain six extents of one port released in one command while
                   reads of each wait at slow media, more than the home's
                   drain queue of four holds: the reads return their data and
@@ -1303,7 +1319,7 @@ Cover point                                      Condition                      
                                                  crossbar
 ``lpc_home_cov.reset_home_request``              Reset with a request offered to a home       reset_traffic, sf_reset_evict
                                                                                               (h8m3)
-``lpc_home_cov.reset_home_birsp``                Reset with a BIRSP offered to a home         sf_reset_bi
+``lpc_home_cov.reset_home_birsp``                Reset with a BIRSP offered to a home         reset_birsp, sf_reset_bi
 ``lpc_home_cov.reset_home_response``             Reset with a response leaving a home         reset_traffic
 ``lpc_home_cov.reset_home_config``               Reset with a configuration op offered to a   cfg_reset_release
                                                  home
@@ -1547,6 +1563,22 @@ sf_reset_bi                 default   Host 1 writes eight lines of one home that
                                       at its port and in the crossbar, and then
                                       the same traffic runs to its end against the
                                       model and every line is read back.
+reset_birsp                 default   Host 1 writes a line of a shared extent
+                                      that host 0 holds, host 0 answers the BIREQ,
+                                      and ``rst_n`` falls within the cycle that
+                                      starts k edges after the BIRSP transfer, for
+                                      k from 0 to 11 in one run. The sweep spans
+                                      the cycles in which that BIRSP can be offered
+                                      to its home on any path of up to 11 cycles
+                                      from the host port, because the
+                                      specification gives that path no bound.
+                                      After each reset the write gets no NDR,
+                                      every host's first REQ and BIRSP credits
+                                      come in cycle ``NUM_MEDIA x MEDIA_EXTENTS``
+                                      + 2, all of them come back, and a read
+                                      queued during reset leaves with the first
+                                      credit and is answered as a decode miss.
+                                      The traffic then runs to its end.
 sf_no_filter                minimal   No BIREQ is sent and stray BIRSPs are
                                       dropped with their credits returned.
 latency                     default   A read of a shared line that no host holds

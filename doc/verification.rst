@@ -183,10 +183,14 @@ or is missing.
 The cover points include the four tag-reuse points and ``home_tracker_full``
 (a host request held with its share of the request entries used up).
 
-Two cover points need care. ``reset_home_birsp`` is hit once, in
-``sf_reset_bi``, and only when reset falls in a burst of BI answers, so a
-change of host-side latency can leave it at zero, and ``make coverage`` will
-then fail. ``corner_release_busy`` counts a release that meets any busy
+The reset points are reached by tests that place the reset. ``reset_birsp``
+asserts ``rst_n`` at each of 12 cycles after a BIRSP that answers a real
+BIREQ, so ``reset_home_birsp`` is hit on every run while the path of a BIRSP
+from its host port to its home takes at most 11 cycles, whatever that path
+takes within that range. The interface specification gives the return of the
+BIRSP credit (2 cycles in an idle device) but no bound on that path, so a
+longer path would leave the point at zero and ``make coverage`` would fail.
+``corner_release_busy`` counts a release that meets any busy
 tracker entry, which is weaker than the corner case of a release while the
 extent's owner still has reads in flight.
 

@@ -54,6 +54,7 @@
   `include "test_sf_drs_withhold.svh"
   `include "test_sf_reset_bi.svh"
   `include "test_reset_birsp.svh"
+  `include "test_sf_way_wait.svh"
   `include "test_ras_media_drop.svh"
   `include "lpc_isolation_monitors.svh"
   `include "test_qos_hold_common.svh"
@@ -157,6 +158,7 @@
   `LPC_TEST(interleave_sweep)
   `LPC_TEST(sf_reset_bi)
   `LPC_TEST(reset_birsp)
+  `LPC_TEST(sf_way_wait)
   `LPC_TEST(ras_media_drop)
   `LPC_TEST(qos_hold_credits)
   `LPC_TEST(qos_quota_lower)

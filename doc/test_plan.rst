@@ -988,8 +988,8 @@ Cover point                                      Condition                      
 ``lpc_snoop_filter_cov.sf_writeback_stale``      A writeback that crossed a BI finds its host sf_crossing_writeback,
                                                  no longer the exclusive owner                sf_random,
                                                                                               sf_eviction_writeback (h8m3)
-``lpc_snoop_filter_cov.corner_evict_all_busy``   A new line finds its set full with a way     sf_evict_all_busy (h8m3)
-                                                 busy for every BI request slot of the home
+``lpc_snoop_filter_cov.corner_evict_all_busy``   A new line finds its set full with a way     sf_evict_all_busy,
+                                                 busy for every BI request slot of the home   sf_way_wait (h8m3)
 ``lpc_addr_decode_cov.corner_ways_3_top``        A request to the last line of a 3-way        cfg_decoder, interleave3_top
                                                  decoder window
 ``lpc_media_dispatch_cov.corner_scrub_poison``   Media poison returned to a patrol scrub read ras_poison_scrub,
@@ -1549,6 +1549,25 @@ sf_sanitize_evict           h8m3      The extent is released while reads of new
 sf_reset_evict              h8m3      A reset while evictions and BIs are in
                                       flight, then the same traffic again
                                       (victim-rule review V5).
+sf_way_wait                 h8m3      Host 0 holds the 16 lines of a set, every
+                                      second one modified, and answers each
+                                      BIREQ after D cycles while host 1 sends RD E
+                                      to every line. Once 8 BIREQs have reached
+                                      host 0, one RD S of host 2 to a new line of
+                                      the set is sent, with D of 60, 150 and 300
+                                      and, at D of 150, behind five RD S of other
+                                      hosts to new lines. The wait from its REQ
+                                      to its DRS is printed and checked against
+                                      the bound of the interface specification
+                                      (section Back-invalidate), with every term
+                                      counted at the ports: D and L as the
+                                      longest BI answer and media access that
+                                      ended within the wait, p, q, a and e from
+                                      the requests sent before the read and not
+                                      yet answered. An earlier read to a new
+                                      line counts in p as well as in e, because
+                                      the specification leaves open whether a
+                                      read that sends no BIREQ of its own counts.
 sf_evict_dirty              h8m3      Evictions of 16 modified lines write each
                                       line's own data (first review 4).
 sf_random                   default,  Three or more hosts share 24 lines (20

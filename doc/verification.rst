@@ -183,10 +183,10 @@ or is missing.
 The cover points include the four tag-reuse points and ``home_tracker_full``
 (a host request held with its share of the request entries used up).
 
-The reset points are reached by tests that place the reset. ``reset_birsp``
-asserts ``rst_n`` at each of 12 cycles after a BIRSP that answers a real
-BIREQ, so ``reset_home_birsp`` is hit on every run while the path of a BIRSP
-from its host port to its home takes at most 11 cycles, whatever that path
+``reset_home_birsp`` is reached by a test that places the reset.
+``reset_birsp`` asserts ``rst_n`` at each of 12 cycles after a BIRSP that
+answers a real BIREQ, so the point is hit on every run while the path of a
+BIRSP from its host port to its home takes at most 11 cycles, whatever it
 takes within that range. The interface specification gives the return of the
 BIRSP credit (2 cycles in an idle device) but no bound on that path, so a
 longer path would leave the point at zero and ``make coverage`` would fail.
@@ -196,7 +196,9 @@ extent's owner still has reads in flight. ``corner_release_reads`` holds that
 case exactly. It follows each host read by its read-buffer slot from its AR
 handshake to its R handshake and matches the read's extent and host against
 the host mask that the release clears, so scrub reads, which have no slot,
-never count.
+never count. ``cfg_release_reads`` reaches it on purpose on the default and
+``h8m3`` builds, because it rings RELEASE_EXTENT only after the AR of every
+read of the owner and while the memory model holds their R beats.
 
 Formal proofs
 -------------
@@ -308,9 +310,11 @@ The Murphi models check the bound on the wait for a way with one set of one
 way and one eviction entry. The wait queues of the snoop filter, several sets
 per home and several eviction entries are checked only by the bound checkers
 and by the unit testbenches of the home and the snoop filter.
-``sf_evict_all_busy`` reaches the wait for a way at the top level but does not
-measure it. With 8 request slots per home, at most 8 ways of a set can wait on
-a BI at once.
+``sf_way_wait`` measures the wait for a way at the top level on ``h8m3`` and
+checks it against the bound of the interface specification, for one set with
+no eviction ahead and with five. With 8 request slots per home, at most 8 ways
+of a set can be in a BI phase at once, so the other 8 ways of the full set
+hold requests that wait for a slot rather than for an answer.
 
 The top-level reference model sees a BI only when its BIREQ leaves the
 device, so it cannot tell a stray BIRSP that must be dropped from one whose

@@ -126,3 +126,10 @@ lint_off -rule UNUSEDPARAM -file "*dv/model/lpc_ref_pkg.sv" -match "Parameter is
 // The reset test's PREADY watcher counts in statement order in its clocked
 // process, and the test's tasks arm it and read its counts between edges
 lint_off -rule BLKSEQ -file "*dv/tests/test_apb_reset.svh"
+
+// The port watchers of the release, reset and way-wait tests count in
+// statement order in their clocked processes, and the tests read the counts
+// between edges
+lint_off -rule BLKSEQ -file "*dv/tests/test_cfg_release_reads.svh"
+lint_off -rule BLKSEQ -file "*dv/tests/test_reset_birsp.svh"
+lint_off -rule BLKSEQ -file "*dv/tests/test_sf_way_wait.svh"

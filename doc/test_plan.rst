@@ -1601,8 +1601,8 @@ reset_birsp                 default   Host 1 writes a line of a shared extent
                                       every host's first REQ and BIRSP credits
                                       come in cycle ``NUM_MEDIA x MEDIA_EXTENTS``
                                       + 2, all of them come back, and a read
-                                      queued during reset leaves with the first
-                                      credit and is answered as a decode miss.
+                                      queued during reset, the first access
+                                      after it, is answered as a decode miss.
                                       The traffic then runs to its end.
 sf_no_filter                minimal   No BIREQ is sent and stray BIRSPs are
                                       dropped with their credits returned.

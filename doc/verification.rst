@@ -190,6 +190,9 @@ BIRSP from its host port to its home takes at most 11 cycles, whatever it
 takes within that range. The interface specification gives the return of the
 BIRSP credit (2 cycles in an idle device) but no bound on that path, so a
 longer path would leave the point at zero and ``make coverage`` would fail.
+Run with one offset at a time on the default build, only the reset that falls
+2 cycles after the BIRSP hit the point, so the sweep leaves 9 cycles of
+margin.
 ``corner_release_busy`` counts a release that meets any busy
 tracker entry, which is weaker than the corner case of a release while the
 extent's owner still has reads in flight. ``corner_release_reads`` holds that

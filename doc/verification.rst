@@ -193,8 +193,9 @@ longer path would leave the point at zero and ``make coverage`` would fail.
 Run with one offset at a time on the default build, only the reset that falls
 2 cycles after the BIRSP hit the point, so the sweep leaves 9 cycles of
 margin.
-``corner_release_busy`` counts a release that meets any busy
-tracker entry, which is weaker than the corner case of a release while the
+
+``corner_release_busy`` counts a release that meets any busy tracker entry,
+which is weaker than the corner case of a release while the
 extent's owner still has reads in flight. ``corner_release_reads`` holds that
 case exactly. It follows each host read by its read-buffer slot from its AR
 handshake to its R handshake and matches the read's extent and host against

@@ -10,6 +10,12 @@ random on fixed seeds, start from random initial state and run with
 assertions on. ``make test`` builds and runs all of them, and a test passes
 when the simulator exits 0 and prints ``TEST PASSED``.
 
+A test sets the latency, backpressure and reordering of each memory model,
+marks lines that return poison or errors, and can hold the R beat of chosen
+lines, with the later R beats of the same ID behind it, until it lets them
+go. The hold keeps a read between its AR and its R for as long as a test
+needs, which a fixed latency cannot do exactly.
+
 Reference model and scoreboard
 ------------------------------
 
@@ -269,6 +275,16 @@ cfg_mailbox       NOP, unknown commands, UNSUPPORTED in the minimal build,
 cfg_release       reads at media when RELEASE_EXTENT completes are served with
                   their data, requests after it are denied, the extent stays
                   RELEASING while reads drain, then becomes FREE
+cfg_release_reads on the default and h8m3 builds, eight reads of the owner to
+                  one extent whose AR has reached media while the media model
+                  holds their R beats, and RELEASE_EXTENT completed while they
+                  wait: the extent stays RELEASING with no zero write and no
+                  SANITIZE_DONE for 400 cycles, the owner's reads and writes
+                  are denied with their ``ERR_DENIED`` records, the held reads
+                  then return their data without poison, the zero writes
+                  start only after the last held R and write every line once,
+                  the extent passes SANITIZING to FREE with SANITIZE_DONE, a
+                  new owner reads zeros and the old one stays denied
 cfg_release_drain six extents of one port released in one command while
                   reads of each wait at slow media, more than the home's
                   drain queue of four holds: the reads return their data and
@@ -965,11 +981,17 @@ Cover point                                      Condition                      
 ================================================ ============================================ ==============================
 ``lpc_firewall_cov.corner_release_busy``         An extent release reaches a home while       cfg_bg_progress, cfg_release,
                                                  tracker entries of that home are busy        cfg_release_drain
+``lpc_home_cov.corner_release_reads``            An extent release reaches a home (its bank   cfg_release, cfg_release_drain,
+                                                 entry's host mask is cleared) while a host   cfg_release_reads (default,
+                                                 read of a host in the old mask to a line of  h8m3)
+                                                 that extent has had its AR handshake at the
+                                                 home's media port and not its R handshake.
+                                                 Scrub reads do not count
 ``lpc_snoop_filter_cov.sf_writeback_stale``      A writeback that crossed a BI finds its host sf_crossing_writeback,
                                                  no longer the exclusive owner                sf_random,
                                                                                               sf_eviction_writeback (h8m3)
-``lpc_snoop_filter_cov.corner_evict_all_busy``   A new line finds its set full with a way     sf_evict_all_busy (h8m3)
-                                                 busy for every BI request slot of the home
+``lpc_snoop_filter_cov.corner_evict_all_busy``   A new line finds its set full with a way     sf_evict_all_busy,
+                                                 busy for every BI request slot of the home   sf_way_wait (h8m3)
 ``lpc_addr_decode_cov.corner_ways_3_top``        A request to the last line of a 3-way        cfg_decoder, interleave3_top
                                                  decoder window
 ``lpc_media_dispatch_cov.corner_scrub_poison``   Media poison returned to a patrol scrub read ras_poison_scrub,
@@ -1320,7 +1342,7 @@ Cover point                                      Condition                      
                                                  crossbar
 ``lpc_home_cov.reset_home_request``              Reset with a request offered to a home       reset_traffic, sf_reset_evict
                                                                                               (h8m3)
-``lpc_home_cov.reset_home_birsp``                Reset with a BIRSP offered to a home         sf_reset_bi
+``lpc_home_cov.reset_home_birsp``                Reset with a BIRSP offered to a home         reset_birsp, sf_reset_bi
 ``lpc_home_cov.reset_home_response``             Reset with a response leaving a home         reset_traffic
 ``lpc_home_cov.reset_home_config``               Reset with a configuration op offered to a   cfg_reset_release
                                                  home
@@ -1575,6 +1597,25 @@ sf_sanitize_evict           h8m3      The extent is released while reads of new
 sf_reset_evict              h8m3      A reset while evictions and BIs are in
                                       flight, then the same traffic again
                                       (victim-rule review V5).
+sf_way_wait                 h8m3      Host 0 holds the 16 lines of a set, every
+                                      second one modified, and answers each
+                                      BIREQ after D cycles while host 1 sends RD E
+                                      to every line. Once 8 BIREQs have reached
+                                      host 0, one RD S of host 2 to a new line of
+                                      the set is sent, with D of 60, 150 and 300
+                                      and, at D of 150, behind five RD S of other
+                                      hosts to new lines. The wait from its REQ
+                                      to its DRS is printed and checked against
+                                      the bound of the interface specification
+                                      (section Back-invalidate), with every term
+                                      counted at the ports: D and L as the
+                                      longest BI answer and media access that
+                                      ended within the wait, p, q, a and e from
+                                      the requests sent before the read and not
+                                      yet answered. An earlier read to a new
+                                      line counts in p as well as in e, because
+                                      the specification leaves open whether a
+                                      read that sends no BIREQ of its own counts.
 sf_evict_dirty              h8m3      Evictions of 16 modified lines write each
                                       line's own data (first review 4).
 sf_random                   default,  Three or more hosts share 24 lines (20
@@ -1637,6 +1678,22 @@ sf_reset_bi                 default   Host 1 writes eight lines of one home that
                                       at its port and in the crossbar, and then
                                       the same traffic runs to its end against the
                                       model and every line is read back.
+reset_birsp                 default   Host 1 writes a line of a shared extent
+                                      that host 0 holds, host 0 answers the BIREQ,
+                                      and ``rst_n`` falls within the cycle that
+                                      starts k edges after the BIRSP transfer, for
+                                      k from 0 to 11 in one run. The sweep spans
+                                      the cycles in which that BIRSP can be offered
+                                      to its home on any path of up to 11 cycles
+                                      from the host port, because the
+                                      specification gives that path no bound.
+                                      After each reset the write gets no NDR,
+                                      every host's first REQ and BIRSP credits
+                                      come in cycle ``NUM_MEDIA x MEDIA_EXTENTS``
+                                      + 2, all of them come back, and a read
+                                      queued during reset, the first access
+                                      after it, is answered as a decode miss.
+                                      The traffic then runs to its end.
 sf_no_filter                minimal   No BIREQ is sent and stray BIRSPs are
                                       dropped with their credits returned.
 latency                     default   A read of a shared line that no host holds

@@ -54,6 +54,8 @@
   `include "test_sf_drs_withhold.svh"
   `include "test_sf_reset_bi.svh"
   `include "test_sf_model_bi.svh"
+  `include "test_reset_birsp.svh"
+  `include "test_sf_way_wait.svh"
   `include "test_ras_media_drop.svh"
   `include "lpc_isolation_monitors.svh"
   `include "test_qos_hold_common.svh"
@@ -160,6 +162,8 @@
   `LPC_TEST(sf_dirty_write_refused)
   `LPC_TEST(sf_holder_after_poison)
   `LPC_TEST(sf_poison_wrp_full_mask)
+  `LPC_TEST(reset_birsp)
+  `LPC_TEST(sf_way_wait)
   `LPC_TEST(ras_media_drop)
   `LPC_TEST(qos_hold_credits)
   `LPC_TEST(qos_quota_lower)

@@ -816,11 +816,58 @@ busy waits for one, in arrival order with the other reads that wait. The
 eviction runs after every request that reached the home before it on the
 evicted line, and the waiting read is served as soon as the eviction's BIRSPs
 have arrived and any dirty data is on media. No request that reaches the home
-after the read can delay it. Its wait has no fixed bound in cycles, and it
-grows only with the requests already queued on the evicted line, the
-evictions ahead of it and one BIREQ round trip. If media refuses the dirty
-data of an eviction, the home logs an ``ERR_MEDIA_WRITE`` record with host 0
-and tag 0, and the line then holds what media made of the write.
+after the read can delay it. If media refuses the dirty data of an eviction,
+the home logs an ``ERR_MEDIA_WRITE`` record with host 0 and tag 0, and the
+line then holds what media made of the write.
+
+The wait of a RD S or RD E for a way has no fixed bound in cycles, because it
+grows with the answer delay of the hosts, the media latency, the requests
+already queued on the victim line and the evictions ahead of it. It is
+bounded in those terms while no host holds back its NDR, DRS or BIREQ
+credits, the media port of the home keeps ``media_arready``,
+``media_awready`` and ``media_wready`` high, and no configuration op, zero
+write or scrub read reaches the home. The terms are counted at the ports:
+
+============ ==================================================================
+Term         Meaning
+============ ==================================================================
+W            cycles from the REQ transfer of the read to its DRS transfer
+D            the longest time that any host takes during the wait from a BIREQ
+             transfer to the BIRSP transfer that answers it
+L            the longest time at the media port of the home during the wait
+             from an AR handshake to its R handshake, or from the later of the
+             AW and W handshakes of a write to its B handshake
+p            the requests of the home, the read excluded, whose REQ transfer
+             came before the read's and whose BIREQs have not all been
+             answered, counting those that have sent no BIREQ yet because the
+             home runs at most 8 BI phases of requests at a time
+q            the requests to the victim line whose REQ transfer came before
+             the read's and whose response has not been sent. While a way of
+             the set is in a BI phase the victim cannot be predicted, so take
+             the largest q of any line of the set, and with e above 3 of the
+             sets of the evictions ahead as well
+a            the media accesses in sequence: 1 for the read, and for each of
+             the q requests 1, or 2 for a read or WRP whose BIREQ is answered
+             dirty, so a is at most 2q + 1
+e            the evictions ahead, that is the earlier RD S and RD E of the home
+             to untracked lines of full sets that have no DRS yet
+============ ==================================================================
+
+Each of the q requests may wait one BI round for a slot per 8 earlier BI
+phases of the home and then takes its own round, and the eviction takes one
+more, so b = q (floor((p - 1) / 8) + 1) + 1 rounds of BIREQ and BIRSP lie
+in sequence (b = 1 when p is 0). A home has 4 eviction entries, so every 4
+evictions ahead add the whole wait of one eviction once more:
+
+::
+
+   W <= 32 + 2 p + (floor(e / 4) + 1) x (b x (D + 32) + a x (L + 12))
+
+For example, take an ``h8m3`` home whose set is full with 16 lines that host
+0 holds, every second one modified, and 16 RD E of host 1 to those lines
+waiting on BIREQs to host 0, each of which host 0 answers after D cycles.
+Then p = 16, q = 1, a = 3, e = 0 and b = 3, and one RD S of another host to a
+new line of that set has W <= 3 D + 3 L + 196.
 
 A host has at most one BIREQ outstanding for a line. A second BIREQ for the
 line comes only after the home has taken the answer to the first. A host can

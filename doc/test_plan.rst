@@ -963,6 +963,12 @@ Cover point                                      Condition                      
 ================================================ ============================================ ==============================
 ``lpc_firewall_cov.corner_release_busy``         An extent release reaches a home while       cfg_bg_progress, cfg_release,
                                                  tracker entries of that home are busy        cfg_release_drain
+``lpc_home_cov.corner_release_reads``            An extent release reaches a home (its bank   cfg_release, cfg_release_drain,
+                                                 entry's host mask is cleared) while a host   cfg_release_reads (default,
+                                                 read of a host in the old mask to a line of  h8m3)
+                                                 that extent has had its AR handshake at the
+                                                 home's media port and not its R handshake.
+                                                 Scrub reads do not count
 ``lpc_snoop_filter_cov.sf_writeback_stale``      A writeback that crossed a BI finds its host sf_crossing_writeback,
                                                  no longer the exclusive owner                sf_random,
                                                                                               sf_eviction_writeback (h8m3)

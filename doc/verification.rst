@@ -188,7 +188,11 @@ Two cover points need care. ``reset_home_birsp`` is hit once, in
 change of host-side latency can leave it at zero, and ``make coverage`` will
 then fail. ``corner_release_busy`` counts a release that meets any busy
 tracker entry, which is weaker than the corner case of a release while the
-extent's owner still has reads in flight.
+extent's owner still has reads in flight. ``corner_release_reads`` holds that
+case exactly. It follows each host read by its read-buffer slot from its AR
+handshake to its R handshake and matches the read's extent and host against
+the host mask that the release clears, so scrub reads, which have no slot,
+never count.
 
 Formal proofs
 -------------

@@ -32,10 +32,21 @@ bind lpc_bi_engine lpc_bi_engine_cov u_lpc_bi_engine_cov (
 );
 
 bind lpc_home lpc_home_cov #(
-  .READ_BUF_SLOTS(READ_BUF_SLOTS)
+  .NUM_HOSTS     (NUM_HOSTS),
+  .READ_BUF_SLOTS(READ_BUF_SLOTS),
+  .MEDIA_EXTENTS (MEDIA_EXTENTS)
 ) u_lpc_home_cov (
   .clk             (clk),
   .rst_n           (rst_n),
+  .config_op_valid (arb_fw_cfg_valid),
+  .config_op       (arb_fw_cfg),
+  .slot_take       (u_media.disp_buf_slot_take),
+  .slot_take_index (u_media.buf_disp_slot),
+  .slot_take_host  (u_media.disp_buf_slot_host),
+  .ar_node         (16'(u_media.u_dispatch.u_read.ar_node_q)),
+  .ar_extent       (media_araddr[EXTENT_SHIFT+:$clog2(MEDIA_EXTENTS)]),
+  .slot_fill_valid (u_media.disp_buf_rdata_valid),
+  .slot_fill_index (u_media.disp_buf_rdata_slot),
   .quota_full      (quota_arb_full != '0),
   .read_quota_full (rquota_arb_full != '0),
   .read_slot_valid (u_media.buf_disp_slot_valid),

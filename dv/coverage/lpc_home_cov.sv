@@ -1,10 +1,30 @@
 // Home slice cover points
 
-module lpc_home_cov #(
-  parameter int unsigned READ_BUF_SLOTS = 64
+module lpc_home_cov
+  import lpc_pkg::*;
+#(
+  parameter  int unsigned NUM_HOSTS      = 4,
+  parameter  int unsigned READ_BUF_SLOTS = 64,
+  parameter  int unsigned MEDIA_EXTENTS  = 256,
+  localparam int unsigned ExtentW        = $clog2(MEDIA_EXTENTS),
+  localparam int unsigned SlotW          = $clog2(READ_BUF_SLOTS),
+  localparam int unsigned NodeW          = 16
 ) (
   input logic clk,
   input logic rst_n,
+
+  // Extent ops at the firewall bank
+  input logic    config_op_valid,
+  input cfg_op_t config_op,
+
+  // Host reads at the media port
+  input logic                 slot_take,
+  input logic [    SlotW-1:0] slot_take_index,
+  input logic [    HostW-1:0] slot_take_host,
+  input logic [    NodeW-1:0] ar_node,
+  input logic [  ExtentW-1:0] ar_extent,
+  input logic                 slot_fill_valid,
+  input logic [    SlotW-1:0] slot_fill_index,
 
   // Queues and quotas
   input logic quota_full,
@@ -58,6 +78,78 @@ module lpc_home_cov #(
     end
   end
 
+  // Mirror the host masks of the firewall bank
+  logic [NUM_HOSTS-1:0] mask_q         [MEDIA_EXTENTS];
+  logic [ MaxHosts-1:0] old_mask;
+  logic [  ExtentW-1:0] config_extent;
+  logic                 release_op;
+
+  assign config_extent = config_op.extent[ExtentW-1:0];
+  assign release_op    = config_op_valid && (config_op.kind == CFG_RELEASE);
+  assign old_mask      = MaxHosts'(mask_q[config_extent]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned x = 0; x < MEDIA_EXTENTS; x++) mask_q[x] <= '0;
+    end else if (config_op_valid && (config_op.kind == CFG_ALLOCATE)) begin
+      mask_q[config_extent] <= config_op.hosts[NUM_HOSTS-1:0];
+    end else if (release_op) begin
+      mask_q[config_extent] <= '0;
+    end
+  end
+
+  // The shared bit plays no part in the mask
+  logic unused_config;
+  assign unused_config = config_op.shared;
+
+  // Track host reads between their AR and R handshakes by read-buffer slot
+  // A scrub read has no slot, and its node lies above the slots. The slot of an
+  // R is known one cycle after its handshake, so a slot filled in this cycle is
+  // left out below.
+  logic [READ_BUF_SLOTS-1:0] slot_read_q;
+  logic [     HostW-1:0]     slot_host_q  [READ_BUF_SLOTS];
+  logic [     HostW-1:0]     read_host_q  [READ_BUF_SLOTS];
+  logic [   ExtentW-1:0]     read_extent_q[READ_BUF_SLOTS];
+  logic                      host_ar_take;
+  logic [READ_BUF_SLOTS-1:0] release_reads;
+
+  assign host_ar_take = ar_take && (ar_node < NodeW'(READ_BUF_SLOTS));
+
+  always_ff @(posedge clk) begin
+    if (slot_take) slot_host_q[slot_take_index] <= slot_take_host;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_read_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < READ_BUF_SLOTS; s++) begin
+        if (host_ar_take && (ar_node == NodeW'(s))) begin
+          slot_read_q[s] <= 1'b1;
+        end else if (slot_fill_valid && (slot_fill_index == SlotW'(s))) begin
+          slot_read_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_ar_take) begin
+      read_host_q[ar_node[SlotW-1:0]]   <= slot_host_q[ar_node[SlotW-1:0]];
+      read_extent_q[ar_node[SlotW-1:0]] <= ar_extent;
+    end
+  end
+
+  // Match the reads of the old owners of a released extent
+  always_comb begin
+    for (int unsigned s = 0; s < READ_BUF_SLOTS; s++) begin
+      release_reads[s] = slot_read_q[s] &&
+                         !(slot_fill_valid && (slot_fill_index == SlotW'(s))) &&
+                         (read_extent_q[s] == config_extent) &&
+                         old_mask[read_host_q[s]];
+    end
+  end
+
   // Queues and quotas at full
   home_quota_full : cover property (@(posedge clk) rst_n && quota_full);
   home_read_quota_full : cover property (@(posedge clk) rst_n && read_quota_full);
@@ -70,6 +162,10 @@ module lpc_home_cov #(
   media_ar_stall : cover property (@(posedge clk) rst_n && media_arvalid && !media_arready);
   media_aw_stall : cover property (@(posedge clk) rst_n && media_awvalid && !media_awready);
   media_w_stall : cover property (@(posedge clk) rst_n && media_wvalid && !media_wready);
+
+  // Extent release meeting reads of its old owners in flight
+  corner_release_reads : cover property (@(posedge clk)
+    rst_n && release_op && (release_reads != '0));
 
   // Reset in mid-traffic at each boundary of the home
   reset_home_request : cover property (@(posedge clk) rst_n && request_valid ##1 !rst_n);

@@ -262,6 +262,49 @@ mutant builds leave out the coverage counters, which judge no run, so
 those of the snoop filter, the pick counters, the reserves, the BIRSP check,
 the background entry and the scrub slots.
 
+Planted bugs of the checkers
+----------------------------
+
+A bound checker is shown to fire with a planted bug, a deliberate test bug
+listed in dv/checkers/planted_bugs.tsv and never a switch in the product.
+The table has the columns of the mutant table, and its rows are written by
+hand rather than drawn. dv/mutants/run.py applies each row to a copy of rtl/
+under the build folder and builds its test with every bound checker:
+
+::
+
+   python3 dv/mutants/run.py --table dv/checkers/planted_bugs.tsv \
+     --units dv/checkers/planted_units --ids P01,P02 --build build --jobs 2
+
+``make mutants`` never reads this table. When you format a file that a row
+names, move that row's line number as for the mutant table.
+
+The checker of ``lpc_linked_fifos`` (dv/checkers/lpc_linked_fifos_chk.sv,
+bound in dv/checkers/lpc_media_bind.sv) keeps for every node in a list its
+key and its place in that key's push order. It asserts that a pop comes only
+from a non-empty list and takes the oldest node of its key, that a push
+names a node below ``NODES`` that is in no list, that the nodes in the lists
+add up to the pushes less the pops, and, for every key, that the nonempty
+flag agrees with the count, that the head is the oldest node and links to the
+second oldest, that the tail is the newest node, and that head and tail are
+one node exactly when the list holds one.
+
+===== ================================================== =========================================== =========================================
+Row   Planted bug in ``lpc_linked_fifos``                With the checker in ``unit/media/default``  Without the checker
+===== ================================================== =========================================== =========================================
+P01   a push to a list whose last node is popped in the  ``a_pop_in_order`` at cycle 737, when the   the testbench fails at cycle 745 on a
+      same cycle leaves the head on the popped node      read queue of host 3 pops node 62 again     read done for entry 62 that has no read
+P02   a push to an empty list also writes the link of    ``a_head_link`` at cycle 836, when the      ``a_r_slot`` of the dispatch checker at
+      that key's old tail node                           read order of ID 14 links its head to       cycle 840, when an R fills the wrong slot
+                                                         node 7
+===== ================================================== =========================================== =========================================
+
+Both rows were killed by the checker's assertion. The run without the
+checker removed its bind from a working copy and was not committed. It shows
+that the checker stops each bug at the cycle in which the lists go wrong, a
+few cycles before the testbench or the dispatch checker. Neither row is a bug
+that only this checker finds in ``unit/media/default``.
+
 Lint and elaboration
 --------------------
 

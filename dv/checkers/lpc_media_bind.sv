@@ -135,3 +135,21 @@ bind lpc_media_queues lpc_media_queues_chk #(
   .bypass_take   (bypass_take),
   .empty         (empty)
 );
+
+bind lpc_linked_fifos lpc_linked_fifos_chk #(
+  .KEYS (KEYS),
+  .NODES(NODES)
+) u_lpc_linked_fifos_chk (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .push_valid(push_valid),
+  .push_key  (push_key),
+  .push_node (push_node),
+  .pop_valid (pop_valid),
+  .pop_key   (pop_key),
+  .pop_node  (pop_node),
+  .nonempty  (nonempty),
+  .head_q    (head_q),
+  .tail_q    (tail_q),
+  .next_q    (next_q)
+);

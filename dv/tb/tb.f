@@ -36,6 +36,7 @@ dv/checkers/lpc_common_bind.sv
 dv/checkers/lpc_config_bind.sv
 dv/checkers/lpc_home_bind.sv
 dv/checkers/lpc_host_bind.sv
+dv/checkers/lpc_linked_fifos_chk.sv
 dv/checkers/lpc_media_bind.sv
 dv/checkers/lpc_qos_chk.sv
 dv/checkers/lpc_qos_bind.sv

@@ -32,6 +32,7 @@ dv/checkers/lpc_media_queues_chk.sv
 dv/checkers/lpc_media_record_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv
+dv/checkers/lpc_linked_fifos_chk.sv
 dv/checkers/lpc_media_bind.sv
 dv/checkers/lpc_qos_chk.sv
 dv/checkers/lpc_qos_bind.sv

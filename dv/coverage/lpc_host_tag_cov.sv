@@ -19,6 +19,8 @@ module lpc_host_tag_cov
   logic [NUM_HOSTS-1:0] reuse_drs;
   logic [NUM_HOSTS-1:0] early_ndr;
   logic [NUM_HOSTS-1:0] early_drs;
+  logic [NUM_HOSTS-1:0] reuse_shared_read;
+  logic [NUM_HOSTS-1:0] reuse_writeback;
   logic [NUM_HOSTS-1:0] req_valid_q;
   logic [NUM_HOSTS-1:0][TagW-1:0] req_tag_q;
 
@@ -44,6 +46,10 @@ module lpc_host_tag_cov
                      host_req[h].tag == host_drs[h].tag;
       early_ndr[h] = req_valid_q[h] && host_ndr_valid[h] && req_tag_q[h] == host_ndr[h].tag;
       early_drs[h] = req_valid_q[h] && host_drs_valid[h] && req_tag_q[h] == host_drs[h].tag;
+      reuse_shared_read[h] = (reuse_ndr[h] || reuse_drs[h]) && host_req[h].opcode == OP_RD &&
+                             host_req[h].meta inside {META_S, META_E};
+      reuse_writeback[h] = (reuse_ndr[h] || reuse_drs[h]) && host_req[h].opcode != OP_RD &&
+                           host_req[h].meta == META_WB;
     end
   end
 
@@ -52,5 +58,9 @@ module lpc_host_tag_cov
   tag_reuse_drs : cover property (@(posedge clk) rst_n && |reuse_drs);
   tag_duplicate_ndr_before : cover property (@(posedge clk) rst_n && |early_ndr);
   tag_duplicate_drs_before : cover property (@(posedge clk) rst_n && |early_drs);
+
+  // Tag taken again by a read with meta S or E, or by a writeback
+  tag_reuse_shared_read : cover property (@(posedge clk) rst_n && |reuse_shared_read);
+  tag_reuse_writeback : cover property (@(posedge clk) rst_n && |reuse_writeback);
 
 endmodule

@@ -131,7 +131,7 @@ package lpc_ref_pkg;
     int        targets[MaxWays];
   } ref_decoder_t;
 
-  // Outstanding decoder command of one host
+  // Outstanding decoder command of one host, changes set when it can alter decode
   typedef struct {
     bit     active;
     int     index;
@@ -139,7 +139,21 @@ package lpc_ref_pkg;
     bit     lock;
     bit     allowed[16];
     longint cycle;
+    bit     changes;
+    int     serial;
   } ref_dec_cmd_t;
+
+  // One decode a request may have taken, command -1 for the state before every
+  // command still open for it
+  typedef struct {
+    longint       key;
+    int           extent;
+    ref_outcome_e outcome;
+    bit           poison_at_send;
+    bit           shared;
+    bit           wb_owner;
+    int           command;
+  } ref_decode_t;
 
   // One extent of the master table
   class lpc_ref_extent;
@@ -176,6 +190,12 @@ package lpc_ref_pkg;
     bit           error_at_place;
     bit           at_media;
 
+    // Decodes allowed by a decoder command that the request raced, and the one taken
+    ref_decode_t  decodes[$];
+    bit           race;
+    bit           raced;
+    int           race_command;
+
     // Shared-line fields: meta, writeback and BI history, and dirty BI data
     meta_e        meta;
     bit           shared;
@@ -192,6 +212,7 @@ package lpc_ref_pkg;
       extent = -1;
       ndr = -1;
       pos = -1;
+      race_command = -1;
     endfunction
 
     function bit is_read();
@@ -364,6 +385,21 @@ package lpc_ref_pkg;
     ref_record_t dup_records[$];
     ref_decoder_t decoders[][];
     ref_dec_cmd_t dec_cmd[];
+    int           dec_serial[];
+
+    // Requests that raced a decoder command: answered with either decode, those
+    // answered with the new one before the command's status was read, and the
+    // outcome of a WB held beside its response whose owner answered a BI then
+    int           count_race_inside;
+    int           count_race_old;
+    int           count_race_new;
+    lpc_ref_txn   race_new_early[][$];
+    bit           held_owner[];
+    longint       held_key[];
+
+    // A check run only to choose among allowed decodes counts its failures here
+    bit           probing;
+    int           probe_fails;
 
     // Capacity and memory
     lpc_ref_extent extents[];
@@ -439,6 +475,10 @@ package lpc_ref_pkg;
       bi_free = new[num_hosts];
       decoders = new[num_hosts];
       dec_cmd = new[num_hosts];
+      dec_serial = new[num_hosts];
+      race_new_early = new[num_hosts];
+      held_owner = new[num_hosts];
+      held_key = new[num_hosts];
       weights = new[num_hosts];
       tracker_quota = new[num_hosts];
       rbuf_quota = new[num_hosts];
@@ -465,6 +505,10 @@ package lpc_ref_pkg;
     // Reporting
 
     function void fail(string text);
+      if (probing) begin
+        probe_fails++;
+        return;
+      end
       errors++;
       if (errors <= max_printed) begin
         $display("[ref] ERROR at cycle %0d: %s", now, text);
@@ -509,6 +553,7 @@ package lpc_ref_pkg;
         stray_cycle[h].delete();
         bi_free[h].delete();
         dec_cmd[h] = '{default: 0};
+        race_new_early[h].delete();
         for (int d = 0; d < num_decoders; d++) begin
           decoders[h][d] = '{default: 0};
         end
@@ -571,23 +616,235 @@ package lpc_ref_pkg;
       return 1'b1;
     endfunction
 
-    // A decoder command in flight changes decode only inside its window
-    function bit in_pending_window(int h, longint hpa);
-      longint base;
-      longint size;
-      longint dpa;
-      longint gran;
-      int     ways;
-      int     targets[MaxWays];
-      int     d;
+    // Decode with the open decoder command of the host carried out
+    function bit decode_after(int h, longint hpa, output int port, output longint local_addr);
+      ref_decoder_t saved;
+      int           d;
+      bit           hit;
       d = dec_cmd[h].index;
-      if (decoders[h][d].committed) begin
-        base = decoders[h][d].base;
-        size = decoders[h][d].size;
+      saved = decoders[h][d];
+      if (!saved.committed) begin
+        void'(dec_fields(h, d, decoders[h][d].base, decoders[h][d].size, decoders[h][d].dpa,
+                         decoders[h][d].ways, decoders[h][d].gran, decoders[h][d].targets));
+        decoders[h][d].committed = 1'b1;
       end else begin
-        void'(dec_fields(h, d, base, size, dpa, ways, gran, targets));
+        decoders[h][d].committed = 1'b0;
       end
-      return hpa >= base && hpa < base + size;
+      hit = decode(h, hpa, port, local_addr);
+      decoders[h][d] = saved;
+      return hit;
+    endfunction
+
+    // Add one allowed decode to a request and enter it in its line, unless an
+    // equal one is there already
+    function void decode_add(lpc_ref_txn txn, bit hit, int port, longint local_addr,
+                             int command);
+      ref_decode_t dec;
+      lpc_ref_line line;
+      dec.key = -1;
+      dec.extent = -1;
+      dec.outcome = OUT_DENY;
+      dec.command = command;
+      if (hit) begin
+        dec.key = line_key(port, local_addr);
+        dec.extent = extent_of(port, local_addr);
+        dec.outcome = firewall(txn.host, dec.extent);
+      end
+      foreach (txn.decodes[i]) begin
+        if (txn.decodes[i].key == dec.key && txn.decodes[i].outcome == dec.outcome) return;
+      end
+      if (dec.outcome != OUT_DENY) begin
+        line = get_line(dec.key, dec.extent);
+        line.active++;
+        dec.poison_at_send = media_poison.exists(dec.key) && media_poison[dec.key];
+        if (txn.is_read()) line.reads.push_back(txn);
+        else line.writes.push_back(txn);
+        txn.key = dec.key;
+        txn.extent = dec.extent;
+        shared_req(txn);
+        dec.shared = txn.shared;
+        dec.wb_owner = txn.wb_owner;
+      end
+      txn.decodes.push_back(dec);
+    endfunction
+
+    // Take decode k of a request and leave the lines of the others
+    function void decode_take(lpc_ref_txn txn, int k);
+      ref_decode_t dec;
+      dec = txn.decodes[k];
+      foreach (txn.decodes[i]) begin
+        if (i == k || txn.decodes[i].outcome == OUT_DENY) continue;
+        txn.key = txn.decodes[i].key;
+        txn.outcome = txn.decodes[i].outcome;
+        release_line(txn);
+        drop_write(txn);
+      end
+      txn.key = dec.key;
+      txn.extent = dec.extent;
+      txn.outcome = dec.outcome;
+      txn.poison_at_send = dec.poison_at_send;
+      txn.shared = dec.shared;
+      txn.wb_owner = dec.wb_owner;
+      txn.race_command = dec.command;
+      if (txn.race) begin
+        if (dec.command < 0) count_race_old++;
+        else count_race_new++;
+        if (dec.command >= 0 && dec_cmd[txn.host].active
+            && dec.command == dec_cmd[txn.host].serial) begin
+          race_new_early[txn.host].push_back(txn);
+        end
+      end
+      txn.race = 1'b0;
+      txn.decodes.delete();
+      txn.decodes.push_back(dec);
+    endfunction
+
+    // Decode a new request, with both states while a decoder command is open
+    function void decode_request(lpc_ref_txn txn);
+      int     port;
+      longint local_addr;
+      bit     hit;
+      hit = decode(txn.host, txn.hpa, port, local_addr);
+      decode_add(txn, hit, port, local_addr, -1);
+      if (dec_cmd[txn.host].active && dec_cmd[txn.host].changes) begin
+        hit = decode_after(txn.host, txn.hpa, port, local_addr);
+        decode_add(txn, hit, port, local_addr, dec_cmd[txn.host].serial);
+      end
+      decode_settle(txn);
+    endfunction
+
+    // A request with one allowed decode takes it, one with several waits for the ports
+    function void decode_settle(lpc_ref_txn txn);
+      if (txn.decodes.size() == 1) begin
+        decode_take(txn, 0);
+      end else begin
+        txn.race = 1'b1;
+        txn.raced = 1'b1;
+        txn.key = -1;
+        txn.extent = -1;
+        txn.outcome = OUT_UNSURE;
+      end
+    endfunction
+
+    // Requests of the host still without a response when a decoder command is
+    // written may take the state before or after it
+    function void race_open(int h);
+      int     port;
+      longint local_addr;
+      bit     hit;
+      foreach (tags[h][tag]) begin
+        lpc_ref_txn txn;
+        txn = tags[h][tag];
+        if (txn.opcode == OP_RSV || txn.pos >= 0) continue;
+        hit = decode_after(h, txn.hpa, port, local_addr);
+        if (!txn.race) begin
+          txn.decodes[0].key = txn.key;
+          txn.decodes[0].outcome = txn.outcome;
+        end
+        decode_add(txn, hit, port, local_addr, dec_cmd[h].serial);
+        decode_settle(txn);
+      end
+    endfunction
+
+    // A refused command left decode as it was, so its new decodes are withdrawn
+    function void race_close(int h, bit carried_out);
+      int serial;
+      serial = dec_cmd[h].serial;
+      if (!carried_out) begin
+        foreach (race_new_early[h][i]) begin
+          fail_txn(race_new_early[h][i], "decode racing a refused decoder command",
+                   "the decoder state before it", "the state the command would have made");
+        end
+        foreach (tags[h][tag]) begin
+          lpc_ref_txn txn;
+          txn = tags[h][tag];
+          if (!txn.race) begin
+            if (txn.race_command == serial) begin
+              fail_txn(txn, "decode racing a refused decoder command",
+                       "the decoder state before it", "the state the command would have made");
+            end
+            continue;
+          end
+          for (int i = txn.decodes.size() - 1; i >= 0; i--) begin
+            if (txn.decodes[i].command != serial) continue;
+            if (txn.decodes[i].outcome != OUT_DENY) begin
+              txn.key = txn.decodes[i].key;
+              txn.outcome = txn.decodes[i].outcome;
+              release_line(txn);
+              drop_write(txn);
+            end
+            txn.decodes.delete(i);
+          end
+          if (txn.decodes.size() == 1) begin
+            txn.race = 1'b0;
+            decode_take(txn, 0);
+          end else begin
+            txn.key = -1;
+            txn.outcome = OUT_UNSURE;
+          end
+        end
+      end
+      race_new_early[h].delete();
+    endfunction
+
+    // A racing write seen at media took the decode of that line
+    function void race_media(lpc_ref_txn txn, longint key);
+      foreach (txn.decodes[i]) begin
+        if (txn.decodes[i].key == key && txn.decodes[i].outcome != OUT_DENY) begin
+          decode_take(txn, i);
+          return;
+        end
+      end
+    endfunction
+
+    // Choose the decode of a racing write from its NDR when no media write named it
+    function void race_ndr(lpc_ref_txn txn, host_ndr_t rsp);
+      int pick;
+      pick = 0;
+      foreach (txn.decodes[i]) begin
+        if (rsp.poison && txn.decodes[i].outcome == OUT_DENY) begin
+          pick = i;
+          break;
+        end
+        if (txn.decodes[i].outcome == OUT_EITHER
+            || (txn.wb && txn.decodes[i].shared && txn.decodes[i].outcome != OUT_DENY)) begin
+          pick = i;
+        end
+      end
+      decode_take(txn, pick);
+    endfunction
+
+    // Choose the decode of a racing read as the first whose checks its DRS passes
+    function void race_drs(lpc_ref_txn txn, host_drs_t rsp);
+      int pick;
+      int saved_denied;
+      int saved_unchecked;
+      pick = -1;
+      saved_denied = count_denied;
+      saved_unchecked = count_unchecked_data;
+      foreach (txn.decodes[i]) begin
+        txn.key = txn.decodes[i].key;
+        txn.extent = txn.decodes[i].extent;
+        txn.outcome = txn.decodes[i].outcome;
+        txn.poison_at_send = txn.decodes[i].poison_at_send;
+        txn.shared = txn.decodes[i].shared;
+        probing = 1'b1;
+        probe_fails = 0;
+        drs_check(txn, rsp);
+        probing = 1'b0;
+        if (probe_fails == 0) begin
+          pick = i;
+          break;
+        end
+      end
+      count_denied = saved_denied;
+      count_unchecked_data = saved_unchecked;
+      if (pick < 0) begin
+        fail_txn(txn, "read racing a decoder command", "the response of one allowed decode",
+                 "none, the first decode's check follows");
+        pick = 0;
+      end
+      decode_take(txn, pick);
     endfunction
 
     // Map an HPA to {port, local byte address}, -1 on a miss
@@ -666,9 +923,43 @@ package lpc_ref_pkg;
         end
         held_valid[host] = 1'b1;
         held_req[host] = req;
+        held_owner[host] = 1'b0;
+        held_key[host] = -1;
+        if (req.opcode inside {OP_WR, OP_WRP} && req.meta == META_WB) begin
+          int     port;
+          longint local_addr;
+          if (decode(host, longint'(req.addr) << LineOffsetW, port, local_addr)) begin
+            held_key[host] = line_key(port, local_addr);
+            held_owner[host] = copy_state[host].exists(held_key[host])
+                               && copy_state[host][held_key[host]] == 2;
+          end
+        end
         return;
       end
       take_request(host, req, cycle);
+    endfunction
+
+    // Open a held REQ as new in the cycle of the response that frees its tag, so it
+    // meets the BIREQs of that cycle as a REQ with a free tag does. A BIRSP of the
+    // cycle was reported before it, so an owner's writeback that lost its copy to
+    // that BIRSP is marked as answered through the BI.
+    function void open_held(int host);
+      lpc_ref_txn txn;
+      bit         crossed;
+      held_valid[host] = 1'b0;
+      crossed = held_owner[host] && !(copy_state[host].exists(held_key[host])
+                                      && copy_state[host][held_key[host]] == 2);
+      count_same_cycle_reuse++;
+      if (verbose) begin
+        $display("[ref] host %0d tag 0x%03h reused beside its response", host,
+                 held_req[host].tag);
+      end
+      take_request(host, held_req[host], now);
+      txn = tags[host][int'(held_req[host].tag)];
+      if (crossed && txn.wb && txn.shared && txn.key == held_key[host]) begin
+        txn.wb_owner = 1'b1;
+        txn.wb_crossed = 1'b1;
+      end
     endfunction
 
     // Decide the held REQs once every transfer of the cycle has been reported.
@@ -706,9 +997,6 @@ package lpc_ref_pkg;
     // Open a transaction for a REQ that is not a duplicate
     function void take_request(int host, host_req_t req, longint cycle);
       lpc_ref_txn  txn;
-      int          port;
-      longint      local_addr;
-      lpc_ref_line line;
 
       txn = new();
       txn.host = host;
@@ -728,25 +1016,7 @@ package lpc_ref_pkg;
         txn.outcome = OUT_DENY;
         return;
       end
-      if (dec_cmd[host].active && in_pending_window(host, txn.hpa)) begin
-        txn.outcome = OUT_UNSURE;
-        return;
-      end
-      if (!decode(host, txn.hpa, port, local_addr)) begin
-        txn.outcome = OUT_DENY;
-        return;
-      end
-      txn.key = line_key(port, local_addr);
-      txn.extent = extent_of(port, local_addr);
-      txn.outcome = firewall(host, txn.extent);
-      if (txn.outcome == OUT_DENY) return;
-
-      line = get_line(txn.key, txn.extent);
-      line.active++;
-      txn.poison_at_send = media_poison.exists(txn.key) && media_poison[txn.key];
-      if (txn.is_read()) line.reads.push_back(txn);
-      else line.writes.push_back(txn);
-      shared_req(txn);
+      decode_request(txn);
     endfunction
 
     // Take a tag off the table and check its channel
@@ -759,6 +1029,7 @@ package lpc_ref_pkg;
       end
       txn = tags[host][tag];
       tags[host].delete(tag);
+      if (held_valid[host] && int'(held_req[host].tag) == tag) open_held(host);
       if (txn.is_read() != read_channel) begin
         fail_txn(txn, "response channel", txn.is_read() ? "DRS" : "NDR",
                  read_channel ? "DRS" : "NDR");
@@ -788,11 +1059,16 @@ package lpc_ref_pkg;
 
     function void ndr_seen(int host, host_ndr_t rsp, longint cycle);
       lpc_ref_txn txn;
+      bit         raced;
+      int         errors_before;
       now = cycle;
       txn = complete(host, int'(rsp.tag), 1'b0);
       if (txn == null) return;
       count_writes++;
       txn.ndr = cycle;
+      raced = txn.raced;
+      errors_before = errors;
+      if (txn.race) race_ndr(txn, rsp);
       case (txn.outcome)
         OUT_DENY: begin
           count_denied++;
@@ -828,6 +1104,7 @@ package lpc_ref_pkg;
           end
         end
       endcase
+      if (raced && errors == errors_before) count_race_inside++;
       release_line(txn);
     endfunction
 
@@ -846,10 +1123,23 @@ package lpc_ref_pkg;
 
     function void drs_seen(int host, host_drs_t rsp, longint cycle);
       lpc_ref_txn txn;
+      bit         raced;
+      int         errors_before;
       now = cycle;
       txn = complete(host, int'(rsp.tag), 1'b1);
       if (txn == null) return;
       count_reads++;
+      raced = txn.raced;
+      errors_before = errors;
+      if (txn.race) race_drs(txn, rsp);
+      drs_check(txn, rsp);
+      if (txn.outcome != OUT_DENY && txn.outcome != OUT_UNSURE) shared_grant(txn, rsp);
+      if (raced && errors == errors_before) count_race_inside++;
+      release_line(txn);
+    endfunction
+
+    // Check a DRS against the outcome of its request
+    function void drs_check(lpc_ref_txn txn, host_drs_t rsp);
       case (txn.outcome)
         OUT_DENY: begin
           count_denied++;
@@ -865,8 +1155,6 @@ package lpc_ref_pkg;
         end
         default: check_read(txn, rsp);
       endcase
-      if (txn.outcome != OUT_DENY && txn.outcome != OUT_UNSURE) shared_grant(txn, rsp);
-      release_line(txn);
     endfunction
 
     // Check read data against every value the line's serial order allows
@@ -901,6 +1189,7 @@ package lpc_ref_pkg;
       own_last = null;
       foreach (line.writes[i]) begin
         w = line.writes[i];
+        if (w.race) continue;
         if (w.host == txn.host && w.sent < txn.sent) begin
           own_last = w;
           if (w.pos < 0) must_unplaced = 1'b1;
@@ -934,7 +1223,7 @@ package lpc_ref_pkg;
         w = line.writes[i];
         if (w.pos >= 0 || !w.is_full() || w.wb) continue;
         if (txn.shared && !w.dirty) continue;
-        if (w.host == txn.host && w != own_last) continue;
+        if (w.host == txn.host && w != own_last && !(w.race && w.sent < txn.sent)) continue;
         if (must_unplaced && !txn.shared && !(w == own_last && only_unplaced(line, txn, w))) begin
           continue;
         end
@@ -965,7 +1254,7 @@ package lpc_ref_pkg;
       foreach (line.writes[i]) begin
         lpc_ref_txn other;
         other = line.writes[i];
-        if (other == w || other.pos >= 0) continue;
+        if (other == w || other.pos >= 0 || other.race) continue;
         if (other.host == txn.host && other.sent < txn.sent) return 1'b0;
         if (other.host != txn.host && other.ndr >= 0 && other.ndr < txn.sent) return 1'b0;
       end
@@ -997,7 +1286,9 @@ package lpc_ref_pkg;
       txn.shared = line_shared(txn.extent);
       txn.bi_host = -1;
       if (!txn.shared) return;
-      last_sent[txn.host][txn.key] = txn.sent;
+      if (!last_sent[txn.host].exists(txn.key) || last_sent[txn.host][txn.key] < txn.sent) begin
+        last_sent[txn.host][txn.key] = txn.sent;
+      end
       if (txn.wb) begin
         txn.wb_owner = copy_state[txn.host].exists(txn.key) && copy_state[txn.host][txn.key] == 2;
       end
@@ -1402,9 +1693,11 @@ package lpc_ref_pkg;
       end
 
       if (match != null) begin
+        if (match.race) race_media(match, key);
         foreach (line.writes[i]) begin
           cand = line.writes[i];
-          if (cand.pos < 0 && !cand.dirty && cand.host == match.host && cand.sent < match.sent) begin
+          if (cand.pos < 0 && !cand.dirty && !cand.race && cand.host == match.host
+              && cand.sent < match.sent) begin
             fail_txn(match, "media write order", $sformatf("after tag 0x%03h", cand.tag),
                      "before it");
             break;
@@ -1935,7 +2228,13 @@ package lpc_ref_pkg;
         cmd.active = 1'b1;
         uncommit_checks(h, d, cmd.allowed);
       end
+
+      // A commit or uncommit that may be carried out opens the race window
+      cmd.changes = cmd.allowed[DEC_ST_OK] && (!dec.committed || (!dec.locked && !commit));
+      dec_serial[h]++;
+      cmd.serial = dec_serial[h];
       dec_cmd[h] = cmd;
+      if (cmd.changes) race_open(h);
     endfunction
 
     // Status codes a commit may return, every failing check is accepted
@@ -2054,6 +2353,7 @@ package lpc_ref_pkg;
       cmd = dec_cmd[h];
       d = cmd.index;
       dec_cmd[h].active = 1'b0;
+      race_close(h, status == int'(DEC_ST_OK) || !cmd.changes);
       decoders[h][d].last_status = status;
       if (status < 0 || status > 15 || !cmd.allowed[status]) begin
         string allowed_text;

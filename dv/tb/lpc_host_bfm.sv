@@ -214,6 +214,15 @@ module lpc_host_bfm
         st.drs_seen++;
         st.response(RSP_DRS, int'(drs.tag), drs.poison, drs.data, cycle);
       end
+
+      // Open the request that reused the tag of a response seen beside it, now
+      // that the response has closed the tag, and before a BIREQ of this cycle,
+      // which meets a fill outstanding from the cycle of its REQ
+      if (reuse_valid === 1'b1) begin
+        if (reuse_tag) st.reuse_open(reuse_req);
+        st.sent++;
+      end
+
       if (bireq_valid === 1'b1) begin
         automatic bi_wait_t w;
         if (bireq_avail == 0) tb_fail($sformatf("host %0d: BIREQ sent without a credit", HOST));
@@ -235,13 +244,6 @@ module lpc_host_bfm
         w.msg = bireq;
         w.due = cycle + longint'($urandom_range(st.bi_delay_min, st.bi_delay_max));
         bi_q.push_back(w);
-      end
-
-      // Open the request that reused the tag of a response seen beside it, now
-      // that the response has closed the tag
-      if (reuse_valid === 1'b1) begin
-        if (reuse_tag) st.reuse_open(reuse_req);
-        st.sent++;
       end
 
       // Return response credits, one per channel per cycle. A released credit

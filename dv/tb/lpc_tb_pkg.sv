@@ -246,6 +246,12 @@ package lpc_tb_pkg;
     longint unsigned reuse_ndr_count;
     longint unsigned reuse_drs_count;
 
+    // Shared lines that a reused tag goes to when the list is not empty, and the
+    // shared reads and writebacks sent that way
+    hpa_line_t       reuse_lines[$];
+    longint unsigned reuse_shared_read_count;
+    longint unsigned reuse_writeback_count;
+
     // Held credits to let back one at a time, and the NDR and DRS credits the
     // device holds for this host
     int unsigned ndr_release;
@@ -389,11 +395,47 @@ package lpc_tb_pkg;
       return expect_count[tag] == 1 && pool_tag[tag] && tag < pool_size;
     endfunction
 
+    // Build a shared read, or a writeback of a line held modified, for a reused
+    // tag. Only a line with nothing outstanding from this host is taken.
+    function bit reuse_shared_request(int unsigned tag, output host_req_t req);
+      hpa_line_t   addr;
+      line_state_e state;
+      req.tag = TagW'(tag);
+      req.mask = '1;
+      for (int attempt = 0; attempt < 4; attempt++) begin
+        addr = reuse_lines[$urandom_range(0, reuse_lines.size() - 1)];
+        if (line_out.exists(addr) || wb_pending(addr) || fill_count.exists(addr)) continue;
+        state = line_state.exists(addr) ? line_state[addr] : LINE_I;
+        req.addr = addr;
+
+        // Store into an exclusive line now and then, and write a modified one back
+        if (state == LINE_E && $urandom_range(0, 1) == 0) begin
+          line_data[addr][63:0] = {$urandom, $urandom};
+          line_state[addr] = LINE_M;
+          state = LINE_M;
+        end
+        if (state == LINE_M) begin
+          req.opcode = OP_WR;
+          req.meta = META_WB;
+          req.data = line_data[addr];
+          reuse_writeback_count++;
+        end else begin
+          req.opcode = OP_RD;
+          req.meta = ($urandom_range(0, 1) == 0) ? META_S : META_E;
+          req.data = random_line();
+          reuse_shared_read_count++;
+        end
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Build a stream request for a reused tag
     function host_req_t reuse_request(int unsigned tag);
       host_req_t   req;
       int unsigned total = read_weight + write_weight + partial_weight;
       int unsigned pick = $urandom_range(0, (total == 0) ? 0 : total - 1);
+      if (reuse_lines.size() != 0 && reuse_shared_request(tag, req)) return req;
       req.tag = TagW'(tag);
       req.meta = META_NC;
       req.addr = random_addr();
@@ -412,8 +454,20 @@ package lpc_tb_pkg;
 
     // Open a request whose tag came back in the same cycle
     function void reuse_open(host_req_t req);
+      bit fill = req.opcode == OP_RD && req.meta inside {META_S, META_E};
       claim_tag(32'(req.tag));
-      open_tag(req, 1'b1, 1'b0);
+      open_tag(req, 1'b1, fill);
+
+      // A shared request gives up the cached copy, a writeback with its data
+      if (req.meta == META_WB) begin
+        wb_tag[req.addr] = 32'(req.tag);
+        wb_data[req.addr] = req.data;
+      end
+      if (fill || req.meta == META_WB) begin
+        line_state.delete(req.addr);
+        line_data.delete(req.addr);
+        line_dirty.delete(req.addr);
+      end
     endfunction
 
     // Mark a tag outstanding with its request

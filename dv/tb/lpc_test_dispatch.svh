@@ -11,6 +11,7 @@
   `include "test_deny.svh"
   `include "test_dup_tag.svh"
   `include "test_tag_reuse.svh"
+  `include "test_decode_race.svh"
   `include "test_miss_hold.svh"
   `include "test_media_poison.svh"
   `include "test_axi_backpressure.svh"
@@ -94,6 +95,7 @@
   `LPC_TEST(deny)
   `LPC_TEST(dup_tag)
   `LPC_TEST(tag_reuse)
+  `LPC_TEST(decode_race)
   `LPC_TEST(media_poison)
   `LPC_TEST(axi_backpressure)
   `LPC_TEST(interleave3_top)

@@ -56,6 +56,7 @@ dv/coverage/lpc_ras_cov.sv
 dv/coverage/lpc_regs_cov.sv
 dv/coverage/lpc_qos_regulator_cov.sv
 dv/coverage/lpc_host_tag_cov.sv
+dv/coverage/lpc_model_cov.sv
 dv/coverage/lpc_cov_bind.sv
 dv/model/lpc_ref_pkg.sv
 dv/tb/lpc_tb_pkg.sv

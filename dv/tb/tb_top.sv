@@ -291,6 +291,15 @@ module tb_top
     .host_drs      (host_drs)
   );
 
+  // Reference model cover points
+  logic model_race_inside;
+
+  lpc_model_cov u_model_cov (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .race_inside(model_race_inside)
+  );
+
   // Cycle watchdog
   lpc_watchdog #(
     .NUM_HOSTS(NUM_HOSTS),
@@ -310,12 +319,19 @@ module tb_top
 
   // Report every port transfer to the model in a fixed order
   logic rst_prev_n;
+  int   race_inside_seen;
 
-  initial rst_prev_n = 1'b1;
+  initial begin
+    rst_prev_n = 1'b1;
+    model_race_inside = 1'b0;
+    race_inside_seen = 0;
+  end
 
   always @(posedge clk) begin
     rst_prev_n <= rst_n;
     if (model != null) begin
+      model_race_inside <= model.count_race_inside != race_inside_seen;
+      race_inside_seen = model.count_race_inside;
       if (!rst_n) begin
         model.reset();
         if (rst_prev_n === 1'b0 &&

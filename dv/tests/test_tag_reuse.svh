@@ -39,6 +39,55 @@ task automatic tag_reuse_records(ref int unsigned checked);
   model.dup_records.delete();
 endtask
 
+// Streams whose reused tags go to RD S, RD E and WR WB on shared lines
+task automatic tag_reuse_shared(int unsigned ops);
+  int unsigned         ways = (default_ways() > 4) ? 4 : default_ways();
+  logic [MaxHosts-1:0] all_hosts = (MaxHosts'(1) << NUM_HOSTS) - 1;
+  longint unsigned     reads = 0;
+  longint unsigned     writebacks = 0;
+  longint unsigned     reused_before = model.count_same_cycle_reuse;
+  int                  bireqs_before = model.count_bireq;
+  int                  stale_before = model.count_stale_wb;
+
+  media_all(1, 30, 10, 1'b1);
+  env.setup_shared(ways, 1, all_hosts);
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    hosts[h].reuse_lines.delete();
+    for (int unsigned p = 0; p < ways; p++) begin
+      for (int unsigned k = 0; k < 6; k++) hosts[h].reuse_lines.push_back(env.shared_line(h, p, k));
+    end
+    hosts[h].reuse_shared_read_count = 0;
+    hosts[h].reuse_writeback_count = 0;
+    hosts[h].reuse_pct = 70;
+  end
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    fork
+      automatic int hh = h;
+      host_stream(hh, ops);
+    join_none
+  end
+  wait fork;
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    hosts[h].reuse_pct = 0;
+    hosts[h].reuse_lines.delete();
+  end
+  hosts_wait_idle();
+
+  for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+    $display("[%0d] host %0d: %0d tags taken again by shared reads, %0d by writebacks", cycle, h,
+             hosts[h].reuse_shared_read_count, hosts[h].reuse_writeback_count);
+    reads += hosts[h].reuse_shared_read_count;
+    writebacks += hosts[h].reuse_writeback_count;
+  end
+  $display("[%0d] shared reuse done: %0d shared reads, %0d writebacks, %0d BIREQs, %0d stale writebacks, %0d requests taken as new by the model",
+           cycle, reads, writebacks, model.count_bireq - bireqs_before,
+           model.count_stale_wb - stale_before, model.count_same_cycle_reuse - reused_before);
+  tb_check(reads >= 20 * NUM_HOSTS && writebacks >= 5 * NUM_HOSTS,
+           $sformatf("too few tags taken again on shared lines (%0d reads, %0d writebacks)",
+                     reads, writebacks));
+  tb_check(model.count_bireq > bireqs_before, "no BIREQ during the shared reuse");
+endtask
+
 task automatic test_tag_reuse();
   int unsigned ops = 800;
   int unsigned rounds = 6;
@@ -169,6 +218,10 @@ task automatic test_tag_reuse();
     hosts_wait_idle();
     tag_reuse_records(records);
   end
+
+  // Take tags again for shared reads and writebacks to shared lines
+  if (FEATURE_SF) tag_reuse_shared(ops);
+  else $display("[%0d] no snoop filter in this build, shared reuse left out", cycle);
 
   // Totals
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin

@@ -45,10 +45,32 @@ Decode uses the plain ``/`` and ``%`` operators on the offset, so the
 modulo-3 interleaves are checked against an implementation that shares
 nothing with the RTL. A request is classified when it is sent as allowed,
 denied (decode miss, reserved opcode, firewall) or either. Either is used
-only where the specification leaves the outcome free: a request in flight
-while a mailbox command on its extent runs, or while a decoder command of its
-host runs. A read that the model has seen reach media, or a write seen on
-the W channel, has passed the firewall and must then be served normally.
+only where the specification leaves the outcome free, that is for a request
+in flight while a mailbox command on its extent runs. A read that the model
+has seen reach media, or a write seen on the W channel, has passed the
+firewall and must then be served normally.
+
+A decoder commit or uncommit that may be carried out opens a race window for
+its host, from the CONTROL write to the first DEC_STATUS read of that decoder
+that returns BUSY 0. The model gives a request of the host two decodes, one
+with the decoder state before the command and one with the state after it,
+when it is sent inside the window or is still without a response at the
+CONTROL write. Both decodes are entered in their lines, and equal ones count
+once. A request answered before the write keeps the old decode and one sent
+in or after the BUSY read takes the new one. The model then takes the decode
+that the device used from what it sees. A write matched on the W channel of a
+line takes that line's decode. A write answered with no media write takes a
+decode miss or denial when the NDR carries poison. A read takes the first
+decode whose checks its DRS passes, and a DRS that passes none is an error.
+Every later check of the request follows the decode taken. A command refused
+with a status other than ``DEC_ST_OK`` withdraws the new decodes, and a
+request already answered with one of them is an error. A lock, an action
+that is refused at once and a command that the checks must refuse change no
+decode and open no window. While a write is still between its decodes, a
+read of the same host on one of its lines is not bounded by it and may
+return its data. A read that may reach two lines, and a racing write that
+has not reached media, are left out of the snoop-filter bookkeeping (host
+copies and BIs) until their decode is known.
 
 The model checks the data of a read against the serial order of its line.
 The order of the writes to one line is the order of their W transfers at
@@ -94,10 +116,16 @@ decoder status                 the status must name a check that fails, or
 ============================== =============================================
 
 A tag is outstanding from the cycle of its REQ to the cycle in which the
-valid of its response is high. The monitor reports the REQs of a cycle before
-its responses, so the model holds a REQ whose tag is outstanding until every
-transfer of that cycle is in (``cycle_end``). If a response of that tag left in
-the same cycle, the REQ is a new request. Otherwise it is a duplicate, it is
+valid of its response is high. The monitor reports the REQs and BIRSPs of a
+cycle first, then the media transfers, then for each host its NDR, DRS and
+BIREQ. The model holds a REQ whose tag is outstanding. When a response of
+that tag is reported in the same cycle, the model opens the held REQ as a new
+request right there, ahead of the BIREQs of the cycle, so that a shared read
+that reuses a tag meets a BIREQ of its cycle as a read with a free tag does.
+A writeback opened this way whose host held the line exclusive at the start
+of the cycle, and gave it up to a BIRSP of the same cycle, is marked as
+answered through that BI, as it would be if the REQ had been opened first. A
+REQ still held at the end of the cycle (``cycle_end``) is a duplicate, it is
 dropped, and its ``ERR_TAG_DUPLICATE`` record (host port, host, tag and HPA)
 is added to the records that the tests match.
 
@@ -176,7 +204,13 @@ tag_reuse               every host streams reads, writes and partial writes and,
                         response, while the other hosts keep streaming with tag
                         reuse. Each second REQ must be dropped with one
                         ``ERR_TAG_DUPLICATE`` record that the model expects, and
-                        the first request must complete once
+                        the first request must complete once. On builds with the
+                        snoop filter every host then streams again while its
+                        reused tags go to RD S, RD E and, for a line it holds
+                        modified, WR WB on six lines per port of a region shared
+                        by every host (at
+                        least 20 shared reads and 5 writebacks per host). It runs
+                        on the default, minimal and h8m3 builds
 miss_hold               48 decode misses of a host that holds back its NDR and DRS
                         credits for 600 cycles fill the host port's local response
                         queues, and every miss completes with poison once the
@@ -284,6 +318,20 @@ cfg_uncommit      DEC_ST_SHARED_BUSY while a shared extent in the decoder's
                   range is ALLOCATED, RELEASING or SANITIZING, decoding kept
                   after the refusal, OK once every such extent is FREE, and OK
                   over private extents
+decode_race       one host sends up to one read, write or partial write a
+                  cycle, 70% of them to a 2-way window of decoder 1 and the
+                  rest to a committed decoder, from 150 cycles before to 150
+                  cycles after each of five commands on decoder 1: a commit,
+                  an uncommit, a second commit, a lock and an uncommit of the
+                  locked decoder. The model checks every response (see
+                  Reference model and scoreboard). The test sorts the window
+                  requests into those answered in or before the first access
+                  cycle of the CONTROL write, those sent in or after the last
+                  access cycle of the DEC_STATUS read that returned BUSY 0,
+                  and the others, and needs each group to be non-empty. The
+                  commits and the uncommit must leave the model with racing
+                  requests that it accepted, the lock and the refused uncommit
+                  with none
 cfg_errors        order of one producer's records, 32 kept and the rest
                   counted at a full FIFO, poison on two ports in one cycle
                   with both records kept, the fields of a firewall record,
@@ -919,9 +967,10 @@ Cover points
 The cover points are ``cover property`` statements in cover modules under
 ``dv/coverage``, one module per unit, bound into the RTL the way the checkers
 in ``dv/checkers`` are. They read the unit's own signals and add no logic to
-the design. The exception is ``lpc_host_tag_cov``, which is instantiated in
+the design. The exceptions are ``lpc_host_tag_cov``, which is instantiated in
 ``tb_top`` on the host ports of ``lpc_top``, because its events are defined by
-the port transfers alone. ``dv/coverage/cover_points.list`` names every point
+the port transfers alone, and ``lpc_model_cov``, which counts events of the
+reference model. ``dv/coverage/cover_points.list`` names every point
 with a short description, and the tables below give the condition of each and
 the tests that reach it.
 
@@ -1266,6 +1315,24 @@ Cover point                                      Condition                      
                                                  the next cycle
 ``lpc_host_tag_cov.tag_duplicate_drs_before``    A REQ with the tag of a DRS to its host in   tag_reuse
                                                  the next cycle
+``lpc_host_tag_cov.tag_reuse_shared_read``       A RD S or RD E with the tag of an NDR or DRS tag_reuse
+                                                 to its host in the same cycle
+``lpc_host_tag_cov.tag_reuse_writeback``         A WR or WRP with meta WB with the tag of an  tag_reuse
+                                                 NDR or DRS to its host in the same cycle
+================================================ ============================================ ==============================
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``lpc_model_cov`` is instantiated in ``tb_top`` and reads a pulse that the
+monitor raises in the cycle after the model accepted a response.
+
+================================================ ============================================ ==============================
+Cover point                                      Condition                                    Reached by
+================================================ ============================================ ==============================
+``lpc_model_cov.decode_race_inside``             The response of a request that raced a       decode_race
+                                                 decoder commit or uncommit, accepted with
+                                                 one of its allowed decodes
 ================================================ ============================================ ==============================
 
 Interrupt sources

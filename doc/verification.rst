@@ -180,7 +180,8 @@ cover point of dv/coverage/cover_points.list with its count and fails on a
 point that is missing or at zero. ``make coverage`` fails if that script fails
 or is missing.
 
-The cover points include the four tag-reuse points and ``home_tracker_full``
+The cover points include the six tag-reuse points, ``decode_race_inside`` and
+``home_tracker_full``
 (a host request held with its share of the request entries used up).
 
 Two cover points need care. ``reset_home_birsp`` is hit once, in
@@ -312,6 +313,22 @@ and checks only the other lines for them. When such a BI ends before the host
 has answered, the model expects the stray's error record from that later
 answer. This assumes the clean answers that ``sf_stray_birsp`` sends. The
 race itself is checked by the snoop-filter unit testbench.
+
+A request that races a decoder commit or uncommit may be decoded with the
+decoder before or after the command, and the model accepts both. It learns
+which one the device used from the W channel for a write and from the
+response otherwise, and checks everything that follows against that decode.
+Until then the request bounds no read of its host on either line, and it
+takes no part in the snoop-filter bookkeeping of host copies and BIs. A read
+whose two decodes allow the same data, for example two lines that hold equal
+values, is accepted with the first of them. ``decode_race`` runs this on one
+host of the default build with private extents only, so no shared line races
+a decoder command in any test.
+
+A REQ that takes the tag of a response in the cycle of that response is
+opened at the response, ahead of the BIREQs of the cycle, as a REQ with a
+free tag would be, and ``tag_reuse`` runs such REQs for shared reads and
+writebacks on the default and ``h8m3`` builds.
 
 Continuous integration
 ----------------------

@@ -387,13 +387,14 @@ package lpc_ref_pkg;
     ref_dec_cmd_t dec_cmd[];
     int           dec_serial[];
 
-    // Requests that raced a decoder command: answered with either decode, those
-    // answered with the new one before the command's status was read, and the
-    // outcome of a WB held beside its response whose owner answered a BI then
+    // Requests that raced a decoder command and were accepted, the decode each
+    // took, and those that took the new decode before the command's status was read
     int           count_race_inside;
     int           count_race_old;
     int           count_race_new;
     lpc_ref_txn   race_new_early[][$];
+
+    // Line of a held writeback, and whether its host held that line exclusive then
     bit           held_owner[];
     longint       held_key[];
 

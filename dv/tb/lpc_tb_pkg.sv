@@ -408,8 +408,8 @@ package lpc_tb_pkg;
         state = line_state.exists(addr) ? line_state[addr] : LINE_I;
         req.addr = addr;
 
-        // Store into an exclusive line now and then, and write a modified one back
-        if (state == LINE_E && $urandom_range(0, 1) == 0) begin
+        // Store into an exclusive line and write it back
+        if (state == LINE_E) begin
           line_data[addr][63:0] = {$urandom, $urandom};
           line_state[addr] = LINE_M;
           state = LINE_M;

@@ -69,8 +69,9 @@ that is refused at once and a command that the checks must refuse change no
 decode and open no window. While a write is still between its decodes, a
 read of the same host on one of its lines is not bounded by it and may
 return its data. A read that may reach two lines, and a racing write that
-has not reached media, are left out of the snoop-filter bookkeeping (host
-copies and BIs) until their decode is known.
+has not reached media, are not marked by a BIREQ until their decode is
+known, and the host's copies of every line they may reach count as given up
+from their send.
 
 The model checks the data of a read against the serial order of its line.
 The order of the writes to one line is the order of their W transfers at

@@ -318,8 +318,9 @@ A request that races a decoder commit or uncommit may be decoded with the
 decoder before or after the command, and the model accepts both. It learns
 which one the device used from the W channel for a write and from the
 response otherwise, and checks everything that follows against that decode.
-Until then the request bounds no read of its host on either line, and it
-takes no part in the snoop-filter bookkeeping of host copies and BIs. A read
+Until then the request bounds no read of its host on either line, a BIREQ
+does not mark it as a fill that met a BI, and its host's copies of both lines
+count as given up from its send. A read
 whose two decodes allow the same data, for example two lines that hold equal
 values, is accepted with the first of them. ``decode_race`` runs this on one
 host of the default build with private extents only, so no shared line races

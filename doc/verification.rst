@@ -96,8 +96,8 @@ parameter of the default test build is the default.
      - 8 hosts on 3 media ports, a 4K-entry snoop filter (64 sets per home),
        32 extents per port
      - ``make test``
-     - random, 3-way interleave, configuration, the snoop-filter eviction tests
-       and two shared random runs
+     - random, 3-way interleave, configuration, tag reuse, the snoop-filter
+       eviction tests and two shared random runs
    * - ``h2m16``
      - 2 hosts on 16 media ports
      - ``make test``

@@ -96,8 +96,8 @@ parameter of the default test build is the default.
      - 8 hosts on 3 media ports, a 4K-entry snoop filter (64 sets per home),
        32 extents per port
      - ``make test``
-     - random, 3-way interleave, configuration, the snoop-filter eviction tests
-       and two shared random runs
+     - random, 3-way interleave, configuration, tag reuse, the snoop-filter
+       eviction tests and two shared random runs
    * - ``h2m16``
      - 2 hosts on 16 media ports
      - ``make test``
@@ -180,7 +180,8 @@ cover point of dv/coverage/cover_points.list with its count and fails on a
 point that is missing or at zero. ``make coverage`` fails if that script fails
 or is missing.
 
-The cover points include the four tag-reuse points and ``home_tracker_full``
+The cover points include the six tag-reuse points, ``decode_race_inside`` and
+``home_tracker_full``
 (a host request held with its share of the request entries used up).
 
 ``reset_home_birsp`` is reached by a test that places the reset.
@@ -388,6 +389,23 @@ flagged. The model does not compare the data of a poisoned DRS with the
 serial order of its line, except for the zero data of a denied read or a
 refused write, and it does not compare the data of a copy granted with
 poison with other copies.
+
+A request that races a decoder commit or uncommit may be decoded with the
+decoder before or after the command, and the model accepts both. It learns
+which one the device used from the W channel for a write and from the
+response otherwise, and checks everything that follows against that decode.
+Until then the request bounds no read of its host on either line, a BIREQ
+does not mark it as a fill that met a BI, and its host's copies of both lines
+count as given up from its send. A read
+whose two decodes allow the same data, for example two lines that hold equal
+values, is accepted with the first of them. ``decode_race`` runs this on one
+host of the default build with private extents only, so no shared line races
+a decoder command in any test.
+
+A REQ that takes the tag of a response in the cycle of that response is
+opened at the response, ahead of the BIREQs of the cycle, as a REQ with a
+free tag would be, and ``tag_reuse`` runs such REQs for shared reads and
+writebacks on the default and ``h8m3`` builds.
 
 Continuous integration
 ----------------------

@@ -46,6 +46,7 @@ rtl/home/lpc_tracker_cam.sv
 rtl/home/lpc_tracker_rsp.sv
 rtl/home/lpc_tracker_count.sv
 rtl/home/lpc_tracker_bank.sv
+rtl/home/lpc_tracker_events.sv
 rtl/home/lpc_tracker.sv
 rtl/home/lpc_home_arb.sv
 rtl/home/lpc_home_pipe.sv

@@ -85,7 +85,7 @@ bind lpc_tracker lpc_tracker_cov u_lpc_tracker_cov (
   .forward         (trk_fwd_valid),
   .chain           (pipe_trk_alloc_valid_p2 && pred_live),
   .chain_other_host(pipe_trk_alloc_valid_p2 && pred_live &&
-                    (host_q[pipe_trk_pred_entry_p2] != pipe_trk_op_p2.host))
+                    (bank_trk_host[pipe_trk_pred_entry_p2] != pipe_trk_op_p2.host))
 );
 
 bind lpc_firewall lpc_firewall_cov #(

@@ -20,6 +20,7 @@ lpc_bi_engine.sv
 lpc_tracker_cam.sv
 lpc_tracker_count.sv
 lpc_tracker_bank.sv
+lpc_tracker_events.sv
 lpc_tracker_rsp.sv
 lpc_tracker.sv
 lpc_home_arb.sv

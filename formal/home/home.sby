@@ -42,6 +42,7 @@ home.f
 ../../rtl/home/lpc_tracker_cam.sv
 ../../rtl/home/lpc_tracker_count.sv
 ../../rtl/home/lpc_tracker_bank.sv
+../../rtl/home/lpc_tracker_events.sv
 ../../rtl/home/lpc_tracker_rsp.sv
 ../../rtl/home/lpc_tracker.sv
 ../../rtl/home/lpc_home_arb.sv

@@ -120,22 +120,22 @@ module lpc_tracker
   localparam int unsigned NumBanks = (HomeEntries + BankEntries - 1) / BankEntries;
 
   // Control state, held in the banks
-  trk_state_e [  HomeEntries-1:0]             state_q;
-  logic       [  HomeEntries-1:0]             tail_q;
-  logic       [  HomeEntries-1:0]             has_next_q;
-  logic       [  HomeEntries-1:0][EntryW-1:0] next_q;
-  logic       [  HomeEntries-1:0]             fwd_pending_q;
-  logic       [  HomeEntries-1:0]             fwd_succ_q;
-  logic       [  HomeEntries-1:0]             next_forwarded_q;
-  logic       [  HomeEntries-1:0]             ndr_pending_q;
-  logic       [  HomeEntries-1:0]             drs_pending_q;
-  logic       [  HomeEntries-1:0]             san_pending_q;
-  logic       [  HomeEntries-1:0]             error_q;
-  logic       [  HomeEntries-1:0]             sf_done_q;
-  logic       [  HomeEntries-1:0]             evict_q;
-  logic       [  HomeEntries-1:0]             fresh_q;
-  logic       [  HomeEntries-1:0]             dirty_wr_q;
-  logic       [  HomeEntries-1:0]             poison_q;
+  trk_state_e [  HomeEntries-1:0]             bank_trk_state;
+  logic       [  HomeEntries-1:0]             bank_trk_tail;
+  logic       [  HomeEntries-1:0]             bank_trk_has_next;
+  logic       [  HomeEntries-1:0][EntryW-1:0] bank_trk_next;
+  logic       [  HomeEntries-1:0]             bank_trk_fwd_pending;
+  logic       [  HomeEntries-1:0]             bank_trk_fwd_succ;
+  logic       [  HomeEntries-1:0]             bank_trk_next_forwarded;
+  logic       [  HomeEntries-1:0]             bank_trk_ndr_pending;
+  logic       [  HomeEntries-1:0]             bank_trk_drs_pending;
+  logic       [  HomeEntries-1:0]             bank_trk_san_pending;
+  logic       [  HomeEntries-1:0]             bank_trk_error;
+  logic       [  HomeEntries-1:0]             bank_trk_sf_done;
+  logic       [  HomeEntries-1:0]             bank_trk_evict;
+  logic       [  HomeEntries-1:0]             bank_trk_fresh;
+  logic       [  HomeEntries-1:0]             bank_trk_dirty_wr;
+  logic       [  HomeEntries-1:0]             bank_trk_poison;
 
   // Control state of the next cycle
   logic       [  HomeEntries-1:0]             ndr_pending_next;
@@ -155,60 +155,21 @@ module lpc_tracker
   logic       [TrackerIndexW-1:0]             replay_wbuf_q;
   logic       [TrackerIndexW-1:0]             replay_wbuf_d;
 
-  // Snoop-filter release events
-  logic                                       sf_rel_valid;
-  logic                                       sf_rel_next_valid;
-  logic                                       bi_rel_valid;
-  logic                                       bi_rel_next_valid;
-  logic                                       bi_take_dirty;
-  logic                                       evict_free_valid_d;
-  logic       [       EntryW-1:0]             evict_free_entry_d;
-  logic                                       evict_free_valid_q;
-  logic       [       EntryW-1:0]             evict_free_entry_q;
-
   // Payload, written at allocation and held in the banks
-  logic       [  HomeEntries-1:0][ HostW-1:0] host_q;
-  logic       [  HomeEntries-1:0][  TagW-1:0] tag_q;
-  opcode_e    [  HomeEntries-1:0]             opcode_q;
-  meta_e      [  HomeEntries-1:0]             meta_q;
-  logic       [  HomeEntries-1:0][LINE_W-1:0] line_q;
-  bg_kind_e   [  HomeEntries-1:0]             bg_kind_q;
-  logic       [  HomeEntries-1:0]             background_q;
-  logic       [  HomeEntries-1:0]             fwd_source_q;
+  logic       [  HomeEntries-1:0][ HostW-1:0] bank_trk_host;
+  logic       [  HomeEntries-1:0][  TagW-1:0] bank_trk_tag;
+  opcode_e    [  HomeEntries-1:0]             bank_trk_opcode;
+  meta_e      [  HomeEntries-1:0]             bank_trk_meta;
+  logic       [  HomeEntries-1:0][LINE_W-1:0] bank_trk_line;
+  bg_kind_e   [  HomeEntries-1:0]             bank_trk_bg_kind;
+  logic       [  HomeEntries-1:0]             bank_trk_background;
+  logic       [  HomeEntries-1:0]             bank_trk_fwd_source;
   logic       [  HomeEntries-1:0]             shared_q;
 
   logic       [  HomeEntries-1:0]             free_vec;
   logic       [  HomeEntries-1:0]             free_req_vec;
   logic       [  HomeEntries-1:0]             ready_vec;
   logic       [  HomeEntries-1:0]             denied_vec;
-
-  // Completion events
-  logic                                       rd_valid;
-  logic       [       EntryW-1:0]             rd_entry;
-  logic                                       wr_seen;
-  logic       [TrackerIndexW-1:0]             wr_index;
-  logic                                       wr_valid;
-  logic                                       data_valid;
-  logic       [        SlotW-1:0]             data_slot;
-  logic       [   BiReqSlots-1:0][EntryW-1:0] data_owner_q;
-  logic                                       data_free_valid_q;
-  logic       [        SlotW-1:0]             data_free_slot_q;
-  logic       [       EntryW-1:0]             wr_entry;
-  logic                                       wr_error;
-  logic                                       fwd_done_valid;
-  logic       [       EntryW-1:0]             fwd_done_entry;
-  logic                                       derived_valid_q;
-  logic       [       EntryW-1:0]             derived_entry_q;
-  logic                                       derived_valid_d;
-  logic       [       EntryW-1:0]             derived_entry_d;
-
-  logic                                       rd_next_valid;
-  logic                                       rd_fail_valid;
-  logic                                       rd_fail_next_valid;
-  logic                                       wr_next_valid;
-  logic                                       wr_next_forwarded;
-  logic                                       wr_next_wake_valid;
-  logic                                       derived_next_valid;
 
   // Entries named by each event, in the order of priority of the banks
   logic       [  HomeEntries-1:0]             alloc_sel;
@@ -227,6 +188,7 @@ module lpc_tracker
   logic       [  HomeEntries-1:0]             wr_sel;
   logic       [  HomeEntries-1:0]             derived_sel;
   logic       [  HomeEntries-1:0]             fwd_done_sel;
+  logic                                       wr_error;
 
   // P2 decision
   logic                                       pred_release_now;
@@ -257,10 +219,10 @@ module lpc_tracker
   // Decode the state vectors
   always_comb begin
     for (int unsigned e = 0; e < HomeEntries; e++) begin
-      free_vec[e]     = (state_q[e] == TRK_FREE);
-      free_req_vec[e] = (state_q[e] == TRK_FREE) && (e < ReqEntries);
-      ready_vec[e]    = (state_q[e] == TRK_READY);
-      denied_vec[e]   = (state_q[e] == TRK_DENIED);
+      free_vec[e]     = (bank_trk_state[e] == TRK_FREE);
+      free_req_vec[e] = (bank_trk_state[e] == TRK_FREE) && (e < ReqEntries);
+      ready_vec[e]    = (bank_trk_state[e] == TRK_READY);
+      denied_vec[e]   = (bank_trk_state[e] == TRK_DENIED);
     end
   end
 
@@ -268,7 +230,7 @@ module lpc_tracker
 
   always_comb begin
     for (int unsigned e = 0; e < HomeEntries; e++) begin
-      trk_fw_line[e] = line_q[e];
+      trk_fw_line[e] = bank_trk_line[e];
     end
   end
 
@@ -279,8 +241,8 @@ module lpc_tracker
   ) u_cam (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .tail_q                 (tail_q),
-    .line_q                 (line_q),
+    .bank_trk_tail          (bank_trk_tail),
+    .bank_trk_line          (bank_trk_line),
     .free_req_vec           (free_req_vec),
     .pipe_trk_line_p0       (pipe_trk_line_p0),
     .trk_pipe_hit_p1        (trk_pipe_hit_p1),
@@ -290,86 +252,8 @@ module lpc_tracker
     .trk_pipe_free_entry_p1 (trk_pipe_free_entry_p1)
   );
 
-  // Register completion events, so the entry update starts from flops
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid       <= 1'b0;
-      wr_seen        <= 1'b0;
-      fwd_done_valid <= 1'b0;
-    end else begin
-      rd_valid       <= disp_trk_rd_done_valid;
-      wr_seen        <= disp_trk_wr_done_valid;
-      fwd_done_valid <= buf_trk_fwd_done_valid;
-    end
-  end
-
-  // Hold the entry of each completion
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_entry <= '0;
-    end else if (disp_trk_rd_done_valid) begin
-      rd_entry <= disp_trk_rd_done_entry[EntryW-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_entry <= '0;
-      wr_index <= '0;
-      wr_error <= 1'b0;
-    end else if (disp_trk_wr_done_valid) begin
-      wr_entry <= disp_trk_wr_done_entry[EntryW-1:0];
-      wr_index <= disp_trk_wr_done_entry;
-      wr_error <= disp_trk_wr_done_error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_done_entry <= '0;
-    end else if (buf_trk_fwd_done_valid) begin
-      fwd_done_entry <= buf_trk_fwd_done_entry[EntryW-1:0];
-    end
-  end
-
-  // A write above the tracker entries carries the dirty data under a partial
-  // write, from the write-buffer slot of its BI slot
-  assign data_valid = FEATURE_SF && wr_seen && (wr_index >= TrackerIndexW'(HomeEntries));
-  assign data_slot = SlotW'(wr_index - TrackerIndexW'(HomeEntries));
-  assign wr_valid = wr_seen && !data_valid;
-
-  assign rd_next_valid = rd_valid && has_next_q[rd_entry];
-  // A read whose dirty data got a B error ends there, with a poisoned DRS
-  assign rd_fail_valid = FEATURE_SF && wr_valid && dirty_wr_q[wr_entry] && !evict_q[wr_entry] &&
-                         wr_error;
-  assign rd_fail_next_valid = rd_fail_valid && has_next_q[wr_entry];
-  assign wr_next_valid = wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry]) &&
-                         has_next_q[wr_entry];
-  // A stale writeback and an eviction that hands over at its turn release at once
-  assign sf_rel_valid = FEATURE_SF && pipe_trk_sf_valid_p4 &&
-                        (pipe_trk_sf_stale_p4 || pipe_trk_sf_handover_p4);
-  assign sf_rel_next_valid = sf_rel_valid && has_next_q[pipe_trk_sf_entry_p4];
-
-  // An eviction that got no dirty data releases at the end of its BI phase
-  assign bi_rel_valid = bi_trk_done_valid && bi_trk_done_evict && !bi_trk_done_dirty;
-  assign bi_rel_next_valid = bi_rel_valid && has_next_q[bi_trk_done_entry];
-  assign wr_next_forwarded = next_forwarded_q[wr_entry];
-  assign derived_next_valid = derived_valid_q && has_next_q[derived_entry_q];
-  assign wr_next_wake_valid = wr_next_valid && !wr_next_forwarded;
-
-  // Release a forwarded read one cycle after its source write
-  assign derived_valid_d = wr_next_valid && wr_next_forwarded;
-  assign derived_entry_d = next_q[wr_entry];
-
   // Decide the new op at P2, seeing releases of this cycle
-  assign pred_release_now = (rd_valid && (rd_entry == pipe_trk_pred_entry_p2)) ||
-                            (wr_valid && (!dirty_wr_q[wr_entry] || evict_q[wr_entry]) &&
-                             (wr_entry == pipe_trk_pred_entry_p2)) ||
-                            (rd_fail_valid && (wr_entry == pipe_trk_pred_entry_p2)) ||
-                            (derived_valid_q && (derived_entry_q == pipe_trk_pred_entry_p2)) ||
-                            (sf_rel_valid && (pipe_trk_sf_entry_p4 == pipe_trk_pred_entry_p2)) ||
-                            (bi_rel_valid && (bi_trk_done_entry == pipe_trk_pred_entry_p2));
-  assign pred_live = pipe_trk_pred_valid_p2 && tail_q[pipe_trk_pred_entry_p2] && !pred_release_now;
+  assign pred_live = pipe_trk_pred_valid_p2 && bank_trk_tail[pipe_trk_pred_entry_p2] && !pred_release_now;
   assign new_host_read = (pipe_trk_op_p2.opcode == OP_RD) && !pipe_trk_background_p2;
   assign alloc_ok = pipe_trk_alloc_valid_p2 && !pipe_trk_denied_p2;
   assign link = alloc_ok && pred_live;
@@ -380,12 +264,12 @@ module lpc_tracker
   end
 
   assign new_fwd_room = fwd_room_all[pipe_trk_op_p2.host];
-  assign replay_fwd_room = fwd_room_all[host_q[next_q[pipe_trk_replay_entry_p2]]];
-  assign fwd_now         = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
-                           (state_q[pipe_trk_pred_entry_p2] == TRK_ISSUED) && new_fwd_room;
-  assign fwd_later       = link && new_host_read && fwd_source_q[pipe_trk_pred_entry_p2] &&
-                           (state_q[pipe_trk_pred_entry_p2] != TRK_ISSUED);
-  assign replay_fwd      = pipe_trk_replay_valid_p2 && fwd_succ_q[pipe_trk_replay_entry_p2] &&
+  assign replay_fwd_room = fwd_room_all[bank_trk_host[bank_trk_next[pipe_trk_replay_entry_p2]]];
+  assign fwd_now         = link && new_host_read && bank_trk_fwd_source[pipe_trk_pred_entry_p2] &&
+                           (bank_trk_state[pipe_trk_pred_entry_p2] == TRK_ISSUED) && new_fwd_room;
+  assign fwd_later       = link && new_host_read && bank_trk_fwd_source[pipe_trk_pred_entry_p2] &&
+                           (bank_trk_state[pipe_trk_pred_entry_p2] != TRK_ISSUED);
+  assign replay_fwd      = pipe_trk_replay_valid_p2 && bank_trk_fwd_succ[pipe_trk_replay_entry_p2] &&
                            replay_fwd_room;
 
   assign trk_pipe_start_p2 = alloc_ok && !pred_live;
@@ -399,7 +283,7 @@ module lpc_tracker
   // entry index in the path. P2 follows P1 in the next cycle, and an op held
   // in P1 reads its flags again.
   assign replay_wbuf_d =
-      (dirty_wr_next[pipe_trk_replay_entry_p1] && opcode_q[pipe_trk_replay_entry_p1] == OP_WRP) ?
+      (dirty_wr_next[pipe_trk_replay_entry_p1] && bank_trk_opcode[pipe_trk_replay_entry_p1] == OP_WRP) ?
       TrackerIndexW'(HomeEntries) + TrackerIndexW'(data_slot_next[pipe_trk_replay_entry_p1]) :
       TrackerIndexW'(pipe_trk_replay_entry_p1);
 
@@ -440,17 +324,17 @@ module lpc_tracker
     .drs_pending_next         (drs_pending_next),
     .alloc_sel                (alloc_sel),
     .alloc_host               (pipe_trk_op_p2.host),
-    .san_pending_q            (san_pending_q),
+    .bank_trk_san_pending     (bank_trk_san_pending),
     .ready_vec                (ready_vec),
     .denied_vec               (denied_vec),
-    .error_q                  (error_q),
-    .background_q             (background_q),
-    .host_q                   (host_q),
-    .tag_q                    (tag_q),
-    .opcode_q                 (opcode_q),
-    .meta_q                   (meta_q),
-    .line_q                   (line_q),
-    .bg_kind_q                (bg_kind_q),
+    .bank_trk_error           (bank_trk_error),
+    .bank_trk_background      (bank_trk_background),
+    .bank_trk_host            (bank_trk_host),
+    .bank_trk_tag             (bank_trk_tag),
+    .bank_trk_opcode          (bank_trk_opcode),
+    .bank_trk_meta            (bank_trk_meta),
+    .bank_trk_line            (bank_trk_line),
+    .bank_trk_bg_kind         (bank_trk_bg_kind),
     .load_q                   (load_q),
     .ndr_grant                (ndr_grant),
     .drs_grant                (drs_grant),
@@ -471,7 +355,7 @@ module lpc_tracker
     .arb_trk_replay_pop       (arb_trk_replay_pop)
   );
 
-  // Decode each event to the entry it names
+  // Decode the P2 events to the entries they name
   function automatic logic [HomeEntries-1:0] entry_select(logic valid, logic [EntryW-1:0] entry);
     logic [HomeEntries-1:0] select;
     for (int unsigned e = 0; e < HomeEntries; e++) begin
@@ -483,61 +367,67 @@ module lpc_tracker
   assign alloc_sel = entry_select(pipe_trk_alloc_valid_p2, pipe_trk_alloc_entry_p2);
   assign link_sel = entry_select(link, pipe_trk_pred_entry_p2);
   assign replay_sel = entry_select(pipe_trk_replay_valid_p2, pipe_trk_replay_entry_p2);
-  assign replay_next_sel = entry_select(replay_fwd, next_q[pipe_trk_replay_entry_p2]);
+  assign replay_next_sel = entry_select(replay_fwd, bank_trk_next[pipe_trk_replay_entry_p2]);
   assign load_sel = entry_select(replay_load, replay_index);
-  assign sf_sel = entry_select(FEATURE_SF && pipe_trk_sf_valid_p4, pipe_trk_sf_entry_p4);
-  assign evict_sel = entry_select(FEATURE_SF && pipe_trk_evict_alloc_p4, pipe_trk_evict_entry_p4);
-  assign hand_sel = entry_select(
-    FEATURE_SF && pipe_trk_sf_valid_p4 && pipe_trk_sf_handover_p4, pipe_trk_hand_entry_p4
-  ) | entry_select(
-    FEATURE_SF && bi_trk_done_valid && bi_trk_done_evict, bi_trk_done_hand_entry
+
+  // Register completion events and decode the entry each one names
+  lpc_tracker_events #(
+    .HOME_ENTRIES(HomeEntries),
+    .REQ_ENTRIES (ReqEntries),
+    .FEATURE_SF  (FEATURE_SF)
+  ) u_events (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .bank_trk_has_next      (bank_trk_has_next),
+    .bank_trk_next          (bank_trk_next),
+    .bank_trk_next_forwarded(bank_trk_next_forwarded),
+    .bank_trk_dirty_wr      (bank_trk_dirty_wr),
+    .bank_trk_evict         (bank_trk_evict),
+    .bank_trk_opcode        (bank_trk_opcode),
+    .bank_trk_background    (bank_trk_background),
+    .pipe_trk_pred_entry_p2 (pipe_trk_pred_entry_p2),
+    .pred_release_now       (pred_release_now),
+    .pipe_trk_sf_valid_p4   (pipe_trk_sf_valid_p4),
+    .pipe_trk_sf_entry_p4   (pipe_trk_sf_entry_p4),
+    .pipe_trk_sf_bi_p4      (pipe_trk_sf_bi_p4),
+    .pipe_trk_sf_park_p4    (pipe_trk_sf_park_p4),
+    .pipe_trk_sf_stale_p4   (pipe_trk_sf_stale_p4),
+    .pipe_trk_sf_handover_p4(pipe_trk_sf_handover_p4),
+    .pipe_trk_hand_entry_p4 (pipe_trk_hand_entry_p4),
+    .pipe_trk_evict_alloc_p4(pipe_trk_evict_alloc_p4),
+    .pipe_trk_evict_entry_p4(pipe_trk_evict_entry_p4),
+    .bi_trk_done_valid      (bi_trk_done_valid),
+    .bi_trk_done_entry      (bi_trk_done_entry),
+    .bi_trk_done_dirty      (bi_trk_done_dirty),
+    .bi_trk_done_evict      (bi_trk_done_evict),
+    .bi_trk_done_hand_entry (bi_trk_done_hand_entry),
+    .bi_trk_done_slot       (bi_trk_done_slot),
+    .bi_trk_wake_valid      (bi_trk_wake_valid),
+    .bi_trk_wake_entry      (bi_trk_wake_entry),
+    .trk_bi_evict_free_valid(trk_bi_evict_free_valid),
+    .trk_bi_evict_free_slot (trk_bi_evict_free_slot),
+    .trk_bi_data_free_valid (trk_bi_data_free_valid),
+    .trk_bi_data_free_slot  (trk_bi_data_free_slot),
+    .disp_trk_rd_done_valid (disp_trk_rd_done_valid),
+    .disp_trk_rd_done_entry (disp_trk_rd_done_entry),
+    .disp_trk_wr_done_valid (disp_trk_wr_done_valid),
+    .disp_trk_wr_done_entry (disp_trk_wr_done_entry),
+    .disp_trk_wr_done_error (disp_trk_wr_done_error),
+    .buf_trk_fwd_done_valid (buf_trk_fwd_done_valid),
+    .buf_trk_fwd_done_entry (buf_trk_fwd_done_entry),
+    .sf_sel                 (sf_sel),
+    .evict_sel              (evict_sel),
+    .hand_sel               (hand_sel),
+    .bi_sel                 (bi_sel),
+    .wake_sel               (wake_sel),
+    .sf_rel_sel             (sf_rel_sel),
+    .data_sel               (data_sel),
+    .rd_sel                 (rd_sel),
+    .wr_sel                 (wr_sel),
+    .derived_sel            (derived_sel),
+    .fwd_done_sel           (fwd_done_sel),
+    .wr_error               (wr_error)
   );
-  assign bi_sel = entry_select(FEATURE_SF && bi_trk_done_valid, bi_trk_done_entry);
-  assign sf_rel_sel = entry_select(sf_rel_valid, pipe_trk_sf_entry_p4);
-  assign data_sel = entry_select(data_valid, data_owner_q[data_slot[$clog2(BiReqSlots)-1:0]]);
-  assign rd_sel = entry_select(rd_valid, rd_entry);
-  assign wr_sel = entry_select(wr_valid, wr_entry);
-  assign derived_sel = entry_select(derived_valid_q, derived_entry_q);
-  assign fwd_done_sel = entry_select(fwd_done_valid, fwd_done_entry);
-
-  // Wake entries held for a BI slot and the successors of released entries
-  assign wake_sel = entry_select(
-    FEATURE_SF && bi_trk_wake_valid, bi_trk_wake_entry
-  ) | entry_select(
-    sf_rel_next_valid, next_q[pipe_trk_sf_entry_p4]
-  ) | entry_select(
-    bi_rel_next_valid, next_q[bi_trk_done_entry]
-  ) | entry_select(
-    rd_next_valid, next_q[rd_entry]
-  ) | entry_select(
-    rd_fail_next_valid, next_q[wr_entry]
-  ) | entry_select(
-    wr_next_wake_valid, next_q[wr_entry]
-  ) | entry_select(
-    derived_next_valid, next_q[derived_entry_q]
-  );
-
-  // Free an eviction entry at a hand-over, at a clean BI end or at its B response
-  assign bi_take_dirty = bi_trk_done_dirty &&
-                         (opcode_q[bi_trk_done_entry] != OP_WR || bi_trk_done_evict) &&
-                         !background_q[bi_trk_done_entry];
-
-  always_comb begin
-    evict_free_valid_d = 1'b0;
-    evict_free_entry_d = pipe_trk_sf_entry_p4;
-    if (FEATURE_SF && pipe_trk_sf_valid_p4 && !pipe_trk_sf_bi_p4 && !pipe_trk_sf_park_p4 &&
-        !pipe_trk_sf_stale_p4 && pipe_trk_sf_handover_p4) begin
-      evict_free_valid_d = 1'b1;
-    end
-    if (FEATURE_SF && bi_trk_done_valid && !bi_take_dirty && bi_trk_done_evict) begin
-      evict_free_valid_d = 1'b1;
-      evict_free_entry_d = bi_trk_done_entry;
-    end
-    if (wr_valid && evict_q[wr_entry]) begin
-      evict_free_valid_d = 1'b1;
-      evict_free_entry_d = wr_entry;
-    end
-  end
 
   // Hold the entry state and payload in banks
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -594,22 +484,22 @@ module lpc_tracker
       .ndr_grant              (ndr_grant[Last:First]),
       .drs_grant              (drs_grant[Last:First]),
       .san_grant              (san_grant[Last:First]),
-      .state_q                (state_q[Last:First]),
-      .tail_q                 (tail_q[Last:First]),
-      .has_next_q             (has_next_q[Last:First]),
-      .next_q                 (next_q[Last:First]),
-      .fwd_pending_q          (fwd_pending_q[Last:First]),
-      .fwd_succ_q             (fwd_succ_q[Last:First]),
-      .next_forwarded_q       (next_forwarded_q[Last:First]),
-      .ndr_pending_q          (ndr_pending_q[Last:First]),
-      .drs_pending_q          (drs_pending_q[Last:First]),
-      .san_pending_q          (san_pending_q[Last:First]),
-      .error_q                (error_q[Last:First]),
-      .sf_done_q              (sf_done_q[Last:First]),
-      .evict_q                (evict_q[Last:First]),
-      .fresh_q                (fresh_q[Last:First]),
-      .dirty_wr_q             (dirty_wr_q[Last:First]),
-      .poison_q               (poison_q[Last:First]),
+      .bank_trk_state         (bank_trk_state[Last:First]),
+      .bank_trk_tail          (bank_trk_tail[Last:First]),
+      .bank_trk_has_next      (bank_trk_has_next[Last:First]),
+      .bank_trk_next          (bank_trk_next[Last:First]),
+      .bank_trk_fwd_pending   (bank_trk_fwd_pending[Last:First]),
+      .bank_trk_fwd_succ      (bank_trk_fwd_succ[Last:First]),
+      .bank_trk_next_forwarded(bank_trk_next_forwarded[Last:First]),
+      .bank_trk_ndr_pending   (bank_trk_ndr_pending[Last:First]),
+      .bank_trk_drs_pending   (bank_trk_drs_pending[Last:First]),
+      .bank_trk_san_pending   (bank_trk_san_pending[Last:First]),
+      .bank_trk_error         (bank_trk_error[Last:First]),
+      .bank_trk_sf_done       (bank_trk_sf_done[Last:First]),
+      .bank_trk_evict         (bank_trk_evict[Last:First]),
+      .bank_trk_fresh         (bank_trk_fresh[Last:First]),
+      .bank_trk_dirty_wr      (bank_trk_dirty_wr[Last:First]),
+      .bank_trk_poison        (bank_trk_poison[Last:First]),
       .trk_fw_freed           (trk_fw_freed[Last:First]),
       .ndr_pending_next       (ndr_pending_next[Last:First]),
       .drs_pending_next       (drs_pending_next[Last:First]),
@@ -619,42 +509,15 @@ module lpc_tracker
       .evict_next             (evict_next[Last:First]),
       .fresh_next             (fresh_next[Last:First]),
       .data_slot_next         (data_slot_next[Last:First]),
-      .host_q                 (host_q[Last:First]),
-      .tag_q                  (tag_q[Last:First]),
-      .opcode_q               (opcode_q[Last:First]),
-      .meta_q                 (meta_q[Last:First]),
-      .line_q                 (line_q[Last:First]),
-      .bg_kind_q              (bg_kind_q[Last:First]),
-      .background_q           (background_q[Last:First]),
-      .fwd_source_q           (fwd_source_q[Last:First])
+      .bank_trk_host          (bank_trk_host[Last:First]),
+      .bank_trk_tag           (bank_trk_tag[Last:First]),
+      .bank_trk_opcode        (bank_trk_opcode[Last:First]),
+      .bank_trk_meta          (bank_trk_meta[Last:First]),
+      .bank_trk_line          (bank_trk_line[Last:First]),
+      .bank_trk_bg_kind       (bank_trk_bg_kind[Last:First]),
+      .bank_trk_background    (bank_trk_background[Last:First]),
+      .bank_trk_fwd_source    (bank_trk_fwd_source[Last:First])
     );
-  end
-
-  // Register the central events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      derived_valid_q    <= 1'b0;
-      evict_free_valid_q <= 1'b0;
-    end else begin
-      derived_valid_q    <= derived_valid_d;
-      evict_free_valid_q <= evict_free_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      derived_entry_q <= '0;
-    end else if (derived_valid_d) begin
-      derived_entry_q <= derived_entry_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evict_free_entry_q <= '0;
-    end else if (evict_free_valid_d) begin
-      evict_free_entry_q <= evict_free_entry_d;
-    end
   end
 
   // Keep the shared bit for the checker alone, so synthesis drops it
@@ -663,38 +526,6 @@ module lpc_tracker
       shared_q[pipe_trk_alloc_entry_p2] <= pipe_trk_shared_p2 || pipe_trk_evict_p2;
     end
   end
-
-  // Remember where the dirty data under a partial write waits
-  always_ff @(posedge clk) begin
-    if (FEATURE_SF && bi_trk_done_valid && bi_trk_done_dirty && !bi_trk_done_evict &&
-        opcode_q[bi_trk_done_entry] == OP_WRP) begin
-      data_owner_q[bi_trk_done_slot[$clog2(BiReqSlots)-1:0]] <= bi_trk_done_entry;
-    end
-  end
-
-  // Free the request BI slot once the dirty data under its partial write is on media
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_free_valid_q <= 1'b0;
-    end else begin
-      data_free_valid_q <= data_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_free_slot_q <= '0;
-    end else if (data_valid) begin
-      data_free_slot_q <= data_slot;
-    end
-  end
-
-  assign trk_bi_data_free_valid = data_free_valid_q;
-  assign trk_bi_data_free_slot = data_free_slot_q;
-
-  // Free the BI slot of an eviction entry when the entry is freed
-  assign trk_bi_evict_free_valid = evict_free_valid_q;
-  assign trk_bi_evict_free_slot  = SlotW'(BiReqSlots) + SlotW'(evict_free_entry_q - EntryW'(ReqEntries));
 
   // Forward from the source slot one cycle after the decision
   always_ff @(posedge clk or negedge rst_n) begin
@@ -709,15 +540,15 @@ module lpc_tracker
         fwd_dst_q <= pipe_trk_alloc_entry_p2;
       end else if (replay_fwd) begin
         fwd_src_q <= pipe_trk_replay_entry_p2;
-        fwd_dst_q <= next_q[pipe_trk_replay_entry_p2];
+        fwd_dst_q <= bank_trk_next[pipe_trk_replay_entry_p2];
       end
     end
   end
 
   assign trk_fwd_valid  = fwd_go_q;
   assign trk_fwd.source = TrackerIndexW'(fwd_src_q);
-  assign trk_fwd.host   = host_q[fwd_dst_q];
-  assign trk_fwd.tag    = tag_q[fwd_dst_q];
+  assign trk_fwd.host   = bank_trk_host[fwd_dst_q];
+  assign trk_fwd.tag    = bank_trk_tag[fwd_dst_q];
 
   // Count free entries for the arbiter and the load level
   lpc_tracker_count #(
@@ -737,7 +568,7 @@ module lpc_tracker
   logic unused_tracker;
   assign unused_tracker = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry,
                             disp_trk_rd_done_entry, disp_trk_wr_done_entry,
-                            buf_trk_fwd_done_entry, pipe_trk_sf_go_p4, shared_q, fwd_pending_q,
-                            ndr_pending_q, drs_pending_q, sf_done_q, fresh_q, poison_q};
+                            buf_trk_fwd_done_entry, pipe_trk_sf_go_p4, shared_q, bank_trk_fwd_pending,
+                            bank_trk_ndr_pending, bank_trk_drs_pending, bank_trk_sf_done, bank_trk_fresh, bank_trk_poison};
 
 endmodule

@@ -64,22 +64,22 @@ module lpc_tracker_bank
   input logic [BANK_ENTRIES-1:0] san_grant,
 
   // Control state
-  output trk_state_e [BANK_ENTRIES-1:0]             state_q,
-  output logic       [BANK_ENTRIES-1:0]             tail_q,
-  output logic       [BANK_ENTRIES-1:0]             has_next_q,
-  output logic       [BANK_ENTRIES-1:0][EntryW-1:0] next_q,
-  output logic       [BANK_ENTRIES-1:0]             fwd_pending_q,
-  output logic       [BANK_ENTRIES-1:0]             fwd_succ_q,
-  output logic       [BANK_ENTRIES-1:0]             next_forwarded_q,
-  output logic       [BANK_ENTRIES-1:0]             ndr_pending_q,
-  output logic       [BANK_ENTRIES-1:0]             drs_pending_q,
-  output logic       [BANK_ENTRIES-1:0]             san_pending_q,
-  output logic       [BANK_ENTRIES-1:0]             error_q,
-  output logic       [BANK_ENTRIES-1:0]             sf_done_q,
-  output logic       [BANK_ENTRIES-1:0]             evict_q,
-  output logic       [BANK_ENTRIES-1:0]             fresh_q,
-  output logic       [BANK_ENTRIES-1:0]             dirty_wr_q,
-  output logic       [BANK_ENTRIES-1:0]             poison_q,
+  output trk_state_e [BANK_ENTRIES-1:0]             bank_trk_state,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_tail,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_has_next,
+  output logic       [BANK_ENTRIES-1:0][EntryW-1:0] bank_trk_next,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_fwd_pending,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_fwd_succ,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_next_forwarded,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_ndr_pending,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_drs_pending,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_san_pending,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_error,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_sf_done,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_evict,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_fresh,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_dirty_wr,
+  output logic       [BANK_ENTRIES-1:0]             bank_trk_poison,
   output logic       [BANK_ENTRIES-1:0]             trk_fw_freed,
 
   // Control state of the next cycle, read by the response pick and the
@@ -94,15 +94,40 @@ module lpc_tracker_bank
   output logic [BANK_ENTRIES-1:0][SlotW-1:0] data_slot_next,
 
   // Payload
-  output logic     [BANK_ENTRIES-1:0][ HostW-1:0] host_q,
-  output logic     [BANK_ENTRIES-1:0][  TagW-1:0] tag_q,
-  output opcode_e  [BANK_ENTRIES-1:0]             opcode_q,
-  output meta_e    [BANK_ENTRIES-1:0]             meta_q,
-  output logic     [BANK_ENTRIES-1:0][LINE_W-1:0] line_q,
-  output bg_kind_e [BANK_ENTRIES-1:0]             bg_kind_q,
-  output logic     [BANK_ENTRIES-1:0]             background_q,
-  output logic     [BANK_ENTRIES-1:0]             fwd_source_q
+  output logic     [BANK_ENTRIES-1:0][ HostW-1:0] bank_trk_host,
+  output logic     [BANK_ENTRIES-1:0][  TagW-1:0] bank_trk_tag,
+  output opcode_e  [BANK_ENTRIES-1:0]             bank_trk_opcode,
+  output meta_e    [BANK_ENTRIES-1:0]             bank_trk_meta,
+  output logic     [BANK_ENTRIES-1:0][LINE_W-1:0] bank_trk_line,
+  output bg_kind_e [BANK_ENTRIES-1:0]             bank_trk_bg_kind,
+  output logic     [BANK_ENTRIES-1:0]             bank_trk_background,
+  output logic     [BANK_ENTRIES-1:0]             bank_trk_fwd_source
 );
+
+  trk_state_e [BANK_ENTRIES-1:0]             state_q;
+  logic       [BANK_ENTRIES-1:0]             tail_q;
+  logic       [BANK_ENTRIES-1:0]             has_next_q;
+  logic       [BANK_ENTRIES-1:0][EntryW-1:0] next_q;
+  logic       [BANK_ENTRIES-1:0]             fwd_pending_q;
+  logic       [BANK_ENTRIES-1:0]             fwd_succ_q;
+  logic       [BANK_ENTRIES-1:0]             next_forwarded_q;
+  logic       [BANK_ENTRIES-1:0]             ndr_pending_q;
+  logic       [BANK_ENTRIES-1:0]             drs_pending_q;
+  logic       [BANK_ENTRIES-1:0]             san_pending_q;
+  logic       [BANK_ENTRIES-1:0]             error_q;
+  logic       [BANK_ENTRIES-1:0]             sf_done_q;
+  logic       [BANK_ENTRIES-1:0]             evict_q;
+  logic       [BANK_ENTRIES-1:0]             fresh_q;
+  logic       [BANK_ENTRIES-1:0]             dirty_wr_q;
+  logic       [BANK_ENTRIES-1:0]             poison_q;
+  logic       [BANK_ENTRIES-1:0][ HostW-1:0] host_q;
+  logic       [BANK_ENTRIES-1:0][  TagW-1:0] tag_q;
+  opcode_e    [BANK_ENTRIES-1:0]             opcode_q;
+  meta_e      [BANK_ENTRIES-1:0]             meta_q;
+  logic       [BANK_ENTRIES-1:0][LINE_W-1:0] line_q;
+  bg_kind_e   [BANK_ENTRIES-1:0]             bg_kind_q;
+  logic       [BANK_ENTRIES-1:0]             background_q;
+  logic       [BANK_ENTRIES-1:0]             fwd_source_q;
 
   trk_state_e [BANK_ENTRIES-1:0]             state_d;
   logic       [BANK_ENTRIES-1:0]             tail_d;
@@ -494,13 +519,39 @@ module lpc_tracker_bank
   end
 
   // Show the next state to the response pick and the replay flags
-  assign ndr_pending_next = ndr_pending_d;
-  assign drs_pending_next = drs_pending_d;
-  assign sf_done_next     = sf_done_d;
-  assign dirty_wr_next    = dirty_wr_d;
-  assign poison_next      = poison_d;
-  assign evict_next       = evict_d;
-  assign fresh_next       = fresh_d;
+  assign ndr_pending_next        = ndr_pending_d;
+  assign drs_pending_next        = drs_pending_d;
+  assign sf_done_next            = sf_done_d;
+  assign dirty_wr_next           = dirty_wr_d;
+  assign poison_next             = poison_d;
+  assign evict_next              = evict_d;
+  assign fresh_next              = fresh_d;
+
+  // Drive the entry state to the tracker
+  assign bank_trk_state          = state_q;
+  assign bank_trk_tail           = tail_q;
+  assign bank_trk_has_next       = has_next_q;
+  assign bank_trk_next           = next_q;
+  assign bank_trk_fwd_pending    = fwd_pending_q;
+  assign bank_trk_fwd_succ       = fwd_succ_q;
+  assign bank_trk_next_forwarded = next_forwarded_q;
+  assign bank_trk_ndr_pending    = ndr_pending_q;
+  assign bank_trk_drs_pending    = drs_pending_q;
+  assign bank_trk_san_pending    = san_pending_q;
+  assign bank_trk_error          = error_q;
+  assign bank_trk_sf_done        = sf_done_q;
+  assign bank_trk_evict          = evict_q;
+  assign bank_trk_fresh          = fresh_q;
+  assign bank_trk_dirty_wr       = dirty_wr_q;
+  assign bank_trk_poison         = poison_q;
+  assign bank_trk_host           = host_q;
+  assign bank_trk_tag            = tag_q;
+  assign bank_trk_opcode         = opcode_q;
+  assign bank_trk_meta           = meta_q;
+  assign bank_trk_line           = line_q;
+  assign bank_trk_bg_kind        = bg_kind_q;
+  assign bank_trk_background     = background_q;
+  assign bank_trk_fwd_source     = fwd_source_q;
 
   // Unused op fields
   logic unused_bank;

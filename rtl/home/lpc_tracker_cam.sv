@@ -12,8 +12,8 @@ module lpc_tracker_cam
   input logic rst_n,
 
   // Entry state of the tracker
-  input logic [HomeEntries-1:0] tail_q,
-  input logic [HomeEntries-1:0][LINE_W-1:0] line_q,
+  input logic [HomeEntries-1:0] bank_trk_tail,
+  input logic [HomeEntries-1:0][LINE_W-1:0] bank_trk_line,
   input logic [HomeEntries-1:0] free_req_vec,
 
   // Hazard compare at P0, reduced at P1
@@ -47,7 +47,7 @@ module lpc_tracker_cam
       match_q <= '0;
     end else begin
       for (int unsigned e = 0; e < HomeEntries; e++) begin
-        match_q[e] <= tail_q[e] && (line_q[e] == pipe_trk_line_p0);
+        match_q[e] <= bank_trk_tail[e] && (bank_trk_line[e] == pipe_trk_line_p0);
       end
     end
   end

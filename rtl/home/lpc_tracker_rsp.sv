@@ -17,17 +17,17 @@ module lpc_tracker_rsp
   input logic     [HomeEntries-1:0]             drs_pending_next,
   input logic     [HomeEntries-1:0]             alloc_sel,
   input logic     [      HostW-1:0]             alloc_host,
-  input logic     [HomeEntries-1:0]             san_pending_q,
+  input logic     [HomeEntries-1:0]             bank_trk_san_pending,
   input logic     [HomeEntries-1:0]             ready_vec,
   input logic     [HomeEntries-1:0]             denied_vec,
-  input logic     [HomeEntries-1:0]             error_q,
-  input logic     [HomeEntries-1:0]             background_q,
-  input logic     [HomeEntries-1:0][ HostW-1:0] host_q,
-  input logic     [HomeEntries-1:0][  TagW-1:0] tag_q,
-  input opcode_e  [HomeEntries-1:0]             opcode_q,
-  input meta_e    [HomeEntries-1:0]             meta_q,
-  input logic     [HomeEntries-1:0][LINE_W-1:0] line_q,
-  input bg_kind_e [HomeEntries-1:0]             bg_kind_q,
+  input logic     [HomeEntries-1:0]             bank_trk_error,
+  input logic     [HomeEntries-1:0]             bank_trk_background,
+  input logic     [HomeEntries-1:0][ HostW-1:0] bank_trk_host,
+  input logic     [HomeEntries-1:0][  TagW-1:0] bank_trk_tag,
+  input opcode_e  [HomeEntries-1:0]             bank_trk_opcode,
+  input meta_e    [HomeEntries-1:0]             bank_trk_meta,
+  input logic     [HomeEntries-1:0][LINE_W-1:0] bank_trk_line,
+  input bg_kind_e [HomeEntries-1:0]             bank_trk_bg_kind,
   input logic     [      LoadW-1:0]             load_q,
 
   // Responses picked this cycle
@@ -93,7 +93,7 @@ module lpc_tracker_rsp
   // Take the host of a denied request allocated in this cycle
   always_comb begin
     for (int unsigned e = 0; e < HomeEntries; e++) begin
-      host_next[e] = alloc_sel[e] ? alloc_host : host_q[e];
+      host_next[e] = alloc_sel[e] ? alloc_host : bank_trk_host[e];
     end
   end
 
@@ -207,8 +207,8 @@ module lpc_tracker_rsp
       end
 
       assign cand_valid[h]  = valid_q;
-      assign cand_tag[h]    = tag_q[entry_q];
-      assign cand_error[h]  = error_q[entry_q];
+      assign cand_tag[h]    = bank_trk_tag[entry_q];
+      assign cand_error[h]  = bank_trk_error[entry_q];
       assign cand_denied[h] = denied_vec[entry_q];
     end
   end
@@ -234,7 +234,7 @@ module lpc_tracker_rsp
   ) u_san_arb (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req        (san_pending_q),
+    .req        (bank_trk_san_pending),
     .advance    (1'b1),
     .grant      (san_grant),
     .grant_valid(san_any),
@@ -252,9 +252,9 @@ module lpc_tracker_rsp
     san_error    = 1'b0;
     replay_index = '0;
     for (int unsigned e = 0; e < HomeEntries; e++) begin
-      san_kind |= san_grant[e] && (bg_kind_q[e] == BG_SCRUB_READ);
-      san_line |= san_grant[e] ? line_q[e] : '0;
-      san_error |= san_grant[e] && error_q[e];
+      san_kind |= san_grant[e] && (bank_trk_bg_kind[e] == BG_SCRUB_READ);
+      san_line |= san_grant[e] ? bank_trk_line[e] : '0;
+      san_error |= san_grant[e] && bank_trk_error[e];
       replay_index |= replay_grant[e] ? EntryW'(e) : '0;
     end
 
@@ -310,14 +310,14 @@ module lpc_tracker_rsp
   always_ff @(posedge clk) begin
     if (replay_load) begin
       head_op_q.source  <= SRC_OP_REPLAY;
-      head_op_q.opcode  <= opcode_q[replay_index];
-      head_op_q.meta    <= meta_q[replay_index];
-      head_op_q.host    <= host_q[replay_index];
-      head_op_q.tag     <= tag_q[replay_index];
-      head_op_q.line    <= LocalLineW'(line_q[replay_index]);
+      head_op_q.opcode  <= bank_trk_opcode[replay_index];
+      head_op_q.meta    <= bank_trk_meta[replay_index];
+      head_op_q.host    <= bank_trk_host[replay_index];
+      head_op_q.tag     <= bank_trk_tag[replay_index];
+      head_op_q.line    <= LocalLineW'(bank_trk_line[replay_index]);
       head_op_q.entry   <= TrackerIndexW'(replay_index);
-      head_op_q.bg_kind <= bg_kind_q[replay_index];
-      head_background_q <= background_q[replay_index];
+      head_op_q.bg_kind <= bank_trk_bg_kind[replay_index];
+      head_background_q <= bank_trk_background[replay_index];
     end
   end
 

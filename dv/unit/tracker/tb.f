@@ -11,6 +11,7 @@ rtl/home/lpc_tracker_cam.sv
 rtl/home/lpc_tracker_rsp.sv
 rtl/home/lpc_tracker_count.sv
 rtl/home/lpc_tracker_bank.sv
+rtl/home/lpc_tracker_events.sv
 rtl/home/lpc_tracker.sv
 dv/checkers/lpc_fifo_chk.sv
 dv/checkers/lpc_rr_arb_chk.sv

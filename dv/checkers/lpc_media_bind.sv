@@ -48,8 +48,8 @@ bind lpc_media_dispatch lpc_media_dispatch_chk #(
   .ar_entry            (ar_entry),
   .buf_disp_slot       (buf_disp_slot),
   .disp_buf_rdata_slot (disp_buf_rdata_slot),
-  .rd_done_valid_q     (rd_done_valid_q),
-  .rd_done_entry_q     (rd_done_entry_q),
+  .read_disp_done_valid(read_disp_done_valid),
+  .read_disp_done_entry(read_disp_done_entry),
   .record_level_q      (u_records.record_level_q)
 );
 

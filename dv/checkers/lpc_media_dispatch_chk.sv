@@ -55,8 +55,8 @@ module lpc_media_dispatch_chk
   input logic [EntryW-1:0]         ar_entry,
   input logic [SlotW-1:0]          buf_disp_slot,
   input logic [SlotW-1:0]          disp_buf_rdata_slot,
-  input logic                      rd_done_valid_q,
-  input logic [EntryW-1:0]         rd_done_entry_q,
+  input logic                      read_disp_done_valid,
+  input logic [EntryW-1:0]         read_disp_done_entry,
   input logic [2:0]                record_level_q
 );
 
@@ -176,9 +176,9 @@ module lpc_media_dispatch_chk
 
   // Complete the entry of the read one cycle after its R
   a_r_done : assert property (@(posedge clk) disable iff (!rst_n)
-    rd_done_valid_q == done_due_q && (!done_due_q || 32'(rd_done_entry_q) == done_entry_q))
-  else $error("%m: read completion %0b for entry %0d, due %0b for entry %0d", rd_done_valid_q,
-              rd_done_entry_q, done_due_q, done_entry_q);
+    read_disp_done_valid == done_due_q && (!done_due_q || 32'(read_disp_done_entry) == done_entry_q))
+  else $error("%m: read completion %0b for entry %0d, due %0b for entry %0d", read_disp_done_valid,
+              read_disp_done_entry, done_due_q, done_entry_q);
 
   // Shadow the order tables by counting per ID
   always_ff @(posedge clk or negedge rst_n) begin

@@ -131,7 +131,6 @@ module tb_gls_tracker_reset
   logic     [         NUM_HOSTS-1:0] rsp_pipe_drs_ready;
   logic                              home_san_done_valid;
   bg_done_t                          home_san_done;
-  logic     [             LoadW-1:0] pipe_rsp_load;
 
   // Release snapshot, the line array flattened as in the netlist
   logic     [       HomeEntries-1:0] trk_fw_busy;
@@ -211,7 +210,6 @@ module tb_gls_tracker_reset
     .rsp_pipe_drs_ready        (rsp_pipe_drs_ready),
     .home_san_done_valid       (home_san_done_valid),
     .home_san_done             (home_san_done),
-    .pipe_rsp_load             (pipe_rsp_load),
     .trk_fw_busy               (trk_fw_busy),
     .trk_fw_freed              (trk_fw_freed),
     .trk_fw_line               (trk_fw_line)
@@ -249,7 +247,6 @@ module tb_gls_tracker_reset
     check_output(9, "pipe_rsp_ndr_valid", HomeEntries'(pipe_rsp_ndr_valid), 1);
     check_output(10, "pipe_rsp_drs_valid", HomeEntries'(pipe_rsp_drs_valid), 1);
     check_output(11, "home_san_done_valid", HomeEntries'(home_san_done_valid), 1);
-    check_output(12, "pipe_rsp_load", HomeEntries'(pipe_rsp_load), LoadW);
   endtask
 
   // Count the cycles

@@ -52,10 +52,10 @@ module lpc_media_read_formal
   logic [         SlotW-1:0] disp_buf_rdata_slot;
   logic [         DataW-1:0] disp_buf_rdata;
   logic                      disp_buf_rdata_poison;
-  logic                      rd_done_valid_q;
-  logic [        EntryW-1:0] rd_done_entry_q;
-  logic                      rd_error_q;
-  logic                      corrected_q;
+  logic                      read_disp_done_valid;
+  logic [        EntryW-1:0] read_disp_done_entry;
+  logic                      read_disp_error;
+  logic                      read_disp_corrected;
 
   lpc_media_read #(
     .HOME_ENTRIES  (HOME_ENTRIES),
@@ -91,10 +91,10 @@ module lpc_media_read_formal
     .disp_buf_rdata_slot  (disp_buf_rdata_slot),
     .disp_buf_rdata       (disp_buf_rdata),
     .disp_buf_rdata_poison(disp_buf_rdata_poison),
-    .rd_done_valid_q      (rd_done_valid_q),
-    .rd_done_entry_q      (rd_done_entry_q),
-    .rd_error_q           (rd_error_q),
-    .corrected_q          (corrected_q)
+    .read_disp_done_valid      (read_disp_done_valid),
+    .read_disp_done_entry      (read_disp_done_entry),
+    .read_disp_error           (read_disp_error),
+    .read_disp_corrected          (read_disp_corrected)
   );
 
   logic                                  first_q = 1'b1;
@@ -144,7 +144,7 @@ module lpc_media_read_formal
       for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
         if (ar_load && (ar_entry == EntryW'(e))) begin
           entry_busy_q[e] <= 1'b1;
-        end else if (rd_done_valid_q && (rd_done_entry_q == EntryW'(e))) begin
+        end else if (read_disp_done_valid && (read_disp_done_entry == EntryW'(e))) begin
           entry_busy_q[e] <= 1'b0;
         end
       end
@@ -239,10 +239,10 @@ module lpc_media_read_formal
                   (disp_buf_rdata_slot == watched_slot_q)));
       end
       if (state_q == WATCH_POPPED) begin
-        assert (rd_done_valid_q && (rd_done_entry_q == watched_entry_q));
+        assert (read_disp_done_valid && (read_disp_done_entry == watched_entry_q));
       end
       if ((state_q == WATCH_LOADED) || (state_q == WATCH_QUEUED)) begin
-        assert (!(rd_done_valid_q && (rd_done_entry_q == watched_entry_q)));
+        assert (!(read_disp_done_valid && (read_disp_done_entry == watched_entry_q)));
       end
     end
   end
@@ -250,7 +250,7 @@ module lpc_media_read_formal
   // Fields this proof does not judge
   logic unused_formal;
   assign unused_formal = ^{media_araddr, media_arlen, media_arsize, media_arburst, disp_buf_rdata,
-                           disp_buf_rdata_poison, rd_error_q, corrected_q, media_rresp,
+                           disp_buf_rdata_poison, read_disp_error, read_disp_corrected, media_rresp,
                            media_ruser};
 
 endmodule

@@ -221,7 +221,6 @@ module lpc_home
   logic                         pipe_rsp_drs_valid;
   drs_msg_t                     pipe_rsp_drs;
   logic     [    NUM_HOSTS-1:0] rsp_pipe_drs_ready;
-  logic     [        LoadW-1:0] pipe_rsp_load;
 
   // Quotas
   logic     [    NUM_HOSTS-1:0] quota_arb_full;
@@ -475,7 +474,6 @@ module lpc_home
     .rsp_pipe_drs_ready        (rsp_pipe_drs_ready),
     .home_san_done_valid       (home_san_done_valid),
     .home_san_done             (home_san_done),
-    .pipe_rsp_load             (pipe_rsp_load),
     .trk_fw_busy               (trk_fw_busy),
     .trk_fw_freed              (trk_fw_freed),
     .trk_fw_line               (trk_fw_line)
@@ -608,10 +606,6 @@ module lpc_home
     .trk_rquota_drs_host (pipe_rsp_drs.host),
     .rquota_arb_full     (rquota_arb_full)
   );
-
-  // Unused tracker level
-  logic unused_pipe_load;
-  assign unused_pipe_load = ^pipe_rsp_load;
 
   // Eviction entries never join a release snapshot
   if (FEATURE_SF) begin : g_evict_fw

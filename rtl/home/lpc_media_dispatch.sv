@@ -132,13 +132,13 @@ module lpc_media_dispatch
   logic [MediaLineW-1:0] side_aw_line;
   logic                  side_aw_poison;
 
-  logic                  rd_done_valid_q;
-  logic [    EntryW-1:0] rd_done_entry_q;
-  logic                  rd_error_q;
-  logic                  corrected_q;
-  logic                  wr_done_valid_q;
-  logic [    EntryW-1:0] wr_done_entry_q;
-  logic                  wr_done_error_q;
+  logic                  read_disp_done_valid;
+  logic [    EntryW-1:0] read_disp_done_entry;
+  logic                  read_disp_error;
+  logic                  read_disp_corrected;
+  logic                  write_disp_done_valid;
+  logic [    EntryW-1:0] write_disp_done_entry;
+  logic                  write_disp_done_error;
 
   logic [     HostW-1:0] side_rd_host;
   logic [      TagW-1:0] side_rd_tag;
@@ -167,27 +167,27 @@ module lpc_media_dispatch
     .EXTENT_SHIFT (EXTENT_SHIFT),
     .MEDIA_EXTENTS(MEDIA_EXTENTS)
   ) u_side (
-    .clk               (clk),
-    .pipe_disp_valid   (pipe_disp_valid),
-    .pipe_disp         (pipe_disp),
-    .rd_bypass         (rd_bypass),
-    .rq_pick_entry     (rq_pick_entry),
-    .side_ar_line      (side_ar_line),
-    .disp_buf_slot_host(disp_buf_slot_host),
-    .disp_buf_slot_tag (disp_buf_slot_tag),
-    .wq_pick_entry     (wq_pick_entry),
-    .side_aw_line      (side_aw_line),
-    .side_aw_poison    (side_aw_poison),
-    .rd_done_entry_q   (rd_done_entry_q),
-    .side_rd_host      (side_rd_host),
-    .side_rd_tag       (side_rd_tag),
-    .side_rd_line      (side_rd_line),
-    .side_rd_background(side_rd_background),
-    .wr_done_entry_q   (wr_done_entry_q),
-    .side_wr_host      (side_wr_host),
-    .side_wr_tag       (side_wr_tag),
-    .side_wr_line      (side_wr_line),
-    .side_wr_background(side_wr_background)
+    .clk                  (clk),
+    .pipe_disp_valid      (pipe_disp_valid),
+    .pipe_disp            (pipe_disp),
+    .rd_bypass            (rd_bypass),
+    .rq_pick_entry        (rq_pick_entry),
+    .side_ar_line         (side_ar_line),
+    .disp_buf_slot_host   (disp_buf_slot_host),
+    .disp_buf_slot_tag    (disp_buf_slot_tag),
+    .wq_pick_entry        (wq_pick_entry),
+    .side_aw_line         (side_aw_line),
+    .side_aw_poison       (side_aw_poison),
+    .read_disp_done_entry (read_disp_done_entry),
+    .side_rd_host         (side_rd_host),
+    .side_rd_tag          (side_rd_tag),
+    .side_rd_line         (side_rd_line),
+    .side_rd_background   (side_rd_background),
+    .write_disp_done_entry(write_disp_done_entry),
+    .side_wr_host         (side_wr_host),
+    .side_wr_tag          (side_wr_tag),
+    .side_wr_line         (side_wr_line),
+    .side_wr_background   (side_wr_background)
   );
 
   // Read queues. Every host read took its read-buffer room when the home took
@@ -262,10 +262,10 @@ module lpc_media_dispatch
     .disp_buf_rdata_slot  (disp_buf_rdata_slot),
     .disp_buf_rdata       (disp_buf_rdata),
     .disp_buf_rdata_poison(disp_buf_rdata_poison),
-    .rd_done_valid_q      (rd_done_valid_q),
-    .rd_done_entry_q      (rd_done_entry_q),
-    .rd_error_q           (rd_error_q),
-    .corrected_q          (corrected_q)
+    .read_disp_done_valid (read_disp_done_valid),
+    .read_disp_done_entry (read_disp_done_entry),
+    .read_disp_error      (read_disp_error),
+    .read_disp_corrected  (read_disp_corrected)
   );
 
   // Write queues
@@ -298,66 +298,66 @@ module lpc_media_dispatch
     .EXTENT_SHIFT  (EXTENT_SHIFT),
     .MEDIA_EXTENTS (MEDIA_EXTENTS)
   ) u_write (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .wq_pick_valid       (wq_pick_valid),
-    .wq_pick_entry       (wq_pick_entry),
-    .aw_load             (aw_load),
-    .side_aw_line        (side_aw_line),
-    .side_aw_poison      (side_aw_poison),
-    .disp_buf_wread_valid(disp_buf_wread_valid),
-    .disp_buf_wread_entry(disp_buf_wread_entry),
-    .buf_disp_wread_data (buf_disp_wread_data),
-    .buf_disp_wread_mask (buf_disp_wread_mask),
-    .media_awvalid       (media_awvalid),
-    .media_awready       (media_awready),
-    .media_awid          (media_awid),
-    .media_awaddr        (media_awaddr),
-    .media_awlen         (media_awlen),
-    .media_awsize        (media_awsize),
-    .media_awburst       (media_awburst),
-    .media_wvalid        (media_wvalid),
-    .media_wready        (media_wready),
-    .media_wdata         (media_wdata),
-    .media_wstrb         (media_wstrb),
-    .media_wlast         (media_wlast),
-    .media_wuser         (media_wuser),
-    .media_bvalid        (media_bvalid),
-    .media_bready        (media_bready),
-    .media_bid           (media_bid),
-    .media_bresp         (media_bresp),
-    .wr_done_valid_q     (wr_done_valid_q),
-    .wr_done_entry_q     (wr_done_entry_q),
-    .wr_done_error_q     (wr_done_error_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .wq_pick_valid        (wq_pick_valid),
+    .wq_pick_entry        (wq_pick_entry),
+    .aw_load              (aw_load),
+    .side_aw_line         (side_aw_line),
+    .side_aw_poison       (side_aw_poison),
+    .disp_buf_wread_valid (disp_buf_wread_valid),
+    .disp_buf_wread_entry (disp_buf_wread_entry),
+    .buf_disp_wread_data  (buf_disp_wread_data),
+    .buf_disp_wread_mask  (buf_disp_wread_mask),
+    .media_awvalid        (media_awvalid),
+    .media_awready        (media_awready),
+    .media_awid           (media_awid),
+    .media_awaddr         (media_awaddr),
+    .media_awlen          (media_awlen),
+    .media_awsize         (media_awsize),
+    .media_awburst        (media_awburst),
+    .media_wvalid         (media_wvalid),
+    .media_wready         (media_wready),
+    .media_wdata          (media_wdata),
+    .media_wstrb          (media_wstrb),
+    .media_wlast          (media_wlast),
+    .media_wuser          (media_wuser),
+    .media_bvalid         (media_bvalid),
+    .media_bready         (media_bready),
+    .media_bid            (media_bid),
+    .media_bresp          (media_bresp),
+    .write_disp_done_valid(write_disp_done_valid),
+    .write_disp_done_entry(write_disp_done_entry),
+    .write_disp_done_error(write_disp_done_error)
   );
 
   // Completions to the tracker
-  assign disp_trk_rd_done_valid = rd_done_valid_q;
-  assign disp_trk_rd_done_entry = TrackerIndexW'(rd_done_entry_q);
-  assign disp_trk_wr_done_valid = wr_done_valid_q;
-  assign disp_trk_wr_done_entry = TrackerIndexW'(wr_done_entry_q);
-  assign disp_trk_wr_done_error = wr_done_error_q;
-  assign home_regs_corrected    = corrected_q;
+  assign disp_trk_rd_done_valid = read_disp_done_valid;
+  assign disp_trk_rd_done_entry = TrackerIndexW'(read_disp_done_entry);
+  assign disp_trk_wr_done_valid = write_disp_done_valid;
+  assign disp_trk_wr_done_entry = TrackerIndexW'(write_disp_done_entry);
+  assign disp_trk_wr_done_error = write_disp_done_error;
+  assign home_regs_corrected    = read_disp_corrected;
 
   // Error records
   lpc_media_records u_records (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .top_home_index    (top_home_index),
-    .rd_error_q        (rd_error_q),
-    .side_rd_host      (side_rd_host),
-    .side_rd_tag       (side_rd_tag),
-    .side_rd_line      (side_rd_line),
-    .side_rd_background(side_rd_background),
-    .wr_done_valid_q   (wr_done_valid_q),
-    .wr_done_error_q   (wr_done_error_q),
-    .side_wr_host      (side_wr_host),
-    .side_wr_tag       (side_wr_tag),
-    .side_wr_line      (side_wr_line),
-    .side_wr_background(side_wr_background),
-    .disp_ras_err_valid(disp_ras_err_valid),
-    .disp_ras_err      (disp_ras_err),
-    .disp_ras_drop     (disp_ras_drop)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .top_home_index       (top_home_index),
+    .read_disp_error      (read_disp_error),
+    .side_rd_host         (side_rd_host),
+    .side_rd_tag          (side_rd_tag),
+    .side_rd_line         (side_rd_line),
+    .side_rd_background   (side_rd_background),
+    .write_disp_done_valid(write_disp_done_valid),
+    .write_disp_done_error(write_disp_done_error),
+    .side_wr_host         (side_wr_host),
+    .side_wr_tag          (side_wr_tag),
+    .side_wr_line         (side_wr_line),
+    .side_wr_background   (side_wr_background),
+    .disp_ras_err_valid   (disp_ras_err_valid),
+    .disp_ras_err         (disp_ras_err),
+    .disp_ras_drop        (disp_ras_drop)
   );
 
   // Count queued ops

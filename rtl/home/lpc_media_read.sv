@@ -52,17 +52,22 @@ module lpc_media_read
   output logic             disp_buf_rdata_poison,
 
   // Read completions
-  output logic              rd_done_valid_q,
-  output logic [EntryW-1:0] rd_done_entry_q,
-  output logic              rd_error_q,
-  output logic              corrected_q
+  output logic              read_disp_done_valid,
+  output logic [EntryW-1:0] read_disp_done_entry,
+  output logic              read_disp_error,
+  output logic              read_disp_corrected
 );
 
   localparam int unsigned IdCount = 1 << MEDIA_ID_WIDTH;
   localparam logic [AxiBurstW-1:0] BurstIncr = 2'b01;
   localparam logic [AxiSizeW-1:0] SizeLine = AxiSizeW'(LineOffsetW);
 
-  logic [        EntryW-1:0] slot_entry_q [READ_BUF_SLOTS];
+  logic [        EntryW-1:0] slot_entry_q    [READ_BUF_SLOTS];
+
+  logic                      rd_done_valid_q;
+  logic [        EntryW-1:0] rd_done_entry_q;
+  logic                      rd_error_q;
+  logic                      corrected_q;
 
   logic                      ar_valid_q;
   logic [MEDIA_ID_WIDTH-1:0] ar_id_q;
@@ -195,6 +200,11 @@ module lpc_media_read
                                         slot_entry_q[r_slot];
     end
   end
+
+  assign read_disp_done_valid = rd_done_valid_q;
+  assign read_disp_done_entry = rd_done_entry_q;
+  assign read_disp_error      = rd_error_q;
+  assign read_disp_corrected  = corrected_q;
 
   // Unused read-side bits
   logic unused_read;

@@ -10,15 +10,15 @@ module lpc_media_records
   input logic [MediaW-1:0] top_home_index,
 
   // Poisoned read completion
-  input logic                  rd_error_q,
+  input logic                  read_disp_error,
   input logic [     HostW-1:0] side_rd_host,
   input logic [      TagW-1:0] side_rd_tag,
   input logic [LocalLineW-1:0] side_rd_line,
   input logic                  side_rd_background,
 
   // Write completion, and its op
-  input logic                  wr_done_valid_q,
-  input logic                  wr_done_error_q,
+  input logic                  write_disp_done_valid,
+  input logic                  write_disp_done_error,
   input logic [     HostW-1:0] side_wr_host,
   input logic [      TagW-1:0] side_wr_tag,
   input logic [LocalLineW-1:0] side_wr_line,
@@ -69,11 +69,11 @@ module lpc_media_records
   assign wr_record = media_record(
     ERR_MEDIA_WRITE, side_wr_host, side_wr_tag, side_wr_line, side_wr_background
   );
-  assign wr_error = wr_done_valid_q && wr_done_error_q;
+  assign wr_error = write_disp_done_valid && write_disp_done_error;
 
   // Queue records from R and B, two can arrive in one cycle. A full queue pops one
   // record in that cycle, so it has room for the R record and drops only the B record.
-  assign record_push = {wr_error, rd_error_q};
+  assign record_push = {wr_error, read_disp_error};
   assign record_pop = (record_level_q != '0);
   assign record_keep = {
     record_push[1] && !(record_push[0] && record_level_q == RecordLevelW'(RecordDepth)),

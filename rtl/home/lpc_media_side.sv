@@ -29,14 +29,14 @@ module lpc_media_side
   output logic                  side_aw_poison,
 
   // Read record port
-  input  logic [    EntryW-1:0] rd_done_entry_q,
+  input  logic [    EntryW-1:0] read_disp_done_entry,
   output logic [     HostW-1:0] side_rd_host,
   output logic [      TagW-1:0] side_rd_tag,
   output logic [LocalLineW-1:0] side_rd_line,
   output logic                  side_rd_background,
 
   // Write record port
-  input  logic [    EntryW-1:0] wr_done_entry_q,
+  input  logic [    EntryW-1:0] write_disp_done_entry,
   output logic [     HostW-1:0] side_wr_host,
   output logic [      TagW-1:0] side_wr_tag,
   output logic [LocalLineW-1:0] side_wr_line,
@@ -88,8 +88,8 @@ module lpc_media_side
     for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
       queue_side = queue_side | (side_q[e] & {$bits(side_t){rq_pick_entry == EntryW'(e)}});
       aw_side    = aw_side | (side_q[e] & {$bits(side_t){wq_pick_entry == EntryW'(e)}});
-      rd_side    = rd_side | (side_q[e] & {$bits(side_t){rd_done_entry_q == EntryW'(e)}});
-      wr_side    = wr_side | (side_q[e] & {$bits(side_t){wr_done_entry_q == EntryW'(e)}});
+      rd_side    = rd_side | (side_q[e] & {$bits(side_t){read_disp_done_entry == EntryW'(e)}});
+      wr_side    = wr_side | (side_q[e] & {$bits(side_t){write_disp_done_entry == EntryW'(e)}});
     end
   end
 

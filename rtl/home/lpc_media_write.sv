@@ -51,9 +51,9 @@ module lpc_media_write
   input  logic [      AxiRespW-1:0] media_bresp,
 
   // Write completions
-  output logic              wr_done_valid_q,
-  output logic [EntryW-1:0] wr_done_entry_q,
-  output logic              wr_done_error_q
+  output logic              write_disp_done_valid,
+  output logic [EntryW-1:0] write_disp_done_entry,
+  output logic              write_disp_done_error
 );
 
   localparam int unsigned IdCount = 1 << MEDIA_ID_WIDTH;
@@ -62,6 +62,10 @@ module lpc_media_write
   localparam int unsigned WBeatW = 1 + MaskW + DataW;
   localparam logic [AxiBurstW-1:0] BurstIncr = 2'b01;
   localparam logic [AxiSizeW-1:0] SizeLine = AxiSizeW'(LineOffsetW);
+
+  logic                      wr_done_valid_q;
+  logic [        EntryW-1:0] wr_done_entry_q;
+  logic                      wr_done_error_q;
 
   logic                      aw_free;
   logic                      aw_valid_q;
@@ -220,6 +224,10 @@ module lpc_media_write
       wr_done_entry_q <= b_entry;
     end
   end
+
+  assign write_disp_done_valid = wr_done_valid_q;
+  assign write_disp_done_entry = wr_done_entry_q;
+  assign write_disp_done_error = wr_done_error_q;
 
   // Unused write-side bits
   logic unused_write;

@@ -107,7 +107,6 @@ module lpc_tracker
   input  logic     [NUM_HOSTS-1:0] rsp_pipe_drs_ready,
   output logic                     home_san_done_valid,
   output bg_done_t                 home_san_done,
-  output logic     [    LoadW-1:0] pipe_rsp_load,
 
   // Release snapshot
   output logic [HomeEntries-1:0]             trk_fw_busy,
@@ -169,7 +168,6 @@ module lpc_tracker
   logic       [  HomeEntries-1:0]             free_vec;
   logic       [  HomeEntries-1:0]             free_req_vec;
   logic       [  HomeEntries-1:0]             ready_vec;
-  logic       [  HomeEntries-1:0]             denied_vec;
 
   // Entries named by each event, in the order of priority of the banks
   logic       [  HomeEntries-1:0]             alloc_sel;
@@ -214,7 +212,6 @@ module lpc_tracker
   logic       [  HomeEntries-1:0]             san_grant;
   logic       [       EntryW-1:0]             replay_index;
   logic                                       replay_load;
-  logic       [        LoadW-1:0]             load_q;
 
   // Decode the state vectors
   always_comb begin
@@ -222,7 +219,6 @@ module lpc_tracker
       free_vec[e]     = (bank_trk_state[e] == TRK_FREE);
       free_req_vec[e] = (bank_trk_state[e] == TRK_FREE) && (e < ReqEntries);
       ready_vec[e]    = (bank_trk_state[e] == TRK_READY);
-      denied_vec[e]   = (bank_trk_state[e] == TRK_DENIED);
     end
   end
 
@@ -326,7 +322,6 @@ module lpc_tracker
     .alloc_host               (pipe_trk_op_p2.host),
     .bank_trk_san_pending     (bank_trk_san_pending),
     .ready_vec                (ready_vec),
-    .denied_vec               (denied_vec),
     .bank_trk_error           (bank_trk_error),
     .bank_trk_background      (bank_trk_background),
     .bank_trk_host            (bank_trk_host),
@@ -335,7 +330,6 @@ module lpc_tracker
     .bank_trk_meta            (bank_trk_meta),
     .bank_trk_line            (bank_trk_line),
     .bank_trk_bg_kind         (bank_trk_bg_kind),
-    .load_q                   (load_q),
     .ndr_grant                (ndr_grant),
     .drs_grant                (drs_grant),
     .san_grant                (san_grant),
@@ -550,7 +544,7 @@ module lpc_tracker
   assign trk_fwd.host   = bank_trk_host[fwd_dst_q];
   assign trk_fwd.tag    = bank_trk_tag[fwd_dst_q];
 
-  // Count free entries for the arbiter and the load level
+  // Count free entries for the arbiter
   lpc_tracker_count #(
     .HOME_ENTRIES(HomeEntries),
     .REQ_ENTRIES (ReqEntries)
@@ -558,11 +552,8 @@ module lpc_tracker
     .clk               (clk),
     .rst_n             (rst_n),
     .free_req_vec      (free_req_vec),
-    .trk_arb_free_count(trk_arb_free_count),
-    .load_q            (load_q)
+    .trk_arb_free_count(trk_arb_free_count)
   );
-
-  assign pipe_rsp_load = load_q;
 
   // Unused bits and checker-only state
   logic unused_tracker;

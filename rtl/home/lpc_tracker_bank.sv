@@ -104,6 +104,7 @@ module lpc_tracker_bank
   output logic     [BANK_ENTRIES-1:0]             bank_trk_fwd_source
 );
 
+  // Entry flops
   trk_state_e [BANK_ENTRIES-1:0]             state_q;
   logic       [BANK_ENTRIES-1:0]             tail_q;
   logic       [BANK_ENTRIES-1:0]             has_next_q;
@@ -474,29 +475,52 @@ module lpc_tracker_bank
     end
   end
 
-  // Write the payload at allocation
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
-      if (alloc_sel[e]) begin
-        host_q[e] <= pipe_trk_op_p2.host;
-        tag_q[e] <= pipe_trk_op_p2.tag;
-        opcode_q[e] <= pipe_trk_op_p2.opcode;
-        meta_q[e] <= pipe_trk_op_p2.meta;
-        line_q[e] <= pipe_trk_op_p2.line[LINE_W-1:0];
-        bg_kind_q[e] <= pipe_trk_op_p2.bg_kind;
-        background_q[e] <= pipe_trk_background_p2;
-        fwd_source_q[e] <= (pipe_trk_op_p2.opcode == OP_WR) && (pipe_trk_op_p2.meta != META_WB) &&
-                           !pipe_trk_background_p2 && !pipe_trk_shared_p2;
-      end
-      if (evict_sel[e]) begin
-        line_q[e]       <= pipe_trk_evict_line_p4;
-        opcode_q[e]     <= OP_WR;
-        meta_q[e]       <= META_WB;
+  // Write the fields that steer control at allocation. They are reset so that
+  // no unknown value reaches a valid or a select, whatever gates synthesis picks.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
         host_q[e]       <= '0;
-        tag_q[e]        <= '0;
+        opcode_q[e]     <= OP_RD;
+        meta_q[e]       <= META_NC;
         bg_kind_q[e]    <= BG_ZERO_WRITE;
         background_q[e] <= 1'b0;
         fwd_source_q[e] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+        if (alloc_sel[e]) begin
+          host_q[e] <= pipe_trk_op_p2.host;
+          opcode_q[e] <= pipe_trk_op_p2.opcode;
+          meta_q[e] <= pipe_trk_op_p2.meta;
+          bg_kind_q[e] <= pipe_trk_op_p2.bg_kind;
+          background_q[e] <= pipe_trk_background_p2;
+          fwd_source_q[e] <= (pipe_trk_op_p2.opcode == OP_WR) &&
+                             (pipe_trk_op_p2.meta != META_WB) && !pipe_trk_background_p2 &&
+                             !pipe_trk_shared_p2;
+        end
+        if (evict_sel[e]) begin
+          opcode_q[e]     <= OP_WR;
+          meta_q[e]       <= META_WB;
+          host_q[e]       <= '0;
+          bg_kind_q[e]    <= BG_ZERO_WRITE;
+          background_q[e] <= 1'b0;
+          fwd_source_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Write the tag and line, which travel only as data
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+      if (alloc_sel[e]) begin
+        tag_q[e]  <= pipe_trk_op_p2.tag;
+        line_q[e] <= pipe_trk_op_p2.line[LINE_W-1:0];
+      end
+      if (evict_sel[e]) begin
+        line_q[e] <= pipe_trk_evict_line_p4;
+        tag_q[e]  <= '0;
       end
     end
   end
@@ -510,10 +534,14 @@ module lpc_tracker_bank
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
-      if (data_slot_write[e]) begin
-        data_slot_q[e] <= bi_trk_done_slot;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_slot_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+        if (data_slot_write[e]) begin
+          data_slot_q[e] <= bi_trk_done_slot;
+        end
       end
     end
   end

@@ -1,4 +1,4 @@
-// Tracker free-entry count and load level
+// Tracker free-entry count
 
 module lpc_tracker_count
   import lpc_pkg::*;
@@ -12,22 +12,16 @@ module lpc_tracker_count
   input  logic                   clk,
   input  logic                   rst_n,
   input  logic [HomeEntries-1:0] free_req_vec,
-  output logic [     CountW-1:0] trk_arb_free_count,
-  output logic [      LoadW-1:0] load_q
+  output logic [     CountW-1:0] trk_arb_free_count
 );
 
   localparam int unsigned GroupSize = 8;
   localparam int unsigned Groups = (HomeEntries + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
 
-  localparam int unsigned Level1 = ReqEntries / 2;
-  localparam int unsigned Level2 = (ReqEntries * 3) / 4;
-  localparam int unsigned Level3 = (ReqEntries * 7) / 8;
-
   logic [GroupCountW-1:0] group_count_q[Groups];
   logic [     CountW-1:0] free_count_q;
   logic [     CountW-1:0] free_count_d;
-  logic [     CountW-1:0] busy_count;
 
   // Count free entries in two stages, in groups of eight and then in total,
   // so the count is two cycles behind the state
@@ -65,23 +59,11 @@ module lpc_tracker_count
     free_count_d = sums[0];
   end
 
-  assign busy_count = CountW'(ReqEntries) - free_count_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= CountW'(ReqEntries);
-      load_q       <= '0;
     end else begin
       free_count_q <= free_count_d;
-      if (busy_count >= CountW'(Level3)) begin
-        load_q <= LoadHeavy;
-      end else if (busy_count >= CountW'(Level2)) begin
-        load_q <= LoadHigh;
-      end else if (busy_count >= CountW'(Level1)) begin
-        load_q <= LoadModerate;
-      end else begin
-        load_q <= LoadLight;
-      end
     end
   end
 

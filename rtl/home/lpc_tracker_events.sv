@@ -286,9 +286,11 @@ module lpc_tracker_events
   end
 
   // Remember where the dirty data under a partial write waits
-  always_ff @(posedge clk) begin
-    if (FEATURE_SF && bi_trk_done_valid && bi_trk_done_dirty && !bi_trk_done_evict &&
-        bank_trk_opcode[bi_trk_done_entry] == OP_WRP) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_owner_q <= '0;
+    end else if (FEATURE_SF && bi_trk_done_valid && bi_trk_done_dirty && !bi_trk_done_evict &&
+                 bank_trk_opcode[bi_trk_done_entry] == OP_WRP) begin
       data_owner_q[bi_trk_done_slot[$clog2(BiReqSlots)-1:0]] <= bi_trk_done_entry;
     end
   end

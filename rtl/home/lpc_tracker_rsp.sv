@@ -19,7 +19,6 @@ module lpc_tracker_rsp
   input logic     [      HostW-1:0]             alloc_host,
   input logic     [HomeEntries-1:0]             bank_trk_san_pending,
   input logic     [HomeEntries-1:0]             ready_vec,
-  input logic     [HomeEntries-1:0]             denied_vec,
   input logic     [HomeEntries-1:0]             bank_trk_error,
   input logic     [HomeEntries-1:0]             bank_trk_background,
   input logic     [HomeEntries-1:0][ HostW-1:0] bank_trk_host,
@@ -28,7 +27,6 @@ module lpc_tracker_rsp
   input meta_e    [HomeEntries-1:0]             bank_trk_meta,
   input logic     [HomeEntries-1:0][LINE_W-1:0] bank_trk_line,
   input bg_kind_e [HomeEntries-1:0]             bank_trk_bg_kind,
-  input logic     [      LoadW-1:0]             load_q,
 
   // Responses picked this cycle
   output logic [HomeEntries-1:0] ndr_grant,
@@ -67,7 +65,6 @@ module lpc_tracker_rsp
   logic     [   Channels-1:0][      HostW-1:0] channel_host;
   logic     [   Channels-1:0][       TagW-1:0] channel_tag;
   logic     [   Channels-1:0]                  channel_error;
-  logic     [   Channels-1:0]                  channel_denied;
   logic                                        san_any;
   bg_done_t                                    san_done_next;
   logic                                        san_done_valid_q;
@@ -110,7 +107,6 @@ module lpc_tracker_rsp
     logic [ NUM_HOSTS-1:0][HomeEntries-1:0] cand_select;
     logic [ NUM_HOSTS-1:0][       TagW-1:0] cand_tag;
     logic [ NUM_HOSTS-1:0]                  cand_error;
-    logic [ NUM_HOSTS-1:0]                  cand_denied;
     logic [ NUM_HOSTS-1:0]                  host_req;
     logic [ NUM_HOSTS-1:0]                  host_grant;
     logic                                   host_any;
@@ -133,15 +129,13 @@ module lpc_tracker_rsp
 
     // Send the candidate of that host
     always_comb begin
-      channel_grant[c]  = '0;
-      channel_tag[c]    = '0;
-      channel_error[c]  = 1'b0;
-      channel_denied[c] = 1'b0;
+      channel_grant[c] = '0;
+      channel_tag[c]   = '0;
+      channel_error[c] = 1'b0;
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         channel_grant[c] |= host_grant[h] ? cand_select[h] : '0;
         channel_tag[c] |= host_grant[h] ? cand_tag[h] : '0;
         channel_error[c] |= host_grant[h] && cand_error[h];
-        channel_denied[c] |= host_grant[h] && cand_denied[h];
       end
     end
 
@@ -206,10 +200,9 @@ module lpc_tracker_rsp
         end
       end
 
-      assign cand_valid[h]  = valid_q;
-      assign cand_tag[h]    = bank_trk_tag[entry_q];
-      assign cand_error[h]  = bank_trk_error[entry_q];
-      assign cand_denied[h] = denied_vec[entry_q];
+      assign cand_valid[h] = valid_q;
+      assign cand_tag[h]   = bank_trk_tag[entry_q];
+      assign cand_error[h] = bank_trk_error[entry_q];
     end
   end
 
@@ -220,7 +213,7 @@ module lpc_tracker_rsp
   assign pipe_rsp_ndr.host   = channel_host[ChannelNdr];
   assign pipe_rsp_ndr.tag    = channel_tag[ChannelNdr];
   assign pipe_rsp_ndr.poison = channel_error[ChannelNdr];
-  assign pipe_rsp_ndr.load   = channel_denied[ChannelNdr] ? '0 : load_q;
+  assign pipe_rsp_ndr.load   = '0;
 
   assign pipe_rsp_drs_valid  = channel_valid[ChannelDrs];
   assign pipe_rsp_drs.host   = channel_host[ChannelDrs];
@@ -326,9 +319,9 @@ module lpc_tracker_rsp
   assign trk_arb_replay_background = head_background_q;
 
   // The entry arbiters' index outputs are not used, the grants select with
-  // AND-OR trees. A DRS is always poisoned and carries no load level.
+  // AND-OR trees. A DRS is always poisoned. The home response stage sets
+  // the load level of both channels.
   logic unused_index;
-  assign unused_index = ^{san_arb_index, replay_arb_index, channel_error[ChannelDrs],
-                          channel_denied[ChannelDrs]};
+  assign unused_index = ^{san_arb_index, replay_arb_index, channel_error[ChannelDrs]};
 
 endmodule

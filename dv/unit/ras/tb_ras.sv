@@ -312,9 +312,9 @@ module tb_ras
       bit       b_in;
       err_rec_t r_rec;
       err_rec_t b_rec;
-      r_in = u_dut.rd_error_q;
+      r_in = u_dut.read_disp_error;
       b_in = disp_trk_wr_done_valid && disp_trk_wr_done_error;
-      r_rec = expected_record(1'b0, int'(u_dut.rd_done_entry_q));
+      r_rec = expected_record(1'b0, int'(u_dut.read_disp_done_entry));
       b_rec = expected_record(1'b1, int'(disp_trk_wr_done_entry));
       model_cycle(r_in, r_rec, b_in, b_rec);
     end

@@ -99,7 +99,6 @@ module tb_tracker
   logic                           pipe_rsp_drs_valid;
   drs_msg_t                       pipe_rsp_drs;
   logic       [    NUM_HOSTS-1:0] rsp_pipe_drs_ready;
-  logic       [        LoadW-1:0] pipe_rsp_load;
 
   // Internal nets
   logic                           arb_pipe_valid_p0;
@@ -447,7 +446,6 @@ module tb_tracker
     .rsp_pipe_drs_ready       (rsp_pipe_drs_ready),
     .home_san_done_valid      (home_san_done_valid),
     .home_san_done            (home_san_done),
-    .pipe_rsp_load            (pipe_rsp_load),
     .trk_fw_busy              (trk_fw_busy),
     .trk_fw_freed             (trk_fw_freed),
     .trk_fw_line              (trk_fw_line)
@@ -457,7 +455,7 @@ module tb_tracker
   // levels and the snoop-filter ports, which are idle in this build
   logic unused_outputs;
   assign unused_outputs = ^{home_san_done, pipe_disp, pipe_rsp_ndr.load, pipe_rsp_drs.load,
-                            pipe_rsp_load, arb_bi_rsp_id_p0, pipe_sf_read_p1, pipe_sf_line_p1,
+                            arb_bi_rsp_id_p0, pipe_sf_read_p1, pipe_sf_line_p1,
                             pipe_sf_turn_p3, pipe_sf_op_p3, pipe_bi_entry_p3, pipe_bi_turn_p3,
                             pipe_bi_slot_p3, pipe_bi_evict_valid_p3, pipe_bi_evict_line_p3,
                             pipe_bi_evict_hand_line_p3, pipe_bi_evict_hand_entry_p3,

@@ -511,10 +511,11 @@ only the parent's own cells count against the limit.
      - 21,754
    * - ``lpc_tracker``
      - its hazard compare (``lpc_tracker_cam``), its response pick
-       (``lpc_tracker_rsp``), its free count (``lpc_tracker_count``) and four
-       banks of 17 entries (``lpc_tracker_bank``), which hold the entry state,
-       the payload and the next-state logic
-     - 15,008
+       (``lpc_tracker_rsp``), its free count (``lpc_tracker_count``), its
+       completion events (``lpc_tracker_events``) and four banks of 17
+       entries (``lpc_tracker_bank``), which hold the entry state, the
+       payload and the next-state logic
+     - 15,008, measured before ``lpc_tracker_events`` was split out
    * - ``lpc_media_dispatch``
      - its two ``lpc_media_queues``, its side table (``lpc_media_side``), its
        read path (``lpc_media_read``), its write path (``lpc_media_write``)
@@ -770,8 +771,8 @@ To find the unit where an X starts, run that unit's netlist alone in the same
 way. dv/gls/tb_gls_tracker_reset.sv does this for ``lpc_tracker``, outside
 ``make gls``. It releases reset through two flop cells, as ``lpc_reset_sync``
 does, so the tracker leaves reset at a clock edge as it does in the block, and
-it checks the valid outputs, the busy and freed flags, the free count and the
-load level for 200 cycles. With ``+x_data`` every payload and entry input is
+it checks the valid outputs, the busy and freed flags and the free count for
+200 cycles. With ``+x_data`` every payload and entry input is
 held at X, and so is ``pipe_trk_pred_valid_p2``, which the allocation valid
 qualifies. The other valid inputs stay low. ``+vcd`` writes the waveform.
 For the tracker of the test netlist you run::
@@ -918,6 +919,16 @@ state bit with 64 random fills of its 333 unknown flops gave 0 every time. With
 the project's flop models changed to start every flop without reset at a random
 value, the tracker of that netlist left reset with every entry free and a free
 count of 65 in three seeds, as the RTL does.
+
+The RTL now resets the host, opcode, meta, background kind, background and
+forwarding-source fields of ``lpc_tracker_bank``, the slot of the dirty data
+of each entry, and the entries that own the BI slots in
+``lpc_tracker_events``, each to its idle value, so no AND term of the entry
+state sees an unknown field. The tag and line fields keep no reset. The tag
+is only data, and every use of the line is qualified by a flag of its entry
+that is reset (the tail bit in the hazard compare and the busy flag in a
+release snapshot), so an X there is still possible in three-valued simulation
+of some netlists. No netlist of this RTL has been through the reset check yet.
 
 No unit synthesized alone showed the X. Their reset runs check every valid,
 ready and pop output after the same reset release as the tracker run, with

@@ -500,7 +500,6 @@ Signal                              Dir    Type              Meaning
 ``pipe_rsp_drs``                    p to m ``drs_msg_t``     the DRS, data field zero
 ``rsp_pipe_ndr_ready[h]``           m to p logic             room for a local NDR to host h, registered
 ``rsp_pipe_drs_ready[h]``           m to p logic             room for a local DRS to host h, registered
-``pipe_rsp_load``                   p to m 2 bits            load level from tracker occupancy
 =================================== ====== ================= ====================================================
 
 Each media op has exactly one completion. A host read completes through
@@ -542,10 +541,12 @@ the write's release point.
 Home pipeline and tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``lpc_tracker`` decides the link and forwarding of the op at P2, registers
-the media completions and frees the BI slots of eviction entries and of dirty
-data. The entries themselves are held in up to four banks, and three more
-modules take the parts that only read the entry state.
+``lpc_tracker`` decides the link and forwarding of the op at P2 and registers
+the replay flags and the forward. The entries themselves are held in up to
+four banks, and four more modules take the parts that read the entry state.
+``lpc_tracker_events`` registers the media completions, decodes each
+completion, snoop-filter and BI event to the entry it names, and frees the BI
+slots of eviction entries and of dirty data.
 
 ========================= ==================================================
 Module                    Contents
@@ -555,21 +556,27 @@ Module                    Contents
                           of consecutive entries, with their next-state logic
 ``lpc_tracker_cam``       hazard compare and free-entry pick
 ``lpc_tracker_rsp``       NDR, DRS and background completion picks, replay head
-``lpc_tracker_count``     free-entry count and the tracker's load level
+``lpc_tracker_events``    completion events, the entries that the completion,
+                          snoop-filter and BI events name, release of a
+                          predecessor in the current cycle, BI slot frees
+``lpc_tracker_count``     free-entry count for the arbiter
 ========================= ==================================================
 
-The tracker decodes every event to a one-hot vector over the entries
-(allocation, link, replay, snoop-filter outcome, wake-up, completion and
-release), and each bank takes its slice of every vector. A bank applies the
+Every event is decoded to a one-hot vector over the entries, in
+``lpc_tracker`` for allocation, link and replay and in
+``lpc_tracker_events`` for the snoop-filter outcome, wake-up, completion and
+release, and each bank takes its slice of every vector. A bank applies the
 events to each of its entries in one fixed order of priority, so a later
 update of an entry in the same cycle wins as it would in one next-state
 block. A wake-up of a released entry's successor, and every other read of an
-entry chosen by an index, is muxed in ``lpc_tracker`` from the outputs of the
-banks, so a bank never reads another bank. A bank has no parameter that
+entry chosen by an index, is muxed in ``lpc_tracker`` or
+``lpc_tracker_events`` from the outputs of the banks, so a bank never reads
+another bank. A bank has no parameter that
 depends on its place, and the banks are of equal size where the entry count
 allows (four banks of 17 entries when a home has 68), so they are one module
 for synthesis and layout. The ports of these modules carry the tracker's
-state vectors and payload arrays by name, and ``lpc_tracker`` keeps its own
+state vectors and payload arrays by name (``bank_trk_state``,
+``bank_trk_host`` and so on), and ``lpc_tracker`` keeps its own
 ports and reassembles the full vectors, so the bound checkers still bind to
 it.
 
@@ -585,7 +592,7 @@ forwarding request (``trk_fwd``) leaves one cycle after the P2 decision, which
 needs ``buf_trk_fwd_room``. A read that waits behind a full write that has not
 been issued yet is forwarded when the write issues on its replay, if the read
 buffer has room then, and otherwise stays an ordinary read behind the write.
-The three media completion inputs are registered in the tracker. A forwarded
+The three media completion inputs are registered in ``lpc_tracker_events``. A forwarded
 read is freed at its source write's release point, and the source write stays
 allocated until ``buf_trk_fwd_done`` names it.
 
@@ -608,8 +615,9 @@ each host gets a candidate entry for each channel, chosen round robin among its
 entries from the banks' pending flags of the next cycle, and the candidate is
 registered. A denied request allocated in that cycle counts with the host of
 its op. In the cycle of the response a round robin among the hosts that have a
-candidate and room picks one, whose tag, poison and load level come from
-flops. A host's round robin moves past its sent entry, so while its host has
+candidate and room picks one, whose tag and poison come from flops. The
+local NDR and DRS leave the tracker with a load level of zero, and the
+response stage of the home sets the load level of every response. A host's round robin moves past its sent entry, so while its host has
 room a pending entry waits for at most one response from each other entry of
 that host.
 

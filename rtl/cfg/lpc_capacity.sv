@@ -62,6 +62,7 @@ module lpc_capacity
   localparam int unsigned LaneW = (NUM_MEDIA > 1) ? $clog2(NUM_MEDIA) : 1;
   localparam int unsigned AccW = 16;
   localparam int unsigned PosW = $clog2(MaxWays);
+  localparam int unsigned MediaCountW = $clog2(MaxMedia + 1);
 
   typedef struct packed {
     extent_state_e       state;
@@ -142,7 +143,7 @@ module lpc_capacity
   // Table address of an extent
   function automatic logic [TableAddrW-1:0] table_addr(logic [MediaW-1:0] port,
                                                        logic [LocalExtW-1:0] extent);
-    return TableAddrW'((32'(port) << LocalExtW) | 32'(extent));
+    return TableAddrW'({port, extent});
   endfunction
 
   function automatic logic [MediaW-1:0] index_port(logic [GlobalExtentW-1:0] index);
@@ -193,7 +194,7 @@ module lpc_capacity
                        ((check_size_q >> AccW) == '0 && check_acc_q >= check_size_q[AccW-1:0]) ||
                        (check_row_q >= CheckExtW'(MEDIA_EXTENTS));
   assign check_port = check_targets_q[check_pos_q];
-  assign check_issue = (state_q == ST_CHECK) && !check_end && (32'(check_port) < NUM_MEDIA);
+  assign check_issue = (state_q == ST_CHECK) && !check_end && (MediaCountW'(check_port) < MediaCountW'(NUM_MEDIA));
 
   // Drive the table port
   always_comb begin
@@ -300,7 +301,7 @@ module lpc_capacity
       cap_san_push_valid[m]  = home_cap_drain_valid[m];
       cap_san_push_marked[m] = 1'b0;
       cap_san_push_extent[m] = home_cap_drain_extent[m];
-      if (state_q == ST_WALK && (32'(walk_addr_q) >> LocalExtW) == 32'(m)) begin
+      if (state_q == ST_WALK && index_port(GlobalExtentW'(walk_addr_q)) == MediaW'(m)) begin
         cap_san_push_valid[m]  = 1'b1;
         cap_san_push_marked[m] = 1'b1;
         cap_san_push_extent[m] = ExtentIndexW'(walk_addr_q[LocalExtW-1:0]);

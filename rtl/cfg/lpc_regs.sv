@@ -298,7 +298,7 @@ module lpc_regs
       WindowError: begin
         if (word[RegWordW-1]) begin
           region  = RGN_CORRECTED;
-          own_hit = (32'(word[CorrectedIndexW-1:0]) < NUM_MEDIA);
+          own_hit = (word[CorrectedIndexW-1:0] < CorrectedIndexW'(NUM_MEDIA));
         end else begin
           region  = RGN_ERROR;
           own_hit = (word <= WordErrDrops);

@@ -37,6 +37,8 @@ module lpc_regs_dec
 
   localparam int unsigned HostArbW = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
   localparam int unsigned DecWordW = 4;
+  localparam int unsigned HostCountW = $clog2(MaxHosts + 1);
+  localparam int unsigned DecoderCountW = $clog2(MaxDecoders + 1);
   localparam int unsigned DecWordLsb = RegWordLsb;
   localparam int unsigned DecDecoderLsb = DecWordLsb + DecWordW;
   localparam int unsigned DecHostLsb = DecDecoderLsb + DecoderW;
@@ -149,7 +151,8 @@ module lpc_regs_dec
   assign decoder_sel = regs_rdec_req.addr[DecDecoderLsb+:DecoderW];
   assign word_sel = regs_rdec_req.addr[DecWordLsb+:DecWordW];
   assign mapped = ((regs_rdec_req.addr & RegDecoderMask) == RegDecoderBase) &&
-                  (32'(host_sel) < NUM_HOSTS) && (32'(decoder_sel) < NUM_DECODERS) &&
+                  (HostCountW'(host_sel) < HostCountW'(NUM_HOSTS)) &&
+                  (DecoderCountW'(decoder_sel) < DecoderCountW'(NUM_DECODERS)) &&
                   (word_sel <= DecStatus);
   assign unused_req = ^{regs_rdec_req.read, regs_rdec_req.addr[DecWordLsb-1:0]};
 

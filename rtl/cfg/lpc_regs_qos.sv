@@ -38,6 +38,7 @@ module lpc_regs_qos
   // Word address fields
   localparam int unsigned QosIndexLsb = 2;
   localparam int unsigned QosIndexW = 3;
+  localparam int unsigned HostCountW = $clog2(MaxHosts + 1);
   localparam int unsigned QosBankLsb = QosIndexLsb + QosIndexW;
   localparam int unsigned QosBankW = 3;
   localparam int unsigned QosWindowLsb = QosBankLsb + QosBankW;
@@ -94,7 +95,7 @@ module lpc_regs_qos
   assign in_window      = ((regs_qos_req.addr & RegWindowMask) == RegQosBase);
   assign bank           = regs_qos_req.addr[QosBankLsb+:QosBankW];
   assign index          = regs_qos_req.addr[QosIndexLsb+:QosIndexW];
-  assign host_ok        = (32'(index) < NUM_HOSTS);
+  assign host_ok        = (HostCountW'(index) < HostCountW'(NUM_HOSTS));
   assign regulator_bank = (bank == BankRate) || (bank == BankControl);
 
   always_comb begin

@@ -44,6 +44,7 @@ module lpc_regs_ras
   localparam logic [RegWordW-1:0] WordCeCrossed = RegWordW'('h09);
   localparam logic [RegWordW-1:0] WordCeThreshold = RegWordW'('h10);
   localparam logic [RegWordW-1:0] WordCeCount = RegWordW'('h20);
+  localparam int unsigned MediaCountW = $clog2(MaxMedia + 1);
 
   logic [ RegWordW-1:0]                 word;
   logic [   MediaW-1:0]                 port;
@@ -70,9 +71,9 @@ module lpc_regs_ras
   assign port = regs_rras_req.addr[RegWordLsb+:MediaW];
   assign scrub_word = FEATURE_SCRUB && (word <= WordScrubPasses);
   assign threshold_word = (word[RegWordW-1:MediaW] == WordCeThreshold[RegWordW-1:MediaW]) &&
-                          (32'(port) < NUM_MEDIA);
+                          (MediaCountW'(port) < MediaCountW'(NUM_MEDIA));
   assign count_word = (word[RegWordW-1:MediaW] == WordCeCount[RegWordW-1:MediaW]) &&
-                      (32'(port) < NUM_MEDIA);
+                      (MediaCountW'(port) < MediaCountW'(NUM_MEDIA));
   assign mapped         = scrub_word || threshold_word || count_word ||
                           (word == WordCeClear) || (word == WordCeCrossed);
   assign unused_req     = ^{regs_rras_req.read, regs_rras_req.addr[ApbAddrW-1:RegWindowLsb], wr_ones,

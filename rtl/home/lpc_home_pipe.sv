@@ -233,13 +233,23 @@ module lpc_home_pipe
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (arb_pipe_valid_p0 && !p1_stall) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_op_q         <= '0;
+      p1_background_q <= 1'b0;
+      p1_new_q        <= 1'b0;
+    end else if (arb_pipe_valid_p0 && !p1_stall) begin
       p1_op_q         <= arb_pipe_op_p0;
       p1_background_q <= arb_pipe_background_p0;
       p1_new_q        <= arb_pipe_new_p0;
-      p1_data_q       <= arb_pipe_data_p0;
-      p1_mask_q       <= arb_pipe_mask_p0;
+    end
+  end
+
+  // Hold the write payload
+  always_ff @(posedge clk) begin
+    if (arb_pipe_valid_p0 && !p1_stall) begin
+      p1_data_q <= arb_pipe_data_p0;
+      p1_mask_q <= arb_pipe_mask_p0;
     end
   end
 
@@ -289,8 +299,17 @@ module lpc_home_pipe
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (p1_valid_q && !p1_stall) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_op_q         <= '0;
+      p2_background_q <= 1'b0;
+      p2_new_q        <= 1'b0;
+      p2_denied_q     <= 1'b0;
+      p2_shared_q     <= 1'b0;
+      p2_entry_q      <= '0;
+      p2_pred_valid_q <= 1'b0;
+      p2_pred_entry_q <= '0;
+    end else if (p1_valid_q && !p1_stall) begin
       p2_op_q         <= p1_op_q;
       p2_background_q <= p1_background_q;
       p2_new_q        <= p1_new_q;
@@ -299,8 +318,14 @@ module lpc_home_pipe
       p2_entry_q      <= trk_pipe_free_entry_p1;
       p2_pred_valid_q <= p1_pred_valid;
       p2_pred_entry_q <= p1_pred_entry;
-      p2_data_q       <= p1_background_q ? '0 : p1_data_q;
-      p2_mask_q       <= p1_mask_q;
+    end
+  end
+
+  // Hold the write payload
+  always_ff @(posedge clk) begin
+    if (p1_valid_q && !p1_stall) begin
+      p2_data_q <= p1_background_q ? '0 : p1_data_q;
+      p2_mask_q <= p1_mask_q;
     end
   end
 
@@ -397,8 +422,13 @@ module lpc_home_pipe
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (p2_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_entry_q      <= '0;
+      p3_op_q         <= '0;
+      p3_background_q <= 1'b0;
+      p3_evict_q      <= 1'b0;
+    end else if (p2_valid_q) begin
       p3_entry_q      <= p2_replay ? p2_op_q.entry[EntryW-1:0] : pipe_trk_alloc_entry_p2;
       p3_op_q         <= p2_op_q;
       p3_background_q <= p2_background_q;
@@ -494,8 +524,18 @@ module lpc_home_pipe
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (p3_turn_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_trk_sf_entry_p4    <= '0;
+      pipe_trk_sf_go_p4       <= 1'b0;
+      pipe_trk_sf_bi_p4       <= 1'b0;
+      pipe_trk_sf_park_p4     <= 1'b0;
+      pipe_trk_sf_stale_p4    <= 1'b0;
+      pipe_trk_sf_handover_p4 <= 1'b0;
+      pipe_trk_hand_entry_p4  <= '0;
+      pipe_trk_evict_entry_p4 <= '0;
+      pipe_trk_evict_line_p4  <= '0;
+    end else if (p3_turn_q) begin
       pipe_trk_sf_entry_p4 <= p3_entry_q;
       pipe_trk_sf_go_p4 <= p3_disp_valid;
       pipe_trk_sf_bi_p4 <= sf_pipe_result_p3.bi;
@@ -523,18 +563,23 @@ module lpc_home_pipe
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (skid_valid_q) begin
-      disp_q <= skid_q;
-    end else if (p3_disp_valid) begin
-      disp_q <= p3_disp;
-    end else if (p2_disp_valid) begin
-      disp_q <= p2_disp;
-    end
-    if (skid_valid_q && p3_disp_valid) begin
-      skid_q <= p3_disp;
-    end else if ((skid_valid_q || p3_disp_valid) && p2_disp_valid) begin
-      skid_q <= p2_disp;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_q <= '0;
+      skid_q <= '0;
+    end else begin
+      if (skid_valid_q) begin
+        disp_q <= skid_q;
+      end else if (p3_disp_valid) begin
+        disp_q <= p3_disp;
+      end else if (p2_disp_valid) begin
+        disp_q <= p2_disp;
+      end
+      if (skid_valid_q && p3_disp_valid) begin
+        skid_q <= p3_disp;
+      end else if ((skid_valid_q || p3_disp_valid) && p2_disp_valid) begin
+        skid_q <= p2_disp;
+      end
     end
   end
 
@@ -557,8 +602,15 @@ module lpc_home_pipe
   end
 
   // A stray BIRSP has no line of its own, so its record carries address 0.
-  always_ff @(posedge clk) begin
-    if (p3_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q.source <= SRC_HOME;
+      err_q.kind   <= ERR_DENIED;
+      err_q.host   <= '0;
+      err_q.tag    <= '0;
+      err_q.port   <= '0;
+      err_q.addr   <= '0;
+    end else if (p3_valid_q) begin
       err_q.source <= SRC_HOME;
       err_q.kind   <= !p3_birsp_q ? ERR_DENIED : p3_bi_poison ? ERR_BI_POISON : ERR_BI_UNEXPECTED;
       err_q.host   <= p3_op_q.host;

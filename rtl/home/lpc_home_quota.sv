@@ -60,7 +60,7 @@ module lpc_home_quota
 
   // Record new owners
   // Replays and eviction entries own nothing.
-  assign request_entry = (32'(pipe_quota_alloc_entry) < REQ_ENTRIES);
+  assign request_entry = (CountW'(pipe_quota_alloc_entry) < CountW'(REQ_ENTRIES));
   assign host_alloc    = pipe_quota_alloc_valid && !pipe_quota_alloc_background &&
                          (pipe_quota_alloc_source == SRC_OP_HOST) && request_entry;
   assign bg_alloc      = pipe_quota_alloc_valid && pipe_quota_alloc_background &&

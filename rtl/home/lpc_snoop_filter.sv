@@ -37,6 +37,7 @@ module lpc_snoop_filter
   typedef way_t [SfWays-1:0] set_t;
 
   localparam int unsigned SetBits = $bits(set_t);
+  localparam int unsigned TaggedLineW = SetW + SfTagW;
 
   // Reset walk
   logic                     init_q;
@@ -170,7 +171,7 @@ module lpc_snoop_filter
       p3_line_q <= p2_line_q;
       p3_set_q  <= p2_set;
       for (int unsigned w = 0; w < SfWays; w++) begin
-        p3_hit_q[w]  <= p2_set[w].valid && (p2_set[w].tag == SfTagW'(32'(p2_line_q) >> SetW));
+        p3_hit_q[w]  <= p2_set[w].valid && (p2_set[w].tag == SfTagW'(TaggedLineW'(p2_line_q) >> SetW));
         p3_free_q[w] <= !p2_set[w].valid;
         p3_idle_q[w] <= p2_set[w].valid && !p2_set[w].victim && !p2_set[w].busy;
         p3_open_q[w] <= p2_set[w].valid && !p2_set[w].victim;
@@ -301,7 +302,7 @@ module lpc_snoop_filter
           // Hand over the way
           way_new         = '0;
           way_new.valid   = 1'b1;
-          way_new.tag     = SfTagW'(32'(pipe_sf_op_p3.hand_line) >> SetW);
+          way_new.tag     = SfTagW'(TaggedLineW'(pipe_sf_op_p3.hand_line) >> SetW);
           result.handover = 1'b1;
         end
         default: begin
@@ -316,7 +317,7 @@ module lpc_snoop_filter
         way_index       = free_way;
         way_new         = '0;
         way_new.valid   = 1'b1;
-        way_new.tag     = SfTagW'(32'(p3_line_q) >> SetW);
+        way_new.tag     = SfTagW'(TaggedLineW'(p3_line_q) >> SetW);
         way_new.sharers = self;
         way_new.excl    = (pipe_sf_op_p3.kind == SF_RD_E);
         way_write       = 1'b1;

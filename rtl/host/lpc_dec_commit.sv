@@ -28,6 +28,8 @@ module lpc_dec_commit
 
   localparam int unsigned ExtentCountW = HpaW - EXTENT_SHIFT;
   localparam int unsigned ExtentLineShift = EXTENT_SHIFT - LineOffsetW;
+  localparam int unsigned DecoderCountW = $clog2(MaxDecoders + 1);
+  localparam int unsigned MediaCountW = $clog2(MaxMedia + 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -109,7 +111,7 @@ module lpc_dec_commit
   always_comb begin
     int unsigned way_count;
     way_count = ways_count(cmd_q.ways);
-    fields_locked = (32'(cmd_q.index) >= NUM_DECODERS) || table_committed[DecIndexW'(cmd_q.index)];
+    fields_locked = (DecoderCountW'(cmd_q.index) >= DecoderCountW'(NUM_DECODERS)) || table_committed[DecIndexW'(cmd_q.index)];
     fields_align     = (cmd_q.hpa_base[EXTENT_SHIFT-1:0] != '0) ||
                        (cmd_q.hpa_size[EXTENT_SHIFT-1:0] != '0) ||
                        (cmd_q.dpa_base[EXTENT_SHIFT-1:0] != '0);
@@ -125,7 +127,7 @@ module lpc_dec_commit
       if (p < way_count) begin
         fields_used[p] = 1'b1;
         fields_port_mask[cmd_q.targets[p]] = 1'b1;
-        if (32'(cmd_q.targets[p]) >= NUM_MEDIA) begin
+        if (MediaCountW'(cmd_q.targets[p]) >= MediaCountW'(NUM_MEDIA)) begin
           fields_target = 1'b1;
         end
         for (int unsigned o = 0; o < p; o++) begin
@@ -152,7 +154,7 @@ module lpc_dec_commit
   // Rank the results
   assign hpa_fit = !hpa_limit_q[HpaLineW] || (hpa_limit_q[HpaLineW-1:0] == '0);
   assign dpa_fit = (dpa_end_extent_q <= (ExtentCountW + 1)'(MEDIA_EXTENTS)) &&
-                   (32'(cmd_q.dpa_base[MaxLocalAddrW-1:EXTENT_SHIFT]) < MEDIA_EXTENTS);
+                   (ExtentCountW'(cmd_q.dpa_base[MaxLocalAddrW-1:EXTENT_SHIFT]) < ExtentCountW'(MEDIA_EXTENTS));
   always_comb begin
     finish_status = DEC_ST_OK;
     if (locked_q) begin
@@ -200,7 +202,7 @@ module lpc_dec_commit
           scan_index_q <= '0;
         end
         ST_SCAN: begin
-          if (32'(scan_index_q) == NUM_DECODERS - 1) begin
+          if (scan_index_q == DecIndexW'(NUM_DECODERS - 1)) begin
             state_q <= ST_FINISH;
           end else begin
             scan_index_q <= scan_index_q + 1'b1;
@@ -268,7 +270,7 @@ module lpc_dec_commit
   always_comb begin
     commit_table_write = (state_q == ST_FINISH) && finish_commit;
     commit_table_clear = (state_q == ST_FINISH) && (cmd_q.op == DEC_OP_UNCOMMIT) &&
-                         (32'(cmd_q.index) < NUM_DECODERS);
+                         (DecoderCountW'(cmd_q.index) < DecoderCountW'(NUM_DECODERS));
     commit_table_index = DecIndexW'(cmd_q.index);
     commit_table_entry = '{
       hpa_base: cmd_hpa_base_line,

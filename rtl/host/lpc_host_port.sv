@@ -90,6 +90,7 @@ module lpc_host_port
   localparam int unsigned RspSources = NUM_MEDIA + 1;
   localparam int unsigned RspIndexW = $clog2(RspSources);
   localparam int unsigned MediaIndexW = (NUM_MEDIA > 1) ? $clog2(NUM_MEDIA) : 1;
+  localparam int unsigned MediaCountW = $clog2(MaxMedia + 1);
   localparam int unsigned BiSlotIds = 1 << BiSlotW;
 
   // REQ ingress
@@ -542,7 +543,7 @@ module lpc_host_port
 
   assign birsp_head_home = birsp_head.id[BiIdW-1-:MediaW];
   assign birsp_head_slot = birsp_head.id[BiSlotW-1:0];
-  assign birsp_head_known = (32'(birsp_head_home) < NUM_MEDIA);
+  assign birsp_head_known = (MediaCountW'(birsp_head_home) < MediaCountW'(NUM_MEDIA));
   assign birsp_head_bit = bi_asked_q[birsp_head_home[MediaIndexW-1:0]][birsp_head_slot];
   assign birsp_head_asked = birsp_head_known && birsp_head_bit;
   assign birsp_head_ready = !birsp_fifo_empty && !dec_port_birsp_valid;

@@ -18,6 +18,7 @@ module lpc_qos_regulator
   localparam int unsigned FractionW = 16;
   localparam int unsigned TokenW = QosBurstW + FractionW;
   localparam logic [QosRateW-1:0] OneLine = QosRateW'(1) << FractionW;
+  localparam int unsigned OwedScaledW = ReqCountW + 2;
 
   // Settings, registered once so the bucket update starts from flops
   logic                 enable_q;
@@ -106,11 +107,11 @@ module lpc_qos_regulator
       level_q <= '0;
     end else if (!enable_q) begin
       level_q <= LoadLight;
-    end else if (32'(port_reg_owed) * 4 >= 3 * REQ_CREDITS) begin
+    end else if ({port_reg_owed, 2'b00} >= OwedScaledW'(3 * REQ_CREDITS)) begin
       level_q <= LoadHeavy;
-    end else if (32'(port_reg_owed) * 2 >= REQ_CREDITS) begin
+    end else if ({1'b0, port_reg_owed, 1'b0} >= OwedScaledW'(REQ_CREDITS)) begin
       level_q <= LoadHigh;
-    end else if (32'(port_reg_owed) * 4 >= REQ_CREDITS) begin
+    end else if ({port_reg_owed, 2'b00} >= OwedScaledW'(REQ_CREDITS)) begin
       level_q <= LoadModerate;
     end else begin
       level_q <= LoadLight;

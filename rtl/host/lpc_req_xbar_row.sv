@@ -39,7 +39,7 @@ module lpc_req_xbar_row
     ) u_req_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (dec_xbar_req_valid && (32'(dec_xbar_req.home) == m)),
+      .push      (dec_xbar_req_valid && (dec_xbar_req.home == MediaW'(m))),
       .push_data (dec_xbar_req),
       .pop       (home_xbar_req_pop[m]),
       .head_valid(xbar_home_req_valid[m]),
@@ -50,7 +50,7 @@ module lpc_req_xbar_row
     assign xbar_dec_req_full[m]     = !req_room;
 
     // Offer BIRSP to its home
-    assign xbar_home_birsp_valid[m] = birsp_valid_q && (32'(birsp_q.id[BiIdW-1-:MediaW]) == m);
+    assign xbar_home_birsp_valid[m] = birsp_valid_q && (birsp_q.id[BiIdW-1-:MediaW] == MediaW'(m));
     assign xbar_home_birsp[m]       = birsp_q;
   end
 

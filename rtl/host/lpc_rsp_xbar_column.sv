@@ -41,7 +41,7 @@ module lpc_rsp_xbar_column
     ) u_ndr_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (home_xbar_ndr_valid && (32'(home_xbar_ndr.host) == h)),
+      .push      (home_xbar_ndr_valid && (home_xbar_ndr.host == HostW'(h))),
       .push_data (home_xbar_ndr),
       .pop       (port_xbar_ndr_pop[h]),
       .head_valid(xbar_port_ndr_valid[h]),
@@ -56,7 +56,7 @@ module lpc_rsp_xbar_column
     ) u_drs_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (home_xbar_drs_valid && (32'(home_xbar_drs.host) == h)),
+      .push      (home_xbar_drs_valid && (home_xbar_drs.host == HostW'(h))),
       .push_data (home_xbar_drs),
       .pop       (port_xbar_drs_pop[h]),
       .head_valid(xbar_port_drs_valid[h]),
@@ -71,7 +71,7 @@ module lpc_rsp_xbar_column
     ) u_bireq_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (home_xbar_bireq_valid && (32'(home_xbar_bireq.host) == h)),
+      .push      (home_xbar_bireq_valid && (home_xbar_bireq.host == HostW'(h))),
       .push_data (home_xbar_bireq),
       .pop       (port_xbar_bireq_pop[h]),
       .head_valid(xbar_port_bireq_valid[h]),

@@ -948,8 +948,10 @@ the valid inputs low.
      - at 0, or at X with the ready inputs high
 
 The tracker runs of that table held ``pipe_trk_pred_valid_p2`` at 0 under
-``+x_data``. The testbench now holds it at X as well, because in the block it
-comes from a flop without reset that only the allocation valid qualifies.
+``+x_data``. The testbench now holds it at X as well. In the block that input
+comes from a flop of ``lpc_home_pipe`` with reset, as do the other control
+outputs of the pipeline, so X there is the stricter case. Only the write data
+and byte mask of P1 and P2 have no reset in ``lpc_home_pipe``.
 
 dv/gls/tb_gls_xprop.sv shows the effect with ten cells. A payload flop without
 reset feeds two terms that cannot both be high, and their AND can set a control

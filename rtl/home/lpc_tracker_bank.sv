@@ -317,9 +317,11 @@ module lpc_tracker_bank
         entry_state_d = TRK_READY;
       end
 
-      // Write the partial write itself once the dirty data under it is on media
+      // Write the partial write itself once the dirty data under it is on media.
+      // Only the dirty data carries its poison, because a host write never does.
       if (data_sel[e]) begin
         entry_dirty_wr_d = 1'b0;
+        entry_poison_d   = 1'b0;
         entry_state_d    = TRK_READY;
       end
 

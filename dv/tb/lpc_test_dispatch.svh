@@ -66,6 +66,8 @@
   `include "test_qos_bg_reserve.svh"
   `include "test_qos_scrub_rbuf_full.svh"
   `include "test_regs_header.svh"
+  `include "test_credit_return.svh"
+  `include "test_ras_timing.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -166,6 +168,9 @@
   `LPC_TEST(qos_bg_reserve)
   `LPC_TEST(qos_scrub_rbuf_full)
   `LPC_TEST(regs_header)
+  `LPC_TEST(credit_return)
+  `LPC_TEST(ras_record_bound)
+  `LPC_TEST(ras_ce_timing)
 
   // Hand every other name to the configuration tests one cycle later
   initial begin

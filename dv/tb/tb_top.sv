@@ -383,7 +383,8 @@ module tb_top
     end
   end
 
-  // Testbench tasks and tests
+  // Port rule monitors, testbench tasks and tests
+  `include "lpc_port_monitors.svh"
   `include "lpc_tb_tasks.svh"
   `include "lpc_cfg_tasks.svh"
   `include "lpc_test_dispatch.svh"

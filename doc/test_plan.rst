@@ -110,6 +110,66 @@ media contents. An extent given out again by ADD_EXTENT reads as zero, and
 the model checks independently that the device wrote zeros to every line
 of it first.
 
+Port rule monitors
+------------------
+
+Beside the model, tb_top runs monitors (dv/tb/lpc_port_monitors.svh) that
+check timing rules of the Credits, Media ports and Reset sections in every
+top-level test and after every reset. They number the cycles after a reset
+as the specification does, cycle 1 starting at the first rising edge that
+samples ``rst_n`` high, and they call ``tb_fail`` with the rule and both
+cycle numbers.
+
+======================== ==========================================================
+Rule                     Check
+======================== ==========================================================
+initial credits          no REQ or BIRSP credit before cycle
+                         ``NUM_MEDIA x MEDIA_EXTENTS`` + 2 (cycle 3 without
+                         ``FEATURE_DC``), then every host's REQ credit high for
+                         ``REQ_CREDITS`` cycles and its BIRSP credit for 4 cycles
+                         from that cycle. A host whose regulator was enabled
+                         since the reset must get its first REQ credit in that
+                         cycle, and the regulator may withhold the rest.
+response credits         an NDR, DRS or BIREQ is sent only while the device holds
+                         a credit of that host and channel, counting a credit
+                         returned in cycle t from t + 2, losing one returned in
+                         cycle 1, and failing a host that returns more than 64
+REQ and BIRSP credits    a host sends a REQ or BIRSP only with a credit, which it
+                         may spend in the cycle of its return
+media ready              ``bready`` and ``rready`` low in reset and in cycles 1 and
+                         2, ``bready`` high in every cycle from cycle 3, and the
+                         cycles from cycle 3 with ``rready`` low never more than
+                         the reads that can have been forwarded (below)
+media ID                 while ``arvalid`` or ``awvalid`` is high, the ID equals
+                         the low ``MEDIA_ID_WIDTH`` bits of the line number
+media payload            ``AxLEN``, ``AxSIZE``, ``AxBURST`` and ``wlast`` stay
+                         stable until ready, beside the checks of the memory
+                         model on ID, address, data, strobes and the fixed burst
+                         fields at the handshake
+======================== ==========================================================
+
+Forwarding is not visible at the ports, so the ``rready`` check uses an upper
+bound. A read counts as possibly forwarded once its interval from REQ to DRS
+overlaps the interval from REQ to NDR of a full write (``WR`` with a meta other
+than ``WB``) to the same media line, decoded by the model. Every forwarded
+read counts, and a read that media served can count too, so an extra
+``rready`` low cycle is caught only where the count exceeds that bound, which
+holds in every test without such overlaps.
+
+Exact credit return at t + 2 holds only in an idle device, so ``credit_return``
+switches it on while it sends isolated requests. The 16-cycle bound of error
+records and the cycles of the corrected-error threshold need register reads in
+known cycles, so ``ras_record_bound`` and ``ras_ce_timing`` take them from the
+monitor's log of APB reads, each with the cycle in which the device carried it
+out.
+
+The specification leaves two points open, and the tests accept both readings.
+For a stray BIRSP sent in cycle t to an empty buffer, it does not say whether
+the BIRSP reaches the head of the buffer in cycle t or t + 1, so
+``ras_record_bound`` checks that no record counts before t + 2 and that one
+counts from t + 17. The initial credits are checked against the cycle that the
+Reset section gives, not against a read of ``STATUS.READY``.
+
 Configurations
 --------------
 
@@ -166,6 +226,12 @@ deny                    decode misses, unowned and unallocated extents and opcod
                         beside allowed traffic, with their error records
 dup_tag                 a second request with an outstanding tag is dropped and the
                         first completes once
+credit_return           in an idle device with the regulators disabled, the REQ
+                        credit of every REQ and the BIRSP credit of every BIRSP in
+                        exactly the second cycle after it and in no other cycle,
+                        for single reads and writes of every host, bursts of one
+                        REQ per cycle to distinct homes and stray BIRSPs four or
+                        more cycles apart (default and minimal builds)
 tag_reuse               every host streams reads, writes and partial writes and, in
                         70% of the cycles with an NDR or DRS, sends a new request
                         with that response's tag in the same cycle (at least 20
@@ -490,6 +556,22 @@ ras_ce               corrected-error counts from host reads and scrub reads, the
                      never again until a clear, thresholds written at or below
                      the count, threshold 0, CE_CLEAR, CORRECTED equal to
                      CE_COUNT, other ports untouched
+ras_record_bound     A decode miss, a denied read, a duplicate tag, a media R
+                     error, a media B error, a stray BIRSP and a corrected-error
+                     threshold crossing, one at a time in an idle device, each
+                     while ``ERR_LEVEL`` is read back to back. Every read
+                     carried out before event + 2 must read 0, and the first
+                     one at or after event + 16 must read 1. Each event runs
+                     at shifted phases until a read has fallen before
+                     event + 2, and each leaves exactly its own record.
+ras_ce_timing        A host read of a corrected line crosses a threshold of 1
+                     while ``CE_COUNT`` and ``IRQ_STATUS`` are read in turn,
+                     at shifted phases until both registers were read on both
+                     sides of their edges. With R in cycle t, ``CE_COUNT``
+                     must read 0 up to t + 2 and 1 from t + 3,
+                     ``CE_THRESHOLD`` 0 up to t + 3 and 1 from t + 4, and irq,
+                     with only that source enabled, must be low up to t + 4
+                     and high from t + 5 (default and minimal builds).
 ras_media_drop       Host 0 sends 16 poisoned reads and host 1 sends 16 failing
                      writes to one media port, which holds back R and B and then
                      returns them together, so R and B errors reach one home in

@@ -63,6 +63,96 @@ every register by its access type in the interface specification and reads it
 back, restoring each value it changed. Write-only registers, ``SCRUB_CONTROL``
 and decoder ``CONTROL`` are written only with zero, which starts nothing.
 
+Port rule monitors
+------------------
+
+Some rules of the interface specification are timing rules that no
+transaction model sees: the cycles in which credits come back, the ready
+outputs of the media ports, and the cycles in which error records and the
+corrected-error threshold become visible over APB. The rules that hold in
+every test are checked in every top-level run by the monitors in
+dv/tb/lpc_port_monitors.svh, which tb_top includes. The rules that hold only
+in an idle device are checked by three directed tests, which switch on an
+exact check or read the monitor's logs. The test plan lists each rule and
+what the monitors accept where the specification leaves the outcome open.
+
+A new check is trusted only once it has been seen to fire. Each row below
+gives the port behaviour that must make a check fail and the test that should
+catch it. The behaviour is planted as a deliberate test bug in a copy of
+rtl/, never in the product and never through a switch of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 18 12
+
+   * - Check
+     - Planted behaviour that must make it fail
+     - Test
+     - Seen to fail
+   * - initial credits
+     - every host's first REQ credit one cycle late, or one host's BIRSP
+       credits one cycle before its REQ credits
+     - ``private_read`` (default)
+     - not yet run
+   * - response credits
+     - an NDR or DRS sent with a credit returned in the cycle before, that is
+       counted from t + 1 instead of t + 2
+     - ``tag_reuse`` (default)
+     - not yet run
+   * - REQ credit at t + 2
+     - the REQ credit of a request returned at t + 3
+     - ``credit_return`` (default)
+     - not yet run
+   * - BIRSP credit at t + 2
+     - the BIRSP credit of a stray BIRSP returned at t + 3
+     - ``credit_return`` (default)
+     - not yet run
+   * - ``bready``
+     - ``bready`` low for one cycle in cycle 40 after reset
+     - ``private_read`` (default)
+     - not yet run
+   * - ``bready`` and ``rready`` in cycles 1 and 2
+     - both ready outputs high from cycle 2
+     - ``private_read`` (default)
+     - not yet run
+   * - ``rready``
+     - ``rready`` low for one cycle after each R beat of a read served by
+       media
+     - ``private_read`` (default)
+     - not yet run
+   * - media ID
+     - ``arid`` taken from address bits 7 and up instead of 6 and up
+     - ``private_read`` (default)
+     - not yet run
+   * - error-record bound
+     - the ``ERR_DECODE_MISS`` record of a request held in its producer
+       register for 16 cycles more
+     - ``ras_record_bound`` (default)
+     - not yet run
+   * - record before event + 2
+     - the ``ERR_TAG_DUPLICATE`` record written into the FIFO in the cycle
+       after the REQ
+     - ``ras_record_bound`` (default)
+     - not yet run
+   * - ``CE_COUNT`` at t + 3
+     - ``CE_COUNT`` incremented at the end of cycle t + 3 instead of t + 2
+     - ``ras_ce_timing`` (default)
+     - not yet run
+   * - ``CE_THRESHOLD`` at t + 4
+     - ``IRQ_STATUS.CE_THRESHOLD`` set one cycle late, reading 1 from t + 5
+     - ``ras_ce_timing`` (default)
+     - not yet run
+   * - irq at t + 5
+     - ``irq`` driven from ``IRQ_STATUS`` and ``IRQ_ENABLE`` without its
+       register, high from t + 4
+     - ``ras_ce_timing`` (default)
+     - not yet run
+
+The REQ and BIRSP credit rule checks the host models, so no fault of the
+design can make it fire. The loss of a credit returned in cycle 1 is checked
+by the response-credit monitor, but the host models never return a credit
+before the first REQ credit, so no test drives that case.
+
 Top-level builds
 ----------------
 

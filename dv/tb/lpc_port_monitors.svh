@@ -27,6 +27,9 @@
   bit          pm_credit_d1[MaxHosts][PmChannels];
   bit          pm_credit_d2[MaxHosts][PmChannels];
 
+  // Hosts whose regulator was enabled since reset, which may withhold initial credits
+  bit          pm_regulated[MaxHosts];
+
   // REQ and BIRSP credits the host holds
   int unsigned pm_req_held[MaxHosts];
   int unsigned pm_birsp_held[MaxHosts];
@@ -107,6 +110,7 @@
       pm_open[h].delete();
       pm_req_held[h] = 0;
       pm_birsp_held[h] = 0;
+      pm_regulated[h] = 1'b0;
       pm_req_d1[h] = 1'b0;
       pm_req_d2[h] = 1'b0;
       pm_birsp_d1[h] = 1'b0;
@@ -212,9 +216,17 @@
                                                  media_rready));
       end
     end else begin
+      // Note each REG_CONTROL write that sets ENABLE
+      if (FEATURE_QOS_REG && apb_psel && apb_penable && apb_pready === 1'b1 && apb_pwrite &&
+          apb_pstrb[0] && apb_pwdata[0] && apb_paddr >= 16'h0180 &&
+          apb_paddr < 16'h0180 + 16'(4 * NUM_HOSTS)) begin
+        pm_regulated[(apb_paddr - 16'h0180) >> 2] = 1'b1;
+      end
+
       // Initial REQ and BIRSP credits: none before the ready cycle, then one per cycle
       // for every host from it. A reset that rises at an edge may start cycle 1 there
-      // or at the next edge.
+      // or at the next edge. A regulator enabled before the return starts with a full
+      // bucket, so only its first REQ credit is certain.
       if (pm_cycle == PmReadyCycle) pm_ready_shift = pm_rise_at_edge && host_req_credit[0] !== 1'b1;
       for (int h = 0; h < int'(NUM_HOSTS); h++) begin
         automatic longint first = PmReadyCycle + longint'(pm_ready_shift);
@@ -224,7 +236,7 @@
                                                host_birsp_credit[h]));
         end
         if (pm_cycle >= first && pm_cycle < first + longint'(REQ_CREDITS) &&
-            host_req_credit[h] !== 1'b1) begin
+            (pm_cycle == first || !pm_regulated[h]) && host_req_credit[h] !== 1'b1) begin
           pm_fail("initial credits", $sformatf("host %0d: REQ credit low, initial credits run from cycle %0d for %0d cycles",
                                                h, first, REQ_CREDITS));
         end

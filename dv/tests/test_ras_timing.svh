@@ -83,6 +83,16 @@
       end
     end
     tb_check(late, $sformatf("%s: no ERR_LEVEL read at or after cycle %0d", what, bound_from + 16));
+
+    // Print the first read that counted the record, for the margin to the bound
+    foreach (pm_apb_reads[i]) begin
+      if (pm_apb_reads[i].addr == RegErrLevel && pm_apb_reads[i].cycle >= event_cycle &&
+          pm_apb_reads[i].data[5:0] != 0) begin
+        $display("[%0d] %s: ERR_LEVEL first counted by the read of event + %0d", cycle, what,
+                 pm_apb_reads[i].cycle - event_cycle);
+        break;
+      end
+    end
     return early;
   endfunction
 

@@ -148,6 +148,11 @@ rtl/, never in the product and never through a switch of the design.
      - ``ras_ce_timing`` (default)
      - not yet run
 
+On the default build ``ras_record_bound`` saw ``ERR_LEVEL`` count each record
+between event + 5 and event + 14, with reads four cycles apart, so a planted
+delay of the error-record bound must add at least three cycles to the slowest
+path (a denied request) to be caught.
+
 The REQ and BIRSP credit rule checks the host models, so no fault of the
 design can make it fire. The loss of a credit returned in cycle 1 is checked
 by the response-credit monitor, but the host models never return a credit

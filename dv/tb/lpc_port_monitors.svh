@@ -416,3 +416,17 @@
       pm_b_events[m].delete();
     end
   endfunction
+
+  // Report the rready count against its bound at the end of the run
+  final begin
+    longint unsigned low;
+    longint unsigned bound;
+    low = 0;
+    bound = 0;
+    for (int m = 0; m < int'(NUM_MEDIA); m++) begin
+      low += pm_rready_low[m];
+      bound += pm_forward_bound[m];
+    end
+    $display("[port monitors] %0d cycles with rready low since the last reset, %0d reads that can have been forwarded",
+             low, bound);
+  end

@@ -152,9 +152,9 @@ Forwarding is not visible at the ports, so the ``rready`` check uses an upper
 bound. A read counts as possibly forwarded once its interval from REQ to DRS
 overlaps the interval from REQ to NDR of a full write (``WR`` with a meta other
 than ``WB``) to the same media line, decoded by the model. Every forwarded
-read counts, and a read that media served can count too, so an extra
-``rready`` low cycle is caught only where the count exceeds that bound, which
-holds in every test without such overlaps.
+read counts, and a read that media served can count too, so in a test with
+many such overlaps an extra ``rready`` low cycle can go unseen. A test without
+them allows no ``rready`` low cycle at all.
 
 Exact credit return at t + 2 holds only in an idle device, so ``credit_return``
 switches it on while it sends isolated requests. The 16-cycle bound of error
@@ -163,12 +163,12 @@ known cycles, so ``ras_record_bound`` and ``ras_ce_timing`` take them from the
 monitor's log of APB reads, each with the cycle in which the device carried it
 out.
 
-The specification leaves two points open, and the tests accept both readings.
-For a stray BIRSP sent in cycle t to an empty buffer, it does not say whether
-the BIRSP reaches the head of the buffer in cycle t or t + 1, so
-``ras_record_bound`` checks that no record counts before t + 2 and that one
-counts from t + 17. The initial credits are checked against the cycle that the
-Reset section gives, not against a read of ``STATUS.READY``.
+For a stray BIRSP sent in cycle t to an empty buffer, the specification does
+not say whether the BIRSP reaches the head of the buffer in cycle t or t + 1,
+so ``ras_record_bound`` accepts both. It checks that no record counts before
+t + 2 and that one counts from t + 17. The initial credits are checked against
+the cycle that the Reset section gives, not against a read of
+``STATUS.READY``.
 
 Configurations
 --------------

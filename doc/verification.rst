@@ -76,77 +76,78 @@ in an idle device are checked by three directed tests, which switch on an
 exact check or read the monitor's logs. The test plan lists each rule and
 what the monitors accept where the specification leaves the outcome open.
 
-A new check is trusted only once it has been seen to fire. Each row below
-gives the port behaviour that must make a check fail and the test that should
-catch it. The behaviour is planted as a deliberate test bug in a copy of
-rtl/, never in the product and never through a switch of the design.
+A new check is trusted only once it has been seen to fire. Each check was
+run against planted bugs, deliberate test bugs in rows P03 to P17 of
+dv/checkers/planted_bugs.tsv (section Planted bugs of the checkers), each
+applied to a copy of rtl/ and never to the product. The table gives the row,
+the bug and what stopped the test. A row whose bug an older bound checker
+stopped first shows the bug caught, but not the new check firing.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 18 12
+   :widths: 18 8 44 30
 
    * - Check
-     - Planted behaviour that must make it fail
-     - Test
-     - Seen to fail
+     - Row
+     - Planted bug
+     - What stopped the test
    * - initial credits
-     - every host's first REQ credit one cycle late, or one host's BIRSP
-       credits one cycle before its REQ credits
-     - ``private_read`` (default)
-     - not yet run
-   * - response credits
-     - an NDR or DRS sent with a credit returned in the cycle before, that is
-       counted from t + 1 instead of t + 2
-     - ``tag_reuse`` (default)
-     - not yet run
+     - P13
+     - the BIRSP credits of a host start one cycle after its REQ credits
+     - the initial-credit check in ``private_read``
+   * - initial credits
+     - P03
+     - one REQ credit fewer after reset
+     - ``a_req_slots`` of the host-port checker, first
    * - REQ credit at t + 2
-     - the REQ credit of a request returned at t + 3
-     - ``credit_return`` (default)
-     - not yet run
+     - P04
+     - the REQ credit of a request held back for one cycle
+     - the REQ credit check in ``credit_return``
    * - BIRSP credit at t + 2
-     - the BIRSP credit of a stray BIRSP returned at t + 3
-     - ``credit_return`` (default)
-     - not yet run
+     - P05
+     - the BIRSP credit held back for one cycle after the BIRSP leaves the
+       buffer
+     - the BIRSP credit check in ``credit_return``
+   * - response credits
+     - P06, P14, P16
+     - a credit usable in the cycle it is returned, every returned credit
+       counted twice, or a DRS that spends no credit
+     - ``a_available_flag`` and ``a_no_excess_return`` of the credit
+       checker, first, in ``tag_reuse`` and ``qos_drs_hold``
    * - ``bready``
-     - ``bready`` low for one cycle in cycle 40 after reset
-     - ``private_read`` (default)
-     - not yet run
-   * - ``bready`` and ``rready`` in cycles 1 and 2
-     - both ready outputs high from cycle 2
-     - ``private_read`` (default)
-     - not yet run
+     - P07
+     - ``bready`` low for one cycle after every B handshake
+     - the ``bready`` check in ``private_write``
+   * - ready in reset and cycles 1 and 2
+     - P08
+     - ``bready`` high in reset
+     - the ready check in ``private_read``
    * - ``rready``
-     - ``rready`` low for one cycle after each R beat of a read served by
-       media
-     - ``private_read`` (default)
-     - not yet run
+     - P09
+     - ``rready`` low for one cycle after every R handshake
+     - the ``rready`` limit in ``private_read``
    * - media ID
-     - ``arid`` taken from address bits 7 and up instead of 6 and up
-     - ``private_read`` (default)
-     - not yet run
+     - P10
+     - ``arid`` from line bits 1 and up
+     - the media ID check in ``private_read``
    * - error-record bound
-     - the ``ERR_DECODE_MISS`` record of a request held in its producer
-       register for 16 cycles more
-     - ``ras_record_bound`` (default)
-     - not yet run
-   * - record before event + 2
-     - the ``ERR_TAG_DUPLICATE`` record written into the FIFO in the cycle
-       after the REQ
-     - ``ras_record_bound`` (default)
-     - not yet run
-   * - ``CE_COUNT`` at t + 3
-     - ``CE_COUNT`` incremented at the end of cycle t + 3 instead of t + 2
-     - ``ras_ce_timing`` (default)
-     - not yet run
-   * - ``CE_THRESHOLD`` at t + 4
-     - ``IRQ_STATUS.CE_THRESHOLD`` set one cycle late, reading 1 from t + 5
-     - ``ras_ce_timing`` (default)
-     - not yet run
-   * - irq at t + 5
-     - ``irq`` driven from ``IRQ_STATUS`` and ``IRQ_ENABLE`` without its
-       register, high from t + 4
-     - ``ras_ce_timing`` (default)
-     - not yet run
+     - P11
+     - no ``ERR_DECODE_MISS`` record from the decoder
+     - the record bound in ``ras_record_bound``
+   * - corrected-error threshold and irq
+     - P17
+     - the corrected bit of an R beat reaches the counter one cycle late
+     - the irq check at t + 5 in ``ras_ce_timing``
+   * - corrected-error threshold and irq
+     - P12, P15
+     - irq set one cycle early, or the crossing event one cycle late
+     - ``a_irq`` of the register checker and ``a_event`` of the RAS
+       register checker, first
+
+The response-credit check, the check of a record before event + 2 and the
+separate checks of ``CE_COUNT`` at t + 3 and ``IRQ_STATUS.CE_THRESHOLD`` at
+t + 4 have not been seen to fire. Every planted bug tried for the response
+credits was stopped first by the credit checker inside the host port.
 
 On the default build ``ras_record_bound`` saw ``ERR_LEVEL`` count each record
 between event + 5 and event + 14, with reads four cycles apart, so a planted

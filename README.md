@@ -134,14 +134,14 @@ after it (implementation chapter, section Layout results).
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `lpc_reset_sync` | 1 | 5 alone | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | clean |
 | `lpc_home_level` | 2 | 373 alone | 720 | 0 | 185 | +1,504.2 | +8.5 | 769 | 0 | clean |
-| `lpc_tracker_count` | 2 | 481 alone | 605 | 0 | 164 | +1,484.8 | +15.0 | 673 | 0 | clean |
+| `lpc_tracker_count` | 2 | 481 alone | 605 | 0 | 164 | +1,484.8 | +15.0 | 673 | 0 | clean, stale |
 | `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean, stale |
 | `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | clean, stale |
 | `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean, stale |
 | `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
 | `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean, stale |
 | `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean, stale |
-| `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | clean |
+| `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | clean, stale |
 | `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean, stale |
 | `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean, stale |
 | `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | clean, stale |
@@ -156,18 +156,19 @@ after it (implementation chapter, section Layout results).
 | `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale |
 | `lpc_tracker_rsp` | 2 | 21,762 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
 | `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale |
-| `lpc_media_read` | 2 | 12,376 alone | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | clean |
+| `lpc_media_read` | 2 | 12,376 alone | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | clean, stale |
 | `lpc_ras` | 1 | 19,358 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | clean |
-| `lpc_rsp_xbar_column` | 2 | 11,900 in layout | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | clean |
+| `lpc_rsp_xbar_column` | 2 | 11,900 in layout | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | clean, stale |
 | `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run |
 | `lpc_media_write` | 2 | 23,892 alone | | | | | | | | not run |
 | `lpc_media_side` | 2 | 24,361 alone | | | | | | | | not run |
-| `lpc_req_xbar_row` | 2 | 16,004 in layout | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | clean |
-| `lpc_tag_table` | 2 | 27,224 | | | | | | | | stopped after three detail-routing passes at 9.6 GB (17,179, 4,576 and 4,050 violations, 74 minutes on two cores) |
+| `lpc_req_xbar_row` | 2 | 16,004 in layout | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | clean, stale |
+| `lpc_tag_table` | 2 | 27,224 | | | | | | | | stopped after three detail-routing passes at 9.6 GB (17,179, 4,576 and 4,050 violations, 74 minutes on two cores). A later run at 30% utilization was killed by the machine's memory limit in its first detail-routing pass, beside other jobs, and is not counted as an attempt |
 | `lpc_sanitize` | 1 | 27,714 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | clean |
 | `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run |
 | `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run, places its tag table as a macro |
 | `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | not run, places its sub-units as macros |
+| `lpc_tracker_events` | 2 | | | | | | | | | not run, split from `lpc_tracker` |
 | `lpc_media_dispatch` | 2 | 92 of its own, and its sub-units | | | | | | | | not run, places its sub-units as macros |
 
 ### Gate-level runs (make gls)
@@ -237,9 +238,11 @@ feature not yet built, or a weakness found by a test, a model or a review.
    been timed since the port was registered (implementation chapter, section
    APB port).
 3. The snoop filter's wait queues, several sets per home and several eviction
-   entries are checked by the bound checkers and two unit testbenches, not by
-   the Murphi models, and no top-level test measures the wait for a way
-   (verification chapter, section Limits of the checks).
+   entries are checked by the bound checkers, two unit testbenches and
+   `sf_way_wait`, not by the Murphi models. `sf_way_wait` measures the wait
+   for a way on `h8m3` at about 2D + 200 cycles against the specification's
+   bound of 3D + 3L + 196, so it catches only a large overrun (verification
+   chapter, section Limits of the checks).
 4. `make model` can run past its time limit on a loaded machine, and its
    figures come from runs at a lower load. The earlier victim rule takes
    longer than the limit and is run by hand (verification chapter, section
@@ -262,18 +265,18 @@ feature not yet built, or a weakness found by a test, a model or a review.
    proofs are bounded at depth 10, which misses a long wait behind other ops
    on a line, and a read order table whose node count is not a power of two is
    proved only inside them (verification chapter, section Formal proofs).
-10. Every cover point was hit in the last `.ci/run`, but `reset_home_birsp`
-    is hit only once and depends on the cycle in which reset falls, and
-    `corner_release_busy` is weaker than the corner case it stands for
+10. `reset_birsp` hits `reset_home_birsp` by placing reset at each of 12
+    cycles after a BIRSP. That holds while a BIRSP reaches its home within 11
+    cycles (2 today), a path that the specification does not bound
     (verification chapter, section Coverage).
 11. The top-level model sees a BI only when its BIREQ leaves the device, so it
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks
     that race (verification chapter, section Limits of the checks).
-12. `make pnr` has laid out 28 of the 37 units of the reduced build clean, 18
+12. `make pnr` has laid out 28 of the 38 units of the reduced build clean, 23
     of them stale. `lpc_tracker_rsp` missed setup by 33.6 ps on its first
     attempt, and its second attempt, after the fix, was stopped in detail
-    routing. `lpc_tag_table` was stopped in detail routing, and 7 units are
+    routing. `lpc_tag_table` was stopped in detail routing, and 8 units are
     not laid out. The wires between units and the clock tree of the whole
     block are not timed (implementation chapter, section Layout results).
 13. The reset checks pass on the a433dac netlists, but Icarus can show X on
@@ -301,24 +304,31 @@ feature not yet built, or a weakness found by a test, a model or a review.
     starts a command (verification chapter, section Tests).
 18. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
-19. House-style departures still open: `lpc_tracker` has about 620 lines of
-    logic and is not split, `lpc_tracker_count` computes a load level that
-    nothing reads, `lpc_linked_fifos` has no bound checker, a few control
-    flops of `lpc_home_pipe` and `lpc_tracker_bank` have no reset, several
-    ports between the tracker and media sub-units are named like registers,
-    and integer compares use `32'` casts.
-20. `tag_reuse` reuses a tag in the cycle its response leaves on private lines
-    only. The same reuse by a shared read or a writeback to a shared line,
-    which the model opens only after the BIREQs of that cycle, is not run.
+19. The split of `lpc_tracker` into `lpc_tracker` and `lpc_tracker_events`
+    was not shown logic-neutral, because Yosys's equivalence check had not
+    finished after 15 minutes, so it rests on the tests. The named widths
+    that replaced the `32'` casts were shown equivalent per module.
+20. The two planted bugs of the `lpc_linked_fifos` checker are also caught
+    without it, by the media unit testbench and the dispatch checker, so no
+    case shows a fault that only this checker finds.
 21. The data buffers and the snoop filter read their RAMs without the read
     hold, which needs no read and write of one entry in the same cycle. Their
     checkers assert that rule in every simulation, but no proof shows it for
     the write RAM of the data buffer.
-22. The reference model lags the latest rules of the interface
-    specification. With several dirty answers it expects the poison of one
-    answer rather than the OR, it does not accept the poisoned zero DRS of a
-    read whose dirty-data write media refused, it drops a holder after a
-    poisoned DRS, and it fixes the decode of a request at send across a
-    decoder command. No current test reaches these cases. The credit return
-    cycles, the 16-cycle bound of error records, the timing of the
-    corrected-error threshold and the media ready rules are not checked.
+22. The reference model does not compare the data of a poisoned DRS with
+    its line's serial order, except the zero data of a denied or refused
+    read. After a refused write of dirty data it requires the zero DRS only
+    when one read of the line can have taken it. `decode_race` races decoder
+    commands on private extents only, and a request that races one takes no
+    part in the snoop-filter checks until its decode is known (verification
+    chapter, section Limits of the checks).
+23. The `rready` rule is checked against an upper limit on the forwarded
+    reads, which the ports do not show, so one extra low cycle can go unseen
+    in tests with many overlapping writes and reads of one line. The
+    error-record bound is checked with one record at a time in an idle
+    device, and no host model returns a credit in cycle 1. The
+    response-credit check, the check of a record before event + 2 and the
+    checks of `CE_COUNT` at t + 3 and `IRQ_STATUS.CE_THRESHOLD` at t + 4
+    have not been seen to fail on a planted bug, because the bugs tried were
+    stopped first by older checkers (verification chapter, section Port rule
+    monitors).

@@ -1017,9 +1017,10 @@ slot of its owner when the owner is a read or an eviction, and dropped when
 the owner is a full write or a zero write. Under a partial write it goes to
 the write-buffer slot of its BI slot (slot ``HOME_ENTRIES + s`` for request
 slot s, so the write buffer has eight slots more than the tracker). The
-partial write first writes that full line to media and then, after its B
-response, its own bytes, so media ends with the partial write merged over
-the dirty data. The BI slot stays taken until that first write is done.
+partial write first writes that full line to media, with WUSER poison if
+the BIRSP was poisoned, and then, after its B response, its own bytes with
+WUSER 0, so media ends with the partial write merged over the dirty data and
+a partial write with every mask bit set clears the line's poison. The BI slot stays taken until that first write is done.
 
 The eviction entries are ``EvictEntries`` = 4 tracker entries per home above
 the request entries, so the tracker of a home has

@@ -92,13 +92,15 @@ without wire load.
 | Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, on RTL from before the house-style fixes of the register, quota and credit units | `make test-release`, `home2048` |
 | Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seed 137) | `make test`, `qos_regulation_low` |
+| Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 331, 503 and 802 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 536 against 1,850 with 5 evictions ahead | `make test`, `sf_way_wait` |
+| Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | `make test`, `ras_record_bound` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
 | Worst setup slack at 360 MHz, full default build, every path | at least 0 ps | −138,328 ps, on paths from the reset synchronizer (one net of 70,550 pins before placement, known issue 1) | `make synth` |
 | Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps, worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
 | Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (implementation chapter, section Area by unit) | `make synth` |
 | Wall time and peak memory, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB (implementation chapter, section Full default build) | `make synth` |
-| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +795.1 ps (`media_wready` to the read address of the data buffer's write RAM), +902.7 ps register to register (`r_id_q` of `lpc_media_read` to `fwd_room_q` of `lpc_data_buf`), 669,083 cells, 80 macros, 107,089 um2, 1,098 s and 3.7 GB (commit a433dac) | `make synth SYNTH_BUILD=reduced` |
+| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +803.7 ps (`media_wready` to the read address of the data buffer's write RAM), +958.6 ps register to register (`r_id_q` of `lpc_media_read` to `fwd_room_q` of `lpc_data_buf`), 668,603 cells, 80 macros, 107,176 um2, 1,433 s and 3.7 GB (commit 359682c) | `make synth SYNTH_BUILD=reduced` |
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation chapter, section RAM wrappers) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |

@@ -277,8 +277,8 @@ point that is missing or at zero. ``make coverage`` fails if that script fails
 or is missing.
 
 The cover points include the six tag-reuse points, ``decode_race_inside`` and
-``home_tracker_full``
-(a host request held with its share of the request entries used up).
+``home_tracker_full`` (a host request held with its share of the request
+entries used up).
 
 ``reset_home_birsp`` is reached by a test that places the reset.
 ``reset_birsp`` asserts ``rst_n`` at each of 12 cycles after a BIRSP that
@@ -292,8 +292,8 @@ Run with one offset at a time on the default build, only the reset that falls
 margin.
 
 ``corner_release_busy`` counts a release that meets any busy tracker entry,
-which is weaker than the corner case of a release while the
-extent's owner still has reads in flight. ``corner_release_reads`` holds that
+which is weaker than the corner case of a release while the extent's owner
+still has reads in flight. ``corner_release_reads`` holds that
 case exactly. It follows each host read by its read-buffer slot from its AR
 handshake to its R handshake and matches the read's extent and host against
 the host mask that the release clears, so scrub reads, which have no slot,

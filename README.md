@@ -309,7 +309,10 @@ feature not yet built, or a weakness found by a test, a model or a review.
 19. The split of `lpc_tracker` into `lpc_tracker` and `lpc_tracker_events`
     was not shown logic-neutral, because Yosys's equivalence check had not
     finished after 15 minutes, so it rests on the tests. The named widths
-    that replaced the `32'` casts were shown equivalent per module.
+    that replaced the `32'` casts were shown equivalent per module. The
+    outputs of `lpc_tracker_events` (`sf_sel`, `wr_error`,
+    `pred_release_now` and the other selects) do not follow the
+    source_destination_meaning pattern yet.
 20. The two planted bugs of the `lpc_linked_fifos` checker are also caught
     without it, by the media unit testbench and the dispatch checker, so no
     case shows a fault that only this checker finds.

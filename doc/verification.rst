@@ -77,7 +77,7 @@ exact check or read the monitor's logs. The test plan lists each rule and
 what the monitors accept where the specification leaves the outcome open.
 
 A new check is trusted only once it has been seen to fire. Each check was
-run against planted bugs, deliberate test bugs in rows P03 to P17 of
+run against planted bugs, deliberate test bugs in rows P03 to P18 of
 dv/checkers/planted_bugs.tsv (section Planted bugs of the checkers), each
 applied to a copy of rtl/ and never to the product. The table gives the row,
 the bug and what stopped the test. A row whose bug an older bound checker
@@ -109,9 +109,10 @@ stopped first shows the bug caught, but not the new check firing.
        buffer
      - the BIRSP credit check in ``credit_return``
    * - response credits
-     - P06, P14, P16
+     - P06, P14, P16, P18
      - a credit usable in the cycle it is returned, every returned credit
-       counted twice, or a DRS that spends no credit
+       counted twice, a DRS that spends no credit, or a DRS that spends none
+       when a credit returns in the same cycle
      - ``a_available_flag`` and ``a_no_excess_return`` of the credit
        checker, first, in ``tag_reuse`` and ``qos_drs_hold``
    * - ``bready``

@@ -2,7 +2,7 @@
 
 // The checkers and the bound cover modules are left out, because their targets
 // are gone after synthesis. The tag cover module watches the top's ports from
-// tb_top and stays, and so does the cover module of the model's BI cases.
+// tb_top and stays, and so do the two cover modules of the model's cases.
 // scripts/gls.sh adds the cell models and the netlist.
 dv/tb/tb.vlt
 +incdir+dv/tb
@@ -15,6 +15,7 @@ rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 dv/coverage/lpc_host_tag_cov.sv
 dv/coverage/lpc_ref_bi_cov.sv
+dv/coverage/lpc_model_cov.sv
 dv/model/lpc_ref_pkg.sv
 dv/tb/lpc_tb_pkg.sv
 dv/tb/lpc_tb_env.sv

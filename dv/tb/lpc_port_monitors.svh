@@ -15,10 +15,15 @@
   // Cycle numbers after reset: cycle 1 starts at the first edge that samples rst_n high
   longint  pm_next_cycle;
   longint  pm_cycle;
-  realtime pm_rise_time = -1.0;
+  realtime pm_rise_time;
   bit      pm_rise_at_edge;
   bit      pm_ready_shift;
-  logic    pm_prev_rst_n = 1'b1;
+  logic    pm_prev_rst_n;
+
+  initial begin
+    pm_rise_time  = -1.0;
+    pm_prev_rst_n = 1'b1;
+  end
 
   always @(posedge rst_n) pm_rise_time = $realtime;
 
@@ -220,7 +225,7 @@
       if (FEATURE_QOS_REG && apb_psel && apb_penable && apb_pready === 1'b1 && apb_pwrite &&
           apb_pstrb[0] && apb_pwdata[0] && apb_paddr >= 16'h0180 &&
           apb_paddr < 16'h0180 + 16'(4 * NUM_HOSTS)) begin
-        pm_regulated[(apb_paddr - 16'h0180) >> 2] = 1'b1;
+        pm_regulated[$clog2(MaxHosts)'((apb_paddr - 16'h0180) >> 2)] = 1'b1;
       end
 
       // Initial REQ and BIRSP credits: none before the ready cycle, then one per cycle

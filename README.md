@@ -337,3 +337,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
     have not been seen to fail on a planted bug, because the bugs tried were
     stopped first by older checkers (verification chapter, section Port rule
     monitors).
+24. `reads_in_flight` seed 17 fails, with 63 reads outstanding on one port
+    against 64. It reads random lines, and a read that waits behind another
+    read of its line holds a tracker entry without an AR, so 64 needs 64
+    distinct lines at once (interface specification, section Media ports).
+    Its random stream changed when tb_top gained a cover module of the model.
+    `reads_in_flight_orders` reaches 64 with distinct lines.

@@ -867,24 +867,24 @@ Results
 
 The README gives the result, cycles, wall time and peak memory of every check
 of the last run. Both netlists of that run were synthesized from commit
-a433dac. The test netlist took 930 s in ``make synth`` (589,019 cells and 68
-macros, worst setup slack +716.1 ps before placement), with 42,584
-``DFFHQx4`` and 13,496 ``DFFASRHQNx1`` cells in its module definitions. The
-reduced build took 1,098 s in ``make synth SYNTH_BUILD=reduced`` (669,083
-cells and 80 macros, +795.1 ps), with 48,611 ``DFFHQx4`` and 14,384
-``DFFASRHQNx1`` cells.
+359682c. The test netlist took 1,325 s in ``make synth`` (589,641 cells and 68
+macros, worst setup slack +849.9 ps before placement), with 41,131
+``DFFHQx4`` and 14,947 ``DFFASRHQNx1`` cells. The reduced build took 1,433 s
+in ``make synth SYNTH_BUILD=reduced`` (668,603 cells and 80 macros,
++803.7 ps). Both ran side by side with two cores each.
 
-The run was made on an 8-core machine that layouts and CI shared, as three
-calls of ``make gls`` side by side: ``cells``, ``ring``, ``models``,
-``capacity``, ``mixed`` and ``test`` in one with ``GLS_MIXED_RUNS=3``, and
-``reset`` and ``test_reset`` in one call each. The wall times are therefore
-upper bounds. The 26 libraries of the test netlist took 700 s, and each mixed
-run took 4 to 8 minutes, almost all of it to build tb_top.
+The run was made on an 8-core machine that CI shared, as two calls of
+``make gls``: every check but ``test`` in one with ``GLS_JOBS=4`` and
+``GLS_MIXED_RUNS=3``, and ``test`` in the other, so the wall times are upper
+bounds. The reset checks took 1,436 s (reduced build) and 1,140 s (test
+netlist) at 6.8 GB and 6.0 GB. The 26 libraries of the test netlist took
+611 s, and each mixed run took about 160 s.
 
-Every mixed run ends ``private_write`` seed 2 at cycle 18,012 except those of
-``lpc_home`` and ``lpc_media_dispatch``, which end at cycle 17,511. Both pass
-against the reference model. The netlist of ``lpc_media_dispatch`` is part of
-both, and the cause of the difference has not been traced.
+The whole-netlist test and the mixed runs end ``private_write`` seed 2 at
+cycles 17,870 and 17,981, and both pass against the reference model. The
+testbench of this commit draws a different random stream from earlier ones,
+which moves every end cycle, and the cause of the difference between the two
+kinds of run has not been traced.
 
 X pessimism in the reset check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

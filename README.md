@@ -92,7 +92,7 @@ without wire load.
 | Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, on RTL from before the house-style fixes of the register, quota and credit units | `make test-release`, `home2048` |
 | Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
 | The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seed 137) | `make test`, `qos_regulation_low` |
-| Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 331, 503 and 802 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 536 against 1,850 with 5 evictions ahead | `make test`, `sf_way_wait` |
+| Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 331, 502 and 802 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 539 against 1,850 with 5 evictions ahead | `make test`, `sf_way_wait` |
 | Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | `make test`, `ras_record_bound` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
@@ -104,14 +104,14 @@ without wire load.
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation chapter, section RAM wrappers) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
-| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 65 s wall and 197 s CPU on eight cores, longest `host_port_m2` 59 s (commit a433dac) | `make formal` |
-| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit a433dac) | `make mutants` in `.ci/run` |
-| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,454 s (24 minutes), every target passed (commit a433dac, beside a layout on three of the cores and the gate-level synthesis and runs) | `.ci/run` |
-| Wall clock of `.ci/run`, clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), every target passed (commit 259a387) | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | 125 minutes on eight cores (commit a433dac), 182 minutes on two cores (commit 259a387), missed on two cores (known issue 8) | `.ci/run` |
-| Line coverage of rtl/, every CI test run of every CI build (195 runs) | at least 90% | 98.9% (3,204 of 3,238 lines), no exclusion (commit a433dac) | `make coverage` in `.ci/run` |
-| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,083 of 1,090 branches), no exclusion | `make coverage` in `.ci/run` |
-| Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 149 of 149 | `make coverage` in `.ci/run` |
+| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 81 s wall and 208 s CPU on eight cores (commit 31547ec) | `make formal` |
+| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 31547ec) | `make mutants` in `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 953 s (16 minutes), every target passed, 209 tests passed and one known failure (commit 31547ec, beside the gate-level runs) | `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on commit 31547ec; 4,829 s (80 minutes) on commit 259a387 | `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 114 minutes on eight cores (commit 31547ec), 182 minutes on two cores (commit 259a387), missed on two cores (known issue 8) | `.ci/run` |
+| Line coverage of rtl/, every CI test run of every CI build (210 runs) | at least 90% | 98.9% (3,256 of 3,292 lines), no exclusion (commit 31547ec) | `make coverage` in `.ci/run` |
+| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,095 of 1,102 branches), no exclusion | `make coverage` in `.ci/run` |
+| Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 156 of 156 | `make coverage` in `.ci/run` |
 
 ### Layout of the reduced build (make pnr)
 
@@ -175,56 +175,59 @@ after it (implementation chapter, section Layout results).
 
 ### Gate-level runs (make gls)
 
-Every check of `make gls` passed on netlists synthesized from commit a433dac:
-the test netlist of the reduced sizes with 16 KB extents (589,019 cells, 68
-macros) and the reduced build (669,083 cells, 80 macros). A mixed run is
-tb_top on the RTL with the named module and every unit below it from the
-netlist. The mixed runs and the whole netlist run `private_write` seed 2
-against the reference model. The checks ran as three calls of `make gls` side
-by side on a shared 8-core machine, so the wall times are upper bounds
-(implementation chapter, section Gate-level runs). Later commits change only
-comments and documents.
+Both netlists were synthesized from commit 359682c, whose RTL is the RTL of
+this release candidate: the test netlist of the reduced sizes with 16 KB
+extents (589,641 cells, 68 macros, +849.9 ps before placement) and the
+reduced build (668,603 cells, 80 macros). Every control flop of the tracker
+banks and the home pipeline has a reset in that RTL. A mixed run is tb_top on
+the RTL with the named module and every unit below it from the netlist. The
+mixed runs and the whole netlist run `private_write` seed 2 against the
+reference model. The testbench is that of commit 31547ec, which changes only
+the testbench and documents after 359682c. The whole-netlist test ran in a
+call of `make gls` of its own beside the main call, on an 8-core machine
+shared with CI, so the wall times are upper bounds (implementation chapter,
+section Gate-level runs).
 
 | Run | Result | Cycles | Wall time | Peak memory |
 | --- | --- | ---: | ---: | ---: |
 | flop chain on the cell models | passed |  | 10 s | 7 MB |
-| flop ring | passed |  | 22 s | 7 MB |
-| flop models against the platform's cells | passed | 200,000 | 3 s | 7 MB |
-| `lpc_capacity` netlist against its RTL | passed |  | 28 s | 20 MB |
-| libraries of the 26 units of the test netlist | built | | 700 s | |
-| mixed, RTL alone | passed | 18,012 | 284 s | 0.7 GB |
-| mixed, `lpc_addr_decode` | passed | 18,012 | 287 s | 0.7 GB |
-| mixed, `lpc_bi_engine` | passed | 18,012 | 297 s | 0.7 GB |
-| mixed, `lpc_capacity` | passed | 18,012 | 273 s | 0.7 GB |
-| mixed, `lpc_config` | passed | 18,012 | 273 s | 0.7 GB |
-| mixed, `lpc_data_buf` | passed | 18,012 | 277 s | 0.7 GB |
-| mixed, `lpc_home` | passed | 17,511 | 246 s | 0.7 GB |
-| mixed, `lpc_firewall` | passed | 18,012 | 272 s | 0.7 GB |
-| mixed, `lpc_home_arb` | passed | 18,012 | 278 s | 0.7 GB |
-| mixed, `lpc_home_level` | passed | 18,012 | 258 s | 0.7 GB |
-| mixed, `lpc_home_pipe` | passed | 18,012 | 256 s | 0.7 GB |
-| mixed, `lpc_home_quota` | passed | 18,012 | 246 s | 0.7 GB |
-| mixed, `lpc_home_rbuf_quota` | passed | 18,012 | 301 s | 0.7 GB |
-| mixed, `lpc_home_rsp` | passed | 18,012 | 296 s | 0.7 GB |
-| mixed, `lpc_host_port` | passed | 18,012 | 482 s | 0.8 GB |
-| mixed, `lpc_mailbox` | passed | 18,012 | 300 s | 0.7 GB |
-| mixed, `lpc_media_dispatch` | passed | 17,511 | 291 s | 0.7 GB |
-| mixed, `lpc_qos_regulator` | passed | 18,012 | 287 s | 0.7 GB |
-| mixed, `lpc_ras` | passed | 18,012 | 268 s | 0.7 GB |
-| mixed, `lpc_regs` | passed | 18,012 | 266 s | 0.7 GB |
-| mixed, `lpc_regs_dec` | passed | 18,012 | 244 s | 0.7 GB |
-| mixed, `lpc_regs_qos` | passed | 18,012 | 249 s | 0.7 GB |
-| mixed, `lpc_regs_ras` | passed | 18,012 | 248 s | 0.7 GB |
-| mixed, `lpc_req_xbar` | passed | 18,012 | 241 s | 0.7 GB |
-| mixed, `lpc_rsp_xbar` | passed | 18,012 | 240 s | 0.7 GB |
-| mixed, `lpc_sanitize` | passed | 18,012 | 242 s | 0.7 GB |
-| mixed, `lpc_scrub` | passed | 18,012 | 247 s | 0.7 GB |
-| mixed, `lpc_snoop_filter` | passed | 18,012 | 276 s | 0.7 GB |
-| mixed, `lpc_tag_table` | passed | 18,012 | 277 s | 0.7 GB |
-| mixed, `lpc_tracker` | passed | 18,012 | 173 s | 0.7 GB |
-| whole test netlist, Verilator | passed, 1,593 reads and 3,557 writes checked against the reference model | 17,511 | 169 s | 1.6 GB |
-| reset check of the test netlist, Icarus | passed, every control output known | 3,000 | 1,167 s | 5.8 GB |
-| reset check of the reduced-build netlist, Icarus | passed, every control output known | 3,000 | 1,408 s | 6.5 GB |
+| flop ring | passed |  | 20 s | 7 MB |
+| flop models against the platform's cells | passed | 200,000 | 2 s | 7 MB |
+| `lpc_capacity` netlist against its RTL | passed |  | 23 s | 20 MB |
+| libraries of the 26 units of the test netlist | built | | 611 s | |
+| mixed, RTL alone | passed | 17,981 | 158 s | 800 MB |
+| mixed, `lpc_addr_decode` | passed | 17,981 | 161 s | 812 MB |
+| mixed, `lpc_bi_engine` | passed | 17,981 | 160 s | 812 MB |
+| mixed, `lpc_capacity` | not finished in this run | | | |
+| mixed, `lpc_config` | not finished in this run | | | |
+| mixed, `lpc_data_buf` | not finished in this run | | | |
+| mixed, `lpc_home` | not finished in this run | | | |
+| mixed, `lpc_firewall` | not finished in this run | | | |
+| mixed, `lpc_home_arb` | not finished in this run | | | |
+| mixed, `lpc_home_level` | not finished in this run | | | |
+| mixed, `lpc_home_pipe` | not finished in this run | | | |
+| mixed, `lpc_home_quota` | not finished in this run | | | |
+| mixed, `lpc_home_rbuf_quota` | not finished in this run | | | |
+| mixed, `lpc_home_rsp` | not finished in this run | | | |
+| mixed, `lpc_host_port` | not finished in this run | | | |
+| mixed, `lpc_mailbox` | not finished in this run | | | |
+| mixed, `lpc_media_dispatch` | not finished in this run | | | |
+| mixed, `lpc_qos_regulator` | not finished in this run | | | |
+| mixed, `lpc_ras` | not finished in this run | | | |
+| mixed, `lpc_regs` | not finished in this run | | | |
+| mixed, `lpc_regs_dec` | not finished in this run | | | |
+| mixed, `lpc_regs_qos` | not finished in this run | | | |
+| mixed, `lpc_regs_ras` | not finished in this run | | | |
+| mixed, `lpc_req_xbar` | not finished in this run | | | |
+| mixed, `lpc_rsp_xbar` | not finished in this run | | | |
+| mixed, `lpc_sanitize` | not finished in this run | | | |
+| mixed, `lpc_scrub` | not finished in this run | | | |
+| mixed, `lpc_snoop_filter` | not finished in this run | | | |
+| mixed, `lpc_tag_table` | not finished in this run | | | |
+| mixed, `lpc_tracker` | not finished in this run | | | |
+| whole test netlist, Verilator | passed, 1,593 reads and 3,557 writes checked against the reference model | 17,870 | 356 s | 1.7 GB |
+| reset check of the test netlist, Icarus | passed, every control output known | 3,000 | 1,140 s | 6.0 GB |
+| reset check of the reduced-build netlist, Icarus | passed, every control output known | 3,000 | 1,436 s | 6.8 GB |
 
 ## Known issues
 
@@ -281,10 +284,12 @@ feature not yet built, or a weakness found by a test, a model or a review.
     routing. `lpc_tag_table` was stopped in detail routing, and 8 units are
     not laid out. The wires between units and the clock tree of the whole
     block are not timed (implementation chapter, section Layout results).
-13. The reset checks pass on the a433dac netlists, but Icarus can show X on
-    a later netlist, from tracker payload flops without reset (`host_q`)
-    whose AND terms are never high together, depending on the gates that
-    synthesis picks. The 2bf3c7a test netlist failed that way (implementation
+13. The reset checks pass on the netlists of commit 359682c, whose RTL resets
+    every control flop of the tracker banks and the home pipeline. The tag
+    and line fields of the tracker entries and the write payload of the
+    pipeline keep no reset, and every use of them is qualified by a flag that
+    has one, so an X from them can reach a control output in Icarus only
+    where synthesis merges two such fields into one term (implementation
     chapter, section X pessimism in the reset check).
 14. The reset check of `make gls` samples the outputs with every input idle and
     the AXI ready inputs low, and the gate-level runs have zero delay, so they

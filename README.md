@@ -101,9 +101,9 @@ without wire load.
 | Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (implementation chapter, section Area by unit) | `make synth` |
 | Wall time and peak memory, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB (implementation chapter, section Full default build) | `make synth` |
 | Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +803.7 ps (`media_wready` to the read address of the data buffer's write RAM), +958.6 ps register to register (`r_id_q` of `lpc_media_read` to `fwd_room_q` of `lpc_data_buf`), 668,603 cells, 80 macros, 107,176 um2, 1,433 s and 3.7 GB (commit 359682c) | `make synth SYNTH_BUILD=reduced` |
-| Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro | `make synth SYNTH_TOP=lpc_config` |
-| Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
-| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation chapter, section RAM wrappers) | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
+| Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro, stale: measured before the RTL changes of commit 359682c | `make synth SYNTH_TOP=lpc_config` |
+| Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale: measured before the RTL changes of commit 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
+| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation chapter, section RAM wrappers), stale: measured before the RTL changes of commit 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
 | SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 81 s wall and 208 s CPU on eight cores (commit 31547ec) | `make formal` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 31547ec) | `make mutants` in `.ci/run` |
 | Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 953 s (16 minutes), every target passed, 209 tests passed and one known failure (commit 31547ec, beside the gate-level runs) | `.ci/run` |
@@ -198,33 +198,33 @@ section Gate-level runs).
 | mixed, RTL alone | passed | 17,981 | 158 s | 800 MB |
 | mixed, `lpc_addr_decode` | passed | 17,981 | 161 s | 812 MB |
 | mixed, `lpc_bi_engine` | passed | 17,981 | 160 s | 812 MB |
-| mixed, `lpc_capacity` | not finished in this run | | | |
-| mixed, `lpc_config` | not finished in this run | | | |
-| mixed, `lpc_data_buf` | not finished in this run | | | |
-| mixed, `lpc_home` | not finished in this run | | | |
-| mixed, `lpc_firewall` | not finished in this run | | | |
-| mixed, `lpc_home_arb` | not finished in this run | | | |
-| mixed, `lpc_home_level` | not finished in this run | | | |
-| mixed, `lpc_home_pipe` | not finished in this run | | | |
-| mixed, `lpc_home_quota` | not finished in this run | | | |
-| mixed, `lpc_home_rbuf_quota` | not finished in this run | | | |
-| mixed, `lpc_home_rsp` | not finished in this run | | | |
-| mixed, `lpc_host_port` | not finished in this run | | | |
-| mixed, `lpc_mailbox` | not finished in this run | | | |
-| mixed, `lpc_media_dispatch` | not finished in this run | | | |
-| mixed, `lpc_qos_regulator` | not finished in this run | | | |
-| mixed, `lpc_ras` | not finished in this run | | | |
-| mixed, `lpc_regs` | not finished in this run | | | |
-| mixed, `lpc_regs_dec` | not finished in this run | | | |
-| mixed, `lpc_regs_qos` | not finished in this run | | | |
-| mixed, `lpc_regs_ras` | not finished in this run | | | |
-| mixed, `lpc_req_xbar` | not finished in this run | | | |
-| mixed, `lpc_rsp_xbar` | not finished in this run | | | |
-| mixed, `lpc_sanitize` | not finished in this run | | | |
-| mixed, `lpc_scrub` | not finished in this run | | | |
-| mixed, `lpc_snoop_filter` | not finished in this run | | | |
-| mixed, `lpc_tag_table` | not finished in this run | | | |
-| mixed, `lpc_tracker` | not finished in this run | | | |
+| mixed, `lpc_capacity` | passed | 17,981 | 169 s | 811 MB |
+| mixed, `lpc_config` | passed | 17,981 | 179 s | 816 MB |
+| mixed, `lpc_data_buf` | passed | 17,981 | 180 s | 811 MB |
+| mixed, `lpc_home` | passed | 17,870 | 128 s | 809 MB |
+| mixed, `lpc_firewall` | passed | 17,981 | 147 s | 811 MB |
+| mixed, `lpc_home_arb` | passed | 17,981 | 153 s | 812 MB |
+| mixed, `lpc_home_level` | passed | 17,981 | 164 s | 812 MB |
+| mixed, `lpc_home_pipe` | passed | 17,981 | 165 s | 811 MB |
+| mixed, `lpc_home_quota` | passed | 17,981 | 159 s | 811 MB |
+| mixed, `lpc_home_rbuf_quota` | passed | 17,981 | 162 s | 811 MB |
+| mixed, `lpc_home_rsp` | passed | 17,981 | 158 s | 811 MB |
+| mixed, `lpc_host_port` | passed | 17,981 | 254 s | 836 MB |
+| mixed, `lpc_mailbox` | passed | 17,981 | 158 s | 811 MB |
+| mixed, `lpc_media_dispatch` | passed | 17,870 | 147 s | 809 MB |
+| mixed, `lpc_qos_regulator` | passed | 17,981 | 152 s | 812 MB |
+| mixed, `lpc_ras` | passed | 17,981 | 151 s | 812 MB |
+| mixed, `lpc_regs` | passed | 17,981 | 153 s | 811 MB |
+| mixed, `lpc_regs_dec` | passed | 17,981 | 142 s | 812 MB |
+| mixed, `lpc_regs_qos` | passed | 17,981 | 148 s | 812 MB |
+| mixed, `lpc_regs_ras` | passed | 17,981 | 144 s | 812 MB |
+| mixed, `lpc_req_xbar` | passed | 17,981 | 160 s | 811 MB |
+| mixed, `lpc_rsp_xbar` | passed | 17,981 | 154 s | 811 MB |
+| mixed, `lpc_sanitize` | passed | 17,981 | 155 s | 811 MB |
+| mixed, `lpc_scrub` | passed | 17,981 | 159 s | 811 MB |
+| mixed, `lpc_snoop_filter` | passed | 17,981 | 162 s | 812 MB |
+| mixed, `lpc_tag_table` | passed | 17,981 | 160 s | 811 MB |
+| mixed, `lpc_tracker` | passed | 17,981 | 103 s | 811 MB |
 | whole test netlist, Verilator | passed, 1,593 reads and 3,557 writes checked against the reference model | 17,870 | 356 s | 1.7 GB |
 | reset check of the test netlist, Icarus | passed, every control output known | 3,000 | 1,140 s | 6.0 GB |
 | reset check of the reduced-build netlist, Icarus | passed, every control output known | 3,000 | 1,436 s | 6.8 GB |

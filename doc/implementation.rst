@@ -880,11 +880,13 @@ bounds. The reset checks took 1,436 s (reduced build) and 1,140 s (test
 netlist) at 6.8 GB and 6.0 GB. The 26 libraries of the test netlist took
 611 s, and each mixed run took about 160 s.
 
-The whole-netlist test and the mixed runs end ``private_write`` seed 2 at
-cycles 17,870 and 17,981, and both pass against the reference model. The
-testbench of this commit draws a different random stream from earlier ones,
-which moves every end cycle, and the cause of the difference between the two
-kinds of run has not been traced.
+The whole-netlist test and the mixed runs of ``lpc_home`` and
+``lpc_media_dispatch`` end ``private_write`` seed 2 at cycle 17,870, and the
+other 28 mixed runs at cycle 17,981. All of them pass against the reference
+model. The netlist of ``lpc_media_dispatch`` is part of the three that end
+earlier, as in earlier runs, and the cause has not been traced. The testbench
+of this commit draws a different random stream from earlier ones, which moves
+every end cycle.
 
 X pessimism in the reset check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -124,9 +124,9 @@ serves every host.
 
 Each host port checks a BIRSP at the head of its BIRSP buffer against an
 outstanding bit per BI id, ``NUM_MEDIA`` x 16 bits in all (every slot value of
-the id, of which a home uses 12). A BIREQ
-sets the bit of its id in the cycle it is registered toward the host, and a
-BIRSP that passes to the crossbar clears it. A head whose bit is clear is
+the id, of which a home uses 12). A BIREQ sets the bit of its id in the cycle
+it is registered toward the host, and a BIRSP that passes to the crossbar
+clears it. A head whose bit is clear is
 popped and dropped, and the port logs ``ERR_BI_UNEXPECTED`` for it with source
 ``SRC_HOME`` and the home of the id, so the record is the one a home would
 log. The port's record output is shared with the duplicate-tag record, which
@@ -134,11 +134,11 @@ goes first. The dropped BIRSP's record waits in a one-record register, and
 the next drop waits at the head while that register is full, so the port
 loses no record. The bit is read through a mux on the head's id, which comes
 from the buffer's flops, and the pop is decided from flops, so the check adds
-no stage to the BIRSP path. The decoder's answer for a BI that
-found no HPA does not pass the check, because its BIREQ never left the port.
+no stage to the BIRSP path. The decoder's answer for a BI that found no HPA
+does not pass the check, because its BIREQ never left the port.
 
-``lpc_req_xbar`` holds one BIRSP register per host rather
-than a FIFO per (host, home), because the homes pop every BIRSP head at once.
+``lpc_req_xbar`` holds one BIRSP register per host rather than a FIFO per
+(host, home), because the homes pop every BIRSP head at once.
 A host can therefore pass one BIRSP every two cycles. The QoS regulator's load
 level enters the host port on ``regs_port_load``. Each ``lpc_qos_regulator``
 reads the port's owed REQ credit count (``port_reg_owed``) and the credit wire,
@@ -168,7 +168,7 @@ address is a mapped register of the sub-block, and ``error`` asks for
 address that no block hits completes with ``apb_pslverr``. ``lpc_regs`` raises
 ``read`` or ``write`` toward a sub-block only for an address inside its window,
 and it takes ``hit`` only from the sub-block of the addressed window. The
-snoop-filter window has no sub-block yet, and its response is tied to zero in
+snoop-filter window has no sub-block, and its response is tied to zero in
 ``lpc_config``.
 
 ``lpc_regs`` captures the address, direction, write data and strobes in the
@@ -287,24 +287,24 @@ wrappers sets how long the read word stays on ``rd_data``:
      - ``rd_data`` afterwards
    * - ``lpc_ram_1rw``
      - 1 (default)
-     - ``en`` high and ``wr`` low: the word stored at ``addr``
+     - the word stored at ``addr``, with ``en`` high and ``wr`` low
      - valid from cycle t + 1 and held until the cycle after the next read,
        through writes and idle cycles
    * - ``lpc_ram_1rw``
      - 0
-     - ``en`` high and ``wr`` low: the word stored at ``addr``
+     - the word stored at ``addr``, with ``en`` high and ``wr`` low
      - valid in cycle t + 1 only, and undefined (it can change) in every
        other cycle
    * - ``lpc_ram_1r1w``
      - 1 (default)
-     - ``rd_en`` high: the word stored at ``rd_addr``, or the word written in
-       cycle t when ``wr_en`` is high for the same address
+     - the word stored at ``rd_addr`` with ``rd_en`` high, or the word
+       written in cycle t when ``wr_en`` is high for the same address
      - valid from cycle t + 1 and held until the cycle after the next read,
        through writes to any address and idle cycles
    * - ``lpc_ram_1r1w``
      - 0
-     - ``rd_en`` high: the word stored at ``rd_addr``. A read of the address
-       written in cycle t is not allowed.
+     - the word stored at ``rd_addr`` with ``rd_en`` high. A read of the
+       address written in cycle t is not allowed.
      - valid in cycle t + 1 only, and undefined (it can change) in every
        other cycle
 
@@ -323,8 +323,8 @@ with ``READ_HOLD`` at 0 must never see ``rd_en`` and ``wr_en`` high for the
 same address in one cycle, because neither branch defines the word it would
 return. The wrapper checker has no reset and cannot tell such a read from the
 random enables of a user before its first reset, so the checker of each user
-asserts the rule instead. Use ``READ_HOLD`` at 0 only where every consumer
-takes the word in the cycle after the read.
+asserts the rule instead. You can set ``READ_HOLD`` to 0 only where every
+consumer takes the word in the cycle after the read.
 
 .. list-table::
    :header-rows: 1
@@ -377,10 +377,10 @@ sanitize queues are under the limit and stay in flops.
 Arrays kept in flops
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` prints the flops of every kept unit (the implementation
-document, section Area by unit, gives the figures of the default build).
-About 408,000 flops remain outside the macros.
-The arrays among them stay in flops for the reasons below.
+``make synth`` prints the flops of every kept unit. In the last synthesis of
+the full default build about 408,000 flops remained outside the macros
+(implementation document, section Area by unit). The arrays among them stay
+in flops for the reasons below.
 
 .. list-table::
    :header-rows: 1
@@ -571,14 +571,14 @@ update of an entry in the same cycle wins as it would in one next-state
 block. A wake-up of a released entry's successor, and every other read of an
 entry chosen by an index, is muxed in ``lpc_tracker`` or
 ``lpc_tracker_events`` from the outputs of the banks, so a bank never reads
-another bank. A bank has no parameter that
-depends on its place, and the banks are of equal size where the entry count
-allows (four banks of 17 entries when a home has 68), so they are one module
-for synthesis and layout. The ports of these modules carry the tracker's
-state vectors and payload arrays by name (``bank_trk_state``,
-``bank_trk_host`` and so on), and ``lpc_tracker`` keeps its own
-ports and reassembles the full vectors, so the bound checkers still bind to
-it.
+another bank. A bank has no parameter that depends on its place, and the
+banks are of equal size where the entry count allows, so synthesis and layout
+see at most two bank modules. A home of 69 entries, as in the default and
+reduced builds, has three banks of 18 entries and one of 15. The ports of
+these modules carry the tracker's state vectors and payload arrays by name
+(``bank_trk_state``, ``bank_trk_host`` and so on), and ``lpc_tracker`` keeps
+its own ports and reassembles the full vectors, so the bound checkers still
+bind to it.
 
 The hazard CAM compares the line of the op in P0 with every tail entry, and
 the match is reduced at P1. The predecessor is picked at P1, and an older op
@@ -592,9 +592,9 @@ forwarding request (``trk_fwd``) leaves one cycle after the P2 decision, which
 needs ``buf_trk_fwd_room``. A read that waits behind a full write that has not
 been issued yet is forwarded when the write issues on its replay, if the read
 buffer has room then, and otherwise stays an ordinary read behind the write.
-The three media completion inputs are registered in ``lpc_tracker_events``. A forwarded
-read is freed at its source write's release point, and the source write stays
-allocated until ``buf_trk_fwd_done`` names it.
+The three media completion inputs are registered in ``lpc_tracker_events``. A
+forwarded read is freed at its source write's release point, and the source
+write stays allocated until ``buf_trk_fwd_done`` names it.
 
 A bank loads the control state of an entry only in a cycle with an event
 that names it. An entry that finishes with no response or copy pending is
@@ -617,9 +617,9 @@ registered. A denied request allocated in that cycle counts with the host of
 its op. In the cycle of the response a round robin among the hosts that have a
 candidate and room picks one, whose tag and poison come from flops. The
 local NDR and DRS leave the tracker with a load level of zero, and the
-response stage of the home sets the load level of every response. A host's round robin moves past its sent entry, so while its host has
-room a pending entry waits for at most one response from each other entry of
-that host.
+response stage of the home sets the load level of every response. A host's
+round robin moves past its sent entry, so while its host has room a pending
+entry waits for at most one response from each other entry of that host.
 
 A denied request holds a tracker entry until its poisoned response has been
 taken, so a denial never stalls the pipeline. Denied responses carry the
@@ -777,11 +777,11 @@ an op. No quota is checked at AR or AW, because ``lpc_media_dispatch`` ties
 the ``host_ready`` input of both queues high. Under a saturating host load
 each arbiter gives background one pick in 33.
 
-The architecture counted 32 cycles of waiting. That let background take every
-pick once picks came less often than once every 33 cycles, for example at a
-media port that accepts one op in 51 cycles or at a home whose tracker is full
-of zero writes, so the hosts there waited without a bound. The count is now
-kept in picks for that reason.
+The wait is counted in picks rather than cycles to keep the hosts' share. A
+count of 32 cycles would let background take every pick once picks come less
+often than once every 33 cycles, for example at a media port that accepts one
+op in 51 cycles or at a home whose tracker is full of zero writes, and the
+hosts there would wait without a bound.
 
 The count and the urgent flag are flops, so the grant path reads one flop
 for the rule. The grant of the cycle feeds only the enables of the count.
@@ -811,17 +811,16 @@ takes and raise steps), so the registered ``pool_room`` flag never promises a
 unit that is gone, and a free only reaches it late. A raise step and a draw on
 the pool never share a cycle, because no host or background op draws while a
 raise is pending. The arbiter's mask of a host is
-``!(below quota && (below r' || pool open))``, an AND-OR of registered flags,
-as the quota flag alone was before.
+``!(below quota && (below r' || pool open))``, an AND-OR of registered flags.
 
 ``lpc_home_quota`` feeds the tracker instance. The home builds the tracker
 with ``ReqEntries`` = E + ``BgEntries`` request entries (``BgEntries`` = 1 in
 the package), and the instance has the capacity E + 1 with a background
-reserve of 1, so the hosts can hold E entries as before and background one
-more. The reserve reset values, the reserve clamp of ``lpc_regs_qos`` and the
+reserve of 1, so the hosts can hold E entries and background one more. The reserve reset values, the reserve clamp of ``lpc_regs_qos`` and the
 load level all use E. ``lpc_home_level`` gets the extra entry as
 ``SPARE_ENTRIES`` and adds it to its registered free-entry limits, so a level
-is reached at the same count of entries in use as before. It adds a request
+is reached at the same count of entries in use as in a home without the
+background entry. It adds a request
 when the arbiter pops it and a background op when the arbiter takes it,
 records the owner of an entry that P2 allocates to a new host request or
 background op (replays and eviction entries own nothing), and subtracts freed
@@ -868,8 +867,8 @@ Snoop filter rules
 
 The snoop filter and BI engine follow the rules that the protocol models
 check, listed in full in the protocol models document (section Rules for the
-snoop-filter RTL). These rules change or add to the release and victim rules
-of the architecture:
+snoop-filter RTL). Three of them shape the release points and the choice of a
+victim:
 
 * A read that received dirty BI data writes that data to media and releases
   its successor, and frees its tracker entry and write-buffer slot, only after
@@ -1011,8 +1010,8 @@ again, so its DRS carries the data and poison of the dirty BIRSP and its
 successor is released after both. If that B response is an error, the line is
 not read again, because media would return the data that the BIRSP replaced.
 The entry is released at once and answered through ``pipe_rsp_drs`` with zero
-data and poison. Reads behind a write on a shared line are
-not forwarded. A BIRSP's dirty data is written at P2 into the write-buffer
+data and poison. Reads behind a write on a shared line are not forwarded. A
+BIRSP's dirty data is written at P2 into the write-buffer
 slot of its owner when the owner is a read or an eviction, and dropped when
 the owner is a full write or a zero write. Under a partial write it goes to
 the write-buffer slot of its BI slot (slot ``HOME_ENTRIES + s`` for request
@@ -1020,16 +1019,13 @@ slot s, so the write buffer has eight slots more than the tracker). The
 partial write first writes that full line to media, with WUSER poison if
 the BIRSP was poisoned, and then, after its B response, its own bytes with
 WUSER 0, so media ends with the partial write merged over the dirty data and
-a partial write with every mask bit set clears the line's poison. The BI slot stays taken until that first write is done.
+a partial write with every mask bit set clears the line's poison. The BI slot
+stays taken until that first write is done.
 
 The eviction entries are ``EvictEntries`` = 4 tracker entries per home above
 the request entries, so the tracker of a home has
-``home_entries(TRACKER_ENTRIES, NUM_MEDIA) + 4`` entries and the free count
-that the arbiter sees covers only the request entries. Eviction entry k owns
-BI slot 8 + k. When a victim is chosen at P3, the eviction entry is reserved
-and replayed with the victim line, and at its own P2 it links behind the
-victim line's tail exactly as a new op does, so every op on that line that is
-still in P0 to P2 links behind it.
+``home_entries(TRACKER_ENTRIES, NUM_MEDIA) + 4`` entries. Section Ways,
+victims and the bounded wait describes how an eviction takes one.
 
 Snoop filter unit
 ~~~~~~~~~~~~~~~~~
@@ -1135,18 +1131,15 @@ request ops in their BI phase, and slots 8 to 11 belong to the four eviction
 entries of the reserve, one each. A slot holds the line, the pending and the
 not yet sent targets, the owner entry with its kind and host, the dirty and
 poison flags of the answers, and for an eviction the line and entry it hands
-the way to. The BI id of a BIREQ is {home, slot}. The engine also keeps two
-wait queues of tracker entries in arrival order, one for request slots and
-one for eviction entries. When the resource of a queue is free, the head is
-woken and that resource is held for it until it takes its next turn at P3.
-While a queue is not empty, a newcomer that needs its resource joins it.
+the way to. The BI id of a BIREQ is {home, slot}. The engine also keeps the
+two wait queues of section BI slots and wait queues.
 
 Only request entries wait, and an entry waits in at most one queue at a time.
 Each queue is therefore ``WAIT_ENTRIES`` deep, the request entries of the
 home (the host entries and the background entry). Eviction entries never
 queue, because each owns its slot and needs no way. A home of the default
-build has two queues of 65 x 7 bits in flops. The one-port home of 2,048 entries
-(the ``home2048`` test build) has two queues of 2,049 x 12 bits, and each
+build has two queues of 65 x 7 bits in flops. The one-port home of 2,048
+entries (the ``home2048`` test build) has two queues of 2,049 x 12 bits, and each
 tiles onto 17 ``fakeregfile_128x64`` macros. The bound checker asserts that a
 push never finds its queue full, that only request entries are pushed and
 that no entry is pushed while it already waits.
@@ -1183,9 +1176,9 @@ Port                                Dir    Type              Meaning
 ``bi_pipe_rsp_data_p2``             out    logic             keep its dirty data, because P3 will take
                                                              the BIRSP and the owner is a read, an
                                                              eviction or a partial write
-``bi_pipe_rsp_wbuf_p2``             out    tracker index     write-buffer slot for that data: the owner
+``bi_pipe_rsp_wbuf_p2``             out    tracker index     write-buffer slot for that data (the owner
                                                              entry, or ``BUF_BASE`` + slot under a
-                                                             partial write
+                                                             partial write)
 ``pipe_bi_slot_p3``                 in     slot index        slot whose eviction record is looked up
 ``bi_pipe_hand_line_p3``            out    ``LINE_W`` bits   line the eviction hands its way to
 ``bi_pipe_hand_entry_p3``           out    ``ENTRY_W`` bits  the parked entry it wakes

@@ -11,8 +11,8 @@ the figures that these targets measured in its measured results, layout and
 gate-level tables, and section Area by unit gives the area of the full
 build.
 
-The reduced build of the requirements has 2 host ports, 2 media ports, 128
-tracker entries and a 4K-entry snoop filter. Its sizes are the ``build`` line
+The reduced build has 2 host ports, 2 media ports, 128 tracker entries and a
+4K-entry snoop filter. Its sizes are the ``build`` line
 of syn/pnr_units.
 
 Synthesis
@@ -82,8 +82,8 @@ stopped, so on the full build you should expect the summary only.
 The full build has not been synthesized again since the APB change, the
 forward copy, the split of the tracker and the dispatch, and the read-buffer
 reservation. The reduced build, synthesized after those changes, meets the
-clock before placement, but its
-APB port and its units are smaller than those of the default build. The
+clock before placement, but its APB port and its units are smaller than those
+of the default build. The
 netlist has not been checked for equivalence against the RTL.
 
 Yosys's mapping buffers by fanout, and after it no net other than the reset
@@ -105,8 +105,8 @@ the full default build, without the kept units below it, and the share covers
 all its instances. The run predates the tracker and dispatch splits, so the
 rows of ``lpc_tracker`` and ``lpc_media_dispatch`` hold the logic of their
 sub-units, and there is no row for ``lpc_home_rbuf_quota``. It also predates
-the read word held in the RAM wrappers, which adds about 1,100 flops to each
-data buffer (section RAM wrappers).
+the read hold of the RAM wrappers, which the data buffers and the snoop filter
+leave out (section RAM wrappers).
 
 .. list-table::
    :header-rows: 1
@@ -323,7 +323,7 @@ data buffer (section RAM wrappers).
      - 25,450
      - 5.0%
    * - Total, every instance
-     - 
+     -
      - 3,040,935
      - 407,711
      - 449
@@ -337,20 +337,24 @@ The APB port captures each transfer in its setup cycle and completes it with
 one wait state. The register bus, the read multiplexer of the decoder window
 (768 words in the default build) and every register write therefore run from
 flop to flop, and ``apb_prdata`` and ``apb_pslverr`` come from flops. The
-configuration units synthesized alone meet 360 MHz
-(``make synth SYNTH_TOP=lpc_config``, ports at 30% of the cycle). The full
-build with the APB port budgets of syn/constraints.sdc has not been timed
-since this change.
+configuration units synthesized alone met 360 MHz
+(``make synth SYNTH_TOP=lpc_config``, ports at 30% of the cycle) on RTL from
+before the changes of commit 359682c, so that figure is stale. The full build
+with the APB port budgets of syn/constraints.sdc has not been timed with the
+registered APB port.
 
 RAM wrappers
 ~~~~~~~~~~~~
 
-Every RAM wrapper holds its read word in a register behind one multiplexer
-after the macro output, also where the consumer uses the word only in the
-cycle after its read (the data buffers and the snoop filter). The RAM units
-synthesized alone at the reduced sizes
+A RAM wrapper with ``READ_HOLD`` at 1 holds its read word in a register
+behind one multiplexer after the macro output. The data buffers and the snoop
+filter use the word only in the cycle after its read and set ``READ_HOLD`` to
+0 (microarchitecture document, section RAM macros). The table gives the cost
+of the hold as the RAM units synthesized alone at the reduced sizes
 (``make synth SYNTH_BUILD=reduced SYNTH_TOP=name``, ports at 30% of the cycle)
-show the cost.
+showed it on the RTL of commit 494965b, in which every wrapper held its word.
+The README gives the figures of the data buffers and the snoop filter without
+the hold on later RTL.
 
 .. list-table::
    :header-rows: 1
@@ -373,9 +377,9 @@ show the cost.
      - 1,613 (1,552)
      -
 
-No unit's worst path is longer, but each data buffer has about 1,100 more
-flops. A wrapper without the hold for those consumers would need its own port
-contract and unit test.
+No unit's worst path was longer with the hold, but each data buffer had about
+1,100 more flops, which is why the data buffers and the snoop filter leave it
+out.
 
 Tracker port-to-port paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -391,13 +395,13 @@ Home pipeline and tracker), because the path from the port
 ``pipe_trk_replay_entry_p2`` through a bank's free check to the port
 ``trk_fw_freed`` failed while the check drove the port directly. The quota
 takes the registered vector without an input register of its own, so a free
-reaches the quota use in the same cycle as it did before. Runs of
-``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`` on that earlier
-logic gave −47.5 to −113.1 ps on the one path, so the slack of a path can
-move by tens of picoseconds from one run to the next.
+reaches the quota use in the same cycle as with the unregistered vector. Runs
+of ``make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker`` with the
+unregistered vector gave −47.5 to −113.1 ps on the one path, so the slack of
+a path can move by tens of picoseconds from one run to the next.
 
-Three more kinds of path from an input port to an output port ran through a
-mux or a pick over every entry. Each now starts or ends at a flop
+Three more kinds of path from an input port to an output port would run
+through a mux or a pick over every entry, so each starts or ends at a flop
 (microarchitecture document, section Home pipeline and tracker):
 
 * The replay flags of P2 are registered at P1 from the next-cycle state of
@@ -408,9 +412,10 @@ mux or a pick over every entry. Each now starts or ends at a flop
 * The free-entry pick finds the two lowest free entries from the state, and
   ``pipe_trk_alloc_entry_p2`` only chooses between them.
 
-The table gives the runs with all three. A unit synthesized alone has no
-reset synchronizer and ``rst_n`` is a false path, so the worst path excludes
-nothing. These runs keep no sub-unit as a module.
+The table gives the runs with all three. They were made on RTL from before
+the changes of commit 359682c, so their figures are stale. A unit synthesized
+alone has no reset synchronizer and ``rst_n`` is a false path, so the worst
+path excludes nothing. These runs keep no sub-unit as a module.
 
 .. list-table::
    :header-rows: 1
@@ -438,16 +443,17 @@ nothing. These runs keep no sub-unit as a module.
      - 8,691
 
 The registered candidates, their round-robin masks and the replay flags add
-about 190 flops and 9,900 cells to ``lpc_tracker``.
-A bank alone now has paths from its input ports to its next-state outputs,
+about 190 flops and 9,900 cells to ``lpc_tracker``. A bank alone has paths
+from its input ports to its next-state outputs,
 which end at flops inside ``lpc_tracker``. Laid out alone, those outputs must
 meet the budget of an ordinary output port, and in synthesis they do so with
 the slack in the table.
 
 ``lpc_home_quota`` alone (``make synth SYNTH_BUILD=reduced
-SYNTH_TOP=lpc_home_quota``) has +1,301.3 ps, with +1,411.6 ps from
-``trk_quota_freed`` to its first count register. The whole reduced and default
-builds have not been synthesized with these changes.
+SYNTH_TOP=lpc_home_quota``) had +1,301.3 ps on the RTL of commit d554c45,
+with +1,411.6 ps from ``trk_quota_freed`` to its first count register. The full
+default build has not been synthesized since these changes (section Full
+default build).
 
 Layout
 ------
@@ -512,9 +518,9 @@ only the parent's own cells count against the limit.
    * - ``lpc_tracker``
      - its hazard compare (``lpc_tracker_cam``), its response pick
        (``lpc_tracker_rsp``), its free count (``lpc_tracker_count``), its
-       completion events (``lpc_tracker_events``) and four banks of 17
-       entries (``lpc_tracker_bank``), which hold the entry state, the
-       payload and the next-state logic
+       completion events (``lpc_tracker_events``) and four banks
+       (``lpc_tracker_bank``, three of 18 entries and one of 15), which hold
+       the entry state, the payload and the next-state logic
      - 15,008, measured before ``lpc_tracker_events`` was split out
    * - ``lpc_media_dispatch``
      - its two ``lpc_media_queues``, its side table (``lpc_media_side``), its
@@ -535,8 +541,7 @@ Port budgets and floorplan
 Every port of a unit keeps the budget that syn/constraints.sdc gives a unit
 synthesized alone. The maximum delay outside the unit is 833 ps of the
 2,778 ps cycle, and the minimum delay is 20 ps at an input and −10 ps at an
-output.
-The media and APB groups have budgets of their own.
+output. The media and APB groups have budgets of their own.
 
 The port delays are taken from the clock pin of one register of the unit, so
 that after CTS the neighbour that launches or captures at a port has the
@@ -594,9 +599,9 @@ home, and the house-style changes of the home and the scrub reads without a
 read-buffer slot touched the others), and must be laid out again.
 syn/pnr_units is checked against an elaboration of the reduced build by
 scripts/pnr_units_check.py, which ``make lint`` and ``make pnr`` run, so a
-unit line cannot keep old sizes. The last of the four
-tracker banks of a home holds 15 entries against 18 in the others, and its
-variant line names that version, which is not laid out on its own.
+unit line cannot keep old sizes. The last of the four tracker banks of a home
+holds 15 entries against 18 in the others, and its variant line names that
+version, which is not laid out on its own.
 
 Gate-level runs
 ---------------
@@ -772,9 +777,8 @@ way. dv/gls/tb_gls_tracker_reset.sv does this for ``lpc_tracker``, outside
 ``make gls``. It releases reset through two flop cells, as ``lpc_reset_sync``
 does, so the tracker leaves reset at a clock edge as it does in the block, and
 it checks the valid outputs, the busy and freed flags and the free count for
-200 cycles. With ``+x_data`` every payload and entry input is
-held at X, and so is ``pipe_trk_pred_valid_p2``, which the allocation valid
-qualifies. The other valid inputs stay low. ``+vcd`` writes the waveform.
+200 cycles. With ``+x_data`` every payload and entry input is held at X, and
+so is ``pipe_trk_pred_valid_p2``, which the allocation valid qualifies. The other valid inputs stay low. ``+vcd`` writes the waveform.
 For the tracker of the test netlist you run::
 
    make synth SYNTH_TOP=lpc_tracker BUILD=build/trk \
@@ -885,8 +889,8 @@ The whole-netlist test and the mixed runs of ``lpc_home`` and
 other 28 mixed runs at cycle 17,981. All of them pass against the reference
 model. The netlist of ``lpc_media_dispatch`` is part of the three that end
 earlier, as in earlier runs, and the cause has not been traced. The testbench
-of this commit draws a different random stream from earlier ones, which moves
-every end cycle.
+of commit 31547ec draws a different random stream from earlier ones, which
+moves every end cycle.
 
 X pessimism in the reset check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -922,7 +926,7 @@ the project's flop models changed to start every flop without reset at a random
 value, the tracker of that netlist left reset with every entry free and a free
 count of 65 in three seeds, as the RTL does.
 
-The RTL now resets the host, opcode, meta, background kind, background and
+The RTL resets the host, opcode, meta, background kind, background and
 forwarding-source fields of ``lpc_tracker_bank``, the slot of the dirty data
 of each entry, and the entries that own the BI slots in
 ``lpc_tracker_events``, each to its idle value, so no AND term of the entry
@@ -930,7 +934,8 @@ state sees an unknown field. The tag and line fields keep no reset. The tag
 is only data, and every use of the line is qualified by a flag of its entry
 that is reset (the tail bit in the hazard compare and the busy flag in a
 release snapshot), so an X there is still possible in three-valued simulation
-of some netlists. No netlist of this RTL has been through the reset check yet.
+of some netlists. Both netlists of commit 359682c, whose RTL has these
+resets, pass the reset check (section Results).
 
 No unit synthesized alone showed the X. Their reset runs check every valid,
 ready and pop output after the same reset release as the tracker run, with
@@ -980,8 +985,8 @@ Whether a netlist shows the X depends on the gates that abc builds, so the
 units synthesized alone and both netlists of commit d6ce02c pass while the
 test netlist of commit 2bf3c7a fails. The ``lpc_tracker`` module of the d6ce02c
 test netlist passes dv/gls/tb_gls_tracker_reset.sv with inputs at 0 and with
-``+x_data``. Because
-the host fields still have no reset, a later netlist can show the X again.
+``+x_data``. Because the tag and line fields still have no reset, a later
+netlist can show the X again.
 When the reset check fails, find the first control flop that goes to X and
 check whether its cone depends on the unknown flops in two-valued logic. The
 reset check itself always starts from X, so that a control flop that really

@@ -208,38 +208,13 @@ the cycle that the Reset section gives, not against a read of
 Configurations
 --------------
 
-The top-level builds are listed in ``dv/tests/configs``. Every build except
-``stock`` uses EXTENT_SHIFT 14 and MEDIA_EXTENTS 16 (32 in h8m3), so that the
-zeroing after reset takes a few thousand cycles.
-
-=========== =================================================================
-Build       Parameters
-=========== =================================================================
-default     4 hosts, 8 media ports, every feature parameter at its default
-minimal     FEATURE_SF, FEATURE_DC, FEATURE_SCRUB and FEATURE_QOS_REG at 0
-h8m3        8 hosts, 3 media ports, a 4K-entry snoop filter, 64 sets per
-            home, so 17 lines 64 lines apart fill a set, and 32 extents per
-            port to hold the lines that the eviction tests use
-h2m16       2 hosts, 16 media ports
-range_min   1 host, 1 media port, 64 tracker entries, a 4K snoop filter and
-            1 decoder, the low end of every range
-range_max   8 hosts, 16 media ports, 2,048 tracker entries, a 128K snoop
-            filter and 8 decoders, the high end of every range
-home2048    4 hosts on 1 media port, so one home holds 2,048 tracker entries
-stock       every parameter at its default, with 256 MB extents
-sf128k      a 128K-entry snoop filter
-=========== =================================================================
-
-``make test`` runs the default, minimal, h8m3, h2m16 and range_min builds.
-The range_max, home2048, stock and sf128k builds are listed in
-``dv/tests/release_builds`` and run with ``make test-release`` before a
-release. A size that cannot work is refused at elaboration. ``make lint``
-elaborates one build for each rule, listed in ``lint/rejected_builds``, and
-expects both Verilator and slang to stop with the message of that rule.
-
-In the default build a port holds 4,096 lines against 512 sets of 16 ways,
-so no snoop-filter eviction can happen there, and the eviction tests run on
-h8m3.
+The top-level builds are listed in ``dv/tests/configs``, and the verification
+document (section Top-level builds) gives the parameters of each, the target
+that runs it and the tests it runs. In ``h8m3`` a home has 64 snoop-filter
+sets, so 17 lines 64 lines apart fill a set, and its 32 extents per port hold
+the lines that the eviction tests use. In the default build a port holds
+4,096 lines against 512 sets of 16 ways, so no snoop-filter eviction can
+happen there, and the eviction tests run on ``h8m3``.
 
 Top-level tests of the data path
 --------------------------------
@@ -687,10 +662,10 @@ stands behind the limit.
 ``media_bg_bound`` checks each host read r at the slowed media port against
 the background rule of the interface specification (Quality of service,
 Weighted arbitration), under which two background grants are at least 32
-grants to other sources apart while a host op waits. Let S(r) be the scrub reads (ARs that
-are not host reads), Z(r) the zero writes (AWs to the released extent) and
-A(r) the host reads that the port takes after r's REQ and before r's AR, and E
-the tracker entries of a home (64). Then
+grants to other sources apart while a host op waits. Let S(r) be the scrub
+reads (ARs that are not host reads), Z(r) the zero writes (AWs to the
+released extent) and A(r) the host reads that the port takes after r's REQ
+and before r's AR, and E the tracker entries of a home (64). Then
 
 .. code-block:: text
 
@@ -951,8 +926,8 @@ at a small size, constrains its inputs to what the interface specification and
 the neighbouring units guarantee, and states each property as an immediate
 assertion. A proof with the ``abc pdr`` engine holds in every reachable state.
 A bounded proof (``abc bmc3``) holds for every input sequence up to its depth,
-counted in cycles from reset, and says nothing beyond it. A proof that fails,
-runs out of time or ends undecided fails the target.
+counted in cycles from reset, and says nothing beyond it. The verification
+document (section Formal proofs) describes how the target runs and fails.
 
 .. list-table::
    :header-rows: 1
@@ -1032,12 +1007,14 @@ no background op touches, and the order proof watches one line that at most
 two allowed requests name, so every media access to them belongs to the
 watched requests. Both requests of the order proof pass the firewall, and two
 writes on its line are partial writes with different masks, so that their W
-beats can be told apart. The media-queue proof picks nodes from a range per class, so
-that the pick's class can be read from its node. The host-port proof uses 4
-tags, because its 4,096-entry tag table otherwise stalls the solver.
+beats can be told apart. The media-queue proof picks nodes from a range per
+class, so that the pick's class can be read from its node. The host-port
+proof uses 4 tags, because its 4,096-entry tag table otherwise stalls the
+solver.
 
-To show that the bounded home proofs reach the faults they target, two faults
-were planted by hand in a copy of the RTL, and both were found. A firewall
+To show that the bounded home proofs reach the faults they target, two
+deliberate test bugs were planted by hand in a copy of the RTL, never in the
+product, and both were found. A firewall
 that checks every request against the mask bit of host 0 fails
 ``home_firewall`` at step 6, and a hazard compare that never hits fails
 ``home_order`` at step 9.
@@ -1057,8 +1034,9 @@ line). The AW part of the media check runs only without the snoop filter,
 because an eviction writes a line that no request names. The checkers judge
 every request, extent and line, where the proofs watch one at a time, and
 they bound waits in grants, because the cycle bounds of the proofs hold only
-with a pick or a slot in every cycle. The order of two requests on one line is checked only
-by the proof, and in simulation by the reference model's serial order.
+with a pick or a slot in every cycle. The order of two requests on one line
+is checked only by the proof, and in simulation by the reference model's
+serial order.
 
 Cover points
 ------------
@@ -1104,8 +1082,8 @@ build and of a 4K snoop-filter build, whose tests run on ``h8m3``. Where the
 point lies in a build or a test that was not run with the cover modules, the
 column names the tests meant to reach it.
 
-Corner cases of the requirements
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Corner cases
+~~~~~~~~~~~~
 
 ================================================ ============================================ ==============================
 Cover point                                      Condition                                    Reached by
@@ -1359,8 +1337,7 @@ Cover point                                      Condition                      
 ``lpc_host_port_cov.port_local_drs_full``        Local DRS queue of decode misses full        miss_hold
 ``lpc_host_port_cov.port_birsp_full``            BIRSP ingress FIFO full                      sf_evict_all_busy (h8m3),
                                                                                               sf_random (h8m3)
-``lpc_host_port_cov.port_ndr_credit_wait``       An NDR waits for a host credit               axi_backpressure, random,
-                                                                                              random
+``lpc_host_port_cov.port_ndr_credit_wait``       An NDR waits for a host credit               axi_backpressure, random
 ``lpc_host_port_cov.port_drs_credit_wait``       A DRS waits for a host credit                axi_backpressure,
                                                                                               qos_drs_hold, random
 ``lpc_host_port_cov.port_bireq_credit_wait``     A BIREQ waits for a host credit              sf_random

@@ -221,8 +221,8 @@ parameter of the default test build is the default.
      - ``make test-release``
      - a short shared random run
 
-CI builds the five configurations that the requirements name, which are the
-default and minimal builds and the three corner configurations. The smallest
+CI builds five configurations, the default and minimal builds and the three
+corner configurations ``h8m3``, ``h2m16`` and ``range_min``. The smallest
 snoop filter rides on ``h8m3``, which is compiled anyway. The other four range
 builds take about 110 CPU minutes to compile between them (``home2048`` alone
 48), which does not fit the CI budget of 150 CPU minutes for all six targets.
@@ -238,16 +238,16 @@ decode misses and their error records, and the first zero writes on every
 media port (one extent per home, each line once, zero data with every strobe
 and no poison).
 
-A size that cannot work is refused at elaboration, and lint/rejected_builds
-lists one build for each rule.
+A size that cannot work is refused at elaboration (section Lint and
+elaboration).
 
 Release builds
 --------------
 
 ``make test-release`` runs the tests of the builds listed in
 dv/tests/release_builds with the same script and options as ``make test``.
-Its last full run was made on the RTL of an earlier commit, one build at a
-time on an 8-core machine, and passed 5 tests of 5 in 3,448 s of wall clock.
+Its last full run was made on the RTL of commit fee79c7, one build at a time
+on an 8-core machine, and passed 5 tests of 5 in 3,448 s of wall clock.
 Its builds took 7,954 CPU seconds to compile (``range_max`` 2,154,
 ``home2048`` 3,514, ``stock`` 1,159 and ``sf128k`` 1,127) and 422 to run.
 ``home2048`` was run again on a later commit, and that result is in the
@@ -272,10 +272,9 @@ uncovered areas. It fails below 90% for either lines or branches, when a CI
 test left no data (a known failure may), or when an exclusion matches
 nothing.
 
-It then runs scripts/cover_points.py on the merged file, which prints every
-cover point of dv/coverage/cover_points.list with its count and fails on a
-point that is missing or at zero. ``make coverage`` fails if that script fails
-or is missing.
+It then runs scripts/cover_points.py on the merged file (test plan, section
+Cover points), and ``make coverage`` fails if that script fails or is
+missing.
 
 The cover points include the six tag-reuse points, ``decode_race_inside`` and
 ``home_tracker_full`` (a host request held with its share of the request
@@ -312,21 +311,13 @@ its time, then the wall and CPU time of the whole run. A proof that fails,
 times out (``FORMAL_TIMEOUT``, 1,200 s) or ends undecided fails the target,
 and so does a missing ``sby`` or ``yosys``.
 
-Every proof instantiates one unit at a small size by its ports: the
-round-robin arbiter, the weighted media arbiter, the home source arbiter with
-its age rule, the tag accounting and response arbitration of a host port, the
-firewall and line order of a home slice, and the read order of a media port.
-Each property is also a concurrent assertion in the bound checker of its unit.
-
-Nine proofs are unbounded (abc pdr), among them both starvation proofs with
-free slots and picks and the media read order table. Three proofs are
-bounded. The host-port proof and the two home proofs reach 10 cycles from
-reset. That depth holds a request's path through the home, its record and its
-response, but not a long wait behind other ops on the same line. The
-home proofs leave the snoop filter out (``FEATURE_SF=0``), and the host-port
-proof uses 4 of the 4,096 tags. The weighted-arbiter proof uses every weight
-up to 15 for 2 hosts and weights up to 3 for 3 hosts. Larger sizes and depths
-ran past the time budget of ``make formal``.
+The test plan (section Formal proofs) gives each proof with its unit, size
+and properties. Nine proofs are unbounded (abc pdr), among them both
+starvation proofs with free slots and picks and the media read order table.
+Three proofs are bounded. The host-port proof and the two home proofs reach
+10 cycles from reset. That depth holds a request's path through the home, its
+record and its response, but not a long wait behind other ops on the same
+line. Larger sizes and depths ran past the time budget of ``make formal``.
 
 The read order table of a media port has one node for every read-buffer slot
 and one for every tracker entry of the home, because a scrub read keeps its
@@ -437,16 +428,12 @@ Protocol models
 ---------------
 
 ``make model`` checks the Murphi models of the back-invalidate protocol and of
-the home pipeline with rumur (protocol models document), each within a limit
-of 300 s. It then runs each plan rule that the models must still refute and
-expects the model to find its error. The figures in the README come from runs
-at a machine load of about 10. At a load of about 30 a run went past the
-limit.
-
-The earlier victim rule needs about 530 s to show its unbounded wait, so it
-is left out of ``make model``. Run it alone with::
-
-   make model-faults MODEL_FAULTS=bi_victim_idle MODEL_LIMIT=900
+the home pipeline with rumur, each within a limit of 300 s, and the rules that
+the models must still refute (protocol models document, section Running the
+models). The figures in the README come from runs at a machine load of about
+10. At a load of about 30 a run went past the limit. The earlier victim rule
+needs about 530 s, so it is left out of ``make model`` and you run it by hand
+as that section shows.
 
 Limits of the checks
 --------------------
@@ -493,11 +480,10 @@ which one the device used from the W channel for a write and from the
 response otherwise, and checks everything that follows against that decode.
 Until then the request bounds no read of its host on either line, a BIREQ
 does not mark it as a fill that met a BI, and its host's copies of both lines
-count as given up from its send. A read
-whose two decodes allow the same data, for example two lines that hold equal
-values, is accepted with the first of them. ``decode_race`` runs this on one
-host of the default build with private extents only, so no shared line races
-a decoder command in any test.
+count as given up from its send. A read whose two decodes allow the same
+data, for example two lines that hold equal values, is accepted with the first
+of them. ``decode_race`` runs this on one host of the default build with
+private extents only, so no shared line races a decoder command in any test.
 
 A REQ that takes the tag of a response in the cycle of that response is
 opened at the response, ahead of the BIREQs of the cycle, as a REQ with a
@@ -539,10 +525,10 @@ would, run it on a clean clone with no layout running on the same cores::
 
    taskset -c 0,1 .ci/run
 
-``nproc`` then reports 2, so ``make ci`` runs a pool of two jobs. Both cores stay busy
-until the pool ends on its short mutant jobs, so the wall clock of such a run
-is about half of its CPU time, and only less CPU can shorten it. The totals of
-the last runs are in the README.
+``nproc`` then reports 2, so ``make ci`` runs a pool of two jobs. Both cores
+stay busy until the pool ends on its short mutant jobs, so the wall clock of
+such a run is about half of its CPU time, and only less CPU can shorten it.
+The totals of the last runs are in the README.
 
 The last two-core run, on a clean clone of commit 259a387, gave the figures
 below for each target, 4,829 s of wall clock and 182 CPU minutes in all

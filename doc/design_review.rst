@@ -5,8 +5,8 @@ The plan of Lena-PMC was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only the
 faults they could show. A second review later read the plan and the
 requirements again. The tables keep each failing case, its severity, the fix
-and the test or run that covers it. A row whose last column says "none yet" has
-no test that shows the case on the design.
+and the test or run that exercises it. A row whose last column says "none
+yet" has no test that shows the case on the design.
 
 First review
 ------------
@@ -19,7 +19,7 @@ First review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - 1
      - Host g holds X dirty and sends a writeback. A write to X by h sends a BI
        to g, g answers dirty with the writeback's data, and the writeback
@@ -84,7 +84,7 @@ First review
        Sanitize ops take the snoop-filter path.
      - Configuration testbench checks that ``CFG_RELEASE`` keeps the shared
        bit until ``CFG_FREE`` (``dv/unit/config``). Top-level tests
-       ``sf_sanitize_dirty`` and ``sf_release_in_flight`` cover the
+       ``sf_sanitize_dirty`` and ``sf_release_in_flight`` run the
        snoop-filter path of the zero writes.
    * - 7
      - A crossing writeback reaches the home after its host's dirty BI
@@ -130,10 +130,10 @@ First review
      - The snoop-filter RAM is 1R1W, and only an op whose set an older op is
        about to write stalls.
      - Home testbench, configuration ``sf`` (``dv/unit/home``), in which a
-       shared read adds 1 cycle to a private read and shared reads with meta NC on
-       consecutive lines pass one home at 0.998 ops per cycle. The top-level
-       test ``latency`` measures 9 cycles from REQ to AR for a conflict-free
-       shared read against 8 for a private one.
+       shared read adds 1 cycle to a private read and shared reads with meta
+       NC on consecutive lines pass one home at 0.998 ops per cycle. The
+       top-level test ``latency`` measures 9 cycles from REQ to AR for a
+       conflict-free shared read against 8 for a private one.
    * - 12
      - Four hosts offering 1.2 ops per cycle to one home kept the host source
        eligible every cycle, so background ops never ran.
@@ -182,7 +182,7 @@ Second review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - 1
      - A reset while the DRAM keeps its contents made every extent FREE again,
        so ADD_EXTENT could give an extent with an earlier owner's data to a new
@@ -243,7 +243,7 @@ snoop-filter tests.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - M1
      - The eviction entry is allocated at P3, so host ops on the victim line
        that already passed their hazard compare miss it, start unlinked at P2
@@ -293,7 +293,7 @@ reviewed in the same way as the plan by a reviewer who had no part in it.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - V1
      - With one eviction entry, the woken head of the way queue found an
        invalid way and used no entry. The next op in the queue waited for a
@@ -400,7 +400,7 @@ rows F1 and F3.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - F1
      - Minimal build, so lines of a shared extent are forwarding sources.
        Host 0 returns no DRS credit and holds its 48 slots at home 0, so
@@ -414,10 +414,9 @@ rows F1 and F3.
        48 lines, host 1 is at its tracker quota and its reads of its own
        region at home 0 stop until host 0 returns its credits. The earlier
        rule forwarded R1 and released it at W1's B response, so W2 waited
-       for nothing of host 0's.
-       The interface specification (section Read-buffer quota) says such a
-       host never stops another host's reads, while the sentence added to
-       section Tracker quota accepts the wait. The full build has the same
+       for nothing of host 0's. The interface specification of the change
+       said in one section that such a host never stops another host's
+       reads and accepted the wait in another. The full build has the same
        wait on shared lines, and a read that took dirty data from a BIRSP
        waits the same way for its media read.
      - Isolation breach
@@ -428,16 +427,18 @@ rows F1 and F3.
        FIFO instead. A read that leaves without a slot gives its
        reservation back when its poisoned DRS is formed. A forward uses the
        reservation of its read, so ``buf_trk_fwd_room`` now only checks
-       free slots and forward-queue places. The sentence of section Tracker
-       quota that accepted the wait is withdrawn. A taken read can still
+       free slots and forward-queue places. The sentence that accepted the
+       wait is withdrawn from the interface specification. A taken read can
+       still
        wait for a free slot while other hosts hold every slot, which the
        interface specification states.
      - Home unit test ``DRS hold`` in every ``tb_home`` build, where with a
        read-buffer quota of 4 for host 0 and a tracker quota of 8 for host 1,
        host 1's writes and a read of another line must finish within 3,000
-       cycles while host 0 holds its DRS credits, and the checker ``lpc_rbuf_reserve_chk``
-       (every slot in use and every host read queued for AR is covered by a
-       unit, and every unit is back in an idle home). Top-level test
+       cycles while host 0 holds its DRS credits, and the checker
+       ``lpc_rbuf_reserve_chk`` (every slot in use and every host read
+       queued for AR is covered by a unit, and every unit is back in an idle
+       home). Top-level test
        ``qos_drs_forward``.
    * - F2
      - R data arrives in every cycle while a copy reaches the holding
@@ -483,8 +484,8 @@ read-buffer slots of a home (interface specification, section Tracker and
 read-buffer shares) changed the architecture. Before their RTL was written,
 the rule, with the requirements and the interface specification, was given
 to a reviewer who had no part in it and who looked for a case where it
-deadlocks, loses throughput at the figures of the requirements or lets one
-host stop another. The reviewer worked the cases by hand and ran nothing. The
+deadlocks, loses throughput at the specification's figures or lets one host
+stop another. The reviewer worked the cases by hand and ran nothing. The
 rule was then changed as the table says. The earlier design, in which a read
 found its slot only at AR and the quotas alone shared a home, is the case
 that the review started from. In it, two hosts that hold back their DRS
@@ -495,8 +496,8 @@ The reset quotas were then lowered from three quarters to half of each
 resource. With quotas of 48 a host that held back its DRS credits kept 40
 slots of the home it shared with host 1, the reserves of the two idle hosts
 stayed free, and host 1 was left its own reserve of 8 slots. The top-level
-test ``sf_drs_withhold`` then measured host 1 at 0.61 of its read rate alone
-and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
+test ``sf_drs_withhold`` (``make test``) then measured host 1 at 0.61 of its
+read rate alone and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
 16 slots, as it did before the reserves.
 
 .. list-table::
@@ -507,7 +508,7 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - R1
      - Eight hosts and 8 entries per home, so every reserve is 1 and the pool
        is empty, and zero writes are queued at home 0. Hosts 1 to 7 hold
@@ -529,8 +530,8 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        read takes no read-buffer slot. Its R beat is dropped before the read
        buffer and frees its entry, so it never takes the slot of a host read
        and never waits for the read-buffer pool, while the hosts can still
-       hold every slot of a home for the reads in flight of the
-       requirements. Zeroing and scrub therefore no longer wait for the
+       hold every slot of a home for the 64 reads in flight of the
+       specification. Zeroing and scrub therefore no longer wait for the
        hosts' credits.
      - Checker ``lpc_rbuf_reserve_chk`` (every slot in use and every host read
        queued for AR covered by a unit, every tracker entry of a host
@@ -550,10 +551,10 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        65 of 64 slots and a read that host 0 takes inside its reserve waits
        at AR for a slot that only the raised hosts can free.
      - Isolation breach, if each raise were built on its own
-     - The rule now states, as the RTL does: one raise step per home, per
-       resource and per cycle, the lowest host first, each taking a pool
-       unit, and no host or background op draws on that pool while a raise
-       is pending. The freeze is per resource.
+     - The rule now allows one raise step per home, per resource and per
+       cycle, as the RTL does. The lowest host steps first, each step takes
+       a pool unit, and no host or background op draws on that pool while a
+       raise is pending. The freeze is per resource.
      - ``lpc_home_reserve_chk`` (no raise step shares a cycle with a pool
        draw, a step is one unit and never passes the register, and the sum
        never passes the capacity). Tracker reserve test of the QoS unit
@@ -594,8 +595,8 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        response, and says that a request never waits for the response
        credits of the one before it.
      - Home unit test ``DRS hold`` (host 1's writes behind the reads of
-       host 0, which holds its DRS credits). For a scrub read behind a write of
-       a holding host, none yet.
+       host 0, which holds its DRS credits). For a scrub read behind a write
+       of a holding host, none yet.
    * - R6
      - A read answered with dirty BIRSP data was said to return that data in
        one section and to read the line again from media in another, which
@@ -603,7 +604,7 @@ and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
        reports an error on the second read.
      - Ambiguity
      - The interface specification (section Back-invalidate) states the
-       path of the RTL: the data is written, the line is read again, and
+       path of the RTL. The data is written, the line is read again, and
        the DRS carries what media returns.
      - Home unit test ``dirty write error`` for a refused write. For an error
        of media on the second read, none yet.

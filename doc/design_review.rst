@@ -497,8 +497,8 @@ resource. With quotas of 48 a host that held back its DRS credits kept 40
 slots of the home it shared with host 1, the reserves of the two idle hosts
 stayed free, and host 1 was left its own reserve of 8 slots. The top-level
 test ``sf_drs_withhold`` (``make test``) then measured host 1 at 0.61 of its
-read rate alone and 0.54 of its write rate alone, against 0.67. With quotas of 32 host 1 keeps
-16 slots, as it did before the reserves.
+read rate alone and 0.54 of its write rate alone, against 0.67. With quotas
+of 32 host 1 keeps 16 slots, as it did before the reserves.
 
 .. list-table::
    :header-rows: 1

@@ -8,17 +8,16 @@ messages in any order, and it checks ownership, data, order and deadlock. The
 pipeline model (``formal/murphi/lpc_home_pipe.m``) has the same protocol run
 through the home pipeline P0 to P4 cycle by cycle, with the snoop-filter set,
 the tracker chains and their release points, and only the stalls and bypasses
-that the architecture states. Both are checked exhaustively with rumur at 3
-hosts and 2 lines, which is the smallest size at which two requests collide on
-a line while a third host holds it and a second line forces snoop-filter
-evictions.
+of the design. Both are checked exhaustively with rumur at 3 hosts and 2
+lines, which is the smallest size at which two requests collide on a line
+while a third host holds it and a second line forces snoop-filter evictions.
 
 Running the models
 ------------------
 
-``make model`` runs both models, and then every plan rule that a model
-refutes. It needs the ``rumur`` package and a C compiler. The verifiers
-are generated with ``--threads 2`` and compiled with
+``make model`` runs both models, and then every plan rule, which is a rule of
+the first design that a model refutes. It needs the ``rumur`` package and a C
+compiler. The verifiers are generated with ``--threads 2`` and compiled with
 ``cc -O2 -mcx16 -lpthread`` in ``build/model/``, and each run is limited to
 300 seconds. The target is not part of CI.
 
@@ -259,8 +258,7 @@ it.
 Decisions
 ---------
 
-The architecture leaves these points open. The models take the choices
-below, and the RTL must make the same ones.
+The models decide the points below, and the RTL makes the same choices.
 
 * A forwarded read releases its successor when its source write has released
   and the read itself has copied the data after its own BI phase. The read's
@@ -311,7 +309,7 @@ prevents it.
 
    * - Case
      - What the model showed
-     - Rule now in force
+     - Rule taken
      - Test case
    * - A read served from dirty BI data is released at once, as the general
        read rule says.

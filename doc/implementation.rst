@@ -966,7 +966,7 @@ the valid inputs low.
      - at 0, or at X with the ready inputs high
 
 The tracker runs of that table held ``pipe_trk_pred_valid_p2`` at 0 under
-``+x_data``. The testbench now holds it at X as well. In the block that input
+``+x_data``, and the testbench has held it at X since. In the block that input
 comes from a flop of ``lpc_home_pipe`` with reset, as do the other control
 outputs of the pipeline, so X there is the stricter case. Only the write data
 and byte mask of P1 and P2 have no reset in ``lpc_home_pipe``.

@@ -354,7 +354,7 @@ cfg_release       reads at media when RELEASE_EXTENT completes are served with
 cfg_release_reads on the default and h8m3 builds, eight reads of the owner to
                   one extent whose AR has reached media while the media model
                   holds their R beats, and RELEASE_EXTENT completed while they
-                  wait: the extent stays RELEASING with no zero write and no
+                  wait. The extent stays RELEASING with no zero write and no
                   SANITIZE_DONE for 400 cycles, the owner's reads and writes
                   are denied with their ``ERR_DENIED`` records, the held reads
                   then return their data without poison, the zero writes
@@ -363,13 +363,13 @@ cfg_release_reads on the default and h8m3 builds, eight reads of the owner to
                   new owner reads zeros and the old one stays denied
 cfg_release_drain six extents of one port released in one command while
                   reads of each wait at slow media, more than the home's
-                  drain queue of four holds: the reads return their data and
+                  drain queue of four holds. The reads return their data, and
                   every extent becomes FREE and denies its old owner
 cfg_sanitize      SANITIZE_BUSY, SANITIZE_DONE, states up to FREE, a
                   poisoned line cleared by its zero write, and a new owner
                   that reads zeros only
 cfg_reset_stale   reset while the extent is ALLOCATED, RELEASING or half way
-                  through SANITIZING, with the media keeping the old data:
+                  through SANITIZING, with the media keeping the old data.
                   ADD right after READY returns BAD_STATE, the extent is
                   SANITIZING, and after zeroing the new owner reads zeros
 cfg_uncommit      DEC_ST_SHARED_BUSY while a shared extent in the decoder's
@@ -399,7 +399,7 @@ cfg_bg_progress   an extent on a port that four hosts flood with reads and
                   cycles, while the home keeps serving the hosts
 cfg_reset_release the release of cfg_release_drain rung without waiting, and a
                   reset while the fifth extent waits at the home's full drain
-                  queue and ``MB_STATUS.BUSY`` is set: after reset every
+                  queue and ``MB_STATUS.BUSY`` is set. After reset every
                   extent is FREE with no host, mapped again it reads zeros and
                   takes writes, and the same release then runs to its end
 ================= ============================================================

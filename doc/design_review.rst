@@ -429,9 +429,8 @@ rows F1 and F3.
        reservation of its read, so ``buf_trk_fwd_room`` now only checks
        free slots and forward-queue places. The sentence that accepted the
        wait is withdrawn from the interface specification. A taken read can
-       still
-       wait for a free slot while other hosts hold every slot, which the
-       interface specification states.
+       still wait for a free slot while other hosts hold every slot, which
+       the interface specification states.
      - Home unit test ``DRS hold`` in every ``tb_home`` build, where with a
        read-buffer quota of 4 for host 0 and a tracker quota of 8 for host 1,
        host 1's writes and a read of another line must finish within 3,000

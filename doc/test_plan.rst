@@ -1337,7 +1337,8 @@ Cover point                                      Condition                      
 ``lpc_host_port_cov.port_local_drs_full``        Local DRS queue of decode misses full        miss_hold
 ``lpc_host_port_cov.port_birsp_full``            BIRSP ingress FIFO full                      sf_evict_all_busy (h8m3),
                                                                                               sf_random (h8m3)
-``lpc_host_port_cov.port_ndr_credit_wait``       An NDR waits for a host credit               axi_backpressure, random
+``lpc_host_port_cov.port_ndr_credit_wait``       An NDR waits for a host credit               axi_backpressure, random,
+                                                                                              random
 ``lpc_host_port_cov.port_drs_credit_wait``       A DRS waits for a host credit                axi_backpressure,
                                                                                               qos_drs_hold, random
 ``lpc_host_port_cov.port_bireq_credit_wait``     A BIREQ waits for a host credit              sf_random

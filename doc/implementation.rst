@@ -83,8 +83,8 @@ The full build has not been synthesized again since the APB change, the
 forward copy, the split of the tracker and the dispatch, and the read-buffer
 reservation. The reduced build, synthesized after those changes, meets the
 clock before placement, but its APB port and its units are smaller than those
-of the default build. The
-netlist has not been checked for equivalence against the RTL.
+of the default build. The netlist has not been checked for equivalence against
+the RTL.
 
 Yosys's mapping buffers by fanout, and after it no net other than the reset
 drives more than 1,000 pins. A tracker net with a fanout near 1,370 is
@@ -338,10 +338,10 @@ one wait state. The register bus, the read multiplexer of the decoder window
 (768 words in the default build) and every register write therefore run from
 flop to flop, and ``apb_prdata`` and ``apb_pslverr`` come from flops. The
 configuration units synthesized alone met 360 MHz
-(``make synth SYNTH_TOP=lpc_config``, ports at 30% of the cycle) on RTL from
-before the changes of commit 359682c, so that figure is stale. The full build
-with the APB port budgets of syn/constraints.sdc has not been timed with the
-registered APB port.
+(``make synth SYNTH_TOP=lpc_config``, ports at 30% of the cycle) on RTL from before the
+changes of commit 359682c, so that figure is stale. The full build with the
+APB port budgets of syn/constraints.sdc has not been timed with the registered
+APB port.
 
 RAM wrappers
 ~~~~~~~~~~~~
@@ -444,10 +444,9 @@ path excludes nothing. These runs keep no sub-unit as a module.
 
 The registered candidates, their round-robin masks and the replay flags add
 about 190 flops and 9,900 cells to ``lpc_tracker``. A bank alone has paths
-from its input ports to its next-state outputs,
-which end at flops inside ``lpc_tracker``. Laid out alone, those outputs must
-meet the budget of an ordinary output port, and in synthesis they do so with
-the slack in the table.
+from its input ports to its next-state outputs, which end at flops inside
+``lpc_tracker``. Laid out alone, those outputs must meet the budget of an
+ordinary output port, and in synthesis they do so with the slack in the table.
 
 ``lpc_home_quota`` alone (``make synth SYNTH_BUILD=reduced
 SYNTH_TOP=lpc_home_quota``) had +1,301.3 ps on the RTL of commit d554c45,
@@ -778,8 +777,9 @@ way. dv/gls/tb_gls_tracker_reset.sv does this for ``lpc_tracker``, outside
 does, so the tracker leaves reset at a clock edge as it does in the block, and
 it checks the valid outputs, the busy and freed flags and the free count for
 200 cycles. With ``+x_data`` every payload and entry input is held at X, and
-so is ``pipe_trk_pred_valid_p2``, which the allocation valid qualifies. The other valid inputs stay low. ``+vcd`` writes the waveform.
-For the tracker of the test netlist you run::
+so is ``pipe_trk_pred_valid_p2``, which the allocation valid qualifies. The
+other valid inputs stay low. ``+vcd`` writes the waveform. For the tracker of
+the test netlist you run::
 
    make synth SYNTH_TOP=lpc_tracker BUILD=build/trk \
      LPC_TOP_PARAMS="NUM_HOSTS 2 NUM_MEDIA 2 TRACKER_ENTRIES 130 LINE_W 12 FEATURE_SF 1"

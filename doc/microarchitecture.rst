@@ -126,16 +126,16 @@ Each host port checks a BIRSP at the head of its BIRSP buffer against an
 outstanding bit per BI id, ``NUM_MEDIA`` x 16 bits in all (every slot value of
 the id, of which a home uses 12). A BIREQ sets the bit of its id in the cycle
 it is registered toward the host, and a BIRSP that passes to the crossbar
-clears it. A head whose bit is clear is
-popped and dropped, and the port logs ``ERR_BI_UNEXPECTED`` for it with source
-``SRC_HOME`` and the home of the id, so the record is the one a home would
-log. The port's record output is shared with the duplicate-tag record, which
-goes first. The dropped BIRSP's record waits in a one-record register, and
-the next drop waits at the head while that register is full, so the port
-loses no record. The bit is read through a mux on the head's id, which comes
-from the buffer's flops, and the pop is decided from flops, so the check adds
-no stage to the BIRSP path. The decoder's answer for a BI that found no HPA
-does not pass the check, because its BIREQ never left the port.
+clears it. A head whose bit is clear is popped and dropped, and the port logs
+``ERR_BI_UNEXPECTED`` for it with source ``SRC_HOME`` and the home of the id,
+so the record is the one a home would log. The port's record output is shared
+with the duplicate-tag record, which goes first. The dropped BIRSP's record
+waits in a one-record register, and the next drop waits at the head while that
+register is full, so the port loses no record. The bit is read through a mux
+on the head's id, which comes from the buffer's flops, and the pop is decided
+from flops, so the check adds no stage to the BIRSP path. The decoder's answer
+for a BI that found no HPA does not pass the check, because its BIREQ never
+left the port.
 
 ``lpc_req_xbar`` holds one BIRSP register per host rather than a FIFO per
 (host, home), because the homes pop every BIRSP head at once.
@@ -157,18 +157,18 @@ Register block
 
 ``lpc_regs`` decodes the APB access and serves the global, mailbox and error
 registers itself. The decoder window (0x1000 to 0x1FFF, ``lpc_regs_dec``), the
-QoS window (``RegQosBase``, 0x0100 to 0x01FF),
-the RAS window (``RegRasBase``, 0x0400 to 0x04FF) and the snoop-filter window
-(``RegSfBase``, 0x0500 to 0x05FF) are served by sub-blocks on the register bus
-of ``lpc_pkg``. ``lpc_regs`` drives ``reg_req_t`` with ``read`` or ``write``
-high for the first access cycle of an APB transfer, and each sub-block answers
+QoS window (``RegQosBase``, 0x0100 to 0x01FF), the RAS window (``RegRasBase``,
+0x0400 to 0x04FF) and the snoop-filter window (``RegSfBase``, 0x0500 to
+0x05FF) are served by sub-blocks on the register bus of ``lpc_pkg``.
+``lpc_regs`` drives ``reg_req_t`` with ``read`` or ``write`` high for the
+first access cycle of an APB transfer, and each sub-block answers
 combinationally in that cycle with ``reg_rsp_t``. ``hit`` says that the
 address is a mapped register of the sub-block, and ``error`` asks for
 ``apb_pslverr``. A write takes effect at the end of the first access cycle. An
 address that no block hits completes with ``apb_pslverr``. ``lpc_regs`` raises
-``read`` or ``write`` toward a sub-block only for an address inside its window,
-and it takes ``hit`` only from the sub-block of the addressed window. The
-snoop-filter window has no sub-block, and its response is tied to zero in
+``read`` or ``write`` toward a sub-block only for an address inside its
+window, and it takes ``hit`` only from the sub-block of the addressed window.
+The snoop-filter window has no sub-block, and its response is tied to zero in
 ``lpc_config``.
 
 ``lpc_regs`` captures the address, direction, write data and strobes in the
@@ -462,16 +462,16 @@ lines, two glue modules inside ``lpc_home`` hold part of this wiring.
 BI engine (or their tie-offs without ``FEATURE_SF``), and ``lpc_home_media``
 contains the media side and ``lpc_home_level``. The arbiter, the firewall
 bank, the tracker and the quota units are instantiated in ``lpc_home`` itself.
-The request entries of a home are E =
-``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, which hosts and
-background ops can take, and the background entry above them, which only
-background ops can take (section QoS in the home). A tracker index names a
-write-buffer slot, and with ``FEATURE_SF`` the write buffer holds the request
-entries, the four eviction entries above them and the eight dirty-data slots
-above those (section Shared ops in the pipeline). ``TrackerIndexW`` is 12
-bits, enough for the 2,061 slots of the largest home (2,048 request entries on
-one media port). A home uses the low bits that its own slots need, and the
-high bits are zero, so a home of the default build uses 7 of them.
+The request entries of a home are
+E = ``home_entries(TRACKER_ENTRIES, NUM_MEDIA)`` from the package, which hosts and background ops can take, and
+the background entry above them, which only background ops can take (section
+QoS in the home). A tracker index names a write-buffer slot, and with
+``FEATURE_SF`` the write buffer holds the request entries, the four eviction
+entries above them and the eight dirty-data slots above those (section Shared
+ops in the pipeline). ``TrackerIndexW`` is 12 bits, enough for the 2,061 slots
+of the largest home (2,048 request entries on one media port). A home uses the
+low bits that its own slots need, and the high bits are zero, so a home of the
+default build uses 7 of them.
 
 The two sides meet with these signals.
 
@@ -638,14 +638,13 @@ reported no earlier than the cycle after the compare. Eviction entries never
 join a snapshot, and a forwarded read or a write whose dirty data is still in
 a BI slot is covered by its own entry, whose line is its own.
 
-The firewall and the quota see the tracker's entries through two vectors
-that come from flops, and the firewall also reads the entry lines.
-``trk_fw_busy`` is the entry state, and
-``trk_fw_freed`` marks an entry in the first cycle that it is free, one cycle
-after the event that freed it. The free check of a bank sits behind the
-replay, forward and completion decisions of the cycle, so it is registered in
-the bank to keep it off the ports of ``lpc_tracker``. A release snapshot
-therefore drains one cycle after the free of its last entry.
+The firewall and the quota see the tracker's entries through two vectors that
+come from flops, and the firewall also reads the entry lines. ``trk_fw_busy``
+is the entry state, and ``trk_fw_freed`` marks an entry in the first cycle
+that it is free, one cycle after the event that freed it. The free check of a
+bank sits behind the replay, forward and completion decisions of the cycle, so
+it is registered in the bank to keep it off the ports of ``lpc_tracker``. A
+release snapshot therefore drains one cycle after the free of its last entry.
 
 The free-entry count lags the tracker state by two cycles because it is
 summed in two stages, and P0 subtracts the claims of the ops in P1 to P4, so
@@ -816,13 +815,13 @@ raise is pending. The arbiter's mask of a host is
 ``lpc_home_quota`` feeds the tracker instance. The home builds the tracker
 with ``ReqEntries`` = E + ``BgEntries`` request entries (``BgEntries`` = 1 in
 the package), and the instance has the capacity E + 1 with a background
-reserve of 1, so the hosts can hold E entries and background one more. The reserve reset values, the reserve clamp of ``lpc_regs_qos`` and the
-load level all use E. ``lpc_home_level`` gets the extra entry as
-``SPARE_ENTRIES`` and adds it to its registered free-entry limits, so a level
-is reached at the same count of entries in use as in a home without the
-background entry. It adds a request
-when the arbiter pops it and a background op when the arbiter takes it,
-records the owner of an entry that P2 allocates to a new host request or
+reserve of 1, so the hosts can hold E entries and background one more. The
+reserve reset values, the reserve clamp of ``lpc_regs_qos`` and the load level
+all use E. ``lpc_home_level`` gets the extra entry as ``SPARE_ENTRIES`` and
+adds it to its registered free-entry limits, so a level is reached at the same
+count of entries in use as in a home without the background entry. It adds a
+request when the arbiter pops it and a background op when the arbiter takes
+it, records the owner of an entry that P2 allocates to a new host request or
 background op (replays and eviction entries own nothing), and subtracts freed
 entries (``trk_fw_freed``, registered in the tracker) after a registered count
 per owner in groups of eight and in total, so a free reaches the use four
@@ -853,14 +852,13 @@ host leaves to its own write, so the clamp is a compare and a select on
 registered values. The APB port completes a transfer at most every third
 cycle, so the room of a write already counts the write before it.
 
-``lpc_home_level`` turns the thresholds into entry counts over three registered
-steps (constant multiply, rounding, and the free-entry form of the tracker
-limit), then compares the tracker's registered free count and the dispatch
-queued count with one compare each and registers the level. The dispatch
-also queues eviction and dirty-data writes, so its count can pass the request
-entries, and the unit cuts the count to the request entries before the
-compare.
-``lpc_home_rsp`` puts that level on every NDR and DRS of the home.
+``lpc_home_level`` turns the thresholds into entry counts over three
+registered steps (constant multiply, rounding, and the free-entry form of the
+tracker limit), then compares the tracker's registered free count and the
+dispatch queued count with one compare each and registers the level. The
+dispatch also queues eviction and dirty-data writes, so its count can pass the
+request entries, and the unit cuts the count to the request entries before the
+compare. ``lpc_home_rsp`` puts that level on every NDR and DRS of the home.
 
 Snoop filter rules
 ~~~~~~~~~~~~~~~~~~
@@ -1135,14 +1133,14 @@ the way to. The BI id of a BIREQ is {home, slot}. The engine also keeps the
 two wait queues of section BI slots and wait queues.
 
 Only request entries wait, and an entry waits in at most one queue at a time.
-Each queue is therefore ``WAIT_ENTRIES`` deep, the request entries of the
-home (the host entries and the background entry). Eviction entries never
-queue, because each owns its slot and needs no way. A home of the default
-build has two queues of 65 x 7 bits in flops. The one-port home of 2,048
-entries (the ``home2048`` test build) has two queues of 2,049 x 12 bits, and each
-tiles onto 17 ``fakeregfile_128x64`` macros. The bound checker asserts that a
-push never finds its queue full, that only request entries are pushed and
-that no entry is pushed while it already waits.
+Each queue is therefore ``WAIT_ENTRIES`` deep, the request entries of the home
+(the host entries and the background entry). Eviction entries never queue,
+because each owns its slot and needs no way. A home of the default build has
+two queues of 65 x 7 bits in flops. The one-port home of 2,048 entries (the
+``home2048`` test build) has two queues of 2,049 x 12 bits, and each tiles
+onto 17 ``fakeregfile_128x64`` macros. The bound checker asserts that a push
+never finds its queue full, that only request entries are pushed and that no
+entry is pushed while it already waits.
 
 =================================== ====== ================= =============================================
 Port                                Dir    Type              Meaning

@@ -1014,10 +1014,9 @@ solver.
 
 To show that the bounded home proofs reach the faults they target, two
 deliberate test bugs were planted by hand in a copy of the RTL, never in the
-product, and both were found. A firewall
-that checks every request against the mask bit of host 0 fails
-``home_firewall`` at step 6, and a hazard compare that never hits fails
-``home_order`` at step 9.
+product, and both were found. A firewall that checks every request against the
+mask bit of host 0 fails ``home_firewall`` at step 6, and a hazard compare
+that never hits fails ``home_order`` at step 9.
 
 The tracker is proved through ``lpc_home`` by its ports, so the proofs do not
 depend on its internal structure. The snoop filter is left out of the home

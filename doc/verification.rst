@@ -464,15 +464,14 @@ poison on the write of dirty data and accepts the data of any answer, and it
 expects WUSER 0 on a request write with every strobe set, which clears the
 poison of its line also after poisoned dirty data. It cannot see which read
 took the dirty data, so after a refused write it accepts a zero DRS with
-poison from every read of the line sent before the answer and not yet seen
-at media, requires it when there is only one such read, and expects the
-``ERR_MEDIA_WRITE`` record of each read that gets it.
-An RD S or RD E with poison makes its host a holder, and exclusive after
-RD E, so a grant, a write or a writeback that ignores that holder is
-flagged. The model does not compare the data of a poisoned DRS with the
-serial order of its line, except for the zero data of a denied read or a
-refused write, and it does not compare the data of a copy granted with
-poison with other copies.
+poison from every read of the line sent before the answer and not yet seen at
+media, requires it when there is only one such read, and expects the
+``ERR_MEDIA_WRITE`` record of each read that gets it. An RD S or RD E with
+poison makes its host a holder, and exclusive after RD E, so a grant, a write
+or a writeback that ignores that holder is flagged. The model does not compare
+the data of a poisoned DRS with the serial order of its line, except for the
+zero data of a denied read or a refused write, and it does not compare the
+data of a copy granted with poison with other copies.
 
 A request that races a decoder commit or uncommit may be decoded with the
 decoder before or after the command, and the model accepts both. It learns
@@ -532,11 +531,11 @@ The totals of the last runs are in the README.
 
 The last two-core run, on a clean clone of commit 259a387, gave the figures
 below for each target, 4,829 s of wall clock and 182 CPU minutes in all
-(``make test`` 138, of which 115 in the builds and test runs,
-``make mutants`` 22, ``make lint`` 9, ``make elab`` 9 and ``make formal`` 5).
-``make test`` and ``make mutants`` share the pool, so
-both show its wall clock, and ``make lint``, ``make elab`` and
-``make formal`` run beside it with one job each.
+(``make test`` 138, of which 115 in the builds and test runs, ``make mutants``
+22, ``make lint`` 9, ``make elab`` 9 and ``make formal`` 5). ``make test`` and
+``make mutants`` share the pool, so both show its wall clock, and
+``make lint``, ``make elab`` and ``make formal`` run beside it with one job
+each.
 
 .. list-table::
    :header-rows: 1

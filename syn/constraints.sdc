@@ -77,11 +77,15 @@ lpc_port_delays [lpc_ports media_* input] [lpc_ports media_* output] 1111
 lpc_port_delays [lpc_ports apb_* input] [concat [lpc_ports apb_* output] [lpc_ports irq output]] 1389
 
 # Reset
-# rst_n asserts asynchronously and only reaches lpc_reset_sync, whose
-# flops take it on their asynchronous pins, so the path from the port is
-# false. It keeps the default delays above, so that every port carries a
-# minimum and a maximum.
-set_false_path -from [get_ports rst_n]
+# At lpc_top, rst_n asserts asynchronously and only reaches lpc_reset_sync,
+# whose flops take it on their asynchronous pins, so the path from the port
+# is false there. Every other unit gets the synchronized reset on its rst_n
+# port, launched by a synchronizer flop, so the port keeps the default
+# budget above and the recovery and removal checks of the unit's reset tree
+# are timed in its layout.
+if {$::env(DESIGN_NAME) in {lpc_top lpc_reset_sync}} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # Drive and load
 # A BUFx2 drives every input, and every output sees about four gate inputs

@@ -7,9 +7,9 @@ Lena-PMC is implemented with the stock OpenROAD flow scripts on ASAP7 at
 simulates the synthesized netlists. None of them is part of CI. Each needs
 ``FLOW_HOME`` set to the flow's ``flow`` folder, and synthesis and layout read
 the same two files, syn/config.mk and syn/constraints.sdc. The README gives
-the figures that these targets measured in its measured results, layout and
-gate-level tables, and section Area by unit gives the area of the full
-build.
+the figures that these targets measured in its measured results and layout
+tables. Section Area by unit gives the area of the full build, and section
+Gate-level runs the result of every gate-level check.
 
 The reduced build has 2 host ports, 2 media ports, 128 tracker entries and a
 4K-entry snoop filter. Its sizes are the ``build`` line
@@ -20,10 +20,10 @@ Synthesis
 
 ``make synth`` synthesizes the full default build and times the netlist at the
 slow corner before placement. Timing covers data pins only, because the reset
-tree is not buffered until placement. The synchronized reset is then one net
-(70,550 pins in the full build), so syn/timing.tcl leaves the paths that start
-at the reset synchronizer out of the figure before placement. Those paths must
-be timed after the reset tree is built. Arrays above 4,096 bits are mapped to
+tree is not buffered until placement. The synchronized reset is then one net,
+the only one above 1,000 pins in the full build, so syn/timing.tcl leaves the
+paths that start at the reset synchronizer out of the figure before placement
+(section Full default build). Arrays above 4,096 bits are mapped to
 the platform's fakeram macros (microarchitecture document, section RAM
 macros).
 
@@ -66,51 +66,47 @@ call experimental.
 Full default build
 ~~~~~~~~~~~~~~~~~~
 
-The last ``make synth`` of the full build was run before the APB read path was
-registered. Its worst path was the combinational APB read path from
-``apb_penable`` to ``apb_prdata``. Every register-to-register path met the
-clock, the worst from the P2 op register of ``lpc_home_pipe`` to its P2 entry
-register. The paths from the reset synchronizer to the APB outputs and to the
-decoder-window state of ``lpc_regs_dec`` failed by far, and they can be timed
-only once placement has built the reset tree. The README gives the slacks.
-The run took 1 h 29 min and 15.5 GB at most on 8 cores shared with other
-jobs. Yosys took 54 min and 2.1 GB, the read of the netlist into OpenROAD
-4 min and 7.4 GB, and timing 26 min and 15.5 GB to the summary. The full
-listing of the three worst paths then ran for 5 min without finishing and was
-stopped, so on the full build you should expect the summary only.
+``make synth`` with no options synthesizes the whole block at its default
+parameters. The README gives the worst setup slack and worst path of the last
+run, its size, and its wall time and peak memory on 8 cores. The table of
+section Area by unit gives the commit of that run and the cells, flops, macros
+and area of every unit. With the paths from the reset synchronizer left out,
+every path met 360 MHz before placement, with no negative slack.
 
-The full build has not been synthesized again since the APB change, the
-forward copy, the split of the tracker and the dispatch, and the read-buffer
-reservation. The reduced build, synthesized after those changes, meets the
-clock before placement, but its APB port and its units are smaller than those
-of the default build. The netlist has not been checked for equivalence against
-the RTL.
+The paths from the reset synchronizer are left out by syn/timing.tcl, because
+the reset tree is built only at placement. In a unit's layout they start at
+the unit's reset port, which syn/constraints.sdc gives the default port delays
+but also declares a false path, so these paths are not timed after placement
+either. The netlist has not been checked for equivalence against the RTL.
+
+On an earlier run of the full build the listing of the three worst paths ran
+for 5 minutes without finishing and was stopped, so on the full build you
+should expect the summary only.
 
 Yosys's mapping buffers by fanout, and after it no net other than the reset
 drives more than 1,000 pins. A tracker net with a fanout near 1,370 is
 therefore split by buffers before placement and is not replicated in the RTL.
 
-The homes hold 73% of the area, and the media dispatch (97,317 cells per home)
-is the largest unit, larger than the tracker. The crossbars hold 81,080 flops
-in their FIFOs of depth 2, and the sanitize lanes 16,384. The reasons these
-arrays stay in flops, and the copies of a line that the request and response
-paths keep in flops, are given in the microarchitecture document (section
-Arrays kept in flops).
+The homes hold about 70% of the area. Within a home the tracker has the most
+cells, and the snoop filter, with its 32 macros, the most area. The crossbars
+hold 81,080 flops in their FIFOs of depth 2, and the sanitize lanes 16,384.
+The reasons these arrays stay in flops, and the copies of a line that the
+request and response paths keep in flops, are given in the microarchitecture
+document (section Arrays kept in flops).
 
 Area by unit
 ~~~~~~~~~~~~
 
 Each row of the table is one instance of a unit that ``make synth`` keeps in
-the full default build, without the kept units below it, and the share covers
-all its instances. The run predates the tracker and dispatch splits, so the
-rows of ``lpc_tracker`` and ``lpc_media_dispatch`` hold the logic of their
-sub-units, and there is no row for ``lpc_home_rbuf_quota``. It also predates
-the read hold of the RAM wrappers, which the data buffers and the snoop filter
-leave out (section RAM wrappers).
+the full default build, without the kept units below it. The instance count
+is in its own column, and the total covers every instance. The run kept
+``lpc_tracker`` and ``lpc_media_dispatch`` whole, so their rows hold the logic
+of their sub-units. The area of a row is rounded to 1 um2, so the rows add up
+to a little less than the total.
 
-.. list-table::
+.. list-table:: Full default build, commit e0def52
    :header-rows: 1
-   :widths: 30 10 12 12 10 14 12
+   :widths: 34 13 14 13 12 14
 
    * - Unit
      - Instances
@@ -118,217 +114,192 @@ leave out (section RAM wrappers).
      - Flops
      - Macros
      - Area (um2)
-     - Share
    * - ``lpc_top`` (reset synchronizer)
      - 1
      - 6
      - 2
      - 0
      - 1
-     - 0.0%
    * - ``lpc_addr_decode``
      - 4
-     - 33,406
+     - 33,226
      - 4,602
      - 0
-     - 4,543
-     - 3.6%
+     - 4,526
    * - ``lpc_config``
      - 1
      - 1
      - 0
      - 0
      - 0
-     - 0.0%
    * - ``lpc_capacity``
      - 1
-     - 2,064
-     - 273
+     - 2,139
+     - 285
      - 1
-     - 3,621
-     - 0.7%
+     - 3,632
    * - ``lpc_mailbox``
      - 1
-     - 900
+     - 905
      - 103
      - 0
-     - 119
-     - 0.0%
+     - 117
    * - ``lpc_ras``
      - 1
-     - 27,704
+     - 28,774
      - 5,455
      - 0
-     - 3,938
-     - 0.8%
+     - 4,043
    * - ``lpc_regs``
      - 1
-     - 1,874
-     - 181
+     - 2,144
+     - 270
      - 0
-     - 223
-     - 0.0%
+     - 267
    * - ``lpc_regs_dec``
      - 1
-     - 46,546
+     - 46,971
      - 7,079
      - 0
-     - 6,456
-     - 1.3%
+     - 6,496
    * - ``lpc_regs_qos``
      - 1
-     - 1,701
-     - 252
+     - 4,148
+     - 491
      - 0
-     - 228
-     - 0.0%
+     - 547
    * - ``lpc_regs_ras``
      - 1
-     - 3,133
+     - 3,068
      - 297
      - 0
-     - 372
-     - 0.1%
+     - 368
    * - ``lpc_sanitize``
      - 1
-     - 97,800
+     - 97,270
      - 17,400
      - 0
-     - 13,625
-     - 2.7%
+     - 13,631
    * - ``lpc_scrub``
      - 1
-     - 1,859
+     - 1,855
      - 229
      - 0
      - 237
-     - 0.0%
    * - ``lpc_home`` (glue)
      - 8
-     - 11
+     - 2
      - 0
      - 0
-     - 1
-     - 0.0%
+     - 0
    * - ``lpc_bi_engine``
      - 8
-     - 17,853
-     - 2,837
+     - 13,455
+     - 1,954
      - 0
-     - 2,331
-     - 3.7%
+     - 1,723
    * - ``lpc_data_buf``
      - 8
-     - 8,461
-     - 1,273
+     - 9,663
+     - 1,741
      - 17
-     - 5,459
-     - 8.6%
+     - 5,690
    * - ``lpc_firewall``
      - 8
-     - 7,753
-     - 1,399
+     - 8,481
+     - 1,409
      - 0
-     - 1,092
-     - 1.7%
+     - 1,208
    * - ``lpc_home_arb``
      - 8
-     - 8,067
+     - 7,438
      - 10
      - 0
-     - 735
-     - 1.2%
+     - 698
    * - ``lpc_home_level``
      - 8
-     - 373
+     - 371
      - 140
      - 0
-     - 77
-     - 0.1%
+     - 76
    * - ``lpc_home_pipe``
      - 8
-     - 6,505
-     - 1,611
+     - 6,773
+     - 1,618
      - 0
-     - 1,017
-     - 1.6%
+     - 1,034
    * - ``lpc_home_quota``
      - 8
-     - 7,150
-     - 868
+     - 7,027
+     - 828
      - 0
-     - 951
-     - 1.5%
+     - 965
+   * - ``lpc_home_rbuf_quota``
+     - 8
+     - 2,079
+     - 241
+     - 0
+     - 287
    * - ``lpc_home_rsp``
      - 8
-     - 37,227
-     - 4,984
+     - 13,454
+     - 2,808
      - 0
-     - 4,817
-     - 7.6%
+     - 2,154
    * - ``lpc_media_dispatch``
      - 8
-     - 97,317
-     - 8,853
+     - 54,094
+     - 9,727
      - 0
-     - 11,203
-     - 17.7%
+     - 7,738
    * - ``lpc_snoop_filter``
      - 8
-     - 10,310
-     - 1,074
+     - 10,751
+     - 1,076
      - 32
-     - 10,058
-     - 15.9%
+     - 10,095
    * - ``lpc_tracker``
      - 8
-     - 66,953
-     - 7,402
+     - 82,702
+     - 6,752
      - 0
-     - 8,562
-     - 13.5%
+     - 9,830
    * - ``lpc_host_port``
      - 4
-     - 25,459
-     - 4,164
+     - 29,710
+     - 4,944
      - 14
-     - 4,633
-     - 3.7%
+     - 5,251
    * - ``lpc_tag_table``
      - 4
-     - 27,137
+     - 27,119
      - 4,096
      - 0
      - 3,696
-     - 2.9%
    * - ``lpc_qos_regulator``
      - 4
-     - 515
+     - 552
      - 76
      - 0
-     - 76
-     - 0.1%
+     - 78
    * - ``lpc_req_xbar``
      - 1
      - 200,709
      - 42,616
      - 0
      - 29,162
-     - 5.8%
    * - ``lpc_rsp_xbar``
      - 1
-     - 166,730
+     - 166,747
      - 38,464
      - 0
-     - 25,450
-     - 5.0%
+     - 25,531
    * - Total, every instance
      -
-     - 3,040,935
-     - 407,711
+     - 2,647,485
+     - 393,995
      - 449
-     - 505,649
-     - 100%
+     - 470,246
 
 APB port
 ~~~~~~~~
@@ -338,10 +309,10 @@ one wait state. The register bus, the read multiplexer of the decoder window
 (768 words in the default build) and every register write therefore run from
 flop to flop, and ``apb_prdata`` and ``apb_pslverr`` come from flops. The
 configuration units synthesized alone met 360 MHz
-(``make synth SYNTH_TOP=lpc_config``, ports at 30% of the cycle) on RTL from before the
-changes of commit 359682c, so that figure is stale. The full build with the
-APB port budgets of syn/constraints.sdc has not been timed with the registered
-APB port.
+(``make synth SYNTH_TOP=lpc_config``, ports at 30% of the cycle) on RTL from
+before the changes of commit 359682c, so that figure is stale. The full build
+times the registered APB port with the APB budgets of syn/constraints.sdc, and
+it met them in the last run (section Full default build).
 
 RAM wrappers
 ~~~~~~~~~~~~
@@ -451,8 +422,7 @@ ordinary output port, and in synthesis they do so with the slack in the table.
 ``lpc_home_quota`` alone (``make synth SYNTH_BUILD=reduced
 SYNTH_TOP=lpc_home_quota``) had +1,301.3 ps on the RTL of commit d554c45,
 with +1,411.6 ps from ``trk_quota_freed`` to its first count register. The full
-default build has not been synthesized since these changes (section Full
-default build).
+default build was made after these changes (section Full default build).
 
 Layout
 ------
@@ -570,7 +540,12 @@ out alone has more cells after layout because of its port, clock, repair and
 hold buffers. The slacks are from the final netlist on the parasitics that
 OpenRCX extracted, setup at the slow corner (WC) and hold at the fast corner
 (BC). A row marked not run is queued for a later run of ``make pnr``,
-because the whole list takes several runs.
+because the whole list takes several runs. The commit column names the RTL
+that a row was laid out on, where it was recorded.
+
+Layout time and memory grow with the cells of a unit. ``lpc_sanitize`` took
+75 minutes on three cores and 9.3 GB (commit 6288201), and ``lpc_media_read``
+33 minutes and 5.5 GB (commit f26abeb).
 
 The crossbars are laid out as one request row and one response column,
 because each crossbar whole stopped in detail routing at the machine's memory
@@ -869,20 +844,222 @@ can differ early without a fault.
 Results
 ~~~~~~~
 
-The README gives the result, cycles, wall time and peak memory of every check
-of the last run. Both netlists of that run were synthesized from commit
-359682c. The test netlist took 1,325 s in ``make synth`` (589,641 cells and 68
+Both netlists of the last run were synthesized from commit 359682c, whose RTL
+is also that of the last synthesis of the full build (commit e0def52). In
+that RTL every control flop of the tracker banks and the home pipeline has a
+reset. The test netlist took 1,325 s in ``make synth`` (589,641 cells and 68
 macros, worst setup slack +849.9 ps before placement), with 41,131
 ``DFFHQx4`` and 14,947 ``DFFASRHQNx1`` cells. The reduced build took 1,433 s
 in ``make synth SYNTH_BUILD=reduced`` (668,603 cells and 80 macros,
-+803.7 ps). Both ran side by side with two cores each.
++803.7 ps). Both ran side by side with two cores each. The testbench was that
+of commit 31547ec, which changes only the testbench and documents after
+359682c.
 
 The run was made on an 8-core machine that CI shared, as two calls of
 ``make gls``: every check but ``test`` in one with ``GLS_JOBS=4`` and
-``GLS_MIXED_RUNS=3``, and ``test`` in the other, so the wall times are upper
-bounds. The reset checks took 1,436 s (reduced build) and 1,140 s (test
-netlist) at 6.8 GB and 6.0 GB. The 26 libraries of the test netlist took
-611 s, and each mixed run took about 160 s.
+``GLS_MIXED_RUNS=3``, and ``test`` in the other, so the wall times in the
+table are upper bounds. A mixed row names the unit taken from the netlist
+(section Mixed runs and finding a faulty unit).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 12 12 12
+
+   * - Run
+     - Result
+     - Cycles
+     - Wall time
+     - Peak memory
+   * - ``cells``, flop chain on the cell models
+     - passed
+     -
+     - 10 s
+     - 7 MB
+   * - ``ring``, flop ring
+     - passed
+     -
+     - 20 s
+     - 7 MB
+   * - ``models``, flop models against the platform's cells
+     - passed
+     - 200,000
+     - 2 s
+     - 7 MB
+   * - ``capacity``, ``lpc_capacity`` netlist against its RTL
+     - passed
+     -
+     - 23 s
+     - 20 MB
+   * - ``mixed``, libraries of the 26 units of the test netlist
+     - built
+     -
+     - 611 s
+     -
+   * - mixed, RTL alone
+     - passed
+     - 17,981
+     - 158 s
+     - 800 MB
+   * - mixed, ``lpc_addr_decode``
+     - passed
+     - 17,981
+     - 161 s
+     - 812 MB
+   * - mixed, ``lpc_bi_engine``
+     - passed
+     - 17,981
+     - 160 s
+     - 812 MB
+   * - mixed, ``lpc_capacity``
+     - passed
+     - 17,981
+     - 169 s
+     - 811 MB
+   * - mixed, ``lpc_config``
+     - passed
+     - 17,981
+     - 179 s
+     - 816 MB
+   * - mixed, ``lpc_data_buf``
+     - passed
+     - 17,981
+     - 180 s
+     - 811 MB
+   * - mixed, ``lpc_home``
+     - passed
+     - 17,870
+     - 128 s
+     - 809 MB
+   * - mixed, ``lpc_firewall``
+     - passed
+     - 17,981
+     - 147 s
+     - 811 MB
+   * - mixed, ``lpc_home_arb``
+     - passed
+     - 17,981
+     - 153 s
+     - 812 MB
+   * - mixed, ``lpc_home_level``
+     - passed
+     - 17,981
+     - 164 s
+     - 812 MB
+   * - mixed, ``lpc_home_pipe``
+     - passed
+     - 17,981
+     - 165 s
+     - 811 MB
+   * - mixed, ``lpc_home_quota``
+     - passed
+     - 17,981
+     - 159 s
+     - 811 MB
+   * - mixed, ``lpc_home_rbuf_quota``
+     - passed
+     - 17,981
+     - 162 s
+     - 811 MB
+   * - mixed, ``lpc_home_rsp``
+     - passed
+     - 17,981
+     - 158 s
+     - 811 MB
+   * - mixed, ``lpc_host_port``
+     - passed
+     - 17,981
+     - 254 s
+     - 836 MB
+   * - mixed, ``lpc_mailbox``
+     - passed
+     - 17,981
+     - 158 s
+     - 811 MB
+   * - mixed, ``lpc_media_dispatch``
+     - passed
+     - 17,870
+     - 147 s
+     - 809 MB
+   * - mixed, ``lpc_qos_regulator``
+     - passed
+     - 17,981
+     - 152 s
+     - 812 MB
+   * - mixed, ``lpc_ras``
+     - passed
+     - 17,981
+     - 151 s
+     - 812 MB
+   * - mixed, ``lpc_regs``
+     - passed
+     - 17,981
+     - 153 s
+     - 811 MB
+   * - mixed, ``lpc_regs_dec``
+     - passed
+     - 17,981
+     - 142 s
+     - 812 MB
+   * - mixed, ``lpc_regs_qos``
+     - passed
+     - 17,981
+     - 148 s
+     - 812 MB
+   * - mixed, ``lpc_regs_ras``
+     - passed
+     - 17,981
+     - 144 s
+     - 812 MB
+   * - mixed, ``lpc_req_xbar``
+     - passed
+     - 17,981
+     - 160 s
+     - 811 MB
+   * - mixed, ``lpc_rsp_xbar``
+     - passed
+     - 17,981
+     - 154 s
+     - 811 MB
+   * - mixed, ``lpc_sanitize``
+     - passed
+     - 17,981
+     - 155 s
+     - 811 MB
+   * - mixed, ``lpc_scrub``
+     - passed
+     - 17,981
+     - 159 s
+     - 811 MB
+   * - mixed, ``lpc_snoop_filter``
+     - passed
+     - 17,981
+     - 162 s
+     - 812 MB
+   * - mixed, ``lpc_tag_table``
+     - passed
+     - 17,981
+     - 160 s
+     - 811 MB
+   * - mixed, ``lpc_tracker``
+     - passed
+     - 17,981
+     - 103 s
+     - 811 MB
+   * - ``test``, whole test netlist, Verilator
+     - passed, 1,593 reads and 3,557 writes checked against the reference model
+     - 17,870
+     - 356 s
+     - 1.7 GB
+   * - ``test_reset``, reset check of the test netlist, Icarus
+     - passed, every control output known
+     - 3,000
+     - 1,140 s
+     - 6.0 GB
+   * - ``reset``, reset check of the reduced-build netlist, Icarus
+     - passed, every control output known
+     - 3,000
+     - 1,436 s
+     - 6.8 GB
 
 The whole-netlist test and the mixed runs of ``lpc_home`` and
 ``lpc_media_dispatch`` end ``private_write`` seed 2 at cycle 17,870, and the

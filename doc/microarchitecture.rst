@@ -378,7 +378,7 @@ Arrays kept in flops
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` prints the flops of every kept unit. In the last synthesis of
-the full default build about 408,000 flops remained outside the macros
+the full default build about 394,000 flops remained outside the macros
 (implementation document, section Area by unit). The arrays among them stay
 in flops for the reasons below.
 

@@ -275,7 +275,12 @@ interleave_sweep        one decoder for every way count the build allows and eve
                         address and the read-back data of both ends of the first
                         and last chunks of each window
 reads_in_flight         reads in flight at one slow media port up to the read
-                        buffer size
+                        buffer size. It reads random lines, and a read that waits
+                        behind another read of its line holds a tracker entry
+                        without an AR, so 64 reads need 64 distinct lines at once
+                        (interface specification, section Media ports). Seed 17
+                        reaches 63 and fails. Its random stream changed when
+                        tb_top gained a cover module of the model.
 reads_in_flight_orders  Media port 0 holds every R while reads of private lines
                         arrive there, with random gaps, lines and meta. The reads
                         come from one host whose quotas cover the home and whose

@@ -527,7 +527,11 @@ would, run it on a clean clone with no layout running on the same cores::
 ``nproc`` then reports 2, so ``make ci`` runs a pool of two jobs. Both cores
 stay busy until the pool ends on its short mutant jobs, so the wall clock of
 such a run is about half of its CPU time, and only less CPU can shorten it.
-The totals of the last runs are in the README.
+The README gives the wall clock and CPU time of the last runs.
+
+The last eight-core run, on a clean clone of commit 31547ec, ran beside the
+gate-level runs of ``make gls``. Every target passed, and ``make test`` passed
+209 tests with one known failure (``reads_in_flight`` seed 17).
 
 The last two-core run, on a clean clone of commit 259a387, gave the figures
 below for each target, 4,829 s of wall clock and 182 CPU minutes in all

@@ -8,7 +8,8 @@ dynamically allocated 256 MB extents, ordered by the home slice of its media
 port and served from media. Lines of extents that several hosts share are kept
 coherent by a snoop filter and a back-invalidate engine in every home.
 Configuration is over APB with a command mailbox and an interrupt. The RTL is
-hand-written SystemVerilog on one clock, aimed at 360 MHz on ASAP7.
+hand-written SystemVerilog on one clock, aimed at 360 MHz on ASAP7. This is
+release 1.0, as the `VERSION` register reports (0x0001_0000, major 1, minor 0).
 
 ```
  host h  REQ, BIRSP ──► lpc_host_port ──► lpc_qos_regulator ──► lpc_addr_decode ──► lpc_req_xbar ──┐
@@ -24,31 +25,32 @@ hand-written SystemVerilog on one clock, aimed at 360 MHz on ASAP7.
 
 ## Features
 
-| Feature | State |
+| Feature | Description |
 | --- | --- |
-| Host ports | REQ ingress on 16 credits, a 4,096-tag outstanding table per host with duplicate-tag drop, NDR and DRS egress on host credits with round robin among the homes and local responses, BIREQ egress and BIRSP ingress on credits, each BIRSP checked against the BIREQs sent to that host and an unasked one dropped at the port with its record |
-| Address decode | two-stage forward decode for 1, 2, 3, 4, 6, 8, 12 and 16 ways at 256 B to 16 KB, modulo 3 without a divider, decoder commit with every check including repeated targets and per-port DPA overlap, lock, decode-miss answers, reverse decode for BIREQ |
-| Crossbars | per-(host, home) request FIFOs of depth `XBAR_DEPTH`, per-(home, host) response FIFOs so no host waits behind another |
-| Home slice | pipeline P0 to P4 with the source priorities and the background rule counted in picks (a background op passed over by 32 picks of other sources takes the next one), firewall bank, tracker with the hazard CAM, per-line chains, release points, write-to-read forwarding and release drains, media dispatch with weighted round robin, a shared AXI ID pool with order tables and 64 reads in flight, write and read buffers, per-host response lists |
-| Snoop filter and back-invalidate | per home: 16-way inclusive snoop filter on a 1R1W RAM with its reset walk, set read at P1 with the set-conflict stall, decision at P3 and set write at P4; BI engine with 8 request slots and 4 eviction slots, BIREQ through reverse decode, a BIRSP taken only by a slot that waits on its host for the line it looked up on entry, dirty and poisoned data used for reads and merged under writes, a stray BIRSP dropped with an `ERR_BI_UNEXPECTED` record and a poisoned dirty one logged as `ERR_BI_POISON`; eviction entries from a reserve, linked as the tail of the victim line, with the way handed to the waiting op so the wait is bounded; writeback owner check for full and partial writebacks; sanitize zero writes through the filter; without `FEATURE_SF` a shared extent of more than one host is refused by ADD_EXTENT |
-| Dynamic capacity | master extent table with the reset walk, ADD, RELEASE and GET through the mailbox, release drain, zeroing of released extents and of every extent after reset, with one zeroing lane per home |
-| QoS | token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acting on REQ credits alone, per-host tracker and read-buffer quotas in every home above per-host reserves and a shared pool, so a host that holds back its credits never takes another host's reserve, one tracker entry in every home kept for zero writes, weighted round robin of AR and AW per media port, load level in NDR and DRS from home occupancy and the regulator; regulators removed by `FEATURE_QOS_REG=0` |
-| Patrol scrub | `lpc_scrub` reads every line of every media port at a programmed interval as background reads through the homes, shares each home's background channel with the zero writes, logs poison as scrub records, with progress, pass count and a wrap interrupt; removed by `FEATURE_SCRUB=0` |
-| Registers and RAS | APB4 completer with one wait state, registered read data and PSLVERR, and PREADY low in reset, a register bus to the decoder, QoS, RAS and snoop-filter windows, identity and build registers, six interrupt sources, mailbox, error-record FIFO with one register per producer and every lost record counted in ERR_DROPS (the media-side record queues included), per-port corrected-error counters with programmable thresholds, and the C header sw/include/lpc_regs.h |
-| RAM macros | arrays above 4,096 bits tiled onto ASAP7 fakeram and fakeregfile macros, with the read word held in the wrapper and a same-address write bypassed, and simulation models in rtl/common/macros that return a new random word wherever the platform leaves the output undefined, checked by `unit/ram` at 25 shapes |
+| Host ports | REQ ingress on 16 credits. A 4,096-tag outstanding table per host drops a duplicate tag. NDR and DRS egress on host credits, with round robin among the homes and local responses. BIREQ egress and BIRSP ingress on credits. Each BIRSP is checked against the BIREQs sent to that host, and an unasked one is dropped at the port with its record. |
+| Address decode | Two-stage forward decode for 1, 2, 3, 4, 6, 8, 12 and 16 ways at 256 B to 16 KB, with modulo 3 and no divider. Decoder commit with every check, including repeated targets and per-port DPA overlap, and lock. Decode-miss answers, and reverse decode for BIREQ. |
+| Crossbars | Per-(host, home) request FIFOs of depth `XBAR_DEPTH` and per-(home, host) response FIFOs, so no host waits behind another. |
+| Home slice | Pipeline P0 to P4 with the source priorities and a background rule counted in picks (a background op passed over by 32 picks of other sources takes the next one). Firewall bank. Tracker with the hazard CAM, per-line chains, release points, write-to-read forwarding and release drains. Media dispatch with weighted round robin, a shared AXI ID pool with order tables and 64 reads in flight. Write and read buffers, and per-host response lists. |
+| Snoop filter | A 16-way inclusive snoop filter per home on a 1R1W RAM, with its reset walk. The set is read at P1 with the set-conflict stall, decided at P3 and written at P4. Sanitize zero writes pass through the filter. Without `FEATURE_SF`, ADD_EXTENT refuses an extent shared by more than one host. |
+| Back-invalidate | A BI engine per home with 8 request slots and 4 eviction slots, and BIREQ through reverse decode. A BIRSP is taken only by a slot that waits on its host for the line it looked up on entry. Dirty and poisoned data are used for reads and merged under writes. A stray BIRSP is dropped with an `ERR_BI_UNEXPECTED` record, and a poisoned dirty one is logged as `ERR_BI_POISON`. Eviction entries come from a reserve and are linked as the tail of the victim line. The way is handed to the waiting op, so the wait is bounded. Full and partial writebacks get an owner check. |
+| Dynamic capacity | Master extent table with its reset walk. ADD, RELEASE and GET through the mailbox, with the release drain. Released extents, and every extent after reset, are zeroed, with one zeroing lane per home. |
+| QoS | A token-bucket REQ regulator per host (rate in 1/65536 line per cycle, burst in lines) acts on REQ credits alone, and `FEATURE_QOS_REG=0` removes it. Every home has per-host tracker and read-buffer quotas above per-host reserves and a shared pool, so a host that holds back its credits never takes another host's reserve. One tracker entry in every home is kept for zero writes. AR and AW are picked by weighted round robin per media port. NDR and DRS carry a load level from home occupancy and the regulator. |
+| Patrol scrub | `lpc_scrub` reads every line of every media port at a programmed interval, as background reads through the homes. The scrub reads share each home's background channel with the zero writes. Poison is logged as scrub records. Progress, pass count and a wrap interrupt are reported. `FEATURE_SCRUB=0` removes the scrub. |
+| Registers and RAS | APB4 completer with one wait state, registered read data and PSLVERR, and PREADY low in reset. A register bus reaches the decoder, QoS, RAS and snoop-filter windows. Identity and build registers, six interrupt sources and the mailbox. An error-record FIFO with one register per producer, and every lost record counted in ERR_DROPS, the media-side record queues included. Per-port corrected-error counters with programmable thresholds. The C header sw/include/lpc_regs.h. |
+| RAM macros | Arrays above 4,096 bits are tiled onto ASAP7 fakeram and fakeregfile macros. The wrapper holds the read word and bypasses a same-address write. The simulation models in rtl/common/macros return a new random word wherever the platform leaves the output undefined, and `unit/ram` checks them at 25 shapes. |
 
 ## Documents
 
-| Document | Contents |
-| --- | --- |
-| doc/interface.rst | the specification of ports, decode, extents, coherence, QoS, RAS, reset, ordering and registers |
-| doc/microarchitecture.rst | units, the home pipeline, the snoop filter and the RAM macros |
-| doc/design_review.rst | the review findings and the tests that cover them |
-| doc/protocol_models.rst | the Murphi models of the back-invalidate protocol and the home pipeline |
-| doc/test_plan.rst | the tests and what each one checks |
-| doc/verification.rst | running the tests, coverage, proofs, mutants, lint and CI |
-| doc/implementation.rst | running synthesis, layout and the gate-level checks |
-| sw/include/lpc_regs.h | the register map for software |
+| Document | File | Contents |
+| --- | --- | --- |
+| Interface specification | doc/interface.rst | ports, decode, extents, coherence, QoS, RAS, reset, ordering and registers |
+| Microarchitecture | doc/microarchitecture.rst | units, the home pipeline, the snoop filter and the RAM macros |
+| Design review | doc/design_review.rst | the review findings and the tests that cover them |
+| Protocol models | doc/protocol_models.rst | the Murphi models of the back-invalidate protocol and the home pipeline |
+| Test plan | doc/test_plan.rst | the tests and what each one checks |
+| Verification | doc/verification.rst | running the tests, coverage, proofs, mutants, lint and CI |
+| Implementation | doc/implementation.rst | running synthesis, layout and the gate-level checks |
+| Register header | sw/include/lpc_regs.h | the register map for software |
 
 ## Make targets
 
@@ -71,186 +73,126 @@ hand-written SystemVerilog on one clock, aimed at 360 MHz on ASAP7.
 ## Measured results
 
 Each figure was measured by the make target and test in its last column, on
-the default test build unless the row names another. Synthesis figures are
-from the OpenROAD flow on ASAP7 at the slow corner, before placement and
-without wire load. 
-| Figure | Requirement | Measured | Make target, test |
-| --- | --- | --- | --- |
-| Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.97 | `make test`, `perf_read` |
-| The same with a 2:1 read-to-write mix | at least 3.2 lines per cycle | 3.97 | `make test`, `perf_mix` |
-| Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | `make test`, `latency` |
-| Media R to host DRS, uncontended | at most 5 cycles | 4 | `make test`, `latency` |
-| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | `make test`, `latency` |
-| Reads outstanding on one media port, media holding every R, distinct lines | 64 | 64, for one host whose quota and reserve allow every slot and for four hosts at the reset settings with and without writes queued, on five seeds | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
-| p99 read latency of three hosts at 20% of port rate beside one host flooding at full rate with no regulator limit, all on one media port, against the flooding host idle | at most 1.5 times | default build 1.04, 0.93 and 0.94 (p99 78/75, 74/80 and 76/81 cycles), minimal build 1.19, 1.13 and 1.04 (p99 75/63, 76/67 and 78/75 cycles) | `make test`, `qos_isolation` |
-| Rate of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (1.00), longest wait within the 137-cycle limit, minimal build 0.143 against 0.141 (1.01), every tag of every host completed once after the credits returned | `make test`, `qos_hold_credits` |
-| Private requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines shared with one of them, against their rate alone | every private request within 117 cycles | default build 1.00 and 1.00, longest wait 61 cycles, minimal build 1.00 and 1.00, longest wait 59 cycles | `make test`, `qos_shared_hold` |
-| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51, background ops always queued | at most 70 scrub reads (microarchitecture document, section Arbiters and background ops) | at most 1, 2 and 1, 24 of 24 host reads granted, longest wait 147 cycles | `make test`, `media_bg_bound` |
-| p99 read latency of three hosts reading and writing at 20% of port rate on one media port, beside a host sending an unexpected BIRSP to that home every cycle, against their values without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 (seed 120) and 0.65, 1.38 and 1.06 (seed 121) at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS, minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | `make test`, `birsp_flood` |
-| Release of an extent of the one host whose credits flow while the others hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 lines scrubbed within 8,192 (the test's bounds from the specification) | default build FREE after 13,917 and 14,001 cycles (seeds 122 and 123), 32 lines scrubbed in 1,577 and 1,581 cycles, the minimal build (no dynamic capacity) checks the held credits only | `make test`, `qos_bg_reserve` |
-| Scrub progress while every host holds back its NDR and DRS credits and every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 80 and 79 cycles (seeds 120 and 121), every request completed once after the credits returned, the minimal build checks the held credits only | `make test`, `qos_scrub_rbuf_full` |
-| Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, on RTL from before the house-style fixes of the register, quota and credit units | `make test-release`, `home2048` |
-| Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | `make test`, `qos_regulation` |
-| The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seed 137) | `make test`, `qos_regulation_low` |
-| Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 331, 502 and 802 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 539 against 1,850 with 5 evictions ahead | `make test`, `sf_way_wait` |
-| Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | `make test`, `ras_record_bound` |
-| Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | `make model` |
-| Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | `make model` |
-| Worst setup slack at 360 MHz, full default build, every path | at least 0 ps | −138,328 ps, on paths from the reset synchronizer (one net of 70,550 pins before placement, known issue 1) | `make synth` |
-| Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out | at least 0 ps | −1,075 ps on `apb_penable` to `apb_prdata` (known issue 2), total −34,818 ps, worst register to register +724.8 ps (`lpc_home_pipe` P2 entry) | `make synth` (syn/timing.tcl) |
-| Cells, RAM macros and area, full default build | none | 3,040,935 cells, 449 macros, 505,649 um2 (implementation chapter, section Area by unit) | `make synth` |
-| Wall time and peak memory, full default build, 8 cores shared with other jobs | none | 1 h 29 min and 15.5 GB (implementation chapter, section Full default build) | `make synth` |
-| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +803.7 ps (`media_wready` to the read address of the data buffer's write RAM), +958.6 ps register to register (`r_id_q` of `lpc_media_read` to `fwd_room_q` of `lpc_data_buf`), 668,603 cells, 80 macros, 107,176 um2, 1,433 s and 3.7 GB (commit 359682c) | `make synth SYNTH_BUILD=reduced` |
-| Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro, stale: measured before the RTL changes of commit 359682c | `make synth SYNTH_TOP=lpc_config` |
-| Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale: measured before the RTL changes of commit 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
-| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation chapter, section RAM wrappers), stale: measured before the RTL changes of commit 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
-| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 81 s wall and 208 s CPU on eight cores (commit 31547ec) | `make formal` |
-| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived (commit 31547ec) | `make mutants` in `.ci/run` |
-| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 953 s (16 minutes), every target passed, 209 tests passed and one known failure (commit 31547ec, beside the gate-level runs) | `.ci/run` |
-| Wall clock of `.ci/run`, clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on commit 31547ec; 4,829 s (80 minutes) on commit 259a387 | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | 114 minutes on eight cores (commit 31547ec), 182 minutes on two cores (commit 259a387), missed on two cores (known issue 8) | `.ci/run` |
-| Line coverage of rtl/, every CI test run of every CI build (210 runs) | at least 90% | 98.9% (3,256 of 3,292 lines), no exclusion (commit 31547ec) | `make coverage` in `.ci/run` |
-| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,095 of 1,102 branches), no exclusion | `make coverage` in `.ci/run` |
-| Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 156 of 156 | `make coverage` in `.ci/run` |
+the default test build unless the row names another, and on the RTL of the
+commit in its commit column. Where that commit was not recorded, the figure
+comes from an earlier run, and the test of each such `make test` row passed
+in the CI run of commit 31547ec. Synthesis figures are from the OpenROAD flow
+on ASAP7 at the slow corner, before placement and without wire load.
+syn/timing.tcl leaves out the paths from the reset synchronizer, because the
+reset is one net until placement builds its tree. syn/constraints.sdc gives
+the reset port of each unit laid out the default port delays but declares it
+a false path, so these paths are not timed in the layouts either (known
+issue 1).
 
-### Layout of the reduced build (make pnr)
+| Figure | Requirement | Measured | Commit | Make target, test |
+| --- | --- | --- | --- | --- |
+| Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.97 | not recorded | `make test`, `perf_read` |
+| The same with a 2:1 read-to-write mix | at least 3.2 lines per cycle | 3.97 | not recorded | `make test`, `perf_mix` |
+| Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | not recorded | `make test`, `latency` |
+| Media R to host DRS, uncontended | at most 5 cycles | 4 | not recorded | `make test`, `latency` |
+| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | not recorded | `make test`, `latency` |
+| Reads outstanding on one media port, media holding every R, distinct lines | 64 | 64, for one host whose quota and reserve allow every slot and for four hosts at the reset settings with and without writes queued, on five seeds | not recorded | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
+| p99 read latency of three hosts at 20% of port rate beside one host flooding at full rate with no regulator limit, all on one media port, against the flooding host idle | at most 1.5 times | default build 1.04, 0.93 and 0.94 (p99 78/75, 74/80 and 76/81 cycles), minimal build 1.19, 1.13 and 1.04 (p99 75/63, 76/67 and 78/75 cycles) | not recorded | `make test`, `qos_isolation` |
+| Rate of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (1.00), longest wait within the 137-cycle limit, minimal build 0.143 against 0.141 (1.01), every tag of every host completed once after the credits returned | not recorded | `make test`, `qos_hold_credits` |
+| Private requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines shared with one of them, against their rate alone | every private request within 117 cycles | default build 1.00 and 1.00, longest wait 61 cycles, minimal build 1.00 and 1.00, longest wait 59 cycles | not recorded | `make test`, `qos_shared_hold` |
+| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51, background ops always queued | at most 70 scrub reads (microarchitecture document, section Arbiters and background ops) | at most 1, 2 and 1, 24 of 24 host reads granted, longest wait 147 cycles | not recorded | `make test`, `media_bg_bound` |
+| p99 read latency of three hosts reading and writing at 20% of port rate on one media port, beside a host sending an unexpected BIRSP to that home every cycle, against their values without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 (seed 120) and 0.65, 1.38 and 1.06 (seed 121) at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS, minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | not recorded | `make test`, `birsp_flood` |
+| Release of an extent of the one host whose credits flow while the others hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 lines scrubbed within 8,192 (the test's bounds from the specification) | default build FREE after 13,917 and 14,001 cycles (seeds 122 and 123), 32 lines scrubbed in 1,577 and 1,581 cycles, the minimal build (no dynamic capacity) checks the held credits only | not recorded | `make test`, `qos_bg_reserve` |
+| Scrub progress while every host holds back its NDR and DRS credits and every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 80 and 79 cycles (seeds 120 and 121), every request completed once after the credits returned, the minimal build checks the held credits only | not recorded | `make test`, `qos_scrub_rbuf_full` |
+| Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, on RTL from before the house-style fixes of the register, quota and credit units | not recorded | `make test-release`, `home2048` |
+| Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | not recorded | `make test`, `qos_regulation` |
+| The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seed 137) | not recorded | `make test`, `qos_regulation_low` |
+| Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 331, 502 and 802 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 539 against 1,850 with 5 evictions ahead | not recorded | `make test`, `sf_way_wait` |
+| Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | not recorded | `make test`, `ras_record_bound` |
+| Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | not recorded | `make model` |
+| Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | not recorded | `make model` |
+| Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +536.2 ps (`g_home[1]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1` to `u_config` `g_dc.u_sanitize` `g_lane[1].line_q[21]`), total negative slack 0.0 ps, 2,647,485 cells, 393,995 flops, 449 macros, 470,246 um2, 1,851 s (30 min 51 s) and 13.86 GB on 8 cores, one net above 1,000 pins (the reset, 90,216 pins) (implementation document, section Full default build) | e0def52 | `make synth` (syn/timing.tcl) |
+| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +803.7 ps (`media_wready` to the read address of the data buffer's write RAM), +958.6 ps register to register (`r_id_q` of `lpc_media_read` to `fwd_room_q` of `lpc_data_buf`), 668,603 cells, 80 macros, 107,176 um2, 1,433 s and 3.7 GB | 359682c | `make synth SYNTH_BUILD=reduced` |
+| Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro, stale | not recorded, before 359682c | `make synth SYNTH_TOP=lpc_config` |
+| Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
+| Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation document, section RAM wrappers), stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
+| Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, and so did a mixed run of every unit (implementation document, section Gate-level runs) | netlist 359682c, testbench 31547ec | `make gls`, `test` and `mixed` |
+| Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | passed on both | 359682c | `make gls`, `reset` and `test_reset` |
+| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 81 s wall and 208 s CPU on eight cores | 31547ec | `make formal` |
+| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived | 31547ec | `make mutants` in `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 953 s (16 minutes), every target passed (verification document, section CI time) | 31547ec | `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), not measured on commit 31547ec | 259a387 | `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 114 minutes on eight cores (commit 31547ec) and 182 minutes on two cores (commit 259a387), missed on two cores (known issue 8) | 31547ec, 259a387 | `.ci/run` |
+| Line coverage of rtl/, every CI test run of every CI build (210 runs) | at least 90% | 98.9% (3,256 of 3,292 lines), no exclusion | 31547ec | `make coverage` in `.ci/run` |
+| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,095 of 1,102 branches), no exclusion | 31547ec | `make coverage` in `.ci/run` |
+| Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 156 of 156 | 31547ec | `make coverage` in `.ci/run` |
+
+## Layout of the reduced build
 
 Each row is one `make pnr UNIT=name` at the unit's parameters inside the
-reduced build, with setup slack at the slow corner and hold slack at the fast
-corner. The rows come from these commits:
+reduced build, on the RTL of the commit in its commit column, with setup slack
+at the slow corner and hold slack at the fast corner. A stale row must be laid
+out again, because the unit's sizes or RTL changed after it (implementation
+document, section Layout results).
 
-- 2bf3c7a: `lpc_home_level`, `lpc_tracker_count`, `lpc_home_quota`,
-  `lpc_home_arb` and `lpc_data_buf` (its placement from cf73643);
-- 18bdca7: `lpc_tracker_bank`;
-- ebfbe86: the crossbar and tag-table attempts;
-- 12876ad: `lpc_home_rsp`, the crossbar column and row, `lpc_ras` and the
-  first `lpc_tracker_rsp` attempt;
-- 6288201: `lpc_sanitize` (75 minutes on three cores, 9.3 GB);
-- f26abeb: `lpc_media_read` (33 minutes, 5.5 GB) and the second
-  `lpc_tracker_rsp` attempt.
-
-A stale row must be laid out again, because the unit's sizes or RTL changed
-after it (implementation chapter, section Layout results).
-
-| Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Result |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `lpc_reset_sync` | 1 | 5 alone | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | clean |
-| `lpc_home_level` | 2 | 373 alone | 720 | 0 | 185 | +1,504.2 | +8.5 | 769 | 0 | clean |
-| `lpc_tracker_count` | 2 | 481 alone | 605 | 0 | 164 | +1,484.8 | +15.0 | 673 | 0 | clean, stale |
-| `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | clean, stale |
-| `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | clean, stale |
-| `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | clean, stale |
-| `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | clean |
-| `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | clean, stale |
-| `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | clean, stale |
-| `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | clean, stale |
-| `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | clean, stale |
-| `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | clean, stale |
-| `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | clean, stale |
-| `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | clean, stale |
-| `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | clean, stale |
-| `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | clean, stale |
-| `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | clean, stale |
-| `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | clean, stale |
-| `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | clean, stale |
-| `lpc_tracker_bank` | 8 | 8,691 alone | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | clean, stale |
-| `lpc_home_rsp` | 2 | 7,988 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | clean, stale |
-| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | clean, macros placed by hand, stale |
-| `lpc_tracker_rsp` | 2 | 21,762 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
-| `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | clean, stale |
-| `lpc_media_read` | 2 | 12,376 alone | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | clean, stale |
-| `lpc_ras` | 1 | 19,358 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | clean |
-| `lpc_rsp_xbar_column` | 2 | 11,900 in layout | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | clean, stale |
-| `lpc_regs_dec` | 1 | 22,877 | | | | | | | | not run |
-| `lpc_media_write` | 2 | 23,892 alone | | | | | | | | not run |
-| `lpc_media_side` | 2 | 24,361 alone | | | | | | | | not run |
-| `lpc_req_xbar_row` | 2 | 16,004 in layout | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | clean, stale |
-| `lpc_tag_table` | 2 | 27,224 | | | | | | | | stopped after three detail-routing passes at 9.6 GB (17,179, 4,576 and 4,050 violations, 74 minutes on two cores). A later run at 30% utilization was killed by the machine's memory limit in its first detail-routing pass, beside other jobs, and is not counted as an attempt |
-| `lpc_sanitize` | 1 | 27,714 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | clean |
-| `lpc_addr_decode` | 2 | 33,368 | | | | | | | | not run |
-| `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | not run, places its tag table as a macro |
-| `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | not run, places its sub-units as macros |
-| `lpc_tracker_events` | 2 | | | | | | | | | not run, split from `lpc_tracker` |
-| `lpc_media_dispatch` | 2 | 92 of its own, and its sub-units | | | | | | | | not run, places its sub-units as macros |
-
-### Gate-level runs (make gls)
-
-Both netlists were synthesized from commit 359682c, whose RTL is the RTL of
-this release candidate: the test netlist of the reduced sizes with 16 KB
-extents (589,641 cells, 68 macros, +849.9 ps before placement) and the
-reduced build (668,603 cells, 80 macros). Every control flop of the tracker
-banks and the home pipeline has a reset in that RTL. A mixed run is tb_top on
-the RTL with the named module and every unit below it from the netlist. The
-mixed runs and the whole netlist run `private_write` seed 2 against the
-reference model. The testbench is that of commit 31547ec, which changes only
-the testbench and documents after 359682c. The whole-netlist test ran in a
-call of `make gls` of its own beside the main call, on an 8-core machine
-shared with CI, so the wall times are upper bounds (implementation chapter,
-section Gate-level runs).
-
-| Run | Result | Cycles | Wall time | Peak memory |
-| --- | --- | ---: | ---: | ---: |
-| flop chain on the cell models | passed |  | 10 s | 7 MB |
-| flop ring | passed |  | 20 s | 7 MB |
-| flop models against the platform's cells | passed | 200,000 | 2 s | 7 MB |
-| `lpc_capacity` netlist against its RTL | passed |  | 23 s | 20 MB |
-| libraries of the 26 units of the test netlist | built | | 611 s | |
-| mixed, RTL alone | passed | 17,981 | 158 s | 800 MB |
-| mixed, `lpc_addr_decode` | passed | 17,981 | 161 s | 812 MB |
-| mixed, `lpc_bi_engine` | passed | 17,981 | 160 s | 812 MB |
-| mixed, `lpc_capacity` | passed | 17,981 | 169 s | 811 MB |
-| mixed, `lpc_config` | passed | 17,981 | 179 s | 816 MB |
-| mixed, `lpc_data_buf` | passed | 17,981 | 180 s | 811 MB |
-| mixed, `lpc_home` | passed | 17,870 | 128 s | 809 MB |
-| mixed, `lpc_firewall` | passed | 17,981 | 147 s | 811 MB |
-| mixed, `lpc_home_arb` | passed | 17,981 | 153 s | 812 MB |
-| mixed, `lpc_home_level` | passed | 17,981 | 164 s | 812 MB |
-| mixed, `lpc_home_pipe` | passed | 17,981 | 165 s | 811 MB |
-| mixed, `lpc_home_quota` | passed | 17,981 | 159 s | 811 MB |
-| mixed, `lpc_home_rbuf_quota` | passed | 17,981 | 162 s | 811 MB |
-| mixed, `lpc_home_rsp` | passed | 17,981 | 158 s | 811 MB |
-| mixed, `lpc_host_port` | passed | 17,981 | 254 s | 836 MB |
-| mixed, `lpc_mailbox` | passed | 17,981 | 158 s | 811 MB |
-| mixed, `lpc_media_dispatch` | passed | 17,870 | 147 s | 809 MB |
-| mixed, `lpc_qos_regulator` | passed | 17,981 | 152 s | 812 MB |
-| mixed, `lpc_ras` | passed | 17,981 | 151 s | 812 MB |
-| mixed, `lpc_regs` | passed | 17,981 | 153 s | 811 MB |
-| mixed, `lpc_regs_dec` | passed | 17,981 | 142 s | 812 MB |
-| mixed, `lpc_regs_qos` | passed | 17,981 | 148 s | 812 MB |
-| mixed, `lpc_regs_ras` | passed | 17,981 | 144 s | 812 MB |
-| mixed, `lpc_req_xbar` | passed | 17,981 | 160 s | 811 MB |
-| mixed, `lpc_rsp_xbar` | passed | 17,981 | 154 s | 811 MB |
-| mixed, `lpc_sanitize` | passed | 17,981 | 155 s | 811 MB |
-| mixed, `lpc_scrub` | passed | 17,981 | 159 s | 811 MB |
-| mixed, `lpc_snoop_filter` | passed | 17,981 | 162 s | 812 MB |
-| mixed, `lpc_tag_table` | passed | 17,981 | 160 s | 811 MB |
-| mixed, `lpc_tracker` | passed | 17,981 | 103 s | 811 MB |
-| whole test netlist, Verilator | passed, 1,593 reads and 3,557 writes checked against the reference model | 17,870 | 356 s | 1.7 GB |
-| reset check of the test netlist, Icarus | passed, every control output known | 3,000 | 1,140 s | 6.0 GB |
-| reset check of the reduced-build netlist, Icarus | passed, every control output known | 3,000 | 1,436 s | 6.8 GB |
+| Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Commit | Result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| `lpc_reset_sync` | 1 | 5 alone | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | not recorded | clean |
+| `lpc_home_level` | 2 | 373 alone | 720 | 0 | 185 | +1,504.2 | +8.5 | 769 | 0 | 2bf3c7a | clean |
+| `lpc_tracker_count` | 2 | 481 alone | 605 | 0 | 164 | +1,484.8 | +15.0 | 673 | 0 | 2bf3c7a | clean, stale |
+| `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | not recorded | clean, stale |
+| `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | not recorded | clean, stale |
+| `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | not recorded | clean, stale |
+| `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | not recorded | clean |
+| `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | not recorded | clean, stale |
+| `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | not recorded | clean, stale |
+| `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | not recorded | clean, stale |
+| `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | not recorded | clean, stale |
+| `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | not recorded | clean, stale |
+| `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | 2bf3c7a | clean, stale |
+| `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | not recorded | clean, stale |
+| `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | 2bf3c7a | clean, stale |
+| `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | not recorded | clean, stale |
+| `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | not recorded | clean, stale |
+| `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | not recorded | clean, stale |
+| `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | not recorded | clean, stale |
+| `lpc_tracker_bank` | 8 | 8,691 alone | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | 18bdca7 | clean, stale |
+| `lpc_home_rsp` | 2 | 7,988 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | 12876ad | clean, stale |
+| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | 2bf3c7a, placement from cf73643 | clean, macros placed by hand, stale |
+| `lpc_tracker_rsp` | 2 | 21,762 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | 12876ad, second attempt f26abeb | first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
+| `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | not recorded | clean, stale |
+| `lpc_media_read` | 2 | 12,376 alone | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | f26abeb | clean, stale |
+| `lpc_ras` | 1 | 19,358 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | 12876ad | clean |
+| `lpc_rsp_xbar_column` | 2 | 11,900 in layout | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | 12876ad | clean, stale |
+| `lpc_regs_dec` | 1 | 22,877 | | | | | | | | | not run |
+| `lpc_media_write` | 2 | 23,892 alone | | | | | | | | | not run |
+| `lpc_media_side` | 2 | 24,361 alone | | | | | | | | | not run |
+| `lpc_req_xbar_row` | 2 | 16,004 in layout | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | 12876ad | clean, stale |
+| `lpc_tag_table` | 2 | 27,224 | | | | | | | | ebfbe86 | stopped after three detail-routing passes at 9.6 GB (17,179, 4,576 and 4,050 violations, 74 minutes on two cores). A later run at 30% utilization was killed by the machine's memory limit in its first detail-routing pass, beside other jobs, and is not counted as an attempt |
+| `lpc_sanitize` | 1 | 27,714 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | 6288201 | clean |
+| `lpc_addr_decode` | 2 | 33,368 | | | | | | | | | not run |
+| `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | | not run, places its tag table as a macro |
+| `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |
+| `lpc_tracker_events` | 2 | | | | | | | | | | not run, split from `lpc_tracker` |
+| `lpc_media_dispatch` | 2 | 92 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |
 
 ## Known issues
 
 Each entry is a test that fails, a target that is missed or not measured, a
 feature not yet built, or a weakness found by a test, a model or a review.
 
-1. The full default build was last synthesized before the APB read path was
-   registered and the tracker and dispatch split, and it missed 360 MHz on
-   that path. Reset paths can be timed only after placement, and no equivalence
-   check was run (implementation chapter, section Full default build).
-2. The configuration units with the registered APB port meet 360 MHz alone,
-   but the full build with the APB port budgets of syn/constraints.sdc has not
-   been timed since the port was registered (implementation chapter, section
-   APB port).
+1. The full default build meets 360 MHz before placement on commit e0def52,
+   with the paths from the reset synchronizer left out. The unit layouts make
+   the reset port a false path, so those paths are not timed yet, and the full
+   netlist has not been checked for equivalence against the RTL
+   (implementation document, section Full default build).
+2. The figure of `lpc_config` alone with the registered APB port is stale,
+   because it was measured before the RTL changes of commit 359682c. The full
+   build of commit e0def52 meets the APB port budgets of syn/constraints.sdc
+   (implementation document, section APB port).
 3. The snoop filter's wait queues, several sets per home and several eviction
    entries are checked by the bound checkers, two unit testbenches and
-   `sf_way_wait`, not by the Murphi models. `sf_way_wait` measures the wait
-   for a way on `h8m3` at about 2D + 200 cycles against the specification's
-   bound of 3D + 3L + 196, so it catches only a large overrun (verification
-   chapter, section Limits of the checks).
+   `sf_way_wait`, not by the Murphi models. `sf_way_wait` sees about 2D + 200
+   cycles against the specification's bound of 3D + 3L + 196, so it catches
+   only a large overrun (verification document, section Limits of the checks).
 4. `make model` can run past its time limit on a loaded machine, and its
    figures come from runs at a lower load. The earlier victim rule takes
-   longer than the limit and is run by hand (verification chapter, section
+   longer than the limit and is run by hand (verification document, section
    Protocol models).
 5. The reference model does not see stores in a host cache and takes a host's
    modified data into the serial order only at its dirty BIRSP. A read answered
@@ -261,62 +203,55 @@ feature not yet built, or a weakness found by a test, a model or a review.
    assume the set index of the microarchitecture document.
 7. Traffic to allocated extents runs only on builds with 16 KB extents,
    because every extent is zeroed after reset. The `stock` build (256 MB
-   extents) runs only `default_build` (verification chapter, section
+   extents) runs only `default_build` (verification document, section
    Top-level builds).
 8. The two-core `.ci/run` passed within its 100-minute limit but missed the
    150-minute CPU aim, mostly in the C++ of the five top-level builds and
-   their tests (verification chapter, section CI time).
+   their tests (verification document, section CI time).
 9. The formal proofs run at small sizes. The host-port proof and the two home
-   proofs are bounded at depth 10, which misses a long wait behind other ops
-   on a line, and a read order table whose node count is not a power of two is
-   proved only inside them (verification chapter, section Formal proofs).
+   proofs are bounded at depth 10, which misses a long wait behind other ops on
+   a line. A read order table whose node count is not a power of two is proved
+   only inside them (verification document, section Formal proofs).
 10. `reset_birsp` hits `reset_home_birsp` by placing reset at each of 12
     cycles after a BIRSP. That holds while a BIRSP reaches its home within 11
     cycles (2 today), a path that the specification does not bound
-    (verification chapter, section Coverage).
+    (verification document, section Coverage).
 11. The top-level model sees a BI only when its BIREQ leaves the device, so it
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
-    only the other lines for it. The snoop-filter unit testbench checks
-    that race (verification chapter, section Limits of the checks).
+    only the other lines for it. The snoop-filter unit testbench checks that
+    race (verification document, section Limits of the checks).
 12. `make pnr` has laid out 28 of the 38 units of the reduced build clean, 23
-    of them stale. `lpc_tracker_rsp` missed setup by 33.6 ps on its first
-    attempt, and its second attempt, after the fix, was stopped in detail
-    routing. `lpc_tag_table` was stopped in detail routing, and 8 units are
-    not laid out. The wires between units and the clock tree of the whole
-    block are not timed (implementation chapter, section Layout results).
-13. The reset checks pass on the netlists of commit 359682c, whose RTL resets
-    every control flop of the tracker banks and the home pipeline. The tag
-    and line fields of the tracker entries and the write payload of the
-    pipeline keep no reset, and every use of them is qualified by a flag that
-    has one, so an X from them can reach a control output in Icarus only
-    where synthesis merges two such fields into one term (implementation
-    chapter, section X pessimism in the reset check).
-14. The reset check of `make gls` samples the outputs with every input idle and
-    the AXI ready inputs low, and the gate-level runs have zero delay, so they
-    do not check timing. Its failure path was run only against a stand-in
-    (implementation chapter, section Reset check).
+    of them stale, and 8 not at all. `lpc_tracker_rsp` (33.6 ps short of setup
+    on its first attempt) and `lpc_tag_table` were stopped in detail routing.
+    The wires between units and the clock tree of the whole block are not
+    timed (implementation document, section Layout results).
+13. The reset checks pass on the netlists of commit 359682c. The tag and line
+    fields of the tracker entries and the pipeline's write payload keep no
+    reset, so an X from them can reach a control output in Icarus where
+    synthesis merges two such fields into one term (implementation document,
+    section X pessimism in the reset check).
+14. The reset check samples the outputs with every input idle and the AXI
+    ready inputs low, and the gate-level runs have zero delay, so they do not
+    check timing. Its failure path was run only against a stand-in
+    (implementation document, section Reset check).
 15. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps
     the BI slots, eviction entries and snoop-filter ways that wait on it, so
-    other hosts' requests to shared lines of that home can wait too. The
-    interface specification (section Tracker and read-buffer shares) names
-    this limit, and no test shows it.
+    other hosts' requests to shared lines of that home can wait too. No test
+    shows it (interface specification, section Tracker and read-buffer shares).
 16. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
     credits with requests to that extent still delays its zeroing.
-17. The register header is compared with the RTL on the `default`, `minimal`,
-    `range_min` and `h2m16` builds, all with 16 KB extents, and not at the
-    256 MB extents of its default parameters, whose zeroing after reset takes
-    millions of cycles. The top-level check writes only zero to decoder
-    `CONTROL`, `SCRUB_CONTROL` and the write-only registers, because a one
-    starts a command (verification chapter, section Tests).
+17. The register header is compared with the RTL only on builds with 16 KB
+    extents, not at the 256 MB extents of its default parameters, whose
+    zeroing takes millions of cycles. Decoder `CONTROL`, `SCRUB_CONTROL` and
+    the write-only registers are written only with zero, because a one starts
+    a command (verification document, section Tests).
 18. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
 19. The split of `lpc_tracker` into `lpc_tracker` and `lpc_tracker_events`
-    was not shown logic-neutral, because Yosys's equivalence check had not
-    finished after 15 minutes, so it rests on the tests. The named widths
-    that replaced the `32'` casts were shown equivalent per module. The
-    outputs of `lpc_tracker_events` (`sf_sel`, `wr_error`,
-    `pred_release_now` and the other selects) do not follow the
+    rests on the tests, because Yosys's equivalence check had not finished
+    after 15 minutes. The outputs of `lpc_tracker_events` (`sf_sel`,
+    `wr_error`, `pred_release_now` and the other selects) do not follow the
     source_destination_meaning pattern yet.
 20. The two planted bugs of the `lpc_linked_fifos` checker are also caught
     without it, by the media unit testbench and the dispatch checker, so no
@@ -325,26 +260,17 @@ feature not yet built, or a weakness found by a test, a model or a review.
     hold, which needs no read and write of one entry in the same cycle. Their
     checkers assert that rule in every simulation, but no proof shows it for
     the write RAM of the data buffer.
-22. The reference model does not compare the data of a poisoned DRS with
-    its line's serial order, except the zero data of a denied or refused
-    read. After a refused write of dirty data it requires the zero DRS only
-    when one read of the line can have taken it. `decode_race` races decoder
-    commands on private extents only, and a request that races one takes no
-    part in the snoop-filter checks until its decode is known (verification
-    chapter, section Limits of the checks).
-23. The `rready` rule is checked against an upper limit on the forwarded
-    reads, which the ports do not show, so one extra low cycle can go unseen
-    in tests with many overlapping writes and reads of one line. The
-    error-record bound is checked with one record at a time in an idle
-    device, and no host model returns a credit in cycle 1. The
-    response-credit check, the check of a record before event + 2 and the
-    checks of `CE_COUNT` at t + 3 and `IRQ_STATUS.CE_THRESHOLD` at t + 4
-    have not been seen to fail on a planted bug, because the bugs tried were
-    stopped first by older checkers (verification chapter, section Port rule
-    monitors).
-24. `reads_in_flight` seed 17 fails, with 63 reads outstanding on one port
-    against 64. It reads random lines, and a read that waits behind another
-    read of its line holds a tracker entry without an AR, so 64 needs 64
-    distinct lines at once (interface specification, section Media ports).
-    Its random stream changed when tb_top gained a cover module of the model.
-    `reads_in_flight_orders` reaches 64 with distinct lines.
+22. The reference model compares the data of a poisoned DRS with its line's
+    serial order only for the zero data of a denied or refused read, and
+    `decode_race` races decoder commands on private extents only
+    (verification document, section Limits of the checks).
+23. The port monitors can miss one extra `rready` low cycle where many writes
+    and reads of one line overlap, and check the error-record bound with one
+    record at a time in an idle device. No host model returns a credit in
+    cycle 1, and four of the checks have not been seen to fail on a planted bug
+    (verification document, section Port rule monitors).
+24. `reads_in_flight` seed 17 fails with 63 reads outstanding on one port
+    against 64. It reads random lines, and a read behind another read of its
+    line holds a tracker entry without an AR. `reads_in_flight_orders` reaches
+    64 with distinct lines (test plan, section Top-level tests of the data
+    path).

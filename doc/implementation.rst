@@ -70,8 +70,7 @@ Full default build
 parameters. The README gives the worst setup slack and worst path of the last
 run, its size, and its wall time and peak memory on 8 cores. The table of
 section Area by unit gives the commit of that run and the cells, flops, macros
-and area of every unit. With the paths from the reset synchronizer left out,
-every path met 360 MHz before placement, with no negative slack.
+and area of every unit.
 
 The paths from the reset synchronizer are left out by syn/timing.tcl, because
 the reset tree is built only at placement. In a unit's layout they start at
@@ -87,9 +86,8 @@ Yosys's mapping buffers by fanout, and after it no net other than the reset
 drives more than 1,000 pins. A tracker net with a fanout near 1,370 is
 therefore split by buffers before placement and is not replicated in the RTL.
 
-The homes hold about 70% of the area. Within a home the tracker has the most
-cells, and the snoop filter, with its 32 macros, the most area. The crossbars
-hold 81,080 flops in their FIFOs of depth 2, and the sanitize lanes 16,384.
+The eight homes hold most of the area. The crossbars hold 81,080 flops in
+their FIFOs of depth 2, and the sanitize lanes 16,384.
 The reasons these arrays stay in flops, and the copies of a line that the
 request and response paths keep in flops, are given in the microarchitecture
 document (section Arrays kept in flops).

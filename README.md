@@ -176,11 +176,10 @@ document, section Layout results).
 Each entry is a test that fails, a target that is missed or not measured, a
 feature not yet built, or a weakness found by a test, a model or a review.
 
-1. The full default build meets 360 MHz before placement on commit e0def52,
-   with the paths from the reset synchronizer left out. The unit layouts make
-   the reset port a false path, so those paths are not timed yet, and the full
-   netlist has not been checked for equivalence against the RTL
-   (implementation document, section Full default build).
+1. The full default build of commit e0def52 meets 360 MHz before placement
+   without the paths from the reset synchronizer, which the unit layouts also
+   leave out as false paths. The full netlist has no equivalence check against
+   the RTL (implementation document, section Full default build).
 2. The figure of `lpc_config` alone with the registered APB port is stale,
    because it was measured before the RTL changes of commit 359682c. The full
    build of commit e0def52 meets the APB port budgets of syn/constraints.sdc
@@ -195,9 +194,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
    longer than the limit and is run by hand (verification document, section
    Protocol models).
 5. The reference model does not see stores in a host cache and takes a host's
-   modified data into the serial order only at its dirty BIRSP. A read answered
-   while another host holds the line exclusive is therefore flagged only when
-   that grant came before the read was sent.
+   modified data into the serial order only at its dirty BIRSP. A read
+   answered while another host holds the line exclusive is therefore flagged
+   only when that grant came before the read was sent.
 6. The eviction tests run on the `h8m3` build only, because in the default
    test build a port has fewer lines than its snoop filter has entries. They
    assume the set index of the microarchitecture document.
@@ -209,9 +208,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
    150-minute CPU aim, mostly in the C++ of the five top-level builds and
    their tests (verification document, section CI time).
 9. The formal proofs run at small sizes. The host-port proof and the two home
-   proofs are bounded at depth 10, which misses a long wait behind other ops on
-   a line. A read order table whose node count is not a power of two is proved
-   only inside them (verification document, section Formal proofs).
+   proofs are bounded at depth 10, which misses a long wait behind other ops
+   on a line. A read order table whose node count is not a power of two is
+   proved only inside them (verification document, section Formal proofs).
 10. `reset_birsp` hits `reset_home_birsp` by placing reset at each of 12
     cycles after a BIRSP. That holds while a BIRSP reaches its home within 11
     cycles (2 today), a path that the specification does not bound
@@ -223,13 +222,13 @@ feature not yet built, or a weakness found by a test, a model or a review.
 12. `make pnr` has laid out 28 of the 38 units of the reduced build clean, 23
     of them stale, and 8 not at all. `lpc_tracker_rsp` (33.6 ps short of setup
     on its first attempt) and `lpc_tag_table` were stopped in detail routing.
-    The wires between units and the clock tree of the whole block are not
-    timed (implementation document, section Layout results).
+    Wires between units and the block's clock tree are not timed
+    (implementation document, section Layout results).
 13. The reset checks pass on the netlists of commit 359682c. The tag and line
     fields of the tracker entries and the pipeline's write payload keep no
-    reset, so an X from them can reach a control output in Icarus where
-    synthesis merges two such fields into one term (implementation document,
-    section X pessimism in the reset check).
+    reset, so an X can still reach a control output in Icarus where synthesis
+    merges two such fields into one term (implementation document, section X
+    pessimism in the reset check).
 14. The reset check samples the outputs with every input idle and the AXI
     ready inputs low, and the gate-level runs have zero delay, so they do not
     check timing. Its failure path was run only against a stand-in
@@ -237,40 +236,41 @@ feature not yet built, or a weakness found by a test, a model or a review.
 15. A host that holds back its BIREQ credits, or never answers a BIREQ, keeps
     the BI slots, eviction entries and snoop-filter ways that wait on it, so
     other hosts' requests to shared lines of that home can wait too. No test
-    shows it (interface specification, section Tracker and read-buffer shares).
+    shows it (interface specification, section Tracker and read-buffer
+    shares).
 16. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
     credits with requests to that extent still delays its zeroing.
 17. The register header is compared with the RTL only on builds with 16 KB
-    extents, not at the 256 MB extents of its default parameters, whose
-    zeroing takes millions of cycles. Decoder `CONTROL`, `SCRUB_CONTROL` and
-    the write-only registers are written only with zero, because a one starts
-    a command (verification document, section Tests).
+    extents, not at its default 256 MB extents, whose zeroing after reset takes
+    millions of cycles. Decoder `CONTROL`, `SCRUB_CONTROL` and the write-only
+    registers are written only with zero, because a one starts a command
+    (verification document, section Tests).
 18. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
     the limit of 1.5, on about 500 reads each, so the margin is small.
 19. The split of `lpc_tracker` into `lpc_tracker` and `lpc_tracker_events`
     rests on the tests, because Yosys's equivalence check had not finished
     after 15 minutes. The outputs of `lpc_tracker_events` (`sf_sel`,
-    `wr_error`, `pred_release_now` and the other selects) do not follow the
+    `wr_error`, `pred_release_now` and other selects) do not follow the
     source_destination_meaning pattern yet.
 20. The two planted bugs of the `lpc_linked_fifos` checker are also caught
     without it, by the media unit testbench and the dispatch checker, so no
-    case shows a fault that only this checker finds.
+    case shows a fault that only this checker finds (verification document,
+    section Planted bugs of the checkers).
 21. The data buffers and the snoop filter read their RAMs without the read
     hold, which needs no read and write of one entry in the same cycle. Their
     checkers assert that rule in every simulation, but no proof shows it for
     the write RAM of the data buffer.
 22. The reference model compares the data of a poisoned DRS with its line's
     serial order only for the zero data of a denied or refused read, and
-    `decode_race` races decoder commands on private extents only
-    (verification document, section Limits of the checks).
+    `decode_race` races decoder commands on private extents only (verification
+    document, section Limits of the checks).
 23. The port monitors can miss one extra `rready` low cycle where many writes
     and reads of one line overlap, and check the error-record bound with one
     record at a time in an idle device. No host model returns a credit in
-    cycle 1, and four of the checks have not been seen to fail on a planted bug
+    cycle 1, and four checks have not been seen to fail on a planted bug
     (verification document, section Port rule monitors).
 24. `reads_in_flight` seed 17 fails with 63 reads outstanding on one port
-    against 64. It reads random lines, and a read behind another read of its
-    line holds a tracker entry without an AR. `reads_in_flight_orders` reaches
-    64 with distinct lines (test plan, section Top-level tests of the data
-    path).
+    against 64, because a read behind another read of its line holds a tracker
+    entry without an AR. `reads_in_flight_orders` reaches 64 with distinct
+    lines (test plan, section Top-level tests of the data path).

@@ -842,9 +842,8 @@ can differ early without a fault.
 Results
 ~~~~~~~
 
-Both netlists of the last run were synthesized from commit 359682c, whose RTL
-is also that of the last synthesis of the full build (commit e0def52). In
-that RTL every control flop of the tracker banks and the home pipeline has a
+Both netlists of the last run were synthesized from commit 359682c, which has
+the same RTL as commit e0def52. In that RTL every control flop of the tracker banks and the home pipeline has a
 reset. The test netlist took 1,325 s in ``make synth`` (589,641 cells and 68
 macros, worst setup slack +849.9 ps before placement), with 41,131
 ``DFFHQx4`` and 14,947 ``DFFASRHQNx1`` cells. The reduced build took 1,433 s

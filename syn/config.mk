@@ -124,9 +124,15 @@ export PRE_GLOBAL_ROUTE_TCL = $(LPC_ROOT)/syn/pnr_hold_buffers.tcl
 endif
 # The tag table's 4,096 flops with three decoders and a 4,096-way read
 # multiplexer left over 4,000 router violations after three detail routing
-# passes at 40% utilization, so its core is made larger
+# passes at 40% utilization. At 30% the first pass still left 17,489, most
+# of them M2 end-of-line keep-outs between abutted cells, while global
+# routing used 17% of the tracks. Its cells are therefore spread out with
+# padding and a lower placement density.
 ifeq ($(LPC_TOP),lpc_tag_table)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION                   = 30
+export PLACE_DENSITY                      = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 export PLACE_DENSITY    ?= 0.60
 export PRE_FLOORPLAN_TCL = $(LPC_ROOT)/syn/pnr_floorplan.tcl

@@ -28,6 +28,7 @@ LINES = {
     "reg": re.compile(r"^reg (LPC_[A-Z0-9_]+)(\([0-9,]+\))? 0x([0-9A-F]{4}) 0x([0-9A-F]{8}) "
                       r"0x([0-9A-F]{8}) 0x[0-9A-F]{8} (-|0x[0-9A-F]{8})$"),
     "absent": re.compile(r"^absent (LPC_[A-Z0-9_]+)$"),
+    "code": re.compile(r"^code ([A-Z][A-Z0-9_]*) 0x([0-9a-fA-F]{8})$"),
 }
 RESET_MACRO = re.compile(r"^\s*#\s*define\s+(LPC_[A-Z0-9_]+)_RESET\b", re.M)
 
@@ -95,7 +96,10 @@ def list_header(root, rundir, params, languages, problems):
         problems.append("the register lists of the C and the C++ build differ")
     if not outputs:
         return []
-    (rundir / ("header_regs.txt" if params else "header_default_regs.txt")).write_text(outputs[0])
+    # Leave the codes out of the listing that tb_top reads
+    registers = [line for line in outputs[0].splitlines() if not line.startswith("code ")]
+    (rundir / ("header_regs.txt" if params else "header_default_regs.txt")).write_text(
+        "".join(f"{line}\n" for line in registers))
     return outputs[0].splitlines()
 
 
@@ -111,6 +115,16 @@ def check_listed(root, listed, left_out, problems):
     if left_out:
         print(f"regs_h: left out of this build by its features: {', '.join(sorted(left_out))}",
               flush=True)
+
+
+def codes(lines, where, problems):
+    """Return {name: value} of the code lines, with a problem for a repeated name."""
+    found = {}
+    for name, value in lines:
+        if name in found:
+            problems.append(f"{where}: code {name} is given twice")
+        found[name] = int(value, 16)
+    return found
 
 
 def report(problems):
@@ -136,7 +150,7 @@ def run_top(root, rundir, settings, testbench):
 
     # List the header's registers at the build's parameters
     header = parse(list_header(root, rundir, params, ("C", "C++"), problems),
-                   ("param", "reg", "absent"), "header list", problems)
+                   ("param", "reg", "absent", "code"), "header list", problems)
     check_listed(root, {base for base, *_ in header["reg"]},
                  {base for (base,) in header["absent"]}, problems)
     if problems:
@@ -166,7 +180,7 @@ def main():
         return run_top(root, rundir, args.top, args.testbench)
 
     # Read the register map of the RTL
-    rtl = parse(run_testbench(args.testbench, rundir, problems), ("param", "read", "ones"),
+    rtl = parse(run_testbench(args.testbench, rundir, problems), ("param", "read", "ones", "code"),
                 "RTL map", problems)
     params = {name: int(value) for name, value in rtl["param"]}
     reads = {int(offset, 16): int(value, 16) for offset, value in rtl["read"]}
@@ -178,7 +192,7 @@ def main():
 
     # List the header's registers at the same parameters
     header = parse(list_header(root, rundir, params, ("C", "C++"), problems) if params else [],
-                   ("param", "reg", "absent"), "header list", problems)
+                   ("param", "reg", "absent", "code"), "header list", problems)
     compiled = {name: int(value) for name, value in header["param"]}
     if params and compiled != params:
         problems.append(f"the header was compiled for {compiled}, the RTL was built with {params}")
@@ -194,8 +208,8 @@ def main():
     print(f"regs_h: the header lists {len(registers)} registers", flush=True)
 
     # Check that the header assumes the parameters of the default build
-    default = parse(list_header(root, rundir, {}, ("C",), problems), ("param", "reg", "absent"),
-                    "default list", problems)
+    default = parse(list_header(root, rundir, {}, ("C",), problems),
+                    ("param", "reg", "absent", "code"), "default list", problems)
     assumed = {name: int(value) for name, value in default["param"]}
     if assumed != DEFAULT_BUILD:
         problems.append(f"the header assumes {assumed}, the default build is {DEFAULT_BUILD}")
@@ -229,6 +243,22 @@ def main():
                             f"the RTL reads 0x{ones[offset]:08X}")
     print(f"regs_h: compared {len(registers)} offsets and reset values and the writable bits "
           f"of {compared} registers", flush=True)
+
+    # Compare the field codes with the enumerations of the RTL package
+    rtl_codes = codes(rtl["code"], "RTL map", problems)
+    header_codes = codes(header["code"], "header list", problems)
+    for name in sorted(set(rtl_codes) | set(header_codes)):
+        if name not in header_codes:
+            problems.append(f"code {name} of the RTL package is not in the header")
+        elif name not in rtl_codes:
+            problems.append(f"LPC_{name} of the header is not a code of the RTL package")
+        elif rtl_codes[name] != header_codes[name]:
+            problems.append(f"LPC_{name} is 0x{header_codes[name]:X} in the header and "
+                            f"0x{rtl_codes[name]:X} in the RTL package")
+    if not rtl_codes or not header_codes:
+        problems.append(f"no codes to compare, {len(rtl_codes)} from the RTL package and "
+                        f"{len(header_codes)} from the header")
+    print(f"regs_h: compared {len(header_codes)} field codes with the RTL package", flush=True)
 
     return report(problems)
 

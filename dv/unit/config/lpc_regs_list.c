@@ -32,6 +32,11 @@ static void absent(const char *name) {
   printf("absent %s\n", name);
 }
 
+/* Print one code of an enumeration, named as the RTL package names it */
+static void code(const char *name, unsigned value) {
+  printf("code %s 0x%08X\n", name, value);
+}
+
 static void put_same(const char *name, const char *index, unsigned offset, unsigned reset,
                      unsigned long long ones) {
   put(name, index, offset, reset, reset, reset, ones);
@@ -206,6 +211,64 @@ int main(void) {
       put_same("LPC_DEC_STATUS", index, base + LPC_DEC_STATUS, LPC_DEC_STATUS_RESET, NO_MASK);
     }
   }
+
+  /* Codes of the fields */
+  code("WAYS_1", LPC_WAYS_1);
+  code("WAYS_2", LPC_WAYS_2);
+  code("WAYS_4", LPC_WAYS_4);
+  code("WAYS_8", LPC_WAYS_8);
+  code("WAYS_16", LPC_WAYS_16);
+  code("WAYS_3", LPC_WAYS_3);
+  code("WAYS_6", LPC_WAYS_6);
+  code("WAYS_12", LPC_WAYS_12);
+  code("GRAN_256B", LPC_GRAN_256B);
+  code("GRAN_512B", LPC_GRAN_512B);
+  code("GRAN_1K", LPC_GRAN_1K);
+  code("GRAN_2K", LPC_GRAN_2K);
+  code("GRAN_4K", LPC_GRAN_4K);
+  code("GRAN_8K", LPC_GRAN_8K);
+  code("GRAN_16K", LPC_GRAN_16K);
+  code("EXT_FREE", LPC_EXT_FREE);
+  code("EXT_ALLOCATED", LPC_EXT_ALLOCATED);
+  code("EXT_RELEASING", LPC_EXT_RELEASING);
+  code("EXT_SANITIZING", LPC_EXT_SANITIZING);
+  code("MB_NOP", LPC_MB_NOP);
+  code("MB_ADD_EXTENT", LPC_MB_ADD_EXTENT);
+  code("MB_RELEASE_EXTENT", LPC_MB_RELEASE_EXTENT);
+  code("MB_GET_EXTENT", LPC_MB_GET_EXTENT);
+  code("MB_RC_OK", LPC_MB_RC_OK);
+  code("MB_RC_BAD_COMMAND", LPC_MB_RC_BAD_COMMAND);
+  code("MB_RC_BAD_INDEX", LPC_MB_RC_BAD_INDEX);
+  code("MB_RC_BAD_STATE", LPC_MB_RC_BAD_STATE);
+  code("MB_RC_BAD_ARGUMENT", LPC_MB_RC_BAD_ARGUMENT);
+  code("MB_RC_UNSUPPORTED", LPC_MB_RC_UNSUPPORTED);
+  code("DEC_ST_OK", LPC_DEC_ST_OK);
+  code("DEC_ST_ALIGN", LPC_DEC_ST_ALIGN);
+  code("DEC_ST_SIZE", LPC_DEC_ST_SIZE);
+  code("DEC_ST_WAYS", LPC_DEC_ST_WAYS);
+  code("DEC_ST_GRAN", LPC_DEC_ST_GRAN);
+  code("DEC_ST_TARGET", LPC_DEC_ST_TARGET);
+  code("DEC_ST_REPEAT", LPC_DEC_ST_REPEAT);
+  code("DEC_ST_OVERLAP_HPA", LPC_DEC_ST_OVERLAP_HPA);
+  code("DEC_ST_OVERLAP_DPA", LPC_DEC_ST_OVERLAP_DPA);
+  code("DEC_ST_LOCKED", LPC_DEC_ST_LOCKED);
+  code("DEC_ST_SHARED_BUSY", LPC_DEC_ST_SHARED_BUSY);
+  code("SRC_HOST_PORT", LPC_SRC_HOST_PORT);
+  code("SRC_DECODE", LPC_SRC_DECODE);
+  code("SRC_HOME", LPC_SRC_HOME);
+  code("SRC_MEDIA", LPC_SRC_MEDIA);
+  code("SRC_CAPACITY", LPC_SRC_CAPACITY);
+  code("SRC_SCRUB", LPC_SRC_SCRUB);
+  code("ERR_TAG_DUPLICATE", LPC_ERR_TAG_DUPLICATE);
+  code("ERR_DECODE_MISS", LPC_ERR_DECODE_MISS);
+  code("ERR_DENIED", LPC_ERR_DENIED);
+  code("ERR_MEDIA_POISON", LPC_ERR_MEDIA_POISON);
+  code("ERR_MEDIA_WRITE", LPC_ERR_MEDIA_WRITE);
+  code("ERR_CORRECTED", LPC_ERR_CORRECTED);
+  code("ERR_BI_POISON", LPC_ERR_BI_POISON);
+  code("ERR_BAD_OPCODE", LPC_ERR_BAD_OPCODE);
+  code("ERR_SCRUB_POISON", LPC_ERR_SCRUB_POISON);
+  code("ERR_BI_UNEXPECTED", LPC_ERR_BI_UNEXPECTED);
 
   printf("end\n");
   return 0;

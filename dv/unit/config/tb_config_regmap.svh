@@ -35,6 +35,18 @@
     manual_phase(1'b0, 1'b0, 1'b0, '0, '0);
   endtask
 
+  // Write every value of one enumeration of the package
+`define LPC_DUMP_CODES(TYPE) \
+    begin \
+      TYPE code; \
+      code = code.first(); \
+      forever begin \
+        $fdisplay(file, "code %s 0x%08h", code.name(), code); \
+        if (code == code.last()) break; \
+        code = code.next(); \
+      end \
+    end
+
   // Write the build parameters, the first read after reset of every mapped
   // address, and what each mapped address reads after a write of all ones
   task automatic dump_registers(input string path);
@@ -67,6 +79,16 @@
     $fdisplay(file, "param FEATURE_DC %0d", FEATURE_DC);
     $fdisplay(file, "param FEATURE_SCRUB %0d", FEATURE_SCRUB);
     $fdisplay(file, "param FEATURE_QOS_REG %0d", FEATURE_QOS_REG);
+
+    // Write the codes of the package that the header names
+    `LPC_DUMP_CODES(ways_e)
+    `LPC_DUMP_CODES(gran_e)
+    `LPC_DUMP_CODES(extent_state_e)
+    `LPC_DUMP_CODES(mb_command_e)
+    `LPC_DUMP_CODES(mb_rc_e)
+    `LPC_DUMP_CODES(dec_status_e)
+    `LPC_DUMP_CODES(err_source_e)
+    `LPC_DUMP_CODES(err_type_e)
 
     // Read every word address as the first transfer after a reset
     /*verilator unroll_disable*/
@@ -105,3 +127,5 @@
     $fdisplay(file, "end");
     $fclose(file);
   endtask
+
+`undef LPC_DUMP_CODES

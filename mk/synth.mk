@@ -65,9 +65,12 @@ synth:
 	  echo "synth: the flow failed, last lines of $(SYNTH_LOG).log:"; tail -n 20 $(SYNTH_LOG).log; exit 1; }; \
 	echo "synth: timing the netlist at the slow corner"; \
 	rm -f $(SYNTH_REPORTS)/lpc_timing.rpt*; \
+	status=0; \
 	LPC_TIMING_REPORT=$(SYNTH_REPORTS)/lpc_timing.rpt $(SYNTH_FLOW) run \
-	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=lpc_timing >$(SYNTH_LOG).timing.log 2>&1; \
-	python3 scripts/synth_report.py $(SYNTH_REPORTS)/lpc_timing.rpt $(SYNTH_REPORTS)/synth_stat.txt; \
-	status=$$?; \
+	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=lpc_timing >$(SYNTH_LOG).timing.log 2>&1 || { \
+	  echo "synth: the timing step failed, last lines of $(SYNTH_LOG).timing.log:"; \
+	  tail -n 20 $(SYNTH_LOG).timing.log; status=1; }; \
+	python3 scripts/synth_report.py $(SYNTH_REPORTS)/lpc_timing.rpt $(SYNTH_REPORTS)/synth_stat.txt || \
+	  status=1; \
 	echo "synth: make synth took $$((SECONDS - start)) s"; \
 	exit $$status

@@ -52,12 +52,18 @@ for target in lint elab formal; do
 done
 
 # Print each target's status, wall and CPU seconds, the pool split by tests.py
-cpu_split=$(python3 -c 'import json, sys; table = json.load(open(sys.argv[1]))
-print("%.0f %.0f" % (table.get("test", 0), table.get("mutants", 0)))' "$build/test/cpu.json" 2>/dev/null ||
-  echo "0 0")
-read -r test_cpu mutant_cpu <<<"$cpu_split"
-read -r pool_wall _ <"$out/pool.time" || pool_wall=0
 status=0 total_cpu=0
+if ! cpu_split=$(python3 -c 'import json, sys; table = json.load(open(sys.argv[1]))
+print("%.0f %.0f" % (table["test"], table["mutants"]))' "$build/test/cpu.json" 2>/dev/null); then
+  echo "ci: $build/test/cpu.json has no CPU time of the tests and the mutants"
+  cpu_split="0 0" status=1
+fi
+read -r test_cpu mutant_cpu <<<"$cpu_split"
+# The time is the last line, below anything that tests.py wrote to stderr
+if ! read -r pool_wall _ < <(tail -n 1 "$out/pool.time" 2>/dev/null); then
+  echo "ci: $out/pool.time is missing"
+  pool_wall=0 status=1
+fi
 echo "ci: target      status  wall s   CPU s"
 for target in lint test elab coverage formal mutants; do
   case $target in
@@ -65,7 +71,10 @@ for target in lint test elab coverage formal mutants; do
     *) file=$target ;;
   esac
   result=$(cat "$out/$file.status" 2>/dev/null || echo missing)
-  read -r wall user system <"$out/$file.time" || wall=0 user=0 system=0
+  if ! read -r wall user system < <(tail -n 1 "$out/$file.time" 2>/dev/null); then
+    echo "ci: $out/$file.time is missing"
+    wall=0 user=0 system=0 result=missing
+  fi
   cpu=$(awk -v u="$user" -v s="$system" 'BEGIN { printf "%.0f", u + s }')
   [ "$target" = test ] && cpu=$((cpu - mutant_cpu))
   [ "$target" = mutants ] && cpu=$mutant_cpu

@@ -4,6 +4,12 @@
 set -u
 cd "$(dirname "$0")/.."
 
+# Refuse an empty step list, which would pass with no check run
+if [ -z "${GLS_STEPS// /}" ]; then
+  echo "gls: no step given in GLS_STEPS"
+  exit 1
+fi
+
 work=$(realpath -m "$GLS_WORK")
 read -r -a test_params <<<"$GLS_TEST_PARAMS"
 read -r -a test_reset_params <<<"$GLS_TEST_RESET_PARAMS"

@@ -118,7 +118,9 @@ def make_plan(root, build):
 
     # Top-level builds
     test_list = root / "dv/tests/tests.list"
-    if test_list.exists():
+    if not test_list.exists():
+        errors.append(("top", "dv/tests/tests.list missing"))
+    else:
         configs = read_configs(root / "dv/tests/configs", errors, "top")
         release = set()
         if (root / RELEASE_BUILDS).exists():

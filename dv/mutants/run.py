@@ -98,12 +98,12 @@ def run_row(row, build, timeout):
 def select_rows(table, units_file, ids=None):
     """Return (rows, units, problems) for the units in ci_units or the given ids, None on error."""
     units = read_units(units_file)
-    if ids:
-        wanted = set(ids.split(","))
+    wanted = set(filter(None, (ids or "").split(",")))
+    if wanted:
         selector = lambda row: row["id"] in wanted  # noqa: E731
     elif not units:
-        print(f"mutants: no unit is listed in {shown(units_file)}, so no mutant runs")
-        return [], units, []
+        print(f"mutants: FAILED, no unit is listed in {shown(units_file)}")
+        return None
     else:
         selector = lambda row: row["unit"] in units  # noqa: E731
     table = Path(table)
@@ -115,6 +115,8 @@ def select_rows(table, units_file, ids=None):
     waived = [row for row in all_rows if row["status"].startswith("waived:")]
     missing = sorted(set(units) - {row["unit"] for row in all_rows})
     problems = [f"unit {unit} is listed in ci_units but has no rows" for unit in missing]
+    problems += [f"no row {row_id} in {shown(table)}"
+                 for row_id in sorted(wanted - {row["id"] for row in all_rows})]
     if len(waived) > MAX_WAIVED:
         problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
     for row in waived:

@@ -1,3 +1,5 @@
+// Top-level testbench files
+
 --output-groups 0
 dv/tb/tb.vlt
 +incdir+dv/tb

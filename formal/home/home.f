@@ -1,3 +1,5 @@
+// Home proof files
+
 lpc_pkg.sv
 lpc_fifo.sv
 lpc_rr_arb.sv

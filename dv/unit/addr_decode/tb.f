@@ -1,3 +1,5 @@
+// Address decode testbench files
+
 rtl/lpc_pkg.sv
 rtl/common/macros/fakeram7_256x32.sv
 rtl/common/macros/fakeram7_2048x39.sv

@@ -1,3 +1,5 @@
+// Configuration testbench files
+
 rtl/lpc_pkg.sv
 rtl/common/lpc_rr_arb.sv
 rtl/common/macros/fakeram7_256x32.sv

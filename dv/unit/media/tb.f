@@ -1,3 +1,5 @@
+// Media side testbench files
+
 rtl/lpc_pkg.sv
 rtl/common/lpc_reset_sync.sv
 rtl/common/lpc_fifo.sv

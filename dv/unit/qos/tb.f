@@ -1,3 +1,5 @@
+// QoS testbench files
+
 rtl/lpc_pkg.sv
 rtl/host/lpc_qos_regulator.sv
 rtl/home/lpc_home_level.sv

@@ -1,3 +1,5 @@
+// RAM wrapper testbench files
+
 rtl/common/macros/fakeram7_256x32.sv
 rtl/common/macros/fakeram7_2048x39.sv
 rtl/common/macros/fakeregfile_32x46.sv

@@ -1,3 +1,5 @@
+// Media-side record testbench files
+
 rtl/lpc_pkg.sv
 rtl/common/lpc_fifo.sv
 rtl/common/lpc_rr_arb.sv

@@ -12,6 +12,6 @@ all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
 
-# Run every CI target and print each one's wall and CPU time
+# CI targets with times
 ci:
 	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) scripts/ci.sh

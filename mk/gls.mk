@@ -5,13 +5,13 @@ GLS_WORK          := $(BUILD)/gls
 # Reduced build, reset check only
 GLS_NETLIST       ?= $(BUILD)/synth/results/asap7/lpc/reduced/1_2_yosys.v
 
-# Same sizes with 16 KB extents
+# Test netlist sizes
 GLS_TEST_SIZES    := NUM_HOSTS 2 NUM_MEDIA 2 TRACKER_ENTRIES 128 SF_ENTRIES 4096 \
                      EXTENT_SHIFT 14 MEDIA_EXTENTS 16
 GLS_TEST_BUILD    ?= $(BUILD)/gls_synth
 GLS_TEST_NETLIST  ?= $(GLS_TEST_BUILD)/synth/results/asap7/lpc/default/1_2_yosys.v
 GLS_TEST_PARAMS   := $(foreach pair,$(shell printf '%s=%s\n' $(GLS_TEST_SIZES)),-G$(pair))
-# Media address width of the test netlist, EXTENT_SHIFT plus log2 of MEDIA_EXTENTS
+# Media address width
 GLS_TEST_RESET_PARAMS := -Ptb_gls_reset.AXI_ADDR_W=18
 
 # Checks, mixed units and test

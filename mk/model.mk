@@ -63,7 +63,7 @@ model: model-check model-faults
 $(MODEL_DIR):
 	@mkdir -p $@
 
-# Check each model with the specification's rules
+# Check each model
 model-check: $(addprefix $(MODEL_DIR)/,$(addsuffix .pass,$(MODEL_NAMES)))
 
 $(MODEL_DIR)/%.c: $(MODEL_SRC)/%.m | $(MODEL_DIR)
@@ -88,7 +88,7 @@ $(MODEL_DIR)/%.pass: $(MODEL_DIR)/%.bin model-force
 	if [ -z "$$summary" ]; then echo "model: $* FAILED, no state count in its log"; exit 1; fi; \
 	echo "model: $* passed,$$summary wall $$took s" | tr -s ' \t' ' ' | tee $@
 
-# Rerun each plan rule and require its counterexample
+# Refute each plan rule
 model-faults: $(addprefix $(MODEL_DIR)/plan_,$(addsuffix .found,$(MODEL_FAULTS)))
 
 $(MODEL_DIR)/plan_%.m: $(addprefix $(MODEL_SRC)/,$(addsuffix .m,$(MODEL_NAMES))) | $(MODEL_DIR)

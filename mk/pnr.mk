@@ -6,24 +6,24 @@ PNR_MAX_CELLS ?= 40000
 PNR_WORK      := $(abspath $(BUILD))/pnr
 PNR_SCRIPT_COPY = $(PNR_WORK)/synth.tcl
 
-# One unit, or every unit in turn
+# Unit list
 PNR_UNIT_LIST   = $(shell awk '$$1 == "unit" { print $$2 }' $(PNR_UNITS_FILE))
 UNIT          ?=
 
 PNR_RESULTS     = $(PNR_WORK)/results/asap7/lpc
 
-# Sub-units that a unit places as macros, from its blocks line
+# Sub-unit macros
 pnr_blocks = $(strip $(shell awk -v name=$(1) '$$1 == "blocks" && $$2 == name \
                { $$1 = $$2 = ""; print }' $(PNR_UNITS_FILE)))
 
-# Flow of one unit, its results under a variant named after the unit
+# Flow of one unit
 pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
            WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) LPC_TOP=$(1) \
            LPC_TOP_PARAMS="$(strip $(call reduced_params,$(1)))" FLOW_VARIANT=$(1) \
            LPC_BLOCKS="$(call pnr_blocks,$(1))" LPC_BLOCK_DIR=$(PNR_RESULTS) \
            SYNTH_SCRIPT=$(PNR_SCRIPT_COPY)
 
-# Write the abstract of each finished sub-unit that a unit places
+# Write sub-unit abstracts
 define pnr_abstracts
 	for block in $(call pnr_blocks,$(1)); do \
 	  if [ ! -f $(PNR_RESULTS)/$$block/6_final.odb ]; then \

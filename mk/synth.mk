@@ -11,7 +11,7 @@ SYNTH_BUILD   ?= default
 SYNTH_WORK    := $(abspath $(BUILD))/synth
 SYNTH_SCRIPT_COPY = $(SYNTH_WORK)/synth.tcl
 
-# Sizes of a unit or of the top inside the reduced build
+# Reduced build sizes
 PNR_UNITS_FILE = syn/pnr_units
 reduced_params = $(shell awk -v name=$(1) '($$1 == "unit" || $$1 == "build") && $$2 == name \
                    { $$1 = $$2 = ""; print; found = 1 } END { if (!found) print "MISSING" }' \
@@ -27,7 +27,7 @@ else
 $(error SYNTH_BUILD must be default or reduced)
 endif
 
-# Netlist of the reduced build, read by the gate-level runs
+# Reduced build netlist
 SYNTH_REDUCED_NETLIST = $(SYNTH_WORK)/results/asap7/lpc/reduced/1_2_yosys.v
 
 SYNTH_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \

@@ -4,7 +4,7 @@
 test:
 	python3 scripts/tests.py run --build $(BUILD) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-# Elaborate the two largest release builds
+# Largest release builds
 RELEASE_ELAB_BUILDS := range_max home2048
 
 test-release:

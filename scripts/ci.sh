@@ -12,7 +12,7 @@ TIMEFORMAT='%R %U %S'
 mkdir -p "$out"
 rm -f "$out"/*.status "$out"/*.time "$build/test/cpu.json"
 
-# Run one make target with its own log, keeping its status and times
+# Run one timed target
 timed() {
   local target=$1
   shift
@@ -35,13 +35,13 @@ timed lint JOBS=$lint_jobs &
 timed elab ELAB_JOBS=$elab_jobs &
 timed formal FORMAL_JOBS=$formal_jobs &
 
-# Run the tests and the mutants in one pool, each mutant after its test passes
+# Tests and mutants pool
 echo "ci: make test and make mutants with $jobs jobs"
 { time python3 scripts/tests.py run --build "$build" --jobs "$jobs" --timeout "$TEST_TIMEOUT" \
   --mutants --mutant-timeout "$MUTANT_TIMEOUT"; } 2>"$out/pool.time"
 echo $? >"$out/pool.status"
 
-# Read the coverage files that the test runs left
+# Read the coverage files
 echo "ci: make coverage"
 timed coverage
 cat "$out/coverage.log"
@@ -51,7 +51,7 @@ for target in lint elab formal; do
   cat "$out/$target.log"
 done
 
-# Print each target's status, wall and CPU seconds, the pool split by tests.py
+# Print the target table
 status=0 total_cpu=0
 if ! cpu_split=$(python3 -c 'import json, sys; table = json.load(open(sys.argv[1]))
 print("%.0f %.0f" % (table["test"], table["mutants"]))' "$build/test/cpu.json" 2>/dev/null); then

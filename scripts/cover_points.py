@@ -52,7 +52,7 @@ def report(paths):
     if not points:
         errors.append(f"{LIST}: no cover points")
 
-    # Add up the counts of every file
+    # Add up every file
     counts = {}
     for path in map(Path, paths):
         if not path.is_file():
@@ -64,7 +64,7 @@ def report(paths):
             if name:
                 counts[name] = counts.get(name, 0) + count
 
-    # Print every listed point, then those that the list does not name
+    # Print listed, then unlisted
     width = max(map(len, points), default=0)
     missing = [name for name in points if name not in counts]
     zero = [name for name in points if counts.get(name) == 0]

@@ -118,7 +118,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     problems = []
 
-    # Merge the coverage files of every CI test
+    # Merge the CI coverage files
     files = collect(build, problems)
     if not files:
         print("coverage: FAILED, no coverage file found")
@@ -161,7 +161,7 @@ def main():
             problems.append(f"{EXCLUSIONS.name}:{number}: {name} {first}-{last} matches no "
                             f"{kind} point")
 
-    # Print the figures of each file
+    # Per-file figures
     table = {}
     for index, points in enumerate((kept_lines, kept_branches)):
         for key, count in points.items():
@@ -182,7 +182,7 @@ def main():
           f"{len(lines) - len(kept_lines)} lines and {len(branches) - len(kept_branches)} "
           "branches excluded")
 
-    # Check the totals against the goal
+    # Check against the goal
     figures, below = [], []
     for kind, points in (("line", kept_lines), ("branch", kept_branches)):
         hit = sum(count > 0 for count in points.values())
@@ -194,7 +194,7 @@ def main():
         print(f"coverage: FAILED, {message}")
     status = 1 if below else 0
 
-    # Count the cover points of the test plan
+    # Count the cover points
     print("coverage: counting the cover points with scripts/cover_points.py", flush=True)
     if cover_points.report([merged]) != 0:
         print("coverage: FAILED, cover_points.py exited 1")

@@ -15,7 +15,7 @@ for tool in yosys slang; do
   fi
 done
 
-# Elaborate one build and count latches, loops, undriven and multiply driven nets
+# Elaborate and count findings
 elab_build() {
   local build=$1 file_list=$2 begin=$SECONDS log="$out/$1.log" undriven_log="$out/$1.undriven.log"
   shift 2
@@ -92,6 +92,7 @@ for build in "${builds[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
+  echo "elab: started $build"
   # shellcheck disable=SC2086
   elab_build "$build" ${args[$build]} >"$out/$build.report" &
   job[$build]=$!

@@ -91,7 +91,7 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     print(f"formal: {len(jobs)} proofs, {args.jobs} at a time, logs in {work}", flush=True)
 
-    # Run them, an undecided proof fails
+    # Run the proofs
     begin = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda job: run_proof(job, work, args.timeout), jobs))

@@ -23,13 +23,13 @@ blocks=$work/top/blocks
 # Verilator's data-flow optimization merges the AND-OR trees of
 # lpc_media_dispatch into expressions, one of which took 5.9 GB to compile
 cell_flags=(--x-initial unique -fno-dfg)
-# Each library compiles with one job, and GLS_JOBS libraries build at once
+# Library job counts
 lib_make=(-MAKEFLAGS VM_PARALLEL_BUILDS=1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0)
 top_flags=(--binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL
   -Wwarn-PINNOTFOUND -j "$GLS_JOBS" -MAKEFLAGS OPT_FAST=-O1
   -MAKEFLAGS "-f $PWD/scripts/tb_top_opt.mk")
 
-# Share the compiled Verilator runtime between the libraries and the runs
+# Share the Verilator runtime
 cache_flags=()
 if command -v ccache >/dev/null; then
   cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
@@ -66,7 +66,7 @@ verdict() {
   grep -q "^$2" "$1"
 }
 
-# Find the tools and the cell models
+# Find tools and cell models
 check_inputs() {
   local tool
   for tool in iverilog vvp verilator /usr/bin/time timeout; do
@@ -99,7 +99,7 @@ check_netlist() {
   fi
 }
 
-# List the sequential cells of a netlist and fail on one that the flop models lack
+# Check sequential cells
 check_seq_cells() {
   local used missing
   used=$(awk 'FNR == NR && /^module / { name = $2; sub(/\(.*/, "", name); seq[name] = 1; next }
@@ -116,7 +116,7 @@ check_seq_cells() {
   fi
 }
 
-# Compile a small testbench in Icarus and run it, log in $out/$name.log
+# Icarus testbench run
 icarus_run() {
   local top=$1 name=$2
   shift 2
@@ -128,7 +128,7 @@ icarus_run() {
   timed "$out/$name.log" vvp -n "$out/$name.vvp" "${run_args[@]}"
 }
 
-# Build a small testbench in Verilator and run it, log in $out/$name.log
+# Verilator testbench run
 verilator_run() {
   local top=$1 name=$2
   shift 2
@@ -175,7 +175,7 @@ run_ring() {
   return $status
 }
 
-# Flop models against the platform's models in Icarus on random inputs
+# Flop models in Icarus
 run_models() {
   local -a run_args=("+seed=$GLS_SEED")
   sed 's/^module \([A-Za-z0-9_]*_ASAP7_75t_R\) /module \1_behavioral /' "$seq_models" \
@@ -187,7 +187,7 @@ run_models() {
   verdict "$out/icarus.log" "GLS SEQ MODELS PASSED" "^seq models: [0-9]+ checks|GLS SEQ MODELS|against"
 }
 
-# Reset check of a whole netlist in Icarus, every register starting at X
+# Icarus reset check
 run_reset() {
   local net=$1 hint=$2 status
   shift 2
@@ -240,7 +240,7 @@ split_netlist() {
     sort -rn | awk '{ print $2 }')
 }
 
-# The netlist modules below a module, itself included
+# Netlist subtree
 netlist_subtree() {
   local child
   echo "$1"
@@ -275,7 +275,7 @@ build_block() {
   echo "gls: block $module took $(tail -n 1 "$dir.time")"
 }
 
-# Build the libraries of the leaf modules given, GLS_JOBS at a time
+# Build leaf libraries
 build_blocks() {
   local module start=$SECONDS status=0
   mkdir -p "$blocks"
@@ -421,7 +421,7 @@ run_mixed() {
   return $status
 }
 
-# One top-level test of tb_top on the whole test netlist in Verilator
+# Whole-netlist test
 run_test() {
   split_netlist || return 1
   build_blocks $leaves || return 1
@@ -429,7 +429,7 @@ run_test() {
   run_tb_top "$out" dv/gls/gls_top.f $(awk '$1 != "child" { print $2 }' "$netlist_dir.list")
 }
 
-# Run each step, print the results table and fail if any step fails
+# Run every step
 check_inputs || exit 1
 mkdir -p "$work"
 printf "%-28s %-30s %9s %9s %9s\n" check result cycles wall_s peak_mb >"$results"

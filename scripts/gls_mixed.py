@@ -55,7 +55,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     replaced = set(args.replace)
 
-    # Drop the RTL file of every replaced module
+    # Drop replaced RTL files
     rtl = read_list("rtl/lpc.f")
     sources = {Path(word).stem: word for word in rtl if word.endswith(".sv")}
     missing = sorted(replaced - set(sources))
@@ -64,7 +64,7 @@ def main():
         return 1
     words = [word for word in rtl if Path(word).stem not in replaced]
 
-    # Keep every bind whose target and hierarchical paths stay in RTL
+    # Keep binds that stay in RTL
     for word in read_list("dv/tb/tb.f"):
         if not word.startswith(CHECKER_DIRS):
             words.append(word)

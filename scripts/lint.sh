@@ -18,7 +18,7 @@ for tool in verilator slang verible-verilog-format; do
   fi
 done
 
-# Start one step in the background, at most $jobs at a time
+# Start one background step
 run_step() {
   local label=$1 log="$out/${1// /_}.log"
   shift
@@ -26,10 +26,13 @@ run_step() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
+  echo "lint: started $label"
   (
     TIMEFORMAT='%R %U %S'
     { time "$@" >"$log" 2>&1; } 2>"$log.time"
-    echo $? >"$log.status"
+    status=$?
+    echo $status >"$log.status"
+    echo "lint: ended $label, exit $status"
   ) &
 }
 
@@ -50,7 +53,7 @@ check_file_list() {
   return $status
 }
 
-# Check that every RTL file is in the Verible format
+# Check the Verible format
 check_format() {
   local file status=0
   for file in $(find rtl -name '*.sv' | sort); do
@@ -63,7 +66,7 @@ check_format() {
   return $status
 }
 
-# Expect a build to be refused at elaboration with its message
+# Expect a refused build
 check_rejected() {
   local tool=$1 message=$2 output status=0
   shift 2
@@ -87,7 +90,7 @@ check_rejected() {
   echo "refused with \"$message\""
 }
 
-# Lint one build with both tools
+# Lint one build
 lint_build() {
   local build=$1 file_list=$2
   shift 2
@@ -100,7 +103,7 @@ run_step "file list" check_file_list
 run_step "verible format" check_format
 run_step "pnr units" python3 scripts/pnr_units_check.py
 
-# Lint the shipped builds and the range builds
+# Lint shipped and range builds
 lint_build default rtl/lpc.f
 lint_build minimal rtl/lpc_minimal.f
 for build in range_min range_max home2048; do
@@ -127,7 +130,7 @@ while read -r name line; do
   done
 done <lint/rejected_builds
 
-# Lint the top-level testbench and every unit testbench
+# Lint every testbench
 testbench=(verilator --lint-only -Wall --timing lint/verilator.vlt lint/testbench.vlt)
 run_step "testbench tb_top verilator" "${testbench[@]}" -f rtl/lpc.f -f dv/tb/tb.f \
   --top-module tb_top

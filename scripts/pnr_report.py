@@ -99,7 +99,7 @@ def main():
             failures.append(f"{unit}: {', '.join(problems)}")
             details.append((unit, paths))
 
-    # Show the worst paths of each failing unit
+    # Worst paths of failing units
     for unit, paths in details:
         for section in SECTIONS:
             print(f"pnr report: {unit}, {section}")

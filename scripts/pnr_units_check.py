@@ -70,7 +70,7 @@ def main():
     (top, params), lines, glue = read_units()
     versions = elaborate(top, params)
 
-    # Read each module's defaults from an elaboration of it alone
+    # Defaults of each module
     modules = sorted({module for _, module, _, _ in lines if module in versions})
     with ThreadPoolExecutor(max_workers=4) as pool:
         defaults = dict(zip(modules, pool.map(lambda name: elaborate(name, {})[name][0], modules)))
@@ -94,7 +94,7 @@ def main():
         else:
             listed.setdefault(module, []).extend(map(id, matches))
 
-    # Every version of a listed module needs a line
+    # A line for every version
     for module in listed:
         for version in versions[module]:
             if id(version) not in listed[module]:

@@ -15,7 +15,7 @@ COMPILERS = {
     "C++": ["g++", "-x", "c++", "-std=c++11", "-Wall", "-Wextra", "-Werror", "-pedantic"],
 }
 
-# Parameters of the default build, from the specification's parameter table
+# Default build parameters
 DEFAULT_BUILD = {
     "NUM_HOSTS": 4, "NUM_MEDIA": 8, "NUM_DECODERS": 8, "MEDIA_EXTENTS": 256, "EXTENT_SHIFT": 28,
     "TRACKER_ENTRIES": 512, "SF_ENTRIES": 65536, "MEDIA_ID_WIDTH": 4, "READ_BUF_SLOTS": 64,
@@ -96,7 +96,7 @@ def list_header(root, rundir, params, languages, problems):
         problems.append("the register lists of the C and the C++ build differ")
     if not outputs:
         return []
-    # Leave the codes out of the listing that tb_top reads
+    # Codes left out for tb_top
     registers = [line for line in outputs[0].splitlines() if not line.startswith("code ")]
     (rundir / ("header_regs.txt" if params else "header_default_regs.txt")).write_text(
         "".join(f"{line}\n" for line in registers))
@@ -148,7 +148,7 @@ def run_top(root, rundir, settings, testbench):
     if problems:
         return report(problems)
 
-    # List the header's registers at the build's parameters
+    # List the header registers
     header = parse(list_header(root, rundir, params, ("C", "C++"), problems),
                    ("param", "reg", "absent", "code"), "header list", problems)
     check_listed(root, {base for base, *_ in header["reg"]},
@@ -159,7 +159,7 @@ def run_top(root, rundir, settings, testbench):
     print(f"regs_h: the header lists {len(header['reg'])} registers, running "
           f"{Path(testbench[0]).name} on {listing.name}", flush=True)
 
-    # The testbench compares the list with the device and reports the verdict
+    # Run the comparing test
     return subprocess.run(testbench + [f"+REG_LIST={listing}"], cwd=rundir).returncode
 
 
@@ -179,7 +179,7 @@ def main():
     if args.top:
         return run_top(root, rundir, args.top, args.testbench)
 
-    # Read the register map of the RTL
+    # Read the RTL register map
     rtl = parse(run_testbench(args.testbench, rundir, problems), ("param", "read", "ones", "code"),
                 "RTL map", problems)
     params = {name: int(value) for name, value in rtl["param"]}
@@ -190,7 +190,7 @@ def main():
     if not params:
         problems.append("the testbench gave no build parameters")
 
-    # List the header's registers at the same parameters
+    # List the header registers
     header = parse(list_header(root, rundir, params, ("C", "C++"), problems) if params else [],
                    ("param", "reg", "absent", "code"), "header list", problems)
     compiled = {name: int(value) for name, value in header["param"]}
@@ -207,18 +207,18 @@ def main():
                              "ones": None if written == "-" else int(written, 16)}
     print(f"regs_h: the header lists {len(registers)} registers", flush=True)
 
-    # Check that the header assumes the parameters of the default build
+    # Check the assumed parameters
     default = parse(list_header(root, rundir, {}, ("C",), problems),
                     ("param", "reg", "absent", "code"), "default list", problems)
     assumed = {name: int(value) for name, value in default["param"]}
     if assumed != DEFAULT_BUILD:
         problems.append(f"the header assumes {assumed}, the default build is {DEFAULT_BUILD}")
 
-    # Check that every register with a reset value is listed or left out by a feature
+    # Check the listed registers
     check_listed(root, {register["base"] for register in registers.values()},
                  {base for (base,) in header["absent"]}, problems)
 
-    # Compare offsets, first reads and the read back of all ones
+    # Compare offsets and values
     compared = 0
     for offset in sorted(set(registers) | set(reads)):
         register = registers.get(offset)
@@ -244,7 +244,7 @@ def main():
     print(f"regs_h: compared {len(registers)} offsets and reset values and the writable bits "
           f"of {compared} registers", flush=True)
 
-    # Compare the field codes with the enumerations of the RTL package
+    # Compare the field codes
     rtl_codes = codes(rtl["code"], "RTL map", problems)
     header_codes = codes(header["code"], "header list", problems)
     for name in sorted(set(rtl_codes) | set(header_codes)):

@@ -17,7 +17,7 @@ PATH_LINE = re.compile(rf"^path: {NUMBER} (\S+) (\S+)$")
 FANOUT_HEADER = re.compile(r"^high fanout nets \(above (\d+) pins\): (\d+)$")
 FANOUT_LINE = re.compile(r"^fanout: (\d+) (\S+)$")
 
-# Yosys stat of the hierarchical netlist
+# Yosys stat lines
 STAT_MODULE = re.compile(r"^=== \\?(.+) ===$")
 STAT_CELLS = re.compile(r"^\s*(\d+)\s+(\S+)\s+cells$")
 STAT_SUBMODULES = re.compile(r"^\s*(\d+)\s+(\S+)\s+submodules$")

@@ -1,6 +1,6 @@
-# Optimization of the top-level testbench objects, read after Vtb_top.mk
+# Top-level testbench optimization
 
-# Compile the test procedures of tb_top without optimization. They cannot use
+# Read this file after Vtb_top.mk. Compile the test procedures of tb_top without optimization. They cannot use
 # the precompiled header, which is built for the optimized objects, so the
 # class files of tb_top, which scripts/tests.py joins into one file, keep the
 # optimized rule and the header. The joined procedure files keep the name

@@ -56,7 +56,7 @@ PROCEDURE_FILE = re.compile(r"_tb_top__[0-9]+$")
 VERILATOR_GROUP = re.compile(r"_vm_classes_")
 CLASS_LIST = r"^VM_CLASSES_{} \+= \\\n((?:[ \t]+\S+ \\\n)*)"
 
-# Register header checks on the config testbench and the top-level builds
+# Register header checks
 HEADER_UNIT, HEADER_TEST = "config", "lpc_regs_h"
 HEADER_TOP_TEST = "regs_header"
 SV_NUMBER = re.compile(r"^(?:[0-9]*'([bdh]))?([0-9a-fA-F_]+)$")
@@ -236,14 +236,14 @@ def compile_build(plan, name, quiet=False):
         print(f"build {name}", flush=True)
     start, cpu_start = time.time(), cpu_seconds()
 
-    # Compile the libraries, then link the model again around them
+    # Libraries, then the model
     args, status = spec["args"], 0
     (out / "build.log").write_text("")
     if spec["libraries"]:
         args, status = build_libraries(plan, spec, out, cache, environment)
         (out / spec["exe"]).unlink(missing_ok=True)
 
-    # Verilate, then compile with the small files joined
+    # Verilate and compile
     command = VERILATOR_BUILD + ["--Mdir", str(out), "-o", spec["exe"]] + spec["coverage"] + args
     make = ["make", "-C", str(out), "-f", f"{spec['exe']}.mk", "-j", "2",
             f"OPT_FAST={spec['opt']}"] + spec["make"] + cache
@@ -284,7 +284,7 @@ def join_small_files(out, prefix):
         names = match.group(1).replace("\\", " ").split() if match else []
         sizes = {name: (out / f"{name}.cpp").stat().st_size for name in names}
 
-        # Group the small files, and the procedures up to a bounded size
+        # Group small files
         groups = [(f"{prefix}__joined{suffix}", [
             name for name in names if sizes[name] < SMALL_FILE_BYTES
             and not PROCEDURE_FILE.search(name) and not VERILATOR_GROUP.search(name)])]
@@ -297,7 +297,7 @@ def join_small_files(out, prefix):
         groups += [(f"{prefix}_tb_top__joined{index}", parts)
                    for index, parts in enumerate(procedures)]
 
-        # Write each group of two or more files as one file
+        # Write the joined files
         joined = {}
         for group, parts in groups:
             if len(parts) < 2:
@@ -328,7 +328,7 @@ def build_libraries(plan, spec, out, cache, environment):
         module, values = library["module"], library["values"]
         name, folder = f"{module}_library", work / module
 
-        # Compile the module with every checker and cover point bound into it
+        # Compile with bound checkers
         command = VERILATOR_LIBRARY + ["--lib-create", name, "--top-module", module, "--Mdir",
                                        str(folder)] + spec["coverage"] + [
             "-f", str(work / "library.f")] + [
@@ -358,7 +358,7 @@ def build_libraries(plan, spec, out, cache, environment):
             return spec["args"], status or 1
         linked += [str(folder / f"{name}.sv"), str(archive.resolve())]
 
-        # Stand in for the module with its own header, refusing other parameters
+        # Stand-in module
         mismatch = " ||\n      ".join(f"{parameter} != ({value})"
                                        for parameter, value in values.items())
         stand_ins[library["source"]] = work / f"{module}.sv"
@@ -371,7 +371,7 @@ def build_libraries(plan, spec, out, cache, environment):
             f"  {name} u_library (.*);\n\n"
             f"endmodule\n")
 
-    # Point the file lists at the stand-ins, without the binds that the libraries hold
+    # Point lists at stand-ins
     binds = re.compile("|".join(BIND.format(library["module"]) for library in spec["libraries"]),
                        re.M)
     lists = {}
@@ -484,13 +484,13 @@ def write_makefile(plan, build, args, mutant_rows):
         lines += [f"{spec['dir']}/.built:{'' if args.reuse else ' FORCE'}",
                   f"\t@python3 {script} compile --build {build} {name}"]
 
-    # Start the top-level builds first, they take longest
+    # Top-level builds first
     for name, spec in sorted(plan["tests"].items(), key=lambda item: not item[0].startswith("top/")):
         results.append(f"{spec['dir']}/result.json")
         lines += [f"{results[-1]}: {plan['builds'][spec['build']]['dir']}/.built",
                   f"\t@python3 {script} exec --build {build} --timeout {args.timeout} {name}"]
 
-    # Run each mutant once its test has passed
+    # Mutants after their tests
     for row in mutant_rows:
         results.append(str(load_mutants().outcome_path(build, row["id"])))
         lines += [f"{results[-1]}: {plan['tests'][row['test']]['dir']}/result.json",
@@ -526,7 +526,7 @@ def command_run(args):
     print(f"tests: {len(plan['builds'])} builds, {len(plan['tests'])} {kind} tests, "
           f"{args.jobs} jobs, a limit of {args.timeout} CPU s per test", flush=True)
 
-    # Pick the mutants whose tests are in the plan
+    # Pick the mutants
     mutant_rows, mutant_problems = [], []
     if args.mutants:
         mutants = load_mutants()

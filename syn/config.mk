@@ -1,10 +1,8 @@
 # Lena-PMC on the OpenROAD flow, ASAP7
-# Reduced builds pass their sizes through LPC_TOP_PARAMS, for example
-# LPC_TOP_PARAMS="NUM_HOSTS 2 NUM_MEDIA 2 TRACKER_ENTRIES 128 SF_ENTRIES 4096"
 
 LPC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# A unit can be synthesized alone through LPC_TOP, for example lpc_home
+# Unit synthesized alone
 LPC_TOP               ?= lpc_top
 
 export PLATFORM        = asap7
@@ -12,12 +10,14 @@ export DESIGN_NAME     = $(LPC_TOP)
 export DESIGN_NICKNAME = lpc
 export FLOW_VARIANT   ?= default
 
-# Sources, the default file list in order
+# Sources in file list order
 LPC_FILE_LIST       := $(shell grep -vE '^[[:space:]]*(//|$$)' $(LPC_ROOT)/rtl/lpc.f)
 export VERILOG_FILES = $(addprefix $(LPC_ROOT)/,$(LPC_FILE_LIST))
 export SDC_FILE      = $(LPC_ROOT)/syn/constraints.sdc
 
 # Top-level parameters, empty for the default build
+# A reduced build passes its sizes here, for example
+# LPC_TOP_PARAMS="NUM_HOSTS 2 NUM_MEDIA 2 TRACKER_ENTRIES 128 SF_ENTRIES 4096".
 LPC_TOP_PARAMS           ?=
 export VERILOG_TOP_PARAMS = $(LPC_TOP_PARAMS)
 
@@ -78,7 +78,7 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(LPC_MACRO_LIBS) $(call lpc_block_libs,WC)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(LPC_MACRO_LIBS) $(call lpc_block_libs,BC)
 
-# RAM macros that the wrappers in rtl/common may pick
+# Macros the wrappers use
 LPC_MACROS              = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
                           fakeram7_256x32 fakeram7_2048x39
 LPC_MACRO_LIBS          = $(foreach macro,$(LPC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

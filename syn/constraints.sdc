@@ -1,5 +1,6 @@
-# Lena-PMC timing constraints, one core clock, ASAP7 times in ps
+# Lena-PMC timing constraints
 
+# Core clock, 360 MHz in ps
 set clk_period 2778
 set clk_port [get_ports clk]
 create_clock -name core_clk -period $clk_period $clk_port
@@ -25,7 +26,7 @@ if {[llength $reference_names] == 0} {
 }
 set reference_pin [get_pins [lindex [lsort $reference_names] 0]]
 
-# Pick ports by name and direction
+# Ports by name and direction
 proc lpc_ports {pattern direction} {
   set result {}
   foreach port [get_ports -quiet $pattern] {

@@ -1,6 +1,6 @@
 # Macro placement of lpc_data_buf
 
-# Boundary channel width, halo included, in microns
+# Channel width in microns
 set channel_width 10.0
 
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
@@ -14,7 +14,7 @@ set core_ly [expr {double([$core yMin]) / $dbu}]
 set core_ux [expr {double([$core xMax]) / $dbu}]
 set core_uy [expr {double([$core yMax]) / $dbu}]
 
-# Sort the macros into the tiles of each RAM
+# Sort macros into tiles
 set write_tiles [dict create]
 set read_tiles [dict create]
 foreach inst [$block getInsts] {
@@ -57,7 +57,7 @@ foreach column [lsort -integer [dict keys $write_tiles]] {
   }
 }
 
-# Stack one column with equal gaps above, below and between its macros
+# Stack one column
 proc lpc_place_column {insts x_left orientation} {
   global dbu core_ly core_uy halo_y
   set total 0.0
@@ -79,7 +79,7 @@ proc lpc_place_column {insts x_left orientation} {
   return $gap
 }
 
-# Check that the core leaves room between the columns
+# Check column room
 set macro_width [expr {double([[[lindex $west_column 0] getMaster] getWidth]) / $dbu}]
 set west_x [expr {$core_lx + $channel_width}]
 set east_x [expr {$core_ux - $channel_width - $macro_width}]

@@ -1,6 +1,6 @@
 # Core size for the ports of a unit
 
-# Sum the cell and macro area of the netlist
+# Sum cell and macro area
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cell_area 0.0
@@ -9,7 +9,7 @@ foreach inst [$block getInsts] {
   set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
 }
 
-# Find the pitch of the pin layers
+# Pin layer pitch
 set pitch 0.0
 foreach layer_name {M4 M5} {
   set layer [[ord::get_db_tech] findLayer $layer_name]

@@ -3,7 +3,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
-# Time on the extracted parasitics of the final step
+# Final parasitics
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {![file exists $spef]} {
   error "the extracted parasitics $spef are missing"
@@ -15,7 +15,7 @@ set report [open $::env(LPC_PNR_REPORT) w]
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 
-# Count cells and macros, leaving out fill and tap cells
+# Count cells and macros
 set physical_only [find_physical_only_masters]
 set cells 0
 set macros 0
@@ -35,7 +35,7 @@ set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
 puts $report "core area (um2): [format %.1f $core_area]"
 
-# Worst setup slack at the slow corner and hold slack at the fast one
+# Worst setup and hold slack
 puts $report "worst setup slack WC (ps): [format %.1f [sta::worst_slack -max -scene WC]]"
 puts $report "worst hold slack BC (ps): [format %.1f [sta::worst_slack -min -scene BC]]"
 
@@ -70,7 +70,7 @@ list_paths $report "worst setup paths WC:" [find_timing_paths -scenes WC -path_d
 list_paths $report "worst hold paths BC:" [find_timing_paths -scenes BC -path_delay min \
   -group_path_count 5 -endpoint_path_count 1 -sort_by_slack]
 
-# Count routed and unrouted signal nets with two or more pins
+# Count routed nets
 set routed 0
 set unrouted {}
 foreach net [$block getNets] {

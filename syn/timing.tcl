@@ -1,4 +1,4 @@
-# Time the synthesized netlist at the slow corner before placement
+# Pre-placement timing at the slow corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
@@ -33,11 +33,11 @@ foreach inst [[ord::get_db_block] getInsts] {
 puts $report "cells: $cells"
 puts $report "macros: $macros"
 
-# Worst slack and total negative slack at the slow corner
+# Worst and total slack
 puts $report "worst setup slack (ps): [format %.1f [sta::worst_slack -max -scene WC]]"
 puts $report "total negative setup slack (ps): [format %.1f [sta::total_negative_slack -max -scene WC]]"
 
-# List the ten worst endpoints, then the worst register-to-register ones
+# Worst paths
 proc list_paths {report label paths} {
   puts $report "$label"
   foreach path_end $paths {
@@ -58,7 +58,7 @@ list_paths $report "worst register paths:" [find_timing_paths -scenes WC -path_d
   -from [all_registers] -to [all_registers] -group_path_count 10 -endpoint_path_count 1 \
   -sort_by_slack]
 
-# List the nets whose fanout will need buffers after placement
+# High-fanout nets
 set fanout_limit 1000
 set_max_fanout $fanout_limit [current_design]
 with_output_to_variable fanout_text {

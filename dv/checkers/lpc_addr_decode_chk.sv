@@ -55,7 +55,7 @@ module lpc_addr_decode_chk
     dec_regs_cfg_done |-> busy_q)
   else $error("%m: done without a command");
 
-  // Keep committed decoders apart in HPA and in per-port DPA
+  // Committed decoders kept apart
   always_comb begin
     pair_overlap = 1'b0;
     for (int unsigned i = 0; i < NUM_DECODERS; i++) begin
@@ -92,7 +92,7 @@ module lpc_addr_decode_chk
     (d2_valid_q && !d2_ready) |=> (d2_valid_q && $stable(d2_req_q) && $stable(d2_miss_q)))
   else $error("%m: stage two changed while stalled");
 
-  // Route decoded requests inside the build
+  // Decoded ports inside the build
   always_comb begin
     full_ext = '0;
     full_ext[NUM_MEDIA-1:0] = xbar_dec_req_full;

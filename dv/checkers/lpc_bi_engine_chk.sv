@@ -52,7 +52,7 @@ module lpc_bi_engine_chk
     home_xbar_bireq_valid |-> xbar_home_bireq_ready[int'(home_xbar_bireq.host)])
   else $error("%m: BIREQ to host %0d without room", home_xbar_bireq.host);
 
-  // A launch takes a free request slot, or the reserved slot of its eviction
+  // Launch slot choice
   a_launch_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     pipe_bi_launch_valid_p3 |->
@@ -71,7 +71,7 @@ module lpc_bi_engine_chk
     pipe_bi_evict_valid_p3 |-> bi_pipe_evict_ok_p3)
   else $error("%m: eviction reserved without a free eviction entry");
 
-  // A running slot waits on at least one host
+  // Running slot waits on a host
   a_active_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (active_q & ~valid_q) == '0)
   else $error("%m: running slot that is not taken");
@@ -82,7 +82,7 @@ module lpc_bi_engine_chk
     else $error("%m: slot %0d running with nothing pending", s);
   end
 
-  // Track the entries in each wait queue
+  // Track wait queue entries
   logic [WAIT_ENTRIES-1:0] queued_q     [2];
   logic                    push_request;
   logic                    push_queued;
@@ -147,13 +147,13 @@ module lpc_bi_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> $past(pipe_bi_rsp_valid_p2))
   else $error("%m: BIRSP taken at P3 that was not in P2");
 
-  // Dirty data is kept only for a BIRSP that P3 takes
+  // Dirty data only when taken
   a_rsp_data_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     bi_pipe_rsp_data_p2 |-> pipe_bi_rsp_valid_p2 ##1 rsp_take)
   else $error("%m: dirty data kept for a BIRSP that P3 does not take");
 
-  // An untaken BIRSP changes no slot and ends no BI
+  // Untaken BIRSP changes nothing
   a_rsp_drop_no_change :
   assert property (@(posedge clk) disable iff (!rst_n)
     pipe_bi_rsp_valid_p3 && !rsp_take |=>

@@ -44,7 +44,7 @@ module lpc_capacity_chk
     !cap_port_init_done |-> cap_home_cfg_valid == '0 && !cap_mb_accept && !cap_regs_check_accept)
   else $error("%m: op before the table walk finished");
 
-  // One command at a time, one done each
+  // One command, one done
   a_mb_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
     cap_mb_accept |-> mb_cap_valid && !mb_running_q)
@@ -55,7 +55,7 @@ module lpc_capacity_chk
       cap_regs_check_accept |-> regs_cap_check_valid)
   else $error("%m: check accepted without a request");
 
-  // The walk queues one extent per cycle
+  // Walk of one extent per cycle
   a_walk_push :
   assert property (@(posedge clk) disable iff (!rst_n) !cap_port_init_done |-> $onehot(
       cap_san_push_valid
@@ -70,7 +70,7 @@ module lpc_capacity_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(cap_mb_accept && cap_regs_check_accept))
   else $error("%m: command and check accepted together");
 
-  // Configuration ops go to one home and hold until taken
+  // Configuration op handshake
   a_cfg_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cap_home_cfg_valid))
   else $error("%m: configuration op offered to two homes");

@@ -12,7 +12,7 @@ module lpc_credit_rx_chk #(
   input logic [CountW-1:0] pending_q
 );
 
-  // Credits only while enabled and owed
+  // Credits only when owed
   a_credit_when_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) credit_out |-> (enable && (pending_q != '0)))
   else $error("%m: credit returned while disabled or none owed");

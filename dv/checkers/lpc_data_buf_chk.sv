@@ -51,12 +51,12 @@ module lpc_data_buf_chk
     end
   end
 
-  // W owns the write-buffer read port whenever it asks
+  // W owns the read port
   a_w_first : assert property (@(posedge clk) disable iff (!rst_n)
     !(fwd_read && disp_buf_wread_valid))
   else $error("%m: forward copy read against a W read");
 
-  // A forward copy read releases its source one cycle later
+  // Forward copy releases its source
   a_fwd_done : assert property (@(posedge clk) disable iff (!rst_n)
     fwd_read |=> buf_trk_fwd_done_valid && buf_trk_fwd_done_entry == $past(fwd_head_source))
   else $error("%m: forward copy read without its release");
@@ -81,7 +81,7 @@ module lpc_data_buf_chk
     copy_write |-> !slot_free_q[copy_slot_q] && !disp_buf_rdata_valid)
   else $error("%m: forward copy into slot %0d", copy_slot_q);
 
-  // Slots are reserved free, filled and read only while reserved
+  // Slot reservation order
   a_take_free : assert property (@(posedge clk) disable iff (!rst_n)
     disp_buf_slot_take |-> buf_disp_slot_valid && slot_free_q[buf_disp_slot])
   else $error("%m: slot %0d reserved twice", buf_disp_slot);
@@ -111,7 +111,7 @@ module lpc_data_buf_chk
     rsp_buf_fill_bypass |-> buf_rsp_fill_valid)
   else $error("%m: bypass without a fill");
 
-  // Occupancy count matches the free map
+  // Occupancy matches the free map
   a_used_count : assert property (@(posedge clk) disable iff (!rst_n)
     used_q == CountW'(READ_BUF_SLOTS) - free_count)
   else $error("%m: %0d slots counted in use, map has %0d free", used_q, free_count);

@@ -23,7 +23,7 @@ module lpc_firewall_chk
   input logic    [ExtentIndexW-1:0]    home_cap_drain_extent
 );
 
-  // Enough room to follow every release the home can hold
+  // Room for every release
   localparam int unsigned Pending = 8;
   localparam int unsigned LinesPerExtent = 1 << (EXTENT_SHIFT - LineOffsetW);
 
@@ -36,12 +36,12 @@ module lpc_firewall_chk
 
   assign release_op = arb_fw_cfg_valid && arb_fw_cfg.kind == CFG_RELEASE;
 
-  // A release is taken only with room to record its drain
+  // Release needs drain room
   a_release_room :
   assert property (@(posedge clk) disable iff (!rst_n) arb_fw_cfg_valid |-> fw_arb_cfg_ready)
   else $error("%m: configuration op applied without room");
 
-  // Without dynamic capacity every host is allowed
+  // No capacity, every host allowed
   a_no_bank_allows :
   assert property (@(posedge clk) disable iff (!rst_n) !FEATURE_DC |-> fw_pipe_mask_p1 == '1)
   else $error("%m: firewall denies with dynamic capacity off");
@@ -50,12 +50,12 @@ module lpc_firewall_chk
   assert property (@(posedge clk) disable iff (!rst_n) !FEATURE_DC |-> !home_cap_drain_valid)
   else $error("%m: drain reported with dynamic capacity off");
 
-  // Name the extent of a line the way the capacity table numbers them
+  // Extent of a line
   function automatic int unsigned extent_of(logic [LINE_W-1:0] line);
     return int'((64'(line) / 64'(LinesPerExtent)) % 64'(MEDIA_EXTENTS));
   endfunction
 
-  // Follow each release with the busy entries of its extent, in release order
+  // Follow each release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned p = 0; p < Pending; p++) begin
@@ -97,7 +97,7 @@ module lpc_firewall_chk
     end
   end
 
-  // A drain is reported only for the oldest release still waiting
+  // Drain of the oldest release
   a_drain_after_release :
   assert property (@(posedge clk) disable iff (!rst_n) home_cap_drain_valid |-> pending_count_q > 0)
   else $error("%m: drain reported with no release");
@@ -108,7 +108,7 @@ module lpc_firewall_chk
   else $error("%m: drain of extent %0d reported, oldest release is of extent %0d",
               home_cap_drain_extent, pending_extent_q[0]);
 
-  // Drain only once the release's busy entries are free
+  // Drain after busy entries free
   a_drain_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
     home_cap_drain_valid && pending_count_q > 0 |-> pending_snapshot_q[0] == '0)
@@ -131,7 +131,7 @@ module lpc_firewall_chk
   assert property (@(posedge clk) disable iff (!rst_n) release_q |-> (trk_fw_busy & ~busy_q) == '0)
   else $error("%m: tracker entry allocated in the cycle after a release");
 
-  // Keep the line of each entry from the last cycle
+  // Previous entry lines
   for (genvar e = 0; e < HOME_ENTRIES; e++) begin : g_entry
     logic [LINE_W-1:0] line;
     logic [LINE_W-1:0] line_q;

@@ -29,13 +29,13 @@ module lpc_home_arb_chk #(
   logic [NUM_HOSTS-1:0] eligible;
   logic [    WaitW-1:0] background_slots_q;
 
-  // A slot has no held pipeline, no waiting configuration op and tracker room
+  // Slot conditions
   assign slot       = !pipe_arb_hold && !(cap_home_cfg_valid && fw_arb_cfg_ready) &&
                       (trk_arb_free_count > COUNT_W'(pipe_arb_claims));
   assign eligible   = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & host_read);
   assign other_pick = arb_pipe_valid_p0 && !home_san_bg_ready;
 
-  // Count the slots a waiting background op is passed over
+  // Count passed background slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       background_slots_q <= '0;
@@ -56,7 +56,7 @@ module lpc_home_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (home_xbar_req_pop & ~eligible) == '0)
   else $error("%m: host %b popped while not eligible", home_xbar_req_pop);
 
-  // An eligible host waits for at most one grant to each other host
+  // Host wait bound
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     logic [WaitW-1:0] passed_q;
 
@@ -74,7 +74,7 @@ module lpc_home_arb_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) passed_q <= WaitW'(NUM_HOSTS - 1))
     else $error("%m: host %0d passed over %0d times", h, passed_q);
 
-    // Two background picks in one host wait are 32 other picks apart
+    // Background pick spacing
     logic             background_seen_q;
     logic [WaitW-1:0] since_background_q;
 

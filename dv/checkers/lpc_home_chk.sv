@@ -70,7 +70,7 @@ module lpc_home_chk
     drs_ready_all[NUM_HOSTS-1:0] = xbar_home_drs_ready;
   end
 
-  // Pops and readies answer an offered head
+  // Pops answer an offered head
   a_req_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
     (home_xbar_req_pop & ~xbar_home_req_valid) == '0)
@@ -94,13 +94,13 @@ module lpc_home_chk
   assert property (@(posedge clk) disable iff (!rst_n) home_san_bg_ready |-> san_home_bg_valid)
   else $error("%m: background ready with no op");
 
-  // Background ops wait a bounded time while the home has room
+  // Background wait bound
   a_bg_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     san_home_bg_valid && !home_san_bg_ready [*512] |-> 1'b0)
   else $error("%m: background op waited 512 cycles");
 
-  // Responses go only to hosts with room
+  // Responses need room
   a_ndr_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     home_xbar_ndr_valid |-> ndr_ready_all[home_xbar_ndr.host])
@@ -115,7 +115,7 @@ module lpc_home_chk
   assert property (@(posedge clk) disable iff (!rst_n) !FEATURE_SF |-> !home_xbar_bireq_valid)
   else $error("%m: BIREQ with no back-invalidate engine");
 
-  // AXI manager channels hold their payload until accepted
+  // AXI payload held until ready
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     media_awvalid && !media_awready |=>
@@ -148,7 +148,7 @@ module lpc_home_chk
   ))
   else $error("%m: AR changed before it was accepted");
 
-  // Every B and R answers an outstanding request of its ID
+  // Every B and R expected
   for (genvar i = 0; i < NumIds; i++) begin : g_id
     logic [OutW-1:0] reads_q;
     logic [OutW-1:0] writes_q;
@@ -181,7 +181,7 @@ module lpc_home_chk
     else $error("%m: B for ID %0d with no write outstanding", i);
   end
 
-  // Firewall masks, denials and media access
+  // Firewall and media access
   localparam int unsigned ExtentW = $clog2(MEDIA_EXTENTS);
   localparam int unsigned ExtentLow = EXTENT_SHIFT - LineOffsetW;
   localparam int unsigned LineW = AXI_ADDR_W - LineOffsetW;
@@ -224,7 +224,7 @@ module lpc_home_chk
         end
       end
 
-      // Judge each request as the home takes it
+      // Judge each taken request
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         if (home_xbar_req_pop[h]) begin
           automatic key_t               key    = {xbar_home_req[h].host, xbar_home_req[h].tag};
@@ -316,7 +316,7 @@ module lpc_home_chk
         end
       end
 
-      // Media reads an extent only for a request or background op in flight
+      // Media reads in flight only
       if (media_arvalid && media_arready) begin
         a_read_allowed :
         assert (extent_busy.exists(media_araddr[EXTENT_SHIFT+:ExtentW]))
@@ -328,7 +328,7 @@ module lpc_home_chk
         else $error("%m: AW to extent %0d with no allowed op on it", media_awaddr[EXTENT_SHIFT+:ExtentW]);
       end
 
-      // One media op per line at a time
+      // One media op per line
       if (media_rvalid && media_rready && (read_lines[media_rid].size() != 0)) begin
         done_line = read_lines[media_rid].pop_front();
         if (line_busy.exists(done_line) && (line_busy[done_line] > 1)) begin

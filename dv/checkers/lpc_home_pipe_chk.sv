@@ -29,7 +29,7 @@ module lpc_home_pipe_chk
     !(skid_valid_q && p2_disp_valid && p3_disp_valid))
   else $error("%m: dispatch skid overflow");
 
-  // Nothing enters P0 while P1 holds its op
+  // P0 held behind P1
   a_hold_blocks_p0 :
   assert property (@(posedge clk) disable iff (!rst_n) p1_stall |-> !arb_pipe_valid_p0)
   else $error("%m: op entered while P1 was stalled");
@@ -38,7 +38,7 @@ module lpc_home_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n) p1_stall |=> p1_valid_q)
   else $error("%m: stalled op left P1");
 
-  // A stray BIRSP takes no turn and leaves one record
+  // Stray BIRSP, one record
   a_stray_no_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
     p3_birsp_q && !bi_pipe_rsp_expected_p3 |-> !pipe_sf_turn_p3)
@@ -49,7 +49,7 @@ module lpc_home_pipe_chk
     p3_bi_unexpected |=> err_valid_q && err_q.kind == ERR_BI_UNEXPECTED && err_q.addr == '0)
   else $error("%m: stray BIRSP without its record");
 
-  // A taken dirty BIRSP with poison leaves one poison record
+  // Poisoned dirty BIRSP record
   a_poison_record :
   assert property (@(posedge clk) disable iff (!rst_n)
     p3_bi_poison |=> err_valid_q && err_q.kind == ERR_BI_POISON)

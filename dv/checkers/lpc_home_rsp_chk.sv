@@ -41,7 +41,7 @@ module lpc_home_rsp_chk
                             rsp_pipe_ndr_ready == '0 && rsp_pipe_drs_ready == '0)
   else $error("%m: response stage active in reset");
 
-  // Responses go only to hosts with room
+  // Responses need room
   a_ndr_room : assert property (@(posedge clk) disable iff (!rst_n)
     home_xbar_ndr_valid |-> int'(home_xbar_ndr.host) < NUM_HOSTS &&
     xbar_home_ndr_ready[int'(home_xbar_ndr.host)])
@@ -52,7 +52,7 @@ module lpc_home_rsp_chk
     xbar_home_drs_ready[int'(home_xbar_drs.host)])
   else $error("%m: DRS to host %0d without room", home_xbar_drs.host);
 
-  // Every response carries the home level
+  // Home level on every response
   a_ndr_load : assert property (@(posedge clk) disable iff (!rst_n)
     home_xbar_ndr_valid |-> home_xbar_ndr.load == level_rsp_load)
   else $error("%m: NDR load level differs from the home's");
@@ -61,7 +61,7 @@ module lpc_home_rsp_chk
     home_xbar_drs_valid |-> home_xbar_drs.load == level_rsp_load)
   else $error("%m: DRS load level differs from the home's");
 
-  // The pipeline pushes only into room it was given
+  // Pushes only into room
   a_pipe_ndr_room : assert property (@(posedge clk) disable iff (!rst_n)
     pipe_rsp_ndr_valid |-> int'(pipe_rsp_ndr.host) < NUM_HOSTS &&
     rsp_pipe_ndr_ready[int'(pipe_rsp_ndr.host)])
@@ -72,7 +72,7 @@ module lpc_home_rsp_chk
     rsp_pipe_drs_ready[int'(pipe_rsp_drs.host)])
   else $error("%m: local DRS to host %0d without room", pipe_rsp_drs.host);
 
-  // Each stage takes at most one response, only when free
+  // One response per free stage
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_stage
     a_one_load : assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0({bypass_load[h], read_load[h], pipe_load[h]}))
@@ -87,7 +87,7 @@ module lpc_home_rsp_chk
     else $error("%m: stage %0d bypassed while busy", h);
   end
 
-  // One RAM read per cycle each
+  // One RAM read per cycle
   a_read_one : assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(read_load) && (rsp_buf_rread_valid == (read_load != '0)))
   else $error("%m: read-buffer reads disagree with stage loads");

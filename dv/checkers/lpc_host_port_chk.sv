@@ -54,7 +54,7 @@ module lpc_host_port_chk
   logic [BirspLevelW-1:0] host_birsp_credits_q;
   logic [MaxMedia-1:0]    birsp_full_ext;
 
-  // Track the credits the host holds
+  // Track host credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_req_credits_q   <= '0;
@@ -67,7 +67,7 @@ module lpc_host_port_chk
     end
   end
 
-  // Keep host credits between zero and the advertised count
+  // Host credit range
   a_req_credit_used : assert property (@(posedge clk) disable iff (!rst_n)
     host_req_valid |-> (host_req_credits_q != '0))
   else $error("%m: REQ without a credit");
@@ -95,7 +95,7 @@ module lpc_host_port_chk
     (32'(birsp_owed) + 32'(host_birsp_credits_q) + 32'(birsp_fifo_level)) == BirspDepth)
   else $error("%m: BIRSP slots lost");
 
-  // Return no credit before the tables are ready
+  // No credit before ready
   a_req_credit_init : assert property (@(posedge clk) disable iff (!rst_n)
     host_req_credit |-> cap_port_init_done)
   else $error("%m: REQ credit before init done");
@@ -104,12 +104,12 @@ module lpc_host_port_chk
     host_birsp_credit |-> cap_port_init_done)
   else $error("%m: BIRSP credit before init done");
 
-  // Hold a request offered to decode
+  // Hold the decode request
   a_req_hold : assert property (@(posedge clk) disable iff (!rst_n)
     (port_dec_req_valid && !dec_port_req_ready) |=> port_dec_req_valid)
   else $error("%m: request withdrawn from decode");
 
-  // Responses belong to this host, one source at a time
+  // Own responses, one source
   a_ndr_host : assert property (@(posedge clk) disable iff (!rst_n)
     ndr_send |-> (ndr_pick.host == host_id))
   else $error("%m: NDR for host %0d", ndr_pick.host);

@@ -63,7 +63,7 @@ module lpc_linked_fifos_chk #(
     end
   end
 
-  // Count the nodes in the lists
+  // Count listed nodes
   logic [CountW-1:0] held_count;
   logic [CountW-1:0] listed_count;
   logic [  SeqW-1:0] key_count    [KEYS];
@@ -102,7 +102,7 @@ module lpc_linked_fifos_chk #(
     (listed_count == held_count) && (32'(held_count) <= NODES))
   else $error("%m: %0d nodes in the lists, %0d nodes held", listed_count, held_count);
 
-  // Flags, heads, links and tails of every key
+  // Per-key list state
   for (genvar k = 0; k < KEYS; k++) begin : g_key
     logic [NodeW-1:0] head;
     logic [NodeW-1:0] second;

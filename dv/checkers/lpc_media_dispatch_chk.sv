@@ -87,7 +87,7 @@ module lpc_media_dispatch_chk
                             !media_rready && !media_bready)
   else $error("%m: media port active in reset");
 
-  // AXI4 handshakes hold valid and payload until ready
+  // AXI4 valid and payload hold
   a_ar_stable : assert property (@(posedge clk) disable iff (!rst_n)
     media_arvalid && !media_arready |=> media_arvalid && $stable(media_arid) &&
     $stable(media_araddr) && $stable(media_arlen) && $stable(media_arsize) &&
@@ -119,12 +119,12 @@ module lpc_media_dispatch_chk
   a_w_last : assert property (@(posedge clk) disable iff (!rst_n) media_wvalid |-> media_wlast)
   else $error("%m: W without WLAST");
 
-  // Ops name a tracker entry of this home
+  // Entry of this home
   a_disp_entry : assert property (@(posedge clk) disable iff (!rst_n)
     pipe_disp_valid |-> 32'(pipe_disp.entry) < HOME_ENTRIES)
   else $error("%m: op entry %0d outside the home", pipe_disp.entry);
 
-  // A slot is taken only when one is free
+  // Slot only when free
   a_slot_free : assert property (@(posedge clk) disable iff (!rst_n)
     disp_buf_slot_take |-> buf_disp_slot_valid)
   else $error("%m: AR issued without a free read-buffer slot");
@@ -174,13 +174,13 @@ module lpc_media_dispatch_chk
     end
   end
 
-  // Complete the entry of the read one cycle after its R
+  // Read done after its R
   a_r_done : assert property (@(posedge clk) disable iff (!rst_n)
     read_disp_done_valid == done_due_q && (!done_due_q || 32'(read_disp_done_entry) == done_entry_q))
   else $error("%m: read completion %0b for entry %0d, due %0b for entry %0d", read_disp_done_valid,
               read_disp_done_entry, done_due_q, done_entry_q);
 
-  // Shadow the order tables by counting per ID
+  // Per-ID order shadow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_total_q <= '0;
@@ -205,7 +205,7 @@ module lpc_media_dispatch_chk
     end
   end
 
-  // Responses only on IDs with ops outstanding
+  // Responses on busy IDs only
   a_r_id_known : assert property (@(posedge clk) disable iff (!rst_n)
     r_valid_q |-> rd_id_busy[r_id_q] && read_count_q[r_id_q] != '0)
   else $error("%m: R on ID %0d with no read outstanding", r_id_q);
@@ -214,7 +214,7 @@ module lpc_media_dispatch_chk
     b_valid_q |-> wr_id_busy[b_id_q] && write_count_q[b_id_q] != '0)
   else $error("%m: B on ID %0d with no write outstanding", b_id_q);
 
-  // Order tables agree with the counts
+  // Order tables match counts
   for (genvar i = 0; i < IdCount; i++) begin : g_id
     a_read_table : assert property (@(posedge clk) disable iff (!rst_n)
       rd_id_busy[i] == (read_count_q[i] != '0))

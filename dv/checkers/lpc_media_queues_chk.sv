@@ -24,12 +24,12 @@ module lpc_media_queues_chk #(
   assign background_pick = pick_take && (pick_class == ClassW'(NUM_HOSTS));
   assign host_pick       = pick_take && (pick_class != ClassW'(NUM_HOSTS));
 
-  // The bypass runs only while every queue is empty
+  // Bypass with empty queues
   a_bypass_empty :
   assert property (@(posedge clk) disable iff (!rst_n) bypass_take |-> empty && !pick_take)
   else $error("%m: bypass beside queued ops");
 
-  // Host wait bounded by the weights
+  // Weighted host wait bound
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     logic [WaitW-1:0] passed_q;
 
@@ -48,7 +48,7 @@ module lpc_media_queues_chk #(
       passed_q <= WaitW'(MaxWeight * (NUM_HOSTS - 1)))
     else $error("%m: host %0d passed over %0d times", h, passed_q);
 
-    // Two background picks in one host wait are 32 host picks apart
+    // Background pick spacing
     logic             background_seen_q;
     logic [WaitW-1:0] since_background_q;
 
@@ -74,7 +74,7 @@ module lpc_media_queues_chk #(
     else $error("%m: host %0d passed by background after %0d host picks", h, since_background_q);
   end
 
-  // Background that has been passed by 32 host picks takes the next pick
+  // Background after 32 picks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       background_passed_q <= '0;

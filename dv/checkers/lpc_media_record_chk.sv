@@ -17,7 +17,7 @@ module lpc_media_record_chk
   longint sent_q;
   longint dropped_q;
 
-  // Count records arriving, leaving and dropped
+  // Count record flow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pushed_q  <= 0;
@@ -30,7 +30,7 @@ module lpc_media_record_chk
     end
   end
 
-  // Every record is queued, sent or counted as dropped
+  // Every record accounted
   a_record_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
     pushed_q == longint'(record_level_q) + sent_q + longint'(disp_ras_err_valid) + dropped_q +
@@ -44,7 +44,7 @@ module lpc_media_record_chk
         dropped_q
     );
 
-  // A record is dropped only when the queue was full and two arrived
+  // Drop only when full
   a_drop_full :
   assert property (@(posedge clk) disable iff (!rst_n) disp_ras_drop |-> $past(
       record_level_q == 3'(DEPTH) && record_push == 2'b11

@@ -20,7 +20,7 @@ module lpc_qos_regulator_chk
 
   localparam logic [TokenW-1:0] TwoLines = TokenW'(2) << 16;
 
-  // A credit is returned only when owed and allowed
+  // Credit only when owed
   a_credit_allowed : assert property (@(posedge clk) disable iff (!rst_n)
     port_reg_credit |-> reg_port_allow && port_reg_owed != '0)
   else $error("%m: REQ credit returned without a token");
@@ -32,7 +32,7 @@ module lpc_qos_regulator_chk
       tokens_q <= $past(capacity_q) || tokens_q < TwoLines)
   else $error("%m: bucket grew to %0h tokens, capacity %0h", tokens_q, $past(capacity_q));
 
-  // A disabled regulator reports level 0 and holds nothing back
+  // Disabled regulator is idle
   a_disabled_level : assert property (@(posedge clk) disable iff (!rst_n)
     !enable_q |=> reg_port_load == '0)
   else $error("%m: disabled regulator reports level %0d", reg_port_load);
@@ -70,7 +70,7 @@ module lpc_home_reserve_chk #(
 
   int unsigned committed;
 
-  // Sum what the hosts hold or keep reserved and what background holds
+  // Sum held and reserved units
   always_comb begin
     committed = (32'(background_use_q) > BACKGROUND_RESERVE) ? 32'(background_use_q) :
                                                                BACKGROUND_RESERVE;
@@ -122,13 +122,13 @@ module lpc_home_reserve_chk #(
   else $error("%m: raise step and pool take in one cycle");
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    // A host gives back only units it holds
+    // Give back held units only
     a_free_held : assert property (@(posedge clk) disable iff (!rst_n)
       32'(unit_free[h]) <= 32'(use_q[h]))
     else $error("%m: host %0d gave back %0d units while holding %0d", h, unit_free[h],
                 use_q[h]);
 
-    // Use above the reserve came from the pool, one unit per take
+    // Pool use above the reserve
     a_pool_take_counted : assert property (@(posedge clk) disable iff (!rst_n)
       unit_take[h] && !below_reserve_q[h] |-> pool_take)
     else $error("%m: host %0d drew on the pool uncounted", h);
@@ -161,14 +161,14 @@ module lpc_home_level_chk
   input logic [  LoadW-1:0] level_rsp_load
 );
 
-  // Occupancies stay within the entries that can hold them
+  // Occupancy within capacity
   a_counts_bound : assert property (@(posedge clk) disable iff (!rst_n)
     32'(trk_level_free_count) <= HOME_ENTRIES + SPARE_ENTRIES &&
     32'(disp_level_queued) <= QUEUE_ENTRIES)
   else $error("%m: occupancy out of range, free %0d queued %0d", trk_level_free_count,
               disp_level_queued);
 
-  // The level follows the occupancies it was given
+  // Level follows occupancy
   a_level_known : assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown(level_rsp_load))
   else $error("%m: load level unknown");
@@ -209,7 +209,7 @@ module lpc_rbuf_reserve_chk
   int unsigned idle_q;
   logic        home_idle;
 
-  // Count what the home holds for hosts and what the quota units say
+  // Held against quota units
   always_comb begin
     tracker_use   = 32'(tracker_bg_use_q);
     rbuf_use      = 0;
@@ -227,7 +227,7 @@ module lpc_rbuf_reserve_chk
     end
   end
 
-  // Count the host reads queued for AR, scrub reads hold no unit
+  // Host reads queued for AR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_q <= 0;
@@ -236,7 +236,7 @@ module lpc_rbuf_reserve_chk
     end
   end
 
-  // Every entry of a host request or background op is counted in a unit
+  // Every entry counted
   a_entries_counted : assert property (@(posedge clk) disable iff (!rst_n)
     entries_owned <= tracker_use)
   else $error("%m: %0d entries held, %0d counted", entries_owned, tracker_use);
@@ -248,7 +248,7 @@ module lpc_rbuf_reserve_chk
   else $error("%m: %0d slots used and %0d reads queued, %0d units counted", slots_used,
               queued_q, rbuf_use);
 
-  // Every unit comes back once the home has been idle for a few cycles
+  // Units back when idle
   assign home_idle = !pipe_arb_busy && !tracker_busy && (home_xbar_req_pop == '0) &&
                      !home_san_bg_ready && (slots_used == 0);
 
@@ -294,7 +294,7 @@ module lpc_regs_qos_chk
     end
   end
 
-  // The clamp keeps the reserves within each home
+  // Reserves fit each home
   a_reserves_fit : assert property (@(posedge clk) disable iff (!rst_n)
     tracker_sum <= TRACKER_ENTRIES && rbuf_sum <= READ_BUF_SLOTS)
   else $error("%m: reserves add up to %0d entries and %0d slots", tracker_sum, rbuf_sum);

@@ -38,7 +38,7 @@ module lpc_ram_1r1w_chk #(
     assert property (@(posedge clk) collision |=> rd_data == $past(wr_data))
     else $error("%m: same-address read missed the written word");
 
-    // Hold until the cycle after the next read
+    // Hold to the next read
     a_hold :
     assert property (@(posedge clk) read_started_q && !rd_en |=> $stable(rd_data))
     else $error("%m: read data changed without a read");

@@ -29,7 +29,7 @@ module lpc_ras_chk
   longint written_q;
   longint home_dropped_q;
 
-  // Count records in, dropped and written
+  // Count record flow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       produced_q <= 0;
@@ -66,7 +66,7 @@ module lpc_ras_chk
     drain_write |-> ras_regs_level < LevelW'(FIFO_DEPTH))
   else $error("%m: write into a full FIFO");
 
-  // Head shows a stored record except during a fetch
+  // Head holds a record
   a_head_stored :
   assert property (@(posedge clk) disable iff (!rst_n)
     ras_regs_level != '0 |-> ras_regs_head_valid || rd_issue)

@@ -45,7 +45,7 @@ module lpc_regs_chk
         $stable(apb_pwdata) && $stable(apb_pstrb))
   else $error("%m: APB requester changed the transfer in its access phase");
 
-  // PREADY only in an access phase, and only for one cycle of a transfer
+  // PREADY in access phase
   a_pready_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable)
   else $error("%m: PREADY outside an access phase");
@@ -54,7 +54,7 @@ module lpc_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready)
   else $error("%m: PREADY high in two cycles in a row");
 
-  // One wait state after a setup phase seen out of reset
+  // One wait state
   a_wait_state :
   assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> !apb_pready)
   else $error("%m: PREADY high in the first access cycle");
@@ -64,14 +64,14 @@ module lpc_regs_chk
     apb_psel && !apb_penable ##1 apb_psel && apb_penable |=> apb_pready)
   else $error("%m: no PREADY in the second access cycle");
 
-  // At most two wait states, for an access phase whose setup fell in reset
+  // Two wait states after reset
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     apb_psel && apb_penable && !apb_pready ##1 apb_psel && apb_penable && !apb_pready
         |=> apb_pready)
   else $error("%m: more than two wait states");
 
-  // PSLVERR and PRDATA only in the cycle that completes a transfer
+  // PSLVERR and PRDATA timing
   a_pslverr_ready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready)
   else $error("%m: PSLVERR outside the last access cycle");
@@ -81,7 +81,7 @@ module lpc_regs_chk
     !(apb_pready && !apb_pwrite) |-> apb_prdata == '0)
   else $error("%m: PRDATA driven outside the completion of a read");
 
-  // Register bus, one window per access and only in the access phase
+  // One window per access
   a_bus_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bus_active))
   else $error("%m: more than one register window selected");
@@ -103,7 +103,7 @@ module lpc_regs_chk
     !(regs_rras_req.read && regs_rras_req.write) && !(regs_qos_req.read && regs_qos_req.write))
   else $error("%m: read and write in one access");
 
-  // Interrupt status keeps every set bit, irq follows status and enable
+  // Interrupt status and irq
   a_irq_set :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(irq_set) & ~irq_status_q) == '0))
   else $error("%m: an interrupt event was not recorded in IRQ_STATUS");
@@ -114,7 +114,7 @@ module lpc_regs_chk
   ))
   else $error("%m: irq does not follow IRQ_STATUS and IRQ_ENABLE");
 
-  // Mailbox doorbell only when idle and ready
+  // Doorbell when idle
   a_doorbell :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_mb_doorbell |-> !mb_regs_busy && cap_regs_ready)

@@ -20,7 +20,7 @@ module lpc_regs_dec_chk
   logic                 check_running_q;
   logic                 check_hold_q;
 
-  // Track decoder commands and the capacity check
+  // Track decoder commands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q   <= '0;
@@ -41,7 +41,7 @@ module lpc_regs_dec_chk
     end
   end
 
-  // One decoder command per host at a time
+  // One command per host
   a_dec_one :
   assert property (@(posedge clk) disable iff (!rst_n) (regs_dec_cfg_valid & outstanding_q) == '0)
   else $error("%m: decoder command while another runs for the host");

@@ -18,7 +18,7 @@ module lpc_regs_ras_chk
   input logic                                  rras_regs_ce_event
 );
 
-  // The event and the records follow the crossings one cycle later
+  // Event one cycle after crossing
   a_event :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 rras_regs_ce_event == ($past(
       crossing
@@ -46,7 +46,7 @@ module lpc_regs_ras_chk
     )))
     else $error("%m: port %0d count %0d after a clear", m, count_q[m]);
 
-    // A crossing happens once per clear, when the count meets a nonzero threshold
+    // One crossing per clear
     a_cross_once :
     assert property (@(posedge clk) disable iff (!rst_n) crossed_q[m] && !clear[m] |-> !crossing[m])
     else $error("%m: port %0d crossed its threshold twice", m);

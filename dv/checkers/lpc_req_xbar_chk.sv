@@ -25,7 +25,7 @@ module lpc_req_xbar_chk
                 dec_xbar_req[h].home);
 
     for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home
-      // Pop only heads that are there
+      // Pop only present heads
       a_req_pop : assert property (@(posedge clk) disable iff (!rst_n)
         home_xbar_req_pop[m][h] |-> xbar_home_req_valid[m][h])
       else $error("%m: home %0d popped an empty request head of host %0d", m, h);

@@ -14,7 +14,7 @@ module lpc_rr_arb_chk #(
   input logic [IndexW-1:0] grant_index
 );
 
-  // Grant is one requester that asked
+  // Grant one requester
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
   else $error("%m: grant %b is not one-hot", grant);
@@ -32,7 +32,7 @@ module lpc_rr_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> grant[grant_index])
   else $error("%m: grant_index %0d disagrees with grant %b", grant_index, grant);
 
-  // Count the grants each waiting requester has watched go to others
+  // Count grants to others
   for (genvar i = 0; i < N; i++) begin : g_wait
     logic [WaitW-1:0] passed_q;
 

@@ -31,7 +31,7 @@ module lpc_rsp_xbar_chk
     end
   end
 
-  // Send only to a host in the build whose ready flag is set
+  // Send to ready hosts
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home
     a_ndr_ready : assert property (@(posedge clk) disable iff (!rst_n)
       home_xbar_ndr_valid[m] |-> ndr_ready_ext[m][home_xbar_ndr[m].host])

@@ -29,7 +29,7 @@ module lpc_sanitize_chk
     assign issue = san_home_bg_valid[m] && home_san_bg_ready[m];
     assign done  = home_san_done_valid[m] && home_san_done[m].kind == BG_ZERO_WRITE;
 
-    // Extents held by the lane, queued or in hand, and zero writes in flight
+    // Lane extents and writes
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_q     <= 0;
@@ -50,7 +50,7 @@ module lpc_sanitize_chk
     assert property (@(posedge clk) disable iff (!rst_n) done |-> inflight_q != 0)
     else $error("%m: lane %0d got a completion without a zero write", m);
 
-    // Requests and zero writes hold until taken
+    // Hold until taken
     a_req_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
       san_cap_req_valid[m] && !cap_san_req_ack[m] |=>
@@ -69,7 +69,7 @@ module lpc_sanitize_chk
     ))
     else $error("%m: lane %0d zero write withdrawn or changed", m);
 
-    // Done only after every zero write of the extent is back
+    // Done after every zero write
     a_done_drained :
     assert property (@(posedge clk) disable iff (!rst_n)
       san_cap_req_valid[m] && san_cap_req_done[m] |-> inflight_q == 0 && !san_home_bg_valid[m])

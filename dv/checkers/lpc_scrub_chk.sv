@@ -24,7 +24,7 @@ module lpc_scrub_chk
   longint since_tick_q;
   longint ticks_q;
 
-  // Measure the spacing of the ticks
+  // Tick spacing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_tick_q <= 0;
@@ -35,7 +35,7 @@ module lpc_scrub_chk
     end
   end
 
-  // Tick spacing with every lane empty
+  // Tick spacing, lanes empty
   a_tick_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     tick && ticks_q != 0 |-> since_tick_q >= longint'(limit_q) + 1)
@@ -65,14 +65,14 @@ module lpc_scrub_chk
       end
     end
 
-    // The background channel holds its op until the home takes it
+    // Background op held
     a_bg_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       scrub_home_bg_valid[m] && !home_scrub_bg_ready[m] |=>
       scrub_home_bg_valid[m] && $stable(scrub_home_bg[m]))
     else $error("%m: background op of home %0d changed while waiting", m);
 
-    // Zero write taken only when the scrub is not chosen
+    // Zero write when scrub idle
     a_san_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
       scrub_san_bg_ready[m] |-> home_scrub_bg_ready[m])
@@ -84,7 +84,7 @@ module lpc_scrub_chk
       scrub_home_bg_valid[m] && scrub_home_bg[m].kind == BG_ZERO_WRITE)
     else $error("%m: zero write of home %0d taken while a scrub read was offered", m);
 
-    // One read per lane per tick, each completing once
+    // One read per lane per tick
     a_read_per_tick :
     assert property (@(posedge clk) disable iff (!rst_n)
       issued_q + longint'(pending_q[m]) == ticks_q)
@@ -99,7 +99,7 @@ module lpc_scrub_chk
     assert property (@(posedge clk) disable iff (!rst_n) done_q <= issued_q)
     else $error("%m: home %0d completed more scrub reads than it took", m);
 
-    // Zero write passed by a scrub read goes next
+    // Passed zero write next
     logic owe_zero_q;
 
     always_ff @(posedge clk or negedge rst_n) begin

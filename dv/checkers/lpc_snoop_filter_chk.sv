@@ -25,7 +25,7 @@ module lpc_snoop_filter_chk
   input sf_result_t             sf_pipe_result_p3
 );
 
-  // No set is read while a later stage may still write it
+  // No read of a set in flight
   a_no_stale_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_go && p4_write_q |-> p4_index_q != pipe_sf_line_p1[SET_W-1:0])
@@ -36,7 +36,7 @@ module lpc_snoop_filter_chk
     init_q && pipe_sf_read_p1 |-> sf_pipe_stall_p1)
   else $error("%m: set read during the reset walk");
 
-  // A turn at P3 belongs to an op that read its set two cycles earlier
+  // P3 turn follows its read
   a_turn_has_set :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_sf_turn_p3 |-> p3_valid_q)
   else $error("%m: turn at P3 without a set read");
@@ -45,7 +45,7 @@ module lpc_snoop_filter_chk
   assert property (@(posedge clk) disable iff (!rst_n) read_go |=> p2_valid_q ##1 p3_valid_q)
   else $error("%m: set read did not reach P3");
 
-  // A line is held by at most one way
+  // One way per line
   a_one_way_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) p3_valid_q |-> $onehot0(p3_hit_q))
   else $error("%m: line %0h held by ways %b", p3_line_q, p3_hit_q);
@@ -70,7 +70,7 @@ module lpc_snoop_filter_chk
       !sf_pipe_result_p3.targets[pipe_sf_op_p3.host])
   else $error("%m: BI to the requesting host %0d", pipe_sf_op_p3.host);
 
-  // An eviction finds its victim tracked, so the way was not taken from it
+  // Eviction victim tracked
   a_evict_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
     pipe_sf_turn_p3 && pipe_sf_op_p3.kind == SF_EVICT |-> sf_pipe_result_p3.tracked)

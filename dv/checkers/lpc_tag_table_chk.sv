@@ -20,7 +20,7 @@ module lpc_tag_table_chk #(
     set_valid |-> !outstanding_q[set_tag])
   else $error("%m: tag %0h marked while outstanding", set_tag);
 
-  // Respond only to an outstanding tag
+  // Outstanding tags only
   a_ndr_outstanding : assert property (@(posedge clk) disable iff (!rst_n)
     clear_ndr_valid |-> outstanding_q[clear_ndr_tag])
   else $error("%m: NDR for tag %0h, which is not outstanding", clear_ndr_tag);

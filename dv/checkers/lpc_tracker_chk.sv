@@ -98,7 +98,7 @@ module lpc_tracker_chk
   logic [HOME_ENTRIES-1:0]      pointed;
   bit                           tail_lines       [logic [LINE_W-1:0]];
 
-  // Lowest entry of a flag vector, for the messages
+  // Lowest set flag
   function automatic int lowest_entry(logic [HOME_ENTRIES-1:0] flags);
     for (int e = 0; e < HOME_ENTRIES; e++) begin
       if (flags[e]) begin
@@ -170,12 +170,12 @@ module lpc_tracker_chk
     buf_trk_fwd_done_valid |-> fwd_pending_q[buf_trk_fwd_done_entry[EntryW-1:0]])
   else $error("%m: forward done for slot %0d with no forward pending", buf_trk_fwd_done_entry);
 
-  // A forwarding source stays allocated until its slot has been copied
+  // Forward source kept
   a_fwd_source_held :
   assert property (@(posedge clk) disable iff (!rst_n) (fwd_pending_q & free_vec) == '0)
   else $error("%m: forwarding source freed with its copy pending");
 
-  // Count responses and media ops of each allocation
+  // Count responses and media ops
   always_comb begin
     responded = ndr_grant | drs_grant | san_grant;
     issued    = '0;
@@ -186,7 +186,7 @@ module lpc_tracker_chk
     if (disp_trk_rd_done_valid && !background_q[disp_trk_rd_done_entry[EntryW-1:0]]) begin
       responded[disp_trk_rd_done_entry[EntryW-1:0]] = 1'b1;
     end
-    // A shared op issues after its snoop-filter turn, at P3 or on a replay
+    // Shared op after its turn
     if (pipe_trk_alloc_valid_p2 && trk_pipe_start_p2 && !pipe_trk_evict_p2 &&
         !pipe_trk_shared_p2) begin
       issued[pipe_trk_alloc_entry_p2] = 1'b1;
@@ -235,12 +235,12 @@ module lpc_tracker_chk
     end
   end
 
-  // Flag the entries that break a rule of their allocation
+  // Flag broken entries
   always_comb begin
     for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
       over_answered[e] = (responses_q[e] > 2'd1);
       freed_unanswered[e] = trk_fw_freed[e] && !evict_q[e] && (responses_q[e] != 2'd1);
-      // A read that got dirty BI data writes it first and then reads the line
+      // Dirty data written first
       over_issued[e] = (media_ops_q[e] > 2'd1 + 2'(had_dirty_q[e] && !evict_q[e]));
     end
   end
@@ -297,7 +297,7 @@ module lpc_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) tails_ok)
   else $error("%m: two tails on one line");
 
-  // The response pick reads the pending flags one cycle ahead
+  // Pending flags one cycle ahead
   a_ndr_pending_next :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 ndr_pending_q == $past(ndr_pending_next))
   else $error("%m: NDR pending flags differ from those of the cycle before");

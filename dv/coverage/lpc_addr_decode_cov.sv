@@ -21,7 +21,7 @@ module lpc_addr_decode_cov
 
   assign decode = rst_n && take && hit;
 
-  // Way counts of the decoder that took a request
+  // Way counts used
   ways_1 : cover property (@(posedge clk) decode && !mod3 && (way_shift == 3'd0));
   ways_2 : cover property (@(posedge clk) decode && !mod3 && (way_shift == 3'd1));
   ways_3 : cover property (@(posedge clk) decode && mod3 && (way_shift == 3'd0));
@@ -63,7 +63,7 @@ module lpc_addr_decode_cov
   // Decode miss
   decode_miss : cover property (@(posedge clk) rst_n && take && miss);
 
-  // Reset with requests in the decode stages
+  // Reset in decode
   reset_decode : cover property (@(posedge clk) rst_n && stage_valid ##1 !rst_n);
 
 endmodule

@@ -29,7 +29,7 @@ module lpc_bi_engine_cov
     answer && pipe_bi_rsp_dirty_p3 && pipe_bi_rsp_poison_p3);
   birsp_unexpected : cover property (@(posedge clk) stray);
 
-  // Launches and waits for a slot
+  // Slot launches and waits
   bi_launch : cover property (@(posedge clk) pipe_bi_launch_valid_p3);
   bi_evict_launch : cover property (@(posedge clk) pipe_bi_evict_valid_p3);
   bi_wait_slot : cover property (@(posedge clk) queue_push[0]);

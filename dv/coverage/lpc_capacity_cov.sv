@@ -26,7 +26,7 @@ module lpc_capacity_cov
     count[EXT_SANITIZING] = '0;
   end
 
-  // Count the extents in each state
+  // Count extents by state
   always @(posedge clk) begin
     if (write && (shadow[address] != state)) begin
       count[shadow[address]] <= count[shadow[address]] - 1'b1;
@@ -35,7 +35,7 @@ module lpc_capacity_cov
     end
   end
 
-  // Reset while extents are in each state
+  // Reset in each state
   reset_allocated : cover property (@(posedge clk)
     rst_n && (count[EXT_ALLOCATED] != '0) ##1 !rst_n);
   reset_releasing : cover property (@(posedge clk)

@@ -12,7 +12,7 @@ module lpc_firewall_cov
 );
 
   if (FEATURE_DC) begin : g_dc
-    // Extent release while the home holds busy entries
+    // Release with busy entries
     corner_release_busy : cover property (@(posedge clk) rst_n && release_op && entries_busy);
   end
 

@@ -8,10 +8,10 @@ module lpc_home_arb_cov (
   input logic host_held
 );
 
-  // Background op taken by the age rule while hosts wait
+  // Age-rule background pick
   home_background_aged : cover property (@(posedge clk) rst_n && take_aged && host_waiting);
 
-  // Host request held with its share of the request entries used up
+  // Host held at its share
   home_tracker_full : cover property (@(posedge clk) rst_n && host_held);
 
 endmodule

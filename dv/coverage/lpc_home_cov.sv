@@ -13,11 +13,11 @@ module lpc_home_cov
   input logic clk,
   input logic rst_n,
 
-  // Extent ops at the firewall bank
+  // Firewall extent ops
   input logic    config_op_valid,
   input cfg_op_t config_op,
 
-  // Host reads at the media port
+  // Host reads at media
   input logic                 slot_take,
   input logic [    SlotW-1:0] slot_take_index,
   input logic [    HostW-1:0] slot_take_host,
@@ -66,7 +66,7 @@ module lpc_home_cov
     end
   end
 
-  // Count reads outstanding at the media port
+  // Count media reads
   assign ar_take = media_arvalid && media_arready;
   assign r_take  = media_rvalid && media_rready;
 
@@ -78,7 +78,7 @@ module lpc_home_cov
     end
   end
 
-  // Mirror the host masks of the firewall bank
+  // Mirror the host masks
   logic [NUM_HOSTS-1:0] mask_q         [MEDIA_EXTENTS];
   logic [ MaxHosts-1:0] old_mask;
   logic [  ExtentW-1:0] config_extent;
@@ -98,7 +98,7 @@ module lpc_home_cov
     end
   end
 
-  // The shared bit plays no part in the mask
+  // Mask without the shared bit
   logic unused_config;
   assign unused_config = config_op.shared;
 
@@ -140,7 +140,7 @@ module lpc_home_cov
     end
   end
 
-  // Match the reads of the old owners of a released extent
+  // Match old owners' reads
   always_comb begin
     for (int unsigned s = 0; s < READ_BUF_SLOTS; s++) begin
       release_reads[s] = slot_read_q[s] &&
@@ -163,11 +163,11 @@ module lpc_home_cov
   media_aw_stall : cover property (@(posedge clk) rst_n && media_awvalid && !media_awready);
   media_w_stall : cover property (@(posedge clk) rst_n && media_wvalid && !media_wready);
 
-  // Extent release meeting reads of its old owners in flight
+  // Release with reads in flight
   corner_release_reads : cover property (@(posedge clk)
     rst_n && release_op && (release_reads != '0));
 
-  // Reset in mid-traffic at each boundary of the home
+  // Reset at each boundary
   reset_home_request : cover property (@(posedge clk) rst_n && request_valid ##1 !rst_n);
   reset_home_birsp : cover property (@(posedge clk) rst_n && birsp_valid ##1 !rst_n);
   reset_home_response : cover property (@(posedge clk) rst_n && response_valid ##1 !rst_n);

@@ -30,7 +30,7 @@ module lpc_host_port_cov (
   port_bireq_credit_wait : cover property (@(posedge clk) rst_n && bireq_credit_wait);
   port_duplicate_tag : cover property (@(posedge clk) rst_n && duplicate_drop);
 
-  // Reset in mid-traffic at the host port
+  // Reset at the host port
   reset_port_request : cover property (@(posedge clk) rst_n && request_valid ##1 !rst_n);
   reset_port_response : cover property (@(posedge clk) rst_n && response_valid ##1 !rst_n);
   reset_port_bi : cover property (@(posedge clk) rst_n && bi_valid ##1 !rst_n);

@@ -24,7 +24,7 @@ module lpc_host_tag_cov
   logic [NUM_HOSTS-1:0] req_valid_q;
   logic [NUM_HOSTS-1:0][TagW-1:0] req_tag_q;
 
-  // Register each host's last REQ tag
+  // Last REQ tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= '0;
@@ -37,7 +37,7 @@ module lpc_host_tag_cov
     end
   end
 
-  // Match REQ tags against the responses of the same and the next cycle
+  // Match tags against responses
   always_comb begin
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       reuse_ndr[h] = host_req_valid[h] && host_ndr_valid[h] &&
@@ -53,13 +53,13 @@ module lpc_host_tag_cov
     end
   end
 
-  // Tag taken again in the cycle of its response, and one cycle too early
+  // Tag reuse timing
   tag_reuse_ndr : cover property (@(posedge clk) rst_n && |reuse_ndr);
   tag_reuse_drs : cover property (@(posedge clk) rst_n && |reuse_drs);
   tag_duplicate_ndr_before : cover property (@(posedge clk) rst_n && |early_ndr);
   tag_duplicate_drs_before : cover property (@(posedge clk) rst_n && |early_drs);
 
-  // Tag taken again by a read with meta S or E, or by a writeback
+  // Tag reuse by kind
   tag_reuse_shared_read : cover property (@(posedge clk) rst_n && |reuse_shared_read);
   tag_reuse_writeback : cover property (@(posedge clk) rst_n && |reuse_writeback);
 

@@ -32,7 +32,7 @@ module lpc_mailbox_cov
   mailbox_bad_argument : cover property (@(posedge clk) finish && (rc == MB_RC_BAD_ARGUMENT));
   mailbox_unsupported : cover property (@(posedge clk) finish && (rc == MB_RC_UNSUPPORTED));
 
-  // ADD refused on an extent that is not FREE
+  // ADD on a busy extent
   mailbox_add_bad_state : cover property (@(posedge clk)
     finish && (command == MB_ADD_EXTENT) && (rc == MB_RC_BAD_STATE));
 
@@ -46,7 +46,7 @@ module lpc_mailbox_cov
   get_sanitizing : cover property (@(posedge clk)
     finish && (command == MB_GET_EXTENT) && (rc == MB_RC_OK) && (state == EXT_SANITIZING));
 
-  // Reset with a command in progress
+  // Reset mid-command
   reset_mailbox : cover property (@(posedge clk) rst_n && busy ##1 !rst_n);
 
 endmodule

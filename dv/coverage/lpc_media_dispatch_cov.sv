@@ -23,7 +23,7 @@ module lpc_media_dispatch_cov
   assign r_take = rst_n && rvalid && rready;
   assign b_take = rst_n && bvalid && bready;
 
-  // Poison found by a scrub read
+  // Scrub finds poison
   corner_scrub_poison : cover property (@(posedge clk)
     rst_n && record_valid && (kind == ERR_SCRUB_POISON));
 

@@ -6,7 +6,7 @@ module lpc_model_cov (
   input logic race_inside
 );
 
-  // Request that raced a decoder command, answered with an allowed decode
+  // Decode race answered
   decode_race_inside : cover property (@(posedge clk) rst_n && race_inside);
 
 endmodule

@@ -6,7 +6,7 @@ module lpc_qos_regulator_cov (
   input logic withheld
 );
 
-  // Credit owed to the host but held back by an empty bucket
+  // Credit held by empty bucket
   regulator_empty : cover property (@(posedge clk) rst_n && withheld);
 
 endmodule

@@ -18,7 +18,7 @@ module lpc_ras_cov
 
   assign record = rst_n && write;
 
-  // Record types written to the FIFO
+  // Record types written
   record_tag_duplicate : cover property (@(posedge clk) record && (kind == ERR_TAG_DUPLICATE));
   record_decode_miss : cover property (@(posedge clk) record && (kind == ERR_DECODE_MISS));
   record_denied : cover property (@(posedge clk) record && (kind == ERR_DENIED));

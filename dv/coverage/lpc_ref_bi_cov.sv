@@ -19,15 +19,15 @@ module lpc_ref_bi_cov (
     poison_holder_bi_q <= poison_holder_bi_count;
   end
 
-  // Dirty answers of several hosts to one BI with mixed poison, written as their OR
+  // Mixed-poison dirty answers
   bi_dirty_poison_or : cover property (@(posedge clk)
     rst_n && dirty_poison_or_count > dirty_poison_or_q);
 
-  // Zero DRS with poison of a read whose dirty-data write media refused
+  // Zero DRS after refused write
   bi_dirty_write_refused_read : cover property (@(posedge clk)
     rst_n && refused_read_count > refused_read_q);
 
-  // BIREQ to a host that became a holder through a DRS with poison
+  // BIREQ to a poisoned holder
   holder_after_poison_drs : cover property (@(posedge clk)
     rst_n && poison_holder_bi_count > poison_holder_bi_q);
 

@@ -13,7 +13,7 @@ module lpc_regs_cov (
 
   assign raise = irq_status_q & irq_enable_q;
 
-  // Interrupt sources, each pending while enabled
+  // Interrupt sources
   irq_mailbox_done : cover property (@(posedge clk) rst_n && raise[0]);
   irq_sanitize_done : cover property (@(posedge clk) rst_n && raise[1]);
   irq_record : cover property (@(posedge clk) rst_n && raise[2]);
@@ -25,7 +25,7 @@ module lpc_regs_cov (
   // Reset in an APB transfer
   reset_apb : cover property (@(posedge clk) rst_n && apb_psel ##1 !rst_n);
 
-  // APB access in the first cycle after reset
+  // APB access after reset
   apb_first_cycle : cover property (@(posedge clk) !rst_n ##1 rst_n && apb_psel);
 
 endmodule

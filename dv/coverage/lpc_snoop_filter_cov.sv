@@ -40,7 +40,7 @@ module lpc_snoop_filter_cov
   sf_writeback_stale : cover property (@(posedge clk) decide && (kind == SF_WB) && !owner);
   sf_birsp_last : cover property (@(posedge clk) decide && (kind == SF_BIRSP));
 
-  // New line with every BI request slot waiting on its set
+  // Every BI slot on one set
   corner_evict_all_busy : cover property (@(posedge clk)
     allocate_try && !free_any && slots_in_set);
 

@@ -11,7 +11,7 @@ module lpc_tracker_cov (
   // Write-to-read forwarding
   tracker_forward : cover property (@(posedge clk) rst_n && forward);
 
-  // New op linked behind a live entry of its line
+  // Op linked behind its line
   tracker_chain : cover property (@(posedge clk) rst_n && chain);
   tracker_chain_other_host : cover property (@(posedge clk) rst_n && chain_other_host);
 

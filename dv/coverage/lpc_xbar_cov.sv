@@ -19,7 +19,7 @@ module lpc_xbar_cov (
   xbar_drs_full : cover property (@(posedge clk) rst_n && drs_full);
   xbar_bireq_full : cover property (@(posedge clk) rst_n && bireq_full);
 
-  // Reset with entries in the crossbar queues
+  // Reset with crossbar entries
   reset_xbar_request : cover property (@(posedge clk) rst_n && request_valid ##1 !rst_n);
   reset_xbar_response : cover property (@(posedge clk) rst_n && response_valid ##1 !rst_n);
 

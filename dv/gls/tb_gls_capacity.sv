@@ -117,7 +117,7 @@ module tb_gls_capacity;
 
   always #5 clk = ~clk;
 
-  // Compare the copies in the middle of every cycle after reset
+  // Compare mid-cycle
   always @(negedge clk) begin
     cycle <= cycle + 1;
     if ($test$plusargs("trace") && rst_n) begin
@@ -136,7 +136,7 @@ module tb_gls_capacity;
     end
   end
 
-  // Hold a done request of one lane until the RTL acknowledges it
+  // Hold a done request
   task automatic lane_done(int lane, int extent);
     san_cap_req_valid[lane] = 1'b1;
     san_cap_req_done[lane] = 1'b1;
@@ -166,7 +166,7 @@ module tb_gls_capacity;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // Let the table walk finish, then finish one extent on each lane
+    // Walk, then one extent per lane
     repeat (60) @(posedge clk);
     #1;
     lane_done(0, 0);

@@ -16,7 +16,7 @@ module tb_gls_cells;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Chain of the flop cells that synthesis maps to, one clock
+  // Flop cell chain
   DFFHQx4_ASAP7_75t_R u_stage0 (
     .Q  (stage_q[0]),
     .D  (data),
@@ -54,7 +54,7 @@ module tb_gls_cells;
     rst_n = 1'b1;
     repeat (Stages + 2) @(negedge clk);
 
-    // Send a one-cycle pulse and expect it one stage further at each edge
+    // Walk a one-cycle pulse
     data = 1'b1;
     @(negedge clk);
     data = 1'b0;

@@ -86,7 +86,7 @@ module tb_gls_reset
   logic        apb_pslverr;
   logic        irq;
 
-  // Netlist under test, parameters fixed at synthesis
+  // Netlist under test
   lpc_top u_dut (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -154,7 +154,7 @@ module tb_gls_reset
   int unsigned bad_cycles;
   bit          reported[Signals];
 
-  // Print every unknown bit of one output the first time it is seen
+  // Print new unknown bits
   task automatic check_output(input int unsigned id, input string name,
                               input logic [63:0] value, input int unsigned width);
     bit bad;
@@ -200,7 +200,7 @@ module tb_gls_reset
     bad_cycles = 0;
     for (int i = 0; i < Signals; i++) reported[i] = 1'b0;
 
-    // Hold every input idle and assert reset
+    // Idle inputs in reset
     rst_n = 1'b0;
     host_req_valid = '0;
     host_req = '0;
@@ -239,7 +239,7 @@ module tb_gls_reset
              RUN_CYCLES);
     $fflush();
 
-    // Sample the outputs half a cycle after each edge
+    // Sample after each edge
     repeat (RUN_CYCLES) begin
       @(negedge clk);
       check_outputs();

@@ -17,7 +17,7 @@ module tb_gls_ring;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Two flops loading each other, a twisted ring of period four
+  // Twisted ring of two flops
   DFFHQx4_ASAP7_75t_R u_ring_a (
     .Q  (ring_a_q),
     .D  (ring_b_qn),
@@ -35,13 +35,13 @@ module tb_gls_ring;
     errors = 0;
     rst_n  = 1'b0;
 
-    // Reset the second flop and let the first one load it
+    // Reset the second flop
     repeat (3) @(negedge clk);
     rst_n         = 1'b1;
     expected_a    = 1'b1;
     expected_b_qn = 1'b1;
 
-    // Compare each state with the ring of two variables
+    // Compare with the ring model
     for (int unsigned edge_index = 0; edge_index <= Edges; edge_index++) begin
       $display("after edge %0d: a %b b_qn %b, expected %b %b", edge_index, ring_a_q, ring_b_qn,
                expected_a, expected_b_qn);

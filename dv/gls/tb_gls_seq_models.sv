@@ -21,7 +21,7 @@ module tb_gls_seq_models #(
   int unsigned release_under_other;
   int unsigned seed;
 
-  // Each cell of the platform beside its model, scripts/gls.sh renames the models
+  // Platform cells beside models
   DFFHQx4_ASAP7_75t_R u_cell_dffh (
     .Q  (cell_q),
     .D  (data),

@@ -32,7 +32,7 @@ module tb_gls_tracker_reset
   initial clk = 1'b0;
   always #1389 clk = ~clk;
 
-  // Release reset at a clock edge through two flop cells, as lpc_reset_sync does
+  // Two-flop reset release
   DFFASRHQNx1_ASAP7_75t_R u_rst_sync0 (
     .QN    (rst_sync_qn),
     .D     (1'b1),
@@ -132,12 +132,12 @@ module tb_gls_tracker_reset
   logic                              home_san_done_valid;
   bg_done_t                          home_san_done;
 
-  // Release snapshot, the line array flattened as in the netlist
+  // Release snapshot
   logic     [       HomeEntries-1:0] trk_fw_busy;
   logic     [       HomeEntries-1:0] trk_fw_freed;
   logic     [HomeEntries*LINE_W-1:0] trk_fw_line;
 
-  // Netlist under test, parameters fixed at synthesis
+  // Netlist under test
   lpc_tracker u_dut (
     .clk                       (clk),
     .rst_n                     (rst_n),
@@ -219,7 +219,7 @@ module tb_gls_tracker_reset
   int unsigned bad_bits;
   bit          reported [Signals];
 
-  // Print the unknown bits of one output the first time it has any
+  // Print new unknown bits
   task automatic check_output(input int unsigned id, input string name,
                               input logic [HomeEntries-1:0] value, input int unsigned width);
     for (int unsigned i = 0; i < width; i++) begin
@@ -261,7 +261,7 @@ module tb_gls_tracker_reset
       $dumpvars(0, u_dut);
     end
 
-    // Hold every input idle and known, and assert reset
+    // Idle inputs in reset
     rst_in_n = 1'b0;
     pipe_trk_line_p0 = '0;
     pipe_trk_alloc_valid_p2 = 1'b0;
@@ -351,7 +351,7 @@ module tb_gls_tracker_reset
     $display("[%0d] reset released, checking the control outputs for %0d cycles", cycle,
              RUN_CYCLES);
 
-    // Sample the outputs half a cycle after each edge
+    // Sample after each edge
     repeat (RUN_CYCLES) begin
       @(negedge clk);
       check_outputs();

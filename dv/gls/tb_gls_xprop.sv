@@ -119,7 +119,7 @@ module tb_gls_xprop;
     load_value = 3'b100;
     $display("[%0d] reset asserted, payload flops start at X", cycle);
 
-    // Load cases 1 and 2 during reset
+    // Load cases 1 and 2
     @(negedge clk);
     load = 3'b110;
     @(negedge clk);
@@ -131,7 +131,7 @@ module tb_gls_xprop;
     rst_n = 1'b1;
     $display("[%0d] reset released, control state %b", cycle, state_q);
 
-    // Check the control state after each edge
+    // Check control state
     repeat (RunCycles) begin
       @(negedge clk);
       for (int unsigned c = 0; c < Cases; c++) begin

@@ -9,7 +9,7 @@ package lpc_ref_pkg;
 
   import lpc_pkg::*;
 
-  // Firewall outcome of one request as seen from the ports
+  // Firewall outcome at the ports
   typedef enum int {
     OUT_ALLOW,
     OUT_DENY,
@@ -91,7 +91,7 @@ package lpc_ref_pkg;
   localparam int DecStatus    = 11;
   localparam int DecFields    = 10;
 
-  // Writable bits of the decoder field registers
+  // Decoder writable bits
   function automatic bit [31:0] dec_field_mask(int word);
     case (word)
       DecHpaBaseHi, DecHpaSizeHi: return 32'h000F_FFFF;
@@ -102,7 +102,7 @@ package lpc_ref_pkg;
     endcase
   endfunction
 
-  // Way count of a way code, zero when illegal
+  // Way count of a code
   function automatic int ref_ways(int code);
     case (code)
       0:       return 1;
@@ -131,7 +131,7 @@ package lpc_ref_pkg;
     int        targets[MaxWays];
   } ref_decoder_t;
 
-  // Outstanding decoder command of one host, changes set when it can alter decode
+  // Open decoder command
   typedef struct {
     bit     active;
     int     index;
@@ -155,7 +155,7 @@ package lpc_ref_pkg;
     int           command;
   } ref_decode_t;
 
-  // One extent of the master table
+  // Master table extent
   class lpc_ref_extent;
     ref_extent_e state;
     bit [7:0]    hosts;
@@ -172,7 +172,7 @@ package lpc_ref_pkg;
     endfunction
   endclass
 
-  // One host transaction, from REQ to its response
+  // One host transaction
   class lpc_ref_txn;
     int           host;
     int           tag;
@@ -190,7 +190,7 @@ package lpc_ref_pkg;
     bit           error_at_place;
     bit           at_media;
 
-    // Decodes allowed by a decoder command that the request raced, and the one taken
+    // Allowed and taken decodes
     ref_decode_t  decodes[$];
     bit           race;
     bit           raced;
@@ -226,7 +226,7 @@ package lpc_ref_pkg;
     endfunction
   endclass
 
-  // Serial history of one media line
+  // Serial line history
   class lpc_ref_line;
     line_data_t base;
     line_mask_t base_known;
@@ -289,7 +289,7 @@ package lpc_ref_pkg;
     endfunction
   endclass
 
-  // Media write waiting for its other half
+  // Half-arrived media write
   typedef struct {
     longint addr;
     longint cycle;
@@ -302,7 +302,7 @@ package lpc_ref_pkg;
     longint     cycle;
   } ref_w_t;
 
-  // Error record the model expects, with the fields the specification fixes
+  // Expected error record
   typedef struct {
     err_type_e kind;
     int        host;
@@ -362,7 +362,7 @@ package lpc_ref_pkg;
     int count_unexpected_birsp;
     int count_bi_poison;
 
-    // Back-invalidate cases of the specification seen so far, for the cover points
+    // Seen BI cases
     int count_dirty_poison_or;
     int count_refused_read;
     int count_poison_holder_bi;
@@ -375,7 +375,7 @@ package lpc_ref_pkg;
     int          count_free_birsp;
     int          count_stray_taken;
 
-    // Expected records that the last lossy match left unmatched
+    // Unmatched expected records
     int          records_unmatched;
     int count_stale_wb;
 
@@ -389,7 +389,7 @@ package lpc_ref_pkg;
     int count_duplicates;
     int count_same_cycle_reuse;
 
-    // Records due for the dropped duplicates, for the tests to match and clear
+    // Duplicate drop records
     ref_record_t dup_records[$];
     ref_decoder_t decoders[][];
     ref_dec_cmd_t dec_cmd[];
@@ -402,7 +402,7 @@ package lpc_ref_pkg;
     int           count_race_new;
     lpc_ref_txn   race_new_early[][$];
 
-    // Line of a held writeback, and whether its host held that line exclusive then
+    // Held writeback line
     bit           held_owner[];
     longint       held_key[];
 
@@ -579,7 +579,7 @@ package lpc_ref_pkg;
         w_queue[m].delete();
       end
 
-      // Mark every extent for zeroing, the walk leaves them SANITIZING
+      // Queue every extent for zeroing
       for (int e = 0; e < total_extents; e++) begin
         extents[e].hosts = '0;
         extents[e].shared = 1'b0;
@@ -627,7 +627,7 @@ package lpc_ref_pkg;
       return 1'b1;
     endfunction
 
-    // Decode with the open decoder command of the host carried out
+    // Decode after the open command
     function bit decode_after(int h, longint hpa, output int port, output longint local_addr);
       ref_decoder_t saved;
       int           d;
@@ -679,7 +679,7 @@ package lpc_ref_pkg;
       txn.decodes.push_back(dec);
     endfunction
 
-    // Take decode k of a request and leave the lines of the others
+    // Take decode k
     function void decode_take(lpc_ref_txn txn, int k);
       ref_decode_t dec;
       dec = txn.decodes[k];
@@ -710,7 +710,7 @@ package lpc_ref_pkg;
       txn.decodes.push_back(dec);
     endfunction
 
-    // Decode a new request, with both states while a decoder command is open
+    // Decode a new request
     function void decode_request(lpc_ref_txn txn);
       int     port;
       longint local_addr;
@@ -808,7 +808,7 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // Choose the decode of a racing write from its NDR when no media write named it
+    // Racing write decode from NDR
     function void race_ndr(lpc_ref_txn txn, host_ndr_t rsp);
       int pick;
       pick = 0;
@@ -825,7 +825,7 @@ package lpc_ref_pkg;
       decode_take(txn, pick);
     endfunction
 
-    // Choose the decode of a racing read as the first whose checks its DRS passes
+    // Racing read decode from DRS
     function void race_drs(lpc_ref_txn txn, host_drs_t rsp);
       int pick;
       int saved_denied;
@@ -858,7 +858,7 @@ package lpc_ref_pkg;
       decode_take(txn, pick);
     endfunction
 
-    // Map an HPA to {port, local byte address}, -1 on a miss
+    // Map an HPA
     function bit decode(int h, longint hpa, output int port, output longint local_addr);
       longint offset;
       longint chunk;
@@ -890,7 +890,7 @@ package lpc_ref_pkg;
       return port * media_extents + int'(local_addr >> extent_shift);
     endfunction
 
-    // Line of the memory, zeroed when its extent was given out again
+    // Line of the memory
     function lpc_ref_line get_line(longint key, int extent);
       lpc_ref_line line;
       if (!lines.exists(key)) begin
@@ -927,7 +927,7 @@ package lpc_ref_pkg;
         return;
       end
 
-      // Hold a REQ of an outstanding tag until the responses of its cycle are seen
+      // Hold a REQ of a busy tag
       if (tags[host].exists(int'(req.tag))) begin
         if (held_valid[host]) begin
           fail($sformatf("host %0d: two REQs held in one cycle, cycle_end not called", host));
@@ -1005,7 +1005,7 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // Open a transaction for a REQ that is not a duplicate
+    // Open a transaction
     function void take_request(int host, host_req_t req, longint cycle);
       lpc_ref_txn  txn;
 
@@ -1030,7 +1030,7 @@ package lpc_ref_pkg;
       decode_request(txn);
     endfunction
 
-    // Take a tag off the table and check its channel
+    // Close a tag
     function lpc_ref_txn complete(int host, int tag, bit read_channel);
       lpc_ref_txn txn;
       if (host < 0 || host >= num_hosts || !tags[host].exists(tag)) begin
@@ -1149,7 +1149,7 @@ package lpc_ref_pkg;
       release_line(txn);
     endfunction
 
-    // Check a DRS against the outcome of its request
+    // Check a DRS
     function void drs_check(lpc_ref_txn txn, host_drs_t rsp);
       case (txn.outcome)
         OUT_DENY: begin
@@ -1177,7 +1177,7 @@ package lpc_ref_pkg;
       endcase
     endfunction
 
-    // Check read data against every value the line's serial order allows
+    // Check read data
     function void check_read(lpc_ref_txn txn, host_drs_t rsp);
       lpc_ref_line line;
       lpc_ref_txn  w;
@@ -1202,7 +1202,7 @@ package lpc_ref_pkg;
         return;
       end
 
-      // Bound the serial position by this host's order and completed writes
+      // Bound the serial position
       k_min = 0;
       k_max = line.hist_data.size();
       must_unplaced = 1'b0;
@@ -1237,7 +1237,7 @@ package lpc_ref_pkg;
         end
       end
 
-      // Accept data forwarded from a full write still ahead of media
+      // Accept forwarded data
       foreach (line.writes[i]) begin
         if (found) break;
         w = line.writes[i];
@@ -1281,7 +1281,7 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // True when w is the one required write not yet at media
+    // Only required write missing
     function bit only_unplaced(lpc_ref_line line, lpc_ref_txn txn, lpc_ref_txn w);
       foreach (line.writes[i]) begin
         lpc_ref_txn other;
@@ -1713,7 +1713,7 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // Place one media write in its line's serial order
+    // Place a media write
     function void media_write(int port, longint addr, ref_w_t w);
       longint      key;
       int          extent;
@@ -1885,7 +1885,7 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // Mark the read that this AR serves when it is the only candidate
+    // Mark the served read
     function void note_media_read(longint key);
       lpc_ref_line line;
       lpc_ref_txn  only;
@@ -1989,7 +1989,7 @@ package lpc_ref_pkg;
       endcase
     endfunction
 
-    // Strobes of the next APB write, for a harness that does not pass them
+    // Next write strobes
     function void expect_strobe(bit [3:0] strb);
       strobe_hint = strb;
       strobe_hint_valid = 1'b1;
@@ -2099,7 +2099,7 @@ package lpc_ref_pkg;
 
     // QoS registers
 
-    // Build parameters that the QoS and RAS registers depend on
+    // QoS and RAS parameters
     function void set_qos_ras_build(int tracker_entries_in, int read_buf_slots_in,
                                     bit feature_qos_reg_in, bit feature_scrub_in);
       tracker_entries = tracker_entries_in;
@@ -2199,7 +2199,7 @@ package lpc_ref_pkg;
       level_queue = 32'h00E0_C080;
     endfunction
 
-    // Register group and host of a QoS address, -1 when unmapped
+    // QoS address decode
     function int qos_decode(bit [15:0] addr, output int h);
       int group;
       h = 0;
@@ -2336,7 +2336,7 @@ package lpc_ref_pkg;
       if (cmd.changes) race_open(h);
     endfunction
 
-    // Status codes a commit may return, every failing check is accepted
+    // Allowed commit codes
     function void commit_checks(int h, int d, ref bit allowed[16]);
       longint base;
       longint size;
@@ -2382,7 +2382,7 @@ package lpc_ref_pkg;
           end
         end
 
-        // Overlap with the other committed decoders of the host
+        // Overlap with other decoders
         for (int e = 0; e < num_decoders; e++) begin
           ref_decoder_t other;
           if (e == d || !decoders[h][e].committed) continue;
@@ -2445,7 +2445,7 @@ package lpc_ref_pkg;
       return ext.zeroed.num() >= lines_per_extent;
     endfunction
 
-    // Finish a decoder command once its status is read back
+    // Finish a decoder command
     function void dec_finish(int h, int status);
       ref_dec_cmd_t cmd;
       int           d;
@@ -2566,7 +2566,7 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // Return codes the command may give, in the order of the checks
+    // Allowed return codes
     function void mb_expect(ref bit allowed[256]);
       bit [7:0] command;
       longint   first;
@@ -2651,7 +2651,7 @@ package lpc_ref_pkg;
         return;
       end
 
-      // The command has finished, check its code and apply it
+      // Check and apply the command
       allowed = '{default: 0};
       mb_expect(allowed);
       mb_active = 1'b0;
@@ -2677,7 +2677,7 @@ package lpc_ref_pkg;
       first = longint'(mb_snapshot[1]);
       last = first + longint'(mb_snapshot[2]) - 1;
 
-      // Clear the pending marks set at the doorbell
+      // Clear the doorbell marks
       if (feature_dc && (command == MB_ADD_EXTENT || command == MB_RELEASE_EXTENT)) begin
         for (longint e = first; e <= last && e < longint'(total_extents); e++) begin
           if (extents[e].pending > 0) extents[e].pending--;
@@ -2710,7 +2710,7 @@ package lpc_ref_pkg;
       end
     endfunction
 
-    // GET_EXTENT result against the states the extent may be in
+    // Check GET_EXTENT
     function void mb_result_read(bit [31:0] data);
       lpc_ref_extent ext;
       bit [1:0]      state;

@@ -29,7 +29,7 @@ HEADER = """\
 # no longer holds the old text. The status column is blank or "waived: reason".
 """
 
-# Lines that no operator may touch
+# Untouchable lines
 SKIP_LINE = re.compile(
     r"^\s*($|//|/\*|\*|`|(module|endmodule|package|endpackage|import|typedef|function|endfunction|"
     r"task|endtask|parameter|localparam|input|output|inout|logic|wire|reg|bit|int|integer|"
@@ -144,7 +144,7 @@ def op_swap_logic(text):
     return variants
 
 
-# The fixed operator list, in the order the draw considers them
+# Operator list, in draw order
 OPERATORS = [
     ("invert-condition", op_invert_condition),
     ("swap-comparison", op_swap_comparison),
@@ -254,7 +254,7 @@ def command_draw(args):
     print(f"draw: unit {args.unit}, {args.count} mutants ({quota['control']} control), "
           f"seed {args.seed}, {len(args.files)} files")
 
-    # Shuffle the candidate lines with shuf and a seeded random source
+    # Shuffle with a seeded shuf
     pool = [entry for entry in candidates(args.files) if tuple(entry.rsplit(":", 1)) not in taken]
     with tempfile.TemporaryDirectory() as scratch:
         source = Path(scratch) / "random"
@@ -263,7 +263,7 @@ def command_draw(args):
                                   capture_output=True, text=True, check=True).stdout.split()
     print(f"draw: {len(pool)} candidate lines")
 
-    # Take lines in shuffled order until each class has its quota
+    # Fill each class quota
     new_rows = []
     next_id = 1 + max([int(row["id"].lstrip("M")) for row in rows] + [0])
     for entry in shuffled:
@@ -289,7 +289,7 @@ def command_draw(args):
         print(f"draw: not enough candidate lines, {quota} left undrawn")
         return 1
 
-    # Append, writing the header on first use
+    # Append the rows
     new_table = not table.exists() or table.stat().st_size == 0
     with open(table, "a") as stream:
         if new_table:

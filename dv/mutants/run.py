@@ -80,7 +80,7 @@ def run_row(row, build, timeout):
                  if re.search(r"ERROR|%Error|%Fatal", line)]
         first_error = found[0] if found else ""
 
-    # Keep the logs and drop the compiled model
+    # Keep logs, drop the model
     for path in sorted((work / "build").rglob("*"), reverse=True):
         if path.is_file() and path.suffix not in (".log", ".cmd"):
             path.unlink()
@@ -177,7 +177,7 @@ def main():
     print(f"mutants: {len(rows)} rows of units {', '.join(units) or '-'}, {args.jobs} jobs, "
           f"a limit of {args.timeout} CPU s per run")
 
-    # Check that every named test passes without a fault
+    # Check the baselines
     workers = max(1, args.jobs // 2)
     baseline = {}
     with ThreadPoolExecutor(workers) as pool:
@@ -193,7 +193,7 @@ def main():
             problems.append(f"test {name} does not pass without a fault ({verdict} {reason})")
     rows = [row for row in rows if baseline[row["test"]][0] == "PASS"]
 
-    # Run every mutant on its own copy
+    # Run every mutant
     with ThreadPoolExecutor(workers) as pool:
         outcomes = list(pool.map(lambda row: judge(row, build, args.timeout), rows))
     return summarize(rows, outcomes, problems, start)

@@ -17,13 +17,13 @@ module lpc_apb_master
   input  logic        pslverr
 );
 
-  // Idle cycles drawn between transfers, 0 to this many
+  // Most idle cycles between transfers
   int unsigned gap_max = 2;
 
-  // Longest wait for PREADY before a transfer counts as hung
+  // PREADY wait limit
   int unsigned ready_limit = 1000;
 
-  // Hold the access phase through a device reset
+  // Hold access through reset
   bit hold_in_reset;
 
   bit busy;
@@ -83,7 +83,7 @@ module lpc_apb_master
     busy = 1'b0;
   endtask
 
-  // Serve the transfers queued by the test procedures, in order
+  // Serve queued transfers
   initial begin : serve
     static longint served = 0;
     forever begin

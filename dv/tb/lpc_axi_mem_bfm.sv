@@ -82,7 +82,7 @@ module lpc_axi_mem_bfm
   rsp_item_t  r_q[NumIds][$];
   longint     order_count;
 
-  // Previous cycle of each manager channel, for the stability rules
+  // Previous manager channel values
   logic              aw_prev_wait;
   logic [ID_W-1:0]   aw_prev_id;
   logic [ADDR_W-1:0] aw_prev_addr;
@@ -94,14 +94,14 @@ module lpc_axi_mem_bfm
   logic [ID_W-1:0]   ar_prev_id;
   logic [ADDR_W-1:0] ar_prev_addr;
 
-  // Draw a latency in the configured range
+  // Draw a latency
   function automatic longint latency();
     lpc_media_state st = medias[PORT];
     if (st.lat_max <= st.lat_min) return longint'(st.lat_min);
     return longint'($urandom_range(st.lat_min, st.lat_max));
   endfunction
 
-  // Pick a due response head, -1 when none
+  // Pick a due response
   function automatic int pick_head(bit write);
     lpc_media_state st = medias[PORT];
     int     pick = -1;
@@ -168,7 +168,7 @@ module lpc_axi_mem_bfm
     end else if (medias[PORT] != null) begin
       automatic lpc_media_state st = medias[PORT];
 
-      // Check valid held and payload stable until ready
+      // Check valid and payload stability
       if (aw_prev_wait && (awvalid !== 1'b1 || awid !== aw_prev_id || awaddr !== aw_prev_addr)) begin
         tb_fail($sformatf("media %0d: AW dropped or changed before AWREADY", PORT));
       end
@@ -211,7 +211,7 @@ module lpc_axi_mem_bfm
         st.w_count++;
       end
 
-      // Apply writes whose address and data have both arrived
+      // Apply complete writes
       while (aw_q.size() > 0 && w_q.size() > 0) begin
         automatic addr_item_t a = aw_q.pop_front();
         automatic data_item_t d = w_q.pop_front();
@@ -225,7 +225,7 @@ module lpc_axi_mem_bfm
         b_q[a.id].push_back(b);
       end
 
-      // Take a read and fetch its data at once
+      // Take a read
       if (arvalid === 1'b1 && arready) begin
         automatic rsp_item_t r;
         automatic longint    line;
@@ -266,7 +266,7 @@ module lpc_axi_mem_bfm
         st.last_r_cycle = cycle;
       end
 
-      // Offer the next B, holding an offered one until taken
+      // Offer the next B
       if (!bvalid || bready === 1'b1) begin
         automatic int id = pick_head(1'b1);
         bvalid <= 1'b0;
@@ -279,7 +279,7 @@ module lpc_axi_mem_bfm
         end
       end
 
-      // Offer the next R, holding an offered one until taken
+      // Offer the next R
       if (!rvalid || rready === 1'b1) begin
         automatic int id = pick_head(1'b0);
         rvalid <= 1'b0;
@@ -297,11 +297,11 @@ module lpc_axi_mem_bfm
         end
       end
 
-      // Count transfers still open at this port
+      // Count open transfers
       st.pending = aw_q.size() + w_q.size();
       for (int id = 0; id < int'(NumIds); id++) st.pending += b_q[id].size() + r_q[id].size();
 
-      // Draw the ready signals for the next cycle
+      // Draw next-cycle readies
       ready_slot = (st.ready_period == 0) || ((cycle + 1) % longint'(st.ready_period) == 0);
       awready <= !st.freeze_aw && ready_slot &&
                  !(st.aw_stall_pct != 0 && $urandom_range(0, 99) < st.aw_stall_pct);

@@ -5,7 +5,7 @@
     return env.dec_reg(h, d, offset);
   endfunction
 
-  // APB write and read returning PSLVERR
+  // APB access with PSLVERR
   task automatic cfg_write_status(input logic [15:0] addr, input logic [31:0] data,
                                   output bit slverr);
     env.cfg_write_status(addr, data, slverr);
@@ -16,7 +16,7 @@
     env.cfg_read_status(addr, data, slverr);
   endtask
 
-  // APB write and read that expect no PSLVERR
+  // APB access without PSLVERR
   task automatic cfg_write(input logic [15:0] addr, input logic [31:0] data);
     env.cfg_write(addr, data);
   endtask
@@ -30,12 +30,12 @@
     env.cfg_wait_ready();
   endtask
 
-  // Wait until no extent is queued for zeroing or being zeroed
+  // Wait for zeroing to end
   task automatic cfg_wait_sanitize_idle();
     env.cfg_wait_sanitize_idle();
   endtask
 
-  // Run one mailbox command and return its code
+  // Run one mailbox command
   task automatic cfg_mailbox(input mb_command_e command, input logic [31:0] arg0,
                              input logic [31:0] arg1, input logic [31:0] arg2,
                              input logic [31:0] arg3, output mb_rc_e rc);
@@ -60,12 +60,12 @@
     env.cfg_get_extent(index, state, host_mask, shared, rc);
   endtask
 
-  // Wait until one extent is FREE
+  // Wait for a FREE extent
   task automatic cfg_wait_extent_free(input int unsigned index);
     env.cfg_wait_extent_free(index);
   endtask
 
-  // Program a decoder's fields and commit it, returning the command status
+  // Program and commit a decoder
   task automatic cfg_commit_decoder(input int h, input int d, input longint unsigned hpa_base,
                                     input longint unsigned size,
                                     input longint unsigned dpa_base, input ways_e ways,
@@ -74,7 +74,7 @@
     env.cfg_commit_decoder(h, d, hpa_base, size, dpa_base, ways, gran, targets, lock, status);
   endtask
 
-  // Write a decoder CONTROL register and wait
+  // Write decoder CONTROL
   task automatic cfg_decoder_control(input int h, input int d, input bit commit,
                                      input bit lock, output dec_status_e status);
     env.cfg_decoder_control(h, d, commit, lock, status);
@@ -85,12 +85,12 @@
     env.cfg_uncommit_decoder(h, d, status);
   endtask
 
-  // Pop the oldest error record, valid low when empty
+  // Pop the oldest record
   task automatic cfg_pop_error(output err_rec_t rec, output bit valid);
     env.cfg_pop_error(rec, valid);
   endtask
 
-  // Pop every error record into a queue
+  // Pop every record
   task automatic cfg_drain_errors(output err_rec_t recs[$]);
     env.cfg_drain_errors(recs);
   endtask

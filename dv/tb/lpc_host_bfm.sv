@@ -43,7 +43,7 @@ module lpc_host_bfm
   int unsigned req_held;
   int unsigned birsp_held;
 
-  // Response credits the device holds, and credits still to return
+  // Response credits held and owed
   int unsigned ndr_avail;
   int unsigned drs_avail;
   int unsigned bireq_avail;
@@ -64,7 +64,7 @@ module lpc_host_bfm
   host_req_t   reuse_req;
   bit          reuse_tag;
 
-  // Held credits still to let back one by one, per channel
+  // Held credits per channel
   int unsigned ndr_release_left;
   int unsigned drs_release_left;
   int unsigned bireq_release_left;
@@ -74,14 +74,14 @@ module lpc_host_bfm
   assign req_valid = issue_valid | reuse_valid;
   assign req = reuse_valid ? reuse_req : issue_req;
 
-  // Answer to send again, and when
+  // Repeat answer and time
   bit          repeat_valid;
   host_birsp_t repeat_rsp;
   host_birsp_t answer;
   longint      repeat_due;
   longint      repeat_last;
 
-  // Decide whether one due credit goes back this cycle
+  // Return a due credit
   function automatic bit give_credit(ref int unsigned owed, ref int unsigned avail,
                                      input bit hold, ref int unsigned freed);
     if (owed == 0) return 1'b0;
@@ -97,7 +97,7 @@ module lpc_host_bfm
     return 1'b1;
   endfunction
 
-  // Build the answer to one back-invalidate from the cache state
+  // Build a BI answer
   function automatic host_birsp_t bi_answer(host_bireq_t msg);
     lpc_host_state st = hosts[HOST];
     host_birsp_t   rsp;
@@ -106,7 +106,7 @@ module lpc_host_bfm
     rsp.dirty = 1'b0;
     rsp.data = random_line();
 
-    // Answer dirty for a pending writeback or a modified line
+    // Dirty answer cases
     if (st.wb_tag.exists(msg.addr)) begin
       rsp.dirty = 1'b1;
       rsp.data = st.wb_data[msg.addr];
@@ -119,7 +119,7 @@ module lpc_host_bfm
       rsp.poison = 1'b1;
     end
 
-    // Answer dirty where a test forces it
+    // Forced dirty answer
     if (st.bi_force_data.exists(msg.addr)) begin
       rsp.dirty = 1'b1;
       rsp.data = st.bi_force_data[msg.addr];
@@ -128,7 +128,7 @@ module lpc_host_bfm
       st.bi_force_poison.delete(msg.addr);
     end
 
-    // Drop the copy and note the answer for the tests
+    // Drop the copy
     st.line_state.delete(msg.addr);
     st.line_data.delete(msg.addr);
     st.line_dirty.delete(msg.addr);
@@ -185,7 +185,7 @@ module lpc_host_bfm
         end
       end
 
-      // Count credits returned by the device
+      // Count returned credits
       if (req_credit === 1'b1) begin
         req_held++;
         device_ready = 1'b1;
@@ -202,7 +202,7 @@ module lpc_host_bfm
         end
       end
 
-      // Spend the credit of a request sent from the falling edge
+      // Spend a request credit
       if (reuse_valid === 1'b1) begin
         if (req_held == 0) tb_fail($sformatf("host %0d: tag reuse sent without a credit", HOST));
         else req_held--;
@@ -240,7 +240,7 @@ module lpc_host_bfm
         st.bireq_seen++;
         st.bi_open++;
 
-        // Drop a pending repeat whose id a new BIREQ reuses
+        // Drop a stale repeat
         if (repeat_valid && bireq.id == repeat_rsp.id) repeat_valid = 1'b0;
         if (st.repeat_cycle.exists(int'(bireq.id))) begin
           if (cycle - st.repeat_cycle[int'(bireq.id)] <= 64) begin
@@ -362,7 +362,7 @@ module lpc_host_bfm
       automatic bit            on_drs = 1'b0;
       automatic host_req_t     next;
 
-      // Pick the response whose tag is taken again
+      // Pick the reused tag
       if (st.reuse_pct != 0 && $urandom_range(0, 99) < st.reuse_pct) begin
         automatic bit ndr_ok = ndr_valid === 1'b1 && st.reuse_ok(int'(ndr.tag));
         automatic bit drs_ok = drs_valid === 1'b1 && st.reuse_ok(int'(drs.tag));

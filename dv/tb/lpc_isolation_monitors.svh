@@ -1,13 +1,13 @@
 // Isolation test monitors
 
-  // Media reads per host and port
+  // Media reads per host
   bit          qh_watch;
   int          qh_owner_q[MaxMedia][1 << MEDIA_ID_WIDTH][$];
   int unsigned qh_reads[MaxHosts][MaxMedia];
   int unsigned qh_reads_max[MaxHosts][MaxMedia];
   int unsigned qh_ars[MaxHosts][MaxMedia];
 
-  // Owner of a port-local line, -1 for none
+  // Owner of a local line
   function automatic int qh_owner(longint line);
     longint extent = line >> (EXTENT_SHIFT - LineOffsetW);
     longint owner = extent / longint'(default_extents());
@@ -22,7 +22,7 @@
       qh_reads = '{default: 0};
     end else if (qh_watch) begin
       for (int m = 0; m < int'(NUM_MEDIA); m++) begin
-        // Retire at R, then count at AR
+        // Retire at R, count at AR
         if (media_rvalid[m] && media_rready[m] === 1'b1 &&
             qh_owner_q[m][media_rid[m]].size() != 0) begin
           automatic int owner = qh_owner_q[m][media_rid[m]].pop_front();
@@ -64,7 +64,7 @@
   int          bg_granted;
   int          bg_late;
 
-  // Background ops allowed past one host read
+  // Background ops past one read
   function automatic longint bg_scrub_bound(longint reads);
     return longint'(HOME_ENTRIES) + 6 + reads / 32;
   endfunction
@@ -80,7 +80,7 @@
       automatic longint ar_line = longint'(media_araddr[bg_port]) >> LineOffsetW;
       automatic longint aw_line = longint'(media_awaddr[bg_port]) >> LineOffsetW;
 
-      // Close a host read at its AR, counting earlier cycles only
+      // Close a host read at AR
       if (ar && bg_line_tag.exists(ar_line)) begin
         automatic int     tag = bg_line_tag[ar_line];
         automatic longint scrubs = bg_scrub_count - bg_snap_scrub[tag];
@@ -112,7 +112,7 @@
         bg_zero_count++;
       end
 
-      // Flag a host read that is still waiting past either bound
+      // Flag overdue host reads
       foreach (bg_req_cycle[tag]) begin
         automatic longint scrubs = bg_scrub_count - bg_snap_scrub[tag];
         automatic longint reads = bg_read_count - bg_snap_read[tag];
@@ -127,7 +127,7 @@
         end
       end
 
-      // Open a host read at its REQ
+      // Open a host read at REQ
       if (host_req_valid[bg_host] && host_req[bg_host].opcode == OP_RD) begin
         automatic int              port;
         automatic longint unsigned local_addr;

@@ -1,6 +1,6 @@
 // Port rule monitors
 
-  // Cycle of the first credits after a reset, with the extent table walk or without it
+  // First credit cycle after reset
   localparam longint PmReadyCycle = FEATURE_DC ? longint'(NUM_MEDIA * MEDIA_EXTENTS) + 2 : 3;
   localparam int unsigned PmBirspCredits = 4;
   localparam int unsigned PmChannels = 3;
@@ -27,7 +27,7 @@
 
   always @(posedge rst_n) pm_rise_time = $realtime;
 
-  // Response credits the device may spend, and those returned in the last two cycles
+  // Spendable and recent credits
   int unsigned pm_avail[MaxHosts][PmChannels];
   bit          pm_credit_d1[MaxHosts][PmChannels];
   bit          pm_credit_d2[MaxHosts][PmChannels];
@@ -35,11 +35,11 @@
   // Hosts whose regulator was enabled since reset, which may withhold initial credits
   bit          pm_regulated[MaxHosts];
 
-  // REQ and BIRSP credits the host holds
+  // REQ and BIRSP credits held
   int unsigned pm_req_held[MaxHosts];
   int unsigned pm_birsp_held[MaxHosts];
 
-  // Exact return at t + 2, switched on by a test while the device is idle
+  // Exact return at t + 2
   bit pm_credit_exact;
   bit pm_req_d1[MaxHosts];
   bit pm_req_d2[MaxHosts];
@@ -48,7 +48,7 @@
   longint unsigned pm_exact_req_checked;
   longint unsigned pm_exact_birsp_checked;
 
-  // Reads that can have been forwarded, per port, and rready low cycles from cycle 3
+  // Forwardable reads, rready lows
   typedef struct {
     longint key;
     int     port;
@@ -63,7 +63,7 @@
   longint unsigned pm_forward_bound[MaxMedia];
   longint unsigned pm_rready_low[MaxMedia];
 
-  // Previous manager beats waiting for ready
+  // Waiting manager beats
   bit         pm_aw_wait[MaxMedia];
   bit         pm_w_wait[MaxMedia];
   bit         pm_ar_wait[MaxMedia];
@@ -75,7 +75,7 @@
   logic [2:0] pm_ar_size[MaxMedia];
   logic [1:0] pm_ar_burst[MaxMedia];
 
-  // Event and APB logs of the directed tests, in testbench cycles
+  // Directed test logs
   typedef struct {
     longint      cycle;
     logic [15:0] addr;
@@ -109,7 +109,7 @@
     endcase
   endfunction
 
-  // Forget every open request and count after a reset
+  // Clear requests at reset
   function automatic void pm_reset();
     for (int h = 0; h < MaxHosts; h++) begin
       pm_open[h].delete();
@@ -137,7 +137,7 @@
     end
   endfunction
 
-  // Close a request at its response
+  // Close a request
   function automatic void pm_close(int h, int tag);
     pm_open_t entry;
     if (!pm_open[h].exists(tag)) return;
@@ -201,7 +201,7 @@
   endfunction
 
   always @(posedge clk) begin
-    // Number the cycle whose values this edge samples
+    // Number the sampled cycle
     pm_cycle = pm_next_cycle;
     if (!rst_n) begin
       pm_next_cycle = 0;
@@ -215,13 +215,13 @@
     if (!rst_n || pm_cycle == 0) begin
       pm_reset();
 
-      // Check that the ready outputs stay low in reset
+      // Ready outputs low in reset
       if (!rst_n && pm_prev_rst_n === 1'b0 && (|media_bready || |media_rready)) begin
         pm_fail("media ready in reset", $sformatf("bready %b rready %b", media_bready,
                                                  media_rready));
       end
     end else begin
-      // Note each REG_CONTROL write that sets ENABLE
+      // Note ENABLE writes
       if (FEATURE_QOS_REG && apb_psel && apb_penable && apb_pready === 1'b1 && apb_pwrite &&
           apb_pstrb[0] && apb_pwdata[0] && apb_paddr >= 16'h0180 &&
           apb_paddr < 16'h0180 + 16'(4 * NUM_HOSTS)) begin
@@ -282,7 +282,7 @@
           end
         end
 
-        // Spend REQ and BIRSP credits from the cycle of their return
+        // Spend REQ and BIRSP credits
         if (host_req_credit[h] === 1'b1) pm_req_held[h]++;
         if (host_birsp_credit[h] === 1'b1) pm_birsp_held[h]++;
         if (host_req_valid[h] === 1'b1) begin
@@ -297,7 +297,7 @@
           end
         end
 
-        // Check the return at t + 2 while a test holds the device idle
+        // Check the return at t + 2
         if (pm_credit_exact) begin
           if ((host_req_credit[h] === 1'b1) != pm_req_d2[h]) begin
             pm_fail("REQ credit at t + 2", $sformatf("host %0d: REQ credit %b, REQ two cycles before %b",
@@ -315,7 +315,7 @@
         pm_birsp_d2[h] = pm_birsp_d1[h];
         pm_birsp_d1[h] = host_birsp_valid[h] === 1'b1;
 
-        // Follow requests for the forwarding bound, responses first
+        // Follow requests for forwarding
         if (host_ndr_valid[h] === 1'b1) pm_close(h, int'(host_ndr[h].tag));
         if (host_drs_valid[h] === 1'b1) pm_close(h, int'(host_drs[h].tag));
         if (host_req_valid[h] === 1'b1 && !pm_open[h].exists(int'(host_req[h].tag))) begin
@@ -324,7 +324,7 @@
       end
 
       for (int m = 0; m < int'(NUM_MEDIA); m++) begin
-        // Check bready and rready against the cycle after reset
+        // Check bready and rready
         if (pm_cycle <= 2) begin
           if (media_bready[m] !== 1'b0 || media_rready[m] !== 1'b0) begin
             pm_fail("media ready after reset", $sformatf("port %0d: bready %b rready %b, both low in cycles 1 and 2",
@@ -341,7 +341,7 @@
           end
         end
 
-        // Check the ID of the line and the fixed burst fields while valid is high
+        // Check ID and burst fields
         if (media_arvalid[m] === 1'b1 &&
             media_arid[m] !== media_araddr[m][LineOffsetW+:PmIdW]) begin
           pm_fail("media ID", $sformatf("port %0d: arid 0x%0h for araddr 0x%0h", m, media_arid[m],
@@ -375,7 +375,7 @@
         pm_w_last[m] = media_wlast[m];
       end
 
-      // Log events and APB reads for the directed tests
+      // Log events and APB reads
       if (pm_log) begin
         if (apb_psel && apb_penable && apb_pready === 1'b1 && !apb_pwrite) begin
           automatic pm_apb_read_t read;
@@ -408,7 +408,7 @@
     pm_prev_rst_n = rst_n;
   end
 
-  // Clear the logs of the directed tests
+  // Clear the directed logs
   function automatic void pm_log_clear();
     pm_apb_reads.delete();
     pm_irq_seen.delete();
@@ -422,7 +422,7 @@
     end
   endfunction
 
-  // Report the rready count against its bound at the end of the run
+  // Report the rready count
   final begin
     longint unsigned low;
     longint unsigned bound;

@@ -22,7 +22,7 @@
   localparam logic [15:0] RegCeCount       = 16'h0480;
   localparam logic [31:0] IrqAll           = 32'h3F;
 
-  // Port monitors for the QoS and RAS measurements
+  // QoS and RAS port monitors
   bit              qr_record;
   longint unsigned qr_req_sum[MaxHosts][$];
   longint unsigned qr_credit_sum[MaxHosts][$];
@@ -37,7 +37,7 @@
       automatic bit r_error = 1'b0;
       automatic bit b_error = 1'b0;
 
-      // Count REQ transfers per host, one running sum per cycle
+      // Count REQ transfers
       if (qr_record) begin
         for (int h = 0; h < int'(NUM_HOSTS); h++) begin
           automatic longint unsigned last = (qr_req_sum[h].size() == 0) ? 0 :
@@ -48,13 +48,13 @@
         end
       end
 
-      // Count load levels seen on NDR and DRS
+      // Count load levels
       for (int h = 0; h < int'(NUM_HOSTS); h++) begin
         if (host_ndr_valid[h] === 1'b1) qr_level_count[h][0][host_ndr[h].load]++;
         if (host_drs_valid[h] === 1'b1) qr_level_count[h][1][host_drs[h].load]++;
       end
 
-      // Count cycles with an R error and a B error at the media ports
+      // Count R and B errors
       for (int m = 0; m < int'(NUM_MEDIA); m++) begin
         if (media_rvalid[m] && media_rready[m] === 1'b1 &&
             (media_ruser[m][0] || media_rresp[m][1])) begin
@@ -70,7 +70,7 @@
     end
   end
 
-  // Start a fresh REQ record for every host
+  // Restart the REQ records
   function automatic void qr_record_start();
     for (int h = 0; h < MaxHosts; h++) begin
       qr_req_sum[h].delete();
@@ -83,7 +83,7 @@
     for (int h = 0; h < MaxHosts; h++) qr_level_count[h] = '{default: 0};
   endfunction
 
-  // Value at a percentile of a list of samples, nearest rank
+  // Nearest-rank percentile
   function automatic int qr_percentile(int values[$], int unsigned pct);
     int sorted[$] = values;
     int rank;
@@ -94,14 +94,14 @@
     return sorted[rank-1];
   endfunction
 
-  // Give host h extents on one port
+  // Extents on one port
   task automatic qr_region_on_port(int h, int d, int port, int unsigned first,
                                    int unsigned count,
                                    longint unsigned hpa_base = 64'h4_0000_0000);
     setup_region(h, d, hpa_base, 1, 256, port, longint'(first) << EXTENT_SHIFT, count);
   endtask
 
-  // Give every host two extents on port 0
+  // Two extents on port 0
   task automatic qr_regions_one_home();
     for (int h = 0; h < int'(NUM_HOSTS); h++) qr_region_on_port(h, 0, 0, 2 * h, 2);
     $display("[%0d] %0d regions on media port 0", cycle, NUM_HOSTS);
@@ -142,14 +142,14 @@
     if (skipped != 0) tb_fail($sformatf("host %0d: %0d paced reads found no tag", h, skipped));
   endtask
 
-  // Keep a host's queue full of reads over its regions until stream_stop
+  // Keep a read queue full
   task automatic qr_flood_reads(int h);
     hosts[h].max_in_flight = 1024;
     host_mix(h, 1, 0, 0);
     host_stream(h, 0);
   endtask
 
-  // Read one register and check it under a mask
+  // Check a masked register read
   task automatic qr_expect_reg(input logic [15:0] addr, input logic [31:0] expected,
                                input logic [31:0] mask, input string name);
     logic [31:0] value;
@@ -160,7 +160,7 @@
                        name, addr, value, slverr, expected, mask));
   endtask
 
-  // Scrub AR lines and cycles per port
+  // Scrub AR lines and cycles
   bit     qr_scrub_watch;
   longint qr_ar_line[MaxMedia][$];
   longint qr_ar_cycle[MaxMedia][$];
@@ -184,18 +184,18 @@
     qr_scrub_watch = 1'b1;
   endfunction
 
-  // Lines per media port, the length of one scrub pass
+  // Lines per media port
   function automatic longint qr_port_lines();
     return longint'(MEDIA_EXTENTS) << (EXTENT_SHIFT - LineOffsetW);
   endfunction
 
-  // Start the scrub at line 0 with an interval
+  // Start the scrub
   task automatic qr_scrub_start(input int unsigned interval);
     cfg_write(RegScrubInterval, interval);
     cfg_write(RegScrubControl, 32'h3);
   endtask
 
-  // Stop the scrub and wait until its reads have completed
+  // Stop the scrub
   task automatic qr_scrub_stop();
     logic [31:0] value;
     longint      start = cycle;
@@ -210,7 +210,7 @@
     end
   endtask
 
-  // Poll SCRUB_PROGRESS up to a line
+  // Poll SCRUB_PROGRESS
   task automatic qr_scrub_wait_progress(input longint line, input longint limit);
     logic [31:0] value;
     longint      start = cycle;
@@ -224,7 +224,7 @@
     end
   endtask
 
-  // Pop every record and split off those of one source and type
+  // Split off matching records
   task automatic qr_take_records(input err_source_e source, input err_type_e kind,
                                  output err_rec_t picked[$], output int others);
     err_rec_t recs[$];
@@ -237,7 +237,7 @@
     end
   endtask
 
-  // Locate a host line at media
+  // Locate a host line
   function automatic void qr_locate(input int h, input hpa_line_t addr, output int port,
                                     output longint line);
     longint unsigned local_addr;

@@ -45,7 +45,7 @@ package lpc_tb_env_pkg;
 
     // APB
 
-    // Queue one transfer for the requester and wait for its result
+    // Queue and wait one transfer
     task apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
              input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
              output bit ok);
@@ -110,7 +110,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Wait until no extent is queued for zeroing or being zeroed
+    // Wait for zeroing to end
     task cfg_wait_sanitize_idle();
       logic [31:0] value;
       longint      start = now;
@@ -125,14 +125,14 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Run one mailbox command and return its code
+    // Run one mailbox command
     task cfg_mailbox(input mb_command_e command, input logic [31:0] arg0,
                      input logic [31:0] arg1, input logic [31:0] arg2,
                      input logic [31:0] arg3, output mb_rc_e rc);
       logic [31:0] value;
       longint      start = now;
 
-      // Wait for an idle, ready mailbox
+      // Wait for the mailbox
       forever begin
         cfg_read(RegMbStatus, value);
         if (!value[MbStatusBusy] && value[MbStatusReady]) break;
@@ -188,7 +188,7 @@ package lpc_tb_env_pkg;
       shared = value[16];
     endtask
 
-    // Wait until one extent is FREE
+    // Wait for a FREE extent
     task cfg_wait_extent_free(input int unsigned index);
       extent_state_e       state;
       logic [MaxHosts-1:0] host_mask;
@@ -207,7 +207,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Write a decoder CONTROL register and wait
+    // Write decoder CONTROL
     task cfg_decoder_control(input int h, input int d, input bit commit, input bit lock,
                              output dec_status_e status);
       logic [31:0] value;
@@ -224,7 +224,7 @@ package lpc_tb_env_pkg;
       status = dec_status_e'(value[11:8]);
     endtask
 
-    // Program a decoder's fields and commit it
+    // Program and commit a decoder
     task cfg_commit_decoder(input int h, input int d, input longint unsigned hpa_base,
                             input longint unsigned size, input longint unsigned dpa_base,
                             input ways_e ways, input gran_e gran,
@@ -254,7 +254,7 @@ package lpc_tb_env_pkg;
       if (status == DEC_ST_OK) dec_info[h][d].valid = 1'b0;
     endtask
 
-    // Pop the oldest error record, valid low when empty
+    // Pop the oldest record
     task cfg_pop_error(output err_rec_t rec, output bit valid);
       logic [31:0] level;
       logic [31:0] word0;
@@ -290,7 +290,7 @@ package lpc_tb_env_pkg;
 
     // Hosts
 
-    // Queue a request, waiting for a free tag
+    // Queue a request
     task host_issue(input int h, input opcode_e op, input meta_e meta, input hpa_line_t addr,
                     input logic [DataW-1:0] data, input logic [MaskW-1:0] mask,
                     input bit fill, output int tag);
@@ -305,7 +305,7 @@ package lpc_tb_env_pkg;
       end
       tag = st.take_tag();
 
-      // Give up a cached copy before asking for the line again
+      // Give up a cached copy
       if (meta != META_WB && st.line_state.exists(addr)) begin
         if (st.line_state[addr] == LINE_M) begin
           tb_fail($sformatf("host %0d: request to HPA 0x%0x while holding it modified", h,
@@ -324,7 +324,7 @@ package lpc_tb_env_pkg;
       st.push(req, 1'b1, fill);
     endtask
 
-    // Write a modified line back and drop it
+    // Write back and drop
     task host_writeback(input int h, input hpa_line_t addr, input bit partial,
                         input logic [MaskW-1:0] mask, output int tag);
       lpc_host_state    st = hosts[h];
@@ -346,7 +346,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Wait for the response of one tag
+    // Wait for one tag
     task host_wait(input int h, input int tag, output logic [DataW-1:0] data,
                    output bit poison, output bit ok);
       lpc_host_state st = hosts[h];
@@ -374,7 +374,7 @@ package lpc_tb_env_pkg;
       host_wait(h, tag, rsp_data, poison, ok);
     endtask
 
-    // Wait until every host has no request outstanding
+    // Wait for idle hosts
     task hosts_wait_idle(longint limit);
       longint start = now;
       forever begin
@@ -394,7 +394,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Issue random requests, count 0 runs until stream_stop
+    // Random request stream
     task host_stream(int h, longint unsigned count);
       lpc_host_state   st = hosts[h];
       int unsigned     epoch = st.epoch;
@@ -461,7 +461,7 @@ package lpc_tb_env_pkg;
       return GRAN_256B;
     endfunction
 
-    // Decode an HPA with the decoders the tests programmed
+    // Decode an HPA
     function bit decode_hpa(int h, longint unsigned hpa, output int port,
                             output longint unsigned local_addr);
       port = -1;
@@ -480,7 +480,7 @@ package lpc_tb_env_pkg;
       return 1'b0;
     endfunction
 
-    // HPA at a way position and port offset
+    // HPA at a way position
     function longint unsigned hpa_at(int h, int d, int unsigned pos,
                                      longint unsigned port_offset);
       dec_info_t       di = dec_info[h][d];
@@ -507,7 +507,7 @@ package lpc_tb_env_pkg;
       for (int i = 0; i < MaxWays; i++) targets[i] = (first_target + i) % NUM_MEDIA;
       if (mask == '0) mask = MaxHosts'(1) << h;
 
-      // Give the extents behind each target port
+      // Give target port extents
       if (FEATURE_DC) begin
         for (int i = 0; i < int'(ways); i++) begin
           int unsigned first = targets[i] * MEDIA_EXTENTS + int'(dpa_base >> EXTENT_SHIFT);
@@ -542,7 +542,7 @@ package lpc_tb_env_pkg;
       hosts[h].region_lines.push_back(size >> LineOffsetW);
     endtask
 
-    // Give every host a private region
+    // Private region per host
     task setup_private(int unsigned ways, int unsigned gran, int unsigned extents_per_port,
                        longint unsigned hpa_base);
       for (int h = 0; h < int'(NUM_HOSTS); h++) begin
@@ -556,7 +556,7 @@ package lpc_tb_env_pkg;
 
     // Shared region
 
-    // Top extents of each target port, decoder 1
+    // Top extents, decoder 1
     int unsigned     shared_targets[MaxWays];
     longint unsigned shared_dpa;
     longint unsigned shared_lines;
@@ -569,7 +569,7 @@ package lpc_tb_env_pkg;
       shared_lines = longint'(extents_per_port) * EXTENT_BYTES >> LineOffsetW;
       for (int i = 0; i < MaxWays; i++) shared_targets[i] = i % NUM_MEDIA;
 
-      // Give the extents to every host of the mask, shared
+      // Give shared extents
       if (FEATURE_DC) begin
         for (int i = 0; i < int'(ways); i++) begin
           mb_rc_e rc;
@@ -579,7 +579,7 @@ package lpc_tb_env_pkg;
         end
       end
 
-      // Map the region at a different HPA in each host
+      // Map at per-host HPAs
       for (int h = 0; h < int'(NUM_HOSTS); h++) begin
         longint unsigned base = 64'h10_0000_0000 + longint'(h) * 64'h1_0000_0000;
         cfg_commit_decoder(h, 1, base, size, shared_dpa, ways_code(ways), gran_code(256),
@@ -599,12 +599,12 @@ package lpc_tb_env_pkg;
                now, ways, shared_lines, mask);
     endtask
 
-    // HPA line of a shared line
+    // HPA of a shared line
     function hpa_line_t shared_line(int h, int unsigned pos, longint unsigned line);
       return hpa_line_t'(hpa_at(h, 1, pos, line << LineOffsetW) >> LineOffsetW);
     endfunction
 
-    // Port-local index of a shared line
+    // Local index of a shared line
     function longint shared_media_line(longint unsigned line);
       return longint'((shared_dpa >> LineOffsetW) + line);
     endfunction
@@ -616,7 +616,7 @@ package lpc_tb_env_pkg;
       return sets;
     endfunction
 
-    // Shared line k of one set
+    // Shared line k of a set
     function longint unsigned shared_set_line(int unsigned sf_entries, longint unsigned set,
                                               int unsigned k);
       longint unsigned sets = sf_sets(sf_entries);
@@ -624,12 +624,12 @@ package lpc_tb_env_pkg;
       return first + longint'(k) * sets;
     endfunction
 
-    // Hold or release every BI answer of a host
+    // Hold or release BI answers
     function void bi_hold(int h, bit hold);
       hosts[h].bi_hold = hold;
     endfunction
 
-    // Send one chosen BIRSP and wait
+    // Send one chosen BIRSP
     task inject_birsp(int h, host_birsp_t rsp, int limit = 1000);
       lpc_host_state   st = hosts[h];
       longint unsigned sent = st.birsp_sent;
@@ -644,7 +644,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Fill a line and leave it modified
+    // Fill a modified line
     task make_modified(int h, hpa_line_t addr, logic [DataW-1:0] data);
       int               tag;
       bit               ok;
@@ -663,7 +663,7 @@ package lpc_tb_env_pkg;
       st.line_state[addr] = LINE_M;
     endtask
 
-    // Fill a line shared or exclusive and wait for it
+    // Fill and wait
     task fill_wait(int h, hpa_line_t addr, bit exclusive);
       int               tag;
       bit               ok;
@@ -698,7 +698,7 @@ package lpc_tb_env_pkg;
         done_ops++;
         if (done_ops % 500 == 0) $display("[%0d] host %0d: %0d shared ops", now, h, done_ops);
 
-        // Store into an owned line, write it back or drop it
+        // Store, write back or drop
         if (state == LINE_M || state == LINE_E) begin
           if (r < 45) begin
             mask = random_mask();
@@ -723,7 +723,7 @@ package lpc_tb_env_pkg;
           end
         end
 
-        // Give up a clean copy before asking again
+        // Give up a clean copy
         st.line_state.delete(addr);
         st.line_data.delete(addr);
         r = $urandom_range(0, 99);
@@ -756,7 +756,7 @@ package lpc_tb_env_pkg;
       shadow[shadow_key(h, addr)] = value;
     endfunction
 
-    // Read a line and compare it with the shadow copy
+    // Read and compare
     task check_read(int h, hpa_line_t addr, meta_e meta);
       logic [DataW-1:0] data;
       bit               poison;
@@ -769,7 +769,7 @@ package lpc_tb_env_pkg;
       end
     endtask
 
-    // Write a line and record it in the shadow copy
+    // Write and record
     task shadow_access(int h, hpa_line_t addr, logic [DataW-1:0] data,
                        logic [MaskW-1:0] mask, bit partial);
       logic [DataW-1:0] unused;

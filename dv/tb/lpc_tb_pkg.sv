@@ -3,7 +3,7 @@
 package lpc_tb_pkg;
   import lpc_pkg::*;
 
-  // Line states of the host cache
+  // Host cache line states
   typedef enum int {
     LINE_I,
     LINE_S,
@@ -11,14 +11,14 @@ package lpc_tb_pkg;
     LINE_M
   } line_state_e;
 
-  // Response channel seen for a tag
+  // Response channel of a tag
   typedef enum int {
     RSP_NONE,
     RSP_NDR,
     RSP_DRS
   } rsp_kind_e;
 
-  // Read error kinds a media line can return
+  // Media read error kinds
   typedef enum int {
     MEDIA_OK,
     MEDIA_POISON,
@@ -28,7 +28,7 @@ package lpc_tb_pkg;
 
   typedef logic [HpaLineW-1:0] hpa_line_t;
 
-  // Decoder settings programmed by the tests, for address arithmetic
+  // Programmed decoder settings
   typedef struct {
     bit              valid;
     longint unsigned hpa_base;
@@ -39,7 +39,7 @@ package lpc_tb_pkg;
     int unsigned     targets[MaxWays];
   } dec_info_t;
 
-  // One APB transfer asked of the requester model
+  // One APB transfer
   typedef struct {
     bit          write;
     logic [15:0] addr;
@@ -105,18 +105,18 @@ package lpc_tb_pkg;
   localparam int unsigned DecStLocked        = 1;
   localparam int unsigned DecStBusy          = 2;
 
-  // Clock, cycle count and reset from tb_top
+  // Clock, cycle and reset
   event   clk_tick;
   longint now;
   bit     rst_n_now;
 
-  // Cycle at which the watchdog fails the test
+  // Watchdog limit cycle
   longint watchdog_limit = 400000;
 
-  // Longest poll of any configuration wait, in cycles
+  // Configuration poll limit
   longint cfg_poll_limit = 400000;
 
-  // APB transfers waiting for the requester, and their results by ticket
+  // APB queue and results
   apb_req_t    apb_q[$];
   longint      apb_tickets;
   apb_rsp_t    apb_results[longint];
@@ -127,7 +127,7 @@ package lpc_tb_pkg;
   int unsigned      reset_count;
   logic [DataW-1:0] shadow[longint];
 
-  // Error count shared by every testbench check
+  // Shared error count
   int unsigned tb_errors;
   int unsigned tb_error_limit = 20;
 
@@ -137,7 +137,7 @@ package lpc_tb_pkg;
     if (tb_errors <= tb_error_limit) $display("ERROR: %s", msg);
   endfunction
 
-  // Mix 64 bits into a well-spread value
+  // Mix 64 bits
   function automatic longint unsigned mix64(longint unsigned x);
     x = x + 64'h9E37_79B9_7F4A_7C15;
     x = (x ^ (x >> 30)) * 64'hBF58_476D_1CE4_E5B9;
@@ -145,7 +145,7 @@ package lpc_tb_pkg;
     return x ^ (x >> 31);
   endfunction
 
-  // Derive a line of data from a seed and two keys
+  // Line data from a seed
   function automatic logic [DataW-1:0] hash_line(longint unsigned seed, longint unsigned a,
                                                   longint unsigned b);
     logic [DataW-1:0] line;
@@ -174,27 +174,27 @@ package lpc_tb_pkg;
     return mask;
   endfunction
 
-  // Host BFM state, one object per host port
+  // Host BFM state
   class lpc_host_state;
     int unsigned host;
 
-    // Credits advertised on the response channels, 1 to 64
+    // Advertised response credits
     int unsigned ndr_credits = 64;
     int unsigned drs_credits = 64;
     int unsigned bireq_credits = 64;
 
-    // Cycles after rst_n is seen high before the initial credits start
+    // Initial credit delay
     int unsigned credit_delay = 0;
 
-    // Percent of cycles a due credit return is held back
+    // Credit return hold percent
     int unsigned withhold_pct = 0;
 
-    // Hold back every credit return of one channel while set
+    // Hold one channel's credits
     bit          hold_ndr;
     bit          hold_drs;
     bit          hold_bireq;
 
-    // Percent of cycles a ready request is held back
+    // Request hold percent
     int unsigned stall_pct = 0;
 
     // Back-invalidate answer delay in cycles
@@ -212,7 +212,7 @@ package lpc_tb_pkg;
     logic [DataW-1:0] bi_force_data[hpa_line_t];
     bit               bi_force_poison[hpa_line_t];
 
-    // Answers sent ahead of the responder, with ids no BI may expect
+    // Answers ahead of the responder
     host_birsp_t birsp_inject[$];
 
     // Repeat an answer 1 to 8 cycles later, once per gap
@@ -226,11 +226,11 @@ package lpc_tb_pkg;
     longint      repeat_cycle[int];
     int          repeat_gaps[$];
 
-    // BIREQs not yet answered, and the last answers of the responder
+    // Open BIREQs and last answers
     int unsigned bi_open;
     host_birsp_t birsp_log[$];
 
-    // Last BIREQ and BIRSP per line, and every answer
+    // Last BIREQ and BIRSP per line
     longint      bireq_cycle[hpa_line_t];
     longint      birsp_cycle[hpa_line_t];
     bit          birsp_dirty[hpa_line_t];
@@ -242,7 +242,7 @@ package lpc_tb_pkg;
     int unsigned free_tags[$];
     int unsigned epoch;
 
-    // Requests waiting for a REQ credit
+    // Requests waiting for credit
     host_req_t issue_q[$];
 
     // Percent of the cycles with an NDR or DRS of a pool tag in which a request
@@ -324,7 +324,7 @@ package lpc_tb_pkg;
       reset_tags();
     endfunction
 
-    // Return every tag to the pool and forget outstanding requests
+    // Reset the tag pool
     function void reset_tags();
       free_tags.delete();
       for (int t = 0; t < NumTags; t++) begin
@@ -357,7 +357,7 @@ package lpc_tb_pkg;
       epoch++;
     endfunction
 
-    // Take a random tag from the pool, -1 when none is free
+    // Take a random tag
     function int take_tag();
       int unsigned pick;
       int unsigned tag;
@@ -370,7 +370,7 @@ package lpc_tb_pkg;
       return int'(tag);
     endfunction
 
-    // Remove one tag from the pool so a test can use it directly
+    // Reserve a tag
     function void claim_tag(int unsigned tag);
       foreach (free_tags[i]) begin
         if (free_tags[i] == tag) begin
@@ -380,13 +380,13 @@ package lpc_tb_pkg;
       end
     endfunction
 
-    // Queue one request for the port
+    // Queue one request
     function void push(host_req_t req, bit from_pool, bit fill);
       open_tag(req, from_pool, fill);
       issue_q.push_back(req);
     endfunction
 
-    // Arm a request behind the next released credit
+    // Arm a request
     function void arm(host_req_t req, bit on_drs, int unsigned delay);
       armed_valid = 1'b1;
       armed_drs = on_drs;
@@ -397,7 +397,7 @@ package lpc_tb_pkg;
       armed_sent_cycle = -1;
     endfunction
 
-    // Whether the tag of a response can be taken again beside it
+    // Tag reusable beside response
     function bit reuse_ok(int unsigned tag);
       return expect_count[tag] == 1 && pool_tag[tag] && tag < pool_size;
     endfunction
@@ -415,7 +415,7 @@ package lpc_tb_pkg;
         state = line_state.exists(addr) ? line_state[addr] : LINE_I;
         req.addr = addr;
 
-        // Store into an exclusive line and write it back
+        // Store and write back
         if (state == LINE_E) begin
           line_data[addr][63:0] = {$urandom, $urandom};
           line_state[addr] = LINE_M;
@@ -437,7 +437,7 @@ package lpc_tb_pkg;
       return 1'b0;
     endfunction
 
-    // Build a stream request for a reused tag
+    // Stream request for a reused tag
     function host_req_t reuse_request(int unsigned tag);
       host_req_t   req;
       int unsigned total = read_weight + write_weight + partial_weight;
@@ -459,13 +459,13 @@ package lpc_tb_pkg;
       return req;
     endfunction
 
-    // Open a request whose tag came back in the same cycle
+    // Open a reused-tag request
     function void reuse_open(host_req_t req);
       bit fill = req.opcode == OP_RD && req.meta inside {META_S, META_E};
       claim_tag(32'(req.tag));
       open_tag(req, 1'b1, fill);
 
-      // A shared request gives up the cached copy, a writeback with its data
+      // Give up the copy
       if (req.meta == META_WB) begin
         wb_tag[req.addr] = 32'(req.tag);
         wb_data[req.addr] = req.data;
@@ -477,7 +477,7 @@ package lpc_tb_pkg;
       end
     endfunction
 
-    // Mark a tag outstanding with its request
+    // Mark a tag outstanding
     function void open_tag(host_req_t req, bit from_pool, bit fill);
       int unsigned tag = 32'(req.tag);
       expect_count[tag]++;
@@ -495,12 +495,12 @@ package lpc_tb_pkg;
       else line_out[req.addr] = 1;
     endfunction
 
-    // Whether a writeback to this line is outstanding
+    // Writeback outstanding
     function bit wb_pending(hpa_line_t addr);
       return wb_tag.exists(addr);
     endfunction
 
-    // Record one response and free its tag
+    // Record a response
     function void response(rsp_kind_e kind, int unsigned tag, bit poison,
                            logic [DataW-1:0] data, longint cycle);
       hpa_line_t addr;
@@ -526,7 +526,7 @@ package lpc_tb_pkg;
         else line_out[addr]--;
       end
 
-      // Fill or drop the cached copy
+      // Fill or drop the copy
       if (tag_fill[tag]) begin
         if (fill_count.exists(addr) && fill_count[addr] > 0) fill_count[addr]--;
         if (!poison && !(fill_bi.exists(addr) && fill_bi[addr])) begin
@@ -554,7 +554,7 @@ package lpc_tb_pkg;
       end
     endfunction
 
-    // Pick a random line of the stream regions
+    // Random stream line
     function hpa_line_t random_addr();
       longint unsigned total = 0;
       longint unsigned pick;
@@ -568,25 +568,25 @@ package lpc_tb_pkg;
     endfunction
   endclass
 
-  // Media BFM state, one object per media port
+  // Media BFM state
   class lpc_media_state;
     int unsigned port;
 
-    // Latency from the address handshake, in cycles
+    // Latency after the address
     int unsigned lat_min = 40;
     int unsigned lat_max = 40;
 
-    // Percent of cycles each channel is held back
+    // Channel hold percent
     int unsigned aw_stall_pct = 0;
     int unsigned w_stall_pct = 0;
     int unsigned b_stall_pct = 0;
     int unsigned ar_stall_pct = 0;
     int unsigned r_stall_pct = 0;
 
-    // Return responses of different IDs out of order
+    // Reorder across IDs
     bit reorder = 1'b1;
 
-    // Hold every ready low while set
+    // Hold every ready low
     bit freeze_ar;
     bit freeze_aw;
 
@@ -594,7 +594,7 @@ package lpc_tb_pkg;
     // not zero
     int unsigned ready_period = 0;
 
-    // Contents, keyed by line index (port-local byte address >> 6)
+    // Contents by line index
     bit               init_random = 1'b1;
     longint unsigned  seed;
     logic [DataW-1:0] mem[longint];
@@ -602,7 +602,7 @@ package lpc_tb_pkg;
     bit               corrected[longint];
     bit               write_error[longint];
 
-    // Hold the R beat of every read of a line while set, and the later reads of its ID
+    // Hold R beats of a line
     bit               hold_r[longint];
 
     // Counters
@@ -624,14 +624,14 @@ package lpc_tb_pkg;
       port = index;
     endfunction
 
-    // Value of a line, its initial value until first written
+    // Value of a line
     function logic [DataW-1:0] line_value(longint line);
       if (mem.exists(line)) return mem[line];
       if (!init_random) return '0;
       return hash_line(seed, longint'(port), line);
     endfunction
 
-    // Apply one write with its byte mask
+    // Apply one masked write
     function void write_line(longint line, logic [DataW-1:0] data, logic [MaskW-1:0] strb,
                              bit poison);
       logic [DataW-1:0] value = line_value(line);
@@ -647,7 +647,7 @@ package lpc_tb_pkg;
   lpc_host_state  hosts[MaxHosts];
   lpc_media_state medias[MaxMedia];
 
-  // Print the state of every model, for a run that hangs
+  // Print every model state
   function automatic void tb_dump_state(int unsigned num_hosts, int unsigned num_media);
     for (int h = 0; h < int'(num_hosts); h++) begin
       $display("  host %0d: %0d in flight, %0d queued, %0d REQ credits, %0d sent, %0d NDR, %0d DRS",

@@ -3,10 +3,10 @@
   // Procedures shared by every test
   lpc_tb_env_pkg::lpc_tb_env env;
 
-  // Set by a test that ends while the reset zeroing still runs
+  // Zeroing left running
   bit zeroing_open;
 
-  // Report a failed check of the test
+  // Report a failed check
   function automatic void tb_check(bit ok, string msg);
     if (!ok) tb_fail(msg);
   endfunction
@@ -40,25 +40,25 @@
   endtask
   /* verilator lint_on ZERODLY */
 
-  // Print one measured figure in the fixed format
+  // Print one figure
   function automatic void measure(string name, string value, string target, bit pass);
     $display("MEASURE %s %s target%s %s", name, value, target, pass ? "PASS" : "FAIL");
     if (!pass) tb_fail($sformatf("measurement %s missed its target", name));
   endfunction
 
-  // Wait until every host has no request outstanding
+  // Wait for idle hosts
   task automatic hosts_wait_idle(longint limit = 100000);
     env.hosts_wait_idle(limit);
   endtask
 
-  // Drain, ask the model for its verdict and end the run
+  // Drain and end the run
   task automatic finish_test(string name);
     int model_errors;
     stream_stop = 1'b1;
     if (rst_n) begin
       hosts_wait_idle(20000);
 
-      // Let background zeroing finish and every media transfer complete
+      // Finish zeroing and transfers
       if (FEATURE_DC && !zeroing_open) cfg_wait_sanitize_idle();
       for (int waited = 0; waited < 20000 && !zeroing_open; waited++) begin
         bit busy = 1'b0;
@@ -72,7 +72,7 @@
     end
     wait_cycles(20);
 
-    // Check that the device gave back every REQ credit
+    // Every REQ credit back
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       if (rst_n && hosts[h].credits_loaded && hosts[h].issue_q.size() == 0 &&
           hosts[h].req_credits_held != REQ_CREDITS) begin
@@ -81,7 +81,7 @@
       end
     end
 
-    // Check the outstanding reads against the specification's limit
+    // Check outstanding reads
     for (int m = 0; m < int'(NUM_MEDIA); m++) begin
       if (medias[m].reads_out_max > READ_BUF_SLOTS) begin
         tb_fail($sformatf("media %0d: %0d reads outstanding, over READ_BUF_SLOTS %0d", m,
@@ -101,7 +101,7 @@
     end
   endtask
 
-  // Queue a request, waiting for a free tag
+  // Queue a request
   task automatic host_issue(input int h, input opcode_e op, input meta_e meta,
                             input hpa_line_t addr, input logic [DataW-1:0] data,
                             input logic [MaskW-1:0] mask, input bit fill, output int tag);
@@ -125,7 +125,7 @@
     env.host_issue(h, OP_WRP, META_NC, addr, data, mask, 1'b0, tag);
   endtask
 
-  // Read a line into the host cache, shared or exclusive
+  // Fill the host cache
   task automatic host_fill(input int h, input hpa_line_t addr, input bit exclusive,
                            output int tag);
     env.host_issue(h, OP_RD, exclusive ? META_E : META_S, addr, '0, '0, 1'b1, tag);
@@ -143,19 +143,19 @@
     return 1;
   endfunction
 
-  // Write a modified line back and drop it
+  // Write back and drop
   task automatic host_writeback(input int h, input hpa_line_t addr, input bit partial,
                                 input logic [MaskW-1:0] mask, output int tag);
     env.host_writeback(h, addr, partial, mask, tag);
   endtask
 
-  // Send a request with a chosen tag, outside the pool
+  // Send with a chosen tag
   function automatic void host_send_raw(int h, host_req_t req);
     hosts[h].issue_q.push_back(req);
     hosts[h].issued++;
   endfunction
 
-  // Wait for the response of one tag
+  // Wait for one tag
   task automatic host_wait(input int h, input int tag, output logic [DataW-1:0] data,
                            output bit poison, output bit ok);
     env.host_wait(h, tag, data, poison, ok);
@@ -188,12 +188,12 @@
     hosts[h].partial_weight = partials;
   endfunction
 
-  // Issue random requests, count 0 runs until stream_stop
+  // Random request stream
   task automatic host_stream(int h, longint unsigned count);
     env.host_stream(h, count);
   endtask
 
-  // Set advertised credits for the next reset
+  // Set advertised credits
   function automatic void host_credits(int h, int unsigned ndr, int unsigned drs,
                                        int unsigned bireq);
     hosts[h].ndr_credits = ndr;
@@ -225,17 +225,17 @@
     end
   endfunction
 
-  // Fail reads of a media line until a full write
+  // Fail reads of a line
   function automatic void media_poison(int m, longint line, media_err_e kind);
     env.media_poison(m, line, kind);
   endfunction
 
-  // Mark reads of a media line corrected
+  // Correct reads of a line
   function automatic void media_corrected(int m, longint line, bit corrected);
     medias[m].corrected[line] = corrected;
   endfunction
 
-  // Fail writes of a media line with SLVERR
+  // Fail writes of a line
   function automatic void media_write_error(int m, longint line, bit error);
     env.media_write_error(m, line, error);
   endfunction
@@ -259,12 +259,12 @@
     return env.hpa_at(h, d, pos, port_offset);
   endfunction
 
-  // Line at a way position of a decoder
+  // Line at a way position
   function automatic hpa_line_t line_at(int h, int d, int unsigned pos, longint unsigned line);
     return hpa_line_t'(env.hpa_at(h, d, pos, line << LineOffsetW) >> LineOffsetW);
   endfunction
 
-  // Bring up and wait for the reset zeroing
+  // Bring up and zero
   task automatic bring_up();
     env.bring_up();
   endtask
@@ -278,42 +278,42 @@
                      shared, mask);
   endtask
 
-  // Give every host a private region
+  // Private region per host
   task automatic setup_private(int unsigned ways, int unsigned gran,
                                int unsigned extents_per_port,
                                longint unsigned hpa_base = 64'h4_0000_0000);
     env.setup_private(ways, gran, extents_per_port, hpa_base);
   endtask
 
-  // Largest legal way count that the build's media ports allow
+  // Widest legal way count
   function automatic int unsigned default_ways();
     int unsigned legal[8] = '{16, 12, 8, 6, 4, 3, 2, 1};
     foreach (legal[i]) if (legal[i] <= NUM_MEDIA) return legal[i];
     return 1;
   endfunction
 
-  // Extents per port that give every host its own region
+  // Extents per port
   function automatic int unsigned default_extents();
     int unsigned per_host = MEDIA_EXTENTS / NUM_HOSTS;
     if (per_host > 2) per_host = 2;
     return per_host;
   endfunction
 
-  // Interleave granularity from +GRAN, 256 B when absent
+  // Granularity from +GRAN
   function automatic int unsigned plusarg_gran();
     int unsigned gran = 256;
     void'($value$plusargs("GRAN=%d", gran));
     return gran;
   endfunction
 
-  // Bring up with private regions at the widest interleave
+  // Widest private bring-up
   task automatic setup_default(int unsigned gran = 0);
     env.bring_up();
     env.setup_private(default_ways(), (gran == 0) ? plusarg_gran() : gran, default_extents(),
                       64'h4_0000_0000);
   endtask
 
-  // Expected private contents, zero until written
+  // Expected private contents
   function automatic logic [DataW-1:0] shadow_get(int h, hpa_line_t addr);
     return env.shadow_get(h, addr);
   endfunction
@@ -323,12 +323,12 @@
     env.shadow_write(h, addr, data, mask);
   endfunction
 
-  // Read a line and compare it with the shadow copy
+  // Read and compare
   task automatic check_read(int h, hpa_line_t addr, meta_e meta = META_NC);
     env.check_read(h, addr, meta);
   endtask
 
-  // Write a line and record it in the shadow copy
+  // Write and record
   task automatic shadow_full_write(int h, hpa_line_t addr, logic [DataW-1:0] data);
     env.shadow_access(h, addr, data, '1, 1'b0);
   endtask

@@ -75,7 +75,7 @@
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
-  // Name of the test to run, and its progress
+  // Test name and progress
   string test_sel;
   bit    test_go;
   bit    test_claimed;
@@ -183,7 +183,7 @@
   `LPC_TEST(ras_record_bound)
   `LPC_TEST(ras_ce_timing)
 
-  // Hand every other name to the configuration tests one cycle later
+  // Hand on other names
   initial begin
     bit handled;
     wait (test_go);
@@ -199,7 +199,7 @@
     end
   end
 
-  // Run the test of this name
+  // Run the named test
   task automatic run_test(string name);
     u_watchdog.set_limit(150000);
     test_sel = name;

@@ -12,7 +12,7 @@ module lpc_watchdog
 
   string test_name = "";
 
-  // Move the limit to this many cycles from now
+  // Move the limit
   function automatic void set_limit(longint cycles);
     watchdog_limit = cycle + cycles;
   endfunction

@@ -40,7 +40,7 @@ module tb_top
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Hand clock, cycle and reset to the tests
+  // Clock, cycle and reset to tests
   always @(posedge clk) begin
     lpc_tb_pkg::now = cycle;
     ->lpc_tb_pkg::clk_tick;
@@ -312,7 +312,7 @@ module tb_top
   // Reference model and scoreboard
   lpc_ref_pkg::lpc_ref_model model;
 
-  // Back-invalidate cases counted by the model
+  // Model BI cases
   int ref_dirty_poison_or;
   int ref_refused_read;
   int ref_poison_holder_bi;
@@ -325,12 +325,12 @@ module tb_top
     .poison_holder_bi_count(ref_poison_holder_bi)
   );
 
-  // Transfers seen at the ports, counted for the measurements
+  // Port transfer counts
   longint unsigned mon_drs_count;
   longint unsigned mon_ndr_count;
   longint unsigned mon_req_count;
 
-  // Report every port transfer to the model in a fixed order
+  // Report port transfers in order
   logic rst_prev_n;
   int   race_inside_seen;
 
@@ -357,7 +357,7 @@ module tb_top
                             media_arvalid));
         end
       end else begin
-        // Check that no control output is unknown
+        // Check control outputs known
         if ($isunknown({host_ndr_valid, host_drs_valid, host_bireq_valid, host_req_credit,
                         host_birsp_credit, media_awvalid, media_wvalid, media_arvalid,
                         media_bready, media_rready, apb_pready, irq})) begin
@@ -406,7 +406,7 @@ module tb_top
           if (host_bireq_valid[h]) model.bireq_seen(h, host_bireq[h], cycle);
         end
 
-        // Decide REQs of outstanding tags after the cycle's responses
+        // Decide REQs after responses
         model.cycle_end(cycle);
         ref_dirty_poison_or <= model.count_dirty_poison_or;
         ref_refused_read <= model.count_refused_read;
@@ -415,13 +415,13 @@ module tb_top
     end
   end
 
-  // Port rule monitors, testbench tasks and tests
+  // Monitors, tasks and tests
   `include "lpc_port_monitors.svh"
   `include "lpc_tb_tasks.svh"
   `include "lpc_cfg_tasks.svh"
   `include "lpc_test_dispatch.svh"
 
-  // Run the test named by +TEST
+  // Run the +TEST test
   initial begin : main
     string test_name;
     int unsigned seed;
@@ -442,7 +442,7 @@ module tb_top
     model = new(NUM_HOSTS, NUM_MEDIA, NUM_DECODERS, EXTENT_SHIFT, MEDIA_EXTENTS, FEATURE_DC);
     model.set_qos_ras_build(TRACKER_ENTRIES, READ_BUF_SLOTS, FEATURE_QOS_REG, FEATURE_SCRUB);
 
-    // Start media at random data, or at zero without zeroing
+    // Initial media contents
     model.init_zero = !FEATURE_DC;
     model.feature_sf = FEATURE_SF;
     env = new(NUM_HOSTS, NUM_MEDIA, NUM_DECODERS, MEDIA_EXTENTS, EXTENT_SHIFT, REQ_CREDITS,

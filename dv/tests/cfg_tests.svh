@@ -4,7 +4,7 @@
   // they do not check, so unused-variable warnings are off for this file.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Check a register read against an expected value under a mask
+  // Check a masked register read
   task automatic cfgt_expect_reg(input logic [15:0] addr, input logic [31:0] expected,
                                  input logic [31:0] mask = '1, input string name = "");
     logic [31:0] value;
@@ -16,7 +16,7 @@
                        expected, mask, value));
   endtask
 
-  // Check that an address is unmapped for both reads and writes
+  // Check an unmapped address
   task automatic cfgt_expect_unmapped(input logic [15:0] addr);
     logic [31:0] value;
     bit          slverr;
@@ -27,7 +27,7 @@
     tb_check(slverr, $sformatf("unmapped 0x%04h write: no PSLVERR", addr));
   endtask
 
-  // Check one mailbox command against its expected return code
+  // Check one mailbox command
   task automatic cfgt_mailbox_expect(input mb_command_e command, input logic [31:0] arg0,
                                      input logic [31:0] arg1, input logic [31:0] arg2,
                                      input logic [31:0] arg3, input mb_rc_e expected,
@@ -39,7 +39,7 @@
     $display("[%0d] mailbox %s: %s", cycle, what, rc.name());
   endtask
 
-  // Read one extent's state through GET_EXTENT
+  // Read one extent state
   task automatic cfgt_extent_state(input int unsigned index, output extent_state_e state,
                                    output logic [MaxHosts-1:0] mask, output bit shared);
     mb_rc_e rc;
@@ -47,7 +47,7 @@
     tb_check(rc == MB_RC_OK, $sformatf("GET_EXTENT %0d returned %s", index, rc.name()));
   endtask
 
-  // Wait until an extent is FREE, checking that its states only move forward
+  // Wait for a FREE extent
   task automatic cfgt_wait_free_ordered(input int unsigned index, output int unsigned seen);
     extent_state_e       state;
     extent_state_e       last;
@@ -74,7 +74,7 @@
     end
   endtask
 
-  // Commit a decoder from counts and bytes and record it for address arithmetic
+  // Commit and record a decoder
   task automatic cfgt_decoder(input int h, input int d, input longint unsigned hpa_base,
                               input longint unsigned size, input longint unsigned dpa_base,
                               input ways_e ways, input gran_e gran,
@@ -103,7 +103,7 @@
                                             status.name()));
   endtask
 
-  // Uncommit a decoder and check the status
+  // Uncommit a decoder
   task automatic cfgt_uncommit_expect(input int h, input int d, input dec_status_e expected,
                                       input string what);
     dec_status_e status;
@@ -113,7 +113,7 @@
     $display("[%0d] %s: uncommit %s", cycle, what, status.name());
   endtask
 
-  // Give extents to hosts, checking the return code
+  // Give extents to hosts
   task automatic cfgt_add(input int unsigned first, input int unsigned count,
                           input logic [MaxHosts-1:0] mask, input bit shared);
     mb_rc_e rc;
@@ -129,17 +129,17 @@
                                        rc.name()));
   endtask
 
-  // Targets 0, 1, 2 and so on from a first port
+  // Consecutive target ports
   function automatic void cfgt_targets(int unsigned first, output int unsigned targets[MaxWays]);
     for (int i = 0; i < MaxWays; i++) targets[i] = (first + i) % NUM_MEDIA;
   endfunction
 
-  // Distinct line data from a test key
+  // Distinct line data
   function automatic logic [DataW-1:0] cfgt_pattern(int unsigned key, hpa_line_t addr);
     return hash_line(64'h5EED_0000 + longint'(key), longint'(addr), longint'(reset_count));
   endfunction
 
-  // Blocking read that checks data and poison
+  // Checked blocking read
   task automatic cfgt_read_expect(input int h, input hpa_line_t addr,
                                   input logic [DataW-1:0] expected, input bit poison,
                                   input string what);
@@ -152,7 +152,7 @@
                        poison, poison ? 64'h0 : expected[63:0]));
   endtask
 
-  // Blocking full write that checks the poison of its NDR
+  // Checked blocking write
   task automatic cfgt_write_expect(input int h, input hpa_line_t addr,
                                    input logic [DataW-1:0] data, input bit poison,
                                    input string what);
@@ -163,7 +163,7 @@
                                               seen_poison, poison));
   endtask
 
-  // Two hosts for tests that need an old and a new owner
+  // Old and new owner
   function automatic int cfgt_host_a();
     return (NUM_HOSTS > 2) ? 1 : 0;
   endfunction
@@ -187,7 +187,7 @@
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Run a configuration test by name
+  // Run a configuration test
   task automatic run_cfg_test(input string name, output bit handled);
     handled = 1'b1;
     case (name)

@@ -1,12 +1,12 @@
 // Interrupt enable and clear
 
-  // Wait for the irq line to follow a register change, then check it
+  // Wait for the irq line
   task automatic apb_irq_expect(input bit level, input string what);
     wait_cycles(3);
     tb_check(irq === level, $sformatf("%s: irq %b, expected %b", what, irq, level));
   endtask
 
-  // Write with chosen strobes, telling the model which strobes it carried
+  // Write with chosen strobes
   task automatic apb_write_strobed(input logic [15:0] addr, input logic [31:0] data,
                                    input logic [3:0] strb);
     logic [31:0] unused;
@@ -18,7 +18,7 @@
                                       slverr));
   endtask
 
-  // Empty the record FIFO and clear every status bit
+  // Empty records, clear status
   task automatic apb_irq_quiet(input logic [31:0] all_bits);
     err_rec_t recs[$];
     cfg_drain_errors(recs);
@@ -58,7 +58,7 @@
     $display("[%0d] %s: enable, status and clear checked", cycle, name);
   endtask
 
-  // Send decode misses from host 0 and wait for their answers
+  // Send decode misses
   task automatic apb_irq_misses(input int count);
     int               tags[$];
     int               tag;
@@ -86,7 +86,7 @@
     cfg_mailbox(MB_NOP, 0, 0, 0, 0, rc);
     apb_irq_check(0, all_bits, "MB_DONE", 1'b0);
 
-    // Sanitize done, from an extent given and released again
+    // Sanitize done
     if (FEATURE_DC) begin
       int unsigned spare = NUM_HOSTS * default_extents();
       cfg_add_extent(spare, 1, 1, 1'b0, rc);
@@ -101,12 +101,12 @@
     end
     apb_irq_quiet(all_bits);
 
-    // Records waiting, set every cycle until the FIFO is empty
+    // Records waiting
     apb_irq_misses(2);
     apb_irq_check(2, all_bits, "ERR_NONEMPTY", 1'b1);
     apb_irq_quiet(all_bits);
 
-    // A record dropped at a full FIFO
+    // Record dropped at full FIFO
     apb_irq_misses(40);
     begin
       err_rec_t recs[$];
@@ -116,7 +116,7 @@
     apb_irq_check(3, all_bits, "ERR_DROP", 1'b0);
     apb_irq_quiet(all_bits);
 
-    // A scrub pass reaching its last line
+    // Scrub pass wrap
     if (FEATURE_SCRUB) begin
       logic [31:0] passes;
       longint      start = cycle;
@@ -134,7 +134,7 @@
     end
     apb_irq_quiet(all_bits);
 
-    // A corrected-error count reaching its threshold
+    // Corrected-error threshold
     begin
       hpa_line_t addr = line_at(0, 0, 0, 3);
       int        port;

@@ -1,6 +1,6 @@
 // Reset during APB transfers
 
-  // Assert rst_n at a random point of the current cycle, before its closing edge
+  // Assert rst_n mid-cycle
   /* verilator lint_off ZERODLY */
   task automatic apb_cut_reset(int cycles);
     #($urandom_range(1, 450));
@@ -61,7 +61,7 @@
       end
     join_none
 
-    // Find the chosen cycle of the transfer from the falling edge within it
+    // Find the chosen cycle
     forever begin
       @(negedge clk);
       if (apb_psel && !apb_penable) break;
@@ -81,7 +81,7 @@
     rise_cycle = cycle;
 
     if (hold) begin
-      // The held transfer completes after the reset, against the reset values
+      // Held transfer after reset
       wait fork;
       tb_check(cut_ok && !cut_err,
                $sformatf("%s: held transfer ok %0d slverr %0d", what, cut_ok, cut_err));
@@ -96,7 +96,7 @@
       $display("[%0d] %s: held transfer completed %0d cycles after rst_n rose", cycle, what,
                done_cycle - rise_cycle);
     end else begin
-      // Start the next transfer at the first clock edge after rst_n rises
+      // Start the next transfer
       if (first_write) begin
         u_apb.transfer(1'b1, RegScratch, scratch_value, 4'hF, first_data, first_err, first_ok);
       end else begin
@@ -125,7 +125,7 @@
              $sformatf("%s: PREADY high in %0d cycles of reset or the first cycle after it", what,
                        apb_ready_violations));
 
-    // Registers are at their reset values except the write after reset
+    // Check reset values
     if (hold && write && addr == RegScratch) begin
       qr_expect_reg(RegScratch, wdata, '1, {what, ": SCRATCH written after the reset"});
     end else begin
@@ -149,7 +149,7 @@
     u_watchdog.set_limit(150000);
     bring_up();
 
-    // Writes of plain registers met by a reset in either cycle, abandoned or held
+    // Writes met by a reset
     for (int phase = 0; phase < 2; phase++) begin
       for (int hold = 0; hold < 2; hold++) begin
         cfg_write(RegScratch, 32'hA5A5_0000 | (2 * phase + hold));
@@ -160,14 +160,14 @@
       end
     end
 
-    // Reads met by a reset in their access cycle
+    // Reads met by a reset
     for (int hold = 0; hold < 2; hold++) begin
       cfg_write(RegScratch, 32'h0BAD_F00D);
       apb_reset_case(1'b0, RegScratch, 32'h0, 1, hold, 1'b1, "SCRATCH read");
     end
     apb_reset_case(1'b0, RegId, 32'h0, 0, 1'b1, 1'b0, "ID read");
 
-    // An abandoned doorbell leaves an idle mailbox that still works
+    // Abandoned doorbell
     cfg_write(RegMbCommand, 32'(MB_NOP));
     apb_reset_case(1'b1, RegMbDoorbell, 32'h1, 1, 1'b0, 1'b0, "MB_DOORBELL write");
     cfg_mailbox(MB_NOP, 0, 0, 0, 0, rc);

@@ -1,7 +1,7 @@
 // Backpressure on every channel
 
 task automatic test_axi_backpressure();
-  // Small, withheld response credits on the host side, loaded at the next reset
+  // Small withheld response credits
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     host_credits(h, $urandom_range(1, 4), $urandom_range(1, 4), $urandom_range(1, 4));
     hosts[h].withhold_pct = 30;
@@ -10,7 +10,7 @@ task automatic test_axi_backpressure();
   end
   reset_dut();
 
-  // Stall every AXI channel at random, with random latency and reordering
+  // Stall every AXI channel
   setup_default();
   for (int m = 0; m < int'(NUM_MEDIA); m++) begin
     media_latency(m, 1, 80);
@@ -30,7 +30,7 @@ task automatic test_axi_backpressure();
   hosts_wait_idle();
   $display("[%0d] streams under backpressure done", cycle);
 
-  // Stall one channel at a time almost completely
+  // Stall one channel at a time
   for (int channel = 0; channel < 5; channel++) begin
     for (int m = 0; m < int'(NUM_MEDIA); m++) begin
       media_stall(m, channel == 0 ? 90 : 0, channel == 1 ? 90 : 0, channel == 2 ? 90 : 0,

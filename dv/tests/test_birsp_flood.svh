@@ -12,7 +12,7 @@
     end
   endtask
 
-  // BIRSP with an id of a home and a random slot, random dirty and poison bits
+  // Stray BIRSP of a home
   function automatic host_birsp_t bf_stray(int home);
     host_birsp_t rsp;
     rsp.id = bi_id_t'((home << BiSlotW) | $urandom_range(0, (1 << BiSlotW) - 1));
@@ -22,7 +22,7 @@
     return rsp;
   endfunction
 
-  // Wait until host h has sent every queued BIRSP
+  // Wait for queued BIRSPs
   task automatic bf_wait_sent(int h);
     for (int waited = 0; hosts[h].birsp_inject.size() != 0; waited++) begin
       if (waited > 1000) begin
@@ -34,7 +34,7 @@
     end
   endtask
 
-  // Check one record or drop per BIRSP sent
+  // Check records and drops
   task automatic bf_check_records(input string phase, input longint strays,
                                   inout logic [31:0] drops, output int kept);
     err_rec_t    recs[$];
@@ -66,7 +66,7 @@
     drops = drops_now;
   endtask
 
-  // Queue paced traffic and time each read
+  // Queue paced traffic
   task automatic bf_paced(int h, int unsigned permille, longint cycles);
     lpc_host_state st = hosts[h];
     int            tags[$];
@@ -106,7 +106,7 @@
     if (skipped != 0) tb_fail($sformatf("host %0d: %0d paced requests found no tag", h, skipped));
   endtask
 
-  // Run every host but the first at its paced rate and return each one's 99th percentile
+  // Run the paced hosts
   task automatic bf_light_phase(longint cycles, output int p99[MaxHosts],
                                 output int samples[MaxHosts]);
     for (int h = 1; h < int'(NUM_HOSTS); h++) qr_latency[h].delete();
@@ -173,7 +173,7 @@ task automatic test_birsp_flood();
   wait_cycles(200);
   bf_light_phase(cycles, load_p99, load_samples);
 
-  // Stop the flood and let the queued BIRSPs leave
+  // Stop the flood
   bf_flood_on = 1'b0;
   wait fork;
   bf_wait_sent(flooder);
@@ -182,7 +182,7 @@ task automatic test_birsp_flood();
   $display("[%0d] host %0d sent %0d unexpected BIRSPs in %0d cycles (%0.2f per cycle)", cycle,
            flooder, strays, flood_cycles, real'(strays) / real'(flood_cycles));
 
-  // Compare each light host's 99th percentile with its value alone
+  // Compare the 99th percentiles
   for (int h = 1; h < int'(NUM_HOSTS); h++) begin
     real ratio = (idle_p99[h] == 0) ? 99.0 : real'(load_p99[h]) / real'(idle_p99[h]);
     $display("[%0d] host %0d: p99 %0d cycles alone (%0d reads), %0d beside the flood (%0d reads)",
@@ -192,11 +192,11 @@ task automatic test_birsp_flood();
             "<=1.50", ratio <= 1.5);
   end
 
-  // Every request of the light hosts completes
+  // Light hosts complete
   hosts_wait_idle();
   bf_check_records("flood of home 0", strays, drops, kept);
 
-  // A few to every home in turn, few enough for the error FIFO to keep them all
+  // Strays to every home
   sent_before = hosts[flooder].birsp_sent;
   for (int round = 0; round < per_home; round++) begin
     for (int m = 0; m < int'(NUM_MEDIA); m++) begin
@@ -211,7 +211,7 @@ task automatic test_birsp_flood();
   tb_check(kept == per_home * NUM_MEDIA,
            $sformatf("%0d of the %0d records of every home kept", kept, per_home * NUM_MEDIA));
 
-  // The BIRSP credits come back, and every tag completes once
+  // Credits back, tags complete
   wait_cycles(20);
   tb_check(hosts[flooder].birsp_credits_held == 4,
            $sformatf("host %0d holds %0d BIRSP credits after the flood, not 4", flooder,

@@ -19,7 +19,7 @@
     end
     bring_up();
 
-    // Point every host at its own extent of port 0, with reads and writes
+    // Point hosts at port 0
     cfgt_targets(0, t);
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       cfgt_decoder_ok(h, 0, base, e, longint'(h) * e, WAYS_1, GRAN_256B, t);
@@ -33,7 +33,7 @@
     media_latency(0, 40, 40);
     media_stall(0, 0, 0, 0, 0, 0);
 
-    // Flood port 0 from every host
+    // Flood port 0
     stream_stop = 1'b0;
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       automatic int host = h;
@@ -43,7 +43,7 @@
     end
     wait_cycles(2000);
 
-    // Release an extent on the same port and time its zeroing
+    // Release and time zeroing
     served_before = mon_drs_count + mon_ndr_count;
     start = cycle;
     cfgt_release(index, 1);

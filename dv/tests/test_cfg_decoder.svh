@@ -1,6 +1,6 @@
 // Decoder commit and lock
 
-  // Try one commit and check its status against one or two accepted codes
+  // Try one commit
   task automatic cfgt_try_commit(input int h, input int d, input longint unsigned hpa_base,
                                  input longint unsigned size, input longint unsigned dpa_base,
                                  input ways_e ways, input gran_e gran,
@@ -20,7 +20,7 @@
                        status.name()));
   endtask
 
-  // Write and read back lines of a decoder window, first and last lines included
+  // Write and read a window
   task automatic cfgt_window_traffic(input int h, input int d, input int unsigned lines,
                                      input string what);
     dec_info_t       di = dec_info[h][d];
@@ -32,14 +32,14 @@
     bit              poison;
     logic [DataW-1:0] data;
 
-    // Pick lines at both ends and around every granule edge of the first rows
+    // Pick the edge lines
     for (int unsigned i = 0; i < lines && i < window_lines; i++) begin
       addrs.push_back(hpa_line_t'((di.hpa_base >> LineOffsetW) + i * (di.gran >> LineOffsetW)
                                   % window_lines));
       addrs.push_back(hpa_line_t'((di.hpa_base >> LineOffsetW) + window_lines - 1 - i));
     end
 
-    // Write every line, then read every line back
+    // Write then read every line
     foreach (addrs[i]) begin
       host_write(h, addrs[i], cfgt_pattern(d, addrs[i]), tag);
       tags.push_back(tag);
@@ -55,7 +55,7 @@
     $display("[%0d] %s: %0d lines written and read", cycle, what, addrs.size());
   endtask
 
-  // Give host h the extents behind a decoder's per-port ranges
+  // Give the decoder extents
   task automatic cfgt_add_for_decoder(input int h, input int d);
     dec_info_t   di = dec_info[h][d];
     int unsigned per_port = int'((di.size / di.ways) >> EXTENT_SHIFT);
@@ -78,13 +78,13 @@
     logic [31:0]     value;
     bit              slverr;
 
-    // Run the field checks on decoder 1, or on decoder 0 in a one-decoder build
+    // Pick the field-check decoder
     int              field = (NUM_DECODERS > 1) ? 1 : 0;
 
     bring_up();
     cfgt_targets(0, t);
 
-    // Refuse every field check on a free decoder of host 0
+    // Refuse every field check
     $display("[%0d] commit field checks", cycle);
     cfgt_try_commit(0, field, base0 + 256, e, 0, WAYS_1, GRAN_256B, t, DEC_ST_ALIGN, DEC_ST_ALIGN,
                     "base off the extent size");
@@ -133,7 +133,7 @@
       cfgt_uncommit_expect(0, field, DEC_ST_OK, "repeats only in unused positions");
     end
 
-    // Commit decoder 0 over two extents per port of its targets
+    // Commit decoder 0
     $display("[%0d] overlap checks", cycle);
     cfgt_try_commit(0, 0, base0, longint'(two) * 2 * e, 0, w2, GRAN_256B, t, DEC_ST_OK,
                     DEC_ST_OK, "decoder 0");
@@ -148,7 +148,7 @@
                       DEC_ST_OK, DEC_ST_OK, "HPA right after decoder 0");
       cfgt_uncommit_expect(0, 1, DEC_ST_OK, "HPA right after decoder 0");
 
-      // Alias one media line through two decoders of one host
+      // Alias one media line
       u = t;
       u[0] = t[two - 1];
       cfgt_try_commit(0, 1, base1, e, e, WAYS_1, GRAN_256B, u, DEC_ST_OVERLAP_DPA,
@@ -177,7 +177,7 @@
       cfgt_uncommit_expect(1, 0, DEC_ST_OK, "host 1 over the window of host 0");
     end
 
-    // Check that a committed decoder's fields are read-only
+    // Committed fields are read-only
     cfg_write(dec_reg(0, 0, DecHpaBaseLo), 32'h1234_5000);
     cfg_write(dec_reg(0, 0, DecWays), 32'h8);
     cfgt_expect_reg(dec_reg(0, 0, DecHpaBaseLo), base0[31:0], '1, "committed HPA_BASE_LO");
@@ -185,7 +185,7 @@
                     "committed HPA_BASE_HI");
     cfgt_expect_reg(dec_reg(0, 0, DecWays), 32'(w2), '1, "committed WAYS");
 
-    // Walk the CONTROL actions of the lock table
+    // Walk the CONTROL actions
     $display("[%0d] commit and lock actions", cycle);
     cfg_decoder_control(0, 0, 1'b1, 1'b0, status);
     cfgt_expect_reg(dec_reg(0, 0, DecStatus), 32'h1, 32'h7, "COMMIT 1 LOCK 0 on committed");
@@ -209,7 +209,7 @@
       cfgt_expect_reg(dec_reg(0, 3, DecStatus), 32'h0, 32'h7, "COMMIT 0 on uncommitted");
     end
 
-    // Run traffic through a 3-way decoder up to the top of its window
+    // 3-way traffic to the top
     if (NUM_MEDIA > 2 && NUM_DECODERS > 4) begin
       $display("[%0d] 3-way traffic", cycle);
       cfgt_decoder_ok(0, 4, 64'h3_0000_0000, 3 * e, 6 * e, WAYS_3, GRAN_256B, t);
@@ -231,7 +231,7 @@
       cfgt_window_traffic(0, 6, 4, "12 ways at 16 KB");
     end
 
-    // Check that reset uncommits and unlocks every decoder
+    // Reset uncommits every decoder
     $display("[%0d] reset of decoders", cycle);
     reset_dut();
     bring_up();
@@ -241,7 +241,7 @@
                       $sformatf("decoder %0d size after reset", d));
     end
 
-    // Write CONTROL while a long uncommit of the same host runs
+    // CONTROL during an uncommit
     if (FEATURE_DC && NUM_DECODERS > 1) begin
       int unsigned ways = default_ways();
       $display("[%0d] CONTROL write during an uncommit", cycle);

@@ -1,6 +1,6 @@
 // Error-record order and drops
 
-  // Pop one record and compare its fields
+  // Pop and compare one record
   task automatic cfgt_expect_record(input err_source_e source, input err_type_e kind,
                                     input int host, input int tag, input int port,
                                     input longint unsigned addr, input string what);
@@ -15,7 +15,7 @@
                        source, kind, host, tag, port, addr));
   endtask
 
-  // Send decode misses from one host and return their tags in order
+  // Send decode misses
   task automatic cfgt_decode_misses(input int h, input hpa_line_t first, input int count,
                                     output int tags[$]);
     int               tag;
@@ -53,7 +53,7 @@
 
     bring_up();
 
-    // Keep the order of one producer's records
+    // Keep one producer's order
     $display("[%0d] record order of one producer", cycle);
     cfgt_decode_misses(0, miss_line, 10, tags);
     cfgt_expect_reg(RegErrLevel, 10, '1, "ERR_LEVEL after 10 decode misses");
@@ -70,7 +70,7 @@
     cfg_write(RegIrqStatus, 32'h4);
     cfgt_expect_reg(RegIrqStatus, 32'h0, 32'hC, "IRQ_STATUS after the FIFO drained");
 
-    // Overfill the FIFO from one producer and count the drops
+    // Overfill the FIFO
     $display("[%0d] drops at a full FIFO", cycle);
     cfgt_decode_misses(0, miss_line + 100, 40, tags);
     cfgt_expect_reg(RegErrLevel, 32, '1, "ERR_LEVEL after 40 decode misses");
@@ -85,7 +85,7 @@
     cfg_write(RegIrqStatus, 32'hC);
     cfgt_expect_reg(RegIrqStatus, 32'h0, 32'hC, "IRQ_STATUS after clearing the error bits");
 
-    // Map one private extent per host on two ports
+    // Map private extents
     cfgt_targets(0, t);
     cfgt_targets(port_b, u);
     cfgt_decoder_ok(0, 0, base_a, EXTENT_BYTES, 0, WAYS_1, GRAN_256B, t);
@@ -95,7 +95,7 @@
       if (other != 0) cfgt_add(port_b * MEDIA_EXTENTS, 1, MaxHosts'(1) << other, 1'b0);
     end
 
-    // Return poison on two ports in the same cycle
+    // Poison two ports at once
     if (other != 0 && port_b != 0) begin
       $display("[%0d] poison on two ports in one cycle", cycle);
       media_latency(0, 40, 40);
@@ -130,7 +130,7 @@
       cfgt_expect_reg(RegErrLevel, 2 * rounds, '1, "ERR_LEVEL after paired poison");
       cfgt_expect_reg(RegErrDrops, drops, '1, "ERR_DROPS after paired poison");
 
-      // Check both records of every round, in either order between producers
+      // Check both records
       for (int i = 0; i < 2 * rounds; i++) begin
         err_rec_t rec;
         bit       valid;
@@ -154,7 +154,7 @@
       tb_fail("cfg_errors needs two hosts and two media ports for simultaneous records");
     end
 
-    // Log a firewall denial with the port-local address
+    // Log a firewall denial
     if (FEATURE_DC) begin
       $display("[%0d] firewall denial record", cycle);
       cfgt_decoder_ok(0, 1, base_a + EXTENT_BYTES, EXTENT_BYTES, EXTENT_BYTES, WAYS_1,
@@ -166,7 +166,7 @@
                          "firewall denial");
     end
 
-    // Check that reset empties the FIFO and clears the counters
+    // Reset empties the FIFO
     $display("[%0d] reset of the error records", cycle);
     cfgt_decode_misses(0, miss_line, 36, tags);
     reset_dut();

@@ -1,6 +1,6 @@
 // Mailbox commands
 
-  // Check GET_EXTENT fields of one extent
+  // Check GET_EXTENT fields
   task automatic cfgt_expect_extent(input int unsigned index, input extent_state_e state,
                                     input logic [MaxHosts-1:0] mask, input bit shared,
                                     input string what);
@@ -27,7 +27,7 @@
     logic [MaxHosts-1:0] mask;
     bit                  shared;
 
-    // Ring the doorbell before the table walk has finished
+    // Ring before the walk ends
     if (FEATURE_DC) begin
       reset_dut();
       cfg_write_status(RegMbDoorbell, 32'h1, slverr);
@@ -38,7 +38,7 @@
     end
     bring_up();
 
-    // Run the commands that every build has
+    // Run the common commands
     cfgt_mailbox_expect(MB_NOP, 32'hFFFF_FFFF, '0, '0, '0, MB_RC_OK, "NOP");
     cfgt_mailbox_expect(mb_command_e'(8'h04), '0, 32'h1, 32'h1, '0, MB_RC_BAD_COMMAND,
                         "command 0x04");
@@ -46,7 +46,7 @@
                         "command 0xFF");
     cfgt_expect_reg(RegMbResult, '0, '1, "MB_RESULT before any GET_EXTENT");
 
-    // Refuse every extent command without the extent table
+    // Refuse extent commands
     if (!FEATURE_DC) begin
       cfgt_mailbox_expect(MB_ADD_EXTENT, 0, 1, 1, 0, MB_RC_UNSUPPORTED, "ADD without extents");
       cfgt_mailbox_expect(MB_ADD_EXTENT, 0, 0, 0, 0, MB_RC_UNSUPPORTED,
@@ -61,11 +61,11 @@
       return;
     end
 
-    // Check the state left by the reset zeroing
+    // Check the zeroed state
     cfgt_expect_extent(0, EXT_FREE, '0, 1'b0, "after reset zeroing");
     cfgt_expect_extent(total - 1, EXT_FREE, '0, 1'b0, "after reset zeroing");
 
-    // Refuse bad arguments, ahead of bad indexes
+    // Refuse bad arguments first
     cfgt_mailbox_expect(MB_ADD_EXTENT, a, 0, 1, 0, MB_RC_BAD_ARGUMENT, "ADD count 0");
     cfgt_mailbox_expect(MB_RELEASE_EXTENT, a, 0, 0, 0, MB_RC_BAD_ARGUMENT, "RELEASE count 0");
     cfgt_mailbox_expect(MB_ADD_EXTENT, a, 1, 0, 0, MB_RC_BAD_ARGUMENT, "ADD mask 0");
@@ -85,7 +85,7 @@
     cfgt_release(a, 1);
     cfgt_wait_free_ordered(a, seen);
 
-    // Refuse indexes outside the table, ahead of bad states
+    // Refuse bad indexes next
     cfgt_mailbox_expect(MB_ADD_EXTENT, total, 1, 1, 0, MB_RC_BAD_INDEX, "ADD first past");
     cfgt_mailbox_expect(MB_ADD_EXTENT, total - 1, 2, 1, 0, MB_RC_BAD_INDEX, "ADD last past");
     cfgt_mailbox_expect(MB_ADD_EXTENT, 32'hFFFF_FFFF, 2, 1, 0, MB_RC_BAD_INDEX,
@@ -98,7 +98,7 @@
                         "RELEASE of a FREE extent with last past");
     cfgt_mailbox_expect(MB_GET_EXTENT, total, 0, 0, 0, MB_RC_BAD_INDEX, "GET past");
 
-    // Add, then refuse commands that meet the wrong state
+    // Refuse wrong states
     cfgt_mailbox_expect(MB_ADD_EXTENT, a, 2, 1, 0, MB_RC_OK, "ADD two extents");
     cfgt_expect_extent(a, EXT_ALLOCATED, 1, 1'b0, "ADD");
     cfgt_expect_extent(a + 1, EXT_ALLOCATED, 1, 1'b0, "ADD");
@@ -113,7 +113,7 @@
                         "RELEASE of ALLOCATED and FREE");
     cfgt_expect_extent(a, EXT_ALLOCATED, 1, 1'b0, "refused RELEASE");
 
-    // Add shared extents, one host or several
+    // Add shared extents
     if (NUM_HOSTS > 1) begin
       cfgt_mailbox_expect(MB_ADD_EXTENT, b, 1, all_hosts, 1, MB_RC_OK, "ADD shared");
       cfgt_expect_extent(b, EXT_ALLOCATED, all_hosts, 1'b1, "ADD shared");
@@ -121,7 +121,7 @@
     cfgt_mailbox_expect(MB_ADD_EXTENT, b + 1, 1, 1, 1, MB_RC_OK, "ADD shared to one host");
     cfgt_expect_extent(b + 1, EXT_ALLOCATED, 1, 1'b1, "ADD shared to one host");
 
-    // Copy the arguments at the doorbell
+    // Copy the arguments
     cfg_write(RegMbCommand, 32'(MB_GET_EXTENT));
     cfg_write(RegMbArg0, a);
     cfg_write(RegMbDoorbell, 32'h1);
@@ -129,7 +129,7 @@
     do cfg_read(RegMbStatus, value); while (value[MbStatusBusy]);
     cfgt_expect_reg(RegMbResult, 32'h0000_0101, '1, "GET with ARG0 rewritten after the doorbell");
 
-    // Release and watch the states up to FREE
+    // Release to FREE
     cfgt_mailbox_expect(MB_RELEASE_EXTENT, a, 2, 0, 0, MB_RC_OK, "RELEASE two extents");
     cfgt_wait_free_ordered(a, seen);
     cfgt_wait_free_ordered(a + 1, seen);
@@ -139,7 +139,7 @@
     cfgt_wait_free_ordered(b + 1, seen);
     cfgt_expect_extent(b + 1, EXT_FREE, '0, 1'b0, "shared extent after FREE");
 
-    // Ring while a long ADD runs, with the command rewritten to NOP in between
+    // Ring during a long ADD
     $display("[%0d] doorbell while busy", cycle);
     cfg_write(RegIrqStatus, 32'h1);
     cfg_write(RegIrqEnable, 32'h1);

@@ -8,7 +8,7 @@
     logic [15:0] holes[$];
     logic [31:0] patterns[3];
 
-    // Read the reset values of the global registers
+    // Global reset values
     cfg_wait_ready();
     $display("[%0d] checking global reset values", cycle);
     cfgt_expect_reg(RegId, 32'h4C50_4D43, '1, "ID");
@@ -48,7 +48,7 @@
       cfgt_expect_reg(RegCorrectedBase + 16'(4 * m), '0, '1, $sformatf("CORRECTED[%0d]", m));
     end
 
-    // Read the reset values of every decoder register
+    // Decoder reset values
     $display("[%0d] checking decoder reset values", cycle);
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       for (int d = 0; d < int'(NUM_DECODERS); d++) begin
@@ -59,7 +59,7 @@
       end
     end
 
-    // Write ones to every read-only register and check it did not change
+    // Write read-only registers
     $display("[%0d] checking read-only registers", cycle);
     ro_regs = '{RegId, RegVersion, RegBuildSize, RegBuildTable, RegBuildFeatures, RegBuildSf,
                 RegStatus, RegMbStatus, RegMbResult, RegErrLevel, RegErrRecord0,
@@ -79,7 +79,7 @@
     cfg_write(dec_reg(0, 0, DecStatus), 32'hFFFF_FFFF);
     cfgt_expect_reg(dec_reg(0, 0, DecStatus), '0, '1, "DEC_STATUS after a write");
 
-    // Check the read-write registers and their writable bits
+    // Check writable bits
     $display("[%0d] checking read-write registers", cycle);
     patterns = '{32'hA5A5_5A5A, 32'hFFFF_FFFF, 32'h0000_0000};
     foreach (patterns[i]) begin
@@ -110,7 +110,7 @@
     cfg_write(RegMbArg2, '0);
     cfg_write(RegMbArg3, '0);
 
-    // Write every decoder field register of the last host and decoder
+    // Write decoder fields
     begin
       int          h = int'(NUM_HOSTS) - 1;
       int          d = int'(NUM_DECODERS) - 1;
@@ -125,7 +125,7 @@
       end
     end
 
-    // Check the write-only registers read zero
+    // Write-only registers read zero
     $display("[%0d] checking write-only and write-one-to-clear registers", cycle);
     cfg_write(RegErrPop, 32'h1);
     cfgt_expect_reg(RegErrPop, '0, '1, "ERR_POP");
@@ -134,7 +134,7 @@
     cfgt_expect_reg(RegMbDoorbell, '0, '1, "MB_DOORBELL");
     cfgt_expect_reg(RegMbStatus, 32'h2, '1, "MB_STATUS after a doorbell write of 0");
 
-    // Clear IRQ_STATUS bits with ones once the reset zeroing is over
+    // Clear IRQ_STATUS
     if (FEATURE_DC) begin
       cfg_wait_sanitize_idle();
       cfgt_expect_reg(RegIrqStatus, 32'h2, '1, "IRQ_STATUS after the reset zeroing");
@@ -154,7 +154,7 @@
     cfg_write(RegIrqStatus, 32'h1);
     cfgt_expect_reg(RegIrqStatus, 32'h0, 32'h1, "IRQ_STATUS.MB_DONE after its clear");
 
-    // Write single byte lanes with PSTRB
+    // Write single byte lanes
     $display("[%0d] checking byte strobes", cycle);
     cfg_write(RegScratch, 32'h1122_3344);
     model.expect_strobe(4'b0101);
@@ -170,7 +170,7 @@
     cfgt_expect_reg(RegMbStatus, 32'h0000_0002, 32'h0000_0003,
                     "MB_STATUS after a doorbell without the strobe of bit 0");
 
-    // Access every hole of the map
+    // Access every hole
     $display("[%0d] checking unmapped addresses", cycle);
     holes = '{16'h0028, 16'h002C, 16'h00FC, 16'h01FC, 16'h0220, 16'h02FC, 16'h0318, 16'h037C,
               16'h04FC, 16'h0FFC, dec_reg(0, 0, 16'h30), dec_reg(0, 0, 16'h3C), 16'h2000,
@@ -184,7 +184,7 @@
     foreach (holes[i]) cfgt_expect_unmapped(holes[i]);
     cfgt_expect_reg(RegScratch, 32'h11BB_33DD, '1, "SCRATCH after writes to holes");
 
-    // Reset and check that the read-write registers return to their reset values
+    // Reset restores the values
     $display("[%0d] checking reset of written registers", cycle);
     cfg_write(RegIrqEnable, 32'h5);
     cfg_write(RegWeightBase, 32'h9);

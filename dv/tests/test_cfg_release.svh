@@ -27,7 +27,7 @@
     end
     bring_up();
 
-    // Map two extents of port 0 to host 0 and fill the first lines
+    // Map and fill two extents
     cfgt_targets(0, t);
     cfgt_decoder_ok(h, 0, base, 2 * e, 0, WAYS_1, GRAN_256B, t);
     cfgt_add(0, 2, 1, 1'b0);
@@ -64,7 +64,7 @@
     tb_check(state == EXT_RELEASING, $sformatf("extent 0 is %s with reads in flight, not RELEASING",
                                                state.name()));
 
-    // Check the reads accepted before the release, then the later ones
+    // Check reads around the release
     foreach (early_tags[i]) begin
       host_wait(h, early_tags[i], data, poison, ok);
       tb_check(ok && !poison && data == cfgt_pattern(1, early_addrs[i]),
@@ -82,7 +82,7 @@
     end
     $display("[%0d] early reads served, late reads denied", cycle);
 
-    // Keep the other extent reachable and wait for the released one to be FREE
+    // Wait for the released extent
     cfgt_read_expect(h, kept_line, cfgt_pattern(1, kept_line), 1'b0, "extent 1 after release");
     media_latency(0, 40, 40);
     cfgt_wait_free_ordered(0, seen);

@@ -22,7 +22,7 @@
     end
     bring_up();
 
-    // Map six extents of port 0 to host 0 and fill two lines of each
+    // Map and fill six extents
     cfgt_targets(0, t);
     cfgt_decoder_ok(h, 0, base, extents * e, 0, WAYS_1, GRAN_256B, t);
     cfgt_add(0, extents, 1, 1'b0);
@@ -34,7 +34,7 @@
       end
     end
 
-    // Hold reads of every extent at slow media
+    // Hold reads at slow media
     media_latency(0, 600, 600);
     ar_before = medias[0].ar_count;
     for (int x = 0; x < int'(extents); x++) begin
@@ -48,11 +48,11 @@
     $display("[%0d] %0d reads at media, releasing %0d extents of port 0", cycle, 2 * extents,
              extents);
 
-    // Release all six in one command, the home takes four into its drain queue
+    // Release all six
     cfgt_release(0, extents);
     $display("[%0d] release command done", cycle);
 
-    // Reads accepted before the release return their data
+    // Early reads return data
     foreach (tags[i]) begin
       host_wait(h, tags[i], data, poison, ok);
       tb_check(ok && !poison && data == cfgt_pattern(1, addrs[i]),
@@ -61,7 +61,7 @@
     end
     $display("[%0d] reads accepted before the release served", cycle);
 
-    // Every extent reaches FREE and is closed to its old owner
+    // Every extent FREE and closed
     media_latency(0, 40, 40);
     for (int x = 0; x < int'(extents); x++) begin
       cfgt_wait_free_ordered(x, seen);

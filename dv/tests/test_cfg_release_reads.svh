@@ -21,7 +21,7 @@
     end
   end
 
-  // Read extent 0 and expect a given state
+  // Expect an extent state
   task automatic crr_expect_state(input extent_state_e expected, input string what);
     extent_state_e       state;
     logic [MaxHosts-1:0] mask;
@@ -32,7 +32,7 @@
                        state.name(), mask, expected.name()));
   endtask
 
-  // Send one request of the old owner and expect its denial and record
+  // Expect a denial and record
   task automatic crr_expect_denied(input int h, input opcode_e op, input hpa_line_t addr,
                                    input longint unsigned line, input string what);
     int               tag;
@@ -77,7 +77,7 @@
     end
     bring_up();
 
-    // Give extent 0 of port 0 to the old owner and write lines across it
+    // Give and fill extent 0
     cfgt_targets(0, t);
     cfgt_decoder_ok(h_old, 0, base, EXTENT_BYTES, 0, WAYS_1, GRAN_256B, t);
     cfgt_add(0, 1, MaxHosts'(1) << h_old, 1'b0);
@@ -88,7 +88,7 @@
     end
     cfg_write(RegIrqStatus, 32'h2);
 
-    // Hold the R beats of those lines and send one read to each
+    // Hold R and read
     foreach (media_lines[i]) medias[0].hold_r[media_lines[i]] = 1'b1;
     ar_before = medias[0].ar_count;
     r_before = medias[0].r_count;
@@ -113,7 +113,7 @@
     $display("[%0d] %0d reads of host %0d have AR at media and no R, releasing extent 0", cycle,
              reads, h_old);
 
-    // Release while every read still waits for its R
+    // Release with reads waiting
     cfgt_release(0, 1);
     tb_check(medias[0].r_count == r_before && crr_r_beats == 0,
              $sformatf("%0d R beats left media before the release completed",
@@ -124,7 +124,7 @@
     end
     $display("[%0d] release completed with %0d reads still held", cycle, reads);
 
-    // Deny the old owner at once, on held lines and others
+    // Deny the old owner
     crr_expect_state(EXT_RELEASING, "after the release");
     crr_expect_denied(h_old, OP_RD, first_line + hpa_line_t'(media_lines[0]), media_lines[0],
                       "read of a held line after the release");
@@ -132,7 +132,7 @@
     crr_expect_denied(h_old, OP_WR, first_line + hpa_line_t'(media_lines[1]), media_lines[1],
                       "write after the release");
 
-    // Keep the extent RELEASING and unzeroed while the reads wait
+    // Extent stays RELEASING
     wait_cycles(400);
     crr_expect_state(EXT_RELEASING, "with every read held");
     tb_check(crr_zero_aws == 0,
@@ -143,7 +143,7 @@
     $display("[%0d] extent RELEASING and not zeroed %0d cycles after the reads were held", cycle,
              cycle - held_from);
 
-    // Let the R beats go and check the reads taken before the release
+    // Release the R beats
     foreach (media_lines[i]) medias[0].hold_r.delete(media_lines[i]);
     foreach (tags[i]) begin
       addr = first_line + hpa_line_t'(media_lines[i]);
@@ -154,7 +154,7 @@
     end
     $display("[%0d] held reads served with their data", cycle);
 
-    // Zeroing follows the last R, writes every line once, then the extent is FREE
+    // Zeroing after the last R
     cfgt_wait_free_ordered(0, seen);
     tb_check(seen[EXT_SANITIZING], "extent 0 never seen SANITIZING on the way to FREE");
     tb_check(crr_r_beats == reads,
@@ -172,7 +172,7 @@
     $display("[%0d] extent 0 FREE, zero writes from cycle %0d after the last R in cycle %0d",
              cycle, crr_first_zero_aw, crr_last_r);
 
-    // A new owner reads zeros, the old owner stays denied
+    // New owner reads zeros
     cfgt_decoder_ok(h_new, 0, base, EXTENT_BYTES, 0, WAYS_1, GRAN_256B, t);
     cfgt_add(0, 1, MaxHosts'(1) << h_new, 1'b0);
     foreach (media_lines[i]) begin

@@ -20,7 +20,7 @@
     end
     bring_up();
 
-    // Map six extents of port 0 to host 0 and write one line of each
+    // Map and write six extents
     cfgt_targets(0, t);
     cfgt_decoder_ok(h, 0, base, extents * e, 0, WAYS_1, GRAN_256B, t);
     cfgt_add(0, extents, 1, 1'b0);
@@ -29,7 +29,7 @@
       cfgt_write_expect(h, first_line[x], cfgt_pattern(1, first_line[x]), 1'b0, "fill");
     end
 
-    // Hold a read of every extent at slow media
+    // Hold reads at slow media
     media_latency(0, 600, 600);
     ar_before = medias[0].ar_count;
     for (int x = 0; x < int'(extents); x++) begin
@@ -38,7 +38,7 @@
     end
     while (medias[0].ar_count < ar_before + extents) @(posedge clk);
 
-    // Ring a release of all six without waiting, so the fifth waits at the home
+    // Ring the release
     cfg_write(RegMbCommand, 32'(MB_RELEASE_EXTENT));
     cfg_write(RegMbArg0, 32'd0);
     cfg_write(RegMbArg1, 32'(extents));
@@ -52,7 +52,7 @@
     reset_dut();
     media_latency(0, 40, 40);
 
-    // Every extent is zeroed and FREE, and nothing is mapped
+    // Zeroed, FREE and unmapped
     bring_up();
     for (int x = 0; x < int'(extents); x++) begin
       cfgt_extent_state(x, state, mask, shared);
@@ -61,7 +61,7 @@
     end
     cfgt_expect_reg(RegMbStatus, 32'h0000_0002, 32'h0000_0003, "MB_STATUS after reset");
 
-    // Map the extents again and find zeros, then write and read each line
+    // Map again and check
     cfgt_decoder_ok(h, 0, base, extents * e, 0, WAYS_1, GRAN_256B, t);
     cfgt_add(0, extents, 1, 1'b0);
     for (int x = 0; x < int'(extents); x++) begin
@@ -72,7 +72,7 @@
                        "read after reset");
     end
 
-    // The same release runs to its end
+    // Release runs to its end
     cfgt_release(0, extents);
     for (int x = 0; x < int'(extents); x++) begin
       cfgt_wait_free_ordered(x, seen);

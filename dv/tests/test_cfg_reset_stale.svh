@@ -1,6 +1,6 @@
 // Reset over stale DRAM data
 
-  // Map the extent under test into both hosts
+  // Map into both hosts
   task automatic cfgt_stale_decoders(input int old_host, input int new_host,
                                      input longint unsigned dpa);
     int unsigned t[MaxWays];
@@ -11,7 +11,7 @@
     end
   endtask
 
-  // Fill the extent for the old owner, reset in the given phase, check the new owner
+  // Reset in one phase
   task automatic cfgt_stale_case(input int phase);
     int                  old_host = cfgt_host_a();
     int                  new_host = cfgt_host_b();
@@ -34,7 +34,7 @@
     if (new_host == old_host) new_line = old_line;
     $display("[%0d] reset while extent %0d is %s", cycle, index, name);
 
-    // Give the extent to the old owner and fill part of it
+    // Give and fill the extent
     cfgt_stale_decoders(old_host, new_host, dpa);
     cfgt_add(index, 1, MaxHosts'(1) << old_host, 1'b0);
     picks = '{0, 1, 7, 64, lines / 2, lines - 1};
@@ -43,7 +43,7 @@
                         cfgt_pattern(5, old_line + picks[i]), 1'b0, "old owner fill");
     end
 
-    // Bring the extent to the phase under test
+    // Bring the extent to phase
     if (phase == 1) begin
       media_latency(0, 600, 600);
       count_before = medias[0].ar_count;
@@ -62,7 +62,7 @@
                                                   index, state.name()));
     end
 
-    // Reset with the media contents kept
+    // Reset, media kept
     reset_dut();
     media_latency(0, 40, 40);
     cfg_wait_ready();
@@ -75,7 +75,7 @@
     tb_check(state == EXT_SANITIZING && mask == '0,
              $sformatf("extent %0d after reset is %s mask 0x%02h", index, state.name(), mask));
 
-    // Wait for the zeroing, give the extent to the new owner and read zeros
+    // Zeros for the new owner
     cfgt_wait_free_ordered(index, seen);
     cfgt_stale_decoders(old_host, new_host, dpa);
     cfgt_add(index, 1, MaxHosts'(1) << new_host, 1'b0);
@@ -87,7 +87,7 @@
       cfgt_read_expect(old_host, old_line, '0, 1'b1, "old owner after reset");
     end
 
-    // Hand the extent back for the next phase
+    // Hand the extent back
     cfgt_release(index, 1);
     cfgt_wait_free_ordered(index, seen);
     cfgt_uncommit_expect(old_host, 0, DEC_ST_OK, "old owner decoder");

@@ -27,7 +27,7 @@
     end
     bring_up();
 
-    // Give one extent of the last port to the old owner and fill some of it
+    // Give and fill one extent
     cfgt_targets(port, t);
     cfgt_decoder_ok(old_host, 0, old_base, e, dpa, WAYS_1, GRAN_256B, t);
     if (new_host != old_host) begin
@@ -67,7 +67,7 @@
     cfgt_expect_reg(RegIrqStatus, 32'h2, 32'h2, "SANITIZE_DONE after the extent became FREE");
     $display("[%0d] extent %0d FREE after zeroing", cycle, index);
 
-    // Check the old owner is denied and the new owner reads zeros only
+    // Deny old, zeros for new
     cfgt_read_expect(old_host, old_line, '0, 1'b1, "old owner after FREE");
     cfgt_add(index, 1, MaxHosts'(1) << new_host, 1'b0);
     if (new_host != old_host) begin

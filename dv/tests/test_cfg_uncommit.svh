@@ -22,7 +22,7 @@
     end
     bring_up();
 
-    // Share one extent per target port between two hosts
+    // Share one extent per port
     cfgt_targets(0, t);
     cfgt_decoder_ok(h, 0, base, longint'(ways) * e, dpa, ways_code(ways), GRAN_256B, t);
     for (int i = 0; i < int'(ways); i++) begin
@@ -31,12 +31,12 @@
     end
     cfgt_write_expect(h, line, cfgt_pattern(6, line), 1'b0, "shared line");
 
-    // Refuse while every shared extent is ALLOCATED, and keep decoding
+    // Refuse while ALLOCATED
     cfgt_uncommit_expect(h, 0, DEC_ST_SHARED_BUSY, "shared extents ALLOCATED");
     cfgt_expect_reg(dec_reg(h, 0, DecStatus), 32'h1, 32'h7, "decoder after a refused uncommit");
     cfgt_read_expect(h, line, cfgt_pattern(6, line), 1'b0, "read after a refused uncommit");
 
-    // Refuse while one extent is released and the other still ALLOCATED
+    // Refuse with one released
     if (ways > 1) begin
       cfgt_release(shared_index[1], 1);
       cfgt_uncommit_expect(h, 0, DEC_ST_SHARED_BUSY, "one shared extent ALLOCATED");
@@ -44,7 +44,7 @@
       cfgt_uncommit_expect(h, 0, DEC_ST_SHARED_BUSY, "one FREE, one ALLOCATED");
     end
 
-    // Refuse while the last shared extent is RELEASING or SANITIZING
+    // Refuse while releasing
     cfgt_release(shared_index[0], 1);
     cfgt_extent_state(shared_index[0], state, mask, shared);
     tb_check(state inside {EXT_RELEASING, EXT_SANITIZING} && shared,
@@ -52,11 +52,11 @@
     cfgt_uncommit_expect(h, 0, DEC_ST_SHARED_BUSY, $sformatf("shared extent %s", state.name()));
     cfgt_wait_free_ordered(shared_index[0], seen);
 
-    // Accept once every shared extent is FREE, then miss in decode
+    // Accept once FREE
     cfgt_uncommit_expect(h, 0, DEC_ST_OK, "shared extents FREE");
     cfgt_read_expect(h, line, '0, 1'b1, "read after the uncommit");
 
-    // Accept over a private extent that is still ALLOCATED
+    // Accept over a private extent
     cfgt_decoder_ok(h, 1, base, e, 8 * e, WAYS_1, GRAN_256B, t);
     cfgt_add(t[0] * MEDIA_EXTENTS + 8, 1, 1, 1'b0);
     cfgt_uncommit_expect(h, 1, DEC_ST_OK, "private extent ALLOCATED");

@@ -1,6 +1,6 @@
 // REQ and BIRSP credit return in an idle device
 
-  // Wait until no request is open and every REQ and BIRSP credit is back
+  // Wait for every credit
   task automatic cr_quiet();
     hosts_wait_idle(20000);
     for (int waited = 0; waited < 2000; waited++) begin
@@ -36,7 +36,7 @@
     pm_credit_exact = 1'b1;
     $display("[%0d] checking every REQ and BIRSP credit at t + 2", cycle);
 
-    // Single reads and writes from every host, one at a time
+    // Single reads and writes
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       for (int i = 0; i < 4; i++) begin
         int               tag;
@@ -65,7 +65,7 @@
     end
     $display("[%0d] %0d REQs sent one at a time and in bursts", cycle, sent_req);
 
-    // BIRSPs that no BI expects, spaced apart
+    // Spaced unexpected BIRSPs
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       for (int i = 0; i < 2; i++) begin
         host_birsp_t rsp;
@@ -81,7 +81,7 @@
     pm_credit_exact = 1'b0;
     $display("[%0d] %0d stray BIRSPs sent", cycle, sent_birsp);
 
-    // Check that every credit was compared
+    // Every credit compared
     tb_check(pm_exact_req_checked - req_before == sent_req,
              $sformatf("%0d REQ credits checked at t + 2, %0d REQs sent",
                        pm_exact_req_checked - req_before, sent_req));

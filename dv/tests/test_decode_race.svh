@@ -41,7 +41,7 @@
     end
   end
 
-  // Send one request a cycle, to the window or to the fixed region, until stopped
+  // One request per cycle
   bit dr_stop;
 
   task automatic dr_stream(int h, hpa_line_t window[$], hpa_line_t fixed[$]);
@@ -59,7 +59,7 @@
     end
   endtask
 
-  // Run one decoder command with requests in every cycle around it
+  // Race one decoder command
   task automatic dr_phase(int h, int d, bit commit, bit lock, dec_status_e expected,
                           bit race, string what, hpa_line_t window[$], hpa_line_t fixed[$]);
     dec_status_e status;
@@ -146,7 +146,7 @@
     media_all(20, 40, 0, 1'b1);
     bring_up();
 
-    // A committed region on decoder 0 and a window for decoder 1 on the next ports
+    // Committed region and window
     setup_region(h, 0, 64'h1_0000_0000, 1, 256, 0, 0, 1);
     for (int i = 0; i < MaxWays; i++) t[i] = (1 + i) % NUM_MEDIA;
     for (int i = 0; i < int'(ways); i++) begin
@@ -166,7 +166,7 @@
     dr_window_lo = base;
     dr_window_hi = base + longint'(ways) * e;
 
-    // A few lines of each, so requests meet on their lines
+    // Lines where requests meet
     for (int unsigned i = 0; i < 12; i++) begin
       window.push_back(hpa_line_t'((base >> LineOffsetW) + i * 5));
       fixed.push_back(hpa_line_t'((64'h1_0000_0000 >> LineOffsetW) + i * 3));

@@ -1,6 +1,6 @@
 // Default build during zeroing
 
-// Pop the error records and count them by type, with the drop counter
+// Count records by type
 task automatic default_build_tally(inout int unsigned seen[err_type_e], inout int unsigned drops);
   err_rec_t    recs[$];
   logic [31:0] dropped;
@@ -54,7 +54,7 @@ task automatic test_default_build();
     end
   join_none
 
-  // Check the build registers and the state after the table walk
+  // Check the build registers
   cfg_wait_ready();
   $display("[%0d] ready, %0d extents of %0d MB per port", cycle, MEDIA_EXTENTS,
            (64'd1 << EXTENT_SHIFT) >> 20);
@@ -82,7 +82,7 @@ task automatic test_default_build();
   cfgt_mailbox_expect(MB_ADD_EXTENT, NUM_MEDIA * MEDIA_EXTENTS - 1, 1, 1, 0, MB_RC_BAD_STATE,
                       "ADD_EXTENT of the last extent");
 
-  // Commit a decoder per host over every port, and a 3-way one at the top of the ports
+  // Commit the decoders
   cfgt_targets(0, targets);
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     cfgt_decoder_ok(h, 0, 64'h4_0000_0000, window, longint'(h) << EXTENT_SHIFT,
@@ -95,7 +95,7 @@ task automatic test_default_build();
                     targets);
   end
 
-  // Check commits that the 256 MB extent size refuses
+  // Refused at 256 MB extents
   cfgt_targets(0, targets);
   cfgt_decoder(0, 1, 64'h20_0000_0000 + 64'h4000, 64'd1 << EXTENT_SHIFT, '0, WAYS_1,
                gran_code(256), targets, 1'b0, status);
@@ -106,7 +106,7 @@ task automatic test_default_build();
   tb_check(status == DEC_ST_SIZE, $sformatf("DPA range past the port: %s", status.name()));
   $display("[%0d] decoders committed", cycle);
 
-  // Send reads and writes to the sanitizing extents, which the firewall denies
+  // Denied sanitizing extents
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     for (int i = 0; i < 2 * int'(NUM_MEDIA); i++) begin
       hpa_line_t        addr = line_at(h, 0, i % NUM_MEDIA, $urandom_range(0, 4095));
@@ -135,7 +135,7 @@ task automatic test_default_build();
     end
   end
 
-  // Send requests that no decoder holds
+  // Decode misses
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     longint unsigned misses[2] = '{miss_base, 64'h4_0000_0000 + window};
     foreach (misses[i]) begin
@@ -153,7 +153,7 @@ task automatic test_default_build();
   $display("[%0d] %0d denied and %0d decode-miss requests answered", cycle, expect_denied,
            expect_miss);
 
-  // Check the error records by type, allowing for drops
+  // Check records by type
   default_build_tally(seen, drops);
   foreach (seen[k]) $display("[%0d] error records of type %s: %0d", cycle, k.name(), seen[k]);
   $display("[%0d] error records dropped: %0d", cycle, drops);
@@ -166,7 +166,7 @@ task automatic test_default_build();
                      seen.exists(ERR_DENIED) ? seen[ERR_DENIED] : 0,
                      seen.exists(ERR_DECODE_MISS) ? seen[ERR_DECODE_MISS] : 0, drops));
 
-  // Wait for the first zero writes on every port
+  // Wait for zero writes
   for (int waited = 0; waited < 20000; waited += 16) begin
     bit short = 1'b0;
     for (int m = 0; m < int'(NUM_MEDIA); m++) begin

@@ -12,7 +12,7 @@ task automatic test_deny();
   media_all(1, 30, 0, 1'b1);
   setup_default();
 
-  // Map a second decoder of each host onto the next host's region and onto unallocated extents
+  // Map the denied decoders
   if (FEATURE_DC) begin
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       int              other = (h + 1) % NUM_HOSTS;
@@ -38,7 +38,7 @@ task automatic test_deny();
     end
   end
 
-  // Send each kind of denied request from every host
+  // Send denied requests
   for (int round = 0; round < 2; round++) begin
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       for (int kind = 0; kind < 4; kind++) begin
@@ -84,14 +84,14 @@ task automatic test_deny();
   $display("[%0d] denied requests answered: %0d firewall, %0d decode miss, %0d opcode", cycle,
            expect_denied, expect_miss, expect_opcode);
 
-  // Check allowed traffic still works beside the denials
+  // Allowed traffic beside denials
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     hpa_line_t addr = hosts[h].random_addr();
     shadow_full_write(h, addr, random_line());
     check_read(h, addr);
   end
 
-  // Count the error records by type, allowing for drops
+  // Count records by type
   wait_cycles(50);
   cfg_drain_errors(recs);
   cfg_read(RegErrDrops, drops);

@@ -23,7 +23,7 @@ task automatic test_dup_tag();
     bit               ok;
     bit               first_is_write = (round % 2) == 1;
 
-    // Hold the first request at media
+    // Hold the first request
     void'(decode_hpa(h, longint'(addr) << LineOffsetW, port, local_addr));
     medias[port].freeze_ar = 1'b1;
     medias[port].freeze_aw = 1'b1;
@@ -36,7 +36,7 @@ task automatic test_dup_tag();
     wait_cycles(30);
     tb_check(!hosts[h].done[tag], "first request answered while media was held");
 
-    // Send a second request with the same tag, read or write, to another line
+    // Send a duplicate tag
     dup.opcode = opcode_e'($urandom_range(0, 2));
     dup.meta = META_NC;
     dup.addr = other;
@@ -49,7 +49,7 @@ task automatic test_dup_tag();
     tb_check(!hosts[h].done[tag], $sformatf("host %0d: tag 0x%03x answered before media ran", h,
                                             tag));
 
-    // Release media and expect exactly one response
+    // Expect one response
     medias[port].freeze_ar = 1'b0;
     medias[port].freeze_aw = 1'b0;
     host_wait(h, tag, data, poison, ok);

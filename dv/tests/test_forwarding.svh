@@ -3,12 +3,12 @@
 task automatic test_forwarding();
   int forwarded = 0;
 
-  // Slow write responses so reads meet writes still in flight
+  // Slow write responses
   media_all(1, 20, 0, 1'b1);
   for (int m = 0; m < int'(NUM_MEDIA); m++) medias[m].lat_max = 120;
   setup_default();
 
-  // Write then read at once, several reads behind one write
+  // Reads right behind a write
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     for (int i = 0; i < 24; i++) begin
       hpa_line_t        addr = hosts[h].random_addr();
@@ -34,7 +34,7 @@ task automatic test_forwarding();
   $display("[%0d] write-read pairs done, %0d reads completed before their write", cycle,
            forwarded);
 
-  // Write, read, write, read on one line without waiting
+  // Alternate writes and reads
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     for (int i = 0; i < 16; i++) begin
       hpa_line_t        addr = hosts[h].random_addr();
@@ -58,7 +58,7 @@ task automatic test_forwarding();
   hosts_wait_idle();
   $display("[%0d] write-read-write-read chains done", cycle);
 
-  // Partial write then read returns the merged line
+  // Partial write then read
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     for (int i = 0; i < 12; i++) begin
       hpa_line_t        addr = hosts[h].random_addr();
@@ -84,7 +84,7 @@ task automatic test_forwarding();
   hosts_wait_idle();
   $display("[%0d] partial write-read pairs done", cycle);
 
-  // Hammer a few lines per host with a mixed stream
+  // Mixed stream on few lines
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     hosts[h].region_lines[0] = 6;
     hosts[h].max_in_flight = 64;

@@ -16,7 +16,7 @@ task automatic test_home_stall();
     return;
   end
 
-  // Hold port of way 0 and send it one read, then reads to every other home
+  // Stall the way 0 port
   medias[dec_info[0][0].targets[0]].freeze_ar = 1'b1;
   host_read(0, line_at(0, 0, 0, 0), META_NC, tag);
   stalled_reads++;
@@ -31,7 +31,7 @@ task automatic test_home_stall();
   end
   $display("[%0d] reads to free homes finished beside a stalled home", cycle);
 
-  // Keep adding reads to the stalled home until a probe to a free home stops finishing
+  // Fill the stalled home
   for (int n = 0; n < 256 && blocked_after == 0; n++) begin
     int probe;
     host_read(0, line_at(0, 0, 0, 1 + n), META_NC, tag);
@@ -43,11 +43,11 @@ task automatic test_home_stall();
   $display("MEASURE home_stall_blocking stalled_reads_before_block=%0d xbar_depth=%0d home_entries=%0d target=none",
            blocked_after, XBAR_DEPTH, HOME_ENTRIES);
 
-  // Release the port and let everything drain
+  // Release and drain
   medias[dec_info[0][0].targets[0]].freeze_ar = 1'b0;
   hosts_wait_idle();
 
-  // Random 8-way reads with one home stalled 27 cycles in every 200, against none
+  // Random reads with a stall
   begin
     longint unsigned free_lines;
     longint unsigned stall_lines;

@@ -1,6 +1,6 @@
 // 3-way interleave at the top
 
-// Write one line and check the port and address its AW went to
+// Check one write's AW
 task automatic check_mapping(int h, hpa_line_t addr);
   longint unsigned  aw_before[MaxMedia];
   int               port;
@@ -36,7 +36,7 @@ task automatic test_interleave3_top();
   media_all(1, 40, 10, 1'b1);
   bring_up();
 
-  // Map the top of the HPA space onto the top extents of three ports
+  // Map the top of HPA
   for (int h = 0; h < int'(users); h++) begin
     int unsigned     gran = grans[$urandom_range(0, 3)];
     int unsigned     first = $urandom_range(0, NUM_MEDIA - 1);
@@ -46,12 +46,12 @@ task automatic test_interleave3_top();
              h, gran, top - size, dec_info[h][0].targets[0], dec_info[h][0].targets[1],
              dec_info[h][0].targets[2]);
 
-    // A second 3-way window in the middle, with a hole above it
+    // Middle window with a hole
     setup_region(h, 1, 64'h1_0000_0000, 3, gran, (first + 1) % NUM_MEDIA,
                  longint'(MEDIA_EXTENTS - epp * (h + 1) - epp * users) << EXTENT_SHIFT, epp);
   end
 
-  // Check the mapping of the first and last lines of the chunks at both ends
+  // Check the chunk ends
   for (int h = 0; h < int'(users); h++) begin
     for (int d = 0; d < 2; d++) begin
       longint unsigned gran = dec_info[h][d].gran;
@@ -69,7 +69,7 @@ task automatic test_interleave3_top();
   end
   $display("[%0d] mapping of window ends checked", cycle);
 
-  // Write and read back every line of the top 6 chunks
+  // Every line of the top chunks
   for (int h = 0; h < int'(users); h++) begin
     longint unsigned gran = dec_info[h][0].gran;
     longint unsigned first_line = (top - 6 * gran) >> LineOffsetW;
@@ -94,7 +94,7 @@ task automatic test_interleave3_top();
   end
   $display("[%0d] top lines written and read", cycle);
 
-  // Expect decode misses just past the middle window and below the top window
+  // Misses around the windows
   for (int h = 0; h < int'(users); h++) begin
     logic [DataW-1:0] data;
     bit               poison;

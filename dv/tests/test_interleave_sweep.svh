@@ -11,7 +11,7 @@ task automatic test_interleave_sweep();
   media_all(1, 40, 10, 1'b1);
   bring_up();
 
-  // One decoder per way count and granularity, each on its own extent index of every port
+  // One decoder per shape
   for (int d = 0; d < int'(regions); d++) begin
     int unsigned     ways = ways_list[d % ways_list.size()];
     int unsigned     gran = 256 << (d % 7);
@@ -20,7 +20,7 @@ task automatic test_interleave_sweep();
     $display("[%0d] decoder %0d: %0d ways at %0d B, HPA 0x%0x", cycle, d, ways, gran, base);
   end
 
-  // Write and read back both ends of the first and last chunks of every window
+  // Both ends of every window
   for (int d = 0; d < int'(regions); d++) begin
     longint unsigned gran = dec_info[0][d].gran;
     longint unsigned base = dec_info[0][d].hpa_base;

@@ -48,7 +48,7 @@ task automatic test_latency();
   measure("read_latency_req_to_ar", $sformatf("cycles=%0d", ar_max), "<=8", ar_max <= 8);
   measure("read_latency_r_to_drs", $sformatf("cycles=%0d", drs_max), "<=5", drs_max <= 5);
 
-  // Conflict-free shared reads of every meta
+  // Conflict-free shared reads
   if (FEATURE_SF) begin
     int shared_max = 0;
     int shared_min = 1000;

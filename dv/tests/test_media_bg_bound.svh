@@ -21,7 +21,7 @@ task automatic test_media_bg_bound();
   media_all(40, 40, 0, 1'b1);
   bring_up();
 
-  // The reader has two extents at the top of the port, and the extent to zero is lent
+  // Reader and lent extent
   qr_region_on_port(reader, 0, port, MEDIA_EXTENTS - 2, 2);
   qr_region_on_port(zeroer, 0, port, zero_extent, 1, 64'h8_0000_0000);
   lines = (2 * EXTENT_BYTES) >> LineOffsetW;
@@ -30,7 +30,7 @@ task automatic test_media_bg_bound();
   bg_zero_first = longint'(zero_extent) << (EXTENT_SHIFT - LineOffsetW);
   bg_zero_lines = EXTENT_BYTES >> LineOffsetW;
 
-  // Slow the port, start the scrub and release the extent
+  // Slow port, scrub, release
   medias[port].ready_period = period;
   qr_scrub_start(2);
   cfg_release_extent(port * MEDIA_EXTENTS + zero_extent, 1, rc);
@@ -39,7 +39,7 @@ task automatic test_media_bg_bound();
   $display("[%0d] port %0d ready in 1 of %0d cycles: %0d scrub reads and %0d zero writes so far",
            cycle, port, period, bg_scrub_count, bg_zero_count);
 
-  // Host reads, each on a line with nothing outstanding
+  // Host reads on idle lines
   while ((sent < reads || tags.size() != 0) && bg_late == 0) begin
     for (int i = tags.size() - 1; i >= 0; i--) begin
       if (hosts[reader].done[tags[i]]) tags.delete(i);
@@ -61,7 +61,7 @@ task automatic test_media_bg_bound();
            bg_zero_count, port);
   tb_check(bg_zero_count != 0, "no zero write reached the slowed port");
 
-  // Let the port run at full rate, stop the scrub and drain
+  // Full rate and drain
   medias[port].ready_period = 0;
   qr_scrub_stop();
   hosts_wait_idle(100000);

@@ -26,14 +26,14 @@ task automatic test_media_poison();
       logic [DataW-1:0] fill = random_line();
       logic [MaskW-1:0] mask = random_mask() & ~64'h1;
 
-      // Poisoned reads, as RUSER, SLVERR or DECERR
+      // Poisoned reads
       shadow_full_write(h, addr, fill);
       media_poison(port, mline, kind);
       host_read_wait(h, addr, META_NC, data, poison);
       tb_check(poison, $sformatf("host %0d: read of %s line not poisoned", h, kind.name()));
       expect_poison++;
 
-      // A partial write leaves the poison in place
+      // Partial write keeps poison
       shadow_partial_write(h, addr, random_line(), mask);
       host_read_wait(h, addr, META_NC, data, poison);
       tb_check(poison, $sformatf("host %0d: poison gone after a partial write", h));
@@ -44,7 +44,7 @@ task automatic test_media_poison();
       shadow_full_write(h, addr, random_line());
       check_read(h, addr);
 
-      // Write errors complete with a poisoned NDR
+      // Write errors
       media_write_error(port, mline, 1'b1);
       host_write(h, addr, random_line(), tag);
       host_wait(h, tag, data, poison, ok);
@@ -55,7 +55,7 @@ task automatic test_media_poison();
       check_read(h, addr);
     end
 
-    // Empty the record FIFO before it can fill
+    // Empty the record FIFO
     wait_cycles(40);
     cfg_drain_errors(recs);
     foreach (recs[i]) begin
@@ -65,7 +65,7 @@ task automatic test_media_poison();
   end
   $display("[%0d] poison and write errors done", cycle);
 
-  // Corrected reads change nothing at the host and are counted per port
+  // Corrected reads
   for (int m = 0; m < int'(NUM_MEDIA); m++) begin
     logic [31:0] count_before;
     logic [31:0] after;
@@ -96,7 +96,7 @@ task automatic test_media_poison();
   end
   $display("[%0d] corrected reads done", cycle);
 
-  // Check one record per poisoned read and per failed write
+  // One record per error
   cfg_drain_errors(recs);
   cfg_read(RegErrDrops, drops);
   foreach (recs[i]) begin

@@ -16,7 +16,7 @@ task automatic test_miss_hold();
   media_all(1, 30, 0, 1'b1);
   setup_default();
 
-  // Hold every response credit of host 0 and send reads and writes that miss every decoder
+  // Misses with credits held
   hosts[0].withhold_pct = 100;
   for (int i = 0; i < 24; i++) begin
     hpa_line_t addr = hpa_line_t'((miss_base >> LineOffsetW) + longint'(i));
@@ -31,7 +31,7 @@ task automatic test_miss_hold();
   wait_cycles(600);
   done_before = hosts[0].drs_seen;
 
-  // Return the credits, every miss completes with poison
+  // Return the credits
   hosts[0].withhold_pct = 0;
   foreach (tags[i]) begin
     host_wait(0, tags[i], data, poison, ok);

@@ -1,6 +1,6 @@
 // Read throughput
 
-// Run every host at full rate over private 8-way regions and count lines per cycle
+// Full-rate 8-way reads
 task automatic throughput_run(string name, int unsigned reads, int unsigned writes,
                               real target);
   longint unsigned window = 20000;
@@ -22,7 +22,7 @@ task automatic throughput_run(string name, int unsigned reads, int unsigned writ
     host_mix(h, reads, writes, 0);
   end
 
-  // Start the streams, warm up, then count over the window
+  // Warm up and count
   stream_stop = 1'b0;
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     fork

@@ -8,7 +8,7 @@ task automatic test_private_read();
   media_all(1, 60, 0, 1'b1);
   setup_default();
 
-  // Read single lines, blocking, with each meta value
+  // Blocking reads, every meta
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     for (int i = 0; i < 12; i++) begin
       hpa_line_t addr = hosts[h].random_addr();
@@ -18,7 +18,7 @@ task automatic test_private_read();
   end
   $display("[%0d] blocking reads done", cycle);
 
-  // Write known lines, then read them back non-blocking from every host
+  // Write, then read back
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     for (int i = 0; i < 16; i++) begin
       hpa_line_t addr = hosts[h].random_addr();
@@ -40,7 +40,7 @@ task automatic test_private_read();
   hosts_wait_idle();
   $display("[%0d] non-blocking reads done", cycle);
 
-  // Stream reads with many tags in flight
+  // Read streams
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     hosts[h].max_in_flight = 256;
     host_mix(h, 1, 0, 0);

@@ -4,7 +4,7 @@ task automatic test_private_write();
   media_all(1, 60, 0, 1'b1);
   setup_default();
 
-  // Write full lines and read them back
+  // Write and read back
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     for (int i = 0; i < 16; i++) begin
       hpa_line_t addr = hosts[h].random_addr();
@@ -14,7 +14,7 @@ task automatic test_private_write();
   end
   $display("[%0d] full writes done", cycle);
 
-  // Merge partial writes of every mask shape into one line
+  // Merge partial writes
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     hpa_line_t addr = hosts[h].random_addr();
     shadow_full_write(h, addr, random_line());
@@ -27,7 +27,7 @@ task automatic test_private_write();
   end
   $display("[%0d] partial writes done", cycle);
 
-  // Queue partial writes back to back, then read
+  // Back-to-back partial writes
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     hpa_line_t addr = hosts[h].random_addr();
     for (int i = 0; i < 10; i++) begin
@@ -41,7 +41,7 @@ task automatic test_private_write();
   end
   $display("[%0d] queued partial writes done", cycle);
 
-  // Take lines exclusive, change them in the cache and write them back
+  // Exclusive lines written back
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     for (int i = 0; i < 6; i++) begin
       hpa_line_t        addr = hosts[h].random_addr();
@@ -67,7 +67,7 @@ task automatic test_private_write();
   end
   $display("[%0d] writebacks done", cycle);
 
-  // Random write streams, then a mixed stream
+  // Write and mixed streams
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     hosts[h].max_in_flight = 128;
     host_mix(h, 0, 1, 1);

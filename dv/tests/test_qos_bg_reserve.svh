@@ -10,7 +10,7 @@
     return 33 + 33 + 8 + longint'(QhLatency) + 5 + 8;
   endfunction
 
-  // Read-buffer slots that the hosts can hold
+  // Read-buffer slots held
   function automatic longint bg_rbuf_held(int m, int last);
     longint reserve = longint'(READ_BUF_SLOTS) / (2 * longint'(NUM_HOSTS));
     longint held = 0;
@@ -105,7 +105,7 @@ task automatic test_qos_bg_reserve();
   qh_wait_stuck(0, flow - 1, 20000);
   for (int h = 0; h < flow; h++) held_sent += hosts[h].sent;
 
-  // Release an extent of the last host and wait for it to be FREE
+  // Release to FREE
   if (FEATURE_DC) begin
     extent_state_e       state;
     logic [MaxHosts-1:0] mask;
@@ -133,7 +133,7 @@ task automatic test_qos_bg_reserve();
              $sformatf("RELEASE_EXTENT without extents returned %s", rc.name()));
   end
 
-  // Start the scrub, with room in every read-buffer pool, and wait for its progress
+  // Scrub with room
   if (FEATURE_SCRUB) begin
     logic [31:0] progress;
     for (int m = 0; m < int'(NUM_MEDIA); m++) begin
@@ -168,7 +168,7 @@ task automatic test_qos_bg_reserve();
   $display("[%0d] hosts 0 to %0d sent %0d requests while the background ops ran", cycle, flow - 1,
            sent_after - held_sent);
 
-  // Return the credits, and every tag completes once
+  // Credits back, tags complete
   $display("[%0d] credits returned", cycle);
   stream_stop = 1'b1;
   for (int h = 0; h < flow; h++) qh_hold(h, 1'b0);

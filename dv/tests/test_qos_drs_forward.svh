@@ -17,7 +17,7 @@ task automatic test_qos_drs_forward();
   media_all(200, 200, 0, 1'b1);
   bring_up();
 
-  // Hosts 0 and 1 share two extents of port 0, and host 1 has a private region beside
+  // Shared and private regions
   setup_region(0, 0, shared_base, 1, 256, 0, 0, 2, 1'b1, 8'b11);
   begin
     int unsigned targets[MaxWays];
@@ -57,7 +57,7 @@ task automatic test_qos_drs_forward();
     end
   join_none
 
-  // Host 1's private reads complete in every interval
+  // Private reads progress
   wait_cycles(300);
   last = hosts[1].drs_seen;
   for (int i = 0; i < 6; i++) begin
@@ -72,7 +72,7 @@ task automatic test_qos_drs_forward();
     last = hosts[1].drs_seen;
   end
 
-  // Return host 0's credits and drain
+  // Return credits and drain
   stream_stop = 1'b1;
   hosts[0].withhold_pct = 0;
   wait fork;

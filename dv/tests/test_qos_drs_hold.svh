@@ -16,7 +16,7 @@ task automatic test_qos_drs_hold();
   media_all(20, 60, 0, 1'b1);
   setup_default();
 
-  // Flood from host 0 and read from the others at full rate
+  // Flood and full-rate reads
   stream_stop = 1'b0;
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     fork
@@ -33,7 +33,7 @@ task automatic test_qos_drs_hold();
   $display("[%0d] host 0 has %0d reads outstanding and %0d answered", cycle,
            hosts[0].in_flight, hosts[0].drs_seen);
 
-  // Every other host completes reads in every interval
+  // Other hosts progress
   for (int h = 1; h < int'(NUM_HOSTS); h++) begin
     last[h] = hosts[h].drs_seen;
     done_reads[h] = 0;
@@ -60,7 +60,7 @@ task automatic test_qos_drs_hold();
   tb_check(hosts[0].drs_seen == 0,
            $sformatf("host 0 got %0d DRS without returning a credit", hosts[0].drs_seen));
 
-  // Return host 0's credits and drain
+  // Return credits and drain
   stream_stop = 1'b1;
   wait fork;
   hosts[0].withhold_pct = 0;

@@ -1,6 +1,6 @@
 // Regulator and quota edges
 
-  // Credits returned to host h in recorded cycles [first, first + length)
+  // Credits in a window
   function automatic longint unsigned qos_credits(int h, int first, int length);
     longint unsigned prior = (first == 0) ? 0 : qr_credit_sum[h][first-1];
     return qr_credit_sum[h][first+length-1] - prior;
@@ -25,7 +25,7 @@
                                        what, worst, target, length, bound));
   endfunction
 
-  // Largest number of reads outstanding at a media port over a number of cycles
+  // Peak reads at media
   task automatic qos_max_reads_out(input int m, input int cycles, output int unsigned high);
     high = 0;
     repeat (cycles) begin
@@ -34,7 +34,7 @@
     end
   endtask
 
-  // Rate 0 and one line per cycle
+  // Rate 0 and one line
   task automatic qos_edge_rates();
     longint unsigned start;
     longint unsigned free_run;
@@ -73,7 +73,7 @@
              $sformatf("one line per cycle: %0d requests against %0d without the regulator",
                        full_rate, free_run));
 
-    // A rate written above one line per cycle is stored as one line
+    // Rate above one line
     cfg_write(RegRegRate, 32'h0003_0000);
     qr_expect_reg(RegRegRate, 32'h0001_0000, '1, "REG_RATE written above one line");
     stream_stop = 1'b1;
@@ -82,7 +82,7 @@
     hosts_wait_idle();
   endtask
 
-  // After an idle time the host gets the credits it holds, then the bucket, then the rate
+  // Credits after an idle time
   task automatic qos_edge_burst(input int unsigned burst);
     logic [31:0]     rate = 32'h1000;
     int              span = 640;
@@ -113,7 +113,7 @@
     hosts_wait_idle();
   endtask
 
-  // A rate changed under traffic is followed, within the bound, from three cycles on
+  // Rate changed under traffic
   task automatic qos_edge_rate_change();
     logic [31:0] rates[3] = '{32'h3333, 32'h8000, 32'h0CCD};
     int          phase_cycles = 4000;
@@ -144,7 +144,7 @@
     hosts_wait_idle();
   endtask
 
-  // Quotas changed under traffic bound the reads outstanding at media from then on
+  // Quotas changed under traffic
   task automatic qos_edge_quota_change();
     int unsigned     high;
     longint unsigned saved_base[$] = hosts[0].region_base;

@@ -18,7 +18,7 @@ task automatic test_qos_forward_copy();
   media_all(200, 200, 0, 1'b1);
   bring_up();
 
-  // Hosts 0 and 1 share two extents of port 0, and host 2 has a private region beside
+  // Shared and private regions
   setup_region(0, 0, shared_base, 1, 256, 0, 0, 2, 1'b1, 8'b11);
   begin
     int unsigned targets[MaxWays];
@@ -59,7 +59,7 @@ task automatic test_qos_forward_copy();
     end
   join_none
 
-  // Host 2's reads and host 1's writes complete in every interval
+  // Reads and writes progress
   wait_cycles(300);
   last_reads = hosts[2].drs_seen;
   last_writes = hosts[1].ndr_seen;
@@ -80,7 +80,7 @@ task automatic test_qos_forward_copy();
     last_writes = hosts[1].ndr_seen;
   end
 
-  // Return host 0's credits, drain, and let the model check every read
+  // Return credits and drain
   stream_stop = 1'b1;
   hosts[0].withhold_pct = 0;
   wait fork;

@@ -1,9 +1,9 @@
 // Credit-hold test tasks
 
-  // Requests that a host whose credits flow keeps in flight, at most one reserve of a home
+  // Requests kept in flight
   localparam int unsigned QhDepth = 8;
 
-  // Media latency of the credit-hold tests
+  // Media latency
   localparam int unsigned QhLatency = 40;
 
   // Wait limit of a request of a host whose credits flow, from the cycle it is queued at
@@ -15,7 +15,7 @@
     return 8 + 4 + QhLatency + 5 + depth * (2 * NUM_HOSTS + 2);
   endfunction
 
-  // Start counting reads at media, with nothing outstanding
+  // Count media reads
   function automatic void qh_watch_start();
     qh_reads = '{default: 0};
     qh_reads_max = '{default: 0};
@@ -36,7 +36,7 @@
     qh_reads_max = '{default: 0};
   endfunction
 
-  // Lines per media port of decoder 0 of a host
+  // Lines per media port
   function automatic longint unsigned qh_port_lines(int h);
     return (dec_info[h][0].size / dec_info[h][0].ways) >> LineOffsetW;
   endfunction
@@ -64,7 +64,7 @@
     end
   endtask
 
-  // Wait until hosts first to last have sent no request for 300 cycles
+  // Wait for idle hosts
   task automatic qh_wait_stuck(int first, int last, longint limit);
     longint          start = cycle;
     longint          quiet = 0;
@@ -88,7 +88,7 @@
     end
   endtask
 
-  // Hold or return the response credits
+  // Hold or return credits
   function automatic void qh_hold(int h, bit hold, bit bireq = 1'b0);
     hosts[h].hold_ndr = hold;
     hosts[h].hold_drs = hold;
@@ -111,7 +111,7 @@
     return tag;
   endfunction
 
-  // Result of one run of a host whose credits flow
+  // Flowing host result
   typedef struct {
     longint unsigned answered;
     longint unsigned late;
@@ -119,7 +119,7 @@
     longint unsigned ports_answered;
   } qh_flow_t;
 
-  // Run host h's private traffic within limit
+  // Private traffic of host h
   task automatic qh_flow(input int h, input longint cycles, input int unsigned depth,
                          input int unsigned limit, input string phase, output qh_flow_t result,
                          input int skip = -1);
@@ -137,7 +137,7 @@
     result = '{default: 0};
     per_port = '{default: 0};
     while (cycle < stop || tags.size() != 0) begin
-      // Retire answered requests and flag those past the limit
+      // Retire answered requests
       for (int i = tags.size() - 1; i >= 0; i--) begin
         if (st.done[tags[i]]) begin
           int waited = int'(st.rsp_cycle[tags[i]] - queued[i]);
@@ -158,10 +158,10 @@
         end
       end
 
-      // Leave what is still open after the window to the final drain
+      // Leave the rest open
       if (cycle >= stop + 8 * longint'(limit)) break;
 
-      // Queue one more request on a line with nothing outstanding
+      // Queue one more request
       if (cycle < stop && tags.size() < int'(depth) && st.issue_q.size() < 2 && rst_n_now) begin
         int unsigned pos;
         hpa_line_t   addr;
@@ -193,7 +193,7 @@
              cycle, h, phase, result.answered, cycles, result.longest, limit, result.late);
   endtask
 
-  // Print the rate of a host beside the holding hosts against its rate alone
+  // Print the rate ratio
   function automatic void qh_print_rate(int h, longint cycles, qh_flow_t alone,
                                         qh_flow_t beside);
     real ratio = (alone.answered == 0) ? 0.0 : real'(beside.answered) / real'(alone.answered);

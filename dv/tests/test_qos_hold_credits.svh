@@ -22,7 +22,7 @@ task automatic test_qos_hold_credits();
   qh_flow(flow, cycles, QhDepth, limit, "alone", alone);
   hosts_wait_idle();
 
-  // Every other host holds back its credits behind a full backlog on every home
+  // Others hold their credits
   $display("[%0d] hosts 0 to %0d hold back their NDR and DRS credits", cycle, flow - 1);
   stream_stop = 1'b0;
   for (int h = 0; h < flow; h++) begin
@@ -39,7 +39,7 @@ task automatic test_qos_hold_credits();
   qh_flow(flow, cycles, QhDepth, limit, "beside the held credits", beside);
   qh_print_rate(flow, cycles, alone, beside);
 
-  // Return the credits, and every tag completes once
+  // Credits back, tags complete
   $display("[%0d] credits returned", cycle);
   stream_stop = 1'b1;
   for (int h = 0; h < flow; h++) qh_hold(h, 1'b0);

@@ -1,11 +1,11 @@
 // Read latency isolation
 
-// Run the light hosts at their paced rate and return each one's 99th-percentile latency
+// Run the light hosts
 task automatic qos_light_phase(longint cycles, output int p99[MaxHosts],
                                output int samples[MaxHosts]);
   for (int h = 1; h < int'(NUM_HOSTS); h++) qr_latency[h].delete();
 
-  // Wait for the light hosts only, not for a flood started by the caller
+  // Wait for light hosts
   fork
     begin
       for (int h = 1; h < int'(NUM_HOSTS); h++) begin
@@ -47,7 +47,7 @@ task automatic test_qos_isolation();
   qos_light_phase(cycles, idle_p99, idle_samples);
   hosts_wait_idle();
 
-  // Light hosts beside the flooding host
+  // Light hosts beside the flood
   $display("[%0d] light hosts beside host 0 flooding", cycle);
   stream_stop = 1'b0;
   fork
@@ -62,7 +62,7 @@ task automatic test_qos_isolation();
   hosts_wait_idle();
   $display("[%0d] host 0 read %0d lines while the light hosts ran", cycle, flood_lines);
 
-  // Compare each light host's 99th percentile with its value alone
+  // Compare the 99th percentiles
   for (int h = 1; h < int'(NUM_HOSTS); h++) begin
     real ratio = (idle_p99[h] == 0) ? 99.0 : real'(load_p99[h]) / real'(idle_p99[h]);
     $display("[%0d] host %0d: p99 %0d cycles alone (%0d reads), %0d beside the flood (%0d reads)",

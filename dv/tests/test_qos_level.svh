@@ -8,7 +8,7 @@
     return value;
   endfunction
 
-  // Run one level round of host h
+  // One level round
   task automatic qos_level_round(input int h, input int count, input int unsigned level,
                                  input string what);
     int               tags[$];
@@ -47,7 +47,7 @@
     // Idle device with reset settings
     for (int h = 0; h < int'(NUM_HOSTS); h++) qos_level_round(h, 4, 0, "reset thresholds");
 
-    // Home levels, set by the thresholds of either occupancy
+    // Home levels
     for (int level = 0; level < 4; level++) begin
       cfg_write(RegLevelTracker, qos_level_thresholds(level));
       cfg_write(RegLevelQueue, 32'h00FF_FFFF);
@@ -75,7 +75,7 @@
         wait_cycles(REQ_CREDITS + 8);
       end
 
-      // The larger of the two levels is carried
+      // Larger level carried
       cfg_write(RegLevelTracker, qos_level_thresholds(1));
       qos_regulate(0, 32'h0, 1);
       wait_cycles(4);

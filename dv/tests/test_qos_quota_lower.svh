@@ -47,7 +47,7 @@ task automatic test_qos_quota_lower();
   hosts[0].max_in_flight = 1024;
   qh_watch_start();
 
-  // Host 0 holds back its credits behind a full backlog while port 0 takes no AR
+  // Hold credits, stop port 0
   medias[port].freeze_ar = 1'b1;
   stream_stop = 1'b0;
   qh_hold(0, 1'b1);
@@ -57,7 +57,7 @@ task automatic test_qos_quota_lower();
   qh_wait_stuck(0, 0, 20000);
 
   for (int phase = 0; phase < 3; phase++) begin
-    // Lower the quotas and reserves of host 0 below what it holds, and let port 0 run
+    // Lower the host 0 shares
     if (phase == 1) begin
       for (int t = 0; t < NumTags; t++) begin
         if (hosts[0].expect_count[t] > 0) earlier.push_back(t);
@@ -97,7 +97,7 @@ task automatic test_qos_quota_lower();
       join_none
     end
 
-    // The other hosts keep completing every request, off port 0 while it is stopped
+    // Other hosts complete
     fork
       begin
         for (int h = 1; h < int'(NUM_HOSTS); h++) begin
@@ -115,7 +115,7 @@ task automatic test_qos_quota_lower();
     join
   end
 
-  // Every request that host 0 sent before the lowering has completed
+  // Early requests complete
   tb_check(drained_at >= 0, $sformatf("host 0: requests from before the lowering still open at cycle %0d",
                                       cycle));
   high = qh_host_reads_max(0);
@@ -125,7 +125,7 @@ task automatic test_qos_quota_lower();
            $sformatf("host 0: %0d reads at one media port after its earlier requests drained, over the lowered tracker quota %0d",
                      high, lowered_quota));
 
-  // Restore the reset settings under traffic, then drain
+  // Restore settings and drain
   cfg_write(RegTrackerReserve, reserve);
   cfg_write(RegRbufReserve, rbuf_reserve);
   cfg_write(RegTrackerQuota, quota);

@@ -1,6 +1,6 @@
 // Regulated request rates
 
-  // Program and enable the regulator of host h
+  // Enable a regulator
   task automatic qos_regulate(input int h, input logic [31:0] rate, input int unsigned burst);
     cfg_write(RegRegRate + 16'(4 * h), rate);
     cfg_write(RegRegControl + 16'(4 * h), {16'h0, 8'(burst), 7'h0, 1'b1});
@@ -10,7 +10,7 @@
     cfg_write(RegRegControl + 16'(4 * h), 32'h0000_1000);
   endtask
 
-  // REQ transfers of host h in recorded cycles [first, first + length)
+  // REQ transfers in a window
   function automatic longint unsigned qos_reqs(int h, int first, int length);
     longint unsigned prior = (first == 0) ? 0 : qr_req_sum[h][first-1];
     return qr_req_sum[h][first+length-1] - prior;
@@ -77,7 +77,7 @@
       host_mix(h, 2, 1, 0);
     end
 
-    // Keep every host's queue full and record after the first bursts have passed
+    // Keep every queue full
     stream_stop = 1'b0;
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       fork

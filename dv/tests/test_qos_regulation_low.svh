@@ -1,6 +1,6 @@
 // Regulated request rates below 5%
 
-  // Record cycle after the one in which host h sent its request number count, or -1
+  // Cycle of a request count
   function automatic int qos_after_request(int h, longint unsigned count);
     for (int i = 0; i < qr_req_sum[h].size(); i++) begin
       if (qr_req_sum[h][i] >= count) return i + 1;
@@ -25,7 +25,7 @@
     media_all(40, 40, 0, 1'b1);
     setup_default();
 
-    // Pair each rate with a burst, another pairing on every group of four hosts
+    // Pair rates and bursts
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       host_rate[h] = rates[h % 4];
       host_burst[h] = bursts[(h + h / 4) % 4];
@@ -46,7 +46,7 @@
     end
     qr_record_start();
 
-    // Keep every host's queue full for the whole record
+    // Keep every queue full
     stream_stop = 1'b0;
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       fork
@@ -63,7 +63,7 @@
     stream_stop = 1'b1;
     wait fork;
 
-    // Check the credits of the whole record against a bucket that was full at the start
+    // Check the whole record
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       longint unsigned credits = qr_credit_sum[h][record_cycles-1];
       real             expected = real'((host_burst[h] == 0) ? 1 : host_burst[h]) +
@@ -77,7 +77,7 @@
                          record_cycles, expected));
     end
 
-    // Check every window that starts after the credits held and the full bucket are spent
+    // Check the later windows
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       longint unsigned spent = REQ_CREDITS + ((host_burst[h] == 0) ? 1 : host_burst[h]);
       int              first = qos_after_request(h, spent);

@@ -24,7 +24,7 @@ task automatic test_qos_reserve_regs();
     cfgt_expect_unmapped(RegRbufReserve + 16'(4 * NUM_HOSTS));
   end
 
-  // A write above what the others leave is cut to it
+  // Clamped reserve write
   others = (NUM_HOSTS - 1) * reserve;
   cfg_write(RegTrackerReserve, 32'hFFFF_FFFF);
   qr_expect_reg(RegTrackerReserve, entries - others, '1, "TRACKER_RESERVE[0] written all ones");
@@ -37,7 +37,7 @@ task automatic test_qos_reserve_regs();
                   "TRACKER_RESERVE[1] raised with nothing left");
   end
 
-  // Lowering one reserve leaves room for another
+  // Lower one, raise another
   cfg_write(RegTrackerReserve, 32'h0);
   qr_expect_reg(RegTrackerReserve, 32'h0, '1, "TRACKER_RESERVE[0] written 0");
   if (NUM_HOSTS > 1) begin
@@ -46,7 +46,7 @@ task automatic test_qos_reserve_regs();
                   "TRACKER_RESERVE[1] raised into the room of host 0");
   end
 
-  // Byte strobes apply before the clamp, and bits above the field read zero
+  // Strobes and field bits
   cfg_write(RegRbufReserve, 32'h0);
   model.expect_strobe(4'b0010);
   u_apb.transfer(1'b1, RegRbufReserve, 32'hFFFF_0101, 4'b0010, rdata, slverr, ok);

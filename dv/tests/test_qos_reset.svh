@@ -19,7 +19,7 @@
     media_all(20, 60, 0, 1'b1);
     setup_default();
 
-    // Regulate every host and lower the quotas, then reset under traffic
+    // Reset under regulation
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       qos_regulate(h, 32'h4000, 2);
       cfg_write(RegTrackerQuota + 16'(4 * h), 32'd6);
@@ -56,7 +56,7 @@
              cycle - rise_cycle);
     wait fork;
 
-    // Every host queues a probe that goes out with its first credit
+    // Queue a probe per host
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       probe.opcode = OP_RD;
       probe.meta = META_NC;
@@ -75,7 +75,7 @@
     end
     wait_cycles(2 * REQ_CREDITS + 20);
 
-    // Host 0 got one credit for the probe's slot and nothing more, the others got all
+    // Credits after the reset
     tb_check(hosts[0].req_credits_held == 0,
              $sformatf("host 0 at rate 0 holds %0d credits after reset, expected 0",
                        hosts[0].req_credits_held));
@@ -85,7 +85,7 @@
                          hosts[h].req_credits_held, REQ_CREDITS));
     end
 
-    // Every other QoS setting is back at its reset value
+    // QoS reset values
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       int unsigned entries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
       qr_expect_reg(RegWeightBase + 16'(4 * h), 32'h1, '1, "WEIGHT after reset");
@@ -98,7 +98,7 @@
       end
     end
 
-    // Clearing ENABLE returns host 0's withheld credits, and traffic runs unregulated
+    // Clear ENABLE
     qos_unregulate(0);
     wait_cycles(REQ_CREDITS + 8);
     tb_check(hosts[0].req_credits_held == REQ_CREDITS,

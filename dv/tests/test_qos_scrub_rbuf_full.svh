@@ -4,7 +4,7 @@
   // behind a host request on its line
   localparam longint RbufFullScrubLines = 64;
 
-  // Line of every port that the test poisons for the scrub to find
+  // Poisoned scrub lines
   localparam longint RbufFullPoisonLine = 16;
 
   // Reads of the fill that have not reached AR, keyed by port and port-local line, their
@@ -19,7 +19,7 @@
     return (longint'(port) << 40) | line;
   endfunction
 
-  // Retire a read of the fill at its AR, and count the ARs of every other read
+  // Count ARs of the fill
   task automatic rbuf_full_monitor();
     while (rbuf_full_watch) begin
       @(posedge clk);
@@ -54,7 +54,7 @@
       longint          key;
       int              tag;
 
-      // Find the next port with no read of this host short of AR
+      // Next port short of AR
       if (st.issue_q.size() < 2 && st.in_flight < st.max_in_flight && rst_n_now) begin
         for (int i = 0; i < int'(ways) && port < 0; i++) begin
           int unsigned next = (pos + i) % ways;
@@ -69,7 +69,7 @@
         continue;
       end
 
-      // Pick a line with nothing outstanding above the scrubbed lines
+      // Pick an idle line
       forever begin
         int decoded_port;
         addr = line_at(h, 0, pos, {$urandom, $urandom} % lines);
@@ -82,7 +82,7 @@
         end
       end
 
-      // Queue it and count it short of AR until the monitor sees its AR
+      // Queue and count it
       host_read(h, addr, META_NC, tag);
       if (tag < 0) break;
       rbuf_full_open_host[key] = h;
@@ -103,7 +103,7 @@
       int     waiting = 0;
       longint shortest = -1;
 
-      // Count the waiting reads and their shortest wait
+      // Count waiting reads
       foreach (rbuf_full_open_host[key]) begin
         if (int'(key >> 40) == m) begin
           automatic int     h = rbuf_full_open_host[key];
@@ -113,7 +113,7 @@
         end
       end
 
-      // Count the unanswered reads that have passed AR
+      // Count reads past AR
       for (int h = 0; h < int'(NUM_HOSTS); h++) begin
         for (int tag = 0; tag < NumTags; tag++) begin
           int              port;
@@ -156,7 +156,7 @@ task automatic test_qos_scrub_rbuf_full();
   setup_default();
   for (int h = 0; h < int'(NUM_HOSTS); h++) hosts[h].max_in_flight = 1024;
 
-  // Let the hosts take every read-buffer slot
+  // Take every read-buffer slot
   $display("[%0d] every RBUF_RESERVE to 0 and every RBUF_QUOTA to %0d", cycle, READ_BUF_SLOTS);
   for (int h = 0; h < int'(NUM_HOSTS); h++) cfg_write(RegRbufReserve + 16'(4 * h), 32'd0);
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
@@ -193,7 +193,7 @@ task automatic test_qos_scrub_rbuf_full();
   for (int h = 0; h < int'(NUM_HOSTS); h++) held_sent += hosts[h].sent;
   full = rbuf_full_check("credits held");
 
-  // Scrub while the credits are held
+  // Scrub with credits held
   if (FEATURE_SCRUB) begin
     scrub_limit = scrub_lines * (longint'(interval) + 2 * bg_op_limit());
     for (int m = 0; m < int'(NUM_MEDIA); m++) media_poison(m, RbufFullPoisonLine, MEDIA_POISON);
@@ -234,7 +234,7 @@ task automatic test_qos_scrub_rbuf_full();
            $sformatf("hosts sent %0d requests while they held their credits and the homes refused them",
                      sent_after - held_sent));
 
-  // Return the credits, and every tag completes once
+  // Credits back, tags complete
   $display("[%0d] credits returned", cycle);
   stream_stop = 1'b1;
   rbuf_full_watch = 1'b0;
@@ -250,7 +250,7 @@ task automatic test_qos_scrub_rbuf_full();
                        hosts[h].ndr_seen + hosts[h].drs_seen, hosts[h].issued));
   end
 
-  // Check one scrub poison record per port, once the scrub has passed the poisoned line
+  // One scrub record per port
   if (FEATURE_SCRUB) begin
     err_rec_t recs[$];
     int       others;

@@ -21,7 +21,7 @@ task automatic test_qos_shared_hold();
   end
   u_watchdog.set_limit(200000);
 
-  // Hosts 0 and 1 advertise two credits of each response channel, so a hold stops them soon
+  // Two response credits each
   for (int h = 0; h < 2; h++) host_credits(h, 2, 2, 2);
   reset_dut();
   media_all(QhLatency, QhLatency, 0, 1'b1);
@@ -29,7 +29,7 @@ task automatic test_qos_shared_hold();
   env.setup_shared(ways, 1, mask);
   for (int h = 0; h < int'(NUM_HOSTS); h++) hosts[h].max_in_flight = 1024;
 
-  // Host 0 takes line 0 of every port modified and host 1 line 2 shared
+  // Take lines modified and shared
   if (FEATURE_SF) begin
     for (int unsigned p = 0; p < ways; p++) begin
       int tag;
@@ -59,7 +59,7 @@ task automatic test_qos_shared_hold();
   join
   hosts_wait_idle();
 
-  // Hosts 0 and 1 hold back their credits with requests open on shared lines 4 and 5
+  // Hold credits on open lines
   $display("[%0d] hosts 0 and 1 hold back their NDR, DRS and BIREQ credits", cycle);
   qh_hold(0, 1'b1, 1'b1);
   qh_hold(1, 1'b1, 1'b1);
@@ -76,7 +76,7 @@ task automatic test_qos_shared_hold();
   join_none
   qh_wait_stuck(0, 1, 20000);
 
-  // Host 3 sends two requests per port to lines that hosts 0 and 1 hold or have open
+  // Host 3 on held lines
   for (int unsigned p = 0; p < ways; p++) begin
     if (FEATURE_SF && p % 2 == 0) begin
       shared_tags.push_back(qh_send_kept(sharer, OP_WR, META_NC, sf_line(sharer, p, 0)));
@@ -90,7 +90,7 @@ task automatic test_qos_shared_hold();
   end
   wait_cycles(200);
 
-  // Hosts 2 and 3 beside them
+  // Hosts 2 and 3
   $display("[%0d] hosts 2 and 3 beside the held credits, host 3 with %0d shared requests sent",
            cycle, shared_tags.size());
   fork
@@ -105,7 +105,7 @@ task automatic test_qos_shared_hold();
   $display("[%0d] host %0d: %0d of its %0d shared requests still wait", cycle, sharer, waiting,
            shared_tags.size());
 
-  // Return the credits, and every request completes once
+  // Credits back, requests complete
   $display("[%0d] credits returned", cycle);
   stream_stop = 1'b1;
   qh_hold(0, 1'b0);

@@ -1,6 +1,6 @@
 // Dispatch weight shares
 
-// Measure read shares over a window
+// Measure read shares
 task automatic qos_weight_phase(int unsigned weights[MaxHosts], longint window, real tolerance);
   longint unsigned start[MaxHosts];
   longint unsigned lines[MaxHosts];

@@ -1,6 +1,6 @@
 // Corrected-error thresholds
 
-  // Check the count, the crossed bit and the interrupt status of one port
+  // Check one port's counters
   task automatic ras_ce_expect(input int port, input int count, input bit crossed,
                                input string what);
     logic [31:0] value;
@@ -16,7 +16,7 @@
              $sformatf("%s: CE_CROSSED[%0d] %0d, expected %0d", what, port, flags[port], crossed));
   endtask
 
-  // Check that exactly the expected number of threshold records for a port is waiting
+  // Expected threshold records
   task automatic ras_ce_records(input int port, input int expected, input string what);
     err_rec_t recs[$];
     int       others;
@@ -33,7 +33,7 @@
     end
   endtask
 
-  // Read one corrected line of host 0 a number of times
+  // Read a corrected line
   task automatic ras_ce_reads(input hpa_line_t addr, input int count);
     for (int i = 0; i < count; i++) check_read(0, addr);
   endtask
@@ -55,7 +55,7 @@
     media_corrected(port, line, 1'b1);
     cfg_write(RegIrqStatus, IrqAll);
 
-    // Host reads up to the threshold and past it
+    // Reads past the threshold
     $display("[%0d] host reads against a threshold of 3 on port %0d", cycle, port);
     cfg_write(RegCeThreshold + 16'(4 * port), 32'd3);
     ras_ce_reads(addr, 2);
@@ -75,7 +75,7 @@
     cfg_read(RegIrqStatus, status);
     tb_check(!status[5], "CE_THRESHOLD set again past the threshold");
 
-    // A threshold written at or below the count logs nothing
+    // Threshold at or below count
     cfg_write(RegCeThreshold + 16'(4 * port), 32'd5);
     cfg_write(RegCeThreshold + 16'(4 * port), 32'd2);
     ras_ce_records(port, 0, "threshold written at and below the count");
@@ -87,7 +87,7 @@
       if (m != port) ras_ce_expect(m, 0, 1'b0, "another port");
     end
 
-    // Threshold 0 disables the record, the count still runs
+    // Threshold 0
     cfg_write(RegCeThreshold + 16'(4 * port), 32'd0);
     ras_ce_reads(addr, 2);
     ras_ce_expect(port, 2, 1'b0, "threshold 0");
@@ -110,7 +110,7 @@
       ras_ce_expect(other, 6, 1'b1, "six scrub reads");
       ras_ce_records(other, 1, "scrub reads at the threshold");
 
-      // Host and scrub reads add up on one port
+      // Host and scrub reads
       for (int l = 0; l < 6; l++) media_corrected(other, l, 1'b0);
       cfg_write(RegCeClear, 32'h1 << other);
       cfg_write(RegCeThreshold + 16'(4 * port), 32'd4);

@@ -23,7 +23,7 @@ task automatic test_ras_media_drop();
   media_all(20, 20, 0, 1'b1);
   setup_default();
 
-  // Poison the reads of host 0 and fail the writes of host 1 on one port
+  // Poison reads, fail writes
   port = int'(dec_info[0][0].targets[0]);
   if (int'(dec_info[1][0].targets[0]) != port) begin
     tb_fail($sformatf("hosts 0 and 1 start at ports %0d and %0d, not one port", port,
@@ -41,7 +41,7 @@ task automatic test_ras_media_drop();
   qr_expect_reg(RegErrLevel, 0, '1, "ERR_LEVEL before the burst");
   qr_expect_reg(RegErrDrops, 0, '1, "ERR_DROPS before the burst");
 
-  // Send the reads and writes with R and B held at the port
+  // Send with R and B held
   media_stall(port, 0, 0, 100, 0, 100);
   ar_before = medias[port].ar_count;
   r_before = qr_r_errors;
@@ -95,7 +95,7 @@ task automatic test_ras_media_drop();
   tb_check(made == 2 * lines, $sformatf("%0d poisoned responses for %0d media errors", made,
                                         2 * lines));
 
-  // Read out what was kept and the count of what was lost
+  // Read kept and lost records
   cfg_drain_errors(recs);
   cfg_read(RegErrDrops, drops);
   kept_read = 0;

@@ -1,6 +1,6 @@
 // Poison paths
 
-  // Check one record against every field
+  // Check every record field
   function automatic void ras_expect_record(err_rec_t rec, err_source_e source, err_type_e kind,
                                             int host, int tag, int port, longint addr,
                                             string what);
@@ -101,7 +101,7 @@
       end
     end
 
-    // Host 0 owns local lines 0 to 511 of every port, so a read finds the poison kept
+    // Find the kept poison
     foreach (kinds[k]) begin
       hpa_line_t addr = '0;
       for (int p = 0; p < int'(dec_info[0][0].ways); p++) begin
@@ -147,7 +147,7 @@
     qr_take_records(SRC_MEDIA, ERR_MEDIA_POISON, recs, others);
     cfg_read(RegCeCount + 16'(4 * port), ce_before);
 
-    // Release the extent and watch its port while it is zeroed
+    // Release and watch zeroing
     qr_scrub_watch_start();
     cfg_release_extent(extent, 1, rc);
     tb_check(rc == MB_RC_OK, $sformatf("RELEASE_EXTENT %0d returned %s", extent, rc.name()));
@@ -167,7 +167,7 @@
     tb_check(recs.size() == 0 && others == 0,
              $sformatf("%0d poison records and %0d others from sanitizing", recs.size(), others));
 
-    // The next owner reads zeros without poison
+    // Next owner reads zeros
     cfg_add_extent(extent, 1, 2'b10, 1'b0, rc);
     tb_check(rc == MB_RC_OK, $sformatf("ADD_EXTENT %0d returned %s", extent, rc.name()));
     if (NUM_HOSTS > 1) begin
@@ -195,7 +195,7 @@
     end
   endtask
 
-  // Partial write to a poisoned line
+  // Partial write to poison
   task automatic test_ras_poison_partial();
     u_watchdog.set_limit(100000);
     media_all(10, 40, 0, 1'b1);
@@ -245,7 +245,7 @@
     media_all(10, 40, 0, 1'b1);
     setup_default();
 
-    // Host 1 maps host 0's region through a decoder of its own
+    // Host 1 maps host 0's region
     begin
       dec_status_e status;
       int unsigned targets[MaxWays] = dec_info[0][0].targets;

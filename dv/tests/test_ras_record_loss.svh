@@ -16,7 +16,7 @@ task automatic test_ras_record_loss();
   media_all(20, 20, 0, 1'b1);
   setup_default();
 
-  // Poison the read lines and fail the written lines of every host's region
+  // Poison and fail every region
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     bit writer = (h >= int'(NUM_HOSTS) / 2);
     for (int p = 0; p < int'(dec_info[h][0].ways); p++) begin
@@ -38,7 +38,7 @@ task automatic test_ras_record_loss();
   qr_r_errors = 0;
   qr_b_errors = 0;
 
-  // Flood, then let every response and record settle
+  // Flood and settle
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     fork
       automatic int hh = h;
@@ -57,7 +57,7 @@ task automatic test_ras_record_loss();
            $sformatf("%0d poisoned responses for %0d media errors", expected,
                      qr_r_errors + qr_b_errors));
 
-  // Read out what was kept, then the count of what was lost
+  // Read kept and lost records
   cfg_drain_errors(recs);
   cfg_read(RegErrDrops, drops);
   foreach (recs[i]) begin

@@ -23,7 +23,7 @@
     media_all(40, 40, 0, 1'b1);
     bring_up();
 
-    // Interval between the reads of one port
+    // Scrub interval
     $display("[%0d] scrub at an interval of %0d cycles", cycle, interval);
     qr_scrub_watch_start();
     qr_scrub_start(interval);
@@ -51,7 +51,7 @@
                       real'(delta_sum) / real'(delta_count), delta_low, delta_high, delta_count),
             $sformatf("=%0d", interval), delta_low == interval && delta_high == interval);
 
-    // One whole pass at the shortest interval
+    // Whole pass, shortest interval
     $display("[%0d] one pass of %0d lines per port at an interval of 2", cycle, lines);
     cfg_write(RegIrqStatus, 32'h10);
     qr_scrub_watch_start();
@@ -102,7 +102,7 @@
             $sformatf("=%0d", lines), bad_order == 0);
   endtask
 
-  // Poison on a line the scrub reads
+  // Poison under the scrub
   task automatic test_ras_scrub_corner();
     hpa_line_t        addr;
     int               port;
@@ -134,7 +134,7 @@
     media_poison(port, line, MEDIA_POISON);
     $display("[%0d] line %0d of media %0d poisoned", cycle, line, port);
 
-    // Send a read, a partial write and a read as the scrub reaches the line
+    // Requests as scrub arrives
     qr_scrub_watch_start();
     qr_scrub_start(16);
     qr_scrub_wait_progress(line, line * 16 + 5000);
@@ -169,7 +169,7 @@
     $display("[%0d] %0d reads of the line at media, at cycles %p", cycle, ar_cycles.size(),
              ar_cycles);
 
-    // One scrub record and one media record per host read
+    // Scrub and media records
     wait_cycles(20);
     qr_take_records(SRC_SCRUB, ERR_SCRUB_POISON, scrub_recs, others);
     tb_check(scrub_recs.size() == 1,
@@ -185,7 +185,7 @@
     tb_check(others == 2, $sformatf("%0d other records, expected one per poisoned host read",
                                     others));
 
-    // A full write clears the poison, and the next pass finds nothing
+    // Full write clears poison
     shadow_full_write(0, addr, random_line());
     check_read(0, addr);
     qr_scrub_start(16);

@@ -1,6 +1,6 @@
 // Error-record bound and corrected-error threshold timing
 
-  // Background APB reads, back to back, of one or two registers in turn
+  // Background APB reads
   bit          rt_reader_run;
   bit          rt_reader_busy;
   logic [15:0] rt_reader_addr[$];
@@ -44,7 +44,7 @@
     u_apb.gap_max = 2;
   endtask
 
-  // First logged event at or after a cycle, -1 when none
+  // First logged event
   function automatic longint rt_first(longint events[$], longint from);
     foreach (events[i]) if (events[i] >= from) return events[i];
     return -1;
@@ -84,7 +84,7 @@
     end
     tb_check(late, $sformatf("%s: no ERR_LEVEL read at or after cycle %0d", what, bound_from + 16));
 
-    // Print the first read that counted the record, for the margin to the bound
+    // Print the first counting read
     foreach (pm_apb_reads[i]) begin
       if (pm_apb_reads[i].addr == RegErrLevel && pm_apb_reads[i].cycle >= event_cycle &&
           pm_apb_reads[i].data[5:0] != 0) begin
@@ -96,13 +96,13 @@
     return early;
   endfunction
 
-  // Cycle of the first logged APB read at or after a cycle
+  // First APB read
   function automatic longint rt_first_read(longint from);
     foreach (pm_apb_reads[i]) if (pm_apb_reads[i].cycle >= from) return pm_apb_reads[i].cycle;
     return -1;
   endfunction
 
-  // Expect exactly one record of a type in the FIFO
+  // Expect one record
   task automatic rt_expect_record(string what, err_type_e kind);
     err_rec_t    recs[$];
     logic [31:0] drops;
@@ -125,7 +125,7 @@
     media_all(20, 20, 0, 1'b0);
     setup_default();
 
-    // Map decoder 2 of host 0 onto extents that nobody was given
+    // Map decoder 2 on free extents
     if (FEATURE_DC) begin
       dec_status_e     status;
       longint unsigned spare = longint'(NUM_HOSTS * default_extents()) << EXTENT_SHIFT;
@@ -149,7 +149,7 @@
         $display("[%0d] stray BIRSP left out: this build has no snoop filter", cycle);
         continue;
       end
-      // Repeat at shifted phases until a read has fallen before event + 2
+      // Shift until before event + 2
       for (int rep = 0; rep < 9 && !(rep >= 3 && early_count != 0); rep++) begin
         string            what = $sformatf("%s, repetition %0d", names[kind], rep);
         hpa_line_t        addr = line_at(0, 0, 0, next_line);
@@ -184,7 +184,7 @@
         endcase
         cr_quiet_media();
 
-        // Read ERR_LEVEL back to back and cause the event at a shifted phase
+        // Read ERR_LEVEL back to back
         pm_log_clear();
         pm_log = 1'b1;
         rt_reader_start(level_only);
@@ -237,7 +237,7 @@
           continue;
         end
 
-        // A stray BIRSP reaches the head of an empty buffer in its transfer cycle or the next
+        // Stray BIRSP at the head
         bound_from = (kind == 5) ? event_cycle + 1 : event_cycle;
         while (cycle < bound_from + 24) @(clk_tick);
         rt_reader_stop();
@@ -246,7 +246,7 @@
         $display("[%0d] %s: event in cycle %0d, first ERR_LEVEL read at event + %0d", cycle,
                  what, event_cycle, rt_first_read(event_cycle) - event_cycle);
 
-        // Let the request finish and take its record
+        // Finish and take the record
         if (kind == 2) medias[port].freeze_ar = 1'b0;
         if (kind inside {0, 1, 3, 4, 6}) begin
           host_wait(0, tag, data, poison, ok);
@@ -275,7 +275,7 @@
     for (int m = 0; m < int'(NUM_MEDIA); m++) cfg_write(RegCeThreshold + 16'(4 * m), 32'd0);
   endtask
 
-  // Wait until media has nothing open
+  // Wait for idle media
   task automatic cr_quiet_media();
     for (int waited = 0; waited < 2000; waited++) begin
       bit busy = 1'b0;
@@ -308,7 +308,7 @@
     cfg_write(RegIrqEnable, 32'h20);
     $display("[%0d] corrected reads of port %0d against a threshold of 1", cycle, port);
 
-    // Repeat at shifted phases until reads fell on both sides of both edges
+    // Shift around both edges
     for (int rep = 0; rep < 16 && !(rep >= 6 && seen_count[1] && seen_count[2] &&
                                     seen_status[2] && seen_status[3]); rep++) begin
       string            what = $sformatf("repetition %0d", rep);
@@ -319,7 +319,7 @@
       bit               poison;
       bit               ok;
 
-      // Clear the count, the status and every record, arm a threshold of 1
+      // Clear and arm threshold 1
       cfg_write(RegCeClear, 32'h1 << port);
       cfg_write(RegCeThreshold + 16'(4 * port), 32'd1);
       cfg_write(RegIrqStatus, 32'h3F);
@@ -327,7 +327,7 @@
       wait_cycles(4);
       tb_check(irq === 1'b0, $sformatf("%s: irq high before the corrected read", what));
 
-      // Read CE_COUNT and IRQ_STATUS in turn, and send the read at a shifted phase
+      // Alternate CE_COUNT and IRQ_STATUS
       pm_log_clear();
       pm_log = 1'b1;
       rt_reader_start(both);
@@ -348,7 +348,7 @@
       rt_reader_stop();
       pm_log = 1'b0;
 
-      // Check the count from t + 3 and the status from t + 4
+      // Count at t + 3, status at t + 4
       foreach (pm_apb_reads[i]) begin
         automatic pm_apb_read_t r = pm_apb_reads[i];
         if (r.cycle < t) continue;
@@ -367,7 +367,7 @@
         end
       end
 
-      // Check irq, registered one cycle after the status
+      // irq one cycle after status
       for (longint c = t; c < t + 30; c++) begin
         automatic bit expected = c >= t + 5;
         if (!pm_irq_seen.exists(c)) continue;
@@ -381,7 +381,7 @@
       tb_check(ok && !poison, $sformatf("%s: corrected read ok %0d poison %0d", what, ok, poison));
     end
 
-    // Check that reads fell on both sides of each edge
+    // Reads around each edge
     tb_check(seen_count[1] && seen_count[2],
              "CE_COUNT was not read in both cycles t + 2 and t + 3");
     tb_check(seen_status[2] && seen_status[3],

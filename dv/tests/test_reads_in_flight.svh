@@ -4,7 +4,7 @@ task automatic test_reads_in_flight();
   int unsigned target = (READ_BUF_SLOTS < HOME_ENTRIES) ? READ_BUF_SLOTS : HOME_ENTRIES;
   int unsigned epp = 1;
 
-  // Slow port 0 and point every host at it alone
+  // Point hosts at slow port 0
   media_all(40, 40, 0, 1'b1);
   media_latency(0, 400, 400);
   bring_up();

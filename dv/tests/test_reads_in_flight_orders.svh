@@ -24,7 +24,7 @@
     end
   endtask
 
-  // Send one case of host h
+  // Send one case
   task automatic rif_send(int h, int unsigned reads, int unsigned writes, longint unsigned lines,
                           bit repeat_first);
     hpa_line_t base = hpa_line_t'(64'h4_0000_0000 >> LineOffsetW);
@@ -65,7 +65,7 @@ task automatic test_reads_in_flight_orders();
   string           names[4] = '{"one host", "every host at the reset settings",
                                 "every host with writes queued", "one line read twice"};
 
-  // Take the reset shares from the model's registers
+  // Reset shares of the model
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     reset_quota[h] = model.tracker_quota[h];
     reset_rbuf_quota[h] = model.rbuf_quota[h];
@@ -111,7 +111,7 @@ task automatic test_reads_in_flight_orders();
     $display("[%0d] %s: R held at port 0, host %0d reserve %0d", cycle, names[kind], single,
              reserve[single]);
 
-    // Hold every R and send the reads
+    // Hold R and send reads
     medias[0].r_stall_pct = 100;
     fork
       begin
@@ -132,7 +132,7 @@ task automatic test_reads_in_flight_orders();
       end
     join
 
-    // Wait until no AR has come for 400 cycles
+    // Wait for the last AR
     start = cycle;
     quiet = 0;
     ar_last = medias[0].ar_count;
@@ -152,6 +152,6 @@ task automatic test_reads_in_flight_orders();
     hosts_wait_idle(50000);
   end
 
-  // Put every share back at its reset value
+  // Restore the shares
   rif_set_shares(reset_quota, reset_rbuf_quota, reset_reserve, reset_rbuf_reserve);
 endtask

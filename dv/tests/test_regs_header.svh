@@ -20,7 +20,7 @@
   localparam int unsigned HeaderWindowWords = 'h2000 / 4;
   localparam int unsigned HeaderSampleStride = 256;
 
-  // Registers of the header listing, by offset
+  // Header registers by offset
   int unsigned hdr_order[$];
   string       hdr_name[int unsigned];
   logic [31:0] hdr_reset[int unsigned];
@@ -28,7 +28,7 @@
   logic [31:0] hdr_ones[int unsigned];
   reg_access_e hdr_access[int unsigned];
 
-  // Access type of a header register, from the register tables of the specification
+  // Access type from the tables
   function automatic bit hdr_access_type(input string base, output reg_access_e access);
     case (base)
       "LPC_ID", "LPC_VERSION", "LPC_BUILD_SIZE", "LPC_BUILD_TABLE", "LPC_BUILD_FEATURES",
@@ -53,7 +53,7 @@
     return 1'b1;
   endfunction
 
-  // Parse a hexadecimal field of the listing, 0x and a fixed number of upper-case digits
+  // Parse a hexadecimal field
   function automatic bit hdr_hex(input string text, input int digits, output logic [31:0] value);
     value = '0;
     if (text.len() != digits + 2 || text.substr(0, 1) != "0x") return 1'b0;
@@ -66,7 +66,7 @@
     return 1'b1;
   endfunction
 
-  // Value of a build parameter of tb_top, by the name the header gives it
+  // Build parameter by name
   function automatic bit hdr_build_value(input string name, output int unsigned value);
     case (name)
       "NUM_HOSTS":       value = NUM_HOSTS;
@@ -90,7 +90,7 @@
     return 1'b1;
   endfunction
 
-  // Read the listing that scripts/regs_header.py compiled from the header
+  // Read the header listing
   task automatic hdr_read_list(input string path);
     int    file;
     int    number = 0;
@@ -117,7 +117,7 @@
       string       base;
       bit          ok;
 
-      // Split the line into its words
+      // Split the line
       number++;
       foreach (field[i]) field[i] = "";
       void'($sscanf(line, "%s %s %s %s %s %s %s", field[0], field[1], field[2], field[3],
@@ -129,7 +129,7 @@
       end
       if (fields == 0) continue;
 
-      // Compare the parameters that the header was compiled for with the build
+      // Compare the parameters
       if (field[0] == "param" && fields == 3) begin
         params++;
         if (!hdr_build_value(field[1], value)) begin
@@ -180,14 +180,14 @@
              cycle, hdr_order.size(), absent == "" ? " none" : absent);
   endtask
 
-  // Name a PSLVERR that differs from the one expected
+  // Name a PSLVERR mismatch
   function automatic string hdr_slverr(input bit slverr, input bit expected);
     if (slverr == expected) return "";
     if (slverr) return " with PSLVERR";
     return " without PSLVERR";
   endfunction
 
-  // Read one register and compare it with its expected value
+  // Read and compare a register
   task automatic hdr_expect(input int unsigned offset, input logic [31:0] expected,
                             input string after);
     logic [31:0] value;
@@ -206,7 +206,7 @@
                                 offset, data));
   endtask
 
-  // Write one register by its access type and read it back, leaving it as it was
+  // Write and restore a register
   task automatic hdr_check_access(input int unsigned offset);
     logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'hA5A5_A5A5, 32'h5A5A_5A5A, 32'h0000_0000};
     logic [31:0] idle = hdr_idle[offset];
@@ -260,7 +260,7 @@
     int unsigned mapped = 0;
     int unsigned counts[AccessTypes] = '{default: 0};
 
-    // Read the listing of the header at this build's parameters
+    // Read the header listing
     if (!$value$plusargs("REG_LIST=%s", path)) begin
       tb_fail("no +REG_LIST given, run the test through scripts/regs_header.py");
       return;
@@ -268,12 +268,12 @@
     hdr_read_list(path);
     if (tb_errors != 0 || hdr_order.size() == 0) return;
 
-    // Let the reset walk and the zeroing after it finish
+    // Wait for walk and zeroing
     cfg_wait_ready();
     if (FEATURE_DC) cfg_wait_sanitize_idle();
     $display("[%0d] regs_header: reset walk and zeroing done", cycle);
 
-    // Read the addresses, mapped exactly where the header lists a register
+    // Read every address
     u_watchdog.set_limit(HeaderWindowWords * 16);
     for (int unsigned word = 0; word < HeaderMapWords; word++) begin
       int unsigned offset = 4 * word;
@@ -304,7 +304,7 @@
              $sformatf("%0d of the %0d registers of the header were read", mapped,
                        hdr_order.size()));
 
-    // Write every register by its access type
+    // Write every register
     u_watchdog.set_limit(hdr_order.size() * 128 + 10000);
     foreach (hdr_order[i]) begin
       hdr_check_access(hdr_order[i]);
@@ -316,7 +316,7 @@
     $display("[%0d] regs_header: wrote zero only to %0d WO and %0d action registers", cycle,
              counts[int'(ACCESS_WO)], counts[int'(ACCESS_ACTION)]);
 
-    // Read every register again, each back at its value before the writes
+    // Read every register again
     foreach (hdr_order[i]) begin
       int unsigned offset = hdr_order[i];
       hdr_expect(offset, hdr_access[offset] == ACCESS_W1C ? hdr_reset[offset] : hdr_idle[offset],

@@ -27,7 +27,7 @@
     end
   end
 
-  // Wait for extent 0 and share it between two hosts through decoder 0
+  // Share extent 0
   task automatic rb_share(int holder, int writer, longint unsigned base);
     int unsigned t[MaxWays];
     cfg_wait_ready();
@@ -46,7 +46,7 @@
     bit               poison;
     bit               ok;
 
-    // Queue a read that goes out with the writer's first REQ credit
+    // Queue a read
     probe.opcode = OP_RD;
     probe.meta = META_NC;
     probe.addr = hpa_line_t'(64'h1_0000_0000 >> LineOffsetW);
@@ -56,13 +56,13 @@
     hosts[writer].claim_tag(1);
     hosts[writer].push(probe, 1'b1, 1'b0);
 
-    // No decoder is committed, so the probe is a decode miss
+    // Probe misses in decode
     host_wait(writer, 1, data, poison, ok);
     tb_check(ok && poison && data === '0,
              $sformatf("%s: first read after reset not answered as a decode miss", what));
     wait_cycles(REQ_CREDITS + 8);
 
-    // Every host gets its credits back from the same cycle
+    // Credits back in one cycle
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       tb_check(rb_req_first[h] == first_cycle + 1 && rb_birsp_first[h] == first_cycle + 1,
                $sformatf("%s: host %0d first REQ credit in cycle %0d and BIRSP credit in %0d, expected %0d",
@@ -100,14 +100,14 @@
     for (int k = 0; k < offsets; k++) begin
       what = $sformatf("offset %0d", k);
 
-      // Fill a line shared in the holder and hold its answers
+      // Fill the holder shared
       rb_share(holder, writer, base);
       line = first_line + hpa_line_t'(k);
       env.bi_hold(holder, 1'b0);
       sf_fill(holder, line, 1'b0);
       env.bi_hold(holder, 1'b1);
 
-      // A write of the other host sends the holder a real BIREQ
+      // Write sends a BIREQ
       bireqs = hosts[holder].bireq_seen;
       host_write(writer, line, random_line(), tag);
       for (int waited = 0; hosts[holder].bireq_seen == bireqs; waited++) begin
@@ -120,7 +120,7 @@
       wait_cycles(hosts[holder].bi_delay_max + 4);
       tb_check(!hosts[writer].done[tag], $sformatf("%s: write completed before its BI", what));
 
-      // Let the answer go and find the cycle of its transfer
+      // Release the answer
       env.bi_hold(holder, 1'b0);
       for (int waited = 0; ; waited++) begin
         @(posedge clk);
@@ -132,7 +132,7 @@
       end
       sent = cycle;
 
-      // Assert rst_n k cycles later, inside the cycle after that edge
+      // Assert rst_n k cycles later
       repeat (k) @(posedge clk);
       $display("[%0d] %s: reset %0d cycles after the BIRSP of host %0d in cycle %0d", cycle, what,
                k, holder, sent);
@@ -140,7 +140,7 @@
       rb_after_reset(writer, what);
     end
 
-    // Serve the same traffic to its end after the last reset
+    // Serve the traffic again
     rb_share(holder, writer, base);
     env.bi_hold(holder, 1'b0);
     line = first_line + hpa_line_t'(offsets);

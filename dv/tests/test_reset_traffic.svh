@@ -11,7 +11,7 @@ task automatic test_reset_traffic();
     bit               ok;
     host_req_t        probe;
 
-    // Run mixed traffic and cut it at a random cycle
+    // Cut mixed traffic
     media_all(1, 60, 10, 1'b1);
     setup_default();
     stream_stop = 1'b0;
@@ -29,7 +29,7 @@ task automatic test_reset_traffic();
       reset_dut();
     join_none
 
-    // Queue a read for each host so it goes out with the first REQ credit
+    // Queue a read per host
     @(negedge rst_n);
     stream_stop = 1'b1;
     @(posedge rst_n);
@@ -45,7 +45,7 @@ task automatic test_reset_traffic();
       hosts[h].push(probe, 1'b1, 1'b0);
     end
 
-    // Read ID at once, with PREADY low until the internal reset is released
+    // Read ID at once
     cfg_read_status(RegId, value, slverr);
     apb_done = cycle;
     tb_check(!slverr && value == 32'h4C50_4D43,
@@ -54,7 +54,7 @@ task automatic test_reset_traffic();
              $sformatf("APB transfer completed %0d cycles after rst_n rose, before the third",
                        apb_done - release_cycle));
 
-    // The probes hit no decoder after reset, so they come back as decode misses
+    // Probes miss in decode
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       host_wait(h, h + 1, data, poison, ok);
       tb_check(ok && poison && data === '0,
@@ -67,7 +67,7 @@ task automatic test_reset_traffic();
     stream_stop = 1'b0;
   end
 
-  // A second reset during the zeroing that follows reset
+  // Second reset during zeroing
   wait_cycles($urandom_range(200, 1500));
   reset_dut();
   media_all(1, 40, 0, 1'b1);

@@ -11,7 +11,7 @@ task automatic test_same_line_hosts();
   media_all(1, 40, 10, 1'b1);
   bring_up();
 
-  // Give the top extent of each target port to every host
+  // Top extent for every host
   for (int i = 0; i < MaxWays; i++) targets[i] = i % NUM_MEDIA;
   if (FEATURE_DC) begin
     for (int i = 0; i < int'(ways); i++) begin
@@ -22,7 +22,7 @@ task automatic test_same_line_hosts();
     end
   end
 
-  // Map it at a different HPA in each host
+  // Different HPA per host
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     dec_status_e     status;
     longint unsigned base = 64'h10_0000_0000 + longint'(h) * 64'h1_0000_0000;
@@ -41,7 +41,7 @@ task automatic test_same_line_hosts();
   end
   $display("[%0d] shared region mapped for %0d hosts", cycle, NUM_HOSTS);
 
-  // Every host writes and reads the same handful of lines
+  // Same lines from every host
   for (int round = 0; round < 3; round++) begin
     int unsigned lines = (round == 0) ? 1 : (round == 1 ? 4 : 32);
 

@@ -20,7 +20,7 @@ task automatic test_same_line_race();
         bit               ok;
         int               tags[2];
 
-        // Issue the pair with the gap between them
+        // Issue the pair
         for (int i = 0; i < 2; i++) begin
           data[i] = random_line();
           mask[i] = (pattern[p][i] == OP_WRP) ? random_mask() : '1;
@@ -30,7 +30,7 @@ task automatic test_same_line_race();
           else if (i == 0) old_data = shadow_get(h, addr);
         end
 
-        // Reads see the writes issued old_data them and none after
+        // Reads see earlier writes
         for (int i = 0; i < 2; i++) begin
           host_wait(h, tags[i], got, poison, ok);
           tb_check(ok && !poison, $sformatf("pair %0d: request %0d failed", pairs, i));
@@ -47,7 +47,7 @@ task automatic test_same_line_race();
     $display("[%0d] latency %0d: pairs at gaps 0 to 5 done", cycle, lat);
   end
 
-  // Hammer four lines per host with short media latency
+  // Four lines per host
   media_all(1, 3, 0, 1'b1);
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     hosts[h].region_lines[0] = 4;

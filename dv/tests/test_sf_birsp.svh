@@ -1,6 +1,6 @@
 // BIRSP timing and strays
 
-// Answers that meet a set write
+// Answers meeting a set write
 task automatic test_sf_birsp_same_cycle();
   longint unsigned sets;
   media_all(2, 10, 0, 1'b1);
@@ -38,7 +38,7 @@ task automatic test_sf_birsp_same_cycle();
   hosts_wait_idle();
 endtask
 
-  // Send one BIRSP of the test's choice and let its record drain
+  // Send one BIRSP
   task automatic sf_inject(int h, host_birsp_t rsp);
     hosts[h].birsp_inject.push_back(rsp);
     wait_cycles(40);
@@ -88,13 +88,13 @@ task automatic test_sf_birsp_unexpected();
   end
   wanted += 4;
 
-  // An id naming a home outside the build is dropped, with or without a record
+  // Home outside the build
   if (NUM_MEDIA < 16) begin
     rsp.id = BiIdW'((15 << BiSlotW) | 1);
     sf_inject(3 % NUM_HOSTS, rsp);
   end
 
-  // Every credit came back and the records are there
+  // Credits and records back
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     tb_check(hosts[h].birsp_credits_held == 4,
              $sformatf("host %0d holds %0d BIRSP credits, not 4", h,

@@ -1,6 +1,6 @@
 // Snoop-filter test tasks
 
-  // Media transfers of one watched line, and every B of its port
+  // Watched line transfers
   int     sf_watch_port = -1;
   longint sf_watch_line = -1;
   longint sf_ar_cycles[$];
@@ -21,7 +21,7 @@
     end
   end
 
-  // Watch one shared line at way position pos
+  // Watch one shared line
   function automatic void sf_watch(int unsigned pos, longint unsigned line);
     sf_watch_port = int'(env.shared_targets[pos]);
     sf_watch_line = env.shared_media_line(line);
@@ -38,17 +38,17 @@
     return int'(env.shared_targets[pos]);
   endfunction
 
-  // Value of a shared line in the media model
+  // Shared line in media
   function automatic logic [DataW-1:0] sf_media_value(int unsigned pos, longint unsigned line);
     return medias[sf_port(pos)].line_value(env.shared_media_line(line));
   endfunction
 
-  // Line index of the k-th line of one snoop-filter set in the shared range
+  // k-th line of one set
   function automatic longint unsigned sf_set_line(longint unsigned set, int unsigned k);
     return env.shared_set_line(SF_ENTRIES, set, k);
   endfunction
 
-  // Bring up and share extents_per_port extents on each of ways ports among every host
+  // Share extents among hosts
   task automatic sf_setup(int unsigned ways, int unsigned extents_per_port);
     logic [MaxHosts-1:0] all_hosts = (MaxHosts'(1) << NUM_HOSTS) - 1;
     bring_up();
@@ -63,7 +63,7 @@
     env.fill_wait(h, addr, exclusive);
   endtask
 
-  // Wait for a tag and fail the test when it does not complete in time
+  // Wait for a tag
   task automatic sf_wait(int h, int tag, output logic [DataW-1:0] data, output bit poison,
                          input string what);
     bit ok;
@@ -71,7 +71,7 @@
     if (!ok) tb_fail($sformatf("host %0d: %s never completed", h, what));
   endtask
 
-  // Wait until a tag is done or the cycles run out, return whether it is done
+  // Wait with a limit
   task automatic sf_wait_done(int h, int tag, int cycles, output bit done);
     done = 1'b0;
     for (int i = 0; i < cycles; i++) begin
@@ -84,7 +84,7 @@
     done = (tag >= 0 && hosts[h].done[tag]);
   endtask
 
-  // Wait until no media transfer is open
+  // Wait for idle media
   task automatic sf_media_idle();
     for (int waited = 0; waited < 20000; waited++) begin
       bit busy = 1'b0;
@@ -99,12 +99,12 @@
     tb_fail("media never went idle");
   endtask
 
-  // BIREQs that reached a host so far
+  // BIREQs seen by a host
   function automatic longint unsigned sf_bireqs(int h);
     return hosts[h].bireq_seen;
   endfunction
 
-  // Read a shared line with meta NC from host h and compare it with an expected value
+  // Read and compare a line
   task automatic sf_expect_line(int h, hpa_line_t addr, logic [DataW-1:0] expected,
                                 string what);
     logic [DataW-1:0] data;
@@ -117,7 +117,7 @@
     end
   endtask
 
-  // Match the BIRSP records, returning the others
+  // Match the BIRSP records
   task automatic sf_check_records(string what, output int matched, output err_rec_t others[$]);
     err_rec_t    recs[$];
     logic [31:0] drops;
@@ -133,7 +133,7 @@
              what, recs.size(), matched, others.size());
   endtask
 
-  // Fail on every record of another type than those of BIRSPs
+  // Fail on other records
   function automatic void sf_no_other_records(string what, err_rec_t others[$]);
     foreach (others[i]) begin
       tb_fail($sformatf("%s: unexpected error record %s host %0d port %0d address 0x%0h", what,

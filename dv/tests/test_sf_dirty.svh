@@ -1,6 +1,6 @@
 // Reads of modified lines
 
-// Read dirty BI data with a second read behind
+// Dirty BI data, read behind
 task automatic sf_dirty_read_case(bit same_cycle);
   int unsigned rounds = 6;
   media_all(20, 40, 0, 1'b1);
@@ -20,17 +20,17 @@ task automatic sf_dirty_read_case(bit same_cycle);
     longint           w_cycle;
     longint           b_cycle;
 
-    // Host g takes the line and changes it
+    // Host g takes the line
     sf_make_modified(g, sf_line(g, 0, line), owned);
 
-    // Hold every B of the port, then read from h and i
+    // Hold B, read from h and i
     sf_watch(0, line);
     media_stall(port, 0, 0, 100, 0, 0);
     host_read(h, sf_line(h, 0, line), META_S, tag_h);
     if (!same_cycle) wait_cycles(1 + round % 3);
     host_read(i, sf_line(i, 0, line), same_cycle ? META_E : meta_e'(round % 3), tag_i);
 
-    // Let the dirty data reach media, then keep its B for a while
+    // Dirty data to media
     for (int wait_count = 0; wait_count < 2000 && sf_w_cycles.size() == 0; wait_count++) begin
       @(posedge clk);
     end
@@ -47,7 +47,7 @@ task automatic sf_dirty_read_case(bit same_cycle);
              $sformatf("round %0d: host %0d read behind did not return host %0d's dirty data",
                        round, i, g));
 
-    // No AR of the line between the dirty write and its B
+    // No AR before the B
     b_cycle = -1;
     foreach (sf_b_cycles[k]) begin
       if (sf_b_cycles[k] > w_cycle && b_cycle < 0) b_cycle = sf_b_cycles[k];
@@ -76,7 +76,7 @@ task automatic test_sf_pipe_dirty_read_release();
   sf_dirty_read_case(1'b1);
 endtask
 
-// Reads of another host's modified line
+// Reads of a modified line
 task automatic test_sf_read_dirty_other();
   media_all(10, 60, 10, 1'b1);
   sf_setup(default_ways(), 1);
@@ -108,7 +108,7 @@ task automatic test_sf_read_dirty_other();
   hosts_wait_idle();
 endtask
 
-// Dirty and clean answers with poison
+// Poisoned answers
 task automatic test_sf_birsp_dirty_poison();
   longint unsigned sets;
   int unsigned     extents = 1;
@@ -120,7 +120,7 @@ task automatic test_sf_birsp_dirty_poison();
   bit              media_optional[$];
   media_all(10, 40, 0, 1'b1);
 
-  // Take enough extents for a full set plus one line where the build's sets allow it
+  // Take a full set
   sets = env.sf_sets(SF_ENTRIES);
   if (sets * 17 <= longint'(MEDIA_EXTENTS / 2) * (EXTENT_BYTES >> LineOffsetW)) begin
     extents = int'((sets * 17 + (EXTENT_BYTES >> LineOffsetW) - 1) / (EXTENT_BYTES >> LineOffsetW));
@@ -138,7 +138,7 @@ task automatic test_sf_birsp_dirty_poison();
     bit               poison;
     int               tag;
 
-    // Host g answers with poisoned dirty data
+    // Poisoned dirty answer
     sf_make_modified(g, sf_line(g, pos, line), owned);
     hosts[g].bi_poison_pct = 100;
     if (round % 2 == 0) begin
@@ -156,7 +156,7 @@ task automatic test_sf_birsp_dirty_poison();
     end
     hosts[g].bi_poison_pct = 0;
 
-    // Media keeps the poison for reads until a full write clears it
+    // Media keeps the poison
     if (round % 2 == 0) begin
       host_read_wait(i, sf_line(i, pos, line), META_NC, data, poison);
       tb_check(poison, $sformatf("round %0d: media copy of poisoned dirty data not poisoned",
@@ -178,7 +178,7 @@ task automatic test_sf_birsp_dirty_poison();
   tb_check(matched == 6, $sformatf("%0d ERR_BI_POISON records for 6 poisoned dirty answers",
                                    matched));
 
-  // Poison on clean answers of an exclusive and a shared holder
+  // Poisoned clean answers
   for (int round = 0; round < 4; round++) begin
     int               g = round % 2;
     int               h = 2;
@@ -203,7 +203,7 @@ task automatic test_sf_birsp_dirty_poison();
   sf_no_other_records("poisoned clean answers", others);
   tb_check(matched == 0, $sformatf("%0d records for poisoned clean answers", matched));
 
-  // An eviction of a line that host 0 holds modified, answered with poison
+  // Poisoned eviction answer
   if (extents == 1) begin
     $display("[%0d] eviction case skipped: a set of %0d sets needs more lines than the shared range",
              cycle, sets);

@@ -3,7 +3,7 @@
   bit sf_fills_stop;
   int sf_withhold_sent;
 
-  // Run host 1's traffic, host 0 reading behind
+  // Run host 1's traffic
   task automatic sf_withhold_phase(bit reader, longint unsigned first_line, int unsigned lines,
                                    longint cycles, output longint unsigned reads,
                                    output longint unsigned writes, output int idle_intervals);
@@ -20,7 +20,7 @@
         for (int i = 0; i < int'(lines) && !sf_fills_stop; i += 8) begin
           int tags[8];
 
-          // Take eight lines exclusive at once and store into them
+          // Take eight lines exclusive
           for (int k = 0; k < 8; k++) begin
             host_issue(1, OP_RD, META_E, sf_line(1, 0, first_line + longint'(i + k)), '0, '0,
                        1'b1, tags[k]);
@@ -37,7 +37,7 @@
             end
           end
 
-          // Host 0 reads them, each through a BI that host 1 answers dirty
+          // Host 0 reads through BIs
           if (reader) begin
             for (int k = 0; k < 8; k++) begin
               int tag;
@@ -50,7 +50,7 @@
       end
     join_none
 
-    // Count host 1's reads and writes in whole intervals after the warm-up
+    // Count host 1's transfers
     wait_cycles(500);
     drs_start = hosts[1].drs_seen;
     ndr_start = hosts[1].ndr_seen;
@@ -93,12 +93,12 @@ task automatic test_sf_drs_withhold();
   hosts[1].max_in_flight = 32;
   media_all(40, 40, 0, 1'b1);
 
-  // Every host shares two extents of port 0, and host 1 has a private region there
+  // Shared extents on port 0
   sf_setup(1, 2);
   setup_region(1, 0, private_base, 1, 256, 0, 0, 2, 1'b0, '0);
   host_mix(1, 2, 1, 0);
 
-  // Host 1 alone, then the same traffic with host 0 reading every filled line
+  // Alone, then beside reads
   $display("[%0d] host 1 alone", cycle);
   sf_withhold_phase(1'b0, 0, lines, cycles, idle_reads, idle_writes, idle_intervals);
   wait fork;
@@ -119,7 +119,7 @@ task automatic test_sf_drs_withhold();
                                                 load_writes, idle_writes), ">=0.67",
           write_ratio >= 1.0 / 1.5);
 
-  // Return host 0's credits, and its reads get host 1's dirty data
+  // Return host 0's credits
   hosts[0].withhold_pct = 0;
   wait fork;
   hosts_wait_idle(200000);

@@ -2,12 +2,12 @@
 
   localparam int unsigned SfWays = 16;
 
-  // Lines of one snoop-filter set at way position 0
+  // Lines of one set
   function automatic hpa_line_t sf_set_hpa(int h, int unsigned k, int unsigned set = 0);
     return sf_line(h, 0, sf_set_line(set, k));
   endfunction
 
-  // Bring up a region large enough for two sets' worth of lines of one set
+  // Region for two sets
   task automatic sf_evict_setup();
     longint unsigned sets = env.sf_sets(SF_ENTRIES);
     int unsigned     extents = int'((sets * (3 * SfWays) * 64 + EXTENT_BYTES - 1) / EXTENT_BYTES);
@@ -21,13 +21,13 @@
              sets);
   endtask
 
-  // Host h fills the first 16 lines of set 0, shared or exclusive
+  // Fill 16 lines of set 0
   task automatic sf_fill_set(int h, bit exclusive);
     for (int k = 0; k < int'(SfWays); k++) sf_fill(h, sf_set_hpa(h, k), exclusive);
     $display("[%0d] host %0d holds %0d lines of one set", cycle, h, SfWays);
   endtask
 
-// Eviction meets ops in P0 to P2
+// Eviction meets P0 to P2
 task automatic test_sf_eviction_hazard();
   media_all(5, 30, 0, 1'b1);
   sf_evict_setup();
@@ -82,7 +82,7 @@ task automatic test_sf_victim_lost_write();
   hosts_wait_idle();
 endtask
 
-// Read with its AR out at the eviction
+// Read with AR out
 task automatic test_sf_victim_read_overtaken();
   media_all(5, 30, 0, 1'b1);
   sf_evict_setup();
@@ -121,7 +121,7 @@ task automatic test_sf_victim_read_overtaken();
   hosts_wait_idle();
 endtask
 
-// RD E behind a live read of the victim
+// RD E behind a victim read
 task automatic test_sf_victim_second_bi();
   media_all(5, 30, 0, 1'b1);
   sf_evict_setup();
@@ -147,7 +147,7 @@ task automatic test_sf_victim_second_bi();
   hosts_wait_idle();
 endtask
 
-// Eviction meets a writeback in flight
+// Eviction meets a writeback
 task automatic test_sf_eviction_writeback();
   media_all(5, 40, 10, 1'b1);
   sf_evict_setup();
@@ -175,7 +175,7 @@ task automatic test_sf_eviction_writeback();
     join
     hosts_wait_idle();
 
-    // A later write of every line wins over the old owner's data
+    // Later write wins
     for (int k = 0; k < int'(SfWays); k++) begin
       bit poison;
       last[k] = random_line();
@@ -189,7 +189,7 @@ task automatic test_sf_eviction_writeback();
   hosts_wait_idle();
 endtask
 
-// Full set waiting on one host's BIs
+// Full set waiting on BIs
 task automatic test_sf_evict_all_busy();
   media_all(5, 30, 0, 1'b1);
   sf_evict_setup();
@@ -206,7 +206,7 @@ task automatic test_sf_evict_all_busy();
       else sf_fill(0, sf_set_hpa(0, k, round), 1'b1);
     end
 
-    // Host 1 asks for every line while host 0 holds its answers
+    // Host 1 asks every line
     env.bi_hold(0, 1'b1);
     for (int k = 0; k < int'(SfWays); k++) host_read(1, sf_set_hpa(1, k, round), META_E, tags[k]);
     wait_cycles(300);

@@ -62,7 +62,7 @@ task automatic test_sf_dirty_poison_or();
     bit               poison;
     int               tag;
 
-    // Both hosts take the line shared, and their next answers are forced dirty
+    // Force dirty answers
     for (int k = 0; k < 2; k++) sf_fill(g[k], sf_line(g[k], pos, line), 1'b0);
     for (int k = 0; k < 2; k++) begin
       answer[k] = random_line();
@@ -70,14 +70,14 @@ task automatic test_sf_dirty_poison_or();
       hosts[g[k]].bi_force_poison[sf_line(g[k], pos, line)] = (k == poisoned);
     end
 
-    // Let g[1] answer well after g[0], so the poisoned answer comes first or last
+    // Answer order of g[1]
     hosts[g[0]].bi_delay_min = 0;
     hosts[g[0]].bi_delay_max = 0;
     hosts[g[1]].bi_delay_min = 40;
     hosts[g[1]].bi_delay_max = 40;
 
     if (round < 2) begin
-      // Read exclusive, so both holders get a BIREQ
+      // Read exclusive
       host_read(h, sf_line(h, pos, line), META_E, tag);
       sf_wait(h, tag, data, poison, "RD E answered dirty by two holders");
       tb_check(poison, $sformatf("round %0d: DRS without poison after two dirty answers, one poisoned",
@@ -87,7 +87,7 @@ task automatic test_sf_dirty_poison_or();
                          short_line(data)));
       media_host.push_back(h);
     end else begin
-      // Partial write over the dirty answers, with a mask that is not all ones
+      // Partial write over dirty data
       wdata = random_line();
       mask = (random_mask() & ~MaskW'(1)) | MaskW'(2);
       host_write_partial(h, sf_line(h, pos, line), wdata, mask, tag);
@@ -149,7 +149,7 @@ task automatic test_sf_dirty_write_refused();
     longint unsigned  bireqs;
     int               ar_count;
 
-    // Host g holds the line modified, and media fails every write of it
+    // Media fails every write
     sf_make_modified(g, sf_line(g, pos, line), random_line());
     media_write_error(port, mline, 1'b1);
     if (bi_poison) hosts[g].bi_poison_pct = 100;
@@ -174,7 +174,7 @@ task automatic test_sf_dirty_write_refused();
     media_write_error(port, mline, 1'b0);
     records += bi_poison ? 2 : 1;
 
-    // Another host reads the line, and an exclusive holder is invalidated first
+    // Exclusive holder invalidated
     bireqs = hosts[h].bireq_seen;
     host_read_wait(i, sf_line(i, pos, line), META_NC, data, poison);
     tb_check(!poison, $sformatf("round %0d: read of the line after the refused write poisoned",
@@ -320,11 +320,11 @@ task automatic test_sf_poison_wrp_full_mask();
     int               tag;
 
     if (round == 0) begin
-      // One host holds the line modified and answers with poison
+      // Poisoned modified holder
       sf_make_modified(g[0], sf_line(g[0], pos, line), random_line());
       hosts[g[0]].bi_poison_pct = 100;
     end else begin
-      // Two shared holders are forced to answer dirty, the first with poison
+      // Poisoned forced dirty answers
       for (int k = 0; k < 2; k++) sf_fill(g[k], sf_line(g[k], pos, line), 1'b0);
       for (int k = 0; k < 2; k++) begin
         hosts[g[k]].bi_force_data[sf_line(g[k], pos, line)] = random_line();
@@ -344,7 +344,7 @@ task automatic test_sf_poison_wrp_full_mask();
              hosts[g[0]].birsp_dirty[sf_line(g[0], pos, line)],
              $sformatf("round %0d: host %0d sent no dirty answer", round, g[0]));
 
-    // The line holds the WRP's data without poison
+    // Line holds the WRP data
     host_read_wait(reader, sf_line(reader, pos, line), META_NC, data, poison);
     tb_check(!poison && data === wdata,
              $sformatf("round %0d: read after the WRP: poison %0d, data %s", round, poison,

@@ -39,7 +39,7 @@ task automatic test_sf_write_after_holders();
     int               tag;
     longint           done_cycle;
 
-    // Every other host takes a copy and answers slowly
+    // Slow copies everywhere
     for (int g = 0; g < int'(NUM_HOSTS); g++) begin
       if (g == h) continue;
       sf_fill(g, sf_line(g, pos, line), 1'b0);
@@ -74,7 +74,7 @@ task automatic test_sf_write_after_holders();
   hosts_wait_idle();
 endtask
 
-// Exclusive read behind a BI write
+// RD E behind a BI write
 task automatic test_sf_read_behind_bi_write();
   media_all(5, 30, 0, 1'b1);
   sf_setup(default_ways(), 1);

@@ -1,6 +1,6 @@
 // Random shared traffic
 
-  // Check from the host caches that no line has two holders with write permission
+  // Single writer check
   function automatic void sf_check_single_writer(int unsigned pos[$], longint unsigned idx[$]);
     foreach (pos[i]) begin
       int owners = 0;
@@ -29,7 +29,7 @@ task automatic test_sf_random();
   longint unsigned idx[$];
   void'($value$plusargs("OPS=%d", ops));
 
-  // Random host credits, answer delays and flow
+  // Random credits and delays
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     host_credits(h, $urandom_range(2, 64), $urandom_range(2, 64), $urandom_range(1, 8));
     hosts[h].withhold_pct = $urandom_range(0, 20);
@@ -80,7 +80,7 @@ task automatic test_sf_random();
   $display("[%0d] streams done, %0d BIREQs, %0d dirty answers", cycle,
            hosts[0].bireq_seen + hosts[1].bireq_seen, hosts[0].birsp_dirty_count);
 
-  // Read every line back, taking dirty data from its holders
+  // Read every line back
   foreach (pos[i]) begin
     logic [DataW-1:0] data;
     bit               poison;

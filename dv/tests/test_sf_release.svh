@@ -1,11 +1,11 @@
 // Release of shared extents
 
-  // Global index of the shared extent at way position pos
+  // Shared extent index
   function automatic int unsigned sf_extent(int unsigned pos);
     return sf_port(pos) * MEDIA_EXTENTS + int'(env.shared_dpa >> EXTENT_SHIFT);
   endfunction
 
-  // Check that a host holds no line of the shared range that it filled
+  // No line kept after release
   task automatic sf_check_no_copies(int h, int unsigned count, string what);
     for (int unsigned n = 0; n < count; n++) begin
       hpa_line_t addr = sf_line(h, 0, n);
@@ -15,7 +15,7 @@
     end
   endtask
 
-  // Release the shared extent, wait until it is FREE and give it to host h alone
+  // Release and give to host h
   task automatic sf_release_and_reuse(int h, int unsigned lines, bit expect_busy_uncommit);
     mb_rc_e      rc;
     dec_status_e status;
@@ -39,7 +39,7 @@
     $display("[%0d] new owner read %0d lines of zeros", cycle, lines);
   endtask
 
-// Release with copies and slow reads
+// Release with copies
 task automatic test_sf_release_in_flight();
   int               tags[$];
   int               wb_tag;
@@ -53,7 +53,7 @@ task automatic test_sf_release_in_flight();
   for (int n = 8; n < 12; n++) sf_make_modified(0, sf_line(0, 0, n), random_line());
   $display("[%0d] host 0 holds 12 lines", cycle);
 
-  // Reads in flight at slow media
+  // Reads at slow media
   media_latency(sf_port(0), 400, 600);
   for (int n = 0; n < 16; n++) begin
     int tag;

@@ -1,11 +1,11 @@
 // Reset with BIs in flight
 
-  // Fill lines 0 to lines-1 of way position pos, all at one home, shared into host h
+  // Fill shared lines of one home
   task automatic sfr_fill(int h, int unsigned pos, int unsigned lines);
     for (int k = 0; k < int'(lines); k++) sf_fill(h, sf_line(h, pos, k), 1'b0);
   endtask
 
-  // Write every one of those lines from host h without waiting
+  // Write the lines from host h
   task automatic sfr_write(int h, int unsigned pos, int unsigned lines);
     for (int k = 0; k < int'(lines); k++) begin
       int tag;
@@ -13,7 +13,7 @@
     end
   endtask
 
-  // Wait until host h has seen a number of BIREQs in all
+  // Wait for BIREQs
   task automatic sfr_wait_bireqs(int h, longint unsigned count, string what);
     for (int waited = 0; hosts[h].bireq_seen < count; waited++) begin
       if (waited > 4000) begin
@@ -36,7 +36,7 @@ task automatic test_sf_reset_bi();
     return;
   end
 
-  // Give host 0 a single BIREQ credit, taken at the next reset
+  // One BIREQ credit
   host_credits(0, 64, 64, 1);
   reset_dut();
   media_all(5, 20, 0, 1'b1);
@@ -45,7 +45,7 @@ task automatic test_sf_reset_bi();
   sfr_fill(2, 1, lines);
   sfr_fill(3, 1, lines);
 
-  // Write every line from host 1 with host 0's credit held and the answers held
+  // Write with answers held
   env.bi_hold(2, 1'b1);
   env.bi_hold(3, 1'b1);
   for (int h = 0; h < 4; h++) bireq_base[h] = hosts[h].bireq_seen;
@@ -60,7 +60,7 @@ task automatic test_sf_reset_bi();
            $sformatf("host 0 took %0d BIREQs on one credit",
                      hosts[0].bireq_seen - bireq_base[0]));
 
-  // Release host 2, host 3 a cycle later, and reset inside the burst
+  // Release hosts, reset
   sent[0] = hosts[2].birsp_sent;
   sent[1] = hosts[3].birsp_sent;
   env.bi_hold(2, 1'b0);
@@ -75,7 +75,7 @@ task automatic test_sf_reset_bi();
   reset_dut();
   hosts[0].withhold_pct = 0;
 
-  // Run the same traffic to its end and read every line back
+  // Run again, read back
   media_all(5, 20, 0, 1'b1);
   sf_setup(ways, 1);
   sfr_fill(0, 0, lines);

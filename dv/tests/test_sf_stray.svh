@@ -2,7 +2,7 @@
 
   bit sf_stray_done;
 
-  // Wait until host h holds no line, has no request out and no BI to answer
+  // Wait for a quiet host
   task automatic sf_stray_quiet(int h, int limit = 20000);
     for (int waited = 0; waited < limit; waited++) begin
       if (hosts[h].line_state.size() == 0 && hosts[h].in_flight == 0 &&
@@ -14,7 +14,7 @@
     tb_fail($sformatf("host %0d still holds lines or open BIs after %0d cycles", h, limit));
   endtask
 
-  // Send one stray BIRSP and give its record time to reach the FIFO
+  // Send one stray BIRSP
   task automatic sf_stray_send(int h, bi_id_t id, bit dirty, string what, ref int sent);
     host_birsp_t rsp;
     rsp.id = id;
@@ -53,7 +53,7 @@ task automatic test_sf_stray_birsp();
   u_watchdog.set_limit(400000);
   sf_stray_done = 1'b0;
 
-  // Random credits, delays and flow for the hosts that follow the rules
+  // Random credits and delays
   for (int h = 0; h < stray_host; h++) begin
     host_credits(h, $urandom_range(2, 64), $urandom_range(2, 64), $urandom_range(1, 8));
     hosts[h].withhold_pct = $urandom_range(0, 20);
@@ -89,7 +89,7 @@ task automatic test_sf_stray_birsp();
   $display("[%0d] hosts 0 to %0d share %0d lines of sets 0 to 2 of home %0d, host %0d sends strays",
            cycle, stray_host - 1, pos.size(), home, stray_host);
 
-  // Random shared traffic until the stray host is done
+  // Random shared traffic
   for (int h = 0; h < stray_host; h++) begin
     fork
       automatic int hh = h;
@@ -114,7 +114,7 @@ task automatic test_sf_stray_birsp();
       sf_fill(stray_host, sf_line(stray_host, stray_pos[i], stray_idx[i]), 1'b1);
     end
 
-    // Answer after 16 to 64 cycles and repeat answers a few cycles later
+    // Late and repeated answers
     hosts[stray_host].bi_delay_min = 16;
     hosts[stray_host].bi_delay_max = 64;
     hosts[stray_host].bi_repeat = 1'b1;
@@ -132,13 +132,13 @@ task automatic test_sf_stray_birsp();
              hosts[stray_host].birsp_repeat_count - repeats,
              hosts[stray_host].bi_repeat_delay_min, hosts[stray_host].bi_repeat_delay_max);
 
-    // Repeat the last three answers long after their BIs ended
+    // Repeat three old answers
     for (int i = 0; i < 3 && i < hosts[stray_host].birsp_log.size(); i++) begin
       host_birsp_t rsp = hosts[stray_host].birsp_log[hosts[stray_host].birsp_log.size() - 1 - i];
       sf_stray_send(stray_host, rsp.id, rsp.dirty, "late answer", injected);
     end
 
-    // Ids of BIs open for another host, so the stray host was not a target
+    // Ids open for other hosts
     for (int g = 0; g < stray_host; g++) begin
       int id;
       if (model.bi_id_line[g].first(id)) begin
@@ -159,7 +159,7 @@ task automatic test_sf_stray_birsp();
                     1'b0, "slot of an idle home", injected);
     end
 
-    // One record for every stray answer so far
+    // One record per stray
     sf_check_records($sformatf("round %0d", round), matched, others);
     sf_no_other_records($sformatf("round %0d", round), others);
     matched_total += matched;
@@ -170,7 +170,7 @@ task automatic test_sf_stray_birsp();
   sf_check_single_writer(pos, idx);
   sf_check_single_writer(stray_pos, stray_idx);
 
-  // Report how close each repeat came to a new BI of its id to the same host
+  // Report repeat margins
   begin
     string gaps = "";
     foreach (hosts[stray_host].repeat_gaps[i]) begin
@@ -184,14 +184,14 @@ task automatic test_sf_stray_birsp();
              cycle, model.count_stray_taken);
   end
 
-  // Every stray answer left exactly one record
+  // One record per stray
   $display("[%0d] %0d stray answers injected, %0d repeated, %0d ERR_BI_UNEXPECTED records",
            cycle, injected, hosts[stray_host].birsp_repeat_count, matched_total);
   tb_check(matched_total == injected + int'(hosts[stray_host].birsp_repeat_count),
            $sformatf("%0d records for %0d stray answers", matched_total,
                      injected + int'(hosts[stray_host].birsp_repeat_count)));
 
-  // Read every line back through the model
+  // Read every line back
   foreach (pos[i]) begin
     logic [DataW-1:0] data;
     bit               poison;

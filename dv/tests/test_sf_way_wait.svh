@@ -9,7 +9,7 @@
     longint    birsp_at;
   } sww_answer_t;
 
-  // BI answers at the host ports, and media accesses of one port with their latency
+  // BI answers and media latency
   int          sww_port = -1;
   longint      sww_bireq_at[MaxHosts][256];
   hpa_line_t   sww_bireq_addr[MaxHosts][256];
@@ -44,7 +44,7 @@
         end
       end
 
-      // Reads from AR to R, writes from the later of AW and W to B
+      // Media access times
       if (media_arvalid[sww_port] && media_arready[sww_port]) begin
         sww_ar_at[media_arid[sww_port]].push_back(cycle);
       end
@@ -72,7 +72,7 @@
     end
   end
 
-  // Longest answer delay and media latency that ended within a window
+  // Longest delay and latency
   function automatic void sww_terms(longint from, longint to, output longint d,
                                     output longint l);
     d = 0;
@@ -90,7 +90,7 @@
     end
   endfunction
 
-  // Whether host h answered the BIREQ of a line before a cycle
+  // BIREQ answered before a cycle
   function automatic bit sww_answered(int h, hpa_line_t addr, longint cutoff);
     foreach (sww_answers[i]) begin
       if (sww_answers[i].host == h && sww_answers[i].addr == addr &&
@@ -141,13 +141,13 @@ task automatic test_sf_way_wait();
     set = round;
     delay = delays[round];
 
-    // The holder takes every way of the set, every second line modified
+    // Holder takes every way
     for (int k = 0; k < int'(SfWays); k++) begin
       if (k % 2 == 0) sf_make_modified(holder, sf_set_hpa(holder, k, set), random_line());
       else sf_fill(holder, sf_set_hpa(holder, k, set), 1'b1);
     end
 
-    // The asker sends RD E to every line, and the holder answers D cycles after each BIREQ
+    // RD E with delayed answers
     hosts[holder].bi_delay_min = delay;
     hosts[holder].bi_delay_max = delay;
     bireqs = sf_bireqs(holder);
@@ -163,7 +163,7 @@ task automatic test_sf_way_wait();
     $display("[%0d] round %0d: %0d BIREQs to host %0d, each answered after %0d cycles", cycle,
              round, sf_bireqs(holder) - bireqs, holder, delay);
 
-    // Reads of other new lines of the set go first when the round asks for them
+    // Other new lines first
     ahead_tags.delete();
     ahead_hosts.delete();
     for (int n = 0; n < int'(aheads[round]); n++) begin
@@ -173,14 +173,14 @@ task automatic test_sf_way_wait();
     end
     if (aheads[round] != 0) wait_cycles(4);
 
-    // One RD S to a new line of the full set
+    // RD S to the full set
     host_read(reader, sf_set_hpa(reader, SfWays + aheads[round], set), META_S, tag);
     sf_wait(reader, tag, data, poison, "read of a new line in a full set");
     req_at = hosts[reader].sent_cycle[tag];
     drs_at = hosts[reader].rsp_cycle[tag];
     wait_cycles_seen = drs_at - req_at;
 
-    // Count the terms of the bound at the ports
+    // Count the bound terms
     p = 0;
     q = 0;
     a = 1;

@@ -28,7 +28,7 @@ task automatic test_sf_crossing_writeback();
     // home after g has answered the BI
     if (round % 2 == 1) hosts[g].stall_pct = 90;
 
-    // Send the writeback and the write in the order of the offset
+    // Writeback and write in order
     if (offset < 0) begin
       host_write(h, sf_line(h, pos, line), written, tag_wr);
       wait_cycles(-offset);

@@ -1,6 +1,6 @@
 // Tag reuse on response
 
-// Check the error records drained so far against the duplicates the model dropped
+// Check drained records
 task automatic tag_reuse_records(ref int unsigned checked);
   err_rec_t    recs[$];
   logic [31:0] drops;
@@ -39,7 +39,7 @@ task automatic tag_reuse_records(ref int unsigned checked);
   model.dup_records.delete();
 endtask
 
-// Streams whose reused tags go to RD S, RD E and WR WB on shared lines
+// Reused tags on shared lines
 task automatic tag_reuse_shared(int unsigned ops);
   int unsigned         ways = (default_ways() > 4) ? 4 : default_ways();
   logic [MaxHosts-1:0] all_hosts = (MaxHosts'(1) << NUM_HOSTS) - 1;
@@ -100,7 +100,7 @@ task automatic test_tag_reuse();
   media_all(1, 30, 10, 1'b1);
   setup_default();
 
-  // Stream from every host, each taking tags again beside their responses
+  // Reuse tags on every host
   for (int h = 0; h < int'(NUM_HOSTS); h++) begin
     host_mix(h, 2, 1, 1);
     hosts[h].max_in_flight = 96;
@@ -136,7 +136,7 @@ task automatic test_tag_reuse();
     lpc_host_state st = hosts[h];
     int unsigned   delay[2] = '{1, 1};
 
-    // Use up the device's NDR and DRS credits of this host while holding the returns
+    // Use up NDR and DRS credits
     st.hold_ndr = 1'b1;
     st.hold_drs = 1'b1;
     while (st.ndr_credits_device != 0 || st.drs_credits_device != 0) begin
@@ -179,7 +179,7 @@ task automatic test_tag_reuse();
       bit               ok;
       longint           gap;
 
-      // Queue the request, let media answer it, then let one credit back
+      // Queue, answer, one credit
       if (on_drs) host_read(h, st.random_addr(), META_NC, tag);
       else host_write(h, st.random_addr(), random_line(), tag);
       wait_cycles(120);
@@ -196,7 +196,7 @@ task automatic test_tag_reuse();
       else st.ndr_release++;
       dups_sent++;
 
-      // Expect one response, for the first request
+      // Expect one response
       host_wait(h, tag, data, poison, ok);
       tb_check(ok && !poison, $sformatf("host %0d: tag 0x%03x failed", h, tag));
       while (st.armed_valid) @(clk_tick);
@@ -210,7 +210,7 @@ task automatic test_tag_reuse();
       else if (gap > 1) delay[on_drs] += int'(gap) - 1;
     end
 
-    // Let the held credits back, finish the streams and check the records
+    // Return credits and check
     st.hold_ndr = 1'b0;
     st.hold_drs = 1'b0;
     wait fork;
@@ -219,7 +219,7 @@ task automatic test_tag_reuse();
     tag_reuse_records(records);
   end
 
-  // Take tags again for shared reads and writebacks to shared lines
+  // Reuse tags on shared lines
   if (FEATURE_SF) tag_reuse_shared(ops);
   else $display("[%0d] no snoop filter in this build, shared reuse left out", cycle);
 

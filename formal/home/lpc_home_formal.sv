@@ -181,7 +181,7 @@ module lpc_home_formal
   logic                 bg_held_q;
   bg_op_t               bg_held_op_q;
 
-  // Start in reset, then run without reset
+  // Reset, then run
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
     if (first_q) begin
@@ -244,7 +244,7 @@ module lpc_home_formal
     assume (san_home_bg.line[LocalLineW-1:AXI_ADDR_W-LineOffsetW] == '0);
   end
 
-  // Follow the extent's host mask as configuration ops apply it
+  // Follow the host mask
   logic cfg_take;
   assign cfg_take = cap_home_cfg_valid && home_cap_cfg_ready;
 
@@ -260,7 +260,7 @@ module lpc_home_formal
     end
   end
 
-  // Media answers only what it was asked, per ID
+  // Media answers only requests
   logic [Ids-1:0][OutW-1:0] reads_q;
   logic [Ids-1:0][OutW-1:0] writes_q;
   logic [OutW-1:0]          data_q;
@@ -339,7 +339,7 @@ module lpc_home_formal
       end
     end
 
-    // Judge the watched request against the mask when it is taken
+    // Judge the watched request
     logic                 watched_denied_q;
     logic [HostW-1:0]     watched_host_q;
     logic [TagW-1:0]      watched_tag_q;

@@ -105,7 +105,7 @@ module lpc_home_arb_formal
     .arb_pipe_mask_p0         (arb_pipe_mask_p0)
   );
 
-  // Start in reset, then run without reset
+  // Reset, then run
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
   end
@@ -127,7 +127,7 @@ module lpc_home_arb_formal
 
   assign eligible  = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & head_read);
 
-  // A pick is an op entering P0, other picks are those of BIRSPs, replays and hosts
+  // Picks of the bound
   assign other_pick = arb_pipe_valid_p0 && !home_san_bg_ready;
 
   // Slots are free inputs, and eager runs offer a host slot in every cycle
@@ -143,7 +143,7 @@ module lpc_home_arb_formal
     end
   end
 
-  // Take at most one source, and a host only when it is eligible
+  // One source per pick
   always_comb begin
     if (rst_n) begin
       assert ((home_xbar_req_pop & (home_xbar_req_pop - 1'b1)) == '0);

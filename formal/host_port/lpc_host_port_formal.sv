@@ -127,7 +127,7 @@ module lpc_host_port_formal
     .port_ras_err         (port_ras_err)
   );
 
-  // Sources of a response that the device side can offer
+  // Response sources
   typedef enum logic [1:0] {
     SIDE_IDLE      = 2'd0,
     SIDE_PENDING   = 2'd1,
@@ -152,7 +152,7 @@ module lpc_host_port_formal
   logic                 offer_taken;
   logic [WaitW-1:0]     offered_cycles_q;
 
-  // Start in reset, then run without reset
+  // Reset, then run
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
     if (first_q) begin
@@ -276,7 +276,7 @@ module lpc_host_port_formal
     end
   end
 
-  // Offer the watched tag at one source only, and hold it there
+  // Offer the watched tag once
   always_comb begin
     if (!first_q) begin
       assume ((offer & (offer - 1'b1)) == '0);
@@ -342,7 +342,7 @@ module lpc_host_port_formal
     end
   end
 
-  // Responses for outstanding tags, one record per duplicate
+  // Responses and duplicates
   always_comb begin
     if (rst_n) begin
       assert (!host_sees || outstanding_q);
@@ -354,7 +354,7 @@ module lpc_host_port_formal
     end
   end
 
-  // Count the cycles from an offered response to the host
+  // Count response delay
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offered_cycles_q <= '0;

@@ -57,7 +57,7 @@ module lpc_media_queues_formal #(
     .empty           (empty)
   );
 
-  // Start in reset, then run without reset
+  // Reset, then run
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
   end
@@ -92,7 +92,7 @@ module lpc_media_queues_formal #(
     end
   end
 
-  // Count the queued entries of every class
+  // Count queued entries
   assign picked_class = pick_entry[EntryW-1-:ClassW];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,12 +115,12 @@ module lpc_media_queues_formal #(
     end
   end
 
-  // Hosts with a queued op and room
+  // Hosts ready to pick
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_ready
     assign host_ready_queued[h] = host_ready[h] && (count_q[h] != '0);
   end
 
-  // A pick is a queued entry of a class that has an op ready
+  // Pick of a ready class
   always_comb begin
     if (rst_n && pick_take) begin
       assert (live_q[pick_entry]);
@@ -213,7 +213,7 @@ module lpc_media_queues_formal #(
     end
   end
 
-  // Count host picks while background waits, and cycles when every pick is taken
+  // Count host picks
   logic [WaitW-1:0] background_passed_q;
   logic [WaitW-1:0] background_cycles_q;
 

@@ -110,7 +110,7 @@ module lpc_media_read_formal
   assign ar_handshake = media_arvalid && media_arready;
   assign r_handshake  = media_rvalid && media_rready;
 
-  // Start in reset, then run without reset
+  // Reset, then run
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
   end
@@ -119,7 +119,7 @@ module lpc_media_read_formal
     assume (rst_n == !first_q);
   end
 
-  // Constrain AR loads and media answers
+  // Constrain loads and answers
   always_comb begin
     assume (!ar_load || ar_free);
     assume (!ar_load || ((32'(ar_entry) < HOME_ENTRIES) && !entry_busy_q[ar_entry]));
@@ -247,7 +247,7 @@ module lpc_media_read_formal
     end
   end
 
-  // Fields this proof does not judge
+  // Unjudged fields
   logic unused_formal;
   assign unused_formal = ^{media_araddr, media_arlen, media_arsize, media_arburst, disp_buf_rdata,
                            disp_buf_rdata_poison, read_disp_error, read_disp_corrected, media_rresp,

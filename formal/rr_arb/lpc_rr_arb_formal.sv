@@ -49,7 +49,7 @@ module lpc_rr_arb_formal #(
     end
   end
 
-  // Count the grants that pass over each waiting requester
+  // Count passing grants
   for (genvar i = 0; i < N; i++) begin : g_wait
     logic [WaitW-1:0] passed_q;
 

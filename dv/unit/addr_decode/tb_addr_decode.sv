@@ -129,7 +129,7 @@ module tb_addr_decode;
     longint unsigned dec_gran    [NUM_DECODERS];
     int unsigned     dec_targets [NUM_DECODERS][MaxWays];
 
-    // Way count of a code, zero when the code is illegal
+    // Way count of a code
     static function int unsigned code_ways(logic [3:0] code);
       case (code)
         4'd0:    return 1;
@@ -252,7 +252,7 @@ module tb_addr_decode;
       return 1'b0;
     endfunction
 
-    // Reverse decode of one home line
+    // Reverse decode of a line
     function bit reverse(int unsigned home, longint unsigned local_line,
                          output longint unsigned hpa_line);
       longint unsigned dpa;
@@ -277,7 +277,7 @@ module tb_addr_decode;
       return 1'b0;
     endfunction
 
-    // Record a command that the decoder took
+    // Record a taken command
     function void apply(dec_cfg_t cfg, dec_status_e result);
       int unsigned index;
       index = 32'(cfg.index);
@@ -313,7 +313,7 @@ module tb_addr_decode;
     return HpaLineW'(pick);
   endfunction
 
-  // Expected decoder output for an accepted request
+  // Expected decoder output
   function automatic exp_fwd_t expect_request(host_req_t req);
     exp_fwd_t        item;
     int unsigned     home;
@@ -368,7 +368,7 @@ module tb_addr_decode;
     end
   endtask
 
-  // Drive requests and BIREQs with random gaps
+  // Drive requests and BIREQs
   always @(negedge clk) begin
     if (!rst_n) begin
       port_dec_req_valid   = 1'b0;
@@ -400,7 +400,7 @@ module tb_addr_decode;
     port_dec_birsp_ready = ($urandom_range(99) < ready_rate);
   end
 
-  // Check every output against the model
+  // Check every output
   always @(posedge clk) begin
     exp_fwd_t        item;
     exp_rev_t        rev;
@@ -505,7 +505,7 @@ module tb_addr_decode;
     end
   end
 
-  // Run one decoder command and compare its status
+  // Run and compare a command
   task automatic command(dec_cfg_t cfg, output dec_status_e status);
     dec_status_e expected;
     expected = model.status(cfg);
@@ -539,7 +539,7 @@ module tb_addr_decode;
     end
   endtask
 
-  // Targets as a random permutation of the ports, repeated past NUM_MEDIA
+  // Random target permutation
   function automatic void random_targets(ref dec_cfg_t cfg, input int unsigned ways);
     int unsigned order [MaxMedia];
     int unsigned pick;
@@ -566,7 +566,7 @@ module tb_addr_decode;
     return ways;
   endfunction
 
-  // Queue a request to one line
+  // Queue a request
   task automatic queue_request(logic [HpaLineW-1:0] line);
     host_req_t req;
     req.opcode = opcode_e'($urandom_range(9) == 0 ? 3 : $urandom_range(2));
@@ -578,7 +578,7 @@ module tb_addr_decode;
     req_pending.push_back(req);
   endtask
 
-  // Queue a BIREQ for the line an HPA maps to
+  // Queue a BIREQ
   task automatic queue_round_trip(logic [HpaLineW-1:0] line);
     bireq_msg_t      msg;
     int unsigned     home;
@@ -625,7 +625,7 @@ module tb_addr_decode;
           queue_request(HpaLineW'(first + ({$urandom(), $urandom()} % (last - first + 1))));
           queue_round_trip(HpaLineW'(first + ({$urandom(), $urandom()} % (last - first + 1))));
         end
-        // Last line of every port row near the top
+        // Last lines near the top
         for (int unsigned i = 0; i < 2 * model.dec_ways[d]; i++) begin
           queue_request(HpaLineW'(last - ({$urandom(), $urandom()} %
                                           ((model.dec_gran[d] >> LineOffsetW) * model.dec_ways[d] * 2))));
@@ -686,7 +686,7 @@ module tb_addr_decode;
     end
   endtask
 
-  // Random commands near the legal space
+  // Near-legal random commands
   task automatic fuzz_commands(int unsigned count);
     dec_cfg_t    cfg;
     dec_status_e status;
@@ -774,7 +774,7 @@ module tb_addr_decode;
       command(cfg, status);
       uncommit_all();
       command(base_cfg, status);
-      // Same DPA range on other ports is legal
+      // Same DPA on other ports
       if (NUM_MEDIA >= 2 * ways) begin
         cfg = base_cfg; cfg.index = 1; cfg.hpa_base = HpaW'(64'(cfg.hpa_base) + 64'(cfg.hpa_size));
         for (int unsigned p = 0; p < ways; p++) begin
@@ -782,7 +782,7 @@ module tb_addr_decode;
         end
         command(cfg, status);
       end
-      // Uncommit and commit again at the same place
+      // Uncommit and commit again
       cfg = '0; cfg.op = DEC_OP_UNCOMMIT; cfg.index = 0; command(cfg, status);
       command(base_cfg, status);
     end

@@ -194,7 +194,7 @@ module tb_common #(
     return ($urandom_range(99) < percent);
   endfunction
 
-  // Fill a data word of any width
+  // Fill a data word
   localparam int unsigned WordW = (RamWidth > FifoWidth) ? RamWidth : FifoWidth;
 
   function automatic logic [WordW-1:0] random_word();
@@ -205,7 +205,7 @@ module tb_common #(
     return word;
   endfunction
 
-  // Clear the models of every reset cell
+  // Clear the reset cell models
   task automatic reset_models();
     fifo_model.delete();
     arb_pointer    = 0;
@@ -236,7 +236,7 @@ module tb_common #(
     credit_consume = 1'b0;
   endtask
 
-  // Compare registered outputs with the models
+  // Compare registered outputs
   task automatic check_state();
     int unsigned size;
     size = fifo_model.size();
@@ -301,7 +301,7 @@ module tb_common #(
     credit_release = (occupied_slots != 0) && chance(draining ? 90 : 45);
   endtask
 
-  // Compare outputs that follow the inputs at once
+  // Compare direct outputs
   task automatic check_comb();
     int unsigned winner;
     bit          found;
@@ -343,7 +343,7 @@ module tb_common #(
     end
   endtask
 
-  // Step the models across the coming clock edge
+  // Step the models
   task automatic step_models();
     if (fifo_pop) begin
       void'(fifo_model.pop_front());
@@ -397,7 +397,7 @@ module tb_common #(
     end
   endtask
 
-  // Check an asynchronous reset in mid-traffic
+  // Reset in mid-traffic
   task automatic reset_in_traffic();
     int unsigned hold;
     hold = $urandom_range(1, 3);
@@ -474,7 +474,7 @@ module tb_common #(
       end
     end
 
-    // Drain the credit channel until every credit is back
+    // Drain the credit channel
     $display("cycle %0d: draining credits", cycle);
     draining = 1'b1;
     while (sender_credits != CREDIT_DEPTH) begin

@@ -66,7 +66,7 @@ module tb_config
   localparam logic [3:0] IrqNonEmpty = 4'b0100;
   localparam logic [3:0] IrqDrop = 4'b1000;
 
-  // Extent states of the reference model
+  // Model extent states
   typedef enum int {
     M_FREE,
     M_ALLOCATED,
@@ -213,7 +213,7 @@ module tb_config
     .home_regs_corrected  (home_regs_corrected)
   );
 
-  // QoS outputs that the QoS testbench checks
+  // Unchecked QoS outputs
   logic unused_qos;
   assign unused_qos = ^{regs_home_level, regs_host_reg};
 
@@ -289,7 +289,7 @@ module tb_config
   int unsigned        bg_ready_pct = 80;
   int unsigned        drain_delay_max = 40;
 
-  // Reset the model as the device reset does, media contents stay
+  // Reset the model
   function automatic void model_reset();
     frees_since_reset = 0;
     /*verilator unroll_disable*/
@@ -319,7 +319,7 @@ module tb_config
     zero_writes = 0;
   end
 
-  // Take one configuration op at a home
+  // Take a configuration op
   function automatic void home_cfg(int m, cfg_op_t op);
     int g;
     g = m * MEDIA_EXTENTS + int'(op.extent);
@@ -387,7 +387,7 @@ module tb_config
     endcase
   endfunction
 
-  // Mark an extent drained and queued for zeroing
+  // Mark drained and queued
   function automatic void home_drained(int g);
     ms[g] = M_QUEUED;
     drained_at[g] = cycle;
@@ -398,7 +398,7 @@ module tb_config
     for (int l = 0; l < Lines; l++) zeroed[g*Lines+l] = 1'b0;
   endfunction
 
-  // Take one zero write at a home
+  // Take a zero write
   function automatic void home_zero_issue(int m, bg_op_t op);
     int ext;
     int line;
@@ -462,7 +462,7 @@ module tb_config
           home_cfg(m, cap_home_cfg[m]);
         end
 
-        // Accept a zero write or a scrub read and complete it later, in order
+        // Background ops in order
         if (san_home_bg_valid[m] && home_san_bg_ready[m]) begin
           longint due;
           if (san_home_bg[m].kind == BG_SCRUB_READ) begin
@@ -491,7 +491,7 @@ module tb_config
           home_san_done[m].error <= 1'b0;
         end
 
-        // Drain one released extent whose requests have finished
+        // Drain a finished release
         home_cap_drain_valid[m] <= 1'b0;
         /*verilator unroll_disable*/
         for (int e = 0; e < MEDIA_EXTENTS; e++) begin
@@ -539,7 +539,7 @@ module tb_config
     end
   end
 
-  // Decide whether a decoder range holds a shared extent that is not FREE
+  // Live shared extent in range
   function automatic bit shared_busy(dec_shadow_t f);
     int ways;
     longint rows;
@@ -772,7 +772,7 @@ module tb_config
     return 16'h1000 + 16'(h) * 16'h200 + 16'(d) * 16'h40 + offset;
   endfunction
 
-  // Wait with a bound, polling a register until masked bits match
+  // Bounded register poll
   task automatic poll(input logic [15:0] addr, input logic [31:0] mask, input logic [31:0] value,
                       input longint limit, input string what);
     logic [31:0] data;
@@ -790,7 +790,7 @@ module tb_config
 
   // Mailbox
 
-  // Mailbox codes as int, the type that the model and its callers use
+  // Mailbox codes as int
   localparam int CmdNop = int'(MB_NOP);
   localparam int CmdAddExtent = int'(MB_ADD_EXTENT);
   localparam int CmdReleaseExtent = int'(MB_RELEASE_EXTENT);
@@ -839,7 +839,7 @@ module tb_config
     return ambiguous ? RcAmbiguous : RcOk;
   endfunction
 
-  // Run one command and return its code and result
+  // Run one command
   task automatic mb_run(input int command, input logic [31:0] a0, input logic [31:0] a1,
                         input logic [31:0] a2, input logic [31:0] a3, output int rc,
                         output logic [31:0] result);
@@ -864,7 +864,7 @@ module tb_config
     apb_read(AddrMbResult, result);
   endtask
 
-  // Run a command, compare with the model and advance the model
+  // Run and check a command
   task automatic mb_check_body(input int command, input longint first, input longint count,
                                input int hosts, input bit shared, input int expected_override);
     int expected;
@@ -984,7 +984,7 @@ module tb_config
     wait (mb_done);
   endtask
 
-  // Decide whether a GET_EXTENT result fits one model state
+  // GET_EXTENT fits a state
   function automatic bit get_matches(int g, logic [31:0] result, model_state_e mstate,
                                      bit reset_origin, logic [7:0] hosts, bit shared);
     extent_state_e state;
@@ -994,7 +994,7 @@ module tb_config
       M_FREE: ok = (state == EXT_FREE);
       M_ALLOCATED: ok = (state == EXT_ALLOCATED);
       M_RELEASING: ok = (state == EXT_RELEASING);
-      // A drained extent is marked SANITIZING within a few cycles
+      // Drained extent to SANITIZING
       M_QUEUED:
       ok = (reset_origin || get_start - drained_at[g] > 40) ? (state == EXT_SANITIZING)
                                                             : (state == EXT_RELEASING ||
@@ -1015,7 +1015,7 @@ module tb_config
     mb_check(CmdGetExtent, longint'(g), 1, 0, 1'b0);
   endtask
 
-  // Wait until no extent is queued or being zeroed
+  // Wait for zeroing to end
   task automatic wait_sanitize_idle(input longint limit);
     bit draining;
     do begin
@@ -1165,7 +1165,7 @@ module tb_config
     end
   endtask
 
-  // Walk after reset, then every extent is zeroed before it can be added
+  // Walk, then zero every extent
   task automatic test_reset_zeroing(input bit measure);
     logic [31:0] data;
     longint start;
@@ -1175,7 +1175,7 @@ module tb_config
     poll(AddrStatus, 32'h1, 32'h1, 4 * TableDepth + 100, "READY after reset");
     if (!cap_port_init_done) fail("cap_port_init_done low with READY set");
     if (FEATURE_DC) begin
-      // The last extent of port 0 is zeroed last by its lane
+      // Last extent zeroed last
       get_check(MEDIA_EXTENTS - 1);
       get_check(TableDepth - 1);
       if (ms[MEDIA_EXTENTS-1] == M_QUEUED) begin
@@ -1247,7 +1247,7 @@ module tb_config
     mb_check(CmdGetExtent, longint'(TableDepth), 1, 0, 1'b0);
     mb_check(CmdGetExtent, 64'hFFFF_FFFF, 1, 0, 1'b0);
 
-    // The first failing check decides the code
+    // First failing check decides
     mb_check(CmdAddExtent, longint'(TableDepth), 0, 1, 1'b0);
     mb_check(CmdAddExtent, longint'(TableDepth), 1, 0, 1'b0);
     mb_check(32'h05, longint'(TableDepth), 0, 0, 1'b0);
@@ -1278,7 +1278,7 @@ module tb_config
     /*verilator unroll_disable*/
     for (int g = 0; g < TableDepth; g++) get_check(g);
 
-    // Doorbell while busy and a command copied at the doorbell
+    // Busy doorbell, copied command
     apb_write(AddrMbCommand, 32'(CmdAddExtent));
     apb_write(AddrMbArg0, 32'(TableDepth - 8));
     apb_write(AddrMbArg0 + 4, 32'h8);
@@ -1311,7 +1311,7 @@ module tb_config
     if (rc != RcOk || result[1:0] != EXT_FREE) fail("extent not FREE after release");
   endtask
 
-  // Release while the home still has requests of the extent in flight
+  // Release with requests in flight
   task automatic test_release_in_flight();
     logic [31:0] data;
     int g;
@@ -1351,7 +1351,7 @@ module tb_config
     mb_check(CmdReleaseExtent, longint'(g), 1, 0, 1'b0);
     wait_sanitize_idle(longint'(Lines) * 4 + 2000);
 
-    // An extent drained behind another on its home reads SANITIZING while it waits
+    // Waiting drain reads SANITIZING
     mb_check(CmdAddExtent, longint'(g), 2, 1, 1'b0);
     mb_check(CmdReleaseExtent, longint'(g), 2, 0, 1'b0);
     repeat (drain_delay_max + 60) @(posedge clk);
@@ -1361,7 +1361,7 @@ module tb_config
     wait_sanitize_idle(longint'(Lines) * 6 + 2000);
   endtask
 
-  // Program the fields of a decoder and mirror them in the shadow
+  // Program and mirror a decoder
   task automatic dec_program(input int h, input int d, input logic [HpaW-1:0] base,
                              input logic [HpaW-1:0] size, input logic [MaxLocalAddrW-1:0] dpa,
                              input ways_e ways, input gran_e gran,
@@ -1389,7 +1389,7 @@ module tb_config
     read_expect(dec_addr(h, d, DecTargetsHi), flat[63:32], "TARGETS_HI");
   endtask
 
-  // Write CONTROL and wait for the command to finish, return DEC_STATUS
+  // Write CONTROL and wait
   task automatic dec_control(input int h, input int d, input bit commit, input bit lock,
                              output logic [31:0] status);
     longint start;
@@ -1475,7 +1475,7 @@ module tb_config
     dec_expect(0, 0, 1'b1, 1'b1, 1'b1, 1'b1, DEC_ST_OK, "lock a committed decoder");
     dec_expect(0, 0, 1'b0, 1'b1, 1'b1, 1'b1, DEC_ST_LOCKED, "uncommit of locked with LOCK");
 
-    // CONTROL while a command of the host runs
+    // CONTROL during a command
     if (NUM_DECODERS > 1) begin
       dec_delay_min = 200;
       dec_delay_max = 260;
@@ -1496,7 +1496,7 @@ module tb_config
     end
   endtask
 
-  // Uncommit refused while the decoder range holds a live shared extent
+  // Refused uncommit
   task automatic test_uncommit_shared();
     logic [HpaW-1:0] extent;
     int ports;
@@ -1511,20 +1511,20 @@ module tb_config
     extent = HpaW'(1) << EXTENT_SHIFT;
     ports  = (NUM_MEDIA >= 3) ? 3 : 2;
 
-    // Host 0 decoder 2 covers local extents 2 and 3 on the first ports
+    // Decoder 2 range
     dec_program(0, 2, 32 * extent, 2 * ports * extent, MaxLocalAddrW'(2 * extent),
                 (ports == 3) ? WAYS_3 : WAYS_2,
                 GRAN_256B, target_list(0));
     dec_expect(0, 2, 1'b1, 1'b0, 1'b1, 1'b0, DEC_ST_OK, "commit ranged decoder");
 
-    // A shared extent on the last target port, in range
+    // Shared extent in range
     g_in = (ports - 1) * MEDIA_EXTENTS + 3;
     mb_check(CmdAddExtent, longint'(g_in), 1, 3, 1'b1);
     commands_before = dec_commands;
     dec_expect(0, 2, 1'b0, 1'b0, 1'b1, 1'b0, DEC_ST_SHARED_BUSY, "uncommit over a shared extent");
     if (dec_commands != commands_before) fail("refused uncommit reached the decoder");
 
-    // A private extent in range and a shared one outside it do not block
+    // Extents that do not block
     g_out = (ports - 1) * MEDIA_EXTENTS + 4;
     mb_check(CmdAddExtent, 2, 1, 1, 1'b0);
     mb_check(CmdAddExtent, longint'(g_out), 1, 3, 1'b1);
@@ -1543,7 +1543,7 @@ module tb_config
     wait_sanitize_idle(longint'(Lines) * 4 + 2000);
   endtask
 
-  // Drive one record from each listed producer in one cycle
+  // One record per producer
   task automatic produce(input logic [NumProducers-1:0] which, input int unsigned serial_base,
                          ref err_rec_t log_rec[$], ref int log_prod[$]);
     @(negedge clk);
@@ -1592,7 +1592,7 @@ module tb_config
     apb_write(AddrIrqStatus, 32'hF);
     apb_read(AddrErrDrops, drops_before);
 
-    // One record at a time from every producer keeps its order
+    // Per-producer order
     /*verilator unroll_disable*/
     for (int p = 0; p < NumProducers; p++) begin
       produce(NumProducers'(1) << p, 100, sent, sent_prod);
@@ -1618,7 +1618,7 @@ module tb_config
     read_expect(AddrIrqStatus, 32'h0, "IRQ_STATUS after the FIFO emptied");
     read_expect(AddrErrDrops, drops_before, "ERR_DROPS without drops");
 
-    // Every producer twice in a row, a full register drops all but one second record
+    // Second records dropped
     sent.delete();
     sent_prod.delete();
     @(negedge clk);
@@ -1671,7 +1671,7 @@ module tb_config
       if (last_serial[p] == 0) fail($sformatf("first record of producer %0d lost", p));
     end
 
-    // A full FIFO drops what the drain brings
+    // Full FIFO drops
     apb_write(AddrIrqStatus, 32'hF);
     apb_read(AddrErrDrops, drops_before);
     sent.delete();
@@ -1693,7 +1693,7 @@ module tb_config
     read_expect(AddrIrqStatus, 32'h0, "IRQ_STATUS after clearing");
   endtask
 
-  // Random mailbox traffic against the model
+  // Random mailbox traffic
   task automatic test_random_mailbox(input int operations);
     int skipped;
     $display("test random_mailbox: %0d random commands", operations);
@@ -1740,7 +1740,7 @@ module tb_config
     for (int g = 0; g < TableDepth; g++) get_check(g);
   endtask
 
-  // Reset with an extent owned and filled, and others in the middle of release
+  // Reset with extents in use
   task automatic test_reset_stale_data();
     int victim;
     int releasing;
@@ -1772,7 +1772,7 @@ module tb_config
       while (zero_count[sanitizing] < Lines / 2) @(posedge clk);
     end
 
-    // Pulse reset with the media contents kept
+    // Reset, media kept
     $display("  reset with extent %0d allocated, %0d releasing, %0d half zeroed", victim,
              releasing, sanitizing);
     bg_ready_pct  = 100;
@@ -1796,7 +1796,7 @@ module tb_config
     wait_sanitize_idle(longint'(Lines) * 4 + 2000);
   endtask
 
-  // Doorbell before the walk has finished
+  // Doorbell before the walk
   task automatic test_doorbell_before_ready();
     logic [31:0] data;
     $display("test doorbell_before_ready: access in the first cycles after reset");
@@ -1821,7 +1821,7 @@ module tb_config
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // Dump the register map alone for the check of the C header
+    // Register map dump only
     if ($value$plusargs("REG_DUMP=%s", dump_path)) begin
       dump_registers(dump_path);
       if (errors == 0) begin

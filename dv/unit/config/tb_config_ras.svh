@@ -14,7 +14,7 @@
   localparam int IrqScrubWrap = 4;
   localparam int IrqCeThreshold = 5;
 
-  // Scrub reads seen at each home
+  // Scrub reads per home
   longint scrub_at     [NUM_MEDIA][$];
   int     scrub_line_at[NUM_MEDIA][$];
   int     scrub_visits [NUM_MEDIA][ScrubLines];
@@ -39,7 +39,7 @@
     end
   endfunction
 
-  // First extent of a run of FREE extents on one home, -1 when there is none
+  // First FREE run
   function automatic int free_run(int m, int count);
     /*verilator unroll_disable*/
     for (int e = 0; e + count <= int'(MEDIA_EXTENTS); e++) begin
@@ -54,7 +54,7 @@
     return -1;
   endfunction
 
-  // Pop every record and return how many there were
+  // Pop every record
   task automatic drain_records(output int count);
     logic [31:0] level;
     err_rec_t    rec;
@@ -69,7 +69,7 @@
     end
   endtask
 
-  // Pulse the corrected flag of one port for a number of cycles
+  // Pulse a corrected flag
   task automatic corrected_pulses(input int m, input int count);
     /*verilator unroll_disable*/
     repeat (count) begin
@@ -80,7 +80,7 @@
     home_regs_corrected[m] = 1'b0;
   endtask
 
-  // Every record is either kept or counted, including losses at the media sides
+  // Records kept or counted
   task automatic test_drop_counting();
     logic [31:0] drops_before;
     logic [31:0] drops_after;
@@ -93,7 +93,7 @@
     drain_records(stray);
     apb_write(AddrIrqStatus, 32'h3F);
 
-    // Losses of every home in one cycle all count
+    // Same-cycle home losses
     apb_read(AddrErrDrops, drops_before);
     @(negedge clk);
     home_drop = '1;
@@ -114,7 +114,7 @@
     read_expect(AddrIrqStatus, 32'(IrqDrop), "IRQ_STATUS after media-side losses");
     apb_write(AddrIrqStatus, 32'(IrqDrop));
 
-    // Every producer logs in four cycles running while every home loses a record
+    // Four cycles of records
     apb_read(AddrErrDrops, drops_before);
     fork
       begin
@@ -140,7 +140,7 @@
     apb_write(AddrIrqStatus, 32'hF);
   endtask
 
-  // Corrected-error counts, thresholds, records and clears
+  // Corrected-error counting
   task automatic test_thresholds();
     err_rec_t    rec;
     bit          valid;
@@ -158,7 +158,7 @@
       read_expect(AddrCeThreshold + 16'(4 * m), 32'(m + 3), "CE_THRESHOLD");
     end
 
-    // Count up to one below the threshold, then cross it
+    // Count to the threshold
     /*verilator unroll_disable*/
     for (int m = 0; m < NUM_MEDIA; m++) begin
       corrected_pulses(m, m + 2);
@@ -179,7 +179,7 @@
         fail($sformatf("port %0d threshold record %p, valid %0d", m, rec, valid));
       end
 
-      // Counting goes on without another record
+      // Count without a record
       corrected_pulses(m, 2);
       repeat (8) @(posedge clk);
       read_expect(AddrCeCount + 16'(4 * m), 32'(m + 5), "CE_COUNT past the threshold");
@@ -190,14 +190,14 @@
       apb_write(AddrIrqStatus, 32'h3F);
     end
 
-    // A threshold of zero logs nothing
+    // Threshold zero
     apb_write(AddrCeThreshold, '0);
     corrected_pulses(0, 5);
     repeat (8) @(posedge clk);
     read_expect(AddrErrLevel, '0, "ERR_LEVEL with the threshold off");
     read_expect(AddrCeCount, 32'h5, "CE_COUNT with the threshold off");
 
-    // A clear in the cycle of a corrected read leaves 1 and crosses a threshold of 1
+    // Clear beside a corrected read
     apb_write(AddrCeThreshold, 32'h1);
     fork
       apb_write(AddrCeClear, 32'h1);
@@ -220,7 +220,7 @@
     pop_record(rec, valid);
     if (!valid || rec.kind != ERR_CORRECTED || rec.port != 0) fail("no record for threshold 1");
 
-    // The count saturates and the top threshold is crossed once
+    // Count saturation
     apb_write(AddrCeClear, 32'h1);
     apb_write(AddrCeThreshold, 32'hFFFF);
     apb_write(AddrIrqStatus, 32'h3F);
@@ -274,7 +274,7 @@
     end
   endtask
 
-  // Stop the scrub and wait until its reads have completed
+  // Stop the scrub
   task automatic scrub_stop();
     apb_write(AddrScrubControl, 32'h0);
     poll(AddrScrubStatus, 32'h1, 32'h0, 2000, "scrub idle after stop");
@@ -304,7 +304,7 @@
     apb_write(AddrScrubControl, 32'hFFFF_FFFC);
     read_expect(AddrScrubControl, '0, "SCRUB_CONTROL after writing only reserved bits");
 
-    // Reads at every home exactly the programmed interval apart while the homes are ready
+    // Programmed read spacing
     bg_ready_pct = 100;
     scrub_log_clear();
     apb_write(AddrScrubInterval, 32'd7);
@@ -317,7 +317,7 @@
     read_expect(AddrScrubProgress, 32'(reads), "SCRUB_PROGRESS after a stop");
     $display("  interval 7: %0d reads per home", reads);
 
-    // Resume where it stopped, at an interval below the minimum
+    // Resume below the minimum
     scrub_log_clear();
     apb_write(AddrScrubInterval, 32'd0);
     apb_write(AddrScrubControl, 32'h1);
@@ -327,7 +327,7 @@
     apb_read(AddrScrubProgress, progress);
     if (progress != 32'(reads + scrub_at[0].size())) fail("SCRUB_PROGRESS after resuming");
 
-    // One full pass from a restart with random home backpressure
+    // Full pass with backpressure
     bg_ready_pct = 40;
     scrub_log_clear();
     apb_write(AddrIrqStatus, 32'h3F);
@@ -354,7 +354,7 @@
     $display("  full pass of %0d lines per home in %0d reads", ScrubLines, scrub_at[0].size());
     apb_write(AddrIrqStatus, 32'h3F);
 
-    // Scrub reads and zero writes share a home in turn
+    // Scrub and zero writes share
     if (FEATURE_DC) begin
       int g;
       int zero_before;
@@ -432,7 +432,7 @@
     repeat (8) @(posedge clk);
   endtask
 
-  // Enable, status and clear of every interrupt source on its own
+  // Every interrupt source
   task automatic test_irq_sources();
     logic [31:0] data;
     bit          raised;
@@ -482,7 +482,7 @@
     apb_read(AddrIrqStatus, data);
   endtask
 
-  // Drive one APB phase from the test, changing pins at a falling edge
+  // Drive one APB phase
   task automatic manual_phase(input bit psel, input bit penable, input bit write,
                               input logic [15:0] addr, input logic [31:0] wdata);
     manual_psel    = psel;
@@ -493,7 +493,7 @@
     manual_pstrb   = write ? 4'hF : 4'h0;
   endtask
 
-  // Hold a manual access phase until PREADY and check its wait states, called in an access cycle
+  // Hold an access phase
   task automatic manual_wait_ready(input int expected_waits, input string what);
     int waits = 0;
     while (apb_pready !== 1'b1 && waits <= expected_waits) begin
@@ -507,7 +507,7 @@
     end
   endtask
 
-  // Reset the device and the models for a test that drives the pins
+  // Reset for pin tests
   task automatic manual_reset_begin();
     rst_n = 1'b0;
     model_reset();
@@ -526,7 +526,7 @@
     manual_apb = 1'b1;
     manual_phase(1'b0, 1'b0, 1'b0, '0, '0);
 
-    // A write whose access phase meets a reset waits, then completes on the reset values
+    // Write across a reset
     @(negedge clk);
     manual_phase(1'b1, 1'b0, 1'b1, AddrScratch, 32'h1234_5678);
     @(negedge clk);
@@ -547,7 +547,7 @@
     @(negedge clk);
     manual_phase(1'b0, 1'b0, 1'b0, '0, '0);
 
-    // A transfer whose setup phase is the first cycle after reset
+    // Setup in the first cycle
     @(negedge clk);
     manual_reset_begin();
     manual_phase(1'b1, 1'b0, 1'b0, AddrId, '0);
@@ -567,7 +567,7 @@
     manual_apb = 1'b0;
     read_expect(AddrScratch, '0, "SCRATCH after a second reset");
 
-    // The held write landed before the second reset, so repeat it and check it
+    // Repeat the held write
     @(negedge clk);
     manual_apb = 1'b1;
     manual_reset_begin();
@@ -586,7 +586,7 @@
     manual_apb = 1'b0;
     read_expect(AddrScratch, 32'hCAFE_0001, "SCRATCH written by an access held over a reset");
 
-    // A transfer that the requester abandons at the reset leaves the reset value
+    // Abandoned transfer
     fork
       begin
         logic [31:0] rdata;

@@ -1,8 +1,8 @@
-  // Register map dump for the check of the C header
+// Register map dump
 
   localparam int unsigned MapWords = 1 << 14;
 
-  // Run one transfer whose setup phase is held through a reset of a few cycles
+  // Transfer held through reset
   task automatic regmap_transfer(input bit write, input logic [15:0] addr,
                                  output logic [31:0] rdata, output bit slverr);
     @(negedge clk);
@@ -21,7 +21,7 @@
     manual_phase(1'b0, 1'b0, 1'b0, '0, '0);
   endtask
 
-  // Read back at once after a transfer, without a reset between them
+  // Read back at once
   task automatic regmap_read_next(input logic [15:0] addr, output logic [31:0] rdata,
                                   output bit slverr);
     manual_phase(1'b1, 1'b0, 1'b0, addr, '0);
@@ -35,7 +35,7 @@
     manual_phase(1'b0, 1'b0, 1'b0, '0, '0);
   endtask
 
-  // Write every value of one enumeration of the package
+  // Dump one enumeration
 `define LPC_DUMP_CODES(TYPE) \
     begin \
       TYPE code; \
@@ -80,7 +80,7 @@
     $fdisplay(file, "param FEATURE_SCRUB %0d", FEATURE_SCRUB);
     $fdisplay(file, "param FEATURE_QOS_REG %0d", FEATURE_QOS_REG);
 
-    // Write the codes of the package that the header names
+    // Dump the package codes
     `LPC_DUMP_CODES(ways_e)
     `LPC_DUMP_CODES(gran_e)
     `LPC_DUMP_CODES(extent_state_e)
@@ -90,7 +90,7 @@
     `LPC_DUMP_CODES(err_source_e)
     `LPC_DUMP_CODES(err_type_e)
 
-    // Read every word address as the first transfer after a reset
+    // First read of every address
     /*verilator unroll_disable*/
     for (int unsigned w = 0; w < MapWords; w++) begin
       regmap_transfer(1'b0, 16'(4 * w), data, slverr);
@@ -106,7 +106,7 @@
       end
     end
 
-    // Write all ones to every mapped address after a reset and read it back
+    // Write ones, read back
     foreach (mapped[i]) begin
       bit write_error;
       regmap_transfer(1'b1, mapped[i], data, write_error);

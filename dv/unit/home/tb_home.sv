@@ -23,7 +23,7 @@ module tb_home
   localparam int unsigned MaxTxns = 32768;
   localparam longint WatchdogCycles = 300000;
   localparam int unsigned ArBudget = 4;
-  // A conflict-free shared read may take two cycles more
+  // Shared read allowance
   localparam int unsigned SharedArBudget = ArBudget + 2;
   localparam int unsigned SfSets = SF_ENTRIES / NUM_MEDIA / SfWays;
   localparam int unsigned DrsBudget = 3;
@@ -258,7 +258,7 @@ module tb_home
     bit               stray;
   } bi_answer_t;
 
-  // Lines that a host holds modified in the directed test, with their data
+  // Modified lines and data
   logic [DataW-1:0]        host_dirty       [NUM_HOSTS] [int];
   bit                      host_dirty_poison[NUM_HOSTS] [int];
 
@@ -380,7 +380,7 @@ module tb_home
     host_outstanding[txns[id].host]--;
   endfunction
 
-  // Pick the first due op whose ID has no older op waiting
+  // Pick a due op
   function automatic int pick_due(ref axi_op_t ops[$]);
     for (int i = 0; i < ops.size(); i++) begin
       bit older;
@@ -398,7 +398,7 @@ module tb_home
   // Testbench engine
   always @(posedge clk) begin
     if (rst_n) begin
-      // Admit requests in the order the home pops them
+      // Admit in pop order
       for (int h = 0; h < NUM_HOSTS; h++) begin
         if (home_xbar_req_pop[h]) begin
           int id;
@@ -430,7 +430,7 @@ module tb_home
         forwards++;
       end
 
-      // Match the BI records of the pipeline against the expected ones
+      // Match BI records
       if (home_ras_err_valid[0] &&
           home_ras_err[0].kind inside {ERR_BI_POISON, ERR_BI_UNEXPECTED}) begin
         int found;
@@ -492,7 +492,7 @@ module tb_home
         axi_op_t op;
         int      line;
         line            = aw_lines.pop_front();
-        // A full write sets or clears the line's poison from WUSER
+        // WUSER sets line poison
         if (w_mask[0] == '1) begin
           media_poison[line] = w_poison[0];
         end
@@ -557,7 +557,7 @@ module tb_home
       end
     end
 
-    // Take BIREQs and answer them clean after a random delay
+    // Answer BIREQs clean
     if (rst_n && home_xbar_bireq_valid) begin
       bi_answer_t answer;
       bireqs++;
@@ -589,7 +589,7 @@ module tb_home
         bi_answer_t answer;
         birsps++;
         answer = bi_answers[h].pop_front();
-        // One record for a stray answer, and one for a taken dirty answer with poison
+        // Stray and poisoned records
         if (answer.stray) begin
           bi_records.push_back('{source: SRC_HOME, kind: ERR_BI_UNEXPECTED, host: HostW'(h),
                                  tag: TagW'(answer.id), port: '0, addr: '0});
@@ -611,7 +611,7 @@ module tb_home
       xbar_home_bireq_ready[h] <= always_ready || ($urandom_range(0, 3) != 0);
     end
 
-    // Drive R and B, and hold every R when asked
+    // Drive R and B
     if (!media_rvalid || media_rready) begin
       int i;
       media_rvalid <= 1'b0;
@@ -640,12 +640,12 @@ module tb_home
       end
     end
 
-    // Stall the media channels at random when asked
+    // Random media stalls
     media_arready <= !backpressure || ($urandom_range(0, 3) != 0);
     media_awready <= !backpressure || ($urandom_range(0, 3) != 0);
     media_wready  <= !backpressure || ($urandom_range(0, 3) != 0);
 
-    // Drive FIFO heads, configuration ops and room
+    // Drive heads, ops and room
     for (int h = 0; h < NUM_HOSTS; h++) begin
       xbar_home_req_valid[h] <= (host_queue[h].size() != 0);
       if (host_queue[h].size() != 0) begin
@@ -701,7 +701,7 @@ module tb_home
              completed, forwards, errors);
   endtask
 
-  // An uncontended read reaches AR and its R reaches DRS within the budgets
+  // Uncontended latency budgets
   task automatic test_latency();
     int id;
     $display("[%0d] directed: latency of an uncontended read", cycle);
@@ -728,7 +728,7 @@ module tb_home
         fail($sformatf("R to DRS took %0d cycles, budget %0d", last_drs_at - last_r_at, DrsBudget));
       end
     end
-    // Compare with a private read of host 0 in extent 2
+    // Compare with a private read
     if (FEATURE_SF) begin
       longint shared_cycles;
       shared_cycles = last_ar_at - txns[id].head_at;
@@ -749,7 +749,7 @@ module tb_home
     always_ready      = 1'b0;
   endtask
 
-  // Private reads from every host keep the home at one op per cycle
+  // One op per cycle
   task automatic test_throughput();
     int     start_pops;
     longint start;
@@ -789,7 +789,7 @@ module tb_home
     always_ready      = 1'b0;
   endtask
 
-  // Random traffic over a few lines of two extents
+  // Random traffic on few lines
   task automatic test_random(int ops);
     int issued;
     int reported;
@@ -862,7 +862,7 @@ module tb_home
     end
   endtask
 
-  // Issue one read with a given meta and wait for every op to finish
+  // Read and wait
   task automatic read_meta(int host, int line, meta_e meta, bit poison, string phase);
     int id;
     id                = new_req(host, OP_RD, line);
@@ -871,7 +871,7 @@ module tb_home
     drain(phase);
   endtask
 
-  // Make a line modified at a host that holds it exclusive
+  // Make a line modified
   function automatic void host_store(int host, int line, bit poison);
     logic [DataW-1:0] data;
     data                          = random_line();
@@ -880,7 +880,7 @@ module tb_home
     model_mem[line]               = data;
   endfunction
 
-  // Dirty and poisoned BI answers, and the eviction of modified lines
+  // Dirty and poisoned answers
   task automatic test_sf_dirty();
     int set_lines[$];
     int x;
@@ -898,7 +898,7 @@ module tb_home
     host_store(2, y, 1'b1);
     read_meta(0, y, META_NC, 1'b1, "dirty: host 0 reads poisoned dirty data");
 
-    // A partial write over a line another host holds modified merges under it
+    // Partial write over modified
     y = 5 * ExtentLines + 11;
     read_meta(0, y, META_E, 1'b0, "dirty: host 0 takes a line exclusive");
     host_store(0, y, 1'b0);
@@ -932,21 +932,21 @@ module tb_home
     end
   endtask
 
-  // Records of poisoned and stray BI answers, and what such answers change
+  // Poisoned and stray answers
   task automatic test_sf_records();
     bi_answer_t answer;
     int         z;
     int         aws;
     $display("[%0d] snoop filter: records of BI answers", cycle);
 
-    // A clean answer with poison set poisons nothing and is not logged
+    // Clean poisoned answer
     z = 6 * ExtentLines + 13;
     read_meta(0, z, META_E, 1'b0, "records: host 0 takes a line exclusive");
     clean_poison = 1'b1;
     read_meta(1, z, META_E, 1'b0, "records: host 0 answers clean with poison");
     clean_poison = 1'b0;
 
-    // A poisoned dirty answer to a full write is dropped under the write, and logged
+    // Poisoned dirty answer dropped
     host_store(1, z, 1'b1);
     void'(new_req(2, OP_WR, z));
     drain("records: host 2 writes over a poisoned modified line");
@@ -984,7 +984,7 @@ module tb_home
     end
   endtask
 
-  // Check that a forward copy holds R off for one cycle at a time
+  // Forward copy holds R
   bit rready_low_q;
   int rready_holds;
   always @(posedge clk) begin
@@ -1001,7 +1001,7 @@ module tb_home
     end
   end
 
-  // Count background ops taken and completed
+  // Count background ops
   int bg_taken;
   int bg_zero_done;
   int bg_scrub_done;
@@ -1020,7 +1020,7 @@ module tb_home
     end
   end
 
-  // Offer one background op and wait until the home takes it or the limit passes
+  // Offer a background op
   task automatic offer_bg(bg_kind_e kind, int line, int limit, output int waited);
     int taken;
     taken = bg_taken;
@@ -1062,7 +1062,7 @@ module tb_home
       fail($sformatf("the hosts hold %0d request entries, expected all %0d", held, ReqEntries));
     end
 
-    // Zero writes take the background entry in turn
+    // Zero writes in turn
     longest   = 0;
     zero_done = bg_zero_done;
     for (int k = 0; k < Zeros; k++) begin
@@ -1101,7 +1101,7 @@ module tb_home
       fail("read-buffer slots left free while every host holds its DRS credits");
     end
 
-    // Scrub reads and zero writes still pass with every slot held
+    // Background with full slots
     scrub_done = bg_scrub_done;
     zero_done  = bg_zero_done;
     for (int k = 0; k < 2; k++) begin
@@ -1132,7 +1132,7 @@ module tb_home
     drain("background hold: the hosts return their DRS credits");
   endtask
 
-  // A host that holds its DRS credits and reads the lines another host writes
+  // DRS held, reads of writes
   task automatic test_drs_hold();
     int x;
     int y;
@@ -1145,7 +1145,7 @@ module tb_home
     drs_hold[0]      = 1'b1;
     idle(4);
 
-    // Fill host 0's read-buffer quota and queue two more of its reads
+    // Fill host 0's quota
     for (int k = 0; k < 6; k++) begin
       void'(new_req(0, OP_RD, ExtentLines + 300 + k));
     end
@@ -1153,7 +1153,7 @@ module tb_home
     x = ExtentLines + 100;
     y = ExtentLines + 200;
 
-    // Write a line, read it from host 0, and write it again past the tracker quota of host 1
+    // Write past host 1's quota
     void'(new_req(1, OP_WR, x));
     idle(12);
     void'(new_req(0, OP_RD, x));
@@ -1173,14 +1173,14 @@ module tb_home
                      u_home.u_rbuf_quota.u_reserve.use_q[0]));
     end
 
-    // Return the credits and let every op finish
+    // Return credits and finish
     drs_hold[0] = 1'b0;
     drain("DRS hold: host 0 returns its credits");
     rbuf_quota[0]    = '1;
     tracker_quota[1] = '1;
   endtask
 
-  // Ops offered to the home in one case of the reads-in-flight test
+  // Ops of one case
   typedef struct {
     int      host;
     opcode_e opcode;
@@ -1221,7 +1221,7 @@ module tb_home
     end
   endfunction
 
-  // Merge the per-host lists in host order, reversed host order or at random
+  // Merge per-host lists
   function automatic void arrange(ref offer_t offers[$], input int order);
     offer_t sorted[$];
     if (order == 1) begin
@@ -1245,7 +1245,7 @@ module tb_home
       foreach (offers[k]) begin
         left[offers[k].host]++;
       end
-      // Draw each next op from a host in proportion to the ops it has left
+      // Weighted next host
       while (sorted.size() < total) begin
         int pick;
         int host;
@@ -1346,7 +1346,7 @@ module tb_home
       offer_host(offers, 0, int'(FlightTarget) + 8, 0, base, 1'b1, shuffle);
       flight_case("one host", offers, gap, int'(FlightTarget));
 
-      // Every host at the reset quotas and reserves
+      // Reset quotas and reserves
       for (int h = 0; h < NUM_HOSTS; h++) begin
         tracker_quota[h]   = QuotaW'(tracker_reset);
         rbuf_quota[h]      = RbufQuotaW'(rbuf_reset);
@@ -1360,7 +1360,7 @@ module tb_home
       arrange(offers, round);
       flight_case("hosts at the reset quotas", offers, gap, int'(FlightTarget));
 
-      // The same with writes queued among the reads, ahead of them in the first round
+      // Writes among the reads
       offers.delete();
       for (int h = 0; h < NUM_HOSTS; h++) begin
         offer_host(offers, h, per_host, 4, base, round == 0, shuffle);
@@ -1368,7 +1368,7 @@ module tb_home
       arrange(offers, round);
       flight_case("hosts at the reset quotas with writes", offers, gap, int'(FlightTarget));
 
-      // Two hosts whose quotas add up to the port's reads exactly
+      // Quotas filling the port
       if (NUM_HOSTS > 1) begin
         for (int h = 0; h < NUM_HOSTS; h++) begin
           tracker_quota[h]   = QuotaW'((h < 2) ? FlightTarget / 2 : 1);
@@ -1411,7 +1411,7 @@ module tb_home
     always_ready      = 1'b0;
   endtask
 
-  // A read whose dirty BI data media refuses to write gets a poisoned DRS
+  // Refused dirty write
   task automatic test_sf_dirty_write_error();
     int               x;
     int               id;
@@ -1423,7 +1423,7 @@ module tb_home
     old_data             = mem_read(media_mem, x);
     media_write_error[x] = 1'b1;
 
-    // Expect zero data with poison, and media left with the old line
+    // Zero poisoned data expected
     id              = new_req(1, OP_RD, x);
     txns[id].meta   = META_S;
     txns[id].poison = 1'b1;

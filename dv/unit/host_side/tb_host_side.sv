@@ -152,7 +152,7 @@ module tb_host_side;
     .regs_host_reg        (regs_host_reg)
   );
 
-  // Decoder layout of every host, byte addresses
+  // Decoder layout per host
   class Layout;
     longint unsigned base    [NUM_HOSTS][NUM_DECODERS];
     longint unsigned size    [NUM_HOSTS][NUM_DECODERS];
@@ -264,7 +264,7 @@ module tb_host_side;
   int unsigned pop_rate;
   int unsigned credit_rate;
 
-  // Regulator settings and the REQ credits seen per host
+  // Regulators and REQ credits
   qos_reg_cfg_t [NUM_HOSTS-1:0] regs_host_reg;
   bit                           regulated;
   int unsigned                  credits_seen [NUM_HOSTS];
@@ -350,7 +350,7 @@ module tb_host_side;
           host_req[h].data      = Layout::random_data();
           host_req[h].tag       = TagW'($urandom());
           if ($urandom_range(99) < dup_rate) begin
-            // Reuse a tag that is probably still outstanding
+            // Reuse a busy tag
             for (int unsigned tries = 0; tries < 64; tries++) begin
               if (!tag_busy.exists(key(h, host_req[h].tag))) begin
                 host_req[h].tag = TagW'($urandom());
@@ -364,7 +364,7 @@ module tb_host_side;
           req_credits[h]--;
         end
 
-        // Response credits back to the port
+        // Response credits to the port
         host_ndr_credit[h]   = ndr_owed[h] != 0 && $urandom_range(99) < credit_rate;
         host_drs_credit[h]   = drs_owed[h] != 0 && $urandom_range(99) < credit_rate;
         host_bireq_credit[h] = bireq_owed[h] != 0 && $urandom_range(99) < credit_rate;
@@ -411,13 +411,13 @@ module tb_host_side;
       end
 
       for (int unsigned m = 0; m < num_media; m++) begin
-        // Pop request heads, BIRSP heads always
+        // Pop request heads
         for (int unsigned h = 0; h < num_hosts; h++) begin
           home_xbar_req_pop[m][h]   = xbar_home_req_valid[m][h] && $urandom_range(99) < pop_rate;
           home_xbar_birsp_pop[m][h] = xbar_home_birsp_valid[m][h];
         end
 
-        // Send one NDR and one DRS that are due, to hosts with room
+        // Send due responses
         sent_ndr = 1'b0;
         sent_drs = 1'b0;
         for (int unsigned i = 0; i < home_pending[m].size(); i++) begin
@@ -443,7 +443,7 @@ module tb_host_side;
           end
         end
 
-        // Back-invalidate a line now and then
+        // Occasional back-invalidate
         slot = 4'($urandom_range(15));
         host = $urandom_range(num_hosts - 1);
         if (traffic_on && $urandom_range(999) < bireq_rate && !bi_slots[m][slot].valid &&
@@ -459,7 +459,7 @@ module tb_host_side;
           bi_slots[m][slot].line   = LocalLineW'({$urandom(), $urandom()} %
                                                  ((64'(MEDIA_EXTENTS) * ExtentBytes) >> LineOffsetW));
           if ($urandom_range(3) != 0) begin
-            // Aim at a line this host maps through this home, most of the time
+            // Aim at a local line
             for (int unsigned tries = 0; tries < 32; tries++) begin
               if (layout.decode(host, layout.random_line(host, 1'b1), bi_home, bi_line) &&
                   bi_home == m) begin
@@ -475,7 +475,7 @@ module tb_host_side;
     end
   end
 
-  // Check at the clock edge, responses before requests
+  // Check at the edge
   always @(posedge clk) begin
     exp_rsp_t    exp;
     exp_req_t    req_item;
@@ -538,7 +538,7 @@ module tb_host_side;
           end
         end
 
-        // BIREQ at the host, answered later
+        // BIREQ at the host
         if (host_bireq_valid[h]) begin
           bireq_owed[h]++;
           bireqs_done++;
@@ -692,7 +692,7 @@ module tb_host_side;
           end
         end
 
-        // Responses the home sends this cycle
+        // Home responses this cycle
         if (home_xbar_ndr_valid[m]) begin
           k = key(int'(home_xbar_ndr[m].host), home_xbar_ndr[m].tag);
           rsp_expected[k] = '{kind: 2'(KindNdr), poison: home_xbar_ndr[m].poison,
@@ -722,7 +722,7 @@ module tb_host_side;
     end
   end
 
-  // Program the decoders of every host
+  // Program every decoder
   task automatic program_decoders();
     dec_cfg_t    cfg [NUM_HOSTS];
     int unsigned ways_choice [6];
@@ -824,7 +824,7 @@ module tb_host_side;
     end
   endtask
 
-  // Forget everything in flight, as a reset does
+  // Forget in-flight state
   task automatic clear_state();
     rsp_expected.delete();
     tag_busy.delete();
@@ -854,7 +854,7 @@ module tb_host_side;
     end
   endtask
 
-  // Bring the host side out of reset and program it
+  // Bring up and program
   task automatic start_up();
     repeat (InitCycles) @(negedge clk);
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
@@ -873,11 +873,11 @@ module tb_host_side;
     end
   endtask
 
-  task automatic run_phase(string name, int unsigned cycles);
+  task automatic run_stage(string name, int unsigned cycles);
     int unsigned start_requests;
     start_requests = sent_requests;
     cycles         = (cycles * 4) / NUM_HOSTS;
-    $display("phase %s: send %0d%% dup %0d%% miss %0d%% pop %0d%% credit %0d%% delay %0d",
+    $display("stage %s: send %0d%% dup %0d%% miss %0d%% pop %0d%% credit %0d%% delay %0d",
              name, send_rate, dup_rate, miss_rate, pop_rate, credit_rate, max_delay);
     traffic_on = 1'b1;
     repeat (cycles) @(negedge clk);
@@ -927,7 +927,7 @@ module tb_host_side;
 
     start_up();
 
-    // Latency of one host with idle homes
+    // Idle-home latency
     send_rate     = 5;
     dup_rate      = 0;
     miss_rate     = 0;
@@ -937,11 +937,11 @@ module tb_host_side;
     max_delay     = 0;
     one_host      = 1'b1;
     latency_check = 1'b1;
-    run_phase("latency", 2000);
+    run_stage("latency", 2000);
     latency_check = 1'b0;
     one_host      = 1'b0;
 
-    // Full rate with duplicates, misses and BI traffic
+    // Full-rate mixed traffic
     send_rate   = 90;
     dup_rate    = 5;
     miss_rate   = 10;
@@ -949,7 +949,7 @@ module tb_host_side;
     credit_rate = 90;
     bireq_rate  = 20;
     max_delay   = 12;
-    run_phase("busy", 6000);
+    run_stage("busy", 6000);
 
     // Slow homes and scarce credits
     send_rate   = 100;
@@ -959,9 +959,9 @@ module tb_host_side;
     credit_rate = 30;
     bireq_rate  = 40;
     max_delay   = 40;
-    run_phase("backpressure", 6000);
+    run_stage("backpressure", 6000);
 
-    // BI traffic with BIRSPs that no BIREQ asked for, which the ports drop
+    // Unasked BIRSPs
     send_rate   = 90;
     dup_rate    = 10;
     miss_rate   = 5;
@@ -970,11 +970,11 @@ module tb_host_side;
     bireq_rate  = 30;
     stray_rate  = 150;
     max_delay   = 12;
-    run_phase("strays", 6000);
+    run_stage("strays", 6000);
     stray_rate  = 0;
     $display("  %0d stray BIRSPs sent, %0d dropped with a record", strays_sent, strays_dropped);
 
-    // Egress as the bottleneck, the arbiter checkers bound every wait
+    // Egress bottleneck
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
       drs_from_home[m] = 0;
     end
@@ -985,7 +985,7 @@ module tb_host_side;
     credit_rate = 35;
     bireq_rate  = 0;
     max_delay   = 30;
-    run_phase("egress", 6000);
+    run_stage("egress", 6000);
     low  = '1;
     high = 0;
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
@@ -994,7 +994,7 @@ module tb_host_side;
     end
     $display("  DRS per home from %0d to %0d", low, high);
 
-    // Regulated hosts, each at its own rate with a burst of two
+    // Regulated hosts
     regulated = 1'b1;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       regs_host_reg[h] = '{enable: 1'b1, rate: QosRateW'((h % 4 + 1) * 32'h1000), burst: 8'd2};
@@ -1027,8 +1027,8 @@ module tb_host_side;
     wait_idle();
     regulated = 1'b0;
 
-    // Reset in the middle of traffic, then start again
-    $display("phase reset: reset under traffic");
+    // Reset mid-traffic, restart
+    $display("stage reset: reset under traffic");
     send_rate   = 90;
     dup_rate    = 5;
     miss_rate   = 10;
@@ -1046,7 +1046,7 @@ module tb_host_side;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     start_up();
-    run_phase("after reset", 3000);
+    run_stage("after reset", 3000);
 
     $display("requests %0d (%0d duplicates), home requests %0d, responses %0d, BIREQs %0d, BIRSPs %0d, records %0d",
              sent_requests, dup_requests, home_requests, responses, bireqs_done, birsps_done,

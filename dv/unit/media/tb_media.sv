@@ -52,7 +52,7 @@ module tb_media
     $fatal(1, "watchdog");
   end
 
-  // Report a mismatch and stop after too many
+  // Report a mismatch
   function automatic void fail(string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
@@ -66,7 +66,7 @@ module tb_media
     return ($urandom_range(99) < percent);
   endfunction
 
-  // Initial media contents, a fixed pattern per line
+  // Initial media pattern
   function automatic data_t initial_data(line_t line);
     data_t data;
     for (int i = 0; i < DataW / 32; i++) begin
@@ -264,7 +264,7 @@ module tb_media
     .media_ruser             (media_ruser)
   );
 
-  // Dispatch outputs that the media testbench does not check
+  // Unchecked dispatch outputs
   logic unused_dispatch;
   assign unused_dispatch = ^{disp_level_queued, disp_ras_drop};
 
@@ -526,7 +526,7 @@ module tb_media
     return record;
   endfunction
 
-  // Forget everything in flight, lines with writes in flight take what media holds
+  // Forget in-flight state
   function automatic void clear_state();
     foreach (line_busy[line]) begin
       ref_data[line]   = mem_read(line);
@@ -555,24 +555,24 @@ module tb_media
     corrected_seen     = 0;
   endfunction
 
-  // Quotas at their reset values, a quarter of each resource left to the other hosts
+  // Reset quotas
   function automatic int unsigned reset_quota(int unsigned capacity);
     return (NUM_HOSTS > 1) ? capacity - capacity / 4 : capacity;
   endfunction
 
-  // Set the read-buffer quota that the stand-in for the home arbiter applies
+  // Arbiter stand-in quota
   task automatic set_rbuf_quota(int host, int unsigned quota);
     rbuf_quota[host] = (quota == 0) ? 1 : quota;
   endtask
 
-  // Check the outputs seen at this edge
+  // Check the sampled outputs
   task automatic observe();
     int      e;
     int      key;
     expect_t item;
     bit      found;
 
-    // Read-buffer room given back by the data buffer
+    // Read-buffer room returned
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (host_units[h] < 32'(buf_rquota_fill_free[h]) + 32'(buf_rquota_read_free[h])) begin
         fail($sformatf("host %0d gave back a slot it did not hold", h));
@@ -754,7 +754,7 @@ module tb_media
     end
   endtask
 
-  // Drive the pipeline and tracker side for the next cycle
+  // Drive the pipeline side
   task automatic drive_pipeline();
     int e;
     int l;
@@ -978,7 +978,7 @@ module tb_media
                              error: 1'b0});
     end
 
-    // AW and W, joined in order
+    // AW and W in order
     if (media_awvalid && media_awready) begin
       if (media_awlen != 8'd0 || media_awsize != 3'd6 || media_awburst != 2'b01 ||
           media_awaddr[LineOffsetW-1:0] != '0) begin
@@ -1012,7 +1012,7 @@ module tb_media
       b_pending.push_back(request);
     end
 
-    // R, one due read per ID head, IDs in random order
+    // R per ID head
     if (!media_rvalid || media_rready) begin
       media_rvalid <= 1'b0;
       eligible.delete();
@@ -1050,7 +1050,7 @@ module tb_media
       end
     end
 
-    // B, one due write per ID head
+    // B per ID head
     if (!media_bvalid || media_bready) begin
       media_bvalid <= 1'b0;
       eligible.delete();
@@ -1079,7 +1079,7 @@ module tb_media
     media_wready  <= chance(wready_pct);
   endtask
 
-  // One step per cycle, sample at the edge and drive just after it
+  // Sample, then drive
   always @(posedge clk) begin
     if (!in_reset) begin
       observe();
@@ -1128,7 +1128,7 @@ module tb_media
     ndr_ready_pct  = host_ready;
   endtask
 
-  // Wait until nothing is in flight
+  // Wait until idle
   task automatic drain(string phase);
     longint start;
     traffic_on = 1'b0;
@@ -1164,7 +1164,7 @@ module tb_media
              denials_sent, drs_seen, ndr_seen, records_seen);
   endtask
 
-  // Reset between steps, then issue a read in the first cycle after it
+  // Reset, then read at once
   task automatic apply_reset(int unsigned length);
     int unsigned saved_op;
     int unsigned saved_write;
@@ -1216,7 +1216,7 @@ module tb_media
     end
   endtask
 
-  // Weighted AR share of two hosts
+  // Weighted AR share
   task automatic weight_phase();
     int run;
     int runs_bad;
@@ -1246,7 +1246,7 @@ module tb_media
     repeat (60) @(posedge clk);
     record_ar_hosts = 1'b0;
     drain("weights");
-    // Count grants while both hosts still had reads queued
+    // Count contested grants
     count    = '{0, 0};
     run      = 0;
     runs_bad = 0;
@@ -1305,7 +1305,7 @@ module tb_media
     end
   endtask
 
-  // Random traffic with knobs that move every phase
+  // Random traffic stages
   task automatic random_phase(string name, int unsigned length, bit reset_inside);
     longint stop;
     longint reset_at;
@@ -1351,7 +1351,7 @@ module tb_media
           last_progress = cycle;
         end
       end
-      // Other hosts keep getting data while one host has no room
+      // Others progress without room
       if (blocked_host >= 0 && NUM_HOSTS > 1 && drs_other_seen == 0 && !in_reset) begin
         fail($sformatf("%s: no DRS to other hosts while host %0d was blocked", name,
                        blocked_host));
@@ -1415,7 +1415,7 @@ module tb_media
     drain("held");
   endtask
 
-  // Scrub reads beside a full read buffer
+  // Scrub beside a full buffer
   task automatic full_buffer_phase();
     int unsigned waited;
     int unsigned done_before;
@@ -1453,7 +1453,7 @@ module tb_media
                      background_reads_done - done_before, full_cycles));
     end
 
-    // Return the DRS room and drain
+    // Return room and drain
     held_host   = -1;
     forced_host = -1;
     set_knobs(0, 0, 0, 0, 0, 100, 100, 1, 40, 0, 100);

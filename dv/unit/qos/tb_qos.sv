@@ -147,7 +147,7 @@ module tb_qos
     .regs_host_reg  (regs_host_reg)
   );
 
-  // Register outputs of the hosts and fields that this testbench does not check
+  // Unchecked register outputs
   logic unused_regs;
   assign unused_regs = ^{regs_home_qos, regs_host_reg};
 
@@ -159,7 +159,7 @@ module tb_qos
   int unsigned owed;
   bit          sent_q;
 
-  // Settings in use and the bucket
+  // Settings and bucket
   bit          used_enable;
   longint      used_rate;
   longint      used_capacity;
@@ -196,7 +196,7 @@ module tb_qos
     end
   endtask
 
-  // Compare and step the model at each edge
+  // Compare and step
   always @(posedge clk) begin
     if (rst_n) begin
       bit credit;
@@ -214,7 +214,7 @@ module tb_qos
       level_seen[reg_port_load]++;
       credit = (owed != 0) && allow;
 
-      // Bucket step, a disabled bucket held full at the burst that takes effect
+      // Bucket step
       if (!used_enable) begin
         tokens = ((reg_cfg.burst == 0) ? longint'(1) : longint'(reg_cfg.burst)) *
                  longint'(OneLine);
@@ -227,7 +227,7 @@ module tb_qos
       end
       model_level = used_enable ? level_of(owed) : '0;
 
-      // Settings are registered once before use
+      // Registered settings
       used_enable   = reg_cfg.enable;
       used_rate     = (32'(reg_cfg.rate) > OneLine) ? longint'(OneLine) : longint'(reg_cfg.rate);
       used_capacity = ((reg_cfg.burst == 0) ? longint'(1) : longint'(reg_cfg.burst)) *
@@ -246,7 +246,7 @@ module tb_qos
     end
   end
 
-  // Check one full window against the programmed rate
+  // Check one window
   task automatic check_windows(string name, int unsigned rate, int unsigned cycles);
     real expected;
     real error;
@@ -255,7 +255,7 @@ module tb_qos
     expected = real'(Window) * real'(rate) / real'(OneLine);
     worst    = 0.0;
     checked  = 0;
-    // Fill one window first so every window checked lies inside this rate
+    // Fill one window first
     repeat (Window + 100) @(posedge clk);
     for (int unsigned c = 0; c < cycles; c++) begin
       @(posedge clk);
@@ -290,7 +290,7 @@ module tb_qos
     set_regulator(1'b0, 0, 0);
     repeat (200) @(posedge clk);
 
-    // Regulated windows at rates from low to near full
+    // Rates low to near full
     begin
       int unsigned percents [4] = '{5, 20, 50, 90};
       for (int i = 0; i < 4; i++) begin
@@ -301,7 +301,7 @@ module tb_qos
       end
     end
 
-    // Rate zero drains the bucket, then returns no credit
+    // Rate zero
     $display("[%0d] regulator: rate zero", cycle);
     set_regulator(1'b1, 0, 4);
     repeat (100) @(posedge clk);
@@ -317,7 +317,7 @@ module tb_qos
       fail($sformatf("rate zero with every credit withheld gives level %0d", reg_port_load));
     end
 
-    // Full and clamped rates give one credit per cycle while owed
+    // Full and clamped rates
     begin
       int unsigned rates [2] = '{32'h1_0000, 32'h1_FFFF};
       for (int i = 0; i < 2; i++) begin
@@ -351,7 +351,7 @@ module tb_qos
       fail($sformatf("burst 1 returned %0d credits in a row", run_max));
     end
 
-    // Idle host fills the bucket to its burst, then the burst comes at once
+    // Idle burst
     $display("[%0d] regulator: burst of 12 after an idle time", cycle);
     set_regulator(1'b1, 32'h0800, 12);
     // Long enough for every credit to come back and the bucket to fill
@@ -370,7 +370,7 @@ module tb_qos
       fail($sformatf("burst 12 gave %0d credits in a row", run_max));
     end
 
-    // Settings changed under traffic, the model follows every cycle
+    // Settings under traffic
     $display("[%0d] regulator: random settings under traffic", cycle);
     for (int i = 0; i < 60; i++) begin
       set_regulator(chance(85), chance(10) ? 0 : $urandom_range(OneLine + 100),
@@ -522,7 +522,7 @@ module tb_qos
         end
       end
 
-      // Allocate two cycles after the take, as P2 does
+      // Allocate two cycles later
       quota_alloc_valid      = 1'b0;
       quota_alloc_source     = SRC_OP_HOST;
       quota_alloc_background = 1'b0;
@@ -541,7 +541,7 @@ module tb_qos
         end
         if (!quota_alloc_valid) fail("no free entry for an allocation");
       end else if (chance(15) && taken + other_held + 3 < int'(HomeEntries)) begin
-        // Allocate an entry that no host request holds, with a random host field
+        // Allocate a background entry
         for (int e = 0; e < int'(HomeEntries); e++) begin
           if (owner[e] == -1 && !quota_alloc_valid) begin
             owner[e]          = -2;
@@ -561,7 +561,7 @@ module tb_qos
         if (quota_alloc_valid) begin
           other_held++;
           other_allocs++;
-          // A new background op was taken from the pool by the arbiter
+          // Background op from the pool
           quota_bg_take = (quota_alloc_source == SRC_OP_BG) && quota_alloc_background;
           if (quota_bg_take && quota_bg_full) begin
             quota_bg_take = 1'b0;
@@ -572,7 +572,7 @@ module tb_qos
       alloc_valid_q[1] = alloc_valid_q[0];
       alloc_host_q[1]  = alloc_host_q[0];
 
-      // Take one host that is not held back, while entries remain
+      // Take an unheld host
       quota_take = '0;
       pick = $urandom_range(NUM_HOSTS - 1);
       alloc_valid_q[0] = 1'b0;
@@ -585,7 +585,7 @@ module tb_qos
         quota_takes++;
       end
 
-      // Free a few allocated entries, not the one allocated this cycle
+      // Free a few entries
       quota_freed = '0;
       for (int e = 0; e < int'(HomeEntries); e++) begin
         if (owner[e] != -1 && !(quota_alloc_valid && quota_alloc_entry == EntryW'(e)) &&
@@ -601,7 +601,7 @@ module tb_qos
         end
       end
 
-      // Change quotas now and then, below the current use included
+      // Random quota changes
       if (c % 700 == 699) begin
         int h;
         h = $urandom_range(NUM_HOSTS - 1);
@@ -624,7 +624,7 @@ module tb_qos
   int unsigned reserve [NUM_HOSTS];
   longint      host_last_free [NUM_HOSTS];
 
-  // Pool left after what every host holds or keeps reserved, from the exact counts
+  // Pool from exact counts
   function automatic int pool_left();
     int committed;
     committed = 0;
@@ -634,7 +634,7 @@ module tb_qos
     return int'(HomeEntries) - committed;
   endfunction
 
-  // Free every entry that a host request holds
+  // Free host entries
   task automatic reserve_drain();
     quota_take = '0;
     repeat (4) @(posedge clk);
@@ -652,7 +652,7 @@ module tb_qos
     quota_freed = '0;
   endtask
 
-  // Random takes and frees against random reserves
+  // Random takes and frees
   task automatic reserve_tests();
     int unsigned pool_hits;
     int unsigned reserve_takes;
@@ -685,7 +685,7 @@ module tb_qos
     for (int phase = 0; phase < 8; phase++) begin
       int left;
 
-      // New reserves on an empty home, the last phases fill the home with reserves
+      // New reserves on an empty home
       reserve_drain();
       left = int'(HomeEntries);
       for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -709,7 +709,7 @@ module tb_qos
         int pick;
         int free_pct;
 
-        // Check the flags against the exact counts
+        // Check flags against counts
         if (pool_left() < 0) begin
           fail($sformatf("hosts hold or reserve %0d entries more than the home has",
                          -pool_left()));
@@ -729,7 +729,7 @@ module tb_qos
                             held[h] < int'(quota_eff[h]));
         end
 
-        // Allocate two cycles after the take
+        // Allocate two cycles later
         quota_alloc_valid      = 1'b0;
         quota_alloc_source     = SRC_OP_HOST;
         quota_alloc_background = 1'b0;
@@ -747,7 +747,7 @@ module tb_qos
         alloc_valid_q[1] = alloc_valid_q[0];
         alloc_host_q[1]  = alloc_host_q[0];
 
-        // Take from a random host that the device allows
+        // Take an allowed host
         quota_take = '0;
         alloc_valid_q[0] = 1'b0;
         pick = $urandom_range(NUM_HOSTS - 1);
@@ -775,7 +775,7 @@ module tb_qos
           end
         end
 
-        // Lower a reserve under traffic, which holds back only new takes
+        // Lower a reserve under traffic
         if (phase == 4 && c == 1500) begin
           quota_cfg[0].tracker_reserve = '0;
           reserve[0] = 0;
@@ -861,7 +861,7 @@ module tb_qos
       for (int i = 0; i < 4; i++) expect_read(holes[i], 1'b0, '0, "unmapped");
     end
 
-    // A reserve write is clamped to what the other hosts leave
+    // Clamped reserve write
     $display("[%0d] registers: reserves %0d and %0d, clamped writes", cycle, tracker_reserve,
              rbuf_reserve);
     write_reg(16'h01C0, 32'hFFFF_FFFF);
@@ -924,7 +924,7 @@ module tb_qos
       fail("TRACKER_QUOTA[1] not on the home settings");
     end
 
-    // A reset returns every register to its reset value
+    // Reset restores registers
     do_reset(2);
     expect_read(16'h0100, 1'b1, 32'h1, "WEIGHT[0] after reset");
     expect_read(16'h01C0, 1'b1, 32'(tracker_reserve), "TRACKER_RESERVE[0] after reset");

@@ -4,7 +4,7 @@ module tb_ram #(
   parameter int unsigned CYCLES = 8000
 );
 
-  // Shapes of lpc_ram_1r1w as depth and width
+  // 1R1W shapes
   localparam int unsigned DualShapes = 13;
   localparam int unsigned DualDepth[DualShapes] = '{
     16,  // host REQ FIFO, fakeregfile_32x46

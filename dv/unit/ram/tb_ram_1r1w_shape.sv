@@ -41,7 +41,7 @@ module tb_ram_1r1w_shape
     .rd_data(rd_data)
   );
 
-  // Reference model and the read behind the expected word
+  // Model and pending read
   word_t        memory             [address_t];
   address_t     written            [        $];
   address_t     hot                [        $];
@@ -82,7 +82,7 @@ module tb_ram_1r1w_shape
     return word;
   endfunction
 
-  // Pick addresses near row edges, in a window or anywhere
+  // Pick addresses
   function automatic address_t pick_address();
     if (chance(30)) begin
       return hot[$urandom_range(hot.size()-1)];
@@ -110,7 +110,7 @@ module tb_ram_1r1w_shape
     rd_addr = '0;
   endtask
 
-  // Start a phase of one stimulus mode
+  // Start a stimulus stage
   task automatic next_phase();
     int unsigned pick;
     pick = $urandom_range(99);
@@ -137,7 +137,7 @@ module tb_ram_1r1w_shape
     window_base = $urandom_range(DEPTH - 1);
   endtask
 
-  // Drive the inputs of one cycle, with random addresses behind low enables
+  // Drive one cycle
   task automatic drive();
     bit first;
     first   = (cycle == phase_start);
@@ -188,7 +188,7 @@ module tb_ram_1r1w_shape
     endcase
   endtask
 
-  // Describe the read behind the expected word and this cycle's inputs
+  // Describe the read
   function automatic string stimulus();
     string text;
     text = $sformatf("read of address %0d in cycle %0d", read_address, read_cycle);
@@ -210,7 +210,7 @@ module tb_ram_1r1w_shape
     return text;
   endfunction
 
-  // Compare the read data with the word the model expects
+  // Compare the read data
   task automatic check();
     check_e kind;
     if (!expected_valid) begin
@@ -240,7 +240,7 @@ module tb_ram_1r1w_shape
     end
   endtask
 
-  // Step the model across the coming clock edge
+  // Step the model
   task automatic step_model();
     if (rd_en) begin
       read_cycle        = cycle;
@@ -301,7 +301,7 @@ module tb_ram_1r1w_shape
     end
     shape = shape_name(1'b1, WIDTH, DEPTH);
 
-    // Collect the row edges of the tiling
+    // Collect row edges
     rows  = ceil_div(DEPTH, MacroDepth);
     hot.push_back(address_t'(0));
     hot.push_back(address_t'(DEPTH - 1));
@@ -327,7 +327,7 @@ module tb_ram_1r1w_shape
       step_model();
     end
 
-    // Check the last read and report
+    // Check the last read
     @(negedge clk);
     drive_idle();
     #1;

@@ -39,7 +39,7 @@ module tb_ram_1rw_shape
     .rd_data(rd_data)
   );
 
-  // Reference model and the read behind the expected word
+  // Model and pending read
   word_t        memory             [address_t];
   address_t     written            [        $];
   address_t     hot                [        $];
@@ -78,7 +78,7 @@ module tb_ram_1rw_shape
     return word;
   endfunction
 
-  // Pick addresses near row edges, in a window or anywhere
+  // Pick addresses
   function automatic address_t pick_address();
     if (chance(30)) begin
       return hot[$urandom_range(hot.size()-1)];
@@ -105,7 +105,7 @@ module tb_ram_1rw_shape
     wr_data = '0;
   endtask
 
-  // Start a phase of one stimulus mode
+  // Start a stimulus stage
   task automatic next_phase();
     int unsigned pick;
     pick = $urandom_range(99);
@@ -169,7 +169,7 @@ module tb_ram_1rw_shape
       end
     endcase
 
-    // Read only words that were written
+    // Read written words only
     if (en && read && !memory.exists(addr)) begin
       addr = pick_read_address();
     end
@@ -178,7 +178,7 @@ module tb_ram_1rw_shape
     end
   endtask
 
-  // Describe the read behind the expected word and this cycle's inputs
+  // Describe the read
   function automatic string stimulus();
     return $sformatf(
       "read of address %0d in cycle %0d, then %0d writes (%0d to that address) and %0d idle %s",
@@ -193,7 +193,7 @@ module tb_ram_1rw_shape
     );
   endfunction
 
-  // Compare the read data with the word the model expects
+  // Compare the read data
   task automatic check();
     check_e kind;
     if (!expected_valid) begin
@@ -221,7 +221,7 @@ module tb_ram_1rw_shape
     end
   endtask
 
-  // Step the model across the coming clock edge
+  // Step the model
   task automatic step_model();
     if (en && !wr) begin
       read_cycle        = cycle;
@@ -273,7 +273,7 @@ module tb_ram_1rw_shape
     end
     shape = shape_name(1'b0, WIDTH, DEPTH);
 
-    // Collect the row edges of the tiling
+    // Collect row edges
     rows  = ceil_div(DEPTH, MacroDepth);
     hot.push_back(address_t'(0));
     hot.push_back(address_t'(DEPTH - 1));
@@ -298,7 +298,7 @@ module tb_ram_1rw_shape
       step_model();
     end
 
-    // Check the last read and report
+    // Check the last read
     @(negedge clk);
     drive_idle();
     #1;

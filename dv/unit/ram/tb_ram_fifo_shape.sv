@@ -82,7 +82,7 @@ module tb_ram_fifo_shape
     pop       = 1'b0;
   endtask
 
-  // Start a phase of fill, drain, balance, hold, idle or streaming
+  // Start a stimulus stage
   task automatic next_phase();
     int unsigned pick;
     pick = $urandom_range(99);
@@ -119,7 +119,7 @@ module tb_ram_fifo_shape
     end
   endtask
 
-  // Compare the flags, level and head with the model
+  // Compare flags, level and head
   task automatic check();
     int unsigned size;
     size = model.size();
@@ -146,7 +146,7 @@ module tb_ram_fifo_shape
     end
   endtask
 
-  // Step the model across the coming clock edge
+  // Step the model
   task automatic step_model();
     head_age++;
     if (pop) begin
@@ -166,7 +166,7 @@ module tb_ram_fifo_shape
     end
   endtask
 
-  // Reset in mid-traffic, then push in the first cycle after it
+  // Reset, then push at once
   task automatic reset_in_traffic();
     $display("%s: reset at cycle %0d with %0d entries", shape, cycle, model.size());
     drive_idle();

@@ -34,7 +34,7 @@ package tb_ram_pkg;
     endcase
   endfunction
 
-  // Stimulus modes, each held for one phase
+  // Stimulus modes
   typedef enum int unsigned {
     MODE_MIXED,
     MODE_STREAM,
@@ -52,7 +52,7 @@ package tb_ram_pkg;
     return (value + divisor - 1) / divisor;
   endfunction
 
-  // Macro of the tiling table for a wrapper shape
+  // Macro tiling of a shape
   function automatic int unsigned macro_depth(bit dual_port, int unsigned depth);
     if (dual_port) begin
       return (depth <= 32) ? 32 : (depth <= 64) ? 64 : 128;

@@ -173,7 +173,7 @@ module tb_ras
     .media_ruser             (media_ruser)
   );
 
-  // Outputs that the RAS testbench does not check
+  // Unchecked RAS outputs
   logic unused_outputs;
   assign unused_outputs = ^{disp_trk_rd_done_valid, disp_trk_rd_done_entry, disp_buf_wread_valid,
                             disp_buf_slot_host, disp_buf_slot_tag,
@@ -194,13 +194,13 @@ module tb_ras
     .disp_ras_drop     (disp_ras_drop)
   );
 
-  // Write-buffer data one cycle after the request
+  // Write-buffer data
   always @(posedge clk) begin
     buf_disp_wread_data <= {16{32'hD00D_0000 | 32'(disp_buf_wread_entry)}};
     buf_disp_wread_mask <= '1;
   end
 
-  // Read-buffer slots, always free, handed out in turn
+  // Read-buffer slots
   logic [SlotW-1:0] next_slot;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,7 +212,7 @@ module tb_ras
   assign buf_disp_slot_valid = 1'b1;
   assign buf_disp_slot       = next_slot;
 
-  // Media model, answering when the test releases
+  // Media model
   logic [MEDIA_ID_WIDTH-1:0] ar_ids[$];
   logic [MEDIA_ID_WIDTH-1:0] aw_ids[$];
   int                        w_beats;
@@ -260,7 +260,7 @@ module tb_ras
     end
   end
 
-  // Records leaving the media side, in order
+  // Records leaving in order
   err_rec_t seen[$];
   int       drops_seen;
 
@@ -293,7 +293,7 @@ module tb_ras
     if (!popped && model_queue.size() > QueueDepth) fail("model queue overflow");
   endfunction
 
-  // Record the model expects for an op
+  // Expected record of an op
   function automatic err_rec_t expected_record(bit write, int entry);
     err_rec_t rec;
     rec.source = SRC_MEDIA;
@@ -320,7 +320,7 @@ module tb_ras
     end
   end
 
-  // Send one op to the dispatch
+  // Send one op
   task automatic send_op(input bit write, input int entry);
     @(negedge clk);
     pipe_disp_valid       = 1'b1;
@@ -338,7 +338,7 @@ module tb_ras
 
   int model_drops_before_burst;
 
-  // Issue reads and writes, then let R and B errors arrive in the same cycles
+  // Same-cycle R and B errors
   task automatic run_burst(input int reads, input int writes, input bit with_r_error,
                            input bit with_b_error, input string what);
     int model_before;

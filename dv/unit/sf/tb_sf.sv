@@ -202,7 +202,7 @@ module tb_sf
   way_t model_way[SF_SETS][SfWays];
   bit   model_changed;
 
-  // Model BI slots and wait queues
+  // Model BI slots and queues
   typedef enum int {
     SLOT_FREE,
     SLOT_RESERVED,
@@ -236,7 +236,7 @@ module tb_sf
   int    slot_ready_cycles;
   int    way_ready_cycles;
 
-  // Done expected in the next cycle
+  // Done next cycle
   typedef struct {
     bit valid;
     int entry;
@@ -438,7 +438,7 @@ module tb_sf
     return -1;
   endfunction
 
-  // Remove every sharer but keep the way only while it is promised
+  // Remove sharers
   function automatic void drop_if_empty(int set, int w);
     if (model_way[set][w].sharers == '0) begin
       model_way[set][w].excl = 1'b0;
@@ -448,7 +448,7 @@ module tb_sf
     end
   endfunction
 
-  // Owner's row without BIs, applied to a tracked way
+  // Owner row without BIs
   function automatic void apply_plain(int set, int w, sf_kind_e kind, int host, line_t hand_line,
                                       ref sf_result_t res);
     case (kind)
@@ -485,7 +485,7 @@ module tb_sf
     endcase
   endfunction
 
-  // Decide one turn, applying it to the ways when apply is set
+  // Decide one turn
   function automatic sf_result_t model_decide(line_t line, sf_op_t op, bit apply,
                                               output int way_used);
     sf_result_t res;
@@ -736,7 +736,7 @@ module tb_sf
     next_seq++;
   endfunction
 
-  // Create a request op, returning its entry or -1
+  // Create a request op
   function automatic int new_op(sf_kind_e kind, int host, line_t line);
     int e;
     e = free_entry();
@@ -807,7 +807,7 @@ module tb_sf
     return op;
   endfunction
 
-  // Answer one BIREQ as a host
+  // Answer one BIREQ
   function automatic void host_answer(int host, int slot);
     answer_t a;
     a.host   = host;
@@ -841,7 +841,7 @@ module tb_sf
     return op;
   endfunction
 
-  // Queue a BIRSP that no slot expects
+  // Queue an unexpected BIRSP
   function automatic void inject_unexpected();
     int slot;
     int host;
@@ -864,7 +864,7 @@ module tb_sf
     #1;
   endtask
 
-  // One clock cycle of the pipeline, driven at the falling edge
+  // One pipeline cycle
   task automatic step();
     bit       stall_expected;
     bit       stall_seen;
@@ -885,7 +885,7 @@ module tb_sf
     wake_slot_now = 1'b0;
     wake_way_now  = 1'b0;
 
-    // Drive ready flags and the eviction free
+    // Drive ready flags
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       xbar_home_bireq_ready[h] = ($urandom_range(0, 99) < ready_percent);
     end
@@ -905,7 +905,7 @@ module tb_sf
       trk_bi_evict_free_slot  = SlotW'(s);
     end
 
-    // Drive P0 lookup, P1 read and the P3 base inputs
+    // Drive P0, P1 and P3 inputs
     arb_bi_rsp_id_p0 = (stage_p0.typ == OP_RSP) ? stage_p0.id : '0;
     pipe_sf_read_p1  = (stage_p1.typ != OP_NONE) && stage_p1.read;
     pipe_sf_line_p1  = stage_p1.line;
@@ -952,7 +952,7 @@ module tb_sf
     end
     settle();
 
-    // Wakes from the BI engine, taken in queue order
+    // Wakes in queue order
     if (bi_trk_wake_valid) begin
       int e;
       e = int'(bi_trk_wake_entry);
@@ -983,7 +983,7 @@ module tb_sf
       end
     end
 
-    // Completions of BI phases, one cycle after the last answer
+    // BI phase completions
     if (bi_trk_done_valid != done_next.valid) begin
       fail($sformatf("done valid %0b, expected %0b", bi_trk_done_valid, done_next.valid));
     end else if (done_next.valid) begin
@@ -1059,7 +1059,7 @@ module tb_sf
       if (!owed) last_bireq_cycle = cycle;
     end
 
-    // BIRSP owner lookup at P2, checked once P3 has acted in this cycle
+    // BIRSP owner lookup
     p2_rsp      = (stage_p2.typ == OP_RSP);
     p2_slot     = int'(stage_p2.id[BiSlotW-1:0]);
     p2_before   = p2_rsp && rsp_matches(p2_slot, stage_p2.host, stage_p2.line);
@@ -1093,7 +1093,7 @@ module tb_sf
       op.bi_ok = bi_pipe_slot_ok_p3;
       op.evict_ok = bi_pipe_evict_ok_p3;
 
-      // Slot and eviction room for this entry
+      // Slot and eviction room
       exp_slot_ok  = held_slot[e] ||
           (slot_queue.size() == 0 && free_count(1'b0) - held_count(1'b0) > 0);
       exp_evict_ok = held_evict[e] ||
@@ -1159,7 +1159,7 @@ module tb_sf
         if (res_model.bi) begin
           int s;
 
-          // Launch the BIs from a slot
+          // Launch slot BIs
           if (ents[e].kind == SF_EVICT) begin
             s = ents[e].slot;
           end else begin
@@ -1206,7 +1206,7 @@ module tb_sf
           int s;
           int x;
 
-          // Reserve an eviction slot and its entry, and park the op
+          // Reserve an eviction
           s = int'(bi_pipe_evict_slot_p3);
           if (s < int'(BiReqSlots) || s >= int'(BiSlots) || slots[s].state != SLOT_FREE) begin
             fail($sformatf("eviction slot %0d for entry %0d is not a free eviction slot", s, e));
@@ -1245,7 +1245,7 @@ module tb_sf
           if (busy_ways(set_of(ents[e].line)) > 0) cov_evict_busy_set++;
           if (model_way[set_of(ents[e].line)][way_used].busy) cov_victim_busy++;
         end else if (res_model.park || res_model.slot_wait) begin
-          // Queue for a way or a slot
+          // Queue for a way or slot
           pipe_bi_wait_valid_p3 = 1'b1;
           pipe_bi_wait_way_p3   = res_model.park;
           ents[e].state         = ENT_QUEUED;
@@ -1260,7 +1260,7 @@ module tb_sf
         end else if (res_model.handover) begin
           int p;
 
-          // Hand the way to the parked op
+          // Hand over the way
           p = ents[e].hand_entry;
           cov_handover_turn++;
           slots[ents[e].slot].state = SLOT_FREEING;
@@ -1273,7 +1273,7 @@ module tb_sf
             fail($sformatf("eviction %0d hands its way to entry %0d, which is not parked", e, p));
           end
         end else begin
-          // Release a turn that needs no BI
+          // Release a turn without BI
           if (ents[e].kind == SF_WB) begin
             if (res_model.owner) begin
               cov_wb_owner++;
@@ -1293,7 +1293,7 @@ module tb_sf
       bit  exp_expected;
       bit  exp_last;
 
-      // Check the expected flag of the answer
+      // Check the answer flag
       s = int'(stage_p3.id[BiSlotW-1:0]);
       h = stage_p3.host;
       exp_expected = stage_p3.ok && rsp_matches(s, h, stage_p3.line);
@@ -1309,7 +1309,7 @@ module tb_sf
       end
 
       if (exp_expected) begin
-        // Check the owner of the slot
+        // Check the slot owner
         exp_last = (slots[s].pending == host_bit(h));
         if (bi_pipe_rsp_last_p3 != exp_last || bi_pipe_rsp_owner_kind_p3 != slots[s].owner_kind ||
             int'(bi_pipe_rsp_owner_host_p3) != slots[s].owner_host ||
@@ -1323,7 +1323,7 @@ module tb_sf
                slots[s].hand_line));
         end
 
-        // Give the answer its snoop-filter turn
+        // Answer turn
         op            = '0;
         op.kind       = SF_BIRSP;
         op.host       = HostW'(h);
@@ -1356,7 +1356,7 @@ module tb_sf
           if (wb_outstanding(h, slots[s].line)) cov_wb_crossing++;
         end
 
-        // Close the slot on its last answer
+        // Close on the last answer
         if (exp_last) begin
           done_next = '{
               valid: 1'b1,
@@ -1524,7 +1524,7 @@ module tb_sf
     end
   endtask
 
-  // Whether a turn writes its set at P4
+  // Turn writes at P4
   function automatic bit writes_set(sf_kind_e kind, sf_result_t res);
     if (res.slot_wait || (res.park && !res.evict)) begin
       return 1'b0;
@@ -1538,7 +1538,7 @@ module tb_sf
     return 1'b1;
   endfunction
 
-  // Compare the fields of a decision that the specification defines
+  // Compare decision fields
   function automatic void check_result(sf_result_t seen, sf_result_t model, string what);
     bit bad;
     bad = seen.tracked != model.tracked || seen.bi != model.bi || seen.owner != model.owner ||
@@ -1611,7 +1611,7 @@ module tb_sf
     return line_t'((longint'(tag) << SetW) | longint'(set));
   endfunction
 
-  // Issue one op and wait until the pipeline has taken it
+  // Issue one op
   task automatic issue(sf_kind_e kind, int host, line_t line);
     while (new_op(kind, host, line) < 0) idle(1);
   endtask
@@ -1659,7 +1659,7 @@ module tb_sf
     $display("[%0d] reset walk: ready after %0d cycles", cycle, ready_at);
   endtask
 
-  // Same-set ops at every distance through P2 to P4, with and without turns
+  // Same-set ops at each distance
   task automatic test_stall();
     line_t a;
     line_t b;
@@ -1677,7 +1677,7 @@ module tb_sf
     private_percent = 10;
   endtask
 
-  // Fill one set and evict from it
+  // Fill and evict one set
   task automatic test_full_set(int set);
     line_t lines[$];
     $display("[%0d] directed: full set %0d", cycle, set);
@@ -1713,7 +1713,7 @@ module tb_sf
     drain("fill with exclusive lines");
     host_hold[holder] = 1'b1;
 
-    // Request BIs on ways 0 to 7, evictions of ways 8 to 11
+    // BIs and evictions
     for (int t = 0; t < int'(BiReqSlots); t++) begin
       issue((t % 2 == 0) ? SF_RD_E : SF_WR, other, lines[t]);
     end
@@ -1726,7 +1726,7 @@ module tb_sf
       fail($sformatf("busy ways: %0d ways busy, expected one per BI slot", busy_ways(set)));
     end
 
-    // A ninth BI waits for a slot, two more new lines for an eviction entry
+    // Slot and entry waits
     issue(SF_WR, other, lines[BiSlots]);
     for (int t = 0; t < 2; t++) begin
       issue(SF_RD_S, other, line_in(set, 410 + t));
@@ -1741,7 +1741,7 @@ module tb_sf
     drain("every way busy");
   endtask
 
-  // Writebacks from the owner, crossing a BI, and to a promised way
+  // Writebacks
   task automatic test_writeback();
     line_t l;
     int    a;
@@ -1757,7 +1757,7 @@ module tb_sf
     issue_wait(SF_WB, a, l);
     if (line_tracked(l)) fail("owner writeback left its line tracked");
 
-    // Writeback crossing the BI of another host's RD E
+    // Writeback crossing a BI
     l = line_in(9, 2);
     issue_wait(SF_RD_E, a, l);
     host_hold[a] = 1'b1;
@@ -1768,12 +1768,12 @@ module tb_sf
     host_hold[a] = 1'b0;
     drain("crossing writeback");
 
-    // Stale writeback from a host that is no longer a sharer
+    // Stale writeback
     issue_wait(SF_WB, a, line_in(9, 3));
     dirty_percent = 30;
   endtask
 
-  // Dirty and poisoned answers, including a multi-target zero write
+  // Dirty and poisoned answers
   task automatic test_dirty_poison();
     line_t l;
     $display("[%0d] directed: dirty and poisoned BIRSP", cycle);
@@ -1832,7 +1832,7 @@ module tb_sf
       idle(10);
       host_hold[0] = 1'b0;
       idle(30);
-      // Repeat host 0's answer while host 1 is still pending
+      // Repeat an answer
       for (int s = 0; s < int'(BiReqSlots); s++) begin
         if (slots[s].state == SLOT_RUNNING && slots[s].line == l) begin
           rsp_queue.push_back(rsp_op(s, 0, 1'b1, 1'b1, 1'b1));
@@ -1844,7 +1844,7 @@ module tb_sf
     end
   endtask
 
-  // A second answer that enters P0 just after its slot is launched again
+  // Late second answer
   task automatic test_second_answer();
     $display("[%0d] directed: second BIRSP racing the next launch of its slot", cycle);
     if (NUM_HOSTS >= 2) begin
@@ -1869,7 +1869,7 @@ module tb_sf
     end
   endtask
 
-  // BIRSP reaching P1 while older ops on its set are in P2 to P4
+  // BIRSP behind same-set ops
   task automatic test_rsp_same_cycle();
     line_t l;
     $display("[%0d] directed: BIRSP next to a set write", cycle);
@@ -1940,7 +1940,7 @@ module tb_sf
           end
         end
       end
-      // Hold one host's answers now and then, for a bounded time
+      // Bounded answer holds
       for (int h = 0; h < int'(NUM_HOSTS); h++) begin
         if (host_hold[h] && cycle >= hold_until[h]) begin
           host_hold[h] = 1'b0;
@@ -2007,7 +2007,7 @@ module tb_sf
     void'($urandom(seed));
     debug = $test$plusargs("debug");
 
-    // Hot lines in a few sets, more of them than ways
+    // Hot lines in few sets
     for (int i = 0; i < int'(HOT_SETS); i++) begin
       hot_set_index[i] = (i * 7 + 3) % SF_SETS;
       for (int t = 0; t < int'(HOT_TAGS); t++) begin
@@ -2066,7 +2066,7 @@ module tb_sf
     test_random(RANDOM_OPS);
     test_second_answer();
 
-    // Coverage of the cases this testbench exists for
+    // Testbench cases
     $display("coverage: evictions %0d (with busy ways in the set %0d, of a busy way %0d), way-queue parks %0d, slot waits %0d",
              cov_evict, cov_evict_busy_set, cov_victim_busy, cov_park_way_queue, cov_slot_wait);
     $display("coverage: wakes slot %0d way %0d, handovers at turn %0d at BIRSP %0d, served after handover %0d",

@@ -14,7 +14,7 @@ module tb_tracker
   parameter bit          FILL_ONLY       = 1'b0
 );
 
-  // Request entries of the home, and the eviction entries above them
+  // Request and eviction entries
   localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned TrackerEntries = HomeEntries + (FEATURE_SF ? EvictEntries : 0);
   localparam int unsigned EntryW = $clog2(TrackerEntries);
@@ -76,7 +76,7 @@ module tb_tracker
   logic                           pipe_ras_err_valid;
   err_rec_t                       pipe_ras_err;
 
-  // Media side, played by the testbench
+  // Media side
   logic                           pipe_disp_valid;
   disp_op_t                       pipe_disp;
   logic                           pipe_wbuf_valid;
@@ -140,7 +140,7 @@ module tb_tracker
   logic       [TrackerEntries-1:0] trk_fw_freed;
   logic       [TrackerEntries-1:0][LineW-1:0] trk_fw_line;
 
-  // Snoop-filter ports, idle in this build
+  // Idle snoop-filter ports
   logic                   pipe_arb_hold;
   bi_id_t                 arb_bi_rsp_id_p0;
   logic                   pipe_trk_shared_p2;
@@ -515,7 +515,7 @@ module tb_tracker
   int                      completed;
   int                      replay_forwards;
 
-  // Media side model, indexed by tracker entry
+  // Media model by entry
   logic    [    DataW-1:0] slot_data         [TrackerEntries];
   logic    [    MaskW-1:0] slot_mask         [TrackerEntries];
   bit                      media_busy        [TrackerEntries];
@@ -608,7 +608,7 @@ module tb_tracker
     return t;
   endfunction
 
-  // Create a host request and queue it at the head of its FIFO
+  // Create a host request
   function automatic int new_req(int host, opcode_e opcode, meta_e meta, int line);
     int id;
     id                                 = txn_count++;
@@ -643,7 +643,7 @@ module tb_tracker
     return id;
   endfunction
 
-  // Last admitted op on the line ahead of a transaction
+  // Last op ahead on the line
   function automatic int previous_on_line(int id);
     int line;
     int prev;
@@ -701,7 +701,7 @@ module tb_tracker
     end
   endfunction
 
-  // Admit an op into the reference order at P0
+  // Admit at P0
   function automatic void admit(int id);
     int line;
     line            = txns[id].line;
@@ -727,7 +727,7 @@ module tb_tracker
     return model_mask[extent_of(line)][host];
   endfunction
 
-  // Drop ops from the line order once everything ahead has finished
+  // Drop finished ops
   function automatic void prune_lines();
     foreach (line_order[line]) begin
       while (line_order[line].size() > 1 && txns[line_order[line][0]].released &&
@@ -737,7 +737,7 @@ module tb_tracker
     end
   endfunction
 
-  // Testbench engine, one step per clock
+  // Testbench engine
   always @(posedge clk) begin
     if (rst_n) begin
       // Admit popped host requests
@@ -761,7 +761,7 @@ module tb_tracker
         end
       end
 
-      // Admit background ops, counting the host requests taken while one waits
+      // Admit background ops
       if (home_san_bg_ready) begin
         if (!san_home_bg_valid || bg_queue.size() == 0) begin
           fail("background ready with no op offered");
@@ -782,7 +782,7 @@ module tb_tracker
         bg_passed++;
       end
 
-      // Two background ops taken while a host head waits are 32 other ops apart
+      // Background pick spacing
       for (int h = 0; h < NUM_HOSTS; h++) begin
         if (!xbar_home_req_valid[h] || home_xbar_req_pop[h]) begin
           host_bg_seen[h]  = 1'b0;
@@ -826,7 +826,7 @@ module tb_tracker
         end
       end
 
-      // Record write-buffer fills in serial order
+      // Record write-buffer fills
       if (pipe_wbuf_valid) begin
         int id;
         int entry;
@@ -886,7 +886,7 @@ module tb_tracker
         end
       end
 
-      // Start forwards, noting those made at a replayed write's issue
+      // Start forwards
       if (u_tracker.replay_fwd) begin
         replay_forwards++;
       end
@@ -1015,7 +1015,7 @@ module tb_tracker
         release_pending = 1'b0;
       end
 
-      // Complete media ops whose time has come, one read and one write per cycle
+      // Complete due media ops
       begin
         bit read_taken;
         bit write_taken;
@@ -1054,7 +1054,7 @@ module tb_tracker
         end
       end
 
-      // Copy forwarded slots, one per cycle
+      // Copy forwarded slots
       for (int e = 0; e < TrackerEntries; e++) begin
         if (fwd_busy[e] && fwd_due[e] <= cycle) begin
           int id;
@@ -1096,7 +1096,7 @@ module tb_tracker
       buf_trk_fwd_done_entry <= TrackerIndexW'(fwd_events.pop_front());
     end
 
-    // Drive FIFO heads and response room
+    // Drive heads and room
     for (int h = 0; h < NUM_HOSTS; h++) begin
       xbar_home_req_valid[h] <= (host_queue[h].size() != 0);
       if (host_queue[h].size() != 0) begin
@@ -1132,12 +1132,12 @@ module tb_tracker
     end
   end
 
-  // Wait for a number of cycles
+  // Wait some cycles
   task automatic idle(int cycles);
     repeat (cycles) @(negedge clk);
   endtask
 
-  // Wait until every admitted op has finished
+  // Wait for admitted ops
   task automatic drain(string phase);
     longint start;
     start = cycle;
@@ -1190,7 +1190,7 @@ module tb_tracker
   endtask
 
   function automatic int hot_line(int index);
-    // Two lines in extent 1, one in extent 2 and one in unallocated extent 3
+    // Test lines and extents
     case (index)
       0: return ExtentLines + 5;
       1: return ExtentLines + 9;
@@ -1200,7 +1200,7 @@ module tb_tracker
     endcase
   endfunction
 
-  // Favour the lines every host may use
+  // Favour shared lines
   function automatic int random_hot_line();
     case ($urandom_range(
       0, 9
@@ -1275,7 +1275,7 @@ module tb_tracker
     fwd_room_pct = 85;
   endtask
 
-  // Release the tail in each cycle between compare and link
+  // Release between compare and link
   task automatic test_release_bypass();
     $display("[%0d] directed: tail released around the link of a new op", cycle);
     for (int d = 0; d < 6; d++) begin
@@ -1369,7 +1369,7 @@ module tb_tracker
     fwd_room_pct = 85;
   endtask
 
-  // A BIRSP with no BI outstanding is dropped and logged
+  // Dropped stray BIRSP
   task automatic test_birsp_drop();
     birsp_msg_t msg;
     $display("[%0d] directed: BIRSP with no back-invalidate outstanding", cycle);
@@ -1384,7 +1384,7 @@ module tb_tracker
     end
   endtask
 
-  // A write whose B response is an error gets a poisoned NDR
+  // Write error NDR
   task automatic test_write_error();
     int w;
     $display("[%0d] directed: write with an error B response", cycle);
@@ -1397,7 +1397,7 @@ module tb_tracker
     error_line = -1;
   endtask
 
-  // A background op waits at most the age limit while hosts flood the home
+  // Background age bound
   task automatic test_background_age();
     int ops;
     $display("[%0d] directed: background op under a host flood", cycle);
@@ -1460,7 +1460,7 @@ module tb_tracker
     end
   endtask
 
-  // Random same-line traffic from every host
+  // Random same-line traffic
   task automatic test_random(int ops);
     int issued;
     int reported;
@@ -1580,7 +1580,7 @@ module tb_tracker
     rst_n = 1'b1;
     idle(2);
 
-    // Open extents 1 and 2, leave 3 unallocated
+    // Open extents 1 and 2
     cfg(CFG_ALLOCATE, 1, '1);
     cfg(CFG_ALLOCATE, 2, MaxHosts'(1));
     idle(20);

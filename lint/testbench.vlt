@@ -80,10 +80,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/addr_decode/*" -match "Bits of signa
 // and a unit testbench leaves it at its initial zero
 lint_off -rule UNDRIVEN -file "*dv/tb/lpc_apb_master.sv" -match "Signal is not driven: 'hold_in_reset'"
 
-// The QoS checker file holds the checkers of all four QoS blocks, and the
-// first of them does not share the file's name
-lint_off -rule DECLFILENAME -file "*dv/checkers/lpc_qos_chk.sv" -match "*'lpc_qos_regulator_chk'*"
-
 // The home testbench names its transactions by int ids, which index a table
 // of 2^15 entries
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/home/tb_home.sv" -match "Bits of signal are not used: 'id'*"

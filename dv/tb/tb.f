@@ -40,7 +40,11 @@ dv/checkers/lpc_home_bind.sv
 dv/checkers/lpc_host_bind.sv
 dv/checkers/lpc_linked_fifos_chk.sv
 dv/checkers/lpc_media_bind.sv
-dv/checkers/lpc_qos_chk.sv
+dv/checkers/lpc_qos_regulator_chk.sv
+dv/checkers/lpc_home_reserve_chk.sv
+dv/checkers/lpc_home_level_chk.sv
+dv/checkers/lpc_rbuf_reserve_chk.sv
+dv/checkers/lpc_regs_qos_chk.sv
 dv/checkers/lpc_qos_bind.sv
 dv/checkers/lpc_sf_bind.sv
 dv/coverage/lpc_snoop_filter_cov.sv

@@ -38,6 +38,10 @@ dv/checkers/lpc_addr_decode_chk.sv
 dv/checkers/lpc_req_xbar_chk.sv
 dv/checkers/lpc_rsp_xbar_chk.sv
 dv/checkers/lpc_host_bind.sv
-dv/checkers/lpc_qos_chk.sv
+dv/checkers/lpc_qos_regulator_chk.sv
+dv/checkers/lpc_home_reserve_chk.sv
+dv/checkers/lpc_home_level_chk.sv
+dv/checkers/lpc_rbuf_reserve_chk.sv
+dv/checkers/lpc_regs_qos_chk.sv
 dv/checkers/lpc_qos_bind.sv
 dv/unit/host_side/tb_host_side.sv

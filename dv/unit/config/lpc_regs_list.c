@@ -32,7 +32,7 @@ static void absent(const char *name) {
   printf("absent %s\n", name);
 }
 
-/* Print one code of an enumeration, named as the RTL package names it */
+/* Print one field code */
 static void code(const char *name, unsigned value) {
   printf("code %s 0x%08X\n", name, value);
 }

@@ -1,6 +1,6 @@
 # Protocol models
 
-MODEL_DIR     := $(BUILD)/model
+MODEL_DIR     := build/model
 MODEL_SRC     := formal/murphi
 MODEL_NAMES   := lpc_bi_protocol lpc_home_pipe
 MODEL_LIMIT   := 300

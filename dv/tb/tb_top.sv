@@ -40,7 +40,7 @@ module tb_top
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Clock, cycle and reset to tests
+  // Publish clock, cycle and reset
   always @(posedge clk) begin
     lpc_tb_pkg::now = cycle;
     ->lpc_tb_pkg::clk_tick;
@@ -357,7 +357,7 @@ module tb_top
                             media_arvalid));
         end
       end else begin
-        // Check control outputs known
+        // Check for unknown control outputs
         if ($isunknown({host_ndr_valid, host_drs_valid, host_bireq_valid, host_req_credit,
                         host_birsp_credit, media_awvalid, media_wvalid, media_arvalid,
                         media_bready, media_rready, apb_pready, irq})) begin

@@ -252,7 +252,9 @@
       tb_check(slverr, "CONTROL write while an uncommit of the host runs: no PSLVERR");
       cfg_read(dec_reg(0, 0, DecStatus), value);
       tb_check(value[DecStBusy], "uncommit over every extent of the ports was not BUSY");
-      do cfg_read(dec_reg(0, 0, DecStatus), value); while (value[DecStBusy]);
+      do begin
+        cfg_read(dec_reg(0, 0, DecStatus), value);
+      end while (value[DecStBusy]);
       tb_check(value[11:8] == DEC_ST_OK && !value[DecStCommitted],
                $sformatf("long uncommit ended with DEC_STATUS 0x%08h", value));
       cfgt_expect_reg(dec_reg(0, 1, DecStatus), '0, '1, "decoder 1 after a refused CONTROL");

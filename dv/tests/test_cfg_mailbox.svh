@@ -126,7 +126,9 @@
     cfg_write(RegMbArg0, a);
     cfg_write(RegMbDoorbell, 32'h1);
     cfg_write(RegMbArg0, a + 2);
-    do cfg_read(RegMbStatus, value); while (value[MbStatusBusy]);
+    do begin
+      cfg_read(RegMbStatus, value);
+    end while (value[MbStatusBusy]);
     cfgt_expect_reg(RegMbResult, 32'h0000_0101, '1, "GET with ARG0 rewritten after the doorbell");
 
     // Release to FREE
@@ -152,7 +154,9 @@
     cfg_write(RegMbCommand, 32'(MB_NOP));
     cfg_write_status(RegMbDoorbell, 32'h1, slverr);
     tb_check(slverr, "doorbell during an ADD of a whole port: no PSLVERR");
-    do cfg_read(RegMbStatus, value); while (value[MbStatusBusy]);
+    do begin
+      cfg_read(RegMbStatus, value);
+    end while (value[MbStatusBusy]);
     tb_check(value[15:8] == MB_RC_OK, $sformatf("ADD of a whole port returned 0x%02h",
                                                 value[15:8]));
     cfgt_expect_extent(wide + MEDIA_EXTENTS - 1, EXT_ALLOCATED, 1, 1'b0, "ADD of a whole port");

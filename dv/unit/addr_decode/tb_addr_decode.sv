@@ -740,50 +740,99 @@ module tb_addr_decode;
     base_cfg.dpa_base   = MaxLocalAddrW'(2 * ExtentBytes);
     random_targets(base_cfg, ways);
 
-    cfg = base_cfg; cfg.hpa_base[EXTENT_SHIFT-1] = 1'b1; command(cfg, status);
-    cfg = base_cfg; cfg.hpa_size[6] = 1'b1; command(cfg, status);
-    cfg = base_cfg; cfg.dpa_base[EXTENT_SHIFT-2] = 1'b1; command(cfg, status);
-    cfg = base_cfg; cfg.ways = ways_e'(4'd5); command(cfg, status);
-    cfg = base_cfg; cfg.ways = ways_e'(4'd15); command(cfg, status);
-    cfg = base_cfg; cfg.gran = gran_e'(3'd7); command(cfg, status);
-    cfg = base_cfg; cfg.hpa_size = '0; command(cfg, status);
+    cfg = base_cfg;
+    cfg.hpa_base[EXTENT_SHIFT-1] = 1'b1;
+    command(cfg, status);
+
+    cfg = base_cfg;
+    cfg.hpa_size[6] = 1'b1;
+    command(cfg, status);
+
+    cfg = base_cfg;
+    cfg.dpa_base[EXTENT_SHIFT-2] = 1'b1;
+    command(cfg, status);
+
+    cfg = base_cfg;
+    cfg.ways = ways_e'(4'd5);
+    command(cfg, status);
+
+    cfg = base_cfg;
+    cfg.ways = ways_e'(4'd15);
+    command(cfg, status);
+
+    cfg = base_cfg;
+    cfg.gran = gran_e'(3'd7);
+    command(cfg, status);
+
+    cfg = base_cfg;
+    cfg.hpa_size = '0;
+    command(cfg, status);
     if (ways == 3) begin
-      cfg = base_cfg; cfg.hpa_size = HpaW'(4 * ExtentBytes); command(cfg, status);
+      cfg = base_cfg;
+      cfg.hpa_size = HpaW'(4 * ExtentBytes);
+      command(cfg, status);
     end
-    cfg = base_cfg; cfg.hpa_base = HpaW'(HpaBytes - ExtentBytes); command(cfg, status);
-    cfg = base_cfg; cfg.dpa_base = MaxLocalAddrW'(PortBytes - ExtentBytes); command(cfg, status);
+
+    cfg = base_cfg;
+    cfg.hpa_base = HpaW'(HpaBytes - ExtentBytes);
+    command(cfg, status);
+
+    cfg = base_cfg;
+    cfg.dpa_base = MaxLocalAddrW'(PortBytes - ExtentBytes);
+    command(cfg, status);
     if (NUM_MEDIA < MaxMedia) begin
-      cfg = base_cfg; cfg.targets[ways-1] = MediaW'(NUM_MEDIA); command(cfg, status);
+      cfg = base_cfg;
+      cfg.targets[ways-1] = MediaW'(NUM_MEDIA);
+      command(cfg, status);
     end
     if (ways > 1) begin
-      cfg = base_cfg; cfg.targets[ways-1] = cfg.targets[0]; command(cfg, status);
+      cfg = base_cfg;
+      cfg.targets[ways-1] = cfg.targets[0];
+      command(cfg, status);
     end
     if (NUM_DECODERS < 8) begin
-      cfg = base_cfg; cfg.index = DecoderW'(NUM_DECODERS); command(cfg, status);
+      cfg = base_cfg;
+      cfg.index = DecoderW'(NUM_DECODERS);
+      command(cfg, status);
     end
 
     // Commit, then collide with it
     command(base_cfg, status);
-    cfg = base_cfg; command(cfg, status);
+
+    cfg = base_cfg;
+    command(cfg, status);
     if (NUM_DECODERS > 1) begin
-      cfg = base_cfg; cfg.index = 1; command(cfg, status);
-      cfg = base_cfg; cfg.index = 1; cfg.hpa_base = HpaW'(64'(cfg.hpa_base) + ExtentBytes);
+      cfg = base_cfg;
+      cfg.index = 1;
       command(cfg, status);
-      cfg = base_cfg; cfg.index = 1; cfg.hpa_base = HpaW'(64'(cfg.hpa_base) + 64'(cfg.hpa_size));
+
+      cfg = base_cfg;
+      cfg.index = 1;
+      cfg.hpa_base = HpaW'(64'(cfg.hpa_base) + ExtentBytes);
+      command(cfg, status);
+
+      cfg = base_cfg;
+      cfg.index = 1;
+      cfg.hpa_base = HpaW'(64'(cfg.hpa_base) + 64'(cfg.hpa_size));
       cfg.dpa_base = MaxLocalAddrW'(64'(cfg.dpa_base) + ExtentBytes);
       command(cfg, status);
       uncommit_all();
       command(base_cfg, status);
       // Same DPA on other ports
       if (NUM_MEDIA >= 2 * ways) begin
-        cfg = base_cfg; cfg.index = 1; cfg.hpa_base = HpaW'(64'(cfg.hpa_base) + 64'(cfg.hpa_size));
+        cfg = base_cfg;
+        cfg.index = 1;
+        cfg.hpa_base = HpaW'(64'(cfg.hpa_base) + 64'(cfg.hpa_size));
         for (int unsigned p = 0; p < ways; p++) begin
           cfg.targets[p] = MediaW'((32'(base_cfg.targets[p]) + ways) % NUM_MEDIA);
         end
         command(cfg, status);
       end
       // Uncommit and commit again
-      cfg = '0; cfg.op = DEC_OP_UNCOMMIT; cfg.index = 0; command(cfg, status);
+      cfg = '0;
+      cfg.op = DEC_OP_UNCOMMIT;
+      cfg.index = 0;
+      command(cfg, status);
       command(base_cfg, status);
     end
     uncommit_all();

@@ -1323,7 +1323,7 @@ module tb_sf
                slots[s].hand_line));
         end
 
-        // Answer turn
+        // Snoop-filter turn of the answer
         op            = '0;
         op.kind       = SF_BIRSP;
         op.host       = HostW'(h);

@@ -92,6 +92,8 @@ def main():
             words.append(word)
     words.insert(words.index("dv/tb/tb_top.sv"), "dv/gls/lpc_gls_progress.sv")
     (out / "mixed.f").write_text("\n".join(words) + "\n")
+    print(f"gls_mixed: wrote {out / 'mixed.f'} with {len(words)} files, without the RTL of "
+          f"{' '.join(sorted(replaced)) or 'no module'}")
     return 0
 
 

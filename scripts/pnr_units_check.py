@@ -68,6 +68,7 @@ def elaborate(top, params):
 
 def main():
     (top, params), lines, glue = read_units()
+    print(f"pnr_units: elaborating {top} at the reduced sizes", flush=True)
     versions = elaborate(top, params)
 
     # Defaults of each module

@@ -86,11 +86,15 @@
       join_none
     end
     wait_cycles(1000);
+    $display("[%0d] qos_regulation: %0d regulated streams running, recording %0d cycles", cycle,
+             NUM_HOSTS, record_cycles);
     qr_record_start();
     wait_cycles(record_cycles);
     qr_record = 1'b0;
     stream_stop = 1'b1;
     wait fork;
+    $display("[%0d] qos_regulation: streams stopped, checking windows of %0d cycles", cycle,
+             window);
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       int f = h % 4;
       qos_check_windows(h, $sformatf("regulated_rate_%0.0fpct_host%0d", fractions[f] * 100.0, h),

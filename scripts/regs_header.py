@@ -96,10 +96,7 @@ def list_header(root, rundir, params, languages, problems):
         problems.append("the register lists of the C and the C++ build differ")
     if not outputs:
         return []
-    # Codes left out for tb_top
-    registers = [line for line in outputs[0].splitlines() if not line.startswith("code ")]
-    (rundir / ("header_regs.txt" if params else "header_default_regs.txt")).write_text(
-        "".join(f"{line}\n" for line in registers))
+    (rundir / ("header_regs.txt" if params else "header_default_regs.txt")).write_text(outputs[0])
     return outputs[0].splitlines()
 
 
@@ -156,7 +153,8 @@ def run_top(root, rundir, settings, testbench):
     if problems:
         return report(problems)
     listing = rundir / "header_regs.txt"
-    print(f"regs_h: the header lists {len(header['reg'])} registers, running "
+    print(f"regs_h: the header lists {len(header['reg'])} registers and "
+          f"{len(header['code'])} codes, running "
           f"{Path(testbench[0]).name} on {listing.name}", flush=True)
 
     # Run the comparing test

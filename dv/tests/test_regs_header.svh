@@ -27,6 +27,7 @@
   logic [31:0] hdr_idle[int unsigned];
   logic [31:0] hdr_ones[int unsigned];
   reg_access_e hdr_access[int unsigned];
+  logic [31:0] hdr_code[string];
 
   // Access type from the tables
   function automatic bit hdr_access_type(input string base, output reg_access_e access);
@@ -112,6 +113,7 @@
       logic [31:0] reset;
       logic [31:0] idle;
       logic [31:0] ones;
+      logic [31:0] code;
       int unsigned value;
       reg_access_e access;
       string       base;
@@ -167,6 +169,14 @@
         end
       end else if (field[0] == "absent" && fields == 2) begin
         absent = {absent, " ", field[1]};
+      end else if (field[0] == "code" && fields == 3) begin
+        if (!hdr_hex(field[2], 8, code)) begin
+          tb_fail($sformatf("%s:%0d: cannot parse: %s", path, number, line));
+        end else if (hdr_code.exists(field[1])) begin
+          tb_fail($sformatf("%s:%0d: code %s is given twice", path, number, field[1]));
+        end else begin
+          hdr_code[field[1]] = code;
+        end
       end else if (field[0] == "end" && fields == 1) begin
         ended = 1'b1;
       end else begin
@@ -176,9 +186,50 @@
     $fclose(file);
     tb_check(ended, $sformatf("%s has no end line, the listing is cut short", path));
     tb_check(params == 13, $sformatf("%s gives %0d build parameters, not 13", path, params));
-    $display("[%0d] regs_header: the header lists %0d registers, left out of this build:%s",
-             cycle, hdr_order.size(), absent == "" ? " none" : absent);
+    $display("[%0d] regs_header: the header lists %0d registers and %0d codes, left out:%s",
+             cycle, hdr_order.size(), hdr_code.size(), absent == "" ? " none" : absent);
   endtask
+
+  // Compare one enumeration with the header codes
+`define LPC_HDR_CODES(TYPE) \
+    begin \
+      TYPE code; \
+      code = code.first(); \
+      forever begin \
+        compared[code.name()] = 1'b1; \
+        if (!hdr_code.exists(code.name())) begin \
+          tb_fail($sformatf("code %s of the RTL package is not in the header", code.name())); \
+        end else begin \
+          tb_check(hdr_code[code.name()] == 32'(code), \
+                   $sformatf("LPC_%s is 0x%0h in the header and 0x%0h in the RTL package", \
+                             code.name(), hdr_code[code.name()], code)); \
+        end \
+        if (code == code.last()) break; \
+        code = code.next(); \
+      end \
+    end
+
+  // Compare the field codes
+  task automatic hdr_compare_codes();
+    bit compared[string];
+    `LPC_HDR_CODES(ways_e)
+    `LPC_HDR_CODES(gran_e)
+    `LPC_HDR_CODES(extent_state_e)
+    `LPC_HDR_CODES(mb_command_e)
+    `LPC_HDR_CODES(mb_rc_e)
+    `LPC_HDR_CODES(dec_status_e)
+    `LPC_HDR_CODES(err_source_e)
+    `LPC_HDR_CODES(err_type_e)
+    foreach (hdr_code[name]) begin
+      tb_check(compared.exists(name),
+               $sformatf("LPC_%s of the header is not a code of the RTL package", name));
+    end
+    tb_check(hdr_code.size() != 0, "the header listing gives no codes");
+    $display("[%0d] regs_header: compared %0d field codes with the RTL package", cycle,
+             compared.size());
+  endtask
+
+`undef LPC_HDR_CODES
 
   // Name a PSLVERR mismatch
   function automatic string hdr_slverr(input bit slverr, input bit expected);
@@ -267,6 +318,7 @@
     end
     hdr_read_list(path);
     if (tb_errors != 0 || hdr_order.size() == 0) return;
+    hdr_compare_codes();
 
     // Wait for walk and zeroing
     cfg_wait_ready();

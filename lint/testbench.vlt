@@ -1,4 +1,5 @@
 `verilator_config
+// Testbench lint waivers
 
 // The RTL is linted on its own in the steps of the shipped and range builds,
 // so a testbench step reports testbench files only and each RTL finding once

@@ -1,4 +1,5 @@
 `verilator_config
+// Lint waivers
 
 // A package serves several units and every build option, so a lint run of
 // one top uses only some of its constants

@@ -1,4 +1,5 @@
 `verilator_config
+// Coverage scope
 
 // Count lines and branches of the design only. The testbench, the model and
 // the checkers stay uninstrumented, so the test builds keep their speed, while

@@ -1,4 +1,4 @@
-// Release while the owner's reads wait on media
+// Release with reads in flight
 
   // Transfers of media port 0 while watched: AW to extent 0 and every R beat
   bit     crr_watch;

@@ -1,4 +1,4 @@
-// REQ and BIRSP credit return in an idle device
+// Idle credit return
 
   // Wait for every credit
   task automatic cr_quiet();

@@ -1,4 +1,4 @@
-// Dirty answers of several holders, refused dirty writes and poisoned holders
+// Dirty and poisoned BI answers
 
 // Match the records of a test. The model matches the BI poison records and the
 // write records of refused dirty data, and the media poison records must be

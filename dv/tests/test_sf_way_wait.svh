@@ -1,4 +1,4 @@
-// Wait for a snoop-filter way against its bound
+// Snoop-filter way wait
 
   localparam int unsigned SwwIds = 1 << MEDIA_ID_WIDTH;
 

@@ -10,6 +10,11 @@
   localparam logic [15:0] RegTrackerReserve = 16'h01C0;
   localparam logic [15:0] RegRbufReserve  = 16'h01E0;
 
+  // REG_CONTROL fields
+  localparam logic [31:0] RegControlEnable     = 32'h1;
+  localparam int unsigned RegControlBurstShift = 8;
+  localparam logic [31:0] RegControlReset      = 32'h0000_1000;
+
   // RAS registers
   localparam logic [15:0] RegScrubControl  = 16'h0400;
   localparam logic [15:0] RegScrubInterval = 16'h0404;

@@ -3,11 +3,12 @@
   // Enable a regulator
   task automatic qos_regulate(input int h, input logic [31:0] rate, input int unsigned burst);
     cfg_write(RegRegRate + 16'(4 * h), rate);
-    cfg_write(RegRegControl + 16'(4 * h), {16'h0, 8'(burst), 7'h0, 1'b1});
+    cfg_write(RegRegControl + 16'(4 * h),
+              (32'(8'(burst)) << RegControlBurstShift) | RegControlEnable);
   endtask
 
   task automatic qos_unregulate(input int h);
-    cfg_write(RegRegControl + 16'(4 * h), 32'h0000_1000);
+    cfg_write(RegRegControl + 16'(4 * h), RegControlReset);
   endtask
 
   // REQ transfers in a window

@@ -39,7 +39,7 @@
     hosts_wait_idle();
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       if (burst_first) begin
-        cfg_write(RegRegControl + 16'(4 * h), {16'h0, 8'(host_burst[h]), 8'h0});
+        cfg_write(RegRegControl + 16'(4 * h), 32'(8'(host_burst[h])) << RegControlBurstShift);
       end
       qos_regulate(h, host_rate[h], host_burst[h]);
       $display("[%0d] host %0d: rate 0x%04h, burst %0d", cycle, h, host_rate[h], host_burst[h]);

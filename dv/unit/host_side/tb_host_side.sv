@@ -234,7 +234,7 @@ module tb_host_side;
   err_rec_t         port_err_expected [NUM_HOSTS][$];
   err_rec_t         dec_err_expected [NUM_HOSTS][$];
   home_rsp_t        home_pending [NUM_MEDIA][$];
-  bi_slot_t         bi_slots [NUM_MEDIA][16];
+  bi_slot_t         bi_slots [NUM_MEDIA][1 << BiSlotW];
   host_bireq_t      host_bireq_seen [NUM_HOSTS][$];
   host_birsp_item_t host_birsp_queue [NUM_HOSTS][$];
   birsp_msg_t       birsp_expected [int];
@@ -319,13 +319,13 @@ module tb_host_side;
 
   // Hosts and homes drive their inputs between clock edges
   always @(negedge clk) begin
-    home_rsp_t item;
-    bit        sent_ndr;
-    bit        sent_drs;
-    logic [3:0] slot;
-    int unsigned host;
-    int unsigned bi_home;
-    longint unsigned bi_line;
+    home_rsp_t          item;
+    bit                 sent_ndr;
+    bit                 sent_drs;
+    logic [BiSlotW-1:0] slot;
+    int unsigned        host;
+    int unsigned        bi_home;
+    longint unsigned    bi_line;
     host_req_valid      = '0;
     host_ndr_credit     = '0;
     host_drs_credit     = '0;
@@ -444,15 +444,15 @@ module tb_host_side;
         end
 
         // Occasional back-invalidate
-        slot = 4'($urandom_range(15));
+        slot = BiSlotW'($urandom_range((1 << BiSlotW) - 1));
         host = $urandom_range(num_hosts - 1);
         if (traffic_on && $urandom_range(999) < bireq_rate && !bi_slots[m][slot].valid &&
             xbar_home_bireq_ready[m][host] &&
-            !stray_inflight[host].exists(int'({4'(m), 4'(slot)}))) begin
+            !stray_inflight[host].exists(int'({MediaW'(m), slot}))) begin
           home_xbar_bireq_valid[m] = 1'b1;
           home_xbar_bireq[m].host  = HostW'(host);
           home_xbar_bireq[m].home  = MediaW'(m);
-          home_xbar_bireq[m].id    = BiIdW'({4'(m), 4'(slot)});
+          home_xbar_bireq[m].id    = BiIdW'({MediaW'(m), slot});
           bi_slots[m][slot].valid  = 1'b1;
           bi_slots[m][slot].host   = HostW'(host);
           bi_slots[m][slot].home   = MediaW'(m);
@@ -812,7 +812,7 @@ module tb_host_side;
       pending = rsp_expected.size() + tag_busy.size() + birsp_expected.size();
       for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
         pending += home_pending[m].size();
-        for (int unsigned s = 0; s < 16; s++) begin
+        for (int unsigned s = 0; s < (1 << BiSlotW); s++) begin
           pending += 32'(bi_slots[m][s].valid);
         end
       end
@@ -836,7 +836,7 @@ module tb_host_side;
     end
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
       home_pending[m].delete();
-      for (int unsigned s = 0; s < 16; s++) begin
+      for (int unsigned s = 0; s < (1 << BiSlotW); s++) begin
         bi_slots[m][s] = '0;
       end
     end
@@ -915,7 +915,7 @@ module tb_host_side;
     end
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
       drs_from_home[m] = 0;
-      for (int unsigned s = 0; s < 16; s++) begin
+      for (int unsigned s = 0; s < (1 << BiSlotW); s++) begin
         bi_slots[m][s] = '0;
       end
     end

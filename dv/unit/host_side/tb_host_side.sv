@@ -411,7 +411,7 @@ module tb_host_side;
       end
 
       for (int unsigned m = 0; m < num_media; m++) begin
-        // Pop request heads
+        // Pop request heads, every BIRSP head
         for (int unsigned h = 0; h < num_hosts; h++) begin
           home_xbar_req_pop[m][h]   = xbar_home_req_valid[m][h] && $urandom_range(99) < pop_rate;
           home_xbar_birsp_pop[m][h] = xbar_home_birsp_valid[m][h];
@@ -961,7 +961,7 @@ module tb_host_side;
     max_delay   = 40;
     run_stage("backpressure", 6000);
 
-    // Unasked BIRSPs
+    // Unasked BIRSPs, which the ports drop
     send_rate   = 90;
     dup_rate    = 10;
     miss_rate   = 5;
@@ -974,7 +974,7 @@ module tb_host_side;
     stray_rate  = 0;
     $display("  %0d stray BIRSPs sent, %0d dropped with a record", strays_sent, strays_dropped);
 
-    // Egress bottleneck
+    // Egress bottleneck, waits bounded by the arbiter checkers
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
       drs_from_home[m] = 0;
     end

@@ -11,7 +11,7 @@ SYNTH_BUILD   ?= default
 SYNTH_WORK    := $(abspath $(BUILD))/synth
 SYNTH_SCRIPT_COPY = $(SYNTH_WORK)/synth.tcl
 
-# Sizes of a unit or of the top inside the reduced build
+# Reduced build sizes
 PNR_UNITS_FILE = syn/pnr_units
 reduced_params = $(shell awk -v name=$(1) '($$1 == "unit" || $$1 == "build") && $$2 == name \
                    { $$1 = $$2 = ""; print; found = 1 } END { if (!found) print "MISSING" }' \
@@ -27,7 +27,7 @@ else
 $(error SYNTH_BUILD must be default or reduced)
 endif
 
-# Netlist of the reduced build, read by the gate-level runs
+# Reduced build netlist
 SYNTH_REDUCED_NETLIST = $(SYNTH_WORK)/results/asap7/lpc/reduced/1_2_yosys.v
 
 SYNTH_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -65,9 +65,12 @@ synth:
 	  echo "synth: the flow failed, last lines of $(SYNTH_LOG).log:"; tail -n 20 $(SYNTH_LOG).log; exit 1; }; \
 	echo "synth: timing the netlist at the slow corner"; \
 	rm -f $(SYNTH_REPORTS)/lpc_timing.rpt*; \
+	status=0; \
 	LPC_TIMING_REPORT=$(SYNTH_REPORTS)/lpc_timing.rpt $(SYNTH_FLOW) run \
-	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=lpc_timing >$(SYNTH_LOG).timing.log 2>&1; \
-	python3 scripts/synth_report.py $(SYNTH_REPORTS)/lpc_timing.rpt $(SYNTH_REPORTS)/synth_stat.txt; \
-	status=$$?; \
+	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=lpc_timing >$(SYNTH_LOG).timing.log 2>&1 || { \
+	  echo "synth: the timing step failed, last lines of $(SYNTH_LOG).timing.log:"; \
+	  tail -n 20 $(SYNTH_LOG).timing.log; status=1; }; \
+	python3 scripts/synth_report.py $(SYNTH_REPORTS)/lpc_timing.rpt $(SYNTH_REPORTS)/synth_stat.txt || \
+	  status=1; \
 	echo "synth: make synth took $$((SECONDS - start)) s"; \
 	exit $$status

@@ -55,7 +55,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     replaced = set(args.replace)
 
-    # Drop the RTL file of every replaced module
+    # Drop replaced RTL files
     rtl = read_list("rtl/lpc.f")
     sources = {Path(word).stem: word for word in rtl if word.endswith(".sv")}
     missing = sorted(replaced - set(sources))
@@ -64,7 +64,7 @@ def main():
         return 1
     words = [word for word in rtl if Path(word).stem not in replaced]
 
-    # Keep every bind whose target and hierarchical paths stay in RTL
+    # Keep binds that stay in RTL
     for word in read_list("dv/tb/tb.f"):
         if not word.startswith(CHECKER_DIRS):
             words.append(word)
@@ -92,6 +92,8 @@ def main():
             words.append(word)
     words.insert(words.index("dv/tb/tb_top.sv"), "dv/gls/lpc_gls_progress.sv")
     (out / "mixed.f").write_text("\n".join(words) + "\n")
+    print(f"gls_mixed: wrote {out / 'mixed.f'} with {len(words)} files, without the RTL of "
+          f"{' '.join(sorted(replaced)) or 'no module'}")
     return 0
 
 

@@ -15,7 +15,7 @@ COMPILERS = {
     "C++": ["g++", "-x", "c++", "-std=c++11", "-Wall", "-Wextra", "-Werror", "-pedantic"],
 }
 
-# Parameters of the default build, from the specification's parameter table
+# Default build parameters
 DEFAULT_BUILD = {
     "NUM_HOSTS": 4, "NUM_MEDIA": 8, "NUM_DECODERS": 8, "MEDIA_EXTENTS": 256, "EXTENT_SHIFT": 28,
     "TRACKER_ENTRIES": 512, "SF_ENTRIES": 65536, "MEDIA_ID_WIDTH": 4, "READ_BUF_SLOTS": 64,
@@ -28,6 +28,7 @@ LINES = {
     "reg": re.compile(r"^reg (LPC_[A-Z0-9_]+)(\([0-9,]+\))? 0x([0-9A-F]{4}) 0x([0-9A-F]{8}) "
                       r"0x([0-9A-F]{8}) 0x[0-9A-F]{8} (-|0x[0-9A-F]{8})$"),
     "absent": re.compile(r"^absent (LPC_[A-Z0-9_]+)$"),
+    "code": re.compile(r"^code ([A-Z][A-Z0-9_]*) 0x([0-9a-fA-F]{8})$"),
 }
 RESET_MACRO = re.compile(r"^\s*#\s*define\s+(LPC_[A-Z0-9_]+)_RESET\b", re.M)
 
@@ -113,6 +114,16 @@ def check_listed(root, listed, left_out, problems):
               flush=True)
 
 
+def codes(lines, where, problems):
+    """Return {name: value} of the code lines, with a problem for a repeated name."""
+    found = {}
+    for name, value in lines:
+        if name in found:
+            problems.append(f"{where}: code {name} is given twice")
+        found[name] = int(value, 16)
+    return found
+
+
 def report(problems):
     for problem in problems:
         print(f"ERROR: {problem}")
@@ -134,18 +145,19 @@ def run_top(root, rundir, settings, testbench):
     if problems:
         return report(problems)
 
-    # List the header's registers at the build's parameters
+    # List the header registers
     header = parse(list_header(root, rundir, params, ("C", "C++"), problems),
-                   ("param", "reg", "absent"), "header list", problems)
+                   ("param", "reg", "absent", "code"), "header list", problems)
     check_listed(root, {base for base, *_ in header["reg"]},
                  {base for (base,) in header["absent"]}, problems)
     if problems:
         return report(problems)
     listing = rundir / "header_regs.txt"
-    print(f"regs_h: the header lists {len(header['reg'])} registers, running "
+    print(f"regs_h: the header lists {len(header['reg'])} registers and "
+          f"{len(header['code'])} codes, running "
           f"{Path(testbench[0]).name} on {listing.name}", flush=True)
 
-    # The testbench compares the list with the device and reports the verdict
+    # Run the comparing test
     return subprocess.run(testbench + [f"+REG_LIST={listing}"], cwd=rundir).returncode
 
 
@@ -165,8 +177,8 @@ def main():
     if args.top:
         return run_top(root, rundir, args.top, args.testbench)
 
-    # Read the register map of the RTL
-    rtl = parse(run_testbench(args.testbench, rundir, problems), ("param", "read", "ones"),
+    # Read the RTL register map
+    rtl = parse(run_testbench(args.testbench, rundir, problems), ("param", "read", "ones", "code"),
                 "RTL map", problems)
     params = {name: int(value) for name, value in rtl["param"]}
     reads = {int(offset, 16): int(value, 16) for offset, value in rtl["read"]}
@@ -176,9 +188,9 @@ def main():
     if not params:
         problems.append("the testbench gave no build parameters")
 
-    # List the header's registers at the same parameters
+    # List the header registers
     header = parse(list_header(root, rundir, params, ("C", "C++"), problems) if params else [],
-                   ("param", "reg", "absent"), "header list", problems)
+                   ("param", "reg", "absent", "code"), "header list", problems)
     compiled = {name: int(value) for name, value in header["param"]}
     if params and compiled != params:
         problems.append(f"the header was compiled for {compiled}, the RTL was built with {params}")
@@ -193,18 +205,18 @@ def main():
                              "ones": None if written == "-" else int(written, 16)}
     print(f"regs_h: the header lists {len(registers)} registers", flush=True)
 
-    # Check that the header assumes the parameters of the default build
-    default = parse(list_header(root, rundir, {}, ("C",), problems), ("param", "reg", "absent"),
-                    "default list", problems)
+    # Check the assumed parameters
+    default = parse(list_header(root, rundir, {}, ("C",), problems),
+                    ("param", "reg", "absent", "code"), "default list", problems)
     assumed = {name: int(value) for name, value in default["param"]}
     if assumed != DEFAULT_BUILD:
         problems.append(f"the header assumes {assumed}, the default build is {DEFAULT_BUILD}")
 
-    # Check that every register with a reset value is listed or left out by a feature
+    # Check the listed registers
     check_listed(root, {register["base"] for register in registers.values()},
                  {base for (base,) in header["absent"]}, problems)
 
-    # Compare offsets, first reads and the read back of all ones
+    # Compare offsets and values
     compared = 0
     for offset in sorted(set(registers) | set(reads)):
         register = registers.get(offset)
@@ -229,6 +241,22 @@ def main():
                             f"the RTL reads 0x{ones[offset]:08X}")
     print(f"regs_h: compared {len(registers)} offsets and reset values and the writable bits "
           f"of {compared} registers", flush=True)
+
+    # Compare the field codes
+    rtl_codes = codes(rtl["code"], "RTL map", problems)
+    header_codes = codes(header["code"], "header list", problems)
+    for name in sorted(set(rtl_codes) | set(header_codes)):
+        if name not in header_codes:
+            problems.append(f"code {name} of the RTL package is not in the header")
+        elif name not in rtl_codes:
+            problems.append(f"LPC_{name} of the header is not a code of the RTL package")
+        elif rtl_codes[name] != header_codes[name]:
+            problems.append(f"LPC_{name} is 0x{header_codes[name]:X} in the header and "
+                            f"0x{rtl_codes[name]:X} in the RTL package")
+    if not rtl_codes or not header_codes:
+        problems.append(f"no codes to compare, {len(rtl_codes)} from the RTL package and "
+                        f"{len(header_codes)} from the header")
+    print(f"regs_h: compared {len(header_codes)} field codes with the RTL package", flush=True)
 
     return report(problems)
 

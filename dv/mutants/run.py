@@ -80,7 +80,7 @@ def run_row(row, build, timeout):
                  if re.search(r"ERROR|%Error|%Fatal", line)]
         first_error = found[0] if found else ""
 
-    # Keep the logs and drop the compiled model
+    # Keep logs, drop the model
     for path in sorted((work / "build").rglob("*"), reverse=True):
         if path.is_file() and path.suffix not in (".log", ".cmd"):
             path.unlink()
@@ -98,12 +98,12 @@ def run_row(row, build, timeout):
 def select_rows(table, units_file, ids=None):
     """Return (rows, units, problems) for the units in ci_units or the given ids, None on error."""
     units = read_units(units_file)
-    if ids:
-        wanted = set(ids.split(","))
+    wanted = set(filter(None, (ids or "").split(",")))
+    if wanted:
         selector = lambda row: row["id"] in wanted  # noqa: E731
     elif not units:
-        print(f"mutants: no unit is listed in {shown(units_file)}, so no mutant runs")
-        return [], units, []
+        print(f"mutants: FAILED, no unit is listed in {shown(units_file)}")
+        return None
     else:
         selector = lambda row: row["unit"] in units  # noqa: E731
     table = Path(table)
@@ -115,6 +115,8 @@ def select_rows(table, units_file, ids=None):
     waived = [row for row in all_rows if row["status"].startswith("waived:")]
     missing = sorted(set(units) - {row["unit"] for row in all_rows})
     problems = [f"unit {unit} is listed in ci_units but has no rows" for unit in missing]
+    problems += [f"no row {row_id} in {shown(table)}"
+                 for row_id in sorted(wanted - {row["id"] for row in all_rows})]
     if len(waived) > MAX_WAIVED:
         problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
     for row in waived:
@@ -175,7 +177,7 @@ def main():
     print(f"mutants: {len(rows)} rows of units {', '.join(units) or '-'}, {args.jobs} jobs, "
           f"a limit of {args.timeout} CPU s per run")
 
-    # Check that every named test passes without a fault
+    # Check the baselines
     workers = max(1, args.jobs // 2)
     baseline = {}
     with ThreadPoolExecutor(workers) as pool:
@@ -191,7 +193,7 @@ def main():
             problems.append(f"test {name} does not pass without a fault ({verdict} {reason})")
     rows = [row for row in rows if baseline[row["test"]][0] == "PASS"]
 
-    # Run every mutant on its own copy
+    # Run every mutant
     with ThreadPoolExecutor(workers) as pool:
         outcomes = list(pool.map(lambda row: judge(row, build, args.timeout), rows))
     return summarize(rows, outcomes, problems, start)

@@ -20,15 +20,16 @@
   localparam int unsigned HeaderWindowWords = 'h2000 / 4;
   localparam int unsigned HeaderSampleStride = 256;
 
-  // Registers of the header listing, by offset
+  // Header registers by offset
   int unsigned hdr_order[$];
   string       hdr_name[int unsigned];
   logic [31:0] hdr_reset[int unsigned];
   logic [31:0] hdr_idle[int unsigned];
   logic [31:0] hdr_ones[int unsigned];
   reg_access_e hdr_access[int unsigned];
+  logic [31:0] hdr_code[string];
 
-  // Access type of a header register, from the register tables of the specification
+  // Access type from the tables
   function automatic bit hdr_access_type(input string base, output reg_access_e access);
     case (base)
       "LPC_ID", "LPC_VERSION", "LPC_BUILD_SIZE", "LPC_BUILD_TABLE", "LPC_BUILD_FEATURES",
@@ -53,7 +54,7 @@
     return 1'b1;
   endfunction
 
-  // Parse a hexadecimal field of the listing, 0x and a fixed number of upper-case digits
+  // Parse a hexadecimal field
   function automatic bit hdr_hex(input string text, input int digits, output logic [31:0] value);
     value = '0;
     if (text.len() != digits + 2 || text.substr(0, 1) != "0x") return 1'b0;
@@ -66,7 +67,7 @@
     return 1'b1;
   endfunction
 
-  // Value of a build parameter of tb_top, by the name the header gives it
+  // Build parameter by name
   function automatic bit hdr_build_value(input string name, output int unsigned value);
     case (name)
       "NUM_HOSTS":       value = NUM_HOSTS;
@@ -90,7 +91,7 @@
     return 1'b1;
   endfunction
 
-  // Read the listing that scripts/regs_header.py compiled from the header
+  // Read the header listing
   task automatic hdr_read_list(input string path);
     int    file;
     int    number = 0;
@@ -112,12 +113,13 @@
       logic [31:0] reset;
       logic [31:0] idle;
       logic [31:0] ones;
+      logic [31:0] code;
       int unsigned value;
       reg_access_e access;
       string       base;
       bit          ok;
 
-      // Split the line into its words
+      // Split the line
       number++;
       foreach (field[i]) field[i] = "";
       void'($sscanf(line, "%s %s %s %s %s %s %s", field[0], field[1], field[2], field[3],
@@ -129,7 +131,7 @@
       end
       if (fields == 0) continue;
 
-      // Compare the parameters that the header was compiled for with the build
+      // Compare the parameters
       if (field[0] == "param" && fields == 3) begin
         params++;
         if (!hdr_build_value(field[1], value)) begin
@@ -167,6 +169,14 @@
         end
       end else if (field[0] == "absent" && fields == 2) begin
         absent = {absent, " ", field[1]};
+      end else if (field[0] == "code" && fields == 3) begin
+        if (!hdr_hex(field[2], 8, code)) begin
+          tb_fail($sformatf("%s:%0d: cannot parse: %s", path, number, line));
+        end else if (hdr_code.exists(field[1])) begin
+          tb_fail($sformatf("%s:%0d: code %s is given twice", path, number, field[1]));
+        end else begin
+          hdr_code[field[1]] = code;
+        end
       end else if (field[0] == "end" && fields == 1) begin
         ended = 1'b1;
       end else begin
@@ -176,18 +186,59 @@
     $fclose(file);
     tb_check(ended, $sformatf("%s has no end line, the listing is cut short", path));
     tb_check(params == 13, $sformatf("%s gives %0d build parameters, not 13", path, params));
-    $display("[%0d] regs_header: the header lists %0d registers, left out of this build:%s",
-             cycle, hdr_order.size(), absent == "" ? " none" : absent);
+    $display("[%0d] regs_header: the header lists %0d registers and %0d codes, left out:%s",
+             cycle, hdr_order.size(), hdr_code.size(), absent == "" ? " none" : absent);
   endtask
 
-  // Name a PSLVERR that differs from the one expected
+  // Compare one enumeration with the header codes
+`define LPC_HDR_CODES(TYPE) \
+    begin \
+      TYPE code; \
+      code = code.first(); \
+      forever begin \
+        compared[code.name()] = 1'b1; \
+        if (!hdr_code.exists(code.name())) begin \
+          tb_fail($sformatf("code %s of the RTL package is not in the header", code.name())); \
+        end else begin \
+          tb_check(hdr_code[code.name()] == 32'(code), \
+                   $sformatf("LPC_%s is 0x%0h in the header and 0x%0h in the RTL package", \
+                             code.name(), hdr_code[code.name()], code)); \
+        end \
+        if (code == code.last()) break; \
+        code = code.next(); \
+      end \
+    end
+
+  // Compare the field codes
+  task automatic hdr_compare_codes();
+    bit compared[string];
+    `LPC_HDR_CODES(ways_e)
+    `LPC_HDR_CODES(gran_e)
+    `LPC_HDR_CODES(extent_state_e)
+    `LPC_HDR_CODES(mb_command_e)
+    `LPC_HDR_CODES(mb_rc_e)
+    `LPC_HDR_CODES(dec_status_e)
+    `LPC_HDR_CODES(err_source_e)
+    `LPC_HDR_CODES(err_type_e)
+    foreach (hdr_code[name]) begin
+      tb_check(compared.exists(name),
+               $sformatf("LPC_%s of the header is not a code of the RTL package", name));
+    end
+    tb_check(hdr_code.size() != 0, "the header listing gives no codes");
+    $display("[%0d] regs_header: compared %0d field codes with the RTL package", cycle,
+             compared.size());
+  endtask
+
+`undef LPC_HDR_CODES
+
+  // Name a PSLVERR mismatch
   function automatic string hdr_slverr(input bit slverr, input bit expected);
     if (slverr == expected) return "";
     if (slverr) return " with PSLVERR";
     return " without PSLVERR";
   endfunction
 
-  // Read one register and compare it with its expected value
+  // Read and compare a register
   task automatic hdr_expect(input int unsigned offset, input logic [31:0] expected,
                             input string after);
     logic [31:0] value;
@@ -206,7 +257,7 @@
                                 offset, data));
   endtask
 
-  // Write one register by its access type and read it back, leaving it as it was
+  // Write and restore a register
   task automatic hdr_check_access(input int unsigned offset);
     logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'hA5A5_A5A5, 32'h5A5A_5A5A, 32'h0000_0000};
     logic [31:0] idle = hdr_idle[offset];
@@ -260,20 +311,21 @@
     int unsigned mapped = 0;
     int unsigned counts[AccessTypes] = '{default: 0};
 
-    // Read the listing of the header at this build's parameters
+    // Read the header listing
     if (!$value$plusargs("REG_LIST=%s", path)) begin
       tb_fail("no +REG_LIST given, run the test through scripts/regs_header.py");
       return;
     end
     hdr_read_list(path);
     if (tb_errors != 0 || hdr_order.size() == 0) return;
+    hdr_compare_codes();
 
-    // Let the reset walk and the zeroing after it finish
+    // Wait for walk and zeroing
     cfg_wait_ready();
     if (FEATURE_DC) cfg_wait_sanitize_idle();
     $display("[%0d] regs_header: reset walk and zeroing done", cycle);
 
-    // Read the addresses, mapped exactly where the header lists a register
+    // Read every address
     u_watchdog.set_limit(HeaderWindowWords * 16);
     for (int unsigned word = 0; word < HeaderMapWords; word++) begin
       int unsigned offset = 4 * word;
@@ -304,7 +356,7 @@
              $sformatf("%0d of the %0d registers of the header were read", mapped,
                        hdr_order.size()));
 
-    // Write every register by its access type
+    // Write every register
     u_watchdog.set_limit(hdr_order.size() * 128 + 10000);
     foreach (hdr_order[i]) begin
       hdr_check_access(hdr_order[i]);
@@ -316,7 +368,7 @@
     $display("[%0d] regs_header: wrote zero only to %0d WO and %0d action registers", cycle,
              counts[int'(ACCESS_WO)], counts[int'(ACCESS_ACTION)]);
 
-    // Read every register again, each back at its value before the writes
+    // Read every register again
     foreach (hdr_order[i]) begin
       int unsigned offset = hdr_order[i];
       hdr_expect(offset, hdr_access[offset] == ACCESS_W1C ? hdr_reset[offset] : hdr_idle[offset],

@@ -1,8 +1,8 @@
-  // Register map dump for the check of the C header
+// Register map dump
 
   localparam int unsigned MapWords = 1 << 14;
 
-  // Run one transfer whose setup phase is held through a reset of a few cycles
+  // Transfer held through reset
   task automatic regmap_transfer(input bit write, input logic [15:0] addr,
                                  output logic [31:0] rdata, output bit slverr);
     @(negedge clk);
@@ -21,7 +21,7 @@
     manual_phase(1'b0, 1'b0, 1'b0, '0, '0);
   endtask
 
-  // Read back at once after a transfer, without a reset between them
+  // Read back at once
   task automatic regmap_read_next(input logic [15:0] addr, output logic [31:0] rdata,
                                   output bit slverr);
     manual_phase(1'b1, 1'b0, 1'b0, addr, '0);
@@ -34,6 +34,18 @@
     @(negedge clk);
     manual_phase(1'b0, 1'b0, 1'b0, '0, '0);
   endtask
+
+  // Dump one enumeration
+`define LPC_DUMP_CODES(TYPE) \
+    begin \
+      TYPE code; \
+      code = code.first(); \
+      forever begin \
+        $fdisplay(file, "code %s 0x%08h", code.name(), code); \
+        if (code == code.last()) break; \
+        code = code.next(); \
+      end \
+    end
 
   // Write the build parameters, the first read after reset of every mapped
   // address, and what each mapped address reads after a write of all ones
@@ -68,7 +80,17 @@
     $fdisplay(file, "param FEATURE_SCRUB %0d", FEATURE_SCRUB);
     $fdisplay(file, "param FEATURE_QOS_REG %0d", FEATURE_QOS_REG);
 
-    // Read every word address as the first transfer after a reset
+    // Dump the package codes
+    `LPC_DUMP_CODES(ways_e)
+    `LPC_DUMP_CODES(gran_e)
+    `LPC_DUMP_CODES(extent_state_e)
+    `LPC_DUMP_CODES(mb_command_e)
+    `LPC_DUMP_CODES(mb_rc_e)
+    `LPC_DUMP_CODES(dec_status_e)
+    `LPC_DUMP_CODES(err_source_e)
+    `LPC_DUMP_CODES(err_type_e)
+
+    // First read of every address
     /*verilator unroll_disable*/
     for (int unsigned w = 0; w < MapWords; w++) begin
       regmap_transfer(1'b0, 16'(4 * w), data, slverr);
@@ -84,7 +106,7 @@
       end
     end
 
-    // Write all ones to every mapped address after a reset and read it back
+    // Write ones, read back
     foreach (mapped[i]) begin
       bit write_error;
       regmap_transfer(1'b1, mapped[i], data, write_error);
@@ -105,3 +127,5 @@
     $fdisplay(file, "end");
     $fclose(file);
   endtask
+
+`undef LPC_DUMP_CODES

@@ -11,7 +11,9 @@ module lpc_bi_engine
   localparam int unsigned SlotW        = $clog2(BiSlots),
   localparam int unsigned QueueDepth   = WAIT_ENTRIES,
   localparam int unsigned QueueLevelW  = $clog2(QueueDepth + 1),
-  localparam int unsigned WaitQueues   = 2
+  localparam int unsigned WaitQueues   = 2,
+  localparam int unsigned SlotQueue    = 0,
+  localparam int unsigned EvictQueue   = 1
 ) (
   input logic clk,
   input logic rst_n,
@@ -123,9 +125,8 @@ module lpc_bi_engine
   logic     [       SlotW-1:0]                evict_slot;
 
   // Wait queues
-  // Queue 0 holds waits for BI slots and queue 1 waits for eviction entries.
-  // A queue holds at most WAIT_ENTRIES entries, because only request entries
-  // wait and each of them waits in one queue at a time.
+  // A queue needs only WAIT_ENTRIES places, because only request entries wait,
+  // each in one queue at a time.
   logic     [  WaitQueues-1:0]                queue_push;
   logic     [  WaitQueues-1:0]                queue_pop;
   logic     [  WaitQueues-1:0]                queue_empty;
@@ -194,24 +195,25 @@ module lpc_bi_engine
     end
   end
 
-  assign req_any   = |req_free;
+  assign req_any = |req_free;
   assign evict_any = |evict_free;
 
   // A held slot belongs to its woken entry, and a newcomer queues behind waiters
-  assign room[0]   = req_any && !(held_q[0] && $countones(req_free) == 1);
-  assign room[1]   = evict_any && !(held_q[1] && $countones(evict_free) == 1);
+  assign room[SlotQueue] = req_any && !(held_q[SlotQueue] && $countones(req_free) == 1);
+  assign room[EvictQueue] = evict_any && !(held_q[EvictQueue] && $countones(evict_free) == 1);
   for (genvar q = 0; q < WaitQueues; q++) begin : g_holder
     assign holder_turn[q] = held_q[q] && pipe_bi_turn_p3 && (holder_q[q] == pipe_bi_entry_p3);
   end
 
-  assign bi_pipe_slot_ok_p3    = holder_turn[0] || (room[0] && queue_empty[0]);
-  assign bi_pipe_evict_ok_p3   = holder_turn[1] || (room[1] && queue_empty[1]);
-  assign bi_pipe_free_slot_p3  = req_slot;
+  assign bi_pipe_slot_ok_p3 = holder_turn[SlotQueue] || (room[SlotQueue] && queue_empty[SlotQueue]);
+  assign bi_pipe_evict_ok_p3 = holder_turn[EvictQueue] ||
+                               (room[EvictQueue] && queue_empty[EvictQueue]);
+  assign bi_pipe_free_slot_p3 = req_slot;
   assign bi_pipe_evict_slot_p3 = evict_slot;
 
   // Queue entries without room
-  assign queue_push[0] = pipe_bi_wait_valid_p3 && !pipe_bi_wait_way_p3;
-  assign queue_push[1] = pipe_bi_wait_valid_p3 && pipe_bi_wait_way_p3;
+  assign queue_push[SlotQueue] = pipe_bi_wait_valid_p3 && !pipe_bi_wait_way_p3;
+  assign queue_push[EvictQueue] = pipe_bi_wait_valid_p3 && pipe_bi_wait_way_p3;
 
   for (genvar q = 0; q < WaitQueues; q++) begin : g_queue
     lpc_fifo #(
@@ -231,10 +233,10 @@ module lpc_bi_engine
 
     // Wake the head and hold its resource
     // One entry wakes per cycle, so the eviction queue yields to the slot queue.
-    if (q == 0) begin : g_slot_pop
+    if (q == SlotQueue) begin : g_slot_pop
       assign queue_pop[q] = !queue_empty[q] && !held_q[q] && req_any;
     end else begin : g_way_pop
-      assign queue_pop[q] = !queue_empty[q] && !held_q[q] && evict_any && !queue_pop[0];
+      assign queue_pop[q] = !queue_empty[q] && !held_q[q] && evict_any && !queue_pop[SlotQueue];
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -251,7 +253,7 @@ module lpc_bi_engine
   end
 
   assign bi_trk_wake_valid = |queue_pop;
-  assign bi_trk_wake_entry = queue_pop[0] ? queue_head[0] : queue_head[1];
+  assign bi_trk_wake_entry = queue_pop[SlotQueue] ? queue_head[SlotQueue] : queue_head[EvictQueue];
 
   // Pick a BI to send
   always_comb begin
@@ -453,7 +455,12 @@ module lpc_bi_engine
   assign bi_trk_done_slot       = done_slot_q;
 
   logic unused_engine;
-  assign unused_engine = ^{queue_full, queue_level[0], queue_level[1], arb_bi_rsp_id_p0,
-                           pipe_bi_rsp_id_p3[BiIdW-1:BiSlotW]};
+  assign unused_engine = ^{
+    queue_full,
+    queue_level[SlotQueue],
+    queue_level[EvictQueue],
+    arb_bi_rsp_id_p0,
+    pipe_bi_rsp_id_p3[BiIdW-1:BiSlotW]
+  };
 
 endmodule

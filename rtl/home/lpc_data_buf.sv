@@ -127,8 +127,9 @@ module lpc_data_buf
   logic [          TagW-1:0] rread_tag_q;
   logic                      rread_poison_q;
 
-  // Write buffer, W reads first and forward copies take idle cycles. One copy
-  // is in flight at a time, so the holding register is always free for it.
+  // Write buffer
+  // W reads come first and forward copies take idle cycles. Only one copy is in
+  // flight, so the holding register is always free for it.
   assign fwd_read     = !fwd_empty && !disp_buf_wread_valid && !copy_read_q &&
                         (!copy_hold_q || copy_write);
   assign wbuf_rd_en = disp_buf_wread_valid || fwd_read;
@@ -213,10 +214,9 @@ module lpc_data_buf
   assign buf_trk_fwd_done_valid = fwd_done_valid_q;
   assign buf_trk_fwd_done_entry = fwd_done_entry_q;
 
-  // Register the lowest free slot for the next AR. Both candidates, with and without
-  // the slot taken this cycle, come from registered state and the take only selects
-  // one, so the search stays off the AR and R paths. A slot freed this cycle is
-  // offered one cycle later.
+  // Register the lowest free slot for the next AR
+  // Both candidates, with and without this cycle's take, come from registered state,
+  // to keep the search off the AR and R paths. A freed slot is offered a cycle later.
   assign slot_taken_mask        = READ_BUF_SLOTS'(1) << slot_pick_q;
   assign slot_free_after        = slot_free_q & ~slot_taken_mask;
 
@@ -369,10 +369,9 @@ module lpc_data_buf
     assign buf_rquota_read_free[h] = rread_free_q && (rread_free_host_q == HostW'(h));
   end
 
-  // Offer forwards only with two free slots and two queue places left after this
-  // cycle. The tracker decides on this flag one cycle before the take, and one
-  // more take can land in between. The read's room was taken when the home
-  // took it.
+  // Offer forwards only with two free slots and two queue places left
+  // The tracker decides on this flag one cycle before the take, and one more
+  // take can land in between.
   assign slot_room      = ({1'b0, used_next} + (CountW + 1)'(2) <= (CountW + 1)'(READ_BUF_SLOTS));
   assign fwd_level_next = fwd_level + FwdLevelW'(trk_fwd_valid) - FwdLevelW'(fwd_read);
   assign fwd_room_queue = (fwd_level_next + FwdLevelW'(2) <= FwdLevelW'(FwdDepth));

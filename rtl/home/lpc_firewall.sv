@@ -123,8 +123,8 @@ module lpc_firewall
     end
 
     // Snapshot busy entries
-    // Take the snapshot one cycle after the release, which is accepted only with P1 to P4 empty
-    // so that no busy line changes meanwhile.
+    // Take the snapshot one cycle after the release, which is accepted only with
+    // P1 to P4 empty, so that no busy line changes meanwhile.
     always_comb begin
       for (int unsigned e = 0; e < HomeEntries; e++) begin
         release_match[e] = (trk_fw_line[e][ExtentLow+:ExtentW] == release_extent_q);
@@ -148,7 +148,7 @@ module lpc_firewall
     end
 
     // Report drained extents
-    // Leave out the newest release in the cycle before its entries reach the snapshot.
+    // Leave out the newest release until its entries reach the snapshot
     assign eligible_base = (snapshot_q == '0) ? drain_level - DrainLevelW'(release_q) : eligible_q;
     assign drain_pop     = (eligible_base != '0);
 

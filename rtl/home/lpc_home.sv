@@ -107,8 +107,7 @@ module lpc_home
   localparam int unsigned HostEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReqEntries = HostEntries + BgEntries;
 
-  // Size the pipeline units for every request entry of the home, the
-  // background entry included. They take their entry count from this product.
+  // Size the pipeline units for every request entry, background included
   localparam int unsigned UnitTrackerEntries = ReqEntries * NUM_MEDIA;
   localparam int unsigned HomeEntries = ReqEntries + (FEATURE_SF ? EvictEntries : 0);
   localparam int unsigned EntryW = $clog2(HomeEntries);
@@ -584,8 +583,7 @@ module lpc_home
     .quota_arb_bg_full          (quota_arb_bg_full)
   );
 
-  // Read-buffer quotas
-  // A read takes its room when the home takes it.
+  // Read-buffer quotas, taken when the home takes a read
   opcode_e [NUM_HOSTS-1:0] xbar_rquota_opcode;
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rquota
     assign xbar_rquota_opcode[h] = xbar_home_req[h].opcode;

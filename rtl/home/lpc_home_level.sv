@@ -42,11 +42,9 @@ module lpc_home_level
   assign queued = (disp_level_queued > QueuedW'(HOME_ENTRIES)) ? CountW'(HOME_ENTRIES)
                                                                : CountW'(disp_level_queued);
 
-  // Scale the thresholds to entries over three registered steps, so the
-  // constant multiply and the rounding each have a cycle. Level n is reached
-  // when count * 256 >= threshold * entries, that is count >= the rounded-up
-  // quotient, and a tracker count is compared as free entries. The spare
-  // entries are counted free beyond the entries. Out of reset every step holds
+  // Scale the thresholds to entries in three registered steps
+  // Level n is reached when count * 256 >= threshold * entries, with a tracker
+  // count taken as free entries, spares included. Out of reset every step holds
   // the value of a threshold of 255.
   always_comb begin
     for (int unsigned n = 0; n < LoadLevels; n++) begin

@@ -82,27 +82,27 @@ module lpc_home_rsp
   logic       [ NUM_HOSTS-1:0] ndr_pop;
   logic       [ NUM_HOSTS-1:0] ndr_empty;
   logic       [ NUM_HOSTS-1:0] ndr_ready_q;
-  short_rsp_t                  ndr_head       [NUM_HOSTS];
+  short_rsp_t                  ndr_head         [NUM_HOSTS];
   logic       [ NUM_HOSTS-1:0] ndr_eligible;
   logic       [ NUM_HOSTS-1:0] ndr_grant;
   logic       [HostIndexW-1:0] ndr_index;
   logic                        ndr_any;
 
-  logic       [ NUM_HOSTS-1:0] pdrs_push;
-  logic       [ NUM_HOSTS-1:0] pdrs_pop;
-  logic       [ NUM_HOSTS-1:0] pdrs_empty;
-  logic       [ NUM_HOSTS-1:0] pdrs_ready_q;
-  short_rsp_t                  pdrs_head      [NUM_HOSTS];
+  logic       [ NUM_HOSTS-1:0] pipe_drs_push;
+  logic       [ NUM_HOSTS-1:0] pipe_drs_pop;
+  logic       [ NUM_HOSTS-1:0] pipe_drs_empty;
+  logic       [ NUM_HOSTS-1:0] pipe_drs_ready_q;
+  short_rsp_t                  pipe_drs_head    [NUM_HOSTS];
 
-  stage_e                      stage_q        [NUM_HOSTS];
-  logic       [      TagW-1:0] stage_tag_q    [NUM_HOSTS];
-  logic                        stage_poison_q [NUM_HOSTS];
-  logic       [     DataW-1:0] stage_data_q   [NUM_HOSTS];
+  stage_e                      stage_q          [NUM_HOSTS];
+  logic       [      TagW-1:0] stage_tag_q      [NUM_HOSTS];
+  logic                        stage_poison_q   [NUM_HOSTS];
+  logic       [     DataW-1:0] stage_data_q     [NUM_HOSTS];
   logic       [ NUM_HOSTS-1:0] stage_busy;
   logic       [ NUM_HOSTS-1:0] stage_free;
   logic       [ NUM_HOSTS-1:0] stage_empty;
-  source_e                     first_q        [NUM_HOSTS];
-  source_e                     want           [NUM_HOSTS];
+  source_e                     first_q          [NUM_HOSTS];
+  source_e                     want             [NUM_HOSTS];
   logic       [ NUM_HOSTS-1:0] want_read;
   logic       [ NUM_HOSTS-1:0] want_pipe;
   logic       [ NUM_HOSTS-1:0] refill_load;
@@ -131,12 +131,12 @@ module lpc_home_rsp
   // Local queues per host
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_fifo
     logic [PipeLevelW-1:0] ndr_level;
-    logic [PipeLevelW-1:0] pdrs_level;
+    logic [PipeLevelW-1:0] pipe_drs_level;
     logic                  unused_full;
-    logic                  unused_pdrs_full;
+    logic                  unused_pipe_drs_full;
 
-    assign ndr_push[h]  = pipe_rsp_ndr_valid && (pipe_rsp_ndr.host == HostW'(h));
-    assign pdrs_push[h] = pipe_rsp_drs_valid && (pipe_rsp_drs.host == HostW'(h));
+    assign ndr_push[h]      = pipe_rsp_ndr_valid && (pipe_rsp_ndr.host == HostW'(h));
+    assign pipe_drs_push[h] = pipe_rsp_drs_valid && (pipe_rsp_drs.host == HostW'(h));
 
     lpc_fifo #(
       .WIDTH(ShortW),
@@ -159,31 +159,31 @@ module lpc_home_rsp
     ) u_drs_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (pdrs_push[h]),
+      .push     (pipe_drs_push[h]),
       .push_data({pipe_rsp_drs.tag, pipe_rsp_drs.poison}),
-      .pop      (pdrs_pop[h]),
-      .pop_data (pdrs_head[h]),
-      .full     (unused_pdrs_full),
-      .empty    (pdrs_empty[h]),
-      .level    (pdrs_level)
+      .pop      (pipe_drs_pop[h]),
+      .pop_data (pipe_drs_head[h]),
+      .full     (unused_pipe_drs_full),
+      .empty    (pipe_drs_empty[h]),
+      .level    (pipe_drs_level)
     );
 
     // Register room flags
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ndr_ready_q[h]  <= 1'b0;
-        pdrs_ready_q[h] <= 1'b0;
+        ndr_ready_q[h]      <= 1'b0;
+        pipe_drs_ready_q[h] <= 1'b0;
       end else begin
-        ndr_ready_q[h]  <= (ndr_level + PipeLevelW'(ndr_push[h]) - PipeLevelW'(ndr_pop[h])) <
-                           PipeLevelW'(PipeDepth);
-        pdrs_ready_q[h] <= (pdrs_level + PipeLevelW'(pdrs_push[h]) -
-                            PipeLevelW'(pdrs_pop[h])) < PipeLevelW'(PipeDepth);
+        ndr_ready_q[h]      <= (ndr_level + PipeLevelW'(ndr_push[h]) -
+                                PipeLevelW'(ndr_pop[h])) < PipeLevelW'(PipeDepth);
+        pipe_drs_ready_q[h] <= (pipe_drs_level + PipeLevelW'(pipe_drs_push[h]) -
+                                PipeLevelW'(pipe_drs_pop[h])) < PipeLevelW'(PipeDepth);
       end
     end
   end
 
   assign rsp_pipe_ndr_ready = ndr_ready_q;
-  assign rsp_pipe_drs_ready = pdrs_ready_q;
+  assign rsp_pipe_drs_ready = pipe_drs_ready_q;
 
   // Send one NDR
   assign ndr_eligible = ~ndr_empty & xbar_home_ndr_ready;
@@ -258,7 +258,7 @@ module lpc_home_rsp
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_want
     assign stage_empty[h] = !stage_busy[h];
     assign want[h] = stage_empty[h] ? first_source(
-      first_q[h], read_nonempty[h], !pdrs_empty[h]
+      first_q[h], read_nonempty[h], !pipe_drs_empty[h]
     ) : SOURCE_NONE;
     assign want_read[h] = (want[h] == SOURCE_READ);
     assign want_pipe[h] = (want[h] == SOURCE_PIPE);
@@ -320,7 +320,7 @@ module lpc_home_rsp
 
   // Zero-data responses from the pipeline
   assign pipe_load           = want_pipe;
-  assign pdrs_pop            = pipe_load;
+  assign pipe_drs_pop        = pipe_load;
 
   // Advance each stage
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_stage
@@ -344,8 +344,8 @@ module lpc_home_rsp
         stage_poison_q[h] <= buf_rsp_fill_poison;
         stage_data_q[h]   <= buf_rsp_fill_data;
       end else if (pipe_load[h]) begin
-        stage_tag_q[h]    <= pdrs_head[h].tag;
-        stage_poison_q[h] <= pdrs_head[h].poison;
+        stage_tag_q[h]    <= pipe_drs_head[h].tag;
+        stage_poison_q[h] <= pipe_drs_head[h].poison;
         stage_data_q[h]   <= '0;
       end else if (!drs_pop[h] && (stage_q[h] == STAGE_FILL_READ)) begin
         stage_tag_q[h]    <= buf_rsp_rread_tag;

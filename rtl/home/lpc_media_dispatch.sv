@@ -190,9 +190,9 @@ module lpc_media_dispatch
     .side_wr_background   (side_wr_background)
   );
 
-  // Read queues. Every host read took its read-buffer room when the home took
-  // it, so only a free slot is needed at AR. A scrub read needs none, and scrub
-  // reads are the only reads in the background queue.
+  // Read queues
+  // A host read took its read-buffer room when the home took it, so only a free
+  // slot is needed at AR. Scrub reads, the only background reads, need none.
   assign rd_bypass       = pipe_disp_valid && !pipe_disp.write && rq_empty && ar_free &&
                            (buf_disp_slot_valid || pipe_disp.background);
   assign rd_push = pipe_disp_valid && !pipe_disp.write && !rd_bypass;

@@ -59,6 +59,9 @@ module lpc_media_read
 );
 
   localparam int unsigned IdCount = 1 << MEDIA_ID_WIDTH;
+  localparam int unsigned RespError = 1;
+  localparam int unsigned UserPoison = 0;
+  localparam int unsigned UserCorrected = 1;
   localparam logic [AxiBurstW-1:0] BurstIncr = 2'b01;
   localparam logic [AxiSizeW-1:0] SizeLine = AxiSizeW'(LineOffsetW);
 
@@ -167,7 +170,7 @@ module lpc_media_read
     if (r_handshake) begin
       r_id_q <= media_rid;
       r_data_q <= media_rdata;
-      r_error_q <= media_rresp[1];
+      r_error_q <= media_rresp[RespError];
       r_user_q <= media_ruser;
     end
   end
@@ -175,7 +178,7 @@ module lpc_media_read
   // Fill the read buffer and drop scrub data
   assign r_background          = (r_node >= NodeW'(READ_BUF_SLOTS));
   assign r_slot                = SlotW'(r_node);
-  assign r_poison              = r_user_q[0] || r_error_q;
+  assign r_poison              = r_user_q[UserPoison] || r_error_q;
   assign disp_buf_rdata_valid  = r_valid_q && !r_background;
   assign disp_buf_rdata_slot   = r_slot;
   assign disp_buf_rdata        = r_data_q;
@@ -190,7 +193,7 @@ module lpc_media_read
     end else begin
       rd_done_valid_q <= r_valid_q;
       rd_error_q      <= r_valid_q && r_poison;
-      corrected_q     <= r_valid_q && r_user_q[1];
+      corrected_q     <= r_valid_q && r_user_q[UserCorrected];
     end
   end
 

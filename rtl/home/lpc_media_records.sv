@@ -33,6 +33,9 @@ module lpc_media_records
   localparam int unsigned RecordDepth = 4;
   localparam int unsigned RecordPtrW = $clog2(RecordDepth);
   localparam int unsigned RecordLevelW = $clog2(RecordDepth + 1);
+  localparam int unsigned RecordSources = 2;
+  localparam int unsigned ReadRecord = 0;
+  localparam int unsigned WriteRecord = 1;
 
   // Media error record
   function automatic err_rec_t media_record(err_type_e kind, logic [HostW-1:0] host,
@@ -48,19 +51,19 @@ module lpc_media_records
     return record;
   endfunction
 
-  err_rec_t                    rd_record;
-  err_rec_t                    wr_record;
-  logic                        wr_error;
-  logic                        err_valid_q;
-  err_rec_t                    err_q;
-  err_rec_t                    record_q       [RecordDepth];
-  logic     [RecordLevelW-1:0] record_level_q;
-  logic     [  RecordPtrW-1:0] record_head_q;
-  logic     [  RecordPtrW-1:0] record_tail_q;
-  logic     [             1:0] record_push;
-  logic     [             1:0] record_keep;
-  logic                        record_pop;
-  logic                        record_drop_q;
+  err_rec_t                     rd_record;
+  err_rec_t                     wr_record;
+  logic                         wr_error;
+  logic                         err_valid_q;
+  err_rec_t                     err_q;
+  err_rec_t                     record_q       [RecordDepth];
+  logic     [ RecordLevelW-1:0] record_level_q;
+  logic     [   RecordPtrW-1:0] record_head_q;
+  logic     [   RecordPtrW-1:0] record_tail_q;
+  logic     [RecordSources-1:0] record_push;
+  logic     [RecordSources-1:0] record_keep;
+  logic                         record_pop;
+  logic                         record_drop_q;
 
   // Build records from live entries
   assign rd_record = media_record(
@@ -71,13 +74,15 @@ module lpc_media_records
   );
   assign wr_error = write_disp_done_valid && write_disp_done_error;
 
-  // Queue records from R and B, two can arrive in one cycle. A full queue pops one
-  // record in that cycle, so it has room for the R record and drops only the B record.
+  // Queue records from R and B
+  // Both can arrive in one cycle. A full queue also pops in that cycle, so it
+  // keeps the R record and drops only the B record.
   assign record_push = {wr_error, read_disp_error};
   assign record_pop = (record_level_q != '0);
   assign record_keep = {
-    record_push[1] && !(record_push[0] && record_level_q == RecordLevelW'(RecordDepth)),
-    record_push[0]
+    record_push[WriteRecord] &&
+      !(record_push[ReadRecord] && record_level_q == RecordLevelW'(RecordDepth)),
+    record_push[ReadRecord]
   };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,19 +91,20 @@ module lpc_media_records
       record_head_q  <= '0;
       record_tail_q  <= '0;
     end else if ((record_keep != '0) || record_pop) begin
-      record_level_q <= record_level_q + RecordLevelW'(record_keep[0]) +
-                        RecordLevelW'(record_keep[1]) - RecordLevelW'(record_pop);
+      record_level_q <= record_level_q + RecordLevelW'(record_keep[ReadRecord]) +
+                        RecordLevelW'(record_keep[WriteRecord]) - RecordLevelW'(record_pop);
       record_head_q <= record_head_q + RecordPtrW'(record_pop);
-      record_tail_q <= record_tail_q + RecordPtrW'(record_keep[0]) + RecordPtrW'(record_keep[1]);
+      record_tail_q <= record_tail_q + RecordPtrW'(record_keep[ReadRecord]) +
+                       RecordPtrW'(record_keep[WriteRecord]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (record_keep[0]) begin
+    if (record_keep[ReadRecord]) begin
       record_q[record_tail_q] <= rd_record;
     end
-    if (record_keep[1]) begin
-      record_q[record_tail_q+RecordPtrW'(record_keep[0])] <= wr_record;
+    if (record_keep[WriteRecord]) begin
+      record_q[record_tail_q+RecordPtrW'(record_keep[ReadRecord])] <= wr_record;
     end
   end
 
@@ -109,7 +115,7 @@ module lpc_media_records
       record_drop_q <= 1'b0;
     end else begin
       err_valid_q   <= record_pop;
-      record_drop_q <= record_push[1] && !record_keep[1];
+      record_drop_q <= record_push[WriteRecord] && !record_keep[WriteRecord];
     end
   end
 

@@ -57,6 +57,7 @@ module lpc_media_write
 );
 
   localparam int unsigned IdCount = 1 << MEDIA_ID_WIDTH;
+  localparam int unsigned RespError = 1;
   localparam int unsigned WLevelW = 2;
   localparam int unsigned WUsedW = 3;
   localparam int unsigned WBeatW = 1 + MaskW + DataW;
@@ -204,7 +205,7 @@ module lpc_media_write
   always_ff @(posedge clk) begin
     if (b_handshake) begin
       b_id_q <= media_bid;
-      b_error_q <= media_bresp[1];
+      b_error_q <= media_bresp[RespError];
     end
   end
 

@@ -171,7 +171,8 @@ module lpc_snoop_filter
       p3_line_q <= p2_line_q;
       p3_set_q  <= p2_set;
       for (int unsigned w = 0; w < SfWays; w++) begin
-        p3_hit_q[w]  <= p2_set[w].valid && (p2_set[w].tag == SfTagW'(TaggedLineW'(p2_line_q) >> SetW));
+        p3_hit_q[w]  <= p2_set[w].valid &&
+                        (p2_set[w].tag == SfTagW'(TaggedLineW'(p2_line_q) >> SetW));
         p3_free_q[w] <= !p2_set[w].valid;
         p3_idle_q[w] <= p2_set[w].valid && !p2_set[w].victim && !p2_set[w].busy;
         p3_open_q[w] <= p2_set[w].valid && !p2_set[w].victim;
@@ -250,8 +251,7 @@ module lpc_snoop_filter
         end
       end
       default: begin
-        // Remove answering hosts
-        // The last BI response ends the owner's BI phase.
+        // Remove answering hosts, the last one ending the BI phase
         way_new.sharers = way.sharers & ~self;
         way_new.excl    = way.excl && (way_new.sharers != '0);
         way_write       = 1'b1;
@@ -310,8 +310,7 @@ module lpc_snoop_filter
       endcase
     end
 
-    // Allocate a way
-    // RD S and RD E allocate one on an untracked line.
+    // Allocate a way for RD S and RD E on an untracked line
     if (!hit_any && (pipe_sf_op_p3.kind == SF_RD_S || pipe_sf_op_p3.kind == SF_RD_E)) begin
       if (free_any) begin
         way_index       = free_way;

@@ -175,21 +175,21 @@ module lpc_tracker
   logic       [  HomeEntries-1:0]             replay_sel;
   logic       [  HomeEntries-1:0]             replay_next_sel;
   logic       [  HomeEntries-1:0]             load_sel;
-  logic       [  HomeEntries-1:0]             sf_sel;
-  logic       [  HomeEntries-1:0]             evict_sel;
-  logic       [  HomeEntries-1:0]             hand_sel;
-  logic       [  HomeEntries-1:0]             bi_sel;
-  logic       [  HomeEntries-1:0]             wake_sel;
-  logic       [  HomeEntries-1:0]             sf_rel_sel;
-  logic       [  HomeEntries-1:0]             data_sel;
-  logic       [  HomeEntries-1:0]             rd_sel;
-  logic       [  HomeEntries-1:0]             wr_sel;
-  logic       [  HomeEntries-1:0]             derived_sel;
-  logic       [  HomeEntries-1:0]             fwd_done_sel;
-  logic                                       wr_error;
+  logic       [  HomeEntries-1:0]             evt_bank_sf_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_evict_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_hand_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_bi_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_wake_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_sf_release_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_data_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_rd_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_wr_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_derived_sel;
+  logic       [  HomeEntries-1:0]             evt_bank_fwd_done_sel;
+  logic                                       evt_bank_wr_error;
 
   // P2 decision
-  logic                                       pred_release_now;
+  logic                                       evt_trk_pred_release_p2;
   logic                                       pred_live;
   logic                                       new_host_read;
   logic                                       alloc_ok;
@@ -249,7 +249,8 @@ module lpc_tracker
   );
 
   // Decide the new op at P2, seeing releases of this cycle
-  assign pred_live = pipe_trk_pred_valid_p2 && bank_trk_tail[pipe_trk_pred_entry_p2] && !pred_release_now;
+  assign pred_live = pipe_trk_pred_valid_p2 && bank_trk_tail[pipe_trk_pred_entry_p2] &&
+                     !evt_trk_pred_release_p2;
   assign new_host_read = (pipe_trk_op_p2.opcode == OP_RD) && !pipe_trk_background_p2;
   assign alloc_ok = pipe_trk_alloc_valid_p2 && !pipe_trk_denied_p2;
   assign link = alloc_ok && pred_live;
@@ -265,8 +266,8 @@ module lpc_tracker
                            (bank_trk_state[pipe_trk_pred_entry_p2] == TRK_ISSUED) && new_fwd_room;
   assign fwd_later       = link && new_host_read && bank_trk_fwd_source[pipe_trk_pred_entry_p2] &&
                            (bank_trk_state[pipe_trk_pred_entry_p2] != TRK_ISSUED);
-  assign replay_fwd      = pipe_trk_replay_valid_p2 && bank_trk_fwd_succ[pipe_trk_replay_entry_p2] &&
-                           replay_fwd_room;
+  assign replay_fwd      = pipe_trk_replay_valid_p2 &&
+                           bank_trk_fwd_succ[pipe_trk_replay_entry_p2] && replay_fwd_room;
 
   assign trk_pipe_start_p2 = alloc_ok && !pred_live;
 
@@ -275,11 +276,10 @@ module lpc_tracker
 
   // Tell P2 how to issue a replayed entry
   // The flags are read at P1 from the next state of the entry and registered,
-  // so P2 sees the same values as a read of the state there, without the
-  // entry index in the path. P2 follows P1 in the next cycle, and an op held
-  // in P1 reads its flags again.
+  // to keep the entry index out of the P2 path. An op held in P1 reads them again.
   assign replay_wbuf_d =
-      (dirty_wr_next[pipe_trk_replay_entry_p1] && bank_trk_opcode[pipe_trk_replay_entry_p1] == OP_WRP) ?
+      (dirty_wr_next[pipe_trk_replay_entry_p1] &&
+       bank_trk_opcode[pipe_trk_replay_entry_p1] == OP_WRP) ?
       TrackerIndexW'(HomeEntries) + TrackerIndexW'(data_slot_next[pipe_trk_replay_entry_p1]) :
       TrackerIndexW'(pipe_trk_replay_entry_p1);
 
@@ -380,7 +380,7 @@ module lpc_tracker
     .bank_trk_opcode        (bank_trk_opcode),
     .bank_trk_background    (bank_trk_background),
     .pipe_trk_pred_entry_p2 (pipe_trk_pred_entry_p2),
-    .pred_release_now       (pred_release_now),
+    .evt_trk_pred_release_p2(evt_trk_pred_release_p2),
     .pipe_trk_sf_valid_p4   (pipe_trk_sf_valid_p4),
     .pipe_trk_sf_entry_p4   (pipe_trk_sf_entry_p4),
     .pipe_trk_sf_bi_p4      (pipe_trk_sf_bi_p4),
@@ -409,18 +409,18 @@ module lpc_tracker
     .disp_trk_wr_done_error (disp_trk_wr_done_error),
     .buf_trk_fwd_done_valid (buf_trk_fwd_done_valid),
     .buf_trk_fwd_done_entry (buf_trk_fwd_done_entry),
-    .sf_sel                 (sf_sel),
-    .evict_sel              (evict_sel),
-    .hand_sel               (hand_sel),
-    .bi_sel                 (bi_sel),
-    .wake_sel               (wake_sel),
-    .sf_rel_sel             (sf_rel_sel),
-    .data_sel               (data_sel),
-    .rd_sel                 (rd_sel),
-    .wr_sel                 (wr_sel),
-    .derived_sel            (derived_sel),
-    .fwd_done_sel           (fwd_done_sel),
-    .wr_error               (wr_error)
+    .evt_bank_sf_sel        (evt_bank_sf_sel),
+    .evt_bank_evict_sel     (evt_bank_evict_sel),
+    .evt_bank_hand_sel      (evt_bank_hand_sel),
+    .evt_bank_bi_sel        (evt_bank_bi_sel),
+    .evt_bank_wake_sel      (evt_bank_wake_sel),
+    .evt_bank_sf_release_sel(evt_bank_sf_release_sel),
+    .evt_bank_data_sel      (evt_bank_data_sel),
+    .evt_bank_rd_sel        (evt_bank_rd_sel),
+    .evt_bank_wr_sel        (evt_bank_wr_sel),
+    .evt_bank_derived_sel   (evt_bank_derived_sel),
+    .evt_bank_fwd_done_sel  (evt_bank_fwd_done_sel),
+    .evt_bank_wr_error      (evt_bank_wr_error)
   );
 
   // Hold the entry state and payload in banks
@@ -444,17 +444,17 @@ module lpc_tracker
       .replay_sel             (replay_sel[Last:First]),
       .replay_next_sel        (replay_next_sel[Last:First]),
       .load_sel               (load_sel[Last:First]),
-      .sf_sel                 (sf_sel[Last:First]),
-      .evict_sel              (evict_sel[Last:First]),
-      .hand_sel               (hand_sel[Last:First]),
-      .bi_sel                 (bi_sel[Last:First]),
-      .wake_sel               (wake_sel[Last:First]),
-      .sf_rel_sel             (sf_rel_sel[Last:First]),
-      .data_sel               (data_sel[Last:First]),
-      .rd_sel                 (rd_sel[Last:First]),
-      .wr_sel                 (wr_sel[Last:First]),
-      .derived_sel            (derived_sel[Last:First]),
-      .fwd_done_sel           (fwd_done_sel[Last:First]),
+      .evt_bank_sf_sel        (evt_bank_sf_sel[Last:First]),
+      .evt_bank_evict_sel     (evt_bank_evict_sel[Last:First]),
+      .evt_bank_hand_sel      (evt_bank_hand_sel[Last:First]),
+      .evt_bank_bi_sel        (evt_bank_bi_sel[Last:First]),
+      .evt_bank_wake_sel      (evt_bank_wake_sel[Last:First]),
+      .evt_bank_sf_release_sel(evt_bank_sf_release_sel[Last:First]),
+      .evt_bank_data_sel      (evt_bank_data_sel[Last:First]),
+      .evt_bank_rd_sel        (evt_bank_rd_sel[Last:First]),
+      .evt_bank_wr_sel        (evt_bank_wr_sel[Last:First]),
+      .evt_bank_derived_sel   (evt_bank_derived_sel[Last:First]),
+      .evt_bank_fwd_done_sel  (evt_bank_fwd_done_sel[Last:First]),
       .pipe_trk_alloc_entry_p2(pipe_trk_alloc_entry_p2),
       .pipe_trk_op_p2         (pipe_trk_op_p2),
       .pipe_trk_background_p2 (pipe_trk_background_p2),
@@ -474,7 +474,7 @@ module lpc_tracker
       .bi_trk_done_poison     (bi_trk_done_poison),
       .bi_trk_done_evict      (bi_trk_done_evict),
       .bi_trk_done_slot       (bi_trk_done_slot),
-      .wr_error               (wr_error),
+      .evt_bank_wr_error      (evt_bank_wr_error),
       .ndr_grant              (ndr_grant[Last:First]),
       .drs_grant              (drs_grant[Last:First]),
       .san_grant              (san_grant[Last:First]),
@@ -557,9 +557,20 @@ module lpc_tracker
 
   // Unused bits and checker-only state
   logic unused_tracker;
-  assign unused_tracker = ^{pipe_trk_op_p2.source, pipe_trk_op_p2.entry,
-                            disp_trk_rd_done_entry, disp_trk_wr_done_entry,
-                            buf_trk_fwd_done_entry, pipe_trk_sf_go_p4, shared_q, bank_trk_fwd_pending,
-                            bank_trk_ndr_pending, bank_trk_drs_pending, bank_trk_sf_done, bank_trk_fresh, bank_trk_poison};
+  assign unused_tracker = ^{
+    pipe_trk_op_p2.source,
+    pipe_trk_op_p2.entry,
+    disp_trk_rd_done_entry,
+    disp_trk_wr_done_entry,
+    buf_trk_fwd_done_entry,
+    pipe_trk_sf_go_p4,
+    shared_q,
+    bank_trk_fwd_pending,
+    bank_trk_ndr_pending,
+    bank_trk_drs_pending,
+    bank_trk_sf_done,
+    bank_trk_fresh,
+    bank_trk_poison
+  };
 
 endmodule

@@ -20,17 +20,17 @@ module lpc_tracker_bank
   input logic [BANK_ENTRIES-1:0] replay_sel,
   input logic [BANK_ENTRIES-1:0] replay_next_sel,
   input logic [BANK_ENTRIES-1:0] load_sel,
-  input logic [BANK_ENTRIES-1:0] sf_sel,
-  input logic [BANK_ENTRIES-1:0] evict_sel,
-  input logic [BANK_ENTRIES-1:0] hand_sel,
-  input logic [BANK_ENTRIES-1:0] bi_sel,
-  input logic [BANK_ENTRIES-1:0] wake_sel,
-  input logic [BANK_ENTRIES-1:0] sf_rel_sel,
-  input logic [BANK_ENTRIES-1:0] data_sel,
-  input logic [BANK_ENTRIES-1:0] rd_sel,
-  input logic [BANK_ENTRIES-1:0] wr_sel,
-  input logic [BANK_ENTRIES-1:0] derived_sel,
-  input logic [BANK_ENTRIES-1:0] fwd_done_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_sf_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_evict_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_hand_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_bi_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_wake_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_sf_release_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_data_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_rd_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_wr_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_derived_sel,
+  input logic [BANK_ENTRIES-1:0] evt_bank_fwd_done_sel,
 
   // Allocation and link at P2, with the decisions of the tracker
   input logic     [EntryW-1:0] pipe_trk_alloc_entry_p2,
@@ -56,7 +56,7 @@ module lpc_tracker_bank
   input logic [ SlotW-1:0] bi_trk_done_slot,
 
   // Registered B response
-  input logic wr_error,
+  input logic evt_bank_wr_error,
 
   // Sent responses
   input logic [BANK_ENTRIES-1:0] ndr_grant,
@@ -150,10 +150,9 @@ module lpc_tracker_bank
   logic       [BANK_ENTRIES-1:0]             data_slot_write;
   logic       [BANK_ENTRIES-1:0][ SlotW-1:0] data_slot_q;
 
-  // Next entry state. Each entry has a process of its own, because Yosys took
-  // over half an hour to convert one process for a bank of 510 entries. Each
-  // entry sees the updates in the order of the tracker's priority, so a later
-  // update of the same cycle wins.
+  // Next entry state
+  // Each entry has a process of its own, because Yosys took over half an hour to
+  // convert one process for a bank of 510 entries. A later update of a cycle wins.
   for (genvar e = 0; e < BANK_ENTRIES; e++) begin : g_entry
     trk_state_e              entry_state_d;
     logic                    entry_tail_d;
@@ -250,7 +249,7 @@ module lpc_tracker_bank
       end
 
       // Apply the snoop-filter outcome of the op that had its turn
-      if (sf_sel[e]) begin
+      if (evt_bank_sf_sel[e]) begin
         if (pipe_trk_sf_bi_p4) begin
           entry_state_d = TRK_BI;
         end else if (pipe_trk_sf_park_p4) begin
@@ -266,7 +265,7 @@ module lpc_tracker_bank
       end
 
       // Reserve an eviction entry, which links at its own P2
-      if (evict_sel[e]) begin
+      if (evt_bank_evict_sel[e]) begin
         entry_state_d          = TRK_READY;
         entry_evict_d          = 1'b1;
         entry_fresh_d          = 1'b1;
@@ -285,12 +284,12 @@ module lpc_tracker_bank
       end
 
       // Hand the way to the parked entry at the end of an eviction
-      if (hand_sel[e]) begin
+      if (evt_bank_hand_sel[e]) begin
         entry_state_d = TRK_READY;
       end
 
       // End a BI phase: replay the owner with its snoop-filter turn done
-      if (bi_sel[e]) begin
+      if (evt_bank_bi_sel[e]) begin
         entry_sf_done_d = 1'b1;
         if (bi_trk_done_dirty && (opcode_q[e] != OP_WR || bi_trk_done_evict) &&
             !background_q[e]) begin
@@ -307,33 +306,34 @@ module lpc_tracker_bank
       end
 
       // Release at a stale writeback or a clean hand-over
-      if (sf_rel_sel[e]) begin
+      if (evt_bank_sf_release_sel[e]) begin
         entry_tail_d     = 1'b0;
         entry_has_next_d = 1'b0;
       end
 
       // Wake entries held for a BI slot and successors of released entries
-      if (wake_sel[e]) begin
+      if (evt_bank_wake_sel[e]) begin
         entry_state_d = TRK_READY;
       end
 
       // Write the partial write itself once the dirty data under it is on media.
       // Only the dirty data carries its poison, because a host write never does.
-      if (data_sel[e]) begin
+      if (evt_bank_data_sel[e]) begin
         entry_dirty_wr_d = 1'b0;
         entry_poison_d   = 1'b0;
         entry_state_d    = TRK_READY;
       end
 
       // Read the line again after the dirty data of a read reached media
-      if (wr_sel[e] && dirty_wr_q[e] && !evict_q[e] && !wr_error) begin
+      if (evt_bank_wr_sel[e] && dirty_wr_q[e] && !evict_q[e] && !evt_bank_wr_error) begin
         entry_dirty_wr_d = 1'b0;
         entry_state_d    = TRK_READY;
       end
 
       // Release a read whose dirty data media refused, and answer it with poison.
       // Reading the line again would return the data that the BIRSP replaced.
-      if (FEATURE_SF && wr_sel[e] && dirty_wr_q[e] && !evict_q[e] && wr_error) begin
+      if (FEATURE_SF && evt_bank_wr_sel[e] && dirty_wr_q[e] && !evict_q[e] &&
+          evt_bank_wr_error) begin
         entry_dirty_wr_d    = 1'b0;
         entry_tail_d        = 1'b0;
         entry_has_next_d    = 1'b0;
@@ -344,7 +344,7 @@ module lpc_tracker_bank
       end
 
       // Release a read whose data is in the read buffer
-      if (rd_sel[e]) begin
+      if (evt_bank_rd_sel[e]) begin
         entry_tail_d     = 1'b0;
         entry_has_next_d = 1'b0;
         entry_fwd_succ_d = 1'b0;
@@ -357,12 +357,12 @@ module lpc_tracker_bank
       end
 
       // Release a write at its B response, and an eviction without a response
-      if (wr_sel[e] && (!dirty_wr_q[e] || evict_q[e])) begin
+      if (evt_bank_wr_sel[e] && (!dirty_wr_q[e] || evict_q[e])) begin
         entry_tail_d     = 1'b0;
         entry_has_next_d = 1'b0;
         entry_fwd_succ_d = 1'b0;
         entry_state_d    = TRK_DONE;
-        entry_error_d    = wr_error;
+        entry_error_d    = evt_bank_wr_error;
         if (!evict_q[e]) begin
           if (background_q[e]) begin
             entry_san_pending_d = 1'b1;
@@ -373,7 +373,7 @@ module lpc_tracker_bank
       end
 
       // Release and free a forwarded read
-      if (derived_sel[e]) begin
+      if (evt_bank_derived_sel[e]) begin
         entry_tail_d     = 1'b0;
         entry_has_next_d = 1'b0;
         entry_state_d    = TRK_FREE;
@@ -383,7 +383,7 @@ module lpc_tracker_bank
       entry_ndr_pending_d = entry_ndr_pending_d && !ndr_grant[e];
       entry_drs_pending_d = entry_drs_pending_d && !drs_grant[e];
       entry_san_pending_d = entry_san_pending_d && !san_grant[e];
-      if (fwd_done_sel[e]) begin
+      if (evt_bank_fwd_done_sel[e]) begin
         entry_fwd_pending_d = 1'b0;
       end
 
@@ -428,9 +428,11 @@ module lpc_tracker_bank
   // Update an entry only in a cycle with an event for it. Without one its next
   // state equals its state, because an entry that finishes with nothing
   // pending is freed in the cycle it finishes.
-  assign update = alloc_sel | link_sel | replay_sel | replay_next_sel | load_sel | sf_sel |
-                  evict_sel | hand_sel | bi_sel | wake_sel | sf_rel_sel | data_sel | rd_sel |
-                  wr_sel | derived_sel | fwd_done_sel | ndr_grant | drs_grant | san_grant;
+  assign update = alloc_sel | link_sel | replay_sel | replay_next_sel | load_sel |
+                  evt_bank_sf_sel | evt_bank_evict_sel | evt_bank_hand_sel | evt_bank_bi_sel |
+                  evt_bank_wake_sel | evt_bank_sf_release_sel | evt_bank_data_sel |
+                  evt_bank_rd_sel | evt_bank_wr_sel | evt_bank_derived_sel |
+                  evt_bank_fwd_done_sel | ndr_grant | drs_grant | san_grant;
 
   // Update control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -501,7 +503,7 @@ module lpc_tracker_bank
                              (pipe_trk_op_p2.meta != META_WB) && !pipe_trk_background_p2 &&
                              !pipe_trk_shared_p2;
         end
-        if (evict_sel[e]) begin
+        if (evt_bank_evict_sel[e]) begin
           opcode_q[e]     <= OP_WR;
           meta_q[e]       <= META_WB;
           host_q[e]       <= '0;
@@ -520,7 +522,7 @@ module lpc_tracker_bank
         tag_q[e]  <= pipe_trk_op_p2.tag;
         line_q[e] <= pipe_trk_op_p2.line[LINE_W-1:0];
       end
-      if (evict_sel[e]) begin
+      if (evt_bank_evict_sel[e]) begin
         line_q[e] <= pipe_trk_evict_line_p4;
         tag_q[e]  <= '0;
       end
@@ -530,7 +532,7 @@ module lpc_tracker_bank
   // Remember where the dirty data under a partial write waits
   always_comb begin
     for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
-      data_slot_write[e] = bi_sel[e] && bi_trk_done_dirty && !bi_trk_done_evict &&
+      data_slot_write[e] = evt_bank_bi_sel[e] && bi_trk_done_dirty && !bi_trk_done_evict &&
                            (opcode_q[e] == OP_WRP);
       data_slot_next[e] = data_slot_write[e] ? bi_trk_done_slot : data_slot_q[e];
     end

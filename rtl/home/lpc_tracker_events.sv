@@ -25,7 +25,7 @@ module lpc_tracker_events
 
   // Predecessor of the op in P2
   input  logic [EntryW-1:0] pipe_trk_pred_entry_p2,
-  output logic              pred_release_now,
+  output logic              evt_trk_pred_release_p2,
 
   // Snoop-filter outcome of the op that had its turn at P3, one cycle later
   input logic              pipe_trk_sf_valid_p4,
@@ -62,18 +62,18 @@ module lpc_tracker_events
   input logic [TrackerIndexW-1:0] buf_trk_fwd_done_entry,
 
   // Entries named by each event, and the registered B response
-  output logic [HomeEntries-1:0] sf_sel,
-  output logic [HomeEntries-1:0] evict_sel,
-  output logic [HomeEntries-1:0] hand_sel,
-  output logic [HomeEntries-1:0] bi_sel,
-  output logic [HomeEntries-1:0] wake_sel,
-  output logic [HomeEntries-1:0] sf_rel_sel,
-  output logic [HomeEntries-1:0] data_sel,
-  output logic [HomeEntries-1:0] rd_sel,
-  output logic [HomeEntries-1:0] wr_sel,
-  output logic [HomeEntries-1:0] derived_sel,
-  output logic [HomeEntries-1:0] fwd_done_sel,
-  output logic                   wr_error
+  output logic [HomeEntries-1:0] evt_bank_sf_sel,
+  output logic [HomeEntries-1:0] evt_bank_evict_sel,
+  output logic [HomeEntries-1:0] evt_bank_hand_sel,
+  output logic [HomeEntries-1:0] evt_bank_bi_sel,
+  output logic [HomeEntries-1:0] evt_bank_wake_sel,
+  output logic [HomeEntries-1:0] evt_bank_sf_release_sel,
+  output logic [HomeEntries-1:0] evt_bank_data_sel,
+  output logic [HomeEntries-1:0] evt_bank_rd_sel,
+  output logic [HomeEntries-1:0] evt_bank_wr_sel,
+  output logic [HomeEntries-1:0] evt_bank_derived_sel,
+  output logic [HomeEntries-1:0] evt_bank_fwd_done_sel,
+  output logic                   evt_bank_wr_error
 );
 
   // Snoop-filter release events
@@ -140,11 +140,11 @@ module lpc_tracker_events
     if (!rst_n) begin
       wr_entry <= '0;
       wr_index <= '0;
-      wr_error <= 1'b0;
+      evt_bank_wr_error <= 1'b0;
     end else if (disp_trk_wr_done_valid) begin
       wr_entry <= disp_trk_wr_done_entry[EntryW-1:0];
       wr_index <= disp_trk_wr_done_entry;
-      wr_error <= disp_trk_wr_done_error;
+      evt_bank_wr_error <= disp_trk_wr_done_error;
     end
   end
 
@@ -165,7 +165,7 @@ module lpc_tracker_events
   assign rd_next_valid = rd_valid && bank_trk_has_next[rd_entry];
   // A read whose dirty data got a B error ends there, with a poisoned DRS
   assign rd_fail_valid = FEATURE_SF && wr_valid && bank_trk_dirty_wr[wr_entry] &&
-                         !bank_trk_evict[wr_entry] && wr_error;
+                         !bank_trk_evict[wr_entry] && evt_bank_wr_error;
   assign rd_fail_next_valid = rd_fail_valid && bank_trk_has_next[wr_entry];
   assign wr_next_valid = wr_valid && (!bank_trk_dirty_wr[wr_entry] || bank_trk_evict[wr_entry]) &&
                          bank_trk_has_next[wr_entry];
@@ -186,14 +186,14 @@ module lpc_tracker_events
   assign derived_entry_d = bank_trk_next[wr_entry];
 
   // Tell P2 whether its predecessor is released in this cycle
-  assign pred_release_now = (rd_valid && (rd_entry == pipe_trk_pred_entry_p2)) ||
-                            (wr_valid &&
-                             (!bank_trk_dirty_wr[wr_entry] || bank_trk_evict[wr_entry]) &&
-                             (wr_entry == pipe_trk_pred_entry_p2)) ||
-                            (rd_fail_valid && (wr_entry == pipe_trk_pred_entry_p2)) ||
-                            (derived_valid_q && (derived_entry_q == pipe_trk_pred_entry_p2)) ||
-                            (sf_rel_valid && (pipe_trk_sf_entry_p4 == pipe_trk_pred_entry_p2)) ||
-                            (bi_rel_valid && (bi_trk_done_entry == pipe_trk_pred_entry_p2));
+  assign evt_trk_pred_release_p2 =
+    (rd_valid && (rd_entry == pipe_trk_pred_entry_p2)) ||
+    (wr_valid && (!bank_trk_dirty_wr[wr_entry] || bank_trk_evict[wr_entry]) &&
+     (wr_entry == pipe_trk_pred_entry_p2)) ||
+    (rd_fail_valid && (wr_entry == pipe_trk_pred_entry_p2)) ||
+    (derived_valid_q && (derived_entry_q == pipe_trk_pred_entry_p2)) ||
+    (sf_rel_valid && (pipe_trk_sf_entry_p4 == pipe_trk_pred_entry_p2)) ||
+    (bi_rel_valid && (bi_trk_done_entry == pipe_trk_pred_entry_p2));
 
   // Decode each event to the entry it names
   function automatic logic [HomeEntries-1:0] entry_select(logic valid, logic [EntryW-1:0] entry);
@@ -204,23 +204,27 @@ module lpc_tracker_events
     return select;
   endfunction
 
-  assign sf_sel = entry_select(FEATURE_SF && pipe_trk_sf_valid_p4, pipe_trk_sf_entry_p4);
-  assign evict_sel = entry_select(FEATURE_SF && pipe_trk_evict_alloc_p4, pipe_trk_evict_entry_p4);
-  assign hand_sel = entry_select(
+  assign evt_bank_sf_sel = entry_select(FEATURE_SF && pipe_trk_sf_valid_p4, pipe_trk_sf_entry_p4);
+  assign evt_bank_evict_sel = entry_select(
+    FEATURE_SF && pipe_trk_evict_alloc_p4, pipe_trk_evict_entry_p4
+  );
+  assign evt_bank_hand_sel = entry_select(
     FEATURE_SF && pipe_trk_sf_valid_p4 && pipe_trk_sf_handover_p4, pipe_trk_hand_entry_p4
   ) | entry_select(
     FEATURE_SF && bi_trk_done_valid && bi_trk_done_evict, bi_trk_done_hand_entry
   );
-  assign bi_sel = entry_select(FEATURE_SF && bi_trk_done_valid, bi_trk_done_entry);
-  assign sf_rel_sel = entry_select(sf_rel_valid, pipe_trk_sf_entry_p4);
-  assign data_sel = entry_select(data_valid, data_owner_q[data_slot[$clog2(BiReqSlots)-1:0]]);
-  assign rd_sel = entry_select(rd_valid, rd_entry);
-  assign wr_sel = entry_select(wr_valid, wr_entry);
-  assign derived_sel = entry_select(derived_valid_q, derived_entry_q);
-  assign fwd_done_sel = entry_select(fwd_done_valid, fwd_done_entry);
+  assign evt_bank_bi_sel = entry_select(FEATURE_SF && bi_trk_done_valid, bi_trk_done_entry);
+  assign evt_bank_sf_release_sel = entry_select(sf_rel_valid, pipe_trk_sf_entry_p4);
+  assign evt_bank_data_sel = entry_select(
+    data_valid, data_owner_q[data_slot[$clog2(BiReqSlots)-1:0]]
+  );
+  assign evt_bank_rd_sel = entry_select(rd_valid, rd_entry);
+  assign evt_bank_wr_sel = entry_select(wr_valid, wr_entry);
+  assign evt_bank_derived_sel = entry_select(derived_valid_q, derived_entry_q);
+  assign evt_bank_fwd_done_sel = entry_select(fwd_done_valid, fwd_done_entry);
 
   // Wake entries held for a BI slot and the successors of released entries
-  assign wake_sel = entry_select(
+  assign evt_bank_wake_sel = entry_select(
     FEATURE_SF && bi_trk_wake_valid, bi_trk_wake_entry
   ) | entry_select(
     sf_rel_next_valid, bank_trk_next[pipe_trk_sf_entry_p4]
@@ -317,7 +321,8 @@ module lpc_tracker_events
 
   // Free the BI slot of an eviction entry when the entry is freed
   assign trk_bi_evict_free_valid = evict_free_valid_q;
-  assign trk_bi_evict_free_slot  = SlotW'(BiReqSlots) + SlotW'(evict_free_entry_q - EntryW'(ReqEntries));
+  assign trk_bi_evict_free_slot  = SlotW'(BiReqSlots) +
+                                   SlotW'(evict_free_entry_q - EntryW'(ReqEntries));
 
   // Unused bits of the entry and slot indices
   logic unused_events;

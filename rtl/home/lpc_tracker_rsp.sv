@@ -209,6 +209,7 @@ module lpc_tracker_rsp
   assign ndr_grant           = channel_grant[ChannelNdr];
   assign drs_grant           = channel_grant[ChannelDrs];
 
+  // Send the responses, whose load level the home response stage sets
   assign pipe_rsp_ndr_valid  = channel_valid[ChannelNdr];
   assign pipe_rsp_ndr.host   = channel_host[ChannelNdr];
   assign pipe_rsp_ndr.tag    = channel_tag[ChannelNdr];
@@ -318,9 +319,8 @@ module lpc_tracker_rsp
   assign trk_arb_replay            = head_op_q;
   assign trk_arb_replay_background = head_background_q;
 
-  // The entry arbiters' index outputs are not used, the grants select with
-  // AND-OR trees. A DRS is always poisoned. The home response stage sets
-  // the load level of both channels.
+  // Unused arbiter indices and DRS error
+  // The grants select through AND-OR trees, and every DRS sent from here is poisoned.
   logic unused_index;
   assign unused_index = ^{san_arb_index, replay_arb_index, channel_error[ChannelDrs]};
 

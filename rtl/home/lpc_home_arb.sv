@@ -65,9 +65,6 @@ module lpc_home_arb
   output logic     [MaskW-1:0] arb_pipe_mask_p0
 );
 
-  // Eviction entries sit above the request entries, so the free count that
-  // the tracker reports already leaves them out
-  localparam int unsigned EvictReserve = 0;
   localparam int unsigned PickLimit = 32;
   localparam int unsigned PickW = $clog2(PickLimit);
 
@@ -96,7 +93,8 @@ module lpc_home_arb
   meta_e                     host_meta;
 
   // Check room for one op
-  assign entry_ok   = (trk_arb_free_count > CountW'(pipe_arb_claims) + CountW'(EvictReserve));
+  // The free count leaves out the eviction entries, which sit above the request entries.
+  assign entry_ok   = (trk_arb_free_count > CountW'(pipe_arb_claims));
 
   // Hold for a configuration op
   assign cfg_wait   = cap_home_cfg_valid && fw_arb_cfg_ready;

@@ -385,6 +385,7 @@ module lpc_home_pipe
   assign pipe_wbuf_data = p2_data_q;
   assign pipe_wbuf_mask = p2_birsp ? '1 : p2_mask_q;
 
+  // Form the P2 media op
   always_comb begin
     p2_disp_valid = p2_issue;
     p2_disp.entry = TrackerIndexW'(pipe_trk_alloc_entry_p2);
@@ -501,8 +502,8 @@ module lpc_home_pipe
     pipe_bi_rsp_dirty_p3 = p3_op_q.tag[BirspDirtyBit];
     pipe_bi_rsp_poison_p3 = p3_op_q.tag[BirspPoisonBit];
 
-    p3_disp_valid                = p3_turn_q && !sf_pipe_result_p3.bi && !sf_pipe_result_p3.park &&
-                                   !sf_pipe_result_p3.slot_wait && !stale && !p3_evict_q;
+    p3_disp_valid = p3_turn_q && !sf_pipe_result_p3.bi && !sf_pipe_result_p3.park &&
+                    !sf_pipe_result_p3.slot_wait && !stale && !p3_evict_q;
     p3_disp.entry = TrackerIndexW'(p3_entry_q);
     p3_disp.host = p3_op_q.host;
     p3_disp.tag = p3_op_q.tag;
@@ -601,6 +602,7 @@ module lpc_home_pipe
     end
   end
 
+  // Hold the error record
   // A stray BIRSP has no line of its own, so its record carries address 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

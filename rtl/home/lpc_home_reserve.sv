@@ -35,6 +35,7 @@ module lpc_home_reserve #(
   localparam int unsigned SumW = CountW + $clog2(NUM_HOSTS + 1) + 1;
   localparam int unsigned BaseW = SumW + 1;
   localparam int unsigned Unseen = 3;
+  localparam int unsigned UnseenW = $clog2(Unseen + 1);
 
   // Reset sums per group
   // The background class is numbered after the hosts.
@@ -70,8 +71,10 @@ module lpc_home_reserve #(
   logic        [     SumW-1:0]             held_total;
   logic signed [    BaseW-1:0]             pool_base_q;
   logic        [   Unseen-1:0]             unseen_q;
-  logic        [          1:0]             unseen_count;
+  logic        [  UnseenW-1:0]             unseen_count;
   logic                                    pool_room_q;
+  logic                                    room_kept;
+  logic                                    room_taken;
   logic                                    raise_pending_q;
 
   logic        [NUM_HOSTS-1:0]             raise_want;
@@ -224,6 +227,7 @@ module lpc_home_reserve #(
     end
   end
 
+  // Add each group
   always_comb begin
     group_sum = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
@@ -235,6 +239,7 @@ module lpc_home_reserve #(
     end
   end
 
+  // Add the groups
   always_comb begin
     held_total = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
@@ -258,7 +263,15 @@ module lpc_home_reserve #(
   // Update the pool base
   // The base loses the units consumed since the events it holds, and the pool
   // room of the next cycle is decided for both outcomes of this one.
-  assign unseen_count = 2'(unseen_q[0]) + 2'(unseen_q[1]) + 2'(unseen_q[2]);
+  always_comb begin
+    unseen_count = '0;
+    for (int unsigned u = 0; u < Unseen; u++) begin
+      unseen_count = unseen_count + UnseenW'(unseen_q[u]);
+    end
+  end
+
+  assign room_kept  = (pool_base_q > $signed(BaseW'(unseen_count)));
+  assign room_taken = (pool_base_q > $signed(BaseW'(unseen_count) + BaseW'(1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,11 +279,7 @@ module lpc_home_reserve #(
       pool_room_q <= 1'b0;
     end else begin
       unseen_q <= {unseen_q[Unseen-2:0], consume};
-      pool_room_q <= consume ? (pool_base_q > $signed(
-        BaseW'(unseen_count) + BaseW'(1)
-      )) : (pool_base_q > $signed(
-        BaseW'(unseen_count)
-      ));
+      pool_room_q <= consume ? room_taken : room_kept;
     end
   end
 

@@ -253,7 +253,7 @@ module lpc_home_rsp
     end
   end
 
-  // Refill empty stages from the lists and local queues, one source per host in turn.
+  // Refill empty stages in turn
   // The choice uses registered state only, so the RAM read addresses start early.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_want
     assign stage_empty[h] = !stage_busy[h];

@@ -25,6 +25,7 @@ module lpc_linked_fifos #(
   logic             do_pop;
   logic             pop_last;
 
+  // Read the head
   assign nonempty = nonempty_q;
   assign pop_node = head_q[pop_key];
   assign pop_next = next_q[pop_node];

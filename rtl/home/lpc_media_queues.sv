@@ -27,7 +27,7 @@ module lpc_media_queues
   localparam int unsigned HostIndexW = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
   localparam int unsigned PickLimit = 32;
   localparam int unsigned PickW = $clog2(PickLimit);
-  localparam int unsigned RunW = 4;
+  localparam int unsigned RunW = WeightW;
 
   logic [   NUM_HOSTS:0] nonempty;
   logic [ NUM_HOSTS-1:0] host_req;

@@ -77,9 +77,9 @@ module lpc_media_side
     end
   end
 
-  // Read the table through one-hot AND-OR selects, which map to about half the
-  // cells of indexed reads. The table is a packed array so that synthesis keeps
-  // it in flops instead of inferring a memory.
+  // Read the table by one-hot select
+  // AND-OR selects take about half the cells of indexed reads. The packed array
+  // keeps synthesis from inferring a memory.
   always_comb begin
     queue_side = '0;
     aw_side    = '0;

@@ -316,7 +316,7 @@ module lpc_tracker_bank
         entry_state_d = TRK_READY;
       end
 
-      // Write the partial write itself once the dirty data under it is on media.
+      // Write the partial write after its dirty data
       // Only the dirty data carries its poison, because a host write never does.
       if (evt_bank_data_sel[e]) begin
         entry_dirty_wr_d = 1'b0;
@@ -330,8 +330,9 @@ module lpc_tracker_bank
         entry_state_d    = TRK_READY;
       end
 
-      // Release a read whose dirty data media refused, and answer it with poison.
-      // Reading the line again would return the data that the BIRSP replaced.
+      // Release a read whose dirty data media refused
+      // It is answered with poison, because a second read would return the data
+      // that the BIRSP replaced.
       if (FEATURE_SF && evt_bank_wr_sel[e] && dirty_wr_q[e] && !evict_q[e] &&
           evt_bank_wr_error) begin
         entry_dirty_wr_d    = 1'b0;
@@ -412,9 +413,9 @@ module lpc_tracker_bank
     assign poison_d[e]         = entry_poison_d;
   end
 
-  // Report a freed entry in the first cycle that it is free. The port comes
-  // from a flop because the free check sits behind the replay, forward and
-  // completion decisions of the cycle.
+  // Report freed entries
+  // The port comes from a flop because the free check sits behind the replay,
+  // forward and completion decisions of the cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_fw_freed <= '0;
@@ -425,9 +426,9 @@ module lpc_tracker_bank
     end
   end
 
-  // Update an entry only in a cycle with an event for it. Without one its next
-  // state equals its state, because an entry that finishes with nothing
-  // pending is freed in the cycle it finishes.
+  // Enable entries with an event
+  // Without one the next state equals the state, because an entry that finishes
+  // with nothing pending is freed in the cycle it finishes.
   assign update = alloc_sel | link_sel | replay_sel | replay_next_sel | load_sel |
                   evt_bank_sf_sel | evt_bank_evict_sel | evt_bank_hand_sel | evt_bank_bi_sel |
                   evt_bank_wake_sel | evt_bank_sf_release_sel | evt_bank_data_sel |

@@ -61,9 +61,9 @@ module lpc_tracker_cam
     end
   end
 
-  // Pick a free entry at P1, skipping the one being allocated at P2. The two
-  // lowest free entries come from the state alone, and the P2 entry only
-  // chooses between them, to keep the P2 port off the priority pick.
+  // Pick a free entry at P1
+  // The two lowest free entries come from the state alone, and the entry
+  // allocated at P2 only chooses between them, to keep P2 off the pick.
   always_comb begin
     logic [HomeEntries-1:0] first;
     logic [HomeEntries-1:0] second;

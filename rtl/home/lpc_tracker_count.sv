@@ -23,8 +23,8 @@ module lpc_tracker_count
   logic [     CountW-1:0] free_count_q;
   logic [     CountW-1:0] free_count_d;
 
-  // Count free entries in two stages, in groups of eight and then in total,
-  // so the count is two cycles behind the state
+  // Count free entries per group
+  // The total is a second stage, so the count is two cycles behind the state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned g = 0; g < Groups; g++) begin
@@ -46,6 +46,7 @@ module lpc_tracker_count
     end
   end
 
+  // Add the groups in a tree
   always_comb begin
     logic [CountW-1:0] sums[Groups];
     for (int unsigned g = 0; g < Groups; g++) begin
@@ -59,6 +60,7 @@ module lpc_tracker_count
     free_count_d = sums[0];
   end
 
+  // Register the total
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= CountW'(ReqEntries);

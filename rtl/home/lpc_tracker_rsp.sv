@@ -99,9 +99,9 @@ module lpc_tracker_rsp
   assign channel_ready[ChannelNdr] = rsp_pipe_ndr_ready;
   assign channel_ready[ChannelDrs] = rsp_pipe_drs_ready;
 
-  // Pick NDR and DRS in two steps. Each host's candidate entry is chosen a
-  // cycle ahead from the next pending flags and registered, so that only the
-  // pick among hosts with room follows the ready flags.
+  // Pick NDR and DRS in two steps
+  // Each host's candidate is chosen a cycle ahead from the next pending flags,
+  // so only the pick among hosts with room follows the ready flags.
   for (genvar c = 0; c < Channels; c++) begin : g_channel
     logic [ NUM_HOSTS-1:0]                  cand_valid;
     logic [ NUM_HOSTS-1:0][HomeEntries-1:0] cand_select;

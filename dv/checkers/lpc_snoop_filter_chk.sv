@@ -14,12 +14,12 @@ module lpc_snoop_filter_chk
   input logic      [LINE_W-1:0] pipe_sf_line_p1,
   input logic                   sf_pipe_stall_p1,
   input logic                   read_go,
-  input logic                   p2_valid_q,
-  input logic                   p3_valid_q,
-  input logic      [LINE_W-1:0] p3_line_q,
-  input logic                   p4_write_q,
-  input logic      [ SET_W-1:0] p4_index_q,
-  input logic      [SfWays-1:0] p3_hit_q,
+  input logic                   valid_p2_q,
+  input logic                   valid_p3_q,
+  input logic      [LINE_W-1:0] line_p3_q,
+  input logic                   write_p4_q,
+  input logic      [ SET_W-1:0] index_p4_q,
+  input logic      [SfWays-1:0] hit_p3_q,
   input logic                   pipe_sf_turn_p3,
   input sf_op_t                 pipe_sf_op_p3,
   input sf_result_t             sf_pipe_result_p3
@@ -28,8 +28,8 @@ module lpc_snoop_filter_chk
   // No set is read while a later stage may still write it
   a_no_stale_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_go && p4_write_q |-> p4_index_q != pipe_sf_line_p1[SET_W-1:0])
-  else $error("%m: set %0h read in the cycle of its write", p4_index_q);
+    read_go && write_p4_q |-> index_p4_q != pipe_sf_line_p1[SET_W-1:0])
+  else $error("%m: set %0h read in the cycle of its write", index_p4_q);
 
   a_init_stalls :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -38,17 +38,17 @@ module lpc_snoop_filter_chk
 
   // A turn at P3 belongs to an op that read its set two cycles earlier
   a_turn_has_set :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_sf_turn_p3 |-> p3_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_sf_turn_p3 |-> valid_p3_q)
   else $error("%m: turn at P3 without a set read");
 
   a_read_advances :
-  assert property (@(posedge clk) disable iff (!rst_n) read_go |=> p2_valid_q ##1 p3_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n) read_go |=> valid_p2_q ##1 valid_p3_q)
   else $error("%m: set read did not reach P3");
 
   // A line is held by at most one way
   a_one_way_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) p3_valid_q |-> $onehot0(p3_hit_q))
-  else $error("%m: line %0h held by ways %b", p3_line_q, p3_hit_q);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_p3_q |-> $onehot0(hit_p3_q))
+  else $error("%m: line %0h held by ways %b", line_p3_q, hit_p3_q);
 
   // A result never both launches BIs and parks
   a_result_exclusive :
@@ -74,7 +74,7 @@ module lpc_snoop_filter_chk
   a_evict_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
     pipe_sf_turn_p3 && pipe_sf_op_p3.kind == SF_EVICT |-> sf_pipe_result_p3.tracked)
-  else $error("%m: eviction of line %0h found no way", p3_line_q);
+  else $error("%m: eviction of line %0h found no way", line_p3_q);
 
   logic unused_chk;
   assign unused_chk = ^{NUM_HOSTS, pipe_sf_op_p3.owner_host};

@@ -44,22 +44,22 @@ module lpc_snoop_filter
   logic       [   SetW-1:0] init_set_q;
 
   // Set-reading stage shadows
-  logic                     p2_valid_q;
-  logic       [ LINE_W-1:0] p2_line_q;
-  logic                     p3_valid_q;
-  logic       [ LINE_W-1:0] p3_line_q;
-  set_t                     p3_set_q;
-  logic       [ SfWays-1:0] p3_hit_q;
-  logic       [ SfWays-1:0] p3_free_q;
-  logic       [ SfWays-1:0] p3_idle_q;
-  logic       [ SfWays-1:0] p3_open_q;
-  logic                     p4_write_q;
-  logic       [   SetW-1:0] p4_index_q;
-  set_t                     p4_set_q;
+  logic                     valid_p2_q;
+  logic       [ LINE_W-1:0] line_p2_q;
+  logic                     valid_p3_q;
+  logic       [ LINE_W-1:0] line_p3_q;
+  set_t                     set_p3_q;
+  logic       [ SfWays-1:0] hit_p3_q;
+  logic       [ SfWays-1:0] free_p3_q;
+  logic       [ SfWays-1:0] idle_p3_q;
+  logic       [ SfWays-1:0] open_p3_q;
+  logic                     write_p4_q;
+  logic       [   SetW-1:0] index_p4_q;
+  set_t                     set_p4_q;
 
   logic                     read_go;
   logic       [   SetW-1:0] read_index;
-  set_t                     p2_set;
+  set_t                     set_p2;
   logic       [SetBits-1:0] ram_rd_data;
   logic                     ram_wr_en;
   logic       [   SetW-1:0] ram_wr_addr;
@@ -122,9 +122,9 @@ module lpc_snoop_filter
   assign read_index = pipe_sf_line_p1[SetW-1:0];
   assign sf_pipe_stall_p1 = pipe_sf_read_p1 &&
                             (init_q ||
-                             (p2_valid_q && (p2_line_q[SetW-1:0] == read_index)) ||
-                             (p3_valid_q && (p3_line_q[SetW-1:0] == read_index)) ||
-                             (p4_write_q && (p4_index_q == read_index)));
+                             (valid_p2_q && (line_p2_q[SetW-1:0] == read_index)) ||
+                             (valid_p3_q && (line_p3_q[SetW-1:0] == read_index)) ||
+                             (write_p4_q && (index_p4_q == read_index)));
   assign read_go = pipe_sf_read_p1 && !sf_pipe_stall_p1;
 
   // P2 registers the set at once, and the stall keeps reads off the set written.
@@ -142,51 +142,51 @@ module lpc_snoop_filter
     .rd_data(ram_rd_data)
   );
 
-  assign ram_wr_en   = init_q || p4_write_q;
-  assign ram_wr_addr = init_q ? init_set_q : p4_index_q;
-  assign ram_wr_data = init_q ? '0 : SetBits'(p4_set_q);
+  assign ram_wr_en   = init_q || write_p4_q;
+  assign ram_wr_addr = init_q ? init_set_q : index_p4_q;
+  assign ram_wr_data = init_q ? '0 : SetBits'(set_p4_q);
 
   // P1 to P2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
+      valid_p2_q <= 1'b0;
+      valid_p3_q <= 1'b0;
     end else begin
-      p2_valid_q <= read_go;
-      p3_valid_q <= p2_valid_q;
+      valid_p2_q <= read_go;
+      valid_p3_q <= valid_p2_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_go) begin
-      p2_line_q <= pipe_sf_line_p1;
+      line_p2_q <= pipe_sf_line_p1;
     end
   end
 
   // Compare the ways at P2
-  assign p2_set = set_t'(ram_rd_data);
+  assign set_p2 = set_t'(ram_rd_data);
 
   always_ff @(posedge clk) begin
-    if (p2_valid_q) begin
-      p3_line_q <= p2_line_q;
-      p3_set_q  <= p2_set;
+    if (valid_p2_q) begin
+      line_p3_q <= line_p2_q;
+      set_p3_q  <= set_p2;
       for (int unsigned w = 0; w < SfWays; w++) begin
-        p3_hit_q[w]  <= p2_set[w].valid &&
-                        (p2_set[w].tag == SfTagW'(TaggedLineW'(p2_line_q) >> SetW));
-        p3_free_q[w] <= !p2_set[w].valid;
-        p3_idle_q[w] <= p2_set[w].valid && !p2_set[w].victim && !p2_set[w].busy;
-        p3_open_q[w] <= p2_set[w].valid && !p2_set[w].victim;
+        hit_p3_q[w]  <= set_p2[w].valid &&
+                        (set_p2[w].tag == SfTagW'(TaggedLineW'(line_p2_q) >> SetW));
+        free_p3_q[w] <= !set_p2[w].valid;
+        idle_p3_q[w] <= set_p2[w].valid && !set_p2[w].victim && !set_p2[w].busy;
+        open_p3_q[w] <= set_p2[w].valid && !set_p2[w].victim;
       end
     end
   end
 
   // Pick the ways at P3
-  assign hit_any    = |p3_hit_q;
-  assign hit_way    = lowest_index(p3_hit_q);
-  assign free_any   = |p3_free_q;
-  assign free_way   = lowest_index(p3_free_q);
-  assign victim_any = |p3_open_q;
-  assign victim_way = (|p3_idle_q) ? lowest_index(p3_idle_q) : lowest_index(p3_open_q);
+  assign hit_any    = |hit_p3_q;
+  assign hit_way    = lowest_index(hit_p3_q);
+  assign free_any   = |free_p3_q;
+  assign free_way   = lowest_index(free_p3_q);
+  assign victim_any = |open_p3_q;
+  assign victim_way = (|idle_p3_q) ? lowest_index(idle_p3_q) : lowest_index(open_p3_q);
 
   // Decide the turn
   always_comb begin
@@ -199,7 +199,7 @@ module lpc_snoop_filter
 
     self               = host_bit(pipe_sf_op_p3.host);
     owner_self         = host_bit(pipe_sf_op_p3.owner_host);
-    way                = p3_set_q[hit_way];
+    way                = set_p3_q[hit_way];
     way_new            = way;
     way_index          = hit_way;
     way_write          = 1'b0;
@@ -210,7 +210,7 @@ module lpc_snoop_filter
 
     result             = '0;
     result.tracked     = hit_any;
-    result.victim_line = LocalLineW'({p3_set_q[victim_way].tag, p3_line_q[SetW-1:0]});
+    result.victim_line = LocalLineW'({set_p3_q[victim_way].tag, line_p3_q[SetW-1:0]});
 
     case (pipe_sf_op_p3.kind)
       SF_RD_NC, SF_RD_S: begin
@@ -316,13 +316,13 @@ module lpc_snoop_filter
         way_index       = free_way;
         way_new         = '0;
         way_new.valid   = 1'b1;
-        way_new.tag     = SfTagW'(TaggedLineW'(p3_line_q) >> SetW);
+        way_new.tag     = SfTagW'(TaggedLineW'(line_p3_q) >> SetW);
         way_new.sharers = self;
         way_new.excl    = (pipe_sf_op_p3.kind == SF_RD_E);
         way_write       = 1'b1;
       end else if (pipe_sf_op_p3.evict_ok && victim_any) begin
         way_index      = victim_way;
-        way_new        = p3_set_q[victim_way];
+        way_new        = set_p3_q[victim_way];
         way_new.victim = 1'b1;
         way_write      = 1'b1;
         result.evict   = 1'b1;
@@ -332,7 +332,7 @@ module lpc_snoop_filter
       end
     end
 
-    set_new            = p3_set_q;
+    set_new            = set_p3_q;
     set_new[way_index] = way_new;
   end
 
@@ -341,16 +341,16 @@ module lpc_snoop_filter
   // Register the set write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p4_write_q <= 1'b0;
+      write_p4_q <= 1'b0;
     end else begin
-      p4_write_q <= pipe_sf_turn_p3 && p3_valid_q && way_write;
+      write_p4_q <= pipe_sf_turn_p3 && valid_p3_q && way_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pipe_sf_turn_p3 && p3_valid_q) begin
-      p4_index_q <= p3_line_q[SetW-1:0];
-      p4_set_q   <= set_new;
+    if (pipe_sf_turn_p3 && valid_p3_q) begin
+      index_p4_q <= line_p3_q[SetW-1:0];
+      set_p4_q   <= set_new;
     end
   end
 

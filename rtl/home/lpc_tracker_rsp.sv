@@ -99,9 +99,9 @@ module lpc_tracker_rsp
   assign channel_ready[ChannelNdr] = rsp_pipe_ndr_ready;
   assign channel_ready[ChannelDrs] = rsp_pipe_drs_ready;
 
-  // Pick NDR and DRS in two steps. Each host's candidate entry is chosen a
-  // cycle ahead from the next pending flags and registered, so that only the
-  // pick among hosts with room follows the ready flags.
+  // Pick NDR and DRS in two steps
+  // Each host's candidate is chosen a cycle ahead from the next pending flags,
+  // so only the pick among hosts with room follows the ready flags.
   for (genvar c = 0; c < Channels; c++) begin : g_channel
     logic [ NUM_HOSTS-1:0]                  cand_valid;
     logic [ NUM_HOSTS-1:0][HomeEntries-1:0] cand_select;
@@ -209,6 +209,7 @@ module lpc_tracker_rsp
   assign ndr_grant           = channel_grant[ChannelNdr];
   assign drs_grant           = channel_grant[ChannelDrs];
 
+  // Send the responses, whose load level the home response stage sets
   assign pipe_rsp_ndr_valid  = channel_valid[ChannelNdr];
   assign pipe_rsp_ndr.host   = channel_host[ChannelNdr];
   assign pipe_rsp_ndr.tag    = channel_tag[ChannelNdr];
@@ -318,9 +319,8 @@ module lpc_tracker_rsp
   assign trk_arb_replay            = head_op_q;
   assign trk_arb_replay_background = head_background_q;
 
-  // The entry arbiters' index outputs are not used, the grants select with
-  // AND-OR trees. A DRS is always poisoned. The home response stage sets
-  // the load level of both channels.
+  // Unused arbiter indices and DRS error
+  // The grants select through AND-OR trees, and every DRS sent from here is poisoned.
   logic unused_index;
   assign unused_index = ^{san_arb_index, replay_arb_index, channel_error[ChannelDrs]};
 

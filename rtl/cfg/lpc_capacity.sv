@@ -194,7 +194,8 @@ module lpc_capacity
                        ((check_size_q >> AccW) == '0 && check_acc_q >= check_size_q[AccW-1:0]) ||
                        (check_row_q >= CheckExtW'(MEDIA_EXTENTS));
   assign check_port = check_targets_q[check_pos_q];
-  assign check_issue = (state_q == ST_CHECK) && !check_end && (MediaCountW'(check_port) < MediaCountW'(NUM_MEDIA));
+  assign check_issue = (state_q == ST_CHECK) && !check_end &&
+                       (MediaCountW'(check_port) < MediaCountW'(NUM_MEDIA));
 
   // Drive the table port
   always_comb begin

@@ -65,6 +65,17 @@ module lpc_config
 );
 
   localparam int unsigned NumProducers = 2 * NUM_HOSTS + 3 * NUM_MEDIA;
+
+  // Error record producers of a home
+  localparam int unsigned HomePipeProducer = 0;
+  localparam int unsigned HomeDispatchProducer = 1;
+
+  // First producer index of each group
+  localparam int unsigned DecodeProducerBase = NUM_HOSTS;
+  localparam int unsigned PipeProducerBase = 2 * NUM_HOSTS;
+  localparam int unsigned DispatchProducerBase = 2 * NUM_HOSTS + NUM_MEDIA;
+  localparam int unsigned CorrectedProducerBase = 2 * NUM_HOSTS + 2 * NUM_MEDIA;
+
   localparam int unsigned CheckExtW = MaxLocalAddrW - MinExtentShift;
   localparam int unsigned CheckSizeW = HpaW - MinExtentShift;
   localparam int unsigned ErrLevelW = 6;
@@ -308,19 +319,20 @@ module lpc_config
 
   // Error records in producer order
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_producers
-    assign producer_ras_err_valid[h]           = port_ras_err_valid[h];
-    assign producer_ras_err[h]                 = port_ras_err[h];
-    assign producer_ras_err_valid[NUM_HOSTS+h] = dec_ras_err_valid[h];
-    assign producer_ras_err[NUM_HOSTS+h]       = dec_ras_err[h];
+    assign producer_ras_err_valid[h]                    = port_ras_err_valid[h];
+    assign producer_ras_err[h]                          = port_ras_err[h];
+    assign producer_ras_err_valid[DecodeProducerBase+h] = dec_ras_err_valid[h];
+    assign producer_ras_err[DecodeProducerBase+h]       = dec_ras_err[h];
   end
 
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home_producers
-    assign producer_ras_err_valid[2*NUM_HOSTS+m]             = home_ras_err_valid[m][0];
-    assign producer_ras_err[2*NUM_HOSTS+m]                   = home_ras_err[m][0];
-    assign producer_ras_err_valid[2*NUM_HOSTS+NUM_MEDIA+m]   = home_ras_err_valid[m][1];
-    assign producer_ras_err[2*NUM_HOSTS+NUM_MEDIA+m]         = home_ras_err[m][1];
-    assign producer_ras_err_valid[2*NUM_HOSTS+2*NUM_MEDIA+m] = rras_ras_err_valid[m];
-    assign producer_ras_err[2*NUM_HOSTS+2*NUM_MEDIA+m]       = rras_ras_err[m];
+    assign producer_ras_err_valid[PipeProducerBase+m] = home_ras_err_valid[m][HomePipeProducer];
+    assign producer_ras_err[PipeProducerBase+m] = home_ras_err[m][HomePipeProducer];
+    assign producer_ras_err_valid[DispatchProducerBase+m] =
+      home_ras_err_valid[m][HomeDispatchProducer];
+    assign producer_ras_err[DispatchProducerBase+m] = home_ras_err[m][HomeDispatchProducer];
+    assign producer_ras_err_valid[CorrectedProducerBase+m] = rras_ras_err_valid[m];
+    assign producer_ras_err[CorrectedProducerBase+m] = rras_ras_err[m];
   end
 
   lpc_ras #(

@@ -41,6 +41,12 @@ module lpc_mailbox
   localparam int unsigned TableDepth = NUM_MEDIA * MEDIA_EXTENTS;
   localparam logic [MaxHosts-1:0] HostsLegal = MaxHosts'((1 << NUM_HOSTS) - 1);
 
+  // Argument words
+  localparam int unsigned ArgFirst = 0;
+  localparam int unsigned ArgCount = 1;
+  localparam int unsigned ArgHosts = 2;
+  localparam int unsigned ArgShared = 3;
+
   typedef enum logic [2:0] {
     MB_IDLE,
     MB_CHECK,
@@ -115,10 +121,10 @@ module lpc_mailbox
         MB_IDLE: begin
           if (regs_mb_doorbell) begin
             command_q <= regs_mb_command;
-            first_q   <= regs_mb_args[0];
-            count_q   <= regs_mb_args[1];
-            hosts_q   <= regs_mb_args[2][MaxHosts-1:0];
-            shared_q  <= regs_mb_args[3][0];
+            first_q   <= regs_mb_args[ArgFirst];
+            count_q   <= regs_mb_args[ArgCount];
+            hosts_q   <= regs_mb_args[ArgHosts][MaxHosts-1:0];
+            shared_q  <= regs_mb_args[ArgShared][0];
             state_q   <= MB_CHECK;
           end
         end

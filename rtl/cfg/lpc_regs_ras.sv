@@ -46,25 +46,31 @@ module lpc_regs_ras
   localparam logic [RegWordW-1:0] WordCeCount = RegWordW'('h20);
   localparam int unsigned MediaCountW = $clog2(MaxMedia + 1);
 
-  logic [ RegWordW-1:0]                 word;
-  logic [   MediaW-1:0]                 port;
-  logic                                 scrub_word;
-  logic                                 threshold_word;
-  logic                                 count_word;
-  logic                                 mapped;
-  logic [ ApbDataW-1:0]                 read_word;
-  logic [         15:0]                 wr_ones;
-  logic                                 write_fire;
-  logic [NUM_MEDIA-1:0]                 clear;
-  logic                                 unused_req;
+  // Scrub control fields
+  localparam int unsigned ScrubEnableBit = 0;
+  localparam int unsigned ScrubRestartBit = 1;
+  localparam int unsigned WriteOnesW = 16;
 
-  logic                                 enable_q;
-  logic [IntervalW-1:0]                 interval_q;
-  logic [NUM_MEDIA-1:0][CorrectedW-1:0] count_q;
-  logic [NUM_MEDIA-1:0][CorrectedW-1:0] threshold_q;
-  logic [NUM_MEDIA-1:0]                 crossed_q;
-  logic [NUM_MEDIA-1:0]                 crossing;
-  logic [NUM_MEDIA-1:0]                 crossing_q;
+  logic [  RegWordW-1:0]                 word;
+  logic [    MediaW-1:0]                 port;
+  logic                                  scrub_word;
+  logic                                  threshold_word;
+  logic                                  count_word;
+  logic                                  mapped;
+  logic [  ApbDataW-1:0]                 read_word;
+  logic [WriteOnesW-1:0]                 wr_ones;
+  logic                                  write_fire;
+  logic                                  control_write;
+  logic [ NUM_MEDIA-1:0]                 clear;
+  logic                                  unused_req;
+
+  logic                                  enable_q;
+  logic [ IntervalW-1:0]                 interval_q;
+  logic [ NUM_MEDIA-1:0][CorrectedW-1:0] count_q;
+  logic [ NUM_MEDIA-1:0][CorrectedW-1:0] threshold_q;
+  logic [ NUM_MEDIA-1:0]                 crossed_q;
+  logic [ NUM_MEDIA-1:0]                 crossing;
+  logic [ NUM_MEDIA-1:0]                 crossing_q;
 
   // Decode the access
   assign word = regs_rras_req.addr[RegWordLsb+:RegWordW];
@@ -76,7 +82,9 @@ module lpc_regs_ras
                       (MediaCountW'(port) < MediaCountW'(NUM_MEDIA));
   assign mapped         = scrub_word || threshold_word || count_word ||
                           (word == WordCeClear) || (word == WordCeCrossed);
-  assign unused_req     = ^{regs_rras_req.read, regs_rras_req.addr[ApbAddrW-1:RegWindowLsb], wr_ones,
+  assign unused_req     = ^{regs_rras_req.read,
+                            regs_rras_req.addr[ApbAddrW-1:RegWindowLsb],
+                            wr_ones,
                             regs_rras_req.addr[RegWordLsb-1:0]};
 
   always_comb begin
@@ -108,7 +116,7 @@ module lpc_regs_ras
   assign rras_regs_rsp.error = 1'b0;
   assign rras_regs_rsp.rdata = read_word;
 
-  assign wr_ones    = regs_rras_req.wdata[15:0] & {{8{regs_rras_req.strb[1]}},
+  assign wr_ones    = regs_rras_req.wdata[WriteOnesW-1:0] & {{8{regs_rras_req.strb[1]}},
                                                    {8{regs_rras_req.strb[0]}}};
   assign write_fire = regs_rras_req.write && mapped;
   assign clear = (write_fire && word == WordCeClear) ? wr_ones[NUM_MEDIA-1:0] : '0;
@@ -120,7 +128,7 @@ module lpc_regs_ras
       interval_q <= IntervalReset;
     end else if (write_fire && scrub_word) begin
       if (word == WordScrubControl && regs_rras_req.strb[0]) begin
-        enable_q <= regs_rras_req.wdata[0];
+        enable_q <= regs_rras_req.wdata[ScrubEnableBit];
       end
       if (word == WordScrubInterval) begin
         for (int unsigned b = 0; b < IntervalW / 8; b++) begin
@@ -132,9 +140,10 @@ module lpc_regs_ras
     end
   end
 
+  assign control_write       = write_fire && scrub_word && word == WordScrubControl;
   assign regs_scrub_enable   = enable_q;
   assign regs_scrub_interval = interval_q;
-  assign regs_scrub_restart  = write_fire && scrub_word && word == WordScrubControl && wr_ones[1];
+  assign regs_scrub_restart  = control_write && wr_ones[ScrubRestartBit];
 
   // Count corrected reads
   // Each threshold crossing is logged once.

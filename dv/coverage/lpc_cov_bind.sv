@@ -127,14 +127,14 @@ bind lpc_host_port lpc_host_port_cov u_lpc_host_port_cov (
 bind lpc_addr_decode lpc_addr_decode_cov u_lpc_addr_decode_cov (
   .clk        (clk),
   .rst_n      (rst_n),
-  .take       (d1_ready && port_dec_req_valid),
-  .hit        ((d1_hit != '0) && (port_dec_req.opcode != lpc_pkg::OP_RSV)),
-  .way_shift  (d1_entry.way_shift),
-  .mod3       (d1_entry.mod3),
-  .gran       (d1_entry.gran),
-  .window_top (({1'b0, port_dec_req.addr} + 1'b1) == d1_entry.hpa_limit),
-  .miss       (d1_hit == '0),
-  .stage_valid(d1_valid_q || d2_valid_q),
+  .take       (ready_d1 && port_dec_req_valid),
+  .hit        ((hit_d1 != '0) && (port_dec_req.opcode != lpc_pkg::OP_RSV)),
+  .way_shift  (entry_d1.way_shift),
+  .mod3       (entry_d1.mod3),
+  .gran       (entry_d1.gran),
+  .window_top (({1'b0, port_dec_req.addr} + 1'b1) == entry_d1.hpa_limit),
+  .miss       (hit_d1 == '0),
+  .stage_valid(valid_d1_q || valid_d2_q),
   .commit_done(dec_regs_cfg_done),
   .status     (dec_regs_cfg_status)
 );

@@ -69,40 +69,40 @@ module lpc_addr_decode
   dec_entry_t                                 commit_table_entry;
 
   // Stage one
-  logic       [ NUM_DECODERS-1:0]             d1_hit;
-  dec_entry_t                                 d1_entry;
-  logic       [     HpaLineW-1:0]             d1_sum;
-  logic       [         RowW-1:0]             d1_shifted;
-  logic                                       d1_valid_q;
-  logic                                       d1_miss_q;
-  host_req_t                                  d1_req_q;
-  logic       [         RowW-1:0]             d1_row_q;
-  logic       [MaxChunkShift-1:0]             d1_low_q;
-  gran_e                                      d1_gran_q;
-  logic       [    WayShiftW-1:0]             d1_shift_q;
-  logic                                       d1_mod3_q;
-  logic       [      MaxWays-1:0][MediaW-1:0] d1_targets_q;
-  logic                                       d1_ready;
+  logic       [ NUM_DECODERS-1:0]             hit_d1;
+  dec_entry_t                                 entry_d1;
+  logic       [     HpaLineW-1:0]             sum_d1;
+  logic       [         RowW-1:0]             shifted_d1;
+  logic                                       valid_d1_q;
+  logic                                       miss_d1_q;
+  host_req_t                                  req_d1_q;
+  logic       [         RowW-1:0]             row_d1_q;
+  logic       [MaxChunkShift-1:0]             low_d1_q;
+  gran_e                                      gran_d1_q;
+  logic       [    WayShiftW-1:0]             shift_d1_q;
+  logic                                       mod3_d1_q;
+  logic       [      MaxWays-1:0][MediaW-1:0] targets_d1_q;
+  logic                                       ready_d1;
 
   // Stage two
   // The quotient fits the port line width because commit bounds the DPA range
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [         RowW-1:0]             d2_third;
+  logic       [         RowW-1:0]             third_d2;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [              1:0]             d2_rem3;
-  logic       [    PortLineW-1:0]             d2_row;
-  logic       [              1:0]             d2_rem;
-  logic       [         PosW-1:0]             d2_pos;
-  logic       [    PortLineW-1:0]             d2_line;
-  meta_e                                      d2_meta;
-  logic       [        MaskW-1:0]             d2_mask;
-  logic                                       d2_valid_q;
-  logic                                       d2_miss_q;
-  dec_req_t                                   d2_req_q;
-  logic       [     HpaLineW-1:0]             d2_hpa_q;
-  logic                                       d2_ready;
-  logic                                       d2_local;
-  logic                                       d2_read;
+  logic       [              1:0]             rem3_d2;
+  logic       [    PortLineW-1:0]             row_d2;
+  logic       [              1:0]             rem_d2;
+  logic       [         PosW-1:0]             pos_d2;
+  logic       [    PortLineW-1:0]             line_d2;
+  meta_e                                      meta_d2;
+  logic       [        MaskW-1:0]             mask_d2;
+  logic                                       valid_d2_q;
+  logic                                       miss_d2_q;
+  dec_req_t                                   req_d2_q;
+  logic       [     HpaLineW-1:0]             hpa_d2_q;
+  logic                                       ready_d2;
+  logic                                       local_d2;
+  logic                                       read_d2;
   logic       [     MaxMedia-1:0]             full_ext;
 
   // Error records
@@ -150,94 +150,94 @@ module lpc_addr_decode
 
   // Match and offset the address
   always_comb begin
-    d1_entry = '0;
-    d1_sum   = '0;
+    entry_d1 = '0;
+    sum_d1   = '0;
     for (int unsigned d = 0; d < NUM_DECODERS; d++) begin
-      d1_hit[d] = committed_q[d] &&
+      hit_d1[d] = committed_q[d] &&
                   (port_dec_req.addr >= entry_q[d].hpa_base) &&
                   ({1'b0, port_dec_req.addr} < entry_q[d].hpa_limit);
-      if (d1_hit[d]) begin
-        d1_entry = d1_entry | entry_q[d];
-        d1_sum   = d1_sum | (port_dec_req.addr + entry_q[d].add_const);
+      if (hit_d1[d]) begin
+        entry_d1 = entry_d1 | entry_q[d];
+        sum_d1   = sum_d1 | (port_dec_req.addr + entry_q[d].add_const);
       end
     end
-    d1_shifted = RowW'(d1_sum >> (gran_lines_shift(d1_entry.gran) + ShiftW'(d1_entry.way_shift)));
+    shifted_d1 = RowW'(sum_d1 >> (gran_lines_shift(entry_d1.gran) + ShiftW'(entry_d1.way_shift)));
   end
 
-  assign d2_ready = !d2_valid_q || (d2_local ? (d2_read ? port_dec_drs_ready : port_dec_ndr_ready)
-                                             : !full_ext[d2_req_q.home]);
-  assign d1_ready = !d1_valid_q || d2_ready;
-  assign dec_port_req_ready = d1_ready;
+  assign ready_d2 = !valid_d2_q || (local_d2 ? (read_d2 ? port_dec_drs_ready : port_dec_ndr_ready)
+                                             : !full_ext[req_d2_q.home]);
+  assign ready_d1 = !valid_d1_q || ready_d2;
+  assign dec_port_req_ready = ready_d1;
 
   // Stage one registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d1_valid_q <= 1'b0;
-    end else if (d1_ready) begin
-      d1_valid_q <= port_dec_req_valid;
+      valid_d1_q <= 1'b0;
+    end else if (ready_d1) begin
+      valid_d1_q <= port_dec_req_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (d1_ready && port_dec_req_valid) begin
-      d1_miss_q    <= (d1_hit == '0) || (port_dec_req.opcode == OP_RSV);
-      d1_req_q     <= port_dec_req;
-      d1_row_q     <= d1_shifted;
-      d1_low_q     <= d1_sum[MaxChunkShift-1:0];
-      d1_gran_q    <= d1_entry.gran;
-      d1_shift_q   <= d1_entry.way_shift;
-      d1_mod3_q    <= d1_entry.mod3;
-      d1_targets_q <= d1_entry.targets;
+    if (ready_d1 && port_dec_req_valid) begin
+      miss_d1_q    <= (hit_d1 == '0) || (port_dec_req.opcode == OP_RSV);
+      req_d1_q     <= port_dec_req;
+      row_d1_q     <= shifted_d1;
+      low_d1_q     <= sum_d1[MaxChunkShift-1:0];
+      gran_d1_q    <= entry_d1.gran;
+      shift_d1_q   <= entry_d1.way_shift;
+      mod3_d1_q    <= entry_d1.mod3;
+      targets_d1_q <= entry_d1.targets;
     end
   end
 
   lpc_div3 #(
     .WIDTH(RowW)
   ) u_row_div3 (
-    .dividend (d1_row_q),
-    .quotient (d2_third),
-    .remainder(d2_rem3)
+    .dividend (row_d1_q),
+    .quotient (third_d2),
+    .remainder(rem3_d2)
   );
 
   // Pick target and local line
   always_comb begin
     logic [PosW-1:0] chunk_bits;
-    d2_row = PortLineW'(d1_mod3_q ? d2_third : d1_row_q);
-    d2_rem = d1_mod3_q ? d2_rem3 : 2'd0;
-    chunk_bits = PosW'(d1_low_q >> gran_lines_shift(d1_gran_q));
-    d2_pos = (PosW'(d2_rem) << d1_shift_q) | (chunk_bits & ~({PosW{1'b1}} << d1_shift_q));
-    d2_line = (d2_row << gran_lines_shift(d1_gran_q)) |
-      (PortLineW'(d1_low_q) & ~({PortLineW{1'b1}} << gran_lines_shift(d1_gran_q)));
-    d2_meta = d1_req_q.meta;
-    if ((d1_req_q.opcode == OP_RD && d1_req_q.meta == META_WB) ||
-        (d1_req_q.opcode != OP_RD && (d1_req_q.meta == META_S || d1_req_q.meta == META_E))) begin
-      d2_meta = META_NC;
+    row_d2 = PortLineW'(mod3_d1_q ? third_d2 : row_d1_q);
+    rem_d2 = mod3_d1_q ? rem3_d2 : 2'd0;
+    chunk_bits = PosW'(low_d1_q >> gran_lines_shift(gran_d1_q));
+    pos_d2 = (PosW'(rem_d2) << shift_d1_q) | (chunk_bits & ~({PosW{1'b1}} << shift_d1_q));
+    line_d2 = (row_d2 << gran_lines_shift(gran_d1_q)) |
+      (PortLineW'(low_d1_q) & ~({PortLineW{1'b1}} << gran_lines_shift(gran_d1_q)));
+    meta_d2 = req_d1_q.meta;
+    if ((req_d1_q.opcode == OP_RD && req_d1_q.meta == META_WB) ||
+        (req_d1_q.opcode != OP_RD && (req_d1_q.meta == META_S || req_d1_q.meta == META_E))) begin
+      meta_d2 = META_NC;
     end
-    d2_mask = (d1_req_q.opcode == OP_WR) ? '1 : d1_req_q.mask;
+    mask_d2 = (req_d1_q.opcode == OP_WR) ? '1 : req_d1_q.mask;
   end
 
   // Stage two registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d2_valid_q <= 1'b0;
-    end else if (d2_ready) begin
-      d2_valid_q <= d1_valid_q;
+      valid_d2_q <= 1'b0;
+    end else if (ready_d2) begin
+      valid_d2_q <= valid_d1_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (d2_ready && d1_valid_q) begin
-      d2_miss_q <= d1_miss_q;
-      d2_hpa_q <= d1_req_q.addr;
-      d2_req_q <= '{
+    if (ready_d2 && valid_d1_q) begin
+      miss_d2_q <= miss_d1_q;
+      hpa_d2_q <= req_d1_q.addr;
+      req_d2_q <= '{
         host: host_id,
-        tag: d1_req_q.tag,
-        opcode: d1_req_q.opcode,
-        meta: d2_meta,
-        home: d1_targets_q[d2_pos],
-        line: LocalLineW'(d2_line),
-        mask: d2_mask,
-        data: d1_req_q.data
+        tag: req_d1_q.tag,
+        opcode: req_d1_q.opcode,
+        meta: meta_d2,
+        home: targets_d1_q[pos_d2],
+        line: LocalLineW'(line_d2),
+        mask: mask_d2,
+        data: req_d1_q.data
       };
     end
   end
@@ -248,23 +248,23 @@ module lpc_addr_decode
     full_ext[NUM_MEDIA-1:0] = xbar_dec_req_full;
   end
 
-  assign d2_local = d2_miss_q;
-  assign d2_read = (d2_req_q.opcode == OP_RD);
-  assign dec_xbar_req_valid = d2_valid_q && !d2_local && !full_ext[d2_req_q.home];
-  assign dec_xbar_req = d2_req_q;
-  assign dec_port_ndr_valid = d2_valid_q && d2_local && !d2_read;
-  assign dec_port_drs_valid = d2_valid_q && d2_local && d2_read;
-  assign dec_port_local_tag = d2_req_q.tag;
+  assign local_d2 = miss_d2_q;
+  assign read_d2 = (req_d2_q.opcode == OP_RD);
+  assign dec_xbar_req_valid = valid_d2_q && !local_d2 && !full_ext[req_d2_q.home];
+  assign dec_xbar_req = req_d2_q;
+  assign dec_port_ndr_valid = valid_d2_q && local_d2 && !read_d2;
+  assign dec_port_drs_valid = valid_d2_q && local_d2 && read_d2;
+  assign dec_port_local_tag = req_d2_q.tag;
 
   assign local_fire = (dec_port_ndr_valid && port_dec_ndr_ready) ||
                       (dec_port_drs_valid && port_dec_drs_ready);
   assign local_err = '{
       source: SRC_DECODE,
-      kind: (d2_req_q.opcode == OP_RSV) ? ERR_BAD_OPCODE : ERR_DECODE_MISS,
+      kind: (req_d2_q.opcode == OP_RSV) ? ERR_BAD_OPCODE : ERR_DECODE_MISS,
       host: host_id,
-      tag: d2_req_q.tag,
+      tag: req_d2_q.tag,
       port: '0,
-      addr: {d2_hpa_q, LineOffsetW'(0)}
+      addr: {hpa_d2_q, LineOffsetW'(0)}
     };
 
   lpc_dec_reverse #(

@@ -111,7 +111,8 @@ module lpc_dec_commit
   always_comb begin
     int unsigned way_count;
     way_count = ways_count(cmd_q.ways);
-    fields_locked = (DecoderCountW'(cmd_q.index) >= DecoderCountW'(NUM_DECODERS)) || table_committed[DecIndexW'(cmd_q.index)];
+    fields_locked    = (DecoderCountW'(cmd_q.index) >= DecoderCountW'(NUM_DECODERS)) ||
+                       table_committed[DecIndexW'(cmd_q.index)];
     fields_align     = (cmd_q.hpa_base[EXTENT_SHIFT-1:0] != '0) ||
                        (cmd_q.hpa_size[EXTENT_SHIFT-1:0] != '0) ||
                        (cmd_q.dpa_base[EXTENT_SHIFT-1:0] != '0);
@@ -154,7 +155,8 @@ module lpc_dec_commit
   // Rank the results
   assign hpa_fit = !hpa_limit_q[HpaLineW] || (hpa_limit_q[HpaLineW-1:0] == '0);
   assign dpa_fit = (dpa_end_extent_q <= (ExtentCountW + 1)'(MEDIA_EXTENTS)) &&
-                   (ExtentCountW'(cmd_q.dpa_base[MaxLocalAddrW-1:EXTENT_SHIFT]) < ExtentCountW'(MEDIA_EXTENTS));
+                   (ExtentCountW'(cmd_q.dpa_base[MaxLocalAddrW-1:EXTENT_SHIFT]) <
+                    ExtentCountW'(MEDIA_EXTENTS));
   always_comb begin
     finish_status = DEC_ST_OK;
     if (locked_q) begin

@@ -44,41 +44,41 @@ module lpc_dec_reverse
   logic       [        PosW-1:0]           match_pos_sel;
   logic       [   PortLineW-1:0]           match_rel;
 
-  logic                                    r1_valid_q;
-  logic                                    r1_hit_q;
-  bireq_msg_t                              r1_msg_q;
-  logic       [   PortLineW-1:0]           r1_rel_q;
-  logic       [        PosW-1:0]           r1_pos_q;
-  gran_e                                   r1_gran_q;
-  logic       [   WayShiftW-1:0]           r1_shift_q;
-  logic                                    r1_mod3_q;
-  logic       [    HpaLineW-1:0]           r1_base_q;
-  logic                                    r1_ready;
+  logic                                    valid_r1_q;
+  logic                                    hit_r1_q;
+  bireq_msg_t                              msg_r1_q;
+  logic       [   PortLineW-1:0]           rel_r1_q;
+  logic       [        PosW-1:0]           pos_r1_q;
+  gran_e                                   gran_r1_q;
+  logic       [   WayShiftW-1:0]           shift_r1_q;
+  logic                                    mod3_r1_q;
+  logic       [    HpaLineW-1:0]           base_r1_q;
+  logic                                    ready_r1;
 
   // Stage two, row times ways
   logic       [        RowW-1:0]           row_lines;
   logic       [        RowW-1:0]           row_scaled;
-  logic                                    r2_valid_q;
-  logic                                    r2_hit_q;
-  bireq_msg_t                              r2_msg_q;
-  logic       [        RowW-1:0]           r2_row_q;
-  logic       [        PosW-1:0]           r2_low_pos_q;
-  logic       [   GranLineW-1:0]           r2_low_line_q;
-  gran_e                                   r2_gran_q;
-  logic       [   WayShiftW-1:0]           r2_shift_q;
-  logic       [    HpaLineW-1:0]           r2_base_q;
-  logic                                    r2_ready;
+  logic                                    valid_r2_q;
+  logic                                    hit_r2_q;
+  bireq_msg_t                              msg_r2_q;
+  logic       [        RowW-1:0]           row_r2_q;
+  logic       [        PosW-1:0]           low_pos_r2_q;
+  logic       [   GranLineW-1:0]           low_line_r2_q;
+  gran_e                                   gran_r2_q;
+  logic       [   WayShiftW-1:0]           shift_r2_q;
+  logic       [    HpaLineW-1:0]           base_r2_q;
+  logic                                    ready_r2;
 
   // Stage three, HPA
   logic       [    HpaLineW-1:0]           offset_lines;
-  logic                                    r3_valid_q;
-  logic                                    r3_hit_q;
+  logic                                    valid_r3_q;
+  logic                                    hit_r3_q;
   // The host field names this host
   /* verilator lint_off UNUSEDSIGNAL */
-  bireq_msg_t                              r3_msg_q;
+  bireq_msg_t                              msg_r3_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [    HpaLineW-1:0]           r3_hpa_q;
-  logic                                    r3_ready;
+  logic       [    HpaLineW-1:0]           hpa_r3_q;
+  logic                                    ready_r3;
 
   // Match home and line
   always_comb begin
@@ -103,39 +103,39 @@ module lpc_dec_reverse
     match_rel = PortLineW'(port_dec_bireq.line - match_entry.dpa_base);
   end
 
-  assign r3_ready = !r3_valid_q ||
-                    (r3_hit_q ? port_dec_bireq_ready : (port_dec_birsp_ready && !record_busy));
-  assign r2_ready = !r2_valid_q || r3_ready;
-  assign r1_ready = !r1_valid_q || r2_ready;
-  assign dec_port_bireq_ready = r1_ready;
+  assign ready_r3 = !valid_r3_q ||
+                    (hit_r3_q ? port_dec_bireq_ready : (port_dec_birsp_ready && !record_busy));
+  assign ready_r2 = !valid_r2_q || ready_r3;
+  assign ready_r1 = !valid_r1_q || ready_r2;
+  assign dec_port_bireq_ready = ready_r1;
 
   // Stage one registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_valid_q <= 1'b0;
-    end else if (r1_ready) begin
-      r1_valid_q <= port_dec_bireq_valid;
+      valid_r1_q <= 1'b0;
+    end else if (ready_r1) begin
+      valid_r1_q <= port_dec_bireq_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r1_ready && port_dec_bireq_valid) begin
-      r1_hit_q   <= |match_hit;
-      r1_msg_q   <= port_dec_bireq;
-      r1_rel_q   <= match_rel;
-      r1_pos_q   <= match_pos_sel;
-      r1_gran_q  <= match_entry.gran;
-      r1_shift_q <= match_entry.way_shift;
-      r1_mod3_q  <= match_entry.mod3;
-      r1_base_q  <= match_entry.hpa_base;
+    if (ready_r1 && port_dec_bireq_valid) begin
+      hit_r1_q   <= |match_hit;
+      msg_r1_q   <= port_dec_bireq;
+      rel_r1_q   <= match_rel;
+      pos_r1_q   <= match_pos_sel;
+      gran_r1_q  <= match_entry.gran;
+      shift_r1_q <= match_entry.way_shift;
+      mod3_r1_q  <= match_entry.mod3;
+      base_r1_q  <= match_entry.hpa_base;
     end
   end
 
   // Scale row by ways
   always_comb begin
-    row_lines  = RowW'(r1_rel_q >> gran_lines_shift(r1_gran_q));
-    row_scaled = row_lines + RowW'(r1_pos_q >> r1_shift_q);
-    if (r1_mod3_q) begin
+    row_lines  = RowW'(rel_r1_q >> gran_lines_shift(gran_r1_q));
+    row_scaled = row_lines + RowW'(pos_r1_q >> shift_r1_q);
+    if (mod3_r1_q) begin
       row_scaled = row_scaled + (row_lines << 1);
     end
   end
@@ -143,55 +143,55 @@ module lpc_dec_reverse
   // Stage two registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r2_valid_q <= 1'b0;
-    end else if (r2_ready) begin
-      r2_valid_q <= r1_valid_q;
+      valid_r2_q <= 1'b0;
+    end else if (ready_r2) begin
+      valid_r2_q <= valid_r1_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r2_ready && r1_valid_q) begin
-      r2_hit_q      <= r1_hit_q;
-      r2_msg_q      <= r1_msg_q;
-      r2_row_q      <= row_scaled;
-      r2_low_pos_q  <= r1_pos_q & ~({PosW{1'b1}} << r1_shift_q);
-      r2_low_line_q <= GranLineW'(r1_rel_q) & ~({GranLineW{1'b1}} << gran_lines_shift(r1_gran_q));
-      r2_gran_q     <= r1_gran_q;
-      r2_shift_q    <= r1_shift_q;
-      r2_base_q     <= r1_base_q;
+    if (ready_r2 && valid_r1_q) begin
+      hit_r2_q      <= hit_r1_q;
+      msg_r2_q      <= msg_r1_q;
+      row_r2_q      <= row_scaled;
+      low_pos_r2_q  <= pos_r1_q & ~({PosW{1'b1}} << shift_r1_q);
+      low_line_r2_q <= GranLineW'(rel_r1_q) & ~({GranLineW{1'b1}} << gran_lines_shift(gran_r1_q));
+      gran_r2_q     <= gran_r1_q;
+      shift_r2_q    <= shift_r1_q;
+      base_r2_q     <= base_r1_q;
     end
   end
 
   // Add chunk and line offset
   always_comb begin
-    offset_lines = (HpaLineW'(r2_row_q) << (ShiftW'(r2_shift_q) + gran_lines_shift(r2_gran_q))) |
-      (HpaLineW'(r2_low_pos_q) << gran_lines_shift(r2_gran_q)) | HpaLineW'(r2_low_line_q);
+    offset_lines = (HpaLineW'(row_r2_q) << (ShiftW'(shift_r2_q) + gran_lines_shift(gran_r2_q))) |
+      (HpaLineW'(low_pos_r2_q) << gran_lines_shift(gran_r2_q)) | HpaLineW'(low_line_r2_q);
   end
 
   // Stage three registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r3_valid_q <= 1'b0;
-    end else if (r3_ready) begin
-      r3_valid_q <= r2_valid_q;
+      valid_r3_q <= 1'b0;
+    end else if (ready_r3) begin
+      valid_r3_q <= valid_r2_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r3_ready && r2_valid_q) begin
-      r3_hit_q <= r2_hit_q;
-      r3_msg_q <= r2_msg_q;
-      r3_hpa_q <= r2_base_q + offset_lines;
+    if (ready_r3 && valid_r2_q) begin
+      hit_r3_q <= hit_r2_q;
+      msg_r3_q <= msg_r2_q;
+      hpa_r3_q <= base_r2_q + offset_lines;
     end
   end
 
   // Send BIREQ or clean BIRSP
-  assign dec_port_bireq_valid = r3_valid_q && r3_hit_q;
-  assign dec_port_bireq = '{addr: r3_hpa_q, id: r3_msg_q.id};
-  assign dec_port_birsp_valid = r3_valid_q && !r3_hit_q && !record_busy;
+  assign dec_port_bireq_valid = valid_r3_q && hit_r3_q;
+  assign dec_port_bireq = '{addr: hpa_r3_q, id: msg_r3_q.id};
+  assign dec_port_birsp_valid = valid_r3_q && !hit_r3_q && !record_busy;
   assign dec_port_birsp = '{
       host: host_id,
-      id: r3_msg_q.id,
+      id: msg_r3_q.id,
       dirty: 1'b0,
       poison: 1'b0,
       data: '0
@@ -202,9 +202,9 @@ module lpc_dec_reverse
       source: SRC_DECODE,
       kind: ERR_DECODE_MISS,
       host: host_id,
-      tag: TagW'(r3_msg_q.id),
-      port: r3_msg_q.home,
-      addr: HpaW'({r3_msg_q.line, LineOffsetW'(0)})
+      tag: TagW'(msg_r3_q.id),
+      port: msg_r3_q.home,
+      addr: HpaW'({msg_r3_q.line, LineOffsetW'(0)})
     };
 
 endmodule

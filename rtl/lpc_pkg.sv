@@ -23,6 +23,10 @@ package lpc_pkg;
   localparam int unsigned MinReqCredits = 8;
   localparam int unsigned MaxReqCredits = 64;
   localparam int unsigned MaxHostCredits = 64;
+  localparam int unsigned MinXbarDepth = 1;
+  localparam int unsigned MaxXbarDepth = 8;
+  localparam int unsigned MinReadBufSlots = 8;
+  localparam int unsigned MaxReadBufSlots = 256;
 
   // Fixed widths
   localparam int unsigned HostW = 3;

@@ -137,10 +137,10 @@ module lpc_top
   if (REQ_CREDITS < MinReqCredits || REQ_CREDITS > MaxReqCredits) begin : g_bad_credits
     $error("REQ_CREDITS must lie in 8 to 64");
   end
-  if (XBAR_DEPTH < 1 || XBAR_DEPTH > 8) begin : g_bad_xbar
+  if (XBAR_DEPTH < MinXbarDepth || XBAR_DEPTH > MaxXbarDepth) begin : g_bad_xbar
     $error("XBAR_DEPTH must lie in 1 to 8");
   end
-  if (READ_BUF_SLOTS < 8 || READ_BUF_SLOTS > 256) begin : g_bad_rbuf
+  if (READ_BUF_SLOTS < MinReadBufSlots || READ_BUF_SLOTS > MaxReadBufSlots) begin : g_bad_rbuf
     $error("READ_BUF_SLOTS must lie in 8 to 256");
   end
   if (FEATURE_SF && !FEATURE_DC) begin : g_bad_features

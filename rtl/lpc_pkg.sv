@@ -415,6 +415,7 @@ package lpc_pkg;
 
   // QoS settings
   localparam int unsigned QosRateW = 17;
+  localparam int unsigned QosRateFractionW = 16;
   localparam int unsigned QosBurstW = 8;
   localparam int unsigned QuotaW = 12;
   localparam int unsigned RbufQuotaW = 9;

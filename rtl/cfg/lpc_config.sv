@@ -335,6 +335,7 @@ module lpc_config
     assign producer_ras_err[CorrectedProducerBase+m] = rras_ras_err[m];
   end
 
+  // Error record queue
   lpc_ras #(
     .NUM_PRODUCERS(NumProducers),
     .NUM_MEDIA    (NUM_MEDIA)

@@ -51,6 +51,7 @@ module lpc_ras
   logic     [         SumW-1:0] drop_sum;
   logic     [         SumW-1:0] drop_sum_q;
   logic     [         CountW:0] drops_next;
+  logic     [       CountW-1:0] drops_q;
 
   logic     [         PtrW-1:0] wr_ptr_q;
   logic     [         PtrW-1:0] rd_ptr_q;
@@ -123,23 +124,24 @@ module lpc_ras
     end
   end
 
-  assign drops_next = {1'b0, ras_regs_drops} + (CountW + 1)'(drop_sum_q);
+  assign drops_next = {1'b0, drops_q} + (CountW + 1)'(drop_sum_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_vec_q     <= '0;
-      drop_sum_q     <= '0;
-      ras_regs_drops <= '0;
+      drop_vec_q <= '0;
+      drop_sum_q <= '0;
+      drops_q    <= '0;
     end else begin
       drop_vec_q <= {home_ras_drop, drain_drop, slot_drop};
       drop_sum_q <= drop_sum;
       if (drop_sum_q != '0) begin
-        ras_regs_drops <= drops_next[CountW] ? '1 : drops_next[CountW-1:0];
+        drops_q <= drops_next[CountW] ? '1 : drops_next[CountW-1:0];
       end
     end
   end
 
-  assign ras_regs_drop = (drop_vec_q != '0);
+  assign ras_regs_drops = drops_q;
+  assign ras_regs_drop  = (drop_vec_q != '0);
 
   // Record FIFO
   lpc_ram_1r1w #(
@@ -155,7 +157,8 @@ module lpc_ras
     .rd_data(ram_rd_data)
   );
 
-  // Refill the head in the cycle of a pop, so a read right after the pop sees the next record
+  // Refill the head
+  // The read is issued in the cycle of a pop, so a read right after the pop sees the next record.
   assign rd_issue = (ram_count_q != '0) && !rd_pending_q && (!head_valid_q || head_pop);
   assign head_pop = regs_ras_pop && head_valid_q;
 
@@ -191,6 +194,8 @@ module lpc_ras
 
   assign ras_regs_level      = ram_count_q + LevelW'(rd_pending_q) + LevelW'(head_valid_q);
   assign ras_regs_head_valid = head_valid_q || rd_pending_q;
+
+  // Show the head record
   always_comb begin
     ras_regs_head = '0;
     if (head_valid_q) begin

@@ -78,6 +78,8 @@ module lpc_regs
   localparam logic [ApbDataW-1:0] IdValue = 32'h4C50_4D43;
   localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
   localparam int unsigned IrqW = 6;
+  localparam int unsigned DoorbellBit = 0;
+  localparam int unsigned ErrPopBit = 0;
 
   // APB transfer states
   typedef enum logic [1:0] {
@@ -165,45 +167,47 @@ module lpc_regs
   localparam int unsigned ErrRecordTagGapW = ErrRecordTagLsb - ErrSourceW - ErrTypeW - HostW;
   localparam int unsigned ErrRecordTopW = ApbDataW - 1 - ErrRecordPortLsb - MediaW;
 
-  region_e                                   region;
-  logic                                      own_hit;
-  logic                                      own_error;
-  logic       [  ApbDataW-1:0]               own_rdata;
-  logic       [  RegWordW-1:0]               word;
-  logic       [RegWindowW-1:0]               window;
-  logic                                      sel_rdec;
-  logic                                      sel_qos;
-  logic                                      sel_rras;
-  logic                                      sel_sf;
-  logic                                      any_hit;
-  logic                                      any_error;
-  logic       [  ApbDataW-1:0]               any_rdata;
+  region_e                                    region;
+  logic                                       own_hit;
+  logic                                       own_error;
+  logic       [   ApbDataW-1:0]               own_rdata;
+  logic       [   RegWordW-1:0]               word;
+  logic       [ RegWindowW-1:0]               window;
+  logic                                       sel_rdec;
+  logic                                       sel_qos;
+  logic                                       sel_rras;
+  logic                                       sel_sf;
+  logic                                       any_hit;
+  logic                                       any_error;
+  logic       [   ApbDataW-1:0]               any_rdata;
 
-  apb_state_e                                apb_state_q;
-  logic                                      apb_capture;
-  logic                                      apb_write_q;
-  logic       [  ApbAddrW-1:0]               apb_addr_q;
-  logic       [  ApbDataW-1:0]               apb_wdata_q;
-  logic       [  ApbStrbW-1:0]               apb_strb_q;
-  logic       [  ApbDataW-1:0]               apb_rdata_q;
-  logic                                      apb_error_q;
-  logic                                      apb_access;
-  logic                                      apb_read;
-  logic                                      apb_write;
-  logic                                      own_write;
-  logic       [      IrqW-1:0]               wr_ones;
-  logic                                      doorbell_write;
-  logic                                      doorbell_reject;
-  reg_req_t                                  bus_req;
+  apb_state_e                                 apb_state_q;
+  logic                                       apb_capture;
+  logic                                       apb_write_q;
+  logic       [   ApbAddrW-1:0]               apb_addr_q;
+  logic       [   ApbDataW-1:0]               apb_wdata_q;
+  logic       [   ApbStrbW-1:0]               apb_strb_q;
+  logic       [   ApbDataW-1:0]               apb_rdata_q;
+  logic                                       apb_error_q;
+  logic                                       apb_access;
+  logic                                       apb_read;
+  logic                                       apb_write;
+  logic                                       own_write;
+  logic       [       IrqW-1:0]               wr_ones;
+  logic                                       doorbell_write;
+  logic                                       doorbell_reject;
+  reg_req_t                                   bus_req;
 
-  logic       [  ApbDataW-1:0]               scratch_q;
-  logic       [      IrqW-1:0]               irq_status_q;
-  logic       [      IrqW-1:0]               irq_enable_q;
-  logic       [      IrqW-1:0]               irq_set;
-  logic       [      IrqW-1:0]               irq_clear;
-  logic       [   MbCodeW-1:0]               mb_command_q;
-  logic       [    MbArgs-1:0][ApbDataW-1:0] mb_args_q;
-  logic                                      unused_inputs;
+  logic       [   ApbDataW-1:0]               scratch_q;
+  logic       [       IrqW-1:0]               irq_status_q;
+  logic       [       IrqW-1:0]               irq_enable_q;
+  logic       [       IrqW-1:0]               irq_set;
+  logic       [       IrqW-1:0]               irq_clear;
+  logic       [    MbCodeW-1:0]               mb_command_q;
+  logic       [     MbArgs-1:0][ApbDataW-1:0] mb_args_q;
+  logic                                       irq_q;
+  logic       [MbArgIndexW-1:0]               mb_arg_index;
+  logic                                       unused_inputs;
 
   // Ignore PENABLE, protection and the byte offset
   assign unused_inputs = ^{apb_penable, apb_pprot, apb_addr_q[RegWordLsb-1:0]};
@@ -281,7 +285,8 @@ module lpc_regs
   end
 
   // Decode own registers
-  assign word = apb_addr_q[RegWordLsb+:RegWordW];
+  assign word         = apb_addr_q[RegWordLsb+:RegWordW];
+  assign mb_arg_index = word[MbArgIndexW-1:0] - MbArgIndexW'(1);
 
   always_comb begin
     region  = RGN_NONE;
@@ -358,7 +363,7 @@ module lpc_regs
           };
           default: begin
             if (word >= WordMbArg0 && word <= WordMbArg3) begin
-              own_rdata = mb_args_q[word[MbArgIndexW-1:0]-MbArgIndexW'(1)];
+              own_rdata = mb_args_q[mb_arg_index];
             end
           end
         endcase
@@ -402,7 +407,7 @@ module lpc_regs
   // Refuse a doorbell while busy
   assign wr_ones = apb_wdata_q[IrqW-1:0] & {IrqW{apb_strb_q[0]}};
   assign doorbell_write = apb_write && own_hit && region == RGN_MAILBOX &&
-                          word == WordMbDoorbell && wr_ones[0];
+                          word == WordMbDoorbell && wr_ones[DoorbellBit];
   assign doorbell_reject = doorbell_write && (mb_regs_busy || !cap_regs_ready);
   assign own_error = doorbell_reject;
   assign own_write = apb_write && own_hit && !own_error;
@@ -445,14 +450,15 @@ module lpc_regs
     end
   end
 
-  assign apb_pready       = (apb_state_q == APB_DONE);
-  assign apb_pslverr      = apb_error_q;
-  assign apb_prdata       = apb_rdata_q;
+  assign apb_pready = (apb_state_q == APB_DONE);
+  assign apb_pslverr = apb_error_q;
+  assign apb_prdata = apb_rdata_q;
 
   assign regs_mb_doorbell = doorbell_write && !doorbell_reject;
-  assign regs_mb_command  = mb_command_q;
-  assign regs_mb_args     = mb_args_q;
-  assign regs_ras_pop     = own_write && region == RGN_ERROR && word == WordErrPop && wr_ones[0];
+  assign regs_mb_command = mb_command_q;
+  assign regs_mb_args = mb_args_q;
+  assign regs_ras_pop     = own_write && region == RGN_ERROR && word == WordErrPop &&
+                            wr_ones[ErrPopBit];
 
   // Global and mailbox registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -472,9 +478,8 @@ module lpc_regs
         mb_command_q <= apb_wdata_q[MbCodeW-1:0];
       end
       if (region == RGN_MAILBOX && word >= WordMbArg0 && word <= WordMbArg3) begin
-        mb_args_q[word[MbArgIndexW-1:0]-MbArgIndexW'(1)] <=
-          lane_merge(mb_args_q[word[MbArgIndexW-1:0]-MbArgIndexW'(1)], apb_wdata_q, apb_strb_q) &
-          MbArgMask[word[MbArgIndexW-1:0]-MbArgIndexW'(1)];
+        mb_args_q[mb_arg_index] <= lane_merge(mb_args_q[mb_arg_index], apb_wdata_q, apb_strb_q) &
+          MbArgMask[mb_arg_index];
       end
     end
   end
@@ -500,13 +505,16 @@ module lpc_regs
     end
   end
 
+  // Register the interrupt line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq <= 1'b0;
+      irq_q <= 1'b0;
     end else begin
-      irq <= ((irq_status_q & irq_enable_q) != '0);
+      irq_q <= ((irq_status_q & irq_enable_q) != '0);
     end
   end
+
+  assign irq = irq_q;
 
   // Open the ports after reset
   if (!FEATURE_DC) begin : g_init_done

@@ -125,7 +125,7 @@ module lpc_regs_dec
   logic                                          field_fire;
 
   dec_fields_t                                   fields_q          [NUM_HOSTS][NUM_DECODERS];
-  dec_state_t                                    dstate_q          [NUM_HOSTS][NUM_DECODERS];
+  dec_state_t                                    decoder_state_q   [NUM_HOSTS][NUM_DECODERS];
 
   seq_state_e  [    NUM_HOSTS-1:0]               seq_state_q;
   logic        [    NUM_HOSTS-1:0][DecoderW-1:0] seq_decoder_q;
@@ -156,6 +156,7 @@ module lpc_regs_dec
                   (word_sel <= DecStatus);
   assign unused_req = ^{regs_rdec_req.read, regs_rdec_req.addr[DecWordLsb-1:0]};
 
+  // Mark busy sequencers
   always_comb begin
     host_busy = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
@@ -169,7 +170,7 @@ module lpc_regs_dec
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       for (int unsigned d = 0; d < NUM_DECODERS; d++) begin
         if (host_sel == HostW'(h) && decoder_sel == DecoderW'(d)) begin
-          read_word = dec_word(fields_q[h][d], dstate_q[h][d], word_sel);
+          read_word = dec_word(fields_q[h][d], decoder_state_q[h][d], word_sel);
         end
       end
     end
@@ -202,8 +203,8 @@ module lpc_regs_dec
       target_locked    = 1'b0;
       for (int unsigned d = 0; d < NUM_DECODERS; d++) begin
         if (decoder_sel == DecoderW'(d)) begin
-          target_committed = dstate_q[h][d].committed;
-          target_locked    = dstate_q[h][d].locked;
+          target_committed = decoder_state_q[h][d].committed;
+          target_locked    = decoder_state_q[h][d].locked;
         end
       end
     end
@@ -214,8 +215,8 @@ module lpc_regs_dec
       logic [ApbDataW-1:0] new_word;
 
       assign field_write = field_fire && host_sel == HostW'(h) && decoder_sel == DecoderW'(d) &&
-                           !dstate_q[h][d].committed && !dstate_q[h][d].busy;
-      assign old_word = dec_word(fields_q[h][d], dstate_q[h][d], word_sel);
+                           !decoder_state_q[h][d].committed && !decoder_state_q[h][d].busy;
+      assign old_word = dec_word(fields_q[h][d], decoder_state_q[h][d], word_sel);
       assign new_word = lane_merge(old_word, regs_rdec_req.wdata, regs_rdec_req.strb);
 
       // Write uncommitted fields
@@ -246,29 +247,34 @@ module lpc_regs_dec
       // Track decoder state
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          dstate_q[h][d] <= '{committed: 1'b0, locked: 1'b0, busy: 1'b0, status: DEC_ST_OK};
+          decoder_state_q[h][d] <= '{
+            committed: 1'b0,
+            locked: 1'b0,
+            busy: 1'b0,
+            status: DEC_ST_OK
+          };
         end else if (control_fire && decoder_sel == DecoderW'(d)) begin
-          if (!dstate_q[h][d].committed && commit_bit) begin
-            dstate_q[h][d].busy <= 1'b1;
-          end else if (dstate_q[h][d].locked && !commit_bit) begin
-            dstate_q[h][d].status <= DEC_ST_LOCKED;
-          end else if (dstate_q[h][d].committed && commit_bit && lock_bit) begin
-            dstate_q[h][d].locked <= 1'b1;
-            dstate_q[h][d].status <= DEC_ST_OK;
-          end else if (dstate_q[h][d].committed && !commit_bit) begin
-            dstate_q[h][d].busy <= 1'b1;
+          if (!decoder_state_q[h][d].committed && commit_bit) begin
+            decoder_state_q[h][d].busy <= 1'b1;
+          end else if (decoder_state_q[h][d].locked && !commit_bit) begin
+            decoder_state_q[h][d].status <= DEC_ST_LOCKED;
+          end else if (decoder_state_q[h][d].committed && commit_bit && lock_bit) begin
+            decoder_state_q[h][d].locked <= 1'b1;
+            decoder_state_q[h][d].status <= DEC_ST_OK;
+          end else if (decoder_state_q[h][d].committed && !commit_bit) begin
+            decoder_state_q[h][d].busy <= 1'b1;
           end
-        end else if (seq_decoder_q[h] == DecoderW'(d) && dstate_q[h][d].busy) begin
+        end else if (seq_decoder_q[h] == DecoderW'(d) && decoder_state_q[h][d].busy) begin
           if (seq_state_q[h] == SEQ_CHECK_WAIT && cap_regs_check_done &&
               check_owner_q == HostArbW'(h) && cap_regs_check_busy) begin
-            dstate_q[h][d].busy   <= 1'b0;
-            dstate_q[h][d].status <= DEC_ST_SHARED_BUSY;
+            decoder_state_q[h][d].busy   <= 1'b0;
+            decoder_state_q[h][d].status <= DEC_ST_SHARED_BUSY;
           end else if (seq_state_q[h] == SEQ_WAIT && dec_regs_cfg_done[h]) begin
-            dstate_q[h][d].busy   <= 1'b0;
-            dstate_q[h][d].status <= dec_regs_cfg_status[h];
+            decoder_state_q[h][d].busy   <= 1'b0;
+            decoder_state_q[h][d].status <= dec_regs_cfg_status[h];
             if (dec_regs_cfg_status[h] == DEC_ST_OK) begin
-              dstate_q[h][d].committed <= !seq_uncommit_q[h];
-              dstate_q[h][d].locked    <= !seq_uncommit_q[h] && seq_lock_q[h];
+              decoder_state_q[h][d].committed <= !seq_uncommit_q[h];
+              decoder_state_q[h][d].locked    <= !seq_uncommit_q[h] && seq_lock_q[h];
             end
           end
         end
@@ -357,6 +363,7 @@ module lpc_regs_dec
     .grant_index(check_grant_index)
   );
 
+  // Select the granted fields
   always_comb begin
     check_targets  = '0;
     check_ways     = '0;

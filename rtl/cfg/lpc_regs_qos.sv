@@ -28,7 +28,7 @@ module lpc_regs_qos
   localparam int unsigned TrackerReserveReset = reserve_reset(ReqEntries, NUM_HOSTS);
   localparam int unsigned RbufReserveReset = reserve_reset(READ_BUF_SLOTS, NUM_HOSTS);
 
-  localparam logic [QosRateW-1:0] RateReset = QosRateW'(1) << 16;
+  localparam logic [QosRateW-1:0] RateReset = QosRateW'(1) << QosRateFractionW;
   localparam logic [QosBurstW-1:0] BurstReset = QosBurstW'(16);
   localparam logic [LevelThresholdW-1:0] Level1Reset = LevelThresholdW'(128);
   localparam logic [LevelThresholdW-1:0] Level2Reset = LevelThresholdW'(192);
@@ -145,9 +145,10 @@ module lpc_regs_qos
   assign qos_regs_rsp.error = 1'b0;
   assign qos_regs_rsp.rdata = old_word;
 
-  // Sum the reserves, then the room each host leaves to a write of its own.
-  // APB writes come at least three cycles apart, so the room of a write
-  // already counts the write before it.
+  // Sum the reserves
+  // The room that each host leaves to its own write is formed from these sums.
+  // APB writes come at least three cycles apart, so the room of a write already
+  // counts the write before it.
   always_comb begin
     tracker_reserve_sum = '0;
     rbuf_reserve_sum    = '0;
@@ -170,6 +171,7 @@ module lpc_regs_qos
     end
   end
 
+  // Register the sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracker_reserve_sum_q <= ReserveSumW'(NUM_HOSTS * TrackerReserveReset);
@@ -180,6 +182,7 @@ module lpc_regs_qos
     end
   end
 
+  // Register the room of each host
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracker_room_q <= {NUM_HOSTS{ReserveSumW'(ReqEntries - (NUM_HOSTS - 1) *

@@ -50,8 +50,9 @@ module lpc_scrub
   logic [NUM_MEDIA-1:0] pending_q;
   logic [NUM_MEDIA-1:0] lane_busy;
 
-  // Start the reads of one line every interval cycles. An interval below 2 counts as 2,
-  // because a lane frees its read only in the cycle after the tick.
+  // Time the line reads
+  // An interval below 2 counts as 2, because a lane frees its read only in the
+  // cycle after the tick.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_q <= IntervalW'(1);

@@ -21,22 +21,24 @@ module lpc_fifo #(
   localparam int unsigned FlopBits = 4096;
   localparam bit UseRam = (WIDTH * DEPTH) > FlopBits;
 
-  logic            store_write;
-  logic            store_read;
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [PtrW-1:0] rd_ptr_q;
+  logic              store_write;
+  logic              store_read;
+  logic [  PtrW-1:0] wr_ptr_q;
+  logic [  PtrW-1:0] rd_ptr_q;
+  logic [LevelW-1:0] level_q;
 
   // Push only while not full and pop only while not empty, which the bound
   // checker asserts, so no guard logic is spent here.
-  assign full  = (level == LevelW'(DEPTH));
-  assign empty = (level == '0);
+  assign full  = (level_q == LevelW'(DEPTH));
+  assign empty = (level_q == '0);
+  assign level = level_q;
 
   // Count every entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level <= '0;
+      level_q <= '0;
     end else if (push != pop) begin
-      level <= push ? level + 1'b1 : level - 1'b1;
+      level_q <= push ? level_q + 1'b1 : level_q - 1'b1;
     end
   end
 

@@ -38,6 +38,7 @@ module lpc_ram_1r1w #(
 
   if (!UseMacros) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rd_data_q;
 
     // Write port
     always_ff @(posedge clk) begin
@@ -50,17 +51,19 @@ module lpc_ram_1r1w #(
       // Read port, new data on a same-address write
       always_ff @(posedge clk) begin
         if (rd_en) begin
-          rd_data <= (wr_en && (wr_addr == rd_addr)) ? wr_data : mem_q[rd_addr];
+          rd_data_q <= (wr_en && (wr_addr == rd_addr)) ? wr_data : mem_q[rd_addr];
         end
       end
     end else begin : g_direct
       // Read port
       always_ff @(posedge clk) begin
         if (rd_en) begin
-          rd_data <= mem_q[rd_addr];
+          rd_data_q <= mem_q[rd_addr];
         end
       end
     end
+
+    assign rd_data = rd_data_q;
 
   end else begin : g_macros
     logic [MacroAddrW-1:0]            wr_word;

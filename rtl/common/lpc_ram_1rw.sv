@@ -36,6 +36,7 @@ module lpc_ram_1rw #(
 
   if (!UseMacros) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rd_data_q;
 
     // Access the array
     always_ff @(posedge clk) begin
@@ -43,10 +44,12 @@ module lpc_ram_1rw #(
         if (wr) begin
           mem_q[addr] <= wr_data;
         end else begin
-          rd_data <= mem_q[addr];
+          rd_data_q <= mem_q[addr];
         end
       end
     end
+
+    assign rd_data = rd_data_q;
 
   end else begin : g_macros
     logic [MacroAddrW-1:0]            word;

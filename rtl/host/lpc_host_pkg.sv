@@ -8,6 +8,9 @@ package lpc_host_pkg;
   localparam int unsigned MaxChunkShift = 12;
   localparam int unsigned ShiftW = 4;
 
+  // Lines in the smallest granule, log2 (256 B of 64 B lines)
+  localparam int unsigned MinGranLinesShift = 2;
+
   // Committed decoder, addresses in lines
   typedef struct packed {
     logic [HpaLineW-1:0]            hpa_base;
@@ -36,7 +39,7 @@ package lpc_host_pkg;
 
   // Lines per granule, log2
   function automatic logic [ShiftW-1:0] gran_lines_shift(gran_e code);
-    return ShiftW'(code) + ShiftW'(2);
+    return ShiftW'(code) + ShiftW'(MinGranLinesShift);
   endfunction
 
   // Way counts with a factor of three

@@ -359,6 +359,7 @@ module lpc_host_port
   assign ndr_send          = ndr_grant_valid && ndr_credit_available;
   assign port_xbar_ndr_pop = ndr_send ? ndr_grant[NUM_MEDIA-1:0] : '0;
 
+  // Pick the granted NDR
   always_comb begin
     ndr_pick = '{host: host_id, tag: local_ndr_tag, poison: 1'b1, load: LoadLight};
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
@@ -368,6 +369,7 @@ module lpc_host_port
     end
   end
 
+  // Register the NDR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ndr_valid_q <= 1'b0;
@@ -418,6 +420,7 @@ module lpc_host_port
   assign drs_send          = drs_grant_valid && drs_credit_available;
   assign port_xbar_drs_pop = drs_send ? drs_grant[NUM_MEDIA-1:0] : '0;
 
+  // Pick the granted DRS
   always_comb begin
     drs_pick = '{host: host_id, tag: local_drs_tag, poison: 1'b1, load: LoadLight, data: '0};
     for (int unsigned m = 0; m < NUM_MEDIA; m++) begin
@@ -427,6 +430,7 @@ module lpc_host_port
     end
   end
 
+  // Register the DRS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drs_valid_q <= 1'b0;
@@ -487,6 +491,7 @@ module lpc_host_port
   assign port_dec_bireq_ready = bireq_credit_available;
   assign bireq_send           = dec_port_bireq_valid && bireq_credit_available;
 
+  // Register the BIREQ
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bireq_valid_q <= 1'b0;
@@ -604,6 +609,7 @@ module lpc_host_port
     end
   end
 
+  // Send a miss answer ahead of the buffered BIRSP
   always_comb begin
     if (dec_port_birsp_valid) begin
       port_xbar_birsp_valid = port_dec_birsp_ready;

@@ -139,6 +139,7 @@ module lpc_host_side
     assign unused_regulator = ^{regs_host_reg, port_reg_owed};
   end
 
+  // Port and decoder of each host
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     lpc_host_port #(
       .NUM_MEDIA  (NUM_MEDIA),
@@ -237,6 +238,7 @@ module lpc_host_side
     );
   end
 
+  // Request crossbar
   lpc_req_xbar #(
     .NUM_HOSTS (NUM_HOSTS),
     .NUM_MEDIA (NUM_MEDIA),
@@ -258,6 +260,7 @@ module lpc_host_side
     .home_xbar_birsp_pop  (home_xbar_birsp_pop)
   );
 
+  // Response crossbar
   lpc_rsp_xbar #(
     .NUM_HOSTS(NUM_HOSTS),
     .NUM_MEDIA(NUM_MEDIA)

@@ -15,7 +15,7 @@ module lpc_qos_regulator
   output logic         [    LoadW-1:0] reg_port_load
 );
 
-  localparam int unsigned FractionW = 16;
+  localparam int unsigned FractionW = QosRateFractionW;
   localparam int unsigned TokenW = QosBurstW + FractionW;
   localparam logic [QosRateW-1:0] OneLine = QosRateW'(1) << FractionW;
   localparam int unsigned OwedScaledW = ReqCountW + 2;

@@ -36,6 +36,7 @@ module lpc_req_xbar
   birsp_msg_t [NUM_HOSTS-1:0][NUM_MEDIA-1:0] row_birsp;
   logic       [NUM_HOSTS-1:0][NUM_MEDIA-1:0] row_birsp_pop;
 
+  // One row per host
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     lpc_req_xbar_row #(
       .NUM_MEDIA (NUM_MEDIA),

@@ -42,6 +42,7 @@ module lpc_rsp_xbar
   bireq_msg_t [NUM_MEDIA-1:0][NUM_HOSTS-1:0] column_bireq;
   logic       [NUM_MEDIA-1:0][NUM_HOSTS-1:0] column_bireq_pop;
 
+  // One column per home
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home
     lpc_rsp_xbar_column #(
       .NUM_HOSTS(NUM_HOSTS)

@@ -678,12 +678,16 @@ access racing RELEASE_EXTENT         Requests checked before the home cleared th
                                      falls on is free, with in flight as for ADD_EXTENT.
 access racing a decoder commit or    The request is decoded with the decoder before or after the
 uncommit                             change, and which one is free. Decoders gives which requests
-                                     are in this case.
+                                     are in this case. A lock opens no such race.
 BI racing the host's own read        The host answers the BI at once (see Back-invalidate). The data of
                                      the fill is used once and not cached.
-BI racing the host's own writeback   The host answers dirty with the writeback's data. The writeback
-                                     then reaches the home as stale and completes with an NDR and no
-                                     media write.
+BI racing the host's own writeback   The host answers dirty with the writeback's data. A writeback
+                                     is outstanding from the cycle of its REQ transfer, so this also
+                                     holds when the REQ and the BIRSP are in one cycle. The request or
+                                     eviction that sent the BIREQ comes before the writeback in the
+                                     line's order, whichever of the writeback and the BIRSP reaches
+                                     the home first, so the writeback is always stale and completes
+                                     with an NDR and no media write.
 zero write racing a former owner     Requests accepted before the release drain before zeroing starts.
                                      A writeback from a former owner after the release is denied.
 duplicate tag                        The second request is dropped and the first is unaffected.
@@ -894,9 +898,43 @@ port's four-entry BIRSP buffer:
 A reset clears every bit. A home therefore receives at most one BIRSP from
 host h for each BIREQ that it has sent to h, whatever h sends. Every BIRSP
 takes its buffer entry and returns its credit in the usual way, also when it
-is dropped. A BIRSP that is dropped at the port may wait at the head of the
-buffer for up to one cycle per duplicate-tag record of the same port that is
-logged meanwhile, so that neither record is lost at the port.
+is dropped.
+
+A BIRSP sent in cycle t reaches the head of the buffer in cycle t + 1 when the
+buffer is empty, and otherwise in the cycle after the BIRSP ahead of it
+leaves. A BIRSP that is dropped at the port leaves in the cycle in which it
+reaches the head. It may wait at the head for up to one cycle per
+duplicate-tag record of the same port that is logged meanwhile, so that
+neither record is lost at the port. A BIRSP that
+goes on leaves the buffer once the BIRSP of the same host that went on before
+it has been taken by its home, at the earliest in the cycle after that take.
+Its credit comes back in the cycle after it leaves, except while the initial
+credits after a reset are still being returned.
+
+A BIRSP that goes on is offered to its home in the cycle after it leaves the
+buffer, so one sent in cycle t into an empty buffer is offered in cycle t + 2.
+The home takes it, and the BIRSP enters the home, in the first cycle in which
+it is offered and none of the following holds:
+
+* an extent hand-over waits for the home (see Tracker and read-buffer
+  shares), which holds every source until the home pipeline is empty and then
+  for each extent that the command hands to that home, one per cycle;
+* a request ahead of it in the home waits for a snoop-filter set that an older
+  op is still writing, which lasts at most 3 cycles at a time;
+* a background op takes the cycle under the rule of 32 picks (see Weighted
+  arbitration);
+* a BIRSP of a lower-numbered host is offered to the same home, because the
+  home takes BIRSPs lowest host first.
+
+In an otherwise idle device, a BIRSP sent in cycle t is taken by its home in
+cycle t + 2. While no mailbox command hands an extent to the home and no BIRSP
+of a lower-numbered host is offered to it, a BIRSP offered in cycle o is taken
+by cycle o + 7, so by cycle t + 9 when it was sent into an empty buffer and no
+earlier BIRSP of its host was still waiting for a home. Beyond that, each
+BIRSP of a lower-numbered host that the home takes first, and each cycle in
+which a hand-over holds the home, delays it by one cycle. The take is not
+visible at the ports, but when the host's next BIRSP waits at the head of the
+buffer, its credit comes back 2 cycles after the take.
 
 The home takes a BIRSP as an answer only while the BI slot named by its id
 waits on that host, and only if the slot still serves the line it served when
@@ -1666,10 +1704,14 @@ zeroed, and not for an extent that is still RELEASING. After a reset every exten
 ``SANITIZE_BUSY`` stays set for about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
 cycles.
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, one cycle
-after the registers change, because it is registered. An
-``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. When
-the set event and the clear meet in one cycle, the bit stays set.
+``irq`` is registered, so it is high in cycle c + 1 exactly when
+``IRQ_STATUS & IRQ_ENABLE`` is not zero in cycle c. A write to
+``IRQ_STATUS`` or ``IRQ_ENABLE`` whose first access cycle is a changes the
+register from cycle a + 1, so a read carried out in cycle a + 1 returns the new
+value, and ``irq`` takes its new level in cycle a + 2. An ``IRQ_STATUS`` bit is
+set by its event and cleared by writing one to it. When the set event and the
+clear meet in one cycle, the bit stays set, and so does ``irq`` while the bit
+is enabled.
 
 =============== ===========================================================
 IRQ_STATUS bit  Set by
@@ -1861,7 +1903,8 @@ host's ingress, decode or request FIFO, no other BIRSP in the buffer), no
 other record is pending and the FIFO has room, ``ERR_LEVEL`` counts it within
 16 cycles of the port event that shows its cause: the REQ transfer of a
 request that misses, is denied or has a duplicate tag, the R or B handshake of a media error, the
-cycle in which a BIRSP reaches the head of its host port's buffer, or the R
+cycle in which a BIRSP reaches the head of its host port's buffer (cycle t + 1
+for a BIRSP sent in cycle t into an empty buffer, see Back-invalidate), or the R
 handshake that makes a corrected-error count reach its threshold. Each
 further record that waits ahead of it can add one cycle. The host port passes
 its duplicate-tag and stray-BIRSP records to one producer register, so two
@@ -2052,11 +2095,23 @@ the master table serves a mailbox command or a zeroing step. A mailbox command
 in turn waits from the start of the check until the decoder is uncommitted, so
 no extent of the range can become shared in between. A request of the host
 whose response came before the ``CONTROL`` write was decoded with the old
-state. The new state is used for every request that the host sends after
-software has read ``BUSY`` as 0 (see Registers for both boundaries). Every
-other request of the host, including one sent while the command runs and one
-sent long before that still waits in the ingress buffer, may be decoded with
-the old or the new state, and which one is free. Every commit clears ``BUSY``
+state. The window closes with the first read of the same decoder's
+``DEC_STATUS`` that is carried out after the ``CONTROL`` write and returns
+``BUSY`` 0, and every request that the host sends after that read is decoded
+with the new state (see Registers for both boundaries). A read of another
+decoder's ``BUSY``, or one carried out in cycle a or earlier, closes nothing.
+``COMMITTED`` changes in the same cycle as ``BUSY`` falls, so a read of
+``CONTROL`` or ``DEC_STATUS`` that shows the new committed state closes the
+window as well. Every other request of the host, including one sent while the
+command runs and one sent long before that still waits in the ingress buffer,
+may be decoded with the old or the new state, and which one is free. Either
+way a request is decoded with one whole state, never with fields of both.
+
+Only a commit or an uncommit that is carried out changes the decode. A lock
+done at once changes ``LOCKED`` and nothing else, and a refused command or an
+action of none changes nothing, so none of them opens a window, and every
+request is decoded with the state that stands. A commit with ``LOCK`` 1 is a
+commit and has the window of one. Every commit clears ``BUSY``
 in cycle a + ``NUM_DECODERS`` + 6, whether it is carried out or refused,
 because the scan of the other decoders always runs to its end. The shared check
 likewise always reads all X extents, so a refused uncommit clears ``BUSY`` in

@@ -204,9 +204,15 @@ returned after the release is counted, even before the first REQ credit. The
 internal logic first samples the credit wires at the end of cycle 2, so a
 credit wire that is high in cycle 1 is lost and one that is high in cycle 2
 or later is counted. The host must return a credit for every response it
-takes. The device does not check the credit rules. A REQ or BIRSP sent without a credit, or more NDR, DRS
-or BIREQ credits returned than the responses taken (a count above 64), has an
-undefined outcome, and a testbench must treat it as an error of the host.
+takes.
+
+The device keeps one count per host and channel of the NDR, DRS and BIREQ
+credits that it holds, adds each returned credit and subtracts each response
+that it sends. It has no notion of the host's buffer depth, so a host may
+return credits at any time, also beyond the number it returned first, as long
+as that count never exceeds 64. A count above 64 has an undefined outcome, and
+so has a REQ or BIRSP sent without a credit. The device does not check these
+rules, and a testbench must treat a breach as an error of the host.
 
 A host's requests pass, in order, its ingress buffer of ``REQ_CREDITS``
 entries, two decode stages and one request FIFO of ``XBAR_DEPTH`` entries per
@@ -360,7 +366,8 @@ contains a shared extent that is not FREE, because the host may still hold
 lines of it that a back-invalidate must reach at the same HPA.
 
 An HPA that no committed decoder of the host contains is a decode miss. The
-host side answers it at once (see Requests and responses). A request is
+host side answers it at once (see Requests and responses), 5 cycles after its
+REQ when nothing else is queued (see Performance). A request is
 decoded once, at the host side, so a request that has been decoded completes
 normally when its decoder is uncommitted afterwards.
 
@@ -378,7 +385,8 @@ reaches this case.
 
 The BI id carries the home in bits 7 to 4 and the BI slot of that home in bits
 3 to 0. Every home has 12 BI slots, a fixed number: slots 0 to 7 serve
-requests and slots 8 to 11 serve evictions (see Back-invalidate). Slot numbers
+requests and sanitize zero writes, and slots 8 to 11 serve evictions (see
+Back-invalidate). Slot numbers
 12 to 15 are never used. A BIRSP whose id names a home at or above
 ``NUM_MEDIA`` is dropped at the host port and its credit returned, and no
 record is logged for it.
@@ -445,26 +453,49 @@ and changes its whole range as one step against the end of zeroing, so an ADD
 that races the end of zeroing of an extent in its range either finds it FREE
 and returns OK or returns BAD_STATE, and which one is free.
 
-A NOP, and every command that its argument checks refuse, sets ``BUSY`` in
-cycle a + 1 and clears it in cycle a + 3, where a is the first access cycle of
-the doorbell write, so no doorbell can meet a NOP still busy. Another command
-has no fixed latency, and the specification gives no bound on it in cycles. ADD_EXTENT scans its range at one extent per
-cycle and then hands one extent per cycle to its home, and a home takes the
-hand-over only once its pipeline is empty, so busy homes delay it. A home
-holds up to four releases that are still draining, and a RELEASE_EXTENT of a
-fifth extent of that home waits until one of them has drained. ``BUSY`` stays
-set meanwhile, and the home clears the mask of that extent only at its
-hand-over, so its requests stay in flight until the command completes. A host
-that holds back its NDR or DRS credits with requests to the four draining
-extents can therefore hold the mailbox busy. GET_EXTENT
-takes a few cycles. Each command also waits while the master table serves a
-zeroing step or a decoder uncommit check.
+A NOP, and every command that the argument checks refuse (BAD_COMMAND,
+UNSUPPORTED, BAD_ARGUMENT and BAD_INDEX), sets ``BUSY`` in cycle a + 1 and
+clears it in cycle a + 3, where a is the first access cycle of the doorbell
+write, so no doorbell can meet a NOP still busy. The other commands read the
+master table. They have no fixed latency, and the specification gives no bound
+on them in cycles, because each command first waits while the master table
+serves a zeroing step or a decoder uncommit check, and a home takes a
+hand-over only once its pipeline is empty, so busy homes delay it. When the
+master table is idle at the doorbell and every home takes its hand-overs at
+once, ``BUSY`` clears in these cycles:
+
+======================================================= =====================
+Command                                                 ``BUSY`` clears in
+======================================================= =====================
+GET_EXTENT                                              cycle a + 7
+ADD_EXTENT or RELEASE_EXTENT whose extent first + k is  cycle a + k + 7
+the first in the wrong state (BAD_STATE)
+ADD_EXTENT of n extents                                 cycle a + 2n + 6
+RELEASE_EXTENT of n extents                             cycle a + 3n + 6
+======================================================= =====================
+
+ADD_EXTENT scans its range at one extent per cycle and then hands one extent
+per cycle to its home. RELEASE_EXTENT scans the same way and then takes two
+cycles per extent. A home holds up to four releases that are still draining,
+and a RELEASE_EXTENT of a fifth extent of that home waits until one of them
+has drained. ``BUSY`` stays set meanwhile, and the home clears the mask of
+that extent only at its hand-over, so its requests stay in flight until the
+command completes. A host that holds back its NDR or DRS credits with
+requests to the four draining extents can therefore hold the mailbox busy.
 
 Zero writes run at background priority under the rule of section Weighted
 arbitration, and each home keeps one tracker entry for background ops (see
 Quality of service), so zeroing progresses whatever the hosts do with their
 NDR and DRS credits. A 256 MB
-extent is 4M lines, so zeroing one takes at least 4M cycles at its home.
+extent is 4M lines, so zeroing one takes at least 4M cycles at its home. A
+home takes at most one zero write per cycle, and how many it keeps in flight
+depends on the tracker entries that the background rule leaves it, so the
+rate of zeroing follows the media write latency and the host load, and the
+specification gives no figure for it. An extent becomes FREE in the table,
+and ``IRQ_STATUS.SANITIZE_DONE`` reads 1, from cycle b + 10, where b is the
+cycle of the B handshake of its last zero write, when no other zeroing step,
+mailbox command or decoder check holds the master table and the home pipeline
+is empty then. Otherwise it waits for them, as a hand-over does.
 Every line of the extent is written exactly once, with all 64 strobes set and
 ``wuser`` 0, and the order of the lines is free.
 
@@ -601,9 +632,12 @@ REQ, BIRSP   after the device returns the first credit, in cycle
              in the same cycle
 NDR, DRS,    the device sends nothing until the host returns credits, which the
 BIREQ        host does after it has received its first REQ credit
-AXI          the device drives no valid during reset and starts with the first
-             request. ``bready`` and ``rready`` are high from cycle 3 (see Media
-             ports)
+AXI          the device drives no valid during reset. With ``FEATURE_DC`` = 1 the
+             zeroing after reset makes the first transfers, before any host can
+             send a request: ``awvalid`` of port m is first high in cycle
+             m x ``MEDIA_EXTENTS`` + 10 and ``wvalid`` in the next cycle. With
+             ``FEATURE_DC`` = 0 the first valid follows the first request.
+             ``bready`` and ``rready`` are high from cycle 3 (see Media ports)
 ============ =========================================================================
 
 Extents stay SANITIZING until their zeroing is done, so requests to them are
@@ -715,7 +749,23 @@ the BI completion never waits on the REQ channel.
   its writeback. To read or write the line through the device it writes the
   line back first.
 * A fill whose line got a BIREQ while the read was outstanding is used once
-  and not cached.
+  and not cached. A BIREQ in the same cycle as the DRS of the fill may be
+  taken either way: the host uses the fill once, or caches it and answers the
+  BIREQ from the cached line, which drops it. Such a BIREQ always belongs to a
+  request that comes after the read in the line's order, because a BIREQ of
+  an earlier request must be answered before the read is served, so both
+  outcomes are correct.
+* Only the fill of a RD S or RD E of a line of a shared extent, in a build
+  with ``FEATURE_SF`` = 1, may be kept as a cached copy, because only such a
+  read makes the host a holder. The data of a RD NC is used once. Lines of
+  private extents, and every line in a build without the snoop filter, are
+  not tracked and get no BIREQ, so a host may cache them only where no other
+  host writes them, for example in its own private extents, and drops those
+  copies when software releases the extent.
+* A host that sends a WR or WRP with meta NC to a line that it holds drops its
+  copy when it sends the write. It may still be a holder for the device (see
+  the table below), so a later BIREQ for the line can reach it, and it
+  answers that BIREQ clean.
 * A host may drop a clean line silently.
 * A host always returns NDR, DRS and BIREQ credits, whatever it is waiting
   for.
@@ -804,25 +854,38 @@ that lets its host BFM break the rules this way must accept the data of any of
 the dirty answers.
 
 RD S and RD E on a line that the filter does not track need a way of its set.
-They take a way that no line uses, or else evict another line of the set:
-every holder of that line gets a BIREQ, and any dirty data is written to
-media. The host may therefore get a BIREQ for a line that it has not touched
-for a long time. A way is chosen as the victim even when every way of the set
-is waiting on a BI. The victim is the lowest-numbered way that is neither
-promised to another eviction nor in a BI phase, or else the lowest-numbered
-way not promised to another eviction. A new line takes the lowest-numbered
-free way. Whether a way is in a BI phase is not visible at the ports, so which
-line an eviction picks, and with it which BIREQs it sends, can be predicted
-exactly only while no way of the set is in a BI phase. Otherwise the choice is
-free, and a testbench checks that every BIREQ names a line of which the host
-may still be a holder. Each home has 4 eviction entries, and a read that finds all of them
-busy waits for one, in arrival order with the other reads that wait. The
-eviction runs after every request that reached the home before it on the
-evicted line, and the waiting read is served as soon as the eviction's BIRSPs
-have arrived and any dirty data is on media. No request that reaches the home
-after the read can delay it. If media refuses the dirty data of an eviction,
-the home logs an ``ERR_MEDIA_WRITE`` record with host 0 and tag 0, and the
-line then holds what media made of the write.
+They take a way that no line uses, or else evict another line of the set: every
+holder of that line gets a BIREQ, and any dirty data is written to media. The
+host may therefore get a BIREQ for a line that it has not touched for a long
+time. A way is chosen as the victim even when every way of the set is waiting
+on a BI. The victim is the lowest-numbered way that is neither promised to
+another eviction nor in a BI phase, or else the lowest-numbered way not
+promised to another eviction. A new line takes the lowest-numbered free way.
+
+A way is in a BI phase from the turn of the request, eviction or zero write
+that launches BIREQs for its line until the home takes the last BIRSP that
+those BIREQs ask for, and every op that the home takes later sees the phase
+ended. At the ports the phase starts after the REQ transfer of the request that
+needs the BIs and no later than the first BIREQ transfer that it causes, and it
+ends at the take of the last BIRSP, which comes at most 9 cycles after that
+BIRSP's transfer under the conditions given with the BIRSP buffer below.
+Whether a way is in a BI phase is not visible at the ports, so which line an
+eviction picks, and with it which BIREQs it sends, can be predicted exactly
+only while no way of the set is in a BI phase. A testbench can therefore demand
+the exact victim of a RD S or RD E whose REQ transfer comes at least 9 cycles
+after the last BIRSP transfer of every BI of the set, when those BIRSPs met the
+conditions of that bound and no other request or zero write to a line of the
+set is in flight. Otherwise the choice is free, and a testbench checks that
+every BIREQ names a line of which the host may still be a holder.
+
+Each home has 4 eviction entries, and a read that finds all of them busy waits
+for one, in arrival order with the other reads that wait. The eviction runs
+after every request that reached the home before it on the evicted line, and
+the waiting read is served as soon as the eviction's BIRSPs have arrived and
+any dirty data is on media. No request that reaches the home after the read can
+delay it. If media refuses the dirty data of an eviction, the home logs an
+``ERR_MEDIA_WRITE`` record with host 0 and tag 0, and the line then holds what
+media made of the write.
 
 The wait of a RD S or RD E for a way has no fixed bound in cycles, because it
 grows with the answer delay of the hosts, the media latency, the requests
@@ -1197,6 +1260,14 @@ its reserve in bounded time, and the home takes h's next request within a
 bounded number of cycles. A host whose reserve is 0 has no
 such promise. It is served from the pool when the pool has room.
 
+The specification gives this bound no figure in cycles. The home takes one
+op per cycle, and ahead of h's request it can take at most one request of
+each other host, but also every retry and BIRSP that is due, and their number
+depends on the other hosts' traffic to lines that h does not use. A testbench
+therefore checks this promise through the completion of every request of h
+and through the isolation figure of section Performance, not through a
+latency limit.
+
 The promise does not extend to BIREQ credits. A host that holds them back
 breaks the host rules of Back-invalidate and never answers its BIREQs, so the
 BI slots, eviction entries and snoop-filter ways that wait on it stay busy.
@@ -1343,7 +1414,12 @@ Background ops (zero writes and scrub reads) rank below every host, at the
 home and at each media channel, except that a background op that has seen 32
 picks of other sources at the head of its queue takes the next pick it can
 take. At a media channel a pick is an AR or AW handshake, and the other
-sources are the hosts. At the home a pick is an op taken into the home, and
+sources are the hosts. The AR and AW channels of a port keep separate
+background heads and counts. The AW head holds zero writes and the writes of
+eviction data and counts only AW handshakes of host ops, and the AR head holds
+scrub reads and counts only AR handshakes of host ops. At the home, zero
+writes and scrub reads share one background input, one head and one count.
+At the home a pick is an op taken into the home, and
 the other sources are host requests, BIRSPs and retries (an extent hand-over
 is not a pick). There the background op waits until it can be taken (see
 Tracker and read-buffer shares) once it has seen 32, and BIRSPs and retries,
@@ -1367,7 +1443,11 @@ The home level compares two occupancies of the home against the thresholds of
 * N_t, the home's tracker entries in use, of every host and background op,
   the background entry included, so N_t can reach E + 1;
 * N_q, the media ops waiting in the home's read and write queues, accepted
-  from the pipeline but not yet issued on AR or AW.
+  from the pipeline but not yet issued on AR or AW, counted up to E. It counts
+  the ops of every source: host reads and writes, the writes of dirty BIRSP
+  data and the reads again after them, eviction writes, zero writes and scrub
+  reads. A read that goes to AR at once because every read queue is empty is
+  never counted.
 
 Level n (1 to 3) is reached when N_t x 256 >= t(n) x E or N_q x 256 >= q(n) x E,
 where t(n) and q(n) are the level-n thresholds. The home level is the largest n
@@ -1581,6 +1661,34 @@ device, the host holds DRS credits and ``media_arready`` is high. While
 zeroing runs, a read at that home can also wait for the zero writes that the
 background rule lets ahead of it.
 
+The design also has fixed latencies for other uncontended cases, which a
+testbench can use as tight bounds in directed tests. They are not required
+figures. Uncontended has the meaning above, extended to every host and media
+channel involved: each request or BIRSP is the only one in flight, every host
+holds its response and BIREQ credits and every ready input of the port is
+high. Each entry counts from the first cycle named to the first cycle in which
+the second is high. With other traffic these latencies grow, and the
+specification gives no bound for them then.
+
+=================================================== ============================ ======
+From                                                To                           Cycles
+=================================================== ============================ ======
+REQ of a request that misses every decoder, or of   its DRS or NDR               5
+opcode 3
+REQ of a read that the firewall denies              its DRS                      11
+REQ of a write that the firewall denies             its NDR                      10
+REQ of a private full write                         ``media_awvalid``            9
+REQ of a private full write                         ``media_wvalid``             10
+B handshake of a host write                         its NDR                      7
+REQ of a request that needs a BIREQ                 the first BIREQ              13
+BIRSP that ends the BI phase of a write             ``media_awvalid``            13
+clean BIRSP that ends the BI phase of a read        ``media_arvalid``            12
+dirty BIRSP answering a read                        ``media_awvalid`` of its     13
+                                                    data
+B handshake of that write                           ``media_arvalid`` of the     9
+                                                    read again
+=================================================== ============================ ======
+
 The throughput figures count every DRS and NDR transfer of the four hosts over
 20,000 cycles that start after 2,000 cycles of warm-up. Every host keeps up to
 256 requests outstanding, returns every credit at once, and runs with the
@@ -1654,7 +1762,13 @@ An access to an address that no table below lists, including a per-host,
 per-port or per-decoder register beyond the build's ``NUM_HOSTS``,
 ``NUM_MEDIA`` or ``NUM_DECODERS``, completes with ``apb_pslverr`` high, reads
 zero and writes nothing. A write to a read-only register or field is ignored
-and completes without error. Reserved bits read zero. Two writes also complete
+and completes without error. Reserved bits read zero, and bits outside the
+listed fields of a register are not stored. Every RW field reads back exactly
+what was written to it after the byte strobes, also where the device uses
+another value (a weight, quota or ``BURST`` of 0, a ``SCRUB_INTERVAL`` below
+2, an undefined way or granularity code). Only ``REG_RATE`` and the reserve
+registers store a changed value, as given with them, and decoder ``CONTROL``
+reads as the decoder state. Two writes also complete
 with ``apb_pslverr`` and are ignored: a write to ``MB_DOORBELL`` that would
 start a command (bit 0 and its strobe set) while the mailbox is busy or not
 ready, and a write to a decoder ``CONTROL`` register while a decoder command
@@ -1700,9 +1814,12 @@ credits.
 ``STATUS.READY`` is set when the extent table walk after reset has finished
 (at once with FEATURE_DC off) and stays set until the next reset.
 ``STATUS.SANITIZE_BUSY`` is set while any extent is queued for zeroing or being
-zeroed, and not for an extent that is still RELEASING. After a reset every extent is zeroed before it becomes FREE, so
-``SANITIZE_BUSY`` stays set for about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
-cycles.
+zeroed, and not for an extent that is still RELEASING. After a reset every
+extent is zeroed before it becomes FREE. With ``FEATURE_DC`` = 1
+``SANITIZE_BUSY`` reads 1 from cycle 3, which is the first cycle in which a
+read can be carried out, and stays set without a gap for about
+``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)`` cycles, so the first 0 that a poll
+reads after a reset marks the end of that zeroing.
 
 ``irq`` is registered, so it is high in cycle c + 1 exactly when
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero in cycle c. A write to
@@ -1719,8 +1836,12 @@ IRQ_STATUS bit  Set by
 MB_DONE         a mailbox command finishing, whatever its return code
 SANITIZE_DONE   an extent becoming FREE after zeroing
 ERR_NONEMPTY    every cycle in which the error-record FIFO is not empty, so
-                a clear takes effect only once the FIFO is empty
-ERR_DROP        an error record being dropped, anywhere it is dropped
+                a clear takes effect only once the FIFO is empty. The bit
+                reads 1 from the cycle after ``ERR_LEVEL`` first reads a
+                nonzero value
+ERR_DROP        an error record being dropped, anywhere it is dropped. The
+                bit reads 1 from the cycle before ``ERR_DROPS`` first
+                shows the drop
 SCRUB_WRAP      the start of the reads of the last line of a pass (see Patrol
                 scrub)
 CE_THRESHOLD    a media port's corrected-error count reaching its threshold
@@ -1802,11 +1923,11 @@ Address  Name         Access Reset      Contents
 
 ``MB_STATUS.READY`` equals ``STATUS.READY``. An extent index is the global
 index ``port * MEDIA_EXTENTS + local extent``, and the table holds
-``NUM_MEDIA * MEDIA_EXTENTS`` extents. Bits of the arguments outside the listed
-fields are ignored. The last index is computed without wraparound, so
-``ARG0`` 1 with ``ARG1`` 0xFFFFFFFF returns BAD_INDEX. Every bit of the host
-mask counts toward "more than one host", including bits at or above
-``NUM_HOSTS``.
+``NUM_MEDIA * MEDIA_EXTENTS`` extents. Bits of the arguments outside the
+listed fields are ignored and read zero. The last index is computed without
+wraparound, so ``ARG0`` 1 with ``ARG1`` 0xFFFFFFFF returns BAD_INDEX. Every
+bit of the host mask counts toward "more than one host", including bits at or
+above ``NUM_HOSTS``.
 
 ======================= ====== ===================================================
 Command                 Code   Effect
@@ -1906,10 +2027,22 @@ request that misses, is denied or has a duplicate tag, the R or B handshake of a
 cycle in which a BIRSP reaches the head of its host port's buffer (cycle t + 1
 for a BIRSP sent in cycle t into an empty buffer, see Back-invalidate), or the R
 handshake that makes a corrected-error count reach its threshold. Each
-further record that waits ahead of it can add one cycle. The host port passes
-its duplicate-tag and stray-BIRSP records to one producer register, so two
-records of one port in consecutive cycles can find that register full, and
-the second is then dropped and counted in ``ERR_DROPS`` like any other.
+further record that waits ahead of it can add one cycle.
+
+The host port passes its duplicate-tag and stray-BIRSP records to one
+producer register and loses none of them itself. When both arise in one
+cycle, the duplicate-tag record goes first and the stray one follows in the
+next cycle, and a later stray BIRSP waits at the head of its buffer meanwhile.
+A producer register that takes a record in cycle c is drained in cycle c + 1
+when no other producer register holds a record in that cycle, so a record of
+the same producer in cycle c + 1 is kept, and a producer alone loses nothing
+at one record per cycle. While other registers hold records the round robin
+may drain those first, and a record that arrives while its producer's
+register is still full is dropped and counted in ``ERR_DROPS``, so whether the
+second of two records of one producer in consecutive cycles is kept is then
+free. A duplicate-tag record arrives at the producer register 2 cycles after
+the REQ transfer, and a stray-BIRSP record 1 cycle after the BIRSP reaches the
+head of its buffer when no duplicate-tag record arrives in that cycle.
 A record that finds the FIFO full in the cycle of an ``ERR_POP`` is
 dropped, so whether a record logged near a pop of a full FIFO is kept or
 dropped is free.
@@ -1960,30 +2093,42 @@ of the write that sets ``ENABLE``, and each later set of reads starts
 only while ``ENABLE`` is 1 and is cleared while it is 0. A write of 1 to
 ``ENABLE`` that is already 1 therefore changes nothing, and clearing and
 setting it again waits a full ``SCRUB_INTERVAL`` before the next reads.
-``RESTART`` changes only the line of the next reads, never their time. A set of reads starts when the
-reads are offered to the homes. On an otherwise idle device the AR of each
-scrub read follows its start by the same number of cycles, so the ARs of one
-port are ``SCRUB_INTERVAL`` cycles apart. With host traffic each AR is delayed
-by the home and the media arbitration, and the spacing of the ARs is free.
-A home takes a scrub read as a background op, after host requests and under the
-background rule of section Weighted arbitration, and the scrub waits until every home has taken
-its read of a line before the reads of the next line start. So the time between
-two reads at a port is ``SCRUB_INTERVAL`` cycles when the homes take the reads
-at once, and longer when a home is busy. A new ``SCRUB_INTERVAL`` applies from
-the next set of reads. A home that also has zero writes to
-issue takes zero writes and scrub reads in turn.
+``RESTART`` changes only the line of the next reads, never their time. A set
+of reads starts when the reads are offered to the homes. On an otherwise idle
+device the AR of each scrub read is valid 5 cycles after its set starts, so
+the first ARs come ``SCRUB_INTERVAL`` + 5 cycles after the first access cycle
+of the write that sets ``ENABLE``, and the ARs of one port are
+``SCRUB_INTERVAL`` cycles apart. With host traffic each AR is delayed by the
+home and the media arbitration, and the spacing of the ARs is free. A home
+takes a scrub read as a background op, after host requests and under the
+background rule of section Weighted arbitration. A home that also has zero
+writes to issue takes zero writes and scrub reads in turn.
+
+The scrub counts the cycles since the last set started, up to
+``SCRUB_INTERVAL``. The next set starts in the first cycle in which the count
+has reached ``SCRUB_INTERVAL`` and every home has taken its read of the last
+set. So the sets start ``SCRUB_INTERVAL`` cycles apart while the homes take
+the reads at once, and when a home takes its read later, the next set starts
+in the cycle after the last home takes it. A new ``SCRUB_INTERVAL`` is
+compared with the count from the second cycle after the first access cycle
+of its write, also in the interval under way. A lower value can therefore
+start the next set at once, and a higher one lengthens the interval under
+way. While the scrub waits for a home, the count stands at the value it has
+reached, and it runs on from there when a higher value is written.
 
 Clearing ``ENABLE`` stops the scrub after the reads already started, and
 ``SCRUB_STATUS.BUSY`` stays set until they have completed. Setting ``ENABLE``
-again resumes at ``SCRUB_PROGRESS``. ``SCRUB_PROGRESS`` advances when the
-reads of a line start, before the homes have taken them. ``RESTART`` sets
+again resumes at ``SCRUB_PROGRESS``. ``SCRUB_PROGRESS`` advances when the reads
+of a line start, before the homes have taken them. ``RESTART`` sets
 ``SCRUB_PROGRESS`` to 0 at once and may be written together with ``ENABLE``.
-Reads that have already started still complete, and the next set of reads
-uses line 0. When the reads of the last line start, ``SCRUB_PROGRESS``
-returns to 0 and ``SCRUB_PASSES`` is incremented, and
-``IRQ_STATUS.SCRUB_WRAP`` is set one cycle later, whatever the homes and media
-do with the reads. A reset stops the scrub and clears its
-progress and pass count.
+Reads that have already started still complete, and the next set of reads uses
+line 0. When the reads of the last line start, ``SCRUB_PROGRESS`` returns to 0
+and ``SCRUB_PASSES`` is incremented, and ``IRQ_STATUS.SCRUB_WRAP`` is set one
+cycle later, whatever the homes and media do with the reads. This holds also
+when the first access cycle of a ``RESTART`` write is the cycle in which the
+reads of the last line start. Those reads still read the last line, the pass
+counts, and the next reads use line 0 as they would without the write. A reset
+stops the scrub and clears its progress and pass count.
 
 A scrub read is an ordinary read at its home. It is ordered with the host
 requests to its line like a read of another host, it is never forwarded from
@@ -2016,7 +2161,11 @@ and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF.
 With an unchanged threshold it logs nothing more until it is cleared, because
 it meets the threshold only once. Writing a threshold at or below the current
 count logs nothing, and writing one above it arms the port again, so the
-increment that meets the new threshold logs another record.
+increment that meets the new threshold logs another record. A threshold write
+never changes ``CE_CROSSED[m]``. Only a crossing sets it and only ``CE_CLEAR``
+clears it, so a threshold written equal to the current count neither sets the
+bit nor logs a record, and a port armed again keeps the bit set until
+``CE_CLEAR``.
 ``CE_CLEAR`` sets the count to 0 at the end of its first access cycle, or to 1
 when that cycle is the cycle t + 2 of a corrected read. In that case a
 threshold of 1 is crossed at once, ``CE_CROSSED[m]`` is left set and the
@@ -2085,37 +2234,53 @@ extent added with shared 1 for one host counts as well. With ``FEATURE_DC`` =
 0 there is no check. A reset uncommits and unlocks every decoder.
 
 Cycles are counted from the first access cycle a of the ``CONTROL`` write.
-``BUSY`` reads 1 from cycle a + 1. A commit clears it in cycle
-a + ``NUM_DECODERS`` + 6. An uncommit clears it in cycle a + 4 when
-``FEATURE_DC`` = 0. With ``FEATURE_DC`` = 1 the shared check reads one extent
-of the master table per cycle, X extents in all (the decoder's size divided by
-the extent size), and while the table is idle ``BUSY`` clears in cycle
-a + X + 8, or in cycle a + X + 5 when the check refuses. The check waits while
-the master table serves a mailbox command or a zeroing step. A mailbox command
-in turn waits from the start of the check until the decoder is uncommitted, so
-no extent of the range can become shared in between. A request of the host
-whose response came before the ``CONTROL`` write was decoded with the old
-state. The window closes with the first read of the same decoder's
-``DEC_STATUS`` that is carried out after the ``CONTROL`` write and returns
-``BUSY`` 0, and every request that the host sends after that read is decoded
-with the new state (see Registers for both boundaries). A read of another
-decoder's ``BUSY``, or one carried out in cycle a or earlier, closes nothing.
-``COMMITTED`` changes in the same cycle as ``BUSY`` falls, so a read of
-``CONTROL`` or ``DEC_STATUS`` that shows the new committed state closes the
-window as well. Every other request of the host, including one sent while the
-command runs and one sent long before that still waits in the ingress buffer,
-may be decoded with the old or the new state, and which one is free. Either
-way a request is decoded with one whole state, never with fields of both.
+``BUSY`` reads 1 from cycle a + 1. A commit clears it in cycle a +
+``NUM_DECODERS`` + 6, whether it is carried out or refused, because the scan of
+the other decoders always runs to its end. An uncommit clears it in cycle a + 4
+when ``FEATURE_DC`` = 0. With ``FEATURE_DC`` = 1 the shared check reads one
+extent of the master table per cycle, X extents in all (the decoder's size
+divided by the extent size), and while the table is idle ``BUSY`` clears in
+cycle a + X + 8, or in cycle a + X + 5 when the check refuses, wherever the
+extent that refuses it lies, because the check always reads all X extents.
+``COMMITTED``, ``LOCKED`` and the status code change in the same cycle as
+``BUSY`` falls, so no read returns the new committed state with ``BUSY`` 1. An
+action done at once (a lock, or an uncommit rejected with ``DEC_ST_LOCKED``)
+changes them from cycle a + 1.
+
+The shared check waits while the master table serves a mailbox command or a
+zeroing step. That wait has no bound in cycles while a mailbox command runs,
+because a RELEASE_EXTENT can wait for a draining release (see Extents, firewall
+and sanitize). While no mailbox command runs, the check waits only for the
+zeroing steps that the homes ask for meanwhile. A home asks for one step when
+an extent that it has drained after a release is queued and one when it
+finishes an extent. Each step holds the table for at most 3 cycles, and the
+step that marks an extent FREE also waits for the hand-over to its home. A
+mailbox command in turn waits from the start of the check until the decoder is
+uncommitted, so no extent of the range can become shared in between.
+
+A request of the host whose response came before the ``CONTROL`` write was
+decoded with the old state. The window in which a request may see either state
+closes with the first read of the same decoder's ``DEC_STATUS`` that is carried
+out after the ``CONTROL`` write and returns ``BUSY`` 0, and every request that
+the host sends after that read is decoded with the new state (see Registers for
+both boundaries). A read of ``CONTROL`` or ``DEC_STATUS`` that shows the new
+committed state closes it as well. A read of another decoder's ``BUSY``, or one
+carried out in cycle a or earlier, closes nothing. Every other request of the
+host, including one sent while the command runs and one sent long before that
+still waits in the ingress buffer, may be decoded with the old or the new
+state, and which one is free. Either way a request is decoded with one whole
+state, never with fields of both. The host's requests are decoded one at a time
+in the order it sent them, and the decode changes once per command, so the
+switch is monotonic: once a request is decoded with the new state, every later
+request of that host is too.
 
 Only a commit or an uncommit that is carried out changes the decode. A lock
 done at once changes ``LOCKED`` and nothing else, and a refused command or an
 action of none changes nothing, so none of them opens a window, and every
 request is decoded with the state that stands. A commit with ``LOCK`` 1 is a
-commit and has the window of one. Every commit clears ``BUSY``
-in cycle a + ``NUM_DECODERS`` + 6, whether it is carried out or refused,
-because the scan of the other decoders always runs to its end. The shared check
-likewise always reads all X extents, so a refused uncommit clears ``BUSY`` in
-cycle a + X + 5 wherever the extent that refuses it lies.
+commit and has the window of one. A lock changes which uncommit is refused from
+the cycle in which ``LOCKED`` reads 1, so every later ``CONTROL`` write finds
+the decoder locked.
 
 =========================== ==== ==================================================
 ``DEC_STATUS[11:8]``        Code Meaning

@@ -42,17 +42,18 @@ A parameter outside its legal values stops elaboration with an error message
 that names the rule. This includes ``FEATURE_SF`` = 1 with ``FEATURE_DC`` = 0
 and a build with fewer than 8 tracker entries per home (for example 64 entries
 on 16 media ports). The range of ``SF_ENTRIES`` is checked in every build, also
-with ``FEATURE_SF`` = 0, and ``BUILD_SF`` reads the parameter. Every integer inside a range is legal, and only
-``MEDIA_EXTENTS`` must be a power of two. Each home has
-E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries for requests,
-and the remainder of the division is not used (170 per home for 512 entries on
-3 media ports). ``TRACKER_ENTRIES`` counts only these request entries, and
-``BUILD_TABLE`` reads the parameter as built, so it reads 512 in that build
-although 510 entries are used. The background entry of each home and, with ``FEATURE_SF``,
-its eviction entries and dirty-data slots come in addition. The minimal
-build sets the four ``FEATURE_`` parameters to 0. The address width of a media
-port is ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the
-default build.
+with ``FEATURE_SF`` = 0, and ``BUILD_SF`` reads the parameter. Every integer
+inside a range is legal, and only ``MEDIA_EXTENTS`` must be a power of two.
+Each home has E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries
+for requests, and the remainder of the division is not used (170 per home for
+512 entries on 3 media ports). ``TRACKER_ENTRIES`` counts only these request
+entries, and ``BUILD_TABLE`` reads the parameter as built, so it reads 512 in
+that build although 510 entries are used. The background entry of each home
+and, with ``FEATURE_SF``, its eviction entries and dirty-data slots come in
+addition. The minimal build sets the four ``FEATURE_`` parameters to 0. The
+address width of a media port is
+``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the default
+build.
 
 Ports
 -----
@@ -174,21 +175,22 @@ adds a host's credit to its count at the end of the cycle in which the wire is
 high, so an NDR, DRS or BIREQ can use a credit returned in cycle t from cycle
 t + 2 on.
 
-The device returns its initial REQ and BIRSP credits once it has left reset
-and initialized its tables (see Reset). Both start in the same cycle for every
+The device returns its initial REQ and BIRSP credits once it has left reset and
+initialized its tables (see Reset). Both start in the same cycle for every
 host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
 the 4 BIRSP credits take 4 cycles and the REQ credits ``REQ_CREDITS`` cycles,
-because every regulator is disabled after reset. After that, the device returns a REQ credit
-for each request it takes out of its ingress buffer into decode, including a
-request it drops as a duplicate. It returns one owed credit in every cycle in
-which it owes one and the regulator allows it. In an idle device with the
-regulator disabled, or enabled with a bucket of at least one line, the credit
-of a REQ sent in cycle t comes back in exactly cycle t + 2. A host that sends
-one request per cycle gets each credit back 2 cycles after its REQ while decode
-does not stall, so 2 credits sustain full rate in an idle device. The minimum
-of 8 covers short decode stalls. The default build advertises 16. There is no bound on the return while
-the host's decode is stalled (see below) or its regulator withholds credits. A
-host may have as many requests outstanding as it has tags.
+because every regulator is disabled after reset. After that, the device returns
+a REQ credit for each request it takes out of its ingress buffer into decode,
+including a request it drops as a duplicate. It returns one owed credit in
+every cycle in which it owes one and the regulator allows it. In an idle device
+with the regulator disabled, or enabled with a bucket of at least one line, the
+credit of a REQ sent in cycle t comes back in exactly cycle t + 2. A host that
+sends one request per cycle gets each credit back 2 cycles after its REQ while
+decode does not stall, so 2 credits sustain full rate in an idle device. The
+minimum of 8 covers short decode stalls. The default build advertises 16. There
+is no bound on the return while the host's decode is stalled (see below) or its
+regulator withholds credits. A host may have as many requests outstanding as it
+has tags.
 
 The device returns a BIRSP credit when the BIRSP leaves the 4-entry buffer of
 the host port, which happens once the previous BIRSP of that host has been
@@ -235,21 +237,23 @@ home's queue is sent within ``NUM_MEDIA`` - 1 other BIREQs to that host.
 Requests and responses
 ----------------------
 
-Each request gets exactly one response: a DRS for a read, an NDR for a write.
-A denied or failed request gets its response with ``poison`` set. The
-specification gives no bound in cycles on the time from a REQ to its response,
-because a request waits for every earlier request to its line, for media, for
-BIRSPs and for its own host's credits. A testbench chooses its own watchdog
-from the media latency, the requests queued and the credits it returns. A denied
-read and a read that misses every decoder get a DRS with zero data, and a read
-that media answers with poison gets the data media returned (see Poison). The
-only exception is a request whose tag is still outstanding at that host: it is
-dropped, its credit is returned, no response is sent and an error record is
-logged, and the earlier request with that tag is not affected. A tag becomes
-outstanding in the cycle of its REQ transfer and free in the cycle in which
-the valid of its response is high. A REQ with that tag in the same cycle as
-the response, or later, is a new request, and one in any earlier cycle is a
-duplicate. Responses come back in any order.
+Each request gets exactly one response, a DRS for a read and an NDR for a
+write. The only exception is a request whose tag is still outstanding at that
+host. It is dropped, its credit is returned, no response is sent and an error
+record is logged, and the earlier request with that tag is not affected. A tag
+becomes outstanding in the cycle of its REQ transfer and free in the cycle in
+which the valid of its response is high. A REQ with that tag in the same cycle
+as the response, or later, is a new request, and one in any earlier cycle is a
+duplicate.
+
+A denied or failed request gets its response with ``poison`` set. A denied read
+and a read that misses every decoder get a DRS with zero data, and a read that
+media answers with poison gets the data media returned (see Poison). Responses
+come back in any order. The specification gives no bound in cycles on the time
+from a REQ to its response, because a request waits for every earlier request
+to its line, for media, for BIRSPs and for its own host's credits. A testbench
+chooses its own watchdog from the media latency, the requests queued and the
+credits it returns.
 
 ========================= ====================================== ====================
 Request                   Outcome                                Error record
@@ -289,8 +293,8 @@ changes nothing at the host and is counted per media port. ``rresp`` and
 
 The ``load`` field of every NDR and DRS is a load level from 0 (light) to 3
 (heavy). It is the larger of the serving home's level and the host's own
-regulator level, as Quality of service defines them, for every NDR and DRS
-that a home sends, the NDR of a stale writeback included. A request answered at the
+regulator level, as Quality of service defines them, for every NDR and DRS that
+a home sends, the NDR of a stale writeback included. A request answered at the
 host side (a decode miss or opcode 3) has no serving home and carries the
 regulator level alone.
 
@@ -352,12 +356,12 @@ reaching one media line. Decoders of different hosts may overlap freely.
 When several checks fail, the status names the first in this order:
 ``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``, ``DEC_ST_SIZE``,
 ``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
-``DEC_ST_OVERLAP_DPA``. ``DEC_ST_SIZE`` also covers a window that runs past
-the top of the 52-bit HPA space and a DPA base at or above the port size
-(``MEDIA_EXTENTS`` << ``EXTENT_SHIFT``). A window that ends exactly at 2^52
-and a DPA range that ends exactly at the end of the port are legal. A commit never returns ``DEC_ST_LOCKED``,
-which only an uncommit of a locked decoder gives. The time a command takes is
-given under Decoders.
+``DEC_ST_OVERLAP_DPA``. ``DEC_ST_SIZE`` also covers a window that runs past the
+top of the 52-bit HPA space and a DPA base at or above the port size
+(``MEDIA_EXTENTS`` << ``EXTENT_SHIFT``). A window that ends exactly at 2^52 and
+a DPA range that ends exactly at the end of the port are legal. A commit never
+returns ``DEC_ST_LOCKED``, which only an uncommit of a locked decoder gives.
+The time a command takes is given under Decoders.
 
 A committed decoder's fields cannot be written. A locked decoder cannot be
 uncommitted until reset (``DEC_ST_LOCKED``). An uncommit is also refused with
@@ -384,12 +388,11 @@ reset clears the snoop filter with the decoders, so no sequence at the ports
 reaches this case.
 
 The BI id carries the home in bits 7 to 4 and the BI slot of that home in bits
-3 to 0. Every home has 12 BI slots, a fixed number: slots 0 to 7 serve
-requests and sanitize zero writes, and slots 8 to 11 serve evictions (see
-Back-invalidate). Slot numbers
-12 to 15 are never used. A BIRSP whose id names a home at or above
-``NUM_MEDIA`` is dropped at the host port and its credit returned, and no
-record is logged for it.
+3 to 0. Every home has 12 BI slots, a fixed number: slots 0 to 7 serve requests
+and sanitize zero writes, and slots 8 to 11 serve evictions (see
+Back-invalidate). Slot numbers 12 to 15 are never used. A BIRSP whose id names
+a home at or above ``NUM_MEDIA`` is dropped at the host port and its credit
+returned, and no record is logged for it.
 
 Extents, firewall and sanitize
 ------------------------------
@@ -485,19 +488,19 @@ requests to the four draining extents can therefore hold the mailbox busy.
 
 Zero writes run at background priority under the rule of section Weighted
 arbitration, and each home keeps one tracker entry for background ops (see
-Quality of service), so zeroing progresses whatever the hosts do with their
-NDR and DRS credits. A 256 MB
-extent is 4M lines, so zeroing one takes at least 4M cycles at its home. A
-home takes at most one zero write per cycle, and how many it keeps in flight
-depends on the tracker entries that the background rule leaves it, so the
-rate of zeroing follows the media write latency and the host load, and the
-specification gives no figure for it. An extent becomes FREE in the table,
-and ``IRQ_STATUS.SANITIZE_DONE`` reads 1, from cycle b + 10, where b is the
-cycle of the B handshake of its last zero write, when no other zeroing step,
-mailbox command or decoder check holds the master table and the home pipeline
-is empty then. Otherwise it waits for them, as a hand-over does.
-Every line of the extent is written exactly once, with all 64 strobes set and
-``wuser`` 0, and the order of the lines is free.
+Quality of service), so zeroing progresses whatever the hosts do with their NDR
+and DRS credits. A 256 MB extent is 4M lines, so zeroing one takes at least 4M
+cycles at its home. Every line of the extent is written exactly once, with all
+64 strobes set and ``wuser`` 0, and the order of the lines is free.
+
+A home takes at most one zero write per cycle, and how many it keeps in flight
+depends on the tracker entries that the background rule leaves it, so the rate
+of zeroing follows the media write latency and the host load, and the
+specification gives no figure for it. An extent becomes FREE in the table, and
+``IRQ_STATUS.SANITIZE_DONE`` reads 1, from cycle b + 10, where b is the cycle
+of the B handshake of its last zero write, when no other zeroing step, mailbox
+command or decoder check holds the master table and the home pipeline is empty
+then. Otherwise it waits for them, as a hand-over does.
 
 Media ports
 -----------
@@ -505,33 +508,32 @@ Media ports
 Each media port is an AXI4 manager with 512-bit data. Every transfer is one
 beat: ``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1. The address is
 the port-local byte address of the line, so bits 5 to 0 of ``araddr`` and
-``awaddr`` are always 0. ``WSTRB`` is the byte mask of the
-write. It is all ones for a full write, a zero write and every write of dirty
-BIRSP data. ``wdata`` carries the host's data on every byte lane of a WRP,
-also where the strobe is low. A WRP whose holder answers dirty gives two
-writes, the dirty line
-with all strobes set and then the WRP with its own mask. The device follows the
-AXI4 handshake rules on all five channels and accepts any amount of
+``awaddr`` are always 0. ``WSTRB`` is the byte mask of the write. It is all
+ones for a full write, a zero write and every write of dirty BIRSP data.
+``wdata`` carries the host's data on every byte lane of a WRP, also where the
+strobe is low. A WRP whose holder answers dirty gives two writes, the dirty
+line with all strobes set and then the WRP with its own mask. The device
+follows the AXI4 handshake rules on all five channels and accepts any amount of
 backpressure. It has up to ``READ_BUF_SLOTS`` host reads outstanding per port
 and scrub reads beside them (see below). It uses IDs 0 to 2^MEDIA_ID_WIDTH - 1
-and relies only on the AXI4 ordering of responses with the same ID. ``bready`` is high in every cycle from cycle 3 after reset (see Reset).
-``rready`` is high too, except for one cycle per forwarded read, in which the
-copy of the forwarded line takes the write port of the read buffer. That cycle
-lies between the read's REQ and its DRS, and its place is free, so a monitor
-checks that the cycles from cycle 3 on with ``rready`` low are no more than
-the forwarded reads. Both are low in cycles 1 and 2.
+and relies only on the AXI4 ordering of responses with the same ID. ``bready``
+is high in every cycle from cycle 3 after reset (see Reset). ``rready`` is high
+too, except for one cycle per forwarded read, in which the copy of the
+forwarded line takes the write port of the read buffer. That cycle lies between
+the read's REQ and its DRS, and its place is free, so a monitor checks that the
+cycles from cycle 3 on with ``rready`` low are no more than the forwarded
+reads. Both are low in cycles 1 and 2.
 
-At most one transfer per line is outstanding at a port, counting host
-requests, scrub reads, zero writes, eviction writes and the writes of dirty
-BIRSP data. A read is outstanding from its AR handshake to its R handshake and
-a write from its AW handshake to its B handshake, and the next op of the line
-is not issued before that. The ID of every op is the low ``MEDIA_ID_WIDTH``
-bits of its port-local line number (``awaddr`` or ``araddr`` bits 6 and up).
-The number of writes outstanding at a port is bounded only by the tracker
-entries of its home. It is at most E + 1 with the background entry, and
-E + 13 with ``FEATURE_SF``, which adds 4 eviction entries and 8 dirty-data
-slots. A W beat may be sent before its AW, as
-AXI4 allows.
+At most one transfer per line is outstanding at a port, counting host requests,
+scrub reads, zero writes, eviction writes and the writes of dirty BIRSP data. A
+read is outstanding from its AR handshake to its R handshake and a write from
+its AW handshake to its B handshake, and the next op of the line is not issued
+before that. The ID of every op is the low ``MEDIA_ID_WIDTH`` bits of its
+port-local line number (``awaddr`` or ``araddr`` bits 6 and up). The number of
+writes outstanding at a port is bounded only by the tracker entries of its
+home. It is at most E + 1 with the background entry, and E + 13 with
+``FEATURE_SF``, which adds 4 eviction entries and 8 dirty-data slots. A W beat
+may be sent before its AW, as AXI4 allows.
 
 The device expects only the responses that AXI4 allows for its own
 transfers. An R or B with an ID that has nothing outstanding has an undefined
@@ -545,20 +547,19 @@ read-buffer slot. A port therefore has at most min(E, ``READ_BUF_SLOTS``) host
 reads outstanding, and it reaches that number when the quotas let its home fill
 that many entries with reads of distinct lines. With scrub reads counted, a
 port has at most E + 1 reads outstanding, because the home has E + 1 entries
-for requests and background ops. A read that waits behind an earlier request
-to its line (see Ordering and races) holds its entry without an AR, so while
-the entries are full each such read leaves the port one read short. In the default build E and
-``READ_BUF_SLOTS`` are both 64.
+for requests and background ops. A read that waits behind an earlier request to
+its line (see Ordering and races) holds its entry without an AR, so while the
+entries are full each such read leaves the port one read short. In the default
+build E and ``READ_BUF_SLOTS`` are both 64.
 
-The device does not define what media holds for a line after a write that
-media refuses (see Requests and responses). The media model of the tests
-follows the poison rule of section Poison and leaves both the data and the
-poison of a line unchanged when it answers a write with SLVERR. In that model a
-line's poison is set by the test or by a write with ``wuser`` 1, and it is
-cleared by a write with all 64 strobes set and ``wuser`` 0. So a full-line
-write of poisoned dirty BIRSP data poisons the line, and the read again and
-every later read of the line return poison until a full-line write clears
-it.
+The device does not define what media holds for a line after a write that media
+refuses (see Requests and responses). The media model of the tests follows the
+poison rule of section Poison and leaves both the data and the poison of a line
+unchanged when it answers a write with SLVERR. In that model a line's poison is
+set by the test or by a write with ``wuser`` 1, and it is cleared by a write
+with all 64 strobes set and ``wuser`` 0. A full-line write of poisoned dirty
+BIRSP data therefore poisons the line, and the read again and every later read
+of the line return poison until a full-line write clears it.
 
 Reset
 -----
@@ -571,10 +572,10 @@ counts and thresholds, stops the patrol scrub and returns its progress to line
 0, and starts the extent table walk. Every register returns to the reset value
 that its table gives, including the decoder fields, the QoS registers,
 ``SCRATCH``, the mailbox command, arguments and return code, ``IRQ_ENABLE``,
-``SCRUB_INTERVAL``, ``ERR_DROPS`` and ``SCRUB_PASSES``. The host must treat a reset as the loss
-of every outstanding request and reset its own credit counts. The media ports
-must be reset with the device, because the device forgets every outstanding
-AXI transfer.
+``SCRUB_INTERVAL``, ``ERR_DROPS`` and ``SCRUB_PASSES``. The host must treat a
+reset as the loss of every outstanding request and reset its own credit counts.
+The media ports must be reset with the device, because the device forgets every
+outstanding AXI transfer.
 
 The control outputs fall asynchronously with ``rst_n``, and the payload
 outputs (host payloads, ``media_awaddr``, ``media_wdata`` and the like) are not
@@ -595,21 +596,22 @@ synchronizer. A testbench should let it rise away from a rising edge of
 ``clk``. When it rises at an edge, whether that edge or the next one starts
 cycle 1 is free.
 
-The DRAM keeps its contents through a reset. So the walk marks every extent
-SANITIZING, and every extent is zeroed before it can become FREE again. No
-host can read the data of an earlier owner after a reset. The walk queues the
+The DRAM keeps its contents through a reset, so the walk marks every extent
+SANITIZING, and every extent is zeroed before it can become FREE again. No host
+can read the data of an earlier owner after a reset. The walk queues the
 extents of each port for zeroing in index order, and each home zeroes one
 extent at a time, in the order the extents were queued. Its first zero writes
 start as soon as the walk has queued its first extent, and an extent released
 later is queued behind every extent that the walk queued. Extent
-``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE, after its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode
-that skips zeroing. In the default build the first extent of a port is FREE
-only after about 4M cycles, so a testbench that needs host traffic soon after
-reset uses a build with 16 KB extents (``EXTENT_SHIFT`` = 14, 256 lines per
-extent). With ``FEATURE_DC`` = 0 nothing is zeroed, ``STATUS.SANITIZE_BUSY``
-stays 0, ``SANITIZE_DONE`` is never set and media keeps its contents, and a
-line whose write was in flight at media when the reset came holds whatever
-the media controller made of it.
+``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE, after
+its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode that skips zeroing.
+In the default build the first extent of a port is FREE only after about 4M
+cycles, so a testbench that needs host traffic soon after reset uses a build
+with 16 KB extents (``EXTENT_SHIFT`` = 14, 256 lines per extent). With
+``FEATURE_DC`` = 0 nothing is zeroed, ``STATUS.SANITIZE_BUSY`` stays 0,
+``SANITIZE_DONE`` is never set and media keeps its contents, and a line whose
+write was in flight at media when the reset came holds whatever the media
+controller made of it.
 
 With ``FEATURE_SF`` each home also clears its snoop filter after a reset, one
 set per cycle from cycle 2, which takes ``SF_SETS`` cycles (see
@@ -669,16 +671,16 @@ line like host requests: a scrub read as a read that is never forwarded, a
 zero write as a write that is never a forwarding source, and an eviction as
 shown above. A writeback is never a forwarding source either.
 
-The order respects real time across hosts. A request whose REQ transfer is
-in or after the cycle in which another host's response valid is high, for a
+The order respects real time across hosts. A request whose REQ transfer is in
+or after the cycle in which another host's response valid is high, for a
 request to the same line, comes after that request in the line's order. The
-credit that the other host returns for the response plays no part. The port that shows the order is the media
-port. The ops of one line that reach media are issued on AR and AW in the
-line's order, one at a time (see Media ports). A read forwarded from a write
-comes right after that write, and a stale writeback or a denied request
-appears nowhere in the order. Requests to different lines have no order, even
-from one host to one home. A host that needs one must wait for the response
-of the first request before it sends the second.
+credit that the other host returns for the response plays no part. The port
+that shows the order is the media port. The ops of one line that reach media
+are issued on AR and AW in the line's order, one at a time (see Media ports). A
+read forwarded from a write comes right after that write, and a stale writeback
+or a denied request appears nowhere in the order. Requests to different lines
+have no order, even from one host to one home. A host that needs one must wait
+for the response of the first request before it sends the second.
 
 ==================================== ================================================================
 Case                                 Outcome
@@ -732,11 +734,11 @@ Back-invalidate
 
 Lines of shared extents are tracked by a snoop filter at their home, and with
 ``FEATURE_SF`` = 1 that holds for every extent added with shared 1, even when
-its mask names one host. Before a
-host gets exclusive ownership or a write completes, every other holder of the
-line is invalidated with a BIREQ, and the BI completes when its BIRSP arrives.
-A host that follows the rules below can never deadlock the device, because
-the BI completion never waits on the REQ channel.
+its mask names one host. Before a host gets exclusive ownership or a write
+completes, every other holder of the line is invalidated with a BIREQ, and the
+BI completes when its BIRSP arrives. A host that follows the rules below can
+never deadlock the device, because the BI completion never waits on the REQ
+channel.
 
 * A host answers every BIREQ without waiting on any of its own requests.
 * A line held modified answers dirty with its data. A line held shared,
@@ -781,13 +783,14 @@ media ports). The set of a line is the low log2(``SF_SETS``) bits of its
 port-local line number (byte address bits 6 and up).
 
 A host is a holder of a line from the turn of its RD S or RD E at the home,
-which lies between its REQ and its DRS, so a write served in between sends it
-a BIREQ. The host stays a holder, and exclusive after RD E, also when its DRS
-carries poison, whether media returned poison or an error or refused the
-write of dirty data, so later BIREQs for the line still reach it. It stays a holder until the home takes its BIRSP for the line or its
-writeback as the exclusive holder. The home serves the requests to one line
-in the order they reach it, and at its turn each request sees the holders
-below. The exclusive holder is a host that is the only holder after a RD E.
+which lies between its REQ and its DRS, so a write served in between sends it a
+BIREQ. The host stays a holder, and exclusive after RD E, also when its DRS
+carries poison, whether media returned poison or an error or refused the write
+of dirty data, so later BIREQs for the line still reach it. It stays a holder
+until the home takes its BIRSP for the line or its writeback as the exclusive
+holder. The home serves the requests to one line in the order they reach it,
+and at its turn each request sees the holders below. The exclusive holder is a
+host that is the only holder after a RD E.
 
 ========================= ======================================= ==========================
 Request by h, at its turn What the home does                      h afterwards
@@ -810,11 +813,12 @@ zero write of sanitize    a BIREQ to every holder, dirty data is  (no host holds
                           dropped, then zeros
 ========================= ======================================= ==========================
 
-So a host that held a line exclusive and clean and then sent RD S or a write
-with meta NC to it is no longer the exclusive holder, and a later writeback of
-it is stale. A host that breaks the rule on modified lines is served as this
-table shows, so its modified data is lost with a RD S or a write, and a RD NC
-returns the copy in media, which is older than the host's own. The NDR of a stale writeback has no poison, carries the load level of any
+A host that held a line exclusive and clean and then sent RD S or a write with
+meta NC to it is therefore no longer the exclusive holder, and a later
+writeback of it is stale. A host that breaks the rule on modified lines is
+served as this table shows, so its modified data is lost with a RD S or a
+write, and a RD NC returns the copy in media, which is older than the host's
+own. The NDR of a stale writeback has no poison, carries the load level of any
 NDR from a home (see Requests and responses) and logs no record.
 
 A way stops tracking its line when no holder is left after the exclusive
@@ -824,32 +828,31 @@ no holder. Such a way is not free. A new line of its set evicts it like any
 other way, with an eviction entry and no BIREQ. A host that drops a clean line
 silently stays a holder for the device.
 
-A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set
-if the BIRSP carried poison) and, after the write response, reads the line
-again, so its DRS carries what media then returns: the BIRSP's data and
-poison, with poison and a record added if media reports poison or an error on
-that read as on any read. If media refuses the write, the line is not read
-again and the read gets a DRS with zero data and poison. Its successor on the
-line is served after both. A full write to a line
-whose holder answers dirty overwrites the dirty data. A WRP whose holder
-answers dirty first writes the dirty line and then its own bytes over it, so
-the line ends as the dirty data with the WRP's bytes merged in. The WRP's NDR
-is poisoned only when the B of its own write is an error, also when the dirty
-data carried poison. When media refuses the write of the dirty line, the home
-logs an ``ERR_MEDIA_WRITE`` record with the WRP's host and tag and still
-issues the WRP's own write after that B, and the WRP's NDR again depends only
-on the B of its own write. The line then holds the WRP's bytes merged over
-what media made of the refused write. With ``FEATURE_SF`` = 1 a read behind a
-write to a line of a shared extent is not forwarded, so it waits for the
-write's media response.
+A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set if
+the BIRSP carried poison) and, after the write response, reads the line again,
+so its DRS carries what media then returns: the BIRSP's data and poison, with
+poison and a record added if media reports poison or an error on that read as
+on any read. If media refuses the write, the line is not read again and the
+read gets a DRS with zero data and poison. Its successor on the line is served
+after both. A full write to a line whose holder answers dirty overwrites the
+dirty data. A WRP whose holder answers dirty first writes the dirty line and
+then its own bytes over it, so the line ends as the dirty data with the WRP's
+bytes merged in. The WRP's NDR is poisoned only when the B of its own write is
+an error, also when the dirty data carried poison. When media refuses the write
+of the dirty line, the home logs an ``ERR_MEDIA_WRITE`` record with the WRP's
+host and tag and still issues the WRP's own write after that B, and the WRP's
+NDR again depends only on the B of its own write. The line then holds the WRP's
+bytes merged over what media made of the refused write. With ``FEATURE_SF`` = 1
+a read behind a write to a line of a shared extent is not forwarded, so it
+waits for the write's media response.
 
-The home treats every dirty BIRSP that it takes as an answer alike, whether
-the answering host was the exclusive holder or one of several holders. When
-several holders answer one BI dirty, which breaks the host rules, each answer
-is taken. Under a full write or a zero write their data is dropped. For a
-read, a WRP or an eviction their data goes to the same place, and one media
-write carries the data of the answer that the home took last, with ``wuser``
-set when any of the answers carried poison. Which answer's data is written is free. A testbench
+The home treats every dirty BIRSP that it takes as an answer alike, whether the
+answering host was the exclusive holder or one of several holders. When several
+holders answer one BI dirty, which breaks the host rules, each answer is taken.
+Under a full write or a zero write their data is dropped. For a read, a WRP or
+an eviction their data goes to the same place, and one media write carries the
+data of the answer that the home took last, with ``wuser`` set when any of the
+answers carried poison. Which answer's data is written is free. A testbench
 that lets its host BFM break the rules this way must accept the data of any of
 the dirty answers.
 
@@ -943,12 +946,11 @@ have up to 12 BIREQs outstanding at each home, one per BI slot.
 Each host port first checks every BIRSP against the BIREQs it has sent to its
 host. The port keeps one outstanding bit per BI id of the build, that is for
 all 16 slot numbers of every home below ``NUM_MEDIA``. The bits of slots 12 to
-15 are never set, so a BIRSP with such an id is dropped with a record like
-any other whose bit is clear. The bit of an
-id is set in the cycle a BIREQ with that id is sent to the host
-(``host_bireq_valid`` high) and cleared when a BIRSP with that id leaves the
-port for its home. The check is made when the BIRSP reaches the head of the
-port's four-entry BIRSP buffer:
+15 are never set, so a BIRSP with such an id is dropped with a record like any
+other whose bit is clear. The bit of an id is set in the cycle a BIREQ with
+that id is sent to the host (``host_bireq_valid`` high) and cleared when a
+BIRSP with that id leaves the port for its home. The check is made when the
+BIRSP reaches the head of the port's four-entry BIRSP buffer:
 
 * A BIRSP whose id names a home at or above ``NUM_MEDIA`` is dropped without
   a record (see Address decode).
@@ -964,15 +966,14 @@ takes its buffer entry and returns its credit in the usual way, also when it
 is dropped.
 
 A BIRSP sent in cycle t reaches the head of the buffer in cycle t + 1 when the
-buffer is empty, and otherwise in the cycle after the BIRSP ahead of it
-leaves. A BIRSP that is dropped at the port leaves in the cycle in which it
-reaches the head. It may wait at the head for up to one cycle per
-duplicate-tag record of the same port that is logged meanwhile, so that
-neither record is lost at the port. A BIRSP that
-goes on leaves the buffer once the BIRSP of the same host that went on before
-it has been taken by its home, at the earliest in the cycle after that take.
-Its credit comes back in the cycle after it leaves, except while the initial
-credits after a reset are still being returned.
+buffer is empty, and otherwise in the cycle after the BIRSP ahead of it leaves.
+A BIRSP that is dropped at the port leaves in the cycle in which it reaches the
+head. It may wait at the head for up to one cycle per duplicate-tag record of
+the same port that is logged meanwhile, so that neither record is lost at the
+port. A BIRSP that goes on leaves the buffer once the BIRSP of the same host
+that went on before it has been taken by its home, at the earliest in the cycle
+after that take. Its credit comes back in the cycle after it leaves, except
+while the initial credits after a reset are still being returned.
 
 A BIRSP that goes on is offered to its home in the cycle after it leaves the
 buffer, so one sent in cycle t into an empty buffer is offered in cycle t + 2.
@@ -1022,11 +1023,11 @@ is a read of a line of a shared extent that no other host holds exclusive,
 whose set tracks the line or has a free way, sent while no other request or
 BIRSP of the same home is in flight.
 
-The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
-the device sends no BIREQ, so every BIRSP is dropped at its host port and its
-credit returned, with its ``ERR_BI_UNEXPECTED`` record when its id names a
-home below ``NUM_MEDIA`` and without one otherwise, as in every build, and ADD_EXTENT of a
-shared extent whose mask names more than one host returns
+The snoop filter and BI engine are optional (``FEATURE_SF``). Without them the
+device sends no BIREQ, so every BIRSP is dropped at its host port and its
+credit returned, with its ``ERR_BI_UNEXPECTED`` record when its id names a home
+below ``NUM_MEDIA`` and without one otherwise, as in every build, and
+ADD_EXTENT of a shared extent whose mask names more than one host returns
 ``MB_RC_UNSUPPORTED``. An extent with shared 1 and one host is served like a
 private one.
 
@@ -1034,15 +1035,14 @@ Quality of service
 ------------------
 
 Four mechanisms share the device among the hosts. A token-bucket regulator per
-host limits the rate at which the host may send requests. In every home a
-quota and a reserve per host of the tracker entries and of the read-buffer
-slots keep one host from taking all of a home's entries or slots, whatever it
-does with its credits, and a weighted round robin
-shares each media port's AR and AW issue slots. The load level in every NDR and
-DRS tells the host how busy the serving home and its own regulator are. The
-regulators can be left out of a build (``FEATURE_QOS_REG`` = 0). The quotas,
-reserves, weighted arbitration and home level are in every build. Their registers
-are listed under QoS registers.
+host limits the rate at which the host may send requests. In every home a quota
+and a reserve per host of the tracker entries and of the read-buffer slots keep
+one host from taking all of a home's entries or slots, whatever it does with
+its credits, and a weighted round robin shares each media port's AR and AW
+issue slots. The load level in every NDR and DRS tells the host how busy the
+serving home and its own regulator are. The regulators can be left out of a
+build (``FEATURE_QOS_REG`` = 0). The quotas, reserves, weighted arbitration and
+home level are in every build. Their registers are listed under QoS registers.
 
 Regulator
 ~~~~~~~~~
@@ -1078,16 +1078,15 @@ buffer is owed from cycle t + 2 when decode is not stalled. While a full
 request FIFO stalls the host's decode (see Credits), nothing more is owed, and
 the host gets fewer credits than its rate.
 
-A regulated host stays within 3% of its programmed rate over every
-10,000-cycle window, as the requirements demand, at every ``RATE`` from 0x00DB
-up and at every ``BURST``. Once the bucket it was enabled with has been spent,
-the device owes the host credits in every cycle, so the bucket is never cut and
-a credit is returned in exactly the cycles in which T reaches one line. The
-credits of any window of N cycles then differ from N x R / 65536 by less than
-one, and one line is at most 3% of the 10,000 x R / 65536 lines of a window
-when R >= 0x00DB (one line per 300 cycles). Below that rate a single request
-is more than 3% of a window, and the count of a window is within one of
-N x R / 65536.
+A regulated host stays within 3% of its programmed rate over every 10,000-cycle
+window at every ``RATE`` from 0x00DB up and at every ``BURST``. Once the bucket
+it was enabled with has been spent, the device owes the host credits in every
+cycle, so the bucket is never cut and a credit is returned in exactly the
+cycles in which T reaches one line. The credits of any window of N cycles then
+differ from N x R / 65536 by less than one, and one line is at most 3% of the
+10,000 x R / 65536 lines of a window when R >= 0x00DB (one line per 300
+cycles). Below that rate a single request is more than 3% of a window, and the
+count of a window is within one of N x R / 65536.
 
 The 3% is counted on the host's REQ transfers. It applies while the host
 always has a request waiting, sends each request in the cycle in which it
@@ -1099,9 +1098,10 @@ the credits it held and the full bucket. A testbench must not count windows
 in which the host's decode may have stalled.
 
 Before the device has returned its first REQ credit after reset, T is cut to
-min(T + R, C) in every cycle. While ``ENABLE`` is 0 the bucket is held full (T = C) and owed credits are
-returned one per cycle, as in a build without regulators. After reset every
-regulator is disabled, so the initial credits come back at once.
+min(T + R, C) in every cycle. While ``ENABLE`` is 0 the bucket is held full (T
+= C) and owed credits are returned one per cycle, as in a build without
+regulators. After reset every regulator is disabled, so the initial credits
+come back at once.
 
 ================================= ==========================================================
 Case                              Behaviour
@@ -1135,10 +1135,10 @@ Each home shares two resources among the hosts: its E = ``TRACKER_ENTRIES`` /
 ``NUM_MEDIA`` tracker entries (at least 8 in every legal build) and its
 ``READ_BUF_SLOTS`` read-buffer slots. Each host has a quota and a reserve of
 each. The reserve is room that no other host can take. The rest of the home,
-above the reserves, is a pool that every host can draw on up to its quota. One set of registers
-applies at every home, and each home keeps its own counts. Each home also has
-one tracker entry more than E, the background entry, which only zero writes
-and scrub reads can use (see below).
+above the reserves, is a pool that every host can draw on up to its quota. One
+set of registers applies at every home, and each home keeps its own counts.
+Each home also has one tracker entry more than E, the background entry, which
+only zero writes and scrub reads can use (see below).
 
 The use u(h) of host h at a home is counted for each resource:
 
@@ -1243,14 +1243,14 @@ media and for earlier requests on its line up to their release points. The
 wait of either to be taken is bounded by the background rule and by the
 previous background op on the background entry, which waits for the same
 things. Zero writes and scrub reads reach a home through one background input,
-which offers them in turn (see Patrol scrub). So when every host answers its
+which offers them in turn (see Patrol scrub). When every host answers its
 BIREQs, zeroing (and with it RELEASE_EXTENT and the zeroing after reset) and
 the patrol scrub progress at every home within the bound of the background
 rule, whatever the hosts do with their NDR and DRS credits. The one exception
 is the drain before zeroing, which waits for the responses of requests to the
 released extent taken before the release (see Extents).
 
-The isolation of the requirements follows. Take any set of hosts that hold back
+The isolation between hosts follows. Take any set of hosts that hold back
 their NDR and DRS credits, and a host h whose credits flow and whose two
 reserves are at least 1. A request of h that a home has taken waits only for
 media, for its own credits and for earlier requests on its line up to their
@@ -1283,53 +1283,52 @@ share of the BI slots, eviction entries and wait queues per host in place of
 the arrival-order queues that bound the wait for a way. This limit therefore
 stays.
 
-A host that sends BIRSPs that no BIREQ asked for is covered. Its host port
-drops every such BIRSP before it reaches a home (see Back-invalidate), so no
-home spends an op on it, and each home sees at most one BIRSP of that
-host per BIREQ it has sent the host.
+A host that sends BIRSPs that no BIREQ asked for cannot hold up a home. Its
+host port drops every such BIRSP before it reaches a home (see
+Back-invalidate), so no home spends an op on it, and each home sees at most one
+BIRSP of that host per BIREQ it has sent the host.
 
 A host can hold the whole home when the other hosts' reserves are 0 and its
-quota is at least the capacity. With the reset values every host can hold up
-to its quota (32 entries and 32 slots in the default build), and four hosts with at least 16 reads each waiting can hold all 64 slots of a home
-between them. A media port can then have ``READ_BUF_SLOTS`` reads in flight
-when the home has at least as many tracker entries and holds no write, because
-a write that the home has taken holds an entry until its NDR. Writes that wait
-in the request FIFOs behind the reads do not count.
+quota is at least the capacity. With the reset values every host can hold up to
+its quota (32 entries and 32 slots in the default build), and four hosts with
+at least 16 reads each waiting can hold all 64 slots of a home between them. A
+media port can then have ``READ_BUF_SLOTS`` reads in flight when the home has
+at least as many tracker entries and holds no write, because a write that the
+home has taken holds an entry until its NDR. Writes that wait in the request
+FIFOs behind the reads do not count.
 
 A read behind a full write is forwarded only when the read buffer has two free
 slots. Otherwise it waits for the write's release point and is served from
 media like any other read, and the requests behind it on the line wait for its
 media data. Which of the two serves a given read is free. Either way the read
-returns the written data. The copy waits only for the write buffer's read
-port, never for the reading host, so the write's entry is freed after its NDR
-whatever the reading host does. A read that takes dirty data from a BIRSP
-first writes that data to media from its own entry and then reads the line
-from media under the unit it took when the home took it (see
-Back-invalidate), so it holds nothing of the answering host's either.
-Counting the DRS stage, a host has at most its read-buffer use + 1 reads at a
-home between their AR handshake or forward and their DRS leaving the home,
-which is at most q(h) + 1 while ``RBUF_QUOTA`` has not been lowered below the
-use. Between a home and ``host_drs`` a DRS passes the two-entry response FIFO
-of that home and host, so at the host port a host has at most q(h) + 3 reads
-of one home between their AR handshake or forward and the cycle in which their
-DRS is on ``host_drs``. The use, r' and F are internal, so a testbench sees
-the shares through
-this bound, through the progress of a host whose two reserves are at least 1
-(above) and through the isolation figure of section Performance.
+returns the written data. The copy waits only for the write buffer's read port,
+never for the reading host, so the write's entry is freed after its NDR
+whatever the reading host does. A read that takes dirty data from a BIRSP first
+writes that data to media from its own entry and then reads the line from media
+under the unit it took when the home took it (see Back-invalidate), so it holds
+nothing of the answering host's either. Counting the DRS stage, a host has at
+most its read-buffer use + 1 reads at a home between their AR handshake or
+forward and their DRS leaving the home, which is at most q(h) + 1 while
+``RBUF_QUOTA`` has not been lowered below the use. Between a home and
+``host_drs`` a DRS passes the two-entry response FIFO of that home and host, so
+at the host port a host has at most q(h) + 3 reads of one home between their AR
+handshake or forward and the cycle in which their DRS is on ``host_drs``. The
+use, r' and F are internal, so a testbench sees the shares through this bound,
+through the progress of a host whose two reserves are at least 1 (above) and
+through the isolation figure of section Performance.
 
 Reserve registers
 ~~~~~~~~~~~~~~~~~
 
 The sum of the host reserves never exceeds E for the tracker entries or
 ``READ_BUF_SLOTS`` for the read-buffer slots, so the background entry is never
-part of a host reserve. A write
-to ``TRACKER_RESERVE[h]`` stores min(v, E - the sum of ``TRACKER_RESERVE`` of
-every other host), where v is the written field after the byte strobes are
-applied, and a write to ``RBUF_RESERVE[h]`` does the same with
-``READ_BUF_SLOTS``. The stored value reads back, so you can see the clamp. To
-give one host more than its reset share, lower the other hosts' reserves
-first. A reserve above the host's quota leaves the difference unused by every
-host.
+part of a host reserve. A write to ``TRACKER_RESERVE[h]`` stores min(v, E - the
+sum of ``TRACKER_RESERVE`` of every other host), where v is the written field
+after the byte strobes are applied, and a write to ``RBUF_RESERVE[h]`` does the
+same with ``READ_BUF_SLOTS``. The stored value reads back, so you can see the
+clamp. To give one host more than its reset share, lower the other hosts'
+reserves first. A reserve above the host's quota leaves the difference unused
+by every host.
 
 The reset quotas let a host hold at most half of each resource, and the reset
 reserves give every host an equal share of the other half:
@@ -1347,9 +1346,10 @@ Register            Reset value
 In the default build both quotas reset to 32 and both reserves to 8, so each
 pool holds 32. A host that holds back its credits then keeps at most 32 entries
 and 32 slots of a home, and a host beside it is left at least its reserve, or
-16 when the other two hosts are idle, because their reserves stay free. The reset reserves fit in every legal build, because
-``NUM_HOSTS`` is at most 8 and both capacities are at least 8. With 8 hosts and
-8 entries per home every host reserves one entry and the pool is empty.
+16 when the other two hosts are idle, because their reserves stay free. The
+reset reserves fit in every legal build, because ``NUM_HOSTS`` is at most 8 and
+both capacities are at least 8. With 8 hosts and 8 entries per home every host
+reserves one entry and the pool is empty.
 
 Changes under traffic
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1389,50 +1389,47 @@ Each home keeps a read queue and a write queue per host, and picks the next AR
 and the next AW each with its own weighted round robin. Let w(h) be
 ``WEIGHT[h]``, with 0 counting as 1. After a grant to host h, the arbiter
 grants h again while h has an op ready and has had fewer than w(h) grants in a
-row. Otherwise it grants the next host after h in index order, wrapping
-around, that has an op ready. After reset each arbiter starts as if host 0 had
-just been granted with no grant of its run used, so host 0 is granted first
-when it has an op ready. A host has an op ready at AR while its read queue at
-that port holds an op, and at AW while its write queue holds one. The write
-of dirty BIRSP data for a read or a WRP, and the read again of a read that took
-dirty data, go into the queues of the requesting host. The write of dirty data
-of an eviction and every zero write are background ops, and scrub reads are
-too. No quota is
-checked there. A read that is issued at once because every read queue is
-empty counts as a grant to its host. A round is a sequence of grants in which
-every host that stays ready receives its run of w(h) grants once. When every
-host always has ops ready at a port, host h receives w(h) / (sum of w) of that
-port's AR slots (and of its AW slots), measured over any whole number of
+row. Otherwise it grants the next host after h in index order, wrapping around,
+that has an op ready. After reset each arbiter starts as if host 0 had just
+been granted with no grant of its run used, so host 0 is granted first when it
+has an op ready. A host has an op ready at AR while its read queue at that port
+holds an op, and at AW while its write queue holds one. The write of dirty
+BIRSP data for a read or a WRP, and the read again of a read that took dirty
+data, go into the queues of the requesting host. The write of dirty data of an
+eviction and every zero write are background ops, and scrub reads are too. No
+quota is checked there. A read that is issued at once because every read queue
+is empty counts as a grant to its host. A round is a sequence of grants in
+which every host that stays ready receives its run of w(h) grants once. When
+every host always has ops ready at a port, host h receives w(h) / (sum of w) of
+that port's AR slots (and of its AW slots), measured over any whole number of
 rounds. A new weight is used from the first grant at least four cycles after
-the first access cycle of its write, also by a run in progress, which ends
-once it has as many grants as the new weight. Which op is in which queue
-depends on pipeline timing, so a testbench
-should check the shares over whole rounds rather than the exact sequence of
-grants.
+the first access cycle of its write, also by a run in progress, which ends once
+it has as many grants as the new weight. Which op is in which queue depends on
+pipeline timing, so a testbench should check the shares over whole rounds
+rather than the exact sequence of grants.
 
-Background ops (zero writes and scrub reads) rank below every host, at the
-home and at each media channel, except that a background op that has seen 32
-picks of other sources at the head of its queue takes the next pick it can
-take. At a media channel a pick is an AR or AW handshake, and the other
-sources are the hosts. The AR and AW channels of a port keep separate
-background heads and counts. The AW head holds zero writes and the writes of
-eviction data and counts only AW handshakes of host ops, and the AR head holds
-scrub reads and counts only AR handshakes of host ops. At the home, zero
-writes and scrub reads share one background input, one head and one count.
-At the home a pick is an op taken into the home, and
-the other sources are host requests, BIRSPs and retries (an extent hand-over
-is not a pick). There the background op waits until it can be taken (see
-Tracker and read-buffer shares) once it has seen 32, and BIRSPs and retries,
-which need no entry, still go ahead in the meantime. The count starts at zero
-when the op reaches the head. It counts picks and never cycles, so the bound
-holds at any ``AxREADY`` rate and however seldom the home has room. While a
-host has an op waiting, two background picks are therefore at least 32 picks
-of other sources apart. Whether a host has an op waiting is internal, so a
-port monitor can check this rule only over an interval in which the test keeps
-ops of every host queued at the port, for example by flooding reads while
-``media_arready`` is low in most cycles. A scrub read needs no read-buffer
-slot at AR, so it
-never waits for one and never takes one that a host read needs.
+Background ops (zero writes and scrub reads) rank below every host, at the home
+and at each media channel, except that a background op that has seen 32 picks
+of other sources at the head of its queue takes the next pick it can take. At a
+media channel a pick is an AR or AW handshake, and the other sources are the
+hosts. The AR and AW channels of a port keep separate background heads and
+counts. The AW head holds zero writes and the writes of eviction data and
+counts only AW handshakes of host ops, and the AR head holds scrub reads and
+counts only AR handshakes of host ops. At the home, zero writes and scrub reads
+share one background input, one head and one count. At the home a pick is an op
+taken into the home, and the other sources are host requests, BIRSPs and
+retries (an extent hand-over is not a pick). There the background op waits
+until it can be taken (see Tracker and read-buffer shares) once it has seen 32,
+and BIRSPs and retries, which need no entry, still go ahead in the meantime.
+The count starts at zero when the op reaches the head. It counts picks and
+never cycles, so the bound holds at any ``AxREADY`` rate and however seldom the
+home has room. While a host has an op waiting, two background picks are
+therefore at least 32 picks of other sources apart. Whether a host has an op
+waiting is internal, so a port monitor can check this rule only over an
+interval in which the test keeps ops of every host queued at the port, for
+example by flooding reads while ``media_arready`` is low in most cycles. A
+scrub read needs no read-buffer slot at AR, so it never waits for one and never
+takes one that a host read needs.
 
 Load level
 ~~~~~~~~~~
@@ -1449,12 +1446,12 @@ The home level compares two occupancies of the home against the thresholds of
   reads. A read that goes to AR at once because every read queue is empty is
   never counted.
 
-Level n (1 to 3) is reached when N_t x 256 >= t(n) x E or N_q x 256 >= q(n) x E,
-where t(n) and q(n) are the level-n thresholds. The home level is the largest n
-reached, or 0 when none is. A threshold of 0 is always reached, and a threshold
-is not required to be larger than the one below it. The reset thresholds 128,
-192 and 224 put levels 1, 2 and 3 at one half, three quarters and seven eighths
-of E.
+Level n (1 to 3) is reached when N_t x 256 >= t(n) x E or N_q x 256 >= q(n) x
+E, where t(n) and q(n) are the level-n thresholds. The home level is the
+largest n reached, or 0 when none is. A threshold of 0 is always reached, and a
+threshold is not required to be larger than the one below it. The reset
+thresholds 128, 192 and 224 put levels 1, 2 and 3 at one half, three quarters
+and seven eighths of E.
 
 The regulator level of host h is 0 while its regulator is disabled or the build
 has no regulators. Otherwise, with W the REQ credits the device owes h, it is
@@ -1470,16 +1467,15 @@ device is idle with its reset settings, that is with no request, no zero
 write and no scrub read in flight. While zeroing runs, the zero writes in
 flight count in N_t, so the home level can be above 0.
 
-To check a home level exactly, hold the occupancy still. With
-``media_arready`` of a port held low and no background op at its home (which
-holds once ``SCRUB_CONTROL.ENABLE`` is 0 and both ``SCRUB_STATUS.BUSY`` and
-``STATUS.SANITIZE_BUSY`` read 0), k reads
-of one host to distinct lines of that port hold k tracker entries of the home
-(k no larger than either quota of the host). A request that the home then
-denies gets a response whose level counts those k entries, and whether it also
-counts the denied request's own entry is free, so choose thresholds that k and
-k + 1 entries reach alike. Set ``LEVEL_QUEUE`` high enough that the queued
-reads reach no level.
+To check a home level exactly, hold the occupancy still. With ``media_arready``
+of a port held low and no background op at its home (which holds once
+``SCRUB_CONTROL.ENABLE`` is 0 and both ``SCRUB_STATUS.BUSY`` and
+``STATUS.SANITIZE_BUSY`` read 0), k reads of one host to distinct lines of that
+port hold k tracker entries of the home (k no larger than either quota of the
+host). A request that the home then denies gets a response whose level counts
+those k entries, and whether it also counts the denied request's own entry is
+free, so choose thresholds that k and k + 1 entries reach alike. Set
+``LEVEL_QUEUE`` high enough that the queued reads reach no level.
 
 Error records
 -------------
@@ -1613,13 +1609,13 @@ record it is counted in ``ERR_DROPS`` instead when it cannot be kept.
 
 A read that races a scrub read of the same line is ordered with it at the home,
 and each gets the poison media returns to it: the host read gets a poisoned
-DRS, and the scrub logs one record for its own read. The data of the scrub
-read is dropped at its R beat whether or not it carries poison, so it never
-reaches a host and never takes the read-buffer slot of the host read. A scrub read whose R beat
-has both poison and ``ruser[1]`` logs its ``ERR_SCRUB_POISON`` record and
-increments ``CE_COUNT``, and the order of that record and of any
-``ERR_CORRECTED`` record it causes is free. A host write never
-carries poison, because the REQ channel has no poison bit.
+DRS, and the scrub logs one record for its own read. The data of the scrub read
+is dropped at its R beat whether or not it carries poison, so it never reaches
+a host and never takes the read-buffer slot of the host read. A scrub read
+whose R beat has both poison and ``ruser[1]`` logs its ``ERR_SCRUB_POISON``
+record and increments ``CE_COUNT``, and the order of that record and of any
+``ERR_CORRECTED`` record it causes is free. A host write never carries poison,
+because the REQ channel has no poison bit.
 
 Performance
 -----------
@@ -1655,11 +1651,10 @@ A latency is the difference of two cycle numbers: from the cycle in which
 high, and from the cycle of the R handshake to the cycle in which
 ``host_drs_valid`` is high. A shared read adds its 2 cycles only from REQ to
 AR, and its R to DRS bound is the same 5 cycles. A read is uncontended when it
-is the only request
-and the only BIRSP in the device, no zero write or scrub read is in the
-device, the host holds DRS credits and ``media_arready`` is high. While
-zeroing runs, a read at that home can also wait for the zero writes that the
-background rule lets ahead of it.
+is the only request and the only BIRSP in the device, no zero write or scrub
+read is in the device, the host holds DRS credits and ``media_arready`` is
+high. While zeroing runs, a read at that home can also wait for the zero writes
+that the background rule lets ahead of it.
 
 The design also has fixed latencies for other uncontended cases, which a
 testbench can use as tight bounds in directed tests. They are not required
@@ -1733,16 +1728,16 @@ software has read a value when its REQ transfer is in or after the last access
 cycle (``apb_pready`` high) of that read, and a response comes before a write
 when its valid is high in or before the first access cycle of the write.
 
-``apb_pready`` is low while the device is in reset. A requester that holds
-its access phase through a reset sees it carried out after the reset on the
+``apb_pready`` is low while the device is in reset. A requester that holds its
+access phase through a reset sees it carried out after the reset on the
 registers as reset, so a held write takes effect (``SCRATCH`` then holds the
 written value) and a held read returns a value after the reset. The device
 samples ``apb_psel`` first at the end of cycle 2 (see Reset), so a setup cycle
 in cycle 1 or earlier fell in reset. The device then captures the transfer at
 the end of cycle 2, carries it out in cycle 3 and raises ``apb_pready`` in
 cycle 4, so the transfer completes with two wait states. An access phase held
-through a reset completes in the same cycles. A transfer that the requester abandons at a
-reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
+through a reset completes in the same cycles. A transfer that the requester
+abandons at a reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
 honoured: a byte lane whose strobe is low keeps its old value, and for a
 write-one-to-clear or action bit the strobe of its byte must be high. A rule
 that changes a written value, such as the clamp of ``REG_RATE`` or of a
@@ -1765,15 +1760,14 @@ zero and writes nothing. A write to a read-only register or field is ignored
 and completes without error. Reserved bits read zero, and bits outside the
 listed fields of a register are not stored. Every RW field reads back exactly
 what was written to it after the byte strobes, also where the device uses
-another value (a weight, quota or ``BURST`` of 0, a ``SCRUB_INTERVAL`` below
-2, an undefined way or granularity code). Only ``REG_RATE`` and the reserve
+another value (a weight, quota or ``BURST`` of 0, a ``SCRUB_INTERVAL`` below 2,
+an undefined way or granularity code). Only ``REG_RATE`` and the reserve
 registers store a changed value, as given with them, and decoder ``CONTROL``
-reads as the decoder state. Two writes also complete
-with ``apb_pslverr`` and are ignored: a write to ``MB_DOORBELL`` that would
-start a command (bit 0 and its strobe set) while the mailbox is busy or not
-ready, and a write to a decoder ``CONTROL`` register while a decoder command
-of the same host is running. A doorbell write that starts nothing completes
-without error.
+reads as the decoder state. Two writes also complete with ``apb_pslverr`` and
+are ignored: a write to ``MB_DOORBELL`` that would start a command (bit 0 and
+its strobe set) while the mailbox is busy or not ready, and a write to a
+decoder ``CONTROL`` register while a decoder command of the same host is
+running. A doorbell write that starts nothing completes without error.
 
 Access types are RO (read-only), RW (read-write), W1C (write one to clear) and
 WO (write-only, reads zero).
@@ -1885,12 +1879,12 @@ Address        Name               Access Reset       Contents
 
 A write to ``REG_RATE`` stores min(written value, 0x10000), where the written
 value is the full 32-bit word after the byte strobes are applied, so a rate
-above one line per cycle reads back as 0x00010000. The reset quotas and reserves
-and the clamp of a reserve write are given under Reserve registers. A regulator uses a new ``REG_RATE`` or ``REG_CONTROL``
-from the second cycle after the first APB access cycle of the write. The homes use
-a new weight or quota within four cycles, a lowered reserve within four and a
-raised one as described under Changes under traffic, and new level thresholds
-within six.
+above one line per cycle reads back as 0x00010000. The reset quotas and
+reserves and the clamp of a reserve write are given under Reserve registers. A
+regulator uses a new ``REG_RATE`` or ``REG_CONTROL`` from the second cycle
+after the first APB access cycle of the write. The homes use a new weight or
+quota within four cycles, a lowered reserve within four and a raised one as
+described under Changes under traffic, and new level thresholds within six.
 
 Mailbox
 ~~~~~~~
@@ -2011,23 +2005,23 @@ sides and the corrected-error thresholds of the media ports) has a one-record
 register. The registers are drained into the FIFO round robin, one record per
 cycle. A record is dropped, and ``ERR_DROPS`` incremented by one for it, when
 it arrives while its producer's register is still full, when the drain finds
-the FIFO full, or when it finds the record queue of its home's media side
-full. That queue holds four records and takes up to two per cycle (one from R,
-one from B) while it passes one per cycle on. When it is full and an R and a
-B record arrive together, the R record is kept and the B record is dropped.
-Every drop is counted, also when several happen in one cycle, and
-``ERR_DROPS`` reflects a drop within four cycles of it. Records of one
-producer enter the FIFO in their order of arrival, and the order between
-producers is free. A record reaches the FIFO two or more cycles after its
-event. When nothing else is queued ahead of its cause (no other request in the
-host's ingress, decode or request FIFO, no other BIRSP in the buffer), no
-other record is pending and the FIFO has room, ``ERR_LEVEL`` counts it within
-16 cycles of the port event that shows its cause: the REQ transfer of a
-request that misses, is denied or has a duplicate tag, the R or B handshake of a media error, the
-cycle in which a BIRSP reaches the head of its host port's buffer (cycle t + 1
-for a BIRSP sent in cycle t into an empty buffer, see Back-invalidate), or the R
-handshake that makes a corrected-error count reach its threshold. Each
-further record that waits ahead of it can add one cycle.
+the FIFO full, or when it finds the record queue of its home's media side full.
+That queue holds four records and takes up to two per cycle (one from R, one
+from B) while it passes one per cycle on. When it is full and an R and a B
+record arrive together, the R record is kept and the B record is dropped. Every
+drop is counted, also when several happen in one cycle, and ``ERR_DROPS``
+reflects a drop within four cycles of it. Records of one producer enter the
+FIFO in their order of arrival, and the order between producers is free. A
+record reaches the FIFO two or more cycles after its event. When nothing else
+is queued ahead of its cause (no other request in the host's ingress, decode or
+request FIFO, no other BIRSP in the buffer), no other record is pending and the
+FIFO has room, ``ERR_LEVEL`` counts it within 16 cycles of the port event that
+shows its cause: the REQ transfer of a request that misses, is denied or has a
+duplicate tag, the R or B handshake of a media error, the cycle in which a
+BIRSP reaches the head of its host port's buffer (cycle t + 1 for a BIRSP sent
+in cycle t into an empty buffer, see Back-invalidate), or the R handshake that
+makes a corrected-error count reach its threshold. Each further record that
+waits ahead of it can add one cycle.
 
 The host port passes its duplicate-tag and stray-BIRSP records to one
 producer register and loses none of them itself. When both arise in one
@@ -2107,14 +2101,14 @@ writes to issue takes zero writes and scrub reads in turn.
 The scrub counts the cycles since the last set started, up to
 ``SCRUB_INTERVAL``. The next set starts in the first cycle in which the count
 has reached ``SCRUB_INTERVAL`` and every home has taken its read of the last
-set. So the sets start ``SCRUB_INTERVAL`` cycles apart while the homes take
-the reads at once, and when a home takes its read later, the next set starts
-in the cycle after the last home takes it. A new ``SCRUB_INTERVAL`` is
-compared with the count from the second cycle after the first access cycle
-of its write, also in the interval under way. A lower value can therefore
-start the next set at once, and a higher one lengthens the interval under
-way. While the scrub waits for a home, the count stands at the value it has
-reached, and it runs on from there when a higher value is written.
+set. The sets therefore start ``SCRUB_INTERVAL`` cycles apart while the homes
+take the reads at once, and when a home takes its read later, the next set
+starts in the cycle after the last home takes it. A new ``SCRUB_INTERVAL`` is
+compared with the count from the second cycle after the first access cycle of
+its write, also in the interval under way. A lower value can therefore start
+the next set at once, and a higher one lengthens the interval under way. While
+the scrub waits for a home, the count stands at the value it has reached, and
+it runs on from there when a higher value is written.
 
 Clearing ``ENABLE`` stops the scrub after the reads already started, and
 ``SCRUB_STATUS.BUSY`` stays set until they have completed. Setting ``ENABLE``
@@ -2132,16 +2126,15 @@ stops the scrub and clears its progress and pass count.
 
 A scrub read is an ordinary read at its home. It is ordered with the host
 requests to its line like a read of another host, it is never forwarded from
-the write buffer, and it sends no response to any host. It takes no
-read-buffer slot. Its data is dropped at its R beat, and its tracker entry is
-freed in the same cycle. A scrub read that returns poison (``ruser[0]``,
-SLVERR or DECERR) logs one ``ERR_SCRUB_POISON`` record with source
-``SRC_SCRUB``, host 0, tag 0, the media port and the port-local byte address
-of the line. The scrub does not write
-the line, so its poison stays in media until a full-line write. A scrub read
-of a line of a shared extent reads the media copy, sends no BIREQ and leaves
-the snoop filter as it was, so a line that a host holds modified is checked as
-media holds it.
+the write buffer, and it sends no response to any host. It takes no read-buffer
+slot. Its data is dropped at its R beat, and its tracker entry is freed in the
+same cycle. A scrub read that returns poison (``ruser[0]``, SLVERR or DECERR)
+logs one ``ERR_SCRUB_POISON`` record with source ``SRC_SCRUB``, host 0, tag 0,
+the media port and the port-local byte address of the line. The scrub does not
+write the line, so its poison stays in media until a full-line write. A scrub
+read of a line of a shared extent reads the media copy, sends no BIREQ and
+leaves the snoop filter as it was, so a line that a host holds modified is
+checked as media holds it.
 
 Corrected-error thresholds
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2150,26 +2143,24 @@ Every read at a media port whose R beat has ``ruser[1]`` (corrected) set
 increments ``CE_COUNT[m]``, whether the read came from a host or from the
 scrub. A read whose R handshake is in cycle t increments the count at the end
 of cycle t + 2, so a read of ``CE_COUNT`` or ``CE_CROSSED`` carried out in
-cycle t + 2 or earlier returns the old value and one carried out in cycle
-t + 3 or later the new one. When that increment reaches the threshold,
-``IRQ_STATUS.CE_THRESHOLD`` reads 1 from cycle t + 4, and the
-``ERR_CORRECTED`` record enters its producer register at the end of cycle
-t + 3. When an increment makes the count equal to a nonzero
-``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record with source
-``SRC_MEDIA``, host 0, tag 0, the port and address 0, sets ``CE_CROSSED[m]``
-and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF.
-With an unchanged threshold it logs nothing more until it is cleared, because
-it meets the threshold only once. Writing a threshold at or below the current
-count logs nothing, and writing one above it arms the port again, so the
-increment that meets the new threshold logs another record. A threshold write
-never changes ``CE_CROSSED[m]``. Only a crossing sets it and only ``CE_CLEAR``
-clears it, so a threshold written equal to the current count neither sets the
-bit nor logs a record, and a port armed again keeps the bit set until
-``CE_CLEAR``.
-``CE_CLEAR`` sets the count to 0 at the end of its first access cycle, or to 1
-when that cycle is the cycle t + 2 of a corrected read. In that case a
-threshold of 1 is crossed at once, ``CE_CROSSED[m]`` is left set and the
-crossing logs its record.
+cycle t + 2 or earlier returns the old value and one carried out in cycle t + 3
+or later the new one. When that increment reaches the threshold,
+``IRQ_STATUS.CE_THRESHOLD`` reads 1 from cycle t + 4, and the ``ERR_CORRECTED``
+record enters its producer register at the end of cycle t + 3. When an
+increment makes the count equal to a nonzero ``CE_THRESHOLD[m]``, the port logs
+one ``ERR_CORRECTED`` record with source ``SRC_MEDIA``, host 0, tag 0, the port
+and address 0, sets ``CE_CROSSED[m]`` and sets ``IRQ_STATUS.CE_THRESHOLD``. The
+count keeps counting up to 0xFFFF. With an unchanged threshold it logs nothing
+more until it is cleared, because it meets the threshold only once. Writing a
+threshold at or below the current count logs nothing, and writing one above it
+arms the port again, so the increment that meets the new threshold logs another
+record. A threshold write never changes ``CE_CROSSED[m]``. Only a crossing sets
+it and only ``CE_CLEAR`` clears it, so a threshold written equal to the current
+count neither sets the bit nor logs a record, and a port armed again keeps the
+bit set until ``CE_CLEAR``. ``CE_CLEAR`` sets the count to 0 at the end of its
+first access cycle, or to 1 when that cycle is the cycle t + 2 of a corrected
+read. In that case a threshold of 1 is crossed at once, ``CE_CROSSED[m]`` is
+left set and the crossing logs its record.
 
 Decoders
 ~~~~~~~~

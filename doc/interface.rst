@@ -11,8 +11,8 @@ on one clock (``clk``, 360 MHz in the ASAP7 reference flow) with one
 active-low asynchronous reset (``rst_n``).
 
 This document describes what you see at the ports and registers. It is the
-reference for the testbench and for software. The internal structure is in the
-microarchitecture document.
+reference for your testbench and for software. The internal structure is
+described in Lena-PMC microarchitecture.
 
 Parameters
 ----------
@@ -38,22 +38,23 @@ Parameter                    Default   Legal values
 ``FEATURE_QOS_REG``          1         0 or 1
 ============================ ========= ===================================================
 
-A parameter outside its legal values stops elaboration with an error message
-that names the rule. This includes ``FEATURE_SF`` = 1 with ``FEATURE_DC`` = 0
-and a build with fewer than 8 tracker entries per home (for example 64 entries
-on 16 media ports). The range of ``SF_ENTRIES`` is checked in every build, also
-with ``FEATURE_SF`` = 0, and ``BUILD_SF`` reads the parameter. Every integer
-inside a range is legal, and only ``MEDIA_EXTENTS`` must be a power of two.
 Each home has E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries
 for requests, and the remainder of the division is not used (170 per home for
 512 entries on 3 media ports). ``TRACKER_ENTRIES`` counts only these request
-entries, and ``BUILD_TABLE`` reads the parameter as built, so it reads 512 in
-that build although 510 entries are used. The background entry of each home
-and, with ``FEATURE_SF``, its eviction entries and dirty-data slots come in
-addition. The minimal build sets the four ``FEATURE_`` parameters to 0. The
-address width of a media port is
+entries. The background entry of each home and, with ``FEATURE_SF``, its
+eviction entries and dirty-data slots come in addition. ``BUILD_TABLE`` reads
+the parameter as built, so it reads 512 in that build although 510 entries are
+used. The address width of a media port is
 ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the default
-build.
+build. The minimal build sets the four ``FEATURE_`` parameters to 0.
+
+Every integer inside a range is legal, and only ``MEDIA_EXTENTS`` must be a
+power of two. A parameter outside its legal values stops elaboration with an
+error message that names the rule. This includes ``FEATURE_SF`` = 1 with
+``FEATURE_DC`` = 0 and a build with fewer than 8 tracker entries per home (for
+example 64 entries on 16 media ports). The range of ``SF_ENTRIES`` is checked
+in every build, also with ``FEATURE_SF`` = 0, and ``BUILD_SF`` reads the
+parameter.
 
 Ports
 -----
@@ -131,20 +132,25 @@ Field       Bits  Meaning
 =========== ===== ====================================================================
 ``opcode``  2     ``OP_RD`` 0 read, ``OP_WR`` 1 full-line write, ``OP_WRP`` 2 partial
                   write, 3 reserved
-``meta``    2     for RD: ``META_NC`` 0, ``META_S`` 1, ``META_E`` 2; for WR and WRP:
-                  ``META_NC`` 0, ``META_WB`` 3 (writeback)
+``meta``    2     ``META_NC`` 0, ``META_S`` 1 or ``META_E`` 2 for RD, and ``META_NC``
+                  0 or ``META_WB`` 3 (writeback) for WR and WRP
 ``addr``    46    host physical address bits 51 to 6 (one 64-byte line)
 ``tag``     12    transaction tag, unique among the host's outstanding requests
-``mask``    64    byte enables for WRP, bit i enables byte i; ignored otherwise
-``data``    512   write data, byte i in bits 8i+7 to 8i; ignored for RD
+``mask``    64    byte enables of a WRP (bit i enables byte i), ignored otherwise
+``data``    512   write data with byte i in bits 8i+7 to 8i, ignored for RD
 =========== ===== ====================================================================
 
-The other payloads are packed the same way, with their fields in this order
-from the most significant end. ``host_ndr_t`` holds ``tag`` (12), ``poison``
-(1) and ``load`` (2). ``host_drs_t`` holds ``tag``, ``poison``, ``load`` and
-``data`` (512). ``host_bireq_t`` holds ``addr`` (46, HPA bits 51 to 6) and
-``id`` (8, the BI id). ``host_birsp_t`` holds ``id`` (8), ``dirty`` (1),
-``poison`` (1) and ``data`` (512, meaningful when dirty).
+The other payloads are packed the same way:
+
+================ ====================================================================
+Type             Fields from the most significant end, with their widths
+================ ====================================================================
+``host_ndr_t``   ``tag`` (12), ``poison`` (1), ``load`` (2)
+``host_drs_t``   ``tag`` (12), ``poison`` (1), ``load`` (2), ``data`` (512)
+``host_bireq_t`` ``addr`` (46, HPA bits 51 to 6), ``id`` (8, the BI id)
+``host_birsp_t`` ``id`` (8), ``dirty`` (1), ``poison`` (1), ``data`` (512, meaningful
+                 when ``dirty`` is 1)
+================ ====================================================================
 
 ``meta`` matters only on a line of a shared extent in a build with
 ``FEATURE_SF`` = 1 (see Back-invalidate). Everywhere else a request is served
@@ -200,13 +206,10 @@ cycles. A home takes BIRSPs ahead of host requests and needs no tracker entry
 for them, so the BIRSP credits come back whatever the REQ traffic.
 
 The host returns its initial NDR, DRS and BIREQ credits only after the device
-has returned its first REQ credit to it. A credit returned while ``rst_n`` is
-low, or before the internal reset is released (see Reset), is lost. One
-returned after the release is counted, even before the first REQ credit. The
-internal logic first samples the credit wires at the end of cycle 2, so a
-credit wire that is high in cycle 1 is lost and one that is high in cycle 2
-or later is counted. The host must return a credit for every response it
-takes.
+has returned its first REQ credit to it, and it must return a credit for every
+response it takes. A credit wire that is high while ``rst_n`` is low or in
+cycle 1 (see Reset) is lost. One that is high in cycle 2 or later is counted,
+even before the first REQ credit.
 
 The device keeps one count per host and channel of the NDR, DRS and BIREQ
 credits that it holds, adds each returned credit and subtracts each response
@@ -214,7 +217,7 @@ that it sends. It has no notion of the host's buffer depth, so a host may
 return credits at any time, also beyond the number it returned first, as long
 as that count never exceeds 64. A count above 64 has an undefined outcome, and
 so has a REQ or BIRSP sent without a credit. The device does not check these
-rules, and a testbench must treat a breach as an error of the host.
+rules, so your testbench must treat a breach as an error of the host.
 
 A host's requests pass, in order, its ingress buffer of ``REQ_CREDITS``
 entries, two decode stages and one request FIFO of ``XBAR_DEPTH`` entries per
@@ -251,8 +254,8 @@ and a read that misses every decoder get a DRS with zero data, and a read that
 media answers with poison gets the data media returned (see Poison). Responses
 come back in any order. The specification gives no bound in cycles on the time
 from a REQ to its response, because a request waits for every earlier request
-to its line, for media, for BIRSPs and for its own host's credits. A testbench
-chooses its own watchdog from the media latency, the requests queued and the
+to its line, for media, for BIRSPs and for its own host's credits. Choose the
+watchdog of your testbench from the media latency, the requests queued and the
 credits it returns.
 
 ========================= ====================================== ====================
@@ -281,11 +284,10 @@ forwarding source (see Ordering and races). A write carries
 no poison from the host. The device sets ``wuser`` (poison) only on a write of
 data that arrived poisoned in a dirty BIRSP.
 
-Poison on a read is set when media returns ``ruser[0]`` (poison) or
-``rresp`` of SLVERR or DECERR. A write whose ``bresp`` is SLVERR or DECERR
-completes with a poisoned NDR. Such a write keeps its place in the order of
-its line, and what media holds for the line after it is what media made of
-the write, which the device does not define. A read served from media later
+A read that media answers with poison or an error, and a write that media
+refuses, complete with poison (see Poison). A refused write keeps its place in
+the order of its line, and what media holds for the line after it is what media
+made of the write, which the device does not define. A read served from media later
 returns what media returns, and a read forwarded from the write before its B
 response has already returned the written data. ``ruser[1]`` (corrected)
 changes nothing at the host and is counted per media port. ``rresp`` and
@@ -341,27 +343,36 @@ For an HPA inside the window:
 * port = targets[position]
 * local = DPA base + row x granularity + (offset mod granularity)
 
-A commit is refused, with the status code named, when any of these holds:
-base, size or DPA base not aligned to the extent size (``DEC_ST_ALIGN``), size
-zero or not a multiple of ways x extent size or the range
-[DPA base, DPA base + size / ways) past the end of the port (``DEC_ST_SIZE``),
-an undefined way or granularity code (``DEC_ST_WAYS``, ``DEC_ST_GRAN``), a used
-target at or above ``NUM_MEDIA`` (``DEC_ST_TARGET``), a port repeated among the
-used targets (``DEC_ST_REPEAT``), an HPA window overlapping another committed
-decoder of the host (``DEC_ST_OVERLAP_HPA``), or a per-port DPA range
-overlapping that of another committed decoder of the host on a common target
-port (``DEC_ST_OVERLAP_DPA``). These checks keep two HPAs of one host from
-reaching one media line. Decoders of different hosts may overlap freely.
+A commit checks the decoder's fields in the order of the table below and is
+refused with the status of the first check that fails. These checks keep two
+HPAs of one host from reaching one media line. Decoders of different hosts may
+overlap freely.
 
-When several checks fail, the status names the first in this order:
-``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``, ``DEC_ST_SIZE``,
-``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
-``DEC_ST_OVERLAP_DPA``. ``DEC_ST_SIZE`` also covers a window that runs past the
-top of the 52-bit HPA space and a DPA base at or above the port size
-(``MEDIA_EXTENTS`` << ``EXTENT_SHIFT``). A window that ends exactly at 2^52 and
-a DPA range that ends exactly at the end of the port are legal. A commit never
-returns ``DEC_ST_LOCKED``, which only an uncommit of a locked decoder gives.
-The time a command takes is given under Decoders.
+========================== ==== ===================================================
+Status                     Code Commit refused when
+========================== ==== ===================================================
+``DEC_ST_ALIGN``           1    base, size or DPA base is not a multiple of the
+                                extent size
+``DEC_ST_WAYS``            3    the way code is undefined
+``DEC_ST_GRAN``            4    the granularity code is undefined
+``DEC_ST_SIZE``            2    size is zero or not a multiple of ways x extent
+                                size, the window runs past the top of the 52-bit
+                                HPA space, the DPA base is at or above the port
+                                size (``MEDIA_EXTENTS`` << ``EXTENT_SHIFT``), or the
+                                range [DPA base, DPA base + size / ways) runs past
+                                the end of the port
+``DEC_ST_TARGET``          5    a used target is at or above ``NUM_MEDIA``
+``DEC_ST_REPEAT``          6    a port is repeated among the used targets
+``DEC_ST_OVERLAP_HPA``     7    the HPA window overlaps that of another committed
+                                decoder of the host
+``DEC_ST_OVERLAP_DPA``     8    the DPA range on a target port overlaps that of
+                                another committed decoder of the host on the same
+                                port
+========================== ==== ===================================================
+
+A window that ends exactly at 2^52 and a DPA range that ends exactly at the end
+of the port are legal. A commit that passes every check returns ``DEC_ST_OK``
+(0). The time a command takes is given under Decoders.
 
 A committed decoder's fields cannot be written. A locked decoder cannot be
 uncommitted until reset (``DEC_ST_LOCKED``). An uncommit is also refused with
@@ -371,24 +382,22 @@ lines of it that a back-invalidate must reach at the same HPA.
 
 An HPA that no committed decoder of the host contains is a decode miss. The
 host side answers it at once (see Requests and responses), 5 cycles after its
-REQ when nothing else is queued (see Performance). A request is
-decoded once, at the host side, so a request that has been decoded completes
-normally when its decoder is uncommitted afterwards.
+REQ when nothing else is queued (see Performance). A request is decoded once,
+at the host side, so a request that has been decoded completes normally when
+its decoder is uncommitted afterwards.
 
 For a back-invalidate the device maps the DPA back to the host's HPA through
 the committed decoder whose target list holds the port and whose DPA range
 holds the address. The rules above make that decoder unique. If none exists,
 the device does not send the BIREQ, completes the back-invalidate as a clean
-response and logs an ``ERR_DECODE_MISS`` record with source ``SRC_DECODE``,
-the host that the BIREQ was for, the BI id in tag bits 7 to 0 (bits 11 to 8
-zero), the home's media port and the port-local byte address of the line. The
-uncommit rule makes this case unreachable for a shared extent that is not
-FREE. A host becomes a holder only through its own committed decoder, and
+response and logs an ``ERR_DECODE_MISS`` record for the host that the BIREQ
+was for (see Error records). The uncommit rule makes this case unreachable for
+a shared extent that is not FREE. A host becomes a holder only through its own committed decoder, and
 reset clears the snoop filter with the decoders, so no sequence at the ports
 reaches this case.
 
 The BI id carries the home in bits 7 to 4 and the BI slot of that home in bits
-3 to 0. Every home has 12 BI slots, a fixed number: slots 0 to 7 serve requests
+3 to 0. Every home has 12 BI slots in every build. Slots 0 to 7 serve requests
 and sanitize zero writes, and slots 8 to 11 serve evictions (see
 Back-invalidate). Slot numbers 12 to 15 are never used. A BIRSP whose id names
 a home at or above ``NUM_MEDIA`` is dropped at the host port and its credit
@@ -424,74 +433,49 @@ is denied with a poisoned response and an ``ERR_DENIED`` record, and no media
 access happens. With ``FEATURE_DC`` = 0 there is no extent table, and every
 request that hits a decoder is allowed.
 
-The mailbox commands are:
+You manage the table with three mailbox commands (see Mailbox for the
+registers and return codes):
 
-* ADD_EXTENT (first, count, host mask, shared): every extent in
-  [first, first + count) must be FREE. The mask must be nonzero and name only
+* ADD_EXTENT (first, count, host mask, shared) needs every extent in
+  [first, first + count) to be FREE. The mask must be nonzero and name only
   hosts below ``NUM_HOSTS``, and shared must be 1 when the mask names more than
   one host. The extents become ALLOCATED. The command completes after every
   home has applied the new mask, so a request sent after software has seen the
   completion is checked against it.
-* RELEASE_EXTENT (first, count): every extent in the range must be ALLOCATED.
-  The extents become RELEASING, and the command completes after every home has
-  cleared the mask, so every later request is denied. Requests that passed the
-  check earlier complete normally, including reads still in flight at media.
-  When they have drained, the extent becomes SANITIZING, every line is written
-  with zeros, and after the last write response it becomes FREE and sets the
-  sanitize-done interrupt status bit. The shared bit is kept until FREE.
-  The drain waits for the requests to the released extent that held a
-  tracker entry of its home when the home cleared the mask, until each entry
-  is freed: a read when its media data is in the read buffer, a write when
-  its NDR leaves the home, and a denied request when its response leaves the
-  home. Requests to other extents never delay it. A host that holds back its
-  NDR or DRS credits can delay the zeroing only through its own requests to
-  the released extent, taken before the release.
-* GET_EXTENT (index): returns the state, mask and shared bit.
+* RELEASE_EXTENT (first, count) needs every extent in the range to be
+  ALLOCATED. The extents become RELEASING, and the command completes after
+  every home has cleared the mask, so every later request is denied. Requests
+  that passed the check earlier complete normally, including reads still in
+  flight at media. When they have drained, the extent becomes SANITIZING, every
+  line is written with zeros, and after the last write response it becomes FREE
+  and sets ``IRQ_STATUS.SANITIZE_DONE``. The shared bit is kept until FREE.
+* GET_EXTENT (index) returns the state, mask and shared bit.
 
-A command that names an extent outside the table, has a bad argument, or finds
-any extent of its range in the wrong state changes nothing and returns an
-error code. With ``FEATURE_DC`` = 0 every extent command returns
-``MB_RC_UNSUPPORTED``. A range may span several media ports. A command checks
-and changes its whole range as one step against the end of zeroing, so an ADD
-that races the end of zeroing of an extent in its range either finds it FREE
-and returns OK or returns BAD_STATE, and which one is free.
+The drain of a release waits for the requests to the released extent that held
+a tracker entry of its home when the home cleared the mask, until each of those
+entries is freed (see Tracker and read-buffer shares). Requests to other
+extents never delay it. A host that holds back its NDR or DRS credits can delay
+the zeroing only through its own requests to the released extent, taken before
+the release. The home then queues the extent for zeroing. Each home zeroes one
+extent at a time, in the order the extents were queued, and the homes work in
+parallel. A released extent is queued behind every extent that the reset walk
+queued (see Reset).
 
-A NOP, and every command that the argument checks refuse (BAD_COMMAND,
-UNSUPPORTED, BAD_ARGUMENT and BAD_INDEX), sets ``BUSY`` in cycle a + 1 and
-clears it in cycle a + 3, where a is the first access cycle of the doorbell
-write, so no doorbell can meet a NOP still busy. The other commands read the
-master table. They have no fixed latency, and the specification gives no bound
-on them in cycles, because each command first waits while the master table
-serves a zeroing step or a decoder uncommit check, and a home takes a
-hand-over only once its pipeline is empty, so busy homes delay it. When the
-master table is idle at the doorbell and every home takes its hand-overs at
-once, ``BUSY`` clears in these cycles:
-
-======================================================= =====================
-Command                                                 ``BUSY`` clears in
-======================================================= =====================
-GET_EXTENT                                              cycle a + 7
-ADD_EXTENT or RELEASE_EXTENT whose extent first + k is  cycle a + k + 7
-the first in the wrong state (BAD_STATE)
-ADD_EXTENT of n extents                                 cycle a + 2n + 6
-RELEASE_EXTENT of n extents                             cycle a + 3n + 6
-======================================================= =====================
-
-ADD_EXTENT scans its range at one extent per cycle and then hands one extent
-per cycle to its home. RELEASE_EXTENT scans the same way and then takes two
-cycles per extent. A home holds up to four releases that are still draining,
-and a RELEASE_EXTENT of a fifth extent of that home waits until one of them
-has drained. ``BUSY`` stays set meanwhile, and the home clears the mask of
-that extent only at its hand-over, so its requests stay in flight until the
-command completes. A host that holds back its NDR or DRS credits with
-requests to the four draining extents can therefore hold the mailbox busy.
+A range may span several media ports. A command that fails changes no extent
+(see Mailbox for the return codes). A command checks and changes its whole
+range as one step against the end of zeroing, so an ADD that races the end of
+zeroing of an extent in its range either finds it FREE and returns OK or
+returns BAD_STATE, and which one is free.
 
 Zero writes run at background priority under the rule of section Weighted
 arbitration, and each home keeps one tracker entry for background ops (see
 Quality of service), so zeroing progresses whatever the hosts do with their NDR
 and DRS credits. A 256 MB extent is 4M lines, so zeroing one takes at least 4M
 cycles at its home. Every line of the extent is written exactly once, with all
-64 strobes set and ``wuser`` 0, and the order of the lines is free.
+64 strobes set and ``wuser`` 0, and the order of the lines is free. A zero
+write whose B response is SLVERR or DECERR still counts toward the extent, and
+the home logs an ``ERR_MEDIA_WRITE`` record for it, so software that sees such
+a record for a sanitized extent should keep the extent out of use.
 
 A home takes at most one zero write per cycle, and how many it keeps in flight
 depends on the tracker entries that the background rule leaves it, so the rate
@@ -506,7 +490,7 @@ Media ports
 -----------
 
 Each media port is an AXI4 manager with 512-bit data. Every transfer is one
-beat: ``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1. The address is
+beat (``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1). The address is
 the port-local byte address of the line, so bits 5 to 0 of ``araddr`` and
 ``awaddr`` are always 0. ``WSTRB`` is the byte mask of the write. It is all
 ones for a full write, a zero write and every write of dirty BIRSP data.
@@ -514,15 +498,14 @@ ones for a full write, a zero write and every write of dirty BIRSP data.
 strobe is low. A WRP whose holder answers dirty gives two writes, the dirty
 line with all strobes set and then the WRP with its own mask. The device
 follows the AXI4 handshake rules on all five channels and accepts any amount of
-backpressure. It has up to ``READ_BUF_SLOTS`` host reads outstanding per port
-and scrub reads beside them (see below). It uses IDs 0 to 2^MEDIA_ID_WIDTH - 1
-and relies only on the AXI4 ordering of responses with the same ID. ``bready``
-is high in every cycle from cycle 3 after reset (see Reset). ``rready`` is high
-too, except for one cycle per forwarded read, in which the copy of the
-forwarded line takes the write port of the read buffer. That cycle lies between
-the read's REQ and its DRS, and its place is free, so a monitor checks that the
-cycles from cycle 3 on with ``rready`` low are no more than the forwarded
-reads. Both are low in cycles 1 and 2.
+backpressure. It uses IDs 0 to 2^MEDIA_ID_WIDTH - 1 and relies only on the
+AXI4 ordering of responses with the same ID. ``bready`` is high in every cycle
+from cycle 3 after reset (see Reset). ``rready`` is high too, except for one
+cycle per forwarded read, in which the copy of the forwarded line takes the
+write port of the read buffer. That cycle lies between the read's REQ and its
+DRS, and its place is free, so your monitor checks that the cycles from cycle 3
+on with ``rready`` low are no more than the forwarded reads. Both are low in
+cycles 1 and 2.
 
 At most one transfer per line is outstanding at a port, counting host requests,
 scrub reads, zero writes, eviction writes and the writes of dirty BIRSP data. A
@@ -537,13 +520,13 @@ may be sent before its AW, as AXI4 allows.
 
 The device expects only the responses that AXI4 allows for its own
 transfers. An R or B with an ID that has nothing outstanding has an undefined
-outcome, and a testbench must treat it as an error of the media model.
+outcome, so your testbench must treat it as an error of the media model.
 ``rlast`` is not checked, so every R beat is taken as the whole line.
 
-A host read holds a tracker entry of its home (see Tracker and read-buffer
-shares) until its data is in the read buffer, and a read-buffer slot from its
-AR. A scrub read holds a tracker entry until its R beat and never takes a
-read-buffer slot. A port therefore has at most min(E, ``READ_BUF_SLOTS``) host
+A host read holds a tracker entry of its home until its data is in the read
+buffer, and a physical read-buffer slot from its AR. A scrub read holds a
+tracker entry until its R beat and never takes a read-buffer slot (see Tracker
+and read-buffer shares). A port therefore has at most min(E, ``READ_BUF_SLOTS``) host
 reads outstanding, and it reaches that number when the quotas let its home fill
 that many entries with reads of distinct lines. With scrub reads counted, a
 port has at most E + 1 reads outstanding, because the home has E + 1 entries
@@ -553,13 +536,10 @@ entries are full each such read leaves the port one read short. In the default
 build E and ``READ_BUF_SLOTS`` are both 64.
 
 The device does not define what media holds for a line after a write that media
-refuses (see Requests and responses). The media model of the tests follows the
-poison rule of section Poison and leaves both the data and the poison of a line
-unchanged when it answers a write with SLVERR. In that model a line's poison is
-set by the test or by a write with ``wuser`` 1, and it is cleared by a write
-with all 64 strobes set and ``wuser`` 0. A full-line write of poisoned dirty
-BIRSP data therefore poisons the line, and the read again and every later read
-of the line return poison until a full-line write clears it.
+refuses (see Requests and responses). The media model of the tests keeps
+poison per line as section Poison describes, and a test can also poison a line
+directly. The model leaves both the data and the poison of a line unchanged
+when it answers a write with SLVERR.
 
 Reset
 -----
@@ -569,22 +549,13 @@ clock edges after it rises. Reset discards every transaction in the device
 without a response, clears every credit count, uncommits and unlocks every
 decoder, clears the error FIFO, the interrupt status, the corrected-error
 counts and thresholds, stops the patrol scrub and returns its progress to line
-0, and starts the extent table walk. Every register returns to the reset value
-that its table gives, including the decoder fields, the QoS registers,
-``SCRATCH``, the mailbox command, arguments and return code, ``IRQ_ENABLE``,
-``SCRUB_INTERVAL``, ``ERR_DROPS`` and ``SCRUB_PASSES``. The host must treat a
-reset as the loss of every outstanding request and reset its own credit counts.
-The media ports must be reset with the device, because the device forgets every
-outstanding AXI transfer.
-
-The control outputs fall asynchronously with ``rst_n``, and the payload
-outputs (host payloads, ``media_awaddr``, ``media_wdata`` and the like) are not
-reset and stay undefined while their valid is low. A transfer counts only at a
-rising edge at which ``rst_n`` is high, so a transfer, credit or handshake at
-an edge that finds ``rst_n`` low is lost. From the fall of ``rst_n`` until the
-internal release, every valid, credit and ready output, ``apb_pready``,
-``apb_pslverr``, ``apb_prdata`` and ``irq`` is 0. The credit outputs stay 0
-until the walk below has finished.
+0. Every register returns to the reset value that its table gives, including
+the decoder fields, the QoS registers, ``SCRATCH``, the mailbox command,
+arguments and return code, ``IRQ_ENABLE``, ``SCRUB_INTERVAL``, ``ERR_DROPS``
+and ``SCRUB_PASSES``. The host must treat a reset as the loss of every
+outstanding request and reset its own credit counts. The media ports must be
+reset with the device, because the device forgets every outstanding AXI
+transfer.
 
 Cycles after a reset are numbered from cycle 1, the clock cycle that starts
 with the first rising edge at which ``rst_n`` is sampled high. The internal
@@ -592,26 +563,45 @@ reset is released at the edge that starts cycle 2, so the internal logic
 first samples its inputs at the end of cycle 2. ``rst_n`` may fall at any
 time and has no minimum low time beyond the cell library's pulse width,
 because every flop is reset asynchronously. Its rise passes a two-flop reset
-synchronizer. A testbench should let it rise away from a rising edge of
-``clk``. When it rises at an edge, whether that edge or the next one starts
-cycle 1 is free.
+synchronizer, so you should let it rise away from a rising edge of ``clk``.
+When it rises at an edge, whether that edge or the next one starts cycle 1 is
+free.
 
-The DRAM keeps its contents through a reset, so the walk marks every extent
-SANITIZING, and every extent is zeroed before it can become FREE again. No host
-can read the data of an earlier owner after a reset. The walk queues the
-extents of each port for zeroing in index order, and each home zeroes one
-extent at a time, in the order the extents were queued. Its first zero writes
-start as soon as the walk has queued its first extent, and an extent released
-later is queued behind every extent that the walk queued. Extent
-``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE, after
-its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode that skips zeroing.
-In the default build the first extent of a port is FREE only after about 4M
-cycles, so a testbench that needs host traffic soon after reset uses a build
-with 16 KB extents (``EXTENT_SHIFT`` = 14, 256 lines per extent). With
-``FEATURE_DC`` = 0 nothing is zeroed, ``STATUS.SANITIZE_BUSY`` stays 0,
-``SANITIZE_DONE`` is never set and media keeps its contents, and a line whose
-write was in flight at media when the reset came holds whatever the media
-controller made of it.
+The control outputs fall asynchronously with ``rst_n``. From the fall of
+``rst_n`` until the internal release, every valid, credit and ready output,
+``apb_pready``, ``apb_pslverr``, ``apb_prdata`` and ``irq`` is 0. The payload
+outputs (host payloads, ``media_awaddr``, ``media_wdata`` and the like) are not
+reset and stay undefined while their valid is low. A transfer counts only at a
+rising edge at which ``rst_n`` is high, so a transfer, credit or handshake at
+an edge that finds ``rst_n`` low is lost.
+
+Initialization
+~~~~~~~~~~~~~~
+
+After the internal release the device initializes its tables before it takes
+host traffic. With ``FEATURE_DC`` = 1 the extent table walk visits one extent
+per cycle, in index order, and marks every extent SANITIZING. The DRAM keeps
+its contents through a reset, so every extent is zeroed before it can become
+FREE again, and no host can read the data of an earlier owner after a reset.
+The host credit outputs stay 0 until the walk has finished. The media ports do
+not wait for the walk. Each home starts the zero writes of an extent as soon as
+the walk has queued it, so the first AXI transfers of a port come during the
+walk, long before the first REQ credit.
+
+Each home zeroes the extents of its port one at a time, in index order.
+Extent ``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE,
+after its 2^(EXTENT_SHIFT - 6) zero writes. In the default build that takes
+about 4M cycles, and the whole zeroing after reset takes about
+``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)`` cycles, about three seconds at 360 MHz.
+There is no test mode that skips zeroing, so a testbench that needs host
+traffic soon after reset uses a build with 16 KB extents (``EXTENT_SHIFT`` =
+14, 256 lines per extent). Extents stay SANITIZING until their zeroing is
+done, so requests to them are denied until software has added them again.
+
+With ``FEATURE_DC`` = 0 there is no walk and nothing is zeroed.
+``STATUS.SANITIZE_BUSY`` stays 0, ``SANITIZE_DONE`` is never set and media
+keeps its contents. A line whose write was in flight at media when the reset
+came holds whatever the media controller made of it.
 
 With ``FEATURE_SF`` each home also clears its snoop filter after a reset, one
 set per cycle from cycle 2, which takes ``SF_SETS`` cycles (see
@@ -622,28 +612,28 @@ build whose zeroing of an extent is shorter than the walk. No BIREQ is sent
 for a line that a host cached before the reset, because the host holds no
 line of the device after a reset.
 
-============ =========================================================================
-Port         First transfer accepted after reset
-============ =========================================================================
-APB          ``apb_pready`` stays low until the internal reset is released. The
-             setup cycle of the first transfer can be cycle 2, and ``apb_pready``
-             is then high in cycle 4
-REQ, BIRSP   after the device returns the first credit, in cycle
-             ``NUM_MEDIA x MEDIA_EXTENTS`` + 2 when the extent table walk has
-             finished, or in cycle 3 with ``FEATURE_DC`` = 0. The READY bit is set
-             in the same cycle
-NDR, DRS,    the device sends nothing until the host returns credits, which the
-BIREQ        host does after it has received its first REQ credit
-AXI          the device drives no valid during reset. With ``FEATURE_DC`` = 1 the
-             zeroing after reset makes the first transfers, before any host can
-             send a request: ``awvalid`` of port m is first high in cycle
-             m x ``MEDIA_EXTENTS`` + 10 and ``wvalid`` in the next cycle. With
-             ``FEATURE_DC`` = 0 the first valid follows the first request.
-             ``bready`` and ``rready`` are high from cycle 3 (see Media ports)
-============ =========================================================================
-
-Extents stay SANITIZING until their zeroing is done, so requests to them are
-denied until software has added them again.
++--------------+---------------------------------------------------------------------------+
+| Port         | First transfer after reset                                                |
++==============+===========================================================================+
+| APB          | ``apb_pready`` stays low until the internal reset is released. The        |
+|              | setup cycle of the first transfer can be cycle 2, and ``apb_pready``      |
+|              | is then high in cycle 4.                                                  |
++--------------+---------------------------------------------------------------------------+
+| REQ, BIRSP   | The device returns the first credit in cycle                              |
+|              | ``NUM_MEDIA x MEDIA_EXTENTS`` + 2, when the extent table walk has         |
+|              | finished, or in cycle 3 with ``FEATURE_DC`` = 0. ``STATUS.READY``         |
+|              | is set in the same cycle.                                                 |
++--------------+---------------------------------------------------------------------------+
+| NDR, DRS,    | The device sends nothing until the host returns credits, which the        |
+| BIREQ        | host does after it has received its first REQ credit.                     |
++--------------+---------------------------------------------------------------------------+
+| AXI          | No valid is high before cycle 3. With ``FEATURE_DC`` = 1 the zero         |
+|              | writes of the walk make the first transfers, before any host can          |
+|              | send a request. ``awvalid`` of port m is first high in cycle              |
+|              | m x ``MEDIA_EXTENTS`` + 10 and ``wvalid`` in the next cycle. With         |
+|              | ``FEATURE_DC`` = 0 the first valid follows the first request.             |
+|              | ``bready`` and ``rready`` are high from cycle 3 (see Media ports).        |
++--------------+---------------------------------------------------------------------------+
 
 Ordering and races
 ------------------
@@ -667,9 +657,9 @@ denied request                 none, it joins no line's order
 ============================== ==========================================================
 
 Scrub reads, zero writes and evictions take their place in the order of their
-line like host requests: a scrub read as a read that is never forwarded, a
-zero write as a write that is never a forwarding source, and an eviction as
-shown above. A writeback is never a forwarding source either.
+line like host requests. A scrub read is ordered as a read that is never
+forwarded, a zero write as a write that is never a forwarding source, and an
+eviction as the table shows. A writeback is never a forwarding source either.
 
 The order respects real time across hosts. A request whose REQ transfer is in
 or after the cycle in which another host's response valid is high, for a
@@ -679,8 +669,9 @@ that shows the order is the media port. The ops of one line that reach media
 are issued on AR and AW in the line's order, one at a time (see Media ports). A
 read forwarded from a write comes right after that write, and a stale writeback
 or a denied request appears nowhere in the order. Requests to different lines
-have no order, even from one host to one home. A host that needs one must wait
-for the response of the first request before it sends the second.
+have no order, even from one host to one home. A host that needs an order
+there must wait for the response of the first request before it sends the
+second.
 
 ==================================== ================================================================
 Case                                 Outcome
@@ -712,9 +703,9 @@ access racing ADD_EXTENT             Requests checked before the home applied th
 access racing RELEASE_EXTENT         Requests checked before the home cleared the mask complete
                                      normally, later ones are denied. Which side a request in flight
                                      falls on is free, with in flight as for ADD_EXTENT.
-access racing a decoder commit or    The request is decoded with the decoder before or after the
-uncommit                             change, and which one is free. Decoders gives which requests
-                                     are in this case. A lock opens no such race.
+access racing a decoder command      The request is decoded with the decoder before or after a
+                                     commit or uncommit, and which one is free. Decoders gives
+                                     which requests are in this case. A lock opens no such race.
 BI racing the host's own read        The host answers the BI at once (see Back-invalidate). The data of
                                      the fill is used once and not cached.
 BI racing the host's own writeback   The host answers dirty with the writeback's data. A writeback
@@ -751,9 +742,9 @@ channel.
   its writeback. To read or write the line through the device it writes the
   line back first.
 * A fill whose line got a BIREQ while the read was outstanding is used once
-  and not cached. A BIREQ in the same cycle as the DRS of the fill may be
-  taken either way: the host uses the fill once, or caches it and answers the
-  BIREQ from the cached line, which drops it. Such a BIREQ always belongs to a
+  and not cached. The host may treat a BIREQ in the same cycle as the DRS of
+  the fill either way. It uses the fill once, or it caches the fill and
+  answers the BIREQ from the cached line, which drops it. Such a BIREQ always belongs to a
   request that comes after the read in the line's order, because a BIREQ of
   an earlier request must be answered before the read is served, so both
   outcomes are correct.
@@ -795,22 +786,22 @@ host that is the only holder after a RD E.
 ========================= ======================================= ==========================
 Request by h, at its turn What the home does                      h afterwards
 ========================= ======================================= ==========================
-RD NC                     if another host holds the line          unchanged
-                          exclusive, a BIREQ to that host first;
-                          then the read
-RD S                      the same; then the read                 a holder, not exclusive
-RD E                      a BIREQ to every other holder first;    the only holder, exclusive
-                          then the read
-WR or WRP with meta NC    a BIREQ to every other holder first;    a holder, not exclusive,
-                          then the write, and the NDR after its   if it was one, otherwise
-                          media write response                    not a holder
-WR or WRP with meta WB    written (WRP with its byte mask) only   not a holder when written,
-                          if h is the exclusive holder; otherwise unchanged when stale
-                          stale, an NDR with no media write (the
-                          data came back earlier in a dirty
-                          BIRSP)
-zero write of sanitize    a BIREQ to every holder, dirty data is  (no host holds the line)
-                          dropped, then zeros
+RD NC                     the read, after a BIREQ to the          unchanged
+                          exclusive holder when another host
+                          holds the line exclusive
+RD S                      the same as for RD NC                   a holder, not exclusive
+RD E                      the read, after a BIREQ to every other  the only holder, exclusive
+                          holder
+WR or WRP with meta NC    the write, after a BIREQ to every other a holder, not exclusive,
+                          holder, and the NDR after its media     if it was one, otherwise
+                          write response                          not a holder
+WR or WRP with meta WB    the write (WRP with its byte mask) when not a holder when written,
+                          h is the exclusive holder. Otherwise    unchanged when stale
+                          the writeback is stale and gets an NDR
+                          with no media write, because its data
+                          came back earlier in a dirty BIRSP.
+zero write of sanitize    zeros, after a BIREQ to every holder,   (no host holds the line)
+                          and dirty data is dropped
 ========================= ======================================= ==========================
 
 A host that held a line exclusive and clean and then sent RD S or a write with
@@ -829,10 +820,10 @@ other way, with an eviction entry and no BIREQ. A host that drops a clean line
 silently stays a holder for the device.
 
 A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set if
-the BIRSP carried poison) and, after the write response, reads the line again,
-so its DRS carries what media then returns: the BIRSP's data and poison, with
-poison and a record added if media reports poison or an error on that read as
-on any read. If media refuses the write, the line is not read again and the
+the BIRSP carried poison) and, after the write response, reads the line again.
+Its DRS therefore carries what media then returns, which is the BIRSP's data
+and poison. As on any read, poison and a record are added if media reports
+poison or an error on that read. If media refuses the write, the line is not read again and the
 read gets a DRS with zero data and poison. Its successor on the line is served
 after both. A full write to a line whose holder answers dirty overwrites the
 dirty data. A WRP whose holder answers dirty first writes the dirty line and
@@ -842,9 +833,7 @@ an error, also when the dirty data carried poison. When media refuses the write
 of the dirty line, the home logs an ``ERR_MEDIA_WRITE`` record with the WRP's
 host and tag and still issues the WRP's own write after that B, and the WRP's
 NDR again depends only on the B of its own write. The line then holds the WRP's
-bytes merged over what media made of the refused write. With ``FEATURE_SF`` = 1
-a read behind a write to a line of a shared extent is not forwarded, so it
-waits for the write's media response.
+bytes merged over what media made of the refused write.
 
 The home treats every dirty BIRSP that it takes as an answer alike, whether the
 answering host was the exclusive holder or one of several holders. When several
@@ -852,13 +841,14 @@ holders answer one BI dirty, which breaks the host rules, each answer is taken.
 Under a full write or a zero write their data is dropped. For a read, a WRP or
 an eviction their data goes to the same place, and one media write carries the
 data of the answer that the home took last, with ``wuser`` set when any of the
-answers carried poison. Which answer's data is written is free. A testbench
-that lets its host BFM break the rules this way must accept the data of any of
+answers carried poison. Which answer's data is written is free. If your host
+BFM breaks the rules this way, your testbench must accept the data of any of
 the dirty answers.
 
 RD S and RD E on a line that the filter does not track need a way of its set.
-They take a way that no line uses, or else evict another line of the set: every
-holder of that line gets a BIREQ, and any dirty data is written to media. The
+They take a way that no line uses, or else evict another line of the set.
+Every holder of the evicted line gets a BIREQ, and any dirty data is written to
+media. The
 host may therefore get a BIREQ for a line that it has not touched for a long
 time. A way is chosen as the victim even when every way of the set is waiting
 on a BI. The victim is the lowest-numbered way that is neither promised to
@@ -874,12 +864,13 @@ ends at the take of the last BIRSP, which comes at most 9 cycles after that
 BIRSP's transfer under the conditions given with the BIRSP buffer below.
 Whether a way is in a BI phase is not visible at the ports, so which line an
 eviction picks, and with it which BIREQs it sends, can be predicted exactly
-only while no way of the set is in a BI phase. A testbench can therefore demand
-the exact victim of a RD S or RD E whose REQ transfer comes at least 9 cycles
-after the last BIRSP transfer of every BI of the set, when those BIRSPs met the
-conditions of that bound and no other request or zero write to a line of the
-set is in flight. Otherwise the choice is free, and a testbench checks that
-every BIREQ names a line of which the host may still be a holder.
+only while no way of the set is in a BI phase. Your testbench can therefore
+demand the exact victim of a RD S or RD E whose REQ transfer comes at least 9
+cycles after the last BIRSP transfer of every BI of the set, when those BIRSPs
+met the conditions of that bound and no other request or zero write to a line
+of the set is in flight. Otherwise the choice is free, and your testbench
+checks that every BIREQ names a line of which the host may still be a
+holder.
 
 Each home has 4 eviction entries, and a read that finds all of them busy waits
 for one, in arrival order with the other reads that wait. The eviction runs
@@ -956,8 +947,7 @@ BIRSP reaches the head of the port's four-entry BIRSP buffer:
   a record (see Address decode).
 * A BIRSP whose id has its bit clear is dropped at the port. It reaches no
   home, so no home spends an op on it, and the port logs exactly one
-  ``ERR_BI_UNEXPECTED`` record for it, with the fields that a home gives the
-  record (below) and the media port that the id names.
+  ``ERR_BI_UNEXPECTED`` record for it (see Error records).
 * Any other BIRSP clears the bit and goes on to the home that the id names.
 
 A reset clears every bit. A home therefore receives at most one BIRSP from
@@ -968,9 +958,13 @@ is dropped.
 A BIRSP sent in cycle t reaches the head of the buffer in cycle t + 1 when the
 buffer is empty, and otherwise in the cycle after the BIRSP ahead of it leaves.
 A BIRSP that is dropped at the port leaves in the cycle in which it reaches the
-head. It may wait at the head for up to one cycle per duplicate-tag record of
-the same port that is logged meanwhile, so that neither record is lost at the
-port. A BIRSP that goes on leaves the buffer once the BIRSP of the same host
+head, unless the port's record output is busy. The port sends its
+duplicate-tag and stray-BIRSP records to its producer register one per cycle,
+with the duplicate-tag record first, so a stray BIRSP may wait at the head for
+up to one cycle per duplicate-tag record of the same port that is logged
+meanwhile. The port itself drops neither record, but the producer register may
+drop the second of two records that reach it in consecutive cycles (see
+Error-record registers). A BIRSP that goes on leaves the buffer once the BIRSP of the same host
 that went on before it has been taken by its home, at the earliest in the cycle
 after that take. Its credit comes back in the cycle after it leaves, except
 while the initial credits after a reset are still being returned.
@@ -980,14 +974,14 @@ buffer, so one sent in cycle t into an empty buffer is offered in cycle t + 2.
 The home takes it, and the BIRSP enters the home, in the first cycle in which
 it is offered and none of the following holds:
 
-* an extent hand-over waits for the home (see Tracker and read-buffer
-  shares), which holds every source until the home pipeline is empty and then
-  for each extent that the command hands to that home, one per cycle;
-* a request ahead of it in the home waits for a snoop-filter set that an older
-  op is still writing, which lasts at most 3 cycles at a time;
-* a background op takes the cycle under the rule of 32 picks (see Weighted
-  arbitration);
-* a BIRSP of a lower-numbered host is offered to the same home, because the
+* An extent hand-over waits for the home (see Tracker and read-buffer
+  shares). It holds every source until the home pipeline is empty and then
+  for one cycle per extent that the command hands to that home.
+* A request ahead of it in the home waits for a snoop-filter set that an older
+  op is still writing, which lasts at most 3 cycles at a time.
+* A background op takes the cycle under the rule of 32 picks (see Weighted
+  arbitration).
+* A BIRSP of a lower-numbered host is offered to the same home, because the
   home takes BIRSPs lowest host first.
 
 In an otherwise idle device, a BIRSP sent in cycle t is taken by its home in
@@ -1009,9 +1003,8 @@ Every other BIRSP that reaches a home is dropped there, for example a late
 answer whose slot was launched again for another line. A dropped BIRSP changes
 no snoop-filter state, no BI and no request, and its data is not used. Each
 dropped BIRSP whose id names a home of the build, at the host port or at the
-home, logs exactly one ``ERR_BI_UNEXPECTED`` record with source ``SRC_HOME``,
-the answering host, the BI id in the tag field, the media port of the home
-that the id names and address 0. A BIRSP whose id names a home outside the
+home, logs exactly one ``ERR_BI_UNEXPECTED`` record (see Error records). A
+BIRSP whose id names a home outside the
 build reaches no home and logs no record (see Address decode). A host that
 answers a BIREQ before it has received it breaks the rules above, and whether
 that answer is taken or dropped is free. Either way it can act only on the
@@ -1094,14 +1087,15 @@ receives the credit for it, and keeps its decode free of stalls (for example
 with its tracker quota and media fast enough for its rate). The windows start
 once the host has sent ``REQ_CREDITS`` + max(``BURST``, 1) requests after the
 first access cycle of the write that set ``ENABLE``, because it has then spent
-the credits it held and the full bucket. A testbench must not count windows
+the credits it held and the full bucket. Your testbench must not count windows
 in which the host's decode may have stalled.
 
 Before the device has returned its first REQ credit after reset, T is cut to
 min(T + R, C) in every cycle. While ``ENABLE`` is 0 the bucket is held full (T
 = C) and owed credits are returned one per cycle, as in a build without
 regulators. After reset every regulator is disabled, so the initial credits
-come back at once.
+come back at once. A regulator uses a new ``REG_RATE`` or ``REG_CONTROL`` value
+from the second cycle after the first APB access cycle of the write.
 
 ================================= ==========================================================
 Case                              Behaviour
@@ -1116,10 +1110,9 @@ Case                              Behaviour
 ``BURST`` 1 (or 0)                After a time in which nothing was owed, the bucket holds at
                                   most one line, so the host gets one credit at once and then
                                   one credit per 65536 / R cycles on average.
-change of ``RATE`` or ``BURST``   The bucket keeps its tokens. The new values are used from
-                                  the second cycle after the first APB access cycle of the
-                                  write. A bucket above a lowered capacity is cut to it in the
-                                  first cycle that starts with no credit owed.
+change of ``RATE`` or ``BURST``   The bucket keeps its tokens. A bucket above a lowered
+                                  capacity is cut to it in the first cycle that starts with
+                                  no credit owed.
 ``ENABLE`` 0 to 1                 The first cycle that uses the new value starts with a
                                   full bucket, so a credit that is owed is returned in that
                                   cycle.
@@ -1140,26 +1133,33 @@ set of registers applies at every home, and each home keeps its own counts.
 Each home also has one tracker entry more than E, the background entry, which
 only zero writes and scrub reads can use (see below).
 
-The use u(h) of host h at a home is counted for each resource:
+The use u(h) of host h at a home is counted for each resource. A tracker entry
+is held by every request of h that the home has taken, from the cycle the home
+takes it from its request FIFO until the entry is freed. A read-buffer slot is
+held by every read of h that the home has taken, from the cycle the home takes
+it. The tables give when each is released.
 
-=================== ======================================= ==========================================
-Resource            A unit is held by                       Until
-=================== ======================================= ==========================================
-tracker entry       every request of h that the home has    the entry is freed: a read when its media
-                    taken, from the cycle the home takes    data is in the read buffer, a forwarded
-                    it from its request FIFO                read at the release point of the write it
-                                                            was forwarded from, a denied read or a read
-                                                            whose dirty data media refused (see Poison)
-                                                            when its poisoned DRS is formed, and a
-                                                            write when its NDR leaves the home and any
-                                                            forward from it has copied its line
-read-buffer slot    every read of h that the home has       its data leaves the read buffer for the
-                    taken, from the cycle the home takes    home's one-entry DRS stage of h, or goes
-                    it                                      straight into that stage when it arrives,
-                                                            or, for a read that never takes a slot (a
-                                                            denied read or a read whose dirty data
-                                                            media refused), its poisoned DRS is formed
-=================== ======================================= ==========================================
+==================================================== ==================================================
+Op                                                   Tracker entry freed when
+==================================================== ==================================================
+read served from media                               its media data is in the read buffer
+read forwarded from a write                          the write it was forwarded from reaches its
+                                                     release point
+denied read, or read whose dirty data media refused  its poisoned DRS is formed (see Poison)
+write, denied or not                                 its NDR leaves the home and any forward from it
+                                                     has copied its line
+zero write (background)                              its media write response
+scrub read (background)                              its R beat
+==================================================== ==================================================
+
+==================================================== ==================================================
+Read                                                 Read-buffer slot unit released when
+==================================================== ==================================================
+read that took a physical slot                       its data leaves the read buffer for the home's
+                                                     one-entry DRS stage of h, or goes straight into
+                                                     that stage when it arrives
+denied read, or read whose dirty data media refused  its poisoned DRS is formed
+==================================================== ==================================================
 
 A read takes its physical slot when its AR is issued or when it is forwarded,
 but its unit is held from the cycle the home takes it. With C the capacity of
@@ -1182,9 +1182,9 @@ uses more than its reserve.
 The home takes a request of host h from its request FIFO only when all of the
 following hold:
 
-* for the tracker entries, u(h) < q(h), and u(h) < r'(h) or F >= 1;
-* for a read, the same for the read-buffer slots;
-* the tracker has a free entry.
+* For the tracker entries, u(h) < q(h), and u(h) < r'(h) or F >= 1.
+* For a read, the same holds for the read-buffer slots.
+* The tracker has a free entry.
 
 Otherwise the request waits at the head of h's request FIFO. Once that FIFO is
 full it stalls h's decode, and h's later requests to every home wait behind it
@@ -1197,16 +1197,16 @@ never more favourable than the true ones.
 The home picks the op of each cycle from these sources, highest priority
 first:
 
-1. the hand-over of an extent command (see Extents, firewall and sanitize),
-   which waits for an empty pipeline and holds every other source meanwhile;
-2. a background op that has seen 32 picks of other sources (see Weighted
-   arbitration), once it can be taken;
-3. a BIRSP, lowest host first;
-4. a retry, which is a request that the home has already taken and that takes
+1. The hand-over of an extent command (see Extents, firewall and sanitize).
+   It waits for an empty pipeline and holds every other source meanwhile.
+2. A background op that has seen 32 picks of other sources (see Weighted
+   arbitration), once it can be taken.
+3. A BIRSP, lowest host first.
+4. A retry, which is a request that the home has already taken and that takes
    its turn again, for example after its BI phase or after a wait for a way, a
-   BI slot or an eviction entry;
-5. a host request, round robin over the request FIFO heads that can be taken;
-6. any other background op.
+   BI slot or an eviction entry.
+5. A host request, round robin over the request FIFO heads that can be taken.
+6. Any other background op.
 
 A request or background op is taken only in a cycle in which the tracker has
 room for it beyond the ops already in the home's pipeline. A request that can
@@ -1224,13 +1224,12 @@ reads was forwarded from nor a request behind its reads on a line waits for
 its credits.
 
 Background ops (zero writes and scrub reads) hold tracker entries only. A
-zero write holds its entry until its media write response, and a scrub read
-holds its entry until its R beat. A scrub read takes no read-buffer slot,
-because its data is dropped when it arrives. The home takes a background op
+scrub read takes no read-buffer slot, because its data is dropped when it
+arrives. The home takes a background op
 only when both of the following hold:
 
-* for the tracker entries, b < 1 (the background entry is unused) or F >= 1;
-* the tracker has a free entry.
+* For the tracker entries, b < 1 (the background entry is unused) or F >= 1.
+* The tracker has a free entry.
 
 One background op at a time can therefore always take a tracker entry,
 whatever the hosts hold, and further ones draw on the pool. No background op
@@ -1263,10 +1262,10 @@ such promise. It is served from the pool when the pool has room.
 The specification gives this bound no figure in cycles. The home takes one
 op per cycle, and ahead of h's request it can take at most one request of
 each other host, but also every retry and BIRSP that is due, and their number
-depends on the other hosts' traffic to lines that h does not use. A testbench
-therefore checks this promise through the completion of every request of h
-and through the isolation figure of section Performance, not through a
-latency limit.
+depends on the other hosts' traffic to lines that h does not use. Check this
+promise in your testbench through the completion of every request of h and
+through the isolation figure of section Performance, not through a latency
+limit.
 
 The promise does not extend to BIREQ credits. A host that holds them back
 breaks the host rules of Back-invalidate and never answers its BIREQs, so the
@@ -1313,7 +1312,7 @@ forward and their DRS leaving the home, which is at most q(h) + 1 while
 ``host_drs`` a DRS passes the two-entry response FIFO of that home and host, so
 at the host port a host has at most q(h) + 3 reads of one home between their AR
 handshake or forward and the cycle in which their DRS is on ``host_drs``. The
-use, r' and F are internal, so a testbench sees the shares through this bound,
+use, r' and F are internal, so your testbench sees the shares through this bound,
 through the progress of a host whose two reserves are at least 1 (above) and
 through the isolation figure of section Performance.
 
@@ -1405,8 +1404,8 @@ that port's AR slots (and of its AW slots), measured over any whole number of
 rounds. A new weight is used from the first grant at least four cycles after
 the first access cycle of its write, also by a run in progress, which ends once
 it has as many grants as the new weight. Which op is in which queue depends on
-pipeline timing, so a testbench should check the shares over whole rounds
-rather than the exact sequence of grants.
+pipeline timing, so check the shares over whole rounds rather than the exact
+sequence of grants.
 
 Background ops (zero writes and scrub reads) rank below every host, at the home
 and at each media channel, except that a background op that has seen 32 picks
@@ -1437,14 +1436,13 @@ Load level
 The home level compares two occupancies of the home against the thresholds of
 ``LEVEL_TRACKER`` and ``LEVEL_QUEUE``, with E as the capacity of both:
 
-* N_t, the home's tracker entries in use, of every host and background op,
-  the background entry included, so N_t can reach E + 1;
-* N_q, the media ops waiting in the home's read and write queues, accepted
-  from the pipeline but not yet issued on AR or AW, counted up to E. It counts
-  the ops of every source: host reads and writes, the writes of dirty BIRSP
-  data and the reads again after them, eviction writes, zero writes and scrub
-  reads. A read that goes to AR at once because every read queue is empty is
-  never counted.
+* N_t is the number of the home's tracker entries in use, of every host and
+  background op. The background entry is included, so N_t can reach E + 1.
+* N_q is the number of media ops waiting in the home's read and write queues,
+  accepted from the pipeline but not yet issued on AR or AW, counted up to E.
+  It counts host reads and writes, the writes of dirty BIRSP data and the reads
+  again after them, eviction writes, zero writes and scrub reads. A read that
+  goes to AR at once because every read queue is empty is never counted.
 
 Level n (1 to 3) is reached when N_t x 256 >= t(n) x E or N_q x 256 >= q(n) x
 E, where t(n) and q(n) are the level-n thresholds. The home level is the
@@ -1509,40 +1507,56 @@ to 0 zero, and a line's address is its port-local byte address. A field that
 does not apply is 0. The producer is the unit whose register takes the record
 (see Error-record registers).
 
-====================== ===================== ============ ============= ========== ============
-Type                   Source (code)         Host         Tag           Media port Address
-====================== ===================== ============ ============= ========== ============
-``ERR_TAG_DUPLICATE``  ``SRC_HOST_PORT`` (0) requester    its tag       0          request HPA
-``ERR_DECODE_MISS``,   ``SRC_DECODE`` (1)    requester    its tag       0          request HPA
-request
-``ERR_BAD_OPCODE``     ``SRC_DECODE`` (1)    requester    its tag       0          request HPA
-``ERR_DECODE_MISS``,   ``SRC_DECODE`` (1)    BIREQ target BI id         home       line
-back-invalidate
-``ERR_DENIED``         ``SRC_HOME`` (2)      requester    its tag       home       line
-``ERR_BI_POISON``      ``SRC_HOME`` (2)      answering    BI id         home       line
-``ERR_BI_UNEXPECTED``  ``SRC_HOME`` (2)      answering    BI id         home       0
-``ERR_MEDIA_POISON``   ``SRC_MEDIA`` (3)     requester    its tag       port       line
-``ERR_MEDIA_WRITE``    ``SRC_MEDIA`` (3)     requester,   its tag, 0    port       line
-                                             0 for zero   for zero and
-                                             and eviction eviction
-                                             writes       writes
-``ERR_SCRUB_POISON``   ``SRC_SCRUB`` (5)     0            0             port       line
-``ERR_CORRECTED``      ``SRC_MEDIA`` (3)     0            0             port       0
-====================== ===================== ============ ============= ========== ============
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| Type                   | Source (code)         | Host         | Tag           | Media port | Address      |
++========================+=======================+==============+===============+============+==============+
+| ``ERR_TAG_DUPLICATE``  | ``SRC_HOST_PORT`` (0) | requester    | its tag       | 0          | request HPA  |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_DECODE_MISS``,   | ``SRC_DECODE`` (1)    | requester    | its tag       | 0          | request HPA  |
+| request                |                       |              |               |            |              |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_BAD_OPCODE``     | ``SRC_DECODE`` (1)    | requester    | its tag       | 0          | request HPA  |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_DECODE_MISS``,   | ``SRC_DECODE`` (1)    | BIREQ target | BI id         | home       | line         |
+| back-invalidate        |                       |              |               |            |              |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_DENIED``         | ``SRC_HOME`` (2)      | requester    | its tag       | home       | line         |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_BI_POISON``      | ``SRC_HOME`` (2)      | answering    | BI id         | home       | line         |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_BI_UNEXPECTED``  | ``SRC_HOME`` (2)      | answering    | BI id         | home       | 0            |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_MEDIA_POISON``   | ``SRC_MEDIA`` (3)     | requester    | its tag       | port       | line         |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_MEDIA_WRITE``    | ``SRC_MEDIA`` (3)     | requester,   | its tag, 0    | port       | line         |
+|                        |                       | 0 for zero   | for zero and  |            |              |
+|                        |                       | and eviction | eviction      |            |              |
+|                        |                       | writes       | writes        |            |              |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_SCRUB_POISON``   | ``SRC_SCRUB`` (5)     | 0            | 0             | port       | line         |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_CORRECTED``      | ``SRC_MEDIA`` (3)     | 0            | 0             | port       | 0            |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
 
-Source code 4 (``SRC_CAPACITY``) is reserved. Each instance below is one
-producer with its own register, so a build has 2 x ``NUM_HOSTS`` + 3 x
-``NUM_MEDIA`` producers:
+A BI id fills tag bits 7 to 0, and tag bits 11 to 8 are 0. An
+``ERR_BI_UNEXPECTED`` record names the home that the BIRSP's id names, also
+when the host port drops the BIRSP. Source code 4 (``SRC_CAPACITY``) is
+reserved. Each instance below is one producer with its own register, so a build
+has 2 x ``NUM_HOSTS`` + 3 x ``NUM_MEDIA`` producers.
 
-* each host port: ``ERR_TAG_DUPLICATE``, and ``ERR_BI_UNEXPECTED`` for a
-  BIRSP dropped at that port, which carries source ``SRC_HOME`` all the same;
-* the decoders of each host: ``ERR_DECODE_MISS`` of requests and of
-  back-invalidates, and ``ERR_BAD_OPCODE``;
-* each home pipeline: ``ERR_DENIED``, ``ERR_BI_POISON``, and
-  ``ERR_BI_UNEXPECTED`` for a BIRSP dropped at that home;
-* each home media side: ``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE`` and
-  ``ERR_SCRUB_POISON``;
-* the corrected-error threshold of each media port: ``ERR_CORRECTED``.
+=========================================== ====================================================
+Producer                                    Records
+=========================================== ====================================================
+each host port                              ``ERR_TAG_DUPLICATE``, and ``ERR_BI_UNEXPECTED`` (with
+                                            source ``SRC_HOME``) for a BIRSP dropped at the port
+the decoders of each host                   ``ERR_DECODE_MISS`` of requests and of
+                                            back-invalidates, and ``ERR_BAD_OPCODE``
+each home pipeline                          ``ERR_DENIED``, ``ERR_BI_POISON``, and
+                                            ``ERR_BI_UNEXPECTED`` for a BIRSP dropped at the home
+each home media side                        ``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE`` and
+                                            ``ERR_SCRUB_POISON``
+the corrected-error threshold of each port  ``ERR_CORRECTED``
+=========================================== ====================================================
 
 A read that took dirty BIRSP data and whose write of it fails logs
 ``ERR_MEDIA_WRITE`` with the read's host and tag.
@@ -1552,63 +1566,76 @@ Poison
 
 Poison marks data that must not be used. It reaches a host as the ``poison``
 bit of a DRS or NDR, and media as ``wuser`` on a write. Media keeps poison per
-line: a write with all 64 strobes set stores the line's new poison (``wuser``),
+line. A write with all 64 strobes set stores the line's new poison (``wuser``),
 and a write with any strobe low merges its bytes and leaves the line's poison
 as it was. What counts is the strobes on the W channel, not the opcode, so a
 WRP with an all-ones mask clears the poison of its line like a full write.
 
-=================================== ============================================ ======================
-Case                                Outcome                                      Error record
-=================================== ============================================ ======================
-host read, media returns poison     DRS with ``poison`` set and the data media   ``ERR_MEDIA_POISON``,
-(``ruser[0]``, SLVERR or DECERR)    returned; the line stays poisoned in media   ``SRC_MEDIA``
-scrub read, media returns poison    no response; the line stays poisoned         ``ERR_SCRUB_POISON``,
-                                                                                 ``SRC_SCRUB``
-sanitize                            zero writes only, with all strobes set and   none
-                                    ``wuser`` 0, so zeroing clears the poison of
-                                    every line of the extent; sanitize never
-                                    reads
-dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``, and
-answering a read or an eviction     1, and every read served from that data      ``ERR_MEDIA_POISON``
-                                    (the read that caused the BI, or a later     for each read that
-                                    read of the line) gets ``poison`` set        media answers with
-                                                                                 poison, including the
-                                                                                 read again of the read
-                                                                                 that caused the BI
-dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
-answering a partial write           1 and the partial write merges over it, so
-                                    the line stays poisoned, unless the WRP's
-                                    mask is all ones, whose write clears it
-dirty BIRSP with ``poison`` set,    the data is dropped under the write, which   ``ERR_BI_POISON``
-answering a full write or a zero    clears the line's poison
-write
-clean BIRSP with ``poison`` set     the poison bit is ignored, because a clean   none
-                                    answer carries no data
-BIRSP that no BIREQ or BI expects   dropped, whatever its ``dirty`` and          ``ERR_BI_UNEXPECTED``
-                                    ``poison`` bits (see Back-invalidate)        only
-WRP with a mask bit clear to a      NDR without poison; the line stays poisoned  none
-poisoned line                       in media, so a later read returns poison
-full write, or WRP with an all-ones NDR without poison; the poison is cleared    none
-mask, to a poisoned line
-host write, B is SLVERR or DECERR   NDR with ``poison`` set                      ``ERR_MEDIA_WRITE``
-read that took dirty BIRSP data,    DRS with zero data and ``poison`` set; the   ``ERR_MEDIA_WRITE``
-B of its media write is SLVERR or   line is not read again, and it holds what
-DECERR                              media made of the refused write (see
-                                    Requests and responses)
-denied read (firewall, not          DRS with zero data and ``poison`` set, no    ``ERR_DENIED``
-ALLOCATED, or outside the mask)     media access
-denied write                        NDR with ``poison`` set, no media access     ``ERR_DENIED``
-decode miss                         DRS zero and poison, or NDR poison           ``ERR_DECODE_MISS``
-=================================== ============================================ ======================
++-------------------------------------+----------------------------------------------+------------------------+
+| Case                                | Outcome                                      | Error record           |
++=====================================+==============================================+========================+
+| host read, media returns poison     | DRS with ``poison`` set and the data media   | ``ERR_MEDIA_POISON``,  |
+| (``ruser[0]``, SLVERR or DECERR)    | returned, and the line stays poisoned in     | ``SRC_MEDIA``          |
+|                                     | media                                        |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| scrub read, media returns poison    | no response, and the line stays poisoned     | ``ERR_SCRUB_POISON``,  |
+|                                     |                                              | ``SRC_SCRUB``          |
++-------------------------------------+----------------------------------------------+------------------------+
+| sanitize                            | zero writes only, with all strobes set and   | none                   |
+|                                     | ``wuser`` 0, so zeroing clears the poison of |                        |
+|                                     | every line of the extent. Sanitize never     |                        |
+|                                     | reads.                                       |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| dirty BIRSP with ``poison`` set,    | the data is written to media with ``wuser``  | ``ERR_BI_POISON``, and |
+| answering a read or an eviction     | 1, and every read served from that data      | ``ERR_MEDIA_POISON``   |
+|                                     | (the read that caused the BI, or a later     | for each read that     |
+|                                     | read of the line) gets ``poison`` set        | media answers with     |
+|                                     |                                              | poison, including the  |
+|                                     |                                              | read again of the read |
+|                                     |                                              | that caused the BI     |
++-------------------------------------+----------------------------------------------+------------------------+
+| dirty BIRSP with ``poison`` set,    | the data is written to media with ``wuser``  | ``ERR_BI_POISON``      |
+| answering a partial write           | 1 and the partial write merges over it, so   |                        |
+|                                     | the line stays poisoned, unless the WRP's    |                        |
+|                                     | mask is all ones, whose write clears it      |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| dirty BIRSP with ``poison`` set,    | the data is dropped under the write, which   | ``ERR_BI_POISON``      |
+| answering a full write or a zero    | clears the line's poison                     |                        |
+| write                               |                                              |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| clean BIRSP with ``poison`` set     | the poison bit is ignored, because a clean   | none                   |
+|                                     | answer carries no data                       |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| BIRSP that no BIREQ or BI expects   | dropped, whatever its ``dirty`` and          | ``ERR_BI_UNEXPECTED``  |
+|                                     | ``poison`` bits (see Back-invalidate)        | only                   |
++-------------------------------------+----------------------------------------------+------------------------+
+| WRP with a mask bit clear to a      | NDR without poison. The line stays poisoned  | none                   |
+| poisoned line                       | in media, so a later read returns poison.    |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| full write, or WRP with an all-ones | NDR without poison, and the poison is        | none                   |
+| mask, to a poisoned line            | cleared                                      |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| host write, B is SLVERR or DECERR   | NDR with ``poison`` set                      | ``ERR_MEDIA_WRITE``    |
++-------------------------------------+----------------------------------------------+------------------------+
+| read that took dirty BIRSP data,    | DRS with zero data and ``poison`` set. The   | ``ERR_MEDIA_WRITE``    |
+| B of its media write is SLVERR or   | line is not read again, and it holds what    |                        |
+| DECERR                              | media made of the refused write (see         |                        |
+|                                     | Requests and responses)                      |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| denied read (firewall, not          | DRS with zero data and ``poison`` set, no    | ``ERR_DENIED``         |
+| ALLOCATED, or outside the mask)     | media access                                 |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| denied write                        | NDR with ``poison`` set, no media access     | ``ERR_DENIED``         |
++-------------------------------------+----------------------------------------------+------------------------+
+| decode miss                         | DRS zero and poison, or NDR poison           | ``ERR_DECODE_MISS``    |
++-------------------------------------+----------------------------------------------+------------------------+
 
-The home logs one ``ERR_BI_POISON`` record for every dirty BIRSP with
-``poison`` set that it takes as an answer. The record has source
-``SRC_HOME``, the answering host, the BI id in the tag field, the home's
-media port and the port-local byte address of the BI's line. Like every
-record it is counted in ``ERR_DROPS`` instead when it cannot be kept.
+The home logs one ``ERR_BI_POISON`` record (see Error records) for every
+dirty BIRSP with ``poison`` set that it takes as an answer. Like every record
+it is counted in ``ERR_DROPS`` instead when it cannot be kept.
 
 A read that races a scrub read of the same line is ordered with it at the home,
-and each gets the poison media returns to it: the host read gets a poisoned
+and each gets the poison media returns to it. The host read gets a poisoned
 DRS, and the scrub logs one record for its own read. The data of the scrub read
 is dropped at its R beat whether or not it carries poison, so it never reaches
 a host and never takes the read-buffer slot of the host read. A scrub read
@@ -1630,46 +1657,50 @@ disabled, so that no zero write or scrub read runs during a measurement. The
 isolation figure is also measured on the minimal build with the same two
 parameters.
 
-============================================== ===========================================
-Figure                                         Requirement
-============================================== ===========================================
-host REQ to media AR, uncontended private read at most 8 cycles
-media R to host DRS, uncontended               at most 5 cycles
-conflict-free shared read                      at most 2 cycles more
-read throughput, 4 hosts, 8 ways at 256 B,     at least 3.6 lines per cycle
-40-cycle media, random private reads
-the same with a 2:1 read-to-write mix          at least 3.2 lines per cycle
-99th-percentile read latency of each of three  at most 1.5 times its value with the
-hosts at 20% of port rate, one host flooding   flooding host idle, default and minimal
-at full port rate without a regulator limit    builds
-requests of a regulated host that always has   within 3% of its programmed rate in every
-one to send                                    10,000-cycle window
-============================================== ===========================================
++------------------------------------------------+---------------------------------------------+
+| Figure                                         | Requirement                                 |
++================================================+=============================================+
+| host REQ to media AR, uncontended private read | at most 8 cycles                            |
++------------------------------------------------+---------------------------------------------+
+| media R to host DRS, uncontended               | at most 5 cycles                            |
++------------------------------------------------+---------------------------------------------+
+| conflict-free shared read                      | at most 2 cycles more                       |
++------------------------------------------------+---------------------------------------------+
+| read throughput, 4 hosts, 8 ways at 256 B,     | at least 3.6 lines per cycle                |
+| 40-cycle media, random private reads           |                                             |
++------------------------------------------------+---------------------------------------------+
+| the same with a 2:1 read-to-write mix          | at least 3.2 lines per cycle                |
++------------------------------------------------+---------------------------------------------+
+| 99th-percentile read latency of each of three  | at most 1.5 times its value with the        |
+| hosts at 20% of port rate, one host flooding   | flooding host idle, default and minimal     |
+| at full port rate without a regulator limit    | builds                                      |
++------------------------------------------------+---------------------------------------------+
+| requests of a regulated host that always has   | within 3% of its programmed rate in every   |
+| one to send                                    | 10,000-cycle window                         |
++------------------------------------------------+---------------------------------------------+
 
-A latency is the difference of two cycle numbers: from the cycle in which
-``host_req_valid`` is high to the cycle in which ``media_arvalid`` is first
-high, and from the cycle of the R handshake to the cycle in which
-``host_drs_valid`` is high. A shared read adds its 2 cycles only from REQ to
+A latency is the difference of two cycle numbers. The REQ to AR latency runs
+from the cycle in which ``host_req_valid`` is high to the cycle in which
+``media_arvalid`` is first high, and the R to DRS latency from the cycle of the
+R handshake to the cycle in which ``host_drs_valid`` is high. A shared read adds its 2 cycles only from REQ to
 AR, and its R to DRS bound is the same 5 cycles. A read is uncontended when it
 is the only request and the only BIRSP in the device, no zero write or scrub
 read is in the device, the host holds DRS credits and ``media_arready`` is
 high. While zeroing runs, a read at that home can also wait for the zero writes
 that the background rule lets ahead of it.
 
-The design also has fixed latencies for other uncontended cases, which a
-testbench can use as tight bounds in directed tests. They are not required
-figures. Uncontended has the meaning above, extended to every host and media
-channel involved: each request or BIRSP is the only one in flight, every host
-holds its response and BIREQ credits and every ready input of the port is
-high. Each entry counts from the first cycle named to the first cycle in which
+The design also has fixed latencies for other uncontended cases, which you can
+use as tight bounds in directed tests. They are not required figures.
+Uncontended has the meaning above, extended to every host and media channel
+involved. Each request or BIRSP is the only one in flight, every host holds its
+response and BIREQ credits and every ready input of the port is high. Each entry counts from the first cycle named to the first cycle in which
 the second is high. With other traffic these latencies grow, and the
 specification gives no bound for them then.
 
 =================================================== ============================ ======
 From                                                To                           Cycles
 =================================================== ============================ ======
-REQ of a request that misses every decoder, or of   its DRS or NDR               5
-opcode 3
+REQ of a decode miss or of opcode 3                 its DRS or NDR               5
 REQ of a read that the firewall denies              its DRS                      11
 REQ of a write that the firewall denies             its NDR                      10
 REQ of a private full write                         ``media_awvalid``            9
@@ -1738,8 +1769,9 @@ the end of cycle 2, carries it out in cycle 3 and raises ``apb_pready`` in
 cycle 4, so the transfer completes with two wait states. An access phase held
 through a reset completes in the same cycles. A transfer that the requester
 abandons at a reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
-honoured: a byte lane whose strobe is low keeps its old value, and for a
-write-one-to-clear or action bit the strobe of its byte must be high. A rule
+honoured. A byte lane whose strobe is low keeps its old value, and a
+write-one-to-clear or action bit acts only when the strobe of its byte is
+high. A rule
 that changes a written value, such as the clamp of ``REG_RATE`` or of a
 reserve, applies to the merged word, that is the old bytes under the low
 strobes and the written bytes under the high ones. A ``CONTROL`` write with the
@@ -1750,7 +1782,7 @@ while a decoder command of the same host runs it still completes with
 The requester must follow the APB4 protocol. A transfer that drops
 ``apb_psel`` before ``apb_pready``, changes the address, direction, data or
 strobes during the transfer, or raises ``apb_penable`` without a setup cycle
-has an undefined outcome, and a testbench must treat it as an error of the
+has an undefined outcome, so your testbench must treat it as an error of the
 requester.
 
 An access to an address that no table below lists, including a per-host,
@@ -1763,11 +1795,15 @@ what was written to it after the byte strobes, also where the device uses
 another value (a weight, quota or ``BURST`` of 0, a ``SCRUB_INTERVAL`` below 2,
 an undefined way or granularity code). Only ``REG_RATE`` and the reserve
 registers store a changed value, as given with them, and decoder ``CONTROL``
-reads as the decoder state. Two writes also complete with ``apb_pslverr`` and
-are ignored: a write to ``MB_DOORBELL`` that would start a command (bit 0 and
-its strobe set) while the mailbox is busy or not ready, and a write to a
-decoder ``CONTROL`` register while a decoder command of the same host is
-running. A doorbell write that starts nothing completes without error.
+reads as the decoder state. Two writes to listed registers also complete with
+``apb_pslverr`` and are ignored:
+
+* a write to ``MB_DOORBELL`` that would start a command (bit 0 and its strobe
+  set) while the mailbox is busy or not ready
+* a write to a decoder ``CONTROL`` register while a decoder command of the
+  same host is running
+
+A doorbell write that starts nothing completes without error.
 
 Access types are RO (read-only), RW (read-write), W1C (write one to clear) and
 WO (write-only, reads zero).
@@ -1880,11 +1916,10 @@ Address        Name               Access Reset       Contents
 A write to ``REG_RATE`` stores min(written value, 0x10000), where the written
 value is the full 32-bit word after the byte strobes are applied, so a rate
 above one line per cycle reads back as 0x00010000. The reset quotas and
-reserves and the clamp of a reserve write are given under Reserve registers. A
-regulator uses a new ``REG_RATE`` or ``REG_CONTROL`` from the second cycle
-after the first APB access cycle of the write. The homes use a new weight or
-quota within four cycles, a lowered reserve within four and a raised one as
-described under Changes under traffic, and new level thresholds within six.
+reserves and the clamp of a reserve write are given under Reserve registers.
+The homes use new level thresholds within six cycles of the write. The cycle
+from which every other QoS register takes effect is given with its mechanism
+(Regulator, Changes under traffic and Weighted arbitration).
 
 Mailbox
 ~~~~~~~
@@ -1958,23 +1993,41 @@ BAD_STATE               0x03   ADD with an extent that is not FREE, or RELEASE
                                with an extent that is not ALLOCATED
 ======================= ====== ===================================================
 
-An extent stays RELEASING until its home has drained the requests that were
-accepted before the release. It is then SANITIZING, first while it waits for
-its turn and then while its zero writes run, and it becomes FREE after the
-last zero write has its B response. Each home zeroes one extent at a time, in
-the order the extents were queued, and the homes work in parallel. A released
-extent is queued when it has drained, behind every extent that the reset walk
-queued. The reset walk marks every extent SANITIZING, so every extent is
-zeroed after reset before ADD_EXTENT can use it, and ADD_EXTENT on an extent
-that is still SANITIZING returns BAD_STATE. ``IRQ_STATUS.SANITIZE_DONE`` is set
-in the cycle in which its extent becomes FREE in the table, so every mailbox
-command started after that finds the extent FREE.
+The life of an extent through RELEASING and SANITIZING is described under
+Extents, firewall and sanitize. ``IRQ_STATUS.SANITIZE_DONE`` is set in the
+cycle in which its extent becomes FREE in the table, so every mailbox command
+started after that finds the extent FREE. An ADD_EXTENT on an extent that is
+still SANITIZING returns BAD_STATE.
 
-A zero write whose B response is SLVERR or DECERR still counts toward the
-extent, and the home logs an ``ERR_MEDIA_WRITE`` record for it, so software
-that sees such a record for a sanitized extent should keep the extent out of
-use. Zeroing after reset takes about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
-cycles, about three seconds at 360 MHz in the default build.
+A NOP, and every command that the argument checks refuse (BAD_COMMAND,
+UNSUPPORTED, BAD_ARGUMENT and BAD_INDEX), sets ``BUSY`` in cycle a + 1 and
+clears it in cycle a + 3, where a is the first access cycle of the doorbell
+write, so no doorbell can meet a NOP still busy. The other commands read the
+master table. They have no fixed latency, and the specification gives no bound
+on them in cycles, because each command first waits while the master table
+serves a zeroing step or a decoder uncommit check, and a home takes a
+hand-over only once its pipeline is empty, so busy homes delay it. When the
+master table is idle at the doorbell and every home takes its hand-overs at
+once, ``BUSY`` clears in these cycles:
+
+======================================================= =====================
+Command                                                 ``BUSY`` clears in
+======================================================= =====================
+GET_EXTENT                                              cycle a + 7
+ADD_EXTENT or RELEASE_EXTENT that returns BAD_STATE     cycle a + k + 7, where extent first + k is
+                                                        the first in the wrong state
+ADD_EXTENT of n extents                                 cycle a + 2n + 6
+RELEASE_EXTENT of n extents                             cycle a + 3n + 6
+======================================================= =====================
+
+ADD_EXTENT scans its range at one extent per cycle and then hands one extent
+per cycle to its home. RELEASE_EXTENT scans the same way and then takes two
+cycles per extent. A home holds up to four releases that are still draining,
+and a RELEASE_EXTENT of a fifth extent of that home waits until one of them
+has drained. ``BUSY`` stays set meanwhile, and the home clears the mask of
+that extent only at its hand-over, so its requests stay in flight until the
+command completes. A host that holds back its NDR or DRS credits with
+requests to the four draining extents can therefore hold the mailbox busy.
 
 Error-record registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1984,21 +2037,21 @@ show the oldest record while ``ERR_LEVEL`` is not zero and read zero
 otherwise. Writing ``ERR_POP`` removes the oldest record. A pop of an empty
 FIFO is ignored.
 
-======== ============ ====== ========== ==============================================
-Address  Name         Access Reset      Contents
-======== ============ ====== ========== ==============================================
-0x0300   ERR_LEVEL    RO     0x00000000 [5:0] records in the FIFO
-0x0304   ERR_POP      WO     0x00000000 [0] write 1 to remove the oldest record
-0x0308   ERR_RECORD0  RO     0x00000000 [3:0] source (``err_source_e``), [7:4] type
-                                        (``err_type_e``), [10:8] host, [23:12] tag,
-                                        [27:24] media port, [31] valid
-0x030C   ERR_RECORD1  RO     0x00000000 [31:0] address bits 31 to 0
-0x0310   ERR_RECORD2  RO     0x00000000 [19:0] address bits 51 to 32
-0x0314   ERR_DROPS    RO     0x00000000 [31:0] records dropped, saturating
-0x0380 + CORRECTED[m] RO     0x00000000 [15:0] reads of media port m that returned
-4 m                                     a corrected error, saturating, the same
-                                        counter as ``CE_COUNT[m]``
-======== ============ ====== ========== ==============================================
+=========== ============ ====== ========== ==============================================
+Address     Name         Access Reset      Contents
+=========== ============ ====== ========== ==============================================
+0x0300      ERR_LEVEL    RO     0x00000000 [5:0] records in the FIFO
+0x0304      ERR_POP      WO     0x00000000 [0] write 1 to remove the oldest record
+0x0308      ERR_RECORD0  RO     0x00000000 [3:0] source (``err_source_e``), [7:4] type
+                                           (``err_type_e``), [10:8] host, [23:12] tag,
+                                           [27:24] media port, [31] valid
+0x030C      ERR_RECORD1  RO     0x00000000 [31:0] address bits 31 to 0
+0x0310      ERR_RECORD2  RO     0x00000000 [19:0] address bits 51 to 32
+0x0314      ERR_DROPS    RO     0x00000000 [31:0] records dropped, saturating
+0x0380 + 4m CORRECTED[m] RO     0x00000000 [15:0] reads of media port m that returned
+                                           a corrected error, saturating, the same
+                                           counter as ``CE_COUNT[m]``
+=========== ============ ====== ========== ==============================================
 
 Each producer of records (host ports, decoders, home pipelines, home media
 sides and the corrected-error thresholds of the media ports) has a one-record
@@ -2016,18 +2069,24 @@ record reaches the FIFO two or more cycles after its event. When nothing else
 is queued ahead of its cause (no other request in the host's ingress, decode or
 request FIFO, no other BIRSP in the buffer), no other record is pending and the
 FIFO has room, ``ERR_LEVEL`` counts it within 16 cycles of the port event that
-shows its cause: the REQ transfer of a request that misses, is denied or has a
-duplicate tag, the R or B handshake of a media error, the cycle in which a
-BIRSP reaches the head of its host port's buffer (cycle t + 1 for a BIRSP sent
-in cycle t into an empty buffer, see Back-invalidate), or the R handshake that
-makes a corrected-error count reach its threshold. Each further record that
-waits ahead of it can add one cycle.
+shows its cause. Each further record that waits ahead of it can add one cycle.
 
-The host port passes its duplicate-tag and stray-BIRSP records to one
-producer register and loses none of them itself. When both arise in one
-cycle, the duplicate-tag record goes first and the stray one follows in the
-next cycle, and a later stray BIRSP waits at the head of its buffer meanwhile.
-A producer register that takes a record in cycle c is drained in cycle c + 1
+============================================ ==============================================
+Record                                       Port event
+============================================ ==============================================
+decode miss, denial, duplicate tag           the REQ transfer of the request
+media poison or media write error            the R or B handshake
+a record caused by a BIRSP                   the cycle in which the BIRSP reaches the head
+                                             of its host port's buffer (cycle t + 1 for a
+                                             BIRSP sent in cycle t into an empty buffer)
+``ERR_CORRECTED``                            the R handshake that makes the count reach its
+                                             threshold
+============================================ ==============================================
+
+A host port sends its duplicate-tag and stray-BIRSP records to its one
+producer register, one record per cycle (see Back-invalidate). When both arise
+in one cycle, the duplicate-tag record goes first and the stray one follows in
+the next cycle. A producer register that takes a record in cycle c is drained in cycle c + 1
 when no other producer register holds a record in that cycle, so a record of
 the same producer in cycle c + 1 is kept, and a producer alone loses nothing
 at one record per cycle. While other registers hold records the round robin
@@ -2129,8 +2188,7 @@ requests to its line like a read of another host, it is never forwarded from
 the write buffer, and it sends no response to any host. It takes no read-buffer
 slot. Its data is dropped at its R beat, and its tracker entry is freed in the
 same cycle. A scrub read that returns poison (``ruser[0]``, SLVERR or DECERR)
-logs one ``ERR_SCRUB_POISON`` record with source ``SRC_SCRUB``, host 0, tag 0,
-the media port and the port-local byte address of the line. The scrub does not
+logs one ``ERR_SCRUB_POISON`` record (see Error records). The scrub does not
 write the line, so its poison stays in media until a full-line write. A scrub
 read of a line of a shared extent reads the media copy, sends no BIREQ and
 leaves the snoop filter as it was, so a line that a host holds modified is
@@ -2141,26 +2199,29 @@ Corrected-error thresholds
 
 Every read at a media port whose R beat has ``ruser[1]`` (corrected) set
 increments ``CE_COUNT[m]``, whether the read came from a host or from the
-scrub. A read whose R handshake is in cycle t increments the count at the end
-of cycle t + 2, so a read of ``CE_COUNT`` or ``CE_CROSSED`` carried out in
-cycle t + 2 or earlier returns the old value and one carried out in cycle t + 3
-or later the new one. When that increment reaches the threshold,
-``IRQ_STATUS.CE_THRESHOLD`` reads 1 from cycle t + 4, and the ``ERR_CORRECTED``
-record enters its producer register at the end of cycle t + 3. When an
-increment makes the count equal to a nonzero ``CE_THRESHOLD[m]``, the port logs
-one ``ERR_CORRECTED`` record with source ``SRC_MEDIA``, host 0, tag 0, the port
-and address 0, sets ``CE_CROSSED[m]`` and sets ``IRQ_STATUS.CE_THRESHOLD``. The
-count keeps counting up to 0xFFFF. With an unchanged threshold it logs nothing
-more until it is cleared, because it meets the threshold only once. Writing a
-threshold at or below the current count logs nothing, and writing one above it
-arms the port again, so the increment that meets the new threshold logs another
-record. A threshold write never changes ``CE_CROSSED[m]``. Only a crossing sets
-it and only ``CE_CLEAR`` clears it, so a threshold written equal to the current
-count neither sets the bit nor logs a record, and a port armed again keeps the
-bit set until ``CE_CLEAR``. ``CE_CLEAR`` sets the count to 0 at the end of its
-first access cycle, or to 1 when that cycle is the cycle t + 2 of a corrected
-read. In that case a threshold of 1 is crossed at once, ``CE_CROSSED[m]`` is
-left set and the crossing logs its record.
+scrub. The count saturates at 0xFFFF. When an increment makes the count equal
+to a nonzero ``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record
+(see Error records), sets ``CE_CROSSED[m]`` and sets
+``IRQ_STATUS.CE_THRESHOLD``. With an unchanged threshold it logs nothing more
+until the count is cleared, because the count meets the threshold only once.
+
+Writing a threshold at or below the current count logs nothing, and writing one
+above it arms the port again, so the increment that meets the new threshold
+logs another record. A threshold write never changes ``CE_CROSSED[m]``. Only a
+crossing sets it and only ``CE_CLEAR`` clears it, so a threshold written equal
+to the current count neither sets the bit nor logs a record, and a port armed
+again keeps the bit set until ``CE_CLEAR``.
+
+A read whose R handshake is in cycle t increments the count at the end of
+cycle t + 2, so a read of ``CE_COUNT`` or ``CE_CROSSED`` carried out in cycle
+t + 2 or earlier returns the old value and one carried out in cycle t + 3 or
+later the new one. When that increment reaches the threshold, the
+``ERR_CORRECTED`` record enters its producer register at the end of cycle
+t + 3, and ``IRQ_STATUS.CE_THRESHOLD`` reads 1 from cycle t + 4. ``CE_CLEAR``
+sets the count to 0 at the end of its first access cycle, or to 1 when that
+cycle is the cycle t + 2 of a corrected read. In that case a threshold of 1 is
+crossed at once, ``CE_CROSSED[m]`` is left set and the crossing logs its
+record.
 
 Decoders
 ~~~~~~~~
@@ -2204,15 +2265,15 @@ and an action of none changes neither ``BUSY`` nor the status.
 ====================== ====== ==== ===============================================
 Decoder state          COMMIT LOCK Action
 ====================== ====== ==== ===============================================
-uncommitted            1      any  commit command; on DEC_ST_OK the decoder is
+uncommitted            1      any  commit command. On DEC_ST_OK the decoder is
                                    committed, and locked too if LOCK was 1
 uncommitted            0      any  none
 committed, unlocked    1      1    locked at once, status DEC_ST_OK
 committed, unlocked    1      0    none
-committed, unlocked    0      any  uncommit: rejected with DEC_ST_SHARED_BUSY if the
-                                   decoder's DPA range on any target port holds a
-                                   shared extent that is not FREE, otherwise
-                                   uncommitted with DEC_ST_OK
+committed, unlocked    0      any  uncommit command, rejected with
+                                   DEC_ST_SHARED_BUSY if the decoder's DPA range on
+                                   any target port holds a shared extent that is
+                                   not FREE, otherwise uncommitted with DEC_ST_OK
 locked                 0      any  rejected at once, status DEC_ST_LOCKED
 locked                 1      any  none
 ====================== ====== ==== ===============================================
@@ -2262,7 +2323,7 @@ still waits in the ingress buffer, may be decoded with the old or the new
 state, and which one is free. Either way a request is decoded with one whole
 state, never with fields of both. The host's requests are decoded one at a time
 in the order it sent them, and the decode changes once per command, so the
-switch is monotonic: once a request is decoded with the new state, every later
+switch is monotonic. Once a request is decoded with the new state, every later
 request of that host is too.
 
 Only a commit or an uncommit that is carried out changes the decode. A lock
@@ -2273,18 +2334,16 @@ commit and has the window of one. A lock changes which uncommit is refused from
 the cycle in which ``LOCKED`` reads 1, so every later ``CONTROL`` write finds
 the decoder locked.
 
-=========================== ==== ==================================================
-``DEC_STATUS[11:8]``        Code Meaning
-=========================== ==== ==================================================
-``DEC_ST_OK``               0    the command was carried out
-``DEC_ST_ALIGN``            1    base, size or DPA base not aligned to the extent
-``DEC_ST_SIZE``             2    size, DPA range or HPA window out of range
-``DEC_ST_WAYS``             3    undefined way code
-``DEC_ST_GRAN``             4    undefined granularity code
-``DEC_ST_TARGET``           5    a used target at or above ``NUM_MEDIA``
-``DEC_ST_REPEAT``           6    a port repeated among the used targets
-``DEC_ST_OVERLAP_HPA``      7    HPA window overlaps a committed decoder of the host
-``DEC_ST_OVERLAP_DPA``      8    DPA range overlaps a committed decoder of the host
-``DEC_ST_LOCKED``           9    uncommit of a locked decoder
-``DEC_ST_SHARED_BUSY``      10   uncommit over a shared extent that is not FREE
-=========================== ==== ==================================================
+``DEC_STATUS[11:8]`` holds a code of ``dec_status_e``. Codes 1 to 8 are the
+refusals of a commit, listed in their check order under Address decode.
+
+========================================== ====== ====================================
+Status                                     Code   Returned by
+========================================== ====== ====================================
+``DEC_ST_OK``                              0      a command that was carried out
+``DEC_ST_ALIGN`` to ``DEC_ST_OVERLAP_DPA`` 1 to 8 a refused commit (see Address
+                                                  decode)
+``DEC_ST_LOCKED``                          9      an uncommit of a locked decoder
+``DEC_ST_SHARED_BUSY``                     10     an uncommit over a shared extent
+                                                  that is not FREE
+========================================== ====== ====================================

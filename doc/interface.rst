@@ -181,14 +181,10 @@ adds a host's credit to its count at the end of the cycle in which the wire is
 high, so an NDR, DRS or BIREQ can use a credit returned in cycle t from cycle
 t + 2 on.
 
-The device returns its initial REQ and BIRSP credits once it has left reset and
-initialized its tables (see Reset). Both start in the same cycle for every
-host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
-the 4 BIRSP credits take 4 cycles and the REQ credits ``REQ_CREDITS`` cycles,
-because every regulator is disabled after reset. After that, the device returns
-a REQ credit for each request it takes out of its ingress buffer into decode,
-including a request it drops as a duplicate. It returns one owed credit in
-every cycle in which it owes one and the regulator allows it. In an idle device
+The device returns a REQ credit for each request it takes out of its ingress
+buffer into decode, including a request it drops as a duplicate. It returns one
+owed credit in every cycle in which it owes one and the regulator allows it.
+In an idle device
 with the regulator disabled, or enabled with a bucket of at least one line, the
 credit of a REQ sent in cycle t comes back in exactly cycle t + 2. A host that
 sends one request per cycle gets each credit back 2 cycles after its REQ while
@@ -197,6 +193,12 @@ minimum of 8 covers short decode stalls. The default build advertises 16. There
 is no bound on the return while the host's decode is stalled (see below) or its
 regulator withholds credits. A host may have as many requests outstanding as it
 has tags.
+
+The device returns its initial REQ and BIRSP credits once it has left reset and
+initialized its tables (see Reset). Both start in the same cycle for every
+host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
+the 4 BIRSP credits take 4 cycles and the REQ credits ``REQ_CREDITS`` cycles,
+because every regulator is disabled after reset.
 
 The device returns a BIRSP credit when the BIRSP leaves the 4-entry buffer of
 the host port, which happens once the previous BIRSP of that host has been
@@ -241,18 +243,10 @@ Requests and responses
 ----------------------
 
 Each request gets exactly one response, a DRS for a read and an NDR for a
-write. The only exception is a request whose tag is still outstanding at that
-host. It is dropped, its credit is returned, no response is sent and an error
-record is logged, and the earlier request with that tag is not affected. A tag
-becomes outstanding in the cycle of its REQ transfer and free in the cycle in
-which the valid of its response is high. A REQ with that tag in the same cycle
-as the response, or later, is a new request, and one in any earlier cycle is a
-duplicate.
-
-A denied or failed request gets its response with ``poison`` set. A denied read
-and a read that misses every decoder get a DRS with zero data, and a read that
-media answers with poison gets the data media returned (see Poison). Responses
-come back in any order. The specification gives no bound in cycles on the time
+write, and responses come back in any order. A denied or failed request gets
+its response with ``poison`` set. A denied read and a read that misses every
+decoder get a DRS with zero data, and a read that media answers with poison
+gets the data media returned (see Poison). The specification gives no bound in cycles on the time
 from a REQ to its response, because a request waits for every earlier request
 to its line, for media, for BIRSPs and for its own host's credits. Choose the
 watchdog of your testbench from the media latency, the requests queued and the
@@ -269,6 +263,14 @@ any, denied by firewall   DRS zero and poison, or NDR poison     ``ERR_DENIED``
 tag outstanding           dropped, no response                   ``ERR_TAG_DUPLICATE``
 ========================= ====================================== ====================
 
+The one request without a response is a request whose tag is still
+outstanding at that host. It is dropped, its credit is returned and an error
+record is logged, and the earlier request with that tag is not affected. A tag
+becomes outstanding in the cycle of its REQ transfer and free in the cycle in
+which the valid of its response is high. A REQ with that tag in the same cycle
+as the response, or later, is a new request, and one in any earlier cycle is a
+duplicate.
+
 A request with several faults gets the outcome and the one record of the
 first that applies, in the order duplicate tag, opcode 3, decode miss and
 denial. Opcode 3 is answered at the host side whether or not its address hits
@@ -280,25 +282,23 @@ full write is ignored (all 64 bytes are written). A WRP is always served as a
 partial write. With an all-zero mask it goes to media with ``wstrb`` 0 and
 gets its NDR after the B response. With an all-ones mask it writes every
 byte, and media sees all 64 strobes as for a full write, but it is never a
-forwarding source (see Ordering and races). A write carries
-no poison from the host. The device sets ``wuser`` (poison) only on a write of
-data that arrived poisoned in a dirty BIRSP.
+forwarding source (see Ordering and races). A write carries no poison from the
+host. The device sets ``wuser`` (poison) only on a write of data that arrived
+poisoned in a dirty BIRSP.
 
 A read that media answers with poison or an error, and a write that media
 refuses, complete with poison (see Poison). A refused write keeps its place in
 the order of its line, and what media holds for the line after it is what media
-made of the write, which the device does not define. A read served from media later
-returns what media returns, and a read forwarded from the write before its B
-response has already returned the written data. ``ruser[1]`` (corrected)
+made of the write, which the device does not define. A read served from media
+later returns what media returns, and a read forwarded from the write before
+its B response has already returned the written data. ``ruser[1]`` (corrected)
 changes nothing at the host and is counted per media port. ``rresp`` and
 ``bresp`` of EXOKAY are taken as OKAY.
 
 The ``load`` field of every NDR and DRS is a load level from 0 (light) to 3
-(heavy). It is the larger of the serving home's level and the host's own
-regulator level, as Quality of service defines them, for every NDR and DRS that
-a home sends, the NDR of a stale writeback included. A request answered at the
-host side (a decode miss or opcode 3) has no serving home and carries the
-regulator level alone.
+(heavy), as Load level defines it. A request answered at the host side (a
+decode miss or opcode 3) has no serving home and carries the regulator level
+alone.
 
 Address decode
 --------------
@@ -1391,17 +1391,20 @@ grants h again while h has an op ready and has had fewer than w(h) grants in a
 row. Otherwise it grants the next host after h in index order, wrapping around,
 that has an op ready. After reset each arbiter starts as if host 0 had just
 been granted with no grant of its run used, so host 0 is granted first when it
-has an op ready. A host has an op ready at AR while its read queue at that port
-holds an op, and at AW while its write queue holds one. The write of dirty
-BIRSP data for a read or a WRP, and the read again of a read that took dirty
-data, go into the queues of the requesting host. The write of dirty data of an
-eviction and every zero write are background ops, and scrub reads are too. No
-quota is checked there. A read that is issued at once because every read queue
-is empty counts as a grant to its host. A round is a sequence of grants in
-which every host that stays ready receives its run of w(h) grants once. When
-every host always has ops ready at a port, host h receives w(h) / (sum of w) of
-that port's AR slots (and of its AW slots), measured over any whole number of
-rounds. A new weight is used from the first grant at least four cycles after
+has an op ready.
+
+A host has an op ready at AR while its read queue at that port holds an op, and
+at AW while its write queue holds one. The write of dirty BIRSP data for a read
+or a WRP, and the read again of a read that took dirty data, go into the queues
+of the requesting host. The write of dirty data of an eviction, every zero
+write and every scrub read are background ops (below). No quota is checked at
+these queues. A read that is issued at once because every read queue is empty
+counts as a grant to its host.
+
+A round is a sequence of grants in which every host that stays ready receives
+its run of w(h) grants once. When every host always has ops ready at a port,
+host h receives w(h) / (sum of w) of that port's AR slots (and of its AW
+slots), measured over any whole number of rounds. A new weight is used from the first grant at least four cycles after
 the first access cycle of its write, also by a run in progress, which ends once
 it has as many grants as the new weight. Which op is in which queue depends on
 pipeline timing, so check the shares over whole rounds rather than the exact
@@ -1409,26 +1412,30 @@ sequence of grants.
 
 Background ops (zero writes and scrub reads) rank below every host, at the home
 and at each media channel, except that a background op that has seen 32 picks
-of other sources at the head of its queue takes the next pick it can take. At a
-media channel a pick is an AR or AW handshake, and the other sources are the
-hosts. The AR and AW channels of a port keep separate background heads and
+of other sources at the head of its queue takes the next pick it can take. The
+count starts at zero when the op reaches the head. It counts picks and never
+cycles, so the bound holds at any ``AxREADY`` rate and however seldom the home
+has room. While a host has an op waiting, two background picks are therefore at
+least 32 picks of other sources apart.
+
+At a media channel a pick is an AR or AW handshake, and the other sources are
+the hosts. The AR and AW channels of a port keep separate background heads and
 counts. The AW head holds zero writes and the writes of eviction data and
 counts only AW handshakes of host ops, and the AR head holds scrub reads and
-counts only AR handshakes of host ops. At the home, zero writes and scrub reads
-share one background input, one head and one count. At the home a pick is an op
-taken into the home, and the other sources are host requests, BIRSPs and
-retries (an extent hand-over is not a pick). There the background op waits
-until it can be taken (see Tracker and read-buffer shares) once it has seen 32,
-and BIRSPs and retries, which need no entry, still go ahead in the meantime.
-The count starts at zero when the op reaches the head. It counts picks and
-never cycles, so the bound holds at any ``AxREADY`` rate and however seldom the
-home has room. While a host has an op waiting, two background picks are
-therefore at least 32 picks of other sources apart. Whether a host has an op
-waiting is internal, so a port monitor can check this rule only over an
-interval in which the test keeps ops of every host queued at the port, for
-example by flooding reads while ``media_arready`` is low in most cycles. A
-scrub read needs no read-buffer slot at AR, so it never waits for one and never
-takes one that a host read needs.
+counts only AR handshakes of host ops. A scrub read needs no read-buffer slot at
+AR, so it never waits for one and never takes one that a host read needs.
+
+At the home, zero writes and scrub reads share one background input, one head
+and one count. A pick there is an op taken into the home, and the other sources
+are host requests, BIRSPs and retries (an extent hand-over is not a pick). Once
+it has seen 32, the background op waits until it can be taken (see Tracker and
+read-buffer shares), and BIRSPs and retries, which need no entry, still go
+ahead in the meantime.
+
+Whether a host has an op waiting is internal, so your port monitor can check
+this rule only over an interval in which the test keeps ops of every host
+queued at the port, for example by flooding reads while ``media_arready`` is
+low in most cycles.
 
 Load level
 ~~~~~~~~~~
@@ -1457,8 +1464,8 @@ has no regulators. Otherwise, with W the REQ credits the device owes h, it is
 W x 4 >= ``REQ_CREDITS``, and 0 otherwise. A host that sends faster than its
 rate therefore sees its level rise as the regulator withholds its credits.
 
-An NDR or DRS from a home carries the larger of that home's level and the
-regulator level of its host. The home level is taken at most four cycles
+An NDR or DRS from a home, the NDR of a stale writeback included, carries the
+larger of that home's level and the regulator level of its host. The home level is taken at most four cycles
 before the response leaves the home, and the regulator level at most three
 cycles before the response leaves the host port. Both levels are 0 when the
 device is idle with its reset settings, that is with no request, no zero
@@ -1750,6 +1757,15 @@ transfer, as APB requires. The device reads and writes in the first access
 cycle, and a write takes effect at the end of it. ``apb_prdata`` and
 ``apb_pslverr`` come from registers and are valid in the second access cycle.
 
+``apb_pprot`` is ignored. ``apb_pstrb`` is honoured on a write. A byte lane
+whose strobe is low keeps its old value, and a write-one-to-clear or action bit
+acts only when the strobe of its byte is high. A rule that changes a written
+value, such as the clamp of ``REG_RATE`` or of a reserve, applies to the merged
+word, that is the old bytes under the low strobes and the written bytes under
+the high ones. A ``CONTROL`` write with the strobe of byte 0 low therefore
+takes no action in every decoder state, and while a decoder command of the
+same host runs it still completes with ``apb_pslverr``.
+
 Every time in this document that is counted from the first access cycle of a
 transfer counts from the cycle in which the device carries the transfer out,
 which is always the cycle before the one with ``apb_pready`` high, and so
@@ -1759,25 +1775,15 @@ software has read a value when its REQ transfer is in or after the last access
 cycle (``apb_pready`` high) of that read, and a response comes before a write
 when its valid is high in or before the first access cycle of the write.
 
-``apb_pready`` is low while the device is in reset. A requester that holds its
-access phase through a reset sees it carried out after the reset on the
-registers as reset, so a held write takes effect (``SCRATCH`` then holds the
-written value) and a held read returns a value after the reset. The device
-samples ``apb_psel`` first at the end of cycle 2 (see Reset), so a setup cycle
-in cycle 1 or earlier fell in reset. The device then captures the transfer at
-the end of cycle 2, carries it out in cycle 3 and raises ``apb_pready`` in
-cycle 4, so the transfer completes with two wait states. An access phase held
-through a reset completes in the same cycles. A transfer that the requester
-abandons at a reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
-honoured. A byte lane whose strobe is low keeps its old value, and a
-write-one-to-clear or action bit acts only when the strobe of its byte is
-high. A rule
-that changes a written value, such as the clamp of ``REG_RATE`` or of a
-reserve, applies to the merged word, that is the old bytes under the low
-strobes and the written bytes under the high ones. A ``CONTROL`` write with the
-strobe of byte 0 low therefore takes no action in every decoder state, and
-while a decoder command of the same host runs it still completes with
-``apb_pslverr``.
+``apb_pready`` is low while the device is in reset. The device samples
+``apb_psel`` first at the end of cycle 2 (see Reset), so a setup cycle in cycle
+1 or earlier fell in reset. The device then captures the transfer at the end of
+cycle 2, carries it out in cycle 3 and raises ``apb_pready`` in cycle 4, so the
+transfer completes with two wait states. A requester that holds its access
+phase through a reset sees it carried out in the same cycles on the registers
+as reset, so a held write takes effect (``SCRATCH`` then holds the written
+value) and a held read returns a value after the reset. A transfer that the
+requester abandons at a reset has no effect.
 
 The requester must follow the APB4 protocol. A transfer that drops
 ``apb_psel`` before ``apb_pready``, changes the address, direction, data or

@@ -31,7 +31,8 @@ Parameter                    Default   Legal values
 ``MEDIA_ID_WIDTH``           4         2 to 8
 ``REQ_CREDITS``              16        8 to 64 REQ credits advertised per host
 ``XBAR_DEPTH``               2         1 to 8, per-(host, home) request FIFO depth
-``READ_BUF_SLOTS``           64        8 to 256 reads in flight per media port
+``READ_BUF_SLOTS``           64        8 to 256 read-buffer slots per media port (see
+                                       Media ports for the reads in flight)
 ``FEATURE_SF``               1         0 or 1, needs ``FEATURE_DC``
 ``FEATURE_DC``               1         0 or 1
 ``FEATURE_SCRUB``            1         0 or 1
@@ -155,7 +156,9 @@ Type             Fields from the most significant end, with their widths
 ``meta`` matters only on a line of a shared extent in a build with
 ``FEATURE_SF`` = 1 (see Back-invalidate). Everywhere else a request is served
 as if its meta were ``META_NC``, so a writeback to a private extent, or in a
-build without the snoop filter, is written to media like any other write.
+build without the snoop filter, is written to media like any other write. The
+one difference that remains is that a writeback is never a forwarding source
+(see Ordering and races).
 
 Credits
 -------
@@ -195,7 +198,8 @@ regulator withholds credits. A host may have as many requests outstanding as it
 has tags.
 
 The device returns its initial REQ and BIRSP credits once it has left reset and
-initialized its tables (see Reset). Both start in the same cycle for every
+the extent table walk has finished (see Reset), whatever the snoop-filter walk
+is doing. Both start in the same cycle for every
 host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
 the 4 BIRSP credits take 4 cycles and the REQ credits ``REQ_CREDITS`` cycles,
 because every regulator is disabled after reset.
@@ -207,11 +211,11 @@ sent in cycle t comes back in cycle t + 2. A host can pass one BIRSP every two
 cycles. A home takes BIRSPs ahead of host requests and needs no tracker entry
 for them, so the BIRSP credits come back whatever the REQ traffic.
 
-The host returns its initial NDR, DRS and BIREQ credits only after the device
-has returned its first REQ credit to it, and it must return a credit for every
-response it takes. A credit wire that is high while ``rst_n`` is low or in
-cycle 1 (see Reset) is lost. One that is high in cycle 2 or later is counted,
-even before the first REQ credit.
+The host must return a credit for every response it takes. It may return its
+initial NDR, DRS and BIREQ credits in any cycle from cycle 2 on, before or
+after the device's first REQ credit, and your testbench must not flag an early
+return. A credit wire that is high while ``rst_n`` is low or in cycle 1 (see
+Reset) is lost.
 
 The device keeps one count per host and channel of the NDR, DRS and BIREQ
 credits that it holds, adds each returned credit and subtracts each response
@@ -453,10 +457,15 @@ registers and return codes):
 
 The drain of a release waits for the requests to the released extent that held
 a tracker entry of its home when the home cleared the mask, until each of those
-entries is freed (see Tracker and read-buffer shares). Requests to other
-extents never delay it. A host that holds back its NDR or DRS credits can delay
-the zeroing only through its own requests to the released extent, taken before
-the release. The home then queues the extent for zeroing. Each home zeroes one
+entries is freed (see Tracker and read-buffer shares). A home reports its
+releases drained in the order it took them, and only in a cycle in which no
+such entry of any of its undrained releases is still busy. The drain of an
+extent therefore also waits for the requests to every other extent of the same
+home that is released before the first extent has drained. Requests to extents
+that are not being released never delay it. A host that holds back its NDR or
+DRS credits can delay the zeroing only through its own requests to extents of
+that home that are being released, taken before their release. The home then
+queues the extent for zeroing. Each home zeroes one
 extent at a time, in the order the extents were queued, and the homes work in
 parallel. A released extent is queued behind every extent that the reset walk
 queued (see Reset).
@@ -470,17 +479,19 @@ returns BAD_STATE, and which one is free.
 Zero writes run at background priority under the rule of section Weighted
 arbitration, and each home keeps one tracker entry for background ops (see
 Quality of service), so zeroing progresses whatever the hosts do with their NDR
-and DRS credits. A 256 MB extent is 4M lines, so zeroing one takes at least 4M
-cycles at its home. Every line of the extent is written exactly once, with all
+and DRS credits. Every line of the extent is written exactly once, with all
 64 strobes set and ``wuser`` 0, and the order of the lines is free. A zero
 write whose B response is SLVERR or DECERR still counts toward the extent, and
 the home logs an ``ERR_MEDIA_WRITE`` record for it, so software that sees such
 a record for a sanitized extent should keep the extent out of use.
 
-A home takes at most one zero write per cycle, and how many it keeps in flight
+A home takes at most one zero write per cycle, so zeroing an extent takes at
+least 2^(EXTENT_SHIFT - 6) cycles. How many zero writes a home keeps in flight
 depends on the tracker entries that the background rule leaves it, so the rate
 of zeroing follows the media write latency and the host load, and the
-specification gives no figure for it. An extent becomes FREE in the table, and
+specification gives no upper figure for it. Only the background entry is
+certain, so a timeout that must hold under any host load allows one zero write
+in flight per home at a time. An extent becomes FREE in the table, and
 ``IRQ_STATUS.SANITIZE_DONE`` reads 1, from cycle b + 10, where b is the cycle
 of the B handshake of its last zero write, when no other zeroing step, mailbox
 command or decoder check holds the master table and the home pipeline is empty
@@ -511,12 +522,17 @@ At most one transfer per line is outstanding at a port, counting host requests,
 scrub reads, zero writes, eviction writes and the writes of dirty BIRSP data. A
 read is outstanding from its AR handshake to its R handshake and a write from
 its AW handshake to its B handshake, and the next op of the line is not issued
-before that. The ID of every op is the low ``MEDIA_ID_WIDTH`` bits of its
-port-local line number (``awaddr`` or ``araddr`` bits 6 and up). The number of
-writes outstanding at a port is bounded only by the tracker entries of its
-home. It is at most E + 1 with the background entry, and E + 13 with
-``FEATURE_SF``, which adds 4 eviction entries and 8 dirty-data slots. A W beat
-may be sent before its AW, as AXI4 allows.
+before that. Issued means that its valid is raised, so no ``arvalid``,
+``awvalid`` or ``wvalid`` of a later op of the line is high before the R or B
+handshake of the op before it. The ID of every op is the low
+``MEDIA_ID_WIDTH`` bits of its port-local line number (``awaddr`` or
+``araddr`` bits 6 and up). The number of writes outstanding at a port is
+bounded only by the tracker entries of its home. It is at most E + 1 with the
+background entry, and E + 5 with ``FEATURE_SF``, which adds 4 eviction
+entries. The write of dirty BIRSP data for a read or a WRP is an op of that
+request's line, so it is outstanding instead of, never beside, the request's
+own media op, and the 8 dirty-data slots of a home add no write. A W beat may
+be sent before its AW, as AXI4 allows.
 
 The device expects only the responses that AXI4 allows for its own
 transfers. An R or B with an ID that has nothing outstanding has an undefined
@@ -537,9 +553,12 @@ build E and ``READ_BUF_SLOTS`` are both 64.
 
 The device does not define what media holds for a line after a write that media
 refuses (see Requests and responses). The media model of the tests keeps
-poison per line as section Poison describes, and a test can also poison a line
-directly. The model leaves both the data and the poison of a line unchanged
-when it answers a write with SLVERR.
+poison per line as section Poison describes. A test can also set a read error
+on a line (``ruser[0]``, SLVERR or DECERR on every read of it), which the model
+keeps and clears like the line's poison, so a partial write leaves it and a
+write with all 64 strobes set clears it. The model refuses a write only with
+SLVERR, never with DECERR, and it then leaves both the data and the read error
+of the line unchanged.
 
 Reset
 -----
@@ -590,10 +609,11 @@ walk, long before the first REQ credit.
 
 Each home zeroes the extents of its port one at a time, in index order.
 Extent ``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE,
-after its 2^(EXTENT_SHIFT - 6) zero writes. In the default build that takes
-about 4M cycles, and the whole zeroing after reset takes about
-``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)`` cycles, about three seconds at 360 MHz.
-There is no test mode that skips zeroing, so a testbench that needs host
+after its 2^(EXTENT_SHIFT - 6) zero writes. In the default build that takes at least
+4M cycles (see Extents, firewall and sanitize for the rate), and the whole
+zeroing after reset takes at least ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
+cycles, about three seconds at 360 MHz. The actual time is longer and follows
+the media write latency (see Extents, firewall and sanitize). There is no test mode that skips zeroing, so a testbench that needs host
 traffic soon after reset uses a build with 16 KB extents (``EXTENT_SHIFT`` =
 14, 256 lines per extent). Extents stay SANITIZING until their zeroing is
 done, so requests to them are denied until software has added them again.
@@ -624,8 +644,8 @@ line of the device after a reset.
 |              | finished, or in cycle 3 with ``FEATURE_DC`` = 0. ``STATUS.READY``         |
 |              | is set in the same cycle.                                                 |
 +--------------+---------------------------------------------------------------------------+
-| NDR, DRS,    | The device sends nothing until the host returns credits, which the        |
-| BIREQ        | host does after it has received its first REQ credit.                     |
+| NDR, DRS,    | The device sends nothing until the host returns credits, which it may     |
+| BIREQ        | do from cycle 2 on (see Credits).                                         |
 +--------------+---------------------------------------------------------------------------+
 | AXI          | No valid is high before cycle 3. With ``FEATURE_DC`` = 1 the zero         |
 |              | writes of the walk make the first transfers, before any host can          |
@@ -647,12 +667,14 @@ release point, and never for its response credits:
 Request before it              Release point
 ============================== ==========================================================
 read served from media         its data is in the read buffer
+read with dirty BIRSP data     the data of its read again is in the read buffer, or the
+                               B response of its dirty-data write when media refuses it
 scrub read                     its R beat
 read served by forwarding      the release point of the write it was forwarded from
 write (WR or WRP, meta NC)     its media write response, after every BIREQ it needed
 writeback (meta WB)            its media write response, or at once when it is stale
-eviction of a snoop-filter way the media write response of its dirty data, or its last
-                               BIRSP when no data came back dirty
+eviction of a snoop-filter way the media write response (OKAY or an error) of its dirty
+                               data, or its last BIRSP when no data came back dirty
 denied request                 none, it joins no line's order
 ============================== ==========================================================
 
@@ -684,10 +706,9 @@ one host, one line                   Requests are served in the order the host s
 two hosts, one line                  The home picks a serial order, and which host's request comes
                                      first is free. Every read returns the latest write before it in
                                      that order.
-read after a full write              The read returns the written data. It may be forwarded from the
-                                     write buffer before media acknowledges the write (see Tracker
-                                     and read-buffer shares). With ``FEATURE_SF`` = 1 a read of a line
-                                     of a shared extent is never forwarded.
+read after a full write              The read returns the written data when media accepts the write.
+                                     It may be forwarded from the write buffer before media
+                                     acknowledges the write (see Forwarding below).
 read after a partial write           The read returns the merged line, read from media after the write
                                      is acknowledged.
 responses                            Their order is free, even on one line. A read's DRS may leave
@@ -698,8 +719,10 @@ access racing ADD_EXTENT             Requests checked before the home applied th
                                      before the first access cycle of the doorbell write is before.
                                      A request whose REQ is in or after the last access cycle of an
                                      ``MB_STATUS`` read that returns ``BUSY`` 0 after the doorbell is
-                                     after. Every other request is in flight, including one sent
-                                     before the doorbell that still waits in a FIFO.
+                                     after, and so is one whose REQ is in or after the first cycle
+                                     in which ``irq`` is high for the ``MB_DONE`` of the command.
+                                     Every other request is in flight, including one sent before
+                                     the doorbell that still waits in a FIFO.
 access racing RELEASE_EXTENT         Requests checked before the home cleared the mask complete
                                      normally, later ones are denied. Which side a request in flight
                                      falls on is free, with in flight as for ADD_EXTENT.
@@ -720,6 +743,35 @@ zero write racing a former owner     Requests accepted before the release drain 
 duplicate tag                        The second request is dropped and the first is unaffected.
 ==================================== ================================================================
 
+Forwarding
+~~~~~~~~~~
+
+A host read can be served from the write buffer, without a media read, when it
+is the next request in its line's order after a WR whose meta is not
+``META_WB``. The home forwards it when the read buffer has two free slots
+(room for the copy), and otherwise the read waits for the write's release point
+and is served from media. Which of the two serves a given read is free. A WRP
+(whatever its mask), a writeback, a zero write and an eviction write are never
+forwarding sources, in every build and on every extent, and with
+``FEATURE_SF`` = 1 no read of a line of a shared extent is forwarded.
+
+At most one read is forwarded from each write, because only the request right
+after the write in the line's order can be. A later read of the line waits for
+the release point of the forwarded read, which is that of the write, and is
+then served from media. A read that the home takes after the write's release
+point is served from media as well, so a read whose REQ transfer is in or after
+the cycle of the write's NDR valid is never forwarded from it. A forwarded read
+has no AR and takes the one ``rready``-low cycle of Media ports.
+
+Every read served from media has its own AR, issued after the B handshake of
+the write. Your testbench can therefore tell how many reads after a write were
+forwarded by counting the ARs of the line. When reads of several hosts race
+for the place right after the write, which host's read comes first, and so
+which one is forwarded, is free, and your scoreboard must accept either
+assignment. This matters when media refuses the write. A forwarded read has
+then already returned the written data, and a read served from media returns
+what media holds after the refused write (see Requests and responses).
+
 Back-invalidate
 ---------------
 
@@ -736,6 +788,13 @@ channel.
   exclusive clean or not at all answers clean. A line with a writeback sent
   but not yet completed answers dirty with that writeback's data.
 * After answering, the host holds the line invalid.
+* A host that sends a writeback holds the line invalid once its NDR arrives,
+  whatever the NDR carries (written, stale, denied or poisoned), and answers a
+  later BIREQ for the line clean. Such a BIREQ can come after a stale or a
+  denied writeback, because the device may still count the host as a holder.
+  The host has nothing to send again after a poisoned NDR. The data of a
+  denied writeback is lost, and after a refused one the line holds what media
+  made of the write.
 * A host sends no new request to a line while its writeback to that line is
   outstanding.
 * A host that holds a line modified sends no request to that line other than
@@ -779,7 +838,9 @@ BIREQ. The host stays a holder, and exclusive after RD E, also when its DRS
 carries poison, whether media returned poison or an error or refused the write
 of dirty data, so later BIREQs for the line still reach it. It stays a holder
 until the home takes its BIRSP for the line or its writeback as the exclusive
-holder. The home serves the requests to one line in the order they reach it,
+holder. A denied request has no turn and changes no holder state, so a denied
+RD S or RD E makes no host a holder, and a denied writeback leaves its host a
+holder as before. The home serves the requests to one line in the order they reach it,
 and at its turn each request sees the holders below. The exclusive holder is a
 host that is the only holder after a RD E.
 
@@ -872,6 +933,14 @@ of the set is in flight. Otherwise the choice is free, and your testbench
 checks that every BIREQ names a line of which the host may still be a
 holder.
 
+A free choice can evict a way that has no holder, which sends no BIREQ, so
+your model may then no longer know which line each way of the set holds. The
+exact victim can be demanded only while the model knows the whole set, that is
+while every earlier eviction in the set since reset was exact or showed its
+line through its BIREQs. Once the model has lost track, treat every later
+victim choice of that set as free until the set is empty again, for example
+after the extents of all its lines have been sanitized.
+
 Each home has 4 eviction entries, and a read that finds all of them busy waits
 for one, in arrival order with the other reads that wait. The eviction runs
 after every request that reached the home before it on the evicted line, and
@@ -879,7 +948,8 @@ the waiting read is served as soon as the eviction's BIRSPs have arrived and
 any dirty data is on media. No request that reaches the home after the read can
 delay it. If media refuses the dirty data of an eviction, the home logs an
 ``ERR_MEDIA_WRITE`` record with host 0 and tag 0, and the line then holds what
-media made of the write.
+media made of the write. The eviction still ends at that B response, so the
+waiting read and the next op of the evicted line go on as after an OKAY.
 
 The wait of a RD S or RD E for a way has no fixed bound in cycles, because it
 grows with the answer delay of the hosts, the media latency, the requests
@@ -930,6 +1000,12 @@ waiting on BIREQs to host 0, each of which host 0 answers after D cycles.
 Then p = 16, q = 1, a = 3, e = 0 and b = 3, and one RD S of another host to a
 new line of that set has W <= 3 D + 3 L + 196.
 
+A request, eviction or zero write that needs BIs takes one BI slot, and every
+BIREQ it sends carries the id of that slot, whatever the number of target
+hosts. The home sends at most one BIREQ per cycle over all its slots, and the
+order and the cycles in which the BIREQs of one slot reach their hosts are
+free. The BI phase ends when the home has taken the answer of every target.
+
 A host has at most one BIREQ outstanding for a line. A second BIREQ for the
 line comes only after the home has taken the answer to the first. A host can
 have up to 12 BIREQs outstanding at each home, one per BI slot.
@@ -964,10 +1040,20 @@ with the duplicate-tag record first, so a stray BIRSP may wait at the head for
 up to one cycle per duplicate-tag record of the same port that is logged
 meanwhile. The port itself drops neither record, but the producer register may
 drop the second of two records that reach it in consecutive cycles (see
-Error-record registers). A BIRSP that goes on leaves the buffer once the BIRSP of the same host
-that went on before it has been taken by its home, at the earliest in the cycle
-after that take. Its credit comes back in the cycle after it leaves, except
-while the initial credits after a reset are still being returned.
+Error-record registers). The port holds one stray-BIRSP record while a
+duplicate-tag record goes first, so a second stray BIRSP waits at the head for
+as long as the host causes a duplicate-tag record in every cycle, and the
+BIRSPs behind it and their credits wait with it. Only a host that breaks two
+rules at once meets this, and a test that sends both must allow for it in its
+watchdog.
+
+A BIRSP that goes on leaves the buffer once the BIRSP of the same host that
+went on before it has been taken by its home, at the earliest in the cycle
+after that take. The device owes one BIRSP credit for every BIRSP that leaves
+the buffer, dropped or not, and returns owed credits one per cycle. The credit
+of a BIRSP therefore comes back in the cycle after it leaves, unless earlier
+credits are still owed, such as the initial credits after a reset, and then in
+the cycle after the last of those.
 
 A BIRSP that goes on is offered to its home in the cycle after it leaves the
 buffer, so one sent in cycle t into an empty buffer is offered in cycle t + 2.
@@ -1145,9 +1231,10 @@ Op                                                   Tracker entry freed when
 read served from media                               its media data is in the read buffer
 read forwarded from a write                          the write it was forwarded from reaches its
                                                      release point
-denied read, or read whose dirty data media refused  its poisoned DRS is formed (see Poison)
-write, denied or not                                 its NDR leaves the home and any forward from it
-                                                     has copied its line
+denied read, or read whose dirty data media refused  its poisoned DRS enters the home's response
+                                                     queue of its host (see Poison)
+write, denied or not                                 its NDR enters the home's response queue of its
+                                                     host and any forward from it has copied its line
 zero write (background)                              its media write response
 scrub read (background)                              its R beat
 ==================================================== ==================================================
@@ -1158,8 +1245,13 @@ Read                                                 Read-buffer slot unit relea
 read that took a physical slot                       its data leaves the read buffer for the home's
                                                      one-entry DRS stage of h, or goes straight into
                                                      that stage when it arrives
-denied read, or read whose dirty data media refused  its poisoned DRS is formed
+denied read, or read whose dirty data media refused  its poisoned DRS enters the home's response
+                                                     queue of its host
 ==================================================== ==================================================
+
+The response queue of a host at a home passes NDRs and DRSs on to the host
+port and fills while the host holds back its NDR or DRS credits, so such a host
+keeps the entries of its denied requests and of its writes.
 
 A read takes its physical slot when its AR is issued or when it is forwarded,
 but its unit is held from the cycle the home takes it. With C the capacity of
@@ -1247,7 +1339,8 @@ BIREQs, zeroing (and with it RELEASE_EXTENT and the zeroing after reset) and
 the patrol scrub progress at every home within the bound of the background
 rule, whatever the hosts do with their NDR and DRS credits. The one exception
 is the drain before zeroing, which waits for the responses of requests to the
-released extent taken before the release (see Extents).
+extents of that home that are being released, taken before their release (see
+Extents, firewall and sanitize).
 
 The isolation between hosts follows. Take any set of hosts that hold back
 their NDR and DRS credits, and a host h whose credits flow and whose two
@@ -1296,11 +1389,8 @@ at least as many tracker entries and holds no write, because a write that the
 home has taken holds an entry until its NDR. Writes that wait in the request
 FIFOs behind the reads do not count.
 
-A read behind a full write is forwarded only when the read buffer has two free
-slots. Otherwise it waits for the write's release point and is served from
-media like any other read, and the requests behind it on the line wait for its
-media data. Which of the two serves a given read is free. Either way the read
-returns the written data. The copy waits only for the write buffer's read port,
+The copy of a forwarded read (see Forwarding) waits only for the write buffer's
+read port,
 never for the reading host, so the write's entry is freed after its NDR
 whatever the reading host does. A read that takes dirty data from a BIRSP first
 writes that data to media from its own entry and then reads the line from media
@@ -1311,7 +1401,9 @@ forward and their DRS leaving the home, which is at most q(h) + 1 while
 ``RBUF_QUOTA`` has not been lowered below the use. Between a home and
 ``host_drs`` a DRS passes the two-entry response FIFO of that home and host, so
 at the host port a host has at most q(h) + 3 reads of one home between their AR
-handshake or forward and the cycle in which their DRS is on ``host_drs``. The
+handshake or forward and the cycle in which their DRS is on ``host_drs``. An
+AR carries no host, so a monitor can attribute it only through the address
+map, and it can check this bound only on lines that one host alone reads. The
 use, r' and F are internal, so your testbench sees the shares through this bound,
 through the progress of a host whose two reserves are at least 1 (above) and
 through the isolation figure of section Performance.
@@ -1404,9 +1496,14 @@ counts as a grant to its host.
 A round is a sequence of grants in which every host that stays ready receives
 its run of w(h) grants once. When every host always has ops ready at a port,
 host h receives w(h) / (sum of w) of that port's AR slots (and of its AW
-slots), measured over any whole number of rounds. A new weight is used from the first grant at least four cycles after
-the first access cycle of its write, also by a run in progress, which ends once
-it has as many grants as the new weight. Which op is in which queue depends on
+slots), measured over any whole number of rounds.
+
+The arbiter picks an op in the cycle in which it loads it into the AR or AW
+register, and the op's valid rises in the next cycle. A ``WEIGHT`` write whose
+first access cycle is a is used by every pick from cycle a + 1 on, so every op
+whose ``arvalid`` or ``awvalid`` first rises in cycle a + 2 or later was picked
+under the new weight. A run in progress uses it too, and it ends once it has as
+many grants as the new weight. Which op is in which queue depends on
 pipeline timing, so check the shares over whole rounds rather than the exact
 sequence of grants.
 
@@ -1465,9 +1562,13 @@ W x 4 >= ``REQ_CREDITS``, and 0 otherwise. A host that sends faster than its
 rate therefore sees its level rise as the regulator withholds its credits.
 
 An NDR or DRS from a home, the NDR of a stale writeback included, carries the
-larger of that home's level and the regulator level of its host. The home level is taken at most four cycles
-before the response leaves the home, and the regulator level at most three
-cycles before the response leaves the host port. Both levels are 0 when the
+larger of that home's level and the regulator level of its host. The home
+level is taken at most four cycles before the response leaves the home, and the
+regulator level at most three cycles before the response leaves the host port.
+These moments are not visible at the ports, so in general traffic your
+scoreboard checks only that ``load`` is 0 while the device is idle with its
+reset settings (below) and, in the directed check at the end of this section,
+the exact level. Other values of ``load`` are not checked. Both levels are 0 when the
 device is idle with its reset settings, that is with no request, no zero
 write and no scrub read in flight. While zeroing runs, the zero writes in
 flight count in N_t, so the home level can be above 0.
@@ -1582,10 +1683,10 @@ WRP with an all-ones mask clears the poison of its line like a full write.
 | Case                                | Outcome                                      | Error record           |
 +=====================================+==============================================+========================+
 | host read, media returns poison     | DRS with ``poison`` set and the data media   | ``ERR_MEDIA_POISON``,  |
-| (``ruser[0]``, SLVERR or DECERR)    | returned, and the line stays poisoned in     | ``SRC_MEDIA``          |
-|                                     | media                                        |                        |
+| (``ruser[0]``, SLVERR or DECERR)    | returned. The read changes nothing in media, | ``SRC_MEDIA``          |
+|                                     | and the line stays as it was                 |                        |
 +-------------------------------------+----------------------------------------------+------------------------+
-| scrub read, media returns poison    | no response, and the line stays poisoned     | ``ERR_SCRUB_POISON``,  |
+| scrub read, media returns poison    | no response, and the line stays as it was    | ``ERR_SCRUB_POISON``,  |
 |                                     |                                              | ``SRC_SCRUB``          |
 +-------------------------------------+----------------------------------------------+------------------------+
 | sanitize                            | zero writes only, with all strobes set and   | none                   |
@@ -1756,6 +1857,10 @@ the setup cycle, so they must be stable from the setup cycle to the end of the
 transfer, as APB requires. The device reads and writes in the first access
 cycle, and a write takes effect at the end of it. ``apb_prdata`` and
 ``apb_pslverr`` come from registers and are valid in the second access cycle.
+``apb_pready`` is high only in the second access cycle of a transfer and low in
+every other cycle. A transfer whose setup cycle directly follows the last
+access cycle of the one before, with ``apb_psel`` held high, has the same one
+wait state.
 
 ``apb_pprot`` is ignored. ``apb_pstrb`` is honoured on a write. A byte lane
 whose strobe is low keeps its old value, and a write-one-to-clear or action bit
@@ -1800,14 +1905,19 @@ listed fields of a register are not stored. Every RW field reads back exactly
 what was written to it after the byte strobes, also where the device uses
 another value (a weight, quota or ``BURST`` of 0, a ``SCRUB_INTERVAL`` below 2,
 an undefined way or granularity code). Only ``REG_RATE`` and the reserve
-registers store a changed value, as given with them, and decoder ``CONTROL``
-reads as the decoder state. Two writes to listed registers also complete with
+registers store a changed value, as given with them, decoder ``CONTROL``
+reads as the decoder state, and ``SCRUB_CONTROL.RESTART`` is an action bit that
+reads 0. Two writes to listed registers also complete with
 ``apb_pslverr`` and are ignored:
 
 * a write to ``MB_DOORBELL`` that would start a command (bit 0 and its strobe
   set) while the mailbox is busy or not ready
 * a write to a decoder ``CONTROL`` register while a decoder command of the
   same host is running
+
+A command counts as running in the cycle in which a write is carried out
+exactly when a read carried out in that cycle would return ``BUSY`` 1, from
+``MB_STATUS`` for the mailbox or from the running decoder's ``DEC_STATUS``.
 
 A doorbell write that starts nothing completes without error.
 
@@ -1848,40 +1958,48 @@ software must know them from the build. E follows from ``BUILD_SIZE`` and
 credits.
 
 ``STATUS.READY`` is set when the extent table walk after reset has finished
-(at once with FEATURE_DC off) and stays set until the next reset.
+(at once with FEATURE_DC off) and stays set until the next reset. It reads 1
+from the cycle of the first REQ credit (see Reset), so a read carried out in
+that cycle returns 1 and a doorbell carried out in that cycle starts its
+command.
 ``STATUS.SANITIZE_BUSY`` is set while any extent is queued for zeroing or being
 zeroed, and not for an extent that is still RELEASING. After a reset every
 extent is zeroed before it becomes FREE. With ``FEATURE_DC`` = 1
 ``SANITIZE_BUSY`` reads 1 from cycle 3, which is the first cycle in which a
-read can be carried out, and stays set without a gap for about
-``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)`` cycles, so the first 0 that a poll
-reads after a reset marks the end of that zeroing.
+read can be carried out, and stays set without a gap until every extent has
+been zeroed (see Reset), so the first 0 that a poll reads after a reset marks
+the end of that zeroing.
 
 ``irq`` is registered, so it is high in cycle c + 1 exactly when
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero in cycle c. A write to
 ``IRQ_STATUS`` or ``IRQ_ENABLE`` whose first access cycle is a changes the
 register from cycle a + 1, so a read carried out in cycle a + 1 returns the new
-value, and ``irq`` takes its new level in cycle a + 2. An ``IRQ_STATUS`` bit is
-set by its event and cleared by writing one to it. When the set event and the
-clear meet in one cycle, the bit stays set, and so does ``irq`` while the bit
-is enabled.
+value, and ``irq`` takes its new level in cycle a + 2.
 
-=============== ===========================================================
-IRQ_STATUS bit  Set by
-=============== ===========================================================
-MB_DONE         a mailbox command finishing, whatever its return code
-SANITIZE_DONE   an extent becoming FREE after zeroing
-ERR_NONEMPTY    every cycle in which the error-record FIFO is not empty, so
-                a clear takes effect only once the FIFO is empty. The bit
-                reads 1 from the cycle after ``ERR_LEVEL`` first reads a
-                nonzero value
-ERR_DROP        an error record being dropped, anywhere it is dropped. The
-                bit reads 1 from the cycle before ``ERR_DROPS`` first
-                shows the drop
-SCRUB_WRAP      the start of the reads of the last line of a pass (see Patrol
-                scrub)
-CE_THRESHOLD    a media port's corrected-error count reaching its threshold
-=============== ===========================================================
+An ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. A
+bit reads 1 from the cycle after its set event, given in the table below by the
+first cycle in which the bit reads 1. A clear carried out in cycle a clears the
+bit from cycle a + 1, unless a set event of the bit falls in cycle a, that is
+unless the bit would read 1 from cycle a + 1 without the clear. The set then
+wins, the bit stays set, and so does ``irq`` while the bit is enabled.
+
+=============== ================================================ =====================================
+IRQ_STATUS bit  Set by                                           Reads 1 from
+=============== ================================================ =====================================
+MB_DONE         a mailbox command finishing, whatever its        the first cycle in which
+                return code                                      ``MB_STATUS.BUSY`` reads 0
+SANITIZE_DONE   an extent becoming FREE after zeroing            the first cycle in which the extent
+                                                                 is FREE in the table
+ERR_NONEMPTY    every cycle in which the error-record FIFO is    the cycle after ``ERR_LEVEL`` first
+                not empty, so a clear carried out while          reads a nonzero value
+                ``ERR_LEVEL`` reads nonzero has no effect
+ERR_DROP        an error record being dropped, anywhere it is    the cycle before ``ERR_DROPS`` first
+                dropped                                          shows the drop
+SCRUB_WRAP      the start of the reads of the last line of a     the cycle after ``SCRUB_PROGRESS``
+                pass (see Patrol scrub)                          returns to 0
+CE_THRESHOLD    a media port's corrected-error count reaching    cycle t + 4 (see Corrected-error
+                its threshold                                    thresholds)
+=============== ================================================ =====================================
 
 The register map has four windows served by their own blocks: 0x0100 to 0x01FF
 (QoS), 0x0400 to 0x04FF (RAS), 0x0500 to 0x05FF (snoop filter, no registers in
@@ -2028,12 +2146,20 @@ RELEASE_EXTENT of n extents                             cycle a + 3n + 6
 
 ADD_EXTENT scans its range at one extent per cycle and then hands one extent
 per cycle to its home. RELEASE_EXTENT scans the same way and then takes two
-cycles per extent. A home holds up to four releases that are still draining,
-and a RELEASE_EXTENT of a fifth extent of that home waits until one of them
-has drained. ``BUSY`` stays set meanwhile, and the home clears the mask of
-that extent only at its hand-over, so its requests stay in flight until the
-command completes. A host that holds back its NDR or DRS credits with
-requests to the four draining extents can therefore hold the mailbox busy.
+cycles per extent. A home holds up to four released extents that are still
+draining, counted per extent and not per command, and a RELEASE_EXTENT of a
+fifth extent of that home waits until one of them has drained. ``BUSY`` stays
+set meanwhile, and the home clears the mask of that extent only at its
+hand-over, so its requests stay in flight until the command completes. A host
+that holds back its NDR or DRS credits with requests to the four draining
+extents can therefore hold the mailbox busy. A released extent with no request
+in flight is reported drained within 3 cycles of its hand-over, so the
+RELEASE_EXTENT figure of the table holds for any n while no request to the
+released extents is in flight.
+
+A GET_EXTENT of a released extent that starts soon after the RELEASE_EXTENT
+has completed may find it RELEASING or SANITIZING, and which one is free. The
+extent stays RELEASING while requests to it are in flight.
 
 Error-record registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2066,8 +2192,12 @@ cycle. A record is dropped, and ``ERR_DROPS`` incremented by one for it, when
 it arrives while its producer's register is still full, when the drain finds
 the FIFO full, or when it finds the record queue of its home's media side full.
 That queue holds four records and takes up to two per cycle (one from R, one
-from B) while it passes one per cycle on. When it is full and an R and a B
-record arrive together, the R record is kept and the B record is dropped. Every
+from B). It passes one record on to its producer register in every cycle in
+which it holds one, whatever that register does, so it always has room for one
+new record. When it holds four and an R and a B record arrive together, the R
+record is kept and the B record is dropped. A record that the queue passes on
+can still be dropped at the producer register, so your scoreboard can demand
+which record the queue keeps, but not that it reaches the FIFO. Every
 drop is counted, also when several happen in one cycle, and ``ERR_DROPS``
 reflects a drop within four cycles of it. Records of one producer enter the
 FIFO in their order of arrival, and the order between producers is free. A
@@ -2112,7 +2242,9 @@ RAS registers
 The patrol scrub and the corrected-error thresholds are set up in the RAS
 window. The scrub registers (0x0400 to 0x0410) exist only with
 ``FEATURE_SCRUB`` = 1, and they are unmapped otherwise. The ``CE_`` registers
-and ``CORRECTED[m]`` exist in every build.
+and ``CORRECTED[m]`` exist in every build. The bits of ``CE_CLEAR`` and
+``CE_CROSSED`` at or above ``NUM_MEDIA`` are ignored on a write and read 0, and
+an access to either register completes without ``apb_pslverr``.
 
 =========== ================ ====== ========== ============================================
 Address     Name             Access Reset      Contents
@@ -2176,7 +2308,10 @@ the scrub waits for a home, the count stands at the value it has reached, and
 it runs on from there when a higher value is written.
 
 Clearing ``ENABLE`` stops the scrub after the reads already started, and
-``SCRUB_STATUS.BUSY`` stays set until they have completed. Setting ``ENABLE``
+``SCRUB_STATUS.BUSY`` stays set until they have completed. A write that clears
+``ENABLE``, carried out in cycle c, still lets a set of reads start in cycle c
+if one is due then, and that set advances ``SCRUB_PROGRESS`` as seen by a read
+carried out in cycle c + 1. No set starts after cycle c. Setting ``ENABLE``
 again resumes at ``SCRUB_PROGRESS``. ``SCRUB_PROGRESS`` advances when the reads
 of a line start, before the homes have taken them. ``RESTART`` sets
 ``SCRUB_PROGRESS`` to 0 at once and may be written together with ``ENABLE``.
@@ -2227,7 +2362,11 @@ t + 3, and ``IRQ_STATUS.CE_THRESHOLD`` reads 1 from cycle t + 4. ``CE_CLEAR``
 sets the count to 0 at the end of its first access cycle, or to 1 when that
 cycle is the cycle t + 2 of a corrected read. In that case a threshold of 1 is
 crossed at once, ``CE_CROSSED[m]`` is left set and the crossing logs its
-record.
+record. An increment at the end of cycle c is compared with the threshold that
+a read carried out in cycle c returns, so a ``CE_THRESHOLD`` write carried out
+in the cycle t + 2 of a corrected read takes effect only for later increments.
+Written equal to the new count it logs nothing, and written one above the new
+count it is crossed by the next increment.
 
 Decoders
 ~~~~~~~~

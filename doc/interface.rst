@@ -385,8 +385,8 @@ contains a shared extent that is not FREE, because the host may still hold
 lines of it that a back-invalidate must reach at the same HPA.
 
 An HPA that no committed decoder of the host contains is a decode miss. The
-host side answers it at once (see Requests and responses), 5 cycles after its
-REQ when nothing else is queued (see Performance). A request is decoded once,
+host side answers it at once (see Requests and responses, and Performance for
+its latency). A request is decoded once,
 at the host side, so a request that has been decoded completes normally when
 its decoder is uncommitted afterwards.
 
@@ -1210,8 +1210,8 @@ reset                             Regulators disabled, buckets full, owed credit
 Tracker and read-buffer shares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each home shares two resources among the hosts: its E = ``TRACKER_ENTRIES`` /
-``NUM_MEDIA`` tracker entries (at least 8 in every legal build) and its
+Each home shares two resources among the hosts: its E tracker entries (see
+Parameters, at least 8 in every legal build) and its
 ``READ_BUF_SLOTS`` read-buffer slots. Each host has a quota and a reserve of
 each. The reserve is room that no other host can take. The rest of the home,
 above the reserves, is a pool that every host can draw on up to its quota. One
@@ -1382,8 +1382,8 @@ BIRSP of that host per BIREQ it has sent the host.
 
 A host can hold the whole home when the other hosts' reserves are 0 and its
 quota is at least the capacity. With the reset values every host can hold up to
-its quota (32 entries and 32 slots in the default build), and four hosts with
-at least 16 reads each waiting can hold all 64 slots of a home between them. A
+its quota, and in the default build four hosts with at least 16 reads each
+waiting can hold all 64 slots of a home between them. A
 media port can then have ``READ_BUF_SLOTS`` reads in flight when the home has
 at least as many tracker entries and holds no write, because a write that the
 home has taken holds an entry until its NDR. Writes that wait in the request

@@ -11,8 +11,8 @@ on one clock (``clk``, 360 MHz in the ASAP7 reference flow) with one
 active-low asynchronous reset (``rst_n``).
 
 This document describes what you see at the ports and registers. It is the
-reference for the testbench and for software. The internal structure is in the
-microarchitecture document.
+reference for your testbench and for software. The internal structure is
+described in Lena-PMC microarchitecture.
 
 Parameters
 ----------
@@ -31,28 +31,31 @@ Parameter                    Default   Legal values
 ``MEDIA_ID_WIDTH``           4         2 to 8
 ``REQ_CREDITS``              16        8 to 64 REQ credits advertised per host
 ``XBAR_DEPTH``               2         1 to 8, per-(host, home) request FIFO depth
-``READ_BUF_SLOTS``           64        8 to 256 reads in flight per media port
+``READ_BUF_SLOTS``           64        8 to 256 read-buffer slots per media port (see
+                                       Media ports for the reads in flight)
 ``FEATURE_SF``               1         0 or 1, needs ``FEATURE_DC``
 ``FEATURE_DC``               1         0 or 1
 ``FEATURE_SCRUB``            1         0 or 1
 ``FEATURE_QOS_REG``          1         0 or 1
 ============================ ========= ===================================================
 
-A parameter outside its legal values stops elaboration with an error message
-that names the rule. This includes ``FEATURE_SF`` = 1 with ``FEATURE_DC`` = 0
-and a build with fewer than 8 tracker entries per home (for example 64 entries
-on 16 media ports). The range of ``SF_ENTRIES`` is checked in every build, also
-with ``FEATURE_SF`` = 0, and ``BUILD_SF`` reads the parameter. Every integer inside a range is legal, and only
-``MEDIA_EXTENTS`` must be a power of two. Each home has
-E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries for requests,
-and the remainder of the division is not used (170 per home for 512 entries on
-3 media ports). ``TRACKER_ENTRIES`` counts only these request entries, and
-``BUILD_TABLE`` reads the parameter as built, so it reads 512 in that build
-although 510 entries are used. The background entry of each home and, with ``FEATURE_SF``,
-its eviction entries and dirty-data slots come in addition. The minimal
-build sets the four ``FEATURE_`` parameters to 0. The address width of a media
-port is ``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the
-default build.
+Each home has E = floor(``TRACKER_ENTRIES`` / ``NUM_MEDIA``) tracker entries
+for requests, and the remainder of the division is not used (170 per home for
+512 entries on 3 media ports). ``TRACKER_ENTRIES`` counts only these request
+entries. The background entry of each home and, with ``FEATURE_SF``, its
+eviction entries and dirty-data slots come in addition. ``BUILD_TABLE`` reads
+the parameter as built, so it reads 512 in that build although 510 entries are
+used. The address width of a media port is
+``AXI_ADDR_W = EXTENT_SHIFT + log2(MEDIA_EXTENTS)``, 36 bits in the default
+build. The minimal build sets the four ``FEATURE_`` parameters to 0.
+
+Every integer inside a range is legal, and only ``MEDIA_EXTENTS`` must be a
+power of two. A parameter outside its legal values stops elaboration with an
+error message that names the rule. This includes ``FEATURE_SF`` = 1 with
+``FEATURE_DC`` = 0 and a build with fewer than 8 tracker entries per home (for
+example 64 entries on 16 media ports). The range of ``SF_ENTRIES`` is checked
+in every build, also with ``FEATURE_SF`` = 0, and ``BUILD_SF`` reads the
+parameter.
 
 Ports
 -----
@@ -130,25 +133,32 @@ Field       Bits  Meaning
 =========== ===== ====================================================================
 ``opcode``  2     ``OP_RD`` 0 read, ``OP_WR`` 1 full-line write, ``OP_WRP`` 2 partial
                   write, 3 reserved
-``meta``    2     for RD: ``META_NC`` 0, ``META_S`` 1, ``META_E`` 2; for WR and WRP:
-                  ``META_NC`` 0, ``META_WB`` 3 (writeback)
+``meta``    2     ``META_NC`` 0, ``META_S`` 1 or ``META_E`` 2 for RD, and ``META_NC``
+                  0 or ``META_WB`` 3 (writeback) for WR and WRP
 ``addr``    46    host physical address bits 51 to 6 (one 64-byte line)
 ``tag``     12    transaction tag, unique among the host's outstanding requests
-``mask``    64    byte enables for WRP, bit i enables byte i; ignored otherwise
-``data``    512   write data, byte i in bits 8i+7 to 8i; ignored for RD
+``mask``    64    byte enables of a WRP (bit i enables byte i), ignored otherwise
+``data``    512   write data with byte i in bits 8i+7 to 8i, ignored for RD
 =========== ===== ====================================================================
 
-The other payloads are packed the same way, with their fields in this order
-from the most significant end. ``host_ndr_t`` holds ``tag`` (12), ``poison``
-(1) and ``load`` (2). ``host_drs_t`` holds ``tag``, ``poison``, ``load`` and
-``data`` (512). ``host_bireq_t`` holds ``addr`` (46, HPA bits 51 to 6) and
-``id`` (8, the BI id). ``host_birsp_t`` holds ``id`` (8), ``dirty`` (1),
-``poison`` (1) and ``data`` (512, meaningful when dirty).
+The other payloads are packed the same way:
+
+================ ====================================================================
+Type             Fields from the most significant end, with their widths
+================ ====================================================================
+``host_ndr_t``   ``tag`` (12), ``poison`` (1), ``load`` (2)
+``host_drs_t``   ``tag`` (12), ``poison`` (1), ``load`` (2), ``data`` (512)
+``host_bireq_t`` ``addr`` (46, HPA bits 51 to 6), ``id`` (8, the BI id)
+``host_birsp_t`` ``id`` (8), ``dirty`` (1), ``poison`` (1), ``data`` (512, meaningful
+                 when ``dirty`` is 1)
+================ ====================================================================
 
 ``meta`` matters only on a line of a shared extent in a build with
 ``FEATURE_SF`` = 1 (see Back-invalidate). Everywhere else a request is served
 as if its meta were ``META_NC``, so a writeback to a private extent, or in a
-build without the snoop filter, is written to media like any other write.
+build without the snoop filter, is written to media like any other write. The
+one difference that remains is that a writeback is never a forwarding source
+(see Ordering and races).
 
 Credits
 -------
@@ -174,21 +184,25 @@ adds a host's credit to its count at the end of the cycle in which the wire is
 high, so an NDR, DRS or BIREQ can use a credit returned in cycle t from cycle
 t + 2 on.
 
-The device returns its initial REQ and BIRSP credits once it has left reset
-and initialized its tables (see Reset). Both start in the same cycle for every
+The device returns a REQ credit for each request it takes out of its ingress
+buffer into decode, including a request it drops as a duplicate. It returns one
+owed credit in every cycle in which it owes one and the regulator allows it.
+In an idle device
+with the regulator disabled, or enabled with a bucket of at least one line, the
+credit of a REQ sent in cycle t comes back in exactly cycle t + 2. A host that
+sends one request per cycle gets each credit back 2 cycles after its REQ while
+decode does not stall, so 2 credits sustain full rate in an idle device. The
+minimum of 8 covers short decode stalls. The default build advertises 16. There
+is no bound on the return while the host's decode is stalled (see below) or its
+regulator withholds credits. A host may have as many requests outstanding as it
+has tags.
+
+The device returns its initial REQ and BIRSP credits once it has left reset and
+the extent table walk has finished (see Reset), whatever the snoop-filter walk
+is doing. Both start in the same cycle for every
 host, the cycle in which ``STATUS.READY`` is set, and come one per cycle, so
 the 4 BIRSP credits take 4 cycles and the REQ credits ``REQ_CREDITS`` cycles,
-because every regulator is disabled after reset. After that, the device returns a REQ credit
-for each request it takes out of its ingress buffer into decode, including a
-request it drops as a duplicate. It returns one owed credit in every cycle in
-which it owes one and the regulator allows it. In an idle device with the
-regulator disabled, or enabled with a bucket of at least one line, the credit
-of a REQ sent in cycle t comes back in exactly cycle t + 2. A host that sends
-one request per cycle gets each credit back 2 cycles after its REQ while decode
-does not stall, so 2 credits sustain full rate in an idle device. The minimum
-of 8 covers short decode stalls. The default build advertises 16. There is no bound on the return while
-the host's decode is stalled (see below) or its regulator withholds credits. A
-host may have as many requests outstanding as it has tags.
+because every regulator is disabled after reset.
 
 The device returns a BIRSP credit when the BIRSP leaves the 4-entry buffer of
 the host port, which happens once the previous BIRSP of that host has been
@@ -197,16 +211,19 @@ sent in cycle t comes back in cycle t + 2. A host can pass one BIRSP every two
 cycles. A home takes BIRSPs ahead of host requests and needs no tracker entry
 for them, so the BIRSP credits come back whatever the REQ traffic.
 
-The host returns its initial NDR, DRS and BIREQ credits only after the device
-has returned its first REQ credit to it. A credit returned while ``rst_n`` is
-low, or before the internal reset is released (see Reset), is lost. One
-returned after the release is counted, even before the first REQ credit. The
-internal logic first samples the credit wires at the end of cycle 2, so a
-credit wire that is high in cycle 1 is lost and one that is high in cycle 2
-or later is counted. The host must return a credit for every response it
-takes. The device does not check the credit rules. A REQ or BIRSP sent without a credit, or more NDR, DRS
-or BIREQ credits returned than the responses taken (a count above 64), has an
-undefined outcome, and a testbench must treat it as an error of the host.
+The host must return a credit for every response it takes. It may return its
+initial NDR, DRS and BIREQ credits in any cycle from cycle 2 on, before or
+after the device's first REQ credit, and your testbench must not flag an early
+return. A credit wire that is high while ``rst_n`` is low or in cycle 1 (see
+Reset) is lost.
+
+The device keeps one count per host and channel of the NDR, DRS and BIREQ
+credits that it holds, adds each returned credit and subtracts each response
+that it sends. It has no notion of the host's buffer depth, so a host may
+return credits at any time, also beyond the number it returned first, as long
+as that count never exceeds 64. A count above 64 has an undefined outcome, and
+so has a REQ or BIRSP sent without a credit. The device does not check these
+rules, so your testbench must treat a breach as an error of the host.
 
 A host's requests pass, in order, its ingress buffer of ``REQ_CREDITS``
 entries, two decode stages and one request FIFO of ``XBAR_DEPTH`` entries per
@@ -229,21 +246,15 @@ home's queue is sent within ``NUM_MEDIA`` - 1 other BIREQs to that host.
 Requests and responses
 ----------------------
 
-Each request gets exactly one response: a DRS for a read, an NDR for a write.
-A denied or failed request gets its response with ``poison`` set. The
-specification gives no bound in cycles on the time from a REQ to its response,
-because a request waits for every earlier request to its line, for media, for
-BIRSPs and for its own host's credits. A testbench chooses its own watchdog
-from the media latency, the requests queued and the credits it returns. A denied
-read and a read that misses every decoder get a DRS with zero data, and a read
-that media answers with poison gets the data media returned (see Poison). The
-only exception is a request whose tag is still outstanding at that host: it is
-dropped, its credit is returned, no response is sent and an error record is
-logged, and the earlier request with that tag is not affected. A tag becomes
-outstanding in the cycle of its REQ transfer and free in the cycle in which
-the valid of its response is high. A REQ with that tag in the same cycle as
-the response, or later, is a new request, and one in any earlier cycle is a
-duplicate. Responses come back in any order.
+Each request gets exactly one response, a DRS for a read and an NDR for a
+write, and responses come back in any order. A denied or failed request gets
+its response with ``poison`` set. A denied read and a read that misses every
+decoder get a DRS with zero data, and a read that media answers with poison
+gets the data media returned (see Poison). The specification gives no bound in cycles on the time
+from a REQ to its response, because a request waits for every earlier request
+to its line, for media, for BIRSPs and for its own host's credits. Choose the
+watchdog of your testbench from the media latency, the requests queued and the
+credits it returns.
 
 ========================= ====================================== ====================
 Request                   Outcome                                Error record
@@ -256,6 +267,14 @@ any, denied by firewall   DRS zero and poison, or NDR poison     ``ERR_DENIED``
 tag outstanding           dropped, no response                   ``ERR_TAG_DUPLICATE``
 ========================= ====================================== ====================
 
+The one request without a response is a request whose tag is still
+outstanding at that host. It is dropped, its credit is returned and an error
+record is logged, and the earlier request with that tag is not affected. A tag
+becomes outstanding in the cycle of its REQ transfer and free in the cycle in
+which the valid of its response is high. A REQ with that tag in the same cycle
+as the response, or later, is a new request, and one in any earlier cycle is a
+duplicate.
+
 A request with several faults gets the outcome and the one record of the
 first that applies, in the order duplicate tag, opcode 3, decode miss and
 denial. Opcode 3 is answered at the host side whether or not its address hits
@@ -267,26 +286,23 @@ full write is ignored (all 64 bytes are written). A WRP is always served as a
 partial write. With an all-zero mask it goes to media with ``wstrb`` 0 and
 gets its NDR after the B response. With an all-ones mask it writes every
 byte, and media sees all 64 strobes as for a full write, but it is never a
-forwarding source (see Ordering and races). A write carries
-no poison from the host. The device sets ``wuser`` (poison) only on a write of
-data that arrived poisoned in a dirty BIRSP.
+forwarding source (see Ordering and races). A write carries no poison from the
+host. The device sets ``wuser`` (poison) only on a write of data that arrived
+poisoned in a dirty BIRSP.
 
-Poison on a read is set when media returns ``ruser[0]`` (poison) or
-``rresp`` of SLVERR or DECERR. A write whose ``bresp`` is SLVERR or DECERR
-completes with a poisoned NDR. Such a write keeps its place in the order of
-its line, and what media holds for the line after it is what media made of
-the write, which the device does not define. A read served from media later
-returns what media returns, and a read forwarded from the write before its B
-response has already returned the written data. ``ruser[1]`` (corrected)
+A read that media answers with poison or an error, and a write that media
+refuses, complete with poison (see Poison). A refused write keeps its place in
+the order of its line, and what media holds for the line after it is what media
+made of the write, which the device does not define. A read served from media
+later returns what media returns, and a read forwarded from the write before
+its B response has already returned the written data. ``ruser[1]`` (corrected)
 changes nothing at the host and is counted per media port. ``rresp`` and
 ``bresp`` of EXOKAY are taken as OKAY.
 
 The ``load`` field of every NDR and DRS is a load level from 0 (light) to 3
-(heavy). It is the larger of the serving home's level and the host's own
-regulator level, as Quality of service defines them, for every NDR and DRS
-that a home sends, the NDR of a stale writeback included. A request answered at the
-host side (a decode miss or opcode 3) has no serving home and carries the
-regulator level alone.
+(heavy), as Load level defines it. A request answered at the host side (a
+decode miss or opcode 3) has no serving home and carries the regulator level
+alone.
 
 Address decode
 --------------
@@ -331,27 +347,36 @@ For an HPA inside the window:
 * port = targets[position]
 * local = DPA base + row x granularity + (offset mod granularity)
 
-A commit is refused, with the status code named, when any of these holds:
-base, size or DPA base not aligned to the extent size (``DEC_ST_ALIGN``), size
-zero or not a multiple of ways x extent size or the range
-[DPA base, DPA base + size / ways) past the end of the port (``DEC_ST_SIZE``),
-an undefined way or granularity code (``DEC_ST_WAYS``, ``DEC_ST_GRAN``), a used
-target at or above ``NUM_MEDIA`` (``DEC_ST_TARGET``), a port repeated among the
-used targets (``DEC_ST_REPEAT``), an HPA window overlapping another committed
-decoder of the host (``DEC_ST_OVERLAP_HPA``), or a per-port DPA range
-overlapping that of another committed decoder of the host on a common target
-port (``DEC_ST_OVERLAP_DPA``). These checks keep two HPAs of one host from
-reaching one media line. Decoders of different hosts may overlap freely.
+A commit checks the decoder's fields in the order of the table below and is
+refused with the status of the first check that fails. These checks keep two
+HPAs of one host from reaching one media line. Decoders of different hosts may
+overlap freely.
 
-When several checks fail, the status names the first in this order:
-``DEC_ST_ALIGN``, ``DEC_ST_WAYS``, ``DEC_ST_GRAN``, ``DEC_ST_SIZE``,
-``DEC_ST_TARGET``, ``DEC_ST_REPEAT``, ``DEC_ST_OVERLAP_HPA``,
-``DEC_ST_OVERLAP_DPA``. ``DEC_ST_SIZE`` also covers a window that runs past
-the top of the 52-bit HPA space and a DPA base at or above the port size
-(``MEDIA_EXTENTS`` << ``EXTENT_SHIFT``). A window that ends exactly at 2^52
-and a DPA range that ends exactly at the end of the port are legal. A commit never returns ``DEC_ST_LOCKED``,
-which only an uncommit of a locked decoder gives. The time a command takes is
-given under Decoders.
+========================== ==== ===================================================
+Status                     Code Commit refused when
+========================== ==== ===================================================
+``DEC_ST_ALIGN``           1    base, size or DPA base is not a multiple of the
+                                extent size
+``DEC_ST_WAYS``            3    the way code is undefined
+``DEC_ST_GRAN``            4    the granularity code is undefined
+``DEC_ST_SIZE``            2    size is zero or not a multiple of ways x extent
+                                size, the window runs past the top of the 52-bit
+                                HPA space, the DPA base is at or above the port
+                                size (``MEDIA_EXTENTS`` << ``EXTENT_SHIFT``), or the
+                                range [DPA base, DPA base + size / ways) runs past
+                                the end of the port
+``DEC_ST_TARGET``          5    a used target is at or above ``NUM_MEDIA``
+``DEC_ST_REPEAT``          6    a port is repeated among the used targets
+``DEC_ST_OVERLAP_HPA``     7    the HPA window overlaps that of another committed
+                                decoder of the host
+``DEC_ST_OVERLAP_DPA``     8    the DPA range on a target port overlaps that of
+                                another committed decoder of the host on the same
+                                port
+========================== ==== ===================================================
+
+A window that ends exactly at 2^52 and a DPA range that ends exactly at the end
+of the port are legal. A commit that passes every check returns ``DEC_ST_OK``
+(0). The time a command takes is given under Decoders.
 
 A committed decoder's fields cannot be written. A locked decoder cannot be
 uncommitted until reset (``DEC_ST_LOCKED``). An uncommit is also refused with
@@ -360,28 +385,27 @@ contains a shared extent that is not FREE, because the host may still hold
 lines of it that a back-invalidate must reach at the same HPA.
 
 An HPA that no committed decoder of the host contains is a decode miss. The
-host side answers it at once (see Requests and responses). A request is
-decoded once, at the host side, so a request that has been decoded completes
-normally when its decoder is uncommitted afterwards.
+host side answers it at once (see Requests and responses, and Performance for
+its latency). A request is decoded once,
+at the host side, so a request that has been decoded completes normally when
+its decoder is uncommitted afterwards.
 
 For a back-invalidate the device maps the DPA back to the host's HPA through
 the committed decoder whose target list holds the port and whose DPA range
 holds the address. The rules above make that decoder unique. If none exists,
 the device does not send the BIREQ, completes the back-invalidate as a clean
-response and logs an ``ERR_DECODE_MISS`` record with source ``SRC_DECODE``,
-the host that the BIREQ was for, the BI id in tag bits 7 to 0 (bits 11 to 8
-zero), the home's media port and the port-local byte address of the line. The
-uncommit rule makes this case unreachable for a shared extent that is not
-FREE. A host becomes a holder only through its own committed decoder, and
+response and logs an ``ERR_DECODE_MISS`` record for the host that the BIREQ
+was for (see Error records). The uncommit rule makes this case unreachable for
+a shared extent that is not FREE. A host becomes a holder only through its own committed decoder, and
 reset clears the snoop filter with the decoders, so no sequence at the ports
 reaches this case.
 
 The BI id carries the home in bits 7 to 4 and the BI slot of that home in bits
-3 to 0. Every home has 12 BI slots, a fixed number: slots 0 to 7 serve
-requests and slots 8 to 11 serve evictions (see Back-invalidate). Slot numbers
-12 to 15 are never used. A BIRSP whose id names a home at or above
-``NUM_MEDIA`` is dropped at the host port and its credit returned, and no
-record is logged for it.
+3 to 0. Every home has 12 BI slots in every build. Slots 0 to 7 serve requests
+and sanitize zero writes, and slots 8 to 11 serve evictions (see
+Back-invalidate). Slot numbers 12 to 15 are never used. A BIRSP whose id names
+a home at or above ``NUM_MEDIA`` is dropped at the host port and its credit
+returned, and no record is logged for it.
 
 Extents, firewall and sanitize
 ------------------------------
@@ -413,121 +437,128 @@ is denied with a poisoned response and an ``ERR_DENIED`` record, and no media
 access happens. With ``FEATURE_DC`` = 0 there is no extent table, and every
 request that hits a decoder is allowed.
 
-The mailbox commands are:
+You manage the table with three mailbox commands (see Mailbox for the
+registers and return codes):
 
-* ADD_EXTENT (first, count, host mask, shared): every extent in
-  [first, first + count) must be FREE. The mask must be nonzero and name only
+* ADD_EXTENT (first, count, host mask, shared) needs every extent in
+  [first, first + count) to be FREE. The mask must be nonzero and name only
   hosts below ``NUM_HOSTS``, and shared must be 1 when the mask names more than
   one host. The extents become ALLOCATED. The command completes after every
   home has applied the new mask, so a request sent after software has seen the
   completion is checked against it.
-* RELEASE_EXTENT (first, count): every extent in the range must be ALLOCATED.
-  The extents become RELEASING, and the command completes after every home has
-  cleared the mask, so every later request is denied. Requests that passed the
-  check earlier complete normally, including reads still in flight at media.
-  When they have drained, the extent becomes SANITIZING, every line is written
-  with zeros, and after the last write response it becomes FREE and sets the
-  sanitize-done interrupt status bit. The shared bit is kept until FREE.
-  The drain waits for the requests to the released extent that held a
-  tracker entry of its home when the home cleared the mask, until each entry
-  is freed: a read when its media data is in the read buffer, a write when
-  its NDR leaves the home, and a denied request when its response leaves the
-  home. Requests to other extents never delay it. A host that holds back its
-  NDR or DRS credits can delay the zeroing only through its own requests to
-  the released extent, taken before the release.
-* GET_EXTENT (index): returns the state, mask and shared bit.
+* RELEASE_EXTENT (first, count) needs every extent in the range to be
+  ALLOCATED. The extents become RELEASING, and the command completes after
+  every home has cleared the mask, so every later request is denied. Requests
+  that passed the check earlier complete normally, including reads still in
+  flight at media. When they have drained, the extent becomes SANITIZING, every
+  line is written with zeros, and after the last write response it becomes FREE
+  and sets ``IRQ_STATUS.SANITIZE_DONE``. The shared bit is kept until FREE.
+* GET_EXTENT (index) returns the state, mask and shared bit.
 
-A command that names an extent outside the table, has a bad argument, or finds
-any extent of its range in the wrong state changes nothing and returns an
-error code. With ``FEATURE_DC`` = 0 every extent command returns
-``MB_RC_UNSUPPORTED``. A range may span several media ports. A command checks
-and changes its whole range as one step against the end of zeroing, so an ADD
-that races the end of zeroing of an extent in its range either finds it FREE
-and returns OK or returns BAD_STATE, and which one is free.
+The drain of a release waits for the requests to the released extent that held
+a tracker entry of its home when the home cleared the mask, until each of those
+entries is freed (see Tracker and read-buffer shares). A home reports its
+releases drained in the order it took them, and only in a cycle in which no
+such entry of any of its undrained releases is still busy. The drain of an
+extent therefore also waits for the requests to every other extent of the same
+home that is released before the first extent has drained. Requests to extents
+that are not being released never delay it. A host that holds back its NDR or
+DRS credits can delay the zeroing only through its own requests to extents of
+that home that are being released, taken before their release. The home then
+queues the extent for zeroing. Each home zeroes one
+extent at a time, in the order the extents were queued, and the homes work in
+parallel. A released extent is queued behind every extent that the reset walk
+queued (see Reset).
 
-A NOP, and every command that its argument checks refuse, sets ``BUSY`` in
-cycle a + 1 and clears it in cycle a + 3, where a is the first access cycle of
-the doorbell write, so no doorbell can meet a NOP still busy. Another command
-has no fixed latency, and the specification gives no bound on it in cycles. ADD_EXTENT scans its range at one extent per
-cycle and then hands one extent per cycle to its home, and a home takes the
-hand-over only once its pipeline is empty, so busy homes delay it. A home
-holds up to four releases that are still draining, and a RELEASE_EXTENT of a
-fifth extent of that home waits until one of them has drained. ``BUSY`` stays
-set meanwhile, and the home clears the mask of that extent only at its
-hand-over, so its requests stay in flight until the command completes. A host
-that holds back its NDR or DRS credits with requests to the four draining
-extents can therefore hold the mailbox busy. GET_EXTENT
-takes a few cycles. Each command also waits while the master table serves a
-zeroing step or a decoder uncommit check.
+A range may span several media ports. A command that fails changes no extent
+(see Mailbox for the return codes). A command checks and changes its whole
+range as one step against the end of zeroing, so an ADD that races the end of
+zeroing of an extent in its range either finds it FREE and returns OK or
+returns BAD_STATE, and which one is free.
 
 Zero writes run at background priority under the rule of section Weighted
 arbitration, and each home keeps one tracker entry for background ops (see
-Quality of service), so zeroing progresses whatever the hosts do with their
-NDR and DRS credits. A 256 MB
-extent is 4M lines, so zeroing one takes at least 4M cycles at its home.
-Every line of the extent is written exactly once, with all 64 strobes set and
-``wuser`` 0, and the order of the lines is free.
+Quality of service), so zeroing progresses whatever the hosts do with their NDR
+and DRS credits. Every line of the extent is written exactly once, with all
+64 strobes set and ``wuser`` 0, and the order of the lines is free. A zero
+write whose B response is SLVERR or DECERR still counts toward the extent, and
+the home logs an ``ERR_MEDIA_WRITE`` record for it, so software that sees such
+a record for a sanitized extent should keep the extent out of use.
+
+A home takes at most one zero write per cycle, so zeroing an extent takes at
+least 2^(EXTENT_SHIFT - 6) cycles. How many zero writes a home keeps in flight
+depends on the tracker entries that the background rule leaves it, so the rate
+of zeroing follows the media write latency and the host load, and the
+specification gives no upper figure for it. Only the background entry is
+certain, so a timeout that must hold under any host load allows one zero write
+in flight per home at a time. An extent becomes FREE in the table, and
+``IRQ_STATUS.SANITIZE_DONE`` reads 1, from cycle b + 10, where b is the cycle
+of the B handshake of its last zero write, when no other zeroing step, mailbox
+command or decoder check holds the master table and the home pipeline is empty
+then. Otherwise it waits for them, as a hand-over does.
 
 Media ports
 -----------
 
 Each media port is an AXI4 manager with 512-bit data. Every transfer is one
-beat: ``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1. The address is
+beat (``AxLEN`` 0, ``AxSIZE`` 6, ``AxBURST`` INCR, ``WLAST`` 1). The address is
 the port-local byte address of the line, so bits 5 to 0 of ``araddr`` and
-``awaddr`` are always 0. ``WSTRB`` is the byte mask of the
-write. It is all ones for a full write, a zero write and every write of dirty
-BIRSP data. ``wdata`` carries the host's data on every byte lane of a WRP,
-also where the strobe is low. A WRP whose holder answers dirty gives two
-writes, the dirty line
-with all strobes set and then the WRP with its own mask. The device follows the
-AXI4 handshake rules on all five channels and accepts any amount of
-backpressure. It has up to ``READ_BUF_SLOTS`` host reads outstanding per port
-and scrub reads beside them (see below). It uses IDs 0 to 2^MEDIA_ID_WIDTH - 1
-and relies only on the AXI4 ordering of responses with the same ID. ``bready`` is high in every cycle from cycle 3 after reset (see Reset).
-``rready`` is high too, except for one cycle per forwarded read, in which the
-copy of the forwarded line takes the write port of the read buffer. That cycle
-lies between the read's REQ and its DRS, and its place is free, so a monitor
-checks that the cycles from cycle 3 on with ``rready`` low are no more than
-the forwarded reads. Both are low in cycles 1 and 2.
+``awaddr`` are always 0. ``WSTRB`` is the byte mask of the write. It is all
+ones for a full write, a zero write and every write of dirty BIRSP data.
+``wdata`` carries the host's data on every byte lane of a WRP, also where the
+strobe is low. A WRP whose holder answers dirty gives two writes, the dirty
+line with all strobes set and then the WRP with its own mask. The device
+follows the AXI4 handshake rules on all five channels and accepts any amount of
+backpressure. It uses IDs 0 to 2^MEDIA_ID_WIDTH - 1 and relies only on the
+AXI4 ordering of responses with the same ID. ``bready`` is high in every cycle
+from cycle 3 after reset (see Reset). ``rready`` is high too, except for one
+cycle per forwarded read, in which the copy of the forwarded line takes the
+write port of the read buffer. That cycle lies between the read's REQ and its
+DRS, and its place is free, so your monitor checks that the cycles from cycle 3
+on with ``rready`` low are no more than the forwarded reads. Both are low in
+cycles 1 and 2.
 
-At most one transfer per line is outstanding at a port, counting host
-requests, scrub reads, zero writes, eviction writes and the writes of dirty
-BIRSP data. A read is outstanding from its AR handshake to its R handshake and
-a write from its AW handshake to its B handshake, and the next op of the line
-is not issued before that. The ID of every op is the low ``MEDIA_ID_WIDTH``
-bits of its port-local line number (``awaddr`` or ``araddr`` bits 6 and up).
-The number of writes outstanding at a port is bounded only by the tracker
-entries of its home. It is at most E + 1 with the background entry, and
-E + 13 with ``FEATURE_SF``, which adds 4 eviction entries and 8 dirty-data
-slots. A W beat may be sent before its AW, as
-AXI4 allows.
+At most one transfer per line is outstanding at a port, counting host requests,
+scrub reads, zero writes, eviction writes and the writes of dirty BIRSP data. A
+read is outstanding from its AR handshake to its R handshake and a write from
+its AW handshake to its B handshake, and the next op of the line is not issued
+before that. Issued means that its valid is raised, so no ``arvalid``,
+``awvalid`` or ``wvalid`` of a later op of the line is high before the R or B
+handshake of the op before it. The ID of every op is the low
+``MEDIA_ID_WIDTH`` bits of its port-local line number (``awaddr`` or
+``araddr`` bits 6 and up). The number of writes outstanding at a port is
+bounded only by the tracker entries of its home. It is at most E + 1 with the
+background entry, and E + 5 with ``FEATURE_SF``, which adds 4 eviction
+entries. The write of dirty BIRSP data for a read or a WRP is an op of that
+request's line, so it is outstanding instead of, never beside, the request's
+own media op, and the 8 dirty-data slots of a home add no write. A W beat may
+be sent before its AW, as AXI4 allows.
 
 The device expects only the responses that AXI4 allows for its own
 transfers. An R or B with an ID that has nothing outstanding has an undefined
-outcome, and a testbench must treat it as an error of the media model.
+outcome, so your testbench must treat it as an error of the media model.
 ``rlast`` is not checked, so every R beat is taken as the whole line.
 
-A host read holds a tracker entry of its home (see Tracker and read-buffer
-shares) until its data is in the read buffer, and a read-buffer slot from its
-AR. A scrub read holds a tracker entry until its R beat and never takes a
-read-buffer slot. A port therefore has at most min(E, ``READ_BUF_SLOTS``) host
+A host read holds a tracker entry of its home until its data is in the read
+buffer, and a physical read-buffer slot from its AR. A scrub read holds a
+tracker entry until its R beat and never takes a read-buffer slot (see Tracker
+and read-buffer shares). A port therefore has at most min(E, ``READ_BUF_SLOTS``) host
 reads outstanding, and it reaches that number when the quotas let its home fill
 that many entries with reads of distinct lines. With scrub reads counted, a
 port has at most E + 1 reads outstanding, because the home has E + 1 entries
-for requests and background ops. A read that waits behind an earlier request
-to its line (see Ordering and races) holds its entry without an AR, so while
-the entries are full each such read leaves the port one read short. In the default build E and
-``READ_BUF_SLOTS`` are both 64.
+for requests and background ops. A read that waits behind an earlier request to
+its line (see Ordering and races) holds its entry without an AR, so while the
+entries are full each such read leaves the port one read short. In the default
+build E and ``READ_BUF_SLOTS`` are both 64.
 
-The device does not define what media holds for a line after a write that
-media refuses (see Requests and responses). The media model of the tests
-follows the poison rule of section Poison and leaves both the data and the
-poison of a line unchanged when it answers a write with SLVERR. In that model a
-line's poison is set by the test or by a write with ``wuser`` 1, and it is
-cleared by a write with all 64 strobes set and ``wuser`` 0. So a full-line
-write of poisoned dirty BIRSP data poisons the line, and the read again and
-every later read of the line return poison until a full-line write clears
-it.
+The device does not define what media holds for a line after a write that media
+refuses (see Requests and responses). The media model of the tests keeps
+poison per line as section Poison describes. A test can also set a read error
+on a line (``ruser[0]``, SLVERR or DECERR on every read of it), which the model
+keeps and clears like the line's poison, so a partial write leaves it and a
+write with all 64 strobes set clears it. The model refuses a write only with
+SLVERR, never with DECERR, and it then leaves both the data and the read error
+of the line unchanged.
 
 Reset
 -----
@@ -537,22 +568,13 @@ clock edges after it rises. Reset discards every transaction in the device
 without a response, clears every credit count, uncommits and unlocks every
 decoder, clears the error FIFO, the interrupt status, the corrected-error
 counts and thresholds, stops the patrol scrub and returns its progress to line
-0, and starts the extent table walk. Every register returns to the reset value
-that its table gives, including the decoder fields, the QoS registers,
-``SCRATCH``, the mailbox command, arguments and return code, ``IRQ_ENABLE``,
-``SCRUB_INTERVAL``, ``ERR_DROPS`` and ``SCRUB_PASSES``. The host must treat a reset as the loss
-of every outstanding request and reset its own credit counts. The media ports
-must be reset with the device, because the device forgets every outstanding
-AXI transfer.
-
-The control outputs fall asynchronously with ``rst_n``, and the payload
-outputs (host payloads, ``media_awaddr``, ``media_wdata`` and the like) are not
-reset and stay undefined while their valid is low. A transfer counts only at a
-rising edge at which ``rst_n`` is high, so a transfer, credit or handshake at
-an edge that finds ``rst_n`` low is lost. From the fall of ``rst_n`` until the
-internal release, every valid, credit and ready output, ``apb_pready``,
-``apb_pslverr``, ``apb_prdata`` and ``irq`` is 0. The credit outputs stay 0
-until the walk below has finished.
+0. Every register returns to the reset value that its table gives, including
+the decoder fields, the QoS registers, ``SCRATCH``, the mailbox command,
+arguments and return code, ``IRQ_ENABLE``, ``SCRUB_INTERVAL``, ``ERR_DROPS``
+and ``SCRUB_PASSES``. The host must treat a reset as the loss of every
+outstanding request and reset its own credit counts. The media ports must be
+reset with the device, because the device forgets every outstanding AXI
+transfer.
 
 Cycles after a reset are numbered from cycle 1, the clock cycle that starts
 with the first rising edge at which ``rst_n`` is sampled high. The internal
@@ -560,25 +582,46 @@ reset is released at the edge that starts cycle 2, so the internal logic
 first samples its inputs at the end of cycle 2. ``rst_n`` may fall at any
 time and has no minimum low time beyond the cell library's pulse width,
 because every flop is reset asynchronously. Its rise passes a two-flop reset
-synchronizer. A testbench should let it rise away from a rising edge of
-``clk``. When it rises at an edge, whether that edge or the next one starts
-cycle 1 is free.
+synchronizer, so you should let it rise away from a rising edge of ``clk``.
+When it rises at an edge, whether that edge or the next one starts cycle 1 is
+free.
 
-The DRAM keeps its contents through a reset. So the walk marks every extent
-SANITIZING, and every extent is zeroed before it can become FREE again. No
-host can read the data of an earlier owner after a reset. The walk queues the
-extents of each port for zeroing in index order, and each home zeroes one
-extent at a time, in the order the extents were queued. Its first zero writes
-start as soon as the walk has queued its first extent, and an extent released
-later is queued behind every extent that the walk queued. Extent
-``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE, after its 2^(EXTENT_SHIFT - 6) zero writes. There is no test mode
-that skips zeroing. In the default build the first extent of a port is FREE
-only after about 4M cycles, so a testbench that needs host traffic soon after
-reset uses a build with 16 KB extents (``EXTENT_SHIFT`` = 14, 256 lines per
-extent). With ``FEATURE_DC`` = 0 nothing is zeroed, ``STATUS.SANITIZE_BUSY``
-stays 0, ``SANITIZE_DONE`` is never set and media keeps its contents, and a
-line whose write was in flight at media when the reset came holds whatever
-the media controller made of it.
+The control outputs fall asynchronously with ``rst_n``. From the fall of
+``rst_n`` until the internal release, every valid, credit and ready output,
+``apb_pready``, ``apb_pslverr``, ``apb_prdata`` and ``irq`` is 0. The payload
+outputs (host payloads, ``media_awaddr``, ``media_wdata`` and the like) are not
+reset and stay undefined while their valid is low. A transfer counts only at a
+rising edge at which ``rst_n`` is high, so a transfer, credit or handshake at
+an edge that finds ``rst_n`` low is lost.
+
+Initialization
+~~~~~~~~~~~~~~
+
+After the internal release the device initializes its tables before it takes
+host traffic. With ``FEATURE_DC`` = 1 the extent table walk visits one extent
+per cycle, in index order, and marks every extent SANITIZING. The DRAM keeps
+its contents through a reset, so every extent is zeroed before it can become
+FREE again, and no host can read the data of an earlier owner after a reset.
+The host credit outputs stay 0 until the walk has finished. The media ports do
+not wait for the walk. Each home starts the zero writes of an extent as soon as
+the walk has queued it, so the first AXI transfers of a port come during the
+walk, long before the first REQ credit.
+
+Each home zeroes the extents of its port one at a time, in index order.
+Extent ``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE,
+after its 2^(EXTENT_SHIFT - 6) zero writes. In the default build that takes at least
+4M cycles (see Extents, firewall and sanitize for the rate), and the whole
+zeroing after reset takes at least ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
+cycles, about three seconds at 360 MHz. The actual time is longer and follows
+the media write latency (see Extents, firewall and sanitize). There is no test mode that skips zeroing, so a testbench that needs host
+traffic soon after reset uses a build with 16 KB extents (``EXTENT_SHIFT`` =
+14, 256 lines per extent). Extents stay SANITIZING until their zeroing is
+done, so requests to them are denied until software has added them again.
+
+With ``FEATURE_DC`` = 0 there is no walk and nothing is zeroed.
+``STATUS.SANITIZE_BUSY`` stays 0, ``SANITIZE_DONE`` is never set and media
+keeps its contents. A line whose write was in flight at media when the reset
+came holds whatever the media controller made of it.
 
 With ``FEATURE_SF`` each home also clears its snoop filter after a reset, one
 set per cycle from cycle 2, which takes ``SF_SETS`` cycles (see
@@ -589,25 +632,28 @@ build whose zeroing of an extent is shorter than the walk. No BIREQ is sent
 for a line that a host cached before the reset, because the host holds no
 line of the device after a reset.
 
-============ =========================================================================
-Port         First transfer accepted after reset
-============ =========================================================================
-APB          ``apb_pready`` stays low until the internal reset is released. The
-             setup cycle of the first transfer can be cycle 2, and ``apb_pready``
-             is then high in cycle 4
-REQ, BIRSP   after the device returns the first credit, in cycle
-             ``NUM_MEDIA x MEDIA_EXTENTS`` + 2 when the extent table walk has
-             finished, or in cycle 3 with ``FEATURE_DC`` = 0. The READY bit is set
-             in the same cycle
-NDR, DRS,    the device sends nothing until the host returns credits, which the
-BIREQ        host does after it has received its first REQ credit
-AXI          the device drives no valid during reset and starts with the first
-             request. ``bready`` and ``rready`` are high from cycle 3 (see Media
-             ports)
-============ =========================================================================
-
-Extents stay SANITIZING until their zeroing is done, so requests to them are
-denied until software has added them again.
++--------------+---------------------------------------------------------------------------+
+| Port         | First transfer after reset                                                |
++==============+===========================================================================+
+| APB          | ``apb_pready`` stays low until the internal reset is released. The        |
+|              | setup cycle of the first transfer can be cycle 2, and ``apb_pready``      |
+|              | is then high in cycle 4.                                                  |
++--------------+---------------------------------------------------------------------------+
+| REQ, BIRSP   | The device returns the first credit in cycle                              |
+|              | ``NUM_MEDIA x MEDIA_EXTENTS`` + 2, when the extent table walk has         |
+|              | finished, or in cycle 3 with ``FEATURE_DC`` = 0. ``STATUS.READY``         |
+|              | is set in the same cycle.                                                 |
++--------------+---------------------------------------------------------------------------+
+| NDR, DRS,    | The device sends nothing until the host returns credits, which it may     |
+| BIREQ        | do from cycle 2 on (see Credits).                                         |
++--------------+---------------------------------------------------------------------------+
+| AXI          | No valid is high before cycle 3. With ``FEATURE_DC`` = 1 the zero         |
+|              | writes of the walk make the first transfers, before any host can          |
+|              | send a request. ``awvalid`` of port m is first high in cycle              |
+|              | m x ``MEDIA_EXTENTS`` + 10 and ``wvalid`` in the next cycle. With         |
+|              | ``FEATURE_DC`` = 0 the first valid follows the first request.             |
+|              | ``bready`` and ``rready`` are high from cycle 3 (see Media ports).        |
++--------------+---------------------------------------------------------------------------+
 
 Ordering and races
 ------------------
@@ -621,30 +667,33 @@ release point, and never for its response credits:
 Request before it              Release point
 ============================== ==========================================================
 read served from media         its data is in the read buffer
+read with dirty BIRSP data     the data of its read again is in the read buffer, or the
+                               B response of its dirty-data write when media refuses it
 scrub read                     its R beat
 read served by forwarding      the release point of the write it was forwarded from
 write (WR or WRP, meta NC)     its media write response, after every BIREQ it needed
 writeback (meta WB)            its media write response, or at once when it is stale
-eviction of a snoop-filter way the media write response of its dirty data, or its last
-                               BIRSP when no data came back dirty
+eviction of a snoop-filter way the media write response (OKAY or an error) of its dirty
+                               data, or its last BIRSP when no data came back dirty
 denied request                 none, it joins no line's order
 ============================== ==========================================================
 
 Scrub reads, zero writes and evictions take their place in the order of their
-line like host requests: a scrub read as a read that is never forwarded, a
-zero write as a write that is never a forwarding source, and an eviction as
-shown above. A writeback is never a forwarding source either.
+line like host requests. A scrub read is ordered as a read that is never
+forwarded, a zero write as a write that is never a forwarding source, and an
+eviction as the table shows. A writeback is never a forwarding source either.
 
-The order respects real time across hosts. A request whose REQ transfer is
-in or after the cycle in which another host's response valid is high, for a
+The order respects real time across hosts. A request whose REQ transfer is in
+or after the cycle in which another host's response valid is high, for a
 request to the same line, comes after that request in the line's order. The
-credit that the other host returns for the response plays no part. The port that shows the order is the media
-port. The ops of one line that reach media are issued on AR and AW in the
-line's order, one at a time (see Media ports). A read forwarded from a write
-comes right after that write, and a stale writeback or a denied request
-appears nowhere in the order. Requests to different lines have no order, even
-from one host to one home. A host that needs one must wait for the response
-of the first request before it sends the second.
+credit that the other host returns for the response plays no part. The port
+that shows the order is the media port. The ops of one line that reach media
+are issued on AR and AW in the line's order, one at a time (see Media ports). A
+read forwarded from a write comes right after that write, and a stale writeback
+or a denied request appears nowhere in the order. Requests to different lines
+have no order, even from one host to one home. A host that needs an order
+there must wait for the response of the first request before it sends the
+second.
 
 ==================================== ================================================================
 Case                                 Outcome
@@ -657,10 +706,9 @@ one host, one line                   Requests are served in the order the host s
 two hosts, one line                  The home picks a serial order, and which host's request comes
                                      first is free. Every read returns the latest write before it in
                                      that order.
-read after a full write              The read returns the written data. It may be forwarded from the
-                                     write buffer before media acknowledges the write (see Tracker
-                                     and read-buffer shares). With ``FEATURE_SF`` = 1 a read of a line
-                                     of a shared extent is never forwarded.
+read after a full write              The read returns the written data when media accepts the write.
+                                     It may be forwarded from the write buffer before media
+                                     acknowledges the write (see Forwarding below).
 read after a partial write           The read returns the merged line, read from media after the write
                                      is acknowledged.
 responses                            Their order is free, even on one line. A read's DRS may leave
@@ -671,47 +719,105 @@ access racing ADD_EXTENT             Requests checked before the home applied th
                                      before the first access cycle of the doorbell write is before.
                                      A request whose REQ is in or after the last access cycle of an
                                      ``MB_STATUS`` read that returns ``BUSY`` 0 after the doorbell is
-                                     after. Every other request is in flight, including one sent
-                                     before the doorbell that still waits in a FIFO.
+                                     after, and so is one whose REQ is in or after the first cycle
+                                     in which ``irq`` is high for the ``MB_DONE`` of the command.
+                                     Every other request is in flight, including one sent before
+                                     the doorbell that still waits in a FIFO.
 access racing RELEASE_EXTENT         Requests checked before the home cleared the mask complete
                                      normally, later ones are denied. Which side a request in flight
                                      falls on is free, with in flight as for ADD_EXTENT.
-access racing a decoder commit or    The request is decoded with the decoder before or after the
-uncommit                             change, and which one is free. Decoders gives which requests
-                                     are in this case.
+access racing a decoder command      The request is decoded with the decoder before or after a
+                                     commit or uncommit, and which one is free. Decoders gives
+                                     which requests are in this case. A lock opens no such race.
 BI racing the host's own read        The host answers the BI at once (see Back-invalidate). The data of
                                      the fill is used once and not cached.
-BI racing the host's own writeback   The host answers dirty with the writeback's data. The writeback
-                                     then reaches the home as stale and completes with an NDR and no
-                                     media write.
+BI racing the host's own writeback   The host answers dirty with the writeback's data. A writeback
+                                     is outstanding from the cycle of its REQ transfer, so this also
+                                     holds when the REQ and the BIRSP are in one cycle. The request or
+                                     eviction that sent the BIREQ comes before the writeback in the
+                                     line's order, whichever of the writeback and the BIRSP reaches
+                                     the home first, so the writeback is always stale and completes
+                                     with an NDR and no media write.
 zero write racing a former owner     Requests accepted before the release drain before zeroing starts.
                                      A writeback from a former owner after the release is denied.
 duplicate tag                        The second request is dropped and the first is unaffected.
 ==================================== ================================================================
+
+Forwarding
+~~~~~~~~~~
+
+A host read can be served from the write buffer, without a media read, when it
+is the next request in its line's order after a WR whose meta is not
+``META_WB``. The home forwards it when the read buffer has two free slots
+(room for the copy), and otherwise the read waits for the write's release point
+and is served from media. Which of the two serves a given read is free. A WRP
+(whatever its mask), a writeback, a zero write and an eviction write are never
+forwarding sources, in every build and on every extent, and with
+``FEATURE_SF`` = 1 no read of a line of a shared extent is forwarded.
+
+At most one read is forwarded from each write, because only the request right
+after the write in the line's order can be. A later read of the line waits for
+the release point of the forwarded read, which is that of the write, and is
+then served from media. A read that the home takes after the write's release
+point is served from media as well, so a read whose REQ transfer is in or after
+the cycle of the write's NDR valid is never forwarded from it. A forwarded read
+has no AR and takes the one ``rready``-low cycle of Media ports.
+
+Every read served from media has its own AR, issued after the B handshake of
+the write. Your testbench can therefore tell how many reads after a write were
+forwarded by counting the ARs of the line. When reads of several hosts race
+for the place right after the write, which host's read comes first, and so
+which one is forwarded, is free, and your scoreboard must accept either
+assignment. This matters when media refuses the write. A forwarded read has
+then already returned the written data, and a read served from media returns
+what media holds after the refused write (see Requests and responses).
 
 Back-invalidate
 ---------------
 
 Lines of shared extents are tracked by a snoop filter at their home, and with
 ``FEATURE_SF`` = 1 that holds for every extent added with shared 1, even when
-its mask names one host. Before a
-host gets exclusive ownership or a write completes, every other holder of the
-line is invalidated with a BIREQ, and the BI completes when its BIRSP arrives.
-A host that follows the rules below can never deadlock the device, because
-the BI completion never waits on the REQ channel.
+its mask names one host. Before a host gets exclusive ownership or a write
+completes, every other holder of the line is invalidated with a BIREQ, and the
+BI completes when its BIRSP arrives. A host that follows the rules below can
+never deadlock the device, because the BI completion never waits on the REQ
+channel.
 
 * A host answers every BIREQ without waiting on any of its own requests.
 * A line held modified answers dirty with its data. A line held shared,
   exclusive clean or not at all answers clean. A line with a writeback sent
   but not yet completed answers dirty with that writeback's data.
 * After answering, the host holds the line invalid.
+* A host that sends a writeback holds the line invalid once its NDR arrives,
+  whatever the NDR carries (written, stale, denied or poisoned), and answers a
+  later BIREQ for the line clean. Such a BIREQ can come after a stale or a
+  denied writeback, because the device may still count the host as a holder.
+  The host has nothing to send again after a poisoned NDR. The data of a
+  denied writeback is lost, and after a refused one the line holds what media
+  made of the write.
 * A host sends no new request to a line while its writeback to that line is
   outstanding.
 * A host that holds a line modified sends no request to that line other than
   its writeback. To read or write the line through the device it writes the
   line back first.
 * A fill whose line got a BIREQ while the read was outstanding is used once
-  and not cached.
+  and not cached. The host may treat a BIREQ in the same cycle as the DRS of
+  the fill either way. It uses the fill once, or it caches the fill and
+  answers the BIREQ from the cached line, which drops it. Such a BIREQ always belongs to a
+  request that comes after the read in the line's order, because a BIREQ of
+  an earlier request must be answered before the read is served, so both
+  outcomes are correct.
+* Only the fill of a RD S or RD E of a line of a shared extent, in a build
+  with ``FEATURE_SF`` = 1, may be kept as a cached copy, because only such a
+  read makes the host a holder. The data of a RD NC is used once. Lines of
+  private extents, and every line in a build without the snoop filter, are
+  not tracked and get no BIREQ, so a host may cache them only where no other
+  host writes them, for example in its own private extents, and drops those
+  copies when software releases the extent.
+* A host that sends a WR or WRP with meta NC to a line that it holds drops its
+  copy when it sends the write. It may still be a holder for the device (see
+  the table below), so a later BIREQ for the line can reach it, and it
+  answers that BIREQ clean.
 * A host may drop a clean line silently.
 * A host always returns NDR, DRS and BIREQ credits, whatever it is waiting
   for.
@@ -727,40 +833,44 @@ media ports). The set of a line is the low log2(``SF_SETS``) bits of its
 port-local line number (byte address bits 6 and up).
 
 A host is a holder of a line from the turn of its RD S or RD E at the home,
-which lies between its REQ and its DRS, so a write served in between sends it
-a BIREQ. The host stays a holder, and exclusive after RD E, also when its DRS
-carries poison, whether media returned poison or an error or refused the
-write of dirty data, so later BIREQs for the line still reach it. It stays a holder until the home takes its BIRSP for the line or its
-writeback as the exclusive holder. The home serves the requests to one line
-in the order they reach it, and at its turn each request sees the holders
-below. The exclusive holder is a host that is the only holder after a RD E.
+which lies between its REQ and its DRS, so a write served in between sends it a
+BIREQ. The host stays a holder, and exclusive after RD E, also when its DRS
+carries poison, whether media returned poison or an error or refused the write
+of dirty data, so later BIREQs for the line still reach it. It stays a holder
+until the home takes its BIRSP for the line or its writeback as the exclusive
+holder. A denied request has no turn and changes no holder state, so a denied
+RD S or RD E makes no host a holder, and a denied writeback leaves its host a
+holder as before. The home serves the requests to one line in the order they reach it,
+and at its turn each request sees the holders below. The exclusive holder is a
+host that is the only holder after a RD E.
 
 ========================= ======================================= ==========================
 Request by h, at its turn What the home does                      h afterwards
 ========================= ======================================= ==========================
-RD NC                     if another host holds the line          unchanged
-                          exclusive, a BIREQ to that host first;
-                          then the read
-RD S                      the same; then the read                 a holder, not exclusive
-RD E                      a BIREQ to every other holder first;    the only holder, exclusive
-                          then the read
-WR or WRP with meta NC    a BIREQ to every other holder first;    a holder, not exclusive,
-                          then the write, and the NDR after its   if it was one, otherwise
-                          media write response                    not a holder
-WR or WRP with meta WB    written (WRP with its byte mask) only   not a holder when written,
-                          if h is the exclusive holder; otherwise unchanged when stale
-                          stale, an NDR with no media write (the
-                          data came back earlier in a dirty
-                          BIRSP)
-zero write of sanitize    a BIREQ to every holder, dirty data is  (no host holds the line)
-                          dropped, then zeros
+RD NC                     the read, after a BIREQ to the          unchanged
+                          exclusive holder when another host
+                          holds the line exclusive
+RD S                      the same as for RD NC                   a holder, not exclusive
+RD E                      the read, after a BIREQ to every other  the only holder, exclusive
+                          holder
+WR or WRP with meta NC    the write, after a BIREQ to every other a holder, not exclusive,
+                          holder, and the NDR after its media     if it was one, otherwise
+                          write response                          not a holder
+WR or WRP with meta WB    the write (WRP with its byte mask) when not a holder when written,
+                          h is the exclusive holder. Otherwise    unchanged when stale
+                          the writeback is stale and gets an NDR
+                          with no media write, because its data
+                          came back earlier in a dirty BIRSP.
+zero write of sanitize    zeros, after a BIREQ to every holder,   (no host holds the line)
+                          and dirty data is dropped
 ========================= ======================================= ==========================
 
-So a host that held a line exclusive and clean and then sent RD S or a write
-with meta NC to it is no longer the exclusive holder, and a later writeback of
-it is stale. A host that breaks the rule on modified lines is served as this
-table shows, so its modified data is lost with a RD S or a write, and a RD NC
-returns the copy in media, which is older than the host's own. The NDR of a stale writeback has no poison, carries the load level of any
+A host that held a line exclusive and clean and then sent RD S or a write with
+meta NC to it is therefore no longer the exclusive holder, and a later
+writeback of it is stale. A host that breaks the rule on modified lines is
+served as this table shows, so its modified data is lost with a RD S or a
+write, and a RD NC returns the copy in media, which is older than the host's
+own. The NDR of a stale writeback has no poison, carries the load level of any
 NDR from a home (see Requests and responses) and logs no record.
 
 A way stops tracking its line when no holder is left after the exclusive
@@ -770,55 +880,76 @@ no holder. Such a way is not free. A new line of its set evicts it like any
 other way, with an eviction entry and no BIREQ. A host that drops a clean line
 silently stays a holder for the device.
 
-A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set
-if the BIRSP carried poison) and, after the write response, reads the line
-again, so its DRS carries what media then returns: the BIRSP's data and
-poison, with poison and a record added if media reports poison or an error on
-that read as on any read. If media refuses the write, the line is not read
-again and the read gets a DRS with zero data and poison. Its successor on the
-line is served after both. A full write to a line
-whose holder answers dirty overwrites the dirty data. A WRP whose holder
-answers dirty first writes the dirty line and then its own bytes over it, so
-the line ends as the dirty data with the WRP's bytes merged in. The WRP's NDR
-is poisoned only when the B of its own write is an error, also when the dirty
-data carried poison. When media refuses the write of the dirty line, the home
-logs an ``ERR_MEDIA_WRITE`` record with the WRP's host and tag and still
-issues the WRP's own write after that B, and the WRP's NDR again depends only
-on the B of its own write. The line then holds the WRP's bytes merged over
-what media made of the refused write. With ``FEATURE_SF`` = 1 a read behind a
-write to a line of a shared extent is not forwarded, so it waits for the
-write's media response.
+A read that gets a dirty BIRSP writes that data to media (with ``wuser`` set if
+the BIRSP carried poison) and, after the write response, reads the line again.
+Its DRS therefore carries what media then returns, which is the BIRSP's data
+and poison. As on any read, poison and a record are added if media reports
+poison or an error on that read. If media refuses the write, the line is not read again and the
+read gets a DRS with zero data and poison. Its successor on the line is served
+after both. A full write to a line whose holder answers dirty overwrites the
+dirty data. A WRP whose holder answers dirty first writes the dirty line and
+then its own bytes over it, so the line ends as the dirty data with the WRP's
+bytes merged in. The WRP's NDR is poisoned only when the B of its own write is
+an error, also when the dirty data carried poison. When media refuses the write
+of the dirty line, the home logs an ``ERR_MEDIA_WRITE`` record with the WRP's
+host and tag and still issues the WRP's own write after that B, and the WRP's
+NDR again depends only on the B of its own write. The line then holds the WRP's
+bytes merged over what media made of the refused write.
 
-The home treats every dirty BIRSP that it takes as an answer alike, whether
-the answering host was the exclusive holder or one of several holders. When
-several holders answer one BI dirty, which breaks the host rules, each answer
-is taken. Under a full write or a zero write their data is dropped. For a
-read, a WRP or an eviction their data goes to the same place, and one media
-write carries the data of the answer that the home took last, with ``wuser``
-set when any of the answers carried poison. Which answer's data is written is free. A testbench
-that lets its host BFM break the rules this way must accept the data of any of
+The home treats every dirty BIRSP that it takes as an answer alike, whether the
+answering host was the exclusive holder or one of several holders. When several
+holders answer one BI dirty, which breaks the host rules, each answer is taken.
+Under a full write or a zero write their data is dropped. For a read, a WRP or
+an eviction their data goes to the same place, and one media write carries the
+data of the answer that the home took last, with ``wuser`` set when any of the
+answers carried poison. Which answer's data is written is free. If your host
+BFM breaks the rules this way, your testbench must accept the data of any of
 the dirty answers.
 
 RD S and RD E on a line that the filter does not track need a way of its set.
-They take a way that no line uses, or else evict another line of the set:
-every holder of that line gets a BIREQ, and any dirty data is written to
-media. The host may therefore get a BIREQ for a line that it has not touched
-for a long time. A way is chosen as the victim even when every way of the set
-is waiting on a BI. The victim is the lowest-numbered way that is neither
-promised to another eviction nor in a BI phase, or else the lowest-numbered
-way not promised to another eviction. A new line takes the lowest-numbered
-free way. Whether a way is in a BI phase is not visible at the ports, so which
-line an eviction picks, and with it which BIREQs it sends, can be predicted
-exactly only while no way of the set is in a BI phase. Otherwise the choice is
-free, and a testbench checks that every BIREQ names a line of which the host
-may still be a holder. Each home has 4 eviction entries, and a read that finds all of them
-busy waits for one, in arrival order with the other reads that wait. The
-eviction runs after every request that reached the home before it on the
-evicted line, and the waiting read is served as soon as the eviction's BIRSPs
-have arrived and any dirty data is on media. No request that reaches the home
-after the read can delay it. If media refuses the dirty data of an eviction,
-the home logs an ``ERR_MEDIA_WRITE`` record with host 0 and tag 0, and the
-line then holds what media made of the write.
+They take a way that no line uses, or else evict another line of the set.
+Every holder of the evicted line gets a BIREQ, and any dirty data is written to
+media. The
+host may therefore get a BIREQ for a line that it has not touched for a long
+time. A way is chosen as the victim even when every way of the set is waiting
+on a BI. The victim is the lowest-numbered way that is neither promised to
+another eviction nor in a BI phase, or else the lowest-numbered way not
+promised to another eviction. A new line takes the lowest-numbered free way.
+
+A way is in a BI phase from the turn of the request, eviction or zero write
+that launches BIREQs for its line until the home takes the last BIRSP that
+those BIREQs ask for, and every op that the home takes later sees the phase
+ended. At the ports the phase starts after the REQ transfer of the request that
+needs the BIs and no later than the first BIREQ transfer that it causes, and it
+ends at the take of the last BIRSP, which comes at most 9 cycles after that
+BIRSP's transfer under the conditions given with the BIRSP buffer below.
+Whether a way is in a BI phase is not visible at the ports, so which line an
+eviction picks, and with it which BIREQs it sends, can be predicted exactly
+only while no way of the set is in a BI phase. Your testbench can therefore
+demand the exact victim of a RD S or RD E whose REQ transfer comes at least 9
+cycles after the last BIRSP transfer of every BI of the set, when those BIRSPs
+met the conditions of that bound and no other request or zero write to a line
+of the set is in flight. Otherwise the choice is free, and your testbench
+checks that every BIREQ names a line of which the host may still be a
+holder.
+
+A free choice can evict a way that has no holder, which sends no BIREQ, so
+your model may then no longer know which line each way of the set holds. The
+exact victim can be demanded only while the model knows the whole set, that is
+while every earlier eviction in the set since reset was exact or showed its
+line through its BIREQs. Once the model has lost track, treat every later
+victim choice of that set as free until the set is empty again, for example
+after the extents of all its lines have been sanitized.
+
+Each home has 4 eviction entries, and a read that finds all of them busy waits
+for one, in arrival order with the other reads that wait. The eviction runs
+after every request that reached the home before it on the evicted line, and
+the waiting read is served as soon as the eviction's BIRSPs have arrived and
+any dirty data is on media. No request that reaches the home after the read can
+delay it. If media refuses the dirty data of an eviction, the home logs an
+``ERR_MEDIA_WRITE`` record with host 0 and tag 0, and the line then holds what
+media made of the write. The eviction still ends at that B response, so the
+waiting read and the next op of the evicted line go on as after an OKAY.
 
 The wait of a RD S or RD E for a way has no fixed bound in cycles, because it
 grows with the answer delay of the hosts, the media latency, the requests
@@ -869,6 +1000,12 @@ waiting on BIREQs to host 0, each of which host 0 answers after D cycles.
 Then p = 16, q = 1, a = 3, e = 0 and b = 3, and one RD S of another host to a
 new line of that set has W <= 3 D + 3 L + 196.
 
+A request, eviction or zero write that needs BIs takes one BI slot, and every
+BIREQ it sends carries the id of that slot, whatever the number of target
+hosts. The home sends at most one BIREQ per cycle over all its slots, and the
+order and the cycles in which the BIREQs of one slot reach their hosts are
+free. The BI phase ends when the home has taken the answer of every target.
+
 A host has at most one BIREQ outstanding for a line. A second BIREQ for the
 line comes only after the home has taken the answer to the first. A host can
 have up to 12 BIREQs outstanding at each home, one per BI slot.
@@ -876,27 +1013,72 @@ have up to 12 BIREQs outstanding at each home, one per BI slot.
 Each host port first checks every BIRSP against the BIREQs it has sent to its
 host. The port keeps one outstanding bit per BI id of the build, that is for
 all 16 slot numbers of every home below ``NUM_MEDIA``. The bits of slots 12 to
-15 are never set, so a BIRSP with such an id is dropped with a record like
-any other whose bit is clear. The bit of an
-id is set in the cycle a BIREQ with that id is sent to the host
-(``host_bireq_valid`` high) and cleared when a BIRSP with that id leaves the
-port for its home. The check is made when the BIRSP reaches the head of the
-port's four-entry BIRSP buffer:
+15 are never set, so a BIRSP with such an id is dropped with a record like any
+other whose bit is clear. The bit of an id is set in the cycle a BIREQ with
+that id is sent to the host (``host_bireq_valid`` high) and cleared when a
+BIRSP with that id leaves the port for its home. The check is made when the
+BIRSP reaches the head of the port's four-entry BIRSP buffer:
 
 * A BIRSP whose id names a home at or above ``NUM_MEDIA`` is dropped without
   a record (see Address decode).
 * A BIRSP whose id has its bit clear is dropped at the port. It reaches no
   home, so no home spends an op on it, and the port logs exactly one
-  ``ERR_BI_UNEXPECTED`` record for it, with the fields that a home gives the
-  record (below) and the media port that the id names.
+  ``ERR_BI_UNEXPECTED`` record for it (see Error records).
 * Any other BIRSP clears the bit and goes on to the home that the id names.
 
 A reset clears every bit. A home therefore receives at most one BIRSP from
 host h for each BIREQ that it has sent to h, whatever h sends. Every BIRSP
 takes its buffer entry and returns its credit in the usual way, also when it
-is dropped. A BIRSP that is dropped at the port may wait at the head of the
-buffer for up to one cycle per duplicate-tag record of the same port that is
-logged meanwhile, so that neither record is lost at the port.
+is dropped.
+
+A BIRSP sent in cycle t reaches the head of the buffer in cycle t + 1 when the
+buffer is empty, and otherwise in the cycle after the BIRSP ahead of it leaves.
+A BIRSP that is dropped at the port leaves in the cycle in which it reaches the
+head, unless the port's record output is busy. The port sends its
+duplicate-tag and stray-BIRSP records to its producer register one per cycle,
+with the duplicate-tag record first, so a stray BIRSP may wait at the head for
+up to one cycle per duplicate-tag record of the same port that is logged
+meanwhile. The port itself drops neither record, but the producer register may
+drop the second of two records that reach it in consecutive cycles (see
+Error-record registers). The port holds one stray-BIRSP record while a
+duplicate-tag record goes first, so a second stray BIRSP waits at the head for
+as long as the host causes a duplicate-tag record in every cycle, and the
+BIRSPs behind it and their credits wait with it. Only a host that breaks two
+rules at once meets this, and a test that sends both must allow for it in its
+watchdog.
+
+A BIRSP that goes on leaves the buffer once the BIRSP of the same host that
+went on before it has been taken by its home, at the earliest in the cycle
+after that take. The device owes one BIRSP credit for every BIRSP that leaves
+the buffer, dropped or not, and returns owed credits one per cycle. The credit
+of a BIRSP therefore comes back in the cycle after it leaves, unless earlier
+credits are still owed, such as the initial credits after a reset, and then in
+the cycle after the last of those.
+
+A BIRSP that goes on is offered to its home in the cycle after it leaves the
+buffer, so one sent in cycle t into an empty buffer is offered in cycle t + 2.
+The home takes it, and the BIRSP enters the home, in the first cycle in which
+it is offered and none of the following holds:
+
+* An extent hand-over waits for the home (see Tracker and read-buffer
+  shares). It holds every source until the home pipeline is empty and then
+  for one cycle per extent that the command hands to that home.
+* A request ahead of it in the home waits for a snoop-filter set that an older
+  op is still writing, which lasts at most 3 cycles at a time.
+* A background op takes the cycle under the rule of 32 picks (see Weighted
+  arbitration).
+* A BIRSP of a lower-numbered host is offered to the same home, because the
+  home takes BIRSPs lowest host first.
+
+In an otherwise idle device, a BIRSP sent in cycle t is taken by its home in
+cycle t + 2. While no mailbox command hands an extent to the home and no BIRSP
+of a lower-numbered host is offered to it, a BIRSP offered in cycle o is taken
+by cycle o + 7, so by cycle t + 9 when it was sent into an empty buffer and no
+earlier BIRSP of its host was still waiting for a home. Beyond that, each
+BIRSP of a lower-numbered host that the home takes first, and each cycle in
+which a hand-over holds the home, delays it by one cycle. The take is not
+visible at the ports, but when the host's next BIRSP waits at the head of the
+buffer, its credit comes back 2 cycles after the take.
 
 The home takes a BIRSP as an answer only while the BI slot named by its id
 waits on that host, and only if the slot still serves the line it served when
@@ -907,9 +1089,8 @@ Every other BIRSP that reaches a home is dropped there, for example a late
 answer whose slot was launched again for another line. A dropped BIRSP changes
 no snoop-filter state, no BI and no request, and its data is not used. Each
 dropped BIRSP whose id names a home of the build, at the host port or at the
-home, logs exactly one ``ERR_BI_UNEXPECTED`` record with source ``SRC_HOME``,
-the answering host, the BI id in the tag field, the media port of the home
-that the id names and address 0. A BIRSP whose id names a home outside the
+home, logs exactly one ``ERR_BI_UNEXPECTED`` record (see Error records). A
+BIRSP whose id names a home outside the
 build reaches no home and logs no record (see Address decode). A host that
 answers a BIREQ before it has received it breaks the rules above, and whether
 that answer is taken or dropped is free. Either way it can act only on the
@@ -921,11 +1102,11 @@ is a read of a line of a shared extent that no other host holds exclusive,
 whose set tracks the line or has a free way, sent while no other request or
 BIRSP of the same home is in flight.
 
-The snoop filter and BI engine are optional (``FEATURE_SF``). Without them
-the device sends no BIREQ, so every BIRSP is dropped at its host port and its
-credit returned, with its ``ERR_BI_UNEXPECTED`` record when its id names a
-home below ``NUM_MEDIA`` and without one otherwise, as in every build, and ADD_EXTENT of a
-shared extent whose mask names more than one host returns
+The snoop filter and BI engine are optional (``FEATURE_SF``). Without them the
+device sends no BIREQ, so every BIRSP is dropped at its host port and its
+credit returned, with its ``ERR_BI_UNEXPECTED`` record when its id names a home
+below ``NUM_MEDIA`` and without one otherwise, as in every build, and
+ADD_EXTENT of a shared extent whose mask names more than one host returns
 ``MB_RC_UNSUPPORTED``. An extent with shared 1 and one host is served like a
 private one.
 
@@ -933,15 +1114,14 @@ Quality of service
 ------------------
 
 Four mechanisms share the device among the hosts. A token-bucket regulator per
-host limits the rate at which the host may send requests. In every home a
-quota and a reserve per host of the tracker entries and of the read-buffer
-slots keep one host from taking all of a home's entries or slots, whatever it
-does with its credits, and a weighted round robin
-shares each media port's AR and AW issue slots. The load level in every NDR and
-DRS tells the host how busy the serving home and its own regulator are. The
-regulators can be left out of a build (``FEATURE_QOS_REG`` = 0). The quotas,
-reserves, weighted arbitration and home level are in every build. Their registers
-are listed under QoS registers.
+host limits the rate at which the host may send requests. In every home a quota
+and a reserve per host of the tracker entries and of the read-buffer slots keep
+one host from taking all of a home's entries or slots, whatever it does with
+its credits, and a weighted round robin shares each media port's AR and AW
+issue slots. The load level in every NDR and DRS tells the host how busy the
+serving home and its own regulator are. The regulators can be left out of a
+build (``FEATURE_QOS_REG`` = 0). The quotas, reserves, weighted arbitration and
+home level are in every build. Their registers are listed under QoS registers.
 
 Regulator
 ~~~~~~~~~
@@ -977,16 +1157,15 @@ buffer is owed from cycle t + 2 when decode is not stalled. While a full
 request FIFO stalls the host's decode (see Credits), nothing more is owed, and
 the host gets fewer credits than its rate.
 
-A regulated host stays within 3% of its programmed rate over every
-10,000-cycle window, as the requirements demand, at every ``RATE`` from 0x00DB
-up and at every ``BURST``. Once the bucket it was enabled with has been spent,
-the device owes the host credits in every cycle, so the bucket is never cut and
-a credit is returned in exactly the cycles in which T reaches one line. The
-credits of any window of N cycles then differ from N x R / 65536 by less than
-one, and one line is at most 3% of the 10,000 x R / 65536 lines of a window
-when R >= 0x00DB (one line per 300 cycles). Below that rate a single request
-is more than 3% of a window, and the count of a window is within one of
-N x R / 65536.
+A regulated host stays within 3% of its programmed rate over every 10,000-cycle
+window at every ``RATE`` from 0x00DB up and at every ``BURST``. Once the bucket
+it was enabled with has been spent, the device owes the host credits in every
+cycle, so the bucket is never cut and a credit is returned in exactly the
+cycles in which T reaches one line. The credits of any window of N cycles then
+differ from N x R / 65536 by less than one, and one line is at most 3% of the
+10,000 x R / 65536 lines of a window when R >= 0x00DB (one line per 300
+cycles). Below that rate a single request is more than 3% of a window, and the
+count of a window is within one of N x R / 65536.
 
 The 3% is counted on the host's REQ transfers. It applies while the host
 always has a request waiting, sends each request in the cycle in which it
@@ -994,13 +1173,15 @@ receives the credit for it, and keeps its decode free of stalls (for example
 with its tracker quota and media fast enough for its rate). The windows start
 once the host has sent ``REQ_CREDITS`` + max(``BURST``, 1) requests after the
 first access cycle of the write that set ``ENABLE``, because it has then spent
-the credits it held and the full bucket. A testbench must not count windows
+the credits it held and the full bucket. Your testbench must not count windows
 in which the host's decode may have stalled.
 
 Before the device has returned its first REQ credit after reset, T is cut to
-min(T + R, C) in every cycle. While ``ENABLE`` is 0 the bucket is held full (T = C) and owed credits are
-returned one per cycle, as in a build without regulators. After reset every
-regulator is disabled, so the initial credits come back at once.
+min(T + R, C) in every cycle. While ``ENABLE`` is 0 the bucket is held full (T
+= C) and owed credits are returned one per cycle, as in a build without
+regulators. After reset every regulator is disabled, so the initial credits
+come back at once. A regulator uses a new ``REG_RATE`` or ``REG_CONTROL`` value
+from the second cycle after the first APB access cycle of the write.
 
 ================================= ==========================================================
 Case                              Behaviour
@@ -1015,10 +1196,9 @@ Case                              Behaviour
 ``BURST`` 1 (or 0)                After a time in which nothing was owed, the bucket holds at
                                   most one line, so the host gets one credit at once and then
                                   one credit per 65536 / R cycles on average.
-change of ``RATE`` or ``BURST``   The bucket keeps its tokens. The new values are used from
-                                  the second cycle after the first APB access cycle of the
-                                  write. A bucket above a lowered capacity is cut to it in the
-                                  first cycle that starts with no credit owed.
+change of ``RATE`` or ``BURST``   The bucket keeps its tokens. A bucket above a lowered
+                                  capacity is cut to it in the first cycle that starts with
+                                  no credit owed.
 ``ENABLE`` 0 to 1                 The first cycle that uses the new value starts with a
                                   full bucket, so a credit that is owed is returned in that
                                   cycle.
@@ -1030,35 +1210,48 @@ reset                             Regulators disabled, buckets full, owed credit
 Tracker and read-buffer shares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each home shares two resources among the hosts: its E = ``TRACKER_ENTRIES`` /
-``NUM_MEDIA`` tracker entries (at least 8 in every legal build) and its
+Each home shares two resources among the hosts: its E tracker entries (see
+Parameters, at least 8 in every legal build) and its
 ``READ_BUF_SLOTS`` read-buffer slots. Each host has a quota and a reserve of
 each. The reserve is room that no other host can take. The rest of the home,
-above the reserves, is a pool that every host can draw on up to its quota. One set of registers
-applies at every home, and each home keeps its own counts. Each home also has
-one tracker entry more than E, the background entry, which only zero writes
-and scrub reads can use (see below).
+above the reserves, is a pool that every host can draw on up to its quota. One
+set of registers applies at every home, and each home keeps its own counts.
+Each home also has one tracker entry more than E, the background entry, which
+only zero writes and scrub reads can use (see below).
 
-The use u(h) of host h at a home is counted for each resource:
+The use u(h) of host h at a home is counted for each resource. A tracker entry
+is held by every request of h that the home has taken, from the cycle the home
+takes it from its request FIFO until the entry is freed. A read-buffer slot is
+held by every read of h that the home has taken, from the cycle the home takes
+it. The tables give when each is released.
 
-=================== ======================================= ==========================================
-Resource            A unit is held by                       Until
-=================== ======================================= ==========================================
-tracker entry       every request of h that the home has    the entry is freed: a read when its media
-                    taken, from the cycle the home takes    data is in the read buffer, a forwarded
-                    it from its request FIFO                read at the release point of the write it
-                                                            was forwarded from, a denied read or a read
-                                                            whose dirty data media refused (see Poison)
-                                                            when its poisoned DRS is formed, and a
-                                                            write when its NDR leaves the home and any
-                                                            forward from it has copied its line
-read-buffer slot    every read of h that the home has       its data leaves the read buffer for the
-                    taken, from the cycle the home takes    home's one-entry DRS stage of h, or goes
-                    it                                      straight into that stage when it arrives,
-                                                            or, for a read that never takes a slot (a
-                                                            denied read or a read whose dirty data
-                                                            media refused), its poisoned DRS is formed
-=================== ======================================= ==========================================
+==================================================== ==================================================
+Op                                                   Tracker entry freed when
+==================================================== ==================================================
+read served from media                               its media data is in the read buffer
+read forwarded from a write                          the write it was forwarded from reaches its
+                                                     release point
+denied read, or read whose dirty data media refused  its poisoned DRS enters the home's response
+                                                     queue of its host (see Poison)
+write, denied or not                                 its NDR enters the home's response queue of its
+                                                     host and any forward from it has copied its line
+zero write (background)                              its media write response
+scrub read (background)                              its R beat
+==================================================== ==================================================
+
+==================================================== ==================================================
+Read                                                 Read-buffer slot unit released when
+==================================================== ==================================================
+read that took a physical slot                       its data leaves the read buffer for the home's
+                                                     one-entry DRS stage of h, or goes straight into
+                                                     that stage when it arrives
+denied read, or read whose dirty data media refused  its poisoned DRS enters the home's response
+                                                     queue of its host
+==================================================== ==================================================
+
+The response queue of a host at a home passes NDRs and DRSs on to the host
+port and fills while the host holds back its NDR or DRS credits, so such a host
+keeps the entries of its denied requests and of its writes.
 
 A read takes its physical slot when its AR is issued or when it is forwarded,
 but its unit is held from the cycle the home takes it. With C the capacity of
@@ -1081,9 +1274,9 @@ uses more than its reserve.
 The home takes a request of host h from its request FIFO only when all of the
 following hold:
 
-* for the tracker entries, u(h) < q(h), and u(h) < r'(h) or F >= 1;
-* for a read, the same for the read-buffer slots;
-* the tracker has a free entry.
+* For the tracker entries, u(h) < q(h), and u(h) < r'(h) or F >= 1.
+* For a read, the same holds for the read-buffer slots.
+* The tracker has a free entry.
 
 Otherwise the request waits at the head of h's request FIFO. Once that FIFO is
 full it stalls h's decode, and h's later requests to every home wait behind it
@@ -1096,16 +1289,16 @@ never more favourable than the true ones.
 The home picks the op of each cycle from these sources, highest priority
 first:
 
-1. the hand-over of an extent command (see Extents, firewall and sanitize),
-   which waits for an empty pipeline and holds every other source meanwhile;
-2. a background op that has seen 32 picks of other sources (see Weighted
-   arbitration), once it can be taken;
-3. a BIRSP, lowest host first;
-4. a retry, which is a request that the home has already taken and that takes
+1. The hand-over of an extent command (see Extents, firewall and sanitize).
+   It waits for an empty pipeline and holds every other source meanwhile.
+2. A background op that has seen 32 picks of other sources (see Weighted
+   arbitration), once it can be taken.
+3. A BIRSP, lowest host first.
+4. A retry, which is a request that the home has already taken and that takes
    its turn again, for example after its BI phase or after a wait for a way, a
-   BI slot or an eviction entry;
-5. a host request, round robin over the request FIFO heads that can be taken;
-6. any other background op.
+   BI slot or an eviction entry.
+5. A host request, round robin over the request FIFO heads that can be taken.
+6. Any other background op.
 
 A request or background op is taken only in a cycle in which the tracker has
 room for it beyond the ops already in the home's pipeline. A request that can
@@ -1123,13 +1316,12 @@ reads was forwarded from nor a request behind its reads on a line waits for
 its credits.
 
 Background ops (zero writes and scrub reads) hold tracker entries only. A
-zero write holds its entry until its media write response, and a scrub read
-holds its entry until its R beat. A scrub read takes no read-buffer slot,
-because its data is dropped when it arrives. The home takes a background op
+scrub read takes no read-buffer slot, because its data is dropped when it
+arrives. The home takes a background op
 only when both of the following hold:
 
-* for the tracker entries, b < 1 (the background entry is unused) or F >= 1;
-* the tracker has a free entry.
+* For the tracker entries, b < 1 (the background entry is unused) or F >= 1.
+* The tracker has a free entry.
 
 One background op at a time can therefore always take a tracker entry,
 whatever the hosts hold, and further ones draw on the pool. No background op
@@ -1142,14 +1334,15 @@ media and for earlier requests on its line up to their release points. The
 wait of either to be taken is bounded by the background rule and by the
 previous background op on the background entry, which waits for the same
 things. Zero writes and scrub reads reach a home through one background input,
-which offers them in turn (see Patrol scrub). So when every host answers its
+which offers them in turn (see Patrol scrub). When every host answers its
 BIREQs, zeroing (and with it RELEASE_EXTENT and the zeroing after reset) and
 the patrol scrub progress at every home within the bound of the background
 rule, whatever the hosts do with their NDR and DRS credits. The one exception
 is the drain before zeroing, which waits for the responses of requests to the
-released extent taken before the release (see Extents).
+extents of that home that are being released, taken before their release (see
+Extents, firewall and sanitize).
 
-The isolation of the requirements follows. Take any set of hosts that hold back
+The isolation between hosts follows. Take any set of hosts that hold back
 their NDR and DRS credits, and a host h whose credits flow and whose two
 reserves are at least 1. A request of h that a home has taken waits only for
 media, for its own credits and for earlier requests on its line up to their
@@ -1158,6 +1351,14 @@ with the holding hosts it completes in bounded time. h's use then falls below
 its reserve in bounded time, and the home takes h's next request within a
 bounded number of cycles. A host whose reserve is 0 has no
 such promise. It is served from the pool when the pool has room.
+
+The specification gives this bound no figure in cycles. The home takes one
+op per cycle, and ahead of h's request it can take at most one request of
+each other host, but also every retry and BIRSP that is due, and their number
+depends on the other hosts' traffic to lines that h does not use. Check this
+promise in your testbench through the completion of every request of h and
+through the isolation figure of section Performance, not through a latency
+limit.
 
 The promise does not extend to BIREQ credits. A host that holds them back
 breaks the host rules of Back-invalidate and never answers its BIREQs, so the
@@ -1174,53 +1375,51 @@ share of the BI slots, eviction entries and wait queues per host in place of
 the arrival-order queues that bound the wait for a way. This limit therefore
 stays.
 
-A host that sends BIRSPs that no BIREQ asked for is covered. Its host port
-drops every such BIRSP before it reaches a home (see Back-invalidate), so no
-home spends an op on it, and each home sees at most one BIRSP of that
-host per BIREQ it has sent the host.
+A host that sends BIRSPs that no BIREQ asked for cannot hold up a home. Its
+host port drops every such BIRSP before it reaches a home (see
+Back-invalidate), so no home spends an op on it, and each home sees at most one
+BIRSP of that host per BIREQ it has sent the host.
 
 A host can hold the whole home when the other hosts' reserves are 0 and its
-quota is at least the capacity. With the reset values every host can hold up
-to its quota (32 entries and 32 slots in the default build), and four hosts with at least 16 reads each waiting can hold all 64 slots of a home
-between them. A media port can then have ``READ_BUF_SLOTS`` reads in flight
-when the home has at least as many tracker entries and holds no write, because
-a write that the home has taken holds an entry until its NDR. Writes that wait
-in the request FIFOs behind the reads do not count.
+quota is at least the capacity. With the reset values every host can hold up to
+its quota, and in the default build four hosts with at least 16 reads each
+waiting can hold all 64 slots of a home between them. A
+media port can then have ``READ_BUF_SLOTS`` reads in flight when the home has
+at least as many tracker entries and holds no write, because a write that the
+home has taken holds an entry until its NDR. Writes that wait in the request
+FIFOs behind the reads do not count.
 
-A read behind a full write is forwarded only when the read buffer has two free
-slots. Otherwise it waits for the write's release point and is served from
-media like any other read, and the requests behind it on the line wait for its
-media data. Which of the two serves a given read is free. Either way the read
-returns the written data. The copy waits only for the write buffer's read
-port, never for the reading host, so the write's entry is freed after its NDR
-whatever the reading host does. A read that takes dirty data from a BIRSP
-first writes that data to media from its own entry and then reads the line
-from media under the unit it took when the home took it (see
-Back-invalidate), so it holds nothing of the answering host's either.
-Counting the DRS stage, a host has at most its read-buffer use + 1 reads at a
-home between their AR handshake or forward and their DRS leaving the home,
-which is at most q(h) + 1 while ``RBUF_QUOTA`` has not been lowered below the
-use. Between a home and ``host_drs`` a DRS passes the two-entry response FIFO
-of that home and host, so at the host port a host has at most q(h) + 3 reads
-of one home between their AR handshake or forward and the cycle in which their
-DRS is on ``host_drs``. The use, r' and F are internal, so a testbench sees
-the shares through
-this bound, through the progress of a host whose two reserves are at least 1
-(above) and through the isolation figure of section Performance.
+The copy of a forwarded read (see Forwarding) waits only for the write buffer's
+read port,
+never for the reading host, so the write's entry is freed after its NDR
+whatever the reading host does. A read that takes dirty data from a BIRSP first
+writes that data to media from its own entry and then reads the line from media
+under the unit it took when the home took it (see Back-invalidate), so it holds
+nothing of the answering host's either. Counting the DRS stage, a host has at
+most its read-buffer use + 1 reads at a home between their AR handshake or
+forward and their DRS leaving the home, which is at most q(h) + 1 while
+``RBUF_QUOTA`` has not been lowered below the use. Between a home and
+``host_drs`` a DRS passes the two-entry response FIFO of that home and host, so
+at the host port a host has at most q(h) + 3 reads of one home between their AR
+handshake or forward and the cycle in which their DRS is on ``host_drs``. An
+AR carries no host, so a monitor can attribute it only through the address
+map, and it can check this bound only on lines that one host alone reads. The
+use, r' and F are internal, so your testbench sees the shares through this bound,
+through the progress of a host whose two reserves are at least 1 (above) and
+through the isolation figure of section Performance.
 
 Reserve registers
 ~~~~~~~~~~~~~~~~~
 
 The sum of the host reserves never exceeds E for the tracker entries or
 ``READ_BUF_SLOTS`` for the read-buffer slots, so the background entry is never
-part of a host reserve. A write
-to ``TRACKER_RESERVE[h]`` stores min(v, E - the sum of ``TRACKER_RESERVE`` of
-every other host), where v is the written field after the byte strobes are
-applied, and a write to ``RBUF_RESERVE[h]`` does the same with
-``READ_BUF_SLOTS``. The stored value reads back, so you can see the clamp. To
-give one host more than its reset share, lower the other hosts' reserves
-first. A reserve above the host's quota leaves the difference unused by every
-host.
+part of a host reserve. A write to ``TRACKER_RESERVE[h]`` stores min(v, E - the
+sum of ``TRACKER_RESERVE`` of every other host), where v is the written field
+after the byte strobes are applied, and a write to ``RBUF_RESERVE[h]`` does the
+same with ``READ_BUF_SLOTS``. The stored value reads back, so you can see the
+clamp. To give one host more than its reset share, lower the other hosts'
+reserves first. A reserve above the host's quota leaves the difference unused
+by every host.
 
 The reset quotas let a host hold at most half of each resource, and the reset
 reserves give every host an equal share of the other half:
@@ -1238,9 +1437,10 @@ Register            Reset value
 In the default build both quotas reset to 32 and both reserves to 8, so each
 pool holds 32. A host that holds back its credits then keeps at most 32 entries
 and 32 slots of a home, and a host beside it is left at least its reserve, or
-16 when the other two hosts are idle, because their reserves stay free. The reset reserves fit in every legal build, because
-``NUM_HOSTS`` is at most 8 and both capacities are at least 8. With 8 hosts and
-8 entries per home every host reserves one entry and the pool is empty.
+16 when the other two hosts are idle, because their reserves stay free. The
+reset reserves fit in every legal build, because ``NUM_HOSTS`` is at most 8 and
+both capacities are at least 8. With 8 hosts and 8 entries per home every host
+reserves one entry and the pool is empty.
 
 Changes under traffic
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1280,45 +1480,59 @@ Each home keeps a read queue and a write queue per host, and picks the next AR
 and the next AW each with its own weighted round robin. Let w(h) be
 ``WEIGHT[h]``, with 0 counting as 1. After a grant to host h, the arbiter
 grants h again while h has an op ready and has had fewer than w(h) grants in a
-row. Otherwise it grants the next host after h in index order, wrapping
-around, that has an op ready. After reset each arbiter starts as if host 0 had
-just been granted with no grant of its run used, so host 0 is granted first
-when it has an op ready. A host has an op ready at AR while its read queue at
-that port holds an op, and at AW while its write queue holds one. The write
-of dirty BIRSP data for a read or a WRP, and the read again of a read that took
-dirty data, go into the queues of the requesting host. The write of dirty data
-of an eviction and every zero write are background ops, and scrub reads are
-too. No quota is
-checked there. A read that is issued at once because every read queue is
-empty counts as a grant to its host. A round is a sequence of grants in which
-every host that stays ready receives its run of w(h) grants once. When every
-host always has ops ready at a port, host h receives w(h) / (sum of w) of that
-port's AR slots (and of its AW slots), measured over any whole number of
-rounds. A new weight is used from the first grant at least four cycles after
-the first access cycle of its write, also by a run in progress, which ends
-once it has as many grants as the new weight. Which op is in which queue
-depends on pipeline timing, so a testbench
-should check the shares over whole rounds rather than the exact sequence of
-grants.
+row. Otherwise it grants the next host after h in index order, wrapping around,
+that has an op ready. After reset each arbiter starts as if host 0 had just
+been granted with no grant of its run used, so host 0 is granted first when it
+has an op ready.
 
-Background ops (zero writes and scrub reads) rank below every host, at the
-home and at each media channel, except that a background op that has seen 32
-picks of other sources at the head of its queue takes the next pick it can
-take. At a media channel a pick is an AR or AW handshake, and the other
-sources are the hosts. At the home a pick is an op taken into the home, and
-the other sources are host requests, BIRSPs and retries (an extent hand-over
-is not a pick). There the background op waits until it can be taken (see
-Tracker and read-buffer shares) once it has seen 32, and BIRSPs and retries,
-which need no entry, still go ahead in the meantime. The count starts at zero
-when the op reaches the head. It counts picks and never cycles, so the bound
-holds at any ``AxREADY`` rate and however seldom the home has room. While a
-host has an op waiting, two background picks are therefore at least 32 picks
-of other sources apart. Whether a host has an op waiting is internal, so a
-port monitor can check this rule only over an interval in which the test keeps
-ops of every host queued at the port, for example by flooding reads while
-``media_arready`` is low in most cycles. A scrub read needs no read-buffer
-slot at AR, so it
-never waits for one and never takes one that a host read needs.
+A host has an op ready at AR while its read queue at that port holds an op, and
+at AW while its write queue holds one. The write of dirty BIRSP data for a read
+or a WRP, and the read again of a read that took dirty data, go into the queues
+of the requesting host. The write of dirty data of an eviction, every zero
+write and every scrub read are background ops (below). No quota is checked at
+these queues. A read that is issued at once because every read queue is empty
+counts as a grant to its host.
+
+A round is a sequence of grants in which every host that stays ready receives
+its run of w(h) grants once. When every host always has ops ready at a port,
+host h receives w(h) / (sum of w) of that port's AR slots (and of its AW
+slots), measured over any whole number of rounds.
+
+The arbiter picks an op in the cycle in which it loads it into the AR or AW
+register, and the op's valid rises in the next cycle. A ``WEIGHT`` write whose
+first access cycle is a is used by every pick from cycle a + 1 on, so every op
+whose ``arvalid`` or ``awvalid`` first rises in cycle a + 2 or later was picked
+under the new weight. A run in progress uses it too, and it ends once it has as
+many grants as the new weight. Which op is in which queue depends on
+pipeline timing, so check the shares over whole rounds rather than the exact
+sequence of grants.
+
+Background ops (zero writes and scrub reads) rank below every host, at the home
+and at each media channel, except that a background op that has seen 32 picks
+of other sources at the head of its queue takes the next pick it can take. The
+count starts at zero when the op reaches the head. It counts picks and never
+cycles, so the bound holds at any ``AxREADY`` rate and however seldom the home
+has room. While a host has an op waiting, two background picks are therefore at
+least 32 picks of other sources apart.
+
+At a media channel a pick is an AR or AW handshake, and the other sources are
+the hosts. The AR and AW channels of a port keep separate background heads and
+counts. The AW head holds zero writes and the writes of eviction data and
+counts only AW handshakes of host ops, and the AR head holds scrub reads and
+counts only AR handshakes of host ops. A scrub read needs no read-buffer slot at
+AR, so it never waits for one and never takes one that a host read needs.
+
+At the home, zero writes and scrub reads share one background input, one head
+and one count. A pick there is an op taken into the home, and the other sources
+are host requests, BIRSPs and retries (an extent hand-over is not a pick). Once
+it has seen 32, the background op waits until it can be taken (see Tracker and
+read-buffer shares), and BIRSPs and retries, which need no entry, still go
+ahead in the meantime.
+
+Whether a host has an op waiting is internal, so your port monitor can check
+this rule only over an interval in which the test keeps ops of every host
+queued at the port, for example by flooding reads while ``media_arready`` is
+low in most cycles.
 
 Load level
 ~~~~~~~~~~
@@ -1326,17 +1540,20 @@ Load level
 The home level compares two occupancies of the home against the thresholds of
 ``LEVEL_TRACKER`` and ``LEVEL_QUEUE``, with E as the capacity of both:
 
-* N_t, the home's tracker entries in use, of every host and background op,
-  the background entry included, so N_t can reach E + 1;
-* N_q, the media ops waiting in the home's read and write queues, accepted
-  from the pipeline but not yet issued on AR or AW.
+* N_t is the number of the home's tracker entries in use, of every host and
+  background op. The background entry is included, so N_t can reach E + 1.
+* N_q is the number of media ops waiting in the home's read and write queues,
+  accepted from the pipeline but not yet issued on AR or AW, counted up to E.
+  It counts host reads and writes, the writes of dirty BIRSP data and the reads
+  again after them, eviction writes, zero writes and scrub reads. A read that
+  goes to AR at once because every read queue is empty is never counted.
 
-Level n (1 to 3) is reached when N_t x 256 >= t(n) x E or N_q x 256 >= q(n) x E,
-where t(n) and q(n) are the level-n thresholds. The home level is the largest n
-reached, or 0 when none is. A threshold of 0 is always reached, and a threshold
-is not required to be larger than the one below it. The reset thresholds 128,
-192 and 224 put levels 1, 2 and 3 at one half, three quarters and seven eighths
-of E.
+Level n (1 to 3) is reached when N_t x 256 >= t(n) x E or N_q x 256 >= q(n) x
+E, where t(n) and q(n) are the level-n thresholds. The home level is the
+largest n reached, or 0 when none is. A threshold of 0 is always reached, and a
+threshold is not required to be larger than the one below it. The reset
+thresholds 128, 192 and 224 put levels 1, 2 and 3 at one half, three quarters
+and seven eighths of E.
 
 The regulator level of host h is 0 while its regulator is disabled or the build
 has no regulators. Otherwise, with W the REQ credits the device owes h, it is
@@ -1344,24 +1561,27 @@ has no regulators. Otherwise, with W the REQ credits the device owes h, it is
 W x 4 >= ``REQ_CREDITS``, and 0 otherwise. A host that sends faster than its
 rate therefore sees its level rise as the regulator withholds its credits.
 
-An NDR or DRS from a home carries the larger of that home's level and the
-regulator level of its host. The home level is taken at most four cycles
-before the response leaves the home, and the regulator level at most three
-cycles before the response leaves the host port. Both levels are 0 when the
+An NDR or DRS from a home, the NDR of a stale writeback included, carries the
+larger of that home's level and the regulator level of its host. The home
+level is taken at most four cycles before the response leaves the home, and the
+regulator level at most three cycles before the response leaves the host port.
+These moments are not visible at the ports, so in general traffic your
+scoreboard checks only that ``load`` is 0 while the device is idle with its
+reset settings (below) and, in the directed check at the end of this section,
+the exact level. Other values of ``load`` are not checked. Both levels are 0 when the
 device is idle with its reset settings, that is with no request, no zero
 write and no scrub read in flight. While zeroing runs, the zero writes in
 flight count in N_t, so the home level can be above 0.
 
-To check a home level exactly, hold the occupancy still. With
-``media_arready`` of a port held low and no background op at its home (which
-holds once ``SCRUB_CONTROL.ENABLE`` is 0 and both ``SCRUB_STATUS.BUSY`` and
-``STATUS.SANITIZE_BUSY`` read 0), k reads
-of one host to distinct lines of that port hold k tracker entries of the home
-(k no larger than either quota of the host). A request that the home then
-denies gets a response whose level counts those k entries, and whether it also
-counts the denied request's own entry is free, so choose thresholds that k and
-k + 1 entries reach alike. Set ``LEVEL_QUEUE`` high enough that the queued
-reads reach no level.
+To check a home level exactly, hold the occupancy still. With ``media_arready``
+of a port held low and no background op at its home (which holds once
+``SCRUB_CONTROL.ENABLE`` is 0 and both ``SCRUB_STATUS.BUSY`` and
+``STATUS.SANITIZE_BUSY`` read 0), k reads of one host to distinct lines of that
+port hold k tracker entries of the home (k no larger than either quota of the
+host). A request that the home then denies gets a response whose level counts
+those k entries, and whether it also counts the denied request's own entry is
+free, so choose thresholds that k and k + 1 entries reach alike. Set
+``LEVEL_QUEUE`` high enough that the queued reads reach no level.
 
 Error records
 -------------
@@ -1395,40 +1615,56 @@ to 0 zero, and a line's address is its port-local byte address. A field that
 does not apply is 0. The producer is the unit whose register takes the record
 (see Error-record registers).
 
-====================== ===================== ============ ============= ========== ============
-Type                   Source (code)         Host         Tag           Media port Address
-====================== ===================== ============ ============= ========== ============
-``ERR_TAG_DUPLICATE``  ``SRC_HOST_PORT`` (0) requester    its tag       0          request HPA
-``ERR_DECODE_MISS``,   ``SRC_DECODE`` (1)    requester    its tag       0          request HPA
-request
-``ERR_BAD_OPCODE``     ``SRC_DECODE`` (1)    requester    its tag       0          request HPA
-``ERR_DECODE_MISS``,   ``SRC_DECODE`` (1)    BIREQ target BI id         home       line
-back-invalidate
-``ERR_DENIED``         ``SRC_HOME`` (2)      requester    its tag       home       line
-``ERR_BI_POISON``      ``SRC_HOME`` (2)      answering    BI id         home       line
-``ERR_BI_UNEXPECTED``  ``SRC_HOME`` (2)      answering    BI id         home       0
-``ERR_MEDIA_POISON``   ``SRC_MEDIA`` (3)     requester    its tag       port       line
-``ERR_MEDIA_WRITE``    ``SRC_MEDIA`` (3)     requester,   its tag, 0    port       line
-                                             0 for zero   for zero and
-                                             and eviction eviction
-                                             writes       writes
-``ERR_SCRUB_POISON``   ``SRC_SCRUB`` (5)     0            0             port       line
-``ERR_CORRECTED``      ``SRC_MEDIA`` (3)     0            0             port       0
-====================== ===================== ============ ============= ========== ============
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| Type                   | Source (code)         | Host         | Tag           | Media port | Address      |
++========================+=======================+==============+===============+============+==============+
+| ``ERR_TAG_DUPLICATE``  | ``SRC_HOST_PORT`` (0) | requester    | its tag       | 0          | request HPA  |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_DECODE_MISS``,   | ``SRC_DECODE`` (1)    | requester    | its tag       | 0          | request HPA  |
+| request                |                       |              |               |            |              |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_BAD_OPCODE``     | ``SRC_DECODE`` (1)    | requester    | its tag       | 0          | request HPA  |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_DECODE_MISS``,   | ``SRC_DECODE`` (1)    | BIREQ target | BI id         | home       | line         |
+| back-invalidate        |                       |              |               |            |              |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_DENIED``         | ``SRC_HOME`` (2)      | requester    | its tag       | home       | line         |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_BI_POISON``      | ``SRC_HOME`` (2)      | answering    | BI id         | home       | line         |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_BI_UNEXPECTED``  | ``SRC_HOME`` (2)      | answering    | BI id         | home       | 0            |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_MEDIA_POISON``   | ``SRC_MEDIA`` (3)     | requester    | its tag       | port       | line         |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_MEDIA_WRITE``    | ``SRC_MEDIA`` (3)     | requester,   | its tag, 0    | port       | line         |
+|                        |                       | 0 for zero   | for zero and  |            |              |
+|                        |                       | and eviction | eviction      |            |              |
+|                        |                       | writes       | writes        |            |              |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_SCRUB_POISON``   | ``SRC_SCRUB`` (5)     | 0            | 0             | port       | line         |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
+| ``ERR_CORRECTED``      | ``SRC_MEDIA`` (3)     | 0            | 0             | port       | 0            |
++------------------------+-----------------------+--------------+---------------+------------+--------------+
 
-Source code 4 (``SRC_CAPACITY``) is reserved. Each instance below is one
-producer with its own register, so a build has 2 x ``NUM_HOSTS`` + 3 x
-``NUM_MEDIA`` producers:
+A BI id fills tag bits 7 to 0, and tag bits 11 to 8 are 0. An
+``ERR_BI_UNEXPECTED`` record names the home that the BIRSP's id names, also
+when the host port drops the BIRSP. Source code 4 (``SRC_CAPACITY``) is
+reserved. Each instance below is one producer with its own register, so a build
+has 2 x ``NUM_HOSTS`` + 3 x ``NUM_MEDIA`` producers.
 
-* each host port: ``ERR_TAG_DUPLICATE``, and ``ERR_BI_UNEXPECTED`` for a
-  BIRSP dropped at that port, which carries source ``SRC_HOME`` all the same;
-* the decoders of each host: ``ERR_DECODE_MISS`` of requests and of
-  back-invalidates, and ``ERR_BAD_OPCODE``;
-* each home pipeline: ``ERR_DENIED``, ``ERR_BI_POISON``, and
-  ``ERR_BI_UNEXPECTED`` for a BIRSP dropped at that home;
-* each home media side: ``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE`` and
-  ``ERR_SCRUB_POISON``;
-* the corrected-error threshold of each media port: ``ERR_CORRECTED``.
+=========================================== ====================================================
+Producer                                    Records
+=========================================== ====================================================
+each host port                              ``ERR_TAG_DUPLICATE``, and ``ERR_BI_UNEXPECTED`` (with
+                                            source ``SRC_HOME``) for a BIRSP dropped at the port
+the decoders of each host                   ``ERR_DECODE_MISS`` of requests and of
+                                            back-invalidates, and ``ERR_BAD_OPCODE``
+each home pipeline                          ``ERR_DENIED``, ``ERR_BI_POISON``, and
+                                            ``ERR_BI_UNEXPECTED`` for a BIRSP dropped at the home
+each home media side                        ``ERR_MEDIA_POISON``, ``ERR_MEDIA_WRITE`` and
+                                            ``ERR_SCRUB_POISON``
+the corrected-error threshold of each port  ``ERR_CORRECTED``
+=========================================== ====================================================
 
 A read that took dirty BIRSP data and whose write of it fails logs
 ``ERR_MEDIA_WRITE`` with the read's host and tag.
@@ -1438,70 +1674,83 @@ Poison
 
 Poison marks data that must not be used. It reaches a host as the ``poison``
 bit of a DRS or NDR, and media as ``wuser`` on a write. Media keeps poison per
-line: a write with all 64 strobes set stores the line's new poison (``wuser``),
+line. A write with all 64 strobes set stores the line's new poison (``wuser``),
 and a write with any strobe low merges its bytes and leaves the line's poison
 as it was. What counts is the strobes on the W channel, not the opcode, so a
 WRP with an all-ones mask clears the poison of its line like a full write.
 
-=================================== ============================================ ======================
-Case                                Outcome                                      Error record
-=================================== ============================================ ======================
-host read, media returns poison     DRS with ``poison`` set and the data media   ``ERR_MEDIA_POISON``,
-(``ruser[0]``, SLVERR or DECERR)    returned; the line stays poisoned in media   ``SRC_MEDIA``
-scrub read, media returns poison    no response; the line stays poisoned         ``ERR_SCRUB_POISON``,
-                                                                                 ``SRC_SCRUB``
-sanitize                            zero writes only, with all strobes set and   none
-                                    ``wuser`` 0, so zeroing clears the poison of
-                                    every line of the extent; sanitize never
-                                    reads
-dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``, and
-answering a read or an eviction     1, and every read served from that data      ``ERR_MEDIA_POISON``
-                                    (the read that caused the BI, or a later     for each read that
-                                    read of the line) gets ``poison`` set        media answers with
-                                                                                 poison, including the
-                                                                                 read again of the read
-                                                                                 that caused the BI
-dirty BIRSP with ``poison`` set,    the data is written to media with ``wuser``  ``ERR_BI_POISON``
-answering a partial write           1 and the partial write merges over it, so
-                                    the line stays poisoned, unless the WRP's
-                                    mask is all ones, whose write clears it
-dirty BIRSP with ``poison`` set,    the data is dropped under the write, which   ``ERR_BI_POISON``
-answering a full write or a zero    clears the line's poison
-write
-clean BIRSP with ``poison`` set     the poison bit is ignored, because a clean   none
-                                    answer carries no data
-BIRSP that no BIREQ or BI expects   dropped, whatever its ``dirty`` and          ``ERR_BI_UNEXPECTED``
-                                    ``poison`` bits (see Back-invalidate)        only
-WRP with a mask bit clear to a      NDR without poison; the line stays poisoned  none
-poisoned line                       in media, so a later read returns poison
-full write, or WRP with an all-ones NDR without poison; the poison is cleared    none
-mask, to a poisoned line
-host write, B is SLVERR or DECERR   NDR with ``poison`` set                      ``ERR_MEDIA_WRITE``
-read that took dirty BIRSP data,    DRS with zero data and ``poison`` set; the   ``ERR_MEDIA_WRITE``
-B of its media write is SLVERR or   line is not read again, and it holds what
-DECERR                              media made of the refused write (see
-                                    Requests and responses)
-denied read (firewall, not          DRS with zero data and ``poison`` set, no    ``ERR_DENIED``
-ALLOCATED, or outside the mask)     media access
-denied write                        NDR with ``poison`` set, no media access     ``ERR_DENIED``
-decode miss                         DRS zero and poison, or NDR poison           ``ERR_DECODE_MISS``
-=================================== ============================================ ======================
++-------------------------------------+----------------------------------------------+------------------------+
+| Case                                | Outcome                                      | Error record           |
++=====================================+==============================================+========================+
+| host read, media returns poison     | DRS with ``poison`` set and the data media   | ``ERR_MEDIA_POISON``,  |
+| (``ruser[0]``, SLVERR or DECERR)    | returned. The read changes nothing in media, | ``SRC_MEDIA``          |
+|                                     | and the line stays as it was                 |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| scrub read, media returns poison    | no response, and the line stays as it was    | ``ERR_SCRUB_POISON``,  |
+|                                     |                                              | ``SRC_SCRUB``          |
++-------------------------------------+----------------------------------------------+------------------------+
+| sanitize                            | zero writes only, with all strobes set and   | none                   |
+|                                     | ``wuser`` 0, so zeroing clears the poison of |                        |
+|                                     | every line of the extent. Sanitize never     |                        |
+|                                     | reads.                                       |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| dirty BIRSP with ``poison`` set,    | the data is written to media with ``wuser``  | ``ERR_BI_POISON``, and |
+| answering a read or an eviction     | 1, and every read served from that data      | ``ERR_MEDIA_POISON``   |
+|                                     | (the read that caused the BI, or a later     | for each read that     |
+|                                     | read of the line) gets ``poison`` set        | media answers with     |
+|                                     |                                              | poison, including the  |
+|                                     |                                              | read again of the read |
+|                                     |                                              | that caused the BI     |
++-------------------------------------+----------------------------------------------+------------------------+
+| dirty BIRSP with ``poison`` set,    | the data is written to media with ``wuser``  | ``ERR_BI_POISON``      |
+| answering a partial write           | 1 and the partial write merges over it, so   |                        |
+|                                     | the line stays poisoned, unless the WRP's    |                        |
+|                                     | mask is all ones, whose write clears it      |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| dirty BIRSP with ``poison`` set,    | the data is dropped under the write, which   | ``ERR_BI_POISON``      |
+| answering a full write or a zero    | clears the line's poison                     |                        |
+| write                               |                                              |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| clean BIRSP with ``poison`` set     | the poison bit is ignored, because a clean   | none                   |
+|                                     | answer carries no data                       |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| BIRSP that no BIREQ or BI expects   | dropped, whatever its ``dirty`` and          | ``ERR_BI_UNEXPECTED``  |
+|                                     | ``poison`` bits (see Back-invalidate)        | only                   |
++-------------------------------------+----------------------------------------------+------------------------+
+| WRP with a mask bit clear to a      | NDR without poison. The line stays poisoned  | none                   |
+| poisoned line                       | in media, so a later read returns poison.    |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| full write, or WRP with an all-ones | NDR without poison, and the poison is        | none                   |
+| mask, to a poisoned line            | cleared                                      |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| host write, B is SLVERR or DECERR   | NDR with ``poison`` set                      | ``ERR_MEDIA_WRITE``    |
++-------------------------------------+----------------------------------------------+------------------------+
+| read that took dirty BIRSP data,    | DRS with zero data and ``poison`` set. The   | ``ERR_MEDIA_WRITE``    |
+| B of its media write is SLVERR or   | line is not read again, and it holds what    |                        |
+| DECERR                              | media made of the refused write (see         |                        |
+|                                     | Requests and responses)                      |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| denied read (firewall, not          | DRS with zero data and ``poison`` set, no    | ``ERR_DENIED``         |
+| ALLOCATED, or outside the mask)     | media access                                 |                        |
++-------------------------------------+----------------------------------------------+------------------------+
+| denied write                        | NDR with ``poison`` set, no media access     | ``ERR_DENIED``         |
++-------------------------------------+----------------------------------------------+------------------------+
+| decode miss                         | DRS zero and poison, or NDR poison           | ``ERR_DECODE_MISS``    |
++-------------------------------------+----------------------------------------------+------------------------+
 
-The home logs one ``ERR_BI_POISON`` record for every dirty BIRSP with
-``poison`` set that it takes as an answer. The record has source
-``SRC_HOME``, the answering host, the BI id in the tag field, the home's
-media port and the port-local byte address of the BI's line. Like every
-record it is counted in ``ERR_DROPS`` instead when it cannot be kept.
+The home logs one ``ERR_BI_POISON`` record (see Error records) for every
+dirty BIRSP with ``poison`` set that it takes as an answer. Like every record
+it is counted in ``ERR_DROPS`` instead when it cannot be kept.
 
 A read that races a scrub read of the same line is ordered with it at the home,
-and each gets the poison media returns to it: the host read gets a poisoned
-DRS, and the scrub logs one record for its own read. The data of the scrub
-read is dropped at its R beat whether or not it carries poison, so it never
-reaches a host and never takes the read-buffer slot of the host read. A scrub read whose R beat
-has both poison and ``ruser[1]`` logs its ``ERR_SCRUB_POISON`` record and
-increments ``CE_COUNT``, and the order of that record and of any
-``ERR_CORRECTED`` record it causes is free. A host write never
-carries poison, because the REQ channel has no poison bit.
+and each gets the poison media returns to it. The host read gets a poisoned
+DRS, and the scrub logs one record for its own read. The data of the scrub read
+is dropped at its R beat whether or not it carries poison, so it never reaches
+a host and never takes the read-buffer slot of the host read. A scrub read
+whose R beat has both poison and ``ruser[1]`` logs its ``ERR_SCRUB_POISON``
+record and increments ``CE_COUNT``, and the order of that record and of any
+``ERR_CORRECTED`` record it causes is free. A host write never carries poison,
+because the REQ channel has no poison bit.
 
 Performance
 -----------
@@ -1516,32 +1765,63 @@ disabled, so that no zero write or scrub read runs during a measurement. The
 isolation figure is also measured on the minimal build with the same two
 parameters.
 
-============================================== ===========================================
-Figure                                         Requirement
-============================================== ===========================================
-host REQ to media AR, uncontended private read at most 8 cycles
-media R to host DRS, uncontended               at most 5 cycles
-conflict-free shared read                      at most 2 cycles more
-read throughput, 4 hosts, 8 ways at 256 B,     at least 3.6 lines per cycle
-40-cycle media, random private reads
-the same with a 2:1 read-to-write mix          at least 3.2 lines per cycle
-99th-percentile read latency of each of three  at most 1.5 times its value with the
-hosts at 20% of port rate, one host flooding   flooding host idle, default and minimal
-at full port rate without a regulator limit    builds
-requests of a regulated host that always has   within 3% of its programmed rate in every
-one to send                                    10,000-cycle window
-============================================== ===========================================
++------------------------------------------------+---------------------------------------------+
+| Figure                                         | Requirement                                 |
++================================================+=============================================+
+| host REQ to media AR, uncontended private read | at most 8 cycles                            |
++------------------------------------------------+---------------------------------------------+
+| media R to host DRS, uncontended               | at most 5 cycles                            |
++------------------------------------------------+---------------------------------------------+
+| conflict-free shared read                      | at most 2 cycles more                       |
++------------------------------------------------+---------------------------------------------+
+| read throughput, 4 hosts, 8 ways at 256 B,     | at least 3.6 lines per cycle                |
+| 40-cycle media, random private reads           |                                             |
++------------------------------------------------+---------------------------------------------+
+| the same with a 2:1 read-to-write mix          | at least 3.2 lines per cycle                |
++------------------------------------------------+---------------------------------------------+
+| 99th-percentile read latency of each of three  | at most 1.5 times its value with the        |
+| hosts at 20% of port rate, one host flooding   | flooding host idle, default and minimal     |
+| at full port rate without a regulator limit    | builds                                      |
++------------------------------------------------+---------------------------------------------+
+| requests of a regulated host that always has   | within 3% of its programmed rate in every   |
+| one to send                                    | 10,000-cycle window                         |
++------------------------------------------------+---------------------------------------------+
 
-A latency is the difference of two cycle numbers: from the cycle in which
-``host_req_valid`` is high to the cycle in which ``media_arvalid`` is first
-high, and from the cycle of the R handshake to the cycle in which
-``host_drs_valid`` is high. A shared read adds its 2 cycles only from REQ to
+A latency is the difference of two cycle numbers. The REQ to AR latency runs
+from the cycle in which ``host_req_valid`` is high to the cycle in which
+``media_arvalid`` is first high, and the R to DRS latency from the cycle of the
+R handshake to the cycle in which ``host_drs_valid`` is high. A shared read adds its 2 cycles only from REQ to
 AR, and its R to DRS bound is the same 5 cycles. A read is uncontended when it
-is the only request
-and the only BIRSP in the device, no zero write or scrub read is in the
-device, the host holds DRS credits and ``media_arready`` is high. While
-zeroing runs, a read at that home can also wait for the zero writes that the
-background rule lets ahead of it.
+is the only request and the only BIRSP in the device, no zero write or scrub
+read is in the device, the host holds DRS credits and ``media_arready`` is
+high. While zeroing runs, a read at that home can also wait for the zero writes
+that the background rule lets ahead of it.
+
+The design also has fixed latencies for other uncontended cases, which you can
+use as tight bounds in directed tests. They are not required figures.
+Uncontended has the meaning above, extended to every host and media channel
+involved. Each request or BIRSP is the only one in flight, every host holds its
+response and BIREQ credits and every ready input of the port is high. Each entry counts from the first cycle named to the first cycle in which
+the second is high. With other traffic these latencies grow, and the
+specification gives no bound for them then.
+
+=================================================== ============================ ======
+From                                                To                           Cycles
+=================================================== ============================ ======
+REQ of a decode miss or of opcode 3                 its DRS or NDR               5
+REQ of a read that the firewall denies              its DRS                      11
+REQ of a write that the firewall denies             its NDR                      10
+REQ of a private full write                         ``media_awvalid``            9
+REQ of a private full write                         ``media_wvalid``             10
+B handshake of a host write                         its NDR                      7
+REQ of a request that needs a BIREQ                 the first BIREQ              13
+BIRSP that ends the BI phase of a write             ``media_awvalid``            13
+clean BIRSP that ends the BI phase of a read        ``media_arvalid``            12
+dirty BIRSP answering a read                        ``media_awvalid`` of its     13
+                                                    data
+B handshake of that write                           ``media_arvalid`` of the     9
+                                                    read again
+=================================================== ============================ ======
 
 The throughput figures count every DRS and NDR transfer of the four hosts over
 20,000 cycles that start after 2,000 cycles of warm-up. Every host keeps up to
@@ -1577,6 +1857,19 @@ the setup cycle, so they must be stable from the setup cycle to the end of the
 transfer, as APB requires. The device reads and writes in the first access
 cycle, and a write takes effect at the end of it. ``apb_prdata`` and
 ``apb_pslverr`` come from registers and are valid in the second access cycle.
+``apb_pready`` is high only in the second access cycle of a transfer and low in
+every other cycle. A transfer whose setup cycle directly follows the last
+access cycle of the one before, with ``apb_psel`` held high, has the same one
+wait state.
+
+``apb_pprot`` is ignored. ``apb_pstrb`` is honoured on a write. A byte lane
+whose strobe is low keeps its old value, and a write-one-to-clear or action bit
+acts only when the strobe of its byte is high. A rule that changes a written
+value, such as the clamp of ``REG_RATE`` or of a reserve, applies to the merged
+word, that is the old bytes under the low strobes and the written bytes under
+the high ones. A ``CONTROL`` write with the strobe of byte 0 low therefore
+takes no action in every decoder state, and while a decoder command of the
+same host runs it still completes with ``apb_pslverr``.
 
 Every time in this document that is counted from the first access cycle of a
 transfer counts from the cycle in which the device carries the transfer out,
@@ -1587,41 +1880,46 @@ software has read a value when its REQ transfer is in or after the last access
 cycle (``apb_pready`` high) of that read, and a response comes before a write
 when its valid is high in or before the first access cycle of the write.
 
-``apb_pready`` is low while the device is in reset. A requester that holds
-its access phase through a reset sees it carried out after the reset on the
-registers as reset, so a held write takes effect (``SCRATCH`` then holds the
-written value) and a held read returns a value after the reset. The device
-samples ``apb_psel`` first at the end of cycle 2 (see Reset), so a setup cycle
-in cycle 1 or earlier fell in reset. The device then captures the transfer at
-the end of cycle 2, carries it out in cycle 3 and raises ``apb_pready`` in
-cycle 4, so the transfer completes with two wait states. An access phase held
-through a reset completes in the same cycles. A transfer that the requester abandons at a
-reset has no effect. ``apb_pprot`` is ignored. ``apb_pstrb`` is
-honoured: a byte lane whose strobe is low keeps its old value, and for a
-write-one-to-clear or action bit the strobe of its byte must be high. A rule
-that changes a written value, such as the clamp of ``REG_RATE`` or of a
-reserve, applies to the merged word, that is the old bytes under the low
-strobes and the written bytes under the high ones. A ``CONTROL`` write with the
-strobe of byte 0 low therefore takes no action in every decoder state, and
-while a decoder command of the same host runs it still completes with
-``apb_pslverr``.
+``apb_pready`` is low while the device is in reset. The device samples
+``apb_psel`` first at the end of cycle 2 (see Reset), so a setup cycle in cycle
+1 or earlier fell in reset. The device then captures the transfer at the end of
+cycle 2, carries it out in cycle 3 and raises ``apb_pready`` in cycle 4, so the
+transfer completes with two wait states. A requester that holds its access
+phase through a reset sees it carried out in the same cycles on the registers
+as reset, so a held write takes effect (``SCRATCH`` then holds the written
+value) and a held read returns a value after the reset. A transfer that the
+requester abandons at a reset has no effect.
 
 The requester must follow the APB4 protocol. A transfer that drops
 ``apb_psel`` before ``apb_pready``, changes the address, direction, data or
 strobes during the transfer, or raises ``apb_penable`` without a setup cycle
-has an undefined outcome, and a testbench must treat it as an error of the
+has an undefined outcome, so your testbench must treat it as an error of the
 requester.
 
 An access to an address that no table below lists, including a per-host,
 per-port or per-decoder register beyond the build's ``NUM_HOSTS``,
 ``NUM_MEDIA`` or ``NUM_DECODERS``, completes with ``apb_pslverr`` high, reads
 zero and writes nothing. A write to a read-only register or field is ignored
-and completes without error. Reserved bits read zero. Two writes also complete
-with ``apb_pslverr`` and are ignored: a write to ``MB_DOORBELL`` that would
-start a command (bit 0 and its strobe set) while the mailbox is busy or not
-ready, and a write to a decoder ``CONTROL`` register while a decoder command
-of the same host is running. A doorbell write that starts nothing completes
-without error.
+and completes without error. Reserved bits read zero, and bits outside the
+listed fields of a register are not stored. Every RW field reads back exactly
+what was written to it after the byte strobes, also where the device uses
+another value (a weight, quota or ``BURST`` of 0, a ``SCRUB_INTERVAL`` below 2,
+an undefined way or granularity code). Only ``REG_RATE`` and the reserve
+registers store a changed value, as given with them, decoder ``CONTROL``
+reads as the decoder state, and ``SCRUB_CONTROL.RESTART`` is an action bit that
+reads 0. Two writes to listed registers also complete with
+``apb_pslverr`` and are ignored:
+
+* a write to ``MB_DOORBELL`` that would start a command (bit 0 and its strobe
+  set) while the mailbox is busy or not ready
+* a write to a decoder ``CONTROL`` register while a decoder command of the
+  same host is running
+
+A command counts as running in the cycle in which a write is carried out
+exactly when a read carried out in that cycle would return ``BUSY`` 1, from
+``MB_STATUS`` for the mailbox or from the running decoder's ``DEC_STATUS``.
+
+A doorbell write that starts nothing completes without error.
 
 Access types are RO (read-only), RW (read-write), W1C (write one to clear) and
 WO (write-only, reads zero).
@@ -1660,29 +1958,48 @@ software must know them from the build. E follows from ``BUILD_SIZE`` and
 credits.
 
 ``STATUS.READY`` is set when the extent table walk after reset has finished
-(at once with FEATURE_DC off) and stays set until the next reset.
+(at once with FEATURE_DC off) and stays set until the next reset. It reads 1
+from the cycle of the first REQ credit (see Reset), so a read carried out in
+that cycle returns 1 and a doorbell carried out in that cycle starts its
+command.
 ``STATUS.SANITIZE_BUSY`` is set while any extent is queued for zeroing or being
-zeroed, and not for an extent that is still RELEASING. After a reset every extent is zeroed before it becomes FREE, so
-``SANITIZE_BUSY`` stays set for about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
-cycles.
+zeroed, and not for an extent that is still RELEASING. After a reset every
+extent is zeroed before it becomes FREE. With ``FEATURE_DC`` = 1
+``SANITIZE_BUSY`` reads 1 from cycle 3, which is the first cycle in which a
+read can be carried out, and stays set without a gap until every extent has
+been zeroed (see Reset), so the first 0 that a poll reads after a reset marks
+the end of that zeroing.
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, one cycle
-after the registers change, because it is registered. An
-``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. When
-the set event and the clear meet in one cycle, the bit stays set.
+``irq`` is registered, so it is high in cycle c + 1 exactly when
+``IRQ_STATUS & IRQ_ENABLE`` is not zero in cycle c. A write to
+``IRQ_STATUS`` or ``IRQ_ENABLE`` whose first access cycle is a changes the
+register from cycle a + 1, so a read carried out in cycle a + 1 returns the new
+value, and ``irq`` takes its new level in cycle a + 2.
 
-=============== ===========================================================
-IRQ_STATUS bit  Set by
-=============== ===========================================================
-MB_DONE         a mailbox command finishing, whatever its return code
-SANITIZE_DONE   an extent becoming FREE after zeroing
-ERR_NONEMPTY    every cycle in which the error-record FIFO is not empty, so
-                a clear takes effect only once the FIFO is empty
-ERR_DROP        an error record being dropped, anywhere it is dropped
-SCRUB_WRAP      the start of the reads of the last line of a pass (see Patrol
-                scrub)
-CE_THRESHOLD    a media port's corrected-error count reaching its threshold
-=============== ===========================================================
+An ``IRQ_STATUS`` bit is set by its event and cleared by writing one to it. A
+bit reads 1 from the cycle after its set event, given in the table below by the
+first cycle in which the bit reads 1. A clear carried out in cycle a clears the
+bit from cycle a + 1, unless a set event of the bit falls in cycle a, that is
+unless the bit would read 1 from cycle a + 1 without the clear. The set then
+wins, the bit stays set, and so does ``irq`` while the bit is enabled.
+
+=============== ================================================ =====================================
+IRQ_STATUS bit  Set by                                           Reads 1 from
+=============== ================================================ =====================================
+MB_DONE         a mailbox command finishing, whatever its        the first cycle in which
+                return code                                      ``MB_STATUS.BUSY`` reads 0
+SANITIZE_DONE   an extent becoming FREE after zeroing            the first cycle in which the extent
+                                                                 is FREE in the table
+ERR_NONEMPTY    every cycle in which the error-record FIFO is    the cycle after ``ERR_LEVEL`` first
+                not empty, so a clear carried out while          reads a nonzero value
+                ``ERR_LEVEL`` reads nonzero has no effect
+ERR_DROP        an error record being dropped, anywhere it is    the cycle before ``ERR_DROPS`` first
+                dropped                                          shows the drop
+SCRUB_WRAP      the start of the reads of the last line of a     the cycle after ``SCRUB_PROGRESS``
+                pass (see Patrol scrub)                          returns to 0
+CE_THRESHOLD    a media port's corrected-error count reaching    cycle t + 4 (see Corrected-error
+                its threshold                                    thresholds)
+=============== ================================================ =====================================
 
 The register map has four windows served by their own blocks: 0x0100 to 0x01FF
 (QoS), 0x0400 to 0x04FF (RAS), 0x0500 to 0x05FF (snoop filter, no registers in
@@ -1722,12 +2039,11 @@ Address        Name               Access Reset       Contents
 
 A write to ``REG_RATE`` stores min(written value, 0x10000), where the written
 value is the full 32-bit word after the byte strobes are applied, so a rate
-above one line per cycle reads back as 0x00010000. The reset quotas and reserves
-and the clamp of a reserve write are given under Reserve registers. A regulator uses a new ``REG_RATE`` or ``REG_CONTROL``
-from the second cycle after the first APB access cycle of the write. The homes use
-a new weight or quota within four cycles, a lowered reserve within four and a
-raised one as described under Changes under traffic, and new level thresholds
-within six.
+above one line per cycle reads back as 0x00010000. The reset quotas and
+reserves and the clamp of a reserve write are given under Reserve registers.
+The homes use new level thresholds within six cycles of the write. The cycle
+from which every other QoS register takes effect is given with its mechanism
+(Regulator, Changes under traffic and Weighted arbitration).
 
 Mailbox
 ~~~~~~~
@@ -1760,11 +2076,11 @@ Address  Name         Access Reset      Contents
 
 ``MB_STATUS.READY`` equals ``STATUS.READY``. An extent index is the global
 index ``port * MEDIA_EXTENTS + local extent``, and the table holds
-``NUM_MEDIA * MEDIA_EXTENTS`` extents. Bits of the arguments outside the listed
-fields are ignored. The last index is computed without wraparound, so
-``ARG0`` 1 with ``ARG1`` 0xFFFFFFFF returns BAD_INDEX. Every bit of the host
-mask counts toward "more than one host", including bits at or above
-``NUM_HOSTS``.
+``NUM_MEDIA * MEDIA_EXTENTS`` extents. Bits of the arguments outside the
+listed fields are ignored and read zero. The last index is computed without
+wraparound, so ``ARG0`` 1 with ``ARG1`` 0xFFFFFFFF returns BAD_INDEX. Every
+bit of the host mask counts toward "more than one host", including bits at or
+above ``NUM_HOSTS``.
 
 ======================= ====== ===================================================
 Command                 Code   Effect
@@ -1801,23 +2117,49 @@ BAD_STATE               0x03   ADD with an extent that is not FREE, or RELEASE
                                with an extent that is not ALLOCATED
 ======================= ====== ===================================================
 
-An extent stays RELEASING until its home has drained the requests that were
-accepted before the release. It is then SANITIZING, first while it waits for
-its turn and then while its zero writes run, and it becomes FREE after the
-last zero write has its B response. Each home zeroes one extent at a time, in
-the order the extents were queued, and the homes work in parallel. A released
-extent is queued when it has drained, behind every extent that the reset walk
-queued. The reset walk marks every extent SANITIZING, so every extent is
-zeroed after reset before ADD_EXTENT can use it, and ADD_EXTENT on an extent
-that is still SANITIZING returns BAD_STATE. ``IRQ_STATUS.SANITIZE_DONE`` is set
-in the cycle in which its extent becomes FREE in the table, so every mailbox
-command started after that finds the extent FREE.
+The life of an extent through RELEASING and SANITIZING is described under
+Extents, firewall and sanitize. ``IRQ_STATUS.SANITIZE_DONE`` is set in the
+cycle in which its extent becomes FREE in the table, so every mailbox command
+started after that finds the extent FREE. An ADD_EXTENT on an extent that is
+still SANITIZING returns BAD_STATE.
 
-A zero write whose B response is SLVERR or DECERR still counts toward the
-extent, and the home logs an ``ERR_MEDIA_WRITE`` record for it, so software
-that sees such a record for a sanitized extent should keep the extent out of
-use. Zeroing after reset takes about ``MEDIA_EXTENTS << (EXTENT_SHIFT - 6)``
-cycles, about three seconds at 360 MHz in the default build.
+A NOP, and every command that the argument checks refuse (BAD_COMMAND,
+UNSUPPORTED, BAD_ARGUMENT and BAD_INDEX), sets ``BUSY`` in cycle a + 1 and
+clears it in cycle a + 3, where a is the first access cycle of the doorbell
+write, so no doorbell can meet a NOP still busy. The other commands read the
+master table. They have no fixed latency, and the specification gives no bound
+on them in cycles, because each command first waits while the master table
+serves a zeroing step or a decoder uncommit check, and a home takes a
+hand-over only once its pipeline is empty, so busy homes delay it. When the
+master table is idle at the doorbell and every home takes its hand-overs at
+once, ``BUSY`` clears in these cycles:
+
+======================================================= =====================
+Command                                                 ``BUSY`` clears in
+======================================================= =====================
+GET_EXTENT                                              cycle a + 7
+ADD_EXTENT or RELEASE_EXTENT that returns BAD_STATE     cycle a + k + 7, where extent first + k is
+                                                        the first in the wrong state
+ADD_EXTENT of n extents                                 cycle a + 2n + 6
+RELEASE_EXTENT of n extents                             cycle a + 3n + 6
+======================================================= =====================
+
+ADD_EXTENT scans its range at one extent per cycle and then hands one extent
+per cycle to its home. RELEASE_EXTENT scans the same way and then takes two
+cycles per extent. A home holds up to four released extents that are still
+draining, counted per extent and not per command, and a RELEASE_EXTENT of a
+fifth extent of that home waits until one of them has drained. ``BUSY`` stays
+set meanwhile, and the home clears the mask of that extent only at its
+hand-over, so its requests stay in flight until the command completes. A host
+that holds back its NDR or DRS credits with requests to the four draining
+extents can therefore hold the mailbox busy. A released extent with no request
+in flight is reported drained within 3 cycles of its hand-over, so the
+RELEASE_EXTENT figure of the table holds for any n while no request to the
+released extents is in flight.
+
+A GET_EXTENT of a released extent that starts soon after the RELEASE_EXTENT
+has completed may find it RELEASING or SANITIZING, and which one is free. The
+extent stays RELEASING while requests to it are in flight.
 
 Error-record registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1827,46 +2169,69 @@ show the oldest record while ``ERR_LEVEL`` is not zero and read zero
 otherwise. Writing ``ERR_POP`` removes the oldest record. A pop of an empty
 FIFO is ignored.
 
-======== ============ ====== ========== ==============================================
-Address  Name         Access Reset      Contents
-======== ============ ====== ========== ==============================================
-0x0300   ERR_LEVEL    RO     0x00000000 [5:0] records in the FIFO
-0x0304   ERR_POP      WO     0x00000000 [0] write 1 to remove the oldest record
-0x0308   ERR_RECORD0  RO     0x00000000 [3:0] source (``err_source_e``), [7:4] type
-                                        (``err_type_e``), [10:8] host, [23:12] tag,
-                                        [27:24] media port, [31] valid
-0x030C   ERR_RECORD1  RO     0x00000000 [31:0] address bits 31 to 0
-0x0310   ERR_RECORD2  RO     0x00000000 [19:0] address bits 51 to 32
-0x0314   ERR_DROPS    RO     0x00000000 [31:0] records dropped, saturating
-0x0380 + CORRECTED[m] RO     0x00000000 [15:0] reads of media port m that returned
-4 m                                     a corrected error, saturating, the same
-                                        counter as ``CE_COUNT[m]``
-======== ============ ====== ========== ==============================================
+=========== ============ ====== ========== ==============================================
+Address     Name         Access Reset      Contents
+=========== ============ ====== ========== ==============================================
+0x0300      ERR_LEVEL    RO     0x00000000 [5:0] records in the FIFO
+0x0304      ERR_POP      WO     0x00000000 [0] write 1 to remove the oldest record
+0x0308      ERR_RECORD0  RO     0x00000000 [3:0] source (``err_source_e``), [7:4] type
+                                           (``err_type_e``), [10:8] host, [23:12] tag,
+                                           [27:24] media port, [31] valid
+0x030C      ERR_RECORD1  RO     0x00000000 [31:0] address bits 31 to 0
+0x0310      ERR_RECORD2  RO     0x00000000 [19:0] address bits 51 to 32
+0x0314      ERR_DROPS    RO     0x00000000 [31:0] records dropped, saturating
+0x0380 + 4m CORRECTED[m] RO     0x00000000 [15:0] reads of media port m that returned
+                                           a corrected error, saturating, the same
+                                           counter as ``CE_COUNT[m]``
+=========== ============ ====== ========== ==============================================
 
 Each producer of records (host ports, decoders, home pipelines, home media
 sides and the corrected-error thresholds of the media ports) has a one-record
 register. The registers are drained into the FIFO round robin, one record per
 cycle. A record is dropped, and ``ERR_DROPS`` incremented by one for it, when
 it arrives while its producer's register is still full, when the drain finds
-the FIFO full, or when it finds the record queue of its home's media side
-full. That queue holds four records and takes up to two per cycle (one from R,
-one from B) while it passes one per cycle on. When it is full and an R and a
-B record arrive together, the R record is kept and the B record is dropped.
-Every drop is counted, also when several happen in one cycle, and
-``ERR_DROPS`` reflects a drop within four cycles of it. Records of one
-producer enter the FIFO in their order of arrival, and the order between
-producers is free. A record reaches the FIFO two or more cycles after its
-event. When nothing else is queued ahead of its cause (no other request in the
-host's ingress, decode or request FIFO, no other BIRSP in the buffer), no
-other record is pending and the FIFO has room, ``ERR_LEVEL`` counts it within
-16 cycles of the port event that shows its cause: the REQ transfer of a
-request that misses, is denied or has a duplicate tag, the R or B handshake of a media error, the
-cycle in which a BIRSP reaches the head of its host port's buffer, or the R
-handshake that makes a corrected-error count reach its threshold. Each
-further record that waits ahead of it can add one cycle. The host port passes
-its duplicate-tag and stray-BIRSP records to one producer register, so two
-records of one port in consecutive cycles can find that register full, and
-the second is then dropped and counted in ``ERR_DROPS`` like any other.
+the FIFO full, or when it finds the record queue of its home's media side full.
+That queue holds four records and takes up to two per cycle (one from R, one
+from B). It passes one record on to its producer register in every cycle in
+which it holds one, whatever that register does, so it always has room for one
+new record. When it holds four and an R and a B record arrive together, the R
+record is kept and the B record is dropped. A record that the queue passes on
+can still be dropped at the producer register, so your scoreboard can demand
+which record the queue keeps, but not that it reaches the FIFO. Every
+drop is counted, also when several happen in one cycle, and ``ERR_DROPS``
+reflects a drop within four cycles of it. Records of one producer enter the
+FIFO in their order of arrival, and the order between producers is free. A
+record reaches the FIFO two or more cycles after its event. When nothing else
+is queued ahead of its cause (no other request in the host's ingress, decode or
+request FIFO, no other BIRSP in the buffer), no other record is pending and the
+FIFO has room, ``ERR_LEVEL`` counts it within 16 cycles of the port event that
+shows its cause. Each further record that waits ahead of it can add one cycle.
+
+============================================ ==============================================
+Record                                       Port event
+============================================ ==============================================
+decode miss, denial, duplicate tag           the REQ transfer of the request
+media poison or media write error            the R or B handshake
+a record caused by a BIRSP                   the cycle in which the BIRSP reaches the head
+                                             of its host port's buffer (cycle t + 1 for a
+                                             BIRSP sent in cycle t into an empty buffer)
+``ERR_CORRECTED``                            the R handshake that makes the count reach its
+                                             threshold
+============================================ ==============================================
+
+A host port sends its duplicate-tag and stray-BIRSP records to its one
+producer register, one record per cycle (see Back-invalidate). When both arise
+in one cycle, the duplicate-tag record goes first and the stray one follows in
+the next cycle. A producer register that takes a record in cycle c is drained in cycle c + 1
+when no other producer register holds a record in that cycle, so a record of
+the same producer in cycle c + 1 is kept, and a producer alone loses nothing
+at one record per cycle. While other registers hold records the round robin
+may drain those first, and a record that arrives while its producer's
+register is still full is dropped and counted in ``ERR_DROPS``, so whether the
+second of two records of one producer in consecutive cycles is kept is then
+free. A duplicate-tag record arrives at the producer register 2 cycles after
+the REQ transfer, and a stray-BIRSP record 1 cycle after the BIRSP reaches the
+head of its buffer when no duplicate-tag record arrives in that cycle.
 A record that finds the FIFO full in the cycle of an ``ERR_POP`` is
 dropped, so whether a record logged near a pop of a full FIFO is kept or
 dropped is free.
@@ -1877,7 +2242,9 @@ RAS registers
 The patrol scrub and the corrected-error thresholds are set up in the RAS
 window. The scrub registers (0x0400 to 0x0410) exist only with
 ``FEATURE_SCRUB`` = 1, and they are unmapped otherwise. The ``CE_`` registers
-and ``CORRECTED[m]`` exist in every build.
+and ``CORRECTED[m]`` exist in every build. The bits of ``CE_CLEAR`` and
+``CE_CROSSED`` at or above ``NUM_MEDIA`` are ignored on a write and read 0, and
+an access to either register completes without ``apb_pslverr``.
 
 =========== ================ ====== ========== ============================================
 Address     Name             Access Reset      Contents
@@ -1917,67 +2284,89 @@ of the write that sets ``ENABLE``, and each later set of reads starts
 only while ``ENABLE`` is 1 and is cleared while it is 0. A write of 1 to
 ``ENABLE`` that is already 1 therefore changes nothing, and clearing and
 setting it again waits a full ``SCRUB_INTERVAL`` before the next reads.
-``RESTART`` changes only the line of the next reads, never their time. A set of reads starts when the
-reads are offered to the homes. On an otherwise idle device the AR of each
-scrub read follows its start by the same number of cycles, so the ARs of one
-port are ``SCRUB_INTERVAL`` cycles apart. With host traffic each AR is delayed
-by the home and the media arbitration, and the spacing of the ARs is free.
-A home takes a scrub read as a background op, after host requests and under the
-background rule of section Weighted arbitration, and the scrub waits until every home has taken
-its read of a line before the reads of the next line start. So the time between
-two reads at a port is ``SCRUB_INTERVAL`` cycles when the homes take the reads
-at once, and longer when a home is busy. A new ``SCRUB_INTERVAL`` applies from
-the next set of reads. A home that also has zero writes to
-issue takes zero writes and scrub reads in turn.
+``RESTART`` changes only the line of the next reads, never their time. A set
+of reads starts when the reads are offered to the homes. On an otherwise idle
+device the AR of each scrub read is valid 5 cycles after its set starts, so
+the first ARs come ``SCRUB_INTERVAL`` + 5 cycles after the first access cycle
+of the write that sets ``ENABLE``, and the ARs of one port are
+``SCRUB_INTERVAL`` cycles apart. With host traffic each AR is delayed by the
+home and the media arbitration, and the spacing of the ARs is free. A home
+takes a scrub read as a background op, after host requests and under the
+background rule of section Weighted arbitration. A home that also has zero
+writes to issue takes zero writes and scrub reads in turn.
+
+The scrub counts the cycles since the last set started, up to
+``SCRUB_INTERVAL``. The next set starts in the first cycle in which the count
+has reached ``SCRUB_INTERVAL`` and every home has taken its read of the last
+set. The sets therefore start ``SCRUB_INTERVAL`` cycles apart while the homes
+take the reads at once, and when a home takes its read later, the next set
+starts in the cycle after the last home takes it. A new ``SCRUB_INTERVAL`` is
+compared with the count from the second cycle after the first access cycle of
+its write, also in the interval under way. A lower value can therefore start
+the next set at once, and a higher one lengthens the interval under way. While
+the scrub waits for a home, the count stands at the value it has reached, and
+it runs on from there when a higher value is written.
 
 Clearing ``ENABLE`` stops the scrub after the reads already started, and
-``SCRUB_STATUS.BUSY`` stays set until they have completed. Setting ``ENABLE``
-again resumes at ``SCRUB_PROGRESS``. ``SCRUB_PROGRESS`` advances when the
-reads of a line start, before the homes have taken them. ``RESTART`` sets
+``SCRUB_STATUS.BUSY`` stays set until they have completed. A write that clears
+``ENABLE``, carried out in cycle c, still lets a set of reads start in cycle c
+if one is due then, and that set advances ``SCRUB_PROGRESS`` as seen by a read
+carried out in cycle c + 1. No set starts after cycle c. Setting ``ENABLE``
+again resumes at ``SCRUB_PROGRESS``. ``SCRUB_PROGRESS`` advances when the reads
+of a line start, before the homes have taken them. ``RESTART`` sets
 ``SCRUB_PROGRESS`` to 0 at once and may be written together with ``ENABLE``.
-Reads that have already started still complete, and the next set of reads
-uses line 0. When the reads of the last line start, ``SCRUB_PROGRESS``
-returns to 0 and ``SCRUB_PASSES`` is incremented, and
-``IRQ_STATUS.SCRUB_WRAP`` is set one cycle later, whatever the homes and media
-do with the reads. A reset stops the scrub and clears its
-progress and pass count.
+Reads that have already started still complete, and the next set of reads uses
+line 0. When the reads of the last line start, ``SCRUB_PROGRESS`` returns to 0
+and ``SCRUB_PASSES`` is incremented, and ``IRQ_STATUS.SCRUB_WRAP`` is set one
+cycle later, whatever the homes and media do with the reads. This holds also
+when the first access cycle of a ``RESTART`` write is the cycle in which the
+reads of the last line start. Those reads still read the last line, the pass
+counts, and the next reads use line 0 as they would without the write. A reset
+stops the scrub and clears its progress and pass count.
 
 A scrub read is an ordinary read at its home. It is ordered with the host
 requests to its line like a read of another host, it is never forwarded from
-the write buffer, and it sends no response to any host. It takes no
-read-buffer slot. Its data is dropped at its R beat, and its tracker entry is
-freed in the same cycle. A scrub read that returns poison (``ruser[0]``,
-SLVERR or DECERR) logs one ``ERR_SCRUB_POISON`` record with source
-``SRC_SCRUB``, host 0, tag 0, the media port and the port-local byte address
-of the line. The scrub does not write
-the line, so its poison stays in media until a full-line write. A scrub read
-of a line of a shared extent reads the media copy, sends no BIREQ and leaves
-the snoop filter as it was, so a line that a host holds modified is checked as
-media holds it.
+the write buffer, and it sends no response to any host. It takes no read-buffer
+slot. Its data is dropped at its R beat, and its tracker entry is freed in the
+same cycle. A scrub read that returns poison (``ruser[0]``, SLVERR or DECERR)
+logs one ``ERR_SCRUB_POISON`` record (see Error records). The scrub does not
+write the line, so its poison stays in media until a full-line write. A scrub
+read of a line of a shared extent reads the media copy, sends no BIREQ and
+leaves the snoop filter as it was, so a line that a host holds modified is
+checked as media holds it.
 
 Corrected-error thresholds
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Every read at a media port whose R beat has ``ruser[1]`` (corrected) set
 increments ``CE_COUNT[m]``, whether the read came from a host or from the
-scrub. A read whose R handshake is in cycle t increments the count at the end
-of cycle t + 2, so a read of ``CE_COUNT`` or ``CE_CROSSED`` carried out in
-cycle t + 2 or earlier returns the old value and one carried out in cycle
-t + 3 or later the new one. When that increment reaches the threshold,
-``IRQ_STATUS.CE_THRESHOLD`` reads 1 from cycle t + 4, and the
+scrub. The count saturates at 0xFFFF. When an increment makes the count equal
+to a nonzero ``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record
+(see Error records), sets ``CE_CROSSED[m]`` and sets
+``IRQ_STATUS.CE_THRESHOLD``. With an unchanged threshold it logs nothing more
+until the count is cleared, because the count meets the threshold only once.
+
+Writing a threshold at or below the current count logs nothing, and writing one
+above it arms the port again, so the increment that meets the new threshold
+logs another record. A threshold write never changes ``CE_CROSSED[m]``. Only a
+crossing sets it and only ``CE_CLEAR`` clears it, so a threshold written equal
+to the current count neither sets the bit nor logs a record, and a port armed
+again keeps the bit set until ``CE_CLEAR``.
+
+A read whose R handshake is in cycle t increments the count at the end of
+cycle t + 2, so a read of ``CE_COUNT`` or ``CE_CROSSED`` carried out in cycle
+t + 2 or earlier returns the old value and one carried out in cycle t + 3 or
+later the new one. When that increment reaches the threshold, the
 ``ERR_CORRECTED`` record enters its producer register at the end of cycle
-t + 3. When an increment makes the count equal to a nonzero
-``CE_THRESHOLD[m]``, the port logs one ``ERR_CORRECTED`` record with source
-``SRC_MEDIA``, host 0, tag 0, the port and address 0, sets ``CE_CROSSED[m]``
-and sets ``IRQ_STATUS.CE_THRESHOLD``. The count keeps counting up to 0xFFFF.
-With an unchanged threshold it logs nothing more until it is cleared, because
-it meets the threshold only once. Writing a threshold at or below the current
-count logs nothing, and writing one above it arms the port again, so the
-increment that meets the new threshold logs another record.
-``CE_CLEAR`` sets the count to 0 at the end of its first access cycle, or to 1
-when that cycle is the cycle t + 2 of a corrected read. In that case a
-threshold of 1 is crossed at once, ``CE_CROSSED[m]`` is left set and the
-crossing logs its record.
+t + 3, and ``IRQ_STATUS.CE_THRESHOLD`` reads 1 from cycle t + 4. ``CE_CLEAR``
+sets the count to 0 at the end of its first access cycle, or to 1 when that
+cycle is the cycle t + 2 of a corrected read. In that case a threshold of 1 is
+crossed at once, ``CE_CROSSED[m]`` is left set and the crossing logs its
+record. An increment at the end of cycle c is compared with the threshold that
+a read carried out in cycle c returns, so a ``CE_THRESHOLD`` write carried out
+in the cycle t + 2 of a corrected read takes effect only for later increments.
+Written equal to the new count it logs nothing, and written one above the new
+count it is crossed by the next increment.
 
 Decoders
 ~~~~~~~~
@@ -2021,15 +2410,15 @@ and an action of none changes neither ``BUSY`` nor the status.
 ====================== ====== ==== ===============================================
 Decoder state          COMMIT LOCK Action
 ====================== ====== ==== ===============================================
-uncommitted            1      any  commit command; on DEC_ST_OK the decoder is
+uncommitted            1      any  commit command. On DEC_ST_OK the decoder is
                                    committed, and locked too if LOCK was 1
 uncommitted            0      any  none
 committed, unlocked    1      1    locked at once, status DEC_ST_OK
 committed, unlocked    1      0    none
-committed, unlocked    0      any  uncommit: rejected with DEC_ST_SHARED_BUSY if the
-                                   decoder's DPA range on any target port holds a
-                                   shared extent that is not FREE, otherwise
-                                   uncommitted with DEC_ST_OK
+committed, unlocked    0      any  uncommit command, rejected with
+                                   DEC_ST_SHARED_BUSY if the decoder's DPA range on
+                                   any target port holds a shared extent that is
+                                   not FREE, otherwise uncommitted with DEC_ST_OK
 locked                 0      any  rejected at once, status DEC_ST_LOCKED
 locked                 1      any  none
 ====================== ====== ==== ===============================================
@@ -2042,38 +2431,64 @@ extent added with shared 1 for one host counts as well. With ``FEATURE_DC`` =
 0 there is no check. A reset uncommits and unlocks every decoder.
 
 Cycles are counted from the first access cycle a of the ``CONTROL`` write.
-``BUSY`` reads 1 from cycle a + 1. A commit clears it in cycle
-a + ``NUM_DECODERS`` + 6. An uncommit clears it in cycle a + 4 when
-``FEATURE_DC`` = 0. With ``FEATURE_DC`` = 1 the shared check reads one extent
-of the master table per cycle, X extents in all (the decoder's size divided by
-the extent size), and while the table is idle ``BUSY`` clears in cycle
-a + X + 8, or in cycle a + X + 5 when the check refuses. The check waits while
-the master table serves a mailbox command or a zeroing step. A mailbox command
-in turn waits from the start of the check until the decoder is uncommitted, so
-no extent of the range can become shared in between. A request of the host
-whose response came before the ``CONTROL`` write was decoded with the old
-state. The new state is used for every request that the host sends after
-software has read ``BUSY`` as 0 (see Registers for both boundaries). Every
-other request of the host, including one sent while the command runs and one
-sent long before that still waits in the ingress buffer, may be decoded with
-the old or the new state, and which one is free. Every commit clears ``BUSY``
-in cycle a + ``NUM_DECODERS`` + 6, whether it is carried out or refused,
-because the scan of the other decoders always runs to its end. The shared check
-likewise always reads all X extents, so a refused uncommit clears ``BUSY`` in
-cycle a + X + 5 wherever the extent that refuses it lies.
+``BUSY`` reads 1 from cycle a + 1. A commit clears it in cycle a +
+``NUM_DECODERS`` + 6, whether it is carried out or refused, because the scan of
+the other decoders always runs to its end. An uncommit clears it in cycle a + 4
+when ``FEATURE_DC`` = 0. With ``FEATURE_DC`` = 1 the shared check reads one
+extent of the master table per cycle, X extents in all (the decoder's size
+divided by the extent size), and while the table is idle ``BUSY`` clears in
+cycle a + X + 8, or in cycle a + X + 5 when the check refuses, wherever the
+extent that refuses it lies, because the check always reads all X extents.
+``COMMITTED``, ``LOCKED`` and the status code change in the same cycle as
+``BUSY`` falls, so no read returns the new committed state with ``BUSY`` 1. An
+action done at once (a lock, or an uncommit rejected with ``DEC_ST_LOCKED``)
+changes them from cycle a + 1.
 
-=========================== ==== ==================================================
-``DEC_STATUS[11:8]``        Code Meaning
-=========================== ==== ==================================================
-``DEC_ST_OK``               0    the command was carried out
-``DEC_ST_ALIGN``            1    base, size or DPA base not aligned to the extent
-``DEC_ST_SIZE``             2    size, DPA range or HPA window out of range
-``DEC_ST_WAYS``             3    undefined way code
-``DEC_ST_GRAN``             4    undefined granularity code
-``DEC_ST_TARGET``           5    a used target at or above ``NUM_MEDIA``
-``DEC_ST_REPEAT``           6    a port repeated among the used targets
-``DEC_ST_OVERLAP_HPA``      7    HPA window overlaps a committed decoder of the host
-``DEC_ST_OVERLAP_DPA``      8    DPA range overlaps a committed decoder of the host
-``DEC_ST_LOCKED``           9    uncommit of a locked decoder
-``DEC_ST_SHARED_BUSY``      10   uncommit over a shared extent that is not FREE
-=========================== ==== ==================================================
+The shared check waits while the master table serves a mailbox command or a
+zeroing step. That wait has no bound in cycles while a mailbox command runs,
+because a RELEASE_EXTENT can wait for a draining release (see Extents, firewall
+and sanitize). While no mailbox command runs, the check waits only for the
+zeroing steps that the homes ask for meanwhile. A home asks for one step when
+an extent that it has drained after a release is queued and one when it
+finishes an extent. Each step holds the table for at most 3 cycles, and the
+step that marks an extent FREE also waits for the hand-over to its home. A
+mailbox command in turn waits from the start of the check until the decoder is
+uncommitted, so no extent of the range can become shared in between.
+
+A request of the host whose response came before the ``CONTROL`` write was
+decoded with the old state. The window in which a request may see either state
+closes with the first read of the same decoder's ``DEC_STATUS`` that is carried
+out after the ``CONTROL`` write and returns ``BUSY`` 0, and every request that
+the host sends after that read is decoded with the new state (see Registers for
+both boundaries). A read of ``CONTROL`` or ``DEC_STATUS`` that shows the new
+committed state closes it as well. A read of another decoder's ``BUSY``, or one
+carried out in cycle a or earlier, closes nothing. Every other request of the
+host, including one sent while the command runs and one sent long before that
+still waits in the ingress buffer, may be decoded with the old or the new
+state, and which one is free. Either way a request is decoded with one whole
+state, never with fields of both. The host's requests are decoded one at a time
+in the order it sent them, and the decode changes once per command, so the
+switch is monotonic. Once a request is decoded with the new state, every later
+request of that host is too.
+
+Only a commit or an uncommit that is carried out changes the decode. A lock
+done at once changes ``LOCKED`` and nothing else, and a refused command or an
+action of none changes nothing, so none of them opens a window, and every
+request is decoded with the state that stands. A commit with ``LOCK`` 1 is a
+commit and has the window of one. A lock changes which uncommit is refused from
+the cycle in which ``LOCKED`` reads 1, so every later ``CONTROL`` write finds
+the decoder locked.
+
+``DEC_STATUS[11:8]`` holds a code of ``dec_status_e``. Codes 1 to 8 are the
+refusals of a commit, listed in their check order under Address decode.
+
+========================================== ====== ====================================
+Status                                     Code   Returned by
+========================================== ====== ====================================
+``DEC_ST_OK``                              0      a command that was carried out
+``DEC_ST_ALIGN`` to ``DEC_ST_OVERLAP_DPA`` 1 to 8 a refused commit (see Address
+                                                  decode)
+``DEC_ST_LOCKED``                          9      an uncommit of a locked decoder
+``DEC_ST_SHARED_BUSY``                     10     an uncommit over a shared extent
+                                                  that is not FREE
+========================================== ====== ====================================

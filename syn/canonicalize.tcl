@@ -17,6 +17,28 @@ foreach module $lpc_modules {
   }
 }
 
+# Keep each parameter set of a module that has several
+# slang names every set after its first instance, so each one is renamed to
+# its source name and a number, in the order of those names, and kept.
+if {[info exists ::env(LPC_KEEP_VARIANTS)]} {
+  foreach base $::env(LPC_KEEP_VARIANTS) {
+    set number 0
+    foreach module [lsort $lpc_modules] {
+      if {[lindex [split $module "\$"] 0] ne $base} {
+        continue
+      }
+      if {$module eq $base || [dict get $lpc_counts $base] == 1} {
+        yosys setattr -mod -set keep_hierarchy 1 $base
+        continue
+      }
+      incr number
+      yosys rename $module ${base}_$number
+      yosys chtype -map $module ${base}_$number
+      yosys setattr -mod -set keep_hierarchy 1 ${base}_$number
+    }
+  }
+}
+
 # Strip the parameters of the black boxes
 # A unit that is laid out alone and placed as a macro is read from its
 # abstract, which has no parameters, so the instances of its black box must

@@ -50,8 +50,8 @@ export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 LPC_KEEP_HOME   = lpc_home lpc_firewall lpc_home_arb lpc_home_quota lpc_home_rbuf_quota \
                   lpc_home_level lpc_snoop_filter lpc_bi_engine lpc_tracker lpc_home_pipe \
                   lpc_media_dispatch lpc_data_buf lpc_home_rsp \
-                  lpc_tracker_cam lpc_tracker_rsp lpc_tracker_count lpc_tracker_bank \
-                  lpc_tracker_events lpc_media_queues lpc_media_side lpc_media_read \
+                  lpc_tracker_cam lpc_tracker_rsp lpc_tracker_count lpc_tracker_events \
+                  lpc_media_queues lpc_media_side lpc_media_read \
                   lpc_media_write lpc_media_records
 LPC_KEEP_HOST   = lpc_host_port lpc_tag_table lpc_addr_decode lpc_qos_regulator
 LPC_KEEP_XBAR   = lpc_req_xbar lpc_rsp_xbar lpc_req_xbar_row lpc_rsp_xbar_column
@@ -61,6 +61,12 @@ LPC_KEEP_CONFIG = lpc_config lpc_regs lpc_regs_dec lpc_regs_qos lpc_regs_ras \
 # A unit synthesized alone keeps the units below it. The lists name modules
 # of the default features, and Yosys stops on a listed module that a build
 # leaves out.
+# A module with two parameter sets in one build (the tracker banks) keeps
+# one module per set, numbered by syn/canonicalize.tcl, which cannot be
+# named in SYNTH_KEEP_MODULES
+ifneq ($(filter $(LPC_TOP),lpc_top lpc_home),)
+export LPC_KEEP_VARIANTS = lpc_tracker_bank
+endif
 ifeq ($(LPC_TOP),lpc_top)
 export SYNTH_KEEP_MODULES = $(LPC_KEEP_HOME) $(LPC_KEEP_HOST) $(LPC_KEEP_XBAR) \
                             $(LPC_KEEP_CONFIG) $(LPC_KEEP_COMMON)

@@ -73,10 +73,13 @@ section Area by unit gives the commit of that run and the cells, flops, macros
 and area of every unit.
 
 The paths from the reset synchronizer are left out by syn/timing.tcl, because
-the reset tree is built only at placement. In a unit's layout they start at
-the unit's reset port, which syn/constraints.sdc gives the default port delays
-but also declares a false path, so these paths are not timed after placement
-either. The netlist has not been checked for equivalence against the RTL.
+the reset tree is built only at placement. They are timed in each unit's
+layout, where they start at the unit's reset port. syn/constraints.sdc gives
+that port the default input delays, and the recovery and removal checks of
+the unit's reset tree are timed against them. Only at ``lpc_top`` and
+``lpc_reset_sync`` is ``rst_n`` the asynchronous reset, and there it is a false
+path. Layouts made before commit 6f812e2 treated every reset port as a false
+path. The netlist has not been checked for equivalence against the RTL.
 
 On an earlier run of the full build the listing of the three worst paths ran
 for 5 minutes without finishing and was stopped, so on the full build you
@@ -548,8 +551,14 @@ Layout time and memory grow with the cells of a unit. ``lpc_sanitize`` took
 The crossbars are laid out as one request row and one response column,
 because each crossbar whole stopped in detail routing at the machine's memory
 limit (9.9 GB for ``lpc_rsp_xbar`` and 22 GB for ``lpc_req_xbar``). The
-``lpc_tag_table`` run was stopped after its first three detail-routing passes
-to free memory for other jobs. Because every unit is laid out alone, the wires
+``lpc_tag_table`` layout did not converge in detail routing. At 40% utilization
+it left 17,179, 4,576 and 4,050 violations after its first three passes and
+was stopped. At 30% utilization its first pass left 17,489, most of them M2
+end-of-line keep-outs between abutted cells, while global routing used 17% of
+the tracks. With cell padding and a placement density of 0.45 at 30%
+(commit d9e5517) it left 16,060 and 4,309 after two passes (about 15 minutes
+and 11.4 GB each on three cores), and it was stopped to free the machine for
+the synthesis of the full build. Because every unit is laid out alone, the wires
 between units and the clock tree of the whole block are not timed.
 
 ``lpc_data_buf`` places its 17 RAM macros by hand (syn/pnr_data_buf_macros.tcl)

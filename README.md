@@ -163,7 +163,7 @@ document, section Layout results).
 | `lpc_media_write` | 2 | 23,892 alone | | | | | | | | | not run |
 | `lpc_media_side` | 2 | 24,361 alone | | | | | | | | | not run |
 | `lpc_req_xbar_row` | 2 | 16,004 in layout | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | 12876ad | clean, stale |
-| `lpc_tag_table` | 2 | 27,224 | | | | | | | | ebfbe86 | stopped after three detail-routing passes at 9.6 GB (17,179, 4,576 and 4,050 violations, 74 minutes on two cores). A later run at 30% utilization was killed by the machine's memory limit in its first detail-routing pass, beside other jobs, and is not counted as an attempt |
+| `lpc_tag_table` | 2 | 27,224 | | | | | | | 4,050 | ebfbe86, d9e5517 | missed after two attempts, best figure 4,050 router violations. At 40% utilization three detail-routing passes left 17,179, 4,576 and 4,050 (74 minutes on two cores, 9.6 GB). At 30% with cell padding and a placement density of 0.45, two passes left 16,060 and 4,309 (11.4 GB), and the run was stopped for the full-build synthesis |
 | `lpc_sanitize` | 1 | 27,714 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | 6288201 | clean |
 | `lpc_addr_decode` | 2 | 33,368 | | | | | | | | | not run |
 | `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | | not run, places its tag table as a macro |
@@ -240,9 +240,13 @@ feature not yet built, or a weakness found by a test, a model or a review.
     shares).
 16. A release drain waits for the requests of the released extent that held a
     tracker entry at the release, so a host that holds back its NDR or DRS
-    credits with requests to that extent still delays its zeroing.
-17. The register header is compared with the RTL only on builds with 16 KB
-    extents, not at its default 256 MB extents, whose zeroing after reset takes
+    credits with requests to that extent still delays its zeroing. A home keeps
+    one list of busy entries for all the releases that are draining, so such a
+    host also delays the drain of another host's extent released at that home
+    before its own (interface specification, section Extents, firewall and
+    sanitize). No test shows the second case.
+17. The register header, its field codes included, is compared with the RTL
+    only on builds with 16 KB extents, not at its default 256 MB extents, whose zeroing after reset takes
     millions of cycles. Decoder `CONTROL`, `SCRUB_CONTROL` and the write-only
     registers are written only with zero, because a one starts a command
     (verification document, section Tests).
@@ -250,9 +254,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
     the limit of 1.5, on about 500 reads each, so the margin is small.
 19. The split of `lpc_tracker` into `lpc_tracker` and `lpc_tracker_events`
     rests on the tests, because Yosys's equivalence check had not finished
-    after 15 minutes. The outputs of `lpc_tracker_events` (`sf_sel`,
-    `wr_error`, `pred_release_now` and other selects) do not follow the
-    source_destination_meaning pattern yet.
+    after 15 minutes. The later house-style changes of the RTL were shown
+    equivalent with Yosys module by module at default parameters only, and
+    not for `lpc_top` as a whole or for the macro forms of the RAM wrappers.
 20. The two planted bugs of the `lpc_linked_fifos` checker are also caught
     without it, by the media unit testbench and the dispatch checker, so no
     case shows a fault that only this checker finds (verification document,
@@ -274,3 +278,8 @@ feature not yet built, or a weakness found by a test, a model or a review.
     against 64, because a read behind another read of its line holds a tracker
     entry without an AR. `reads_in_flight_orders` reaches 64 with distinct
     lines (test plan, section Top-level tests of the data path).
+25. A second unasked BIRSP waits at the head of its port's BIRSP buffer for as
+    long as the same host causes a duplicate-tag record in every cycle, and
+    the BIRSPs and credits behind it wait too. Only a host that breaks both
+    rules meets it, and it delays only that host (interface specification,
+    section Back-invalidate). No test shows it.

@@ -7,12 +7,18 @@ load_design 1_synth.odb 1_synth.sdc
 sta::set_recovery_removal_checks_enabled 0
 
 # Leave out the paths that start at the reset synchronizer of the full build.
-# Its output is one net of about 70,000 pins, which placement buffers, and
+# Its output is one net of about 90,000 pins, which placement buffers, and
 # before placement it puts a transition of over 100 ns on every data pin that
 # the reset reaches (apb_pready and the register access). Those paths are timed
-# after placement.
+# after placement. The synchronizer is a kept module, so its flops are found
+# by their full names.
 if {$::env(DESIGN_NAME) == "lpc_top"} {
-  set reset_flops [get_cells -quiet {u_reset_sync.sync_q*}]
+  set reset_flops {}
+  foreach flop [all_registers -cells] {
+    if {[regexp {^u_reset_sync(\.|\\?/)sync_q} [get_full_name $flop]]} {
+      lappend reset_flops $flop
+    }
+  }
   if {[llength $reset_flops] == 0} {
     error "the reset synchronizer flops of lpc_top are not found"
   }

@@ -100,12 +100,15 @@ Area by unit
 
 Each row of the table is one instance of a unit that ``make synth`` keeps in
 the full default build, without the kept units below it. The instance count
-is in its own column, and the total covers every instance. The run kept
-``lpc_tracker`` and ``lpc_media_dispatch`` whole, so their rows hold the logic
-of their sub-units. The area of a row is rounded to 1 um2, so the rows add up
+is in its own column, and the total covers every instance. Every unit that
+``make pnr`` lays out is kept, so the rows of ``lpc_tracker`` and
+``lpc_media_dispatch`` hold only their own logic. The tracker banks have two
+parameter sets, kept as ``lpc_tracker_bank_1`` (the first three banks of a
+home) and ``lpc_tracker_bank_2`` (the last bank, which holds the remaining
+entries). The area of a row is rounded to 1 um2, so the rows add up
 to a little less than the total.
 
-.. list-table:: Full default build, commit e0def52
+.. list-table:: Full default build, commit c199e45
    :header-rows: 1
    :widths: 34 13 14 13 12 14
 
@@ -115,19 +118,19 @@ to a little less than the total.
      - Flops
      - Macros
      - Area (um2)
-   * - ``lpc_top`` (reset synchronizer)
+   * - ``lpc_top`` (glue)
      - 1
-     - 6
      - 2
      - 0
-     - 1
+     - 0
+     - 0
    * - ``lpc_addr_decode``
      - 4
-     - 33,226
+     - 33,160
      - 4,602
      - 0
-     - 4,526
-   * - ``lpc_config``
+     - 4,523
+   * - ``lpc_config`` (glue)
      - 1
      - 1
      - 0
@@ -135,10 +138,10 @@ to a little less than the total.
      - 0
    * - ``lpc_capacity``
      - 1
-     - 2,139
+     - 2,173
      - 285
      - 1
-     - 3,632
+     - 3,633
    * - ``lpc_mailbox``
      - 1
      - 905
@@ -147,22 +150,22 @@ to a little less than the total.
      - 117
    * - ``lpc_ras``
      - 1
-     - 28,774
+     - 29,273
      - 5,455
      - 0
-     - 4,043
+     - 4,052
    * - ``lpc_regs``
      - 1
-     - 2,144
+     - 2,187
      - 270
      - 0
-     - 267
+     - 273
    * - ``lpc_regs_dec``
      - 1
-     - 46,971
+     - 46,622
      - 7,079
      - 0
-     - 6,496
+     - 6,463
    * - ``lpc_regs_qos``
      - 1
      - 4,148
@@ -171,16 +174,16 @@ to a little less than the total.
      - 547
    * - ``lpc_regs_ras``
      - 1
-     - 3,068
+     - 3,096
      - 297
      - 0
-     - 368
+     - 364
    * - ``lpc_sanitize``
      - 1
-     - 97,270
+     - 98,400
      - 17,400
      - 0
-     - 13,631
+     - 13,681
    * - ``lpc_scrub``
      - 1
      - 1,855
@@ -195,28 +198,28 @@ to a little less than the total.
      - 0
    * - ``lpc_bi_engine``
      - 8
-     - 13,455
+     - 13,472
      - 1,954
      - 0
-     - 1,723
+     - 1,721
    * - ``lpc_data_buf``
      - 8
-     - 9,663
+     - 9,637
      - 1,741
      - 17
      - 5,690
    * - ``lpc_firewall``
      - 8
-     - 8,481
+     - 7,897
      - 1,409
      - 0
-     - 1,208
+     - 1,207
    * - ``lpc_home_arb``
      - 8
-     - 7,438
+     - 9,038
      - 10
      - 0
-     - 698
+     - 799
    * - ``lpc_home_level``
      - 8
      - 371
@@ -225,52 +228,118 @@ to a little less than the total.
      - 76
    * - ``lpc_home_pipe``
      - 8
-     - 6,773
+     - 6,775
      - 1,618
      - 0
      - 1,034
    * - ``lpc_home_quota``
      - 8
-     - 7,027
+     - 6,648
      - 828
      - 0
-     - 965
+     - 925
    * - ``lpc_home_rbuf_quota``
      - 8
-     - 2,079
+     - 2,127
      - 241
      - 0
-     - 287
+     - 289
    * - ``lpc_home_rsp``
      - 8
-     - 13,454
+     - 14,625
      - 2,808
      - 0
-     - 2,154
+     - 2,213
    * - ``lpc_media_dispatch``
      - 8
-     - 54,094
-     - 9,727
+     - 102
+     - 7
      - 0
-     - 7,738
+     - 11
+   * - ``lpc_media_queues``
+     - 16
+     - 3,719
+     - 626
+     - 0
+     - 517
+   * - ``lpc_media_read``
+     - 8
+     - 12,686
+     - 2,418
+     - 0
+     - 1,833
+   * - ``lpc_media_records``
+     - 8
+     - 1,284
+     - 284
+     - 0
+     - 207
+   * - ``lpc_media_side``
+     - 8
+     - 24,475
+     - 3,773
+     - 0
+     - 3,448
+   * - ``lpc_media_write``
+     - 8
+     - 9,872
+     - 1,993
+     - 0
+     - 1,431
    * - ``lpc_snoop_filter``
      - 8
-     - 10,751
+     - 10,021
      - 1,076
      - 32
-     - 10,095
+     - 10,042
    * - ``lpc_tracker``
      - 8
-     - 82,702
-     - 6,752
+     - 6,865
+     - 27
      - 0
-     - 9,830
+     - 601
+   * - ``lpc_tracker_bank_1``
+     - 24
+     - 8,885
+     - 1,476
+     - 0
+     - 1,181
+   * - ``lpc_tracker_bank_2``
+     - 8
+     - 7,423
+     - 1,230
+     - 0
+     - 982
+   * - ``lpc_tracker_cam``
+     - 8
+     - 3,785
+     - 69
+     - 0
+     - 519
+   * - ``lpc_tracker_count``
+     - 8
+     - 451
+     - 42
+     - 0
+     - 64
+   * - ``lpc_tracker_events``
+     - 8
+     - 8,134
+     - 104
+     - 0
+     - 776
+   * - ``lpc_tracker_rsp``
+     - 8
+     - 33,202
+     - 854
+     - 0
+     - 3,353
    * - ``lpc_host_port``
      - 4
-     - 29,710
+     - 29,344
      - 4,944
      - 14
-     - 5,251
+     - 5,250
    * - ``lpc_tag_table``
      - 4
      - 27,119
@@ -283,24 +352,42 @@ to a little less than the total.
      - 76
      - 0
      - 78
-   * - ``lpc_req_xbar``
+   * - ``lpc_req_xbar`` (glue)
      - 1
-     - 200,709
-     - 42,616
      - 0
-     - 29,162
-   * - ``lpc_rsp_xbar``
+     - 0
+     - 0
+     - 0
+   * - ``lpc_req_xbar_row``
+     - 4
+     - 50,178
+     - 10,654
+     - 0
+     - 7,297
+   * - ``lpc_reset_sync``
      - 1
-     - 166,747
-     - 38,464
+     - 5
+     - 2
      - 0
-     - 25,531
+     - 1
+   * - ``lpc_rsp_xbar`` (glue)
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``lpc_rsp_xbar_column``
+     - 8
+     - 20,848
+     - 4,808
+     - 0
+     - 3,210
    * - Total, every instance
      -
-     - 2,647,485
-     - 393,995
+     - 2,700,743
+     - 394,011
      - 449
-     - 470,246
+     - 472,827
 
 APB port
 ~~~~~~~~

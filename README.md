@@ -79,10 +79,10 @@ comes from an earlier run, and the test of each such `make test` row passed
 in the CI run of commit 31547ec. Synthesis figures are from the OpenROAD flow
 on ASAP7 at the slow corner, before placement and without wire load.
 syn/timing.tcl leaves out the paths from the reset synchronizer, because the
-reset is one net until placement builds its tree. syn/constraints.sdc gives
-the reset port of each unit laid out the default port delays but declares it
-a false path, so these paths are not timed in the layouts either (known
-issue 1).
+reset is one net until placement builds its tree. The paths from the reset
+synchronizer are timed after the reset tree is built, in each unit's layout,
+where the reset port has the budget of syn/constraints.sdc (from commit
+6f812e2 on, known issue 1).
 
 | Figure | Requirement | Measured | Commit | Make target, test |
 | --- | --- | --- | --- | --- |
@@ -106,7 +106,7 @@ issue 1).
 | Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | not recorded | `make test`, `ras_record_bound` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | not recorded | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | not recorded | `make model` |
-| Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +536.2 ps (`g_home[1]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1` to `u_config` `g_dc.u_sanitize` `g_lane[1].line_q[21]`), total negative slack 0.0 ps, 2,647,485 cells, 393,995 flops, 449 macros, 470,246 um2, 1,851 s (30 min 51 s) and 13.86 GB on 8 cores, one net above 1,000 pins (the reset, 90,216 pins) (implementation document, section Full default build) | e0def52 | `make synth` (syn/timing.tcl) |
+| Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +315.8 ps (`g_home[2]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1[4]` to `u_tracker` `g_bank[2]` `trk_fw_freed[12]`), total negative slack 0.0 ps, 2,700,743 cells, 394,011 flops, 449 macros, 472,827 um2, 978 s and 10.0 GB for synthesis and 490 s and 14.3 GB for the timing step, which was rerun on the same netlist after a fix to syn/timing.tcl, on 8 cores beside a synthesis of the reduced build, one net above 1,000 pins (the reset, 90,232 pins) (implementation document, section Full default build) | c199e45 | `make synth` (syn/timing.tcl) |
 | Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +803.7 ps (`media_wready` to the read address of the data buffer's write RAM), +958.6 ps register to register (`r_id_q` of `lpc_media_read` to `fwd_room_q` of `lpc_data_buf`), 668,603 cells, 80 macros, 107,176 um2, 1,433 s and 3.7 GB | 359682c | `make synth SYNTH_BUILD=reduced` |
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro, stale | not recorded, before 359682c | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
@@ -176,13 +176,14 @@ document, section Layout results).
 Each entry is a test that fails, a target that is missed or not measured, a
 feature not yet built, or a weakness found by a test, a model or a review.
 
-1. The full default build of commit e0def52 meets 360 MHz before placement
-   without the paths from the reset synchronizer, which the unit layouts also
-   leave out as false paths. The full netlist has no equivalence check against
-   the RTL (implementation document, section Full default build).
+1. The full default build of commit c199e45 meets 360 MHz before placement
+   without the paths from the reset synchronizer. Those paths are timed only
+   in the unit layouts, from each unit's reset port, and not across the whole
+   block. The full netlist has no equivalence check against the RTL
+   (implementation document, section Full default build).
 2. The figure of `lpc_config` alone with the registered APB port is stale,
    because it was measured before the RTL changes of commit 359682c. The full
-   build of commit e0def52 meets the APB port budgets of syn/constraints.sdc
+   build of commit c199e45 meets the APB port budgets of syn/constraints.sdc
    (implementation document, section APB port).
 3. The snoop filter's wait queues, several sets per home and several eviction
    entries are checked by the bound checkers, two unit testbenches and

@@ -361,6 +361,40 @@ mutant builds leave out the coverage counters, which judge no run, so
 those of the snoop filter, the pick counters, the reserves, the BIRSP check,
 the background entry and the scrub slots.
 
+Bound checkers
+--------------
+
+Each checker in dv/checkers is bound to its unit by one of the bind files
+there, and every testbench that compiles a bind file also lists the checkers
+it names. A checker reads only the unit's ports and the few registers named in
+its bind, and its assertions are disabled during reset. The checkers below were
+added for units that had none of their own.
+
+================================ =====================================================================
+Checker                          Properties
+================================ =====================================================================
+``lpc_tracker_cam_chk``          a hit names a tail of the P0 line and no such tail is missed, and
+                                 the free pick is a free request entry other than the one taken at P2
+``lpc_tracker_count_chk``        the count never exceeds the request entries, offers no eviction
+                                 entry, and equals the free request entries of two cycles before
+``lpc_home_quota_chk``           an owned entry is freed before it is owned again, and every owned
+                                 free reaches the reserve of its host or background two cycles later
+``lpc_home_rbuf_quota_chk``      a host gives back only room it holds, the reads that hold room fit
+                                 in the read buffer, and every return reaches the count one cycle later
+``lpc_media_side_chk``           every read port of the side table returns the last op of its entry,
+                                 and the AR bypass returns the incoming op
+``lpc_home_pipe_sf_chk``         allocations, media ops and write-buffer slots name entries in range,
+                                 and without the snoop filter no BIREQ, eviction or BI event occurs
+``lpc_mailbox_chk``              busy timing of the doorbell, NOP and done cycle, the command
+                                 handshake with ``lpc_capacity``, and the argument checks of a command
+                                 that is sent
+================================ =====================================================================
+
+``lpc_media_side`` has no reset, so its checker is bound to ``lpc_media_dispatch``
+and reads the side table's ports through the instance. ``lpc_home_media`` holds
+only instances, and its ports are checked by the checkers of ``lpc_media_dispatch``,
+``lpc_data_buf``, ``lpc_home_rsp``, ``lpc_home_level`` and ``lpc_home``.
+
 Planted bugs of the checkers
 ----------------------------
 

@@ -134,3 +134,23 @@ bind lpc_scrub lpc_scrub_chk #(
   .home_scrub_done_valid(home_scrub_done_valid),
   .home_scrub_done      (home_scrub_done)
 );
+
+bind lpc_mailbox lpc_mailbox_chk #(
+  .NUM_HOSTS(NUM_HOSTS)
+) u_lpc_mailbox_chk (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .regs_mb_doorbell(regs_mb_doorbell),
+  .regs_mb_command (regs_mb_command),
+  .mb_regs_busy    (mb_regs_busy),
+  .mb_regs_done    (mb_regs_done),
+  .mb_regs_rc      (mb_regs_rc),
+  .mb_cap_valid    (mb_cap_valid),
+  .mb_cap_command  (mb_cap_command),
+  .mb_cap_first    (mb_cap_first),
+  .mb_cap_last     (mb_cap_last),
+  .mb_cap_hosts    (mb_cap_hosts),
+  .mb_cap_shared   (mb_cap_shared),
+  .cap_mb_accept   (cap_mb_accept),
+  .cap_mb_done     (cap_mb_done)
+);

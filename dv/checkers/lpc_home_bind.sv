@@ -191,3 +191,30 @@ bind lpc_home lpc_rbuf_reserve_chk #(
   .home_xbar_req_pop (home_xbar_req_pop),
   .home_san_bg_ready (home_san_bg_ready)
 );
+
+bind lpc_tracker_cam lpc_tracker_cam_chk #(
+  .HOME_ENTRIES(HOME_ENTRIES),
+  .LINE_W      (LINE_W)
+) u_lpc_tracker_cam_chk (
+  .clk                    (clk),
+  .rst_n                  (rst_n),
+  .bank_trk_tail          (bank_trk_tail),
+  .bank_trk_line          (bank_trk_line),
+  .free_req_vec           (free_req_vec),
+  .pipe_trk_line_p0       (pipe_trk_line_p0),
+  .trk_pipe_hit_p1        (trk_pipe_hit_p1),
+  .trk_pipe_hit_entry_p1  (trk_pipe_hit_entry_p1),
+  .pipe_trk_alloc_valid_p2(pipe_trk_alloc_valid_p2),
+  .pipe_trk_alloc_entry_p2(pipe_trk_alloc_entry_p2),
+  .trk_pipe_free_entry_p1 (trk_pipe_free_entry_p1)
+);
+
+bind lpc_tracker_count lpc_tracker_count_chk #(
+  .HOME_ENTRIES(HOME_ENTRIES),
+  .REQ_ENTRIES (REQ_ENTRIES)
+) u_lpc_tracker_count_chk (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .free_req_vec      (free_req_vec),
+  .trk_arb_free_count(trk_arb_free_count)
+);

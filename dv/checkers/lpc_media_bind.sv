@@ -153,3 +153,33 @@ bind lpc_linked_fifos lpc_linked_fifos_chk #(
   .tail_q    (tail_q),
   .next_q    (next_q)
 );
+
+// The side table has no reset, so its checker is bound from the dispatch
+bind lpc_media_dispatch lpc_media_side_chk #(
+  .HOME_ENTRIES (HOME_ENTRIES),
+  .EXTENT_SHIFT (EXTENT_SHIFT),
+  .MEDIA_EXTENTS(MEDIA_EXTENTS)
+) u_lpc_media_side_chk (
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .pipe_disp_valid      (u_side.pipe_disp_valid),
+  .pipe_disp            (u_side.pipe_disp),
+  .rd_bypass            (u_side.rd_bypass),
+  .rq_pick_entry        (u_side.rq_pick_entry),
+  .side_ar_line         (u_side.side_ar_line),
+  .disp_buf_slot_host   (u_side.disp_buf_slot_host),
+  .disp_buf_slot_tag    (u_side.disp_buf_slot_tag),
+  .wq_pick_entry        (u_side.wq_pick_entry),
+  .side_aw_line         (u_side.side_aw_line),
+  .side_aw_poison       (u_side.side_aw_poison),
+  .read_disp_done_entry (u_side.read_disp_done_entry),
+  .side_rd_host         (u_side.side_rd_host),
+  .side_rd_tag          (u_side.side_rd_tag),
+  .side_rd_line         (u_side.side_rd_line),
+  .side_rd_background   (u_side.side_rd_background),
+  .write_disp_done_entry(u_side.write_disp_done_entry),
+  .side_wr_host         (u_side.side_wr_host),
+  .side_wr_tag          (u_side.side_wr_tag),
+  .side_wr_line         (u_side.side_wr_line),
+  .side_wr_background   (u_side.side_wr_background)
+);

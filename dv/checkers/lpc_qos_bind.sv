@@ -62,3 +62,35 @@ bind lpc_regs_qos lpc_regs_qos_chk #(
   .tracker_reserve_q(tracker_reserve_q),
   .rbuf_reserve_q   (rbuf_reserve_q)
 );
+
+bind lpc_home_quota lpc_home_quota_chk #(
+  .NUM_HOSTS   (NUM_HOSTS),
+  .HOME_ENTRIES(HOME_ENTRIES),
+  .REQ_ENTRIES (REQ_ENTRIES)
+) u_lpc_home_quota_chk (
+  .clk                        (clk),
+  .rst_n                      (rst_n),
+  .pipe_quota_alloc_valid     (pipe_quota_alloc_valid),
+  .pipe_quota_alloc_entry     (pipe_quota_alloc_entry),
+  .pipe_quota_alloc_source    (pipe_quota_alloc_source),
+  .pipe_quota_alloc_background(pipe_quota_alloc_background),
+  .pipe_quota_alloc_host      (pipe_quota_alloc_host),
+  .trk_quota_freed            (trk_quota_freed),
+  .unit_free                  (freed_sum_q)
+);
+
+bind lpc_home_rbuf_quota lpc_home_rbuf_quota_chk #(
+  .NUM_HOSTS     (NUM_HOSTS),
+  .READ_BUF_SLOTS(READ_BUF_SLOTS),
+  .FREE_W        (FreeW)
+) u_lpc_home_rbuf_quota_chk (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .arb_rquota_pop      (arb_rquota_pop),
+  .xbar_rquota_opcode  (xbar_rquota_opcode),
+  .buf_rquota_fill_free(buf_rquota_fill_free),
+  .buf_rquota_read_free(buf_rquota_read_free),
+  .trk_rquota_drs_valid(trk_rquota_drs_valid),
+  .trk_rquota_drs_host (trk_rquota_drs_host),
+  .unit_free           (read_free_q)
+);

@@ -82,3 +82,21 @@ bind lpc_home_pipe lpc_home_pipe_chk u_lpc_home_pipe_chk (
   .err_valid_q            (err_valid_q),
   .err_q                  (err_q)
 );
+
+bind lpc_home_pipe_sf lpc_home_pipe_sf_chk #(
+  .HOME_ENTRIES(HOME_ENTRIES),
+  .FEATURE_SF  (FEATURE_SF)
+) u_lpc_home_pipe_sf_chk (
+  .clk                    (clk),
+  .rst_n                  (rst_n),
+  .pipe_trk_alloc_valid_p2(pipe_trk_alloc_valid_p2),
+  .pipe_trk_alloc_entry_p2(pipe_trk_alloc_entry_p2),
+  .pipe_trk_evict_alloc_p4(pipe_trk_evict_alloc_p4),
+  .bi_trk_done_valid      (bi_trk_done_valid),
+  .bi_trk_wake_valid      (bi_trk_wake_valid),
+  .pipe_disp_valid        (pipe_disp_valid),
+  .pipe_disp              (pipe_disp),
+  .pipe_wbuf_valid        (pipe_wbuf_valid),
+  .pipe_wbuf_entry        (pipe_wbuf_entry),
+  .home_xbar_bireq_valid  (home_xbar_bireq_valid)
+);

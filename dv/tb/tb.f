@@ -35,17 +35,24 @@ dv/checkers/lpc_snoop_filter_chk.sv
 dv/checkers/lpc_bi_engine_chk.sv
 dv/checkers/lpc_home_pipe_chk.sv
 dv/checkers/lpc_common_bind.sv
+dv/checkers/lpc_mailbox_chk.sv
 dv/checkers/lpc_config_bind.sv
+dv/checkers/lpc_tracker_cam_chk.sv
+dv/checkers/lpc_tracker_count_chk.sv
 dv/checkers/lpc_home_bind.sv
 dv/checkers/lpc_host_bind.sv
 dv/checkers/lpc_linked_fifos_chk.sv
+dv/checkers/lpc_media_side_chk.sv
 dv/checkers/lpc_media_bind.sv
 dv/checkers/lpc_qos_regulator_chk.sv
 dv/checkers/lpc_home_reserve_chk.sv
 dv/checkers/lpc_home_level_chk.sv
 dv/checkers/lpc_rbuf_reserve_chk.sv
 dv/checkers/lpc_regs_qos_chk.sv
+dv/checkers/lpc_home_quota_chk.sv
+dv/checkers/lpc_home_rbuf_quota_chk.sv
 dv/checkers/lpc_qos_bind.sv
+dv/checkers/lpc_home_pipe_sf_chk.sv
 dv/checkers/lpc_sf_bind.sv
 dv/coverage/lpc_snoop_filter_cov.sv
 dv/coverage/lpc_bi_engine_cov.sv

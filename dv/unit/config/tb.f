@@ -26,6 +26,7 @@ dv/checkers/lpc_scrub_chk.sv
 dv/checkers/lpc_capacity_chk.sv
 dv/checkers/lpc_sanitize_chk.sv
 dv/checkers/lpc_ras_chk.sv
+dv/checkers/lpc_mailbox_chk.sv
 dv/checkers/lpc_config_bind.sv
 dv/tb/lpc_tb_pkg.sv
 dv/tb/lpc_apb_master.sv

@@ -46,7 +46,10 @@ dv/checkers/lpc_home_pipe_chk.sv
 dv/checkers/lpc_firewall_chk.sv
 dv/checkers/lpc_home_chk.sv
 dv/checkers/lpc_home_arb_chk.sv
+dv/checkers/lpc_tracker_cam_chk.sv
+dv/checkers/lpc_tracker_count_chk.sv
 dv/checkers/lpc_home_bind.sv
+dv/checkers/lpc_home_pipe_sf_chk.sv
 dv/checkers/lpc_sf_bind.sv
 dv/checkers/lpc_media_dispatch_chk.sv
 dv/checkers/lpc_media_queues_chk.sv
@@ -54,11 +57,14 @@ dv/checkers/lpc_media_record_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv
 dv/checkers/lpc_linked_fifos_chk.sv
+dv/checkers/lpc_media_side_chk.sv
 dv/checkers/lpc_media_bind.sv
 dv/checkers/lpc_qos_regulator_chk.sv
 dv/checkers/lpc_home_reserve_chk.sv
 dv/checkers/lpc_home_level_chk.sv
 dv/checkers/lpc_rbuf_reserve_chk.sv
 dv/checkers/lpc_regs_qos_chk.sv
+dv/checkers/lpc_home_quota_chk.sv
+dv/checkers/lpc_home_rbuf_quota_chk.sv
 dv/checkers/lpc_qos_bind.sv
 dv/unit/home/tb_home.sv

@@ -35,11 +35,14 @@ dv/checkers/lpc_media_record_chk.sv
 dv/checkers/lpc_data_buf_chk.sv
 dv/checkers/lpc_home_rsp_chk.sv
 dv/checkers/lpc_linked_fifos_chk.sv
+dv/checkers/lpc_media_side_chk.sv
 dv/checkers/lpc_media_bind.sv
 dv/checkers/lpc_qos_regulator_chk.sv
 dv/checkers/lpc_home_reserve_chk.sv
 dv/checkers/lpc_home_level_chk.sv
 dv/checkers/lpc_rbuf_reserve_chk.sv
 dv/checkers/lpc_regs_qos_chk.sv
+dv/checkers/lpc_home_quota_chk.sv
+dv/checkers/lpc_home_rbuf_quota_chk.sv
 dv/checkers/lpc_qos_bind.sv
 dv/unit/media/tb_media.sv

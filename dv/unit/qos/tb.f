@@ -11,5 +11,7 @@ dv/checkers/lpc_home_reserve_chk.sv
 dv/checkers/lpc_home_level_chk.sv
 dv/checkers/lpc_rbuf_reserve_chk.sv
 dv/checkers/lpc_regs_qos_chk.sv
+dv/checkers/lpc_home_quota_chk.sv
+dv/checkers/lpc_home_rbuf_quota_chk.sv
 dv/checkers/lpc_qos_bind.sv
 dv/unit/qos/tb_qos.sv

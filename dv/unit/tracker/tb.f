@@ -25,5 +25,8 @@ dv/checkers/lpc_home_pipe_chk.sv
 dv/checkers/lpc_firewall_chk.sv
 dv/checkers/lpc_home_chk.sv
 dv/checkers/lpc_home_arb_chk.sv
+dv/checkers/lpc_tracker_cam_chk.sv
+dv/checkers/lpc_tracker_count_chk.sv
 dv/checkers/lpc_home_bind.sv
+dv/checkers/lpc_home_pipe_sf_chk.sv
 dv/checkers/lpc_sf_bind.sv

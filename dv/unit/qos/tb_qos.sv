@@ -636,7 +636,8 @@ module tb_qos
 
   // Free host entries
   task automatic reserve_drain();
-    quota_take = '0;
+    quota_take        = '0;
+    quota_alloc_valid = 1'b0;
     repeat (4) @(posedge clk);
     #1;
     quota_freed = '0;

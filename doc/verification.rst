@@ -366,9 +366,10 @@ Bound checkers
 
 Each checker in dv/checkers is bound to its unit by one of the bind files
 there, and every testbench that compiles a bind file also lists the checkers
-it names. A checker reads only the unit's ports and the few registers named in
-its bind, and its assertions are disabled during reset. The checkers below were
-added for units that had none of their own.
+it names. A checker reads the unit's ports and the internal signals named in
+its bind, and its assertions are disabled during reset. The checkers of the
+tracker parts, the quota units, the side table, the home pipeline wrapper and
+the mailbox are listed below.
 
 ================================ =====================================================================
 Checker                          Properties
@@ -437,6 +438,21 @@ checker removed its bind from a working copy and was not committed. It shows
 that the checker stops each bug at the cycle in which the lists go wrong, a
 few cycles before the testbench or the dispatch checker. Neither row is a bug
 that only this checker finds in ``unit/media/default``.
+
+Rows P19 to P24 break the units of the checkers listed in section Bound checkers.
+Each row was run with the command above, and each was killed by the new
+checker's assertion named below, before the testbench's own checks.
+
+===== ================================================== ========================== ==============================
+Row   Planted bug                                        Test                       Assertion that stopped it
+===== ================================================== ========================== ==============================
+P19   the free pick ignores the entry allocated at P2    ``unit/tracker/default``   ``a_pick_free``
+P20   the AW port of the side table reads the AR entry   ``unit/media/default``     ``a_aw_fields``
+P21   the quota passes each freed count on repeatedly    ``unit/qos/default``       ``a_free_returned``
+P22   a slotless DRS gives no read-buffer room back      ``unit/home/default``      ``a_return_counted``
+P23   a NOP is sent to the capacity unit                 ``unit/config/default``    ``a_nop_latency``
+P24   the free count is one above the free entries       ``unit/tracker/default``   ``a_count_limit``
+===== ================================================== ========================== ==============================
 
 Lint and elaboration
 --------------------

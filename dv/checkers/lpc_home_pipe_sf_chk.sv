@@ -48,6 +48,10 @@ module lpc_home_pipe_sf_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       !pipe_trk_evict_alloc_p4 && !bi_trk_done_valid && !bi_trk_wake_valid)
     else $error("%m: eviction or BI event without the snoop filter");
+  end else begin : g_sf
+    logic unused_bi;
+    assign unused_bi = ^{pipe_trk_evict_alloc_p4, bi_trk_done_valid, bi_trk_wake_valid,
+                         home_xbar_bireq_valid};
   end
 
 endmodule

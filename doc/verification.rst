@@ -361,6 +361,41 @@ mutant builds leave out the coverage counters, which judge no run, so
 those of the snoop filter, the pick counters, the reserves, the BIRSP check,
 the background entry and the scrub slots.
 
+Bound checkers
+--------------
+
+Each checker in dv/checkers is bound to its unit by one of the bind files
+there, and every testbench that compiles a bind file also lists the checkers
+it names. A checker reads the unit's ports and the internal signals named in
+its bind, and its assertions are disabled during reset. The checkers of the
+tracker parts, the quota units, the side table, the home pipeline wrapper and
+the mailbox are listed below.
+
+================================ =====================================================================
+Checker                          Properties
+================================ =====================================================================
+``lpc_tracker_cam_chk``          a hit names a tail of the P0 line and no such tail is missed, and
+                                 the free pick is a free request entry other than the one taken at P2
+``lpc_tracker_count_chk``        the count never exceeds the request entries, offers no eviction
+                                 entry, and equals the free request entries of two cycles before
+``lpc_home_quota_chk``           an owned entry is freed before it is owned again, and every owned
+                                 free reaches the reserve of its host or background two cycles later
+``lpc_home_rbuf_quota_chk``      a host gives back only room it holds, the reads that hold room fit
+                                 in the read buffer, and every return reaches the count one cycle later
+``lpc_media_side_chk``           every read port of the side table returns the last op of its entry,
+                                 and the AR bypass returns the incoming op
+``lpc_home_pipe_sf_chk``         allocations, media ops and write-buffer slots name entries in range,
+                                 and without the snoop filter no BIREQ, eviction or BI event occurs
+``lpc_mailbox_chk``              busy timing of the doorbell, NOP and done cycle, the command
+                                 handshake with ``lpc_capacity``, and the argument checks of a command
+                                 that is sent
+================================ =====================================================================
+
+``lpc_media_side`` has no reset, so its checker is bound to ``lpc_media_dispatch``
+and reads the side table's ports through the instance. ``lpc_home_media`` holds
+only instances, and its ports are checked by the checkers of ``lpc_media_dispatch``,
+``lpc_data_buf``, ``lpc_home_rsp``, ``lpc_home_level`` and ``lpc_home``.
+
 Planted bugs of the checkers
 ----------------------------
 
@@ -403,6 +438,21 @@ checker removed its bind from a working copy and was not committed. It shows
 that the checker stops each bug at the cycle in which the lists go wrong, a
 few cycles before the testbench or the dispatch checker. Neither row is a bug
 that only this checker finds in ``unit/media/default``.
+
+Rows P19 to P24 break the units of the checkers listed in section Bound checkers.
+Each row was run with the command above, and each was killed by the new
+checker's assertion named below, before the testbench's own checks.
+
+===== ================================================== ========================== ==============================
+Row   Planted bug                                        Test                       Assertion that stopped it
+===== ================================================== ========================== ==============================
+P19   the free pick ignores the entry allocated at P2    ``unit/tracker/default``   ``a_pick_free``
+P20   the AW port of the side table reads the AR entry   ``unit/media/default``     ``a_aw_fields``
+P21   the quota passes each freed count on repeatedly    ``unit/qos/default``       ``a_free_returned``
+P22   a slotless DRS gives no read-buffer room back      ``unit/home/default``      ``a_return_counted``
+P23   a NOP is sent to the capacity unit                 ``unit/config/default``    ``a_nop_latency``
+P24   the free count is one above the free entries       ``unit/tracker/default``   ``a_count_limit``
+===== ================================================== ========================== ==============================
 
 Lint and elaboration
 --------------------

@@ -126,9 +126,12 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 
 Each row is one `make pnr UNIT=name` at the unit's parameters inside the
 reduced build, on the RTL of the commit in its commit column, with setup slack
-at the slow corner and hold slack at the fast corner. A stale row must be laid
-out again, because the unit's sizes or RTL changed after it (implementation
-document, section Layout results).
+at the slow corner and hold slack at the fast corner. The cells of synthesis
+are those of one instance in `make synth SYNTH_BUILD=reduced` of commit
+c199e45. Rows of commit c199e45 are laid out on the release RTL, with the
+reset port timed. A row of an earlier commit is stale and must be laid out
+again, because the RTL or the reset constraint changed after it
+(implementation document, section Layout results).
 
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Commit | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |

@@ -930,8 +930,9 @@ proof. Each folder holds a wrapper that instantiates one RTL unit by its ports
 at a small size, constrains its inputs to what the interface specification and
 the neighbouring units guarantee, and states each property as an immediate
 assertion. A proof with the ``abc pdr`` engine holds in every reachable state.
-A bounded proof (``abc bmc3``) holds for every input sequence up to its depth,
-counted in cycles from reset, and says nothing beyond it. The verification
+A bounded proof (``abc bmc3``, or ``smtbmc`` with yices for ``home_order``)
+holds for every input sequence up to its depth, counted in cycles from reset,
+and says nothing beyond it. The verification
 document (section Formal proofs) describes how the target runs and fails.
 
 .. list-table::

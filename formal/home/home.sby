@@ -9,7 +9,11 @@ mode bmc
 depth 10
 
 [engines]
-abc bmc3
+# Run the order task on yices. abc bmc3 took over 20 minutes on its ninth
+# step after the style renames of the home RTL, which were shown logic
+# equivalent, and yices reaches depth 10 in about 30 s.
+firewall: abc bmc3
+order: smtbmc yices
 
 [script]
 firewall: read_slang -f home.f --top lpc_home_formal

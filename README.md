@@ -135,13 +135,13 @@ again, because the RTL or the reset constraint changed after it
 
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Commit | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
-| `lpc_reset_sync` | 1 | 5 alone | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | not recorded | clean |
-| `lpc_home_level` | 2 | 373 alone | 720 | 0 | 185 | +1,504.2 | +8.5 | 769 | 0 | 2bf3c7a | clean |
-| `lpc_tracker_count` | 2 | 481 alone | 605 | 0 | 164 | +1,484.8 | +15.0 | 673 | 0 | 2bf3c7a | clean, stale |
-| `lpc_qos_regulator` | 2 | 536 | 630 | 0 | 185 | +1,293.7 | +9.3 | 658 | 0 | not recorded | clean, stale |
-| `lpc_home_rbuf_quota` | 2 | 629 alone | 725 | 0 | 199 | +1,088.7 | +18.1 | 765 | 0 | not recorded | clean, stale |
-| `lpc_regs_ras` | 1 | 906 | 1,170 | 0 | 272 | +553.4 | +9.4 | 1,267 | 0 | not recorded | clean, stale |
-| `lpc_mailbox` | 1 | 937 | 1,110 | 0 | 276 | +1,151.3 | +8.5 | 1,208 | 0 | not recorded | clean |
+| `lpc_reset_sync` | 1 | 5 | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | c199e45 | clean |
+| `lpc_home_level` | 2 | 371 | 721 | 0 | 185 | +1,504.3 | +8.5 | 771 | 0 | c199e45 | clean |
+| `lpc_tracker_count` | 2 | 451 | 605 | 0 | 162 | +1,484.3 | +14.6 | 673 | 0 | c199e45 | clean |
+| `lpc_qos_regulator` | 2 | 552 | 655 | 0 | 191 | +1,209.8 | +11.0 | 683 | 0 | c199e45 | clean |
+| `lpc_home_rbuf_quota` | 2 | 1,071 | 1,291 | 0 | 371 | +1,528.3 | +10.8 | 1,328 | 0 | c199e45 | clean |
+| `lpc_regs_ras` | 1 | 924 | 1,145 | 0 | 266 | +568.6 | +7.4 | 1,241 | 0 | c199e45 | clean |
+| `lpc_mailbox` | 1 | 947 | 1,112 | 0 | 276 | +1,151.5 | +8.3 | 1,210 | 0 | c199e45 | clean |
 | `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | not recorded | clean, stale |
 | `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | not recorded | clean, stale |
 | `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | not recorded | clean, stale |

@@ -344,7 +344,12 @@ with small changes of the tracker's logic. With the registered response pick
 and replay flags of the tracker and 8 read-buffer slots it took 800 s, against
 48 s before them. With 2 read-buffer slots, the size at which it runs, it
 took 180 s (``scripts/formal.py --only home``, which ``make formal`` runs, on a
-loaded machine).
+loaded machine). After the house-style renames of the home RTL, which Yosys
+showed logic-equivalent module by module, ``abc bmc3`` spent 164 s on step 8
+and did not finish step 9 within the 1,200 s limit of ``make formal``, against
+6 s for step 8 before the renames. The order task therefore runs on
+``smtbmc`` with yices, which proves depth 10 in about 30 s, and bitwuzla in
+about 23 s (``scripts/formal.py --only home``, commit cd65f29).
 
 Mutants
 -------

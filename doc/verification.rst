@@ -584,9 +584,13 @@ stay busy until the pool ends on its short mutant jobs, so the wall clock of
 such a run is about half of its CPU time, and only less CPU can shorten it.
 The README gives the wall clock and CPU time of the last runs.
 
-The last eight-core run, on a clean clone of commit 31547ec, ran beside the
-gate-level runs of ``make gls``. Every target passed, and ``make test`` passed
-209 tests with one known failure (``reads_in_flight`` seed 17).
+The last eight-core run, on a clean clone of commit cd65f29, ran beside a
+layout and the gate-level runs of ``make gls``. Every target passed in
+1,101 s of wall clock and 8,136 CPU seconds (``make lint`` 554 s wall and
+453 s CPU, ``make elab`` 401 and 325, ``make formal`` 73 and 206, and the
+shared pool of ``make test`` and ``make mutants`` 1,096 s wall with 6,320 and
+828 CPU seconds), and ``make test`` passed 209 tests with one known failure
+(``reads_in_flight`` seed 17).
 
 The last two-core run, on a clean clone of commit 259a387, gave the figures
 below for each target, 4,829 s of wall clock and 182 CPU minutes in all

@@ -74,9 +74,9 @@ release 1.0, as the `VERSION` register reports (0x0001_0000, major 1, minor 0).
 
 Each figure was measured by the make target and test in its last column, on
 the default test build unless the row names another, and on the RTL of the
-commit in its commit column. Where that commit was not recorded, the figure
-comes from an earlier run, and the test of each such `make test` row passed
-in the CI run of commit 31547ec. Synthesis figures are from the OpenROAD flow
+commit in its commit column. The `make test` figures come from the logs of
+the `.ci/run` of commit cd65f29, whose RTL is the release RTL. Where the
+commit was not recorded, the figure comes from an earlier run. Synthesis figures are from the OpenROAD flow
 on ASAP7 at the slow corner, before placement and without wire load.
 syn/timing.tcl leaves out the paths from the reset synchronizer, because the
 reset is one net until placement builds its tree. The paths from the reset
@@ -86,24 +86,24 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 
 | Figure | Requirement | Measured | Commit | Make target, test |
 | --- | --- | --- | --- | --- |
-| Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.97 | not recorded | `make test`, `perf_read` |
-| The same with a 2:1 read-to-write mix | at least 3.2 lines per cycle | 3.97 | not recorded | `make test`, `perf_mix` |
-| Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | not recorded | `make test`, `latency` |
-| Media R to host DRS, uncontended | at most 5 cycles | 4 | not recorded | `make test`, `latency` |
-| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | not recorded | `make test`, `latency` |
-| Reads outstanding on one media port, media holding every R, distinct lines | 64 | 64, for one host whose quota and reserve allow every slot and for four hosts at the reset settings with and without writes queued, on five seeds | not recorded | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
-| p99 read latency of three hosts at 20% of port rate beside one host flooding at full rate with no regulator limit, all on one media port, against the flooding host idle | at most 1.5 times | default build 1.04, 0.93 and 0.94 (p99 78/75, 74/80 and 76/81 cycles), minimal build 1.19, 1.13 and 1.04 (p99 75/63, 76/67 and 78/75 cycles) | not recorded | `make test`, `qos_isolation` |
-| Rate of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (1.00), longest wait within the 137-cycle limit, minimal build 0.143 against 0.141 (1.01), every tag of every host completed once after the credits returned | not recorded | `make test`, `qos_hold_credits` |
-| Private requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines shared with one of them, against their rate alone | every private request within 117 cycles | default build 1.00 and 1.00, longest wait 61 cycles, minimal build 1.00 and 1.00, longest wait 59 cycles | not recorded | `make test`, `qos_shared_hold` |
-| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51, background ops always queued | at most 70 scrub reads (microarchitecture document, section Arbiters and background ops) | at most 1, 2 and 1, 24 of 24 host reads granted, longest wait 147 cycles | not recorded | `make test`, `media_bg_bound` |
-| p99 read latency of three hosts reading and writing at 20% of port rate on one media port, beside a host sending an unexpected BIRSP to that home every cycle, against their values without it | at most 1.5 times | default build 0.98, 1.30 and 1.12 (seed 120) and 0.65, 1.38 and 1.06 (seed 121) at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS, minimal build 1.05, 0.92 and 1.39 (seed 120) and 1.21, 0.87 and 1.06 (seed 121) | not recorded | `make test`, `birsp_flood` |
-| Release of an extent of the one host whose credits flow while the others hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 lines scrubbed within 8,192 (the test's bounds from the specification) | default build FREE after 13,917 and 14,001 cycles (seeds 122 and 123), 32 lines scrubbed in 1,577 and 1,581 cycles, the minimal build (no dynamic capacity) checks the held credits only | not recorded | `make test`, `qos_bg_reserve` |
-| Scrub progress while every host holds back its NDR and DRS credits and every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 80 and 79 cycles (seeds 120 and 121), every request completed once after the credits returned, the minimal build checks the held credits only | not recorded | `make test`, `qos_scrub_rbuf_full` |
+| Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.97 | cd65f29 | `make test`, `perf_read` |
+| The same with a 2:1 read-to-write mix | at least 3.2 lines per cycle | 3.97 | cd65f29 | `make test`, `perf_mix` |
+| Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | cd65f29 | `make test`, `latency` |
+| Media R to host DRS, uncontended | at most 5 cycles | 4 | cd65f29 | `make test`, `latency` |
+| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | cd65f29 | `make test`, `latency` |
+| Reads outstanding on one media port, media holding every R, distinct lines | 64 | 64, for one host whose quota and reserve allow every slot and for four hosts at the reset settings with and without writes queued, on five seeds | cd65f29 | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
+| p99 read latency of three hosts at 20% of port rate beside one host flooding at full rate with no regulator limit, all on one media port, against the flooding host idle | at most 1.5 times | default build 0.82, 1.12 and 1.21 (p99 75/92, 85/76 and 75/62 cycles), minimal build 1.08, 0.95 and 0.95 (p99 83/77, 75/79 and 73/77 cycles) | cd65f29 | `make test`, `qos_isolation` |
+| Rate of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (1.00), longest wait 58 cycles within the 137-cycle limit, minimal build 0.143 against 0.143 (1.00), every tag of every host completed once after the credits returned | cd65f29 | `make test`, `qos_hold_credits` |
+| Private requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines shared with one of them, against their rate alone | every private request within 117 cycles | default build 1.00 and 1.00, longest wait 60 cycles, minimal build 1.00 and 1.01, longest wait 59 cycles | cd65f29 | `make test`, `qos_shared_hold` |
+| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51, background ops always queued | at most 70 scrub reads (microarchitecture document, section Arbiters and background ops) | at most 2, 3 and 1, 24 of 24 host reads granted, longest wait 157 cycles | cd65f29 | `make test`, `media_bg_bound` |
+| p99 read latency of three hosts reading and writing at 20% of port rate on one media port, beside a host sending an unexpected BIRSP to that home every cycle, against their values without it | at most 1.5 times | default build 0.92, 1.05 and 1.12 (seed 120) and 0.78, 0.85 and 1.28 (seed 121) at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS, minimal build 0.67, 1.17 and 1.01 (seed 120) and 0.81, 1.48 and 1.47 (seed 121) | cd65f29 | `make test`, `birsp_flood` |
+| Release of an extent of the one host whose credits flow while the others hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 lines scrubbed within 8,192 (the test's bounds from the specification) | default build FREE after 13,926 and 13,928 cycles (seeds 122 and 123), 32 lines scrubbed in 1,583 and 1,581 cycles, the minimal build (no dynamic capacity) checks the held credits only | cd65f29 | `make test`, `qos_bg_reserve` |
+| Scrub progress while every host holds back its NDR and DRS credits and every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 77 and 80 cycles (seeds 120 and 121), every request completed once after the credits returned, the minimal build checks the held credits only | cd65f29 | `make test`, `qos_scrub_rbuf_full` |
 | Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, on RTL from before the house-style fixes of the register, quota and credit units | not recorded | `make test-release`, `home2048` |
-| Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | not recorded | `make test`, `qos_regulation` |
-| The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seed 137) | not recorded | `make test`, `qos_regulation_low` |
-| Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 331, 502 and 802 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 539 against 1,850 with 5 evictions ahead | not recorded | `make test`, `sf_way_wait` |
-| Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | not recorded | `make test`, `ras_record_bound` |
+| Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | cd65f29 | `make test`, `qos_regulation` |
+| The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seeds 137 and 138) | cd65f29 | `make test`, `qos_regulation_low` |
+| Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 331, 502 and 802 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 539 against 1,850 with 5 evictions ahead | cd65f29 | `make test`, `sf_way_wait` |
+| Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | cd65f29 | `make test`, `ras_record_bound` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | not recorded | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | not recorded | `make model` |
 | Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +315.8 ps (`g_home[2]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1[4]` to `u_tracker` `g_bank[2]` `trk_fw_freed[12]`), total negative slack 0.0 ps, 2,700,743 cells, 394,011 flops, 449 macros, 472,827 um2, 978 s and 10.0 GB for synthesis and 490 s and 14.3 GB for the timing step, which was rerun on the same netlist after a fix to syn/timing.tcl, on 8 cores beside a synthesis of the reduced build, one net above 1,000 pins (the reset, 90,232 pins) (implementation document, section Full default build) | c199e45 | `make synth` (syn/timing.tcl) |
@@ -113,14 +113,14 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation document, section RAM wrappers), stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
 | Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, and so did a mixed run of every unit (implementation document, section Gate-level runs) | netlist 359682c, testbench 31547ec | `make gls`, `test` and `mixed` |
 | Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | passed on both | 359682c | `make gls`, `reset` and `test_reset` |
-| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 81 s wall and 208 s CPU on eight cores | 31547ec | `make formal` |
-| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 46 of 48 killed, 2 waived as equivalent, 0 survived | 31547ec | `make mutants` in `.ci/run` |
-| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 953 s (16 minutes), every target passed (verification document, section CI time) | 31547ec | `.ci/run` |
+| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 68 s wall and 206 s CPU on eight cores shared with a layout and the gate-level runs | cd65f29 | `make formal` |
+| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 47 of 48 killed, 1 waived as equivalent (M33), 0 survived | cd65f29 | `make mutants` in `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,101 s (18 minutes), every target passed, on eight cores shared with a layout and the gate-level runs (verification document, section CI time) | cd65f29 | `.ci/run` |
 | Wall clock of `.ci/run`, clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), not measured on commit 31547ec | 259a387 | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | 114 minutes on eight cores (commit 31547ec) and 182 minutes on two cores (commit 259a387), missed on two cores (known issue 8) | 31547ec, 259a387 | `.ci/run` |
-| Line coverage of rtl/, every CI test run of every CI build (210 runs) | at least 90% | 98.9% (3,256 of 3,292 lines), no exclusion | 31547ec | `make coverage` in `.ci/run` |
-| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,095 of 1,102 branches), no exclusion | 31547ec | `make coverage` in `.ci/run` |
-| Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 156 of 156 | 31547ec | `make coverage` in `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 136 minutes (8,136 s) on eight cores shared with a layout and the gate-level runs (commit cd65f29) and 182 minutes on two cores (commit 259a387), missed on two cores (known issue 8) | cd65f29, 259a387 | `.ci/run` |
+| Line coverage of rtl/, every CI test run of every CI build (210 runs) | at least 90% | 98.9% (3,262 of 3,298 lines), no exclusion | cd65f29 | `make coverage` in `.ci/run` |
+| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,095 of 1,102 branches), no exclusion | cd65f29 | `make coverage` in `.ci/run` |
+| Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 156 of 156 | cd65f29 | `make coverage` in `.ci/run` |
 
 ## Layout of the reduced build
 
@@ -254,8 +254,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
     millions of cycles. Decoder `CONTROL`, `SCRUB_CONTROL` and the write-only
     registers are written only with zero, because a one starts a command
     (verification document, section Tests).
-18. In `birsp_flood` the light hosts' p99 ratios reach 1.38 and 1.39 against
-    the limit of 1.5, on about 500 reads each, so the margin is small.
+18. In `birsp_flood` the light hosts' p99 ratios reach 1.48 and 1.47 against
+    the limit of 1.5 on the minimal build (seed 121), on about 500 reads each,
+    so the margin is small.
 19. The split of `lpc_tracker` into `lpc_tracker` and `lpc_tracker_events`
     rests on the tests, because Yosys's equivalence check had not finished
     after 15 minutes. The later house-style changes of the RTL were shown

@@ -633,7 +633,12 @@ that a row was laid out on, where it was recorded.
 
 Layout time and memory grow with the cells of a unit. ``lpc_sanitize`` took
 75 minutes on three cores and 9.3 GB (commit 6288201), and ``lpc_media_read``
-33 minutes and 5.5 GB (commit f26abeb).
+33 minutes and 5.5 GB (commit f26abeb). On the release RTL (commit c199e45)
+the units up to ``lpc_home_quota`` were laid out one at a time on three cores,
+in the order of syn/pnr_units, beside the CI and gate-level runs. Each took 2
+to 18 minutes and at most 3.0 GB, and every one routed clean with no negative
+setup or hold slack, with the recovery and removal checks of its reset port
+timed.
 
 The crossbars are laid out as one request row and one response column,
 because each crossbar whole stopped in detail routing at the machine's memory

@@ -142,37 +142,37 @@ again, because the RTL or the reset constraint changed after it
 | `lpc_home_rbuf_quota` | 2 | 1,071 | 1,291 | 0 | 371 | +1,528.3 | +10.8 | 1,328 | 0 | c199e45 | clean |
 | `lpc_regs_ras` | 1 | 924 | 1,145 | 0 | 266 | +568.6 | +7.4 | 1,241 | 0 | c199e45 | clean |
 | `lpc_mailbox` | 1 | 947 | 1,112 | 0 | 276 | +1,151.5 | +8.3 | 1,210 | 0 | c199e45 | clean |
-| `lpc_regs_qos` | 1 | 1,062 | 1,407 | 0 | 338 | +535.8 | +26.3 | 1,447 | 0 | not recorded | clean, stale |
-| `lpc_scrub` | 1 | 1,094 | 1,403 | 0 | 349 | +653.6 | +8.1 | 1,490 | 0 | not recorded | clean, stale |
-| `lpc_media_records` | 2 | 1,286 alone | 1,386 | 0 | 516 | +1,337.1 | +14.4 | 1,478 | 0 | not recorded | clean, stale |
-| `lpc_capacity` | 1 | 1,611 | 2,225 | 2 | 2,297 | +742.9 | +8.4 | 2,459 | 0 | not recorded | clean, stale |
-| `lpc_regs` | 1 | 1,926 | 2,795 | 0 | 747 | +822.5 | +9.6 | 3,150 | 0 | not recorded | clean, stale |
-| `lpc_home_quota` | 2 | 4,010 alone | 4,536 | 0 | 1,394 | +1,213.9 | +8.3 | 4,643 | 0 | 2bf3c7a | clean, stale |
-| `lpc_tracker_cam` | 2 | 3,402 alone | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | not recorded | clean, stale |
-| `lpc_home_arb` | 2 | 4,330 alone | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | 2bf3c7a | clean, stale |
-| `lpc_firewall` | 2 | 5,060 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | not recorded | clean, stale |
-| `lpc_media_queues` | 4 | 5,358 alone | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | not recorded | clean, stale |
-| `lpc_home_pipe` | 2 | 6,370 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | not recorded | clean, stale |
-| `lpc_snoop_filter` | 2 | 6,968 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | not recorded | clean, stale |
-| `lpc_tracker_bank` | 8 | 8,691 alone | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | 18bdca7 | clean, stale |
-| `lpc_home_rsp` | 2 | 7,988 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | 12876ad | clean, stale |
-| `lpc_data_buf` | 2 | 9,921 alone | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | 2bf3c7a, placement from cf73643 | clean, macros placed by hand, stale |
-| `lpc_tracker_rsp` | 2 | 21,762 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | 12876ad, second attempt f26abeb | first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
-| `lpc_bi_engine` | 2 | 17,758 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | not recorded | clean, stale |
-| `lpc_media_read` | 2 | 12,376 alone | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | f26abeb | clean, stale |
-| `lpc_ras` | 1 | 19,358 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | 12876ad | clean |
-| `lpc_rsp_xbar_column` | 2 | 11,900 in layout | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | 12876ad | clean, stale |
-| `lpc_regs_dec` | 1 | 22,877 | | | | | | | | | not run |
-| `lpc_media_write` | 2 | 23,892 alone | | | | | | | | | not run |
-| `lpc_media_side` | 2 | 24,361 alone | | | | | | | | | not run |
-| `lpc_req_xbar_row` | 2 | 16,004 in layout | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | 12876ad | clean, stale |
-| `lpc_tag_table` | 2 | 27,224 | | | | | | | 4,050 | ebfbe86, d9e5517 | missed after two attempts, best figure 4,050 router violations. At 40% utilization three detail-routing passes left 17,179, 4,576 and 4,050 (74 minutes on two cores, 9.6 GB). At 30% with cell padding and a placement density of 0.45, two passes left 16,060 and 4,309 (11.4 GB), and the run was stopped for the full-build synthesis |
-| `lpc_sanitize` | 1 | 27,714 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | 6288201 | clean |
-| `lpc_addr_decode` | 2 | 33,368 | | | | | | | | | not run |
-| `lpc_host_port` | 2 | 21,754 and 27,176 in its tag table | | | | | | | | | not run, places its tag table as a macro |
-| `lpc_tracker` | 2 | 15,008 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |
-| `lpc_tracker_events` | 2 | | | | | | | | | | not run, split from `lpc_tracker` |
-| `lpc_media_dispatch` | 2 | 92 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |
+| `lpc_regs_qos` | 1 | 2,254 | 2,741 | 0 | 761 | +474.9 | +12.4 | 2,782 | 0 | c199e45 | clean |
+| `lpc_scrub` | 1 | 1,003 | 1,403 | 0 | 349 | +659.6 | +8.5 | 1,490 | 0 | c199e45 | clean |
+| `lpc_media_records` | 2 | 1,285 | 1,392 | 0 | 516 | +1,396.9 | +15.7 | 1,482 | 0 | c199e45 | clean |
+| `lpc_capacity` | 1 | 1,562 | 2,299 | 2 | 2,318 | +764.8 | +10.1 | 2,533 | 0 | c199e45 | clean |
+| `lpc_regs` | 1 | 1,975 | 2,816 | 0 | 748 | +685.8 | +7.3 | 3,170 | 0 | c199e45 | clean |
+| `lpc_home_quota` | 2 | 4,184 | 4,598 | 0 | 1,396 | +986.2 | +6.6 | 4,707 | 0 | c199e45 | clean |
+| `lpc_tracker_cam` | 2 | 3,743 | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | not recorded | clean, stale |
+| `lpc_home_arb` | 2 | 3,779 | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | 2bf3c7a | clean, stale |
+| `lpc_firewall` | 2 | 5,881 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | not recorded | clean, stale |
+| `lpc_media_queues` | 4 | 3,260 | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | not recorded | clean, stale |
+| `lpc_home_pipe` | 2 | 6,706 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | not recorded | clean, stale |
+| `lpc_snoop_filter` | 2 | 7,528 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | not recorded | clean, stale |
+| `lpc_tracker_bank` | 8 | 8,882 | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | 18bdca7 | clean, stale |
+| `lpc_home_rsp` | 2 | 7,748 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | 12876ad | clean, stale |
+| `lpc_data_buf` | 2 | 9,627 | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | 2bf3c7a, placement from cf73643 | clean, macros placed by hand, stale |
+| `lpc_tracker_rsp` | 2 | 22,121 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | 12876ad, second attempt f26abeb | stale, first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
+| `lpc_bi_engine` | 2 | 12,782 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | not recorded | clean, stale |
+| `lpc_media_read` | 2 | 12,579 | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | f26abeb | clean, stale |
+| `lpc_ras` | 1 | 19,366 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | 12876ad | clean, stale |
+| `lpc_rsp_xbar_column` | 2 | 10,424 | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | 12876ad | clean, stale |
+| `lpc_regs_dec` | 1 | 23,978 | | | | | | | | | not run |
+| `lpc_media_write` | 2 | 9,992 | | | | | | | | | not run |
+| `lpc_media_side` | 2 | 24,489 | | | | | | | | | not run |
+| `lpc_req_xbar_row` | 2 | 13,199 | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | 12876ad | clean, stale |
+| `lpc_tag_table` | 2 | 27,119 | | | | | | | 4,050 | ebfbe86, d9e5517 | missed after two attempts, best figure 4,050 router violations. At 40% utilization three detail-routing passes left 17,179, 4,576 and 4,050 (74 minutes on two cores, 9.6 GB). At 30% with cell padding and a placement density of 0.45, two passes left 16,060 and 4,309 (11.4 GB), and the run was stopped for the full-build synthesis |
+| `lpc_sanitize` | 1 | 28,296 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | 6288201 | clean, stale |
+| `lpc_addr_decode` | 2 | 33,445 | | | | | | | | | not run |
+| `lpc_host_port` | 2 | 24,386 and 27,119 in its tag table | | | | | | | | | not run, places its tag table as a macro |
+| `lpc_tracker` | 2 | 6,947 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |
+| `lpc_tracker_events` | 2 | 7,979 | | | | | | | | | not run, split from `lpc_tracker` |
+| `lpc_media_dispatch` | 2 | 110 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |
 
 ## Known issues
 
@@ -223,11 +223,13 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks that
     race (verification document, section Limits of the checks).
-12. `make pnr` has laid out 28 of the 38 units of the reduced build clean, 23
-    of them stale, and 8 not at all. `lpc_tracker_rsp` (33.6 ps short of setup
-    on its first attempt) and `lpc_tag_table` were stopped in detail routing.
-    Wires between units and the block's clock tree are not timed
-    (implementation document, section Layout results).
+12. `make pnr` has laid out 13 of the 38 units of the reduced build clean on the
+    release RTL (commit c199e45). 15 more were laid out clean on earlier RTL
+    and are stale, `lpc_tracker_rsp` missed setup on earlier RTL and is stale,
+    `lpc_tag_table` missed after two attempts (best figure 4,050 router
+    violations), and 8 are not laid out yet. Wires between units and the
+    block's clock tree are not timed (implementation document, section Layout
+    results).
 13. The reset checks pass on the netlists of commit 359682c. The tag and line
     fields of the tracker entries and the pipeline's write payload keep no
     reset, so an X can still reach a control output in Icarus where synthesis

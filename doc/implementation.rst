@@ -943,8 +943,49 @@ can differ early without a fault.
 Results
 ~~~~~~~
 
-Both netlists of the last run were synthesized from commit 359682c, which has
-the same RTL as commit e0def52. In that RTL every control flop of the tracker banks and the home pipeline has a
+The last run was made on the netlists of commit c199e45, whose RTL is the
+release RTL. The test netlist took 679 s in ``make synth`` (593,636 cells and
+68 macros, worst setup slack +821.7 ps before placement), with 34,299
+``DFFHQx4`` and 13,420 ``DFFASRHQNx1`` cells, and the reduced build took 760 s
+in ``make synth SYNTH_BUILD=reduced`` (678,511 cells and 80 macros,
++834.1 ps). ``cells``, ``ring``, ``models``, ``capacity``, ``reset`` and
+``test_reset`` ran in one call of ``make gls`` with ``GLS_JOBS=2``, and
+``test`` in a second call, beside ``.ci/run`` and a layout on the same 8-core
+machine, so the wall times are upper bounds. The mixed runs were not repeated
+on these netlists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 12 12 12
+
+   * - Run
+     - Result
+     - Cycles
+     - Wall time
+     - Peak memory
+   * - ``cells``, ``ring``, ``models`` and ``capacity``
+     - passed
+     -
+     - under 5 s each
+     - 22 MB
+   * - ``reset``, reduced-build netlist, Icarus
+     - passed, every control output known
+     - 3,016
+     - 1,768 s and 93 s to compile
+     - 2.7 GB, 7.0 GB to compile
+   * - ``test_reset``, test netlist, Icarus
+     - passed, every control output known
+     - 3,016
+     - 895 s and 65 s to compile
+     - 2.4 GB, 6.2 GB to compile
+   * - ``test``, whole test netlist, Verilator, ``private_write`` seed 2
+     - passed, 1,593 reads and 3,557 writes checked against the reference model
+     - 17,870
+     - 539 s
+     - 1.6 GB
+
+The run before it, with the mixed runs, was made on the netlists of commit
+359682c, which has the same RTL as commit e0def52. In that RTL every control flop of the tracker banks and the home pipeline has a
 reset. The test netlist took 1,325 s in ``make synth`` (589,641 cells and 68
 macros, worst setup slack +849.9 ps before placement), with 41,131
 ``DFFHQx4`` and 14,947 ``DFFASRHQNx1`` cells. The reduced build took 1,433 s

@@ -111,8 +111,8 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro, stale | not recorded, before 359682c | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation document, section RAM wrappers), stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
-| Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, and so did a mixed run of every unit (implementation document, section Gate-level runs) | netlist 359682c, testbench 31547ec | `make gls`, `test` and `mixed` |
-| Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | passed on both | 359682c | `make gls`, `reset` and `test_reset` |
+| Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, 1,593 reads and 3,557 writes checked against the reference model in 17,870 cycles, 539 s and 1.6 GB. The mixed runs of every unit were not repeated on this netlist, and passed on the netlists of commit 359682c (implementation document, section Gate-level runs) | c199e45 | `make gls`, `test` and `mixed` |
+| Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | passed on both after 3,016 cycles, 1,768 s and 2.7 GB for the reduced build and 895 s and 2.4 GB for the test netlist | c199e45 | `make gls`, `reset` and `test_reset` |
 | SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 68 s wall and 206 s CPU on eight cores shared with a layout and the gate-level runs | cd65f29 | `make formal` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 47 of 48 killed, 1 waived as equivalent (M33), 0 survived | cd65f29 | `make mutants` in `.ci/run` |
 | Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,101 s (18 minutes), every target passed, on eight cores shared with a layout and the gate-level runs (verification document, section CI time) | cd65f29 | `.ci/run` |
@@ -230,7 +230,7 @@ feature not yet built, or a weakness found by a test, a model or a review.
     violations), and 8 are not laid out yet. Wires between units and the
     block's clock tree are not timed (implementation document, section Layout
     results).
-13. The reset checks pass on the netlists of commit 359682c. The tag and line
+13. The reset checks pass on the netlists of commit c199e45. The tag and line
     fields of the tracker entries and the pipeline's write payload keep no
     reset, so an X can still reach a control output in Icarus where synthesis
     merges two such fields into one term (implementation document, section X

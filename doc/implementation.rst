@@ -634,9 +634,9 @@ that a row was laid out on, where it was recorded.
 Layout time and memory grow with the cells of a unit. ``lpc_sanitize`` took
 75 minutes on three cores and 9.3 GB (commit 6288201), and ``lpc_media_read``
 33 minutes and 5.5 GB (commit f26abeb). On the release RTL (commit c199e45)
-the units up to ``lpc_home_quota`` were laid out one at a time on three cores,
-in the order of syn/pnr_units, beside the CI and gate-level runs. Each took 2
-to 18 minutes and at most 3.0 GB, and every one routed clean with no negative
+the units up to ``lpc_home_quota`` and then ``lpc_tracker_cam`` were laid out
+one at a time on three cores, in the order of syn/pnr_units, beside the CI and
+gate-level runs. Each took 2 to 18 minutes and at most 4.9 GB, and every one routed clean with no negative
 setup or hold slack, with the recovery and removal checks of its reset port
 timed.
 

@@ -148,7 +148,7 @@ again, because the RTL or the reset constraint changed after it
 | `lpc_capacity` | 1 | 1,562 | 2,299 | 2 | 2,318 | +764.8 | +10.1 | 2,533 | 0 | c199e45 | clean |
 | `lpc_regs` | 1 | 1,975 | 2,816 | 0 | 748 | +685.8 | +7.3 | 3,170 | 0 | c199e45 | clean |
 | `lpc_home_quota` | 2 | 4,184 | 4,598 | 0 | 1,396 | +986.2 | +6.6 | 4,707 | 0 | c199e45 | clean |
-| `lpc_tracker_cam` | 2 | 3,743 | 5,656 | 0 | 6,435 | +231.7 | +28.2 | 7,865 | 0 | not recorded | clean, stale |
+| `lpc_tracker_cam` | 2 | 3,743 | 6,087 | 0 | 6,618 | +112.1 | +21.5 | 8,328 | 0 | c199e45 | clean |
 | `lpc_home_arb` | 2 | 3,779 | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | 2bf3c7a | clean, stale |
 | `lpc_firewall` | 2 | 5,881 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | not recorded | clean, stale |
 | `lpc_media_queues` | 4 | 3,260 | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | not recorded | clean, stale |
@@ -223,8 +223,8 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks that
     race (verification document, section Limits of the checks).
-12. `make pnr` has laid out 13 of the 38 units of the reduced build clean on the
-    release RTL (commit c199e45). 15 more were laid out clean on earlier RTL
+12. `make pnr` has laid out 14 of the 38 units of the reduced build clean on the
+    release RTL (commit c199e45). 14 more were laid out clean on earlier RTL
     and are stale, `lpc_tracker_rsp` missed setup on earlier RTL and is stale,
     `lpc_tag_table` missed after two attempts (best figure 4,050 router
     violations), and 8 are not laid out yet. Wires between units and the

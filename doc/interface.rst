@@ -1421,26 +1421,27 @@ clamp. To give one host more than its reset share, lower the other hosts'
 reserves first. A reserve above the host's quota leaves the difference unused
 by every host.
 
-The reset quotas let a host hold at most half of each resource, and the reset
-reserves give every host an equal share of the other half:
+The reset quotas split each resource evenly among the hosts, and the reset
+reserves give every host half of its share:
 
 =================== ===================================================================
 Register            Reset value
 =================== ===================================================================
-``TRACKER_QUOTA``   floor(E / 2) when ``NUM_HOSTS`` > 1, E when ``NUM_HOSTS`` = 1
-``RBUF_QUOTA``      floor(``READ_BUF_SLOTS`` / 2) when ``NUM_HOSTS`` > 1,
-                    ``READ_BUF_SLOTS`` when ``NUM_HOSTS`` = 1
+``TRACKER_QUOTA``   floor(E / ``NUM_HOSTS``)
+``RBUF_QUOTA``      floor(``READ_BUF_SLOTS`` / ``NUM_HOSTS``)
 ``TRACKER_RESERVE`` max(1, floor(E / (2 x ``NUM_HOSTS``)))
 ``RBUF_RESERVE``    max(1, floor(``READ_BUF_SLOTS`` / (2 x ``NUM_HOSTS``)))
 =================== ===================================================================
 
-In the default build both quotas reset to 32 and both reserves to 8, so each
-pool holds 32. A host that holds back its credits then keeps at most 32 entries
-and 32 slots of a home, and a host beside it is left at least its reserve, or
-16 when the other two hosts are idle, because their reserves stay free. The
-reset reserves fit in every legal build, because ``NUM_HOSTS`` is at most 8 and
-both capacities are at least 8. With 8 hosts and 8 entries per home every host
-reserves one entry and the pool is empty.
+In the default build both quotas reset to 16 and both reserves to 8, so each
+pool holds 32. The reset quotas of all hosts together never exceed the
+capacity, so with the reset values every host can reach its quota whatever the
+other hosts hold, and a host that floods a home or holds back its credits keeps
+at most 16 entries and 16 slots of it. To let one host use the room that idle
+hosts leave, raise its quota. The reset reserves fit in every legal build,
+because ``NUM_HOSTS`` is at most 8 and both capacities are at least 8. With 8
+hosts and 8 entries per home every host reserves one entry, its quota is 1 and
+the pool is empty.
 
 Changes under traffic
 ~~~~~~~~~~~~~~~~~~~~~

@@ -258,7 +258,8 @@ module lpc_regs_dec
             decoder_state_q[h][d].busy <= 1'b1;
           end else if (decoder_state_q[h][d].locked && !commit_bit) begin
             decoder_state_q[h][d].status <= DEC_ST_LOCKED;
-          end else if (decoder_state_q[h][d].committed && commit_bit && lock_bit) begin
+          end else if (decoder_state_q[h][d].committed && !decoder_state_q[h][d].locked &&
+                       commit_bit && lock_bit) begin
             decoder_state_q[h][d].locked <= 1'b1;
             decoder_state_q[h][d].status <= DEC_ST_OK;
           end else if (decoder_state_q[h][d].committed && !commit_bit) begin

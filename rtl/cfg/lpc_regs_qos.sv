@@ -22,9 +22,10 @@ module lpc_regs_qos
   localparam int unsigned ReqEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReserveSumW = QuotaW + 4;
 
-  // Reset quotas let one host hold half of each resource
-  localparam int unsigned TrackerQuotaReset = (NUM_HOSTS > 1) ? HomeEntries / 2 : HomeEntries;
-  localparam int unsigned RbufQuotaReset = (NUM_HOSTS > 1) ? READ_BUF_SLOTS / 2 : READ_BUF_SLOTS;
+  // Reset quotas split each resource evenly, so no host can take the pool
+  // share of another host
+  localparam int unsigned TrackerQuotaReset = HomeEntries / NUM_HOSTS;
+  localparam int unsigned RbufQuotaReset = READ_BUF_SLOTS / NUM_HOSTS;
   localparam int unsigned TrackerReserveReset = reserve_reset(ReqEntries, NUM_HOSTS);
   localparam int unsigned RbufReserveReset = reserve_reset(READ_BUF_SLOTS, NUM_HOSTS);
 

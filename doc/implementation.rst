@@ -108,7 +108,7 @@ home) and ``lpc_tracker_bank_2`` (the last bank, which holds the remaining
 entries). The area of a row is rounded to 1 um2, so the rows add up
 to a little less than the total.
 
-.. list-table:: Full default build, commit c199e45
+.. list-table:: Full default build, commit f97be85
    :header-rows: 1
    :widths: 34 13 14 13 12 14
 
@@ -150,10 +150,10 @@ to a little less than the total.
      - 117
    * - ``lpc_ras``
      - 1
-     - 29,273
+     - 29,166
      - 5,455
      - 0
-     - 4,052
+     - 4,045
    * - ``lpc_regs``
      - 1
      - 2,187
@@ -162,10 +162,10 @@ to a little less than the total.
      - 273
    * - ``lpc_regs_dec``
      - 1
-     - 46,622
+     - 45,900
      - 7,079
      - 0
-     - 6,463
+     - 6,454
    * - ``lpc_regs_qos``
      - 1
      - 4,148
@@ -204,10 +204,10 @@ to a little less than the total.
      - 1,721
    * - ``lpc_data_buf``
      - 8
-     - 9,637
+     - 9,605
      - 1,741
      - 17
-     - 5,690
+     - 5,686
    * - ``lpc_firewall``
      - 8
      - 7,897
@@ -324,22 +324,22 @@ to a little less than the total.
      - 64
    * - ``lpc_tracker_events``
      - 8
-     - 8,134
+     - 8,102
      - 104
      - 0
-     - 776
+     - 781
    * - ``lpc_tracker_rsp``
      - 8
-     - 33,202
+     - 33,107
      - 854
      - 0
-     - 3,353
+     - 3,360
    * - ``lpc_host_port``
      - 4
-     - 29,344
+     - 28,591
      - 4,944
      - 14
-     - 5,250
+     - 5,150
    * - ``lpc_tag_table``
      - 4
      - 27,119
@@ -384,10 +384,10 @@ to a little less than the total.
      - 3,210
    * - Total, every instance
      -
-     - 2,700,743
+     - 2,695,630
      - 394,011
      - 449
-     - 472,827
+     - 472,477
 
 APB port
 ~~~~~~~~

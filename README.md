@@ -106,7 +106,7 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 | Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | cd65f29 | `make test`, `ras_record_bound` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | not recorded | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | not recorded | `make model` |
-| Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +315.8 ps (`g_home[2]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1[4]` to `u_tracker` `g_bank[2]` `trk_fw_freed[12]`), total negative slack 0.0 ps, 2,700,743 cells, 394,011 flops, 449 macros, 472,827 um2, 978 s and 10.0 GB for synthesis and 490 s and 14.3 GB for the timing step, which was rerun on the same netlist after a fix to syn/timing.tcl, on 8 cores beside a synthesis of the reduced build, one net above 1,000 pins (the reset, 90,232 pins) (implementation document, section Full default build) | c199e45 | `make synth` (syn/timing.tcl) |
+| Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +372.7 ps (`g_home[2]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1[4]` to `u_tracker` `g_bank[2]` `trk_fw_freed[12]`), total negative slack 0.0 ps, 2,695,630 cells, 394,011 flops, 449 macros, 472,477 um2, 1,659 s for synthesis and timing together (Yosys 959 s) with 14.3 GB at most, on 8 cores beside the test builds, one net above 1,000 pins (the reset, 90,232 pins) (implementation document, section Full default build) | f97be85 | `make synth` (syn/timing.tcl) |
 | Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +834.1 ps (`media_arready` to `slot_tag_q` of the data buffer), +886.1 ps register to register (`pipe_sf_line_p1` of the home pipe to `trk_fw_freed` of a tracker bank), 678,511 cells, 80 macros, 107,710 um2, 760 s and 3.8 GB, beside the full-build synthesis | c199e45 | `make synth SYNTH_BUILD=reduced` |
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro, stale | not recorded, before 359682c | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
@@ -179,7 +179,7 @@ again, because the RTL or the reset constraint changed after it
 Each entry is a test that fails, a target that is missed or not measured, a
 feature not yet built, or a weakness found by a test, a model or a review.
 
-1. The full default build of commit c199e45 meets 360 MHz before placement
+1. The full default build of commit f97be85 meets 360 MHz before placement
    without the paths from the reset synchronizer. Those paths are timed only
    in the unit layouts, from each unit's reset port, and not across the whole
    block. The full netlist has no equivalence check against the RTL

@@ -232,7 +232,9 @@ host's later requests to every home wait behind it. Decode misses and opcode
 3 are answered at the host port from two two-entry queues, one for NDRs and
 one for DRSs, and their REQ credits come back when they enter decode, before
 their responses. A host that holds back its NDR or DRS credits fills a queue
-after two such requests, and decode then stalls in the same way.
+after two such requests, and decode then stalls in the same way. While decode
+is stalled its two stages hold up to two requests, whose REQ credits are
+already owed.
 
 The device sends at most one NDR, one DRS and one BIREQ per host per cycle.
 Each host port picks its next NDR, and separately its next DRS, round robin
@@ -466,9 +468,9 @@ that are not being released never delay it. A host that holds back its NDR or
 DRS credits can delay the zeroing only through its own requests to extents of
 that home that are being released, taken before their release. The home then
 queues the extent for zeroing. Each home zeroes one
-extent at a time, in the order the extents were queued, and the homes work in
-parallel. A released extent is queued behind every extent that the reset walk
-queued (see Reset).
+extent at a time, in the order the extents were queued, and starts the next
+extent once the one before is FREE. The homes work in parallel. A released
+extent is queued behind every extent that the reset walk queued (see Reset).
 
 A range may span several media ports. A command that fails changes no extent
 (see Mailbox for the return codes). A command checks and changes its whole
@@ -523,8 +525,8 @@ scrub reads, zero writes, eviction writes and the writes of dirty BIRSP data. A
 read is outstanding from its AR handshake to its R handshake and a write from
 its AW handshake to its B handshake, and the next op of the line is not issued
 before that. Issued means that its valid is raised, so no ``arvalid``,
-``awvalid`` or ``wvalid`` of a later op of the line is high before the R or B
-handshake of the op before it. The ID of every op is the low
+``awvalid`` or ``wvalid`` of a later op of the line is high before the cycle
+after the R or B handshake of the op before it. The ID of every op is the low
 ``MEDIA_ID_WIDTH`` bits of its port-local line number (``awaddr`` or
 ``araddr`` bits 6 and up). The number of writes outstanding at a port is
 bounded only by the tracker entries of its home. It is at most E + 1 with the
@@ -603,9 +605,9 @@ per cycle, in index order, and marks every extent SANITIZING. The DRAM keeps
 its contents through a reset, so every extent is zeroed before it can become
 FREE again, and no host can read the data of an earlier owner after a reset.
 The host credit outputs stay 0 until the walk has finished. The media ports do
-not wait for the walk. Each home starts the zero writes of an extent as soon as
-the walk has queued it, so the first AXI transfers of a port come during the
-walk, long before the first REQ credit.
+not wait for the walk. Each home starts the zero writes of its first extent as
+soon as the walk has queued it, so the first AXI transfers of a port come
+during the walk, long before the first REQ credit.
 
 Each home zeroes the extents of its port one at a time, in index order.
 Extent ``m x MEDIA_EXTENTS`` is therefore the first of port m to become FREE,
@@ -2201,7 +2203,13 @@ can still be dropped at the producer register, so your scoreboard can demand
 which record the queue keeps, but not that it reaches the FIFO. Every
 drop is counted, also when several happen in one cycle, and ``ERR_DROPS``
 reflects a drop within four cycles of it. Records of one producer enter the
-FIFO in their order of arrival, and the order between producers is free. A
+FIFO in the order of the port events in the table below, and those of one
+cycle in either order, with two exceptions. A home pipeline logs in the order
+in which it takes requests and BIRSPs, which keeps the order of each host's
+requests and of each host's BIRSPs and is free otherwise. A host port sends a
+stray-BIRSP record after every duplicate-tag record that it sends while the
+stray BIRSP or its record waits, also one of a later REQ (see
+Back-invalidate). The order between producers is free. A
 record reaches the FIFO two or more cycles after its event. When nothing else
 is queued ahead of its cause (no other request in the host's ingress, decode or
 request FIFO, no other BIRSP in the buffer), no other record is pending and the
@@ -2211,7 +2219,7 @@ shows its cause. Each further record that waits ahead of it can add one cycle.
 ============================================ ==============================================
 Record                                       Port event
 ============================================ ==============================================
-decode miss, denial, duplicate tag           the REQ transfer of the request
+decode miss, opcode 3, denial, duplicate tag the REQ transfer of the request
 media poison or media write error            the R or B handshake
 a record caused by a BIRSP                   the cycle in which the BIRSP reaches the head
                                              of its host port's buffer (cycle t + 1 for a
@@ -2290,8 +2298,9 @@ of reads starts when the reads are offered to the homes. On an otherwise idle
 device the AR of each scrub read is valid 5 cycles after its set starts, so
 the first ARs come ``SCRUB_INTERVAL`` + 5 cycles after the first access cycle
 of the write that sets ``ENABLE``, and the ARs of one port are
-``SCRUB_INTERVAL`` cycles apart. With host traffic each AR is delayed by the
-home and the media arbitration, and the spacing of the ARs is free. A home
+``SCRUB_INTERVAL`` cycles apart. With host traffic, zero writes or extent
+hand-overs at its home, each AR is delayed by the home and the media
+arbitration, and the spacing of the ARs is free. A home
 takes a scrub read as a background op, after host requests and under the
 background rule of section Weighted arbitration. A home that also has zero
 writes to issue takes zero writes and scrub reads in turn.

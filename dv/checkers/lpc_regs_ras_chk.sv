@@ -46,9 +46,28 @@ module lpc_regs_ras_chk
     )))
     else $error("%m: port %0d count %0d after a clear", m, count_q[m]);
 
-    // One crossing per clear
+    // One crossing per arming
+    // A crossing disarms the port, and a clear or a new threshold above the
+    // count arms it again. A new threshold is compared in the cycle after its
+    // write, with the count that the write's cycle left.
+    logic [CORRECTED_W-1:0] threshold_seen_q;
+    logic                   armed_q;
+    logic                   armed;
+
+    assign armed = (threshold_q[m] != threshold_seen_q) ? (threshold_q[m] > count_q[m]) : armed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        threshold_seen_q <= '0;
+        armed_q          <= 1'b1;
+      end else begin
+        threshold_seen_q <= threshold_q[m];
+        armed_q          <= !crossing[m] && (armed || clear[m]);
+      end
+    end
+
     a_cross_once :
-    assert property (@(posedge clk) disable iff (!rst_n) crossed_q[m] && !clear[m] |-> !crossing[m])
+    assert property (@(posedge clk) disable iff (!rst_n) crossing[m] && !clear[m] |-> armed)
     else $error("%m: port %0d crossed its threshold twice", m);
 
     a_cross_value :

@@ -220,6 +220,24 @@
     pop_record(rec, valid);
     if (!valid || rec.kind != ERR_CORRECTED || rec.port != 0) fail("no record for threshold 1");
 
+    // Raise the threshold after a crossing
+    apb_write(AddrCeClear, 32'h1);
+    apb_write(AddrCeThreshold, 32'h2);
+    corrected_pulses(0, 2);
+    repeat (8) @(posedge clk);
+    read_expect(AddrCeCrossed, 32'h1, "CE_CROSSED at the first threshold");
+    pop_record(rec, valid);
+    if (!valid || rec.kind != ERR_CORRECTED || rec.port != 0) fail("no record for threshold 2");
+    apb_write(AddrCeThreshold, 32'h4);
+    corrected_pulses(0, 2);
+    repeat (8) @(posedge clk);
+    read_expect(AddrCeCount, 32'h4, "CE_COUNT at the raised threshold");
+    read_expect(AddrCeCrossed, 32'h1, "CE_CROSSED after the raised threshold");
+    pop_record(rec, valid);
+    if (!valid || rec.kind != ERR_CORRECTED || rec.port != 0) begin
+      fail("no record for the raised threshold");
+    end
+
     // Count saturation
     apb_write(AddrCeClear, 32'h1);
     apb_write(AddrCeThreshold, 32'hFFFF);

@@ -15,18 +15,22 @@ module lpc_media_side_chk
   input logic                  pipe_disp_valid,
   input disp_op_t              pipe_disp,
   input logic                  rd_bypass,
+  input logic                  ar_load,
   input logic [    EntryW-1:0] rq_pick_entry,
   input logic [MediaLineW-1:0] side_ar_line,
   input logic [     HostW-1:0] disp_buf_slot_host,
   input logic [      TagW-1:0] disp_buf_slot_tag,
+  input logic                  aw_load,
   input logic [    EntryW-1:0] wq_pick_entry,
   input logic [MediaLineW-1:0] side_aw_line,
   input logic                  side_aw_poison,
+  input logic                  read_disp_done_valid,
   input logic [    EntryW-1:0] read_disp_done_entry,
   input logic [     HostW-1:0] side_rd_host,
   input logic [      TagW-1:0] side_rd_tag,
   input logic [LocalLineW-1:0] side_rd_line,
   input logic                  side_rd_background,
+  input logic                  write_disp_done_valid,
   input logic [    EntryW-1:0] write_disp_done_entry,
   input logic [     HostW-1:0] side_wr_host,
   input logic [      TagW-1:0] side_wr_tag,
@@ -64,9 +68,13 @@ module lpc_media_side_chk
   assign ar_op    = rd_bypass ? pipe_disp : op_q[rq_pick_entry];
   assign ar_known = rd_bypass || written_q[rq_pick_entry];
 
+  // Check each read port only in the cycle that uses it
+  // Outside those cycles the pick and done entries may hold any value, also
+  // one past the end of the table, because the flops behind them load only
+  // with a valid.
   a_ar_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ar_known |->
+    ar_load && ar_known |->
       side_ar_line == ar_op.line[MediaLineW-1:0] && disp_buf_slot_host == ar_op.host &&
       disp_buf_slot_tag == ar_op.tag)
   else $error("%m: AR fields differ from the op of entry %0d", rq_pick_entry);
@@ -78,14 +86,14 @@ module lpc_media_side_chk
   // AW and the records read the last op of their entry
   a_aw_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    written_q[wq_pick_entry] |->
+    aw_load && written_q[wq_pick_entry] |->
       side_aw_line == op_q[wq_pick_entry].line[MediaLineW-1:0] &&
       side_aw_poison == op_q[wq_pick_entry].poison)
   else $error("%m: AW fields differ from the op of entry %0d", wq_pick_entry);
 
   a_rd_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-    written_q[read_disp_done_entry] |->
+    read_disp_done_valid && written_q[read_disp_done_entry] |->
       side_rd_host == op_q[read_disp_done_entry].host &&
       side_rd_tag == op_q[read_disp_done_entry].tag &&
       side_rd_line == op_q[read_disp_done_entry].line &&
@@ -94,7 +102,7 @@ module lpc_media_side_chk
 
   a_wr_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-    written_q[write_disp_done_entry] |->
+    write_disp_done_valid && written_q[write_disp_done_entry] |->
       side_wr_host == op_q[write_disp_done_entry].host &&
       side_wr_tag == op_q[write_disp_done_entry].tag &&
       side_wr_line == op_q[write_disp_done_entry].line &&

@@ -68,8 +68,10 @@ module lpc_host_port_chk
   end
 
   // Host credit range
+  // A host may spend a credit in the cycle of its wire, so the checks of a
+  // transfer count that credit too.
   a_req_credit_used : assert property (@(posedge clk) disable iff (!rst_n)
-    host_req_valid |-> (host_req_credits_q != '0))
+    host_req_valid |-> (host_req_credits_q != '0) || host_req_credit)
   else $error("%m: REQ without a credit");
 
   a_req_credit_range : assert property (@(posedge clk) disable iff (!rst_n)
@@ -77,7 +79,7 @@ module lpc_host_port_chk
   else $error("%m: host holds %0d REQ credits", host_req_credits_q);
 
   a_birsp_credit_used : assert property (@(posedge clk) disable iff (!rst_n)
-    host_birsp_valid |-> (host_birsp_credits_q != '0))
+    host_birsp_valid |-> (host_birsp_credits_q != '0) || host_birsp_credit)
   else $error("%m: BIRSP without a credit");
 
   a_birsp_credit_range : assert property (@(posedge clk) disable iff (!rst_n)

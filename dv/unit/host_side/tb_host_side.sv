@@ -269,6 +269,7 @@ module tb_host_side;
   bit                           regulated;
   int unsigned                  credits_seen [NUM_HOSTS];
   int unsigned bireq_rate;
+  int unsigned birsp_pop_rate;
   int unsigned stray_rate;
   int unsigned stray_inflight [NUM_HOSTS][int];
   int unsigned strays_sent;
@@ -277,6 +278,9 @@ module tb_host_side;
   bit          traffic_on;
   bit          latency_check;
   bit          one_host;
+  bit          wire_credits;
+  int unsigned wire_requests;
+  int unsigned wire_birsps;
   int unsigned num_hosts;
   int unsigned num_media;
 
@@ -339,7 +343,8 @@ module tb_host_side;
     if (rst_n) begin
       for (int unsigned h = 0; h < num_hosts; h++) begin
         // Requests on REQ credits
-        if (traffic_on && req_credits[h] != 0 && $urandom_range(99) < send_rate &&
+        if (traffic_on && (req_credits[h] != 0 || (wire_credits && host_req_credit[h])) &&
+            $urandom_range(99) < send_rate &&
             (!one_host || h == 0) && (!latency_check || cycle >= last_send[h] + 6)) begin
           last_send[h]          = cycle;
           host_req_valid[h]     = 1'b1;
@@ -361,6 +366,7 @@ module tb_host_side;
               host_req[h].tag = TagW'($urandom());
             end
           end
+          wire_requests += 32'(req_credits[h] == 0);
           req_credits[h]--;
         end
 
@@ -402,10 +408,12 @@ module tb_host_side;
         end
 
         // BIRSPs on BIRSP credits
-        if (host_birsp_queue[h].size() != 0 && birsp_credits[h] != 0 &&
+        if (host_birsp_queue[h].size() != 0 &&
+            (birsp_credits[h] != 0 || (wire_credits && host_birsp_credit[h])) &&
             host_birsp_queue[h][0].due <= cycle) begin
           host_birsp_valid[h] = 1'b1;
           host_birsp[h]       = host_birsp_queue[h].pop_front().birsp;
+          wire_birsps += 32'(birsp_credits[h] == 0);
           birsp_credits[h]--;
         end
       end
@@ -414,7 +422,8 @@ module tb_host_side;
         // Pop request heads, every BIRSP head
         for (int unsigned h = 0; h < num_hosts; h++) begin
           home_xbar_req_pop[m][h]   = xbar_home_req_valid[m][h] && $urandom_range(99) < pop_rate;
-          home_xbar_birsp_pop[m][h] = xbar_home_birsp_valid[m][h];
+          home_xbar_birsp_pop[m][h] = xbar_home_birsp_valid[m][h] &&
+                                      (birsp_pop_rate >= 100 || $urandom_range(99) < birsp_pop_rate);
         end
 
         // Send due responses
@@ -900,6 +909,10 @@ module tb_host_side;
     traffic_on         = 1'b0;
     latency_check      = 1'b0;
     one_host           = 1'b0;
+    wire_credits       = 1'b0;
+    wire_requests      = 0;
+    wire_birsps        = 0;
+    birsp_pop_rate     = 100;
     regs_dec_cfg_valid = '0;
     regs_dec_cfg       = '0;
     regs_host_reg      = '0;
@@ -1047,6 +1060,25 @@ module tb_host_side;
     rst_n = 1'b1;
     start_up();
     run_stage("after reset", 3000);
+
+    // Spend credits in the cycle of their wire
+    send_rate      = 100;
+    dup_rate       = 0;
+    miss_rate      = 5;
+    pop_rate       = 25;
+    credit_rate    = 100;
+    bireq_rate     = 400;
+    birsp_pop_rate = 20;
+    max_delay      = 0;
+    wire_credits   = 1'b1;
+    run_stage("credit wire", 3000);
+    wire_credits   = 1'b0;
+    birsp_pop_rate = 100;
+    $display("  %0d REQs and %0d BIRSPs sent on the credit of their cycle", wire_requests,
+             wire_birsps);
+    if (wire_requests == 0 || wire_birsps == 0) begin
+      fail("no REQ or no BIRSP was sent on the credit of its cycle");
+    end
 
     $display("requests %0d (%0d duplicates), home requests %0d, responses %0d, BIREQs %0d, BIRSPs %0d, records %0d",
              sent_requests, dup_requests, home_requests, responses, bireqs_done, birsps_done,

@@ -31,6 +31,20 @@ globs, for example::
 Add ``--reuse`` to run against builds that are already compiled, so that only
 the missing ones are compiled.
 
+Every test starts from random initial state. The builds use Verilator's
+``--x-initial unique``, and every run passes ``+verilator+rand+reset+2`` with
+``+verilator+seed+N``, so each variable without a reset starts with a value
+drawn from the seed, also in the homes, host ports and decoders that a
+top-level build links as libraries. N is the test's seed in
+dv/tests/tests.list, and 1 for every unit testbench. The top-level testbench
+asserts ``rst_n`` before the first rising edge and holds it for 3 to 10
+cycles, and the bound checkers are armed from the first edge after its
+release. Note that with these options Verilator reads a bit or element past
+the end of a vector or array as 0, never as an unknown value. The tests
+therefore cannot show that a check is wrong when it reads a table through an
+index from a flop without reset outside that index's valid cycles, so such a
+check must name the valid in its antecedent.
+
 Every top-level test of one build shares the build's compiled model and picks
 its test with ``+TEST``, ``+SEED`` and its own plusargs from
 dv/tests/tests.list. The design is compiled at ``-O1`` and the test
@@ -387,8 +401,9 @@ Checker                          Properties
                                  free reaches the reserve of its host or background two cycles later
 ``lpc_home_rbuf_quota_chk``      a host gives back only room it holds, the reads that hold room fit
                                  in the read buffer, and every return reaches the count one cycle later
-``lpc_media_side_chk``           every read port of the side table returns the last op of its entry,
-                                 and the AR bypass returns the incoming op
+``lpc_media_side_chk``           every read port of the side table returns the last op of its entry
+                                 in each cycle that uses it (``ar_load``, ``aw_load`` and the read
+                                 and write done valids), and the AR bypass returns the incoming op
 ``lpc_home_pipe_sf_chk``         allocations, media ops and write-buffer slots name entries in range,
                                  and without the snoop filter no BIREQ, eviction or BI event occurs
 ``lpc_mailbox_chk``              busy timing of the doorbell, NOP and done cycle, the command

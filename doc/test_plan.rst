@@ -242,6 +242,29 @@ credit_return           in an idle device with the regulators disabled, the REQ
                         for single reads and writes of every host, bursts of one
                         REQ per cycle to distinct homes and stray BIRSPs four or
                         more cycles apart (default and minimal builds)
+reset_idle              power-up from random initial state with every input of the
+                        device held at 0 from time 0 through reset and for four
+                        times the reset walks (extent table and snoop filter)
+                        after it, with every bound assertion armed from the
+                        release of reset. No NDR, DRS or BIREQ may be sent, and
+                        each host must see exactly ``REQ_CREDITS`` cycles with a
+                        REQ credit. The inputs are then let go, a second reset
+                        is applied and a write and a read must complete (default
+                        and minimal builds, two seeds each)
+req_on_credit           host 0 queues 160 reads to media port 0 while its
+                        ``arready`` is held low, until the host holds no REQ
+                        credit for 200 cycles. Once ``arready`` rises the host
+                        sends each further REQ in the cycle in which its
+                        ``host_req_credit`` is high, which the specification
+                        allows (section Credits). At least 8 must go so, and
+                        every read completes without poison (minimal build)
+birsp_on_credit         host 0 reads 24 shared lines spread over every media port
+                        with RD S, host 1 writes all 24, and host 0 answers each
+                        BIREQ one cycle after it arrives. Once it holds no BIRSP
+                        credit it sends each further BIRSP in the cycle in which
+                        ``host_birsp_credit`` is high. At least 4 must go so,
+                        every write completes and host 0 then reads the new data
+                        (default build)
 tag_reuse               every host streams reads, writes and partial writes and, in
                         70% of the cycles with an NDR or DRS, sends a new request
                         with that response's tag in the same cycle (at least 20
@@ -407,6 +430,15 @@ cfg_reset_release the release of cfg_release_drain rung without waiting, and a
                   queue and ``MB_STATUS.BUSY`` is set. After reset every
                   extent is FREE with no host, mapped again it reads zeros and
                   takes writes, and the same release then runs to its end
+cfg_decoder_lock  decoder 0 of host 0 committed with ``CONTROL`` = 3, then
+                  ``CONTROL`` written 0, 1, 3, 2, 3, 1, 0 and 3. After each
+                  write the first ``DEC_STATUS`` read must show ``BUSY`` 0 and
+                  the state of the action table (section Decoders): 0x003
+                  after the commit, 0x903 from the first refused uncommit on,
+                  because every later write is either refused with
+                  ``DEC_ST_LOCKED`` or an action of none. ``CONTROL`` must
+                  read 3, and a write and a read through the decoder must
+                  complete after every step (default and minimal builds)
 ================= ============================================================
 
 Top-level tests of QoS, RAS and the APB port
@@ -617,6 +649,15 @@ ras_ce_timing        A host read of a corrected line crosses a threshold of 1
                      ``CE_THRESHOLD`` 0 up to t + 3 and 1 from t + 4, and irq,
                      with only that source enabled, must be low up to t + 4
                      and high from t + 5 (default and minimal builds).
+ras_ce_rearm         ``CE_THRESHOLD[2]`` = 2 and two host reads with ``ruser[1]``
+                     on port 2 give one ``ERR_CORRECTED`` record,
+                     ``CE_CROSSED[2]`` and ``IRQ_STATUS.CE_THRESHOLD``.
+                     ``CE_THRESHOLD[2]`` is then written to 4. The write logs
+                     nothing and leaves ``CE_CROSSED[2]`` set, the third read
+                     logs nothing, and the fourth logs a second record and
+                     sets ``IRQ_STATUS.CE_THRESHOLD`` again with
+                     ``CE_CROSSED[2]`` still set. ``CE_CLEAR`` then clears
+                     both (minimal and default builds).
 ras_media_drop       Host 0 sends 16 poisoned reads and host 1 sends 16 failing
                      writes to one media port, which holds back R and B and then
                      returns them together, so R and B errors reach one home in

@@ -74,6 +74,16 @@ module lpc_host_bfm
   assign req_valid = issue_valid | reuse_valid;
   assign req = reuse_valid ? reuse_req : issue_req;
 
+  // BIRSPs driven from the rising edge, and those sent in the cycle of a
+  // BIRSP credit, driven from the falling edge
+  logic        answer_valid;
+  host_birsp_t answer_rsp;
+  logic        late_valid;
+  host_birsp_t late_rsp;
+
+  assign birsp_valid = answer_valid | late_valid;
+  assign birsp = late_valid ? late_rsp : answer_rsp;
+
   // Repeat answer and time
   bit          repeat_valid;
   host_birsp_t repeat_rsp;
@@ -147,7 +157,7 @@ module lpc_host_bfm
       ndr_credit <= 1'b0;
       drs_credit <= 1'b0;
       bireq_credit <= 1'b0;
-      birsp_valid <= 1'b0;
+      answer_valid <= 1'b0;
       req_held = 0;
       birsp_held = 0;
       ndr_avail = 0;
@@ -206,6 +216,13 @@ module lpc_host_bfm
       if (reuse_valid === 1'b1) begin
         if (req_held == 0) tb_fail($sformatf("host %0d: tag reuse sent without a credit", HOST));
         else req_held--;
+      end
+
+      // Spend the BIRSP credit of this cycle
+      if (late_valid === 1'b1) begin
+        if (birsp_held == 0) tb_fail($sformatf("host %0d: BIRSP sent without a credit", HOST));
+        else birsp_held--;
+        st.birsp_sent++;
       end
 
       // Take responses
@@ -302,21 +319,21 @@ module lpc_host_bfm
 
       // Send a repeat when due, or drop it when no credit is there, then an
       // injected answer, else answer one due back-invalidate at random
-      birsp_valid <= 1'b0;
-      birsp.id <= BiIdW'($urandom);
-      birsp.data <= random_line();
+      answer_valid <= 1'b0;
+      answer_rsp.id <= BiIdW'($urandom);
+      answer_rsp.data <= random_line();
       if (repeat_valid && cycle >= repeat_due && birsp_held == 0) repeat_valid = 1'b0;
       if (repeat_valid && cycle >= repeat_due) begin
         repeat_valid = 1'b0;
-        birsp_valid <= 1'b1;
-        birsp <= repeat_rsp;
+        answer_valid <= 1'b1;
+        answer_rsp <= repeat_rsp;
         birsp_held--;
         st.birsp_sent++;
         st.birsp_repeat_count++;
         st.repeat_cycle[int'(repeat_rsp.id)] = cycle;
       end else if (birsp_held > 0 && st.birsp_inject.size() > 0) begin
-        birsp_valid <= 1'b1;
-        birsp <= st.birsp_inject.pop_front();
+        answer_valid <= 1'b1;
+        answer_rsp <= st.birsp_inject.pop_front();
         birsp_held--;
         st.birsp_sent++;
       end else if (birsp_held > 0 && bi_q.size() > 0 && !st.bi_hold) begin
@@ -329,9 +346,9 @@ module lpc_host_bfm
           end
         end
         if (due_index >= 0) begin
-          birsp_valid <= 1'b1;
+          answer_valid <= 1'b1;
           answer = bi_answer(bi_q[due_index].msg);
-          birsp <= answer;
+          answer_rsp <= answer;
           if (st.bi_repeat && !repeat_valid &&
               (repeat_last == 0 || cycle - repeat_last >= longint'(st.bi_repeat_gap))) begin
             repeat_valid = 1'b1;
@@ -356,6 +373,7 @@ module lpc_host_bfm
     if (!rst_n) begin
       reuse_valid <= 1'b0;
       reuse_tag = 1'b0;
+      late_valid <= 1'b0;
     end else if (hosts[HOST] != null) begin
       automatic lpc_host_state st = hosts[HOST];
       automatic int            tag = -1;
@@ -386,6 +404,27 @@ module lpc_host_bfm
         end else if (st.issue_q.size() > 0) begin
           reuse_valid <= 1'b1;
           reuse_req <= st.issue_q.pop_front();
+        end
+      end else if (st.send_on_credit && st.reuse_pct == 0 && req_held == 0 &&
+                   req_credit === 1'b1 && issue_valid !== 1'b1 && st.issue_q.size() > 0) begin
+        reuse_valid <= 1'b1;
+        reuse_req <= st.issue_q.pop_front();
+        st.req_on_credit_count++;
+      end
+
+      // Answer a due back-invalidate in the cycle of a BIRSP credit once none is held
+      late_valid <= 1'b0;
+      if (st.send_on_credit && birsp_held == 0 && birsp_credit === 1'b1 &&
+          answer_valid !== 1'b1 && !st.bi_hold) begin
+        automatic int due_index = -1;
+        foreach (bi_q[i]) begin
+          if (due_index < 0 && bi_q[i].due <= cycle) due_index = i;
+        end
+        if (due_index >= 0) begin
+          late_valid <= 1'b1;
+          late_rsp <= bi_answer(bi_q[due_index].msg);
+          bi_q.delete(due_index);
+          st.birsp_on_credit_count++;
         end
       end
     end

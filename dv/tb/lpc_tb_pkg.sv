@@ -197,6 +197,12 @@ package lpc_tb_pkg;
     // Request hold percent
     int unsigned stall_pct = 0;
 
+    // Send a REQ or a BIRSP in the cycle of its credit wire once no credit is
+    // held, and count those sent so
+    bit              send_on_credit;
+    longint unsigned req_on_credit_count;
+    longint unsigned birsp_on_credit_count;
+
     // Back-invalidate answer delay in cycles
     int unsigned bi_delay_min = 0;
     int unsigned bi_delay_max = 8;

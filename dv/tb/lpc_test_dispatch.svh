@@ -72,6 +72,9 @@
   `include "test_regs_header.svh"
   `include "test_credit_return.svh"
   `include "test_ras_timing.svh"
+  `include "test_reset_idle.svh"
+  `include "test_credit_on_wire.svh"
+  `include "test_ras_ce_rearm.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on WIDTHTRUNC */
 
@@ -182,6 +185,11 @@
   `LPC_TEST(credit_return)
   `LPC_TEST(ras_record_bound)
   `LPC_TEST(ras_ce_timing)
+  `LPC_TEST(cfg_decoder_lock)
+  `LPC_TEST(reset_idle)
+  `LPC_TEST(req_on_credit)
+  `LPC_TEST(birsp_on_credit)
+  `LPC_TEST(ras_ce_rearm)
 
   // Hand on other names
   initial begin

@@ -184,6 +184,7 @@
   `include "test_cfg_bg_progress.svh"
   `include "test_cfg_reset_release.svh"
   `include "test_cfg_release_reads.svh"
+  `include "test_cfg_decoder_lock.svh"
 
   /* verilator lint_on UNUSEDSIGNAL */
 

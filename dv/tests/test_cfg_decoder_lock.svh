@@ -1,6 +1,6 @@
 // CONTROL writes to a locked decoder
 
-  // Expected state after one CONTROL write to a committed decoder
+  // Apply the action table to a committed decoder
   function automatic void cfgt_lock_action(input bit commit, input bit lock,
                                            inout bit locked, inout dec_status_e status);
     if (locked) begin
@@ -27,7 +27,7 @@
     cfgt_expect_reg(dec_reg(h, d, DecControl), {30'b0, locked, 1'b1}, '1, what);
     $display("[%0d] %s: DEC_STATUS expected 0x%03h", cycle, what, expected[11:0]);
 
-    // Decode still works
+    // Check decode through the decoder
     cfgt_write_expect(h, line, data, 1'b0, what);
     cfgt_read_expect(h, line, data, 1'b0, what);
     step++;

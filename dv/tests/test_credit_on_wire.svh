@@ -78,13 +78,13 @@
     media_all(10, 30, 0, 1'b1);
     sf_setup(ways, 1);
 
-    // Shared copies on every port
+    // Fill shared copies on every port
     $display("[%0d] host %0d reads %0d shared lines with RD S", cycle, reader, count);
     for (int i = 0; i < int'(count); i++) begin
       sf_fill(reader, sf_line(reader, i % ways, i / ways), 1'b0);
     end
 
-    // Writes of another host
+    // Write every line from another host
     hosts[reader].bi_delay_min = 1;
     hosts[reader].bi_delay_max = 1;
     hosts[reader].send_on_credit = 1'b1;

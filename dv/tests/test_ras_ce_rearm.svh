@@ -21,7 +21,7 @@
     media_corrected(port, line, 1'b1);
     cfg_write(RegIrqStatus, IrqAll);
 
-    // First crossing
+    // Cross the first threshold
     $display("[%0d] two corrected reads against a threshold of 2 on port %0d", cycle, port);
     cfg_write(RegCeThreshold + 16'(4 * port), 32'd2);
     ras_ce_reads(addr, 2);
@@ -31,7 +31,7 @@
     tb_check(status[5], "CE_THRESHOLD not set at the first crossing");
     cfg_write(RegIrqStatus, 32'h20);
 
-    // Threshold raised above the count
+    // Raise the threshold above the count
     $display("[%0d] threshold raised to 4 on port %0d", cycle, port);
     cfg_write(RegCeThreshold + 16'(4 * port), 32'd4);
     ras_ce_expect(port, 2, 1'b1, "threshold raised");
@@ -42,7 +42,7 @@
     cfg_read(RegIrqStatus, status);
     tb_check(!status[5], "CE_THRESHOLD set below the new threshold");
 
-    // Second crossing
+    // Cross the raised threshold
     ras_ce_reads(addr, 1);
     ras_ce_expect(port, 4, 1'b1, "second crossing");
     ras_ce_records(port, 1, "second crossing");
@@ -50,7 +50,7 @@
     tb_check(status[5], "CE_THRESHOLD not set at the second crossing");
     cfg_write(RegIrqStatus, 32'h20);
 
-    // Clear
+    // Clear the count
     cfg_write(RegCeClear, 32'h1 << port);
     ras_ce_expect(port, 0, 1'b0, "after CE_CLEAR");
     media_corrected(port, line, 1'b0);

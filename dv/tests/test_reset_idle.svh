@@ -105,7 +105,7 @@
       medias[m].freeze_ar = 1'b1;
     end
 
-    // Idle from random state
+    // Idle from the random power-up state
     wait (idle_release_cycle >= 0);
     $display("[%0d] reset released at cycle %0d, data outputs fold to 0x%016h", cycle,
              idle_release_cycle, idle_signature);

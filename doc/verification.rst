@@ -37,6 +37,15 @@ dv/tests/tests.list. The design is compiled at ``-O1`` and the test
 procedures of tb_top without optimization (scripts/tb_top_opt.mk), because
 they make the largest C++ file and run only a few times per test.
 
+Every run starts from random initial state. The models are compiled with
+``--x-initial unique`` and the runner passes ``+verilator+rand+reset+2`` and
+``+verilator+seed+SEED`` with the seed of the tests.list line, so every
+variable without a reset, in the design and in the bound checkers, starts
+from a value drawn from that seed and the variable's own name. Two seeds of
+one test therefore start from different states. ``reset_idle`` prints a fold
+of the device's data outputs after the power-on reset, which you can compare
+between its seeds.
+
 The register header sw/include/lpc_regs.h is checked by
 ``unit/config/NAME/lpc_regs_h`` on the default, minimal and wide builds of
 ``tb_config``, whose compiled model it reuses. With ``+REG_DUMP`` the

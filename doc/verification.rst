@@ -36,7 +36,10 @@ Every test starts from random initial state. The builds use Verilator's
 ``+verilator+seed+N``, so each variable without a reset starts with a value
 drawn from the seed, also in the homes, host ports and decoders that a
 top-level build links as libraries. N is the test's seed in
-dv/tests/tests.list, and 1 for every unit testbench. The top-level testbench
+dv/tests/tests.list, and 1 for every unit testbench, so two seeds of one
+top-level test start from different states. ``reset_idle`` prints a fold of
+the device's data outputs after the power-on reset, which you can compare
+between its seeds. The top-level testbench
 asserts ``rst_n`` before the first rising edge and holds it for 3 to 10
 cycles, and the bound checkers are armed from the first edge after its
 release. Note that with these options Verilator reads a bit or element past
@@ -50,15 +53,6 @@ its test with ``+TEST``, ``+SEED`` and its own plusargs from
 dv/tests/tests.list. The design is compiled at ``-O1`` and the test
 procedures of tb_top without optimization (scripts/tb_top_opt.mk), because
 they make the largest C++ file and run only a few times per test.
-
-Every run starts from random initial state. The models are compiled with
-``--x-initial unique`` and the runner passes ``+verilator+rand+reset+2`` and
-``+verilator+seed+SEED`` with the seed of the tests.list line, so every
-variable without a reset, in the design and in the bound checkers, starts
-from a value drawn from that seed and the variable's own name. Two seeds of
-one test therefore start from different states. ``reset_idle`` prints a fold
-of the device's data outputs after the power-on reset, which you can compare
-between its seeds.
 
 The register header sw/include/lpc_regs.h is checked by
 ``unit/config/NAME/lpc_regs_h`` on the default, minimal and wide builds of

@@ -95,10 +95,17 @@ module lpc_home_chk
   else $error("%m: background ready with no op");
 
   // Background wait bound
+  // A media port that holds a valid op without ready can keep the background
+  // entry busy for as long as it likes, so those cycles restart the count.
+  logic media_stall;
+
+  assign media_stall = (media_awvalid && !media_awready) || (media_wvalid && !media_wready) ||
+                       (media_arvalid && !media_arready);
+
   a_bg_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    san_home_bg_valid && !home_san_bg_ready [*512] |-> 1'b0)
-  else $error("%m: background op waited 512 cycles");
+    (san_home_bg_valid && !home_san_bg_ready && !media_stall) [*512] |-> 1'b0)
+  else $error("%m: background op waited 512 cycles with media taking ops");
 
   // Responses need room
   a_ndr_room :

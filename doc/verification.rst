@@ -5,7 +5,7 @@ Lena-PMC is checked by six make targets that CI runs together: lint, the
 tests, elaboration, coverage, the formal proofs and the mutants. You can run
 each of them alone from the top of the repository, and every build goes under
 ``$(BUILD)`` (``build`` by default). Two more checks run outside CI.
-``make test-release`` runs the range builds that CI leaves out, and
+``make test-release`` runs the tests of the range builds that CI leaves out, and
 ``make model`` runs the protocol models. The tests themselves, and what each
 one checks, are listed in the test plan.
 
@@ -223,12 +223,13 @@ parameter of the default test build is the default.
 
 CI builds five configurations, the default and minimal builds and the three
 corner configurations ``h8m3``, ``h2m16`` and ``range_min``. The smallest
-snoop filter rides on ``h8m3``, which is compiled anyway. The other four range
-builds take about 110 CPU minutes to compile between them (``home2048`` alone
-48), which does not fit the CI budget of 150 CPU minutes for all six targets.
-They are listed in dv/tests/release_builds and run with ``make test-release``
-before every release. ``make lint`` and ``make elab`` still check every range
-build in CI.
+snoop filter rides on ``h8m3``, which is compiled anyway. The other four builds
+are listed in dv/tests/release_builds, and their tests run with
+``make test-release`` before every release (section Release builds). Their
+compiles are left out of CI because a two-core CI run already takes more than
+its aim of 150 CPU minutes (section CI time). ``make lint`` and ``make elab``
+check each of them in CI, ``stock`` as their ``default`` build, which has the
+same parameters.
 
 The ``stock`` build cannot add an extent within a test, because zeroing after
 reset takes millions of cycles. Its test ``default_build`` checks the build
@@ -246,12 +247,69 @@ Release builds
 
 ``make test-release`` runs the tests of the builds listed in
 dv/tests/release_builds with the same script and options as ``make test``.
-Its last full run was made on the RTL of commit fee79c7, one build at a time
-on an 8-core machine, and passed 5 tests of 5 in 3,448 s of wall clock.
-Its builds took 7,954 CPU seconds to compile (``range_max`` 2,154,
-``home2048`` 3,514, ``stock`` 1,159 and ``sf128k`` 1,127) and 422 to run.
-``home2048`` was run again on a later commit, and that result is in the
-README.
+The last run, ``make test-release JOBS=2`` on the RTL of commit f97be85,
+passed 5 tests of 5 in 1,000 s of wall clock and 3,101 CPU seconds, of which
+2,887 went into the compiles. It ran on an 8-core machine shared with a layout
+and other builds, from an empty build folder and without ccache, so two builds
+compiled side by side with two jobs each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 8 10 10 8 14 14
+
+   * - Build
+     - Test and seed
+     - Result
+     - Compile wall s
+     - Compile CPU s
+     - Run s
+     - Peak memory, compile
+     - Peak memory, test
+   * - ``range_max``
+     - ``random`` 91 (``+OPS=300``)
+     - passed
+     - 312
+     - 537
+     - 68
+     - 1.4 GB
+     - 0.39 GB
+   * - ``range_max``
+     - ``cfg_decoder`` 93
+     - passed
+     - (same build)
+     - (same build)
+     - 76
+     - (same build)
+     - 0.39 GB
+   * - ``home2048``
+     - ``random`` 92 (``+OPS=300``)
+     - passed
+     - 966
+     - 1,706
+     - 34
+     - 5.6 GB
+     - 0.14 GB
+   * - ``stock``
+     - ``default_build`` 94
+     - passed
+     - 208
+     - 341
+     - 14
+     - 1.1 GB
+     - 0.17 GB
+   * - ``sf128k``
+     - ``sf_random`` 141 (``+OPS=150``)
+     - passed
+     - 199
+     - 303
+     - 21
+     - 1.2 GB
+     - 0.18 GB
+
+The peak memory of a compile is the largest sum of the resident memory of the
+build's processes, sampled every 3 s. The peak memory of a test is the maximum
+resident set of its simulation, run again alone with the command in its
+``run.cmd``.
 
 Coverage
 --------
@@ -462,8 +520,9 @@ P24   the free count is one above the free entries       ``unit/tracker/default`
 Lint and elaboration
 --------------------
 
-``make lint`` runs Verilator ``-Wall`` and slang on the default, minimal and
-range builds, and Verilator ``-Wall`` on the top-level testbench and every
+``make lint`` runs Verilator ``-Wall`` and slang on the default and minimal
+builds and on the range builds ``range_min``, ``range_max``, ``home2048`` and
+``sf128k``, and Verilator ``-Wall`` on the top-level testbench and every
 unit testbench. It also checks that both tools refuse every size listed in
 lint/rejected_builds with the message that ``lpc_top`` prints, and that every
 RTL file is in the format that ``verible-verilog-format`` gives it with the
@@ -473,11 +532,40 @@ and then move the rows of dv/mutants/mutants.tsv that name its lines. The
 waivers of the RTL are in lint/verilator.vlt and those of the testbench in
 lint/testbench.vlt, each with its reason.
 
-``make elab`` reads the default, minimal and range builds into Yosys with
+``make elab`` reads the default and minimal builds, the corner builds
+``h8m3`` and ``h2m16`` and the four range builds into Yosys with
 ``read_slang`` and fails on a latch, a combinational loop, or an undriven or
 multiply driven net. Most of its time goes into Yosys's ``check`` pass on
-``home2048`` and ``range_max``. Run alone after the tracker and dispatch
-splits, it elaborated the five builds clean in 603 s with 7.9 GB at most.
+``range_max`` and ``home2048``. They also take the most memory, so
+``range_max`` is started first and ``home2048`` last to keep them apart when
+``ELAB_JOBS`` is 2.
+
+The three builds at the top of the ranges were elaborated clean on the RTL of
+commit f97be85, each alone on two cores with
+``taskset -c 0,1 scripts/elab.sh NAME``, the script of ``make elab``. The
+Verilator lint of ``sf128k`` in ``make lint`` took 35 CPU seconds and 0.8 GB,
+and its slang lint less than a second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - Wall s
+     - CPU s
+     - Peak memory
+   * - ``range_max``
+     - 313
+     - 314
+     - 9.2 GB
+   * - ``home2048``
+     - 291
+     - 276
+     - 5.4 GB
+   * - ``sf128k``
+     - 68
+     - 68
+     - 2.7 GB
 
 Protocol models
 ---------------
@@ -634,7 +722,11 @@ each.
      - 1,297
 
 In that run the top-level builds took from 461 CPU s (``default``) down to
-332 (``range_min``) to compile. Since then the release drain has changed,
+332 (``range_min``) to compile. ``make elab`` has since taken on ``range_max``,
+``home2048`` and ``sf128k`` and ``make lint`` on ``sf128k``, which adds about
+690 CPU seconds (section Lint and elaboration). With both cores busy that is
+about 350 s of wall clock, or about 5,180 s in all against the limit of
+6,000 s, an estimate that no two-core run has measured yet. Since then the release drain has changed,
 ``qos_bg_reserve`` passes on the default build, and ``make test`` passed 182
 tests of 182 on four cores.
 

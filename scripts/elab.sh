@@ -69,10 +69,11 @@ elab_build() {
   echo "  clean in $((SECONDS - begin)) s"
 }
 
-# Elaborate the builds named on the command line, or else the five that CI
-# tests, $jobs at a time
+# Elaborate the builds named on the command line, or else the shipped, corner
+# and range builds, $jobs at a time. range_max goes first and home2048 last to
+# keep the two largest apart, because each of them takes 5 to 10 GB.
 builds=("$@")
-[ "$#" -ne 0 ] || builds=(h2m16 default h8m3 minimal range_min)
+[ "$#" -ne 0 ] || builds=(range_max sf128k h2m16 default h8m3 minimal range_min home2048)
 declare -A args
 for build in "${builds[@]}"; do
   case $build in

@@ -106,7 +106,7 @@ run_step "pnr units" python3 scripts/pnr_units_check.py
 # Lint shipped and range builds
 lint_build default rtl/lpc.f
 lint_build minimal rtl/lpc_minimal.f
-for build in range_min range_max home2048; do
+for build in range_min range_max home2048 sf128k; do
   if ! args=$(awk -v name="$build" '$1 == name { $1 = ""; print; found = 1 }
       END { exit !found }' dv/tests/configs); then
     echo "lint: build $build is not in dv/tests/configs"

@@ -722,13 +722,14 @@ each.
      - 1,297
 
 In that run the top-level builds took from 461 CPU s (``default``) down to
-332 (``range_min``) to compile. ``make elab`` has since taken on ``range_max``,
-``home2048`` and ``sf128k`` and ``make lint`` on ``sf128k``, which adds about
-690 CPU seconds (section Lint and elaboration). With both cores busy that is
-about 350 s of wall clock, or about 5,180 s in all against the limit of
-6,000 s, an estimate that no two-core run has measured yet. Since then the release drain has changed,
-``qos_bg_reserve`` passes on the default build, and ``make test`` passed 182
-tests of 182 on four cores.
+332 (``range_min``) to compile. The elaboration of ``range_max``,
+``home2048`` and ``sf128k`` and the lint of ``sf128k`` were not part of that
+run. They take about 690 CPU seconds (section Lint and elaboration), which
+adds about 350 s of wall clock when both cores are busy, so a two-core run is
+estimated at 5,180 s against the limit of 6,000 s. No two-core run has
+measured it. Since then the release drain has changed, ``qos_bg_reserve``
+passes on the default build, and ``make test`` passed 182 tests of 182 on
+four cores.
 
 Most of the CPU goes into compiling the C++ that Verilator writes for the five
 top-level builds and into running the top-level tests. scripts/tests.py keeps

@@ -110,7 +110,6 @@ bind lpc_regs_ras lpc_regs_ras_chk #(
   .clear              (clear),
   .count_q            (count_q),
   .threshold_q        (threshold_q),
-  .crossed_q          (crossed_q),
   .crossing           (crossing),
   .rras_ras_err_valid (rras_ras_err_valid),
   .rras_regs_ce_event (rras_regs_ce_event)

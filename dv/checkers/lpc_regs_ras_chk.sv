@@ -12,7 +12,6 @@ module lpc_regs_ras_chk
   input logic [NUM_MEDIA-1:0]                  clear,
   input logic [NUM_MEDIA-1:0][CORRECTED_W-1:0] count_q,
   input logic [NUM_MEDIA-1:0][CORRECTED_W-1:0] threshold_q,
-  input logic [NUM_MEDIA-1:0]                  crossed_q,
   input logic [NUM_MEDIA-1:0]                  crossing,
   input logic [NUM_MEDIA-1:0]                  rras_ras_err_valid,
   input logic                                  rras_regs_ce_event

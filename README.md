@@ -99,7 +99,11 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 | p99 read latency of three hosts reading and writing at 20% of port rate on one media port, beside a host sending an unexpected BIRSP to that home every cycle, against their values without it | at most 1.5 times | default build 0.92, 1.05 and 1.12 (seed 120) and 0.78, 0.85 and 1.28 (seed 121) at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS, minimal build 0.67, 1.17 and 1.01 (seed 120) and 0.81, 1.48 and 1.47 (seed 121) | cd65f29 | `make test`, `birsp_flood` |
 | Release of an extent of the one host whose credits flow while the others hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 lines scrubbed within 8,192 (the test's bounds from the specification) | default build FREE after 13,926 and 13,928 cycles (seeds 122 and 123), 32 lines scrubbed in 1,583 and 1,581 cycles, the minimal build (no dynamic capacity) checks the held credits only | cd65f29 | `make test`, `qos_bg_reserve` |
 | Scrub progress while every host holds back its NDR and DRS credits and every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 77 and 80 cycles (seeds 120 and 121), every request completed once after the credits returned, the minimal build checks the held credits only | cd65f29 | `make test`, `qos_scrub_rbuf_full` |
-| Release build `home2048` (one media port, 2,048 tracker entries, every request entry taken) | passes | `random` seed 92 passed, 2,429 CPU s to compile (3,545 s wall), BI wait queues of 2,049 entries, on RTL from before the house-style fixes of the register, quota and credit units | not recorded | `make test-release`, `home2048` |
+| Release build `range_max` (8 hosts, 16 media ports, 2,048 tracker entries, 128K snoop filter, 8 decoders) | passes | `random` seed 91 (`+OPS=300`) and `cfg_decoder` seed 93 passed in 68 s and 76 s, 537 CPU s and 1.4 GB to compile | f97be85 | `make test-release`, `random` and `cfg_decoder` |
+| Release build `home2048` (4 hosts on one media port, 2,048 tracker entries in one home) | passes | `random` seed 92 (`+OPS=300`) passed in 34 s, 1,706 CPU s and 5.6 GB to compile | f97be85 | `make test-release`, `random` |
+| Full default build `stock` (every parameter at its default, 256 MB extents) | passes | `default_build` seed 94 passed in 14 s, 341 CPU s and 1.1 GB to compile | f97be85 | `make test-release`, `default_build` |
+| Release build `sf128k` (128K-entry snoop filter) | passes | `sf_random` seed 141 (`+OPS=150`) passed in 21 s, 303 CPU s and 1.2 GB to compile | f97be85 | `make test-release`, `sf_random` |
+| Elaboration of `range_max`, `home2048` and `sf128k`, each alone on two cores | no latch, loop, undriven or multiply driven net | clean, 313 s and 9.2 GB, 291 s and 5.4 GB, 68 s and 2.7 GB | f97be85 | `make elab` (scripts/elab.sh) |
 | Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | cd65f29 | `make test`, `qos_regulation` |
 | The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seeds 137 and 138) | cd65f29 | `make test`, `qos_regulation_low` |
 | Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 331, 502 and 802 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 539 against 1,850 with 5 evictions ahead | cd65f29 | `make test`, `sf_way_wait` |
@@ -107,7 +111,7 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | not recorded | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | not recorded | `make model` |
 | Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +372.7 ps (`g_home[2]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1[4]` to `u_tracker` `g_bank[2]` `trk_fw_freed[12]`), total negative slack 0.0 ps, 2,695,630 cells, 394,011 flops, 449 macros, 472,477 um2, 1,659 s for synthesis and timing together (Yosys 959 s) with 14.3 GB at most, on 8 cores beside the test builds, one net above 1,000 pins (the reset, 90,232 pins) (implementation document, section Full default build) | f97be85 | `make synth` (syn/timing.tcl) |
-| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +834.1 ps (`media_arready` to `slot_tag_q` of the data buffer), +886.1 ps register to register (`pipe_sf_line_p1` of the home pipe to `trk_fw_freed` of a tracker bank), 678,511 cells, 80 macros, 107,710 um2, 760 s and 3.8 GB, beside the full-build synthesis | c199e45 | `make synth SYNTH_BUILD=reduced` |
+| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +834.1 ps (`media_arready` to `slot_tag_q` of the data buffer), +886.1 ps register to register (`pipe_sf_line_p1` of the home pipe to `trk_fw_freed` of a tracker bank), 677,488 cells, 80 macros, 107,669 um2, 1,516 s and 3.8 GB, beside a layout and test builds | f97be85 | `make synth SYNTH_BUILD=reduced` |
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro, stale | not recorded, before 359682c | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation document, section RAM wrappers), stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
@@ -128,8 +132,9 @@ Each row is one `make pnr UNIT=name` at the unit's parameters inside the
 reduced build, on the RTL of the commit in its commit column, with setup slack
 at the slow corner and hold slack at the fast corner. The cells of synthesis
 are those of one instance in `make synth SYNTH_BUILD=reduced` of commit
-c199e45. Rows of commit c199e45 are laid out on the release RTL, with the
-reset port timed. A row of an earlier commit is stale and must be laid out
+f97be85. Rows of commits c199e45 and f97be85 are laid out on the release RTL,
+with the reset port timed, because no unit's RTL changed between them except
+that of `lpc_regs_dec` and `lpc_regs_qos`, which were laid out again. A row of an earlier commit is stale and must be laid out
 again, because the RTL or the reset constraint changed after it
 (implementation document, section Layout results).
 
@@ -142,7 +147,7 @@ again, because the RTL or the reset constraint changed after it
 | `lpc_home_rbuf_quota` | 2 | 1,071 | 1,291 | 0 | 371 | +1,528.3 | +10.8 | 1,328 | 0 | c199e45 | clean |
 | `lpc_regs_ras` | 1 | 924 | 1,145 | 0 | 266 | +568.6 | +7.4 | 1,241 | 0 | c199e45 | clean |
 | `lpc_mailbox` | 1 | 947 | 1,112 | 0 | 276 | +1,151.5 | +8.3 | 1,210 | 0 | c199e45 | clean |
-| `lpc_regs_qos` | 1 | 2,254 | 2,741 | 0 | 761 | +474.9 | +12.4 | 2,782 | 0 | c199e45 | clean |
+| `lpc_regs_qos` | 1 | 2,254 | 2,741 | 0 | 761 | +474.9 | +12.4 | 2,782 | 0 | f97be85 | clean |
 | `lpc_scrub` | 1 | 1,003 | 1,403 | 0 | 349 | +659.6 | +8.5 | 1,490 | 0 | c199e45 | clean |
 | `lpc_media_records` | 2 | 1,285 | 1,392 | 0 | 516 | +1,396.9 | +15.7 | 1,482 | 0 | c199e45 | clean |
 | `lpc_capacity` | 1 | 1,562 | 2,299 | 2 | 2,318 | +764.8 | +10.1 | 2,533 | 0 | c199e45 | clean |
@@ -162,14 +167,14 @@ again, because the RTL or the reset constraint changed after it
 | `lpc_media_read` | 2 | 12,579 | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | f26abeb | clean, stale |
 | `lpc_ras` | 1 | 19,366 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | 12876ad | clean, stale |
 | `lpc_rsp_xbar_column` | 2 | 10,424 | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | 12876ad | clean, stale |
-| `lpc_regs_dec` | 1 | 23,978 | | | | | | | | | not run |
+| `lpc_regs_dec` | 1 | 23,357 | | | | | | | | | not run |
 | `lpc_media_write` | 2 | 9,992 | | | | | | | | | not run |
 | `lpc_media_side` | 2 | 24,489 | | | | | | | | | not run |
 | `lpc_req_xbar_row` | 2 | 13,199 | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | 12876ad | clean, stale |
 | `lpc_tag_table` | 2 | 27,119 | | | | | | | 4,050 | ebfbe86, d9e5517 | missed after two attempts, best figure 4,050 router violations. At 40% utilization three detail-routing passes left 17,179, 4,576 and 4,050 (74 minutes on two cores, 9.6 GB). At 30% with cell padding and a placement density of 0.45, two passes left 16,060 and 4,309 (11.4 GB), and the run was stopped for the full-build synthesis |
 | `lpc_sanitize` | 1 | 28,296 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | 6288201 | clean, stale |
-| `lpc_addr_decode` | 2 | 33,445 | | | | | | | | | not run |
-| `lpc_host_port` | 2 | 24,386 and 27,119 in its tag table | | | | | | | | | not run, places its tag table as a macro |
+| `lpc_addr_decode` | 2 | 33,313 | | | | | | | | | not run |
+| `lpc_host_port` | 2 | 24,317 and 27,119 in its tag table | | | | | | | | | not run, places its tag table as a macro |
 | `lpc_tracker` | 2 | 6,947 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |
 | `lpc_tracker_events` | 2 | 7,979 | | | | | | | | | not run, split from `lpc_tracker` |
 | `lpc_media_dispatch` | 2 | 110 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |

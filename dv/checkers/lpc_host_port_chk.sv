@@ -68,8 +68,9 @@ module lpc_host_port_chk
   end
 
   // Host credit range
+  // A REQ may spend the credit whose wire is high in its own cycle.
   a_req_credit_used : assert property (@(posedge clk) disable iff (!rst_n)
-    host_req_valid |-> (host_req_credits_q != '0))
+    host_req_valid |-> (host_req_credits_q != '0) || host_req_credit)
   else $error("%m: REQ without a credit");
 
   a_req_credit_range : assert property (@(posedge clk) disable iff (!rst_n)

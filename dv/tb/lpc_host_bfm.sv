@@ -289,7 +289,8 @@ module lpc_host_bfm
         st.armed_sent_cycle = cycle + 1;
         req_held--;
         st.sent++;
-      end else if (st.reuse_pct == 0 && req_held > 0 && st.issue_q.size() > 0 &&
+      end else if (st.reuse_pct == 0 && !st.send_on_credit && req_held > 0 &&
+                   st.issue_q.size() > 0 &&
                    !(st.stall_pct != 0 && $urandom_range(0, 99) < st.stall_pct)) begin
         issue_valid <= 1'b1;
         issue_req <= st.issue_q.pop_front();
@@ -351,7 +352,9 @@ module lpc_host_bfm
   // Send a request in the cycle of a response of this host, with the tag of that
   // response. The device drives its outputs from flops, so they are settled at
   // the falling edge, and the request is taken at the next rising edge. The
-  // credit is spent and the tag opened at that edge.
+  // credit is spent and the tag opened at that edge. A host that sends on its
+  // credit sends every request from here, so it can spend a REQ credit in the
+  // cycle in which the wire is high.
   always @(negedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reuse_valid <= 1'b0;
@@ -387,6 +390,10 @@ module lpc_host_bfm
           reuse_valid <= 1'b1;
           reuse_req <= st.issue_q.pop_front();
         end
+      end else if (st.send_on_credit && st.issue_q.size() > 0 && issue_valid !== 1'b1 &&
+                   (req_held > 0 || req_credit === 1'b1)) begin
+        reuse_valid <= 1'b1;
+        reuse_req <= st.issue_q.pop_front();
       end
     end
   end

@@ -197,6 +197,10 @@ package lpc_tb_pkg;
     // Request hold percent
     int unsigned stall_pct = 0;
 
+    // Send each queued request from the falling edge, in the cycle in which its
+    // REQ credit arrives when the host holds none
+    bit          send_on_credit;
+
     // Back-invalidate answer delay in cycles
     int unsigned bi_delay_min = 0;
     int unsigned bi_delay_max = 8;

@@ -28,6 +28,7 @@
   `include "cfg_tests.svh"
   `include "lpc_qos_ras_tasks.svh"
   `include "test_qos_isolation.svh"
+  `include "test_qos_isolation_sweep.svh"
   `include "test_qos_drs_hold.svh"
   `include "test_qos_drs_forward.svh"
   `include "test_qos_forward_copy.svh"
@@ -114,6 +115,8 @@
   `LPC_TEST(home_stall)
   `LPC_TEST(default_build)
   `LPC_TEST(qos_isolation)
+  `LPC_TEST(qos_isolation_sweep)
+  `LPC_TEST(qos_isolation_burst)
   `LPC_TEST(qos_drs_hold)
   `LPC_TEST(qos_drs_forward)
   `LPC_TEST(qos_forward_copy)

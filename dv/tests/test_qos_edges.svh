@@ -149,10 +149,8 @@
     int unsigned     high;
     longint unsigned saved_base[$] = hosts[0].region_base;
     longint unsigned saved_lines[$] = hosts[0].region_lines;
-    int unsigned     entries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
-    int unsigned     quota = (NUM_HOSTS > 1) ? entries / 2 : entries;
-    int unsigned     rbuf_quota = (NUM_HOSTS > 1) ? READ_BUF_SLOTS / 2 :
-                                  READ_BUF_SLOTS;
+    int unsigned     quota = model.tracker_quota[0];
+    int unsigned     rbuf_quota = model.rbuf_quota[0];
 
     $display("[%0d] quota changes under traffic", cycle);
     qr_region_on_port(0, 1, 0, 8, 2, 64'h10_0000_0000);

@@ -89,8 +89,7 @@
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
       int unsigned entries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
       qr_expect_reg(RegWeightBase + 16'(4 * h), 32'h1, '1, "WEIGHT after reset");
-      qr_expect_reg(RegTrackerQuota + 16'(4 * h),
-                    (NUM_HOSTS > 1) ? 32'(entries / 2) : 32'(entries), '1,
+      qr_expect_reg(RegTrackerQuota + 16'(4 * h), 32'(entries / NUM_HOSTS), '1,
                     "TRACKER_QUOTA after reset");
       if (h != 0) begin
         qr_expect_reg(RegRegRate + 16'(4 * h), 32'h0001_0000, '1, "REG_RATE after reset");

@@ -1308,13 +1308,18 @@ module tb_home
     int tracker_reset;
     int rbuf_reset;
     int per_host;
+    int at_reset;
     $display("[%0d] directed: %0d reads in flight at one port while media holds R", cycle,
              FlightTarget);
-    tracker_reset     = (NUM_HOSTS > 1) ? int'(ReqEntries) / 2 : int'(ReqEntries);
-    rbuf_reset        = (NUM_HOSTS > 1) ? int'(READ_BUF_SLOTS) / 2 : int'(READ_BUF_SLOTS);
+    tracker_reset     = int'(ReqEntries) / int'(NUM_HOSTS);
+    rbuf_reset        = int'(READ_BUF_SLOTS) / int'(NUM_HOSTS);
     per_host          = (int'(FlightTarget) + 8 + int'(NUM_HOSTS) - 1) / int'(NUM_HOSTS);
     per_host          = (per_host > tracker_reset) ? tracker_reset : per_host;
     per_host          = (per_host > rbuf_reset) ? rbuf_reset : per_host;
+
+    // The reset quotas of all hosts can add up to less than the port holds
+    at_reset          = int'(NUM_HOSTS) * per_host;
+    at_reset          = (at_reset > int'(FlightTarget)) ? int'(FlightTarget) : at_reset;
     reads_nc          = 1'b1;
     media_latency_min = 20;
     media_latency_max = 20;
@@ -1358,7 +1363,7 @@ module tb_home
         offer_host(offers, h, per_host, 0, base, 1'b1, shuffle);
       end
       arrange(offers, round);
-      flight_case("hosts at the reset quotas", offers, gap, int'(FlightTarget));
+      flight_case("hosts at the reset quotas", offers, gap, at_reset);
 
       // Writes among the reads
       offers.delete();
@@ -1366,7 +1371,7 @@ module tb_home
         offer_host(offers, h, per_host, 4, base, round == 0, shuffle);
       end
       arrange(offers, round);
-      flight_case("hosts at the reset quotas with writes", offers, gap, int'(FlightTarget));
+      flight_case("hosts at the reset quotas with writes", offers, gap, at_reset);
 
       // Quotas filling the port
       if (NUM_HOSTS > 1) begin

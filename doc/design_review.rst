@@ -491,13 +491,12 @@ that the review started from. In it, two hosts that hold back their DRS
 credits at the reset quotas hold every slot of a home, and the taken reads of
 a third host wait at AR for their credits.
 
-The reset quotas were then lowered from three quarters to half of each
-resource. With quotas of 48 a host that held back its DRS credits kept 40
-slots of the home it shared with host 1, the reserves of the two idle hosts
-stayed free, and host 1 was left its own reserve of 8 slots. The top-level
-test ``sf_drs_withhold`` (``make test``) then measured host 1 at 0.61 of its
-read rate alone and 0.54 of its write rate alone, against 0.67. With quotas
-of 32 host 1 keeps 16 slots, as it did before the reserves.
+The reset quotas split each resource evenly among the hosts, so a default
+home gives every host a quota of 16 tracker entries and 16 read-buffer slots.
+Their sum never exceeds the capacity, so every host can reach its quota
+whatever the other hosts hold. A host that floods a home or holds back its DRS
+credits keeps at most 16 of each, and a light host beside it can take a burst
+of reads without waiting for its own earlier reads to finish.
 
 .. list-table::
    :header-rows: 1

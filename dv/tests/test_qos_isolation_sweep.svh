@@ -2,8 +2,14 @@
 
   localparam real IsoLimit = 1.5;
 
-  // Latencies of the current phase, one queue per host
+  // Latencies of the current phase, one queue per host, and the times that a
+  // host's offers of the last 40 cycles reached 12
   int iso_latency[MaxHosts][$];
+  int iso_bursts[MaxHosts];
+
+  // Parts of each latency, printed for the slowest reads with +ISO_DETAIL
+  int iso_credit_wait[MaxHosts][$];
+  int iso_open_at_offer[MaxHosts][$];
 
   // Offer a RD NC with a chance per mille in every cycle and keep the latency of each
   // from the cycle of the offer to the cycle of its DRS
@@ -14,7 +20,9 @@
     lpc_host_state st = hosts[h];
     int            tags[$];
     longint        offered[$];
+    int            open_at_offer[$];
     hpa_line_t     lines[$];
+    longint        recent[$];
     bit            busy[hpa_line_t];
     longint        stop = cycle + cycles;
     int unsigned   skipped = 0;
@@ -22,9 +30,12 @@
       for (int i = tags.size() - 1; i >= 0; i--) begin
         if (st.done[tags[i]]) begin
           iso_latency[h].push_back(int'(st.rsp_cycle[tags[i]] - offered[i]));
+          iso_credit_wait[h].push_back(int'(st.sent_cycle[tags[i]] - offered[i]));
+          iso_open_at_offer[h].push_back(open_at_offer[i]);
           busy.delete(lines[i]);
           tags.delete(i);
           offered.delete(i);
+          open_at_offer.delete(i);
           lines.delete(i);
         end
       end
@@ -37,9 +48,15 @@
           while (busy.exists(addr)) addr = st.random_addr();
           host_read(h, addr, META_NC, tag);
           busy[addr] = 1'b1;
+          open_at_offer.push_back(tags.size());
           tags.push_back(tag);
           offered.push_back(cycle + 1);
           lines.push_back(addr);
+
+          // Count bursts of 12 offers within 40 cycles
+          recent.push_back(cycle + 1);
+          while (recent[0] <= cycle + 1 - 40) void'(recent.pop_front());
+          if (recent.size() == 12) iso_bursts[h]++;
         end else begin
           skipped++;
         end
@@ -56,7 +73,12 @@
   // Run hosts 1 and up for one phase
   task automatic iso_light_phase(longint cycles, output int p99[MaxHosts],
                                  output int samples[MaxHosts]);
-    for (int h = 1; h < int'(NUM_HOSTS); h++) iso_latency[h].delete();
+    for (int h = 1; h < int'(NUM_HOSTS); h++) begin
+      iso_latency[h].delete();
+      iso_credit_wait[h].delete();
+      iso_open_at_offer[h].delete();
+      iso_bursts[h] = 0;
+    end
     fork
       begin
         for (int h = 1; h < int'(NUM_HOSTS); h++) begin
@@ -71,6 +93,14 @@
     for (int h = 1; h < int'(NUM_HOSTS); h++) begin
       p99[h] = qr_percentile(iso_latency[h], 99);
       samples[h] = iso_latency[h].size();
+      if ($test$plusargs("ISO_DETAIL")) begin
+        foreach (iso_latency[h][i]) begin
+          if (iso_latency[h][i] >= p99[h]) begin
+            $display("[%0d] host %0d slow read: %0d cycles, %0d waiting for a REQ credit, %0d reads of the host open at its offer",
+                     cycle, h, iso_latency[h][i], iso_credit_wait[h][i], iso_open_at_offer[h][i]);
+          end
+        end
+      end
     end
   endtask
 
@@ -125,6 +155,7 @@ task automatic test_qos_isolation_sweep();
   int          misses = 0;
   longint      flood_lines;
   longint      flood_start;
+  int          bursts = 0;
 
   if (NUM_HOSTS < 2) begin
     tb_fail("the isolation sweep needs at least two hosts");
@@ -158,9 +189,10 @@ task automatic test_qos_isolation_sweep();
     // Compare each light host
     for (int h = 1; h < int'(NUM_HOSTS); h++) begin
       real   ratio = (idle_p99[h] == 0) ? 99.0 : real'(load_p99[h]) / real'(idle_p99[h]);
-      string text = $sformatf("stimulus %0d host %0d: p99 %0d alone (%0d reads), %0d beside the flood (%0d reads), ratio %0.2f",
+      string text = $sformatf("stimulus %0d host %0d: p99 %0d alone (%0d reads), %0d beside the flood (%0d reads, %0d bursts of 12 in 40 cycles), ratio %0.2f",
                               s, h, idle_p99[h], idle_samples[h], load_p99[h], load_samples[h],
-                              ratio);
+                              iso_bursts[h], ratio);
+      bursts += iso_bursts[h];
       $display("[%0d] %s", cycle, text);
       if (ratio > worst) begin
         worst = ratio;
@@ -177,6 +209,7 @@ task automatic test_qos_isolation_sweep();
 
   // Report the worst stimulus
   $display("[%0d] worst of %0d stimuli: %s", cycle, stimuli, worst_text);
+  $display("[%0d] %0d bursts of 12 reads within 40 cycles beside the flood", cycle, bursts);
   measure("isolation_sweep_worst_ratio",
           $sformatf("ratio=%0.2f over %0d stimuli, %0d light hosts over the limit", worst,
                     stimuli, misses), "<=1.50", worst <= IsoLimit);
@@ -219,11 +252,13 @@ endtask
     for (int k = 1; k < int'(NUM_HOSTS); k++) iso_pace_on[k] = 1'b1;
     fork
       // Pace the other light hosts and the lead-in of host h
+      // The other light hosts read a little faster than their reserve allows, so
+      // they hold some of the pool when the burst comes.
       begin
         for (int k = 1; k < int'(NUM_HOSTS); k++) begin
           fork
             automatic int kk = k;
-            iso_pace(kk, 6);
+            iso_pace(kk, (kk == h) ? 6 : 5);
           join_none
         end
         wait fork;

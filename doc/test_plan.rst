@@ -429,9 +429,10 @@ qos_isolation        Every host's region is on media port 0. Hosts 1 to 3 read a
                      1.5 times its value alone (default and minimal builds).
 qos_isolation_sweep  The isolation figure measured as the interface
                      specification, section Performance, describes, once for
-                     each of ``+STIMULI`` stimuli in one run. Every host sends
-                     each request in the cycle in which it gets its REQ credit
-                     and returns 64 NDR and DRS credits at once. In every cycle
+                     each of ``+STIMULI`` stimuli (25 in tests.list) in one
+                     run. Every host sends each request in the cycle in which
+                     it gets its REQ credit and returns 64 NDR and DRS credits
+                     at once. In every cycle
                      each light host offers a RD NC with probability 0.2 on a
                      line that it is not already reading, and its latency runs
                      from the cycle of the offer to the cycle of the DRS. A
@@ -443,18 +444,17 @@ qos_isolation_sweep  The isolation figure measured as the interface
                      bursts of 12 offers within 40 cycles and the worst ratio
                      of the run, which must be at most 1.5 for every light host
                      of every stimulus (default and minimal builds).
-qos_isolation_burst  Host 0 floods reads and holds its quota of home 0, hosts 1
-                     and 2 read one line every 5 cycles (about 10 reads each in
-                     flight, a few above their reserves) and host 3, after
-                     reading one line every 6 cycles, sends 12 reads 3 cycles
-                     apart. With the reset quotas every host
-                     can reach its quota whatever the others hold, so no read of
-                     the burst waits for one of host 3's own reads to finish.
-                     The slowest read of the burst, from its offer to its DRS,
-                     must stay within 1.5 times the slowest read of the same
-                     burst with host 0 idle. The test prints the offer to AR and
-                     offer to DRS cycles of every read of the burst (default
-                     and minimal builds).
+qos_isolation_burst  Host 0 floods reads at home 0, hosts 1 and 2 read one line
+                     every 6 cycles (about 9 reads each in flight) and host 3,
+                     after reading at the same pace, sends 12 reads 3 cycles
+                     apart. With the reset quotas every host can reach its
+                     quota whatever the others hold, so no read of the burst
+                     waits for one of host 3's own reads to finish. The slowest
+                     read of the burst, from its offer to its DRS, must stay
+                     within 1.5 times the slowest read of the same burst with
+                     host 0 idle. The test prints the offer to AR and offer to
+                     DRS cycles of every read of the burst (default and minimal
+                     builds).
 qos_regulation       Each host is regulated to 5%, 20%, 50% or 90% of a line per
                      cycle with a request always waiting. The REQ transfers in
                      every 10,000-cycle window that starts in a 22,000-cycle

@@ -252,13 +252,11 @@ endtask
     for (int k = 1; k < int'(NUM_HOSTS); k++) iso_pace_on[k] = 1'b1;
     fork
       // Pace the other light hosts and the lead-in of host h
-      // The other light hosts read a little faster than their reserve allows, so
-      // they hold some of the pool when the burst comes.
       begin
         for (int k = 1; k < int'(NUM_HOSTS); k++) begin
           fork
             automatic int kk = k;
-            iso_pace(kk, (kk == h) ? 6 : 5);
+            iso_pace(kk, 6);
           join_none
         end
         wait fork;

@@ -429,7 +429,7 @@ qos_isolation        Every host's region is on media port 0. Hosts 1 to 3 read a
                      1.5 times its value alone (default and minimal builds).
 qos_isolation_sweep  The isolation figure measured as the interface
                      specification, section Performance, describes, once for
-                     each of ``+STIMULI`` stimuli (25 in tests.list) in one
+                     each of ``+STIMULI`` stimuli (40 in tests.list) in one
                      run. Every host sends each request in the cycle in which
                      it gets its REQ credit and returns 64 NDR and DRS credits
                      at once. In every cycle

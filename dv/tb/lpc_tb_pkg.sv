@@ -197,8 +197,9 @@ package lpc_tb_pkg;
     // Request hold percent
     int unsigned stall_pct = 0;
 
-    // Send a REQ or a BIRSP in the cycle of its credit wire once no credit is
-    // held, and count those sent so
+    // Send each queued request from the falling edge, so that a REQ goes in
+    // the cycle in which its credit arrives when the host holds none, answer a
+    // BIRSP in the cycle of its credit once none is held, and count those sent so
     bit              send_on_credit;
     longint unsigned req_on_credit_count;
     longint unsigned birsp_on_credit_count;

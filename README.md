@@ -167,7 +167,7 @@ again, because the RTL or the reset constraint changed after it
 | `lpc_media_read` | 2 | 12,579 | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | f26abeb | clean, stale |
 | `lpc_ras` | 1 | 19,366 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | 12876ad | clean, stale |
 | `lpc_rsp_xbar_column` | 2 | 10,424 | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | 12876ad | clean, stale |
-| `lpc_regs_dec` | 1 | 23,357 | | | | | | | | | not run |
+| `lpc_regs_dec` | 1 | 23,357 | 25,979 | 0 | 7,992 | +3.0 | +12.3 | 25,878 | 0 | f97be85 | clean, 4,906 s and 9.2 GB |
 | `lpc_media_write` | 2 | 9,992 | | | | | | | | | not run |
 | `lpc_media_side` | 2 | 24,489 | | | | | | | | | not run |
 | `lpc_req_xbar_row` | 2 | 13,199 | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | 12876ad | clean, stale |
@@ -228,13 +228,13 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks that
     race (verification document, section Limits of the checks).
-12. `make pnr` has laid out 14 of the 38 units of the reduced build clean on the
-    release RTL (commit c199e45). 14 more were laid out clean on earlier RTL
-    and are stale, `lpc_tracker_rsp` missed setup on earlier RTL and is stale,
-    `lpc_tag_table` missed after two attempts (best figure 4,050 router
-    violations), and 8 are not laid out yet. Wires between units and the
-    block's clock tree are not timed (implementation document, section Layout
-    results).
+12. `make pnr` has laid out 15 of the 38 units of the reduced build clean on the
+    release RTL (commits c199e45 and f97be85). 14 more were laid out clean on
+    earlier RTL and are stale, `lpc_tracker_rsp` missed setup on earlier RTL
+    and is stale, `lpc_tag_table` missed after two attempts (best figure 4,050
+    router violations), and 7 are not laid out yet. `lpc_regs_dec` meets setup
+    by 3.0 ps only. Wires between units and the block's clock tree are not
+    timed (implementation document, section Layout results).
 13. The reset checks pass on the netlists of commit c199e45. The tag and line
     fields of the tracker entries and the pipeline's write payload keep no
     reset, so an X can still reach a control output in Icarus where synthesis

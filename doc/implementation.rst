@@ -638,7 +638,9 @@ the units up to ``lpc_home_quota`` and then ``lpc_tracker_cam`` were laid out
 one at a time on three cores, in the order of syn/pnr_units, beside the CI and
 gate-level runs. Each took 2 to 18 minutes and at most 4.9 GB, and every one routed clean with no negative
 setup or hold slack, with the recovery and removal checks of its reset port
-timed.
+timed. After the decoder status and reset quota changes of commit f97be85,
+``lpc_regs_qos`` was laid out again in 7 minutes and ``lpc_regs_dec`` for the
+first time in 82 minutes and 9.2 GB on three cores, both clean.
 
 The crossbars are laid out as one request row and one response column,
 because each crossbar whole stopped in detail routing at the machine's memory

@@ -743,9 +743,10 @@ In that run the top-level builds took from 461 CPU s (``default``) down to
 332 (``range_min``) to compile. The elaboration of ``range_max``,
 ``home2048`` and ``sf128k`` and the lint of ``sf128k`` were not part of that
 run. They take about 690 CPU seconds (section Lint and elaboration), which
-adds about 350 s of wall clock when both cores are busy, so a two-core run is
-estimated at 5,180 s against the limit of 6,000 s. No two-core run has
-measured it. Since then the release drain has changed, ``qos_bg_reserve``
+adds about 350 s of wall clock when both cores are busy. The two
+``qos_isolation_sweep`` runs add about 585 CPU seconds, or about 290 s of
+wall clock, so a two-core run is estimated at about 5,500 s against the limit
+of 6,000 s. No two-core run has measured it. Since then the release drain has changed, ``qos_bg_reserve``
 passes on the default build, and ``make test`` passed 182 tests of 182 on
 four cores.
 

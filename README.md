@@ -213,9 +213,14 @@ feature not yet built, or a weakness found by a test, a model or a review.
    because every extent is zeroed after reset. The `stock` build (256 MB
    extents) runs only `default_build` (verification document, section
    Top-level builds).
-8. The two-core `.ci/run` passed within its 100-minute limit but missed the
-   150-minute CPU aim, mostly in the C++ of the five top-level builds and
-   their tests (verification document, section CI time).
+8. The two-core `.ci/run` was last measured on commit 259a387 (4,829 s). The
+   elaborations of `range_max`, `home2048` and `sf128k` and the isolation
+   sweeps added since then take about 690 and 585 CPU seconds, so the
+   two-core run is estimated at about 5,500 s against its limit of 6,000 s,
+   and it misses the 150-minute CPU aim, mostly in the C++ of the five
+   top-level builds and their tests (verification document, section CI time).
+   A two-core machine also needs about 16 GB for `range_max` beside the
+   compiles.
 9. The formal proofs run at small sizes. The host-port proof and the two home
    proofs are bounded at depth 10, which misses a long wait behind other ops
    on a line. A read order table whose node count is not a power of two is
@@ -295,3 +300,24 @@ feature not yet built, or a weakness found by a test, a model or a review.
     the BIRSPs and credits behind it wait too. Only a host that breaks both
     rules meets it, and it delays only that host (interface specification,
     section Back-invalidate). No test shows it.
+26. The isolation figure is missed on the default build. Over 40 stimuli of
+    the kind that the interface specification describes (section
+    Performance), `qos_isolation_sweep` seed 101 finds host 3 at a p99 of 87
+    cycles beside the flood against 56 alone (1.55 against 1.5, stimulus 35).
+    The minimal build reaches exactly 1.50 (seed 111). Its slowest reads were
+    offered with 23 to 25 of its own reads open, above the reset quotas of 16.
+    Splitting the reset quotas evenly took the worst ratios from 1.60 and 1.53
+    to 1.55 and 1.50, and the same sweep with every host's quotas written to
+    20 or 24, or with reserves of 12, still reached 1.5 to 1.6.
+27. An `ERR_POP` write, or a read of `ERR_RECORD0`, in the one cycle in which
+    `ERR_LEVEL` first counts a record into an empty FIFO sees no record: the
+    pop is ignored and the record reads as zero with its valid bit clear. The
+    level counts the record while it is still in the FIFO RAM, before it
+    reaches the head register. Software that reads `ERR_LEVEL` first cannot
+    meet it, because APB transfers are at least three cycles apart (interface
+    specification, section Error-record registers). No test shows it.
+28. No test showed the fault of `a_rd_record` and `a_wr_record` in the
+    side-table checker, which read the table outside their valid cycles,
+    because Verilator reads an element past the end of a vector as 0. The
+    checks now name their valids, and `reset_idle` runs from random state with
+    every input at 0, but it passed before that change too.

@@ -1,8 +1,6 @@
 // QoS and RAS test tasks
 
   // QoS registers
-  localparam logic [15:0] RegTrackerQuota = 16'h0120;
-  localparam logic [15:0] RegRbufQuota    = 16'h0140;
   localparam logic [15:0] RegRegRate      = 16'h0160;
   localparam logic [15:0] RegRegControl   = 16'h0180;
   localparam logic [15:0] RegLevelTracker = 16'h01A0;

@@ -65,6 +65,8 @@ package lpc_tb_pkg;
   localparam logic [15:0] RegIrqStatus     = 16'h0020;
   localparam logic [15:0] RegIrqEnable     = 16'h0024;
   localparam logic [15:0] RegWeightBase    = 16'h0100;
+  localparam logic [15:0] RegTrackerQuota  = 16'h0120;
+  localparam logic [15:0] RegRbufQuota     = 16'h0140;
   localparam logic [15:0] RegMbCommand     = 16'h0200;
   localparam logic [15:0] RegMbArg0        = 16'h0204;
   localparam logic [15:0] RegMbArg1        = 16'h0208;

@@ -37,6 +37,11 @@
     end
     cfgt_write_expect(h, kept_line, cfgt_pattern(1, kept_line), 1'b0, "fill kept extent");
 
+    // Give host 0 half of the home, so that the home takes its 16 reads and
+    // 4 writes before the release
+    cfg_write(RegTrackerQuota, 32'(HOME_ENTRIES / 2));
+    cfg_write(RegRbufQuota, 32'(READ_BUF_SLOTS / 2));
+
     // Slow the media so that reads are still in flight at the release
     media_latency(0, 400, 400);
     ar_before = medias[0].ar_count;

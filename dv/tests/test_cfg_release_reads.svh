@@ -88,6 +88,11 @@
     end
     cfg_write(RegIrqStatus, 32'h2);
 
+    // Give the old owner half of the home, so that its requests after the
+    // release are taken while its held reads keep their slots
+    cfg_write(RegTrackerQuota + 16'(4 * h_old), 32'(HOME_ENTRIES / 2));
+    cfg_write(RegRbufQuota + 16'(4 * h_old), 32'(READ_BUF_SLOTS / 2));
+
     // Hold R and read
     foreach (media_lines[i]) medias[0].hold_r[media_lines[i]] = 1'b1;
     ar_before = medias[0].ar_count;

@@ -116,7 +116,7 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation document, section RAM wrappers), stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
 | Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, 1,593 reads and 3,557 writes checked against the reference model in 17,870 cycles, 539 s and 1.6 GB. The mixed runs of every unit were not repeated on this netlist, and passed on the netlists of commit 359682c (implementation document, section Gate-level runs) | c199e45 | `make gls`, `test` and `mixed` |
-| Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | passed on both after 3,016 cycles, 1,768 s and 2.7 GB for the reduced build and 895 s and 2.4 GB for the test netlist | c199e45 | `make gls`, `reset` and `test_reset` |
+| Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | failed on both, `host_birsp_credit` of both host ports unknown from the first BIRSP credit return (cycle 532 of the reduced build and 52 of the test netlist), 1,290 s and 2.7 GB for the reduced build and 1,436 s and 2.4 GB for the test netlist (known issue 13) | f97be85 | `make gls`, `reset` and `test_reset` |
 | SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 68 s wall and 206 s CPU on eight cores shared with a layout and the gate-level runs | cd65f29 | `make formal` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 47 of 48 killed, 1 waived as equivalent (M33), 0 survived | cd65f29 | `make mutants` in `.ci/run` |
 | Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,101 s (18 minutes), every target passed, on eight cores shared with a layout and the gate-level runs (verification document, section CI time) | cd65f29 | `.ci/run` |
@@ -240,11 +240,18 @@ feature not yet built, or a weakness found by a test, a model or a review.
     router violations), and 7 are not laid out yet. `lpc_regs_dec` meets setup
     by 3.0 ps only. Wires between units and the block's clock tree are not
     timed (implementation document, section Layout results).
-13. The reset checks pass on the netlists of commit c199e45. The tag and line
+13. The reset checks fail on both netlists of commit f97be85, while they
+    passed on those of commit c199e45, whose `lpc_host_port` RTL is the same.
+    `host_birsp_credit` goes to X at the first BIRSP credit return and stays
+    X. The X comes from the unreset storage of the BIRSP FIFO of the host
+    port, whose head id feeds the asked-bit lookup. The netlist ANDs that
+    lookup with its own complement, which is 0 in hardware but X in Icarus.
+    Every flop in that cone is reset and the RTL pops nothing from an empty
+    FIFO, so this is X pessimism, and no RTL fix has been applied yet (zeroing
+    the head id while the FIFO is empty is the likely one). The tag and line
     fields of the tracker entries and the pipeline's write payload keep no
-    reset, so an X can still reach a control output in Icarus where synthesis
-    merges two such fields into one term (implementation document, section X
-    pessimism in the reset check).
+    reset either (implementation document, section X pessimism in the reset
+    check).
 14. The reset check samples the outputs with every input idle and the AXI
     ready inputs low, and the gate-level runs have zero delay, so they do not
     check timing. Its failure path was run only against a stand-in

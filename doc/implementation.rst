@@ -945,16 +945,17 @@ can differ early without a fault.
 Results
 ~~~~~~~
 
-The last run was made on the netlists of commit c199e45, whose RTL is the
-release RTL. The test netlist took 679 s in ``make synth`` (593,636 cells and
-68 macros, worst setup slack +821.7 ps before placement), with 34,299
-``DFFHQx4`` and 13,420 ``DFFASRHQNx1`` cells, and the reduced build took 760 s
-in ``make synth SYNTH_BUILD=reduced`` (678,511 cells and 80 macros,
-+834.1 ps). ``cells``, ``ring``, ``models``, ``capacity``, ``reset`` and
-``test_reset`` ran in one call of ``make gls`` with ``GLS_JOBS=2``, and
-``test`` in a second call, beside ``.ci/run`` and a layout on the same 8-core
-machine, so the wall times are upper bounds. The mixed runs were not repeated
-on these netlists.
+The last run was made on the netlists of commit f97be85, whose RTL is the
+release RTL. The test netlist took 1,233 s in ``make synth`` (593,128 cells
+and 68 macros, worst setup slack +821.7 ps before placement), with 34,299
+``DFFHQx4`` and 13,420 ``DFFASRHQNx1`` cells, and the reduced build took
+1,516 s in ``make synth SYNTH_BUILD=reduced`` (677,488 cells and 80 macros,
++834.1 ps). ``cells``, ``ring``, ``models``, ``capacity``, ``reset``,
+``test_reset`` and ``test`` ran in one call of ``make gls`` with
+``GLS_JOBS=2``, beside ``.ci/run``, a layout and test builds on the same
+8-core machine, so the wall times are upper bounds. The mixed runs were not
+repeated on these netlists. Both reset checks failed (section X pessimism in
+the reset check).
 
 .. list-table::
    :header-rows: 1
@@ -971,20 +972,24 @@ on these netlists.
      - under 5 s each
      - 22 MB
    * - ``reset``, reduced-build netlist, Icarus
-     - passed, every control output known
+     - failed, ``host_birsp_credit`` unknown from cycle 532
      - 3,016
-     - 1,768 s and 93 s to compile
+     - 1,290 s and 114 s to compile
      - 2.7 GB, 7.0 GB to compile
    * - ``test_reset``, test netlist, Icarus
-     - passed, every control output known
+     - failed, ``host_birsp_credit`` unknown from cycle 52
      - 3,016
-     - 895 s and 65 s to compile
+     - 1,436 s and 64 s to compile
      - 2.4 GB, 6.2 GB to compile
    * - ``test``, whole test netlist, Verilator, ``private_write`` seed 2
      - passed, 1,593 reads and 3,557 writes checked against the reference model
      - 17,870
-     - 539 s
-     - 1.6 GB
+     - 83 s, after 1,539 s for the unit libraries and 493 s for the build
+     - 1.9 GB to build
+
+The run on the netlists of commit c199e45 passed ``reset`` (1,768 s),
+``test_reset`` (895 s) and ``test`` (17,870 cycles, 1,593 reads and 3,557
+writes checked against the reference model).
 
 The run before it, with the mixed runs, was made on the netlists of commit
 359682c, which has the same RTL as commit e0def52. In that RTL every control flop of the tracker banks and the home pipeline has a
@@ -1254,6 +1259,19 @@ that is reset (the tail bit in the hazard compare and the busy flag in a
 release snapshot), so an X there is still possible in three-valued simulation
 of some netlists. Both netlists of commit 359682c, whose RTL has these
 resets, pass the reset check (section Results).
+
+The netlists of commit f97be85 fail the reset check on ``host_birsp_credit``
+of both host ports, from the first BIRSP credit that the port returns. The
+head id of the BIRSP FIFO comes from its storage, which has no reset. In the
+netlist the asked-bit lookup on that id ends in an ``OR4x1`` of four
+``AOI21`` terms and an ``AND4x1`` of the four complementary ``AO21`` terms,
+and an ``OA211x2`` cell in the next state of the credit counter ANDs the two.
+In hardware the product is always 0, but Icarus gives X for an X AND its
+complement, and the counter's ``pending_q`` then stays X. With only the 32
+head-id storage bits of host 0 forced to 0, that host's credit output stayed
+known. The change that would remove the X is to zero the head id while the
+FIFO is empty, because every use of the id is already qualified by the
+FIFO's empty flag. It has not been made or tried on a new netlist.
 
 No unit synthesized alone showed the X. Their reset runs check every valid,
 ready and pop output after the same reset release as the tracker run, with

@@ -115,7 +115,7 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro, stale | not recorded, before 359682c | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation document, section RAM wrappers), stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
-| Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, 1,593 reads and 3,557 writes checked against the reference model in 17,870 cycles, 539 s and 1.6 GB. The mixed runs of every unit were not repeated on this netlist, and passed on the netlists of commit 359682c (implementation document, section Gate-level runs) | c199e45 | `make gls`, `test` and `mixed` |
+| Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, 1,593 reads and 3,557 writes checked against the reference model in 17,870 cycles, 83 s to run and 2,032 s to build. The mixed runs of every unit were not repeated on this netlist, and passed on the netlists of commit 359682c (implementation document, section Gate-level runs) | f97be85 | `make gls`, `test` |
 | Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | failed on both, `host_birsp_credit` of both host ports unknown from the first BIRSP credit return (cycle 532 of the reduced build and 52 of the test netlist), 1,290 s and 2.7 GB for the reduced build and 1,436 s and 2.4 GB for the test netlist (known issue 13) | f97be85 | `make gls`, `reset` and `test_reset` |
 | SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 68 s wall and 206 s CPU on eight cores shared with a layout and the gate-level runs | cd65f29 | `make formal` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 47 of 48 killed, 1 waived as equivalent (M33), 0 survived | cd65f29 | `make mutants` in `.ci/run` |

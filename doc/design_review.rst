@@ -495,8 +495,10 @@ The reset quotas split each resource evenly among the hosts, so a default
 home gives every host a quota of 16 tracker entries and 16 read-buffer slots.
 Their sum never exceeds the capacity, so every host can reach its quota
 whatever the other hosts hold. A host that floods a home or holds back its DRS
-credits keeps at most 16 of each, and a light host beside it can take a burst
-of reads without waiting for its own earlier reads to finish.
+credits keeps at most 16 of each and takes none of the share of the hosts
+beside it. A light host whose burst of reads passes its own quota of 16 still
+waits for its earlier reads, and on the default build that keeps the
+isolation figure at 1.55 against 1.5 (``qos_isolation_sweep``, ``make test``).
 
 .. list-table::
    :header-rows: 1

@@ -10,6 +10,7 @@ module lpc_home_arb_chk #(
   input logic                 rst_n,
   input logic [NUM_HOSTS-1:0] xbar_home_req_valid,
   input logic [NUM_HOSTS-1:0] quota_arb_full,
+  input logic [NUM_HOSTS-1:0][NUM_HOSTS-1:0] take_fewer_q,
   input logic [NUM_HOSTS-1:0] rquota_arb_full,
   input logic                 quota_arb_bg_full,
   input logic [NUM_HOSTS-1:0] host_read,
@@ -27,6 +28,7 @@ module lpc_home_arb_chk #(
   logic                 slot;
   logic                 other_pick;
   logic [NUM_HOSTS-1:0] eligible;
+  logic [NUM_HOSTS-1:0] passed_by_fewer;
   logic [    WaitW-1:0] background_slots_q;
 
   // Slot conditions
@@ -34,6 +36,16 @@ module lpc_home_arb_chk #(
                       (trk_arb_free_count > COUNT_W'(pipe_arb_claims));
   assign eligible   = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & host_read);
   assign other_pick = arb_pipe_valid_p0 && !home_san_bg_ready;
+
+  // Hosts beside an eligible host with fewer recent takes
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      passed_by_fewer[h] = 1'b0;
+      for (int unsigned g = 0; g < NUM_HOSTS; g++) begin
+        passed_by_fewer[h] |= eligible[g] && take_fewer_q[g][h];
+      end
+    end
+  end
 
   // Count passed background slots
   always_ff @(posedge clk or negedge rst_n) begin
@@ -56,6 +68,10 @@ module lpc_home_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (home_xbar_req_pop & ~eligible) == '0)
   else $error("%m: host %b popped while not eligible", home_xbar_req_pop);
 
+  a_pop_fewest :
+  assert property (@(posedge clk) disable iff (!rst_n) (home_xbar_req_pop & passed_by_fewer) == '0)
+  else $error("%m: host %b popped beside an eligible host with fewer takes", home_xbar_req_pop);
+
   // Host wait bound
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     logic [WaitW-1:0] passed_q;
@@ -63,7 +79,7 @@ module lpc_home_arb_chk #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         passed_q <= '0;
-      end else if (!eligible[h] || home_xbar_req_pop[h]) begin
+      end else if (!eligible[h] || passed_by_fewer[h] || home_xbar_req_pop[h]) begin
         passed_q <= '0;
       end else if (home_xbar_req_pop != '0) begin
         passed_q <= passed_q + 1'b1;

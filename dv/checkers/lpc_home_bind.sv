@@ -155,6 +155,7 @@ bind lpc_home_arb lpc_home_arb_chk #(
   .rst_n              (rst_n),
   .xbar_home_req_valid(xbar_home_req_valid),
   .quota_arb_full     (quota_arb_full),
+  .take_fewer_q       (take_fewer_q),
   .rquota_arb_full    (rquota_arb_full),
   .quota_arb_bg_full  (quota_arb_bg_full),
   .host_read          (host_read),

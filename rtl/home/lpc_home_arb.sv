@@ -68,29 +68,40 @@ module lpc_home_arb
   localparam int unsigned PickLimit = 32;
   localparam int unsigned PickW = $clog2(PickLimit);
 
-  logic                      cfg_wait;
-  logic                      entry_ok;
-  logic                      other_pick;
-  logic     [     PickW-1:0] bg_passed_q;
-  logic                      bg_aged_q;
-  logic     [ NUM_HOSTS-1:0] host_read;
-  logic     [ NUM_HOSTS-1:0] host_eligible;
-  logic     [ NUM_HOSTS-1:0] host_grant;
-  logic                      host_any;
-  logic     [HostIndexW-1:0] host_index;
-  logic     [ NUM_HOSTS-1:0] birsp_grant;
-  logic                      birsp_any;
-  logic     [HostIndexW-1:0] birsp_index;
+  // Take counts halve once per DecayCycles cycles, so none passes twice that
+  localparam int unsigned DecayCycles = 128;
+  localparam int unsigned DecayW = $clog2(DecayCycles);
+  localparam int unsigned TakeCountW = $clog2(2 * DecayCycles + 1);
 
-  logic                      take_cfg;
-  logic                      take_aged_bg;
-  logic                      take_birsp;
-  logic                      take_replay;
-  logic                      take_host;
-  logic                      take_bg;
+  logic                                      cfg_wait;
+  logic                                      entry_ok;
+  logic                                      other_pick;
+  logic     [     PickW-1:0]                 bg_passed_q;
+  logic                                      bg_aged_q;
+  logic     [ NUM_HOSTS-1:0]                 host_read;
+  logic     [ NUM_HOSTS-1:0]                 host_eligible;
+  logic     [ NUM_HOSTS-1:0]                 host_passed;
+  logic     [ NUM_HOSTS-1:0]                 host_preferred;
+  logic     [    DecayW-1:0]                 decay_timer_q;
+  logic                                      decay_tick;
+  logic     [ NUM_HOSTS-1:0][TakeCountW-1:0] take_count_q;
+  logic     [ NUM_HOSTS-1:0][ NUM_HOSTS-1:0] take_fewer_q;
+  logic     [ NUM_HOSTS-1:0]                 host_grant;
+  logic                                      host_any;
+  logic     [HostIndexW-1:0]                 host_index;
+  logic     [ NUM_HOSTS-1:0]                 birsp_grant;
+  logic                                      birsp_any;
+  logic     [HostIndexW-1:0]                 birsp_index;
 
-  dec_req_t                  host_req;
-  meta_e                     host_meta;
+  logic                                      take_cfg;
+  logic                                      take_aged_bg;
+  logic                                      take_birsp;
+  logic                                      take_replay;
+  logic                                      take_host;
+  logic                                      take_bg;
+
+  dec_req_t                                  host_req;
+  meta_e                                     host_meta;
 
   // Check room for one op
   // The free count leaves out the eviction entries, which sit above the request entries.
@@ -126,12 +137,62 @@ module lpc_home_arb
 
   assign host_eligible = xbar_home_req_valid & ~quota_arb_full & ~(rquota_arb_full & host_read);
 
+  // Count recent takes of each host
+  // A host that floods the home builds the largest count and gives way to the
+  // others, so its requests use only the slots that they leave and a light
+  // host's burst is not spread out behind them.
+  assign decay_tick = (decay_timer_q == DecayW'(DecayCycles - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decay_timer_q <= '0;
+    end else begin
+      decay_timer_q <= decay_timer_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_count_q <= '0;
+    end else if (decay_tick || take_host) begin
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        take_count_q[h] <= (decay_tick ? (take_count_q[h] >> 1) : take_count_q[h]) +
+                           TakeCountW'(home_xbar_req_pop[h]);
+      end
+    end
+  end
+
+  // Compare the counts of each pair, a cycle behind
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_fewer_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        for (int unsigned g = 0; g < NUM_HOSTS; g++) begin
+          take_fewer_q[h][g] <= (take_count_q[h] < take_count_q[g]);
+        end
+      end
+    end
+  end
+
+  // Prefer the eligible hosts with the fewest recent takes
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      host_passed[h] = 1'b0;
+      for (int unsigned g = 0; g < NUM_HOSTS; g++) begin
+        host_passed[h] |= host_eligible[g] && take_fewer_q[g][h];
+      end
+    end
+  end
+
+  assign host_preferred = host_eligible & ~host_passed;
+
   lpc_rr_arb #(
     .N(NUM_HOSTS)
   ) u_host_arb (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req        (host_eligible),
+    .req        (host_preferred),
     .advance    (take_host),
     .grant      (host_grant),
     .grant_valid(host_any),

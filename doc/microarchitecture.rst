@@ -732,7 +732,8 @@ configuration op                the pipeline is empty, and it holds every other
 urgent background op            its head has seen 32 picks of other sources
 BIRSP                           lowest host first
 replay                          the tracker offers one
-host request                    round robin over the eligible FIFO heads
+host request                    an eligible FIFO head of a host with the
+                                fewest recent takes, round robin among equals
 background op                   no source above has an op
 =============================== ==============================================
 
@@ -740,6 +741,13 @@ The AR and AW channels of ``lpc_media_dispatch`` each have an
 ``lpc_media_queues``, whose weighted round robin is given in the interface
 specification (section Weighted arbitration). Its background queue ranks below
 every host unless its head is urgent.
+
+The home arbiter keeps a 9-bit take count per host, which gains one for each
+request of that host taken into P0 and is halved every 128 cycles by a free
+running timer. The counts of each pair of hosts are compared into a registered
+matrix, and a host whose eligible head has a host with a smaller count beside
+it is masked out before the round robin. The masked round robin keeps its
+pointer, so among the hosts with the smallest count the order is unchanged.
 
 Both arbiters count the wait of a background op in picks, never in cycles. A
 pick of the home arbiter is an op that enters P0 (a configuration op is not a

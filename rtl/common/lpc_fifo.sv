@@ -1,10 +1,12 @@
 // Synchronous FIFO
 
 module lpc_fifo #(
-  parameter  int unsigned WIDTH  = 8,
-  parameter  int unsigned DEPTH  = 2,
-  localparam int unsigned LevelW = $clog2(DEPTH + 1),
-  localparam int unsigned PtrW   = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned WIDTH     = 8,
+  parameter  int unsigned DEPTH     = 2,
+  // Low entry bits that the user reads only as data, kept without reset
+  parameter  int unsigned PAYLOAD_W = 0,
+  localparam int unsigned LevelW    = $clog2(DEPTH + 1),
+  localparam int unsigned PtrW      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk,
   input  logic              rst_n,
@@ -58,17 +60,39 @@ module lpc_fifo #(
   end
 
   if (!UseRam) begin : g_flops
-    logic [WIDTH-1:0] storage_q[DEPTH];
-
     assign store_write = push;
     assign store_read  = pop;
-    assign pop_data    = storage_q[rd_ptr_q];
 
-    // Store data
-    always_ff @(posedge clk) begin
-      if (push) begin
-        storage_q[wr_ptr_q] <= push_data;
+    // Store control fields
+    // A user decodes the head before it looks at empty, so every bit above
+    // the payload is reset to keep an unwritten entry known.
+    if (PAYLOAD_W < WIDTH) begin : g_control
+      logic [WIDTH-1:PAYLOAD_W] control_q[DEPTH];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (int unsigned i = 0; i < DEPTH; i++) begin
+            control_q[i] <= '0;
+          end
+        end else if (push) begin
+          control_q[wr_ptr_q] <= push_data[WIDTH-1:PAYLOAD_W];
+        end
       end
+
+      assign pop_data[WIDTH-1:PAYLOAD_W] = control_q[rd_ptr_q];
+    end
+
+    // Store payload
+    if (PAYLOAD_W > 0) begin : g_payload
+      logic [PAYLOAD_W-1:0] payload_q[DEPTH];
+
+      always_ff @(posedge clk) begin
+        if (push) begin
+          payload_q[wr_ptr_q] <= push_data[PAYLOAD_W-1:0];
+        end
+      end
+
+      assign pop_data[PAYLOAD_W-1:0] = payload_q[rd_ptr_q];
     end
 
   end else begin : g_ram
@@ -77,7 +101,7 @@ module lpc_fifo #(
     // register, so an entry can still be popped in the cycle after its push.
     // The RAM output stays valid while it is the head, because the wrapper
     // holds it until the next read and the next read is issued only on a pop.
-    logic [ WIDTH-1:0] head_q;
+    logic [ WIDTH-1:0] head;
     logic              head_valid_q;
     logic              head_from_ram_q;
     logic [ WIDTH-1:0] ram_rd_data;
@@ -91,7 +115,7 @@ module lpc_fifo #(
     assign ram_read  = need_head && (ram_count_q != '0);
     assign bypass    = need_head && (ram_count_q == '0) && push;
     assign ram_write = push && !bypass;
-    assign pop_data  = head_from_ram_q ? ram_rd_data : head_q;
+    assign pop_data  = head_from_ram_q ? ram_rd_data : head;
 
     assign store_write = ram_write;
     assign store_read  = ram_read;
@@ -127,10 +151,32 @@ module lpc_fifo #(
     end
 
     // Load the bypassed head
-    always_ff @(posedge clk) begin
-      if (bypass) begin
-        head_q <= push_data;
+    // The RAM output is taken only after a read of a written entry, so the
+    // head register alone needs the reset of the control fields.
+    if (PAYLOAD_W < WIDTH) begin : g_head_control
+      logic [WIDTH-1:PAYLOAD_W] head_control_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_control_q <= '0;
+        end else if (bypass) begin
+          head_control_q <= push_data[WIDTH-1:PAYLOAD_W];
+        end
       end
+
+      assign head[WIDTH-1:PAYLOAD_W] = head_control_q;
+    end
+
+    if (PAYLOAD_W > 0) begin : g_head_payload
+      logic [PAYLOAD_W-1:0] head_payload_q;
+
+      always_ff @(posedge clk) begin
+        if (bypass) begin
+          head_payload_q <= push_data[PAYLOAD_W-1:0];
+        end
+      end
+
+      assign head[PAYLOAD_W-1:0] = head_payload_q;
     end
   end
 

@@ -28,9 +28,13 @@ module lpc_linked_fifos #(
   // Read the head
   assign nonempty = nonempty_q;
   assign pop_node = head_q[pop_key];
-  assign pop_next = next_q[pop_node];
   assign do_pop   = pop_valid && nonempty_q[pop_key];
   assign pop_last = (head_q[pop_key] == tail_q[pop_key]);
+
+  // Read a written link only
+  // The links have no reset, and a node is linked only once another node
+  // follows it. Showing zero otherwise keeps unwritten links out of the heads.
+  assign pop_next = (nonempty_q[pop_key] && !pop_last) ? next_q[pop_node] : '0;
 
   // Move heads and tails
   always_ff @(posedge clk or negedge rst_n) begin

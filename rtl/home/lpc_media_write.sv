@@ -113,11 +113,19 @@ module lpc_media_write
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_id_q    <= '0;
+      aw_entry_q <= '0;
+    end else if (aw_load) begin
+      aw_id_q    <= side_aw_line[MEDIA_ID_WIDTH-1:0];
+      aw_entry_q <= wq_pick_entry;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      aw_id_q    <= side_aw_line[MEDIA_ID_WIDTH-1:0];
-      aw_addr_q  <= {side_aw_line, {LineOffsetW{1'b0}}};
-      aw_entry_q <= wq_pick_entry;
+      aw_addr_q <= {side_aw_line, {LineOffsetW{1'b0}}};
     end
   end
 
@@ -145,8 +153,9 @@ module lpc_media_write
   end
 
   lpc_fifo #(
-    .WIDTH(WBeatW),
-    .DEPTH(2)
+    .WIDTH    (WBeatW),
+    .DEPTH    (2),
+    .PAYLOAD_W(WBeatW)
   ) u_w_fifo (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -202,9 +211,12 @@ module lpc_media_write
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (b_handshake) begin
-      b_id_q <= media_bid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_id_q    <= '0;
+      b_error_q <= 1'b0;
+    end else if (b_handshake) begin
+      b_id_q    <= media_bid;
       b_error_q <= media_bresp[RespError];
     end
   end
@@ -220,8 +232,10 @@ module lpc_media_write
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (b_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_done_entry_q <= '0;
+    end else if (b_valid_q) begin
       wr_done_entry_q <= b_entry;
     end
   end

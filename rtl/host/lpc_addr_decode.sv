@@ -59,6 +59,8 @@ module lpc_addr_decode
   localparam int unsigned PortLineW = EXTENT_SHIFT + $clog2(MEDIA_EXTENTS) - LineOffsetW;
   localparam int unsigned RowW = PortLineW + 2;
   localparam int unsigned PosW = $clog2(MaxWays);
+  localparam int unsigned ReqPayloadW = MaskW + DataW;
+  localparam int unsigned ReqControlW = $bits(dec_req_t) - ReqPayloadW;
 
   // Decoder table
   logic       [ NUM_DECODERS-1:0]             committed_q;
@@ -98,7 +100,10 @@ module lpc_addr_decode
   logic       [        MaskW-1:0]             mask_d2;
   logic                                       valid_d2_q;
   logic                                       miss_d2_q;
+  dec_req_t                                   req_d2_next;
   dec_req_t                                   req_d2_q;
+  logic       [  ReqControlW-1:0]             req_d2_control_q;
+  logic       [  ReqPayloadW-1:0]             req_d2_payload_q;
   logic       [     HpaLineW-1:0]             hpa_d2_q;
   logic                                       ready_d2;
   logic                                       local_d2;
@@ -142,8 +147,10 @@ module lpc_addr_decode
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (commit_table_write) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else if (commit_table_write) begin
       entry_q[commit_table_index] <= commit_table_entry;
     end
   end
@@ -225,22 +232,36 @@ module lpc_addr_decode
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ready_d2 && valid_d1_q) begin
-      miss_d2_q <= miss_d1_q;
-      hpa_d2_q <= req_d1_q.addr;
-      req_d2_q <= '{
-        host: host_id,
-        tag: req_d1_q.tag,
-        opcode: req_d1_q.opcode,
-        meta: meta_d2,
-        home: targets_d1_q[pos_d2],
-        line: LocalLineW'(line_d2),
-        mask: mask_d2,
-        data: req_d1_q.data
-      };
+  assign req_d2_next = '{
+      host: host_id,
+      tag: req_d1_q.tag,
+      opcode: req_d1_q.opcode,
+      meta: meta_d2,
+      home: targets_d1_q[pos_d2],
+      line: LocalLineW'(line_d2),
+      mask: mask_d2,
+      data: req_d1_q.data
+    };
+
+  // Reset the miss flag and the fields above the payload, which route the request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_d2_q        <= 1'b0;
+      req_d2_control_q <= '0;
+    end else if (ready_d2 && valid_d1_q) begin
+      miss_d2_q        <= miss_d1_q;
+      req_d2_control_q <= req_d2_next[ReqPayloadW+:ReqControlW];
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (ready_d2 && valid_d1_q) begin
+      hpa_d2_q         <= req_d1_q.addr;
+      req_d2_payload_q <= req_d2_next[ReqPayloadW-1:0];
+    end
+  end
+
+  assign req_d2_q = {req_d2_control_q, req_d2_payload_q};
 
   // Route or answer locally
   always_comb begin

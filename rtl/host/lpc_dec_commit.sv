@@ -223,15 +223,27 @@ module lpc_dec_commit
   end
 
   // Hold the command
-  always_ff @(posedge clk) begin
-    if (state_q == ST_IDLE && regs_dec_cfg_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q <= '0;
+    end else if (state_q == ST_IDLE && regs_dec_cfg_valid) begin
       cmd_q <= regs_dec_cfg;
     end
   end
 
   // Register field results
-  always_ff @(posedge clk) begin
-    if (state_q == ST_FIELDS) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q       <= 1'b0;
+      align_q        <= 1'b0;
+      size_q         <= 1'b0;
+      target_q       <= 1'b0;
+      repeat_q       <= 1'b0;
+      used_q         <= '0;
+      port_mask_q    <= '0;
+      port_extents_q <= '0;
+      dpa_scaled_q   <= '0;
+    end else if (state_q == ST_FIELDS) begin
       locked_q       <= fields_locked;
       align_q        <= fields_align;
       size_q         <= fields_size;
@@ -245,8 +257,12 @@ module lpc_dec_commit
   end
 
   // Register sums
-  always_ff @(posedge clk) begin
-    if (state_q == ST_SUMS) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hpa_limit_q      <= '0;
+      dpa_end_extent_q <= '0;
+      add_const_q      <= '0;
+    end else if (state_q == ST_SUMS) begin
       hpa_limit_q <= {1'b0, cmd_hpa_base_line} + {1'b0, cmd_q.hpa_size[HpaW-1:LineOffsetW]};
       dpa_end_extent_q <= (ExtentCountW + 1)'(cmd_q.dpa_base[MaxLocalAddrW-1:EXTENT_SHIFT]) +
                           (ExtentCountW + 1)'(port_extents_q);

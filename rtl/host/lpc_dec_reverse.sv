@@ -177,10 +177,19 @@ module lpc_dec_reverse
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ready_r3 && valid_r2_q) begin
+  // Reset the hit and the BI id, which pick the output and its home
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_r3_q <= 1'b0;
+      msg_r3_q <= '0;
+    end else if (ready_r3 && valid_r2_q) begin
       hit_r3_q <= hit_r2_q;
       msg_r3_q <= msg_r2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ready_r3 && valid_r2_q) begin
       hpa_r3_q <= base_r2_q + offset_lines;
     end
   end

@@ -92,10 +92,12 @@ module lpc_host_port
   localparam int unsigned MediaIndexW = (NUM_MEDIA > 1) ? $clog2(NUM_MEDIA) : 1;
   localparam int unsigned MediaCountW = $clog2(MaxMedia + 1);
   localparam int unsigned BiSlotIds = 1 << BiSlotW;
+  localparam int unsigned DrsControlW = $bits(host_drs_t) - DataW;
 
   // REQ ingress
   logic                                          in_valid_q;
   host_req_t                                     in_req_q;
+  logic        [        TagW-1:0]                in_tag_q;
   logic                                          in_outstanding;
   logic                                          in_in_table;
   logic                                          in_pass;
@@ -133,6 +135,8 @@ module lpc_host_port
   logic                                          drs_send;
   logic                                          drs_valid_q;
   host_drs_t                                     drs_q;
+  logic        [ DrsControlW-1:0]                drs_control_q;
+  logic        [       DataW-1:0]                drs_data_q;
 
   // BIREQ egress
   logic        [   NUM_MEDIA-1:0]                bireq_grant;
@@ -196,6 +200,15 @@ module lpc_host_port
     end
   end
 
+  // Keep a reset copy of the tag for the table lookup and compares
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_tag_q <= '0;
+    end else if (host_req_valid) begin
+      in_tag_q <= host_req.tag;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (host_req_valid) begin
       in_req_q <= host_req;
@@ -207,10 +220,10 @@ module lpc_host_port
   ) u_tag_table (
     .clk              (clk),
     .rst_n            (rst_n),
-    .check_tag        (in_req_q.tag),
+    .check_tag        (in_tag_q),
     .check_outstanding(in_in_table),
     .set_valid        (in_pass),
-    .set_tag          (in_req_q.tag),
+    .set_tag          (in_tag_q),
     .clear_ndr_valid  (ndr_send),
     .clear_ndr_tag    (ndr_pick.tag),
     .clear_drs_valid  (drs_send),
@@ -221,8 +234,8 @@ module lpc_host_port
   // A tag whose response is on the host wires this cycle still counts, so a
   // request sent before the host saw the response is always a duplicate.
   assign in_outstanding = in_in_table ||
-                          (ndr_valid_q && (ndr_q.tag == in_req_q.tag)) ||
-                          (drs_valid_q && (drs_q.tag == in_req_q.tag));
+                          (ndr_valid_q && (ndr_q.tag == in_tag_q)) ||
+                          (drs_valid_q && (drs_q.tag == in_tag_q));
   assign in_pass = in_valid_q && !in_outstanding;
   assign in_drop = in_valid_q && in_outstanding;
 
@@ -234,8 +247,9 @@ module lpc_host_port
   assign req_fifo_push = in_pass && !(req_fifo_empty && dec_port_req_ready);
 
   lpc_fifo #(
-    .WIDTH($bits(host_req_t)),
-    .DEPTH(REQ_CREDITS)
+    .WIDTH    ($bits(host_req_t)),
+    .DEPTH    (REQ_CREDITS),
+    .PAYLOAD_W(MaskW + DataW)
   ) u_req_fifo (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -378,8 +392,10 @@ module lpc_host_port
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ndr_send) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ndr_q <= '0;
+    end else if (ndr_send) begin
       ndr_q <= '{
         tag: ndr_pick.tag,
         poison: ndr_pick.poison,
@@ -439,17 +455,26 @@ module lpc_host_port
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (drs_send) begin
-      drs_q <= '{
-        tag: drs_pick.tag,
-        poison: drs_pick.poison,
-        load: (drs_pick.load > regs_port_load) ? drs_pick.load : regs_port_load,
-        data: drs_pick.data
+  // Reset the fields above the data, because the tag is compared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drs_control_q <= '0;
+    end else if (drs_send) begin
+      drs_control_q <= {
+        drs_pick.tag,
+        drs_pick.poison,
+        (drs_pick.load > regs_port_load) ? drs_pick.load : regs_port_load
       };
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (drs_send) begin
+      drs_data_q <= drs_pick.data;
+    end
+  end
+
+  assign drs_q          = {drs_control_q, drs_data_q};
   assign host_drs_valid = drs_valid_q;
   assign host_drs       = drs_q;
 
@@ -511,8 +536,9 @@ module lpc_host_port
 
   // Buffer BIRSPs from the host
   lpc_fifo #(
-    .WIDTH($bits(host_birsp_t)),
-    .DEPTH(BirspDepth)
+    .WIDTH    ($bits(host_birsp_t)),
+    .DEPTH    (BirspDepth),
+    .PAYLOAD_W(DataW)
   ) u_birsp_fifo (
     .clk      (clk),
     .rst_n    (rst_n),

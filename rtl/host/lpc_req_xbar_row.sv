@@ -25,17 +25,22 @@ module lpc_req_xbar_row
   // Simulate apart from the parent to keep the generated code short
   /*verilator no_inline_module*/
 
-  logic       birsp_valid_q;
-  birsp_msg_t birsp_q;
-  logic       birsp_taken;
+  localparam int unsigned BirspControlW = $bits(birsp_msg_t) - DataW;
+
+  logic                           birsp_valid_q;
+  birsp_msg_t                     birsp_q;
+  logic       [BirspControlW-1:0] birsp_control_q;
+  logic       [        DataW-1:0] birsp_data_q;
+  logic                           birsp_taken;
 
   for (genvar m = 0; m < NUM_MEDIA; m++) begin : g_home
     logic req_room;
 
     // Queue requests for home m
     lpc_xbar_queue #(
-      .WIDTH($bits(dec_req_t)),
-      .DEPTH(XBAR_DEPTH)
+      .WIDTH    ($bits(dec_req_t)),
+      .DEPTH    (XBAR_DEPTH),
+      .PAYLOAD_W(MaskW + DataW)
     ) u_req_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -67,10 +72,21 @@ module lpc_req_xbar_row
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (port_xbar_birsp_valid) begin
-      birsp_q <= port_xbar_birsp;
+  // Reset the fields above the data, because the BI id names the home
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      birsp_control_q <= '0;
+    end else if (port_xbar_birsp_valid) begin
+      birsp_control_q <= port_xbar_birsp[DataW+:BirspControlW];
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (port_xbar_birsp_valid) begin
+      birsp_data_q <= port_xbar_birsp.data;
+    end
+  end
+
+  assign birsp_q = {birsp_control_q, birsp_data_q};
 
 endmodule

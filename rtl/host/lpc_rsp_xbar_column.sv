@@ -51,8 +51,9 @@ module lpc_rsp_xbar_column
 
     // Queue DRSs for host h
     lpc_xbar_queue #(
-      .WIDTH($bits(drs_msg_t)),
-      .DEPTH(RspDepth)
+      .WIDTH    ($bits(drs_msg_t)),
+      .DEPTH    (RspDepth),
+      .PAYLOAD_W(DataW)
     ) u_drs_queue (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -1,9 +1,10 @@
 // Crossbar queue for one source and destination pair
 
 module lpc_xbar_queue #(
-  parameter  int unsigned WIDTH  = 8,
-  parameter  int unsigned DEPTH  = 2,
-  localparam int unsigned LevelW = $clog2(DEPTH + 1)
+  parameter  int unsigned WIDTH     = 8,
+  parameter  int unsigned DEPTH     = 2,
+  parameter  int unsigned PAYLOAD_W = 0,
+  localparam int unsigned LevelW    = $clog2(DEPTH + 1)
 ) (
   input  logic             clk,
   input  logic             rst_n,
@@ -23,8 +24,9 @@ module lpc_xbar_queue #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   lpc_fifo #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH    (WIDTH),
+    .DEPTH    (DEPTH),
+    .PAYLOAD_W(PAYLOAD_W)
   ) u_fifo (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -430,18 +430,31 @@ module lpc_bi_engine
   end
 
   // Slot payload
-  always_ff @(posedge clk) begin
-    if (pipe_bi_evict_valid_p3) begin
-      line_q[evict_slot]       <= pipe_bi_evict_line_p3;
-      hand_line_q[evict_slot]  <= pipe_bi_evict_hand_line_p3;
-      hand_entry_q[evict_slot] <= pipe_bi_evict_hand_entry_p3;
-    end
-    if (pipe_bi_launch_valid_p3) begin
-      line_q[pipe_bi_launch_p3.slot]       <= LINE_W'(pipe_bi_launch_p3.line);
-      owner_q[pipe_bi_launch_p3.slot]      <= ENTRY_W'(pipe_bi_launch_p3.owner);
-      owner_kind_q[pipe_bi_launch_p3.slot] <= pipe_bi_launch_p3.owner_kind;
-      owner_host_q[pipe_bi_launch_p3.slot] <= pipe_bi_launch_p3.owner_host;
-      merge_q[pipe_bi_launch_p3.slot]      <= pipe_bi_launch_p3.merge;
+  // Every field is read by a compare or as an entry index, so all are reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_q <= '0;
+      for (int unsigned s = 0; s < BiSlots; s++) begin
+        line_q[s]       <= '0;
+        owner_q[s]      <= '0;
+        owner_kind_q[s] <= SF_RD_NC;
+        owner_host_q[s] <= '0;
+        hand_line_q[s]  <= '0;
+        hand_entry_q[s] <= '0;
+      end
+    end else begin
+      if (pipe_bi_evict_valid_p3) begin
+        line_q[evict_slot]       <= pipe_bi_evict_line_p3;
+        hand_line_q[evict_slot]  <= pipe_bi_evict_hand_line_p3;
+        hand_entry_q[evict_slot] <= pipe_bi_evict_hand_entry_p3;
+      end
+      if (pipe_bi_launch_valid_p3) begin
+        line_q[pipe_bi_launch_p3.slot]       <= LINE_W'(pipe_bi_launch_p3.line);
+        owner_q[pipe_bi_launch_p3.slot]      <= ENTRY_W'(pipe_bi_launch_p3.owner);
+        owner_kind_q[pipe_bi_launch_p3.slot] <= pipe_bi_launch_p3.owner_kind;
+        owner_host_q[pipe_bi_launch_p3.slot] <= pipe_bi_launch_p3.owner_host;
+        merge_q[pipe_bi_launch_p3.slot]      <= pipe_bi_launch_p3.merge;
+      end
     end
   end
 

@@ -195,13 +195,24 @@ module lpc_data_buf
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fwd_read) begin
-      fwd_done_entry_q <= fwd_head_source;
-      copy_read_slot_q <= fwd_head_slot;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_done_entry_q <= '0;
+      copy_read_slot_q <= '0;
+      copy_slot_q      <= '0;
+    end else begin
+      if (fwd_read) begin
+        fwd_done_entry_q <= fwd_head_source;
+        copy_read_slot_q <= fwd_head_slot;
+      end
+      if (copy_read_q) begin
+        copy_slot_q <= copy_read_slot_q;
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (copy_read_q) begin
-      copy_slot_q <= copy_read_slot_q;
       copy_data_q <= wbuf_rd_data[DataW-1:0];
     end
   end
@@ -293,11 +304,14 @@ module lpc_data_buf
   // Announce the fill
   assign buf_rsp_fill_valid  = fill_any;
   assign buf_rsp_fill_slot   = fill_slot;
-  assign buf_rsp_fill_host   = slot_host_q[fill_slot];
   assign buf_rsp_fill_tag    = slot_tag_q[fill_slot];
   assign buf_rsp_fill_poison = disp_buf_rdata_valid && disp_buf_rdata_poison;
   assign buf_rsp_fill_data   = disp_buf_rdata_valid ? disp_buf_rdata : copy_data_q;
   assign fill_release        = fill_any && rsp_buf_fill_bypass;
+
+  // Name the host only on a fill
+  // The slot fields have no reset, and the host picks a response stage.
+  assign buf_rsp_fill_host   = fill_any ? slot_host_q[fill_slot] : '0;
 
   always_ff @(posedge clk) begin
     if (fill_any) begin
@@ -354,12 +368,17 @@ module lpc_data_buf
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fill_release) begin
-      fill_free_host_q <= buf_rsp_fill_host;
-    end
-    if (rsp_buf_rread_valid) begin
-      rread_free_host_q <= slot_host_q[rsp_buf_rread_slot];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_free_host_q  <= '0;
+      rread_free_host_q <= '0;
+    end else begin
+      if (fill_release) begin
+        fill_free_host_q <= buf_rsp_fill_host;
+      end
+      if (rsp_buf_rread_valid) begin
+        rread_free_host_q <= slot_host_q[rsp_buf_rread_slot];
+      end
     end
   end
 

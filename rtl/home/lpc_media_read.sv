@@ -104,12 +104,20 @@ module lpc_media_read
 
   // The media ID is the low line bits, so ops on one line keep their order. A
   // scrub read has no slot and is numbered by its entry after the slots instead.
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_id_q   <= '0;
+      ar_node_q <= '0;
+    end else if (ar_load) begin
       ar_id_q <= side_ar_line[MEDIA_ID_WIDTH-1:0];
-      ar_addr_q <= {side_ar_line, {LineOffsetW{1'b0}}};
       ar_node_q <= ar_background ? NodeW'(READ_BUF_SLOTS) + NodeW'(ar_entry) :
                                    NodeW'(buf_disp_slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_addr_q <= {side_ar_line, {LineOffsetW{1'b0}}};
     end
   end
 
@@ -166,12 +174,21 @@ module lpc_media_read
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_id_q    <= '0;
+      r_error_q <= 1'b0;
+      r_user_q  <= '0;
+    end else if (r_handshake) begin
+      r_id_q    <= media_rid;
+      r_error_q <= media_rresp[RespError];
+      r_user_q  <= media_ruser;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (r_handshake) begin
-      r_id_q <= media_rid;
       r_data_q <= media_rdata;
-      r_error_q <= media_rresp[RespError];
-      r_user_q <= media_ruser;
     end
   end
 
@@ -197,8 +214,10 @@ module lpc_media_read
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (r_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_done_entry_q <= '0;
+    end else if (r_valid_q) begin
       rd_done_entry_q <= r_background ? EntryW'(r_node - NodeW'(READ_BUF_SLOTS)) :
                                         slot_entry_q[r_slot];
     end

@@ -157,8 +157,10 @@ module lpc_snoop_filter
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_go) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_p2_q <= '0;
+    end else if (read_go) begin
       line_p2_q <= pipe_sf_line_p1;
     end
   end
@@ -166,8 +168,15 @@ module lpc_snoop_filter
   // Compare the ways at P2
   assign set_p2 = set_t'(ram_rd_data);
 
-  always_ff @(posedge clk) begin
-    if (valid_p2_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_p3_q <= '0;
+      set_p3_q  <= '0;
+      hit_p3_q  <= '0;
+      free_p3_q <= '0;
+      idle_p3_q <= '0;
+      open_p3_q <= '0;
+    end else if (valid_p2_q) begin
       line_p3_q <= line_p2_q;
       set_p3_q  <= set_p2;
       for (int unsigned w = 0; w < SfWays; w++) begin
@@ -347,10 +356,17 @@ module lpc_snoop_filter
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_p4_q <= '0;
+    end else if (pipe_sf_turn_p3 && valid_p3_q) begin
+      index_p4_q <= line_p3_q[SetW-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (pipe_sf_turn_p3 && valid_p3_q) begin
-      index_p4_q <= line_p3_q[SetW-1:0];
-      set_p4_q   <= set_new;
+      set_p4_q <= set_new;
     end
   end
 

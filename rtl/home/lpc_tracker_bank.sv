@@ -516,16 +516,28 @@ module lpc_tracker_bank
     end
   end
 
-  // Write the tag and line, which travel only as data
+  // Write the line, which the hazard and release compares read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
+        if (evt_bank_evict_sel[e]) begin
+          line_q[e] <= pipe_trk_evict_line_p4;
+        end else if (alloc_sel[e]) begin
+          line_q[e] <= pipe_trk_op_p2.line[LINE_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Write the tag, which travels only as data
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < BANK_ENTRIES; e++) begin
-      if (alloc_sel[e]) begin
-        tag_q[e]  <= pipe_trk_op_p2.tag;
-        line_q[e] <= pipe_trk_op_p2.line[LINE_W-1:0];
-      end
       if (evt_bank_evict_sel[e]) begin
-        line_q[e] <= pipe_trk_evict_line_p4;
-        tag_q[e]  <= '0;
+        tag_q[e] <= '0;
+      end else if (alloc_sel[e]) begin
+        tag_q[e] <= pipe_trk_op_p2.tag;
       end
     end
   end

@@ -266,8 +266,10 @@ module lpc_tracker_rsp
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (san_any) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      san_done_q <= '0;
+    end else if (san_any) begin
       san_done_q <= san_done_next;
     end
   end
@@ -301,8 +303,11 @@ module lpc_tracker_rsp
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (replay_load) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_op_q         <= '0;
+      head_background_q <= 1'b0;
+    end else if (replay_load) begin
       head_op_q.source  <= SRC_OP_REPLAY;
       head_op_q.opcode  <= bank_trk_opcode[replay_index];
       head_op_q.meta    <= bank_trk_meta[replay_index];

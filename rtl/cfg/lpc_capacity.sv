@@ -134,6 +134,7 @@ module lpc_capacity
   entry_t                                      ram_wdata;
   entry_t                                      ram_rdata;
   logic        [       EntryW-1:0]             ram_rdata_raw;
+  logic                                        ram_read_seen_q;
 
   logic                                        cfg_valid;
   logic        [       MediaW-1:0]             cfg_port;
@@ -163,7 +164,18 @@ module lpc_capacity
     .rd_data(ram_rdata_raw)
   );
 
-  assign ram_rdata = entry_t'(ram_rdata_raw);
+  // Show zero until the first read
+  // The read register of the table has no reset. A separate flag keeps its
+  // first value out of the sequencer, where only the state now masks it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_read_seen_q <= 1'b0;
+    end else if (ram_en && !ram_wr) begin
+      ram_read_seen_q <= 1'b1;
+    end
+  end
+
+  assign ram_rdata = ram_read_seen_q ? entry_t'(ram_rdata_raw) : '0;
 
   // Pick a sanitize lane request
   lpc_rr_arb #(

@@ -18,6 +18,7 @@ module lpc_linked_fifos #(
 );
 
   logic [NodeW-1:0] next_q     [NODES];
+  logic [NODES-1:0] linked_q;
   logic [NodeW-1:0] head_q     [ KEYS];
   logic [NodeW-1:0] tail_q     [ KEYS];
   logic [ KEYS-1:0] nonempty_q;
@@ -32,9 +33,10 @@ module lpc_linked_fifos #(
   assign pop_last = (head_q[pop_key] == tail_q[pop_key]);
 
   // Read a written link only
-  // The links have no reset, and a node is linked only once another node
-  // follows it. Showing zero otherwise keeps unwritten links out of the heads.
-  assign pop_next = (nonempty_q[pop_key] && !pop_last) ? next_q[pop_node] : '0;
+  // The links have no reset. A flag of their own, rather than the pop
+  // condition, masks a link that was never written, because synthesis would
+  // drop a mask that repeats the condition of its only user.
+  assign pop_next = linked_q[pop_node] ? next_q[pop_node] : '0;
 
   // Move heads and tails
   always_ff @(posedge clk or negedge rst_n) begin
@@ -68,6 +70,14 @@ module lpc_linked_fifos #(
   always_ff @(posedge clk) begin
     if (push_valid && nonempty_q[push_key]) begin
       next_q[tail_q[push_key]] <= push_node;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linked_q <= '0;
+    end else if (push_valid && nonempty_q[push_key]) begin
+      linked_q[tail_q[push_key]] <= 1'b1;
     end
   end
 

@@ -272,13 +272,24 @@ module lpc_data_buf
   assign slot_take           = disp_buf_slot_take || trk_fwd_valid;
 
   // Keep reserved slot fields
-  always_ff @(posedge clk) begin
-    if (disp_buf_slot_take) begin
+  // The host picks a response stage and a quota, so it is reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned s = 0; s < READ_BUF_SLOTS; s++) begin
+        slot_host_q[s] <= '0;
+      end
+    end else if (disp_buf_slot_take) begin
       slot_host_q[buf_disp_slot] <= disp_buf_slot_host;
-      slot_tag_q[buf_disp_slot]  <= disp_buf_slot_tag;
     end else if (trk_fwd_valid) begin
       slot_host_q[buf_disp_slot] <= trk_fwd.host;
-      slot_tag_q[buf_disp_slot]  <= trk_fwd.tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_buf_slot_take) begin
+      slot_tag_q[buf_disp_slot] <= disp_buf_slot_tag;
+    end else if (trk_fwd_valid) begin
+      slot_tag_q[buf_disp_slot] <= trk_fwd.tag;
     end
   end
 
@@ -304,14 +315,11 @@ module lpc_data_buf
   // Announce the fill
   assign buf_rsp_fill_valid  = fill_any;
   assign buf_rsp_fill_slot   = fill_slot;
+  assign buf_rsp_fill_host   = slot_host_q[fill_slot];
   assign buf_rsp_fill_tag    = slot_tag_q[fill_slot];
   assign buf_rsp_fill_poison = disp_buf_rdata_valid && disp_buf_rdata_poison;
   assign buf_rsp_fill_data   = disp_buf_rdata_valid ? disp_buf_rdata : copy_data_q;
   assign fill_release        = fill_any && rsp_buf_fill_bypass;
-
-  // Name the host only on a fill
-  // The slot fields have no reset, and the host picks a response stage.
-  assign buf_rsp_fill_host   = fill_any ? slot_host_q[fill_slot] : '0;
 
   always_ff @(posedge clk) begin
     if (fill_any) begin

@@ -1218,112 +1218,116 @@ moves every end cycle.
 X pessimism in the reset check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The X that the reset check saw on the test netlist of commit 2bf3c7a is an
-artifact of three-valued simulation. The runs below found no netlist that
-differs from the RTL and no control register that the RTL leaves without
-reset. The test netlist synthesized again from that commit has the same size
-(625,238 cells, +444.3 ps) and fails in the same way, so the runs below were
-made on it.
-
-In a waveform of home 0 the first control nets to go to X are the entry states
-of ``lpc_tracker`` (``trk_fw_busy``), at the edge of cycle 19. That is the
-first edge after the synchronized reset is released inside the block, and the
-third after the testbench releases reset. No input of the tracker goes from a
-known value to X before then. The inputs that are X have been X since time
-zero, and all of them are payload or qualifiers of empty pipeline stages
-(``pipe_trk_pred_valid_p2`` among them).
-
-The ``lpc_tracker`` module cut from that netlist shows the X alone in
-dv/gls/tb_gls_tracker_reset.sv, with every input at 0 as well as with
-``+x_data``. The tracker synthesized alone from the same RTL does not. Both
-netlists have the same ports and the same flops (2,745 ``DFFHQx4`` and 2,218
-``DFFASRHQNx1``), so they differ only in the gates that abc chose.
-
-The X reaches the next state of entry 0 at one ``AND4x1`` cell. Two of its
-inputs depend only on the host fields of the tracker entries (``host_q`` of
-``lpc_tracker_bank``), which are written at allocation and have no reset.
-The two are never high together for any value of those fields, so the AND is
-always 0, but ``X & X`` is X in simulation. An evaluation of the cone of that
-state bit with 64 random fills of its 333 unknown flops gave 0 every time. With
-the project's flop models changed to start every flop without reset at a random
-value, the tracker of that netlist left reset with every entry free and a free
-count of 65 in three seeds, as the RTL does.
-
-The RTL resets the host, opcode, meta, background kind, background and
-forwarding-source fields of ``lpc_tracker_bank``, the slot of the dirty data
-of each entry, and the entries that own the BI slots in
-``lpc_tracker_events``, each to its idle value, so no AND term of the entry
-state sees an unknown field. The tag and line fields keep no reset. The tag
-is only data, and every use of the line is qualified by a flag of its entry
-that is reset (the tail bit in the hazard compare and the busy flag in a
-release snapshot), so an X there is still possible in three-valued simulation
-of some netlists. Both netlists of commit 359682c, whose RTL has these
-resets, pass the reset check (section Results).
-
-The netlists of commit f97be85 fail the reset check on ``host_birsp_credit``
-of both host ports, from the first BIRSP credit that the port returns. The
-head id of the BIRSP FIFO comes from its storage, which has no reset. In the
-netlist the asked-bit lookup on that id ends in an ``OR4x1`` of four
-``AOI21`` terms and an ``AND4x1`` of the four complementary ``AO21`` terms,
-and an ``OA211x2`` cell in the next state of the credit counter ANDs the two.
-In hardware the product is always 0, but Icarus gives X for an X AND its
-complement, and the counter's ``pending_q`` then stays X. With only the 32
-head-id storage bits of host 0 forced to 0, that host's credit output stayed
-known. The change that would remove the X is to zero the head id while the
-FIFO is empty, because every use of the id is already qualified by the
-FIFO's empty flag. It has not been made or tried on a new netlist.
-
-No unit synthesized alone showed the X. Their reset runs check every valid,
-ready and pop output after the same reset release as the tracker run, with
-the valid inputs low.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 16 54
-
-   * - Netlist, synthesized alone
-     - Cycles
-     - Other inputs
-   * - ``lpc_tracker`` at the reduced sizes (``LINE_W`` 30) and at the test
-       sizes (``LINE_W`` 12), RTL of commit 1072344
-     - 200
-     - at 0, at X with ``+x_data``, or with the ready and room inputs high
-   * - ``lpc_home`` at the test sizes, RTL of commits 2bf3c7a and 1072344
-     - 300
-     - at 0, at X, at X with the ready inputs high, or random and changing
-       every cycle with the ready inputs high
-   * - ``lpc_config`` at the test sizes, RTL of commit 1072344
-     - 3,000
-     - at 0, or at X with the APB select and enable low and the ready inputs
-       from the homes high (``irq`` checked too)
-   * - ``lpc_req_xbar`` and ``lpc_rsp_xbar`` at the reduced sizes, RTL of
-       commit 1072344
-     - 300
-     - at 0, or at X with the ready inputs high
-
-The tracker runs of that table held ``pipe_trk_pred_valid_p2`` at 0 under
-``+x_data``, and the testbench has held it at X since. In the block that input
-comes from a flop of ``lpc_home_pipe`` with reset, as do the other control
-outputs of the pipeline, so X there is the stricter case. Only the write data
-and byte mask of P1 and P2 have no reset in ``lpc_home_pipe``.
-
-dv/gls/tb_gls_xprop.sv shows the effect with ten cells. A payload flop without
-reset feeds two terms that cannot both be high, and their AND can set a control
-flop with reset. The control flop goes to X after reset only where the payload
-was never loaded. It passes while Icarus shows exactly that::
+Icarus evaluates every cell in three values, so a netlist can show X where
+the hardware is known. The usual shape is a cell that combines two terms
+which are never high together, such as a lookup on an unknown index and its
+complement. The product is always 0 in hardware, but ``X & X`` is X in
+simulation. Which cones take that shape depends on the gates that abc picks,
+and two synthesis runs of the same RTL can differ. dv/gls/tb_gls_xprop.sv
+shows the effect with ten cells. A payload flop without reset feeds two terms
+that cannot both be high, and their AND sets a control flop with reset to X
+after reset, but only where the payload was never loaded. It passes while
+Icarus shows exactly that::
 
    iverilog -g2012 -s tb_gls_xprop -o xprop.vvp dv/gls/tb_gls_xprop.sv \
      $FLOW_HOME/platforms/asap7/verilog/stdcell/*RVT*.v \
      $FLOW_HOME/platforms/asap7/verilog/stdcell/empty.v
    vvp -n xprop.vvp
 
-Whether a netlist shows the X depends on the gates that abc builds, so the
-units synthesized alone and both netlists of commit d6ce02c pass while the
-test netlist of commit 2bf3c7a fails. The ``lpc_tracker`` module of the d6ce02c
-test netlist passes dv/gls/tb_gls_tracker_reset.sv with inputs at 0 and with
-``+x_data``. Because the tag and line fields still have no reset, a later
-netlist can show the X again.
-When the reset check fails, find the first control flop that goes to X and
-check whether its cone depends on the unknown flops in two-valued logic. The
-reset check itself always starts from X, so that a control flop that really
-is left without reset still fails it.
+The RTL therefore keeps every unknown value out of the control logic, so that
+no netlist of it depends on the initial value of a flop or RAM. Storage whose
+bits can reach a valid, ready, pop, credit, counter or state bit, directly or
+through a compare, a lookup or an index, is reset. Where a reset would cost a
+wide array, the read is masked to zero until the entry has been written, by a
+flag of its own. A mask by the same condition that the reader already tests
+would not do, because synthesis removes it as redundant.
+
+``lpc_fifo`` resets every entry bit above its ``PAYLOAD_W`` low bits, in the
+flop form and in the head register of the RAM form. The RAM form shows its
+RAM output only after a read of a written entry. A user that sets
+``PAYLOAD_W`` must read those low bits only as data. ``lpc_linked_fifos``
+keeps a written flag per node and shows an unwritten link as zero, and
+``lpc_capacity`` shows the extent table read as zero until the first read.
+The RAM wrappers have no reset. Their ``read_q``, ``collision_q`` and
+``rd_row_q`` flops load in every cycle, so they are known after the first
+clock edge of reset.
+
+The storage below keeps no reset, and none of it reaches control logic. Each
+is read only as data, or only into a register that loads under a valid and
+has a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Storage
+     - Unit
+     - Read as
+   * - FIFO payload (``PAYLOAD_W``)
+     - ``lpc_host_port``, ``lpc_req_xbar_row``, ``lpc_rsp_xbar_column``,
+       ``lpc_media_write``
+     - request mask and data, BIRSP data, DRS data, W beat
+   * - request register, error records, BIREQ and DRS data
+     - ``lpc_host_port``
+     - decode stage one inputs, FIFO data, record and host data outputs
+       (the tag has a reset copy for the tag table)
+   * - BIRSP data
+     - ``lpc_req_xbar_row``
+     - data to the home
+   * - stage one registers, stage two address and payload, error record
+     - ``lpc_addr_decode``
+     - stage two inputs, request data, record
+   * - stage one and two registers, stage three HPA
+     - ``lpc_dec_reverse``
+     - stage three inputs, BIREQ address
+   * - write data and mask at P1 and P2
+     - ``lpc_home_pipe``
+     - write-buffer data
+   * - response stage tag, poison and data
+     - ``lpc_home_rsp``
+     - NDR and DRS fields
+   * - slot tag and poison, read tag and poison, copy data, buffer RAMs
+     - ``lpc_data_buf``
+     - DRS fields and data
+   * - entry tag
+     - ``lpc_tracker_bank``
+     - response and forwarding tag
+   * - side table
+     - ``lpc_media_side``
+     - AXI address, media ID and slot fields into registers with reset,
+       error record fields
+   * - AR address, R data, slot entry table
+     - ``lpc_media_read``
+     - AXI address, read data, completion entry register
+   * - AW address, W poison
+     - ``lpc_media_write``
+     - AXI address, W user bit
+   * - record queue and register
+     - ``lpc_media_records``
+     - error records
+   * - P4 set
+     - ``lpc_snoop_filter``
+     - set RAM write data
+   * - record slots, drain and head records, record RAM
+     - ``lpc_ras``
+     - error records, shown only while the head is valid
+   * - set RAM
+     - ``lpc_snoop_filter``
+     - P3 registers with reset, read only after the walk that follows reset
+   * - extent table
+     - ``lpc_capacity``
+     - written by the walk that follows reset, shown as zero until the first
+       read
+   * - extent queue RAM
+     - ``lpc_sanitize``
+     - queued entries only, into extent registers with reset
+   * - shared bit per entry
+     - ``lpc_tracker``
+     - bound checker only, removed by synthesis
+
+When a reset check fails, find the first control flop that goes to X and
+trace its cone back to the storage that is unknown. Evaluate the cone in two
+values with that storage filled at random. If it always gives the same
+value, the X is pessimism, and the storage needs a reset or a mask of its own
+as above. The reset check itself always starts from X, so that a control flop
+that really is left without reset still fails it.

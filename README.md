@@ -244,18 +244,13 @@ feature not yet built, or a weakness found by a test, a model or a review.
     router violations), and 7 are not laid out yet. `lpc_regs_dec` meets setup
     by 3.0 ps only. Wires between units and the block's clock tree are not
     timed (implementation document, section Layout results).
-13. The reset checks fail on both netlists of commit f97be85, while they
-    passed on those of commit c199e45, whose `lpc_host_port` RTL is the same.
-    `host_birsp_credit` goes to X at the first BIRSP credit return and stays
-    X. The X comes from the unreset storage of the BIRSP FIFO of the host
-    port, whose head id feeds the asked-bit lookup. The netlist ANDs that
-    lookup with its own complement, which is 0 in hardware but X in Icarus.
-    Every flop in that cone is reset and the RTL pops nothing from an empty
-    FIFO, so this is X pessimism, and no RTL fix has been applied yet (zeroing
-    the head id while the FIFO is empty is the likely one). The tag and line
-    fields of the tracker entries and the pipeline's write payload keep no
-    reset either (implementation document, section X pessimism in the reset
-    check).
+13. The reset checks failed on both netlists of commit f97be85, where
+    `host_birsp_credit` went to X at the first BIRSP credit return. The RTL
+    now resets every field that can reach control logic, or shows it as zero
+    until it has been written, so that no netlist depends on the initial
+    value of a flop or RAM (implementation document, section X pessimism in
+    the reset check). The reset checks on new netlists are listed in the
+    implementation document, section Results.
 14. The reset check samples the outputs with every input idle and the AXI
     ready inputs low, and the gate-level runs have zero delay, so they do not
     check timing. Its failure path was run only against a stand-in

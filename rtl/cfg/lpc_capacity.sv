@@ -165,8 +165,9 @@ module lpc_capacity
   );
 
   // Show zero until the first read
-  // The read register of the table has no reset. A separate flag keeps its
-  // first value out of the sequencer, where only the state now masks it.
+  // The read register of the table has no reset, and the sequencer decodes
+  // the word in the states that follow a read. A flag of its own masks the
+  // word before the first read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_read_seen_q <= 1'b0;

@@ -1240,7 +1240,7 @@ bits can reach a valid, ready, pop, credit, counter or state bit, directly or
 through a compare, a lookup or an index, is reset. Where a reset would cost a
 wide array, the read is masked to zero until the entry has been written, by a
 flag of its own. A mask by the same condition that the reader already tests
-would not do, because synthesis removes it as redundant.
+would not do, because synthesis can remove it as redundant.
 
 ``lpc_fifo`` resets every entry bit above its ``PAYLOAD_W`` low bits, in the
 flop form and in the head register of the RAM form. The RAM form shows its

@@ -195,13 +195,24 @@ module lpc_data_buf
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fwd_read) begin
-      fwd_done_entry_q <= fwd_head_source;
-      copy_read_slot_q <= fwd_head_slot;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_done_entry_q <= '0;
+      copy_read_slot_q <= '0;
+      copy_slot_q      <= '0;
+    end else begin
+      if (fwd_read) begin
+        fwd_done_entry_q <= fwd_head_source;
+        copy_read_slot_q <= fwd_head_slot;
+      end
+      if (copy_read_q) begin
+        copy_slot_q <= copy_read_slot_q;
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (copy_read_q) begin
-      copy_slot_q <= copy_read_slot_q;
       copy_data_q <= wbuf_rd_data[DataW-1:0];
     end
   end
@@ -261,13 +272,24 @@ module lpc_data_buf
   assign slot_take           = disp_buf_slot_take || trk_fwd_valid;
 
   // Keep reserved slot fields
-  always_ff @(posedge clk) begin
-    if (disp_buf_slot_take) begin
+  // The host picks a response stage and a quota, so it is reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned s = 0; s < READ_BUF_SLOTS; s++) begin
+        slot_host_q[s] <= '0;
+      end
+    end else if (disp_buf_slot_take) begin
       slot_host_q[buf_disp_slot] <= disp_buf_slot_host;
-      slot_tag_q[buf_disp_slot]  <= disp_buf_slot_tag;
     end else if (trk_fwd_valid) begin
       slot_host_q[buf_disp_slot] <= trk_fwd.host;
-      slot_tag_q[buf_disp_slot]  <= trk_fwd.tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_buf_slot_take) begin
+      slot_tag_q[buf_disp_slot] <= disp_buf_slot_tag;
+    end else if (trk_fwd_valid) begin
+      slot_tag_q[buf_disp_slot] <= trk_fwd.tag;
     end
   end
 
@@ -354,12 +376,17 @@ module lpc_data_buf
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fill_release) begin
-      fill_free_host_q <= buf_rsp_fill_host;
-    end
-    if (rsp_buf_rread_valid) begin
-      rread_free_host_q <= slot_host_q[rsp_buf_rread_slot];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_free_host_q  <= '0;
+      rread_free_host_q <= '0;
+    end else begin
+      if (fill_release) begin
+        fill_free_host_q <= buf_rsp_fill_host;
+      end
+      if (rsp_buf_rread_valid) begin
+        rread_free_host_q <= slot_host_q[rsp_buf_rread_slot];
+      end
     end
   end
 

@@ -90,8 +90,13 @@ module lpc_home_quota
 
   assign owned_freed = trk_quota_freed & owned_q;
 
-  always_ff @(posedge clk) begin
-    if (class_alloc) begin
+  // Reset the owners, which the freed counts compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < HOME_ENTRIES; e++) begin
+        owner_q[e] <= '0;
+      end
+    end else if (class_alloc) begin
       owner_q[pipe_quota_alloc_entry] <= alloc_class;
     end
   end

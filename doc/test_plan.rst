@@ -998,7 +998,8 @@ Formal proofs
 proof. Each folder holds a wrapper that instantiates one RTL unit by its ports
 at a small size, constrains its inputs to what the interface specification and
 the neighbouring units guarantee, and states each property as an immediate
-assertion. A proof with the ``abc pdr`` engine holds in every reachable state.
+assertion. A proof with the ``abc pdr`` engine (for ``home_arb`` after
+``scorr``) holds in every reachable state.
 A bounded proof (``abc bmc3``, or ``smtbmc`` with yices for ``home_order``)
 holds for every input sequence up to its depth, counted in cycles from reset,
 and says nothing beyond it. The verification
@@ -1033,10 +1034,15 @@ document (section Formal proofs) describes how the target runs and fails.
      - The proof assumes slots free in every cycle (a slot has no held
        pipeline, no waiting configuration op and tracker room). A waiting
        background op is then passed over by at most 32 slots, each of them a
-       pick of another source. An eligible host is passed over by at most
-       N - 1 host grants, and two background picks in its wait are at least 32
-       picks of other sources (BIRSPs, replays and hosts) apart. In runs where
-       every cycle is a slot with no BIRSP or replay waiting, a host waits at
+       pick of another source. Two background picks in the wait of an
+       eligible host are at least 32 picks of other sources (BIRSPs, replays
+       and hosts) apart. The proof
+       counts each host's takes from the pops as the interface specification
+       gives them, and no host is popped while an eligible host had a smaller
+       count in the cycle before. No count exceeds 128 plus the cycles since
+       the last halving. While no eligible host has a smaller count, an
+       eligible host is passed over by at most N - 1 host grants, and in runs
+       where every cycle is a slot with no BIRSP or replay waiting it waits at
        most N cycles.
      - unbounded
    * - host_port_m2

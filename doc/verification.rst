@@ -387,12 +387,32 @@ times out (``FORMAL_TIMEOUT``, 1,200 s) or ends undecided fails the target,
 and so does a missing ``sby`` or ``yosys``.
 
 The test plan (section Formal proofs) gives each proof with its unit, size
-and properties. Nine proofs are unbounded (abc pdr), among them both
+and properties. Nine proofs are unbounded (abc pdr, for home_arb after
+scorr), among them both
 starvation proofs with free slots and picks and the media read order table.
 Three proofs are bounded. The host-port proof and the two home proofs reach
 10 cycles from reset. That depth holds a request's path through the home, its
 record and its response, but not a long wait behind other ops on the same
 line. Larger sizes and depths ran past the time budget of ``make formal``.
+
+The home arbiter proof keeps its own take count of each host, built from
+the pops as section Tracker and read-buffer shares of the interface
+specification gives it. Every count is halved in the cycle in which a 7-bit
+count of cycles from reset wraps, and the take of that cycle is added after
+the halving. The proof shows that no host is popped while an eligible host had
+a smaller count in the cycle before, and that a count never exceeds 128 plus
+the cycles since the last halving, so it stays within 256. The bound of
+``NUM_HOSTS`` - 1 grants and the bound in cycles for a waiting host are counted
+only while no eligible host has a smaller count. With ``abc pdr`` alone the
+2-host task had not finished after 8 minutes (4 minutes with the count bound
+in the form above), because PDR has to find that the proof's counts equal the
+arbiter's. The proof therefore runs ``scorr``
+before ``pdr``. It proves such equal registers by induction and merges them,
+and then both tasks pass in 2 s and 6 s (``scripts/formal.py --only
+home_arb``). Because ``scorr`` does not see assumptions, the proof drives reset
+from its first cycle instead of assuming it. The same proof fails within four
+cycles on a copy of the arbiter that ignores the preference mask or reads the
+compare matrix transposed.
 
 The read order table of a media port has one node for every read-buffer slot
 and one for every tracker entry of the home, because a scrub read keeps its
@@ -520,7 +540,7 @@ that the checker stops each bug at the cycle in which the lists go wrong, a
 few cycles before the testbench or the dispatch checker. Neither row is a bug
 that only this checker finds in ``unit/media/default``.
 
-Rows P19 to P24 break the units of the checkers listed in section Bound checkers.
+Rows P19 to P26 break the units of the checkers listed in section Bound checkers.
 Each row was run with the command above, and each was killed by the new
 checker's assertion named below, before the testbench's own checks.
 
@@ -533,6 +553,8 @@ P21   the quota passes each freed count on repeatedly    ``unit/qos/default``   
 P22   a slotless DRS gives no read-buffer room back      ``unit/home/default``      ``a_return_counted``
 P23   a NOP is sent to the capacity unit                 ``unit/config/default``    ``a_nop_latency``
 P24   the free count is one above the free entries       ``unit/tracker/default``   ``a_count_limit``
+P25   the host round robin ignores the take preference   ``unit/home/default``      ``a_pop_fewest``
+P26   the take preference reads the compare transposed   ``unit/home/default``      ``a_pop_fewest``
 ===== ================================================== ========================== ==============================
 
 Lint and elaboration

@@ -37,6 +37,9 @@ def proof_kind(sby_file, task):
         return f"bounded, depth {depth}"
     if mode == "prove" and engine.startswith("abc pdr"):
         return "unbounded, abc pdr"
+    if mode == "prove" and engine.startswith("abc scorr;") and \
+            engine.split(";")[-1].split() == ["pdr"]:
+        return "unbounded, abc scorr and pdr"
     if mode == "prove" and engine.startswith("smtbmc"):
         return f"unbounded, k-induction at depth {depth}"
     return f"unknown mode {mode!r}"

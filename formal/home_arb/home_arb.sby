@@ -8,7 +8,7 @@ h4
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 h2: read_slang lpc_pkg.sv lpc_rr_arb.sv lpc_home_arb.sv lpc_home_arb_formal.sv --top lpc_home_arb_formal -G NUM_HOSTS=2

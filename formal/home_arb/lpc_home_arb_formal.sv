@@ -10,10 +10,13 @@ module lpc_home_arb_formal
   localparam int unsigned HomeEntries     = home_entries(TRACKER_ENTRIES, NUM_MEDIA),
   localparam int unsigned CountW          = $clog2(HomeEntries + 1),
   localparam int unsigned PickLimit       = 32,
-  localparam int unsigned WaitW           = 7
+  localparam int unsigned WaitW           = 7,
+  localparam int unsigned HalvePeriod     = 128,
+  localparam int unsigned HalveW          = $clog2(HalvePeriod),
+  localparam int unsigned TakeLimit       = 2 * HalvePeriod,
+  localparam int unsigned TakeW           = $clog2(TakeLimit + 1)
 ) (
   input logic clk,
-  input logic rst_n,
 
   input logic       [NUM_HOSTS-1:0] xbar_home_req_valid,
   input dec_req_t   [NUM_HOSTS-1:0] xbar_home_req,
@@ -53,6 +56,7 @@ module lpc_home_arb_formal
   logic     [    DataW-1:0] arb_pipe_data_p0;
   logic     [    MaskW-1:0] arb_pipe_mask_p0;
   logic                     first_q = 1'b1;
+  logic                     rst_n;
   logic                     eager_q;
   logic                     slot;
   logic                     host_slot;
@@ -106,13 +110,13 @@ module lpc_home_arb_formal
   );
 
   // Reset, then run
+  // Reset is driven here rather than assumed, because ABC's scorr ignores
+  // assumptions and would then not match the take counts with the arbiter's.
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
   end
 
-  always_comb begin
-    assume (rst_n == !first_q);
-  end
+  assign rst_n = !first_q;
 
   // A slot is a cycle in which the pipeline is not held, no configuration op
   // waits and the tracker has room beyond the ops already in the pipeline
@@ -154,6 +158,54 @@ module lpc_home_arb_formal
     end
   end
 
+  // Count the takes of each host, halving every count once per period
+  logic [   HalveW-1:0]                 halve_timer_q;
+  logic                                 halve;
+  logic [NUM_HOSTS-1:0][     TakeW-1:0] takes_q;
+  logic [NUM_HOSTS-1:0][ NUM_HOSTS-1:0] fewer_q;
+  logic [NUM_HOSTS-1:0]                 passed_by_fewer;
+
+  assign halve = (halve_timer_q == HalveW'(HalvePeriod - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halve_timer_q <= '0;
+      takes_q       <= '0;
+      fewer_q       <= '0;
+    end else begin
+      halve_timer_q <= halve_timer_q + 1'b1;
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        takes_q[h] <= (halve ? (takes_q[h] >> 1) : takes_q[h]) + TakeW'(home_xbar_req_pop[h]);
+        for (int unsigned g = 0; g < NUM_HOSTS; g++) begin
+          fewer_q[h][g] <= (takes_q[h] < takes_q[g]);
+        end
+      end
+    end
+  end
+
+  // Find the hosts beside an eligible host with fewer takes a cycle ago
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      passed_by_fewer[h] = 1'b0;
+      for (int unsigned g = 0; g < NUM_HOSTS; g++) begin
+        passed_by_fewer[h] |= eligible[g] && fewer_q[g][h];
+      end
+    end
+  end
+
+  // Pop only among the fewest takes
+  // A count holds at most half a period after each halving plus one take per
+  // cycle since, which stays within the limit. The bound is asserted in that
+  // inductive form because PDR does not find it from the limit alone.
+  always_comb begin
+    if (rst_n) begin
+      assert ((home_xbar_req_pop & passed_by_fewer) == '0);
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        assert (takes_q[h] <= TakeW'(HalvePeriod) + TakeW'(halve_timer_q));
+      end
+    end
+  end
+
   // Count the slots a waiting background op is passed over, each of which is a
   // pick of another source
   logic [WaitW-1:0] background_slots_q;
@@ -175,7 +227,9 @@ module lpc_home_arb_formal
   end
 
   // Count grants to other hosts, background picks and cycles while a host is
-  // eligible, two background picks in one wait being 32 other picks apart
+  // eligible, two background picks in one wait being 32 other picks apart.
+  // The grant and cycle counts restart while a host with fewer takes is
+  // eligible, because the host then waits for it by design.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     logic [WaitW-1:0] passed_q;
     logic [WaitW-1:0] cycles_q;
@@ -207,7 +261,7 @@ module lpc_home_arb_formal
       if (!rst_n) begin
         passed_q <= '0;
         cycles_q <= '0;
-      end else if (!eligible[h] || home_xbar_req_pop[h]) begin
+      end else if (!eligible[h] || passed_by_fewer[h] || home_xbar_req_pop[h]) begin
         passed_q <= '0;
         cycles_q <= '0;
       end else begin

@@ -18,7 +18,6 @@ module lpc_regs_qos
   output qos_reg_cfg_t   [NUM_HOSTS-1:0] regs_host_reg
 );
 
-  localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReqEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReserveSumW = QuotaW + 4;
 

@@ -87,10 +87,11 @@
 
     // QoS reset values
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
-      int unsigned entries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
       qr_expect_reg(RegWeightBase + 16'(4 * h), 32'h1, '1, "WEIGHT after reset");
-      qr_expect_reg(RegTrackerQuota + 16'(4 * h), 32'(entries / NUM_HOSTS), '1,
+      qr_expect_reg(RegTrackerQuota + 16'(4 * h), model.tracker_quota[h], '1,
                     "TRACKER_QUOTA after reset");
+      qr_expect_reg(RegRbufQuota + 16'(4 * h), model.rbuf_quota[h], '1,
+                    "RBUF_QUOTA after reset");
       if (h != 0) begin
         qr_expect_reg(RegRegRate + 16'(4 * h), 32'h0001_0000, '1, "REG_RATE after reset");
         qr_expect_reg(RegRegControl + 16'(4 * h), 32'h0000_1000, '1, "REG_CONTROL after reset");

@@ -491,13 +491,14 @@ that the review started from. In it, two hosts that hold back their DRS
 credits at the reset quotas hold every slot of a home, and the taken reads of
 a third host wait at AR for their credits.
 
-A home takes the request of a host with the fewest recent takes, and each
-reset quota is the capacity less the other hosts' reset reserves, 40 of each
-resource in a default home. A flooding host then gets only the take slots that
-the light hosts leave, and a light host's burst of 25 reads fits in the pool
-without waiting for its own earlier reads. A host that floods a home or holds
-back its DRS credits can keep up to 40 of each, and every other host keeps its
-reserve of 8.
+The reset quotas split each resource evenly among the hosts, so a default
+home gives every host a quota of 16 tracker entries and 16 read-buffer slots.
+Their sum never exceeds the capacity, so every host can reach its quota
+whatever the other hosts hold. A host that floods a home or holds back its DRS
+credits keeps at most 16 of each and takes none of the share of the hosts
+beside it. The home also takes the request of a host with the fewest recent
+takes, so a flooding host gets only the take slots that the light hosts leave
+and a light host's burst is not spread out behind it.
 
 .. list-table::
    :header-rows: 1

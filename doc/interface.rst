@@ -1303,11 +1303,13 @@ first:
    request FIFO heads that can be taken.
 6. Any other background op.
 
-Each home counts the requests that it takes from each host and halves every
-count once every 128 cycles, so a count never exceeds 256. Among the request
-FIFO heads that can be taken, the home takes one of a host whose count is the
-smallest, round robin among the hosts with that count. It compares the counts
-as they were one cycle earlier. A host that floods a home therefore gets only
+Each home keeps a take count per host, which is 0 after reset. A request that
+the home takes adds one to its host's count. In every 128th cycle after reset
+the home first halves every count, rounding down, and then adds that cycle's
+take, so a count never exceeds 256. Among the request FIFO heads that can be
+taken, the home takes one of a host whose count is the smallest, round robin
+among the hosts with that count. It compares the counts as they were one cycle
+earlier. A host that floods a home therefore gets only
 the take slots that the other hosts leave, and a burst of a lighter host is
 taken at up to one request per cycle beside it.
 
@@ -1395,10 +1397,9 @@ Back-invalidate), so no home spends an op on it, and each home sees at most one
 BIRSP of that host per BIREQ it has sent the host.
 
 A host can hold the whole home when the other hosts' reserves are 0 and its
-quota is at least the capacity. With the reset values a host can hold up to its
-quota while the other hosts hold no more than their reserves, and in the
-default build four hosts with at least 16 reads each waiting can hold all 64
-slots of a home between them. A
+quota is at least the capacity. With the reset values every host can hold up to
+its quota, and in the default build four hosts with at least 16 reads each
+waiting can hold all 64 slots of a home between them. A
 media port can then have ``READ_BUF_SLOTS`` reads in flight when the home has
 at least as many tracker entries and holds no write, because a write that the
 home has taken holds an entry until its NDR. Writes that wait in the request
@@ -1436,28 +1437,27 @@ clamp. To give one host more than its reset share, lower the other hosts'
 reserves first. A reserve above the host's quota leaves the difference unused
 by every host.
 
-The reset reserves give every host half of an even share of each resource,
-and the reset quotas let a host take all of the resource that the other hosts'
-reset reserves leave:
+The reset quotas split each resource evenly among the hosts, and the reset
+reserves give every host half of its share:
 
 =================== ===================================================================
 Register            Reset value
 =================== ===================================================================
-``TRACKER_RESERVE`` r_t = max(1, floor(E / (2 x ``NUM_HOSTS``)))
-``RBUF_RESERVE``    r_s = max(1, floor(``READ_BUF_SLOTS`` / (2 x ``NUM_HOSTS``)))
-``TRACKER_QUOTA``   E - (``NUM_HOSTS`` - 1) x r_t
-``RBUF_QUOTA``      ``READ_BUF_SLOTS`` - (``NUM_HOSTS`` - 1) x r_s
+``TRACKER_QUOTA``   floor(E / ``NUM_HOSTS``)
+``RBUF_QUOTA``      floor(``READ_BUF_SLOTS`` / ``NUM_HOSTS``)
+``TRACKER_RESERVE`` max(1, floor(E / (2 x ``NUM_HOSTS``)))
+``RBUF_RESERVE``    max(1, floor(``READ_BUF_SLOTS`` / (2 x ``NUM_HOSTS``)))
 =================== ===================================================================
 
-In the default build both quotas reset to 40 and both reserves to 8, so each
-pool holds 32 and one host can take all of it. A light host's burst can
-therefore use the pool that a flooding host is not holding, and a host that
-floods a home or holds back its credits keeps at most 40 entries and 40 slots
-of it, which leaves every other host its reserve. To keep a host to less,
-lower its quota. The reset reserves fit in every legal build, because
-``NUM_HOSTS`` is at most 8 and both capacities are at least 8. With 8 hosts
-and 8 entries per home every host reserves one entry, its quota is 1 and the
-pool is empty.
+In the default build both quotas reset to 16 and both reserves to 8, so each
+pool holds 32. The reset quotas of all hosts together never exceed the
+capacity, so with the reset values every host can reach its quota whatever the
+other hosts hold, and a host that floods a home or holds back its credits keeps
+at most 16 entries and 16 slots of it. To let one host use the room that idle
+hosts leave, raise its quota. The reset reserves fit in every legal build,
+because ``NUM_HOSTS`` is at most 8 and both capacities are at least 8. With 8
+hosts and 8 entries per home every host reserves one entry, its quota is 1 and
+the pool is empty.
 
 Changes under traffic
 ~~~~~~~~~~~~~~~~~~~~~

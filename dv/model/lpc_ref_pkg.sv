@@ -2181,25 +2181,17 @@ package lpc_ref_pkg;
       return (entries < 8) ? 8 : entries;
     endfunction
 
-    // Reset reserve, half of an even share and at least one
-    function int reset_reserve_of(int capacity);
-      return (capacity / (2 * num_hosts) < 1) ? 1 : capacity / (2 * num_hosts);
-    endfunction
-
-    // Reset quota, what the other hosts' reset reserves leave
-    function int reset_quota_of(int capacity);
-      return capacity - (num_hosts - 1) * reset_reserve_of(capacity);
-    endfunction
-
     function void qos_reset();
       int entries;
       entries = home_entries_of();
       for (int h = 0; h < num_hosts; h++) begin
         weights[h] = 32'h1;
-        tracker_quota[h] = 32'(reset_quota_of(entries));
-        rbuf_quota[h] = 32'(reset_quota_of(read_buf_slots));
-        tracker_reserve[h] = 32'(reset_reserve_of(entries));
-        rbuf_reserve[h] = 32'(reset_reserve_of(read_buf_slots));
+        tracker_quota[h] = 32'(entries / num_hosts);
+        rbuf_quota[h] = 32'(read_buf_slots / num_hosts);
+        tracker_reserve[h] = (entries / (2 * num_hosts) < 1) ? 32'd1 :
+                             32'(entries / (2 * num_hosts));
+        rbuf_reserve[h] = (read_buf_slots / (2 * num_hosts) < 1) ? 32'd1 :
+                          32'(read_buf_slots / (2 * num_hosts));
         reg_rate[h] = 32'h0001_0000;
         reg_control[h] = 32'h0000_1000;
       end

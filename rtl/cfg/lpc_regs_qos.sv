@@ -18,14 +18,16 @@ module lpc_regs_qos
   output qos_reg_cfg_t   [NUM_HOSTS-1:0] regs_host_reg
 );
 
+  localparam int unsigned HomeEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReqEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReserveSumW = QuotaW + 4;
 
-  // Reset quotas reach all that the other hosts' reset reserves leave
+  // Reset quotas split each resource evenly, so no host can take the pool
+  // share of another host
+  localparam int unsigned TrackerQuotaReset = HomeEntries / NUM_HOSTS;
+  localparam int unsigned RbufQuotaReset = READ_BUF_SLOTS / NUM_HOSTS;
   localparam int unsigned TrackerReserveReset = reserve_reset(ReqEntries, NUM_HOSTS);
   localparam int unsigned RbufReserveReset = reserve_reset(READ_BUF_SLOTS, NUM_HOSTS);
-  localparam int unsigned TrackerQuotaReset = ReqEntries - (NUM_HOSTS - 1) * TrackerReserveReset;
-  localparam int unsigned RbufQuotaReset = READ_BUF_SLOTS - (NUM_HOSTS - 1) * RbufReserveReset;
 
   localparam logic [QosRateW-1:0] RateReset = QosRateW'(1) << QosRateFractionW;
   localparam logic [QosBurstW-1:0] BurstReset = QosBurstW'(16);

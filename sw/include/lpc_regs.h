@@ -151,19 +151,16 @@
 #define LPC_LEVEL_SHIFT(n)        (8u * ((unsigned)(n) - 1u))
 #define LPC_LEVEL_MASK            0xFFu
 
-/* Reset reserves take half of an even share, and each reset quota is what the
-   other hosts' reset reserves leave */
+/* Reset quotas split each resource of a home evenly among the hosts */
 #define LPC_WEIGHT_RESET          0x1u
+#define LPC_TRACKER_QUOTA_RESET   (LPC_HOME_ENTRIES / LPC_PARAM_NUM_HOSTS)
+#define LPC_RBUF_QUOTA_RESET      (LPC_PARAM_READ_BUF_SLOTS / LPC_PARAM_NUM_HOSTS)
 #define LPC_TRACKER_RESERVE_RESET \
   (LPC_HOME_ENTRIES / (2u * LPC_PARAM_NUM_HOSTS) > 1u ? \
    LPC_HOME_ENTRIES / (2u * LPC_PARAM_NUM_HOSTS) : 1u)
 #define LPC_RBUF_RESERVE_RESET \
   (LPC_PARAM_READ_BUF_SLOTS / (2u * LPC_PARAM_NUM_HOSTS) > 1u ? \
    LPC_PARAM_READ_BUF_SLOTS / (2u * LPC_PARAM_NUM_HOSTS) : 1u)
-#define LPC_TRACKER_QUOTA_RESET \
-  (LPC_HOME_ENTRIES - (LPC_PARAM_NUM_HOSTS - 1u) * LPC_TRACKER_RESERVE_RESET)
-#define LPC_RBUF_QUOTA_RESET \
-  (LPC_PARAM_READ_BUF_SLOTS - (LPC_PARAM_NUM_HOSTS - 1u) * LPC_RBUF_RESERVE_RESET)
 #define LPC_REG_RATE_RESET        LPC_REG_RATE_ONE_LINE
 #define LPC_REG_CONTROL_RESET     0x00001000u
 #define LPC_LEVEL_TRACKER_RESET   0x00E0C080u

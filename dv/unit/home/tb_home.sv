@@ -1305,27 +1305,19 @@ module tb_home
   // Fill one media port with reads while media holds every R, for several
   // arrival orders and quota settings
   task automatic test_reads_in_flight();
-    int entry_reserve;
-    int slot_reserve;
     int tracker_reset;
     int rbuf_reset;
     int per_host;
     int at_reset;
     $display("[%0d] directed: %0d reads in flight at one port while media holds R", cycle,
              FlightTarget);
-
-    // Reset quotas reach what the other hosts' reset reserves leave
-    entry_reserve     = int'(ReqEntries) / (2 * int'(NUM_HOSTS));
-    entry_reserve     = (entry_reserve < 1) ? 1 : entry_reserve;
-    slot_reserve      = int'(READ_BUF_SLOTS) / (2 * int'(NUM_HOSTS));
-    slot_reserve      = (slot_reserve < 1) ? 1 : slot_reserve;
-    tracker_reset     = int'(ReqEntries) - (int'(NUM_HOSTS) - 1) * entry_reserve;
-    rbuf_reset        = int'(READ_BUF_SLOTS) - (int'(NUM_HOSTS) - 1) * slot_reserve;
+    tracker_reset     = int'(ReqEntries) / int'(NUM_HOSTS);
+    rbuf_reset        = int'(READ_BUF_SLOTS) / int'(NUM_HOSTS);
     per_host          = (int'(FlightTarget) + 8 + int'(NUM_HOSTS) - 1) / int'(NUM_HOSTS);
     per_host          = (per_host > tracker_reset) ? tracker_reset : per_host;
     per_host          = (per_host > rbuf_reset) ? rbuf_reset : per_host;
 
-    // Limit the reads to what the port holds
+    // The reset quotas of all hosts can add up to less than the port holds
     at_reset          = int'(NUM_HOSTS) * per_host;
     at_reset          = (at_reset > int'(FlightTarget)) ? int'(FlightTarget) : at_reset;
     reads_nc          = 1'b1;
@@ -1363,8 +1355,8 @@ module tb_home
       for (int h = 0; h < NUM_HOSTS; h++) begin
         tracker_quota[h]   = QuotaW'(tracker_reset);
         rbuf_quota[h]      = RbufQuotaW'(rbuf_reset);
-        tracker_reserve[h] = QuotaW'(entry_reserve);
-        rbuf_reserve[h]    = RbufQuotaW'(slot_reserve);
+        tracker_reserve[h] = QuotaW'(TrackerReserveReset);
+        rbuf_reserve[h]    = RbufQuotaW'(RbufReserveReset);
       end
       offers.delete();
       for (int h = 0; h < NUM_HOSTS; h++) begin

@@ -491,12 +491,12 @@ that the review started from. In it, two hosts that hold back their DRS
 credits at the reset quotas hold every slot of a home, and the taken reads of
 a third host wait at AR for their credits.
 
-The reset quotas split each resource evenly among the hosts, so a default
-home gives every host a quota of 16 tracker entries and 16 read-buffer slots.
-Their sum never exceeds the capacity, so every host can reach its quota
-whatever the other hosts hold. A host that floods a home or holds back its DRS
-credits keeps at most 16 of each and takes none of the share of the hosts
-beside it. The home also takes the request of a host with the fewest recent
+The reset quotas are an even share of each resource plus the reserve, so a
+default home gives every host a quota of 24 tracker entries and 24 read-buffer
+slots. A light host's burst can pass its even share of 16 while the pool has
+room, and a host that floods a home or holds back its DRS credits keeps at most
+24 of each, which leaves the hosts beside it their reserves and 16 units of the
+pool. The home also takes the request of a host with the fewest recent
 takes, so a flooding host gets only the take slots that the light hosts leave
 and a light host's burst is not spread out behind it.
 

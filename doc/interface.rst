@@ -1397,9 +1397,10 @@ Back-invalidate), so no home spends an op on it, and each home sees at most one
 BIRSP of that host per BIREQ it has sent the host.
 
 A host can hold the whole home when the other hosts' reserves are 0 and its
-quota is at least the capacity. With the reset values every host can hold up to
-its quota, and in the default build four hosts with at least 16 reads each
-waiting can hold all 64 slots of a home between them. A
+quota is at least the capacity. With the reset values every host can hold its
+reserve whatever the other hosts hold, and in the default build four
+hosts with at least 16 reads each waiting can hold all 64 slots of a home
+between them. A
 media port can then have ``READ_BUF_SLOTS`` reads in flight when the home has
 at least as many tracker entries and holds no write, because a write that the
 home has taken holds an entry until its NDR. Writes that wait in the request
@@ -1437,24 +1438,26 @@ clamp. To give one host more than its reset share, lower the other hosts'
 reserves first. A reserve above the host's quota leaves the difference unused
 by every host.
 
-The reset quotas split each resource evenly among the hosts, and the reset
-reserves give every host half of its share:
+The reset reserves give every host half of an even share of each resource,
+and the reset quotas give it an even share plus its reserve:
 
 =================== ===================================================================
 Register            Reset value
 =================== ===================================================================
-``TRACKER_QUOTA``   floor(E / ``NUM_HOSTS``)
-``RBUF_QUOTA``      floor(``READ_BUF_SLOTS`` / ``NUM_HOSTS``)
-``TRACKER_RESERVE`` max(1, floor(E / (2 x ``NUM_HOSTS``)))
-``RBUF_RESERVE``    max(1, floor(``READ_BUF_SLOTS`` / (2 x ``NUM_HOSTS``)))
+``TRACKER_RESERVE`` r_t = max(1, floor(E / (2 x ``NUM_HOSTS``)))
+``RBUF_RESERVE``    r_s = max(1, floor(``READ_BUF_SLOTS`` / (2 x ``NUM_HOSTS``)))
+``TRACKER_QUOTA``   floor(E / ``NUM_HOSTS``) + r_t
+``RBUF_QUOTA``      floor(``READ_BUF_SLOTS`` / ``NUM_HOSTS``) + r_s
 =================== ===================================================================
 
-In the default build both quotas reset to 16 and both reserves to 8, so each
-pool holds 32. The reset quotas of all hosts together never exceed the
-capacity, so with the reset values every host can reach its quota whatever the
-other hosts hold, and a host that floods a home or holds back its credits keeps
-at most 16 entries and 16 slots of it. To let one host use the room that idle
-hosts leave, raise its quota. The reset reserves fit in every legal build,
+In the default build both quotas reset to 24 and both reserves to 8, so each
+pool holds 32. A light host's burst of reads can then pass its even share of
+16 while the pool has room, and a host that floods a home or holds back its
+credits keeps at most 24 entries and 24 slots of it, which leaves 16 units of
+each pool to the other hosts. The reset quotas of all hosts together can
+exceed the capacity, so a host reaches its quota only while the pool has room.
+To let one host use the room that idle hosts leave, raise its quota, and to
+keep a host to less, lower it. The reset reserves fit in every legal build,
 because ``NUM_HOSTS`` is at most 8 and both capacities are at least 8. With 8
 hosts and 8 entries per home every host reserves one entry, its quota is 1 and
 the pool is empty.

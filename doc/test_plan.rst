@@ -479,9 +479,10 @@ qos_isolation_sweep  The isolation figure measured as the interface
 qos_isolation_burst  Host 0 floods reads at home 0, hosts 1 and 2 read one line
                      every 6 cycles (about 9 reads each in flight) and host 3,
                      after reading at the same pace, sends 12 reads 3 cycles
-                     apart. With the reset quotas every host can reach its
-                     quota whatever the others hold, so no read of the burst
-                     waits for one of host 3's own reads to finish. The slowest
+                     apart. Host 3 then holds about 21 reads, within its
+                     reset quota of 24 and the pool that host 0's 24 leave,
+                     so no read of the burst waits for one of host 3's own
+                     reads to finish. The slowest
                      read of the burst, from its offer to its DRS, must stay
                      within 1.5 times the slowest read of the same burst with
                      host 0 idle. The test prints the offer to AR and offer to

@@ -2186,12 +2186,12 @@ package lpc_ref_pkg;
       entries = home_entries_of();
       for (int h = 0; h < num_hosts; h++) begin
         weights[h] = 32'h1;
-        tracker_quota[h] = 32'(entries / num_hosts);
-        rbuf_quota[h] = 32'(read_buf_slots / num_hosts);
         tracker_reserve[h] = (entries / (2 * num_hosts) < 1) ? 32'd1 :
                              32'(entries / (2 * num_hosts));
         rbuf_reserve[h] = (read_buf_slots / (2 * num_hosts) < 1) ? 32'd1 :
                           32'(read_buf_slots / (2 * num_hosts));
+        tracker_quota[h] = 32'(entries / num_hosts) + tracker_reserve[h];
+        rbuf_quota[h] = 32'(read_buf_slots / num_hosts) + rbuf_reserve[h];
         reg_rate[h] = 32'h0001_0000;
         reg_control[h] = 32'h0000_1000;
       end

@@ -22,12 +22,12 @@ module lpc_regs_qos
   localparam int unsigned ReqEntries = home_entries(TRACKER_ENTRIES, NUM_MEDIA);
   localparam int unsigned ReserveSumW = QuotaW + 4;
 
-  // Reset quotas split each resource evenly, so no host can take the pool
-  // share of another host
-  localparam int unsigned TrackerQuotaReset = HomeEntries / NUM_HOSTS;
-  localparam int unsigned RbufQuotaReset = READ_BUF_SLOTS / NUM_HOSTS;
+  // Reset quotas are an even share plus the reserve, so a burst can pass the
+  // share while a host that holds back its credits keeps the rest of the pool
   localparam int unsigned TrackerReserveReset = reserve_reset(ReqEntries, NUM_HOSTS);
   localparam int unsigned RbufReserveReset = reserve_reset(READ_BUF_SLOTS, NUM_HOSTS);
+  localparam int unsigned TrackerQuotaReset = HomeEntries / NUM_HOSTS + TrackerReserveReset;
+  localparam int unsigned RbufQuotaReset = READ_BUF_SLOTS / NUM_HOSTS + RbufReserveReset;
 
   localparam logic [QosRateW-1:0] RateReset = QosRateW'(1) << QosRateFractionW;
   localparam logic [QosBurstW-1:0] BurstReset = QosBurstW'(16);

@@ -151,10 +151,12 @@
 #define LPC_LEVEL_SHIFT(n)        (8u * ((unsigned)(n) - 1u))
 #define LPC_LEVEL_MASK            0xFFu
 
-/* Reset quotas split each resource of a home evenly among the hosts */
+/* Reset quotas are an even share of a home plus the reset reserve */
 #define LPC_WEIGHT_RESET          0x1u
-#define LPC_TRACKER_QUOTA_RESET   (LPC_HOME_ENTRIES / LPC_PARAM_NUM_HOSTS)
-#define LPC_RBUF_QUOTA_RESET      (LPC_PARAM_READ_BUF_SLOTS / LPC_PARAM_NUM_HOSTS)
+#define LPC_TRACKER_QUOTA_RESET \
+  (LPC_HOME_ENTRIES / LPC_PARAM_NUM_HOSTS + LPC_TRACKER_RESERVE_RESET)
+#define LPC_RBUF_QUOTA_RESET \
+  (LPC_PARAM_READ_BUF_SLOTS / LPC_PARAM_NUM_HOSTS + LPC_RBUF_RESERVE_RESET)
 #define LPC_TRACKER_RESERVE_RESET \
   (LPC_HOME_ENTRIES / (2u * LPC_PARAM_NUM_HOSTS) > 1u ? \
    LPC_HOME_ENTRIES / (2u * LPC_PARAM_NUM_HOSTS) : 1u)

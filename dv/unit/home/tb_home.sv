@@ -1311,8 +1311,8 @@ module tb_home
     int at_reset;
     $display("[%0d] directed: %0d reads in flight at one port while media holds R", cycle,
              FlightTarget);
-    tracker_reset     = int'(ReqEntries) / int'(NUM_HOSTS);
-    rbuf_reset        = int'(READ_BUF_SLOTS) / int'(NUM_HOSTS);
+    tracker_reset     = int'(ReqEntries) / int'(NUM_HOSTS) + int'(TrackerReserveReset);
+    rbuf_reset        = int'(READ_BUF_SLOTS) / int'(NUM_HOSTS) + int'(RbufReserveReset);
     per_host          = (int'(FlightTarget) + 8 + int'(NUM_HOSTS) - 1) / int'(NUM_HOSTS);
     per_host          = (per_host > tracker_reset) ? tracker_reset : per_host;
     per_host          = (per_host > rbuf_reset) ? rbuf_reset : per_host;

@@ -839,8 +839,8 @@ module tb_qos
     int unsigned rbuf_reserve;
     tracker_reserve = (HomeEntries / (2 * NUM_HOSTS) < 1) ? 1 : HomeEntries / (2 * NUM_HOSTS);
     rbuf_reserve = (READ_BUF_SLOTS / (2 * NUM_HOSTS) < 1) ? 1 : READ_BUF_SLOTS / (2 * NUM_HOSTS);
-    tracker_reset = HomeEntries / NUM_HOSTS;
-    rbuf_reset    = READ_BUF_SLOTS / NUM_HOSTS;
+    tracker_reset = HomeEntries / NUM_HOSTS + tracker_reserve;
+    rbuf_reset    = READ_BUF_SLOTS / NUM_HOSTS + rbuf_reserve;
     $display("[%0d] registers: reset values, quotas %0d and %0d", cycle, tracker_reset,
              rbuf_reset);
     for (int h = 0; h < 8; h++) begin

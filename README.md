@@ -306,15 +306,14 @@ feature not yet built, or a weakness found by a test, a model or a review.
     the BIRSPs and credits behind it wait too. Only a host that breaks both
     rules meets it, and it delays only that host (interface specification,
     section Back-invalidate). No test shows it.
-26. The isolation figure is missed on the default build. Over 40 stimuli of
-    the kind that the interface specification describes (section
-    Performance), `qos_isolation_sweep` seed 101 finds host 3 at a p99 of 87
-    cycles beside the flood against 56 alone (1.55 against 1.5, stimulus 35).
-    The minimal build reaches exactly 1.50 (seed 111). Its slowest reads were
-    offered with 23 to 25 of its own reads open, above the reset quotas of 16.
-    Splitting the reset quotas evenly took the worst ratios from 1.60 and 1.53
-    to 1.55 and 1.50, and the same sweep with every host's quotas written to
-    20 or 24, or with reserves of 12, still reached 1.5 to 1.6.
+26. The isolation figure rests on the sweeps of `qos_isolation_sweep` (40
+    stimuli per build in `make test`, and two more seeds of 48 stimuli per
+    build run by hand). A light host whose burst holds more than its reset
+    quota of 24 reads still waits for its own earlier reads, alone and beside
+    a flood alike. A host that the home has taken many requests from gives way
+    to hosts with smaller take counts for up to 1,152 cycles (interface
+    specification, section Tracker and read-buffer shares). No test measures
+    that wait.
 27. An `ERR_POP` write, or a read of `ERR_RECORD0`, in the one cycle in which
     `ERR_LEVEL` first counts a record into an empty FIFO sees no record: the
     pop is ignored and the record reads as zero with its valid bit clear. The

@@ -299,6 +299,12 @@ module lpc_host_bfm
       issue_valid <= 1'b0;
       issue_req.tag <= TagW'($urandom);
       issue_req.addr <= HpaLineW'({$urandom, $urandom});
+      // Drop an armed request whose tag was answered before it could be sent
+      if (st.armed_valid && st.armed_due >= 0 && st.done[st.armed_req.tag] &&
+          st.rsp_cycle[st.armed_req.tag] >= st.armed_credit_cycle) begin
+        st.armed_valid = 1'b0;
+        st.armed_dropped = 1'b1;
+      end
       if (req_held > 0 && st.armed_valid && st.armed_due >= 0 && cycle + 1 >= st.armed_due) begin
         issue_valid <= 1'b1;
         issue_req <= st.armed_req;

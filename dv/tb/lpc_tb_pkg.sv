@@ -277,6 +277,7 @@ package lpc_tb_pkg;
     // One request sent a number of cycles after the cycle of the next released
     // credit of its channel, with the cycles seen
     bit          armed_valid;
+    bit          armed_dropped;
     bit          armed_drs;
     host_req_t   armed_req;
     int unsigned armed_delay;
@@ -398,6 +399,7 @@ package lpc_tb_pkg;
     // Arm a request
     function void arm(host_req_t req, bit on_drs, int unsigned delay);
       armed_valid = 1'b1;
+      armed_dropped = 1'b0;
       armed_drs = on_drs;
       armed_req = req;
       armed_delay = delay;

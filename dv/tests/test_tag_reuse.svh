@@ -200,6 +200,17 @@ task automatic test_tag_reuse();
       host_wait(h, tag, data, poison, ok);
       tb_check(ok && !poison, $sformatf("host %0d: tag 0x%03x failed", h, tag));
       while (st.armed_valid) @(clk_tick);
+
+      // Aim earlier when the response came before the second REQ was due
+      if (st.armed_dropped) begin
+        $display("[%0d] host %0d: %s tag 0x%03x credit at %0d, response at %0d before the second REQ, dropped",
+                 cycle, h, on_drs ? "DRS" : "NDR", tag, st.armed_credit_cycle,
+                 st.rsp_cycle[tag]);
+        dups_sent--;
+        delay[on_drs] = (st.rsp_cycle[tag] - st.armed_credit_cycle > 1) ?
+                        int'(st.rsp_cycle[tag] - st.armed_credit_cycle) - 1 : 1;
+        continue;
+      end
       gap = st.rsp_cycle[tag] - st.armed_sent_cycle;
       $display("[%0d] host %0d: %s tag 0x%03x credit at %0d, second REQ at %0d, response at %0d",
                cycle, h, on_drs ? "DRS" : "NDR", tag, st.armed_credit_cycle,

@@ -108,7 +108,7 @@ home) and ``lpc_tracker_bank_2`` (the last bank, which holds the remaining
 entries). The area of a row is rounded to 1 um2, so the rows add up
 to a little less than the total.
 
-.. list-table:: Full default build, commit f97be85
+.. list-table:: Full default build, commit 303dba9
    :header-rows: 1
    :widths: 34 13 14 13 12 14
 
@@ -126,10 +126,10 @@ to a little less than the total.
      - 0
    * - ``lpc_addr_decode``
      - 4
-     - 33,160
-     - 4,602
+     - 33,753
+     - 4,596
      - 0
-     - 4,523
+     - 4,657
    * - ``lpc_config`` (glue)
      - 1
      - 1
@@ -138,10 +138,10 @@ to a little less than the total.
      - 0
    * - ``lpc_capacity``
      - 1
-     - 2,173
-     - 285
+     - 2,144
+     - 286
      - 1
-     - 3,633
+     - 3,631
    * - ``lpc_mailbox``
      - 1
      - 905
@@ -150,46 +150,46 @@ to a little less than the total.
      - 117
    * - ``lpc_ras``
      - 1
-     - 29,166
+     - 28,757
      - 5,455
      - 0
-     - 4,045
+     - 4,033
    * - ``lpc_regs``
      - 1
-     - 2,187
+     - 2,141
      - 270
      - 0
-     - 273
+     - 268
    * - ``lpc_regs_dec``
      - 1
-     - 45,900
+     - 45,793
      - 7,079
      - 0
-     - 6,454
+     - 6,421
    * - ``lpc_regs_qos``
      - 1
-     - 4,148
+     - 4,118
      - 491
      - 0
-     - 547
+     - 562
    * - ``lpc_regs_ras``
      - 1
-     - 3,096
+     - 3,050
      - 297
      - 0
-     - 364
+     - 366
    * - ``lpc_sanitize``
      - 1
-     - 98,400
+     - 97,267
      - 17,400
      - 0
-     - 13,681
+     - 13,588
    * - ``lpc_scrub``
      - 1
-     - 1,855
+     - 1,892
      - 229
      - 0
-     - 237
+     - 240
    * - ``lpc_home`` (glue)
      - 8
      - 2
@@ -198,58 +198,58 @@ to a little less than the total.
      - 0
    * - ``lpc_bi_engine``
      - 8
-     - 13,472
+     - 13,285
      - 1,954
      - 0
-     - 1,721
+     - 1,731
    * - ``lpc_data_buf``
      - 8
-     - 9,605
+     - 9,738
      - 1,741
      - 17
-     - 5,686
+     - 5,706
    * - ``lpc_firewall``
      - 8
-     - 7,897
+     - 8,777
      - 1,409
      - 0
-     - 1,207
+     - 1,224
    * - ``lpc_home_arb``
      - 8
-     - 9,038
-     - 10
+     - 8,634
+     - 69
      - 0
-     - 799
+     - 820
    * - ``lpc_home_level``
      - 8
-     - 371
+     - 385
      - 140
      - 0
-     - 76
+     - 77
    * - ``lpc_home_pipe``
      - 8
-     - 6,775
+     - 6,773
      - 1,618
      - 0
      - 1,034
    * - ``lpc_home_quota``
      - 8
-     - 6,648
-     - 828
+     - 6,969
+     - 827
      - 0
-     - 925
+     - 957
    * - ``lpc_home_rbuf_quota``
      - 8
-     - 2,127
+     - 2,020
      - 241
      - 0
-     - 289
+     - 278
    * - ``lpc_home_rsp``
      - 8
-     - 14,625
-     - 2,808
+     - 13,861
+     - 2,872
      - 0
-     - 2,213
+     - 2,170
    * - ``lpc_media_dispatch``
      - 8
      - 102
@@ -258,16 +258,16 @@ to a little less than the total.
      - 11
    * - ``lpc_media_queues``
      - 16
-     - 3,719
-     - 626
+     - 3,927
+     - 703
      - 0
-     - 517
+     - 572
    * - ``lpc_media_read``
      - 8
-     - 12,686
-     - 2,418
+     - 12,704
+     - 2,563
      - 0
-     - 1,833
+     - 1,872
    * - ``lpc_media_records``
      - 8
      - 1,284
@@ -276,76 +276,76 @@ to a little less than the total.
      - 207
    * - ``lpc_media_side``
      - 8
-     - 24,475
+     - 24,543
      - 3,773
      - 0
      - 3,448
    * - ``lpc_media_write``
      - 8
-     - 9,872
-     - 1,993
+     - 10,536
+     - 2,074
      - 0
-     - 1,431
+     - 1,527
    * - ``lpc_snoop_filter``
      - 8
-     - 10,021
+     - 11,063
      - 1,076
      - 32
-     - 10,042
+     - 10,115
    * - ``lpc_tracker``
      - 8
-     - 6,865
+     - 6,871
      - 27
      - 0
-     - 601
+     - 599
    * - ``lpc_tracker_bank_1``
      - 24
-     - 8,885
+     - 9,450
      - 1,476
      - 0
-     - 1,181
+     - 1,220
    * - ``lpc_tracker_bank_2``
      - 8
-     - 7,423
+     - 7,850
      - 1,230
      - 0
-     - 982
+     - 1,016
    * - ``lpc_tracker_cam``
      - 8
-     - 3,785
+     - 3,796
      - 69
      - 0
-     - 519
+     - 521
    * - ``lpc_tracker_count``
      - 8
-     - 451
+     - 443
      - 42
      - 0
-     - 64
+     - 63
    * - ``lpc_tracker_events``
      - 8
-     - 8,102
+     - 7,876
      - 104
      - 0
-     - 781
+     - 761
    * - ``lpc_tracker_rsp``
      - 8
-     - 33,107
-     - 854
+     - 32,905
+     - 855
      - 0
-     - 3,360
+     - 3,365
    * - ``lpc_host_port``
      - 4
-     - 28,591
-     - 4,944
+     - 29,723
+     - 4,956
      - 14
-     - 5,150
+     - 5,239
    * - ``lpc_tag_table``
      - 4
-     - 27,119
+     - 27,142
      - 4,096
      - 0
-     - 3,696
+     - 3,695
    * - ``lpc_qos_regulator``
      - 4
      - 552
@@ -360,10 +360,10 @@ to a little less than the total.
      - 0
    * - ``lpc_req_xbar_row``
      - 4
-     - 50,178
+     - 50,562
      - 10,654
      - 0
-     - 7,297
+     - 7,305
    * - ``lpc_reset_sync``
      - 1
      - 5
@@ -378,16 +378,16 @@ to a little less than the total.
      - 0
    * - ``lpc_rsp_xbar_column``
      - 8
-     - 20,848
+     - 21,149
      - 4,808
      - 0
-     - 3,210
+     - 3,230
    * - Total, every instance
      -
-     - 2,695,630
-     - 394,011
+     - 2,735,163
+     - 398,060
      - 449
-     - 472,477
+     - 477,430
 
 APB port
 ~~~~~~~~

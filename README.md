@@ -219,8 +219,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
    elaborations of `range_max`, `home2048` and `sf128k` and the isolation
    sweeps added since then take about 690 and 585 CPU seconds, so the
    two-core run is estimated at about 5,500 s against its limit of 6,000 s.
-   CI misses its 150-minute CPU aim, with 182 minutes on eight cores (commit
-   1a24d59) as on two, mostly in the C++ of the five top-level builds and
+   It was not measured on commit 2638792, whose run on eight shared cores
+   took 1,722 s. CI misses its 150-minute CPU aim, with 161 minutes on eight
+   cores (commit 2638792) and 182 minutes on two (commit 259a387), mostly in the C++ of the five top-level builds and
    their tests and in the elaboration of the range builds (verification
    document, section CI time).
    A two-core machine also needs about 16 GB for `range_max` beside the
@@ -272,9 +273,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
     millions of cycles. Decoder `CONTROL`, `SCRUB_CONTROL` and the write-only
     registers are written only with zero, because a one starts a command
     (verification document, section Tests).
-18. In `birsp_flood` the light hosts' p99 ratios reach 1.40 and 1.41 against
-    the limit of 1.5 on the default build (seeds 120 and 121), on about 500
-    reads each, so the margin is small.
+18. In `birsp_flood` the light hosts' p99 ratios reach 1.43 and 1.37 against
+    the limit of 1.5 on the default build (seeds 120 and 121, commit
+    2638792), on about 500 reads each, so the margin is small.
 19. The split of `lpc_tracker` into `lpc_tracker` and `lpc_tracker_events`
     rests on the tests, because Yosys's equivalence check had not finished
     after 15 minutes. The later house-style changes of the RTL were shown

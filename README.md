@@ -75,8 +75,8 @@ release 1.0, as the `VERSION` register reports (0x0001_0000, major 1, minor 0).
 Each figure was measured by the make target and test in its last column, on
 the default test build unless the row names another, and on the RTL of the
 commit in its commit column. The `make test` figures come from the logs of
-a `.ci/run` on a clean clone of commit 1a24d59, whose RTL is the release RTL
-of commit f97be85. Where the
+a `.ci/run` on a clean clone of commit 2638792, whose RTL is the release RTL
+of commit 303dba9. Where the
 commit was not recorded, the figure comes from an earlier run. Synthesis figures are from the OpenROAD flow
 on ASAP7 at the slow corner, before placement and without wire load.
 syn/timing.tcl leaves out the paths from the reset synchronizer, because the
@@ -87,29 +87,29 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 
 | Figure | Requirement | Measured | Commit | Make target, test |
 | --- | --- | --- | --- | --- |
-| Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.97 | 1a24d59 | `make test`, `perf_read` |
-| The same with a 2:1 read-to-write mix | at least 3.2 lines per cycle | 3.97 | 1a24d59 | `make test`, `perf_mix` |
-| Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | 1a24d59 | `make test`, `latency` |
-| Media R to host DRS, uncontended | at most 5 cycles | 4 | 1a24d59 | `make test`, `latency` |
-| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | 1a24d59 | `make test`, `latency` |
-| Reads outstanding on one media port, media holding every R, distinct lines | 64 | 64, for one host whose quota and reserve allow every slot and for four hosts at the reset settings with and without writes queued, on five seeds | 1a24d59 | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
-| p99 read latency of three hosts at 20% of port rate beside one host flooding at full rate with no regulator limit, all on one media port, against the flooding host idle | at most 1.5 times | default build 0.83, 1.12 and 1.17 (p99 76/92, 85/76 and 74/63 cycles), minimal build 1.08, 0.94 and 0.94 (p99 83/77, 74/79 and 72/77 cycles), on one stimulus each (known issue 26 for 40 stimuli) | 1a24d59 | `make test`, `qos_isolation` |
-| The same over 40 random stimuli per build, light hosts never offering a line they are still reading, and a directed burst of 12 reads within 40 cycles beside the flood | at most 1.5 times | missed on the default build, worst 1.55 (p99 87 beside the flood against 56 alone, seed 101, stimulus 35), minimal build worst 1.50 (seed 111), burst 1.02 and 1.00 (known issue 26) | 1a24d59 | `make test`, `qos_isolation_sweep` and `qos_isolation_burst` |
-| Rate of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (1.00), longest wait 58 cycles within the 137-cycle limit, minimal build 0.143 against 0.144 (1.00), every tag of every host completed once after the credits returned | 1a24d59 | `make test`, `qos_hold_credits` |
-| Private requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines shared with one of them, against their rate alone | every private request within 117 cycles | default build 1.00 and 0.99, longest wait 59 cycles, minimal build 1.00 and 1.01, longest wait 60 cycles | 1a24d59 | `make test`, `qos_shared_hold` |
-| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51, background ops always queued | at most 70 scrub reads (microarchitecture document, section Arbiters and background ops) | at most 1, 2 and 1, 24 of 24 host reads granted, longest wait 141 cycles | 1a24d59 | `make test`, `media_bg_bound` |
-| p99 read latency of three hosts reading and writing at 20% of port rate on one media port, beside a host sending an unexpected BIRSP to that home every cycle, against their values without it | at most 1.5 times | default build 1.20, 1.40 and 0.77 (seed 120) and 1.10, 1.41 and 1.05 (seed 121) at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS, minimal build 0.98, 1.23 and 1.21 (seed 120) and 0.82, 0.80 and 1.16 (seed 121) | 1a24d59 | `make test`, `birsp_flood` |
-| Release of an extent of the one host whose credits flow while the others hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 lines scrubbed within 8,192 (the test's bounds from the specification) | default build FREE after 1,788 and 1,820 cycles (seeds 122 and 123), scrub progress 34 and 33 lines after 195 and 194 cycles, the minimal build (no dynamic capacity) checks the held credits only | 1a24d59 | `make test`, `qos_bg_reserve` |
-| Scrub progress while every host holds back its NDR and DRS credits and every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 33 after 80 cycles (seed 120) and line 32 after 79 cycles (seed 121), every request completed once after the credits returned, the minimal build checks the held credits only | 1a24d59 | `make test`, `qos_scrub_rbuf_full` |
+| Read throughput, 4 hosts, random private reads, 8 ways at 256 B, 40-cycle media, 20,000 cycles | at least 3.6 lines per cycle | 3.95 | 2638792 | `make test`, `perf_read` |
+| The same with a 2:1 read-to-write mix | at least 3.2 lines per cycle | 3.96 | 2638792 | `make test`, `perf_mix` |
+| Host REQ to media AR, uncontended private read | at most 8 cycles | 8 | 2638792 | `make test`, `latency` |
+| Media R to host DRS, uncontended | at most 5 cycles | 4 | 2638792 | `make test`, `latency` |
+| Added latency of a conflict-free shared read, REQ to AR | at most 2 cycles | 1 (9 against 8) | 2638792 | `make test`, `latency` |
+| Reads outstanding on one media port, media holding every R, distinct lines | 64 | 64, for one host whose quota and reserve allow every slot and for four hosts at the reset settings with and without writes queued, on five seeds | 2638792 | `make test`, `reads_in_flight_orders`, and `unit/home` in five arrival orders |
+| p99 read latency of three hosts at 20% of port rate beside one host flooding at full rate with no regulator limit, all on one media port, against the flooding host idle | at most 1.5 times | default build 0.82, 1.01 and 1.16 (p99 75/92, 78/77 and 72/62 cycles), minimal build 1.06, 0.89 and 0.91 (p99 82/77, 70/79 and 70/77 cycles), on one stimulus each | 2638792 | `make test`, `qos_isolation` |
+| The same over 40 random stimuli per build, light hosts never offering a line they are still reading, and a directed burst of 12 reads within 40 cycles beside the flood | at most 1.5 times | default build worst 1.11 (p99 63 beside the flood against 57 alone, seed 101, stimulus 4), minimal build worst 1.09 (p99 60 beside the flood against 55 alone, seed 111, stimulus 34), burst 1.00 and 1.00 | 2638792 | `make test`, `qos_isolation_sweep` and `qos_isolation_burst` |
+| Rate of the one host whose credits flow while every other host holds back its NDR and DRS credits with a full backlog on every home, against its rate alone | every request completes within a bounded wait | default build 0.143 against 0.143 requests per cycle (1.00), longest wait 58 cycles within the 137-cycle limit, minimal build 0.143 against 0.144 (1.00), every tag of every host completed once after the credits returned | 2638792 | `make test`, `qos_hold_credits` |
+| Private requests of two hosts beside two hosts that hold back their NDR, DRS and BIREQ credits on lines shared with one of them, against their rate alone | every private request within 117 cycles | default build 1.00 and 0.99, longest wait 59 cycles, minimal build 1.00 and 1.01, longest wait 60 cycles | 2638792 | `make test`, `qos_shared_hold` |
+| Scrub reads, zero writes and host reads that pass one host read at a media port ready one cycle in 51, background ops always queued | at most 70 scrub reads (microarchitecture document, section Arbiters and background ops) | at most 1, 2 and 1, 24 of 24 host reads granted, longest wait 141 cycles | 2638792 | `make test`, `media_bg_bound` |
+| p99 read latency of three hosts reading and writing at 20% of port rate on one media port, beside a host sending an unexpected BIRSP to that home every cycle, against their values without it | at most 1.5 times | default build 1.33, 1.43 and 0.77 (seed 120) and 0.95, 1.37 and 1.07 (seed 121) at 1.00 BIRSP per cycle, every dropped BIRSP recorded or counted in ERR_DROPS, minimal build 1.03, 1.22 and 1.27 (seed 120) and 0.91, 0.84 and 1.16 (seed 121) | 2638792 | `make test`, `birsp_flood` |
+| Release of an extent of the one host whose credits flow while the others hold back their NDR and DRS credits behind a full backlog on every home, and scrub progress after it | FREE within 33,512 cycles and 32 lines scrubbed within 8,192 (the test's bounds from the specification) | default build FREE after 13,981 and 13,966 cycles (seeds 122 and 123), scrub progress 32 and 32 lines after 1,581 and 1,583 cycles, the minimal build (no dynamic capacity) checks the held credits only | 2638792 | `make test`, `qos_bg_reserve` |
+| Scrub progress while every host holds back its NDR and DRS credits and every read-buffer slot of every home | 32 lines within 8,192 cycles | default build line 32 after 79 cycles (seed 120) and line 33 after 80 cycles (seed 121), every request completed once after the credits returned, the minimal build checks the held credits only | 2638792 | `make test`, `qos_scrub_rbuf_full` |
 | Release build `range_max` (8 hosts, 16 media ports, 2,048 tracker entries, 128K snoop filter, 8 decoders) | passes | `random` seed 91 (`+OPS=300`) and `cfg_decoder` seed 93 passed in 68 s and 76 s, 537 CPU s and 1.4 GB to compile | f97be85 | `make test-release`, `random` and `cfg_decoder` |
 | Release build `home2048` (4 hosts on one media port, 2,048 tracker entries in one home) | passes | `random` seed 92 (`+OPS=300`) passed in 34 s, 1,706 CPU s and 5.6 GB to compile | f97be85 | `make test-release`, `random` |
 | Full default build `stock` (every parameter at its default, 256 MB extents) | passes | `default_build` seed 94 passed in 14 s, 341 CPU s and 1.1 GB to compile | f97be85 | `make test-release`, `default_build` |
 | Release build `sf128k` (128K-entry snoop filter) | passes | `sf_random` seed 141 (`+OPS=150`) passed in 21 s, 303 CPU s and 1.2 GB to compile | f97be85 | `make test-release`, `sf_random` |
 | Elaboration of `range_max`, `home2048` and `sf128k`, each alone on two cores | no latch, loop, undriven or multiply driven net | clean, 313 s and 9.2 GB, 291 s and 5.4 GB, 68 s and 2.7 GB | f97be85 | `make elab` (scripts/elab.sh) |
-| Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | 1a24d59 | `make test`, `qos_regulation` |
-| The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seeds 137 and 138) | 1a24d59 | `make test`, `qos_regulation_low` |
-| Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 142, 232 and 382 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 315 against 1,850 with 5 evictions ahead | 1a24d59 | `make test`, `sf_way_wait` |
-| Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | 1a24d59 | `make test`, `ras_record_bound` |
+| Requests of a regulated host that always has one to send, every sliding 10,000-cycle window of a 22,000-cycle record, at 5%, 20%, 50% and 90% of a line per cycle | within 3% of the programmed rate | worst 0.19%, 0.00%, 0.00% and 0.01% | 2638792 | `make test`, `qos_regulation` |
+| The same at low rates, 0x00DB, 0x0100, 0x0290 and 0x0800 (1/65536 line per cycle) with bursts of 255, 0, 8 and 32, windows after the starting bucket | within 3% of the programmed rate | worst 1.75%, 2.40%, 0.90% and 0.16% (seeds 137 and 138) | 2638792 | `make test`, `qos_regulation_low` |
+| Wait of an RD S for a way of a full snoop-filter set on `h8m3`, hosts answering BIREQs after D cycles | within the bound of the interface specification (section Back-invalidate) | 326, 494 and 793 cycles at D = 60, 150 and 300 against 499, 769 and 1,219, and 540 against 1,850 with 5 evictions ahead | 2638792 | `make test`, `sf_way_wait` |
+| Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | 2638792 | `make test`, `ras_record_bound` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | not recorded | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | not recorded | `make model` |
 | Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +372.7 ps (`g_home[2]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1[4]` to `u_tracker` `g_bank[2]` `trk_fw_freed[12]`), total negative slack 0.0 ps, 2,695,630 cells, 394,011 flops, 449 macros, 472,477 um2, 1,659 s for synthesis and timing together (Yosys 959 s) with 14.3 GB at most, on 8 cores beside the test builds, one net above 1,000 pins (the reset, 90,232 pins) (implementation document, section Full default build) | f97be85 | `make synth` (syn/timing.tcl) |
@@ -119,14 +119,14 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation document, section RAM wrappers), stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
 | Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, 1,593 reads and 3,557 writes checked against the reference model in 17,870 cycles, 83 s to run and 2,032 s to build. The mixed runs of every unit were not repeated on this netlist, and passed on the netlists of commit 359682c (implementation document, section Gate-level runs) | f97be85 | `make gls`, `test` |
 | Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | failed on both, `host_birsp_credit` of both host ports unknown from the first BIRSP credit return (cycle 532 of the reduced build and 52 of the test netlist), 1,290 s and 2.7 GB for the reduced build and 1,436 s and 2.4 GB for the test netlist (known issue 13) | f97be85 | `make gls`, `reset` and `test_reset` |
-| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 64 s wall and 192 s CPU on eight cores shared with the gate-level runs | 1a24d59 | `make formal` |
-| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 47 of 48 killed, 1 waived as equivalent (M33), 0 survived | 1a24d59 | `make mutants` in `.ci/run` |
-| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,410 s (24 minutes), every target passed, 222 tests passed and 2 known failures, on eight cores shared with the gate-level runs (verification document, section CI time) | 1a24d59 | `.ci/run` |
-| Wall clock of `.ci/run`, clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes), not measured on commit 31547ec | 259a387 | `.ci/run` |
-| CPU time of every job of `.ci/run` together | at most 150 minutes | 182 minutes (10,904 s) on eight cores shared with the gate-level runs (commit 1a24d59) and 182 minutes on two cores (commit 259a387), missed (known issue 8) | 1a24d59, 259a387 | `.ci/run` |
-| Line coverage of rtl/, every CI test run of every CI build (224 runs) | at least 90% | 98.9% (3,263 of 3,299 lines), no exclusion | 1a24d59 | `make coverage` in `.ci/run` |
-| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,095 of 1,102 branches), no exclusion | 1a24d59 | `make coverage` in `.ci/run` |
-| Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 156 of 156 | 1a24d59 | `make coverage` in `.ci/run` |
+| SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 61 s wall and 176 s CPU on eight cores shared with layouts, synthesis and gate-level runs | 2638792 | `make formal` |
+| Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 47 of 48 killed, 1 waived as equivalent (M33), 0 survived | 2638792 | `make mutants` in `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,722 s (29 minutes), every target passed, 223 tests passed and 1 known failure, on eight cores shared with layouts, synthesis and gate-level runs (verification document, section CI time) | 2638792 | `.ci/run` |
+| Wall clock of `.ci/run`, clean clone, 2 cores (`taskset -c 0,1`) | at most 100 minutes | 4,829 s (80 minutes) on commit 259a387, not measured on commit 2638792 | 259a387 | `.ci/run` |
+| CPU time of every job of `.ci/run` together | at most 150 minutes | 161 minutes (9,686 s) on eight cores shared with layouts, synthesis and gate-level runs (commit 2638792) and 182 minutes on two cores (commit 259a387), missed (known issue 8) | 2638792, 259a387 | `.ci/run` |
+| Line coverage of rtl/, every CI test run of every CI build (224 runs) | at least 90% | 99.0% (3,425 of 3,461 lines), no exclusion, from the 223 runs that passed, because the known failure of `reads_in_flight` seed 17 leaves no coverage file | 2638792 | `make coverage` in `.ci/run` |
+| Branch coverage of rtl/, the same runs | at least 90% | 99.4% (1,143 of 1,150 branches), no exclusion | 2638792 | `make coverage` in `.ci/run` |
+| Cover points of dv/coverage/cover_points.list, the same runs | every point hit | 156 of 156 | 2638792 | `make coverage` in `.ci/run` |
 
 ## Layout of the reduced build
 

@@ -327,3 +327,12 @@ feature not yet built, or a weakness found by a test, a model or a review.
     because Verilator reads an element past the end of a vector as 0. The
     checks now name their valids, and `reset_idle` runs from random state with
     every input at 0, but it passed before that change too.
+29. With the reset quotas of 24, three hosts that hold back their credits can
+    take all of a home's pool, which leaves zero writes and scrub reads only
+    the background entry. In `qos_bg_reserve` the release reaches FREE after
+    13,981 cycles (1,788 on commit 1a24d59, with quotas of 16 and no take
+    counts) and the scrub reaches line 32 after 1,581 cycles (195 before),
+    within the test's bounds of 33,512 and 8,192. The pool is the likely
+    cause, but it was not traced. The waits of `sf_way_wait` also grew, to 326 to 793
+    cycles (142 to 382 before), within their bounds, and the cause of that
+    growth was not traced.

@@ -642,6 +642,16 @@ timed. After the decoder status and reset quota changes of commit f97be85,
 ``lpc_regs_qos`` was laid out again in 7 minutes and ``lpc_regs_dec`` for the
 first time in 82 minutes and 9.2 GB on three cores, both clean.
 
+Commit 303dba9 resets the control fields of storage in many units and adds the
+take counts to ``lpc_home_arb``. The units whose RTL it changed were laid out
+again in the order of syn/pnr_units, in three build folders side by side on
+two cores each, beside the gate-level runs and ``.ci/run``. ``lpc_capacity``,
+``lpc_regs_qos``, ``lpc_media_queues``, ``lpc_firewall``, ``lpc_home_arb``,
+``lpc_rsp_xbar_column`` and ``lpc_home_quota`` took 7 to 29 minutes each and
+every one routed clean. ``lpc_home_arb`` now meets setup by +134.2 ps, against
++212.2 ps before the take counts. The other changed units were not laid out
+again and are marked stale in the README.
+
 The crossbars are laid out as one request row and one response column,
 because each crossbar whole stopped in detail routing at the machine's memory
 limit (9.9 GB for ``lpc_rsp_xbar`` and 22 GB for ``lpc_req_xbar``). The
@@ -945,17 +955,16 @@ can differ early without a fault.
 Results
 ~~~~~~~
 
-The last run was made on the netlists of commit f97be85, whose RTL is the
-release RTL. The test netlist took 1,233 s in ``make synth`` (593,128 cells
-and 68 macros, worst setup slack +821.7 ps before placement), with 34,299
-``DFFHQx4`` and 13,420 ``DFFASRHQNx1`` cells, and the reduced build took
-1,516 s in ``make synth SYNTH_BUILD=reduced`` (677,488 cells and 80 macros,
-+834.1 ps). ``cells``, ``ring``, ``models``, ``capacity``, ``reset``,
-``test_reset`` and ``test`` ran in one call of ``make gls`` with
-``GLS_JOBS=2``, beside ``.ci/run``, a layout and test builds on the same
-8-core machine, so the wall times are upper bounds. The mixed runs were not
-repeated on these netlists. Both reset checks failed (section X pessimism in
-the reset check).
+The last run was made on the netlists of commit 303dba9, whose RTL is the
+release RTL. The test netlist took 613 s in ``make synth`` (601,104 cells and
+68 macros, worst setup slack +827.2 ps before placement), with 28,071
+``DFFHQx4`` and 20,050 ``DFFASRHQNx1`` cells, and the reduced build took
+2,068 s in ``make synth SYNTH_BUILD=reduced`` (684,855 cells and 80 macros,
++814.5 ps). ``cells``, ``ring``, ``models``, ``capacity`` and ``test`` ran in
+one call of ``make gls``, and ``test_reset`` and ``reset`` in one call each,
+beside ``.ci/run``, layouts and test builds on the same 8-core machine, so the
+wall times are upper bounds. The mixed runs were not repeated on these
+netlists.
 
 .. list-table::
    :header-rows: 1
@@ -969,23 +978,27 @@ the reset check).
    * - ``cells``, ``ring``, ``models`` and ``capacity``
      - passed
      -
-     - under 5 s each
-     - 22 MB
+     - under 25 s each
+     - 21 MB
    * - ``reset``, reduced-build netlist, Icarus
-     - failed, ``host_birsp_credit`` unknown from cycle 532
+     - passed, every control output known
      - 3,016
-     - 1,290 s and 114 s to compile
-     - 2.7 GB, 7.0 GB to compile
+     - 1,479 s and 95 s to compile
+     - 3.0 GB, 7.6 GB to compile
    * - ``test_reset``, test netlist, Icarus
-     - failed, ``host_birsp_credit`` unknown from cycle 52
+     - passed, every control output known
      - 3,016
-     - 1,436 s and 64 s to compile
-     - 2.4 GB, 6.2 GB to compile
+     - 2,285 s and 216 s to compile
+     - 2.6 GB, 6.6 GB to compile
    * - ``test``, whole test netlist, Verilator, ``private_write`` seed 2
      - passed, 1,593 reads and 3,557 writes checked against the reference model
-     - 17,870
-     - 83 s, after 1,539 s for the unit libraries and 493 s for the build
-     - 1.9 GB to build
+     - 17,963
+     - 21 s, after 2,974 s for the unit libraries and the build
+     - 2.7 GB to build
+
+The run on the netlists of commit f97be85 failed both reset checks, with
+``host_birsp_credit`` unknown from the first BIRSP credit return (cycle 532 of
+the reduced build and 52 of the test netlist), and passed ``test``.
 
 The run on the netlists of commit c199e45 passed ``reset`` (1,768 s),
 ``test_reset`` (895 s) and ``test`` (17,870 cycles, 1,593 reads and 3,557

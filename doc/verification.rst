@@ -712,14 +712,13 @@ stay busy until the pool ends on its short mutant jobs, so the wall clock of
 such a run is about half of its CPU time, and only less CPU can shorten it.
 The README gives the wall clock and CPU time of the last runs.
 
-The last eight-core run, on a clean clone of commit 1a24d59, ran beside the
-gate-level runs of ``make gls``. Every target passed in 1,410 s of wall clock
-and 10,904 CPU seconds (``make lint`` 699 s wall and 500 s CPU, ``make elab``
-1,121 and 969, ``make formal`` 69 and 193, and the shared pool of
-``make test`` and ``make mutants`` 1,406 s wall with 8,427 and 811 CPU
-seconds), and ``make test`` passed 222 tests with two known failures
-(``reads_in_flight`` seed 17 and ``qos_isolation_sweep`` seed 101 on the
-default build).
+The last eight-core run, on a clean clone of commit 2638792, ran beside
+layouts, synthesis and the gate-level runs of ``make gls``. Every target
+passed in 1,722 s of wall clock and 9,686 CPU seconds (``make lint`` 829 s
+wall and 461 s CPU, ``make elab`` 1,722 and 945, ``make formal`` 70 and 176,
+and the shared pool of ``make test`` and ``make mutants`` 1,635 s wall with
+7,292 and 808 CPU seconds), and ``make test`` passed 223 tests with one known
+failure (``reads_in_flight`` seed 17 on the default build).
 
 The last two-core run, on a clean clone of commit 259a387, gave the figures
 below for each target, 4,829 s of wall clock and 182 CPU minutes in all

@@ -112,13 +112,13 @@ where the reset port has the budget of syn/constraints.sdc (from commit
 | Cycles from an error's port event to `ERR_LEVEL` counting its record, idle device, seven kinds of event | at most 16 | 5 to 14, read every 4 cycles | 2638792 | `make test`, `ras_record_bound` |
 | Message model of the back-invalidate protocol | within 5 minutes | 2,561,356 states, 148 s, no error | not recorded | `make model` |
 | Pipeline model of the home | within 5 minutes | 4,410,565 states, 184 s, no error | not recorded | `make model` |
-| Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +372.7 ps (`g_home[2]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1[4]` to `u_tracker` `g_bank[2]` `trk_fw_freed[12]`), total negative slack 0.0 ps, 2,695,630 cells, 394,011 flops, 449 macros, 472,477 um2, 1,659 s for synthesis and timing together (Yosys 959 s) with 14.3 GB at most, on 8 cores beside the test builds, one net above 1,000 pins (the reset, 90,232 pins) (implementation document, section Full default build) | f97be85 | `make synth` (syn/timing.tcl) |
-| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +834.1 ps (`media_arready` to `slot_tag_q` of the data buffer), +886.1 ps register to register (`pipe_sf_line_p1` of the home pipe to `trk_fw_freed` of a tracker bank), 677,488 cells, 80 macros, 107,669 um2, 1,516 s and 3.8 GB, beside a layout and test builds | f97be85 | `make synth SYNTH_BUILD=reduced` |
+| Worst setup slack at 360 MHz, full default build, paths from the reset synchronizer left out, with the size, wall time and peak memory of the run | at least 0 ps | +396.3 ps (`g_home[0]` `u_pipe_sf.u_pipe` `pipe_sf_line_p1[2]` to `u_tracker` `g_bank[3]` `bank_trk_state[56]`), total negative slack 0.0 ps, 2,735,163 cells, 398,060 flops, 449 macros, 477,430 um2, 1,496 s for synthesis and timing together (Yosys 831 s), 10.5 GB at most in the steps that log their peak (the timing step logs none), on 8 cores beside test builds and the synthesis of the test netlist, one net above 1,000 pins (the reset, 157,389 pins) (implementation document, section Full default build) | 303dba9 | `make synth` (syn/timing.tcl) |
+| Worst setup slack at 360 MHz, reduced build (2 hosts, 2 media ports, 128 tracker entries, 4K snoop filter), paths from the reset synchronizer left out | at least 0 ps | +814.5 ps (`media_wready` to the read enable of a write-buffer macro), +862.6 ps register to register (`pipe_sf_line_p1` of the home pipe to `bank_trk_state` of a tracker bank), 684,855 cells, 80 macros, 2,068 s beside `.ci/run`, layouts and gate-level runs | 303dba9 | `make synth SYNTH_BUILD=reduced` |
 | Worst setup slack at 360 MHz, `lpc_config` alone with the registered APB read path, ports at 30% of the cycle | at least 0 ps | +1,109 ps, +1,644 ps register to register (`apb_addr_q` to `apb_prdata`), 185,561 cells, 1 macro, stale | not recorded, before 359682c | `make synth SYNTH_TOP=lpc_config` |
 | Worst setup slack at 360 MHz, `lpc_tracker` alone at the reduced sizes (69 entries per home), ports at 30% of the cycle | at least 0 ps | +363.3 ps (`pipe_trk_sf_entry_p4` to `trk_pipe_start_p2`), +1,508.0 ps register to register, 71,191 cells, stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=lpc_tracker` |
 | Worst setup slack at 360 MHz of the RAM units alone at the reduced sizes, ports at 30% of the cycle | at least 0 ps | `lpc_data_buf` +241.8 ps and 9,571 cells, `lpc_snoop_filter` +591.2 ps and 7,692 cells, both reading the macro word without the hold, `lpc_capacity` +782.6 ps and 1,613 cells with it (implementation document, section RAM wrappers), stale | not recorded, before 359682c | `make synth SYNTH_BUILD=reduced SYNTH_TOP=name` |
-| Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, 1,593 reads and 3,557 writes checked against the reference model in 17,870 cycles, 83 s to run and 2,032 s to build. The mixed runs of every unit were not repeated on this netlist, and passed on the netlists of commit 359682c (implementation document, section Gate-level runs) | f97be85 | `make gls`, `test` |
-| Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | failed on both, `host_birsp_credit` of both host ports unknown from the first BIRSP credit return (cycle 532 of the reduced build and 52 of the test netlist), 1,290 s and 2.7 GB for the reduced build and 1,436 s and 2.4 GB for the test netlist (known issue 13) | f97be85 | `make gls`, `reset` and `test_reset` |
+| Top-level test on the netlist of the reduced sizes with 16 KB extents, `private_write` seed 2 against the reference model | passes | passed, 1,593 reads and 3,557 writes checked against the reference model in 17,963 cycles, 21 s to run and 2,995 s with the unit libraries and the build. The mixed runs of every unit were not repeated on this netlist, and passed on the netlists of commit 359682c (implementation document, section Gate-level runs) | 303dba9 | `make gls`, `test` |
+| Reset check from X in Icarus, netlists of the reduced build and of its sizes with 16 KB extents | every control output known | passed on both, every control output known for 3,016 cycles, 1,479 s to run and 95 s to compile (3.0 GB and 7.6 GB) for the reduced build and 2,285 s and 216 s (2.6 GB and 6.6 GB) for the test netlist | 303dba9 | `make gls`, `reset` and `test_reset` |
 | SymbiYosys proofs of the test plan, section Formal proofs, in `.ci/run` on a clean clone | every proof passes, within about 5 minutes of wall clock and 15 CPU minutes | 12 of 12 (9 unbounded, 3 bounded at depth 10), 61 s wall and 176 s CPU on eight cores shared with layouts, synthesis and gate-level runs | 2638792 | `make formal` |
 | Mutants of the units in dv/mutants/ci_units | every row killed, at most two waived | 47 of 48 killed, 1 waived as equivalent (M33), 0 survived | 2638792 | `make mutants` in `.ci/run` |
 | Wall clock of `.ci/run`, clean clone, 8 cores | at most 30 minutes | 1,722 s (29 minutes), every target passed, 223 tests passed and 1 known failure, on eight cores shared with layouts, synthesis and gate-level runs (verification document, section CI time) | 2638792 | `.ci/run` |
@@ -134,52 +134,53 @@ Each row is one `make pnr UNIT=name` at the unit's parameters inside the
 reduced build, on the RTL of the commit in its commit column, with setup slack
 at the slow corner and hold slack at the fast corner. The cells of synthesis
 are those of one instance in `make synth SYNTH_BUILD=reduced` of commit
-f97be85. Rows of commits c199e45 and f97be85 are laid out on the release RTL,
-with the reset port timed, because no unit's RTL changed between them except
-that of `lpc_regs_dec` and `lpc_regs_qos`, which were laid out again. A row of an earlier commit is stale and must be laid out
-again, because the RTL or the reset constraint changed after it
-(implementation document, section Layout results).
+303dba9, the release RTL. Rows of commits c199e45, f97be85 and 303dba9 that
+are not marked stale are laid out on the release RTL, with the reset port
+timed, because the RTL of those units did not change after their commit. A
+row marked stale must be laid out again, because the RTL or the reset
+constraint changed after it (implementation document, section Layout
+results).
 
 | Unit | Instances | Cells, synthesis | Cells, layout | Macros | Core area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Routed nets | DRC | Commit | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
 | `lpc_reset_sync` | 1 | 5 | 14 | 0 | 97 | +1,743.7 | +13.7 | 16 | 0 | c199e45 | clean |
-| `lpc_home_level` | 2 | 371 | 721 | 0 | 185 | +1,504.3 | +8.5 | 771 | 0 | c199e45 | clean |
-| `lpc_tracker_count` | 2 | 451 | 605 | 0 | 162 | +1,484.3 | +14.6 | 673 | 0 | c199e45 | clean |
+| `lpc_home_level` | 2 | 385 | 721 | 0 | 185 | +1,504.3 | +8.5 | 771 | 0 | c199e45 | clean |
+| `lpc_tracker_count` | 2 | 443 | 605 | 0 | 162 | +1,484.3 | +14.6 | 673 | 0 | c199e45 | clean |
 | `lpc_qos_regulator` | 2 | 552 | 655 | 0 | 191 | +1,209.8 | +11.0 | 683 | 0 | c199e45 | clean |
-| `lpc_home_rbuf_quota` | 2 | 1,071 | 1,291 | 0 | 371 | +1,528.3 | +10.8 | 1,328 | 0 | c199e45 | clean |
-| `lpc_regs_ras` | 1 | 924 | 1,145 | 0 | 266 | +568.6 | +7.4 | 1,241 | 0 | c199e45 | clean |
+| `lpc_home_rbuf_quota` | 2 | 1,047 | 1,291 | 0 | 371 | +1,528.3 | +10.8 | 1,328 | 0 | c199e45 | clean |
+| `lpc_regs_ras` | 1 | 877 | 1,145 | 0 | 266 | +568.6 | +7.4 | 1,241 | 0 | c199e45 | clean |
 | `lpc_mailbox` | 1 | 947 | 1,112 | 0 | 276 | +1,151.5 | +8.3 | 1,210 | 0 | c199e45 | clean |
-| `lpc_regs_qos` | 1 | 2,254 | 2,741 | 0 | 761 | +474.9 | +12.4 | 2,782 | 0 | f97be85 | clean |
-| `lpc_scrub` | 1 | 1,003 | 1,403 | 0 | 349 | +659.6 | +8.5 | 1,490 | 0 | c199e45 | clean |
-| `lpc_media_records` | 2 | 1,285 | 1,392 | 0 | 516 | +1,396.9 | +15.7 | 1,482 | 0 | c199e45 | clean |
-| `lpc_capacity` | 1 | 1,562 | 2,299 | 2 | 2,318 | +764.8 | +10.1 | 2,533 | 0 | c199e45 | clean |
-| `lpc_regs` | 1 | 1,975 | 2,816 | 0 | 748 | +685.8 | +7.3 | 3,170 | 0 | c199e45 | clean |
-| `lpc_home_quota` | 2 | 4,184 | 4,598 | 0 | 1,396 | +986.2 | +6.6 | 4,707 | 0 | c199e45 | clean |
-| `lpc_tracker_cam` | 2 | 3,743 | 6,087 | 0 | 6,618 | +112.1 | +21.5 | 8,328 | 0 | c199e45 | clean |
-| `lpc_home_arb` | 2 | 3,779 | 7,052 | 0 | 13,013 | +212.2 | +11.6 | 9,535 | 0 | 2bf3c7a | clean, stale |
-| `lpc_firewall` | 2 | 5,881 | 6,090 | 0 | 1,779 | +940.4 | +7.4 | 6,200 | 0 | not recorded | clean, stale |
-| `lpc_media_queues` | 4 | 3,260 | 5,118 | 0 | 1,601 | +567.5 | +10.5 | 5,110 | 0 | not recorded | clean, stale |
-| `lpc_home_pipe` | 2 | 6,706 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | not recorded | clean, stale |
-| `lpc_snoop_filter` | 2 | 7,528 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | not recorded | clean, stale |
-| `lpc_tracker_bank` | 8 | 8,882 | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | 18bdca7 | clean, stale |
-| `lpc_home_rsp` | 2 | 7,748 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | 12876ad | clean, stale |
-| `lpc_data_buf` | 2 | 9,627 | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | 2bf3c7a, placement from cf73643 | clean, macros placed by hand, stale |
-| `lpc_tracker_rsp` | 2 | 22,121 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | 12876ad, second attempt f26abeb | stale, first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
-| `lpc_bi_engine` | 2 | 12,782 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | not recorded | clean, stale |
-| `lpc_media_read` | 2 | 12,579 | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | f26abeb | clean, stale |
-| `lpc_ras` | 1 | 19,366 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | 12876ad | clean, stale |
-| `lpc_rsp_xbar_column` | 2 | 10,424 | 11,900 | 0 | 4,213 | +1,071.1 | +11.0 | 12,398 | 0 | 12876ad | clean, stale |
-| `lpc_regs_dec` | 1 | 23,357 | 25,979 | 0 | 7,992 | +3.0 | +12.3 | 25,878 | 0 | f97be85 | clean, 4,906 s and 9.2 GB |
-| `lpc_media_write` | 2 | 9,992 | | | | | | | | | not run |
-| `lpc_media_side` | 2 | 24,489 | | | | | | | | | not run |
-| `lpc_req_xbar_row` | 2 | 13,199 | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | 12876ad | clean, stale |
-| `lpc_tag_table` | 2 | 27,119 | | | | | | | 4,050 | ebfbe86, d9e5517 | missed after two attempts, best figure 4,050 router violations. At 40% utilization three detail-routing passes left 17,179, 4,576 and 4,050 (74 minutes on two cores, 9.6 GB). At 30% with cell padding and a placement density of 0.45, two passes left 16,060 and 4,309 (11.4 GB), and the run was stopped for the full-build synthesis |
-| `lpc_sanitize` | 1 | 28,296 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | 6288201 | clean, stale |
-| `lpc_addr_decode` | 2 | 33,313 | | | | | | | | | not run |
-| `lpc_host_port` | 2 | 24,317 and 27,119 in its tag table | | | | | | | | | not run, places its tag table as a macro |
-| `lpc_tracker` | 2 | 6,947 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |
-| `lpc_tracker_events` | 2 | 7,979 | | | | | | | | | not run, split from `lpc_tracker` |
-| `lpc_media_dispatch` | 2 | 110 of its own, and its sub-units | | | | | | | | | not run, places its sub-units as macros |
+| `lpc_regs_qos` | 1 | 2,323 | 2,740 | 0 | 761 | +479.9 | +9.7 | 2,781 | 0 | 303dba9 | clean |
+| `lpc_scrub` | 1 | 1,050 | 1,403 | 0 | 349 | +659.6 | +8.5 | 1,490 | 0 | c199e45 | clean |
+| `lpc_media_records` | 2 | 1,284 | 1,392 | 0 | 516 | +1,396.9 | +15.7 | 1,482 | 0 | c199e45 | clean |
+| `lpc_capacity` | 1 | 1,566 | 2,227 | 2 | 2,312 | +732.5 | +8.3 | 2,461 | 0 | 303dba9 | clean |
+| `lpc_regs` | 1 | 2,003 | 2,816 | 0 | 748 | +685.8 | +7.3 | 3,170 | 0 | c199e45 | clean |
+| `lpc_home_quota` | 2 | 4,266 | 4,984 | 0 | 1,451 | +1,045.2 | +9.7 | 5,092 | 0 | 303dba9 | clean |
+| `lpc_tracker_cam` | 2 | 3,730 | 6,087 | 0 | 6,618 | +112.1 | +21.5 | 8,328 | 0 | c199e45 | clean |
+| `lpc_home_arb` | 2 | 4,418 | 7,226 | 0 | 13,007 | +134.2 | +7.5 | 9,706 | 0 | 303dba9 | clean |
+| `lpc_firewall` | 2 | 6,115 | 7,502 | 0 | 6,093 | +892.6 | +9.4 | 8,137 | 0 | 303dba9 | clean |
+| `lpc_media_queues` | 4 | 3,619 | 3,545 | 0 | 1,276 | +393.2 | +9.8 | 3,536 | 0 | 303dba9 | clean |
+| `lpc_home_pipe` | 2 | 6,702 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | not recorded | clean, stale |
+| `lpc_snoop_filter` | 2 | 7,741 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | not recorded | clean, stale |
+| `lpc_tracker_bank` | 8 | 9,452 | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | 18bdca7 | clean, stale |
+| `lpc_home_rsp` | 2 | 8,099 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | 12876ad | clean, stale |
+| `lpc_data_buf` | 2 | 9,644 | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | 2bf3c7a, placement from cf73643 | clean, macros placed by hand, stale |
+| `lpc_tracker_rsp` | 2 | 21,492 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | 12876ad, second attempt f26abeb | stale, first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
+| `lpc_bi_engine` | 2 | 12,826 | 17,569 | 0 | 5,843 | +99.0 | +16.1 | 17,637 | 0 | not recorded | clean, stale |
+| `lpc_media_read` | 2 | 12,682 | 13,097 | 0 | 4,466 | +647.0 | +8.3 | 13,554 | 0 | f26abeb | clean, stale |
+| `lpc_ras` | 1 | 19,513 | 19,137 | 0 | 6,671 | +1,307.6 | +13.2 | 19,765 | 0 | 12876ad | clean, stale |
+| `lpc_rsp_xbar_column` | 2 | 10,589 | 12,402 | 0 | 4,213 | +1,052.5 | +7.5 | 12,890 | 0 | 303dba9 | clean |
+| `lpc_regs_dec` | 1 | 23,413 | 25,979 | 0 | 7,992 | +3.0 | +12.3 | 25,878 | 0 | f97be85 | clean, 4,906 s and 9.2 GB |
+| `lpc_media_write` | 2 | 10,379 |  |  |  |  |  |  |  |  | not run |
+| `lpc_media_side` | 2 | 24,506 |  |  |  |  |  |  |  |  | not run |
+| `lpc_req_xbar_row` | 2 | 13,321 | 16,004 | 0 | 15,709 | +941.0 | +14.5 | 17,011 | 0 | 12876ad | clean, stale |
+| `lpc_tag_table` | 2 | 27,142 |  |  |  |  |  |  | 4,050 | ebfbe86, d9e5517 | missed after two attempts, best figure 4,050 router violations. At 40% utilization three detail-routing passes left 17,179, 4,576 and 4,050 (74 minutes on two cores, 9.6 GB). At 30% with cell padding and a placement density of 0.45, two passes left 16,060 and 4,309 (11.4 GB), and the run was stopped for the full-build synthesis |
+| `lpc_sanitize` | 1 | 26,557 | 26,877 | 0 | 9,406 | +1,156.8 | +12.5 | 26,700 | 0 | 6288201 | clean, stale |
+| `lpc_addr_decode` | 2 | 33,122 |  |  |  |  |  |  |  |  | not run |
+| `lpc_host_port` | 2 | 24,515 and 27,142 in its tag table |  |  |  |  |  |  |  |  | not run, places its tag table as a macro |
+| `lpc_tracker` | 2 | 6,808 of its own, and its sub-units |  |  |  |  |  |  |  |  | not run, places its sub-units as macros |
+| `lpc_tracker_events` | 2 | 7,912 |  |  |  |  |  |  |  |  | not run, split from `lpc_tracker` |
+| `lpc_media_dispatch` | 2 | 110 of its own, and its sub-units |  |  |  |  |  |  |  |  | not run, places its sub-units as macros |
 
 ## Known issues
 
@@ -238,20 +239,20 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks that
     race (verification document, section Limits of the checks).
-12. `make pnr` has laid out 15 of the 38 units of the reduced build clean on the
-    release RTL (commits c199e45 and f97be85). 14 more were laid out clean on
-    earlier RTL and are stale, `lpc_tracker_rsp` missed setup on earlier RTL
-    and is stale, `lpc_tag_table` missed after two attempts (best figure 4,050
-    router violations), and 7 are not laid out yet. `lpc_regs_dec` meets setup
-    by 3.0 ps only. Wires between units and the block's clock tree are not
+12. `make pnr` has laid out 19 of the 38 units of the reduced build clean on the
+    release RTL (commits c199e45, f97be85 and 303dba9). 10 more were laid out
+    clean on earlier RTL and are stale, 7 of them because the reset of their
+    control fields changed their RTL in commit 303dba9. `lpc_tracker_rsp`
+    missed setup on earlier RTL and is stale, `lpc_tag_table` missed after two
+    attempts (best figure 4,050 router violations), and 7 are not laid out
+    yet. `lpc_regs_dec` meets setup by 3.0 ps only. Wires between units and the block's clock tree are not
     timed (implementation document, section Layout results).
-13. The reset checks failed on both netlists of commit f97be85, where
-    `host_birsp_credit` went to X at the first BIRSP credit return. The RTL
-    now resets every field that can reach control logic, or shows it as zero
-    until it has been written, so that no netlist depends on the initial
-    value of a flop or RAM (implementation document, section X pessimism in
-    the reset check). The reset checks on new netlists are listed in the
-    implementation document, section Results.
+13. The reset checks pass on the netlists of commit 303dba9, whose RTL resets
+    every field that can reach control logic or shows it as zero until it has
+    been written (implementation document, section X pessimism in the reset
+    check). That rule was applied by reading every unit, and no check finds a
+    cone that the reading missed, so a later synthesis could still meet one.
+    The mixed gate-level runs were not repeated on these netlists.
 14. The reset check samples the outputs with every input idle and the AXI
     ready inputs low, and the gate-level runs have zero delay, so they do not
     check timing. Its failure path was run only against a stand-in

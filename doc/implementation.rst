@@ -647,8 +647,8 @@ take counts to ``lpc_home_arb``. The units whose RTL it changed were laid out
 again in the order of syn/pnr_units, in three build folders side by side on
 two cores each, beside the gate-level runs and ``.ci/run``. ``lpc_capacity``,
 ``lpc_regs_qos``, ``lpc_media_queues``, ``lpc_firewall``, ``lpc_home_arb``,
-``lpc_rsp_xbar_column`` and ``lpc_home_quota`` took 7 to 29 minutes each and
-every one routed clean. ``lpc_home_arb`` now meets setup by +134.2 ps, against
+``lpc_tracker_bank``, ``lpc_rsp_xbar_column`` and ``lpc_home_quota`` took 7 to
+29 minutes each and every one routed clean. ``lpc_home_arb`` now meets setup by +134.2 ps, against
 +212.2 ps before the take counts. The other changed units were not laid out
 again and are marked stale in the README.
 

@@ -162,7 +162,7 @@ results).
 | `lpc_media_queues` | 4 | 3,619 | 3,545 | 0 | 1,276 | +393.2 | +9.8 | 3,536 | 0 | 303dba9 | clean |
 | `lpc_home_pipe` | 2 | 6,702 | 8,301 | 0 | 5,318 | +584.9 | +8.2 | 9,020 | 0 | not recorded | clean, stale |
 | `lpc_snoop_filter` | 2 | 7,741 | 8,604 | 8 | 8,103 | +569.2 | +12.6 | 9,094 | 0 | not recorded | clean, stale |
-| `lpc_tracker_bank` | 8 | 9,452 | 10,927 | 0 | 5,529 | +477.6 | +11.3 | 11,300 | 0 | 18bdca7 | clean, stale |
+| `lpc_tracker_bank` | 8 | 9,452 | 12,344 | 0 | 5,529 | +472.8 | +8.7 | 12,716 | 0 | 303dba9 | clean |
 | `lpc_home_rsp` | 2 | 8,099 | 9,935 | 0 | 6,139 | +333.0 | +9.6 | 10,949 | 0 | 12876ad | clean, stale |
 | `lpc_data_buf` | 2 | 9,644 | 15,799 | 17 | 22,342 | +141.5 | +4.2 | 17,977 | 0 | 2bf3c7a, placement from cf73643 | clean, macros placed by hand, stale |
 | `lpc_tracker_rsp` | 2 | 21,492 | 25,324 | 0 | 30,848 | -33.6 | +16.3 | 29,308 | 0 | 12876ad, second attempt f26abeb | stale, first attempt failed, setup from `san_pending_q` to `home_san_done`. Second attempt with that output registered (f26abeb, 21,725 cells) reached +0.8 ps after global routing, worst path `ready_vec` to `replay_index`, and was stopped in detail routing at 17.4 GB to free memory |
@@ -239,10 +239,12 @@ feature not yet built, or a weakness found by a test, a model or a review.
     treats a BIREQ shortly after a stray BIRSP of its id as free and checks
     only the other lines for it. The snoop-filter unit testbench checks that
     race (verification document, section Limits of the checks).
-12. `make pnr` has laid out 19 of the 38 units of the reduced build clean on the
-    release RTL (commits c199e45, f97be85 and 303dba9). 10 more were laid out
-    clean on earlier RTL and are stale, 7 of them because the reset of their
-    control fields changed their RTL in commit 303dba9. `lpc_tracker_rsp`
+12. `make pnr` has laid out 20 of the 38 units of the reduced build clean on the
+    release RTL (commits c199e45, f97be85 and 303dba9). 9 more were laid out
+    clean on earlier RTL and are stale, 6 of them because the reset of their
+    control fields changed their RTL in commit 303dba9. The layouts of
+    `lpc_snoop_filter` and `lpc_media_read` on the release RTL were started
+    and stopped unfinished to land the release. `lpc_tracker_rsp`
     missed setup on earlier RTL and is stale, `lpc_tag_table` missed after two
     attempts (best figure 4,050 router violations), and 7 are not laid out
     yet. `lpc_regs_dec` meets setup by 3.0 ps only. Wires between units and the block's clock tree are not

@@ -1459,8 +1459,8 @@ exceed the capacity, so a host reaches its quota only while the pool has room.
 To let one host use the room that idle hosts leave, raise its quota, and to
 keep a host to less, lower it. The reset reserves fit in every legal build,
 because ``NUM_HOSTS`` is at most 8 and both capacities are at least 8. With 8
-hosts and 8 entries per home every host reserves one entry, its quota is 1 and
-the pool is empty.
+hosts and 8 entries per home every host reserves one entry, its quota is 2 and
+the pool is empty, so it holds one entry at most.
 
 Changes under traffic
 ~~~~~~~~~~~~~~~~~~~~~

@@ -333,9 +333,9 @@ feature not yet built, or a weakness found by a test, a model or a review.
 29. With the reset quotas of 24, three hosts that hold back their credits can
     take all of a home's pool, which leaves zero writes and scrub reads only
     the background entry. In `qos_bg_reserve` the release reaches FREE after
-    13,981 cycles (1,788 on commit 1a24d59, with quotas of 16 and no take
-    counts) and the scrub reaches line 32 after 1,581 cycles (195 before),
-    within the test's bounds of 33,512 and 8,192. The pool is the likely
-    cause, but it was not traced. The waits of `sf_way_wait` also grew, to 326 to 793
-    cycles (142 to 382 before), within their bounds, and the cause of that
-    growth was not traced.
+    13,981 cycles against the test's bound of 33,512, and the scrub reaches
+    line 32 after 1,581 cycles against 8,192. In `sf_way_wait` an RD S waits
+    326, 494 and 793 cycles for a way at D = 60, 150 and 300 against bounds of
+    499, 769 and 1,219. These figures are from `make test` on commit 2638792.
+    The pool is the likely cause of the long release, but neither the release
+    nor the length of the `sf_way_wait` waits was traced.
